@@ -1,0 +1,24 @@
+// Reset synchronizer, asynchronous assert and synchronous release
+module thb_reset_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  `include "thb_assert.svh"
+
+  logic [1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[1];
+
+  `THB_ASSERT_CLK(held_in_reset, !rst_ni |-> !rst_no, clk_i, 1'b1)
+
+endmodule

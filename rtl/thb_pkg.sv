@@ -1,0 +1,368 @@
+// Shared widths, encodings and inter-unit structures
+package thb_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Drive geometry
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LusPerLb = 1024;
+  localparam int unsigned PosW = 10;
+  localparam int unsigned CountW = 11;
+  localparam int unsigned LpnW = 40;
+  localparam int unsigned LbnW = 30;
+  localparam int unsigned PuaW = 40;
+  localparam int unsigned PbnW = 30;
+  localparam int unsigned SlotW = 3;
+  localparam int unsigned MaxLusPerPu = 8;
+  localparam int unsigned TimestampW = 28;
+  localparam int unsigned DirEntryW = 32;
+  localparam int unsigned SizeClassW = 4;
+  localparam int unsigned NumSizeClasses = 10;
+  localparam int unsigned CompSizeW = 13;
+  localparam int unsigned PuBytes = 4096;
+
+  localparam logic [PuaW-1:0] PuaNull = '1;
+
+  // ---------------------------------------------------------------------------
+  // Ports and memory system
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NumTags = 64;
+  localparam int unsigned NumBgIds = 16;
+  localparam int unsigned TagW = 6;
+  localparam int unsigned AddrW = 40;
+  localparam int unsigned AxiDataW = 256;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiIdW = 6;
+  localparam int unsigned LineW = 512;
+  localparam int unsigned LineBytes = 64;
+  localparam int unsigned LineOffW = 6;
+  localparam int unsigned LineAddrW = AddrW - LineOffW;
+  localparam int unsigned LineWords = LineW / 32;
+  localparam int unsigned LineWordW = 4;
+  localparam int unsigned EccW = 11;
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned GranuleOffW = 4;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor header (first 128 bits of every descriptor)
+  // ---------------------------------------------------------------------------
+  localparam int unsigned DescHdrW = 128;
+  localparam int unsigned MapWords = 32;
+  localparam int unsigned MapLenW = 5;
+  localparam int unsigned MapWidthW = 3;
+  localparam int unsigned PpaEntryW = 43;
+  localparam int unsigned NumMaps = 4;
+
+  typedef struct packed {
+    logic [SizeClassW-1:0] size_class;  // [127:124]
+    logic [CountW-1:0]     pm_count;    // [123:113]
+    logic [CountW-1:0]     num_ppa;     // [112:102]
+    logic [LbnW-1:0]       lbn;         // [101:72]
+    logic [PuaW-1:0]       bp0;         // [71:32]
+    logic [TimestampW-1:0] timestamp;   // [31:4]
+    logic                  flag_sm;     // [3]
+    logic                  flag_cm;     // [2]
+    logic                  flag_am;     // [1]
+    logic                  flag_bp1;    // [0]
+  } thb_desc_hdr_t;
+
+  // One byte of the map-header word; byte 0 am, 1 cm0, 2 sm, 3 cm1
+  typedef struct packed {
+    logic [MapLenW-1:0]   len_words;  // [7:3], 0 for a plain map
+    logic [MapWidthW-1:0] width;      // [2:0], 0 plain, k = 1..7 run-length
+  } thb_map_hdr_t;
+
+  typedef enum logic [1:0] {
+    MapAm  = 2'd0,
+    MapCm0 = 2'd1,
+    MapSm  = 2'd2,
+    MapCm1 = 2'd3
+  } thb_map_e;
+
+  typedef struct packed {
+    thb_map_hdr_t cm1;
+    thb_map_hdr_t sm;
+    thb_map_hdr_t cm0;
+    thb_map_hdr_t am;
+  } thb_map_hdr_word_t;
+
+  typedef struct packed {
+    logic [SlotW-1:0] slot;  // [42:40] slot of the run's first LU
+    logic [PuaW-1:0]  pua;   // [39:0]
+  } thb_ppa_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Translation interface
+  // ---------------------------------------------------------------------------
+  typedef enum logic {
+    XltLookup = 1'b0,
+    XltWrite  = 1'b1
+  } thb_xlt_op_e;
+
+  typedef enum logic [2:0] {
+    RspOk       = 3'd0,
+    RspUnmapped = 3'd1,
+    RspErrRange = 3'd2,
+    RspErrTag   = 3'd3,
+    RspErrDesc  = 3'd4,
+    RspErrMem   = 3'd5,
+    RspErrHeap  = 3'd6,
+    RspErrWrite = 3'd7
+  } thb_rsp_status_e;
+
+  typedef struct packed {
+    thb_xlt_op_e     op;
+    logic [TagW-1:0] tag;
+    logic [LpnW-1:0] lpn;
+  } thb_xlt_req_t;
+
+  typedef struct packed {
+    logic [TagW-1:0]  tag;
+    thb_rsp_status_e  status;
+    logic [SlotW-1:0] slot;
+    logic [PuaW-1:0]  pua;
+  } thb_xlt_rsp_t;
+
+  typedef struct packed {
+    logic [TagW-1:0]      tag;
+    logic [CompSizeW-1:0] size;
+  } thb_comp_size_t;
+
+  // ---------------------------------------------------------------------------
+  // Front end and lookup engine
+  // ---------------------------------------------------------------------------
+  typedef enum logic {
+    LookupHost = 1'b0,
+    LookupBg   = 1'b1
+  } thb_lookup_class_e;
+
+  typedef struct packed {
+    thb_lookup_class_e cls;
+    logic [TagW-1:0]   id;
+    logic [LpnW-1:0]   lpn;
+  } thb_lookup_req_t;
+
+  typedef struct packed {
+    thb_lookup_class_e cls;
+    logic [TagW-1:0]   id;
+    thb_rsp_status_e   status;
+    logic [SlotW-1:0]  slot;
+    logic [PuaW-1:0]   pua;
+  } thb_lookup_rsp_t;
+
+  // Shared lock release, sent after the last descriptor read
+  typedef struct packed {
+    thb_lookup_class_e cls;
+    logic [TagW-1:0]   id;
+  } thb_unlock_t;
+
+  // Background (GC and scrub) lookup into the front end
+  typedef struct packed {
+    logic [TagW-1:0] id;
+    logic [LpnW-1:0] lpn;
+  } thb_bg_req_t;
+
+  // Front end to write packer: one LU of the host stream
+  typedef struct packed {
+    logic [TagW-1:0]      tag;
+    logic [LpnW-1:0]      lpn;
+    logic [CompSizeW-1:0] size;
+  } thb_host_lu_t;
+
+  // Update engine to front end: one host LU committed (or failed)
+  typedef struct packed {
+    logic [TagW-1:0]  tag;
+    thb_rsp_status_e  status;
+    logic [SlotW-1:0] slot;
+    logic [PuaW-1:0]  pua;
+  } thb_commit_t;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor cache clients
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    ClientLookup = 3'd0,
+    ClientUpdate = 3'd1,
+    ClientHeap   = 3'd2,
+    ClientBlock  = 3'd3,
+    ClientGc     = 3'd4,
+    ClientCkpt   = 3'd5
+  } thb_cache_client_e;
+  localparam int unsigned NumCacheClients = 6;
+  localparam int unsigned CacheReqIdW = 8;
+
+  typedef enum logic [2:0] {
+    CacheRead      = 3'd0,
+    CacheWriteMask = 3'd1,
+    CacheWriteFull = 3'd2,
+    CacheCas       = 3'd3,
+    CacheFlushAll  = 3'd4,
+    CacheInvalAll  = 3'd5
+  } thb_cache_op_e;
+
+  typedef enum logic [1:0] {
+    CacheOk     = 2'd0,
+    CacheErrEcc = 2'd1,
+    CacheErrAxi = 2'd2
+  } thb_cache_status_e;
+
+  typedef struct packed {
+    thb_cache_op_e          op;
+    logic [CacheReqIdW-1:0] id;
+    logic [LineAddrW-1:0]   line;
+    logic [LineBytes-1:0]   byte_en;
+    logic [LineW-1:0]       data;
+    logic [LineWordW-1:0]   cas_word;
+    logic [31:0]            cas_expect;
+    logic [31:0]            cas_new;
+  } thb_cache_req_t;
+
+  typedef struct packed {
+    logic [CacheReqIdW-1:0] id;
+    thb_cache_status_e      status;
+    logic                   cas_ok;
+    logic [LineW-1:0]       data;
+  } thb_cache_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Cache to AXI4 master
+  // ---------------------------------------------------------------------------
+  localparam int unsigned NumMshrs = 32;
+  localparam int unsigned MshrIdW = 5;
+  localparam int unsigned NumWbSlots = 8;
+  localparam int unsigned WbIdW = 3;
+
+  typedef struct packed {
+    logic [MshrIdW-1:0]   mshr;
+    logic [LineAddrW-1:0] line;
+  } thb_fill_req_t;
+
+  typedef struct packed {
+    logic [MshrIdW-1:0] mshr;
+    logic               err;
+    logic [LineW-1:0]   data;
+  } thb_fill_rsp_t;
+
+  typedef struct packed {
+    logic [WbIdW-1:0]     slot;
+    logic [LineAddrW-1:0] line;
+    logic [LineW-1:0]     data;
+  } thb_wb_req_t;
+
+  typedef struct packed {
+    logic [WbIdW-1:0] slot;
+    logic             err;
+  } thb_wb_rsp_t;
+
+  // ---------------------------------------------------------------------------
+  // Out-of-band record and flash commands
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SeqW = 32;
+  localparam int unsigned SerialW = 32;
+  localparam int unsigned OobCountW = 4;
+  localparam int unsigned OobOffsetW = 12;
+  localparam int unsigned OobEndW = 13;
+  localparam int unsigned FlashCmdIdW = 8;
+
+  typedef enum logic [1:0] {
+    StreamHost  = 2'd0,
+    StreamGc    = 2'd1,
+    StreamScrub = 2'd2,
+    StreamCkpt  = 2'd3
+  } thb_stream_e;
+
+  typedef struct packed {
+    logic [LpnW-1:0]       lpn;
+    logic [OobOffsetW-1:0] offset;
+    logic [PuaW-1:0]       src_pua;
+    logic [SlotW-1:0]      src_slot;
+  } thb_oob_slot_t;
+
+  typedef struct packed {
+    thb_oob_slot_t [MaxLusPerPu-1:0] slots;
+    logic [OobEndW-1:0]              end_offset;
+    logic [OobCountW-1:0]            count;
+    logic [SerialW-1:0]              open_serial;
+    logic [SeqW-1:0]                 seq;
+    logic [TimestampW-1:0]           timestamp;
+    thb_stream_e                     stream;
+  } thb_oob_t;
+
+  typedef enum logic [2:0] {
+    FlashReadOob     = 3'd0,
+    FlashReadDram    = 3'd1,
+    FlashProgram     = 3'd2,
+    FlashProgramDram = 3'd3,
+    FlashErase       = 3'd4
+  } thb_flash_op_e;
+
+  typedef enum logic [2:0] {
+    FlashOk            = 3'd0,
+    FlashErased        = 3'd1,
+    FlashProgramFail   = 3'd2,
+    FlashEraseFail     = 3'd3,
+    FlashUncorrectable = 3'd4
+  } thb_flash_status_e;
+
+  typedef struct packed {
+    thb_oob_t                         oob;
+    logic [MaxLusPerPu-1:0][TagW-1:0] host_tag;
+    logic [AddrW-1:0]                 dram_addr;
+    logic [PuaW-1:0]                  pua;
+    thb_flash_op_e                    op;
+    logic [FlashCmdIdW-1:0]           id;
+  } thb_flash_cmd_t;
+
+  typedef struct packed {
+    thb_oob_t               oob;
+    thb_flash_status_e      status;
+    logic [FlashCmdIdW-1:0] id;
+  } thb_flash_cpl_t;
+
+  // ---------------------------------------------------------------------------
+  // Register unit
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic             enable;
+    logic [LbnW-1:0]  lb_count;
+    logic [PbnW-1:0]  pb_count;
+    logic [AddrW-1:0] dir_base;
+    logic [AddrW-1:0] heap_base;
+    logic [AddrW-1:0] heap_size;
+    logic [AddrW-1:0] block_base;
+    logic [AddrW-1:0] ckpt_base;
+  } thb_cfg_t;
+
+  // Clock-enable activity counted per unit
+  localparam int unsigned ActFe = 0;
+  localparam int unsigned ActLookup = 1;
+  localparam int unsigned ActCache = 2;
+  localparam int unsigned ActAxi = 3;
+  localparam int unsigned ActUpdate = 4;
+  localparam int unsigned ActHeap = 5;
+  localparam int unsigned ActPacker = 6;
+  localparam int unsigned ActBlock = 7;
+  localparam int unsigned ActGc = 8;
+  localparam int unsigned ActScrub = 9;
+  localparam int unsigned ActCkpt = 10;
+  localparam int unsigned ActFlash = 11;
+  localparam int unsigned NumActivity = 12;
+
+  // Event pulses counted by the register unit and raised as interrupts
+  typedef struct packed {
+    logic lookup_done;
+    logic fe_err_rsp;
+    logic lookup_err_rsp;
+    logic bad_size;
+    logic bad_release;
+    logic desc_err;
+    logic mem_err;
+    logic cache_hit;
+    logic cache_miss;
+    logic ecc_corrected;
+    logic ecc_uncorrected;
+    logic axi_err;
+    logic dirty_loss;
+  } thb_event_t;
+
+endpackage
