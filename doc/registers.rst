@@ -1,0 +1,408 @@
+Registers
+=========
+
+The register unit (``thb_regs``) is an APB4 slave with a 12-bit byte address
+space of 32-bit, word-aligned registers. It holds the control bit that brings
+the translation ports online, the DRAM region configuration, the interrupt
+registers and a set of 32-bit event and activity counters. It is always
+clocked. ``include/thb_regs.h`` gives the same map for C.
+
+APB transfers
+-------------
+
+Every transfer takes exactly two cycles, a setup phase and an access phase,
+because ``pready_o`` is high in every access phase. We decode the address
+in the setup phase and register the read data and the error there, so a read
+returns the value the register held during its setup cycle. A write takes effect
+at the end of its access phase. A read whose setup phase is the next cycle
+already sees the new value, and ``cfg_o`` changes in that same cycle.
+
+``paddr_i[1:0]`` is ignored. ``pprot_i`` is ignored. ``pstrb_i`` is ignored on
+reads, and a write must have ``pstrb_i = 4'hf``.
+
+``pslverr_o`` is raised in the access phase of a transfer that is refused. A
+refused transfer changes nothing, and a refused read returns 0. The cases are:
+
+* an address that no register occupies (every reserved range below);
+* a write to a read-only register (``RO``);
+* a write with ``pstrb_i`` other than ``4'hf``;
+* a write to a configuration register (``RW-L``) while ``CTRL.ENABLE`` is 1.
+
+Reads of mapped registers never fail. Bits that a register does not define read
+as 0 and ignore writes.
+
+While ``rst_ni`` is low, ``pready_o`` is low and no transfer takes place.
+``pready_o`` comes from a flop that is set by the first rising edge after
+``rst_ni`` rises, and it stays high until the next reset. The first cycle after
+reset ends may be a setup phase, and that transfer completes normally, because
+its access phase comes after that edge. A transfer cut by reset has no effect
+unless its access phase finished before reset was asserted.
+
+Access types
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Type
+     - Behaviour
+   * - ``RO``
+     - read-only, writes get ``PSLVERR``
+   * - ``RW``
+     - read and write
+   * - ``RW-L``
+     - read and write while ``CTRL.ENABLE`` is 0; a write while it is 1 gets
+       ``PSLVERR`` and changes nothing
+   * - ``W1C``
+     - a bit written with 1 clears, a bit written with 0 is unchanged
+   * - ``RO-WC``
+     - counter, read-only, but a write of any value restarts it from zero
+       instead of failing
+
+Register map
+------------
+
+Offsets are byte addresses. Every register resets to the value shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 10 16 40
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5448_4231
+     - ASCII "THB1"
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+     - ``MAJOR`` [31:16] = 1, ``MINOR`` [15:0] = 0
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - ``ENABLE`` [0], ``CNT_CLEAR`` [1]
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - ``ONLINE`` [0]
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - interrupt sources [4:0], see below
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - one enable per ``IRQ_STATUS`` bit [4:0]
+   * - 0x018 to 0x03C
+     - reserved
+     -
+     -
+     - later control and interrupt registers
+   * - 0x040
+     - ``DIR_BASE_LO``
+     - RW-L
+     - 0
+     - directory base, address bits [31:0]
+   * - 0x044
+     - ``DIR_BASE_HI``
+     - RW-L
+     - 0
+     - directory base, address bits [39:32] in [7:0]
+   * - 0x048
+     - ``HEAP_BASE_LO``
+     - RW-L
+     - 0
+     - heap base [31:0]
+   * - 0x04C
+     - ``HEAP_BASE_HI``
+     - RW-L
+     - 0
+     - heap base [39:32] in [7:0]
+   * - 0x050
+     - ``HEAP_SIZE_LO``
+     - RW-L
+     - 0
+     - heap size in bytes [31:0]
+   * - 0x054
+     - ``HEAP_SIZE_HI``
+     - RW-L
+     - 0
+     - heap size [39:32] in [7:0]
+   * - 0x058
+     - ``BLOCK_BASE_LO``
+     - RW-L
+     - 0
+     - block table base [31:0]
+   * - 0x05C
+     - ``BLOCK_BASE_HI``
+     - RW-L
+     - 0
+     - block table base [39:32] in [7:0]
+   * - 0x060
+     - ``CKPT_BASE_LO``
+     - RW-L
+     - 0
+     - checkpoint staging area base [31:0]
+   * - 0x064
+     - ``CKPT_BASE_HI``
+     - RW-L
+     - 0
+     - checkpoint staging area base [39:32] in [7:0]
+   * - 0x068
+     - ``LB_COUNT``
+     - RW-L
+     - 0
+     - number of logical blocks [29:0]
+   * - 0x06C
+     - ``PB_COUNT``
+     - RW-L
+     - 0
+     - number of physical blocks [29:0]
+   * - 0x070 to 0x0FC
+     - reserved
+     -
+     -
+     - later configuration (GC threshold, reserve, timers)
+   * - 0x100
+     - ``CYCLES``
+     - RO-WC
+     - 0
+     - clock cycles
+   * - 0x104 to 0x130
+     - event counters
+     - RO-WC
+     - 0
+     - see the counter table
+   * - 0x134 to 0x17C
+     - reserved
+     -
+     -
+     - later event counters
+   * - 0x180 + 4u
+     - ``ACTIVE_<unit>``
+     - RO-WC
+     - 0
+     - cycles with the clock enable of unit u high, u = 0 to 11
+   * - 0x1B0 to 0x1FC
+     - reserved
+     -
+     -
+     - later activity counters
+   * - 0x200 to 0xFFC
+     - reserved
+     -
+     -
+     - registers of later units (block table, GC, scrub, checkpoint, flash
+       commands)
+
+Control and status
+------------------
+
+``CTRL.ENABLE`` brings the block online. While it is 1 the translation ports
+accept requests (``cfg_o.enable``), and ``STATUS.ONLINE`` reads 1. In this build
+``ONLINE`` follows ``ENABLE`` exactly. Software programs the configuration
+registers first and then sets ``ENABLE``. The configuration is locked while
+``ENABLE`` is 1, so to change it software clears ``ENABLE``, rewrites the
+registers and sets ``ENABLE`` again.
+
+``CTRL.CNT_CLEAR`` reads 0. Writing 1 restarts every counter in the same cycle,
+which is how a measurement window starts. A write to ``CTRL`` is never locked, so
+``CNT_CLEAR`` can be written together with ``ENABLE = 1``.
+
+For example, bringing up a drive with 4,096 LBs and the directory at
+0x10_0000_0000 takes these writes: ``DIR_BASE_LO`` = 0, ``DIR_BASE_HI`` = 0x10,
+then the other bases, ``HEAP_SIZE``, ``LB_COUNT`` = 4096, ``PB_COUNT``, and
+last ``CTRL`` = 1.
+
+Interrupts
+----------
+
+Each ``IRQ_STATUS`` bit is set by its events whatever ``IRQ_ENABLE`` holds, and
+stays set until software writes 1 to it. ``irq_o`` is high while any bit is set
+in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. It comes from a flop that follows the
+two registers, so it changes at the same edge as they do. When an event and a
+clear of the same bit meet at one edge, the event wins and the bit stays set.
+Because events are registered first (see below), this happens to an event pulsed
+in the setup cycle of the clearing write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 30 46
+
+   * - Bit
+     - Name
+     - Set by (``events_i`` fields)
+     - Meaning
+   * - 0
+     - ``REQ_ERR``
+     - ``fe_err_rsp``, ``bad_size``, ``bad_release``
+     - a request got an error response from the front end, or a size or release
+       was dropped
+   * - 1
+     - ``DESC_ERR``
+     - ``desc_err``
+     - a corrupt descriptor was found
+   * - 2
+     - ``MEM_ERR``
+     - ``mem_err``, ``ecc_uncorrected``, ``axi_err``
+     - a descriptor read failed, or DRAM returned an uncorrectable line or an
+       AXI error
+   * - 3
+     - ``DIRTY_LOSS``
+     - ``dirty_loss``
+     - a dirty cache line was lost to an uncorrectable error
+   * - 4
+     - ``ECC_CORR``
+     - ``ecc_corrected``
+     - a single-bit error was corrected
+
+Counters
+--------
+
+Every counter is 32 bits and wraps. An event pulse on ``events_i`` or a high
+bit of ``unit_active_i`` in cycle t is registered first and counted at the end
+of cycle t + 1. The counter and ``IRQ_STATUS`` show it to a read whose setup
+phase is cycle t + 2 or later, and ``irq_o`` rises in cycle t + 2.
+``CYCLES`` counts every cycle outside reset.
+
+A write to a counter, or ``CTRL.CNT_CLEAR``, restarts it at the end of the
+access phase. The counter then holds only what that access cycle adds, so an
+event pulsed in the setup cycle of the clearing write is kept. For example,
+clearing ``CYCLES`` and reading it back in the very next transfer returns 1 (the
+clearing access cycle).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 32 36
+
+   * - Offset
+     - Name
+     - Adds per cycle
+     - Notes
+   * - 0x100
+     - ``CYCLES``
+     - 1
+     -
+   * - 0x104
+     - ``LOOKUPS``
+     - ``lookup_done``
+     - lookups answered
+   * - 0x108
+     - ``ERR_RSP``
+     - ``fe_err_rsp`` + ``lookup_err_rsp``
+     - error responses; adds 2 when both pulse together
+   * - 0x10C
+     - ``BAD_SIZE``
+     - ``bad_size``
+     - sizes dropped
+   * - 0x110
+     - ``BAD_RELEASE``
+     - ``bad_release``
+     - releases dropped
+   * - 0x114
+     - ``DESC_ERR``
+     - ``desc_err``
+     -
+   * - 0x118
+     - ``MEM_ERR``
+     - ``mem_err``
+     - failed descriptor reads
+   * - 0x11C
+     - ``CACHE_HIT``
+     - ``cache_hit``
+     -
+   * - 0x120
+     - ``CACHE_MISS``
+     - ``cache_miss``
+     -
+   * - 0x124
+     - ``ECC_CORR``
+     - ``ecc_corrected``
+     -
+   * - 0x128
+     - ``ECC_UNCORR``
+     - ``ecc_uncorrected``
+     -
+   * - 0x12C
+     - ``AXI_ERR``
+     - ``axi_err``
+     -
+   * - 0x130
+     - ``DIRTY_LOSS``
+     - ``dirty_loss``
+     -
+
+The activity counters follow the unit numbering of ``thb_pkg``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 24 14 50
+
+   * - Offset
+     - Name
+     - Bit
+     - Unit
+   * - 0x180
+     - ``ACTIVE_FE``
+     - 0
+     - front end
+   * - 0x184
+     - ``ACTIVE_LOOKUP``
+     - 1
+     - lookup engine
+   * - 0x188
+     - ``ACTIVE_CACHE``
+     - 2
+     - descriptor cache
+   * - 0x18C
+     - ``ACTIVE_AXI``
+     - 3
+     - AXI4 master
+   * - 0x190
+     - ``ACTIVE_UPDATE``
+     - 4
+     - update engine
+   * - 0x194
+     - ``ACTIVE_HEAP``
+     - 5
+     - heap allocator
+   * - 0x198
+     - ``ACTIVE_PACKER``
+     - 6
+     - write packer
+   * - 0x19C
+     - ``ACTIVE_BLOCK``
+     - 7
+     - block table
+   * - 0x1A0
+     - ``ACTIVE_GC``
+     - 8
+     - GC engine
+   * - 0x1A4
+     - ``ACTIVE_SCRUB``
+     - 9
+     - scrub engine
+   * - 0x1A8
+     - ``ACTIVE_CKPT``
+     - 10
+     - checkpoint and recovery
+   * - 0x1AC
+     - ``ACTIVE_FLASH``
+     - 11
+     - flash command unit
+
+The share of cycles a unit is enabled is ``ACTIVE_<unit>`` over ``CYCLES``
+across the same window. Software opens the window with ``CTRL.CNT_CLEAR`` so
+that every counter starts in the same cycle, and it should read the counters
+before ``CYCLES`` wraps (about 8 seconds at 533 MHz).

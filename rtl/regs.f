@@ -1,0 +1,1 @@
+rtl/regs/thb_regs.sv

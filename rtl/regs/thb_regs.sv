@@ -1,0 +1,394 @@
+// APB4 register unit
+//
+// We decode the address in the APB setup phase and register the read data and
+// the error there, so the access phase needs no wait state. Writes land at the
+// end of the access phase. Event pulses and clock enables are registered before
+// they reach the counters and IRQ_STATUS, to keep the chip-wide OR off the
+// counter adders.
+module thb_regs
+  import thb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                psel_i,
+    input  logic                penable_i,
+    input  logic                pwrite_i,
+    input  logic [ApbAddrW-1:0] paddr_i,
+    input  logic [ApbDataW-1:0] pwdata_i,
+    input  logic [         3:0] pstrb_i,
+    input  logic [         2:0] pprot_i,
+    output logic [ApbDataW-1:0] prdata_o,
+    output logic                pready_o,
+    output logic                pslverr_o,
+
+    output thb_cfg_t cfg_o,
+
+    input thb_event_t                   events_i,
+    input logic       [NumActivity-1:0] unit_active_i,
+
+    output logic irq_o
+);
+
+  `include "thb_assert.svh"
+
+  localparam int unsigned WordW = ApbAddrW - 2;
+  localparam int unsigned CounterW = 32;
+  localparam int unsigned AddrHiW = AddrW - 32;
+
+  // Word addresses
+  localparam logic [WordW-1:0] IdWord = WordW'(12'h000 >> 2);
+  localparam logic [WordW-1:0] VersionWord = WordW'(12'h004 >> 2);
+  localparam logic [WordW-1:0] CtrlWord = WordW'(12'h008 >> 2);
+  localparam logic [WordW-1:0] StatusWord = WordW'(12'h00C >> 2);
+  localparam logic [WordW-1:0] IrqStatusWord = WordW'(12'h010 >> 2);
+  localparam logic [WordW-1:0] IrqEnableWord = WordW'(12'h014 >> 2);
+  localparam logic [WordW-1:0] CfgWord = WordW'(12'h040 >> 2);
+  localparam logic [WordW-1:0] EventWord = WordW'(12'h100 >> 2);
+  localparam logic [WordW-1:0] ActiveWord = WordW'(12'h180 >> 2);
+
+  localparam logic [ApbDataW-1:0] IdValue = 32'h5448_4231;
+  localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0000;
+
+  // Configuration words, in address order
+  localparam int unsigned NumCfgWords = 12;
+  localparam int unsigned CfgDirLo = 0;
+  localparam int unsigned CfgDirHi = 1;
+  localparam int unsigned CfgHeapLo = 2;
+  localparam int unsigned CfgHeapHi = 3;
+  localparam int unsigned CfgHeapSizeLo = 4;
+  localparam int unsigned CfgHeapSizeHi = 5;
+  localparam int unsigned CfgBlockLo = 6;
+  localparam int unsigned CfgBlockHi = 7;
+  localparam int unsigned CfgCkptLo = 8;
+  localparam int unsigned CfgCkptHi = 9;
+  localparam int unsigned CfgLbCount = 10;
+  localparam int unsigned CfgPbCount = 11;
+  localparam int unsigned CfgIndexW = $clog2(NumCfgWords);
+
+  localparam logic [ApbDataW-1:0] AddrLoMask = '1;
+  localparam logic [ApbDataW-1:0] AddrHiMask = ApbDataW'({AddrHiW{1'b1}});
+  localparam logic [ApbDataW-1:0] LbCountMask = ApbDataW'({LbnW{1'b1}});
+  localparam logic [ApbDataW-1:0] PbCountMask = ApbDataW'({PbnW{1'b1}});
+  localparam logic [ApbDataW-1:0] CfgMasks[NumCfgWords] = '{
+      AddrLoMask,
+      AddrHiMask,
+      AddrLoMask,
+      AddrHiMask,
+      AddrLoMask,
+      AddrHiMask,
+      AddrLoMask,
+      AddrHiMask,
+      AddrLoMask,
+      AddrHiMask,
+      LbCountMask,
+      PbCountMask
+  };
+
+  // Counters: cycles, then events, then one per clock enable
+  localparam int unsigned NumEventCounters = 13;
+  localparam int unsigned NumCounters = NumEventCounters + NumActivity;
+  localparam int unsigned CountCycles = 0;
+  localparam int unsigned CountLookups = 1;
+  localparam int unsigned CountErrRsp = 2;
+  localparam int unsigned CountBadSize = 3;
+  localparam int unsigned CountBadRelease = 4;
+  localparam int unsigned CountDescErr = 5;
+  localparam int unsigned CountMemErr = 6;
+  localparam int unsigned CountCacheHit = 7;
+  localparam int unsigned CountCacheMiss = 8;
+  localparam int unsigned CountEccCorr = 9;
+  localparam int unsigned CountEccUncorr = 10;
+  localparam int unsigned CountAxiErr = 11;
+  localparam int unsigned CountDirtyLoss = 12;
+  localparam int unsigned CountActive = NumEventCounters;
+  localparam int unsigned CountIndexW = $clog2(NumCounters);
+
+  // Interrupt sources
+  localparam int unsigned NumIrqs = 5;
+  localparam int unsigned IrqReqErr = 0;
+  localparam int unsigned IrqDescErr = 1;
+  localparam int unsigned IrqMemErr = 2;
+  localparam int unsigned IrqDirtyLoss = 3;
+  localparam int unsigned IrqEccCorr = 4;
+
+  localparam int unsigned CtrlEnableBit = 0;
+  localparam int unsigned CtrlCntClearBit = 1;
+
+  typedef enum logic [2:0] {
+    RegNone,
+    RegReadOnly,
+    RegCtrl,
+    RegIrqStatus,
+    RegIrqEnable,
+    RegCfg,
+    RegCounter
+  } reg_kind_e;
+
+  logic                                       enable_q;
+  logic       [NumCfgWords-1:0][ApbDataW-1:0] cfg_word_q;
+  logic       [NumCfgWords-1:0][ApbDataW-1:0] cfg_word_d;
+  logic       [    NumIrqs-1:0]               irq_status_q;
+  logic       [    NumIrqs-1:0]               irq_status_d;
+  logic       [    NumIrqs-1:0]               irq_enable_q;
+  logic       [    NumIrqs-1:0]               irq_enable_d;
+  logic                                       irq_q;
+  logic       [   CounterW-1:0]               count_q      [NumCounters];
+  logic       [   CounterW-1:0]               count_d      [NumCounters];
+  logic       [            1:0]               count_add    [NumCounters];
+  logic       [NumCounters-1:0]               count_clear;
+
+  thb_event_t                                 events_q;
+  logic       [NumActivity-1:0]               active_q;
+
+  logic                                       setup;
+  logic                                       access;
+  logic       [      WordW-1:0]               word;
+  reg_kind_e                                  kind;
+  logic       [   ApbDataW-1:0]               read_value;
+  logic       [  CfgIndexW-1:0]               cfg_index;
+  logic       [CountIndexW-1:0]               count_index;
+  logic                                       refused;
+
+  logic                                       ready_q;
+  logic       [   ApbDataW-1:0]               prdata_q;
+  logic                                       pslverr_q;
+  logic                                       write_q;
+  reg_kind_e                                  write_kind_q;
+  logic       [      WordW-1:0]               write_word_q;
+
+  logic                                       write;
+  logic                                       ctrl_write;
+
+  assign setup  = psel_i && !penable_i;
+  assign access = psel_i && penable_i && ready_q;
+  assign word   = paddr_i[ApbAddrW-1:2];
+
+  // Read views padded to a power of two
+  logic [2**CfgIndexW-1:0][ApbDataW-1:0] cfg_read;
+  logic [ApbDataW-1:0] count_read[2**CountIndexW];
+
+  assign cfg_read = (2 ** CfgIndexW * ApbDataW)'(cfg_word_q);
+
+  for (genvar i = 0; i < 2 ** CountIndexW; i++) begin : g_count_read
+    if (i < NumCounters) begin : g_counter
+      assign count_read[i] = count_q[i];
+    end else begin : g_none
+      assign count_read[i] = '0;
+    end
+  end
+
+  // Address decode
+  always_comb begin
+    kind        = RegNone;
+    read_value  = '0;
+    cfg_index   = '0;
+    count_index = '0;
+
+    if (word == IdWord) begin
+      kind       = RegReadOnly;
+      read_value = IdValue;
+    end else if (word == VersionWord) begin
+      kind       = RegReadOnly;
+      read_value = VersionValue;
+    end else if (word == CtrlWord) begin
+      kind       = RegCtrl;
+      read_value = ApbDataW'(enable_q) << CtrlEnableBit;
+    end else if (word == StatusWord) begin
+      kind       = RegReadOnly;
+      read_value = ApbDataW'(cfg_o.enable);
+    end else if (word == IrqStatusWord) begin
+      kind       = RegIrqStatus;
+      read_value = ApbDataW'(irq_status_q);
+    end else if (word == IrqEnableWord) begin
+      kind       = RegIrqEnable;
+      read_value = ApbDataW'(irq_enable_q);
+    end else if (word >= CfgWord && word < CfgWord + WordW'(NumCfgWords)) begin
+      kind       = RegCfg;
+      cfg_index  = CfgIndexW'(word - CfgWord);
+      read_value = cfg_read[cfg_index];
+    end else if (word >= EventWord && word < EventWord + WordW'(NumEventCounters)) begin
+      kind        = RegCounter;
+      count_index = CountIndexW'(word - EventWord);
+      read_value  = count_read[count_index];
+    end else if (word >= ActiveWord && word < ActiveWord + WordW'(NumActivity)) begin
+      kind        = RegCounter;
+      count_index = CountIndexW'(CountActive) + CountIndexW'(word - ActiveWord);
+      read_value  = count_read[count_index];
+    end
+  end
+
+  always_comb begin
+    refused = 1'b0;
+    if (kind == RegNone) begin
+      refused = 1'b1;
+    end else if (pwrite_i) begin
+      refused = (kind == RegReadOnly) || (pstrb_i != 4'hf) || (kind == RegCfg && enable_q);
+    end
+  end
+
+  // Setup phase: read data, error and the write target
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q      <= 1'b0;
+      prdata_q     <= '0;
+      pslverr_q    <= 1'b0;
+      write_q      <= 1'b0;
+      write_kind_q <= RegNone;
+      write_word_q <= '0;
+    end else begin
+      ready_q <= 1'b1;
+      if (setup) begin
+        prdata_q     <= (refused || pwrite_i) ? '0 : read_value;
+        pslverr_q    <= refused;
+        write_q      <= pwrite_i && !refused;
+        write_kind_q <= kind;
+        write_word_q <= word;
+      end else begin
+        prdata_q  <= '0;
+        pslverr_q <= 1'b0;
+        write_q   <= 1'b0;
+      end
+    end
+  end
+
+  assign pready_o   = ready_q;
+  assign prdata_o   = prdata_q;
+  assign pslverr_o  = pslverr_q;
+
+  // Access phase writes
+  assign write      = access && write_q;
+  assign ctrl_write = write && (write_kind_q == RegCtrl);
+
+  always_comb begin
+    for (int i = 0; i < NumCfgWords; i++) begin
+      cfg_word_d[i] = cfg_word_q[i];
+      if (write && write_kind_q == RegCfg && write_word_q == CfgWord + WordW'(i)) begin
+        cfg_word_d[i] = pwdata_i & CfgMasks[i];
+      end
+    end
+  end
+
+  always_comb begin
+    count_clear = '0;
+    if (ctrl_write && pwdata_i[CtrlCntClearBit]) begin
+      count_clear = '1;
+    end
+    for (int i = 0; i < NumEventCounters; i++) begin
+      if (write && write_kind_q == RegCounter && write_word_q == EventWord + WordW'(i)) begin
+        count_clear[i] = 1'b1;
+      end
+    end
+    for (int i = 0; i < NumActivity; i++) begin
+      if (write && write_kind_q == RegCounter && write_word_q == ActiveWord + WordW'(i)) begin
+        count_clear[CountActive+i] = 1'b1;
+      end
+    end
+  end
+
+  // Interrupts; an event beats a clear of the same bit
+  always_comb begin
+    logic [NumIrqs-1:0] raised;
+    raised               = '0;
+    raised[IrqReqErr]    = events_q.fe_err_rsp || events_q.bad_size || events_q.bad_release;
+    raised[IrqDescErr]   = events_q.desc_err;
+    raised[IrqMemErr]    = events_q.mem_err || events_q.ecc_uncorrected || events_q.axi_err;
+    raised[IrqDirtyLoss] = events_q.dirty_loss;
+    raised[IrqEccCorr]   = events_q.ecc_corrected;
+
+    irq_status_d         = irq_status_q;
+    if (write && write_kind_q == RegIrqStatus) begin
+      irq_status_d = irq_status_q & ~pwdata_i[NumIrqs-1:0];
+    end
+    irq_status_d = irq_status_d | raised;
+
+    irq_enable_d = irq_enable_q;
+    if (write && write_kind_q == RegIrqEnable) begin
+      irq_enable_d = pwdata_i[NumIrqs-1:0];
+    end
+  end
+
+  // Counter increments
+  always_comb begin
+    count_add                  = '{default: '0};
+    count_add[CountCycles]     = 2'd1;
+    count_add[CountLookups]    = {1'b0, events_q.lookup_done};
+    count_add[CountErrRsp]     = 2'(events_q.fe_err_rsp) + 2'(events_q.lookup_err_rsp);
+    count_add[CountBadSize]    = {1'b0, events_q.bad_size};
+    count_add[CountBadRelease] = {1'b0, events_q.bad_release};
+    count_add[CountDescErr]    = {1'b0, events_q.desc_err};
+    count_add[CountMemErr]     = {1'b0, events_q.mem_err};
+    count_add[CountCacheHit]   = {1'b0, events_q.cache_hit};
+    count_add[CountCacheMiss]  = {1'b0, events_q.cache_miss};
+    count_add[CountEccCorr]    = {1'b0, events_q.ecc_corrected};
+    count_add[CountEccUncorr]  = {1'b0, events_q.ecc_uncorrected};
+    count_add[CountAxiErr]     = {1'b0, events_q.axi_err};
+    count_add[CountDirtyLoss]  = {1'b0, events_q.dirty_loss};
+    for (int unit = 0; unit < NumActivity; unit++) begin
+      count_add[CountActive+unit] = {1'b0, active_q[unit]};
+    end
+
+    for (int i = 0; i < NumCounters; i++) begin
+      count_d[i] = (count_clear[i] ? '0 : count_q[i]) + CounterW'(count_add[i]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q     <= 1'b0;
+      cfg_word_q   <= '0;
+      irq_status_q <= '0;
+      irq_enable_q <= '0;
+      irq_q        <= 1'b0;
+      count_q      <= '{default: '0};
+      events_q     <= '0;
+      active_q     <= '0;
+    end else begin
+      if (ctrl_write) begin
+        enable_q <= pwdata_i[CtrlEnableBit];
+      end
+      cfg_word_q   <= cfg_word_d;
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q        <= |(irq_status_d & irq_enable_d);
+      count_q      <= count_d;
+      events_q     <= events_i;
+      active_q     <= unit_active_i;
+    end
+  end
+
+  assign irq_o = irq_q;
+
+  // Configuration out
+  always_comb begin
+    cfg_o            = '0;
+    cfg_o.enable     = enable_q;
+    cfg_o.dir_base   = {cfg_word_q[CfgDirHi][AddrHiW-1:0], cfg_word_q[CfgDirLo]};
+    cfg_o.heap_base  = {cfg_word_q[CfgHeapHi][AddrHiW-1:0], cfg_word_q[CfgHeapLo]};
+    cfg_o.heap_size  = {cfg_word_q[CfgHeapSizeHi][AddrHiW-1:0], cfg_word_q[CfgHeapSizeLo]};
+    cfg_o.block_base = {cfg_word_q[CfgBlockHi][AddrHiW-1:0], cfg_word_q[CfgBlockLo]};
+    cfg_o.ckpt_base  = {cfg_word_q[CfgCkptHi][AddrHiW-1:0], cfg_word_q[CfgCkptLo]};
+    cfg_o.lb_count   = cfg_word_q[CfgLbCount][LbnW-1:0];
+    cfg_o.pb_count   = cfg_word_q[CfgPbCount][PbnW-1:0];
+  end
+
+  // Assertions
+  `THB_ASSERT_KNOWN(psel_known, psel_i)
+  `THB_ASSERT_KNOWN(events_known, events_i)
+  `THB_ASSERT_KNOWN(active_known, unit_active_i)
+  `THB_ASSERT(apb_enable_in_transfer, penable_i |-> psel_i)
+  `THB_ASSERT(apb_access_follows_setup, setup |=> psel_i && penable_i && $stable(paddr_i)
+                                        && $stable(pwrite_i))
+  `THB_ASSERT(apb_write_data_stable, setup && pwrite_i |=> $stable(pwdata_i) && $stable(pstrb_i))
+  `THB_ASSERT(irq_matches_registers, irq_o == |(irq_status_q & irq_enable_q))
+  `THB_ASSERT(cfg_locked_while_enabled, enable_q |=> $stable(cfg_word_q))
+  `THB_ASSERT(refused_write_changes_nothing, access && pwrite_i && pslverr_o |=> $stable
+                                             (cfg_word_q) && $stable(irq_enable_q))
+  `THB_COVER(locked_write_refused, setup && pwrite_i && kind == RegCfg && enable_q)
+  `THB_COVER(event_beats_clear, write && write_kind_q == RegIrqStatus && (events_q != '0))
+
+  // pprot_i is ignored by design
+  logic unused_pprot;
+  assign unused_pprot = ^pprot_i;
+
+endmodule
