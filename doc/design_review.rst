@@ -1,0 +1,155 @@
+Design review
+=============
+
+The plan was reviewed before design by reviewers who had no part in it and saw
+only the requirements and the plan. They worked concrete cases through it
+(operations meeting on the same state, full queues, errors and resets in
+mid-operation) and recomputed its budgets. A second review of the plan added
+rows R1 to R6. Every row below held against the plan and changed it; the last
+column names the test or run that covers it, or says that it is not covered yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - LPNs 10 to 12 share a PU at slots 0 to 2. Overwriting 11 cuts the run,
+       and the re-created run at 12 resolved to slot 0, which holds LPN 10. GC
+       then judged 12 stale.
+     - critical
+     - ppa entries are 43 bits and carry the run's start slot
+     - top-level lookup test of a cut shared PU (lookup of every remnant); the
+       GC part is not built yet
+   * - DR2
+     - A full-line write of a new 16 B copy overwrote three neighbouring 16 B
+       descriptors in the same line.
+     - critical
+     - full-line writes without fill only for lines the copy covers whole; 16
+       and 32 B classes use masked writes
+     - cache test of 16 and 32 B neighbours in one line; top-level lookups of
+       neighbours sharing a line
+   * - DR3
+     - Tag 1 writes X, tag 2 rewrites X, tag 3 writes Y in the same LB. The
+       exclusive grant waited for the marker at the head, so the host stream
+       deadlocked; sizes arriving out of order did the same.
+     - critical
+     - the exclusive grant needs no active reader and no other exclusive,
+       whatever markers are queued; markers gate only the lookups behind them
+     - front-end DR3 tests (rewrite with a write between, sizes in reverse
+       order); ownership protocol model
+   * - DR4
+     - A host batch programmed its first units into the end of PB 7 and stalled
+       at the reserve. PB 7 closed, became the victim, and was erased before
+       the batch committed.
+     - critical
+     - per-PB count of programmed units waiting for a commit; a PB joins the
+       bucket lists only at zero
+     - not built yet (block table, GC); ownership protocol model
+   * - DR5
+     - A checkpoint stored the open block's write pointer while GC copies below
+       it were uncommitted; recovery lost them.
+     - critical
+     - the checkpoint records per stream the oldest uncommitted unit as the
+       replay start
+     - not built yet (checkpoint and recovery)
+   * - DR6
+     - X written after a checkpoint into PB P, P collected and erased, then a
+       reset: recovery could not replay X's copy, so X came back old.
+     - critical
+     - a PB with units programmed since the last checkpoint is not erased until
+       the next checkpoint commits
+     - not built yet (GC, recovery); ownership protocol model
+   * - DR7
+     - The bucket index takes 1,025 values; a full PB wrapped to list 0 and GC
+       copied full blocks forever.
+     - major
+     - list = max(index, 1) - 1
+     - not built yet (block table)
+   * - DR8
+     - A lookup released its lock but its response was held by backpressure; GC
+       erased the victim and the response pointed at erased flash.
+     - major
+     - the erase fence waits for lookup tags, not locks
+     - not built yet (GC)
+   * - DR9
+     - Relocated survivors that were not consecutive each took their own PU, so
+       a victim needed two PBs to free one.
+     - critical
+     - LUs of one batch share a PU whenever they fit
+     - not built yet (write packer, GC)
+   * - DR10
+     - A run-length cm0 of 128 runs took 32 cycles in one decoder, half the
+       cached lookup rate.
+     - major
+     - four run-length decode lanes of four entries per cycle
+     - top-level cached throughput run
+   * - DR11
+     - At 5% load the lookup engine stayed enabled through each lookup's hit
+       latency, and the packer while a batch waited.
+     - major
+     - enables only on cycles with work; timers in the always-clocked part
+     - not covered yet (5% load power run needs the write path)
+   * - DR12
+     - 32 banks of 8 KiB with 512-bit rows cannot be built from 256x256
+       macros.
+     - minor
+     - 16 banks of 16 KiB, two macros each
+     - not covered yet (synthesis macro count)
+   * - DR13
+     - The 32-bit offset in 16 B granules reaches 64 GiB only.
+     - minor
+     - the 64 GiB limit and the heap-exhausted outcome are specified
+     - not built yet (heap allocator)
+   * - R1
+     - A batch closed PB A with uncommitted units, a checkpoint was taken before
+       the commit, and the batch was then acknowledged. Recovery replayed only
+       PBs written after the checkpoint and open blocks, so the acknowledged
+       write came back old; GC could even erase A first.
+     - critical
+     - the replay start is the oldest uncommitted unit across all PBs of the
+       stream, closed ones included, and such PBs are not erased until the next
+       checkpoint commits
+     - not built yet (checkpoint, recovery); planned test: that sequence with a
+       reset and full check
+   * - R2
+     - The free pool is at the reserve, host write W waits for a PB, lookup R to
+       the same LPN waits behind W's marker with its tag in use. The erase fence
+       waited for R's tag, R for W, W for the erased PB: deadlock.
+     - critical
+     - the fence waits only for tags already granted their lock
+     - not built yet (GC); ownership protocol model; planned directed test
+   * - R3
+     - A scrub copy from victim V waited in a busy channel while GC relocated the
+       same LU and erased V. The copy then programmed garbage with a valid OOB
+       record, which recovery replayed first.
+     - critical
+     - V's erase waits for issued scrub copies from it; unissued ones are
+       cancelled
+     - not built yet (GC, scrub); ownership protocol model
+   * - R4
+     - Scrub took the last free PB after GC had started a victim, so GC could
+       not place the survivors and no PB was ever freed.
+     - critical
+     - the reserve is for GC alone; scrub aborts rather than use it
+     - not built yet (scrub, block table); ownership protocol model
+   * - R5
+     - The OOB record gave only start offsets, so the last LU of a PU could not
+       be told from an uncompressed one and grew to a whole PU at every
+       rewrite.
+     - major
+     - the OOB record carries the end offset of the last LU (13 bits)
+     - format fixed in the package and :doc:`interface`; not covered yet (flash
+       command unit, scrub)
+   * - R6
+     - Freed heap space never moved between size classes, so first writes
+       failed as heap exhausted with most of the heap free.
+     - major
+     - the allocator splits larger free blocks and merges free buddies; buddy
+       state in DRAM and in the checkpoint
+     - not built yet (heap allocator); planned test: that sequence on a 1 MiB
+       heap

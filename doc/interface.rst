@@ -1,0 +1,366 @@
+Interface
+=========
+
+Thuban-FTL sits between the NVMe command engine, the compressor, the DRAM
+controller and the flash channel sequencers, and is configured over APB. All
+ports are synchronous to ``clk_i`` (533 MHz) and reset by the active-low
+asynchronous ``rst_ni``. Structured ports use the packed types of ``thb_pkg``;
+their bit positions are given below, most significant field first.
+
+This page, together with :doc:`descriptor` (the descriptor format and
+translation) and :doc:`registers` (the register map), specifies everything seen
+at the ports.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 10 58
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock for the whole block
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``xlt_req_valid_i`` / ``xlt_req_ready_o``
+     - in / out
+     - 1
+     - translation request handshake
+   * - ``xlt_req_i``
+     - in
+     - 47
+     - ``thb_xlt_req_t``: op [46], tag [45:40], lpn [39:0]
+   * - ``xlt_rsp_valid_o`` / ``xlt_rsp_ready_i``
+     - out / in
+     - 1
+     - translation response handshake
+   * - ``xlt_rsp_o``
+     - out
+     - 52
+     - ``thb_xlt_rsp_t``: tag [51:46], status [45:43], slot [42:40], pua [39:0]
+   * - ``rel_valid_i`` / ``rel_ready_o``
+     - in / out
+     - 1
+     - tag release handshake
+   * - ``rel_tag_i``
+     - in
+     - 6
+     - tag to release
+   * - ``csz_valid_i`` / ``csz_ready_o``
+     - in / out
+     - 1
+     - compressed-size handshake
+   * - ``csz_i``
+     - in
+     - 19
+     - ``thb_comp_size_t``: tag [18:13], size [12:0] (1 to 4,096 bytes)
+   * - ``m_axi_*``
+     - 
+     - 
+     - AXI4 master, see below
+   * - ``flash_cmd_valid_o`` / ``flash_cmd_ready_i``
+     - out / in
+     - 1
+     - flash command handshake
+   * - ``flash_cmd_o``
+     - out
+     - 1010
+     - ``thb_flash_cmd_t``, see below
+   * - ``flash_cpl_valid_i`` / ``flash_cpl_ready_o``
+     - in / out
+     - 1
+     - flash completion handshake
+   * - ``flash_cpl_i``
+     - in
+     - 882
+     - ``thb_flash_cpl_t``, see below
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address (bits 1:0 ignored)
+   * - ``pwdata_i`` / ``prdata_o``
+     - in / out
+     - 32
+     - APB4 data
+   * - ``pstrb_i`` / ``pprot_i``
+     - in
+     - 4 / 3
+     - APB4 write strobes and protection
+   * - ``pready_o`` / ``pslverr_o``
+     - out
+     - 1
+     - APB4 ready and error
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, see :doc:`registers`
+
+Every valid/ready channel follows the AXI rules. A transfer happens on a rising
+edge where valid and ready are both high. Once valid is high it stays high, with
+a stable payload, until the transfer. The sender never waits for ready before
+raising valid, and the receiver may wait for valid before raising ready.
+
+Translation channels
+--------------------
+
+The command engine owns 64 tags. A request carries an operation (0 lookup, 1
+write), a tag and a 40-bit LPN, whose bits 39:10 are the LBN and bits 9:0 the
+position in the LB. Every accepted request gets exactly one response with its
+tag, except that a request refused with ``RspErrTag`` gets that response in
+place of being started, and the tag's earlier request still gets its own.
+
+.. list-table:: Response status
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``RspOk``
+     - lookup: pua and slot give the LU's location; write: committed, pua and
+       slot give the new location
+   * - 1
+     - ``RspUnmapped``
+     - lookup of an LU never written (no descriptor, or a NULL run)
+   * - 2
+     - ``RspErrRange``
+     - LBN at or above ``LB_COUNT``
+   * - 3
+     - ``RspErrTag``
+     - tag already in use; the request is dropped
+   * - 4
+     - ``RspErrDesc``
+     - corrupt descriptor (see :doc:`descriptor`); mapping unchanged
+   * - 5
+     - ``RspErrMem``
+     - uncorrectable ECC or AXI error on a descriptor read; mapping unchanged
+   * - 6
+     - ``RspErrHeap``
+     - write group failed because the heap is exhausted; mapping unchanged
+   * - 7
+     - ``RspErrWrite``
+     - write refused because this build has no write path
+
+Fields other than the tag and status are zero unless the status is ``RspOk``.
+
+Tag life cycle. A tag is in use from the cycle its request is accepted until the
+cycle its release is accepted. The command engine releases a tag only after its
+response, and after any flash read that uses the returned location. A release of
+a tag that is not in use, or whose response has not been sent, is dropped and
+counted (``BAD_RELEASE``) and raises ``REQ_ERR``. An error response other than
+``RspErrTag`` still needs its release.
+
+Lookups. A lookup takes a shared lock on its LB, is translated from the
+descriptor and answered. While the tag is in use, the PU it returned is not
+erased.
+
+Writes. A write request reserves the LU's place in the ordering of its LB. Its
+compressed size follows on ``csz_i``; a size for a tag that is not a write
+waiting for its size is dropped, counted (``BAD_SIZE``) and raises
+``REQ_ERR``. The response comes after the LU is programmed and committed. This
+build has no write path, so every write is answered ``RspErrWrite`` and its tag
+must be released as usual.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - two requests with one tag in use
+     - the second is answered ``RspErrTag`` and dropped
+   * - lookup after a write to the same LPN
+     - the lookup sees the write: it is answered after the write commits, with
+       the new location
+   * - lookup before a write to the same LPN
+     - the lookup returns the old location; the tag keeps that PU from being
+       erased until the release
+   * - two writes to one LPN
+     - they commit in arrival order; the second is held until the first
+       commits, so the last one wins
+   * - writes to different LPNs of one LB
+     - they commit in arrival order of their batch; sizes may arrive in any
+       order
+   * - lookups to one LB
+     - they proceed in parallel and may be answered in any order
+   * - lookups to different LBs, or any requests to different LBs
+     - order free
+   * - requests to one cache line or heap block
+     - handled inside the block; the outcome is that of the LB rules above
+   * - release and a new request with the same tag in one cycle
+     - the request sees the tag still in use and is answered ``RspErrTag``
+
+AXI4 master
+-----------
+
+The AXI4 master has 256-bit data, 40-bit addresses and 6-bit IDs, and moves only
+descriptor-cache lines. Every transfer is one 64-byte line as a 2-beat INCR burst
+(``AxLEN`` 1, ``AxSIZE`` 5, ``AxBURST`` 1) at a 64-byte aligned address, so no
+burst crosses a 4 KiB boundary. Reads use ``ARID`` 0 to 31, one per
+outstanding line fill, and may return out of order across IDs. Writes use IDs 0
+to 7 with all strobes set. ``AxLOCK``, ``AxCACHE`` and ``AxPROT`` are 0. A read
+or write answered SLVERR or DECERR is reported to the requester as a memory
+error, counted (``AXI_ERR``) and raises ``MEM_ERR``. The master keeps ``RREADY``
+and ``BREADY`` low during reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signals
+     - Use
+   * - ``m_axi_aw{id,addr,len,size,burst,lock,cache,prot,valid}_o``, ``m_axi_awready_i``
+     - write-back address
+   * - ``m_axi_w{data,strb,last,valid}_o``, ``m_axi_wready_i``
+     - write-back data
+   * - ``m_axi_b{id,resp,valid}_i``, ``m_axi_bready_o``
+     - write response
+   * - ``m_axi_ar{id,addr,len,size,burst,lock,cache,prot,valid}_o``, ``m_axi_arready_i``
+     - fill address
+   * - ``m_axi_r{id,data,resp,last,valid}_i``, ``m_axi_rready_o``
+     - fill data
+
+DRAM layout
+-----------
+
+Software places four regions in DRAM through the configuration registers. The
+directory holds ``LB_COUNT`` 32-bit entries from ``DIR_BASE``. The heap spans
+``HEAP_SIZE`` bytes from ``HEAP_BASE`` and holds the descriptors. The block
+table and the checkpoint staging area start at ``BLOCK_BASE`` and
+``CKPT_BASE``. Regions must not overlap and must be 64-byte aligned. The 32-bit
+directory entry counts 16-byte granules, so the heap reaches at most 64 GiB;
+past that the heap is exhausted.
+
+Out-of-band record
+------------------
+
+Every programmed PU carries an OOB record (``thb_oob_t``, 871 bits).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Field
+     - Bits
+     - Meaning
+   * - slots[i]
+     - 111 + 95i + 94 : 111 + 95i
+     - per slot i = 0 to 7, see below
+   * - end_offset
+     - 110:98
+     - byte offset of the end of the last LU (1 to 4,096)
+   * - count
+     - 97:94
+     - number of LUs in the PU (1 to 8)
+   * - open_serial
+     - 93:62
+     - block-open serial of the PU's PB
+   * - seq
+     - 61:30
+     - global program sequence number
+   * - timestamp
+     - 29:2
+     - time of the program
+   * - stream
+     - 1:0
+     - 0 host, 1 GC, 2 scrub, 3 checkpoint
+
+Each slot holds, from its own bit 94 down: lpn [94:55], offset [54:43] (byte
+offset of the LU in the PU), src_pua [42:3] and src_slot [2:0] (source of a GC
+or scrub copy, NULL for the host stream). Slots at and above count are zero.
+The size of LU i is the next slot's offset minus its own, and the last LU's size
+is end_offset minus its offset. A size of 4,096 means the LU is stored
+uncompressed, which only a PU with one LU can hold.
+
+The end offset was added to the record of the plan, which gave only start
+offsets, so that the last LU of a PU can be told from an uncompressed one and
+GC and scrub rewrite it at its own size.
+
+Flash commands
+--------------
+
+``thb_flash_cmd_t`` (1010 bits): oob [1009:139], host_tag [138:91] (tag of slot
+i in bits 91 + 6i + 5 : 91 + 6i), dram_addr [90:51], pua [50:11], op [10:8],
+id [7:0].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 68
+
+   * - op
+     - Name
+     - Action
+   * - 0
+     - ``FlashReadOob``
+     - read the OOB record of PU ``pua``
+   * - 1
+     - ``FlashReadDram``
+     - read PU ``pua`` into DRAM at ``dram_addr``
+   * - 2
+     - ``FlashProgram``
+     - program PU ``pua`` with ``oob``; slot i's data comes from the host buffer
+       of ``host_tag[i]`` on the host stream, or from the OOB's src_pua and
+       src_slot on the GC and scrub streams
+   * - 3
+     - ``FlashProgramDram``
+     - program PU ``pua`` from DRAM at ``dram_addr`` with ``oob``
+   * - 4
+     - ``FlashErase``
+     - erase PB ``pua[39:10]``
+
+``thb_flash_cpl_t`` (882 bits): oob [881:11] (read commands only), status
+[10:8], id [7:0]. Status 0 OK, 1 erased (the PU read was never programmed), 2
+program fail, 3 erase fail, 4 uncorrectable. A completion whose id is not
+outstanding is dropped and counted. This build has no flash command unit: it
+never raises ``flash_cmd_valid_o`` and holds ``flash_cpl_ready_o`` low.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Outcome
+   * - LBN at or above ``LB_COUNT``, tag in use
+     - error response, ``ERR_RSP`` counter, ``REQ_ERR`` interrupt
+   * - size for an unknown tag, release of a free tag or before its response
+     - transfer dropped, ``BAD_SIZE`` or ``BAD_RELEASE`` counter, ``REQ_ERR``
+   * - uncorrectable ECC or AXI error on a descriptor read
+     - ``RspErrMem`` for that lookup, mapping kept, ``MEM_ERR``
+   * - single-bit ECC error
+     - corrected and written back, ``ECC_CORR`` counter and interrupt bit
+   * - corrupt descriptor
+     - ``RspErrDesc``, mapping kept, ``DESC_ERR``
+   * - uncorrectable error on a dirty cache line
+     - line dropped, ``DIRTY_LOSS``
+
+Reset and bring-up
+------------------
+
+``rst_ni`` resets every unit at once. While it is low no port accepts a
+transfer: every ready and valid output is low and ``pready_o`` is low. After
+reset the block is offline. APB works from the first cycle after reset ends; the
+translation ports (request, release, size) stay not ready until software sets
+``CTRL.ENABLE``, after programming the DRAM regions and counts. Software sets
+``CTRL.ENABLE`` only when DRAM holds a consistent directory and heap (all
+directory entries 0 for a new drive). Clearing ``CTRL.ENABLE`` stops the
+translation ports from accepting; work already accepted completes. All cached
+state is lost at reset, so software flushes nothing across it.

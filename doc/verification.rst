@@ -1,0 +1,108 @@
+Verification
+============
+
+The block has one transaction-level reference model in C++ (``dv/ref``), written
+from :doc:`descriptor` and :doc:`interface` without reading the RTL. It keeps a
+flat map from every LPN to its PU and slot, the logical state of every LB, and
+the descriptor codec in both directions. The top-level testbench preloads DRAM
+with descriptors that the model encodes, drives the translation ports with a
+command-engine model, and checks every response against the model. The front
+end and the descriptor cache, the two hardest units, have testbenches of their
+own. All tests are self-checking, run on fixed seeds with a cycle watchdog and
+assertions on, and print one PASS or FAIL line.
+
+``make test`` runs every test in the simulator. ``make lint`` runs Verilator
+``-Wall`` and slang on each shipped file list, and ``make elab`` runs the
+synthesis tool's elaboration check, which refuses latches, combinational loops
+and undriven or multiply driven nets. ``make model`` runs the protocol models
+(:doc:`protocol_models`) outside CI.
+
+Environment models
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Model
+     - Behaviour
+   * - command engine
+     - 64 tags, random lookup and write mix, releases after a random delay,
+       response backpressure
+   * - DRAM
+     - AXI4 slave with a sparse store, variable or fixed latency, backpressure on
+       every channel, reads out of order across IDs, injected SLVERR and DECERR,
+       protocol checks on the master's side
+   * - APB driver
+     - programs the configuration and reads counters through ``include/thb_regs.h``
+   * - compressor, flash
+     - idle until the write path exists
+
+Test plan
+---------
+
+Status is kept in the README's results and known-issues lists; this table is the
+plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Area
+     - Tests
+   * - common cells
+     - FIFO, skid buffer and arbiter against queue models; SECDED with every
+       single-bit position and random double errors; RAM wrappers against an
+       array model
+   * - front end
+     - random lookups, writes, sizes, commits, exclusive requests and background
+       lookups against a lock-table model (exclusivity, FIFO order per LB, read
+       after write, progress); same-LPN rewrite with a write to another LPN in
+       between; sizes in reverse order; tag, range, size and release errors;
+       reset in mid-traffic and a request in the first cycle after it
+   * - register unit
+     - reset values, access types, PSLVERR, write-one-to-clear, counters, the
+       configuration lock, reset in mid-access
+   * - descriptor cache and AXI master
+     - random multi-client traffic against a flat memory model with ECC errors
+       injected; dirty eviction with a miss in flight; CAS racing writes; 16 and
+       32 byte neighbours in one line; all MSHRs busy; flush-all and
+       invalidate-all; AXI errors; reset in mid-traffic; hit rate, hit latency and
+       miss throughput
+   * - lookup path (top level)
+     - block form, straddle with offset sum m and m - 1, compressed cm0,
+       page-mapped runs, runs at nonzero slots, NULL runs, missing descriptors,
+       descriptors spanning lines, ppa entries straddling lines, the 6,044-byte
+       worst case, run-length maps, corrupt descriptors, ECC and AXI errors, tag
+       reuse, range errors, backpressure, reset, random mixes, throughput on hits
+       and on misses
+   * - write path, GC, scrub, recovery
+     - not built; the design review rows name their planned tests
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Where
+   * - offset sum exactly m, and m - 1
+     - top-level straddle test
+   * - run-length map at each width code 1 to 7, and a plain map
+     - top-level random population
+   * - run starting at slot 1 to 7
+     - top-level DR1 test
+   * - ppa entry straddling two lines
+     - top-level worst-case test
+   * - lookup waiting behind a marker, then granted by the commit
+     - front-end random test
+   * - exclusive request granted with markers queued
+     - front-end DR3 test
+   * - miss merged into an MSHR, miss served from the write-back buffer
+     - cache random test
+   * - all 32 MSHRs busy
+     - cache directed test
+   * - single and double ECC error
+     - cache random test, top-level error test
