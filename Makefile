@@ -10,13 +10,14 @@ include tools/tools.mk
 LINT_WAIVERS := rtl/common/thb_lint.vlt
 MODELS_F := dv/models.f
 
-# Shipped builds: top module and its file list
-SHIPPED := thb_top:rtl/thb_top.f
+# Shipped builds: top module, file list and parameters (the front end is also
+# built with its write path for the units that will use it)
+SHIPPED := thb_top:rtl/thb_top.f: thb_fe:rtl/thb_fe.f:-GWritePathEn=1
 
 .PHONY: all lint elab test model clean
 all: lint test elab
 
-TESTS := test-common
+TESTS := test-common test-cache
 test: $(TESTS)
 
 # Common cells: SystemVerilog benches
@@ -32,11 +33,11 @@ test-common:
 
 lint:
 	@for build in $(SHIPPED); do \
-	  top=$${build%%:*}; list=$${build#*:}; \
-	  echo "lint $$top: verilator"; \
-	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $$top -f $(MODELS_F) -f $$list; \
-	  echo "lint $$top: slang"; \
-	  slang -q --top $$top -f $(MODELS_F) -f $$list; \
+	  IFS=: read -r top list params <<< "$$build"; \
+	  echo "lint $$top $$params: verilator"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) --top-module $$top $$params -f $(MODELS_F) -f $$list; \
+	  echo "lint $$top $$params: slang"; \
+	  slang -q --top $$top $$params -f $(MODELS_F) -f $$list; \
 	done
 
 elab:
@@ -45,5 +46,41 @@ elab:
 model:
 	model/run.sh
 
+include tools/synth.mk
+
+# Synthesis: each unit with the package and common cells, and the whole block
+SYNTH_UNITS := fe lookup dcache axi_master regs top
+SYNTH_COMMON := +incdir+rtl/common rtl/thb_pkg.sv -f rtl/common.f
+SYNTH_FILES_fe := $(SYNTH_COMMON) -f rtl/fe.f
+SYNTH_FILES_lookup := $(SYNTH_COMMON) -f rtl/lookup.f
+SYNTH_FILES_dcache := $(SYNTH_COMMON) -f rtl/cache.f
+SYNTH_FILES_axi_master := $(SYNTH_COMMON) -f rtl/cache.f
+SYNTH_FILES_regs := $(SYNTH_COMMON) -f rtl/regs.f
+SYNTH_FILES_top := -f rtl/thb_top.f
+
+.PHONY: synth $(addprefix synth-,$(SYNTH_UNITS))
+synth: $(addprefix synth-,$(SYNTH_UNITS))
+$(addprefix synth-,$(SYNTH_UNITS)): synth-%:
+	$(call SYNTH_RUN,thb_$*,$(SYNTH_FILES_$*))
+
 clean:
 	rm -rf $(BUILD)
+
+# Descriptor cache and AXI master: C++ harness
+CACHE_OBJ := $(BUILD)/cache/obj
+.PHONY: build-cache test-cache
+build-cache:
+	@mkdir -p $(BUILD)/cache
+	@g++ -std=c++17 -O2 -Wall -o $(BUILD)/cache/axi_dram_test dv/tb/axi_dram_test.cpp dv/tb/axi_dram.cpp
+	@$(SIM_CC) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+	  -Mdir $(CACHE_OBJ) --top-module tb_cache_top -f dv/cache/tb_cache.f $(LINT_WAIVERS) \
+	  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/cache" \
+	  dv/cache/cache_tests.cpp dv/cache/cache_bench.cpp dv/tb/axi_dram.cpp -o simv \
+	  > $(BUILD)/cache/build.log 2>&1 || { tail -30 $(BUILD)/cache/build.log; echo "FAIL cache build"; exit 1; }
+
+test-cache: build-cache
+	@$(BUILD)/cache/axi_dram_test
+	@fail=0; while read test seed; do \
+	  $(CACHE_OBJ)/simv $$test $$seed > $(BUILD)/cache/$$test.log 2>&1 || fail=1; \
+	  tail -n 1 $(BUILD)/cache/$$test.log; \
+	done < <(grep -v '^#' dv/cache/tests.list); exit $$fail

@@ -1,0 +1,45 @@
+# Constraints for every synthesis top (units and thb_top), in ps
+
+set clock_port clk_i
+set clock_period 1876
+
+create_clock -name clk -period $clock_period [get_ports $clock_port]
+
+# Port delays count from a virtual clock of the same period, so the budget
+# below is measured from the edge at our registers, which the neighbours'
+# flops share.
+create_clock -name clk_ports -period $clock_period
+
+# Port budget
+#
+# Every port is taken to face a flop in the neighbouring block. An input may
+# arrive 40% into the cycle (750 ps), which leaves the neighbour its
+# clock-to-Q, a few gates and the wire. An output must settle 40% before the
+# next edge for the same reason. Logic between a port and a flop therefore
+# gets 1,126 ps and a path straight through from input to output gets 376 ps.
+# The minimum delays are the fast-corner clock-to-Q of a flop (30 ps) on
+# inputs and a 10 ps hold at the receiving flop on outputs.
+set port_share 0.4
+set input_max [expr {round($port_share * $clock_period)}]
+set output_max [expr {round($port_share * $clock_period)}]
+set input_min 30
+set output_min -10
+
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay -max $input_max -clock clk_ports $data_inputs
+set_input_delay -min $input_min -clock clk_ports $data_inputs
+set_output_delay -max $output_max -clock clk_ports [all_outputs]
+set_output_delay -min $output_min -clock clk_ports [all_outputs]
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 1.0 [all_outputs]
+
+# Reset
+#
+# rst_ni is timed where it meets data pins but not at the asynchronous clear
+# pins. Before placement the reset net is unbuffered, so its recovery check
+# would only measure the missing tree. Recovery and removal are left to
+# layout, after the reset tree is built.
+set_false_path -from [get_ports rst_ni] -to [all_registers -async_pins]
