@@ -14,10 +14,10 @@ MODELS_F := dv/models.f
 # built with its write path for the units that will use it)
 SHIPPED := thb_top:rtl/thb_top.f: thb_fe:rtl/thb_fe.f:-GWritePathEn=1
 
-.PHONY: all lint elab test model clean
+.PHONY: all lint elab test model mutants clean
 all: lint test elab
 
-TESTS := test-common test-cache
+TESTS := test-common test-regs test-fe test-cache
 test: $(TESTS)
 
 # Common cells: SystemVerilog benches
@@ -45,6 +45,9 @@ elab:
 
 model:
 	model/run.sh
+
+mutants:
+	dv/mutants/run.sh
 
 include tools/synth.mk
 
@@ -84,3 +87,33 @@ test-cache: build-cache
 	  $(CACHE_OBJ)/simv $$test $$seed > $(BUILD)/cache/$$test.log 2>&1 || fail=1; \
 	  tail -n 1 $(BUILD)/cache/$$test.log; \
 	done < <(grep -v '^#' dv/cache/tests.list); exit $$fail
+
+# Register unit: C++ harness through APB
+.PHONY: build-regs test-regs
+build-regs:
+	@mkdir -p $(BUILD)/regs
+	@$(SIM_CC) --cc --exe --build -j $(JOBS) --assert -O2 -Mdir $(BUILD)/regs/obj --top-module thb_regs_tb \
+	  -f dv/regs/regs_tb.f dv/regs/regs_main.cpp -CFLAGS -I$(CURDIR)/include -o regs_sim \
+	  > $(BUILD)/regs/build.log 2>&1 || { tail -30 $(BUILD)/regs/build.log; echo "FAIL regs build"; exit 1; }
+
+test-regs: build-regs
+	@fail=0; while read test seed; do \
+	  $(BUILD)/regs/obj/regs_sim +test=$$test +seed=$$seed > $(BUILD)/regs/$$test.$$seed.log 2>&1 || fail=1; \
+	  tail -n 1 $(BUILD)/regs/$$test.$$seed.log; \
+	done < <(grep -v '^#' dv/regs/tests.list); exit $$fail
+
+# Front end: C++ harness, with and without the write path
+.PHONY: build-fe test-fe
+build-fe:
+	@mkdir -p $(BUILD)/fe
+	@for path in 0 1; do \
+	  $(SIM_CC) --cc --exe --build -j $(JOBS) --assert -O2 -Mdir $(BUILD)/fe/obj$$path --top-module thb_fe_tb \
+	    -GWritePathEn=$$path -f dv/fe/fe_tb.f dv/fe/fe_env.cpp dv/fe/fe_main.cpp -o fe_sim \
+	    > $(BUILD)/fe/build$$path.log 2>&1 || { tail -30 $(BUILD)/fe/build$$path.log; echo "FAIL fe build"; exit 1; }; \
+	done
+
+test-fe: build-fe
+	@fail=0; while read path test seed; do \
+	  $(BUILD)/fe/obj$$path/fe_sim +test=$$test +seed=$$seed > $(BUILD)/fe/$$test.$$path.$$seed.log 2>&1 || fail=1; \
+	  tail -n 1 $(BUILD)/fe/$$test.$$path.$$seed.log; \
+	done < <(grep -v '^#' dv/fe/tests.list); exit $$fail

@@ -1,0 +1,90 @@
+// Register unit under test, with cfg_o split into fields and events given by name
+`include "thb_assert.svh"
+
+module thb_regs_tb
+  import thb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4
+    input  logic                psel_i,
+    input  logic                penable_i,
+    input  logic                pwrite_i,
+    input  logic [ApbAddrW-1:0] paddr_i,
+    input  logic [ApbDataW-1:0] pwdata_i,
+    input  logic [         3:0] pstrb_i,
+    input  logic [         2:0] pprot_i,
+    output logic [ApbDataW-1:0] prdata_o,
+    output logic                pready_o,
+    output logic                pslverr_o,
+
+    // Events in the harness's order, see the assignments below
+    input logic [           12:0] events_i,
+    input logic [NumActivity-1:0] unit_active_i,
+
+    // Configuration
+    output logic             cfg_enable_o,
+    output logic [ LbnW-1:0] cfg_lb_count_o,
+    output logic [ PbnW-1:0] cfg_pb_count_o,
+    output logic [AddrW-1:0] cfg_dir_base_o,
+    output logic [AddrW-1:0] cfg_heap_base_o,
+    output logic [AddrW-1:0] cfg_heap_size_o,
+    output logic [AddrW-1:0] cfg_block_base_o,
+    output logic [AddrW-1:0] cfg_ckpt_base_o,
+
+    output logic irq_o
+);
+
+  thb_cfg_t   cfg;
+  thb_event_t events;
+
+  always_comb begin
+    events.lookup_done     = events_i[0];
+    events.fe_err_rsp      = events_i[1];
+    events.lookup_err_rsp  = events_i[2];
+    events.bad_size        = events_i[3];
+    events.bad_release     = events_i[4];
+    events.desc_err        = events_i[5];
+    events.mem_err         = events_i[6];
+    events.cache_hit       = events_i[7];
+    events.cache_miss      = events_i[8];
+    events.ecc_corrected   = events_i[9];
+    events.ecc_uncorrected = events_i[10];
+    events.axi_err         = events_i[11];
+    events.dirty_loss      = events_i[12];
+  end
+
+  always_comb begin
+    cfg_enable_o     = cfg.enable;
+    cfg_lb_count_o   = cfg.lb_count;
+    cfg_pb_count_o   = cfg.pb_count;
+    cfg_dir_base_o   = cfg.dir_base;
+    cfg_heap_base_o  = cfg.heap_base;
+    cfg_heap_size_o  = cfg.heap_size;
+    cfg_block_base_o = cfg.block_base;
+    cfg_ckpt_base_o  = cfg.ckpt_base;
+  end
+
+  thb_regs u_dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .paddr_i      (paddr_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (pprot_i),
+      .prdata_o     (prdata_o),
+      .pready_o     (pready_o),
+      .pslverr_o    (pslverr_o),
+      .cfg_o        (cfg),
+      .events_i     (events),
+      .unit_active_i(unit_active_i),
+      .irq_o        (irq_o)
+  );
+
+  `THB_ASSERT_KNOWN(outputs_known, {pready_o, pslverr_o, irq_o, prdata_o})
+
+endmodule
