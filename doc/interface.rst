@@ -213,7 +213,10 @@ The AXI4 master has 256-bit data, 40-bit addresses and 6-bit IDs, and moves only
 descriptor-cache lines. Every transfer is one 64-byte line as a 2-beat INCR burst
 (``AxLEN`` 1, ``AxSIZE`` 5, ``AxBURST`` 1) at a 64-byte aligned address, so no
 burst crosses a 4 KiB boundary. Reads use ``ARID`` 0 to 31, one per
-outstanding line fill, and may return out of order across IDs. Writes use IDs 0
+outstanding line fill, and may return out of order across IDs. The two beats
+of one read burst must arrive back to back: the master does not accept read
+data interleaved between bursts of different IDs at beat level (its read
+interleaving depth is one). Writes use IDs 0
 to 7 with all strobes set. ``AxLOCK``, ``AxCACHE`` and ``AxPROT`` are 0. A read
 or write answered SLVERR or DECERR is reported to the requester as a memory
 error, counted (``AXI_ERR``) and raises ``MEM_ERR``. The master keeps ``RREADY``

@@ -1,0 +1,466 @@
+Descriptor cache and AXI4 master
+================================
+
+The descriptor cache holds 256 KiB of DRAM in 64-byte lines, 8 ways by 512
+sets, write-back and write-allocate with tree pseudo-LRU replacement. Six
+clients share it through one round-robin arbiter. Behind it the AXI4 master
+turns line fills and write-backs into 2-beat bursts on the 256-bit DRAM port.
+
+A line address is the byte address shifted right by 6 (34 bits). The low 9 bits
+of the line address pick the set and the upper 25 bits are the tag. Bit ``b`` of
+a 512-bit line is bit ``b mod 8`` of byte ``b / 8``, and the first AXI beat
+carries bytes 0 to 31.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Array
+     - Shape
+     - Built from
+   * - tags
+     - 512 rows of 8 x 25 bits, all ways read at once
+     - ``thb_ram_1r1w`` (register-file macros)
+   * - valid, dirty, pending
+     - one bit per line each
+     - flops
+   * - pseudo-LRU
+     - 7 bits per set
+     - flops
+   * - data
+     - 16 banks of 256 x 512 bits
+     - ``thb_ram_sp``, two fakeram7_256x256 per bank
+   * - check bits
+     - 16 banks of 256 x 11 bits, beside the data banks
+     - ``thb_ram_sp``, one fakeram7_256x32 per bank, 11 columns used
+   * - parked requests
+     - 32 entries of 692 bits (client and whole request)
+     - ``thb_ram_1r1w`` (register-file macros)
+
+Way ``w`` of set ``s`` lives in bank ``2 * w + s[8]`` at row ``s[7:0]``. A bank
+is enabled only on a cycle when a pipeline stage reads or writes that line, so
+every other bank keeps its macro enables low. Each line carries the 11-bit
+SECDED code of the common library over its 512 data bits. The check bits sit in
+a small macro beside each data bank and share its enable, because 45,056 bits
+of flops would cost more area and clock power than 16 macros.
+
+Pipeline
+--------
+
+One operation enters the pipeline per cycle. Client requests, replays of parked
+requests, fill installs and the internal retry and flush steps all use the same
+stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - Pick one source by fixed priority: fill install, flush step, retry,
+       replay, then the client arbiter. The winner enters S1.
+   * - S1
+     - Two-entry skid register. The head reads the tag row of its set.
+   * - S2
+     - Compare the eight tags, look up the MSHRs and the write-back buffer,
+       choose the victim, update valid, dirty, pending and pseudo-LRU, allocate
+       MSHRs, park entries and write-back slots, and write the tag row.
+   * - S3
+     - Read the addressed data bank and its check bits.
+   * - S4
+     - Select the bank output and decode SECDED.
+   * - S5
+     - Merge write data, compare and swap, encode SECDED, write the bank, push
+       an evicted line into the write-back buffer and register the response.
+
+S2 is the only stage that can stall, and only S0 and S1 wait behind it. S3 to S5
+never stop, so a stall lasts at most three cycles (see Stalls below).
+
+Latency
+~~~~~~~
+
+A request accepted in cycle ``n`` (``req_valid_i`` and ``req_ready_o`` both
+high) that hits answers with ``rsp_valid_o`` in cycle ``n + 6`` when nothing
+stalls it. The same holds for every operation that hits, writes included. A
+full-line write that misses also answers in ``n + 6``, because it needs no fill.
+A read miss answers 19 cycles later than the DRAM latency from ``ARVALID`` to
+the first ``RVALID`` (99 cycles with an 80-cycle DRAM in simulation). The
+longest path in synthesis at the ASAP7 slow corner is the SECDED encode in S5,
+which meets the 1,876 ps clock by the synthesis estimate of the layout.
+
+Acceptance
+~~~~~~~~~~
+
+The grant of the client arbiter is a register, so ``req_ready_o`` never
+depends on ``req_valid_i``. ``req_ready_o`` can be high for the granted client
+while it has no request, and is high only when all of these hold:
+
+* the skid register in S1 has room and no higher-priority source wants S0,
+* enough MSHRs, park entries and write-back slots are free for every client
+  request already in S1 and S2 plus this one (each may need one of each),
+* no flush-all or invalidate-all is in progress,
+* the cache is out of reset. ``req_ready_o`` stays low during reset and in the
+  first cycle after it.
+
+The grant stays with a client as long as it keeps a request up, so one busy
+client can issue every cycle. After each acceptance, and whenever the granted
+client has no request, the grant moves round-robin to the next client with a
+request, which takes effect the next cycle. A client that holds its request is
+therefore served within six acceptances. A barrier (below) keeps the grant
+until it is accepted.
+
+Hits, misses and MSHRs
+----------------------
+
+A request that hits in S2 goes straight on to S3. A request that misses is
+*parked*: its whole payload goes into a 32-entry park buffer, tied to the MSHR
+of its line. There are 32 MSHRs. A miss to a line with no MSHR takes a free
+MSHR, picks a victim way and marks that way pending, writes the new tag at once,
+and sends a fill request with ``mshr`` as the AXI read ID. A miss to a line that
+already has an MSHR is merged: it parks behind the requests already on that MSHR
+and sends nothing.
+
+When the fill arrives it is installed in the reserved way through the pipeline.
+The MSHR then turns to replay. Its parked requests re-enter S0, oldest first,
+and execute as hits. While an MSHR exists, new requests to its line park behind
+it even when the line is already installed. The MSHR is freed, and the pending
+mark cleared, when its last parked request has been replayed. Requests to other
+lines keep hitting and missing meanwhile.
+
+An MSHR goes through these states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - State
+     - Meaning
+   * - free
+     - not in use
+   * - no way
+     - every way of the set is pending or held (below), so no victim could be
+       chosen and no fill has been sent. Whenever an MSHR is freed or a
+       write-back slot is released, each such MSHR is retried through the
+       pipeline.
+   * - wait
+     - the way is reserved and pending (not valid), the fill is in flight
+   * - replay
+     - the line is valid and still pending, parked requests are being replayed
+
+The victim is the first way that is invalid and not pending, otherwise the
+pseudo-LRU way if it is not pending or held, otherwise the first way that is
+neither. A pending way is never chosen, so a line with a fill in flight or with
+requests still to replay stays where it is.
+
+Write-back buffer
+-----------------
+
+A dirty victim is read in S3 and put into one of 8 write-back slots in S5. The
+slot is reserved in S2 with the victim's line address, so a later miss to that
+line sees it at once. A slot is released when the AXI write response for it
+arrives.
+
+A miss to a line held in the write-back buffer takes the data from the slot
+instead of DRAM. It still takes an MSHR and parks, but the line is installed in
+a new way in the same pass, marked dirty, and the request replays at once. The
+slot records that way as *held*. A held way is not chosen as a victim and is not
+written back by a flush until the slot is released, so the buffer never holds
+two copies of one line and two writes of one line are never in flight together.
+If the miss meets a slot whose data has not arrived yet (its eviction is still
+in S3 to S5), it waits in S2 until the data is there.
+
+A full-line write needs no fill. If it misses, it allocates a way, writes the
+line and answers without an MSHR, unless the line has an MSHR, in which case it
+parks like any other request.
+
+Stalls
+------
+
+Reads happen in S3 and writes in S5, so two operations can meet on one bank or
+one line. These are the only stalls in S2:
+
+* The S2 operation reads a line in S3 next cycle while the S3 operation will
+  change that line (full-line write, masked write, CAS, fill or install). The
+  S2 operation waits, so that it reads the line after the write.
+* The S2 operation reads a bank in S3 next cycle while the S4 operation will
+  change a line in that bank in S5. The S2 operation waits a cycle, because the
+  bank has one port.
+* The S2 operation overwrites a line without reading it (full-line write hit)
+  or takes it as a victim, while an operation in S3 or S4 reads that same line
+  in place. It waits until that read has passed S4, because an uncorrectable
+  error found there invalidates the line.
+* A miss meets a write-back slot whose data is not yet in (above).
+
+Together the first two make every S3 read of a line come after the S5 write of
+any earlier change to it, so S3 to S5 need no bypass. Reads never wait for
+reads, so a stream of hits runs at one per cycle even on one line. A read that
+corrects a single-bit error writes the line back in S5 only if S3 is not
+reading the same bank in that cycle. Otherwise the write-back is skipped, and
+the next read of the line, which sees the same bits, corrects it again.
+
+The tag row is read in S1, one cycle before S2 uses it, so a tag written by the
+operation just ahead is taken from that operation rather than the array. This
+is the only bypass in the cache.
+
+Operations
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 18 12
+
+   * - ``op``
+     - Effect
+     - ``data``
+     - ``cas_ok``
+   * - ``CacheRead``
+     - returns the line
+     - the line
+     - 0
+   * - ``CacheWriteMask``
+     - reads the line and replaces byte ``i`` with ``data`` byte ``i`` where
+       ``byte_en[i]`` is set, then marks it dirty
+     - 0
+     - 0
+   * - ``CacheWriteFull``
+     - replaces the whole line with ``data`` and marks it dirty, with no fill
+       on a miss
+     - 0
+     - 0
+   * - ``CacheCas``
+     - compares word ``cas_word`` (bits ``32 * cas_word`` up) with
+       ``cas_expect``. If equal it writes ``cas_new`` there. The line is marked
+       dirty either way.
+     - the line before the CAS
+     - 1 if written
+   * - ``CacheFlushAll``
+     - writes back every dirty line and answers when every write-back has been
+       acknowledged. Lines stay valid and become clean.
+     - 0
+     - 0
+   * - ``CacheInvalAll``
+     - drops every line without writing anything back
+     - 0
+     - 0
+
+Fields an operation does not use are ignored. Each read-modify-write (masked
+write, CAS) is atomic, because nothing can reach the line between its read and
+its write.
+
+Every request gets exactly one response, on ``rsp_o`` with its ``id``, in a
+cycle where ``rsp_valid_o`` has exactly the requesting client's bit set. There
+is no response ready. An error response has ``data`` 0 and ``cas_ok`` 0.
+
+Flush-all and invalidate-all
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both are barriers. When the arbiter grants one, no request of any client is
+accepted until the cache is empty: nothing in the pipeline, no MSHR, nothing
+parked. The barrier is then accepted, and no other request is accepted until it
+has answered. Invalidate-all clears every valid, dirty and pending bit and the
+pseudo-LRU state in one cycle and answers two cycles after it was accepted.
+Write-backs already in the buffer still complete. Flush-all steps through the
+512 sets, one write-back per pass, then waits for every write-back slot to be
+released. It answers ``CacheErrEcc`` if it dropped a dirty line for an
+uncorrectable error, otherwise ``CacheErrAxi`` if any write-back was answered
+with an error while it ran, otherwise ``CacheOk``.
+
+Ordering
+--------
+
+These rules hold across all six clients:
+
+#. Requests to one line take effect in the order they were accepted, whatever
+   client they come from. Their responses also come back in that order.
+#. A read or CAS returns the line with every write accepted before it applied,
+   and no write accepted after it.
+#. Responses to requests for different lines can come back in any order. A hit
+   accepted after a miss usually answers first. Two responses to one client can
+   therefore come back in the opposite order to the requests.
+#. Flush-all and invalidate-all answer after every request accepted before
+   them has answered, and nothing is accepted between their acceptance and
+   their response.
+
+Rule 1 comes from the MSHRs. A request that parks takes its place behind the
+requests already parked on its line, replays run oldest first, and a new request
+to the line parks as long as the MSHR exists.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - single-bit error on a line read in place
+     - data corrected, ``ecc_corrected``, and the corrected line written back
+       in S5 when the bank is free (see Stalls). A masked write or CAS writes
+       its merged result instead.
+   * - double-bit error on a line read in place (read, masked write, CAS,
+       replay, flush)
+     - ``CacheErrEcc`` response with nothing written, ``ecc_uncorrected``, and
+       the line invalidated in S4. If it was dirty the data is lost and
+       ``dirty_loss`` is raised. The next access fetches the line from DRAM.
+   * - double-bit error on a dirty victim
+     - the write-back is dropped and its slot released, ``ecc_uncorrected``
+       and ``dirty_loss``
+   * - fill answered SLVERR or DECERR
+     - every request parked on the MSHR answers ``CacheErrAxi``. The way stays
+       invalid.
+   * - line invalidated while requests are still parked on its MSHR
+     - the remaining replays answer ``CacheErrEcc``
+   * - write-back answered SLVERR or DECERR
+     - ``dirty_loss`` unless the line was installed again from the slot (the
+       cache copy is then still dirty)
+
+A request that reads a line which another request has just found uncorrectable
+(the two were less than three cycles apart) gets ``CacheErrEcc`` too, and each
+such detection raises ``ecc_uncorrected``. ``dirty_loss`` is raised once per
+lost line. ``mem_err`` is raised with every error response.
+
+Events
+~~~~~~
+
+Each event is a one-cycle pulse on ``events_o``. The other fields of the
+structure are 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Raised
+   * - ``cache_hit``
+     - a client request hits when it first reaches S2
+   * - ``cache_miss``
+     - a client request misses, or parks behind an MSHR, when it first reaches
+       S2 (replays are not counted again)
+   * - ``ecc_corrected``
+     - a single-bit error is corrected
+   * - ``ecc_uncorrected``
+     - a double-bit error is found
+   * - ``dirty_loss``
+     - a dirty line is lost
+   * - ``mem_err``
+     - a response carries ``CacheErrEcc`` or ``CacheErrAxi``
+
+Injecting errors
+~~~~~~~~~~~~~~~~
+
+A testbench injects errors by flipping bits in the macro models through
+hierarchical references, with no switch in the design. Find the way first: the
+tag of way ``w`` in set ``s`` is bits ``25 * w`` up of tag row ``s``, and the
+line is present when ``valid_q[s][w]`` is set. Below the cache instance (for
+example ``thb_top.u_dcache``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - What
+     - Path
+   * - tag row ``s``, ways 0 to 7
+     - ``u_tags.g_macros.g_row[s / 128].g_col[c].g_128x64.u_macro.mem[s % 128]``,
+       bits ``64 * c`` up of the 200-bit row
+   * - valid, dirty, pending
+     - ``u_state.valid_q[s][w]``, ``u_state.dirty_q[s][w]``,
+       ``u_state.pending_q[s][w]``
+   * - line bits 0 to 255 of way ``w``, set ``s``
+     - ``u_data.g_bank[2 * w + s[8]].u_line.g_macros.g_row[0].g_col[0].g_256x256.u_macro.mem[s[7:0]]``
+   * - line bits 256 to 511
+     - the same with ``g_col[1]``
+   * - check bits 0 to 10
+     - ``u_data.g_bank[2 * w + s[8]].u_check.g_macros.g_row[0].g_col[0].g_256x32.u_macro.mem[s[7:0]]``
+
+Flip bits only while no request to that line is in flight. Two flips anywhere in
+the 523 stored bits of a line make a double-bit error.
+
+Power
+-----
+
+All of the cache except the wake flop and a copy of the enable runs on its own
+clock gate. The enable is high on a cycle with any of: a request being
+accepted, an operation in S1 to S5, a response or event pulse to clear, a fill
+waiting or announced by ``fill_wake_i`` the cycle before, a write-back response,
+a replay or retry ready to go, a flush or invalidate in progress, a fill or
+write-back request waiting for the AXI master, or a request from a client
+other than the granted one while the granted client is idle. MSHRs that wait
+for DRAM and parked requests hold with the clock off. ``clk_en_o`` is the enable
+registered on the free clock, one cycle late, for the activity counter. It
+counts the same number of cycles and keeps the ports out of the enable path.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Use
+   * - ``req_valid_i[6]``, ``req_ready_o[6]``, ``req_i[6]``
+     - in/out
+     - one ``thb_cache_req_t`` request port per client (``thb_cache_client_e``)
+   * - ``rsp_valid_o[6]``, ``rsp_o``
+     - out
+     - response, one-hot valid per client, shared ``thb_cache_rsp_t``
+   * - ``fill_req_valid_o``, ``fill_req_ready_i``, ``fill_req_o``
+     - out/in
+     - line fill request (MSHR number and line)
+   * - ``fill_wake_i``
+     - in
+     - a fill arrives next cycle
+   * - ``fill_rsp_valid_i``, ``fill_rsp_i``
+     - in
+     - line fill data, always accepted
+   * - ``wb_req_valid_o``, ``wb_req_ready_i``, ``wb_req_o``
+     - out/in
+     - write-back (slot, line, data)
+   * - ``wb_rsp_valid_i``, ``wb_rsp_i``
+     - in
+     - write-back done, always accepted
+   * - ``events_o``
+     - out
+     - event pulses
+   * - ``clk_en_o``
+     - out
+     - clock enable of the cache
+
+Every output comes from flops except ``req_ready_o``, which also decodes the
+``op`` of the granted client to tell a barrier from other requests.
+
+AXI4 master
+-----------
+
+The master is a set of channel registers. A fill request becomes an AR burst
+with ``ARID`` equal to the MSHR number, ``ARLEN`` 1, ``ARSIZE`` 5 and
+``ARBURST`` INCR at ``line * 64``. A write-back becomes an AW burst with
+``AWID`` equal to the write-back slot and two W beats with every strobe set.
+``AxLOCK``, ``AxCACHE`` and ``AxPROT`` are 0. Every valid output comes from a
+flop and holds with its payload until the handshake. ``RREADY`` and ``BREADY``
+are flops that are low in reset and high from the first clock after it, and
+``fill_req_ready_o`` and ``wb_req_ready_o`` are low in reset.
+
+Read data of different IDs may come back in any order, and the master expects
+the two beats of one burst to arrive together, interleaving only between bursts.
+When the last beat of a burst is taken the master raises ``fill_wake_o``, and
+the next cycle drives ``fill_rsp_valid_o`` with the 512-bit line and
+``err`` set if either beat was SLVERR or DECERR. A write response becomes
+``wb_rsp`` the cycle after it is taken, with ``err`` set for SLVERR or DECERR.
+``events_o.axi_err`` pulses once for every fill and every write-back that
+carries an error. When both come in one cycle the second pulse follows a cycle
+later.
+
+The master has its own clock gate. Its enable is high when a request from the
+cache or an AXI channel is pending, when ``RVALID`` or ``BVALID`` is high, when
+a response or event pulse is to be cleared, and on the first cycle after reset.
+Outstanding reads and writes wait with the clock off. As in the cache,
+``clk_en_o`` is the enable one cycle late.
+``cfg_i`` is not used yet.

@@ -1,0 +1,152 @@
+// Flush-all and invalidate-all engine
+//
+// A barrier is taken only when the cache is empty. Invalidate-all clears the
+// line state in the cycle after it is taken. Flush-all sends one flush step per
+// set into S0, repeating a set while S2 reports more dirty lines there, then
+// waits for every write-back to be acknowledged before it answers.
+module thb_dcache_barrier
+  import thb_pkg::*;
+  import thb_dcache_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Barrier request taken from a client
+    input logic                   accept_i,
+    input logic                   inval_i,
+    input logic [    ClientW-1:0] client_i,
+    input logic [CacheReqIdW-1:0] id_i,
+
+    // Flush steps
+    input  logic        room_i,
+    output logic        step_valid_o,
+    output thb_dc_set_t step_set_o,
+    input  logic        step_taken_i,
+    input  logic        step_done_i,
+    input  logic        step_again_i,
+    input  logic        step_wait_i,
+
+    // Write-backs and the pipeline
+    input logic wb_release_i,
+    input logic wb_error_i,
+    input logic wb_all_free_i,
+    input logic flush_loss_i,
+    input logic pipe_busy_i,
+
+    output logic idle_o,
+    output logic inval_all_o,
+
+    // Response
+    output logic                                rsp_o,
+    output logic              [    ClientW-1:0] rsp_client_o,
+    output logic              [CacheReqIdW-1:0] rsp_id_o,
+    output thb_cache_status_e                   rsp_status_o
+);
+
+  `include "thb_assert.svh"
+
+  typedef enum logic [1:0] {
+    BarrierIdle  = 2'd0,
+    BarrierInval = 2'd1,
+    BarrierFlush = 2'd2,
+    BarrierDrain = 2'd3
+  } barrier_state_e;
+
+  barrier_state_e                   state_q;
+  logic           [    ClientW-1:0] client_q;
+  logic           [CacheReqIdW-1:0] id_q;
+  thb_dc_set_t                      set_q;
+  logic                             busy_q;
+  logic                             hold_q;
+  logic                             loss_q;
+  logic                             axi_err_q;
+
+  assign idle_o       = state_q == BarrierIdle;
+  assign inval_all_o  = state_q == BarrierInval;
+  assign step_valid_o = (state_q == BarrierFlush) && !busy_q && !hold_q && room_i;
+  assign step_set_o   = set_q;
+
+  assign rsp_o        = inval_all_o || ((state_q == BarrierDrain) && wb_all_free_i && !pipe_busy_i);
+  assign rsp_client_o = client_q;
+  assign rsp_id_o     = id_q;
+
+  always_comb begin
+    rsp_status_o = CacheOk;
+    if (state_q == BarrierDrain) begin
+      if (loss_q) begin
+        rsp_status_o = CacheErrEcc;
+      end else if (axi_err_q) begin
+        rsp_status_o = CacheErrAxi;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= BarrierIdle;
+      client_q  <= '0;
+      id_q      <= '0;
+      set_q     <= '0;
+      busy_q    <= 1'b0;
+      hold_q    <= 1'b0;
+      loss_q    <= 1'b0;
+      axi_err_q <= 1'b0;
+    end else begin
+      case (state_q)
+        BarrierIdle: begin
+          if (accept_i) begin
+            state_q   <= inval_i ? BarrierInval : BarrierFlush;
+            client_q  <= client_i;
+            id_q      <= id_i;
+            set_q     <= '0;
+            busy_q    <= 1'b0;
+            hold_q    <= 1'b0;
+            loss_q    <= 1'b0;
+            axi_err_q <= 1'b0;
+          end
+        end
+        BarrierInval: begin
+          state_q <= BarrierIdle;
+        end
+        BarrierFlush: begin
+          if (step_taken_i) begin
+            busy_q <= 1'b1;
+          end
+          // A slot released in the same cycle may have freed the held line
+          if (step_done_i) begin
+            busy_q <= 1'b0;
+            hold_q <= step_wait_i && !wb_release_i;
+            if (!step_again_i && !step_wait_i) begin
+              set_q <= set_q + 1'b1;
+              if (set_q == thb_dc_set_t'(NumSets - 1)) begin
+                state_q <= BarrierDrain;
+              end
+            end
+          end else if (wb_release_i) begin
+            hold_q <= 1'b0;
+          end
+        end
+        default: begin
+          if (rsp_o) begin
+            state_q <= BarrierIdle;
+          end
+        end
+      endcase
+
+      if (state_q != BarrierIdle) begin
+        if (flush_loss_i) begin
+          loss_q <= 1'b1;
+        end
+        if (wb_error_i) begin
+          axi_err_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Assertions
+  `THB_ASSERT(accept_only_when_idle, accept_i |-> idle_o)
+  `THB_ASSERT(one_step_at_a_time, step_taken_i |-> step_valid_o)
+  `THB_ASSERT(step_done_while_flushing, step_done_i |-> (state_q == BarrierFlush) && busy_q)
+
+endmodule
