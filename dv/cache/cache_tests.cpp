@@ -1,0 +1,1210 @@
+// Descriptor cache and AXI4 master tests
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_cache_top.h"
+#include "cache_bench.h"
+#include "verilated.h"
+
+using namespace thb;
+
+namespace {
+
+int g_argc;
+char** g_argv;
+std::string g_command;
+uint64_t g_seed = 0;  // from the command line, else each test's own
+
+uint64_t seed_or(uint64_t own) { return g_seed ? g_seed : own; }
+
+uint64_t line_in_set(unsigned set, uint64_t tag) { return tag * kSets + set; }
+
+Request make(Op op, uint64_t line) {
+  Request request;
+  request.op = op;
+  request.line = line;
+  return request;
+}
+
+Request write_full(uint64_t line, const LineData& data) {
+  Request request = make(kWriteFull, line);
+  request.data = data;
+  return request;
+}
+
+Request write_mask(uint64_t line, uint64_t byte_en, const LineData& data) {
+  Request request = make(kWriteMask, line);
+  request.byte_en = byte_en;
+  request.data = data;
+  return request;
+}
+
+Request cas(uint64_t line, unsigned word, uint32_t expect, uint32_t value) {
+  Request request = make(kCas, line);
+  request.cas_word = word;
+  request.cas_expect = expect;
+  request.cas_new = value;
+  return request;
+}
+
+// Flush everything, then DRAM must hold exactly the model's lines
+void flush_and_compare(Bench& bench, unsigned client = 0) {
+  bench.drain();
+  bench.push(client, make(kFlushAll, 0));
+  bench.drain();
+  unsigned mismatches = 0;
+  for (const auto& entry : bench.model().lines()) {
+    LineData stored;
+    bench.dram().read_bytes(entry.first * kLineBytes, stored.bytes.data(), kLineBytes);
+    if (stored != entry.second && mismatches++ < 5) {
+      char text[24];
+      std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(entry.first));
+      bench.fail(std::string("after flush, DRAM line ") + text + " differs from the model\n      dram  " +
+                 stored.text() + "\n      model " + entry.second.text());
+    }
+  }
+  for (uint64_t line : bench.dram().lines_present()) {
+    LineData stored;
+    bench.dram().read_bytes(line * kLineBytes, stored.bytes.data(), kLineBytes);
+    if (stored != bench.model().get(line) && mismatches++ < 5) {
+      bench.fail("after flush, DRAM line " + std::to_string(line) + " was written with data the model never had");
+    }
+  }
+  bench.check(mismatches == 0, std::to_string(mismatches) + " lines differ after flush");
+
+  // Nothing to do, so both clock enables stay low
+  uint64_t enabled = 0;
+  for (unsigned count = 0; count < 32; ++count) {
+    bench.cycle();
+    enabled += bench.top().cache_clk_en_o + bench.top().axi_clk_en_o;
+  }
+  bench.check(enabled == 0, "clock enables high on " + std::to_string(enabled) + " idle cycles");
+}
+
+// mem_err counts error responses and axi_err counts failed bursts; with no
+// reset in between, every line request is exactly one hit or one miss
+void check_event_totals(Bench& bench, bool lookups) {
+  const EventCounts& events = bench.events();
+  bench.check(events.mem_err == bench.error_responses(),
+              "mem_err pulses " + std::to_string(events.mem_err) + ", error responses " +
+                  std::to_string(bench.error_responses()));
+  bench.check(events.axi_err == bench.axi_errors_seen(),
+              "axi_err pulses " + std::to_string(events.axi_err) + ", AXI error responses seen " +
+                  std::to_string(bench.axi_errors_seen()));
+  if (!lookups) return;
+  const uint64_t total = events.hit + events.miss;
+  bench.check(total >= bench.line_requests && total <= bench.line_requests + bench.barrier_requests,
+              "hit + miss " + std::to_string(total) + " for " + std::to_string(bench.line_requests) +
+                  " line requests");
+}
+
+// Random traffic over a pool of lines
+
+struct TrafficMix {
+  unsigned read = 40;
+  unsigned mask = 25;
+  unsigned full = 15;
+  unsigned cas = 20;
+  double flush = 0.0;  // chance per request of a flush-all
+};
+
+class Traffic {
+ public:
+  Traffic(Bench& bench, std::vector<uint64_t> lines, TrafficMix mix) : bench_(bench), lines_(std::move(lines)), mix_(mix) {}
+
+  bool next(unsigned client, Request& request) {
+    (void)client;
+    if (!enabled) return false;
+    if (mix_.flush > 0 && bench_.chance(mix_.flush)) {
+      request = make(kFlushAll, 0);
+      ++barriers;
+      return true;
+    }
+    const uint64_t line = lines_[bench_.random() % lines_.size()];
+    const unsigned total = mix_.read + mix_.mask + mix_.full + mix_.cas;
+    unsigned pick = static_cast<unsigned>(bench_.random() % total);
+    ++requests;
+    if (pick < mix_.read) {
+      request = make(kRead, line);
+      return true;
+    }
+    pick -= mix_.read;
+    if (pick < mix_.mask) {
+      uint64_t byte_en;
+      switch (bench_.random() % 4) {
+        case 0:
+          byte_en = bench_.random();
+          break;
+        case 1:
+          byte_en = 0xffffull << (16 * (bench_.random() % 4));
+          break;
+        case 2:
+          byte_en = 0xffffffffull << (32 * (bench_.random() % 2));
+          break;
+        default:
+          byte_en = 0xfull << (4 * (bench_.random() % 16));
+          break;
+      }
+      request = write_mask(line, byte_en, bench_.random_line());
+      return true;
+    }
+    pick -= mix_.mask;
+    if (pick < mix_.full) {
+      request = write_full(line, bench_.random_line());
+      return true;
+    }
+    const unsigned word = static_cast<unsigned>(bench_.random() % 16);
+    const uint32_t current = bench_.model().get(line).word(word);
+    const uint32_t expect = bench_.chance(0.6) ? current : static_cast<uint32_t>(bench_.random());
+    request = cas(line, word, expect, static_cast<uint32_t>(bench_.random()));
+    return true;
+  }
+
+  bool enabled = true;
+  uint64_t requests = 0;
+  uint64_t barriers = 0;
+
+ private:
+  Bench& bench_;
+  std::vector<uint64_t> lines_;
+  TrafficMix mix_;
+};
+
+// Pool with crowded sets (evictions, merges, write-back buffer hits) and
+// lines spread over the whole cache
+std::vector<uint64_t> line_pool(Bench& bench, unsigned crowded_sets, unsigned per_set, unsigned spread) {
+  std::vector<uint64_t> lines;
+  std::set<uint64_t> seen;
+  for (unsigned index = 0; index < crowded_sets; ++index) {
+    const unsigned set = static_cast<unsigned>(bench.random() % kSets);
+    for (unsigned tag = 0; tag < per_set; ++tag) {
+      const uint64_t line = line_in_set(set, bench.random() % (1u << 25));
+      if (seen.insert(line).second) lines.push_back(line);
+    }
+  }
+  while (lines.size() < crowded_sets * per_set + spread) {
+    const uint64_t line = bench.random() % (1ull << 34);
+    if (seen.insert(line).second) lines.push_back(line);
+  }
+  return lines;
+}
+
+// Stop traffic, corrupt one cached line, send one request to it and check
+// the outcome and the events
+void ecc_probe(Bench& bench, Traffic& traffic, unsigned round) {
+  traffic.enabled = false;
+  bench.drain();
+
+  std::vector<uint64_t> cached;
+  for (const auto& entry : bench.model().lines()) {
+    unsigned way;
+    if (bench.find_way(entry.first, way)) cached.push_back(entry.first);
+  }
+  if (cached.empty()) {
+    traffic.enabled = true;
+    return;
+  }
+  std::sort(cached.begin(), cached.end());
+  const uint64_t line = cached[bench.random() % cached.size()];
+  LineData stored;
+  bench.dram().read_bytes(line * kLineBytes, stored.bytes.data(), kLineBytes);
+  const bool known_dirty = stored != bench.model().get(line);
+  const bool double_error = round % 2 == 1;
+  const EventCounts before = bench.events();
+
+  const unsigned first = static_cast<unsigned>(bench.random() % kStoredBits);
+  bench.flip(line, first);
+  if (double_error) {
+    unsigned second;
+    do {
+      second = static_cast<unsigned>(bench.random() % kStoredBits);
+    } while (second == first);
+    bench.flip(line, second);
+    bench.poison(line);
+  }
+
+  const unsigned client = static_cast<unsigned>(bench.random() % kClients);
+  const unsigned kind = static_cast<unsigned>(bench.random() % 3);
+  if (kind == 0) bench.push(client, make(kRead, line));
+  if (kind == 1) bench.push(client, write_mask(line, bench.random(), bench.random_line()));
+  if (kind == 2) bench.push(client, cas(line, 3, bench.model().get(line).word(3), 0x5a5a0000u + round));
+  bench.drain();
+
+  const EventCounts& after = bench.events();
+  const std::string what = std::string(double_error ? "double" : "single") + " error at bits " +
+                           std::to_string(first) + " of line " + std::to_string(line);
+  if (double_error) {
+    bench.check(after.ecc_uncorrected == before.ecc_uncorrected + 1, what + ": ecc_uncorrected not raised once");
+    bench.check(after.ecc_corrected == before.ecc_corrected, what + ": ecc_corrected raised");
+    if (known_dirty) {
+      bench.check(after.dirty_loss == before.dirty_loss + 1, what + ": dirty_loss not raised once for a dirty line");
+    } else {
+      bench.check(after.dirty_loss <= before.dirty_loss + 1, what + ": dirty_loss raised twice");
+    }
+  } else {
+    bench.check(after.ecc_corrected == before.ecc_corrected + 1, what + ": ecc_corrected not raised once");
+    bench.check(after.ecc_uncorrected == before.ecc_uncorrected, what + ": ecc_uncorrected raised");
+
+    // The corrected line went back into the array
+    bench.push(client, make(kRead, line));
+    bench.drain();
+    bench.check(bench.events().ecc_corrected == before.ecc_corrected + 1, what + ": corrected line not written back");
+  }
+  traffic.enabled = true;
+}
+
+int random_test(const std::string& name, uint64_t seed, const AxiDram::Config& dram, uint64_t cycles,
+                unsigned crowded_sets, unsigned per_set, unsigned spread, TrafficMix mix, double valid_rate,
+                unsigned ecc_period, unsigned bad_lines) {
+  Bench::Options options;
+  options.seed = seed_or(seed);
+  options.dram = dram;
+  options.dram.seed = options.seed * 7 + 3;
+  Bench bench(name, options, g_argc, g_argv);
+  try {
+    std::vector<uint64_t> lines = line_pool(bench, crowded_sets, per_set, spread);
+    for (unsigned index = 0; index < bad_lines && index < lines.size(); ++index) {
+      bench.dram().inject_error(lines[index] * kLineBytes, index % 2 ? AxiDram::kDecErr : AxiDram::kSlvErr,
+                                AxiDram::kRead);
+    }
+    Traffic traffic(bench, lines, mix);
+    bench.set_source([&](unsigned client, Request& request) { return traffic.next(client, request); });
+    bench.set_valid_rate(valid_rate);
+
+    // Every fourth pause drops the whole cache instead of corrupting a line
+    unsigned round = 0;
+    const uint64_t end = bench.now() + cycles;
+    while (bench.now() < end) {
+      bench.run(ecc_period ? ecc_period : cycles);
+      if (ecc_period == 0) continue;
+      if (++round % 4 == 0) {
+        traffic.enabled = false;
+        bench.drain();
+        bench.push(static_cast<unsigned>(bench.random() % kClients), make(kInvalAll, 0));
+        bench.drain();
+        traffic.enabled = true;
+      } else {
+        ecc_probe(bench, traffic, round);
+      }
+    }
+    traffic.enabled = false;
+    bench.drain();
+    bench.dram().clear_injected_errors();
+    bench.dram().config().read_error = 0;
+    bench.dram().config().write_error = 0;
+    flush_and_compare(bench);
+    check_event_totals(bench, true);
+    std::printf("  %llu requests, %llu error responses, %llu reads and %llu writes on AXI, %u reads outstanding at most\n",
+                static_cast<unsigned long long>(traffic.requests),
+                static_cast<unsigned long long>(bench.error_responses()),
+                static_cast<unsigned long long>(bench.dram().stats().reads),
+                static_cast<unsigned long long>(bench.dram().stats().writes), bench.dram().stats().max_outstanding_reads);
+    std::printf("  %llu requests met a fill in flight, %llu met a write-back in flight\n",
+                static_cast<unsigned long long>(bench.merges_seen),
+                static_cast<unsigned long long>(bench.buffer_hits_seen));
+    bench.check(bench.merges_seen > 0, "no request met a fill in flight");
+    bench.check(bench.buffer_hits_seen > 0, "no request met a write-back in flight");
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+AxiDram::Config busy_dram(unsigned min_latency, unsigned max_latency, double ready, double valid) {
+  AxiDram::Config config;
+  config.read_latency_min = config.write_latency_min = min_latency;
+  config.read_latency_max = config.write_latency_max = max_latency;
+  config.ar_ready = config.aw_ready = config.w_ready = ready;
+  config.r_valid = config.b_valid = valid;
+  config.fill = AxiDram::kFillPattern;
+  return config;
+}
+
+// Tests
+
+int test_random() {
+  AxiDram::Config dram = busy_dram(1, 150, 0.7, 0.7);
+  dram.read_error = 0.01;
+  dram.error_one_beat = true;
+  return random_test("cache_random", 1, dram, 60000, 6, 14, 600, TrafficMix{40, 25, 15, 20, 0.0005}, 0.8, 5000, 4);
+}
+
+int test_fixed80() {
+  AxiDram::Config dram = busy_dram(80, 80, 0.8, 0.8);
+  return random_test("cache_fixed80", 2, dram, 40000, 4, 12, 6000, TrafficMix{55, 15, 15, 15, 0.0}, 1.0, 0, 0);
+}
+
+int test_hot() {
+  AxiDram::Config dram = busy_dram(1, 40, 0.5, 0.5);
+  dram.read_error = 0.005;
+  return random_test("cache_hot", 3, dram, 40000, 3, 13, 0, TrafficMix{30, 30, 10, 30, 0.0}, 1.0, 8000, 1);
+}
+
+// Slow, stalling DRAM: MSHRs, park entries and write-back slots run full
+int test_starved() {
+  AxiDram::Config dram = busy_dram(50, 400, 0.3, 0.3);
+  dram.read_error = 0.01;
+  return random_test("cache_starved", 4, dram, 40000, 8, 12, 300, TrafficMix{35, 25, 20, 20, 0.0002}, 1.0, 10000, 2);
+}
+
+// A dirty line is evicted and requested again while its write-back is out
+int test_dirty_evict() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(150, 150, 1.0, 1.0);
+  options.dram.write_latency_min = options.dram.write_latency_max = 300;
+  Bench bench("cache_dirty_evict", options, g_argc, g_argv);
+  try {
+    for (unsigned gap = 0; gap < 6; ++gap) {
+      const unsigned set = 17 + 40 * gap;
+      std::vector<uint64_t> resident;
+      for (unsigned tag = 0; tag < kWays; ++tag) {
+        resident.push_back(line_in_set(set, 100 + tag));
+        bench.push(tag % kClients, write_full(resident.back(), bench.random_line()));
+      }
+      bench.drain();
+
+      // One miss evicts a dirty way, then every resident line is hit again
+      // from other clients, so the victim is asked for while its write-back
+      // sits in the buffer
+      bench.push(0, make(kRead, line_in_set(set, 200)));
+      bench.run(gap);
+      for (unsigned index = 0; index < kWays; ++index) {
+        const unsigned client = 1 + index % (kClients - 1);
+        if (index % 2) {
+          bench.push(client, write_mask(resident[index], 0xff00ull << (8 * (gap % 6)), bench.random_line()));
+        } else {
+          bench.push(client, make(kRead, resident[index]));
+        }
+      }
+      bench.drain();
+
+      // Evict again once the first write-back is answered
+      bench.push(0, make(kRead, line_in_set(set, 201)));
+      bench.push(1, make(kRead, line_in_set(set, 202)));
+      bench.drain();
+      for (uint64_t line : resident) bench.push(2, make(kRead, line));
+      bench.drain();
+    }
+
+    // A miss to the line already in flight while it is being evicted again
+    const unsigned set = 300;
+    for (unsigned tag = 0; tag < kWays + 4; ++tag) {
+      bench.push(tag % kClients, write_full(line_in_set(set, tag), bench.random_line()));
+      bench.push((tag + 1) % kClients, make(kRead, line_in_set(set, (tag + 3) % (kWays + 4))));
+    }
+    bench.drain();
+    flush_and_compare(bench);
+    bench.check(bench.dram().stats().writes > 6, "no write-backs happened");
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// CAS from every client racing masked and full writes on one line
+int test_cas_race() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(20, 60, 0.8, 0.8);
+  Bench bench("cache_cas_race", options, g_argc, g_argv);
+  try {
+    uint64_t successes = 0;
+    uint64_t attempts = 0;
+    bench.record = true;
+    for (unsigned round = 0; round < 60; ++round) {
+      const uint64_t line = line_in_set(round % 7, 500 + round % 3);
+      if (round % 3 == 0) {
+        bench.push(0, make(kInvalAll, 0));  // next round starts with a miss
+        bench.drain();
+      }
+      const uint32_t current = bench.model().get(line).word(5);
+      for (unsigned client = 0; client < kClients; ++client) {
+        bench.push(client, cas(line, 5, current, 0x1000u * (round + 1) + client));
+        if (client == round % kClients) bench.push(client, write_mask(line, 0xf0ull << 16, bench.random_line()));
+        if (client == (round + 2) % kClients && round % 4 == 0) {
+          bench.push(client, write_full(line, bench.random_line()));
+        }
+        bench.push(client, cas(line, (round + client) % 16, bench.model().get(line).word((round + client) % 16),
+                               static_cast<uint32_t>(bench.random())));
+      }
+      bench.drain();
+    }
+    for (const Response& response : bench.responses) {
+      if (response.status != kOk) continue;
+      attempts += 1;
+      successes += response.cas_ok;
+    }
+    bench.check(successes > 30, "few CAS succeeded (" + std::to_string(successes) + ")");
+    std::printf("  %llu CAS succeeded among %llu responses\n", static_cast<unsigned long long>(successes),
+                static_cast<unsigned long long>(attempts));
+    flush_and_compare(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// 16 and 32 byte descriptors sharing a line; one is rewritten, all are read
+int test_dr2_neighbours() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(10, 40, 0.9, 0.9);
+  Bench bench("cache_dr2_neighbours", options, g_argc, g_argv);
+  try {
+    const uint64_t mask16[4] = {0xffffull, 0xffffull << 16, 0xffffull << 32, 0xffffull << 48};
+    const uint64_t mask32[2] = {0xffffffffull, 0xffffffffull << 32};
+    for (unsigned round = 0; round < 24; ++round) {
+      const uint64_t line = line_in_set(round * 19 % kSets, 900 + round);
+
+      // Layout: 16 B at 0 and 16, 32 B at 32, or 32 B at 0 and 16 B at 32 and 48
+      bench.preload(line, bench.random_line());
+      if (round % 2) bench.push(0, make(kRead, line));  // hit case
+      bench.drain();
+
+      const bool small = round % 4 < 2;
+      const uint64_t byte_en = small ? mask16[(round / 4) % 4] : mask32[(round / 4) % 2];
+      bench.push(1 + round % 5, write_mask(line, byte_en, bench.random_line()));
+      for (unsigned client = 0; client < kClients; ++client) bench.push(client, make(kRead, line));
+      bench.drain();
+    }
+    flush_and_compare(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// More misses than MSHRs, and a park buffer filled on one line
+int test_mshr_full() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(300, 300, 1.0, 1.0);
+  Bench bench("cache_mshr_full", options, g_argc, g_argv);
+  try {
+    uint64_t last_ar = 0;
+    uint64_t first_r = 0;
+    bool quiet_window = true;
+    uint64_t enable_in_window = 0;
+    bench.per_cycle = [&] {
+      Vtb_cache_top& top = bench.top();
+      if (top.m_axi_arvalid_o && top.m_axi_arready_i) last_ar = bench.now();
+      if (top.m_axi_rvalid_i && first_r == 0) first_r = bench.now();
+      if (quiet_window && first_r == 0 && last_ar != 0 && bench.now() > last_ar + 10) {
+        enable_in_window += top.cache_clk_en_o + top.axi_clk_en_o;
+      }
+    };
+
+    // Exactly 32 misses: then nothing but DRAM is busy
+    for (unsigned index = 0; index < kMshrs; ++index) {
+      bench.push(index % kClients, make(kRead, line_in_set(index * 11 % kSets, 7 + index)));
+    }
+    bench.drain();
+    bench.check(enable_in_window == 0, "clock enables high on " + std::to_string(enable_in_window) +
+                                           " cycles while only waiting for DRAM");
+    quiet_window = false;
+
+    // More misses than MSHRs
+    for (unsigned index = 0; index < 40; ++index) {
+      bench.push(index % kClients, make(kRead, line_in_set(index * 13 % kSets, 2000 + index)));
+    }
+    bench.run(250);
+    bench.check(bench.dram().stats().outstanding_reads == kMshrs,
+                "outstanding reads " + std::to_string(bench.dram().stats().outstanding_reads) + ", expected 32");
+    bench.check(!bench.clients_idle(), "all 40 misses accepted with 32 MSHRs");
+    bench.drain();
+    bench.check(bench.dram().stats().max_outstanding_reads == kMshrs,
+                "at most " + std::to_string(bench.dram().stats().max_outstanding_reads) + " reads outstanding");
+
+    // 32 fills in flight, then hits, merges and new misses pile up behind them
+    bench.dram().set_fixed_latency(120);
+    for (unsigned index = 0; index < 32; ++index) bench.push(index % kClients, make(kRead, line_in_set(index, 3000 + index)));
+    for (unsigned index = 0; index < 48; ++index) {
+      const unsigned client = index % kClients;
+      switch (index % 4) {
+        case 0:
+          bench.push(client, make(kRead, line_in_set(index * 11 % kSets, 7 + index % 40)));
+          break;
+        case 1:
+          bench.push(client, write_mask(line_in_set(index % 32, 3000 + index % 32), 0xffull << index, bench.random_line()));
+          break;
+        case 2:
+          bench.push(client, make(kRead, line_in_set(100 + index, 4000 + index)));
+          break;
+        default:
+          bench.push(client, cas(line_in_set(index % 32, 3000 + index % 32), 0, 0, index));
+          break;
+      }
+    }
+    bench.drain();
+
+    // Forty requests parked on one line
+    const uint64_t line = line_in_set(400, 5000);
+    for (unsigned index = 0; index < 40; ++index) {
+      if (index % 3 == 0) {
+        bench.push(index % kClients, write_mask(line, 1ull << index, bench.random_line()));
+      } else {
+        bench.push(index % kClients, make(kRead, line));
+      }
+    }
+    bench.drain();
+    flush_and_compare(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Flush-all writes back every dirty line and leaves them clean and valid
+int test_flush() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(5, 60, 0.7, 0.7);
+  Bench bench("cache_flush", options, g_argc, g_argv);
+  try {
+    std::vector<uint64_t> lines;
+    for (unsigned index = 0; index < 300; ++index) lines.push_back(line_in_set(bench.random() % 64, bench.random() % 12));
+    for (unsigned index = 0; index < 600; ++index) {
+      const uint64_t line = lines[bench.random() % lines.size()];
+      if (index % 3) {
+        bench.push(index % kClients, write_full(line, bench.random_line()));
+      } else {
+        bench.push(index % kClients, write_mask(line, bench.random(), bench.random_line()));
+      }
+    }
+    bench.drain();
+    const uint64_t writes_before = bench.dram().stats().writes;
+    flush_and_compare(bench, 3);
+    const uint64_t flushed = bench.dram().stats().writes - writes_before;
+    bench.check(flushed > 0, "flush wrote nothing back");
+
+    // Clean now: a second flush writes nothing and the lines still hit
+    const uint64_t reads_before = bench.dram().stats().reads;
+    const uint64_t writes_after = bench.dram().stats().writes;
+    bench.push(5, make(kFlushAll, 0));
+    bench.drain();
+    bench.check(bench.dram().stats().writes == writes_after, "second flush wrote lines back");
+    std::vector<uint64_t> resident;
+    for (const auto& entry : bench.model().lines()) {
+      unsigned way;
+      if (bench.find_way(entry.first, way)) resident.push_back(entry.first);
+    }
+    const uint64_t hits_before = bench.events().hit;
+    for (uint64_t line : resident) bench.push(resident.size() % kClients, make(kRead, line));
+    bench.drain();
+    bench.check(bench.dram().stats().reads == reads_before, "reads after flush went to DRAM");
+    bench.check(bench.events().hit - hits_before == resident.size(), "reads after flush did not all hit");
+    std::printf("  flush wrote back %llu lines, %zu lines resident after it\n",
+                static_cast<unsigned long long>(flushed), resident.size());
+
+    // A CAS that fails still leaves the line dirty
+    if (!resident.empty()) {
+      const uint64_t line = resident.front();
+      const uint32_t wrong = ~bench.model().get(line).word(2);
+      bench.push(0, cas(line, 2, wrong, 0));
+      bench.drain();
+      const uint64_t writes_cas = bench.dram().stats().writes;
+      bench.push(1, make(kFlushAll, 0));
+      bench.drain();
+      bench.check(bench.dram().stats().writes == writes_cas + 1, "flush after a failed CAS did not write the line");
+    }
+
+    // Flush racing other clients' traffic
+    for (unsigned round = 0; round < 20; ++round) {
+      for (unsigned index = 0; index < 20; ++index) {
+        bench.push(index % kClients, write_full(lines[bench.random() % lines.size()], bench.random_line()));
+      }
+      bench.push(round % kClients, make(kFlushAll, 0));
+      for (unsigned index = 0; index < 10; ++index) {
+        bench.push(index % kClients, make(kRead, lines[bench.random() % lines.size()]));
+      }
+      bench.run(bench.random() % 40);
+    }
+    flush_and_compare(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Invalidate-all drops dirty data; write-backs already queued still land
+int test_inval() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(5, 30, 0.8, 0.8);
+  Bench bench("cache_inval", options, g_argc, g_argv);
+  try {
+    std::vector<uint64_t> lines;
+    for (unsigned index = 0; index < 64; ++index) lines.push_back(line_in_set(index * 5, 77));
+    for (uint64_t line : lines) bench.push(line % kClients, write_full(line, bench.random_line()));
+    flush_and_compare(bench);
+
+    for (uint64_t line : lines) bench.push(line % kClients, write_mask(line, bench.random(), bench.random_line()));
+    bench.drain();
+    const uint64_t writes_before = bench.dram().stats().writes;
+    bench.record = true;
+    bench.accepted.clear();
+    bench.responses.clear();
+    bench.push(2, make(kInvalAll, 0));
+    bench.drain();
+    bench.check(bench.dram().stats().writes == writes_before, "invalidate-all wrote lines back");
+    if (bench.accepted.size() == 1 && bench.responses.size() == 1) {
+      const uint64_t latency = bench.responses[0].cycle - bench.accepted[0].accept_cycle;
+      bench.check(latency == 2, "invalidate-all answered after " + std::to_string(latency) + " cycles, expected 2");
+    }
+    const uint64_t misses_before = bench.events().miss;
+    for (uint64_t line : lines) bench.push(line % kClients, make(kRead, line));
+    bench.drain();
+    bench.check(bench.events().miss - misses_before == lines.size(), "reads after invalidate-all hit");
+
+    // Evictions with slow write responses, then invalidate-all at once
+    bench.dram().config().write_latency_min = bench.dram().config().write_latency_max = 400;
+    const unsigned set = 33;
+    std::map<uint64_t, LineData> written;
+    for (unsigned tag = 0; tag < kWays + 6; ++tag) {
+      const uint64_t line = line_in_set(set, 1000 + tag);
+      bench.push(tag % kClients, write_full(line, bench.random_line()));
+    }
+    bench.wait_responses();
+    std::map<uint64_t, LineData> expected;
+    for (unsigned tag = 0; tag < kWays + 6; ++tag) {
+      const uint64_t line = line_in_set(set, 1000 + tag);
+      expected[line] = bench.model().get(line);
+    }
+    bench.record = true;
+    bench.push(4, make(kInvalAll, 0));
+    bench.drain();
+    bench.model().revert_all();
+    unsigned landed = 0;
+    for (const auto& entry : expected) {
+      LineData stored;
+      bench.dram().read_bytes(entry.first * kLineBytes, stored.bytes.data(), kLineBytes);
+      if (stored == entry.second) ++landed;
+    }
+    bench.check(landed == 6, std::to_string(landed) + " evicted lines reached DRAM, expected 6");
+    for (const auto& entry : expected) bench.push(entry.first % kClients, make(kRead, entry.first));
+    bench.drain();
+    flush_and_compare(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Reset in mid-traffic, with requests held through it
+int test_reset() {
+  Bench::Options options;
+  options.seed = seed_or(5);
+  options.dram = busy_dram(1, 100, 0.7, 0.7);
+  Bench bench("cache_reset", options, g_argc, g_argv);
+  try {
+    std::vector<uint64_t> lines = line_pool(bench, 4, 12, 200);
+    Traffic traffic(bench, lines, TrafficMix{40, 25, 15, 20, 0.001});
+    bench.set_source([&](unsigned client, Request& request) { return traffic.next(client, request); });
+    bench.record = true;
+    uint64_t worst_first_accept = 0;
+    for (unsigned round = 0; round < 25; ++round) {
+      bench.run(200 + bench.random() % 1500);
+      bench.reset(1 + static_cast<unsigned>(bench.random() % 6));
+      const uint64_t reset_end = bench.now();
+      const size_t accepted_before = bench.accepted.size();
+      bench.run(20);
+      bench.check(bench.accepted.size() > accepted_before, "nothing accepted in 20 cycles after reset");
+      if (bench.accepted.size() > accepted_before) {
+        worst_first_accept = std::max(worst_first_accept, bench.accepted[accepted_before].accept_cycle - reset_end);
+      }
+    }
+    traffic.enabled = false;
+    bench.drain();
+    flush_and_compare(bench);
+    std::printf("  first request accepted at most %llu cycles after reset ended\n",
+                static_cast<unsigned long long>(worst_first_accept));
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Directed ECC cases
+int test_ecc() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(10, 30, 1.0, 1.0);
+  Bench bench("cache_ecc", options, g_argc, g_argv);
+  try {
+    auto expect_events = [&](const EventCounts& before, uint64_t corrected, uint64_t uncorrected, uint64_t lost,
+                             const std::string& what) {
+      const EventCounts& after = bench.events();
+      bench.check(after.ecc_corrected - before.ecc_corrected == corrected,
+                  what + ": ecc_corrected " + std::to_string(after.ecc_corrected - before.ecc_corrected));
+      bench.check(after.ecc_uncorrected - before.ecc_uncorrected == uncorrected,
+                  what + ": ecc_uncorrected " + std::to_string(after.ecc_uncorrected - before.ecc_uncorrected));
+      bench.check(after.dirty_loss - before.dirty_loss == lost,
+                  what + ": dirty_loss " + std::to_string(after.dirty_loss - before.dirty_loss));
+    };
+    auto dirty_line = [&](uint64_t line) {
+      bench.push(0, write_full(line, bench.random_line()));
+      bench.drain();
+    };
+    auto clean_line = [&](uint64_t line) {
+      bench.push(0, make(kRead, line));
+      bench.drain();
+    };
+    auto flip = [&](uint64_t line, unsigned bit) {
+      bench.check(bench.flip(line, bit), "line " + std::to_string(line) + " not cached for injection");
+    };
+
+    // Single-bit errors on every kind of access, in data and check bits
+    const unsigned positions[] = {0, 1, 255, 256, 300, 511, 512, 517, 522};
+    unsigned case_index = 0;
+    for (unsigned bit : positions) {
+      for (unsigned op = 0; op < 4; ++op) {
+        const uint64_t line = line_in_set(case_index % kSets, 40 + case_index);
+        ++case_index;
+        if (op % 2) {
+          dirty_line(line);
+        } else {
+          clean_line(line);
+        }
+        flip(line, bit);
+        EventCounts before = bench.events();
+        switch (op) {
+          case 0:
+            bench.push(1, make(kRead, line));
+            break;
+          case 1:
+            bench.push(2, write_mask(line, 0xff00ff00ull, bench.random_line()));
+            break;
+          case 2:
+            bench.push(3, cas(line, 7, bench.model().get(line).word(7), 0xabcd));
+            break;
+          default:
+            bench.push(4, make(kFlushAll, 0));
+            break;
+        }
+        bench.drain();
+        const char* const probes[] = {"read", "masked write", "cas", "flush-all"};
+        expect_events(before, 1, 0, 0, "single error at bit " + std::to_string(bit) + " under " + probes[op]);
+        before = bench.events();
+        bench.push(5, make(kRead, line));
+        bench.drain();
+        expect_events(before, 0, 0, 0, "read after a corrected error at bit " + std::to_string(bit));
+      }
+    }
+
+    // Double-bit errors
+    for (unsigned op = 0; op < 6; ++op) {
+      for (unsigned dirty = 0; dirty < 2; ++dirty) {
+        const uint64_t line = line_in_set(200 + case_index % 200, 60 + case_index);
+        ++case_index;
+        if (dirty) {
+          dirty_line(line);
+        } else {
+          dirty_line(line);
+          bench.push(0, make(kFlushAll, 0));
+          bench.drain();
+        }
+        const unsigned first = static_cast<unsigned>(bench.random() % kStoredBits);
+        const unsigned second = (first + 1 + static_cast<unsigned>(bench.random() % (kStoredBits - 1))) % kStoredBits;
+        flip(line, first);
+        flip(line, second);
+        bench.poison(line);
+        const EventCounts before = bench.events();
+        const std::string what = std::string("double error on a ") + (dirty ? "dirty" : "clean") + " line under ";
+        switch (op) {
+          case 0:
+            bench.push(1, make(kRead, line));
+            bench.drain();
+            expect_events(before, 0, 1, dirty, what + "read");
+            break;
+          case 1:
+            bench.push(2, write_mask(line, ~0ull, bench.random_line()));
+            bench.drain();
+            expect_events(before, 0, 1, dirty, what + "masked write");
+            break;
+          case 2:
+            bench.push(3, cas(line, 0, bench.model().get(line).word(0), 1));
+            bench.drain();
+            expect_events(before, 0, 1, dirty, what + "cas");
+            break;
+          case 3:
+            // Overwritten without being read: no error at all
+            bench.push(4, write_full(line, bench.random_line()));
+            bench.drain();
+            expect_events(before, 0, 0, 0, what + "full-line write");
+            break;
+          case 4:
+            bench.push(5, make(kFlushAll, 0));
+            bench.drain();
+            expect_events(before, 0, dirty, dirty, what + "flush-all");
+            if (!dirty) {
+              bench.push(5, make(kRead, line));
+              bench.drain();
+            }
+            break;
+          default: {
+            // Two reads back to back: the second may see the error too
+            bench.push(0, make(kRead, line));
+            bench.push(1, make(kRead, line));
+            bench.drain();
+            const uint64_t found = bench.events().ecc_uncorrected - before.ecc_uncorrected;
+            bench.check(found >= 1 && found <= 2, what + "two reads: ecc_uncorrected " + std::to_string(found));
+            bench.check(bench.events().dirty_loss - before.dirty_loss == dirty, what + "two reads: dirty_loss");
+            break;
+          }
+        }
+        // The next access sees DRAM's copy (or the full-line write)
+        bench.push(2, make(kRead, line));
+        bench.drain();
+      }
+    }
+
+    // Double-bit errors in every way of a set, then a miss evicts one of them
+    const unsigned set = 450;
+    std::vector<uint64_t> ways;
+    for (unsigned tag = 0; tag < kWays; ++tag) {
+      ways.push_back(line_in_set(set, 70 + tag));
+      dirty_line(ways.back());
+    }
+    for (uint64_t line : ways) {
+      flip(line, 10);
+      flip(line, 400);
+      bench.poison(line);
+    }
+    const EventCounts before = bench.events();
+    const uint64_t writes_before = bench.dram().stats().writes;
+    bench.push(3, make(kRead, line_in_set(set, 90)));
+    bench.drain();
+    bench.check(bench.dram().stats().writes == writes_before, "corrupt dirty victim was written back");
+    expect_events(before, 0, 1, 1, "double error on a dirty victim");
+    unsigned dropped = 0;
+    std::vector<uint64_t> order;
+    for (uint64_t line : ways) {
+      unsigned way;
+      if (bench.find_way(line, way)) {
+        order.insert(order.begin(), line);
+      } else {
+        // The victim went without a response, DRAM still has the old copy
+        bench.model().revert(line);
+        bench.unpoison(line);
+        order.push_back(line);
+        ++dropped;
+      }
+    }
+    bench.check(dropped == 1, std::to_string(dropped) + " lines left the set, expected 1");
+
+    // Corrupt lines first, so the victim's refill takes a freed way
+    for (uint64_t line : order) {
+      bench.push(4, make(kRead, line));
+      bench.drain();
+    }
+    flush_and_compare(bench);
+    std::printf("  %llu corrected, %llu uncorrectable, %llu dirty lines lost\n",
+                static_cast<unsigned long long>(bench.events().ecc_corrected),
+                static_cast<unsigned long long>(bench.events().ecc_uncorrected),
+                static_cast<unsigned long long>(bench.events().dirty_loss));
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// SLVERR and DECERR on fills and write-backs
+int test_axi_errors() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(10, 60, 0.8, 0.8);
+  Bench bench("cache_axi_errors", options, g_argc, g_argv);
+  try {
+    auto delta = [&](const EventCounts& before, uint64_t axi, uint64_t lost, const std::string& what) {
+      const EventCounts& after = bench.events();
+      bench.check(after.axi_err - before.axi_err == axi, what + ": axi_err " + std::to_string(after.axi_err - before.axi_err));
+      bench.check(after.dirty_loss - before.dirty_loss == lost,
+                  what + ": dirty_loss " + std::to_string(after.dirty_loss - before.dirty_loss));
+    };
+
+    // Persistent read error: every access fails, nothing is written
+    const uint64_t bad = line_in_set(12, 300);
+    bench.dram().inject_error(bad * kLineBytes, AxiDram::kSlvErr, AxiDram::kRead);
+    EventCounts before = bench.events();
+    bench.push(0, make(kRead, bad));
+    bench.drain();
+    bench.push(1, write_mask(bad, ~0ull, bench.random_line()));
+    bench.drain();
+    bench.push(2, cas(bad, 0, bench.model().get(bad).word(0), 7));
+    bench.drain();
+    delta(before, 3, 0, "three accesses to a line whose fill fails");
+    bench.check(bench.error_responses() == 3, "expected three error responses");
+    bench.dram().clear_injected_errors();
+    bench.push(3, make(kRead, bad));
+    bench.drain();
+
+    // One failed fill answers every request merged on it
+    const uint64_t once = line_in_set(13, 301);
+    bench.dram().inject_error(once * kLineBytes, AxiDram::kDecErr, AxiDram::kRead, 1);
+    before = bench.events();
+    const uint64_t errors_before = bench.error_responses();
+    for (unsigned client = 0; client < kClients; ++client) {
+      if (client % 2) {
+        bench.push(client, make(kRead, once));
+      } else {
+        bench.push(client, write_mask(once, 0xffull << (8 * client), bench.random_line()));
+      }
+    }
+    bench.drain();
+    delta(before, 1, 0, "six requests merged on one failed fill");
+    bench.check(bench.error_responses() - errors_before >= 1, "no error response for the failed fill");
+    bench.push(0, make(kRead, once));
+    bench.drain();
+
+    // Random read errors on one beat of a burst
+    bench.dram().config().read_error = 0.3;
+    bench.dram().config().error_one_beat = true;
+    for (unsigned index = 0; index < 120; ++index) {
+      bench.push(index % kClients, make(index % 3 ? kRead : kCas, line_in_set(100 + index, 310 + index % 4)));
+    }
+    bench.drain();
+    bench.dram().config().read_error = 0;
+
+    // Write-back errors under flush-all
+    std::vector<uint64_t> lines;
+    for (unsigned index = 0; index < 6; ++index) {
+      lines.push_back(line_in_set(40 + index, 320));
+      bench.push(index % kClients, write_full(lines.back(), bench.random_line()));
+    }
+    bench.drain();
+    bench.dram().inject_error(lines[1] * kLineBytes, AxiDram::kSlvErr, AxiDram::kWrite, 1);
+    bench.dram().inject_error(lines[4] * kLineBytes, AxiDram::kDecErr, AxiDram::kWrite, 1);
+    before = bench.events();
+    bench.record = true;
+    bench.responses.clear();
+    bench.push(2, make(kFlushAll, 0));
+    bench.drain();
+    bench.check(!bench.responses.empty() && bench.responses.back().status == kErrAxi,
+                "flush-all with failed write-backs did not answer CacheErrAxi");
+    delta(before, 2, 2, "two failed write-backs under flush-all");
+
+    // The cached copies are now clean but DRAM missed them: drop the cache
+    // and expect DRAM's contents
+    bench.push(2, make(kInvalAll, 0));
+    bench.drain();
+    for (uint64_t line : lines) bench.push(line % kClients, make(kRead, line));
+    bench.drain();
+
+    // Write-back error on an eviction
+    const unsigned set = 77;
+    std::vector<uint64_t> resident;
+    for (unsigned tag = 0; tag < kWays; ++tag) {
+      resident.push_back(line_in_set(set, 330 + tag));
+      bench.push(tag % kClients, write_full(resident.back(), bench.random_line()));
+    }
+    bench.drain();
+    for (uint64_t line : resident) bench.dram().inject_error(line * kLineBytes, AxiDram::kSlvErr, AxiDram::kWrite, 1);
+    before = bench.events();
+    uint64_t victim = ~0ull;
+    bench.per_cycle = [&] {
+      Vtb_cache_top& top = bench.top();
+      if (top.m_axi_awvalid_o && top.m_axi_awready_i) victim = top.m_axi_awaddr_o / kLineBytes;
+    };
+    bench.push(0, make(kRead, line_in_set(set, 340)));
+    bench.drain();
+    delta(before, 1, 1, "failed write-back of an evicted line");
+    bench.check(victim != ~0ull, "no write-back seen");
+    if (victim != ~0ull) bench.model().revert(victim);
+    bench.dram().clear_injected_errors();
+    for (uint64_t line : resident) bench.push(1, make(kRead, line));
+    bench.drain();
+
+    // Write-back error on a line installed again from its slot: still dirty
+    // in the cache, so nothing is lost
+    const unsigned other = 78;
+    resident.clear();
+    for (unsigned tag = 0; tag < kWays; ++tag) {
+      resident.push_back(line_in_set(other, 350 + tag));
+      bench.push(tag % kClients, write_full(resident.back(), bench.random_line()));
+    }
+    bench.drain();
+    for (uint64_t line : resident) bench.dram().inject_error(line * kLineBytes, AxiDram::kDecErr, AxiDram::kWrite, 1);
+    bench.dram().config().write_latency_min = bench.dram().config().write_latency_max = 300;
+    victim = ~0ull;
+    before = bench.events();
+
+    // Installing the victim again evicts a second line, whose write-back
+    // must succeed: only the first write-back keeps its error
+    bench.per_cycle = [&] {
+      Vtb_cache_top& top = bench.top();
+      if (victim == ~0ull && top.m_axi_awvalid_o && top.m_axi_awready_i) {
+        victim = top.m_axi_awaddr_o / kLineBytes;
+        for (uint64_t line : resident) {
+          if (line != victim) bench.dram().clear_injected_error(line * kLineBytes);
+        }
+      }
+    };
+    bench.push(0, make(kRead, line_in_set(other, 360)));
+    bench.run_until([&] { return victim != ~0ull; }, 2000);
+    if (victim != ~0ull) bench.push(1, write_mask(victim, 0xff, bench.random_line()));
+    bench.drain();
+    delta(before, 1, 0, "failed write-back of a line installed again from its slot");
+    bench.per_cycle = nullptr;
+    bench.dram().clear_injected_errors();
+    bench.dram().config().write_latency_min = bench.dram().config().write_latency_max = 30;
+    for (uint64_t line : resident) bench.push(2, make(kRead, line));
+    bench.drain();
+    flush_and_compare(bench);
+    check_event_totals(bench, true);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Hit latency, hit throughput and miss throughput
+int test_perf() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(80, 80, 1.0, 1.0);
+  Bench bench("cache_perf", options, g_argc, g_argv);
+  try {
+    bench.record = true;
+
+    // Latency of isolated hits
+    const uint64_t line = line_in_set(5, 11);
+    bench.push(0, make(kRead, line));
+    bench.drain();
+    unsigned worst = 0;
+    unsigned best = ~0u;
+    for (unsigned op = 0; op < 4; ++op) {
+      bench.accepted.clear();
+      bench.responses.clear();
+      Request request = make(static_cast<Op>(op), line);
+      if (op == kWriteMask) request = write_mask(line, 0xff, bench.random_line());
+      if (op == kWriteFull) request = write_full(line, bench.random_line());
+      if (op == kCas) request = cas(line, 0, 1, 2);
+      bench.push(op, request);
+      bench.drain();
+      if (bench.accepted.size() == 1 && bench.responses.size() == 1) {
+        const unsigned latency = static_cast<unsigned>(bench.responses[0].cycle - bench.accepted[0].accept_cycle);
+        worst = std::max(worst, latency);
+        best = std::min(best, latency);
+        bench.check(latency == kHitLatency,
+                    std::string(op_name(op)) + " hit answered after " + std::to_string(latency) + " cycles, expected 6");
+      }
+    }
+
+    // A full-line write that misses needs no fill
+    bench.accepted.clear();
+    bench.responses.clear();
+    bench.push(1, write_full(line_in_set(6, 12), bench.random_line()));
+    bench.drain();
+    if (bench.accepted.size() == 1 && bench.responses.size() == 1) {
+      const uint64_t latency = bench.responses[0].cycle - bench.accepted[0].accept_cycle;
+      bench.check(latency == kHitLatency, "full-line write miss answered after " + std::to_string(latency) + " cycles");
+    }
+
+    // Fill every way of every set, then reads back to back
+    std::vector<uint64_t> lines;
+    for (unsigned index = 0; index < kSets * kWays; ++index) lines.push_back(line_in_set(index % kSets, 20 + index / kSets));
+    for (uint64_t resident : lines) bench.push(resident % kClients, make(kRead, resident));
+    bench.drain();
+
+    auto hit_rate = [&](unsigned clients, unsigned count, const std::function<uint64_t(unsigned)>& pick) {
+      bench.accepted.clear();
+      bench.responses.clear();
+      const uint64_t hits_before = bench.events().hit;
+      for (unsigned index = 0; index < count; ++index) bench.push(index % clients, make(kRead, pick(index)));
+      bench.drain();
+      bench.check(bench.events().hit - hits_before == count, "hit-rate run had misses");
+      if (bench.responses.size() != count) return 0.0;
+      const uint64_t first = bench.accepted.front().accept_cycle;
+      const uint64_t last = bench.responses.back().cycle;
+      return static_cast<double>(count) / static_cast<double>(last - first - kHitLatency + 1);
+    };
+    const double one_client = hit_rate(1, 4000, [&](unsigned) { return lines[bench.random() % lines.size()]; });
+    const double six_clients = hit_rate(kClients, 4000, [&](unsigned) { return lines[bench.random() % lines.size()]; });
+    const double bank_walk = hit_rate(1, 2000, [&](unsigned index) {
+      return line_in_set((index % 2) * 256 + index / 16 % 256, 20 + index / 2 % kWays);
+    });
+    const double same_bank = hit_rate(1, 2000, [&](unsigned index) { return line_in_set(index % 256, 20); });
+    const double same_line = hit_rate(1, 2000, [&](unsigned) { return lines[3]; });
+
+    // Misses at a fixed 80-cycle read latency
+    bench.dram().clear_stats();
+    bench.accepted.clear();
+    bench.responses.clear();
+    uint64_t outstanding_sum = 0;
+    uint64_t outstanding_cycles = 0;
+    bench.per_cycle = [&] {
+      outstanding_sum += bench.dram().stats().outstanding_reads;
+      ++outstanding_cycles;
+    };
+    const unsigned misses = 3000;
+    for (unsigned index = 0; index < misses; ++index) {
+      bench.push(index % kClients, make(kRead, line_in_set(index % kSets, 100000 + index)));
+    }
+    bench.drain();
+    bench.per_cycle = nullptr;
+    double miss_rate = 0;
+    if (bench.responses.size() == misses) {
+      const uint64_t first = bench.accepted.front().accept_cycle;
+      const uint64_t last = bench.responses.back().cycle;
+      miss_rate = static_cast<double>(misses) / static_cast<double>(last - first);
+    }
+    const double average_outstanding =
+        outstanding_cycles ? static_cast<double>(outstanding_sum) / static_cast<double>(outstanding_cycles) : 0.0;
+
+    std::printf("  hit latency: %u cycles from acceptance to response (read, masked write, full write, CAS: %u to %u)\n",
+                worst, best, worst);
+    std::printf("  hit throughput: %.3f lines/cycle from one client, %.3f from six clients (random resident lines)\n",
+                one_client, six_clients);
+    std::printf("  hit throughput: %.3f lines/cycle walking the banks, %.3f on one bank, %.3f on one line\n", bank_walk,
+                same_bank, same_line);
+    std::printf("  miss throughput at 80-cycle latency: %.3f lines/cycle (%.2f cycles per line), "
+                "%u reads outstanding at most, %.1f on average\n",
+                miss_rate, miss_rate > 0 ? 1.0 / miss_rate : 0.0, bench.dram().stats().max_outstanding_reads,
+                average_outstanding);
+    std::printf("  measured by: %s\n", g_command.c_str());
+    bench.check(bank_walk > 0.99, "hits on alternating banks below one line per cycle");
+    bench.check(bench.dram().stats().max_outstanding_reads == kMshrs, "miss run did not keep 32 reads outstanding");
+
+    // A lookup at the miss target takes about four dependent line misses every
+    // 32 cycles
+    bench.check(miss_rate >= 4.0 / 32.0, "miss throughput below 4 lines per 32 cycles");
+    flush_and_compare(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+struct TestEntry {
+  const char* name;
+  int (*run)();
+};
+
+const TestEntry kTests[] = {
+    {"random", test_random},       {"fixed80", test_fixed80},         {"hot", test_hot},
+    {"starved", test_starved},
+    {"dirty_evict", test_dirty_evict}, {"cas_race", test_cas_race},   {"dr2_neighbours", test_dr2_neighbours},
+    {"mshr_full", test_mshr_full}, {"flush", test_flush},             {"inval", test_inval},
+    {"reset", test_reset},         {"ecc", test_ecc},                 {"axi_errors", test_axi_errors},
+    {"perf", test_perf},
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  g_argc = argc;
+  g_argv = argv;
+  for (int index = 0; index < argc; ++index) g_command += (index ? " " : "") + std::string(argv[index]);
+  std::string name = argc > 1 ? argv[1] : "";
+  if (argc > 2 && argv[2][0] != '+') g_seed = std::strtoull(argv[2], nullptr, 0);
+  if (name == "all") {
+    int failed = 0;
+    for (const TestEntry& test : kTests) failed += test.run() != 0;
+    std::printf("%s cache_all (%d failed)\n", failed ? "FAIL" : "PASS", failed);
+    return failed ? 1 : 0;
+  }
+  for (const TestEntry& test : kTests) {
+    if (name == test.name) return test.run();
+  }
+  std::printf("usage: %s all|<test> [seed]; tests:", argv[0]);
+  for (const TestEntry& test : kTests) std::printf(" %s", test.name);
+  std::printf("\nFAIL cache_%s (no such test)\n", name.c_str());
+  return 2;
+}
