@@ -1,48 +1,49 @@
 #!/usr/bin/env bash
 # Apply each mutant of mutants.tsv to a copy of the repository and run its test.
-# usage: run.sh [ID...]   (all rows when none are given)
+# usage: run.sh [ID...]   (all rows when none are given); MUTANT_JOBS rows run at once
 set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table="$here/mutants.tsv"
 waivers="$here/waivers.tsv"
 work="$root/build/mutants"
+jobs=${MUTANT_JOBS:-2}
 mkdir -p "$work"
-results="$work/results.tsv"
-printf 'id\tresult\n' > "$results"
 
-wanted=" $* "
-failures=0
-while IFS=$'\t' read -r id unit class file line old new test; do
-  [ "$id" = id ] && continue
-  [ $# -eq 0 ] || [[ "$wanted" == *" $id "* ]] || continue
-
-  copy="$work/$id"
+run_row() {
+  local id=$1 unit=$2 class=$3 file=$4 line=$5 old=$6 new=$7 test=$8
+  local copy="$work/$id" result current
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^ *//')
   if [ "$current" != "$old" ]; then
-    echo "$id: line $file:$line no longer reads as in the table" >&2
-    printf '%s\tline-gone\n' "$id" >> "$results"
-    failures=$((failures + 1))
-    continue
-  fi
-  OLD="$old" NEW="$new" LINE="$line" perl -pi -e \
-    'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); my $n = $ENV{NEW}; s/$o/$n/ }' "$copy/$file"
-
-  if ! make -C "$copy" --no-print-directory "build-${test#test-}" > "$copy/build.log" 2>&1; then
-    result=no-build
-  elif make -C "$copy" --no-print-directory "$test" > "$copy/test.log" 2>&1; then
-    if grep -q "^$id	" "$waivers" 2>/dev/null; then result=survived-waived; else result=survived; fi
+    result=line-gone
   else
-    result=killed
+    OLD="$old" NEW="$new" LINE="$line" perl -pi -e \
+      'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
+    if ! make -C "$copy" --no-print-directory JOBS=2 "build-${test#test-}" > "$copy/build.log" 2>&1; then
+      result=no-build
+    elif make -C "$copy" --no-print-directory JOBS=2 "$test" > "$copy/test.log" 2>&1; then
+      if grep -q "^$id	" "$waivers"; then result=survived-waived; else result=survived; fi
+    else
+      result=killed
+    fi
   fi
+  case $result in killed | survived-waived) rm -rf "$copy" ;; esac
+  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$class" "$result" > "$work/$id.result"
   echo "$id $unit $class $result"
-  printf '%s\t%s\n' "$id" "$result" >> "$results"
-  case $result in killed | survived-waived) rm -rf "$copy" ;; *) failures=$((failures + 1)) ;; esac
-done < "$table"
+}
+export -f run_row
+export work waivers root
 
-echo "mutants: $(grep -c killed "$results") killed, $failures not killed"
-[ "$failures" -eq 0 ]
+rm -f "$work"/*.result
+awk -F'\t' -v ids=" $* " 'NR > 1 && (ids == "  " || index(ids, " " $1 " "))' "$table" |
+  tr '\t' '\n' | xargs -d '\n' -n 8 -P "$jobs" bash -c 'run_row "$@"' _
+
+cat "$work"/*.result > "$work/results.tsv" 2>/dev/null
+killed=$(grep -c $'\t''\(killed\|survived-waived\)$' "$work/results.tsv")
+total=$(awk -F'\t' -v ids=" $* " 'NR > 1 && (ids == "  " || index(ids, " " $1 " "))' "$table" | wc -l)
+echo "mutants: $killed of $total killed or waived"
+[ "$killed" -eq "$total" ]
