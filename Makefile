@@ -10,6 +10,9 @@ include tools/tools.mk
 LINT_WAIVERS := rtl/common/thb_lint.vlt
 MODELS_F := dv/models.f
 
+# FIRST_FAIL=1 stops a test list at its first failure (used by the mutant runs)
+FIRST_FAIL ?=
+
 # Shipped builds: top module, file list and parameters (the front end is also
 # built with its write path for the units that will use it)
 SHIPPED := thb_top:rtl/thb_top.f: thb_fe:rtl/thb_fe.f:-GWritePathEn=1
@@ -17,7 +20,7 @@ SHIPPED := thb_top:rtl/thb_top.f: thb_fe:rtl/thb_fe.f:-GWritePathEn=1
 .PHONY: all lint elab test model mutants clean
 all: lint test elab
 
-TESTS := test-common test-regs test-fe test-cache
+TESTS := test-common test-regs test-fe test-cache test-top
 test: $(TESTS)
 
 # Common cells: SystemVerilog benches
@@ -84,7 +87,7 @@ build-cache:
 test-cache: build-cache
 	@$(BUILD)/cache/axi_dram_test
 	@fail=0; while read test seed; do \
-	  $(CACHE_OBJ)/simv $$test $$seed > $(BUILD)/cache/$$test.log 2>&1 || fail=1; \
+	  $(CACHE_OBJ)/simv $$test $$seed > $(BUILD)/cache/$$test.log 2>&1 || { fail=1; [ -z "$(FIRST_FAIL)" ] || break; }; \
 	  tail -n 1 $(BUILD)/cache/$$test.log; \
 	done < <(grep -v '^#' dv/cache/tests.list); exit $$fail
 
@@ -98,7 +101,7 @@ build-regs:
 
 test-regs: build-regs
 	@fail=0; while read test seed; do \
-	  $(BUILD)/regs/obj/regs_sim +test=$$test +seed=$$seed > $(BUILD)/regs/$$test.$$seed.log 2>&1 || fail=1; \
+	  $(BUILD)/regs/obj/regs_sim +test=$$test +seed=$$seed > $(BUILD)/regs/$$test.$$seed.log 2>&1 || { fail=1; [ -z "$(FIRST_FAIL)" ] || break; }; \
 	  tail -n 1 $(BUILD)/regs/$$test.$$seed.log; \
 	done < <(grep -v '^#' dv/regs/tests.list); exit $$fail
 
@@ -114,6 +117,9 @@ build-fe:
 
 test-fe: build-fe
 	@fail=0; while read path test seed; do \
-	  $(BUILD)/fe/obj$$path/fe_sim +test=$$test +seed=$$seed > $(BUILD)/fe/$$test.$$path.$$seed.log 2>&1 || fail=1; \
+	  $(BUILD)/fe/obj$$path/fe_sim +test=$$test +seed=$$seed > $(BUILD)/fe/$$test.$$path.$$seed.log 2>&1 || { fail=1; [ -z "$(FIRST_FAIL)" ] || break; }; \
 	  tail -n 1 $(BUILD)/fe/$$test.$$path.$$seed.log; \
 	done < <(grep -v '^#' dv/fe/tests.list); exit $$fail
+
+# Top level: reference model self-test and the lookup-path tests
+include dv/top/top.mk

@@ -25,7 +25,7 @@ run_row() {
       'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
     if ! make -C "$copy" --no-print-directory JOBS=2 "build-${test#test-}" > "$copy/build.log" 2>&1; then
       result=no-build
-    elif make -C "$copy" --no-print-directory JOBS=2 "$test" > "$copy/test.log" 2>&1; then
+    elif make -C "$copy" --no-print-directory JOBS=2 FIRST_FAIL=1 "$test" > "$copy/test.log" 2>&1; then
       if grep -q "^$id	" "$waivers"; then result=survived-waived; else result=survived; fi
     else
       result=killed
