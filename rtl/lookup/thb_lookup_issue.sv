@@ -1,0 +1,153 @@
+// Line read issue
+//
+// Contexts with lines to read take turns, one line a cycle. The first stage
+// picks a context and its lowest pending slot and looks up where that slot's
+// scan starts. The second adds the descriptor's line address, the scan's first
+// line and the line's index into the request register, which holds until the
+// cache takes it.
+module thb_lookup_issue
+  import thb_pkg::*;
+  import thb_lookup_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input thb_lookup_ctx_t [NumCtx-1:0] ctx_i,
+
+    output logic               grant_valid_o,
+    output logic [   CtxW-1:0] grant_ctx_o,
+    output logic [SlotIdW-1:0] grant_slot_o,
+
+    output logic           cache_req_valid_o,
+    input  logic           cache_req_ready_i,
+    output thb_cache_req_t cache_req_o,
+
+    output logic busy_o
+);
+
+  `include "thb_assert.svh"
+
+  // Pick a context and slot
+  logic            [  NumCtx-1:0] issue_req;
+  logic            [  NumCtx-1:0] grant;
+  logic            [    CtxW-1:0] grant_idx;
+
+  // Only the fields that place a line are read from the chosen context
+  /* verilator lint_off UNUSEDSIGNAL */
+  thb_lookup_ctx_t                ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [ SlotIdW-1:0] slot;
+  logic            [RelLineW-1:0] rel_line;
+  logic            [LineIdxW-1:0] line_idx;
+  logic                           stage_ready;
+
+  for (genvar c = 0; c < NumCtx; c++) begin : g_req
+    assign issue_req[c] = (ctx_i[c].pending != '0);
+  end
+
+  thb_rr_arb #(
+      .N(NumCtx)
+  ) u_arb (
+      .clk_i,
+      .rst_ni,
+      .req_i      (issue_req),
+      .grant_o    (grant),
+      .grant_idx_o(grant_idx),
+      .advance_i  (grant_valid_o)
+  );
+
+  assign ctx = ctx_i[grant_idx];
+
+  always_comb begin
+    slot = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (ctx.pending[s]) begin
+        slot = SlotIdW'(s);
+      end
+    end
+  end
+
+  // First line of the slot's scan and the line's index in it
+  always_comb begin
+    rel_line = '0;
+    line_idx = '0;
+    if (slot == SlotExt) begin
+      line_idx = LineIdxW'(1);
+    end else if ((slot >= SlotScanA) && (slot < SlotScanB)) begin
+      rel_line = ctx.scan[ScanA].first_line;
+      line_idx = LineIdxW'(slot - SlotScanA);
+    end else if ((slot >= SlotScanB) && (slot < SlotScanC)) begin
+      rel_line = ctx.scan[ScanB].first_line;
+      line_idx = LineIdxW'(slot - SlotScanB);
+    end else if ((slot >= SlotScanC) && (slot < SlotPpa)) begin
+      rel_line = ctx.scan[ScanC].first_line;
+      line_idx = LineIdxW'(slot - SlotScanC);
+    end else if (slot >= SlotPpa) begin
+      rel_line = ctx.ppa.first_line;
+      line_idx = LineIdxW'(slot - SlotPpa);
+    end
+  end
+
+  assign grant_valid_o = (issue_req != '0) && stage_ready;
+  assign grant_ctx_o   = grant_idx;
+  assign grant_slot_o  = slot;
+
+  // Offset stage
+  logic                           stage_valid_q;
+  logic           [     CtxW-1:0] stage_ctx_q;
+  logic           [  SlotIdW-1:0] stage_slot_q;
+  logic           [LineAddrW-1:0] stage_line_q;
+  logic           [ RelLineW-1:0] stage_rel_q;
+  logic           [ LineIdxW-1:0] stage_idx_q;
+  logic                           out_valid_q;
+  thb_cache_req_t                 out_req_q;
+  logic                           out_ready;
+
+  assign out_ready   = !out_valid_q || cache_req_ready_i;
+  assign stage_ready = !stage_valid_q || out_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (stage_ready) begin
+      stage_valid_q <= grant_valid_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_valid_o) begin
+      stage_ctx_q  <= grant_idx;
+      stage_slot_q <= slot;
+      stage_line_q <= ctx.addr[AddrW-1:LineOffW];
+      stage_rel_q  <= rel_line;
+      stage_idx_q  <= line_idx;
+    end
+  end
+
+  // Request register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_req_q   <= '0;
+    end else if (out_ready) begin
+      out_valid_q <= stage_valid_q;
+      if (stage_valid_q) begin
+        out_req_q.op   <= CacheRead;
+        out_req_q.id   <= {stage_ctx_q, stage_slot_q};
+        out_req_q.line <= stage_line_q + LineAddrW'(stage_rel_q) + LineAddrW'(stage_idx_q);
+      end
+    end
+  end
+
+  assign cache_req_valid_o = out_valid_q;
+  assign cache_req_o       = out_req_q;
+  assign busy_o            = (issue_req != '0) || stage_valid_q || out_valid_q;
+
+  // Assertions
+  `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
+  `THB_ASSERT(grant_not_outstanding, grant_valid_o |-> !ctx.outstanding[slot])
+  `THB_ASSERT(grant_waits, grant_valid_o |-> ctx.state == CtxWait)
+  `THB_ASSERT(grant_matches_index, grant_valid_o |-> grant[grant_idx])
+  `THB_ASSERT(request_is_read, cache_req_valid_o |-> cache_req_o.op == CacheRead)
+
+endmodule
