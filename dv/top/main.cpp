@@ -1,0 +1,69 @@
+// Top-level lookup-path tests: test table and entry point
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+
+#include "bench.h"
+
+using namespace thb::top;
+
+namespace {
+
+// ---------------------------------------------------------------------------
+// Test table
+// ---------------------------------------------------------------------------
+
+struct Test {
+  const char* name;
+  int (*run)(const Args&);
+};
+
+const Test kTests[] = {
+    {"spec_examples", test_spec_examples},
+    {"block_form", test_block_form},
+    {"straddle", test_straddle},
+    {"compressed_cm0", test_compressed},
+    {"page_runs", test_page_runs},
+    {"nonzero_slot", test_nonzero_slot},
+    {"null_missing", test_null_missing},
+    {"span_lines", test_span_lines},
+    {"ppa_straddle", test_ppa_straddle},
+    {"worst_case", test_worst_case},
+    {"rle_maps", test_rle_maps},
+    {"dr2_neighbours", test_dr2_neighbours},
+    {"corrupt", test_corrupt},
+    {"mem_errors", test_mem_errors},
+    {"ecc_errors", test_ecc_errors},
+    {"tag_reuse", test_tag_reuse},
+    {"tag_in_use", test_tag_in_use},
+    {"lpn_range", test_lpn_range},
+    {"release_errors", test_release_errors},
+    {"write_refused", test_write_refused},
+    {"backpressure", test_backpressure},
+    {"reset", test_reset},
+    {"enable", test_enable},
+    {"random_mix", test_random_mix},
+    {"perf_hit", test_perf_hit},
+    {"perf_miss", test_perf_miss},
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string name;
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    if (arg.rfind("+test=", 0) == 0) name = arg.substr(6);
+    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 0);
+    if (arg == "+list") {
+      for (const Test& test : kTests) std::printf("%s\n", test.name);
+      return 0;
+    }
+  }
+  for (const Test& test : kTests) {
+    if (name == test.name) return test.run(Args{argc, argv, seed});
+  }
+  std::printf("FAIL %s (no such test)\n", name.empty() ? "tb_top" : name.c_str());
+  return 1;
+}
