@@ -1,12 +1,9 @@
 // Lookup engine
 //
-// Sixteen contexts each translate one LPN by reading the directory entry, the
-// descriptor header and then only the map and ppa lines the position needs. The
-// contexts share one cache port, one rank pipeline for plain map lines, one
-// four-lane run-length decoder and one step pipeline for the arithmetic between
-// phases. A context waiting for lines holds its state with the clock off, and
-// the response capture is kept clocked by putting the cache's response valid
-// into the clock enable.
+// Sixteen contexts each translate one LPN, reading the directory entry, the
+// descriptor header and then only the map and ppa lines that the position needs.
+// They share one cache port, a rank pipeline for plain map lines, a four-lane
+// run-length decoder and a step pipeline for the arithmetic between phases.
 module thb_lookup
   import thb_pkg::*;
   import thb_lookup_pkg::*;
@@ -154,7 +151,7 @@ module thb_lookup
       .wdata_i(buf_wdata)
   );
 
-  // Every context has at most two scans queued, so the queue never fills
+  // Every context has at most three scans queued, so the queue never fills
   thb_fifo #(
       .T    (thb_lookup_rl_id_t),
       .Depth(NumCtx * NumScans)
@@ -435,6 +432,10 @@ module thb_lookup
   `THB_ASSERT_KNOWN(clk_en_known, clk_en_o)
   `THB_ASSERT(accept_into_idle, accept |-> ctx_idle[free_idx])
   `THB_ASSERT(job_queue_never_full, job_push |-> job_push_ready)
+  `THB_ASSERT(line_scan_in_range,
+              line_upd.valid && line_upd.rl_line |-> 32'(line_upd.scan) < NumScans)
+  `THB_ASSERT(rank_scan_in_range, rank_upd.valid |-> 32'(rank_upd.scan) < NumScans)
+  `THB_ASSERT(rl_scan_in_range, rl_upd.valid |-> 32'(rl_upd.scan) < NumScans)
   `THB_ASSERT(response_needs_request,
               cache_rsp_valid_i |-> ctx_q[cache_rsp_i.id[CacheReqIdW-1:SlotIdW]].state != CtxIdle)
 

@@ -42,6 +42,10 @@ module thb_lookup_line
   `include "thb_assert.svh"
 
   localparam int unsigned TailWords = 3;
+  localparam int unsigned GranuleIdxW = LineOffW - GranuleOffW;
+  localparam int unsigned GranuleWordW = LineWordW - GranuleIdxW;
+  localparam int unsigned GranuleWords = 2 ** GranuleWordW;
+  localparam logic [GranuleIdxW-1:0] LastGranule = '1;
 
   // Capture
   logic                       cap_valid_q;
@@ -73,14 +77,14 @@ module thb_lookup_line
 
   // Slot decode, reading only a few fields of the context and scan
   /* verilator lint_off UNUSEDSIGNAL */
-  thb_lookup_ctx_t                 ctx;
-  thb_lookup_scan_t                scan;
+  thb_lookup_ctx_t                    ctx;
+  thb_lookup_scan_t                   scan;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                            is_scan;
-  logic             [ScanIdxW-1:0] scan_idx;
-  logic             [LineIdxW-1:0] line_idx;
-  logic                            is_ppa;
-  logic             [         1:0] header_pos;
+  logic                               is_scan;
+  logic             [   ScanIdxW-1:0] scan_idx;
+  logic             [   LineIdxW-1:0] line_idx;
+  logic                               is_ppa;
+  logic             [GranuleIdxW-1:0] header_pos;
 
   assign ctx        = ctx_i[cap_ctx_q];
   assign header_pos = ctx.addr[LineOffW-1:GranuleOffW];
@@ -117,12 +121,14 @@ module thb_lookup_line
   logic                                is_ext;
 
   assign is_ext   = (cap_slot_q == SlotExt);
-  assign header   = cap_data_q[4*header_pos+:4];
+  assign header   = cap_data_q[GranuleWords*header_pos+:GranuleWords];
   assign tail_bp1 = is_ext ? ctx.flag_bp1 : header.flag_bp1;
 
   always_comb begin
     for (int w = 0; w < TailWords; w++) begin
-      tail[w] = is_ext ? cap_data_q[w] : cap_data_q[(4*int'(header_pos)+4+w)%LineWords];
+      logic [LineWordW-1:0] word;
+      word    = {header_pos, GranuleWordW'(0)} + LineWordW'(GranuleWords + w);
+      tail[w] = is_ext ? cap_data_q[w] : cap_data_q[word];
     end
   end
 
@@ -155,10 +161,11 @@ module thb_lookup_line
     upd_o.entry = cap_data_q[ctx.addr[LineOffW-1:2]];
     upd_o.header = cap_valid_q && (cap_slot_q == SlotHdr);
     upd_o.hdr = header;
-    upd_o.tail = cap_valid_q && (is_ext || ((cap_slot_q == SlotHdr) && (header_pos != 2'd3)));
+    upd_o.tail = cap_valid_q &&
+        (is_ext || ((cap_slot_q == SlotHdr) && (header_pos != LastGranule)));
     upd_o.bp1 = {tail[1][PuaW-33:0], tail[0]};
     upd_o.map_hdr = tail_bp1 ? tail[2] : tail[0];
-    upd_o.need_ext = upd_o.header && !cap_err_q && (header_pos == 2'd3) &&
+    upd_o.need_ext = upd_o.header && !cap_err_q && (header_pos == LastGranule) &&
         (header.flag_bp1 || header.flag_am || header.flag_cm || header.flag_sm);
     upd_o.rl_line = cap_valid_q && is_scan && scan.rl;
     upd_o.scan = scan_idx;

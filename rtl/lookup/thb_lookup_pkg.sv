@@ -30,8 +30,8 @@ package thb_lookup_pkg;
   localparam int unsigned RlLenW = 9;
   localparam int unsigned RlPosW = 13;
   localparam int unsigned RlSeqW = 3;
-  localparam int unsigned RlBufDepth = NumCtx * 4 * 4;
   localparam int unsigned RlBufAddrW = CtxW + ScanIdxW + LineIdxW;
+  localparam int unsigned RlBufDepth = 2 ** RlBufAddrW;
 
   // Cache request slots, one outstanding request each
   typedef enum logic [SlotIdW-1:0] {

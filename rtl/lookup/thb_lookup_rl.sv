@@ -147,7 +147,9 @@ module thb_lookup_rl
 
   always_comb begin
     for (int w = 0; w < LineWords; w++) begin
-      rotated[w] = line_words[(w+int'(load_job_q.word0))%LineWords];
+      logic [LineWordW-1:0] word;
+      word       = LineWordW'(w) + load_job_q.word0;
+      rotated[w] = line_words[word];
     end
   end
 
@@ -157,8 +159,8 @@ module thb_lookup_rl
     load_map = load_map_q;
     if (read_valid_q) begin
       for (int w = 0; w < RlWords; w++) begin
-        if (((w + int'(load_job_q.word0)) / LineWords) == int'(read_idx_q)) begin
-          load_map[w] = rotated[w%LineWords];
+        if (((w + int'(load_job_q.word0)) >> LineWordW) == int'(read_idx_q)) begin
+          load_map[w] = rotated[w[LineWordW-1:0]];
         end
       end
     end
@@ -293,8 +295,15 @@ module thb_lookup_rl
   logic [RlGroup-1:0]                  g1_value_q;
   logic [RlGroup-1:0][RlLenFieldW-1:0] g1_len_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      g1_valid_q <= '0;
+    end else begin
+      g1_valid_q <= issue ? entry_valid : '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    g1_valid_q <= issue ? entry_valid : '0;
     g1_value_q <= entry_value;
     g1_len_q   <= entry_len;
   end
@@ -311,6 +320,7 @@ module thb_lookup_rl
   for (genvar l = 0; l < RlLanes; l++) begin : g_lane
     thb_lookup_rl_lane u_lane (
         .clk_i,
+        .rst_ni,
         .entry_valid_i(g1_valid_q[RlLaneEntries*l+:RlLaneEntries]),
         .entry_value_i(g1_value_q[RlLaneEntries*l+:RlLaneEntries]),
         .entry_len_i  (g1_len_q[RlLaneEntries*l+:RlLaneEntries]),
@@ -458,6 +468,7 @@ module thb_lookup_rl
       (ctl_valid != '0);
 
   // Assertions
+  `THB_ASSERT(job_scan_in_range, job_valid_i |-> 32'(job_i.scan) < NumScans)
   `THB_ASSERT(job_has_lines, job_valid_i |-> job.num_lines != '0)
   `THB_ASSERT(job_is_run_length, job_valid_i |-> job.width != '0 && job.len_words != '0)
   `THB_ASSERT(job_scan_ready, job_valid_i |-> scan.active && scan.rl && !scan.done)

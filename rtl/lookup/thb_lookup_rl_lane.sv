@@ -10,6 +10,7 @@ module thb_lookup_rl_lane
   import thb_lookup_pkg::*;
 (
     input logic clk_i,
+    input logic rst_ni,
 
     // Stage 1: entries
     input logic [RlLaneEntries-1:0]                  entry_valid_i,
@@ -34,6 +35,8 @@ module thb_lookup_rl_lane
     output logic              cover_o,
     output logic              pass_o
 );
+
+  `include "thb_assert.svh"
 
   localparam int unsigned LocalW = 11;
   localparam int unsigned RunW = RlLenW;
@@ -63,14 +66,23 @@ module thb_lookup_rl_lane
   logic [RlLaneEntries-1:0]             s4_value_q;
   logic [RlLaneEntries-1:0][LocalW-1:0] s4_end_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= '0;
+      s3_valid_q <= '0;
+      s4_valid_q <= '0;
+    end else begin
+      s2_valid_q <= entry_valid_i;
+      s3_valid_q <= s2_valid_q;
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    s2_valid_q <= entry_valid_i;
     s2_value_q <= entry_value_i;
     s2_end_q   <= local_end;
-    s3_valid_q <= s2_valid_q;
     s3_value_q <= s2_value_q;
     s3_end_q   <= s2_end_q;
-    s4_valid_q <= s3_valid_q;
     s4_value_q <= s3_value_q;
     s4_end_q   <= s3_end_q;
   end
@@ -91,8 +103,15 @@ module thb_lookup_rl_lane
   logic [RlLaneEntries-1:0][RlPosW-1:0] s5_start_q;
   logic [RlLaneEntries-1:0][RlPosW-1:0] s5_end_q;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q <= '0;
+    end else begin
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    s5_valid_q    <= s4_valid_q;
     s5_value_q    <= s4_value_q;
     s5_end_q      <= abs_end;
     s5_start_q[0] <= lane_base_i;
@@ -169,6 +188,14 @@ module thb_lookup_rl_lane
     last_o  <= lane_last;
     cover_o <= |s6_covers_q;
     pass_o  <= |s6_pass_q;
+  end
+
+  // Assertions
+  `THB_ASSERT(valid_entries_first, ((s2_valid_q + 1'b1) & s2_valid_q) == '0)
+  for (genvar e = 0; e < RlLaneEntries; e++) begin : g_entry_assert
+    `THB_ASSERT(entry_has_length, s5_valid_q[e] |-> s5_end_q[e] > s5_start_q[e])
+    `THB_ASSERT(no_count_while_invalid,
+                !s5_valid_q[e] |=> !s6_counts_q[e] && s6_overlap_q[e] == '0 && !s6_covers_q[e])
   end
 
 endmodule
