@@ -78,6 +78,10 @@ nothing is accepted while ``rst_ni`` is low.
      - out
      - ``thb_lookup_rsp_t``
      - background lookup results, as received from the lookup engine
+   * - ``fence_tags_o``
+     - out
+     - 64 bits
+     - host tags whose granted lookup is not yet released (see `Erase fence`_)
    * - ``host_lu_valid_o``, ``host_lu_ready_i``, ``host_lu_o``
      - out
      - ``thb_host_lu_t``
@@ -312,6 +316,26 @@ Background results go to ``bg_rsp`` through their own register.
 Slot and PUA are forwarded as given for status ``RspOk`` and set to zero for
 every other status.
 
+Erase fence
+-----------
+
+GC must not erase a block while the host may still read flash at a location
+it got from the old mapping. ``fence_tags_o`` gives GC those tags. Bit t is
+high while host tag t holds a lookup that has been granted its lock and the
+tag has not been released, which covers the lookup granted, lookup unlocked,
+response pending and done states of a lookup. Writes, refused requests and
+background lookups never set it.
+
+The bit rises in the cycle after the grant, at least one cycle before the
+lookup goes out on ``lookup_req``. It falls two cycles after the transfer of a
+valid release, and it stays low for at least one cycle before a new lookup on
+the same tag can set it again.
+
+The GC erase fence snapshots ``fence_tags_o`` when the relocations of a victim
+block have resolved, drops each tag from the snapshot in the first cycle its
+bit is low, and erases the block once the snapshot is empty. Lookups granted
+after the snapshot read the new mapping, so they are not waited for.
+
 Errors
 ------
 
@@ -442,3 +466,5 @@ expects. Other assertions check that the neighbours keep their side: an unlock
 only for a lock that is held, a lookup response only for a lookup that was
 sent, a commit only for a write sent to the packer, a background request only
 for an idle id below 16, and an exclusive release only for a held exclusive.
+The erase fence is checked against the tag states and must cover every held
+host lock.

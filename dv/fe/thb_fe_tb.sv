@@ -215,6 +215,7 @@ module thb_fe_tb
       .bg_rsp_valid_o    (bg_rsp_valid_o),
       .bg_rsp_ready_i    (bg_rsp_ready_i),
       .bg_rsp_o          (bg_rsp),
+      .fence_tags_o      (),
       .host_lu_valid_o   (host_lu_valid_o),
       .host_lu_ready_i   (host_lu_ready_i),
       .host_lu_o         (host_lu),

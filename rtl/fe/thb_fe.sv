@@ -1,11 +1,11 @@
 // Request front end
 //
-// The host channels enter through always-clocked skid buffers and are checked
-// against the tag table one cycle later, without stalling, so a request is
-// never overtaken by a release or size accepted after it. Checked lookups and
-// write markers queue for the lock table, refused requests queue for the
-// response merge. Everything past the skid buffers runs on a gated clock that
-// is enabled only in cycles with work.
+// The front end owns the host tags and the per-LB locks. Each host request is
+// checked against the tag table, a lookup then waits in the lock table for its
+// shared lock before it goes to the lookup engine, and every response leaves
+// through one merged port. The host channels are checked in the order they
+// were accepted, and everything past their skid buffers runs on a gated clock
+// that is enabled only in cycles with work.
 module thb_fe
   import thb_pkg::*;
 #(
@@ -50,6 +50,9 @@ module thb_fe
     output logic            bg_rsp_valid_o,
     input  logic            bg_rsp_ready_i,
     output thb_lookup_rsp_t bg_rsp_o,
+
+    // GC erase fence
+    output logic [NumTags-1:0] fence_tags_o,
 
     // Write packer
     output logic         host_lu_valid_o,
@@ -416,6 +419,7 @@ module thb_fe
       .lookup_unlocked_o(lookup_unlocked),
       .write_open_o     (write_open),
       .write_packed_o   (write_packed),
+      .fence_o          (fence_tags_o),
       .busy_o           (tag_busy)
   );
 
@@ -623,6 +627,7 @@ module thb_fe
   `THB_ASSERT(arrival_room, arrival_push |-> arrival_push_ready)
   `THB_ASSERT(err_room, err_push |-> err_push_ready)
   `THB_ASSERT(lock_matches_tag, lock_held == lookup_granted)
+  `THB_ASSERT(fence_covers_held, (lock_held & ~fence_tags_o) == '0)
   `THB_ASSERT(waiting_is_queued, (waiting & ~lookup_queued) == '0)
   `THB_ASSERT(marker_is_open_write, (marker & ~write_open) == '0)
   `THB_ASSERT(

@@ -3,12 +3,12 @@
 // One entry per active LB holds a reader count, a parked background count, an
 // exclusive flag and the tail of a FIFO of waiting lookups and write markers,
 // linked through the tags. One lock operation per cycle goes through two
-// stages: stage A picks a source round-robin and searches the LBN in the entry
-// CAM, stage B executes it against the current state. Empty entries are freed
-// by a sweep one cycle later, and stage B writes its entry back as valid, so a
-// search never needs the outcome of the operation in front of it.
+// stages: stage A (here) picks a source round-robin and searches the LBN in the
+// entry CAM, and stage B (thb_fe_lock_exec) executes it against the current
+// state.
 module thb_fe_lock_table
   import thb_pkg::*;
+  import thb_fe_pkg::*;
 #(
     parameter bit WritePathEn = 1'b0
 ) (
@@ -66,13 +66,6 @@ module thb_fe_lock_table
 
   `include "thb_assert.svh"
 
-  localparam int unsigned ExclMax = 2;
-  localparam int unsigned NumEntries = NumTags + NumBgIds + ExclMax;
-  localparam int unsigned EntryW = $clog2(NumEntries);
-  localparam int unsigned EntrySpace = 2 ** EntryW;
-  localparam int unsigned ReaderW = $clog2(NumTags + NumBgIds + 1);
-  localparam int unsigned ParkW = $clog2(NumBgIds + 1);
-  localparam int unsigned BgIdW = $clog2(NumBgIds);
   localparam int unsigned ExclCountW = $clog2(ExclMax + 1);
   localparam int unsigned NumGrantIds = NumTags + NumBgIds;
   localparam int unsigned GrantIdxW = $clog2(NumGrantIds);
@@ -87,166 +80,71 @@ module thb_fe_lock_table
   localparam int unsigned NumSrc = 6;
   localparam int unsigned SrcIdxW = $clog2(NumSrc);
 
-  typedef enum logic [2:0] {
-    OpUnlock  = 3'd0,
-    OpCommit  = 3'd1,
-    OpExclReq = 3'd2,
-    OpArrival = 3'd3,
-    OpBgReq   = 3'd4,
-    OpGrant   = 3'd5,
-    OpExclRel = 3'd6
-  } lock_op_e;
+  // State kept by stage B
+  logic         [NumLockEntries-1:0]                 ent_valid;
+  logic         [NumLockEntries-1:0][      LbnW-1:0] ent_lbn;
+  logic         [       NumTags-1:0][LockEntryW-1:0] entry_of;
+  logic         [      NumBgIds-1:0][LockEntryW-1:0] bg_entry;
+  logic         [       NumTags-1:0]                 host_ready;
+  logic         [      NumBgIds-1:0]                 bg_wake;
+  logic         [      NumBgIds-1:0]                 bg_parked;
+  logic         [      NumBgIds-1:0]                 bg_locked;
+  logic                                              excl_wait_valid;
+  logic                                              excl_released;
+  logic                                              revalidate;
 
-  typedef struct packed {
-    lock_op_e          op;
-    logic              bg;
-    logic              marker;
-    logic [TagW-1:0]   id;
-    logic [LbnW-1:0]   lbn;
-    logic              hit;
-    logic [EntryW-1:0] entry;
-  } lock_op_t;
+  // Exclusive locks held or waiting
+  logic         [    ExclCountW-1:0]                 excl_count_q;
+  logic         [    ExclCountW-1:0]                 excl_count_d;
 
-  // Entries
-  logic     [ NumEntries-1:0]              ent_valid_q;
-  logic     [ NumEntries-1:0]              ent_valid_d;
-  logic     [ NumEntries-1:0][   LbnW-1:0] ent_lbn_q;
-  logic     [ NumEntries-1:0][   LbnW-1:0] ent_lbn_d;
-  logic     [ NumEntries-1:0][ReaderW-1:0] readers_q;
-  logic     [ NumEntries-1:0][ReaderW-1:0] readers_d;
-  logic     [ NumEntries-1:0][  ParkW-1:0] parked_q;
-  logic     [ NumEntries-1:0][  ParkW-1:0] parked_d;
-  logic     [ NumEntries-1:0]              excl_held_q;
-  logic     [ NumEntries-1:0]              excl_held_d;
-  logic     [ NumEntries-1:0]              list_busy_q;
-  logic     [ NumEntries-1:0]              list_busy_d;
-  logic     [ NumEntries-1:0][   TagW-1:0] tail_q;
-  logic     [ NumEntries-1:0][   TagW-1:0] tail_d;
-  logic     [ NumEntries-1:0]              ent_empty;
-
-  // Waiting exclusive and count of held or waiting ones
-  logic                                    excl_wait_valid_q;
-  logic                                    excl_wait_valid_d;
-  logic     [     EntryW-1:0]              excl_wait_entry_q;
-  logic     [     EntryW-1:0]              excl_wait_entry_d;
-  logic     [ ExclCountW-1:0]              excl_count_q;
-  logic     [ ExclCountW-1:0]              excl_count_d;
-
-  // Per host tag
-  logic     [    NumTags-1:0][ EntryW-1:0] entry_of_q;
-  logic     [    NumTags-1:0][ EntryW-1:0] entry_of_d;
-  logic     [    NumTags-1:0][   TagW-1:0] next_q;
-  logic     [    NumTags-1:0][   TagW-1:0] next_d;
-  logic     [    NumTags-1:0][   TagW-1:0] prev_q;
-  logic     [    NumTags-1:0][   TagW-1:0] prev_d;
-  logic     [    NumTags-1:0]              has_next_q;
-  logic     [    NumTags-1:0]              has_next_d;
-  logic     [    NumTags-1:0]              has_prev_q;
-  logic     [    NumTags-1:0]              has_prev_d;
-  logic     [    NumTags-1:0]              in_list_q;
-  logic     [    NumTags-1:0]              in_list_d;
-  logic     [    NumTags-1:0]              is_marker_q;
-  logic     [    NumTags-1:0]              is_marker_d;
-  logic     [    NumTags-1:0]              waiting_q;
-  logic     [    NumTags-1:0]              waiting_d;
-  logic     [    NumTags-1:0]              blocked_q;
-  logic     [    NumTags-1:0]              blocked_d;
-  logic     [    NumTags-1:0]              behind_q;
-  logic     [    NumTags-1:0]              behind_d;
-  logic     [    NumTags-1:0]              lock_held_q;
-  logic     [    NumTags-1:0]              lock_held_d;
-
-  // Per background id
-  logic     [   NumBgIds-1:0][ EntryW-1:0] bg_entry_q;
-  logic     [   NumBgIds-1:0][ EntryW-1:0] bg_entry_d;
-  logic     [   NumBgIds-1:0]              bg_parked_q;
-  logic     [   NumBgIds-1:0]              bg_parked_d;
-  logic     [   NumBgIds-1:0]              bg_wake_q;
-  logic     [   NumBgIds-1:0]              bg_wake_d;
-  logic     [   NumBgIds-1:0]              bg_locked_q;
-  logic     [   NumBgIds-1:0]              bg_locked_d;
-  logic     [   NumBgIds-1:0][   LpnW-1:0] bg_lpn_q;
+  logic         [      NumBgIds-1:0][      LpnW-1:0] bg_lpn_q;
 
   // Stage A
-  logic     [     NumSrc-1:0]              src_req;
-  logic     [     NumSrc-1:0]              src_grant;
-  logic     [    SrcIdxW-1:0]              src_grant_idx;
-  logic                                    rel_now;
-  logic                                    a_valid;
-  logic                                    a_advance;
-  lock_op_t                                a_op;
-  lock_op_t                                a_op_found;
-  logic     [     EntryW-1:0]              grant_entry;
-  logic                                    a_cam;
-  logic                                    excl_req_ok;
-  logic     [ NumEntries-1:0]              match;
-  logic     [     EntryW-1:0]              match_entry;
-  logic                                    bypass;
-  logic     [ NumEntries-1:0]              free_vec;
-  logic                                    free_any;
-  logic     [     EntryW-1:0]              free_entry;
-  logic     [    NumTags-1:0]              host_ready;
-  logic     [NumGrantIds-1:0]              grant_req;
-  logic     [NumGrantIds-1:0]              grant_pick;
-  logic     [  GrantIdxW-1:0]              grant_pick_idx;
-  logic                                    grant_advance;
-  logic     [      BgIdW-1:0]              bg_req_id;
-  logic     [NumGrantIds-1:0]              granting_q;
+  logic         [        NumSrc-1:0]                 src_req;
+  logic         [        NumSrc-1:0]                 src_grant;
+  logic         [       SrcIdxW-1:0]                 src_grant_idx;
+  logic                                              rel_now;
+  logic                                              a_valid;
+  logic                                              a_advance;
+  thb_lock_op_t                                      a_op;
+  thb_lock_op_t                                      a_op_found;
+  logic         [    LockEntryW-1:0]                 grant_entry;
+  logic                                              a_cam;
+  logic                                              excl_req_ok;
+  logic         [NumLockEntries-1:0]                 match;
+  logic         [    LockEntryW-1:0]                 match_entry;
+  logic                                              bypass;
+  logic         [NumLockEntries-1:0]                 free_vec;
+  logic                                              free_any;
+  logic         [    LockEntryW-1:0]                 free_entry;
+  logic         [   NumGrantIds-1:0]                 grant_req;
+  logic         [   NumGrantIds-1:0]                 grant_pick;
+  logic         [     GrantIdxW-1:0]                 grant_pick_idx;
+  logic                                              grant_advance;
+  logic         [         BgIdW-1:0]                 bg_req_id;
+  logic         [   NumGrantIds-1:0]                 granting_q;
 
   // Stage B
-  logic                                    op_valid_q;
-  lock_op_t                                op_q;
-  logic                                    b_revalidate;
-  logic     [     EntryW-1:0]              b_entry;
-  logic                                    b_excl_held;
-  logic                                    b_list_busy;
-  logic     [    ReaderW-1:0]              b_readers;
-  logic     [      ParkW-1:0]              b_parked;
-  logic     [       TagW-1:0]              b_tail;
-  logic     [ EntrySpace-1:0]              excl_held_view;
-  logic     [ EntrySpace-1:0]              list_busy_view;
-  logic     [ EntrySpace-1:0][ReaderW-1:0] readers_view;
-  logic     [ EntrySpace-1:0][  ParkW-1:0] parked_view;
-  logic     [ EntrySpace-1:0][   TagW-1:0] tail_view;
-  logic     [      BgIdW-1:0]              b_bg;
-  logic                                    b_wait_here;
-  logic                                    b_grant_ok;
-  logic                                    b_excl_bad_rel;
-  logic                                    do_append;
-  logic                                    do_remove;
-  logic                                    readers_up;
-  logic                                    readers_down;
-  logic                                    parked_up;
-  logic                                    parked_down;
-  logic                                    excl_grant;
-  logic                                    excl_free;
-  logic                                    excl_released;
-  logic     [       TagW-1:0]              tag;
-  logic     [       TagW-1:0]              rm_prev;
-  logic     [       TagW-1:0]              rm_next;
+  logic                                              op_valid_q;
+  thb_lock_op_t                                      op_q;
 
   assign bg_req_id = bg_req_i.id[BgIdW-1:0];
-  assign b_bg = op_q.id[BgIdW-1:0];
 
   // Stage A: sources
   assign rel_now = excl_rel_valid_i;
-  assign excl_req_ok = !excl_wait_valid_q && !(op_valid_q && (op_q.op == OpExclReq)) &&
+  assign excl_req_ok = !excl_wait_valid && !(op_valid_q && (op_q.op == OpExclReq)) &&
                        (excl_count_q < ExclCountW'(ExclMax));
-
-  for (genvar t = 0; t < NumTags; t++) begin : g_host_ready
-    assign host_ready[t] = waiting_q[t] && !has_prev_q[t] && !blocked_q[t];
-  end
 
   // Leave out the id that stage B grants now, its flags are still set. The
   // grant pick is kept one-hot next to stage B to keep a decoder off this path.
-  assign grant_req           = {bg_wake_q, host_ready} & ~granting_q;
+  assign grant_req = {bg_wake, host_ready} & ~granting_q;
 
-  assign src_req[SrcUnlock]  = unlock_valid_i;
-  assign src_req[SrcCommit]  = commit_valid_i && WritePathEn;
+  assign src_req[SrcUnlock] = unlock_valid_i;
+  assign src_req[SrcCommit] = commit_valid_i && WritePathEn;
   assign src_req[SrcExclReq] = excl_req_valid_i && excl_req_ok;
   assign src_req[SrcArrival] = arrival_valid_i;
-  assign src_req[SrcBg]      = bg_req_valid_i;
-  assign src_req[SrcGrant]   = (grant_req != '0);
+  assign src_req[SrcBg] = bg_req_valid_i;
+  assign src_req[SrcGrant] = (grant_req != '0);
 
   thb_rr_arb #(
       .N(NumSrc)
@@ -325,31 +223,29 @@ module thb_fe_lock_table
                  (a_op.op == OpBgReq);
 
   // Stage A: entry search, with the entry stage B writes back this cycle
-  assign b_revalidate = op_valid_q && ((op_q.op == OpArrival) || (op_q.op == OpBgReq) ||
-                                       (op_q.op == OpExclReq) || ((op_q.op == OpExclRel) && op_q.hit));
-  assign bypass = b_revalidate && (op_q.lbn == a_op.lbn);
+  assign bypass = revalidate && (op_q.lbn == a_op.lbn);
 
   always_comb begin
     match       = '0;
     match_entry = '0;
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      match[e] = ent_valid_q[e] && (ent_lbn_q[e] == a_op.lbn);
+    for (int unsigned e = 0; e < NumLockEntries; e++) begin
+      match[e] = ent_valid[e] && (ent_lbn[e] == a_op.lbn);
       if (match[e]) begin
-        match_entry = match_entry | EntryW'(e);
+        match_entry = match_entry | LockEntryW'(e);
       end
     end
   end
 
   always_comb begin
-    free_vec = ~ent_valid_q;
-    if (b_revalidate) begin
+    free_vec = ~ent_valid;
+    if (revalidate) begin
       free_vec[op_q.entry] = 1'b0;
     end
     free_any   = (free_vec != '0);
     free_entry = '0;
-    for (int unsigned e = NumEntries; e > 0; e--) begin
+    for (int unsigned e = NumLockEntries; e > 0; e--) begin
       if (free_vec[e-1]) begin
-        free_entry = EntryW'(e - 1);
+        free_entry = LockEntryW'(e - 1);
       end
     end
   end
@@ -360,10 +256,10 @@ module thb_fe_lock_table
   always_comb begin
     grant_entry = '0;
     for (int unsigned t = 0; t < NumTags; t++) begin
-      grant_entry = grant_entry | (entry_of_q[t] & {EntryW{grant_pick[t]}});
+      grant_entry = grant_entry | (entry_of[t] & {LockEntryW{grant_pick[t]}});
     end
     for (int unsigned b = 0; b < NumBgIds; b++) begin
-      grant_entry = grant_entry | (bg_entry_q[b] & {EntryW{grant_pick[NumTags+b]}});
+      grant_entry = grant_entry | (bg_entry[b] & {LockEntryW{grant_pick[NumTags+b]}});
     end
   end
 
@@ -373,7 +269,7 @@ module thb_fe_lock_table
     if (a_op.op == OpGrant) begin
       a_op_found.entry = grant_entry;
     end else if (!a_cam) begin
-      a_op_found.entry = a_op.bg ? bg_entry_q[a_op.id[BgIdW-1:0]] : entry_of_q[a_op.id];
+      a_op_found.entry = a_op.bg ? bg_entry[a_op.id[BgIdW-1:0]] : entry_of[a_op.id];
     end else if (bypass) begin
       a_op_found.entry = op_q.entry;
     end else if (match != '0) begin
@@ -404,276 +300,36 @@ module thb_fe_lock_table
     end
   end
 
-  assign b_entry        = op_q.entry;
-
-  // Entry fields of stage B. The index reaches past the last entry, so the
-  // reads go through views padded with zeros to the whole index range.
-  assign excl_held_view = {{(EntrySpace - NumEntries) {1'b0}}, excl_held_q};
-  assign list_busy_view = {{(EntrySpace - NumEntries) {1'b0}}, list_busy_q};
-  assign readers_view   = {{((EntrySpace - NumEntries) * ReaderW) {1'b0}}, readers_q};
-  assign parked_view    = {{((EntrySpace - NumEntries) * ParkW) {1'b0}}, parked_q};
-  assign tail_view      = {{((EntrySpace - NumEntries) * TagW) {1'b0}}, tail_q};
-  assign b_excl_held    = excl_held_view[b_entry];
-  assign b_list_busy    = list_busy_view[b_entry];
-  assign b_readers      = readers_view[b_entry];
-  assign b_parked       = parked_view[b_entry];
-  assign b_tail         = tail_view[b_entry];
-
-
-  assign b_wait_here    = excl_wait_valid_q && (excl_wait_entry_q == b_entry);
-  assign b_grant_ok     = waiting_q[op_q.id] && !has_prev_q[op_q.id] && !blocked_q[op_q.id];
-  assign b_excl_bad_rel = !op_q.hit || !b_excl_held;
-
-  for (genvar e = 0; e < NumEntries; e++) begin : g_empty
-    assign ent_empty[e] = (readers_q[e] == '0) && (parked_q[e] == '0) && !excl_held_q[e] &&
-                          !list_busy_q[e] &&
-                          !(excl_wait_valid_q && (excl_wait_entry_q == EntryW'(unsigned'(e))));
-  end
-
-  // Stage B: execute
-  always_comb begin
-    ent_valid_d       = ent_valid_q;
-    ent_lbn_d         = ent_lbn_q;
-    readers_d         = readers_q;
-    parked_d          = parked_q;
-    excl_held_d       = excl_held_q;
-    list_busy_d       = list_busy_q;
-    tail_d            = tail_q;
-    excl_wait_valid_d = excl_wait_valid_q;
-    excl_wait_entry_d = excl_wait_entry_q;
-    entry_of_d        = entry_of_q;
-    next_d            = next_q;
-    prev_d            = prev_q;
-    has_next_d        = has_next_q;
-    has_prev_d        = has_prev_q;
-    in_list_d         = in_list_q;
-    is_marker_d       = is_marker_q;
-    waiting_d         = waiting_q;
-    blocked_d         = blocked_q;
-    behind_d          = behind_q;
-    lock_held_d       = lock_held_q;
-    bg_entry_d        = bg_entry_q;
-    bg_parked_d       = bg_parked_q;
-    bg_wake_d         = bg_wake_q;
-    bg_locked_d       = bg_locked_q;
-
-    granted_valid_o   = 1'b0;
-    granted_cls_o     = op_q.bg ? LookupBg : LookupHost;
-    granted_id_o      = op_q.id;
-    unlocked_valid_o  = 1'b0;
-    unlocked_tag_o    = op_q.id;
-    committed_valid_o = 1'b0;
-    committed_tag_o   = op_q.id;
-    excl_gnt_o        = 1'b0;
-
-    do_append         = 1'b0;
-    do_remove         = 1'b0;
-    readers_up        = 1'b0;
-    readers_down      = 1'b0;
-    parked_up         = 1'b0;
-    parked_down       = 1'b0;
-    excl_grant        = 1'b0;
-    excl_free         = 1'b0;
-    excl_released     = 1'b0;
-    tag               = op_q.id;
-    rm_prev           = prev_q[tag];
-    rm_next           = next_q[tag];
-
-    // Sweep of empty entries
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      if (ent_valid_q[e] && ent_empty[e]) begin
-        ent_valid_d[e] = 1'b0;
-      end
-    end
-
-    if (op_valid_q) begin
-      if (b_revalidate) begin
-        ent_valid_d[b_entry] = 1'b1;
-        ent_lbn_d[b_entry]   = op_q.lbn;
-      end
-
-      unique case (op_q.op)
-        OpArrival: begin
-          entry_of_d[tag] = b_entry;
-          if (op_q.marker) begin
-            do_append        = 1'b1;
-            is_marker_d[tag] = 1'b1;
-            behind_d[tag]    = 1'b0;
-          end else if (!b_list_busy && !b_excl_held && !b_wait_here) begin
-            readers_up       = 1'b1;
-            lock_held_d[tag] = 1'b1;
-            granted_valid_o  = 1'b1;
-          end else begin
-            do_append      = 1'b1;
-            waiting_d[tag] = 1'b1;
-            blocked_d[tag] = b_excl_held || b_wait_here;
-            for (int unsigned t = 0; t < NumTags; t++) begin
-              if (is_marker_q[t] && (entry_of_q[t] == b_entry)) begin
-                behind_d[t] = 1'b1;
-              end
-            end
-          end
-        end
-
-        OpBgReq: begin
-          bg_entry_d[b_bg] = b_entry;
-          if (!b_excl_held) begin
-            readers_up        = 1'b1;
-            bg_locked_d[b_bg] = 1'b1;
-            granted_valid_o   = 1'b1;
-          end else begin
-            parked_up         = 1'b1;
-            bg_parked_d[b_bg] = 1'b1;
-            bg_wake_d[b_bg]   = 1'b0;
-          end
-        end
-
-        OpUnlock: begin
-          readers_down = 1'b1;
-          if (op_q.bg) begin
-            bg_locked_d[b_bg] = 1'b0;
-          end else begin
-            lock_held_d[tag] = 1'b0;
-            unlocked_valid_o = 1'b1;
-          end
-          if ((b_readers == ReaderW'(1'b1)) && b_wait_here && !b_excl_held) begin
-            excl_grant = 1'b1;
-          end
-        end
-
-        OpCommit: begin
-          do_remove         = 1'b1;
-          is_marker_d[tag]  = 1'b0;
-          behind_d[tag]     = 1'b0;
-          committed_valid_o = 1'b1;
-        end
-
-        OpExclReq: begin
-          if ((b_readers == '0) && !b_excl_held) begin
-            excl_grant = 1'b1;
-          end else begin
-            excl_wait_valid_d = 1'b1;
-            excl_wait_entry_d = b_entry;
-          end
-        end
-
-        OpExclRel: begin
-          if (!b_excl_bad_rel) begin
-            excl_released = 1'b1;
-            if (b_wait_here) begin
-              // Handover keeps the flag and every waiter's block
-              excl_wait_valid_d = 1'b0;
-              excl_gnt_o        = 1'b1;
-            end else begin
-              excl_free = 1'b1;
-            end
-          end
-        end
-
-        OpGrant: begin
-          if (op_q.bg) begin
-            if (bg_wake_q[b_bg]) begin
-              bg_wake_d[b_bg] = 1'b0;
-              if (!b_excl_held) begin
-                readers_up        = 1'b1;
-                parked_down       = 1'b1;
-                bg_parked_d[b_bg] = 1'b0;
-                bg_locked_d[b_bg] = 1'b1;
-                granted_valid_o   = 1'b1;
-              end
-            end
-          end else if (b_grant_ok) begin
-            readers_up       = 1'b1;
-            do_remove        = 1'b1;
-            waiting_d[tag]   = 1'b0;
-            blocked_d[tag]   = 1'b0;
-            lock_held_d[tag] = 1'b1;
-            granted_valid_o  = 1'b1;
-          end
-        end
-
-      endcase
-    end
-
-    // Counts
-    if (readers_up) begin
-      readers_d[b_entry] = b_readers + 1'b1;
-    end
-    if (readers_down) begin
-      readers_d[b_entry] = b_readers - 1'b1;
-    end
-    if (parked_up) begin
-      parked_d[b_entry] = b_parked + 1'b1;
-    end
-    if (parked_down) begin
-      parked_d[b_entry] = b_parked - 1'b1;
-    end
-
-    // Exclusive grant blocks every lookup already waiting on the entry
-    if (excl_grant) begin
-      excl_held_d[b_entry] = 1'b1;
-      excl_gnt_o           = 1'b1;
-      if (b_wait_here) begin
-        excl_wait_valid_d = 1'b0;
-      end
-      for (int unsigned t = 0; t < NumTags; t++) begin
-        if (waiting_q[t] && (entry_of_q[t] == b_entry)) begin
-          blocked_d[t] = 1'b1;
-        end
-      end
-    end
-
-    // Exclusive release unblocks waiters and wakes parked background lookups
-    if (excl_free) begin
-      excl_held_d[b_entry] = 1'b0;
-      for (int unsigned t = 0; t < NumTags; t++) begin
-        if (waiting_q[t] && (entry_of_q[t] == b_entry)) begin
-          blocked_d[t] = 1'b0;
-        end
-      end
-      for (int unsigned b = 0; b < NumBgIds; b++) begin
-        if (bg_parked_q[b] && (bg_entry_q[b] == b_entry)) begin
-          bg_wake_d[b] = 1'b1;
-        end
-      end
-    end
-
-    // Append at the tail
-    if (do_append) begin
-      if (b_list_busy) begin
-        next_d[b_tail]     = tag;
-        has_next_d[b_tail] = 1'b1;
-        prev_d[tag]        = b_tail;
-        has_prev_d[tag]    = 1'b1;
-      end else begin
-        has_prev_d[tag] = 1'b0;
-      end
-      list_busy_d[b_entry] = 1'b1;
-      tail_d[b_entry]      = tag;
-      has_next_d[tag]      = 1'b0;
-      in_list_d[tag]       = 1'b1;
-    end
-
-    // Unlink from any position
-    if (do_remove) begin
-      if (has_prev_q[tag]) begin
-        next_d[rm_prev]     = rm_next;
-        has_next_d[rm_prev] = has_next_q[tag];
-      end
-      if (has_next_q[tag]) begin
-        prev_d[rm_next]     = rm_prev;
-        has_prev_d[rm_next] = has_prev_q[tag];
-      end else begin
-        tail_d[b_entry] = rm_prev;
-        if (!has_prev_q[tag]) begin
-          list_busy_d[b_entry] = 1'b0;
-        end
-      end
-      in_list_d[tag]  = 1'b0;
-      has_prev_d[tag] = 1'b0;
-      has_next_d[tag] = 1'b0;
-    end
-  end
+  // Stage B
+  thb_fe_lock_exec u_exec (
+      .clk_i,
+      .rst_ni,
+      .op_valid_i       (op_valid_q),
+      .op_i             (op_q),
+      .revalidate_o     (revalidate),
+      .ent_valid_o      (ent_valid),
+      .ent_lbn_o        (ent_lbn),
+      .entry_of_o       (entry_of),
+      .bg_entry_o       (bg_entry),
+      .host_ready_o     (host_ready),
+      .bg_wake_o        (bg_wake),
+      .excl_wait_valid_o(excl_wait_valid),
+      .excl_released_o  (excl_released),
+      .granted_valid_o,
+      .granted_cls_o,
+      .granted_id_o,
+      .unlocked_valid_o,
+      .unlocked_tag_o,
+      .committed_valid_o,
+      .committed_tag_o,
+      .excl_gnt_o,
+      .bg_locked_o      (bg_locked),
+      .bg_parked_o      (bg_parked),
+      .lock_held_o,
+      .waiting_o,
+      .marker_o,
+      .lookup_behind_o
+  );
 
   // Exclusive count: one more per accepted request, one less per release
   always_comb begin
@@ -688,69 +344,15 @@ module thb_fe_lock_table
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ent_valid_q       <= '0;
-      readers_q         <= '0;
-      parked_q          <= '0;
-      excl_held_q       <= '0;
-      list_busy_q       <= '0;
-      tail_q            <= '0;
-      excl_wait_valid_q <= 1'b0;
-      excl_wait_entry_q <= '0;
-      excl_count_q      <= '0;
-      entry_of_q        <= '0;
-      next_q            <= '0;
-      prev_q            <= '0;
-      has_next_q        <= '0;
-      has_prev_q        <= '0;
-      in_list_q         <= '0;
-      is_marker_q       <= '0;
-      waiting_q         <= '0;
-      blocked_q         <= '0;
-      behind_q          <= '0;
-      lock_held_q       <= '0;
-      bg_entry_q        <= '0;
-      bg_parked_q       <= '0;
-      bg_wake_q         <= '0;
-      bg_locked_q       <= '0;
+      excl_count_q <= '0;
     end else begin
-      ent_valid_q       <= ent_valid_d;
-      readers_q         <= readers_d;
-      parked_q          <= parked_d;
-      excl_held_q       <= excl_held_d;
-      list_busy_q       <= list_busy_d;
-      tail_q            <= tail_d;
-      excl_wait_valid_q <= excl_wait_valid_d;
-      excl_wait_entry_q <= excl_wait_entry_d;
-      excl_count_q      <= excl_count_d;
-      entry_of_q        <= entry_of_d;
-      next_q            <= next_d;
-      prev_q            <= prev_d;
-      has_next_q        <= has_next_d;
-      has_prev_q        <= has_prev_d;
-      in_list_q         <= in_list_d;
-      is_marker_q       <= is_marker_d;
-      waiting_q         <= waiting_d;
-      blocked_q         <= blocked_d;
-      behind_q          <= behind_d;
-      lock_held_q       <= lock_held_d;
-      bg_entry_q        <= bg_entry_d;
-      bg_parked_q       <= bg_parked_d;
-      bg_wake_q         <= bg_wake_d;
-      bg_locked_q       <= bg_locked_d;
+      excl_count_q <= excl_count_d;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    ent_lbn_q <= ent_lbn_d;
-  end
-
-  assign bg_lpn_o        = bg_lpn_q;
-  assign bg_locked_o     = bg_locked_q;
-  assign lock_held_o     = lock_held_q;
-  assign waiting_o       = waiting_q;
-  assign marker_o        = is_marker_q;
-  assign lookup_behind_o = behind_q;
-  assign busy_o          = op_valid_q || (host_ready != '0) || (bg_wake_q != '0);
+  assign bg_lpn_o    = bg_lpn_q;
+  assign bg_locked_o = bg_locked;
+  assign busy_o      = op_valid_q || (host_ready != '0) || (bg_wake != '0);
 
   // Assertions
   `THB_ASSERT_HANDSHAKE(arrival_stable, arrival_valid_i, arrival_ready_o, {
@@ -759,54 +361,13 @@ module thb_fe_lock_table
   `THB_ASSERT_HANDSHAKE(bg_req_stable, bg_req_valid_i, bg_req_ready_o, bg_req_i)
   `THB_ASSERT_HANDSHAKE(excl_req_stable, excl_req_valid_i, excl_req_ready_o, excl_req_lbn_i)
   `THB_ASSERT_KNOWN(excl_rel_known, excl_rel_valid_i)
-  `THB_ASSERT_KNOWN(excl_gnt_known, excl_gnt_o)
   `THB_ASSERT(lbn_unique, $onehot0(match))
   `THB_ASSERT(entry_available, a_valid && a_cam && !bypass && (match == '0) |-> free_any)
   `THB_ASSERT(excl_count_bound, excl_count_q <= ExclCountW'(ExclMax))
   `THB_ASSERT(bg_id_range, bg_req_valid_i |-> bg_req_i.id < TagW'(NumBgIds))
-  `THB_ASSERT(bg_id_idle, bg_req_valid_i |-> !bg_locked_q[bg_req_id] && !bg_parked_q[bg_req_id])
+  `THB_ASSERT(bg_id_idle, bg_req_valid_i |-> !bg_locked[bg_req_id] && !bg_parked[bg_req_id])
   `THB_ASSERT(unlock_bg_range,
               unlock_valid_i && (unlock_i.cls == LookupBg) |-> unlock_i.id < TagW'(NumBgIds))
-  `THB_ASSERT(
-      unlock_held,
-      op_valid_q && (op_q.op == OpUnlock) |-> (op_q.bg ? bg_locked_q[b_bg] : lock_held_q[op_q.id]))
-  `THB_ASSERT(commit_marker,
-              op_valid_q && (op_q.op == OpCommit) |-> in_list_q[op_q.id] && is_marker_q[op_q.id])
-  `THB_ASSERT(arrival_tag_idle,
-              op_valid_q && (op_q.op == OpArrival) |-> !in_list_q[op_q.id] && !lock_held_q[op_q.id])
-  `THB_ASSERT(
-      entry_still_held,
-      op_valid_q && ((op_q.op == OpUnlock) || (op_q.op == OpCommit) || (op_q.op == OpGrant)) |-> (op_q.entry == (op_q.bg ? bg_entry_q[b_bg] : entry_of_q[op_q.id])))
-  `THB_ASSERT(excl_rel_held, op_valid_q && (op_q.op == OpExclRel) |-> !b_excl_bad_rel)
-  `THB_ASSERT(readers_no_wrap, readers_down |-> b_readers != '0)
-  `THB_ASSERT(waiting_in_list, (waiting_q & ~in_list_q) == '0)
-  `THB_ASSERT(marker_in_list, (is_marker_q & ~in_list_q) == '0)
-  `THB_ASSERT(marker_not_waiting, (is_marker_q & waiting_q) == '0)
-  `THB_ASSERT(list_members_known, (in_list_q & ~(is_marker_q | waiting_q)) == '0)
-  `THB_ASSERT(waiter_not_reader, (waiting_q & lock_held_q) == '0)
-  `THB_ASSERT(wake_only_parked, (bg_wake_q & ~bg_parked_q) == '0)
-  `THB_ASSERT(parked_not_reader, (bg_parked_q & bg_locked_q) == '0)
-
-  for (genvar e = 0; e < NumEntries; e++) begin : g_entry_check
-    `THB_ASSERT(excl_alone, excl_held_q[e] |-> readers_q[e] == '0)
-    `THB_ASSERT(fields_only_valid, !ent_valid_q[e] |-> ent_empty[e])
-    `THB_ASSERT(tail_is_last,
-                ent_valid_q[e] && list_busy_q[e] |->
-                              in_list_q[tail_q[e]] && !has_next_q[tail_q[e]] &&
-                              (entry_of_q[tail_q[e]] == EntryW'(unsigned'(e))))
-  end
-
-  for (genvar t = 0; t < NumTags; t++) begin : g_tag_check
-    `THB_ASSERT(held_excl_blocks, waiting_q[t] && excl_held_q[entry_of_q[t]] |-> blocked_q[t])
-    `THB_ASSERT(link_back,
-                in_list_q[t] && has_next_q[t] |->
-                           has_prev_q[next_q[t]] && (prev_q[next_q[t]] == TagW'(unsigned'(t))))
-  end
-
-  `THB_COVER(excl_handover, op_valid_q && (op_q.op == OpExclRel) && b_wait_here && !b_excl_bad_rel)
-  `THB_COVER(marker_mid_removed,
-             op_valid_q && (op_q.op == OpCommit) && has_prev_q[op_q.id] && has_next_q[op_q.id])
-  `THB_COVER(bg_parked, op_valid_q && (op_q.op == OpBgReq) && b_excl_held)
   `THB_COVER(search_bypass, a_valid && bypass)
 
 endmodule

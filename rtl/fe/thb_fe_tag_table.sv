@@ -58,6 +58,7 @@ module thb_fe_tag_table
     output logic [NumTags-1:0]           lookup_unlocked_o,
     output logic [NumTags-1:0]           write_open_o,
     output logic [NumTags-1:0]           write_packed_o,
+    output logic [NumTags-1:0]           fence_o,
     output logic                         busy_o
 );
 
@@ -112,6 +113,10 @@ module thb_fe_tag_table
   thb_host_lu_t                              lu_q;
   logic         [NumTags-1:0][CompSizeW-1:0] size_q;
   logic         [NumTags-1:0][CompSizeW-1:0] size_d;
+
+  // Erase fence
+  logic         [NumTags-1:0]                fence_q;
+  logic         [NumTags-1:0]                fence_d;
 
   // Request check
   logic                                      req_tag_free;
@@ -365,6 +370,29 @@ module thb_fe_tag_table
   assign host_lu_o       = lu_q;
   assign busy_o          = lu_valid_q || (lu_eligible != '0);
 
+  // Erase fence: granted lookups until their release. The response pending and
+  // done states are shared with writes and refused requests, so the mark is
+  // kept in its own register.
+  always_comb begin
+    fence_d = fence_q;
+    if (granted_valid_i) begin
+      fence_d[granted_tag_i] = 1'b1;
+    end
+    if (rel_valid_i && release_ok) begin
+      fence_d[rel_tag_i] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_q <= '0;
+    end else begin
+      fence_q <= fence_d;
+    end
+  end
+
+  assign fence_o = fence_q;
+
   // Assertions
   `THB_ASSERT_HANDSHAKE(host_lu_stable, host_lu_valid_o, host_lu_ready_i, host_lu_o)
   `THB_ASSERT_KNOWN(host_lu_valid_known, host_lu_valid_o)
@@ -382,5 +410,14 @@ module thb_fe_tag_table
   `THB_COVER(lookup_ahead_held, req_take_write && (lookup_match != '0))
   `THB_COVER(tag_in_use, req_valid_i && !req_tag_free)
   `THB_COVER(release_dropped, bad_release_o)
+
+  for (genvar t = 0; t < NumTags; t++) begin : g_fence_check
+    `THB_ASSERT(fence_granted,
+                (state_q[t] == TagLkGranted) || (state_q[t] == TagLkUnlocked) |-> fence_q[t])
+    `THB_ASSERT(fence_lookup_only,
+                fence_q[t] |->
+                (state_q[t] == TagLkGranted) || (state_q[t] == TagLkUnlocked) ||
+                (state_q[t] == TagRspPend) || (state_q[t] == TagDone))
+  end
 
 endmodule

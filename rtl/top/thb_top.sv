@@ -156,6 +156,7 @@ module thb_top
       .bg_rsp_valid_o    (),
       .bg_rsp_ready_i    (1'b1),
       .bg_rsp_o          (),
+      .fence_tags_o      (),
       .host_lu_valid_o   (),
       .host_lu_ready_i   (1'b0),
       .host_lu_o         (),
