@@ -17,6 +17,13 @@ synthesis tool's elaboration check, which refuses latches, combinational loops
 and undriven or multiply driven nets. ``make model`` runs the protocol models
 (:doc:`protocol_models`) outside CI.
 
+``make coverage``, also outside CI for now, builds the unit benches and the
+top-level testbench in Verilator with line coverage, which also counts both arms
+of every branch, and runs the same test lists as ``make test``. The results are
+merged so that each source line counts once, whichever bench or parameter set
+ran it, and ``build/coverage/summary.txt`` gives Verilator's line and branch
+figures per RTL unit. Annotated sources go to ``build/coverage/annotated``.
+
 Environment models
 ------------------
 
@@ -67,8 +74,12 @@ plan.
      - random multi-client traffic against a flat memory model with ECC errors
        injected; dirty eviction with a miss in flight; CAS racing writes; 16 and
        32 byte neighbours in one line; all MSHRs busy; flush-all and
-       invalidate-all; AXI errors; reset in mid-traffic; hit rate, hit latency and
-       miss throughput
+       invalidate-all; AXI errors; reset in mid-traffic; a request accepted in
+       every cycle around the write response that releases its line's
+       write-back slot; misses and a full-line write with every way pending or
+       held while their lines sit in the write-back buffer, and a flush-all
+       over held ways; a write and a read of one line in consecutive cycles;
+       hit rate, hit latency and miss throughput
    * - lookup path (top level)
      - block form, straddle with offset sum m and m - 1, compressed cm0,
        page-mapped runs, runs at nonzero slots, NULL runs, missing descriptors,
@@ -78,6 +89,25 @@ plan.
        and on misses
    * - write path, GC, scrub, recovery
      - not built; the design review rows name their planned tests
+   * - GC erase fence (R2, planned)
+     - tag 1 writes X, tag 2 looks X up behind tag 1's marker and tag 0 writes
+       Y; the batch closes and X is programmed; a scrub copies X and aborts
+       when its copy of Y would need the reserve; GC picks the scrub's PB,
+       which has no survivor, and takes its fence while Y's program waits for
+       a PB. The fence must not wait for tag 2, and the erase, Y's program,
+       the commit and tag 2's response with the new X must all follow.
+   * - scrub copy from a GC victim (R3, planned)
+     - writes of X, X and Y queued; the scrub pins the entry and issues its
+       copies of X (from PB V) and Y, held in a busy channel; GC relocates X
+       out of V and commits. V's erase must wait until the scrub copy of X has
+       read it, the scrub's CAS must fail and its copies count invalid, and
+       no program may carry erased data.
+   * - scrub at the free-pool reserve (R4, planned)
+     - tag 1 writes X and tag 0 writes Y; the batch closes and X is
+       programmed; a scrub copies X, GC picks the PB of X's old copy while X is
+       still live there, and the scrub's copy of Y would need the reserve. The
+       scrub must abort, GC must place its relocation in the reserve and erase
+       its victim, and Y's write must then complete.
 
 Cover points
 ------------
@@ -102,6 +132,8 @@ Cover points
      - front-end DR3 test
    * - miss merged into an MSHR, miss served from the write-back buffer
      - cache random test
+   * - write-back slot released while a miss installs from it
+     - cache ``wb_release`` test
    * - all 32 MSHRs busy
      - cache directed test
    * - single and double ECC error

@@ -7,6 +7,10 @@
 #include <cstdlib>
 #include <cstring>
 
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 namespace fe {
 
 namespace {
@@ -87,7 +91,12 @@ Env::Env(int argc, char** argv, uint64_t seed, const Knobs& k) : knobs(k), rng(s
   write_path_ = top_->write_path_en_o != 0;
 }
 
-Env::~Env() { top_->final(); }
+Env::~Env() {
+  top_->final();
+#if VM_COVERAGE
+  ctx_->coveragep()->write();
+#endif
+}
 
 void Env::Fail(const std::string& msg) {
   ++errors_;

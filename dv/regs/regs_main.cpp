@@ -13,6 +13,9 @@
 #include "Vthb_regs_tb.h"
 #include "thb_regs.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace {
 
@@ -217,7 +220,12 @@ class Env {
     top_->rst_ni = 1;
     top_->eval();
   }
-  ~Env() { top_->final(); }
+  ~Env() {
+    top_->final();
+#if VM_COVERAGE
+    ctx_->coveragep()->write();
+#endif
+  }
 
   void Fail(const std::string& msg) {
     ++errors_;

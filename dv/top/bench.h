@@ -42,6 +42,10 @@ void push_all(Env& env, uint32_t lbn, unsigned step = 1);
 void random_lookups(Env& env, const std::vector<uint32_t>& lbns, uint64_t count);
 void mixed_source(Env& env, const ref::Population& population, uint64_t count);
 
+// Throughput windows
+void open_window(Env& env);
+double steady_rate(const CommandEngine::Stats& stats, unsigned edge);
+
 // End of a test
 void check_counters(Env& env);
 int wrap_up(Env& env);
@@ -88,6 +92,9 @@ int test_enable(const Args& args);
 int test_random_mix(const Args& args);
 int test_perf_hit(const Args& args);
 int test_perf_miss(const Args& args);
+int test_perf_rle(const Args& args);
+int test_perf_rle_page(const Args& args);
+int test_power_low(const Args& args);
 
 }  // namespace thb::top
 

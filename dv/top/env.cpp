@@ -9,6 +9,9 @@
 #include "thb_regs.h"
 #include "verilated.h"
 #include "verilated_vpi.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace thb::top {
 
@@ -327,7 +330,12 @@ Env::Env(const std::string& name, const Options& options, int argc, char** argv)
   reset_asserted_ = true;
 }
 
-Env::~Env() { top_->final(); }
+Env::~Env() {
+  top_->final();
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
+}
 
 uint64_t Env::random() {
   random_state_ ^= random_state_ << 13;

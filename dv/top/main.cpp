@@ -45,6 +45,9 @@ const Test kTests[] = {
     {"random_mix", test_random_mix},
     {"perf_hit", test_perf_hit},
     {"perf_miss", test_perf_miss},
+    {"perf_rle", test_perf_rle},
+    {"perf_rle_page", test_perf_rle_page},
+    {"power_low", test_power_low},
 };
 
 }  // namespace

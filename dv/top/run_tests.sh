@@ -3,7 +3,8 @@
 # Usage: run_tests.sh BUILD_DIR JOBS "SEEDS" "EXTRA" "KNOWN" TEST...
 # EXTRA lists further test:seed runs, such as the seeds of cases found before.
 # KNOWN lists test:seed runs that fail on an open design issue. They still run
-# and print their result, but only an unexpected failure fails the suite.
+# (once, also when the run is in the main list) and print their result, but only
+# an unexpected failure fails the suite.
 set -uo pipefail
 
 build=$1
@@ -43,7 +44,7 @@ export -f run_one
     for seed in $seeds; do echo "$name $seed"; done
   done
   for run in $extra $known; do echo "${run%%:*} ${run##*:}"; done
-} | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"' "$build" "$logs" > "$build/results.txt"
+} | awk '!seen[$0]++' | xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3"' "$build" "$logs" > "$build/results.txt"
 
 sort "$build/results.txt"
 passed=$(grep -c '^PASS' "$build/results.txt")
