@@ -101,17 +101,18 @@ while it has no request, and is high only when all of these hold:
 
 * the skid register in S1 has room and no higher-priority source wants S0,
 * enough MSHRs, park entries and write-back slots are free for every client
-  request already in S1 and S2 plus this one (each may need one of each),
+  request already in S1 and S2 plus this one (each may need one of each), with
+  retries and flush steps in S1 and S2 also counted against the slots,
 * no flush-all or invalidate-all is in progress,
 * the cache is out of reset. ``req_ready_o`` stays low during reset and in the
   first cycle after it.
 
-The grant stays with a client as long as it keeps a request up, so one busy
-client can issue every cycle. After each acceptance, and whenever the granted
-client has no request, the grant moves round-robin to the next client with a
-request, which takes effect the next cycle. A client that holds its request is
-therefore served within six acceptances. A barrier (below) keeps the grant
-until it is accepted.
+The grant stays with a client while its request waits. After each acceptance,
+and whenever the granted client has no request, the grant moves round-robin to
+the next client with a request, which takes effect the next cycle. When no other
+client has a request the grant stays, so one busy client can issue every cycle.
+A client that holds its request is therefore served within six acceptances. A
+barrier (below) keeps the grant until it is accepted.
 
 Hits, misses and MSHRs
 ----------------------
@@ -125,11 +126,13 @@ already has an MSHR is merged: it parks behind the requests already on that MSHR
 and sends nothing.
 
 When the fill arrives it is installed in the reserved way through the pipeline.
-The MSHR then turns to replay. Its parked requests re-enter S0, oldest first,
-and execute as hits. While an MSHR exists, new requests to its line park behind
-it even when the line is already installed. The MSHR is freed, and the pending
-mark cleared, when its last parked request has been replayed. Requests to other
-lines keep hitting and missing meanwhile.
+The install sets the line valid and turns the MSHR to replay in S2, and writes
+the bank in S5. Its parked requests re-enter S0, oldest first, and execute as
+hits, so the first of them can reach S2 while the install is still in S3 or S4
+and waits there (see Stalls). While an MSHR exists, new requests to its line
+park behind it even when the line is already installed. The MSHR is freed, and
+the pending mark cleared, when its last parked request passes S2 as a replay.
+Requests to other lines keep hitting and missing meanwhile.
 
 An MSHR goes through these states:
 
@@ -145,7 +148,8 @@ An MSHR goes through these states:
      - every way of the set is pending or held (below), so no victim could be
        chosen and no fill has been sent. Whenever an MSHR is freed or a
        write-back slot is released, each such MSHR is retried through the
-       pipeline.
+       pipeline. A retry enters S0 only when a write-back slot is free for it,
+       as for a client request.
    * - wait
      - the way is reserved and pending (not valid), the fill is in flight
    * - replay
@@ -167,15 +171,22 @@ arrives.
 A miss to a line held in the write-back buffer takes the data from the slot
 instead of DRAM. It still takes an MSHR and parks, but the line is installed in
 a new way in the same pass, marked dirty, and the request replays at once. The
-slot records that way as *held*. A held way is not chosen as a victim and is not
-written back by a flush until the slot is released, so the buffer never holds
-two copies of one line and two writes of one line are never in flight together.
-If the miss meets a slot whose data has not arrived yet (its eviction is still
-in S3 to S5), it waits in S2 until the data is there.
+slot records that way as *held*. The install reads the slot's data in S2, so the
+write response may release the slot while the install is still in S3 to S5. A
+no-way MSHR whose line is in the buffer when it is retried is installed from the
+slot in the same way. No fill is ever sent for a line in the buffer, because
+DRAM could serve the read before it takes the write. A held way is not chosen as
+a victim and is not written back by a flush until the slot is released, so the
+buffer never holds two copies of one line and two writes of one line are never
+in flight together. If the miss meets a slot whose data has not arrived yet (its
+eviction is still in S3 to S5), it waits in S2 until the data is there.
 
 A full-line write needs no fill. If it misses, it allocates a way, writes the
 line and answers without an MSHR, unless the line has an MSHR, in which case it
-parks like any other request.
+parks like any other request. If the line is in the buffer, the new way is
+held as above. If every way of the set is pending or held, the write takes an
+MSHR in the no-way state and parks, and its retry fetches the line like a read
+miss before the write replays.
 
 Stalls
 ------
@@ -263,11 +274,17 @@ accepted until the cache is empty: nothing in the pipeline, no MSHR, nothing
 parked. The barrier is then accepted, and no other request is accepted until it
 has answered. Invalidate-all clears every valid, dirty and pending bit and the
 pseudo-LRU state in one cycle and answers two cycles after it was accepted.
-Write-backs already in the buffer still complete. Flush-all steps through the
-512 sets, one write-back per pass, then waits for every write-back slot to be
-released. It answers ``CacheErrEcc`` if it dropped a dirty line for an
-uncorrectable error, otherwise ``CacheErrAxi`` if any write-back was answered
-with an error while it ran, otherwise ``CacheOk``.
+Write-backs already in the buffer still complete.
+
+Flush-all sends one step at a time through the 512 sets, and a step enters S0
+only when a write-back slot is free for it. In S2 the step takes a dirty way of
+its set that is not held, clears its dirty bit and sends the line to a slot. The
+set is visited again while it still has such a way. If only held ways are left
+dirty there, the flush waits for a slot to be released and then tries the set
+again. After the last set it waits for every write-back slot to be released. It
+answers ``CacheErrEcc`` if it dropped a dirty line for an uncorrectable error,
+otherwise ``CacheErrAxi`` if any write-back was answered with an error while it
+ran, otherwise ``CacheOk``.
 
 Ordering
 --------
@@ -322,7 +339,9 @@ Errors
 A request that reads a line which another request has just found uncorrectable
 (the two were less than three cycles apart) gets ``CacheErrEcc`` too, and each
 such detection raises ``ecc_uncorrected``. ``dirty_loss`` is raised once per
-lost line. ``mem_err`` is raised with every error response.
+lost line. A failed write-back that comes while S4 is losing lines waits for a
+cycle in which S4 loses none, and the cache counts such waiting pulses (5 bits)
+so that none is dropped. ``mem_err`` is raised with every error response.
 
 Events
 ~~~~~~
@@ -455,8 +474,11 @@ the next cycle drives ``fill_rsp_valid_o`` with the 512-bit line and
 ``err`` set if either beat was SLVERR or DECERR. A write response becomes
 ``wb_rsp`` the cycle after it is taken, with ``err`` set for SLVERR or DECERR.
 ``events_o.axi_err`` pulses once for every fill and every write-back that
-carries an error. When both come in one cycle the second pulse follows a cycle
-later.
+carries an error. Errors can arrive faster than one pulse per cycle, for example
+when all eight write-backs fail in back-to-back B responses while failed fills
+finish every other cycle, so the master counts the pulses it owes and sends them
+one per cycle. That burst owes at most five pulses at once, and the count has
+5 bits.
 
 The master has its own clock gate. Its enable is high when a request from the
 cache or an AXI channel is pending, when ``RVALID`` or ``BVALID`` is high, when

@@ -10,6 +10,9 @@
 #include "Vtb_cache_top__Dpi.h"
 #include "svdpi.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace thb {
 
@@ -161,7 +164,12 @@ Bench::Bench(const std::string& name, const Options& options, int argc, char** a
   reset(8);
 }
 
-Bench::~Bench() { top_->final(); }
+Bench::~Bench() {
+  top_->final();
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
+}
 
 uint64_t Bench::random() {
   random_state_ ^= random_state_ << 13;

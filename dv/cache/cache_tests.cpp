@@ -1055,6 +1055,538 @@ int test_axi_errors() {
   return bench.finish();
 }
 
+// Error pulses that pile up. Eight failed write-backs are answered back to
+// back while failed fills finish every other cycle, then failed write-backs
+// are answered while S4 loses a corrupt dirty line on every cycle.
+int test_err_bursts() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(20, 20, 1.0, 1.0);
+  Bench bench("cache_err_bursts", options, g_argc, g_argv);
+  try {
+    std::set<uint64_t> victims;
+    std::vector<uint64_t> failed_fills;   // cycles of the last beat
+    std::vector<uint64_t> failed_writes;  // cycles of the B response
+    std::vector<uint64_t> ecc_losses;     // cycles of CacheErrEcc responses
+    bool release_on_loss = false;
+    bench.per_cycle = [&] {
+      Vtb_cache_top& top = bench.top();
+      if (top.m_axi_awvalid_o && top.m_axi_awready_i) victims.insert(top.m_axi_awaddr_o / kLineBytes);
+      if (top.m_axi_rvalid_i && top.m_axi_rready_o && top.m_axi_rlast_i && top.m_axi_rresp_i) {
+        failed_fills.push_back(bench.now());
+      }
+      if (top.m_axi_bvalid_i && top.m_axi_bready_o && top.m_axi_bresp_i) failed_writes.push_back(bench.now());
+      if (top.rsp_valid_o && top.rsp_status_o == kErrEcc) ecc_losses.push_back(bench.now());
+      if (release_on_loss && top.event_dirty_loss_o) {
+        bench.dram().config().b_valid = 1.0;
+        release_on_loss = false;
+      }
+    };
+
+    // Every set is full of dirty lines, and every victim's write-back fails
+    auto dirty_sets = [&](unsigned first_set, unsigned count, uint64_t tag_base) {
+      for (unsigned set = first_set; set < first_set + count; ++set) {
+        for (unsigned tag = 0; tag < kWays; ++tag) {
+          const uint64_t line = line_in_set(set, tag_base + tag);
+          bench.push(tag % kClients, write_full(line, bench.random_line()));
+          bench.dram().inject_error(line * kLineBytes, AxiDram::kSlvErr, AxiDram::kWrite, 1);
+        }
+      }
+      bench.drain();
+    };
+    auto lose_victims = [&] {
+      for (uint64_t line : victims) bench.model().revert(line);
+      victims.clear();
+      bench.dram().clear_injected_errors();
+    };
+
+    // 24 failing fills and 8 failing write-backs held, then let go together
+    dirty_sets(200, kWbSlots, 600);
+    bench.dram().config().r_valid = 0.0;
+    bench.dram().config().b_valid = 0.0;
+    std::vector<uint64_t> missing;
+    for (unsigned index = 0; index < 16; ++index) missing.push_back(line_in_set(300 + index, 700));
+    for (unsigned set = 0; set < kWbSlots; ++set) missing.push_back(line_in_set(200 + set, 700));
+    for (unsigned index = 0; index < missing.size(); ++index) {
+      bench.dram().inject_error(missing[index] * kLineBytes, AxiDram::kDecErr, AxiDram::kRead, 1);
+      bench.push(index % kClients, make(kRead, missing[index]));
+    }
+    EventCounts before = bench.events();
+    const bool held = bench.run_until(
+        [&] {
+          return bench.clients_idle() && bench.dram().stats().outstanding_reads == missing.size() &&
+                 bench.dram().stats().outstanding_writes == kWbSlots;
+        },
+        3000);
+    bench.check(held, "fills and write-backs never all in flight together");
+    bench.run(40);
+    bench.dram().config().r_valid = 1.0;
+    bench.dram().config().b_valid = 1.0;
+    bench.drain();
+    bench.check(bench.events().axi_err - before.axi_err == missing.size() + kWbSlots,
+                "axi_err " + std::to_string(bench.events().axi_err - before.axi_err) + " for " +
+                    std::to_string(missing.size()) + " failed fills and " + std::to_string(kWbSlots) +
+                    " failed write-backs");
+    bench.check(bench.events().dirty_loss - before.dirty_loss == kWbSlots,
+                "dirty_loss " + std::to_string(bench.events().dirty_loss - before.dirty_loss) + " for " +
+                    std::to_string(kWbSlots) + " failed write-backs");
+
+    // Pulses owed at once when one leaves per cycle, which must exceed what
+    // two bits hold
+    std::map<uint64_t, unsigned> arrivals;
+    for (uint64_t cycle : failed_fills) ++arrivals[cycle];
+    for (uint64_t cycle : failed_writes) ++arrivals[cycle];
+    unsigned owed = 0;
+    unsigned peak = 0;
+    uint64_t last = 0;
+    for (const auto& arrival : arrivals) {
+      const uint64_t gap = arrival.first - last;
+      owed = gap >= owed ? 0 : owed - static_cast<unsigned>(gap);
+      owed += arrival.second;
+      peak = std::max(peak, owed);
+      last = arrival.first;
+    }
+    std::printf("  %zu failed fills and %zu failed write-backs owed %u axi_err pulses at once\n",
+                failed_fills.size(), failed_writes.size(), peak);
+    bench.check(peak > 3, "the AXI burst owed only " + std::to_string(peak) + " pulses at once");
+    lose_victims();
+    for (uint64_t line : missing) bench.push(line % kClients, make(kRead, line));
+    bench.drain();
+
+    // Four failing write-backs held, which leaves clients every cycle, and 32
+    // corrupt dirty lines in four banks
+    dirty_sets(220, 4, 620);
+    std::vector<uint64_t> corrupt;
+    for (unsigned index = 0; index < 16; ++index) {
+      const unsigned set = (index % 2) * 256 + 130 + index / 2;
+      for (unsigned tag = 0; tag < 2; ++tag) {
+        corrupt.push_back(line_in_set(set, 640 + tag));
+        bench.push(tag, write_full(corrupt.back(), bench.random_line()));
+      }
+    }
+    bench.drain();
+    std::map<unsigned, std::vector<uint64_t>> by_bank;
+    for (uint64_t line : corrupt) {
+      unsigned way = 0;
+      bench.check(bench.find_way(line, way), "line " + std::to_string(line) + " not cached for injection");
+      bench.flip(line, 5);
+      bench.flip(line, 300);
+      bench.poison(line);
+      by_bank[2 * way + static_cast<unsigned>(line % kSets) / 256].push_back(line);
+    }
+    bench.dram().config().b_valid = 0.0;
+    for (unsigned set = 220; set < 224; ++set) bench.push(set % kClients, make(kRead, line_in_set(set, 710)));
+    bench.check(bench.run_until(
+                    [&] {
+                      return bench.open_requests() == 0 && bench.clients_idle() &&
+                             bench.dram().stats().outstanding_writes == 4;
+                    },
+                    3000),
+                "four write-backs never held");
+
+    // Reads take the banks in turn so that none waits on the one before
+    before = bench.events();
+    failed_writes.clear();
+    ecc_losses.clear();
+    release_on_loss = true;
+    for (size_t round = 0; round < corrupt.size(); ++round) {
+      for (auto& bank : by_bank) {
+        if (round < bank.second.size()) bench.push(0, make(kRead, bank.second[round]));
+      }
+    }
+    bench.drain();
+    bench.check(bench.events().ecc_uncorrected - before.ecc_uncorrected == corrupt.size(),
+                "ecc_uncorrected " + std::to_string(bench.events().ecc_uncorrected - before.ecc_uncorrected));
+    bench.check(bench.events().dirty_loss - before.dirty_loss == corrupt.size() + 4,
+                "dirty_loss " + std::to_string(bench.events().dirty_loss - before.dirty_loss) + " for " +
+                    std::to_string(corrupt.size()) + " corrupt dirty lines and 4 failed write-backs");
+    bench.check(bench.events().axi_err - before.axi_err == 4,
+                "axi_err " + std::to_string(bench.events().axi_err - before.axi_err) + " for 4 failed write-backs");
+    unsigned inside = 0;
+    for (uint64_t cycle : failed_writes) {
+      inside += !ecc_losses.empty() && cycle > ecc_losses.front() && cycle + 4 < ecc_losses.back();
+    }
+    bench.check(inside == 4, std::to_string(inside) + " of 4 failed write-backs came while lines were being lost");
+    lose_victims();
+    flush_and_compare(bench);
+    check_event_totals(bench, true);
+  } catch (const BenchAbort&) {
+  }
+  bench.per_cycle = nullptr;
+  return bench.finish();
+}
+
+// AXI transfers by line, for tests that time requests against them
+struct AxiLog {
+  struct Write {
+    uint64_t line = 0;
+    uint64_t aw_cycle = 0;
+    uint64_t b_cycle = 0;  // 0 until answered
+  };
+
+  std::vector<Write> writes;
+  std::map<uint64_t, std::vector<uint64_t>> reads;  // AR cycles by line
+  std::map<unsigned, size_t> open;                 // AWID to its entry in writes
+  uint64_t first_r = 0;
+
+  void sample(Bench& bench) {
+    Vtb_cache_top& top = bench.top();
+    const uint64_t now = bench.now();
+    if (top.m_axi_arvalid_o && top.m_axi_arready_i) reads[top.m_axi_araddr_o / kLineBytes].push_back(now);
+    if (top.m_axi_awvalid_o && top.m_axi_awready_i) {
+      open[top.m_axi_awid_o] = writes.size();
+      writes.push_back(Write{top.m_axi_awaddr_o / kLineBytes, now, 0});
+    }
+    if (top.m_axi_bvalid_i && top.m_axi_bready_o) {
+      auto found = open.find(top.m_axi_bid_i);
+      if (found != open.end()) {
+        writes[found->second].b_cycle = now;
+        open.erase(found);
+      }
+    }
+    if (top.m_axi_rvalid_i && top.m_axi_rready_o && first_r == 0) first_r = now;
+  }
+
+  void clear() {
+    writes.clear();
+    reads.clear();
+    open.clear();
+    first_r = 0;
+  }
+
+  // Write-backs of one line in AW order
+  std::vector<Write> writes_of(uint64_t line) const {
+    std::vector<Write> found;
+    for (const Write& write : writes) {
+      if (write.line == line) found.push_back(write);
+    }
+    return found;
+  }
+
+  size_t reads_of(uint64_t line) const {
+    auto found = reads.find(line);
+    return found == reads.end() ? 0 : found->second.size();
+  }
+};
+
+const Pending* find_accepted(const Bench& bench, uint64_t line, Op op) {
+  for (const Pending& pending : bench.accepted) {
+    if (pending.request.op == op && (op == kFlushAll || pending.request.line == line)) return &pending;
+  }
+  return nullptr;
+}
+
+const Response* find_response(const Bench& bench, const Pending& pending) {
+  for (const Response& response : bench.responses) {
+    if (response.client == pending.client && response.id == pending.id && response.cycle > pending.accept_cycle) {
+      return &response;
+    }
+  }
+  return nullptr;
+}
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+// A dirty line is evicted into a write-back slot and a request for it is
+// accepted in every cycle around the write response that releases the slot.
+// A miss that meets the slot in S2 installs the line from it, and the slot can
+// be released before that install reaches S3.
+int test_wb_release() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(200, 200, 1.0, 1.0);
+  options.dram.write_latency_min = options.dram.write_latency_max = 40;
+  Bench bench("cache_wb_release", options, g_argc, g_argv);
+  try {
+    AxiLog axi;
+    bench.per_cycle = [&] { axi.sample(bench); };
+    bench.record = true;
+
+    const Op ops[] = {kCas, kWriteMask, kRead};
+    std::map<unsigned, std::set<int>> deltas;  // B cycle minus acceptance, per op
+    int gap = -1;                              // AW to B of an eviction, measured
+    unsigned round = 0;
+
+    // One round: fill a set with dirty lines, evict one by a read miss and
+    // send a request for the victim push_after cycles after its AW
+    auto race = [&](Op op, int push_after, bool timed) {
+      const unsigned set = 20 + round * 7 % 480;
+      const uint64_t tag_base = 700 + 40 * round;
+      ++round;
+      std::vector<uint64_t> resident;
+      for (unsigned tag = 0; tag < kWays; ++tag) {
+        resident.push_back(line_in_set(set, tag_base + tag));
+        bench.push(tag % kClients, write_full(resident.back(), bench.random_line()));
+      }
+      bench.drain();
+      axi.clear();
+      bench.accepted.clear();
+      bench.responses.clear();
+
+      bench.push(0, make(kRead, line_in_set(set, tag_base + 20)));
+      if (!bench.run_until([&] { return !axi.writes.empty(); }, 1000)) return;
+      const AxiLog::Write eviction = axi.writes.front();
+      const uint64_t victim = eviction.line;
+      if (std::find(resident.begin(), resident.end(), victim) == resident.end()) {
+        bench.fail("write-back of line " + hex(victim) + ", which was not in the set");
+        return;
+      }
+      if (push_after < 0) {
+        if (!bench.run_until([&] { return axi.writes.front().b_cycle != 0; }, 1000)) return;
+        gap = static_cast<int>(axi.writes.front().b_cycle - eviction.aw_cycle);
+        push_after = gap + 3;
+      }
+      const uint64_t target = eviction.aw_cycle + static_cast<uint64_t>(push_after);
+      if (bench.now() < target) bench.run(target - bench.now());
+
+      Request request = make(kRead, victim);
+      if (op == kCas) request = cas(victim, 3, bench.model().get(victim).word(3), 0xc0000000u + round);
+      if (op == kWriteMask) request = write_mask(victim, 0x00ff00ff00ff00ffull, bench.random_line());
+      bench.push(1 + round % (kClients - 1), request);
+      bench.drain();
+
+      const Pending* pending = find_accepted(bench, victim, op);
+      const uint64_t b_cycle = axi.writes.front().b_cycle;
+      if (pending == nullptr || b_cycle == 0) {
+        bench.fail("round " + std::to_string(round) + ": request or write response missing");
+        return;
+      }
+      const int delta = static_cast<int>(b_cycle) - static_cast<int>(pending->accept_cycle);
+      const std::string what = std::string(op_name(op)) + " of line " + hex(victim) + " accepted " +
+                               std::to_string(delta) + " cycles before the write response of its slot";
+      if (timed) deltas[op].insert(delta);
+
+      // Well before the response the line comes from the slot, well after
+      // it from DRAM
+      const size_t fills = axi.reads_of(victim);
+      if (delta >= 3) bench.check(fills == 0, what + ": line read from DRAM while in the buffer");
+      if (delta <= -3) bench.check(fills == 1, what + ": " + std::to_string(fills) + " fills of the line");
+
+      // The line is dirty again: read it back, then evict the whole set so
+      // the new data goes to DRAM
+      bench.push(2, make(kRead, victim));
+      for (unsigned tag = 0; tag < kWays; ++tag) {
+        bench.push(3 + tag % 3, make(kRead, line_in_set(set, tag_base + 21 + tag)));
+      }
+      bench.drain();
+    };
+
+    race(kRead, -1, true);
+    for (const Op op : ops) {
+      for (int offset = 10; offset >= -5; --offset) race(op, gap - offset, true);
+    }
+    for (const Op op : ops) {
+      for (int delta = -2; delta <= 6; ++delta) {
+        bench.check(deltas[op].count(delta) != 0, std::string(op_name(op)) + " never accepted " +
+                                                      std::to_string(delta) + " cycles before the write response");
+      }
+    }
+    std::printf("  eviction AW to B: %d cycles, %u rounds\n", gap, round);
+
+    // The same with random write latency and backpressure
+    bench.dram().config().write_latency_min = 10;
+    bench.dram().config().write_latency_max = 60;
+    bench.dram().set_backpressure(0.7, 0.7);
+    for (unsigned index = 0; index < 30; ++index) {
+      race(ops[index % 3], static_cast<int>(bench.random() % 70), false);
+    }
+    bench.per_cycle = nullptr;
+    flush_and_compare(bench);
+    check_event_totals(bench, true);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Every way of a set pending or held while lines of the set wait in the
+// write-back buffer: a read miss and a full-line write miss park with no way,
+// the read is then installed from its slot rather than fetched, and a
+// flush-all has to wait for the held ways
+int test_no_way() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(150, 150, 1.0, 1.0);
+  options.dram.write_latency_min = options.dram.write_latency_max = 600;
+  Bench bench("cache_no_way", options, g_argc, g_argv);
+  try {
+    AxiLog axi;
+    bench.per_cycle = [&] { axi.sample(bench); };
+    bench.record = true;
+
+    for (unsigned round = 0; round < 4; ++round) {
+      const unsigned set = 60 + 101 * round;
+      const uint64_t tag_base = 900 + 50 * round;
+
+      // Four dirty and four clean lines; only dirty ones take a slot, so
+      // slots stay free for the requests below
+      std::vector<uint64_t> resident;
+      for (unsigned tag = 0; tag < kWays; ++tag) {
+        resident.push_back(line_in_set(set, tag_base + tag));
+        if (tag < 4) {
+          bench.push(tag, write_full(resident.back(), bench.random_line()));
+        } else {
+          bench.preload(resident.back(), bench.random_line());
+          bench.push(tag % kClients, make(kRead, resident.back()));
+        }
+      }
+      bench.drain();
+      axi.clear();
+      bench.accepted.clear();
+      bench.responses.clear();
+
+      // Seven misses leave one way, a miss to an evicted dirty line takes it
+      // from the buffer, and the set has no way left to give
+      for (unsigned index = 0; index < kWays - 1; ++index) {
+        bench.push(index % kClients, make(kRead, line_in_set(set, tag_base + 10 + index)));
+      }
+      bench.run_until([&] { return axi.writes.size() >= 3; }, 300);
+      if (axi.writes.size() < 3) continue;
+      const uint64_t first = axi.writes[0].line;
+      const uint64_t second = axi.writes[1].line;
+      bench.push(round % kClients, make(kRead, first));
+      bench.run_until([&] {
+        const Pending* pending = find_accepted(bench, first, kRead);
+        return pending != nullptr && find_response(bench, *pending) != nullptr;
+      }, 100);
+      const uint64_t full_line = line_in_set(set, tag_base + 30);
+      bench.push((round + 1) % kClients, make(kRead, second));
+      bench.push((round + 2) % kClients, write_full(full_line, bench.random_line()));
+      bench.run_until([&] { return axi.first_r != 0; }, 400);
+      const uint64_t first_fill = axi.first_r;
+
+      // Flush while the reinstalled lines are still held
+      bench.wait_responses();
+      const uint64_t flush_push = bench.now();
+      bench.push(5, make(kFlushAll, 0));
+      bench.drain();
+
+      const std::string where = "round " + std::to_string(round) + ": ";
+      const Pending* read_first = find_accepted(bench, first, kRead);
+      const Pending* read_second = find_accepted(bench, second, kRead);
+      const Pending* write = find_accepted(bench, full_line, kWriteFull);
+      const Pending* flush = find_accepted(bench, 0, kFlushAll);
+      if (!read_first || !read_second || !write || !flush) {
+        bench.fail(where + "a request was not accepted");
+        continue;
+      }
+      const Response* first_answer = find_response(bench, *read_first);
+      const Response* second_answer = find_response(bench, *read_second);
+      const Response* write_answer = find_response(bench, *write);
+      const Response* flush_answer = find_response(bench, *flush);
+      const std::vector<AxiLog::Write> first_writes = axi.writes_of(first);
+      const std::vector<AxiLog::Write> second_writes = axi.writes_of(second);
+      if (!first_answer || !second_answer || !write_answer || !flush_answer || first_writes.empty() ||
+          second_writes.empty()) {
+        bench.fail(where + "a response or write-back is missing");
+        continue;
+      }
+
+      // Both evicted lines come back from their slots before DRAM answers
+      // their write-backs; the second only once a fill has freed a way
+      bench.check(axi.reads_of(first) == 0 && axi.reads_of(second) == 0, where + "evicted line fetched from DRAM");
+      bench.check(first_answer->cycle < first_writes[0].b_cycle, where + "first line not served from its slot");
+      bench.check(second_answer->cycle < second_writes[0].b_cycle,
+                  where + "no-way miss not served from its slot before the write response");
+      bench.check(first_fill != 0 && second_answer->cycle > first_fill,
+                  where + "no-way miss answered before any way could be freed");
+
+      // The full-line write parks with no way and is fetched on its retry
+      bench.check(first_fill != 0 && write_answer->cycle > first_fill,
+                  where + "full-line write answered with every way pending or held");
+      bench.check(axi.reads_of(full_line) == 1, where + "full-line write without a victim fetched " +
+                                                    std::to_string(axi.reads_of(full_line)) + " times");
+
+      // The flush writes each reinstalled line again after its first
+      // write-back is answered, and answers after both
+      bench.check(flush->accept_cycle >= flush_push && flush->accept_cycle < first_writes[0].b_cycle,
+                  where + "flush not accepted while the reinstalled lines were held");
+      for (const auto* writes : {&first_writes, &second_writes}) {
+        bench.check(writes->size() == 2, where + std::to_string(writes->size()) + " write-backs of a reinstalled line");
+        if (writes->size() == 2) {
+          bench.check((*writes)[1].aw_cycle > (*writes)[0].b_cycle,
+                      where + "held line written back while in the buffer");
+          bench.check(flush_answer->cycle > (*writes)[1].b_cycle, where + "flush answered before its write-back");
+        }
+      }
+      flush_and_compare(bench);
+    }
+    bench.per_cycle = nullptr;
+    check_event_totals(bench, true);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Two requests to one line from one client in consecutive cycles, the second
+// reading what the first writes: on a hit, on a miss (a full-line write
+// installs at once, the others park), and parked behind a fill so that both
+// replay back to back
+int test_back_to_back() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(20, 20, 1.0, 1.0);
+  Bench bench("cache_back_to_back", options, g_argc, g_argv);
+  try {
+    bench.record = true;
+    const Op writers[] = {kWriteMask, kWriteFull, kCas};
+    const Op readers[] = {kRead, kCas, kWriteMask};
+    unsigned groups = 0;
+    unsigned apart = 0;
+    for (unsigned start = 0; start < 3; ++start) {
+      for (const Op writer : writers) {
+        for (const Op reader : readers) {
+          const uint64_t line = line_in_set(groups * 13 % kSets, 3000 + groups);
+          const unsigned client = groups % kClients;
+          ++groups;
+          bench.preload(line, bench.random_line());
+          if (start == 0) bench.push(client, make(kRead, line));
+          bench.drain();
+          bench.accepted.clear();
+
+          // The reader's CAS expects the word as the writer leaves it, so it
+          // succeeds only if it sees the write
+          LineData after = bench.model().get(line);
+          Request first = cas(line, 2, after.word(2), 0xb0000000u + groups);
+          if (writer == kWriteMask) first = write_mask(line, 0xf00ull, bench.random_line());
+          if (writer == kWriteFull) first = write_full(line, bench.random_line());
+          if (writer == kWriteFull) {
+            after = first.data;
+          } else {
+            after.set_word(2, writer == kCas ? first.cas_new : first.data.word(2));
+          }
+          Request second = make(kRead, line);
+          if (reader == kCas) second = cas(line, 2, after.word(2), 0xd0000000u + groups);
+          if (reader == kWriteMask) second = write_mask(line, 0xff0ull, bench.random_line());
+
+          if (start == 2) bench.push(client, make(kRead, line));
+          bench.push(client, first);
+          bench.push(client, second);
+          bench.drain();
+
+          const size_t expected = start == 2 ? 3 : 2;
+          if (bench.accepted.size() != expected) {
+            bench.fail("group " + std::to_string(groups) + ": " + std::to_string(bench.accepted.size()) +
+                       " requests accepted");
+            continue;
+          }
+          for (size_t index = 1; index < expected; ++index) {
+            apart += bench.accepted[index].accept_cycle != bench.accepted[index - 1].accept_cycle + 1;
+          }
+        }
+      }
+    }
+    bench.check(apart == 0, std::to_string(apart) + " requests not accepted in the cycle after the one before");
+    flush_and_compare(bench);
+    check_event_totals(bench, true);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
 // Hit latency, hit throughput and miss throughput
 int test_perf() {
   Bench::Options options;
@@ -1182,7 +1714,8 @@ const TestEntry kTests[] = {
     {"starved", test_starved},
     {"dirty_evict", test_dirty_evict}, {"cas_race", test_cas_race},   {"dr2_neighbours", test_dr2_neighbours},
     {"mshr_full", test_mshr_full}, {"flush", test_flush},             {"inval", test_inval},
-    {"reset", test_reset},         {"ecc", test_ecc},                 {"axi_errors", test_axi_errors},
+    {"reset", test_reset},         {"ecc", test_ecc},                 {"axi_errors", test_axi_errors}, {"err_bursts", test_err_bursts},
+    {"wb_release", test_wb_release}, {"no_way", test_no_way},     {"back_to_back", test_back_to_back},
     {"perf", test_perf},
 };
 

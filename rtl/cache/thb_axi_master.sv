@@ -82,6 +82,11 @@ module thb_axi_master
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam int unsigned BeatW = AxiDataW;
 
+  // Owed error pulses. Every slot failing in back-to-back B responses among
+  // fills failing every other cycle owes about NumWbSlots, so the count has
+  // room for four times that.
+  localparam int unsigned ErrCountW = WbIdW + 2;
+
   logic                          clk_gated;
   logic                          clk_en;
   logic                          clk_en_q;
@@ -111,7 +116,7 @@ module thb_axi_master
   thb_wb_rsp_t                   wb_rsp_q;
 
   // Errors
-  logic          [          1:0] err_count_q;
+  logic          [ErrCountW-1:0] err_count_q;
   logic                          fill_err;
   logic                          wb_err;
 
@@ -297,7 +302,8 @@ module thb_axi_master
     if (!rst_ni) begin
       err_count_q <= '0;
     end else begin
-      err_count_q <= err_count_q + 2'(fill_err) + 2'(wb_err) - 2'(err_count_q != '0);
+      err_count_q <= err_count_q + ErrCountW'(fill_err) + ErrCountW'(wb_err) -
+          ErrCountW'(err_count_q != '0);
     end
   end
 
@@ -326,6 +332,6 @@ module thb_axi_master
   `THB_ASSERT(no_ready_in_reset_exit, !ready_q |-> !m_axi_rready_o && !m_axi_bready_o)
   `THB_ASSERT_KNOWN(rvalid_known, m_axi_rvalid_i)
   `THB_ASSERT_KNOWN(bvalid_known, m_axi_bvalid_i)
-  `THB_ASSERT(err_count_bounded, !(err_count_q == 2'd3 && fill_err && wb_err))
+  `THB_ASSERT(err_count_bounded, !(err_count_q == '1 && fill_err && wb_err))
 
 endmodule

@@ -1,8 +1,8 @@
 // Descriptor cache
 //
-// 256 KiB, 8-way, 64-byte lines, write-back and write-allocate, SECDED per
-// line. Requests from six clients, replays of parked misses, fill installs and
-// flush steps share one six-stage pipeline, with every decision taken in S2.
+// A 256 KiB, 8-way, write-back and write-allocate cache of 64-byte lines with
+// SECDED per line. Client requests, replays of parked misses, fill installs and
+// flush steps share one six-stage pipeline, and every decision is taken in S2.
 // Misses park their request on an MSHR and replay once the line is in, which
 // keeps requests to one line in arrival order. Everything but the wake flop
 // and a copy of the enable runs on the cache's own clock gate.
@@ -39,180 +39,159 @@ module thb_dcache
 
   `include "thb_assert.svh"
 
-  localparam int unsigned InflightW = 3;
+  // Owed write-back losses. Every slot can fail while S4 loses a line on every
+  // cycle, which owes about NumWbSlots pulses, so the count has room for four
+  // times that.
+  localparam int unsigned LossCountW = WbIdW + 2;
 
-  logic                                     clk_gated;
-  logic                                     clk_en;
-  logic                                     clk_en_q;
-  logic                                     wake_q;
-  logic                                     ready_q;
+  logic                                 clk_gated;
+  logic                                 clk_en;
+  logic                                 clk_en_q;
+  logic                                 wake_q;
 
-  // Arbiter and S0
-  logic               [NumCacheClients-1:0] grant_q;
-  logic               [NumCacheClients-1:0] grant_d;
-  logic               [        ClientW-1:0] grant_idx;
-  logic               [NumCacheClients-1:0] arb_request;
-  logic               [NumCacheClients-1:0] arb_grant;
-  logic                                     grant_hold;
-  logic               [NumCacheClients-1:0] barrier_op;
-  logic               [NumCacheClients-1:0] accepted;
-  logic                                     client_ok;
-  logic                                     barrier_ok;
-  thb_cache_req_t                           granted;
-  logic                                     resources_ok;
-  logic                                     quiescent;
-  logic                                     higher_valid;
-  logic                                     accept_client;
-  logic                                     accept_barrier;
-
-  logic                                     fill_queue_valid;
-  logic                                     fill_queue_ready;
-  logic                                     fill_queue_push_ready;
-  thb_fill_rsp_t                            fill_queue_head;
-
-  logic                                     select_fill;
-  logic                                     select_flush;
-  logic                                     select_retry;
-  logic                                     select_replay;
-  logic                                     select_client;
-  logic                                     s1_in_valid;
-  logic                                     s1_in_ready;
-  thb_dc_op_t                               s1_in;
-  logic                                     s1_valid;
-  logic                                     s1_ready;
-  thb_dc_op_t                               s1_op;
-  logic                                     s0_wb_user;
-
-  logic               [      InflightW-1:0] inflight_client_q;
-  logic               [      InflightW-1:0] inflight_wb_q;
-  logic               [      InflightW-1:0] client_entering;
-  logic               [      InflightW-1:0] wb_user_entering;
+  // S0 and S1
+  logic                                 s0_busy;
+  logic                                 s1_in_valid;
+  logic                                 s1_in_ready;
+  thb_dc_op_t                           s1_in;
+  logic                                 s1_valid;
+  logic                                 s1_ready;
+  thb_dc_op_t                           s1_op;
+  logic                                 drained;
+  logic                                 wb_room;
+  logic                                 flush_take;
+  logic                                 retry_take;
+  logic                                 replay_take;
 
   // Tags
-  logic                                     tag_read;
-  logic               [        TagRowW-1:0] tag_row;
-  logic                                     tag_write;
-  thb_dc_set_t                              tag_write_set;
-  logic               [        TagRowW-1:0] tag_write_row;
+  logic                                 tag_read;
+  logic               [    TagRowW-1:0] tag_row;
+  logic                                 tag_write;
+  thb_dc_set_t                          tag_write_set;
+  logic               [    TagRowW-1:0] tag_write_row;
 
   // State
-  thb_dc_set_t                              state_set;
-  thb_dc_ways_t                             state_valid;
-  thb_dc_ways_t                             state_dirty;
-  thb_dc_ways_t                             state_pending;
-  logic               [          PlruW-1:0] state_plru;
-  logic                                     state_update;
-  thb_dc_way_t                              state_way;
-  logic                                     state_new_valid;
-  logic                                     state_new_dirty;
-  logic                                     state_new_pending;
-  logic                                     state_touch;
-  logic                                     inval_all;
+  thb_dc_set_t                          state_set;
+  thb_dc_ways_t                         state_valid;
+  thb_dc_ways_t                         state_dirty;
+  thb_dc_ways_t                         state_pending;
+  logic               [      PlruW-1:0] state_plru;
+  logic                                 state_update;
+  thb_dc_way_t                          state_way;
+  logic                                 state_new_valid;
+  logic                                 state_new_dirty;
+  logic                                 state_new_pending;
+  logic                                 state_touch;
+  logic                                 inval_all;
 
   // MSHRs
-  logic               [      LineAddrW-1:0] mshr_lookup_line;
-  logic                                     mshr_hit;
-  logic               [        MshrIdW-1:0] mshr_hit_idx;
-  logic                                     mshr_hit_replay;
-  logic               [        MshrIdW-1:0] mshr_read_idx;
-  thb_dc_mshr_state_e                       mshr_state;
-  thb_dc_way_t                              mshr_way;
-  logic                                     mshr_err;
-  logic                                     mshr_last;
-  logic               [        MshrIdW-1:0] mshr_issue_idx;
-  logic               [      LineAddrW-1:0] mshr_issue_line;
-  logic               [        MshrIdW-1:0] mshr_alloc_idx;
-  logic               [     MshrCountW-1:0] mshr_free;
-  logic                                     mshr_active;
-  logic                                     mshr_alloc;
-  thb_dc_mshr_state_e                       mshr_alloc_state;
-  logic                                     mshr_change;
-  thb_dc_mshr_state_e                       mshr_change_state;
-  logic                                     mshr_change_err;
-  thb_dc_way_t                              mshr_new_way;
-  logic                                     mshr_park;
-  logic                                     mshr_replay;
-  logic                                     mshr_freed;
-  logic                                     retry_valid;
-  logic                                     fill_pending;
-  logic               [        MshrIdW-1:0] retry_idx;
+  logic               [  LineAddrW-1:0] mshr_lookup_line;
+  logic                                 mshr_hit;
+  logic               [    MshrIdW-1:0] mshr_hit_idx;
+  logic                                 mshr_hit_replay;
+  logic               [    MshrIdW-1:0] mshr_read_idx;
+  thb_dc_mshr_state_e                   mshr_state;
+  thb_dc_way_t                          mshr_way;
+  logic                                 mshr_err;
+  logic                                 mshr_last;
+  logic               [    MshrIdW-1:0] mshr_issue_idx;
+  logic               [  LineAddrW-1:0] mshr_issue_line;
+  logic               [    MshrIdW-1:0] mshr_alloc_idx;
+  logic               [ MshrCountW-1:0] mshr_free;
+  logic                                 mshr_active;
+  logic                                 mshr_alloc;
+  thb_dc_mshr_state_e                   mshr_alloc_state;
+  logic                                 mshr_change;
+  thb_dc_mshr_state_e                   mshr_change_state;
+  logic                                 mshr_change_err;
+  thb_dc_way_t                          mshr_new_way;
+  logic                                 mshr_park;
+  logic                                 mshr_replay;
+  logic                                 mshr_freed;
+  logic                                 retry_valid;
+  logic                                 fill_pending;
+  logic               [    MshrIdW-1:0] retry_idx;
 
   // Park buffer
-  logic                                     park;
-  logic               [        MshrIdW-1:0] park_mshr;
-  logic                                     park_ready;
-  thb_dc_park_t                             park_payload;
-  logic                                     wake;
-  logic               [        MshrIdW-1:0] wake_mshr;
-  logic                                     cand_valid;
-  logic               [        MshrIdW-1:0] cand_mshr;
-  thb_dc_park_t                             cand;
-  logic               [     ParkCountW-1:0] park_free;
-  logic                                     park_empty;
-  logic                                     park_ready_any;
+  logic                                 park;
+  logic               [    MshrIdW-1:0] park_mshr;
+  logic                                 park_ready;
+  thb_dc_park_t                         park_payload;
+  logic                                 wake;
+  logic               [    MshrIdW-1:0] wake_mshr;
+  logic                                 cand_valid;
+  logic               [    MshrIdW-1:0] cand_mshr;
+  thb_dc_park_t                         cand;
+  logic               [ ParkCountW-1:0] park_free;
+  logic                                 park_empty;
+  logic                                 park_ready_any;
 
   // Write-back buffer
-  logic                                     wb_hit;
-  logic               [          WbIdW-1:0] wb_hit_idx;
-  logic                                     wb_hit_ready;
-  logic               [          LineW-1:0] wb_hit_data;
-  thb_dc_ways_t                             wb_held;
-  logic               [          WbIdW-1:0] wb_alloc_idx;
-  logic               [       WbCountW-1:0] wb_free;
-  logic                                     wb_all_free;
-  logic                                     wb_alloc;
-  logic               [      LineAddrW-1:0] wb_alloc_line;
-  logic                                     wb_reinstall;
-  logic               [          WbIdW-1:0] wb_reinstall_idx;
-  logic                                     wb_fill;
-  logic               [          WbIdW-1:0] wb_fill_idx;
-  logic               [          LineW-1:0] wb_fill_data;
-  logic                                     wb_drop;
-  logic               [          WbIdW-1:0] wb_drop_idx;
-  logic                                     wb_release;
-  logic                                     wb_error;
-  logic                                     wb_loss;
-  logic                                     wb_pending;
+  logic                                 wb_hit;
+  logic               [      WbIdW-1:0] wb_hit_idx;
+  logic                                 wb_hit_ready;
+  logic               [      LineW-1:0] wb_hit_data;
+  thb_dc_ways_t                         wb_held;
+  logic               [      WbIdW-1:0] wb_alloc_idx;
+  logic               [   WbCountW-1:0] wb_free;
+  logic                                 wb_all_free;
+  logic                                 wb_alloc;
+  logic               [  LineAddrW-1:0] wb_alloc_line;
+  logic                                 wb_reinstall;
+  logic               [      WbIdW-1:0] wb_reinstall_idx;
+  logic                                 wb_fill;
+  logic               [      WbIdW-1:0] wb_fill_idx;
+  logic               [      LineW-1:0] wb_fill_data;
+  logic                                 wb_drop;
+  logic               [      WbIdW-1:0] wb_drop_idx;
+  logic                                 wb_release;
+  logic                                 wb_error;
+  logic                                 wb_loss;
+  logic                                 wb_pending;
 
   // S2 to S5
-  logic                                     s2_valid;
-  thb_dc_kind_e                             s2_kind;
-  logic                                     s2_advance;
-  logic                                     flush_step;
-  logic                                     flush_again;
-  logic                                     flush_wait;
-  logic                                     count_hit;
-  logic                                     count_miss;
-  logic                                     issue;
-  thb_dc_exec_t                             issue_op;
-  logic                                     s3_valid;
-  thb_dc_loc_t                              s3_loc;
-  logic                                     s4_valid;
-  thb_dc_loc_t                              s4_loc;
-  logic                                     s5_valid;
-  logic                                     inval;
-  thb_dc_set_t                              inval_set;
-  thb_dc_way_t                              inval_way;
+  logic                                 s2_valid;
+  thb_dc_kind_e                         s2_kind;
+  logic                                 s2_advance;
+  logic                                 flush_step;
+  logic                                 flush_again;
+  logic                                 flush_wait;
+  logic                                 count_hit;
+  logic                                 count_miss;
+  logic                                 issue;
+  thb_dc_exec_t                         issue_op;
+  logic                                 s3_valid;
+  thb_dc_loc_t                          s3_loc;
+  logic                                 s4_valid;
+  thb_dc_loc_t                          s4_loc;
+  logic                                 s5_valid;
+  logic                                 inval;
+  thb_dc_set_t                          inval_set;
+  thb_dc_way_t                          inval_way;
 
   // Barrier engine
-  logic                                     barrier_idle;
-  logic                                     barrier_rsp;
-  logic               [        ClientW-1:0] barrier_client;
-  logic               [    CacheReqIdW-1:0] barrier_id;
-  thb_cache_status_e                        barrier_status;
-  logic                                     flush_issue;
-  thb_dc_set_t                              flush_set;
-  logic                                     flush_loss;
+  logic                                 barrier_accept;
+  logic                                 barrier_inval;
+  logic               [    ClientW-1:0] barrier_req_client;
+  logic               [CacheReqIdW-1:0] barrier_req_id;
+  logic                                 barrier_idle;
+  logic                                 barrier_rsp;
+  logic               [    ClientW-1:0] barrier_client;
+  logic               [CacheReqIdW-1:0] barrier_id;
+  thb_cache_status_e                    barrier_status;
+  logic                                 flush_issue;
+  thb_dc_set_t                          flush_set;
+  logic                                 flush_loss;
 
   // Events
-  logic                                     ecc_corrected;
-  logic                                     ecc_uncorrected;
-  logic                                     dirty_loss;
-  logic                                     mem_err;
-  logic                                     hit_q;
-  logic                                     miss_q;
-  logic               [                1:0] wb_loss_count_q;
-  logic                                     wb_loss_pulse;
+  logic                                 ecc_corrected;
+  logic                                 ecc_uncorrected;
+  logic                                 dirty_loss;
+  logic                                 mem_err;
+  logic                                 hit_q;
+  logic                                 miss_q;
+  logic               [ LossCountW-1:0] wb_loss_count_q;
+  logic                                 wb_loss_pulse;
 
   // ---------------------------------------------------------------------------
   // Clock gate
@@ -228,13 +207,10 @@ module thb_dcache
     end
   end
 
-  // The grant only has to move when a client other than the one granted asks
-  assign clk_en = !ready_q || accept_client || accept_barrier ||
-      (!grant_hold && ((req_valid_i & ~grant_q) != '0)) ||
-      s1_valid || s2_valid || s3_valid || s4_valid || s5_valid ||
+  assign clk_en = s0_busy || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid ||
       (rsp_valid_o != '0) || hit_q || miss_q || (wb_loss_count_q != '0) ||
       ecc_corrected || ecc_uncorrected || dirty_loss || mem_err ||
-      fill_queue_valid || wake_q || fill_rsp_valid_i || wb_rsp_valid_i ||
+      wake_q || fill_rsp_valid_i || wb_rsp_valid_i ||
       park_ready_any || cand_valid || retry_valid ||
       !barrier_idle || fill_pending || wb_pending;
 
@@ -256,149 +232,48 @@ module thb_dcache
       .clk_o    (clk_gated)
   );
 
-  // No request is taken until the first gated clock after reset
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Client arbiter and S0
   // ---------------------------------------------------------------------------
-  // The grant is registered so that req_ready_o does not wait on req_valid_i.
-  // It stays with a client that keeps asking and moves round-robin to the
-  // others after each acceptance, so one busy client still gets every cycle.
-  assign accepted    = req_valid_i & req_ready_o;
-  assign grant_hold  = (grant_q & req_valid_i & ~accepted) != '0;
-  assign arb_request = req_valid_i & ~accepted;
+  assign drained = !s1_valid && !s2_valid && !s3_valid && !s4_valid && !s5_valid &&
+      !mshr_active && park_empty;
 
-  thb_rr_arb #(
-      .N(NumCacheClients)
-  ) u_arbiter (
-      .clk_i      (clk_gated),
+  thb_dcache_s0 u_s0 (
+      .clk_i           (clk_gated),
       .rst_ni,
-      .req_i      (arb_request),
-      .grant_o    (arb_grant),
-      // verilator lint_off PINCONNECTEMPTY
-      // The grant is kept one-hot, so its index is not needed
-      .grant_idx_o(),
-      // verilator lint_on PINCONNECTEMPTY
-      .advance_i  (!grant_hold && (arb_request != '0))
-  );
-
-  always_comb begin
-    grant_d = grant_q;
-    if (!grant_hold) begin
-      if (arb_request != '0) begin
-        grant_d = arb_grant;
-      end else if (accepted != '0) begin
-        grant_d = accepted;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_q <= '0;
-    end else begin
-      grant_q <= grant_d;
-    end
-  end
-
-  // One-hot select, so an index past the last client reads nothing
-  always_comb begin
-    granted   = '0;
-    grant_idx = '0;
-    for (int client = 0; client < NumCacheClients; client++) begin
-      barrier_op[client] = (req_i[client].op == CacheFlushAll) ||
-          (req_i[client].op == CacheInvalAll);
-      if (grant_q[client]) begin
-        granted   = granted | req_i[client];
-        grant_idx = grant_idx | ClientW'(client);
-      end
-    end
-  end
-
-  // Room for everything already between S0 and S2 plus this request
-  assign resources_ok = (mshr_free > MshrCountW'(inflight_client_q)) &&
-      (park_free > ParkCountW'(inflight_client_q)) &&
-      (wb_free > WbCountW'(inflight_wb_q));
-
-  assign quiescent = !s1_valid && !s2_valid && !s3_valid && !s4_valid && !s5_valid &&
-      !mshr_active && park_empty && !fill_queue_valid;
-
-  assign select_fill = fill_queue_valid;
-  assign select_flush = !select_fill && flush_issue;
-  assign select_retry  = !select_fill && !select_flush && retry_valid &&
-      (wb_free > WbCountW'(inflight_wb_q));
-  assign select_replay = !select_fill && !select_flush && !select_retry && cand_valid;
-  assign higher_valid = select_fill || select_flush || select_retry || select_replay;
-
-  assign client_ok = ready_q && resources_ok && barrier_idle && !higher_valid && s1_in_ready;
-  assign barrier_ok = ready_q && quiescent && barrier_idle;
-
-  assign req_ready_o = grant_q & ((barrier_op & {NumCacheClients{barrier_ok}}) |
-                                  (~barrier_op & {NumCacheClients{client_ok}}));
-
-  assign accept_client = (accepted & ~barrier_op) != '0;
-  assign accept_barrier = (accepted & barrier_op) != '0;
-  assign select_client = accept_client;
-
-  assign mshr_issue_idx = select_fill ? fill_queue_head.mshr : retry_idx;
-
-  always_comb begin
-    s1_in          = '0;
-    s1_in.req.line = mshr_issue_line;
-    if (select_fill) begin
-      s1_in.kind     = KindFill;
-      s1_in.mshr     = fill_queue_head.mshr;
-      s1_in.fill_err = fill_queue_head.err;
-      s1_in.req.data = fill_queue_head.data;
-    end else if (select_flush) begin
-      s1_in.kind     = KindFlush;
-      s1_in.req.line = LineAddrW'(flush_set);
-    end else if (select_retry) begin
-      s1_in.kind = KindRetry;
-      s1_in.mshr = retry_idx;
-    end else if (select_replay) begin
-      s1_in.kind   = KindReplay;
-      s1_in.mshr   = cand_mshr;
-      s1_in.client = cand.client;
-      s1_in.req    = cand.req;
-    end else begin
-      s1_in.kind   = KindClient;
-      s1_in.client = grant_idx;
-      s1_in.req    = granted;
-    end
-  end
-
-  assign s1_in_valid      = higher_valid || select_client;
-  assign fill_queue_ready = select_fill && s1_in_ready;
-
-  assign s0_wb_user       = (select_flush || select_retry || select_client) && s1_in_ready;
-
-  // Fills arrive at most every other cycle and wait behind at most two
-  // operations that can each stall S2 for three cycles, so five entries are
-  // used at most. Seven keep the queue within the flop limit.
-  thb_fifo #(
-      .T    (thb_fill_rsp_t),
-      .Depth(FillQueueDepth)
-  ) u_fill_queue (
-      .clk_i       (clk_gated),
-      .rst_ni,
-      .push_valid_i(fill_rsp_valid_i),
-      .push_ready_o(fill_queue_push_ready),
-      .push_i      (fill_rsp_i),
-      .pop_valid_o (fill_queue_valid),
-      .pop_ready_i (fill_queue_ready),
-      .pop_o       (fill_queue_head),
-      // verilator lint_off PINCONNECTEMPTY
-      // Fills are taken by priority, so the level is not needed
-      .level_o     ()
-      // verilator lint_on PINCONNECTEMPTY
+      .req_valid_i,
+      .req_ready_o,
+      .req_i,
+      .fill_rsp_valid_i,
+      .fill_rsp_i,
+      .flush_valid_i   (flush_issue),
+      .flush_set_i     (flush_set),
+      .flush_take_o    (flush_take),
+      .retry_valid_i   (retry_valid),
+      .retry_idx_i     (retry_idx),
+      .retry_take_o    (retry_take),
+      .replay_valid_i  (cand_valid),
+      .replay_mshr_i   (cand_mshr),
+      .replay_i        (cand),
+      .replay_take_o   (replay_take),
+      .issue_idx_o     (mshr_issue_idx),
+      .issue_line_i    (mshr_issue_line),
+      .mshr_free_i     (mshr_free),
+      .park_free_i     (park_free),
+      .wb_free_i       (wb_free),
+      .wb_room_o       (wb_room),
+      .barrier_idle_i  (barrier_idle),
+      .drained_i       (drained),
+      .s2_advance_i    (s2_advance),
+      .s2_kind_i       (s2_kind),
+      .barrier_accept_o(barrier_accept),
+      .barrier_inval_o (barrier_inval),
+      .barrier_client_o(barrier_req_client),
+      .barrier_id_o    (barrier_req_id),
+      .op_valid_o      (s1_in_valid),
+      .op_ready_i      (s1_in_ready),
+      .op_o            (s1_in),
+      .busy_o          (s0_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -431,23 +306,6 @@ module thb_dcache
       .waddr_i(tag_write_set),
       .wdata_i(tag_write_row)
   );
-
-  // Requests between S0 and the end of S2 that may need a resource
-  assign client_entering  = inflight_client_q + InflightW'(select_client && s1_in_ready);
-  assign wb_user_entering = inflight_wb_q + InflightW'(s0_wb_user);
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inflight_client_q <= '0;
-      inflight_wb_q     <= '0;
-    end else begin
-      // The late S2 advance only selects between two precomputed counts
-      inflight_client_q <= (s2_advance && (s2_kind == KindClient)) ?
-          client_entering - InflightW'(1) : client_entering;
-      inflight_wb_q <= (s2_advance && (s2_kind inside {KindClient, KindRetry, KindFlush})) ?
-          wb_user_entering - InflightW'(1) : wb_user_entering;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // S2
@@ -579,7 +437,7 @@ module thb_dcache
       .replay_i       (mshr_replay && s2_advance),
       .replay_idx_i   (mshr_read_idx),
       .retry_kick_i   (mshr_freed || wb_release),
-      .retry_take_i   (select_retry && s1_in_ready),
+      .retry_take_i   (retry_take),
       .retry_valid_o  (retry_valid),
       .retry_idx_o    (retry_idx),
       .fill_req_valid_o,
@@ -600,7 +458,7 @@ module thb_dcache
       .cand_valid_o  (cand_valid),
       .cand_mshr_o   (cand_mshr),
       .cand_o        (cand),
-      .cand_take_i   (select_replay && s1_in_ready),
+      .cand_take_i   (replay_take),
       .free_count_o  (park_free),
       .empty_o       (park_empty),
       .ready_any_o   (park_ready_any)
@@ -681,14 +539,14 @@ module thb_dcache
   thb_dcache_barrier u_barrier (
       .clk_i        (clk_gated),
       .rst_ni,
-      .accept_i     (accept_barrier),
-      .inval_i      (granted.op == CacheInvalAll),
-      .client_i     (grant_idx),
-      .id_i         (granted.id),
-      .room_i       (wb_free > WbCountW'(inflight_wb_q)),
+      .accept_i     (barrier_accept),
+      .inval_i      (barrier_inval),
+      .client_i     (barrier_req_client),
+      .id_i         (barrier_req_id),
+      .room_i       (wb_room),
       .step_valid_o (flush_issue),
       .step_set_o   (flush_set),
-      .step_taken_i (select_flush && s1_in_ready),
+      .step_taken_i (flush_take),
       .step_done_i  (flush_step),
       .step_again_i (flush_again),
       .step_wait_i  (flush_wait),
@@ -719,7 +577,7 @@ module thb_dcache
     end else begin
       hit_q           <= count_hit;
       miss_q          <= count_miss;
-      wb_loss_count_q <= wb_loss_count_q + 2'(wb_loss) - 2'(wb_loss_pulse);
+      wb_loss_count_q <= wb_loss_count_q + LossCountW'(wb_loss) - LossCountW'(wb_loss_pulse);
     end
   end
 
@@ -734,16 +592,11 @@ module thb_dcache
   end
 
   // Assertions
-  `THB_ASSERT(fill_queue_never_full, fill_rsp_valid_i |-> fill_queue_push_ready)
   `THB_ASSERT(fill_announced, fill_rsp_valid_i |-> wake_q)
   `THB_ASSERT(ready_onehot, $onehot0(req_ready_o))
-  `THB_ASSERT(no_ready_in_first_cycle, !ready_q |-> req_ready_o == '0)
   `THB_ASSERT(rsp_onehot, $onehot0(rsp_valid_o))
-  `THB_ASSERT(wb_loss_count_bounded, !(wb_loss && (wb_loss_count_q == 2'd3)))
-  `THB_ASSERT(inflight_bounded, inflight_wb_q <= InflightW'(3))
+  `THB_ASSERT(wb_loss_count_bounded, !(wb_loss && (wb_loss_count_q == '1)))
   `THB_ASSERT(gated_clock_on_for_response, (rsp_valid_o != '0) |-> clk_en)
-  `THB_ASSERT(barrier_starts_empty, accept_barrier |-> quiescent)
-  `THB_ASSERT(grant_onehot, $onehot0(grant_q))
 `ifndef SYNTHESIS
   // One response per request
   for (genvar client = 0; client < NumCacheClients; client++) begin : g_client_checks
