@@ -123,3 +123,4 @@ test-fe: build-fe
 
 # Top level: reference model self-test and the lookup-path tests
 include dv/top/top.mk
+include dv/coverage.mk

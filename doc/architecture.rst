@@ -268,8 +268,9 @@ Power
 
 Every engine sits behind its own clock gate, enabled only on cycles when it has
 work: an input to take, a valid pipeline stage, or a response due next cycle.
-Work that only waits holds its state with the clock off. The cache and the flash
-command unit raise a wake one cycle ahead of returning data. Timers (batch
+Work that only waits holds its state with the clock off. The AXI master raises a
+wake to the cache one cycle before a fill returns, and the lookup engine takes
+the cache's response valid straight into its enable. Timers (batch
 timeout, scrub tokens, checkpoint period, timestamp), the front end's input
 stage and the register unit are always clocked. The register unit counts each
 engine's enabled cycles, which is how the 90% target at 5% load is measured.

@@ -23,16 +23,16 @@ column names the test or run that covers it, or says that it is not covered yet.
        then judged 12 stale.
      - critical
      - ppa entries are 43 bits and carry the run's start slot
-     - top-level lookup test of a cut shared PU (lookup of every remnant); the
-       GC part is not built yet
+     - ``make test-top`` (nonzero_slot: a shared PU cut in the middle, every
+       remnant looked up); the GC part is not built yet
    * - DR2
      - A full-line write of a new 16 B copy overwrote three neighbouring 16 B
        descriptors in the same line.
      - critical
      - full-line writes without fill only for lines the copy covers whole; 16
        and 32 B classes use masked writes
-     - cache test of 16 and 32 B neighbours in one line; top-level lookups of
-       neighbours sharing a line
+     - ``make test-cache`` (dr2_neighbours) and ``make test-top``
+       (dr2_neighbours); the commit side needs the update engine, not built yet
    * - DR3
      - Tag 1 writes X, tag 2 rewrites X, tag 3 writes Y in the same LB. The
        exclusive grant waited for the marker at the head, so the host stream
@@ -40,8 +40,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - critical
      - the exclusive grant needs no active reader and no other exclusive,
        whatever markers are queued; markers gate only the lookups behind them
-     - front-end DR3 tests (rewrite with a write between, sizes in reverse
-       order); ownership protocol model
+     - ``make test-fe`` (fe_dr3: rewrite with a write between, sizes in reverse
+       order); ``make model`` (ownership model)
    * - DR4
      - A host batch programmed its first units into the end of PB 7 and stalled
        at the reserve. PB 7 closed, became the victim, and was erased before
@@ -49,7 +49,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - critical
      - per-PB count of programmed units waiting for a commit; a PB joins the
        bucket lists only at zero
-     - not built yet (block table, GC); ownership protocol model
+     - not built yet (block table, GC); ``make model`` checks erase safety with
+       the host stalled at the reserve
    * - DR5
      - A checkpoint stored the open block's write pointer while GC copies below
        it were uncommitted; recovery lost them.
@@ -63,7 +64,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - critical
      - a PB with units programmed since the last checkpoint is not erased until
        the next checkpoint commits
-     - not built yet (GC, recovery); ownership protocol model
+     - not built yet (GC, recovery); the ownership model leaves checkpoints
+       out
    * - DR7
      - The bucket index takes 1,025 values; a full PB wrapped to list 0 and GC
        copied full blocks forever.
@@ -75,7 +77,9 @@ column names the test or run that covers it, or says that it is not covered yet.
        erased the victim and the response pointed at erased flash.
      - major
      - the erase fence waits for lookup tags, not locks
-     - not built yet (GC)
+     - not built yet (GC); the front end exports the tags holding a granted
+       lookup (``fence_tags_o``, ``make test-fe`` runs with it connected but
+       does not check it yet)
    * - DR9
      - Relocated survivors that were not consecutive each took their own PU, so
        a victim needed two PBs to free one.
@@ -87,19 +91,22 @@ column names the test or run that covers it, or says that it is not covered yet.
        cached lookup rate.
      - major
      - four run-length decode lanes of four entries per cycle
-     - top-level cached throughput run
+     - ``make test-top`` (perf_rle: cm0 at width 3 with about 130 entries, 7.8
+       cycles per lookup)
    * - DR11
      - At 5% load the lookup engine stayed enabled through each lookup's hit
        latency, and the packer while a batch waited.
      - major
      - enables only on cycles with work; timers in the always-clocked part
-     - not covered yet (5% load power run needs the write path)
+     - not met on the lookup-only proxy: ``make test-top`` (power_low, listed as
+       known failing) gives the lookup engine 33% and the cache 18% enabled at
+       5% lookup load; the specified mixed load needs the write path
    * - DR12
      - 32 banks of 8 KiB with 512-bit rows cannot be built from 256x256
        macros.
      - minor
      - 16 banks of 16 KiB, two macros each
-     - not covered yet (synthesis macro count)
+     - ``make synth-dcache`` (32 fakeram7_256x256 data macros)
    * - DR13
      - The 32-bit offset in 16 B granules reaches 64 GiB only.
      - minor
@@ -122,7 +129,9 @@ column names the test or run that covers it, or says that it is not covered yet.
        waited for R's tag, R for W, W for the erased PB: deadlock.
      - critical
      - the fence waits only for tags already granted their lock
-     - not built yet (GC); ownership protocol model; planned directed test
+     - ``make model`` (ownership model deadlocks without the rule); the front
+       end's ``fence_tags_o`` gives the granted set; GC not built yet, planned
+       directed test in the test plan
    * - R3
      - A scrub copy from victim V waited in a busy channel while GC relocated the
        same LU and erased V. The copy then programmed garbage with a valid OOB
@@ -130,13 +139,15 @@ column names the test or run that covers it, or says that it is not covered yet.
      - critical
      - V's erase waits for issued scrub copies from it; unissued ones are
        cancelled
-     - not built yet (GC, scrub); ownership protocol model
+     - ``make model`` (ownership model); GC and scrub not built yet, planned
+       directed test in the test plan
    * - R4
      - Scrub took the last free PB after GC had started a victim, so GC could
        not place the survivors and no PB was ever freed.
      - critical
      - the reserve is for GC alone; scrub aborts rather than use it
-     - not built yet (scrub, block table); ownership protocol model
+     - ``make model`` (ownership model deadlocks without the rule); scrub and
+       block table not built yet, planned directed test in the test plan
    * - R5
      - The OOB record gave only start offsets, so the last LU of a PU could not
        be told from an uncompressed one and grew to a whole PU at every

@@ -291,9 +291,9 @@ The size of LU i is the next slot's offset minus its own, and the last LU's size
 is end_offset minus its offset. A size of 4,096 means the LU is stored
 uncompressed, which only a PU with one LU can hold.
 
-The end offset was added to the record of the plan, which gave only start
-offsets, so that the last LU of a PU can be told from an uncompressed one and
-GC and scrub rewrite it at its own size.
+The end offset is needed because start offsets alone cannot give the last LU's
+size: without it the last LU of a PU could not be told from an uncompressed one,
+and GC and scrub would rewrite it as a whole PU.
 
 Flash commands
 --------------
@@ -358,7 +358,11 @@ Errors
 Reset and bring-up
 ------------------
 
-``rst_ni`` resets every unit at once. While it is low no port accepts a
+``rst_ni`` resets every unit at once. It may be asserted at any time, but
+must be released synchronously to ``clk_i``, for example through a reset
+synchronizer such as ``thb_reset_sync`` in the system's reset controller,
+because every flop of the block leaves reset on the same edge. While it is low
+no port accepts a
 transfer: every ready and valid output is low and ``pready_o`` is low. After
 reset the block is offline. APB works from the first cycle after reset ends; the
 translation ports (request, release, size) stay not ready until software sets
