@@ -108,6 +108,21 @@ plan.
        still live there, and the scrub's copy of Y would need the reserve. The
        scrub must abort, GC must place its relocation in the reserve and erase
        its victim, and Y's write must then complete.
+   * - uncommitted units in a closed PB at a checkpoint (R1, planned)
+     - a host batch of 64 incompressible LUs closes PB A and continues in PB B;
+       all programs complete and a checkpoint is taken before the commit; the
+       batch then commits and a reset follows. Recovery must replay A from the
+       oldest uncommitted unit, every LU of the batch must resolve to its new
+       copy, and GC must not erase A before the next checkpoint commits.
+   * - end offset of the last LU (R5, planned)
+     - a PU holding one LU of 1,000 bytes and another holding one uncompressed
+       LU; both OOB records have count 1 and offset 0, and their end offsets
+       (1,000 and 4,096) tell them apart. Scrub and GC must rewrite the first
+       at 1,000 bytes, packed with others.
+   * - heap space moving between size classes (R6, planned)
+     - on a 1 MiB heap, 120 LBs made fully page-mapped and then scrubbed back
+       to block form, then first writes to 2,000 new LBs; every write must
+       succeed from split 8 KiB blocks, and freed buddies must merge back.
 
 Cover points
 ------------
