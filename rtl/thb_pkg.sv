@@ -320,18 +320,122 @@ package thb_pkg;
   } thb_flash_cpl_t;
 
   // ---------------------------------------------------------------------------
+  // Write path: packer, update engine, heap, block table, flash command unit
+  // ---------------------------------------------------------------------------
+  localparam int unsigned BatchLus = 64;
+  localparam int unsigned NumStreams = 3;
+  localparam int unsigned PbLuCountW = 14;  // LUs programmed into one PB, 0 to 8,192
+  localparam int unsigned NumBuckets = 1024;
+  localparam int unsigned BucketW = 10;
+  localparam int unsigned FlashClientW = 2;
+  localparam int unsigned FlashLocalW = FlashCmdIdW - FlashClientW;
+  localparam int unsigned NumFlashClients = 4;
+  localparam int unsigned TimerW = 16;
+
+  // Flash command clients; a command ID is {client, local tag}
+  typedef enum logic [FlashClientW-1:0] {
+    FlashClientPacker = 2'd0,
+    FlashClientGc     = 2'd1,
+    FlashClientScrub  = 2'd2,
+    FlashClientCkpt   = 2'd3
+  } thb_flash_client_e;
+
+  // Packer to update engine: one LU of an LB group, groups in LPN order
+  typedef struct packed {
+    thb_stream_e          stream;
+    logic                 last;       // last LU of its LB group
+    logic [TagW-1:0]      tag;        // host stream only
+    logic [LpnW-1:0]      lpn;
+    logic [PuaW-1:0]      pua;        // new location
+    logic [SlotW-1:0]     slot;
+    logic [PuaW-1:0]      src_pua;    // GC and scrub: where the LU must still resolve
+    logic [SlotW-1:0]     src_slot;
+    logic [DirEntryW-1:0] scrub_dir;  // scrub: directory entry the CAS expects
+  } thb_upd_lu_t;
+
+  // GC and scrub engines to the packer: one LU to relocate
+  typedef struct packed {
+    logic                 lb_last;    // scrub: last LU of its LB
+    logic [LpnW-1:0]      lpn;
+    logic [CompSizeW-1:0] size;
+    logic [PuaW-1:0]      src_pua;
+    logic [SlotW-1:0]     src_slot;
+    logic [DirEntryW-1:0] scrub_dir;
+  } thb_reloc_lu_t;
+
+  // Heap allocator
+  typedef struct packed {
+    logic                 ok;      // 0 when the heap is exhausted
+    logic [DirEntryW-1:0] offset;  // 16-byte granules from HEAP_BASE
+  } thb_heap_alloc_rsp_t;
+
+  typedef struct packed {
+    logic [SizeClassW-1:0] size_class;
+    logic [DirEntryW-1:0]  offset;
+  } thb_heap_free_t;
+
+  // Block table operations
+  typedef enum logic [2:0] {
+    BlkProgrammed = 3'd0,  // count LUs programmed: maxpgs, curpgs, pending += count
+    BlkCommitted  = 3'd1,  // count programmed LUs committed or failed: pending -= count
+    BlkInvalidate = 3'd2,  // count LUs no longer referenced: curpgs -= count
+    BlkClose      = 3'd3,  // PB full, no further programs
+    BlkBad        = 3'd4,  // program or erase failure: PB leaves allocation
+    BlkErased     = 3'd5,  // erased after GC: counts cleared, PB joins the free pool
+    BlkFormat     = 3'd6,  // erased by format: entry written fresh, PB joins the pool
+    BlkFormatBad  = 3'd7   // erase failed during format: entry written fresh as bad
+  } thb_blk_op_e;
+
+  typedef enum logic [1:0] {
+    BlkSrcPacker = 2'd0,
+    BlkSrcUpdate = 2'd1,
+    BlkSrcGc     = 2'd2,
+    BlkSrcFormat = 2'd3
+  } thb_blk_src_e;
+  localparam int unsigned NumBlkSources = 4;
+
+  typedef struct packed {
+    thb_blk_op_e           op;
+    logic [PbnW-1:0]       pbn;
+    logic [PbLuCountW-1:0] count;
+  } thb_blk_op_t;
+
+  // A free PB handed to a stream, with its block-open serial
+  typedef struct packed {
+    logic [PbnW-1:0]    pbn;
+    logic [SerialW-1:0] serial;
+  } thb_pb_grant_t;
+
+  typedef struct packed {
+    logic [PbnW-1:0]       pbn;
+    logic [PbLuCountW-1:0] curpgs;
+    logic [PbLuCountW-1:0] maxpgs;
+    logic [SerialW-1:0]    serial;
+  } thb_victim_t;
+
+  // ---------------------------------------------------------------------------
   // Register unit
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic             enable;
-    logic [LbnW-1:0]  lb_count;
-    logic [PbnW-1:0]  pb_count;
-    logic [AddrW-1:0] dir_base;
-    logic [AddrW-1:0] heap_base;
-    logic [AddrW-1:0] heap_size;
-    logic [AddrW-1:0] block_base;
-    logic [AddrW-1:0] ckpt_base;
+    logic              enable;
+    logic [LbnW-1:0]   lb_count;
+    logic [PbnW-1:0]   pb_count;
+    logic [AddrW-1:0]  dir_base;
+    logic [AddrW-1:0]  heap_base;
+    logic [AddrW-1:0]  heap_size;
+    logic [AddrW-1:0]  heap_meta_base;
+    logic [AddrW-1:0]  block_base;
+    logic [AddrW-1:0]  ckpt_base;
+    logic [PbnW-1:0]   gc_threshold;
+    logic [PbnW-1:0]   reserve;
+    logic [TimerW-1:0] batch_timeout;
+    logic [TimerW-1:0] ts_prescale;
   } thb_cfg_t;
+
+  // Register commands, one-cycle pulses
+  typedef struct packed {
+    logic format;
+  } thb_cmd_t;
 
   // Clock-enable activity counted per unit
   localparam int unsigned ActFe = 0;
@@ -350,6 +454,12 @@ package thb_pkg;
 
   // Event pulses counted by the register unit and raised as interrupts
   typedef struct packed {
+    logic write_done;
+    logic heap_exhausted;
+    logic bad_block;
+    logic flash_unknown_cpl;
+    logic reserve_stall;
+    logic format_done;
     logic lookup_done;
     logic fe_err_rsp;
     logic lookup_err_rsp;

@@ -234,8 +234,7 @@ module thb_fe
   end
 
   // Only the enable and the LB count matter here
-  assign unused_cfg = ^{cfg_i.pb_count, cfg_i.dir_base, cfg_i.heap_base, cfg_i.heap_size,
-                        cfg_i.block_base, cfg_i.ckpt_base};
+  assign unused_cfg = ^cfg_i;
 
   assign xlt_req_ready_o = req_in_ready && req_room_q && cfg_i.enable;
   assign rel_ready_o = rel_in_ready && out_of_reset_q && cfg_i.enable;
