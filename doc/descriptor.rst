@@ -211,6 +211,55 @@ It checks what it reads and decodes for p, not the whole descriptor.
 An uncorrectable ECC error or an AXI error on any line the lookup reads answers
 ``RspErrMem`` instead.
 
+Updates and canonical form
+--------------------------
+
+The update engine never edits a descriptor in place. It builds a new one from
+the old descriptor and a group of LUs of one LB (position, new PUA, new slot),
+and the new descriptor is a function of those two alone, so that the reference
+model and the hardware produce the same words.
+
+We describe the result through the location ``L(p)`` of every page-mapped
+position (am[p] = 0), which is either NULL or a (PUA, slot) pair. An LB without a
+descriptor is treated as am all zeros with ``L(p)`` NULL everywhere. Applying a
+group sets am[p] = 0 and ``L(p)`` to the new location for every written p. All
+other positions keep their am bit and location, and cm0, bp0 and bp1 are kept
+as they were. Then:
+
+#. Position p with am[p] = 0 starts a run (sm[p] = 1) when p = 0, or am[p-1] =
+   1, or ``L(p)`` does not follow ``L(p-1)``. ``L(p)`` follows ``L(p-1)`` when
+   both are NULL, when both are in one PU with ``slot(p) = slot(p-1) + 1``, or
+   when ``L(p)`` is slot 0 of the PU after ``L(p-1)``'s in the same PB (the
+   unit of ``L(p-1)`` is below m - 1). Runs are therefore maximal, a write that
+   continues its predecessor's location joins its run, and an old run cut by a
+   write starts again after it with its own entry and start slot.
+#. cm1[p] is 0 where p continues a run in the same PU, and 1 everywhere else
+   (run starts, a move to the next PU, NULL runs, and every block-mapped
+   position). sm is 0 wherever am is 1.
+#. The ppa holds one entry per one in sm, in position order: the PUA and slot
+   of the run's first LU, or NULL (all ones) with slot 0 for a NULL run.
+#. When am has no one left, the block part is dropped: bp0 becomes NULL, cm0
+   all ones, and BP1 is cleared.
+#. Block form. When am is all zeros, no run is NULL, and the runs are either one
+   run whose entry has slot 0, or two runs whose entries both have slot 0 where
+   the first run's last LU is in unit m - 1 of its PB and the second starts at
+   unit 0, the descriptor is written in block form: bp0 is the first entry's
+   PUA, bp1 the second's (if any), cm0 takes the value of cm1, and am, sm, cm1
+   and the ppa are not stored.
+#. The timestamp is the update engine's timestamp when it takes the group's
+   first LU, and the maps are coded, the flags set and the size class chosen
+   as in `Map coding`_ and `Flags and counts`_.
+
+A fully sequential, incompressible fill of an LB from unit 0 of a PB thus ends
+as the 128-bit header alone.
+
+Relocations from GC and scrub are conditional: an LU of those streams is
+applied only when its position still translates to the group's recorded source
+(``src_pua``, ``src_slot``). An LU that is not applied leaves its position as it
+was. A scrub group also carries the directory entry that scrub recorded, and the
+new descriptor replaces the old one only when the directory still holds that
+entry.
+
 Worked examples
 ---------------
 
