@@ -10,6 +10,12 @@ work="$root/build/mutants"
 jobs=${MUTANT_JOBS:-2}
 mkdir -p "$work"
 
+copy_make() {
+  env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
+    make -C "$copy" --no-print-directory JOBS=2 BUILD=build "$@"
+}
+export -f copy_make
+
 run_row() {
   local id=$1 unit=$2 class=$3 file=$4 line=$5 old=$6 new=$7 test=$8
   local copy="$work/$id" result current
@@ -23,9 +29,10 @@ run_row() {
   else
     OLD="$old" NEW="$new" LINE="$line" perl -pi -e \
       'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
-    if ! make -C "$copy" --no-print-directory JOBS=2 "build-${test#test-}" > "$copy/build.log" 2>&1; then
+    # The copy builds into its own folder, whatever BUILD the caller's make passed down
+    if ! copy_make build-${test#test-} > "$copy/build.log" 2>&1; then
       result=no-build
-    elif make -C "$copy" --no-print-directory JOBS=2 FIRST_FAIL=1 "$test" > "$copy/test.log" 2>&1; then
+    elif copy_make FIRST_FAIL=1 "$test" > "$copy/test.log" 2>&1; then
       if grep -q "^$id	" "$waivers"; then result=survived-waived; else result=survived; fi
     else
       result=killed
