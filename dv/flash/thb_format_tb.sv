@@ -1,0 +1,587 @@
+// Format against models of the cache client port, the flash and the block table
+module thb_format_tb;
+  import thb_pkg::*;
+
+  localparam int MaxCycles = 2000000;
+  localparam int EntriesPerLine = LineBytes / (DirEntryW / 8);
+
+  typedef logic [LineW-1:0] line_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #5 clk_i = !clk_i;
+
+  // DUT ports
+  thb_cfg_t cfg = '0;
+  logic start = 1'b0;
+  logic busy;
+  logic heap_init;
+  logic blk_op_valid;
+  logic blk_op_ready = 1'b0;
+  thb_blk_op_t blk_op;
+  logic flash_cmd_valid;
+  logic flash_cmd_ready = 1'b0;
+  thb_flash_cmd_t flash_cmd;
+  logic flash_cpl_valid = 1'b0;
+  logic flash_cpl_ready;
+  thb_flash_cpl_t flash_cpl = '0;
+  logic cache_req_valid;
+  logic cache_req_ready = 1'b0;
+  thb_cache_req_t cache_req;
+  logic cache_rsp_valid = 1'b0;
+  thb_cache_rsp_t cache_rsp = '0;
+  thb_event_t events;
+  logic clk_en;
+
+  thb_format u_dut (
+      .clk_i,
+      .rst_ni,
+      .cfg_i            (cfg),
+      .start_i          (start),
+      .busy_o           (busy),
+      .heap_init_o      (heap_init),
+      .blk_op_valid_o   (blk_op_valid),
+      .blk_op_ready_i   (blk_op_ready),
+      .blk_op_o         (blk_op),
+      .flash_cmd_valid_o(flash_cmd_valid),
+      .flash_cmd_ready_i(flash_cmd_ready),
+      .flash_cmd_o      (flash_cmd),
+      .flash_cpl_valid_i(flash_cpl_valid),
+      .flash_cpl_ready_o(flash_cpl_ready),
+      .flash_cpl_i      (flash_cpl),
+      .cache_req_valid_o(cache_req_valid),
+      .cache_req_ready_i(cache_req_ready),
+      .cache_req_o      (cache_req),
+      .cache_rsp_valid_i(cache_rsp_valid),
+      .cache_rsp_i      (cache_rsp),
+      .events_o         (events),
+      .clk_en_o         (clk_en)
+  );
+
+  // Knobs, in percent, and the erase time in cycles
+  int unsigned cache_ready_percent = 70;
+  int unsigned cache_max_delay = 30;
+  int unsigned cache_err_percent = 0;
+  int unsigned flash_ready_percent = 70;
+  int unsigned cpl_percent = 70;
+  int unsigned erase_min = 50;
+  int unsigned erase_max = 400;
+  int unsigned erase_fail_percent = 5;
+  int unsigned blk_ready_percent = 70;
+
+  // DRAM as the cache shows it, by line address
+  line_t memory[logic [LineAddrW-1:0]];
+  line_t initial_lines[logic [LineAddrW-1:0]];
+
+  // Cache responses due, one per cycle at most
+  thb_cache_rsp_t rsp_queue[$];
+  int rsp_due[$];
+  int writes_open = 0;
+  int flushes = 0;
+  int flush_cycle = -1;
+  int flush_rsp_cycle = -1;
+  bit cache_errors = 1'b0;
+
+  // Flash: erases in flight by local tag, outcome of each PB
+  int erase_pbn[int];
+  int erase_due[int];
+  thb_flash_status_e erase_status[int];
+  int erased[int];
+  thb_flash_status_e outcome[int];
+  bit flash_cpl_taken;
+
+  // Block table: operations seen per PB
+  int blk_ops[int];
+
+  // Events
+  int heap_inits = 0;
+  int heap_init_cycle = -1;
+  int dones = 0;
+  int done_cycle = -1;
+  int mem_errs = 0;
+  int start_cycle = -1;
+  int en_cycles = 0;
+  int busy_cycles = 0;
+
+  function automatic void fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  function automatic line_t random_line();
+    line_t bits;
+    for (int i = 0; i < LineW; i += 32) begin
+      bits[i+:32] = $urandom() | 32'h1;
+    end
+    return bits;
+  endfunction
+
+  function automatic void clear_models();
+    rsp_queue.delete();
+    rsp_due.delete();
+    writes_open = 0;
+    flushes = 0;
+    flush_cycle = -1;
+    flush_rsp_cycle = -1;
+    cache_errors = 1'b0;
+    erase_pbn.delete();
+    erase_due.delete();
+    erase_status.delete();
+    erased.delete();
+    outcome.delete();
+    blk_ops.delete();
+    heap_inits = 0;
+    heap_init_cycle = -1;
+    dones = 0;
+    done_cycle = -1;
+    mem_errs = 0;
+    en_cycles = 0;
+    busy_cycles = 0;
+  endfunction
+
+  // Random DRAM contents over the directory and a line either side
+  function automatic void fill_memory();
+    logic [LineAddrW-1:0] first;
+    int lines;
+    memory.delete();
+    initial_lines.delete();
+    first = cfg.dir_base[AddrW-1:LineOffW];
+    lines = (int'(cfg.lb_count) + EntriesPerLine - 1) / EntriesPerLine;
+    for (int i = -1; i <= lines; i++) begin
+      memory[first+LineAddrW'(i)] = random_line();
+      initial_lines[first+LineAddrW'(i)] = memory[first+LineAddrW'(i)];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks at each edge
+  // ---------------------------------------------------------------------------
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) begin
+      $fatal(1, "watchdog: test did not finish");
+    end
+
+    if (!rst_ni) begin
+      if (busy || heap_init || blk_op_valid || flash_cmd_valid || flash_cpl_ready ||
+          cache_req_valid || events != '0) begin
+        fail("an output is high in reset");
+      end
+      rsp_queue.delete();
+      rsp_due.delete();
+      erase_pbn.delete();
+      erase_due.delete();
+      erase_status.delete();
+      flash_cpl_taken = 1'b0;
+    end else begin
+      if (busy) begin
+        busy_cycles++;
+        en_cycles += int'(clk_en);
+      end
+
+      // Cache requests: zero writes inside the directory, then one flush
+      if (cache_req_valid && cache_req_ready) begin
+        logic [LineAddrW-1:0] first;
+        first = cfg.dir_base[AddrW-1:LineOffW];
+        if (flushes != 0) begin
+          fail("request after the flush");
+        end
+        case (cache_req.op)
+          CacheWriteFull, CacheWriteMask: begin
+            if (cache_req.data != '0) begin
+              fail("directory write of non-zero data");
+            end
+            if (cache_req.line < first ||
+                (cache_req.line - first) * EntriesPerLine >= cfg.lb_count) begin
+              fail($sformatf("write to line %h outside the directory", cache_req.line));
+            end else if (!memory.exists(cache_req.line)) begin
+              fail("write to an unknown line");
+            end else begin
+              for (int b = 0; b < LineBytes; b++) begin
+                if (cache_req.op == CacheWriteFull || cache_req.byte_en[b]) begin
+                  memory[cache_req.line][8*b+:8] = cache_req.data[8*b+:8];
+                end
+              end
+            end
+            writes_open++;
+          end
+          CacheFlushAll: begin
+            if (writes_open != 0) begin
+              fail($sformatf("flush with %0d writes unanswered", writes_open));
+            end
+            if (blk_op_valid) begin
+              fail("flush while a block-table operation is offered");
+            end
+            flushes++;
+            flush_cycle = cycle;
+          end
+          default: fail($sformatf("unexpected cache op %0d", cache_req.op));
+        endcase
+        rsp_queue.push_back('{id: cache_req.id, status: CacheOk, cas_ok: 1'b0, data: '0});
+        rsp_due.push_back(cycle + 1 + $urandom_range(cache_max_delay));
+        if ($urandom_range(99) < cache_err_percent) begin
+          rsp_queue[$].status = CacheErrAxi;
+          cache_errors = 1'b1;
+        end
+      end
+      if (cache_rsp_valid) begin
+        if (writes_open > 0) begin
+          writes_open--;
+        end else begin
+          flush_rsp_cycle = cycle;
+        end
+      end
+
+      // Erases: in range, block aligned, each PB once, local tags unique
+      if (flash_cmd_valid && flash_cmd_ready) begin
+        int pbn;
+        int tag;
+        pbn = int'(flash_cmd.pua[PuaW-1:PosW]);
+        tag = int'(flash_cmd.id);
+        if (flash_cmd.op != FlashErase || flash_cmd.pua[PosW-1:0] != '0) begin
+          fail("not a block erase");
+        end
+        if (pbn >= int'(cfg.pb_count)) begin
+          fail($sformatf("erase of PB %0d past PB_COUNT", pbn));
+        end
+        if (erased.exists(pbn)) begin
+          fail($sformatf("PB %0d erased twice", pbn));
+        end
+        if (tag >= 64 || erase_pbn.exists(tag)) begin
+          fail($sformatf("local tag %0d out of range or in use", tag));
+        end
+        erased[pbn] = 1;
+        erase_pbn[tag] = pbn;
+        erase_due[tag] = cycle + $urandom_range(erase_min, erase_max);
+        erase_status[tag] = $urandom_range(99) < erase_fail_percent ? FlashEraseFail : FlashOk;
+      end
+      flash_cpl_taken = flash_cpl_valid && flash_cpl_ready;
+      if (flash_cpl_taken) begin
+        int tag;
+        tag = int'(flash_cpl.id[FlashLocalW-1:0]);
+        outcome[erase_pbn[tag]] = flash_cpl.status;
+        erase_pbn.delete(tag);
+        erase_due.delete(tag);
+        erase_status.delete(tag);
+      end
+
+      // Block-table operations follow the erase outcome
+      if (blk_op_valid && blk_op_ready) begin
+        int pbn;
+        pbn = int'(blk_op.pbn);
+        if (!outcome.exists(pbn)) begin
+          fail($sformatf("operation for PB %0d before its erase completed", pbn));
+        end else if (blk_op.op != (outcome[pbn] == FlashOk ? BlkFormat : BlkFormatBad)) begin
+          fail($sformatf(
+               "PB %0d: operation %0d after erase status %0d", pbn, blk_op.op, outcome[pbn]));
+        end
+        if (blk_op.count != '0) begin
+          fail("operation with a count");
+        end
+        blk_ops[pbn] = blk_ops.exists(pbn) ? blk_ops[pbn] + 1 : 1;
+      end
+
+      if (heap_init) begin
+        heap_inits++;
+        heap_init_cycle = cycle;
+      end
+      if (events.format_done) begin
+        dones++;
+        done_cycle = cycle;
+        if (busy) begin
+          fail("busy still high with format_done");
+        end
+      end
+      if (events.mem_err) begin
+        mem_errs++;
+      end
+      begin
+        thb_event_t others;
+        others = events;
+        others.format_done = 1'b0;
+        others.mem_err = 1'b0;
+        if (others != '0) begin
+          fail("unexpected event");
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers, a little after the falling edge
+  // ---------------------------------------------------------------------------
+  bit was_reset = 1'b1;
+
+  always @(negedge clk_i) begin
+    #1;
+    if (rst_ni && was_reset) begin
+      flash_cpl_valid = 1'b0;
+      cache_rsp_valid = 1'b0;
+    end
+    was_reset = !rst_ni;
+    if (!rst_ni) begin
+      cache_req_ready = 1'($urandom());
+      flash_cmd_ready = 1'($urandom());
+      flash_cpl_valid = 1'($urandom());
+      cache_rsp_valid = 1'($urandom());
+      blk_op_ready = 1'($urandom());
+    end else begin
+      cache_req_ready = $urandom_range(99) < cache_ready_percent;
+      flash_cmd_ready = $urandom_range(99) < flash_ready_percent;
+      blk_op_ready = $urandom_range(99) < blk_ready_percent;
+
+      // Cache: the first response that is due
+      cache_rsp_valid = 1'b0;
+      for (int i = 0; i < rsp_queue.size(); i++) begin
+        if (rsp_due[i] <= cycle) begin
+          cache_rsp = rsp_queue[i];
+          cache_rsp_valid = 1'b1;
+          rsp_queue.delete(i);
+          rsp_due.delete(i);
+          break;
+        end
+      end
+
+      // Flash: any due erase, in any order
+      if (!flash_cpl_valid || flash_cpl_taken) begin
+        int due[$];
+        due.delete();
+        flash_cpl_valid = 1'b0;
+        foreach (erase_due[tag]) begin
+          if (erase_due[tag] <= cycle && erase_due[tag] >= 0) begin
+            due.push_back(tag);
+          end
+        end
+        if (due.size() != 0 && $urandom_range(99) < cpl_percent) begin
+          int tag;
+          tag = due[$urandom_range(due.size()-1)];
+          flash_cpl = '0;
+          for (int i = 0; i < $bits(thb_oob_t); i += 32) begin
+            flash_cpl.oob[i+:32] = $urandom();
+          end
+          flash_cpl.id = {FlashClientCkpt, FlashLocalW'(tag)};
+          flash_cpl.status = erase_status[tag];
+          erase_due[tag] = -1;
+          flash_cpl_valid = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Steps
+  // ---------------------------------------------------------------------------
+  task automatic run(int cycles);
+    repeat (cycles) @(negedge clk_i);
+    #2;
+  endtask
+
+  task automatic configure(int lb_count, int pb_count);
+    cfg = '0;
+    cfg.dir_base = {4'($urandom()), 30'($urandom()), 6'b0};
+    cfg.lb_count = LbnW'(lb_count);
+    cfg.pb_count = PbnW'(pb_count);
+    cfg.heap_base = AddrW'($urandom());
+    fill_memory();
+    clear_models();
+  endtask
+
+  task automatic pulse_start();
+    start = 1'b1;
+    run(1);
+    start = 1'b0;
+    start_cycle = cycle;
+  endtask
+
+  task automatic wait_done(int limit);
+    for (int i = 0; i < limit && dones == 0; i++) begin
+      run(1);
+    end
+    run(4);
+  endtask
+
+  // Everything format must leave behind
+  task automatic check_result(string name);
+    logic [LineAddrW-1:0] first;
+    int lines;
+    int good;
+    int bad;
+    first = cfg.dir_base[AddrW-1:LineOffW];
+    lines = (int'(cfg.lb_count) + EntriesPerLine - 1) / EntriesPerLine;
+    if (dones != 1) begin
+      fail($sformatf("%s: %0d format_done pulses", name, dones));
+    end
+    if (heap_inits != 1 || heap_init_cycle > start_cycle + 2) begin
+      fail($sformatf(
+           "%s: %0d heap_init pulses, last in cycle %0d", name, heap_inits, heap_init_cycle));
+    end
+    if (flushes != 1 || flush_rsp_cycle < 0 || done_cycle <= flush_rsp_cycle) begin
+      fail($sformatf(
+           "%s: %0d flushes, answered in %0d, done in %0d",
+           name,
+           flushes,
+           flush_rsp_cycle,
+           done_cycle
+           ));
+    end
+    if (busy) begin
+      fail($sformatf("%s: busy after format_done", name));
+    end
+    if ((mem_errs != 0) != cache_errors || mem_errs > 1) begin
+      fail($sformatf("%s: %0d mem_err pulses with cache errors %0b", name, mem_errs, cache_errors));
+    end
+
+    // Directory entries zero, the rest of DRAM untouched
+    foreach (memory[line]) begin
+      for (int e = 0; e < EntriesPerLine; e++) begin
+        longint entry;
+        logic [DirEntryW-1:0] value;
+        entry = (longint'(line) - longint'(first)) * EntriesPerLine + e;
+        value = memory[line][DirEntryW*e+:DirEntryW];
+        if (entry >= 0 && entry < longint'(cfg.lb_count)) begin
+          if (value != '0) begin
+            fail($sformatf("%s: directory entry %0d is %h", name, entry, value));
+          end
+        end else if (value != initial_lines[line][DirEntryW*e+:DirEntryW]) begin
+          fail($sformatf("%s: word %0d of line %h outside the directory changed", name, e, line));
+        end
+      end
+    end
+
+    // One operation per PB, matching its erase
+    good = 0;
+    bad  = 0;
+    for (int pbn = 0; pbn < int'(cfg.pb_count); pbn++) begin
+      if (!blk_ops.exists(pbn) || blk_ops[pbn] != 1) begin
+        fail($sformatf(
+             "%s: PB %0d got %0d operations", name, pbn, blk_ops.exists(pbn) ? blk_ops[pbn] : 0));
+      end else if (outcome[pbn] == FlashOk) begin
+        good++;
+      end else begin
+        bad++;
+      end
+    end
+    if (blk_ops.size() != int'(cfg.pb_count)) begin
+      fail($sformatf("%s: operations for %0d PBs, PB_COUNT %0d", name, blk_ops.size(), cfg.pb_count
+           ));
+    end
+    $display("%s: LB_COUNT %0d (%0d lines), PB_COUNT %0d (%0d bad), %0d cycles, enable %0.1f%%",
+             name, cfg.lb_count, lines, cfg.pb_count, bad, done_cycle - start_cycle,
+             busy_cycles == 0 ? 0.0 : 100.0 * en_cycles / busy_cycles);
+  endtask
+
+  task automatic format_once(string name, int lb_count, int pb_count);
+    configure(lb_count, pb_count);
+    pulse_start();
+    wait_done(MaxCycles);
+    check_result(name);
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "basic";
+    end
+    clear_models();
+    run(3);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    run(2);
+
+    case (test)
+      "basic": begin
+        // Edge sizes: empty, partial single line, exact lines, one PB
+        format_once("empty", 0, 0);
+        format_once("one entry", 1, 1);
+        format_once("partial line", 15, 3);
+        format_once("one line", 16, 64);
+        format_once("tail", 16 * 40 + 7, 65);
+        format_once("exact", 16 * 100, 200);
+        for (int i = 0; i < 6; i++) begin
+          format_once($sformatf("random %0d", i), $urandom_range(1, 5000), $urandom_range(1, 700));
+        end
+      end
+      "stress": begin
+        // Slow and fast neighbours, erase failures, cache errors, and a
+        // start pulsed again while busy
+        for (int i = 0; i < 8; i++) begin
+          cache_ready_percent = $urandom_range(5, 100);
+          cache_max_delay = $urandom_range(1, 200);
+          flash_ready_percent = $urandom_range(5, 100);
+          cpl_percent = $urandom_range(5, 100);
+          blk_ready_percent = $urandom_range(2, 100);
+          erase_fail_percent = $urandom_range(0, 50);
+          erase_min = $urandom_range(1, 100);
+          erase_max = erase_min + $urandom_range(0, 3000);
+          cache_err_percent = i % 3 == 2 ? 2 : 0;
+          configure($urandom_range(1, 3000), $urandom_range(1, 500));
+          pulse_start();
+          run($urandom_range(1, 300));
+          if (busy) begin
+            start = 1'b1;
+            run(1);
+            start = 1'b0;
+          end
+          wait_done(MaxCycles);
+          check_result($sformatf("stress %0d", i));
+        end
+      end
+      "reset": begin
+        // Reset in mid-format, then a format started in the first cycle after
+        // reset, which must complete as if nothing had happened before
+        for (int i = 0; i < 12; i++) begin
+          erase_min = 20;
+          erase_max = 600;
+          configure($urandom_range(100, 3000), $urandom_range(50, 400));
+          pulse_start();
+          run($urandom_range(1, 3000));
+          @(negedge clk_i);
+          rst_ni = 1'b0;
+          run($urandom_range(1, 3));
+          configure($urandom_range(1, 2000), $urandom_range(1, 300));
+          start = 1'b1;
+          @(negedge clk_i);
+          rst_ni = 1'b1;
+          @(negedge clk_i);
+          start = 1'b0;
+          start_cycle = cycle;
+          #2;
+          wait_done(MaxCycles);
+          check_result($sformatf("after reset %0d", i));
+        end
+      end
+      "duration": begin
+        // Erases dominate: PB_COUNT / 64 rounds of one erase time
+        cache_ready_percent = 100;
+        flash_ready_percent = 100;
+        cpl_percent = 100;
+        blk_ready_percent = 100;
+        erase_fail_percent = 0;
+        cache_max_delay = 6;
+        erase_min = 2000;
+        erase_max = 2000;
+        format_once("4096 LBs, 1024 PBs, 2000-cycle erase", 4096, 1024);
+        if (done_cycle - start_cycle > 1024 / 64 * 2000 + 1000) begin
+          fail("format took longer than its erases");
+        end
+        erase_min = 10;
+        erase_max = 10;
+        format_once("65536 LBs, 64 PBs, 10-cycle erase", 65536, 64);
+        if (done_cycle - start_cycle > 65536 / 16 + 1000) begin
+          fail("directory clear slower than a line per cycle");
+        end
+      end
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    if (errors != 0) begin
+      $fatal(1, "FAIL %s: %0d errors", test, errors);
+    end
+    $display("PASS %s", test);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/ckpt/thb_format.sv

@@ -1,0 +1,459 @@
+// Format
+//
+// A format clears the directory with full-line cache writes of zero (a masked
+// write for a partial last line), initializes the heap and erases every PB,
+// up to 64 erases in flight. Each erase completion becomes a BlkFormat or
+// BlkFormatBad operation for the block table. When every write has answered
+// and every operation has been taken, a flush-all puts the result in DRAM and
+// format_done is pulsed.
+module thb_format
+  import thb_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    // Only the directory base and the LB and PB counts are read
+    // verilator lint_off UNUSEDSIGNAL
+    input thb_cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic start_i,
+    output logic busy_o,
+    output logic heap_init_o,
+
+    // Block table, source BlkSrcFormat
+    output logic        blk_op_valid_o,
+    input  logic        blk_op_ready_i,
+    output thb_blk_op_t blk_op_o,
+
+    // Flash command unit, client FlashClientCkpt
+    output logic           flash_cmd_valid_o,
+    input  logic           flash_cmd_ready_i,
+    output thb_flash_cmd_t flash_cmd_o,
+    input  logic           flash_cpl_valid_i,
+    output logic           flash_cpl_ready_o,
+    input  thb_flash_cpl_t flash_cpl_i,
+
+    // Descriptor cache, client ClientCkpt
+    output logic           cache_req_valid_o,
+    input  logic           cache_req_ready_i,
+    output thb_cache_req_t cache_req_o,
+    input  logic           cache_rsp_valid_i,
+    // Only the status is read
+    // verilator lint_off UNUSEDSIGNAL
+    input  thb_cache_rsp_t cache_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output thb_event_t events_o,
+    output logic       clk_en_o
+);
+
+  `include "thb_assert.svh"
+
+  localparam int unsigned NumEraseTags = 64;
+  localparam int unsigned EraseTagW = $clog2(NumEraseTags);
+  localparam int unsigned DirPerLineW = $clog2(LineBytes / (DirEntryW / 8));
+  localparam int unsigned DirLinesW = LbnW - DirPerLineW + 1;
+  localparam int unsigned MaxWrites = 64;
+  localparam int unsigned WritesW = $clog2(MaxWrites + 1);
+  localparam int unsigned EntryBytes = DirEntryW / 8;
+
+  // The block table writes its DRAM entry some cycles after it takes an
+  // operation, and the flush must come after those writes. We wait this many
+  // cycles after the last operation before sending the flush.
+  localparam int unsigned DrainCycles = 32;
+  localparam int unsigned DrainW = $clog2(DrainCycles + 1);
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StRun,
+    StDrain,
+    StFlush,
+    StFlushWait,
+    StDone
+  } state_e;
+
+  logic                             clk_gated;
+  logic                             clk_en;
+  logic                             clk_en_q;
+  logic                             started_q;
+
+  state_e                           state_q;
+  state_e                           state_d;
+  logic                             start;
+
+  // Configuration taken at start
+  logic          [   LineAddrW-1:0] dir_line_q;
+  logic          [   DirLinesW-1:0] lines_left_q;
+  logic          [ DirPerLineW-1:0] tail_entries_q;
+  logic          [        PbnW-1:0] next_pbn_q;
+  logic          [        PbnW-1:0] pbs_left_q;
+
+  // Directory writes
+  logic                             cache_valid_q;
+  thb_cache_op_e                    req_op_q;
+  logic          [   LineAddrW-1:0] req_line_q;
+  logic          [   LineBytes-1:0] req_byte_en_q;
+  logic                             cache_accept;
+  logic                             line_ready;
+  logic                             line_load;
+  logic                             line_tail;
+  logic          [   LineBytes-1:0] tail_byte_en;
+  logic          [     WritesW-1:0] writes_q;
+  logic          [     WritesW-1:0] writes_d;
+  logic                             cache_err_q;
+
+  // Erases
+  logic          [NumEraseTags-1:0] tag_busy_q;
+  logic          [NumEraseTags-1:0] tag_busy_d;
+  logic          [   EraseTagW-1:0] free_tag;
+  logic                             tag_found;
+  logic          [        PbnW-1:0] tag_pbn_q      [NumEraseTags];
+  logic                             erase_valid_q;
+  logic          [        PbnW-1:0] erase_pbn_q;
+  logic          [   EraseTagW-1:0] erase_tag_q;
+  logic                             erase_load;
+  logic                             erase_accept;
+  logic                             cpl_take;
+  logic          [   EraseTagW-1:0] cpl_tag;
+  logic                             op_in_ready;
+  thb_blk_op_t                      op_in;
+  logic                             run_done;
+
+  logic                             heap_init_q;
+  logic                             done_q;
+  logic                             mem_err_q;
+  logic          [      DrainW-1:0] drain_q;
+
+  assign start = start_i && (state_q == StIdle);
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+  // Erases take milliseconds, so the gate stays shut while they are all in
+  // flight and nothing else can move. The gated clock also runs in reset and
+  // at the first edge after it, so that the checks of the cells on it are
+  // sampled through reset.
+  assign clk_en = !started_q || start || heap_init_q || done_q || mem_err_q || cache_rsp_valid_i ||
+      (state_q == StRun && (line_ready || (erase_valid_q && flash_cmd_ready_i) ||
+      (!erase_valid_q && pbs_left_q != '0 && tag_found) || (flash_cpl_valid_i && op_in_ready) ||
+      (blk_op_valid_o && blk_op_ready_i) || run_done)) ||
+      state_q == StDrain || state_q == StDone ||
+      (state_q == StFlush && (!cache_valid_q || cache_req_ready_i)) ||
+      (cache_valid_q && cache_req_ready_i);
+
+  thb_clock_gate u_clock_gate (
+      .clk_i,
+      .en_i     (clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_en_q <= 1'b0;
+    end else begin
+      clk_en_q <= clk_en;
+    end
+  end
+
+  assign clk_en_o = clk_en_q;
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  assign run_done = lines_left_q == '0 && !cache_valid_q && writes_q == '0 &&
+      pbs_left_q == '0 && !erase_valid_q && tag_busy_q == '0 && !blk_op_valid_o && op_in_ready;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      StIdle: begin
+        if (start) begin
+          state_d = StRun;
+        end
+      end
+      StRun: begin
+        if (run_done) begin
+          state_d = StDrain;
+        end
+      end
+      StDrain: begin
+        if (drain_q == '0) begin
+          state_d = StFlush;
+        end
+      end
+      StFlush: begin
+        if (cache_accept) begin
+          state_d = StFlushWait;
+        end
+      end
+      StFlushWait: begin
+        if (cache_rsp_valid_i) begin
+          state_d = StDone;
+        end
+      end
+      StDone: begin
+        state_d = StIdle;
+      end
+      default: begin
+        state_d = StIdle;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= StIdle;
+      heap_init_q <= 1'b0;
+      done_q      <= 1'b0;
+      drain_q     <= '0;
+    end else begin
+      state_q     <= state_d;
+      heap_init_q <= start;
+      done_q      <= state_q == StDone;
+      if (state_q == StRun) begin
+        drain_q <= DrainW'(DrainCycles);
+      end else if (drain_q != '0) begin
+        drain_q <= drain_q - 1'b1;
+      end
+    end
+  end
+
+  assign busy_o = state_q != StIdle;
+  assign heap_init_o = heap_init_q;
+
+  // ---------------------------------------------------------------------------
+  // Directory writes
+  // ---------------------------------------------------------------------------
+  // lines_left counts whole lines plus one for a partial last line, and the
+  // partial line is the last one sent.
+  assign cache_accept = cache_valid_q && cache_req_ready_i;
+  assign line_ready = lines_left_q != '0 && (!cache_valid_q || cache_accept) &&
+      writes_q != WritesW'(MaxWrites);
+  assign line_load = state_q == StRun && line_ready;
+  assign line_tail = lines_left_q == DirLinesW'(1) && tail_entries_q != '0;
+
+  // First 4 bytes per entry of the partial line
+  always_comb begin
+    for (int i = 0; i < LineBytes; i++) begin
+      tail_byte_en[i] = (i / EntryBytes) < 32'(tail_entries_q);
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_valid_q  <= 1'b0;
+      dir_line_q     <= '0;
+      lines_left_q   <= '0;
+      tail_entries_q <= '0;
+      cache_err_q    <= 1'b0;
+    end else begin
+      if (start) begin
+        dir_line_q <= cfg_i.dir_base[AddrW-1:LineOffW];
+        lines_left_q   <= DirLinesW'(cfg_i.lb_count >> DirPerLineW) +
+            DirLinesW'(cfg_i.lb_count[DirPerLineW-1:0] != '0);
+        tail_entries_q <= cfg_i.lb_count[DirPerLineW-1:0];
+        cache_err_q <= 1'b0;
+      end else if (line_load) begin
+        dir_line_q   <= dir_line_q + 1'b1;
+        lines_left_q <= lines_left_q - 1'b1;
+      end
+
+      if (line_load || (state_q == StFlush && !cache_valid_q)) begin
+        cache_valid_q <= 1'b1;
+      end else if (cache_accept) begin
+        cache_valid_q <= 1'b0;
+      end
+
+      if (cache_rsp_valid_i && cache_rsp_i.status != CacheOk) begin
+        cache_err_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (line_load) begin
+      req_op_q      <= line_tail ? CacheWriteMask : CacheWriteFull;
+      req_line_q    <= dir_line_q;
+      req_byte_en_q <= line_tail ? tail_byte_en : '1;
+    end else if (state_q == StFlush && !cache_valid_q) begin
+      req_op_q      <= CacheFlushAll;
+      req_line_q    <= '0;
+      req_byte_en_q <= '0;
+    end
+  end
+
+  // Data is always zero, and the ID only keeps responses apart in traces
+  always_comb begin
+    cache_req_o         = '0;
+    cache_req_o.op      = req_op_q;
+    cache_req_o.id      = CacheReqIdW'(req_line_q);
+    cache_req_o.line    = req_line_q;
+    cache_req_o.byte_en = req_byte_en_q;
+  end
+
+  assign cache_req_valid_o = cache_valid_q;
+
+  // Writes loaded and not yet answered, counted to know when the directory is
+  // done
+  always_comb begin
+    writes_d = writes_q;
+    if (line_load) begin
+      writes_d = writes_d + 1'b1;
+    end
+    if (cache_rsp_valid_i && state_q == StRun) begin
+      writes_d = writes_d - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_q <= '0;
+    end else begin
+      writes_q <= writes_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Erases
+  // ---------------------------------------------------------------------------
+  // Lowest free local tag
+  always_comb begin
+    free_tag  = '0;
+    tag_found = 1'b0;
+    for (int i = NumEraseTags - 1; i >= 0; i--) begin
+      if (!tag_busy_q[i]) begin
+        free_tag  = EraseTagW'(i);
+        tag_found = 1'b1;
+      end
+    end
+  end
+
+  assign erase_accept = erase_valid_q && flash_cmd_ready_i;
+  assign erase_load = state_q == StRun && pbs_left_q != '0 && tag_found &&
+      (!erase_valid_q || erase_accept);
+  assign cpl_tag = flash_cpl_i.id[EraseTagW-1:0];
+  assign cpl_take = flash_cpl_valid_i && flash_cpl_ready_o;
+
+  always_comb begin
+    tag_busy_d = tag_busy_q;
+    if (cpl_take) begin
+      tag_busy_d[cpl_tag] = 1'b0;
+    end
+    if (erase_load) begin
+      tag_busy_d[free_tag] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erase_valid_q <= 1'b0;
+      tag_busy_q    <= '0;
+      next_pbn_q    <= '0;
+      pbs_left_q    <= '0;
+    end else begin
+      tag_busy_q <= tag_busy_d;
+      if (start) begin
+        next_pbn_q <= '0;
+        pbs_left_q <= cfg_i.pb_count;
+      end else if (erase_load) begin
+        next_pbn_q <= next_pbn_q + 1'b1;
+        pbs_left_q <= pbs_left_q - 1'b1;
+      end
+      if (erase_load) begin
+        erase_valid_q <= 1'b1;
+      end else if (erase_accept) begin
+        erase_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (erase_load) begin
+      erase_pbn_q         <= next_pbn_q;
+      erase_tag_q         <= free_tag;
+      tag_pbn_q[free_tag] <= next_pbn_q;
+    end
+  end
+
+  always_comb begin
+    flash_cmd_o     = '0;
+    flash_cmd_o.op  = FlashErase;
+    flash_cmd_o.pua = {erase_pbn_q, {PosW{1'b0}}};
+    flash_cmd_o.id  = FlashCmdIdW'(erase_tag_q);
+  end
+
+  assign flash_cmd_valid_o = erase_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Block-table operations
+  // ---------------------------------------------------------------------------
+  // Anything but a clean erase leaves the PB bad.
+  assign flash_cpl_ready_o = op_in_ready && state_q == StRun;
+
+  always_comb begin
+    op_in       = '0;
+    op_in.op    = flash_cpl_i.status == FlashOk ? BlkFormat : BlkFormatBad;
+    op_in.pbn   = tag_pbn_q[cpl_tag];
+    op_in.count = '0;
+  end
+
+  thb_skid #(
+      .T(thb_blk_op_t)
+  ) u_op_out (
+      .clk_i      (clk_gated),
+      .rst_ni,
+      .in_valid_i (cpl_take),
+      .in_ready_o (op_in_ready),
+      .in_i       (op_in),
+      .out_valid_o(blk_op_valid_o),
+      .out_ready_i(blk_op_ready_i),
+      .out_o      (blk_op_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_err_q <= 1'b0;
+    end else begin
+      mem_err_q <= state_q == StFlushWait && cache_rsp_valid_i &&
+          (cache_err_q || cache_rsp_i.status != CacheOk);
+    end
+  end
+
+  always_comb begin
+    events_o             = '0;
+    events_o.format_done = done_q;
+    events_o.mem_err     = mem_err_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `THB_ASSERT_KNOWN(start_known, start_i)
+  `THB_ASSERT_KNOWN(ready_known, {blk_op_ready_i, flash_cmd_ready_i, cache_req_ready_i})
+  `THB_ASSERT_KNOWN(valid_known, {flash_cpl_valid_i, cache_rsp_valid_i})
+  `THB_ASSERT_KNOWN(clk_en_known, clk_en)
+  `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
+  `THB_ASSERT_HANDSHAKE(flash_cmd_stable, flash_cmd_valid_o, flash_cmd_ready_i, flash_cmd_o)
+  `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
+  `THB_ASSERT_HANDSHAKE(flash_cpl_stable, flash_cpl_valid_i, flash_cpl_ready_o, flash_cpl_i)
+  `THB_ASSERT(cpl_tag_busy, cpl_take |-> tag_busy_q[cpl_tag])
+  `THB_ASSERT(rsp_expected, cache_rsp_valid_i |-> writes_q != '0 || state_q == StFlushWait)
+  `THB_ASSERT(writes_bounded, writes_q <= WritesW'(MaxWrites))
+  `THB_ASSERT(idle_is_quiet, state_q == StIdle |-> !cache_valid_q && !erase_valid_q)
+  `THB_COVER(tags_exhausted, state_q == StRun && pbs_left_q != '0 && !tag_found)
+  `THB_COVER(erase_failed, cpl_take && flash_cpl_i.status != FlashOk)
+  `THB_COVER(partial_tail, line_load && line_tail)
+
+endmodule

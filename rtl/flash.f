@@ -1,0 +1,1 @@
+rtl/flash/thb_flash.sv
