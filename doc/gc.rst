@@ -1,0 +1,367 @@
+GC relocation engine
+====================
+
+The GC relocation engine (``thb_gc``, ``rtl/gc``) frees flash blocks. While the
+block table reports the free pool below ``GC_THRESHOLD``, GC takes the head of
+the lowest non-empty bucket list as its victim, reads the OOB record of every
+unit of the victim and looks each LU up through the front end's background
+port. An LU whose lookup still resolves to the victim, at the very unit and slot
+it was read from, goes to the write packer's GC stream as a conditional
+relocation. The update engine applies a relocation only if the LU still
+resolves to its source when the group commits, and it takes every location of
+the victim that stops being referenced off the victim's ``curpgs``. When
+``curpgs`` reaches zero and every host lookup that could still read the old
+locations has been released, GC erases the victim and hands it back to the
+block table, free or bad.
+
+A victim is always a closed PB, so all 1,024 units were programmed. A PB that
+a program failure closed early is marked bad and never becomes a victim.
+
+The engine has three parts:
+
+* ``thb_gc`` holds the victim state machine, the ``curpgs`` polls, the erase
+  fence, the block-table operation and the clock gate;
+* ``thb_gc_reads`` issues the OOB reads and the erase, takes the completions
+  and keeps the records in a buffer;
+* ``thb_gc_lookup`` sends the lookups, checks the answers and queues the
+  relocations for the packer.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Port
+     - Use
+   * - ``cfg_i``
+     - only ``enable`` is read: a new victim is taken only while it is 1
+   * - ``gc_needed_i``
+     - from the block table, free pool below ``GC_THRESHOLD``
+   * - ``victim_req_valid_o``, ``victim_req_ready_i``
+     - asks the block table for the next victim
+   * - ``victim_rsp_valid_i``, ``victim_found_i``, ``victim_i``
+     - the answer, no ready; ``pbn`` and ``curpgs`` are used
+   * - ``pgs_req_valid_o``, ``pgs_req_ready_i``, ``pgs_req_pbn_o``
+     - asks for the victim's current ``curpgs``
+   * - ``pgs_rsp_valid_i``, ``pgs_rsp_curpgs_i``
+     - the answer, no ready
+   * - ``blk_op_valid_o``, ``blk_op_ready_i``, ``blk_op_o``
+     - block-table source ``BlkSrcGc``: ``BlkErased`` or ``BlkBad``, count 0
+   * - ``flash_cmd_*``, ``flash_cpl_*``
+     - flash client ``FlashClientGc``: ``FlashReadOob`` and ``FlashErase``
+   * - ``bg_req_*``, ``bg_rsp_*``
+     - background lookups on ids 0 to 7
+   * - ``fence_tags_i``
+     - host tags holding a granted lookup (the front end's ``fence_tags_o``)
+   * - ``rel_fire_i``, ``rel_tag_i``
+     - a release transfer on the top's release channel, and its tag
+   * - ``gc_lu_valid_o``, ``gc_lu_ready_i``, ``gc_lu_o``
+     - relocations to the packer (``thb_reloc_lu_t``, ``lb_last`` and
+       ``scrub_dir`` 0)
+   * - ``busy_o``
+     - high from the victim request until the victim is erased or given up
+   * - ``events_o``
+     - ``mem_err``, one pulse per uncorrectable OOB read
+   * - ``clk_en_o``
+     - the clock enable, registered, for ``ACTIVE_GC``
+
+The parameter ``StallPolls`` (default 65,536) is described under `Errors`_.
+``flash_cpl_ready_o`` and ``bg_rsp_ready_o`` are high in every cycle after the
+first one following reset, so GC never holds up the flash command unit's
+completions or the front end's background responses.
+
+Victim life cycle
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - What happens
+   * - idle
+     - waits for ``gc_needed_i`` with ``ENABLE`` set
+   * - victim request
+     - ``victim_req_valid_o`` until taken, then waits for the answer. With no
+       victim listed, GC waits 256 cycles and asks again. A victim whose
+       ``curpgs`` is already 0 goes straight to the fence.
+   * - scan
+     - OOB reads, lookups and relocations, until every unit has been read,
+       every lookup answered and every relocation taken by the packer
+   * - poll
+     - every 256 cycles, ``curpgs`` of the victim is read. At 0 the
+       relocations are resolved and the fence is taken.
+   * - fence
+     - waits until every tag of the snapshot has been released
+   * - erase
+     - ``FlashErase`` of ``{pbn, 10'd0}``, then its completion
+   * - block table
+     - ``BlkErased`` on ``FlashOk``, ``BlkBad`` on ``FlashEraseFail``; then
+       idle, and the next victim follows at once while ``gc_needed_i`` is high
+
+``gc_needed_i`` and ``ENABLE`` are looked at only in the idle state, so a
+victim that has been started is always finished.
+
+Scan
+~~~~
+
+The reads go out in unit order, 0 to 1,023, one per cycle, each on a free
+local tag of 64. A read keeps its tag until its record has been passed on, and
+the tag also names the record's row in a 64 x 428-bit buffer (seven
+``fakeregfile_64x64`` macros). When a completion arrives, its record is
+registered, the LU sizes are worked out (the next slot's offset minus the
+slot's own, and ``end_offset`` minus the offset for the last LU, so an
+uncompressed LU comes out as 4,096) and the row is written. ``FlashErased``
+means that the unit was never programmed, and its tag is freed at once.
+
+Rows are read out one at a time and offered to the lookup stage, which walks
+the record's LUs and sends one background lookup per LU and cycle. Each of the
+eight ids keeps the LU's LPN, size, unit and slot while its lookup is out. An
+answer is registered, and in the next cycle it is a match if its status is
+``RspOk`` and its PUA and slot are exactly the unit and slot of the victim the
+LU was read from. A match is queued for the packer with ``src_pua`` and
+``src_slot`` set to that location. Anything else is stale and dropped:
+``RspUnmapped``, another PB, or another unit or slot of the victim, which is
+what an older copy of a rewritten LPN looks like.
+
+Lookups are sent only with a credit. The 16 credits cover lookups in flight and
+relocations in the queue, so every answer finds room and the response port
+never stalls. With a slow packer the credits, not the ids, limit the lookups.
+
+Erase fence
+-----------
+
+A host lookup granted before a relocation applied may still read flash at the
+victim afterwards. The front end raises bit t of ``fence_tags_i`` while host
+tag t holds a granted lookup that has not been released, and GC takes a
+snapshot of it in the cycle the poll answers 0 (or the victim arrives with
+``curpgs`` 0). A tag leaves the snapshot in the cycle ``rel_fire_i`` names it,
+or in any cycle its fence bit is low. The front end keeps the bit low for at
+least one cycle before a new lookup on that tag raises it again, and GC's clock
+is enabled in that cycle, so a tag is never held for a lookup that was granted
+after the snapshot. Such lookups read the new mapping and do not matter. Host
+tags still waiting for their grant are not in ``fence_tags_i``, so they do not
+hold the fence either.
+
+The erase is sent in the cycle after the snapshot becomes empty. A tag that
+is never released holds the victim forever, which is correct but stops GC.
+
+Races with host writes
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Host write (or trim) of an LU of the victim
+     - Outcome
+   * - committed before GC's lookup
+     - the lookup gives the new location (or ``RspUnmapped``), so the LU is
+       stale and not relocated. The host's commit has already taken the
+       victim location off ``curpgs``.
+   * - committed after the lookup, before the relocation's group commits
+     - the relocation no longer resolves to its source, so the update engine
+       drops it and counts the new copy invalid
+   * - committed after the relocation applied
+     - an ordinary overwrite of GC's copy. The victim is not involved.
+   * - a host lookup granted before the relocation applied
+     - it may read the victim, so its tag is in the fence snapshot and the
+       erase waits for its release
+   * - an LPN with two copies in the victim
+     - only the copy the directory points at matches, so it is relocated once
+
+Background lookups never wait for write markers, so GC is not blocked by a host
+batch that waits for free space.
+
+Exclusive locks
+~~~~~~~~~~~~~~~
+
+GC has at most eight background lookups in flight, on ids 0 to 7. A GC lookup
+that reaches an LB with an exclusive request waiting is parked by the front
+end, so the only GC lookups an exclusive request can wait for are those that
+held the LB's shared lock when it arrived, eight at most. By the front end's
+rule the grant then comes at most 16 cycles after the unlock of the last of
+these (or of the last host reader, if that is later). GC holds no exclusive
+lock and never waits for its own lookups while holding one, so it cannot
+deadlock with the update engine.
+
+Checkpoints
+-----------
+
+A PB with units programmed since the last checkpoint must not be erased until
+the next checkpoint commits, because recovery would replay those units from
+flash. This build has no checkpoint and no recovery, so there is nothing to
+replay and GC does not check the rule. It must be added together with the
+checkpoint unit.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - From
+     - To
+   * - victim answer in cycle n
+     - first ``flash_cmd_valid_o`` in cycle n + 2
+   * - OOB completion taken in cycle n
+     - first lookup of its record on ``bg_req_valid_o`` in n + 5 at the
+       earliest
+   * - background answer taken in cycle n
+     - ``gc_lu_valid_o`` in n + 2
+   * - poll answer of 0, empty snapshot, in cycle n
+     - ``FlashErase`` on ``flash_cmd_valid_o`` in n + 3
+   * - erase completion taken in cycle n
+     - ``blk_op_valid_o`` in n + 2
+
+Up to 64 OOB reads and eight lookups are in flight. A record is read out of
+the buffer while the previous one is being looked up, so records of two or more
+LUs follow each other without a gap. In an always-ready environment with OOB
+reads of 30 to 60 cycles and lookups of 10 to 20 cycles, GC relocated 460 LUs
+per 1,000 cycles, with 6.8 of the 8 ids busy on average (``perf``). With reads
+of 2,000 to 4,000 cycles, all 64 tags were in flight (``slow_flash``). The
+lookups set the rate, which comes to about 8 / (lookup latency + 3) LUs per
+cycle.
+
+Completions, background answers and the record buffer's output are
+registered before any decision is taken on them, and the record handover
+does not depend on ``bg_req_ready_i``. The longest remaining paths run from
+the ports' readies to the clock gate's enable and from the completion register
+through the size subtractors into the buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Synthesis, ASAP7 slow corner, 1,876 ps (``make synth-gc``)
+     - Result
+   * - cells, of them registers
+     - 16,147, 4,083
+   * - macros
+     - 7 ``fakeregfile_64x64``
+   * - worst slack, netlist timing
+     - +51 ps
+   * - worst slack, with the estimate of wires and clock tree
+     - +13 ps
+
+Synthesis recovers area from spare time, so the small slack is not a sign of a
+long path: built for speed, the same logic had about 510 ps to spare.
+
+Clock gate
+----------
+
+The engine runs behind its own clock gate. The enable is high in a cycle in
+which a read, an erase, a lookup, a relocation or a block-table operation can
+move, a completion or answer arrives, the scan ends, a poll or victim retry is
+due, a fence tag may leave the snapshot, or ``mem_err`` is to be cleared, and in
+the first cycle after reset. The 256-cycle backoff is counted by a 9-bit timer
+on the free-running clock, so GC's clock stays off between polls and retries.
+With no victim listed and ``gc_needed_i`` high, the enable was high on 1.5% of
+cycles (``not_found``); with ``gc_needed_i`` low it stays low.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - ``FlashErased`` on an OOB read
+     - the unit is skipped
+   * - ``FlashUncorrectable`` on an OOB read (or any status but ``FlashOk``
+       and ``FlashErased``)
+     - ``mem_err`` pulses, no further reads are sent and records not yet
+       looked up are dropped. Once the reads and lookups in flight are done,
+       GC gives the victim up without erasing it.
+   * - background answer other than ``RspOk`` or ``RspUnmapped``
+     - the victim is given up in the same way. The front end and lookup
+       engine count the error themselves, so GC raises no event.
+   * - ``FlashEraseFail``
+     - ``BlkBad`` for the victim; the block table raises ``bad_block``
+   * - ``curpgs`` unchanged for ``StallPolls`` polls
+     - GC scans the victim again. This covers relocation groups that failed
+       in the update engine and left their LUs in the victim. The default is
+       about 31 ms, far longer than a QLC program, so a scan is not repeated
+       while the last GC batch is still being programmed.
+   * - OOB ``count`` 0, or above 8
+     - no LUs, or taken as 8
+
+A victim that is given up keeps LUs that nothing else holds, so it must not be
+erased. The block table took it off the bucket lists when it handed it out,
+and nothing puts it back, so it stays in the victim state, readable but never
+erased or reused until the next format. Each such victim costs one PB. This
+is a limitation of the present block table, which has no operation to put a
+victim back on its list.
+
+A reset abandons the victim in hand along with the block table's state, which
+is also lost. Reads and lookups in flight are forgotten on both sides.
+
+Assertions
+----------
+
+Each module checks its handshakes and known values, and these invariants:
+
+* no local tag is sent while it is outstanding, and every completion names an
+  outstanding tag (a shadow bitmap kept apart from the free list);
+* background requests and answers use ids 0 to 7 only, and an answer names a
+  busy id;
+* the erase goes out only after ``curpgs`` was 0, with an empty snapshot, for
+  a victim that was not given up, and exactly once per victim;
+* the credits equal the lookups in flight plus the queued relocations, and
+  the queue always has room for an answer;
+* the scan ends with nothing left for the packer or the front end.
+
+Testbench
+---------
+
+``make test-gc`` runs ``dv/gc`` (tests listed in ``dv/gc/tests.list``). The
+bench drives ``thb_gc`` with C++ models of the block table, the flash (random
+latency, completions out of order, erased and uncorrectable units, erase
+failures), the front end (answers from a directory that host writes and trims
+change while GC runs), the fence tags (held for random times, released as the
+front end does) and the packer with the update engine, which applies a
+relocation only where the LU still resolves to its source. It checks that
+every LU that resolved to the victim at its lookup is relocated exactly once
+with the right source and size, that stale LUs are not relocated, that the
+erase comes only after ``curpgs`` reached 0 and every tag held at that moment
+was released, that a victim with a failed read or lookup is never erased, and
+that the block-table operation matches the erase status. The bench builds with
+``StallPolls`` 64.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Case
+   * - ``basic``
+     - one victim, ports always ready
+   * - ``random``
+     - three victims, backpressure on every port, host races, held tags
+   * - ``races``
+     - host writes and trims at a high rate, slow relocation commits
+   * - ``fence``
+     - tags held for up to 20,000 cycles
+   * - ``empty``
+     - a victim with ``curpgs`` 0 is erased without a read
+   * - ``uncorrectable``
+     - a victim with uncorrectable units is given up, the next one erased
+   * - ``erase_fail``
+     - ``BlkBad`` after a failed erase
+   * - ``lookup_err``
+     - a failed lookup gives the victim up
+   * - ``update_fail``
+     - relocations lost in the update engine, the victim is scanned again
+   * - ``not_found``
+     - no victim listed: retries with the clock mostly off
+   * - ``reset``
+     - reset in the middle of a victim, the victim is taken again after it
+   * - ``perf``, ``slow_flash``
+     - rate and parallelism with always-ready ports
+   * - ``disabled``
+     - ``ENABLE`` low and ``gc_needed_i`` low keep GC idle

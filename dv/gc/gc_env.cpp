@@ -1,0 +1,694 @@
+// GC testbench models and checks
+#include "gc_env.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "Vthb_gc_tb.h"
+#include "verilated.h"
+
+namespace gc {
+
+namespace {
+
+// Field positions, from the interface document's layouts
+namespace cmdbit {
+constexpr int kId = 0, kOp = 8, kPua = 11;
+}
+namespace cplbit {
+constexpr int kId = 0, kStatus = 8, kOob = 11;
+}
+namespace oobbit {
+constexpr int kCount = 94, kEnd = 98, kSlots = 111, kSlotW = 95;
+constexpr int kSrcSlot = 0, kSrcPua = 3, kOffset = 43, kLpn = 55;
+}
+namespace relocbit {
+constexpr int kDir = 0, kSrcSlot = 32, kSrcPua = 35, kSize = 75, kLpn = 88, kLbLast = 128;
+}
+
+constexpr int kOpReadOob = 0, kOpErase = 4;
+constexpr int kFlashOk = 0, kFlashErased = 1, kFlashEraseFail = 3, kFlashUncorrectable = 4;
+constexpr int kRspOk = 0, kRspUnmapped = 1, kRspErrMem = 5;
+constexpr int kBlkBad = 4, kBlkErased = 5;
+constexpr int kClientGc = 1;
+constexpr int kCplWords = 28;
+
+uint64_t GetBits(const uint32_t* w, int lo, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; ++i) {
+    const int b = lo + i;
+    v |= static_cast<uint64_t>((w[b / 32] >> (b % 32)) & 1u) << i;
+  }
+  return v;
+}
+
+void SetBits(uint32_t* w, int lo, int width, uint64_t v) {
+  for (int i = 0; i < width; ++i) {
+    const int b = lo + i;
+    const uint32_t mask = 1u << (b % 32);
+    if ((v >> i) & 1u) {
+      w[b / 32] |= mask;
+    } else {
+      w[b / 32] &= ~mask;
+    }
+  }
+}
+
+}  // namespace
+
+Env::Env(int argc, char** argv, uint64_t seed, const Knobs& k)
+    : knobs(k), context_(new VerilatedContext), rng_(seed * 0x9e3779b97f4a7c15ull + 11) {
+  context_->commandArgs(argc, argv);
+  context_->randReset(2);
+  top_.reset(new Vthb_gc_tb(context_.get()));
+  // A falling reset edge, so the asynchronous resets act from the first cycle
+  top_->clk_i = 0;
+  top_->rst_ni = 1;
+  top_->eval();
+  top_->rst_ni = 0;
+  top_->eval();
+  tag_out_.assign(64, false);
+  id_out_.assign(64, false);
+  tag_state_.assign(kTags, 0);
+  tag_time_.assign(kTags, 0);
+  release_count_.assign(kTags, 0);
+  cpl_words_.assign(kCplWords, 0);
+}
+
+Env::~Env() { top_->final(); }
+
+double Env::Uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
+int Env::Range(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
+
+void Env::Error(const std::string& what) {
+  if (errors_ < 20) printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), what.c_str());
+  ++errors_;
+}
+
+bool Env::busy() const { return top_->busy_o; }
+bool Env::clk_en() const { return top_->clk_en_o; }
+
+Victim* Env::current() { return current_ >= 0 ? &victims_[current_] : nullptr; }
+
+// Directory
+
+void Env::SetMap(uint64_t lpn, const Loc* loc) {
+  auto old = map_.find(lpn);
+  if (old != map_.end()) {
+    const uint32_t pb = PbOf(old->second.pua);
+    if (--curpgs_[pb] == 0) {
+      for (auto& v : victims_) {
+        if (v.pbn != pb) continue;
+        v.resolved = true;
+        v.fence.clear();
+        for (int t = 0; t < kTags; ++t) {
+          if (tag_state_[t] == 1) v.fence.emplace_back(t, release_count_[t]);
+        }
+      }
+    }
+    map_.erase(old);
+  }
+  if (loc) {
+    map_[lpn] = *loc;
+    ++curpgs_[PbOf(loc->pua)];
+  }
+}
+
+int Env::AddVictim(uint32_t pbn) {
+  Victim v;
+  v.pbn = pbn;
+  v.units.resize(kUnits);
+  std::vector<uint64_t> lpns;
+  const int index = static_cast<int>(victims_.size());
+  victims_.push_back(v);
+  Victim& victim = victims_.back();
+  for (int u = 0; u < kUnits; ++u) {
+    Unit& unit = victim.units[u];
+    if (Uniform() < knobs.p_erased) {
+      unit.kind = 1;
+      continue;
+    }
+    if (Uniform() < knobs.p_uncorrectable) {
+      unit.kind = 2;
+      victim.uncorrectable = true;
+    }
+    int count = 1;
+    std::vector<int> sizes;
+    if (Uniform() < knobs.p_single) {
+      sizes.push_back(4096);
+    } else {
+      count = Range(1, 8);
+      for (int i = 0; i < count; ++i) sizes.push_back(Range(16, 4096 / count));
+    }
+    int offset = 0;
+    for (int i = 0; i < count; ++i) {
+      uint64_t lpn;
+      const bool dup = !lpns.empty() && Uniform() < knobs.p_dup;
+      if (dup) {
+        lpn = lpns[Range(0, static_cast<int>(lpns.size()) - 1)];
+      } else {
+        next_lpn_ += static_cast<uint64_t>(Range(1, 5000));
+        lpn = next_lpn_ & ((1ull << 40) - 1);
+        lpns.push_back(lpn);
+      }
+      unit.lus.push_back({lpn, offset, sizes[i]});
+      offset += sizes[i];
+      Loc loc{(static_cast<uint64_t>(pbn) << 10) | static_cast<uint64_t>(u), i};
+      if (Uniform() < knobs.p_valid) {
+        SetMap(lpn, &loc);
+      } else if (!dup) {
+        if (Uniform() < 0.5) {
+          Loc other{(static_cast<uint64_t>(kDestPbn) << 10) + (next_dest_ / 8), static_cast<int>(next_dest_ % 8)};
+          ++next_dest_;
+          SetMap(lpn, &other);
+        }
+      }
+    }
+    unit.end = offset;
+  }
+  if (curpgs_[pbn] == 0) {
+    victim.resolved = true;
+    for (int t = 0; t < kTags; ++t) {
+      if (tag_state_[t] == 1) victim.fence.emplace_back(t, release_count_[t]);
+    }
+  }
+  victim_list_.push_back(index);
+  return index;
+}
+
+// Clocking
+
+void Env::Reset(int cycles) {
+  in_reset_ = true;
+  top_->rst_ni = 0;
+  flash_pending_.clear();
+  bg_pending_.clear();
+  cpl_valid_ = false;
+  rsp_valid_ = false;
+  std::fill(tag_out_.begin(), tag_out_.end(), false);
+  std::fill(id_out_.begin(), id_out_.end(), false);
+  victim_rsp_delay_ = -1;
+  pgs_rsp_delay_ = -1;
+  reads_out_ = 0;
+  // The block table offers the victim in hand again
+  if (current_ >= 0) {
+    Victim& v = victims_[current_];
+    if (!v.blk_op_seen) {
+      if (v.erased) {
+        Error("reset between an erase and its block-table operation is not modelled");
+      }
+      v.interrupted = true;
+      victim_list_.push_front(current_);
+    }
+    current_ = -1;
+  }
+  for (int i = 0; i < cycles; ++i) Tick();
+  in_reset_ = false;
+  top_->rst_ni = 1;
+  after_reset_ = 0;
+}
+
+void Env::Drive() {
+  top_->enable_i = enable;
+  top_->pb_count_i = 1u << 29;
+  top_->gc_needed_i = gc_needed;
+
+  victim_ready_ = Uniform() < knobs.victim_ready;
+  pgs_ready_ = Uniform() < knobs.pgs_ready;
+  blk_ready_ = Uniform() < knobs.blk_ready;
+  cmd_ready_ = Uniform() < knobs.cmd_ready;
+  bg_ready_ = Uniform() < knobs.bg_ready;
+  lu_ready_ = Uniform() < knobs.lu_ready;
+
+  top_->victim_req_ready_i = victim_ready_;
+  top_->victim_rsp_valid_i = 0;
+  top_->victim_found_i = 0;
+  for (int i = 0; i < 3; ++i) top_->victim_i[i] = 0;
+  if (victim_rsp_delay_ == 0) {
+    top_->victim_rsp_valid_i = 1;
+    if (!victim_list_.empty()) {
+      const int index = victim_list_.front();
+      const Victim& v = victims_[index];
+      top_->victim_found_i = 1;
+      uint32_t w[3] = {0, 0, 0};
+      SetBits(w, 0, 32, 0x5e41a1u);
+      SetBits(w, 32, 14, 0);
+      SetBits(w, 46, 14, static_cast<uint64_t>(curpgs_[v.pbn]));
+      SetBits(w, 60, 30, v.pbn);
+      for (int i = 0; i < 3; ++i) top_->victim_i[i] = w[i];
+    }
+  }
+
+  top_->pgs_req_ready_i = pgs_ready_;
+  top_->pgs_rsp_valid_i = pgs_rsp_delay_ == 0;
+  top_->pgs_rsp_curpgs_i = static_cast<uint16_t>(pgs_rsp_delay_ == 0 ? curpgs_[pgs_pbn_] : 0);
+  top_->blk_op_ready_i = blk_ready_;
+
+  top_->flash_cmd_ready_i = cmd_ready_;
+  top_->flash_cpl_valid_i = cpl_valid_;
+  for (int i = 0; i < kCplWords; ++i) top_->flash_cpl_i[i] = cpl_words_[i];
+
+  top_->bg_req_ready_i = bg_ready_;
+  top_->bg_rsp_valid_i = rsp_valid_;
+  top_->bg_rsp_i = rsp_word_;
+
+  top_->fence_tags_i = fence_;
+  top_->rel_fire_i = rel_fire_;
+  top_->rel_tag_i = static_cast<uint8_t>(rel_tag_);
+
+  top_->gc_lu_ready_i = lu_ready_;
+}
+
+void Env::Tick() {
+  Drive();
+  top_->clk_i = 0;
+  top_->eval();
+  Sample();
+  top_->clk_i = 1;
+  top_->eval();
+  context_->timeInc(1);
+  Settle();
+}
+
+void Env::Sample() {
+  ++stats.cycles;
+  if (top_->clk_en_o) ++stats.clk_en_cycles;
+  if (top_->busy_o) ++stats.busy_cycles;
+  if (in_reset_ || after_reset_ < 1) {
+    const bool loud = top_->victim_req_valid_o || top_->pgs_req_valid_o || top_->blk_op_valid_o ||
+                      top_->flash_cmd_valid_o || top_->flash_cpl_ready_o || top_->bg_req_valid_o ||
+                      top_->bg_rsp_ready_o || top_->gc_lu_valid_o;
+    if (loud) {
+      first_cycle_quiet_ = false;
+      Error("a valid or ready output is high in reset or the first cycle after it");
+    }
+    if (!in_reset_) ++after_reset_;
+    if (in_reset_) return;
+  }
+  if (top_->other_event_o) Error("an event other than mem_err was raised");
+  if (top_->mem_err_o) ++stats.mem_err;
+
+  stats.sum_reads_out += static_cast<uint64_t>(reads_out_);
+  int lookups_out = 0;
+  for (int i = 0; i < kGcIds; ++i) lookups_out += id_out_[i] ? 1 : 0;
+  stats.sum_lookups_out += static_cast<uint64_t>(lookups_out);
+  stats.max_reads_out = std::max(stats.max_reads_out, reads_out_);
+  stats.max_lookups_out = std::max(stats.max_lookups_out, lookups_out);
+
+  // Block table
+  if (top_->victim_req_valid_o && victim_ready_) {
+    if (victim_rsp_delay_ >= 0) Error("victim request while one is answered");
+    if (current_ >= 0) {
+      Victim& v = victims_[current_];
+      if (!v.blk_op_seen) {
+        if (!v.uncorrectable && !v.abandoned) Error("victim " + std::to_string(v.pbn) + " given up without a cause");
+        if (v.scans > 0) CheckScan(v, true);
+      }
+      current_ = -1;
+    }
+    victim_rsp_delay_ = Range(knobs.victim_delay_min, knobs.victim_delay_max);
+  }
+  if (victim_rsp_delay_ == 0) {
+    if (!victim_list_.empty()) {
+      current_ = victim_list_.front();
+      victim_list_.pop_front();
+      erase_status_ = -1;
+    }
+    victim_rsp_delay_ = -1;
+  }
+  if (top_->pgs_req_valid_o && pgs_ready_) {
+    if (pgs_rsp_delay_ >= 0) Error("curpgs request while one is answered");
+    pgs_pbn_ = top_->pgs_req_pbn_o;
+    if (!current() || pgs_pbn_ != current()->pbn) Error("curpgs request for a PB that is not the victim");
+    pgs_rsp_delay_ = Range(knobs.pgs_delay_min, knobs.pgs_delay_max);
+  } else if (pgs_rsp_delay_ == 0) {
+    pgs_rsp_delay_ = -1;
+  }
+  if (top_->blk_op_valid_o && blk_ready_) OnBlkOp();
+
+  // Flash
+  if (top_->flash_cmd_valid_o && cmd_ready_) {
+    const uint32_t* w = &top_->flash_cmd_o[0];
+    const int id = static_cast<int>(GetBits(w, cmdbit::kId, 8));
+    const int op = static_cast<int>(GetBits(w, cmdbit::kOp, 3));
+    const uint64_t pua = GetBits(w, cmdbit::kPua, 40);
+    const int tag = id & 63;
+    if ((id >> 6) != kClientGc) Error("command ID without the GC client number");
+    if (tag_out_[tag]) Error("local tag " + std::to_string(tag) + " reused while outstanding");
+    tag_out_[tag] = true;
+    if (op == kOpReadOob) {
+      OnRead(tag, pua);
+    } else if (op == kOpErase) {
+      OnErase(tag, pua);
+    } else {
+      Error("unexpected flash operation " + std::to_string(op));
+    }
+  }
+  if (cpl_valid_ && top_->flash_cpl_ready_o) {
+    tag_out_[cpl_tag_] = false;
+    cpl_valid_ = false;
+  }
+
+  // Front end
+  if (top_->bg_req_valid_o && bg_ready_) {
+    const uint64_t word = top_->bg_req_o;
+    const int id = static_cast<int>(word >> 40) & 63;
+    const uint64_t lpn = word & ((1ull << 40) - 1);
+    if (id >= kGcIds) Error("background id " + std::to_string(id) + " outside 0 to 7");
+    if (id_out_[id]) Error("background id " + std::to_string(id) + " reused while outstanding");
+    id_out_[id] = true;
+    ++stats.lookups;
+    bg_pending_.push_back({cycle_ + static_cast<uint64_t>(Range(knobs.bg_lat_min, knobs.bg_lat_max)), id, lpn, 0});
+  }
+  if (rsp_valid_ && top_->bg_rsp_ready_o) {
+    id_out_[rsp_id_] = false;
+    rsp_valid_ = false;
+  }
+
+  // Packer
+  if (top_->gc_lu_valid_o && lu_ready_) OnReloc();
+}
+
+void Env::Settle() {
+  ++cycle_;
+  if (victim_rsp_delay_ > 0) --victim_rsp_delay_;
+  if (pgs_rsp_delay_ > 0) --pgs_rsp_delay_;
+  if (in_reset_) return;
+
+  // Completions leave in any order once due
+  if (!cpl_valid_ && !flash_pending_.empty() && Uniform() >= knobs.cpl_gap) {
+    std::vector<size_t> due;
+    for (size_t i = 0; i < flash_pending_.size(); ++i) {
+      if (flash_pending_[i].due <= cycle_) due.push_back(i);
+    }
+    if (!due.empty()) {
+      const size_t pick = due[static_cast<size_t>(Range(0, static_cast<int>(due.size()) - 1))];
+      const Pending p = flash_pending_[pick];
+      flash_pending_.erase(flash_pending_.begin() + static_cast<long>(pick));
+      std::fill(cpl_words_.begin(), cpl_words_.end(), 0);
+      uint32_t* w = cpl_words_.data();
+      SetBits(w, cplbit::kId, 8, static_cast<uint64_t>((kClientGc << 6) | p.id));
+      int status = kFlashOk;
+      if (p.op == kOpErase) {
+        status = erase_status_;
+      } else {
+        const Victim* v = current();
+        const int u = static_cast<int>(p.a & 1023);
+        const Unit& unit = v->units[u];
+        status = unit.kind == 0 ? kFlashOk : unit.kind == 1 ? kFlashErased : kFlashUncorrectable;
+        if (unit.kind != 1) {
+          const int o = cplbit::kOob;
+          // Fields GC does not read are filled too, so a wrong slice shows
+          SetBits(w, o + 0, 2, 0);
+          SetBits(w, o + 2, 28, 0x0abcdef);
+          SetBits(w, o + 30, 32, 0x12345678u + static_cast<uint64_t>(u));
+          SetBits(w, o + 62, 32, 0xfeed0000u | v->pbn);
+          SetBits(w, o + oobbit::kCount, 4, unit.lus.size());
+          SetBits(w, o + oobbit::kEnd, 13, static_cast<uint64_t>(unit.end));
+          for (size_t i = 0; i < unit.lus.size(); ++i) {
+            const int sb = o + oobbit::kSlots + oobbit::kSlotW * static_cast<int>(i);
+            SetBits(w, sb + oobbit::kLpn, 40, unit.lus[i].lpn);
+            SetBits(w, sb + oobbit::kOffset, 12, static_cast<uint64_t>(unit.lus[i].offset));
+            SetBits(w, sb + oobbit::kSrcPua, 40, (1ull << 40) - 1);
+            SetBits(w, sb + oobbit::kSrcSlot, 3, 0);
+          }
+        }
+        if (status == kFlashUncorrectable) {
+          // The record of an uncorrectable read is not to be trusted
+          for (int i = 0; i < 8; ++i) SetBits(w, cplbit::kOob + oobbit::kSlots + 95 * i + 55, 40, 0xdeadbeefull + i);
+        }
+        --reads_out_;
+      }
+      SetBits(w, cplbit::kStatus, 3, static_cast<uint64_t>(status));
+      cpl_tag_ = p.id;
+      cpl_valid_ = true;
+    }
+  }
+
+  // Background lookups answer from the directory as it is when they leave
+  if (!rsp_valid_ && !bg_pending_.empty()) {
+    std::vector<size_t> due;
+    for (size_t i = 0; i < bg_pending_.size(); ++i) {
+      if (bg_pending_[i].due <= cycle_) due.push_back(i);
+    }
+    if (!due.empty()) {
+      const size_t pick = due[static_cast<size_t>(Range(0, static_cast<int>(due.size()) - 1))];
+      const Pending p = bg_pending_[pick];
+      bg_pending_.erase(bg_pending_.begin() + static_cast<long>(pick));
+      Victim* v = current();
+      int status = kRspUnmapped;
+      Loc loc;
+      auto found = map_.find(p.a);
+      if (Uniform() < knobs.p_lookup_err) {
+        status = kRspErrMem;
+        if (v) v->abandoned = true;
+      } else if (found != map_.end()) {
+        status = kRspOk;
+        loc = found->second;
+      }
+      if (v) {
+        ++v->lookups[p.a];
+        if (status == kRspOk && PbOf(loc.pua) == v->pbn) ++v->answered[loc];
+      }
+      rsp_word_ = (loc.pua & ((1ull << 40) - 1)) | (static_cast<uint64_t>(loc.slot) << 40) |
+                  (static_cast<uint64_t>(status) << 43) | (static_cast<uint64_t>(p.id) << 46) | (1ull << 52);
+      rsp_id_ = p.id;
+      rsp_valid_ = true;
+    }
+  }
+
+  // Update engine: a relocation applies only where the LU still resolves to its source
+  while (!upd_queue_.empty() && upd_queue_.front().due <= cycle_) {
+    const Reloc r = upd_queue_.front();
+    upd_queue_.pop_front();
+    if (Uniform() < knobs.p_upd_fail) continue;
+    auto found = map_.find(r.lpn);
+    if (found != map_.end() && found->second == r.src) {
+      Loc dest{(static_cast<uint64_t>(kDestPbn) << 10) + (next_dest_ / 8), static_cast<int>(next_dest_ % 8)};
+      ++next_dest_;
+      SetMap(r.lpn, &dest);
+      ++stats.applied;
+    }
+  }
+
+  Overwrite();
+
+  // Fence tags
+  rel_fire_ = false;
+  for (int t = 0; t < kTags; ++t) {
+    if (tag_state_[t] == 2 && cycle_ >= tag_time_[t] + 2) {
+      tag_state_[t] = 0;
+      tag_time_[t] = cycle_;
+      fence_ &= ~(1ull << t);
+    } else if (tag_state_[t] == 1 && cycle_ >= tag_time_[t] && !rel_fire_) {
+      rel_fire_ = true;
+      rel_tag_ = t;
+      ++release_count_[t];
+      tag_state_[t] = 2;
+      tag_time_[t] = cycle_;
+    } else if (tag_state_[t] == 0 && cycle_ > tag_time_[t] + 1 && Uniform() < knobs.p_tag_grant) {
+      tag_state_[t] = 1;
+      tag_time_[t] = cycle_ + static_cast<uint64_t>(Range(knobs.hold_min, knobs.hold_max));
+      fence_ |= 1ull << t;
+    }
+  }
+}
+
+// Host traffic on the victim's LUs
+void Env::Overwrite() {
+  Victim* v = current();
+  if (!v) return;
+  const bool write = Uniform() < knobs.p_overwrite;
+  const bool trim = Uniform() < knobs.p_trim;
+  if (!write && !trim) return;
+  const int u = Range(0, kUnits - 1);
+  const Unit& unit = v->units[u];
+  if (unit.lus.empty()) return;
+  const int slot = Range(0, static_cast<int>(unit.lus.size()) - 1);
+  const uint64_t lpn = unit.lus[slot].lpn;
+  if (write) {
+    Loc dest{(static_cast<uint64_t>(kDestPbn) << 10) + (next_dest_ / 8), static_cast<int>(next_dest_ % 8)};
+    ++next_dest_;
+    SetMap(lpn, &dest);
+  } else {
+    SetMap(lpn, nullptr);
+  }
+  ++stats.overwrites;
+}
+
+void Env::StartScan(Victim& v) {
+  if (v.scans > 0 && !v.interrupted) CheckScan(v, false);
+  v.interrupted = false;
+  ++v.scans;
+  v.units_read.clear();
+  v.relocated.clear();
+  v.answered.clear();
+  v.lookups.clear();
+  v.first_read_cycle = cycle_;
+  v.last_reloc_cycle = cycle_;
+}
+
+void Env::OnRead(int tag, uint64_t pua) {
+  Victim* v = current();
+  ++stats.reads;
+  ++reads_out_;
+  if (!v || PbOf(pua) != v->pbn) {
+    Error("OOB read outside the victim");
+    return;
+  }
+  const int u = static_cast<int>(pua & 1023);
+  if (u == 0) StartScan(*v);
+  if (v->units_read.count(u)) Error("unit " + std::to_string(u) + " read twice in one scan");
+  v->units_read.insert(u);
+  flash_pending_.push_back(
+      {cycle_ + static_cast<uint64_t>(Range(knobs.read_lat_min, knobs.read_lat_max)), tag, pua, kOpReadOob});
+}
+
+void Env::OnErase(int tag, uint64_t pua) {
+  Victim* v = current();
+  ++stats.erases;
+  if (!v || PbOf(pua) != v->pbn || (pua & 1023) != 0) {
+    Error("erase of a PB that is not the victim");
+    return;
+  }
+  if (curpgs_[v->pbn] != 0) Error("erase while curpgs is " + std::to_string(curpgs_[v->pbn]));
+  if (v->uncorrectable) Error("erase of a victim with an uncorrectable read");
+  if (v->abandoned) Error("erase of a victim with a failed lookup");
+  if (v->erased) Error("second erase of a victim");
+  if (!v->resolved) Error("erase before the victim resolved");
+  for (const auto& held : v->fence) {
+    if (release_count_[held.first] <= held.second) {
+      Error("erase before tag " + std::to_string(held.first) + " of the fence was released");
+    }
+  }
+  for (int t = 0; t < 64; ++t) {
+    if (t != tag && tag_out_[t]) Error("erase with OOB reads outstanding");
+  }
+  if (v->scans > 0) CheckScan(*v, true);
+  v->erased = true;
+  v->erase_fail = Uniform() < knobs.p_erase_fail;
+  erase_status_ = v->erase_fail ? kFlashEraseFail : kFlashOk;
+  flash_pending_.push_back(
+      {cycle_ + static_cast<uint64_t>(Range(knobs.erase_lat_min, knobs.erase_lat_max)), tag, pua, kOpErase});
+}
+
+void Env::OnReloc() {
+  uint32_t w[5];
+  for (int i = 0; i < 5; ++i) w[i] = top_->gc_lu_o[i];
+  const uint64_t lpn = GetBits(w, relocbit::kLpn, 40);
+  const int size = static_cast<int>(GetBits(w, relocbit::kSize, 13));
+  const uint64_t src = GetBits(w, relocbit::kSrcPua, 40);
+  const int slot = static_cast<int>(GetBits(w, relocbit::kSrcSlot, 3));
+  ++stats.relocations;
+  if (GetBits(w, relocbit::kLbLast, 1) != 0 || GetBits(w, relocbit::kDir, 32) != 0) {
+    Error("relocation with lb_last or scrub_dir set");
+  }
+  Victim* v = current();
+  if (!v || PbOf(src) != v->pbn) {
+    Error("relocation from outside the victim");
+    return;
+  }
+  const Unit& unit = v->units[src & 1023];
+  if (unit.kind != 0 || slot >= static_cast<int>(unit.lus.size())) {
+    Error("relocation from an empty slot");
+    return;
+  }
+  const OobLu& lu = unit.lus[slot];
+  if (lu.lpn != lpn) Error("relocation LPN does not match the OOB record");
+  if (lu.size != size) {
+    Error("relocation size " + std::to_string(size) + ", OOB gives " + std::to_string(lu.size));
+  }
+  Loc loc{src, slot};
+  ++v->relocated[loc];
+  v->last_reloc_cycle = cycle_;
+  upd_queue_.push_back({cycle_ + static_cast<uint64_t>(Range(knobs.upd_delay_min, knobs.upd_delay_max)), lpn, loc});
+}
+
+void Env::OnBlkOp() {
+  const uint64_t word = top_->blk_op_o;
+  const int op = static_cast<int>((word >> 44) & 7);
+  const uint32_t pbn = static_cast<uint32_t>((word >> 14) & ((1u << 30) - 1));
+  const int count = static_cast<int>(word & 0x3fff);
+  ++stats.blk_ops;
+  Victim* v = current();
+  if (!v || pbn != v->pbn || !v->erased || v->blk_op_seen) {
+    Error("block-table operation without an erase of the victim");
+    return;
+  }
+  if (count != 0) Error("block-table operation with a count");
+  const int expect = v->erase_fail ? kBlkBad : kBlkErased;
+  if (op != expect) Error("block-table operation " + std::to_string(op) + ", expected " + std::to_string(expect));
+  v->blk_op_seen = true;
+}
+
+// Relocations of one scan against the lookups the front end answered
+void Env::CheckScan(Victim& v, bool final) {
+  const bool complete = !v.uncorrectable && !v.abandoned;
+  if (complete && static_cast<int>(v.units_read.size()) != kUnits) {
+    Error("scan read " + std::to_string(v.units_read.size()) + " units");
+  }
+  std::map<uint64_t, int> copies;
+  for (int u = 0; u < kUnits; ++u) {
+    if (v.units[u].kind != 0) continue;
+    for (const auto& lu : v.units[u].lus) ++copies[lu.lpn];
+  }
+  for (const auto& entry : v.relocated) {
+    if (entry.second > 1) Error("location relocated " + std::to_string(entry.second) + " times");
+    if (v.answered[entry.first] == 0) Error("stale LU relocated");
+  }
+  for (int u = 0; u < kUnits; ++u) {
+    if (v.units[u].kind != 0) continue;
+    for (int i = 0; i < static_cast<int>(v.units[u].lus.size()); ++i) {
+      const uint64_t lpn = v.units[u].lus[i].lpn;
+      const Loc loc{(static_cast<uint64_t>(v.pbn) << 10) | static_cast<uint64_t>(u), i};
+      const int n = v.answered.count(loc) ? v.answered[loc] : 0;
+      const int k = copies[lpn];
+      const int r = v.relocated.count(loc) ? v.relocated[loc] : 0;
+      if (n == 0) {
+        ++stats.stale_expected;
+      } else if (n < k) {
+        ++stats.ambiguous;
+      } else if (complete && r != 1) {
+        Error("LU " + std::to_string(lpn) + " resolved to the victim but was not relocated");
+      }
+      if (complete && v.lookups[lpn] != k) {
+        Error("LPN looked up " + std::to_string(v.lookups[lpn]) + " times for " + std::to_string(k) + " copies");
+      }
+    }
+  }
+  if (final) {
+    stats.scan_cycles += v.last_reloc_cycle - v.first_read_cycle;
+    stats.scan_relocs += v.relocated.size();
+  }
+}
+
+bool Env::RunVictims(uint64_t bound) {
+  for (uint64_t i = 0; i < bound; ++i) {
+    bool done = victim_list_.empty() && upd_queue_.empty();
+    for (const auto& v : victims_) {
+      const bool given_up = (v.uncorrectable || v.abandoned) && !v.erased;
+      if (!v.blk_op_seen && !given_up) done = false;
+    }
+    if (done && current_ < 0 && !top_->busy_o) return true;
+    if (done && current_ >= 0 && victims_[current_].blk_op_seen && !top_->busy_o) return true;
+    if (done && current_ >= 0 && !top_->busy_o && !victims_[current_].erased) {
+      // Given up: GC goes back to idle without an erase
+      if (victims_[current_].scans > 0) CheckScan(victims_[current_], true);
+      current_ = -1;
+      return true;
+    }
+    Tick();
+  }
+  Error("victims not done after " + std::to_string(bound) + " cycles");
+  return false;
+}
+
+void Env::CheckEnd() {
+  for (const auto& v : victims_) {
+    const bool expect_erase = !v.uncorrectable && !v.abandoned;
+    if (expect_erase && !v.blk_op_seen) Error("victim " + std::to_string(v.pbn) + " not erased");
+    if (!expect_erase && v.erased) Error("victim " + std::to_string(v.pbn) + " erased despite a failure");
+  }
+}
+
+}  // namespace gc

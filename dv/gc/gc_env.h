@@ -1,0 +1,223 @@
+// GC testbench: models of the block table, flash, front end, fence tags and packer
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+class Vthb_gc_tb;
+class VerilatedContext;
+
+namespace gc {
+
+constexpr int kUnits = 1024;
+constexpr int kTags = 64;
+constexpr int kGcIds = 8;
+constexpr uint32_t kDestPbn = 0x100000;  // relocations and host writes land at and above this PB
+
+struct Knobs {
+  // Block table
+  double victim_ready = 1.0;
+  int victim_delay_min = 1, victim_delay_max = 4;
+  double pgs_ready = 1.0;
+  int pgs_delay_min = 1, pgs_delay_max = 4;
+  double blk_ready = 1.0;
+  // Flash
+  double cmd_ready = 1.0;
+  int read_lat_min = 20, read_lat_max = 40;
+  int erase_lat_min = 50, erase_lat_max = 100;
+  double cpl_gap = 0.0;  // chance of not offering a due completion in a cycle
+  double p_erased = 0.0;
+  double p_uncorrectable = 0.0;  // per unit
+  double p_erase_fail = 0.0;
+  // Front end
+  double bg_ready = 1.0;
+  int bg_lat_min = 8, bg_lat_max = 16;
+  double p_lookup_err = 0.0;
+  // Packer and update engine
+  double lu_ready = 1.0;
+  int upd_delay_min = 20, upd_delay_max = 60;
+  double p_upd_fail = 0.0;
+  // Host traffic on the victim's LPNs, per cycle
+  double p_overwrite = 0.0;
+  double p_trim = 0.0;
+  // Fence tags
+  double p_tag_grant = 0.0;
+  int hold_min = 1, hold_max = 100;
+  // Victim contents
+  double p_valid = 0.7;  // LU still mapped where its OOB says
+  double p_dup = 0.05;   // LU repeats an LPN already in the victim
+  double p_single = 0.1;  // PU with one uncompressed LU
+};
+
+struct Loc {
+  uint64_t pua = 0;
+  int slot = 0;
+  bool operator==(const Loc& o) const { return pua == o.pua && slot == o.slot; }
+  bool operator<(const Loc& o) const { return pua != o.pua ? pua < o.pua : slot < o.slot; }
+};
+
+struct OobLu {
+  uint64_t lpn;
+  int offset;
+  int size;
+};
+
+struct Unit {
+  int kind = 0;  // 0 programmed, 1 never programmed, 2 uncorrectable
+  std::vector<OobLu> lus;
+  int end = 0;
+};
+
+struct Victim {
+  uint32_t pbn = 0;
+  std::vector<Unit> units;
+  bool uncorrectable = false;
+  bool erase_fail = false;
+  bool erased = false;
+  bool blk_op_seen = false;
+  bool abandoned = false;  // a failed lookup was answered
+  bool interrupted = false;  // a reset cut the last scan short
+  // Resolution: tags held when curpgs reached zero, with their release counts then
+  bool resolved = false;
+  std::vector<std::pair<int, uint64_t>> fence;
+  // Per scan
+  int scans = 0;
+  std::set<int> units_read;
+  std::map<Loc, int> relocated;
+  std::map<Loc, int> answered;          // lookups answered with this location
+  std::map<uint64_t, int> lookups;      // lookups per LPN
+  uint64_t first_read_cycle = 0, last_reloc_cycle = 0;
+};
+
+struct Stats {
+  uint64_t cycles = 0, clk_en_cycles = 0;
+  uint64_t reads = 0, lookups = 0, relocations = 0, applied = 0, erases = 0, blk_ops = 0;
+  uint64_t stale_expected = 0, ambiguous = 0, mem_err = 0, overwrites = 0;
+  int max_reads_out = 0, max_lookups_out = 0;
+  uint64_t sum_reads_out = 0, sum_lookups_out = 0, busy_cycles = 0;
+  uint64_t scan_cycles = 0, scan_relocs = 0;
+};
+
+class Env {
+ public:
+  Env(int argc, char** argv, uint64_t seed, const Knobs& knobs);
+  ~Env();
+
+  Knobs knobs;
+  Stats stats;
+  bool gc_needed = false;
+  bool enable = true;
+
+  // Adds a victim to the block table's list, filled from the knobs
+  int AddVictim(uint32_t pbn);
+  Victim& victim(int i) { return victims_[i]; }
+  int num_victims() const { return static_cast<int>(victims_.size()); }
+
+  void Reset(int cycles);
+  void Tick();
+  // Runs until every listed victim is done and GC is idle, or the bound
+  bool RunVictims(uint64_t bound);
+  // Final checks of every victim
+  void CheckEnd();
+
+  void Error(const std::string& what);
+  int errors() const { return errors_; }
+  uint64_t cycle() const { return cycle_; }
+  bool busy() const;
+  bool clk_en() const;
+  bool first_cycle_quiet() const { return first_cycle_quiet_; }
+  void SetGcNeeded(bool v) { gc_needed = v; }
+
+ private:
+  struct Pending {
+    uint64_t due;
+    int id;
+    uint64_t a;  // flash: pua; front end: LPN
+    int op;
+  };
+
+  double Uniform();
+  int Range(int lo, int hi);
+  void Drive();
+  void Sample();
+  void Settle();
+  void SetMap(uint64_t lpn, const Loc* loc);
+  void Overwrite();
+  void OnRead(int tag, uint64_t pua);
+  void OnErase(int tag, uint64_t pua);
+  void OnReloc();
+  void OnBlkOp();
+  void CheckScan(Victim& v, bool final);
+  void StartScan(Victim& v);
+  Victim* current();
+  uint32_t PbOf(uint64_t pua) const { return static_cast<uint32_t>(pua >> 10); }
+
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vthb_gc_tb> top_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  int errors_ = 0;
+  bool in_reset_ = false;
+  bool first_cycle_quiet_ = true;
+  int after_reset_ = 0;
+
+  // Directory and referenced LUs per PB
+  std::unordered_map<uint64_t, Loc> map_;
+  std::unordered_map<uint32_t, int> curpgs_;
+  uint64_t next_lpn_ = 0x1000;
+  uint64_t next_dest_ = 0;
+
+  std::vector<Victim> victims_;
+  std::deque<int> victim_list_;
+  int current_ = -1;
+
+  // Block table ports
+  int victim_rsp_delay_ = -1;
+  int pgs_rsp_delay_ = -1;
+  uint32_t pgs_pbn_ = 0;
+  bool victim_ready_ = false, pgs_ready_ = false, blk_ready_ = false;
+  int erase_status_ = -1;  // status of the last erase of the current victim
+
+  // Flash
+  bool cmd_ready_ = false;
+  std::vector<Pending> flash_pending_;
+  bool cpl_valid_ = false;
+  std::vector<uint32_t> cpl_words_;
+  int cpl_tag_ = 0;
+  std::vector<bool> tag_out_;
+  int reads_out_ = 0;
+
+  // Front end
+  bool bg_ready_ = false;
+  std::vector<Pending> bg_pending_;
+  bool rsp_valid_ = false;
+  uint64_t rsp_word_ = 0;
+  int rsp_id_ = 0;
+  std::vector<bool> id_out_;
+
+  // Packer and update engine
+  bool lu_ready_ = false;
+  struct Reloc {
+    uint64_t due;
+    uint64_t lpn;
+    Loc src;
+  };
+  std::deque<Reloc> upd_queue_;
+
+  // Fence tags: held until hold_until, then released; the bit falls two cycles later
+  std::vector<int> tag_state_;  // 0 low, 1 held, 2 released
+  std::vector<uint64_t> tag_time_;
+  std::vector<uint64_t> release_count_;
+  uint64_t fence_ = 0;
+  bool rel_fire_ = false;
+  int rel_tag_ = 0;
+};
+
+}  // namespace gc

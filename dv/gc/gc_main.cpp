@@ -1,0 +1,319 @@
+// GC tests: one per +test=NAME, on the seed given by +seed=N
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <string>
+
+#include "gc_env.h"
+
+using gc::Env;
+using gc::Knobs;
+
+namespace {
+
+struct Args {
+  int argc;
+  char** argv;
+  uint64_t seed;
+};
+
+constexpr uint64_t kBound = 2000000;
+
+// Backpressure everywhere, slow and reordered completions, host races and held tags
+Knobs Noisy() {
+  Knobs k;
+  k.victim_ready = 0.5;
+  k.victim_delay_max = 20;
+  k.pgs_ready = 0.5;
+  k.pgs_delay_max = 20;
+  k.blk_ready = 0.4;
+  k.cmd_ready = 0.6;
+  k.read_lat_min = 10;
+  k.read_lat_max = 600;
+  k.erase_lat_max = 400;
+  k.cpl_gap = 0.3;
+  k.p_erased = 0.05;
+  k.bg_ready = 0.6;
+  k.bg_lat_min = 4;
+  k.bg_lat_max = 120;
+  k.lu_ready = 0.5;
+  k.upd_delay_max = 800;
+  k.p_overwrite = 0.05;
+  k.p_trim = 0.01;
+  k.p_tag_grant = 0.002;
+  k.hold_max = 3000;
+  k.p_dup = 0.08;
+  return k;
+}
+
+bool Finish(Env& env, const char* name) {
+  env.CheckEnd();
+  const auto& s = env.stats;
+  const double cycles = static_cast<double>(s.cycles ? s.cycles : 1);
+  printf("%s: reads %llu, lookups %llu, relocations %llu (%llu applied), stale %llu, ambiguous %llu, erases %llu, "
+         "block ops %llu, mem_err %llu, host races %llu\n",
+         name, (unsigned long long)s.reads, (unsigned long long)s.lookups, (unsigned long long)s.relocations,
+         (unsigned long long)s.applied, (unsigned long long)s.stale_expected, (unsigned long long)s.ambiguous,
+         (unsigned long long)s.erases, (unsigned long long)s.blk_ops, (unsigned long long)s.mem_err,
+         (unsigned long long)s.overwrites);
+  printf("%s: cycles %llu, enable %.1f%%, busy %.1f%%, reads in flight max %d mean %.1f, lookups in flight max %d "
+         "mean %.1f\n",
+         name, (unsigned long long)s.cycles, 100.0 * s.clk_en_cycles / cycles, 100.0 * s.busy_cycles / cycles,
+         s.max_reads_out, s.busy_cycles ? double(s.sum_reads_out) / s.busy_cycles : 0.0, s.max_lookups_out,
+         s.busy_cycles ? double(s.sum_lookups_out) / s.busy_cycles : 0.0);
+  const bool ok = env.errors() == 0;
+  printf("%s %s (%d errors)\n", ok ? "PASS" : "FAIL", name, env.errors());
+  return ok;
+}
+
+bool Expect(Env& env, bool cond, const std::string& what) {
+  if (!cond) env.Error(what);
+  return cond;
+}
+
+// One victim, always-ready ports, no races
+bool Basic(const Args& a) {
+  Knobs k;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.AddVictim(40);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound);
+  Expect(env, env.stats.erases == 1 && env.stats.blk_ops == 1, "one erase and one block-table operation");
+  return Finish(env, "basic");
+}
+
+// Several victims with everything random
+bool Random(const Args& a) {
+  Env env(a.argc, a.argv, a.seed, Noisy());
+  env.Reset(4);
+  for (int i = 0; i < 3; ++i) env.AddVictim(100 + 7 * static_cast<uint32_t>(i));
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 4);
+  return Finish(env, "random");
+}
+
+// Host overwrites and trims at a high rate, racing lookups and relocations
+bool Races(const Args& a) {
+  Knobs k = Noisy();
+  k.p_overwrite = 0.4;
+  k.p_trim = 0.05;
+  k.upd_delay_min = 200;
+  k.upd_delay_max = 2000;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.AddVictim(200);
+  env.AddVictim(201);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 4);
+  return Finish(env, "races");
+}
+
+// Tags held for long times across the resolution
+bool Fence(const Args& a) {
+  Knobs k;
+  k.p_tag_grant = 0.01;
+  k.hold_min = 100;
+  k.hold_max = 20000;
+  k.p_valid = 0.2;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.AddVictim(300);
+  env.AddVictim(301);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 2);
+  return Finish(env, "fence");
+}
+
+// A victim with every LU stale is erased without a read
+bool Empty(const Args& a) {
+  Knobs k;
+  k.p_valid = 0.0;
+  k.p_tag_grant = 0.01;
+  k.hold_max = 500;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.AddVictim(350);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound);
+  Expect(env, env.stats.reads == 0, "reads of a victim with curpgs 0");
+  Expect(env, env.stats.erases == 1, "erase of a victim with curpgs 0");
+  return Finish(env, "empty");
+}
+
+// An uncorrectable read gives the victim up; the next one is erased
+bool Uncorrectable(const Args& a) {
+  Knobs k = Noisy();
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.knobs.p_uncorrectable = 0.003;
+  env.AddVictim(400);
+  env.knobs.p_uncorrectable = 0.0;
+  env.AddVictim(401);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 4);
+  uint64_t bad_units = 0;
+  for (const auto& u : env.victim(0).units) bad_units += u.kind == 2 ? 1 : 0;
+  Expect(env, env.victim(0).uncorrectable, "the first victim has an uncorrectable unit");
+  Expect(env, !env.victim(0).erased && env.victim(1).blk_op_seen, "first victim kept, second erased");
+  Expect(env, env.stats.mem_err >= 1 && env.stats.mem_err <= bad_units, "mem_err once per uncorrectable read");
+  return Finish(env, "uncorrectable");
+}
+
+// Erase failures become BlkBad
+bool EraseFail(const Args& a) {
+  Knobs k;
+  k.p_erase_fail = 0.5;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  for (int i = 0; i < 4; ++i) env.AddVictim(500 + static_cast<uint32_t>(i));
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 2);
+  return Finish(env, "erase_fail");
+}
+
+// Failed lookups give the victim up
+bool LookupErr(const Args& a) {
+  Knobs k;
+  k.p_lookup_err = 0.001;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.AddVictim(550);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound);
+  env.knobs.p_lookup_err = 0.0;
+  env.AddVictim(551);
+  env.RunVictims(kBound);
+  Expect(env, env.victim(0).abandoned && !env.victim(0).erased, "victim with a failed lookup kept");
+  return Finish(env, "lookup_err");
+}
+
+// Relocation groups that fail in the update engine leave curpgs stuck, so GC scans again
+bool UpdateFail(const Args& a) {
+  Knobs k;
+  k.p_upd_fail = 0.02;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.AddVictim(600);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 4);
+  Expect(env, env.victim(0).scans >= 2, "a second scan after relocations failed");
+  return Finish(env, "update_fail");
+}
+
+// No victim on the lists: GC retries with its clock mostly off, then takes one
+bool NotFound(const Args& a) {
+  Knobs k;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.SetGcNeeded(true);
+  for (int i = 0; i < 20000; ++i) env.Tick();
+  const double idle_enable = double(env.stats.clk_en_cycles) / double(env.stats.cycles);
+  printf("not_found: enable %.2f%% while no victim is listed\n", 100.0 * idle_enable);
+  Expect(env, idle_enable < 0.02, "enable above 2% while retrying");
+  env.AddVictim(700);
+  env.RunVictims(kBound);
+  return Finish(env, "not_found");
+}
+
+// Reset in the middle of a victim, with a victim request due in the first cycle after it
+bool Reset(const Args& a) {
+  Knobs k = Noisy();
+  Env env(a.argc, a.argv, a.seed, k);
+  env.SetGcNeeded(true);
+  env.Reset(3);
+  env.AddVictim(800);
+  env.AddVictim(801);
+  const uint64_t stop = 2000 + static_cast<uint64_t>(a.seed % 7) * 3000;
+  for (uint64_t i = 0; i < stop; ++i) env.Tick();
+  Expect(env, env.busy(), "GC busy when reset arrives");
+  env.Reset(5);
+  env.RunVictims(kBound * 4);
+  Expect(env, env.first_cycle_quiet(), "ports quiet in reset and the first cycle after it");
+  return Finish(env, "reset");
+}
+
+// Always-ready environment: relocation rate and parallelism
+bool Perf(const Args& a) {
+  Knobs k;
+  k.p_valid = 1.0;
+  k.p_dup = 0.0;
+  k.read_lat_min = 30;
+  k.read_lat_max = 60;
+  k.bg_lat_min = 10;
+  k.bg_lat_max = 20;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.AddVictim(900);
+  env.AddVictim(901);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound);
+  const auto& s = env.stats;
+  printf("perf: %llu LUs relocated in %llu scan cycles, %.1f LUs per 1,000 cycles\n",
+         (unsigned long long)s.scan_relocs, (unsigned long long)s.scan_cycles,
+         s.scan_cycles ? 1000.0 * double(s.scan_relocs) / double(s.scan_cycles) : 0.0);
+  Expect(env, s.max_lookups_out == gc::kGcIds, "all eight background ids in flight");
+  Expect(env, s.max_reads_out >= 32, "several tens of OOB reads in flight");
+  return Finish(env, "perf");
+}
+
+// Slow flash: reads in flight reach all 64 tags
+bool SlowFlash(const Args& a) {
+  Knobs k;
+  k.read_lat_min = 2000;
+  k.read_lat_max = 4000;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.AddVictim(950);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound);
+  Expect(env, env.stats.max_reads_out == 64, "64 OOB reads in flight");
+  return Finish(env, "slow_flash");
+}
+
+// ENABLE low holds GC off; gc_needed low keeps the clock off
+bool Disabled(const Args& a) {
+  Knobs k;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.AddVictim(990);
+  env.enable = false;
+  env.SetGcNeeded(true);
+  for (int i = 0; i < 5000; ++i) env.Tick();
+  Expect(env, env.stats.reads == 0 && !env.busy(), "GC ran with ENABLE low");
+  env.enable = true;
+  env.SetGcNeeded(false);
+  for (int i = 0; i < 5000; ++i) env.Tick();
+  Expect(env, env.stats.clk_en_cycles <= 2, "enable high with nothing to do");
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound);
+  return Finish(env, "disabled");
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string test = "basic";
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    if (!strncmp(argv[i], "+test=", 6)) test = argv[i] + 6;
+    if (!strncmp(argv[i], "+seed=", 6)) seed = strtoull(argv[i] + 6, nullptr, 10);
+  }
+  const std::map<std::string, std::function<bool(const Args&)>> tests = {
+      {"basic", Basic},         {"random", Random},       {"races", Races},
+      {"fence", Fence},         {"empty", Empty},         {"uncorrectable", Uncorrectable},
+      {"erase_fail", EraseFail}, {"lookup_err", LookupErr}, {"update_fail", UpdateFail},
+      {"not_found", NotFound},  {"reset", Reset},         {"perf", Perf},
+      {"slow_flash", SlowFlash}, {"disabled", Disabled},
+  };
+  auto found = tests.find(test);
+  if (found == tests.end()) {
+    printf("FAIL unknown test %s\n", test.c_str());
+    return 1;
+  }
+  printf("test %s seed %llu\n", test.c_str(), static_cast<unsigned long long>(seed));
+  const bool ok = found->second(Args{argc, argv, seed});
+  return ok ? 0 : 1;
+}

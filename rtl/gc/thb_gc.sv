@@ -1,0 +1,525 @@
+// GC relocation engine
+//
+// While the free pool is below the GC threshold, we take the head of the lowest
+// bucket list as the victim, read the OOB record of each of its units and look
+// every LU up. LUs that still resolve to the victim go to the packer as
+// conditional relocations. Once the victim's curpgs has fallen to zero and every
+// host tag that held a lookup at that moment has been released, the victim is
+// erased and returned to the block table as free or bad.
+module thb_gc
+  import thb_pkg::*;
+  import thb_gc_pkg::*;
+#(
+    // Polls with an unchanged curpgs before the victim is scanned again
+    parameter int unsigned StallPolls = 65536,
+
+    localparam int unsigned StallW = $clog2(StallPolls + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Only ENABLE is read
+    // verilator lint_off UNUSEDSIGNAL
+    input thb_cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input logic gc_needed_i,
+
+    // Block table victim port
+    output logic        victim_req_valid_o,
+    input  logic        victim_req_ready_i,
+    input  logic        victim_rsp_valid_i,
+    input  logic        victim_found_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  thb_victim_t victim_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Block table: curpgs of the victim
+    output logic                  pgs_req_valid_o,
+    input  logic                  pgs_req_ready_i,
+    output logic [      PbnW-1:0] pgs_req_pbn_o,
+    input  logic                  pgs_rsp_valid_i,
+    input  logic [PbLuCountW-1:0] pgs_rsp_curpgs_i,
+
+    // Block table operations, source BlkSrcGc
+    output logic        blk_op_valid_o,
+    input  logic        blk_op_ready_i,
+    output thb_blk_op_t blk_op_o,
+
+    // Flash command unit, client FlashClientGc
+    output logic           flash_cmd_valid_o,
+    input  logic           flash_cmd_ready_i,
+    output thb_flash_cmd_t flash_cmd_o,
+    input  logic           flash_cpl_valid_i,
+    output logic           flash_cpl_ready_o,
+    input  thb_flash_cpl_t flash_cpl_i,
+
+    // Background lookups through the front end
+    output logic            bg_req_valid_o,
+    input  logic            bg_req_ready_i,
+    output thb_bg_req_t     bg_req_o,
+    input  logic            bg_rsp_valid_i,
+    output logic            bg_rsp_ready_o,
+    input  thb_lookup_rsp_t bg_rsp_i,
+
+    // Erase fence
+    input logic [NumTags-1:0] fence_tags_i,
+    input logic               rel_fire_i,
+    input logic [   TagW-1:0] rel_tag_i,
+
+    // Relocations to the packer
+    output logic          gc_lu_valid_o,
+    input  logic          gc_lu_ready_i,
+    output thb_reloc_lu_t gc_lu_o,
+
+    output logic       busy_o,
+    output thb_event_t events_o,
+    output logic       clk_en_o
+);
+
+  `include "thb_assert.svh"
+
+  logic clk_gated;
+  logic clk_en;
+  logic clk_en_q;
+  logic ready_q;
+
+  // Victim control
+  thb_gc_state_e state_q;
+  thb_gc_state_e state_d;
+  logic [PbnW-1:0] pbn_q;
+  logic abandon_q;
+  logic abandon_d;
+  logic scan_start;
+  logic found_full;
+  logic scan_done;
+  logic poll_zero;
+  logic poll_stalled;
+  logic [PbLuCountW-1:0] last_curpgs_q;
+  logic [StallW-1:0] stall_q;
+
+  // Backoff timer, on the free-running clock
+  logic [BackoffW-1:0] timer_q;
+  logic timer_start;
+  logic timer_done;
+
+  // Erase fence
+  logic [NumTags-1:0] snap_q;
+  logic [NumTags-1:0] snap_d;
+  logic [NumTags-1:0] released;
+  logic snap_load;
+  logic fence_wake;
+
+  // Erase and block table
+  logic erase_taken;
+  logic erase_done;
+  logic erase_ok;
+  logic blk_op_valid_q;
+  thb_blk_op_t blk_op_q;
+
+  // Stages
+  logic reads_idle;
+  logic reads_work;
+  logic uncorrectable;
+  logic rec_ready;
+  logic rec_valid;
+  thb_gc_pu_t rec;
+  logic lookup_idle;
+  logic lookup_work;
+  logic lookup_err;
+  logic mem_err_q;
+  logic ctrl_work;
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+  assign clk_en = !ready_q || ctrl_work || reads_work || lookup_work || mem_err_q;
+
+  thb_clock_gate u_clock_gate (
+      .clk_i,
+      .en_i     (clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_en_q <= 1'b0;
+    end else begin
+      clk_en_q <= clk_en;
+    end
+  end
+
+  assign clk_en_o = clk_en_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Victim control
+  // ---------------------------------------------------------------------------
+  assign found_full = victim_rsp_valid_i && victim_found_i && (victim_i.curpgs != '0);
+  assign scan_done = reads_idle && lookup_idle;
+  assign poll_zero = pgs_rsp_valid_i && (pgs_rsp_curpgs_i == '0);
+  assign poll_stalled = (pgs_rsp_curpgs_i == last_curpgs_q) && (stall_q == StallW'(StallPolls - 1));
+
+  always_comb begin
+    state_d     = state_q;
+    scan_start  = 1'b0;
+    timer_start = 1'b0;
+    snap_load   = 1'b0;
+
+    unique case (state_q)
+      GcIdle: begin
+        if (ready_q && cfg_i.enable && gc_needed_i) begin
+          state_d = GcVictimReq;
+        end
+      end
+      GcRetry: begin
+        if (timer_done) begin
+          state_d = GcIdle;
+        end
+      end
+      GcVictimReq: begin
+        if (victim_req_ready_i) begin
+          state_d = GcVictimWait;
+        end
+      end
+      GcVictimWait: begin
+        if (victim_rsp_valid_i) begin
+          if (!victim_found_i) begin
+            state_d     = GcRetry;
+            timer_start = 1'b1;
+          end else if (found_full) begin
+            state_d    = GcScan;
+            scan_start = 1'b1;
+          end else begin
+            state_d   = GcFence;
+            snap_load = 1'b1;
+          end
+        end
+      end
+      GcScan: begin
+        if (scan_done) begin
+          if (abandon_q) begin
+            state_d = GcIdle;
+          end else begin
+            state_d     = GcPollWait;
+            timer_start = 1'b1;
+          end
+        end
+      end
+      GcPollWait: begin
+        if (timer_done) begin
+          state_d = GcPollReq;
+        end
+      end
+      GcPollReq: begin
+        if (pgs_req_ready_i) begin
+          state_d = GcPollRsp;
+        end
+      end
+      GcPollRsp: begin
+        if (poll_zero) begin
+          state_d   = GcFence;
+          snap_load = 1'b1;
+        end else if (pgs_rsp_valid_i && poll_stalled) begin
+          state_d    = GcScan;
+          scan_start = 1'b1;
+        end else if (pgs_rsp_valid_i) begin
+          state_d     = GcPollWait;
+          timer_start = 1'b1;
+        end
+      end
+      GcFence: begin
+        if (snap_q == '0) begin
+          state_d = GcErase;
+        end
+      end
+      GcErase: begin
+        if (erase_taken) begin
+          state_d = GcEraseWait;
+        end
+      end
+      GcEraseWait: begin
+        if (erase_done) begin
+          state_d = GcBlkOp;
+        end
+      end
+      GcBlkOp: begin
+        if (blk_op_ready_i) begin
+          state_d = GcIdle;
+        end
+      end
+      default: state_d = GcIdle;
+    endcase
+  end
+
+  // Read errors and failed lookups give the victim up
+  always_comb begin
+    abandon_d = abandon_q;
+    if (state_q == GcVictimWait && victim_rsp_valid_i) begin
+      abandon_d = 1'b0;
+    end
+    if (uncorrectable || lookup_err) begin
+      abandon_d = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= GcIdle;
+      pbn_q     <= '0;
+      abandon_q <= 1'b0;
+    end else begin
+      state_q   <= state_d;
+      abandon_q <= abandon_d;
+      if (state_q == GcVictimWait && victim_rsp_valid_i && victim_found_i) begin
+        pbn_q <= victim_i.pbn;
+      end
+    end
+  end
+
+  // A curpgs that stays put for StallPolls polls (about 31 ms by default, far
+  // longer than a program) means a relocation group failed in the update
+  // engine, so the victim is scanned again
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_curpgs_q <= '0;
+      stall_q       <= '0;
+    end else if (scan_start) begin
+      last_curpgs_q <= '0;
+      stall_q       <= '0;
+    end else if (state_q == GcPollRsp && pgs_rsp_valid_i) begin
+      last_curpgs_q <= pgs_rsp_curpgs_i;
+      if (pgs_rsp_curpgs_i == last_curpgs_q) begin
+        stall_q <= stall_q + 1'b1;
+      end else begin
+        stall_q <= '0;
+      end
+    end
+  end
+
+  assign busy_o = !(state_q inside {GcIdle, GcRetry});
+  assign victim_req_valid_o = (state_q == GcVictimReq);
+  assign pgs_req_valid_o = (state_q == GcPollReq);
+  assign pgs_req_pbn_o = pbn_q;
+
+  // ---------------------------------------------------------------------------
+  // Backoff timer
+  // ---------------------------------------------------------------------------
+  // The timer runs on the free-running clock, so the engine's own clock stays
+  // off between polls. It is loaded only in cycles where the gate is open, and
+  // read only in the two wait states, where it is not loaded, so the gated
+  // flops never see it change on their own edge.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q <= '0;
+    end else if (clk_en && timer_start) begin
+      timer_q <= BackoffW'(BackoffCycles - 1);
+    end else if (timer_q != '0) begin
+      timer_q <= timer_q - 1'b1;
+    end
+  end
+
+  assign timer_done = (timer_q == '0);
+
+  // ---------------------------------------------------------------------------
+  // Erase fence
+  // ---------------------------------------------------------------------------
+  // A tag leaves the snapshot on its release or in any cycle its fence bit is
+  // low. The bit stays low for a cycle before a new lookup can raise it, and
+  // the gate opens on that cycle, so a tag is never kept for a newer lookup.
+  always_comb begin
+    released = '0;
+    if (rel_fire_i) begin
+      released[rel_tag_i] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    snap_d = snap_q;
+    if (snap_load) begin
+      snap_d = fence_tags_i & ~released;
+    end else if (state_q == GcFence) begin
+      snap_d = snap_q & fence_tags_i & ~released;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_q <= '0;
+    end else begin
+      snap_q <= snap_d;
+    end
+  end
+
+  assign fence_wake = (snap_q == '0) || ((snap_q & ~fence_tags_i) != '0) ||
+      (rel_fire_i && snap_q[rel_tag_i]);
+
+  // ---------------------------------------------------------------------------
+  // Block table operation
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_op_valid_q <= 1'b0;
+      blk_op_q       <= '0;
+    end else if (state_q == GcEraseWait && erase_done) begin
+      blk_op_valid_q <= 1'b1;
+      blk_op_q.op    <= erase_ok ? BlkErased : BlkBad;
+      blk_op_q.pbn   <= pbn_q;
+      blk_op_q.count <= '0;
+    end else if (blk_op_ready_i) begin
+      blk_op_valid_q <= 1'b0;
+    end
+  end
+
+  assign blk_op_valid_o = blk_op_valid_q;
+  assign blk_op_o = blk_op_q;
+
+  // ---------------------------------------------------------------------------
+  // Work in this cycle
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    unique case (state_q)
+      GcIdle:       ctrl_work = cfg_i.enable && gc_needed_i;
+      GcRetry:      ctrl_work = timer_done;
+      GcVictimReq:  ctrl_work = victim_req_ready_i;
+      GcVictimWait: ctrl_work = victim_rsp_valid_i;
+      GcScan:       ctrl_work = scan_done;
+      GcPollWait:   ctrl_work = timer_done;
+      GcPollReq:    ctrl_work = pgs_req_ready_i;
+      GcPollRsp:    ctrl_work = pgs_rsp_valid_i;
+      GcFence:      ctrl_work = fence_wake;
+      GcBlkOp:      ctrl_work = blk_op_ready_i;
+      default:      ctrl_work = 1'b0;
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages
+  // ---------------------------------------------------------------------------
+  thb_gc_reads u_reads (
+      .clk_i          (clk_gated),
+      .rst_ni,
+      .ready_i        (ready_q),
+      .start_i        (scan_start),
+      .stop_i         (abandon_q),
+      .pbn_i          (pbn_q),
+      .erase_req_i    (state_q == GcErase),
+      .erase_taken_o  (erase_taken),
+      .erase_done_o   (erase_done),
+      .erase_ok_o     (erase_ok),
+      .flash_cmd_valid_o,
+      .flash_cmd_ready_i,
+      .flash_cmd_o,
+      .flash_cpl_valid_i,
+      .flash_cpl_ready_o,
+      .flash_cpl_i,
+      .rec_valid_o    (rec_valid),
+      .rec_ready_i    (rec_ready),
+      .rec_o          (rec),
+      .uncorrectable_o(uncorrectable),
+      .idle_o         (reads_idle),
+      .work_o         (reads_work)
+  );
+
+  thb_gc_lookup u_lookup (
+      .clk_i       (clk_gated),
+      .rst_ni,
+      .ready_i     (ready_q),
+      .pbn_i       (pbn_q),
+      .drop_i      (abandon_q),
+      .rec_valid_i (rec_valid),
+      .rec_ready_o (rec_ready),
+      .rec_i       (rec),
+      .bg_req_valid_o,
+      .bg_req_ready_i,
+      .bg_req_o,
+      .bg_rsp_valid_i,
+      .bg_rsp_ready_o,
+      .bg_rsp_i,
+      .gc_lu_valid_o,
+      .gc_lu_ready_i,
+      .gc_lu_o,
+      .lookup_err_o(lookup_err),
+      .idle_o      (lookup_idle),
+      .work_o      (lookup_work)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_err_q <= 1'b0;
+    end else begin
+      mem_err_q <= uncorrectable;
+    end
+  end
+
+  always_comb begin
+    events_o         = '0;
+    events_o.mem_err = mem_err_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // Erases of the current victim and whether its relocations resolved
+  logic [1:0] erases_q;
+  logic resolved_q;
+  logic erase_fire;
+
+  assign erase_fire = flash_cmd_valid_o && flash_cmd_ready_i && flash_cmd_o.op == FlashErase;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erases_q   <= '0;
+      resolved_q <= 1'b0;
+    end else begin
+      if (state_q == GcVictimWait && victim_rsp_valid_i) begin
+        erases_q   <= '0;
+        resolved_q <= 1'b0;
+      end
+      if (snap_load && clk_en) begin
+        resolved_q <= 1'b1;
+      end
+      if (erase_fire) begin
+        erases_q <= erases_q + 1'b1;
+      end
+    end
+  end
+
+  `THB_ASSERT(erase_after_resolve, erase_fire |-> resolved_q && snap_q == '0 && !abandon_q)
+  `THB_ASSERT(one_erase_per_victim, erase_fire |-> erases_q == '0)
+  `THB_ASSERT(victim_erased_once, state_q == GcBlkOp && blk_op_ready_i |-> erases_q == 2'd1)
+  `THB_ASSERT(resolved_at_zero, snap_load |-> poll_zero || (victim_rsp_valid_i && !found_full))
+`endif
+
+  `THB_ASSERT_INIT(stall_polls_range, StallPolls >= 2)
+  `THB_ASSERT_KNOWN(gc_needed_known, gc_needed_i)
+  `THB_ASSERT_KNOWN(victim_req_ready_known, victim_req_ready_i)
+  `THB_ASSERT_KNOWN(victim_rsp_valid_known, victim_rsp_valid_i)
+  `THB_ASSERT_KNOWN(pgs_req_ready_known, pgs_req_ready_i)
+  `THB_ASSERT_KNOWN(pgs_rsp_valid_known, pgs_rsp_valid_i)
+  `THB_ASSERT_KNOWN(blk_op_ready_known, blk_op_ready_i)
+  `THB_ASSERT_KNOWN(rel_fire_known, rel_fire_i)
+  `THB_ASSERT_KNOWN(clk_en_known, clk_en)
+  `THB_ASSERT_HANDSHAKE(victim_req_stable, victim_req_valid_o, victim_req_ready_i, 1'b1)
+  `THB_ASSERT_HANDSHAKE(pgs_req_stable, pgs_req_valid_o, pgs_req_ready_i, pgs_req_pbn_o)
+  `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
+  `THB_ASSERT(victim_rsp_expected, victim_rsp_valid_i |-> state_q == GcVictimWait)
+  `THB_ASSERT(pgs_rsp_expected, pgs_rsp_valid_i |-> state_q == GcPollRsp)
+  `THB_ASSERT(victim_in_range,
+              victim_rsp_valid_i && victim_found_i |-> victim_i.pbn < cfg_i.pb_count)
+  `THB_ASSERT(erase_cpl_expected, erase_done |-> state_q == GcEraseWait)
+  `THB_ASSERT(scan_ends_quiet, state_q == GcScan && scan_done |-> !gc_lu_valid_o && !bg_req_valid_o)
+
+endmodule
