@@ -1,0 +1,453 @@
+Write packer
+============
+
+The write packer (``thb_packer``) turns LUs into flash programs. It keeps three
+write streams (host, GC and scrub), each with its own batch, its own open PB
+and its own write pointer. LUs of a stream are sorted by LPN as they arrive.
+When a batch closes, its LUs are packed into PUs in LPN order, each PU is
+programmed with its OOB record at the next unit of the stream's open PB, and
+once every program of the batch has completed the batch goes to the update
+engine in LB groups. Along the way the packer tells the block table what it
+programmed and when it leaves a PB.
+
+Each stream has an insertion sorter for the open batch and a number of banks
+that hold closed batches: two on the host stream, one on GC and scrub. A bank
+goes through three steps, in the order the batches closed:
+
+* the packing walk gives every LU its PU, slot and byte offset,
+* the issue step reads each PU's LUs into an OOB record and sends the program,
+* the output step sends the LUs in LPN order with their new locations.
+
+While the banks work, the sorter already fills the next batch, so a stream
+is never one batch at a time. The streams share the flash command port, the
+block-table operation port and the update port.
+
+Batches
+-------
+
+A batch holds at most 64 LUs. It closes when one of these holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rule
+     - Close
+   * - 64 LUs
+     - at once
+   * - ``flush_i`` high
+     - host batch, if it is not empty
+   * - idle timeout
+     - ``cfg_i.batch_timeout`` cycles passed without a new LU while the batch
+       is not empty (a timeout of 0 turns the rule off)
+   * - ``close_i`` pulse (checkpoint)
+     - every batch that is not empty, counting an LU taken in the cycle before
+
+Note that ``flush_i`` is a level: while it stays high, every LU that arrives
+closes a batch of its own. The front end holds it only until the waiting
+lookup's write commits, so this is rare.
+
+A close moves the sorted batch into a free bank in one cycle. If every bank of
+the stream is busy, the close waits, and LUs keep joining the batch until it
+holds 64. The timeout counters and the close requests run on the free clock, so
+a batch that waits for its timeout costs no engine cycle.
+
+An LU joins the batch in the cycle after its transfer. It is compared against
+every LU held, in one cycle, and inserted behind every LU with a lower or equal
+LPN, so the batch is sorted the moment it closes. The LU's tag, source
+location and directory entry stay in a small RAM, addressed by arrival, next to
+the sorter.
+
+Packing rule
+------------
+
+LUs are packed in LPN order. An LU joins the PU being filled when the sum of
+sizes stays at or below 4,096 bytes and the PU holds fewer than 8 LUs.
+Otherwise it starts a new PU. LUs share a PU across runs and across LBs. An LU
+of 4,096 bytes is stored uncompressed and always takes a PU alone, since any
+other LU would push the sum past 4,096. On the scrub stream the LU after the
+last LU of an LB (``lb_last``) starts a new PU, so each scrubbed LB begins on a
+PU of its own.
+
+For example, a host batch of six LUs gives four PUs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 10 10 14 36
+
+   * - LPN
+     - Size
+     - PU
+     - Slot
+     - Offset
+     - Note
+   * - 0x400
+     - 1,000
+     - 0
+     - 0
+     - 0
+     -
+   * - 0x401
+     - 2,500
+     - 0
+     - 1
+     - 1,000
+     - sum 3,500
+   * - 0x403
+     - 700
+     - 1
+     - 0
+     - 0
+     - 4,200 would not fit
+   * - 0x520
+     - 4,096
+     - 2
+     - 0
+     - 0
+     - uncompressed, alone
+   * - 0x800
+     - 300
+     - 3
+     - 0
+     - 0
+     - next LB, new PU only because PU 2 is full
+   * - 0x801
+     - 300
+     - 3
+     - 1
+     - 300
+     -
+
+PU 0 is programmed with count 2, offsets 0 and 1,000 and end offset 3,500. PU
+1 holds one LU of 700 bytes and has end offset 700, and PU 2 has end offset
+4,096, which is how a reader tells an uncompressed LU from a lone compressed
+one.
+
+OOB record
+----------
+
+Each program carries its PU's OOB record (``thb_oob_t``, laid out as in
+:doc:`interface`):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``stream``
+     - the stream (0 host, 1 GC, 2 scrub)
+   * - ``timestamp``
+     - ``timestamp_i`` in the cycle the program is taken from its stream
+   * - ``seq``
+     - global program sequence number: one 32-bit counter for all three
+       streams, stamped as the program is taken from its stream and
+       incremented per program command, retries included
+   * - ``open_serial``
+     - block-open serial of the PB, from its grant
+   * - ``count``
+     - LUs in the PU, 1 to 8
+   * - ``slots[i].lpn``, ``slots[i].offset``
+     - LPN and byte offset of the LU in slot i, slots in LPN order
+   * - ``end_offset``
+     - offset of the last LU plus its size, 1 to 4,096
+   * - ``slots[i].src_pua``, ``slots[i].src_slot``
+     - where a GC or scrub LU is copied from, NULL and 0 on the host stream
+
+Slots at and above ``count`` are zero. The command has op ``FlashProgram``,
+the PUA, ``host_tag[i]`` set to the host tag of slot i on the host stream (0
+otherwise and above ``count``), ``dram_addr`` 0, and ID
+``{FlashClientPacker, local tag}``.
+
+Programs and PBs
+----------------
+
+PUs are programmed in unit order through the stream's open PB, one unit per
+program. A stream asks the block table for its first PB when it first holds an
+LU, and from then on keeps a spare PB, asked for as soon as the previous spare
+is opened. When the last of the 1,024 units has been issued the stream moves to
+the spare and asks for another, so programs do not wait at the switch. The left
+PB gets ``BlkClose`` once none of its programs is still in flight.
+
+The local tag of a program is its bank number (host 0 and 1, GC 2, scrub 3)
+times 16 plus its PU index modulo 16. A bank therefore has at most 16 programs
+in flight, and the host stream 32, and PU n + 16 of a batch waits for PU n to
+complete. No tag is reused while it is outstanding. The 64 local tags that the
+flash command unit gives a client are spent this way.
+
+The packer sends ``BlkProgrammed`` with the PU's LU count when a program
+completes with ``FlashOk``. The update engine sends the matching
+``BlkCommitted`` after the commit, so the PB's pending count covers every
+programmed LU that is not yet committed. Operations of one stream keep their
+order. A ``BlkClose`` always follows the last ``BlkProgrammed`` or ``BlkBad``
+of its PB.
+
+LB groups and ordering
+----------------------
+
+When every PU of the oldest closed batch of a stream has completed, the batch
+is read out on ``upd_lu`` one LU per cycle, in LPN order. ``last`` is set where
+the next LU belongs to another LB or the batch ends, so each LB group is a run
+of consecutive beats. ``pua`` and ``slot`` give the LU's final location (after
+any retry), ``tag`` the host tag (0 on GC and scrub), ``src_pua`` and
+``src_slot`` the source (NULL and 0 on the host stream) and ``scrub_dir`` the
+directory entry (scrub only, 0 otherwise).
+
+Batches of one stream leave in the order they closed, so host batches commit
+in close order. The streams share the port round-robin by group: once a stream
+sends the first beat of a group it keeps the port until the beat with
+``last``, so a group never mixes streams.
+
+Program failures
+----------------
+
+A completion with any status other than ``FlashOk`` is a program failure. The
+packer sends ``BlkBad`` for the PB, once per PB, and leaves it: the next
+program of the stream goes to unit 0 of the spare PB. Note that programs
+already on their way still go to the failed PB: at most three sit in the
+command registers when the stream takes the failure, and a failure waits in the
+completion register while a block-table FIFO is full, with programs issued
+meanwhile. The
+failed PU is programmed again with the same LUs, slots and offsets, under the
+same local tag but with a new PUA, sequence number, timestamp and serial.
+Retries go ahead of new PUs. The batch's LB groups carry the locations of the
+final programs. Once the last program in flight to the failed PB has
+completed, the packer also sends ``BlkClose`` for it, so the block table sees
+every PB it handed out closed.
+
+Free-pool reserve
+-----------------
+
+The block table holds back a host grant while the free pool is at the reserve.
+The host stream then issues no further programs, its banks stay full, the
+sorter fills to 64 LUs and ``host_lu_ready_o`` goes low until the grant comes.
+The GC and scrub streams have their own PBs, banks and tags and go on
+meanwhile. While the host waits for its grant, it holds its clock off.
+
+Timing
+------
+
+Figures are for an idle unit with every port ready, counted in clock edges
+between transfers (``make test-packer``, test ``latency`` and ``perf``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - From, to
+     - Cycles
+   * - transfer of the 64th LU, to the close
+     - 2
+   * - edge that samples ``flush_i`` or ``close_i`` high, to the close
+     - 1
+   * - close, to the transfer of the first program (a PU of one LU)
+     - 8
+   * - last completion of a batch, to its first ``upd_lu`` transfer
+     - 5
+   * - sustained host rate, random sizes, completions after 30 to 40 cycles
+     - 0.571 LU per cycle
+   * - the same, completions after 2 cycles
+     - 0.909 LU per cycle
+
+Each stream sorts one LU per cycle, packs two, and issues and sends one. The
+sustained host rate is set by the two host banks: a bank is busy from its
+close until its last LU has left, which is the packing walk, the program
+latency and the output. With 16 programs in flight per bank, a batch of about
+40 PUs waits for the flash latency two or three times, which is why the rate
+drops to 0.571 when completions take 30 to 40 cycles.
+
+The insertion compare of all 64 entries is one pipeline stage, built from byte
+compares combined in a tree. The packing walk reads two LUs per cycle and adds
+their sizes in its read stage, so that each decision takes one 14-bit add of
+the fill. The PU numbers it can reach in a cycle are formed from registers, and
+the PU-table writes are decoded from them, so the decisions only select. The
+PUA needs no add, because it is the open PB with the unit counter appended.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Array, per stream
+     - Size
+     - Kind
+   * - sorter keys (LPN, size, ``lb_last``, arrival index)
+     - 64 x 60 bits
+     - flops
+   * - keys of each closed batch
+     - 64 x 60 bits per bank
+     - flops
+   * - placement of each LU (PU, slot, offset)
+     - 64 x 21 bits per bank
+     - flops
+   * - PU table (first LU, count)
+     - 64 x 10 bits per bank
+     - flops
+   * - payload (host tag, or source and directory entry), two copies
+     - 64 x (banks + 1) x 6 or 75 bits
+     - RAM wrapper
+   * - PUA of each programmed PU
+     - 64 x banks x 40 bits
+     - RAM wrapper
+
+The key and placement arrays stay in flops because the sorter compares and
+shifts all of them at once, a close copies a whole batch in one cycle, and the
+packing walk, issue step and output read them at several positions per cycle.
+Each array of one bank stays under 4,096 bits. The payload is read once by the
+issue step and once by the output, one LU per cycle each, so it is kept twice
+in RAMs addressed by arrival. In synthesis the GC and scrub payloads and the
+host PUA table map to nine ``fakeregfile_128x64`` macros.
+
+Power
+-----
+
+Most of the packer runs on a clock from ``thb_clock_gate``, whose enable is
+``clk_en_o``: the sorters, the closed batches, the packing walk, the slot
+stage and the group output. The enable is high while ``rst_ni`` is low and at
+the first edge after it, and otherwise only in a cycle with work: an LU to
+insert, a close, a pair of LUs to pack, a slot to read into an OOB record, or a
+group beat to send. A batch waiting for its timeout, for its completions or
+for a PB holds its state with the clock off.
+
+The small parts that react to the ports run on ``clk_i``, so that they need no
+engine cycle: the input registers of the LU channels and of the completions,
+the tag states and completion counts, the PB logic, the picker of the next PU,
+the block-table FIFOs and port, the valid bits of the command registers, and
+the batch timers and close requests. The command registers themselves have a
+clock gate of their own that opens only when a program is loaded.
+
+At a host rate of 5% of the sustained rate the enable is high on 9.3% of
+cycles (test ``power_low``). An LU then costs about 3.1 enabled cycles: one to
+insert it, half a cycle of packing, one to send it to the update engine and
+about 0.6 for the slots of PUs issued one at a time as completions free their
+tags.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``, and every valid/ready channel follows
+the rules of :doc:`interface`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 7 19 42
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``cfg_i``
+     - in
+     - ``thb_cfg_t``
+     - ``batch_timeout`` (0 for none), other fields unused
+   * - ``timestamp_i``
+     - in
+     - 28 bits
+     - time for the OOB record
+   * - ``host_lu_valid_i``, ``host_lu_ready_o``, ``host_lu_i``
+     - in
+     - ``thb_host_lu_t``
+     - host LU (tag, LPN, size) from the front end
+   * - ``flush_i``
+     - in
+     - 1 bit
+     - level, closes the host batch
+   * - ``gc_lu_valid_i``, ``gc_lu_ready_o``, ``gc_lu_i``
+     - in
+     - ``thb_reloc_lu_t``
+     - LU relocated by GC
+   * - ``scrub_lu_valid_i``, ``scrub_lu_ready_o``, ``scrub_lu_i``
+     - in
+     - ``thb_reloc_lu_t``
+     - LU rewritten by scrub, ``lb_last`` on the last LU of each LB
+   * - ``close_i``
+     - in
+     - 1 bit
+     - pulse, closes every batch that is not empty
+   * - ``pb_req_valid_o``, ``pb_req_ready_i``
+     - out
+     - 3 bits
+     - PB request per stream (bit = ``thb_stream_e`` value)
+   * - ``pb_gnt_valid_i``, ``pb_gnt_i``
+     - in
+     - ``thb_pb_grant_t``
+     - granted PB and its serial, no ready, one stream per cycle
+   * - ``blk_op_valid_o``, ``blk_op_ready_i``, ``blk_op_o``
+     - out
+     - ``thb_blk_op_t``
+     - ``BlkProgrammed``, ``BlkBad``, ``BlkClose``
+   * - ``flash_cmd_valid_o``, ``flash_cmd_ready_i``, ``flash_cmd_o``
+     - out
+     - ``thb_flash_cmd_t``
+     - programs
+   * - ``flash_cpl_valid_i``, ``flash_cpl_ready_o``, ``flash_cpl_i``
+     - in
+     - ``thb_flash_cpl_t``
+     - completions (status and ID are read)
+   * - ``upd_lu_valid_o``, ``upd_lu_ready_i``, ``upd_lu_o``
+     - out
+     - ``thb_upd_lu_t``
+     - LB groups of completed batches
+   * - ``idle_o``
+     - out
+     - 1 bit
+     - every batch empty, no program in flight, no operation waiting
+   * - ``events_o``
+     - out
+     - ``thb_event_t``
+     - ``bad_block`` pulses once per failed completion, two cycles after
+       its transfer when the streams have room, other bits 0
+   * - ``clk_en_o``
+     - out
+     - 1 bit
+     - enable of the gated clock
+
+A completion waits in a register on the free clock until every stream has room
+for a block-table operation, and is then taken by its stream. The register
+keeps the completion port off every path into the streams.
+
+Reset
+-----
+
+While ``rst_ni`` is low every ready and valid output is low. The first transfer
+can happen at the second rising edge of ``clk_i`` after ``rst_ni`` rises. A
+reset drops every batch, every open PB and every program in flight, and the
+sequence counter restarts at 0. Recovery must therefore rebuild the block
+table and the program order from flash, as :doc:`architecture` describes. The
+packer has no port to load the sequence counter.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Outcome
+   * - program completes with a status other than ``FlashOk``
+     - ``BlkBad`` once per PB, the PB is left, the PU is programmed again in
+       the next PB, ``bad_block`` event
+   * - free pool at the reserve
+     - host grant held by the block table, host LUs back up
+   * - completion for a tag that is not outstanding
+     - not expected, since the flash command unit drops it, and an assertion
+       fires
+
+Assertions
+----------
+
+Every module checks its handshakes (valid and payload held until the
+transfer). The sorter checks that the batch stays within 64 LUs and in LPN
+order and that each insert lands in one place. The packing walk checks that a
+PU stays within 4,096 bytes and 8 LUs and that a 4,096-byte LU starts a PU of
+its own. The issue step checks that a local tag is never loaded while in
+flight, that every completion names a tag in flight, the tag states, and that
+the picker and command registers on ``clk_i`` only move in engine cycles. The
+PB logic checks that grants come only against a request and that no program
+is issued without an open PB. The top checks that at most one grant arrives
+per cycle, that nothing is taken in reset, that a group keeps one stream and
+that the skid register of the command port is only filled behind the output
+register.

@@ -1,0 +1,564 @@
+// Write packer and open-block manager
+//
+// Host, GC and scrub LUs each go to their own stream, which batches and sorts
+// them, packs them into PUs of the stream's open PB, programs them and, once
+// the programs completed, hands the batch to the update engine in LB groups.
+// The streams share the command port (which stamps the global sequence number
+// and timestamp), the block-table operation port and the update port, where an
+// LB group is never split. Batch timers and close requests run on the free
+// clock so that the gated engine can sleep while a batch waits.
+module thb_packer
+  import thb_pkg::*;
+  import thb_packer_pkg::*;
+(
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input thb_cfg_t                  cfg_i,
+    input logic     [TimestampW-1:0] timestamp_i,
+
+    // Front end
+    input  logic         host_lu_valid_i,
+    output logic         host_lu_ready_o,
+    input  thb_host_lu_t host_lu_i,
+    input  logic         flush_i,
+
+    // GC and scrub
+    input  logic          gc_lu_valid_i,
+    output logic          gc_lu_ready_o,
+    input  thb_reloc_lu_t gc_lu_i,
+    input  logic          scrub_lu_valid_i,
+    output logic          scrub_lu_ready_o,
+    input  thb_reloc_lu_t scrub_lu_i,
+    input  logic          close_i,
+
+    // Block table
+    output logic          [NumStreams-1:0] pb_req_valid_o,
+    input  logic          [NumStreams-1:0] pb_req_ready_i,
+    input  logic          [NumStreams-1:0] pb_gnt_valid_i,
+    input  thb_pb_grant_t                  pb_gnt_i,
+    output logic                           blk_op_valid_o,
+    input  logic                           blk_op_ready_i,
+    output thb_blk_op_t                    blk_op_o,
+
+    // Flash command unit
+    output logic           flash_cmd_valid_o,
+    input  logic           flash_cmd_ready_i,
+    output thb_flash_cmd_t flash_cmd_o,
+    input  logic           flash_cpl_valid_i,
+    output logic           flash_cpl_ready_o,
+    input  thb_flash_cpl_t flash_cpl_i,
+
+    // Update engine
+    output logic        upd_lu_valid_o,
+    input  logic        upd_lu_ready_i,
+    output thb_upd_lu_t upd_lu_o,
+
+    output logic       idle_o,
+    output thb_event_t events_o,
+    output logic       clk_en_o
+);
+
+  `include "thb_assert.svh"
+
+  localparam int unsigned StreamW = $clog2(NumStreams);
+  localparam int unsigned StreamSlots = 2 ** StreamW;
+
+  logic                               gclk;
+  logic                               cmd_clk;
+  logic                               cmd_skid_clk;
+  logic                               clk_en;
+  logic                               out_of_reset_q;
+
+  // Streams
+  logic             [ NumStreams-1:0] lu_valid;
+  logic             [ NumStreams-1:0] lu_ready;
+  logic             [ NumStreams-1:0] close_req;
+  logic             [ NumStreams-1:0] stream_close;
+  logic             [ NumStreams-1:0] stream_insert;
+  logic             [ NumStreams-1:0] stream_nonempty;
+  logic             [ NumStreams-1:0] stream_pending;
+  logic             [ NumStreams-1:0] blk_valid;
+  logic             [ NumStreams-1:0] blk_ready;
+  thb_blk_op_t                        blk               [ NumStreams];
+  logic             [ NumStreams-1:0] cmd_valid;
+  logic             [ NumStreams-1:0] cmd_ready;
+  thb_packer_prog_t                   cmd               [ NumStreams];
+  logic             [ NumStreams-1:0] cpl_valid;
+  logic             [ NumStreams-1:0] cpl_ready;
+  logic             [ NumStreams-1:0] stream_fail;
+  logic             [ NumStreams-1:0] upd_valid;
+  logic             [ NumStreams-1:0] upd_ready;
+  thb_upd_lu_t                        upd               [ NumStreams];
+  logic             [ NumStreams-1:0] stream_idle;
+  logic             [ NumStreams-1:0] stream_busy;
+
+  // The same, padded to the index range of a stream number
+  logic             [StreamSlots-1:0] blk_valid_at;
+  thb_blk_op_t                        blk_at            [StreamSlots];
+  thb_packer_prog_t                   cmd_at            [StreamSlots];
+  logic             [StreamSlots-1:0] upd_valid_at;
+  thb_upd_lu_t                        upd_at            [StreamSlots];
+
+  // Completions
+  logic                               cpl_valid_q;
+  thb_packer_cpl_t                    cpl_q;
+  logic                               cpl_take;
+  logic             [    StreamW-1:0] cpl_stream;
+
+  // Shared output ports
+  logic             [ NumStreams-1:0] cmd_grant;
+  logic             [    StreamW-1:0] cmd_grant_idx;
+  logic                               cmd_load;
+  logic                               cmd_out_valid_q;
+  thb_flash_cmd_t                     cmd_out_q;
+  logic             [       SeqW-1:0] seq_q;
+  logic                               cmd_take;
+  logic                               cmd_out_en;
+  logic                               cmd_out_free;
+  logic                               cmd_skid_en;
+  logic                               cmd_skid_valid_q;
+  thb_flash_cmd_t                     cmd_skid_q;
+  thb_flash_cmd_t                     cmd_new;
+  logic             [    StreamW-1:0] blk_grant_idx;
+  logic             [    StreamW-1:0] blk_sel;
+  logic                               blk_take;
+  logic                               blk_hold_q;
+  logic             [    StreamW-1:0] blk_held_q;
+  logic             [    StreamW-1:0] upd_grant_idx;
+  logic                               upd_owner_valid_q;
+  logic             [    StreamW-1:0] upd_owner_q;
+  logic             [    StreamW-1:0] upd_sel;
+  logic                               upd_done;
+
+  // Free-running part: reset release, flush, batch timers and close requests
+  logic                               flush_q;
+  logic                               unused_cfg;
+  logic                               bad_block_q;
+  logic             [     TimerW-1:0] timer_q           [ NumStreams];
+  logic             [ NumStreams-1:0] close_flag_q;
+  logic             [ NumStreams-1:0] timeout_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+      flush_q        <= 1'b0;
+      close_flag_q   <= '0;
+      for (int s = 0; s < NumStreams; s++) begin
+        timer_q[s] <= '0;
+      end
+    end else begin
+      out_of_reset_q <= 1'b1;
+      flush_q        <= flush_i;
+      for (int s = 0; s < NumStreams; s++) begin
+        if (!stream_nonempty[s] || stream_insert[s]) begin
+          timer_q[s] <= '0;
+        end else if (timer_q[s] != '1) begin
+          timer_q[s] <= timer_q[s] + 1'b1;
+        end
+        if (stream_close[s]) begin
+          close_flag_q[s] <= 1'b0;
+        end else if ((stream_pending[s] && close_i) || (stream_nonempty[s] && timeout_hit[s])) begin
+          close_flag_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A timeout of 0 leaves batches open until another rule closes them
+  for (genvar s = 0; s < NumStreams; s++) begin : g_timeout
+    assign timeout_hit[s] = (cfg_i.batch_timeout != '0) && (timer_q[s] >= cfg_i.batch_timeout);
+  end
+
+  assign unused_cfg = ^cfg_i;
+  assign close_req = close_flag_q | {{(NumStreams - 1) {1'b0}}, flush_q};
+
+  // Streams
+  assign lu_valid = {scrub_lu_valid_i, gc_lu_valid_i, host_lu_valid_i} &
+      {NumStreams{out_of_reset_q}};
+  assign host_lu_ready_o = lu_ready[StreamHost] && out_of_reset_q;
+  assign gc_lu_ready_o = lu_ready[StreamGc] && out_of_reset_q;
+  assign scrub_lu_ready_o = lu_ready[StreamScrub] && out_of_reset_q;
+
+  thb_packer_stream #(
+      .Banks   (HostBanks),
+      .BankBase(0),
+      .Stream  (StreamHost),
+      .PayloadW(TagW)
+  ) u_host (
+      .clk_i         (gclk),
+      .clk_free_i    (clk_i),
+      .rst_ni,
+      .lu_valid_i    (lu_valid[StreamHost]),
+      .lu_ready_o    (lu_ready[StreamHost]),
+      .lu_lpn_i      (host_lu_i.lpn),
+      .lu_size_i     (host_lu_i.size),
+      .lu_lb_last_i  (1'b0),
+      .lu_payload_i  (host_lu_i.tag),
+      .close_req_i   (close_req[StreamHost]),
+      .close_o       (stream_close[StreamHost]),
+      .insert_o      (stream_insert[StreamHost]),
+      .nonempty_o    (stream_nonempty[StreamHost]),
+      .pending_o     (stream_pending[StreamHost]),
+      .pb_req_valid_o(pb_req_valid_o[StreamHost]),
+      .pb_req_ready_i(pb_req_ready_i[StreamHost]),
+      .pb_gnt_valid_i(pb_gnt_valid_i[StreamHost]),
+      .pb_gnt_i,
+      .blk_valid_o   (blk_valid[StreamHost]),
+      .blk_ready_i   (blk_ready[StreamHost]),
+      .blk_o         (blk[StreamHost]),
+      .cmd_valid_o   (cmd_valid[StreamHost]),
+      .cmd_ready_i   (cmd_ready[StreamHost]),
+      .cmd_o         (cmd[StreamHost]),
+      .cpl_valid_i   (cpl_valid[StreamHost]),
+      .cpl_ready_i   (cpl_take),
+      .cpl_ready_o   (cpl_ready[StreamHost]),
+      .cpl_i         (cpl_q),
+      .fail_o        (stream_fail[StreamHost]),
+      .upd_valid_o   (upd_valid[StreamHost]),
+      .upd_ready_i   (upd_ready[StreamHost]),
+      .upd_o         (upd[StreamHost]),
+      .idle_o        (stream_idle[StreamHost]),
+      .busy_o        (stream_busy[StreamHost])
+  );
+
+  thb_packer_stream #(
+      .Banks   (RelocBanks),
+      .BankBase(HostBanks),
+      .Stream  (StreamGc),
+      .PayloadW(RelocPayloadW)
+  ) u_gc (
+      .clk_i         (gclk),
+      .clk_free_i    (clk_i),
+      .rst_ni,
+      .lu_valid_i    (lu_valid[StreamGc]),
+      .lu_ready_o    (lu_ready[StreamGc]),
+      .lu_lpn_i      (gc_lu_i.lpn),
+      .lu_size_i     (gc_lu_i.size),
+      .lu_lb_last_i  (gc_lu_i.lb_last),
+      .lu_payload_i  ({gc_lu_i.src_pua, gc_lu_i.src_slot, gc_lu_i.scrub_dir}),
+      .close_req_i   (close_req[StreamGc]),
+      .close_o       (stream_close[StreamGc]),
+      .insert_o      (stream_insert[StreamGc]),
+      .nonempty_o    (stream_nonempty[StreamGc]),
+      .pending_o     (stream_pending[StreamGc]),
+      .pb_req_valid_o(pb_req_valid_o[StreamGc]),
+      .pb_req_ready_i(pb_req_ready_i[StreamGc]),
+      .pb_gnt_valid_i(pb_gnt_valid_i[StreamGc]),
+      .pb_gnt_i,
+      .blk_valid_o   (blk_valid[StreamGc]),
+      .blk_ready_i   (blk_ready[StreamGc]),
+      .blk_o         (blk[StreamGc]),
+      .cmd_valid_o   (cmd_valid[StreamGc]),
+      .cmd_ready_i   (cmd_ready[StreamGc]),
+      .cmd_o         (cmd[StreamGc]),
+      .cpl_valid_i   (cpl_valid[StreamGc]),
+      .cpl_ready_i   (cpl_take),
+      .cpl_ready_o   (cpl_ready[StreamGc]),
+      .cpl_i         (cpl_q),
+      .fail_o        (stream_fail[StreamGc]),
+      .upd_valid_o   (upd_valid[StreamGc]),
+      .upd_ready_i   (upd_ready[StreamGc]),
+      .upd_o         (upd[StreamGc]),
+      .idle_o        (stream_idle[StreamGc]),
+      .busy_o        (stream_busy[StreamGc])
+  );
+
+  thb_packer_stream #(
+      .Banks   (RelocBanks),
+      .BankBase(HostBanks + RelocBanks),
+      .Stream  (StreamScrub),
+      .PayloadW(RelocPayloadW)
+  ) u_scrub (
+      .clk_i         (gclk),
+      .clk_free_i    (clk_i),
+      .rst_ni,
+      .lu_valid_i    (lu_valid[StreamScrub]),
+      .lu_ready_o    (lu_ready[StreamScrub]),
+      .lu_lpn_i      (scrub_lu_i.lpn),
+      .lu_size_i     (scrub_lu_i.size),
+      .lu_lb_last_i  (scrub_lu_i.lb_last),
+      .lu_payload_i  ({scrub_lu_i.src_pua, scrub_lu_i.src_slot, scrub_lu_i.scrub_dir}),
+      .close_req_i   (close_req[StreamScrub]),
+      .close_o       (stream_close[StreamScrub]),
+      .insert_o      (stream_insert[StreamScrub]),
+      .nonempty_o    (stream_nonempty[StreamScrub]),
+      .pending_o     (stream_pending[StreamScrub]),
+      .pb_req_valid_o(pb_req_valid_o[StreamScrub]),
+      .pb_req_ready_i(pb_req_ready_i[StreamScrub]),
+      .pb_gnt_valid_i(pb_gnt_valid_i[StreamScrub]),
+      .pb_gnt_i,
+      .blk_valid_o   (blk_valid[StreamScrub]),
+      .blk_ready_i   (blk_ready[StreamScrub]),
+      .blk_o         (blk[StreamScrub]),
+      .cmd_valid_o   (cmd_valid[StreamScrub]),
+      .cmd_ready_i   (cmd_ready[StreamScrub]),
+      .cmd_o         (cmd[StreamScrub]),
+      .cpl_valid_i   (cpl_valid[StreamScrub]),
+      .cpl_ready_i   (cpl_take),
+      .cpl_ready_o   (cpl_ready[StreamScrub]),
+      .cpl_i         (cpl_q),
+      .fail_o        (stream_fail[StreamScrub]),
+      .upd_valid_o   (upd_valid[StreamScrub]),
+      .upd_ready_i   (upd_ready[StreamScrub]),
+      .upd_o         (upd[StreamScrub]),
+      .idle_o        (stream_idle[StreamScrub]),
+      .busy_o        (stream_busy[StreamScrub])
+  );
+
+  assign blk_valid_at = StreamSlots'(blk_valid);
+  assign upd_valid_at = StreamSlots'(upd_valid);
+  for (genvar s = 0; s < StreamSlots; s++) begin : g_at
+    if (s < NumStreams) begin : g_stream
+      assign blk_at[s] = blk[s];
+      assign cmd_at[s] = cmd[s];
+      assign upd_at[s] = upd[s];
+    end else begin : g_none
+      assign blk_at[s] = '0;
+      assign cmd_at[s] = '0;
+      assign upd_at[s] = '0;
+    end
+  end
+
+  // Completions wait in a register on the free clock, which keeps the port
+  // off every path into the streams. Only the status and ID are kept.
+  assign cpl_take          = cpl_valid_q && (cpl_ready == '1);
+  assign flash_cpl_ready_o = out_of_reset_q && (!cpl_valid_q || cpl_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+    end else if (!cpl_valid_q || cpl_take) begin
+      cpl_valid_q <= flash_cpl_valid_i && out_of_reset_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flash_cpl_valid_i && flash_cpl_ready_o) begin
+      cpl_q.status <= flash_cpl_i.status;
+      cpl_q.tag    <= flash_cpl_i.id[FlashLocalW-1:0];
+    end
+  end
+
+  // Route by the bank in the tag
+  always_comb begin
+    logic [GlobalBankW-1:0] bank;
+    bank = cpl_q.tag[FlashLocalW-1-:GlobalBankW];
+    if (32'(bank) < HostBanks) begin
+      cpl_stream = StreamW'(StreamHost);
+    end else if (32'(bank) < HostBanks + RelocBanks) begin
+      cpl_stream = StreamW'(StreamGc);
+    end else begin
+      cpl_stream = StreamW'(StreamScrub);
+    end
+  end
+
+  // A stream takes its completion only when every stream has room, which
+  // keeps the routing off the ready
+  for (genvar s = 0; s < NumStreams; s++) begin : g_cpl
+    assign cpl_valid[s] = cpl_valid_q && (cpl_stream == StreamW'(s));
+  end
+
+  // Program commands on the free clock: sequence number and timestamp are
+  // stamped as they are taken from a stream. The output register has a skid
+  // register behind it, so that the streams are answered from flops and
+  // flash_cmd_ready_i reaches only these two registers.
+  thb_rr_arb #(
+      .N(NumStreams)
+  ) u_cmd_arb (
+      .clk_i,
+      .rst_ni,
+      .req_i      (cmd_valid),
+      .grant_o    (cmd_grant),
+      .grant_idx_o(cmd_grant_idx),
+      .advance_i  (cmd_load)
+  );
+
+  assign cmd_load = (cmd_valid != '0) && !cmd_skid_valid_q;
+  assign cmd_ready = cmd_grant & {NumStreams{cmd_load}};
+  assign cmd_take = cmd_out_valid_q && flash_cmd_ready_i;
+
+  // Where a command goes: the output register when it is free, else the skid
+  assign cmd_out_free = !cmd_out_valid_q || cmd_take;
+  assign cmd_out_en = (cmd_load && cmd_out_free) || (cmd_take && cmd_skid_valid_q);
+  assign cmd_skid_en = cmd_load && !cmd_out_free;
+
+  always_comb begin
+    cmd_new               = '0;
+    cmd_new.oob           = cmd_at[cmd_grant_idx].oob;
+    cmd_new.oob.seq       = seq_q;
+    cmd_new.oob.timestamp = timestamp_i;
+    cmd_new.host_tag      = cmd_at[cmd_grant_idx].host_tag;
+    cmd_new.pua           = cmd_at[cmd_grant_idx].pua;
+    cmd_new.op            = FlashProgram;
+    cmd_new.id            = {FlashClientPacker, cmd_at[cmd_grant_idx].tag};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_out_valid_q  <= 1'b0;
+      cmd_skid_valid_q <= 1'b0;
+      seq_q            <= '0;
+    end else begin
+      cmd_out_valid_q  <= (cmd_out_valid_q && !cmd_take) || cmd_load || cmd_skid_valid_q;
+      cmd_skid_valid_q <= cmd_skid_valid_q ? !cmd_take : cmd_skid_en;
+      if (cmd_load) begin
+        seq_q <= seq_q + 1'b1;
+      end
+    end
+  end
+
+  // The clock gates open on every cycle that may load, with enables made from
+  // flops, so that flash_cmd_ready_i only reaches the data inputs
+  thb_clock_gate u_cmd_gate (
+      .clk_i,
+      .en_i     (cmd_load || cmd_skid_valid_q),
+      .test_en_i(1'b0),
+      .clk_o    (cmd_clk)
+  );
+
+  thb_clock_gate u_cmd_skid_gate (
+      .clk_i,
+      .en_i     (cmd_load && cmd_out_valid_q),
+      .test_en_i(1'b0),
+      .clk_o    (cmd_skid_clk)
+  );
+
+  always_ff @(posedge cmd_clk) begin
+    if (cmd_out_en) begin
+      cmd_out_q <= cmd_skid_valid_q ? cmd_skid_q : cmd_new;
+    end
+  end
+
+  // A copy taken while the output register is also taken is never used
+  always_ff @(posedge cmd_skid_clk) begin
+    cmd_skid_q <= cmd_new;
+  end
+
+  assign flash_cmd_valid_o = cmd_out_valid_q;
+  assign flash_cmd_o       = cmd_out_q;
+
+  // Block-table operations on the free clock: the chosen FIFO head is held
+  // until it is taken
+  thb_rr_arb #(
+      .N(NumStreams)
+  ) u_blk_arb (
+      .clk_i,
+      .rst_ni,
+      .req_i      (blk_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant_o    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_idx_o(blk_grant_idx),
+      .advance_i  (blk_take)
+  );
+
+  assign blk_sel        = blk_hold_q ? blk_held_q : blk_grant_idx;
+  assign blk_op_valid_o = blk_valid_at[blk_sel];
+  assign blk_op_o       = blk_at[blk_sel];
+  assign blk_take       = blk_op_valid_o && blk_op_ready_i;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_blk
+    assign blk_ready[s] = blk_op_ready_i && (blk_sel == StreamW'(s));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_hold_q <= 1'b0;
+      blk_held_q <= '0;
+    end else begin
+      blk_hold_q <= blk_op_valid_o && !blk_op_ready_i;
+      blk_held_q <= blk_sel;
+    end
+  end
+
+  // LB groups: a stream keeps the port until the last LU of its group
+  thb_rr_arb #(
+      .N(NumStreams)
+  ) u_upd_arb (
+      .clk_i      (gclk),
+      .rst_ni,
+      .req_i      (upd_valid),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .grant_o    (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .grant_idx_o(upd_grant_idx),
+      .advance_i  (upd_done)
+  );
+
+  assign upd_sel        = upd_owner_valid_q ? upd_owner_q : upd_grant_idx;
+  assign upd_lu_valid_o = upd_valid_at[upd_sel];
+  assign upd_lu_o       = upd_at[upd_sel];
+  assign upd_done       = upd_lu_valid_o && upd_lu_ready_i && upd_lu_o.last;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_upd
+    assign upd_ready[s] = upd_lu_ready_i && (upd_sel == StreamW'(s));
+  end
+
+  always_ff @(posedge gclk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_owner_valid_q <= 1'b0;
+      upd_owner_q       <= '0;
+    end else if (upd_done) begin
+      upd_owner_valid_q <= 1'b0;
+    end else if (upd_lu_valid_o) begin
+      upd_owner_valid_q <= 1'b1;
+      upd_owner_q       <= upd_sel;
+    end
+  end
+
+  // Clock gate
+  // The gated clock also runs in reset and at the first edge after it, so that
+  // the checks on the gated clock see the reset.
+  assign clk_en = !out_of_reset_q || (stream_busy != '0);
+
+  thb_clock_gate u_clock_gate (
+      .clk_i,
+      .en_i     (clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (gclk)
+  );
+
+  assign clk_en_o = clk_en;
+  assign idle_o   = (stream_idle == '1) && !cmd_out_valid_q && !cpl_valid_q;
+
+  // Events leave from a register on the free clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bad_block_q <= 1'b0;
+    end else begin
+      bad_block_q <= (stream_fail != '0);
+    end
+  end
+
+  always_comb begin
+    events_o           = '0;
+    events_o.bad_block = bad_block_q;
+  end
+
+  // Assertions
+  logic any_ready;
+  assign any_ready = host_lu_ready_o || gc_lu_ready_o || scrub_lu_ready_o || flash_cpl_ready_o;
+
+  `THB_ASSERT_HANDSHAKE(host_lu_handshake, host_lu_valid_i, host_lu_ready_o, host_lu_i)
+  `THB_ASSERT_HANDSHAKE(gc_lu_handshake, gc_lu_valid_i, gc_lu_ready_o, gc_lu_i)
+  `THB_ASSERT_HANDSHAKE(scrub_lu_handshake, scrub_lu_valid_i, scrub_lu_ready_o, scrub_lu_i)
+  `THB_ASSERT_HANDSHAKE(flash_cmd_handshake, flash_cmd_valid_o, flash_cmd_ready_i, flash_cmd_o)
+  `THB_ASSERT_HANDSHAKE(flash_cpl_handshake, flash_cpl_valid_i, flash_cpl_ready_o, flash_cpl_i)
+  `THB_ASSERT_HANDSHAKE(blk_op_handshake, blk_op_valid_o, blk_op_ready_i, blk_op_o)
+  `THB_ASSERT_HANDSHAKE(upd_lu_handshake, upd_lu_valid_o, upd_lu_ready_i, upd_lu_o)
+  for (genvar s = 0; s < NumStreams; s++) begin : g_pb_handshake
+    `THB_ASSERT_HANDSHAKE(pb_req_handshake, pb_req_valid_o[s], pb_req_ready_i[s], 1'b1)
+  end
+  `THB_ASSERT(one_grant, $onehot0(pb_gnt_valid_i))
+  `THB_ASSERT(skid_behind_output, cmd_skid_valid_q |-> cmd_out_valid_q)
+  `THB_ASSERT(
+      cpl_is_ours,
+      flash_cpl_valid_i |-> flash_cpl_i.id[FlashCmdIdW-1-:FlashClientW] == FlashClientPacker)
+  `THB_ASSERT(group_one_stream, upd_owner_valid_q |-> upd_sel == upd_owner_q)
+  `THB_ASSERT(no_take_in_reset, !out_of_reset_q |-> !any_ready)
+  `THB_ASSERT(enable_with_output, upd_lu_valid_o |-> clk_en)
+  `THB_ASSERT_KNOWN(known_outputs, {flash_cmd_valid_o, blk_op_valid_o, upd_lu_valid_o,
+                                    pb_req_valid_o, host_lu_ready_o, flash_cpl_ready_o, idle_o,
+                                    clk_en_o})
+
+endmodule

@@ -1,0 +1,173 @@
+// Group output of one stream
+//
+// Once every PU of the oldest closed batch has been programmed, its LUs are
+// read out in LPN order, one per cycle, with the PUA of their PU and their slot.
+// The last LU of each LB carries last. The pipeline reads the key and placement,
+// then the payload RAM and the PU table, into the output register.
+module thb_packer_out
+  import thb_pkg::*;
+  import thb_packer_pkg::*;
+#(
+    parameter int unsigned Banks    = 1,
+    parameter thb_stream_e Stream   = StreamHost,
+    parameter int unsigned PayloadW = TagW,
+
+    localparam int unsigned RegionW  = $clog2(Banks + 1),
+    localparam int unsigned PayAddrW = $clog2((Banks + 1) * BatchLus),
+    localparam int unsigned PuAddrW  = $clog2(Banks * BatchLus)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Oldest batch and whether all its programs completed
+    input  logic              [      BankW-1:0] bank_i,
+    input  logic                                ready_i,
+    input  logic              [BatchCountW-1:0] count_i,
+    input  logic              [    RegionW-1:0] region_i,
+    input  thb_packer_key_t                     keys_i  [Banks][BatchLus],
+    input  thb_packer_place_t                   place_i [Banks][BatchLus],
+    output logic                                done_o,
+
+    // Payload RAM read port
+    output logic                re_o,
+    output logic [PayAddrW-1:0] raddr_o,
+    input  logic [PayloadW-1:0] rdata_i,
+
+    // PU table read port, with the same timing
+    output logic [PuAddrW-1:0] pua_raddr_o,
+    input  logic [   PuaW-1:0] pua_rdata_i,
+
+    output logic        upd_valid_o,
+    input  logic        upd_ready_i,
+    output thb_upd_lu_t upd_o,
+
+    output logic busy_o
+);
+
+  `include "thb_assert.svh"
+
+  logic              [BatchCountW-1:0] pos_q;
+  logic              [       LbnW-1:0] next_lbn;
+  logic                                read;
+  logic              [  BatchIdxW-1:0] pos;
+  logic              [  BatchIdxW-1:0] next_pos;
+  logic                                batch_end;
+
+  logic                                mid_valid_q;
+  logic              [       LpnW-1:0] mid_lpn_q;
+  logic              [      SlotW-1:0] mid_slot_q;
+  logic                                mid_last_q;
+  logic                                mid_move;
+
+  logic                                out_valid_q;
+  thb_upd_lu_t                         out_q;
+  logic                                out_free;
+  thb_upd_lu_t                         out_d;
+  thb_packer_reloc_t                   reloc;
+
+  // Bank of an array index; with one bank every index is 0
+  function automatic logic [BankW-1:0] bank_at(logic [BankW-1:0] bank);
+    return (Banks > 1) ? bank : '0;
+  endfunction
+
+  assign out_free  = !out_valid_q || upd_ready_i;
+  assign mid_move  = mid_valid_q && out_free;
+
+  assign next_lbn  = keys_i[bank_at(bank_i)][next_pos].lpn[LpnW-1:PosW];
+
+  // Read stage
+  assign pos       = BatchIdxW'(pos_q);
+  assign next_pos  = pos + 1'b1;
+  assign batch_end = (pos_q + 1'b1 == count_i);
+  assign read      = ready_i && (pos_q < count_i) && (!mid_valid_q || out_free);
+  assign re_o      = read;
+  assign done_o    = read && batch_end;
+
+  always_comb begin
+    logic [RegionW+BatchIdxW-1:0] wide;
+    wide    = {region_i, keys_i[bank_at(bank_i)][pos].idx};
+    raddr_o = PayAddrW'(wide);
+  end
+
+  // The bank is the top address bit, dropped by the cast when there is one bank
+  assign pua_raddr_o = PuAddrW'({bank_i, place_i[bank_at(bank_i)][pos].pu});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q <= '0;
+    end else if (done_o) begin
+      pos_q <= '0;
+    end else if (read) begin
+      pos_q <= pos_q + 1'b1;
+    end
+  end
+
+  // Placement stage; the LB ends where the next LU's LBN differs
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mid_valid_q <= 1'b0;
+    end else if (read) begin
+      mid_valid_q <= 1'b1;
+    end else if (mid_move) begin
+      mid_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read) begin
+      mid_lpn_q  <= keys_i[bank_at(bank_i)][pos].lpn;
+      mid_slot_q <= place_i[bank_at(bank_i)][pos].slot;
+      mid_last_q <= batch_end || (next_lbn != keys_i[bank_at(bank_i)][pos].lpn[LpnW-1:PosW]);
+    end
+  end
+
+  // Output register
+  assign reloc = thb_packer_reloc_t'(RelocPayloadW'(rdata_i));
+
+  always_comb begin
+    out_d        = '0;
+    out_d.stream = Stream;
+    out_d.last   = mid_last_q;
+    out_d.lpn    = mid_lpn_q;
+    out_d.pua    = pua_rdata_i;
+    out_d.slot   = mid_slot_q;
+    if (Stream == StreamHost) begin
+      out_d.tag      = TagW'(rdata_i);
+      out_d.src_pua  = PuaNull;
+      out_d.src_slot = '0;
+    end else begin
+      out_d.src_pua  = reloc.src_pua;
+      out_d.src_slot = reloc.src_slot;
+      if (Stream == StreamScrub) begin
+        out_d.scrub_dir = reloc.scrub_dir;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q <= mid_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mid_move) begin
+      out_q <= out_d;
+    end
+  end
+
+  assign upd_valid_o = out_valid_q;
+  assign upd_o       = out_q;
+  assign busy_o      = ready_i || mid_valid_q || out_valid_q;
+
+
+  // Assertions
+  `THB_ASSERT_HANDSHAKE(upd_handshake, upd_valid_o, upd_ready_i, upd_o)
+  `THB_ASSERT(pos_bound, pos_q <= BatchCountW'(BatchLus))
+  `THB_ASSERT(ready_in_batch, ready_i |-> pos_q < count_i)
+  `THB_ASSERT(ordered, read && mid_valid_q && (pos_q != '0) |-> mid_lpn_q <= keys_i[bank_at(bank_i
+                       )][pos].lpn)
+
+endmodule

@@ -1,0 +1,708 @@
+// One write stream of the packer
+//
+// LUs are sorted into the open batch, which is handed whole to a free bank
+// when it closes. Each bank then goes through three steps in close order: the
+// packing rule assigns every LU its PU, slot and offset, the PUs are programmed
+// through the stream's open PB, and once all of them completed the batch is
+// sent out in LB groups and the bank is free again. Completions turn into block
+// table operations on the way.
+module thb_packer_stream
+  import thb_pkg::*;
+  import thb_packer_pkg::*;
+#(
+    parameter int unsigned Banks    = 1,
+    parameter int unsigned BankBase = 0,
+    parameter thb_stream_e Stream   = StreamHost,
+    parameter int unsigned PayloadW = TagW,
+
+    localparam int unsigned RegionW = $clog2(Banks + 1),
+    localparam int unsigned PayAddrW = $clog2((Banks + 1) * BatchLus),
+    localparam int unsigned PuAddrW = $clog2(Banks * BatchLus),
+    localparam int unsigned Tags = Banks * Window
+) (
+    input logic clk_i,
+    input logic clk_free_i,
+    input logic rst_ni,
+
+    // LUs in
+    input  logic                 lu_valid_i,
+    output logic                 lu_ready_o,
+    input  logic [     LpnW-1:0] lu_lpn_i,
+    input  logic [CompSizeW-1:0] lu_size_i,
+    input  logic                 lu_lb_last_i,
+    input  logic [ PayloadW-1:0] lu_payload_i,
+
+    // Close requests (flush, timeout, checkpoint) and sorter state
+    input  logic close_req_i,
+    output logic close_o,
+    output logic insert_o,
+    output logic nonempty_o,
+    output logic pending_o,
+
+    // Block table
+    output logic          pb_req_valid_o,
+    input  logic          pb_req_ready_i,
+    input  logic          pb_gnt_valid_i,
+    input  thb_pb_grant_t pb_gnt_i,
+    output logic          blk_valid_o,
+    input  logic          blk_ready_i,
+    output thb_blk_op_t   blk_o,
+
+    // Programs and completions
+    output logic             cmd_valid_o,
+    input  logic             cmd_ready_i,
+    output thb_packer_prog_t cmd_o,
+    input  logic             cpl_valid_i,
+    input  logic             cpl_ready_i,
+    output logic             cpl_ready_o,
+    input  thb_packer_cpl_t  cpl_i,
+    output logic             fail_o,
+
+    // LB groups
+    output logic        upd_valid_o,
+    input  logic        upd_ready_i,
+    output thb_upd_lu_t upd_o,
+
+    output logic idle_o,
+    output logic busy_o
+);
+
+  `include "thb_assert.svh"
+
+  localparam logic [BatchCountW-1:0] FullCount = BatchCountW'(BatchLus);
+  localparam int unsigned BlkDepth = 4;
+  localparam int unsigned BlkLevelW = $clog2(BlkDepth + 1);
+
+  // Sorter
+  thb_packer_key_t                     sort_keys        [BatchLus];
+  logic              [BatchCountW-1:0] sort_count;
+  logic              [  BatchIdxW-1:0] insert_idx;
+  logic                                sort_ready;
+  logic                                sort_holding;
+  logic                                close_fire;
+  logic              [    RegionW-1:0] sort_region_q;
+
+  // Banks
+  thb_packer_key_t                     bank_keys_q      [   Banks] [BatchLus];
+  thb_packer_place_t                   place_q          [   Banks] [BatchLus];
+  thb_packer_pu_t                      pus_q            [   Banks] [BatchLus];
+  logic              [      Banks-1:0] bank_busy_q;
+  logic              [      Banks-1:0] assign_done_q;
+  logic              [BatchCountW-1:0] bank_count_q     [   Banks];
+  logic              [    RegionW-1:0] bank_region_q    [   Banks];
+  logic              [BatchCountW-1:0] assigned_q       [   Banks];
+  logic              [BatchCountW-1:0] ok_q             [   Banks];
+  logic              [      BankW-1:0] close_bank_q;
+  logic              [      BankW-1:0] assign_bank_q;
+  logic              [      BankW-1:0] out_bank_q;
+  logic                                close_bank_free;
+  logic                                walk_busy;
+  logic              [BatchCountW-1:0] walk_count;
+  logic                                out_bank_busy;
+  logic              [BatchCountW-1:0] out_ok;
+  logic              [BatchCountW-1:0] out_assigned;
+
+  // Packing walk
+  logic              [BatchCountW-1:0] walk_pos_q;
+  logic                                walk_read;
+  logic                                pack_valid_q;
+  logic              [  BatchIdxW-1:0] pack_pos_q;
+  logic              [  CompSizeW-1:0] pack_size_q;
+  logic                                pack_lb_last_q;
+  logic                                pack_end_q;
+  logic              [      FillW-1:0] fill_q;
+  logic              [  OobCountW-1:0] fill_count_q;
+  logic              [  BatchIdxW-1:0] fill_pu_q;
+  logic              [  BatchIdxW-1:0] fill_pu_next_q;
+  logic              [BatchCountW-1:0] assigned_now;
+  logic              [  BatchIdxW-1:0] fill_pu_next2_q;
+  logic              [  BatchIdxW-1:0] walk_pos;
+  logic              [  BatchIdxW-1:0] walk_next;
+  logic              [  CompSizeW-1:0] walk_size;
+  logic              [  CompSizeW-1:0] walk_size_b;
+  logic                                pack_b_valid_q;
+  logic              [  CompSizeW-1:0] pack_b_size_q;
+  logic                                pack_b_lb_last_q;
+  logic              [        FillW:0] pack_pair_sum_q;
+  logic                                pack_first;
+  logic                                write_valid_q;
+  logic                                write_end_q;
+  logic              [BatchCountW-1:0] write_assigned_q;
+  logic              [  BatchIdxW-1:0] write_pos_q;
+  logic              [  BatchIdxW-1:0] write_pos_b;
+  logic                                write_b_valid_q;
+  thb_packer_place_t                   write_place_q;
+  thb_packer_place_t                   write_place_b_q;
+  logic              [   BatchLus-1:0] write_pu_a_q;
+  logic              [   BatchLus-1:0] write_pu_b_q;
+  logic                                write_new_a_q;
+  logic              [  OobCountW-1:0] write_count_a_q;
+  logic              [        FillW:0] fill_sum_b;
+  logic                                new_pu_b;
+  logic                                join_b;
+  logic                                start_b;
+  logic              [BatchCountW-1:0] pu_base;
+  logic              [BatchCountW-1:0] pu_step          [       4];
+  logic              [BatchCountW-1:0] pu_step1         [       4];
+  logic              [BatchCountW-1:0] pu_step2         [       4];
+  logic              [            1:0] step_a;
+  logic              [            1:0] step_b;
+  logic              [            1:0] step_open;
+  logic              [  BatchIdxW-1:0] pack_pu_b;
+  logic              [      FillW-1:0] fill_a;
+  logic              [  OobCountW-1:0] count_a;
+  logic              [   BatchLus-1:0] pu_write_a;
+  logic              [   BatchLus-1:0] pu_write_b;
+  logic                                prev_lb_last_q;
+  logic                                new_pu;
+  logic              [        FillW:0] fill_sum;
+  logic              [  BatchIdxW-1:0] pack_pu;
+
+  // Payload RAMs, one read port for issue and one for output
+  logic                                payload_we;
+  logic              [   PayAddrW-1:0] payload_waddr;
+  logic                                issue_re;
+  logic              [   PayAddrW-1:0] issue_raddr;
+  logic              [   PayloadW-1:0] issue_rdata;
+  logic                                out_re;
+  logic              [   PayAddrW-1:0] out_raddr;
+  logic              [   PayloadW-1:0] out_rdata;
+
+  // Issue, PB and output
+  logic                                pb_ok;
+  logic              [       PuaW-1:0] pb_pua;
+  logic              [    SerialW-1:0] pb_serial;
+  logic                                pb_take;
+  logic                                pua_we;
+  logic              [    PuAddrW-1:0] pua_waddr;
+  logic              [    PuAddrW-1:0] pua_raddr;
+  logic              [       PuaW-1:0] pua_rdata;
+  logic              [      BankW-1:0] pua_bank;
+  logic              [  BatchIdxW-1:0] pua_pu;
+  logic                                cpl_take;
+  logic              [       PbnW-1:0] cpl_pbn;
+  logic              [  OobCountW-1:0] cpl_count;
+  logic              [      BankW-1:0] cpl_bank;
+  logic                                cpl_ok;
+  logic              [       Tags-1:0] flight;
+  logic              [       PbnW-1:0] flight_pbn       [    Tags];
+  logic                                new_bad;
+  logic                                close_valid;
+  logic                                close_take;
+  logic              [       PbnW-1:0] close_pbn;
+  logic                                pb_empty;
+  logic                                out_ready_q;
+  logic                                out_done;
+  logic                                issue_busy;
+  logic                                out_busy;
+  logic                                work;
+
+  // Block operations
+  logic                                blk_push;
+  thb_blk_op_t                         blk_in;
+  logic              [  BlkLevelW-1:0] blk_level;
+  logic                                blk_space;
+  logic                                blk_push_ready;
+
+  // Bank of an array index; with one bank every index is 0
+  function automatic logic [BankW-1:0] bank_at(logic [BankW-1:0] bank);
+    return (Banks > 1) ? bank : '0;
+  endfunction
+
+  function automatic logic [BankW-1:0] next_bank(logic [BankW-1:0] bank);
+    return (32'(bank) == Banks - 1) ? '0 : bank + 1'b1;
+  endfunction
+
+  // Sorter
+  thb_packer_sort u_sort (
+      .clk_i,
+      .clk_free_i,
+      .rst_ni,
+      .in_valid_i  (lu_valid_i),
+      .in_ready_o  (sort_ready),
+      .in_lpn_i    (lu_lpn_i),
+      .in_size_i   (lu_size_i),
+      .in_lb_last_i(lu_lb_last_i),
+      .insert_o    (insert_o),
+      .insert_idx_o(insert_idx),
+      .holding_o   (sort_holding),
+      .close_i     (close_fire),
+      .keys_o      (sort_keys),
+      .count_o     (sort_count)
+  );
+
+  assign lu_ready_o = sort_ready;
+  assign nonempty_o = (sort_count != '0);
+  assign pending_o = nonempty_o || sort_holding;
+  assign close_bank_free = !bank_busy_q[bank_at(close_bank_q)];
+  assign close_fire = nonempty_o && close_bank_free && ((sort_count == FullCount) || close_req_i);
+  assign close_o = close_fire;
+
+  // Payload copies, written at insert
+  assign payload_we = insert_o;
+  always_comb begin
+    logic [RegionW+BatchIdxW-1:0] wide;
+    wide          = {sort_region_q, insert_idx};
+    payload_waddr = PayAddrW'(wide);
+  end
+
+  logic [PayloadW-1:0] payload_q;
+  always_ff @(posedge clk_free_i) begin
+    if (lu_valid_i && lu_ready_o) begin
+      payload_q <= lu_payload_i;
+    end
+  end
+
+  thb_ram_1r1w #(
+      .Depth(2 ** PayAddrW),
+      .Width(PayloadW)
+  ) u_issue_payload (
+      .clk_i,
+      .re_i   (issue_re),
+      .raddr_i(issue_raddr),
+      .rdata_o(issue_rdata),
+      .we_i   (payload_we),
+      .waddr_i(payload_waddr),
+      .wdata_i(payload_q)
+  );
+
+  thb_ram_1r1w #(
+      .Depth(2 ** PayAddrW),
+      .Width(PayloadW)
+  ) u_out_payload (
+      .clk_i,
+      .re_i   (out_re),
+      .raddr_i(out_raddr),
+      .rdata_o(out_rdata),
+      .we_i   (payload_we),
+      .waddr_i(payload_waddr),
+      .wdata_i(payload_q)
+  );
+
+  // Bank state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_busy_q   <= '0;
+      assign_done_q <= '0;
+      close_bank_q  <= '0;
+      assign_bank_q <= '0;
+      out_bank_q    <= '0;
+      sort_region_q <= '0;
+      for (int b = 0; b < Banks; b++) begin
+        bank_count_q[b]  <= '0;
+        bank_region_q[b] <= '0;
+        assigned_q[b]    <= '0;
+      end
+    end else begin
+      // Close into a free bank
+      if (close_fire) begin
+        bank_busy_q[bank_at(close_bank_q)] <= 1'b1;
+        assign_done_q[bank_at(close_bank_q)] <= 1'b0;
+        bank_count_q[bank_at(close_bank_q)] <= sort_count;
+        bank_region_q[bank_at(close_bank_q)] <= sort_region_q;
+        assigned_q[bank_at(close_bank_q)] <= '0;
+        close_bank_q <= next_bank(close_bank_q);
+        sort_region_q <= (32'(sort_region_q) == Banks) ? '0 : sort_region_q + 1'b1;
+      end
+
+      // Packing walk, write stage: PUs before the open one are final
+      if (write_valid_q) begin
+        assigned_q[bank_at(assign_bank_q)] <= write_assigned_q;
+        if (write_end_q) begin
+          assign_done_q[bank_at(assign_bank_q)] <= 1'b1;
+          assign_bank_q                         <= next_bank(assign_bank_q);
+        end
+      end
+
+      // Batch sent
+      if (out_done) begin
+        bank_busy_q[bank_at(out_bank_q)] <= 1'b0;
+        out_bank_q                       <= next_bank(out_bank_q);
+      end
+    end
+  end
+
+  // Completed programs, counted on the free clock with the completions
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int b = 0; b < Banks; b++) begin
+        ok_q[b] <= '0;
+      end
+    end else begin
+      if (close_fire) begin
+        ok_q[bank_at(close_bank_q)] <= '0;
+      end
+      if (cpl_take && cpl_ok) begin
+        ok_q[bank_at(cpl_bank)] <= ok_q[bank_at(cpl_bank)] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (close_fire) begin
+      bank_keys_q[bank_at(close_bank_q)] <= sort_keys;
+    end
+  end
+
+  // Packing walk, read stage: two LUs per cycle
+  assign walk_busy = bank_busy_q[bank_at(assign_bank_q)] && !assign_done_q[bank_at(assign_bank_q)];
+  assign walk_count = bank_count_q[bank_at(assign_bank_q)];
+  assign walk_read = walk_busy && (walk_pos_q < walk_count);
+  assign walk_pos = BatchIdxW'(walk_pos_q);
+  assign walk_next = walk_pos + 1'b1;
+  assign walk_size = bank_keys_q[bank_at(assign_bank_q)][walk_pos].size;
+  assign walk_size_b = bank_keys_q[bank_at(assign_bank_q)][walk_next].size;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_pos_q   <= '0;
+      pack_valid_q <= 1'b0;
+    end else begin
+      pack_valid_q <= walk_read;
+      if (write_valid_q && write_end_q) begin
+        walk_pos_q <= '0;
+      end else if (walk_read) begin
+        walk_pos_q <= walk_pos_q + BatchCountW'(2);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (walk_read) begin
+      pack_pos_q <= walk_pos;
+      pack_size_q <= walk_size;
+      pack_lb_last_q <= bank_keys_q[bank_at(assign_bank_q)][walk_pos].lb_last;
+      pack_b_valid_q <= (walk_pos_q + 1'b1 < walk_count);
+      pack_b_size_q <= walk_size_b;
+      pack_pair_sum_q <= (FillW + 1)'(walk_size) + (FillW + 1)'(walk_size_b);
+      pack_end_q <= (walk_pos_q + BatchCountW'(2) >= walk_count);
+      pack_b_lb_last_q <= bank_keys_q[bank_at(assign_bank_q)][walk_next].lb_last;
+    end
+  end
+
+  // Packing rule: an LU joins the open PU when it fits whole. The second LU of
+  // a pair is judged against both outcomes of the first, whose sizes were
+  // summed in the read stage. Sums are one bit wider than a fill, since a full
+  // PU plus a whole LU reaches 8,192.
+  assign pack_first = (pack_pos_q == '0);
+  assign fill_sum = {1'b0, fill_q} + (FillW + 1)'(pack_size_q);
+  assign fill_sum_b = {1'b0, fill_q} + pack_pair_sum_q;
+  assign new_pu     = pack_first || (fill_sum > {1'b0, PuFill}) ||
+                      (fill_count_q == OobCountW'(MaxLusPerPu)) ||
+                      ((Stream == StreamScrub) && prev_lb_last_q);
+  assign new_pu_b   = ((Stream == StreamScrub) && pack_lb_last_q) ||
+                      (new_pu ? (pack_pair_sum_q > {1'b0, PuFill}) :
+                                ((fill_sum_b > {1'b0, PuFill}) ||
+                                 (fill_count_q == OobCountW'(MaxLusPerPu - 1))));
+  assign join_b = pack_b_valid_q && !new_pu_b;
+  assign start_b = pack_b_valid_q && new_pu_b;
+
+  // PU numbers: every number a pair can reach is formed from registers, and
+  // the two packing decisions only pick among them. The first pair starts
+  // below PU 0.
+  assign pu_base = pack_first ? '1 : {1'b0, fill_pu_q};
+  for (genvar k = 0; k < 4; k++) begin : g_pu_step
+    assign pu_step[k]  = pu_base + BatchCountW'(k);
+    assign pu_step1[k] = pu_base + BatchCountW'(k + 1);
+    assign pu_step2[k] = pu_base + BatchCountW'(k + 2);
+  end
+
+  assign step_a    = new_pu ? 2'd1 : 2'd0;
+  assign step_b    = step_a + 2'(new_pu_b);
+  assign step_open = pack_b_valid_q ? step_b : step_a;
+  assign pack_pu   = BatchIdxW'(pu_step[step_a]);
+  assign pack_pu_b = BatchIdxW'(pu_step[step_b]);
+  assign fill_a    = new_pu ? FillW'(pack_size_q) : FillW'(fill_sum);
+  assign count_a   = new_pu ? OobCountW'(1) : fill_count_q + 1'b1;
+
+  // Final PU count: every PU below the open one, and the open one at the end
+  assign assigned_now = pack_end_q ? pu_step1[step_open] : pu_step[step_open];
+
+  // PU table writes, decoded from the open PU and the two after it
+  for (genvar j = 0; j < BatchLus; j++) begin : g_pu_write
+    logic at_base;
+    logic at_next;
+    logic at_next2;
+    assign at_base       = !pack_first && (fill_pu_q == BatchIdxW'(j));
+    assign at_next       = pack_first ? (j == 0) : (fill_pu_next_q == BatchIdxW'(j));
+    assign at_next2      = pack_first ? (j == 1) : (fill_pu_next2_q == BatchIdxW'(j));
+    assign pu_write_a[j] = new_pu ? at_next : at_base;
+    assign pu_write_b[j] = new_pu ? at_next2 : at_next;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q          <= '0;
+      fill_count_q    <= '0;
+      fill_pu_q       <= '0;
+      fill_pu_next_q  <= '0;
+      fill_pu_next2_q <= '0;
+      prev_lb_last_q  <= 1'b0;
+    end else if (pack_valid_q) begin
+      if (!pack_b_valid_q) begin
+        fill_q         <= fill_a;
+        fill_count_q   <= count_a;
+        prev_lb_last_q <= pack_lb_last_q;
+      end else begin
+        fill_q         <= new_pu_b ? FillW'(pack_b_size_q) :
+                          (new_pu ? FillW'(pack_pair_sum_q) : FillW'(fill_sum_b));
+        fill_count_q <= new_pu_b ? OobCountW'(1) : count_a + 1'b1;
+        prev_lb_last_q <= pack_b_lb_last_q;
+      end
+      fill_pu_q       <= BatchIdxW'(pu_step[step_open]);
+      fill_pu_next_q  <= BatchIdxW'(pu_step1[step_open]);
+      fill_pu_next2_q <= BatchIdxW'(pu_step2[step_open]);
+    end
+  end
+
+  // Write stage: the decisions are registered first, so that their fan-out to
+  // the placement and PU tables starts from flops. Packed PUs become visible to
+  // the issue step in the same cycle as their table entries.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= pack_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pack_valid_q) begin
+      write_end_q <= pack_end_q;
+      write_assigned_q <= assigned_now;
+      write_pos_q <= pack_pos_q;
+      write_b_valid_q <= pack_b_valid_q;
+      write_place_q <= '{
+          pu: pack_pu,
+          slot: new_pu ? '0 : SlotW'(fill_count_q),
+          offset: new_pu ? '0 : OobOffsetW'(fill_q)
+      };
+      write_place_b_q <= '{
+          pu: pack_pu_b,
+          slot: new_pu_b ? '0 : SlotW'(count_a),
+          offset: new_pu_b ? '0 : OobOffsetW'(fill_a)
+      };
+      write_pu_a_q <= pu_write_a;
+      write_pu_b_q <= start_b ? pu_write_b : '0;
+      write_new_a_q <= new_pu;
+      write_count_a_q <= join_b ? count_a + 1'b1 : count_a;
+    end
+  end
+
+  assign write_pos_b = write_pos_q + 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    if (write_valid_q) begin
+      place_q[bank_at(assign_bank_q)][write_pos_q] <= write_place_q;
+      if (write_b_valid_q) begin
+        place_q[bank_at(assign_bank_q)][write_pos_b] <= write_place_b_q;
+      end
+      for (int j = 0; j < BatchLus; j++) begin
+        if (write_pu_b_q[j]) begin
+          pus_q[bank_at(assign_bank_q)][j].first <= write_pos_b;
+          pus_q[bank_at(assign_bank_q)][j].count <= OobCountW'(1);
+        end else if (write_pu_a_q[j]) begin
+          if (write_new_a_q) begin
+            pus_q[bank_at(assign_bank_q)][j].first <= write_pos_q;
+          end
+          pus_q[bank_at(assign_bank_q)][j].count <= write_count_a_q;
+        end
+      end
+    end
+  end
+
+  // PU table of programmed locations, written at issue and read by the output
+  // The bank is the top address bit, dropped by the cast when there is one bank
+  assign pua_waddr = PuAddrW'({pua_bank, pua_pu});
+
+  thb_ram_1r1w #(
+      .Depth(Banks * BatchLus),
+      .Width(PuaW)
+  ) u_pua (
+      .clk_i,
+      .re_i   (out_re),
+      .raddr_i(pua_raddr),
+      .rdata_o(pua_rdata),
+      .we_i   (pua_we),
+      .waddr_i(pua_waddr),
+      .wdata_i(pb_pua)
+  );
+
+  // Program issue
+  thb_packer_issue #(
+      .Banks   (Banks),
+      .BankBase(BankBase),
+      .Stream  (Stream),
+      .PayloadW(PayloadW)
+  ) u_issue (
+      .clk_i,
+      .clk_free_i,
+      .rst_ni,
+      .close_i      (close_fire),
+      .close_bank_i (close_bank_q),
+      .bank_busy_i  (bank_busy_q),
+      .assign_done_i(assign_done_q),
+      .assigned_i   (assigned_q),
+      .region_i     (bank_region_q),
+      .keys_i       (bank_keys_q),
+      .place_i      (place_q),
+      .pus_i        (pus_q),
+      .re_o         (issue_re),
+      .raddr_o      (issue_raddr),
+      .rdata_i      (issue_rdata),
+      .pb_ok_i      (pb_ok),
+      .pb_pua_i     (pb_pua),
+      .pb_serial_i  (pb_serial),
+      .pb_take_o    (pb_take),
+      .pua_we_o     (pua_we),
+      .pua_bank_o   (pua_bank),
+      .pua_pu_o     (pua_pu),
+      .cmd_valid_o,
+      .cmd_ready_i,
+      .cmd_o,
+      .cpl_valid_i,
+      .cpl_i,
+      .cpl_take_i   (cpl_take),
+      .cpl_pbn_o    (cpl_pbn),
+      .cpl_count_o  (cpl_count),
+      .cpl_bank_o   (cpl_bank),
+      .flight_o     (flight),
+      .flight_pbn_o (flight_pbn),
+      .busy_o       (issue_busy)
+  );
+
+  // Open PB
+  assign work = nonempty_o || (bank_busy_q != '0);
+
+  thb_packer_pb #(
+      .Tags(Tags)
+  ) u_pb (
+      .clk_i        (clk_free_i),
+      .rst_ni,
+      .work_i       (work),
+      .req_valid_o  (pb_req_valid_o),
+      .req_ready_i  (pb_req_ready_i),
+      .gnt_valid_i  (pb_gnt_valid_i),
+      .gnt_i        (pb_gnt_i),
+      .ok_o         (pb_ok),
+      .pua_o        (pb_pua),
+      .serial_o     (pb_serial),
+      .take_i       (pb_take),
+      .fail_i       (cpl_take && !cpl_ok),
+      .fail_pbn_i   (cpl_pbn),
+      .new_bad_o    (new_bad),
+      .flight_i     (flight),
+      .flight_pbn_i (flight_pbn),
+      .close_valid_o(close_valid),
+      .close_take_i (close_take),
+      .close_pbn_o  (close_pbn),
+      .empty_o      (pb_empty)
+  );
+
+  // Block operations: a BlkClose goes ahead of a completion. Completions, the
+  // FIFO and the PB logic run on the free clock, so that none of them wakes
+  // the engine.
+  assign blk_space   = (blk_level != BlkLevelW'(BlkDepth));
+  assign close_take  = close_valid && blk_space;
+  assign cpl_ok      = (cpl_i.status == FlashOk);
+  assign cpl_take    = cpl_valid_i && cpl_ready_i;
+  assign cpl_ready_o = blk_space && !close_take;
+  assign fail_o      = cpl_take && !cpl_ok;
+
+  always_comb begin
+    blk_push     = 1'b0;
+    blk_in       = '0;
+    blk_in.count = PbLuCountW'(cpl_count);
+    blk_in.pbn   = cpl_pbn;
+    if (close_take) begin
+      blk_push     = 1'b1;
+      blk_in.op    = BlkClose;
+      blk_in.pbn   = close_pbn;
+      blk_in.count = '0;
+    end else if (cpl_take && cpl_ok) begin
+      blk_push  = 1'b1;
+      blk_in.op = BlkProgrammed;
+    end else if (cpl_take && new_bad) begin
+      blk_push     = 1'b1;
+      blk_in.op    = BlkBad;
+      blk_in.count = '0;
+    end
+  end
+
+  thb_fifo #(
+      .T    (thb_blk_op_t),
+      .Depth(BlkDepth)
+  ) u_blk_fifo (
+      .clk_i       (clk_free_i),
+      .rst_ni,
+      .push_valid_i(blk_push),
+      .push_ready_o(blk_push_ready),
+      .push_i      (blk_in),
+      .pop_valid_o (blk_valid_o),
+      .pop_ready_i (blk_ready_i),
+      .pop_o       (blk_o),
+      .level_o     (blk_level)
+  );
+
+  // Group output of the oldest batch
+  assign out_bank_busy = bank_busy_q[bank_at(out_bank_q)] && assign_done_q[bank_at(out_bank_q)];
+  assign out_ok        = ok_q[bank_at(out_bank_q)];
+  assign out_assigned  = assigned_q[bank_at(out_bank_q)];
+
+  // A batch whose programs all completed is flagged from a register, which keeps
+  // the bank selects off the enable. The flag drops as the last LU is read.
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_ready_q <= 1'b0;
+    end else begin
+      out_ready_q <= !out_done && out_bank_busy && (out_ok == out_assigned);
+    end
+  end
+
+  thb_packer_out #(
+      .Banks   (Banks),
+      .Stream  (Stream),
+      .PayloadW(PayloadW)
+  ) u_out (
+      .clk_i,
+      .rst_ni,
+      .bank_i     (out_bank_q),
+      .ready_i    (out_ready_q),
+      .count_i    (bank_count_q[bank_at(out_bank_q)]),
+      .region_i   (bank_region_q[bank_at(out_bank_q)]),
+      .keys_i     (bank_keys_q),
+      .place_i    (place_q),
+      .done_o     (out_done),
+      .re_o       (out_re),
+      .raddr_o    (out_raddr),
+      .rdata_i    (out_rdata),
+      .pua_raddr_o(pua_raddr),
+      .pua_rdata_i(pua_rdata),
+      .upd_valid_o,
+      .upd_ready_i,
+      .upd_o,
+      .busy_o     (out_busy)
+  );
+
+  assign idle_o = !nonempty_o && !sort_holding && (bank_busy_q == '0) && pb_empty && !blk_valid_o &&
+                  !cmd_valid_o && !upd_valid_o;
+  assign busy_o = insert_o || close_fire || walk_read || pack_valid_q || write_valid_q ||
+      issue_busy || out_busy;
+
+  // Assertions
+  `THB_ASSERT_CLK(blk_handshake, blk_valid_o && !blk_ready_i |=> blk_valid_o && $stable(blk_o),
+                  clk_free_i, rst_ni)
+  `THB_ASSERT_CLK(blk_no_overflow, blk_push |-> blk_space && blk_push_ready, clk_free_i, rst_ni)
+  `THB_ASSERT(pu_fill, pack_valid_q |-> 32'(fill_a) <= PuBytes)
+  `THB_ASSERT(pu_fill_b, pack_valid_q && join_b |-> 32'(fill_a) + 32'(pack_b_size_q) <= PuBytes)
+  `THB_ASSERT(pu_count, pack_valid_q |-> new_pu || (fill_count_q < OobCountW'(MaxLusPerPu)))
+  `THB_ASSERT(pu_count_b, pack_valid_q && join_b |-> count_a < OobCountW'(MaxLusPerPu))
+  `THB_ASSERT(whole_pu_alone, pack_valid_q && (pack_size_q == CompSizeW'(PuBytes)) |-> new_pu)
+  `THB_ASSERT(whole_pu_alone_b,
+              pack_valid_q && pack_b_valid_q && (pack_b_size_q == CompSizeW'(PuBytes)) |-> new_pu_b)
+  `THB_ASSERT(batch_bound, close_fire |-> sort_count <= FullCount)
+  `THB_ASSERT_CLK(cpl_in_batch, cpl_valid_i |-> bank_busy_q[bank_at(cpl_bank)], clk_free_i, rst_ni)
+  `THB_ASSERT_CLK(ok_bound, cpl_take && cpl_ok |-> ok_q[bank_at(cpl_bank)] < FullCount, clk_free_i,
+                  rst_ni)
+
+endmodule
