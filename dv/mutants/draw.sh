@@ -9,8 +9,9 @@ shift 4
 files=("$@")
 
 # Operators, tried in this order; the first whose text occurs in the line is used
-old_text=('==' '!=' '&&' '||' ' < ' ' > ' '+ 1' '- 1' "1'b1" "1'b0" ' & ' ' | ' "'1" "'0" '~' '(!')
-new_text=('!=' '==' '||' '&&' ' <= ' ' >= ' '+ 2' '- 2' "1'b0" "1'b1" ' | ' ' & ' "'0" "'1" '' '(')
+# (a sized literal is taken before '+ 1', so that 1'b1 never becomes 2'b1)
+old_text=('==' '!=' '&&' '||' ' < ' ' > ' "1'b1" "1'b0" '+ 1' '- 1' ' & ' ' | ' "'1" "'0" '~' '(!')
+new_text=('!=' '==' '||' '&&' ' <= ' ' >= ' "1'b0" "1'b1" '+ 2' '- 2' ' | ' ' & ' "'0" "'1" '' '(')
 
 control_re='if \(|case|state|valid|ready|grant|_en|busy|full|empty|hit|miss|lock|excl'
 skip_re='^[[:space:]]*(//|$)|^[[:space:]]*(module|import|input|output|inout|parameter|localparam|typedef|logic|`|end|begin|else[[:space:]]*$)|THB_ASSERT|THB_COVER|[$]error|[$]fatal'
