@@ -52,10 +52,17 @@ depends on a valid. After each acceptance, and whenever the granted client has
 no command, the grant moves round-robin to the next client with a command,
 which takes effect in the next cycle. A client that holds its command is
 therefore taken within four acceptances, and one busy client alone can issue
-every cycle. The queue counts as full with two entries even when the port takes
-one in the same cycle, which keeps ``flash_cmd_ready_i`` off the clients'
-ready. With one entry waiting at the port the unit still moves one command per
-cycle.
+every cycle.
+
+Reset sets the grant to client 0, the packer. When several clients present a
+command in the first cycle after reset and hold it until it is taken, the
+packer's command is accepted first and the others follow round-robin, in the
+order of clients 1, 2 and 3. A client without a command is passed over, so
+with only GC and the checkpoint unit waiting, GC goes first.
+
+The queue counts as full with two entries even when the port takes one in the
+same cycle, which keeps ``flash_cmd_ready_i`` off the clients' ready. With one
+entry waiting at the port the unit still moves one command per cycle.
 
 A command accepted in cycle n is offered on ``flash_cmd_o`` in cycle n + 1 when
 the queue was empty. Every field passes unchanged apart from ``id``, which

@@ -91,8 +91,8 @@ Victim life cycle
      - OOB reads, lookups and relocations, until every unit has been read,
        every lookup answered and every relocation taken by the packer
    * - poll
-     - every 256 cycles, ``curpgs`` of the victim is read. At 0 the
-       relocations are resolved and the fence is taken.
+     - ``curpgs`` of the victim is read after each poll backoff (see
+       `Polls`_). At 0 the relocations are resolved and the fence is taken.
    * - fence
      - waits until every tag of the snapshot has been released
    * - erase
@@ -129,6 +129,25 @@ what an older copy of a rewritten LPN looks like.
 Lookups are sent only with a credit. The 16 credits cover lookups in flight and
 relocations in the queue, so every answer finds room and the response port
 never stalls. With a slow packer the credits, not the ids, limit the lookups.
+
+Polls
+~~~~~
+
+The relocations of a scan take a while to commit in the update engine, so
+``curpgs`` does not reach 0 at once. Instead of asking the block table every
+cycle, GC waits a poll backoff of 256 cycles before each ``curpgs`` request.
+The backoff starts when the scan ends, which is after the last OOB completion
+has been taken, the last background answer has been taken and the packer has
+taken the last relocation. It starts again with every answer that is not 0.
+
+Seen from the ports, ``pgs_req_valid_o`` therefore rises no earlier than 256
+cycles after the last of those scan events, and no earlier than 256 cycles
+after the previous ``pgs_rsp_valid_i``, so successive requests are at least
+256 cycles apart. For example, when the last relocation of a scan is taken in
+cycle 5,000, the first request comes in cycle 5,256 at the earliest, and when
+it is answered with 12 in cycle 5,270, the next request comes in cycle 5,526
+at the earliest. A rescan after ``StallPolls`` polls starts the rule over with
+its own scan events.
 
 Erase fence
 -----------
@@ -329,9 +348,9 @@ relocation only where the LU still resolves to its source. It checks that
 every LU that resolved to the victim at its lookup is relocated exactly once
 with the right source and size, that stale LUs are not relocated, that the
 erase comes only after ``curpgs`` reached 0 and every tag held at that moment
-was released, that a victim with a failed read or lookup is never erased, and
-that the block-table operation matches the erase status. The bench builds with
-``StallPolls`` 64.
+was released, that every ``curpgs`` request keeps the poll backoff, that a
+victim with a failed read or lookup is never erased, and that the block-table
+operation matches the erase status. The bench builds with ``StallPolls`` 64.
 
 .. list-table::
    :header-rows: 1
@@ -361,6 +380,9 @@ that the block-table operation matches the erase status. The bench builds with
      - no victim listed: retries with the clock mostly off
    * - ``reset``
      - reset in the middle of a victim, the victim is taken again after it
+   * - ``poll_backoff``
+     - slow relocation commits and lost groups, so every victim is polled
+       many times and scanned again
    * - ``perf``, ``slow_flash``
      - rate and parallelism with always-ready ports
    * - ``disabled``

@@ -6,6 +6,7 @@ module thb_flash_tb;
   localparam int UsedTags = 48;  // local tags 48 to 63 are never issued
   localparam int NumIds = 2 ** FlashCmdIdW;
   localparam int MaxCycles = 400000;
+  localparam int ResetGrant = 0;  // the packer
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -83,6 +84,10 @@ module thb_flash_tb;
   int first_cycle_offers = 0;
   int first_cycle_taken = 0;
   bit count_enable = 1'b0;
+
+  // Clients of the commands sent after a reset, in the order they left
+  bit watch_order = 1'b0;
+  int sent_order[$];
 
   function automatic void fail(string msg);
     $error("cycle %0d: %s", cycle, msg);
@@ -177,6 +182,9 @@ module thb_flash_tb;
           end
           if (seq_cpl.exists(int'(flash_cmd.id))) begin
             fail($sformatf("id %02x sent twice", flash_cmd.id));
+          end
+          if (watch_order) begin
+            sent_order.push_back(c);
           end
           seq_cpl[int'(flash_cmd.id)] = random_cpl(flash_cmd.id);
           seq_due[int'(flash_cmd.id)] = cycle + 1 + $urandom_range(max_delay);
@@ -383,25 +391,68 @@ module thb_flash_tb;
     rst_ni = 1'b1;
   endtask
 
-  // A command offered by every client in the first cycle after reset
-  task automatic first_cycle_access();
+  // Commands held from the first cycle after reset leave round-robin from the
+  // reset grant, skipping clients without one
+  function automatic void check_reset_order(logic [NumClients-1:0] offered);
+    int expected[$];
+    for (int step = 0; step < NumClients; step++) begin
+      int c;
+      c = (ResetGrant + step) % NumClients;
+      if (offered[c]) begin
+        expected.push_back(c);
+      end
+    end
+    if (sent_order.size() != expected.size()) begin
+      fail($sformatf(
+           "after reset, %0d commands left for %0d offered by clients %b",
+           sent_order.size(),
+           expected.size(),
+           offered
+           ));
+      return;
+    end
+    foreach (expected[i]) begin
+      if (sent_order[i] != expected[i]) begin
+        fail($sformatf(
+             "after reset, command %0d left from client %0d, expected client %0d (offered %b)",
+             i,
+             sent_order[i],
+             expected[i],
+             offered
+             ));
+      end
+    end
+  endfunction
+
+  // A command offered by every active client in the first cycle after reset
+  task automatic first_cycle_access(int take_cycles);
     int offers;
     int taken_before;
+    logic [NumClients-1:0] offered;
     @(negedge clk_i);
     rst_ni = 1'b0;
     unknown_sent = 0;
     unknown_seen = 0;
     run(2);
+    sent_order.delete();
+    watch_order = 1'b1;
     issue_percent = 100;
     rst_ni = 1'b1;
     @(posedge clk_i);
     #1;
-    offers = $countones(cmd_valid);
+    offered = cmd_valid;
+    offers = $countones(offered);
     taken_before = commands;
     issue_percent = 0;
-    run(8);
+    run(take_cycles);
     first_cycle_offers += offers;
     first_cycle_taken += commands - taken_before;
+
+    for (int i = 0; i < 200 && sent_order.size() < offers; i++) begin
+      @(negedge clk_i);
+    end
+    check_reset_order(offered);
+    watch_order = 1'b0;
   endtask
 
   initial begin
@@ -446,7 +497,7 @@ module thb_flash_tb;
         drain("after resets");
         port_ready_percent = 100;
         for (int round = 0; round < 10; round++) begin
-          first_cycle_access();
+          first_cycle_access(8);
         end
         if (first_cycle_offers != 40 || first_cycle_taken != 40) begin
           fail($sformatf(
@@ -456,6 +507,23 @@ module thb_flash_tb;
                ));
         end
         drain("first cycle");
+      end
+      "reset_order": begin
+        // Every client, then random sets of clients, with the port stalling
+        for (int round = 0; round < 40; round++) begin
+          client_active = round < 10 ? '1 : NumClients'($urandom_range(1, 2 ** NumClients - 1));
+          port_ready_percent = round < 5 ? 100 : $urandom_range(20, 100);
+          first_cycle_access(100);
+        end
+        client_active = '1;
+        if (first_cycle_taken != first_cycle_offers || first_cycle_offers < 70) begin
+          fail($sformatf(
+               "first cycle after reset: %0d offers, %0d taken",
+               first_cycle_offers,
+               first_cycle_taken
+               ));
+        end
+        drain("reset order");
       end
       "low_load": begin
         // About one command every 100 cycles, with prompt sequencers

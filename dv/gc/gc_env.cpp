@@ -189,6 +189,9 @@ void Env::Reset(int cycles) {
   std::fill(id_out_.begin(), id_out_.end(), false);
   victim_rsp_delay_ = -1;
   pgs_rsp_delay_ = -1;
+  pgs_req_prev_ = false;
+  scan_event_seen_ = false;
+  poll_answered_ = false;
   reads_out_ = 0;
   // The block table offers the victim in hand again
   if (current_ >= 0) {
@@ -316,6 +319,12 @@ void Env::Sample() {
     }
     victim_rsp_delay_ = -1;
   }
+  if (top_->pgs_req_valid_o && !pgs_req_prev_) CheckPoll();
+  pgs_req_prev_ = top_->pgs_req_valid_o;
+  if (top_->pgs_rsp_valid_i) {
+    poll_answered_ = true;
+    poll_answer_cycle_ = cycle_;
+  }
   if (top_->pgs_req_valid_o && pgs_ready_) {
     if (pgs_rsp_delay_ >= 0) Error("curpgs request while one is answered");
     pgs_pbn_ = top_->pgs_req_pbn_o;
@@ -345,6 +354,7 @@ void Env::Sample() {
     }
   }
   if (cpl_valid_ && top_->flash_cpl_ready_o) {
+    if (cpl_op_ == kOpReadOob) ScanEvent();
     tag_out_[cpl_tag_] = false;
     cpl_valid_ = false;
   }
@@ -361,6 +371,7 @@ void Env::Sample() {
     bg_pending_.push_back({cycle_ + static_cast<uint64_t>(Range(knobs.bg_lat_min, knobs.bg_lat_max)), id, lpn, 0});
   }
   if (rsp_valid_ && top_->bg_rsp_ready_o) {
+    ScanEvent();
     id_out_[rsp_id_] = false;
     rsp_valid_ = false;
   }
@@ -421,6 +432,7 @@ void Env::Settle() {
       }
       SetBits(w, cplbit::kStatus, 3, static_cast<uint64_t>(status));
       cpl_tag_ = p.id;
+      cpl_op_ = p.op;
       cpl_valid_ = true;
     }
   }
@@ -601,6 +613,7 @@ void Env::OnReloc() {
   Loc loc{src, slot};
   ++v->relocated[loc];
   v->last_reloc_cycle = cycle_;
+  ScanEvent();
   upd_queue_.push_back({cycle_ + static_cast<uint64_t>(Range(knobs.upd_delay_min, knobs.upd_delay_max)), lpn, loc});
 }
 
@@ -619,6 +632,40 @@ void Env::OnBlkOp() {
   const int expect = v->erase_fail ? kBlkBad : kBlkErased;
   if (op != expect) Error("block-table operation " + std::to_string(op) + ", expected " + std::to_string(expect));
   v->blk_op_seen = true;
+}
+
+void Env::ScanEvent() {
+  scan_event_seen_ = true;
+  scan_event_cycle_ = cycle_;
+  polled_since_scan_ = false;
+}
+
+// A new curpgs request must wait out the backoff after the scan's last port
+// event and after the previous answer
+void Env::CheckPoll() {
+  ++stats.polls;
+  if (scan_event_seen_) {
+    const uint64_t gap = cycle_ - scan_event_cycle_;
+    if (!polled_since_scan_) {
+      ++stats.polls_after_scan;
+      stats.min_scan_gap = std::min(stats.min_scan_gap, gap);
+    }
+    if (gap < kPollBackoff) {
+      Error("curpgs polled " + std::to_string(gap) +
+            " cycles after the scan's last OOB completion, lookup answer or relocation");
+    }
+  }
+  if (poll_answered_) {
+    const uint64_t gap = cycle_ - poll_answer_cycle_;
+    if (polled_since_scan_) {
+      ++stats.polls_after_answer;
+      stats.min_answer_gap = std::min(stats.min_answer_gap, gap);
+    }
+    if (gap < kPollBackoff) {
+      Error("curpgs polled " + std::to_string(gap) + " cycles after the previous answer");
+    }
+  }
+  polled_since_scan_ = true;
 }
 
 // Relocations of one scan against the lookups the front end answered

@@ -19,6 +19,7 @@ namespace gc {
 constexpr int kUnits = 1024;
 constexpr int kTags = 64;
 constexpr int kGcIds = 8;
+constexpr uint64_t kPollBackoff = 256;
 constexpr uint32_t kDestPbn = 0x100000;  // relocations and host writes land at and above this PB
 
 struct Knobs {
@@ -103,6 +104,8 @@ struct Stats {
   int max_reads_out = 0, max_lookups_out = 0;
   uint64_t sum_reads_out = 0, sum_lookups_out = 0, busy_cycles = 0;
   uint64_t scan_cycles = 0, scan_relocs = 0;
+  uint64_t polls = 0, polls_after_scan = 0, polls_after_answer = 0;
+  uint64_t min_scan_gap = UINT64_MAX, min_answer_gap = UINT64_MAX;
 };
 
 class Env {
@@ -155,6 +158,8 @@ class Env {
   void OnReloc();
   void OnBlkOp();
   void CheckScan(Victim& v, bool final);
+  void ScanEvent();
+  void CheckPoll();
   void StartScan(Victim& v);
   Victim* current();
   uint32_t PbOf(uint64_t pua) const { return static_cast<uint32_t>(pua >> 10); }
@@ -182,6 +187,7 @@ class Env {
   int victim_rsp_delay_ = -1;
   int pgs_rsp_delay_ = -1;
   uint32_t pgs_pbn_ = 0;
+  bool pgs_req_prev_ = false;
   bool victim_ready_ = false, pgs_ready_ = false, blk_ready_ = false;
   int erase_status_ = -1;  // status of the last erase of the current victim
 
@@ -191,6 +197,7 @@ class Env {
   bool cpl_valid_ = false;
   std::vector<uint32_t> cpl_words_;
   int cpl_tag_ = 0;
+  int cpl_op_ = 0;
   std::vector<bool> tag_out_;
   int reads_out_ = 0;
 
@@ -210,6 +217,10 @@ class Env {
     Loc src;
   };
   std::deque<Reloc> upd_queue_;
+
+  // Last scan event at the ports and last curpgs answer
+  bool scan_event_seen_ = false, poll_answered_ = false, polled_since_scan_ = false;
+  uint64_t scan_event_cycle_ = 0, poll_answer_cycle_ = 0;
 
   // Fence tags: held until hold_until, then released; the bit falls two cycles later
   std::vector<int> tag_state_;  // 0 low, 1 held, 2 released

@@ -235,6 +235,32 @@ bool Reset(const Args& a) {
   return Finish(env, "reset");
 }
 
+// Slow relocation commits keep curpgs above 0 for many polls, and lost groups
+// force rescans, each with its own first poll
+bool PollBackoff(const Args& a) {
+  Knobs k;
+  k.pgs_ready = 0.5;
+  k.pgs_delay_max = 20;
+  k.lu_ready = 0.7;
+  k.read_lat_max = 200;
+  k.upd_delay_min = 1000;
+  k.upd_delay_max = 6000;
+  k.p_upd_fail = 0.01;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  for (int i = 0; i < 3; ++i) env.AddVictim(850 + static_cast<uint32_t>(i));
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 4);
+  const auto& s = env.stats;
+  printf("poll_backoff: %llu polls, %llu first after a scan (closest %llu cycles), %llu after an answer "
+         "(closest %llu cycles)\n",
+         (unsigned long long)s.polls, (unsigned long long)s.polls_after_scan, (unsigned long long)s.min_scan_gap,
+         (unsigned long long)s.polls_after_answer, (unsigned long long)s.min_answer_gap);
+  Expect(env, s.polls_after_scan >= 3, "a first poll after every victim's scan");
+  Expect(env, s.polls_after_answer >= 10, "repeated polls of a victim");
+  return Finish(env, "poll_backoff");
+}
+
 // Always-ready environment: relocation rate and parallelism
 bool Perf(const Args& a) {
   Knobs k;
@@ -305,7 +331,8 @@ int main(int argc, char** argv) {
       {"basic", Basic},         {"random", Random},       {"races", Races},
       {"fence", Fence},         {"empty", Empty},         {"uncorrectable", Uncorrectable},
       {"erase_fail", EraseFail}, {"lookup_err", LookupErr}, {"update_fail", UpdateFail},
-      {"not_found", NotFound},  {"reset", Reset},         {"perf", Perf},
+      {"not_found", NotFound},  {"reset", Reset},         {"poll_backoff", PollBackoff},
+      {"perf", Perf},
       {"slow_flash", SlowFlash}, {"disabled", Disabled},
   };
   auto found = tests.find(test);
