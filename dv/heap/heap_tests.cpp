@@ -1,0 +1,532 @@
+// Heap allocator tests
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "Vtb_heap_top.h"
+#include "heap_bench.h"
+#include "verilated.h"
+
+using namespace thb;
+
+namespace {
+
+int g_argc;
+char** g_argv;
+uint64_t g_seed = 0;
+
+uint64_t seed_or(uint64_t own) { return g_seed ? g_seed : own; }
+
+Bench::Options busy_options(uint64_t seed, uint64_t heap_size) {
+  Bench::Options options;
+  options.seed = seed;
+  options.heap_size = heap_size;
+  options.dram.seed = seed;
+  options.dram.read_latency_min = 20;
+  options.dram.read_latency_max = 120;
+  options.dram.write_latency_min = 20;
+  options.dram.write_latency_max = 120;
+  options.dram.ar_ready = 0.7;
+  options.dram.aw_ready = 0.7;
+  options.dram.w_ready = 0.8;
+  options.dram.r_valid = 0.8;
+  options.dram.b_valid = 0.8;
+  return options;
+}
+
+// Random allocations and frees around a target number of live blocks, with
+// the occasional pin of a live or a free offset
+void random_traffic(Bench& bench, uint64_t cycles, size_t target, unsigned max_class, bool pins) {
+  uint64_t pin_until = 0;
+  bool pinned = false;
+  const uint64_t end = bench.now() + cycles;
+  uint32_t last_freed = 0;
+  bench.on_alloc = [&](uint32_t, unsigned, bool) {};
+  while (bench.now() < end) {
+    const size_t live = bench.model().live_count();
+    if (bench.queued() < 4 && bench.chance(0.25)) {
+      if (live < target && bench.chance(0.6)) {
+        bench.alloc(bench.pick_class(max_class));
+      } else if (live > 0) {
+        bench.free_random();
+      }
+    }
+    if (pins && !pinned && bench.chance(0.0005) && live > 0) {
+      // Either a live block, freed later, or one that was just freed
+      uint32_t offset = bench.model().live_at(bench.random() % live);
+      if (bench.chance(0.3) && last_freed != 0 && !bench.model().live(last_freed)) offset = last_freed;
+      bench.pin(offset);
+      if (bench.model().live(offset) && bench.chance(0.7)) {
+        bench.free_block(offset, bench.model().live_class(offset));
+      }
+      pinned = true;
+      pin_until = bench.now() + 500 + bench.random() % 2000;
+    }
+    if (pinned && bench.now() > pin_until) {
+      bench.unpin();
+      pinned = false;
+    }
+    if (live > 0 && bench.chance(0.01)) last_freed = bench.model().live_at(bench.random() % live);
+    bench.cycle();
+  }
+  if (pinned) bench.unpin();
+}
+
+void free_all(Bench& bench) {
+  std::vector<std::pair<uint32_t, unsigned>> blocks(bench.model().blocks().begin(), bench.model().blocks().end());
+  for (size_t index = blocks.size(); index > 1; --index) std::swap(blocks[index - 1], blocks[bench.random() % index]);
+  for (const auto& block : blocks) bench.free_block(block.first, block.second);
+  bench.drain();
+}
+
+void checkpoint(Bench& bench) {
+  bench.check(bench.spill(), "spill did not finish");
+  bench.flush_cache();
+  bench.check_dram();
+}
+
+void idle_enable(Bench& bench) {
+  bench.drain();
+  bench.run(16);
+  const uint64_t before = bench.heap_enable_cycles;
+  bench.run(500);
+  bench.check(bench.heap_enable_cycles == before,
+              "heap clock enable high on " + std::to_string(bench.heap_enable_cycles - before) + " idle cycles");
+}
+
+int test_random() {
+  Bench::Options options = busy_options(seed_or(1), 2ull << 20);
+  Bench bench("heap_random", options, g_argc, g_argv);
+  try {
+    bench.set_noise(0.3);
+    random_traffic(bench, 30000, 500, kTopClass, true);
+    bench.drain();
+    checkpoint(bench);
+    random_traffic(bench, 10000, 300, 5, true);
+    bench.drain();
+    checkpoint(bench);
+    bench.set_noise(0.0);
+    idle_enable(bench);
+    bench.check(bench.allocs_ok > 3000, "too few allocations: " + std::to_string(bench.allocs_ok));
+    bench.check(bench.allocs_failed == 0, "allocation failed on a heap with room");
+    std::printf("  allocations %llu, frees %llu, cache requests %llu, at most %u in flight\n",
+                static_cast<unsigned long long>(bench.allocs_ok), static_cast<unsigned long long>(bench.frees_accepted),
+                static_cast<unsigned long long>(bench.heap_requests), bench.heap_in_flight_max);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Space freed as 8 KiB blocks must serve 64-byte allocations once the bump
+// region is used up
+int test_split() {
+  constexpr unsigned kChunks = 16;
+  Bench::Options options = busy_options(seed_or(1), (kChunks + 1) * 8192ull);
+  Bench bench("heap_split", options, g_argc, g_argv);
+  try {
+    for (unsigned index = 0; index < kChunks; ++index) bench.alloc(kTopClass);
+    bench.drain();
+    bench.check(bench.allocs_ok == kChunks, "8 KiB allocations of the whole heap failed");
+    bench.alloc(kTopClass);
+    bench.drain();
+    bench.check(bench.allocs_failed == 1 && bench.exhausted_events == 1, "allocation past the heap did not fail");
+    free_all(bench);
+    for (unsigned index = 0; index < 2000; ++index) bench.alloc(2);
+    bench.drain();
+    bench.check(bench.allocs_failed == 1, "64-byte allocations failed with the heap free in 8 KiB blocks");
+    bench.check(bench.exhausted_events == 1, "heap_exhausted raised by the 64-byte allocations");
+    checkpoint(bench);
+    free_all(bench);
+    checkpoint(bench);
+    for (unsigned index = 0; index < kChunks; ++index) bench.alloc(kTopClass);
+    bench.drain();
+    bench.check(bench.allocs_failed == 1, "8 KiB blocks did not merge back");
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// A small heap filled until allocations fail, each failure checked against
+// the model, then recovery after frees
+int test_exhaust() {
+  constexpr unsigned kChunks = 8;
+  Bench::Options options = busy_options(seed_or(1), kChunks * 8192ull + 5000);
+  Bench bench("heap_exhaust", options, g_argc, g_argv);
+  try {
+    for (unsigned round = 0; round < 4; ++round) {
+      const uint64_t failed_before = bench.allocs_failed;
+      unsigned tries = 0;
+      while (bench.allocs_failed - failed_before < 30 && tries++ < 3000) {
+        bench.alloc(bench.pick_class(round == 3 ? kTopClass : 6));
+        bench.run(bench.random() % 8);
+        if (tries % 16 == 0) bench.drain();
+      }
+      bench.drain();
+      bench.check(bench.allocs_failed > failed_before, "the small heap never ran out");
+
+      // Free about half, then the heap must serve again
+      const size_t live = bench.model().live_count();
+      bench.free_random(static_cast<unsigned>(live / 2));
+      bench.drain();
+      const uint64_t ok_before = bench.allocs_ok;
+      for (unsigned index = 0; index < 8; ++index) bench.alloc(0);
+      bench.drain();
+      bench.check(bench.allocs_ok > ok_before, "no allocation after frees");
+    }
+    bench.check(bench.exhausted_events == bench.allocs_failed, "heap_exhausted pulses differ from failed responses");
+
+    // Everything freed merges back into whole chunks, the tail past the last
+    // whole chunk is never used
+    free_all(bench);
+    const uint64_t failed_before = bench.allocs_failed;
+    for (unsigned index = 0; index < kChunks; ++index) bench.alloc(kTopClass);
+    bench.drain();
+    bench.check(bench.allocs_failed == failed_before + 1,
+                "expected " + std::to_string(kChunks - 1) + " chunks and one failure, got " +
+                    std::to_string(bench.allocs_failed - failed_before) + " failures");
+    free_all(bench);
+    checkpoint(bench);
+    std::printf("  %llu allocations, %llu failed\n", static_cast<unsigned long long>(bench.allocs_ok),
+                static_cast<unsigned long long>(bench.allocs_failed));
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+int test_pin() {
+  Bench::Options options = busy_options(seed_or(1), 1ull << 20);
+  Bench bench("heap_pin", options, g_argc, g_argv);
+  try {
+    std::vector<uint32_t> returned;
+    bench.on_alloc = [&](uint32_t offset, unsigned, bool ok) {
+      if (ok) returned.push_back(offset);
+    };
+
+    // A live block pinned, then freed: held until unpin
+    for (unsigned index = 0; index < 40; ++index) bench.alloc(3);
+    bench.drain();
+    uint32_t target = bench.model().live_at(5);
+    bench.pin(target);
+    bench.run(2);
+    bench.free_block(target, 3);
+    bench.drain();
+    bench.check(bench.model().deferred_valid, "model did not hold the pinned block");
+    returned.clear();
+    for (unsigned index = 0; index < 300; ++index) {
+      bench.alloc(3);
+      if (index % 3 == 0) bench.free_random();
+    }
+    bench.drain();
+    bench.unpin();
+    bench.run(4);
+    returned.clear();
+    for (unsigned index = 0; index < 4; ++index) bench.alloc(3);
+    bench.drain();
+    bench.check(std::find(returned.begin(), returned.end(), target) != returned.end(),
+                "the unpinned block did not come back to the head cache");
+
+    // A free offset pinned: it must not be handed out until unpin
+    const uint32_t freed = bench.model().live_at(0);
+    const unsigned freed_class = bench.model().live_class(freed);
+    bench.free_block(freed, freed_class);
+    bench.drain();
+    bench.pin(freed);
+    bench.run(2);
+    for (unsigned index = 0; index < 50; ++index) bench.alloc(freed_class);
+    bench.drain();
+    bench.unpin();
+    bench.drain();
+
+    // A second pin releases the block held for the first
+    const uint32_t first = bench.model().live_at(1);
+    const uint32_t second = bench.model().live_at(2);
+    bench.pin(first);
+    bench.run(2);
+    bench.free_block(first, bench.model().live_class(first));
+    bench.drain();
+    bench.pin(second);
+    bench.run(2);
+    bench.free_block(second, bench.model().live_class(second));
+    bench.drain();
+
+    // The held block is part of the checkpoint
+    checkpoint(bench);
+    bench.unpin();
+    bench.drain();
+
+    // Pin and free in the same cycle
+    const uint32_t third = bench.model().live_at(3);
+    bench.pin(third);
+    bench.free_block(third, bench.model().live_class(third));
+    bench.drain();
+    bench.unpin();
+
+    random_traffic(bench, 30000, 200, 6, true);
+    bench.drain();
+    checkpoint(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Init in mid-traffic, with allocations waiting and cache requests in flight
+int test_init() {
+  constexpr unsigned kChunks = 24;
+  Bench::Options options = busy_options(seed_or(1), kChunks * 8192ull);
+  Bench bench("heap_init", options, g_argc, g_argv);
+  try {
+    bench.set_noise(0.2);
+    for (unsigned round = 0; round < 6; ++round) {
+      random_traffic(bench, 2000 + bench.random() % 2000, 150, 7, false);
+
+      // Frees pause, since an old block cannot be freed after init, while
+      // allocations and the sequencer's cache requests go on
+      bench.set_free_rate(0.0);
+      bench.run_until([&] { return bench.free_idle(); }, 1000);
+      for (unsigned index = 0; index < 6; ++index) bench.alloc(bench.pick_class(6));
+      bench.run(bench.random() % 6);
+      bench.init();
+      for (unsigned index = 0; index < 6; ++index) bench.alloc(bench.pick_class(6));
+      bench.run(2);
+      bench.set_free_rate(1.0);
+      bench.drain();
+    }
+
+    // Right after init the whole heap is free
+    bench.init();
+    bench.drain();
+    const uint64_t failed_before = bench.allocs_failed;
+    for (unsigned index = 0; index < kChunks; ++index) bench.alloc(kTopClass);
+    bench.drain();
+    bench.check(bench.allocs_failed == failed_before + 1, "the heap was not empty after init");
+
+    // Init right behind allocations still in flight
+    for (unsigned round = 0; round < 20; ++round) {
+      for (unsigned index = 0; index < 4; ++index) bench.alloc(bench.pick_class(5));
+      bench.run(bench.random() % 12);
+      bench.init();
+      bench.drain();
+    }
+    checkpoint(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Reset in mid-traffic, then init and an allocation in the first cycle after it
+int test_reset() {
+  Bench::Options options = busy_options(seed_or(1), 512ull << 10);
+  Bench bench("heap_reset", options, g_argc, g_argv);
+  try {
+    bench.init();
+    bench.set_noise(0.2);
+    for (unsigned round = 0; round < 10; ++round) {
+      random_traffic(bench, 500 + bench.random() % 2500, 120, 8, round % 2 == 0);
+      bench.reset(1 + static_cast<unsigned>(bench.random() % 6), false);
+      bench.init();
+      bench.alloc(bench.pick_class(9));
+      bench.alloc(bench.pick_class(9));
+    }
+    bench.drain();
+    checkpoint(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Checkpoint spill, DRAM compared with the model, then a reset and the state
+// loaded back by the first request
+int test_spill() {
+  Bench::Options options = busy_options(seed_or(1), 1ull << 20);
+  Bench bench("heap_spill", options, g_argc, g_argv);
+  try {
+    bench.set_noise(0.2);
+    for (unsigned round = 0; round < 2; ++round) {
+      random_traffic(bench, 6000, 300, kTopClass, true);
+      bench.drain();
+      checkpoint(bench);
+    }
+
+    // Reload: reset, then a request in the first cycle, with no init
+    for (unsigned round = 0; round < 2; ++round) {
+      random_traffic(bench, 4000, 300, kTopClass, true);
+      bench.drain();
+      checkpoint(bench);
+      bench.reset(3, true);
+      bench.alloc(bench.pick_class(6));
+      bench.free_random(4);
+      random_traffic(bench, 6000, 300, kTopClass, true);
+      bench.drain();
+      checkpoint(bench);
+    }
+    bench.check(bench.allocs_failed == 0, "allocation failed on a heap with room");
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Failed reads of buddy lines: each raises mem_err and drops its operation,
+// which may leak a block but never hands one out twice
+int test_mem_err() {
+  Bench::Options options = busy_options(seed_or(1), 2ull << 20);
+  Bench bench("heap_mem_err", options, g_argc, g_argv);
+  try {
+    bench.check_exhaustion = false;
+    random_traffic(bench, 4000, 300, kTopClass, false);
+    unsigned injected = 0;
+    for (unsigned round = 0; round < 40; ++round) {
+      const uint64_t chunk = 1 + bench.random() % 8;
+      bench.dram().inject_error(options.meta_base + chunk * 64, AxiDram::kSlvErr, AxiDram::kRead, 1);
+      ++injected;
+      random_traffic(bench, 300, 300, kTopClass, false);
+      if (round % 8 == 7) {
+        // Evict the buddy lines, so the next reads of them miss
+        bench.evict_cache();
+      }
+    }
+    bench.drain();
+    bench.dram().clear_injected_errors();
+    bench.check(bench.mem_err_events > 0, "no mem_err after " + std::to_string(injected) + " failed reads");
+    random_traffic(bench, 4000, 300, kTopClass, false);
+    bench.drain();
+
+    // Init brings back a heap that trusts its lists
+    free_all(bench);
+    bench.init();
+    bench.check_exhaustion = true;
+    const uint64_t failed_before = bench.allocs_failed;
+    random_traffic(bench, 4000, 300, kTopClass, false);
+    bench.drain();
+    checkpoint(bench);
+    bench.check(bench.allocs_failed == failed_before, "allocation failed after init");
+    std::printf("  %llu mem_err pulses, %llu allocations failed before init\n",
+                static_cast<unsigned long long>(bench.mem_err_events), static_cast<unsigned long long>(failed_before));
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// A block freed twice is reported by the allocator's own properties
+int test_double_free() {
+  Bench::Options options = busy_options(seed_or(1), 1ull << 20);
+  Bench bench("heap_double_free", options, g_argc, g_argv);
+  try {
+    bench.alloc(4);
+    bench.alloc(4);
+    bench.drain();
+    const uint32_t block = bench.model().live_at(0);
+    bench.check(block < 3 * kChunkGranules, "first block outside the checked window");
+    bench.free_block(block, 4);
+    bench.drain();
+    bench.check(bench.assertions_seen == 0, "assertion before the double free");
+    bench.expect_assertion = true;
+    bench.free_block(block, 4);
+    bench.drain();
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+int test_perf() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.heap_size = 4ull << 20;
+  options.dram.read_latency_min = options.dram.read_latency_max = 80;
+  options.dram.write_latency_min = options.dram.write_latency_max = 80;
+  Bench bench("heap_perf", options, g_argc, g_argv);
+  try {
+    // Warm class latency
+    for (unsigned index = 0; index < 4; ++index) bench.alloc(2);
+    bench.drain();
+    bench.record = true;
+    uint64_t worst = 0;
+    for (unsigned index = 0; index < 20; ++index) {
+      bench.latencies.clear();
+      bench.alloc(2);
+      bench.drain();
+      if (!bench.latencies.empty()) worst = std::max(worst, bench.latencies[0]);
+    }
+    bench.check(worst <= 2, "warm allocation took " + std::to_string(worst) + " cycles");
+
+    // One allocation and one free every cycle, as groups commit
+    bench.latencies.clear();
+    bench.accept_cycles.clear();
+    bench.response_cycles.clear();
+    constexpr unsigned kPairs = 4000;
+    for (unsigned index = 0; index < kPairs; ++index) {
+      bench.alloc(2);
+      bench.free_random();
+    }
+    bench.drain();
+    double pair_rate = 0.0;
+    if (bench.response_cycles.size() == kPairs) {
+      pair_rate = static_cast<double>(kPairs) / static_cast<double>(bench.response_cycles.back() - bench.accept_cycles.front() - 1);
+    }
+
+    // Allocations only, one class, held by refills from DRAM
+    bench.accept_cycles.clear();
+    bench.response_cycles.clear();
+    constexpr unsigned kBurst = 2000;
+    for (unsigned index = 0; index < kBurst; ++index) bench.alloc(2);
+    bench.drain();
+    double burst_rate = 0.0;
+    if (bench.response_cycles.size() == kBurst) {
+      burst_rate = static_cast<double>(kBurst) / static_cast<double>(bench.response_cycles.back() - bench.accept_cycles.front() - 1);
+    }
+    bench.record = false;
+
+    // Low load: one allocation and one free every 100 cycles
+    free_all(bench);
+    for (unsigned index = 0; index < 64; ++index) bench.alloc(bench.pick_class(5));
+    bench.drain();
+    const uint64_t start = bench.now();
+    const uint64_t enabled_before = bench.heap_enable_cycles;
+    for (unsigned index = 0; index < 500; ++index) {
+      bench.alloc(bench.pick_class(5));
+      bench.free_random();
+      bench.run(100);
+    }
+    const double enabled = static_cast<double>(bench.heap_enable_cycles - enabled_before) / static_cast<double>(bench.now() - start);
+    idle_enable(bench);
+
+    std::printf("  warm allocation latency: %llu cycles\n", static_cast<unsigned long long>(worst));
+    std::printf("  allocation and free each cycle: %.3f allocations per cycle\n", pair_rate);
+    std::printf("  allocations only, one class: %.3f allocations per cycle\n", burst_rate);
+    std::printf("  one allocation and free per 100 cycles: clock enable high %.1f%% of cycles\n", 100.0 * enabled);
+    bench.check(pair_rate > 0.9, "allocation rate with frees below 0.9 per cycle");
+    bench.check(enabled < 0.10, "clock enable above 10% at low load");
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+struct TestEntry {
+  const char* name;
+  int (*run)();
+};
+
+const TestEntry kTests[] = {
+    {"random", test_random}, {"split", test_split}, {"exhaust", test_exhaust},
+    {"pin", test_pin},       {"init", test_init},   {"reset", test_reset},
+    {"spill", test_spill},   {"mem_err", test_mem_err}, {"double_free", test_double_free},
+    {"perf", test_perf},
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  g_argc = argc;
+  g_argv = argv;
+  std::string name = argc > 1 ? argv[1] : "";
+  if (argc > 2 && argv[2][0] != '+') g_seed = std::strtoull(argv[2], nullptr, 0);
+  for (const TestEntry& test : kTests) {
+    if (name == test.name) return test.run();
+  }
+  std::printf("usage: %s <test> [seed]; tests:", argv[0]);
+  for (const TestEntry& test : kTests) std::printf(" %s", test.name);
+  std::printf("\nFAIL heap_%s (no such test)\n", name.c_str());
+  return 2;
+}

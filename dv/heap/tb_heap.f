@@ -1,0 +1,7 @@
++incdir+rtl/common
+rtl/thb_pkg.sv
+-f rtl/common.f
+-f dv/models.f
+-f rtl/cache.f
+-f rtl/heap.f
+dv/heap/tb_heap_top.sv
