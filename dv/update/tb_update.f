@@ -1,0 +1,8 @@
++incdir+rtl/common
+rtl/thb_pkg.sv
+-f rtl/common.f
+-f dv/models.f
+-f rtl/cache.f
+-f rtl/heap.f
+-f rtl/update.f
+dv/update/tb_update_top.sv
