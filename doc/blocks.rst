@@ -1,0 +1,428 @@
+Block table and victim selector
+===============================
+
+The block table keeps one 32-byte entry per PB in DRAM, behind the descriptor
+cache, and threads the same entries into 1,024 bucket lists and a free pool.
+The unit counts LUs per PB, hands free PBs to the three write streams, and
+gives GC the head of the lowest non-empty bucket list as its next victim.
+
+Entry in DRAM
+-------------
+
+The entry of PB ``n`` is the 32 bytes at ``BLOCK_BASE + 32 * n``, so two
+entries share a 64-byte line. ``BLOCK_BASE`` must be a multiple of 32. Words
+are little-endian 32-bit words, word ``w`` at byte offset ``4 * w``. Bits not
+listed are written 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 20 56
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 13:0
+     - ``curpgs``
+     - LUs of the PB still referenced
+   * - 0
+     - 29:16
+     - ``maxpgs``
+     - LUs programmed into the PB, 0 to 8,192
+   * - 1
+     - 13:0
+     - ``pending``
+     - programmed LUs whose commit has not been reported
+   * - 1
+     - 18:16
+     - ``state``
+     - 0 free, 1 open, 2 closed, 3 listed, 4 victim, 5 bad
+   * - 1
+     - 29:20
+     - ``bucket``
+     - bucket list of a listed PB (also kept by a victim)
+   * - 2
+     - 31:0
+     - ``serial``
+     - block-open serial given when the PB was last granted
+   * - 3
+     - 29:0
+     - ``prev``
+     - previous PB in the bucket list, all ones for none
+   * - 4
+     - 29:0
+     - ``next``
+     - next PB in the bucket list or the free pool, all ones for none
+   * - 5 to 7
+     -
+     -
+     - 0
+
+For example, with ``BLOCK_BASE`` at ``0x1000_0000`` the entry of PB 5 starts at
+byte ``0x1000_00A0``, in the upper half of line ``0x0040_0002``. Its ``curpgs``
+is ``mem32[0x1000_00A0] & 0x3FFF`` and its ``maxpgs`` is
+``(mem32[0x1000_00A0] >> 16) & 0x3FFF``.
+
+The entries are written through the cache, so DRAM holds the current values
+only after a flush-all. ``prev`` is meaningful only in the listed state and
+``next`` only in the listed and free states.
+
+PB states
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - State
+     - Meaning
+   * - free
+     - in the free pool, waiting to be granted
+   * - open
+     - granted to a stream, which programs it
+   * - closed
+     - no further programs, but some programmed LUs wait for their commit
+   * - listed
+     - closed with nothing pending, on bucket list ``bucket``
+   * - victim
+     - handed to GC, off every list, waiting for ``BlkErased`` or ``BlkBad``
+   * - bad
+     - out of allocation for good
+
+Operations
+----------
+
+Each operation (``thb_blk_op_t``) changes one entry. The counts are 14-bit
+and wrap, so a commit that overtakes its program from another source leaves
+the same result once both are applied. The sources keep them in range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Operation
+     - Effect
+   * - ``BlkProgrammed``
+     - ``maxpgs``, ``curpgs`` and ``pending`` grow by ``count``
+   * - ``BlkCommitted``
+     - ``pending`` shrinks by ``count``. A closed PB whose ``pending`` reaches
+       0 joins its bucket list.
+   * - ``BlkInvalidate``
+     - ``curpgs`` shrinks by ``count``. A listed PB moves to its new list.
+   * - ``BlkClose``
+     - an open PB becomes listed if nothing is pending, otherwise closed
+   * - ``BlkBad``
+     - the PB becomes bad and leaves its list
+   * - ``BlkErased``
+     - counts cleared, state free, and the PB is appended to the free pool
+   * - ``BlkFormat``
+     - the entry is written whole (state free, counts and serial 0) without
+       reading it, and the PB is appended to the free pool
+   * - ``BlkFormatBad``
+     - the entry is written whole as bad
+
+The three count operations apply to open, closed, listed and victim PBs.
+``BlkClose`` applies to open PBs, ``BlkBad`` to every state but bad, and
+``BlkErased`` to open, closed, listed and victim PBs. An operation on a PB in
+any other state changes nothing, and so does an operation whose PBN is not
+below ``PB_COUNT``, which is dropped at the intake. A ``BlkBad`` of a free PB
+marks its entry bad and takes it out of the free count, but the PB stays
+linked in the pool until it reaches the head, where the grant path drops it
+(a singly linked pool cannot unlink from the middle). The ``bad_block`` event
+pulses for every ``BlkBad`` and ``BlkFormatBad`` below ``PB_COUNT``, whatever
+the state.
+
+Format sends ``BlkFormat`` or ``BlkFormatBad`` for PB 0 to ``PB_COUNT - 1``
+in order, and the operation for PB 0 starts a new table: the free pool, every
+bucket list and the serial counter are cleared. Because the PBs come in order,
+the entry in the lower half of a line is written with a full-line write
+(zeros in the upper half, which the next PB fills), so format needs no line
+fills.
+
+Bucket lists
+------------
+
+A listed PB sits on list ``max(ceil(1024 * curpgs / maxpgs), 1) - 1``. The
+index runs from 0 to 1,024, so a full PB (index 1,024) goes to list 1,023 and
+never wraps to list 0. A PB with ``curpgs`` 0 goes to list 0, and so does one
+with ``maxpgs`` 0. Some values at ``maxpgs`` 8,000:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - ``curpgs``
+     - index
+     - list
+   * - 0
+     - 0
+     - 0
+   * - 1
+     - 1
+     - 0
+   * - 4,000
+     - 512
+     - 511
+   * - 7,999
+     - 1,024
+     - 1,023
+   * - 8,000
+     - 1,024
+     - 1,023
+
+The list comes from a radix-4 divider of five pipelined stages, each trying
+one, two and three divisors at once, with a sixth stage that rounds up. It takes one operand pair per cycle.
+``curpgs >= maxpgs`` is caught before the division and gives list 1,023, so
+only quotients below 1,024 are divided.
+
+The lists are doubly linked through ``prev`` and ``next`` of the entries. Their
+heads are kept on chip in a 1,024 x 30 RAM (``thb_ram_1r1w``, eight
+``fakeregfile_128x64`` macros). A PB joins a list at its head, so a list needs
+no tail, and a move or removal changes at most the two neighbours' link words
+and the head. Beside the heads sits an occupancy bitmap of 32 words of 32
+bits with one summary bit per word. A list is non-empty exactly when its bit is
+set, and the head RAM is read only then.
+
+Free pool
+---------
+
+The free pool is a singly linked list through ``next``, with its head, tail
+and count in flops. Erased and formatted PBs are appended at the tail and PBs
+are granted from the head, so a PB rests in the pool for as long as possible.
+``free_count_o`` is the number of free PBs that can be granted.
+``gc_needed_o`` is high while ``free_count_o < GC_THRESHOLD``.
+
+A stream asks for a PB by holding ``pb_req_valid_i[t]``. A GC request is served
+while the pool holds any PB. A host or scrub request is served only while
+``free_count_o > RESERVE``. While a host request waits for that reason
+``host_stall_o`` is high, and ``reserve_stall`` pulses once when such a wait
+begins. A grant reads the head's entry for its ``next`` link, writes the entry
+as open with the new block-open serial, and then raises ``pb_req_ready_o[t]``
+and ``pb_gnt_valid_o[t]`` together for one cycle with the PBN and serial on
+``pb_gnt_o``. The serial is a 32-bit counter that counts every grant. When
+several streams wait, GC goes first, then host, then scrub.
+
+Victim selection
+----------------
+
+GC holds ``victim_req_valid_i``. The sequencer finds the lowest set summary bit,
+then the lowest set bit of that word, reads the list's head from the RAM, reads
+the head's entry, makes its ``next`` the new head, clears that PB's ``prev``,
+and writes the victim's state. It then raises ``victim_req_ready_o`` and
+``victim_rsp_valid_o`` together for one cycle with the PB's ``curpgs``,
+``maxpgs`` and serial on ``victim_o``. When every list is empty the answer
+comes two cycles after the request with ``victim_found_o`` low.
+
+A victim is answered 16 cycles after the request when its entry is in the
+cache, and 49 cycles after it with a 20-cycle DRAM on a miss (``make
+test-blocks``, test ``perf``). Only closed PBs with nothing pending are ever on
+a list, so a PB with programmed LUs waiting for their commit cannot become a
+victim.
+
+Pipeline
+--------
+
+Operations arrive through one two-entry FIFO per source, and a round-robin
+pick admits one per cycle into a table of 16 slots, each holding one PB in
+flight:
+
+#. Admit: the head of a source is compared with every slot. A count operation
+   on a PB whose slot still waits for its read merges into that slot, which
+   keeps separate sums of the programmed, committed and invalidated LUs. Any
+   other operation on a PB in flight waits at the head of its source while the
+   other sources go on. The admitted operation, with its entry address already
+   formed, is written into its slot in the next cycle, and until then it
+   counts as a slot of its own PB for the intake and the claims.
+#. Read: the slot's entry line is read through the cache. Format skips this.
+#. Compute: two cycles after the response, the new counts are formed from the
+   entry and the slot's sums. A merge admitted up to the cycle of the response
+   has landed in the sums by then, and later ones wait.
+#. Divide: six stages give the bucket list of the new counts.
+#. Decide: the next state sends the slot either to the write queue, which
+   writes words 0 and 1 with one masked write, or to the list queue, or frees
+   it when the operation changes nothing.
+#. List sequencer: moves the PB between lists and the pool and writes its
+   entry, one action at a time.
+
+A slot is freed when its last write has been handed to the cache, so the next
+operation on the same PB reads an entry that already holds it (the cache
+applies requests to one line in the order it accepts them). One request per
+cycle leaves for the cache from a register, with the list sequencer first,
+then the write queue, then the read queue. Responses are matched by ID:
+bits 7:6 are 0 for an operation's read, 1 for a write and 2 for a list read,
+and bits 3:0 hold the slot.
+
+Count operations spread over many PBs in the cache run at 0.40 per cycle, and
+0.50 per cycle on one PB thanks to merging (``make test-blocks``, test
+``perf``). Each operation needs a read and a write, so the cache port limits
+the rate to 0.5, and a masked write delays the next access to its cache bank by
+a cycle, so entries crowded into few banks run slower. Format runs at 0.29 PBs
+per cycle (test ``format``).
+
+Where operations meet
+---------------------
+
+Only the list sequencer changes links, one action at a time, and it never
+waits for a write's response, only for its acceptance. So every list read it
+issues sees every link write it issued before. A slot, however, reads its entry
+when it is admitted, and a neighbour's move may change that entry's ``prev``
+or ``next`` before the slot's own move is taken. When the sequencer hands a
+link write for PB ``n`` to the cache, every slot holding ``n`` whose read has
+already left is marked stale, and the sequencer reads a stale entry again
+before it unlinks it.
+
+The grant and victim paths claim their PB before they read it. A claim is
+refused while a slot holds that PB, and the path then gives up for now and lets
+the list queue go first, because the slot's own action may be waiting there.
+While a claim stands, the intake holds every operation on that PB, so an
+operation that arrives together with a PB or victim request may be applied
+before or after it. The
+sequencer alternates between the list queue and the grant and victim requests
+when both wait.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - an operation's entry read fails (``CacheErrEcc`` or ``CacheErrAxi``)
+     - ``mem_err``, the operation is dropped and the entry keeps its old value
+   * - a list read fails
+     - ``mem_err``, and the read is issued again
+   * - a write fails
+     - ``mem_err``
+   * - PBN not below ``PB_COUNT``
+     - the operation is dropped
+   * - operation that does not apply to the PB's state
+     - nothing changes (see Operations)
+
+Power
+-----
+
+Everything but the reset-release flop, the registered configuration, the
+status outputs and the event register runs on the unit's own clock gate. The
+enable is high in reset and in the first cycle after it, and otherwise on a
+cycle with an operation at a port or in a FIFO, a slot in use, a cache request
+waiting or a response arriving, a list action, grant or victim in progress, or
+a PB request that can be served. A host request waiting at the reserve keeps
+the clock off. ``clk_en_o`` is the enable one cycle late. At one operation
+every 200 cycles on cached entries the enable is high on 11.5% of cycles (test
+``perf``). Each such operation keeps the unit clocked for about 23 cycles: the
+admission, the cache round trip, the compute and divider stages and the write.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Port
+     - Dir
+     - Use
+   * - ``cfg_i``
+     - in
+     - ``block_base``, ``pb_count``, ``gc_threshold`` and ``reserve``,
+       registered on the free clock
+   * - ``op_valid_i[4]``, ``op_ready_o[4]``, ``op_i[4]``
+     - in/out
+     - operations, one channel per ``thb_blk_src_e``. Ready comes from the
+       FIFO level, low in reset and in the first cycle after it.
+   * - ``pb_req_valid_i[3]``, ``pb_req_ready_o[3]``
+     - in/out
+     - PB requests per ``thb_stream_e``. Ready pulses with the grant.
+   * - ``pb_gnt_valid_o[3]``, ``pb_gnt_o``
+     - out
+     - granted PBN and block-open serial, no ready
+   * - ``victim_req_valid_i``, ``victim_req_ready_o``
+     - in/out
+     - victim request. Ready pulses with the response.
+   * - ``victim_rsp_valid_o``, ``victim_found_o``, ``victim_o``
+     - out
+     - victim PBN, ``curpgs``, ``maxpgs`` and serial, no ready
+   * - ``free_count_o``, ``gc_needed_o``, ``host_stall_o``
+     - out
+     - free pool size, pool below the GC threshold, host request waiting at
+       the reserve
+   * - ``cache_req_valid_o``, ``cache_req_ready_i``, ``cache_req_o``
+     - out/in
+     - requests of cache client ``ClientBlock``: line reads and masked or
+       full-line writes, from a register
+   * - ``cache_rsp_valid_i``, ``cache_rsp_i``
+     - in
+     - responses of that client
+   * - ``events_o``
+     - out
+     - ``bad_block``, ``reserve_stall`` and ``mem_err`` pulses, other fields 0
+   * - ``clk_en_o``
+     - out
+     - clock enable of the unit, one cycle late
+
+Verification
+------------
+
+The testbench in ``dv/blocks`` runs the unit with the descriptor cache, the
+AXI4 master and the C++ DRAM model. Its model of the table, the lists and the
+free pool applies every operation when it is queued. At quiet points it checks
+the free count, the GC flag, every grant (a free PB, the next serial, the
+reserve rule) and every victim (a PB of the lowest non-empty list, with its
+counts and serial). After a flush-all through a harness client it compares
+every entry in DRAM with the model and walks each bucket list and the free pool
+through their links. ``make test-blocks`` runs the list in
+``dv/blocks/tests.list``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Test
+     - What it checks
+   * - ``format``
+     - format of 4,096 PBs with some bad, then grants
+   * - ``random``
+     - random programs, commits, invalidations and closes from three sources,
+       victims on the fly and at quiet points, erases, bad blocks, grants
+   * - ``moves``
+     - 400 PBs on a few dense lists moving at once, so that links go stale
+   * - ``miss``
+     - a table of 16,384 PBs, far larger than the cache, with variable DRAM
+       latency and backpressure
+   * - ``dr7``
+     - ``curpgs = maxpgs`` and ``maxpgs - 1`` at ``maxpgs`` 8,000 land on
+       list 1,023
+   * - ``dr4``
+     - a closed PB with 32 LUs pending never becomes a victim while the host
+       waits at the reserve, and does once they are committed
+   * - ``reserve``
+     - host and scrub wait at the reserve while GC is served, and are
+       released as erased PBs return
+   * - ``bad``
+     - bad blocks in every state, including free, and format-bad
+   * - ``odd``
+     - operations that do not apply to a PB's state, a PBN beyond
+       ``PB_COUNT``, an erase of a listed PB, a failed victim read
+   * - ``claims``
+     - grant and victim claims meeting an operation on the same PB at every
+       offset in time
+   * - ``erase``, ``recycle``
+     - erased victims rejoin the pool and are granted again
+   * - ``reset``
+     - reset with traffic in flight, requests in the first cycle after it,
+       and a new format
+   * - ``mem_err``
+     - failed entry and list reads
+   * - ``perf``
+     - victim latency, operation rate and clock enable at low load
+
+Synthesis of the unit alone (``make synth-blocks``) meets the 1,876 ps clock at
+the ASAP7 slow corner by the synthesis estimate of the layout, with 20 ps to
+spare, in 41,300 cells of which 9,050 are flops, and eight register-file macros
+for the heads. The latest path runs through the intake, from a source FIFO
+over the slot comparison and the round-robin pick to the admission register.
+With ideal clocks the worst endpoint is 89 ps short, in the update of the
+bitmap's summary after a victim's head leaves its list.

@@ -1,0 +1,380 @@
+Update engine
+=============
+
+The update engine (``thb_update``) commits the write path's LB groups. It takes
+one group at a time from the packer, takes the LB's exclusive lock through the
+front end, reads the directory entry and the old descriptor through the
+descriptor cache, and builds the new descriptor in the canonical form of
+:doc:`descriptor` ("Updates and canonical form"). It then allocates a heap block
+for the copy, writes it, swaps it into the directory with a CAS, frees the old
+copy, reports the block-table counts, commits each host LU to the front end and
+releases the lock.
+
+The engine never steps through the 1,024 positions of an LB one by one. It
+translates only the positions a group touches (each LU's own position and the
+ones just before and after every stretch of consecutive LUs) through a
+pipelined copy of the lookup's rank and select, patches the maps at those
+positions, and writes the new ppa as a short list of operations on the old one.
+The old descriptor is read and the new one written one field per cycle, so the
+cost of a group follows the size of the two copies and the number of LUs.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i``. Valid and payload hold until the
+transfer on every valid/ready channel, and no channel transfers while
+``rst_ni`` is low.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 7 19 40
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - ``cfg_i``
+     - in
+     - ``thb_cfg_t``
+     - ``dir_base``, ``heap_base`` and ``heap_size`` are used; ``heap_base``
+       must be a multiple of 16 bytes
+   * - ``timestamp_i``
+     - in
+     - 28 bits
+     - sampled when a group's first LU is taken
+   * - ``upd_lu_valid_i``, ``upd_lu_ready_o``, ``upd_lu_i``
+     - in
+     - ``thb_upd_lu_t``
+     - LB groups in LPN order, ``last`` on the final LU of each group
+   * - ``excl_req_valid_o``, ``excl_req_ready_i``, ``excl_req_lbn_o``
+     - out
+     - LBN
+     - exclusive lock request, one per group
+   * - ``excl_gnt_i``
+     - in
+     - pulse
+     - grant, one per request, in request order
+   * - ``excl_rel_valid_o``, ``excl_rel_lbn_o``
+     - out
+     - LBN
+     - release, a one-cycle pulse with no ready
+   * - ``commit_valid_o``, ``commit_ready_i``, ``commit_o``
+     - out
+     - ``thb_commit_t``
+     - one per host LU, in group order
+   * - ``alloc_req_valid_o``, ``alloc_req_ready_i``, ``alloc_class_o``
+     - out
+     - size class
+     - one allocation per group that gets as far as its copy
+   * - ``alloc_rsp_valid_i``, ``alloc_rsp_i``
+     - in
+     - ``thb_heap_alloc_rsp_t``
+     - no ready; ``ok`` 0 means the heap is exhausted
+   * - ``free_valid_o``, ``free_ready_i``, ``free_o``
+     - out
+     - ``thb_heap_free_t``
+     - the old copy after a commit, or the new copy after a failure
+   * - ``blk_op_valid_o``, ``blk_op_ready_i``, ``blk_op_o``
+     - out
+     - ``thb_blk_op_t``
+     - ``BlkInvalidate`` and ``BlkCommitted`` only, source ``BlkSrcUpdate``
+   * - ``cache_req_valid_o``, ``cache_req_ready_i``, ``cache_req_o``
+     - out
+     - ``thb_cache_req_t``
+     - client ``ClientUpdate``: line reads, masked and full-line writes, CAS
+   * - ``cache_rsp_valid_i``, ``cache_rsp_i``
+     - in
+     - ``thb_cache_rsp_t``
+     - responses, in any order, no ready
+   * - ``idle_o``
+     - out
+     - 1 bit
+     - high while no group is inside the engine (taken and not finished)
+   * - ``events_o``
+     - out
+     - ``thb_event_t``
+     - ``write_done``, ``desc_err``, ``mem_err`` and ``heap_exhausted`` pulses;
+       every other field is 0
+   * - ``clk_en_o``
+     - out
+     - 1 bit
+     - the engine's clock enable, for the activity counter
+
+``upd_lu_ready_o`` is high while the engine has no group or is taking one, so
+the next group waits on the port until the current one has released its lock.
+
+Operation
+---------
+
+A group goes through these steps. The cache request id tells the responses
+apart: 0 for the directory read, 1 for a write, 2 for the CAS, and bit 7 set
+with the line number for a line of the old copy.
+
+#. Take. LUs are stored in a 64-entry group buffer as they arrive. The first
+   LU sets the LBN, the stream and the timestamp and raises ``excl_req``.
+#. Lock. The engine waits for ``excl_gnt_i`` and for the group's last LU.
+#. Directory. One ``CacheRead`` of the line holding ``DIR_BASE + 4 * LBN``.
+   A scrub group whose entry differs from ``scrub_dir`` stops here (below).
+#. Fetch and decode. The first line of the old copy is read, then, as the
+   header and the map-header word come in, exactly the lines the copy covers.
+   They are decoded in order as soon as each one is there. An entry of 0 is
+   decoded as am all zeros and one NULL run.
+#. Walk. Every touched position is translated against the old copy, and am,
+   sm and cm1 are patched there (see `Walk`_).
+#. Canonical form. The block part is dropped when am has no one left, and the
+   block form is taken when its conditions hold.
+#. Size. Each stored map is sized in all eight forms at once and the smallest
+   is chosen. The header, the size and the class follow.
+#. Allocate. One request of the class, and the engine waits for its response.
+#. Write. The copy goes out line by line: ``CacheWriteFull`` for every line of
+   a block of 64 bytes or more (such blocks cover whole lines), and
+   ``CacheWriteMask`` with the block's own bytes for the 16 and 32 byte classes,
+   whose lines are shared with neighbours. Bytes of the block past the end of
+   the descriptor in its last line are written as zero, and lines of the
+   block past that line are not written. The engine waits for every write's
+   response.
+#. CAS. ``CacheCas`` on the directory entry, expecting the entry read in step 3
+   (``scrub_dir`` for a scrub group), with the new offset.
+#. Free. The old copy (offset and class from its header) after a commit; the
+   new copy when the group failed after its allocation.
+#. Finish. The block-table counts and the host commits, one LU per cycle (see
+   `Block-table counts and commits`_).
+#. Release. ``excl_rel`` for the LB. The release comes after the group's last
+   commit and last block-table operation.
+
+Walk
+----
+
+The walk sees the group as a sorted list of positions. For each LU ``k`` at
+position ``p`` it sends three kinds of translation down a six-stage pipeline:
+
+* ``p - 1`` when it is not an LU position and not just after the previous LU
+  (it gives the state before a stretch of LUs);
+* ``p`` itself (the old location, for the source check of GC and scrub and for
+  the invalidation of the old PB);
+* ``p + 1`` when the next LU is not at ``p + 1`` (it gives the state after the
+  stretch).
+
+The pipeline is the lookup's translation applied to the old maps held in flops:
+masked popcounts and last-one searches over 64-bit groups, the ppa entry read,
+and the 40-bit add in a stage of its own. It issues one position per cycle,
+and the walk side takes one translated position per cycle in position order.
+For every position that the group changes it decides, as the specification's
+rules say, whether the position starts a run (``sm``), whether it starts a new
+PU (``cm1``), and which ppa entry it owns:
+
+* an applied LU: am becomes 0, and the run start comes from its predecessor,
+  which is either the LU before it or the translated position ``p - 1``;
+* the first unwritten page-mapped position after an applied LU: it starts a
+  run again, with its old location and slot as the entry, unless it follows the
+  LU, in which case it joins the LU's run and its old entry (if it had one) is
+  dropped.
+
+Between two unwritten neighbours the old sm and cm1 bits are kept, which is
+the specification's rule whenever the old copy is in canonical form. A
+relocation that does not apply leaves its position unchanged.
+
+The new ppa is written as a list of operations, one for each changed position
+that starts a run or covers an old run start: copy old entries up to an index,
+append an entry, and go on from a later old index. A final operation copies the
+rest. The list has at most ``2 * 64 + 1`` entries, and neither the walk nor the
+canonical-form step ever copies the ppa itself. The writer reads the old
+entries as it goes.
+
+Block-table counts and commits
+------------------------------
+
+After the CAS (or the failure) the group buffer is read back one LU per cycle
+with its walk outcome:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - LU
+     - Operations
+   * - every LU of the group
+     - ``BlkCommitted`` on the PB of its new location
+   * - applied, group committed, old location mapped
+     - ``BlkInvalidate`` on the PB of the old location (block part or run)
+   * - not applied, or the group failed or was aborted
+     - ``BlkInvalidate`` on the PB of its new location
+   * - host LU
+     - ``commit`` with the tag, ``RspOk`` with the new PUA and slot, or the
+       group's error status with PUA and slot 0
+
+Counts are merged while consecutive LUs name the same PB, so a group of 64 LUs
+in one PB sends one ``BlkCommitted`` of count 64. When both counts must be sent
+for one LU, the invalidation goes first.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Array
+     - Shape
+     - Built from
+   * - group buffer
+     - 64 x 102 bits (tag, position, new and source location)
+     - ``thb_ram_1r1w``, two fakeregfile_64x64
+   * - positions
+     - 64 x 10 bits
+     - flops, read by the walk's issue side every cycle
+   * - old line buffer
+     - 128 lines of 512 bits
+     - ``thb_ram_sp``, eight fakeram7_128x64
+   * - old maps am, cm0, sm, cm1
+     - 4 x 1,024 bits
+     - flops
+   * - new maps am, sm, cm1
+     - 3 x 1,024 bits
+     - flops
+   * - old ppa
+     - 256 rows of four 43-bit entries
+     - ``thb_ram_1r1w``, six fakeregfile_128x64
+   * - ppa operations
+     - 130 x 66 bits
+     - ``thb_ram_1r1w``, four fakeregfile_128x64
+   * - walk outcomes
+     - 64 x 32 bits
+     - ``thb_ram_1r1w`` (flops at this size)
+
+The maps sit in flops because the translation pipeline reads all 1,024 bits of
+three of them every cycle for its masked popcounts, the canonical-form step
+counts over whole maps, and the sizers and the writer read 64 or 128 bits of
+any map at any offset. The old line buffer is needed because lines of the old
+copy can come back from the cache in any order, while the decode reads them in
+order.
+
+The descriptor cache's word order is kept throughout: a field taken by the bit
+reader or appended by the bit packer starts at the current bit of a window of
+two lines, so a descriptor can start at any 16-byte granule of a line.
+
+Timing and cost per group
+-------------------------
+
+The figures are measured with the unit testbench (``make test-update``, run
+``perf``, printed in ``$(BUILD)/vupdate/logs/perf.1.log``), with the descriptor
+cached and no backpressure, from the first LU's transfer to the release or the
+last commit, whichever is later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case
+     - Cycles per group
+   * - one LU into a cached block-form descriptor
+     - 118
+   * - 64 sequential LUs into a cached block-form descriptor
+     - 310
+   * - one random LU into a cached page-mapped descriptor (8 KiB class)
+     - 950
+   * - back-to-back single-LU groups
+     - 138
+
+The cost of a group is about the sum of:
+
+* one cycle per LU for the take (the port's rate);
+* four round trips to the cache for the directory, the first line, the CAS and
+  the last write (six cycles each on a hit);
+* one cycle per field of the old copy: a header half, bp1, the map-header
+  word, 128 bits of a plain map, one run-length entry, four ppa entries;
+* one cycle per translated position (at most three per LU) plus six of
+  pipeline depth;
+* 19 cycles for the sizes (64 positions a cycle) and about six for the
+  canonical-form counts;
+* one cycle per field of the new copy, as for the old one, where a copy of old
+  ppa entries moves up to four a cycle (the rest of one RAM row);
+* one cycle per LU for the counts and commits.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - a GC or scrub LU whose position no longer resolves to its source
+     - not applied, its new copy is invalidated, its position keeps its old
+       state
+   * - a GC group none of whose LUs applies
+     - the descriptor is rewritten with the same content and a new timestamp
+   * - a scrub group whose directory entry differs from ``scrub_dir``
+     - aborted before the fetch: no allocation, every copy invalidated, no
+       event
+   * - a scrub CAS that fails
+     - aborted: the new copy is freed and every copy invalidated
+   * - a host or GC CAS that fails
+     - cannot happen while the lock is held; an assertion checks it
+   * - the next group's LUs while a group is inside
+     - wait on ``upd_lu``
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - error status on the directory read or a line of the old copy
+     - ``RspErrMem``, ``mem_err``
+   * - corrupt old copy (below) or its start plus 16 bytes beyond the heap
+     - ``RspErrDesc``, ``desc_err``
+   * - ``alloc_rsp_i.ok`` = 0
+     - ``RspErrHeap``, ``heap_exhausted``
+   * - error status on a write or on the CAS
+     - ``RspErrMem``, ``mem_err``, the new copy is freed
+
+A failed group keeps the old mapping (no CAS), sends its error status to every
+host tag, and invalidates every new copy. The engine waits for every response
+it is owed before it moves on, so no late response reaches the next group.
+
+The old copy is corrupt when its lbn differs from the group's LB, its size
+class is above 9, SM is set without AM, num_ppa is not 0 without AM, a stored
+map's header byte has width 0 with a length or a width with length 0, its size
+from the header exceeds its class, a run-length map passes position 1,023
+inside an entry or ends its stored words before position 1,023, or a
+translated position fails a check of "Corrupt descriptors" (no one in cm0 or sm
+at or before it, an offset sum of m without BP1, a NULL pointer in the block
+part, ``r > num_ppa``, a slot above 7).
+
+Clock gating
+------------
+
+Everything but the clock gate runs on the gated clock. The enable is high on a
+cycle when a state has work, and also, combinationally, when a cache response,
+an allocation response or a grant arrives, or when a request that is waiting
+for its ready is taken. Waiting for the lock, a cache response, a line, the
+heap or a ready holds with the clock off.
+
+Synthesis
+---------
+
+``make synth-update`` synthesizes the unit alone at the ASAP7 slow corner. The
+estimate meets the 1,876 ps clock with 25 ps to spare, with about 140,000 cells
+(18,700 of them flops), 25,200 um2 of cell area and 20 macros (two
+fakeregfile_64x64, ten fakeregfile_128x64 and eight fakeram7_128x64). The
+latest paths are the bit reader's field select into the count of lines still
+to fetch, and the writer's search for the next change of value in a
+run-length map.
+
+Limits
+------
+
+A group holds at most 64 LUs (one batch); an assertion checks it, along with
+LPN order, one LB and one stream per group.
+
+Groups do not overlap. The next group's LUs wait on ``upd_lu`` until the
+current group has released its lock, so its lock request, directory read and
+fetch start only then.
+
+Run-length maps are decoded and written one entry per cycle, so a map of
+many short runs costs up to about 330 cycles on each side.

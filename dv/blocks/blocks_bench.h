@@ -1,0 +1,223 @@
+// Block table testbench: model of the table, lists and pool, and the harness
+#ifndef THB_BLOCKS_BENCH_H
+#define THB_BLOCKS_BENCH_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "axi_dram.h"
+
+class VerilatedContext;
+class Vtb_blocks_top;
+
+namespace thb {
+
+constexpr unsigned kSources = 4;
+constexpr unsigned kStreams = 3;
+constexpr unsigned kLists = 1024;
+constexpr uint32_t kCountMask = 0x3fff;
+constexpr uint32_t kPbnNull = 0x3fffffff;
+constexpr unsigned kEntryBytes = 32;
+
+enum Source : unsigned { kSrcPacker = 0, kSrcUpdate = 1, kSrcGc = 2, kSrcFormat = 3 };
+enum Stream : unsigned { kHost = 0, kGcStream = 1, kScrub = 2 };
+enum BlkOp : unsigned {
+  kProgrammed = 0,
+  kCommitted = 1,
+  kInvalidate = 2,
+  kClose = 3,
+  kBad = 4,
+  kErased = 5,
+  kFormat = 6,
+  kFormatBad = 7
+};
+enum PbState : int { kUnknown = -1, kFree = 0, kOpen = 1, kClosed = 2, kListed = 3, kVictim = 4, kBadPb = 5 };
+
+const char* state_name(int state);
+const char* op_name(unsigned op);
+
+struct Op {
+  unsigned op = kProgrammed;
+  uint32_t pbn = 0;
+  uint32_t count = 0;
+};
+
+// The table as the specification defines it, applied in issue order
+class TableModel {
+ public:
+  struct Pb {
+    uint32_t maxpgs = 0;
+    uint32_t curpgs = 0;
+    uint32_t pending = 0;
+    int state = kUnknown;
+    uint32_t serial = 0;
+    int list = -1;
+  };
+
+  explicit TableModel(uint32_t count) : pbs(count) {}
+
+  // max(ceil(1024 * curpgs / maxpgs), 1) - 1, with a full or empty PB pinned
+  static int list_of(uint32_t curpgs, uint32_t maxpgs);
+
+  void apply(const Op& op);
+  void grant(uint32_t pbn);
+  void make_victim(uint32_t pbn);
+  int lowest_list() const;
+
+  std::vector<Pb> pbs;
+  std::set<uint32_t> pool;  // free PBs that can be granted
+  std::set<uint32_t> lazy;  // PBs marked bad while free, still linked in the pool
+  std::array<std::set<uint32_t>, kLists> lists;
+  uint32_t serial = 0;
+
+ private:
+  void relist(uint32_t pbn);
+  void unlist(uint32_t pbn);
+};
+
+struct BenchAbort {};
+
+class BlocksBench {
+ public:
+  struct Options {
+    uint64_t seed = 1;
+    uint32_t pb_count = 1024;
+    uint64_t block_base = 0x10000000;
+    uint32_t gc_threshold = 0;
+    uint32_t reserve = 0;
+    uint64_t max_cycles = 20000000;
+    uint64_t watchdog = 20000;
+    double valid_rate = 1.0;  // chance per cycle that a source starts presenting
+    AxiDram::Config dram;
+  };
+
+  struct Victim {
+    bool found = false;
+    uint32_t pbn = 0;
+    uint32_t curpgs = 0;
+    uint32_t maxpgs = 0;
+    uint32_t serial = 0;
+    uint64_t latency = 0;
+  };
+
+  BlocksBench(const std::string& name, const Options& options, int argc, char** argv);
+  ~BlocksBench();
+
+  // Time
+  void cycle();
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool()>& done, uint64_t limit);
+  void reset(unsigned cycles);
+  uint64_t now() const { return cycle_; }
+
+  // Operations: the model takes each one when it is queued
+  void push(unsigned source, const Op& op);
+  void push(unsigned source, unsigned op, uint32_t pbn, uint32_t count = 0) { push(source, Op{op, pbn, count}); }
+  bool sources_idle() const;
+  void drop_queues();
+  void format(uint32_t count, const std::set<uint32_t>& bad = {});
+
+  // Everything queued applied, no victim or harness request open, and the
+  // enable low for a while (grant requests may still wait at the reserve)
+  void quiesce(uint64_t limit = 400000);
+
+  // Free PBs and victims
+  void request_grant(unsigned stream) { want_grant_[stream] = true; }
+  bool grant_open(unsigned stream) const { return want_grant_[stream]; }
+  uint32_t grant(unsigned stream);  // waits for it
+  void request_victim(bool exact);
+  bool victim_open() const { return want_victim_; }
+  Victim victim(bool exact = true);  // waits for it
+  std::function<void(unsigned stream, uint32_t pbn)> on_grant;
+
+  // A grant of a PB whose bad mark was queued while it was free is taken as
+  // the grant coming first, with the mark applied to the open PB after it
+  bool grant_may_precede_bad = false;
+  std::function<void(const Victim&)> on_victim;
+
+  // Checks
+  void check_status();  // free count and GC flag against the model
+  void flush();         // flush-all through the harness client
+  void invalidate_cache();
+  void check_dram();    // every entry against the model, then the lists and pool
+
+  void fail(const std::string& text);
+  void check(bool condition, const std::string& text) {
+    if (!condition) fail(text);
+  }
+  int finish();
+  bool failed() const { return failures_ != 0; }
+
+  uint64_t random();
+  uint32_t below(uint32_t bound) { return bound == 0 ? 0 : static_cast<uint32_t>(random() % bound); }
+  bool chance(double probability);
+
+  TableModel& model() { return model_; }
+  AxiDram& dram() { return dram_; }
+  Vtb_blocks_top& top() { return *top_; }
+  Options& options() { return options_; }
+  uint64_t entry_addr(uint32_t pbn) const { return options_.block_base + uint64_t{kEntryBytes} * pbn; }
+
+  // Counters
+  uint64_t bad_block_events = 0;
+  uint64_t reserve_stall_events = 0;
+  uint64_t mem_err_events = 0;
+  uint64_t cache_mem_err_events = 0;
+  uint64_t enable_cycles = 0;
+  uint64_t port_busy_cycles = 0;   // cache request valid
+  uint64_t port_stall_cycles = 0;  // cache request valid and not ready
+  uint64_t host_stall_cycles = 0;
+  uint64_t ops_taken = 0;
+  uint64_t last_op_taken_cycle = 0;
+  uint64_t grants = 0;
+  uint64_t victims = 0;
+
+ private:
+  void drive_inputs();
+  void sample_outputs();
+  void take_grant(unsigned stream);
+  void take_victim();
+
+  std::string name_;
+  Options options_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_blocks_top> top_;
+  AxiDram dram_;
+  AxiDram::MasterOut master_;
+  AxiDram::SlaveOut slave_;
+  TableModel model_;
+  uint64_t random_state_;
+
+  uint64_t cycle_ = 0;
+  uint64_t reset_end_ = 0;
+  uint64_t last_progress_ = 0;
+  bool in_reset_ = false;
+  int failures_ = 0;
+  bool trace_ = false;
+
+  std::array<std::deque<Op>, kSources> queues_;
+  std::array<bool, kSources> presenting_{};
+  std::array<bool, kStreams> want_grant_{};
+  bool want_victim_ = false;
+  bool victim_exact_ = true;
+  uint64_t victim_start_ = 0;
+  Victim last_victim_;
+  bool victim_done_ = false;
+  uint32_t last_grant_ = 0;
+  bool grant_done_ = false;
+
+  bool harness_valid_ = false;
+  unsigned harness_op_ = 0;
+  bool harness_done_ = false;
+  unsigned harness_status_ = 0;
+};
+
+}  // namespace thb
+
+#endif  // THB_BLOCKS_BENCH_H

@@ -1,0 +1,737 @@
+// Block table tests: simv TEST SEED
+#include <cstdio>
+#include <cstdlib>
+#include <algorithm>
+#include <array>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vtb_blocks_top.h"
+#include "blocks_bench.h"
+
+using namespace thb;
+
+namespace {
+
+BlocksBench::Options options_for(uint64_t seed, uint32_t pb_count) {
+  BlocksBench::Options options;
+  options.seed = seed;
+  options.pb_count = pb_count;
+  options.dram.seed = seed;
+  return options;
+}
+
+void set_latency(BlocksBench::Options& options, unsigned low, unsigned high) {
+  options.dram.read_latency_min = low;
+  options.dram.read_latency_max = high;
+  options.dram.write_latency_min = low;
+  options.dram.write_latency_max = high;
+}
+
+// Programs count LUs in chunks of at most 64, as the packer would
+void program(BlocksBench& bench, uint32_t pbn, uint32_t count) {
+  while (count != 0) {
+    const uint32_t chunk = std::min<uint32_t>(count, 64);
+    bench.push(kSrcPacker, kProgrammed, pbn, chunk);
+    count -= chunk;
+  }
+}
+
+void commit(BlocksBench& bench, uint32_t pbn, uint32_t count) {
+  while (count != 0) {
+    const uint32_t chunk = std::min<uint32_t>(count, 64);
+    bench.push(kSrcUpdate, kCommitted, pbn, chunk);
+    count -= chunk;
+  }
+}
+
+// A listed PB holding curpgs of maxpgs LUs
+uint32_t make_listed(BlocksBench& bench, unsigned stream, uint32_t maxpgs, uint32_t curpgs) {
+  const uint32_t pbn = bench.grant(stream);
+  program(bench, pbn, maxpgs);
+  bench.push(kSrcPacker, kClose, pbn);
+  commit(bench, pbn, maxpgs);
+  if (maxpgs > curpgs) bench.push(kSrcUpdate, kInvalidate, pbn, maxpgs - curpgs);
+  return pbn;
+}
+
+// Collects a victim as GC does: invalidates what is left, then erases it
+void collect(BlocksBench& bench, const BlocksBench::Victim& victim, bool bad = false) {
+  if (victim.pbn >= bench.model().pbs.size()) {
+    bench.fail("no victim to collect");
+    return;
+  }
+  uint32_t left = bench.model().pbs[victim.pbn].curpgs;
+  while (left != 0) {
+    const uint32_t chunk = std::min<uint32_t>(left, 1 + bench.below(40));
+    bench.push(bench.chance(0.5) ? kSrcGc : kSrcUpdate, kInvalidate, victim.pbn, chunk);
+    left -= chunk;
+  }
+  bench.push(kSrcGc, bad ? kBad : kErased, victim.pbn);
+}
+
+// ---------------------------------------------------------------------------
+
+int test_format(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("format", options_for(seed, 4096), argc, argv);
+  std::set<uint32_t> bad;
+  for (unsigned index = 0; index < 60; ++index) bad.insert(bench.below(4096));
+  const uint64_t start = bench.now();
+  bench.format(4096, bad);
+  bench.quiesce();
+  const uint64_t cycles = bench.now() - start;
+  std::printf("format: 4096 PBs in %llu cycles, %.2f PBs per cycle\n", (unsigned long long)cycles,
+              4096.0 / static_cast<double>(cycles));
+  bench.check(bench.bad_block_events == bad.size(), "bad_block events " + std::to_string(bench.bad_block_events) +
+                                                        ", expected " + std::to_string(bad.size()));
+  bench.check_status();
+  for (unsigned index = 0; index < 100; ++index) bench.grant(index % kStreams);
+  bench.check_dram();
+  return bench.finish();
+}
+
+// Random program, commit, invalidate and close traffic with victims, erases
+// and grants, checked at quiet points and against DRAM
+int random_traffic(BlocksBench& bench, unsigned rounds, unsigned ops_per_round, bool check_often) {
+  std::vector<uint32_t> active;
+  std::array<std::vector<uint32_t>, kStreams> open;
+  auto refill = [&] {
+    for (unsigned stream = 0; stream < kStreams; ++stream) {
+      auto& list = open[stream];
+      list.erase(std::remove_if(list.begin(), list.end(),
+                                [&](uint32_t pbn) { return bench.model().pbs[pbn].state != kOpen; }),
+                 list.end());
+      while (list.size() < 2 && !bench.model().pool.empty()) {
+        const uint32_t pbn = bench.grant(stream);
+        list.push_back(pbn);
+        active.push_back(pbn);
+      }
+    }
+  };
+
+  for (unsigned round = 0; round < rounds; ++round) {
+    refill();
+
+    // Traffic from three sources at once, with victims taken on the fly
+    for (unsigned step = 0; step < ops_per_round; ++step) {
+      const unsigned kind = bench.below(100);
+      const unsigned stream = bench.below(kStreams);
+      if (kind < 35 && !open[stream].empty()) {
+        const uint32_t pbn = open[stream][bench.below(static_cast<uint32_t>(open[stream].size()))];
+        const TableModel::Pb& pb = bench.model().pbs[pbn];
+        if (pb.state != kOpen) continue;
+        const uint32_t room = 8192 - pb.maxpgs;
+        if (room < 64 || bench.chance(0.03)) {
+          bench.push(kSrcPacker, kClose, pbn);
+        } else {
+          bench.push(kSrcPacker, kProgrammed, pbn, 1 + bench.below(64));
+        }
+      } else if (!active.empty()) {
+        const uint32_t pbn = active[bench.below(static_cast<uint32_t>(active.size()))];
+        const TableModel::Pb& pb = bench.model().pbs[pbn];
+        const bool live = pb.state == kOpen || pb.state == kClosed || pb.state == kListed || pb.state == kVictim;
+        if (!live) continue;
+        if (kind < 65 && pb.pending != 0) {
+          bench.push(kSrcUpdate, kCommitted, pbn, 1 + bench.below(std::min<uint32_t>(pb.pending, 64)));
+        } else if (pb.curpgs != 0 && pb.pending < pb.curpgs) {
+          // Only LUs already committed are invalidated
+          const uint32_t committed = pb.curpgs - pb.pending;
+          bench.push(bench.chance(0.8) ? kSrcUpdate : kSrcGc, kInvalidate, pbn,
+                     1 + bench.below(std::min<uint32_t>(committed, 16)));
+        }
+      }
+      if (bench.chance(0.01) && !bench.victim_open()) bench.request_victim(false);
+      if (bench.chance(0.5)) bench.run(1 + bench.below(3));
+    }
+
+    // Quiet point: status, exact victims, collection
+    bench.quiesce();
+    bench.check_status();
+    const unsigned victims = bench.below(4);
+    for (unsigned index = 0; index < victims; ++index) {
+      const BlocksBench::Victim victim = bench.victim(true);
+      if (victim.found) collect(bench, victim, bench.chance(0.05));
+    }
+    // Earlier victims that were taken on the fly
+    for (uint32_t pbn : active) {
+      if (bench.model().pbs[pbn].state == kVictim && bench.chance(0.5)) {
+        BlocksBench::Victim victim;
+        victim.pbn = pbn;
+        collect(bench, victim);
+      }
+    }
+    if (check_often && round % 10 == 9) bench.check_dram();
+    if (bench.failed()) break;
+  }
+  bench.check_dram();
+  return bench.finish();
+}
+
+// Dense lists whose members move at once, so that links read for one move
+// are changed by a neighbour's move before the list sequencer gets to it
+int test_moves(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("moves", options_for(seed, 1024), argc, argv);
+  bench.format(1024);
+  std::vector<uint32_t> listed;
+  for (unsigned index = 0; index < 400; ++index) {
+    listed.push_back(make_listed(bench, kGcStream, 8192, 8192 - bench.below(64)));
+    if (index % 50 == 49) bench.quiesce();
+  }
+  bench.quiesce();
+  bench.check_dram();
+  for (unsigned round = 0; round < 6; ++round) {
+    for (unsigned index = 0; index < 1500; ++index) {
+      const uint32_t pbn = listed[bench.below(static_cast<uint32_t>(listed.size()))];
+      const TableModel::Pb& pb = bench.model().pbs[pbn];
+      if (pb.curpgs < 40) continue;
+      bench.push(bench.chance(0.5) ? kSrcUpdate : kSrcGc, kInvalidate, pbn, 1 + bench.below(16));
+      if (bench.chance(0.02) && !bench.victim_open()) bench.request_victim(false);
+    }
+    bench.quiesce();
+    bench.check_dram();
+    if (bench.failed()) break;
+  }
+  // Drain every list in order
+  unsigned drained = 0;
+  for (;;) {
+    const BlocksBench::Victim victim = bench.victim(true);
+    if (!victim.found || bench.failed()) break;
+    ++drained;
+  }
+  bench.check(drained > 300, "only " + std::to_string(drained) + " victims drained");
+  bench.check_dram();
+  return bench.finish();
+}
+
+int test_random(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 2048);
+  options.gc_threshold = 1800;
+  BlocksBench bench("random", options, argc, argv);
+  bench.format(2048, {17, 400});
+  bench.quiesce();
+  return random_traffic(bench, 40, 400, true);
+}
+
+// Table larger than the cache, variable DRAM latency and backpressure
+int test_miss(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 16384);
+  set_latency(options, 20, 120);
+  options.dram.ar_ready = 0.7;
+  options.dram.r_valid = 0.8;
+  options.valid_rate = 0.7;
+  BlocksBench bench("miss", options, argc, argv);
+  bench.format(16384);
+  bench.quiesce(2000000);
+  // Spread the open PBs over the whole table
+  for (unsigned index = 0; index < 3000; ++index) {
+    const uint32_t pbn = bench.grant(kGcStream);
+    if (bench.chance(0.7)) {
+      program(bench, pbn, 1 + bench.below(200));
+      bench.push(kSrcPacker, kClose, pbn);
+    }
+    if (index % 64 == 0) bench.quiesce(2000000);
+  }
+  bench.quiesce(2000000);
+  for (uint32_t pbn = 0; pbn < 16384; ++pbn) {
+    const TableModel::Pb& pb = bench.model().pbs[pbn];
+    if (pb.pending != 0) commit(bench, pbn, pb.pending);
+  }
+  bench.quiesce(2000000);
+  return random_traffic(bench, 10, 600, false);
+}
+
+int test_dr7(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("dr7", options_for(seed, 64), argc, argv);
+  bench.format(64);
+  const uint32_t full = make_listed(bench, kHost, 8000, 8000);
+  const uint32_t almost = make_listed(bench, kHost, 8000, 7999);
+  bench.quiesce();
+  bench.check(bench.model().pbs[full].list == 1023 && bench.model().pbs[almost].list == 1023,
+              "model puts curpgs = maxpgs and maxpgs - 1 on lists " + std::to_string(bench.model().pbs[full].list) +
+                  " and " + std::to_string(bench.model().pbs[almost].list));
+  bench.check_dram();
+  for (uint32_t pbn : {full, almost}) {
+    const uint32_t word = bench.dram().read_word(bench.entry_addr(pbn) + 4);
+    bench.check(((word >> 20) & 0x3ff) == 1023, "PB " + std::to_string(pbn) + " bucket " +
+                                                    std::to_string((word >> 20) & 0x3ff) + ", expected 1023");
+  }
+
+  // An almost empty PB goes on list 0 and is the victim before either
+  const uint32_t low = make_listed(bench, kGcStream, 8000, 1);
+  bench.quiesce();
+  BlocksBench::Victim victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == low, "first victim is not the PB with one LU left");
+  victim = bench.victim(true);
+  bench.check(victim.found && (victim.pbn == full || victim.pbn == almost), "second victim is not from list 1023");
+  victim = bench.victim(true);
+  victim = bench.victim(true);
+  bench.check(!victim.found, "a victim found after both lists were emptied");
+  bench.check_dram();
+  return bench.finish();
+}
+
+// A closed PB with programmed LUs waiting for their commit never becomes a
+// victim, even with the pool at the reserve and host writes stalled
+int test_dr4(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 16);
+  options.reserve = 4;
+  options.gc_threshold = 6;
+  BlocksBench bench("dr4", options, argc, argv);
+  bench.format(16);
+  const uint32_t full = make_listed(bench, kHost, 4096, 4000);
+  const uint32_t straddling = bench.grant(kHost);
+  program(bench, straddling, 4064);
+  commit(bench, straddling, 4064);
+  program(bench, straddling, 32);  // the batch's first 32 LUs end the PB
+  bench.push(kSrcPacker, kClose, straddling);
+  bench.push(kSrcUpdate, kInvalidate, straddling, 4000);
+  while (bench.model().pool.size() > options.reserve) bench.grant(kHost);
+  bench.request_grant(kHost);
+  bench.quiesce();
+  bench.check(bench.top().host_stall_o, "host request not stalled at the reserve");
+  bench.check(bench.model().pbs[straddling].state == kClosed, "model: the PB should be closed with LUs pending");
+
+  BlocksBench::Victim victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == full, "victim is not the only listed PB");
+  victim = bench.victim(true);
+  bench.check(!victim.found, "PB with pending LUs became a victim");
+  for (unsigned index = 0; index < 20; ++index) {
+    victim = bench.victim(true);
+    bench.check(!victim.found, "PB with pending LUs became a victim");
+  }
+
+  // The commit arrives: the PB joins list of 64 of 4096 LUs
+  commit(bench, straddling, 32);
+  bench.quiesce();
+  victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == straddling, "PB did not join the lists after its commit");
+  collect(bench, victim);
+  bench.quiesce();
+  bench.check(!bench.grant_open(kHost), "host not granted after the erase lifted the pool above the reserve");
+  bench.check_dram();
+  return bench.finish();
+}
+
+int test_reserve(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 32);
+  options.reserve = 4;
+  options.gc_threshold = 8;
+  BlocksBench bench("reserve", options, argc, argv);
+  bench.format(32);
+  bench.quiesce();
+  std::vector<uint32_t> host;
+  while (bench.model().pool.size() > options.reserve) host.push_back(bench.grant(kHost));
+  bench.check_status();
+  bench.check(bench.top().gc_needed_o, "gc_needed_o low with 4 free PBs and threshold 8");
+
+  // Host and scrub wait, GC is served from the reserve
+  bench.request_grant(kHost);
+  bench.request_grant(kScrub);
+  bench.run(300);
+  bench.check(bench.grant_open(kHost) && bench.grant_open(kScrub), "request granted below the reserve");
+  bench.check(bench.top().host_stall_o, "host_stall_o low while a host request waits");
+  bench.check(bench.reserve_stall_events == 1, "reserve_stall events " + std::to_string(bench.reserve_stall_events));
+  const uint64_t stall_before = bench.host_stall_cycles;
+  bench.grant(kGcStream);
+  bench.check(bench.grant_open(kHost), "host granted after GC took a reserve PB");
+
+  // Two PBs come back: the host is served once the pool is above the reserve
+  for (unsigned index = 0; index < 2; ++index) {
+    const uint32_t pbn = host[index];
+    program(bench, pbn, 100);
+    bench.push(kSrcPacker, kClose, pbn);
+    commit(bench, pbn, 100);
+    bench.push(kSrcUpdate, kInvalidate, pbn, 90 - index);
+  }
+  bench.run(400);
+  bench.check(bench.grant_open(kHost), "host granted with the pool at the reserve");
+  for (unsigned index = 0; index < 2; ++index) {
+    const BlocksBench::Victim victim = bench.victim(true);
+    bench.check(victim.found, "no victim");
+    if (victim.found) collect(bench, victim);
+    bench.run(200);
+  }
+  bench.run(200);
+  bench.check(!bench.grant_open(kHost), "host still waiting with the pool above the reserve");
+  bench.check(!bench.top().host_stall_o, "host_stall_o high after the grant");
+  bench.check(bench.host_stall_cycles > stall_before, "host_stall_o never seen high");
+  bench.check(bench.grant_open(kScrub), "scrub granted at the reserve");
+  bench.check(bench.reserve_stall_events == 1, "reserve_stall events " + std::to_string(bench.reserve_stall_events));
+
+  // One more erase lets the scrub stream in
+  const uint32_t pbn = host[2];
+  program(bench, pbn, 10);
+  bench.push(kSrcPacker, kClose, pbn);
+  commit(bench, pbn, 10);
+  bench.quiesce(200000);
+  const BlocksBench::Victim victim = bench.victim(true);
+  collect(bench, victim);
+  bench.quiesce();
+  bench.check(!bench.grant_open(kScrub), "scrub not granted above the reserve");
+  bench.check_dram();
+  return bench.finish();
+}
+
+int test_bad(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("bad", options_for(seed, 64), argc, argv);
+  bench.format(64, {3, 10});
+  bench.quiesce();
+  bench.check(bench.bad_block_events == 2, "format-bad events " + std::to_string(bench.bad_block_events));
+  uint64_t bad_ops = 2;
+
+  // Open, closed with LUs pending, listed, victim
+  const uint32_t open = bench.grant(kHost);
+  program(bench, open, 100);
+  bench.push(kSrcPacker, kBad, open);
+  const uint32_t closed = bench.grant(kHost);
+  program(bench, closed, 100);
+  bench.push(kSrcPacker, kClose, closed);
+  bench.push(kSrcPacker, kBad, closed);
+  // Three PBs on one list, so that the middle one has two neighbours
+  const uint32_t listed_a = make_listed(bench, kGcStream, 500, 100);
+  const uint32_t listed_b = make_listed(bench, kGcStream, 500, 100);
+  const uint32_t listed_c = make_listed(bench, kGcStream, 500, 100);
+  bench.quiesce();
+  bench.check(bench.model().pbs[listed_b].list == bench.model().pbs[listed_a].list, "PBs not on one list");
+  bench.push(kSrcGc, kBad, listed_b);
+  bench.quiesce();
+  BlocksBench::Victim victim = bench.victim(true);
+  bench.check(victim.found && (victim.pbn == listed_a || victim.pbn == listed_c), "victim is not a listed PB");
+  bench.push(kSrcGc, kBad, victim.pbn);
+  bad_ops += 4;
+
+  // A free PB marked bad is never granted
+  bench.quiesce();
+  const uint32_t head_guess = *bench.model().pool.begin();
+  bench.push(kSrcGc, kBad, head_guess);
+  bench.push(kSrcGc, kBad, *bench.model().pool.rbegin());
+  bad_ops += 2;
+  bench.quiesce();
+  bench.check_status();
+  while (!bench.model().pool.empty()) bench.grant(kGcStream);
+  bench.quiesce();
+  bench.check(bench.top().free_count_o == 0, "free count not 0 with every good PB granted");
+
+  // Bad on a bad PB changes nothing but is still reported
+  bench.push(kSrcGc, kBad, 3);
+  ++bad_ops;
+  bench.quiesce();
+  bench.check(bench.bad_block_events == bad_ops, "bad_block events " + std::to_string(bench.bad_block_events) +
+                                                     ", expected " + std::to_string(bad_ops));
+  bench.check_dram();
+  return bench.finish();
+}
+
+// Operations that do not apply to a PB's state, claims that meet a slot, and a
+// failed victim read
+int test_odd(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("odd", options_for(seed, 32), argc, argv);
+  bench.format(32);
+  bench.quiesce();
+
+  // The pool head is PB 0: its bad mark is still in flight when the grant claims it
+  bench.push(kSrcGc, kBad, 0);
+  bench.run(3);
+  const uint32_t first = bench.grant(kHost);
+  bench.check(first != 0, "PB 0 granted after it was marked bad");
+
+  const uint32_t listed_a = make_listed(bench, kHost, 6000, 100);
+  make_listed(bench, kHost, 6000, 3000);  // stays behind listed_b on its list
+  const uint32_t listed_b = make_listed(bench, kHost, 6000, 3000);
+  const uint32_t open = bench.grant(kScrub);
+  program(bench, open, 30);
+  bench.quiesce();
+  const uint32_t free_pb = *bench.model().pool.rbegin();
+
+  // Nothing changes
+  bench.push(kSrcPacker, kClose, listed_a);
+  bench.push(kSrcPacker, kClose, free_pb);
+  bench.push(kSrcPacker, kProgrammed, free_pb, 5);
+  bench.push(kSrcUpdate, kInvalidate, 0, 5);
+  bench.push(kSrcGc, kErased, free_pb);
+  bench.push(kSrcGc, kErased, 0);
+  bench.push(kSrcUpdate, kCommitted, 32 + 5, 1);
+  bench.push(kSrcGc, kBad, 40);
+  bench.quiesce();
+  bench.check_status();
+
+  // An erase of a listed PB takes it off its list and into the pool
+  bench.push(kSrcGc, kErased, listed_b);
+  bench.quiesce();
+  bench.check_dram();
+
+  // The victim's head has an operation in flight when it is claimed, and its
+  // entry read fails once
+  bench.push(kSrcUpdate, kInvalidate, listed_a, 1);
+  bench.run(3);
+  BlocksBench::Victim victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == listed_a, "victim is not the only listed PB");
+  const uint32_t listed_c = make_listed(bench, kHost, 6000, 10);
+  bench.quiesce();
+  bench.flush();
+  bench.invalidate_cache();
+  bench.dram().inject_error(bench.entry_addr(listed_c), AxiDram::kSlvErr, AxiDram::kRead, 1);
+  const uint64_t errors_before = bench.mem_err_events;
+  victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == listed_c, "victim is not the listed PB after a failed read");
+  bench.check(bench.mem_err_events == errors_before + 1, "failed victim read not reported");
+  // The mark of PB 40, beyond PB_COUNT, was dropped without an event
+  bench.check(bench.bad_block_events == 1, "bad_block events " + std::to_string(bench.bad_block_events));
+  bench.check_dram();
+  return bench.finish();
+}
+
+// Grant and victim claims meeting an operation on the same PB at every offset
+// in time, including the cycle in which the operation is admitted
+int test_claims(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("claims", options_for(seed, 16), argc, argv);
+  // A mark that arrives with the request may also be applied after the grant
+  bench.grant_may_precede_bad = true;
+  for (unsigned delay = 0; delay < 8; ++delay) {
+    bench.format(16);
+    bench.quiesce();
+    bench.push(kSrcGc, kBad, 0);  // PB 0 is the pool head
+    bench.run(delay);
+    const uint32_t pbn = bench.grant(kHost);
+    bench.check(pbn != 0 || delay < 2, "PB 0 granted after its bad mark, delay " + std::to_string(delay));
+    bench.quiesce();
+    bench.check_dram();
+  }
+  for (unsigned delay = 0; delay < 10; ++delay) {
+    bench.format(16);
+    bench.quiesce();
+    const uint32_t pbn = make_listed(bench, kGcStream, 5000, 2000);
+    bench.quiesce();
+    bench.request_victim(false);
+    bench.run(delay);
+    bench.push(kSrcUpdate, kInvalidate, pbn, 1);
+    bench.quiesce();
+    bench.check(bench.model().pbs[pbn].state == kVictim, "PB not taken as victim, delay " + std::to_string(delay));
+    bench.check_dram();
+    if (bench.failed()) break;
+  }
+  return bench.finish();
+}
+
+// Every erased victim rejoins the pool and is granted again
+int test_erase(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("erase", options_for(seed, 16), argc, argv);
+  bench.format(16);
+  for (unsigned index = 0; index < 16; ++index) {
+    const uint32_t maxpgs = 1 + bench.below(8192);
+    make_listed(bench, kGcStream, maxpgs, bench.below(maxpgs + 1));
+  }
+  bench.quiesce();
+  bench.check_status();
+  for (unsigned index = 0; index < 16; ++index) {
+    const BlocksBench::Victim victim = bench.victim(true);
+    bench.check(victim.found, "no victim with PBs on the lists");
+    if (!victim.found) break;
+    collect(bench, victim);
+    bench.quiesce();
+    bench.check(bench.top().free_count_o == index + 1, "free count " + std::to_string(bench.top().free_count_o) +
+                                                           " after " + std::to_string(index + 1) + " erases");
+  }
+  bench.check(!bench.victim(true).found, "victim found with every PB erased");
+  bench.check_dram();
+  std::set<uint32_t> granted;
+  for (unsigned index = 0; index < 16; ++index) granted.insert(bench.grant(index % kStreams));
+  bench.check(granted.size() == 16, "erased PBs not all granted again");
+  bench.check(bench.model().serial == 32, "serial " + std::to_string(bench.model().serial) + " after 32 grants");
+  bench.check_dram();
+  return bench.finish();
+}
+
+int test_recycle(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("recycle", options_for(seed, 24), argc, argv);
+  bench.format(24);
+  std::map<uint32_t, unsigned> uses;
+  for (unsigned round = 0; round < 400; ++round) {
+    while (bench.model().pool.size() > 4) {
+      const uint32_t maxpgs = 1 + bench.below(8192);
+      const uint32_t pbn = make_listed(bench, bench.below(kStreams), maxpgs, bench.below(maxpgs + 1));
+      ++uses[pbn];
+    }
+    bench.quiesce();
+    const unsigned victims = 1 + bench.below(4);
+    for (unsigned index = 0; index < victims; ++index) {
+      const BlocksBench::Victim victim = bench.victim(true);
+      if (victim.found) collect(bench, victim);
+    }
+    if (bench.failed()) break;
+  }
+  bench.quiesce();
+  bench.check(uses.size() == 24, "not every PB was used: " + std::to_string(uses.size()));
+  bench.check(bench.model().serial == bench.grants && bench.grants > 500,
+              "serial " + std::to_string(bench.model().serial) + " after " + std::to_string(bench.grants) + " grants");
+  bench.check_dram();
+  return bench.finish();
+}
+
+// Reset with traffic in flight, a request in the first cycle after reset,
+// then a new format and more traffic
+int test_reset(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("reset", options_for(seed, 512), argc, argv);
+  bench.format(512);
+  bench.quiesce();
+  for (unsigned round = 0; round < 3; ++round) {
+    for (unsigned index = 0; index < 8; ++index) {
+      const uint32_t pbn = bench.grant(index % kStreams);
+      program(bench, pbn, 200 + bench.below(2000));
+      bench.push(kSrcPacker, kClose, pbn);
+    }
+    bench.run(30 + bench.below(200));
+    bench.request_victim(false);
+    bench.run(bench.below(40));
+    bench.drop_queues();
+    bench.reset(3 + bench.below(5));
+
+    // Presented in the first cycle after reset
+    bench.format(512);
+    bench.request_victim(true);
+    bench.request_grant(kHost);
+    bench.run(1);
+    bench.quiesce();
+    bench.check_status();
+  }
+  return random_traffic(bench, 8, 300, false);
+}
+
+int test_mem_err(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("mem_err", options_for(seed, 64), argc, argv);
+  bench.format(64);
+  const uint32_t pbn = bench.grant(kHost);
+  program(bench, pbn, 50);
+  bench.quiesce();
+  bench.flush();
+  bench.invalidate_cache();
+
+  // A failed entry read drops the operation
+  bench.dram().inject_error(bench.entry_addr(pbn), AxiDram::kSlvErr, AxiDram::kRead, 1);
+  Op lost{kProgrammed, pbn, 7};
+  bench.push(kSrcPacker, lost);
+  bench.model().pbs[pbn].maxpgs -= 7;
+  bench.model().pbs[pbn].curpgs -= 7;
+  bench.model().pbs[pbn].pending -= 7;
+  bench.quiesce();
+  bench.check(bench.mem_err_events == 1, "mem_err events " + std::to_string(bench.mem_err_events));
+  program(bench, pbn, 5);
+
+  // A failed list read is tried again
+  bench.quiesce();
+  bench.flush();
+  bench.invalidate_cache();
+  const uint32_t next_free = 1;
+  bench.dram().inject_error(bench.entry_addr(next_free), AxiDram::kSlvErr, AxiDram::kRead, 1);
+  bench.grant(kHost);
+  bench.quiesce();
+  bench.check(bench.mem_err_events == 2, "mem_err events " + std::to_string(bench.mem_err_events));
+  bench.check_dram();
+  return bench.finish();
+}
+
+// Victim latency, operation throughput and clock enable at low load
+int test_perf(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("perf", options_for(seed, 4096), argc, argv);
+  bench.format(4096);
+  std::vector<uint32_t> pbs;
+  for (unsigned index = 0; index < 64; ++index) pbs.push_back(make_listed(bench, kGcStream, 4000, 100 + index * 50));
+  // Every other PB is opened, and 200 of them taken at random, so that their
+  // entries sit in several cache ways and banks
+  std::vector<uint32_t> opened;
+  while (!bench.model().pool.empty()) opened.push_back(bench.grant(kGcStream));
+  for (unsigned index = 0; index < 200; ++index) {
+    const uint32_t pick = bench.below(static_cast<uint32_t>(opened.size()));
+    pbs.push_back(opened[pick]);
+    opened.erase(opened.begin() + pick);
+  }
+  bench.quiesce();
+
+  BlocksBench::Victim victim = bench.victim(true);
+  const uint64_t hit_latency = victim.latency;
+  collect(bench, victim);
+  bench.quiesce();
+  bench.flush();
+  bench.invalidate_cache();
+  victim = bench.victim(true);
+  const uint64_t miss_latency = victim.latency;
+  collect(bench, victim);
+  bench.quiesce();
+
+  // Count operations on 200 open PBs, all in the cache
+  for (uint32_t pbn : pbs) {
+    if (bench.model().pbs[pbn].state == kOpen) bench.push(kSrcPacker, kProgrammed, pbn, 1);
+  }
+  bench.quiesce();
+  const uint64_t taken_before = bench.ops_taken;
+  const uint64_t busy_before = bench.port_busy_cycles;
+  const uint64_t stall_before = bench.port_stall_cycles;
+  uint64_t start = bench.now();
+  for (unsigned index = 0; index < 4000; ++index) {
+    const uint32_t pbn = pbs[64 + index % 200];
+    bench.push(index % 2 ? kSrcUpdate : kSrcPacker, index % 2 ? kCommitted : kProgrammed, pbn, 1);
+  }
+  bench.quiesce();
+  const double spread = 4000.0 / static_cast<double>(bench.last_op_taken_cycle - start);
+  bench.check(bench.ops_taken - taken_before == 4000, "not every operation was taken");
+  std::printf("cache port on 200 PBs: valid %llu cycles, refused %llu cycles\n",
+              (unsigned long long)(bench.port_busy_cycles - busy_before),
+              (unsigned long long)(bench.port_stall_cycles - stall_before));
+
+  // The same on one PB, where operations merge
+  start = bench.now();
+  for (unsigned index = 0; index < 2000; ++index) {
+    bench.push(index % 2 ? kSrcUpdate : kSrcPacker, index % 2 ? kCommitted : kProgrammed, pbs[100], 1);
+  }
+  bench.quiesce();
+  const double one_pb = 2000.0 / static_cast<double>(bench.last_op_taken_cycle - start);
+
+  // One operation every 200 cycles
+  const uint64_t enable_before = bench.enable_cycles;
+  start = bench.now();
+  for (unsigned index = 0; index < 100; ++index) {
+    bench.push(kSrcUpdate, kInvalidate, pbs[64 + index], 1);
+    bench.run(200);
+  }
+  const double enable = static_cast<double>(bench.enable_cycles - enable_before) / static_cast<double>(bench.now() - start);
+
+  std::printf("victim latency: %llu cycles with the head entry cached, %llu with a miss (DRAM latency 20)\n",
+              (unsigned long long)hit_latency, (unsigned long long)miss_latency);
+  std::printf("count operations: %.2f per cycle on 200 PBs, %.2f per cycle on one PB\n", spread, one_pb);
+  std::printf("clock enable at one operation per 200 cycles: %.1f%%\n", 100.0 * enable);
+  bench.check(hit_latency <= 16, "victim latency above 16 cycles on a hit");
+  bench.check(spread >= 0.4, "fewer than 0.4 operations per cycle on cached PBs");
+  bench.check(one_pb >= 0.25, "fewer than 0.25 operations per cycle on one PB");
+  bench.check(enable <= 0.15, "clock enable above 15% at one operation per 200 cycles");
+  bench.check_dram();
+  return bench.finish();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc < 2) {
+    std::fprintf(stderr, "usage: %s TEST [SEED]\n", argv[0]);
+    return 2;
+  }
+  const std::string test = argv[1];
+  const uint64_t seed = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
+  static const std::map<std::string, int (*)(int, char**, uint64_t)> tests = {
+      {"format", test_format}, {"random", test_random}, {"moves", test_moves}, {"miss", test_miss},     {"dr7", test_dr7},
+      {"dr4", test_dr4},       {"reserve", test_reserve}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
+      {"recycle", test_recycle}, {"reset", test_reset},   {"mem_err", test_mem_err}, {"perf", test_perf},
+  };
+  const auto found = tests.find(test);
+  if (found == tests.end()) {
+    std::fprintf(stderr, "unknown test %s\n", test.c_str());
+    return 2;
+  }
+  try {
+    return found->second(argc, argv, seed);
+  } catch (const BenchAbort&) {
+    std::printf("FAIL %s (aborted)\n", test.c_str());
+    return 1;
+  }
+}

@@ -1,0 +1,715 @@
+// Block table and victim selector
+//
+// Each operation takes a slot, reads its PB's entry through the cache, computes
+// the new counts and bucket list in a pipelined divider and either writes the
+// changed words back or hands the PB to the list sequencer, which moves it
+// between the bucket lists and the free pool. Up to 16 PBs are in flight, a
+// later count operation on a PB whose read is still out merges into its slot,
+// and any other operation on a PB in flight waits at the head of its source.
+module thb_blocks
+  import thb_pkg::*;
+  import thb_blocks_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input thb_cfg_t cfg_i,
+
+    // Operations, indexed by thb_blk_src_e
+    input  logic        [NumBlkSources-1:0] op_valid_i,
+    output logic        [NumBlkSources-1:0] op_ready_o,
+    input  thb_blk_op_t [NumBlkSources-1:0] op_i,
+
+    // Free PBs, indexed by thb_stream_e
+    input  logic          [NumStreams-1:0] pb_req_valid_i,
+    output logic          [NumStreams-1:0] pb_req_ready_o,
+    output logic          [NumStreams-1:0] pb_gnt_valid_o,
+    output thb_pb_grant_t                  pb_gnt_o,
+
+    // Victims
+    input  logic        victim_req_valid_i,
+    output logic        victim_req_ready_o,
+    output logic        victim_rsp_valid_o,
+    output logic        victim_found_o,
+    output thb_victim_t victim_o,
+
+    output logic [PbnW-1:0] free_count_o,
+    output logic            gc_needed_o,
+    output logic            host_stall_o,
+
+    // Cache client ClientBlock
+    output logic           cache_req_valid_o,
+    input  logic           cache_req_ready_i,
+    output thb_cache_req_t cache_req_o,
+    input  logic           cache_rsp_valid_i,
+    input  thb_cache_rsp_t cache_rsp_i,
+
+    output thb_event_t events_o,
+    output logic       clk_en_o
+);
+
+  `include "thb_assert.svh"
+
+  localparam int unsigned QueueLevelW = $clog2(NumSlots + 1);
+
+  typedef logic [SlotIdW-1:0] slot_id_t;
+
+  logic                  clk_gated;
+  logic                  clk_en;
+  logic                  alive_q;
+
+  // ---------------------------------------------------------------------------
+  // Free-running part: reset release, enable copy, status and events
+  // ---------------------------------------------------------------------------
+  logic                  host_stall_d;
+  logic                  host_stall_q;
+  logic                  gc_needed_q;
+  logic                  clk_en_q;
+  thb_event_t            events_d;
+  thb_event_t            events_q;
+  logic       [PbnW-1:0] free_count;
+
+  // Configuration is held in flops on the free clock, so the deep paths start
+  // from registers and a value written while the unit sleeps is already in
+  // place when work arrives
+  thb_cfg_t              cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q              <= '0;
+      cfg_q.block_base   <= cfg_i.block_base;
+      cfg_q.pb_count     <= cfg_i.pb_count;
+      cfg_q.gc_threshold <= cfg_i.gc_threshold;
+      cfg_q.reserve      <= cfg_i.reserve;
+    end
+  end
+
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.enable, cfg_i.lb_count, cfg_i.dir_base, cfg_i.heap_base,
+                        cfg_i.heap_size, cfg_i.heap_meta_base, cfg_i.ckpt_base,
+                        cfg_i.batch_timeout, cfg_i.ts_prescale};
+
+  assign host_stall_d = alive_q && pb_req_valid_i[StreamHost] && !pb_req_ready_o[StreamHost] &&
+      (free_count <= cfg_q.reserve);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q      <= 1'b0;
+      host_stall_q <= 1'b0;
+      gc_needed_q  <= 1'b0;
+      clk_en_q     <= 1'b0;
+      events_q     <= '0;
+    end else begin
+      alive_q      <= 1'b1;
+      host_stall_q <= host_stall_d;
+      gc_needed_q  <= free_count < cfg_q.gc_threshold;
+      clk_en_q     <= clk_en;
+      events_q     <= events_d;
+    end
+  end
+
+  assign host_stall_o = host_stall_q;
+  assign gc_needed_o  = gc_needed_q;
+  assign clk_en_o     = clk_en_q;
+  assign events_o     = events_q;
+  assign free_count_o = free_count;
+
+  thb_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
+
+  // Slot table
+  logic            [  NumSlots-1:0]           slot_valid_q;
+  logic            [  NumSlots-1:0]           slot_rsp_q;
+  logic            [  NumSlots-1:0]           slot_issued_q;
+  logic            [  NumSlots-1:0]           slot_stale_q;
+  logic            [  NumSlots-1:0][PbnW-1:0] slot_pbn_q;
+  thb_slot_class_e                            slot_class_q  [NumSlots];
+  logic            [PbLuCountW-1:0]           slot_prog_q   [NumSlots];
+  logic            [PbLuCountW-1:0]           slot_commit_q [NumSlots];
+  logic            [PbLuCountW-1:0]           slot_inval_q  [NumSlots];
+  thb_blk_action_t                            slot_action_q [NumSlots];
+
+  function automatic thb_slot_class_e class_of(thb_blk_op_e op);
+    unique case (op)
+      BlkClose:     return ClassClose;
+      BlkBad:       return ClassBad;
+      BlkErased:    return ClassErased;
+      BlkFormat:    return ClassFormat;
+      BlkFormatBad: return ClassFormatBad;
+      default:      return ClassCount;
+    endcase
+  endfunction
+
+  // Claims of the list sequencer
+  logic                probe_valid;
+  logic     [PbnW-1:0] probe_pbn;
+  logic                probe_hit;
+  logic                claim_valid;
+  logic     [PbnW-1:0] claim_pbn;
+
+  // Response to an operation's read
+  logic                rsp_op_read;
+  slot_id_t            rsp_slot;
+  assign rsp_slot = cache_rsp_i.id[SlotIdW-1:0];
+  assign rsp_op_read = cache_rsp_valid_i &&
+      (thb_blk_kind_e'(cache_rsp_i.id[CacheReqIdW-1-:2]) == KindOpRead);
+
+  // The operation admitted last cycle is written into its slot this cycle.
+  // Until then it counts as a slot for the intake, the allocation and the
+  // claims, so its own PB is never given a second slot.
+  logic                                  adm_valid_q;
+  logic                                  adm_new_q;
+  logic                                  adm_format_q;
+  slot_id_t                              adm_slot_q;
+  thb_blk_op_t                           adm_op_q;
+  logic        [LineAddrW-1:0]           adm_line_q;
+  logic                                  adm_half_q;
+  logic        [ NumSlots-1:0]           adm_reserved;
+  logic        [ NumSlots-1:0]           view_valid;
+  logic        [ NumSlots-1:0][PbnW-1:0] view_pbn;
+  logic        [ NumSlots-1:0]           view_mergeable;
+
+  always_comb begin
+    adm_reserved = '0;
+    if (adm_valid_q && adm_new_q) adm_reserved[adm_slot_q] = 1'b1;
+  end
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_view
+    logic count_class;
+    assign count_class = slot_class_q[slot] == ClassCount;
+    assign view_valid[slot] = slot_valid_q[slot] || adm_reserved[slot];
+    assign view_pbn[slot] = adm_reserved[slot] ? adm_op_q.pbn : slot_pbn_q[slot];
+    // A merge lands one cycle after it is admitted and the compute stage reads
+    // the sums two cycles after the response, so a merge taken in the cycle
+    // of the response still counts
+    assign view_mergeable[slot] = adm_reserved[slot] ? (class_of(
+        adm_op_q.op
+    ) == ClassCount) : (slot_valid_q[slot] && count_class && !slot_rsp_q[slot]);
+  end
+
+  slot_id_t slot_alloc;
+
+  always_comb begin
+    slot_alloc = '0;
+    for (int slot = NumSlots - 1; slot >= 0; slot--) begin
+      if (!view_valid[slot]) slot_alloc = slot_id_t'(slot);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Intake
+  // ---------------------------------------------------------------------------
+  logic                        div_valid;
+  logic                        div_valid_next;
+  logic                        admit_new;
+  logic                        admit_merge;
+  logic                        admit_format;
+  slot_id_t                    admit_merge_slot;
+  thb_blk_op_t                 admit_op;
+  logic        [LineAddrW-1:0] admit_line;
+  logic                        admit_half;
+  logic                        admit_bad;
+  logic                        intake_busy;
+
+  thb_blocks_intake u_intake (
+      .clk_i           (clk_gated),
+      .rst_ni          (rst_ni),
+      .alive_i         (alive_q),
+      .pb_count_i      (cfg_q.pb_count),
+      .entry_base_i    (cfg_q.block_base[AddrW-1:EntryOffW]),
+      .op_valid_i      (op_valid_i),
+      .op_ready_o      (op_ready_o),
+      .op_i            (op_i),
+      .slot_valid_i    (view_valid),
+      .slot_pbn_i      (view_pbn),
+      .slot_mergeable_i(view_mergeable),
+      .probe_valid_i   (probe_valid),
+      .probe_pbn_i     (probe_pbn),
+      .claim_valid_i   (claim_valid),
+      .claim_pbn_i     (claim_pbn),
+      .format_hold_i   (div_valid_next),
+      .admit_new_o     (admit_new),
+      .admit_merge_o   (admit_merge),
+      .admit_format_o  (admit_format),
+      .merge_slot_o    (admit_merge_slot),
+      .admit_op_o      (admit_op),
+      .admit_line_o    (admit_line),
+      .admit_half_o    (admit_half),
+      .bad_block_o     (admit_bad),
+      .busy_o          (intake_busy)
+  );
+
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adm_valid_q <= 1'b0;
+    end else begin
+      adm_valid_q <= admit_new || admit_merge;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (admit_new || admit_merge) begin
+      adm_new_q    <= admit_new;
+      adm_format_q <= admit_format;
+      adm_slot_q   <= admit_new ? slot_alloc : admit_merge_slot;
+      adm_op_q     <= admit_op;
+      adm_line_q   <= admit_line;
+      adm_half_q   <= admit_half;
+    end
+  end
+
+  logic adm_create;
+  logic adm_merge;
+  assign adm_create = adm_valid_q && adm_new_q;
+  assign adm_merge  = adm_valid_q && !adm_new_q;
+
+  // ---------------------------------------------------------------------------
+  // Queues of slots
+  // ---------------------------------------------------------------------------
+  logic                       read_q_valid;
+  logic                       read_q_pop;
+  slot_id_t                   read_q_slot;
+  logic                       write_q_push;
+  logic                       write_q_valid;
+  logic                       write_q_pop;
+  slot_id_t                   write_q_slot;
+  logic                       list_q_push;
+  slot_id_t                   list_q_push_slot;
+  logic                       list_q_valid;
+  logic                       list_q_pop;
+  slot_id_t                   list_q_slot;
+  slot_id_t                   decide_slot;
+  logic                       decide_list;
+
+  logic     [QueueLevelW-1:0] read_q_level_unused;
+  logic     [QueueLevelW-1:0] write_q_level_unused;
+  logic     [QueueLevelW-1:0] list_q_level_unused;
+  logic                       read_q_ready_unused;
+  logic                       write_q_ready_unused;
+  logic                       list_q_ready_unused;
+
+  // Each queue has a place for every slot, so a push is never refused
+  thb_fifo #(
+      .T    (slot_id_t),
+      .Depth(NumSlots)
+  ) u_read_q (
+      .clk_i       (clk_gated),
+      .rst_ni      (rst_ni),
+      .push_valid_i(adm_create && !adm_format_q),
+      .push_ready_o(read_q_ready_unused),
+      .push_i      (adm_slot_q),
+      .pop_valid_o (read_q_valid),
+      .pop_ready_i (read_q_pop),
+      .pop_o       (read_q_slot),
+      .level_o     (read_q_level_unused)
+  );
+
+  thb_fifo #(
+      .T    (slot_id_t),
+      .Depth(NumSlots)
+  ) u_write_q (
+      .clk_i       (clk_gated),
+      .rst_ni      (rst_ni),
+      .push_valid_i(write_q_push),
+      .push_ready_o(write_q_ready_unused),
+      .push_i      (decide_slot),
+      .pop_valid_o (write_q_valid),
+      .pop_ready_i (write_q_pop),
+      .pop_o       (write_q_slot),
+      .level_o     (write_q_level_unused)
+  );
+
+  assign list_q_push      = decide_list || (adm_create && adm_format_q);
+  assign list_q_push_slot = decide_list ? decide_slot : adm_slot_q;
+
+  thb_fifo #(
+      .T    (slot_id_t),
+      .Depth(NumSlots)
+  ) u_list_q (
+      .clk_i       (clk_gated),
+      .rst_ni      (rst_ni),
+      .push_valid_i(list_q_push),
+      .push_ready_o(list_q_ready_unused),
+      .push_i      (list_q_push_slot),
+      .pop_valid_o (list_q_valid),
+      .pop_ready_i (list_q_pop),
+      .pop_o       (list_q_slot),
+      .level_o     (list_q_level_unused)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cache port: list sequencer first, then count writes, then reads
+  // ---------------------------------------------------------------------------
+  logic                      port_valid_q;
+  thb_cache_req_t            port_req_q;
+  logic                      port_load;
+  logic                      list_req_valid;
+  thb_cache_req_t            list_req;
+  logic                      list_req_taken;
+  thb_cache_req_t            write_req;
+  thb_cache_req_t            read_req;
+  logic                      link_write;
+  logic           [PbnW-1:0] link_write_pbn;
+
+  assign port_load      = !port_valid_q || cache_req_ready_i;
+  assign list_req_taken = port_load && list_req_valid;
+  assign write_q_pop    = port_load && !list_req_valid && write_q_valid;
+  assign read_q_pop     = port_load && !list_req_valid && !write_q_valid && read_q_valid;
+
+  // Count writes change words 0 and 1 of the entry
+  logic [LineAddrW-1:0] write_line;
+  logic                 write_half;
+  logic [         63:0] write_words;
+
+  assign write_line  = slot_action_q[write_q_slot].line;
+  assign write_half  = slot_action_q[write_q_slot].half;
+  assign write_words = {slot_action_q[write_q_slot].status, slot_action_q[write_q_slot].counts};
+
+  always_comb begin
+    write_req      = '0;
+    write_req.op   = CacheWriteMask;
+    write_req.id   = {KindWrite, (CacheReqIdW - 2)'(write_q_slot)};
+    write_req.line = write_line;
+    if (write_half) begin
+      write_req.data[LineW/2+:64]       = write_words;
+      write_req.byte_en[LineBytes/2+:8] = '1;
+    end else begin
+      write_req.data[63:0]   = write_words;
+      write_req.byte_en[7:0] = '1;
+    end
+  end
+
+  always_comb begin
+    read_req      = '0;
+    read_req.op   = CacheRead;
+    read_req.id   = {KindOpRead, (CacheReqIdW - 2)'(read_q_slot)};
+    read_req.line = slot_action_q[read_q_slot].line;
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q <= 1'b0;
+    end else if (port_load) begin
+      port_valid_q <= list_req_valid || write_q_valid || read_q_valid;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (port_load) begin
+      if (list_req_valid) begin
+        port_req_q <= list_req;
+      end else if (write_q_valid) begin
+        port_req_q <= write_req;
+      end else if (read_q_valid) begin
+        port_req_q <= read_req;
+      end
+    end
+  end
+
+  assign cache_req_valid_o = port_valid_q;
+  assign cache_req_o       = port_req_q;
+
+  // ---------------------------------------------------------------------------
+  // Read responses: new counts, then the divider
+  // ---------------------------------------------------------------------------
+  logic          rsp_ok;
+  logic          rsp_failed;
+  logic          rsp_list_read;
+  logic          c1_valid_q;
+  slot_id_t      c1_slot_q;
+  thb_pb_entry_t c1_entry_q;
+  thb_pb_entry_t rsp_entry;
+
+  assign rsp_ok = cache_rsp_i.status == CacheOk;
+  assign rsp_failed = cache_rsp_valid_i && !rsp_ok;
+  assign rsp_list_read = cache_rsp_valid_i &&
+      (thb_blk_kind_e'(cache_rsp_i.id[CacheReqIdW-1-:2]) == KindListRead);
+  assign rsp_entry     = slot_action_q[rsp_slot].half ? cache_rsp_i.data[LineW-1:LineW/2] :
+      cache_rsp_i.data[LineW/2-1:0];
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_valid_q <= 1'b0;
+    end else begin
+      c1_valid_q <= rsp_op_read && rsp_ok;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (rsp_op_read && rsp_ok) begin
+      c1_slot_q  <= rsp_slot;
+      c1_entry_q <= rsp_entry;
+    end
+  end
+
+  // One more stage, so that a merge taken in the cycle of the response has
+  // landed in the sums before they are read
+  logic          c2_valid_q;
+  slot_id_t      c2_slot_q;
+  thb_pb_entry_t c2_entry_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c2_valid_q <= 1'b0;
+    end else begin
+      c2_valid_q <= c1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (c1_valid_q) begin
+      c2_slot_q  <= c1_slot_q;
+      c2_entry_q <= c1_entry_q;
+    end
+  end
+
+  // Spare and padding bits of the entry are written 0 and never read
+  logic unused_entry;
+  assign unused_entry = ^{c2_entry_q.spare, c2_entry_q.serial, c2_entry_q.next_zero,
+                          c2_entry_q.prev_zero, c2_entry_q.bucket_zero, c2_entry_q.state_zero,
+                          c2_entry_q.pending_zero, c2_entry_q.maxpgs_zero,
+                          c2_entry_q.curpgs_zero};
+
+  thb_blk_calc_t calc;
+
+  always_comb begin
+    calc.slot    = c2_slot_q;
+    calc.cls     = slot_class_q[c2_slot_q];
+    calc.state   = c2_entry_q.state;
+    calc.bucket  = c2_entry_q.bucket;
+    calc.prev    = c2_entry_q.prev;
+    calc.next    = c2_entry_q.next;
+    // Counts wrap, so merged deltas give the same result in any order
+    calc.maxpgs  = c2_entry_q.maxpgs + slot_prog_q[c2_slot_q];
+    calc.curpgs  = c2_entry_q.curpgs + slot_prog_q[c2_slot_q] - slot_inval_q[c2_slot_q];
+    calc.pending = c2_entry_q.pending + slot_prog_q[c2_slot_q] - slot_commit_q[c2_slot_q];
+  end
+
+  logic          [BucketW-1:0] div_list;
+  thb_blk_calc_t               div_calc;
+
+  thb_blocks_div #(
+      .T(thb_blk_calc_t)
+  ) u_div (
+      .clk_i       (clk_gated),
+      .rst_ni      (rst_ni),
+      .valid_i     (c2_valid_q),
+      .curpgs_i    (calc.curpgs),
+      .maxpgs_i    (calc.maxpgs),
+      .payload_i   (calc),
+      .valid_o     (div_valid),
+      .valid_next_o(div_valid_next),
+      .list_o      (div_list),
+      .payload_o   (div_calc)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Decide: write the counts, hand over to the list sequencer, or drop
+  // ---------------------------------------------------------------------------
+  logic            decide_write;
+  logic            decide_drop;
+  logic            free_bad;
+  thb_blk_action_t decide_action;
+
+  assign decide_slot = div_calc.slot;
+
+  thb_blocks_decide u_decide (
+      .valid_i      (div_valid),
+      .calc_i       (div_calc),
+      .list_i       (div_list),
+      .slot_action_i(slot_action_q[div_calc.slot]),
+      .action_o     (decide_action),
+      .write_o      (decide_write),
+      .list_o       (decide_list),
+      .drop_o       (decide_drop),
+      .free_bad_o   (free_bad)
+  );
+
+  assign write_q_push = decide_write;
+
+  // ---------------------------------------------------------------------------
+  // Slot table updates
+  // ---------------------------------------------------------------------------
+  logic                    list_release;
+  slot_id_t                list_release_slot;
+
+  logic     [NumSlots-1:0] slot_release;
+  always_comb begin
+    slot_release = '0;
+    if (decide_drop) slot_release[decide_slot] = 1'b1;
+    if (write_q_pop) slot_release[write_q_slot] = 1'b1;
+    if (list_release) slot_release[list_release_slot] = 1'b1;
+    if (rsp_op_read && !rsp_ok) slot_release[rsp_slot] = 1'b1;
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q  <= '0;
+      slot_rsp_q    <= '0;
+      slot_issued_q <= '0;
+      slot_stale_q  <= '0;
+    end else begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (adm_create && adm_slot_q == slot_id_t'(slot)) begin
+          slot_valid_q[slot]  <= 1'b1;
+          slot_rsp_q[slot]    <= 1'b0;
+          slot_issued_q[slot] <= 1'b0;
+          slot_stale_q[slot]  <= 1'b0;
+        end else begin
+          if (slot_release[slot]) slot_valid_q[slot] <= 1'b0;
+          if (rsp_op_read && rsp_slot == slot_id_t'(slot)) slot_rsp_q[slot] <= 1'b1;
+          if (read_q_pop && read_q_slot == slot_id_t'(slot)) slot_issued_q[slot] <= 1'b1;
+          // A neighbour's link write that reaches the cache after this slot's
+          // read makes the links it read stale
+          if (link_write && slot_issued_q[slot] && slot_pbn_q[slot] == link_write_pbn) begin
+            slot_stale_q[slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (adm_create && adm_slot_q == slot_id_t'(slot)) begin
+        slot_pbn_q[slot] <= adm_op_q.pbn;
+        slot_class_q[slot] <= class_of(adm_op_q.op);
+        slot_prog_q[slot] <= (adm_op_q.op == BlkProgrammed) ? adm_op_q.count : '0;
+        slot_commit_q[slot] <= (adm_op_q.op == BlkCommitted) ? adm_op_q.count : '0;
+        slot_inval_q[slot] <= (adm_op_q.op == BlkInvalidate) ? adm_op_q.count : '0;
+        slot_action_q[slot] <= '0;
+        slot_action_q[slot].pbn <= adm_op_q.pbn;
+        slot_action_q[slot].line <= adm_line_q;
+        slot_action_q[slot].half <= adm_half_q;
+        slot_action_q[slot].fresh <= adm_format_q;
+        slot_action_q[slot].push <= adm_op_q.op == BlkFormat;
+        slot_action_q[slot].next <= PbnNull;
+        slot_action_q[slot].prev <= PbnNull;
+        slot_action_q[slot].status <= status_word(
+            '0, (adm_op_q.op == BlkFormatBad) ? PbBad : PbFree, '0
+        );
+      end else if (adm_merge && adm_slot_q == slot_id_t'(slot)) begin
+        unique case (adm_op_q.op)
+          BlkProgrammed: slot_prog_q[slot] <= slot_prog_q[slot] + adm_op_q.count;
+          BlkCommitted:  slot_commit_q[slot] <= slot_commit_q[slot] + adm_op_q.count;
+          default:       slot_inval_q[slot] <= slot_inval_q[slot] + adm_op_q.count;
+        endcase
+      end else if ((decide_write || decide_list) && decide_slot == slot_id_t'(slot)) begin
+        slot_action_q[slot] <= decide_action;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // List sequencer
+  // ---------------------------------------------------------------------------
+  thb_blk_action_t list_action;
+
+  always_comb begin
+    list_action       = slot_action_q[list_q_slot];
+    list_action.stale = slot_stale_q[list_q_slot];
+  end
+
+  always_comb begin
+    probe_hit = 1'b0;
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (view_valid[slot] && view_pbn[slot] == probe_pbn) probe_hit = 1'b1;
+    end
+  end
+
+  logic list_work;
+
+  thb_blocks_list u_list (
+      .clk_i             (clk_gated),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg_q),
+      .action_valid_i    (list_q_valid),
+      .action_take_o     (list_q_pop),
+      .action_i          (list_action),
+      .action_slot_i     (list_q_slot),
+      .release_o         (list_release),
+      .release_slot_o    (list_release_slot),
+      .free_bad_i        (free_bad),
+      .probe_valid_o     (probe_valid),
+      .probe_pbn_o       (probe_pbn),
+      .probe_hit_i       (probe_hit),
+      .claim_valid_o     (claim_valid),
+      .claim_pbn_o       (claim_pbn),
+      .link_write_o      (link_write),
+      .link_write_pbn_o  (link_write_pbn),
+      .req_valid_o       (list_req_valid),
+      .req_taken_i       (list_req_taken),
+      .req_o             (list_req),
+      .rsp_valid_i       (rsp_list_read),
+      .rsp_i             (cache_rsp_i),
+      .pb_req_valid_i    (pb_req_valid_i & {NumStreams{alive_q}}),
+      .pb_req_ready_o    (pb_req_ready_o),
+      .pb_gnt_valid_o    (pb_gnt_valid_o),
+      .pb_gnt_o          (pb_gnt_o),
+      .victim_req_valid_i(victim_req_valid_i && alive_q),
+      .victim_req_ready_o(victim_req_ready_o),
+      .victim_rsp_valid_o(victim_rsp_valid_o),
+      .victim_found_o    (victim_found_o),
+      .victim_o          (victim_o),
+      .free_count_o      (free_count),
+      .work_o            (list_work)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Enable and events
+  // ---------------------------------------------------------------------------
+  // The gated clock also runs in reset, so that assertions in the gated
+  // domain see the reset at an edge
+  assign clk_en = !alive_q || (op_valid_i != '0) || intake_busy || adm_valid_q ||
+      (slot_valid_q != '0) || port_valid_q || cache_rsp_valid_i || list_work;
+
+  always_comb begin
+    events_d               = '0;
+    events_d.bad_block     = admit_bad;
+    events_d.mem_err       = rsp_failed;
+    events_d.reserve_stall = host_stall_d && !host_stall_q;
+  end
+
+  // Assertions
+  logic [NumSlots-1:0] slot_dup;
+  always_comb begin
+    slot_dup = '0;
+    for (int first = 0; first < NumSlots; first++) begin
+      for (int second = first + 1; second < NumSlots; second++) begin
+        if (slot_valid_q[first] && slot_valid_q[second] &&
+            slot_pbn_q[first] == slot_pbn_q[second]) begin
+          slot_dup[first] = 1'b1;
+        end
+      end
+    end
+  end
+
+  `THB_ASSERT_KNOWN(pb_req_valid_known, pb_req_valid_i)
+  `THB_ASSERT_KNOWN(victim_req_valid_known, victim_req_valid_i)
+  `THB_ASSERT_KNOWN(cache_rsp_valid_known, cache_rsp_valid_i)
+  `THB_ASSERT_HANDSHAKE(cache_req_held, cache_req_valid_o, cache_req_ready_i, cache_req_o)
+  `THB_ASSERT(victim_req_held, victim_req_valid_i && !victim_req_ready_o |=> victim_req_valid_i)
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_stream_assert
+    `THB_ASSERT(pb_req_held,
+                pb_req_valid_i[stream] && !pb_req_ready_o[stream] |=> pb_req_valid_i[stream])
+    `THB_ASSERT(grant_with_ready, pb_gnt_valid_o[stream] == pb_req_ready_o[stream])
+  end
+  `THB_ASSERT(one_slot_per_pb, slot_dup == '0)
+  `THB_ASSERT(free_count_at_most_pbs, free_count <= cfg_q.pb_count)
+  `THB_ASSERT(rsp_for_live_slot, rsp_op_read |-> slot_valid_q[rsp_slot] && !slot_rsp_q[rsp_slot])
+  `THB_ASSERT(decide_for_live_slot, div_valid |-> slot_valid_q[decide_slot])
+  `THB_ASSERT(one_decision, div_valid |-> $onehot({decide_write, decide_list, decide_drop}))
+  `THB_ASSERT(list_push_not_shared, !(decide_list && adm_create && adm_format_q))
+  `THB_ASSERT(created_slot_free, adm_create |-> !slot_valid_q[adm_slot_q])
+  `THB_ASSERT(merged_slot_live, adm_merge |-> slot_valid_q[adm_slot_q])
+  `THB_ASSERT(released_slot_live, (slot_release & ~slot_valid_q) == '0)
+  `THB_ASSERT(gated_clock_on_for_response, cache_rsp_valid_i |-> clk_en)
+  `THB_ASSERT(gated_clock_on_for_admit, admit_new || admit_merge |-> clk_en)
+
+endmodule

@@ -1,0 +1,131 @@
+// Next state of one PB after its entry was read and its bucket list computed
+module thb_blocks_decide
+  import thb_pkg::*;
+  import thb_blocks_pkg::*;
+(
+    input  logic                          valid_i,
+    input  thb_blk_calc_t                 calc_i,
+    input  logic            [BucketW-1:0] list_i,
+    input  thb_blk_action_t               slot_action_i,
+    output thb_blk_action_t               action_o,
+    output logic                          write_o,
+    output logic                          list_o,
+    output logic                          drop_o,
+    output logic                          free_bad_o
+);
+
+  thb_blk_calc_t c;
+  logic          write;
+  logic          to_list;
+  logic          drop;
+  logic          free_bad;
+
+  assign c = calc_i;
+
+  // The slot number only travels with the entry
+  logic unused_slot;
+  assign unused_slot = ^c.slot;
+
+  always_comb begin
+    action_o            = slot_action_i;
+    action_o.unlink     = 1'b0;
+    action_o.link       = 1'b0;
+    action_o.push       = 1'b0;
+    action_o.fresh      = 1'b0;
+    action_o.prev       = c.prev;
+    action_o.next       = c.next;
+    action_o.old_bucket = c.bucket;
+    action_o.new_bucket = list_i;
+    action_o.counts     = counts_word(c.maxpgs, c.curpgs);
+    action_o.status     = status_word(c.bucket, c.state, c.pending);
+    write               = 1'b0;
+    to_list             = 1'b0;
+    drop                = 1'b0;
+    free_bad            = 1'b0;
+
+    unique case (c.cls)
+      // Counts change in every live state. A closed PB joins the lists when
+      // nothing is pending, and a listed one moves when its list changes.
+      ClassCount: begin
+        unique case (c.state)
+          PbOpen, PbVictim: write = 1'b1;
+          PbClosed: begin
+            if (c.pending == '0) begin
+              to_list         = 1'b1;
+              action_o.link   = 1'b1;
+              action_o.status = status_word(list_i, PbListed, c.pending);
+            end else begin
+              write = 1'b1;
+            end
+          end
+          PbListed: begin
+            if (list_i != c.bucket) begin
+              to_list         = 1'b1;
+              action_o.unlink = 1'b1;
+              action_o.link   = 1'b1;
+              action_o.status = status_word(list_i, PbListed, c.pending);
+            end else begin
+              write = 1'b1;
+            end
+          end
+          default:          drop = 1'b1;
+        endcase
+      end
+
+      ClassClose: begin
+        if (c.state != PbOpen) begin
+          drop = 1'b1;
+        end else if (c.pending == '0) begin
+          to_list         = 1'b1;
+          action_o.link   = 1'b1;
+          action_o.status = status_word(list_i, PbListed, c.pending);
+        end else begin
+          write           = 1'b1;
+          action_o.status = status_word(c.bucket, PbClosed, c.pending);
+        end
+      end
+
+      ClassBad: begin
+        action_o.status = status_word(c.bucket, PbBad, c.pending);
+        unique case (c.state)
+          // Stays linked in the pool and is dropped when it reaches the head
+          PbFree: begin
+            write    = 1'b1;
+            free_bad = 1'b1;
+          end
+          PbOpen, PbClosed, PbVictim: write = 1'b1;
+          PbListed: begin
+            to_list         = 1'b1;
+            action_o.unlink = 1'b1;
+          end
+          default:                    drop = 1'b1;
+        endcase
+      end
+
+      ClassErased: begin
+        action_o.counts = '0;
+        action_o.status = status_word('0, PbFree, '0);
+        unique case (c.state)
+          PbOpen, PbClosed, PbVictim: begin
+            to_list       = 1'b1;
+            action_o.push = 1'b1;
+          end
+          PbListed: begin
+            to_list         = 1'b1;
+            action_o.unlink = 1'b1;
+            action_o.push   = 1'b1;
+          end
+          default: drop = 1'b1;
+        endcase
+      end
+
+      default: drop = 1'b1;
+    endcase
+  end
+
+  assign write_o    = valid_i && write;
+  assign list_o     = valid_i && to_list;
+  assign drop_o     = valid_i && drop;
+  assign free_bad_o = valid_i && free_bad;
+
+endmodule

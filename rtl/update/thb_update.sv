@@ -1,0 +1,998 @@
+// Update engine
+//
+// The engine takes one LB group at a time from the packer, locks the LB through
+// the front end's exclusive port, reads the directory entry and the old
+// descriptor, and builds the new descriptor in canonical form. It then
+// allocates a heap block, writes the copy, swaps it into the directory by CAS,
+// frees the old copy, reports the block-table counts and commits each host LU.
+module thb_update
+  import thb_pkg::*;
+  import thb_update_pkg::*;
+(
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    // dir_base, heap_base and heap_size only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input thb_cfg_t              cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [TimestampW-1:0] timestamp_i,
+
+    input  logic        upd_lu_valid_i,
+    output logic        upd_lu_ready_o,
+    input  thb_upd_lu_t upd_lu_i,
+
+    output logic            excl_req_valid_o,
+    input  logic            excl_req_ready_i,
+    output logic [LbnW-1:0] excl_req_lbn_o,
+    input  logic            excl_gnt_i,
+    output logic            excl_rel_valid_o,
+    output logic [LbnW-1:0] excl_rel_lbn_o,
+    output logic            commit_valid_o,
+    input  logic            commit_ready_i,
+    output thb_commit_t     commit_o,
+
+    output logic                  alloc_req_valid_o,
+    input  logic                  alloc_req_ready_i,
+    output logic [SizeClassW-1:0] alloc_class_o,
+    input  logic                  alloc_rsp_valid_i,
+    input  thb_heap_alloc_rsp_t   alloc_rsp_i,
+    output logic                  free_valid_o,
+    input  logic                  free_ready_i,
+    output thb_heap_free_t        free_o,
+
+    output logic        blk_op_valid_o,
+    input  logic        blk_op_ready_i,
+    output thb_blk_op_t blk_op_o,
+
+    output logic           cache_req_valid_o,
+    input  logic           cache_req_ready_i,
+    output thb_cache_req_t cache_req_o,
+    input  logic           cache_rsp_valid_i,
+    input  thb_cache_rsp_t cache_rsp_i,
+
+    output logic       idle_o,
+    output thb_event_t events_o,
+    output logic       clk_en_o
+);
+
+  `include "thb_assert.svh"
+
+  // -------------------------------------------------------------------------
+  // Clock gate
+  // -------------------------------------------------------------------------
+
+  // Responses and grants come without warning, so their valids and pulses go
+  // into the enable directly, as do the readies of requests that are waiting.
+  logic clk_gated;
+  logic clk_en;
+  logic work;
+
+  thb_clock_gate u_clock_gate (
+      .clk_i,
+      .en_i     (clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
+
+  assign clk_en = work || upd_lu_valid_i && upd_lu_ready_o || excl_gnt_i || cache_rsp_valid_i ||
+      alloc_rsp_valid_i || excl_req_valid_o && excl_req_ready_i ||
+      cache_req_valid_o && cache_req_ready_i || alloc_req_valid_o && alloc_req_ready_i ||
+      free_valid_o && free_ready_i || blk_op_valid_o && blk_op_ready_i ||
+      commit_valid_o && commit_ready_i;
+  assign clk_en_o = clk_en;
+
+  // -------------------------------------------------------------------------
+  // Group state
+  // -------------------------------------------------------------------------
+
+  thb_upd_state_e state_q, state_d;
+  logic out_of_reset_q;
+
+  logic [LbnW-1:0] lbn_q;
+  thb_stream_e stream_q;
+  logic [DirEntryW-1:0] scrub_dir_q;
+  logic [TimestampW-1:0] stamp_q;
+  logic [LuCountW-1:0] lu_count_q;
+  logic [MaxGroupLus-1:0][PosW-1:0] pos_q;
+  logic excl_pending_q;
+  logic granted_q;
+  thb_upd_result_e result_q;
+  logic aborted_q;
+  logic [DirEntryW-1:0] old_entry_q;
+  logic [SizeClassW-1:0] old_class_q;
+  logic [DirEntryW-1:0] new_entry_q;
+  logic [SizeClassW-1:0] new_class_q;
+  logic new_alloc_q;
+  logic committed_q;
+  logic [7:0] outstanding_q;
+  logic fetch_err_q;
+  logic write_err_q;
+  logic [DescLineW:0] fetch_ptr_q;
+  logic [LineAddrW-1:0] old_line0_q;
+  logic [LineAddrW-1:0] dir_line_q;
+  logic [LineWordW-1:0] dir_word_q;
+
+  logic conditional;
+  assign conditional = (stream_q != StreamHost);
+
+  // Addresses
+  // Byte and granule bits of the addresses are not needed past the line
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [AddrW-1:0] dir_addr;
+  logic [AddrW-1:0] new_addr;
+  logic [AddrW-1:0] dir_entry_word;
+  logic [AddrW-1:0] old_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [AddrW-1:0] heap_end;
+  logic old_beyond_q;
+  logic old_zero_q;
+  logic scrub_stale_q;
+  logic [1:0] old_granule_q;
+  logic alloc_ok_q;
+  assign dir_addr = cfg_i.dir_base + AddrW'({upd_lu_i.lpn[LpnW-1:PosW], 2'b00});
+  assign dir_entry_word = AddrW'(cache_rsp_i.data[32*dir_word_q+:32]);
+  assign old_addr = cfg_i.heap_base + AddrW'({old_entry_q, 4'b0000});
+  assign heap_end = AddrW'({old_entry_q, 4'b0000}) + AddrW'(16);
+
+  // -------------------------------------------------------------------------
+  // Intake and group buffer
+  // -------------------------------------------------------------------------
+
+  logic take;
+  logic take_first;
+  logic take_last;
+  logic [LuIdxW-1:0] take_idx;
+  thb_upd_entry_t take_entry;
+
+  assign upd_lu_ready_o = out_of_reset_q && ((state_q == StIdle) || (state_q == StTake));
+  assign take = upd_lu_valid_i && upd_lu_ready_o;
+  assign take_first = take && (state_q == StIdle);
+  assign take_last = take && upd_lu_i.last;
+  assign take_idx  = (state_q == StIdle) ? '0 : lu_count_q[LuIdxW-1:0];
+
+  always_comb begin
+    take_entry          = '0;
+    take_entry.tag      = upd_lu_i.tag;
+    take_entry.pos      = upd_lu_i.lpn[PosW-1:0];
+    take_entry.pua      = upd_lu_i.pua;
+    take_entry.slot     = upd_lu_i.slot;
+    take_entry.src_pua  = upd_lu_i.src_pua;
+    take_entry.src_slot = upd_lu_i.src_slot;
+  end
+
+  logic group_re_walk;
+  logic [LuIdxW-1:0] group_raddr_walk;
+  logic group_re_fin;
+  logic [LuIdxW-1:0] group_raddr_fin;
+  thb_upd_entry_t group_rdata;
+
+  thb_ram_1r1w #(
+      .Depth(MaxGroupLus),
+      .Width($bits(thb_upd_entry_t))
+  ) u_group (
+      .clk_i  (clk_gated),
+      .re_i   (group_re_walk || group_re_fin),
+      .raddr_i(group_re_fin ? group_raddr_fin : group_raddr_walk),
+      .rdata_o(group_rdata),
+      .we_i   (take),
+      .waddr_i(take_idx),
+      .wdata_i(take_entry)
+  );
+
+  // -------------------------------------------------------------------------
+  // Old descriptor: fetch and decode
+  // -------------------------------------------------------------------------
+
+  logic dec_start;
+  logic dec_empty;
+  logic dec_abort;
+  logic dec_line_we;
+  logic [DescLineW:0] dec_lines_need;
+  logic dec_done;
+  logic dec_corrupt;
+  thb_desc_hdr_t old_hdr;
+  logic [PuaW-1:0] old_bp1;
+  logic [MapW-1:0] am_old;
+  logic [MapW-1:0] cm0_old;
+  logic [MapW-1:0] sm_old;
+  logic [MapW-1:0] cm1_old;
+  logic ppa_old_we;
+  logic [PpaRowW-1:0] ppa_old_waddr;
+  thb_upd_ppa_row_t ppa_old_wdata;
+  logic [CountW-1:0] old_num_ppa;
+  logic dec_busy;
+
+  assign dec_line_we = cache_rsp_valid_i && cache_rsp_i.id[IdFetchBit] &&
+      (cache_rsp_i.status == CacheOk) && (state_q == StFetch);
+
+  thb_update_decode u_decode (
+      .clk_i        (clk_gated),
+      .rst_ni,
+      .start_i      (dec_start),
+      .empty_i      (dec_empty),
+      .abort_i      (dec_abort),
+      .granule_i    (old_granule_q),
+      .lbn_i        (lbn_q),
+      .line_we_i    (dec_line_we),
+      .line_idx_i   (cache_rsp_i.id[DescLineW-1:0]),
+      .line_data_i  (cache_rsp_i.data),
+      .lines_need_o (dec_lines_need),
+      .done_o       (dec_done),
+      .corrupt_o    (dec_corrupt),
+      .hdr_o        (old_hdr),
+      .bp1_o        (old_bp1),
+      .am_o         (am_old),
+      .cm0_o        (cm0_old),
+      .sm_o         (sm_old),
+      .cm1_o        (cm1_old),
+      .ppa_we_o     (ppa_old_we),
+      .ppa_waddr_o  (ppa_old_waddr),
+      .ppa_wdata_o  (ppa_old_wdata),
+      .num_ppa_o    (old_num_ppa),
+      .busy_o       (dec_busy)
+  );
+
+  // Old page pointers, read by the walk's translations, the block-form check
+  // and the writer in turn
+  logic ppa_old_re;
+  logic [PpaRowW-1:0] ppa_old_raddr;
+  thb_upd_ppa_row_t ppa_old_rdata;
+  logic xlt_ppa_re;
+  logic [PpaRowW-1:0] xlt_ppa_raddr;
+  logic fin_ppa_re;
+  logic [PpaRowW-1:0] fin_ppa_raddr;
+  logic emit_ppa_re;
+  logic [PpaRowW-1:0] emit_ppa_raddr;
+
+  always_comb begin
+    ppa_old_re    = xlt_ppa_re;
+    ppa_old_raddr = xlt_ppa_raddr;
+    if (state_q == StFinal) begin
+      ppa_old_re    = fin_ppa_re;
+      ppa_old_raddr = fin_ppa_raddr;
+    end else if (state_q == StEmit) begin
+      ppa_old_re    = emit_ppa_re;
+      ppa_old_raddr = emit_ppa_raddr;
+    end
+  end
+
+  thb_ram_1r1w #(
+      .Depth(PpaRows),
+      .Width($bits(thb_upd_ppa_row_t))
+  ) u_ppa_old (
+      .clk_i  (clk_gated),
+      .re_i   (ppa_old_re),
+      .raddr_i(ppa_old_raddr),
+      .rdata_o(ppa_old_rdata),
+      .we_i   (ppa_old_we),
+      .waddr_i(ppa_old_waddr),
+      .wdata_i(ppa_old_wdata)
+  );
+
+  // -------------------------------------------------------------------------
+  // Walk: translations of the old descriptor and the new maps
+  // -------------------------------------------------------------------------
+
+  logic walk_start;
+  logic walk_done;
+  logic walk_corrupt;
+  logic [MapW-1:0] am_new;
+  logic [MapW-1:0] sm_new;
+  logic [MapW-1:0] cm1_new;
+  logic [CountW-1:0] new_num_ppa;
+  logic [OpsAddrW:0] ops_count;
+  logic ops_we;
+  logic [OpsAddrW-1:0] ops_waddr;
+  thb_upd_op_t ops_wdata;
+  logic outcome_we;
+  logic [LuIdxW-1:0] outcome_waddr;
+  thb_upd_outcome_t outcome_wdata;
+
+  thb_update_walk u_walk (
+      .clk_i         (clk_gated),
+      .rst_ni,
+      .start_i       (walk_start),
+      .conditional_i (conditional),
+      .lu_count_i    (lu_count_q),
+      .pos_i         (pos_q),
+      .group_re_o    (group_re_walk),
+      .group_raddr_o (group_raddr_walk),
+      .group_rdata_i (group_rdata),
+      .hdr_i         (old_hdr),
+      .bp1_i         (old_bp1),
+      .num_ppa_i     (old_num_ppa),
+      .am_i          (am_old),
+      .cm0_i         (cm0_old),
+      .sm_i          (sm_old),
+      .cm1_i         (cm1_old),
+      .ppa_re_o      (xlt_ppa_re),
+      .ppa_raddr_o   (xlt_ppa_raddr),
+      .ppa_rdata_i   (ppa_old_rdata),
+      .am_o          (am_new),
+      .sm_o          (sm_new),
+      .cm1_o         (cm1_new),
+      .num_ppa_o     (new_num_ppa),
+      .ops_count_o   (ops_count),
+      .ops_we_o      (ops_we),
+      .ops_waddr_o   (ops_waddr),
+      .ops_wdata_o   (ops_wdata),
+      .outcome_we_o  (outcome_we),
+      .outcome_waddr_o(outcome_waddr),
+      .outcome_wdata_o(outcome_wdata),
+      .done_o        (walk_done),
+      .corrupt_o     (walk_corrupt)
+  );
+
+  logic ops_re;
+  logic [OpsAddrW-1:0] ops_raddr;
+  thb_upd_op_t ops_rdata;
+  logic fin_ops_re;
+  logic [OpsAddrW-1:0] fin_ops_raddr;
+  logic emit_ops_re;
+  logic [OpsAddrW-1:0] emit_ops_raddr;
+
+  assign ops_re    = (state_q == StEmit) ? emit_ops_re : fin_ops_re;
+  assign ops_raddr = (state_q == StEmit) ? emit_ops_raddr : fin_ops_raddr;
+
+  thb_ram_1r1w #(
+      .Depth(OpsDepth),
+      .Width($bits(thb_upd_op_t))
+  ) u_ops (
+      .clk_i  (clk_gated),
+      .re_i   (ops_re),
+      .raddr_i(ops_raddr),
+      .rdata_o(ops_rdata),
+      .we_i   (ops_we),
+      .waddr_i(ops_waddr),
+      .wdata_i(ops_wdata)
+  );
+
+  logic outcome_re;
+  logic [LuIdxW-1:0] outcome_raddr;
+  thb_upd_outcome_t outcome_rdata;
+
+  thb_ram_1r1w #(
+      .Depth(MaxGroupLus),
+      .Width($bits(thb_upd_outcome_t))
+  ) u_outcome (
+      .clk_i  (clk_gated),
+      .re_i   (outcome_re),
+      .raddr_i(outcome_raddr),
+      .rdata_o(outcome_rdata),
+      .we_i   (outcome_we),
+      .waddr_i(outcome_waddr),
+      .wdata_i(outcome_wdata)
+  );
+
+  // -------------------------------------------------------------------------
+  // Canonical form, map sizes and the header
+  // -------------------------------------------------------------------------
+
+  logic fin_start;
+  logic fin_done;
+  thb_desc_hdr_t new_hdr;
+  logic [PuaW-1:0] new_bp1;
+  logic [MapW-1:0] cm0_new;
+
+  thb_update_final u_final (
+      .clk_i        (clk_gated),
+      .rst_ni,
+      .start_i      (fin_start),
+      .lbn_i        (lbn_q),
+      .stamp_i      (stamp_q),
+      .old_hdr_i    (old_hdr),
+      .old_bp1_i    (old_bp1),
+      .am_i         (am_new),
+      .cm0_i        (cm0_old),
+      .sm_i         (sm_new),
+      .cm1_i        (cm1_new),
+      .num_ppa_i    (new_num_ppa),
+      .ops_re_o     (fin_ops_re),
+      .ops_raddr_o  (fin_ops_raddr),
+      .ops_rdata_i  (ops_rdata),
+      .ppa_re_o     (fin_ppa_re),
+      .ppa_raddr_o  (fin_ppa_raddr),
+      .ppa_rdata_i  (ppa_old_rdata),
+      .hdr_o        (new_hdr),
+      .bp1_o        (new_bp1),
+      .cm0_o        (cm0_new),
+      .done_o       (fin_done)
+  );
+
+  // Map forms, the map-header word and the class of the new copy
+  logic size_start;
+  logic size_done;
+  logic [NumMaps-1:0] map_stored;
+  thb_map_hdr_word_t map_hdr_word;
+  logic [SizeClassW-1:0] desc_class;
+
+  thb_update_layout u_layout (
+      .clk_i       (clk_gated),
+      .rst_ni,
+      .start_i     (size_start),
+      .hdr_i       (new_hdr),
+      .am_i        (am_new),
+      .cm0_i       (cm0_new),
+      .sm_i        (sm_new),
+      .cm1_i       (cm1_new),
+      .map_stored_o(map_stored),
+      .map_hdr_o   (map_hdr_word),
+      .class_o     (desc_class),
+      .done_o      (size_done)
+  );
+
+  // Header of the new copy with its class
+  thb_desc_hdr_t emit_hdr;
+  always_comb begin
+    emit_hdr            = new_hdr;
+    emit_hdr.size_class = new_class_q;
+  end
+
+  // -------------------------------------------------------------------------
+  // Writer
+  // -------------------------------------------------------------------------
+
+  logic emit_start;
+  logic emit_line_valid;
+  logic emit_line_ready;
+  logic [DescLineW-1:0] emit_line_idx;
+  logic [LineW-1:0] emit_line_data;
+  logic emit_done;
+  logic [LineAddrW-1:0] new_line0_q;
+  logic [1:0] new_granule_q;
+
+  assign new_addr = cfg_i.heap_base + AddrW'({new_entry_q, 4'b0000});
+
+  thb_update_emit u_emit (
+      .clk_i        (clk_gated),
+      .rst_ni,
+      .start_i      (emit_start),
+      .granule_i    (new_granule_q),
+      .hdr_i        (emit_hdr),
+      .bp1_i        (new_bp1),
+      .map_hdr_i    (map_hdr_word),
+      .map_stored_i (map_stored),
+      .ops_count_i  (ops_count),
+      .am_i         (am_new),
+      .cm0_i        (cm0_new),
+      .sm_i         (sm_new),
+      .cm1_i        (cm1_new),
+      .ops_re_o     (emit_ops_re),
+      .ops_raddr_o  (emit_ops_raddr),
+      .ops_rdata_i  (ops_rdata),
+      .ppa_re_o     (emit_ppa_re),
+      .ppa_raddr_o  (emit_ppa_raddr),
+      .ppa_rdata_i  (ppa_old_rdata),
+      .line_valid_o (emit_line_valid),
+      .line_ready_i (emit_line_ready),
+      .line_idx_o   (emit_line_idx),
+      .line_data_o  (emit_line_data),
+      .done_o       (emit_done)
+  );
+
+  // -------------------------------------------------------------------------
+  // Cache requests
+  // -------------------------------------------------------------------------
+
+  // Masked writes cover the block's own bytes in the line. Classes 0 and 1 share
+  // their line with neighbours; every larger block covers whole lines.
+  logic [LineBytes-1:0] small_mask;
+  always_comb begin
+    small_mask = '0;
+    if (new_class_q == '0) begin
+      small_mask[16*new_granule_q+:16] = '1;
+    end else begin
+      small_mask[32*new_granule_q[1]+:32] = '1;
+    end
+  end
+
+  logic creq_load;
+  thb_cache_req_t creq_next;
+  logic creq_valid_q;
+  thb_cache_req_t creq_q;
+  logic fetch_issue;
+
+  assign fetch_issue = (state_q == StFetch) && !fetch_err_q &&
+      (fetch_ptr_q < dec_lines_need) && !dec_corrupt;
+  assign emit_line_ready = (state_q == StEmit) && (!creq_valid_q || cache_req_ready_i);
+
+  always_comb begin
+    creq_load = 1'b0;
+    creq_next = '0;
+    unique case (state_q)
+      StDirReq: begin
+        creq_load      = 1'b1;
+        creq_next.op   = CacheRead;
+        creq_next.id   = IdDir;
+        creq_next.line = dir_line_q;
+      end
+      StFetch: begin
+        creq_load      = fetch_issue;
+        creq_next.op   = CacheRead;
+        creq_next.id   = {1'b1, 7'(fetch_ptr_q)};
+        creq_next.line = old_line0_q + LineAddrW'(fetch_ptr_q);
+      end
+      StEmit: begin
+        creq_load         = emit_line_valid;
+        creq_next.op      = (new_class_q > 4'd1) ? CacheWriteFull : CacheWriteMask;
+        creq_next.id      = IdWrite;
+        creq_next.line    = new_line0_q + LineAddrW'(emit_line_idx);
+        creq_next.data    = emit_line_data;
+        creq_next.byte_en = (new_class_q > 4'd1) ? '1 : small_mask;
+      end
+      StCasReq: begin
+        creq_load            = 1'b1;
+        creq_next.op         = CacheCas;
+        creq_next.id         = IdCas;
+        creq_next.line       = dir_line_q;
+        creq_next.cas_word   = dir_word_q;
+        creq_next.cas_expect = (stream_q == StreamScrub) ? scrub_dir_q : old_entry_q;
+        creq_next.cas_new    = new_entry_q;
+      end
+      default: ;
+    endcase
+  end
+
+  logic creq_take;
+  assign creq_take = creq_load && (!creq_valid_q || cache_req_ready_i);
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      creq_valid_q <= 1'b0;
+      creq_q       <= '0;
+    end else if (!creq_valid_q || cache_req_ready_i) begin
+      creq_valid_q <= creq_load;
+      if (creq_load) begin
+        creq_q <= creq_next;
+      end
+    end
+  end
+
+  assign cache_req_valid_o = creq_valid_q;
+  assign cache_req_o       = creq_q;
+
+  logic creq_sent;
+  assign creq_sent = creq_valid_q && cache_req_ready_i;
+
+  // Responses
+  logic rsp_dir;
+  logic rsp_fetch;
+  logic rsp_write;
+  logic rsp_cas;
+  logic rsp_err;
+  assign rsp_dir   = cache_rsp_valid_i && (cache_rsp_i.id == IdDir);
+  assign rsp_fetch = cache_rsp_valid_i && cache_rsp_i.id[IdFetchBit];
+  assign rsp_write = cache_rsp_valid_i && (cache_rsp_i.id == IdWrite);
+  assign rsp_cas   = cache_rsp_valid_i && (cache_rsp_i.id == IdCas);
+  assign rsp_err   = cache_rsp_i.status != CacheOk;
+
+  // -------------------------------------------------------------------------
+  // Finish: block-table counts and commits
+  // -------------------------------------------------------------------------
+
+  logic fin_pass_start;
+  logic fin_pass_done;
+  logic fin_pass_busy;
+  logic group_ok;
+  logic write_done;
+
+  assign group_ok = (result_q == GroupOk) && !aborted_q;
+
+  thb_update_finish u_finish (
+      .clk_i         (clk_gated),
+      .rst_ni,
+      .start_i       (fin_pass_start),
+      .lu_count_i    (lu_count_q),
+      .host_i        (!conditional),
+      .ok_i          (group_ok),
+      .result_i      (result_q),
+      .group_re_o    (group_re_fin),
+      .group_raddr_o (group_raddr_fin),
+      .group_rdata_i (group_rdata),
+      .outcome_re_o  (outcome_re),
+      .outcome_raddr_o(outcome_raddr),
+      .outcome_rdata_i(outcome_rdata),
+      .blk_op_valid_o,
+      .blk_op_ready_i,
+      .blk_op_o,
+      .commit_valid_o,
+      .commit_ready_i,
+      .commit_o,
+      .write_done_o  (write_done),
+      .done_o        (fin_pass_done),
+      .busy_o        (fin_pass_busy)
+  );
+
+  // -------------------------------------------------------------------------
+  // Sequencer
+  // -------------------------------------------------------------------------
+
+  logic fail_set;
+  thb_upd_result_e fail_result;
+
+  always_comb begin
+    state_d        = state_q;
+    dec_start      = 1'b0;
+    dec_empty      = 1'b0;
+    dec_abort      = 1'b0;
+    walk_start     = 1'b0;
+    fin_start      = 1'b0;
+    size_start     = 1'b0;
+    emit_start     = 1'b0;
+    fin_pass_start = 1'b0;
+    fail_set       = 1'b0;
+    fail_result    = GroupOk;
+
+    unique case (state_q)
+      StIdle: begin
+        if (take_first) begin
+          state_d = take_last ? StLock : StTake;
+        end
+      end
+      StTake: begin
+        if (take_last) begin
+          state_d = StLock;
+        end
+      end
+      StLock: begin
+        if (granted_q || excl_gnt_i) begin
+          state_d = StDirReq;
+        end
+      end
+      StDirReq: begin
+        if (creq_take) begin
+          state_d = StDirWait;
+        end
+      end
+      StDirWait: begin
+        if (rsp_dir) begin
+          if (rsp_err) begin
+            fail_set    = 1'b1;
+            fail_result = GroupErrMem;
+            state_d     = StFree;
+          end else begin
+            state_d = StDirCheck;
+          end
+        end
+      end
+      StDirCheck: state_d = StDirGo;
+      StDirGo: begin
+        if (scrub_stale_q) begin
+          state_d = StFree;
+        end else if (old_zero_q) begin
+          dec_start = 1'b1;
+          dec_empty = 1'b1;
+          state_d   = StFetch;
+        end else if (old_beyond_q) begin
+          fail_set    = 1'b1;
+          fail_result = GroupErrDesc;
+          state_d     = StFree;
+        end else begin
+          dec_start = 1'b1;
+          state_d   = StFetch;
+        end
+      end
+      StFetch: begin
+        if (fetch_err_q || dec_corrupt) begin
+          dec_abort = (outstanding_q == '0);
+          if (outstanding_q == '0) begin
+            fail_set    = 1'b1;
+            fail_result = fetch_err_q ? GroupErrMem : GroupErrDesc;
+            state_d     = StFree;
+          end
+        end else if (dec_done && (outstanding_q == '0)) begin
+          walk_start = 1'b1;
+          state_d    = StWalk;
+        end
+      end
+      StWalk: begin
+        if (walk_done) begin
+          if (walk_corrupt) begin
+            fail_set    = 1'b1;
+            fail_result = GroupErrDesc;
+            state_d     = StFree;
+          end else begin
+            fin_start = 1'b1;
+            state_d   = StFinal;
+          end
+        end
+      end
+      StFinal: begin
+        if (fin_done) begin
+          size_start = 1'b1;
+          state_d    = StSize;
+        end
+      end
+      StSize: begin
+        if (size_done) begin
+          state_d = StAllocReq;
+        end
+      end
+      StAllocReq: begin
+        if (alloc_req_ready_i) begin
+          state_d = StAllocWait;
+        end
+      end
+      StAllocWait: begin
+        if (alloc_rsp_valid_i) begin
+          state_d = StAllocGot;
+        end
+      end
+      StAllocGot: begin
+        state_d = alloc_ok_q ? StEmitGo : StAllocFail;
+      end
+      StEmitGo: begin
+        emit_start = 1'b1;
+        state_d    = StEmit;
+      end
+      StAllocFail: begin
+        fail_set    = 1'b1;
+        fail_result = GroupErrHeap;
+        state_d     = StFree;
+      end
+      StEmit: begin
+        if (emit_done) begin
+          state_d = StWriteWait;
+        end
+      end
+      StWriteWait: begin
+        if (!creq_valid_q && (outstanding_q == '0)) begin
+          if (write_err_q) begin
+            fail_set    = 1'b1;
+            fail_result = GroupErrMem;
+            state_d     = StFree;
+          end else begin
+            state_d = StCasReq;
+          end
+        end
+      end
+      StCasReq: begin
+        if (creq_take) begin
+          state_d = StCasWait;
+        end
+      end
+      StCasWait: begin
+        if (rsp_cas) begin
+          if (rsp_err) begin
+            fail_set    = 1'b1;
+            fail_result = GroupErrMem;
+          end
+          state_d = StFree;
+        end
+      end
+      StFree: begin
+        if (!free_valid_o || free_ready_i) begin
+          fin_pass_start = 1'b1;
+          state_d        = StFinish;
+        end
+      end
+      StFinish: begin
+        if (fin_pass_done) begin
+          state_d = StRelease;
+        end
+      end
+      StRelease: state_d = StIdle;
+      default: state_d = StIdle;
+    endcase
+  end
+
+  // Free: the old copy after a commit, the new one after a failure
+  assign free_valid_o = (state_q == StFree) && new_alloc_q &&
+      (committed_q ? (old_entry_q != '0) : 1'b1);
+  assign free_o.size_class = committed_q ? old_class_q : new_class_q;
+  assign free_o.offset = committed_q ? old_entry_q : new_entry_q;
+
+  assign alloc_req_valid_o = (state_q == StAllocReq);
+  assign alloc_class_o     = new_class_q;
+
+  assign excl_req_valid_o = excl_pending_q;
+  assign excl_req_lbn_o   = lbn_q;
+  assign excl_rel_valid_o = (state_q == StRelease) && granted_q;
+  assign excl_rel_lbn_o   = lbn_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= StIdle;
+      out_of_reset_q <= 1'b0;
+      lbn_q          <= '0;
+      stream_q       <= StreamHost;
+      scrub_dir_q    <= '0;
+      stamp_q        <= '0;
+      lu_count_q     <= '0;
+      pos_q          <= '0;
+      excl_pending_q <= 1'b0;
+      granted_q      <= 1'b0;
+      result_q       <= GroupOk;
+      aborted_q      <= 1'b0;
+      old_entry_q    <= '0;
+      old_class_q    <= '0;
+      new_entry_q    <= '0;
+      new_class_q    <= '0;
+      new_alloc_q    <= 1'b0;
+      committed_q    <= 1'b0;
+      outstanding_q  <= '0;
+      fetch_err_q    <= 1'b0;
+      write_err_q    <= 1'b0;
+      fetch_ptr_q    <= '0;
+      old_line0_q    <= '0;
+      dir_line_q     <= '0;
+      dir_word_q     <= '0;
+      new_line0_q    <= '0;
+      new_granule_q  <= '0;
+      old_granule_q  <= '0;
+      old_zero_q     <= 1'b0;
+      old_beyond_q   <= 1'b0;
+      scrub_stale_q  <= 1'b0;
+      alloc_ok_q     <= 1'b0;
+    end else begin
+      state_q        <= state_d;
+      out_of_reset_q <= 1'b1;
+
+      // Intake
+      if (take_first) begin
+        lbn_q          <= upd_lu_i.lpn[LpnW-1:PosW];
+        stream_q       <= upd_lu_i.stream;
+        scrub_dir_q    <= upd_lu_i.scrub_dir;
+        stamp_q        <= timestamp_i;
+        excl_pending_q <= 1'b1;
+        result_q       <= GroupOk;
+        aborted_q      <= 1'b0;
+        new_alloc_q    <= 1'b0;
+        committed_q    <= 1'b0;
+        fetch_err_q    <= 1'b0;
+        write_err_q    <= 1'b0;
+      end
+      if (take) begin
+        pos_q[take_idx] <= upd_lu_i.lpn[PosW-1:0];
+        lu_count_q <= take_first ? LuCountW'(1) : lu_count_q + 1'b1;
+      end
+
+      // Lock
+      if (excl_pending_q && excl_req_ready_i) begin
+        excl_pending_q <= 1'b0;
+      end
+      if (excl_gnt_i) begin
+        granted_q <= 1'b1;
+      end
+      if (excl_rel_valid_o) begin
+        granted_q <= 1'b0;
+      end
+
+      // Outstanding cache requests
+      if (creq_sent && !cache_rsp_valid_i) begin
+        outstanding_q <= outstanding_q + 1'b1;
+      end else if (!creq_sent && cache_rsp_valid_i) begin
+        outstanding_q <= outstanding_q - 1'b1;
+      end
+
+      // Directory entry and the old copy's place
+      if (take_first) begin
+        dir_line_q <= dir_addr[AddrW-1:LineOffW];
+        dir_word_q <= dir_addr[LineOffW-1:2];
+      end
+      if ((state_q == StDirWait) && rsp_dir) begin
+        old_entry_q <= dir_entry_word[DirEntryW-1:0];
+      end
+      if (state_q == StDirCheck) begin
+        old_line0_q   <= old_addr[AddrW-1:LineOffW];
+        old_granule_q <= old_addr[LineOffW-1:4];
+        old_zero_q    <= (old_entry_q == '0);
+        old_beyond_q  <= heap_end > cfg_i.heap_size;
+        scrub_stale_q <= (stream_q == StreamScrub) && (old_entry_q != scrub_dir_q);
+        fetch_ptr_q   <= '0;
+        if ((stream_q == StreamScrub) && (old_entry_q != scrub_dir_q)) begin
+          aborted_q <= 1'b1;
+        end
+      end
+      if (fetch_issue && creq_take) begin
+        fetch_ptr_q <= fetch_ptr_q + 1'b1;
+      end
+      if (rsp_fetch && rsp_err) begin
+        fetch_err_q <= 1'b1;
+      end
+      if (dec_done && (state_q == StFetch)) begin
+        old_class_q <= old_hdr.size_class;
+      end
+
+      // Allocation
+      if (state_q == StSize) begin
+        new_class_q <= desc_class;
+      end
+      if ((state_q == StAllocWait) && alloc_rsp_valid_i) begin
+        new_entry_q <= alloc_rsp_i.offset;
+        alloc_ok_q  <= alloc_rsp_i.ok;
+      end
+      if ((state_q == StAllocGot) && alloc_ok_q) begin
+        new_alloc_q   <= 1'b1;
+        new_line0_q   <= new_addr[AddrW-1:LineOffW];
+        new_granule_q <= new_addr[LineOffW-1:4];
+      end
+      if (rsp_write && rsp_err) begin
+        write_err_q <= 1'b1;
+      end
+      if ((state_q == StCasWait) && rsp_cas && !rsp_err) begin
+        if (cache_rsp_i.cas_ok) begin
+          committed_q <= 1'b1;
+        end else begin
+          aborted_q <= 1'b1;
+        end
+      end
+
+      if (fail_set) begin
+        result_q <= fail_result;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Events and status
+  // -------------------------------------------------------------------------
+
+  // Error events leave from a register, one cycle after the decision
+  logic err_desc_q;
+  logic err_mem_q;
+  logic err_heap_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_desc_q <= 1'b0;
+      err_mem_q  <= 1'b0;
+      err_heap_q <= 1'b0;
+    end else begin
+      err_desc_q <= fail_set && (fail_result == GroupErrDesc);
+      err_mem_q  <= fail_set && (fail_result == GroupErrMem);
+      err_heap_q <= fail_set && (fail_result == GroupErrHeap);
+    end
+  end
+
+  always_comb begin
+    events_o                = '0;
+    events_o.write_done     = write_done;
+    events_o.heap_exhausted = err_heap_q;
+    events_o.desc_err       = err_desc_q;
+    events_o.mem_err        = err_mem_q;
+  end
+
+  assign idle_o = (state_q == StIdle);
+
+  // Waiting for a grant, a response, a ready or a line holds with the clock off
+  always_comb begin
+    unique case (state_q)
+      StIdle: work = !out_of_reset_q;
+      StTake, StDirWait, StAllocReq, StAllocWait, StCasWait: work = 1'b0;
+      StLock: work = granted_q;
+      StFetch: work = fetch_issue || dec_busy || (outstanding_q == '0);
+      StWriteWait: work = (outstanding_q == '0) && !creq_valid_q;
+      StFree: work = !free_valid_o;
+      StFinish: work = fin_pass_busy;
+      default: work = 1'b1;
+    endcase
+    if (err_desc_q || err_mem_q || err_heap_q) begin
+      work = 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Assertions
+  // -------------------------------------------------------------------------
+
+  `THB_ASSERT_HANDSHAKE(excl_req_stable, excl_req_valid_o, excl_req_ready_i, excl_req_lbn_o)
+  `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
+  `THB_ASSERT_HANDSHAKE(alloc_req_stable, alloc_req_valid_o, alloc_req_ready_i, alloc_class_o)
+  `THB_ASSERT_HANDSHAKE(free_stable, free_valid_o, free_ready_i, free_o)
+  `THB_ASSERT_KNOWN(clk_en_known, clk_en_o)
+  `THB_ASSERT(group_fits, take && !take_first |-> lu_count_q < LuCountW'(MaxGroupLus))
+  `THB_ASSERT(group_one_lb, take && !take_first |-> upd_lu_i.lpn[LpnW-1:PosW] == lbn_q)
+  `THB_ASSERT(group_one_stream, take && !take_first |-> upd_lu_i.stream == stream_q)
+  `THB_ASSERT(group_sorted, take && !take_first |->
+                  upd_lu_i.lpn[PosW-1:0] > pos_q[lu_count_q[LuIdxW-1:0]-1'b1])
+  `THB_ASSERT(grant_expected, excl_gnt_i |-> !granted_q && state_q inside {StTake, StLock})
+  `THB_ASSERT(alloc_rsp_expected, alloc_rsp_valid_i |-> state_q == StAllocWait)
+  `THB_ASSERT(alloc_aligned, state_q == StAllocGot && alloc_ok_q |->
+                                 (new_entry_q & ((DirEntryW'(1) << new_class_q) - 1'b1)) == '0)
+  `THB_ASSERT(rsp_expected, cache_rsp_valid_i |-> outstanding_q != '0 || creq_sent)
+  `THB_ASSERT(host_cas_holds, rsp_cas && !rsp_err && (stream_q != StreamScrub) |->
+                  cache_rsp_i.cas_ok)
+  `THB_ASSERT(heap_granule_aligned, state_q != StIdle |-> cfg_i.heap_base[3:0] == '0)
+
+endmodule

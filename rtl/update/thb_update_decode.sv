@@ -1,0 +1,492 @@
+// Old descriptor decode
+//
+// Lines of the old copy land in a line buffer in any order. A bit reader walks
+// them in order from the descriptor's first bit and takes one field per cycle:
+// a header half, bp1, the map-header word, 128 bits of a plain map, one
+// run-length entry, or four ppa entries. Maps are expanded into flops and ppa
+// entries go to the old ppa RAM, four to a row, and the checks of a
+// whole-descriptor decode run on the way.
+module thb_update_decode
+  import thb_pkg::*;
+  import thb_update_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic            start_i,
+    input logic            empty_i,
+    input logic            abort_i,
+    input logic [     1:0] granule_i,
+    input logic [LbnW-1:0] lbn_i,
+
+    input logic                 line_we_i,
+    input logic [DescLineW-1:0] line_idx_i,
+    input logic [    LineW-1:0] line_data_i,
+
+    output logic [DescLineW:0] lines_need_o,
+    output logic               done_o,
+    output logic               corrupt_o,
+
+    output thb_desc_hdr_t        hdr_o,
+    output logic     [PuaW-1:0]  bp1_o,
+    output logic     [MapW-1:0]  am_o,
+    output logic     [MapW-1:0]  cm0_o,
+    output logic     [MapW-1:0]  sm_o,
+    output logic     [MapW-1:0]  cm1_o,
+    output logic                 ppa_we_o,
+    output logic     [PpaRowW-1:0] ppa_waddr_o,
+    output thb_upd_ppa_row_t     ppa_wdata_o,
+    output logic     [CountW-1:0] num_ppa_o,
+    output logic                 busy_o
+);
+
+  `include "thb_assert.svh"
+
+  typedef enum logic [3:0] {
+    DecIdle   = 4'd0,
+    DecHdrLo  = 4'd1,
+    DecHdrHi  = 4'd2,
+    DecBp1    = 4'd3,
+    DecMapHdr = 4'd4,
+    DecMap    = 4'd5,
+    DecSkip   = 4'd6,
+    DecPpa    = 4'd7,
+    DecDone   = 4'd8
+  } dec_state_e;
+
+  localparam int unsigned BitCntW = 16;
+
+  // -------------------------------------------------------------------------
+  // Line buffer
+  // -------------------------------------------------------------------------
+
+  logic [MaxDescLines-1:0] present_q;
+  logic buf_re;
+  logic [DescLineW-1:0] buf_raddr;
+  logic [LineW-1:0] buf_rdata;
+
+  thb_ram_sp #(
+      .Depth(MaxDescLines),
+      .Width(LineW)
+  ) u_lines (
+      .clk_i,
+      .en_i   (line_we_i || buf_re),
+      .we_i   (line_we_i),
+      .addr_i (line_we_i ? line_idx_i : buf_raddr),
+      .wdata_i(line_data_i),
+      .rdata_o(buf_rdata)
+  );
+
+  // -------------------------------------------------------------------------
+  // Bit reader
+  // -------------------------------------------------------------------------
+
+  dec_state_e state_q, state_d;
+
+  logic [2*LineW-1:0] win_q, win_d;
+  logic [1:0] lines_in_q, lines_in_d;
+  logic [8:0] ptr_q, ptr_d;
+  logic [DescLineW:0] next_line_q;
+  logic load_pending_q;
+  logic [BitCntW-1:0] bit_cnt_q;
+
+  logic [7:0] take_bits;
+  logic take;
+  logic can_take;
+  logic [63:0] field;
+  logic [PpaRowBits-1:0] field_wide;
+  logic [CountW-1:0] ppa_left;
+  logic [2:0] ppa_take;
+  logic [10:0] avail;  // end of the field in the window
+
+  assign avail    = 11'(ptr_q) + 11'(take_bits);
+  assign can_take = ({lines_in_q, 9'd0} >= avail);
+  assign field      = win_q[10'(ptr_q)+:64];
+  assign field_wide = win_q[10'(ptr_q)+:PpaRowBits];
+
+  assign buf_re    = (state_q != DecIdle) && (state_q != DecDone) && !line_we_i &&
+      !load_pending_q && (lines_in_q != 2'd2) && next_line_q < (DescLineW + 1)'(MaxDescLines) && present_q[next_line_q[DescLineW-1:0]];
+  assign buf_raddr = next_line_q[DescLineW-1:0];
+
+
+  always_comb begin
+    logic [9:0] ptr_next;
+    win_d      = win_q;
+    lines_in_d = lines_in_q;
+    ptr_next   = {1'b0, ptr_q} + (take ? 10'(take_bits) : 10'd0);
+    ptr_d      = ptr_next[8:0];
+    if (ptr_next[9]) begin
+      win_d      = {{LineW{1'b0}}, win_q[2*LineW-1:LineW]};
+      lines_in_d = lines_in_q - 1'b1;
+    end
+    if (load_pending_q) begin
+      if (lines_in_d == 2'd0) begin
+        win_d[LineW-1:0] = buf_rdata;
+      end else begin
+        win_d[2*LineW-1:LineW] = buf_rdata;
+      end
+      lines_in_d = lines_in_d + 1'b1;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Fields
+  // -------------------------------------------------------------------------
+
+  logic [63:0] hdr_lo_q;
+  thb_desc_hdr_t hdr_q;
+  thb_map_hdr_word_t map_hdr_q;
+  logic [PuaW-1:0] bp1_q;
+  logic [1:0] map_q;
+  logic [MapWidthW-1:0] width;
+  logic [MapLenW-1:0] len_words;
+  logic map_is_stored;
+  logic [BitCntW-1:0] map_start_q;
+  logic [1:0] granule_q;
+  logic map_done;
+  logic [2:0] chunk_q;
+  logic [PosW:0] rl_pos_q;
+  logic [CountW-1:0] ppa_idx_q;
+  logic corrupt_q;
+  logic [DescLineW:0] lines_need_q;
+  logic [MapW-1:0] am_q, cm0_q, sm_q, cm1_q;
+
+  assign map_done = (state_q == DecMap && !map_is_stored) ||
+      (state_q == DecMap && width == '0 && take && chunk_q == 3'd7) ||
+      (state_q == DecSkip && bit_cnt_q == map_start_q);
+
+  thb_map_hdr_t cur_hdr;
+  always_comb begin
+    unique case (map_q)
+      2'd0: cur_hdr = map_hdr_q.am;
+      2'd1: cur_hdr = map_hdr_q.cm0;
+      2'd2: cur_hdr = map_hdr_q.sm;
+      default: cur_hdr = map_hdr_q.cm1;
+    endcase
+  end
+  assign width     = cur_hdr.width;
+  assign len_words = cur_hdr.len_words;
+
+  always_comb begin
+    unique case (map_q)
+      2'd0: map_is_stored = hdr_q.flag_am;
+      2'd1: map_is_stored = hdr_q.flag_cm;
+      2'd2: map_is_stored = hdr_q.flag_sm;
+      default: map_is_stored = hdr_q.flag_cm && hdr_q.flag_am;
+    endcase
+  end
+
+  // Run-length entry
+  logic rl_value;
+  logic [8:0] rl_len;
+  logic [PosW:0] rl_end;
+  logic [MapW-1:0] rl_mask;
+  always_comb begin
+    rl_value = field[0];
+    rl_len   = 9'(field[8:1] & 8'((9'd2 << width) - 9'd1)) + 9'd1;
+    rl_end   = rl_pos_q + 11'(rl_len);
+    rl_mask  = ({MapW{1'b1}} << rl_pos_q) & ~({MapW{1'b1}} << rl_end);
+  end
+
+  // Stored map header bytes and the total size of the old copy
+  logic [NumMaps-1:0] stored;
+  logic [NumMaps-1:0][MapLenW:0] map_words;
+  logic [NumMaps-1:0] byte_bad;
+  logic [11:0] total_words;
+  logic [16:0] ppa_bits;
+  thb_map_hdr_word_t map_hdr_in;
+  thb_desc_hdr_t hdr_in;
+
+  assign hdr_in     = thb_desc_hdr_t'({field, hdr_lo_q});
+  assign map_hdr_in = thb_map_hdr_word_t'(field[31:0]);
+
+  always_comb begin
+    thb_map_hdr_t [NumMaps-1:0] bytes;
+    bytes  = map_hdr_in;
+    stored = {hdr_q.flag_cm && hdr_q.flag_am, hdr_q.flag_sm, hdr_q.flag_cm, hdr_q.flag_am};
+    total_words = 12'd4 + (hdr_q.flag_bp1 ? 12'd2 : 12'd0) + 12'd1;
+    for (int m = 0; m < NumMaps; m++) begin
+      map_words[m] = (bytes[m].width == '0) ? 6'd32 : 6'(bytes[m].len_words);
+      byte_bad[m]  = stored[m] && ((bytes[m].width == '0) != (bytes[m].len_words == '0));
+      if (stored[m]) begin
+        total_words = total_words + 12'(map_words[m]);
+      end
+    end
+    ppa_bits    = 17'(hdr_q.num_ppa) * 17'(PpaEntryW);
+    total_words = total_words + 12'((ppa_bits + 17'd31) >> 5);
+  end
+
+  function automatic logic [DescLineW:0] lines_for(logic [1:0] granule, logic [11:0] words);
+    logic [13:0] end_words;
+    end_words = 14'({granule, 2'b00}) + 14'(words) + 14'd15;
+    return (DescLineW + 1)'(end_words >> 4);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Sequencer
+  // -------------------------------------------------------------------------
+
+  logic any_map;
+  assign any_map = hdr_q.flag_am || hdr_q.flag_cm || hdr_q.flag_sm;
+
+  // Up to four ppa entries at once
+  assign ppa_left = hdr_q.num_ppa - ppa_idx_q;
+  assign ppa_take = (ppa_left > CountW'(PpaPerRow)) ? 3'(PpaPerRow) : 3'(ppa_left);
+
+  always_comb begin
+    take_bits = 8'd64;
+    unique case (state_q)
+      DecMapHdr: take_bits = 8'd32;
+      DecMap: take_bits = (width == '0) ? 8'd128 : 8'(width) + 8'd2;
+      DecSkip: take_bits = ((map_start_q - bit_cnt_q) > 16'd64) ? 8'd64 : 8'(map_start_q - bit_cnt_q);
+      DecPpa: take_bits = 8'(ppa_take) * 8'(PpaEntryW);
+      default: take_bits = 8'd64;
+    endcase
+  end
+
+  logic active;
+  assign active = (state_q inside {DecHdrLo, DecHdrHi, DecBp1, DecMapHdr, DecMap, DecSkip,
+                                   DecPpa}) && !corrupt_q;
+  assign take = active && can_take && (take_bits != '0) && !(state_q == DecMap && !map_is_stored);
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      DecIdle: ;
+      DecHdrLo: if (take) state_d = DecHdrHi;
+      DecHdrHi: begin
+        if (take) begin
+          state_d = hdr_in.flag_bp1 ? DecBp1 :
+              (hdr_in.flag_am || hdr_in.flag_cm || hdr_in.flag_sm) ? DecMapHdr : DecMap;
+        end
+      end
+      DecBp1: if (take) state_d = any_map ? DecMapHdr : DecMap;
+      DecMapHdr: if (take) state_d = DecMap;
+      DecMap: ;
+      DecSkip: ;
+      DecPpa: ;
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= DecIdle;
+      present_q      <= '0;
+      win_q          <= '0;
+      lines_in_q     <= '0;
+      ptr_q          <= '0;
+      next_line_q    <= '0;
+      load_pending_q <= 1'b0;
+      bit_cnt_q      <= '0;
+      hdr_lo_q       <= '0;
+      hdr_q          <= '0;
+      map_hdr_q      <= '0;
+      bp1_q          <= '0;
+      map_q          <= '0;
+      map_start_q    <= '0;
+      granule_q      <= '0;
+      chunk_q        <= '0;
+      rl_pos_q       <= '0;
+      ppa_idx_q      <= '0;
+      corrupt_q      <= 1'b0;
+      lines_need_q   <= '0;
+      am_q           <= '0;
+      cm0_q          <= '0;
+      sm_q           <= '0;
+      cm1_q          <= '0;
+    end else begin
+      if (line_we_i) begin
+        present_q[line_idx_i] <= 1'b1;
+      end
+      load_pending_q <= buf_re;
+      if (buf_re) begin
+        next_line_q <= next_line_q + 1'b1;
+      end
+      win_q      <= win_d;
+      lines_in_q <= lines_in_d;
+      ptr_q      <= ptr_d;
+      if (take) begin
+        bit_cnt_q <= bit_cnt_q + BitCntW'(take_bits);
+      end
+
+      if (start_i) begin
+        granule_q      <= granule_i;
+        present_q      <= '0;
+        win_q          <= '0;
+        lines_in_q     <= '0;
+        ptr_q          <= {granule_i, 7'd0};
+        next_line_q    <= '0;
+        load_pending_q <= 1'b0;
+        bit_cnt_q      <= '0;
+        corrupt_q      <= 1'b0;
+        map_q          <= '0;
+        rl_pos_q       <= '0;
+        ppa_idx_q      <= '0;
+        chunk_q        <= '0;
+        bp1_q          <= '0;
+        map_hdr_q      <= '0;
+        am_q           <= '0;
+        cm0_q          <= '0;
+        sm_q           <= '0;
+        cm1_q          <= '0;
+        if (empty_i) begin
+          // No descriptor: one NULL run over the whole LB
+          state_q          <= DecDone;
+          hdr_q            <= '0;
+          hdr_q.bp0        <= PuaNull;
+          hdr_q.lbn        <= lbn_i;
+          hdr_q.num_ppa    <= CountW'(1);
+          hdr_q.pm_count   <= CountW'(LusPerLb);
+          sm_q[0]          <= 1'b1;
+          cm0_q            <= '1;
+          cm1_q            <= '1;
+          lines_need_q     <= '0;
+        end else begin
+          state_q      <= DecHdrLo;
+          lines_need_q <= (DescLineW + 1)'(1);
+        end
+      end else if (abort_i) begin
+        state_q <= DecIdle;
+      end else begin
+        state_q <= state_d;
+        unique case (state_q)
+          DecHdrLo: if (take) hdr_lo_q <= field;
+          DecHdrHi: begin
+            if (take) begin
+              hdr_q <= hdr_in;
+              if ((hdr_in.lbn != lbn_i) || (hdr_in.size_class >= SizeClassW'(NumSizeClasses)) ||
+                  (hdr_in.flag_sm && !hdr_in.flag_am) ||
+                  (!hdr_in.flag_am && (hdr_in.num_ppa != '0))) begin
+                corrupt_q <= 1'b1;
+              end
+              lines_need_q <= lines_for(granule_q, 12'd4 + (hdr_in.flag_bp1 ? 12'd2 : 12'd0) +
+                                        ((hdr_in.flag_am || hdr_in.flag_cm || hdr_in.flag_sm) ?
+                                         12'd1 : 12'd0));
+            end
+          end
+          DecBp1: if (take) bp1_q <= field[PuaW-1:0];
+          DecMapHdr: begin
+            if (take) begin
+              map_hdr_q   <= map_hdr_in;
+              map_start_q <= bit_cnt_q + 16'd32;
+              if ((|byte_bad) || (total_words > (12'd4 << hdr_q.size_class))) begin
+                corrupt_q <= 1'b1;
+              end else begin
+                lines_need_q <= lines_for(granule_q, total_words);
+              end
+            end
+          end
+          DecMap: begin
+            if (!map_is_stored) begin
+              // Default of a map that is not stored
+              unique case (map_q)
+                2'd0: am_q <= '1;
+                2'd1: cm0_q <= '1;
+                2'd2: sm_q <= ~am_q;
+                default: cm1_q <= '1;
+              endcase
+            end else if (width == '0) begin
+              if (take) begin
+                unique case (map_q)
+                  2'd0: am_q[128*chunk_q+:128] <= field_wide[127:0];
+                  2'd1: cm0_q[128*chunk_q+:128] <= field_wide[127:0];
+                  2'd2: sm_q[128*chunk_q+:128] <= field_wide[127:0];
+                  default: cm1_q[128*chunk_q+:128] <= field_wide[127:0];
+                endcase
+                chunk_q <= chunk_q + 1'b1;
+                if (chunk_q == 3'd7) begin
+                  map_start_q <= bit_cnt_q + 16'd128;
+                end
+              end
+            end else if (take) begin
+              if ((rl_end > 11'(LusPerLb)) ||
+                  (bit_cnt_q + BitCntW'(take_bits) > map_start_q + BitCntW'({len_words, 5'd0}))) begin
+                corrupt_q <= 1'b1;
+              end
+              if (rl_value) begin
+                unique case (map_q)
+                  2'd0: am_q <= am_q | rl_mask;
+                  2'd1: cm0_q <= cm0_q | rl_mask;
+                  2'd2: sm_q <= sm_q | rl_mask;
+                  default: cm1_q <= cm1_q | rl_mask;
+                endcase
+              end
+              rl_pos_q <= rl_end;
+              if (rl_end == 11'(LusPerLb)) begin
+                state_q     <= DecSkip;
+                map_start_q <= map_start_q + BitCntW'({len_words, 5'd0});
+              end
+            end
+          end
+          // map_start_q holds the end of the run-length map while skipping
+          DecSkip: ;
+          DecPpa: begin
+            if (take) begin
+              ppa_idx_q <= ppa_idx_q + CountW'(ppa_take);
+              if (ppa_left <= CountW'(PpaPerRow)) begin
+                state_q <= DecDone;
+              end
+            end
+          end
+          default: ;
+        endcase
+
+        // Next map, or the ppa after the last one
+        if (map_done) begin
+          chunk_q  <= '0;
+          rl_pos_q <= '0;
+          map_q    <= map_q + 1'b1;
+          if (map_q == 2'd3) begin
+            state_q <= (hdr_q.num_ppa == '0) ? DecDone : DecPpa;
+          end else begin
+            state_q <= DecMap;
+          end
+        end
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Outputs
+  // -------------------------------------------------------------------------
+
+  assign lines_need_o = lines_need_q;
+  assign done_o       = (state_q == DecDone);
+  assign corrupt_o    = corrupt_q;
+  assign hdr_o        = hdr_q;
+  assign bp1_o        = bp1_q;
+  assign am_o         = am_q;
+  assign cm0_o        = cm0_q;
+  assign sm_o         = sm_q;
+  assign cm1_o        = cm1_q;
+  assign num_ppa_o    = hdr_q.num_ppa;
+  assign ppa_we_o     = (state_q == DecPpa && take) || (start_i && empty_i);
+  assign ppa_waddr_o  = (state_q == DecPpa) ? ppa_idx_q[PpaIdxW-1:PpaSelW] : '0;
+
+  // Entries past the last are written as zero
+  always_comb begin
+    ppa_wdata_o = '0;
+    if (state_q == DecPpa) begin
+      for (int e = 0; e < PpaPerRow; e++) begin
+        if (3'(e) < ppa_take) begin
+          ppa_wdata_o[e] = field_wide[PpaEntryW*e+:PpaEntryW];
+        end
+      end
+    end else begin
+      ppa_wdata_o[0] = '{slot: '0, pua: PuaNull};
+    end
+  end
+
+  // Busy while a field can be taken or a line is on its way
+  assign busy_o = take || load_pending_q || buf_re || start_i ||
+      (state_q == DecMap && !map_is_stored) || (state_q == DecSkip && bit_cnt_q == map_start_q);
+
+  // -------------------------------------------------------------------------
+  // Assertions
+  // -------------------------------------------------------------------------
+
+  `THB_ASSERT(window_never_overflows, load_pending_q |-> lines_in_q != 2'd2 || ptr_d < ptr_q)
+  `THB_ASSERT(line_in_range, line_we_i |-> !present_q[line_idx_i] || start_i)
+
+endmodule

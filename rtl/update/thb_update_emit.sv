@@ -1,0 +1,390 @@
+// New descriptor writer
+//
+// A field generator produces the descriptor one field per cycle: a header
+// half, bp1, the map-header word, 128 bits of a plain map, one run-length
+// entry, an entry of the operation list, or up to four old ppa entries from one
+// RAM row. A bit packer appends each field at the current bit of a two-line
+// window and hands every completed line to the cache port.
+module thb_update_emit
+  import thb_pkg::*;
+  import thb_update_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                                start_i,
+    input logic              [          1:0]   granule_i,
+    input thb_desc_hdr_t                       hdr_i,
+    input logic              [     PuaW-1:0]   bp1_i,
+    input thb_map_hdr_word_t                   map_hdr_i,
+    input logic              [  NumMaps-1:0]   map_stored_i,
+    input logic              [     MapW-1:0]   am_i,
+    input logic              [     MapW-1:0]   cm0_i,
+    input logic              [     MapW-1:0]   sm_i,
+    input logic              [     MapW-1:0]   cm1_i,
+    input logic              [OpsAddrW:0]      ops_count_i,
+
+    output logic                        ops_re_o,
+    output logic          [OpsAddrW-1:0] ops_raddr_o,
+    input  thb_upd_op_t                 ops_rdata_i,
+    output logic                        ppa_re_o,
+    output logic          [ PpaRowW-1:0] ppa_raddr_o,
+    input  thb_upd_ppa_row_t            ppa_rdata_i,
+
+    output logic                 line_valid_o,
+    input  logic                 line_ready_i,
+    output logic [DescLineW-1:0] line_idx_o,
+    output logic [    LineW-1:0] line_data_o,
+    output logic                 done_o
+);
+
+  `include "thb_assert.svh"
+
+  typedef enum logic [3:0] {
+    EmIdle   = 4'd0,
+    EmHdrLo  = 4'd1,
+    EmHdrHi  = 4'd2,
+    EmBp1    = 4'd3,
+    EmMapHdr = 4'd4,
+    EmMap    = 4'd5,
+    EmMapPad = 4'd6,
+    EmOpRead = 4'd7,
+    EmOp     = 4'd8,
+    EmCopy   = 4'd9,
+    EmPad    = 4'd10,
+    EmFlush  = 4'd11,
+    EmDone   = 4'd12
+  } emit_state_e;
+
+  emit_state_e state_q;
+
+  // -------------------------------------------------------------------------
+  // Bit packer
+  // -------------------------------------------------------------------------
+
+  localparam int unsigned FieldW = PpaRowBits;
+
+  logic fld_valid_q;
+  logic [FieldW-1:0] fld_data_q;
+  logic [7:0] fld_bits_q;
+  logic [2*LineW-1:0] acc_q;
+  logic [8:0] ptr_q;
+  logic out_valid_q;
+  logic [LineW-1:0] out_data_q;
+  logic [DescLineW-1:0] out_idx_q;
+  logic [DescLineW-1:0] next_idx_q;
+  logic pack;
+  logic flush;
+
+  logic [FieldW-1:0] fld_mask;
+
+  assign pack     = fld_valid_q && (!out_valid_q || line_ready_i);
+  assign fld_mask = ~({FieldW{1'b1}} << fld_bits_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q       <= '0;
+      ptr_q       <= '0;
+      out_valid_q <= 1'b0;
+      out_data_q  <= '0;
+      out_idx_q   <= '0;
+      next_idx_q  <= '0;
+    end else if (start_i) begin
+      acc_q       <= '0;
+      ptr_q       <= {granule_i, 7'd0};
+      out_valid_q <= 1'b0;
+      next_idx_q  <= '0;
+    end else begin
+      if (out_valid_q && line_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+      if (pack) begin
+        logic [2*LineW-1:0] acc;
+        logic [9:0] ptr;
+        acc = acc_q | ((2 * LineW)'(fld_data_q & fld_mask) << ptr_q);
+        ptr = {1'b0, ptr_q} + 10'(fld_bits_q);
+        if (ptr[9]) begin
+          out_valid_q <= 1'b1;
+          out_data_q  <= acc[LineW-1:0];
+          out_idx_q   <= next_idx_q;
+          next_idx_q  <= next_idx_q + 1'b1;
+          acc         = {{LineW{1'b0}}, acc[2*LineW-1:LineW]};
+        end
+        acc_q <= acc;
+        ptr_q <= ptr[8:0];
+      end else if (flush) begin
+        out_valid_q <= 1'b1;
+        out_data_q  <= acc_q[LineW-1:0];
+        out_idx_q   <= next_idx_q;
+        next_idx_q  <= next_idx_q + 1'b1;
+        acc_q       <= '0;
+        ptr_q       <= '0;
+      end
+    end
+  end
+
+  assign line_valid_o = out_valid_q;
+  assign line_idx_o   = out_idx_q;
+  assign line_data_o  = out_data_q;
+
+  // -------------------------------------------------------------------------
+  // Field generator
+  // -------------------------------------------------------------------------
+
+  logic gen;
+  logic [FieldW-1:0] gen_data;
+  logic [7:0] gen_bits;
+  logic [1:0] map_q;
+  logic [2:0] chunk_q;
+  logic [PosW:0] rl_pos_q;
+  logic [OpsAddrW:0] op_idx_q;
+  logic [CountW-1:0] old_ptr_q;
+  logic any_map;
+  logic can_gen;
+
+  assign can_gen = !fld_valid_q || pack;
+  assign any_map = hdr_i.flag_am || hdr_i.flag_cm || hdr_i.flag_sm;
+
+  // Current map and its width
+  logic [MapW-1:0] map_bits;
+  // Only the width of the current map is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  thb_map_hdr_t map_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  always_comb begin
+    unique case (map_q)
+      2'd0: begin
+        map_bits = am_i;
+        map_hdr  = map_hdr_i.am;
+      end
+      2'd1: begin
+        map_bits = cm0_i;
+        map_hdr  = map_hdr_i.cm0;
+      end
+      2'd2: begin
+        map_bits = sm_i;
+        map_hdr  = map_hdr_i.sm;
+      end
+      default: begin
+        map_bits = cm1_i;
+        map_hdr  = map_hdr_i.cm1;
+      end
+    endcase
+  end
+
+  // Next run-length entry: up to the next change of value, at most 2^(k+1)
+  logic [MapW-1:0] changes;
+  logic [PosW:0] next_change;
+  logic [PosW:0] run_len;
+  logic [PosW:0] max_len;
+  logic [PosW:0] entry_len;
+  logic rl_value;
+
+  assign changes = (map_bits ^ {map_bits[MapW-2:0], 1'b0}) & ({MapW{1'b1}} << (rl_pos_q + 1'b1));
+  logic change_found;
+  logic [PosW-1:0] change_pos;
+
+  thb_update_prio #(
+      .Width (MapW),
+      .Lowest(1'b1)
+  ) u_next_change (
+      .bits_i (changes),
+      .found_o(change_found),
+      .index_o(change_pos)
+  );
+  assign next_change = change_found ? {1'b0, change_pos} : 11'(MapW);
+  assign rl_value  = map_bits[rl_pos_q[PosW-1:0]];
+  assign run_len   = next_change - rl_pos_q;
+  assign max_len   = 11'd2 << map_hdr.width;
+  assign entry_len = (run_len > max_len) ? max_len : run_len;
+
+  // Words are counted from the descriptor's first bit, which starts a word
+  logic [4:0] word_fill;
+  assign word_fill = ptr_q[4:0] + (fld_valid_q ? fld_bits_q[4:0] : 5'd0);
+
+  logic more_ops;
+  logic copy_more;
+  logic [CountW-1:0] copy_left;
+  logic [2:0] copy_count;
+  logic [CountW-1:0] copy_next;
+  // Block form has no ppa, whatever the walk listed
+  assign more_ops  = (op_idx_q < ops_count_i) && (hdr_i.num_ppa != '0);
+  assign copy_more = old_ptr_q < ops_rdata_i.copy_to;
+
+  // Old entries taken this cycle: up to the end of the RAM row or of the copy
+  always_comb begin
+    logic [2:0] row_left;
+    row_left   = 3'(PpaPerRow) - 3'(old_ptr_q[PpaSelW-1:0]);
+    copy_left  = ops_rdata_i.copy_to - old_ptr_q;
+    copy_count = (copy_left < CountW'(row_left)) ? 3'(copy_left) : row_left;
+    copy_next  = old_ptr_q + CountW'(copy_count);
+  end
+
+  always_comb begin
+    gen      = 1'b0;
+    gen_data = '0;
+    gen_bits = '0;
+    ops_re_o = 1'b0;
+    ppa_re_o = 1'b0;
+    flush    = 1'b0;
+    unique case (state_q)
+      EmHdrLo: begin
+        gen      = 1'b1;
+        gen_data = FieldW'(hdr_i[63:0]);
+        gen_bits = 8'd64;
+      end
+      EmHdrHi: begin
+        gen      = 1'b1;
+        gen_data = FieldW'(hdr_i[127:64]);
+        gen_bits = 8'd64;
+      end
+      EmBp1: begin
+        gen      = 1'b1;
+        gen_data = FieldW'(bp1_i);
+        gen_bits = 8'd64;
+      end
+      EmMapHdr: begin
+        gen      = 1'b1;
+        gen_data = FieldW'(map_hdr_i);
+        gen_bits = 8'd32;
+      end
+      EmMap: begin
+        if (map_stored_i[map_q]) begin
+          gen = 1'b1;
+          if (map_hdr.width == '0) begin
+            gen_data = FieldW'(map_bits[128*chunk_q+:128]);
+            gen_bits = 8'd128;
+          end else begin
+            gen_data = FieldW'({entry_len - 1'b1, rl_value});
+            gen_bits = 8'(map_hdr.width) + 8'd2;
+          end
+        end
+      end
+      EmMapPad, EmPad: begin
+        gen      = (word_fill != '0);
+        gen_bits = 8'(6'd32 - 6'(word_fill));
+      end
+      EmOpRead: ops_re_o = more_ops;
+      EmOp: begin
+        if (copy_more) begin
+          ppa_re_o = 1'b1;
+        end else if (ops_rdata_i.has_entry) begin
+          gen      = 1'b1;
+          gen_data = FieldW'(ops_rdata_i.entry);
+          gen_bits = 8'(PpaEntryW);
+        end
+      end
+      EmCopy: begin
+        gen      = 1'b1;
+        gen_data = FieldW'(ppa_rdata_i >> (PpaEntryW * old_ptr_q[PpaSelW-1:0]));
+        gen_bits = 8'(copy_count) * 8'(PpaEntryW);
+        ppa_re_o = can_gen && (copy_next < ops_rdata_i.copy_to);
+      end
+      EmFlush: flush = !fld_valid_q && (ptr_q != '0) && (!out_valid_q || line_ready_i);
+      default: ;
+    endcase
+  end
+  assign ops_raddr_o = op_idx_q[OpsAddrW-1:0];
+  assign ppa_raddr_o = (state_q == EmCopy) ? copy_next[PpaIdxW-1:PpaSelW] :
+      old_ptr_q[PpaIdxW-1:PpaSelW];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= EmIdle;
+      fld_valid_q    <= 1'b0;
+      fld_data_q     <= '0;
+      fld_bits_q     <= '0;
+      map_q          <= '0;
+      chunk_q        <= '0;
+      rl_pos_q       <= '0;
+      op_idx_q       <= '0;
+      old_ptr_q      <= '0;
+    end else if (start_i) begin
+      state_q        <= EmHdrLo;
+      fld_valid_q    <= 1'b0;
+      map_q          <= '0;
+      chunk_q        <= '0;
+      rl_pos_q       <= '0;
+      op_idx_q       <= '0;
+      old_ptr_q      <= '0;
+    end else begin
+      if (pack) begin
+        fld_valid_q <= 1'b0;
+      end
+      if (gen && can_gen) begin
+        fld_valid_q <= 1'b1;
+        fld_data_q  <= gen_data;
+        fld_bits_q  <= gen_bits;
+      end
+
+      unique case (state_q)
+        EmHdrLo: if (can_gen) state_q <= EmHdrHi;
+        EmHdrHi: if (can_gen) state_q <= hdr_i.flag_bp1 ? EmBp1 : (any_map ? EmMapHdr : EmOpRead);
+        EmBp1: if (can_gen) state_q <= any_map ? EmMapHdr : EmOpRead;
+        EmMapHdr: if (can_gen) state_q <= EmMap;
+        EmMap: begin
+          if (!map_stored_i[map_q]) begin
+            map_q   <= map_q + 1'b1;
+            state_q <= (map_q == 2'd3) ? EmOpRead : EmMap;
+          end else if (can_gen) begin
+            if (map_hdr.width == '0) begin
+              chunk_q <= chunk_q + 1'b1;
+              if (chunk_q == 3'd7) begin
+                map_q   <= map_q + 1'b1;
+                state_q <= (map_q == 2'd3) ? EmOpRead : EmMap;
+              end
+            end else begin
+              rl_pos_q <= rl_pos_q + entry_len;
+              if (rl_pos_q + entry_len == 11'(MapW)) begin
+                state_q <= EmMapPad;
+              end
+            end
+          end
+        end
+        EmMapPad: begin
+          if (can_gen) begin
+            rl_pos_q <= '0;
+            map_q    <= map_q + 1'b1;
+            state_q  <= (map_q == 2'd3) ? EmOpRead : EmMap;
+          end
+        end
+        EmOpRead: begin
+          if (!more_ops) begin
+            state_q <= EmPad;
+          end else begin
+            op_idx_q <= op_idx_q + 1'b1;
+            state_q  <= EmOp;
+          end
+        end
+        EmOp: begin
+          if (copy_more) begin
+            state_q <= EmCopy;
+          end else if (!ops_rdata_i.has_entry || can_gen) begin
+            old_ptr_q <= ops_rdata_i.skip_to;
+            state_q   <= EmOpRead;
+          end
+        end
+        EmCopy: begin
+          if (can_gen) begin
+            old_ptr_q <= copy_next;
+            if (copy_next == ops_rdata_i.copy_to) begin
+              state_q <= EmOp;
+            end
+          end
+        end
+        EmPad: if (can_gen) state_q <= EmFlush;
+        EmFlush: begin
+          if (!fld_valid_q && (ptr_q == '0 || flush)) begin
+            state_q <= EmDone;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign done_o = (state_q == EmDone) && !out_valid_q;
+
+  `THB_ASSERT_HANDSHAKE(line_stable, line_valid_o, line_ready_i, {line_idx_o, line_data_o})
+
+endmodule
