@@ -15,8 +15,10 @@ translates only the positions a group touches (each LU's own position and the
 ones just before and after every stretch of consecutive LUs) through a
 pipelined copy of the lookup's rank and select, patches the maps at those
 positions, and writes the new ppa as a short list of operations on the old one.
-The old descriptor is read and the new one written one field per cycle, so the
-cost of a group follows the size of the two copies and the number of LUs.
+The old descriptor is read and the new one written one field per cycle, where
+a field of a run-length map is up to four entries, so the cost of a group
+follows the size of the two copies, their number of runs and the number of
+LUs.
 
 Ports
 -----
@@ -117,14 +119,16 @@ with the line number for a line of the old copy.
    A scrub group whose entry differs from ``scrub_dir`` stops here (below).
 #. Fetch and decode. The first line of the old copy is read, then, as the
    header and the map-header word come in, exactly the lines the copy covers.
-   They are decoded in order as soon as each one is there. An entry of 0 is
+   They are decoded in order as soon as each one is there, up to four
+   run-length entries a cycle (see `Run-length entries`_). An entry of 0 is
    decoded as am all zeros and one NULL run.
 #. Walk. Every touched position is translated against the old copy, and am,
    sm and cm1 are patched there (see `Walk`_).
 #. Canonical form. The block part is dropped when am has no one left, and the
    block form is taken when its conditions hold.
-#. Size. Each stored map is sized in all eight forms at once and the smallest
-   is chosen. The header, the size and the class follow.
+#. Size. Each stored map is sized in all eight forms at once, 128 positions a
+   cycle, and the smallest is chosen. The header, the size and the class
+   follow.
 #. Allocate. One request of the class, and the engine waits for its response.
 #. Write. The copy goes out line by line: ``CacheWriteFull`` for every line of
    a block of 64 bytes or more (such blocks cover whole lines), and
@@ -181,6 +185,33 @@ rest. The list has at most ``2 * 64 + 1`` entries, and neither the walk nor the
 canonical-form step ever copies the ppa itself. The writer reads the old
 entries as it goes.
 
+Run-length entries
+------------------
+
+Both sides handle up to four entries of a run-length map per cycle, and a
+long run costs no more than a short one.
+
+The decoder takes four entries at once when all four lie in the first line of
+its two-line window, and one entry otherwise. The lanes add their lengths in
+turn, and no lane after the one that reaches position 1,024 is taken, so the
+next map's bits are never read as entries. The runs found in a cycle
+are ORed into their map one cycle later, to keep the adds and the 1,024-bit
+masks apart. Every map is read at least two cycles after its last entry.
+
+The writer looks at the aligned block of 16 positions that holds its position
+and finds, for each offset, the next change of value inside the block. From
+that table the lanes step from entry to entry. A run that leaves the block
+ends the cycle, at the first change past the block. That search depends on
+the block alone, so it runs beside the lanes. For example, with a map of 300
+ones, one zero and 723 ones at k = 7, the first cycle writes the entry of 256
+ones, the second the 44 ones up to position 300, the third the zero at 300 and
+the 256 ones from 301, and two more cycles the last 467 ones.
+
+Several lanes are used only when the width k is 3 or more, so an entry inside
+a block is never cut at ``2^(k+1)``. At k = 1 and 2 the writer takes one entry
+per cycle. The writer also holds the current map in flops, loaded one cycle
+after it moves to the next map.
+
 Block-table counts and commits
 ------------------------------
 
@@ -229,8 +260,14 @@ Storage
    * - old maps am, cm0, sm, cm1
      - 4 x 1,024 bits
      - flops
+   * - decoded runs, one cycle late
+     - 1,024 bits
+     - flops
    * - new maps am, sm, cm1
      - 3 x 1,024 bits
+     - flops
+   * - writer's current map
+     - 1,024 bits
      - flops
    * - old ppa
      - 256 rows of four 43-bit entries
@@ -268,13 +305,13 @@ last commit, whichever is later.
    * - Case
      - Cycles per group
    * - one LU into a cached block-form descriptor
-     - 118
+     - 109
    * - 64 sequential LUs into a cached block-form descriptor
-     - 310
+     - 302
    * - one random LU into a cached page-mapped descriptor (8 KiB class)
-     - 950
+     - 783
    * - back-to-back single-LU groups
-     - 138
+     - 120
 
 The cost of a group is about the sum of:
 
@@ -282,13 +319,16 @@ The cost of a group is about the sum of:
 * four round trips to the cache for the directory, the first line, the CAS and
   the last write (six cycles each on a hit);
 * one cycle per field of the old copy: a header half, bp1, the map-header
-  word, 128 bits of a plain map, one run-length entry, four ppa entries;
+  word, 128 bits of a plain map, up to four run-length entries, four ppa
+  entries;
 * one cycle per translated position (at most three per LU) plus six of
   pipeline depth;
-* 19 cycles for the sizes (64 positions a cycle) and about six for the
+* 11 cycles for the sizes (128 positions a cycle) and about six for the
   canonical-form counts;
-* one cycle per field of the new copy, as for the old one, where a copy of old
-  ppa entries moves up to four a cycle (the rest of one RAM row);
+* one cycle per field of the new copy, as for the old one, where the
+  run-length entries of a cycle end in one block of 16 positions or leave it
+  (see `Run-length entries`_), and a copy of old ppa entries moves up to four
+  a cycle (the rest of one RAM row), plus one cycle for each stored map;
 * one cycle per LU for the counts and commits.
 
 Where requests meet
@@ -359,12 +399,13 @@ Synthesis
 ---------
 
 ``make synth-update`` synthesizes the unit alone at the ASAP7 slow corner. The
-estimate meets the 1,876 ps clock with 25 ps to spare, with about 140,000 cells
-(18,700 of them flops), 25,200 um2 of cell area and 20 macros (two
+estimate meets the 1,876 ps clock with 35 ps to spare, with about 188,000 cells
+(22,800 of them flops), 31,100 um2 of cell area and 20 macros (two
 fakeregfile_64x64, ten fakeregfile_128x64 and eight fakeram7_128x64). The
-latest paths are the bit reader's field select into the count of lines still
-to fetch, and the writer's search for the next change of value in a
-run-length map.
+latest paths are the writer's lanes, from its position through the search past
+the block into the field register. The run-length lanes, the 128-position
+sizers and the two extra maps cost about a quarter more cell area than one
+entry a cycle did.
 
 Limits
 ------
@@ -376,5 +417,6 @@ Groups do not overlap. The next group's LUs wait on ``upd_lu`` until the
 current group has released its lock, so its lock request, directory read and
 fetch start only then.
 
-Run-length maps are decoded and written one entry per cycle, so a map of
-many short runs costs up to about 330 cycles on each side.
+A run-length map of many short runs still costs up to about 90 cycles on each
+side, and up to about 330 to write at k = 1 or 2, where the writer takes one
+entry per cycle.

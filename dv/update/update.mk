@@ -7,7 +7,7 @@ UPDATE_FILES ?= dv/update/tb_update.f
 
 # Runs that fail on an open design issue (see dv/update/README.rst); they
 # still run and print their result, but do not fail the suite
-UPDATE_KNOWN ?= block_tail:1
+UPDATE_KNOWN ?=
 
 UPDATE_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp \
   dv/ref/update_ref.cpp

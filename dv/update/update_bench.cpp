@@ -28,6 +28,10 @@ constexpr unsigned kBlkCommitted = 1;
 constexpr unsigned kBlkInvalidate = 2;
 constexpr unsigned kQuietSettle = 8;
 
+// Last line written into each block allocated for a new copy. It is kept here
+// rather than in the bench, which is one per process.
+std::map<uint32_t, uint64_t> last_written;
+
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
@@ -397,7 +401,7 @@ void UpdateBench::check_dram() {
     // The rest of the block is zero
     const uint64_t block_bytes = uint64_t{16} << std::min<unsigned>(words_class(model.words), 9);
     const uint64_t line_end = ((addr + 4 * model.words.size() + 63) / 64) * 64 - addr;
-    const uint64_t tail_end = options_.whole_block_tail ? block_bytes : std::min(block_bytes, line_end);
+    const uint64_t tail_end = std::min(block_bytes, line_end);
     for (uint64_t offset = 4 * model.words.size(); offset < tail_end; offset += 4) {
       const uint32_t word = dram_.read_word(addr + offset);
       if (word != 0) {
@@ -490,6 +494,7 @@ void UpdateBench::reset_and_check(unsigned cycles) {
   entries_.clear();
   live_.clear();
   allocated_.clear();
+  last_written.clear();
   excl_requests_ = excl_releases_ = 0;
   desc_err_events = mem_err_events = heap_exhausted_events = 0;
   desc_err_groups = mem_err_groups = heap_err_groups = 0;
@@ -882,6 +887,7 @@ void UpdateBench::sample_outputs() {
           }
         }
         allocated_[offset] = size_class;
+        last_written.erase(offset);
       }
     }
     progress = true;
@@ -947,6 +953,8 @@ void UpdateBench::sample_outputs() {
           const uint64_t first = block->first;
           const uint64_t end = first + (uint64_t{1} << block->second);
           if (first < granule + 4 && end > granule) {
+            uint64_t& last = last_written[block->first];
+            last = std::max(last, snoop.line);
             if (block->second >= 2 && snoop.op != kWriteFull) {
               fail("class " + std::to_string(block->second) + " copy written by a masked write (line " +
                    hex(snoop.line) + ")");
@@ -1025,6 +1033,17 @@ void UpdateBench::sample_outputs() {
             fail("LB " + std::to_string(lbn) + " new copy in a class " + std::to_string(allocated->second) +
                  " block, the model's descriptor needs class " + std::to_string(words_class(group.result.words)));
           }
+
+          // Lines of the block past the descriptor's last line are not written
+          if (options_.whole_block_tail && group.result.outcome == GroupOutcome::kWritten) {
+            const uint64_t addr = options_.heap_base + 16 * uint64_t{snoop.value};
+            const uint64_t last_line = (addr + 4 * group.result.words.size() - 1) / 64;
+            auto written = last_written.find(snoop.value);
+            if (written != last_written.end() && written->second > last_line) {
+              fail("LB " + std::to_string(lbn) + " new copy at " + hex(snoop.value) + " written up to line " +
+                   hex(written->second) + ", past its last line " + hex(last_line));
+            }
+          }
         }
         if (allocated == allocated_.end()) {
           fail("directory of LB " + std::to_string(lbn) + " set to " + hex(snoop.value) +
@@ -1032,6 +1051,7 @@ void UpdateBench::sample_outputs() {
         } else {
           live_[snoop.value] = allocated->second;
           allocated_.erase(allocated);
+          last_written.erase(snoop.value);
         }
       }
     }

@@ -9,36 +9,36 @@ module thb_update
   import thb_pkg::*;
   import thb_update_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
+    input logic                      clk_i,
+    input logic                      rst_ni,
     // dir_base, heap_base and heap_size only
     /* verilator lint_off UNUSEDSIGNAL */
-    input thb_cfg_t              cfg_i,
+    input thb_cfg_t                  cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [TimestampW-1:0] timestamp_i,
+    input logic     [TimestampW-1:0] timestamp_i,
 
     input  logic        upd_lu_valid_i,
     output logic        upd_lu_ready_o,
     input  thb_upd_lu_t upd_lu_i,
 
-    output logic            excl_req_valid_o,
-    input  logic            excl_req_ready_i,
-    output logic [LbnW-1:0] excl_req_lbn_o,
-    input  logic            excl_gnt_i,
-    output logic            excl_rel_valid_o,
-    output logic [LbnW-1:0] excl_rel_lbn_o,
-    output logic            commit_valid_o,
-    input  logic            commit_ready_i,
-    output thb_commit_t     commit_o,
+    output logic                   excl_req_valid_o,
+    input  logic                   excl_req_ready_i,
+    output logic        [LbnW-1:0] excl_req_lbn_o,
+    input  logic                   excl_gnt_i,
+    output logic                   excl_rel_valid_o,
+    output logic        [LbnW-1:0] excl_rel_lbn_o,
+    output logic                   commit_valid_o,
+    input  logic                   commit_ready_i,
+    output thb_commit_t            commit_o,
 
-    output logic                  alloc_req_valid_o,
-    input  logic                  alloc_req_ready_i,
-    output logic [SizeClassW-1:0] alloc_class_o,
-    input  logic                  alloc_rsp_valid_i,
-    input  thb_heap_alloc_rsp_t   alloc_rsp_i,
-    output logic                  free_valid_o,
-    input  logic                  free_ready_i,
-    output thb_heap_free_t        free_o,
+    output logic                                 alloc_req_valid_o,
+    input  logic                                 alloc_req_ready_i,
+    output logic                [SizeClassW-1:0] alloc_class_o,
+    input  logic                                 alloc_rsp_valid_i,
+    input  thb_heap_alloc_rsp_t                  alloc_rsp_i,
+    output logic                                 free_valid_o,
+    input  logic                                 free_ready_i,
+    output thb_heap_free_t                       free_o,
 
     output logic        blk_op_valid_o,
     input  logic        blk_op_ready_i,
@@ -92,8 +92,8 @@ module thb_update
   thb_stream_e stream_q;
   logic [DirEntryW-1:0] scrub_dir_q;
   logic [TimestampW-1:0] stamp_q;
-  logic [LuCountW-1:0] lu_count_q;
-  logic [MaxGroupLus-1:0][PosW-1:0] pos_q;
+  logic [LuCountW-1:0] lu_count;
+  logic [MaxGroupLus-1:0][PosW-1:0] positions;
   logic excl_pending_q;
   logic granted_q;
   thb_upd_result_e result_q;
@@ -141,42 +141,29 @@ module thb_update
   logic take;
   logic take_first;
   logic take_last;
-  logic [LuIdxW-1:0] take_idx;
-  thb_upd_entry_t take_entry;
-
-  assign upd_lu_ready_o = out_of_reset_q && ((state_q == StIdle) || (state_q == StTake));
-  assign take = upd_lu_valid_i && upd_lu_ready_o;
-  assign take_first = take && (state_q == StIdle);
-  assign take_last = take && upd_lu_i.last;
-  assign take_idx  = (state_q == StIdle) ? '0 : lu_count_q[LuIdxW-1:0];
-
-  always_comb begin
-    take_entry          = '0;
-    take_entry.tag      = upd_lu_i.tag;
-    take_entry.pos      = upd_lu_i.lpn[PosW-1:0];
-    take_entry.pua      = upd_lu_i.pua;
-    take_entry.slot     = upd_lu_i.slot;
-    take_entry.src_pua  = upd_lu_i.src_pua;
-    take_entry.src_slot = upd_lu_i.src_slot;
-  end
-
   logic group_re_walk;
   logic [LuIdxW-1:0] group_raddr_walk;
   logic group_re_fin;
   logic [LuIdxW-1:0] group_raddr_fin;
   thb_upd_entry_t group_rdata;
 
-  thb_ram_1r1w #(
-      .Depth(MaxGroupLus),
-      .Width($bits(thb_upd_entry_t))
-  ) u_group (
-      .clk_i  (clk_gated),
-      .re_i   (group_re_walk || group_re_fin),
-      .raddr_i(group_re_fin ? group_raddr_fin : group_raddr_walk),
-      .rdata_o(group_rdata),
-      .we_i   (take),
-      .waddr_i(take_idx),
-      .wdata_i(take_entry)
+  assign upd_lu_ready_o = out_of_reset_q && ((state_q == StIdle) || (state_q == StTake));
+
+  thb_update_intake u_intake (
+      .clk_i        (clk_gated),
+      .rst_ni,
+      .upd_lu_valid_i,
+      .ready_i      (upd_lu_ready_o),
+      .first_i      (state_q == StIdle),
+      .upd_lu_i,
+      .take_o       (take),
+      .take_first_o (take_first),
+      .take_last_o  (take_last),
+      .lu_count_o   (lu_count),
+      .pos_o        (positions),
+      .group_re_i   (group_re_walk || group_re_fin),
+      .group_raddr_i(group_re_fin ? group_raddr_fin : group_raddr_walk),
+      .group_rdata_o(group_rdata)
   );
 
   // -------------------------------------------------------------------------
@@ -206,30 +193,30 @@ module thb_update
       (cache_rsp_i.status == CacheOk) && (state_q == StFetch);
 
   thb_update_decode u_decode (
-      .clk_i        (clk_gated),
+      .clk_i       (clk_gated),
       .rst_ni,
-      .start_i      (dec_start),
-      .empty_i      (dec_empty),
-      .abort_i      (dec_abort),
-      .granule_i    (old_granule_q),
-      .lbn_i        (lbn_q),
-      .line_we_i    (dec_line_we),
-      .line_idx_i   (cache_rsp_i.id[DescLineW-1:0]),
-      .line_data_i  (cache_rsp_i.data),
-      .lines_need_o (dec_lines_need),
-      .done_o       (dec_done),
-      .corrupt_o    (dec_corrupt),
-      .hdr_o        (old_hdr),
-      .bp1_o        (old_bp1),
-      .am_o         (am_old),
-      .cm0_o        (cm0_old),
-      .sm_o         (sm_old),
-      .cm1_o        (cm1_old),
-      .ppa_we_o     (ppa_old_we),
-      .ppa_waddr_o  (ppa_old_waddr),
-      .ppa_wdata_o  (ppa_old_wdata),
-      .num_ppa_o    (old_num_ppa),
-      .busy_o       (dec_busy)
+      .start_i     (dec_start),
+      .empty_i     (dec_empty),
+      .abort_i     (dec_abort),
+      .granule_i   (old_granule_q),
+      .lbn_i       (lbn_q),
+      .line_we_i   (dec_line_we),
+      .line_idx_i  (cache_rsp_i.id[DescLineW-1:0]),
+      .line_data_i (cache_rsp_i.data),
+      .lines_need_o(dec_lines_need),
+      .done_o      (dec_done),
+      .corrupt_o   (dec_corrupt),
+      .hdr_o       (old_hdr),
+      .bp1_o       (old_bp1),
+      .am_o        (am_old),
+      .cm0_o       (cm0_old),
+      .sm_o        (sm_old),
+      .cm1_o       (cm1_old),
+      .ppa_we_o    (ppa_old_we),
+      .ppa_waddr_o (ppa_old_waddr),
+      .ppa_wdata_o (ppa_old_wdata),
+      .num_ppa_o   (old_num_ppa),
+      .busy_o      (dec_busy)
   );
 
   // Old page pointers, read by the walk's translations, the block-form check
@@ -289,38 +276,38 @@ module thb_update
   thb_upd_outcome_t outcome_wdata;
 
   thb_update_walk u_walk (
-      .clk_i         (clk_gated),
+      .clk_i          (clk_gated),
       .rst_ni,
-      .start_i       (walk_start),
-      .conditional_i (conditional),
-      .lu_count_i    (lu_count_q),
-      .pos_i         (pos_q),
-      .group_re_o    (group_re_walk),
-      .group_raddr_o (group_raddr_walk),
-      .group_rdata_i (group_rdata),
-      .hdr_i         (old_hdr),
-      .bp1_i         (old_bp1),
-      .num_ppa_i     (old_num_ppa),
-      .am_i          (am_old),
-      .cm0_i         (cm0_old),
-      .sm_i          (sm_old),
-      .cm1_i         (cm1_old),
-      .ppa_re_o      (xlt_ppa_re),
-      .ppa_raddr_o   (xlt_ppa_raddr),
-      .ppa_rdata_i   (ppa_old_rdata),
-      .am_o          (am_new),
-      .sm_o          (sm_new),
-      .cm1_o         (cm1_new),
-      .num_ppa_o     (new_num_ppa),
-      .ops_count_o   (ops_count),
-      .ops_we_o      (ops_we),
-      .ops_waddr_o   (ops_waddr),
-      .ops_wdata_o   (ops_wdata),
-      .outcome_we_o  (outcome_we),
+      .start_i        (walk_start),
+      .conditional_i  (conditional),
+      .lu_count_i     (lu_count),
+      .pos_i          (positions),
+      .group_re_o     (group_re_walk),
+      .group_raddr_o  (group_raddr_walk),
+      .group_rdata_i  (group_rdata),
+      .hdr_i          (old_hdr),
+      .bp1_i          (old_bp1),
+      .num_ppa_i      (old_num_ppa),
+      .am_i           (am_old),
+      .cm0_i          (cm0_old),
+      .sm_i           (sm_old),
+      .cm1_i          (cm1_old),
+      .ppa_re_o       (xlt_ppa_re),
+      .ppa_raddr_o    (xlt_ppa_raddr),
+      .ppa_rdata_i    (ppa_old_rdata),
+      .am_o           (am_new),
+      .sm_o           (sm_new),
+      .cm1_o          (cm1_new),
+      .num_ppa_o      (new_num_ppa),
+      .ops_count_o    (ops_count),
+      .ops_we_o       (ops_we),
+      .ops_waddr_o    (ops_waddr),
+      .ops_wdata_o    (ops_wdata),
+      .outcome_we_o   (outcome_we),
       .outcome_waddr_o(outcome_waddr),
       .outcome_wdata_o(outcome_wdata),
-      .done_o        (walk_done),
-      .corrupt_o     (walk_corrupt)
+      .done_o         (walk_done),
+      .corrupt_o      (walk_corrupt)
   );
 
   logic ops_re;
@@ -375,28 +362,28 @@ module thb_update
   logic [MapW-1:0] cm0_new;
 
   thb_update_final u_final (
-      .clk_i        (clk_gated),
+      .clk_i      (clk_gated),
       .rst_ni,
-      .start_i      (fin_start),
-      .lbn_i        (lbn_q),
-      .stamp_i      (stamp_q),
-      .old_hdr_i    (old_hdr),
-      .old_bp1_i    (old_bp1),
-      .am_i         (am_new),
-      .cm0_i        (cm0_old),
-      .sm_i         (sm_new),
-      .cm1_i        (cm1_new),
-      .num_ppa_i    (new_num_ppa),
-      .ops_re_o     (fin_ops_re),
-      .ops_raddr_o  (fin_ops_raddr),
-      .ops_rdata_i  (ops_rdata),
-      .ppa_re_o     (fin_ppa_re),
-      .ppa_raddr_o  (fin_ppa_raddr),
-      .ppa_rdata_i  (ppa_old_rdata),
-      .hdr_o        (new_hdr),
-      .bp1_o        (new_bp1),
-      .cm0_o        (cm0_new),
-      .done_o       (fin_done)
+      .start_i    (fin_start),
+      .lbn_i      (lbn_q),
+      .stamp_i    (stamp_q),
+      .old_hdr_i  (old_hdr),
+      .old_bp1_i  (old_bp1),
+      .am_i       (am_new),
+      .cm0_i      (cm0_old),
+      .sm_i       (sm_new),
+      .cm1_i      (cm1_new),
+      .num_ppa_i  (new_num_ppa),
+      .ops_re_o   (fin_ops_re),
+      .ops_raddr_o(fin_ops_raddr),
+      .ops_rdata_i(ops_rdata),
+      .ppa_re_o   (fin_ppa_re),
+      .ppa_raddr_o(fin_ppa_raddr),
+      .ppa_rdata_i(ppa_old_rdata),
+      .hdr_o      (new_hdr),
+      .bp1_o      (new_bp1),
+      .cm0_o      (cm0_new),
+      .done_o     (fin_done)
   );
 
   // Map forms, the map-header word and the class of the new copy
@@ -444,115 +431,67 @@ module thb_update
   assign new_addr = cfg_i.heap_base + AddrW'({new_entry_q, 4'b0000});
 
   thb_update_emit u_emit (
-      .clk_i        (clk_gated),
+      .clk_i       (clk_gated),
       .rst_ni,
-      .start_i      (emit_start),
-      .granule_i    (new_granule_q),
-      .hdr_i        (emit_hdr),
-      .bp1_i        (new_bp1),
-      .map_hdr_i    (map_hdr_word),
-      .map_stored_i (map_stored),
-      .ops_count_i  (ops_count),
-      .am_i         (am_new),
-      .cm0_i        (cm0_new),
-      .sm_i         (sm_new),
-      .cm1_i        (cm1_new),
-      .ops_re_o     (emit_ops_re),
-      .ops_raddr_o  (emit_ops_raddr),
-      .ops_rdata_i  (ops_rdata),
-      .ppa_re_o     (emit_ppa_re),
-      .ppa_raddr_o  (emit_ppa_raddr),
-      .ppa_rdata_i  (ppa_old_rdata),
-      .line_valid_o (emit_line_valid),
-      .line_ready_i (emit_line_ready),
-      .line_idx_o   (emit_line_idx),
-      .line_data_o  (emit_line_data),
-      .done_o       (emit_done)
+      .start_i     (emit_start),
+      .granule_i   (new_granule_q),
+      .hdr_i       (emit_hdr),
+      .bp1_i       (new_bp1),
+      .map_hdr_i   (map_hdr_word),
+      .map_stored_i(map_stored),
+      .ops_count_i (ops_count),
+      .am_i        (am_new),
+      .cm0_i       (cm0_new),
+      .sm_i        (sm_new),
+      .cm1_i       (cm1_new),
+      .ops_re_o    (emit_ops_re),
+      .ops_raddr_o (emit_ops_raddr),
+      .ops_rdata_i (ops_rdata),
+      .ppa_re_o    (emit_ppa_re),
+      .ppa_raddr_o (emit_ppa_raddr),
+      .ppa_rdata_i (ppa_old_rdata),
+      .line_valid_o(emit_line_valid),
+      .line_ready_i(emit_line_ready),
+      .line_idx_o  (emit_line_idx),
+      .line_data_o (emit_line_data),
+      .done_o      (emit_done)
   );
 
   // -------------------------------------------------------------------------
   // Cache requests
   // -------------------------------------------------------------------------
 
-  // Masked writes cover the block's own bytes in the line. Classes 0 and 1 share
-  // their line with neighbours; every larger block covers whole lines.
-  logic [LineBytes-1:0] small_mask;
-  always_comb begin
-    small_mask = '0;
-    if (new_class_q == '0) begin
-      small_mask[16*new_granule_q+:16] = '1;
-    end else begin
-      small_mask[32*new_granule_q[1]+:32] = '1;
-    end
-  end
-
-  logic creq_load;
-  thb_cache_req_t creq_next;
-  logic creq_valid_q;
-  thb_cache_req_t creq_q;
   logic fetch_issue;
+  logic creq_take;
+  logic creq_sent;
 
   assign fetch_issue = (state_q == StFetch) && !fetch_err_q &&
       (fetch_ptr_q < dec_lines_need) && !dec_corrupt;
-  assign emit_line_ready = (state_q == StEmit) && (!creq_valid_q || cache_req_ready_i);
 
-  always_comb begin
-    creq_load = 1'b0;
-    creq_next = '0;
-    unique case (state_q)
-      StDirReq: begin
-        creq_load      = 1'b1;
-        creq_next.op   = CacheRead;
-        creq_next.id   = IdDir;
-        creq_next.line = dir_line_q;
-      end
-      StFetch: begin
-        creq_load      = fetch_issue;
-        creq_next.op   = CacheRead;
-        creq_next.id   = {1'b1, 7'(fetch_ptr_q)};
-        creq_next.line = old_line0_q + LineAddrW'(fetch_ptr_q);
-      end
-      StEmit: begin
-        creq_load         = emit_line_valid;
-        creq_next.op      = (new_class_q > 4'd1) ? CacheWriteFull : CacheWriteMask;
-        creq_next.id      = IdWrite;
-        creq_next.line    = new_line0_q + LineAddrW'(emit_line_idx);
-        creq_next.data    = emit_line_data;
-        creq_next.byte_en = (new_class_q > 4'd1) ? '1 : small_mask;
-      end
-      StCasReq: begin
-        creq_load            = 1'b1;
-        creq_next.op         = CacheCas;
-        creq_next.id         = IdCas;
-        creq_next.line       = dir_line_q;
-        creq_next.cas_word   = dir_word_q;
-        creq_next.cas_expect = (stream_q == StreamScrub) ? scrub_dir_q : old_entry_q;
-        creq_next.cas_new    = new_entry_q;
-      end
-      default: ;
-    endcase
-  end
-
-  logic creq_take;
-  assign creq_take = creq_load && (!creq_valid_q || cache_req_ready_i);
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      creq_valid_q <= 1'b0;
-      creq_q       <= '0;
-    end else if (!creq_valid_q || cache_req_ready_i) begin
-      creq_valid_q <= creq_load;
-      if (creq_load) begin
-        creq_q <= creq_next;
-      end
-    end
-  end
-
-  assign cache_req_valid_o = creq_valid_q;
-  assign cache_req_o       = creq_q;
-
-  logic creq_sent;
-  assign creq_sent = creq_valid_q && cache_req_ready_i;
+  thb_update_creq u_creq (
+      .clk_i            (clk_gated),
+      .rst_ni,
+      .state_i          (state_q),
+      .fetch_i          (fetch_issue),
+      .fetch_ptr_i      (fetch_ptr_q),
+      .old_line0_i      (old_line0_q),
+      .dir_line_i       (dir_line_q),
+      .dir_word_i       (dir_word_q),
+      .cas_expect_i     ((stream_q == StreamScrub) ? scrub_dir_q : old_entry_q),
+      .cas_new_i        (new_entry_q),
+      .new_class_i      (new_class_q),
+      .new_granule_i    (new_granule_q),
+      .new_line0_i      (new_line0_q),
+      .emit_line_valid_i(emit_line_valid),
+      .emit_line_idx_i  (emit_line_idx),
+      .emit_line_data_i (emit_line_data),
+      .emit_line_ready_o(emit_line_ready),
+      .cache_req_valid_o,
+      .cache_req_ready_i,
+      .cache_req_o,
+      .take_o           (creq_take),
+      .sent_o           (creq_sent)
+  );
 
   // Responses
   logic rsp_dir;
@@ -579,17 +518,17 @@ module thb_update
   assign group_ok = (result_q == GroupOk) && !aborted_q;
 
   thb_update_finish u_finish (
-      .clk_i         (clk_gated),
+      .clk_i          (clk_gated),
       .rst_ni,
-      .start_i       (fin_pass_start),
-      .lu_count_i    (lu_count_q),
-      .host_i        (!conditional),
-      .ok_i          (group_ok),
-      .result_i      (result_q),
-      .group_re_o    (group_re_fin),
-      .group_raddr_o (group_raddr_fin),
-      .group_rdata_i (group_rdata),
-      .outcome_re_o  (outcome_re),
+      .start_i        (fin_pass_start),
+      .lu_count_i     (lu_count),
+      .host_i         (!conditional),
+      .ok_i           (group_ok),
+      .result_i       (result_q),
+      .group_re_o     (group_re_fin),
+      .group_raddr_o  (group_raddr_fin),
+      .group_rdata_i  (group_rdata),
+      .outcome_re_o   (outcome_re),
       .outcome_raddr_o(outcome_raddr),
       .outcome_rdata_i(outcome_rdata),
       .blk_op_valid_o,
@@ -598,9 +537,9 @@ module thb_update
       .commit_valid_o,
       .commit_ready_i,
       .commit_o,
-      .write_done_o  (write_done),
-      .done_o        (fin_pass_done),
-      .busy_o        (fin_pass_busy)
+      .write_done_o   (write_done),
+      .done_o         (fin_pass_done),
+      .busy_o         (fin_pass_busy)
   );
 
   // -------------------------------------------------------------------------
@@ -610,171 +549,48 @@ module thb_update
   logic fail_set;
   thb_upd_result_e fail_result;
 
-  always_comb begin
-    state_d        = state_q;
-    dec_start      = 1'b0;
-    dec_empty      = 1'b0;
-    dec_abort      = 1'b0;
-    walk_start     = 1'b0;
-    fin_start      = 1'b0;
-    size_start     = 1'b0;
-    emit_start     = 1'b0;
-    fin_pass_start = 1'b0;
-    fail_set       = 1'b0;
-    fail_result    = GroupOk;
-
-    unique case (state_q)
-      StIdle: begin
-        if (take_first) begin
-          state_d = take_last ? StLock : StTake;
-        end
-      end
-      StTake: begin
-        if (take_last) begin
-          state_d = StLock;
-        end
-      end
-      StLock: begin
-        if (granted_q || excl_gnt_i) begin
-          state_d = StDirReq;
-        end
-      end
-      StDirReq: begin
-        if (creq_take) begin
-          state_d = StDirWait;
-        end
-      end
-      StDirWait: begin
-        if (rsp_dir) begin
-          if (rsp_err) begin
-            fail_set    = 1'b1;
-            fail_result = GroupErrMem;
-            state_d     = StFree;
-          end else begin
-            state_d = StDirCheck;
-          end
-        end
-      end
-      StDirCheck: state_d = StDirGo;
-      StDirGo: begin
-        if (scrub_stale_q) begin
-          state_d = StFree;
-        end else if (old_zero_q) begin
-          dec_start = 1'b1;
-          dec_empty = 1'b1;
-          state_d   = StFetch;
-        end else if (old_beyond_q) begin
-          fail_set    = 1'b1;
-          fail_result = GroupErrDesc;
-          state_d     = StFree;
-        end else begin
-          dec_start = 1'b1;
-          state_d   = StFetch;
-        end
-      end
-      StFetch: begin
-        if (fetch_err_q || dec_corrupt) begin
-          dec_abort = (outstanding_q == '0);
-          if (outstanding_q == '0) begin
-            fail_set    = 1'b1;
-            fail_result = fetch_err_q ? GroupErrMem : GroupErrDesc;
-            state_d     = StFree;
-          end
-        end else if (dec_done && (outstanding_q == '0)) begin
-          walk_start = 1'b1;
-          state_d    = StWalk;
-        end
-      end
-      StWalk: begin
-        if (walk_done) begin
-          if (walk_corrupt) begin
-            fail_set    = 1'b1;
-            fail_result = GroupErrDesc;
-            state_d     = StFree;
-          end else begin
-            fin_start = 1'b1;
-            state_d   = StFinal;
-          end
-        end
-      end
-      StFinal: begin
-        if (fin_done) begin
-          size_start = 1'b1;
-          state_d    = StSize;
-        end
-      end
-      StSize: begin
-        if (size_done) begin
-          state_d = StAllocReq;
-        end
-      end
-      StAllocReq: begin
-        if (alloc_req_ready_i) begin
-          state_d = StAllocWait;
-        end
-      end
-      StAllocWait: begin
-        if (alloc_rsp_valid_i) begin
-          state_d = StAllocGot;
-        end
-      end
-      StAllocGot: begin
-        state_d = alloc_ok_q ? StEmitGo : StAllocFail;
-      end
-      StEmitGo: begin
-        emit_start = 1'b1;
-        state_d    = StEmit;
-      end
-      StAllocFail: begin
-        fail_set    = 1'b1;
-        fail_result = GroupErrHeap;
-        state_d     = StFree;
-      end
-      StEmit: begin
-        if (emit_done) begin
-          state_d = StWriteWait;
-        end
-      end
-      StWriteWait: begin
-        if (!creq_valid_q && (outstanding_q == '0)) begin
-          if (write_err_q) begin
-            fail_set    = 1'b1;
-            fail_result = GroupErrMem;
-            state_d     = StFree;
-          end else begin
-            state_d = StCasReq;
-          end
-        end
-      end
-      StCasReq: begin
-        if (creq_take) begin
-          state_d = StCasWait;
-        end
-      end
-      StCasWait: begin
-        if (rsp_cas) begin
-          if (rsp_err) begin
-            fail_set    = 1'b1;
-            fail_result = GroupErrMem;
-          end
-          state_d = StFree;
-        end
-      end
-      StFree: begin
-        if (!free_valid_o || free_ready_i) begin
-          fin_pass_start = 1'b1;
-          state_d        = StFinish;
-        end
-      end
-      StFinish: begin
-        if (fin_pass_done) begin
-          state_d = StRelease;
-        end
-      end
-      StRelease: state_d = StIdle;
-      default: state_d = StIdle;
-    endcase
-  end
+  thb_update_seq u_seq (
+      .clk_i           (clk_gated),
+      .rst_ni,
+      .state_i         (state_q),
+      .take_first_i    (take_first),
+      .take_last_i     (take_last),
+      .granted_i       (granted_q || excl_gnt_i),
+      .creq_take_i     (creq_take),
+      .creq_busy_i     (cache_req_valid_o),
+      .quiet_i         (outstanding_q == '0),
+      .rsp_dir_i       (rsp_dir),
+      .rsp_cas_i       (rsp_cas),
+      .rsp_err_i       (rsp_err),
+      .scrub_stale_i   (scrub_stale_q),
+      .old_zero_i      (old_zero_q),
+      .old_beyond_i    (old_beyond_q),
+      .fetch_err_i     (fetch_err_q),
+      .dec_corrupt_i   (dec_corrupt),
+      .dec_done_i      (dec_done),
+      .walk_done_i     (walk_done),
+      .walk_corrupt_i  (walk_corrupt),
+      .fin_done_i      (fin_done),
+      .size_done_i     (size_done),
+      .alloc_req_ready_i,
+      .alloc_rsp_valid_i,
+      .alloc_ok_i      (alloc_ok_q),
+      .emit_done_i     (emit_done),
+      .write_err_i     (write_err_q),
+      .free_done_i     (!free_valid_o || free_ready_i),
+      .fin_pass_done_i (fin_pass_done),
+      .state_o         (state_d),
+      .dec_start_o     (dec_start),
+      .dec_empty_o     (dec_empty),
+      .dec_abort_o     (dec_abort),
+      .walk_start_o    (walk_start),
+      .fin_start_o     (fin_start),
+      .size_start_o    (size_start),
+      .emit_start_o    (emit_start),
+      .fin_pass_start_o(fin_pass_start),
+      .fail_set_o      (fail_set),
+      .fail_result_o   (fail_result)
+  );
 
   // Free: the old copy after a commit, the new one after a failure
   assign free_valid_o = (state_q == StFree) && new_alloc_q &&
@@ -783,12 +599,12 @@ module thb_update
   assign free_o.offset = committed_q ? old_entry_q : new_entry_q;
 
   assign alloc_req_valid_o = (state_q == StAllocReq);
-  assign alloc_class_o     = new_class_q;
+  assign alloc_class_o = new_class_q;
 
   assign excl_req_valid_o = excl_pending_q;
-  assign excl_req_lbn_o   = lbn_q;
+  assign excl_req_lbn_o = lbn_q;
   assign excl_rel_valid_o = (state_q == StRelease) && granted_q;
-  assign excl_rel_lbn_o   = lbn_q;
+  assign excl_rel_lbn_o = lbn_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -798,8 +614,6 @@ module thb_update
       stream_q       <= StreamHost;
       scrub_dir_q    <= '0;
       stamp_q        <= '0;
-      lu_count_q     <= '0;
-      pos_q          <= '0;
       excl_pending_q <= 1'b0;
       granted_q      <= 1'b0;
       result_q       <= GroupOk;
@@ -841,10 +655,6 @@ module thb_update
         committed_q    <= 1'b0;
         fetch_err_q    <= 1'b0;
         write_err_q    <= 1'b0;
-      end
-      if (take) begin
-        pos_q[take_idx] <= upd_lu_i.lpn[PosW-1:0];
-        lu_count_q <= take_first ? LuCountW'(1) : lu_count_q + 1'b1;
       end
 
       // Lock
@@ -962,7 +772,7 @@ module thb_update
       StTake, StDirWait, StAllocReq, StAllocWait, StCasWait: work = 1'b0;
       StLock: work = granted_q;
       StFetch: work = fetch_issue || dec_busy || (outstanding_q == '0);
-      StWriteWait: work = (outstanding_q == '0) && !creq_valid_q;
+      StWriteWait: work = (outstanding_q == '0) && !cache_req_valid_o;
       StFree: work = !free_valid_o;
       StFinish: work = fin_pass_busy;
       default: work = 1'b1;
@@ -981,18 +791,16 @@ module thb_update
   `THB_ASSERT_HANDSHAKE(alloc_req_stable, alloc_req_valid_o, alloc_req_ready_i, alloc_class_o)
   `THB_ASSERT_HANDSHAKE(free_stable, free_valid_o, free_ready_i, free_o)
   `THB_ASSERT_KNOWN(clk_en_known, clk_en_o)
-  `THB_ASSERT(group_fits, take && !take_first |-> lu_count_q < LuCountW'(MaxGroupLus))
   `THB_ASSERT(group_one_lb, take && !take_first |-> upd_lu_i.lpn[LpnW-1:PosW] == lbn_q)
   `THB_ASSERT(group_one_stream, take && !take_first |-> upd_lu_i.stream == stream_q)
-  `THB_ASSERT(group_sorted, take && !take_first |->
-                  upd_lu_i.lpn[PosW-1:0] > pos_q[lu_count_q[LuIdxW-1:0]-1'b1])
   `THB_ASSERT(grant_expected, excl_gnt_i |-> !granted_q && state_q inside {StTake, StLock})
   `THB_ASSERT(alloc_rsp_expected, alloc_rsp_valid_i |-> state_q == StAllocWait)
-  `THB_ASSERT(alloc_aligned, state_q == StAllocGot && alloc_ok_q |->
-                                 (new_entry_q & ((DirEntryW'(1) << new_class_q) - 1'b1)) == '0)
+  `THB_ASSERT(
+      alloc_aligned,
+      state_q == StAllocGot && alloc_ok_q |-> (new_entry_q & ((DirEntryW'(1) << new_class_q) - 1'b1)) == '0)
   `THB_ASSERT(rsp_expected, cache_rsp_valid_i |-> outstanding_q != '0 || creq_sent)
-  `THB_ASSERT(host_cas_holds, rsp_cas && !rsp_err && (stream_q != StreamScrub) |->
-                  cache_rsp_i.cas_ok)
+  `THB_ASSERT(host_cas_holds,
+              rsp_cas && !rsp_err && (stream_q != StreamScrub) |-> cache_rsp_i.cas_ok)
   `THB_ASSERT(heap_granule_aligned, state_q != StIdle |-> cfg_i.heap_base[3:0] == '0)
 
 endmodule

@@ -2,8 +2,8 @@
 //
 // Lines of the old copy land in a line buffer in any order. A bit reader walks
 // them in order from the descriptor's first bit and takes one field per cycle:
-// a header half, bp1, the map-header word, 128 bits of a plain map, one
-// run-length entry, or four ppa entries. Maps are expanded into flops and ppa
+// a header half, bp1, the map-header word, 128 bits of a plain map, up to four
+// run-length entries, or four ppa entries. Maps are expanded into flops and ppa
 // entries go to the old ppa RAM, four to a row, and the checks of a
 // whole-descriptor decode run on the way.
 module thb_update_decode
@@ -27,17 +27,17 @@ module thb_update_decode
     output logic               done_o,
     output logic               corrupt_o,
 
-    output thb_desc_hdr_t        hdr_o,
-    output logic     [PuaW-1:0]  bp1_o,
-    output logic     [MapW-1:0]  am_o,
-    output logic     [MapW-1:0]  cm0_o,
-    output logic     [MapW-1:0]  sm_o,
-    output logic     [MapW-1:0]  cm1_o,
-    output logic                 ppa_we_o,
-    output logic     [PpaRowW-1:0] ppa_waddr_o,
-    output thb_upd_ppa_row_t     ppa_wdata_o,
-    output logic     [CountW-1:0] num_ppa_o,
-    output logic                 busy_o
+    output thb_desc_hdr_t                  hdr_o,
+    output logic             [   PuaW-1:0] bp1_o,
+    output logic             [   MapW-1:0] am_o,
+    output logic             [   MapW-1:0] cm0_o,
+    output logic             [   MapW-1:0] sm_o,
+    output logic             [   MapW-1:0] cm1_o,
+    output logic                           ppa_we_o,
+    output logic             [PpaRowW-1:0] ppa_waddr_o,
+    output thb_upd_ppa_row_t               ppa_wdata_o,
+    output logic             [ CountW-1:0] num_ppa_o,
+    output logic                           busy_o
 );
 
   `include "thb_assert.svh"
@@ -55,6 +55,7 @@ module thb_update_decode
   } dec_state_e;
 
   localparam int unsigned BitCntW = 16;
+  localparam int unsigned RlLanes = 4;
 
   // -------------------------------------------------------------------------
   // Line buffer
@@ -91,6 +92,12 @@ module thb_update_decode
   logic [BitCntW-1:0] bit_cnt_q;
 
   logic [7:0] take_bits;
+  logic [7:0] step_bits;
+  logic line_used;
+  logic rl_field;
+  logic rl_first;
+  logic rl_multi;
+  logic [3:0] entry_bits;
   logic take;
   logic can_take;
   logic [63:0] field;
@@ -99,9 +106,9 @@ module thb_update_decode
   logic [2:0] ppa_take;
   logic [10:0] avail;  // end of the field in the window
 
-  assign avail    = 11'(ptr_q) + 11'(take_bits);
+  assign avail = 11'(ptr_q) + 11'(take_bits);
   assign can_take = ({lines_in_q, 9'd0} >= avail);
-  assign field      = win_q[10'(ptr_q)+:64];
+  assign field = win_q[10'(ptr_q)+:64];
   assign field_wide = win_q[10'(ptr_q)+:PpaRowBits];
 
   assign buf_re    = (state_q != DecIdle) && (state_q != DecDone) && !line_we_i &&
@@ -110,12 +117,10 @@ module thb_update_decode
 
 
   always_comb begin
-    logic [9:0] ptr_next;
     win_d      = win_q;
     lines_in_d = lines_in_q;
-    ptr_next   = {1'b0, ptr_q} + (take ? 10'(take_bits) : 10'd0);
-    ptr_d      = ptr_next[8:0];
-    if (ptr_next[9]) begin
+    ptr_d      = ptr_q + (take ? 9'(step_bits) : 9'd0);
+    if (line_used) begin
       win_d      = {{LineW{1'b0}}, win_q[2*LineW-1:LineW]};
       lines_in_d = lines_in_q - 1'b1;
     end
@@ -128,6 +133,12 @@ module thb_update_decode
       lines_in_d = lines_in_d + 1'b1;
     end
   end
+
+  // Several run-length entries are taken only inside the window's first line,
+  // so the line is used up by a single entry at most. This keeps the lane
+  // count out of the window shift.
+  assign line_used = take && (rl_field ? ({1'b0, ptr_q} + 10'(entry_bits) >= 10'd512) :
+                                          ({1'b0, ptr_q} + 10'(take_bits) >= 10'd512));
 
   // -------------------------------------------------------------------------
   // Fields
@@ -150,6 +161,9 @@ module thb_update_decode
   logic corrupt_q;
   logic [DescLineW:0] lines_need_q;
   logic [MapW-1:0] am_q, cm0_q, sm_q, cm1_q;
+  logic rl_pend_q;
+  logic [1:0] rl_map_q;
+  logic [MapW-1:0] rl_mask_q;
 
   assign map_done = (state_q == DecMap && !map_is_stored) ||
       (state_q == DecMap && width == '0 && take && chunk_q == 3'd7) ||
@@ -176,17 +190,57 @@ module thb_update_decode
     endcase
   end
 
-  // Run-length entry
-  logic rl_value;
-  logic [8:0] rl_len;
+  // Run-length lanes
+  //
+  // Up to four entries are taken a cycle. A lane is taken when its bits are in
+  // the window and the lanes before it have not reached the end of the map.
+  logic [10:0] window_bits;
+  logic [7:0] rl_bits;
   logic [PosW:0] rl_end;
   logic [MapW-1:0] rl_mask;
+  logic rl_bad;
+
+  assign entry_bits  = 4'(width) + 4'd2;
+  assign window_bits = {lines_in_q, 9'd0} - 11'(ptr_q);
+  assign rl_field    = (state_q == DecMap) && map_is_stored && (width != '0);
+  assign rl_first    = 11'(entry_bits) <= window_bits;
+  assign rl_multi    = (lines_in_q != '0) && ({1'b0, ptr_q} + 10'({entry_bits, 2'b00}) < 10'd512);
+
   always_comb begin
-    rl_value = field[0];
-    rl_len   = 9'(field[8:1] & 8'((9'd2 << width) - 9'd1)) + 9'd1;
-    rl_end   = rl_pos_q + 11'(rl_len);
-    rl_mask  = ({MapW{1'b1}} << rl_pos_q) & ~({MapW{1'b1}} << rl_end);
+    logic [8:0] lane_field;
+    logic [8:0] lane_len;
+    logic [7:0] lane_off;
+    logic [PosW:0] lane_start;
+    logic [PosW:0] lane_end;
+    logic lane_take;
+    lane_start = rl_pos_q;
+    lane_take  = 1'b1;
+    rl_bits    = '0;
+    rl_end     = rl_pos_q;
+    rl_mask    = '0;
+    rl_bad     = 1'b0;
+    for (int e = 0; e < RlLanes; e++) begin
+      lane_off   = 8'(e) * 8'(entry_bits);
+      lane_field = 9'(field >> lane_off);
+      lane_len   = 9'(lane_field[8:1] & 8'((9'd2 << width) - 9'd1)) + 9'd1;
+      lane_end   = lane_start + 11'(lane_len);
+      lane_take  = (e == 0) ? rl_first : lane_take && rl_multi && (lane_start < 11'(LusPerLb));
+      if (lane_take) begin
+        rl_bits = lane_off + 8'(entry_bits);
+        rl_end  = lane_end;
+        if (lane_field[0]) begin
+          rl_mask = rl_mask | (({MapW{1'b1}} << lane_start) & ~({MapW{1'b1}} << lane_end));
+        end
+        if ((lane_end > 11'(LusPerLb)) ||
+            (bit_cnt_q + BitCntW'(rl_bits) > map_start_q + BitCntW'({len_words, 5'd0}))) begin
+          rl_bad = 1'b1;
+        end
+      end
+      lane_start = lane_end;
+    end
   end
+
+  assign step_bits = rl_field ? rl_bits : take_bits;
 
   // Stored map header bytes and the total size of the old copy
   logic [NumMaps-1:0] stored;
@@ -202,7 +256,7 @@ module thb_update_decode
 
   always_comb begin
     thb_map_hdr_t [NumMaps-1:0] bytes;
-    bytes  = map_hdr_in;
+    bytes = map_hdr_in;
     stored = {hdr_q.flag_cm && hdr_q.flag_am, hdr_q.flag_sm, hdr_q.flag_cm, hdr_q.flag_am};
     total_words = 12'd4 + (hdr_q.flag_bp1 ? 12'd2 : 12'd0) + 12'd1;
     for (int m = 0; m < NumMaps; m++) begin
@@ -227,7 +281,7 @@ module thb_update_decode
   // -------------------------------------------------------------------------
 
   logic any_map;
-  assign any_map = hdr_q.flag_am || hdr_q.flag_cm || hdr_q.flag_sm;
+  assign any_map  = hdr_q.flag_am || hdr_q.flag_cm || hdr_q.flag_sm;
 
   // Up to four ppa entries at once
   assign ppa_left = hdr_q.num_ppa - ppa_idx_q;
@@ -237,8 +291,9 @@ module thb_update_decode
     take_bits = 8'd64;
     unique case (state_q)
       DecMapHdr: take_bits = 8'd32;
-      DecMap: take_bits = (width == '0) ? 8'd128 : 8'(width) + 8'd2;
-      DecSkip: take_bits = ((map_start_q - bit_cnt_q) > 16'd64) ? 8'd64 : 8'(map_start_q - bit_cnt_q);
+      DecMap: take_bits = (width == '0) ? 8'd128 : 8'(entry_bits);
+      DecSkip:
+      take_bits = ((map_start_q - bit_cnt_q) > 16'd64) ? 8'd64 : 8'(map_start_q - bit_cnt_q);
       DecPpa: take_bits = 8'(ppa_take) * 8'(PpaEntryW);
       default: take_bits = 8'd64;
     endcase
@@ -247,7 +302,8 @@ module thb_update_decode
   logic active;
   assign active = (state_q inside {DecHdrLo, DecHdrHi, DecBp1, DecMapHdr, DecMap, DecSkip,
                                    DecPpa}) && !corrupt_q;
-  assign take = active && can_take && (take_bits != '0) && !(state_q == DecMap && !map_is_stored);
+  assign take = active && (rl_field ? rl_first : can_take && (take_bits != '0)) &&
+      !(state_q == DecMap && !map_is_stored);
 
   always_comb begin
     state_d = state_q;
@@ -295,6 +351,9 @@ module thb_update_decode
       cm0_q          <= '0;
       sm_q           <= '0;
       cm1_q          <= '0;
+      rl_pend_q      <= 1'b0;
+      rl_map_q       <= '0;
+      rl_mask_q      <= '0;
     end else begin
       if (line_we_i) begin
         present_q[line_idx_i] <= 1'b1;
@@ -307,7 +366,7 @@ module thb_update_decode
       lines_in_q <= lines_in_d;
       ptr_q      <= ptr_d;
       if (take) begin
-        bit_cnt_q <= bit_cnt_q + BitCntW'(take_bits);
+        bit_cnt_q <= bit_cnt_q + BitCntW'(step_bits);
       end
 
       if (start_i) begin
@@ -324,6 +383,7 @@ module thb_update_decode
         rl_pos_q       <= '0;
         ppa_idx_q      <= '0;
         chunk_q        <= '0;
+        rl_pend_q      <= 1'b0;
         bp1_q          <= '0;
         map_hdr_q      <= '0;
         am_q           <= '0;
@@ -332,24 +392,39 @@ module thb_update_decode
         cm1_q          <= '0;
         if (empty_i) begin
           // No descriptor: one NULL run over the whole LB
-          state_q          <= DecDone;
-          hdr_q            <= '0;
-          hdr_q.bp0        <= PuaNull;
-          hdr_q.lbn        <= lbn_i;
-          hdr_q.num_ppa    <= CountW'(1);
-          hdr_q.pm_count   <= CountW'(LusPerLb);
-          sm_q[0]          <= 1'b1;
-          cm0_q            <= '1;
-          cm1_q            <= '1;
-          lines_need_q     <= '0;
+          state_q        <= DecDone;
+          hdr_q          <= '0;
+          hdr_q.bp0      <= PuaNull;
+          hdr_q.lbn      <= lbn_i;
+          hdr_q.num_ppa  <= CountW'(1);
+          hdr_q.pm_count <= CountW'(LusPerLb);
+          sm_q[0]        <= 1'b1;
+          cm0_q          <= '1;
+          cm1_q          <= '1;
+          lines_need_q   <= '0;
         end else begin
           state_q      <= DecHdrLo;
           lines_need_q <= (DescLineW + 1)'(1);
         end
       end else if (abort_i) begin
-        state_q <= DecIdle;
+        state_q   <= DecIdle;
+        rl_pend_q <= 1'b0;
       end else begin
-        state_q <= state_d;
+        state_q   <= state_d;
+
+        // Runs of the last cycle, a cycle late to keep the lanes off the maps.
+        // Every map is read at least two cycles after its last entry.
+        rl_pend_q <= 1'b0;
+        if (rl_pend_q) begin
+          unique case (rl_map_q)
+            2'd0: am_q <= am_q | rl_mask_q;
+            2'd1: cm0_q <= cm0_q | rl_mask_q;
+            2'd2: sm_q <= sm_q | rl_mask_q;
+            default: cm1_q <= cm1_q | rl_mask_q;
+          endcase
+        end
+        rl_map_q <= map_q;
+
         unique case (state_q)
           DecHdrLo: if (take) hdr_lo_q <= field;
           DecHdrHi: begin
@@ -360,12 +435,15 @@ module thb_update_decode
                   (!hdr_in.flag_am && (hdr_in.num_ppa != '0))) begin
                 corrupt_q <= 1'b1;
               end
-              lines_need_q <= lines_for(granule_q, 12'd4 + (hdr_in.flag_bp1 ? 12'd2 : 12'd0) +
+              lines_need_q <= lines_for(
+                  granule_q,
+                  12'd4 + (hdr_in.flag_bp1 ? 12'd2 : 12'd0) +
                                         ((hdr_in.flag_am || hdr_in.flag_cm || hdr_in.flag_sm) ?
-                                         12'd1 : 12'd0));
+                                         12'd1 : 12'd0)
+              );
             end
           end
-          DecBp1: if (take) bp1_q <= field[PuaW-1:0];
+          DecBp1:   if (take) bp1_q <= field[PuaW-1:0];
           DecMapHdr: begin
             if (take) begin
               map_hdr_q   <= map_hdr_in;
@@ -400,19 +478,12 @@ module thb_update_decode
                 end
               end
             end else if (take) begin
-              if ((rl_end > 11'(LusPerLb)) ||
-                  (bit_cnt_q + BitCntW'(take_bits) > map_start_q + BitCntW'({len_words, 5'd0}))) begin
+              if (rl_bad) begin
                 corrupt_q <= 1'b1;
               end
-              if (rl_value) begin
-                unique case (map_q)
-                  2'd0: am_q <= am_q | rl_mask;
-                  2'd1: cm0_q <= cm0_q | rl_mask;
-                  2'd2: sm_q <= sm_q | rl_mask;
-                  default: cm1_q <= cm1_q | rl_mask;
-                endcase
-              end
-              rl_pos_q <= rl_end;
+              rl_pend_q <= 1'b1;
+              rl_mask_q <= rl_mask;
+              rl_pos_q  <= rl_end;
               if (rl_end == 11'(LusPerLb)) begin
                 state_q     <= DecSkip;
                 map_start_q <= map_start_q + BitCntW'({len_words, 5'd0});
@@ -420,7 +491,7 @@ module thb_update_decode
             end
           end
           // map_start_q holds the end of the run-length map while skipping
-          DecSkip: ;
+          DecSkip:  ;
           DecPpa: begin
             if (take) begin
               ppa_idx_q <= ppa_idx_q + CountW'(ppa_take);
@@ -429,7 +500,7 @@ module thb_update_decode
               end
             end
           end
-          default: ;
+          default:  ;
         endcase
 
         // Next map, or the ppa after the last one
@@ -479,7 +550,7 @@ module thb_update_decode
   end
 
   // Busy while a field can be taken or a line is on its way
-  assign busy_o = take || load_pending_q || buf_re || start_i ||
+  assign busy_o = take || load_pending_q || buf_re || start_i || rl_pend_q ||
       (state_q == DecMap && !map_is_stored) || (state_q == DecSkip && bit_cnt_q == map_start_q);
 
   // -------------------------------------------------------------------------

@@ -1,8 +1,8 @@
 // New descriptor writer
 //
 // A field generator produces the descriptor one field per cycle: a header
-// half, bp1, the map-header word, 128 bits of a plain map, one run-length
-// entry, an entry of the operation list, or up to four old ppa entries from one
+// half, bp1, the map-header word, 128 bits of a plain map, up to four
+// run-length entries, an entry of the operation list, or up to four old ppa entries from one
 // RAM row. A bit packer appends each field at the current bit of a two-line
 // window and hands every completed line to the cache port.
 module thb_update_emit
@@ -12,24 +12,24 @@ module thb_update_emit
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                                start_i,
-    input logic              [          1:0]   granule_i,
-    input thb_desc_hdr_t                       hdr_i,
-    input logic              [     PuaW-1:0]   bp1_i,
-    input thb_map_hdr_word_t                   map_hdr_i,
-    input logic              [  NumMaps-1:0]   map_stored_i,
-    input logic              [     MapW-1:0]   am_i,
-    input logic              [     MapW-1:0]   cm0_i,
-    input logic              [     MapW-1:0]   sm_i,
-    input logic              [     MapW-1:0]   cm1_i,
-    input logic              [OpsAddrW:0]      ops_count_i,
+    input logic                            start_i,
+    input logic              [        1:0] granule_i,
+    input thb_desc_hdr_t                   hdr_i,
+    input logic              [   PuaW-1:0] bp1_i,
+    input thb_map_hdr_word_t               map_hdr_i,
+    input logic              [NumMaps-1:0] map_stored_i,
+    input logic              [   MapW-1:0] am_i,
+    input logic              [   MapW-1:0] cm0_i,
+    input logic              [   MapW-1:0] sm_i,
+    input logic              [   MapW-1:0] cm1_i,
+    input logic              [ OpsAddrW:0] ops_count_i,
 
-    output logic                        ops_re_o,
-    output logic          [OpsAddrW-1:0] ops_raddr_o,
-    input  thb_upd_op_t                 ops_rdata_i,
-    output logic                        ppa_re_o,
-    output logic          [ PpaRowW-1:0] ppa_raddr_o,
-    input  thb_upd_ppa_row_t            ppa_rdata_i,
+    output logic                            ops_re_o,
+    output logic             [OpsAddrW-1:0] ops_raddr_o,
+    input  thb_upd_op_t                     ops_rdata_i,
+    output logic                            ppa_re_o,
+    output logic             [ PpaRowW-1:0] ppa_raddr_o,
+    input  thb_upd_ppa_row_t                ppa_rdata_i,
 
     output logic                 line_valid_o,
     input  logic                 line_ready_i,
@@ -63,6 +63,9 @@ module thb_update_emit
   // -------------------------------------------------------------------------
 
   localparam int unsigned FieldW = PpaRowBits;
+  localparam int unsigned RlLanes = 4;
+  localparam int unsigned BlockW = 4;
+  localparam int unsigned BlockLen = 1 << BlockW;
 
   logic fld_valid_q;
   logic [FieldW-1:0] fld_data_q;
@@ -108,7 +111,7 @@ module thb_update_emit
           out_data_q  <= acc[LineW-1:0];
           out_idx_q   <= next_idx_q;
           next_idx_q  <= next_idx_q + 1'b1;
-          acc         = {{LineW{1'b0}}, acc[2*LineW-1:LineW]};
+          acc = {{LineW{1'b0}}, acc[2*LineW-1:LineW]};
         end
         acc_q <= acc;
         ptr_q <= ptr[8:0];
@@ -146,7 +149,7 @@ module thb_update_emit
   assign any_map = hdr_i.flag_am || hdr_i.flag_cm || hdr_i.flag_sm;
 
   // Current map and its width
-  logic [MapW-1:0] map_bits;
+  logic [MapW-1:0] map_sel;
   // Only the width of the current map is used here
   /* verilator lint_off UNUSEDSIGNAL */
   thb_map_hdr_t map_hdr;
@@ -154,49 +157,145 @@ module thb_update_emit
   always_comb begin
     unique case (map_q)
       2'd0: begin
-        map_bits = am_i;
-        map_hdr  = map_hdr_i.am;
+        map_sel = am_i;
+        map_hdr = map_hdr_i.am;
       end
       2'd1: begin
-        map_bits = cm0_i;
-        map_hdr  = map_hdr_i.cm0;
+        map_sel = cm0_i;
+        map_hdr = map_hdr_i.cm0;
       end
       2'd2: begin
-        map_bits = sm_i;
-        map_hdr  = map_hdr_i.sm;
+        map_sel = sm_i;
+        map_hdr = map_hdr_i.sm;
       end
       default: begin
-        map_bits = cm1_i;
-        map_hdr  = map_hdr_i.cm1;
+        map_sel = cm1_i;
+        map_hdr = map_hdr_i.cm1;
       end
     endcase
   end
 
-  // Next run-length entry: up to the next change of value, at most 2^(k+1)
-  logic [MapW-1:0] changes;
-  logic [PosW:0] next_change;
-  logic [PosW:0] run_len;
-  logic [PosW:0] max_len;
-  logic [PosW:0] entry_len;
-  logic rl_value;
+  // The current map is held in flops a cycle after map_q moves, to keep the
+  // map select and the canonical-form step off the entry search.
+  logic [MapW-1:0] map_bits_q;
+  logic [1:0] map_held_q;
+  logic map_held_valid_q;
+  logic map_ready;
 
-  assign changes = (map_bits ^ {map_bits[MapW-2:0], 1'b0}) & ({MapW{1'b1}} << (rl_pos_q + 1'b1));
-  logic change_found;
-  logic [PosW-1:0] change_pos;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_bits_q       <= '0;
+      map_held_q       <= '0;
+      map_held_valid_q <= 1'b0;
+    end else begin
+      map_bits_q       <= map_sel;
+      map_held_q       <= map_q;
+      map_held_valid_q <= !start_i;
+    end
+  end
+  assign map_ready = map_held_valid_q && (map_held_q == map_q);
+
+  // Run-length lanes
+  //
+  // We look at the aligned block of 16 positions that holds rl_pos. Up to four
+  // entries that end inside the block go out in a cycle, each lane stepping to
+  // the next change by a table of the block's own bits. The run that leaves the
+  // block ends the cycle, at the first change past the block. That search
+  // depends only on the block, so it runs beside the lanes.
+  logic [PosW-BlockW-1:0] block;
+  logic [PosW:0] base;
+  logic [BlockLen-1:0] block_bits;
+  logic [BlockLen-1:0][BlockW:0] next_bound;
+  logic [MapW-1:0] far_changes;
+  logic far_found;
+  logic [PosW-1:0] far_index;
+  logic [PosW:0] far_change;
+  logic [PosW:0] max_len;
+  logic [3:0] entry_bits;
+  logic multi;
+
+  assign block      = rl_pos_q[PosW-1:BlockW];
+  assign base       = {1'b0, block, {BlockW{1'b0}}};
+  assign block_bits = map_bits_q[BlockLen*block+:BlockLen];
+  assign max_len    = 11'd2 << map_hdr.width;
+  assign entry_bits = 4'(map_hdr.width) + 4'd2;
+  assign multi      = map_hdr.width >= MapWidthW'(BlockW - 1);
+
+  // First change after each offset of the block, BlockLen when there is none
+  always_comb begin
+    for (int o = 0; o < BlockLen; o++) begin
+      next_bound[o] = (BlockW + 1)'(BlockLen);
+      for (int j = BlockLen - 1; j > o; j--) begin
+        if (block_bits[j] != block_bits[j-1]) begin
+          next_bound[o] = (BlockW + 1)'(j);
+        end
+      end
+    end
+  end
+
+  assign far_changes = (map_bits_q ^ {map_bits_q[MapW-2:0], 1'b0}) &
+      ({MapW{1'b1}} << (base + 11'(BlockLen)));
 
   thb_update_prio #(
       .Width (MapW),
       .Lowest(1'b1)
-  ) u_next_change (
-      .bits_i (changes),
-      .found_o(change_found),
-      .index_o(change_pos)
+  ) u_far_change (
+      .bits_i (far_changes),
+      .found_o(far_found),
+      .index_o(far_index)
   );
-  assign next_change = change_found ? {1'b0, change_pos} : 11'(MapW);
-  assign rl_value  = map_bits[rl_pos_q[PosW-1:0]];
-  assign run_len   = next_change - rl_pos_q;
-  assign max_len   = 11'd2 << map_hdr.width;
-  assign entry_len = (run_len > max_len) ? max_len : run_len;
+  assign far_change = far_found ? {1'b0, far_index} : 11'(MapW);
+
+  logic [FieldW-1:0] rl_data;
+  logic [7:0] rl_bits;
+  logic [PosW:0] rl_next;
+  logic rl_last;
+
+  // The far change arrives late, so it only picks between results: the
+  // entry's length less one is F + ~start, and the cut at max_len is a compare.
+  always_comb begin
+    logic [BlockW-1:0] offset;
+    logic [BlockW:0] bound;
+    logic [PosW:0] lane_start;
+    logic [PosW:0] far_stop;
+    logic [PosW:0] near_len;
+    logic [PosW:0] len_less;
+    logic [PosW:0] lane_end;
+    logic far_cut;
+    logic near;
+    logic [7:0] lane_off;
+    logic live;
+    offset  = rl_pos_q[BlockW-1:0];
+    live    = 1'b1;
+    rl_data = '0;
+    rl_bits = '0;
+    rl_next = rl_pos_q;
+    rl_last = 1'b0;
+    for (int e = 0; e < RlLanes; e++) begin
+      lane_off   = 8'(e) * 8'(entry_bits);
+      bound      = next_bound[offset];
+      near       = bound != (BlockW + 1)'(BlockLen);
+      lane_start = base + 11'(offset);
+      far_stop   = lane_start + max_len;
+      far_cut    = far_change > far_stop;
+      near_len   = 11'(bound - (BlockW + 1)'(offset));
+      if (near) begin
+        len_less = (near_len > max_len) ? max_len - 1'b1 : near_len - 1'b1;
+        lane_end = (near_len > max_len) ? far_stop : lane_start + near_len;
+      end else begin
+        len_less = far_cut ? max_len - 1'b1 : far_change + ~lane_start;
+        lane_end = far_cut ? far_stop : far_change;
+      end
+      if (live) begin
+        rl_data = rl_data | (FieldW'({len_less, block_bits[offset]}) << lane_off);
+        rl_bits = lane_off + 8'(entry_bits);
+        rl_next = lane_end;
+        rl_last = !near && !far_found && (far_stop >= 11'(MapW));
+      end
+      live   = live && multi && near;
+      offset = bound[BlockW-1:0];
+    end
+  end
 
   // Words are counted from the descriptor's first bit, which starts a word
   logic [4:0] word_fill;
@@ -249,14 +348,14 @@ module thb_update_emit
         gen_bits = 8'd32;
       end
       EmMap: begin
-        if (map_stored_i[map_q]) begin
+        if (map_stored_i[map_q] && map_ready) begin
           gen = 1'b1;
           if (map_hdr.width == '0) begin
-            gen_data = FieldW'(map_bits[128*chunk_q+:128]);
+            gen_data = FieldW'(map_bits_q[128*chunk_q+:128]);
             gen_bits = 8'd128;
           end else begin
-            gen_data = FieldW'({entry_len - 1'b1, rl_value});
-            gen_bits = 8'(map_hdr.width) + 8'd2;
+            gen_data = rl_data;
+            gen_bits = rl_bits;
           end
         end
       end
@@ -280,8 +379,8 @@ module thb_update_emit
         gen_bits = 8'(copy_count) * 8'(PpaEntryW);
         ppa_re_o = can_gen && (copy_next < ops_rdata_i.copy_to);
       end
-      EmFlush: flush = !fld_valid_q && (ptr_q != '0) && (!out_valid_q || line_ready_i);
-      default: ;
+      EmFlush:  flush = !fld_valid_q && (ptr_q != '0) && (!out_valid_q || line_ready_i);
+      default:  ;
     endcase
   end
   assign ops_raddr_o = op_idx_q[OpsAddrW-1:0];
@@ -290,23 +389,23 @@ module thb_update_emit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= EmIdle;
-      fld_valid_q    <= 1'b0;
-      fld_data_q     <= '0;
-      fld_bits_q     <= '0;
-      map_q          <= '0;
-      chunk_q        <= '0;
-      rl_pos_q       <= '0;
-      op_idx_q       <= '0;
-      old_ptr_q      <= '0;
+      state_q     <= EmIdle;
+      fld_valid_q <= 1'b0;
+      fld_data_q  <= '0;
+      fld_bits_q  <= '0;
+      map_q       <= '0;
+      chunk_q     <= '0;
+      rl_pos_q    <= '0;
+      op_idx_q    <= '0;
+      old_ptr_q   <= '0;
     end else if (start_i) begin
-      state_q        <= EmHdrLo;
-      fld_valid_q    <= 1'b0;
-      map_q          <= '0;
-      chunk_q        <= '0;
-      rl_pos_q       <= '0;
-      op_idx_q       <= '0;
-      old_ptr_q      <= '0;
+      state_q     <= EmHdrLo;
+      fld_valid_q <= 1'b0;
+      map_q       <= '0;
+      chunk_q     <= '0;
+      rl_pos_q    <= '0;
+      op_idx_q    <= '0;
+      old_ptr_q   <= '0;
     end else begin
       if (pack) begin
         fld_valid_q <= 1'b0;
@@ -326,7 +425,7 @@ module thb_update_emit
           if (!map_stored_i[map_q]) begin
             map_q   <= map_q + 1'b1;
             state_q <= (map_q == 2'd3) ? EmOpRead : EmMap;
-          end else if (can_gen) begin
+          end else if (can_gen && map_ready) begin
             if (map_hdr.width == '0) begin
               chunk_q <= chunk_q + 1'b1;
               if (chunk_q == 3'd7) begin
@@ -334,8 +433,8 @@ module thb_update_emit
                 state_q <= (map_q == 2'd3) ? EmOpRead : EmMap;
               end
             end else begin
-              rl_pos_q <= rl_pos_q + entry_len;
-              if (rl_pos_q + entry_len == 11'(MapW)) begin
+              rl_pos_q <= rl_next;
+              if (rl_last) begin
                 state_q <= EmMapPad;
               end
             end

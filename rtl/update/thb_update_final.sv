@@ -11,26 +11,26 @@ module thb_update_final
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                  start_i,
-    input logic [      LbnW-1:0] lbn_i,
-    input logic [TimestampW-1:0] stamp_i,
+    input logic                           start_i,
+    input logic          [      LbnW-1:0] lbn_i,
+    input logic          [TimestampW-1:0] stamp_i,
     // Only bp0 and BP1 are kept from the old header
     /* verilator lint_off UNUSEDSIGNAL */
-    input thb_desc_hdr_t         old_hdr_i,
+    input thb_desc_hdr_t                  old_hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [      PuaW-1:0] old_bp1_i,
-    input logic [      MapW-1:0] am_i,
-    input logic [      MapW-1:0] cm0_i,
-    input logic [      MapW-1:0] sm_i,
-    input logic [      MapW-1:0] cm1_i,
-    input logic [    CountW-1:0] num_ppa_i,
+    input logic          [      PuaW-1:0] old_bp1_i,
+    input logic          [      MapW-1:0] am_i,
+    input logic          [      MapW-1:0] cm0_i,
+    input logic          [      MapW-1:0] sm_i,
+    input logic          [      MapW-1:0] cm1_i,
+    input logic          [    CountW-1:0] num_ppa_i,
 
-    output logic                ops_re_o,
-    output logic [OpsAddrW-1:0] ops_raddr_o,
-    input  thb_upd_op_t         ops_rdata_i,
-    output logic                ppa_re_o,
-    output logic [ PpaRowW-1:0] ppa_raddr_o,
-    input  thb_upd_ppa_row_t    ppa_rdata_i,
+    output logic                            ops_re_o,
+    output logic             [OpsAddrW-1:0] ops_raddr_o,
+    input  thb_upd_op_t                     ops_rdata_i,
+    output logic                            ppa_re_o,
+    output logic             [ PpaRowW-1:0] ppa_raddr_o,
+    input  thb_upd_ppa_row_t                ppa_rdata_i,
 
     output thb_desc_hdr_t            hdr_o,
     output logic          [PuaW-1:0] bp1_o,
@@ -43,15 +43,15 @@ module thb_update_final
   localparam int unsigned Groups = MapW / 64;
 
   typedef enum logic [3:0] {
-    FinIdle    = 4'd0,
-    FinCount   = 4'd1,
-    FinMask    = 4'd2,
-    FinOpRead  = 4'd3,
-    FinOp      = 4'd4,
-    FinPpa     = 4'd5,
-    FinDecide  = 4'd6,
-    FinDone    = 4'd7,
-    FinSum     = 4'd8
+    FinIdle   = 4'd0,
+    FinCount  = 4'd1,
+    FinMask   = 4'd2,
+    FinOpRead = 4'd3,
+    FinOp     = 4'd4,
+    FinPpa    = 4'd5,
+    FinDecide = 4'd6,
+    FinDone   = 4'd7,
+    FinSum    = 4'd8
   } fin_state_e;
 
   fin_state_e state_q;
@@ -101,7 +101,7 @@ module thb_update_final
 
   assign can_block = am_zero_q && (num_ppa_i != '0) && (num_ppa_i <= CountW'(2));
 
-  assign ops_re_o    = (state_q == FinOpRead);
+  assign ops_re_o = (state_q == FinOpRead);
   assign ops_raddr_o = op_idx_q;
   assign ppa_re_o    = (state_q == FinOp) && (old_ptr_q < ops_rdata_i.copy_to) &&
       (CountW'(have_q) < num_ppa_i);
@@ -117,38 +117,38 @@ module thb_update_final
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= FinIdle;
-      pm_part_q    <= '0;
-      cm1_part_q   <= '0;
-      pm_count_q   <= '0;
-      cm1_rank_q   <= '0;
+      state_q        <= FinIdle;
+      pm_part_q      <= '0;
+      cm1_part_q     <= '0;
+      pm_count_q     <= '0;
+      cm1_rank_q     <= '0;
       second_start_q <= '0;
-      am_zero_q    <= 1'b0;
-      am_ones_q    <= 1'b0;
-      sm_default_q <= 1'b0;
-      cm0_ones_q   <= 1'b0;
-      cm1_ones_q   <= 1'b0;
-      op_idx_q     <= '0;
-      old_ptr_q    <= '0;
-      have_q       <= '0;
-      first_q      <= '0;
-      hdr_q        <= '0;
-      bp1_q        <= '0;
-      block_form_q <= 1'b0;
+      am_zero_q      <= 1'b0;
+      am_ones_q      <= 1'b0;
+      sm_default_q   <= 1'b0;
+      cm0_ones_q     <= 1'b0;
+      cm1_ones_q     <= 1'b0;
+      op_idx_q       <= '0;
+      old_ptr_q      <= '0;
+      have_q         <= '0;
+      first_q        <= '0;
+      hdr_q          <= '0;
+      bp1_q          <= '0;
+      block_form_q   <= 1'b0;
     end else begin
       unique case (state_q)
-        FinIdle: ;
+        FinIdle:   ;
         FinCount: begin
           for (int g = 0; g < Groups; g++) begin
             pm_part_q[g] <= 7'($countones(~am_i[64*g+:64]));
           end
           second_start_q <= second_start;
-          am_zero_q    <= (am_i == '0);
-          am_ones_q    <= (&am_i);
-          sm_default_q <= (sm_i == ~am_i);
-          cm0_ones_q   <= (&cm0_i);
-          cm1_ones_q   <= (&cm1_i);
-          state_q      <= FinMask;
+          am_zero_q      <= (am_i == '0);
+          am_ones_q      <= (&am_i);
+          sm_default_q   <= (sm_i == ~am_i);
+          cm0_ones_q     <= (&cm0_i);
+          cm1_ones_q     <= (&cm1_i);
+          state_q        <= FinMask;
         end
         FinMask: begin
           for (int g = 0; g < Groups; g++) begin
@@ -192,7 +192,7 @@ module thb_update_final
         FinDecide: begin
           logic block_form;
           logic two_runs;
-          two_runs   = (num_ppa_i == CountW'(2));
+          two_runs = (num_ppa_i == CountW'(2));
           block_form = can_block && (first_q[0].pua != PuaNull) && (first_q[0].slot == '0) &&
               (!two_runs || ((first_q[1].pua != PuaNull) && (first_q[1].slot == '0) &&
                              (first_q[1].pua[PosW-1:0] == '0) &&
@@ -223,8 +223,8 @@ module thb_update_final
           end
           state_q <= FinDone;
         end
-        FinDone: ;
-        default: state_q <= FinIdle;
+        FinDone:   ;
+        default:   state_q <= FinIdle;
       endcase
       if (start_i) begin
         state_q <= FinCount;

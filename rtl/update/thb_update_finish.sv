@@ -10,21 +10,21 @@ module thb_update_finish
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                  start_i,
-    input logic [LuCountW-1:0]   lu_count_i,
-    input logic                  host_i,
-    input logic                  ok_i,
-    input thb_upd_result_e       result_i,
+    input logic                           start_i,
+    input logic            [LuCountW-1:0] lu_count_i,
+    input logic                           host_i,
+    input logic                           ok_i,
+    input thb_upd_result_e                result_i,
 
-    output logic                   group_re_o,
-    output logic [     LuIdxW-1:0] group_raddr_o,
+    output logic                          group_re_o,
+    output logic             [LuIdxW-1:0] group_raddr_o,
     // Tag and new location only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  thb_upd_entry_t         group_rdata_i,
+    input  thb_upd_entry_t                group_rdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   outcome_re_o,
-    output logic [     LuIdxW-1:0] outcome_raddr_o,
-    input  thb_upd_outcome_t       outcome_rdata_i,
+    output logic                          outcome_re_o,
+    output logic             [LuIdxW-1:0] outcome_raddr_o,
+    input  thb_upd_outcome_t              outcome_rdata_i,
 
     output logic        blk_op_valid_o,
     input  logic        blk_op_ready_i,
@@ -96,19 +96,19 @@ module thb_update_finish
     endcase
   end
 
-  assign blk_free    = !blk_valid_q || blk_op_ready_i;
+  assign blk_free = !blk_valid_q || blk_op_ready_i;
   assign commit_free = !host_i || !commit_valid_q || commit_ready_i;
-  assign inv_flush   = inv_needed && inv_q.valid && (inv_q.pbn != inv_pbn);
-  assign com_flush   = com_q.valid && (com_q.pbn != new_pbn);
+  assign inv_flush = inv_needed && inv_q.valid && (inv_q.pbn != inv_pbn);
+  assign com_flush = com_q.valid && (com_q.pbn != new_pbn);
 
   // Two flushes take two cycles: the invalidation goes first
   assign flush_inv_only = (state_q == FinLus) && inv_flush && com_flush && blk_free;
   assign step = (state_q == FinLus) && commit_free && !(inv_flush && com_flush) &&
       (!(inv_flush || com_flush) || blk_free);
 
-  assign group_re_o      = start_i || step;
-  assign group_raddr_o   = start_i ? '0 : LuIdxW'(lu_q + 1'b1);
-  assign outcome_re_o    = group_re_o;
+  assign group_re_o = start_i || step;
+  assign group_raddr_o = start_i ? '0 : LuIdxW'(lu_q + 1'b1);
+  assign outcome_re_o = group_re_o;
   assign outcome_raddr_o = group_raddr_o;
 
   // Drain: invalidations, then commit counts
@@ -172,8 +172,12 @@ module thb_update_finish
         // Host commit
         if (host_i) begin
           commit_valid_q <= 1'b1;
-          commit_q       <= '{tag: group_rdata_i.tag, status: status, slot: group_rdata_i.slot,
-                              pua: group_rdata_i.pua};
+          commit_q <= '{
+              tag: group_rdata_i.tag,
+              status: status,
+              slot: group_rdata_i.slot,
+              pua: group_rdata_i.pua
+          };
           if (status != RspOk) begin
             commit_q.slot <= '0;
             commit_q.pua  <= '0;
@@ -214,11 +218,11 @@ module thb_update_finish
   end
 
   assign blk_op_valid_o = blk_valid_q;
-  assign blk_op_o       = blk_q;
+  assign blk_op_o = blk_q;
   assign commit_valid_o = commit_valid_q;
-  assign commit_o       = commit_q;
-  assign write_done_o   = write_done_q;
-  assign done_o         = (state_q == FinDone);
+  assign commit_o = commit_q;
+  assign write_done_o = write_done_q;
+  assign done_o = (state_q == FinDone);
 
   // Busy when a step or a drain can go; waiting on a ready holds with the clock off
   assign busy_o = start_i || step || flush_inv_only || drain_inv || drain_com || write_done_q ||

@@ -10,15 +10,15 @@ module thb_update_layout
     input logic clk_i,
     input logic rst_ni,
 
-    input logic          start_i,
+    input logic                     start_i,
     // Flags and num_ppa only
     /* verilator lint_off UNUSEDSIGNAL */
-    input thb_desc_hdr_t hdr_i,
+    input thb_desc_hdr_t            hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [MapW-1:0] am_i,
-    input logic [MapW-1:0] cm0_i,
-    input logic [MapW-1:0] sm_i,
-    input logic [MapW-1:0] cm1_i,
+    input logic          [MapW-1:0] am_i,
+    input logic          [MapW-1:0] cm0_i,
+    input logic          [MapW-1:0] sm_i,
+    input logic          [MapW-1:0] cm1_i,
 
     output logic              [   NumMaps-1:0] map_stored_o,
     output thb_map_hdr_word_t                  map_hdr_o,
@@ -87,7 +87,7 @@ module thb_update_layout
 
   // 43 bits per entry, rounded up to words
   logic [16:0] ppa_bits;
-  assign ppa_bits  = 17'(hdr_i.num_ppa) * 17'(PpaEntryW);
+  assign ppa_bits = 17'(hdr_i.num_ppa) * 17'(PpaEntryW);
   assign ppa_words = 11'((ppa_bits + 17'd31) >> 5);
   assign desc_words = 12'd4 + (hdr_i.flag_bp1 ? 12'd2 : 12'd0) +
       ((hdr_i.flag_am || hdr_i.flag_cm || hdr_i.flag_sm) ? 12'd1 : 12'd0) +

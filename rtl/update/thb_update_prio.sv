@@ -30,9 +30,9 @@ module thb_update_prio #(
         logic high_found;
         logic take_high;
         logic [IdxW-1:0] pick_index;
-        assign low_found  = g_level[level-1].found[2*node];
-        assign high_found = g_level[level-1].found[2*node+1];
-        assign take_high  = Lowest ? !low_found : high_found;
+        assign low_found   = g_level[level-1].found[2*node];
+        assign high_found  = g_level[level-1].found[2*node+1];
+        assign take_high   = Lowest ? !low_found : high_found;
         assign found[node] = low_found || high_found;
         always_comb begin
           pick_index = take_high ? g_level[level-1].index[2*node+1] :

@@ -1,6 +1,6 @@
 // Coded size of one map
 //
-// The map is scanned 64 positions per cycle. A run-length entry of width k
+// The map is scanned 128 positions per cycle. A run-length entry of width k
 // starts at every run start and every 2^(k+1) positions inside a run, so each
 // position's distance from its run start gives the entry count of all seven
 // widths at once. The smallest form wins, plain on a tie with run-length and
@@ -22,17 +22,18 @@ module thb_update_size
 
   `include "thb_assert.svh"
 
-  localparam int unsigned Chunk = 64;
+  localparam int unsigned Chunk = 128;
+  localparam int unsigned ChunkPosW = $clog2(Chunk);
   localparam int unsigned Chunks = MapW / Chunk;
   localparam int unsigned ChunkIdxW = $clog2(Chunks);
   localparam int unsigned NumWidths = 7;
   localparam int unsigned DistW = 8;
 
   typedef enum logic [1:0] {
-    SizeIdle = 2'd0,
-    SizeScan = 2'd1,
+    SizeIdle  = 2'd0,
+    SizeScan  = 2'd1,
     SizeDrain = 2'd2,
-    SizeDone = 2'd3
+    SizeDone  = 2'd3
   } size_state_e;
 
   size_state_e state_q;
@@ -47,7 +48,7 @@ module thb_update_size
   logic [Chunk-1:0] bits;
   logic [Chunk-1:0] starts;
   logic [Chunk-1:0][DistW-1:0] distance;
-  localparam int unsigned ScanLevels = 6;
+  localparam int unsigned ScanLevels = ChunkPosW;
 
   assign bits = map_i[Chunk*chunk_q+:Chunk];
 
@@ -64,11 +65,11 @@ module thb_update_size
   // Last run start at or before each position, by a log-depth scan
   for (genvar level = 0; level <= ScanLevels; level++) begin : g_scan
     logic [Chunk-1:0] found;
-    logic [Chunk-1:0][5:0] pos;
+    logic [Chunk-1:0][ChunkPosW-1:0] pos;
     for (genvar i = 0; i < Chunk; i++) begin : g_pos
       if (level == 0) begin : g_leaf
         assign found[i] = starts[i];
-        assign pos[i]   = 6'(i);
+        assign pos[i]   = ChunkPosW'(i);
       end else begin : g_up
         localparam int unsigned Reach = 1 << (level - 1);
         if (i >= Reach) begin : g_reach
@@ -85,7 +86,7 @@ module thb_update_size
 
   for (genvar i = 0; i < Chunk; i++) begin : g_distance
     assign distance[i] = g_scan[ScanLevels].found[i] ?
-        DistW'(6'(i) - g_scan[ScanLevels].pos[i]) : prev_dist_q + DistW'(i + 1);
+        DistW'(ChunkPosW'(i) - g_scan[ScanLevels].pos[i]) : prev_dist_q + DistW'(i + 1);
   end
 
   logic valid_b_q;
@@ -97,7 +98,7 @@ module thb_update_size
   // -------------------------------------------------------------------------
 
   logic [NumWidths-1:0][CountW-1:0] entries_q;
-  logic [NumWidths-1:0][6:0] chunk_entries;
+  logic [NumWidths-1:0][ChunkPosW:0] chunk_entries;
 
   always_comb begin
     for (int k = 1; k <= NumWidths; k++) begin
@@ -105,7 +106,7 @@ module thb_update_size
       for (int i = 0; i < Chunk; i++) begin
         entry_start[i] = (distance_b_q[i] & DistW'((2 << k) - 1)) == '0;
       end
-      chunk_entries[k-1] = 7'($countones(entry_start));
+      chunk_entries[k-1] = (ChunkPosW + 1)'($countones(entry_start));
     end
   end
 
@@ -122,7 +123,7 @@ module thb_update_size
       logic [14:0] bits_used;
       logic [14:0] rounded;
       bits_used = 15'(entries_q[k-1]) * 15'(k + 2);
-      rounded   = (bits_used + 15'd31) >> 5;
+      rounded = (bits_used + 15'd31) >> 5;
       words[k-1] = (rounded > 15'd32) ? 6'd33 : 6'(rounded);
     end
     best_width = '0;
@@ -140,24 +141,24 @@ module thb_update_size
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= SizeIdle;
-      chunk_q     <= '0;
-      prev_bit_q  <= 1'b0;
-      prev_dist_q <= '0;
-      valid_b_q   <= 1'b0;
-      last_b_q    <= 1'b0;
-      distance_b_q    <= '0;
-      entries_q   <= '0;
-      hdr_q       <= '0;
-      words_q     <= '0;
+      state_q      <= SizeIdle;
+      chunk_q      <= '0;
+      prev_bit_q   <= 1'b0;
+      prev_dist_q  <= '0;
+      valid_b_q    <= 1'b0;
+      last_b_q     <= 1'b0;
+      distance_b_q <= '0;
+      entries_q    <= '0;
+      hdr_q        <= '0;
+      words_q      <= '0;
     end else begin
       valid_b_q <= (state_q == SizeScan);
       last_b_q  <= (state_q == SizeScan) && (chunk_q == ChunkIdxW'(Chunks - 1));
       if (state_q == SizeScan) begin
-        distance_b_q    <= distance;
-        prev_bit_q  <= bits[Chunk-1];
-        prev_dist_q <= distance[Chunk-1];
-        chunk_q     <= chunk_q + 1'b1;
+        distance_b_q <= distance;
+        prev_bit_q   <= bits[Chunk-1];
+        prev_dist_q  <= distance[Chunk-1];
+        chunk_q      <= chunk_q + 1'b1;
         if (chunk_q == ChunkIdxW'(Chunks - 1)) begin
           state_q <= SizeDrain;
         end
@@ -174,10 +175,10 @@ module thb_update_size
         state_q         <= SizeDone;
       end
       if (start_i) begin
-        state_q   <= SizeScan;
-        chunk_q   <= '0;
+        state_q <= SizeScan;
+        chunk_q <= '0;
         entries_q <= '0;
-        prev_bit_q  <= 1'b0;
+        prev_bit_q <= 1'b0;
         prev_dist_q <= '0;
       end
     end

@@ -13,26 +13,26 @@ module thb_update_walk
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                              start_i,
-    input logic                              conditional_i,
-    input logic [LuCountW-1:0]               lu_count_i,
+    input logic                             start_i,
+    input logic                             conditional_i,
+    input logic [   LuCountW-1:0]           lu_count_i,
     input logic [MaxGroupLus-1:0][PosW-1:0] pos_i,
 
-    output logic                group_re_o,
-    output logic [  LuIdxW-1:0] group_raddr_o,
-    input  thb_upd_entry_t      group_rdata_i,
+    output logic                        group_re_o,
+    output logic           [LuIdxW-1:0] group_raddr_o,
+    input  thb_upd_entry_t              group_rdata_i,
 
     input thb_desc_hdr_t              hdr_i,
-    input logic          [PuaW-1:0]   bp1_i,
+    input logic          [  PuaW-1:0] bp1_i,
     input logic          [CountW-1:0] num_ppa_i,
     input logic          [  MapW-1:0] am_i,
     input logic          [  MapW-1:0] cm0_i,
     input logic          [  MapW-1:0] sm_i,
     input logic          [  MapW-1:0] cm1_i,
 
-    output logic                        ppa_re_o,
-    output logic          [PpaRowW-1:0] ppa_raddr_o,
-    input  thb_upd_ppa_row_t            ppa_rdata_i,
+    output logic                           ppa_re_o,
+    output logic             [PpaRowW-1:0] ppa_raddr_o,
+    input  thb_upd_ppa_row_t               ppa_rdata_i,
 
     output logic [  MapW-1:0] am_o,
     output logic [  MapW-1:0] sm_o,
@@ -40,12 +40,12 @@ module thb_update_walk
     output logic [CountW-1:0] num_ppa_o,
     output logic [OpsAddrW:0] ops_count_o,
 
-    output logic                   ops_we_o,
-    output logic [   OpsAddrW-1:0] ops_waddr_o,
-    output thb_upd_op_t            ops_wdata_o,
-    output logic                   outcome_we_o,
-    output logic [     LuIdxW-1:0] outcome_waddr_o,
-    output thb_upd_outcome_t       outcome_wdata_o,
+    output logic                            ops_we_o,
+    output logic             [OpsAddrW-1:0] ops_waddr_o,
+    output thb_upd_op_t                     ops_wdata_o,
+    output logic                            outcome_we_o,
+    output logic             [  LuIdxW-1:0] outcome_waddr_o,
+    output thb_upd_outcome_t                outcome_wdata_o,
 
     output logic done_o,
     output logic corrupt_o
@@ -200,8 +200,8 @@ module thb_update_walk
   function automatic logic follows(thb_upd_loc_t lead, thb_upd_loc_t trail);
     logic lead_null;
     logic trail_null;
-    lead_null = (lead.pua == PuaNull);
-    trail_null  = (trail.pua == PuaNull);
+    lead_null  = (lead.pua == PuaNull);
+    trail_null = (trail.pua == PuaNull);
     if (lead_null || trail_null) begin
       return lead_null && trail_null;
     end
@@ -238,17 +238,17 @@ module thb_update_walk
                             (old_loc.pua == item.lu.src_pua) && (old_loc.slot == item.lu.src_slot)));
 
     // A written position, or an old page-mapped one after a written one
-    rewrite  = applied || ((item.role != XltForPrev) && prev_changed_q && !xlt.am);
+    rewrite = applied || ((item.role != XltForPrev) && prev_changed_q && !xlt.am);
     here_loc = applied ? new_loc : xlt.loc;
 
     run_start = !prev_exists_q || prev_block_q || !follows(prev_loc_q, here_loc);
-    same_pu   = !prev_block_q && (prev_loc_q.pua == here_loc.pua) && (here_loc.pua != PuaNull);
+    same_pu = !prev_block_q && (prev_loc_q.pua == here_loc.pua) && (here_loc.pua != PuaNull);
 
     copy_to = xlt.rank_sm - CountW'(xlt.run_start);
-    op.has_entry  = run_start;
-    op.copy_to    = copy_to;
-    op.skip_to    = xlt.rank_sm;
-    op.entry      = here_loc;
+    op.has_entry = run_start;
+    op.copy_to = copy_to;
+    op.skip_to = xlt.rank_sm;
+    op.entry = here_loc;
     if (here_loc.pua == PuaNull) begin
       op.entry.slot = '0;
     end
@@ -341,20 +341,20 @@ module thb_update_walk
     outcome_wdata_o.old_pbn   = old_loc.pua[PuaW-1:PosW];
   end
 
-  assign am_o      = am_q;
-  assign sm_o      = sm_q;
-  assign cm1_o     = cm1_q;
-  assign num_ppa_o = new_count_q;
+  assign am_o        = am_q;
+  assign sm_o        = sm_q;
+  assign cm1_o       = cm1_q;
+  assign num_ppa_o   = new_count_q;
   assign ops_count_o = (OpsAddrW + 1)'(ops_count_q);
-  assign done_o    = done_q;
-  assign corrupt_o = corrupt_q;
+  assign done_o      = done_q;
+  assign corrupt_o   = corrupt_q;
 
   // -------------------------------------------------------------------------
   // Assertions
   // -------------------------------------------------------------------------
 
-  `THB_ASSERT(cur_has_predecessor, xlt_valid && item.role != XltForPrev && item.lu.pos != '0 |->
-                                       prev_exists_q)
+  `THB_ASSERT(cur_has_predecessor,
+              xlt_valid && item.role != XltForPrev && item.lu.pos != '0 |-> prev_exists_q)
   `THB_ASSERT(ops_in_range, ops_we_o |-> 32'(ops_waddr_o) < OpsDepth)
   `THB_ASSERT(old_order, xlt_valid && rewrite |-> copy_to >= old_next_q)
 

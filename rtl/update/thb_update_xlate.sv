@@ -18,16 +18,16 @@ module thb_update_xlate
     /* verilator lint_off UNUSEDSIGNAL */
     input thb_desc_hdr_t              hdr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          [PuaW-1:0]   bp1_i,
+    input logic          [  PuaW-1:0] bp1_i,
     input logic          [CountW-1:0] num_ppa_i,
     input logic          [  MapW-1:0] am_i,
     input logic          [  MapW-1:0] cm0_i,
     input logic          [  MapW-1:0] sm_i,
     input logic          [  MapW-1:0] cm1_i,
 
-    output logic                        ppa_re_o,
-    output logic          [PpaRowW-1:0] ppa_raddr_o,
-    input  thb_upd_ppa_row_t            ppa_rdata_i,
+    output logic                           ppa_re_o,
+    output logic             [PpaRowW-1:0] ppa_raddr_o,
+    input  thb_upd_ppa_row_t               ppa_rdata_i,
 
     output logic          out_valid_o,
     output thb_upd_item_t out_item_o
@@ -316,21 +316,20 @@ module thb_update_xlate
     end else begin
       v4_q <= v3_q;
       if (v3_q) begin
-        item4_q     <= item3_q;
-        am4_q       <= am3_q;
-        sm4_q       <= sm3_q;
-        rank_sm4_q  <= rank_sm3_q;
-        d4_q        <= sum_groups(pc_cm1_3_q);
-        entry4_q    <= (rank_sm3_q != '0) ? ppa_rdata_i[sel3_q] :
-            thb_upd_loc_t'({SlotW'(0), PuaNull});
-        no_sm4_q    <= no_sm3_q;
-        d_zero4_q   <= d_zero3_q;
-        no_cm0_4_q  <= no_cm0_3_q;
-        run_off4_q  <= run_off3_q;
-        cm1_off4_q  <= cm1_off3_q;
+        item4_q <= item3_q;
+        am4_q <= am3_q;
+        sm4_q <= sm3_q;
+        rank_sm4_q <= rank_sm3_q;
+        d4_q <= sum_groups(pc_cm1_3_q);
+        entry4_q <= (rank_sm3_q != '0) ? ppa_rdata_i[sel3_q] : thb_upd_loc_t'({SlotW'(0), PuaNull});
+        no_sm4_q <= no_sm3_q;
+        d_zero4_q <= d_zero3_q;
+        no_cm0_4_q <= no_cm0_3_q;
+        run_off4_q <= run_off3_q;
+        cm1_off4_q <= cm1_off3_q;
         blk_slot4_q <= blk_slot3_q;
-        blk_sum4_q  <= blk_sum3_q;
-        po4_q       <= po3_q;
+        blk_sum4_q <= blk_sum3_q;
+        po4_q <= po3_q;
       end
     end
   end
@@ -365,7 +364,7 @@ module thb_update_xlate
       xlt.block_loc.pua = blk_base + PuaW'(blk_off);
     end
     if (am4_q) begin
-      xlt.kind    = XltBlock;
+      xlt.kind = XltBlock;
       xlt.corrupt = no_cm0_4_q || (use_bp1 && !hdr_i.flag_bp1) || (blk_base == PuaNull) ||
           (blk_slot4_q > 11'd7);
     end else if (no_sm4_q || (rank_sm4_q > num_ppa_i)) begin

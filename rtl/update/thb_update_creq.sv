@@ -1,0 +1,115 @@
+// Cache request register of the update engine
+//
+// The sequencer's state picks the request: the directory read, the reads of
+// the old copy's lines, the writer's lines and the directory CAS. One request
+// waits in a register for its ready while the next one is built.
+module thb_update_creq
+  import thb_pkg::*;
+  import thb_update_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input thb_upd_state_e                  state_i,
+    input logic                            fetch_i,
+    input logic           [   DescLineW:0] fetch_ptr_i,
+    input logic           [ LineAddrW-1:0] old_line0_i,
+    input logic           [ LineAddrW-1:0] dir_line_i,
+    input logic           [ LineWordW-1:0] dir_word_i,
+    input logic           [ DirEntryW-1:0] cas_expect_i,
+    input logic           [ DirEntryW-1:0] cas_new_i,
+    input logic           [SizeClassW-1:0] new_class_i,
+    input logic           [           1:0] new_granule_i,
+    input logic           [ LineAddrW-1:0] new_line0_i,
+
+    input  logic                 emit_line_valid_i,
+    input  logic [DescLineW-1:0] emit_line_idx_i,
+    input  logic [    LineW-1:0] emit_line_data_i,
+    output logic                 emit_line_ready_o,
+
+    output logic           cache_req_valid_o,
+    input  logic           cache_req_ready_i,
+    output thb_cache_req_t cache_req_o,
+    output logic           take_o,
+    output logic           sent_o
+);
+
+  `include "thb_assert.svh"
+
+  // Masked writes cover the block's own bytes in the line. Classes 0 and 1 share
+  // their line with neighbours; every larger block covers whole lines.
+  logic [LineBytes-1:0] small_mask;
+  always_comb begin
+    small_mask = '0;
+    if (new_class_i == '0) begin
+      small_mask[16*new_granule_i+:16] = '1;
+    end else begin
+      small_mask[32*new_granule_i[1]+:32] = '1;
+    end
+  end
+
+  logic creq_load;
+  thb_cache_req_t creq_next;
+  logic creq_valid_q;
+  thb_cache_req_t creq_q;
+
+  assign emit_line_ready_o = (state_i == StEmit) && (!creq_valid_q || cache_req_ready_i);
+
+  always_comb begin
+    creq_load = 1'b0;
+    creq_next = '0;
+    unique case (state_i)
+      StDirReq: begin
+        creq_load      = 1'b1;
+        creq_next.op   = CacheRead;
+        creq_next.id   = IdDir;
+        creq_next.line = dir_line_i;
+      end
+      StFetch: begin
+        creq_load      = fetch_i;
+        creq_next.op   = CacheRead;
+        creq_next.id   = {1'b1, 7'(fetch_ptr_i)};
+        creq_next.line = old_line0_i + LineAddrW'(fetch_ptr_i);
+      end
+      StEmit: begin
+        creq_load         = emit_line_valid_i;
+        creq_next.op      = (new_class_i > 4'd1) ? CacheWriteFull : CacheWriteMask;
+        creq_next.id      = IdWrite;
+        creq_next.line    = new_line0_i + LineAddrW'(emit_line_idx_i);
+        creq_next.data    = emit_line_data_i;
+        creq_next.byte_en = (new_class_i > 4'd1) ? '1 : small_mask;
+      end
+      StCasReq: begin
+        creq_load            = 1'b1;
+        creq_next.op         = CacheCas;
+        creq_next.id         = IdCas;
+        creq_next.line       = dir_line_i;
+        creq_next.cas_word   = dir_word_i;
+        creq_next.cas_expect = cas_expect_i;
+        creq_next.cas_new    = cas_new_i;
+      end
+      default: ;
+    endcase
+  end
+
+  assign take_o = creq_load && (!creq_valid_q || cache_req_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      creq_valid_q <= 1'b0;
+      creq_q       <= '0;
+    end else if (!creq_valid_q || cache_req_ready_i) begin
+      creq_valid_q <= creq_load;
+      if (creq_load) begin
+        creq_q <= creq_next;
+      end
+    end
+  end
+
+  assign cache_req_valid_o = creq_valid_q;
+  assign cache_req_o       = creq_q;
+  assign sent_o            = creq_valid_q && cache_req_ready_i;
+
+  `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
+
+endmodule

@@ -1,0 +1,226 @@
+// Sequencer of the update engine
+//
+// The next state of a group and the start pulses of the steps. Each state
+// waits for its own condition, and a failure sends the group to the free step
+// with its result.
+module thb_update_seq
+  import thb_pkg::*;
+  import thb_update_pkg::*;
+(
+    // For the assertions only
+    input logic clk_i,
+    input logic rst_ni,
+
+    input thb_upd_state_e state_i,
+
+    input logic take_first_i,
+    input logic take_last_i,
+    input logic granted_i,
+    input logic creq_take_i,
+    input logic creq_busy_i,
+    input logic quiet_i,
+    input logic rsp_dir_i,
+    input logic rsp_cas_i,
+    input logic rsp_err_i,
+    input logic scrub_stale_i,
+    input logic old_zero_i,
+    input logic old_beyond_i,
+    input logic fetch_err_i,
+    input logic dec_corrupt_i,
+    input logic dec_done_i,
+    input logic walk_done_i,
+    input logic walk_corrupt_i,
+    input logic fin_done_i,
+    input logic size_done_i,
+    input logic alloc_req_ready_i,
+    input logic alloc_rsp_valid_i,
+    input logic alloc_ok_i,
+    input logic emit_done_i,
+    input logic write_err_i,
+    input logic free_done_i,
+    input logic fin_pass_done_i,
+
+    output thb_upd_state_e  state_o,
+    output logic            dec_start_o,
+    output logic            dec_empty_o,
+    output logic            dec_abort_o,
+    output logic            walk_start_o,
+    output logic            fin_start_o,
+    output logic            size_start_o,
+    output logic            emit_start_o,
+    output logic            fin_pass_start_o,
+    output logic            fail_set_o,
+    output thb_upd_result_e fail_result_o
+);
+
+  `include "thb_assert.svh"
+
+  always_comb begin
+    state_o          = state_i;
+    dec_start_o      = 1'b0;
+    dec_empty_o      = 1'b0;
+    dec_abort_o      = 1'b0;
+    walk_start_o     = 1'b0;
+    fin_start_o      = 1'b0;
+    size_start_o     = 1'b0;
+    emit_start_o     = 1'b0;
+    fin_pass_start_o = 1'b0;
+    fail_set_o       = 1'b0;
+    fail_result_o    = GroupOk;
+
+    unique case (state_i)
+      StIdle: begin
+        if (take_first_i) begin
+          state_o = take_last_i ? StLock : StTake;
+        end
+      end
+      StTake: begin
+        if (take_last_i) begin
+          state_o = StLock;
+        end
+      end
+      StLock: begin
+        if (granted_i) begin
+          state_o = StDirReq;
+        end
+      end
+      StDirReq: begin
+        if (creq_take_i) begin
+          state_o = StDirWait;
+        end
+      end
+      StDirWait: begin
+        if (rsp_dir_i) begin
+          if (rsp_err_i) begin
+            fail_set_o    = 1'b1;
+            fail_result_o = GroupErrMem;
+            state_o       = StFree;
+          end else begin
+            state_o = StDirCheck;
+          end
+        end
+      end
+      StDirCheck: state_o = StDirGo;
+      StDirGo: begin
+        if (scrub_stale_i) begin
+          state_o = StFree;
+        end else if (old_zero_i) begin
+          dec_start_o = 1'b1;
+          dec_empty_o = 1'b1;
+          state_o = StFetch;
+        end else if (old_beyond_i) begin
+          fail_set_o    = 1'b1;
+          fail_result_o = GroupErrDesc;
+          state_o       = StFree;
+        end else begin
+          dec_start_o = 1'b1;
+          state_o = StFetch;
+        end
+      end
+      StFetch: begin
+        if (fetch_err_i || dec_corrupt_i) begin
+          dec_abort_o = quiet_i;
+          if (quiet_i) begin
+            fail_set_o    = 1'b1;
+            fail_result_o = fetch_err_i ? GroupErrMem : GroupErrDesc;
+            state_o       = StFree;
+          end
+        end else if (dec_done_i && quiet_i) begin
+          walk_start_o = 1'b1;
+          state_o    = StWalk;
+        end
+      end
+      StWalk: begin
+        if (walk_done_i) begin
+          if (walk_corrupt_i) begin
+            fail_set_o    = 1'b1;
+            fail_result_o = GroupErrDesc;
+            state_o       = StFree;
+          end else begin
+            fin_start_o = 1'b1;
+            state_o = StFinal;
+          end
+        end
+      end
+      StFinal: begin
+        if (fin_done_i) begin
+          size_start_o = 1'b1;
+          state_o    = StSize;
+        end
+      end
+      StSize: begin
+        if (size_done_i) begin
+          state_o = StAllocReq;
+        end
+      end
+      StAllocReq: begin
+        if (alloc_req_ready_i) begin
+          state_o = StAllocWait;
+        end
+      end
+      StAllocWait: begin
+        if (alloc_rsp_valid_i) begin
+          state_o = StAllocGot;
+        end
+      end
+      StAllocGot: begin
+        state_o = alloc_ok_i ? StEmitGo : StAllocFail;
+      end
+      StEmitGo: begin
+        emit_start_o = 1'b1;
+        state_o    = StEmit;
+      end
+      StAllocFail: begin
+        fail_set_o    = 1'b1;
+        fail_result_o = GroupErrHeap;
+        state_o       = StFree;
+      end
+      StEmit: begin
+        if (emit_done_i) begin
+          state_o = StWriteWait;
+        end
+      end
+      StWriteWait: begin
+        if (quiet_i && !creq_busy_i) begin
+          if (write_err_i) begin
+            fail_set_o    = 1'b1;
+            fail_result_o = GroupErrMem;
+            state_o       = StFree;
+          end else begin
+            state_o = StCasReq;
+          end
+        end
+      end
+      StCasReq: begin
+        if (creq_take_i) begin
+          state_o = StCasWait;
+        end
+      end
+      StCasWait: begin
+        if (rsp_cas_i) begin
+          if (rsp_err_i) begin
+            fail_set_o    = 1'b1;
+            fail_result_o = GroupErrMem;
+          end
+          state_o = StFree;
+        end
+      end
+      StFree: begin
+        if (free_done_i) begin
+          fin_pass_start_o = 1'b1;
+          state_o          = StFinish;
+        end
+      end
+      StFinish: begin
+        if (fin_pass_done_i) begin
+          state_o = StRelease;
+        end
+      end
+      StRelease:  state_o = StIdle;
+      default:    state_o = StIdle;
+    endcase
+  end
+
+  `THB_ASSERT_KNOWN(state_known, state_o)
+
+endmodule
