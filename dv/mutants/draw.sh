@@ -14,7 +14,7 @@ old_text=('==' '!=' '&&' '||' ' < ' ' > ' "1'b1" "1'b0" '+ 1' '- 1' ' & ' ' | ' 
 new_text=('!=' '==' '||' '&&' ' <= ' ' >= ' "1'b0" "1'b1" '+ 2' '- 2' ' | ' ' & ' "'0" "'1" '' '(')
 
 control_re='if \(|case|state|valid|ready|grant|_en|busy|full|empty|hit|miss|lock|excl'
-skip_re='^[[:space:]]*(//|$)|^[[:space:]]*(module|import|input|output|inout|parameter|localparam|typedef|logic|`|end|begin|else[[:space:]]*$)|THB_ASSERT|THB_COVER|[$]error|[$]fatal'
+skip_re='^[[:space:]]*(//|$)|^[[:space:]]*(module|import|input|output|inout|parameter|localparam|typedef|logic|`|end|begin|else[[:space:]]*$)|THB_ASSERT|THB_COVER|[|][-=]>|[$]error|[$]fatal'
 
 [ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' > "$table"
 next_id=$(wc -l < "$table")
@@ -33,6 +33,11 @@ draw() {
     for i in "${!old_text[@]}"; do
       old=${old_text[$i]}
       [[ "$text" == *"$old"* ]] || continue
+      # An increment must be the literal 1, not the first digit of a width or number
+      if [[ "$old" == '+ 1' || "$old" == '- 1' ]]; then
+        rest=${text#*"$old"}
+        [[ "$rest" =~ ^[0-9\'a-zA-Z_] ]] && continue
+      fi
       mutated=${text/"$old"/"${new_text[$i]}"}
       printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$class" "$file" "$line" \
         "$(sed 's/^ *//' <<< "$text")" "$(sed 's/^ *//' <<< "$mutated")" "$test" >> "$table"
