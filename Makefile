@@ -13,14 +13,14 @@ MODELS_F := dv/models.f
 # FIRST_FAIL=1 stops a test list at its first failure (used by the mutant runs)
 FIRST_FAIL ?=
 
-# Shipped builds: top module, file list and parameters (the front end is also
-# built with its write path for the units that will use it)
-SHIPPED := thb_top:rtl/thb_top.f: thb_fe:rtl/thb_fe.f:-GWritePathEn=1
+# Shipped builds: top module, file list and parameters
+SHIPPED := thb_top:rtl/thb_top.f: thb_fe:rtl/thb_fe.f:
 
 .PHONY: all lint elab test model mutants clean
 all: lint test elab
 
-TESTS := test-common test-regs test-fe test-cache test-top
+TESTS := test-common test-regs test-fe test-cache test-heap test-update test-packer test-blocks \
+  test-flash test-gc test-top
 test: $(TESTS)
 
 # Common cells: SystemVerilog benches
@@ -55,17 +55,17 @@ mutants:
 include tools/synth.mk
 
 # Synthesis: each unit with the package and common cells, and the whole block
-SYNTH_UNITS := fe lookup dcache axi_master regs top
+SYNTH_UNITS := fe lookup dcache axi_master regs update top
 SYNTH_COMMON := +incdir+rtl/common rtl/thb_pkg.sv -f rtl/common.f
 SYNTH_FILES_fe := $(SYNTH_COMMON) -f rtl/fe.f
 SYNTH_FILES_lookup := $(SYNTH_COMMON) -f rtl/lookup.f
 SYNTH_FILES_dcache := $(SYNTH_COMMON) -f rtl/cache.f
 SYNTH_FILES_axi_master := $(SYNTH_COMMON) -f rtl/cache.f
 SYNTH_FILES_regs := $(SYNTH_COMMON) -f rtl/regs.f
+SYNTH_FILES_update := $(SYNTH_COMMON) -f rtl/update.f
 SYNTH_FILES_top := -f rtl/thb_top.f
 
 .PHONY: synth $(addprefix synth-,$(SYNTH_UNITS))
-synth: $(addprefix synth-,$(SYNTH_UNITS))
 $(addprefix synth-,$(SYNTH_UNITS)): synth-%:
 	$(call SYNTH_RUN,thb_$*,$(SYNTH_FILES_$*))
 
@@ -105,22 +105,33 @@ test-regs: build-regs
 	  tail -n 1 $(BUILD)/regs/$$test.$$seed.log; \
 	done < <(grep -v '^#' dv/regs/tests.list); exit $$fail
 
-# Front end: C++ harness, with and without the write path
+# Front end: C++ harness, one build
 .PHONY: build-fe test-fe
 build-fe:
 	@mkdir -p $(BUILD)/fe
-	@for path in 0 1; do \
-	  $(SIM_CC) --cc --exe --build -j $(JOBS) --assert -O2 -Mdir $(BUILD)/fe/obj$$path --top-module thb_fe_tb \
-	    -GWritePathEn=$$path -f dv/fe/fe_tb.f dv/fe/fe_env.cpp dv/fe/fe_main.cpp -o fe_sim \
-	    > $(BUILD)/fe/build$$path.log 2>&1 || { tail -30 $(BUILD)/fe/build$$path.log; echo "FAIL fe build"; exit 1; }; \
-	done
+	@$(SIM_CC) --cc --exe --build -j $(JOBS) --assert -O2 -Mdir $(BUILD)/fe/obj --top-module thb_fe_tb \
+	  -f dv/fe/fe_tb.f dv/fe/fe_env.cpp dv/fe/fe_main.cpp -o fe_sim \
+	  > $(BUILD)/fe/build.log 2>&1 || { tail -30 $(BUILD)/fe/build.log; echo "FAIL fe build"; exit 1; }
 
 test-fe: build-fe
-	@fail=0; while read path test seed; do \
-	  $(BUILD)/fe/obj$$path/fe_sim +test=$$test +seed=$$seed > $(BUILD)/fe/$$test.$$path.$$seed.log 2>&1 || { fail=1; [ -z "$(FIRST_FAIL)" ] || break; }; \
-	  tail -n 1 $(BUILD)/fe/$$test.$$path.$$seed.log; \
+	@fail=0; while read test seed; do \
+	  $(BUILD)/fe/obj/fe_sim +test=$$test +seed=$$seed > $(BUILD)/fe/$$test.$$seed.log 2>&1 || { fail=1; [ -z "$(FIRST_FAIL)" ] || break; }; \
+	  tail -n 1 $(BUILD)/fe/$$test.$$seed.log; \
 	done < <(grep -v '^#' dv/fe/tests.list); exit $$fail
 
-# Top level: reference model self-test and the lookup-path tests
+# Units of the write path, each with its own bench
+include dv/heap/heap.mk
+include dv/update/update.mk
+include dv/packer/packer.mk
+include dv/blocks/blocks.mk
+include dv/flash/flash.mk
+include dv/gc/gc.mk
+
+# Top level: reference model self-test and the top-level tests
 include dv/top/top.mk
 include dv/coverage.mk
+include formal/formal.mk
+
+# Every unit and the whole block; the unit fragments above add their own targets
+synth: $(addprefix synth-,$(SYNTH_UNITS)) synth-heap synth-packer synth-blocks synth-gc \
+  $(addprefix synth-,$(CTRL_SYNTH_UNITS))

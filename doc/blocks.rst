@@ -4,7 +4,8 @@ Block table and victim selector
 The block table keeps one 32-byte entry per PB in DRAM, behind the descriptor
 cache, and threads the same entries into 1,024 bucket lists and a free pool.
 The unit counts LUs per PB, hands free PBs to the three write streams, and
-gives GC the head of the lowest non-empty bucket list as its next victim.
+gives GC the head of the lowest non-empty bucket list as its next victim and
+the current ``curpgs`` of that victim while GC collects it.
 
 Entry in DRAM
 -------------
@@ -126,19 +127,29 @@ The three count operations apply to open, closed, listed and victim PBs.
 ``BlkClose`` applies to open PBs, ``BlkBad`` to every state but bad, and
 ``BlkErased`` to open, closed, listed and victim PBs. An operation on a PB in
 any other state changes nothing, and so does an operation whose PBN is not
-below ``PB_COUNT``, which is dropped at the intake. A ``BlkBad`` of a free PB
-marks its entry bad and takes it out of the free count, but the PB stays
-linked in the pool until it reaches the head, where the grant path drops it
-(a singly linked pool cannot unlink from the middle). The ``bad_block`` event
-pulses for every ``BlkBad`` and ``BlkFormatBad`` below ``PB_COUNT``, whatever
-the state.
+below ``PB_COUNT``, which is dropped at the intake. For example, the packer
+sends ``BlkClose`` for a PB after its ``BlkBad`` when a program fails, and the
+PB stays bad. A ``BlkBad`` of a free PB marks its entry bad and takes it out
+of the free count, but the PB stays linked in the pool until it reaches the
+head, where the grant path drops it (a singly linked pool cannot unlink from
+the middle).
 
-Format sends ``BlkFormat`` or ``BlkFormatBad`` for PB 0 to ``PB_COUNT - 1``
-in order, and the operation for PB 0 starts a new table: the free pool, every
-bucket list and the serial counter are cleared. Because the PBs come in order,
-the entry in the lower half of a line is written with a full-line write
-(zeros in the upper half, which the next PB fills), so format needs no line
-fills.
+The ``bad_block`` event counts PBs, not operations. It pulses once for a
+``BlkBad`` that finds the PB in any state but bad, and once for every
+``BlkFormatBad`` below ``PB_COUNT``. A ``BlkBad`` of a PB that is already bad
+gives no pulse. When the two kinds meet in one cycle, the second pulse comes
+in the next cycle.
+
+Format must send ``BlkFormat`` or ``BlkFormatBad`` for PB 0 to
+``PB_COUNT - 1`` strictly in PB order, one operation per PB, and the block
+table relies on this in two places. The operation for PB 0 starts a new table:
+the free pool, every bucket list and the serial counter are cleared, so any
+PB formatted before it is lost from the pool. The entry in the lower half of
+a line is written with a full-line write that zeros the upper half, which the
+next PB then fills, so format needs no line fills. An operation for PB
+``2k + 1`` taken before the one for PB ``2k`` would be wiped by it. Format
+keeps this order itself although erases complete out of order (see
+``doc/flash.rst``).
 
 Bucket lists
 ------------
@@ -220,6 +231,30 @@ test-blocks``, test ``perf``). Only closed PBs with nothing pending are ever on
 a list, so a PB with programmed LUs waiting for their commit cannot become a
 victim.
 
+curpgs polls
+------------
+
+While GC collects a victim it asks for the victim's ``curpgs`` now and then
+(``doc/gc.rst``). It holds ``pgs_req_valid_i`` with the PBN on
+``pgs_req_pbn_i``. The block table takes the request at once and raises
+``pgs_req_ready_o`` in the next cycle. From that cycle the operation ports
+stay not ready, and the unit waits until its source FIFOs are empty and every
+slot has handed its last write to the cache port. It then reads the PB's
+entry through the same port, releases the operation ports, and raises
+``pgs_rsp_valid_o`` for one cycle with ``curpgs`` on ``pgs_rsp_curpgs_o``.
+There is no ready on the response.
+
+Because the cache applies the requests of one line in the order it accepts
+them, the answer holds every operation the block table took up to and
+including the cycle of ``pgs_req_ready_o``. It comes at least two cycles after
+that cycle. Later operations may or may not be in it. A failed read pulses
+``mem_err`` and is sent again after another drain. The PBN must be below
+``PB_COUNT``.
+
+The operation ports stay closed only for the drain and the read's trip
+through the port register, and GC polls at most once every 256 cycles, so the
+polls cost the other sources little.
+
 Pipeline
 --------
 
@@ -249,9 +284,9 @@ A slot is freed when its last write has been handed to the cache, so the next
 operation on the same PB reads an entry that already holds it (the cache
 applies requests to one line in the order it accepts them). One request per
 cycle leaves for the cache from a register, with the list sequencer first,
-then the write queue, then the read queue. Responses are matched by ID:
-bits 7:6 are 0 for an operation's read, 1 for a write and 2 for a list read,
-and bits 3:0 hold the slot.
+then a curpgs read, then the write queue, then the read queue. Responses are
+matched by ID: bits 7:6 are 0 for an operation's read, 1 for a write, 2 for a
+list read and 3 for a curpgs read, and bits 3:0 hold the slot.
 
 Count operations spread over many PBs in the cache run at 0.40 per cycle, and
 0.50 per cycle on one PB thanks to merging (``make test-blocks``, test
@@ -305,15 +340,21 @@ Power
 -----
 
 Everything but the reset-release flop, the registered configuration, the
-status outputs and the event register runs on the unit's own clock gate. The
-enable is high in reset and in the first cycle after it, and otherwise on a
-cycle with an operation at a port or in a FIFO, a slot in use, a cache request
-waiting or a response arriving, a list action, grant or victim in progress, or
-a PB request that can be served. A host request waiting at the reserve keeps
-the clock off. ``clk_en_o`` is the enable one cycle late. At one operation
-every 200 cycles on cached entries the enable is high on 11.5% of cycles (test
-``perf``). Each such operation keeps the unit clocked for about 23 cycles: the
-admission, the cache round trip, the compute and divider stages and the write.
+status outputs, ``idle_o`` and the event register runs on the unit's own clock
+gate. The enable is high in reset and in the first cycle after it, and
+otherwise on a cycle with an operation at a port or in a FIFO, a slot waiting
+in the read, write or list queue, an entry in the compute or divider stages, a
+cache request waiting or a response arriving, a list action, grant or victim
+in progress, a PB request that can be served, or a curpgs poll that is not
+waiting for its read. A slot whose read is out needs no clock, because the
+response turns the enable on in its own cycle. A host request waiting at the
+reserve also keeps the clock off. ``clk_en_o`` is the enable one cycle late.
+
+At one operation every 200 cycles on cached entries the enable is high on
+9.0% of cycles (test ``perf``), about 18 cycles per operation: the admission,
+the read issue, the two compute stages, six divider stages, the decision and
+the write. These are pipeline stages, so little more can be saved at this rate
+without a shorter divider.
 
 Ports
 -----
@@ -345,6 +386,13 @@ Ports
    * - ``victim_rsp_valid_o``, ``victim_found_o``, ``victim_o``
      - out
      - victim PBN, ``curpgs``, ``maxpgs`` and serial, no ready
+   * - ``pgs_req_valid_i``, ``pgs_req_ready_o``, ``pgs_req_pbn_i``
+     - in/out
+     - curpgs poll of one PB. Ready pulses one cycle after the request is
+       seen.
+   * - ``pgs_rsp_valid_o``, ``pgs_rsp_curpgs_o``
+     - out
+     - the PB's ``curpgs``, no ready
    * - ``free_count_o``, ``gc_needed_o``, ``host_stall_o``
      - out
      - free pool size, pool below the GC threshold, host request waiting at
@@ -359,6 +407,11 @@ Ports
    * - ``events_o``
      - out
      - ``bad_block``, ``reserve_stall`` and ``mem_err`` pulses, other fields 0
+   * - ``idle_o``
+     - out
+     - no operation queued or in flight, no list action, grant, victim or
+       poll in progress, and every cache request answered. Registered, so it
+       is low from the second cycle after an operation is taken.
    * - ``clk_en_o``
      - out
      - clock enable of the unit, one cycle late
@@ -373,8 +426,9 @@ the free count, the GC flag, every grant (a free PB, the next serial, the
 reserve rule) and every victim (a PB of the lowest non-empty list, with its
 counts and serial). After a flush-all through a harness client it compares
 every entry in DRAM with the model and walks each bucket list and the free pool
-through their links. ``make test-blocks`` runs the list in
-``dv/blocks/tests.list``:
+through their links. A quiet point needs ``idle_o`` high, and ``idle_o`` must
+be low two cycles after any operation is taken. ``make test-blocks`` runs the
+list in ``dv/blocks/tests.list``:
 
 .. list-table::
    :header-rows: 1
@@ -402,7 +456,15 @@ through their links. ``make test-blocks`` runs the list in
      - host and scrub wait at the reserve while GC is served, and are
        released as erased PBs return
    * - ``bad``
-     - bad blocks in every state, including free, and format-bad
+     - bad blocks in every state, including free, and format-bad, with one
+       ``bad_block`` pulse per PB
+   * - ``close_bad``
+     - ``BlkClose`` after ``BlkBad`` of an open PB leaves it bad, and a
+       second ``BlkBad`` gives no pulse
+   * - ``pgs``
+     - curpgs polls of open, listed and victim PBs among count operations
+       from every source, each answer against the model less the operations
+       still queued when the poll was taken, then a miss and a failed read
    * - ``odd``
      - operations that do not apply to a PB's state, a PBN beyond
        ``PB_COUNT``, an erase of a listed PB, a failed victim read
@@ -420,9 +482,10 @@ through their links. ``make test-blocks`` runs the list in
      - victim latency, operation rate and clock enable at low load
 
 Synthesis of the unit alone (``make synth-blocks``) meets the 1,876 ps clock at
-the ASAP7 slow corner by the synthesis estimate of the layout, with 20 ps to
-spare, in 41,300 cells of which 9,050 are flops, and eight register-file macros
-for the heads. The latest path runs through the intake, from a source FIFO
-over the slot comparison and the round-robin pick to the admission register.
-With ideal clocks the worst endpoint is 89 ps short, in the update of the
-bitmap's summary after a victim's head leaves its list.
+the ASAP7 slow corner by the synthesis estimate of the layout, with 38 ps to
+spare, in 42,600 cells of which 9,150 are flops, and eight register-file macros
+for the heads. The latest path runs through the intake, from the slot number of
+the operation admitted last over the slot comparison and the round-robin pick
+to the admission register. With ideal clocks the worst endpoint is 145 ps
+short, in the update of the bitmap's summary after a victim's head leaves its
+list.

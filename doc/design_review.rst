@@ -24,7 +24,9 @@ column names the test or run that covers it, or says that it is not covered yet.
      - critical
      - ppa entries are 43 bits and carry the run's start slot
      - ``make test-top`` (nonzero_slot: a shared PU cut in the middle, every
-       remnant looked up); the GC part is not built yet
+       remnant looked up); ``make test-update`` (cut_pu: the cut written by the
+       update engine, the remnant keeps slot 2); the GC part at the top level
+       is not covered yet
    * - DR2
      - A full-line write of a new 16 B copy overwrote three neighbouring 16 B
        descriptors in the same line.
@@ -32,7 +34,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - full-line writes without fill only for lines the copy covers whole; 16
        and 32 B classes use masked writes
      - ``make test-cache`` (dr2_neighbours) and ``make test-top``
-       (dr2_neighbours); the commit side needs the update engine, not built yet
+       (dr2_neighbours); commit side: ``make test-update`` (neighbours: 16 and
+       32 B copies committed beside others in one line, neighbours unchanged)
    * - DR3
      - Tag 1 writes X, tag 2 rewrites X, tag 3 writes Y in the same LB. The
        exclusive grant waited for the marker at the head, so the host stream
@@ -49,8 +52,10 @@ column names the test or run that covers it, or says that it is not covered yet.
      - critical
      - per-PB count of programmed units waiting for a commit; a PB joins the
        bucket lists only at zero
-     - not built yet (block table, GC); ``make model`` checks erase safety with
-       the host stalled at the reserve
+     - ``make test-blocks`` (dr4: a closed PB with pending units never becomes
+       a victim); ``make test-packer`` (BlkProgrammed per completed program);
+       ``make model`` checks erase safety with the host stalled at the reserve;
+       the top-level case with GC running is not covered yet
    * - DR5
      - A checkpoint stored the open block's write pointer while GC copies below
        it were uncommitted; recovery lost them.
@@ -71,21 +76,24 @@ column names the test or run that covers it, or says that it is not covered yet.
        copied full blocks forever.
      - major
      - list = max(index, 1) - 1
-     - not built yet (block table)
+     - ``make test-blocks`` (dr7: curpgs = maxpgs and maxpgs - 1 at maxpgs
+       8,000)
    * - DR8
      - A lookup released its lock but its response was held by backpressure; GC
        erased the victim and the response pointed at erased flash.
      - major
      - the erase fence waits for lookup tags, not locks
-     - not built yet (GC); the front end exports the tags holding a granted
-       lookup (``fence_tags_o``, ``make test-fe`` runs with it connected but
-       does not check it yet)
+     - ``make test-gc`` (fence: the erase waits for every tag of the snapshot
+       taken when the relocations resolved); the top-level case with response
+       backpressure is not covered yet
    * - DR9
      - Relocated survivors that were not consecutive each took their own PU, so
        a victim needed two PBs to free one.
      - critical
      - LUs of one batch share a PU whenever they fit
-     - not built yet (write packer, GC)
+     - ``make test-packer`` (random: every PU checked against the packing
+       model, across runs and LBs); the net free-block gain per victim at the
+       top level is not measured yet
    * - DR10
      - A run-length cm0 of 128 runs took 32 cycles in one decoder, half the
        cached lookup rate.
@@ -111,7 +119,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - The 32-bit offset in 16 B granules reaches 64 GiB only.
      - minor
      - the 64 GiB limit and the heap-exhausted outcome are specified
-     - not built yet (heap allocator)
+     - ``make test-heap`` (exhaust), ``make test-update`` (heap_full) and
+       ``make test-top`` (write_heap_full: ``RspErrHeap``, old mapping kept)
    * - R1
      - A batch closed PB A with uncommitted units, a checkpoint was taken before
        the commit, and the batch was then acknowledged. Recovery replayed only
@@ -130,8 +139,9 @@ column names the test or run that covers it, or says that it is not covered yet.
      - critical
      - the fence waits only for tags already granted their lock
      - ``make model`` (ownership model deadlocks without the rule); the front
-       end's ``fence_tags_o`` gives the granted set; GC not built yet, planned
-       directed test in the test plan
+       end's ``fence_tags_o`` gives the granted set and ``make test-gc`` (fence)
+       checks that GC waits for exactly that set; the top-level directed test is
+       not covered yet
    * - R3
      - A scrub copy from victim V waited in a busy channel while GC relocated the
        same LU and erased V. The copy then programmed garbage with a valid OOB
@@ -154,13 +164,14 @@ column names the test or run that covers it, or says that it is not covered yet.
        rewrite.
      - major
      - the OOB record carries the end offset of the last LU (13 bits)
-     - format fixed in the package and :doc:`interface`; not covered yet (flash
-       command unit, scrub)
+     - format fixed in the package and :doc:`interface`; ``make test-packer``
+       checks every end offset, ``make test-gc`` the sizes GC takes from it;
+       scrub not built yet
    * - R6
      - Freed heap space never moved between size classes, so first writes
        failed as heap exhausted with most of the heap free.
      - major
      - the allocator splits larger free blocks and merges free buddies; buddy
        state in DRAM and in the checkpoint
-     - not built yet (heap allocator); planned test: that sequence on a 1 MiB
-       heap
+     - ``make test-heap`` (split: 8 KiB blocks freed, then 2,000 allocations
+       of 64 B after the bump region is used up, none refused)

@@ -186,6 +186,8 @@ Ports
      - one-cycle pulse to the heap allocator
    * - ``blk_op_valid_o``, ``blk_op_ready_i``, ``blk_op_o``
      - block-table source ``BlkSrcFormat``
+   * - ``blk_idle_i``
+     - ``idle_o`` of the block table
    * - ``flash_cmd_*``, ``flash_cpl_*``
      - flash client ``FlashClientCkpt``
    * - ``cache_req_*``, ``cache_rsp_*``
@@ -212,23 +214,43 @@ line gets a ``CacheWriteMask`` of zero with ``byte_en`` set on its first
 contents. One write can be sent per cycle, and up to 64 may be unanswered.
 
 PBs are erased in order from 0 to ``PB_COUNT - 1`` with ``FlashErase`` and
-``pua = {pbn, 10'd0}``. Each erase takes the lowest free local tag of 64, so up
-to 64 erases are in flight. Each completion becomes one block-table operation
-for its PB: ``BlkFormat`` if the status is ``FlashOk`` and ``BlkFormatBad``
-otherwise, with ``count`` 0. A skid register holds the operations, so the
-completion port keeps a ready that comes from a flop.
+``pua = {pbn, 10'd0}``. PB ``n`` uses local tag ``n mod 64``, so up to 64
+erases are in flight. Each completion becomes one block-table operation for
+its PB: ``BlkFormat`` if the status is ``FlashOk`` and ``BlkFormatBad``
+otherwise, with ``count`` 0.
+
+The block table must receive these operations in PB order (see
+``doc/blocks.rst``), but the sequencers complete erases in any order. Format
+therefore keeps each result in a window of 64 entries, one per tag, and sends
+the operation of PB ``n`` only after the operations of PBs 0 to ``n - 1``.
+The tag of PB ``n`` is free again once that operation has left, so the erase
+of PB ``n + 64`` waits for it. For example, when PB 5 completes before PB 4,
+its result waits in entry 5 until entry 4 has been sent. Every tag has its
+own result flop, so the completion port is always ready while format runs,
+and a skid register in front of the block table keeps ``blk_op_valid_o`` from
+a flop.
 
 When every directory write has been answered, every erase has completed and
-the block table has taken every operation, format waits 32 cycles and sends one
-``CacheFlushAll``. When the flush answers, ``format_done`` pulses and
-``busy_o`` falls in the same cycle. DRAM then holds the zeroed directory and
-the block table's entries.
+the block table has taken every operation, format waits for ``blk_idle_i``
+and then sends one ``CacheFlushAll``. When the flush answers, ``format_done``
+pulses and ``busy_o`` falls in the same cycle. DRAM then holds the zeroed
+directory and the block table's entries.
 
-Note that the block table writes its DRAM entry for an operation some cycles
-after it takes it, and the flush must come after those writes. The 32-cycle
-wait covers this, so the block table must send the cache write of a
-``BlkFormat`` or ``BlkFormatBad`` within 32 cycles of taking it. The same
-holds for the heap allocator's writes after ``heap_init_o``.
+The block table writes the entry of an operation some cycles after it takes
+it, and the flush must come after that write. ``idle_o`` of the block table is
+a register that is high only when no operation is queued or in flight, no list
+action runs and every cache request it issued has been answered. It is low
+from the second cycle after an operation is taken, and format looks at it no
+earlier than that, so a high ``blk_idle_i`` means every entry write has
+reached the cache.
+
+The heap allocator has no idle output, and format does not wait for it. An
+init writes nothing to DRAM, so the flush needs nothing from the heap. This
+leaves one gap: a heap request that was already waiting at the cache port when
+``heap_init_o`` pulsed may reach the cache after the flush if the format is
+very short (no PBs and a small directory). Software formats with
+``CTRL.ENABLE`` at 0, when no translation traffic reaches the heap, which keeps
+the gap closed in practice.
 
 A cache response other than ``CacheOk``, on a directory write or on the flush,
 does not stop format. It makes ``mem_err`` pulse once, together with
@@ -261,10 +283,10 @@ sequencers may run fewer than 64 erases at once, which makes the rounds longer.
      - Cycles
      - Expected
    * - 4,096 LBs, 1,024 PBs, 2,000-cycle erases
-     - 32,137
+     - 32,122
      - 16 rounds of 2,000 = 32,000
    * - 65,536 LBs, 64 PBs, 10-cycle erases
-     - 4,148
+     - 4,113
      - 4,096 line writes
 
 Clock gate

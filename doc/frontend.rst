@@ -4,9 +4,9 @@ Front end
 The front end (``thb_fe``) owns the 64 host tags and the lock table. It takes
 translation requests, releases and compressed sizes from the host side, checks
 each request, orders it against the other work on its LB and hands lookups to
-the lookup engine. With the write path built it also places write markers,
-feeds LUs to the write packer and answers writes when the update engine commits
-them. All responses leave through one port, one per cycle.
+the lookup engine. For writes it places write markers, feeds LUs to the write
+packer and answers each write when the update engine commits it. All responses
+leave through one port, one per cycle.
 
 Inside, we have five parts:
 
@@ -115,9 +115,6 @@ nothing is accepted while ``rst_ni`` is low.
      - 1 bit
      - enable of the unit's clock gate
 
-The parameter ``WritePathEn`` selects whether writes are carried out. The top
-level builds the unit with ``WritePathEn = 0`` for now.
-
 Tag life cycle
 --------------
 
@@ -152,9 +149,8 @@ table keeps one state per tag:
 
 A lookup goes free, queued, granted, unlocked, response pending, done, free. A
 write goes free, waiting for size, ready, packed, response pending, done,
-free. A request refused for its LBN, or a write refused because the write path
-is not built, goes straight from free to response pending, and its tag stays in
-use until it is released like any other.
+free. A request refused for its LBN goes straight from free to response
+pending, and its tag stays in use until it is released like any other.
 
 The response is sent when it is transferred on ``xlt_rsp``; backpressure there
 keeps the tag in response pending. A release is valid only in the done state,
@@ -181,6 +177,11 @@ exclusive locks), so the table never fills.
 The FIFO is a linked list through the tags, so a marker can leave from any
 position. Granted lookups leave it at the head.
 
+The lock table (``thb_fe_lock_table``) takes its sizes as parameters:
+``HostIds`` (64 host tags), ``BgIds`` (16 background ids) and ``KeyW`` (30 LBN
+bits compared). The front end builds it with these values only. The formal
+proofs use smaller ones.
+
 The rules, exactly as built:
 
 #. A host lookup arriving at an entry whose FIFO is empty, with no exclusive
@@ -200,17 +201,32 @@ The rules, exactly as built:
    LB, it is granted in the same operation (handover) and nothing else changes.
    Otherwise the blocked marks of the entry's waiting lookups are cleared and
    its parked background lookups are woken.
-#. A background lookup is granted when no exclusive is held on its LB, whether
-   or not markers or a waiting exclusive are there. If one is held, it is
-   parked and tried again after the release.
+#. A background lookup is granted when no exclusive is held or waiting on its
+   LB, whether or not markers are there. Otherwise it is parked and tried again
+   after the exclusive release. A parked lookup woken by the release is granted
+   unless an exclusive is held on its LB again by then.
 #. An unlock makes one reader inactive. When the last reader goes and the
    waiting exclusive is on that entry, it is granted.
 
-So a lookup that arrived before an exclusive request is not blocked by it while
-the request waits, but cannot be granted while it is held. A lookup that
-arrived after it waits until it has been granted and released. With the ports
-as they are, a background lookup stream can keep an exclusive request waiting,
-and GC and scrub must bound their lookups per LB.
+So a host lookup that arrived before an exclusive request is not blocked by it
+while the request waits, but cannot be granted while it is held. A lookup that
+arrived after it, host or background, waits until it has been granted and
+released. Background lookups never wait for markers, and an exclusive request
+waits only for readers, so they never wait for a marker through it either.
+
+Once an exclusive request waits on an LB, the only lookups that can still take
+the LB's shared lock ahead of it are the readers of that moment and the host
+lookups already in its FIFO, so no stream of lookups can hold it off. Its
+``excl_gnt_o`` pulse comes at most 16 cycles after the latest of these events:
+
+* its transfer on ``excl_req``, or, if later, the first cycle in which no other
+  exclusive request waits and fewer than two are held;
+* the last unlock of a lookup on its LB;
+* the release of an earlier exclusive on its LB.
+
+A unit that waits for or holds the exclusive lock of an LB must not wait for
+the result of its own background lookup to that LB, because the lookup stays
+parked until the release.
 
 A granted lookup (host or background) is queued for the lookup engine and sent
 as ``lookup_req`` with class ``LookupHost`` and id = tag, or class
@@ -239,14 +255,9 @@ L3 is unblocked and granted. Tag 4's LU was held back from the packer until tag
 Writes
 ------
 
-With ``WritePathEn = 0``, a write that passes the tag and range checks is
-answered ``RspErrWrite``. No marker is placed and its tag stays in use until
-released. Every size transfer is dropped with ``bad_size``.
-
-With ``WritePathEn = 1``, an accepted write places its marker and waits for its
-size. A size for a tag that is not waiting for one is dropped with
-``bad_size``. Once the size is in, the LU is sent on ``host_lu`` when all of
-these hold:
+An accepted write places its marker and waits for its size. A size for a tag
+that is not waiting for one is dropped with ``bad_size``. Once the size is in,
+the LU is sent on ``host_lu`` when all of these hold:
 
 * its marker is in the lock table (this matters only when the queue in front of
   the lock table is backed up);
@@ -261,7 +272,8 @@ sent in round-robin order over tags.
 
 The commit for a tag removes its marker and queues the write response with the
 commit's status, slot and PUA. A commit must only name a tag whose LU has been
-sent on ``host_lu``.
+sent on ``host_lu``. Every write is carried out, so the front end never sends
+``RspErrWrite``. The status stays defined in ``thb_pkg``.
 
 ``flush_o`` is high while some LB has a host lookup waiting behind a marker
 whose LU has been transferred to the packer and not yet committed.
@@ -297,9 +309,9 @@ Where requests meet
    * - exclusive request and readers on one LB
      - the exclusive waits for the last unlock; lookups arriving after it wait
        for its release
-   * - background lookup and markers or a waiting exclusive
+   * - background lookup and markers
      - the background lookup is granted
-   * - background lookup and a held exclusive
+   * - background lookup and a waiting or held exclusive
      - parked until the release
    * - different LBs
      - independent
@@ -349,14 +361,12 @@ Errors
      - ``RspErrTag`` with that tag, tag state unchanged, ``fe_err_rsp``
    * - LBN (LPN bits 39:10) at or above ``cfg_i.lb_count``
      - ``RspErrRange``, tag in use until released, ``fe_err_rsp``
-   * - write with ``WritePathEn = 0``
-     - ``RspErrWrite``, tag in use until released, ``fe_err_rsp``
    * - release of a tag not in the done state
      - dropped, ``bad_release``
    * - size for a tag not waiting for its size
      - dropped, ``bad_size``
 
-A tag error is checked first, then the range, then the write path.
+A tag error is checked first, then the range.
 
 Events
 ------
@@ -376,8 +386,8 @@ Events
        end counts as ``fe_err_rsp`` only)
      - 1 cycle after the transfer
    * - ``fe_err_rsp``
-     - a ``RspErrTag``, ``RspErrRange`` or ``RspErrWrite`` response was
-       transferred on ``xlt_rsp``
+     - a ``RspErrTag`` or ``RspErrRange`` response was transferred on
+       ``xlt_rsp``
      - 1 cycle after the transfer
    * - ``bad_size``
      - a size was dropped
@@ -468,3 +478,8 @@ sent, a commit only for a write sent to the packer, a background request only
 for an idle id below 16, and an exclusive release only for a held exclusive.
 The erase fence is checked against the tag states and must cover every held
 host lock.
+
+The port properties of the lock table (exclusivity, markers and exclusives
+ahead of a lookup, prompt grants) are proved by induction at 4 host tags, 2
+background ids and two LBs, and those of the whole front end are checked to a
+bounded depth. The formal proofs' README lists them with their depths.

@@ -42,7 +42,9 @@ Ports
    * - ``victim_req_valid_o``, ``victim_req_ready_i``
      - asks the block table for the next victim
    * - ``victim_rsp_valid_i``, ``victim_found_i``, ``victim_i``
-     - the answer, no ready; ``pbn`` and ``curpgs`` are used
+     - the answer, no ready; ``pbn`` and ``curpgs`` are used. It may come in
+       the cycle the request is taken (the block table answers with its ready)
+       or later
    * - ``pgs_req_valid_o``, ``pgs_req_ready_i``, ``pgs_req_pbn_o``
      - asks for the victim's current ``curpgs``
    * - ``pgs_rsp_valid_i``, ``pgs_rsp_curpgs_i``

@@ -152,7 +152,7 @@ place of being started, and the tag's earlier request still gets its own.
      - write group failed because the heap is exhausted; mapping unchanged
    * - 7
      - ``RspErrWrite``
-     - write refused because this build has no write path
+     - reserved, never sent
 
 Fields other than the tag and status are zero unless the status is ``RspOk``.
 
@@ -170,9 +170,17 @@ erased.
 Writes. A write request reserves the LU's place in the ordering of its LB. Its
 compressed size follows on ``csz_i``; a size for a tag that is not a write
 waiting for its size is dropped, counted (``BAD_SIZE``) and raises
-``REQ_ERR``. The response comes after the LU is programmed and committed. This
-build has no write path, so every write is answered ``RspErrWrite`` and its tag
-must be released as usual.
+``REQ_ERR``. Once its size is in, the LU joins the host batch of the write
+packer, which closes the batch when it holds 64 LUs, when a lookup waits behind
+one of its LUs, or after ``BATCH_TIMEOUT`` cycles without a new LU. The batch
+is sorted by LPN, packed into PUs and programmed. When its programs have
+completed, the update engine commits it one LB at a time, and each write is
+answered with ``RspOk`` and the LU's new PUA and slot. A write whose LB group
+fails is answered ``RspErrHeap`` (heap exhausted), ``RspErrMem`` or
+``RspErrDesc`` (the old descriptor could not be read), and its LPN keeps its
+old mapping. While the free pool is at ``RESERVE``, the host stream cannot open
+a new PB, so writes wait (``STATUS.HOST_STALL``, ``RESERVE`` interrupt) and
+sizes back up on ``csz_i``.
 
 Where requests meet
 -------------------
@@ -330,8 +338,10 @@ id [7:0].
 ``thb_flash_cpl_t`` (882 bits): oob [881:11] (read commands only), status
 [10:8], id [7:0]. Status 0 OK, 1 erased (the PU read was never programmed), 2
 program fail, 3 erase fail, 4 uncorrectable. A completion whose id is not
-outstanding is dropped and counted. This build has no flash command unit: it
-never raises ``flash_cmd_valid_o`` and holds ``flash_cpl_ready_o`` low.
+outstanding is dropped and counted (``UNKNOWN_CPL``) and raises ``FLASH_ERR``.
+The block issues every command with an ID that is not outstanding, programs the
+units of a PB in increasing unit order and only after the PB's erase, and never
+reads a unit it has not programmed, except during recovery.
 
 Errors
 ------
@@ -366,8 +376,15 @@ no port accepts a
 transfer: every ready and valid output is low and ``pready_o`` is low. After
 reset the block is offline. APB works from the first cycle after reset ends; the
 translation ports (request, release, size) stay not ready until software sets
-``CTRL.ENABLE``, after programming the DRAM regions and counts. Software sets
-``CTRL.ENABLE`` only when DRAM holds a consistent directory and heap (all
-directory entries 0 for a new drive). Clearing ``CTRL.ENABLE`` stops the
+``CTRL.ENABLE``, after programming the DRAM regions and counts. A new drive is
+brought up by a format: software programs the configuration, writes
+``CMD.FORMAT`` and waits until ``STATUS.FORMAT_BUSY`` reads 0 (or for the
+``FORMAT_DONE`` interrupt). Format clears the directory, empties the heap,
+erases every PB and builds the block table and the free pool, and the
+translation ports stay not ready while it runs. Software then sets
+``CTRL.ENABLE``. The heap allocator's and the block table's on-chip state is
+lost at reset, and this build has no recovery yet, so after a reset without a
+format software may enable the block only to serve lookups of a directory and
+heap that DRAM already holds; writes need the state that a format builds. Clearing ``CTRL.ENABLE`` stops the
 translation ports from accepting; work already accepted completes. All cached
 state is lost at reset, so software flushes nothing across it.

@@ -3,9 +3,12 @@ Registers
 
 The register unit (``thb_regs``) is an APB4 slave with a 12-bit byte address
 space of 32-bit, word-aligned registers. It holds the control bit that brings
-the translation ports online, the DRAM region configuration, the interrupt
-registers and a set of 32-bit event and activity counters. It is always
-clocked. ``include/thb_regs.h`` gives the same map for C.
+the translation ports online, the format command, the DRAM region and write
+path configuration, the interrupt registers and a set of 32-bit event and
+activity counters. It is always clocked, and so are the timers beside it
+(``thb_timers``), which keep the timestamp. ``include/thb_regs.h`` gives the
+same map for C, including a table of every register with its access type and
+reset value (``THB_REG_MAP``).
 
 APB transfers
 -------------
@@ -26,7 +29,9 @@ refused transfer changes nothing, and a refused read returns 0. The cases are:
 * an address that no register occupies (every reserved range below);
 * a write to a read-only register (``RO``);
 * a write with ``pstrb_i`` other than ``4'hf``;
-* a write to a configuration register (``RW-L``) while ``CTRL.ENABLE`` is 1.
+* a write to a configuration register (``RW-L``) while ``CTRL.ENABLE`` is 1;
+* a write to ``CMD`` while ``CTRL.ENABLE`` is 1 or a format runs (see Control
+  and status).
 
 Reads of mapped registers never fail. Bits that a register does not define read
 as 0 and ignore writes.
@@ -59,6 +64,8 @@ Access types
    * - ``RO-WC``
      - counter, read-only, but a write of any value restarts it from zero
        instead of failing
+   * - ``WO``
+     - command, reads 0; writing 1 to a bit starts its command
 
 Register map
 ------------
@@ -93,18 +100,23 @@ Offsets are byte addresses. Every register resets to the value shown.
      - ``STATUS``
      - RO
      - 0
-     - ``ONLINE`` [0]
+     - ``ONLINE`` [0], ``FORMAT_BUSY`` [1], ``HOST_STALL`` [2]
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - interrupt sources [4:0], see below
+     - interrupt sources [8:0], see below
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one enable per ``IRQ_STATUS`` bit [4:0]
-   * - 0x018 to 0x03C
+     - one enable per ``IRQ_STATUS`` bit [8:0]
+   * - 0x018
+     - ``CMD``
+     - WO
+     - 0
+     - ``FORMAT`` [0]
+   * - 0x01C to 0x03C
      - reserved
      -
      -
@@ -169,22 +181,57 @@ Offsets are byte addresses. Every register resets to the value shown.
      - RW-L
      - 0
      - number of physical blocks [29:0]
-   * - 0x070 to 0x0FC
+   * - 0x070
+     - ``HEAP_META_BASE_LO``
+     - RW-L
+     - 0
+     - heap allocator metadata base [31:0]
+   * - 0x074
+     - ``HEAP_META_BASE_HI``
+     - RW-L
+     - 0
+     - heap allocator metadata base [39:32] in [7:0]
+   * - 0x078
+     - ``GC_THRESHOLD``
+     - RW-L
+     - 0
+     - free PBs below which GC runs [29:0]
+   * - 0x07C
+     - ``RESERVE``
+     - RW-L
+     - 0
+     - free PBs kept for GC; host PB requests wait at or below it [29:0]
+   * - 0x080
+     - ``BATCH_TIMEOUT``
+     - RW-L
+     - 0x0000_0100
+     - cycles a non-empty batch waits for a new LU before it closes [15:0]
+   * - 0x084
+     - ``TS_PRESCALE``
+     - RW-L
+     - 0
+     - the timestamp advances every ``TS_PRESCALE + 1`` cycles [15:0]
+   * - 0x088
+     - ``FREE_PBS``
+     - RO
+     - 0
+     - free pool count [29:0]
+   * - 0x08C to 0x0FC
      - reserved
      -
      -
-     - later configuration (GC threshold, reserve, timers)
+     - later configuration
    * - 0x100
      - ``CYCLES``
      - RO-WC
      - 0
      - clock cycles
-   * - 0x104 to 0x130
+   * - 0x104 to 0x148
      - event counters
      - RO-WC
      - 0
      - see the counter table
-   * - 0x134 to 0x17C
+   * - 0x14C to 0x17C
      - reserved
      -
      -
@@ -216,14 +263,42 @@ registers first and then sets ``ENABLE``. The configuration is locked while
 ``ENABLE`` is 1, so to change it software clears ``ENABLE``, rewrites the
 registers and sets ``ENABLE`` again.
 
+``STATUS.HOST_STALL`` is 1 while the free pool is at or below ``RESERVE`` and
+host PB requests wait, and ``FREE_PBS`` gives the free pool count. Both are
+read from the block table in the setup cycle of the read.
+
+``CMD.FORMAT`` starts a format (see :doc:`flash`). Writing 1 pulses the format
+command in the cycle after the access phase, and writing 0 does nothing. A write
+to ``CMD`` is refused with ``PSLVERR`` while ``CTRL.ENABLE`` is 1 or while a
+format runs. ``STATUS.FORMAT_BUSY`` is 1 from the cycle of the pulse until
+format ends, so a read or a second ``CMD`` write in the very next transfer
+already sees it. Software waits for ``FORMAT_BUSY`` to clear, or for the
+``FORMAT_DONE`` interrupt, before it sets ``CTRL.ENABLE``. Setting ``ENABLE``
+while a format runs is not refused, but the translation ports stay not ready
+until the format ends.
+
 ``CTRL.CNT_CLEAR`` reads 0. Writing 1 restarts every counter in the same cycle,
 which is how a measurement window starts. A write to ``CTRL`` is never locked, so
 ``CNT_CLEAR`` can be written together with ``ENABLE = 1``.
 
-For example, bringing up a drive with 4,096 LBs and the directory at
+For example, bringing up a new drive with 4,096 LBs and the directory at
 0x10_0000_0000 takes these writes: ``DIR_BASE_LO`` = 0, ``DIR_BASE_HI`` = 0x10,
-then the other bases, ``HEAP_SIZE``, ``LB_COUNT`` = 4096, ``PB_COUNT``, and
-last ``CTRL`` = 1.
+then the other bases, ``HEAP_SIZE``, ``LB_COUNT`` = 4096, ``PB_COUNT``,
+``GC_THRESHOLD`` and ``RESERVE``, then ``CMD`` = 1 to format. Once
+``STATUS.FORMAT_BUSY`` reads 0, the last write is ``CTRL`` = 1.
+
+Timestamp
+---------
+
+The timers keep a 28-bit timestamp for the OOB records and descriptor headers.
+It is 0 after reset and advances by one every ``TS_PRESCALE + 1`` cycles,
+wrapping at 2^28. A prescaler counts the cycles since the last step and
+restarts when it reaches ``TS_PRESCALE``, so with a constant value the
+timestamp after n cycles is ``floor(n / (TS_PRESCALE + 1)) mod 2^28``. A new
+value is compared from the cycle after the write, and a value below the
+current count ends the count in progress at once. For example,
+``TS_PRESCALE`` = 532 gives one step per microsecond at 533 MHz, and the
+timestamp wraps after about 4.5 minutes.
 
 Interrupts
 ----------
@@ -266,6 +341,23 @@ in the setup cycle of the clearing write.
      - ``ECC_CORR``
      - ``ecc_corrected``
      - a single-bit error was corrected
+   * - 5
+     - ``HEAP_ERR``
+     - ``heap_exhausted``
+     - the heap could not serve an allocation, and a write group failed
+   * - 6
+     - ``FLASH_ERR``
+     - ``bad_block``, ``flash_unknown_cpl``
+     - a PB was marked bad, or a flash completion with an unknown ID was
+       dropped
+   * - 7
+     - ``RESERVE``
+     - ``reserve_stall``
+     - host writes wait because the free pool reached ``RESERVE``
+   * - 8
+     - ``FORMAT_DONE``
+     - ``format_done``
+     - a format finished
 
 Counters
 --------
@@ -342,6 +434,30 @@ clearing access cycle).
      - ``DIRTY_LOSS``
      - ``dirty_loss``
      -
+   * - 0x134
+     - ``WRITES``
+     - ``write_done``
+     - host writes committed
+   * - 0x138
+     - ``HEAP_EXHAUSTED``
+     - ``heap_exhausted``
+     -
+   * - 0x13C
+     - ``BAD_BLOCKS``
+     - ``bad_block``
+     - PBs marked bad
+   * - 0x140
+     - ``UNKNOWN_CPL``
+     - ``flash_unknown_cpl``
+     - flash completions dropped
+   * - 0x144
+     - ``RESERVE_STALLS``
+     - ``reserve_stall``
+     -
+   * - 0x148
+     - ``FORMATS``
+     - ``format_done``
+     - formats finished
 
 The activity counters follow the unit numbering of ``thb_pkg``:
 

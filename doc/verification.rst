@@ -6,9 +6,13 @@ from :doc:`descriptor` and :doc:`interface` without reading the RTL. It keeps a
 flat map from every LPN to its PU and slot, the logical state of every LB, and
 the descriptor codec in both directions. The top-level testbench preloads DRAM
 with descriptors that the model encodes, drives the translation ports with a
-command-engine model, and checks every response against the model. The front
-end and the descriptor cache, the two hardest units, have testbenches of their
-own. All tests are self-checking, run on fixed seeds with a cycle watchdog and
+command-engine model, and checks every response against the model. For writes
+it keeps the flat map of every acknowledged write and, at the end of each write
+test, decodes every descriptor in DRAM and reads the block table back. The
+front end, the descriptor cache and the update engine, the hardest units, have
+testbenches of their own, and so do the heap allocator, the write packer, the
+block table, the flash command unit with format, and the GC engine, each with
+an independent model of its rules. All tests are self-checking, run on fixed seeds with a cycle watchdog and
 assertions on, and print one PASS or FAIL line.
 
 ``make test`` runs every test in the simulator. ``make lint`` runs Verilator
@@ -42,8 +46,14 @@ Environment models
        protocol checks on the master's side
    * - APB driver
      - programs the configuration and reads counters through ``include/thb_regs.h``
-   * - compressor, flash
-     - idle until the write path exists
+   * - compressor
+     - sizes after a random delay, out of order across tags, drawn from tiny,
+       medium and uncompressed sizes
+   * - flash
+     - refuses to program a unit that was not erased or out of unit order,
+       checks every OOB record against the writes it carries, keeps its
+       contents across the block's reset, completes commands after random
+       delays and out of order, and injects program and erase failures
 
 Test plan
 ---------
@@ -87,8 +97,41 @@ plan.
        worst case, run-length maps, corrupt descriptors, ECC and AXI errors, tag
        reuse, range errors, backpressure, reset, random mixes, throughput on hits
        and on misses
-   * - write path, GC, scrub, recovery
-     - not built; the design review rows name their planned tests
+   * - heap allocator
+     - random allocations and frees against a model of every live block
+       (alignment, class, bounds, overlap, offset 0, pin); splitting from 8 KiB
+       down to 64 B; exhaustion and recovery; init and reset in mid-traffic;
+       spill and reload of the DRAM state
+   * - update engine
+     - random host, GC and scrub groups against the update model with
+       byte-exact descriptor images after every run; directed straddle, runs of
+       256, plain smaller, tie rule, DR1, DR2, growth to 8 KiB, CAS failure,
+       stale GC source, heap exhausted, corrupt old copy, memory errors, reset
+       in mid-group; cost per group and clock enable
+   * - write packer
+     - random traffic on three streams against a batching and packing model;
+       every close rule, program failures, the reserve stall, reset; throughput
+       and clock enable
+   * - block table
+     - format, random count operations, bucket moves and victims against a
+       table model; DR4, DR7, reserve, bad blocks, erase back to the pool,
+       memory errors, reset; a final check of every DRAM entry
+   * - flash command unit and format
+     - four client models and a sequencer model with out-of-order completions
+       and unknown IDs; grant order after reset; format with erase failures
+       and reset in mid-format
+   * - GC engine
+     - victims with OOB records, lookups racing modelled host overwrites, the
+       fence, uncorrectable reads, erase failures, poll backoff, reset
+   * - write path (top level)
+     - write basics, sequential fill to 128-bit descriptors, read after write
+       under random traffic, the straddle with offset sum m, runs of 256, plain
+       cm0, a descriptor that outgrows its class while lookups wait, heap
+       exhausted, memory errors, program and erase failures, the reserve, reset
+       in mid-traffic, clock enables at 5% mixed load; the three invariants
+       after every write test
+   * - GC at the top level, scrub, recovery
+     - not covered yet; the design review rows name their planned tests
    * - GC erase fence (R2, planned)
      - tag 1 writes X, tag 2 looks X up behind tag 1's marker and tag 0 writes
        Y; the batch closes and X is programmed; a scrub copies X and aborts
@@ -119,10 +162,10 @@ plan.
        LU; both OOB records have count 1 and offset 0, and their end offsets
        (1,000 and 4,096) tell them apart. Scrub and GC must rewrite the first
        at 1,000 bytes, packed with others.
-   * - heap space moving between size classes (R6, planned)
-     - on a 1 MiB heap, 120 LBs made fully page-mapped and then scrubbed back
-       to block form, then first writes to 2,000 new LBs; every write must
-       succeed from split 8 KiB blocks, and freed buddies must merge back.
+   * - heap space moving between size classes (R6)
+     - ``make test-heap`` (split) frees 8 KiB blocks and then allocates 2,000
+       blocks of 64 B once the bump region is used up; none is refused. The
+       top-level sequence through scrub is planned.
 
 Cover points
 ------------

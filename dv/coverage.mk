@@ -39,8 +39,8 @@ coverage-run: coverage-build
 	  grep -v '^#' dv/regs/tests.list | while read -r test seed; do \
 	    echo "regs_$${test}_$$seed $(COV_DIR)/regs/obj/regs_sim +test=$$test +seed=$$seed"; \
 	  done; \
-	  grep -v '^#' dv/fe/tests.list | while read -r path test seed; do \
-	    echo "fe$${path}_$${test}_$$seed $(COV_DIR)/fe/obj$$path/fe_sim +test=$$test +seed=$$seed"; \
+	  grep -v '^#' dv/fe/tests.list | while read -r test seed; do \
+	    echo "fe_$${test}_$$seed $(COV_DIR)/fe/obj/fe_sim +test=$$test +seed=$$seed"; \
 	  done; \
 	  grep -v '^#' dv/cache/tests.list | while read -r test seed; do \
 	    echo "cache_$${test}_$$seed $(COV_DIR)/cache/obj/simv $$test $$seed"; \

@@ -22,6 +22,15 @@
 #define THB_REG_STATUS              0x00Cu
 #define THB_STATUS_ONLINE_SHIFT     0u
 #define THB_STATUS_ONLINE_MASK      0x00000001u
+#define THB_STATUS_FORMAT_BUSY_SHIFT 1u
+#define THB_STATUS_FORMAT_BUSY_MASK 0x00000002u
+#define THB_STATUS_HOST_STALL_SHIFT 2u
+#define THB_STATUS_HOST_STALL_MASK  0x00000004u
+
+/* Commands, write-only; refused while CTRL.ENABLE is 1 or a format runs */
+#define THB_REG_CMD                 0x018u
+#define THB_CMD_FORMAT_SHIFT        0u
+#define THB_CMD_FORMAT_MASK         0x00000001u
 
 /* Interrupts, same bits in both registers */
 #define THB_REG_IRQ_STATUS          0x010u
@@ -36,7 +45,15 @@
 #define THB_IRQ_DIRTY_LOSS_MASK     0x00000008u
 #define THB_IRQ_ECC_CORR_SHIFT      4u
 #define THB_IRQ_ECC_CORR_MASK       0x00000010u
-#define THB_IRQ_ALL_MASK            0x0000001fu
+#define THB_IRQ_HEAP_ERR_SHIFT      5u
+#define THB_IRQ_HEAP_ERR_MASK       0x00000020u
+#define THB_IRQ_FLASH_ERR_SHIFT     6u
+#define THB_IRQ_FLASH_ERR_MASK      0x00000040u
+#define THB_IRQ_RESERVE_SHIFT       7u
+#define THB_IRQ_RESERVE_MASK        0x00000080u
+#define THB_IRQ_FORMAT_DONE_SHIFT   8u
+#define THB_IRQ_FORMAT_DONE_MASK    0x00000100u
+#define THB_IRQ_ALL_MASK            0x000001ffu
 
 /* Configuration, writable only while CTRL.ENABLE is 0 */
 #define THB_REG_DIR_BASE_LO         0x040u
@@ -51,12 +68,32 @@
 #define THB_REG_CKPT_BASE_HI        0x064u
 #define THB_REG_LB_COUNT            0x068u
 #define THB_REG_PB_COUNT            0x06Cu
+#define THB_REG_HEAP_META_BASE_LO   0x070u
+#define THB_REG_HEAP_META_BASE_HI   0x074u
+#define THB_REG_GC_THRESHOLD        0x078u
+#define THB_REG_RESERVE             0x07Cu
+#define THB_REG_BATCH_TIMEOUT       0x080u
+#define THB_REG_TS_PRESCALE         0x084u
 #define THB_ADDR_HI_SHIFT           0u
 #define THB_ADDR_HI_MASK            0x000000ffu
 #define THB_LB_COUNT_SHIFT          0u
 #define THB_LB_COUNT_MASK           0x3fffffffu
 #define THB_PB_COUNT_SHIFT          0u
 #define THB_PB_COUNT_MASK           0x3fffffffu
+#define THB_GC_THRESHOLD_SHIFT      0u
+#define THB_GC_THRESHOLD_MASK       0x3fffffffu
+#define THB_RESERVE_SHIFT           0u
+#define THB_RESERVE_MASK            0x3fffffffu
+#define THB_BATCH_TIMEOUT_SHIFT     0u
+#define THB_BATCH_TIMEOUT_MASK      0x0000ffffu
+#define THB_BATCH_TIMEOUT_RESET     0x00000100u
+#define THB_TS_PRESCALE_SHIFT       0u
+#define THB_TS_PRESCALE_MASK        0x0000ffffu
+
+/* Free pool */
+#define THB_REG_FREE_PBS            0x088u
+#define THB_FREE_PBS_SHIFT          0u
+#define THB_FREE_PBS_MASK           0x3fffffffu
 
 /* Event counters */
 #define THB_REG_CYCLES              0x100u
@@ -72,6 +109,12 @@
 #define THB_REG_ECC_UNCORR          0x128u
 #define THB_REG_AXI_ERR             0x12Cu
 #define THB_REG_DIRTY_LOSS          0x130u
+#define THB_REG_WRITES              0x134u
+#define THB_REG_HEAP_EXHAUSTED      0x138u
+#define THB_REG_BAD_BLOCKS          0x13Cu
+#define THB_REG_UNKNOWN_CPL         0x140u
+#define THB_REG_RESERVE_STALLS      0x144u
+#define THB_REG_FORMATS             0x148u
 
 /* Activity counters, one per clock enable */
 #define THB_REG_ACTIVE_BASE         0x180u
@@ -89,5 +132,74 @@
 #define THB_ACTIVE_CKPT             10u
 #define THB_ACTIVE_FLASH            11u
 #define THB_NUM_ACTIVE              12u
+
+/* Access types */
+#define THB_ACCESS_RO               0u /* read-only */
+#define THB_ACCESS_RW               1u /* read and write */
+#define THB_ACCESS_RW_L             2u /* writable only while CTRL.ENABLE is 0 */
+#define THB_ACCESS_W1C              3u /* write one to clear */
+#define THB_ACCESS_RO_WC            4u /* counter, a write restarts it */
+#define THB_ACCESS_WO               5u /* command, reads 0 */
+
+/* Every register as X(name, offset, access, reset value, value bits) */
+#define THB_REG_MAP(X)                                                          \
+  X(ID, THB_REG_ID, THB_ACCESS_RO, THB_ID_VALUE, 0xffffffffu)                   \
+  X(VERSION, THB_REG_VERSION, THB_ACCESS_RO, THB_VERSION_VALUE, 0xffffffffu)    \
+  X(CTRL, THB_REG_CTRL, THB_ACCESS_RW, 0u, THB_CTRL_ENABLE_MASK)                \
+  X(STATUS, THB_REG_STATUS, THB_ACCESS_RO, 0u, 0x00000007u)                     \
+  X(IRQ_STATUS, THB_REG_IRQ_STATUS, THB_ACCESS_W1C, 0u, THB_IRQ_ALL_MASK)       \
+  X(IRQ_ENABLE, THB_REG_IRQ_ENABLE, THB_ACCESS_RW, 0u, THB_IRQ_ALL_MASK)        \
+  X(CMD, THB_REG_CMD, THB_ACCESS_WO, 0u, 0u)                                    \
+  X(DIR_BASE_LO, THB_REG_DIR_BASE_LO, THB_ACCESS_RW_L, 0u, 0xffffffffu)         \
+  X(DIR_BASE_HI, THB_REG_DIR_BASE_HI, THB_ACCESS_RW_L, 0u, THB_ADDR_HI_MASK)    \
+  X(HEAP_BASE_LO, THB_REG_HEAP_BASE_LO, THB_ACCESS_RW_L, 0u, 0xffffffffu)       \
+  X(HEAP_BASE_HI, THB_REG_HEAP_BASE_HI, THB_ACCESS_RW_L, 0u, THB_ADDR_HI_MASK)  \
+  X(HEAP_SIZE_LO, THB_REG_HEAP_SIZE_LO, THB_ACCESS_RW_L, 0u, 0xffffffffu)       \
+  X(HEAP_SIZE_HI, THB_REG_HEAP_SIZE_HI, THB_ACCESS_RW_L, 0u, THB_ADDR_HI_MASK)  \
+  X(BLOCK_BASE_LO, THB_REG_BLOCK_BASE_LO, THB_ACCESS_RW_L, 0u, 0xffffffffu)     \
+  X(BLOCK_BASE_HI, THB_REG_BLOCK_BASE_HI, THB_ACCESS_RW_L, 0u, THB_ADDR_HI_MASK) \
+  X(CKPT_BASE_LO, THB_REG_CKPT_BASE_LO, THB_ACCESS_RW_L, 0u, 0xffffffffu)       \
+  X(CKPT_BASE_HI, THB_REG_CKPT_BASE_HI, THB_ACCESS_RW_L, 0u, THB_ADDR_HI_MASK)  \
+  X(LB_COUNT, THB_REG_LB_COUNT, THB_ACCESS_RW_L, 0u, THB_LB_COUNT_MASK)         \
+  X(PB_COUNT, THB_REG_PB_COUNT, THB_ACCESS_RW_L, 0u, THB_PB_COUNT_MASK)         \
+  X(HEAP_META_BASE_LO, THB_REG_HEAP_META_BASE_LO, THB_ACCESS_RW_L, 0u, 0xffffffffu) \
+  X(HEAP_META_BASE_HI, THB_REG_HEAP_META_BASE_HI, THB_ACCESS_RW_L, 0u, THB_ADDR_HI_MASK) \
+  X(GC_THRESHOLD, THB_REG_GC_THRESHOLD, THB_ACCESS_RW_L, 0u, THB_GC_THRESHOLD_MASK) \
+  X(RESERVE, THB_REG_RESERVE, THB_ACCESS_RW_L, 0u, THB_RESERVE_MASK)            \
+  X(BATCH_TIMEOUT, THB_REG_BATCH_TIMEOUT, THB_ACCESS_RW_L, THB_BATCH_TIMEOUT_RESET, \
+    THB_BATCH_TIMEOUT_MASK)                                                     \
+  X(TS_PRESCALE, THB_REG_TS_PRESCALE, THB_ACCESS_RW_L, 0u, THB_TS_PRESCALE_MASK) \
+  X(FREE_PBS, THB_REG_FREE_PBS, THB_ACCESS_RO, 0u, THB_FREE_PBS_MASK)           \
+  X(CYCLES, THB_REG_CYCLES, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                  \
+  X(LOOKUPS, THB_REG_LOOKUPS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                \
+  X(ERR_RSP, THB_REG_ERR_RSP, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                \
+  X(BAD_SIZE, THB_REG_BAD_SIZE, THB_ACCESS_RO_WC, 0u, 0xffffffffu)              \
+  X(BAD_RELEASE, THB_REG_BAD_RELEASE, THB_ACCESS_RO_WC, 0u, 0xffffffffu)        \
+  X(DESC_ERR, THB_REG_DESC_ERR, THB_ACCESS_RO_WC, 0u, 0xffffffffu)              \
+  X(MEM_ERR, THB_REG_MEM_ERR, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                \
+  X(CACHE_HIT, THB_REG_CACHE_HIT, THB_ACCESS_RO_WC, 0u, 0xffffffffu)            \
+  X(CACHE_MISS, THB_REG_CACHE_MISS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)          \
+  X(ECC_CORR, THB_REG_ECC_CORR, THB_ACCESS_RO_WC, 0u, 0xffffffffu)              \
+  X(ECC_UNCORR, THB_REG_ECC_UNCORR, THB_ACCESS_RO_WC, 0u, 0xffffffffu)          \
+  X(AXI_ERR, THB_REG_AXI_ERR, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                \
+  X(DIRTY_LOSS, THB_REG_DIRTY_LOSS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)          \
+  X(WRITES, THB_REG_WRITES, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                  \
+  X(HEAP_EXHAUSTED, THB_REG_HEAP_EXHAUSTED, THB_ACCESS_RO_WC, 0u, 0xffffffffu)  \
+  X(BAD_BLOCKS, THB_REG_BAD_BLOCKS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)          \
+  X(UNKNOWN_CPL, THB_REG_UNKNOWN_CPL, THB_ACCESS_RO_WC, 0u, 0xffffffffu)        \
+  X(RESERVE_STALLS, THB_REG_RESERVE_STALLS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)  \
+  X(FORMATS, THB_REG_FORMATS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                \
+  X(ACTIVE_FE, THB_REG_ACTIVE(THB_ACTIVE_FE), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
+  X(ACTIVE_LOOKUP, THB_REG_ACTIVE(THB_ACTIVE_LOOKUP), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
+  X(ACTIVE_CACHE, THB_REG_ACTIVE(THB_ACTIVE_CACHE), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
+  X(ACTIVE_AXI, THB_REG_ACTIVE(THB_ACTIVE_AXI), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
+  X(ACTIVE_UPDATE, THB_REG_ACTIVE(THB_ACTIVE_UPDATE), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
+  X(ACTIVE_HEAP, THB_REG_ACTIVE(THB_ACTIVE_HEAP), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
+  X(ACTIVE_PACKER, THB_REG_ACTIVE(THB_ACTIVE_PACKER), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
+  X(ACTIVE_BLOCK, THB_REG_ACTIVE(THB_ACTIVE_BLOCK), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
+  X(ACTIVE_GC, THB_REG_ACTIVE(THB_ACTIVE_GC), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
+  X(ACTIVE_SCRUB, THB_REG_ACTIVE(THB_ACTIVE_SCRUB), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
+  X(ACTIVE_CKPT, THB_REG_ACTIVE(THB_ACTIVE_CKPT), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
+  X(ACTIVE_FLASH, THB_REG_ACTIVE(THB_ACTIVE_FLASH), THB_ACCESS_RO_WC, 0u, 0xffffffffu)
 
 #endif /* THB_REGS_H */

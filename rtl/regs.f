@@ -1,1 +1,2 @@
+rtl/regs/thb_timers.sv
 rtl/regs/thb_regs.sv

@@ -277,6 +277,8 @@ void BlocksBench::drive_inputs() {
     if (want_grant_[stream] && !in_reset_) top.pb_req_valid_i |= 1u << stream;
   }
   top.victim_req_valid_i = want_victim_ && !in_reset_;
+  top.pgs_req_valid_i = want_pgs_ && !in_reset_;
+  top.pgs_req_pbn_i = pgs_pbn_;
   top.harness_valid_i = harness_valid_ && !in_reset_;
   top.harness_op_i = harness_op_;
   top.harness_line_i = 0;
@@ -391,6 +393,49 @@ void BlocksBench::sample_outputs() {
     if (want_victim_) take_victim();
     last_progress_ = cycle_;
   }
+  if (top.pgs_req_ready_o) {
+    check(top.pgs_req_valid_i, "curpgs ready without a request");
+    check(!top.pgs_rsp_valid_o, "curpgs answer in the cycle its request is taken");
+    if (want_pgs_) {
+      // Taken now: every operation the table took is in, the queued ones are not
+      uint32_t expected = model_.pbs[pgs_pbn_].curpgs;
+      pgs_exact_ = true;
+      for (unsigned source = 0; source < kSources; ++source) {
+        for (size_t index = 0; index < queues_[source].size(); ++index) {
+          const Op& op = queues_[source][index];
+          if (op.pbn != pgs_pbn_) continue;
+          if (op.op == kProgrammed) {
+            expected -= op.count;
+          } else if (op.op == kInvalidate) {
+            expected += op.count;
+          } else if (op.op != kCommitted) {
+            pgs_exact_ = false;
+          }
+        }
+      }
+      pgs_expected_ = expected & kCountMask;
+      want_pgs_ = false;
+      pgs_taken_ = true;
+      pgs_taken_cycle_ = cycle_;
+    }
+  }
+  if (top.pgs_rsp_valid_o) {
+    check(pgs_taken_, "curpgs answer without a request");
+    if (pgs_taken_) {
+      check(cycle_ > pgs_taken_cycle_, "curpgs answer not after its request");
+      check(!pgs_exact_ || top.pgs_rsp_curpgs_o == pgs_expected_,
+            "curpgs of PB " + std::to_string(pgs_pbn_) + " answered " + std::to_string(top.pgs_rsp_curpgs_o) +
+                ", expected " + std::to_string(pgs_expected_));
+      last_pgs_ = top.pgs_rsp_curpgs_o;
+      pgs_latency = cycle_ - pgs_start_;
+      ++pgs_answers;
+      pgs_taken_ = false;
+    }
+    last_progress_ = cycle_;
+  }
+  if (cycle_ == last_op_taken_cycle + 2 && ops_taken != 0) {
+    check(!top.blk_idle_o, "idle two cycles after an operation was taken");
+  }
   if (top.harness_valid_i && top.harness_ready_o) harness_valid_ = false;
   if (top.harness_rsp_valid_o) {
     harness_done_ = true;
@@ -476,8 +521,9 @@ void BlocksBench::quiesce(uint64_t limit) {
   unsigned quiet = 0;
   const bool done = run_until(
       [&] {
-        const bool idle = sources_idle() && !want_victim_ && !harness_valid_;
-        quiet = (idle && !top_->blk_clk_en_o) ? quiet + 1 : 0;
+        const bool idle = sources_idle() && !want_victim_ && !harness_valid_ && !pgs_open();
+        // A slot waiting for its read keeps the clock off, so idle_o decides
+        quiet = (idle && !top_->blk_clk_en_o && top_->blk_idle_o) ? quiet + 1 : 0;
         return quiet >= kQuietCycles;
       },
       limit);
@@ -485,6 +531,21 @@ void BlocksBench::quiesce(uint64_t limit) {
     fail("table did not go idle");
     throw BenchAbort();
   }
+}
+
+void BlocksBench::request_pgs(uint32_t pbn) {
+  want_pgs_ = true;
+  pgs_pbn_ = pbn;
+  pgs_start_ = cycle_;
+}
+
+uint32_t BlocksBench::pgs(uint32_t pbn) {
+  request_pgs(pbn);
+  if (!run_until([&] { return !pgs_open(); }, 100000)) {
+    fail("no curpgs answer");
+    throw BenchAbort();
+  }
+  return last_pgs_;
 }
 
 uint32_t BlocksBench::grant(unsigned stream) {

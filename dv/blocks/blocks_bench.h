@@ -123,8 +123,9 @@ class BlocksBench {
   void drop_queues();
   void format(uint32_t count, const std::set<uint32_t>& bad = {});
 
-  // Everything queued applied, no victim or harness request open, and the
-  // enable low for a while (grant requests may still wait at the reserve)
+  // Everything queued applied, no victim, poll or harness request open, and
+  // the table idle with its enable low for a while (grant requests may still
+  // wait at the reserve)
   void quiesce(uint64_t limit = 400000);
 
   // Free PBs and victims
@@ -134,6 +135,14 @@ class BlocksBench {
   void request_victim(bool exact);
   bool victim_open() const { return want_victim_; }
   Victim victim(bool exact = true);  // waits for it
+
+  // curpgs polls. The answer must match the model less the count operations
+  // on that PB still queued when the request is taken.
+  void request_pgs(uint32_t pbn);
+  bool pgs_open() const { return want_pgs_ || pgs_taken_; }
+  uint32_t pgs(uint32_t pbn);  // waits for the answer
+  uint64_t pgs_answers = 0;
+  uint64_t pgs_latency = 0;  // of the last answer, from the request
   std::function<void(unsigned stream, uint32_t pbn)> on_grant;
 
   // A grant of a PB whose bad mark was queued while it was free is taken as
@@ -211,6 +220,14 @@ class BlocksBench {
   bool victim_done_ = false;
   uint32_t last_grant_ = 0;
   bool grant_done_ = false;
+  bool want_pgs_ = false;
+  bool pgs_taken_ = false;
+  uint32_t pgs_pbn_ = 0;
+  uint32_t pgs_expected_ = 0;
+  bool pgs_exact_ = true;
+  uint64_t pgs_start_ = 0;
+  uint64_t pgs_taken_cycle_ = 0;
+  uint32_t last_pgs_ = 0;
 
   bool harness_valid_ = false;
   unsigned harness_op_ = 0;

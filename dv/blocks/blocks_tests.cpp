@@ -414,9 +414,9 @@ int test_bad(int argc, char** argv, uint64_t seed) {
   bench.quiesce();
   bench.check(bench.top().free_count_o == 0, "free count not 0 with every good PB granted");
 
-  // Bad on a bad PB changes nothing but is still reported
+  // Bad on a bad PB changes nothing and is not reported again
   bench.push(kSrcGc, kBad, 3);
-  ++bad_ops;
+  bench.push(kSrcGc, kBad, open);
   bench.quiesce();
   bench.check(bench.bad_block_events == bad_ops, "bad_block events " + std::to_string(bench.bad_block_events) +
                                                      ", expected " + std::to_string(bad_ops));
@@ -704,7 +704,104 @@ int test_perf(int argc, char** argv, uint64_t seed) {
   bench.check(hit_latency <= 16, "victim latency above 16 cycles on a hit");
   bench.check(spread >= 0.4, "fewer than 0.4 operations per cycle on cached PBs");
   bench.check(one_pb >= 0.25, "fewer than 0.25 operations per cycle on one PB");
-  bench.check(enable <= 0.15, "clock enable above 15% at one operation per 200 cycles");
+  bench.check(enable <= 0.10, "clock enable above 10% at one operation per 200 cycles");
+  bench.check_dram();
+  return bench.finish();
+}
+
+// The packer closes a PB after it marked it bad: the PB stays bad, and each
+// PB is reported bad once
+int test_close_bad(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("close_bad", options_for(seed, 32), argc, argv);
+  bench.format(32);
+  bench.quiesce();
+  std::vector<uint32_t> marked;
+  for (unsigned round = 0; round < 6; ++round) {
+    const uint32_t pbn = bench.grant(kHost);
+    program(bench, pbn, 1 + bench.below(200));
+    bench.push(kSrcPacker, kBad, pbn);
+    if (round % 2 == 0) bench.run(bench.below(40));
+    bench.push(kSrcPacker, kClose, pbn);
+    if (round % 3 == 0) bench.push(kSrcGc, kBad, pbn);
+    marked.push_back(pbn);
+  }
+  bench.quiesce();
+  for (const uint32_t pbn : marked) {
+    bench.check(bench.model().pbs[pbn].state == kBadPb, "PB " + std::to_string(pbn) + " not bad after its close");
+  }
+  bench.check(bench.bad_block_events == marked.size(), "bad_block events " + std::to_string(bench.bad_block_events) +
+                                                          ", expected " + std::to_string(marked.size()));
+  const BlocksBench::Victim victim = bench.victim(true);
+  bench.check(!victim.found, "a bad PB became a victim");
+  bench.check_status();
+  bench.check_dram();
+  return bench.finish();
+}
+
+// curpgs polls on open, listed and victim PBs while counts flow from every
+// source, on cached and missed entries, and through a failed read
+int test_pgs(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("pgs", options_for(seed, 256), argc, argv);
+  bench.format(256);
+  bench.quiesce();
+
+  std::vector<uint32_t> pbs;
+  for (unsigned index = 0; index < 6; ++index) pbs.push_back(make_listed(bench, kHost, 3000, 2000 + index));
+  const uint32_t open = bench.grant(kScrub);
+  program(bench, open, 500);
+  pbs.push_back(open);
+  bench.quiesce();
+  for (const uint32_t pbn : pbs) {
+    bench.check(bench.pgs(pbn) == bench.model().pbs[pbn].curpgs, "quiet curpgs of PB " + std::to_string(pbn));
+  }
+
+  // Polls among invalidations and programs on the same PBs
+  for (unsigned round = 0; round < 300; ++round) {
+    const uint32_t target = pbs[bench.below(pbs.size())];
+    const unsigned burst = bench.below(6);
+    for (unsigned index = 0; index < burst; ++index) {
+      const uint32_t pbn = bench.chance(0.7) ? target : pbs[bench.below(pbs.size())];
+      if (pbn == open && bench.chance(0.5)) {
+        bench.push(kSrcPacker, kProgrammed, pbn, 1 + bench.below(8));
+      } else if (bench.model().pbs[pbn].curpgs > 10) {
+        bench.push(bench.chance(0.5) ? kSrcUpdate : kSrcGc, kInvalidate, pbn, 1 + bench.below(4));
+      }
+    }
+    bench.request_pgs(target);
+    bench.run(bench.below(30));
+    if (!bench.run_until([&] { return !bench.pgs_open(); }, 100000)) {
+      bench.fail("no curpgs answer");
+      return bench.finish();
+    }
+  }
+  bench.quiesce();
+
+  // A victim polled down to 0 as GC does
+  const BlocksBench::Victim victim = bench.victim(true);
+  bench.check(victim.found, "no victim");
+  uint32_t left = bench.model().pbs[victim.pbn].curpgs;
+  while (left != 0) {
+    const uint32_t chunk = std::min<uint32_t>(left, 1 + bench.below(300));
+    bench.push(kSrcUpdate, kInvalidate, victim.pbn, chunk);
+    left -= chunk;
+    bench.run(bench.below(20));
+    bench.pgs(victim.pbn);
+  }
+  bench.check(bench.pgs(victim.pbn) == 0, "victim curpgs not 0 after its last invalidation");
+
+  // Missed entry, then a failed read that is sent again
+  bench.quiesce();
+  bench.flush();
+  bench.invalidate_cache();
+  bench.check(bench.pgs(pbs[1]) == bench.model().pbs[pbs[1]].curpgs, "curpgs after a miss");
+  bench.flush();
+  bench.invalidate_cache();
+  bench.dram().inject_error(bench.entry_addr(pbs[2]), AxiDram::kSlvErr, AxiDram::kRead, 1);
+  const uint64_t errors_before = bench.mem_err_events;
+  bench.check(bench.pgs(pbs[2]) == bench.model().pbs[pbs[2]].curpgs, "curpgs after a failed read");
+  bench.check(bench.mem_err_events == errors_before + 1, "failed curpgs read not reported");
+  bench.check(bench.pgs_answers > 300, "too few curpgs answers");
+  bench.quiesce();
   bench.check_dram();
   return bench.finish();
 }
@@ -722,6 +819,7 @@ int main(int argc, char** argv) {
       {"format", test_format}, {"random", test_random}, {"moves", test_moves}, {"miss", test_miss},     {"dr7", test_dr7},
       {"dr4", test_dr4},       {"reserve", test_reserve}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
       {"recycle", test_recycle}, {"reset", test_reset},   {"mem_err", test_mem_err}, {"perf", test_perf},
+      {"close_bad", test_close_bad}, {"pgs", test_pgs},
   };
   const auto found = tests.find(test);
   if (found == tests.end()) {

@@ -34,6 +34,11 @@ module tb_blocks_top
     output logic [PbLuCountW-1:0] victim_curpgs_o,
     output logic [PbLuCountW-1:0] victim_maxpgs_o,
     output logic [   SerialW-1:0] victim_serial_o,
+    input  logic                  pgs_req_valid_i,
+    output logic                  pgs_req_ready_o,
+    input  logic [      PbnW-1:0] pgs_req_pbn_i,
+    output logic                  pgs_rsp_valid_o,
+    output logic [PbLuCountW-1:0] pgs_rsp_curpgs_o,
 
     output logic [PbnW-1:0] free_count_o,
     output logic            gc_needed_o,
@@ -43,6 +48,7 @@ module tb_blocks_top
     output logic            event_mem_err_o,
     output logic            event_other_o,
     output logic            blk_clk_en_o,
+    output logic            blk_idle_o,
     output logic            cache_mem_err_o,
     output logic            blk_req_valid_o,
     output logic            blk_req_ready_o,
@@ -163,6 +169,11 @@ module tb_blocks_top
       .victim_rsp_valid_o(victim_rsp_valid_o),
       .victim_found_o    (victim_found_o),
       .victim_o          (victim),
+      .pgs_req_valid_i   (pgs_req_valid_i),
+      .pgs_req_ready_o   (pgs_req_ready_o),
+      .pgs_req_pbn_i     (pgs_req_pbn_i),
+      .pgs_rsp_valid_o   (pgs_rsp_valid_o),
+      .pgs_rsp_curpgs_o  (pgs_rsp_curpgs_o),
       .free_count_o      (free_count_o),
       .gc_needed_o       (gc_needed_o),
       .host_stall_o      (host_stall_o),
@@ -172,6 +183,7 @@ module tb_blocks_top
       .cache_rsp_valid_i (rsp_valid[ClientBlock]),
       .cache_rsp_i       (cache_rsp),
       .events_o          (blk_events),
+      .idle_o            (blk_idle_o),
       .clk_en_o          (blk_clk_en_o)
   );
 

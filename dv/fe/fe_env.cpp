@@ -20,6 +20,11 @@ namespace {
 // exclusive request later than its transfer when other operations queue.
 constexpr uint64_t kExclSlack = 16;
 
+// A waiting exclusive is granted within this many cycles of the latest of its
+// start of waiting, the last unlock on its LB and the last exclusive release
+// on its LB
+constexpr uint64_t kExclGrantBound = 16;
+
 // Granted lookups leave round-robin over 80 ids, so one granted earlier goes
 // out within this many lookup transfers
 constexpr uint64_t kIssueBound = 82;
@@ -88,7 +93,6 @@ Env::Env(int argc, char** argv, uint64_t seed, const Knobs& k) : knobs(k), rng(s
   top_->rst_ni = 1;
   Apply();
   top_->eval();
-  write_path_ = top_->write_path_en_o != 0;
 }
 
 Env::~Env() {
@@ -114,6 +118,16 @@ void Env::Trace(Ev kind, int id, int cls) {
            cls);
   }
   if (trace_on_) trace_.push_back({cycle_, kind, id, cls});
+}
+
+int64_t Env::FindLast(Ev kind, int id, uint64_t after, uint64_t before, int cls) const {
+  int64_t last = -1;
+  for (const TraceEntry& e : trace_) {
+    if (e.cycle >= after && e.cycle <= before && e.kind == kind && (id < 0 || e.id == id) && e.cls == cls) {
+      last = static_cast<int64_t>(e.cycle);
+    }
+  }
+  return last;
 }
 
 int64_t Env::Find(Ev kind, int id, uint64_t after, int cls) const {
@@ -653,6 +667,7 @@ void Env::ClearModel() {
   markers_.clear();
   waiting_lookups_.clear();
   excls_.clear();
+  lb_last_free_.clear();
   fifo_obligations_.clear();
   expect_exact_.clear();
   expect_bad_size_.clear();
@@ -924,7 +939,7 @@ void Env::OnRspFire() {
   rec.state = TagState::kDone;
   rec.rsp_cycle = t;
   if (rec.translated) expect_exact_[t + 1] |= 1u;
-  if (!rec.translated && (r.status == kRspErrRange || r.status == kRspErrWrite)) expect_exact_[t + 1] |= 2u;
+  if (!rec.translated && r.status == kRspErrRange) expect_exact_[t + 1] |= 2u;
 
   if (knobs.auto_release && !release_scheduled_[tag]) {
     releases_.push_back({tag, t + static_cast<uint64_t>(rng.Range(1, knobs.rel_delay_max))});
@@ -1019,6 +1034,13 @@ void Env::CheckLookupIssue() {
       break;
     }
   }
+  // A waiting or held exclusive parks background lookups arriving after it
+  for (const Excl& e : excls_) {
+    if (e.lbn == lbn && e.entered && e.enter_cycle + kExclSlack <= b.accept_cycle) {
+      Fail(Fmt("background id %d granted past the exclusive on LB %u waiting since cycle %llu", id, lbn,
+               static_cast<unsigned long long>(e.enter_cycle)));
+    }
+  }
   for (const Excl& e : excls_) {
     if (!e.held && e.lbn == lbn) {
       ++cov_.bg_past_waiting_excl;
@@ -1060,6 +1082,17 @@ void Env::OnExclGnt() {
     if (x.held && x.lbn == lbn) Fail(Fmt("second exclusive granted on LB %u", lbn));
   }
   if (t < e->accept_cycle + 1) Fail("excl_gnt_o in the cycle of its request");
+
+  // A waiting exclusive is granted soon after the last unlock or release on its LB
+  if (e->entered) {
+    const auto unlock = lb_last_free_.find(lbn);
+    const uint64_t from = std::max(e->enter_cycle, unlock == lb_last_free_.end() ? 0 : unlock->second);
+    cov_.excl_gnt_delay_max = std::max(cov_.excl_gnt_delay_max, t - from);
+    if (t > from + kExclGrantBound) {
+      Fail(Fmt("exclusive on LB %u granted %llu cycles after it waited and the last unlock or release on its LB", lbn,
+               static_cast<unsigned long long>(t - from)));
+    }
+  }
 
   if (!e->entered) {
     e->entered = true;
@@ -1165,12 +1198,6 @@ void Env::OnRequest() {
     ++cov_.err_range;
     return;
   }
-  if (write && !write_path_) {
-    rec.state = TagState::kRspPending;
-    rec.expect = {kRspErrWrite, 0, 0};
-    ++cov_.err_write;
-    return;
-  }
   const uint32_t lbn = LbnOf(lpn);
   if (!write) {
     rec.state = TagState::kLookupQueued;
@@ -1218,10 +1245,12 @@ void Env::OnUnlock() {
     if (rec.state == TagState::kLookupIssued) {
       rec.state = rec.rsp_early ? TagState::kRspPending : TagState::kLookupUnlocked;
       rec.unlock_cycle = cycle_;
+      lb_last_free_[LbnOf(rec.lpn)] = cycle_;
     }
   } else {
     BgRec& b = bgs_[id];
     if (b.state == BgState::kIssued) {
+      lb_last_free_[LbnOf(b.lpn)] = cycle_;
       b.state = b.rsp_early ? BgState::kRspPending : BgState::kUnlocked;
       b.unlock_cycle = cycle_;
     }
@@ -1317,6 +1346,7 @@ void Env::OnExclRel() {
   const uint32_t lbn = in_.excl_rel_lbn;
   Trace(Ev::kExclRel, static_cast<int>(lbn));
   bool found = false;
+  lb_last_free_[lbn] = cycle_;
   for (size_t i = 0; i < excls_.size(); ++i) {
     if (excls_[i].held && excls_[i].lbn == lbn) {
       excls_.erase(excls_.begin() + static_cast<long>(i));
@@ -1498,18 +1528,18 @@ void Env::PrintCoverage() const {
   const Coverage& c = cov_;
   printf("  lookups %llu writes %llu commits %llu bg %llu\n", (unsigned long long)c.lookups,
          (unsigned long long)c.writes, (unsigned long long)c.commits, (unsigned long long)c.bg_lookups);
-  printf("  errors: tag %llu range %llu write %llu bad_size %llu bad_release %llu same-cycle release %llu\n",
-         (unsigned long long)c.err_tag, (unsigned long long)c.err_range, (unsigned long long)c.err_write,
+  printf("  errors: tag %llu range %llu bad_size %llu bad_release %llu same-cycle release %llu\n",
+         (unsigned long long)c.err_tag, (unsigned long long)c.err_range,
          (unsigned long long)c.bad_size, (unsigned long long)c.bad_release,
          (unsigned long long)c.same_cycle_release);
   printf("  lock: waited behind marker %llu, exclusive grants %llu (with markers %llu, handover %llu), "
          "bg past marker %llu, bg past waiting exclusive %llu, held rewrites %llu, held for a lookup %llu, "
-         "excl ready low %llu\n",
+         "excl ready low %llu, longest grant after the last unlock %llu\n",
          (unsigned long long)c.waited_behind_marker, (unsigned long long)c.excl_grants,
          (unsigned long long)c.excl_with_markers, (unsigned long long)c.excl_handover,
          (unsigned long long)c.bg_past_marker, (unsigned long long)c.bg_past_waiting_excl,
          (unsigned long long)c.held_rewrites, (unsigned long long)c.held_for_lookup,
-         (unsigned long long)c.excl_ready_low);
+         (unsigned long long)c.excl_ready_low, (unsigned long long)c.excl_gnt_delay_max);
   printf("  packer: closes full %llu flush %llu timeout %llu, flush cycles %llu; resets %llu; clk_en %llu of %llu\n",
          (unsigned long long)c.full_closes, (unsigned long long)c.flush_closes,
          (unsigned long long)c.timeout_closes, (unsigned long long)c.flush_cycles, (unsigned long long)c.resets,

@@ -223,7 +223,6 @@ struct Coverage {
   uint64_t commits = 0;
   uint64_t err_tag = 0;
   uint64_t err_range = 0;
-  uint64_t err_write = 0;
   uint64_t bad_size = 0;
   uint64_t bad_release = 0;
   uint64_t same_cycle_release = 0;
@@ -231,6 +230,7 @@ struct Coverage {
   uint64_t excl_grants = 0;
   uint64_t excl_with_markers = 0;
   uint64_t excl_handover = 0;
+  uint64_t excl_gnt_delay_max = 0;
   uint64_t bg_lookups = 0;
   uint64_t bg_past_marker = 0;
   uint64_t bg_past_waiting_excl = 0;
@@ -272,12 +272,12 @@ class Env {
   int errors() const { return errors_; }
   bool fatal() const { return fatal_; }
   uint64_t cycle() const { return cycle_; }
-  bool write_path() const { return write_path_; }
   const Coverage& cov() const { return cov_; }
   const TagRec& tag(int t) const { return tags_[t]; }
   const BgRec& bg(int id) const { return bgs_[id]; }
   bool Quiet() const;
   int64_t Find(Ev kind, int id, uint64_t after, int cls = 0) const;
+  int64_t FindLast(Ev kind, int id, uint64_t after, uint64_t before, int cls = 0) const;
   void SetTrace(bool on) { trace_on_ = on; }
   void PrintCoverage() const;
 
@@ -381,7 +381,6 @@ class Env {
   uint64_t reset_end_cycle_ = 0;
   bool enable_ = true;
   bool enable_prev_ = true;
-  bool write_path_ = true;
   int errors_ = 0;
   bool fatal_ = false;
   uint64_t last_progress_ = 0;
@@ -396,6 +395,7 @@ class Env {
   BgRec bgs_[kNumBgIds];
   std::map<uint64_t, Marker> markers_;        // by arrival sequence
   std::map<uint64_t, int> waiting_lookups_;   // host lookups not yet issued
+  std::map<uint32_t, uint64_t> lb_last_free_;  // LBN -> last unlock or exclusive release
   std::deque<Excl> excls_;
   uint64_t seq_ = 0;
   uint64_t lkreq_fires_ = 0;

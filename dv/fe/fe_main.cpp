@@ -1,4 +1,5 @@
 // Front-end tests: one per +test=NAME, on the seed given by +seed=N
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -52,12 +53,6 @@ void ExpectAbsent(Env& env, Ev kind, int id, uint64_t after, uint64_t cycles, co
   if (env.Find(kind, id, after, cls) >= 0) env.Fail(what);
 }
 
-bool RequireWritePath(Env& env, bool wanted) {
-  if (env.write_path() == wanted) return true;
-  env.Fail(wanted ? "this test needs the build with WritePathEn = 1" : "this test needs the build with WritePathEn = 0");
-  return false;
-}
-
 // Deterministic environment: every ready high, fixed delays, no random work
 Knobs QuietKnobs() {
   Knobs k;
@@ -105,17 +100,13 @@ int RunRandom(const Args& a, const Knobs& knobs, uint64_t cycles, uint64_t min_l
   Expect(env, c.lookups > min_lookups, "too few lookups to mean anything");
   Expect(env, c.bg_lookups > 0, "no background lookups");
   Expect(env, c.err_tag > 0 && c.err_range > 0, "tag or range errors not exercised");
-  if (env.write_path()) {
-    Expect(env, c.commits > 500, "too few commits");
-    Expect(env, c.waited_behind_marker > 0, "no lookup waited behind a marker");
-    Expect(env, c.excl_with_markers > 0, "no exclusive granted with markers queued");
-    Expect(env, c.held_rewrites > 0, "no same-LPN rewrite was held");
-    Expect(env, c.held_for_lookup > 0, "no write waited for an earlier lookup to its LPN");
-    Expect(env, c.bg_past_marker > 0, "no background lookup passed a marker");
-    Expect(env, c.flush_closes > 0, "the packer never closed a batch on flush_o");
-  } else {
-    Expect(env, c.err_write > 0, "no write refused");
-  }
+  Expect(env, c.commits > 500, "too few commits");
+  Expect(env, c.waited_behind_marker > 0, "no lookup waited behind a marker");
+  Expect(env, c.excl_with_markers > 0, "no exclusive granted with markers queued");
+  Expect(env, c.held_rewrites > 0, "no same-LPN rewrite was held");
+  Expect(env, c.held_for_lookup > 0, "no write waited for an earlier lookup to its LPN");
+  Expect(env, c.bg_past_marker > 0, "no background lookup passed a marker");
+  Expect(env, c.flush_closes > 0, "the packer never closed a batch on flush_o");
   env.PrintCoverage();
   return env.errors();
 }
@@ -153,7 +144,6 @@ int TestFlush(const Args& a) {
   k.write_frac = 0.6;
   Env env(a.argc, a.argv, a.seed, k);
   env.SetTrace(false);
-  if (!RequireWritePath(env, true)) return env.errors();
   env.Reset(5);
   env.Run(80000);
   env.knobs.timeout_close = true;
@@ -171,7 +161,6 @@ int TestLatency(const Args& a) {
   Knobs k = QuietKnobs();
   k.rsp_with_unlock = 1.0;
   Env env(a.argc, a.argv, a.seed, k);
-  if (!RequireWritePath(env, true)) return env.errors();
   env.Reset(3);
   env.Run(10);
 
@@ -256,7 +245,6 @@ int TestDr3(const Args& a) {
   k.auto_sizes = false;
   k.timeout_close = false;
   Env env(a.argc, a.argv, a.seed, k);
-  if (!RequireWritePath(env, true)) return env.errors();
   env.Reset(3);
   env.Run(10);
 
@@ -329,7 +317,6 @@ int TestBackground(const Args& a) {
   Knobs k = QuietKnobs();
   k.auto_sizes = false;
   Env env(a.argc, a.argv, a.seed, k);
-  if (!RequireWritePath(env, true)) return env.errors();
   env.Reset(3);
   env.Run(10);
   const uint32_t lb = 2;
@@ -359,7 +346,7 @@ int TestBackground(const Args& a) {
   WaitFor(env, Ev::kRspFire, 1, t0, 2000);
   env.Run(40);
 
-  // Background lookup past a waiting exclusive
+  // A background lookup behind a waiting exclusive is parked until its release
   t0 = env.cycle();
   env.HoldUnlocks(true);
   env.PushBg(4, MakeLpn(lb, 1));
@@ -368,22 +355,24 @@ int TestBackground(const Args& a) {
   WaitFor(env, Ev::kExclReqFire, -1, t0, 20);
   env.Run(5);
   env.PushBg(5, MakeLpn(lb, 2));
-  const int64_t bg5 = WaitFor(env, Ev::kBgReqFire, 5, t0, 20, fe::kBg);
-  const int64_t issue5 = WaitFor(env, Ev::kLkReqFirstValid, 5, t0, 40, fe::kBg);
-  Expect(env, Since(bg5, issue5) >= 0 && Since(bg5, issue5) <= kBgBound, "background lookup held by a waiting exclusive");
+  WaitFor(env, Ev::kBgReqFire, 5, t0, 20, fe::kBg);
+  ExpectAbsent(env, Ev::kLkReqFirstValid, 5, t0, 40, "background lookup passed a waiting exclusive", fe::kBg);
   Expect(env, env.Find(Ev::kExclGnt, -1, t0) < 0, "exclusive granted while readers hold the LB");
 
-  // Parked while the exclusive is held, granted after its release
+  // Parked while the exclusive is held too, and both woken by its release
   env.HoldUnlocks(false);
   const int64_t gnt = WaitFor(env, Ev::kExclGnt, -1, t0, 100);
   env.PushBg(6, MakeLpn(lb, 3));
   WaitFor(env, Ev::kBgReqFire, 6, t0, 20, fe::kBg);
   const int64_t rel = WaitFor(env, Ev::kExclRel, static_cast<int>(lb), t0, 200);
+  const int64_t issue5 = WaitFor(env, Ev::kLkReqFirstValid, 5, t0, 100, fe::kBg);
   const int64_t issue6 = WaitFor(env, Ev::kLkReqFirstValid, 6, t0, 100, fe::kBg);
-  Expect(env, gnt >= 0 && rel > gnt && issue6 > rel, "background lookup granted while the exclusive was held");
-  Expect(env, Since(rel, issue6) <= kBgBound, "parked background lookup not woken by the release");
+  Expect(env, gnt >= 0 && rel > gnt && issue5 > rel && issue6 > rel,
+         "background lookup granted while the exclusive waited or was held");
+  Expect(env, Since(rel, issue5) <= kBgBound && Since(rel, issue6) <= kBgBound,
+         "parked background lookup not woken by the release");
 
-  Expect(env, env.cov().bg_past_marker > 0 && env.cov().bg_past_waiting_excl > 0, "background covers missed");
+  Expect(env, env.cov().bg_past_marker > 0, "no background lookup passed a marker");
   Finish(env);
   env.PrintCoverage();
   return env.errors();
@@ -398,7 +387,6 @@ int TestErrors(const Args& a) {
   k.auto_release = false;
   k.auto_sizes = false;
   Env env(a.argc, a.argv, a.seed, k);
-  if (!RequireWritePath(env, true)) return env.errors();
   env.Reset(3);
   env.Run(10);
   const uint32_t count = env.knobs.lb_count;
@@ -539,7 +527,6 @@ int TestReset(const Args& a) {
 int TestClockEnable(const Args& a) {
   Knobs k = QuietKnobs();
   Env env(a.argc, a.argv, a.seed, k);
-  if (!RequireWritePath(env, true)) return env.errors();
   env.Reset(3);
   env.CheckIdleClockOff(8, 200);
 
@@ -570,43 +557,115 @@ int TestClockEnable(const Args& a) {
 }
 
 // ---------------------------------------------------------------------------
-// Build without the write path
+// Every write is carried out: its marker holds back a later lookup to its LPN
+// until the commit, its size is taken and its response comes from the commit
 // ---------------------------------------------------------------------------
 
-int TestNoWrite(const Args& a) {
+int TestWrites(const Args& a) {
   Knobs k = QuietKnobs();
+  k.auto_sizes = false;
   Env env(a.argc, a.argv, a.seed, k);
-  if (!RequireWritePath(env, false)) return env.errors();
   env.Reset(3);
   env.Run(10);
 
-  // A refused write places no marker: a lookup to its LPN goes at once
   uint64_t t0 = env.cycle();
-  env.knobs.auto_release = false;
   env.PushRequest(kWrite, 1, MakeLpn(3, 3));
   WaitFor(env, Ev::kReqFire, 1, t0, 10);
   env.PushRequest(kLookup, 2, MakeLpn(3, 3));
-  const int64_t req = WaitFor(env, Ev::kReqFire, 2, t0, 10);
-  const int64_t issue = WaitFor(env, Ev::kLkReqFirstValid, 2, t0, 40);
-  ExpectGap(env, "lookup after a refused write to lookup_req_valid_o", Since(req, issue), 5);
-  WaitFor(env, Ev::kRspFire, 1, t0, 40);
-  Expect(env, env.tag(1).state == fe::TagState::kDone, "refused write not answered");
+  WaitFor(env, Ev::kReqFire, 2, t0, 10);
+  ExpectAbsent(env, Ev::kLkReqFirstValid, 2, t0, 40, "lookup passed the marker of a write waiting for its size");
+  Expect(env, env.tag(1).state == fe::TagState::kWriteWaitSize, "write not waiting for its size");
   env.PushSize(1, 100);
-  env.Run(10);
-  env.knobs.auto_release = true;
-  for (int tag = 0; tag < fe::kNumTags; ++tag) {
-    if (env.tag(tag).state == fe::TagState::kDone) env.PushRelease(tag);
-  }
+  WaitFor(env, Ev::kSizeFire, 1, t0, 20);
+  const int64_t commit = WaitFor(env, Ev::kCommitFire, 1, t0, 2000);
+  const int64_t issue = WaitFor(env, Ev::kLkReqFirstValid, 2, t0, 2000);
+  Expect(env, commit >= 0 && issue > commit, "lookup sent before the write to its LPN committed");
+  WaitFor(env, Ev::kRspFire, 1, t0, 200);
+  WaitFor(env, Ev::kRspFire, 2, t0, 200);
+  Expect(env, env.cov().bad_size == 0, "the size of a waiting write was dropped");
   env.Drain(2000);
 
-  // Random traffic with writes and sizes, all refused
+  // Random traffic, mostly writes
   env.knobs = Knobs{};
+  env.knobs.write_frac = 0.8;
   env.SetTrace(false);
   env.Run(60000);
   Finish(env);
   const fe::Coverage& c = env.cov();
-  Expect(env, c.err_write > 1000, "too few refused writes");
-  Expect(env, c.commits == 0 && c.flush_cycles == 0, "write path active in the build without it");
+  Expect(env, c.writes > 2000 && c.commits > 2000, "too few writes carried out");
+  env.PrintCoverage();
+  return env.errors();
+}
+
+// ---------------------------------------------------------------------------
+// A steady stream of background lookups to one LB does not hold off an
+// exclusive request waiting on it
+// ---------------------------------------------------------------------------
+
+int TestExclBound(const Args& a) {
+  Knobs k = QuietKnobs();
+  k.unlock_delay_min = 20;
+  k.unlock_delay_max = 20;
+  k.excl_hold_max = 10;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(3);
+  env.Run(10);
+  const uint32_t lb = 4;
+
+  // Every background id asks again as soon as it is free
+  bool pending[fe::kNumBgIds] = {};
+  uint64_t pushed[fe::kNumBgIds] = {};
+  bool feeding = true;
+  auto step = [&]() {
+    for (int id = 0; id < fe::kNumBgIds && feeding; ++id) {
+      if (pending[id] && env.Find(Ev::kBgReqFire, id, pushed[id], fe::kBg) >= 0) pending[id] = false;
+      if (!pending[id] && env.bg(id).state == fe::BgState::kFree) {
+        env.PushBg(id, MakeLpn(lb, static_cast<uint32_t>(id)));
+        pending[id] = true;
+        pushed[id] = env.cycle();
+      }
+    }
+    env.Tick();
+  };
+  for (int i = 0; i < 400; ++i) step();
+  const uint64_t t0 = env.cycle();
+  Expect(env, env.FindLast(Ev::kLkReqFire, -1, t0 - 100, t0, fe::kBg) >= 0, "the background stream is not running");
+
+  // Exclusive request in the middle of the stream
+  for (int round = 0; round < 3 && !env.fatal(); ++round) {
+    const uint64_t start = env.cycle();
+    env.PushExcl(lb, 10);
+    int64_t excl = -1;
+    int64_t gnt = -1;
+    for (int i = 0; i < 2000 && gnt < 0 && !env.fatal(); ++i) {
+      step();
+      if (excl < 0) excl = env.Find(Ev::kExclReqFire, -1, start);
+      gnt = env.Find(Ev::kExclGnt, -1, start);
+    }
+    if (gnt < 0) {
+      env.Fail("exclusive request held off by the background stream");
+      break;
+    }
+
+    // The grant follows the last unlock on the LB within the stated bound,
+    // and background lookups kept coming while the request waited
+    const int64_t unlock = env.FindLast(Ev::kUnlockFire, -1, static_cast<uint64_t>(excl), static_cast<uint64_t>(gnt), fe::kBg);
+    const int64_t from = std::max(excl, unlock);
+    Expect(env, gnt - from <= 16, "exclusive granted " + std::to_string(gnt - from) + " cycles after the last unlock");
+    Expect(env, env.FindLast(Ev::kBgReqFire, -1, static_cast<uint64_t>(excl), static_cast<uint64_t>(gnt), fe::kBg) > excl,
+           "no background lookup arrived while the exclusive waited");
+    printf("  round %d: excl_req at %lld, last unlock %lld, excl_gnt %lld\n", round, static_cast<long long>(excl),
+           static_cast<long long>(unlock), static_cast<long long>(gnt));
+
+    // Parked lookups go after the release
+    const int64_t rel = WaitFor(env, Ev::kExclRel, static_cast<int>(lb), start, 200);
+    for (int i = 0; i < 100; ++i) step();
+    Expect(env, env.Find(Ev::kLkReqFire, -1, static_cast<uint64_t>(rel), fe::kBg) >= 0,
+           "background stream not resumed after the release");
+  }
+
+  feeding = false;
+  Finish(env);
   env.PrintCoverage();
   return env.errors();
 }
@@ -626,7 +685,7 @@ int main(int argc, char** argv) {
       {"fe_random", TestRandom},   {"fe_stress", TestStress},     {"fe_flush", TestFlush},
       {"fe_latency", TestLatency}, {"fe_dr3", TestDr3},           {"fe_background", TestBackground},
       {"fe_errors", TestErrors},   {"fe_reset", TestReset},       {"fe_clock_enable", TestClockEnable},
-      {"fe_nowrite", TestNoWrite},
+      {"fe_writes", TestWrites},   {"fe_excl_bound", TestExclBound},
   };
   auto it = tests.find(test);
   int errors = 1;

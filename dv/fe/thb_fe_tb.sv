@@ -3,9 +3,7 @@
 
 module thb_fe_tb
   import thb_pkg::*;
-#(
-    parameter bit WritePathEn = 1'b1
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -92,10 +90,7 @@ module thb_fe_tb
     output logic ev_bad_size_o,
     output logic ev_bad_release_o,
     output logic ev_other_o,
-    output logic clk_en_o,
-
-    // Build option, read back by the harness
-    output logic write_path_en_o
+    output logic clk_en_o
 );
 
   thb_cfg_t        cfg;
@@ -180,11 +175,7 @@ module thb_fe_tb
     ev_other_o               = |events_other;
   end
 
-  assign write_path_en_o = WritePathEn;
-
-  thb_fe #(
-      .WritePathEn(WritePathEn)
-  ) u_dut (
+  thb_fe u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cfg_i             (cfg),

@@ -22,6 +22,7 @@ module thb_format_tb;
   logic blk_op_valid;
   logic blk_op_ready = 1'b0;
   thb_blk_op_t blk_op;
+  logic blk_idle = 1'b0;
   logic flash_cmd_valid;
   logic flash_cmd_ready = 1'b0;
   thb_flash_cmd_t flash_cmd;
@@ -46,6 +47,7 @@ module thb_format_tb;
       .blk_op_valid_o   (blk_op_valid),
       .blk_op_ready_i   (blk_op_ready),
       .blk_op_o         (blk_op),
+      .blk_idle_i       (blk_idle),
       .flash_cmd_valid_o(flash_cmd_valid),
       .flash_cmd_ready_i(flash_cmd_ready),
       .flash_cmd_o      (flash_cmd),
@@ -71,6 +73,7 @@ module thb_format_tb;
   int unsigned erase_max = 400;
   int unsigned erase_fail_percent = 5;
   int unsigned blk_ready_percent = 70;
+  int unsigned blk_busy_max = 120;
 
   // DRAM as the cache shows it, by line address
   line_t memory[logic [LineAddrW-1:0]];
@@ -93,8 +96,11 @@ module thb_format_tb;
   thb_flash_status_e outcome[int];
   bit flash_cpl_taken;
 
-  // Block table: operations seen per PB
+  // Block table: operations seen per PB, the next PB due, and the cycle up to
+  // which the table stays busy with the operations it took
   int blk_ops[int];
+  int blk_next_pbn = 0;
+  int blk_busy_until = -1;
 
   // Events
   int heap_inits = 0;
@@ -133,6 +139,8 @@ module thb_format_tb;
     erased.delete();
     outcome.delete();
     blk_ops.delete();
+    blk_next_pbn = 0;
+    blk_busy_until = -1;
     heap_inits = 0;
     heap_init_cycle = -1;
     dones = 0;
@@ -215,6 +223,9 @@ module thb_format_tb;
             if (blk_op_valid) begin
               fail("flush while a block-table operation is offered");
             end
+            if (!blk_idle || blk_busy_until >= cycle) begin
+              fail("flush while the block table is busy");
+            end
             flushes++;
             flush_cycle = cycle;
           end
@@ -281,7 +292,12 @@ module thb_format_tb;
         if (blk_op.count != '0) begin
           fail("operation with a count");
         end
-        blk_ops[pbn] = blk_ops.exists(pbn) ? blk_ops[pbn] + 1 : 1;
+        if (pbn != blk_next_pbn) begin
+          fail($sformatf("operation for PB %0d while PB %0d is due", pbn, blk_next_pbn));
+        end
+        blk_next_pbn   = pbn + 1;
+        blk_busy_until = cycle + 1 + $urandom_range(blk_busy_max);
+        blk_ops[pbn]   = blk_ops.exists(pbn) ? blk_ops[pbn] + 1 : 1;
       end
 
       if (heap_init) begin
@@ -328,7 +344,9 @@ module thb_format_tb;
       flash_cpl_valid = 1'($urandom());
       cache_rsp_valid = 1'($urandom());
       blk_op_ready = 1'($urandom());
+      blk_idle = 1'($urandom());
     end else begin
+      blk_idle = blk_busy_until < cycle;
       cache_req_ready = $urandom_range(99) < cache_ready_percent;
       flash_cmd_ready = $urandom_range(99) < flash_ready_percent;
       blk_op_ready = $urandom_range(99) < blk_ready_percent;
@@ -559,6 +577,7 @@ module thb_format_tb;
         flash_ready_percent = 100;
         cpl_percent = 100;
         blk_ready_percent = 100;
+        blk_busy_max = 20;
         erase_fail_percent = 0;
         cache_max_delay = 6;
         erase_min = 2000;

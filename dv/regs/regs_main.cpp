@@ -19,10 +19,11 @@
 
 namespace {
 
-constexpr int kNumEvents = 13;
+constexpr int kNumEvents = 19;
 constexpr int kNumActive = 12;
-constexpr int kNumCounters = 13;  // CYCLES, then the twelve event counters
+constexpr int kNumCounters = 19;  // CYCLES, then the eighteen event counters
 constexpr int kMaxMessages = 40;
+constexpr int kNumBases = 6;
 
 // Event bits in the order the wrapper takes them
 enum EventBit : int {
@@ -38,11 +39,20 @@ enum EventBit : int {
   kEccCorrected,
   kEccUncorrected,
   kAxiErr,
-  kDirtyLoss
+  kDirtyLoss,
+  kWriteDone,
+  kHeapExhausted,
+  kBadBlock,
+  kFlashUnknownCpl,
+  kReserveStall,
+  kFormatDone
 };
 
 constexpr uint64_t kAddrMask = (1ull << 40) - 1;
 constexpr uint32_t kCountMask = (1u << 30) - 1;
+constexpr uint32_t kTimerMask = 0xffffu;
+constexpr uint32_t kIrqMask = 0x1ffu;
+constexpr uint32_t kTimestampMask = (1u << 28) - 1;
 
 std::string Fmt(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
 std::string Fmt(const char* fmt, ...) {
@@ -58,32 +68,48 @@ std::string Fmt(const char* fmt, ...) {
 // Register model, written from the register document
 // ---------------------------------------------------------------------------
 
-enum class Kind { kUnmapped, kRo, kRw, kRwLocked, kW1c, kCounter };
+enum class Kind { kUnmapped, kRo, kRw, kRwLocked, kW1c, kCounter, kWo };
 
 struct Model {
   bool enable = false;
   uint32_t irq_status = 0;
   uint32_t irq_enable = 0;
-  uint64_t base[5] = {};  // dir, heap base, heap size, block, ckpt
+  uint64_t base[kNumBases] = {};  // dir, heap base, heap size, block, ckpt, heap meta
   uint32_t lb_count = 0;
   uint32_t pb_count = 0;
+  uint32_t gc_threshold = 0;
+  uint32_t reserve = 0;
+  uint32_t batch_timeout = 0x100;
+  uint32_t ts_prescale = 0;
   uint32_t counters[kNumCounters] = {};
   uint32_t active[kNumActive] = {};
   uint32_t events_q = 0;
   uint32_t active_q = 0;
+  bool format_pulse = false;
+
+  // Timestamp: advances when the prescaler reaches TS_PRESCALE
+  uint32_t prescale_count = 0;
+  uint32_t timestamp = 0;
+
+  // Status inputs of the current cycle
+  bool format_busy_in = false;
+  bool host_stall_in = false;
+  uint32_t free_count_in = 0;
 
   static Kind Decode(uint32_t addr) {
     const uint32_t a = addr & 0xffcu;
-    if (a == 0x000 || a == 0x004 || a == 0x00c) return Kind::kRo;
+    if (a == 0x000 || a == 0x004 || a == 0x00c || a == 0x088) return Kind::kRo;
     if (a == 0x008 || a == 0x014) return Kind::kRw;
     if (a == 0x010) return Kind::kW1c;
-    if (a >= 0x040 && a <= 0x06c) return Kind::kRwLocked;
-    if (a >= 0x100 && a <= 0x130) return Kind::kCounter;
+    if (a == 0x018) return Kind::kWo;
+    if (a >= 0x040 && a <= 0x084) return Kind::kRwLocked;
+    if (a >= 0x100 && a <= 0x148) return Kind::kCounter;
     if (a >= 0x180 && a <= 0x1ac) return Kind::kCounter;
     return Kind::kUnmapped;
   }
 
-  bool irq() const { return (irq_status & irq_enable & 0x1fu) != 0; }
+  bool irq() const { return (irq_status & irq_enable & kIrqMask) != 0; }
+  bool format_running() const { return format_busy_in || format_pulse; }
 
   uint32_t Value(uint32_t addr) const {
     const uint32_t a = addr & 0xffcu;
@@ -91,18 +117,26 @@ struct Model {
       case 0x000: return 0x54484231u;
       case 0x004: return 0x00010000u;
       case 0x008: return enable ? 1u : 0u;
-      case 0x00c: return enable ? 1u : 0u;
+      case 0x00c: return (enable ? 1u : 0u) | (format_running() ? 2u : 0u) | (host_stall_in ? 4u : 0u);
       case 0x010: return irq_status;
       case 0x014: return irq_enable;
+      case 0x018: return 0;
       case 0x068: return lb_count;
       case 0x06c: return pb_count;
+      case 0x070: return static_cast<uint32_t>(base[5]);
+      case 0x074: return static_cast<uint32_t>(base[5] >> 32);
+      case 0x078: return gc_threshold;
+      case 0x07c: return reserve;
+      case 0x080: return batch_timeout;
+      case 0x084: return ts_prescale;
+      case 0x088: return free_count_in;
       default: break;
     }
     if (a >= 0x040 && a <= 0x064) {
       const uint64_t v = base[(a - 0x040) / 8];
       return (a & 4u) ? static_cast<uint32_t>(v >> 32) : static_cast<uint32_t>(v);
     }
-    if (a >= 0x100 && a <= 0x130) return counters[(a - 0x100) / 4];
+    if (a >= 0x100 && a <= 0x148) return counters[(a - 0x100) / 4];
     if (a >= 0x180 && a <= 0x1ac) return active[(a - 0x180) / 4];
     return 0;
   }
@@ -115,37 +149,66 @@ struct Model {
     if (strb != 0xfu) return true;
     if (k == Kind::kRo) return true;
     if (k == Kind::kRwLocked && enable) return true;
+    if (k == Kind::kWo && (enable || format_running())) return true;
     return false;
   }
 
-  // One clock edge: registered events count, then the write of an access
-  // phase that ends here lands
+  static void SetAddr(uint64_t& v, uint32_t a, uint32_t data) {
+    if (a & 4u) {
+      v = (v & 0xffffffffull) | (static_cast<uint64_t>(data & 0xffu) << 32);
+    } else {
+      v = (v & ~0xffffffffull) | data;
+    }
+  }
+
+  // One clock edge: registered events count, the timer steps with the
+  // configuration of this cycle, then the write of an access phase that ends
+  // here lands
   void Edge(uint32_t events_in, uint32_t active_in, bool write, uint32_t addr, uint32_t data) {
     const uint32_t e = events_q;
+    auto bit = [e](int b) { return (e >> b) & 1u; };
     uint32_t inc[kNumCounters];
     inc[0] = 1;
-    inc[1] = (e >> kLookupDone) & 1u;
-    inc[2] = ((e >> kFeErrRsp) & 1u) + ((e >> kLookupErrRsp) & 1u);
-    inc[3] = (e >> kBadSize) & 1u;
-    inc[4] = (e >> kBadRelease) & 1u;
-    inc[5] = (e >> kDescErr) & 1u;
-    inc[6] = (e >> kMemErr) & 1u;
-    inc[7] = (e >> kCacheHit) & 1u;
-    inc[8] = (e >> kCacheMiss) & 1u;
-    inc[9] = (e >> kEccCorrected) & 1u;
-    inc[10] = (e >> kEccUncorrected) & 1u;
-    inc[11] = (e >> kAxiErr) & 1u;
-    inc[12] = (e >> kDirtyLoss) & 1u;
+    inc[1] = bit(kLookupDone);
+    inc[2] = bit(kFeErrRsp) + bit(kLookupErrRsp);
+    inc[3] = bit(kBadSize);
+    inc[4] = bit(kBadRelease);
+    inc[5] = bit(kDescErr);
+    inc[6] = bit(kMemErr);
+    inc[7] = bit(kCacheHit);
+    inc[8] = bit(kCacheMiss);
+    inc[9] = bit(kEccCorrected);
+    inc[10] = bit(kEccUncorrected);
+    inc[11] = bit(kAxiErr);
+    inc[12] = bit(kDirtyLoss);
+    inc[13] = bit(kWriteDone);
+    inc[14] = bit(kHeapExhausted);
+    inc[15] = bit(kBadBlock);
+    inc[16] = bit(kFlashUnknownCpl);
+    inc[17] = bit(kReserveStall);
+    inc[18] = bit(kFormatDone);
     uint32_t set = 0;
-    if (e & ((1u << kFeErrRsp) | (1u << kBadSize) | (1u << kBadRelease))) set |= 1u << 0;
-    if (e & (1u << kDescErr)) set |= 1u << 1;
-    if (e & ((1u << kMemErr) | (1u << kEccUncorrected) | (1u << kAxiErr))) set |= 1u << 2;
-    if (e & (1u << kDirtyLoss)) set |= 1u << 3;
-    if (e & (1u << kEccCorrected)) set |= 1u << 4;
+    if (bit(kFeErrRsp) || bit(kBadSize) || bit(kBadRelease)) set |= 1u << 0;
+    if (bit(kDescErr)) set |= 1u << 1;
+    if (bit(kMemErr) || bit(kEccUncorrected) || bit(kAxiErr)) set |= 1u << 2;
+    if (bit(kDirtyLoss)) set |= 1u << 3;
+    if (bit(kEccCorrected)) set |= 1u << 4;
+    if (bit(kHeapExhausted)) set |= 1u << 5;
+    if (bit(kBadBlock) || bit(kFlashUnknownCpl)) set |= 1u << 6;
+    if (bit(kReserveStall)) set |= 1u << 7;
+    if (bit(kFormatDone)) set |= 1u << 8;
+
+    if (prescale_count >= ts_prescale) {
+      prescale_count = 0;
+      timestamp = (timestamp + 1) & kTimestampMask;
+    } else {
+      ++prescale_count;
+    }
 
     bool clear_counter[kNumCounters] = {};
     bool clear_active[kNumActive] = {};
     uint32_t w1c = 0;
+    format_pulse = false;
     if (write) {
       const uint32_t a = addr & 0xffcu;
       if (a == 0x008) {
@@ -155,21 +218,28 @@ struct Model {
           for (bool& c : clear_active) c = true;
         }
       } else if (a == 0x010) {
-        w1c = data & 0x1fu;
+        w1c = data & kIrqMask;
       } else if (a == 0x014) {
-        irq_enable = data & 0x1fu;
+        irq_enable = data & kIrqMask;
+      } else if (a == 0x018) {
+        format_pulse = (data & 1u) != 0;
       } else if (a >= 0x040 && a <= 0x064) {
-        uint64_t& v = base[(a - 0x040) / 8];
-        if (a & 4u) {
-          v = (v & 0xffffffffull) | (static_cast<uint64_t>(data & 0xffu) << 32);
-        } else {
-          v = (v & ~0xffffffffull) | data;
-        }
+        SetAddr(base[(a - 0x040) / 8], a, data);
       } else if (a == 0x068) {
         lb_count = data & kCountMask;
       } else if (a == 0x06c) {
         pb_count = data & kCountMask;
-      } else if (a >= 0x100 && a <= 0x130) {
+      } else if (a == 0x070 || a == 0x074) {
+        SetAddr(base[5], a, data);
+      } else if (a == 0x078) {
+        gc_threshold = data & kCountMask;
+      } else if (a == 0x07c) {
+        reserve = data & kCountMask;
+      } else if (a == 0x080) {
+        batch_timeout = data & kTimerMask;
+      } else if (a == 0x084) {
+        ts_prescale = data & kTimerMask;
+      } else if (a >= 0x100 && a <= 0x148) {
         clear_counter[(a - 0x100) / 4] = true;
       } else if (a >= 0x180 && a <= 0x1ac) {
         clear_active[(a - 0x180) / 4] = true;
@@ -241,6 +311,16 @@ class Env {
   double active_rate = 0.0;
   void PulseAt(uint64_t cycle, uint32_t events) { scheduled_[cycle] |= events; }
 
+  // Status inputs. The format unit is stood in for: busy rises the cycle after
+  // the command pulse and stays high for format_cycles cycles.
+  bool host_stall = false;
+  uint32_t free_count = 0;
+  bool random_status = false;
+  uint64_t format_cycles = 20;
+  bool format_busy() const { return cycle_ >= busy_from_ && cycle_ < busy_until_; }
+  uint64_t format_busy_left() const { return format_busy() ? busy_until_ - cycle_ : 0; }
+  uint64_t format_pulses() const { return format_pulses_; }
+
   // Reset asserted in the middle of the next cycle, after the master drives it
   void Reset(int cycles) {
     DriveApb(true);
@@ -251,6 +331,8 @@ class Env {
     in_reset_ = true;
     CheckResetOutputs("at reset assertion");
     model_ = Model{};
+    busy_from_ = 0;
+    busy_until_ = 0;
     phase_ = Phase::kIdle;
     queue_.clear();
     for (int i = 0; i < cycles; ++i) Tick();
@@ -272,6 +354,11 @@ class Env {
       CheckResetOutputs("before the clock edge");
     } else {
       CheckOutputs();
+      if (top_->cmd_format_o) {
+        ++format_pulses_;
+        busy_from_ = cycle_ + 1;
+        busy_until_ = cycle_ + 1 + format_cycles;
+      }
     }
 
     // Model of this edge, from this cycle's inputs
@@ -379,6 +466,17 @@ class Env {
     }
     top_->events_i = events;
     top_->unit_active_i = active;
+
+    if (random_status) {
+      host_stall = (rng_() & 7) == 0;
+      free_count = static_cast<uint32_t>(rng_()) & kCountMask;
+    }
+    top_->format_busy_i = format_busy();
+    top_->host_stall_i = host_stall;
+    top_->free_count_i = free_count & kCountMask;
+    model_.format_busy_in = format_busy();
+    model_.host_stall_in = host_stall;
+    model_.free_count_in = free_count & kCountMask;
   }
 
   void DriveJunk() {
@@ -390,8 +488,11 @@ class Env {
     d.pwdata_i = static_cast<uint32_t>(rng_());
     d.pstrb_i = rng_() & 0xf;
     d.pprot_i = rng_() & 7;
-    d.events_i = rng_() & 0x1fff;
+    d.events_i = rng_() & 0x7ffff;
     d.unit_active_i = rng_() & 0xfff;
+    d.format_busy_i = rng_() & 1;
+    d.host_stall_i = rng_() & 1;
+    d.free_count_i = rng_() & kCountMask;
   }
 
   // Setup captures the result from the state of this cycle; the access phase
@@ -432,10 +533,11 @@ class Env {
       Fail(Fmt("irq_o %d, expected %d (status 0x%x enable 0x%x)", d.irq_o, model_.irq(), model_.irq_status,
                model_.irq_enable));
     }
-    const uint64_t bases[5] = {d.cfg_dir_base_o, d.cfg_heap_base_o, d.cfg_heap_size_o, d.cfg_block_base_o,
-                               d.cfg_ckpt_base_o};
-    static const char* const kNames[5] = {"dir_base", "heap_base", "heap_size", "block_base", "ckpt_base"};
-    for (int i = 0; i < 5; ++i) {
+    const uint64_t bases[kNumBases] = {d.cfg_dir_base_o,   d.cfg_heap_base_o, d.cfg_heap_size_o,
+                                       d.cfg_block_base_o, d.cfg_ckpt_base_o, d.cfg_heap_meta_base_o};
+    static const char* const kNames[kNumBases] = {"dir_base",   "heap_base", "heap_size",
+                                                  "block_base", "ckpt_base", "heap_meta_base"};
+    for (int i = 0; i < kNumBases; ++i) {
       if ((bases[i] & kAddrMask) != model_.base[i]) {
         Fail(Fmt("cfg_o.%s 0x%010llx, expected 0x%010llx", kNames[i], static_cast<unsigned long long>(bases[i]),
                  static_cast<unsigned long long>(model_.base[i])));
@@ -444,6 +546,21 @@ class Env {
     if (d.cfg_enable_o != model_.enable) Fail(Fmt("cfg_o.enable %d, expected %d", d.cfg_enable_o, model_.enable));
     if (d.cfg_lb_count_o != model_.lb_count) Fail(Fmt("cfg_o.lb_count 0x%x, expected 0x%x", d.cfg_lb_count_o, model_.lb_count));
     if (d.cfg_pb_count_o != model_.pb_count) Fail(Fmt("cfg_o.pb_count 0x%x, expected 0x%x", d.cfg_pb_count_o, model_.pb_count));
+    const struct {
+      const char* name;
+      uint32_t got;
+      uint32_t expected;
+    } fields[] = {
+        {"gc_threshold", d.cfg_gc_threshold_o, model_.gc_threshold},
+        {"reserve", d.cfg_reserve_o, model_.reserve},
+        {"batch_timeout", d.cfg_batch_timeout_o, model_.batch_timeout},
+        {"ts_prescale", d.cfg_ts_prescale_o, model_.ts_prescale},
+        {"cmd.format", d.cmd_format_o, model_.format_pulse ? 1u : 0u},
+        {"timestamp", d.timestamp_o, model_.timestamp},
+    };
+    for (const auto& f : fields) {
+      if (f.got != f.expected) Fail(Fmt("%s 0x%x, expected 0x%x", f.name, f.got, f.expected));
+    }
   }
 
   void CheckResetOutputs(const char* where) {
@@ -451,6 +568,9 @@ class Env {
     if (d.pready_o) Fail(Fmt("pready_o high in reset (%s)", where));
     if (d.irq_o) Fail(Fmt("irq_o high in reset (%s)", where));
     if (d.cfg_enable_o) Fail(Fmt("cfg_o.enable high in reset (%s)", where));
+    if (d.cmd_format_o) Fail(Fmt("cmd_o.format high in reset (%s)", where));
+    if (d.timestamp_o != 0) Fail(Fmt("timestamp_o not 0 in reset (%s)", where));
+    if (d.cfg_batch_timeout_o != THB_BATCH_TIMEOUT_RESET) Fail(Fmt("batch_timeout not at its reset value (%s)", where));
   }
 
   std::unique_ptr<VerilatedContext> ctx_;
@@ -468,6 +588,9 @@ class Env {
   std::vector<std::pair<Transfer, int>> queue_;
   std::vector<Result> results_;
   std::map<uint64_t, uint32_t> scheduled_;
+  uint64_t busy_from_ = 0;
+  uint64_t busy_until_ = 0;
+  uint64_t format_pulses_ = 0;
 };
 
 // ---------------------------------------------------------------------------
@@ -486,42 +609,24 @@ struct RegInfo {
   uint32_t mask;  // bits that hold a value
 };
 
-// The map as the header gives it, with reset values and widths from the document
+// The map as the header gives it: offset, access type, reset value and width
+Kind KindOf(uint32_t access) {
+  switch (access) {
+    case THB_ACCESS_RO: return Kind::kRo;
+    case THB_ACCESS_RW: return Kind::kRw;
+    case THB_ACCESS_RW_L: return Kind::kRwLocked;
+    case THB_ACCESS_W1C: return Kind::kW1c;
+    case THB_ACCESS_RO_WC: return Kind::kCounter;
+    case THB_ACCESS_WO: return Kind::kWo;
+    default: return Kind::kUnmapped;
+  }
+}
+
 std::vector<RegInfo> MapFromHeader() {
-  std::vector<RegInfo> r = {
-      {THB_REG_ID, "ID", Kind::kRo, THB_ID_VALUE, 0},
-      {THB_REG_VERSION, "VERSION", Kind::kRo, THB_VERSION_VALUE, 0},
-      {THB_REG_CTRL, "CTRL", Kind::kRw, 0, THB_CTRL_ENABLE_MASK},
-      {THB_REG_STATUS, "STATUS", Kind::kRo, 0, 0},
-      {THB_REG_IRQ_STATUS, "IRQ_STATUS", Kind::kW1c, 0, THB_IRQ_ALL_MASK},
-      {THB_REG_IRQ_ENABLE, "IRQ_ENABLE", Kind::kRw, 0, THB_IRQ_ALL_MASK},
-      {THB_REG_DIR_BASE_LO, "DIR_BASE_LO", Kind::kRwLocked, 0, 0xffffffffu},
-      {THB_REG_DIR_BASE_HI, "DIR_BASE_HI", Kind::kRwLocked, 0, THB_ADDR_HI_MASK},
-      {THB_REG_HEAP_BASE_LO, "HEAP_BASE_LO", Kind::kRwLocked, 0, 0xffffffffu},
-      {THB_REG_HEAP_BASE_HI, "HEAP_BASE_HI", Kind::kRwLocked, 0, THB_ADDR_HI_MASK},
-      {THB_REG_HEAP_SIZE_LO, "HEAP_SIZE_LO", Kind::kRwLocked, 0, 0xffffffffu},
-      {THB_REG_HEAP_SIZE_HI, "HEAP_SIZE_HI", Kind::kRwLocked, 0, THB_ADDR_HI_MASK},
-      {THB_REG_BLOCK_BASE_LO, "BLOCK_BASE_LO", Kind::kRwLocked, 0, 0xffffffffu},
-      {THB_REG_BLOCK_BASE_HI, "BLOCK_BASE_HI", Kind::kRwLocked, 0, THB_ADDR_HI_MASK},
-      {THB_REG_CKPT_BASE_LO, "CKPT_BASE_LO", Kind::kRwLocked, 0, 0xffffffffu},
-      {THB_REG_CKPT_BASE_HI, "CKPT_BASE_HI", Kind::kRwLocked, 0, THB_ADDR_HI_MASK},
-      {THB_REG_LB_COUNT, "LB_COUNT", Kind::kRwLocked, 0, THB_LB_COUNT_MASK},
-      {THB_REG_PB_COUNT, "PB_COUNT", Kind::kRwLocked, 0, THB_PB_COUNT_MASK},
-      {THB_REG_CYCLES, "CYCLES", Kind::kCounter, 0, 0},
-      {THB_REG_LOOKUPS, "LOOKUPS", Kind::kCounter, 0, 0},
-      {THB_REG_ERR_RSP, "ERR_RSP", Kind::kCounter, 0, 0},
-      {THB_REG_BAD_SIZE, "BAD_SIZE", Kind::kCounter, 0, 0},
-      {THB_REG_BAD_RELEASE, "BAD_RELEASE", Kind::kCounter, 0, 0},
-      {THB_REG_DESC_ERR, "DESC_ERR", Kind::kCounter, 0, 0},
-      {THB_REG_MEM_ERR, "MEM_ERR", Kind::kCounter, 0, 0},
-      {THB_REG_CACHE_HIT, "CACHE_HIT", Kind::kCounter, 0, 0},
-      {THB_REG_CACHE_MISS, "CACHE_MISS", Kind::kCounter, 0, 0},
-      {THB_REG_ECC_CORR, "ECC_CORR", Kind::kCounter, 0, 0},
-      {THB_REG_ECC_UNCORR, "ECC_UNCORR", Kind::kCounter, 0, 0},
-      {THB_REG_AXI_ERR, "AXI_ERR", Kind::kCounter, 0, 0},
-      {THB_REG_DIRTY_LOSS, "DIRTY_LOSS", Kind::kCounter, 0, 0},
-  };
-  for (uint32_t u = 0; u < THB_NUM_ACTIVE; ++u) r.push_back({THB_REG_ACTIVE(u), "ACTIVE", Kind::kCounter, 0, 0});
+  std::vector<RegInfo> r;
+#define THB_REG_INFO(name, offset, access, reset, bits) r.push_back({offset, #name, KindOf(access), reset, bits});
+  THB_REG_MAP(THB_REG_INFO)
+#undef THB_REG_INFO
   return r;
 }
 
@@ -536,7 +641,14 @@ int TestMap(int argc, char** argv, uint64_t seed) {
     if (Model::Decode(r.addr) != r.kind) env.Fail(Fmt("%s at 0x%03x: header and document disagree", r.name, r.addr));
   }
 
-  // Reset values, counters aside (they run from the first cycle)
+  // Reset values, counters aside (they run from the first cycle); the header
+  // and the document's model agree on them too
+  const Model fresh;
+  for (const RegInfo& r : map) {
+    if (r.kind != Kind::kCounter) {
+      Expect(env, fresh.Value(r.addr) == r.reset, Fmt("%s: header and document disagree on the reset value", r.name));
+    }
+  }
   for (const RegInfo& r : map) {
     bool error = true;
     const uint32_t v = env.Read(r.addr, &error);
@@ -573,7 +685,7 @@ int TestAccess(int argc, char** argv, uint64_t seed) {
   const uint32_t patterns[] = {0xffffffffu, 0x00000000u, 0xa5a5a5a5u, 0x5a5a5a5au};
 
   for (const RegInfo& r : map) {
-    if (r.addr == THB_REG_CTRL || r.addr == THB_REG_IRQ_STATUS) continue;
+    if (r.addr == THB_REG_CTRL || r.addr == THB_REG_IRQ_STATUS || r.addr == THB_REG_CMD) continue;
     for (uint32_t p : patterns) {
       const bool ok = env.Write(r.addr, p);
       Expect(env, ok == (r.kind != Kind::kRo), Fmt("write to %s %s", r.name, ok ? "taken" : "refused"));
@@ -673,7 +785,10 @@ int TestIrq(int argc, char** argv, uint64_t seed) {
       {kAxiErr, THB_IRQ_MEM_ERR_MASK},         {kDirtyLoss, THB_IRQ_DIRTY_LOSS_MASK},
       {kEccCorrected, THB_IRQ_ECC_CORR_MASK},  {kLookupDone, 0},
       {kLookupErrRsp, 0},                      {kCacheHit, 0},
-      {kCacheMiss, 0},
+      {kCacheMiss, 0},                         {kWriteDone, 0},
+      {kHeapExhausted, THB_IRQ_HEAP_ERR_MASK}, {kBadBlock, THB_IRQ_FLASH_ERR_MASK},
+      {kFlashUnknownCpl, THB_IRQ_FLASH_ERR_MASK}, {kReserveStall, THB_IRQ_RESERVE_MASK},
+      {kFormatDone, THB_IRQ_FORMAT_DONE_MASK},
   };
 
   for (const Source& s : sources) {
@@ -701,8 +816,9 @@ int TestIrq(int argc, char** argv, uint64_t seed) {
   env.Write(THB_REG_IRQ_STATUS, THB_IRQ_ALL_MASK);
 
   // An event in the setup cycle of the clearing write wins
-  for (uint32_t bit = 0; bit < 5; ++bit) {
-    const int event = bit == 0 ? kBadSize : bit == 1 ? kDescErr : bit == 2 ? kAxiErr : bit == 3 ? kDirtyLoss : kEccCorrected;
+  const int bit_events[9] = {kBadSize, kDescErr, kAxiErr, kDirtyLoss, kEccCorrected, kHeapExhausted, kFlashUnknownCpl, kReserveStall, kFormatDone};
+  for (uint32_t bit = 0; bit < 9; ++bit) {
+    const int event = bit_events[bit];
     env.PulseAt(env.cycle() + 1, 1u << event);
     env.Run(4);
     env.Queue({true, THB_REG_IRQ_STATUS, 1u << bit, 0xf, 0}, 2);
@@ -747,7 +863,7 @@ int TestCounters(int argc, char** argv, uint64_t seed) {
     for (int i = 0; i < pulses; ++i) env.PulseAt(env.cycle() + 1 + 2 * static_cast<uint64_t>(i), 1u << event);
     env.Run(2 * static_cast<uint64_t>(pulses) + 4);
     uint32_t total = 0;
-    for (uint32_t a = THB_REG_LOOKUPS; a <= THB_REG_DIRTY_LOSS; a += 4) total += env.Read(a);
+    for (uint32_t a = THB_REG_LOOKUPS; a <= THB_REG_FORMATS; a += 4) total += env.Read(a);
     Expect(env, total == static_cast<uint32_t>(pulses), Fmt("event %d counted %u times, pulsed %d", event, total, pulses));
   }
 
@@ -766,7 +882,7 @@ int TestCounters(int argc, char** argv, uint64_t seed) {
   env.Write(THB_REG_ACTIVE(3), 0xffffffffu);
   env.Write(THB_REG_LOOKUPS, 7);
   env.Run(100);
-  for (uint32_t a = THB_REG_CYCLES; a <= THB_REG_DIRTY_LOSS; a += 4) env.Read(a);
+  for (uint32_t a = THB_REG_CYCLES; a <= THB_REG_FORMATS; a += 4) env.Read(a);
   for (uint32_t u = 0; u < THB_NUM_ACTIVE; ++u) env.Read(THB_REG_ACTIVE(u));
 
   // A pulse in the setup cycle of a clearing write is kept
@@ -820,6 +936,7 @@ int TestRandom(int argc, char** argv, uint64_t seed) {
   env.Reset(2);
   env.event_rate = 0.05;
   env.active_rate = 0.4;
+  env.random_status = true;
   const std::vector<RegInfo> map = MapFromHeader();
   for (int i = 0; i < 20000; ++i) {
     const uint64_t pick = env.rng()();
@@ -845,6 +962,130 @@ int TestRandom(int argc, char** argv, uint64_t seed) {
   return env.errors();
 }
 
+
+// CMD.FORMAT: the pulse, FORMAT_BUSY and the refusals
+int TestCmd(int argc, char** argv, uint64_t seed) {
+  Env env(argc, argv, seed);
+  env.Reset(2);
+
+  // Reads 0, and a write of 0 starts nothing
+  Expect(env, env.Read(THB_REG_CMD) == 0, "CMD read not 0");
+  Expect(env, env.Write(THB_REG_CMD, 0), "CMD write of 0 refused");
+  env.Run(4);
+  Expect(env, env.format_pulses() == 0, "CMD write of 0 pulsed format");
+
+  // Refused while enabled, nothing pulses
+  env.Write(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
+  Expect(env, !env.Write(THB_REG_CMD, THB_CMD_FORMAT_MASK), "CMD.FORMAT taken while enabled");
+  env.Run(4);
+  Expect(env, env.format_pulses() == 0, "refused CMD.FORMAT pulsed format");
+  env.Write(THB_REG_CTRL, 0);
+
+  for (int round = 0; round < 20; ++round) {
+    env.format_cycles = 20 + env.rng()() % 60;
+
+    // One pulse per accepted command; the cycle checks compare it with the model
+    const uint64_t before = env.format_pulses();
+    Expect(env, env.Write(THB_REG_CMD, 0xffffffffu), "CMD.FORMAT refused while offline and idle");
+
+    // Busy from the transfer right after the write, through the pulse and the
+    // unit's busy, and every command refused meanwhile
+    env.Queue({false, THB_REG_STATUS, 0, 0xf, 0});
+    env.Queue({true, THB_REG_CMD, THB_CMD_FORMAT_MASK, 0xf, 0});
+    env.Drain();
+    Expect(env, env.last().error, "CMD.FORMAT taken while the format pulse was pending");
+    uint64_t refused = 0;
+    for (int tries = 0; tries < 100 && env.format_busy_left() > 12; ++tries) {
+      const uint32_t status = env.Read(THB_REG_STATUS);
+      Expect(env, (status & THB_STATUS_FORMAT_BUSY_MASK) != 0, "FORMAT_BUSY low while the format runs");
+      if (env.Do({true, THB_REG_CMD, THB_CMD_FORMAT_MASK, 0xf, static_cast<uint32_t>(env.rng()() & 7)}).error) {
+        ++refused;
+      }
+    }
+    Expect(env, refused > 0, "no command tried while the format ran");
+    env.Run(env.format_busy_left() + env.rng()() % 3);
+    Expect(env, env.format_pulses() == before + 1, Fmt("%llu format pulses, expected 1",
+                                                       static_cast<unsigned long long>(env.format_pulses() - before)));
+    Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_FORMAT_BUSY_MASK) == 0, "FORMAT_BUSY high after the format");
+
+    // Enabling during a format is allowed and keeps the refusal
+    if (round % 5 == 4) {
+      env.Write(THB_REG_CMD, THB_CMD_FORMAT_MASK);
+      env.Write(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
+      Expect(env, !env.Write(THB_REG_CMD, THB_CMD_FORMAT_MASK), "CMD.FORMAT taken while enabled and busy");
+      env.Write(THB_REG_CTRL, 0);
+      env.Run(80);
+    }
+  }
+
+  // Partial strobes are refused here too
+  for (uint32_t strb = 0; strb < 15; ++strb) {
+    Expect(env, !env.Write(THB_REG_CMD, THB_CMD_FORMAT_MASK, strb), "CMD write with partial strobes taken");
+  }
+  env.Run(4);
+  return env.errors();
+}
+
+// STATUS.HOST_STALL and FREE_PBS follow their inputs
+int TestStatus(int argc, char** argv, uint64_t seed) {
+  Env env(argc, argv, seed);
+  env.Reset(2);
+  const uint32_t counts[] = {0u, 1u, 0x2aaaaaaau, 0x15555555u, 0x3fffffffu};
+  for (uint32_t c : counts) {
+    env.free_count = c;
+    Expect(env, env.Read(THB_REG_FREE_PBS) == c, Fmt("FREE_PBS not 0x%x", c));
+    Expect(env, !env.Write(THB_REG_FREE_PBS, 0), "FREE_PBS write taken");
+  }
+  for (int stall = 0; stall < 2; ++stall) {
+    env.host_stall = stall != 0;
+    for (int enable = 0; enable < 2; ++enable) {
+      env.Write(THB_REG_CTRL, enable ? THB_CTRL_ENABLE_MASK : 0);
+      const uint32_t expected = (enable ? THB_STATUS_ONLINE_MASK : 0) | (stall ? THB_STATUS_HOST_STALL_MASK : 0);
+      Expect(env, env.Read(THB_REG_STATUS) == expected, "STATUS does not follow ENABLE and HOST_STALL");
+    }
+  }
+
+  // Inputs changing every cycle; the model reads them at each setup phase
+  env.random_status = true;
+  for (int i = 0; i < 2000; ++i) env.Read(env.rng()() & 1 ? THB_REG_STATUS : THB_REG_FREE_PBS);
+  return env.errors();
+}
+
+// Timestamp against the document's rule, and its closed form with a fixed
+// prescaler: floor(cycles / (TS_PRESCALE + 1))
+int TestTimestamp(int argc, char** argv, uint64_t seed) {
+  Env env(argc, argv, seed);
+  const uint32_t prescales[] = {0u, 1u, 2u, 7u, 99u, 1000u};
+  for (uint32_t p : prescales) {
+    env.Reset(2);
+    const uint64_t t0 = env.cycle();
+    env.Write(THB_REG_TS_PRESCALE, p);
+    const uint64_t tp = env.cycle();
+    env.Run(3000 + env.rng()() % 500);
+
+    // The write lands at the end of cycle tp - 1, so the prescaler ran at 0 for
+    // the cycles before it
+    const uint64_t early = tp - t0;
+    const uint64_t late = env.cycle() - tp;
+    const uint64_t expected = early + late / (p + 1);
+    Expect(env, env.model().timestamp == expected, Fmt("prescale %u: timestamp %u after %llu cycles, expected %llu", p,
+                                                       env.model().timestamp, static_cast<unsigned long long>(late),
+                                                       static_cast<unsigned long long>(expected)));
+  }
+
+  // Changes at random moments, checked against the model every cycle
+  for (int i = 0; i < 200; ++i) {
+    env.Write(THB_REG_TS_PRESCALE, static_cast<uint32_t>(env.rng()() % 40));
+    env.Run(env.rng()() % 100);
+  }
+  env.Write(THB_REG_TS_PRESCALE, 0xffffffffu);
+  Expect(env, env.Read(THB_REG_TS_PRESCALE) == THB_TS_PRESCALE_MASK, "TS_PRESCALE width");
+  const uint32_t before = env.model().timestamp;
+  env.Run(200000);
+  Expect(env, env.model().timestamp - before == 3, "timestamp at the largest prescaler");
+  return env.errors();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -857,7 +1098,8 @@ int main(int argc, char** argv) {
   const std::map<std::string, int (*)(int, char**, uint64_t)> tests = {
       {"regs_map", TestMap},       {"regs_access", TestAccess},     {"regs_lock", TestLock},
       {"regs_irq", TestIrq},       {"regs_counters", TestCounters}, {"regs_reset", TestReset},
-      {"regs_random", TestRandom},
+      {"regs_random", TestRandom}, {"regs_cmd", TestCmd},       {"regs_status", TestStatus},
+      {"regs_timestamp", TestTimestamp},
   };
   auto it = tests.find(test);
   int errors = 1;

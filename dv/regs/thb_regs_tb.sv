@@ -20,18 +20,32 @@ module thb_regs_tb
     output logic                pslverr_o,
 
     // Events in the harness's order, see the assignments below
-    input logic [           12:0] events_i,
+    input logic [           18:0] events_i,
     input logic [NumActivity-1:0] unit_active_i,
 
+    // Status
+    input logic            format_busy_i,
+    input logic            host_stall_i,
+    input logic [PbnW-1:0] free_count_i,
+
     // Configuration
-    output logic             cfg_enable_o,
-    output logic [ LbnW-1:0] cfg_lb_count_o,
-    output logic [ PbnW-1:0] cfg_pb_count_o,
-    output logic [AddrW-1:0] cfg_dir_base_o,
-    output logic [AddrW-1:0] cfg_heap_base_o,
-    output logic [AddrW-1:0] cfg_heap_size_o,
-    output logic [AddrW-1:0] cfg_block_base_o,
-    output logic [AddrW-1:0] cfg_ckpt_base_o,
+    output logic              cfg_enable_o,
+    output logic [  LbnW-1:0] cfg_lb_count_o,
+    output logic [  PbnW-1:0] cfg_pb_count_o,
+    output logic [ AddrW-1:0] cfg_dir_base_o,
+    output logic [ AddrW-1:0] cfg_heap_base_o,
+    output logic [ AddrW-1:0] cfg_heap_size_o,
+    output logic [ AddrW-1:0] cfg_block_base_o,
+    output logic [ AddrW-1:0] cfg_ckpt_base_o,
+    output logic [ AddrW-1:0] cfg_heap_meta_base_o,
+    output logic [  PbnW-1:0] cfg_gc_threshold_o,
+    output logic [  PbnW-1:0] cfg_reserve_o,
+    output logic [TimerW-1:0] cfg_batch_timeout_o,
+    output logic [TimerW-1:0] cfg_ts_prescale_o,
+
+    // Commands and timers
+    output logic                  cmd_format_o,
+    output logic [TimestampW-1:0] timestamp_o,
 
     output logic irq_o
 );
@@ -40,31 +54,45 @@ module thb_regs_tb
   thb_event_t events;
 
   always_comb begin
-    events.lookup_done     = events_i[0];
-    events.fe_err_rsp      = events_i[1];
-    events.lookup_err_rsp  = events_i[2];
-    events.bad_size        = events_i[3];
-    events.bad_release     = events_i[4];
-    events.desc_err        = events_i[5];
-    events.mem_err         = events_i[6];
-    events.cache_hit       = events_i[7];
-    events.cache_miss      = events_i[8];
-    events.ecc_corrected   = events_i[9];
-    events.ecc_uncorrected = events_i[10];
-    events.axi_err         = events_i[11];
-    events.dirty_loss      = events_i[12];
+    events.lookup_done       = events_i[0];
+    events.fe_err_rsp        = events_i[1];
+    events.lookup_err_rsp    = events_i[2];
+    events.bad_size          = events_i[3];
+    events.bad_release       = events_i[4];
+    events.desc_err          = events_i[5];
+    events.mem_err           = events_i[6];
+    events.cache_hit         = events_i[7];
+    events.cache_miss        = events_i[8];
+    events.ecc_corrected     = events_i[9];
+    events.ecc_uncorrected   = events_i[10];
+    events.axi_err           = events_i[11];
+    events.dirty_loss        = events_i[12];
+    events.write_done        = events_i[13];
+    events.heap_exhausted    = events_i[14];
+    events.bad_block         = events_i[15];
+    events.flash_unknown_cpl = events_i[16];
+    events.reserve_stall     = events_i[17];
+    events.format_done       = events_i[18];
   end
 
   always_comb begin
-    cfg_enable_o     = cfg.enable;
-    cfg_lb_count_o   = cfg.lb_count;
-    cfg_pb_count_o   = cfg.pb_count;
-    cfg_dir_base_o   = cfg.dir_base;
-    cfg_heap_base_o  = cfg.heap_base;
-    cfg_heap_size_o  = cfg.heap_size;
-    cfg_block_base_o = cfg.block_base;
-    cfg_ckpt_base_o  = cfg.ckpt_base;
+    cfg_enable_o         = cfg.enable;
+    cfg_lb_count_o       = cfg.lb_count;
+    cfg_pb_count_o       = cfg.pb_count;
+    cfg_dir_base_o       = cfg.dir_base;
+    cfg_heap_base_o      = cfg.heap_base;
+    cfg_heap_size_o      = cfg.heap_size;
+    cfg_block_base_o     = cfg.block_base;
+    cfg_ckpt_base_o      = cfg.ckpt_base;
+    cfg_heap_meta_base_o = cfg.heap_meta_base;
+    cfg_gc_threshold_o   = cfg.gc_threshold;
+    cfg_reserve_o        = cfg.reserve;
+    cfg_batch_timeout_o  = cfg.batch_timeout;
+    cfg_ts_prescale_o    = cfg.ts_prescale;
   end
+
+  thb_cmd_t cmd;
+  assign cmd_format_o = cmd.format;
 
   thb_regs u_dut (
       .clk_i        (clk_i),
@@ -80,11 +108,23 @@ module thb_regs_tb
       .pready_o     (pready_o),
       .pslverr_o    (pslverr_o),
       .cfg_o        (cfg),
+      .cmd_o        (cmd),
+      .format_busy_i(format_busy_i),
+      .host_stall_i (host_stall_i),
+      .free_count_i (free_count_i),
       .events_i     (events),
       .unit_active_i(unit_active_i),
       .irq_o        (irq_o)
   );
 
-  `THB_ASSERT_KNOWN(outputs_known, {pready_o, pslverr_o, irq_o, prdata_o})
+  thb_timers u_timers (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg),
+      .timestamp_o(timestamp_o)
+  );
+
+  `THB_ASSERT_KNOWN(outputs_known, {pready_o, pslverr_o, irq_o, prdata_o, cmd_format_o, timestamp_o
+                    })
 
 endmodule

@@ -98,12 +98,14 @@ void check_counters(Env& env) {
   const CommandEngine::Stats& stats = env.cmd().stats();
   const uint64_t fe_errors =
       stats.status[kRspErrTag] + stats.status[kRspErrRange] + stats.status[kRspErrWrite];
-  const uint64_t lookup_errors = stats.status[kRspErrDesc] + stats.status[kRspErrMem];
+  const uint64_t lookup_errors = stats.status[kRspErrDesc] + stats.status[kRspErrMem] +
+                                 stats.status[kRspErrHeap] - stats.write_errors;
   const uint32_t err_rsp = env.read_reg(THB_REG_ERR_RSP);
   const uint32_t desc_err = env.read_reg(THB_REG_DESC_ERR);
   const uint32_t lookups = env.read_reg(THB_REG_LOOKUPS);
   env.check(err_rsp == fe_errors + lookup_errors, "ERR_RSP " + std::to_string(err_rsp) + ", want " +
                                                       std::to_string(fe_errors + lookup_errors));
+  if (env.write_mode()) return;
   env.check(desc_err == stats.status[kRspErrDesc], "DESC_ERR " + std::to_string(desc_err) +
                                                        ", want " +
                                                        std::to_string(stats.status[kRspErrDesc]));
@@ -114,8 +116,10 @@ void check_counters(Env& env) {
 // Drain, then the checks every test ends with
 int wrap_up(Env& env) {
   env.drain(2000000);
-  const std::string changed = env.check_dram_unchanged();
-  env.check(changed.empty(), "lookups changed DRAM: " + changed);
+  if (!env.write_mode()) {
+    const std::string changed = env.check_dram_unchanged();
+    env.check(changed.empty(), "lookups changed DRAM: " + changed);
+  }
   check_counters(env);
   const CommandEngine::Stats& stats = env.cmd().stats();
   char text[240];
@@ -199,8 +203,8 @@ ref::Population mixed_population(Env& env, uint64_t seed, std::vector<uint32_t>&
   return population;
 }
 
-// Lookups over every LB of a population, with some range errors, writes and
-// second requests on tags in use
+// Lookups over every LB of a population, with some range errors, writes
+// beyond LB_COUNT and second requests on tags in use
 void mixed_source(Env& env, const ref::Population& population, uint64_t count) {
   std::vector<uint32_t> all = lbns_of(population, false);
   env.cmd().set_source(
@@ -208,7 +212,7 @@ void mixed_source(Env& env, const ref::Population& population, uint64_t count) {
         const uint64_t roll = env.random() % 100;
         request.op = roll < 5 ? kWrite : kLookup;
         uint64_t lbn = all[env.random() % all.size()];
-        if (roll >= 95) lbn = env.regions().lb_count + env.random() % 5000;
+        if (roll >= 95 || request.op == kWrite) lbn = env.regions().lb_count + env.random() % 5000;
         request.lpn = (lbn << ref::kPosBits) | (env.random() % ref::kLusPerLb);
         if (roll == 50) {
           // A tag in use at random

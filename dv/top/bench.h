@@ -85,7 +85,6 @@ int test_tag_reuse(const Args& args);
 int test_tag_in_use(const Args& args);
 int test_lpn_range(const Args& args);
 int test_release_errors(const Args& args);
-int test_write_refused(const Args& args);
 int test_backpressure(const Args& args);
 int test_reset(const Args& args);
 int test_enable(const Args& args);
@@ -95,6 +94,19 @@ int test_perf_miss(const Args& args);
 int test_perf_rle(const Args& args);
 int test_perf_rle_page(const Args& args);
 int test_power_low(const Args& args);
+int test_write_basic(const Args& args);
+int test_seq_fill(const Args& args);
+int test_write_raw(const Args& args);
+int test_write_straddle(const Args& args);
+int test_write_runs256(const Args& args);
+int test_write_plain_cm0(const Args& args);
+int test_write_outgrow(const Args& args);
+int test_write_heap_full(const Args& args);
+int test_write_mem_errors(const Args& args);
+int test_write_flash_fail(const Args& args);
+int test_write_reserve(const Args& args);
+int test_write_reset(const Args& args);
+int test_power_mix(const Args& args);
 
 }  // namespace thb::top
 

@@ -54,7 +54,7 @@ std::string hex(uint64_t value) {
 
 bool CommandEngine::idle() const {
   if (req_valid_ || rel_valid_ || csz_valid_ || !directed_.empty() || !raw_releases_.empty() ||
-      !sizes_.empty() || (source_ && source_left_ != 0)) {
+      !sizes_.empty() || !pending_sizes_.empty() || (source_ && source_left_ != 0)) {
     return false;
   }
   for (const Tag& tag : tags_) {
@@ -73,7 +73,28 @@ bool CommandEngine::tag_free(unsigned tag) const {
   return tags_[tag].state == kFree && tags_[tag].tag_errors == 0;
 }
 
+FlashModel::HostLu CommandEngine::host_lu(unsigned tag) const {
+  FlashModel::HostLu lu;
+  const Tag& entry = tags_[tag & 63];
+  lu.waiting = entry.state == kOutstanding && entry.request.op == kWrite && entry.size_sent &&
+               entry.want.model;
+  lu.lpn = entry.request.lpn;
+  lu.size = entry.size;
+  lu.token = entry.token;
+  return lu;
+}
+
+unsigned CommandEngine::draw_size() {
+  const double roll = static_cast<double>(env_.random() % 1000000) / 1000000.0;
+  if (roll < config_.size_tiny) return 1 + static_cast<unsigned>(env_.random() % 400);
+  if (roll < config_.size_tiny + config_.size_medium) {
+    return 400 + static_cast<unsigned>(env_.random() % 3200);
+  }
+  return 4096;
+}
+
 void CommandEngine::clear() {
+  pending_sizes_.clear();
   tags_.fill(Tag{});
   req_valid_ = false;
   rel_valid_ = false;
@@ -173,11 +194,30 @@ void CommandEngine::drive(Vthb_top& top) {
   top.rel_valid_i = rel_valid_;
   top.rel_tag_i = rel_valid_ ? rel_tag_ : static_cast<unsigned>(env_.random() & 63);
 
-  // Sizes, only where a test sends them
+  // Sizes: raw ones a test sends, then the compressor's
   if (!csz_valid_ && !sizes_.empty()) {
     csz_ = sizes_.front();
     sizes_.pop_front();
     csz_valid_ = true;
+    csz_raw_ = true;
+  }
+  if (!csz_valid_ && !pending_sizes_.empty() && env_.chance(config_.size_valid)) {
+    size_t pick = pending_sizes_.size();
+    if (config_.size_in_order) {
+      if (pending_sizes_.front().due <= env_.now()) pick = 0;
+    } else {
+      std::vector<size_t> due;
+      for (size_t i = 0; i < pending_sizes_.size(); ++i) {
+        if (pending_sizes_[i].due <= env_.now()) due.push_back(i);
+      }
+      if (!due.empty()) pick = due[env_.random() % due.size()];
+    }
+    if (pick < pending_sizes_.size()) {
+      csz_ = {pending_sizes_[pick].tag, pending_sizes_[pick].size};
+      pending_sizes_.erase(pending_sizes_.begin() + static_cast<long>(pick));
+      csz_valid_ = true;
+      csz_raw_ = false;
+    }
   }
   top.csz_valid_i = csz_valid_;
   top.csz_i = csz_valid_ ? ((csz_.first & 63) << 13) | (csz_.second & 0x1fff)
@@ -200,10 +240,15 @@ void CommandEngine::check_response(const Response& response) {
   }
 
   const Want& want = tag.want;
+  if (want.model) {
+    env_.model_response(tag.request, tag.order, tag.token, want.allowed, response);
+  }
   const std::string what = "tag " + std::to_string(response.tag) + " lpn " + hex(tag.request.lpn) +
                            " (LB " + std::to_string(tag.request.lpn >> ref::kPosBits) + " p " +
                            std::to_string(tag.request.lpn & (ref::kLusPerLb - 1)) + ")";
-  if (!want.allows(response.status)) {
+  if (want.model) {
+    // checked by the map model
+  } else if (!want.allows(response.status)) {
     std::string allowed;
     for (unsigned status = 0; status < 8; ++status) {
       if (want.allows(status))
@@ -228,6 +273,13 @@ void CommandEngine::check_response(const Response& response) {
 
   ++stats_.status[response.status];
   if (tag.request.op == kLookup && response.status != kRspErrRange) ++stats_.lookup_responses;
+  if (tag.request.op == kWrite && want.model) {
+    if (response.status == kRspOk) ++stats_.writes_ok;
+    if (response.status == kRspErrDesc || response.status == kRspErrMem ||
+        response.status == kRspErrHeap) {
+      ++stats_.write_errors;
+    }
+  }
   const uint64_t latency = env_.now() - tag.accepted;
   stats_.latency_sum += latency;
   if (latency > stats_.latency_max) stats_.latency_max = latency;
@@ -259,6 +311,19 @@ void CommandEngine::sample(const Vthb_top& top) {
       tag.want = want;
       tag.accepted = env_.now();
       tag.release_at = 0;
+      tag.size_sent = false;
+      tag.token = 0;
+      tag.size = 0;
+      if (want.model) {
+        tag.order = env_.accept_order();
+        if (req_.op == kWrite) {
+          tag.size = req_.size != 0 ? req_.size : draw_size();
+          tag.token = env_.write_accepted(req_.lpn, tag.order);
+          const unsigned span = config_.size_delay_max - config_.size_delay_min + 1;
+          pending_sizes_.push_back({static_cast<unsigned>(req_.tag), tag.size,
+                                    env_.now() + config_.size_delay_min + env_.random() % span});
+        }
+      }
     }
     if (stats_.accepted == 0) stats_.first_accept = env_.now();
     ++stats_.accepted;
@@ -290,6 +355,7 @@ void CommandEngine::sample(const Vthb_top& top) {
   if (csz_valid_ && top.csz_ready_o) {
     csz_valid_ = false;
     ++stats_.sizes;
+    if (!csz_raw_) tags_[csz_.first].size_sent = true;
     env_.progress();
   }
 }
@@ -304,8 +370,24 @@ Env::Env(const std::string& name, const Options& options, int argc, char** argv)
       context_(new VerilatedContext),
       dram_(options.dram),
       cmd_(*this),
-      random_state_(options.seed * 0x2545f4914f6cdd1dull + 0x1234567) {
+      random_state_(options.seed * 0x2545f4914f6cdd1dull + 0x1234567),
+      flash_([&options] {
+        FlashModel::Config config = options.flash;
+        config.cmd_ready = options.flash_ready;
+        config.seed = options.seed * 131 + 17;
+        return config;
+      }()),
+      flash_cpl_words_(kFlashCplWords, 0) {
+  flash_.set_host_lookup([this](unsigned tag) { return cmd_.host_lu(tag); });
   context_->commandArgs(argc, argv);
+
+  // +keep_going runs on past a $stop, to see what a test does after it
+  // +flash_in_order completes flash commands in the order they were issued
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    keep_going_ = keep_going_ || arg == "+keep_going";
+    if (arg == "+flash_in_order") flash_.config().in_order = true;
+  }
   context_->fatalOnError(false);
   context_->randReset(2);
   context_->randSeed(static_cast<int>(options.seed & 0x7fffffff));
@@ -351,6 +433,7 @@ bool Env::chance(double probability) {
 }
 
 void Env::fail(const std::string& text) {
+  if (failures_ == 0) first_failure_ = text;
   ++failures_;
   if (failures_ <= 20)
     std::printf("ERROR cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), text.c_str());
@@ -375,7 +458,15 @@ void Env::note(const std::string& text) { std::printf("%s: %s\n", name_.c_str(),
 
 int Env::finish() {
   for (const std::string& error : dram_.errors()) fail("DRAM model: " + error);
-  std::printf("%s %s\n", failures_ == 0 ? "PASS" : "FAIL", name_.c_str());
+  if (failures_ == 0) {
+    std::printf("PASS %s\n", name_.c_str());
+  } else {
+    std::string reason = first_failure_.substr(0, 160);
+    for (char& c : reason) {
+      if (c == '\n') c = ' ';
+    }
+    std::printf("FAIL %s: %s\n", name_.c_str(), reason.c_str());
+  }
   return failures_ == 0 ? 0 : 1;
 }
 
@@ -396,8 +487,12 @@ void Env::tick(uint64_t cycles) {
     cmd_.drive(top);
     apb_drive();
     axi_drive(top, slave_);
-    top.flash_cmd_ready_i = chance(options_.flash_ready);
-    top.flash_cpl_valid_i = 0;
+    bool flash_cmd_ready = false;
+    bool flash_cpl_valid = false;
+    flash_.drive(flash_cmd_ready, flash_cpl_valid, flash_cpl_words_.data());
+    top.flash_cmd_ready_i = !reset_asserted_ && flash_cmd_ready;
+    top.flash_cpl_valid_i = !reset_asserted_ && flash_cpl_valid;
+    for (unsigned word = 0; word < kFlashCplWords; ++word) top.flash_cpl_i[word] = flash_cpl_words_[word];
 
     top.clk_i = 0;
     top.eval();
@@ -410,8 +505,14 @@ void Env::tick(uint64_t cycles) {
       cmd_.sample(top);
       apb_sample();
     }
-    if (top.flash_cmd_valid_o) fail("flash command issued, but this build has no flash unit");
-    if (top.flash_cpl_ready_o) fail("flash completion ready, but this build has no flash unit");
+    if (!reset_asserted_) {
+      uint32_t cmd_words[kFlashCmdWords];
+      for (unsigned word = 0; word < kFlashCmdWords; ++word) cmd_words[word] = top.flash_cmd_o[word];
+      const uint64_t flash_events = flash_.stats().commands + flash_.stats().completions;
+      flash_.sample(top.flash_cmd_valid_o, cmd_words, top.flash_cpl_ready_o, cycle_);
+      if (flash_.stats().commands + flash_.stats().completions != flash_events) progress();
+      for (const std::string& error : flash_.take_errors()) fail("flash: " + error);
+    }
 
     top.clk_i = 1;
     top.eval();
@@ -424,18 +525,21 @@ void Env::tick(uint64_t cycles) {
     }
     if (context_->gotFinish()) {
       fail("$finish or $stop in the design");
-      throw TestAbort{};
+      if (!keep_going_) throw TestAbort{};
+      context_->gotFinish(false);
     }
     if (cycle_ >= options_.max_cycles) {
       fail("test ran past its cycle limit");
       throw TestAbort{};
     }
-    const bool busy = !cmd_.idle() || apb_phase_ != ApbPhase::kIdle;
+    const bool busy = !cmd_.idle() || apb_phase_ != ApbPhase::kIdle || !flash_.idle();
     if (!busy) last_progress_ = cycle_;
     if (busy && cycle_ - last_progress_ > options_.watchdog) {
       const AxiDram::Stats& dram = dram_.stats();
       fail("watchdog: no progress for " + std::to_string(options_.watchdog) + " cycles (" +
-           std::to_string(cmd_.outstanding()) + " lookups outstanding, DRAM " +
+           std::to_string(cmd_.outstanding()) + " requests outstanding, " +
+           std::to_string(cmd_.sizes_pending()) + " sizes unsent, flash " +
+           std::to_string(flash_.outstanding()) + " commands open, DRAM " +
            std::to_string(dram.outstanding_reads) + " reads open, " + std::to_string(dram.reads) +
            " reads in all, req_ready " + std::to_string(top.xlt_req_ready_o) + ", rsp_valid " +
            std::to_string(top.xlt_rsp_valid_o) + ", arvalid " +
@@ -465,6 +569,9 @@ bool Env::drain(uint64_t limit) {
 
 void Env::reset(unsigned cycles) {
   reset_asserted_ = true;
+  flash_.reset();
+  write_mode_ = false;
+  pending_lookups_.clear();
   cmd_.clear();
   cmd_.stats() = CommandEngine::Stats{};
   apb_phase_ = ApbPhase::kIdle;
@@ -517,8 +624,14 @@ Want Env::want(const Request& request, bool tag_in_use) {
     allow(kRspErrRange);
     return want;
   }
+  if (write_mode_) {
+    want.model = true;
+    allow(kRspOk);
+    want.allowed |= request.op == kWrite ? write_errors_ : (1u << kRspUnmapped) | lookup_errors_;
+    return want;
+  }
   if (request.op == kWrite) {
-    allow(kRspErrWrite);
+    fail("write to LB " + std::to_string(lbn) + " of a drive that was not formatted");
     return want;
   }
 
@@ -700,13 +813,15 @@ bool element(const std::string& array, unsigned index, std::vector<uint32_t>& wo
 
 }  // namespace
 
-bool Env::flip_cache_bit(uint64_t addr, unsigned bit) {
+// Way of the cache that holds the line of addr, or -1
+bool Env::find_cache_way(uint64_t addr, std::string& cache, int& way) {
   // Simulators differ in whether the scope of the top starts with TOP
-  std::string cache = "thb_top.u_dcache";
+  cache = "thb_top.u_dcache";
   if (handle(cache + ".u_state.valid_q") == nullptr) cache = "TOP." + cache;
   const uint64_t line = addr >> 6;
   const unsigned set = static_cast<unsigned>(line & 511);
   const uint32_t tag = static_cast<uint32_t>((line >> 9) & ((1u << 25) - 1));
+  way = -1;
 
   // Tag row of the set, four 64-bit columns of one 128-row macro each
   std::vector<uint32_t> row(8, 0);
@@ -729,7 +844,6 @@ bool Env::flip_cache_bit(uint64_t addr, unsigned bit) {
     return false;
   }
 
-  int way = -1;
   for (unsigned w = 0; w < 8; ++w) {
     const unsigned valid_bit = set * 8 + w;
     if (!((valid[valid_bit / 32] >> (valid_bit % 32)) & 1)) continue;
@@ -740,6 +854,36 @@ bool Env::flip_cache_bit(uint64_t addr, unsigned bit) {
     }
     if (stored == tag) way = static_cast<int>(w);
   }
+  return true;
+}
+
+// The 16 words of a resident line, read from the data macros
+bool Env::cache_line(uint64_t addr, uint32_t* words) {
+  std::string cache;
+  int way = -1;
+  if (!find_cache_way(addr, cache, way) || way < 0) return false;
+  const unsigned set = static_cast<unsigned>((addr >> 6) & 511);
+  const unsigned bank = 2 * static_cast<unsigned>(way) + (set >> 8);
+  for (unsigned column = 0; column < 2; ++column) {
+    const std::string path = cache + ".u_data.g_bank[" + std::to_string(bank) +
+                             "].u_line.g_macros.g_row[0].g_col[" + std::to_string(column) +
+                             "].g_256x256.u_macro.mem";
+    std::vector<uint32_t> half;
+    vpiHandle object = nullptr;
+    if (!element(path, set & 255, half, object) || half.size() < 8) {
+      fail("cannot reach " + path + " through VPI");
+      return false;
+    }
+    for (unsigned i = 0; i < 8; ++i) words[8 * column + i] = half[i];
+  }
+  return true;
+}
+
+bool Env::flip_cache_bit(uint64_t addr, unsigned bit) {
+  std::string cache;
+  int way = -1;
+  if (!find_cache_way(addr, cache, way)) return false;
+  const unsigned set = static_cast<unsigned>((addr >> 6) & 511);
   if (way < 0) return false;
 
   const unsigned bank = 2 * static_cast<unsigned>(way) + (set >> 8);

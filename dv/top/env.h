@@ -6,14 +6,19 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
+#include <optional>
 #include <set>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "axi_dram.h"
+#include "flash_model.h"
 #include "heap_image.h"
 #include "population.h"
+#include "write_ref.h"
 
 class VerilatedContext;
 class Vthb_top;
@@ -43,6 +48,7 @@ struct Request {
   bool with_release = false;  // offer the tag's own release in the same cycle
   bool dup = false;           // send even while the tag is in use
   int force_status = -1;      // expected status where the image alone cannot tell
+  unsigned size = 0;          // write: compressed size, 0 draws one from the compressor
 };
 
 // What a response may be: a set of statuses, and the location for RspOk
@@ -51,6 +57,7 @@ struct Want {
   uint64_t pua = 0;
   unsigned slot = 0;
   std::string note;
+  bool model = false;  // checked against the map model of a formatted drive
   bool allows(unsigned status) const { return (allowed >> status) & 1; }
 };
 
@@ -75,6 +82,16 @@ class CommandEngine {
     unsigned release_max = 20;
     double release_same_cycle = 0.1;
     unsigned max_outstanding = kTags;
+
+    // Compressor: each size follows its write after a delay, out of order
+    // across tags unless size_in_order, drawn from tiny, medium and
+    // incompressible sizes in the given shares
+    unsigned size_delay_min = 1;
+    unsigned size_delay_max = 40;
+    bool size_in_order = false;
+    double size_valid = 1.0;  // chance per cycle of offering a due size
+    double size_tiny = 0.3;
+    double size_medium = 0.5;  // the rest are 4,096
   };
 
   explicit CommandEngine(Env& env) : env_(env) {}
@@ -91,11 +108,15 @@ class CommandEngine {
   // Raw transfers that the design must drop
   void push_release(unsigned tag) { raw_releases_.push_back(tag); }
   void push_size(unsigned tag, unsigned size) { sizes_.push_back({tag, size}); }
+  unsigned draw_size();
 
   bool idle() const;
   unsigned outstanding() const;
   bool tag_free(unsigned tag) const;
   bool tag_done(unsigned tag) const { return tags_[tag].state == kDone; }
+  // A write the flash may program: size in, not yet answered
+  FlashModel::HostLu host_lu(unsigned tag) const;
+  unsigned sizes_pending() const { return static_cast<unsigned>(pending_sizes_.size()); }
   // Reserved tags are never picked for random or auto-tagged requests
   void reserve(unsigned tag, bool reserved = true) { reserved_[tag] = reserved; }
   void hold_releases(bool hold) { hold_releases_ = hold; }
@@ -116,6 +137,8 @@ class CommandEngine {
     uint64_t first_accept = 0;
     uint64_t last_response = 0;
     uint64_t lookup_responses = 0;  // lookups answered by the engine, not refused
+    uint64_t writes_ok = 0;
+    uint64_t write_errors = 0;  // writes answered with an error status of the write path
     uint64_t same_cycle_pairs = 0;  // request and release of one tag in one cycle
     std::vector<uint64_t> response_cycles;
   };
@@ -130,6 +153,15 @@ class CommandEngine {
     uint64_t accepted = 0;
     uint64_t release_at = 0;
     unsigned tag_errors = 0;  // RspErrTag responses still due
+    uint64_t order = 0;       // acceptance order, for the map model
+    uint64_t token = 0;       // write: identity of its data
+    unsigned size = 0;
+    bool size_sent = false;
+  };
+  struct PendingSize {
+    unsigned tag;
+    unsigned size;
+    uint64_t due;
   };
 
   bool next_request(Request& request);
@@ -143,6 +175,8 @@ class CommandEngine {
   std::deque<Request> directed_;
   std::deque<unsigned> raw_releases_;
   std::deque<std::pair<unsigned, unsigned>> sizes_;
+  std::vector<PendingSize> pending_sizes_;
+  bool csz_raw_ = false;
   std::array<Tag, kTags> tags_{};
   std::array<bool, kTags> reserved_{};
   bool hold_releases_ = false;
@@ -159,6 +193,24 @@ class CommandEngine {
   Stats stats_;
 };
 
+// Configuration of a formatted drive, beyond the regions of the lookup tests
+struct DriveConfig {
+  uint32_t pb_count = 96;
+  uint64_t heap_meta_base = 0x0030000000;
+  uint64_t block_base = 0x0040000000;
+  uint64_t ckpt_base = 0x0050000000;
+  uint32_t gc_threshold = 8;
+  uint32_t reserve = 4;
+  uint32_t batch_timeout = 400;
+  uint32_t ts_prescale = 256;
+};
+
+// What the end-of-test checks of a formatted drive cover
+struct DriveCheck {
+  uint64_t max_lookups = 4096;  // lookups of written LPNs, a random sample above this
+  bool exact = false;           // descriptors word for word against the wave model
+};
+
 // APB4 master with blocking accesses
 struct ApbResult {
   uint32_t data = 0;
@@ -173,7 +225,9 @@ class Env {
     uint64_t watchdog = 30000;
     ref::Regions regions;
     AxiDram::Config dram;
-    double flash_ready = 0.5;
+    double flash_ready = 0.5;  // command port readiness, copied into the flash model
+    FlashModel::Config flash;
+    DriveConfig drive;
   };
 
   Env(const std::string& name, const Options& options, int argc, char** argv);
@@ -205,6 +259,32 @@ class Env {
   void configure(bool enable = true);  // regions, counts, then CTRL.ENABLE
   bool irq() const;
 
+  // Formatted drive: the write path with the map model
+  void format(bool enable = true);  // configuration, FORMAT, then CTRL.ENABLE
+  bool write_mode() const { return write_mode_; }
+  FlashModel& flash() { return flash_; }
+  const DriveConfig& drive_config() const { return options_.drive; }
+  void allow_write_errors(unsigned mask) { write_errors_ = mask; }
+  void allow_lookup_errors(unsigned mask) { lookup_errors_ = mask; }
+  uint64_t accept_order() { return ++order_; }
+  uint64_t write_accepted(uint64_t lpn, uint64_t order);
+  void model_response(const Request& request, uint64_t order, uint64_t token, unsigned allowed,
+                      const Response& response);
+  ref::Location current(uint64_t lpn) const;
+  std::vector<uint64_t> written_lpns() const;
+  uint64_t kept_mappings() const;  // LPNs with a failed write after a committed one
+  void apply_wave();  // the writes answered since the last wave, as one group per LB
+  const std::optional<ref::LbState>& predicted(uint32_t lbn) { return predicted_[lbn]; }
+  void check_drive(const DriveCheck& what);
+
+  // DRAM as the design sees it: resident cache lines over the DRAM model
+  bool cache_line(uint64_t addr, uint32_t* words);
+  uint32_t coherent_word(uint64_t addr);
+  std::vector<uint32_t> coherent_descriptor(uint32_t lbn, uint64_t* addr = nullptr);
+  std::vector<uint32_t> descriptor_at(uint32_t entry);
+  std::vector<uint32_t> directory();  // every entry below LB_COUNT
+  void set_watchdog(uint64_t cycles) { options_.watchdog = cycles; }
+
   // Models
   CommandEngine& cmd() { return cmd_; }
   Vthb_top& top() { return *top_; }
@@ -229,6 +309,9 @@ class Env {
   void apb_drive();
   void apb_sample();
   void check_reset_quiet();
+  void check_lookup(size_t index);
+  bool find_cache_way(uint64_t addr, std::string& cache, int& way);
+  void check_block_table();
 
   std::string name_;
   Options options_;
@@ -243,11 +326,39 @@ class Env {
   std::set<uint32_t> described_;
   CommandEngine cmd_;
   uint64_t random_state_;
+  FlashModel flash_;
+  std::vector<uint32_t> flash_cpl_words_;
+
+  // Map model of a formatted drive
+  struct Version {
+    uint64_t order = 0;
+    uint64_t token = 0;
+    int state = 0;  // 0 waiting, 1 committed, 2 failed
+    ref::Location location;
+  };
+  struct PendingLookup {
+    uint64_t lpn = 0;
+    uint64_t order = 0;
+    unsigned allowed = 0;
+    Response response;
+    std::string what;
+  };
+  bool write_mode_ = false;
+  unsigned write_errors_ = 0;
+  unsigned lookup_errors_ = 0;
+  uint64_t order_ = 0;
+  uint64_t tokens_ = 0;
+  std::unordered_map<uint64_t, std::vector<Version>> versions_;
+  std::vector<PendingLookup> pending_lookups_;
+  std::vector<std::pair<uint64_t, uint64_t>> wave_;  // lpn, order of writes answered
+  std::map<uint32_t, std::optional<ref::LbState>> predicted_;
 
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
   bool reset_asserted_ = false;
+  bool keep_going_ = false;
   int failures_ = 0;
+  std::string first_failure_;
 
   // APB
   enum class ApbPhase { kIdle, kSetup, kAccess, kDone };

@@ -1,4 +1,4 @@
-// Top-level lookup-path tests: test table and entry point
+// Top-level tests: test table and entry point
 #include <cstdio>
 #include <cstdlib>
 #include <string>
@@ -38,7 +38,6 @@ const Test kTests[] = {
     {"tag_in_use", test_tag_in_use},
     {"lpn_range", test_lpn_range},
     {"release_errors", test_release_errors},
-    {"write_refused", test_write_refused},
     {"backpressure", test_backpressure},
     {"reset", test_reset},
     {"enable", test_enable},
@@ -48,6 +47,19 @@ const Test kTests[] = {
     {"perf_rle", test_perf_rle},
     {"perf_rle_page", test_perf_rle_page},
     {"power_low", test_power_low},
+    {"write_basic", test_write_basic},
+    {"seq_fill", test_seq_fill},
+    {"write_raw", test_write_raw},
+    {"write_straddle", test_write_straddle},
+    {"write_runs256", test_write_runs256},
+    {"write_plain_cm0", test_write_plain_cm0},
+    {"write_outgrow", test_write_outgrow},
+    {"write_heap_full", test_write_heap_full},
+    {"write_mem_errors", test_write_mem_errors},
+    {"write_flash_fail", test_write_flash_fail},
+    {"write_reserve", test_write_reserve},
+    {"write_reset", test_write_reset},
+    {"power_mix", test_power_mix},
 };
 
 }  // namespace

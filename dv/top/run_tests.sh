@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Runs the reference model self-test and the top-level tests, a few at a time.
+# Runs the reference model self-tests and the top-level tests, a few at a time.
 # Usage: run_tests.sh BUILD_DIR JOBS "SEEDS" "EXTRA" "KNOWN" TEST...
 # EXTRA lists further test:seed runs, such as the seeds of cases found before.
+# TOP_ARGS in the environment adds plusargs to every run.
 # KNOWN lists test:seed runs that fail on an open design issue. They still run
 # (once, also when the run is in the main list) and print their result, but only
 # an unexpected failure fails the suite.
@@ -18,12 +19,13 @@ mkdir -p "$logs"
 
 run_one() {
   local build=$1 logs=$2 name=$3 seed=$4 log status last
-  if [ "$name" = ref_selftest ]; then
-    log=$logs/ref_selftest.log
-    timeout 300 "$build/ref_selftest" > "$log" 2>&1
+  if [[ $name == *_selftest ]]; then
+    log=$logs/$name.log
+    timeout 300 "$build/$name" > "$log" 2>&1
   else
     log=$logs/$name.$seed.log
-    timeout 900 "$build/obj/tb_top" +test="$name" +seed="$seed" > "$log" 2>&1
+    # shellcheck disable=SC2086
+    timeout 900 "$build/obj/tb_top" +test="$name" +seed="$seed" ${TOP_ARGS:-} > "$log" 2>&1
   fi
   status=$?
   last=$(tail -n 1 "$log")
@@ -40,6 +42,7 @@ export -f run_one
 
 {
   echo ref_selftest 0
+  echo write_ref_selftest 0
   for name in "$@"; do
     for seed in $seeds; do echo "$name $seed"; done
   done
@@ -52,6 +55,7 @@ failed=0
 known_failed=0
 while read -r result name seed_word seed; do
   [ "$result" = PASS ] && continue
+  name=${name%:}
   base=${name%_"$seed"}
   if [[ " $known " == *" $base:$seed "* ]]; then
     known_failed=$((known_failed + 1))

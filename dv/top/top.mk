@@ -1,4 +1,4 @@
-# Top-level lookup-path testbench and the reference model self-test.
+# Top-level testbench and the reference model self-tests.
 # Included by the Makefile, which sets BUILD, JOBS and SIM_CC.
 
 TOP_DIR ?= $(BUILD)/vtop
@@ -8,25 +8,39 @@ TOP_SEEDS ?= 1
 # Seeds that once found a design fault, and runs that fail on an open one
 # (see dv/top/README.rst)
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2
-TOP_KNOWN ?= perf_rle_page:1 power_low:1
+TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
-TOP_SOURCES := dv/top/env.cpp dv/top/bench.cpp dv/top/tests_descriptor.cpp \
-  dv/top/tests_errors.cpp dv/top/tests_system.cpp dv/top/tests_perf.cpp dv/top/main.cpp \
-  $(TOP_REF_SOURCES) dv/tb/axi_dram.cpp
+TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
+TOP_SOURCES := dv/top/env.cpp dv/top/drive.cpp dv/top/bench.cpp dv/top/tests_descriptor.cpp \
+  dv/top/tests_errors.cpp dv/top/tests_system.cpp dv/top/tests_perf.cpp dv/top/tests_write.cpp \
+  dv/top/main.cpp $(TOP_REF_SOURCES) $(TOP_WRITE_REF_SOURCES) dv/tb/axi_dram.cpp
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
-TOP_TESTS := spec_examples block_form straddle compressed_cm0 page_runs nonzero_slot \
-  null_missing span_lines ppa_straddle worst_case rle_maps dr2_neighbours corrupt \
-  mem_errors ecc_errors tag_reuse tag_in_use lpn_range release_errors write_refused \
-  backpressure reset enable random_mix perf_hit perf_miss perf_rle \
-  perf_rle_page power_low
+# Longest first, so that the parallel run ends together
+TOP_TESTS := power_mix seq_fill write_raw write_reserve write_flash_fail write_reset \
+  write_heap_full write_mem_errors write_outgrow write_straddle write_runs256 write_plain_cm0 \
+  write_basic perf_miss perf_rle_page perf_hit power_low perf_rle random_mix reset backpressure \
+  span_lines tag_reuse enable spec_examples block_form straddle compressed_cm0 page_runs \
+  nonzero_slot null_missing ppa_straddle worst_case rle_maps dr2_neighbours corrupt mem_errors \
+  ecc_errors tag_in_use lpn_range release_errors
 
-.PHONY: test-top build-top
+# LBs of the sequential fill in seq-fill-top, the figure the README quotes,
+# and further plusargs for it
+SEQ_FILL_LBS ?= 64
+SEQ_FILL_ARGS ?=
+
+.PHONY: test-top build-top seq-fill-top
 
 $(TOP_DIR)/ref_selftest: $(TOP_REF_SOURCES) dv/ref/ref_selftest.cpp $(wildcard dv/ref/*.h)
 	mkdir -p $(@D)
 	$(CXX) -std=c++17 -O2 -Wall -o $@ $(TOP_REF_SOURCES) dv/ref/ref_selftest.cpp
+
+$(TOP_DIR)/write_ref_selftest: $(TOP_REF_SOURCES) $(TOP_WRITE_REF_SOURCES) \
+  dv/top/write_ref_selftest.cpp $(wildcard dv/ref/*.h)
+	mkdir -p $(@D)
+	$(CXX) -std=c++17 -O2 -Wall -Idv/ref -o $@ $(TOP_REF_SOURCES) $(TOP_WRITE_REF_SOURCES) \
+	  dv/top/write_ref_selftest.cpp
 
 # The simulator's own make rebuilds only what changed, so it runs every time.
 # Lint warnings do not stop the build because make lint reports them.
@@ -35,5 +49,15 @@ build-top:
 	  --x-assign unique --x-initial unique --top-module thb_top -Mdir $(TOP_DIR)/obj \
 	  -f dv/top/tb_top.f -CFLAGS "$(TOP_CFLAGS)" $(TOP_SOURCES) -o tb_top
 
-test-top: build-top $(TOP_DIR)/ref_selftest
-	dv/top/run_tests.sh $(TOP_DIR) $(JOBS) "$(TOP_SEEDS)" "$(TOP_EXTRA)" "$(TOP_KNOWN)" $(TOP_TESTS)
+# TOP_ARGS adds plusargs to every test, for example +flash_in_order
+TOP_ARGS ?=
+
+test-top: build-top $(TOP_DIR)/ref_selftest $(TOP_DIR)/write_ref_selftest
+	TOP_ARGS="$(TOP_ARGS)" dv/top/run_tests.sh $(TOP_DIR) $(JOBS) "$(TOP_SEEDS)" "$(TOP_EXTRA)" "$(TOP_KNOWN)" $(TOP_TESTS)
+
+seq-fill-top: build-top
+	mkdir -p $(TOP_DIR)/logs
+	$(TOP_DIR)/obj/tb_top +test=seq_fill +seed=1 +lbs=$(SEQ_FILL_LBS) $(SEQ_FILL_ARGS) \
+	  > $(TOP_DIR)/logs/seq_fill_$(SEQ_FILL_LBS).log; \
+	  status=$$?; grep -E "sequential fill:|^PASS|^FAIL" $(TOP_DIR)/logs/seq_fill_$(SEQ_FILL_LBS).log; \
+	  exit $$status

@@ -6,6 +6,8 @@
 // between the bucket lists and the free pool. Up to 16 PBs are in flight, a
 // later count operation on a PB whose read is still out merges into its slot,
 // and any other operation on a PB in flight waits at the head of its source.
+// A curpgs poll from GC stops the intake until every operation taken so far has
+// left its slot, then reads the entry behind them.
 module thb_blocks
   import thb_pkg::*;
   import thb_blocks_pkg::*;
@@ -32,6 +34,13 @@ module thb_blocks
     output logic        victim_found_o,
     output thb_victim_t victim_o,
 
+    // curpgs polls
+    input  logic                  pgs_req_valid_i,
+    output logic                  pgs_req_ready_o,
+    input  logic [      PbnW-1:0] pgs_req_pbn_i,
+    output logic                  pgs_rsp_valid_o,
+    output logic [PbLuCountW-1:0] pgs_rsp_curpgs_o,
+
     output logic [PbnW-1:0] free_count_o,
     output logic            gc_needed_o,
     output logic            host_stall_o,
@@ -44,34 +53,43 @@ module thb_blocks
     input  thb_cache_rsp_t cache_rsp_i,
 
     output thb_event_t events_o,
+    output logic       idle_o,
     output logic       clk_en_o
 );
 
   `include "thb_assert.svh"
 
   localparam int unsigned QueueLevelW = $clog2(NumSlots + 1);
+  localparam int unsigned OutstandingW = 8;
+  localparam int unsigned BadOwedW = 2;
 
   typedef logic [SlotIdW-1:0] slot_id_t;
 
-  logic                  clk_gated;
-  logic                  clk_en;
-  logic                  alive_q;
+  logic                      clk_gated;
+  logic                      clk_en;
+  logic                      alive_q;
 
   // ---------------------------------------------------------------------------
   // Free-running part: reset release, enable copy, status and events
   // ---------------------------------------------------------------------------
-  logic                  host_stall_d;
-  logic                  host_stall_q;
-  logic                  gc_needed_q;
-  logic                  clk_en_q;
-  thb_event_t            events_d;
-  thb_event_t            events_q;
-  logic       [PbnW-1:0] free_count;
+  logic                      host_stall_d;
+  logic                      host_stall_q;
+  logic                      gc_needed_q;
+  logic                      clk_en_q;
+  thb_event_t                events_d;
+  thb_event_t                events_q;
+  logic       [    PbnW-1:0] free_count;
+  logic                      idle_d;
+  logic                      idle_q;
+  logic                      decide_bad;
+  logic                      admit_format_bad;
+  logic       [BadOwedW-1:0] bad_owed_d;
+  logic       [BadOwedW-1:0] bad_owed_q;
 
   // Configuration is held in flops on the free clock, so the deep paths start
   // from registers and a value written while the unit sleeps is already in
   // place when work arrives
-  thb_cfg_t              cfg_q;
+  thb_cfg_t                  cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -100,14 +118,20 @@ module thb_blocks
       gc_needed_q  <= 1'b0;
       clk_en_q     <= 1'b0;
       events_q     <= '0;
+      idle_q       <= 1'b0;
+      bad_owed_q   <= '0;
     end else begin
       alive_q      <= 1'b1;
       host_stall_q <= host_stall_d;
       gc_needed_q  <= free_count < cfg_q.gc_threshold;
       clk_en_q     <= clk_en;
       events_q     <= events_d;
+      idle_q       <= idle_d;
+      bad_owed_q   <= bad_owed_d;
     end
   end
+
+  assign idle_o       = idle_q;
 
   assign host_stall_o = host_stall_q;
   assign gc_needed_o  = gc_needed_q;
@@ -213,8 +237,9 @@ module thb_blocks
   thb_blk_op_t                 admit_op;
   logic        [LineAddrW-1:0] admit_line;
   logic                        admit_half;
-  logic                        admit_bad;
   logic                        intake_busy;
+  logic                        div_busy;
+  logic                        pgs_hold;
 
   thb_blocks_intake u_intake (
       .clk_i           (clk_gated),
@@ -233,6 +258,7 @@ module thb_blocks
       .claim_valid_i   (claim_valid),
       .claim_pbn_i     (claim_pbn),
       .format_hold_i   (div_valid_next),
+      .hold_i          (pgs_hold),
       .admit_new_o     (admit_new),
       .admit_merge_o   (admit_merge),
       .admit_format_o  (admit_format),
@@ -240,7 +266,7 @@ module thb_blocks
       .admit_op_o      (admit_op),
       .admit_line_o    (admit_line),
       .admit_half_o    (admit_half),
-      .bad_block_o     (admit_bad),
+      .format_bad_o    (admit_format_bad),
       .busy_o          (intake_busy)
   );
 
@@ -356,11 +382,15 @@ module thb_blocks
   thb_cache_req_t            read_req;
   logic                      link_write;
   logic           [PbnW-1:0] link_write_pbn;
+  logic                      pgs_read;
+  logic                      pgs_taken;
+  thb_cache_req_t            pgs_req;
 
-  assign port_load      = !port_valid_q || cache_req_ready_i;
+  assign port_load = !port_valid_q || cache_req_ready_i;
   assign list_req_taken = port_load && list_req_valid;
-  assign write_q_pop    = port_load && !list_req_valid && write_q_valid;
-  assign read_q_pop     = port_load && !list_req_valid && !write_q_valid && read_q_valid;
+  assign pgs_taken = port_load && !list_req_valid && pgs_read;
+  assign write_q_pop = port_load && !list_req_valid && !pgs_read && write_q_valid;
+  assign read_q_pop = port_load && !list_req_valid && !pgs_read && !write_q_valid && read_q_valid;
 
   // Count writes change words 0 and 1 of the entry
   logic [LineAddrW-1:0] write_line;
@@ -396,7 +426,7 @@ module thb_blocks
     if (!rst_ni) begin
       port_valid_q <= 1'b0;
     end else if (port_load) begin
-      port_valid_q <= list_req_valid || write_q_valid || read_q_valid;
+      port_valid_q <= list_req_valid || pgs_read || write_q_valid || read_q_valid;
     end
   end
 
@@ -404,6 +434,8 @@ module thb_blocks
     if (port_load) begin
       if (list_req_valid) begin
         port_req_q <= list_req;
+      end else if (pgs_read) begin
+        port_req_q <= pgs_req;
       end else if (write_q_valid) begin
         port_req_q <= write_req;
       end else if (read_q_valid) begin
@@ -505,6 +537,7 @@ module thb_blocks
       .payload_i   (calc),
       .valid_o     (div_valid),
       .valid_next_o(div_valid_next),
+      .busy_o      (div_busy),
       .list_o      (div_list),
       .payload_o   (div_calc)
   );
@@ -528,7 +561,8 @@ module thb_blocks
       .write_o      (decide_write),
       .list_o       (decide_list),
       .drop_o       (decide_drop),
-      .free_bad_o   (free_bad)
+      .free_bad_o   (free_bad),
+      .bad_o        (decide_bad)
   );
 
   assign write_q_push = decide_write;
@@ -624,6 +658,7 @@ module thb_blocks
   end
 
   logic list_work;
+  logic list_idle;
 
   thb_blocks_list u_list (
       .clk_i             (clk_gated),
@@ -658,22 +693,138 @@ module thb_blocks
       .victim_found_o    (victim_found_o),
       .victim_o          (victim_o),
       .free_count_o      (free_count),
-      .work_o            (list_work)
+      .work_o            (list_work),
+      .idle_o            (list_idle)
   );
+
+  // ---------------------------------------------------------------------------
+  // curpgs polls
+  // ---------------------------------------------------------------------------
+  // The request is taken at once. The intake then takes nothing more until
+  // every slot has handed its last write to the port, and the read that
+  // follows them through the port sees their result.
+  thb_pgs_state_e                       pgs_state_q;
+  thb_pgs_state_e                       pgs_state_d;
+  logic                                 pgs_take;
+  logic                                 pgs_drained;
+  logic                                 pgs_rsp;
+  logic                                 pgs_ready_q;
+  logic                                 pgs_rsp_valid_q;
+  logic           [           PbnW-1:0] pgs_pbn_q;
+  logic           [      LineAddrW-1:0] pgs_line_q;
+  logic                                 pgs_half_q;
+  logic           [     PbLuCountW-1:0] pgs_curpgs_q;
+  logic           [AddrW-EntryOffW-1:0] pgs_addr;
+  thb_pb_entry_t                        pgs_entry;
+
+  assign pgs_take = alive_q && pgs_req_valid_i && pgs_state_q == PgsIdle;
+  assign pgs_drained = !intake_busy && !adm_valid_q && slot_valid_q == '0;
+  assign pgs_rsp = cache_rsp_valid_i &&
+      (thb_blk_kind_e'(cache_rsp_i.id[CacheReqIdW-1-:2]) == KindPgsRead);
+  assign pgs_hold = pgs_state_q inside {PgsDrain, PgsRead};
+  assign pgs_read = pgs_state_q == PgsRead;
+  assign pgs_addr = cfg_q.block_base[AddrW-1:EntryOffW] + (AddrW - EntryOffW)'(pgs_pbn_q);
+  assign pgs_entry = pgs_half_q ? cache_rsp_i.data[LineW-1:LineW/2] : cache_rsp_i.data[LineW/2-1:0];
+
+  always_comb begin
+    pgs_state_d = pgs_state_q;
+    unique case (pgs_state_q)
+      PgsIdle:  if (pgs_take) pgs_state_d = PgsDrain;
+      PgsDrain: if (pgs_drained) pgs_state_d = PgsRead;
+      PgsRead:  if (pgs_taken) pgs_state_d = PgsWait;
+      // A failed read is sent again
+      PgsWait: begin
+        if (pgs_rsp) pgs_state_d = rsp_ok ? PgsIdle : PgsDrain;
+      end
+      default:  pgs_state_d = PgsIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pgs_state_q     <= PgsIdle;
+      pgs_ready_q     <= 1'b0;
+      pgs_rsp_valid_q <= 1'b0;
+    end else begin
+      pgs_state_q     <= pgs_state_d;
+      pgs_ready_q     <= pgs_take;
+      pgs_rsp_valid_q <= pgs_rsp && rsp_ok;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (pgs_take) begin
+      pgs_pbn_q <= pgs_req_pbn_i;
+    end
+    if (pgs_state_q == PgsDrain) begin
+      pgs_line_q <= pgs_addr[AddrW-EntryOffW-1:1];
+      pgs_half_q <= pgs_addr[0];
+    end
+    if (pgs_rsp && rsp_ok) begin
+      pgs_curpgs_q <= pgs_entry.curpgs;
+    end
+  end
+
+  always_comb begin
+    pgs_req      = '0;
+    pgs_req.op   = CacheRead;
+    pgs_req.id   = {KindPgsRead, (CacheReqIdW - 2)'(0)};
+    pgs_req.line = pgs_line_q;
+  end
+
+  assign pgs_req_ready_o  = pgs_ready_q;
+  assign pgs_rsp_valid_o  = pgs_rsp_valid_q;
+  assign pgs_rsp_curpgs_o = pgs_curpgs_q;
+
+  // Only curpgs of the polled entry is used
+  logic unused_pgs_entry;
+  assign unused_pgs_entry = ^{pgs_entry.spare, pgs_entry.next_zero, pgs_entry.next,
+                              pgs_entry.prev_zero, pgs_entry.prev, pgs_entry.serial,
+                              pgs_entry.bucket_zero, pgs_entry.bucket, pgs_entry.state_zero,
+                              pgs_entry.state, pgs_entry.pending_zero, pgs_entry.pending,
+                              pgs_entry.maxpgs_zero, pgs_entry.maxpgs, pgs_entry.curpgs_zero};
+
+  // ---------------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------------
+  logic [OutstandingW-1:0] outstanding_q;
+  logic                    req_accept;
+
+  assign req_accept = cache_req_valid_o && cache_req_ready_i;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+    end else if (req_accept && !cache_rsp_valid_i) begin
+      outstanding_q <= outstanding_q + 1'b1;
+    end else if (!req_accept && cache_rsp_valid_i) begin
+      outstanding_q <= outstanding_q - 1'b1;
+    end
+  end
+
+  assign idle_d = alive_q && !intake_busy && !adm_valid_q && slot_valid_q == '0 &&
+      !port_valid_q && outstanding_q == '0 && list_idle && pgs_state_q == PgsIdle;
 
   // ---------------------------------------------------------------------------
   // Enable and events
   // ---------------------------------------------------------------------------
   // The gated clock also runs in reset, so that assertions in the gated
-  // domain see the reset at an edge
+  // domain see the reset at an edge. A slot whose read is out needs no clock,
+  // and the response turns it back on.
   assign clk_en = !alive_q || (op_valid_i != '0) || intake_busy || adm_valid_q ||
-      (slot_valid_q != '0) || port_valid_q || cache_rsp_valid_i || list_work;
+      read_q_valid || write_q_valid || list_q_valid || c1_valid_q || c2_valid_q || div_busy ||
+      port_valid_q || cache_rsp_valid_i || list_work || pgs_take || pgs_ready_q ||
+      pgs_rsp_valid_q || pgs_hold;
 
+  // Format-bad at the intake and a new bad PB at the decide stage can meet in
+  // one cycle, so a second pulse is owed for the next
   always_comb begin
+    bad_owed_d             = bad_owed_q + BadOwedW'(decide_bad) + BadOwedW'(admit_format_bad);
     events_d               = '0;
-    events_d.bad_block     = admit_bad;
+    events_d.bad_block     = bad_owed_d != '0;
     events_d.mem_err       = rsp_failed;
     events_d.reserve_stall = host_stall_d && !host_stall_q;
+    if (bad_owed_d != '0) bad_owed_d = bad_owed_d - 1'b1;
   end
 
   // Assertions
@@ -711,5 +862,15 @@ module thb_blocks
   `THB_ASSERT(released_slot_live, (slot_release & ~slot_valid_q) == '0)
   `THB_ASSERT(gated_clock_on_for_response, cache_rsp_valid_i |-> clk_en)
   `THB_ASSERT(gated_clock_on_for_admit, admit_new || admit_merge |-> clk_en)
+  `THB_ASSERT_KNOWN(pgs_req_valid_known, pgs_req_valid_i)
+  `THB_ASSERT_HANDSHAKE(pgs_req_held, pgs_req_valid_i, pgs_req_ready_o, pgs_req_pbn_i)
+  `THB_ASSERT(pgs_rsp_after_request, pgs_rsp |-> pgs_state_q == PgsWait)
+  `THB_ASSERT(pgs_ready_with_request, pgs_req_ready_o |-> pgs_req_valid_i)
+  `THB_ASSERT(pgs_read_after_drain, pgs_read |-> pgs_drained)
+  `THB_ASSERT(pgs_intake_held, pgs_hold |-> op_ready_o == '0)
+  `THB_ASSERT(outstanding_bounded, outstanding_q != '1)
+  `THB_ASSERT(bad_owed_bounded, bad_owed_q != '1)
+  `THB_ASSERT(gated_clock_on_for_slot_work,
+              read_q_valid || write_q_valid || list_q_valid || div_valid |-> clk_en)
 
 endmodule

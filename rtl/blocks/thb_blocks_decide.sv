@@ -11,7 +11,8 @@ module thb_blocks_decide
     output logic                          write_o,
     output logic                          list_o,
     output logic                          drop_o,
-    output logic                          free_bad_o
+    output logic                          free_bad_o,
+    output logic                          bad_o
 );
 
   thb_blk_calc_t c;
@@ -127,5 +128,6 @@ module thb_blocks_decide
   assign list_o     = valid_i && to_list;
   assign drop_o     = valid_i && drop;
   assign free_bad_o = valid_i && free_bad;
+  assign bad_o      = valid_i && c.cls == ClassBad && c.state != PbBad;
 
 endmodule

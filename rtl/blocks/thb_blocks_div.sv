@@ -21,6 +21,7 @@ module thb_blocks_div
 
     output logic               valid_o,
     output logic               valid_next_o,
+    output logic               busy_o,
     output logic [BucketW-1:0] list_o,
     output T                   payload_o
 );
@@ -151,6 +152,7 @@ module thb_blocks_div
 
   assign valid_o      = valid_out_q;
   assign valid_next_o = valid_q[NumStages];
+  assign busy_o       = (valid_q != '0) || valid_out_q;
   assign list_o       = list_q;
   assign payload_o    = payload_out_q;
 

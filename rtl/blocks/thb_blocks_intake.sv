@@ -29,6 +29,7 @@ module thb_blocks_intake
     input logic                          claim_valid_i,
     input logic [    PbnW-1:0]           claim_pbn_i,
     input logic                          format_hold_i,
+    input logic                          hold_i,
 
     // Admitted operation
     output logic                        admit_new_o,
@@ -38,7 +39,7 @@ module thb_blocks_intake
     output thb_blk_op_t                 admit_op_o,
     output logic        [LineAddrW-1:0] admit_line_o,
     output logic                        admit_half_o,
-    output logic                        bad_block_o,
+    output logic                        format_bad_o,
     output logic                        busy_o
 );
 
@@ -75,7 +76,7 @@ module thb_blocks_intake
         .level_o     (level)
     );
 
-    assign op_ready_o[src] = alive_i && (level != FifoLevelW'(SourceFifoDepth));
+    assign op_ready_o[src] = alive_i && !hold_i && (level != FifoLevelW'(SourceFifoDepth));
   end
 
   // Per source: range, hazards and entry address
@@ -151,7 +152,7 @@ module thb_blocks_intake
   assign admit_merge_o  = admit_in_range && src_merge[arb_index];
   assign admit_new_o    = admit_in_range && !src_merge[arb_index];
   assign admit_format_o = admit_new_o && (admit_op_o.op inside {BlkFormat, BlkFormatBad});
-  assign bad_block_o    = admit_in_range && (admit_op_o.op inside {BlkBad, BlkFormatBad});
+  assign format_bad_o   = admit_in_range && admit_op_o.op == BlkFormatBad;
   assign busy_o         = fifo_valid != '0;
 
   // Assertions
@@ -161,6 +162,7 @@ module thb_blocks_intake
   `THB_ASSERT_KNOWN(op_valid_known, op_valid_i)
   `THB_ASSERT(fifo_push_taken, (op_valid_i & op_ready_o & ~fifo_push_ready) == '0)
   `THB_ASSERT(no_ready_before_alive, !alive_i |-> op_ready_o == '0)
+  `THB_ASSERT(no_ready_in_hold, hold_i |-> op_ready_o == '0)
   `THB_ASSERT(merge_into_waiting_slot, admit_merge_o |-> slot_mergeable_i[merge_slot_o])
   `THB_ASSERT(new_slot_available, admit_new_o |-> slot_available)
   `THB_COVER(out_of_range_dropped, admit && !admit_in_range)

@@ -51,7 +51,8 @@ module thb_blocks_list
     output thb_victim_t                    victim_o,
 
     output logic [PbnW-1:0] free_count_o,
-    output logic            work_o
+    output logic            work_o,
+    output logic            idle_o
 );
 
   `include "thb_assert.svh"
@@ -780,6 +781,7 @@ module thb_blocks_list
   assign free_count_o = free_count_q;
 
   assign work_o = (list_state_q != ListIdle) || (gnt_q != '0) || vic_rsp_q || ext_pending;
+  assign idle_o = (list_state_q == ListIdle) && (gnt_q == '0) && !vic_rsp_q;
 
   // Configuration the sequencer does not use, and entry bits it never reads
   logic unused;

@@ -16,8 +16,17 @@ package thb_blocks_pkg;
   typedef enum logic [1:0] {
     KindOpRead   = 2'd0,
     KindWrite    = 2'd1,
-    KindListRead = 2'd2
+    KindListRead = 2'd2,
+    KindPgsRead  = 2'd3
   } thb_blk_kind_e;
+
+  // curpgs poll from GC
+  typedef enum logic [1:0] {
+    PgsIdle,
+    PgsDrain,
+    PgsRead,
+    PgsWait
+  } thb_pgs_state_e;
 
   typedef enum logic [2:0] {
     PbFree   = 3'd0,

@@ -2,10 +2,10 @@
 //
 // A format clears the directory with full-line cache writes of zero (a masked
 // write for a partial last line), initializes the heap and erases every PB,
-// up to 64 erases in flight. Each erase completion becomes a BlkFormat or
-// BlkFormatBad operation for the block table. When every write has answered
-// and every operation has been taken, a flush-all puts the result in DRAM and
-// format_done is pulsed.
+// up to 64 erases in flight. Erases complete in any order, but the block table
+// needs its BlkFormat and BlkFormatBad operations in PB order, so we hold each
+// result in a 64-entry window indexed by the PBN's low bits and release them in
+// order. Once the block table reports idle, a flush-all puts the result in DRAM.
 module thb_format
   import thb_pkg::*;
 (
@@ -24,6 +24,7 @@ module thb_format
     output logic        blk_op_valid_o,
     input  logic        blk_op_ready_i,
     output thb_blk_op_t blk_op_o,
+    input  logic        blk_idle_i,
 
     // Flash command unit, client FlashClientCkpt
     output logic           flash_cmd_valid_o,
@@ -56,12 +57,6 @@ module thb_format
   localparam int unsigned MaxWrites = 64;
   localparam int unsigned WritesW = $clog2(MaxWrites + 1);
   localparam int unsigned EntryBytes = DirEntryW / 8;
-
-  // The block table writes its DRAM entry some cycles after it takes an
-  // operation, and the flush must come after those writes. We wait this many
-  // cycles after the last operation before sending the flush.
-  localparam int unsigned DrainCycles = 32;
-  localparam int unsigned DrainW = $clog2(DrainCycles + 1);
 
   typedef enum logic [2:0] {
     StIdle,
@@ -105,9 +100,14 @@ module thb_format
   // Erases
   logic          [NumEraseTags-1:0] tag_busy_q;
   logic          [NumEraseTags-1:0] tag_busy_d;
+  logic          [NumEraseTags-1:0] tag_done_q;
+  logic          [NumEraseTags-1:0] tag_done_d;
+  logic          [NumEraseTags-1:0] tag_failed_q;
   logic          [   EraseTagW-1:0] free_tag;
   logic                             tag_found;
-  logic          [        PbnW-1:0] tag_pbn_q      [NumEraseTags];
+  logic          [        PbnW-1:0] release_pbn_q;
+  logic          [   EraseTagW-1:0] release_tag;
+  logic                             release_ready;
   logic                             erase_valid_q;
   logic          [        PbnW-1:0] erase_pbn_q;
   logic          [   EraseTagW-1:0] erase_tag_q;
@@ -116,13 +116,13 @@ module thb_format
   logic                             cpl_take;
   logic          [   EraseTagW-1:0] cpl_tag;
   logic                             op_in_ready;
+  logic                             op_in_valid;
   thb_blk_op_t                      op_in;
   logic                             run_done;
 
   logic                             heap_init_q;
   logic                             done_q;
   logic                             mem_err_q;
-  logic          [      DrainW-1:0] drain_q;
 
   assign start = start_i && (state_q == StIdle);
 
@@ -135,9 +135,9 @@ module thb_format
   // sampled through reset.
   assign clk_en = !started_q || start || heap_init_q || done_q || mem_err_q || cache_rsp_valid_i ||
       (state_q == StRun && (line_ready || (erase_valid_q && flash_cmd_ready_i) ||
-      (!erase_valid_q && pbs_left_q != '0 && tag_found) || (flash_cpl_valid_i && op_in_ready) ||
+      (!erase_valid_q && pbs_left_q != '0 && tag_found) || flash_cpl_valid_i || (op_in_valid && op_in_ready) ||
       (blk_op_valid_o && blk_op_ready_i) || run_done)) ||
-      state_q == StDrain || state_q == StDone ||
+      (state_q == StDrain && blk_idle_i) || state_q == StDone ||
       (state_q == StFlush && (!cache_valid_q || cache_req_ready_i)) ||
       (cache_valid_q && cache_req_ready_i);
 
@@ -178,7 +178,7 @@ module thb_format
         end
       end
       StDrain: begin
-        if (drain_q == '0) begin
+        if (blk_idle_i) begin
           state_d = StFlush;
         end
       end
@@ -214,16 +214,10 @@ module thb_format
       state_q     <= StIdle;
       heap_init_q <= 1'b0;
       done_q      <= 1'b0;
-      drain_q     <= '0;
     end else begin
       state_q     <= state_d;
       heap_init_q <= start;
       done_q      <= state_q == StDone;
-      if (state_q == StRun) begin
-        drain_q <= DrainW'(DrainCycles);
-      end else if (drain_q != '0) begin
-        drain_q <= drain_q - 1'b1;
-      end
     end
   end
 
@@ -325,17 +319,9 @@ module thb_format
   // ---------------------------------------------------------------------------
   // Erases
   // ---------------------------------------------------------------------------
-  // Lowest free local tag
-  always_comb begin
-    free_tag  = '0;
-    tag_found = 1'b0;
-    for (int i = NumEraseTags - 1; i >= 0; i--) begin
-      if (!tag_busy_q[i]) begin
-        free_tag  = EraseTagW'(i);
-        tag_found = 1'b1;
-      end
-    end
-  end
+  // PB n uses local tag n mod 64, free once the operation of PB n - 64 has left
+  assign free_tag = next_pbn_q[EraseTagW-1:0];
+  assign tag_found = !tag_busy_q[free_tag];
 
   assign erase_accept = erase_valid_q && flash_cmd_ready_i;
   assign erase_load = state_q == StRun && pbs_left_q != '0 && tag_found &&
@@ -343,10 +329,20 @@ module thb_format
   assign cpl_tag = flash_cpl_i.id[EraseTagW-1:0];
   assign cpl_take = flash_cpl_valid_i && flash_cpl_ready_o;
 
+  // Release window
+  assign release_tag = release_pbn_q[EraseTagW-1:0];
+  assign release_ready = tag_busy_q[release_tag] && tag_done_q[release_tag];
+  assign op_in_valid = state_q == StRun && release_ready;
+
   always_comb begin
     tag_busy_d = tag_busy_q;
+    tag_done_d = tag_done_q;
+    if (op_in_valid && op_in_ready) begin
+      tag_busy_d[release_tag] = 1'b0;
+      tag_done_d[release_tag] = 1'b0;
+    end
     if (cpl_take) begin
-      tag_busy_d[cpl_tag] = 1'b0;
+      tag_done_d[cpl_tag] = 1'b1;
     end
     if (erase_load) begin
       tag_busy_d[free_tag] = 1'b1;
@@ -357,10 +353,18 @@ module thb_format
     if (!rst_ni) begin
       erase_valid_q <= 1'b0;
       tag_busy_q    <= '0;
+      tag_done_q    <= '0;
       next_pbn_q    <= '0;
       pbs_left_q    <= '0;
+      release_pbn_q <= '0;
     end else begin
       tag_busy_q <= tag_busy_d;
+      tag_done_q <= tag_done_d;
+      if (start) begin
+        release_pbn_q <= '0;
+      end else if (op_in_valid && op_in_ready) begin
+        release_pbn_q <= release_pbn_q + 1'b1;
+      end
       if (start) begin
         next_pbn_q <= '0;
         pbs_left_q <= cfg_i.pb_count;
@@ -378,9 +382,11 @@ module thb_format
 
   always_ff @(posedge clk_gated) begin
     if (erase_load) begin
-      erase_pbn_q         <= next_pbn_q;
-      erase_tag_q         <= free_tag;
-      tag_pbn_q[free_tag] <= next_pbn_q;
+      erase_pbn_q <= next_pbn_q;
+      erase_tag_q <= free_tag;
+    end
+    if (cpl_take) begin
+      tag_failed_q[cpl_tag] <= flash_cpl_i.status != FlashOk;
     end
   end
 
@@ -396,13 +402,14 @@ module thb_format
   // ---------------------------------------------------------------------------
   // Block-table operations
   // ---------------------------------------------------------------------------
-  // Anything but a clean erase leaves the PB bad.
-  assign flash_cpl_ready_o = op_in_ready && state_q == StRun;
+  // Anything but a clean erase leaves the PB bad. Every tag has its own
+  // result flop, so completions are never held back.
+  assign flash_cpl_ready_o = state_q == StRun;
 
   always_comb begin
     op_in       = '0;
-    op_in.op    = flash_cpl_i.status == FlashOk ? BlkFormat : BlkFormatBad;
-    op_in.pbn   = tag_pbn_q[cpl_tag];
+    op_in.op    = tag_failed_q[release_tag] ? BlkFormatBad : BlkFormat;
+    op_in.pbn   = release_pbn_q;
     op_in.count = '0;
   end
 
@@ -411,7 +418,7 @@ module thb_format
   ) u_op_out (
       .clk_i      (clk_gated),
       .rst_ni,
-      .in_valid_i (cpl_take),
+      .in_valid_i (op_in_valid),
       .in_ready_o (op_in_ready),
       .in_i       (op_in),
       .out_valid_o(blk_op_valid_o),
@@ -443,17 +450,22 @@ module thb_format
   `THB_ASSERT_KNOWN(start_known, start_i)
   `THB_ASSERT_KNOWN(ready_known, {blk_op_ready_i, flash_cmd_ready_i, cache_req_ready_i})
   `THB_ASSERT_KNOWN(valid_known, {flash_cpl_valid_i, cache_rsp_valid_i})
+  `THB_ASSERT_KNOWN(blk_idle_known, blk_idle_i)
   `THB_ASSERT_KNOWN(clk_en_known, clk_en)
   `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
   `THB_ASSERT_HANDSHAKE(flash_cmd_stable, flash_cmd_valid_o, flash_cmd_ready_i, flash_cmd_o)
   `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
   `THB_ASSERT_HANDSHAKE(flash_cpl_stable, flash_cpl_valid_i, flash_cpl_ready_o, flash_cpl_i)
-  `THB_ASSERT(cpl_tag_busy, cpl_take |-> tag_busy_q[cpl_tag])
+  `THB_ASSERT(cpl_tag_busy, cpl_take |-> tag_busy_q[cpl_tag] && !tag_done_q[cpl_tag])
+  `THB_ASSERT(flush_after_idle, state_q == StDrain && state_d == StFlush |-> blk_idle_i)
+  `THB_ASSERT(ops_before_flush, state_q inside {StDrain, StFlush, StFlushWait} |-> !blk_op_valid_o)
   `THB_ASSERT(rsp_expected, cache_rsp_valid_i |-> writes_q != '0 || state_q == StFlushWait)
   `THB_ASSERT(writes_bounded, writes_q <= WritesW'(MaxWrites))
   `THB_ASSERT(idle_is_quiet, state_q == StIdle |-> !cache_valid_q && !erase_valid_q)
   `THB_COVER(tags_exhausted, state_q == StRun && pbs_left_q != '0 && !tag_found)
   `THB_COVER(erase_failed, cpl_take && flash_cpl_i.status != FlashOk)
+  `THB_COVER(result_held, cpl_take && cpl_tag != release_tag)
+  `THB_COVER(flush_waits_for_table, state_q == StDrain && !blk_idle_i)
   `THB_COVER(partial_tail, line_load && line_tail)
 
 endmodule

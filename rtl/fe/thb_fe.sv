@@ -8,9 +8,7 @@
 // that is enabled only in cycles with work.
 module thb_fe
   import thb_pkg::*;
-#(
-    parameter bit WritePathEn = 1'b0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -142,6 +140,7 @@ module thb_fe
   logic              [         LbnW-1:0]           excl_rel_lbn;
   logic                                            commit_valid;
   logic                                            commit_ready;
+  logic                                            commit_in_ready;
 
   thb_lookup_rsp_t                                 lookup_rsp;
   thb_unlock_t                                     unlock;
@@ -207,6 +206,9 @@ module thb_fe
   logic                                            rsp_busy;
 
   thb_xlt_rsp_t                                    wr_rsp;
+  thb_xlt_rsp_t                                    commit_rsp;
+  logic                                            wr_push_ready;
+  logic              [  WrRspLevelW-1:0]           wr_level;
 
   // Always-clocked input stage
   // The request skid is fed only while the queues behind the tag check have
@@ -362,7 +364,7 @@ module thb_fe
   // so a check started just before reset would otherwise fire at the next
   // gated edge.
   assign clk_en = !out_of_reset_q || req_valid || rel_valid || csz_valid || lookup_rsp_valid_i ||
-                  unlock_valid_i || (commit_valid_i && WritePathEn) || bg_req_valid_i ||
+                  unlock_valid_i || commit_valid_i || bg_req_valid_i ||
                   excl_req_valid_i || excl_rel_valid_i || lookup_rsp_valid || unlock_valid ||
                   commit_valid || bg_req_valid || excl_req_valid || excl_rel_valid ||
                   arrival_valid || err_valid || wr_valid || lock_busy || issue_busy || tag_busy ||
@@ -378,9 +380,7 @@ module thb_fe
   assign clk_en_o = clk_en;
 
   // Tag table
-  thb_fe_tag_table #(
-      .WritePathEn(WritePathEn)
-  ) u_tag_table (
+  thb_fe_tag_table u_tag_table (
       .clk_i            (gclk),
       .rst_ni,
       .req_valid_i      (req_valid),
@@ -454,71 +454,45 @@ module thb_fe
   );
 
   // Write responses, taken with their commit
-  if (WritePathEn) begin : g_wr_rsp
-    thb_xlt_rsp_t                   commit_rsp;
-    logic                           wr_push_ready;
-    logic         [WrRspLevelW-1:0] wr_level;
+  thb_skid #(
+      .T(thb_commit_t)
+  ) u_commit_skid (
+      .clk_i      (gclk),
+      .rst_ni,
+      .in_valid_i (commit_valid_i && out_of_reset_q),
+      .in_ready_o (commit_in_ready),
+      .in_i       (commit_i),
+      .out_valid_o(commit_valid),
+      .out_ready_i(commit_ready),
+      .out_o      (commit)
+  );
 
-    logic                           commit_in_ready;
+  assign commit_ready_o    = commit_in_ready && out_of_reset_q;
+  assign commit_rsp.tag    = commit.tag;
+  assign commit_rsp.status = commit.status;
+  assign commit_rsp.slot   = commit.slot;
+  assign commit_rsp.pua    = commit.pua;
+  assign commit_room       = (wr_level < WrRspLevelW'(WrRspDepth));
 
-    thb_skid #(
-        .T(thb_commit_t)
-    ) u_commit_skid (
-        .clk_i      (gclk),
-        .rst_ni,
-        .in_valid_i (commit_valid_i && out_of_reset_q),
-        .in_ready_o (commit_in_ready),
-        .in_i       (commit_i),
-        .out_valid_o(commit_valid),
-        .out_ready_i(commit_ready),
-        .out_o      (commit)
-    );
-
-    assign commit_ready_o    = commit_in_ready && out_of_reset_q;
-    assign commit_rsp.tag    = commit.tag;
-    assign commit_rsp.status = commit.status;
-    assign commit_rsp.slot   = commit.slot;
-    assign commit_rsp.pua    = commit.pua;
-    assign commit_room       = (wr_level < WrRspLevelW'(WrRspDepth));
-
-    thb_fifo #(
-        .T    (thb_xlt_rsp_t),
-        .Depth(WrRspDepth)
-    ) u_wr_fifo (
-        .clk_i       (gclk),
-        .rst_ni,
-        .push_valid_i(commit_take),
-        .push_ready_o(wr_push_ready),
-        .push_i      (commit_rsp),
-        .pop_valid_o (wr_valid),
-        .pop_ready_i (wr_ready),
-        .pop_o       (wr_rsp),
-        .level_o     (wr_level)
-    );
-
-    `THB_ASSERT(wr_room, commit_take |-> wr_push_ready)
-  end else begin : g_no_wr_rsp
-    logic unused_commit;
-
-    `THB_ASSERT(no_commit, !commit_valid_i)
-    `THB_ASSERT(no_marker, marker == '0)
-
-    // Without the write path no commit is ever taken
-    assign commit_room    = 1'b0;
-    assign commit_valid   = 1'b0;
-    assign commit         = '0;
-    assign commit_ready_o = 1'b0;
-    assign wr_valid       = 1'b0;
-    assign wr_rsp         = '0;
-    assign unused_commit  = ^{commit_i, commit, commit_ready, wr_ready, commit_take};
-  end
+  thb_fifo #(
+      .T    (thb_xlt_rsp_t),
+      .Depth(WrRspDepth)
+  ) u_wr_fifo (
+      .clk_i       (gclk),
+      .rst_ni,
+      .push_valid_i(commit_take),
+      .push_ready_o(wr_push_ready),
+      .push_i      (commit_rsp),
+      .pop_valid_o (wr_valid),
+      .pop_ready_i (wr_ready),
+      .pop_o       (wr_rsp),
+      .level_o     (wr_level)
+  );
 
   assign commit_take = commit_valid && commit_ready;
 
   // Lock table
-  thb_fe_lock_table #(
-      .WritePathEn(WritePathEn)
-  ) u_lock_table (
+  thb_fe_lock_table u_lock_table (
       .clk_i            (gclk),
       .rst_ni,
       .arrival_valid_i  (arrival_valid),
@@ -625,6 +599,7 @@ module thb_fe
   `THB_ASSERT_KNOWN(clk_en_known, clk_en)
   `THB_ASSERT(arrival_room, arrival_push |-> arrival_push_ready)
   `THB_ASSERT(err_room, err_push |-> err_push_ready)
+  `THB_ASSERT(wr_room, commit_take |-> wr_push_ready)
   `THB_ASSERT(lock_matches_tag, lock_held == lookup_granted)
   `THB_ASSERT(fence_covers_held, (lock_held & ~fence_tags_o) == '0)
   `THB_ASSERT(waiting_is_queued, (waiting & ~lookup_queued) == '0)

@@ -9,7 +9,16 @@
 module thb_fe_lock_exec
   import thb_pkg::*;
   import thb_fe_pkg::*;
-(
+#(
+    parameter int unsigned HostIds = NumTags,
+    parameter int unsigned BgIds = NumBgIds,
+    parameter int unsigned KeyW = LbnW,
+
+    localparam int unsigned Entries  = HostIds + BgIds + ExclMax,
+    localparam int unsigned EntryW   = $clog2(Entries),
+    localparam int unsigned HostIdxW = $clog2(HostIds),
+    localparam int unsigned BgIdxW   = $clog2(BgIds)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -19,14 +28,14 @@ module thb_fe_lock_exec
     output logic         revalidate_o,
 
     // State read by stage A
-    output logic [NumLockEntries-1:0]                 ent_valid_o,
-    output logic [NumLockEntries-1:0][      LbnW-1:0] ent_lbn_o,
-    output logic [       NumTags-1:0][LockEntryW-1:0] entry_of_o,
-    output logic [      NumBgIds-1:0][LockEntryW-1:0] bg_entry_o,
-    output logic [       NumTags-1:0]                 host_ready_o,
-    output logic [      NumBgIds-1:0]                 bg_wake_o,
-    output logic                                      excl_wait_valid_o,
-    output logic                                      excl_released_o,
+    output logic [Entries-1:0]             ent_valid_o,
+    output logic [Entries-1:0][  KeyW-1:0] ent_lbn_o,
+    output logic [HostIds-1:0][EntryW-1:0] entry_of_o,
+    output logic [  BgIds-1:0][EntryW-1:0] bg_entry_o,
+    output logic [HostIds-1:0]             host_ready_o,
+    output logic [  BgIds-1:0]             bg_wake_o,
+    output logic                           excl_wait_valid_o,
+    output logic                           excl_released_o,
 
     // Progress
     output logic                         granted_valid_o,
@@ -39,109 +48,110 @@ module thb_fe_lock_exec
     output logic                         excl_gnt_o,
 
     // Per-id views
-    output logic [NumBgIds-1:0] bg_locked_o,
-    output logic [NumBgIds-1:0] bg_parked_o,
-    output logic [ NumTags-1:0] lock_held_o,
-    output logic [ NumTags-1:0] waiting_o,
-    output logic [ NumTags-1:0] marker_o,
-    output logic [ NumTags-1:0] lookup_behind_o
+    output logic [  BgIds-1:0] bg_locked_o,
+    output logic [  BgIds-1:0] bg_parked_o,
+    output logic [HostIds-1:0] lock_held_o,
+    output logic [HostIds-1:0] waiting_o,
+    output logic [HostIds-1:0] marker_o,
+    output logic [HostIds-1:0] lookup_behind_o
 );
 
   `include "thb_assert.svh"
 
-  localparam int unsigned EntrySpace = 2 ** LockEntryW;
-  localparam int unsigned ReaderW = $clog2(NumTags + NumBgIds + 1);
-  localparam int unsigned ParkW = $clog2(NumBgIds + 1);
+  localparam int unsigned EntrySpace = 2 ** EntryW;
+  localparam int unsigned ReaderW = $clog2(HostIds + BgIds + 1);
+  localparam int unsigned ParkW = $clog2(BgIds + 1);
 
   // Entries
-  logic [NumLockEntries-1:0]                 ent_valid_q;
-  logic [NumLockEntries-1:0]                 ent_valid_d;
-  logic [NumLockEntries-1:0][      LbnW-1:0] ent_lbn_q;
-  logic [NumLockEntries-1:0][      LbnW-1:0] ent_lbn_d;
-  logic [NumLockEntries-1:0][   ReaderW-1:0] readers_q;
-  logic [NumLockEntries-1:0][   ReaderW-1:0] readers_d;
-  logic [NumLockEntries-1:0][     ParkW-1:0] parked_q;
-  logic [NumLockEntries-1:0][     ParkW-1:0] parked_d;
-  logic [NumLockEntries-1:0]                 excl_held_q;
-  logic [NumLockEntries-1:0]                 excl_held_d;
-  logic [NumLockEntries-1:0]                 list_busy_q;
-  logic [NumLockEntries-1:0]                 list_busy_d;
-  logic [NumLockEntries-1:0][      TagW-1:0] tail_q;
-  logic [NumLockEntries-1:0][      TagW-1:0] tail_d;
-  logic [NumLockEntries-1:0]                 ent_empty;
+  logic [   Entries-1:0]               ent_valid_q;
+  logic [   Entries-1:0]               ent_valid_d;
+  logic [   Entries-1:0][    KeyW-1:0] ent_lbn_q;
+  logic [   Entries-1:0][    KeyW-1:0] ent_lbn_d;
+  logic [   Entries-1:0][ ReaderW-1:0] readers_q;
+  logic [   Entries-1:0][ ReaderW-1:0] readers_d;
+  logic [   Entries-1:0][   ParkW-1:0] parked_q;
+  logic [   Entries-1:0][   ParkW-1:0] parked_d;
+  logic [   Entries-1:0]               excl_held_q;
+  logic [   Entries-1:0]               excl_held_d;
+  logic [   Entries-1:0]               list_busy_q;
+  logic [   Entries-1:0]               list_busy_d;
+  logic [   Entries-1:0][HostIdxW-1:0] tail_q;
+  logic [   Entries-1:0][HostIdxW-1:0] tail_d;
+  logic [   Entries-1:0]               ent_empty;
 
   // Waiting exclusive
-  logic                                      excl_wait_valid_q;
-  logic                                      excl_wait_valid_d;
-  logic [    LockEntryW-1:0]                 excl_wait_entry_q;
-  logic [    LockEntryW-1:0]                 excl_wait_entry_d;
+  logic                                excl_wait_valid_q;
+  logic                                excl_wait_valid_d;
+  logic [    EntryW-1:0]               excl_wait_entry_q;
+  logic [    EntryW-1:0]               excl_wait_entry_d;
 
   // Per host tag
-  logic [       NumTags-1:0][LockEntryW-1:0] entry_of_q;
-  logic [       NumTags-1:0][LockEntryW-1:0] entry_of_d;
-  logic [       NumTags-1:0][      TagW-1:0] next_q;
-  logic [       NumTags-1:0][      TagW-1:0] next_d;
-  logic [       NumTags-1:0][      TagW-1:0] prev_q;
-  logic [       NumTags-1:0][      TagW-1:0] prev_d;
-  logic [       NumTags-1:0]                 has_next_q;
-  logic [       NumTags-1:0]                 has_next_d;
-  logic [       NumTags-1:0]                 has_prev_q;
-  logic [       NumTags-1:0]                 has_prev_d;
-  logic [       NumTags-1:0]                 in_list_q;
-  logic [       NumTags-1:0]                 in_list_d;
-  logic [       NumTags-1:0]                 is_marker_q;
-  logic [       NumTags-1:0]                 is_marker_d;
-  logic [       NumTags-1:0]                 waiting_q;
-  logic [       NumTags-1:0]                 waiting_d;
-  logic [       NumTags-1:0]                 blocked_q;
-  logic [       NumTags-1:0]                 blocked_d;
-  logic [       NumTags-1:0]                 behind_q;
-  logic [       NumTags-1:0]                 behind_d;
-  logic [       NumTags-1:0]                 lock_held_q;
-  logic [       NumTags-1:0]                 lock_held_d;
+  logic [   HostIds-1:0][  EntryW-1:0] entry_of_q;
+  logic [   HostIds-1:0][  EntryW-1:0] entry_of_d;
+  logic [   HostIds-1:0][HostIdxW-1:0] next_q;
+  logic [   HostIds-1:0][HostIdxW-1:0] next_d;
+  logic [   HostIds-1:0][HostIdxW-1:0] prev_q;
+  logic [   HostIds-1:0][HostIdxW-1:0] prev_d;
+  logic [   HostIds-1:0]               has_next_q;
+  logic [   HostIds-1:0]               has_next_d;
+  logic [   HostIds-1:0]               has_prev_q;
+  logic [   HostIds-1:0]               has_prev_d;
+  logic [   HostIds-1:0]               in_list_q;
+  logic [   HostIds-1:0]               in_list_d;
+  logic [   HostIds-1:0]               is_marker_q;
+  logic [   HostIds-1:0]               is_marker_d;
+  logic [   HostIds-1:0]               waiting_q;
+  logic [   HostIds-1:0]               waiting_d;
+  logic [   HostIds-1:0]               blocked_q;
+  logic [   HostIds-1:0]               blocked_d;
+  logic [   HostIds-1:0]               behind_q;
+  logic [   HostIds-1:0]               behind_d;
+  logic [   HostIds-1:0]               lock_held_q;
+  logic [   HostIds-1:0]               lock_held_d;
 
   // Per background id
-  logic [      NumBgIds-1:0][LockEntryW-1:0] bg_entry_q;
-  logic [      NumBgIds-1:0][LockEntryW-1:0] bg_entry_d;
-  logic [      NumBgIds-1:0]                 bg_parked_q;
-  logic [      NumBgIds-1:0]                 bg_parked_d;
-  logic [      NumBgIds-1:0]                 bg_wake_q;
-  logic [      NumBgIds-1:0]                 bg_wake_d;
-  logic [      NumBgIds-1:0]                 bg_locked_q;
-  logic [      NumBgIds-1:0]                 bg_locked_d;
+  logic [     BgIds-1:0][  EntryW-1:0] bg_entry_q;
+  logic [     BgIds-1:0][  EntryW-1:0] bg_entry_d;
+  logic [     BgIds-1:0]               bg_parked_q;
+  logic [     BgIds-1:0]               bg_parked_d;
+  logic [     BgIds-1:0]               bg_wake_q;
+  logic [     BgIds-1:0]               bg_wake_d;
+  logic [     BgIds-1:0]               bg_locked_q;
+  logic [     BgIds-1:0]               bg_locked_d;
 
   // Operation
-  logic                                      revalidate;
-  logic [    LockEntryW-1:0]                 b_entry;
-  logic                                      b_excl_held;
-  logic                                      b_list_busy;
-  logic [       ReaderW-1:0]                 b_readers;
-  logic [         ParkW-1:0]                 b_parked;
-  logic [          TagW-1:0]                 b_tail;
-  logic [    EntrySpace-1:0]                 excl_held_view;
-  logic [    EntrySpace-1:0]                 list_busy_view;
-  logic [    EntrySpace-1:0][   ReaderW-1:0] readers_view;
-  logic [    EntrySpace-1:0][     ParkW-1:0] parked_view;
-  logic [    EntrySpace-1:0][      TagW-1:0] tail_view;
-  logic [         BgIdW-1:0]                 b_bg;
-  logic                                      b_wait_here;
-  logic                                      b_grant_ok;
-  logic                                      b_excl_bad_rel;
-  logic                                      do_append;
-  logic                                      do_remove;
-  logic                                      readers_up;
-  logic                                      readers_down;
-  logic                                      parked_up;
-  logic                                      parked_down;
-  logic                                      excl_grant;
-  logic                                      excl_free;
-  logic                                      excl_released;
-  logic [          TagW-1:0]                 tag;
-  logic [          TagW-1:0]                 rm_prev;
-  logic [          TagW-1:0]                 rm_next;
+  logic                                revalidate;
+  logic [    EntryW-1:0]               b_entry;
+  logic                                b_excl_held;
+  logic                                b_list_busy;
+  logic [   ReaderW-1:0]               b_readers;
+  logic [     ParkW-1:0]               b_parked;
+  logic [  HostIdxW-1:0]               b_tail;
+  logic [EntrySpace-1:0]               excl_held_view;
+  logic [EntrySpace-1:0]               list_busy_view;
+  logic [EntrySpace-1:0][ ReaderW-1:0] readers_view;
+  logic [EntrySpace-1:0][   ParkW-1:0] parked_view;
+  logic [EntrySpace-1:0][HostIdxW-1:0] tail_view;
+  logic [    BgIdxW-1:0]               b_bg;
+  logic                                b_wait_here;
+  logic                                b_grant_ok;
+  logic                                b_excl_bad_rel;
+  logic                                do_append;
+  logic                                do_remove;
+  logic                                readers_up;
+  logic                                readers_down;
+  logic                                parked_up;
+  logic                                parked_down;
+  logic                                excl_grant;
+  logic                                excl_free;
+  logic                                excl_released;
+  logic [  HostIdxW-1:0]               tag;
+  logic [  HostIdxW-1:0]               rm_prev;
+  logic [  HostIdxW-1:0]               rm_next;
 
-  assign b_bg = op_i.id[BgIdW-1:0];
-  assign b_entry = op_i.entry;
+  assign b_bg = op_i.id[BgIdxW-1:0];
+  assign b_entry = op_i.entry[EntryW-1:0];
+  assign tag = op_i.id[HostIdxW-1:0];
 
   // Entry written back as valid
   assign revalidate = op_valid_i && ((op_i.op == OpArrival) || (op_i.op == OpBgReq) ||
@@ -149,11 +159,11 @@ module thb_fe_lock_exec
 
   // Entry fields of the operation. The index reaches past the last entry, so
   // the reads go through views padded with zeros to the whole index range.
-  assign excl_held_view = {{(EntrySpace - NumLockEntries) {1'b0}}, excl_held_q};
-  assign list_busy_view = {{(EntrySpace - NumLockEntries) {1'b0}}, list_busy_q};
-  assign readers_view = {{((EntrySpace - NumLockEntries) * ReaderW) {1'b0}}, readers_q};
-  assign parked_view = {{((EntrySpace - NumLockEntries) * ParkW) {1'b0}}, parked_q};
-  assign tail_view = {{((EntrySpace - NumLockEntries) * TagW) {1'b0}}, tail_q};
+  assign excl_held_view = {{(EntrySpace - Entries) {1'b0}}, excl_held_q};
+  assign list_busy_view = {{(EntrySpace - Entries) {1'b0}}, list_busy_q};
+  assign readers_view = {{((EntrySpace - Entries) * ReaderW) {1'b0}}, readers_q};
+  assign parked_view = {{((EntrySpace - Entries) * ParkW) {1'b0}}, parked_q};
+  assign tail_view = {{((EntrySpace - Entries) * HostIdxW) {1'b0}}, tail_q};
   assign b_excl_held = excl_held_view[b_entry];
   assign b_list_busy = list_busy_view[b_entry];
   assign b_readers = readers_view[b_entry];
@@ -161,13 +171,13 @@ module thb_fe_lock_exec
   assign b_tail = tail_view[b_entry];
 
   assign b_wait_here = excl_wait_valid_q && (excl_wait_entry_q == b_entry);
-  assign b_grant_ok = waiting_q[op_i.id] && !has_prev_q[op_i.id] && !blocked_q[op_i.id];
+  assign b_grant_ok = waiting_q[tag] && !has_prev_q[tag] && !blocked_q[tag];
   assign b_excl_bad_rel = !op_i.hit || !b_excl_held;
 
-  for (genvar e = 0; e < NumLockEntries; e++) begin : g_empty
+  for (genvar e = 0; e < Entries; e++) begin : g_empty
     assign ent_empty[e] = (readers_q[e] == '0) && (parked_q[e] == '0) && !excl_held_q[e] &&
                           !list_busy_q[e] &&
-                          !(excl_wait_valid_q && (excl_wait_entry_q == LockEntryW'(unsigned'(e))));
+                          !(excl_wait_valid_q && (excl_wait_entry_q == EntryW'(unsigned'(e))));
   end
 
   // Execute
@@ -215,12 +225,11 @@ module thb_fe_lock_exec
     excl_grant        = 1'b0;
     excl_free         = 1'b0;
     excl_released     = 1'b0;
-    tag               = op_i.id;
     rm_prev           = prev_q[tag];
     rm_next           = next_q[tag];
 
     // Sweep of empty entries
-    for (int unsigned e = 0; e < NumLockEntries; e++) begin
+    for (int unsigned e = 0; e < Entries; e++) begin
       if (ent_valid_q[e] && ent_empty[e]) begin
         ent_valid_d[e] = 1'b0;
       end
@@ -229,7 +238,7 @@ module thb_fe_lock_exec
     if (op_valid_i) begin
       if (revalidate) begin
         ent_valid_d[b_entry] = 1'b1;
-        ent_lbn_d[b_entry]   = op_i.lbn;
+        ent_lbn_d[b_entry]   = op_i.lbn[KeyW-1:0];
       end
 
       unique case (op_i.op)
@@ -247,7 +256,7 @@ module thb_fe_lock_exec
             do_append      = 1'b1;
             waiting_d[tag] = 1'b1;
             blocked_d[tag] = b_excl_held || b_wait_here;
-            for (int unsigned t = 0; t < NumTags; t++) begin
+            for (int unsigned t = 0; t < HostIds; t++) begin
               if (is_marker_q[t] && (entry_of_q[t] == b_entry)) begin
                 behind_d[t] = 1'b1;
               end
@@ -255,9 +264,11 @@ module thb_fe_lock_exec
           end
         end
 
+        // A waiting exclusive parks new background lookups too, so that a
+        // steady stream of them cannot keep it from its grant
         OpBgReq: begin
           bg_entry_d[b_bg] = b_entry;
-          if (!b_excl_held) begin
+          if (!b_excl_held && !b_wait_here) begin
             readers_up        = 1'b1;
             bg_locked_d[b_bg] = 1'b1;
             granted_valid_o   = 1'b1;
@@ -356,7 +367,7 @@ module thb_fe_lock_exec
       if (b_wait_here) begin
         excl_wait_valid_d = 1'b0;
       end
-      for (int unsigned t = 0; t < NumTags; t++) begin
+      for (int unsigned t = 0; t < HostIds; t++) begin
         if (waiting_q[t] && (entry_of_q[t] == b_entry)) begin
           blocked_d[t] = 1'b1;
         end
@@ -366,12 +377,12 @@ module thb_fe_lock_exec
     // Exclusive release unblocks waiters and wakes parked background lookups
     if (excl_free) begin
       excl_held_d[b_entry] = 1'b0;
-      for (int unsigned t = 0; t < NumTags; t++) begin
+      for (int unsigned t = 0; t < HostIds; t++) begin
         if (waiting_q[t] && (entry_of_q[t] == b_entry)) begin
           blocked_d[t] = 1'b0;
         end
       end
-      for (int unsigned b = 0; b < NumBgIds; b++) begin
+      for (int unsigned b = 0; b < BgIds; b++) begin
         if (bg_parked_q[b] && (bg_entry_q[b] == b_entry)) begin
           bg_wake_d[b] = 1'b1;
         end
@@ -471,7 +482,7 @@ module thb_fe_lock_exec
     ent_lbn_q <= ent_lbn_d;
   end
 
-  for (genvar t = 0; t < NumTags; t++) begin : g_host_ready
+  for (genvar t = 0; t < HostIds; t++) begin : g_host_ready
     assign host_ready_o[t] = waiting_q[t] && !has_prev_q[t] && !blocked_q[t];
   end
 
@@ -494,14 +505,14 @@ module thb_fe_lock_exec
   `THB_ASSERT_KNOWN(excl_gnt_known, excl_gnt_o)
   `THB_ASSERT(
       unlock_held,
-      op_valid_i && (op_i.op == OpUnlock) |-> (op_i.bg ? bg_locked_q[b_bg] : lock_held_q[op_i.id]))
+      op_valid_i && (op_i.op == OpUnlock) |-> (op_i.bg ? bg_locked_q[b_bg] : lock_held_q[tag]))
   `THB_ASSERT(commit_marker,
-              op_valid_i && (op_i.op == OpCommit) |-> in_list_q[op_i.id] && is_marker_q[op_i.id])
+              op_valid_i && (op_i.op == OpCommit) |-> in_list_q[tag] && is_marker_q[tag])
   `THB_ASSERT(arrival_tag_idle,
-              op_valid_i && (op_i.op == OpArrival) |-> !in_list_q[op_i.id] && !lock_held_q[op_i.id])
+              op_valid_i && (op_i.op == OpArrival) |-> !in_list_q[tag] && !lock_held_q[tag])
   `THB_ASSERT(
       entry_still_held,
-      op_valid_i && ((op_i.op == OpUnlock) || (op_i.op == OpCommit) || (op_i.op == OpGrant)) |-> (op_i.entry == (op_i.bg ? bg_entry_q[b_bg] : entry_of_q[op_i.id])))
+      op_valid_i && ((op_i.op == OpUnlock) || (op_i.op == OpCommit) || (op_i.op == OpGrant)) |-> (b_entry == (op_i.bg ? bg_entry_q[b_bg] : entry_of_q[tag])))
   `THB_ASSERT(excl_rel_held, op_valid_i && (op_i.op == OpExclRel) |-> !b_excl_bad_rel)
   `THB_ASSERT(readers_no_wrap, readers_down |-> b_readers != '0)
   `THB_ASSERT(waiting_in_list, (waiting_q & ~in_list_q) == '0)
@@ -512,25 +523,25 @@ module thb_fe_lock_exec
   `THB_ASSERT(wake_only_parked, (bg_wake_q & ~bg_parked_q) == '0)
   `THB_ASSERT(parked_not_reader, (bg_parked_q & bg_locked_q) == '0)
 
-  for (genvar e = 0; e < NumLockEntries; e++) begin : g_entry_check
+  for (genvar e = 0; e < Entries; e++) begin : g_entry_check
     `THB_ASSERT(excl_alone, excl_held_q[e] |-> readers_q[e] == '0)
     `THB_ASSERT(fields_only_valid, !ent_valid_q[e] |-> ent_empty[e])
     `THB_ASSERT(tail_is_last,
                 ent_valid_q[e] && list_busy_q[e] |->
                               in_list_q[tail_q[e]] && !has_next_q[tail_q[e]] &&
-                              (entry_of_q[tail_q[e]] == LockEntryW'(unsigned'(e))))
+                              (entry_of_q[tail_q[e]] == EntryW'(unsigned'(e))))
   end
 
-  for (genvar t = 0; t < NumTags; t++) begin : g_tag_check
+  for (genvar t = 0; t < HostIds; t++) begin : g_tag_check
     `THB_ASSERT(held_excl_blocks, waiting_q[t] && excl_held_q[entry_of_q[t]] |-> blocked_q[t])
     `THB_ASSERT(link_back,
                 in_list_q[t] && has_next_q[t] |->
-                           has_prev_q[next_q[t]] && (prev_q[next_q[t]] == TagW'(unsigned'(t))))
+                           has_prev_q[next_q[t]] && (prev_q[next_q[t]] == HostIdxW'(unsigned'(t))))
   end
 
   `THB_COVER(excl_handover, op_valid_i && (op_i.op == OpExclRel) && b_wait_here && !b_excl_bad_rel)
   `THB_COVER(marker_mid_removed,
-             op_valid_i && (op_i.op == OpCommit) && has_prev_q[op_i.id] && has_next_q[op_i.id])
+             op_valid_i && (op_i.op == OpCommit) && has_prev_q[tag] && has_next_q[tag])
   `THB_COVER(bg_parked, op_valid_i && (op_i.op == OpBgReq) && b_excl_held)
 
 endmodule

@@ -10,7 +10,14 @@ module thb_fe_lock_table
   import thb_pkg::*;
   import thb_fe_pkg::*;
 #(
-    parameter bit WritePathEn = 1'b0
+    parameter int unsigned HostIds = NumTags,
+    parameter int unsigned BgIds = NumBgIds,
+    parameter int unsigned KeyW = LbnW,
+
+    localparam int unsigned Entries  = HostIds + BgIds + ExclMax,
+    localparam int unsigned EntryW   = $clog2(Entries),
+    localparam int unsigned HostIdxW = $clog2(HostIds),
+    localparam int unsigned BgIdxW   = $clog2(BgIds)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -55,19 +62,19 @@ module thb_fe_lock_table
     output logic              [TagW-1:0] committed_tag_o,
 
     // Per-id views
-    output logic [NumBgIds-1:0][LpnW-1:0] bg_lpn_o,
-    output logic [NumBgIds-1:0]           bg_locked_o,
-    output logic [ NumTags-1:0]           lock_held_o,
-    output logic [ NumTags-1:0]           waiting_o,
-    output logic [ NumTags-1:0]           marker_o,
-    output logic [ NumTags-1:0]           lookup_behind_o,
-    output logic                          busy_o
+    output logic [  BgIds-1:0][LpnW-1:0] bg_lpn_o,
+    output logic [  BgIds-1:0]           bg_locked_o,
+    output logic [HostIds-1:0]           lock_held_o,
+    output logic [HostIds-1:0]           waiting_o,
+    output logic [HostIds-1:0]           marker_o,
+    output logic [HostIds-1:0]           lookup_behind_o,
+    output logic                         busy_o
 );
 
   `include "thb_assert.svh"
 
   localparam int unsigned ExclCountW = $clog2(ExclMax + 1);
-  localparam int unsigned NumGrantIds = NumTags + NumBgIds;
+  localparam int unsigned NumGrantIds = HostIds + BgIds;
   localparam int unsigned GrantIdxW = $clog2(NumGrantIds);
 
   // Stage A sources
@@ -81,54 +88,54 @@ module thb_fe_lock_table
   localparam int unsigned SrcIdxW = $clog2(NumSrc);
 
   // State kept by stage B
-  logic         [NumLockEntries-1:0]                 ent_valid;
-  logic         [NumLockEntries-1:0][      LbnW-1:0] ent_lbn;
-  logic         [       NumTags-1:0][LockEntryW-1:0] entry_of;
-  logic         [      NumBgIds-1:0][LockEntryW-1:0] bg_entry;
-  logic         [       NumTags-1:0]                 host_ready;
-  logic         [      NumBgIds-1:0]                 bg_wake;
-  logic         [      NumBgIds-1:0]                 bg_parked;
-  logic         [      NumBgIds-1:0]                 bg_locked;
-  logic                                              excl_wait_valid;
-  logic                                              excl_released;
-  logic                                              revalidate;
+  logic         [    Entries-1:0]             ent_valid;
+  logic         [    Entries-1:0][  KeyW-1:0] ent_lbn;
+  logic         [    HostIds-1:0][EntryW-1:0] entry_of;
+  logic         [      BgIds-1:0][EntryW-1:0] bg_entry;
+  logic         [    HostIds-1:0]             host_ready;
+  logic         [      BgIds-1:0]             bg_wake;
+  logic         [      BgIds-1:0]             bg_parked;
+  logic         [      BgIds-1:0]             bg_locked;
+  logic                                       excl_wait_valid;
+  logic                                       excl_released;
+  logic                                       revalidate;
 
   // Exclusive locks held or waiting
-  logic         [    ExclCountW-1:0]                 excl_count_q;
-  logic         [    ExclCountW-1:0]                 excl_count_d;
+  logic         [ ExclCountW-1:0]             excl_count_q;
+  logic         [ ExclCountW-1:0]             excl_count_d;
 
-  logic         [      NumBgIds-1:0][      LpnW-1:0] bg_lpn_q;
+  logic         [      BgIds-1:0][  LpnW-1:0] bg_lpn_q;
 
   // Stage A
-  logic         [        NumSrc-1:0]                 src_req;
-  logic         [        NumSrc-1:0]                 src_grant;
-  logic         [       SrcIdxW-1:0]                 src_grant_idx;
-  logic                                              rel_now;
-  logic                                              a_valid;
-  logic                                              a_advance;
-  thb_lock_op_t                                      a_op;
-  thb_lock_op_t                                      a_op_found;
-  logic         [    LockEntryW-1:0]                 grant_entry;
-  logic                                              a_cam;
-  logic                                              excl_req_ok;
-  logic         [NumLockEntries-1:0]                 match;
-  logic         [    LockEntryW-1:0]                 match_entry;
-  logic                                              bypass;
-  logic         [NumLockEntries-1:0]                 free_vec;
-  logic                                              free_any;
-  logic         [    LockEntryW-1:0]                 free_entry;
-  logic         [   NumGrantIds-1:0]                 grant_req;
-  logic         [   NumGrantIds-1:0]                 grant_pick;
-  logic         [     GrantIdxW-1:0]                 grant_pick_idx;
-  logic                                              grant_advance;
-  logic         [         BgIdW-1:0]                 bg_req_id;
-  logic         [   NumGrantIds-1:0]                 granting_q;
+  logic         [     NumSrc-1:0]             src_req;
+  logic         [     NumSrc-1:0]             src_grant;
+  logic         [    SrcIdxW-1:0]             src_grant_idx;
+  logic                                       rel_now;
+  logic                                       a_valid;
+  logic                                       a_advance;
+  thb_lock_op_t                               a_op;
+  thb_lock_op_t                               a_op_found;
+  logic         [     EntryW-1:0]             grant_entry;
+  logic                                       a_cam;
+  logic                                       excl_req_ok;
+  logic         [    Entries-1:0]             match;
+  logic         [     EntryW-1:0]             match_entry;
+  logic                                       bypass;
+  logic         [    Entries-1:0]             free_vec;
+  logic                                       free_any;
+  logic         [     EntryW-1:0]             free_entry;
+  logic         [NumGrantIds-1:0]             grant_req;
+  logic         [NumGrantIds-1:0]             grant_pick;
+  logic         [  GrantIdxW-1:0]             grant_pick_idx;
+  logic                                       grant_advance;
+  logic         [     BgIdxW-1:0]             bg_req_id;
+  logic         [NumGrantIds-1:0]             granting_q;
 
   // Stage B
-  logic                                              op_valid_q;
-  thb_lock_op_t                                      op_q;
+  logic                                       op_valid_q;
+  thb_lock_op_t                               op_q;
 
-  assign bg_req_id = bg_req_i.id[BgIdW-1:0];
+  assign bg_req_id = bg_req_i.id[BgIdxW-1:0];
 
   // Stage A: sources
   assign rel_now = excl_rel_valid_i;
@@ -140,7 +147,7 @@ module thb_fe_lock_table
   assign grant_req = {bg_wake, host_ready} & ~granting_q;
 
   assign src_req[SrcUnlock] = unlock_valid_i;
-  assign src_req[SrcCommit] = commit_valid_i && WritePathEn;
+  assign src_req[SrcCommit] = commit_valid_i;
   assign src_req[SrcExclReq] = excl_req_valid_i && excl_req_ok;
   assign src_req[SrcArrival] = arrival_valid_i;
   assign src_req[SrcBg] = bg_req_valid_i;
@@ -212,8 +219,8 @@ module thb_fe_lock_table
         end
         default: begin
           a_op.op = OpGrant;
-          a_op.bg = (grant_pick_idx >= GrantIdxW'(NumTags));
-          a_op.id = TagW'(grant_pick_idx);
+          a_op.bg = (grant_pick_idx >= GrantIdxW'(HostIds));
+          a_op.id = TagW'(grant_pick_idx[HostIdxW-1:0]);
         end
       endcase
     end
@@ -223,15 +230,15 @@ module thb_fe_lock_table
                  (a_op.op == OpBgReq);
 
   // Stage A: entry search, with the entry stage B writes back this cycle
-  assign bypass = revalidate && (op_q.lbn == a_op.lbn);
+  assign bypass = revalidate && (op_q.lbn[KeyW-1:0] == a_op.lbn[KeyW-1:0]);
 
   always_comb begin
     match       = '0;
     match_entry = '0;
-    for (int unsigned e = 0; e < NumLockEntries; e++) begin
-      match[e] = ent_valid[e] && (ent_lbn[e] == a_op.lbn);
+    for (int unsigned e = 0; e < Entries; e++) begin
+      match[e] = ent_valid[e] && (ent_lbn[e] == a_op.lbn[KeyW-1:0]);
       if (match[e]) begin
-        match_entry = match_entry | LockEntryW'(e);
+        match_entry = match_entry | EntryW'(e);
       end
     end
   end
@@ -239,13 +246,13 @@ module thb_fe_lock_table
   always_comb begin
     free_vec = ~ent_valid;
     if (revalidate) begin
-      free_vec[op_q.entry] = 1'b0;
+      free_vec[op_q.entry[EntryW-1:0]] = 1'b0;
     end
     free_any   = (free_vec != '0);
     free_entry = '0;
-    for (int unsigned e = NumLockEntries; e > 0; e--) begin
+    for (int unsigned e = Entries; e > 0; e--) begin
       if (free_vec[e-1]) begin
-        free_entry = LockEntryW'(e - 1);
+        free_entry = EntryW'(e - 1);
       end
     end
   end
@@ -255,11 +262,11 @@ module thb_fe_lock_table
   // the one-hot pick, which is quicker than the encoded index.
   always_comb begin
     grant_entry = '0;
-    for (int unsigned t = 0; t < NumTags; t++) begin
-      grant_entry = grant_entry | (entry_of[t] & {LockEntryW{grant_pick[t]}});
+    for (int unsigned t = 0; t < HostIds; t++) begin
+      grant_entry = grant_entry | (entry_of[t] & {EntryW{grant_pick[t]}});
     end
-    for (int unsigned b = 0; b < NumBgIds; b++) begin
-      grant_entry = grant_entry | (bg_entry[b] & {LockEntryW{grant_pick[NumTags+b]}});
+    for (int unsigned b = 0; b < BgIds; b++) begin
+      grant_entry = grant_entry | (bg_entry[b] & {EntryW{grant_pick[HostIds+b]}});
     end
   end
 
@@ -267,15 +274,16 @@ module thb_fe_lock_table
     a_op_found     = a_op;
     a_op_found.hit = bypass || (match != '0);
     if (a_op.op == OpGrant) begin
-      a_op_found.entry = grant_entry;
+      a_op_found.entry = LockEntryW'(grant_entry);
     end else if (!a_cam) begin
-      a_op_found.entry = a_op.bg ? bg_entry[a_op.id[BgIdW-1:0]] : entry_of[a_op.id];
+      a_op_found.entry = LockEntryW'(a_op.bg ? bg_entry[a_op.id[BgIdxW-1:0]] :
+                                               entry_of[a_op.id[HostIdxW-1:0]]);
     end else if (bypass) begin
       a_op_found.entry = op_q.entry;
     end else if (match != '0) begin
-      a_op_found.entry = match_entry;
+      a_op_found.entry = LockEntryW'(match_entry);
     end else begin
-      a_op_found.entry = free_entry;
+      a_op_found.entry = LockEntryW'(free_entry);
     end
   end
 
@@ -301,7 +309,11 @@ module thb_fe_lock_table
   end
 
   // Stage B
-  thb_fe_lock_exec u_exec (
+  thb_fe_lock_exec #(
+      .HostIds(HostIds),
+      .BgIds  (BgIds),
+      .KeyW   (KeyW)
+  ) u_exec (
       .clk_i,
       .rst_ni,
       .op_valid_i       (op_valid_q),
@@ -355,6 +367,8 @@ module thb_fe_lock_table
   assign busy_o      = op_valid_q || (host_ready != '0) || (bg_wake != '0);
 
   // Assertions
+  // Grant indices above the host tags name background ids by their low bits
+  `THB_ASSERT_INIT(id_space, (HostIds == 2 ** HostIdxW) && (BgIds <= HostIds) && (KeyW <= LbnW))
   `THB_ASSERT_HANDSHAKE(arrival_stable, arrival_valid_i, arrival_ready_o, {
                         arrival_marker_i, arrival_tag_i, arrival_lbn_i})
   `THB_ASSERT_HANDSHAKE(unlock_stable, unlock_valid_i, unlock_ready_o, unlock_i)
@@ -364,10 +378,10 @@ module thb_fe_lock_table
   `THB_ASSERT(lbn_unique, $onehot0(match))
   `THB_ASSERT(entry_available, a_valid && a_cam && !bypass && (match == '0) |-> free_any)
   `THB_ASSERT(excl_count_bound, excl_count_q <= ExclCountW'(ExclMax))
-  `THB_ASSERT(bg_id_range, bg_req_valid_i |-> bg_req_i.id < TagW'(NumBgIds))
+  `THB_ASSERT(bg_id_range, bg_req_valid_i |-> bg_req_i.id < TagW'(BgIds))
   `THB_ASSERT(bg_id_idle, bg_req_valid_i |-> !bg_locked[bg_req_id] && !bg_parked[bg_req_id])
   `THB_ASSERT(unlock_bg_range,
-              unlock_valid_i && (unlock_i.cls == LookupBg) |-> unlock_i.id < TagW'(NumBgIds))
+              unlock_valid_i && (unlock_i.cls == LookupBg) |-> unlock_i.id < TagW'(BgIds))
   `THB_COVER(search_bypass, a_valid && bypass)
 
 endmodule

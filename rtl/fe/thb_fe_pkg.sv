@@ -7,7 +7,6 @@ package thb_fe_pkg;
   localparam int unsigned ExclMax = 2;
   localparam int unsigned NumLockEntries = NumTags + NumBgIds + ExclMax;
   localparam int unsigned LockEntryW = $clog2(NumLockEntries);
-  localparam int unsigned BgIdW = $clog2(NumBgIds);
 
   typedef enum logic [2:0] {
     OpUnlock  = 3'd0,

@@ -9,12 +9,9 @@
 // holds its lock.
 module thb_fe_tag_table
   import thb_pkg::*;
-#(
-    parameter bit WritePathEn = 1'b0
-) (
+(
     input logic clk_i,
     input logic rst_ni,
-
 
     // Checks
     input  logic                      req_valid_i,
@@ -77,55 +74,57 @@ module thb_fe_tag_table
     TagDone       = 4'd9
   } tag_state_e;
 
-  tag_state_e   [NumTags-1:0]                state_q;
-  tag_state_e   [NumTags-1:0]                state_d;
-  logic         [NumTags-1:0][     LpnW-1:0] lpn_q;
-  logic         [NumTags-1:0][     LpnW-1:0] lpn_d;
+  tag_state_e   [  NumTags-1:0]                state_q;
+  tag_state_e   [  NumTags-1:0]                state_d;
+  logic         [  NumTags-1:0][     LpnW-1:0] lpn_q;
+  logic         [  NumTags-1:0][     LpnW-1:0] lpn_d;
 
   // Same-LPN order of writes
-  logic         [NumTags-1:0]                has_pred_q;
-  logic         [NumTags-1:0]                has_pred_d;
-  logic         [NumTags-1:0][     TagW-1:0] pred_q;
-  logic         [NumTags-1:0][     TagW-1:0] pred_d;
-  logic         [NumTags-1:0]                is_last_q;
-  logic         [NumTags-1:0]                is_last_d;
-  logic         [NumTags-1:0]                has_lookup_pred_q;
-  logic         [NumTags-1:0]                has_lookup_pred_d;
-  logic         [NumTags-1:0][     TagW-1:0] lookup_pred_q;
-  logic         [NumTags-1:0][     TagW-1:0] lookup_pred_d;
-  logic         [NumTags-1:0]                lookup_last_q;
-  logic         [NumTags-1:0]                lookup_last_d;
-  logic         [NumTags-1:0]                write_open;
-  logic         [NumTags-1:0]                lookup_queued;
-  logic         [NumTags-1:0]                lpn_equal;
-  logic         [NumTags-1:0]                last_match;
-  logic         [   TagW-1:0]                last_match_tag;
-  logic         [NumTags-1:0]                lookup_match;
-  logic         [   TagW-1:0]                lookup_match_tag;
+  logic         [  NumTags-1:0]                has_pred_q;
+  logic         [  NumTags-1:0]                has_pred_d;
+  logic         [  NumTags-1:0][     TagW-1:0] pred_q;
+  logic         [  NumTags-1:0][     TagW-1:0] pred_d;
+  logic         [  NumTags-1:0]                is_last_q;
+  logic         [  NumTags-1:0]                is_last_d;
+  logic         [  NumTags-1:0]                has_lookup_pred_q;
+  logic         [  NumTags-1:0]                has_lookup_pred_d;
+  logic         [  NumTags-1:0][     TagW-1:0] lookup_pred_q;
+  logic         [  NumTags-1:0][     TagW-1:0] lookup_pred_d;
+  logic         [  NumTags-1:0]                lookup_last_q;
+  logic         [  NumTags-1:0]                lookup_last_d;
+  logic         [  NumTags-1:0]                write_open;
+  logic         [  NumTags-1:0]                lookup_queued;
+  logic         [  NumTags-1:0]                lpn_equal;
+  logic         [  NumTags-1:0]                last_match;
+  logic         [     TagW-1:0]                last_match_tag;
+  logic         [  NumTags-1:0]                lookup_match;
+  logic         [     TagW-1:0]                lookup_match_tag;
 
   // Packer issue
-  logic         [NumTags-1:0]                lu_eligible;
-  logic         [NumTags-1:0]                lu_grant;
-  logic         [   TagW-1:0]                lu_grant_tag;
-  logic                                      lu_load;
-  logic                                      lu_sent;
-  logic                                      lu_valid_q;
-  thb_host_lu_t                              lu_q;
-  logic         [NumTags-1:0][CompSizeW-1:0] size_q;
-  logic         [NumTags-1:0][CompSizeW-1:0] size_d;
+  logic         [  NumTags-1:0]                lu_eligible;
+  logic         [  NumTags-1:0]                lu_grant;
+  logic         [     TagW-1:0]                lu_grant_tag;
+  logic                                        lu_load;
+  logic                                        lu_sent;
+  logic                                        lu_valid_q;
+  thb_host_lu_t                                lu_q;
+  logic         [     LpnW-1:0]                pick_lpn;
+  logic         [CompSizeW-1:0]                pick_size;
+  logic         [  NumTags-1:0][CompSizeW-1:0] size_q;
+  logic         [  NumTags-1:0][CompSizeW-1:0] size_d;
 
   // Erase fence
-  logic         [NumTags-1:0]                fence_q;
-  logic         [NumTags-1:0]                fence_d;
+  logic         [  NumTags-1:0]                fence_q;
+  logic         [  NumTags-1:0]                fence_d;
 
   // Request check
-  logic                                      req_tag_free;
-  logic         [   LbnW-1:0]                req_lbn;
-  logic                                      req_take_lookup;
-  logic                                      req_take_write;
-  logic                                      req_refuse;
-  logic                                      release_ok;
-  logic                                      size_ok;
+  logic                                        req_tag_free;
+  logic         [     LbnW-1:0]                req_lbn;
+  logic                                        req_take_lookup;
+  logic                                        req_take_write;
+  logic                                        req_refuse;
+  logic                                        release_ok;
+  logic                                        size_ok;
 
   for (genvar t = 0; t < NumTags; t++) begin : g_view
     assign write_open[t] = (state_q[t] == TagWrSize) || (state_q[t] == TagWrReady) ||
@@ -144,8 +143,7 @@ module thb_fe_tag_table
   assign req_tag_free = (state_q[req_i.tag] == TagFree);
   assign req_lbn = req_i.lpn[LpnW-1:PosW];
   assign req_take_lookup = req_valid_i && req_tag_free && req_in_range_i && (req_i.op == XltLookup);
-  assign req_take_write  = req_valid_i && req_tag_free && req_in_range_i && (req_i.op == XltWrite) &&
-                           WritePathEn;
+  assign req_take_write = req_valid_i && req_tag_free && req_in_range_i && (req_i.op == XltWrite);
   assign req_refuse = req_valid_i && !req_take_lookup && !req_take_write;
 
   assign arrival_valid_o = req_take_lookup || req_take_write;
@@ -154,15 +152,9 @@ module thb_fe_tag_table
   assign arrival_lbn_o = req_lbn;
 
   always_comb begin
-    err_o     = '0;
-    err_o.tag = req_i.tag;
-    if (!req_tag_free) begin
-      err_o.status = RspErrTag;
-    end else if (!req_in_range_i) begin
-      err_o.status = RspErrRange;
-    end else begin
-      err_o.status = RspErrWrite;
-    end
+    err_o        = '0;
+    err_o.tag    = req_i.tag;
+    err_o.status = req_tag_free ? RspErrRange : RspErrTag;
   end
 
   assign err_valid_o   = req_refuse;
@@ -183,9 +175,9 @@ module thb_fe_tag_table
     lookup_match_tag = '0;
     for (int unsigned t = 0; t < NumTags; t++) begin
       lpn_equal[t] = (lpn_q[t] == req_i.lpn);
-      last_match[t]   = WritePathEn && write_open[t] && is_last_q[t] && lpn_equal[t] &&
+      last_match[t]   = write_open[t] && is_last_q[t] && lpn_equal[t] &&
                         !(committed_valid_i && (committed_tag_i == TagW'(t)));
-      lookup_match[t] = WritePathEn && lookup_queued[t] && lookup_last_q[t] && lpn_equal[t] &&
+      lookup_match[t] = lookup_queued[t] && lookup_last_q[t] && lpn_equal[t] &&
                         !(granted_valid_i && (granted_tag_i == TagW'(t)));
       if (last_match[t]) begin
         last_match_tag = last_match_tag | TagW'(t);
@@ -216,7 +208,7 @@ module thb_fe_tag_table
       state_d[req_i.tag]       = TagLkQueued;
       lpn_d[req_i.tag]         = req_i.lpn;
       lookup_last_d            = lookup_last_d & ~lookup_match;
-      lookup_last_d[req_i.tag] = WritePathEn;
+      lookup_last_d[req_i.tag] = 1'b1;
     end
     if (req_take_write) begin
       state_d[req_i.tag]           = TagWrSize;
@@ -304,66 +296,47 @@ module thb_fe_tag_table
   end
 
   // Packer issue
-  if (WritePathEn) begin : g_issue
-    for (genvar t = 0; t < NumTags; t++) begin : g_eligible
-      assign lu_eligible[t] = (state_q[t] == TagWrReady) && marker_placed_i[t] && !has_pred_q[t] &&
-                              !has_lookup_pred_q[t];
+  for (genvar t = 0; t < NumTags; t++) begin : g_eligible
+    assign lu_eligible[t] = (state_q[t] == TagWrReady) && marker_placed_i[t] && !has_pred_q[t] &&
+                            !has_lookup_pred_q[t];
+  end
+
+  thb_rr_arb #(
+      .N(NumTags)
+  ) u_lu_arb (
+      .clk_i,
+      .rst_ni,
+      .req_i      (lu_eligible),
+      .grant_o    (lu_grant),
+      .grant_idx_o(lu_grant_tag),
+      .advance_i  (lu_load)
+  );
+
+  // The one-hot grant selects the LU, which is quicker than the index
+  always_comb begin
+    pick_lpn  = '0;
+    pick_size = '0;
+    for (int unsigned t = 0; t < NumTags; t++) begin
+      pick_lpn  = pick_lpn | (lpn_q[t] & {LpnW{lu_grant[t]}});
+      pick_size = pick_size | (size_q[t] & {CompSizeW{lu_grant[t]}});
     end
+  end
 
-    thb_rr_arb #(
-        .N(NumTags)
-    ) u_lu_arb (
-        .clk_i,
-        .rst_ni,
-        .req_i      (lu_eligible),
-        .grant_o    (lu_grant),
-        .grant_idx_o(lu_grant_tag),
-        .advance_i  (lu_load)
-    );
+  assign lu_sent = lu_valid_q && host_lu_ready_i;
+  assign lu_load = (lu_eligible != '0) && (!lu_valid_q || host_lu_ready_i);
 
-    logic [     LpnW-1:0] pick_lpn;
-    logic [CompSizeW-1:0] pick_size;
-
-    // The one-hot grant selects the LU, which is quicker than the index
-    always_comb begin
-      pick_lpn  = '0;
-      pick_size = '0;
-      for (int unsigned t = 0; t < NumTags; t++) begin
-        pick_lpn  = pick_lpn | (lpn_q[t] & {LpnW{lu_grant[t]}});
-        pick_size = pick_size | (size_q[t] & {CompSizeW{lu_grant[t]}});
-      end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lu_valid_q <= 1'b0;
+      lu_q       <= '0;
+    end else if (lu_load) begin
+      lu_valid_q <= 1'b1;
+      lu_q.tag   <= lu_grant_tag;
+      lu_q.lpn   <= pick_lpn;
+      lu_q.size  <= pick_size;
+    end else if (lu_sent) begin
+      lu_valid_q <= 1'b0;
     end
-
-    assign lu_sent = lu_valid_q && host_lu_ready_i;
-    assign lu_load = (lu_eligible != '0) && (!lu_valid_q || host_lu_ready_i);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lu_valid_q <= 1'b0;
-        lu_q       <= '0;
-      end else if (lu_load) begin
-        lu_valid_q <= 1'b1;
-        lu_q.tag   <= lu_grant_tag;
-        lu_q.lpn   <= pick_lpn;
-        lu_q.size  <= pick_size;
-      end else if (lu_sent) begin
-        lu_valid_q <= 1'b0;
-      end
-    end
-  end else begin : g_no_issue
-    logic unused_issue;
-    logic unused_marker;
-
-    // Without the write path no tag reaches the packer states
-    assign lu_eligible   = '0;
-    assign lu_grant      = '0;
-    assign lu_grant_tag  = '0;
-    assign lu_load       = 1'b0;
-    assign lu_sent       = 1'b0;
-    assign lu_valid_q    = 1'b0;
-    assign lu_q          = '0;
-    assign unused_issue  = ^{host_lu_ready_i, lu_grant};
-    assign unused_marker = ^marker_placed_i;
   end
 
   assign host_lu_valid_o = lu_valid_q;

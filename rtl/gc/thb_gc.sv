@@ -101,6 +101,7 @@ module thb_gc
   // Backoff timer, on the free-running clock
   logic [BackoffW-1:0] timer_q;
   logic timer_start;
+  logic victim_take;
   logic timer_done;
 
   // Erase fence
@@ -163,6 +164,9 @@ module thb_gc
   // ---------------------------------------------------------------------------
   // Victim control
   // ---------------------------------------------------------------------------
+  // The block table may answer in the cycle it takes the request
+  assign victim_take = victim_rsp_valid_i &&
+      ((state_q == GcVictimWait) || (state_q == GcVictimReq && victim_req_ready_i));
   assign found_full = victim_rsp_valid_i && victim_found_i && (victim_i.curpgs != '0);
   assign scan_done = reads_idle && lookup_idle;
   assign poll_zero = pgs_rsp_valid_i && (pgs_rsp_curpgs_i == '0);
@@ -185,13 +189,11 @@ module thb_gc
           state_d = GcIdle;
         end
       end
-      GcVictimReq: begin
-        if (victim_req_ready_i) begin
+      GcVictimReq, GcVictimWait: begin
+        if (state_q == GcVictimReq && victim_req_ready_i && !victim_rsp_valid_i) begin
           state_d = GcVictimWait;
         end
-      end
-      GcVictimWait: begin
-        if (victim_rsp_valid_i) begin
+        if (victim_take) begin
           if (!victim_found_i) begin
             state_d     = GcRetry;
             timer_start = 1'b1;
@@ -263,7 +265,7 @@ module thb_gc
   // Read errors and failed lookups give the victim up
   always_comb begin
     abandon_d = abandon_q;
-    if (state_q == GcVictimWait && victim_rsp_valid_i) begin
+    if (victim_take) begin
       abandon_d = 1'b0;
     end
     if (uncorrectable || lookup_err) begin
@@ -279,7 +281,7 @@ module thb_gc
     end else begin
       state_q   <= state_d;
       abandon_q <= abandon_d;
-      if (state_q == GcVictimWait && victim_rsp_valid_i && victim_found_i) begin
+      if (victim_take && victim_found_i) begin
         pbn_q <= victim_i.pbn;
       end
     end
@@ -389,7 +391,7 @@ module thb_gc
     unique case (state_q)
       GcIdle:       ctrl_work = cfg_i.enable && gc_needed_i;
       GcRetry:      ctrl_work = timer_done;
-      GcVictimReq:  ctrl_work = victim_req_ready_i;
+      GcVictimReq:  ctrl_work = victim_req_ready_i || victim_rsp_valid_i;
       GcVictimWait: ctrl_work = victim_rsp_valid_i;
       GcScan:       ctrl_work = scan_done;
       GcPollWait:   ctrl_work = timer_done;
@@ -484,7 +486,7 @@ module thb_gc
       erases_q   <= '0;
       resolved_q <= 1'b0;
     end else begin
-      if (state_q == GcVictimWait && victim_rsp_valid_i) begin
+      if (victim_take) begin
         erases_q   <= '0;
         resolved_q <= 1'b0;
       end
@@ -515,7 +517,7 @@ module thb_gc
   `THB_ASSERT_HANDSHAKE(victim_req_stable, victim_req_valid_o, victim_req_ready_i, 1'b1)
   `THB_ASSERT_HANDSHAKE(pgs_req_stable, pgs_req_valid_o, pgs_req_ready_i, pgs_req_pbn_o)
   `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
-  `THB_ASSERT(victim_rsp_expected, victim_rsp_valid_i |-> state_q == GcVictimWait)
+  `THB_ASSERT(victim_rsp_expected, victim_rsp_valid_i |-> victim_take)
   `THB_ASSERT(pgs_rsp_expected, pgs_rsp_valid_i |-> state_q == GcPollRsp)
   `THB_ASSERT(victim_in_range,
               victim_rsp_valid_i && victim_found_i |-> victim_i.pbn < cfg_i.pb_count)

@@ -23,6 +23,12 @@ module thb_regs
     output logic                pslverr_o,
 
     output thb_cfg_t cfg_o,
+    output thb_cmd_t cmd_o,
+
+    // Status
+    input logic            format_busy_i,
+    input logic            host_stall_i,
+    input logic [PbnW-1:0] free_count_i,
 
     input thb_event_t                   events_i,
     input logic       [NumActivity-1:0] unit_active_i,
@@ -43,7 +49,9 @@ module thb_regs
   localparam logic [WordW-1:0] StatusWord = WordW'(12'h00C >> 2);
   localparam logic [WordW-1:0] IrqStatusWord = WordW'(12'h010 >> 2);
   localparam logic [WordW-1:0] IrqEnableWord = WordW'(12'h014 >> 2);
+  localparam logic [WordW-1:0] CmdWord = WordW'(12'h018 >> 2);
   localparam logic [WordW-1:0] CfgWord = WordW'(12'h040 >> 2);
+  localparam logic [WordW-1:0] FreePbsWord = WordW'(12'h088 >> 2);
   localparam logic [WordW-1:0] EventWord = WordW'(12'h100 >> 2);
   localparam logic [WordW-1:0] ActiveWord = WordW'(12'h180 >> 2);
 
@@ -51,7 +59,7 @@ module thb_regs
   localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0000;
 
   // Configuration words, in address order
-  localparam int unsigned NumCfgWords = 12;
+  localparam int unsigned NumCfgWords = 18;
   localparam int unsigned CfgDirLo = 0;
   localparam int unsigned CfgDirHi = 1;
   localparam int unsigned CfgHeapLo = 2;
@@ -64,12 +72,20 @@ module thb_regs
   localparam int unsigned CfgCkptHi = 9;
   localparam int unsigned CfgLbCount = 10;
   localparam int unsigned CfgPbCount = 11;
+  localparam int unsigned CfgHeapMetaLo = 12;
+  localparam int unsigned CfgHeapMetaHi = 13;
+  localparam int unsigned CfgGcThreshold = 14;
+  localparam int unsigned CfgReserve = 15;
+  localparam int unsigned CfgBatchTimeout = 16;
+  localparam int unsigned CfgTsPrescale = 17;
   localparam int unsigned CfgIndexW = $clog2(NumCfgWords);
 
   localparam logic [ApbDataW-1:0] AddrLoMask = '1;
   localparam logic [ApbDataW-1:0] AddrHiMask = ApbDataW'({AddrHiW{1'b1}});
   localparam logic [ApbDataW-1:0] LbCountMask = ApbDataW'({LbnW{1'b1}});
   localparam logic [ApbDataW-1:0] PbCountMask = ApbDataW'({PbnW{1'b1}});
+  localparam logic [ApbDataW-1:0] TimerMask = ApbDataW'({TimerW{1'b1}});
+  localparam logic [ApbDataW-1:0] BatchTimeoutReset = 32'h0000_0100;
   localparam logic [ApbDataW-1:0] CfgMasks[NumCfgWords] = '{
       AddrLoMask,
       AddrHiMask,
@@ -82,11 +98,37 @@ module thb_regs
       AddrLoMask,
       AddrHiMask,
       LbCountMask,
-      PbCountMask
+      PbCountMask,
+      AddrLoMask,
+      AddrHiMask,
+      PbCountMask,
+      PbCountMask,
+      TimerMask,
+      TimerMask
+  };
+  localparam logic [ApbDataW-1:0] CfgResets[NumCfgWords] = '{
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      BatchTimeoutReset,
+      32'h0
   };
 
   // Counters: cycles, then events, then one per clock enable
-  localparam int unsigned NumEventCounters = 13;
+  localparam int unsigned NumEventCounters = 19;
   localparam int unsigned NumCounters = NumEventCounters + NumActivity;
   localparam int unsigned CountCycles = 0;
   localparam int unsigned CountLookups = 1;
@@ -101,19 +143,33 @@ module thb_regs
   localparam int unsigned CountEccUncorr = 10;
   localparam int unsigned CountAxiErr = 11;
   localparam int unsigned CountDirtyLoss = 12;
+  localparam int unsigned CountWrites = 13;
+  localparam int unsigned CountHeapExhausted = 14;
+  localparam int unsigned CountBadBlocks = 15;
+  localparam int unsigned CountUnknownCpl = 16;
+  localparam int unsigned CountReserveStalls = 17;
+  localparam int unsigned CountFormats = 18;
   localparam int unsigned CountActive = NumEventCounters;
   localparam int unsigned CountIndexW = $clog2(NumCounters);
 
   // Interrupt sources
-  localparam int unsigned NumIrqs = 5;
+  localparam int unsigned NumIrqs = 9;
   localparam int unsigned IrqReqErr = 0;
   localparam int unsigned IrqDescErr = 1;
   localparam int unsigned IrqMemErr = 2;
   localparam int unsigned IrqDirtyLoss = 3;
   localparam int unsigned IrqEccCorr = 4;
+  localparam int unsigned IrqHeapErr = 5;
+  localparam int unsigned IrqFlashErr = 6;
+  localparam int unsigned IrqReserve = 7;
+  localparam int unsigned IrqFormatDone = 8;
 
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlCntClearBit = 1;
+  localparam int unsigned CmdFormatBit = 0;
+  localparam int unsigned StatusOnlineBit = 0;
+  localparam int unsigned StatusFormatBusyBit = 1;
+  localparam int unsigned StatusHostStallBit = 2;
 
   typedef enum logic [2:0] {
     RegNone,
@@ -122,7 +178,8 @@ module thb_regs
     RegIrqStatus,
     RegIrqEnable,
     RegCfg,
-    RegCounter
+    RegCounter,
+    RegCmd
   } reg_kind_e;
 
   logic                                       enable_q;
@@ -133,9 +190,11 @@ module thb_regs
   logic       [    NumIrqs-1:0]               irq_enable_q;
   logic       [    NumIrqs-1:0]               irq_enable_d;
   logic                                       irq_q;
-  logic       [   CounterW-1:0]               count_q      [NumCounters];
-  logic       [   CounterW-1:0]               count_d      [NumCounters];
-  logic       [            1:0]               count_add    [NumCounters];
+  thb_cmd_t                                   cmd_q;
+  logic                                       format_pending;
+  logic       [   CounterW-1:0]               count_q        [NumCounters];
+  logic       [   CounterW-1:0]               count_d        [NumCounters];
+  logic       [            1:0]               count_add      [NumCounters];
   logic       [NumCounters-1:0]               count_clear;
 
   thb_event_t                                 events_q;
@@ -160,9 +219,13 @@ module thb_regs
   logic                                       write;
   logic                                       ctrl_write;
 
-  assign setup  = psel_i && !penable_i;
+  // A format counts as running from the cycle its command pulses, one cycle
+  // before the format unit raises busy
+  assign format_pending = format_busy_i || cmd_q.format;
+
+  assign setup = psel_i && !penable_i;
   assign access = psel_i && penable_i && ready_q;
-  assign word   = paddr_i[ApbAddrW-1:2];
+  assign word = paddr_i[ApbAddrW-1:2];
 
   // Read views padded to a power of two
   logic [2**CfgIndexW-1:0][ApbDataW-1:0] cfg_read;
@@ -195,14 +258,21 @@ module thb_regs
       kind       = RegCtrl;
       read_value = ApbDataW'(enable_q) << CtrlEnableBit;
     end else if (word == StatusWord) begin
-      kind       = RegReadOnly;
-      read_value = ApbDataW'(cfg_o.enable);
+      kind                            = RegReadOnly;
+      read_value[StatusOnlineBit]     = enable_q;
+      read_value[StatusFormatBusyBit] = format_pending;
+      read_value[StatusHostStallBit]  = host_stall_i;
     end else if (word == IrqStatusWord) begin
       kind       = RegIrqStatus;
       read_value = ApbDataW'(irq_status_q);
     end else if (word == IrqEnableWord) begin
       kind       = RegIrqEnable;
       read_value = ApbDataW'(irq_enable_q);
+    end else if (word == CmdWord) begin
+      kind = RegCmd;
+    end else if (word == FreePbsWord) begin
+      kind       = RegReadOnly;
+      read_value = ApbDataW'(free_count_i);
     end else if (word >= CfgWord && word < CfgWord + WordW'(NumCfgWords)) begin
       kind       = RegCfg;
       cfg_index  = CfgIndexW'(word - CfgWord);
@@ -223,7 +293,8 @@ module thb_regs
     if (kind == RegNone) begin
       refused = 1'b1;
     end else if (pwrite_i) begin
-      refused = (kind == RegReadOnly) || (pstrb_i != 4'hf) || (kind == RegCfg && enable_q);
+      refused = (kind == RegReadOnly) || (pstrb_i != 4'hf) || (kind == RegCfg && enable_q) ||
+          (kind == RegCmd && (enable_q || format_pending));
     end
   end
 
@@ -289,14 +360,18 @@ module thb_regs
   // Interrupts; an event beats a clear of the same bit
   always_comb begin
     logic [NumIrqs-1:0] raised;
-    raised               = '0;
-    raised[IrqReqErr]    = events_q.fe_err_rsp || events_q.bad_size || events_q.bad_release;
-    raised[IrqDescErr]   = events_q.desc_err;
-    raised[IrqMemErr]    = events_q.mem_err || events_q.ecc_uncorrected || events_q.axi_err;
-    raised[IrqDirtyLoss] = events_q.dirty_loss;
-    raised[IrqEccCorr]   = events_q.ecc_corrected;
+    raised                = '0;
+    raised[IrqReqErr]     = events_q.fe_err_rsp || events_q.bad_size || events_q.bad_release;
+    raised[IrqDescErr]    = events_q.desc_err;
+    raised[IrqMemErr]     = events_q.mem_err || events_q.ecc_uncorrected || events_q.axi_err;
+    raised[IrqDirtyLoss]  = events_q.dirty_loss;
+    raised[IrqEccCorr]    = events_q.ecc_corrected;
+    raised[IrqHeapErr]    = events_q.heap_exhausted;
+    raised[IrqFlashErr]   = events_q.bad_block || events_q.flash_unknown_cpl;
+    raised[IrqReserve]    = events_q.reserve_stall;
+    raised[IrqFormatDone] = events_q.format_done;
 
-    irq_status_d         = irq_status_q;
+    irq_status_d          = irq_status_q;
     if (write && write_kind_q == RegIrqStatus) begin
       irq_status_d = irq_status_q & ~pwdata_i[NumIrqs-1:0];
     end
@@ -310,20 +385,26 @@ module thb_regs
 
   // Counter increments
   always_comb begin
-    count_add                  = '{default: '0};
-    count_add[CountCycles]     = 2'd1;
-    count_add[CountLookups]    = {1'b0, events_q.lookup_done};
-    count_add[CountErrRsp]     = 2'(events_q.fe_err_rsp) + 2'(events_q.lookup_err_rsp);
-    count_add[CountBadSize]    = {1'b0, events_q.bad_size};
-    count_add[CountBadRelease] = {1'b0, events_q.bad_release};
-    count_add[CountDescErr]    = {1'b0, events_q.desc_err};
-    count_add[CountMemErr]     = {1'b0, events_q.mem_err};
-    count_add[CountCacheHit]   = {1'b0, events_q.cache_hit};
-    count_add[CountCacheMiss]  = {1'b0, events_q.cache_miss};
-    count_add[CountEccCorr]    = {1'b0, events_q.ecc_corrected};
-    count_add[CountEccUncorr]  = {1'b0, events_q.ecc_uncorrected};
-    count_add[CountAxiErr]     = {1'b0, events_q.axi_err};
-    count_add[CountDirtyLoss]  = {1'b0, events_q.dirty_loss};
+    count_add                     = '{default: '0};
+    count_add[CountCycles]        = 2'd1;
+    count_add[CountLookups]       = {1'b0, events_q.lookup_done};
+    count_add[CountErrRsp]        = 2'(events_q.fe_err_rsp) + 2'(events_q.lookup_err_rsp);
+    count_add[CountBadSize]       = {1'b0, events_q.bad_size};
+    count_add[CountBadRelease]    = {1'b0, events_q.bad_release};
+    count_add[CountDescErr]       = {1'b0, events_q.desc_err};
+    count_add[CountMemErr]        = {1'b0, events_q.mem_err};
+    count_add[CountCacheHit]      = {1'b0, events_q.cache_hit};
+    count_add[CountCacheMiss]     = {1'b0, events_q.cache_miss};
+    count_add[CountEccCorr]       = {1'b0, events_q.ecc_corrected};
+    count_add[CountEccUncorr]     = {1'b0, events_q.ecc_uncorrected};
+    count_add[CountAxiErr]        = {1'b0, events_q.axi_err};
+    count_add[CountDirtyLoss]     = {1'b0, events_q.dirty_loss};
+    count_add[CountWrites]        = {1'b0, events_q.write_done};
+    count_add[CountHeapExhausted] = {1'b0, events_q.heap_exhausted};
+    count_add[CountBadBlocks]     = {1'b0, events_q.bad_block};
+    count_add[CountUnknownCpl]    = {1'b0, events_q.flash_unknown_cpl};
+    count_add[CountReserveStalls] = {1'b0, events_q.reserve_stall};
+    count_add[CountFormats]       = {1'b0, events_q.format_done};
     for (int unit = 0; unit < NumActivity; unit++) begin
       count_add[CountActive+unit] = {1'b0, active_q[unit]};
     end
@@ -335,8 +416,11 @@ module thb_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      enable_q     <= 1'b0;
-      cfg_word_q   <= '0;
+      enable_q <= 1'b0;
+      for (int i = 0; i < NumCfgWords; i++) begin
+        cfg_word_q[i] <= CfgResets[i];
+      end
+      cmd_q        <= '0;
       irq_status_q <= '0;
       irq_enable_q <= '0;
       irq_q        <= 1'b0;
@@ -348,6 +432,7 @@ module thb_regs
         enable_q <= pwdata_i[CtrlEnableBit];
       end
       cfg_word_q   <= cfg_word_d;
+      cmd_q.format <= write && write_kind_q == RegCmd && pwdata_i[CmdFormatBit];
       irq_status_q <= irq_status_d;
       irq_enable_q <= irq_enable_d;
       irq_q        <= |(irq_status_d & irq_enable_d);
@@ -361,16 +446,23 @@ module thb_regs
 
   // Configuration out
   always_comb begin
-    cfg_o            = '0;
-    cfg_o.enable     = enable_q;
-    cfg_o.dir_base   = {cfg_word_q[CfgDirHi][AddrHiW-1:0], cfg_word_q[CfgDirLo]};
-    cfg_o.heap_base  = {cfg_word_q[CfgHeapHi][AddrHiW-1:0], cfg_word_q[CfgHeapLo]};
-    cfg_o.heap_size  = {cfg_word_q[CfgHeapSizeHi][AddrHiW-1:0], cfg_word_q[CfgHeapSizeLo]};
-    cfg_o.block_base = {cfg_word_q[CfgBlockHi][AddrHiW-1:0], cfg_word_q[CfgBlockLo]};
-    cfg_o.ckpt_base  = {cfg_word_q[CfgCkptHi][AddrHiW-1:0], cfg_word_q[CfgCkptLo]};
-    cfg_o.lb_count   = cfg_word_q[CfgLbCount][LbnW-1:0];
-    cfg_o.pb_count   = cfg_word_q[CfgPbCount][PbnW-1:0];
+    cfg_o                = '0;
+    cfg_o.enable         = enable_q;
+    cfg_o.dir_base       = {cfg_word_q[CfgDirHi][AddrHiW-1:0], cfg_word_q[CfgDirLo]};
+    cfg_o.heap_base      = {cfg_word_q[CfgHeapHi][AddrHiW-1:0], cfg_word_q[CfgHeapLo]};
+    cfg_o.heap_size      = {cfg_word_q[CfgHeapSizeHi][AddrHiW-1:0], cfg_word_q[CfgHeapSizeLo]};
+    cfg_o.block_base     = {cfg_word_q[CfgBlockHi][AddrHiW-1:0], cfg_word_q[CfgBlockLo]};
+    cfg_o.ckpt_base      = {cfg_word_q[CfgCkptHi][AddrHiW-1:0], cfg_word_q[CfgCkptLo]};
+    cfg_o.lb_count       = cfg_word_q[CfgLbCount][LbnW-1:0];
+    cfg_o.pb_count       = cfg_word_q[CfgPbCount][PbnW-1:0];
+    cfg_o.heap_meta_base = {cfg_word_q[CfgHeapMetaHi][AddrHiW-1:0], cfg_word_q[CfgHeapMetaLo]};
+    cfg_o.gc_threshold   = cfg_word_q[CfgGcThreshold][PbnW-1:0];
+    cfg_o.reserve        = cfg_word_q[CfgReserve][PbnW-1:0];
+    cfg_o.batch_timeout  = cfg_word_q[CfgBatchTimeout][TimerW-1:0];
+    cfg_o.ts_prescale    = cfg_word_q[CfgTsPrescale][TimerW-1:0];
   end
+
+  assign cmd_o = cmd_q;
 
   // Assertions
   `THB_ASSERT_KNOWN(psel_known, psel_i)
@@ -384,6 +476,11 @@ module thb_regs
   `THB_ASSERT(cfg_locked_while_enabled, enable_q |=> $stable(cfg_word_q))
   `THB_ASSERT(refused_write_changes_nothing, access && pwrite_i && pslverr_o |=> $stable
                                              (cfg_word_q) && $stable(irq_enable_q))
+  `THB_ASSERT(format_refused_while_busy,
+              setup && pwrite_i && kind == RegCmd && format_pending |=> pslverr_o)
+  `THB_ASSERT(format_pulse_one_cycle, cmd_q.format |=> !cmd_q.format)
+  `THB_ASSERT(format_only_offline, cmd_q.format |-> !enable_q)
+  `THB_COVER(format_refused, setup && pwrite_i && kind == RegCmd && format_busy_i)
   `THB_COVER(locked_write_refused, setup && pwrite_i && kind == RegCfg && enable_q)
   `THB_COVER(event_beats_clear, write && write_kind_q == RegIrqStatus && (events_q != '0))
 

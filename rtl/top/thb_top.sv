@@ -81,54 +81,147 @@ module thb_top
     output logic irq_o
 );
 
-  thb_cfg_t                              cfg;
+  thb_cfg_t                                  cfg;
+  thb_cfg_t                                  fe_cfg;
+  thb_cmd_t                                  cmd;
+  logic                [     TimestampW-1:0] timestamp;
 
   // Lookup path
-  logic                                  lookup_req_valid;
-  logic                                  lookup_req_ready;
-  thb_lookup_req_t                       lookup_req;
-  logic                                  lookup_rsp_valid;
-  logic                                  lookup_rsp_ready;
-  thb_lookup_rsp_t                       lookup_rsp;
-  logic                                  unlock_valid;
-  logic                                  unlock_ready;
-  thb_unlock_t                           unlock;
+  logic                                      lookup_req_valid;
+  logic                                      lookup_req_ready;
+  thb_lookup_req_t                           lookup_req;
+  logic                                      lookup_rsp_valid;
+  logic                                      lookup_rsp_ready;
+  thb_lookup_rsp_t                           lookup_rsp;
+  logic                                      unlock_valid;
+  logic                                      unlock_ready;
+  thb_unlock_t                               unlock;
+
+  // Front end to packer and update engine
+  logic                                      host_lu_valid;
+  logic                                      host_lu_ready;
+  thb_host_lu_t                              host_lu;
+  logic                                      flush;
+  logic                                      commit_valid;
+  logic                                      commit_ready;
+  thb_commit_t                               commit;
+  logic                                      excl_req_valid;
+  logic                                      excl_req_ready;
+  logic                [           LbnW-1:0] excl_req_lbn;
+  logic                                      excl_gnt;
+  logic                                      excl_rel_valid;
+  logic                [           LbnW-1:0] excl_rel_lbn;
+
+  // Packer to update engine
+  logic                                      upd_lu_valid;
+  logic                                      upd_lu_ready;
+  thb_upd_lu_t                               upd_lu;
+
+  // Heap allocator
+  logic                                      alloc_req_valid;
+  logic                                      alloc_req_ready;
+  logic                [     SizeClassW-1:0] alloc_class;
+  logic                                      alloc_rsp_valid;
+  thb_heap_alloc_rsp_t                       alloc_rsp;
+  logic                                      free_valid;
+  logic                                      free_ready;
+  thb_heap_free_t                            heap_free;
+  logic                                      heap_init;
+
+  // Block table
+  logic                [  NumBlkSources-1:0] blk_op_valid;
+  logic                [  NumBlkSources-1:0] blk_op_ready;
+  thb_blk_op_t         [  NumBlkSources-1:0] blk_op;
+  logic                [     NumStreams-1:0] pb_req_valid;
+  logic                [     NumStreams-1:0] pb_req_ready;
+  logic                [     NumStreams-1:0] pb_gnt_valid;
+  thb_pb_grant_t                             pb_gnt;
+  logic                [           PbnW-1:0] free_count;
+  logic                                      gc_needed;
+  logic                                      host_stall;
+
+  // Flash command clients
+  logic                [NumFlashClients-1:0] fcmd_valid;
+  logic                [NumFlashClients-1:0] fcmd_ready;
+  thb_flash_cmd_t      [NumFlashClients-1:0] fcmd;
+  logic                [NumFlashClients-1:0] fcpl_valid;
+  logic                [NumFlashClients-1:0] fcpl_ready;
+  thb_flash_cpl_t                            fcpl;
+
+  // Format
+  logic                                      format_busy;
+  logic                                      blocks_idle;
+
+  // GC
+  logic                                      victim_req_valid;
+  logic                                      victim_req_ready;
+  logic                                      victim_rsp_valid;
+  logic                                      victim_found;
+  thb_victim_t                               victim;
+  logic                                      pgs_req_valid;
+  logic                                      pgs_req_ready;
+  logic                [           PbnW-1:0] pgs_req_pbn;
+  logic                                      pgs_rsp_valid;
+  logic                [     PbLuCountW-1:0] pgs_rsp_curpgs;
+  logic                                      bg_req_valid;
+  logic                                      bg_req_ready;
+  thb_bg_req_t                               bg_req;
+  logic                                      bg_rsp_valid;
+  logic                                      bg_rsp_ready;
+  thb_lookup_rsp_t                           bg_rsp;
+  logic                [        NumTags-1:0] fence_tags;
+  logic                                      gc_lu_valid;
+  logic                                      gc_lu_ready;
+  thb_reloc_lu_t                             gc_lu;
+  thb_event_t                                gc_events;
 
   // Descriptor cache clients
-  logic            [NumCacheClients-1:0] cache_req_valid;
-  logic            [NumCacheClients-1:0] cache_req_ready;
-  thb_cache_req_t  [NumCacheClients-1:0] cache_req;
-  logic            [NumCacheClients-1:0] cache_rsp_valid;
-  thb_cache_rsp_t                        cache_rsp;
+  logic                [NumCacheClients-1:0] cache_req_valid;
+  logic                [NumCacheClients-1:0] cache_req_ready;
+  thb_cache_req_t      [NumCacheClients-1:0] cache_req;
+  logic                [NumCacheClients-1:0] cache_rsp_valid;
+  thb_cache_rsp_t                            cache_rsp;
 
   // Cache to AXI master
-  logic                                  fill_req_valid;
-  logic                                  fill_req_ready;
-  thb_fill_req_t                         fill_req;
-  logic                                  fill_wake;
-  logic                                  fill_rsp_valid;
-  thb_fill_rsp_t                         fill_rsp;
-  logic                                  wb_req_valid;
-  logic                                  wb_req_ready;
-  thb_wb_req_t                           wb_req;
-  logic                                  wb_rsp_valid;
-  thb_wb_rsp_t                           wb_rsp;
+  logic                                      fill_req_valid;
+  logic                                      fill_req_ready;
+  thb_fill_req_t                             fill_req;
+  logic                                      fill_wake;
+  logic                                      fill_rsp_valid;
+  thb_fill_rsp_t                             fill_rsp;
+  logic                                      wb_req_valid;
+  logic                                      wb_req_ready;
+  thb_wb_req_t                               wb_req;
+  logic                                      wb_rsp_valid;
+  thb_wb_rsp_t                               wb_rsp;
 
   // Events and activity
-  thb_event_t                            fe_events;
-  thb_event_t                            lookup_events;
-  thb_event_t                            cache_events;
-  thb_event_t                            axi_events;
-  thb_event_t                            events;
-  logic            [    NumActivity-1:0] unit_active;
+  thb_event_t                                fe_events;
+  thb_event_t                                lookup_events;
+  thb_event_t                                cache_events;
+  thb_event_t                                axi_events;
+  thb_event_t                                update_events;
+  thb_event_t                                heap_events;
+  thb_event_t                                packer_events;
+  thb_event_t                                blocks_events;
+  thb_event_t                                flash_events;
+  thb_event_t                                format_events;
+  thb_event_t                                update_counted;
+  thb_event_t                                packer_counted;
+  thb_event_t                                events;
+  logic                [    NumActivity-1:0] unit_active;
+
+  // The translation ports stay offline while format rewrites the directory
+  always_comb begin
+    fe_cfg        = cfg;
+    fe_cfg.enable = cfg.enable && !format_busy;
+  end
 
   // Front end
-  thb_fe #(
-      .WritePathEn(1'b0)
-  ) u_fe (
+  thb_fe u_fe (
       .clk_i,
       .rst_ni,
-      .cfg_i             (cfg),
+      .cfg_i             (fe_cfg),
       .xlt_req_valid_i,
       .xlt_req_ready_o,
       .xlt_req_i,
@@ -150,26 +243,26 @@ module thb_top
       .unlock_valid_i    (unlock_valid),
       .unlock_ready_o    (unlock_ready),
       .unlock_i          (unlock),
-      .bg_req_valid_i    (1'b0),
-      .bg_req_ready_o    (),
-      .bg_req_i          ('0),
-      .bg_rsp_valid_o    (),
-      .bg_rsp_ready_i    (1'b1),
-      .bg_rsp_o          (),
-      .fence_tags_o      (),
-      .host_lu_valid_o   (),
-      .host_lu_ready_i   (1'b0),
-      .host_lu_o         (),
-      .flush_o           (),
-      .commit_valid_i    (1'b0),
-      .commit_ready_o    (),
-      .commit_i          ('0),
-      .excl_req_valid_i  (1'b0),
-      .excl_req_ready_o  (),
-      .excl_req_lbn_i    ('0),
-      .excl_gnt_o        (),
-      .excl_rel_valid_i  (1'b0),
-      .excl_rel_lbn_i    ('0),
+      .bg_req_valid_i    (bg_req_valid),
+      .bg_req_ready_o    (bg_req_ready),
+      .bg_req_i          (bg_req),
+      .bg_rsp_valid_o    (bg_rsp_valid),
+      .bg_rsp_ready_i    (bg_rsp_ready),
+      .bg_rsp_o          (bg_rsp),
+      .fence_tags_o      (fence_tags),
+      .host_lu_valid_o   (host_lu_valid),
+      .host_lu_ready_i   (host_lu_ready),
+      .host_lu_o         (host_lu),
+      .flush_o           (flush),
+      .commit_valid_i    (commit_valid),
+      .commit_ready_o    (commit_ready),
+      .commit_i          (commit),
+      .excl_req_valid_i  (excl_req_valid),
+      .excl_req_ready_o  (excl_req_ready),
+      .excl_req_lbn_i    (excl_req_lbn),
+      .excl_gnt_o        (excl_gnt),
+      .excl_rel_valid_i  (excl_rel_valid),
+      .excl_rel_lbn_i    (excl_rel_lbn),
       .events_o          (fe_events),
       .clk_en_o          (unit_active[ActFe])
   );
@@ -197,11 +290,241 @@ module thb_top
       .clk_en_o         (unit_active[ActLookup])
   );
 
-  // Clients not built yet stay idle
-  for (genvar client = 1; client < NumCacheClients; client++) begin : g_idle_client
-    assign cache_req_valid[client] = 1'b0;
-    assign cache_req[client]       = '0;
-  end
+  // Write packer
+  thb_packer u_packer (
+      .clk_i,
+      .rst_ni,
+      .cfg_i            (cfg),
+      .timestamp_i      (timestamp),
+      .host_lu_valid_i  (host_lu_valid),
+      .host_lu_ready_o  (host_lu_ready),
+      .host_lu_i        (host_lu),
+      .flush_i          (flush),
+      .gc_lu_valid_i    (gc_lu_valid),
+      .gc_lu_ready_o    (gc_lu_ready),
+      .gc_lu_i          (gc_lu),
+      .scrub_lu_valid_i (1'b0),
+      .scrub_lu_ready_o (),
+      .scrub_lu_i       ('0),
+      .close_i          (1'b0),
+      .pb_req_valid_o   (pb_req_valid),
+      .pb_req_ready_i   (pb_req_ready),
+      .pb_gnt_valid_i   (pb_gnt_valid),
+      .pb_gnt_i         (pb_gnt),
+      .blk_op_valid_o   (blk_op_valid[BlkSrcPacker]),
+      .blk_op_ready_i   (blk_op_ready[BlkSrcPacker]),
+      .blk_op_o         (blk_op[BlkSrcPacker]),
+      .flash_cmd_valid_o(fcmd_valid[FlashClientPacker]),
+      .flash_cmd_ready_i(fcmd_ready[FlashClientPacker]),
+      .flash_cmd_o      (fcmd[FlashClientPacker]),
+      .flash_cpl_valid_i(fcpl_valid[FlashClientPacker]),
+      .flash_cpl_ready_o(fcpl_ready[FlashClientPacker]),
+      .flash_cpl_i      (fcpl),
+      .upd_lu_valid_o   (upd_lu_valid),
+      .upd_lu_ready_i   (upd_lu_ready),
+      .upd_lu_o         (upd_lu),
+      .idle_o           (),
+      .events_o         (packer_events),
+      .clk_en_o         (unit_active[ActPacker])
+  );
+
+  // Update engine
+  thb_update u_update (
+      .clk_i,
+      .rst_ni,
+      .cfg_i            (cfg),
+      .timestamp_i      (timestamp),
+      .upd_lu_valid_i   (upd_lu_valid),
+      .upd_lu_ready_o   (upd_lu_ready),
+      .upd_lu_i         (upd_lu),
+      .excl_req_valid_o (excl_req_valid),
+      .excl_req_ready_i (excl_req_ready),
+      .excl_req_lbn_o   (excl_req_lbn),
+      .excl_gnt_i       (excl_gnt),
+      .excl_rel_valid_o (excl_rel_valid),
+      .excl_rel_lbn_o   (excl_rel_lbn),
+      .commit_valid_o   (commit_valid),
+      .commit_ready_i   (commit_ready),
+      .commit_o         (commit),
+      .alloc_req_valid_o(alloc_req_valid),
+      .alloc_req_ready_i(alloc_req_ready),
+      .alloc_class_o    (alloc_class),
+      .alloc_rsp_valid_i(alloc_rsp_valid),
+      .alloc_rsp_i      (alloc_rsp),
+      .free_valid_o     (free_valid),
+      .free_ready_i     (free_ready),
+      .free_o           (heap_free),
+      .blk_op_valid_o   (blk_op_valid[BlkSrcUpdate]),
+      .blk_op_ready_i   (blk_op_ready[BlkSrcUpdate]),
+      .blk_op_o         (blk_op[BlkSrcUpdate]),
+      .cache_req_valid_o(cache_req_valid[ClientUpdate]),
+      .cache_req_ready_i(cache_req_ready[ClientUpdate]),
+      .cache_req_o      (cache_req[ClientUpdate]),
+      .cache_rsp_valid_i(cache_rsp_valid[ClientUpdate]),
+      .cache_rsp_i      (cache_rsp),
+      .idle_o           (),
+      .events_o         (update_events),
+      .clk_en_o         (unit_active[ActUpdate])
+  );
+
+  // Heap allocator
+  thb_heap u_heap (
+      .clk_i,
+      .rst_ni,
+      .cfg_i            (cfg),
+      .init_i           (heap_init),
+      .alloc_req_valid_i(alloc_req_valid),
+      .alloc_req_ready_o(alloc_req_ready),
+      .alloc_class_i    (alloc_class),
+      .alloc_rsp_valid_o(alloc_rsp_valid),
+      .alloc_rsp_o      (alloc_rsp),
+      .free_valid_i     (free_valid),
+      .free_ready_o     (free_ready),
+      .free_i           (heap_free),
+      .pin_valid_i      (1'b0),
+      .pin_offset_i     ('0),
+      .unpin_i          (1'b0),
+      .spill_req_i      (1'b0),
+      .spill_done_o     (),
+      .cache_req_valid_o(cache_req_valid[ClientHeap]),
+      .cache_req_ready_i(cache_req_ready[ClientHeap]),
+      .cache_req_o      (cache_req[ClientHeap]),
+      .cache_rsp_valid_i(cache_rsp_valid[ClientHeap]),
+      .cache_rsp_i      (cache_rsp),
+      .events_o         (heap_events),
+      .clk_en_o         (unit_active[ActHeap])
+  );
+
+  // Scrub is not built yet
+  assign fcmd_valid[FlashClientScrub] = 1'b0;
+  assign fcmd[FlashClientScrub]       = '0;
+  assign fcpl_ready[FlashClientScrub] = 1'b1;
+  assign cache_req_valid[ClientGc]    = 1'b0;
+  assign cache_req[ClientGc]          = '0;
+
+  // GC relocation engine
+  thb_gc u_gc (
+      .clk_i,
+      .rst_ni,
+      .cfg_i             (cfg),
+      .gc_needed_i       (gc_needed),
+      .victim_req_valid_o(victim_req_valid),
+      .victim_req_ready_i(victim_req_ready),
+      .victim_rsp_valid_i(victim_rsp_valid),
+      .victim_found_i    (victim_found),
+      .victim_i          (victim),
+      .pgs_req_valid_o   (pgs_req_valid),
+      .pgs_req_ready_i   (pgs_req_ready),
+      .pgs_req_pbn_o     (pgs_req_pbn),
+      .pgs_rsp_valid_i   (pgs_rsp_valid),
+      .pgs_rsp_curpgs_i  (pgs_rsp_curpgs),
+      .blk_op_valid_o    (blk_op_valid[BlkSrcGc]),
+      .blk_op_ready_i    (blk_op_ready[BlkSrcGc]),
+      .blk_op_o          (blk_op[BlkSrcGc]),
+      .flash_cmd_valid_o (fcmd_valid[FlashClientGc]),
+      .flash_cmd_ready_i (fcmd_ready[FlashClientGc]),
+      .flash_cmd_o       (fcmd[FlashClientGc]),
+      .flash_cpl_valid_i (fcpl_valid[FlashClientGc]),
+      .flash_cpl_ready_o (fcpl_ready[FlashClientGc]),
+      .flash_cpl_i       (fcpl),
+      .bg_req_valid_o    (bg_req_valid),
+      .bg_req_ready_i    (bg_req_ready),
+      .bg_req_o          (bg_req),
+      .bg_rsp_valid_i    (bg_rsp_valid),
+      .bg_rsp_ready_o    (bg_rsp_ready),
+      .bg_rsp_i          (bg_rsp),
+      .fence_tags_i      (fence_tags),
+      .rel_fire_i        (rel_valid_i && rel_ready_o),
+      .rel_tag_i,
+      .gc_lu_valid_o     (gc_lu_valid),
+      .gc_lu_ready_i     (gc_lu_ready),
+      .gc_lu_o           (gc_lu),
+      .busy_o            (),
+      .events_o          (gc_events),
+      .clk_en_o          (unit_active[ActGc])
+  );
+
+  // Block table
+  thb_blocks u_blocks (
+      .clk_i,
+      .rst_ni,
+      .cfg_i             (cfg),
+      .op_valid_i        (blk_op_valid),
+      .op_ready_o        (blk_op_ready),
+      .op_i              (blk_op),
+      .pb_req_valid_i    (pb_req_valid),
+      .pb_req_ready_o    (pb_req_ready),
+      .pb_gnt_valid_o    (pb_gnt_valid),
+      .pb_gnt_o          (pb_gnt),
+      .victim_req_valid_i(victim_req_valid),
+      .victim_req_ready_o(victim_req_ready),
+      .victim_rsp_valid_o(victim_rsp_valid),
+      .victim_found_o    (victim_found),
+      .victim_o          (victim),
+      .free_count_o      (free_count),
+      .gc_needed_o       (gc_needed),
+      .host_stall_o      (host_stall),
+      .pgs_req_valid_i   (pgs_req_valid),
+      .pgs_req_ready_o   (pgs_req_ready),
+      .pgs_req_pbn_i     (pgs_req_pbn),
+      .pgs_rsp_valid_o   (pgs_rsp_valid),
+      .pgs_rsp_curpgs_o  (pgs_rsp_curpgs),
+      .idle_o            (blocks_idle),
+      .cache_req_valid_o (cache_req_valid[ClientBlock]),
+      .cache_req_ready_i (cache_req_ready[ClientBlock]),
+      .cache_req_o       (cache_req[ClientBlock]),
+      .cache_rsp_valid_i (cache_rsp_valid[ClientBlock]),
+      .cache_rsp_i       (cache_rsp),
+      .events_o          (blocks_events),
+      .clk_en_o          (unit_active[ActBlock])
+  );
+
+  // Format
+  thb_format u_format (
+      .clk_i,
+      .rst_ni,
+      .cfg_i            (cfg),
+      .start_i          (cmd.format),
+      .busy_o           (format_busy),
+      .blk_idle_i       (blocks_idle),
+      .heap_init_o      (heap_init),
+      .blk_op_valid_o   (blk_op_valid[BlkSrcFormat]),
+      .blk_op_ready_i   (blk_op_ready[BlkSrcFormat]),
+      .blk_op_o         (blk_op[BlkSrcFormat]),
+      .flash_cmd_valid_o(fcmd_valid[FlashClientCkpt]),
+      .flash_cmd_ready_i(fcmd_ready[FlashClientCkpt]),
+      .flash_cmd_o      (fcmd[FlashClientCkpt]),
+      .flash_cpl_valid_i(fcpl_valid[FlashClientCkpt]),
+      .flash_cpl_ready_o(fcpl_ready[FlashClientCkpt]),
+      .flash_cpl_i      (fcpl),
+      .cache_req_valid_o(cache_req_valid[ClientCkpt]),
+      .cache_req_ready_i(cache_req_ready[ClientCkpt]),
+      .cache_req_o      (cache_req[ClientCkpt]),
+      .cache_rsp_valid_i(cache_rsp_valid[ClientCkpt]),
+      .cache_rsp_i      (cache_rsp),
+      .events_o         (format_events),
+      .clk_en_o         (unit_active[ActCkpt])
+  );
+
+  // Flash command unit
+  thb_flash u_flash (
+      .clk_i,
+      .rst_ni,
+      .cmd_valid_i(fcmd_valid),
+      .cmd_ready_o(fcmd_ready),
+      .cmd_i      (fcmd),
+      .cpl_valid_o(fcpl_valid),
+      .cpl_ready_i(fcpl_ready),
+      .cpl_o      (fcpl),
+      .flash_cmd_valid_o,
+      .flash_cmd_ready_i,
+      .flash_cmd_o,
+      .flash_cpl_valid_i,
+      .flash_cpl_ready_o,
+      .flash_cpl_i,
+      .events_o   (flash_events),
+      .clk_en_o   (unit_active[ActFlash])
+  );
 
   // Descriptor cache
   thb_dcache u_dcache (
@@ -282,15 +605,29 @@ module thb_top
       .clk_en_o        (unit_active[ActAxi])
   );
 
-  // Flash command unit not built yet
-  assign flash_cmd_valid_o = 1'b0;
-  assign flash_cmd_o = '0;
-  assign flash_cpl_ready_o = 1'b0;
+  // Scrub is not built yet
+  assign unit_active[ActScrub] = 1'b0;
 
-  // Units not built yet
-  assign unit_active[NumActivity-1:ActUpdate] = '0;
+  // The heap and the update engine both see an exhausted heap, and the packer and
+  // the block table both see a bad PB. Each is counted once, where the
+  // allocation failed and where the PB was marked bad.
+  always_comb begin
+    update_counted                = update_events;
+    update_counted.heap_exhausted = 1'b0;
+    packer_counted                = packer_events;
+    packer_counted.bad_block      = 1'b0;
+  end
 
-  assign events = fe_events | lookup_events | cache_events | axi_events;
+  assign events = fe_events | lookup_events | cache_events | axi_events | update_counted |
+      heap_events | packer_counted | blocks_events | flash_events | format_events | gc_events;
+
+  // Timers
+  thb_timers u_timers (
+      .clk_i,
+      .rst_ni,
+      .cfg_i      (cfg),
+      .timestamp_o(timestamp)
+  );
 
   // Register unit
   thb_regs u_regs (
@@ -307,9 +644,17 @@ module thb_top
       .pready_o,
       .pslverr_o,
       .cfg_o        (cfg),
+      .cmd_o        (cmd),
+      .format_busy_i(format_busy),
+      .host_stall_i (host_stall),
+      .free_count_i (free_count),
       .events_i     (events),
       .unit_active_i(unit_active),
       .irq_o
   );
+
+  // Scrub is not built yet, so nothing reads its side of the flash port
+  logic unused_scrub_ports;
+  assign unused_scrub_ports = ^{fcmd_ready[FlashClientScrub], fcpl_valid[FlashClientScrub]};
 
 endmodule

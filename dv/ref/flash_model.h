@@ -1,0 +1,220 @@
+// Flash channel model for the top-level testbench: NAND rules, OOB checks,
+// delayed out-of-order completions and injected failures
+#ifndef THB_FLASH_MODEL_H
+#define THB_FLASH_MODEL_H
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+namespace thb {
+
+// Bit fields of little-endian word arrays, as Verilated wide ports hold them
+uint64_t get_field(const uint32_t* words, unsigned pos, unsigned width);
+void put_field(uint32_t* words, unsigned pos, unsigned width, uint64_t value);
+
+constexpr unsigned kFlashCmdBits = 1010;
+constexpr unsigned kFlashCplBits = 882;
+constexpr unsigned kFlashCmdWords = (kFlashCmdBits + 31) / 32;
+constexpr unsigned kFlashCplWords = (kFlashCplBits + 31) / 32;
+constexpr unsigned kUnitsPerPb = 1024;
+constexpr unsigned kPuBytes = 4096;
+constexpr uint64_t kFlashPuaNull = (uint64_t{1} << 40) - 1;
+
+enum FlashOp : unsigned {
+  kFlashReadOob = 0,
+  kFlashReadDram = 1,
+  kFlashProgram = 2,
+  kFlashProgramDram = 3,
+  kFlashErase = 4,
+};
+
+enum FlashStatus : unsigned {
+  kFlashOk = 0,
+  kFlashErased = 1,
+  kFlashProgramFail = 2,
+  kFlashEraseFail = 3,
+  kFlashUncorrectable = 4,
+};
+
+struct OobSlot {
+  uint64_t lpn = 0;
+  unsigned offset = 0;
+  uint64_t src_pua = 0;
+  unsigned src_slot = 0;
+};
+
+struct Oob {
+  std::array<OobSlot, 8> slots{};
+  unsigned end_offset = 0;
+  unsigned count = 0;
+  uint32_t open_serial = 0;
+  uint32_t seq = 0;
+  uint32_t timestamp = 0;
+  unsigned stream = 0;
+  unsigned size(unsigned slot) const;
+};
+
+Oob unpack_oob(const uint32_t* words, unsigned base);
+void pack_oob(const Oob& oob, uint32_t* words, unsigned base);
+
+struct FlashCmd {
+  unsigned id = 0;
+  unsigned op = 0;
+  uint64_t pua = 0;
+  uint64_t dram_addr = 0;
+  std::array<unsigned, 8> host_tag{};
+  Oob oob;
+};
+
+FlashCmd unpack_cmd(const uint32_t* words);
+
+class FlashModel {
+ public:
+  struct Config {
+    uint64_t seed = 1;
+    double cmd_ready = 0.6;  // chance per cycle that the command port is ready
+    double cpl_valid = 0.7;  // chance per cycle that a due completion is offered
+    unsigned program_min = 20;
+    unsigned program_max = 300;
+    unsigned erase_min = 10;
+    unsigned erase_max = 120;
+    unsigned read_min = 10;
+    unsigned read_max = 80;
+    double program_fail = 0.0;  // chance per program
+    double erase_fail = 0.0;    // chance per erase
+    bool in_order = false;      // complete in command order, not at random among the due
+  };
+
+  // What the command engine knows of a host tag when a program names it
+  struct HostLu {
+    bool waiting = false;  // a write whose size is in and which is not answered
+    uint64_t lpn = 0;
+    unsigned size = 0;
+    uint64_t token = 0;  // identity of the write's data
+  };
+  using HostLookup = std::function<HostLu(unsigned tag)>;
+
+  enum class UnitState : uint8_t { kUnknown, kErased, kPending, kProgrammed, kFailed };
+
+  struct Unit {
+    UnitState state = UnitState::kUnknown;
+    Oob oob;
+    std::array<uint64_t, 8> tokens{};
+    uint64_t programmed_at = 0;
+  };
+
+  struct Pb {
+    bool erase_pending = false;
+    bool bad = false;
+    unsigned erases = 0;
+    int last_unit = -1;  // highest unit programmed since the last erase
+    bool has_serial = false;
+    uint32_t serial = 0;
+    uint64_t lus = 0;  // LUs in units programmed without failure since the erase
+    std::map<unsigned, Unit> units;
+  };
+
+  struct Stats {
+    uint64_t commands = 0;
+    uint64_t programs = 0;
+    uint64_t erases = 0;
+    uint64_t reads = 0;
+    uint64_t program_fails = 0;
+    uint64_t erase_fails = 0;
+    uint64_t completions = 0;
+    uint64_t unknown_sent = 0;
+    uint64_t cmd_backpressure = 0;  // cycles with a command waiting on ready
+    unsigned max_outstanding = 0;
+  };
+
+  explicit FlashModel(const Config& config);
+  Config& config() { return config_; }
+  void set_host_lookup(HostLookup lookup) { host_lookup_ = std::move(lookup); }
+
+  // Outputs for the coming cycle, then the transfers at its edge
+  void drive(bool& cmd_ready, bool& cpl_valid, uint32_t* cpl_words);
+  void sample(bool cmd_valid, const uint32_t* cmd_words, bool cpl_ready, uint64_t now);
+
+  // Reset of the block: commands in flight take effect, their completions are lost
+  void reset();
+  // Sequence numbers, serials and timestamps may start again (reset, format)
+  void restart_order();
+
+  // Failure injection for the next erase of a PB
+  void fail_erase_of(uint64_t pb) { fail_erase_pbs_.insert(pb); }
+  // A completion with an ID that is not outstanding
+  void send_unknown_completion();
+
+  // State
+  const Pb* pb(uint64_t pbn) const;
+  const Unit* unit(uint64_t pua) const;
+  const std::map<uint64_t, Pb>& pbs() const { return pbs_; }
+  std::set<uint64_t> bad_pbs() const;
+  unsigned outstanding() const { return static_cast<unsigned>(outstanding_.size()); }
+  bool idle() const { return outstanding_.empty() && !offered_; }
+  const Stats& stats() const { return stats_; }
+  const std::vector<std::string>& errors() const { return errors_; }
+  std::vector<std::string> take_errors();
+
+  // Erases seen since the last call, PB to count
+  std::map<uint64_t, unsigned> take_erase_log();
+
+ private:
+  struct Pending {
+    FlashCmd cmd;
+    uint64_t due = 0;
+    uint64_t serial = 0;
+    unsigned status = kFlashOk;
+    Oob read_oob;
+  };
+
+  uint64_t random();
+  bool chance(double probability);
+  unsigned uniform(unsigned low, unsigned high);
+  void error(const std::string& text);
+  void accept(const FlashCmd& cmd, uint64_t now);
+  void accept_program(const FlashCmd& cmd, Pending& pending);
+  void accept_erase(const FlashCmd& cmd, Pending& pending);
+  void accept_read(const FlashCmd& cmd, Pending& pending);
+  void complete(const Pending& pending);
+  std::string where(const FlashCmd& cmd) const;
+
+  Config config_;
+  uint64_t random_state_;
+  HostLookup host_lookup_;
+  std::map<uint64_t, Pb> pbs_;
+  std::map<unsigned, Pending> outstanding_;  // by command ID
+  uint64_t accepted_ = 0;
+  std::set<uint64_t> fail_erase_pbs_;
+  bool have_seq_ = false;
+  uint32_t last_seq_ = 0;
+  bool have_serial_ = false;
+  uint32_t last_serial_ = 0;
+  uint32_t last_timestamp_ = 0;
+
+  // Completion port
+  bool offered_ = false;
+  bool offered_unknown_ = false;
+  unsigned offered_id_ = 0;
+  std::array<uint32_t, kFlashCplWords> offered_words_{};
+  bool unknown_due_ = false;
+  bool cmd_ready_ = false;
+  bool cmd_waiting_ = false;
+  std::array<uint32_t, kFlashCmdWords> waiting_words_{};
+  uint64_t now_ = 0;
+
+  std::map<uint64_t, unsigned> erase_log_;
+  std::vector<std::string> errors_;
+  std::vector<std::string> new_errors_;
+  Stats stats_;
+};
+
+}  // namespace thb
+
+#endif  // THB_FLASH_MODEL_H
