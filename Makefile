@@ -49,8 +49,9 @@ elab:
 model:
 	model/run.sh
 
+# Each mutant copy builds with two jobs, so half as many copies run at once
 mutants:
-	dv/mutants/run.sh
+	MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 )) dv/mutants/run.sh
 
 include tools/synth.mk
 

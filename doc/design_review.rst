@@ -106,9 +106,10 @@ column names the test or run that covers it, or says that it is not covered yet.
        latency, and the packer while a batch waited.
      - major
      - enables only on cycles with work; timers in the always-clocked part
-     - not met on the lookup-only proxy: ``make test-top`` (power_low, listed as
-       known failing) gives the lookup engine 33% and the cache 18% enabled at
-       5% lookup load; the specified mixed load needs the write path
+     - not met: ``make test-top`` (power_mix, listed as known failing) gives
+       the update engine 15.7% and the cache 10.8% enabled at 5% of the
+       saturated mixed rate, every other engine under 4%; the packer holds a
+       waiting batch with its clock off (``make test-packer``, close_timeout)
    * - DR12
      - 32 banks of 8 KiB with 512-bit rows cannot be built from 256x256
        macros.

@@ -209,6 +209,14 @@ Where requests meet
      - they proceed in parallel and may be answered in any order
    * - lookups to different LBs, or any requests to different LBs
      - order free
+   * - GC relocation and a host write of the same LPN
+     - the host write wins in either commit order: a relocation committed
+       after it no longer finds its source and is dropped, and a host write
+       committed after the relocation replaces it
+   * - lookup answered with a PU of a GC victim
+     - the victim is not erased while the lookup's tag is in use (it was
+       granted before the relocations resolved), so the returned PU stays
+       readable until the release
    * - requests to one cache line or heap block
      - handled inside the block; the outcome is that of the LB rules above
    * - release and a new request with the same tag in one cycle
@@ -340,8 +348,29 @@ id [7:0].
 program fail, 3 erase fail, 4 uncorrectable. A completion whose id is not
 outstanding is dropped and counted (``UNKNOWN_CPL``) and raises ``FLASH_ERR``.
 The block issues every command with an ID that is not outstanding, programs the
-units of a PB in increasing unit order and only after the PB's erase, and never
-reads a unit it has not programmed, except during recovery.
+units of a PB in increasing unit order and only after the PB's erase, and reads
+only units it has programmed (GC reads the OOB record of every unit of a
+closed victim PB).
+
+These rules also hold at the flash ports:
+
+* ``flash_cmd_o`` is stable while ``flash_cmd_valid_o`` waits for
+  ``flash_cmd_ready_i``, which the sequencers may hold low for as long as they
+  like.
+* ``flash_cmd_o.id[7:6]`` is the issuing unit (0 write packer, 1 GC, 2 scrub, 3
+  checkpoint and format) and ``id[5:0]`` its own tag. Commands of one unit leave
+  in the order it issued them; commands of different units are interleaved and
+  may complete in any order.
+* ``flash_cpl_ready_o`` comes from a flop, so the port takes one completion per
+  cycle while the units keep up. Every command gets exactly one completion with
+  its ID. A completion for a command that has not left the block must not be
+  produced.
+* While ``rst_ni`` is low, ``flash_cmd_valid_o`` and ``flash_cpl_ready_o`` are
+  low, and both stay low in the first cycle after reset. Commands in flight at a
+  reset are forgotten on both sides, because the sequencers share ``rst_ni``.
+
+The flash command unit's arbitration and format's sequence are in
+:doc:`flash`.
 
 Errors
 ------
@@ -364,6 +393,24 @@ Errors
      - ``RspErrDesc``, mapping kept, ``DESC_ERR``
    * - uncorrectable error on a dirty cache line
      - line dropped, ``DIRTY_LOSS``
+   * - uncorrectable ECC or AXI error, or a corrupt descriptor, while a write
+       group is committed
+     - ``RspErrMem`` or ``RspErrDesc`` for every write of the group, mapping
+       kept, ``MEM_ERR`` or ``DESC_ERR``
+   * - heap exhausted
+     - ``RspErrHeap`` for every write of the group, mapping kept,
+       ``HEAP_EXHAUSTED`` counter, ``HEAP_ERR``
+   * - program failure
+     - PB marked bad (``BAD_BLOCKS``, ``FLASH_ERR``), the PU's LUs programmed
+       again in a new PB, no error response
+   * - erase failure (format or GC)
+     - PB marked bad and left out of allocation, ``BAD_BLOCKS``, ``FLASH_ERR``
+   * - uncorrectable OOB read in GC
+     - the victim's LUs stay in place and it is not erased, ``MEM_ERR``
+   * - completion with an unknown ID
+     - dropped, ``UNKNOWN_CPL``, ``FLASH_ERR``
+   * - free pool at ``RESERVE``
+     - host writes wait, ``STATUS.HOST_STALL``, ``RESERVE_STALLS``, ``RESERVE``
 
 Reset and bring-up
 ------------------
