@@ -25,8 +25,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - ppa entries are 43 bits and carry the run's start slot
      - ``make test-top`` (nonzero_slot: a shared PU cut in the middle, every
        remnant looked up); ``make test-update`` (cut_pu: the cut written by the
-       update engine, the remnant keeps slot 2); the GC part at the top level
-       is not covered yet
+       update engine, the remnant keeps slot 2); ``make test-top`` (gc_dr1: GC of
+       that PB keeps every remnant, sources at slots 0 and 2)
    * - DR2
      - A full-line write of a new 16 B copy overwrote three neighbouring 16 B
        descriptors in the same line.
@@ -55,7 +55,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - ``make test-blocks`` (dr4: a closed PB with pending units never becomes
        a victim); ``make test-packer`` (BlkProgrammed per completed program);
        ``make model`` checks erase safety with the host stalled at the reserve;
-       the top-level case with GC running is not covered yet
+       ``make test-top`` (gc_dr4: batches across PB ends, host stalled, GC
+       erasing, no programmed and unanswered unit erased)
    * - DR5
      - A checkpoint stored the open block's write pointer while GC copies below
        it were uncommitted; recovery lost them.
@@ -84,16 +85,17 @@ column names the test or run that covers it, or says that it is not covered yet.
      - major
      - the erase fence waits for lookup tags, not locks
      - ``make test-gc`` (fence: the erase waits for every tag of the snapshot
-       taken when the relocations resolved); the top-level case with response
-       backpressure is not covered yet
+       taken when the relocations resolved); ``make test-top`` (gc_dr8:
+       response backpressure and late releases, no erase under a held
+       translation)
    * - DR9
      - Relocated survivors that were not consecutive each took their own PU, so
        a victim needed two PBs to free one.
      - critical
      - LUs of one batch share a PU whenever they fit
      - ``make test-packer`` (random: every PU checked against the packing
-       model, across runs and LBs); the net free-block gain per victim at the
-       top level is not measured yet
+       model, across runs and LBs); ``make test-top`` (gc_dr9: 0.497 PB gained
+       per victim whose PUs keep two of four LUs, against 0.5 by the rule)
    * - DR10
      - A run-length cm0 of 128 runs took 32 cycles in one decoder, half the
        cached lookup rate.
@@ -141,8 +143,9 @@ column names the test or run that covers it, or says that it is not covered yet.
      - the fence waits only for tags already granted their lock
      - ``make model`` (ownership model deadlocks without the rule); the front
        end's ``fence_tags_o`` gives the granted set and ``make test-gc`` (fence)
-       checks that GC waits for exactly that set; the top-level directed test is
-       not covered yet
+       checks that GC waits for exactly that set; ``make test-top`` (gc_r2, known
+       failing: with 4 PBs and a reserve of one the GC stream's spare PB holds
+       the last free PB, so the host stays stalled; with 5 PBs it passes)
    * - R3
      - A scrub copy from victim V waited in a busy channel while GC relocated the
        same LU and erased V. The copy then programmed garbage with a valid OOB

@@ -60,6 +60,13 @@ const Test kTests[] = {
     {"write_reserve", test_write_reserve},
     {"write_reset", test_write_reset},
     {"power_mix", test_power_mix},
+    {"gc_race", test_gc_race},
+    {"gc_dr1", test_gc_dr1},
+    {"gc_dr4", test_gc_dr4},
+    {"gc_dr8", test_gc_dr8},
+    {"gc_dr9", test_gc_dr9},
+    {"gc_r2", test_gc_r2},
+    {"gc_soak", test_gc_soak},
 };
 
 }  // namespace

@@ -8,17 +8,17 @@ TOP_SEEDS ?= 1
 # Seeds that once found a design fault, and runs that fail on an open one
 # (see dv/top/README.rst)
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2
-TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1
+TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1 gc_r2:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
 TOP_SOURCES := dv/top/env.cpp dv/top/drive.cpp dv/top/bench.cpp dv/top/tests_descriptor.cpp \
-  dv/top/tests_errors.cpp dv/top/tests_system.cpp dv/top/tests_perf.cpp dv/top/tests_write.cpp \
+  dv/top/tests_errors.cpp dv/top/tests_system.cpp dv/top/tests_perf.cpp dv/top/tests_write.cpp dv/top/tests_gc.cpp \
   dv/top/main.cpp $(TOP_REF_SOURCES) $(TOP_WRITE_REF_SOURCES) dv/tb/axi_dram.cpp
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
 # Longest first, so that the parallel run ends together
-TOP_TESTS := power_mix seq_fill write_raw write_reserve write_flash_fail write_reset \
+TOP_TESTS := gc_race gc_dr9 gc_dr4 gc_dr8 gc_soak gc_r2 gc_dr1 power_mix seq_fill write_raw write_reserve write_flash_fail write_reset \
   write_heap_full write_mem_errors write_outgrow write_straddle write_runs256 write_plain_cm0 \
   write_basic perf_miss perf_rle_page perf_hit power_low perf_rle random_mix reset backpressure \
   span_lines tag_reuse enable spec_examples block_form straddle compressed_cm0 page_runs \
