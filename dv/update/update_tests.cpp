@@ -371,6 +371,41 @@ void test_plain_smaller(UpdateBench& bench, const std::string&) {
   bench.check_all();
 }
 
+// Block form changing between groups. A block-form group is followed by a
+// fresh LB with two LUs per PU at positions 0 to 63, whose copy stores cm0 as
+// all ones beside a cm1 full of zeros (block form takes cm0 from cm1).
+void test_form_change(UpdateBench& bench, const std::string&) {
+  bench.init_heap();
+  fill_in_order(bench, 5, make_pua(0x123, 0), 0x124);
+  bench.wait_quiet();
+  bench.check(bench.lb(5).words.size() == 4, "model: LB 5 is not in block form");
+
+  std::vector<UpdLu> group;
+  for (unsigned p = 0; p < 64; ++p) group.push_back(host(6, p, make_pua(0x610, p / 2), p % 2));
+  bench.submit(group);
+  bench.wait_quiet();
+  const Parsed parsed = parse_descriptor(vector_reader(bench.lb(6).words));
+  bench.check(parsed.stored[kMapCm0] && parsed.stored[kMapCm1], "model: LB 6 should store cm0 and cm1");
+  bench.check_all();
+
+  // Back to block form, with cm0 of 1, 0, 1, 0, ... over positions 0 to 127
+  // only. The group before the last one leaves a copy that is not block form.
+  unsigned unit = 0;
+  for (unsigned first = 0; first < kLusPerLb; first += 64) {
+    std::vector<UpdLu> fill;
+    for (unsigned p = first; p < first + 64; ++p) {
+      fill.push_back(host(7, p, make_pua(0x620, unit), p < 128 ? p % 2 : 0));
+      if (p >= 128 || p % 2) ++unit;
+    }
+    bench.submit(fill);
+  }
+  bench.wait_quiet();
+  const Parsed block = parse_descriptor(vector_reader(bench.lb(7).words));
+  bench.check(block.stored[kMapCm0] && !block.stored[kMapAm] && block.width[kMapCm0] != 0,
+              "model: LB 7 should be block form with a run-length cm0");
+  bench.check_all();
+}
+
 // Ties between run-length widths: larger width wins; the model finds striped
 // overwrites whose am ties between two widths
 void test_tie_rule(UpdateBench& bench, const std::string&) {
@@ -868,6 +903,7 @@ const std::map<std::string, std::pair<Test, std::function<void(UpdateBench::Opti
       {"runs_256", {test_runs_256, nullptr}},
       {"plain_smaller", {test_plain_smaller, nullptr}},
       {"tie_rule", {test_tie_rule, nullptr}},
+      {"form_change", {test_form_change, nullptr}},
       {"cut_pu", {test_cut_pu, nullptr}},
       {"neighbours", {test_neighbours, nullptr}},
       {"outgrow", {test_outgrow, nullptr}},
