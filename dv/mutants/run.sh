@@ -10,9 +10,12 @@ work="$root/build/mutants"
 jobs=${MUTANT_JOBS:-2}
 mkdir -p "$work"
 
+# usage: copy_make DIR TARGET...
 copy_make() {
+  local dir=$1
+  shift
   env -u MAKEFLAGS -u MAKEOVERRIDES -u MFLAGS -u MAKELEVEL \
-    make -C "$copy" --no-print-directory JOBS=2 BUILD=build "$@"
+    make -C "$dir" --no-print-directory JOBS=2 BUILD=build "$@"
 }
 export -f copy_make
 
@@ -30,9 +33,9 @@ run_row() {
     OLD="$old" NEW="$new" LINE="$line" perl -pi -e \
       'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
     # The copy builds into its own folder, whatever BUILD the caller's make passed down
-    if ! copy_make build-${test#test-} > "$copy/build.log" 2>&1; then
+    if ! copy_make "$copy" "build-${test#test-}" > "$copy/build.log" 2>&1; then
       result=no-build
-    elif copy_make FIRST_FAIL=1 "$test" > "$copy/test.log" 2>&1; then
+    elif copy_make "$copy" FIRST_FAIL=1 "$test" > "$copy/test.log" 2>&1; then
       if grep -q "^$id	" "$waivers"; then result=survived-waived; else result=survived; fi
     else
       result=killed

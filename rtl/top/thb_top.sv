@@ -401,6 +401,11 @@ module thb_top
   assign fcpl_ready[FlashClientScrub] = 1'b1;
   assign cache_req_valid[ClientGc]    = 1'b0;
   assign cache_req[ClientGc]          = '0;
+  assign unit_active[ActScrub]        = 1'b0;
+
+  // Nothing reads the scrub side of the flash port yet
+  logic unused_scrub_ports;
+  assign unused_scrub_ports = ^{fcmd_ready[FlashClientScrub], fcpl_valid[FlashClientScrub]};
 
   // GC relocation engine
   thb_gc u_gc (
@@ -605,9 +610,6 @@ module thb_top
       .clk_en_o        (unit_active[ActAxi])
   );
 
-  // Scrub is not built yet
-  assign unit_active[ActScrub] = 1'b0;
-
   // The heap and the update engine both see an exhausted heap, and the packer and
   // the block table both see a bad PB. Each is counted once, where the
   // allocation failed and where the PB was marked bad.
@@ -652,9 +654,5 @@ module thb_top
       .unit_active_i(unit_active),
       .irq_o
   );
-
-  // Scrub is not built yet, so nothing reads its side of the flash port
-  logic unused_scrub_ports;
-  assign unused_scrub_ports = ^{fcmd_ready[FlashClientScrub], fcpl_valid[FlashClientScrub]};
 
 endmodule
