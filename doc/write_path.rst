@@ -166,3 +166,247 @@ The unit sends a command with ``id = {client, local tag}`` and routes each
 completion back by ``id[7:6]``. A client never has two commands outstanding
 with one local tag. A completion whose ID is not outstanding is dropped and
 counted.
+
+Scrub engine
+------------
+
+The scrub engine (``thb_scrub``, ``rtl/scrub``) uses cache client
+``ClientScrub`` for its scan reads, flash client ``FlashClientScrub`` for OOB
+reads, background lookup IDs 8 to 15, and the packer's scrub stream.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port
+     - Use
+   * - ``token_i``
+     - one-cycle pulse from the timers every ``SCRUB_PERIOD`` timestamp ticks
+   * - ``gc_needed_i``
+     - the free pool is below ``GC_THRESHOLD``: no scan and no new LB
+   * - ``arm_o`` (to the packer's ``scrub_arm_i``)
+     - level: the packer's scrub stream should hold an open and a spare PB
+       even while it holds no LU
+   * - ``room_i`` (from ``scrub_room_o``)
+     - the scrub stream holds a spare PB
+   * - ``pending_i`` (from ``scrub_pending_o``)
+     - the scrub stream holds an LU whose program has not completed
+   * - ``fence_req_i``, ``fence_pbn_i``, ``fence_ack_o``
+     - GC's erase fence, below
+   * - ``bg_req``, ``bg_rsp``
+     - background lookups, IDs 8 to 15 (``id[3]`` set)
+   * - ``scrub_lu_valid_o``, ``scrub_lu_ready_i``, ``scrub_lu_o``
+     - ``thb_reloc_lu_t`` to the packer, LPN order, ``lb_last`` on the LB's
+       last LU, ``scrub_dir`` 0
+
+The engine starts an LB only while ``room_i`` is high and ``pending_i`` is
+low, so the LB's copies always fit the stream's open PB and its spare (an LB
+takes at most 1,024 PUs, one PB). The scrub stream therefore never waits for
+a PB in the middle of an LB, never takes one from the reserve, and needs no
+abort. New LBs wait while the pool is at or below ``RESERVE``, because the
+packer's spare request is not granted there.
+
+Scrub commits per LU, like GC. Each LU goes to the update engine as a
+conditional relocation from its looked-up source, and is applied only where the
+position still translates to that source. The plan's single compare-and-swap
+of the whole LB against the recorded directory entry cannot work here: the
+update engine takes groups of at most 64 LUs, a 1,024-LU LB is 16 groups, and
+the first group's commit changes the entry that the next group would expect. The
+per-LU condition gives the same outcome for a host write that meets a scrub on
+one LPN (the host's version stays), and the rest of the LB is still rewritten.
+``scrub_dir`` is therefore 0 on the scrub stream, and the update engine skips
+the directory check of a scrub group whose ``scrub_dir`` is 0. Since no
+commit depends on the recorded entry, the heap's scrub pin is not used (its
+ports are tied off). The scan's lock-free read of a descriptor header can meet
+a recycled heap block, which the scan detects by the header's LBN and skips.
+
+GC erase fence with scrub
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before it erases a victim, GC raises ``fence_req_o`` with the victim's PBN on
+``fence_pbn_o`` and holds both. The scrub engine then issues no new background
+lookup or OOB read, drops every LU it holds but has not yet handed to the packer
+whose source is in that PB (``scrub_dropped`` event per LU), and raises
+``fence_ack_o`` once none of its lookups or OOB reads is in flight. GC then
+pulses the packer's ``close_i`` and waits until ``scrub_pending_o`` is low, so
+every scrub copy that could read the victim has been programmed. Only then is
+the victim erased and ``fence_req_o`` dropped. A dropped LU stays where it was;
+GC has already relocated it if it was live.
+
+Checkpoint and recovery
+-----------------------
+
+Format, checkpoint and recovery (``rtl/ckpt``) never run at the same time and
+share cache client ``ClientCkpt``, flash client ``FlashClientCkpt`` and
+block-table source ``BlkSrcFormat``. The checkpoint unit also runs the
+``CMD.FLUSH`` command (a ``CacheFlushAll``).
+
+Quiet point
+~~~~~~~~~~~
+
+A checkpoint raises ``hold`` (a level) to the packer and to GC. With ``hold``
+high the packer issues no new program and starts no new group on ``upd_lu``
+(a group already started finishes), and GC issues no erase and no block-table
+operation. Both go on taking inputs. The quiet point is reached when the
+packer's ``quiet_o``, GC's ``quiet_o``, the update engine's ``idle_o`` and the
+block table's ``idle_o`` are all high: no program in flight, no group in the
+update engine, no erase in flight and no block-table operation waiting
+anywhere. A host batch stalled at the reserve has no program in flight, so
+it never holds up the quiet point. Lookups go on throughout.
+
+At the quiet point every programmed unit is either committed or counted as
+pending in the block table, and nothing writes DRAM until ``hold`` falls. The
+checkpoint spills the heap, flushes the cache, reads the packer's
+``snapshot_o`` (``thb_wr_snapshot_t``) and the block table's
+``serial_next_o``, and copies DRAM to flash. ``hold`` stays high until the
+commit record has completed, because the copy reads DRAM while it programs.
+
+``snapshot_o.start[s]`` names stream s's oldest unit that is programmed but not
+committed: its sequence number, the serial of its PB and its first slot not yet
+committed (LUs are committed in LPN order, which is slot order, so only this
+unit can hold both kinds). When the stream has none, it names the next unit the
+stream will program: ``seq_next``, slot 0 and the lowest serial of the PBs the
+stream holds (open or spare). ``valid`` is 0 when the stream holds no PB.
+
+Block-open serials
+~~~~~~~~~~~~~~~~~~
+
+The block table counts serials per stream: the serial of a grant to stream s
+is ``{s, n}`` with a 30-bit count n of that stream's grants. The recovery's
+placement array is then dense per stream. ``serial_next_o[s]`` is the serial the
+next grant to stream s will carry.
+
+Erase bar (DR5, DR6)
+~~~~~~~~~~~~~~~~~~~~
+
+Each committed checkpoint gives every stream a floor: ``start[s].serial`` when
+``start[s].valid``, else ``serial_next[s]``. A PB whose serial is at or above
+its stream's floor holds units that recovery may replay (programmed since the
+checkpoint, or uncommitted at it), so GC must not erase it until a later
+checkpoint raises the floor. GC gets the floors of the newest committed
+checkpoint on ``erase_floor_i``. After reset and after format every floor is 0
+until a checkpoint commits. A victim at or above its floor is not erased: GC
+pulses ``ckpt_req_o`` and waits for ``ckpt_done_i`` before it checks again.
+Serials are compared as plain 30-bit counts, which do not wrap within the
+drive's life.
+
+``CKPT_AREA_PBS`` 0 turns checkpoints off: every floor reads all ones, so
+nothing is barred, and checkpoint requests of any source are dropped without
+an event. Such a drive cannot be recovered.
+
+Flash layout
+~~~~~~~~~~~~
+
+The two checkpoint areas follow the data PBs: area a takes PBs
+``PB_COUNT + a * CKPT_AREA_PBS`` to ``PB_COUNT + (a + 1) * CKPT_AREA_PBS - 1``.
+Format erases both areas. Unit u of an area is PB ``first + (u >> 10)``, unit
+``u & 1023``. The image is four DRAM regions, each rounded up to whole 4 KiB
+units and copied in this order with ``FlashProgramDram``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - Region
+     - Base
+     - Bytes
+   * - directory
+     - ``DIR_BASE``
+     - ``4 * LB_COUNT``
+   * - heap
+     - ``HEAP_BASE``
+     - ``HEAP_SIZE``
+   * - heap metadata
+     - ``HEAP_META_BASE``
+     - ``64 * min(HEAP_SIZE >> 13, 2^23)``
+   * - block table
+     - ``BLOCK_BASE``
+     - ``32 * PB_COUNT``
+
+With U image units, the commit record is unit U, programmed (from
+``CKPT_BASE``; its data is not used) only after every image unit has completed
+with ``FlashOk``. Its OOB holds the record. A checkpoint whose image does not
+fit (U + 1 above ``1024 * CKPT_AREA_PBS``), whose flush meets a write-back
+error, or one of whose programs fails writes no record and ends with
+``ckpt_fail``. Each checkpoint first erases the area that does not hold the
+newest record and then writes it, so a reset during a checkpoint leaves the
+other area intact.
+
+.. list-table:: Commit record in the OOB of unit U
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Field
+     - Value
+   * - ``stream``
+     - ``StreamCkpt``
+   * - ``seq``
+     - generation, one more than the newest record's (1 for the first after
+       format)
+   * - ``timestamp``
+     - timestamp at the quiet point
+   * - ``open_serial``, ``count``, ``end_offset``
+     - 0
+   * - ``slots[s]``, s = 0 to 2
+     - ``lpn`` = ``start[s].seq``, ``src_pua`` = ``{start[s].valid,
+       start[s].serial}`` (bits 32:0), ``src_slot`` = ``start[s].slot``,
+       ``offset`` 0
+   * - ``slots[3]``
+     - ``lpn`` = ``seq_next``, ``src_pua`` = U
+   * - ``slots[4 + s]``, s = 0 to 2
+     - ``lpn`` = ``serial_next[s]``
+   * - ``slots[7]``
+     - ``lpn`` = ``CkptMagic``
+
+Recovery
+~~~~~~~~
+
+Recovery is started by ``CMD.RECOVER`` with ``CTRL.ENABLE`` 0, normally
+after a reset. It reads the OOB of unit U of both areas, takes the valid record
+(status ``FlashOk``, stream ``StreamCkpt``, the magic and U) with the higher
+generation, and reads the image back with ``FlashReadDram``. With no valid
+record it ends with ``recover_fail``. It then invalidates the cache and starts
+the block table's rebuild (below).
+
+It reads the OOB of unit 0 of every data PB. A PB of stream s whose serial is
+at or above s's floor is placed in the array at ``CKPT_BASE``: entry
+``s * PB_COUNT + (serial[29:0] - floor[29:0])``, four bytes, ``{1'b1, 1'b0,
+pbn}``, the array having been zeroed first. Stream s's replay walks its part of
+the array in order and each PB from unit 0 until an erased unit or unit 1,023,
+skipping units whose sequence number is below ``start[s].seq`` and, in the
+unit whose sequence number equals it, the slots below ``start[s].slot``. The three
+streams are merged by sequence number, lowest first.
+
+Each replayed unit goes to the update engine as groups on ``upd_lu``: its LUs
+in slot order, split by LB, with the OOB's stream, the unit's PUA and slot as
+the new location and, for GC and scrub, the OOB's source. Host LUs apply
+unconditionally, GC and scrub LUs only where they still resolve to their
+source, which is exactly what the update engine does with those streams. The
+update engine's ``commit`` answers go to recovery, not to the front end. Before
+a unit's groups recovery sends the block-table operations the write path would
+have sent: ``BlkRecover`` with the PB's serial when the unit is unit 0 of a PB
+whose unit 0 is at or above ``seq_next`` (the PB was granted at or after the
+quiet point), and ``BlkProgrammed`` with the unit's LU count when its sequence
+number is at or above ``seq_next``. After the last unit it sends ``BlkClose``
+for every PB in the array, loads the packer's sequence counter with one more
+than the highest sequence number read, and starts a checkpoint. The block goes
+online when software sets ``CTRL.ENABLE`` after ``STATUS.RECOVER_BUSY`` falls.
+
+Block-table rebuild and ``BlkRecover``
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rebuild_i`` (one-cycle pulse, with ``serial_next_i``) makes the block table
+walk every entry of PB 0 to ``PB_COUNT - 1`` as the image left them and rebuild
+its on-chip state: free entries, and open entries with ``maxpgs`` 0, join the
+free pool (written free); open entries with ``maxpgs`` above 0 stay open;
+closed entries stay closed; listed and victim entries are listed on their
+bucket list; bad entries stay bad. The serial counters are loaded from
+``serial_next_i``. ``idle_o`` is low during the walk, and the operation ports
+take nothing until it ends.
+
+``BlkRecover`` (pbn, serial) reopens a PB that recovery found written after
+the checkpoint: a listed PB leaves its list, and the entry becomes open with
+counts 0 and the given serial. A free PB is marked open and taken out of the
+free count but stays linked in the pool, where the grant path drops it (as
+with ``BlkBad`` of a free PB). The stream's serial counter becomes at least
+``serial + 1``.

@@ -185,7 +185,7 @@ package thb_pkg;
     ClientUpdate = 3'd1,
     ClientHeap   = 3'd2,
     ClientBlock  = 3'd3,
-    ClientGc     = 3'd4,
+    ClientScrub  = 3'd4,
     ClientCkpt   = 3'd5
   } thb_cache_client_e;
   localparam int unsigned NumCacheClients = 6;
@@ -331,6 +331,7 @@ package thb_pkg;
   localparam int unsigned FlashLocalW = FlashCmdIdW - FlashClientW;
   localparam int unsigned NumFlashClients = 4;
   localparam int unsigned TimerW = 16;
+  localparam int unsigned ScrubScanW = 10;
 
   // Flash command clients; a command ID is {client, local tag}
   typedef enum logic [FlashClientW-1:0] {
@@ -375,26 +376,28 @@ package thb_pkg;
   } thb_heap_free_t;
 
   // Block table operations
-  typedef enum logic [2:0] {
-    BlkProgrammed = 3'd0,  // count LUs programmed: maxpgs, curpgs, pending += count
-    BlkCommitted  = 3'd1,  // count programmed LUs committed or failed: pending -= count
-    BlkInvalidate = 3'd2,  // count LUs no longer referenced: curpgs -= count
-    BlkClose      = 3'd3,  // PB full, no further programs
-    BlkBad        = 3'd4,  // program or erase failure: PB leaves allocation
-    BlkErased     = 3'd5,  // erased after GC: counts cleared, PB joins the free pool
-    BlkFormat     = 3'd6,  // erased by format: entry written fresh, PB joins the pool
-    BlkFormatBad  = 3'd7   // erase failed during format: entry written fresh as bad
+  typedef enum logic [3:0] {
+    BlkProgrammed = 4'd0,  // count LUs programmed: maxpgs, curpgs, pending += count
+    BlkCommitted  = 4'd1,  // count programmed LUs committed or failed: pending -= count
+    BlkInvalidate = 4'd2,  // count LUs no longer referenced: curpgs -= count
+    BlkClose      = 4'd3,  // PB full, no further programs
+    BlkBad        = 4'd4,  // program or erase failure: PB leaves allocation
+    BlkErased     = 4'd5,  // erased after GC: counts cleared, PB joins the free pool
+    BlkFormat     = 4'd6,  // erased by format: entry written fresh, PB joins the pool
+    BlkFormatBad  = 4'd7,  // erase failed during format: entry written fresh as bad
+    BlkRecover    = 4'd8   // recovery: PB reopened with serial, counts cleared, off every list
   } thb_blk_op_e;
 
   typedef enum logic [1:0] {
     BlkSrcPacker = 2'd0,
     BlkSrcUpdate = 2'd1,
     BlkSrcGc     = 2'd2,
-    BlkSrcFormat = 2'd3
+    BlkSrcFormat = 2'd3   // format, checkpoint and recovery, one at a time
   } thb_blk_src_e;
   localparam int unsigned NumBlkSources = 4;
 
   typedef struct packed {
+    logic [SerialW-1:0]    serial;  // BlkRecover only, 0 otherwise
     thb_blk_op_e           op;
     logic [PbnW-1:0]       pbn;
     logic [PbLuCountW-1:0] count;
@@ -414,9 +417,38 @@ package thb_pkg;
   } thb_victim_t;
 
   // ---------------------------------------------------------------------------
+  // Checkpoint and recovery
+  // ---------------------------------------------------------------------------
+  localparam int unsigned CkptGenW = 32;
+  localparam logic [LpnW-1:0] CkptMagic = 40'h54_4842_4350;  // "THBCP"
+
+  // Where one stream's replay starts: the oldest unit programmed but not
+  // committed, or else the next unit the stream will program; valid 0 when the
+  // stream holds no PB at all
+  typedef struct packed {
+    logic               valid;
+    logic [SerialW-1:0] serial;  // block-open serial of the PB holding it
+    logic [SeqW-1:0]    seq;     // program sequence number of that unit
+    logic [SlotW-1:0]   slot;    // first slot of that unit not yet committed
+  } thb_stream_start_t;
+
+  // Write-path snapshot read by the checkpoint at its quiet point
+  typedef struct packed {
+    thb_stream_start_t [NumStreams-1:0] start;
+    logic [SeqW-1:0]                    seq_next;  // packer's next sequence number
+  } thb_wr_snapshot_t;
+
+  // ---------------------------------------------------------------------------
   // Register unit
   // ---------------------------------------------------------------------------
+  // Fields added later sit at the top, so the older fields keep their bits
   typedef struct packed {
+    logic [TimestampW-1:0] scrub_period;   // timestamp ticks between scrub tokens, 0 off
+    logic [TimestampW-1:0] scrub_age;      // minimum descriptor age in timestamp ticks
+    logic [CountW-1:0]     scrub_count;    // minimum page-mapped count
+    logic [ScrubScanW-1:0] scrub_scan;     // LBs scanned per token
+    logic [TimestampW-1:0] ckpt_period;    // timestamp ticks between checkpoints, 0 off
+    logic [PbnW-1:0]       ckpt_area_pbs;  // PBs per checkpoint area
     logic              enable;
     logic [LbnW-1:0]   lb_count;
     logic [PbnW-1:0]   pb_count;
@@ -434,6 +466,9 @@ package thb_pkg;
 
   // Register commands, one-cycle pulses
   typedef struct packed {
+    logic flush;       // write every dirty cache line back
+    logic recover;     // load the newest checkpoint and replay
+    logic checkpoint;  // take a checkpoint
     logic format;
   } thb_cmd_t;
 
@@ -454,6 +489,15 @@ package thb_pkg;
 
   // Event pulses counted by the register unit and raised as interrupts
   typedef struct packed {
+    logic gc_victim_done;     // a victim was erased
+    logic gc_relocated;       // an LU was handed to the GC stream
+    logic read_uncorrectable; // a GC or scrub OOB read came back uncorrectable
+    logic scrub_lb_done;      // scrub handed the last LU of an LB to its stream
+    logic scrub_dropped;      // a scrub LU was dropped before its copy
+    logic ckpt_done;          // a checkpoint wrote its commit record
+    logic ckpt_fail;          // a checkpoint ended without a commit record
+    logic recover_done;       // recovery brought the block online
+    logic recover_fail;       // recovery found no complete checkpoint or failed
     logic write_done;
     logic heap_exhausted;
     logic bad_block;

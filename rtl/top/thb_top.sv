@@ -399,8 +399,8 @@ module thb_top
   assign fcmd_valid[FlashClientScrub] = 1'b0;
   assign fcmd[FlashClientScrub]       = '0;
   assign fcpl_ready[FlashClientScrub] = 1'b1;
-  assign cache_req_valid[ClientGc]    = 1'b0;
-  assign cache_req[ClientGc]          = '0;
+  assign cache_req_valid[ClientScrub]    = 1'b0;
+  assign cache_req[ClientScrub]          = '0;
   assign unit_active[ActScrub]        = 1'b0;
 
   // Nothing reads the scrub side of the flash port yet

@@ -140,7 +140,7 @@ module thb_update_finish
 
       if (flush_inv_only) begin
         blk_valid_q <= 1'b1;
-        blk_q       <= '{op: BlkInvalidate, pbn: inv_q.pbn, count: inv_q.count};
+        blk_q       <= '{serial: '0, op: BlkInvalidate, pbn: inv_q.pbn, count: inv_q.count};
         inv_q.valid <= 1'b0;
       end
 
@@ -149,7 +149,7 @@ module thb_update_finish
         if (inv_needed) begin
           if (inv_flush) begin
             blk_valid_q <= 1'b1;
-            blk_q       <= '{op: BlkInvalidate, pbn: inv_q.pbn, count: inv_q.count};
+            blk_q       <= '{serial: '0, op: BlkInvalidate, pbn: inv_q.pbn, count: inv_q.count};
           end
           if (inv_q.valid && !inv_flush) begin
             inv_q.count <= inv_q.count + 1'b1;
@@ -161,7 +161,7 @@ module thb_update_finish
         // Commit count on the new PB
         if (com_flush) begin
           blk_valid_q <= 1'b1;
-          blk_q       <= '{op: BlkCommitted, pbn: com_q.pbn, count: com_q.count};
+          blk_q       <= '{serial: '0, op: BlkCommitted, pbn: com_q.pbn, count: com_q.count};
         end
         if (com_q.valid && !com_flush) begin
           com_q.count <= com_q.count + 1'b1;
@@ -192,12 +192,12 @@ module thb_update_finish
 
       if (drain_inv) begin
         blk_valid_q <= 1'b1;
-        blk_q       <= '{op: BlkInvalidate, pbn: inv_q.pbn, count: inv_q.count};
+        blk_q       <= '{serial: '0, op: BlkInvalidate, pbn: inv_q.pbn, count: inv_q.count};
         inv_q.valid <= 1'b0;
       end
       if (drain_com) begin
         blk_valid_q <= 1'b1;
-        blk_q       <= '{op: BlkCommitted, pbn: com_q.pbn, count: com_q.count};
+        blk_q       <= '{serial: '0, op: BlkCommitted, pbn: com_q.pbn, count: com_q.count};
         com_q.valid <= 1'b0;
       end
       if ((state_q == FinDrain) && !inv_q.valid && !com_q.valid && !blk_valid_q &&
