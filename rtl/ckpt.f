@@ -1,1 +1,2 @@
 rtl/ckpt/thb_format.sv
+rtl/ckpt/thb_ckpt.sv

@@ -108,6 +108,7 @@ module thb_format_tb;
   int dones = 0;
   int done_cycle = -1;
   int mem_errs = 0;
+  int area_erased_at_done = -1;
   int start_cycle = -1;
   int en_cycles = 0;
   int busy_cycles = 0;
@@ -115,6 +116,11 @@ module thb_format_tb;
   function automatic void fail(string msg);
     $error("cycle %0d: %s", cycle, msg);
     errors++;
+  endfunction
+
+  // First PB past both checkpoint areas
+  function automatic int area_end();
+    return int'(cfg.pb_count) + 2 * int'(cfg.ckpt_area_pbs);
   endfunction
 
   function automatic line_t random_line();
@@ -146,6 +152,7 @@ module thb_format_tb;
     dones = 0;
     done_cycle = -1;
     mem_errs = 0;
+    area_erased_at_done = -1;
     en_cycles = 0;
     busy_cycles = 0;
   endfunction
@@ -255,8 +262,8 @@ module thb_format_tb;
         if (flash_cmd.op != FlashErase || flash_cmd.pua[PosW-1:0] != '0) begin
           fail("not a block erase");
         end
-        if (pbn >= int'(cfg.pb_count)) begin
-          fail($sformatf("erase of PB %0d past PB_COUNT", pbn));
+        if (pbn >= area_end()) begin
+          fail($sformatf("erase of PB %0d past the checkpoint areas", pbn));
         end
         if (erased.exists(pbn)) begin
           fail($sformatf("PB %0d erased twice", pbn));
@@ -283,6 +290,9 @@ module thb_format_tb;
       if (blk_op_valid && blk_op_ready) begin
         int pbn;
         pbn = int'(blk_op.pbn);
+        if (pbn >= int'(cfg.pb_count)) begin
+          fail($sformatf("operation for PB %0d, which is in a checkpoint area", pbn));
+        end
         if (!outcome.exists(pbn)) begin
           fail($sformatf("operation for PB %0d before its erase completed", pbn));
         end else if (blk_op.op != (outcome[pbn] == FlashOk ? BlkFormat : BlkFormatBad)) begin
@@ -307,6 +317,10 @@ module thb_format_tb;
       if (events.format_done) begin
         dones++;
         done_cycle = cycle;
+        area_erased_at_done = 0;
+        for (int pbn = int'(cfg.pb_count); pbn < area_end(); pbn++) begin
+          area_erased_at_done += int'(outcome.exists(pbn));
+        end
         if (busy) begin
           fail("busy still high with format_done");
         end
@@ -397,11 +411,13 @@ module thb_format_tb;
     #2;
   endtask
 
-  task automatic configure(int lb_count, int pb_count);
+  // A negative area size picks a random one from 0 to 3
+  task automatic configure(int lb_count, int pb_count, int area_pbs = -1);
     cfg = '0;
     cfg.dir_base = {4'($urandom()), 30'($urandom()), 6'b0};
     cfg.lb_count = LbnW'(lb_count);
     cfg.pb_count = PbnW'(pb_count);
+    cfg.ckpt_area_pbs = PbnW'(area_pbs < 0 ? $urandom_range(3) : area_pbs);
     cfg.heap_base = AddrW'($urandom());
     fill_memory();
     clear_models();
@@ -486,13 +502,25 @@ module thb_format_tb;
       fail($sformatf("%s: operations for %0d PBs, PB_COUNT %0d", name, blk_ops.size(), cfg.pb_count
            ));
     end
-    $display("%s: LB_COUNT %0d (%0d lines), PB_COUNT %0d (%0d bad), %0d cycles, enable %0.1f%%",
-             name, cfg.lb_count, lines, cfg.pb_count, bad, done_cycle - start_cycle,
-             busy_cycles == 0 ? 0.0 : 100.0 * en_cycles / busy_cycles);
+
+    // Both checkpoint areas erased once each before format_done
+    for (int pbn = int'(cfg.pb_count); pbn < area_end(); pbn++) begin
+      if (!erased.exists(pbn)) begin
+        fail($sformatf("%s: checkpoint-area PB %0d not erased", name, pbn));
+      end
+    end
+    if (area_erased_at_done != 2 * int'(cfg.ckpt_area_pbs)) begin
+      fail($sformatf("%s: %0d of %0d checkpoint-area erases completed at format_done", name,
+                     area_erased_at_done, 2 * cfg.ckpt_area_pbs));
+    end
+    $display("%s: LB_COUNT %0d (%0d lines), PB_COUNT %0d (%0d bad), area %0d, %0d cycles, %s",
+             name, cfg.lb_count, lines, cfg.pb_count, bad, cfg.ckpt_area_pbs,
+             done_cycle - start_cycle, $sformatf("enable %0.1f%%", busy_cycles == 0 ? 0.0 :
+                                                 100.0 * en_cycles / busy_cycles));
   endtask
 
-  task automatic format_once(string name, int lb_count, int pb_count);
-    configure(lb_count, pb_count);
+  task automatic format_once(string name, int lb_count, int pb_count, int area_pbs = -1);
+    configure(lb_count, pb_count, area_pbs);
     pulse_start();
     wait_done(MaxCycles);
     check_result(name);
@@ -582,15 +610,28 @@ module thb_format_tb;
         cache_max_delay = 6;
         erase_min = 2000;
         erase_max = 2000;
-        format_once("4096 LBs, 1024 PBs, 2000-cycle erase", 4096, 1024);
+        format_once("4096 LBs, 1024 PBs, 2000-cycle erase", 4096, 1024, 0);
         if (done_cycle - start_cycle > 1024 / 64 * 2000 + 1000) begin
           fail("format took longer than its erases");
         end
         erase_min = 10;
         erase_max = 10;
-        format_once("65536 LBs, 64 PBs, 10-cycle erase", 65536, 64);
+        format_once("65536 LBs, 64 PBs, 10-cycle erase", 65536, 64, 0);
         if (done_cycle - start_cycle > 65536 / 16 + 1000) begin
           fail("directory clear slower than a line per cycle");
+        end
+      end
+      "areas": begin
+        // Checkpoint areas of several sizes, with many failed erases that
+        // format must ignore, and areas that share a tag window with data PBs
+        erase_fail_percent = 30;
+        format_once("no data PBs", 20, 0, 3);
+        format_once("one area PB", 100, 10, 1);
+        format_once("areas across the window", 300, 50, 40);
+        format_once("areas past 64 tags", 64, 70, 90);
+        for (int i = 0; i < 4; i++) begin
+          format_once($sformatf("areas random %0d", i), $urandom_range(1, 2000),
+                      $urandom_range(0, 300), $urandom_range(1, 100));
         end
       end
       default: fail($sformatf("unknown test %s", test));

@@ -2,16 +2,17 @@
 //
 // A format clears the directory with full-line cache writes of zero (a masked
 // write for a partial last line), initializes the heap and erases every PB,
-// up to 64 erases in flight. Erases complete in any order, but the block table
-// needs its BlkFormat and BlkFormatBad operations in PB order, so we hold each
-// result in a 64-entry window indexed by the PBN's low bits and release them in
-// order. Once the block table reports idle, a flush-all puts the result in DRAM.
+// the two checkpoint areas after the data PBs included, up to 64 erases in
+// flight. Erases complete in any order, but the block table needs its BlkFormat
+// and BlkFormatBad operations in PB order, so we hold each result in a 64-entry
+// window indexed by the PBN's low bits and release them in order. Once the
+// block table reports idle, a flush-all puts the result in DRAM.
 module thb_format
   import thb_pkg::*;
 (
     input logic     clk_i,
     input logic     rst_ni,
-    // Only the directory base and the LB and PB counts are read
+    // Only the directory base, the LB and PB counts and the area size are read
     // verilator lint_off UNUSEDSIGNAL
     input thb_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -82,6 +83,9 @@ module thb_format
   logic          [ DirPerLineW-1:0] tail_entries_q;
   logic          [        PbnW-1:0] next_pbn_q;
   logic          [        PbnW-1:0] pbs_left_q;
+  logic          [          PbnW:0] area_left_q;
+  logic                             erases_left;
+  logic          [        PbnW-1:0] data_pbs_q;
 
   // Directory writes
   logic                             cache_valid_q;
@@ -108,6 +112,9 @@ module thb_format
   logic          [        PbnW-1:0] release_pbn_q;
   logic          [   EraseTagW-1:0] release_tag;
   logic                             release_ready;
+  logic                             release_data;
+  logic                             release_area;
+  logic                             release_take;
   logic                             erase_valid_q;
   logic          [        PbnW-1:0] erase_pbn_q;
   logic          [   EraseTagW-1:0] erase_tag_q;
@@ -135,8 +142,8 @@ module thb_format
   // sampled through reset.
   assign clk_en = !started_q || start || heap_init_q || done_q || mem_err_q || cache_rsp_valid_i ||
       (state_q == StRun && (line_ready || (erase_valid_q && flash_cmd_ready_i) ||
-      (!erase_valid_q && pbs_left_q != '0 && tag_found) || flash_cpl_valid_i || (op_in_valid && op_in_ready) ||
-      (blk_op_valid_o && blk_op_ready_i) || run_done)) ||
+      (!erase_valid_q && erases_left && tag_found) || flash_cpl_valid_i || (op_in_valid && op_in_ready) ||
+      release_area || (blk_op_valid_o && blk_op_ready_i) || run_done)) ||
       (state_q == StDrain && blk_idle_i) || state_q == StDone ||
       (state_q == StFlush && (!cache_valid_q || cache_req_ready_i)) ||
       (cache_valid_q && cache_req_ready_i);
@@ -162,7 +169,7 @@ module thb_format
   // Sequence
   // ---------------------------------------------------------------------------
   assign run_done = lines_left_q == '0 && !cache_valid_q && writes_q == '0 &&
-      pbs_left_q == '0 && !erase_valid_q && tag_busy_q == '0 && !blk_op_valid_o && op_in_ready;
+      !erases_left && !erase_valid_q && tag_busy_q == '0 && !blk_op_valid_o && op_in_ready;
 
   always_comb begin
     state_d = state_q;
@@ -324,7 +331,8 @@ module thb_format
   assign tag_found = !tag_busy_q[free_tag];
 
   assign erase_accept = erase_valid_q && flash_cmd_ready_i;
-  assign erase_load = state_q == StRun && pbs_left_q != '0 && tag_found &&
+  assign erases_left = pbs_left_q != '0 || area_left_q != '0;
+  assign erase_load = state_q == StRun && erases_left && tag_found &&
       (!erase_valid_q || erase_accept);
   assign cpl_tag = flash_cpl_i.id[EraseTagW-1:0];
   assign cpl_take = flash_cpl_valid_i && flash_cpl_ready_o;
@@ -332,12 +340,18 @@ module thb_format
   // Release window
   assign release_tag = release_pbn_q[EraseTagW-1:0];
   assign release_ready = tag_busy_q[release_tag] && tag_done_q[release_tag];
-  assign op_in_valid = state_q == StRun && release_ready;
+  assign release_data = release_pbn_q < data_pbs_q;
+  assign op_in_valid = state_q == StRun && release_ready && release_data;
+
+  // Checkpoint-area erases have no block-table entry, and a failed one is left
+  // for the next checkpoint's own erase to find
+  assign release_area = state_q == StRun && release_ready && !release_data;
+  assign release_take = (op_in_valid && op_in_ready) || release_area;
 
   always_comb begin
     tag_busy_d = tag_busy_q;
     tag_done_d = tag_done_q;
-    if (op_in_valid && op_in_ready) begin
+    if (release_take) begin
       tag_busy_d[release_tag] = 1'b0;
       tag_done_d[release_tag] = 1'b0;
     end
@@ -356,21 +370,29 @@ module thb_format
       tag_done_q    <= '0;
       next_pbn_q    <= '0;
       pbs_left_q    <= '0;
+      area_left_q   <= '0;
+      data_pbs_q    <= '0;
       release_pbn_q <= '0;
     end else begin
       tag_busy_q <= tag_busy_d;
       tag_done_q <= tag_done_d;
       if (start) begin
         release_pbn_q <= '0;
-      end else if (op_in_valid && op_in_ready) begin
+      end else if (release_take) begin
         release_pbn_q <= release_pbn_q + 1'b1;
       end
       if (start) begin
-        next_pbn_q <= '0;
-        pbs_left_q <= cfg_i.pb_count;
+        next_pbn_q  <= '0;
+        pbs_left_q  <= cfg_i.pb_count;
+        area_left_q <= {cfg_i.ckpt_area_pbs, 1'b0};
+        data_pbs_q  <= cfg_i.pb_count;
       end else if (erase_load) begin
         next_pbn_q <= next_pbn_q + 1'b1;
-        pbs_left_q <= pbs_left_q - 1'b1;
+        if (pbs_left_q != '0) begin
+          pbs_left_q <= pbs_left_q - 1'b1;
+        end else begin
+          area_left_q <= area_left_q - 1'b1;
+        end
       end
       if (erase_load) begin
         erase_valid_q <= 1'b1;
@@ -462,8 +484,10 @@ module thb_format
   `THB_ASSERT(rsp_expected, cache_rsp_valid_i |-> writes_q != '0 || state_q == StFlushWait)
   `THB_ASSERT(writes_bounded, writes_q <= WritesW'(MaxWrites))
   `THB_ASSERT(idle_is_quiet, state_q == StIdle |-> !cache_valid_q && !erase_valid_q)
-  `THB_COVER(tags_exhausted, state_q == StRun && pbs_left_q != '0 && !tag_found)
+  `THB_COVER(tags_exhausted, state_q == StRun && erases_left && !tag_found)
+  `THB_ASSERT(ops_for_data_pbs, op_in_valid |-> release_pbn_q < data_pbs_q)
   `THB_COVER(erase_failed, cpl_take && flash_cpl_i.status != FlashOk)
+  `THB_COVER(area_erase_failed, release_area && tag_failed_q[release_tag])
   `THB_COVER(result_held, cpl_take && cpl_tag != release_tag)
   `THB_COVER(flush_waits_for_table, state_q == StDrain && !blk_idle_i)
   `THB_COVER(partial_tail, line_load && line_tail)

@@ -1,0 +1,280 @@
+Checkpoint unit
+===============
+
+The checkpoint unit (``thb_ckpt``, ``rtl/ckpt``) copies the drive's DRAM
+state to one of the two checkpoint areas at the end of the flash, so that
+recovery can rebuild the block after a power loss. It stops the write path at
+a quiet point, has the heap spill its head caches and the cache write back
+every dirty line, and then programs the directory, the heap, the heap
+metadata and the block table unit by unit with ``FlashProgramDram``. A final
+commit record makes the copy valid. Until that record has completed, the area
+holding the previous record is never touched, so there is always one complete
+checkpoint on flash once the first has committed.
+
+The same unit runs ``CMD.FLUSH``, a lone ``CacheFlushAll``. It shares cache
+client ``ClientCkpt`` and flash client ``FlashClientCkpt`` with format and
+recovery, which never run at the same time as it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Port
+     - Use
+   * - ``cfg_i``
+     - region bases and sizes, ``PB_COUNT``, ``CKPT_AREA_PBS``, ``CKPT_BASE``
+   * - ``timestamp_i``
+     - the timers' timestamp, recorded at the quiet point
+   * - ``cmd_ckpt_i``, ``timer_i``, ``gc_req_i``
+     - checkpoint requests (pulses) from ``CMD.CHECKPOINT``, the checkpoint
+       timer and GC's erase bar
+   * - ``cmd_flush_i``
+     - ``CMD.FLUSH`` (pulse)
+   * - ``format_done_i``
+     - format has finished: forget the newest record, then take a checkpoint
+   * - ``recover_load_i``, ``recover_area_i``, ``recover_gen_i``,
+       ``recover_floor_i``
+     - recovery has loaded the record of that area and generation, with
+       these floors
+   * - ``recover_done_i``
+     - recovery has finished: take a checkpoint
+   * - ``other_busy_i``
+     - format or recovery owns the shared ports
+   * - ``busy_o``
+     - a checkpoint runs
+   * - ``flush_busy_o``
+     - a flush command runs
+   * - ``hold_o``
+     - level to the packer and GC, high for the whole checkpoint
+   * - ``packer_quiet_i``, ``gc_quiet_i``, ``update_idle_i``,
+       ``blocks_idle_i``
+     - the quiet inputs of the packer, GC, update engine and block table
+   * - ``snapshot_i``, ``serial_next_i``
+     - the packer's ``snapshot_o`` and the block table's ``serial_next_o``
+   * - ``spill_req_o``, ``spill_done_i``
+     - heap spill, a pulse each way
+   * - ``erase_floor_o``
+     - floors of the newest committed checkpoint, to GC
+   * - ``generation_o``
+     - generation of the newest record, 0 when there is none
+   * - ``done_o``
+     - one-cycle pulse when a checkpoint commits, to GC's ``ckpt_done_i``
+   * - ``cache_req_*``, ``cache_rsp_*``
+     - cache client ``ClientCkpt``
+   * - ``flash_cmd_*``, ``flash_cpl_*``
+     - flash client ``FlashClientCkpt``, local tags 0 to 63
+   * - ``events_o``
+     - ``ckpt_done`` and ``ckpt_fail``
+   * - ``clk_en_o``
+     - the clock enable, registered
+
+The unit drives ``cache_req_valid_o`` and ``flash_cmd_valid_o`` only while
+``busy_o`` or ``flush_busy_o`` is high, and ``flash_cpl_ready_o`` only while
+``busy_o`` is high. Both request payloads are all zeros whenever their valid
+is low, so the top can OR them with format's and recovery's. Responses and
+completions that arrive while the unit is idle are ignored. The top must keep
+format and recovery from starting while ``busy_o`` or ``flush_busy_o`` is
+high, and must include their busy signals in ``other_busy_i``. The configuration
+is read while the checkpoint runs, so software must not change it then.
+
+Operation
+---------
+
+Requests
+~~~~~~~~
+
+A request from any source sets one pending bit. The unit starts a checkpoint
+from it when it is idle and ``other_busy_i`` is low. A request that arrives
+while the checkpoint is still waiting for its quiet point is covered by that
+checkpoint, because the snapshot is taken later, and is dropped. One arriving
+after the quiet point stays pending, and any number of them give exactly one
+more checkpoint. For example, a GC request during the copy of a checkpoint
+started by the timer leads to a second checkpoint right after the first.
+
+``cmd_flush_i`` has its own pending bit and goes first when both are set. A
+flush and a checkpoint never overlap.
+
+Quiet point, spill and flush
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkpoint raises ``hold_o`` and waits for a cycle in which all four quiet
+inputs are high. In that cycle it records ``timestamp_i``, and in the next it
+pulses ``spill_req_o``. After ``spill_done_i`` it sends one ``CacheFlushAll``.
+When the flush answers with ``CacheOk``, the write path's state is in DRAM and
+the unit takes ``snapshot_i`` and ``serial_next_i``. Nothing in the write path
+can change them while ``hold_o`` is high. A flush answered with an error ends
+the checkpoint with ``ckpt_fail``.
+
+Image size
+~~~~~~~~~~
+
+Each region is rounded up to whole 4 KiB units. We compute the unit counts
+with shifts, round them up in a second cycle, add them over two more and
+compare the total ``U`` with the area in a fifth cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Region
+     - Units
+   * - directory
+     - ``ceil(LB_COUNT / 1024)``
+   * - heap
+     - ``ceil(HEAP_SIZE / 4096)``
+   * - heap metadata
+     - ``ceil(min(HEAP_SIZE >> 13, 2^23) / 64)``
+   * - block table
+     - ``ceil(PB_COUNT / 128)``
+
+The image and its record take ``U + 1`` units, which must not exceed
+``1024 * CKPT_AREA_PBS``. Otherwise the checkpoint fails before it erases
+anything. For example, ``LB_COUNT`` 4,096, ``HEAP_SIZE`` 64 KiB and
+``PB_COUNT`` 1,024 give 4 + 16 + 1 + 8 = 29 image units, and the record is
+unit 29 of the area.
+
+Erase and copy
+~~~~~~~~~~~~~~
+
+The target area is the one that does not hold the newest record, and area 0
+when there is no record. Its first PB is ``PB_COUNT + area * CKPT_AREA_PBS``.
+Every PB of the area is erased, and the copy starts only when every erase has
+completed. An erase that fails ends the checkpoint with ``ckpt_fail`` and no
+program is sent.
+
+Image unit ``u`` is programmed to PB ``first + (u >> 10)``, unit ``u & 1023``,
+from DRAM at ``base + 4096 * k``, where ``k`` counts the units within the
+region. Regions go in table order, and an empty region is skipped. The OOB of
+an image unit holds ``stream = StreamCkpt`` and ``seq`` = the new generation,
+and is otherwise zero.
+
+One command can leave per cycle, and up to 64 are in flight. Local tags are
+handed out in turn from 0, so a command waits only if the one issued 64
+commands earlier has not completed. Completions come in any order and are
+always taken at once. The first status other than ``FlashOk`` stops the issue,
+and the checkpoint fails once the commands already sent have completed.
+
+Commit record
+~~~~~~~~~~~~~
+
+When every image unit has completed with ``FlashOk``, unit ``U`` is programmed
+from ``CKPT_BASE`` with the commit record in its OOB, as laid out in the
+"Checkpoint and recovery" section of :doc:`write_path`. Its generation is one
+more than that of the newest record, so the first after format is 1.
+
+When the record completes with ``FlashOk``, the checkpoint commits in one
+cycle. The target area becomes the newest, ``generation_o`` takes the new
+generation, and ``erase_floor_o[s]`` takes ``start[s].serial`` when
+``start[s].valid`` and ``serial_next[s]`` otherwise. In the same cycle
+``done_o`` and ``ckpt_done`` pulse and ``hold_o`` falls. A failed record
+leaves the committed state as it was.
+
+Failures
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cause
+     - What is written
+   * - flush answered with an error
+     - nothing
+   * - image does not fit the area
+     - nothing
+   * - an erase of the area fails
+     - the area is partly erased, no program
+   * - an image program fails
+     - part of the image, no record
+   * - the record program fails
+     - the whole image and a record whose program failed
+
+Every failure ends with ``ckpt_fail``, drops ``hold_o`` and keeps the newest
+area, generation and floors. The next checkpoint goes to the same area again.
+Note that recovery may still read a record whose program reported a failure.
+That is safe, because the record is written only over a complete image, and
+its floors are at or above the ones GC kept to.
+
+A reset in the middle of a checkpoint leaves the other area intact, since only
+the target area has been erased or programmed. That area holds either no
+record, or a record whose image units all completed before it was written.
+Recovery therefore always finds the previous record.
+
+Format and recovery
+~~~~~~~~~~~~~~~~~~~
+
+Format erases both areas. ``format_done_i`` clears the newest area, sets the
+generation and every floor to 0 and requests a checkpoint, which goes to
+area 0 with generation 1. ``recover_load_i`` takes the area, generation and
+floors of the record that recovery loaded, so the next checkpoint goes to the
+other area with the next generation. ``recover_done_i`` requests that
+checkpoint. After a reset the unit has no record and every floor is 0, until
+recovery loads one or a checkpoint commits.
+
+After a reset the unit does not know which area holds the newest record, and a
+checkpoint taken then could erase it. Command, timer and GC requests are
+therefore dropped after a reset until ``format_done_i`` or ``recover_load_i``
+has arrived (test ``unknown``).
+
+Checkpoints off
+~~~~~~~~~~~~~~~
+
+With ``CKPT_AREA_PBS`` 0, ``erase_floor_o`` reads all ones one cycle later,
+and every checkpoint request is dropped without an event or ``hold_o``. A
+request that was pending is dropped too. ``format_done_i`` and
+``recover_load_i`` still update the stored state, and ``cmd_flush_i`` still
+runs a flush.
+
+Flush command
+-------------
+
+``cmd_flush_i`` sends one ``CacheFlushAll`` with ``flush_busy_o`` high until it
+answers. An error response needs no action here, because the cache already
+raised ``axi_err`` or ``dirty_loss`` for it.
+
+Clock gate
+----------
+
+The unit sits behind its own clock gate. The enable is high only in cycles
+with work: a request or state input arriving, a handshake, a response or
+completion, a phase change and the five cycles of the size computation. While
+it waits for the quiet point, the spill, the flush or commands in flight, the
+clock is off. An idle unit keeps its enable low on every cycle.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - checkpoint of 29 image units, 30-cycle erases and programs, prompt
+       neighbours (``make test-ckpt``, ``duration``)
+     - 148 cycles, enable high on 82 of them
+   * - enable while idle (same test, 2,000 cycles)
+     - 0 cycles
+   * - synthesis at the ASAP7 slow corner, 1,876 ps (``make synth-ckpt``)
+     - 6,422 cells, 1,106 of them flops
+   * - worst slack, with the estimate of wires and clock tree
+     - +2 ps
+   * - worst slack, netlist timing
+     - -69 ps, on the ``erase_left_q`` decrement
+
+The duration is about ``t_quiet + t_spill + t_flush + t_erase + U + t_program
++ t_program + 10`` cycles, one erase round and one program latency for the
+image and another for the record, as long as fewer than 64 programs are in
+flight at once. Larger images are limited by the sequencers, at up to 64
+programs per program time.
+
+Synthesis recovers area from spare time and builds the counters as ripple
+chains, so the small slack is not a sign of a long path: built for speed, the
+same logic would have about 580 ps to spare. Netlist timing still misses by
+69 ps on the area's erase counter, which synthesis built as a ripple chain,
+and that path must be checked again after layout.
+
+The testbench is described in ``dv/ckpt/README.rst``.

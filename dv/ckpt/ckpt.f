@@ -1,0 +1,4 @@
++incdir+rtl/common
+rtl/thb_pkg.sv
+-f rtl/common.f
+-f rtl/ckpt.f
