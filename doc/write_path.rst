@@ -389,7 +389,9 @@ whose unit 0 is at or above ``seq_next`` (the PB was granted at or after the
 quiet point), and ``BlkProgrammed`` with the unit's LU count when its sequence
 number is at or above ``seq_next``. After the last unit it sends ``BlkClose``
 for every PB in the array, loads the packer's sequence counter with one more
-than the highest sequence number read, and starts a checkpoint. The block goes
+than the highest sequence number read, or with the record's ``seq_next`` if
+that is larger (so a recovery with nothing written after the checkpoint does
+not hand out sequence numbers again), and starts a checkpoint. The block goes
 online when software sets ``CTRL.ENABLE`` after ``STATUS.RECOVER_BUSY`` falls.
 
 Block-table rebuild and ``BlkRecover``

@@ -1,0 +1,316 @@
+Recovery
+========
+
+The recovery unit (``thb_recover``, ``rtl/ckpt``) brings the block back after a
+reset from the newest complete checkpoint. It reads the commit records of both
+checkpoint areas, copies the chosen image back into DRAM with
+``FlashReadDram``, and has the block table rebuild itself from that image. It
+then finds every PB opened since the checkpoint by reading unit 0 of each data
+PB, sorts those PBs by block-open serial in a DRAM array, and replays their
+units to the update engine in program order, merging the three streams by
+sequence number. Finally it closes every PB it placed, loads the packer's
+sequence counter and pulses ``done_o``. The contract with the other units is
+in :doc:`write_path` (sections "Checkpoint and recovery" and "Block-table
+rebuild and ``BlkRecover``").
+
+Recovery shares cache client ``ClientCkpt``, flash client ``FlashClientCkpt``
+and block-table source ``BlkSrcFormat`` with format and the checkpoint unit.
+It drives those ports only while ``busy_o`` is high and ignores whatever
+arrives on them while it is idle.
+
+Structure
+---------
+
+The unit is split into five modules:
+
+* ``thb_recover`` holds the sequence, the array zeroing, the unit-0 scan
+  reads, the shared cache and flash request registers and the clock gate;
+* ``thb_recover_load`` sizes the image, chooses the record and reads the image
+  back;
+* ``thb_recover_scan`` turns the unit-0 OOB records into array entries;
+* ``thb_recover_replay`` merges the three streams and sends the block-table
+  operations and the LUs;
+* ``thb_recover_stream`` (one per stream) walks its part of the array and reads
+  the OOB records of its PBs ahead of the merge.
+
+Operation
+---------
+
+Commit record
+~~~~~~~~~~~~~
+
+At ``start_i`` we size the image in three cycles with shifts and adds only. U is
+the sum of the four regions of :doc:`write_path`, each in 4 KiB units rounded
+up:
+
+.. code-block:: text
+
+   U = (LB_COUNT + 1023) >> 10
+     + (HEAP_SIZE + 4095) >> 12
+     + (min(HEAP_SIZE >> 13, 2^23) + 63) >> 6
+     + (PB_COUNT + 127) >> 7
+
+The OOB of unit U is then read in both areas (area a starts at PB
+``PB_COUNT + a * CKPT_AREA_PBS``, and unit U sits at PB ``first + (U >> 10)``,
+unit ``U & 1023``). A record is valid when the read returns ``FlashOk``, the
+stream is ``StreamCkpt``, ``slots[7].lpn`` is ``CkptMagic`` and
+``slots[3].src_pua`` equals U. We keep the valid record with the larger
+generation (``oob.seq``), and from it the replay starts, ``seq_next``,
+``serial_next`` and the floors. The floor of stream s is ``start[s].serial``
+when ``start[s].valid`` is set, otherwise ``serial_next[s]``.
+
+Image
+~~~~~
+
+The image is read back unit by unit, directory first, then heap, heap
+metadata and block table. Unit k of a region goes to ``base + 4096 * k``, and
+the units of the area follow each other across PB boundaries. Up to 64 reads
+are in flight, one per local tag. When every read has completed, a
+``CacheInvalAll`` drops whatever the cache held, and ``load_valid_o`` pulses
+with the area, the generation and the floors for the checkpoint unit. In the
+same cycle ``rebuild_o`` pulses with ``serial_next`` from the record.
+
+Placement array
+~~~~~~~~~~~~~~~
+
+The array has ``3 * PB_COUNT`` entries of four bytes at ``CKPT_BASE``, one part
+per stream. We zero it with full-line cache writes and one masked write for a
+partial last line, so nothing past the array is touched. Meanwhile unit 0 of
+every data PB is read, up to 64 reads in flight, PB n using local tag
+``n mod 64``. A record with ``FlashOk`` and a data stream s is placed when its
+serial, taken as a 30-bit count, is at or above the floor and less than
+``PB_COUNT`` above it:
+
+.. code-block:: text
+
+   index = open_serial[29:0] - floor[s][29:0]
+   entry s * PB_COUNT + index = {1'b1, 1'b0, pbn}     (masked 4-byte write)
+
+For example, with ``PB_COUNT`` 64 and a GC floor of ``{1, 30}``, a GC PB 17
+opened with serial ``{1, 32}`` lands in entry ``64 + 2``, at byte
+``CKPT_BASE + 264``. The entry writes wait until the last zeroing write has
+been accepted, and the cache keeps the order of requests to one line.
+
+The zeroing and the scan run while the block table rebuilds, because neither
+touches the block table or its region. Only the replay waits until
+``blk_idle_i`` is high again, and it samples ``blk_idle_i`` only from the cycle
+after the ``rebuild_o`` pulse on, when the block table has dropped it.
+
+Replay
+~~~~~~
+
+Each stream cursor reads its part of the array one cache line at a time and
+takes the placed entries in index order, skipping zero entries. It only reads
+up to the highest index the scan placed for that stream. For each PB it reads
+the OOB of unit 0, 1, 2 and so on, up to eight reads in flight per stream,
+and stops at the first unit that reads anything but ``FlashOk`` or after unit
+1,023. Units read past such a unit are dropped when they reach the head. Units
+whose sequence number is below ``start[s].seq`` are dropped too, and in the
+unit whose sequence number equals it, the slots below ``start[s].slot`` are not
+sent.
+
+The merge takes the oldest head of the three streams, but only when every
+stream that has not finished offers one, so a slow stream can never be
+overtaken. Each unit goes out in this order:
+
+#. ``BlkRecover`` with the unit's ``open_serial``, when it is unit 0 and its
+   sequence number is at or above ``seq_next``;
+#. ``BlkProgrammed`` with the unit's ``count``, when its sequence number is at
+   or above ``seq_next``;
+#. its LUs on ``upd_lu`` in slot order, once both operations have been taken.
+
+Every LU carries the unit's stream, tag 0, its LPN, the unit's PUA and its
+slot, and ``scrub_dir`` 0. GC and scrub LUs carry their source PUA and slot,
+and host LUs carry ``PuaNull`` and 0. ``last`` is set where the LB changes
+(``lpn[39:10]`` differs from the next slot's) and on the unit's last LU, so
+a unit of LPNs 1021, 1022, 1024 and 1025 goes out as two groups of two. The
+next unit starts only after the last LU of this one has been taken. Commits
+from the update engine are taken every cycle and dropped.
+
+Close and finish
+~~~~~~~~~~~~~~~~
+
+After the last unit we wait two cycles and then for ``update_idle_i``. The
+cursors then walk the array once more, and every placed PB gets a
+``BlkClose``. ``seq_load_valid_o`` and ``done_o`` pulse together with the
+``recover_done`` event, and ``busy_o`` falls.
+
+The packer must never reuse a sequence number, so ``seq_load_o`` is the larger
+of ``seq_next`` from the record and one more than the highest sequence number
+read from a data unit (unit 0 of any data PB, or a replayed unit). When
+nothing was written after the checkpoint, this is ``seq_next``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Port
+     - Use
+   * - ``cfg_i``
+     - ``LB_COUNT``, ``PB_COUNT``, the region bases and sizes, ``CKPT_BASE``
+       and ``CKPT_AREA_PBS``, which must not change while ``busy_o`` is high
+   * - ``start_i``
+     - one-cycle pulse from ``CMD.RECOVER``; ignored while busy
+   * - ``busy_o``, ``done_o``
+     - busy from the cycle after the start until the end; ``done_o`` pulses
+       once after a successful recovery
+   * - ``load_valid_o``, ``load_area_o``, ``load_gen_o``, ``load_floor_o``
+     - one-cycle pulse with the record taken; the values hold afterwards
+   * - ``cache_req_*``, ``cache_rsp_*``
+     - client ``ClientCkpt``: ``CacheInvalAll``, zeroing and entry writes,
+       array line reads (request id = stream)
+   * - ``flash_cmd_*``, ``flash_cpl_*``
+     - client ``FlashClientCkpt``: ``FlashReadOob`` and ``FlashReadDram``
+   * - ``blk_op_*``
+     - source ``BlkSrcFormat``: ``BlkRecover``, ``BlkProgrammed``, ``BlkClose``
+   * - ``rebuild_o``, ``rebuild_serial_o``, ``blk_idle_i``
+     - the block-table rebuild
+   * - ``upd_lu_*``, ``update_idle_i``
+     - replayed LUs as ``thb_upd_lu_t`` groups
+   * - ``commit_*``
+     - the update engine's commits; ``commit_ready_o`` is always high
+   * - ``seq_load_valid_o``, ``seq_load_o``
+     - the packer's next sequence number, with ``done_o``
+   * - ``events_o``
+     - ``recover_done`` and ``recover_fail`` only
+   * - ``clk_en_o``
+     - the clock enable, registered
+
+``flash_cpl_ready_o`` is high while recovery reads records, the image or
+replay units. During the unit-0 scan it comes from a flop that falls when the
+eight-entry FIFO in front of the entry writes could overflow.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Result
+   * - no valid record in either area
+     - ``recover_fail``, nothing loaded
+   * - ``CKPT_AREA_PBS`` is 0, or unit U lies past the area
+     - ``recover_fail`` at once, no flash read
+   * - an image read returns anything but ``FlashOk``
+     - the remaining image reads complete, then ``recover_fail``, nothing
+       loaded
+   * - a cache response with an error
+     - the current phase ends, then ``recover_fail`` (after the
+       invalidate-all, the scan or the close walk)
+   * - a replayed unit reads anything but ``FlashOk``
+     - its PB ends there, as an erased unit would
+
+After ``recover_fail`` nothing is left in flight, and ``done_o`` does not
+pulse. A cache error in an array read returns zeros, so that stream's walk
+ends early, and the groups already sent stay sent.
+
+Clock gating
+------------
+
+The unit sits behind its own ``thb_clock_gate``. The enable is high in the
+cycles that move something: a command or request taken, a completion or
+response arriving, a pipeline stage or an output register to load, a pulse to
+end, or a state change. While recovery waits for flash completions, cache
+responses, the rebuild or the update engine, the clock is off. While idle the
+enable is low except for the start pulse.
+
+Timing and cost
+---------------
+
+Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 35,484
+cells, 8,641 of them registers, and an area of 6,357 um2. The slot store of
+the replay (32 rows of 664 bits, the eight slots of each unit without their
+offsets) takes 15 ``fakeregfile_32x46`` macros. The 1,876 ps clock is met with
+2 ps to spare with ideal clocks, and with 1 ps by the synthesis estimate of
+the layout, whose latest path runs from ``start_i`` to the clock gate's
+enable. Synthesis trades the remaining slack for area.
+
+Completions are registered before the stream cursors see them, the merge
+compares registered heads, and the slot store is read from a register the
+cycle after the merge picks a unit. In the scan, the floor is selected when
+the completion is taken, and the entry address is formed before the FIFO.
+The 40-bit end address of each stream's part of the array is added over two
+cycles.
+
+The ``timing`` test of the bench measures a recovery with a 22-unit image and
+100 replayed units (404 LUs in 16 PBs), with flash reads answering after 100
+cycles, cache responses after 6 cycles, a 64-cycle rebuild and no
+backpressure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Point
+     - Cycle after the start
+   * - ``load_valid_o`` (records, image, invalidate-all)
+     - 245
+   * - first LU (zeroing, scan of 64 PBs, first OOB reads)
+     - 547
+   * - last LU
+     - 2,290
+   * - ``done_o``
+     - 2,322
+
+The replay takes about 17 cycles per unit here. A unit costs six cycles plus
+one per LU in the emitter, and each stream has at most eight OOB reads in
+flight, so with long flash reads the replay rate is eight units per read
+latency per stream.
+
+Verification
+------------
+
+The testbench (``dv/recover/thb_recover_tb.sv``) contains models of the flash
+(per-unit OOB records, erased and uncorrectable units, out-of-order
+completions with random latency), the cache port over a DRAM array, the block
+table (records every operation, keeps ``blk_idle_i`` low for a random time
+after the rebuild pulse and takes nothing meanwhile) and the update engine
+(random backpressure, ``update_idle_i`` low for a while after each group,
+random commits). It writes a history into flash: three streams program units
+into PBs with consecutive serials (with gaps, as from a spare that was never
+written), a checkpoint records the starts somewhere among each stream's last
+units, GC erases and reuses some PBs below the floors, and more units follow.
+A reference model built from that history gives the expected array, the
+replay in sequence order with its operations and groups, the closes and
+``seq_load_o``, and the bench compares every transfer against it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it covers
+   * - ``basic``
+     - one unit after a checkpoint, nothing after it, a small mix, erased and
+       reused PBs, an uncorrectable unit that ends its PB
+   * - ``random``
+     - random sizes, PB lengths, gaps, latencies and backpressure
+   * - ``long_pb``
+     - a PB written to unit 1,023 after the checkpoint
+   * - ``big_image``
+     - a 1,295-unit image, so reads and the record cross a PB boundary
+   * - ``reset``
+     - reset in mid-recovery, then a full recovery
+   * - ``records``
+     - newer record with a wrong magic, a wrong U or an uncorrectable read,
+       and two valid records
+   * - ``out_of_range``
+     - serials more than ``PB_COUNT`` above the floor place nothing
+   * - ``no_record``
+     - both areas empty or invalid, and ``CKPT_AREA_PBS`` 0
+   * - ``image_fail``
+     - one image read fails
+   * - ``cache_error``
+     - an error response to the invalidate-all, a zeroing write, an entry
+       write and an array read
+   * - ``timing``
+     - fixed latencies, 100 replayed units, the figures above
+
+``make test-recover`` builds the bench with the simulator and runs
+``dv/recover/tests.list``. The same bench builds in Verilator with
+``--coverage-line``, where the list covers 99% of the unit's lines.

@@ -1,0 +1,9 @@
++incdir+rtl/common
+rtl/thb_pkg.sv
+-f rtl/common.f
+-f dv/models.f
+rtl/ckpt/thb_recover_stream.sv
+rtl/ckpt/thb_recover_scan.sv
+rtl/ckpt/thb_recover_replay.sv
+rtl/ckpt/thb_recover_load.sv
+rtl/ckpt/thb_recover.sv

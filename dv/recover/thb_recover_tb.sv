@@ -1,0 +1,1395 @@
+// Recovery against models of the flash, the cache, the block table and the update engine
+module thb_recover_tb;
+  import thb_pkg::*;
+
+  localparam int MaxCycles = 3000000;
+  localparam int EntriesPerLine = LineBytes / 4;
+  localparam int UnitsPerPb = 1 << PosW;
+
+  typedef logic [LineW-1:0] line_t;
+
+  // Replay events as the bench sees them on the op and update ports
+  typedef enum int {
+    EvRecover,
+    EvProgrammed,
+    EvLu,
+    EvClose
+  } ev_kind_e;
+
+  typedef struct {
+    ev_kind_e    kind;
+    longint      pbn;
+    longint      serial;
+    int          count;
+    thb_upd_lu_t lu;
+    int          cycle;
+  } ev_t;
+
+  // One unit of the history the bench writes into flash
+  typedef struct {
+    int     stream;
+    longint pbn;
+    int     unit;
+    longint seq;
+    int     count;
+  } unit_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+  bit   trace = 1'b0;
+
+  always #5 clk_i = !clk_i;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  thb_cfg_t cfg = '0;
+  logic start = 1'b0;
+  logic busy;
+  logic done;
+  logic load_valid;
+  logic load_area;
+  logic [CkptGenW-1:0] load_gen;
+  logic [NumStreams-1:0][SerialW-1:0] load_floor;
+  logic cache_req_valid;
+  logic cache_req_ready = 1'b0;
+  thb_cache_req_t cache_req;
+  logic cache_rsp_valid = 1'b0;
+  thb_cache_rsp_t cache_rsp = '0;
+  logic flash_cmd_valid;
+  logic flash_cmd_ready = 1'b0;
+  thb_flash_cmd_t flash_cmd;
+  logic flash_cpl_valid = 1'b0;
+  logic flash_cpl_ready;
+  thb_flash_cpl_t flash_cpl = '0;
+  logic blk_op_valid;
+  logic blk_op_ready = 1'b0;
+  thb_blk_op_t blk_op;
+  logic rebuild;
+  logic [NumStreams-1:0][SerialW-1:0] rebuild_serial;
+  logic blk_idle = 1'b1;
+  logic upd_lu_valid;
+  logic upd_lu_ready = 1'b0;
+  thb_upd_lu_t upd_lu;
+  logic update_idle = 1'b1;
+  logic commit_valid = 1'b0;
+  logic commit_ready;
+  thb_commit_t commit = '0;
+  logic seq_load_valid;
+  logic [SeqW-1:0] seq_load;
+  thb_event_t events;
+  logic clk_en;
+
+  thb_recover u_dut (
+      .clk_i,
+      .rst_ni,
+      .cfg_i            (cfg),
+      .start_i          (start),
+      .busy_o           (busy),
+      .done_o           (done),
+      .load_valid_o     (load_valid),
+      .load_area_o      (load_area),
+      .load_gen_o       (load_gen),
+      .load_floor_o     (load_floor),
+      .cache_req_valid_o(cache_req_valid),
+      .cache_req_ready_i(cache_req_ready),
+      .cache_req_o      (cache_req),
+      .cache_rsp_valid_i(cache_rsp_valid),
+      .cache_rsp_i      (cache_rsp),
+      .flash_cmd_valid_o(flash_cmd_valid),
+      .flash_cmd_ready_i(flash_cmd_ready),
+      .flash_cmd_o      (flash_cmd),
+      .flash_cpl_valid_i(flash_cpl_valid),
+      .flash_cpl_ready_o(flash_cpl_ready),
+      .flash_cpl_i      (flash_cpl),
+      .blk_op_valid_o   (blk_op_valid),
+      .blk_op_ready_i   (blk_op_ready),
+      .blk_op_o         (blk_op),
+      .rebuild_o        (rebuild),
+      .rebuild_serial_o (rebuild_serial),
+      .blk_idle_i       (blk_idle),
+      .upd_lu_valid_o   (upd_lu_valid),
+      .upd_lu_ready_i   (upd_lu_ready),
+      .upd_lu_o         (upd_lu),
+      .update_idle_i    (update_idle),
+      .commit_valid_i   (commit_valid),
+      .commit_ready_o   (commit_ready),
+      .commit_i         (commit),
+      .seq_load_valid_o (seq_load_valid),
+      .seq_load_o       (seq_load),
+      .events_o         (events),
+      .clk_en_o         (clk_en)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Knobs: percentages and latencies in cycles
+  // ---------------------------------------------------------------------------
+  int unsigned       cache_ready_percent = 70;
+  int unsigned       cache_min_delay = 6;
+  int unsigned       cache_max_delay = 40;
+  // One error response, on the request of this op after skipping as many
+  int                cache_err_op = -1;
+  int                cache_err_skip = 0;
+  int unsigned       flash_ready_percent = 70;
+  int unsigned       cpl_percent = 70;
+  int unsigned       flash_min_delay = 10;
+  int unsigned       flash_max_delay = 120;
+  int unsigned       blk_ready_percent = 70;
+  int unsigned       rebuild_min = 20;
+  int unsigned       rebuild_max = 300;
+  int unsigned       upd_ready_percent = 60;
+  int unsigned       update_busy_max = 30;
+  int unsigned       commit_percent = 10;
+
+  // ---------------------------------------------------------------------------
+  // Flash contents
+  // ---------------------------------------------------------------------------
+  thb_oob_t          oob_at                   [longint];
+  thb_flash_status_e bad_at                   [longint];
+
+  function automatic longint pua_of(longint pbn, int unit);
+    return (pbn << PosW) | longint'(unit);
+  endfunction
+
+  function automatic thb_flash_status_e status_at(longint pua);
+    if (bad_at.exists(pua)) return bad_at[pua];
+    if (oob_at.exists(pua)) return FlashOk;
+    return FlashErased;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // History generator
+  // ---------------------------------------------------------------------------
+  longint                               next_seq;
+  longint                               serial_count        [NumStreams];
+  longint                               open_pbn            [NumStreams];
+  longint                               open_serial         [NumStreams];
+  int                                   open_unit           [NumStreams];
+  int                                   open_len            [NumStreams];
+  longint                               pool                [         $];
+  unit_t                                history             [NumStreams] [$];
+  longint                               pb_serial           [longint];
+  int                                   pb_stream           [longint];
+  int                                   max_pb_len = 6;
+  int                                   long_pb_stream = -1;
+  int                                   gap_percent = 10;
+
+  // What the checkpoint recorded
+  logic   [NumStreams-1:0]              rec_valid;
+  logic   [NumStreams-1:0][SerialW-1:0] rec_serial;
+  logic   [NumStreams-1:0][   SeqW-1:0] rec_seq;
+  logic   [NumStreams-1:0][  SlotW-1:0] rec_slot;
+  logic   [NumStreams-1:0][SerialW-1:0] rec_serial_next;
+  logic   [      SeqW-1:0]              rec_seq_next;
+
+  function automatic void clear_flash();
+    oob_at.delete();
+    bad_at.delete();
+    pool.delete();
+    pb_serial.delete();
+    pb_stream.delete();
+    for (int s = 0; s < NumStreams; s++) begin
+      history[s].delete();
+      open_pbn[s] = -1;
+      serial_count[s] = $urandom_range(0, 40);
+    end
+    next_seq = $urandom_range(1, 100000);
+    for (int pbn = 0; pbn < int'(cfg.pb_count); pbn++) begin
+      pool.push_back(pbn);
+    end
+    pool.shuffle();
+  endfunction
+
+  function automatic thb_oob_t data_oob(int s, longint serial);
+    thb_oob_t oob;
+    longint lpn;
+    int count;
+    oob = '0;
+    count = $urandom_range(1, MaxLusPerPu);
+    oob.stream = thb_stream_e'(s);
+    oob.seq = SeqW'(next_seq);
+    oob.open_serial = SerialW'(serial);
+    oob.count = OobCountW'(count);
+    oob.timestamp = TimestampW'($urandom());
+    oob.end_offset = OobEndW'(count * 512);
+
+    // LPNs rise within the unit and often cross an LB boundary
+    lpn = longint'($urandom_range(0, 60)) * LusPerLb +
+        ($urandom_range(1) ? $urandom_range(1010, 1023) : $urandom_range(0, 1000));
+    for (int slot = 0; slot < count; slot++) begin
+      oob.slots[slot].lpn = LpnW'(lpn);
+      oob.slots[slot].offset = OobOffsetW'(slot * 512);
+      if (s == int'(StreamHost)) begin
+        oob.slots[slot].src_pua  = PuaNull;
+        oob.slots[slot].src_slot = '0;
+      end else begin
+        oob.slots[slot].src_pua  = PuaW'({$urandom_range(0, 1000), PosW'($urandom())});
+        oob.slots[slot].src_slot = SlotW'($urandom());
+      end
+      lpn += $urandom_range(1, 3);
+    end
+    return oob;
+  endfunction
+
+  function automatic void program_unit(int s);
+    thb_oob_t oob;
+    unit_t unit;
+    if (open_pbn[s] < 0) begin
+      if (pool.size() == 0) return;
+      if ($urandom_range(99) < gap_percent) begin
+        serial_count[s]++;
+      end
+      open_pbn[s] = pool.pop_front();
+      open_serial[s] = (longint'(s) << 30) | serial_count[s];
+      serial_count[s]++;
+      open_unit[s] = 0;
+      open_len[s]  = (s == long_pb_stream) ? UnitsPerPb : $urandom_range(1, max_pb_len);
+      if (s == long_pb_stream) long_pb_stream = -1;
+      pb_serial[open_pbn[s]] = open_serial[s];
+      pb_stream[open_pbn[s]] = s;
+    end
+    oob = data_oob(s, open_serial[s]);
+    oob_at[pua_of(open_pbn[s], open_unit[s])] = oob;
+    unit = '{
+        stream: s,
+        pbn: open_pbn[s],
+        unit: open_unit[s],
+        seq: next_seq,
+        count: int'(oob.count)
+    };
+    history[s].push_back(unit);
+    next_seq++;
+    open_unit[s]++;
+    if (open_unit[s] == open_len[s]) begin
+      open_pbn[s] = -1;
+    end
+  endfunction
+
+  function automatic void program_units(int unit_count);
+    for (int i = 0; i < unit_count; i++) begin
+      program_unit($urandom_range(NumStreams - 1));
+    end
+  endfunction
+
+  // The packer's snapshot: the oldest uncommitted unit a few units back, or
+  // the next unit the stream will program
+  function automatic void take_checkpoint();
+    rec_seq_next = SeqW'(next_seq);
+    for (int s = 0; s < NumStreams; s++) begin
+      int back;
+      rec_serial_next[s] = SerialW'((longint'(s) << 30) | serial_count[s]);
+      back = $urandom_range(0, 3);
+      if (back == 0 || history[s].size() < back) begin
+        rec_valid[s]  = open_pbn[s] >= 0;
+        rec_serial[s] = open_pbn[s] >= 0 ? SerialW'(open_serial[s]) : '0;
+        rec_seq[s]    = SeqW'(next_seq);
+        rec_slot[s]   = '0;
+      end else begin
+        unit_t unit;
+        unit = history[s][history[s].size()-back];
+        rec_valid[s]  = 1'b1;
+        rec_serial[s] = SerialW'(pb_serial[unit.pbn]);
+        rec_seq[s]    = SeqW'(unit.seq);
+        rec_slot[s]   = SlotW'($urandom_range(0, unit.count - 1));
+      end
+    end
+  endfunction
+
+  function automatic longint floor_of(int s);
+    return rec_valid[s] ? longint'(rec_serial[s]) : longint'(rec_serial_next[s]);
+  endfunction
+
+  // GC erases closed PBs below their floor and hands them out again
+  function automatic void erase_old_pbs(int percent);
+    longint victims[$];
+    foreach (pb_serial[pbn]) begin
+      int s;
+      s = pb_stream[pbn];
+      if (pb_serial[pbn] < floor_of(s) && open_pbn[s] != pbn && $urandom_range(99) < percent) begin
+        victims.push_back(pbn);
+      end
+    end
+    foreach (victims[i]) begin
+      for (int unit = 0; unit < UnitsPerPb; unit++) begin
+        oob_at.delete(pua_of(victims[i], unit));
+      end
+      pb_serial.delete(victims[i]);
+      pb_stream.delete(victims[i]);
+      pool.push_front(victims[i]);
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checkpoint areas
+  // ---------------------------------------------------------------------------
+  longint image_units;
+  longint region_base  [4];
+  longint region_units [4];
+  longint dram_expected[longint];
+
+  function automatic void size_image();
+    longint meta;
+    region_base[0] = longint'(cfg.dir_base);
+    region_base[1] = longint'(cfg.heap_base);
+    region_base[2] = longint'(cfg.heap_meta_base);
+    region_base[3] = longint'(cfg.block_base);
+    meta = longint'(cfg.heap_size) / 8192;
+    if (meta > (longint'(1) << 23)) meta = longint'(1) << 23;
+    region_units[0] = (4 * longint'(cfg.lb_count) + 4095) / 4096;
+    region_units[1] = (longint'(cfg.heap_size) + 4095) / 4096;
+    region_units[2] = (64 * meta + 4095) / 4096;
+    region_units[3] = (32 * longint'(cfg.pb_count) + 4095) / 4096;
+    image_units = region_units[0] + region_units[1] + region_units[2] + region_units[3];
+  endfunction
+
+  function automatic longint area_unit_pua(int area, longint unit);
+    longint first;
+    first = longint'(cfg.pb_count) + area * longint'(cfg.ckpt_area_pbs);
+    return pua_of(first + (unit >> PosW), int'(unit % UnitsPerPb));
+  endfunction
+
+  // Image units and the commit record of one area
+  function automatic void write_area(int area, longint gen, bit magic_ok = 1'b1,
+                                     bit units_ok = 1'b1);
+    thb_oob_t oob;
+    for (longint unit = 0; unit < image_units; unit++) begin
+      oob = '0;
+      oob.stream = StreamCkpt;
+      oob.seq = SeqW'(gen);
+      oob_at[area_unit_pua(area, unit)] = oob;
+    end
+    oob = '0;
+    oob.stream = StreamCkpt;
+    oob.seq = SeqW'(gen);
+    for (int s = 0; s < NumStreams; s++) begin
+      oob.slots[s].lpn = LpnW'(rec_seq[s]);
+      oob.slots[s].src_pua = PuaW'({rec_valid[s], rec_serial[s]});
+      oob.slots[s].src_slot = rec_slot[s];
+      oob.slots[4+s].lpn = LpnW'(rec_serial_next[s]);
+    end
+    oob.slots[3].lpn = LpnW'(rec_seq_next);
+    oob.slots[3].src_pua = PuaW'(units_ok ? image_units : image_units + 1);
+    oob.slots[7].lpn = magic_ok ? CkptMagic : CkptMagic ^ 40'h1;
+    oob_at[area_unit_pua(area, image_units)] = oob;
+  endfunction
+
+  function automatic void expect_image(int area);
+    longint unit;
+    dram_expected.delete();
+    unit = 0;
+    for (int region = 0; region < 4; region++) begin
+      for (longint k = 0; k < region_units[region]; k++) begin
+        dram_expected[area_unit_pua(area, unit)] = region_base[region] + 4096 * k;
+        unit++;
+      end
+    end
+  endfunction
+
+  // The record the DUT should choose, set by each test
+  int                                   area_chosen;
+  longint                               gen_chosen;
+  logic   [NumStreams-1:0][   SeqW-1:0] rec_seq_chosen;
+  logic   [NumStreams-1:0][  SlotW-1:0] rec_slot_chosen;
+  logic   [      SeqW-1:0]              rec_seq_next_chosen;
+  logic   [NumStreams-1:0][SerialW-1:0] floor_chosen;
+  logic   [NumStreams-1:0][SerialW-1:0] serial_next_chosen;
+
+  function automatic longint load_floor_expected(int s);
+    return longint'(floor_chosen[s]);
+  endfunction
+
+  function automatic void choose_current(int area, longint gen);
+    area_chosen = area;
+    gen_chosen = gen;
+    rec_seq_chosen = rec_seq;
+    rec_slot_chosen = rec_slot;
+    rec_seq_next_chosen = rec_seq_next;
+    serial_next_chosen = rec_serial_next;
+    for (int s = 0; s < NumStreams; s++) begin
+      floor_chosen[s] = SerialW'(floor_of(s));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the replay
+  // ---------------------------------------------------------------------------
+  ev_t    expected[$];
+  longint expected_close[longint];
+  longint expected_array[longint];
+  longint expected_seq_load;
+  longint expected_units;
+
+  function automatic int count_of(thb_oob_t oob);
+    return int'(oob.count) > MaxLusPerPu ? MaxLusPerPu : int'(oob.count);
+  endfunction
+
+  function automatic void build_expected();
+    longint placed[NumStreams][longint];
+    unit_t replay_units[$];
+    longint high;
+    expected.delete();
+    expected_close.delete();
+    expected_array.delete();
+    high = -1;
+
+    // Unit 0 of every data PB
+    for (longint pbn = 0; pbn < longint'(cfg.pb_count); pbn++) begin
+      longint pua;
+      pua = pua_of(pbn, 0);
+      if (status_at(pua) == FlashOk && oob_at[pua].stream != StreamCkpt) begin
+        thb_oob_t oob;
+        int s;
+        longint index;
+        oob = oob_at[pua];
+        s   = int'(oob.stream);
+        if (longint'(oob.seq) > high) high = longint'(oob.seq);
+        index = longint'(oob.open_serial[29:0]) - longint'(load_floor_expected(s) & 32'h3fff_ffff);
+        if (index >= 0 && index < longint'(cfg.pb_count)) begin
+          placed[s][index] = pbn;
+          expected_array[s*longint'(cfg.pb_count)+index] = pbn;
+          expected_close[pbn] = 1;
+        end
+      end
+    end
+
+    // Each stream's walk
+    for (int s = 0; s < NumStreams; s++) begin
+      longint stream_placed[longint];
+      stream_placed = placed[s];
+      foreach (stream_placed[index]) begin
+        longint pbn;
+        pbn = stream_placed[index];
+        for (int unit = 0; unit < UnitsPerPb; unit++) begin
+          longint   pua;
+          thb_oob_t oob;
+          pua = pua_of(pbn, unit);
+          if (status_at(pua) != FlashOk) break;
+          oob = oob_at[pua];
+          if (oob.seq < rec_seq_chosen[s]) continue;
+          replay_units.push_back('{stream: s, pbn: pbn, unit: unit, seq: longint'(oob.seq),
+                                 count: 0});
+        end
+      end
+    end
+
+    // Merge by sequence number
+    replay_units.sort() with (item.seq);
+    expected_units = replay_units.size();
+    foreach (replay_units[i]) begin
+      thb_oob_t oob;
+      ev_t ev;
+      int first;
+      int count;
+      oob = oob_at[pua_of(replay_units[i].pbn, replay_units[i].unit)];
+      if (replay_units[i].seq > high) high = replay_units[i].seq;
+      if (replay_units[i].seq >= longint'(rec_seq_next_chosen)) begin
+        if (replay_units[i].unit == 0) begin
+          ev = '{
+              kind: EvRecover,
+              pbn: replay_units[i].pbn,
+              serial: longint'(oob.open_serial),
+              count: 0,
+              lu: '0,
+              cycle: 0
+          };
+          expected.push_back(ev);
+        end
+        ev = '{
+            kind: EvProgrammed,
+            pbn: replay_units[i].pbn,
+            serial: 0,
+            count: int'(oob.count),
+            lu: '0,
+            cycle: 0
+        };
+        expected.push_back(ev);
+      end
+      count = count_of(oob);
+      first = (oob.seq == rec_seq_chosen[replay_units[i].stream]) ? int'(rec_slot_chosen[replay_units[i].stream]) : 0;
+      for (int slot = first; slot < count; slot++) begin
+        thb_upd_lu_t lu;
+        lu = '0;
+        lu.stream = thb_stream_e'(replay_units[i].stream);
+        lu.lpn = oob.slots[slot].lpn;
+        lu.pua = PuaW'(pua_of(replay_units[i].pbn, replay_units[i].unit));
+        lu.slot = SlotW'(slot);
+        lu.src_pua = replay_units[i].stream == 0 ? PuaNull : oob.slots[slot].src_pua;
+        lu.src_slot = replay_units[i].stream == 0 ? '0 : oob.slots[slot].src_slot;
+        lu.last = slot == count - 1 || (oob.slots[slot+1].lpn / LusPerLb != oob.slots[slot].lpn / LusPerLb);
+        ev = '{kind: EvLu, pbn: replay_units[i].pbn, serial: 0, count: 0, lu: lu, cycle: 0};
+        expected.push_back(ev);
+      end
+    end
+
+    expected_seq_load = longint'(rec_seq_next_chosen);
+    if (high + 1 > expected_seq_load) expected_seq_load = high + 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Observed behaviour
+  // ---------------------------------------------------------------------------
+  line_t                            memory               [logic     [LineAddrW-1:0]];
+  line_t                            initial_lines        [logic     [LineAddrW-1:0]];
+  ev_t                              seen                 [$];
+  longint                           dram_seen            [longint];
+  longint                           oob_reads            [longint];
+  int                               flash_tag_pua        [int];
+  int                               flash_due            [int];
+  thb_flash_cmd_t                   flash_pending        [int];
+  thb_cache_rsp_t                   rsp_queue            [$];
+  int                               rsp_due              [$];
+  int                               cache_open;
+  int                               cache_requests;
+  int                               inval_cycle;
+  int                               inval_rsp_cycle;
+  logic           [CacheReqIdW-1:0] inval_id;
+  int                               image_cpls;
+  int                               last_image_cpl_cycle;
+  int                               load_cycle;
+  int                               loads;
+  int                               rebuilds;
+  int                               rebuild_cycle;
+  int                               rebuild_until;
+  int                               dones;
+  int                               done_cycle;
+  int                               fails;
+  int                               seq_loads;
+  longint                           seq_load_seen;
+  int                               update_busy_until;
+  int                               last_lu_cycle;
+  int                               first_close_cycle;
+  int                               first_lu_cycle;
+  int                               start_cycle;
+  int                               busy_cycles;
+  int                               en_cycles;
+  int                               commits_sent;
+  bit                               flash_cpl_taken;
+  bit                               cache_error_injected;
+
+  function automatic void fail(string msg);
+    $error("cycle %0d: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  function automatic void clear_observed();
+    seen.delete();
+    dram_seen.delete();
+    oob_reads.delete();
+    flash_tag_pua.delete();
+    flash_due.delete();
+    flash_pending.delete();
+    rsp_queue.delete();
+    rsp_due.delete();
+    cache_open = 0;
+    cache_requests = 0;
+    inval_cycle = -1;
+    inval_rsp_cycle = -1;
+    image_cpls = 0;
+    last_image_cpl_cycle = -1;
+    load_cycle = -1;
+    loads = 0;
+    rebuilds = 0;
+    rebuild_cycle = -1;
+    rebuild_until = -1;
+    dones = 0;
+    done_cycle = -1;
+    fails = 0;
+    seq_loads = 0;
+    seq_load_seen = -1;
+    update_busy_until = -1;
+    last_lu_cycle = -1;
+    first_close_cycle = -1;
+    first_lu_cycle = -1;
+    busy_cycles = 0;
+    en_cycles = 0;
+    commits_sent = 0;
+    cache_error_injected = 1'b0;
+  endfunction
+
+  function automatic line_t random_line();
+    line_t bits;
+    for (int i = 0; i < LineW; i += 32) begin
+      bits[i+:32] = $urandom();
+    end
+    return bits;
+  endfunction
+
+  // Random DRAM over the array and a line either side
+  function automatic void fill_memory();
+    logic [LineAddrW-1:0] first;
+    longint lines;
+    memory.delete();
+    initial_lines.delete();
+    first = cfg.ckpt_base[AddrW-1:LineOffW];
+    lines = (3 * longint'(cfg.pb_count) + EntriesPerLine - 1) / EntriesPerLine;
+    for (longint i = -1; i <= lines; i++) begin
+      memory[first+LineAddrW'(i)] = random_line();
+      initial_lines[first+LineAddrW'(i)] = memory[first+LineAddrW'(i)];
+    end
+  endfunction
+
+  function automatic bit in_array_lines(logic [LineAddrW-1:0] line);
+    logic [LineAddrW-1:0] first;
+    longint lines;
+    first = cfg.ckpt_base[AddrW-1:LineOffW];
+    lines = (3 * longint'(cfg.pb_count) + EntriesPerLine - 1) / EntriesPerLine;
+    return line >= first && longint'(line - first) < lines;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks at each edge
+  // ---------------------------------------------------------------------------
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) begin
+      $fatal(1, "watchdog: test did not finish");
+    end
+
+    if (!rst_ni) begin
+      if (busy || load_valid || cache_req_valid || flash_cmd_valid || flash_cpl_ready || blk_op_valid ||
+          rebuild || upd_lu_valid || seq_load_valid || done || events != '0) begin
+        fail("an output is high in reset");
+      end
+    end else begin
+      if (busy) begin
+        busy_cycles++;
+        en_cycles += int'(clk_en);
+      end
+      if (!busy && (cache_req_valid || flash_cmd_valid || blk_op_valid || upd_lu_valid)) begin
+        fail("a valid is high while idle");
+      end
+      if (!commit_ready) begin
+        fail("commit_ready low");
+      end
+      if (commit_valid) begin
+        commits_sent++;
+      end
+
+      // Cache requests
+      if (cache_req_valid && cache_req_ready) begin
+        thb_cache_rsp_t rsp;
+        cache_requests++;
+        rsp = '{id: cache_req.id, status: CacheOk, cas_ok: 1'b0, data: '0};
+        if (cache_requests == 1 && cache_req.op != CacheInvalAll) begin
+          fail("the first cache request is not an invalidate-all");
+        end
+        case (cache_req.op)
+          CacheInvalAll: begin
+            if (inval_cycle >= 0) fail("second invalidate-all");
+            if (image_cpls != dram_expected.size() || flash_pending.size() != 0) begin
+              fail("invalidate-all before every image read completed");
+            end
+            inval_cycle = cycle;
+            inval_id = cache_req.id;
+          end
+          CacheWriteFull, CacheWriteMask: begin
+            if (!in_array_lines(cache_req.line)) begin
+              fail($sformatf("write to line %h outside the array", cache_req.line));
+            end else begin
+              for (int b = 0; b < LineBytes; b++) begin
+                if (cache_req.op == CacheWriteFull || cache_req.byte_en[b]) begin
+                  memory[cache_req.line][8*b+:8] = cache_req.data[8*b+:8];
+                end
+              end
+            end
+            if (rebuild_cycle < 0) fail("array write before the rebuild pulse");
+          end
+          CacheRead: begin
+            if (!in_array_lines(cache_req.line)) begin
+              fail($sformatf("read of line %h outside the array", cache_req.line));
+            end else begin
+              rsp.data = memory[cache_req.line];
+            end
+          end
+          default: fail($sformatf("unexpected cache op %0d", cache_req.op));
+        endcase
+        if (int'(cache_req.op) == cache_err_op && !cache_error_injected) begin
+          if (cache_err_skip == 0) begin
+            rsp.status = CacheErrAxi;
+            rsp.data = '0;
+            cache_error_injected = 1'b1;
+          end else begin
+            cache_err_skip--;
+          end
+        end
+        rsp_queue.push_back(rsp);
+        rsp_due.push_back(cycle + $urandom_range(cache_min_delay, cache_max_delay));
+        cache_open++;
+      end
+      if (cache_rsp_valid) begin
+        cache_open--;
+        if (inval_cycle >= 0 && inval_rsp_cycle < 0 && cache_rsp.id == inval_id)
+          inval_rsp_cycle = cycle;
+      end
+
+      // Flash commands
+      if (flash_cmd_valid && flash_cmd_ready) begin
+        int tag;
+        longint pua;
+        tag = int'(flash_cmd.id[FlashLocalW-1:0]);
+        pua = longint'(flash_cmd.pua);
+        if (flash_cmd.id[7:6] != FlashClientCkpt) fail("command of another client");
+        if (flash_pending.exists(tag)) fail($sformatf("local tag %0d in use", tag));
+        case (flash_cmd.op)
+          FlashReadOob: begin
+            oob_reads[pua] = oob_reads.exists(pua) ? oob_reads[pua] + 1 : 1;
+          end
+          FlashReadDram: begin
+            if (!dram_expected.exists(pua)) begin
+              fail($sformatf("image read of PUA %h outside the image", pua));
+            end else if (longint'(flash_cmd.dram_addr) != dram_expected[pua]) begin
+              fail($sformatf(
+                   "image read of PUA %h to %h, expected %h",
+                   pua,
+                   flash_cmd.dram_addr,
+                   dram_expected[pua]
+                   ));
+            end
+            if (dram_seen.exists(pua)) fail($sformatf("PUA %h read to DRAM twice", pua));
+            dram_seen[pua] = longint'(flash_cmd.dram_addr);
+          end
+          default: fail($sformatf("unexpected flash op %0d", flash_cmd.op));
+        endcase
+        flash_pending[tag] = flash_cmd;
+        flash_due[tag] = cycle + $urandom_range(flash_min_delay, flash_max_delay);
+      end
+      flash_cpl_taken = flash_cpl_valid && flash_cpl_ready;
+      if (trace && flash_cmd_valid && flash_cmd_ready) begin
+        $display("%0d cmd op %0d pua %h id %h", cycle, flash_cmd.op, flash_cmd.pua, flash_cmd.id);
+      end
+      if (trace && flash_cpl_taken) begin
+        $display("%0d cpl id %h status %0d", cycle, flash_cpl.id, flash_cpl.status);
+      end
+      if (flash_cpl_taken) begin
+        int tag;
+        tag = int'(flash_cpl.id[FlashLocalW-1:0]);
+        if (flash_pending[tag].op == FlashReadDram) begin
+          image_cpls++;
+          last_image_cpl_cycle = cycle;
+        end
+        flash_pending.delete(tag);
+        flash_due.delete(tag);
+      end
+
+      if (load_valid) begin
+        loads++;
+        load_cycle = cycle;
+        if (inval_rsp_cycle < 0 || inval_rsp_cycle >= cycle)
+          fail("load_valid before the invalidate-all answered");
+        if (int'(load_area) != area_chosen || longint'(load_gen) != gen_chosen) begin
+          fail($sformatf(
+               "loaded area %0d generation %0d, expected area %0d generation %0d",
+               load_area,
+               load_gen,
+               area_chosen,
+               gen_chosen
+               ));
+        end
+        if (load_floor != floor_chosen) fail("floors differ");
+      end
+
+      // Block table
+      if (rebuild) begin
+        rebuilds++;
+        rebuild_cycle = cycle;
+        rebuild_until = cycle + $urandom_range(rebuild_min, rebuild_max);
+        if (rebuild_serial != serial_next_chosen) fail("rebuild serials differ from the record");
+        if (load_cycle < 0 || load_cycle > cycle) fail("rebuild before load_valid");
+      end
+      if (blk_op_valid && (rebuild_cycle < 0 || cycle <= rebuild_until)) begin
+        fail("block-table operation offered before the rebuild ended");
+      end
+      if (blk_op_valid && blk_op_ready) begin
+        ev_t ev;
+        ev = '{
+            kind: EvProgrammed,
+            pbn: longint'(blk_op.pbn),
+            serial: longint'(blk_op.serial),
+            count: int'(blk_op.count),
+            lu: '0,
+            cycle: cycle
+        };
+        case (blk_op.op)
+          BlkRecover: begin
+            ev.kind = EvRecover;
+            if (blk_op.count != '0) fail("BlkRecover with a count");
+          end
+          BlkProgrammed: begin
+            if (blk_op.serial != '0) fail("BlkProgrammed with a serial");
+          end
+          BlkClose: begin
+            ev.kind = EvClose;
+            if (blk_op.serial != '0 || blk_op.count != '0) fail("BlkClose with a count or serial");
+            if (first_close_cycle < 0) first_close_cycle = cycle;
+            if (cycle <= update_busy_until) fail("BlkClose while the update engine is busy");
+          end
+          default: fail($sformatf("unexpected block-table op %0d", blk_op.op));
+        endcase
+        seen.push_back(ev);
+      end
+
+      // Update engine
+      if (upd_lu_valid && upd_lu_ready) begin
+        ev_t ev;
+        ev = '{
+            kind: EvLu,
+            pbn: longint'(upd_lu.pua >> PosW),
+            serial: 0,
+            count: 0,
+            lu: upd_lu,
+            cycle: cycle
+        };
+        seen.push_back(ev);
+        if (first_lu_cycle < 0) first_lu_cycle = cycle;
+        last_lu_cycle = cycle;
+        if (first_close_cycle >= 0) fail("LU after a BlkClose");
+        if (upd_lu.last) begin
+          update_busy_until = cycle + $urandom_range(0, update_busy_max);
+        end
+      end
+
+      if (done) begin
+        dones++;
+        done_cycle = cycle;
+        if (!seq_load_valid) fail("done without seq_load_valid");
+      end
+      if (seq_load_valid) begin
+        seq_loads++;
+        seq_load_seen = longint'(seq_load);
+      end
+      if (events.recover_fail) fails++;
+      if (events.recover_done != done) fail("recover_done differs from done_o");
+      begin
+        thb_event_t others;
+        others = events;
+        others.recover_done = 1'b0;
+        others.recover_fail = 1'b0;
+        if (others != '0) fail("unexpected event");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers, a little after the falling edge
+  // ---------------------------------------------------------------------------
+  always @(negedge clk_i) begin
+    #1;
+    if (!rst_ni) begin
+      cache_req_ready = 1'b0;
+      flash_cmd_ready = 1'b0;
+      flash_cpl_valid = 1'b0;
+      cache_rsp_valid = 1'b0;
+      blk_op_ready = 1'b0;
+      upd_lu_ready = 1'b0;
+      commit_valid = 1'b0;
+      flash_pending.delete();
+      flash_due.delete();
+      rsp_queue.delete();
+      rsp_due.delete();
+    end else begin
+      blk_idle = rebuild_until < cycle;
+      update_idle = update_busy_until < cycle;
+      cache_req_ready = $urandom_range(99) < cache_ready_percent;
+      flash_cmd_ready = $urandom_range(99) < flash_ready_percent;
+      blk_op_ready = blk_idle && $urandom_range(99) < blk_ready_percent;
+      upd_lu_ready = $urandom_range(99) < upd_ready_percent;
+      commit_valid = busy && $urandom_range(99) < commit_percent;
+      commit = '{tag: TagW'($urandom()), status: RspOk, slot: '0, pua: '0};
+
+      cache_rsp_valid = 1'b0;
+      for (int i = 0; i < rsp_queue.size(); i++) begin
+        if (rsp_due[i] <= cycle) begin
+          cache_rsp = rsp_queue[i];
+          cache_rsp_valid = 1'b1;
+          rsp_queue.delete(i);
+          rsp_due.delete(i);
+          break;
+        end
+      end
+
+      // Any due command, in any order
+      if (!flash_cpl_valid || flash_cpl_taken) begin
+        int due[$];
+        due.delete();
+        flash_cpl_valid = 1'b0;
+        foreach (flash_due[tag]) begin
+          if (flash_due[tag] >= 0 && flash_due[tag] <= cycle) due.push_back(tag);
+        end
+        if (due.size() != 0 && $urandom_range(99) < cpl_percent) begin
+          int tag;
+          longint pua;
+          tag = due[$urandom_range(due.size()-1)];
+          pua = longint'(flash_pending[tag].pua);
+          flash_cpl = '0;
+          flash_cpl.id = flash_pending[tag].id;
+          flash_cpl.status = status_at(pua);
+          if (flash_pending[tag].op == FlashReadOob && flash_cpl.status == FlashOk) begin
+            flash_cpl.oob = oob_at[pua];
+          end
+          flash_due[tag]  = -1;
+          flash_cpl_valid = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Steps
+  // ---------------------------------------------------------------------------
+  task automatic run(int cycles);
+    repeat (cycles) @(negedge clk_i);
+    #2;
+  endtask
+
+  function automatic void configure(int pb_count, int area_pbs = 1);
+    cfg = '0;
+    cfg.lb_count = LbnW'($urandom_range(1, 5000));
+    cfg.pb_count = PbnW'(pb_count);
+    cfg.ckpt_area_pbs = PbnW'(area_pbs);
+    cfg.dir_base = AddrW'(40'h01_0000_0000);
+    cfg.heap_base = AddrW'(40'h02_0000_0000);
+    cfg.heap_size =
+        AddrW'($urandom_range(1, 40) * 4096 + $urandom_range(0, 1) * $urandom_range(1, 4095));
+    cfg.heap_meta_base = AddrW'(40'h03_0000_0000);
+    cfg.block_base = AddrW'(40'h04_0000_0000);
+    cfg.ckpt_base = AddrW'({8'h05, 20'($urandom()), 6'b0});
+    clear_flash();
+    clear_observed();
+    fill_memory();
+    size_image();
+    dram_expected.delete();
+  endfunction
+
+  task automatic pulse_start();
+    start = 1'b1;
+    run(1);
+    start = 1'b0;
+    start_cycle = cycle;
+  endtask
+
+  task automatic wait_end();
+    for (int i = 0; i < MaxCycles && dones == 0 && fails == 0; i++) begin
+      run(1);
+    end
+    run(8);
+  endtask
+
+  // Everything a successful recovery leaves behind
+  task automatic check_success(string name);
+    int next;
+    logic [LineAddrW-1:0] first;
+    longint closes[longint];
+    if (dones != 1 || fails != 0 || busy) begin
+      fail($sformatf("%s: %0d done, %0d fail, busy %0b", name, dones, fails, busy));
+    end
+    if (loads != 1 || rebuilds != 1)
+      fail($sformatf("%s: %0d loads, %0d rebuilds", name, loads, rebuilds));
+    if (seq_loads != 1 || seq_load_seen != expected_seq_load) begin
+      fail($sformatf(
+           "%s: seq_load %0d (%0d pulses), expected %0d",
+           name,
+           seq_load_seen,
+           seq_loads,
+           expected_seq_load
+           ));
+    end
+    if (cache_open != 0 || flash_pending.size() != 0)
+      fail($sformatf("%s: requests left open", name));
+
+    // Image reads
+    if (dram_seen.size() != dram_expected.size()) begin
+      fail($sformatf(
+           "%s: %0d image reads, expected %0d", name, dram_seen.size(), dram_expected.size()));
+    end
+
+    // Record reads and every data PB's unit 0 read
+    for (int area = 0; area < 2; area++) begin
+      if (!oob_reads.exists(area_unit_pua(area, image_units))) begin
+        fail($sformatf("%s: record of area %0d not read", name, area));
+      end
+    end
+    for (longint pbn = 0; pbn < longint'(cfg.pb_count); pbn++) begin
+      if (!oob_reads.exists(pua_of(pbn, 0)))
+        fail($sformatf("%s: unit 0 of PB %0d not read", name, pbn));
+    end
+
+    // Array contents, and DRAM past the array untouched
+    first = cfg.ckpt_base[AddrW-1:LineOffW];
+    foreach (memory[line]) begin
+      for (int word = 0; word < EntriesPerLine; word++) begin
+        longint entry;
+        logic [31:0] value;
+        entry = (longint'(line) - longint'(first)) * EntriesPerLine + word;
+        value = memory[line][32*word+:32];
+        if (entry >= 0 && entry < 3 * longint'(cfg.pb_count)) begin
+          logic [31:0] want;
+          want = expected_array.exists(entry) ? {2'b10, 30'(expected_array[entry])} : '0;
+          if (value != want)
+            fail($sformatf("%s: array entry %0d is %h, expected %h", name, entry, value, want));
+        end else if (value != initial_lines[line][32*word+:32]) begin
+          fail($sformatf("%s: word %0d of line %h outside the array changed", name, word, line));
+        end
+      end
+    end
+
+    // Replay in order, then the closes in any order
+    next = 0;
+    foreach (seen[i]) begin
+      if (seen[i].kind == EvClose) begin
+        if (closes.exists(seen[i].pbn))
+          fail($sformatf("%s: PB %0d closed twice", name, seen[i].pbn));
+        closes[seen[i].pbn] = 1;
+        continue;
+      end
+      if (next >= expected.size()) begin
+        fail($sformatf("%s: event %0d beyond the %0d expected", name, i, expected.size()));
+        break;
+      end
+      if (seen[i].kind != expected[next].kind || seen[i].pbn != expected[next].pbn ||
+          seen[i].serial != expected[next].serial || seen[i].count != expected[next].count ||
+          seen[i].lu != expected[next].lu) begin
+        fail($sformatf(
+             "%s: event %0d is kind %0d PB %0d serial %h count %0d LU %p, expected kind %0d PB %0d serial %h count %0d LU %p",
+             name,
+             next,
+             seen[i].kind,
+             seen[i].pbn,
+             seen[i].serial,
+             seen[i].count,
+             seen[i].lu,
+             expected[next].kind,
+             expected[next].pbn,
+             expected[next].serial,
+             expected[next].count,
+             expected[next].lu
+             ));
+        break;
+      end
+      next++;
+    end
+    if (next != expected.size())
+      fail($sformatf("%s: %0d of %0d events seen", name, next, expected.size()));
+    if (closes.size() != expected_close.size()) begin
+      fail($sformatf("%s: %0d PBs closed, expected %0d", name, closes.size(), expected_close.size()
+           ));
+    end
+    foreach (expected_close[pbn]) begin
+      if (!closes.exists(pbn)) fail($sformatf("%s: PB %0d not closed", name, pbn));
+    end
+
+    $display(
+        "%s: PB_COUNT %0d, image %0d units, %0d units replayed, %0d events, %0d PBs placed, %0d cycles, enable %0.1f%%",
+        name, cfg.pb_count, image_units, expected_units, expected.size(), expected_close.size(),
+        done_cycle - start_cycle, busy_cycles == 0 ? 0.0 : 100.0 * en_cycles / busy_cycles);
+    if (first_lu_cycle >= 0) begin
+      $display(
+          "%s: load_valid at %0d, first LU at %0d, last LU at %0d, first close at %0d, done at %0d",
+          name, load_cycle - start_cycle, first_lu_cycle - start_cycle,
+          last_lu_cycle - start_cycle, first_close_cycle - start_cycle, done_cycle - start_cycle);
+    end
+  endtask
+
+  task automatic check_failure(string name, bit image_loaded);
+    if (fails != 1 || dones != 0 || busy || seq_loads != 0) begin
+      fail($sformatf(
+           "%s: %0d fail, %0d done, busy %0b, %0d seq loads", name, fails, dones, busy, seq_loads));
+    end
+    if (!image_loaded && (loads != 0 || rebuilds != 0))
+      fail($sformatf("%s: loaded after a failure", name));
+    if (!image_loaded && seen.size() != 0) fail($sformatf("%s: replay after a failure", name));
+    if (cache_open != 0 || flash_pending.size() != 0)
+      fail($sformatf("%s: requests left open", name));
+    $display("%s: failed as expected after %0d cycles", name, cycle - start_cycle);
+  endtask
+
+  // A history with a checkpoint in the middle; returns the generation written
+  function automatic longint build_history(int units_before, int units_after, int erase_percent,
+                                           bit bad_unit);
+    longint gen;
+    program_units(units_before);
+    take_checkpoint();
+    erase_old_pbs(erase_percent);
+    program_units(units_after);
+    if (bad_unit) begin
+      // A unit written since the checkpoint reads uncorrectable
+      longint candidates[$];
+      foreach (oob_at[pua]) begin
+        if ((pua >> PosW) < longint'(cfg.pb_count) && oob_at[pua].seq >= rec_seq_next)
+          candidates.push_back(pua);
+      end
+      if (candidates.size() != 0)
+        bad_at[candidates[$urandom_range(candidates.size()-1)]] = FlashUncorrectable;
+    end
+    gen = $urandom_range(2, 100000);
+    return gen;
+  endfunction
+
+  task automatic recover_once(string name, int pb_count, int units_before, int units_after,
+                              int erase_percent = 20, bit bad_unit = 1'b0, int older = 1);
+    longint gen;
+    int area;
+    configure(pb_count, $urandom_range(1, 2));
+    gen  = build_history(units_before, units_after, erase_percent, bad_unit);
+    area = $urandom_range(1);
+    write_area(area, gen);
+    // The other area holds an older record, an invalid one or nothing
+    if (older == 1) begin
+      write_area(1 - area, gen - 1);
+    end
+    choose_current(area, gen);
+    expect_image(area);
+    build_expected();
+    pulse_start();
+    wait_end();
+    check_success(name);
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) begin
+      test = "basic";
+    end
+    trace = $test$plusargs("trace");
+    clear_flash();
+    clear_observed();
+    run(3);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    run(2);
+
+    case (test)
+      "basic": begin
+        recover_once("one stream unit", 64, 0, 1, 0, 1'b0, 0);
+        recover_once("nothing after", 64, 20, 0);
+        recover_once("small", 80, 30, 30);
+        recover_once("erased old PBs", 100, 80, 40, 60);
+        recover_once("uncorrectable unit", 100, 40, 60, 20, 1'b1);
+      end
+      "random": begin
+        for (int i = 0; i < 6; i++) begin
+          max_pb_len = $urandom_range(1, 12);
+          gap_percent = $urandom_range(0, 30);
+          cache_ready_percent = $urandom_range(20, 100);
+          flash_ready_percent = $urandom_range(20, 100);
+          cpl_percent = $urandom_range(20, 100);
+          blk_ready_percent = $urandom_range(10, 100);
+          upd_ready_percent = $urandom_range(10, 100);
+          flash_max_delay = $urandom_range(10, 400);
+          recover_once($sformatf("random %0d", i), $urandom_range(64, 300), $urandom_range(0, 150),
+                       $urandom_range(0, 150), $urandom_range(0, 80), 1'($urandom()),
+                       $urandom_range(0, 1));
+        end
+      end
+      "long_pb": begin
+        // One PB written to its last unit after the checkpoint
+        max_pb_len = 4;
+        configure(64, 1);
+        begin
+          longint gen;
+          int stream;
+          gen = build_history(10, 0, 0, 1'b0);
+          stream = $urandom_range(NumStreams - 1);
+          long_pb_stream = stream;
+          open_pbn[stream] = -1;
+          for (int i = 0; i < UnitsPerPb + 5; i++) program_unit(stream);
+          program_units(20);
+          write_area(0, gen);
+          choose_current(0, gen);
+          expect_image(0);
+          build_expected();
+          pulse_start();
+          wait_end();
+          check_success("long PB");
+        end
+      end
+      "records": begin
+        // Newer record invalid in three ways, so the older one is taken
+        for (int variant = 0; variant < 4; variant++) begin
+          longint gen;
+          logic [NumStreams-1:0][SeqW-1:0] seq_new;
+          configure(96, 1);
+          gen = build_history(40, 40, 20, 1'b0);
+          write_area(0, gen - 5);
+          choose_current(0, gen - 5);
+          case (variant)
+            0: write_area(1, gen, 1'b0, 1'b1);
+            1: write_area(1, gen, 1'b1, 1'b0);
+            2: begin
+              write_area(1, gen);
+              bad_at[area_unit_pua(1, image_units)] = FlashUncorrectable;
+            end
+            default: begin
+              // Both valid, the newer in area 1
+              write_area(1, gen);
+              choose_current(1, gen);
+            end
+          endcase
+          seq_new = rec_seq;
+          expect_image(area_chosen);
+          build_expected();
+          pulse_start();
+          wait_end();
+          check_success($sformatf("record variant %0d", variant));
+        end
+      end
+      "reset": begin
+        // Reset in mid-recovery, then a full recovery of another history
+        for (int i = 0; i < 4; i++) begin
+          configure(96, 1);
+          void'(build_history(40, 40, 20, 1'b0));
+          write_area(0, 9);
+          choose_current(0, 9);
+          expect_image(0);
+          pulse_start();
+          run($urandom_range(20, 2500));
+          @(negedge clk_i);
+          rst_ni = 1'b0;
+          run($urandom_range(1, 4));
+          @(negedge clk_i);
+          rst_ni = 1'b1;
+          run(2);
+          recover_once($sformatf("after reset %0d", i), $urandom_range(64, 160), $urandom_range(
+                       0, 80), $urandom_range(0, 80));
+        end
+      end
+      "big_image": begin
+        // An image past one PB, so the reads and the record cross PBs
+        configure(96, 2);
+        cfg.heap_size = AddrW'(5 * 1024 * 1024 + 100);
+        size_image();
+        begin
+          longint gen;
+          gen = build_history(30, 30, 20, 1'b0);
+          write_area(1, gen);
+          write_area(0, gen - 1);
+          choose_current(1, gen);
+          expect_image(1);
+          build_expected();
+          pulse_start();
+          wait_end();
+          check_success("big image");
+        end
+      end
+      "out_of_range": begin
+        // A floor far below the serials places nothing
+        configure(64, 1);
+        for (int s = 0; s < NumStreams; s++) serial_count[s] = 500;
+        begin
+          longint gen;
+          gen = build_history(20, 20, 0, 1'b0);
+          rec_valid = '0;
+          for (int s = 0; s < NumStreams; s++) rec_serial_next[s] = SerialW'(longint'(s) << 30);
+          write_area(0, gen);
+          choose_current(0, gen);
+          expect_image(0);
+          build_expected();
+          pulse_start();
+          wait_end();
+          check_success("out of range");
+        end
+      end
+      "no_record": begin
+        for (int variant = 0; variant < 3; variant++) begin
+          configure(64, 1);
+          void'(build_history(20, 20, 0, 1'b0));
+          if (variant == 1) write_area(0, 7, 1'b0, 1'b1);
+          if (variant == 2) begin
+            write_area(1, 7, 1'b1, 1'b0);
+            cfg.ckpt_area_pbs = '0;
+          end
+          choose_current(0, 0);
+          pulse_start();
+          wait_end();
+          check_failure($sformatf("no record %0d", variant), 1'b0);
+        end
+      end
+      "image_fail": begin
+        longint gen;
+        longint image_puas[$];
+        configure(64, 1);
+        gen = build_history(20, 20, 0, 1'b0);
+        write_area(0, gen);
+        choose_current(0, gen);
+        expect_image(0);
+        foreach (dram_expected[pua]) image_puas.push_back(pua);
+        bad_at[image_puas[$urandom_range(image_puas.size()-1)]] = FlashUncorrectable;
+        pulse_start();
+        wait_end();
+        check_failure("image read fails", 1'b0);
+      end
+      "cache_error": begin
+        // An error on the invalidate-all, a zeroing write, an entry write and
+        // an array read
+        thb_cache_op_e ops[4];
+        ops = '{CacheInvalAll, CacheWriteFull, CacheWriteMask, CacheRead};
+        foreach (ops[variant]) begin
+          longint gen;
+          configure(64, 1);
+          gen = build_history(30, 30, 0, 1'b0);
+          write_area(0, gen);
+          choose_current(0, gen);
+          expect_image(0);
+          build_expected();
+          cache_err_op = int'(ops[variant]);
+          cache_err_skip = ops[variant] inside {CacheInvalAll, CacheRead} ? 0 :
+              $urandom_range(0, 3);
+          pulse_start();
+          wait_end();
+          if (!cache_error_injected) fail("no cache error was injected");
+          check_failure($sformatf("cache error on op %0d", ops[variant]), 1'b1);
+        end
+        cache_err_op = -1;
+      end
+      "timing": begin
+        // Fixed latencies and no backpressure: 100 units replayed
+        cache_ready_percent = 100;
+        flash_ready_percent = 100;
+        cpl_percent = 100;
+        blk_ready_percent = 100;
+        upd_ready_percent = 100;
+        commit_percent = 0;
+        cache_min_delay = 6;
+        cache_max_delay = 6;
+        flash_min_delay = 100;
+        flash_max_delay = 100;
+        rebuild_min = 64;
+        rebuild_max = 64;
+        update_busy_max = 0;
+        gap_percent = 0;
+        max_pb_len = 12;
+        configure(64, 1);
+        cfg.lb_count  = LbnW'(4096);
+        cfg.heap_size = AddrW'(64 * 1024);
+        size_image();
+        begin
+          longint gen;
+          gen = build_history(0, 0, 0, 1'b0);
+          for (int s = 0; s < NumStreams; s++) begin
+            rec_valid[s] = 1'b0;
+            rec_seq[s]   = SeqW'(next_seq);
+          end
+          program_units(100);
+          write_area(0, gen);
+          choose_current(0, gen);
+          expect_image(0);
+          build_expected();
+          if (expected_units != 100) fail($sformatf("timing: %0d units to replay", expected_units));
+          pulse_start();
+          wait_end();
+          check_success("timing");
+        end
+      end
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    if (errors == 0) begin
+      $display("PASS %s", test);
+    end else begin
+      $display("FAIL %s: %0d errors", test, errors);
+    end
+    $finish;
+  end
+
+endmodule

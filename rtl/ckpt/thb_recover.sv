@@ -1,0 +1,816 @@
+// Recovery
+//
+// Recovery picks the newest valid commit record of the two checkpoint areas,
+// reads its image back into DRAM and has the block table rebuild itself from
+// it. It then reads unit 0 of every data PB and places the PBs opened since the
+// checkpoint into a DRAM array by block-open serial, replays their units in
+// program order as update-engine groups, and closes every placed PB.
+module thb_recover
+  import thb_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    // Counts, bases and the area size are read
+    // verilator lint_off UNUSEDSIGNAL
+    input thb_cfg_t cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    input  logic start_i,
+    output logic busy_o,
+    output logic done_o,
+
+    // Checkpoint unit: the record recovery loaded
+    output logic                               load_valid_o,
+    output logic                               load_area_o,
+    output logic [  CkptGenW-1:0]              load_gen_o,
+    output logic [NumStreams-1:0][SerialW-1:0] load_floor_o,
+
+    // Descriptor cache, client ClientCkpt
+    output logic           cache_req_valid_o,
+    input  logic           cache_req_ready_i,
+    output thb_cache_req_t cache_req_o,
+    input  logic           cache_rsp_valid_i,
+    // The CAS result is never used
+    // verilator lint_off UNUSEDSIGNAL
+    input  thb_cache_rsp_t cache_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Flash command unit, client FlashClientCkpt
+    output logic           flash_cmd_valid_o,
+    input  logic           flash_cmd_ready_i,
+    output thb_flash_cmd_t flash_cmd_o,
+    input  logic           flash_cpl_valid_i,
+    output logic           flash_cpl_ready_o,
+    // Only fields of unit-0 and record OOBs that recovery needs are read
+    // verilator lint_off UNUSEDSIGNAL
+    input  thb_flash_cpl_t flash_cpl_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Block table, source BlkSrcFormat
+    output logic                                      blk_op_valid_o,
+    input  logic                                      blk_op_ready_i,
+    output thb_blk_op_t                               blk_op_o,
+    output logic                                      rebuild_o,
+    output logic        [NumStreams-1:0][SerialW-1:0] rebuild_serial_o,
+    input  logic                                      blk_idle_i,
+
+    // Update engine
+    output logic        upd_lu_valid_o,
+    input  logic        upd_lu_ready_i,
+    output thb_upd_lu_t upd_lu_o,
+    input  logic        update_idle_i,
+    // Commits of replayed host groups are taken and dropped
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic        commit_valid_i,
+    output logic        commit_ready_o,
+    input  thb_commit_t commit_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Packer sequence counter
+    output logic            seq_load_valid_o,
+    output logic [SeqW-1:0] seq_load_o,
+
+    output thb_event_t events_o,
+    output logic       clk_en_o
+);
+
+  `include "thb_assert.svh"
+
+  localparam int unsigned NumFlashTags = 64;
+  localparam int unsigned TagIdxW = $clog2(NumFlashTags);
+  localparam int unsigned EntriesW = PbnW + 2;
+  localparam int unsigned EntriesPerLineW = LineOffW - 2;
+  localparam int unsigned ZeroLinesW = EntriesW - EntriesPerLineW + 1;
+  localparam int unsigned MaxWrites = 64;
+  localparam int unsigned WritesW = $clog2(MaxWrites + 1);
+  localparam int unsigned UpdSettle = 2;
+  localparam int unsigned HalfW = AddrW / 2;
+  localparam logic [CacheReqIdW-1:0] IdWrite = 8'h10;
+  localparam logic [CacheReqIdW-1:0] IdInval = 8'h20;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StSize,
+    StRecord,
+    StImage,
+    StInval,
+    StLoad,
+    StScan,
+    StBounds,
+    StWaitBlk,
+    StReplay,
+    StUpdWait,
+    StClose,
+    StFinish,
+    StFail
+  } state_e;
+
+  state_e state_q;
+  state_e state_d;
+  logic   start;
+  logic   started_q;
+  logic   clk_en;
+  logic   clk_en_q;
+  logic   clk_gated;
+
+  assign start = start_i && state_q == StIdle;
+
+  // ---------------------------------------------------------------------------
+  // Sizes
+  // ---------------------------------------------------------------------------
+  logic [EntriesW-1:0] entries_q;
+  logic [   AddrW-1:0] base1_q;
+  logic [   AddrW-1:0] base2_q;
+  logic [         1:0] step_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else if (start) begin
+      step_q <= '0;
+    end else if (state_q == StSize || state_q == StBounds) begin
+      step_q <= step_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (start) begin
+      entries_q <= {cfg_i.pb_count, 1'b0} + EntriesW'(cfg_i.pb_count);
+      base1_q   <= cfg_i.ckpt_base + AddrW'({cfg_i.pb_count, 2'b00});
+      base2_q   <= cfg_i.ckpt_base + AddrW'({cfg_i.pb_count, 3'b000});
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  logic       area_fits;
+  logic       record_done;
+  logic       record_found;
+  logic       image_done;
+  logic       image_fail;
+  logic       inval_done;
+  logic       scan_done;
+  logic       replay_done;
+  logic       close_done;
+  logic       cache_err_q;
+  logic       rebuild_q;
+  logic       armed_q;
+  logic [1:0] settle_q;
+  logic       replay_begin;
+  logic       close_begin;
+
+  assign replay_begin = state_q == StWaitBlk && armed_q && blk_idle_i;
+  assign close_begin  = state_q == StUpdWait && settle_q == '0 && update_idle_i;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      StIdle: begin
+        if (start) begin
+          state_d = StSize;
+        end
+      end
+      StSize: begin
+        if (step_q == 2'd2) begin
+          state_d = StRecord;
+        end
+      end
+      StRecord: begin
+        if (!area_fits) begin
+          state_d = StFail;
+        end else if (record_done) begin
+          state_d = record_found ? StImage : StFail;
+        end
+      end
+      StImage: begin
+        if (image_done) begin
+          state_d = image_fail ? StFail : StInval;
+        end
+      end
+      StInval: begin
+        if (inval_done) begin
+          state_d = cache_err_q ? StFail : StLoad;
+        end
+      end
+      StLoad: begin
+        state_d = StScan;
+      end
+      StScan: begin
+        if (scan_done) begin
+          state_d = cache_err_q ? StFail : StBounds;
+        end
+      end
+      StBounds: begin
+        if (step_q == 2'd2) begin
+          state_d = StWaitBlk;
+        end
+      end
+      StWaitBlk: begin
+        if (replay_begin) begin
+          state_d = StReplay;
+        end
+      end
+      StReplay: begin
+        if (replay_done) begin
+          state_d = StUpdWait;
+        end
+      end
+      StUpdWait: begin
+        if (close_begin) begin
+          state_d = StClose;
+        end
+      end
+      StClose: begin
+        if (close_done) begin
+          state_d = cache_err_q ? StFail : StFinish;
+        end
+      end
+      StFinish: begin
+        state_d = StIdle;
+      end
+      StFail: begin
+        state_d = StIdle;
+      end
+      default: begin
+        state_d = StIdle;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+      state_q   <= StIdle;
+      rebuild_q <= 1'b0;
+      armed_q   <= 1'b0;
+      settle_q  <= '0;
+    end else begin
+      started_q <= 1'b1;
+      state_q   <= state_d;
+      rebuild_q <= state_q == StLoad;
+
+      // The block table drops its idle flag only after it has seen the pulse
+      if (start) begin
+        armed_q <= 1'b0;
+      end else if (rebuild_q) begin
+        armed_q <= 1'b1;
+      end
+
+      // A group just handed over may not show in update_idle_i yet
+      if (state_q == StReplay) begin
+        settle_q <= 2'(UpdSettle);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+    end
+  end
+
+  assign busy_o = state_q != StIdle;
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+  logic cmd_load;
+  logic cache_load;
+  logic cpl_take;
+  logic load_work;
+  logic scan_work;
+  logic replay_work;
+  logic pulses;
+
+  assign clk_en = !started_q || start || pulses || (busy_o && (state_d != state_q || cmd_load ||
+      cache_load || cpl_take || cache_rsp_valid_i || (flash_cmd_valid_o && flash_cmd_ready_i) ||
+      (cache_req_valid_o && cache_req_ready_i) || load_work || scan_work || replay_work ||
+      state_q == StSize || state_q == StBounds || settle_q != '0));
+
+  thb_clock_gate u_clock_gate (
+      .clk_i,
+      .en_i     (clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_en_q <= 1'b0;
+    end else begin
+      clk_en_q <= clk_en;
+    end
+  end
+
+  assign clk_en_o = clk_en_q;
+
+  // ---------------------------------------------------------------------------
+  // Flash commands
+  // ---------------------------------------------------------------------------
+  logic                             cmd_valid_q;
+  thb_flash_op_e                    cmd_op_q;
+  logic          [        PuaW-1:0] cmd_pua_q;
+  logic          [       AddrW-1:0] cmd_addr_q;
+  logic          [ FlashLocalW-1:0] cmd_tag_q;
+  logic                             cmd_free;
+  thb_flash_op_e                    cmd_op_d;
+  logic          [        PuaW-1:0] cmd_pua_d;
+  logic          [ FlashLocalW-1:0] cmd_tag_d;
+  logic          [NumFlashTags-1:0] tag_busy_q;
+  logic          [NumFlashTags-1:0] tag_busy_d;
+  logic          [     TagIdxW-1:0] cpl_tag;
+  logic                             own_tags;
+
+  // Record and image reads
+  logic                             load_req_valid;
+  thb_flash_op_e                    load_req_op;
+  logic          [        PuaW-1:0] load_req_pua;
+  logic          [       AddrW-1:0] load_req_addr;
+  logic          [ FlashLocalW-1:0] load_req_tag;
+  logic                             load_take;
+  logic                             load_cpl;
+
+  // Unit-0 scan reads
+  logic          [        PbnW-1:0] scan_pbn_q;
+  logic          [        PbnW-1:0] scan_left_q;
+  logic                             scan_issue;
+  logic                             scan_cpl_ready;
+
+  // Replay reads
+  logic                             replay_req_valid;
+  logic          [        PuaW-1:0] replay_req_pua;
+  logic          [ FlashLocalW-1:0] replay_req_tag;
+  logic                             replay_take;
+
+  assign cmd_free = !cmd_valid_q || flash_cmd_ready_i;
+  assign cpl_tag = flash_cpl_i.id[TagIdxW-1:0];
+  assign own_tags = state_q == StScan;
+
+  assign load_take = state_q inside {StRecord, StImage} && load_req_valid && cmd_free;
+  assign scan_issue = state_q == StScan && scan_left_q != '0 && !tag_busy_q[scan_pbn_q[TagIdxW-1:0]] &&
+      cmd_free;
+  assign replay_take = state_q == StReplay && replay_req_valid && cmd_free;
+  assign cmd_load = load_take || scan_issue || replay_take;
+
+  always_comb begin
+    cmd_op_d  = FlashReadOob;
+    cmd_pua_d = '0;
+    cmd_tag_d = '0;
+    unique case (state_q)
+      StRecord, StImage: begin
+        cmd_op_d  = load_req_op;
+        cmd_pua_d = load_req_pua;
+        cmd_tag_d = load_req_tag;
+      end
+      StScan: begin
+        cmd_pua_d = {scan_pbn_q, {PosW{1'b0}}};
+        cmd_tag_d = FlashLocalW'(scan_pbn_q[TagIdxW-1:0]);
+      end
+      default: begin
+        cmd_pua_d = replay_req_pua;
+        cmd_tag_d = replay_req_tag;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+    end else if (cmd_load) begin
+      cmd_valid_q <= 1'b1;
+    end else if (flash_cmd_ready_i) begin
+      cmd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (cmd_load) begin
+      cmd_op_q   <= cmd_op_d;
+      cmd_pua_q  <= cmd_pua_d;
+      cmd_addr_q <= load_req_addr;
+      cmd_tag_q  <= cmd_tag_d;
+    end
+  end
+
+  always_comb begin
+    flash_cmd_o           = '0;
+    flash_cmd_o.op        = cmd_op_q;
+    flash_cmd_o.pua       = cmd_pua_q;
+    flash_cmd_o.dram_addr = cmd_op_q == FlashReadDram ? cmd_addr_q : '0;
+    flash_cmd_o.id        = {FlashClientCkpt, cmd_tag_q};
+  end
+
+  assign flash_cmd_valid_o = cmd_valid_q;
+
+  // Completions
+  always_comb begin
+    unique case (state_q)
+      StRecord, StImage, StReplay: flash_cpl_ready_o = 1'b1;
+      StScan: flash_cpl_ready_o = scan_cpl_ready;
+      default: flash_cpl_ready_o = 1'b0;
+    endcase
+  end
+
+  assign cpl_take = flash_cpl_valid_i && flash_cpl_ready_o;
+
+  always_comb begin
+    tag_busy_d = tag_busy_q;
+    if (cpl_take && own_tags) begin
+      tag_busy_d[cpl_tag] = 1'b0;
+    end
+    if (cmd_load && own_tags) begin
+      tag_busy_d[TagIdxW'(cmd_tag_d)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_busy_q <= '0;
+    end else begin
+      tag_busy_q <= tag_busy_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Commit record and image
+  // ---------------------------------------------------------------------------
+  logic                               record_area;
+  logic [  CkptGenW-1:0]              record_gen;
+  logic [NumStreams-1:0][   SeqW-1:0] start_seq;
+  logic [NumStreams-1:0][  SlotW-1:0] start_slot;
+  logic [NumStreams-1:0][SerialW-1:0] floor;
+  logic [NumStreams-1:0][SerialW-1:0] serial_next;
+  logic [      SeqW-1:0]              seq_next;
+
+  assign load_cpl = state_q inside {StRecord, StImage} && cpl_take;
+
+  thb_recover_load u_load (
+      .clk_i         (clk_gated),
+      .rst_ni,
+      .cfg_i,
+      .start_i       (start),
+      .size_i        (state_q == StSize),
+      .step_i        (step_q),
+      .record_i      (state_q == StRecord),
+      .image_i       (state_q == StImage),
+      .req_valid_o   (load_req_valid),
+      .req_op_o      (load_req_op),
+      .req_pua_o     (load_req_pua),
+      .req_addr_o    (load_req_addr),
+      .req_tag_o     (load_req_tag),
+      .req_take_i    (load_take),
+      .cpl_valid_i   (load_cpl),
+      .cpl_i         (flash_cpl_i),
+      .area_fits_o   (area_fits),
+      .record_done_o (record_done),
+      .record_found_o(record_found),
+      .image_done_o  (image_done),
+      .image_fail_o  (image_fail),
+      .area_o        (record_area),
+      .gen_o         (record_gen),
+      .start_seq_o   (start_seq),
+      .start_slot_o  (start_slot),
+      .floor_o       (floor),
+      .serial_next_o (serial_next),
+      .seq_next_o    (seq_next),
+      .work_o        (load_work)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Cache requests
+  // ---------------------------------------------------------------------------
+  logic                                cache_valid_q;
+  thb_cache_op_e                       cache_op_q;
+  logic          [    CacheReqIdW-1:0] cache_id_q;
+  logic          [      LineAddrW-1:0] cache_line_q;
+  logic          [      LineBytes-1:0] cache_byte_en_q;
+  logic          [      DirEntryW-1:0] cache_entry_q;
+  logic                                cache_free;
+  logic          [        WritesW-1:0] outstanding_q;
+  logic                                inval_sent_q;
+  logic                                inval_load;
+  logic                                zero_load;
+  logic                                place_load;
+  logic                                line_load;
+  logic                                zero_tail;
+  logic          [      LineBytes-1:0] zero_byte_en;
+  logic          [      LineAddrW-1:0] zero_line_q;
+  logic          [     ZeroLinesW-1:0] zero_left_q;
+  logic          [EntriesPerLineW-1:0] zero_tail_q;
+
+  // Scan and replay sides
+  logic                                place_valid;
+  logic          [      LineAddrW-1:0] place_line;
+  logic          [      LineBytes-1:0] place_byte_en;
+  logic          [      DirEntryW-1:0] place_entry;
+  logic                                read_valid;
+  logic          [      LineAddrW-1:0] read_line;
+  logic          [                1:0] read_stream;
+
+  assign cache_free = (!cache_valid_q || cache_req_ready_i) && outstanding_q != WritesW'(MaxWrites);
+  assign inval_load = state_q == StInval && !inval_sent_q && cache_free;
+  assign zero_load = state_q == StScan && zero_left_q != '0 && cache_free;
+  assign place_load = state_q == StScan && zero_left_q == '0 && place_valid && cache_free;
+  assign line_load = state_q inside {StReplay, StClose} && read_valid && cache_free;
+  assign cache_load = inval_load || zero_load || place_load || line_load;
+  assign zero_tail = zero_left_q == ZeroLinesW'(1) && zero_tail_q != '0;
+
+  always_comb begin
+    for (int i = 0; i < LineBytes; i++) begin
+      zero_byte_en[i] = (i / 4) < 32'(zero_tail_q);
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_valid_q <= 1'b0;
+      outstanding_q <= '0;
+      inval_sent_q  <= 1'b0;
+      zero_left_q   <= '0;
+      zero_line_q   <= '0;
+      zero_tail_q   <= '0;
+      cache_err_q   <= 1'b0;
+    end else begin
+      if (cache_load) begin
+        cache_valid_q <= 1'b1;
+      end else if (cache_req_ready_i) begin
+        cache_valid_q <= 1'b0;
+      end
+
+      outstanding_q <= outstanding_q + WritesW'(cache_load) - WritesW'(busy_o && cache_rsp_valid_i);
+
+      if (start) begin
+        inval_sent_q <= 1'b0;
+      end else if (inval_load) begin
+        inval_sent_q <= 1'b1;
+      end
+
+      // Whole lines first, then one masked line for a partial tail
+      if (state_q == StLoad) begin
+        zero_line_q <= cfg_i.ckpt_base[AddrW-1:LineOffW];
+        zero_left_q <= ZeroLinesW'(entries_q >> EntriesPerLineW) +
+            ZeroLinesW'(entries_q[EntriesPerLineW-1:0] != '0);
+        zero_tail_q <= entries_q[EntriesPerLineW-1:0];
+      end else if (zero_load) begin
+        zero_line_q <= zero_line_q + 1'b1;
+        zero_left_q <= zero_left_q - 1'b1;
+      end
+
+      if (start) begin
+        cache_err_q <= 1'b0;
+      end else if (busy_o && cache_rsp_valid_i && cache_rsp_i.status != CacheOk) begin
+        cache_err_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (cache_load) begin
+      cache_op_q      <= CacheRead;
+      cache_id_q      <= IdWrite;
+      cache_line_q    <= zero_line_q;
+      cache_byte_en_q <= '0;
+      cache_entry_q   <= '0;
+      if (inval_load) begin
+        cache_op_q <= CacheInvalAll;
+        cache_id_q <= IdInval;
+      end else if (zero_load) begin
+        cache_op_q      <= zero_tail ? CacheWriteMask : CacheWriteFull;
+        cache_byte_en_q <= zero_tail ? zero_byte_en : '1;
+      end else if (place_load) begin
+        cache_op_q      <= CacheWriteMask;
+        cache_line_q    <= place_line;
+        cache_byte_en_q <= place_byte_en;
+        cache_entry_q   <= place_entry;
+      end else begin
+        cache_id_q   <= CacheReqIdW'(read_stream);
+        cache_line_q <= read_line;
+      end
+    end
+  end
+
+  always_comb begin
+    cache_req_o         = '0;
+    cache_req_o.op      = cache_op_q;
+    cache_req_o.id      = cache_id_q;
+    cache_req_o.line    = cache_line_q;
+    cache_req_o.byte_en = cache_byte_en_q;
+    cache_req_o.data    = {LineWords{cache_entry_q}};
+  end
+
+  assign cache_req_valid_o = cache_valid_q;
+  assign inval_done = inval_sent_q && !cache_valid_q && outstanding_q == '0;
+
+  // ---------------------------------------------------------------------------
+  // Scan and placement
+  // ---------------------------------------------------------------------------
+  logic [NumStreams-1:0][AddrW-1:0] base;
+  logic [NumStreams-1:0][   PbnW:0] count;
+  logic                             scan_empty;
+  logic                             scan_seq_valid;
+  logic [      SeqW-1:0]            scan_seq_high;
+
+  assign base = {base2_q, base1_q, cfg_i.ckpt_base};
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_pbn_q  <= '0;
+      scan_left_q <= '0;
+    end else if (state_q == StLoad) begin
+      scan_pbn_q  <= '0;
+      scan_left_q <= cfg_i.pb_count;
+    end else if (scan_issue) begin
+      scan_pbn_q  <= scan_pbn_q + 1'b1;
+      scan_left_q <= scan_left_q - 1'b1;
+    end
+  end
+
+  thb_recover_scan u_scan (
+      .clk_i          (clk_gated),
+      .rst_ni,
+      .clear_i        (state_q == StLoad),
+      .pb_count_i     (cfg_i.pb_count),
+      .floor_i        (floor),
+      .base_i         (base),
+      .cpl_valid_i    (state_q == StScan && flash_cpl_valid_i),
+      .cpl_ready_o    (scan_cpl_ready),
+      .cpl_status_i   (flash_cpl_i.status),
+      .cpl_stream_i   (flash_cpl_i.oob.stream),
+      .cpl_serial_i   (flash_cpl_i.oob.open_serial[PbnW-1:0]),
+      .cpl_seq_i      (flash_cpl_i.oob.seq),
+      .cpl_tag_i      (cpl_tag),
+      .issue_next_i   (scan_pbn_q),
+      .write_valid_o  (place_valid),
+      .write_line_o   (place_line),
+      .write_byte_en_o(place_byte_en),
+      .write_entry_o  (place_entry),
+      .write_take_i   (place_load),
+      .count_o        (count),
+      .seq_valid_o    (scan_seq_valid),
+      .seq_high_o     (scan_seq_high),
+      .empty_o        (scan_empty),
+      .work_o         (scan_work)
+  );
+
+  assign scan_done = scan_left_q == '0 && !cmd_valid_q && tag_busy_q == '0 && scan_empty && zero_left_q == '0 &&
+      !cache_valid_q && outstanding_q == '0;
+
+  // ---------------------------------------------------------------------------
+  // Array bounds
+  // ---------------------------------------------------------------------------
+  logic [NumStreams-1:0][    AddrW-1:0] last_offset_q;
+  logic [NumStreams-1:0][    AddrW-1:0] last_addr_q;
+  logic [NumStreams-1:0]                empty_q;
+  logic [NumStreams-1:0]                last_carry_q;
+  logic [NumStreams-1:0][LineAddrW-1:0] first_line;
+  logic [NumStreams-1:0][LineWordW-1:0] first_word;
+  logic [NumStreams-1:0][LineAddrW-1:0] last_line;
+  logic [NumStreams-1:0][LineWordW-1:0] last_word;
+
+  // The 40-bit sum is split over two cycles
+  always_ff @(posedge clk_gated) begin
+    for (int s = 0; s < NumStreams; s++) begin
+      if (state_q == StBounds && step_q == 2'd0) begin
+        last_offset_q[s] <= AddrW'({count[s] - 1'b1, 2'b00});
+        empty_q[s]       <= count[s] == '0;
+      end
+      if (state_q == StBounds && step_q == 2'd1) begin
+        {last_carry_q[s], last_addr_q[s][HalfW-1:0]} <= (HalfW + 1)'(base[s][HalfW-1:0]) +
+            (HalfW + 1)'(last_offset_q[s][HalfW-1:0]);
+      end
+      if (state_q == StBounds && step_q == 2'd2) begin
+        last_addr_q[s][AddrW-1:HalfW] <= base[s][AddrW-1:HalfW] + last_offset_q[s][AddrW-1:HalfW] +
+            (AddrW - HalfW)'(last_carry_q[s]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumStreams; s++) begin
+      first_line[s] = base[s][AddrW-1:LineOffW];
+      first_word[s] = base[s][LineOffW-1:2];
+      last_line[s]  = last_addr_q[s][AddrW-1:LineOffW];
+      last_word[s]  = last_addr_q[s][LineOffW-1:2];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Replay and close walk
+  // ---------------------------------------------------------------------------
+  logic            replay_seq_valid;
+  logic [SeqW-1:0] replay_seq_last;
+  logic [SeqW-1:0] seq_load_q;
+
+  thb_recover_replay u_replay (
+      .clk_i            (clk_gated),
+      .rst_ni,
+      .begin_i          (replay_begin),
+      .close_i          (close_begin),
+      .empty_i          (empty_q),
+      .first_line_i     (first_line),
+      .first_word_i     (first_word),
+      .last_line_i      (last_line),
+      .last_word_i      (last_word),
+      .start_seq_i      (start_seq),
+      .start_slot_i     (start_slot),
+      .seq_next_i       (seq_next),
+      .line_req_valid_o (read_valid),
+      .line_req_line_o  (read_line),
+      .line_req_stream_o(read_stream),
+      .line_req_take_i  (line_load),
+      .line_rsp_valid_i (state_q inside {StReplay, StClose} && cache_rsp_valid_i),
+      .line_rsp_stream_i(cache_rsp_i.id[1:0]),
+      .line_rsp_data_i  (cache_rsp_i.data),
+      .flash_req_valid_o(replay_req_valid),
+      .flash_req_pua_o  (replay_req_pua),
+      .flash_req_tag_o  (replay_req_tag),
+      .flash_req_take_i (replay_take),
+      .cpl_valid_i      (state_q == StReplay && flash_cpl_valid_i),
+      .cpl_tag_i        (flash_cpl_i.id[FlashLocalW-1:0]),
+      .cpl_status_i     (flash_cpl_i.status),
+      .cpl_oob_i        (flash_cpl_i.oob),
+      .blk_op_valid_o,
+      .blk_op_ready_i,
+      .blk_op_o,
+      .upd_lu_valid_o,
+      .upd_lu_ready_i,
+      .upd_lu_o,
+      .replay_done_o    (replay_done),
+      .close_done_o     (close_done),
+      .seq_valid_o      (replay_seq_valid),
+      .seq_last_o       (replay_seq_last),
+      .work_o           (replay_work)
+  );
+
+  // The packer must never reuse a sequence number. We load the largest of
+  // seq_next from the record and one past every unit seen in flash.
+  always_ff @(posedge clk_gated) begin
+    if (state_q == StLoad) begin
+      seq_load_q <= seq_next;
+    end else if (state_q == StBounds && step_q == 2'd0 && scan_seq_valid && scan_seq_high >= seq_load_q) begin
+      seq_load_q <= scan_seq_high + 1'b1;
+    end else if (state_q == StUpdWait && settle_q == 2'(UpdSettle) && replay_seq_valid &&
+        replay_seq_last >= seq_load_q) begin
+      seq_load_q <= replay_seq_last + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  logic done_q;
+  logic fail_q;
+  logic load_valid_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q       <= 1'b0;
+      fail_q       <= 1'b0;
+      load_valid_q <= 1'b0;
+    end else begin
+      done_q       <= state_q == StFinish;
+      fail_q       <= state_q == StFail;
+      load_valid_q <= state_q == StLoad;
+    end
+  end
+
+  assign pulses = done_q || fail_q || load_valid_q || rebuild_q;
+
+  assign done_o = done_q;
+  assign load_valid_o = load_valid_q;
+  assign load_area_o = record_area;
+  assign load_gen_o = record_gen;
+  assign load_floor_o = floor;
+  assign rebuild_o = rebuild_q;
+  assign rebuild_serial_o = serial_next;
+  assign seq_load_valid_o = done_q;
+  assign seq_load_o = seq_load_q;
+  assign commit_ready_o = 1'b1;
+
+  always_comb begin
+    events_o              = '0;
+    events_o.recover_done = done_q;
+    events_o.recover_fail = fail_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `THB_ASSERT_KNOWN(start_known, start_i)
+  `THB_ASSERT_KNOWN(ready_known, {blk_op_ready_i, flash_cmd_ready_i, cache_req_ready_i,
+                                  upd_lu_ready_i})
+  `THB_ASSERT_KNOWN(valid_known, {flash_cpl_valid_i, cache_rsp_valid_i})
+  `THB_ASSERT_KNOWN(clk_en_known, clk_en)
+  `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
+  `THB_ASSERT_HANDSHAKE(flash_cmd_stable, flash_cmd_valid_o, flash_cmd_ready_i, flash_cmd_o)
+  `THB_ASSERT_HANDSHAKE(flash_cpl_stable, flash_cpl_valid_i, flash_cpl_ready_o, flash_cpl_i)
+  `THB_ASSERT(
+      idle_is_quiet,
+      !busy_o |-> !cache_req_valid_o && !flash_cmd_valid_o && !blk_op_valid_o && !upd_lu_valid_o)
+  `THB_ASSERT(own_cpl_outstanding, cpl_take && own_tags |-> tag_busy_q[cpl_tag])
+  `THB_ASSERT(rsp_expected, busy_o && cache_rsp_valid_i |-> outstanding_q != '0)
+  `THB_ASSERT(scan_drained,
+              state_q == StScan && state_d != StScan |-> tag_busy_q == '0 && !cmd_valid_q)
+  `THB_ASSERT(rebuild_one_cycle, rebuild_q |=> !rebuild_q)
+  `THB_ASSERT(done_or_fail, !(done_q && fail_q))
+  `THB_COVER(rebuild_still_busy, state_q == StWaitBlk && armed_q && !blk_idle_i)
+  `THB_COVER(zero_tail_line, zero_load && zero_tail)
+
+endmodule

@@ -1,0 +1,597 @@
+// Recovery replay
+//
+// Three stream cursors read ahead through their PBs, and the merge takes the
+// oldest waiting unit of the three once every stream that is not finished
+// has one. Each unit goes out as its block-table operations followed by its
+// LUs in slot order, and the next unit starts only when the last LU has been
+// taken. The close walk then reads the array again and closes every PB in it.
+module thb_recover_replay
+  import thb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic begin_i,
+    input logic close_i,
+
+    // Array bounds and replay starts per stream
+    input logic [NumStreams-1:0]                empty_i,
+    input logic [NumStreams-1:0][LineAddrW-1:0] first_line_i,
+    input logic [NumStreams-1:0][LineWordW-1:0] first_word_i,
+    input logic [NumStreams-1:0][LineAddrW-1:0] last_line_i,
+    input logic [NumStreams-1:0][LineWordW-1:0] last_word_i,
+    input logic [NumStreams-1:0][     SeqW-1:0] start_seq_i,
+    input logic [NumStreams-1:0][    SlotW-1:0] start_slot_i,
+    input logic [      SeqW-1:0]                seq_next_i,
+
+    // Array line reads through the cache
+    output logic                 line_req_valid_o,
+    output logic [LineAddrW-1:0] line_req_line_o,
+    output logic [          1:0] line_req_stream_o,
+    input  logic                 line_req_take_i,
+    input  logic                 line_rsp_valid_i,
+    input  logic [          1:0] line_rsp_stream_i,
+    input  logic [    LineW-1:0] line_rsp_data_i,
+
+    // OOB reads
+    output logic                                flash_req_valid_o,
+    output logic              [       PuaW-1:0] flash_req_pua_o,
+    output logic              [FlashLocalW-1:0] flash_req_tag_o,
+    input  logic                                flash_req_take_i,
+    input  logic                                cpl_valid_i,
+    input  logic              [FlashLocalW-1:0] cpl_tag_i,
+    input  thb_flash_status_e                   cpl_status_i,
+    // Offsets, the end offset and the timestamp are not replayed
+    // verilator lint_off UNUSEDSIGNAL
+    input  thb_oob_t                            cpl_oob_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic        blk_op_valid_o,
+    input  logic        blk_op_ready_i,
+    output thb_blk_op_t blk_op_o,
+
+    output logic        upd_lu_valid_o,
+    input  logic        upd_lu_ready_i,
+    output thb_upd_lu_t upd_lu_o,
+
+    output logic            replay_done_o,
+    output logic            close_done_o,
+    output logic            seq_valid_o,
+    output logic [SeqW-1:0] seq_last_o,
+    output logic            work_o
+);
+
+  `include "thb_assert.svh"
+
+  localparam int unsigned RingDepth = 8;
+  localparam int unsigned RingW = $clog2(RingDepth);
+  localparam int unsigned StreamW = 2;
+  localparam int unsigned StreamCodes = 1 << StreamW;
+  localparam int unsigned RamDepth = 4 * RingDepth;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
+
+  typedef struct packed {
+    logic [LpnW-1:0]  lpn;
+    logic [PuaW-1:0]  src_pua;
+    logic [SlotW-1:0] src_slot;
+  } slot_t;
+
+  typedef slot_t [MaxLusPerPu-1:0] slots_t;
+
+  typedef enum logic [1:0] {
+    EmIdle,
+    EmOps,
+    EmLus
+  } emit_e;
+
+  // ---------------------------------------------------------------------------
+  // Stream cursors
+  // ---------------------------------------------------------------------------
+  logic                                  active_q;
+  logic                                  close_q;
+  logic [ NumStreams-1:0]                stream_begin;
+  logic [ NumStreams-1:0]                line_valid;
+  logic [ NumStreams-1:0][LineAddrW-1:0] line_addr;
+  logic [ NumStreams-1:0]                line_take;
+  logic [ NumStreams-1:0]                line_rsp;
+  logic [ NumStreams-1:0]                flash_valid;
+  logic [StreamCodes-1:0][     PuaW-1:0] flash_pua;
+  logic [StreamCodes-1:0][    RingW-1:0] flash_entry;
+  logic [ NumStreams-1:0]                flash_take;
+  logic [ NumStreams-1:0]                cpl_stream;
+  logic [ NumStreams-1:0]                pb_valid;
+  logic [ NumStreams-1:0][     PbnW-1:0] pb;
+  logic [ NumStreams-1:0]                pb_pop;
+  logic [ NumStreams-1:0]                head_valid;
+  logic [StreamCodes-1:0][    RingW-1:0] head_entry;
+  logic [StreamCodes-1:0][     SeqW-1:0] head_seq;
+  logic [StreamCodes-1:0][     PuaW-1:0] head_pua;
+  logic [StreamCodes-1:0][OobCountW-1:0] head_count;
+  logic [StreamCodes-1:0][  SerialW-1:0] head_serial;
+  logic [StreamCodes-1:0][    SlotW-1:0] head_first_slot;
+  logic [StreamCodes-1:0]                head_post;
+  logic [ NumStreams-1:0]                head_pop;
+  logic [ NumStreams-1:0]                finished;
+  logic [ NumStreams-1:0]                stream_work;
+
+  assign stream_begin = {NumStreams{begin_i || close_i}};
+
+  // Completions are registered before the cursors see them, while the slots
+  // go straight into the slot store. A unit is thus stored a cycle before
+  // its cursor marks it done.
+  logic                 cpl_valid_q;
+  logic [ RamAddrW-1:0] cpl_tag_q;
+  logic                 cpl_ok_q;
+  logic [     SeqW-1:0] cpl_seq_q;
+  logic [OobCountW-1:0] cpl_count_q;
+  logic [  SerialW-1:0] cpl_serial_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_valid_q <= 1'b0;
+    end else begin
+      cpl_valid_q <= cpl_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_valid_i) begin
+      cpl_tag_q    <= cpl_tag_i[RamAddrW-1:0];
+      cpl_ok_q     <= cpl_status_i == FlashOk;
+      cpl_seq_q    <= cpl_oob_i.seq;
+      cpl_count_q  <= cpl_oob_i.count;
+      cpl_serial_q <= cpl_oob_i.open_serial;
+    end
+  end
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_stream
+    assign line_rsp[s]   = line_rsp_valid_i && line_rsp_stream_i == StreamW'(s);
+    assign cpl_stream[s] = cpl_valid_q && cpl_tag_q[RingW+:StreamW] == StreamW'(s);
+
+    thb_recover_stream #(
+        .RingDepth(RingDepth)
+    ) u_stream (
+        .clk_i,
+        .rst_ni,
+        .begin_i          (stream_begin[s]),
+        .close_mode_i     (close_q || close_i),
+        .empty_i          (empty_i[s]),
+        .first_line_i     (first_line_i[s]),
+        .first_word_i     (first_word_i[s]),
+        .last_line_i      (last_line_i[s]),
+        .last_word_i      (last_word_i[s]),
+        .start_seq_i      (start_seq_i[s]),
+        .start_slot_i     (start_slot_i[s]),
+        .seq_next_i,
+        .line_req_valid_o (line_valid[s]),
+        .line_req_line_o  (line_addr[s]),
+        .line_req_take_i  (line_take[s]),
+        .line_rsp_valid_i (line_rsp[s]),
+        .line_rsp_data_i,
+        .flash_req_valid_o(flash_valid[s]),
+        .flash_req_pua_o  (flash_pua[s]),
+        .flash_req_entry_o(flash_entry[s]),
+        .flash_req_take_i (flash_take[s]),
+        .cpl_valid_i      (cpl_stream[s]),
+        .cpl_entry_i      (cpl_tag_q[RingW-1:0]),
+        .cpl_ok_i         (cpl_ok_q),
+        .cpl_seq_i        (cpl_seq_q),
+        .cpl_count_i      (cpl_count_q),
+        .cpl_serial_i     (cpl_serial_q),
+        .pb_valid_o       (pb_valid[s]),
+        .pb_o             (pb[s]),
+        .pb_pop_i         (pb_pop[s]),
+        .head_valid_o     (head_valid[s]),
+        .head_entry_o     (head_entry[s]),
+        .head_seq_o       (head_seq[s]),
+        .head_pua_o       (head_pua[s]),
+        .head_count_o     (head_count[s]),
+        .head_serial_o    (head_serial[s]),
+        .head_first_slot_o(head_first_slot[s]),
+        .head_post_o      (head_post[s]),
+        .head_pop_i       (head_pop[s]),
+        .finished_o       (finished[s]),
+        .work_o           (stream_work[s])
+    );
+  end
+
+  // Stream code 3 never selects anything, but reads of it stay defined
+  for (genvar s = NumStreams; s < StreamCodes; s++) begin : g_no_stream
+    assign flash_pua[s]       = '0;
+    assign flash_entry[s]     = '0;
+    assign head_entry[s]      = '0;
+    assign head_seq[s]        = '0;
+    assign head_pua[s]        = '0;
+    assign head_count[s]      = '0;
+    assign head_serial[s]     = '0;
+    assign head_first_slot[s] = '0;
+    assign head_post[s]       = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      close_q  <= 1'b0;
+    end else begin
+      if (begin_i) begin
+        active_q <= 1'b1;
+        close_q  <= 1'b0;
+      end else if (close_i) begin
+        close_q <= 1'b1;
+      end else if (close_done_o) begin
+        active_q <= 1'b0;
+        close_q  <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Line reads, lowest stream first
+  // ---------------------------------------------------------------------------
+  // A fixed order is enough, because each stream has at most one line read
+  // out and waits for it.
+  always_comb begin
+    line_take         = '0;
+    line_req_stream_o = '0;
+    line_req_line_o   = line_addr[0];
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (line_valid[s]) begin
+        line_req_stream_o = StreamW'(s);
+        line_req_line_o   = line_addr[s];
+      end
+    end
+    line_take[line_req_stream_o] = line_req_take_i;
+  end
+
+  assign line_req_valid_o = line_valid != '0;
+
+  // ---------------------------------------------------------------------------
+  // OOB reads, round robin
+  // ---------------------------------------------------------------------------
+  logic [StreamW-1:0] flash_last_q;
+  logic [StreamW-1:0] flash_pick;
+
+  always_comb begin
+    flash_pick = '0;
+    for (int step = NumStreams; step >= 1; step--) begin
+      if (flash_valid[(32'(flash_last_q)+step)%NumStreams]) begin
+        flash_pick = StreamW'((32'(flash_last_q) + step) % NumStreams);
+      end
+    end
+  end
+
+  assign flash_req_valid_o = flash_valid != '0;
+  assign flash_req_pua_o   = flash_pua[flash_pick];
+  assign flash_req_tag_o   = FlashLocalW'({flash_pick, flash_entry[flash_pick]});
+
+  always_comb begin
+    flash_take = '0;
+    flash_take[flash_pick] = flash_req_take_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flash_last_q <= StreamW'(NumStreams - 1);
+    end else if (flash_req_take_i) begin
+      flash_last_q <= flash_pick;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot store
+  // ---------------------------------------------------------------------------
+  logic                  fire;
+  logic                  read_q;
+  logic   [ StreamW-1:0] pick;
+  logic   [RamAddrW-1:0] ram_raddr_q;
+  slots_t                ram_wdata;
+  slots_t                ram_rdata;
+
+  always_comb begin
+    for (int slot = 0; slot < MaxLusPerPu; slot++) begin
+      ram_wdata[slot].lpn      = cpl_oob_i.slots[slot].lpn;
+      ram_wdata[slot].src_pua  = cpl_oob_i.slots[slot].src_pua;
+      ram_wdata[slot].src_slot = cpl_oob_i.slots[slot].src_slot;
+    end
+  end
+
+  // The row is read the cycle after the merge picks it, from a register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= fire;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire) begin
+      ram_raddr_q <= {pick, head_entry[pick]};
+    end
+  end
+
+  thb_ram_1r1w #(
+      .Depth(RamDepth),
+      .Width($bits(slots_t))
+  ) u_slots (
+      .clk_i,
+      .re_i   (read_q),
+      .raddr_i(ram_raddr_q),
+      .rdata_o(ram_rdata),
+      .we_i   (cpl_valid_i),
+      .waddr_i(cpl_tag_i[RamAddrW-1:0]),
+      .wdata_i(ram_wdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Merge by sequence number
+  // ---------------------------------------------------------------------------
+  logic [NumStreams-1:0] pick_onehot;
+  logic                  all_heads;
+  logic                  emit_free;
+  logic                  seq01;
+  logic                  seq02;
+  logic                  seq12;
+
+  assign seq01 = head_seq[0] <= head_seq[1];
+  assign seq02 = head_seq[0] <= head_seq[2];
+  assign seq12 = head_seq[1] <= head_seq[2];
+
+  always_comb begin
+    pick_onehot[0] = head_valid[0] && (!head_valid[1] || seq01) && (!head_valid[2] || seq02);
+    pick_onehot[1] = head_valid[1] && !pick_onehot[0] && (!head_valid[2] || seq12);
+    pick_onehot[2] = head_valid[2] && !pick_onehot[0] && !pick_onehot[1];
+    pick = pick_onehot[1] ? StreamW'(1) : pick_onehot[2] ? StreamW'(2) : StreamW'(0);
+  end
+
+  // A stream with no unit in hand may still produce an older one
+  assign all_heads = (head_valid | finished) == '1;
+  assign fire = active_q && !close_q && emit_free && all_heads && head_valid != '0;
+  assign head_pop = fire ? pick_onehot : '0;
+
+  // ---------------------------------------------------------------------------
+  // Emitter
+  // ---------------------------------------------------------------------------
+  emit_e                         emit_q;
+  logic        [    StreamW-1:0] em_stream_q;
+  logic        [       PuaW-1:0] em_pua_q;
+  logic        [  OobCountW-1:0] em_count_q;
+  logic        [    SerialW-1:0] em_serial_q;
+  logic        [        SlotW:0] em_slot_q;
+  logic                          em_recover_q;
+  logic                          em_programmed_q;
+  logic                          capture_q;
+  logic                          slots_valid_q;
+  slots_t                        slots_q;
+  logic        [MaxLusPerPu-1:0] last_q;
+  logic        [MaxLusPerPu-1:0] last_d;
+  logic        [        SlotW:0] count_clamped;
+  logic                          seq_valid_q;
+  logic        [       SeqW-1:0] seq_last_q;
+
+  logic                          blk_valid_q;
+  thb_blk_op_t                   blk_q;
+  logic                          blk_free;
+  logic                          blk_load;
+  thb_blk_op_t                   blk_d;
+  logic                          upd_valid_q;
+  thb_upd_lu_t                   upd_q;
+  logic                          lu_load;
+  logic                          lus_left;
+  logic                          ops_done;
+  logic        [ NumStreams-1:0] close_pick;
+  logic                          close_load;
+  slot_t                         lu_slot;
+
+  assign emit_free = emit_q == EmIdle && !upd_valid_q;
+  assign blk_free = !blk_valid_q || blk_op_ready_i;
+  assign count_clamped = (em_count_q > OobCountW'(MaxLusPerPu)) ? (SlotW + 1)'(MaxLusPerPu) :
+      (SlotW + 1)'(em_count_q);
+  assign lus_left = em_slot_q < count_clamped;
+  assign ops_done = !em_recover_q && !em_programmed_q && !blk_valid_q;
+
+  // An LB group ends where the LB changes or the unit ends
+  always_comb begin
+    for (int slot = 0; slot < MaxLusPerPu; slot++) begin
+      if (slot == MaxLusPerPu - 1) begin
+        last_d[slot] = 1'b1;
+      end else begin
+        last_d[slot] = (SlotW + 1)'(slot + 1) == count_clamped ||
+            ram_rdata[slot+1].lpn[LpnW-1:PosW] != ram_rdata[slot].lpn[LpnW-1:PosW];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_q          <= EmIdle;
+      em_recover_q    <= 1'b0;
+      em_programmed_q <= 1'b0;
+      em_slot_q       <= '0;
+      capture_q       <= 1'b0;
+      slots_valid_q   <= 1'b0;
+      seq_valid_q     <= 1'b0;
+      seq_last_q      <= '0;
+    end else begin
+      capture_q <= read_q;
+      if (begin_i) begin
+        seq_valid_q <= 1'b0;
+      end else if (fire) begin
+        seq_valid_q <= 1'b1;
+        seq_last_q  <= head_seq[pick];
+      end
+
+      unique case (emit_q)
+        EmIdle: begin
+          if (fire) begin
+            emit_q          <= EmOps;
+            em_recover_q    <= head_post[pick] && head_pua[pick][PosW-1:0] == '0;
+            em_programmed_q <= head_post[pick];
+            em_slot_q       <= (SlotW + 1)'(head_first_slot[pick]);
+            slots_valid_q   <= 1'b0;
+          end
+        end
+        EmOps: begin
+          if (blk_load) begin
+            if (em_recover_q) begin
+              em_recover_q <= 1'b0;
+            end else begin
+              em_programmed_q <= 1'b0;
+            end
+          end
+          if (ops_done && slots_valid_q) begin
+            emit_q <= EmLus;
+          end
+        end
+        EmLus: begin
+          if (lu_load) begin
+            em_slot_q <= em_slot_q + 1'b1;
+          end
+          if (!lus_left || (lu_load && em_slot_q + 1'b1 == count_clamped)) begin
+            emit_q <= EmIdle;
+          end
+        end
+        default: begin
+          emit_q <= EmIdle;
+        end
+      endcase
+
+      if (capture_q) begin
+        slots_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire) begin
+      em_stream_q <= pick;
+      em_pua_q    <= head_pua[pick];
+      em_count_q  <= head_count[pick];
+      em_serial_q <= head_serial[pick];
+    end
+    if (capture_q) begin
+      slots_q <= ram_rdata;
+      last_q  <= last_d;
+    end
+  end
+
+  // Block-table operations: recover and programmed in replay, close after it
+  always_comb begin
+    close_pick = '0;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (pb_valid[s]) begin
+        close_pick = '0;
+        close_pick[s] = 1'b1;
+      end
+    end
+  end
+
+  assign close_load = close_q && pb_valid != '0 && blk_free;
+  assign pb_pop = close_load ? close_pick : '0;
+  assign blk_load = close_load || (emit_q == EmOps && (em_recover_q || em_programmed_q) && blk_free);
+
+  always_comb begin
+    blk_d = '0;
+    blk_d.pbn = em_pua_q[PuaW-1:PosW];
+    if (close_q) begin
+      blk_d.op  = BlkClose;
+      blk_d.pbn = pb[0];
+      for (int s = NumStreams - 1; s >= 0; s--) begin
+        if (close_pick[s]) begin
+          blk_d.pbn = pb[s];
+        end
+      end
+    end else if (em_recover_q) begin
+      blk_d.op     = BlkRecover;
+      blk_d.serial = em_serial_q;
+    end else begin
+      blk_d.op    = BlkProgrammed;
+      blk_d.count = PbLuCountW'(em_count_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blk_valid_q <= 1'b0;
+    end else if (blk_load) begin
+      blk_valid_q <= 1'b1;
+    end else if (blk_op_ready_i) begin
+      blk_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (blk_load) begin
+      blk_q <= blk_d;
+    end
+  end
+
+  assign blk_op_valid_o = blk_valid_q;
+  assign blk_op_o = blk_q;
+
+  // LUs in slot order
+  assign lu_load = emit_q == EmLus && lus_left && (!upd_valid_q || upd_lu_ready_i);
+  assign lu_slot = slots_q[em_slot_q[SlotW-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_valid_q <= 1'b0;
+    end else if (lu_load) begin
+      upd_valid_q <= 1'b1;
+    end else if (upd_lu_ready_i) begin
+      upd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lu_load) begin
+      upd_q          <= '0;
+      upd_q.stream   <= thb_stream_e'(em_stream_q);
+      upd_q.last     <= last_q[em_slot_q[SlotW-1:0]];
+      upd_q.lpn      <= lu_slot.lpn;
+      upd_q.pua      <= em_pua_q;
+      upd_q.slot     <= em_slot_q[SlotW-1:0];
+      upd_q.src_pua  <= em_stream_q == StreamW'(StreamHost) ? PuaNull : lu_slot.src_pua;
+      upd_q.src_slot <= em_stream_q == StreamW'(StreamHost) ? '0 : lu_slot.src_slot;
+    end
+  end
+
+  assign upd_lu_valid_o = upd_valid_q;
+  assign upd_lu_o = upd_q;
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  assign replay_done_o = active_q && !close_q && finished == '1 && emit_q == EmIdle && !blk_valid_q &&
+      !upd_valid_q;
+  assign close_done_o = active_q && close_q && finished == '1 && !blk_valid_q;
+  assign seq_valid_o = seq_valid_q;
+  assign seq_last_o = seq_last_q;
+
+  assign work_o = begin_i || close_i || cpl_valid_i || cpl_valid_q || stream_work != '0 || fire || read_q || capture_q || blk_load || lu_load ||
+      (blk_valid_q && blk_op_ready_i) || (upd_valid_q && upd_lu_ready_i) ||
+      (emit_q == EmOps && ops_done && slots_valid_q) || (emit_q == EmLus && !lus_left) ||
+      (active_q && close_q && close_done_o);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+  `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
+  `THB_ASSERT_HANDSHAKE(upd_lu_stable, upd_lu_valid_o, upd_lu_ready_i, upd_lu_o)
+  `THB_ASSERT(merge_in_order, fire && seq_valid_q |-> head_seq[pick] > seq_last_q)
+  `THB_ASSERT(one_pick, fire |-> $onehot(pick_onehot))
+  `THB_ASSERT(row_not_rewritten,
+              read_q |-> !(cpl_valid_i && cpl_tag_i[RamAddrW-1:0] == ram_raddr_q))
+  `THB_ASSERT(
+      cpl_in_ring,
+      cpl_valid_i |-> cpl_tag_i < FlashLocalW'(RamDepth) && cpl_tag_i[RingW+:StreamW] < StreamW'(NumStreams))
+  `THB_ASSERT(lu_after_ops, lu_load |-> !em_recover_q && !em_programmed_q && !blk_valid_q)
+  `THB_ASSERT(unit_lus_in_order,
+              lu_load && upd_valid_q && upd_q.pua == em_pua_q |-> upd_q.slot < em_slot_q[SlotW-1:0])
+  `THB_COVER(merge_three, fire && head_valid == '1)
+  `THB_COVER(recover_then_programmed, blk_load && blk_d.op == BlkRecover)
+  `THB_COVER(
+      lb_split_in_unit,
+      lu_load && last_q[em_slot_q[SlotW-1:0]] && lus_left && em_slot_q + 1'b1 != count_clamped)
+
+endmodule
