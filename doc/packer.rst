@@ -20,7 +20,8 @@ goes through three steps, in the order the batches closed:
 
 While the banks work, the sorter already fills the next batch, so a stream
 is never one batch at a time. The streams share the flash command port, the
-block-table operation port and the update port.
+block-table operation port and the update port. The scrub engine and the
+checkpoint each have a few ports of their own, described below.
 
 Batches
 -------
@@ -164,10 +165,11 @@ Programs and PBs
 
 PUs are programmed in unit order through the stream's open PB, one unit per
 program. A stream asks the block table for its first PB when it first holds an
-LU, and from then on keeps a spare PB, asked for as soon as the previous spare
-is opened. When the last of the 1,024 units has been issued the stream moves to
-the spare and asks for another, so programs do not wait at the switch. The left
-PB gets ``BlkClose`` once none of its programs is still in flight.
+LU (the scrub stream also when ``scrub_arm_i`` is high), and from then on keeps
+a spare PB, asked for as soon as the previous spare is opened. When the last of
+the 1,024 units has been issued the stream moves to the spare and asks for
+another, so programs do not wait at the switch. The left PB gets ``BlkClose``
+once none of its programs is still in flight.
 
 The local tag of a program is its bank number (host 0 and 1, GC 2, scrub 3)
 times 16 plus its PU index modulo 16. A bank therefore has at most 16 programs
@@ -215,6 +217,114 @@ final programs. Once the last program in flight to the failed PB has
 completed, the packer also sends ``BlkClose`` for it, so the block table sees
 every PB it handed out closed.
 
+Scrub stream
+------------
+
+The scrub engine starts an LB only when the whole LB is sure to fit the scrub
+stream's open PB and its spare, and it learns that from three signals.
+
+``scrub_arm_i`` is a level. While it is high, the scrub stream asks for its
+first PB and then for its spare exactly as it would once it held an LU, so the
+engine does not have to send an LU to get its room. When the arm falls, the
+stream keeps the PBs it holds.
+
+``scrub_room_o`` is high while the scrub stream holds a spare PB, granted but
+not opened. It comes straight from the PB register, so it rises in the cycle
+after the grant and falls in the cycle after the spare is opened. Note that the
+spare is opened when the program for the last unit of the open PB is loaded in
+the stream, a few cycles before that program reaches the flash command unit.
+
+``scrub_pending_o`` is high while the scrub stream holds an LU whose program
+has not completed: from the cycle after the LU is taken on ``scrub_lu`` until
+two cycles after the transfer of the last completion of the batch, as long as
+the streams have room for the block-table operation (otherwise the completion
+waits in its register and pending stays high with it). A failed program keeps
+pending high until its retry has completed. The output does not wait for the
+batch's groups on ``upd_lu``, so the engine can start its next LB while the
+update engine still commits the last one.
+
+GC's erase fence uses the existing ``close_i`` pulse. The pulse closes the scrub
+batch if it holds an LU or one is in its input register, so the fence only waits
+for the programs and never for the batch timeout. A closed batch that finds the
+scrub bank still sending its previous batch waits for the bank, and pending
+stays high meanwhile. Note that an LU handed over after the pulse joins a new
+batch, which closes only by the usual rules and keeps pending high until its
+program has completed.
+
+Checkpoint hold and snapshot
+----------------------------
+
+The checkpoint raises ``hold_i`` to stop the write path at a point where every
+programmed unit is either committed or counted as pending in the block table.
+``hold_i`` is sampled into a register, and from the following cycle:
+
+* the shared command port takes no program from a stream. A program taken in
+  the cycle ``hold_i`` rises, and those already waiting in the output and skid
+  registers, still go to the flash command unit, so at most two programs leave
+  after that cycle,
+* no new LB group is offered on ``upd_lu``. A group whose first beat was offered
+  in or before the cycle ``hold_i`` rises goes on to its last beat, because the
+  valid/ready rules do not let an offered beat be withdrawn.
+
+Everything else carries on: LUs are taken and sorted, batches close and are
+packed, each stream still loads a program into its own command register, and
+completions turn into block-table operations. Each stream's output stops
+reading at the next LB boundary. A stream whose waiting program or first beat
+cannot move holds its state with the clock off, so a long checkpoint costs no
+engine cycles.
+
+``quiet_o`` is high when the packer has reached its quiet point with ``hold_i``
+high:
+
+* no program is out at the flash command unit (a counter of programs issued
+  and not yet completed is 0) and the output register is empty,
+* no completion waits in the completion register,
+* no LB group is being sent,
+* every block-table FIFO is empty and no ``BlkClose`` is due.
+
+A host batch stalled at the reserve has no program out, so it never holds the
+quiet point back. Once the conditions hold, the snapshot is read one stream per
+cycle and ``quiet_o`` rises after the third. On an idle packer ``quiet_o`` is
+high five cycles after the first cycle with ``hold_i`` high, and it falls in the
+cycle after ``hold_i`` falls, before any program can be issued. A PB grant
+during the hold can change a stream's start, so it drops ``quiet_o`` for four
+cycles while the snapshot is read again. ``snapshot_o`` is valid while
+``quiet_o`` is high and does not change then.
+
+``snapshot_o.seq_next`` is the sequence number the next program will carry.
+For each stream, ``start[s]`` names the first unit that recovery has to replay:
+
+* If the stream has a batch with at least one program issued and not all of
+  its LUs sent on ``upd_lu``, only the oldest such batch counts. Its first LU
+  not yet sent decides: ``start[s].seq`` and ``start[s].serial`` are the
+  sequence number and PB serial of the last program of that LU's PU, and
+  ``start[s].slot`` is the LU's slot. A retry counts as the PU's last program
+  once it has been issued. While it still waits, the failed program is the
+  last one.
+* Otherwise ``start[s]`` is valid with ``seq_next``, slot 0 and the lowest
+  serial of the PBs the stream holds. That is the serial of the PB of the
+  program in the stream's command register, if one waits there (it can be the
+  PB the stream has just left, when the program takes its last unit), and the
+  serial of the open PB otherwise.
+* ``valid`` is 0 when the stream holds no PB and has no program waiting.
+
+For example, take a host batch of 60 LUs of 2,000 bytes over four LBs of 15,
+packed two to a PU, whose first group has been sent when the hold arrives. The
+first LU not sent is LU 15, the first of the second LB, in slot 1 of PU 7 next
+to LU 14. ``start[0]`` then holds PU 7's sequence number, the serial of its PB
+and slot 1. A GC stream that never held a PB reads valid 0, and an armed scrub
+stream with no LU reads valid 1, its open PB's serial and ``seq_next``.
+
+Every program taken by the command port writes its sequence number and PB
+serial into a RAM addressed by bank and PU, which is where the sequence numbers
+of a held batch come from. The first LU not yet sent can already sit in the
+output pipeline, where its bank and PU travel with it, because a bank is freed
+when its last LU is read.
+
+``seq_load_valid_i`` loads the sequence counter with ``seq_load_i``. Recovery
+uses it after replaying the log, while no program is waiting anywhere in the
+packer, and an assertion checks that.
+
 Free-pool reserve
 -----------------
 
@@ -248,6 +358,12 @@ between transfers (``make test-packer``, test ``latency`` and ``perf``).
      - 0.571 LU per cycle
    * - the same, completions after 2 cycles
      - 0.909 LU per cycle
+   * - first cycle with ``hold_i`` high, to ``quiet_o`` high (idle packer,
+       test ``seq_load``)
+     - 5
+   * - last completion of a scrub batch, to ``scrub_pending_o`` low (test
+       ``scrub_arm``)
+     - 2
 
 Each stream sorts one LU per cycle, packs two, and issues and sends one. The
 sustained host rate is set by the two host banks: a bank is busy from its
@@ -255,6 +371,12 @@ close until its last LU has left, which is the packing walk, the program
 latency and the output. With 16 programs in flight per bank, a batch of about
 40 PUs waits for the flash latency two or three times, which is why the rate
 drops to 0.571 when completions take 30 to 40 cycles.
+
+``scrub_room_o``, ``scrub_pending_o``, ``quiet_o`` and ``snapshot_o`` leave
+from registers, and ``hold_i`` and ``scrub_arm_i`` are registered before they
+are used. The hold reaches the command port through the
+register that already blocks it while the skid register is full, so it adds no
+gate to the ready paths into the streams.
 
 The insertion compare of all 64 entries is one pipeline stage, built from byte
 compares combined in a tree. The packing walk reads two LUs per cycle and adds
@@ -291,14 +413,20 @@ Storage
    * - PUA of each programmed PU
      - 64 x banks x 40 bits
      - RAM wrapper
+   * - sequence number and serial of each PU's last program, all four banks
+     - 256 x 64 bits
+     - RAM wrapper
 
 The key and placement arrays stay in flops because the sorter compares and
 shifts all of them at once, a close copies a whole batch in one cycle, and the
 packing walk, issue step and output read them at several positions per cycle.
 Each array of one bank stays under 4,096 bits. The payload is read once by the
 issue step and once by the output, one LU per cycle each, so it is kept twice
-in RAMs addressed by arrival. In synthesis the GC and scrub payloads and the
-host PUA table map to nine ``fakeregfile_128x64`` macros.
+in RAMs addressed by arrival. The sequence numbers and serials are one RAM for
+all streams, written as the command port takes a program and read only for the
+snapshot, on a clock gate of its own. In synthesis the GC and scrub payloads,
+the host PUA table and the sequence RAM map to eleven ``fakeregfile_128x64``
+macros.
 
 Power
 -----
@@ -314,9 +442,10 @@ for a PB holds its state with the clock off.
 The small parts that react to the ports run on ``clk_i``, so that they need no
 engine cycle: the input registers of the LU channels and of the completions,
 the tag states and completion counts, the PB logic, the picker of the next PU,
-the block-table FIFOs and port, the valid bits of the command registers, and
-the batch timers and close requests. The command registers themselves have a
-clock gate of their own that opens only when a program is loaded.
+the block-table FIFOs and port, the valid bits of the command registers, the
+batch timers and close requests, and the hold, quiet and pending logic. The
+command registers themselves have a clock gate of their own that opens only
+when a program is loaded.
 
 At a host rate of 5% of the sustained rate the enable is high on 9.3% of
 cycles (test ``power_low``). An LU then costs about 3.1 enabled cycles: one to
@@ -366,6 +495,35 @@ the rules of :doc:`interface`.
      - in
      - 1 bit
      - pulse, closes every batch that is not empty
+   * - ``scrub_arm_i``
+     - in
+     - 1 bit
+     - level, the scrub stream holds an open PB and a spare even with no LU
+   * - ``scrub_room_o``
+     - out
+     - 1 bit
+     - the scrub stream holds a spare PB
+   * - ``scrub_pending_o``
+     - out
+     - 1 bit
+     - the scrub stream holds an LU whose program has not completed
+   * - ``hold_i``
+     - in
+     - 1 bit
+     - level from the checkpoint, stops programs and new groups
+   * - ``quiet_o``
+     - out
+     - 1 bit
+     - ``hold_i`` high and the packer at its quiet point
+   * - ``snapshot_o``
+     - out
+     - ``thb_wr_snapshot_t``
+     - next sequence number and each stream's start, valid while ``quiet_o``
+       is high
+   * - ``seq_load_valid_i``, ``seq_load_i``
+     - in
+     - 32 bits
+     - pulse, loads the sequence counter
    * - ``pb_req_valid_o``, ``pb_req_ready_i``
      - out
      - 3 bits
@@ -414,9 +572,9 @@ Reset
 While ``rst_ni`` is low every ready and valid output is low. The first transfer
 can happen at the second rising edge of ``clk_i`` after ``rst_ni`` rises. A
 reset drops every batch, every open PB and every program in flight, and the
-sequence counter restarts at 0. Recovery must therefore rebuild the block
-table and the program order from flash, as :doc:`architecture` describes. The
-packer has no port to load the sequence counter.
+sequence counter restarts at 0. Recovery rebuilds the block table and the
+program order from flash, as :doc:`write_path` describes, and then loads the
+counter through ``seq_load_i``.
 
 Errors
 ------
@@ -446,8 +604,13 @@ PU stays within 4,096 bytes and 8 LUs and that a 4,096-byte LU starts a PU of
 its own. The issue step checks that a local tag is never loaded while in
 flight, that every completion names a tag in flight, the tag states, and that
 the picker and command registers on ``clk_i`` only move in engine cycles. The
-PB logic checks that grants come only against a request and that no program
-is issued without an open PB. The top checks that at most one grant arrives
-per cycle, that nothing is taken in reset, that a group keeps one stream and
+PB logic checks that grants come only against a request, that no program
+is issued without an open PB and that a spare is only held behind an open PB.
+The output checks that a parked first beat is never taken. The snapshot logic
+checks the count of programs out, that nothing is issued or stamped while the
+hold is in effect or the packer is quiet, and that the snapshot holds still
+while ``quiet_o`` is high. The top checks that at most one grant arrives
+per cycle, that nothing is taken in reset, that a group keeps one stream,
 that the skid register of the command port is only filled behind the output
-register.
+register, and that the sequence counter is only loaded while no program
+waits.

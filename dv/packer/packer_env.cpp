@@ -48,6 +48,14 @@ constexpr int kDir = 0, kSrcSlot = 32, kSrcPua = 35, kSlot = 75, kPua = 78, kLpn
 namespace relocbit {
 constexpr int kDir = 0, kSrcSlot = 32, kSrcPua = 35, kSize = 75, kLpn = 88, kLbLast = 128;
 }
+namespace blkbit {
+constexpr int kCount = 0, kPbn = 14, kOp = 44, kSerial = 48;
+}
+// Snapshot: seq_next at the bottom, then one start per stream of {valid,
+// serial, seq, slot}
+namespace snapbit {
+constexpr int kSeqNext = 0, kStart = 32, kStartW = 68, kSlot = 0, kSeq = 3, kSerial = 35, kValid = 67;
+}
 constexpr int kEventBadBlock = 16;
 
 uint64_t GetBits(const uint32_t* w, int lo, int width) {
@@ -90,7 +98,8 @@ struct Sample {
   uint32_t cmd_bits[32];
   bool cpl;
   bool blk;
-  uint64_t blk_bits;
+  uint32_t blk_bits[3];
+  bool seq_load;
   bool upd;
   uint32_t upd_bits[6];
   bool flush;
@@ -221,6 +230,17 @@ void Env::Drive() {
   if (flush_hold_ > 0) --flush_hold_;
   if (traffic_ && knobs.close_rate > 0 && Chance(knobs.close_rate)) close_ = true;
 
+  // Checkpoint holds and the scrub arm
+  if (!hold_directed_) {
+    if (traffic_ && knobs.hold_rate > 0 && hold_left_ == 0 && Chance(knobs.hold_rate)) {
+      hold_left_ = Range(knobs.hold_min, knobs.hold_max);
+    }
+    if (!traffic_) hold_left_ = 0;
+    hold_ = hold_left_ > 0;
+    if (hold_left_ > 0) --hold_left_;
+  }
+  if (traffic_ && knobs.arm_rate > 0 && Chance(knobs.arm_rate)) arm_ = !arm_;
+
   // Flash
   cmd_ready_ = Chance(knobs.cmd_ready);
   if (!cpl_valid_ && Chance(knobs.cpl_valid)) {
@@ -231,6 +251,8 @@ void Env::Drive() {
     if (!due.empty()) {
       cpl_tag_ = due[static_cast<size_t>(Range(0, static_cast<int>(due.size()) - 1))];
       cpl_fail_ = Chance(knobs.fail_rate);
+      const Program& prog = flash_[cpl_tag_];
+      if (knobs.fail_pu0_once && prog.pu == 0 && failed_pu0_.insert(prog.batch).second) cpl_fail_ = true;
       cpl_valid_ = true;
     }
   }
@@ -273,6 +295,10 @@ void Env::Apply() {
                     static_cast<uint64_t>(host.size & 0x1fff);
   top_->flush_i = flush_;
   top_->close_i = close_;
+  top_->scrub_arm_i = arm_;
+  top_->hold_i = hold_;
+  top_->seq_load_valid_i = seq_load_valid_;
+  top_->seq_load_i = seq_load_;
 
   for (int s = kGc; s <= kScrub; ++s) {
     const Lu& lu = offer_[s].lu;
@@ -334,14 +360,21 @@ void Env::Tick() {
   if (s.cmd) memcpy(s.cmd_bits, &top_->flash_cmd_o[0], sizeof s.cmd_bits);
   s.cpl = cpl_valid_ && top_->flash_cpl_ready_o;
   s.blk = top_->blk_op_valid_o && blk_ready_;
-  s.blk_bits = top_->blk_op_o;
+  memcpy(s.blk_bits, &top_->blk_op_o[0], sizeof s.blk_bits);
+  s.seq_load = seq_load_valid_;
   s.upd = top_->upd_lu_valid_o && upd_ready_;
   if (s.upd) memcpy(s.upd_bits, &top_->upd_lu_o[0], sizeof s.upd_bits);
   s.flush = flush_;
   s.close_in = close_;
   s.grant = gnt_stream_ >= 0;
   s.bad_event = (top_->events_o >> kEventBadBlock) & 1u;
-  if (in_reset_) CheckResetOutputs();
+  if (in_reset_) {
+    CheckResetOutputs();
+  } else {
+    CheckScrub();
+    CheckQuiet();
+    CheckHold(s.cmd, s.upd);
+  }
   const bool clk_en = top_->clk_en_o;
 
   top_->clk_i = 1;
@@ -361,11 +394,14 @@ void Env::Tick() {
     Observe();
   }
   close_ = false;
+  seq_load_valid_ = false;
+  prev_hold_ = hold_ && !in_reset_;
   ++cycle_;
 }
 
 void Env::Observe() {
   const Sample& s = g_sample;
+  if (s.seq_load) next_seq_ = seq_load_;
 
   // Close requests seen on this edge
   for (int i = 0; i < kNumStreams; ++i) {
@@ -453,11 +489,21 @@ void Env::ClearModel() {
   group_stream_ = -1;
   bad_events_due_ = 0;
   failed_pbns_.clear();
+  hold_ = false;
+  hold_directed_ = false;
+  hold_left_ = 0;
+  prev_hold_ = false;
+  seq_load_valid_ = false;
+  prev_upd_valid_ = false;
+  prev_upd_taken_ = false;
+  pending_low_since_ = cycle_;
+  failed_pu0_.clear();
 }
 
 bool Env::Drain(uint64_t max_cycles) {
   const bool traffic = traffic_;
   traffic_ = false;
+  set_hold(false);
   uint64_t n = 0;
   auto busy = [&]() {
     for (int s = 0; s < kNumStreams; ++s) {
@@ -565,6 +611,8 @@ void Env::OnClose(int stream) {
   }
   b.pu_state.assign(b.pus.size(), 0);
   b.pu_pua.assign(b.pus.size(), kPuaNull);
+  b.pu_seq.assign(b.pus.size(), 0);
+  b.pu_serial.assign(b.pus.size(), 0);
   b.close_edge = cycle_;
   b.full_close = full;
   batches_[stream].push_back(b);
@@ -576,6 +624,7 @@ void Env::OnClose(int stream) {
 }
 
 void Env::OnGrantRequest(int stream) {
+  ++stats.pb_requests[stream];
   grants_.push_back({cycle_ + static_cast<uint64_t>(Range(knobs.grant_delay_min, knobs.grant_delay_max)), stream});
   if (++grant_waiting_[stream] > 1) Fail(Fmt("stream %d has two PB requests outstanding", stream));
 }
@@ -695,6 +744,8 @@ void Env::OnCommand() {
     Fail("PU programmed twice");
   }
   batch->pu_state[static_cast<size_t>(pu)] = 1;
+  batch->pu_seq[static_cast<size_t>(pu)] = static_cast<uint32_t>(seq);
+  batch->pu_serial[static_cast<size_t>(pu)] = static_cast<uint32_t>(serial);
 
   // OOB record and host tags
   if (count != static_cast<int>(plan.lus.size())) {
@@ -776,10 +827,12 @@ void Env::OnCompletion() {
 }
 
 void Env::OnBlockOp() {
-  const uint64_t v = g_sample.blk_bits;
-  const int count = static_cast<int>(v & 0x3fff);
-  const uint64_t pbn = (v >> 14) & ((1ull << 30) - 1);
-  const int op = static_cast<int>((v >> 44) & 7);
+  const uint32_t* w = g_sample.blk_bits;
+  const int count = static_cast<int>(GetBits(w, blkbit::kCount, 14));
+  const uint64_t pbn = GetBits(w, blkbit::kPbn, 30);
+  const int op = static_cast<int>(GetBits(w, blkbit::kOp, 4));
+  const uint64_t serial = GetBits(w, blkbit::kSerial, 32);
+  if (serial != 0) Fail(Fmt("block-table op %d with serial %llu", op, static_cast<unsigned long long>(serial)));
   auto it = pbs_.find(pbn);
   if (it == pbs_.end()) {
     Fail(Fmt("block-table op %d for PB %llu, never granted", op, static_cast<unsigned long long>(pbn)));
@@ -867,6 +920,172 @@ void Env::OnUpdate() {
     batch_by_id_.clear();
     for (int s = 0; s < kNumStreams; ++s) {
       for (Batch& x : batches_[s]) batch_by_id_[x.id] = &x;
+    }
+  }
+}
+
+
+// ---------------------------------------------------------------------------
+// Scrub stream and checkpoint
+// ---------------------------------------------------------------------------
+
+// A scrub LU is pending from its transfer until the program holding it has
+// completed
+bool Env::ModelScrubPending() const {
+  if (!pending_[kScrub].empty()) return true;
+  for (const Batch& b : batches_[kScrub]) {
+    if (b.done < static_cast<int>(b.pus.size())) return true;
+  }
+  return false;
+}
+
+// PBs the scrub stream can still program: not full, and not bad once the
+// packer has taken the failure
+int Env::ModelScrubSpare() const {
+  int usable = 0;
+  for (uint64_t pbn : stream_pbs_[kScrub]) {
+    const PbModel& p = pbs_.at(pbn);
+    if (p.units < kUnitsPerPb && !(p.bad && p.taken)) ++usable;
+  }
+  return usable;
+}
+
+void Env::CheckScrub() {
+  const bool model = ModelScrubPending();
+  const bool pending = top_->scrub_pending_o;
+  if (pending) ++stats.pending_cycles;
+  if (model && !pending) Fail("scrub_pending_o low while a scrub LU waits for its program");
+  if (model) {
+    pending_low_since_ = cycle_ + 1;
+  } else if (pending && knobs.pending_lag >= 0 && cycle_ >= pending_low_since_ + static_cast<uint64_t>(knobs.pending_lag)) {
+    Fail(Fmt("scrub_pending_o high %llu cycles after the last scrub program completed",
+             static_cast<unsigned long long>(cycle_ - pending_low_since_)));
+  }
+
+  const int usable = ModelScrubSpare();
+  const bool room = top_->scrub_room_o;
+  if (room) ++stats.room_cycles;
+  if (room && usable < 2) Fail(Fmt("scrub_room_o high while the scrub stream holds %d usable PBs", usable));
+  if (knobs.room_exact && !room && usable >= 2) Fail("scrub_room_o low while the scrub stream holds a spare");
+}
+
+// While hold_i is high: at most the two programs already in the output and skid
+// registers leave after the cycle that raised it, and no new LB group is offered
+void Env::CheckHold(bool cmd, bool upd) {
+  if (hold_ && !prev_hold_) {
+    hold_since_ = cycle_;
+    cmds_in_hold_ = 0;
+    quiet_in_hold_ = false;
+    ++stats.holds;
+  }
+  if (hold_) ++stats.hold_cycles;
+  if (hold_ && cycle_ > hold_since_ && cmd && ++cmds_in_hold_ > 2) {
+    Fail(Fmt("program %d issued during a hold", cmds_in_hold_));
+  }
+  const bool upd_valid = top_->upd_lu_valid_o;
+  const bool offered = upd_valid && (!prev_upd_valid_ || prev_upd_taken_);
+  if (offered && group_stream_ < 0 && prev_hold_) Fail("a new LB group offered during a hold");
+  prev_upd_valid_ = upd_valid;
+  prev_upd_taken_ = upd;
+  if (!hold_ && prev_hold_) {
+    const uint64_t length = cycle_ - hold_since_;
+    if (length >= static_cast<uint64_t>(knobs.hold_live) && !quiet_in_hold_) {
+      Fail(Fmt("a hold of %llu cycles never reached the quiet point", static_cast<unsigned long long>(length)));
+    }
+  }
+}
+
+Start Env::ModelStart(int stream, std::vector<uint32_t>* also) const {
+  Start start;
+  for (const Batch& b : batches_[stream]) {
+    if (b.next_first == 0) continue;
+    const size_t i = b.out_pos;
+    const size_t pu = static_cast<size_t>(b.lu_pu[i]);
+    start.valid = true;
+    start.serial = b.pu_serial[pu];
+    start.seq = b.pu_seq[pu];
+    start.slot = b.lu_slot[i];
+    return start;
+  }
+
+  // No batch with a program out: the next unit, in the oldest PB still held. A
+  // failed PB may still take a program waiting in the stream, so its serial is
+  // accepted too.
+  start.seq = next_seq_;
+  for (uint64_t pbn : stream_pbs_[stream]) {
+    const PbModel& p = pbs_.at(pbn);
+    if (p.units >= kUnitsPerPb) continue;
+    if (p.bad) {
+      also->push_back(p.serial);
+      continue;
+    }
+    start.valid = true;
+    start.serial = p.serial;
+    break;
+  }
+  return start;
+}
+
+Start Env::SnapshotStart(int stream) const {
+  const uint32_t* w = &top_->snapshot_o[0];
+  const int base = snapbit::kStart + stream * snapbit::kStartW;
+  Start start;
+  start.valid = GetBits(w, base + snapbit::kValid, 1);
+  start.serial = static_cast<uint32_t>(GetBits(w, base + snapbit::kSerial, 32));
+  start.seq = static_cast<uint32_t>(GetBits(w, base + snapbit::kSeq, 32));
+  start.slot = static_cast<int>(GetBits(w, base + snapbit::kSlot, 3));
+  return start;
+}
+
+uint32_t Env::SnapshotSeqNext() const {
+  return static_cast<uint32_t>(GetBits(&top_->snapshot_o[0], snapbit::kSeqNext, 32));
+}
+
+// At the quiet point nothing is out at the flash, no group is under way, no
+// block-table operation waits or is due, and the snapshot matches the model
+void Env::CheckQuiet() {
+  const bool quiet = top_->quiet_o;
+  const bool rise = quiet && !was_quiet_;
+  was_quiet_ = quiet;
+  if (!quiet) return;
+  ++stats.quiet_cycles;
+  if (rise) ++stats.quiet_points;
+  if (prev_hold_) quiet_in_hold_ = true;
+
+  if (!prev_hold_) Fail("quiet_o high without hold_i in the cycle before");
+  if (!flash_.empty()) Fail(Fmt("quiet_o high with %zu programs at the flash", flash_.size()));
+  if (top_->flash_cmd_valid_o) Fail("quiet_o high with a program offered");
+  if (group_stream_ >= 0 || top_->upd_lu_valid_o) Fail("quiet_o high with an LB group under way");
+  if (top_->blk_op_valid_o) Fail("quiet_o high with a block-table operation offered");
+  for (int s = 0; s < kNumStreams; ++s) {
+    if (!expect_ops_[s].empty()) Fail(Fmt("quiet_o high with stream %d owing block-table operations", s));
+  }
+  for (const auto& [pbn, p] : pbs_) {
+    if (p.units == kUnitsPerPb && p.in_flight == 0 && !p.closed) {
+      Fail(Fmt("quiet_o high while full PB %llu waits for its BlkClose", static_cast<unsigned long long>(pbn)));
+    }
+  }
+
+  const uint32_t seq_next = SnapshotSeqNext();
+  if (seq_next != next_seq_) Fail(Fmt("snapshot seq_next %u, expected %u", seq_next, next_seq_));
+  for (int s = 0; s < kNumStreams; ++s) {
+    std::vector<uint32_t> also;
+    const Start want = ModelStart(s, &also);
+    const Start got = SnapshotStart(s);
+    bool ok = got.valid == want.valid;
+    if (ok && want.valid) ok = got.serial == want.serial && got.seq == want.seq && got.slot == want.slot;
+    if (!ok && got.valid && got.seq == next_seq_ && got.slot == 0 &&
+        std::find(also.begin(), also.end(), got.serial) != also.end()) {
+      ok = true;
+    }
+    if (!ok) {
+      Fail(Fmt("snapshot start[%d] valid %d serial %u seq %u slot %d, expected valid %d serial %u seq %u slot %d", s,
+               got.valid, got.serial, got.seq, got.slot, want.valid, want.serial, want.seq, want.slot));
+    }
+    if (rise) {
+      bool bank = false;
+      for (const Batch& b : batches_[s]) bank = bank || b.next_first > 0;
+      ++(bank ? stats.snapshot_banks : stats.snapshot_fallbacks);
     }
   }
 }

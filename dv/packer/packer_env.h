@@ -38,6 +38,16 @@ struct Knobs {
   int timeout = 0;
   double flush_rate = 0.0;
   double close_rate = 0.0;
+  // Checkpoint holds of hold_min to hold_max cycles, started at hold_rate per
+  // cycle; a hold of hold_live or more cycles must reach the quiet point
+  double hold_rate = 0.0;
+  int hold_min = 50;
+  int hold_max = 2000;
+  int hold_live = 1000;
+  double arm_rate = 0.0;       // chance per cycle to flip scrub_arm_i
+  int pending_lag = -1;        // cycles scrub_pending_o may trail the model, -1 unchecked
+  bool room_exact = false;     // scrub_room_o must equal the model, not only imply it
+  bool fail_pu0_once = false;  // the first completion of PU 0 of every batch fails
 };
 
 struct Program {
@@ -59,6 +69,8 @@ struct Batch {
   std::vector<bool> last;
   std::vector<int> pu_state;  // 0 not issued, 1 in flight, 2 done, 3 failed
   std::vector<uint64_t> pu_pua;
+  std::vector<uint32_t> pu_seq;     // sequence number of the PU's last program
+  std::vector<uint32_t> pu_serial;  // serial of the PB of that program
   int next_first = 0;
   int done = 0;
   size_t out_pos = 0;
@@ -97,6 +109,23 @@ struct Stats {
   uint64_t first_program_edge = 0;
   uint64_t last_completion_edge = 0;
   uint64_t first_beat_edge = 0;
+  uint64_t hold_cycles = 0;
+  uint64_t holds = 0;
+  uint64_t quiet_cycles = 0;
+  uint64_t quiet_points = 0;
+  uint64_t snapshot_banks = 0;      // stream starts checked against a batch
+  uint64_t snapshot_fallbacks = 0;  // stream starts checked against held PBs
+  uint64_t pb_requests[kNumStreams] = {0, 0, 0};
+  uint64_t room_cycles = 0;
+  uint64_t pending_cycles = 0;
+};
+
+// One stream's start in the snapshot
+struct Start {
+  bool valid = false;
+  uint32_t serial = 0;
+  uint32_t seq = 0;
+  int slot = 0;
 };
 
 class Env {
@@ -123,6 +152,26 @@ class Env {
   uint64_t open_batches(int stream) const;
   void set_traffic(bool on) { traffic_ = on; }
   void Pulse(bool flush, bool close);
+  void set_arm(bool on) { arm_ = on; }
+  // A directed hold stays until released; Drain releases it
+  void set_hold(bool on) {
+    hold_directed_ = on;
+    hold_ = on;
+  }
+  void LoadSeq(uint32_t seq) { seq_load_ = seq, seq_load_valid_ = true; }
+  bool quiet() const { return top_->quiet_o; }
+  bool room() const { return top_->scrub_room_o; }
+  bool scrub_pending() const { return top_->scrub_pending_o; }
+  bool ModelScrubPending() const;
+  int ModelScrubSpare() const;
+  Start SnapshotStart(int stream) const;
+  uint32_t SnapshotSeqNext() const;
+  uint32_t next_seq() const { return next_seq_; }
+  // Position of the first LU not yet sent in the stream's oldest batch, -1 for none
+  int out_pos(int stream) const {
+    return batches_[stream].empty() ? -1 : static_cast<int>(batches_[stream].front().out_pos);
+  }
+  uint64_t held_pbs(int stream) const { return stream_pbs_[stream].size(); }
   // Offers one LU of a stream with a given LPN and size on the next cycles
   void Offer(int stream, uint64_t lpn, int size, bool lb_last = false);
   uint64_t last_close_edge(int stream) const { return last_close_edge_[stream]; }
@@ -153,6 +202,12 @@ class Env {
   bool flush_ = false;
   bool close_ = false;
   int flush_hold_ = 0;
+  bool arm_ = false;
+  bool hold_ = false;
+  bool hold_directed_ = false;
+  int hold_left_ = 0;
+  bool seq_load_valid_ = false;
+  uint32_t seq_load_ = 0;
 
   // Flash, block table and update engine
   std::map<int, Program> flash_;  // by local tag
@@ -196,6 +251,17 @@ class Env {
   uint64_t last_close_edge_[kNumStreams] = {0, 0, 0};
   int last_close_size_[kNumStreams] = {0, 0, 0};
 
+  // Checkpoint state seen by the checkers
+  bool prev_hold_ = false;
+  uint64_t hold_since_ = 0;
+  int cmds_in_hold_ = 0;
+  bool quiet_in_hold_ = false;
+  bool was_quiet_ = false;
+  bool prev_upd_valid_ = false;
+  bool prev_upd_taken_ = false;
+  uint64_t pending_low_since_ = 0;
+  std::set<int> failed_pu0_;  // batches whose PU 0 has failed once
+
   uint32_t Timestamp() const { return static_cast<uint32_t>((cycle_ / 4) & 0xfffffff); }
   bool Chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
   int Range(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
@@ -208,6 +274,10 @@ class Env {
   void Observe();
   void CheckResetOutputs();
   void ClearModel();
+  void CheckScrub();
+  void CheckHold(bool cmd, bool upd);
+  void CheckQuiet();
+  Start ModelStart(int stream, std::vector<uint32_t>* also) const;
 
   void OnClose(int stream);
   void OnAccept(int stream);

@@ -403,6 +403,326 @@ bool PowerLow(const Args& a) {
   return Finish(env);
 }
 
+// Runs until quiet_o rises or the bound passes; returns the cycles waited or -1
+int64_t WaitQuiet(Env& env, uint64_t bound) {
+  const uint64_t start = env.cycle();
+  while (!env.quiet() && env.cycle() < start + bound && !env.fatal()) env.Tick();
+  return env.quiet() ? static_cast<int64_t>(env.cycle() - start) : -1;
+}
+
+void PrintStart(Env& env) {
+  for (int s = 0; s < kNumStreams; ++s) {
+    const packer::Start st = env.SnapshotStart(s);
+    printf("  start[%d]: valid %d serial %u seq %u slot %d\n", s, st.valid, st.serial, st.seq, st.slot);
+  }
+  printf("  seq_next %u\n", env.SnapshotSeqNext());
+}
+
+bool CheckpointSummary(Env& env) {
+  const bool ok = Finish(env);
+  const auto& s = env.stats;
+  printf("%llu holds over %llu cycles, %llu quiet points, %llu quiet cycles, snapshot starts checked: %llu "
+         "against a batch, %llu against held PBs\n",
+         static_cast<unsigned long long>(s.holds), static_cast<unsigned long long>(s.hold_cycles),
+         static_cast<unsigned long long>(s.quiet_points), static_cast<unsigned long long>(s.quiet_cycles),
+         static_cast<unsigned long long>(s.snapshot_banks), static_cast<unsigned long long>(s.snapshot_fallbacks));
+  return ok;
+}
+
+// The arm gets the scrub stream its open PB and spare with no LU; an LB then
+// keeps scrub_pending_o high until close_i closes its batch and the programs
+// complete
+bool ScrubArm(const Args& a) {
+  Knobs k = Quick();
+  k.room_exact = true;
+  k.pending_lag = 2;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.set_traffic(false);
+  env.Run(50);
+  if (env.stats.pb_requests[kScrub] != 0) env.Fail("scrub PB requested with no LU and no arm");
+
+  env.set_arm(true);
+  const uint64_t armed = env.cycle();
+  while (!env.room() && env.cycle() < armed + 100 && !env.fatal()) env.Tick();
+  printf("spare held %llu cycles after the arm\n", static_cast<unsigned long long>(env.cycle() - armed));
+  if (!env.room()) env.Fail("no scrub spare 100 cycles after the arm");
+  env.Run(50);
+  if (env.stats.pb_requests[kScrub] != 2 || env.held_pbs(kScrub) != 2) {
+    env.Fail("the arm did not get exactly an open PB and a spare");
+  }
+  env.set_arm(false);
+  env.Run(50);
+  if (!env.room()) env.Fail("scrub spare lost when the arm fell");
+
+  // One LB of 20 LUs with no timeout: the batch stays open until close_i
+  for (int i = 0; i < 20; ++i) env.Offer(kScrub, (9100ull << 10) | static_cast<uint64_t>(i), 700, i == 19);
+  env.Run(600);
+  if (!env.scrub_pending()) env.Fail("scrub_pending_o low with an open scrub batch");
+  if (env.open_batches(kScrub) != 0) env.Fail("the scrub batch closed with no reason");
+  const uint64_t closed = env.cycle();
+  env.Pulse(false, true);
+  while (env.scrub_pending() && env.cycle() < closed + 300 && !env.fatal()) env.Tick();
+  printf("scrub_pending_o fell %llu cycles after close_i\n", static_cast<unsigned long long>(env.cycle() - closed));
+  if (env.scrub_pending()) env.Fail("scrub_pending_o still high 300 cycles after close_i");
+  if (env.stats.pb_requests[kScrub] != 2) env.Fail("the LB asked for another PB");
+  return Finish(env);
+}
+
+// Whole-PU scrub LUs with the arm on fill PBs; the spare is asked for again
+// after every switch
+bool ScrubRoom(const Args& a) {
+  Knobs k = Quick();
+  k.lu_rate[kScrub] = 1.0;
+  k.size_full = 1.0;
+  k.size_tiny = 0.0;
+  k.scrub_run_max = 40;
+  k.timeout = 50;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.set_arm(true);
+  uint64_t low_after_high = 0;
+  bool seen_high = false;
+  while (env.stats.accepted[kScrub] < 2300 && env.cycle() < 100000 && !env.fatal()) {
+    env.Tick();
+    seen_high = seen_high || env.room();
+    if (seen_high && !env.room()) ++low_after_high;
+  }
+  printf("%llu scrub PB requests, room high on %llu cycles, low on %llu after the first spare\n",
+         static_cast<unsigned long long>(env.stats.pb_requests[kScrub]),
+         static_cast<unsigned long long>(env.stats.room_cycles), static_cast<unsigned long long>(low_after_high));
+  if (env.stats.pb_requests[kScrub] < 4) env.Fail("the scrub stream did not move through its PBs");
+  if (low_after_high == 0) env.Fail("scrub_room_o never fell at a PB switch");
+  return Finish(env);
+}
+
+// Random traffic on all streams with failures and random checkpoint holds
+bool HoldRandom(const Args& a) {
+  Knobs k = Noisy();
+  k.lu_rate[kHost] = 0.4;
+  k.lu_rate[kGc] = 0.2;
+  k.lu_rate[kScrub] = 0.2;
+  k.fail_rate = 0.02;
+  k.flush_rate = 0.004;
+  k.close_rate = 0.0005;
+  k.hold_rate = 0.002;
+  k.arm_rate = 0.001;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.Run(40000);
+  if (env.stats.quiet_points < 5) env.Fail("fewer than five quiet points");
+  return CheckpointSummary(env);
+}
+
+// Many short holds, most of them ending before the quiet point, so that holds
+// begin and end at every stage of a batch
+bool HoldShort(const Args& a) {
+  Knobs k = Noisy();
+  k.lu_rate[kHost] = 0.3;
+  k.lu_rate[kGc] = 0.15;
+  k.lu_rate[kScrub] = 0.15;
+  k.fail_rate = 0.03;
+  k.cpl_delay_max = 60;
+  k.hold_rate = 0.01;
+  k.hold_min = 2;
+  k.hold_max = 300;
+  k.hold_live = 1000000;
+  k.arm_rate = 0.002;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.Run(40000);
+  if (env.stats.quiet_points < 20) env.Fail("fewer than 20 quiet points");
+  return CheckpointSummary(env);
+}
+
+// The host PB is one unit short of full when a batch closes during a hold: its
+// first program takes the last unit, waits in the stream, and the snapshot
+// must name the old PB, not the one now open
+bool SnapshotSwitch(const Args& a) {
+  Knobs k = Quick();
+  k.cpl_delay_min = 20;
+  k.cpl_delay_max = 30;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.set_traffic(false);
+  for (int batch = 0; batch < 16; ++batch) {
+    for (int i = 0; i < (batch < 15 ? 64 : 63); ++i) {
+      env.Offer(kHost, ((1100ull + static_cast<uint64_t>(batch)) << 10) | static_cast<uint64_t>(i), 4096);
+    }
+  }
+  while (env.stats.accepted[kHost] < 1023 && env.cycle() < 100000 && !env.fatal()) env.Tick();
+  env.Run(20);
+  env.Pulse(false, true);
+  while (env.stats.beats < 1023 && env.cycle() < 100000 && !env.fatal()) env.Tick();
+  env.Run(20);
+  if (env.stats.programs != 1023) env.Fail("the host PB is not one unit short of full");
+
+  env.set_hold(true);
+  for (int i = 0; i < 8; ++i) env.Offer(kHost, (1120ull << 10) | static_cast<uint64_t>(i), 4096);
+  env.Run(20);
+  env.Pulse(false, true);
+  env.Run(40);
+  const int64_t waited = WaitQuiet(env, 500);
+  printf("quiet %lld cycles into the hold, %llu host PBs held\n", static_cast<long long>(waited),
+         static_cast<unsigned long long>(env.held_pbs(kHost)));
+  PrintStart(env);
+  if (waited < 0) env.Fail("no quiet point");
+  const packer::Start host = env.SnapshotStart(kHost);
+  if (!host.valid || host.seq != env.SnapshotSeqNext() || host.slot != 0) env.Fail("host start is not its next unit");
+  if (env.stats.programs != 1023) env.Fail("a program issued during the hold");
+  const uint64_t enabled = env.stats.clk_en_cycles;
+  env.Run(200);
+  printf("clock enable high on %llu of 200 cycles with programs waiting for the hold\n",
+         static_cast<unsigned long long>(env.stats.clk_en_cycles - enabled));
+  if (env.stats.clk_en_cycles != enabled) env.Fail("clock enable high while programs wait for the hold");
+  env.set_hold(false);
+  return CheckpointSummary(env);
+}
+
+// A host batch stalled at the reserve does not keep the quiet point away, and
+// GC programs in flight are waited for
+bool HoldStall(const Args& a) {
+  Knobs k = Noisy();
+  k.lu_rate[kHost] = 0.5;
+  k.lu_rate[kGc] = 0.3;
+  k.host_stall = true;
+  k.timeout = 100;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.Run(3000);
+  env.set_hold(true);
+  const int64_t waited = WaitQuiet(env, 2000);
+  printf("quiet %lld cycles after hold_i with %llu host LUs waiting\n", static_cast<long long>(waited),
+         static_cast<unsigned long long>(env.pending(kHost) + 64 * env.open_batches(kHost)));
+  if (waited < 0) env.Fail("no quiet point with the host stalled at the reserve");
+  if (env.open_batches(kHost) == 0) env.Fail("no host batch waited at the reserve");
+  if (env.SnapshotStart(kHost).valid) env.Fail("host start valid with no host PB");
+  PrintStart(env);
+  env.Run(300);
+  if (!env.quiet()) env.Fail("quiet_o fell during the hold");
+  env.set_hold(false);
+  env.knobs.host_stall = false;
+  env.Run(2000);
+  return CheckpointSummary(env);
+}
+
+// Hold in the middle of a batch's groups: the group under way finishes and the
+// snapshot names the first LU of the next group. Four LBs of 15 LUs, two to a
+// PU, so the second group begins in slot 1 of a PU shared with the first.
+bool SnapshotMid(const Args& a) {
+  Knobs k = Quick();
+  k.cpl_delay_min = 20;
+  k.cpl_delay_max = 30;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.set_traffic(false);
+  env.set_arm(true);
+  for (int lb = 0; lb < 4; ++lb) {
+    for (int i = 0; i < 15; ++i) {
+      env.Offer(kHost, ((1010ull + static_cast<uint64_t>(lb)) << 10) | static_cast<uint64_t>(i * 5), 2000);
+    }
+  }
+  env.Run(80);
+  env.Pulse(false, true);
+  while (env.stats.beats == 0 && env.cycle() < 2000 && !env.fatal()) env.Tick();
+  env.set_hold(true);
+  const int64_t waited = WaitQuiet(env, 500);
+  printf("quiet %lld cycles after hold_i, %d LUs of the batch sent\n", static_cast<long long>(waited),
+         env.out_pos(kHost));
+  PrintStart(env);
+  if (waited < 0) env.Fail("no quiet point");
+  if (env.out_pos(kHost) != 15) env.Fail("the hold did not stop the batch after its first group");
+  const packer::Start host = env.SnapshotStart(kHost);
+  if (!host.valid || host.seq >= env.SnapshotSeqNext() || host.slot != 1) {
+    env.Fail("host start is not slot 1 of a programmed unit");
+  }
+  if (env.SnapshotStart(kGc).valid) env.Fail("GC start valid with no GC PB");
+  const packer::Start scrub = env.SnapshotStart(kScrub);
+  if (!scrub.valid || scrub.seq != env.SnapshotSeqNext() || scrub.slot != 0) env.Fail("scrub start is not its next unit");
+  const uint64_t beats = env.stats.beats;
+  const uint64_t enabled = env.stats.clk_en_cycles;
+  env.Run(200);
+  if (env.stats.beats != beats) env.Fail("groups sent during the hold");
+  printf("clock enable high on %llu of 200 cycles at the quiet point\n",
+         static_cast<unsigned long long>(env.stats.clk_en_cycles - enabled));
+  if (env.stats.clk_en_cycles != enabled) env.Fail("clock enable high while the batch waits for the hold");
+  env.set_hold(false);
+  return CheckpointSummary(env);
+}
+
+// PU 0 of every batch fails once. The first hold comes after the retry went
+// out, the second before it can
+bool SnapshotRetry(const Args& a) {
+  Knobs k = Quick();
+  k.fail_pu0_once = true;
+  k.cpl_delay_min = 20;
+  k.cpl_delay_max = 30;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.set_traffic(false);
+  for (int i = 0; i < 10; ++i) env.Offer(kHost, (1020ull << 10) | static_cast<uint64_t>(i * 3), 2000);
+  env.Run(20);
+  env.Pulse(false, true);
+  while (env.stats.retries == 0 && env.cycle() < 2000 && !env.fatal()) env.Tick();
+  env.set_hold(true);
+  int64_t waited = WaitQuiet(env, 500);
+  printf("retry issued: quiet %lld cycles after hold_i\n", static_cast<long long>(waited));
+  PrintStart(env);
+  if (waited < 0) env.Fail("no quiet point after the retry");
+  if (env.SnapshotStart(kHost).seq == 0) env.Fail("host start names the failed program, not its retry");
+  env.set_hold(false);
+  env.Run(400);
+
+  const uint64_t before = env.stats.programs;
+  for (int i = 0; i < 10; ++i) env.Offer(kHost, (1021ull << 10) | static_cast<uint64_t>(i * 3), 2000);
+  env.Run(20);
+  env.Pulse(false, true);
+  while (env.stats.programs == before && env.cycle() < 4000 && !env.fatal()) env.Tick();
+  const uint32_t first = env.next_seq() - 1;
+  env.set_hold(true);
+  waited = WaitQuiet(env, 500);
+  printf("retry held back: quiet %lld cycles after hold_i\n", static_cast<long long>(waited));
+  PrintStart(env);
+  if (waited < 0) env.Fail("no quiet point with a retry held back");
+  if (env.SnapshotStart(kHost).seq != first) env.Fail("host start does not name the failed program");
+  env.set_hold(false);
+  return CheckpointSummary(env);
+}
+
+// Recovery loads the sequence counter while the packer is idle; programs go on
+// from the loaded value, through the wrap
+bool SeqLoad(const Args& a) {
+  Knobs k = Quick();
+  k.lu_rate[kHost] = 0.5;
+  k.lu_rate[kGc] = 0.2;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.set_traffic(false);
+  env.Run(5);
+  const uint32_t loaded = 0xfffffff0u;
+  env.LoadSeq(loaded);
+  env.Tick();
+  env.set_hold(true);
+  const int64_t waited = WaitQuiet(env, 50);
+  printf("idle: quiet_o %lld cycles after hold_i\n", static_cast<long long>(waited));
+  if (waited != 5) env.Fail("quiet_o not five cycles after hold_i on an idle packer");
+  PrintStart(env);
+  if (env.SnapshotSeqNext() != loaded) env.Fail("seq_next is not the loaded value");
+  for (int s = 0; s < kNumStreams; ++s) {
+    if (env.SnapshotStart(s).valid) env.Fail("a stream start valid with no PB");
+  }
+  env.set_hold(false);
+  env.set_traffic(true);
+  env.Run(3000);
+  env.set_hold(true);
+  if (WaitQuiet(env, 500) < 0) env.Fail("no quiet point in traffic");
+  PrintStart(env);
+  printf("%llu programs after the load\n", static_cast<unsigned long long>(env.stats.programs));
+  if (env.stats.programs < 32) env.Fail("too few programs to pass the wrap");
+  env.set_hold(false);
+  return CheckpointSummary(env);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -417,7 +737,10 @@ int main(int argc, char** argv) {
       {"sizes_full", SizesFull},  {"sizes_tiny", SizesTiny},     {"sizes_exact", SizesExact},   {"sizes_count", SizesCount},     {"close_full", CloseFull},
       {"close_flush", CloseFlush}, {"close_timeout", CloseTimeout}, {"close_checkpoint", CloseCheckpoint},
       {"scrub_lb", ScrubLb},      {"latency", Latency},      {"program_fail", ProgramFail}, {"reserve_stall", ReserveStall},
-      {"reset", ResetTraffic},    {"perf", Perf},                {"perf_fast", PerfFast},                {"power_low", PowerLow}};
+      {"reset", ResetTraffic},    {"perf", Perf},                {"perf_fast", PerfFast},                {"power_low", PowerLow},
+      {"scrub_arm", ScrubArm},    {"scrub_room", ScrubRoom},     {"hold_random", HoldRandom},  {"hold_stall", HoldStall},
+      {"snapshot_mid", SnapshotMid}, {"snapshot_retry", SnapshotRetry}, {"seq_load", SeqLoad},
+      {"hold_short", HoldShort},  {"snapshot_switch", SnapshotSwitch}};
   auto it = tests.find(test);
   if (it == tests.end()) {
     printf("FAIL unknown test '%s'\n", test.c_str());

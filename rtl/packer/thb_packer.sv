@@ -6,7 +6,8 @@
 // The streams share the command port (which stamps the global sequence number
 // and timestamp), the block-table operation port and the update port, where an
 // LB group is never split. Batch timers and close requests run on the free
-// clock so that the gated engine can sleep while a batch waits.
+// clock so that the gated engine can sleep while a batch waits. The checkpoint's
+// hold stops the command port and new groups until the snapshot is taken.
 module thb_packer
   import thb_pkg::*;
   import thb_packer_pkg::*;
@@ -30,6 +31,16 @@ module thb_packer
     output logic          scrub_lu_ready_o,
     input  thb_reloc_lu_t scrub_lu_i,
     input  logic          close_i,
+    input  logic          scrub_arm_i,
+    output logic          scrub_room_o,
+    output logic          scrub_pending_o,
+
+    // Checkpoint and recovery
+    input  logic                        hold_i,
+    output logic                        quiet_o,
+    output thb_wr_snapshot_t            snapshot_o,
+    input  logic                        seq_load_valid_i,
+    input  logic             [SeqW-1:0] seq_load_i,
 
     // Block table
     output logic          [NumStreams-1:0] pb_req_valid_o,
@@ -63,80 +74,99 @@ module thb_packer
   localparam int unsigned StreamW = $clog2(NumStreams);
   localparam int unsigned StreamSlots = 2 ** StreamW;
 
-  logic                               gclk;
-  logic                               cmd_clk;
-  logic                               cmd_skid_clk;
-  logic                               clk_en;
-  logic                               out_of_reset_q;
+  logic                                gclk;
+  logic                                cmd_clk;
+  logic                                cmd_skid_clk;
+  logic                                clk_en;
+  logic                                out_of_reset_q;
 
   // Streams
-  logic             [ NumStreams-1:0] lu_valid;
-  logic             [ NumStreams-1:0] lu_ready;
-  logic             [ NumStreams-1:0] close_req;
-  logic             [ NumStreams-1:0] stream_close;
-  logic             [ NumStreams-1:0] stream_insert;
-  logic             [ NumStreams-1:0] stream_nonempty;
-  logic             [ NumStreams-1:0] stream_pending;
-  logic             [ NumStreams-1:0] blk_valid;
-  logic             [ NumStreams-1:0] blk_ready;
-  thb_blk_op_t                        blk               [ NumStreams];
-  logic             [ NumStreams-1:0] cmd_valid;
-  logic             [ NumStreams-1:0] cmd_ready;
-  thb_packer_prog_t                   cmd               [ NumStreams];
-  logic             [ NumStreams-1:0] cpl_valid;
-  logic             [ NumStreams-1:0] cpl_ready;
-  logic             [ NumStreams-1:0] stream_fail;
-  logic             [ NumStreams-1:0] upd_valid;
-  logic             [ NumStreams-1:0] upd_ready;
-  thb_upd_lu_t                        upd               [ NumStreams];
-  logic             [ NumStreams-1:0] stream_idle;
-  logic             [ NumStreams-1:0] stream_busy;
+  logic              [ NumStreams-1:0] lu_valid;
+  logic              [ NumStreams-1:0] lu_ready;
+  logic              [ NumStreams-1:0] close_req;
+  logic              [ NumStreams-1:0] stream_close;
+  logic              [ NumStreams-1:0] stream_insert;
+  logic              [ NumStreams-1:0] stream_nonempty;
+  logic              [ NumStreams-1:0] stream_pending;
+  logic              [ NumStreams-1:0] blk_valid;
+  logic              [ NumStreams-1:0] blk_ready;
+  thb_blk_op_t                         blk               [ NumStreams];
+  logic              [ NumStreams-1:0] cmd_valid;
+  logic              [ NumStreams-1:0] cmd_ready;
+  thb_packer_prog_t                    cmd               [ NumStreams];
+  logic              [ NumStreams-1:0] cpl_valid;
+  logic              [ NumStreams-1:0] cpl_ready;
+  logic              [ NumStreams-1:0] stream_fail;
+  logic              [ NumStreams-1:0] upd_valid;
+  logic              [ NumStreams-1:0] upd_ready;
+  thb_upd_lu_t                         upd               [ NumStreams];
+  logic              [ NumStreams-1:0] stream_idle;
+  logic              [ NumStreams-1:0] stream_busy;
+  logic              [ NumStreams-1:0] stream_arm;
+  logic              [ NumStreams-1:0] stream_quiet;
+  thb_packer_view_t                    stream_view       [ NumStreams];
+
+  // Only the scrub stream's spare and pending state leave the packer
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              [ NumStreams-1:0] stream_room;
+  logic              [ NumStreams-1:0] stream_wait;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Scrub and checkpoint
+  logic                                arm_q;
+  logic                                scrub_pending_q;
+  logic                                stop;
+  logic                                park;
+  logic                                cmd_stop_q;
+  logic                                cpl_in;
+  logic              [ StampAddrW-1:0] stamp_addr;
+  thb_packer_stamp_t                   stamp_data;
 
   // The same, padded to the index range of a stream number
-  logic             [StreamSlots-1:0] blk_valid_at;
-  thb_blk_op_t                        blk_at            [StreamSlots];
-  thb_packer_prog_t                   cmd_at            [StreamSlots];
-  logic             [StreamSlots-1:0] upd_valid_at;
-  thb_upd_lu_t                        upd_at            [StreamSlots];
+  logic              [StreamSlots-1:0] blk_valid_at;
+  thb_blk_op_t                         blk_at            [StreamSlots];
+  thb_packer_prog_t                    cmd_at            [StreamSlots];
+  logic              [StreamSlots-1:0] upd_valid_at;
+  thb_upd_lu_t                         upd_at            [StreamSlots];
 
   // Completions
-  logic                               cpl_valid_q;
-  thb_packer_cpl_t                    cpl_q;
-  logic                               cpl_take;
-  logic             [    StreamW-1:0] cpl_stream;
+  logic                                cpl_valid_q;
+  thb_packer_cpl_t                     cpl_q;
+  logic                                cpl_take;
+  logic              [    StreamW-1:0] cpl_stream;
 
   // Shared output ports
-  logic             [ NumStreams-1:0] cmd_grant;
-  logic             [    StreamW-1:0] cmd_grant_idx;
-  logic                               cmd_load;
-  logic                               cmd_out_valid_q;
-  thb_flash_cmd_t                     cmd_out_q;
-  logic             [       SeqW-1:0] seq_q;
-  logic                               cmd_take;
-  logic                               cmd_out_en;
-  logic                               cmd_out_free;
-  logic                               cmd_skid_en;
-  logic                               cmd_skid_valid_q;
-  thb_flash_cmd_t                     cmd_skid_q;
-  thb_flash_cmd_t                     cmd_new;
-  logic             [    StreamW-1:0] blk_grant_idx;
-  logic             [    StreamW-1:0] blk_sel;
-  logic                               blk_take;
-  logic                               blk_hold_q;
-  logic             [    StreamW-1:0] blk_held_q;
-  logic             [    StreamW-1:0] upd_grant_idx;
-  logic                               upd_owner_valid_q;
-  logic             [    StreamW-1:0] upd_owner_q;
-  logic             [    StreamW-1:0] upd_sel;
-  logic                               upd_done;
+  logic              [ NumStreams-1:0] cmd_grant;
+  logic              [    StreamW-1:0] cmd_grant_idx;
+  logic                                cmd_load;
+  logic                                cmd_out_valid_q;
+  thb_flash_cmd_t                      cmd_out_q;
+  logic              [       SeqW-1:0] seq_q;
+  logic                                cmd_take;
+  logic                                cmd_out_en;
+  logic                                cmd_out_free;
+  logic                                cmd_skid_en;
+  logic                                cmd_skid_valid_q;
+  thb_flash_cmd_t                      cmd_skid_q;
+  thb_flash_cmd_t                      cmd_new;
+  logic              [    StreamW-1:0] blk_grant_idx;
+  logic              [    StreamW-1:0] blk_sel;
+  logic                                blk_take;
+  logic                                blk_hold_q;
+  logic              [    StreamW-1:0] blk_held_q;
+  logic              [    StreamW-1:0] upd_grant_idx;
+  logic                                upd_owner_valid_q;
+  logic              [    StreamW-1:0] upd_owner_q;
+  logic              [    StreamW-1:0] upd_sel;
+  logic                                upd_done;
 
   // Free-running part: reset release, flush, batch timers and close requests
-  logic                               flush_q;
-  logic                               unused_cfg;
-  logic                               bad_block_q;
-  logic             [     TimerW-1:0] timer_q           [ NumStreams];
-  logic             [ NumStreams-1:0] close_flag_q;
-  logic             [ NumStreams-1:0] timeout_hit;
+  logic                                flush_q;
+  logic                                unused_cfg;
+  logic                                bad_block_q;
+  logic              [     TimerW-1:0] timer_q           [ NumStreams];
+  logic              [ NumStreams-1:0] close_flag_q;
+  logic              [ NumStreams-1:0] timeout_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,7 +200,24 @@ module thb_packer
   end
 
   assign unused_cfg = ^cfg_i;
-  assign close_req = close_flag_q | {{(NumStreams - 1) {1'b0}}, flush_q};
+  assign close_req  = close_flag_q | {{(NumStreams - 1) {1'b0}}, flush_q};
+
+  // Scrub arm and pending, both registered. Pending is high from the cycle
+  // after a scrub LU is taken until the stream has taken the completion of the
+  // last program holding a scrub LU, and one cycle more.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arm_q           <= 1'b0;
+      scrub_pending_q <= 1'b0;
+    end else begin
+      arm_q           <= scrub_arm_i;
+      scrub_pending_q <= (scrub_lu_valid_i && scrub_lu_ready_o) || stream_wait[StreamScrub];
+    end
+  end
+
+  assign stream_arm = {arm_q, 2'b00};
+  assign scrub_room_o = stream_room[StreamScrub];
+  assign scrub_pending_o = scrub_pending_q;
 
   // Streams
   assign lu_valid = {scrub_lu_valid_i, gc_lu_valid_i, host_lu_valid_i} &
@@ -199,6 +246,13 @@ module thb_packer
       .insert_o      (stream_insert[StreamHost]),
       .nonempty_o    (stream_nonempty[StreamHost]),
       .pending_o     (stream_pending[StreamHost]),
+      .arm_i         (stream_arm[StreamHost]),
+      .room_o        (stream_room[StreamHost]),
+      .wait_o        (stream_wait[StreamHost]),
+      .stop_i        (stop),
+      .park_i        (park),
+      .quiet_o       (stream_quiet[StreamHost]),
+      .view_o        (stream_view[StreamHost]),
       .pb_req_valid_o(pb_req_valid_o[StreamHost]),
       .pb_req_ready_i(pb_req_ready_i[StreamHost]),
       .pb_gnt_valid_i(pb_gnt_valid_i[StreamHost]),
@@ -241,6 +295,13 @@ module thb_packer
       .insert_o      (stream_insert[StreamGc]),
       .nonempty_o    (stream_nonempty[StreamGc]),
       .pending_o     (stream_pending[StreamGc]),
+      .arm_i         (stream_arm[StreamGc]),
+      .room_o        (stream_room[StreamGc]),
+      .wait_o        (stream_wait[StreamGc]),
+      .stop_i        (stop),
+      .park_i        (park),
+      .quiet_o       (stream_quiet[StreamGc]),
+      .view_o        (stream_view[StreamGc]),
       .pb_req_valid_o(pb_req_valid_o[StreamGc]),
       .pb_req_ready_i(pb_req_ready_i[StreamGc]),
       .pb_gnt_valid_i(pb_gnt_valid_i[StreamGc]),
@@ -283,6 +344,13 @@ module thb_packer
       .insert_o      (stream_insert[StreamScrub]),
       .nonempty_o    (stream_nonempty[StreamScrub]),
       .pending_o     (stream_pending[StreamScrub]),
+      .arm_i         (stream_arm[StreamScrub]),
+      .room_o        (stream_room[StreamScrub]),
+      .wait_o        (stream_wait[StreamScrub]),
+      .stop_i        (stop),
+      .park_i        (park),
+      .quiet_o       (stream_quiet[StreamScrub]),
+      .view_o        (stream_view[StreamScrub]),
       .pb_req_valid_o(pb_req_valid_o[StreamScrub]),
       .pb_req_ready_i(pb_req_ready_i[StreamScrub]),
       .pb_gnt_valid_i(pb_gnt_valid_i[StreamScrub]),
@@ -373,7 +441,9 @@ module thb_packer
       .advance_i  (cmd_load)
   );
 
-  assign cmd_load = (cmd_valid != '0) && !cmd_skid_valid_q;
+  // cmd_stop_q is the skid register's valid or the checkpoint's hold, both known
+  // a cycle ahead, so the stop adds nothing to the ready paths into the streams
+  assign cmd_load = (cmd_valid != '0) && !cmd_stop_q;
   assign cmd_ready = cmd_grant & {NumStreams{cmd_load}};
   assign cmd_take = cmd_out_valid_q && flash_cmd_ready_i;
 
@@ -397,11 +467,15 @@ module thb_packer
     if (!rst_ni) begin
       cmd_out_valid_q  <= 1'b0;
       cmd_skid_valid_q <= 1'b0;
+      cmd_stop_q       <= 1'b0;
       seq_q            <= '0;
     end else begin
       cmd_out_valid_q  <= (cmd_out_valid_q && !cmd_take) || cmd_load || cmd_skid_valid_q;
       cmd_skid_valid_q <= cmd_skid_valid_q ? !cmd_take : cmd_skid_en;
-      if (cmd_load) begin
+      cmd_stop_q       <= (cmd_skid_valid_q ? !cmd_take : cmd_skid_en) || hold_i;
+      if (seq_load_valid_i) begin
+        seq_q <= seq_load_i;
+      end else if (cmd_load) begin
         seq_q <= seq_q + 1'b1;
       end
     end
@@ -435,7 +509,34 @@ module thb_packer
   end
 
   assign flash_cmd_valid_o = cmd_out_valid_q;
-  assign flash_cmd_o       = cmd_out_q;
+  assign flash_cmd_o = cmd_out_q;
+
+  // Quiet point and snapshot. Each program taken from a stream leaves its
+  // sequence number and serial behind, by bank and PU.
+  assign stamp_addr = {
+    cmd_at[cmd_grant_idx].tag[FlashLocalW-1-:GlobalBankW], cmd_at[cmd_grant_idx].pu
+  };
+  assign stamp_data = '{seq: seq_q, serial: cmd_at[cmd_grant_idx].oob.open_serial};
+  assign cpl_in = flash_cpl_valid_i && flash_cpl_ready_o;
+
+  thb_packer_snap u_snap (
+      .clk_i,
+      .rst_ni,
+      .hold_i,
+      .stop_o        (stop),
+      .quiet_o,
+      .snapshot_o,
+      .stamp_i       (cmd_load),
+      .stamp_addr_i  (stamp_addr),
+      .stamp_data_i  (stamp_data),
+      .issue_i       (cmd_take),
+      .complete_i    (cpl_in),
+      .seq_next_i    (seq_q),
+      .busy_i        (cmd_out_valid_q || cpl_valid_q || upd_owner_valid_q),
+      .grant_i       (pb_gnt_valid_i != '0),
+      .stream_quiet_i(stream_quiet),
+      .view_i        (stream_view)
+  );
 
   // Block-table operations on the free clock: the chosen FIFO head is held
   // until it is taken
@@ -485,13 +586,16 @@ module thb_packer
       .advance_i  (upd_done)
   );
 
+  // While the checkpoint holds, a group whose first beat has been offered goes
+  // on and no other group is offered
+  assign park           = stop && !upd_owner_valid_q;
   assign upd_sel        = upd_owner_valid_q ? upd_owner_q : upd_grant_idx;
-  assign upd_lu_valid_o = upd_valid_at[upd_sel];
+  assign upd_lu_valid_o = upd_valid_at[upd_sel] && !park;
   assign upd_lu_o       = upd_at[upd_sel];
   assign upd_done       = upd_lu_valid_o && upd_lu_ready_i && upd_lu_o.last;
 
   for (genvar s = 0; s < NumStreams; s++) begin : g_upd
-    assign upd_ready[s] = upd_lu_ready_i && (upd_sel == StreamW'(s));
+    assign upd_ready[s] = upd_lu_ready_i && !park && (upd_sel == StreamW'(s));
   end
 
   always_ff @(posedge gclk or negedge rst_ni) begin
@@ -551,6 +655,8 @@ module thb_packer
   end
   `THB_ASSERT(one_grant, $onehot0(pb_gnt_valid_i))
   `THB_ASSERT(skid_behind_output, cmd_skid_valid_q |-> cmd_out_valid_q)
+  `THB_ASSERT(stop_covers_skid, cmd_skid_valid_q |-> cmd_stop_q)
+  `THB_ASSERT(seq_load_idle, seq_load_valid_i |-> (cmd_valid == '0) && !cmd_out_valid_q)
   `THB_ASSERT(
       cpl_is_ours,
       flash_cpl_valid_i |-> flash_cpl_i.id[FlashCmdIdW-1-:FlashClientW] == FlashClientPacker)
@@ -559,6 +665,6 @@ module thb_packer
   `THB_ASSERT(enable_with_output, upd_lu_valid_o |-> clk_en)
   `THB_ASSERT_KNOWN(known_outputs, {flash_cmd_valid_o, blk_op_valid_o, upd_lu_valid_o,
                                     pb_req_valid_o, host_lu_ready_o, flash_cpl_ready_o, idle_o,
-                                    clk_en_o})
+                                    clk_en_o, scrub_room_o, scrub_pending_o, quiet_o})
 
 endmodule

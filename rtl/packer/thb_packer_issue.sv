@@ -51,10 +51,11 @@ module thb_packer_issue
     output logic [    BankW-1:0] pua_bank_o,
     output logic [BatchIdxW-1:0] pua_pu_o,
 
-    // Program out
+    // Program out; while stop_i is high the port takes nothing
     output logic             cmd_valid_o,
     input  logic             cmd_ready_i,
     output thb_packer_prog_t cmd_o,
+    input  logic             stop_i,
 
     // Completion in; the stream takes it when it can send the block op
     input  logic                            cpl_valid_i,
@@ -141,6 +142,7 @@ module thb_packer_issue
   logic                                          cmd_free;
   logic                                          cmd_clk;
   logic                                          pb_wait;
+  logic                                          cmd_wait;
 
   logic              [    TagIdxW-1:0]           cpl_idx;
   logic              [    TagIdxW-1:0]           load_idx;
@@ -347,6 +349,7 @@ module thb_packer_issue
       cmd_q.host_tag        <= acc_tags_d;
       cmd_q.pua             <= pb_pua_i;
       cmd_q.tag             <= BankTag | FlashLocalW'(load_idx);
+      cmd_q.pu              <= slot_pu_q;
     end
   end
 
@@ -404,9 +407,12 @@ module thb_packer_issue
   assign flight_pbn_o = tag_pbn_q;
 
   // Work this cycle, written without the command ready so that no input
-  // reaches the clock enable through it; a wait on the open PB is no work
+  // reaches the clock enable through it. A wait on the open PB is no work, and
+  // neither is a full command register while the port is stopped, since the
+  // port then cannot take it.
   assign pb_wait = slot_valid_q && slot_last_q && !pb_ok_i;
-  assign busy_o = (seq_valid_q || slot_valid_q) && !pb_wait;
+  assign cmd_wait = slot_valid_q && slot_last_q && cmd_valid_q && stop_i;
+  assign busy_o = (seq_valid_q || slot_valid_q) && !pb_wait && !cmd_wait;
 
 
   // Assertions
@@ -426,5 +432,6 @@ module thb_packer_issue
   `THB_ASSERT(pu_fill, load |-> (32'(slot_offset_q) + 32'(slot_size_q)) <= PuBytes)
   `THB_ASSERT(pu_count, seq_valid_q |-> seq_left_q != '0 && 32'(seq_left_q) <= MaxLusPerPu)
   `THB_ASSERT(pua_in_pb, load |-> pb_pua_i != PuaNull)
+  `THB_ASSERT_CLK(stopped_port, stop_i |-> !cmd_ready_i, clk_free_i, rst_ni)
 
 endmodule

@@ -3,7 +3,10 @@
 // Once every PU of the oldest closed batch has been programmed, its LUs are
 // read out in LPN order, one per cycle, with the PUA of their PU and their slot.
 // The last LU of each LB carries last. The pipeline reads the key and placement,
-// then the payload RAM and the PU table, into the output register.
+// then the payload RAM and the PU table, into the output register. While
+// stop_i is high no new LB group is read, and a group already begun finishes.
+// A group's first beat that the shared port may not start yet is parked in the
+// output register with the clock off.
 module thb_packer_out
   import thb_pkg::*;
   import thb_packer_pkg::*;
@@ -41,6 +44,14 @@ module thb_packer_out
     input  logic        upd_ready_i,
     output thb_upd_lu_t upd_o,
 
+    // Hold at the next group boundary, and the first LU not yet sent
+    input  logic                 stop_i,
+    input  logic                 park_i,
+    output logic                 beat_o,
+    output logic [    BankW-1:0] next_bank_o,
+    output logic [BatchIdxW-1:0] next_pu_o,
+    output logic [    SlotW-1:0] next_slot_o,
+
     output logic busy_o
 );
 
@@ -52,11 +63,17 @@ module thb_packer_out
   logic              [  BatchIdxW-1:0] pos;
   logic              [  BatchIdxW-1:0] next_pos;
   logic                                batch_end;
+  logic                                group_end;
+  logic                                group_open_q;
+  logic                                allowed;
 
   logic                                mid_valid_q;
   logic              [       LpnW-1:0] mid_lpn_q;
   logic              [      SlotW-1:0] mid_slot_q;
   logic                                mid_last_q;
+  logic                                mid_first_q;
+  logic              [      BankW-1:0] mid_bank_q;
+  logic              [  BatchIdxW-1:0] mid_pu_q;
   logic                                mid_move;
 
   logic                                out_valid_q;
@@ -64,6 +81,10 @@ module thb_packer_out
   logic                                out_free;
   thb_upd_lu_t                         out_d;
   thb_packer_reloc_t                   reloc;
+  logic                                out_first_q;
+  logic              [      BankW-1:0] out_bank_q;
+  logic              [  BatchIdxW-1:0] out_pu_q;
+  logic                                parked;
 
   // Bank of an array index; with one bank every index is 0
   function automatic logic [BankW-1:0] bank_at(logic [BankW-1:0] bank);
@@ -79,7 +100,9 @@ module thb_packer_out
   assign pos       = BatchIdxW'(pos_q);
   assign next_pos  = pos + 1'b1;
   assign batch_end = (pos_q + 1'b1 == count_i);
-  assign read      = ready_i && (pos_q < count_i) && (!mid_valid_q || out_free);
+  assign group_end = batch_end || (next_lbn != keys_i[bank_at(bank_i)][pos].lpn[LpnW-1:PosW]);
+  assign allowed   = group_open_q || !stop_i;
+  assign read      = ready_i && allowed && (pos_q < count_i) && (!mid_valid_q || out_free);
   assign re_o      = read;
   assign done_o    = read && batch_end;
 
@@ -102,6 +125,32 @@ module thb_packer_out
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_open_q <= 1'b0;
+    end else if (read) begin
+      group_open_q <= !group_end;
+    end
+  end
+
+  // First LU not yet sent: the output register, the placement stage, or the
+  // read position
+  always_comb begin
+    beat_o      = out_valid_q || mid_valid_q;
+    next_bank_o = bank_i;
+    next_pu_o   = place_i[bank_at(bank_i)][pos].pu;
+    next_slot_o = place_i[bank_at(bank_i)][pos].slot;
+    if (out_valid_q) begin
+      next_bank_o = out_bank_q;
+      next_pu_o   = out_pu_q;
+      next_slot_o = out_q.slot;
+    end else if (mid_valid_q) begin
+      next_bank_o = mid_bank_q;
+      next_pu_o   = mid_pu_q;
+      next_slot_o = mid_slot_q;
+    end
+  end
+
   // Placement stage; the LB ends where the next LU's LBN differs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -115,9 +164,12 @@ module thb_packer_out
 
   always_ff @(posedge clk_i) begin
     if (read) begin
-      mid_lpn_q  <= keys_i[bank_at(bank_i)][pos].lpn;
+      mid_lpn_q <= keys_i[bank_at(bank_i)][pos].lpn;
       mid_slot_q <= place_i[bank_at(bank_i)][pos].slot;
-      mid_last_q <= batch_end || (next_lbn != keys_i[bank_at(bank_i)][pos].lpn[LpnW-1:PosW]);
+      mid_last_q <= group_end;
+      mid_first_q <= !group_open_q;
+      mid_bank_q <= bank_i;
+      mid_pu_q <= place_i[bank_at(bank_i)][pos].pu;
     end
   end
 
@@ -154,19 +206,29 @@ module thb_packer_out
 
   always_ff @(posedge clk_i) begin
     if (mid_move) begin
-      out_q <= out_d;
+      out_q       <= out_d;
+      out_first_q <= mid_first_q;
+      out_bank_q  <= mid_bank_q;
+      out_pu_q    <= mid_pu_q;
     end
   end
 
   assign upd_valid_o = out_valid_q;
-  assign upd_o       = out_q;
-  assign busy_o      = ready_i || mid_valid_q || out_valid_q;
+  assign upd_o = out_q;
+
+  // A parked first beat cannot move, and nothing behind it can either once the
+  // placement stage is full
+  assign parked = park_i && out_valid_q && out_first_q;
+  assign busy_o      = parked ? (ready_i && allowed && !mid_valid_q) :
+                                ((ready_i && allowed) || mid_valid_q || out_valid_q);
 
 
   // Assertions
   `THB_ASSERT_HANDSHAKE(upd_handshake, upd_valid_o, upd_ready_i, upd_o)
   `THB_ASSERT(pos_bound, pos_q <= BatchCountW'(BatchLus))
   `THB_ASSERT(ready_in_batch, ready_i |-> pos_q < count_i)
+  `THB_ASSERT(group_open_in_batch, group_open_q |-> ready_i)
+  `THB_ASSERT(parked_still, parked |-> !upd_ready_i)
   `THB_ASSERT(ordered, read && mid_valid_q && (pos_q != '0) |-> mid_lpn_q <= keys_i[bank_at(bank_i
                        )][pos].lpn)
 

@@ -44,6 +44,11 @@ module thb_packer_pb
     input  logic            close_take_i,
     output logic [PbnW-1:0] close_pbn_o,
 
+    // Open PB held, spare held, and a BlkClose due or about to be
+    output logic held_o,
+    output logic spare_o,
+    output logic close_due_o,
+
     output logic empty_o
 );
 
@@ -243,7 +248,12 @@ module thb_packer_pb
     end
   end
 
-  assign empty_o = (retire_level_q == '0) && !req_valid_q;
+  assign empty_o     = (retire_level_q == '0) && !req_valid_q;
+
+  // The drained flag lags by a cycle, so a due close is seen from the live match
+  assign held_o      = cur_valid_q;
+  assign spare_o     = next_valid_q;
+  assign close_due_o = (retire_level_q != '0) && (head_match == '0);
 
   // Assertions
   `THB_ASSERT_HANDSHAKE(req_handshake, req_valid_o, req_ready_i, 1'b1)
@@ -251,5 +261,6 @@ module thb_packer_pb
   `THB_ASSERT(take_needs_pb, take_i |-> ok_o)
   `THB_ASSERT(retire_level, retire_level_q <= RetireW'(RetireDepth))
   `THB_ASSERT(no_pb_overflow, gnt_valid_i |-> !(cur_valid_q && next_valid_q && !retire))
+  `THB_ASSERT(spare_behind_open, next_valid_q |-> cur_valid_q)
 
 endmodule

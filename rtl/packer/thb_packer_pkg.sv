@@ -55,7 +55,29 @@ package thb_packer_pkg;
     logic [MaxLusPerPu-1:0][TagW-1:0] host_tag;
     logic [PuaW-1:0]                  pua;
     logic [FlashLocalW-1:0]           tag;
+    logic [BatchIdxW-1:0]             pu;
   } thb_packer_prog_t;
+
+  // Sequence number and serial of a PU's last program, kept per PU for the
+  // snapshot and addressed by {bank, PU}
+  localparam int unsigned StampAddrW = GlobalBankW + BatchIdxW;
+
+  typedef struct packed {
+    logic [SeqW-1:0]    seq;
+    logic [SerialW-1:0] serial;
+  } thb_packer_stamp_t;
+
+  // What a stream offers the snapshot: its oldest batch with a program
+  // issued and the first LU of it not yet sent, or else the lowest serial of
+  // the PBs it holds
+  typedef struct packed {
+    logic                   issued;
+    logic [GlobalBankW-1:0] bank;
+    logic [BatchIdxW-1:0]   pu;
+    logic [SlotW-1:0]       slot;
+    logic                   held;
+    logic [SerialW-1:0]     serial;
+  } thb_packer_view_t;
 
   // Payload of a GC or scrub LU
   typedef struct packed {

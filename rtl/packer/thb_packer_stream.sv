@@ -5,7 +5,8 @@
 // packing rule assigns every LU its PU, slot and offset, the PUs are programmed
 // through the stream's open PB, and once all of them completed the batch is
 // sent out in LB groups and the bank is free again. Completions turn into block
-// table operations on the way.
+// table operations on the way. A stop from the checkpoint holds the command
+// port and the next LB group, and everything else goes on.
 module thb_packer_stream
   import thb_pkg::*;
   import thb_packer_pkg::*;
@@ -38,6 +39,20 @@ module thb_packer_stream
     output logic insert_o,
     output logic nonempty_o,
     output logic pending_o,
+
+    // Hold a PB and a spare even with no LU; an LU whose program has not
+    // completed is held
+    input  logic arm_i,
+    output logic room_o,
+    output logic wait_o,
+
+    // Checkpoint: stop_i holds programs and new groups, park_i says that the
+    // update port takes no first beat, and quiet_o that no block-table
+    // operation is waiting or due
+    input  logic             stop_i,
+    input  logic             park_i,
+    output logic             quiet_o,
+    output thb_packer_view_t view_o,
 
     // Block table
     output logic          pb_req_valid_o,
@@ -196,6 +211,16 @@ module thb_packer_stream
   logic                                issue_busy;
   logic                                out_busy;
   logic                                work;
+  logic                                pb_held;
+  logic                                close_due;
+  logic                                out_beat;
+  logic              [      BankW-1:0] send_bank;
+  logic              [  BatchIdxW-1:0] send_pu;
+  logic              [      SlotW-1:0] send_slot;
+  logic              [      Banks-1:0] stamped_q;
+  logic              [      Banks-1:0] bank_wait;
+  logic                                cmd_take;
+  logic              [      BankW-1:0] cmd_bank;
 
   // Block operations
   logic                                blk_push;
@@ -560,6 +585,7 @@ module thb_packer_stream
       .cmd_valid_o,
       .cmd_ready_i,
       .cmd_o,
+      .stop_i,
       .cpl_valid_i,
       .cpl_i,
       .cpl_take_i   (cpl_take),
@@ -572,7 +598,7 @@ module thb_packer_stream
   );
 
   // Open PB
-  assign work = nonempty_o || (bank_busy_q != '0);
+  assign work = nonempty_o || (bank_busy_q != '0) || arm_i;
 
   thb_packer_pb #(
       .Tags(Tags)
@@ -596,6 +622,9 @@ module thb_packer_stream
       .close_valid_o(close_valid),
       .close_take_i (close_take),
       .close_pbn_o  (close_pbn),
+      .held_o       (pb_held),
+      .spare_o      (room_o),
+      .close_due_o  (close_due),
       .empty_o      (pb_empty)
   );
 
@@ -681,8 +710,56 @@ module thb_packer_stream
       .upd_valid_o,
       .upd_ready_i,
       .upd_o,
+      .stop_i,
+      .park_i,
+      .beat_o     (out_beat),
+      .next_bank_o(send_bank),
+      .next_pu_o  (send_pu),
+      .next_slot_o(send_slot),
       .busy_o     (out_busy)
   );
+
+  // Banks whose batch has had a program taken by the command port, on the free
+  // clock with the port
+  assign cmd_take = cmd_valid_o && cmd_ready_i;
+  assign cmd_bank = BankW'(32'(cmd_o.tag >> WindowW) - BankBase);
+
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stamped_q <= '0;
+    end else begin
+      if (close_fire) begin
+        stamped_q[bank_at(close_bank_q)] <= 1'b0;
+      end
+      if (cmd_take) begin
+        stamped_q[bank_at(cmd_bank)] <= 1'b1;
+      end
+    end
+  end
+
+  // A bank waits until every PU of its batch has completed
+  for (genvar b = 0; b < Banks; b++) begin : g_wait
+    assign bank_wait[b] = bank_busy_q[b] && !(assign_done_q[b] && (ok_q[b] == assigned_q[b]));
+  end
+
+  assign wait_o = pending_o || (bank_wait != '0);
+
+  // Snapshot view. A beat in the output pipeline belongs to a batch whose
+  // programs all completed, and its bank may already be free. Otherwise the
+  // oldest busy bank is the only one that can have a program out, because the
+  // banks issue in close order.
+  always_comb begin
+    view_o = '0;
+    view_o.issued = out_beat ||
+        (bank_busy_q[bank_at(out_bank_q)] && stamped_q[bank_at(out_bank_q)]);
+    view_o.bank = GlobalBankW'(BankBase + 32'(bank_at(send_bank)));
+    view_o.pu = send_pu;
+    view_o.slot = send_slot;
+    view_o.held = cmd_valid_o || pb_held;
+    view_o.serial = cmd_valid_o ? cmd_o.oob.open_serial : pb_serial;
+  end
+
+  assign quiet_o = !blk_valid_o && !close_due;
 
   assign idle_o = !nonempty_o && !sort_holding && (bank_busy_q == '0) && pb_empty && !blk_valid_o &&
                   !cmd_valid_o && !upd_valid_o;
@@ -704,5 +781,8 @@ module thb_packer_stream
   `THB_ASSERT_CLK(cpl_in_batch, cpl_valid_i |-> bank_busy_q[bank_at(cpl_bank)], clk_free_i, rst_ni)
   `THB_ASSERT_CLK(ok_bound, cpl_take && cpl_ok |-> ok_q[bank_at(cpl_bank)] < FullCount, clk_free_i,
                   rst_ni)
+  `THB_ASSERT_CLK(stamp_in_batch, cmd_take |-> bank_busy_q[bank_at(cmd_bank)], clk_free_i, rst_ni)
+  `THB_ASSERT_CLK(no_close_on_stamp, cmd_take && close_fire |-> cmd_bank != close_bank_q,
+                  clk_free_i, rst_ni)
 
 endmodule
