@@ -121,6 +121,7 @@ test-fe: build-fe
 	done < <(grep -v '^#' dv/fe/tests.list); exit $$fail
 
 # Units of the write path, each with its own bench
+include dv/regs/regs.mk
 include dv/heap/heap.mk
 include dv/update/update.mk
 include dv/packer/packer.mk

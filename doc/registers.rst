@@ -3,10 +3,11 @@ Registers
 
 The register unit (``thb_regs``) is an APB4 slave with a 12-bit byte address
 space of 32-bit, word-aligned registers. It holds the control bit that brings
-the translation ports online, the format command, the DRAM region and write
-path configuration, the interrupt registers and a set of 32-bit event and
-activity counters. It is always clocked, and so are the timers beside it
-(``thb_timers``), which keep the timestamp. ``include/thb_regs.h`` gives the
+the translation ports online, the format, checkpoint, recovery and flush
+commands, the DRAM region, write path, scrub and checkpoint configuration, the
+interrupt registers and a set of 32-bit event and activity counters. It is
+always clocked, and so are the timers beside it (``thb_timers``), which keep
+the timestamp and pace the scrub engine and the periodic checkpoint. ``include/thb_regs.h`` gives the
 same map for C, including a table of every register with its access type and
 reset value (``THB_REG_MAP``).
 
@@ -30,8 +31,7 @@ refused transfer changes nothing, and a refused read returns 0. The cases are:
 * a write to a read-only register (``RO``);
 * a write with ``pstrb_i`` other than ``4'hf``;
 * a write to a configuration register (``RW-L``) while ``CTRL.ENABLE`` is 1;
-* a write to ``CMD`` while ``CTRL.ENABLE`` is 1 or a format runs (see Control
-  and status).
+* a write to ``CMD`` that breaks one of its rules (see Commands).
 
 Reads of mapped registers never fail. Bits that a register does not define read
 as 0 and ignore writes.
@@ -65,7 +65,8 @@ Access types
      - counter, read-only, but a write of any value restarts it from zero
        instead of failing
    * - ``WO``
-     - command, reads 0; writing 1 to a bit starts its command
+     - command, reads 0; writing 1 to a bit starts its command, and writing 0
+       does nothing
 
 Register map
 ------------
@@ -100,22 +101,24 @@ Offsets are byte addresses. Every register resets to the value shown.
      - ``STATUS``
      - RO
      - 0
-     - ``ONLINE`` [0], ``FORMAT_BUSY`` [1], ``HOST_STALL`` [2]
+     - ``ONLINE`` [0], ``FORMAT_BUSY`` [1], ``HOST_STALL`` [2],
+       ``CKPT_BUSY`` [3], ``RECOVER_BUSY`` [4], ``FLUSH_BUSY`` [5],
+       ``GC_BUSY`` [6], ``SCRUB_BUSY`` [7]
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - interrupt sources [8:0], see below
+     - interrupt sources [13:0], see below
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one enable per ``IRQ_STATUS`` bit [8:0]
+     - one enable per ``IRQ_STATUS`` bit [13:0]
    * - 0x018
      - ``CMD``
      - WO
      - 0
-     - ``FORMAT`` [0]
+     - ``FORMAT`` [0], ``CHECKPOINT`` [1], ``RECOVER`` [2], ``FLUSH`` [3]
    * - 0x01C to 0x03C
      - reserved
      -
@@ -216,7 +219,43 @@ Offsets are byte addresses. Every register resets to the value shown.
      - RO
      - 0
      - free pool count [29:0]
-   * - 0x08C to 0x0FC
+   * - 0x08C
+     - ``SCRUB_PERIOD``
+     - RW-L
+     - 0
+     - timestamp steps between scrub tokens [27:0], 0 for none
+   * - 0x090
+     - ``SCRUB_AGE``
+     - RW-L
+     - 0
+     - descriptor age in timestamp steps from which an LB is scrubbed [27:0]
+   * - 0x094
+     - ``SCRUB_COUNT``
+     - RW-L
+     - 0
+     - page-mapped count from which an LB is scrubbed [10:0]
+   * - 0x098
+     - ``SCRUB_SCAN``
+     - RW-L
+     - 0x0000_0010
+     - LBs scanned per scrub token [9:0]
+   * - 0x09C
+     - ``CKPT_PERIOD``
+     - RW-L
+     - 0
+     - timestamp steps between periodic checkpoints [27:0], 0 for none
+   * - 0x0A0
+     - ``CKPT_AREA_PBS``
+     - RW-L
+     - 0
+     - PBs in each of the two checkpoint areas [29:0], 0 turns checkpoints
+       off
+   * - 0x0A4
+     - ``CKPT_GEN``
+     - RO
+     - 0
+     - generation of the newest checkpoint committed or loaded
+   * - 0x0A8 to 0x0FC
      - reserved
      -
      -
@@ -226,12 +265,12 @@ Offsets are byte addresses. Every register resets to the value shown.
      - RO-WC
      - 0
      - clock cycles
-   * - 0x104 to 0x148
+   * - 0x104 to 0x16C
      - event counters
      - RO-WC
      - 0
      - see the counter table
-   * - 0x14C to 0x17C
+   * - 0x170 to 0x17C
      - reserved
      -
      -
@@ -250,32 +289,26 @@ Offsets are byte addresses. Every register resets to the value shown.
      - reserved
      -
      -
-     - registers of later units (block table, GC, scrub, checkpoint, flash
-       commands)
+     - registers of later units
 
 Control and status
 ------------------
 
 ``CTRL.ENABLE`` brings the block online. While it is 1 the translation ports
-accept requests (``cfg_o.enable``), and ``STATUS.ONLINE`` reads 1. In this build
-``ONLINE`` follows ``ENABLE`` exactly. Software programs the configuration
+accept requests (``cfg_o.enable``). Software programs the configuration
 registers first and then sets ``ENABLE``. The configuration is locked while
 ``ENABLE`` is 1, so to change it software clears ``ENABLE``, rewrites the
 registers and sets ``ENABLE`` again.
 
-``STATUS.HOST_STALL`` is 1 while the free pool is at or below ``RESERVE`` and
-host PB requests wait, and ``FREE_PBS`` gives the free pool count. Both are
-read from the block table in the setup cycle of the read.
+``STATUS.ONLINE`` reads 1 while ``ENABLE`` is 1 and neither ``FORMAT_BUSY`` nor
+``RECOVER_BUSY`` is set. Setting ``ENABLE`` during a format or a recovery is
+not refused, but the translation ports stay not ready until it ends.
 
-``CMD.FORMAT`` starts a format (see :doc:`flash`). Writing 1 pulses the format
-command in the cycle after the access phase, and writing 0 does nothing. A write
-to ``CMD`` is refused with ``PSLVERR`` while ``CTRL.ENABLE`` is 1 or while a
-format runs. ``STATUS.FORMAT_BUSY`` is 1 from the cycle of the pulse until
-format ends, so a read or a second ``CMD`` write in the very next transfer
-already sees it. Software waits for ``FORMAT_BUSY`` to clear, or for the
-``FORMAT_DONE`` interrupt, before it sets ``CTRL.ENABLE``. Setting ``ENABLE``
-while a format runs is not refused, but the translation ports stay not ready
-until the format ends.
+``STATUS.HOST_STALL`` is 1 while the free pool is at or below ``RESERVE`` and
+host PB requests wait, and ``FREE_PBS`` gives the free pool count.
+``GC_BUSY`` and ``SCRUB_BUSY`` show the ``gc_busy_i`` and ``scrub_busy_i``
+inputs as they are. These status inputs and ``CKPT_GEN`` are read in the
+setup cycle of the read.
 
 ``CTRL.CNT_CLEAR`` reads 0. Writing 1 restarts every counter in the same cycle,
 which is how a measurement window starts. A write to ``CTRL`` is never locked, so
@@ -284,11 +317,77 @@ which is how a measurement window starts. A write to ``CTRL`` is never locked, s
 For example, bringing up a new drive with 4,096 LBs and the directory at
 0x10_0000_0000 takes these writes: ``DIR_BASE_LO`` = 0, ``DIR_BASE_HI`` = 0x10,
 then the other bases, ``HEAP_SIZE``, ``LB_COUNT`` = 4096, ``PB_COUNT``,
-``GC_THRESHOLD`` and ``RESERVE``, then ``CMD`` = 1 to format. Once
-``STATUS.FORMAT_BUSY`` reads 0, the last write is ``CTRL`` = 1.
+``GC_THRESHOLD``, ``RESERVE`` and the scrub and checkpoint registers, then
+``CMD`` = 1 to format. Once ``STATUS.FORMAT_BUSY`` reads 0, the last write is
+``CTRL`` = 1. Bringing up a drive that holds data is the same with ``CMD`` = 4
+(recover) in place of the format, and ``CTRL`` = 1 once ``RECOVER_BUSY`` reads
+0 and ``IRQ_STATUS.RECOVER_DONE`` is set.
 
-Timestamp
----------
+Commands
+--------
+
+Each bit of ``CMD`` starts one command. Writing 1 to a bit pulses that bit of
+``cmd_o`` in the cycle after the access phase, and writing 0 does nothing.
+Bits above 3 are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 18 20 36
+
+   * - Bit
+     - Name
+     - ``cmd_o`` field
+     - Busy input
+     - Allowed with ``ENABLE``
+   * - 0
+     - ``FORMAT``
+     - ``format``
+     - ``format_busy_i``
+     - 0 only
+   * - 1
+     - ``CHECKPOINT``
+     - ``checkpoint``
+     - ``ckpt_busy_i``
+     - 0 or 1
+   * - 2
+     - ``RECOVER``
+     - ``recover``
+     - ``recover_busy_i``
+     - 0 only
+   * - 3
+     - ``FLUSH``
+     - ``flush``
+     - ``flush_busy_i``
+     - 0 or 1
+
+A write to ``CMD`` with any command bit set is refused with ``PSLVERR`` when:
+
+* more than one of bits 3 to 0 is set;
+* it sets ``FORMAT`` or ``RECOVER`` while ``CTRL.ENABLE`` is 1;
+* any of the four commands is busy.
+
+A command is busy from the cycle of its pulse until its unit's busy input
+falls. The unit must raise busy in the cycle after the pulse, so there is no
+gap. The matching ``STATUS`` bit (``FORMAT_BUSY``, ``CKPT_BUSY``,
+``RECOVER_BUSY`` or ``FLUSH_BUSY``) reads 1 over exactly that time, so a read
+or a second ``CMD`` write in the very next transfer already sees it. Note that
+``CKPT_BUSY`` is also set by checkpoints that the checkpoint unit starts on its
+own (periodic, or asked for by GC or recovery), and a command is refused then
+too.
+
+The refusal is decided in the setup phase and checked again in the access
+phase against the busy inputs, because a checkpoint can start between the two.
+A write whose command becomes busy in its access phase gets ``PSLVERR`` and
+pulses nothing. This makes ``pslverr_o`` depend on the four busy inputs
+through a few gates in that cycle.
+
+Software waits for the busy bit to clear, or for the interrupt of the command
+(``FORMAT_DONE``, ``CKPT_DONE`` or ``CKPT_FAIL``, ``RECOVER_DONE`` or
+``RECOVER_FAIL``), before it writes the next command. A flush has no interrupt
+of its own, so software polls ``FLUSH_BUSY``.
+
+Timers
+------
 
 The timers keep a 28-bit timestamp for the OOB records and descriptor headers.
 It is 0 after reset and advances by one every ``TS_PRESCALE + 1`` cycles,
@@ -299,6 +398,28 @@ value is compared from the cycle after the write, and a value below the
 current count ends the count in progress at once. For example,
 ``TS_PRESCALE`` = 532 gives one step per microsecond at 533 MHz, and the
 timestamp wraps after about 4.5 minutes.
+
+The timers also send two tokens, one-cycle pulses on ``scrub_token_o`` (to the
+scrub engine) and ``ckpt_token_o`` (to the checkpoint unit). Each counts
+timestamp steps with its own period, ``SCRUB_PERIOD`` or ``CKPT_PERIOD``, and
+pulses once every period steps. The rules for a token with period P are:
+
+* With P = 0 the token never pulses.
+* The count restarts in the cycle in which ``cfg_o`` first shows P, the
+  cycle after the access phase of the write. Call T0 the timestamp shown in
+  the cycle after that one. Steps are counted from T0.
+* The token is high in exactly the cycles in which the timestamp has just
+  stepped to T0 + k * P (modulo 2^28) for some k of 1 or more. It pulses in
+  the same cycle that ``timestamp_o`` first shows that value.
+* A write that changes P starts the count again under the same rules, and the
+  count in progress is dropped. A write of the value already held changes
+  nothing.
+
+For example, with ``TS_PRESCALE`` = 532 and ``CKPT_PERIOD`` = 60,000,000 the
+checkpoint unit gets a token once a minute. Tokens run whatever ``ENABLE``
+holds, and it is up to the engines to ignore them while the block is offline.
+Because the periods are locked while ``ENABLE`` is 1, the tokens of an online
+block never restart.
 
 Interrupts
 ----------
@@ -358,6 +479,26 @@ in the setup cycle of the clearing write.
      - ``FORMAT_DONE``
      - ``format_done``
      - a format finished
+   * - 9
+     - ``CKPT_DONE``
+     - ``ckpt_done``
+     - a checkpoint wrote its commit record
+   * - 10
+     - ``CKPT_FAIL``
+     - ``ckpt_fail``
+     - a checkpoint ended without a commit record
+   * - 11
+     - ``RECOVER_DONE``
+     - ``recover_done``
+     - recovery finished, and the block can be enabled
+   * - 12
+     - ``RECOVER_FAIL``
+     - ``recover_fail``
+     - recovery found no complete checkpoint, or failed
+   * - 13
+     - ``READ_UNCORR``
+     - ``read_uncorrectable``
+     - an OOB read of GC or scrub came back uncorrectable
 
 Counters
 --------
@@ -458,6 +599,42 @@ clearing access cycle).
      - ``FORMATS``
      - ``format_done``
      - formats finished
+   * - 0x14C
+     - ``GC_VICTIMS``
+     - ``gc_victim_done``
+     - victims erased
+   * - 0x150
+     - ``GC_RELOCATED``
+     - ``gc_relocated``
+     - LUs handed to the GC stream
+   * - 0x154
+     - ``READ_UNCORR``
+     - ``read_uncorrectable``
+     - uncorrectable OOB reads of GC and scrub
+   * - 0x158
+     - ``SCRUB_LBS``
+     - ``scrub_lb_done``
+     - LBs whose last LU scrub handed to its stream
+   * - 0x15C
+     - ``SCRUB_DROPPED``
+     - ``scrub_dropped``
+     - scrub LUs dropped before their copy
+   * - 0x160
+     - ``CKPTS``
+     - ``ckpt_done``
+     - checkpoints committed
+   * - 0x164
+     - ``CKPT_FAILS``
+     - ``ckpt_fail``
+     -
+   * - 0x168
+     - ``RECOVERIES``
+     - ``recover_done``
+     -
+   * - 0x16C
+     - ``RECOVER_FAILS``
+     - ``recover_fail``
+     -
 
 The activity counters follow the unit numbering of ``thb_pkg``:
 
@@ -522,3 +699,44 @@ The share of cycles a unit is enabled is ``ACTIVE_<unit>`` over ``CYCLES``
 across the same window. Software opens the window with ``CTRL.CNT_CLEAR`` so
 that every counter starts in the same cycle, and it should read the counters
 before ``CYCLES`` wraps (about 8 seconds at 533 MHz).
+
+Ports
+-----
+
+Besides the APB4 slave port, ``thb_regs`` has these ports:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Use
+   * - ``cfg_o``
+     - out
+     - ``thb_cfg_t``, every configuration register and ``CTRL.ENABLE``
+   * - ``cmd_o``
+     - out
+     - ``thb_cmd_t``, one-cycle command pulses
+   * - ``format_busy_i``, ``ckpt_busy_i``, ``recover_busy_i``, ``flush_busy_i``
+     - in
+     - high while the unit runs its command, from the cycle after the pulse
+   * - ``gc_busy_i``, ``scrub_busy_i``
+     - in
+     - shown in ``STATUS``
+   * - ``host_stall_i``, ``free_count_i``
+     - in
+     - shown in ``STATUS`` and ``FREE_PBS``
+   * - ``ckpt_gen_i``
+     - in
+     - shown in ``CKPT_GEN``
+   * - ``events_i``, ``unit_active_i``
+     - in
+     - ``thb_event_t`` pulses and clock enables for the counters
+   * - ``irq_o``
+     - out
+     - interrupt
+
+``thb_timers`` takes ``cfg_i`` and drives ``timestamp_o``, ``scrub_token_o``
+and ``ckpt_token_o``. Every output of both units comes from a flop, except
+``pslverr_o`` in the access phase of a ``CMD`` write (see Commands).

@@ -26,11 +26,31 @@
 #define THB_STATUS_FORMAT_BUSY_MASK 0x00000002u
 #define THB_STATUS_HOST_STALL_SHIFT 2u
 #define THB_STATUS_HOST_STALL_MASK  0x00000004u
+#define THB_STATUS_CKPT_BUSY_SHIFT  3u
+#define THB_STATUS_CKPT_BUSY_MASK   0x00000008u
+#define THB_STATUS_RECOVER_BUSY_SHIFT 4u
+#define THB_STATUS_RECOVER_BUSY_MASK 0x00000010u
+#define THB_STATUS_FLUSH_BUSY_SHIFT 5u
+#define THB_STATUS_FLUSH_BUSY_MASK  0x00000020u
+#define THB_STATUS_GC_BUSY_SHIFT    6u
+#define THB_STATUS_GC_BUSY_MASK     0x00000040u
+#define THB_STATUS_SCRUB_BUSY_SHIFT 7u
+#define THB_STATUS_SCRUB_BUSY_MASK  0x00000080u
+#define THB_STATUS_ALL_MASK         0x000000ffu
 
-/* Commands, write-only; refused while CTRL.ENABLE is 1 or a format runs */
+/* Commands, write-only, one bit per write. FORMAT and RECOVER need
+ * CTRL.ENABLE = 0, and no command is taken while format, checkpoint, recovery
+ * or flush is busy. */
 #define THB_REG_CMD                 0x018u
 #define THB_CMD_FORMAT_SHIFT        0u
 #define THB_CMD_FORMAT_MASK         0x00000001u
+#define THB_CMD_CHECKPOINT_SHIFT    1u
+#define THB_CMD_CHECKPOINT_MASK     0x00000002u
+#define THB_CMD_RECOVER_SHIFT       2u
+#define THB_CMD_RECOVER_MASK        0x00000004u
+#define THB_CMD_FLUSH_SHIFT         3u
+#define THB_CMD_FLUSH_MASK          0x00000008u
+#define THB_CMD_ALL_MASK            0x0000000fu
 
 /* Interrupts, same bits in both registers */
 #define THB_REG_IRQ_STATUS          0x010u
@@ -53,7 +73,17 @@
 #define THB_IRQ_RESERVE_MASK        0x00000080u
 #define THB_IRQ_FORMAT_DONE_SHIFT   8u
 #define THB_IRQ_FORMAT_DONE_MASK    0x00000100u
-#define THB_IRQ_ALL_MASK            0x000001ffu
+#define THB_IRQ_CKPT_DONE_SHIFT     9u
+#define THB_IRQ_CKPT_DONE_MASK      0x00000200u
+#define THB_IRQ_CKPT_FAIL_SHIFT     10u
+#define THB_IRQ_CKPT_FAIL_MASK      0x00000400u
+#define THB_IRQ_RECOVER_DONE_SHIFT  11u
+#define THB_IRQ_RECOVER_DONE_MASK   0x00000800u
+#define THB_IRQ_RECOVER_FAIL_SHIFT  12u
+#define THB_IRQ_RECOVER_FAIL_MASK   0x00001000u
+#define THB_IRQ_READ_UNCORR_SHIFT   13u
+#define THB_IRQ_READ_UNCORR_MASK    0x00002000u
+#define THB_IRQ_ALL_MASK            0x00003fffu
 
 /* Configuration, writable only while CTRL.ENABLE is 0 */
 #define THB_REG_DIR_BASE_LO         0x040u
@@ -95,6 +125,31 @@
 #define THB_FREE_PBS_SHIFT          0u
 #define THB_FREE_PBS_MASK           0x3fffffffu
 
+/* Scrub and checkpoint configuration, writable only while CTRL.ENABLE is 0.
+ * Periods and ages are in timestamp steps, and a period of 0 stops its timer. */
+#define THB_REG_SCRUB_PERIOD        0x08Cu
+#define THB_REG_SCRUB_AGE           0x090u
+#define THB_REG_SCRUB_COUNT         0x094u
+#define THB_REG_SCRUB_SCAN          0x098u
+#define THB_REG_CKPT_PERIOD         0x09Cu
+#define THB_REG_CKPT_AREA_PBS       0x0A0u
+#define THB_SCRUB_PERIOD_SHIFT      0u
+#define THB_SCRUB_PERIOD_MASK       0x0fffffffu
+#define THB_SCRUB_AGE_SHIFT         0u
+#define THB_SCRUB_AGE_MASK          0x0fffffffu
+#define THB_SCRUB_COUNT_SHIFT       0u
+#define THB_SCRUB_COUNT_MASK        0x000007ffu
+#define THB_SCRUB_SCAN_SHIFT        0u
+#define THB_SCRUB_SCAN_MASK         0x000003ffu
+#define THB_SCRUB_SCAN_RESET        0x00000010u
+#define THB_CKPT_PERIOD_SHIFT       0u
+#define THB_CKPT_PERIOD_MASK        0x0fffffffu
+#define THB_CKPT_AREA_PBS_SHIFT     0u
+#define THB_CKPT_AREA_PBS_MASK      0x3fffffffu
+
+/* Newest committed or loaded checkpoint */
+#define THB_REG_CKPT_GEN            0x0A4u
+
 /* Event counters */
 #define THB_REG_CYCLES              0x100u
 #define THB_REG_LOOKUPS             0x104u
@@ -115,6 +170,15 @@
 #define THB_REG_UNKNOWN_CPL         0x140u
 #define THB_REG_RESERVE_STALLS      0x144u
 #define THB_REG_FORMATS             0x148u
+#define THB_REG_GC_VICTIMS          0x14Cu
+#define THB_REG_GC_RELOCATED        0x150u
+#define THB_REG_READ_UNCORR         0x154u
+#define THB_REG_SCRUB_LBS           0x158u
+#define THB_REG_SCRUB_DROPPED       0x15Cu
+#define THB_REG_CKPTS               0x160u
+#define THB_REG_CKPT_FAILS          0x164u
+#define THB_REG_RECOVERIES          0x168u
+#define THB_REG_RECOVER_FAILS       0x16Cu
 
 /* Activity counters, one per clock enable */
 #define THB_REG_ACTIVE_BASE         0x180u
@@ -146,7 +210,7 @@
   X(ID, THB_REG_ID, THB_ACCESS_RO, THB_ID_VALUE, 0xffffffffu)                   \
   X(VERSION, THB_REG_VERSION, THB_ACCESS_RO, THB_VERSION_VALUE, 0xffffffffu)    \
   X(CTRL, THB_REG_CTRL, THB_ACCESS_RW, 0u, THB_CTRL_ENABLE_MASK)                \
-  X(STATUS, THB_REG_STATUS, THB_ACCESS_RO, 0u, 0x00000007u)                     \
+  X(STATUS, THB_REG_STATUS, THB_ACCESS_RO, 0u, THB_STATUS_ALL_MASK)             \
   X(IRQ_STATUS, THB_REG_IRQ_STATUS, THB_ACCESS_W1C, 0u, THB_IRQ_ALL_MASK)       \
   X(IRQ_ENABLE, THB_REG_IRQ_ENABLE, THB_ACCESS_RW, 0u, THB_IRQ_ALL_MASK)        \
   X(CMD, THB_REG_CMD, THB_ACCESS_WO, 0u, 0u)                                    \
@@ -170,6 +234,14 @@
     THB_BATCH_TIMEOUT_MASK)                                                     \
   X(TS_PRESCALE, THB_REG_TS_PRESCALE, THB_ACCESS_RW_L, 0u, THB_TS_PRESCALE_MASK) \
   X(FREE_PBS, THB_REG_FREE_PBS, THB_ACCESS_RO, 0u, THB_FREE_PBS_MASK)           \
+  X(SCRUB_PERIOD, THB_REG_SCRUB_PERIOD, THB_ACCESS_RW_L, 0u, THB_SCRUB_PERIOD_MASK) \
+  X(SCRUB_AGE, THB_REG_SCRUB_AGE, THB_ACCESS_RW_L, 0u, THB_SCRUB_AGE_MASK)      \
+  X(SCRUB_COUNT, THB_REG_SCRUB_COUNT, THB_ACCESS_RW_L, 0u, THB_SCRUB_COUNT_MASK) \
+  X(SCRUB_SCAN, THB_REG_SCRUB_SCAN, THB_ACCESS_RW_L, THB_SCRUB_SCAN_RESET,      \
+    THB_SCRUB_SCAN_MASK)                                                        \
+  X(CKPT_PERIOD, THB_REG_CKPT_PERIOD, THB_ACCESS_RW_L, 0u, THB_CKPT_PERIOD_MASK) \
+  X(CKPT_AREA_PBS, THB_REG_CKPT_AREA_PBS, THB_ACCESS_RW_L, 0u, THB_CKPT_AREA_PBS_MASK) \
+  X(CKPT_GEN, THB_REG_CKPT_GEN, THB_ACCESS_RO, 0u, 0xffffffffu)                 \
   X(CYCLES, THB_REG_CYCLES, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                  \
   X(LOOKUPS, THB_REG_LOOKUPS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                \
   X(ERR_RSP, THB_REG_ERR_RSP, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                \
@@ -189,6 +261,15 @@
   X(UNKNOWN_CPL, THB_REG_UNKNOWN_CPL, THB_ACCESS_RO_WC, 0u, 0xffffffffu)        \
   X(RESERVE_STALLS, THB_REG_RESERVE_STALLS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)  \
   X(FORMATS, THB_REG_FORMATS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                \
+  X(GC_VICTIMS, THB_REG_GC_VICTIMS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)          \
+  X(GC_RELOCATED, THB_REG_GC_RELOCATED, THB_ACCESS_RO_WC, 0u, 0xffffffffu)      \
+  X(READ_UNCORR, THB_REG_READ_UNCORR, THB_ACCESS_RO_WC, 0u, 0xffffffffu)        \
+  X(SCRUB_LBS, THB_REG_SCRUB_LBS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)            \
+  X(SCRUB_DROPPED, THB_REG_SCRUB_DROPPED, THB_ACCESS_RO_WC, 0u, 0xffffffffu)    \
+  X(CKPTS, THB_REG_CKPTS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                    \
+  X(CKPT_FAILS, THB_REG_CKPT_FAILS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)          \
+  X(RECOVERIES, THB_REG_RECOVERIES, THB_ACCESS_RO_WC, 0u, 0xffffffffu)          \
+  X(RECOVER_FAILS, THB_REG_RECOVER_FAILS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)    \
   X(ACTIVE_FE, THB_REG_ACTIVE(THB_ACTIVE_FE), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
   X(ACTIVE_LOOKUP, THB_REG_ACTIVE(THB_ACTIVE_LOOKUP), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
   X(ACTIVE_CACHE, THB_REG_ACTIVE(THB_ACTIVE_CACHE), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \

@@ -19,9 +19,10 @@
 
 namespace {
 
-constexpr int kNumEvents = 19;
+constexpr int kNumEvents = 28;
 constexpr int kNumActive = 12;
-constexpr int kNumCounters = 19;  // CYCLES, then the eighteen event counters
+constexpr int kNumCounters = 28;  // CYCLES, then the event counters
+constexpr int kNumCmds = 4;       // format, checkpoint, recover, flush
 constexpr int kMaxMessages = 40;
 constexpr int kNumBases = 6;
 
@@ -45,14 +46,27 @@ enum EventBit : int {
   kBadBlock,
   kFlashUnknownCpl,
   kReserveStall,
-  kFormatDone
+  kFormatDone,
+  kGcVictimDone,
+  kGcRelocated,
+  kReadUncorrectable,
+  kScrubLbDone,
+  kScrubDropped,
+  kCkptDone,
+  kCkptFail,
+  kRecoverDone,
+  kRecoverFail
 };
+
+enum Cmd : int { kCmdFormat = 0, kCmdCheckpoint, kCmdRecover, kCmdFlush };
 
 constexpr uint64_t kAddrMask = (1ull << 40) - 1;
 constexpr uint32_t kCountMask = (1u << 30) - 1;
 constexpr uint32_t kTimerMask = 0xffffu;
-constexpr uint32_t kIrqMask = 0x1ffu;
+constexpr uint32_t kIrqMask = 0x3fffu;
 constexpr uint32_t kTimestampMask = (1u << 28) - 1;
+constexpr uint32_t kScrubCountMask = 0x7ffu;
+constexpr uint32_t kScrubScanMask = 0x3ffu;
 
 std::string Fmt(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
 std::string Fmt(const char* fmt, ...) {
@@ -81,35 +95,63 @@ struct Model {
   uint32_t reserve = 0;
   uint32_t batch_timeout = 0x100;
   uint32_t ts_prescale = 0;
+  uint32_t scrub_period = 0;
+  uint32_t scrub_age = 0;
+  uint32_t scrub_count = 0;
+  uint32_t scrub_scan = 16;
+  uint32_t ckpt_period = 0;
+  uint32_t ckpt_area_pbs = 0;
   uint32_t counters[kNumCounters] = {};
   uint32_t active[kNumActive] = {};
   uint32_t events_q = 0;
   uint32_t active_q = 0;
-  bool format_pulse = false;
+  uint32_t cmd_pulse = 0;  // one bit per command, high the cycle after its write
 
   // Timestamp: advances when the prescaler reaches TS_PRESCALE
   uint32_t prescale_count = 0;
   uint32_t timestamp = 0;
 
+  // Tokens: 0 scrub, 1 checkpoint. The count restarts the cycle after the
+  // period changes and pulses when the period's last step shows.
+  uint32_t token_period[2] = {};
+  uint32_t token_left[2] = {};
+  bool token[2] = {};
+
   // Status inputs of the current cycle
-  bool format_busy_in = false;
+  bool busy_in[kNumCmds] = {};
+  bool gc_busy_in = false;
+  bool scrub_busy_in = false;
   bool host_stall_in = false;
   uint32_t free_count_in = 0;
+  uint32_t ckpt_gen_in = 0;
 
   static Kind Decode(uint32_t addr) {
     const uint32_t a = addr & 0xffcu;
-    if (a == 0x000 || a == 0x004 || a == 0x00c || a == 0x088) return Kind::kRo;
+    if (a == 0x000 || a == 0x004 || a == 0x00c || a == 0x088 || a == 0x0a4) return Kind::kRo;
     if (a == 0x008 || a == 0x014) return Kind::kRw;
     if (a == 0x010) return Kind::kW1c;
     if (a == 0x018) return Kind::kWo;
     if (a >= 0x040 && a <= 0x084) return Kind::kRwLocked;
-    if (a >= 0x100 && a <= 0x148) return Kind::kCounter;
+    if (a >= 0x08c && a <= 0x0a0) return Kind::kRwLocked;
+    if (a >= 0x100 && a <= 0x16c) return Kind::kCounter;
     if (a >= 0x180 && a <= 0x1ac) return Kind::kCounter;
     return Kind::kUnmapped;
   }
 
   bool irq() const { return (irq_status & irq_enable & kIrqMask) != 0; }
-  bool format_running() const { return format_busy_in || format_pulse; }
+  bool running(int cmd) const { return busy_in[cmd] || ((cmd_pulse >> cmd) & 1u) != 0; }
+  bool any_running() const {
+    for (int c = 0; c < kNumCmds; ++c) {
+      if (running(c)) return true;
+    }
+    return false;
+  }
+  uint32_t Status() const {
+    const bool online = enable && !running(kCmdFormat) && !running(kCmdRecover);
+    return (online ? 1u : 0u) | (running(kCmdFormat) ? 2u : 0u) | (host_stall_in ? 4u : 0u) |
+           (running(kCmdCheckpoint) ? 8u : 0u) | (running(kCmdRecover) ? 0x10u : 0u) |
+           (running(kCmdFlush) ? 0x20u : 0u) | (gc_busy_in ? 0x40u : 0u) | (scrub_busy_in ? 0x80u : 0u);
+  }
 
   uint32_t Value(uint32_t addr) const {
     const uint32_t a = addr & 0xffcu;
@@ -117,7 +159,7 @@ struct Model {
       case 0x000: return 0x54484231u;
       case 0x004: return 0x00010000u;
       case 0x008: return enable ? 1u : 0u;
-      case 0x00c: return (enable ? 1u : 0u) | (format_running() ? 2u : 0u) | (host_stall_in ? 4u : 0u);
+      case 0x00c: return Status();
       case 0x010: return irq_status;
       case 0x014: return irq_enable;
       case 0x018: return 0;
@@ -130,27 +172,49 @@ struct Model {
       case 0x080: return batch_timeout;
       case 0x084: return ts_prescale;
       case 0x088: return free_count_in;
+      case 0x08c: return scrub_period;
+      case 0x090: return scrub_age;
+      case 0x094: return scrub_count;
+      case 0x098: return scrub_scan;
+      case 0x09c: return ckpt_period;
+      case 0x0a0: return ckpt_area_pbs;
+      case 0x0a4: return ckpt_gen_in;
       default: break;
     }
     if (a >= 0x040 && a <= 0x064) {
       const uint64_t v = base[(a - 0x040) / 8];
       return (a & 4u) ? static_cast<uint32_t>(v >> 32) : static_cast<uint32_t>(v);
     }
-    if (a >= 0x100 && a <= 0x148) return counters[(a - 0x100) / 4];
+    if (a >= 0x100 && a <= 0x16c) return counters[(a - 0x100) / 4];
     if (a >= 0x180 && a <= 0x1ac) return active[(a - 0x180) / 4];
     return 0;
   }
 
+  // CMD rules: one command per write, FORMAT and RECOVER only while disabled,
+  // nothing while a command runs; a write of 0 is a no-op
+  bool CmdRefused(uint32_t data) const {
+    const uint32_t bits = data & 0xfu;
+    if (bits == 0) return false;
+    if ((bits & (bits - 1)) != 0) return true;
+    if (enable && (bits & ((1u << kCmdFormat) | (1u << kCmdRecover)))) return true;
+    return any_running();
+  }
+
   // Refusal is decided from the state of the setup cycle
-  bool Refused(bool write, uint32_t addr, uint32_t strb) const {
+  bool Refused(bool write, uint32_t addr, uint32_t strb, uint32_t data) const {
     const Kind k = Decode(addr);
     if (k == Kind::kUnmapped) return true;
     if (!write) return false;
     if (strb != 0xfu) return true;
     if (k == Kind::kRo) return true;
     if (k == Kind::kRwLocked && enable) return true;
-    if (k == Kind::kWo && (enable || format_running())) return true;
+    if (k == Kind::kWo && CmdRefused(data)) return true;
     return false;
+  }
+
+  // A CMD write is also refused when a command runs in its access cycle
+  bool RefusedLate(uint32_t addr, uint32_t data) const {
+    return Decode(addr) == Kind::kWo && (data & 0xfu) != 0 && any_running();
   }
 
   static void SetAddr(uint64_t& v, uint32_t a, uint32_t data) {
@@ -187,6 +251,7 @@ struct Model {
     inc[16] = bit(kFlashUnknownCpl);
     inc[17] = bit(kReserveStall);
     inc[18] = bit(kFormatDone);
+    for (int i = 19; i < kNumCounters; ++i) inc[i] = bit(kGcVictimDone + (i - 19));
     uint32_t set = 0;
     if (bit(kFeErrRsp) || bit(kBadSize) || bit(kBadRelease)) set |= 1u << 0;
     if (bit(kDescErr)) set |= 1u << 1;
@@ -197,18 +262,38 @@ struct Model {
     if (bit(kBadBlock) || bit(kFlashUnknownCpl)) set |= 1u << 6;
     if (bit(kReserveStall)) set |= 1u << 7;
     if (bit(kFormatDone)) set |= 1u << 8;
+    if (bit(kCkptDone)) set |= 1u << 9;
+    if (bit(kCkptFail)) set |= 1u << 10;
+    if (bit(kRecoverDone)) set |= 1u << 11;
+    if (bit(kRecoverFail)) set |= 1u << 12;
+    if (bit(kReadUncorrectable)) set |= 1u << 13;
 
-    if (prescale_count >= ts_prescale) {
+    const bool step = prescale_count >= ts_prescale;
+    if (step) {
       prescale_count = 0;
       timestamp = (timestamp + 1) & kTimestampMask;
     } else {
       ++prescale_count;
     }
 
+    const uint32_t periods[2] = {scrub_period, ckpt_period};
+    for (int t = 0; t < 2; ++t) {
+      token[t] = false;
+      if (periods[t] != token_period[t]) {
+        token_left[t] = periods[t];
+      } else if (step && token_left[t] == 1) {
+        token_left[t] = token_period[t];
+        token[t] = true;
+      } else if (step && token_left[t] != 0) {
+        --token_left[t];
+      }
+      token_period[t] = periods[t];
+    }
+
     bool clear_counter[kNumCounters] = {};
     bool clear_active[kNumActive] = {};
     uint32_t w1c = 0;
-    format_pulse = false;
+    cmd_pulse = 0;
     if (write) {
       const uint32_t a = addr & 0xffcu;
       if (a == 0x008) {
@@ -222,7 +307,7 @@ struct Model {
       } else if (a == 0x014) {
         irq_enable = data & kIrqMask;
       } else if (a == 0x018) {
-        format_pulse = (data & 1u) != 0;
+        cmd_pulse = data & 0xfu;
       } else if (a >= 0x040 && a <= 0x064) {
         SetAddr(base[(a - 0x040) / 8], a, data);
       } else if (a == 0x068) {
@@ -239,7 +324,19 @@ struct Model {
         batch_timeout = data & kTimerMask;
       } else if (a == 0x084) {
         ts_prescale = data & kTimerMask;
-      } else if (a >= 0x100 && a <= 0x148) {
+      } else if (a == 0x08c) {
+        scrub_period = data & kTimestampMask;
+      } else if (a == 0x090) {
+        scrub_age = data & kTimestampMask;
+      } else if (a == 0x094) {
+        scrub_count = data & kScrubCountMask;
+      } else if (a == 0x098) {
+        scrub_scan = data & kScrubScanMask;
+      } else if (a == 0x09c) {
+        ckpt_period = data & kTimestampMask;
+      } else if (a == 0x0a0) {
+        ckpt_area_pbs = data & kCountMask;
+      } else if (a >= 0x100 && a <= 0x16c) {
         clear_counter[(a - 0x100) / 4] = true;
       } else if (a >= 0x180 && a <= 0x1ac) {
         clear_active[(a - 0x180) / 4] = true;
@@ -270,6 +367,7 @@ struct Transfer {
 
 struct Result {
   bool error = false;
+  bool late = false;  // refused in the access phase only
   uint32_t data = 0;
 };
 
@@ -311,15 +409,38 @@ class Env {
   double active_rate = 0.0;
   void PulseAt(uint64_t cycle, uint32_t events) { scheduled_[cycle] |= events; }
 
-  // Status inputs. The format unit is stood in for: busy rises the cycle after
-  // the command pulse and stays high for format_cycles cycles.
+  // Status inputs. The units that run the commands are stood in for: busy
+  // rises the cycle after the command pulse and stays high for cmd_cycles[c]
+  // cycles. A checkpoint can also start on its own (auto_ckpt_rate per idle
+  // cycle), as one asked for by the timers or GC does.
   bool host_stall = false;
   uint32_t free_count = 0;
+  uint32_t ckpt_gen = 0;
+  bool gc_busy = false;
+  bool scrub_busy = false;
   bool random_status = false;
-  uint64_t format_cycles = 20;
-  bool format_busy() const { return cycle_ >= busy_from_ && cycle_ < busy_until_; }
-  uint64_t format_busy_left() const { return format_busy() ? busy_until_ - cycle_ : 0; }
-  uint64_t format_pulses() const { return format_pulses_; }
+  double auto_ckpt_rate = 0.0;
+  uint64_t cmd_cycles[kNumCmds] = {20, 20, 20, 20};
+  bool busy(int c) const { return cycle_ >= busy_from_[c] && cycle_ < busy_until_[c]; }
+  uint64_t busy_left(int c) const { return busy(c) ? busy_until_[c] - cycle_ : 0; }
+  uint64_t pulses(int c) const { return pulses_[c]; }
+  uint64_t total_pulses() const { return pulses_[0] + pulses_[1] + pulses_[2] + pulses_[3]; }
+  uint64_t auto_ckpts() const { return auto_ckpts_; }
+  void StartBusy(int c, uint64_t cycles) {
+    busy_from_[c] = cycle_;
+    busy_until_[c] = cycle_ + cycles;
+  }
+  uint64_t format_busy_left() const { return busy_left(kCmdFormat); }
+  uint64_t format_pulses() const { return pulses_[kCmdFormat]; }
+
+  // Timer outputs of every cycle, when recording
+  struct Sample {
+    uint32_t timestamp;
+    bool scrub_token;
+    bool ckpt_token;
+  };
+  bool record = false;
+  std::vector<Sample> trace;  // indexed by cycle
 
   // Reset asserted in the middle of the next cycle, after the master drives it
   void Reset(int cycles) {
@@ -331,8 +452,10 @@ class Env {
     in_reset_ = true;
     CheckResetOutputs("at reset assertion");
     model_ = Model{};
-    busy_from_ = 0;
-    busy_until_ = 0;
+    for (int c = 0; c < kNumCmds; ++c) {
+      busy_from_[c] = 0;
+      busy_until_[c] = 0;
+    }
     phase_ = Phase::kIdle;
     queue_.clear();
     for (int i = 0; i < cycles; ++i) Tick();
@@ -354,11 +477,19 @@ class Env {
       CheckResetOutputs("before the clock edge");
     } else {
       CheckOutputs();
-      if (top_->cmd_format_o) {
-        ++format_pulses_;
-        busy_from_ = cycle_ + 1;
-        busy_until_ = cycle_ + 1 + format_cycles;
+      const bool pulse[kNumCmds] = {top_->cmd_format_o != 0, top_->cmd_checkpoint_o != 0, top_->cmd_recover_o != 0,
+                                    top_->cmd_flush_o != 0};
+      for (int c = 0; c < kNumCmds; ++c) {
+        if (pulse[c]) {
+          ++pulses_[c];
+          busy_from_[c] = cycle_ + 1;
+          busy_until_[c] = cycle_ + 1 + cmd_cycles[c];
+        }
       }
+    }
+    if (record) {
+      if (trace.size() <= cycle_) trace.resize(cycle_ + 1);
+      trace[cycle_] = {top_->timestamp_o, top_->scrub_token_o != 0, top_->ckpt_token_o != 0};
     }
 
     // Model of this edge, from this cycle's inputs
@@ -470,13 +601,31 @@ class Env {
     if (random_status) {
       host_stall = (rng_() & 7) == 0;
       free_count = static_cast<uint32_t>(rng_()) & kCountMask;
+      ckpt_gen = static_cast<uint32_t>(rng_());
+      gc_busy = (rng_() & 3) == 0;
+      scrub_busy = (rng_() & 3) == 0;
     }
-    top_->format_busy_i = format_busy();
+    bool idle = model_.cmd_pulse == 0;
+    for (int c = 0; c < kNumCmds; ++c) idle = idle && !busy(c);
+    if (auto_ckpt_rate > 0.0 && idle && u(rng_) < auto_ckpt_rate) {
+      StartBusy(kCmdCheckpoint, 2 + rng_() % 30);
+      ++auto_ckpts_;
+    }
+    top_->format_busy_i = busy(kCmdFormat);
+    top_->ckpt_busy_i = busy(kCmdCheckpoint);
+    top_->recover_busy_i = busy(kCmdRecover);
+    top_->flush_busy_i = busy(kCmdFlush);
+    top_->gc_busy_i = gc_busy;
+    top_->scrub_busy_i = scrub_busy;
     top_->host_stall_i = host_stall;
     top_->free_count_i = free_count & kCountMask;
-    model_.format_busy_in = format_busy();
+    top_->ckpt_gen_i = ckpt_gen;
+    for (int c = 0; c < kNumCmds; ++c) model_.busy_in[c] = busy(c);
+    model_.gc_busy_in = gc_busy;
+    model_.scrub_busy_in = scrub_busy;
     model_.host_stall_in = host_stall;
     model_.free_count_in = free_count & kCountMask;
+    model_.ckpt_gen_in = ckpt_gen;
   }
 
   void DriveJunk() {
@@ -488,11 +637,17 @@ class Env {
     d.pwdata_i = static_cast<uint32_t>(rng_());
     d.pstrb_i = rng_() & 0xf;
     d.pprot_i = rng_() & 7;
-    d.events_i = rng_() & 0x7ffff;
+    d.events_i = rng_() & 0xfffffff;
     d.unit_active_i = rng_() & 0xfff;
     d.format_busy_i = rng_() & 1;
+    d.ckpt_busy_i = rng_() & 1;
+    d.recover_busy_i = rng_() & 1;
+    d.flush_busy_i = rng_() & 1;
+    d.gc_busy_i = rng_() & 1;
+    d.scrub_busy_i = rng_() & 1;
     d.host_stall_i = rng_() & 1;
     d.free_count_i = rng_() & kCountMask;
+    d.ckpt_gen_i = static_cast<uint32_t>(rng_());
   }
 
   // Setup captures the result from the state of this cycle; the access phase
@@ -516,10 +671,15 @@ class Env {
     }
 
     if (phase_ == Phase::kSetup) {
-      captured_.error = model_.Refused(current_.write, current_.addr, current_.strb);
+      captured_.error = model_.Refused(current_.write, current_.addr, current_.strb, current_.data);
       captured_.data = captured_.error || current_.write ? 0u : model_.Value(current_.addr);
+      captured_.late = false;
     }
     if (phase_ == Phase::kAccess) {
+      if (current_.write && !captured_.error && model_.RefusedLate(current_.addr, current_.data)) {
+        captured_.error = true;
+        captured_.late = true;
+      }
       if (d.pslverr_o != captured_.error) {
         Fail(Fmt("%s 0x%03x: pslverr_o %d, expected %d", current_.write ? "write" : "read", current_.addr,
                  d.pslverr_o, captured_.error));
@@ -555,8 +715,19 @@ class Env {
         {"reserve", d.cfg_reserve_o, model_.reserve},
         {"batch_timeout", d.cfg_batch_timeout_o, model_.batch_timeout},
         {"ts_prescale", d.cfg_ts_prescale_o, model_.ts_prescale},
-        {"cmd.format", d.cmd_format_o, model_.format_pulse ? 1u : 0u},
+        {"scrub_period", d.cfg_scrub_period_o, model_.scrub_period},
+        {"scrub_age", d.cfg_scrub_age_o, model_.scrub_age},
+        {"scrub_count", d.cfg_scrub_count_o, model_.scrub_count},
+        {"scrub_scan", d.cfg_scrub_scan_o, model_.scrub_scan},
+        {"ckpt_period", d.cfg_ckpt_period_o, model_.ckpt_period},
+        {"ckpt_area_pbs", d.cfg_ckpt_area_pbs_o, model_.ckpt_area_pbs},
+        {"cmd.format", d.cmd_format_o, (model_.cmd_pulse >> kCmdFormat) & 1u},
+        {"cmd.checkpoint", d.cmd_checkpoint_o, (model_.cmd_pulse >> kCmdCheckpoint) & 1u},
+        {"cmd.recover", d.cmd_recover_o, (model_.cmd_pulse >> kCmdRecover) & 1u},
+        {"cmd.flush", d.cmd_flush_o, (model_.cmd_pulse >> kCmdFlush) & 1u},
         {"timestamp", d.timestamp_o, model_.timestamp},
+        {"scrub_token", d.scrub_token_o, model_.token[0] ? 1u : 0u},
+        {"ckpt_token", d.ckpt_token_o, model_.token[1] ? 1u : 0u},
     };
     for (const auto& f : fields) {
       if (f.got != f.expected) Fail(Fmt("%s 0x%x, expected 0x%x", f.name, f.got, f.expected));
@@ -568,9 +739,13 @@ class Env {
     if (d.pready_o) Fail(Fmt("pready_o high in reset (%s)", where));
     if (d.irq_o) Fail(Fmt("irq_o high in reset (%s)", where));
     if (d.cfg_enable_o) Fail(Fmt("cfg_o.enable high in reset (%s)", where));
-    if (d.cmd_format_o) Fail(Fmt("cmd_o.format high in reset (%s)", where));
+    if (d.cmd_format_o || d.cmd_checkpoint_o || d.cmd_recover_o || d.cmd_flush_o) {
+      Fail(Fmt("cmd_o high in reset (%s)", where));
+    }
     if (d.timestamp_o != 0) Fail(Fmt("timestamp_o not 0 in reset (%s)", where));
+    if (d.scrub_token_o || d.ckpt_token_o) Fail(Fmt("token high in reset (%s)", where));
     if (d.cfg_batch_timeout_o != THB_BATCH_TIMEOUT_RESET) Fail(Fmt("batch_timeout not at its reset value (%s)", where));
+    if (d.cfg_scrub_scan_o != THB_SCRUB_SCAN_RESET) Fail(Fmt("scrub_scan not at its reset value (%s)", where));
   }
 
   std::unique_ptr<VerilatedContext> ctx_;
@@ -588,9 +763,10 @@ class Env {
   std::vector<std::pair<Transfer, int>> queue_;
   std::vector<Result> results_;
   std::map<uint64_t, uint32_t> scheduled_;
-  uint64_t busy_from_ = 0;
-  uint64_t busy_until_ = 0;
-  uint64_t format_pulses_ = 0;
+  uint64_t busy_from_[kNumCmds] = {};
+  uint64_t busy_until_[kNumCmds] = {};
+  uint64_t pulses_[kNumCmds] = {};
+  uint64_t auto_ckpts_ = 0;
 };
 
 // ---------------------------------------------------------------------------
@@ -673,6 +849,75 @@ int TestMap(int argc, char** argv, uint64_t seed) {
   }
   for (const RegInfo& r : map) {
     if (r.kind != Kind::kCounter) env.Read(r.addr);
+  }
+
+  // Each register behaves as the header's access type says. One pulse of
+  // every event and a few active cycles make every counter and IRQ bit nonzero.
+  env.ckpt_gen = 0x600dcafeu;
+  env.free_count = 0x1234u;
+  env.PulseAt(env.cycle() + 1, (1u << kNumEvents) - 1);
+  env.active_rate = 1.0;
+  env.Run(4);
+  env.active_rate = 0.0;
+  env.Run(2);
+  for (const RegInfo& r : map) {
+    const uint32_t pattern = static_cast<uint32_t>(env.rng()()) | 1u;
+    switch (r.kind) {
+      case Kind::kRo: {
+        const uint32_t before = env.Read(r.addr);
+        Expect(env, !env.Write(r.addr, ~before), Fmt("RO %s: write taken", r.name));
+        Expect(env, env.Read(r.addr) == before, Fmt("RO %s: changed by a refused write", r.name));
+        break;
+      }
+      case Kind::kRw: {
+        // CTRL gets only its defined bit, as CNT_CLEAR would restart the counters checked below
+        const uint32_t ones = r.addr == THB_REG_CTRL ? r.mask : 0xffffffffu;
+        Expect(env, env.Write(r.addr, ones), Fmt("RW %s: write refused", r.name));
+        Expect(env, env.Read(r.addr) == r.mask, Fmt("RW %s: ones read back wrong", r.name));
+        Expect(env, env.Write(r.addr, 0), Fmt("RW %s: write refused", r.name));
+        Expect(env, env.Read(r.addr) == 0, Fmt("RW %s: zero read back wrong", r.name));
+        break;
+      }
+      case Kind::kRwLocked: {
+        env.Write(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
+        Expect(env, !env.Write(r.addr, pattern), Fmt("RW-L %s: write taken while enabled", r.name));
+        Expect(env, env.Read(r.addr) == r.reset, Fmt("RW-L %s: changed while locked", r.name));
+        env.Write(THB_REG_CTRL, 0);
+        Expect(env, env.Write(r.addr, pattern), Fmt("RW-L %s: write refused while disabled", r.name));
+        Expect(env, env.Read(r.addr) == (pattern & r.mask), Fmt("RW-L %s: read back wrong", r.name));
+        env.Write(r.addr, r.reset);
+        break;
+      }
+      case Kind::kW1c: {
+        const uint32_t before = env.Read(r.addr);
+        Expect(env, before == r.mask, Fmt("W1C %s: 0x%x after every event, expected 0x%x", r.name, before, r.mask));
+        Expect(env, env.Write(r.addr, 0), Fmt("W1C %s: write refused", r.name));
+        Expect(env, env.Read(r.addr) == before, Fmt("W1C %s: a zero cleared a bit", r.name));
+        Expect(env, env.Write(r.addr, pattern), Fmt("W1C %s: write refused", r.name));
+        Expect(env, env.Read(r.addr) == (before & ~pattern), Fmt("W1C %s: ones did not clear", r.name));
+        env.Write(r.addr, 0xffffffffu);
+        Expect(env, env.Read(r.addr) == 0, Fmt("W1C %s: not cleared", r.name));
+        break;
+      }
+      case Kind::kCounter: {
+        Expect(env, env.Read(r.addr) != 0, Fmt("RO-WC %s: still 0", r.name));
+        env.Queue({true, r.addr, pattern, 0xf, 0});
+        env.Queue({false, r.addr, 0, 0xf, 0});
+        env.Drain();
+        const uint32_t expected = r.addr == THB_REG_CYCLES ? 1u : 0u;
+        Expect(env, !env.last().error && env.last().data == expected, Fmt("RO-WC %s: not restarted", r.name));
+        break;
+      }
+      case Kind::kWo: {
+        bool error = true;
+        Expect(env, env.Read(r.addr, &error) == 0 && !error, Fmt("WO %s: read not 0", r.name));
+        Expect(env, env.Write(r.addr, 0), Fmt("WO %s: write of 0 refused", r.name));
+        env.Run(3);
+        Expect(env, env.total_pulses() == 0, Fmt("WO %s: write of 0 started a command", r.name));
+        break;
+      }
+      case Kind::kUnmapped: env.Fail(Fmt("%s: unknown access type", r.name)); break;
+    }
   }
   return env.errors();
 }
@@ -788,7 +1033,11 @@ int TestIrq(int argc, char** argv, uint64_t seed) {
       {kCacheMiss, 0},                         {kWriteDone, 0},
       {kHeapExhausted, THB_IRQ_HEAP_ERR_MASK}, {kBadBlock, THB_IRQ_FLASH_ERR_MASK},
       {kFlashUnknownCpl, THB_IRQ_FLASH_ERR_MASK}, {kReserveStall, THB_IRQ_RESERVE_MASK},
-      {kFormatDone, THB_IRQ_FORMAT_DONE_MASK},
+      {kFormatDone, THB_IRQ_FORMAT_DONE_MASK}, {kGcVictimDone, 0},
+      {kGcRelocated, 0},                       {kReadUncorrectable, THB_IRQ_READ_UNCORR_MASK},
+      {kScrubLbDone, 0},                       {kScrubDropped, 0},
+      {kCkptDone, THB_IRQ_CKPT_DONE_MASK},     {kCkptFail, THB_IRQ_CKPT_FAIL_MASK},
+      {kRecoverDone, THB_IRQ_RECOVER_DONE_MASK}, {kRecoverFail, THB_IRQ_RECOVER_FAIL_MASK},
   };
 
   for (const Source& s : sources) {
@@ -816,8 +1065,10 @@ int TestIrq(int argc, char** argv, uint64_t seed) {
   env.Write(THB_REG_IRQ_STATUS, THB_IRQ_ALL_MASK);
 
   // An event in the setup cycle of the clearing write wins
-  const int bit_events[9] = {kBadSize, kDescErr, kAxiErr, kDirtyLoss, kEccCorrected, kHeapExhausted, kFlashUnknownCpl, kReserveStall, kFormatDone};
-  for (uint32_t bit = 0; bit < 9; ++bit) {
+  const int bit_events[14] = {kBadSize,       kDescErr,         kAxiErr,       kDirtyLoss,   kEccCorrected,
+                              kHeapExhausted, kFlashUnknownCpl, kReserveStall, kFormatDone,  kCkptDone,
+                              kCkptFail,      kRecoverDone,     kRecoverFail,  kReadUncorrectable};
+  for (uint32_t bit = 0; bit < 14; ++bit) {
     const int event = bit_events[bit];
     env.PulseAt(env.cycle() + 1, 1u << event);
     env.Run(4);
@@ -863,7 +1114,7 @@ int TestCounters(int argc, char** argv, uint64_t seed) {
     for (int i = 0; i < pulses; ++i) env.PulseAt(env.cycle() + 1 + 2 * static_cast<uint64_t>(i), 1u << event);
     env.Run(2 * static_cast<uint64_t>(pulses) + 4);
     uint32_t total = 0;
-    for (uint32_t a = THB_REG_LOOKUPS; a <= THB_REG_FORMATS; a += 4) total += env.Read(a);
+    for (uint32_t a = THB_REG_LOOKUPS; a <= THB_REG_RECOVER_FAILS; a += 4) total += env.Read(a);
     Expect(env, total == static_cast<uint32_t>(pulses), Fmt("event %d counted %u times, pulsed %d", event, total, pulses));
   }
 
@@ -882,7 +1133,7 @@ int TestCounters(int argc, char** argv, uint64_t seed) {
   env.Write(THB_REG_ACTIVE(3), 0xffffffffu);
   env.Write(THB_REG_LOOKUPS, 7);
   env.Run(100);
-  for (uint32_t a = THB_REG_CYCLES; a <= THB_REG_FORMATS; a += 4) env.Read(a);
+  for (uint32_t a = THB_REG_CYCLES; a <= THB_REG_RECOVER_FAILS; a += 4) env.Read(a);
   for (uint32_t u = 0; u < THB_NUM_ACTIVE; ++u) env.Read(THB_REG_ACTIVE(u));
 
   // A pulse in the setup cycle of a clearing write is kept
@@ -937,6 +1188,8 @@ int TestRandom(int argc, char** argv, uint64_t seed) {
   env.event_rate = 0.05;
   env.active_rate = 0.4;
   env.random_status = true;
+  env.auto_ckpt_rate = 0.01;
+  for (uint64_t& c : env.cmd_cycles) c = 4 + env.rng()() % 30;
   const std::vector<RegInfo> map = MapFromHeader();
   for (int i = 0; i < 20000; ++i) {
     const uint64_t pick = env.rng()();
@@ -949,6 +1202,7 @@ int TestRandom(int argc, char** argv, uint64_t seed) {
     }
     t.data = static_cast<uint32_t>(pick >> 32);
     if ((pick >> 24) % 8 == 0) t.data &= 0x3u;
+    if ((t.addr & 0xffcu) == THB_REG_CMD && (pick >> 58) % 4 != 0) t.data = 1u << ((pick >> 60) % 4);
     t.strb = (pick >> 28) % 10 == 0 ? static_cast<uint32_t>((pick >> 40) & 0xf) : 0xfu;
     t.prot = static_cast<uint32_t>((pick >> 44) & 7);
     env.Queue(t, static_cast<int>((pick >> 48) % 3));
@@ -959,68 +1213,108 @@ int TestRandom(int argc, char** argv, uint64_t seed) {
   }
   env.Drain();
   Expect(env, env.transfers() > 15000, "too few transfers completed");
+  Expect(env, env.total_pulses() > 20, Fmt("only %llu commands pulsed", static_cast<unsigned long long>(env.total_pulses())));
   return env.errors();
 }
 
 
-// CMD.FORMAT: the pulse, FORMAT_BUSY and the refusals
+// CMD: one pulse per accepted command, the busy bits and every refusal
 int TestCmd(int argc, char** argv, uint64_t seed) {
   Env env(argc, argv, seed);
   env.Reset(2);
+  const uint32_t masks[kNumCmds] = {THB_CMD_FORMAT_MASK, THB_CMD_CHECKPOINT_MASK, THB_CMD_RECOVER_MASK,
+                                    THB_CMD_FLUSH_MASK};
+  const uint32_t busy_bits[kNumCmds] = {THB_STATUS_FORMAT_BUSY_MASK, THB_STATUS_CKPT_BUSY_MASK,
+                                        THB_STATUS_RECOVER_BUSY_MASK, THB_STATUS_FLUSH_BUSY_MASK};
 
-  // Reads 0, and a write of 0 starts nothing
+  // Reads 0, and a write of 0 starts nothing, enabled or not
   Expect(env, env.Read(THB_REG_CMD) == 0, "CMD read not 0");
   Expect(env, env.Write(THB_REG_CMD, 0), "CMD write of 0 refused");
-  env.Run(4);
-  Expect(env, env.format_pulses() == 0, "CMD write of 0 pulsed format");
-
-  // Refused while enabled, nothing pulses
   env.Write(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
-  Expect(env, !env.Write(THB_REG_CMD, THB_CMD_FORMAT_MASK), "CMD.FORMAT taken while enabled");
-  env.Run(4);
-  Expect(env, env.format_pulses() == 0, "refused CMD.FORMAT pulsed format");
+  Expect(env, env.Write(THB_REG_CMD, 0), "CMD write of 0 refused while enabled");
+  Expect(env, env.Write(THB_REG_CMD, ~THB_CMD_ALL_MASK), "CMD write with only undefined bits refused");
   env.Write(THB_REG_CTRL, 0);
 
-  for (int round = 0; round < 20; ++round) {
-    env.format_cycles = 20 + env.rng()() % 60;
+  // More than one command in a write
+  for (uint32_t bits = 0; bits <= THB_CMD_ALL_MASK; ++bits) {
+    if ((bits & (bits - 1)) != 0) Expect(env, !env.Write(THB_REG_CMD, bits), Fmt("CMD 0x%x taken", bits));
+  }
+  Expect(env, !env.Write(THB_REG_CMD, 0xffffffffu), "CMD of all ones taken");
+  env.Run(4);
+  Expect(env, env.total_pulses() == 0, "a refused or empty CMD write pulsed a command");
 
-    // One pulse per accepted command; the cycle checks compare it with the model
-    const uint64_t before = env.format_pulses();
-    Expect(env, env.Write(THB_REG_CMD, 0xffffffffu), "CMD.FORMAT refused while offline and idle");
-
-    // Busy from the transfer right after the write, through the pulse and the
-    // unit's busy, and every command refused meanwhile
-    env.Queue({false, THB_REG_STATUS, 0, 0xf, 0});
-    env.Queue({true, THB_REG_CMD, THB_CMD_FORMAT_MASK, 0xf, 0});
-    env.Drain();
-    Expect(env, env.last().error, "CMD.FORMAT taken while the format pulse was pending");
-    uint64_t refused = 0;
-    for (int tries = 0; tries < 100 && env.format_busy_left() > 12; ++tries) {
-      const uint32_t status = env.Read(THB_REG_STATUS);
-      Expect(env, (status & THB_STATUS_FORMAT_BUSY_MASK) != 0, "FORMAT_BUSY low while the format runs");
-      if (env.Do({true, THB_REG_CMD, THB_CMD_FORMAT_MASK, 0xf, static_cast<uint32_t>(env.rng()() & 7)}).error) {
-        ++refused;
+  for (int round = 0; round < 6; ++round) {
+    const bool enabled = (round & 1) != 0;
+    env.Write(THB_REG_CTRL, enabled ? THB_CTRL_ENABLE_MASK : 0);
+    for (int c = 0; c < kNumCmds; ++c) {
+      const bool allowed = !enabled || c == kCmdCheckpoint || c == kCmdFlush;
+      const uint64_t before = env.pulses(c);
+      env.cmd_cycles[c] = 20 + env.rng()() % 60;
+      Expect(env, env.Write(THB_REG_CMD, masks[c]) == allowed,
+             Fmt("command %d %s with ENABLE %d", c, allowed ? "refused" : "taken", enabled));
+      if (!allowed) {
+        env.Run(4);
+        Expect(env, env.pulses(c) == before, Fmt("refused command %d pulsed", c));
+        continue;
       }
-    }
-    Expect(env, refused > 0, "no command tried while the format ran");
-    env.Run(env.format_busy_left() + env.rng()() % 3);
-    Expect(env, env.format_pulses() == before + 1, Fmt("%llu format pulses, expected 1",
-                                                       static_cast<unsigned long long>(env.format_pulses() - before)));
-    Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_FORMAT_BUSY_MASK) == 0, "FORMAT_BUSY high after the format");
 
-    // Enabling during a format is allowed and keeps the refusal
-    if (round % 5 == 4) {
-      env.Write(THB_REG_CMD, THB_CMD_FORMAT_MASK);
-      env.Write(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
-      Expect(env, !env.Write(THB_REG_CMD, THB_CMD_FORMAT_MASK), "CMD.FORMAT taken while enabled and busy");
-      env.Write(THB_REG_CTRL, 0);
-      env.Run(80);
+      // Busy from the transfer right after the write, while the pulse is
+      // pending and then through the unit's busy; every command refused
+      const uint32_t status = env.Read(THB_REG_STATUS);
+      const bool offline = c == kCmdFormat || c == kCmdRecover;
+      Expect(env, (status & busy_bits[c]) != 0, Fmt("busy bit of command %d low after its write", c));
+      Expect(env, ((status & THB_STATUS_ONLINE_MASK) != 0) == (enabled && !offline), "ONLINE wrong while busy");
+      uint64_t refused = 0;
+      for (int tries = 0; tries < 100 && env.busy_left(c) > 12; ++tries) {
+        Expect(env, (env.Read(THB_REG_STATUS) & busy_bits[c]) != 0, Fmt("busy bit of command %d low", c));
+        const uint32_t other = masks[env.rng()() % kNumCmds];
+        if (env.Do({true, THB_REG_CMD, other, 0xf, static_cast<uint32_t>(env.rng()() & 7)}).error) ++refused;
+      }
+      Expect(env, refused > 0, "no command tried while one ran");
+      env.Run(env.busy_left(c) + env.rng()() % 3);
+      Expect(env, env.pulses(c) == before + 1,
+             Fmt("%llu pulses of command %d, expected 1", static_cast<unsigned long long>(env.pulses(c) - before), c));
+      Expect(env, (env.Read(THB_REG_STATUS) & busy_bits[c]) == 0, Fmt("busy bit of command %d high after it", c));
     }
+  }
+
+  // Setting ENABLE during a recovery is allowed, but ONLINE waits for its end
+  env.Write(THB_REG_CTRL, 0);
+  env.cmd_cycles[kCmdRecover] = 40;
+  Expect(env, env.Write(THB_REG_CMD, THB_CMD_RECOVER_MASK), "RECOVER refused while offline and idle");
+  env.Write(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
+  Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_ONLINE_MASK) == 0, "ONLINE high during recovery");
+  Expect(env, !env.Write(THB_REG_CMD, THB_CMD_CHECKPOINT_MASK), "CHECKPOINT taken during recovery");
+  env.Run(env.busy_left(kCmdRecover) + 2);
+  Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_ONLINE_MASK) != 0, "ONLINE low after recovery");
+
+  // GC and scrub busy are shown but block no command
+  env.gc_busy = true;
+  env.scrub_busy = true;
+  Expect(env, (env.Read(THB_REG_STATUS) & 0xc0u) == 0xc0u, "GC_BUSY or SCRUB_BUSY low");
+  Expect(env, env.Write(THB_REG_CMD, THB_CMD_FLUSH_MASK), "FLUSH refused while GC and scrub run");
+  env.Run(2);
+  env.Run(env.busy_left(kCmdFlush) + 2);
+  env.gc_busy = false;
+  env.scrub_busy = false;
+
+  // A checkpoint that starts on its own in the access phase of a CMD write
+  for (int c = 0; c < kNumCmds; ++c) {
+    env.Write(THB_REG_CTRL, 0);
+    const uint64_t before = env.total_pulses();
+    env.Queue({true, THB_REG_CMD, masks[c], 0xf, 0});
+    env.Run(1);
+    env.StartBusy(kCmdCheckpoint, 10);
+    env.Drain();
+    Expect(env, env.last().error && env.last().late,
+           Fmt("command %d: error %d late %d while a checkpoint started", c, env.last().error, env.last().late));
+    env.Run(env.busy_left(kCmdCheckpoint) + 2);
+    Expect(env, env.total_pulses() == before, "late-refused command pulsed");
   }
 
   // Partial strobes are refused here too
   for (uint32_t strb = 0; strb < 15; ++strb) {
-    Expect(env, !env.Write(THB_REG_CMD, THB_CMD_FORMAT_MASK, strb), "CMD write with partial strobes taken");
+    Expect(env, !env.Write(THB_REG_CMD, THB_CMD_CHECKPOINT_MASK, strb), "CMD write with partial strobes taken");
   }
   env.Run(4);
   return env.errors();
@@ -1086,6 +1380,78 @@ int TestTimestamp(int argc, char** argv, uint64_t seed) {
   return env.errors();
 }
 
+// Tokens in cycles restart + 1 up to end against their closed form: a token
+// exactly when the timestamp steps to a whole number of periods past its value
+// in the cycle after the restart
+int CheckTokens(Env& env, int token, uint64_t restart, uint64_t end, uint32_t period) {
+  const std::vector<Env::Sample>& trace = env.trace;
+  const uint32_t base = trace[restart + 1].timestamp;
+  int tokens = 0;
+  for (uint64_t c = restart + 1; c < end; ++c) {
+    const bool got = token == 0 ? trace[c].scrub_token : trace[c].ckpt_token;
+    const bool stepped = c > restart + 1 && trace[c].timestamp != trace[c - 1].timestamp;
+    const uint32_t steps = (trace[c].timestamp - base) & kTimestampMask;
+    const bool expected = period != 0 && stepped && steps % period == 0;
+    if (got != expected) {
+      env.Fail(Fmt("%s token %d in cycle %llu, period %u, %u steps since the restart", token == 0 ? "scrub" : "ckpt",
+                   got, static_cast<unsigned long long>(c), period, steps));
+    }
+    tokens += got ? 1 : 0;
+  }
+  return tokens;
+}
+
+// Scrub and checkpoint tokens: fixed periods, period changes mid-count and 0
+int TestTimers(int argc, char** argv, uint64_t seed) {
+  Env env(argc, argv, seed);
+  env.Reset(2);
+  env.record = true;
+  const uint32_t addrs[2] = {THB_REG_SCRUB_PERIOD, THB_REG_CKPT_PERIOD};
+  uint64_t restart[2] = {env.cycle(), env.cycle()};
+  uint32_t period[2] = {0, 0};
+  int tokens = 0;
+  auto change = [&](int token, uint32_t value) {
+    value &= THB_SCRUB_PERIOD_MASK;
+    env.Write(addrs[token], value);
+    if (value == period[token]) return;
+    const uint64_t now = env.cycle();
+    env.Run(1);
+    tokens += CheckTokens(env, token, restart[token], now + 1, period[token]);
+    restart[token] = now;
+    period[token] = value;
+  };
+
+  struct Case {
+    uint32_t prescale;
+    uint32_t scrub;
+    uint32_t ckpt;
+  };
+  const Case cases[] = {{0, 1, 1}, {0, 3, 7}, {2, 5, 1}, {7, 13, 4}, {1, 0, 9}, {0, 1000, 0}, {3, 2, 3}};
+  for (const Case& k : cases) {
+    env.Write(THB_REG_TS_PRESCALE, k.prescale);
+    change(0, k.scrub);
+    change(1, k.ckpt);
+    env.Run(3000);
+  }
+
+  // Changes at random moments, sometimes before a period ends
+  for (int i = 0; i < 300; ++i) {
+    const uint64_t pick = env.rng()();
+    if (pick % 5 == 0) env.Write(THB_REG_TS_PRESCALE, static_cast<uint32_t>((pick >> 8) % 4));
+    change(static_cast<int>((pick >> 16) & 1), static_cast<uint32_t>((pick >> 20) % 24));
+    env.Run((pick >> 40) % 200);
+  }
+
+  // The largest period is taken whole
+  env.Write(THB_REG_TS_PRESCALE, 0);
+  change(0, 0xffffffffu);
+  Expect(env, env.Read(THB_REG_SCRUB_PERIOD) == THB_SCRUB_PERIOD_MASK, "SCRUB_PERIOD width");
+  env.Run(1000);
+  for (int t = 0; t < 2; ++t) tokens += CheckTokens(env, t, restart[t], env.cycle(), period[t]);
+  Expect(env, tokens > 1000, Fmt("only %d tokens seen", tokens));
+  return env.errors();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1099,7 +1465,7 @@ int main(int argc, char** argv) {
       {"regs_map", TestMap},       {"regs_access", TestAccess},     {"regs_lock", TestLock},
       {"regs_irq", TestIrq},       {"regs_counters", TestCounters}, {"regs_reset", TestReset},
       {"regs_random", TestRandom}, {"regs_cmd", TestCmd},       {"regs_status", TestStatus},
-      {"regs_timestamp", TestTimestamp},
+      {"regs_timestamp", TestTimestamp}, {"regs_timers", TestTimers},
   };
   auto it = tests.find(test);
   int errors = 1;

@@ -20,32 +20,49 @@ module thb_regs_tb
     output logic                pslverr_o,
 
     // Events in the harness's order, see the assignments below
-    input logic [           18:0] events_i,
+    input logic [           27:0] events_i,
     input logic [NumActivity-1:0] unit_active_i,
 
     // Status
-    input logic            format_busy_i,
-    input logic            host_stall_i,
-    input logic [PbnW-1:0] free_count_i,
+    input logic                format_busy_i,
+    input logic                host_stall_i,
+    input logic [    PbnW-1:0] free_count_i,
+    input logic                ckpt_busy_i,
+    input logic                recover_busy_i,
+    input logic                flush_busy_i,
+    input logic                gc_busy_i,
+    input logic                scrub_busy_i,
+    input logic [CkptGenW-1:0] ckpt_gen_i,
 
     // Configuration
-    output logic              cfg_enable_o,
-    output logic [  LbnW-1:0] cfg_lb_count_o,
-    output logic [  PbnW-1:0] cfg_pb_count_o,
-    output logic [ AddrW-1:0] cfg_dir_base_o,
-    output logic [ AddrW-1:0] cfg_heap_base_o,
-    output logic [ AddrW-1:0] cfg_heap_size_o,
-    output logic [ AddrW-1:0] cfg_block_base_o,
-    output logic [ AddrW-1:0] cfg_ckpt_base_o,
-    output logic [ AddrW-1:0] cfg_heap_meta_base_o,
-    output logic [  PbnW-1:0] cfg_gc_threshold_o,
-    output logic [  PbnW-1:0] cfg_reserve_o,
-    output logic [TimerW-1:0] cfg_batch_timeout_o,
-    output logic [TimerW-1:0] cfg_ts_prescale_o,
+    output logic                  cfg_enable_o,
+    output logic [      LbnW-1:0] cfg_lb_count_o,
+    output logic [      PbnW-1:0] cfg_pb_count_o,
+    output logic [     AddrW-1:0] cfg_dir_base_o,
+    output logic [     AddrW-1:0] cfg_heap_base_o,
+    output logic [     AddrW-1:0] cfg_heap_size_o,
+    output logic [     AddrW-1:0] cfg_block_base_o,
+    output logic [     AddrW-1:0] cfg_ckpt_base_o,
+    output logic [     AddrW-1:0] cfg_heap_meta_base_o,
+    output logic [      PbnW-1:0] cfg_gc_threshold_o,
+    output logic [      PbnW-1:0] cfg_reserve_o,
+    output logic [    TimerW-1:0] cfg_batch_timeout_o,
+    output logic [    TimerW-1:0] cfg_ts_prescale_o,
+    output logic [TimestampW-1:0] cfg_scrub_period_o,
+    output logic [TimestampW-1:0] cfg_scrub_age_o,
+    output logic [    CountW-1:0] cfg_scrub_count_o,
+    output logic [ScrubScanW-1:0] cfg_scrub_scan_o,
+    output logic [TimestampW-1:0] cfg_ckpt_period_o,
+    output logic [      PbnW-1:0] cfg_ckpt_area_pbs_o,
 
     // Commands and timers
     output logic                  cmd_format_o,
+    output logic                  cmd_checkpoint_o,
+    output logic                  cmd_recover_o,
+    output logic                  cmd_flush_o,
     output logic [TimestampW-1:0] timestamp_o,
+    output logic                  scrub_token_o,
+    output logic                  ckpt_token_o,
 
     output logic irq_o
 );
@@ -54,25 +71,34 @@ module thb_regs_tb
   thb_event_t events;
 
   always_comb begin
-    events.lookup_done       = events_i[0];
-    events.fe_err_rsp        = events_i[1];
-    events.lookup_err_rsp    = events_i[2];
-    events.bad_size          = events_i[3];
-    events.bad_release       = events_i[4];
-    events.desc_err          = events_i[5];
-    events.mem_err           = events_i[6];
-    events.cache_hit         = events_i[7];
-    events.cache_miss        = events_i[8];
-    events.ecc_corrected     = events_i[9];
-    events.ecc_uncorrected   = events_i[10];
-    events.axi_err           = events_i[11];
-    events.dirty_loss        = events_i[12];
-    events.write_done        = events_i[13];
-    events.heap_exhausted    = events_i[14];
-    events.bad_block         = events_i[15];
-    events.flash_unknown_cpl = events_i[16];
-    events.reserve_stall     = events_i[17];
-    events.format_done       = events_i[18];
+    events.lookup_done        = events_i[0];
+    events.fe_err_rsp         = events_i[1];
+    events.lookup_err_rsp     = events_i[2];
+    events.bad_size           = events_i[3];
+    events.bad_release        = events_i[4];
+    events.desc_err           = events_i[5];
+    events.mem_err            = events_i[6];
+    events.cache_hit          = events_i[7];
+    events.cache_miss         = events_i[8];
+    events.ecc_corrected      = events_i[9];
+    events.ecc_uncorrected    = events_i[10];
+    events.axi_err            = events_i[11];
+    events.dirty_loss         = events_i[12];
+    events.write_done         = events_i[13];
+    events.heap_exhausted     = events_i[14];
+    events.bad_block          = events_i[15];
+    events.flash_unknown_cpl  = events_i[16];
+    events.reserve_stall      = events_i[17];
+    events.format_done        = events_i[18];
+    events.gc_victim_done     = events_i[19];
+    events.gc_relocated       = events_i[20];
+    events.read_uncorrectable = events_i[21];
+    events.scrub_lb_done      = events_i[22];
+    events.scrub_dropped      = events_i[23];
+    events.ckpt_done          = events_i[24];
+    events.ckpt_fail          = events_i[25];
+    events.recover_done       = events_i[26];
+    events.recover_fail       = events_i[27];
   end
 
   always_comb begin
@@ -89,42 +115,59 @@ module thb_regs_tb
     cfg_reserve_o        = cfg.reserve;
     cfg_batch_timeout_o  = cfg.batch_timeout;
     cfg_ts_prescale_o    = cfg.ts_prescale;
+    cfg_scrub_period_o   = cfg.scrub_period;
+    cfg_scrub_age_o      = cfg.scrub_age;
+    cfg_scrub_count_o    = cfg.scrub_count;
+    cfg_scrub_scan_o     = cfg.scrub_scan;
+    cfg_ckpt_period_o    = cfg.ckpt_period;
+    cfg_ckpt_area_pbs_o  = cfg.ckpt_area_pbs;
   end
 
   thb_cmd_t cmd;
-  assign cmd_format_o = cmd.format;
+  assign cmd_format_o     = cmd.format;
+  assign cmd_checkpoint_o = cmd.checkpoint;
+  assign cmd_recover_o    = cmd.recover;
+  assign cmd_flush_o      = cmd.flush;
 
   thb_regs u_dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .psel_i       (psel_i),
-      .penable_i    (penable_i),
-      .pwrite_i     (pwrite_i),
-      .paddr_i      (paddr_i),
-      .pwdata_i     (pwdata_i),
-      .pstrb_i      (pstrb_i),
-      .pprot_i      (pprot_i),
-      .prdata_o     (prdata_o),
-      .pready_o     (pready_o),
-      .pslverr_o    (pslverr_o),
-      .cfg_o        (cfg),
-      .cmd_o        (cmd),
-      .format_busy_i(format_busy_i),
-      .host_stall_i (host_stall_i),
-      .free_count_i (free_count_i),
-      .events_i     (events),
-      .unit_active_i(unit_active_i),
-      .irq_o        (irq_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .psel_i        (psel_i),
+      .penable_i     (penable_i),
+      .pwrite_i      (pwrite_i),
+      .paddr_i       (paddr_i),
+      .pwdata_i      (pwdata_i),
+      .pstrb_i       (pstrb_i),
+      .pprot_i       (pprot_i),
+      .prdata_o      (prdata_o),
+      .pready_o      (pready_o),
+      .pslverr_o     (pslverr_o),
+      .cfg_o         (cfg),
+      .cmd_o         (cmd),
+      .format_busy_i (format_busy_i),
+      .host_stall_i  (host_stall_i),
+      .free_count_i  (free_count_i),
+      .ckpt_busy_i   (ckpt_busy_i),
+      .recover_busy_i(recover_busy_i),
+      .flush_busy_i  (flush_busy_i),
+      .gc_busy_i     (gc_busy_i),
+      .scrub_busy_i  (scrub_busy_i),
+      .ckpt_gen_i    (ckpt_gen_i),
+      .events_i      (events),
+      .unit_active_i (unit_active_i),
+      .irq_o         (irq_o)
   );
 
   thb_timers u_timers (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_i      (cfg),
-      .timestamp_o(timestamp_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg),
+      .timestamp_o  (timestamp_o),
+      .scrub_token_o(scrub_token_o),
+      .ckpt_token_o (ckpt_token_o)
   );
 
-  `THB_ASSERT_KNOWN(outputs_known, {pready_o, pslverr_o, irq_o, prdata_o, cmd_format_o, timestamp_o
-                    })
+  `THB_ASSERT_KNOWN(outputs_known, {pready_o, pslverr_o, irq_o, prdata_o, cmd, timestamp_o,
+                                    scrub_token_o, ckpt_token_o})
 
 endmodule

@@ -26,9 +26,15 @@ module thb_regs
     output thb_cmd_t cmd_o,
 
     // Status
-    input logic            format_busy_i,
-    input logic            host_stall_i,
-    input logic [PbnW-1:0] free_count_i,
+    input logic                format_busy_i,
+    input logic                host_stall_i,
+    input logic [    PbnW-1:0] free_count_i,
+    input logic                ckpt_busy_i,
+    input logic                recover_busy_i,
+    input logic                flush_busy_i,
+    input logic                gc_busy_i,
+    input logic                scrub_busy_i,
+    input logic [CkptGenW-1:0] ckpt_gen_i,
 
     input thb_event_t                   events_i,
     input logic       [NumActivity-1:0] unit_active_i,
@@ -52,14 +58,18 @@ module thb_regs
   localparam logic [WordW-1:0] CmdWord = WordW'(12'h018 >> 2);
   localparam logic [WordW-1:0] CfgWord = WordW'(12'h040 >> 2);
   localparam logic [WordW-1:0] FreePbsWord = WordW'(12'h088 >> 2);
+  localparam logic [WordW-1:0] CfgLateWord = WordW'(12'h08C >> 2);
+  localparam logic [WordW-1:0] CkptGenWord = WordW'(12'h0A4 >> 2);
   localparam logic [WordW-1:0] EventWord = WordW'(12'h100 >> 2);
   localparam logic [WordW-1:0] ActiveWord = WordW'(12'h180 >> 2);
 
   localparam logic [ApbDataW-1:0] IdValue = 32'h5448_4231;
   localparam logic [ApbDataW-1:0] VersionValue = 32'h0001_0000;
 
-  // Configuration words, in address order
-  localparam int unsigned NumCfgWords = 18;
+  // Configuration words, in address order; FREE_PBS splits them in two ranges
+  localparam int unsigned NumCfgEarly = 18;
+  localparam int unsigned NumCfgLate = 6;
+  localparam int unsigned NumCfgWords = NumCfgEarly + NumCfgLate;
   localparam int unsigned CfgDirLo = 0;
   localparam int unsigned CfgDirHi = 1;
   localparam int unsigned CfgHeapLo = 2;
@@ -78,6 +88,12 @@ module thb_regs
   localparam int unsigned CfgReserve = 15;
   localparam int unsigned CfgBatchTimeout = 16;
   localparam int unsigned CfgTsPrescale = 17;
+  localparam int unsigned CfgScrubPeriod = 18;
+  localparam int unsigned CfgScrubAge = 19;
+  localparam int unsigned CfgScrubCount = 20;
+  localparam int unsigned CfgScrubScan = 21;
+  localparam int unsigned CfgCkptPeriod = 22;
+  localparam int unsigned CfgCkptAreaPbs = 23;
   localparam int unsigned CfgIndexW = $clog2(NumCfgWords);
 
   localparam logic [ApbDataW-1:0] AddrLoMask = '1;
@@ -85,7 +101,11 @@ module thb_regs
   localparam logic [ApbDataW-1:0] LbCountMask = ApbDataW'({LbnW{1'b1}});
   localparam logic [ApbDataW-1:0] PbCountMask = ApbDataW'({PbnW{1'b1}});
   localparam logic [ApbDataW-1:0] TimerMask = ApbDataW'({TimerW{1'b1}});
+  localparam logic [ApbDataW-1:0] TimestampMask = ApbDataW'({TimestampW{1'b1}});
+  localparam logic [ApbDataW-1:0] ScrubCountMask = ApbDataW'({CountW{1'b1}});
+  localparam logic [ApbDataW-1:0] ScrubScanMask = ApbDataW'({ScrubScanW{1'b1}});
   localparam logic [ApbDataW-1:0] BatchTimeoutReset = 32'h0000_0100;
+  localparam logic [ApbDataW-1:0] ScrubScanReset = 32'h0000_0010;
   localparam logic [ApbDataW-1:0] CfgMasks[NumCfgWords] = '{
       AddrLoMask,
       AddrHiMask,
@@ -104,7 +124,13 @@ module thb_regs
       PbCountMask,
       PbCountMask,
       TimerMask,
-      TimerMask
+      TimerMask,
+      TimestampMask,
+      TimestampMask,
+      ScrubCountMask,
+      ScrubScanMask,
+      TimestampMask,
+      PbCountMask
   };
   localparam logic [ApbDataW-1:0] CfgResets[NumCfgWords] = '{
       32'h0,
@@ -124,11 +150,17 @@ module thb_regs
       32'h0,
       32'h0,
       BatchTimeoutReset,
+      32'h0,
+      32'h0,
+      32'h0,
+      32'h0,
+      ScrubScanReset,
+      32'h0,
       32'h0
   };
 
   // Counters: cycles, then events, then one per clock enable
-  localparam int unsigned NumEventCounters = 19;
+  localparam int unsigned NumEventCounters = 28;
   localparam int unsigned NumCounters = NumEventCounters + NumActivity;
   localparam int unsigned CountCycles = 0;
   localparam int unsigned CountLookups = 1;
@@ -149,11 +181,20 @@ module thb_regs
   localparam int unsigned CountUnknownCpl = 16;
   localparam int unsigned CountReserveStalls = 17;
   localparam int unsigned CountFormats = 18;
+  localparam int unsigned CountGcVictims = 19;
+  localparam int unsigned CountGcRelocated = 20;
+  localparam int unsigned CountReadUncorr = 21;
+  localparam int unsigned CountScrubLbs = 22;
+  localparam int unsigned CountScrubDropped = 23;
+  localparam int unsigned CountCkpts = 24;
+  localparam int unsigned CountCkptFails = 25;
+  localparam int unsigned CountRecoveries = 26;
+  localparam int unsigned CountRecoverFails = 27;
   localparam int unsigned CountActive = NumEventCounters;
   localparam int unsigned CountIndexW = $clog2(NumCounters);
 
   // Interrupt sources
-  localparam int unsigned NumIrqs = 9;
+  localparam int unsigned NumIrqs = 14;
   localparam int unsigned IrqReqErr = 0;
   localparam int unsigned IrqDescErr = 1;
   localparam int unsigned IrqMemErr = 2;
@@ -163,13 +204,27 @@ module thb_regs
   localparam int unsigned IrqFlashErr = 6;
   localparam int unsigned IrqReserve = 7;
   localparam int unsigned IrqFormatDone = 8;
+  localparam int unsigned IrqCkptDone = 9;
+  localparam int unsigned IrqCkptFail = 10;
+  localparam int unsigned IrqRecoverDone = 11;
+  localparam int unsigned IrqRecoverFail = 12;
+  localparam int unsigned IrqReadUncorr = 13;
 
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlCntClearBit = 1;
-  localparam int unsigned CmdFormatBit = 0;
+
+  localparam int unsigned CmdW = $bits(thb_cmd_t);
+
   localparam int unsigned StatusOnlineBit = 0;
   localparam int unsigned StatusFormatBusyBit = 1;
   localparam int unsigned StatusHostStallBit = 2;
+  localparam int unsigned StatusCkptBusyBit = 3;
+  localparam int unsigned StatusRecoverBusyBit = 4;
+  localparam int unsigned StatusFlushBusyBit = 5;
+  localparam int unsigned StatusGcBusyBit = 6;
+  localparam int unsigned StatusScrubBusyBit = 7;
+
+  localparam int unsigned IndexW = CfgIndexW > CountIndexW ? CfgIndexW : CountIndexW;
 
   typedef enum logic [2:0] {
     RegNone,
@@ -191,14 +246,20 @@ module thb_regs
   logic       [    NumIrqs-1:0]               irq_enable_d;
   logic                                       irq_q;
   thb_cmd_t                                   cmd_q;
-  logic                                       format_pending;
-  logic       [   CounterW-1:0]               count_q        [NumCounters];
-  logic       [   CounterW-1:0]               count_d        [NumCounters];
-  logic       [            1:0]               count_add      [NumCounters];
+  thb_cmd_t                                   cmd_d;
+  logic       [   CounterW-1:0]               count_q          [NumCounters];
+  logic       [   CounterW-1:0]               count_d          [NumCounters];
+  logic       [            1:0]               count_add        [NumCounters];
   logic       [NumCounters-1:0]               count_clear;
 
   thb_event_t                                 events_q;
   logic       [NumActivity-1:0]               active_q;
+
+  logic                                       format_running;
+  logic                                       ckpt_running;
+  logic                                       recover_running;
+  logic                                       flush_running;
+  logic                                       cmd_running;
 
   logic                                       setup;
   logic                                       access;
@@ -207,6 +268,8 @@ module thb_regs
   logic       [   ApbDataW-1:0]               read_value;
   logic       [  CfgIndexW-1:0]               cfg_index;
   logic       [CountIndexW-1:0]               count_index;
+  thb_cmd_t                                   cmd_bits;
+  logic                                       cmd_refused;
   logic                                       refused;
 
   logic                                       ready_q;
@@ -214,18 +277,23 @@ module thb_regs
   logic                                       pslverr_q;
   logic                                       write_q;
   reg_kind_e                                  write_kind_q;
-  logic       [      WordW-1:0]               write_word_q;
+  logic       [     IndexW-1:0]               write_index_q;
 
   logic                                       write;
   logic                                       ctrl_write;
+  logic                                       cmd_late_refused;
 
-  // A format counts as running from the cycle its command pulses, one cycle
-  // before the format unit raises busy
-  assign format_pending = format_busy_i || cmd_q.format;
+  // A command counts as running from the cycle of its pulse, one cycle before
+  // the unit that runs it raises busy
+  assign format_running  = format_busy_i || cmd_q.format;
+  assign ckpt_running    = ckpt_busy_i || cmd_q.checkpoint;
+  assign recover_running = recover_busy_i || cmd_q.recover;
+  assign flush_running   = flush_busy_i || cmd_q.flush;
+  assign cmd_running     = format_running || ckpt_running || recover_running || flush_running;
 
-  assign setup = psel_i && !penable_i;
-  assign access = psel_i && penable_i && ready_q;
-  assign word = paddr_i[ApbAddrW-1:2];
+  assign setup           = psel_i && !penable_i;
+  assign access          = psel_i && penable_i && ready_q;
+  assign word            = paddr_i[ApbAddrW-1:2];
 
   // Read views padded to a power of two
   logic [2**CfgIndexW-1:0][ApbDataW-1:0] cfg_read;
@@ -258,10 +326,15 @@ module thb_regs
       kind       = RegCtrl;
       read_value = ApbDataW'(enable_q) << CtrlEnableBit;
     end else if (word == StatusWord) begin
-      kind                            = RegReadOnly;
-      read_value[StatusOnlineBit]     = enable_q;
-      read_value[StatusFormatBusyBit] = format_pending;
-      read_value[StatusHostStallBit]  = host_stall_i;
+      kind                             = RegReadOnly;
+      read_value[StatusOnlineBit]      = enable_q && !format_running && !recover_running;
+      read_value[StatusFormatBusyBit]  = format_running;
+      read_value[StatusHostStallBit]   = host_stall_i;
+      read_value[StatusCkptBusyBit]    = ckpt_running;
+      read_value[StatusRecoverBusyBit] = recover_running;
+      read_value[StatusFlushBusyBit]   = flush_running;
+      read_value[StatusGcBusyBit]      = gc_busy_i;
+      read_value[StatusScrubBusyBit]   = scrub_busy_i;
     end else if (word == IrqStatusWord) begin
       kind       = RegIrqStatus;
       read_value = ApbDataW'(irq_status_q);
@@ -273,9 +346,16 @@ module thb_regs
     end else if (word == FreePbsWord) begin
       kind       = RegReadOnly;
       read_value = ApbDataW'(free_count_i);
-    end else if (word >= CfgWord && word < CfgWord + WordW'(NumCfgWords)) begin
+    end else if (word == CkptGenWord) begin
+      kind       = RegReadOnly;
+      read_value = ApbDataW'(ckpt_gen_i);
+    end else if (word >= CfgWord && word < CfgWord + WordW'(NumCfgEarly)) begin
       kind       = RegCfg;
       cfg_index  = CfgIndexW'(word - CfgWord);
+      read_value = cfg_read[cfg_index];
+    end else if (word >= CfgLateWord && word < CfgLateWord + WordW'(NumCfgLate)) begin
+      kind       = RegCfg;
+      cfg_index  = CfgIndexW'(NumCfgEarly) + CfgIndexW'(word - CfgLateWord);
       read_value = cfg_read[cfg_index];
     end else if (word >= EventWord && word < EventWord + WordW'(NumEventCounters)) begin
       kind        = RegCounter;
@@ -288,33 +368,44 @@ module thb_regs
     end
   end
 
+  // Command rules, which a write of 0 never breaks
+  assign cmd_bits = thb_cmd_t'(pwdata_i[CmdW-1:0]);
+
+  always_comb begin
+    cmd_refused = 1'b0;
+    if (cmd_bits != '0) begin
+      cmd_refused = !$onehot(cmd_bits) || cmd_running ||
+          (enable_q && (cmd_bits.format || cmd_bits.recover));
+    end
+  end
+
   always_comb begin
     refused = 1'b0;
     if (kind == RegNone) begin
       refused = 1'b1;
     end else if (pwrite_i) begin
       refused = (kind == RegReadOnly) || (pstrb_i != 4'hf) || (kind == RegCfg && enable_q) ||
-          (kind == RegCmd && (enable_q || format_pending));
+          (kind == RegCmd && cmd_refused);
     end
   end
 
   // Setup phase: read data, error and the write target
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q      <= 1'b0;
-      prdata_q     <= '0;
-      pslverr_q    <= 1'b0;
-      write_q      <= 1'b0;
-      write_kind_q <= RegNone;
-      write_word_q <= '0;
+      ready_q       <= 1'b0;
+      prdata_q      <= '0;
+      pslverr_q     <= 1'b0;
+      write_q       <= 1'b0;
+      write_kind_q  <= RegNone;
+      write_index_q <= '0;
     end else begin
       ready_q <= 1'b1;
       if (setup) begin
-        prdata_q     <= (refused || pwrite_i) ? '0 : read_value;
-        pslverr_q    <= refused;
-        write_q      <= pwrite_i && !refused;
-        write_kind_q <= kind;
-        write_word_q <= word;
+        prdata_q      <= (refused || pwrite_i) ? '0 : read_value;
+        pslverr_q     <= refused;
+        write_q       <= pwrite_i && !refused;
+        write_kind_q  <= kind;
+        write_index_q <= (kind == RegCfg) ? IndexW'(cfg_index) : IndexW'(count_index);
       end else begin
         prdata_q  <= '0;
         pslverr_q <= 1'b0;
@@ -323,20 +414,34 @@ module thb_regs
     end
   end
 
-  assign pready_o   = ready_q;
-  assign prdata_o   = prdata_q;
-  assign pslverr_o  = pslverr_q;
+  // A checkpoint can start on its own between the setup and the access phase
+  // of a CMD write, so the running check is made again in the access phase.
+  // This is the only path from an input to pslverr_o.
+  assign cmd_late_refused = write_q && write_kind_q == RegCmd && cmd_bits != '0 && cmd_running;
+
+  assign pready_o = ready_q;
+  assign prdata_o = prdata_q;
+  assign pslverr_o = pslverr_q || (access && cmd_late_refused);
 
   // Access phase writes
-  assign write      = access && write_q;
+  assign write = access && write_q && !cmd_late_refused;
   assign ctrl_write = write && (write_kind_q == RegCtrl);
 
   always_comb begin
     for (int i = 0; i < NumCfgWords; i++) begin
       cfg_word_d[i] = cfg_word_q[i];
-      if (write && write_kind_q == RegCfg && write_word_q == CfgWord + WordW'(i)) begin
+      if (write && write_kind_q == RegCfg && write_index_q == IndexW'(i)) begin
         cfg_word_d[i] = pwdata_i & CfgMasks[i];
       end
+    end
+  end
+
+  // The command bits were checked in the setup phase and APB holds pwdata_i
+  // into the access phase
+  always_comb begin
+    cmd_d = '0;
+    if (write && write_kind_q == RegCmd) begin
+      cmd_d = cmd_bits;
     end
   end
 
@@ -345,14 +450,9 @@ module thb_regs
     if (ctrl_write && pwdata_i[CtrlCntClearBit]) begin
       count_clear = '1;
     end
-    for (int i = 0; i < NumEventCounters; i++) begin
-      if (write && write_kind_q == RegCounter && write_word_q == EventWord + WordW'(i)) begin
+    for (int i = 0; i < NumCounters; i++) begin
+      if (write && write_kind_q == RegCounter && write_index_q == IndexW'(i)) begin
         count_clear[i] = 1'b1;
-      end
-    end
-    for (int i = 0; i < NumActivity; i++) begin
-      if (write && write_kind_q == RegCounter && write_word_q == ActiveWord + WordW'(i)) begin
-        count_clear[CountActive+i] = 1'b1;
       end
     end
   end
@@ -360,18 +460,23 @@ module thb_regs
   // Interrupts; an event beats a clear of the same bit
   always_comb begin
     logic [NumIrqs-1:0] raised;
-    raised                = '0;
-    raised[IrqReqErr]     = events_q.fe_err_rsp || events_q.bad_size || events_q.bad_release;
-    raised[IrqDescErr]    = events_q.desc_err;
-    raised[IrqMemErr]     = events_q.mem_err || events_q.ecc_uncorrected || events_q.axi_err;
-    raised[IrqDirtyLoss]  = events_q.dirty_loss;
-    raised[IrqEccCorr]    = events_q.ecc_corrected;
-    raised[IrqHeapErr]    = events_q.heap_exhausted;
-    raised[IrqFlashErr]   = events_q.bad_block || events_q.flash_unknown_cpl;
-    raised[IrqReserve]    = events_q.reserve_stall;
-    raised[IrqFormatDone] = events_q.format_done;
+    raised                 = '0;
+    raised[IrqReqErr]      = events_q.fe_err_rsp || events_q.bad_size || events_q.bad_release;
+    raised[IrqDescErr]     = events_q.desc_err;
+    raised[IrqMemErr]      = events_q.mem_err || events_q.ecc_uncorrected || events_q.axi_err;
+    raised[IrqDirtyLoss]   = events_q.dirty_loss;
+    raised[IrqEccCorr]     = events_q.ecc_corrected;
+    raised[IrqHeapErr]     = events_q.heap_exhausted;
+    raised[IrqFlashErr]    = events_q.bad_block || events_q.flash_unknown_cpl;
+    raised[IrqReserve]     = events_q.reserve_stall;
+    raised[IrqFormatDone]  = events_q.format_done;
+    raised[IrqCkptDone]    = events_q.ckpt_done;
+    raised[IrqCkptFail]    = events_q.ckpt_fail;
+    raised[IrqRecoverDone] = events_q.recover_done;
+    raised[IrqRecoverFail] = events_q.recover_fail;
+    raised[IrqReadUncorr]  = events_q.read_uncorrectable;
 
-    irq_status_d          = irq_status_q;
+    irq_status_d           = irq_status_q;
     if (write && write_kind_q == RegIrqStatus) begin
       irq_status_d = irq_status_q & ~pwdata_i[NumIrqs-1:0];
     end
@@ -405,6 +510,15 @@ module thb_regs
     count_add[CountUnknownCpl]    = {1'b0, events_q.flash_unknown_cpl};
     count_add[CountReserveStalls] = {1'b0, events_q.reserve_stall};
     count_add[CountFormats]       = {1'b0, events_q.format_done};
+    count_add[CountGcVictims]     = {1'b0, events_q.gc_victim_done};
+    count_add[CountGcRelocated]   = {1'b0, events_q.gc_relocated};
+    count_add[CountReadUncorr]    = {1'b0, events_q.read_uncorrectable};
+    count_add[CountScrubLbs]      = {1'b0, events_q.scrub_lb_done};
+    count_add[CountScrubDropped]  = {1'b0, events_q.scrub_dropped};
+    count_add[CountCkpts]         = {1'b0, events_q.ckpt_done};
+    count_add[CountCkptFails]     = {1'b0, events_q.ckpt_fail};
+    count_add[CountRecoveries]    = {1'b0, events_q.recover_done};
+    count_add[CountRecoverFails]  = {1'b0, events_q.recover_fail};
     for (int unit = 0; unit < NumActivity; unit++) begin
       count_add[CountActive+unit] = {1'b0, active_q[unit]};
     end
@@ -432,7 +546,7 @@ module thb_regs
         enable_q <= pwdata_i[CtrlEnableBit];
       end
       cfg_word_q   <= cfg_word_d;
-      cmd_q.format <= write && write_kind_q == RegCmd && pwdata_i[CmdFormatBit];
+      cmd_q        <= cmd_d;
       irq_status_q <= irq_status_d;
       irq_enable_q <= irq_enable_d;
       irq_q        <= |(irq_status_d & irq_enable_d);
@@ -460,6 +574,12 @@ module thb_regs
     cfg_o.reserve        = cfg_word_q[CfgReserve][PbnW-1:0];
     cfg_o.batch_timeout  = cfg_word_q[CfgBatchTimeout][TimerW-1:0];
     cfg_o.ts_prescale    = cfg_word_q[CfgTsPrescale][TimerW-1:0];
+    cfg_o.scrub_period   = cfg_word_q[CfgScrubPeriod][TimestampW-1:0];
+    cfg_o.scrub_age      = cfg_word_q[CfgScrubAge][TimestampW-1:0];
+    cfg_o.scrub_count    = cfg_word_q[CfgScrubCount][CountW-1:0];
+    cfg_o.scrub_scan     = cfg_word_q[CfgScrubScan][ScrubScanW-1:0];
+    cfg_o.ckpt_period    = cfg_word_q[CfgCkptPeriod][TimestampW-1:0];
+    cfg_o.ckpt_area_pbs  = cfg_word_q[CfgCkptAreaPbs][PbnW-1:0];
   end
 
   assign cmd_o = cmd_q;
@@ -468,6 +588,7 @@ module thb_regs
   `THB_ASSERT_KNOWN(psel_known, psel_i)
   `THB_ASSERT_KNOWN(events_known, events_i)
   `THB_ASSERT_KNOWN(active_known, unit_active_i)
+  `THB_ASSERT_KNOWN(busy_known, {format_busy_i, ckpt_busy_i, recover_busy_i, flush_busy_i})
   `THB_ASSERT(apb_enable_in_transfer, penable_i |-> psel_i)
   `THB_ASSERT(apb_access_follows_setup, setup |=> psel_i && penable_i && $stable(paddr_i)
                                         && $stable(pwrite_i))
@@ -475,12 +596,17 @@ module thb_regs
   `THB_ASSERT(irq_matches_registers, irq_o == |(irq_status_q & irq_enable_q))
   `THB_ASSERT(cfg_locked_while_enabled, enable_q |=> $stable(cfg_word_q))
   `THB_ASSERT(refused_write_changes_nothing, access && pwrite_i && pslverr_o |=> $stable
-                                             (cfg_word_q) && $stable(irq_enable_q))
-  `THB_ASSERT(format_refused_while_busy,
-              setup && pwrite_i && kind == RegCmd && format_pending |=> pslverr_o)
-  `THB_ASSERT(format_pulse_one_cycle, cmd_q.format |=> !cmd_q.format)
-  `THB_ASSERT(format_only_offline, cmd_q.format |-> !enable_q)
-  `THB_COVER(format_refused, setup && pwrite_i && kind == RegCmd && format_busy_i)
+                                             (cfg_word_q) && $stable(irq_enable_q) && cmd_q == '0)
+  `THB_ASSERT(cmd_refused_while_running,
+              setup && pwrite_i && kind == RegCmd && cmd_running && cmd_bits != '0 |=> pslverr_o)
+  `THB_ASSERT(cmd_one_at_a_time, $onehot0(cmd_q))
+  `THB_ASSERT(cmd_pulse_one_cycle, cmd_q != '0 |=> cmd_q == '0)
+  `THB_ASSERT(cmd_not_while_running, cmd_q != '0 |-> !$past(cmd_running))
+  `THB_ASSERT(format_recover_only_offline, cmd_q.format || cmd_q.recover |-> !enable_q)
+  `THB_COVER(cmd_refused_late, access && cmd_late_refused && !pslverr_q)
+  `THB_COVER(cmd_refused_busy, setup && pwrite_i && kind == RegCmd && cmd_running && cmd_bits != '0)
+  `THB_COVER(checkpoint_while_enabled, cmd_q.checkpoint && enable_q)
+  `THB_COVER(flush_while_enabled, cmd_q.flush && enable_q)
   `THB_COVER(locked_write_refused, setup && pwrite_i && kind == RegCfg && enable_q)
   `THB_COVER(event_beats_clear, write && write_kind_q == RegIrqStatus && (events_q != '0))
 
