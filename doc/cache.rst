@@ -166,7 +166,7 @@ Write-back buffer
 A dirty victim is read in S3 and put into one of 8 write-back slots in S5. The
 slot is reserved in S2 with the victim's line address, so a later miss to that
 line sees it at once. A slot is released when the AXI write response for it
-arrives.
+arrives, unless the write failed (see Failed write-backs below).
 
 A miss to a line held in the write-back buffer takes the data from the slot
 instead of DRAM. It still takes an MSHR and parks, but the line is installed in
@@ -249,8 +249,9 @@ Operations
      - the line before the CAS
      - 1 if written
    * - ``CacheFlushAll``
-     - writes back every dirty line and answers when every write-back has been
-       acknowledged. Lines stay valid and become clean.
+     - writes back every dirty line and failed slot and answers when every
+       write-back has been answered. Lines stay valid and become clean, except
+       those whose write-back failed.
      - 0
      - 0
    * - ``CacheInvalAll``
@@ -276,15 +277,70 @@ has answered. Invalidate-all clears every valid, dirty and pending bit and the
 pseudo-LRU state in one cycle and answers two cycles after it was accepted.
 Write-backs already in the buffer still complete.
 
-Flush-all sends one step at a time through the 512 sets, and a step enters S0
-only when a write-back slot is free for it. In S2 the step takes a dirty way of
-its set that is not held, clears its dirty bit and sends the line to a slot. The
-set is visited again while it still has such a way. If only held ways are left
-dirty there, the flush waits for a slot to be released and then tries the set
-again. After the last set it waits for every write-back slot to be released. It
+Flush-all first sends every failed slot (below) to DRAM again. It then sends
+one step at a time through the 512 sets, and a step enters S0 only when a
+write-back slot is free for it. In S2 the step takes a dirty way of its set
+that is not held, clears its dirty bit and sends the line to a slot. The line
+stays valid in its way, which the slot records as held. The set is visited
+again while it still has a dirty way that is not held. If only held ways are
+left dirty there, the flush waits for a slot to be released and then tries the
+set again. After the last set it waits until no write-back is in flight. It
 answers ``CacheErrEcc`` if it dropped a dirty line for an uncorrectable error,
 otherwise ``CacheErrAxi`` if any write-back was answered with an error while it
-ran, otherwise ``CacheOk``.
+ran, otherwise ``CacheOk``. A flush that answers ``CacheErrAxi`` leaves every
+line it could not write dirty, in the cache or in a failed slot, so the next
+flush tries them again.
+
+Failed write-backs
+~~~~~~~~~~~~~~~~~~
+
+A write-back answered with SLVERR or DECERR never loses its line. What happens
+depends on where the line is when the response arrives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Where the line is
+     - Outcome
+   * - in its way, clean, because a flush wrote it (the slot is held)
+     - the way is marked dirty again and the slot is released (below)
+   * - in a way again, dirty, because a miss installed it from the slot
+       while the write was in flight (the slot is held)
+     - the slot is released. The cache copy is newer than the failed data and
+       is already dirty.
+   * - only in the slot (an evicted line)
+     - the slot becomes *failed*. It keeps the line and stays visible to
+       lookups, and it is not free.
+
+A flushed way is marked dirty again through the state update port of S2, in a
+cycle when S2 holds no operation, so it never competes with one. The slot stays
+in flight until then, which keeps the flush from answering early. Such slots
+are served lowest first, one every two cycles. No MSHR exists while a flush
+runs, so the way is written valid, dirty and not pending.
+
+A failed slot behaves like a dirty line that lives in the buffer. A miss to its
+line installs the line from the slot, as for a slot still in flight, and the
+slot is released in the same pass because the new way is now the only copy.
+The new way is dirty, so a later eviction or flush writes it again. A full-line
+write that misses on it allocates a way, writes its data and releases the slot.
+No fill is ever sent for the line while the slot exists.
+
+A flushed line whose write fails while the flush is still working on its set
+is dirty and not held again, so the same flush writes it a second time.
+
+A failed slot is sent again in two cases: when a flush-all starts, and when no
+slot is free. The second rule keeps the cache running when every slot has
+failed, at the price of resending the same lines for as long as DRAM refuses
+them. Invalidate-all releases every failed slot without writing it, like the
+lines it drops. A slot still in flight at invalidate-all finishes, and if its
+write fails it is released instead of becoming failed.
+
+For example, take a dirty line A of set 90 whose flush write-back gets SLVERR.
+The flush answers ``CacheErrAxi``, and A stays valid and dirty in its way. When
+later misses fill set 90, A is a dirty victim and is written back again. If
+that write also fails, A becomes a failed slot, and a read of A before the next
+flush takes it from the slot with no DRAM read.
 
 Ordering
 --------
@@ -333,15 +389,15 @@ Errors
    * - line invalidated while requests are still parked on its MSHR
      - the remaining replays answer ``CacheErrEcc``
    * - write-back answered SLVERR or DECERR
-     - ``dirty_loss`` unless the line was installed again from the slot (the
-       cache copy is then still dirty)
+     - the line stays dirty, in its way or in a failed slot (see Failed
+       write-backs). ``axi_err`` is raised by the AXI master, and a flush-all
+       running at the time answers ``CacheErrAxi``.
 
 A request that reads a line which another request has just found uncorrectable
 (the two were less than three cycles apart) gets ``CacheErrEcc`` too, and each
 such detection raises ``ecc_uncorrected``. ``dirty_loss`` is raised once per
-lost line. A failed write-back that comes while S4 is losing lines waits for a
-cycle in which S4 loses none, and the cache counts such waiting pulses (5 bits)
-so that none is dropped. ``mem_err`` is raised with every error response.
+lost line, and only for lines lost to an uncorrectable error. ``mem_err`` is
+raised with every error response.
 
 Events
 ~~~~~~
@@ -408,9 +464,10 @@ clock gate. The enable is high on a cycle with any of: a request being
 accepted, an operation in S1 to S5, a response or event pulse to clear, a fill
 waiting or announced by ``fill_wake_i`` the cycle before, a write-back response,
 a replay or retry ready to go, a flush or invalidate in progress, a fill or
-write-back request waiting for the AXI master, or a request from a client
-other than the granted one while the granted client is idle. MSHRs that wait
-for DRAM and parked requests hold with the clock off. ``clk_en_o`` is the enable
+write-back request waiting for the AXI master, a failed slot to send again
+because no slot is free, or a request from a client other than the granted one
+while the granted client is idle. MSHRs that wait for DRAM, parked requests and
+failed slots hold with the clock off. ``clk_en_o`` is the enable
 registered on the free clock, one cycle late, for the activity counter. It
 counts the same number of cycles and keeps the ports out of the enable path.
 

@@ -346,6 +346,15 @@ int test_hot() {
   return random_test("cache_hot", 3, dram, 40000, 3, 13, 0, TrafficMix{30, 30, 10, 30, 0.0}, 1.0, 8000, 1);
 }
 
+// Random write-back errors: failed slots are taken back by misses, sent again
+// by flushes and by a full buffer, and no write is lost
+int test_wb_err_random() {
+  AxiDram::Config dram = busy_dram(1, 120, 0.7, 0.7);
+  dram.write_error = 0.1;
+  dram.read_error = 0.005;
+  return random_test("cache_wb_err_random", 6, dram, 60000, 6, 14, 400, TrafficMix{35, 25, 20, 20, 0.001}, 0.9, 6000, 0);
+}
+
 // Slow, stalling DRAM: MSHRs, park entries and write-back slots run full
 int test_starved() {
   AxiDram::Config dram = busy_dram(50, 400, 0.3, 0.3);
@@ -980,10 +989,18 @@ int test_axi_errors() {
     bench.drain();
     bench.check(!bench.responses.empty() && bench.responses.back().status == kErrAxi,
                 "flush-all with failed write-backs did not answer CacheErrAxi");
-    delta(before, 2, 2, "two failed write-backs under flush-all");
+    delta(before, 2, 0, "two failed write-backs under flush-all");
 
-    // The cached copies are now clean but DRAM missed them: drop the cache
-    // and expect DRAM's contents
+    // The two lines stayed dirty, so the next flush writes exactly them
+    const uint64_t writes_before = bench.dram().stats().writes;
+    bench.responses.clear();
+    bench.push(3, make(kFlushAll, 0));
+    bench.drain();
+    bench.check(!bench.responses.empty() && bench.responses.back().status == kOk, "second flush-all not OK");
+    bench.check(bench.dram().stats().writes - writes_before == 2,
+                "second flush-all wrote " + std::to_string(bench.dram().stats().writes - writes_before) +
+                    " lines, expected the 2 that failed");
+    bench.record = false;
     bench.push(2, make(kInvalAll, 0));
     bench.drain();
     for (uint64_t line : lines) bench.push(line % kClients, make(kRead, line));
@@ -1006,10 +1023,15 @@ int test_axi_errors() {
     };
     bench.push(0, make(kRead, line_in_set(set, 340)));
     bench.drain();
-    delta(before, 1, 1, "failed write-back of an evicted line");
+    delta(before, 1, 0, "failed write-back of an evicted line");
     bench.check(victim != ~0ull, "no write-back seen");
-    if (victim != ~0ull) bench.model().revert(victim);
     bench.dram().clear_injected_errors();
+
+    // The victim's data waits in its slot, and a read takes it from there
+    const uint64_t reads_before = bench.dram().stats().reads;
+    if (victim != ~0ull) bench.push(1, make(kRead, victim));
+    bench.drain();
+    bench.check(bench.dram().stats().reads == reads_before, "read of a line whose write-back failed went to DRAM");
     for (uint64_t line : resident) bench.push(1, make(kRead, line));
     bench.drain();
 
@@ -1094,8 +1116,7 @@ int test_err_bursts() {
       }
       bench.drain();
     };
-    auto lose_victims = [&] {
-      for (uint64_t line : victims) bench.model().revert(line);
+    auto forget_victims = [&] {
       victims.clear();
       bench.dram().clear_injected_errors();
     };
@@ -1127,9 +1148,9 @@ int test_err_bursts() {
                 "axi_err " + std::to_string(bench.events().axi_err - before.axi_err) + " for " +
                     std::to_string(missing.size()) + " failed fills and " + std::to_string(kWbSlots) +
                     " failed write-backs");
-    bench.check(bench.events().dirty_loss - before.dirty_loss == kWbSlots,
+    bench.check(bench.events().dirty_loss == before.dirty_loss,
                 "dirty_loss " + std::to_string(bench.events().dirty_loss - before.dirty_loss) + " for " +
-                    std::to_string(kWbSlots) + " failed write-backs");
+                    std::to_string(kWbSlots) + " failed write-backs, which keep their data");
 
     // Pulses owed at once when one leaves per cycle, which must exceed what
     // two bits hold
@@ -1149,7 +1170,7 @@ int test_err_bursts() {
     std::printf("  %zu failed fills and %zu failed write-backs owed %u axi_err pulses at once\n",
                 failed_fills.size(), failed_writes.size(), peak);
     bench.check(peak > 3, "the AXI burst owed only " + std::to_string(peak) + " pulses at once");
-    lose_victims();
+    forget_victims();
     for (uint64_t line : missing) bench.push(line % kClients, make(kRead, line));
     bench.drain();
 
@@ -1197,7 +1218,7 @@ int test_err_bursts() {
     bench.drain();
     bench.check(bench.events().ecc_uncorrected - before.ecc_uncorrected == corrupt.size(),
                 "ecc_uncorrected " + std::to_string(bench.events().ecc_uncorrected - before.ecc_uncorrected));
-    bench.check(bench.events().dirty_loss - before.dirty_loss == corrupt.size() + 4,
+    bench.check(bench.events().dirty_loss - before.dirty_loss == corrupt.size(),
                 "dirty_loss " + std::to_string(bench.events().dirty_loss - before.dirty_loss) + " for " +
                     std::to_string(corrupt.size()) + " corrupt dirty lines and 4 failed write-backs");
     bench.check(bench.events().axi_err - before.axi_err == 4,
@@ -1207,7 +1228,7 @@ int test_err_bursts() {
       inside += !ecc_losses.empty() && cycle > ecc_losses.front() && cycle + 4 < ecc_losses.back();
     }
     bench.check(inside == 4, std::to_string(inside) + " of 4 failed write-backs came while lines were being lost");
-    lose_victims();
+    forget_victims();
     flush_and_compare(bench);
     check_event_totals(bench, true);
   } catch (const BenchAbort&) {
@@ -1399,6 +1420,146 @@ int test_wb_release() {
     check_event_totals(bench, true);
   } catch (const BenchAbort&) {
   }
+  return bench.finish();
+}
+
+// A failed write-back keeps its line dirty: in place after a flush, in its
+// slot after an eviction. Later evictions, misses and flushes take it from
+// there, and only invalidate-all drops it.
+int test_wb_retry() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(10, 40, 1.0, 1.0);
+  Bench bench("cache_wb_retry", options, g_argc, g_argv);
+  try {
+    AxiLog log;
+    bench.per_cycle = [&] { log.sample(bench); };
+    bench.record = true;
+    auto last_status = [&]() { return bench.responses.empty() ? kOk : bench.responses.back().status; };
+    auto fill_set = [&](unsigned set, uint64_t tag_base, int errors) {
+      std::vector<uint64_t> lines;
+      for (unsigned tag = 0; tag < kWays; ++tag) {
+        lines.push_back(line_in_set(set, tag_base + tag));
+        bench.push(tag % kClients, write_full(lines.back(), bench.random_line()));
+      }
+      bench.drain();
+      for (uint64_t line : lines) bench.dram().inject_error(line * kLineBytes, AxiDram::kSlvErr, AxiDram::kWrite, errors);
+      return lines;
+    };
+    // Evicts one line of the set and returns it
+    auto evict_one = [&](unsigned set, uint64_t tag) {
+      const size_t first = log.writes.size();
+      bench.push(0, make(kRead, line_in_set(set, tag)));
+      bench.drain();
+      bench.check(log.writes.size() == first + 1, "a miss to a full set wrote back " +
+                                                      std::to_string(log.writes.size() - first) + " lines");
+      return log.writes.size() > first ? log.writes[first].line : ~0ull;
+    };
+    auto stored_matches = [&](uint64_t line) {
+      LineData stored;
+      bench.dram().read_bytes(line * kLineBytes, stored.bytes.data(), kLineBytes);
+      return stored == bench.model().get(line);
+    };
+    const uint64_t loss_before = bench.events().dirty_loss;
+
+    // Flush meets an error: the line stays dirty and its eviction writes it
+    std::vector<uint64_t> flushed;
+    for (unsigned tag = 0; tag < 3; ++tag) {
+      flushed.push_back(line_in_set(90, 400 + tag));
+      bench.push(tag, write_full(flushed.back(), bench.random_line()));
+    }
+    bench.drain();
+    bench.dram().inject_error(flushed[0] * kLineBytes, AxiDram::kSlvErr, AxiDram::kWrite, 1);
+    bench.push(1, make(kFlushAll, 0));
+    bench.drain();
+    bench.check(last_status() == kErrAxi, "flush with a failed write-back did not answer CacheErrAxi");
+    bench.check(!stored_matches(flushed[0]), "DRAM took a write that failed");
+    for (unsigned tag = 0; tag < kWays; ++tag) bench.push(tag % kClients, make(kRead, line_in_set(90, 410 + tag)));
+    bench.drain();
+    bench.check(log.writes_of(flushed[0]).size() == 2, "line whose flush failed written " +
+                                                           std::to_string(log.writes_of(flushed[0]).size()) +
+                                                           " times, expected 2");
+    bench.check(log.writes_of(flushed[1]).size() == 1, "clean line written again on eviction");
+    bench.check(stored_matches(flushed[0]), "eviction after a failed flush did not store the line");
+
+    // Eviction meets an error: the data waits in the slot, and a read and a
+    // write of the line take it from there without a fill
+    fill_set(91, 420, 1);
+    const uint64_t first_victim = evict_one(91, 430);
+    bench.push(2, make(kRead, first_victim));
+    bench.drain();
+    bench.check(log.reads_of(first_victim) == 0, "read of a line in a failed slot went to DRAM");
+    const uint64_t second_victim = log.writes.empty() ? ~0ull : log.writes.back().line;
+    bench.check(second_victim != first_victim, "reading the first victim evicted nothing");
+    bench.dram().clear_injected_errors();
+    bench.push(3, write_mask(second_victim, 0x00ff00ff00ff00ffull, bench.random_line()));
+    bench.push(4, make(kRead, second_victim));
+    bench.drain();
+    bench.check(log.reads_of(second_victim) == 0, "write to a line in a failed slot went to DRAM");
+
+    // A flush sends a failed slot again, and answers with an error only if
+    // that fails too
+    fill_set(92, 440, 1);
+    const uint64_t resent = evict_one(92, 450);
+    bench.dram().clear_injected_errors();
+    bench.push(5, make(kFlushAll, 0));
+    bench.drain();
+    bench.check(last_status() == kOk, "flush that resent a failed slot did not answer CacheOk");
+    bench.check(log.writes_of(resent).size() == 2, "failed slot not sent again by the flush");
+    bench.check(stored_matches(resent), "resent slot not stored");
+
+    fill_set(93, 460, 1);
+    const uint64_t twice = evict_one(93, 470);
+    bench.dram().clear_injected_errors();
+    bench.dram().inject_error(twice * kLineBytes, AxiDram::kDecErr, AxiDram::kWrite, 1);
+    bench.push(0, make(kFlushAll, 0));
+    bench.drain();
+    bench.check(last_status() == kErrAxi, "flush whose resend failed did not answer CacheErrAxi");
+    bench.push(1, make(kFlushAll, 0));
+    bench.drain();
+    bench.check(last_status() == kOk, "third try of a write-back not answered CacheOk");
+    bench.check(log.writes_of(twice).size() == 3, "line written " + std::to_string(log.writes_of(twice).size()) +
+                                                      " times, expected 3");
+    bench.check(stored_matches(twice), "line stored after three tries differs from the model");
+
+    // Every slot failed: they go out again on their own, and the cache keeps
+    // taking misses to dirty sets
+    std::vector<uint64_t> victims;
+    for (unsigned set = 100; set < 100 + kWbSlots; ++set) fill_set(set, 480, 1);
+    bench.dram().config().b_valid = 0.0;
+    const size_t writes_first = log.writes.size();
+    for (unsigned set = 100; set < 100 + kWbSlots; ++set) bench.push(set % kClients, make(kRead, line_in_set(set, 490)));
+    bench.check(bench.run_until([&] { return bench.dram().stats().outstanding_writes == kWbSlots; }, 3000),
+                "eight write-backs never in flight");
+    bench.dram().config().b_valid = 1.0;
+    for (unsigned set = 100; set < 100 + kWbSlots; ++set) bench.push(set % kClients, make(kRead, line_in_set(set, 491)));
+    bench.drain();
+    for (size_t index = writes_first; index < writes_first + kWbSlots && index < log.writes.size(); ++index) {
+      victims.push_back(log.writes[index].line);
+    }
+    for (uint64_t line : victims) {
+      bench.check(log.writes_of(line).size() == 2 && stored_matches(line),
+                  "victim " + hex(line) + " of a full buffer of failed slots not stored on its second try");
+    }
+
+    // Invalidate-all drops a failed slot, so DRAM's old copy comes back
+    fill_set(110, 500, 1);
+    const uint64_t dropped = evict_one(110, 510);
+    bench.dram().clear_injected_errors();
+    bench.push(2, make(kInvalAll, 0));
+    bench.drain();
+    bench.push(3, make(kRead, dropped));
+    bench.drain();
+    bench.check(log.reads_of(dropped) == 1, "read after invalidate-all not fetched from DRAM");
+    bench.check(log.writes_of(dropped).size() == 1, "dropped slot sent again");
+
+    bench.check(bench.events().dirty_loss == loss_before, "a failed write-back raised dirty_loss");
+    bench.per_cycle = nullptr;
+    flush_and_compare(bench);
+    check_event_totals(bench, true);
+  } catch (const BenchAbort&) {
+  }
+  bench.per_cycle = nullptr;
   return bench.finish();
 }
 
@@ -1715,7 +1876,8 @@ const TestEntry kTests[] = {
     {"dirty_evict", test_dirty_evict}, {"cas_race", test_cas_race},   {"dr2_neighbours", test_dr2_neighbours},
     {"mshr_full", test_mshr_full}, {"flush", test_flush},             {"inval", test_inval},
     {"reset", test_reset},         {"ecc", test_ecc},                 {"axi_errors", test_axi_errors}, {"err_bursts", test_err_bursts},
-    {"wb_release", test_wb_release}, {"no_way", test_no_way},     {"back_to_back", test_back_to_back},
+    {"wb_release", test_wb_release}, {"wb_retry", test_wb_retry},   {"wb_err_random", test_wb_err_random},   {"no_way", test_no_way},
+    {"back_to_back", test_back_to_back},
     {"perf", test_perf},
 };
 

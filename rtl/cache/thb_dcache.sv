@@ -39,11 +39,6 @@ module thb_dcache
 
   `include "thb_assert.svh"
 
-  // Owed write-back losses. Every slot can fail while S4 loses a line on every
-  // cycle, which owes about NumWbSlots pulses, so the count has room for four
-  // times that.
-  localparam int unsigned LossCountW = WbIdW + 2;
-
   logic                                 clk_gated;
   logic                                 clk_en;
   logic                                 clk_en_q;
@@ -134,7 +129,7 @@ module thb_dcache
   thb_dc_ways_t                         wb_held;
   logic               [      WbIdW-1:0] wb_alloc_idx;
   logic               [   WbCountW-1:0] wb_free;
-  logic                                 wb_all_free;
+  logic                                 wb_idle;
   logic                                 wb_alloc;
   logic               [  LineAddrW-1:0] wb_alloc_line;
   logic                                 wb_reinstall;
@@ -146,7 +141,17 @@ module thb_dcache
   logic               [      WbIdW-1:0] wb_drop_idx;
   logic                                 wb_release;
   logic                                 wb_error;
-  logic                                 wb_loss;
+  logic                                 wb_alloc_held;
+  logic                                 state_write;
+  thb_dc_set_t                          state_write_set;
+  thb_dc_way_t                          state_write_way;
+  logic                                 state_write_valid;
+  logic                                 state_write_dirty;
+  logic                                 state_write_pending;
+  logic                                 state_write_touch;
+  logic                                 wb_redirty;
+  thb_dc_set_t                          wb_redirty_set;
+  thb_dc_way_t                          wb_redirty_way;
   logic                                 wb_pending;
 
   // S2 to S5
@@ -190,8 +195,6 @@ module thb_dcache
   logic                                 mem_err;
   logic                                 hit_q;
   logic                                 miss_q;
-  logic               [ LossCountW-1:0] wb_loss_count_q;
-  logic                                 wb_loss_pulse;
 
   // ---------------------------------------------------------------------------
   // Clock gate
@@ -208,7 +211,7 @@ module thb_dcache
   end
 
   assign clk_en = s0_busy || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid ||
-      (rsp_valid_o != '0) || hit_q || miss_q || (wb_loss_count_q != '0) ||
+      (rsp_valid_o != '0) || hit_q || miss_q ||
       ecc_corrected || ecc_uncorrected || dirty_loss || mem_err ||
       wake_q || fill_rsp_valid_i || wb_rsp_valid_i ||
       park_ready_any || cand_valid || retry_valid ||
@@ -363,6 +366,7 @@ module thb_dcache
       .wb_alloc_idx_i     (wb_alloc_idx),
       .wb_alloc_o         (wb_alloc),
       .wb_alloc_line_o    (wb_alloc_line),
+      .wb_alloc_held_o    (wb_alloc_held),
       .wb_reinstall_o     (wb_reinstall),
       .wb_reinstall_idx_o (wb_reinstall_idx),
       .s3_valid_i         (s3_valid),
@@ -388,23 +392,47 @@ module thb_dcache
   thb_dcache_state u_state (
       .clk_i           (clk_gated),
       .rst_ni,
-      .read_set_i      (state_set),
+      .read_set_i      (state_write_set),
       .valid_o         (state_valid),
       .dirty_o         (state_dirty),
       .pending_o       (state_pending),
       .plru_o          (state_plru),
-      .update_i        (state_update && s2_advance),
-      .update_set_i    (state_set),
-      .update_way_i    (state_way),
-      .update_valid_i  (state_new_valid),
-      .update_dirty_i  (state_new_dirty),
-      .update_pending_i(state_new_pending),
-      .update_touch_i  (state_touch),
+      .update_i        (state_write),
+      .update_set_i    (state_write_set),
+      .update_way_i    (state_write_way),
+      .update_valid_i  (state_write_valid),
+      .update_dirty_i  (state_write_dirty),
+      .update_pending_i(state_write_pending),
+      .update_touch_i  (state_write_touch),
       .inval_i         (inval),
       .inval_set_i     (inval_set),
       .inval_way_i     (inval_way),
       .inval_all_i     (inval_all)
   );
+
+  // A flushed way whose write-back failed is marked dirty again through the
+  // update port, only in a cycle when S2 is empty. Its flush is still running,
+  // so no MSHR exists and the way is valid and not pending. The read port
+  // follows the same set, which S2 does not use then, so that one set decoder
+  // serves both ports.
+  assign state_write_set = s2_valid ? state_set : wb_redirty_set;
+
+  always_comb begin
+    state_write         = state_update && s2_advance;
+    state_write_way     = state_way;
+    state_write_valid   = state_new_valid;
+    state_write_dirty   = state_new_dirty;
+    state_write_pending = state_new_pending;
+    state_write_touch   = state_touch;
+    if (wb_redirty) begin
+      state_write         = 1'b1;
+      state_write_way     = wb_redirty_way;
+      state_write_valid   = 1'b1;
+      state_write_dirty   = 1'b1;
+      state_write_pending = 1'b0;
+      state_write_touch   = 1'b0;
+    end
+  end
 
   thb_dcache_mshr u_mshr (
       .clk_i          (clk_gated),
@@ -476,18 +504,21 @@ module thb_dcache
       .held_o         (wb_held),
       .alloc_idx_o    (wb_alloc_idx),
       .free_count_o   (wb_free),
-      .all_free_o     (wb_all_free),
+      .idle_o         (wb_idle),
       .alloc_i        (wb_alloc && s2_advance),
       .alloc_line_i   (wb_alloc_line),
+      .alloc_held_i   (wb_alloc_held),
       .reinstall_i    (wb_reinstall && s2_advance),
       .reinstall_idx_i(wb_reinstall_idx),
-      .reinstall_way_i(state_way),
+      .way_i          (state_way),
       .fill_i         (wb_fill),
       .fill_idx_i     (wb_fill_idx),
       .fill_data_i    (wb_fill_data),
       .drop_i         (wb_drop),
       .drop_idx_i     (wb_drop_idx),
       .inval_all_i    (inval_all),
+      .resend_i       (barrier_accept && !barrier_inval),
+      .redirty_ready_i(!s2_valid),
       .wb_req_valid_o,
       .wb_req_ready_i,
       .wb_req_o,
@@ -495,7 +526,9 @@ module thb_dcache
       .wb_rsp_i,
       .release_o      (wb_release),
       .error_o        (wb_error),
-      .loss_o         (wb_loss),
+      .redirty_o      (wb_redirty),
+      .redirty_set_o  (wb_redirty_set),
+      .redirty_way_o  (wb_redirty_way),
       .pending_o      (wb_pending)
   );
 
@@ -537,47 +570,42 @@ module thb_dcache
   // Flush-all and invalidate-all
   // ---------------------------------------------------------------------------
   thb_dcache_barrier u_barrier (
-      .clk_i        (clk_gated),
+      .clk_i       (clk_gated),
       .rst_ni,
-      .accept_i     (barrier_accept),
-      .inval_i      (barrier_inval),
-      .client_i     (barrier_req_client),
-      .id_i         (barrier_req_id),
-      .room_i       (wb_room),
-      .step_valid_o (flush_issue),
-      .step_set_o   (flush_set),
-      .step_taken_i (flush_take),
-      .step_done_i  (flush_step),
-      .step_again_i (flush_again),
-      .step_wait_i  (flush_wait),
-      .wb_release_i (wb_release),
-      .wb_error_i   (wb_error),
-      .wb_all_free_i(wb_all_free),
-      .flush_loss_i (flush_loss),
-      .pipe_busy_i  (s3_valid || s4_valid || s5_valid),
-      .idle_o       (barrier_idle),
-      .inval_all_o  (inval_all),
-      .rsp_o        (barrier_rsp),
-      .rsp_client_o (barrier_client),
-      .rsp_id_o     (barrier_id),
-      .rsp_status_o (barrier_status)
+      .accept_i    (barrier_accept),
+      .inval_i     (barrier_inval),
+      .client_i    (barrier_req_client),
+      .id_i        (barrier_req_id),
+      .room_i      (wb_room),
+      .step_valid_o(flush_issue),
+      .step_set_o  (flush_set),
+      .step_taken_i(flush_take),
+      .step_done_i (flush_step),
+      .step_again_i(flush_again),
+      .step_wait_i (flush_wait),
+      .wb_release_i(wb_release),
+      .wb_error_i  (wb_error),
+      .wb_idle_i   (wb_idle),
+      .flush_loss_i(flush_loss),
+      .pipe_busy_i (s3_valid || s4_valid || s5_valid),
+      .idle_o      (barrier_idle),
+      .inval_all_o (inval_all),
+      .rsp_o       (barrier_rsp),
+      .rsp_client_o(barrier_client),
+      .rsp_id_o    (barrier_id),
+      .rsp_status_o(barrier_status)
   );
 
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  // A lost write-back waits for a cycle without a lost line from S4
-  assign wb_loss_pulse = (wb_loss_count_q != '0) && !dirty_loss;
-
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      hit_q           <= 1'b0;
-      miss_q          <= 1'b0;
-      wb_loss_count_q <= '0;
+      hit_q  <= 1'b0;
+      miss_q <= 1'b0;
     end else begin
-      hit_q           <= count_hit;
-      miss_q          <= count_miss;
-      wb_loss_count_q <= wb_loss_count_q + LossCountW'(wb_loss) - LossCountW'(wb_loss_pulse);
+      hit_q  <= count_hit;
+      miss_q <= count_miss;
     end
   end
 
@@ -587,7 +615,7 @@ module thb_dcache
     events_o.cache_miss      = miss_q;
     events_o.ecc_corrected   = ecc_corrected;
     events_o.ecc_uncorrected = ecc_uncorrected;
-    events_o.dirty_loss      = dirty_loss || wb_loss_pulse;
+    events_o.dirty_loss      = dirty_loss;
     events_o.mem_err         = mem_err;
   end
 
@@ -595,8 +623,8 @@ module thb_dcache
   `THB_ASSERT(fill_announced, fill_rsp_valid_i |-> wake_q)
   `THB_ASSERT(ready_onehot, $onehot0(req_ready_o))
   `THB_ASSERT(rsp_onehot, $onehot0(rsp_valid_o))
-  `THB_ASSERT(wb_loss_count_bounded, !(wb_loss && (wb_loss_count_q == '1)))
   `THB_ASSERT(gated_clock_on_for_response, (rsp_valid_o != '0) |-> clk_en)
+  `THB_ASSERT(redirty_during_flush, wb_redirty |-> !barrier_idle && !mshr_active)
 `ifndef SYNTHESIS
   // One response per request
   for (genvar client = 0; client < NumCacheClients; client++) begin : g_client_checks

@@ -3,7 +3,7 @@
 // A barrier is taken only when the cache is empty. Invalidate-all clears the
 // line state in the cycle after it is taken. Flush-all sends one flush step per
 // set into S0, repeating a set while S2 reports more dirty lines there, then
-// waits for every write-back to be acknowledged before it answers.
+// waits until no write-back is in flight before it answers.
 module thb_dcache_barrier
   import thb_pkg::*;
   import thb_dcache_pkg::*;
@@ -29,7 +29,7 @@ module thb_dcache_barrier
     // Write-backs and the pipeline
     input logic wb_release_i,
     input logic wb_error_i,
-    input logic wb_all_free_i,
+    input logic wb_idle_i,
     input logic flush_loss_i,
     input logic pipe_busy_i,
 
@@ -66,7 +66,7 @@ module thb_dcache_barrier
   assign step_valid_o = (state_q == BarrierFlush) && !busy_q && !hold_q && room_i;
   assign step_set_o   = set_q;
 
-  assign rsp_o        = inval_all_o || ((state_q == BarrierDrain) && wb_all_free_i && !pipe_busy_i);
+  assign rsp_o        = inval_all_o || ((state_q == BarrierDrain) && wb_idle_i && !pipe_busy_i);
   assign rsp_client_o = client_q;
   assign rsp_id_o     = id_q;
 

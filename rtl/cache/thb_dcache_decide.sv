@@ -74,6 +74,7 @@ module thb_dcache_decide
     input  logic         [    WbIdW-1:0] wb_alloc_idx_i,
     output logic                         wb_alloc_o,
     output logic         [LineAddrW-1:0] wb_alloc_line_o,
+    output logic                         wb_alloc_held_o,
     output logic                         wb_reinstall_o,
     output logic         [    WbIdW-1:0] wb_reinstall_idx_o,
 
@@ -271,6 +272,7 @@ module thb_dcache_decide
     wake_mshr_o         = op_q.mshr;
 
     wb_alloc_o          = 1'b0;
+    wb_alloc_held_o     = 1'b0;
     wb_alloc_line_o     = {tags[victim], set};
     wb_reinstall_o      = 1'b0;
 
@@ -403,6 +405,7 @@ module thb_dcache_decide
           exec.wb_push    = 1'b1;
           exec.wb_slot    = wb_alloc_idx_i;
           wb_alloc_o      = 1'b1;
+          wb_alloc_held_o = 1'b1;
           wb_alloc_line_o = {tags[way], set};
           state_update_o  = 1'b1;
           state_dirty_o   = 1'b0;

@@ -77,5 +77,6 @@ module thb_dcache_state
   // Assertions
   `THB_ASSERT(dirty_only_when_valid, !update_i || update_valid_i || !update_dirty_i)
   `THB_ASSERT(no_update_during_inval_all, inval_all_i |-> !update_i && !inval_i)
+  `THB_ASSERT(dirty_lines_valid, (dirty_q & ~valid_q) == '0)
 
 endmodule
