@@ -5,7 +5,9 @@ The block table keeps one 32-byte entry per PB in DRAM, behind the descriptor
 cache, and threads the same entries into 1,024 bucket lists and a free pool.
 The unit counts LUs per PB, hands free PBs to the three write streams, and
 gives GC the head of the lowest non-empty bucket list as its next victim and
-the current ``curpgs`` of that victim while GC collects it.
+the current ``curpgs`` of that victim while GC collects it. After recovery it
+rebuilds the lists and the pool from the entries that the checkpoint image
+left in DRAM.
 
 Entry in DRAM
 -------------
@@ -50,7 +52,7 @@ listed are written 0.
    * - 3
      - 29:0
      - ``prev``
-     - previous PB in the bucket list, all ones for none
+     - previous PB in the bucket list or the free pool, all ones for none
    * - 4
      - 29:0
      - ``next``
@@ -66,8 +68,9 @@ is ``mem32[0x1000_00A0] & 0x3FFF`` and its ``maxpgs`` is
 ``(mem32[0x1000_00A0] >> 16) & 0x3FFF``.
 
 The entries are written through the cache, so DRAM holds the current values
-only after a flush-all. ``prev`` is meaningful only in the listed state and
-``next`` only in the listed and free states.
+only after a flush-all. ``prev`` and ``next`` are meaningful only in the
+listed and free states, and the ``prev`` of the pool's head may still name a
+PB that has since been granted.
 
 PB states
 ---------
@@ -122,12 +125,19 @@ the same result once both are applied. The sources keep them in range.
        reading it, and the PB is appended to the free pool
    * - ``BlkFormatBad``
      - the entry is written whole as bad
+   * - ``BlkRecover``
+     - the PB leaves its bucket list or the free pool and becomes open with
+       counts 0 and the operation's ``serial``. The serial counter of the
+       serial's stream becomes at least ``serial + 1``.
 
 The three count operations apply to open, closed, listed and victim PBs.
-``BlkClose`` applies to open PBs, ``BlkBad`` to every state but bad, and
-``BlkErased`` to open, closed, listed and victim PBs. An operation on a PB in
-any other state changes nothing, and so does an operation whose PBN is not
-below ``PB_COUNT``, which is dropped at the intake. For example, the packer
+``BlkClose`` applies to open PBs, ``BlkBad`` to every state but bad,
+``BlkErased`` to open, closed, listed and victim PBs, and ``BlkRecover`` to
+every state but bad. An operation on a PB in any other state changes nothing,
+and so does an operation whose PBN is not below ``PB_COUNT``, which is
+dropped at the intake, or whose code is above ``BlkRecover``. The serial
+counter still moves for a ``BlkRecover`` of a bad PB, because the serial was
+handed out and must not be handed out again. For example, the packer
 sends ``BlkClose`` for a PB after its ``BlkBad`` when a program fails, and the
 PB stays bad. A ``BlkBad`` of a free PB marks its entry bad and takes it out
 of the free count, but the PB stays linked in the pool until it reaches the
@@ -143,7 +153,7 @@ in the next cycle.
 Format must send ``BlkFormat`` or ``BlkFormatBad`` for PB 0 to
 ``PB_COUNT - 1`` strictly in PB order, one operation per PB, and the block
 table relies on this in two places. The operation for PB 0 starts a new table:
-the free pool, every bucket list and the serial counter are cleared, so any
+the free pool, every bucket list and the serial counters are cleared, so any
 PB formatted before it is lost from the pool. The entry in the lower half of
 a line is written with a full-line write that zeros the upper half, which the
 next PB then fills, so format needs no line fills. An operation for PB
@@ -198,11 +208,19 @@ set, and the head RAM is read only then.
 Free pool
 ---------
 
-The free pool is a singly linked list through ``next``, with its head, tail
-and count in flops. Erased and formatted PBs are appended at the tail and PBs
-are granted from the head, so a PB rests in the pool for as long as possible.
+The free pool is a list through ``next`` and ``prev``, with its head, tail and
+count in flops. Erased and formatted PBs are appended at the tail and PBs are
+granted from the head, so a PB rests in the pool for as long as possible.
 ``free_count_o`` is the number of free PBs that can be granted.
 ``gc_needed_o`` is high while ``free_count_o < GC_THRESHOLD``.
+
+A grant only follows ``next`` and leaves the new head's ``prev`` as it was.
+The ``prev`` links are there for ``BlkRecover`` of a free PB, which unlinks
+the PB at once like a move between bucket lists, comparing the PB with the
+pool's head and tail flops rather than trusting its own ``prev``. Leaving the
+PB linked in the pool until the grant path reaches it, as with ``BlkBad``,
+would break the pool, because the reopened PB is soon closed and listed, and
+the list's link write would cut the pool short behind it.
 
 A stream asks for a PB by holding ``pb_req_valid_i[t]``. A GC request is served
 while the pool holds any PB. A host or scrub request is served only while
@@ -211,8 +229,14 @@ while the pool holds any PB. A host or scrub request is served only while
 begins. A grant reads the head's entry for its ``next`` link, writes the entry
 as open with the new block-open serial, and then raises ``pb_req_ready_o[t]``
 and ``pb_gnt_valid_o[t]`` together for one cycle with the PBN and serial on
-``pb_gnt_o``. The serial is a 32-bit counter that counts every grant. When
-several streams wait, GC goes first, then host, then scrub.
+``pb_gnt_o``. When several streams wait, GC goes first, then host, then scrub.
+
+Serials are counted per stream. A grant to stream t carries ``{t, n}``, where
+n is a 30-bit count of that stream's grants since format, so recovery can
+place a stream's PBs in a dense array. ``serial_next_o[t]`` is the serial the
+next grant to stream t will carry. For example, after format and two host
+grants, ``serial_next_o`` reads ``0x0000_0002`` for the host,
+``0x4000_0000`` for GC and ``0x8000_0000`` for scrub.
 
 Victim selection
 ----------------
@@ -295,6 +319,45 @@ the rate to 0.5, and a masked write delays the next access to its cache bank by
 a cycle, so entries crowded into few banks run slower. Format runs at 0.29 PBs
 per cycle (test ``format``).
 
+Rebuild
+-------
+
+Recovery loads the checkpoint's image into DRAM, which leaves every entry as
+it was at the checkpoint, but the heads, the bitmap, the pool flops and the
+serial counters are on chip and lost. A ``rebuild_i`` pulse clears them,
+loads the counters from bits 29:0 of ``serial_next_i``, and starts a walk of
+PB 0 to ``PB_COUNT - 1``. The walk feeds one internal operation per PB into
+the format source's FIFO, and each goes through the slot pipeline like any
+other, reading its entry through the cache:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entry in the image
+     - After the walk
+   * - free
+     - free, appended to the pool
+   * - open, ``maxpgs`` 0
+     - free, counts cleared, appended to the pool
+   * - open, ``maxpgs`` above 0
+     - unchanged
+   * - closed
+     - unchanged
+   * - listed or victim
+     - listed on its ``bucket`` list, with fresh links
+   * - bad
+     - unchanged
+
+The links in the image are stale, and the walk never reads them. While the
+walk runs the operation ports are not ready, grant and victim requests wait,
+and ``idle_o`` is low. The walk ends once its last entry has been written and
+answered, and the ports open one cycle before ``idle_o`` rises. The free count,
+``gc_needed_o`` and ``host_stall_o`` then follow from the new pool as usual.
+The cache must hold no stale copy of the table's lines, which recovery
+ensures by invalidating it first. A walk of 2,048 PBs took 10,541 cycles with
+a DRAM of 10 to 60 cycles (test ``rebuild``), about five cycles per PB.
+
 Where operations meet
 ---------------------
 
@@ -339,14 +402,14 @@ Errors
 Power
 -----
 
-Everything but the reset-release flop, the registered configuration, the
-status outputs, ``idle_o`` and the event register runs on the unit's own clock
-gate. The enable is high in reset and in the first cycle after it, and
-otherwise on a cycle with an operation at a port or in a FIFO, a slot waiting
-in the read, write or list queue, an entry in the compute or divider stages, a
-cache request waiting or a response arriving, a list action, grant or victim
-in progress, a PB request that can be served, or a curpgs poll that is not
-waiting for its read. A slot whose read is out needs no clock, because the
+Everything but the reset-release flop, the registered configuration, the status
+outputs, ``idle_o`` and the event register runs on the unit's own clock gate.
+The enable is high in reset and in the first cycle after it, during a rebuild,
+and otherwise on a cycle with an operation at a port or in a FIFO, a slot
+waiting in the read, write or list queue, an entry in the compute or divider
+stages, a cache request waiting or a response arriving, a list action, grant or
+victim in progress, a PB request that can be served, or a curpgs poll that is
+not waiting for its read. A slot whose read is out needs no clock, because the
 response turns the enable on in its own cycle. A host request waiting at the
 reserve also keeps the clock off. ``clk_en_o`` is the enable one cycle late.
 
@@ -397,6 +460,13 @@ Ports
      - out
      - free pool size, pool below the GC threshold, host request waiting at
        the reserve
+   * - ``serial_next_o[3]``
+     - out
+     - the serial of each stream's next grant
+   * - ``rebuild_i``, ``serial_next_i[3]``
+     - in
+     - one-cycle pulse that starts the rebuild walk, and the serials the
+       counters take with it. Must come with the unit idle.
    * - ``cache_req_valid_o``, ``cache_req_ready_i``, ``cache_req_o``
      - out/in
      - requests of cache client ``ClientBlock``: line reads and masked or
@@ -409,9 +479,9 @@ Ports
      - ``bad_block``, ``reserve_stall`` and ``mem_err`` pulses, other fields 0
    * - ``idle_o``
      - out
-     - no operation queued or in flight, no list action, grant, victim or
-       poll in progress, and every cache request answered. Registered, so it
-       is low from the second cycle after an operation is taken.
+     - no operation queued or in flight, no list action, grant, victim, poll
+       or rebuild in progress, and every cache request answered. Registered,
+       so it is low from the second cycle after an operation is taken.
    * - ``clk_en_o``
      - out
      - clock enable of the unit, one cycle late
@@ -422,13 +492,14 @@ Verification
 The testbench in ``dv/blocks`` runs the unit with the descriptor cache, the
 AXI4 master and the C++ DRAM model. Its model of the table, the lists and the
 free pool applies every operation when it is queued. At quiet points it checks
-the free count, the GC flag, every grant (a free PB, the next serial, the
-reserve rule) and every victim (a PB of the lowest non-empty list, with its
+the free count, the GC flag, every grant (a free PB, the stream's next serial,
+the reserve rule) and every victim (a PB of the lowest non-empty list, with its
 counts and serial). After a flush-all through a harness client it compares
-every entry in DRAM with the model and walks each bucket list and the free pool
-through their links. A quiet point needs ``idle_o`` high, and ``idle_o`` must
-be low two cycles after any operation is taken. ``make test-blocks`` runs the
-list in ``dv/blocks/tests.list``:
+every entry in DRAM with the model, walks each bucket list and the free pool
+through their links, and compares ``serial_next_o`` with the model's counters.
+A quiet point needs ``idle_o`` high, and ``idle_o`` must be low two cycles
+after any operation is taken. ``make test-blocks`` runs the list in
+``dv/blocks/tests.list``:
 
 .. list-table::
    :header-rows: 1
@@ -480,12 +551,25 @@ list in ``dv/blocks/tests.list``:
      - failed entry and list reads
    * - ``perf``
      - victim latency, operation rate and clock enable at low load
+   * - ``recover``
+     - ``BlkRecover`` of an open, closed, listed, victim and bad PB, of a bad
+       PB still linked in the pool, and of free PBs at the pool's head, middle
+       and tail, with serials behind and ahead of each counter. Then 60
+       rounds of random reopens, programs, closes, grants and erases.
+   * - ``rebuild``
+     - entries written into DRAM in every state with stale links, random
+       buckets and counts, then the walk: the ports stay closed, a host
+       request waits at the reserve after it, and lists, pool, free count,
+       serials, grants and victims follow the model. Then ``BlkRecover`` on
+       the rebuilt table and a second walk. 300 PBs on seed 1, 2,048 on
+       seed 2.
 
 Synthesis of the unit alone (``make synth-blocks``) meets the 1,876 ps clock at
-the ASAP7 slow corner by the synthesis estimate of the layout, with 38 ps to
-spare, in 42,600 cells of which 9,150 are flops, and eight register-file macros
-for the heads. The latest path runs through the intake, from the slot number of
-the operation admitted last over the slot comparison and the round-robin pick
-to the admission register. With ideal clocks the worst endpoint is 145 ps
-short, in the update of the bitmap's summary after a victim's head leaves its
-list.
+the ASAP7 slow corner by the synthesis estimate of the layout, with 23 ps to
+spare, in 47,800 cells of which 10,135 are flops, and eight register-file
+macros for the heads. About 500 of the flops hold the serial of a
+``BlkRecover`` in each slot. The latest path runs through the intake, from a
+source FIFO's read pointer over the slot comparison and the round-robin pick to
+the admission register. With ideal clocks and before repair the worst endpoint
+is 111 ps short, in the update of the bitmap's summary after a victim's head
+leaves its list.

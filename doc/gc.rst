@@ -10,17 +10,19 @@ it was read from, goes to the write packer's GC stream as a conditional
 relocation. The update engine applies a relocation only if the LU still
 resolves to its source when the group commits, and it takes every location of
 the victim that stops being referenced off the victim's ``curpgs``. When
-``curpgs`` reaches zero and every host lookup that could still read the old
-locations has been released, GC erases the victim and hands it back to the
-block table, free or bad.
+``curpgs`` reaches zero, every host lookup that could still read the old
+locations has been released and the scrub engine has let go of the PB, GC
+erases the victim and hands it back to the block table, free or bad. A victim
+that recovery might still replay is not touched until a checkpoint has moved
+past it.
 
 A victim is always a closed PB, so all 1,024 units were programmed. A PB that
 a program failure closed early is marked bad and never becomes a victim.
 
 The engine has three parts:
 
-* ``thb_gc`` holds the victim state machine, the ``curpgs`` polls, the erase
-  fence, the block-table operation and the clock gate;
+* ``thb_gc`` holds the victim state machine, the erase bar, the ``curpgs``
+  polls, both erase fences, the block-table operation and the clock gate;
 * ``thb_gc_reads`` issues the OOB reads and the erase, takes the completions
   and keeps the records in a buffer;
 * ``thb_gc_lookup`` sends the lookups, checks the answers and queues the
@@ -62,14 +64,35 @@ Ports
    * - ``gc_lu_valid_o``, ``gc_lu_ready_i``, ``gc_lu_o``
      - relocations to the packer (``thb_reloc_lu_t``, ``lb_last`` and
        ``scrub_dir`` 0)
+   * - ``hold_i``
+     - the checkpoint's hold: no new erase and no new block-table operation
+   * - ``quiet_o``
+     - ``hold_i`` is high, no erase is in flight and no block-table operation
+       is on the port
+   * - ``erase_floor_i[3]``
+     - the floors of the newest committed checkpoint, one serial per stream
+   * - ``ckpt_req_o``, ``ckpt_done_i``
+     - one-cycle pulses: GC asks for a checkpoint, and one has ended
+   * - ``fence_req_o``, ``fence_pbn_o``, ``fence_ack_i``
+     - the erase fence with the scrub engine (its ``fence_req_i``,
+       ``fence_pbn_i`` and ``fence_ack_o``)
+   * - ``close_o``
+     - one-cycle pulse to the packer's ``close_i``
+   * - ``scrub_pending_i``
+     - the packer's ``scrub_pending_o``
    * - ``busy_o``
      - high from the victim request until the victim is erased or given up
    * - ``events_o``
-     - ``mem_err``, one pulse per uncorrectable OOB read
+     - ``mem_err`` and ``read_uncorrectable`` once per uncorrectable OOB read,
+       ``gc_relocated`` once per LU the packer takes, and ``gc_victim_done``
+       when the block table takes ``BlkErased``
    * - ``clk_en_o``
      - the clock enable, registered, for ``ACTIVE_GC``
 
-The parameter ``StallPolls`` (default 65,536) is described under `Errors`_.
+Without a scrub engine, ``fence_ack_i`` is tied high and ``scrub_pending_i``
+low. Without checkpoints, ``hold_i`` is tied low and every floor reads all
+ones. The parameter ``StallPolls`` (default 65,536) is described under
+`Errors`_.
 ``flash_cpl_ready_o`` and ``bg_rsp_ready_o`` are high in every cycle after the
 first one following reset, so GC never holds up the flash command unit's
 completions or the front end's background responses.
@@ -87,8 +110,12 @@ Victim life cycle
      - waits for ``gc_needed_i`` with ``ENABLE`` set
    * - victim request
      - ``victim_req_valid_o`` until taken, then waits for the answer. With no
-       victim listed, GC waits 256 cycles and asks again. A victim whose
-       ``curpgs`` is already 0 goes straight to the fence.
+       victim listed, GC waits 256 cycles and asks again.
+   * - erase bar
+     - a victim at or above its floor pulses ``ckpt_req_o`` and waits for
+       ``ckpt_done_i``, then is checked again (see `Checkpoints`_). A victim
+       below its floor whose ``curpgs`` is already 0 goes straight to the
+       fence.
    * - scan
      - OOB reads, lookups and relocations, until every unit has been read,
        every lookup answered and every relocation taken by the packer
@@ -97,11 +124,16 @@ Victim life cycle
        `Polls`_). At 0 the relocations are resolved and the fence is taken.
    * - fence
      - waits until every tag of the snapshot has been released
+   * - scrub fence
+     - ``fence_req_o`` until ``fence_ack_i``, then a ``close_o`` pulse, then
+       waits for ``scrub_pending_i`` low
    * - erase
-     - ``FlashErase`` of ``{pbn, 10'd0}``, then its completion
+     - ``FlashErase`` of ``{pbn, 10'd0}``, then its completion, which drops
+       ``fence_req_o``. Waits while ``hold_i`` is high.
    * - block table
-     - ``BlkErased`` on ``FlashOk``, ``BlkBad`` on ``FlashEraseFail``; then
-       idle, and the next victim follows at once while ``gc_needed_i`` is high
+     - ``BlkErased`` on ``FlashOk``, ``BlkBad`` on ``FlashEraseFail``, raised
+       only while ``hold_i`` is low. Then idle, and the next victim follows at
+       once while ``gc_needed_i`` is high.
 
 ``gc_needed_i`` and ``ENABLE`` are looked at only in the idle state, so a
 victim that has been started is always finished.
@@ -166,8 +198,19 @@ after the snapshot. Such lookups read the new mapping and do not matter. Host
 tags still waiting for their grant are not in ``fence_tags_i``, so they do not
 hold the fence either.
 
-The erase is sent in the cycle after the snapshot becomes empty. A tag that
-is never released holds the victim forever, which is correct but stops GC.
+Once the snapshot is empty, GC turns to the scrub engine, which may still be
+copying LUs out of the victim. It raises ``fence_req_o`` with the victim's PBN
+on ``fence_pbn_o`` and keeps both until the erase has completed. The scrub
+engine then starts no lookup or OOB read, drops the LUs of that PB it has not
+yet handed to the packer, and raises ``fence_ack_i`` once nothing of its own is
+in flight. GC pulses ``close_o`` in the cycle after it sees the acknowledge,
+so that the packer closes its scrub batch, and then waits for a cycle with
+``scrub_pending_i`` low. By then every scrub copy that could have read the
+victim has been programmed, and the erase goes out. A dropped LU stays where it
+was, and GC has already relocated it if it was live.
+
+A tag that is never released, or an acknowledge that never comes, holds the
+victim forever, which is correct but stops GC.
 
 Races with host writes
 ----------------------
@@ -211,11 +254,32 @@ deadlock with the update engine.
 Checkpoints
 -----------
 
-A PB with units programmed since the last checkpoint must not be erased until
-the next checkpoint commits, because recovery would replay those units from
-flash. This build has no checkpoint and no recovery, so there is nothing to
-replay and GC does not check the rule. It must be added together with the
-checkpoint unit.
+Recovery replays, from flash, every PB whose block-open serial is at or above
+its stream's floor in the newest committed checkpoint, so such a PB must not be
+erased until a later checkpoint raises the floor (DR5, DR6). GC checks this as
+soon as the victim arrives, before it reads anything. The victim's serial names
+its stream in bits 31:30, and bits 29:0 are compared with the same bits of
+``erase_floor_i[stream]``. The comparison is registered, because the floors
+come from another unit, which costs each victim two cycles. A serial of the
+checkpoint stream (stream 3) has no floor. For example, with the host floor at
+``0x0000_0200``, a host victim of serial ``0x0000_01FF`` is collected at once,
+while one of serial ``0x0000_0200`` is barred.
+
+A barred victim pulses ``ckpt_req_o`` and waits for ``ckpt_done_i``. It stays
+a victim in the block table, and GC reads, looks up and erases nothing in the
+meantime. After ``ckpt_done_i`` the floor is checked again, because a
+checkpoint that failed or that still finds the PB uncommitted leaves it in
+place, and then another request follows. With checkpoints off every floor is
+all ones and nothing is barred.
+
+The checkpoint itself needs a quiet point. While ``hold_i`` is high GC issues
+no erase and raises no block-table operation, but it finishes an erase or an
+operation already on its port. Reads, lookups and relocations carry on.
+``quiet_o`` rises once no erase is in flight and nothing waits on the
+block-table port. A victim whose erase has completed but whose ``BlkErased``
+has not been sent is quiet, so the checkpoint's image shows it as a victim.
+After recovery it is listed again, chosen again with ``curpgs`` 0 and erased a
+second time, which costs an erase and nothing else.
 
 Timing
 ------
@@ -227,14 +291,15 @@ Timing
    * - From
      - To
    * - victim answer in cycle n
-     - first ``flash_cmd_valid_o`` in cycle n + 2
+     - first ``flash_cmd_valid_o`` in cycle n + 4
    * - OOB completion taken in cycle n
      - first lookup of its record on ``bg_req_valid_o`` in n + 5 at the
        earliest
    * - background answer taken in cycle n
      - ``gc_lu_valid_o`` in n + 2
-   * - poll answer of 0, empty snapshot, in cycle n
-     - ``FlashErase`` on ``flash_cmd_valid_o`` in n + 3
+   * - poll answer of 0, empty snapshot, acknowledge already high,
+       ``scrub_pending_i`` low, in cycle n
+     - ``FlashErase`` on ``flash_cmd_valid_o`` in n + 6
    * - erase completion taken in cycle n
      - ``blk_op_valid_o`` in n + 2
 
@@ -260,13 +325,13 @@ through the size subtractors into the buffer.
    * - Synthesis, ASAP7 slow corner, 1,876 ps (``make synth-gc``)
      - Result
    * - cells, of them registers
-     - 16,147, 4,083
+     - 16,556, 4,122
    * - macros
      - 7 ``fakeregfile_64x64``
    * - worst slack, netlist timing
-     - +51 ps
+     - +142 ps
    * - worst slack, with the estimate of wires and clock tree
-     - +13 ps
+     - +41 ps
 
 Synthesis recovers area from spare time, so the small slack is not a sign of a
 long path: built for speed, the same logic had about 510 ps to spare.
@@ -277,9 +342,13 @@ Clock gate
 The engine runs behind its own clock gate. The enable is high in a cycle in
 which a read, an erase, a lookup, a relocation or a block-table operation can
 move, a completion or answer arrives, the scan ends, a poll or victim retry is
-due, a fence tag may leave the snapshot, or ``mem_err`` is to be cleared, and in
-the first cycle after reset. The 256-cycle backoff is counted by a 9-bit timer
-on the free-running clock, so GC's clock stays off between polls and retries.
+due, a fence tag may leave the snapshot, the erase bar is checked,
+``ckpt_done_i``, ``fence_ack_i`` or a low ``scrub_pending_i`` arrives in the
+state that waits for it, ``hold_i`` falls with an operation to raise, or an
+event or ``ckpt_req_o`` is to be cleared, and in the first cycle after reset.
+The clock therefore stays off while GC waits for a checkpoint or for the scrub
+engine. The 256-cycle backoff is counted by a 9-bit timer on the free-running
+clock, so GC's clock stays off between polls and retries.
 With no victim listed and ``gc_needed_i`` high, the enable was high on 1.5% of
 cycles (``not_found``); with ``gc_needed_i`` low it stays low.
 
@@ -296,9 +365,9 @@ Errors
      - the unit is skipped
    * - ``FlashUncorrectable`` on an OOB read (or any status but ``FlashOk``
        and ``FlashErased``)
-     - ``mem_err`` pulses, no further reads are sent and records not yet
-       looked up are dropped. Once the reads and lookups in flight are done,
-       GC gives the victim up without erasing it.
+     - ``mem_err`` and ``read_uncorrectable`` pulse, no further reads are sent
+       and records not yet looked up are dropped. Once the reads and lookups
+       in flight are done, GC gives the victim up without erasing it.
    * - background answer other than ``RspOk`` or ``RspUnmapped``
      - the victim is given up in the same way. The front end and lookup
        engine count the error themselves, so GC raises no event.
@@ -332,7 +401,11 @@ Each module checks its handshakes and known values, and these invariants:
 * background requests and answers use ids 0 to 7 only, and an answer names a
   busy id;
 * the erase goes out only after ``curpgs`` was 0, with an empty snapshot, for
-  a victim that was not given up, and exactly once per victim;
+  a victim that was not given up and is below its floor, inside the scrub
+  fence, and exactly once per victim;
+* no erase starts and no block-table operation rises while ``hold_i`` is high;
+* ``close_o`` only inside the fence, ``fence_pbn_o`` steady while the fence
+  is up, and ``ckpt_req_o`` one cycle long;
 * the credits equal the lookups in flight plus the queued relocations, and
   the queue always has room for an answer;
 * the scan ends with nothing left for the packer or the front end.
@@ -352,7 +425,20 @@ with the right source and size, that stale LUs are not relocated, that the
 erase comes only after ``curpgs`` reached 0 and every tag held at that moment
 was released, that every ``curpgs`` request keeps the poll backoff, that a
 victim with a failed read or lookup is never erased, and that the block-table
-operation matches the erase status. The bench builds with ``StallPolls`` 64.
+operation matches the erase status. A checkpoint model answers ``ckpt_req_o``
+after a delay, raises ``hold_i`` until ``quiet_o`` has been seen, and moves the
+floors to values the test sets. It also starts checkpoints of its own at
+random. A scrub model acknowledges the fence after a random delay and keeps
+``scrub_pending_i`` high for a random time after ``close_o``. The bench checks
+that a checkpoint is requested only for a victim at or above its floor (by its
+own comparison), that GC does nothing else while it waits, that no victim at or
+above its floor is erased, that no erase or block-table operation starts in
+hold, that ``quiet_o`` is never high with an erase in flight or an operation on
+the port, and that the fence is raised once per victim after the host tags
+were released, closed once after the acknowledge, and dropped only after the
+erase completed. At the end the event counts must equal the relocations, the
+uncorrectable reads and the erased victims the bench saw. The bench builds with
+``StallPolls`` 64.
 
 .. list-table::
    :header-rows: 1
@@ -375,7 +461,8 @@ operation matches the erase status. The bench builds with ``StallPolls`` 64.
    * - ``erase_fail``
      - ``BlkBad`` after a failed erase
    * - ``lookup_err``
-     - a failed lookup gives the victim up
+     - a failed lookup (at random, and always on the 2,000th answer) gives
+       the victim up
    * - ``update_fail``
      - relocations lost in the update engine, the victim is scanned again
    * - ``not_found``
@@ -389,3 +476,16 @@ operation matches the erase status. The bench builds with ``StallPolls`` 64.
      - rate and parallelism with always-ready ports
    * - ``disabled``
      - ``ENABLE`` low and ``gc_needed_i`` low keep GC idle
+   * - ``erase_bar``
+     - victims below, at and above their floors, and one of the checkpoint
+       stream. The victim above its floor asks twice, because the first
+       checkpoint leaves the floor on it.
+   * - ``hold``
+     - over 100 checkpoints that GC did not ask for, at random points of
+       five victims, with slow erases
+   * - ``scrub_fence``
+     - acknowledges after up to 3,000 cycles, ``scrub_pending_i`` high for
+       200 to 6,000 cycles after the close and at random otherwise
+   * - ``ckpt_random``
+     - barred victims, random checkpoints, a slow fence and host races
+       together

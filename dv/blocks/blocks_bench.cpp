@@ -52,9 +52,9 @@ const char* state_name(int state) {
 }
 
 const char* op_name(unsigned op) {
-  static const char* const names[] = {"programmed", "committed", "invalidate", "close",
-                                      "bad",        "erased",    "format",     "format-bad"};
-  return op < 8 ? names[op] : "bad-op";
+  static const char* const names[] = {"programmed", "committed", "invalidate", "close",  "bad",
+                                      "erased",     "format",    "format-bad", "recover"};
+  return op < 9 ? names[op] : "bad-op";
 }
 
 // ---------------------------------------------------------------------------
@@ -140,23 +140,71 @@ void TableModel::apply(const Op& op) {
         lazy.clear();
         for (auto& list : lists) list.clear();
         for (auto& other : pbs) other = Pb{};
-        serial = 0;
+        serial_count.fill(0);
       }
       pb = Pb{};
       pb.state = (op.op == kFormat) ? kFree : kBadPb;
       if (op.op == kFormat) pool.insert(op.pbn);
       return;
+    case kRecover: {
+      // The counter moves past the serial whatever the PB's state
+      const unsigned stream = op.serial >> 30;
+      const uint32_t next = ((op.serial & kSerialCountMask) + 1) & kSerialCountMask;
+      if (stream < kStreams && next > serial_count[stream]) serial_count[stream] = next;
+      if (pb.state == kFree) {
+        pool.erase(op.pbn);
+      } else if (pb.state == kListed) {
+        unlist(op.pbn);
+      } else if (pb.state != kOpen && pb.state != kClosed && pb.state != kVictim) {
+        return;
+      }
+      pb.state = kOpen;
+      pb.maxpgs = pb.curpgs = pb.pending = 0;
+      pb.serial = op.serial;
+      return;
+    }
     default:
       return;
   }
 }
 
-void TableModel::grant(uint32_t pbn) {
+void TableModel::grant(uint32_t pbn, unsigned stream) {
   Pb& pb = pbs[pbn];
   pool.erase(pbn);
   pb = Pb{};
   pb.state = kOpen;
-  pb.serial = serial++;
+  pb.serial = make_serial(stream, serial_count[stream]);
+  serial_count[stream] = (serial_count[stream] + 1) & kSerialCountMask;
+}
+
+void TableModel::rebuild(const std::vector<std::array<uint32_t, 8>>& entries,
+                         const std::array<uint32_t, kStreams>& serial_next) {
+  pool.clear();
+  lazy.clear();
+  for (auto& list : lists) list.clear();
+  for (unsigned stream = 0; stream < kStreams; ++stream) serial_count[stream] = serial_next[stream] & kSerialCountMask;
+  for (uint32_t pbn = 0; pbn < pbs.size(); ++pbn) {
+    const auto& entry = entries[pbn];
+    Pb& pb = pbs[pbn];
+    pb = Pb{};
+    pb.curpgs = entry[0] & kCountMask;
+    pb.maxpgs = (entry[0] >> 16) & kCountMask;
+    pb.pending = entry[1] & kCountMask;
+    pb.state = static_cast<int>((entry[1] >> 16) & 7);
+    pb.serial = entry[2];
+    const int bucket = static_cast<int>((entry[1] >> 20) & 0x3ff);
+    if (pb.state == kFree || (pb.state == kOpen && pb.maxpgs == 0)) {
+      pb.state = kFree;
+      pb.curpgs = pb.maxpgs = pb.pending = 0;
+      pool.insert(pbn);
+    } else if (pb.state == kListed || pb.state == kVictim) {
+      pb.state = kListed;
+      pb.list = bucket;
+      lists[bucket].insert(pbn);
+    } else if (pb.state != kOpen && pb.state != kClosed) {
+      pb.state = kBadPb;
+    }
+  }
 }
 
 void TableModel::make_victim(uint32_t pbn) {
@@ -266,9 +314,10 @@ void BlocksBench::drive_inputs() {
     if (presenting_[source]) {
       const Op& op = queues_[source].front();
       top.op_valid_i |= 1u << source;
-      put_bits(top.op_op_i, 3 * source, 3, op.op);
+      put_bits(top.op_op_i, 4 * source, 4, op.op);
       put_bits(top.op_pbn_i, 30 * source, 30, op.pbn);
       put_bits(top.op_count_i, 14 * source, 14, op.count);
+      put_bits(top.op_serial_i, 32 * source, 32, op.serial);
     }
   }
 
@@ -279,6 +328,8 @@ void BlocksBench::drive_inputs() {
   top.victim_req_valid_i = want_victim_ && !in_reset_;
   top.pgs_req_valid_i = want_pgs_ && !in_reset_;
   top.pgs_req_pbn_i = pgs_pbn_;
+  top.rebuild_i = rebuild_pulse_ && !in_reset_;
+  for (unsigned stream = 0; stream < kStreams; ++stream) top.serial_next_i[stream] = rebuild_serials_[stream];
   top.harness_valid_i = harness_valid_ && !in_reset_;
   top.harness_op_i = harness_op_;
   top.harness_line_i = 0;
@@ -294,21 +345,21 @@ void BlocksBench::take_grant(unsigned stream) {
   if (pbn >= model_.pbs.size()) {
     fail("grant of PB " + std::to_string(pbn) + " beyond PB_COUNT");
   } else if (grant_may_precede_bad && model_.lazy.count(pbn)) {
-    check(serial == model_.serial, "grant serial " + std::to_string(serial) + ", expected " +
-                                       std::to_string(model_.serial));
+    const uint32_t expected = make_serial(stream, model_.serial_count[stream]);
+    check(serial == expected, "grant serial " + std::to_string(serial) + ", expected " + std::to_string(expected));
     model_.lazy.erase(pbn);
     model_.pool.insert(pbn);
-    model_.grant(pbn);
+    model_.grant(pbn, stream);
     model_.apply(Op{kBad, pbn, 0});
   } else {
     check(model_.pool.count(pbn) == 1, "grant of PB " + std::to_string(pbn) + " which is " +
                                            state_name(model_.pbs[pbn].state) + ", not in the free pool");
-    check(serial == model_.serial, "grant serial " + std::to_string(serial) + ", expected " +
-                                       std::to_string(model_.serial));
+    const uint32_t expected = make_serial(stream, model_.serial_count[stream]);
+    check(serial == expected, "grant serial " + std::to_string(serial) + ", expected " + std::to_string(expected));
     const bool reserve_ok = stream == kGcStream || model_.pool.size() > options_.reserve;
     check(reserve_ok, "stream " + std::to_string(stream) + " granted with " + std::to_string(model_.pool.size()) +
                           " free PBs and reserve " + std::to_string(options_.reserve));
-    model_.grant(pbn);
+    model_.grant(pbn, stream);
   }
   want_grant_[stream] = false;
   last_grant_ = pbn;
@@ -513,6 +564,50 @@ void BlocksBench::reset(unsigned cycles) {
   last_progress_ = cycle_;
 }
 
+void BlocksBench::rebuild(const std::array<uint32_t, kStreams>& serial_next) {
+  // The walk reads DRAM through the cache, which recovery has invalidated
+  flush();
+  invalidate_cache();
+  const uint32_t count = static_cast<uint32_t>(model_.pbs.size());
+  std::vector<std::array<uint32_t, 8>> entries(count);
+  for (uint32_t pbn = 0; pbn < count; ++pbn) {
+    for (unsigned word = 0; word < 8; ++word) entries[pbn][word] = dram_.read_word(entry_addr(pbn) + 4 * word);
+  }
+  model_.rebuild(entries, serial_next);
+  rebuild_serials_ = serial_next;
+  rebuild_pulse_ = true;
+  const uint64_t start = cycle_;
+  cycle();
+  rebuild_pulse_ = false;
+  // The walk ends when idle_o rises; operations offered meanwhile must wait
+  // (idle_o is registered, so the ports open one cycle before it rises)
+  uint64_t waited = 0;
+  bool opened = false;
+  while (true) {
+    Vtb_blocks_top& top = *top_;
+    if (cycle_ - start > 2 && top.blk_idle_o) break;
+    check(!opened, "operation port ready during the rebuild walk");
+    opened = top.op_ready_o != 0;
+    check(top.pb_gnt_valid_o == 0 && top.victim_rsp_valid_o == 0, "grant or victim during the rebuild walk");
+    cycle();
+    if (++waited > 2000000) {
+      fail("rebuild walk did not end");
+      throw BenchAbort();
+    }
+  }
+  rebuild_cycles = cycle_ - start;
+}
+
+void BlocksBench::check_serials() {
+  Vtb_blocks_top& top = *top_;
+  for (unsigned stream = 0; stream < kStreams; ++stream) {
+    const uint32_t expected = make_serial(stream, model_.serial_count[stream]);
+    check(top.serial_next_o[stream] == expected, "serial_next_o[" + std::to_string(stream) + "] " +
+                                                     std::to_string(top.serial_next_o[stream]) + ", model " +
+                                                     std::to_string(expected));
+  }
+}
+
 void BlocksBench::format(uint32_t count, const std::set<uint32_t>& bad) {
   for (uint32_t pbn = 0; pbn < count; ++pbn) push(kSrcFormat, bad.count(pbn) ? kFormatBad : kFormat, pbn);
 }
@@ -692,6 +787,7 @@ void BlocksBench::check_dram() {
   }
   if (!covered) mismatch("no chain through the free pool covers every free PB");
   check_status();
+  check_serials();
 }
 
 }  // namespace thb

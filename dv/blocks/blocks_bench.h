@@ -35,7 +35,8 @@ enum BlkOp : unsigned {
   kBad = 4,
   kErased = 5,
   kFormat = 6,
-  kFormatBad = 7
+  kFormatBad = 7,
+  kRecover = 8
 };
 enum PbState : int { kUnknown = -1, kFree = 0, kOpen = 1, kClosed = 2, kListed = 3, kVictim = 4, kBadPb = 5 };
 
@@ -46,7 +47,11 @@ struct Op {
   unsigned op = kProgrammed;
   uint32_t pbn = 0;
   uint32_t count = 0;
+  uint32_t serial = 0;
 };
+
+constexpr uint32_t kSerialCountMask = 0x3fffffff;
+inline uint32_t make_serial(unsigned stream, uint32_t count) { return (stream << 30) | (count & kSerialCountMask); }
 
 // The table as the specification defines it, applied in issue order
 class TableModel {
@@ -66,7 +71,10 @@ class TableModel {
   static int list_of(uint32_t curpgs, uint32_t maxpgs);
 
   void apply(const Op& op);
-  void grant(uint32_t pbn);
+  void grant(uint32_t pbn, unsigned stream);
+  // Entries as found in DRAM, before the walk
+  void rebuild(const std::vector<std::array<uint32_t, 8>>& entries, const std::array<uint32_t, kStreams>& serial_next);
+  uint32_t serial_total() const { return serial_count[0] + serial_count[1] + serial_count[2]; }
   void make_victim(uint32_t pbn);
   int lowest_list() const;
 
@@ -74,7 +82,7 @@ class TableModel {
   std::set<uint32_t> pool;  // free PBs that can be granted
   std::set<uint32_t> lazy;  // PBs marked bad while free, still linked in the pool
   std::array<std::set<uint32_t>, kLists> lists;
-  uint32_t serial = 0;
+  std::array<uint32_t, kStreams> serial_count{};  // grants per stream since format
 
  private:
   void relist(uint32_t pbn);
@@ -122,6 +130,13 @@ class BlocksBench {
   bool sources_idle() const;
   void drop_queues();
   void format(uint32_t count, const std::set<uint32_t>& bad = {});
+
+  // Rebuild: pulses rebuild_i with the counters, checks the ports stay closed
+  // and idle_o low until the walk ends, and applies the walk to the model
+  // from the entries in DRAM
+  void rebuild(const std::array<uint32_t, kStreams>& serial_next);
+  uint64_t rebuild_cycles = 0;
+  void check_serials();  // serial_next_o against the model
 
   // Everything queued applied, no victim, poll or harness request open, and
   // the table idle with its enable low for a while (grant requests may still
@@ -228,6 +243,9 @@ class BlocksBench {
   uint64_t pgs_start_ = 0;
   uint64_t pgs_taken_cycle_ = 0;
   uint32_t last_pgs_ = 0;
+
+  bool rebuild_pulse_ = false;
+  std::array<uint32_t, kStreams> rebuild_serials_{};
 
   bool harness_valid_ = false;
   unsigned harness_op_ = 0;

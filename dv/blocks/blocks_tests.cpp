@@ -539,7 +539,8 @@ int test_erase(int argc, char** argv, uint64_t seed) {
   std::set<uint32_t> granted;
   for (unsigned index = 0; index < 16; ++index) granted.insert(bench.grant(index % kStreams));
   bench.check(granted.size() == 16, "erased PBs not all granted again");
-  bench.check(bench.model().serial == 32, "serial " + std::to_string(bench.model().serial) + " after 32 grants");
+  bench.check(bench.model().serial_total() == 32,
+              "serials " + std::to_string(bench.model().serial_total()) + " after 32 grants");
   bench.check_dram();
   return bench.finish();
 }
@@ -564,8 +565,9 @@ int test_recycle(int argc, char** argv, uint64_t seed) {
   }
   bench.quiesce();
   bench.check(uses.size() == 24, "not every PB was used: " + std::to_string(uses.size()));
-  bench.check(bench.model().serial == bench.grants && bench.grants > 500,
-              "serial " + std::to_string(bench.model().serial) + " after " + std::to_string(bench.grants) + " grants");
+  bench.check(bench.model().serial_total() == bench.grants && bench.grants > 500,
+              "serials " + std::to_string(bench.model().serial_total()) + " after " + std::to_string(bench.grants) +
+                  " grants");
   bench.check_dram();
   return bench.finish();
 }
@@ -806,6 +808,231 @@ int test_pgs(int argc, char** argv, uint64_t seed) {
   return bench.finish();
 }
 
+
+// Recovery ops
+void recover(BlocksBench& bench, uint32_t pbn, uint32_t serial) {
+  Op op;
+  op.op = kRecover;
+  op.pbn = pbn;
+  op.serial = serial;
+  bench.push(kSrcFormat, op);
+}
+
+// A serial of the stream at the given distance from its counter, which may be
+// behind it (the counter stays) or ahead of it (the counter moves past it)
+uint32_t serial_near(BlocksBench& bench, unsigned stream, int distance) {
+  const int64_t count = static_cast<int64_t>(bench.model().serial_count[stream]) + distance;
+  return make_serial(stream, static_cast<uint32_t>(std::max<int64_t>(count, 0)));
+}
+
+// BlkRecover of a PB in every state, free PBs at the pool's head, middle and
+// tail, then more rounds at random with grants and erases in between
+int test_recover(int argc, char** argv, uint64_t seed) {
+  BlocksBench bench("recover", options_for(seed, 64), argc, argv);
+  bench.format(64);
+  bench.quiesce();
+
+  const uint32_t open_pb = bench.grant(kHost);
+  program(bench, open_pb, 300);
+  commit(bench, open_pb, 200);
+  const uint32_t closed_pb = bench.grant(kGcStream);
+  program(bench, closed_pb, 500);
+  bench.push(kSrcPacker, kClose, closed_pb);
+  const uint32_t listed_pb = make_listed(bench, kScrub, 4000, 1500);
+  make_listed(bench, kHost, 4000, 10);
+  make_listed(bench, kHost, 4000, 5);
+  bench.quiesce();
+  const BlocksBench::Victim victim = bench.victim(true);
+  const uint32_t bad_pb = bench.grant(kHost);
+  bench.push(kSrcGc, kBad, bad_pb);
+  bench.quiesce();
+
+  // An erased PB goes to the tail of the pool, and a free PB marked bad stays
+  // linked in it
+  const BlocksBench::Victim erased = bench.victim(true);
+  collect(bench, erased);
+  bench.quiesce();
+  const uint32_t tail_pb = erased.pbn;
+  std::vector<uint32_t> pool;
+  for (uint32_t pbn : bench.model().pool) {
+    if (pbn != tail_pb) pool.push_back(pbn);
+  }
+  const uint32_t head_pb = pool.front();
+  const uint32_t middle_pb = pool[pool.size() / 2];
+  const uint32_t lazy_pb = pool[pool.size() / 2 + 1];
+  bench.push(kSrcGc, kBad, lazy_pb);
+  bench.quiesce();
+
+  const uint64_t bad_before = bench.bad_block_events;
+  recover(bench, open_pb, serial_near(bench, kHost, 7));
+  recover(bench, closed_pb, serial_near(bench, kGcStream, -1));
+  recover(bench, listed_pb, serial_near(bench, kScrub, 3));
+  recover(bench, victim.pbn, serial_near(bench, kGcStream, 20));
+  recover(bench, bad_pb, serial_near(bench, kHost, 40));
+  recover(bench, lazy_pb, serial_near(bench, kScrub, 50));
+  recover(bench, head_pb, serial_near(bench, kHost, 0));
+  recover(bench, middle_pb, serial_near(bench, kGcStream, 2));
+  recover(bench, tail_pb, serial_near(bench, kScrub, 1));
+  bench.quiesce();
+  bench.check(bench.model().pbs[bad_pb].state == kBadPb && bench.model().pbs[lazy_pb].state == kBadPb,
+              "model: bad PBs reopened");
+  bench.check(bench.bad_block_events == bad_before, "bad_block event from BlkRecover");
+  bench.check_dram();
+
+  // Reopened PBs fill and close like any other
+  for (uint32_t pbn : {open_pb, closed_pb, listed_pb, victim.pbn, head_pb, middle_pb, tail_pb}) {
+    program(bench, pbn, 100 + bench.below(900));
+    bench.push(kSrcPacker, kClose, pbn);
+    commit(bench, pbn, bench.model().pbs[pbn].pending);
+  }
+  bench.quiesce();
+  bench.check_dram();
+
+  // Random rounds: free PBs anywhere in the pool, listed, open and victim PBs
+  for (unsigned round = 0; round < 60 && !bench.failed(); ++round) {
+    for (unsigned index = 0; index < 1 + bench.below(4); ++index) {
+      std::vector<uint32_t> candidates;
+      for (uint32_t pbn = 0; pbn < 64; ++pbn) {
+        if (bench.model().pbs[pbn].state != kBadPb) candidates.push_back(pbn);
+      }
+      const uint32_t pbn = candidates[bench.below(static_cast<uint32_t>(candidates.size()))];
+      recover(bench, pbn, serial_near(bench, bench.below(kStreams), static_cast<int>(bench.below(6)) - 2));
+    }
+    bench.quiesce();
+    for (uint32_t pbn = 0; pbn < 64; ++pbn) {
+      if (bench.model().pbs[pbn].state == kOpen && bench.chance(0.3)) {
+        program(bench, pbn, 1 + bench.below(2000));
+        bench.push(kSrcPacker, kClose, pbn);
+        commit(bench, pbn, bench.model().pbs[pbn].pending);
+      }
+    }
+    while (bench.model().pool.size() > 8) bench.grant(bench.below(kStreams));
+    bench.quiesce();
+    for (unsigned index = 0; index < 2; ++index) {
+      const BlocksBench::Victim next = bench.victim(true);
+      if (next.found) collect(bench, next);
+    }
+    bench.quiesce();
+    if (round % 10 == 9) bench.check_dram();
+  }
+  bench.check_dram();
+  return bench.finish();
+}
+
+// Writes entry words as an image left them, with stale links
+void put_entry(BlocksBench& bench, uint32_t pbn, int state, uint32_t maxpgs, uint32_t curpgs, uint32_t pending,
+               uint32_t bucket, uint32_t serial) {
+  const uint64_t addr = bench.entry_addr(pbn);
+  bench.dram().write_word(addr + 0, (maxpgs << 16) | curpgs);
+  bench.dram().write_word(addr + 4, (bucket << 20) | (static_cast<uint32_t>(state) << 16) | pending);
+  bench.dram().write_word(addr + 8, serial);
+  bench.dram().write_word(addr + 12, bench.below(kPbnNull + 1u));
+  bench.dram().write_word(addr + 16, bench.chance(0.2) ? kPbnNull : bench.below(kPbnNull + 1u));
+  for (unsigned word = 5; word < 8; ++word) bench.dram().write_word(addr + 4 * word, 0);
+}
+
+// Entries prepared in DRAM in every state, then the rebuild walk, then grants,
+// victims and operations against the model
+int test_rebuild(int argc, char** argv, uint64_t seed) {
+  const uint32_t count = seed == 1 ? 300 : 2048;
+  BlocksBench::Options options = options_for(seed, count);
+  options.gc_threshold = 40;
+  set_latency(options, 10, 60);
+  BlocksBench bench("rebuild", options, argc, argv);
+  bench.format(count);
+  bench.quiesce();
+  for (unsigned index = 0; index < 20; ++index) bench.grant(index % kStreams);
+  bench.quiesce();
+  bench.flush();
+
+  std::array<uint32_t, kStreams> serial_next{};
+  for (unsigned stream = 0; stream < kStreams; ++stream) serial_next[stream] = make_serial(stream, 1000 + bench.below(100000));
+  unsigned free_pbs = 0;
+  for (uint32_t pbn = 0; pbn < count; ++pbn) {
+    const unsigned pick = bench.below(100);
+    const uint32_t maxpgs = 1 + bench.below(8192);
+    const uint32_t curpgs = bench.below(maxpgs + 1);
+    const unsigned stream = bench.below(kStreams);
+    const uint32_t serial = make_serial(stream, bench.below(serial_next[stream] & kSerialCountMask));
+    if (pick < 15) {
+      put_entry(bench, pbn, kFree, 0, 0, 0, 0, bench.below(1000));
+      ++free_pbs;
+    } else if (pick < 20) {
+      put_entry(bench, pbn, kOpen, 0, 0, 0, 0, serial);
+      ++free_pbs;
+    } else if (pick < 30) {
+      put_entry(bench, pbn, kOpen, maxpgs, curpgs, bench.below(maxpgs + 1), 0, serial);
+    } else if (pick < 40) {
+      put_entry(bench, pbn, kClosed, maxpgs, curpgs, 1 + bench.below(maxpgs), 0, serial);
+    } else if (pick < 85) {
+      // Mostly on the list its counts give, a few on a crowded low list
+      const uint32_t bucket = bench.chance(0.8) ? TableModel::list_of(curpgs, maxpgs) : bench.below(4);
+      put_entry(bench, pbn, kListed, maxpgs, curpgs, 0, bucket, serial);
+    } else if (pick < 92) {
+      put_entry(bench, pbn, kVictim, maxpgs, curpgs, 0, TableModel::list_of(curpgs, maxpgs), serial);
+    } else {
+      put_entry(bench, pbn, kBadPb, maxpgs, curpgs, 0, 0, serial);
+    }
+  }
+
+  // A stall at the reserve must come out right too
+  bench.options().reserve = free_pbs;
+  bench.rebuild(serial_next);
+  std::printf("rebuild: %u PBs in %llu cycles\n", count, (unsigned long long)bench.rebuild_cycles);
+  bench.quiesce();
+  bench.check_status();
+  bench.check_serials();
+  bench.check(bench.model().pool.size() == free_pbs, "model pool differs from the prepared free PBs");
+  bench.request_grant(kHost);
+  bench.run(50);
+  bench.check(bench.grant_open(kHost) && bench.top().host_stall_o, "host grant not stalled at the reserve");
+  bench.options().reserve = 2;
+  bench.run_until([&] { return !bench.grant_open(kHost); }, 10000);
+  bench.check(!bench.grant_open(kHost), "host grant not served below the reserve");
+  bench.check_dram();
+
+  // Grants from the new pool carry the loaded serials
+  while (bench.model().pool.size() > 10) bench.grant(bench.below(kStreams));
+  bench.quiesce();
+  bench.check_status();
+
+  // Victims in list order, then operations on open and closed PBs
+  for (unsigned index = 0; index < 30; ++index) {
+    const BlocksBench::Victim victim = bench.victim(true);
+    if (!victim.found) break;
+    if (index % 3 == 0) collect(bench, victim);
+  }
+  for (uint32_t pbn = 0; pbn < count; ++pbn) {
+    const TableModel::Pb& pb = bench.model().pbs[pbn];
+    if (pb.state == kOpen && bench.chance(0.5)) {
+      program(bench, pbn, 10);
+      bench.push(kSrcPacker, kClose, pbn);
+    } else if (pb.state == kClosed && bench.chance(0.5)) {
+      commit(bench, pbn, pb.pending);
+    }
+  }
+  bench.quiesce();
+  bench.check_dram();
+
+  // Recovery's own sequence on the rebuilt table, then a second rebuild of a
+  // table that is already consistent
+  for (unsigned index = 0; index < 20; ++index) {
+    const uint32_t pbn = bench.below(count);
+    recover(bench, pbn, serial_near(bench, bench.below(kStreams), static_cast<int>(bench.below(4))));
+    program(bench, pbn, 1 + bench.below(500));
+  }
+  bench.quiesce();
+  bench.check_dram();
+  for (unsigned stream = 0; stream < kStreams; ++stream) {
+    serial_next[stream] = make_serial(stream, bench.model().serial_count[stream] + bench.below(5));
+  }
+  bench.rebuild(serial_next);
+  bench.quiesce();
+  bench.check_dram();
+  for (unsigned index = 0; index < 6; ++index) bench.grant(index % kStreams);
+  bench.check_dram();
+  return bench.finish();
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -819,7 +1046,7 @@ int main(int argc, char** argv) {
       {"format", test_format}, {"random", test_random}, {"moves", test_moves}, {"miss", test_miss},     {"dr7", test_dr7},
       {"dr4", test_dr4},       {"reserve", test_reserve}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
       {"recycle", test_recycle}, {"reset", test_reset},   {"mem_err", test_mem_err}, {"perf", test_perf},
-      {"close_bad", test_close_bad}, {"pgs", test_pgs},
+      {"close_bad", test_close_bad}, {"pgs", test_pgs}, {"recover", test_recover}, {"rebuild", test_rebuild},
   };
   const auto found = tests.find(test);
   if (found == tests.end()) {

@@ -16,9 +16,10 @@ module tb_blocks_top
     // Operations, source s in bits s * width up
     input  logic [NumBlkSources-1:0]                 op_valid_i,
     output logic [NumBlkSources-1:0]                 op_ready_o,
-    input  logic [NumBlkSources-1:0][           2:0] op_op_i,
+    input  logic [NumBlkSources-1:0][           3:0] op_op_i,
     input  logic [NumBlkSources-1:0][      PbnW-1:0] op_pbn_i,
     input  logic [NumBlkSources-1:0][PbLuCountW-1:0] op_count_i,
+    input  logic [NumBlkSources-1:0][   SerialW-1:0] op_serial_i,
 
     // Free PBs and victims
     input  logic [NumStreams-1:0] pb_req_valid_i,
@@ -43,15 +44,20 @@ module tb_blocks_top
     output logic [PbnW-1:0] free_count_o,
     output logic            gc_needed_o,
     output logic            host_stall_o,
-    output logic            event_bad_block_o,
-    output logic            event_reserve_stall_o,
-    output logic            event_mem_err_o,
-    output logic            event_other_o,
-    output logic            blk_clk_en_o,
-    output logic            blk_idle_o,
-    output logic            cache_mem_err_o,
-    output logic            blk_req_valid_o,
-    output logic            blk_req_ready_o,
+
+    // Serials and rebuild
+    output logic [NumStreams-1:0][SerialW-1:0] serial_next_o,
+    input  logic                               rebuild_i,
+    input  logic [NumStreams-1:0][SerialW-1:0] serial_next_i,
+    output logic                               event_bad_block_o,
+    output logic                               event_reserve_stall_o,
+    output logic                               event_mem_err_o,
+    output logic                               event_other_o,
+    output logic                               blk_clk_en_o,
+    output logic                               blk_idle_o,
+    output logic                               cache_mem_err_o,
+    output logic                               blk_req_valid_o,
+    output logic                               blk_req_ready_o,
 
     // Harness cache client (flush-all, invalidate-all, reads)
     input  logic                 harness_valid_i,
@@ -115,6 +121,7 @@ module tb_blocks_top
     assign blk_op[src].op    = thb_blk_op_e'(op_op_i[src]);
     assign blk_op[src].pbn   = op_pbn_i[src];
     assign blk_op[src].count = op_count_i[src];
+    assign blk_op[src].serial = op_serial_i[src];
   end
 
   thb_pb_grant_t  grant;
@@ -177,6 +184,9 @@ module tb_blocks_top
       .free_count_o      (free_count_o),
       .gc_needed_o       (gc_needed_o),
       .host_stall_o      (host_stall_o),
+      .serial_next_o     (serial_next_o),
+      .rebuild_i         (rebuild_i),
+      .serial_next_i     (serial_next_i),
       .cache_req_valid_o (blk_req_valid),
       .cache_req_ready_i (blk_req_ready),
       .cache_req_o       (blk_req),

@@ -114,9 +114,10 @@ void Env::SetMap(uint64_t lpn, const Loc* loc) {
   }
 }
 
-int Env::AddVictim(uint32_t pbn) {
+int Env::AddVictim(uint32_t pbn, uint32_t serial) {
   Victim v;
   v.pbn = pbn;
+  v.serial = serial;
   v.units.resize(kUnits);
   std::vector<uint64_t> lpns;
   const int index = static_cast<int>(victims_.size());
@@ -193,9 +194,28 @@ void Env::Reset(int cycles) {
   scan_event_seen_ = false;
   poll_answered_ = false;
   reads_out_ = 0;
+  ckpt_state_ = 0;
+  ckpt_again_ = false;
+  hold_ = false;
+  prev_hold_ = false;
+  ckpt_done_ = false;
+  gc_waiting_ckpt_ = false;
+  prev_erase_valid_ = false;
+  prev_blk_valid_ = false;
+  erase_out_ = false;
+  quiet_seen_ = false;
+  fence_ack_ = false;
+  ack_delay_ = -1;
+  scrub_pending_ = false;
+  pending_until_ = 0;
+  prev_fence_ = false;
   // The block table offers the victim in hand again
   if (current_ >= 0) {
     Victim& v = victims_[current_];
+    v.fence_raised = false;
+    v.fence_acked = false;
+    v.closes = 0;
+    v.pending_low_after_close = false;
     if (!v.blk_op_seen) {
       if (v.erased) {
         Error("reset between an erase and its block-table operation is not modelled");
@@ -234,7 +254,7 @@ void Env::Drive() {
       const Victim& v = victims_[index];
       top_->victim_found_i = 1;
       uint32_t w[3] = {0, 0, 0};
-      SetBits(w, 0, 32, 0x5e41a1u);
+      SetBits(w, 0, 32, v.serial);
       SetBits(w, 32, 14, 0);
       SetBits(w, 46, 14, static_cast<uint64_t>(curpgs_[v.pbn]));
       SetBits(w, 60, 30, v.pbn);
@@ -260,6 +280,19 @@ void Env::Drive() {
   top_->rel_tag_i = static_cast<uint8_t>(rel_tag_);
 
   top_->gc_lu_ready_i = lu_ready_;
+
+  top_->hold_i = hold_;
+  for (int stream = 0; stream < 3; ++stream) top_->erase_floor_i[stream] = floor[stream];
+  top_->ckpt_done_i = ckpt_done_;
+  top_->fence_ack_i = fence_ack_;
+  top_->scrub_pending_i = scrub_pending_;
+}
+
+// The erase bar as the checkpoint section states it
+bool Env::Barred(const Victim& v) const {
+  const unsigned stream = v.serial >> 30;
+  if (stream >= 3) return false;
+  return (v.serial & 0x3fffffffu) >= (floor[stream] & 0x3fffffffu);
 }
 
 void Env::Tick() {
@@ -288,8 +321,15 @@ void Env::Sample() {
     if (!in_reset_) ++after_reset_;
     if (in_reset_) return;
   }
-  if (top_->other_event_o) Error("an event other than mem_err was raised");
+  if (top_->other_event_o) Error("an event that GC does not raise was raised");
   if (top_->mem_err_o) ++stats.mem_err;
+  if (top_->victim_done_o) ++stats.ev_victim_done;
+  if (top_->relocated_o) ++stats.ev_relocated;
+  if (top_->uncorrectable_o) ++stats.ev_uncorrectable;
+  if (top_->mem_err_o != top_->uncorrectable_o) Error("mem_err and read_uncorrectable differ");
+
+  SampleCkpt();
+  SampleFence();
 
   stats.sum_reads_out += static_cast<uint64_t>(reads_out_);
   int lookups_out = 0;
@@ -313,6 +353,8 @@ void Env::Sample() {
   }
   if (victim_rsp_delay_ == 0) {
     if (!victim_list_.empty()) {
+      victim_answer_cycle_ = cycle_;
+      first_read_due_ = true;
       current_ = victim_list_.front();
       victim_list_.pop_front();
       erase_status_ = -1;
@@ -321,6 +363,7 @@ void Env::Sample() {
   }
   if (top_->pgs_req_valid_o && !pgs_req_prev_) CheckPoll();
   pgs_req_prev_ = top_->pgs_req_valid_o;
+  if (top_->pgs_rsp_valid_i && top_->pgs_rsp_curpgs_i == 0) zero_answer_cycle_ = cycle_;
   if (top_->pgs_rsp_valid_i) {
     poll_answered_ = true;
     poll_answer_cycle_ = cycle_;
@@ -336,6 +379,13 @@ void Env::Sample() {
   if (top_->blk_op_valid_o && blk_ready_) OnBlkOp();
 
   // Flash
+  if (top_->flash_cmd_valid_o && first_read_due_) {
+    stats.victim_to_read = cycle_ - victim_answer_cycle_;
+    first_read_due_ = false;
+  }
+  if (top_->flash_cmd_valid_o && GetBits(&top_->flash_cmd_o[0], cmdbit::kOp, 3) == kOpErase) {
+    stats.zero_to_erase = cycle_ - zero_answer_cycle_;
+  }
   if (top_->flash_cmd_valid_o && cmd_ready_) {
     const uint32_t* w = &top_->flash_cmd_o[0];
     const int id = static_cast<int>(GetBits(w, cmdbit::kId, 8));
@@ -355,6 +405,14 @@ void Env::Sample() {
   }
   if (cpl_valid_ && top_->flash_cpl_ready_o) {
     if (cpl_op_ == kOpReadOob) ScanEvent();
+    if (cpl_op_ == kOpReadOob && GetBits(cpl_words_.data(), cplbit::kStatus, 3) == kFlashUncorrectable) {
+      ++stats.uncorrectable_cpls;
+    }
+    if (cpl_op_ == kOpReadOob && hold_) ++stats.work_in_hold;
+    if (cpl_op_ == kOpErase) {
+      erase_out_ = false;
+      if (current()) current()->erase_done = true;
+    }
     tag_out_[cpl_tag_] = false;
     cpl_valid_ = false;
   }
@@ -368,6 +426,7 @@ void Env::Sample() {
     if (id_out_[id]) Error("background id " + std::to_string(id) + " reused while outstanding");
     id_out_[id] = true;
     ++stats.lookups;
+    if (hold_) ++stats.work_in_hold;
     bg_pending_.push_back({cycle_ + static_cast<uint64_t>(Range(knobs.bg_lat_min, knobs.bg_lat_max)), id, lpn, 0});
   }
   if (rsp_valid_ && top_->bg_rsp_ready_o) {
@@ -377,7 +436,108 @@ void Env::Sample() {
   }
 
   // Packer
-  if (top_->gc_lu_valid_o && lu_ready_) OnReloc();
+  if (top_->gc_lu_valid_o && lu_ready_) {
+    OnReloc();
+    if (hold_) ++stats.work_in_hold;
+  }
+}
+
+// Checkpoint requests, the quiet point and the hold rules
+void Env::SampleCkpt() {
+  Victim* v = current();
+  const bool erase_valid = top_->flash_cmd_valid_o && GetBits(&top_->flash_cmd_o[0], cmdbit::kOp, 3) == kOpErase;
+  if (erase_valid && !prev_erase_valid_ && prev_hold_) Error("erase issued while hold was high");
+  if (top_->blk_op_valid_o && !prev_blk_valid_ && prev_hold_) Error("block-table operation raised while hold was high");
+  prev_erase_valid_ = erase_valid && !cmd_ready_;
+  prev_blk_valid_ = top_->blk_op_valid_o && !blk_ready_;
+  prev_hold_ = hold_;
+  if (hold_) ++stats.hold_cycles;
+
+  if (top_->quiet_o) {
+    ++stats.quiet_cycles;
+    if (!hold_) Error("quiet_o without hold");
+    if (erase_out_ || erase_valid) Error("quiet_o with an erase in flight");
+    if (top_->blk_op_valid_o) Error("quiet_o with a block-table operation on the port");
+    quiet_seen_ = true;
+  } else if (ckpt_state_ == 3) {
+    Error("quiet_o fell while hold was high");
+  }
+
+  if (gc_waiting_ckpt_ && (top_->flash_cmd_valid_o || top_->bg_req_valid_o || top_->gc_lu_valid_o ||
+                           top_->pgs_req_valid_o || top_->victim_req_valid_o || top_->blk_op_valid_o ||
+                           top_->fence_req_o)) {
+    Error("GC works while it waits for a checkpoint");
+  }
+  if (top_->ckpt_done_i) gc_waiting_ckpt_ = false;
+  if (top_->ckpt_req_o) {
+    ++stats.ckpt_reqs;
+    if (!v) {
+      Error("checkpoint request without a victim");
+    } else {
+      ++v->ckpt_reqs;
+      if (!Barred(*v)) Error("checkpoint request for a victim below its floor");
+      if (v->scans > 0 || v->fence_raised) Error("checkpoint request after the victim was started");
+    }
+    gc_waiting_ckpt_ = true;
+    if (ckpt_state_ == 0) {
+      ckpt_state_ = 1;
+      ckpt_time_ = cycle_ + static_cast<uint64_t>(Range(knobs.ckpt_lat_min, knobs.ckpt_lat_max));
+    } else {
+      ckpt_again_ = true;
+    }
+  }
+}
+
+// Scrub's side of the erase fence
+void Env::SampleFence() {
+  Victim* v = current();
+  const bool fence = top_->fence_req_o;
+  const uint32_t pbn = top_->fence_pbn_o;
+  if (fence && !prev_fence_) {
+    ++stats.fences;
+    if (!v) {
+      Error("fence request without a victim");
+    } else {
+      if (pbn != v->pbn) Error("fence names PB " + std::to_string(pbn) + ", victim is " + std::to_string(v->pbn));
+      if (!v->resolved) Error("fence request before the victim resolved");
+      for (const auto& held : v->fence) {
+        if (release_count_[held.first] <= held.second) Error("fence request before the host tags were released");
+      }
+      if (v->fence_raised) Error("second fence request for one victim");
+      v->fence_raised = true;
+    }
+    // Fixed knobs draw nothing, which keeps the older tests' random sequences
+    ack_delay_ = knobs.ack_lat_min == knobs.ack_lat_max ? knobs.ack_lat_min : Range(knobs.ack_lat_min, knobs.ack_lat_max);
+  }
+  if (fence && prev_fence_ && pbn != prev_fence_pbn_) Error("fence PB changed while the fence was up");
+  if (!fence && prev_fence_ && (!v || !v->erase_done)) Error("fence dropped before the erase completed");
+  if (fence) ++stats.fence_wait_cycles;
+
+  if (v && v->closes > 0 && !top_->scrub_pending_i) v->pending_low_after_close = true;
+  if (top_->close_o) {
+    ++stats.closes;
+    if (!fence) Error("close_o outside the fence");
+    if (!v || !v->fence_acked) {
+      Error("close_o before the fence was acknowledged");
+    } else if (++v->closes > 1) {
+      Error("second close_o for one victim");
+    }
+    const int pending =
+        knobs.pending_min == knobs.pending_max ? knobs.pending_min : Range(knobs.pending_min, knobs.pending_max);
+    pending_until_ = cycle_ + 1 + static_cast<uint64_t>(pending);
+  }
+  if (v && fence && top_->fence_ack_i) v->fence_acked = true;
+
+  // Acknowledge after the delay, drop with the request
+  if (!fence) {
+    fence_ack_ = false;
+  } else if (ack_delay_ > 0) {
+    --ack_delay_;
+  } else {
+    fence_ack_ = true;
+  }
+  prev_fence_ = fence;
+  prev_fence_pbn_ = pbn;
 }
 
 void Env::Settle() {
@@ -385,6 +545,35 @@ void Env::Settle() {
   if (victim_rsp_delay_ > 0) --victim_rsp_delay_;
   if (pgs_rsp_delay_ > 0) --pgs_rsp_delay_;
   if (in_reset_) return;
+
+  // Checkpoint
+  ckpt_done_ = false;
+  if (ckpt_state_ == 0 && knobs.p_hold > 0.0 && Uniform() < knobs.p_hold) {
+    ckpt_state_ = 1;
+    ckpt_time_ = cycle_;
+  }
+  if (ckpt_state_ == 1 && cycle_ >= ckpt_time_) {
+    ckpt_state_ = 2;
+    hold_ = true;
+    quiet_seen_ = false;
+    hold_start_ = cycle_;
+  } else if (ckpt_state_ == 2 && quiet_seen_) {
+    ckpt_state_ = 3;
+    ckpt_time_ = cycle_ + static_cast<uint64_t>(Range(knobs.quiet_stay_min, knobs.quiet_stay_max));
+  } else if (ckpt_state_ == 2 && cycle_ - hold_start_ == 200000) {
+    Error("no quiet point 200000 cycles after hold rose");
+  } else if (ckpt_state_ == 3 && cycle_ >= ckpt_time_) {
+    hold_ = false;
+    for (int stream = 0; stream < 3; ++stream) floor[stream] = next_floor[stream];
+    ckpt_done_ = true;
+    ++stats.ckpts;
+    ckpt_state_ = ckpt_again_ ? 1 : 0;
+    ckpt_time_ = cycle_ + static_cast<uint64_t>(Range(knobs.ckpt_lat_min, knobs.ckpt_lat_max));
+    ckpt_again_ = false;
+  }
+
+  // Scrub programs pending: after a close, and at random
+  scrub_pending_ = cycle_ < pending_until_ || (knobs.p_pending > 0.0 && Uniform() < knobs.p_pending);
 
   // Completions leave in any order once due
   if (!cpl_valid_ && !flash_pending_.empty() && Uniform() >= knobs.cpl_gap) {
@@ -451,7 +640,8 @@ void Env::Settle() {
       int status = kRspUnmapped;
       Loc loc;
       auto found = map_.find(p.a);
-      if (Uniform() < knobs.p_lookup_err) {
+      ++answers_;
+      if (Uniform() < knobs.p_lookup_err || answers_ == knobs.lookup_err_nth) {
         status = kRspErrMem;
         if (v) v->abandoned = true;
       } else if (found != map_.end()) {
@@ -564,6 +754,10 @@ void Env::OnErase(int tag, uint64_t pua) {
     return;
   }
   if (curpgs_[v->pbn] != 0) Error("erase while curpgs is " + std::to_string(curpgs_[v->pbn]));
+  if (Barred(*v)) Error("erase of a victim at or above its floor");
+  if (!top_->fence_req_o) Error("erase outside the scrub fence");
+  if (v->closes != 1 || !v->pending_low_after_close) Error("erase before the close and scrub's programs");
+  erase_out_ = true;
   if (v->uncorrectable) Error("erase of a victim with an uncorrectable read");
   if (v->abandoned) Error("erase of a victim with a failed lookup");
   if (v->erased) Error("second erase of a victim");
@@ -618,10 +812,12 @@ void Env::OnReloc() {
 }
 
 void Env::OnBlkOp() {
-  const uint64_t word = top_->blk_op_o;
-  const int op = static_cast<int>((word >> 44) & 7);
-  const uint32_t pbn = static_cast<uint32_t>((word >> 14) & ((1u << 30) - 1));
-  const int count = static_cast<int>(word & 0x3fff);
+  const uint32_t* word = &top_->blk_op_o[0];
+  const int op = static_cast<int>(GetBits(word, 44, 4));
+  const uint32_t pbn = static_cast<uint32_t>(GetBits(word, 14, 30));
+  const int count = static_cast<int>(GetBits(word, 0, 14));
+  if (GetBits(word, 48, 32) != 0) Error("block-table operation with a serial");
+  if (op == kBlkErased) ++stats.erased_ops;
   ++stats.blk_ops;
   Victim* v = current();
   if (!v || pbn != v->pbn || !v->erased || v->blk_op_seen) {
@@ -731,6 +927,20 @@ bool Env::RunVictims(uint64_t bound) {
 }
 
 void Env::CheckEnd() {
+  // Events leave a register one cycle after their cause
+  for (int i = 0; i < 4; ++i) Tick();
+  if (stats.ev_relocated != stats.relocations) {
+    Error("gc_relocated pulsed " + std::to_string(stats.ev_relocated) + " times for " +
+          std::to_string(stats.relocations) + " relocations");
+  }
+  if (stats.ev_uncorrectable != stats.uncorrectable_cpls) {
+    Error("read_uncorrectable pulsed " + std::to_string(stats.ev_uncorrectable) + " times for " +
+          std::to_string(stats.uncorrectable_cpls) + " uncorrectable reads");
+  }
+  if (stats.ev_victim_done != stats.erased_ops) {
+    Error("gc_victim_done pulsed " + std::to_string(stats.ev_victim_done) + " times for " +
+          std::to_string(stats.erased_ops) + " erased victims");
+  }
   for (const auto& v : victims_) {
     const bool expect_erase = !v.uncorrectable && !v.abandoned;
     if (expect_erase && !v.blk_op_seen) Error("victim " + std::to_string(v.pbn) + " not erased");

@@ -41,6 +41,7 @@ struct Knobs {
   double bg_ready = 1.0;
   int bg_lat_min = 8, bg_lat_max = 16;
   double p_lookup_err = 0.0;
+  uint64_t lookup_err_nth = 0;  // this answer (counted from 1) fails in any case
   // Packer and update engine
   double lu_ready = 1.0;
   int upd_delay_min = 20, upd_delay_max = 60;
@@ -55,7 +56,19 @@ struct Knobs {
   double p_valid = 0.7;  // LU still mapped where its OOB says
   double p_dup = 0.05;   // LU repeats an LPN already in the victim
   double p_single = 0.1;  // PU with one uncompressed LU
+  // Checkpoints: a request is served after a delay; hold then stays high
+  // until GC is quiet and for a while after, and the floors move up
+  int ckpt_lat_min = 20, ckpt_lat_max = 400;
+  int quiet_stay_min = 10, quiet_stay_max = 300;
+  double p_hold = 0.0;  // chance per idle cycle of a checkpoint GC did not ask for
+  // Scrub fence: cycles to the acknowledge, and pending after the close
+  int ack_lat_min = 0, ack_lat_max = 0;
+  int pending_min = 0, pending_max = 0;
+  double p_pending = 0.0;  // chance per cycle that unrelated scrub programs are pending
 };
+
+constexpr uint32_t kNoFloor = 0xffffffffu;
+constexpr uint32_t kDefaultSerial = 0x5e41a1u;
 
 struct Loc {
   uint64_t pua = 0;
@@ -78,6 +91,13 @@ struct Unit {
 
 struct Victim {
   uint32_t pbn = 0;
+  uint32_t serial = kDefaultSerial;
+  int ckpt_reqs = 0;
+  bool fence_raised = false;
+  bool fence_acked = false;
+  int closes = 0;
+  bool pending_low_after_close = false;
+  bool erase_done = false;
   std::vector<Unit> units;
   bool uncorrectable = false;
   bool erase_fail = false;
@@ -106,6 +126,13 @@ struct Stats {
   uint64_t scan_cycles = 0, scan_relocs = 0;
   uint64_t polls = 0, polls_after_scan = 0, polls_after_answer = 0;
   uint64_t min_scan_gap = UINT64_MAX, min_answer_gap = UINT64_MAX;
+  uint64_t ckpt_reqs = 0, ckpts = 0, hold_cycles = 0, quiet_cycles = 0;
+  uint64_t work_in_hold = 0;  // reads, lookups and relocations taken while hold was high
+  uint64_t fences = 0, closes = 0, fence_wait_cycles = 0;
+  uint64_t uncorrectable_cpls = 0, erased_ops = 0;
+  uint64_t ev_victim_done = 0, ev_relocated = 0, ev_uncorrectable = 0;
+  // Latencies of the last victim: answer to first read, zero poll to erase
+  uint64_t victim_to_read = 0, zero_to_erase = 0;
 };
 
 class Env {
@@ -119,7 +146,11 @@ class Env {
   bool enable = true;
 
   // Adds a victim to the block table's list, filled from the knobs
-  int AddVictim(uint32_t pbn);
+  int AddVictim(uint32_t pbn, uint32_t serial = kDefaultSerial);
+  // Floors in force, and the ones the next checkpoint gives
+  uint32_t floor[3] = {kNoFloor, kNoFloor, kNoFloor};
+  uint32_t next_floor[3] = {kNoFloor, kNoFloor, kNoFloor};
+  bool hold() const { return hold_; }
   Victim& victim(int i) { return victims_[i]; }
   int num_victims() const { return static_cast<int>(victims_.size()); }
 
@@ -157,6 +188,8 @@ class Env {
   void OnErase(int tag, uint64_t pua);
   void OnReloc();
   void OnBlkOp();
+  void SampleCkpt();
+  void SampleFence();
   void CheckScan(Victim& v, bool final);
   void ScanEvent();
   void CheckPoll();
@@ -208,6 +241,9 @@ class Env {
   uint64_t rsp_word_ = 0;
   int rsp_id_ = 0;
   std::vector<bool> id_out_;
+  uint64_t answers_ = 0;
+  uint64_t victim_answer_cycle_ = 0, zero_answer_cycle_ = 0;
+  bool first_read_due_ = false;
 
   // Packer and update engine
   bool lu_ready_ = false;
@@ -226,6 +262,29 @@ class Env {
   std::vector<int> tag_state_;  // 0 low, 1 held, 2 released
   std::vector<uint64_t> tag_time_;
   std::vector<uint64_t> release_count_;
+
+  // Checkpoint model: 0 idle, 1 requested, 2 hold until quiet, 3 quiet
+  int ckpt_state_ = 0;
+  uint64_t ckpt_time_ = 0;
+  bool ckpt_again_ = false;
+  bool hold_ = false;
+  bool prev_hold_ = false;
+  bool ckpt_done_ = false;
+  bool gc_waiting_ckpt_ = false;
+  bool prev_erase_valid_ = false;
+  bool prev_blk_valid_ = false;
+  bool erase_out_ = false;
+  uint64_t hold_start_ = 0;
+  bool quiet_seen_ = false;
+  bool Barred(const Victim& v) const;
+
+  // Scrub model
+  bool fence_ack_ = false;
+  int ack_delay_ = -1;
+  bool scrub_pending_ = false;
+  uint64_t pending_until_ = 0;
+  bool prev_fence_ = false;
+  uint32_t prev_fence_pbn_ = 0;
   uint64_t fence_ = 0;
   bool rel_fire_ = false;
   int rel_tag_ = 0;

@@ -82,6 +82,8 @@ bool Basic(const Args& a) {
   env.SetGcNeeded(true);
   env.RunVictims(kBound);
   Expect(env, env.stats.erases == 1 && env.stats.blk_ops == 1, "one erase and one block-table operation");
+  printf("basic: victim answer to first read %llu cycles, zero curpgs to erase %llu cycles\n",
+         (unsigned long long)env.stats.victim_to_read, (unsigned long long)env.stats.zero_to_erase);
   return Finish(env, "basic");
 }
 
@@ -178,6 +180,7 @@ bool EraseFail(const Args& a) {
 bool LookupErr(const Args& a) {
   Knobs k;
   k.p_lookup_err = 0.001;
+  k.lookup_err_nth = 2000;
   Env env(a.argc, a.argv, a.seed, k);
   env.Reset(4);
   env.AddVictim(550);
@@ -318,6 +321,121 @@ bool Disabled(const Args& a) {
   return Finish(env, "disabled");
 }
 
+
+uint32_t Serial(uint32_t stream, uint32_t count) { return (stream << 30) | count; }
+
+// Victims at, above and below their floors. A barred victim asks for a
+// checkpoint and waits. The first checkpoint leaves the floor at one victim,
+// which asks again, and each later one lets the next barred victim through.
+bool EraseBar(const Args& a) {
+  Knobs k = Noisy();
+  k.p_overwrite = 0.0;
+  k.p_trim = 0.0;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.floor[0] = Serial(0, 500);
+  env.floor[1] = Serial(1, 40);
+  env.floor[2] = Serial(2, 7);
+  const int below = env.AddVictim(1000, Serial(0, 499));
+  const int above = env.AddVictim(1001, Serial(2, 900));
+  const int at = env.AddVictim(1002, Serial(1, 40));
+  const int ckpt_stream = env.AddVictim(1003, Serial(3, 0));
+  env.next_floor[0] = Serial(0, 500);
+  env.next_floor[1] = Serial(1, 40);
+  env.next_floor[2] = Serial(2, 900);
+  env.SetGcNeeded(true);
+  auto until_ckpts = [&](uint64_t count) {
+    for (uint64_t i = 0; i < kBound * 2 && env.stats.ckpts < count; ++i) env.Tick();
+    Expect(env, env.stats.ckpts == count, "checkpoint " + std::to_string(count) + " completed");
+  };
+  until_ckpts(1);
+  env.next_floor[2] = Serial(2, 901);
+  until_ckpts(2);
+  env.next_floor[1] = Serial(1, 41);
+  env.RunVictims(kBound * 4);
+  Expect(env, env.stats.ckpts == 3, "three checkpoints");
+  Expect(env, env.victim(below).ckpt_reqs == 0, "no checkpoint request for a victim below its floor");
+  Expect(env, env.victim(at).ckpt_reqs == 1, "one checkpoint request for a victim at its floor");
+  Expect(env, env.victim(above).ckpt_reqs == 2, "a second request while the floor stays at the victim");
+  Expect(env, env.victim(ckpt_stream).ckpt_reqs == 0, "no floor for the checkpoint stream");
+  Expect(env, env.stats.erases == 4 && env.stats.blk_ops == 4, "every victim erased once");
+  printf("erase_bar: %llu checkpoint requests, %llu checkpoints\n", (unsigned long long)env.stats.ckpt_reqs,
+         (unsigned long long)env.stats.ckpts);
+  return Finish(env, "erase_bar");
+}
+
+// Checkpoints GC did not ask for raise hold at random points of several
+// victims; reads, lookups and relocations go on while it is high
+bool Hold(const Args& a) {
+  Knobs k = Noisy();
+  k.p_hold = 0.002;
+  k.ckpt_lat_min = 0;
+  k.ckpt_lat_max = 0;
+  k.quiet_stay_min = 50;
+  k.quiet_stay_max = 2000;
+  k.erase_lat_min = 200;
+  k.erase_lat_max = 2000;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  for (int i = 0; i < 4; ++i) env.AddVictim(1100 + static_cast<uint32_t>(i));
+  env.AddVictim(1104);  // and one more with nothing left to relocate
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 4);
+  const auto& s = env.stats;
+  printf("hold: %llu checkpoints, hold %llu cycles, quiet %llu cycles, %llu transfers in hold\n",
+         (unsigned long long)s.ckpts, (unsigned long long)s.hold_cycles, (unsigned long long)s.quiet_cycles,
+         (unsigned long long)s.work_in_hold);
+  Expect(env, s.ckpts >= 20, "at least 20 checkpoints during the run");
+  Expect(env, s.work_in_hold > 1000, "reads, lookups and relocations go on in hold");
+  Expect(env, s.erases == 5 && s.blk_ops == 5, "every victim erased once");
+  return Finish(env, "hold");
+}
+
+// A slow acknowledge and a long scrub program after the close
+bool ScrubFence(const Args& a) {
+  Knobs k = Noisy();
+  k.ack_lat_min = 0;
+  k.ack_lat_max = 3000;
+  k.pending_min = 200;
+  k.pending_max = 6000;
+  k.p_pending = 0.3;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  for (int i = 0; i < 3; ++i) env.AddVictim(1200 + static_cast<uint32_t>(i));
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 4);
+  const auto& s = env.stats;
+  printf("scrub_fence: %llu fences, %llu closes, %llu cycles with the fence up\n", (unsigned long long)s.fences,
+         (unsigned long long)s.closes, (unsigned long long)s.fence_wait_cycles);
+  Expect(env, s.fences == 3 && s.closes == 3, "one fence and one close per victim");
+  Expect(env, s.erases == 3, "every victim erased");
+  return Finish(env, "scrub_fence");
+}
+
+// Everything at once: barred victims, holds, a slow fence, host races
+bool CkptRandom(const Args& a) {
+  Knobs k = Noisy();
+  k.p_hold = 0.0005;
+  k.ack_lat_max = 500;
+  k.pending_max = 1000;
+  k.p_pending = 0.2;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  for (uint32_t stream = 0; stream < 3; ++stream) {
+    env.floor[stream] = Serial(stream, 100);
+    env.next_floor[stream] = Serial(stream, 200);
+  }
+  for (uint32_t i = 0; i < 5; ++i) env.AddVictim(1300 + i, Serial(i % 3, 50 + 30 * i));
+  env.SetGcNeeded(true);
+  // Checkpoints of their own start once the third victim has asked for one
+  env.knobs.p_hold = 0.0;
+  for (uint64_t i = 0; i < kBound && env.stats.ckpt_reqs == 0; ++i) env.Tick();
+  Expect(env, env.stats.ckpt_reqs == 1 && env.victim(2).ckpt_reqs == 1, "the third victim asked for a checkpoint");
+  env.knobs.p_hold = 0.0005;
+  env.RunVictims(kBound * 8);
+  Expect(env, env.stats.erases == 5, "every victim erased");
+  return Finish(env, "ckpt_random");
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -334,6 +452,8 @@ int main(int argc, char** argv) {
       {"not_found", NotFound},  {"reset", Reset},         {"poll_backoff", PollBackoff},
       {"perf", Perf},
       {"slow_flash", SlowFlash}, {"disabled", Disabled},
+      {"erase_bar", EraseBar},  {"hold", Hold},           {"scrub_fence", ScrubFence},
+      {"ckpt_random", CkptRandom},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

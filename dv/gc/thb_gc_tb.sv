@@ -1,4 +1,4 @@
-// GC relocation engine under test, with ENABLE, PB_COUNT and mem_err brought out
+// GC relocation engine under test, with ENABLE, PB_COUNT and its events brought out
 module thb_gc_tb
   import thb_pkg::*;
 (
@@ -47,8 +47,23 @@ module thb_gc_tb
     input  logic          gc_lu_ready_i,
     output thb_reloc_lu_t gc_lu_o,
 
+    input  logic                               hold_i,
+    output logic                               quiet_o,
+    input  logic [NumStreams-1:0][SerialW-1:0] erase_floor_i,
+    output logic                               ckpt_req_o,
+    input  logic                               ckpt_done_i,
+
+    output logic            fence_req_o,
+    output logic [PbnW-1:0] fence_pbn_o,
+    input  logic            fence_ack_i,
+    output logic            close_o,
+    input  logic            scrub_pending_i,
+
     output logic busy_o,
     output logic mem_err_o,
+    output logic victim_done_o,
+    output logic relocated_o,
+    output logic uncorrectable_o,
     output logic other_event_o,
     output logic clk_en_o
 );
@@ -101,6 +116,16 @@ module thb_gc_tb
       .gc_lu_valid_o,
       .gc_lu_ready_i,
       .gc_lu_o,
+      .hold_i,
+      .quiet_o,
+      .erase_floor_i,
+      .ckpt_req_o,
+      .ckpt_done_i,
+      .fence_req_o,
+      .fence_pbn_o,
+      .fence_ack_i,
+      .close_o,
+      .scrub_pending_i,
       .busy_o,
       .events_o(events),
       .clk_en_o
@@ -108,10 +133,16 @@ module thb_gc_tb
 
   always_comb begin
     thb_event_t rest;
-    rest          = events;
-    rest.mem_err  = 1'b0;
-    mem_err_o     = events.mem_err;
-    other_event_o = (rest != '0);
+    rest                    = events;
+    rest.mem_err            = 1'b0;
+    rest.gc_victim_done     = 1'b0;
+    rest.gc_relocated       = 1'b0;
+    rest.read_uncorrectable = 1'b0;
+    mem_err_o               = events.mem_err;
+    victim_done_o           = events.gc_victim_done;
+    relocated_o             = events.gc_relocated;
+    uncorrectable_o         = events.read_uncorrectable;
+    other_event_o           = (rest != '0);
   end
 
 endmodule

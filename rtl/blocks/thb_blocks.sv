@@ -7,7 +7,8 @@
 // later count operation on a PB whose read is still out merges into its slot,
 // and any other operation on a PB in flight waits at the head of its source.
 // A curpgs poll from GC stops the intake until every operation taken so far has
-// left its slot, then reads the entry behind them.
+// left its slot, then reads the entry behind them. After recovery, a rebuild
+// walk sends every PB through the same pipeline to relink the lists and the pool.
 module thb_blocks
   import thb_pkg::*;
   import thb_blocks_pkg::*;
@@ -44,6 +45,11 @@ module thb_blocks
     output logic [PbnW-1:0] free_count_o,
     output logic            gc_needed_o,
     output logic            host_stall_o,
+
+    // Block-open serials and the rebuild after recovery
+    output logic [NumStreams-1:0][SerialW-1:0] serial_next_o,
+    input  logic                               rebuild_i,
+    input  logic [NumStreams-1:0][SerialW-1:0] serial_next_i,
 
     // Cache client ClientBlock
     output logic           cache_req_valid_o,
@@ -106,7 +112,9 @@ module thb_blocks
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i.enable, cfg_i.lb_count, cfg_i.dir_base, cfg_i.heap_base,
                         cfg_i.heap_size, cfg_i.heap_meta_base, cfg_i.ckpt_base,
-                        cfg_i.batch_timeout, cfg_i.ts_prescale};
+                        cfg_i.batch_timeout, cfg_i.ts_prescale, cfg_i.scrub_period,
+                        cfg_i.scrub_age, cfg_i.scrub_count, cfg_i.scrub_scan, cfg_i.ckpt_period,
+                        cfg_i.ckpt_area_pbs};
 
   assign host_stall_d = alive_q && pb_req_valid_i[StreamHost] && !pb_req_ready_o[StreamHost] &&
       (free_count <= cfg_q.reserve);
@@ -160,12 +168,17 @@ module thb_blocks
 
   function automatic thb_slot_class_e class_of(thb_blk_op_e op);
     unique case (op)
-      BlkClose:     return ClassClose;
-      BlkBad:       return ClassBad;
-      BlkErased:    return ClassErased;
-      BlkFormat:    return ClassFormat;
-      BlkFormatBad: return ClassFormatBad;
-      default:      return ClassCount;
+      BlkClose:      return ClassClose;
+      BlkBad:        return ClassBad;
+      BlkErased:     return ClassErased;
+      BlkFormat:     return ClassFormat;
+      BlkFormatBad:  return ClassFormatBad;
+      BlkRecover:    return ClassRecover;
+      OpRebuild:     return ClassRebuild;
+      BlkProgrammed: return ClassCount;
+      BlkCommitted:  return ClassCount;
+      BlkInvalidate: return ClassCount;
+      default:       return ClassNone;
     endcase
   endfunction
 
@@ -226,6 +239,61 @@ module thb_blocks
   end
 
   // ---------------------------------------------------------------------------
+  // Rebuild walk
+  // ---------------------------------------------------------------------------
+  // The walk owns the format source's FIFO while it runs and the ports take
+  // nothing. It ends once the last PB has left its slot.
+  logic                            rebuild_take;
+  logic                            rebuild_q;
+  logic                            rebuild_start_q;
+  logic                            walk_left;
+  logic        [         PbnW-1:0] walk_pbn_q;
+  logic                            walk_end;
+  logic        [NumBlkSources-1:0] intake_valid;
+  logic        [NumBlkSources-1:0] intake_ready;
+  thb_blk_op_t [NumBlkSources-1:0] intake_op;
+  logic                            pipe_empty;
+  logic                            walk_drained;
+
+  assign rebuild_take = alive_q && rebuild_i && !rebuild_q;
+  assign walk_left    = walk_pbn_q < cfg_q.pb_count;
+  assign walk_end     = rebuild_q && !rebuild_start_q && !walk_left && walk_drained;
+
+  always_comb begin
+    for (int src = 0; src < NumBlkSources; src++) begin
+      intake_op[src] = op_i[src];
+      if (op_i[src].op > BlkRecover) intake_op[src].op = OpIgnore;
+    end
+    intake_valid = rebuild_q ? '0 : op_valid_i;
+    if (rebuild_q && !rebuild_start_q && walk_left) begin
+      intake_valid[BlkSrcFormat]  = 1'b1;
+      intake_op[BlkSrcFormat]     = '0;
+      intake_op[BlkSrcFormat].op  = OpRebuild;
+      intake_op[BlkSrcFormat].pbn = walk_pbn_q;
+    end
+  end
+
+  assign op_ready_o = rebuild_q ? '0 : intake_ready;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rebuild_q       <= 1'b0;
+      rebuild_start_q <= 1'b0;
+      walk_pbn_q      <= '0;
+    end else begin
+      rebuild_start_q <= rebuild_take;
+      if (rebuild_take) begin
+        rebuild_q  <= 1'b1;
+        walk_pbn_q <= '0;
+      end else if (walk_end) begin
+        rebuild_q <= 1'b0;
+      end else if (intake_valid[BlkSrcFormat] && intake_ready[BlkSrcFormat] && rebuild_q) begin
+        walk_pbn_q <= walk_pbn_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Intake
   // ---------------------------------------------------------------------------
   logic                        div_valid;
@@ -247,9 +315,9 @@ module thb_blocks
       .alive_i         (alive_q),
       .pb_count_i      (cfg_q.pb_count),
       .entry_base_i    (cfg_q.block_base[AddrW-1:EntryOffW]),
-      .op_valid_i      (op_valid_i),
-      .op_ready_o      (op_ready_o),
-      .op_i            (op_i),
+      .op_valid_i      (intake_valid),
+      .op_ready_o      (intake_ready),
+      .op_i            (intake_op),
       .slot_valid_i    (view_valid),
       .slot_pbn_i      (view_pbn),
       .slot_mergeable_i(view_mergeable),
@@ -547,7 +615,7 @@ module thb_blocks
   // ---------------------------------------------------------------------------
   logic            decide_write;
   logic            decide_drop;
-  logic            free_bad;
+  logic            free_drop;
   thb_blk_action_t decide_action;
 
   assign decide_slot = div_calc.slot;
@@ -561,7 +629,7 @@ module thb_blocks
       .write_o      (decide_write),
       .list_o       (decide_list),
       .drop_o       (decide_drop),
-      .free_bad_o   (free_bad),
+      .free_drop_o  (free_drop),
       .bad_o        (decide_bad)
   );
 
@@ -623,6 +691,7 @@ module thb_blocks
         slot_action_q[slot].half <= adm_half_q;
         slot_action_q[slot].fresh <= adm_format_q;
         slot_action_q[slot].push <= adm_op_q.op == BlkFormat;
+        slot_action_q[slot].serial <= adm_op_q.serial;
         slot_action_q[slot].next <= PbnNull;
         slot_action_q[slot].prev <= PbnNull;
         slot_action_q[slot].status <= status_word(
@@ -670,7 +739,12 @@ module thb_blocks
       .action_slot_i     (list_q_slot),
       .release_o         (list_release),
       .release_slot_o    (list_release_slot),
-      .free_bad_i        (free_bad),
+      .free_drop_i       (free_drop),
+      .recover_i         (adm_create && adm_op_q.op == BlkRecover),
+      .recover_serial_i  (adm_op_q.serial),
+      .rebuild_start_i   (rebuild_start_q),
+      .serial_next_i     (serial_next_i),
+      .serial_next_o     (serial_next_o),
       .probe_valid_o     (probe_valid),
       .probe_pbn_o       (probe_pbn),
       .probe_hit_i       (probe_hit),
@@ -683,11 +757,11 @@ module thb_blocks
       .req_o             (list_req),
       .rsp_valid_i       (rsp_list_read),
       .rsp_i             (cache_rsp_i),
-      .pb_req_valid_i    (pb_req_valid_i & {NumStreams{alive_q}}),
+      .pb_req_valid_i    (pb_req_valid_i & {NumStreams{alive_q && !rebuild_q}}),
       .pb_req_ready_o    (pb_req_ready_o),
       .pb_gnt_valid_o    (pb_gnt_valid_o),
       .pb_gnt_o          (pb_gnt_o),
-      .victim_req_valid_i(victim_req_valid_i && alive_q),
+      .victim_req_valid_i(victim_req_valid_i && alive_q && !rebuild_q),
       .victim_req_ready_o(victim_req_ready_o),
       .victim_rsp_valid_o(victim_rsp_valid_o),
       .victim_found_o    (victim_found_o),
@@ -719,6 +793,7 @@ module thb_blocks
 
   assign pgs_take = alive_q && pgs_req_valid_i && pgs_state_q == PgsIdle;
   assign pgs_drained = !intake_busy && !adm_valid_q && slot_valid_q == '0;
+  assign pipe_empty = pgs_drained && list_idle && !list_q_valid;
   assign pgs_rsp = cache_rsp_valid_i &&
       (thb_blk_kind_e'(cache_rsp_i.id[CacheReqIdW-1-:2]) == KindPgsRead);
   assign pgs_hold = pgs_state_q inside {PgsDrain, PgsRead};
@@ -802,8 +877,13 @@ module thb_blocks
     end
   end
 
+  // The walk also waits for its last writes to be answered, so that the ports
+  // open at most one cycle before idle_o rises
+  assign walk_drained = pipe_empty && !port_valid_q && outstanding_q == '0;
+
   assign idle_d = alive_q && !intake_busy && !adm_valid_q && slot_valid_q == '0 &&
-      !port_valid_q && outstanding_q == '0 && list_idle && pgs_state_q == PgsIdle;
+      !port_valid_q && outstanding_q == '0 && list_idle && pgs_state_q == PgsIdle && !rebuild_q &&
+      !rebuild_i;
 
   // ---------------------------------------------------------------------------
   // Enable and events
@@ -814,7 +894,7 @@ module thb_blocks
   assign clk_en = !alive_q || (op_valid_i != '0) || intake_busy || adm_valid_q ||
       read_q_valid || write_q_valid || list_q_valid || c1_valid_q || c2_valid_q || div_busy ||
       port_valid_q || cache_rsp_valid_i || list_work || pgs_take || pgs_ready_q ||
-      pgs_rsp_valid_q || pgs_hold;
+      pgs_rsp_valid_q || pgs_hold || rebuild_i || rebuild_q;
 
   // Format-bad at the intake and a new bad PB at the decide stage can meet in
   // one cycle, so a second pulse is owed for the next
@@ -870,6 +950,9 @@ module thb_blocks
   `THB_ASSERT(pgs_intake_held, pgs_hold |-> op_ready_o == '0)
   `THB_ASSERT(outstanding_bounded, outstanding_q != '1)
   `THB_ASSERT(bad_owed_bounded, bad_owed_q != '1)
+  `THB_ASSERT_KNOWN(rebuild_known, rebuild_i)
+  `THB_ASSERT(rebuild_when_idle, rebuild_take |-> !intake_busy && slot_valid_q == '0 && list_idle)
+  `THB_ASSERT(no_ops_in_rebuild, rebuild_q |-> op_ready_o == '0)
   `THB_ASSERT(gated_clock_on_for_slot_work,
               read_q_valid || write_q_valid || list_q_valid || div_valid |-> clk_en)
 

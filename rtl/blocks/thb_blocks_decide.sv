@@ -11,7 +11,7 @@ module thb_blocks_decide
     output logic                          write_o,
     output logic                          list_o,
     output logic                          drop_o,
-    output logic                          free_bad_o,
+    output logic                          free_drop_o,
     output logic                          bad_o
 );
 
@@ -19,7 +19,7 @@ module thb_blocks_decide
   logic          write;
   logic          to_list;
   logic          drop;
-  logic          free_bad;
+  logic          free_drop;
 
   assign c = calc_i;
 
@@ -30,9 +30,11 @@ module thb_blocks_decide
   always_comb begin
     action_o            = slot_action_i;
     action_o.unlink     = 1'b0;
+    action_o.pool       = 1'b0;
     action_o.link       = 1'b0;
     action_o.push       = 1'b0;
     action_o.fresh      = 1'b0;
+    action_o.reopen     = 1'b0;
     action_o.prev       = c.prev;
     action_o.next       = c.next;
     action_o.old_bucket = c.bucket;
@@ -42,7 +44,7 @@ module thb_blocks_decide
     write               = 1'b0;
     to_list             = 1'b0;
     drop                = 1'b0;
-    free_bad            = 1'b0;
+    free_drop           = 1'b0;
 
     unique case (c.cls)
       // Counts change in every live state. A closed PB joins the lists when
@@ -91,8 +93,8 @@ module thb_blocks_decide
         unique case (c.state)
           // Stays linked in the pool and is dropped when it reaches the head
           PbFree: begin
-            write    = 1'b1;
-            free_bad = 1'b1;
+            write     = 1'b1;
+            free_drop = 1'b1;
           end
           PbOpen, PbClosed, PbVictim: write = 1'b1;
           PbListed: begin
@@ -120,14 +122,65 @@ module thb_blocks_decide
         endcase
       end
 
+      // Reopened by recovery: off every list and the pool, counts cleared
+      ClassRecover: begin
+        action_o.counts = '0;
+        action_o.status = status_word(c.bucket, PbOpen, '0);
+        action_o.reopen = 1'b1;
+        unique case (c.state)
+          PbFree: begin
+            to_list         = 1'b1;
+            free_drop       = 1'b1;
+            action_o.unlink = 1'b1;
+            action_o.pool   = 1'b1;
+          end
+          PbOpen, PbClosed, PbVictim: to_list = 1'b1;
+          PbListed: begin
+            to_list         = 1'b1;
+            action_o.unlink = 1'b1;
+          end
+          default:                    drop = 1'b1;
+        endcase
+      end
+
+      // Rebuild walk: the image's links are stale, so every entry joins its
+      // list or the pool afresh
+      ClassRebuild: begin
+        unique case (c.state)
+          PbFree: begin
+            to_list         = 1'b1;
+            action_o.push   = 1'b1;
+            action_o.counts = '0;
+            action_o.status = status_word('0, PbFree, '0);
+          end
+          PbOpen: begin
+            if (c.maxpgs == '0) begin
+              to_list         = 1'b1;
+              action_o.push   = 1'b1;
+              action_o.counts = '0;
+              action_o.status = status_word('0, PbFree, '0);
+            end else begin
+              drop = 1'b1;
+            end
+          end
+          PbListed, PbVictim: begin
+            to_list             = 1'b1;
+            action_o.link       = 1'b1;
+            action_o.new_bucket = c.bucket;
+            action_o.status     = status_word(c.bucket, PbListed, c.pending);
+          end
+          default: drop = 1'b1;
+        endcase
+      end
+
       default: drop = 1'b1;
     endcase
   end
 
-  assign write_o    = valid_i && write;
-  assign list_o     = valid_i && to_list;
-  assign drop_o     = valid_i && drop;
-  assign free_bad_o = valid_i && free_bad;
-  assign bad_o      = valid_i && c.cls == ClassBad && c.state != PbBad;
+  assign write_o     = valid_i && write;
+  assign list_o      = valid_i && to_list;
+  assign drop_o      = valid_i && drop;
+  assign free_drop_o = valid_i && free_drop;
+  assign bad_o       = valid_i && c.cls == ClassBad && c.state != PbBad;
 
 endmodule

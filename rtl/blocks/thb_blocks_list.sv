@@ -21,7 +21,14 @@ module thb_blocks_list
     input  logic            [SlotIdW-1:0] action_slot_i,
     output logic                          release_o,
     output logic            [SlotIdW-1:0] release_slot_o,
-    input  logic                          free_bad_i,
+    input  logic                          free_drop_i,
+
+    // Serial counters: a recovered serial, and the start of a rebuild
+    input  logic                               recover_i,
+    input  logic [   SerialW-1:0]              recover_serial_i,
+    input  logic                               rebuild_start_i,
+    input  logic [NumStreams-1:0][SerialW-1:0] serial_next_i,
+    output logic [NumStreams-1:0][SerialW-1:0] serial_next_o,
 
     // PB claims checked against the slot table
     output logic            probe_valid_o,
@@ -116,7 +123,8 @@ module thb_blocks_list
   logic            [      LineAddrW-1:0] pool_tail_line_q;
   logic                                  pool_tail_half_q;
   logic            [           PbnW-1:0] free_count_q;
-  logic            [        SerialW-1:0] serial_q;
+  logic                                  pool_head_hit_q;  // PB that recovery takes out of the pool
+  logic                                  pool_tail_hit_q;
 
   // Outputs that pulse
   logic            [     NumStreams-1:0] gnt_q;
@@ -195,7 +203,7 @@ module thb_blocks_list
   thb_blocks_bitmap u_bitmap (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_all_i (format_start),
+      .clear_all_i (format_start || rebuild_start_i),
       .set_i       (bitmap_set),
       .clear_i     (bitmap_clear),
       .list_i      (bitmap_list),
@@ -206,6 +214,16 @@ module thb_blocks_list
       .word_i      (vic_word_q),
       .first_bit_o (lowest_bit)
   );
+
+  // Block-open serials, counted per stream
+  logic [NumStreams-1:0][SerialCountW-1:0] serial_count_q;
+  logic [   SerialW-1:0]                   gnt_serial;
+  always_comb begin
+    gnt_serial = {stream_q, SerialCountW'(0)};
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      if (stream_q == 2'(stream)) gnt_serial[SerialCountW-1:0] = serial_count_q[stream];
+    end
+  end
 
   // Requests that may be served now
   logic [NumStreams-1:0] grantable;
@@ -328,7 +346,8 @@ module thb_blocks_list
         if (act_q.fresh) begin
           req_words[word_at(act_q.half, 3'(WordSerial))] = '0;
           req_word_en[word_at(act_q.half, 3'(WordSerial))] = 1'b1;
-          req_words[word_at(act_q.half, 3'(WordPrev))] = link_word(PbnNull);
+          req_words[word_at(act_q.half, 3'(WordPrev))] =
+              link_word(act_q.push ? near_pbn_q : PbnNull);
           req_word_en[word_at(act_q.half, 3'(WordPrev))] = 1'b1;
           req_words[word_at(act_q.half, 3'(WordNext))] = link_word(PbnNull);
           req_word_en[word_at(act_q.half, 3'(WordNext))] = 1'b1;
@@ -344,8 +363,15 @@ module thb_blocks_list
           req_words[word_at(act_q.half, 3'(WordNext))]   = link_word(head_pbn_q);
           req_word_en[word_at(act_q.half, 3'(WordNext))] = 1'b1;
         end else if (act_q.push) begin
+          // The pool is linked both ways, so recovery can take a PB out of its middle
+          req_words[word_at(act_q.half, 3'(WordPrev))]   = link_word(near_pbn_q);
+          req_word_en[word_at(act_q.half, 3'(WordPrev))] = 1'b1;
           req_words[word_at(act_q.half, 3'(WordNext))]   = link_word(PbnNull);
           req_word_en[word_at(act_q.half, 3'(WordNext))] = 1'b1;
+        end
+        if (act_q.reopen) begin
+          req_words[word_at(act_q.half, 3'(WordSerial))]   = act_q.serial;
+          req_word_en[word_at(act_q.half, 3'(WordSerial))] = 1'b1;
         end
         // The old pool tail shares the line, so its next field goes in this write
         if (merge_q) begin
@@ -361,7 +387,7 @@ module thb_blocks_list
         req_word_en[word_at(near_half_q, 3'(WordCounts))] = 1'b1;
         req_words[word_at(near_half_q, 3'(WordStatus))] = status_word('0, PbOpen, '0);
         req_word_en[word_at(near_half_q, 3'(WordStatus))] = 1'b1;
-        req_words[word_at(near_half_q, 3'(WordSerial))] = serial_q;
+        req_words[word_at(near_half_q, 3'(WordSerial))] = gnt_serial;
         req_word_en[word_at(near_half_q, 3'(WordSerial))] = 1'b1;
       end
       VicWrite: begin
@@ -386,25 +412,29 @@ module thb_blocks_list
   // Sequencer
   logic pool_push;
   logic pool_pop;
+  logic pool_unlink_head;
+  logic pool_unlink_tail;
   logic granted;
 
   always_comb begin
-    list_state_d  = list_state_q;
-    head_re       = 1'b0;
-    head_raddr    = act_q.new_bucket;
-    head_we       = 1'b0;
-    head_waddr    = act_q.old_bucket;
-    head_wdata    = act_q.next;
-    bitmap_set    = 1'b0;
-    bitmap_clear  = 1'b0;
-    bitmap_list   = act_q.old_bucket;
-    pool_push     = 1'b0;
-    pool_pop      = 1'b0;
-    granted       = 1'b0;
-    release_o     = 1'b0;
-    probe_valid_o = 1'b0;
-    probe_pbn_o   = pool_head_q;
-    format_start  = take_action && action_i.fresh && (action_i.pbn == '0);
+    list_state_d     = list_state_q;
+    head_re          = 1'b0;
+    head_raddr       = act_q.new_bucket;
+    head_we          = 1'b0;
+    head_waddr       = act_q.old_bucket;
+    head_wdata       = act_q.next;
+    bitmap_set       = 1'b0;
+    bitmap_clear     = 1'b0;
+    bitmap_list      = act_q.old_bucket;
+    pool_push        = 1'b0;
+    pool_pop         = 1'b0;
+    granted          = 1'b0;
+    release_o        = 1'b0;
+    probe_valid_o    = 1'b0;
+    probe_pbn_o      = pool_head_q;
+    format_start     = take_action && action_i.fresh && (action_i.pbn == '0);
+    pool_unlink_head = 1'b0;
+    pool_unlink_tail = 1'b0;
 
     unique case (list_state_q)
       ListIdle: begin
@@ -437,9 +467,13 @@ module thb_blocks_list
         end
       end
 
-      // Unlink from the old list
+      // Unlink from the old list, or from the pool. The pool head's prev is
+      // left stale by grants, so the pool compares with its head and tail.
       ActUnlinkPrev: begin
-        if (act_q.prev == PbnNull) begin
+        if (act_q.pool) begin
+          pool_unlink_head = act_q.pbn == pool_head_q;
+          list_state_d     = pool_unlink_head ? ActUnlinkNext : ActPrevAddr;
+        end else if (act_q.prev == PbnNull) begin
           head_we      = 1'b1;
           bitmap_clear = act_q.next == PbnNull;
           list_state_d = ActUnlinkNext;
@@ -452,7 +486,8 @@ module thb_blocks_list
         if (req_taken_i) list_state_d = ActUnlinkNext;
       end
       ActUnlinkNext: begin
-        if (act_q.next != PbnNull) begin
+        pool_unlink_tail = act_q.pool && pool_tail_hit_q;
+        if (act_q.pool ? !pool_tail_hit_q : act_q.next != PbnNull) begin
           list_state_d = ActNextAddr;
         end else if (act_q.link) begin
           list_state_d = ActLinkRead;
@@ -624,6 +659,10 @@ module thb_blocks_list
     if (take_grant) begin
       stream_q <= pick_stream;
     end
+    if (list_state_q == ActUnlinkPrev) begin
+      pool_head_hit_q <= act_q.pbn == pool_head_q;
+      pool_tail_hit_q <= act_q.pbn == pool_tail_q;
+    end
     if (list_state_q == ActLinkHead) begin
       head_pbn_q <= link_occupied ? head_rdata : PbnNull;
     end
@@ -698,7 +737,7 @@ module thb_blocks_list
     free_count_d = free_count_q;
     if (pool_push) free_count_d = free_count_d + 1'b1;
     if (granted) free_count_d = free_count_d - 1'b1;
-    if (free_bad_i) free_count_d = free_count_d - 1'b1;
+    if (free_drop_i) free_count_d = free_count_d - 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -708,13 +747,11 @@ module thb_blocks_list
       pool_tail_line_q <= '0;
       pool_tail_half_q <= 1'b0;
       free_count_q     <= '0;
-      serial_q         <= '0;
-    end else if (format_start) begin
-      // Format of PB 0 starts a new table
+    end else if (format_start || rebuild_start_i) begin
+      // Format of PB 0 starts a new table, and a rebuild a new pool
       pool_head_q  <= PbnNull;
       pool_tail_q  <= PbnNull;
       free_count_q <= '0;
-      serial_q     <= '0;
     end else begin
       free_count_q <= free_count_d;
       if (pool_push) begin
@@ -731,10 +768,48 @@ module thb_blocks_list
           pool_tail_q <= PbnNull;
         end
       end
-      if (granted) begin
-        serial_q <= serial_q + 1'b1;
+      if (pool_unlink_head) begin
+        pool_head_q <= act_q.next;
+      end
+      // The previous PB's address was formed on the way here, unless the PB
+      // was also the head and the pool is now empty
+      if (pool_unlink_tail) begin
+        pool_tail_q      <= pool_head_hit_q ? PbnNull : act_q.prev;
+        pool_tail_line_q <= near_line_q;
+        pool_tail_half_q <= near_half_q;
       end
     end
+  end
+
+  // Serial counters per stream
+  logic [SerialCountW-1:0] recover_next;
+  logic [             1:0] recover_stream;
+
+  assign recover_stream = recover_serial_i[SerialW-1-:2];
+  assign recover_next   = recover_serial_i[SerialCountW-1:0] + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serial_count_q <= '0;
+    end else if (format_start) begin
+      serial_count_q <= '0;
+    end else if (rebuild_start_i) begin
+      for (int stream = 0; stream < NumStreams; stream++) begin
+        serial_count_q[stream] <= serial_next_i[stream][SerialCountW-1:0];
+      end
+    end else begin
+      for (int stream = 0; stream < NumStreams; stream++) begin
+        logic [SerialCountW-1:0] count;
+        count = serial_count_q[stream];
+        if (granted && stream_q == 2'(stream)) count = count + 1'b1;
+        if (recover_i && recover_stream == 2'(stream) && recover_next > count) count = recover_next;
+        serial_count_q[stream] <= count;
+      end
+    end
+  end
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_serial_next
+    assign serial_next_o[stream] = {2'(stream), serial_count_q[stream]};
   end
 
   // Grant and victim pulses
@@ -760,7 +835,7 @@ module thb_blocks_list
   always_ff @(posedge clk_i) begin
     if (granted) begin
       gnt_payload_q.pbn    <= near_pbn_q;
-      gnt_payload_q.serial <= serial_q;
+      gnt_payload_q.serial <= gnt_serial;
     end
     if (list_state_q == VicWrite && req_taken_i) begin
       vic_payload_q.pbn    <= vic_pbn_q;

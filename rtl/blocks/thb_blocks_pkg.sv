@@ -11,6 +11,13 @@ package thb_blocks_pkg;
   localparam int unsigned SourceFifoDepth = 2;
 
   localparam logic [PbnW-1:0] PbnNull = '1;
+  localparam int unsigned SerialCountW = SerialW - 2;
+
+  // Operation codes used inside the table only. The rebuild walk feeds one
+  // OpRebuild per PB through the format source, and a code from a port that
+  // names no operation is turned into OpIgnore, so it can never pass for one.
+  localparam thb_blk_op_e OpIgnore = thb_blk_op_e'(4'hE);
+  localparam thb_blk_op_e OpRebuild = thb_blk_op_e'(4'hF);
 
   // Cache request IDs: kind in [7:6], slot in [SlotIdW-1:0]
   typedef enum logic [1:0] {
@@ -64,13 +71,16 @@ package thb_blocks_pkg;
   localparam int unsigned WordNext = 4;
 
   // Operation held in a slot, where count operations merge while the read is out
-  typedef enum logic [2:0] {
-    ClassCount     = 3'd0,
-    ClassClose     = 3'd1,
-    ClassBad       = 3'd2,
-    ClassErased    = 3'd3,
-    ClassFormat    = 3'd4,
-    ClassFormatBad = 3'd5
+  typedef enum logic [3:0] {
+    ClassCount     = 4'd0,
+    ClassClose     = 4'd1,
+    ClassBad       = 4'd2,
+    ClassErased    = 4'd3,
+    ClassFormat    = 4'd4,
+    ClassFormatBad = 4'd5,
+    ClassRecover   = 4'd6,
+    ClassRebuild   = 4'd7,
+    ClassNone      = 4'd8
   } thb_slot_class_e;
 
   // List work for one PB after an operation
@@ -79,10 +89,13 @@ package thb_blocks_pkg;
     logic [LineAddrW-1:0] line;
     logic                 half;
     logic                 stale;       // links changed since the entry was read
-    logic                 unlink;      // leave bucket list old_bucket
+    logic                 unlink;      // leave bucket list old_bucket, or the pool
+    logic                 pool;        // the unlink is from the free pool
     logic                 link;        // join bucket list new_bucket
     logic                 push;        // join the free pool
     logic                 fresh;       // format: write the whole entry
+    logic                 reopen;      // write serial into word 2
+    logic [SerialW-1:0]   serial;
     logic [31:0]          counts;      // new word 0
     logic [31:0]          status;      // new word 1
     logic [PbnW-1:0]      prev;

@@ -3,9 +3,11 @@
 // While the free pool is below the GC threshold, we take the head of the lowest
 // bucket list as the victim, read the OOB record of each of its units and look
 // every LU up. LUs that still resolve to the victim go to the packer as
-// conditional relocations. Once the victim's curpgs has fallen to zero and every
-// host tag that held a lookup at that moment has been released, the victim is
-// erased and returned to the block table as free or bad.
+// conditional relocations. A victim opened at or after its stream's checkpoint
+// floor first waits for a checkpoint. Once the victim's curpgs has fallen to
+// zero, every host tag that held a lookup at that moment has been released and
+// the scrub engine has let go of the PB, the victim is erased and returned to
+// the block table as free or bad.
 module thb_gc
   import thb_pkg::*;
   import thb_gc_pkg::*;
@@ -72,6 +74,20 @@ module thb_gc
     input  logic          gc_lu_ready_i,
     output thb_reloc_lu_t gc_lu_o,
 
+    // Checkpoint: quiet point and erase bar
+    input  logic                               hold_i,
+    output logic                               quiet_o,
+    input  logic [NumStreams-1:0][SerialW-1:0] erase_floor_i,
+    output logic                               ckpt_req_o,
+    input  logic                               ckpt_done_i,
+
+    // Scrub erase fence and the packer's close
+    output logic            fence_req_o,
+    output logic [PbnW-1:0] fence_pbn_o,
+    input  logic            fence_ack_i,
+    output logic            close_o,
+    input  logic            scrub_pending_i,
+
     output logic       busy_o,
     output thb_event_t events_o,
     output logic       clk_en_o
@@ -97,6 +113,14 @@ module thb_gc
   logic poll_stalled;
   logic [PbLuCountW-1:0] last_curpgs_q;
   logic [StallW-1:0] stall_q;
+
+  // Erase bar
+  logic [SerialW-1:0] serial_q;
+  logic full_q;
+  logic [1:0] serial_stream;
+  logic barred;
+  logic barred_q;
+  logic ckpt_req_q;
 
   // Backoff timer, on the free-running clock
   logic [BackoffW-1:0] timer_q;
@@ -128,13 +152,15 @@ module thb_gc
   logic lookup_idle;
   logic lookup_work;
   logic lookup_err;
-  logic mem_err_q;
+  thb_event_t events_d;
+  thb_event_t events_q;
   logic ctrl_work;
 
   // ---------------------------------------------------------------------------
   // Clock gate
   // ---------------------------------------------------------------------------
-  assign clk_en = !ready_q || ctrl_work || reads_work || lookup_work || mem_err_q;
+  assign clk_en = !ready_q || ctrl_work || reads_work || lookup_work || (events_q != '0) ||
+      ckpt_req_q;
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -197,13 +223,29 @@ module thb_gc
           if (!victim_found_i) begin
             state_d     = GcRetry;
             timer_start = 1'b1;
-          end else if (found_full) begin
-            state_d    = GcScan;
-            scan_start = 1'b1;
           end else begin
-            state_d   = GcFence;
-            snap_load = 1'b1;
+            state_d = GcBarCheck;
           end
+        end
+      end
+
+      // A victim at or above its floor waits for a checkpoint to raise it. The
+      // comparison is registered, because the floors come from another unit.
+      GcBarCheck: state_d = GcBarDecide;
+      GcBarDecide: begin
+        if (barred_q) begin
+          state_d = GcCkptWait;
+        end else if (full_q) begin
+          state_d    = GcScan;
+          scan_start = 1'b1;
+        end else begin
+          state_d   = GcFence;
+          snap_load = 1'b1;
+        end
+      end
+      GcCkptWait: begin
+        if (ckpt_done_i) begin
+          state_d = GcBarCheck;
         end
       end
       GcScan: begin
@@ -240,9 +282,23 @@ module thb_gc
       end
       GcFence: begin
         if (snap_q == '0) begin
+          state_d = GcScrubFence;
+        end
+      end
+
+      // Scrub lets go of the PB, and its copies that may read it are programmed
+      GcScrubFence: begin
+        if (fence_ack_i) begin
+          state_d = GcScrubClose;
+        end
+      end
+      GcScrubClose: state_d = GcScrubDrain;
+      GcScrubDrain: begin
+        if (!scrub_pending_i) begin
           state_d = GcErase;
         end
       end
+
       GcErase: begin
         if (erase_taken) begin
           state_d = GcEraseWait;
@@ -254,7 +310,7 @@ module thb_gc
         end
       end
       GcBlkOp: begin
-        if (blk_op_ready_i) begin
+        if (blk_op_valid_q && blk_op_ready_i) begin
           state_d = GcIdle;
         end
       end
@@ -262,10 +318,12 @@ module thb_gc
     endcase
   end
 
-  // Read errors and failed lookups give the victim up
+  // Read errors and failed lookups give the victim up. The mark of the last
+  // victim is kept until the next one starts, because it also keeps the reads
+  // stopped while the next one waits at the erase bar.
   always_comb begin
     abandon_d = abandon_q;
-    if (victim_take) begin
+    if (state_q == GcBarDecide && !barred_q) begin
       abandon_d = 1'b0;
     end
     if (uncorrectable || lookup_err) begin
@@ -286,6 +344,46 @@ module thb_gc
       end
     end
   end
+
+  always_ff @(posedge clk_gated) begin
+    if (victim_take && victim_found_i) begin
+      serial_q <= victim_i.serial;
+      full_q   <= found_full;
+    end
+    if (state_q == GcBarCheck) begin
+      barred_q <= barred;
+    end
+  end
+
+  // Serials of the checkpoint stream are never on a data PB, so they have no floor
+  assign serial_stream = serial_q[SerialW-1-:2];
+  always_comb begin
+    barred = 1'b0;
+    for (int stream = 0; stream < NumStreams; stream++) begin
+      if (serial_stream == 2'(stream) &&
+          serial_q[SerialW-3:0] >= erase_floor_i[stream][SerialW-3:0]) begin
+        barred = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_req_q <= 1'b0;
+    end else begin
+      ckpt_req_q <= state_q == GcBarDecide && barred_q;
+    end
+  end
+
+  assign ckpt_req_o = ckpt_req_q;
+  assign fence_req_o = state_q inside {GcScrubFence, GcScrubClose, GcScrubDrain, GcErase,
+                                       GcEraseWait};
+  assign fence_pbn_o = pbn_q;
+  assign close_o = state_q == GcScrubClose;
+
+  // A victim whose erase has completed but whose block-table operation waits
+  // for the hold to fall is quiet
+  assign quiet_o = hold_i && state_q != GcEraseWait && !blk_op_valid_q;
 
   // A curpgs that stays put for StallPolls polls (about 31 ms by default, far
   // longer than a program) means a relocation group failed in the update
@@ -372,10 +470,12 @@ module thb_gc
       blk_op_valid_q <= 1'b0;
       blk_op_q       <= '0;
     end else if (state_q == GcEraseWait && erase_done) begin
-      blk_op_valid_q <= 1'b1;
+      blk_op_valid_q <= !hold_i;
       blk_op_q.op    <= erase_ok ? BlkErased : BlkBad;
       blk_op_q.pbn   <= pbn_q;
       blk_op_q.count <= '0;
+    end else if (state_q == GcBlkOp && !blk_op_valid_q && !hold_i) begin
+      blk_op_valid_q <= 1'b1;
     end else if (blk_op_ready_i) begin
       blk_op_valid_q <= 1'b0;
     end
@@ -398,7 +498,13 @@ module thb_gc
       GcPollReq:    ctrl_work = pgs_req_ready_i;
       GcPollRsp:    ctrl_work = pgs_rsp_valid_i;
       GcFence:      ctrl_work = fence_wake;
-      GcBlkOp:      ctrl_work = blk_op_ready_i;
+      GcBarCheck:   ctrl_work = 1'b1;
+      GcBarDecide:  ctrl_work = 1'b1;
+      GcCkptWait:   ctrl_work = ckpt_done_i;
+      GcScrubFence: ctrl_work = fence_ack_i;
+      GcScrubClose: ctrl_work = 1'b1;
+      GcScrubDrain: ctrl_work = !scrub_pending_i;
+      GcBlkOp:      ctrl_work = blk_op_ready_i || (!blk_op_valid_q && !hold_i);
       default:      ctrl_work = 1'b0;
     endcase
   end
@@ -413,7 +519,7 @@ module thb_gc
       .start_i        (scan_start),
       .stop_i         (abandon_q),
       .pbn_i          (pbn_q),
-      .erase_req_i    (state_q == GcErase),
+      .erase_req_i    (state_q == GcErase && !hold_i),
       .erase_taken_o  (erase_taken),
       .erase_done_o   (erase_done),
       .erase_ok_o     (erase_ok),
@@ -457,18 +563,23 @@ module thb_gc
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
+  always_comb begin
+    events_d                    = '0;
+    events_d.mem_err            = uncorrectable;
+    events_d.read_uncorrectable = uncorrectable;
+    events_d.gc_relocated       = gc_lu_valid_o && gc_lu_ready_i;
+    events_d.gc_victim_done     = blk_op_valid_q && blk_op_ready_i && blk_op_q.op == BlkErased;
+  end
+
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      mem_err_q <= 1'b0;
+      events_q <= '0;
     end else begin
-      mem_err_q <= uncorrectable;
+      events_q <= events_d;
     end
   end
 
-  always_comb begin
-    events_o         = '0;
-    events_o.mem_err = mem_err_q;
-  end
+  assign events_o = events_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -477,6 +588,7 @@ module thb_gc
   // Erases of the current victim and whether its relocations resolved
   logic [1:0] erases_q;
   logic resolved_q;
+  logic cleared_q;
   logic erase_fire;
 
   assign erase_fire = flash_cmd_valid_o && flash_cmd_ready_i && flash_cmd_o.op == FlashErase;
@@ -485,10 +597,15 @@ module thb_gc
     if (!rst_ni) begin
       erases_q   <= '0;
       resolved_q <= 1'b0;
+      cleared_q  <= 1'b0;
     end else begin
       if (victim_take) begin
         erases_q   <= '0;
         resolved_q <= 1'b0;
+        cleared_q  <= 1'b0;
+      end
+      if (state_q == GcBarDecide && !barred_q && clk_en) begin
+        cleared_q <= 1'b1;
       end
       if (snap_load && clk_en) begin
         resolved_q <= 1'b1;
@@ -502,7 +619,10 @@ module thb_gc
   `THB_ASSERT(erase_after_resolve, erase_fire |-> resolved_q && snap_q == '0 && !abandon_q)
   `THB_ASSERT(one_erase_per_victim, erase_fire |-> erases_q == '0)
   `THB_ASSERT(victim_erased_once, state_q == GcBlkOp && blk_op_ready_i |-> erases_q == 2'd1)
-  `THB_ASSERT(resolved_at_zero, snap_load |-> poll_zero || (victim_rsp_valid_i && !found_full))
+  `THB_ASSERT(resolved_at_zero, snap_load |-> poll_zero || (state_q == GcBarDecide && !full_q))
+  `THB_ASSERT(erase_below_floor, erase_fire |-> cleared_q)
+  `THB_ASSERT(erase_behind_scrub_fence, erase_fire |-> fence_req_o)
+  `THB_ASSERT(no_erase_in_hold, erase_taken |-> !hold_i)
 `endif
 
   `THB_ASSERT_INIT(stall_polls_range, StallPolls >= 2)
@@ -522,6 +642,14 @@ module thb_gc
   `THB_ASSERT(victim_in_range,
               victim_rsp_valid_i && victim_found_i |-> victim_i.pbn < cfg_i.pb_count)
   `THB_ASSERT(erase_cpl_expected, erase_done |-> state_q == GcEraseWait)
+  `THB_ASSERT_KNOWN(hold_known, hold_i)
+  `THB_ASSERT_KNOWN(ckpt_done_known, ckpt_done_i)
+  `THB_ASSERT_KNOWN(fence_ack_known, fence_ack_i)
+  `THB_ASSERT_KNOWN(scrub_pending_known, scrub_pending_i)
+  `THB_ASSERT(no_blk_op_raised_in_hold, !blk_op_valid_o ##1 blk_op_valid_o |-> !$past(hold_i))
+  `THB_ASSERT(close_inside_fence, close_o |-> fence_req_o)
+  `THB_ASSERT(fence_pbn_stable, fence_req_o && $past(fence_req_o) |-> $stable(fence_pbn_o))
+  `THB_ASSERT(ckpt_req_pulse, ckpt_req_o |=> !ckpt_req_o)
   `THB_ASSERT(scan_ends_quiet, state_q == GcScan && scan_done |-> !gc_lu_valid_o && !bg_req_valid_o)
 
 endmodule

@@ -50,19 +50,25 @@ package thb_gc_pkg;
     logic [SlotW-1:0]     slot;
   } thb_gc_pending_t;
 
-  typedef enum logic [3:0] {
-    GcIdle       = 4'd0,
-    GcRetry      = 4'd1,
-    GcVictimReq  = 4'd2,
-    GcVictimWait = 4'd3,
-    GcScan       = 4'd4,
-    GcPollWait   = 4'd5,
-    GcPollReq    = 4'd6,
-    GcPollRsp    = 4'd7,
-    GcFence      = 4'd8,
-    GcErase      = 4'd9,
-    GcEraseWait  = 4'd10,
-    GcBlkOp      = 4'd11
+  typedef enum logic [4:0] {
+    GcIdle       = 5'd0,
+    GcRetry      = 5'd1,
+    GcVictimReq  = 5'd2,
+    GcVictimWait = 5'd3,
+    GcScan       = 5'd4,
+    GcPollWait   = 5'd5,
+    GcPollReq    = 5'd6,
+    GcPollRsp    = 5'd7,
+    GcFence      = 5'd8,
+    GcErase      = 5'd9,
+    GcEraseWait  = 5'd10,
+    GcBlkOp      = 5'd11,
+    GcBarCheck   = 5'd12,
+    GcCkptWait   = 5'd13,
+    GcScrubFence = 5'd14,
+    GcScrubClose = 5'd15,
+    GcScrubDrain = 5'd16,
+    GcBarDecide  = 5'd17
   } thb_gc_state_e;
 
 endpackage
