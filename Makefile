@@ -20,7 +20,7 @@ SHIPPED := thb_top:rtl/thb_top.f: thb_fe:rtl/thb_fe.f:
 all: lint test elab
 
 TESTS := test-common test-regs test-fe test-cache test-heap test-update test-packer test-blocks \
-  test-flash test-ckpt test-recover test-gc test-top
+  test-flash test-ckpt test-recover test-gc test-scrub test-top
 test: $(TESTS)
 
 # Common cells: SystemVerilog benches
@@ -130,6 +130,7 @@ include dv/flash/flash.mk
 include dv/ckpt/ckpt.mk
 include dv/recover/recover.mk
 include dv/gc/gc.mk
+include dv/scrub/scrub.mk
 
 # Top level: reference model self-test and the top-level tests
 include dv/top/top.mk

@@ -116,7 +116,9 @@ with the line number for a line of the old copy.
    LU sets the LBN, the stream and the timestamp and raises ``excl_req``.
 #. Lock. The engine waits for ``excl_gnt_i`` and for the group's last LU.
 #. Directory. One ``CacheRead`` of the line holding ``DIR_BASE + 4 * LBN``.
-   A scrub group whose entry differs from ``scrub_dir`` stops here (below).
+   A scrub group with a nonzero ``scrub_dir`` stops here when the entry
+   differs from it (below). A scrub group with ``scrub_dir`` 0 skips the
+   check and goes on like a GC group.
 #. Fetch and decode. The first line of the old copy is read, then, as the
    header and the map-header word come in, exactly the lines the copy covers.
    They are decoded in order as soon as each one is there, up to four
@@ -138,7 +140,8 @@ with the line number for a line of the old copy.
    block past that line are not written. The engine waits for every write's
    response.
 #. CAS. ``CacheCas`` on the directory entry, expecting the entry read in step 3
-   (``scrub_dir`` for a scrub group), with the new offset.
+   (``scrub_dir`` for a scrub group with a nonzero ``scrub_dir``), with the
+   new offset.
 #. Free. The old copy (offset and class from its header) after a commit; the
    new copy when the group failed after its allocation.
 #. Finish. The block-table counts and the host commits, one LU per cycle (see
@@ -345,12 +348,13 @@ Where requests meet
        state
    * - a GC group none of whose LUs applies
      - the descriptor is rewritten with the same content and a new timestamp
-   * - a scrub group whose directory entry differs from ``scrub_dir``
+   * - a scrub group whose directory entry differs from its nonzero
+       ``scrub_dir``
      - aborted before the fetch: no allocation, every copy invalidated, no
        event
-   * - a scrub CAS that fails
+   * - a scrub CAS that fails (nonzero ``scrub_dir``)
      - aborted: the new copy is freed and every copy invalidated
-   * - a host or GC CAS that fails
+   * - a host, GC or ``scrub_dir`` 0 scrub CAS that fails
      - cannot happen while the lock is held; an assertion checks it
    * - the next group's LUs while a group is inside
      - wait on ``upd_lu``

@@ -170,7 +170,9 @@ GroupResult apply_group(const std::optional<LbState>& old, const std::vector<Upd
   }
 
   GroupResult result;
-  if (group.front().stream == kStreamScrub && group.front().scrub_dir != dir_entry) {
+  // A scrub group with scrub_dir 0 has no directory check, as a GC group
+  if (group.front().stream == kStreamScrub && group.front().scrub_dir != 0 &&
+      group.front().scrub_dir != dir_entry) {
     result = fail_group(old, group, kRspOk);
     result.outcome = GroupOutcome::kCasFailed;
     return result;

@@ -48,7 +48,7 @@ module tb_update_top
     // Block table side
     output logic                  blk_op_valid_o,
     input  logic                  blk_op_ready_i,
-    output logic [           2:0] blk_op_o,
+    output logic [           3:0] blk_op_o,
     output logic [      PbnW-1:0] blk_pbn_o,
     output logic [PbLuCountW-1:0] blk_count_o,
 
@@ -94,7 +94,7 @@ module tb_update_top
     output logic [LineAddrW-1:0] heap_cache_line_o,
     output logic                 heap_cache_rsp_valid_o,
 
-    // Bench client on the cache (the GC client's port)
+    // Bench client on the cache (the scrub client's port)
     input  logic                   bench_req_valid_i,
     output logic                   bench_req_ready_o,
     input  logic [            2:0] bench_req_op_i,
@@ -206,12 +206,12 @@ module tb_update_top
   always_comb begin
     cache_req_valid           = '0;
     cache_req                 = '0;
-    cache_req_valid[ClientGc] = bench_req_valid_i;
-    cache_req[ClientGc]       = bench_req;
+    cache_req_valid[ClientScrub] = bench_req_valid_i;
+    cache_req[ClientScrub]       = bench_req;
   end
 
-  assign bench_req_ready_o  = cache_req_ready[ClientGc];
-  assign bench_rsp_valid_o  = cache_rsp_valid[ClientGc];
+  assign bench_req_ready_o  = cache_req_ready[ClientScrub];
+  assign bench_rsp_valid_o  = cache_rsp_valid[ClientScrub];
   assign bench_rsp_id_o     = cache_rsp.id;
   assign bench_rsp_status_o = cache_rsp.status;
   assign bench_rsp_data_o   = cache_rsp.data;

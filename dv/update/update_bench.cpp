@@ -520,7 +520,7 @@ void UpdateBench::start_group(size_t index) {
   group.before_words = model.words;
   group.before_raw = model.raw;
 
-  const uint32_t entry = entries_.count(group.lbn) ? entries_[group.lbn] : 0;
+  uint32_t entry = entries_.count(group.lbn) ? entries_[group.lbn] : 0;
   if (model.raw) {
     group.result = fail_group(model.state, group.lus, kRspErrDesc);
     ++desc_err_groups;

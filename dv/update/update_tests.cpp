@@ -579,6 +579,43 @@ void test_cas_fail(UpdateBench& bench, const std::string&) {
   bench.check(bench.cas_seen >= 1, "no directory CAS seen");
 }
 
+// Scrub groups with scrub_dir 0: no directory check, a per-LU source check, and
+// a CAS against the entry just read. Two groups in a row, so the second meets
+// the entry that the first one's commit wrote.
+void test_scrub_zero_dir(UpdateBench& bench, const std::string&) {
+  bench.init_heap();
+  Preloads preloads(bench);
+  Rng rng(5);
+  Flash flash(0x2400, rng.next());
+  SizeModel sizes(rng.next(), 0.5);
+  std::vector<unsigned> positions;
+  for (unsigned i = 0; i < 300; ++i) positions.push_back(rng.below(kLusPerLb));
+  const Built built = build_overwritten(16, flash, sizes, positions, 2, false);
+  bench.preload_state(16, preloads.take(), built.state);
+  bench.check(bench.read_entry(16) != 0, "preloaded LB has no directory entry");
+
+  unsigned unit = 0;
+  for (unsigned first : {256u, 320u}) {
+    const uint32_t entry_before = bench.read_entry(16);
+    const uint64_t applied_before = bench.relocations_applied;
+    const uint64_t stale_before = bench.relocations_stale;
+    std::vector<UpdLu> group;
+    for (unsigned p = first; p < first + 64; ++p) {
+      // Every third LU names a source it no longer resolves to
+      Location source = where(bench, 16, p);
+      if (p % 3 == 0) source = Location{true, make_pua(0x2300, p), 1};
+      group.push_back(relocation(kStreamScrub, 16, p, make_pua(0x4600, unit++), 0, source));
+    }
+    bench.submit(group);
+    bench.wait_quiet();
+    bench.check_all();
+    bench.check(bench.read_entry(16) != entry_before, "scrub group with scrub_dir 0 did not commit");
+    bench.check(bench.relocations_applied > applied_before, "model: no scrub LU applied");
+    bench.check(bench.relocations_stale > stale_before, "model: no scrub LU stale");
+  }
+  bench.check(bench.cas_failures_expected == 0, "model: a scrub group with scrub_dir 0 was judged by its entry");
+}
+
 // GC relocation whose source a host write replaced first
 void test_gc_stale(UpdateBench& bench, const std::string&) {
   bench.init_heap();
@@ -908,6 +945,7 @@ const std::map<std::string, std::pair<Test, std::function<void(UpdateBench::Opti
       {"neighbours", {test_neighbours, nullptr}},
       {"outgrow", {test_outgrow, nullptr}},
       {"cas_fail", {test_cas_fail, nullptr}},
+      {"scrub_zero_dir", {test_scrub_zero_dir, nullptr}},
       {"gc_stale", {test_gc_stale, nullptr}},
       {"heap_full", {test_heap_full, [](UpdateBench::Options& options) { options.heap_size = 0x8000; }}},
       {"corrupt", {test_corrupt, nullptr}},

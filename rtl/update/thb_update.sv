@@ -115,6 +115,11 @@ module thb_update
   logic conditional;
   assign conditional = (stream_q != StreamHost);
 
+  // A scrub group checks its recorded entry only when scrub_dir is nonzero. With
+  // scrub_dir 0 it commits per LU, like a GC group.
+  logic scrub_checked;
+  assign scrub_checked = (stream_q == StreamScrub) && (scrub_dir_q != '0);
+
   // Addresses
   // Byte and granule bits of the addresses are not needed past the line
   /* verilator lint_off UNUSEDSIGNAL */
@@ -477,7 +482,7 @@ module thb_update
       .old_line0_i      (old_line0_q),
       .dir_line_i       (dir_line_q),
       .dir_word_i       (dir_word_q),
-      .cas_expect_i     ((stream_q == StreamScrub) ? scrub_dir_q : old_entry_q),
+      .cas_expect_i     (scrub_checked ? scrub_dir_q : old_entry_q),
       .cas_new_i        (new_entry_q),
       .new_class_i      (new_class_q),
       .new_granule_i    (new_granule_q),
@@ -688,9 +693,9 @@ module thb_update
         old_granule_q <= old_addr[LineOffW-1:4];
         old_zero_q    <= (old_entry_q == '0);
         old_beyond_q  <= heap_end > cfg_i.heap_size;
-        scrub_stale_q <= (stream_q == StreamScrub) && (old_entry_q != scrub_dir_q);
+        scrub_stale_q <= scrub_checked && (old_entry_q != scrub_dir_q);
         fetch_ptr_q   <= '0;
-        if ((stream_q == StreamScrub) && (old_entry_q != scrub_dir_q)) begin
+        if (scrub_checked && (old_entry_q != scrub_dir_q)) begin
           aborted_q <= 1'b1;
         end
       end
@@ -800,7 +805,7 @@ module thb_update
       state_q == StAllocGot && alloc_ok_q |-> (new_entry_q & ((DirEntryW'(1) << new_class_q) - 1'b1)) == '0)
   `THB_ASSERT(rsp_expected, cache_rsp_valid_i |-> outstanding_q != '0 || creq_sent)
   `THB_ASSERT(host_cas_holds,
-              rsp_cas && !rsp_err && (stream_q != StreamScrub) |-> cache_rsp_i.cas_ok)
+              rsp_cas && !rsp_err && !scrub_checked |-> cache_rsp_i.cas_ok)
   `THB_ASSERT(heap_granule_aligned, state_q != StIdle |-> cfg_i.heap_base[3:0] == '0)
 
 endmodule

@@ -1,0 +1,389 @@
+Scrub engine
+============
+
+The scrub engine (``thb_scrub``, ``rtl/scrub``) rewrites cold, fragmented LBs
+so that the update engine can store them in block form. Every scrub token lets
+it scan a few LBs from a cursor for a candidate: an LB whose descriptor is old
+enough and has enough page-mapped positions. For a candidate it looks up all
+1,024 LUs through the front end's background port, reads the OOB record of
+every source PU for the LU sizes, and hands the LUs that still check out to
+the packer's scrub stream in LPN order. Each LU is a conditional relocation
+from its looked-up source, so a host write that lands first always wins.
+
+The engine has five parts:
+
+* ``thb_scrub`` holds the token, the erase fence, the LB control, the events
+  and the clock gate
+* ``thb_scrub_scan`` walks the directory and the descriptor headers through
+  the cache
+* ``thb_scrub_lookup`` sends the background lookups and writes the answers
+  into the window
+* ``thb_scrub_reads`` walks the window in position order, issues the OOB
+  reads, keeps the records and checks each LU against its record
+* ``thb_scrub_out`` holds one LU back for ``lb_last`` and offers the LUs to the
+  packer
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Port
+     - Use
+   * - ``cfg_i``
+     - ``lb_count``, ``dir_base``, ``heap_base``, ``scrub_scan``,
+       ``scrub_age`` and ``scrub_count`` are read
+   * - ``timestamp_i``
+     - the current timestamp, for the age of a descriptor
+   * - ``token_i``
+     - one-cycle pulse from the timers every ``SCRUB_PERIOD`` ticks
+   * - ``gc_needed_i``
+     - free pool below ``GC_THRESHOLD``: no scan and no new LB
+   * - ``arm_o``, ``room_i``, ``pending_i``
+     - the packer's ``scrub_arm_i``, ``scrub_room_o`` and ``scrub_pending_o``
+   * - ``fence_req_i``, ``fence_pbn_i``, ``fence_ack_o``
+     - GC's erase fence (see `Erase fence`_)
+   * - ``bg_req_*``, ``bg_rsp_*``
+     - background lookups on ids 8 to 15
+   * - ``cache_req_*``, ``cache_rsp_*``
+     - cache client ``ClientScrub``, reads only
+   * - ``flash_cmd_*``, ``flash_cpl_*``
+     - flash client ``FlashClientScrub``, ``FlashReadOob`` only
+   * - ``scrub_lu_valid_o``, ``scrub_lu_ready_i``, ``scrub_lu_o``
+     - ``thb_reloc_lu_t`` to the packer, ``scrub_dir`` 0
+   * - ``busy_o``
+     - a scan runs, or an LB is wanted or in progress
+   * - ``events_o``
+     - ``scrub_lb_done``, ``scrub_dropped``, ``read_uncorrectable`` and
+       ``mem_err``, one-cycle pulses, every other field 0
+   * - ``clk_en_o``
+     - the clock enable, registered, for ``ACTIVE_SCRUB``
+
+``bg_rsp_ready_o`` and ``flash_cpl_ready_o`` are high in every cycle after the
+first one following reset. Every lookup has its window entry and every read
+its record row before it is sent, so an answer never has to wait.
+
+Tokens and the scan
+-------------------
+
+A token is kept until it is used, and at most one is kept, so tokens that
+arrive during a long LB start one scan afterwards. A token is used when the
+engine is idle and ``gc_needed_i`` is low. With ``scrub_scan`` 0 the token is
+spent and nothing is read.
+
+The scan looks at up to ``scrub_scan`` LBs, starting at the cursor and wrapping
+from ``lb_count - 1`` to 0, and stops at the first candidate. For each LBN it
+reads the directory line holding ``DIR_BASE + 4 * LBN``, unless the line it
+read last in this scan already holds that entry (16 entries per line). An
+entry of 0 is skipped. For any other entry ``e`` it reads the line holding the
+16-byte header at ``HEAP_BASE + 16 * e``. The LB is a candidate when all of
+these hold:
+
+* the header's ``lbn`` is the LBN, so the heap block has not been recycled
+* ``pm_count`` is at least ``scrub_count`` and at least 1
+* ``timestamp_i - timestamp``, taken modulo 2^28, is at least ``scrub_age``
+
+The reads are lock-free, so a header can belong to a block freed and reused
+since the directory was read. The LBN check catches that case. A cache error
+response skips the LB and pulses ``mem_err``. After a failed directory read the
+next LBN reads its line again. The cursor always ends on the LBN after the last
+one looked at, candidate or not.
+
+For example, with ``scrub_scan`` 8, the cursor at 30 and candidates at 33 and
+35, the scan reads the lines of LBNs 16 to 31 and 32 to 47 once each, reads the
+headers of LBNs 30 to 33, stops at 33 and leaves the cursor at 34. The next
+token starts at 34 and finds 35. The scan keeps one cache read in flight,
+which is enough for a few dozen LBs per token.
+
+Scrubbing an LB
+---------------
+
+With a candidate in hand, ``arm_o`` goes high and the LB waits until
+``room_i`` is high, ``pending_i`` is low, ``gc_needed_i`` is low and no fence
+is up. The whole LB then fits the stream's open PB and its spare, so the
+stream never waits for a PB inside an LB. ``arm_o`` stays high until the last
+LU has been handed.
+
+Lookups
+~~~~~~~
+
+The lookups go out in position order, one per cycle, on whichever of ids 8 to
+15 is free. LU ``i`` gets window entry ``i mod 64``, and a lookup is sent only
+while fewer than 64 positions separate it from the oldest LU still in the
+window. The answer is registered and then written into the entry: mapped or
+not, PUA and slot. ``RspUnmapped`` and the error statuses count as not mapped,
+so the LU is skipped.
+
+OOB reads
+~~~~~~~~~
+
+A resolver walks the window in position order behind the answers. A mapped LU
+whose PUA equals that of the previous mapped LU shares its read. Any other
+mapped LU starts a ``FlashReadOob`` of its PUA on the next of 64 local tags,
+taken in turn. A tag comes round again only after 64 further reads, by which
+time the hand-off has passed every LU of its last read, and the resolver also
+waits while the tag is still in flight. The completion is registered, and the
+next cycle writes the record's row of a 64 x 192-bit RAM (three
+``fakeregfile_64x64``). Each slot keeps three things: whether the slot is below
+``count`` and its LPN lies in this LB, the LPN's position, and the LU's size
+(the next slot's offset minus its own, and ``end_offset`` minus its own for the
+last slot).
+
+Hand-off
+~~~~~~~~
+
+The hand-off walks the window behind the resolver. An LU with a read waits for
+its record, whose row is read as the LU leaves the window. In the next cycle
+the LU is checked: the read was ``FlashOk``, and its slot is in the LB and at
+the LU's own position. An LU that fails is skipped, and a failed read counts
+``read_uncorrectable`` once when its status is ``FlashUncorrectable``.
+
+An LU that passes goes to the hold register, and the LU held before it moves
+to the output with ``lb_last`` 0. When the window has nothing left, the held
+LU goes out with ``lb_last`` 1. ``scrub_lb_done`` pulses when that LU is taken
+by the packer. An LB that hands no LU raises no ``scrub_lb_done``.
+
+Lookups, reads and the hand-off all overlap. With lookups of 10 to 20 cycles
+and reads of 30 cycles, the eight lookup ids set the rate, as they do for GC.
+With slow reads the window sets it instead, at about 64 LUs per read latency,
+because an LU holds its window entry until its record has been checked. With
+four LUs per PU that is 16 reads in flight. Scrub is a background task paced by
+its tokens, so we keep the window small: its PUAs are flops, which the fence
+compares all at once.
+
+Erase fence
+-----------
+
+GC raises ``fence_req_i`` with ``fence_pbn_i`` before it erases a victim. Both
+are registered on the free clock, and the first cycle of a fence opens the
+clock gate so that every LU held in the window marks itself dropped when its
+source PB is the victim. While the fence is up:
+
+* no lookup or OOB read is sent (one already in the request register still
+  goes out, because a valid request cannot be withdrawn)
+* every LU that reaches the window, leaves it, or sits in the hold register is
+  compared with the victim and dropped on a match, with one ``scrub_dropped``
+  pulse per LU
+* LUs whose source is elsewhere keep going, as far as the reads already in
+  flight allow
+
+``fence_ack_o`` rises three cycles after ``fence_req_i`` at the earliest,
+once no lookup or read of the engine is in flight and the LU on offer to the
+packer, if any, is not from the victim. That LU cannot be taken back, so the acknowledgement waits
+until the packer takes it, and GC's close and wait on ``scrub_pending_o`` then
+cover its copy. The acknowledgement stays high until ``fence_req_i`` falls.
+The drop marks stay after the fence, so no LU found in the victim during the
+fence is handed later.
+
+A dropped LU is not handed, and ``lb_last`` goes on the last LU that is. There
+is one case we cannot cover. If the fence drops the held LU after the LU before
+it has already been offered, and nothing later in the LB survives, the LB ends
+without ``lb_last`` (the offered LU cannot be changed). ``scrub_lb_done`` then
+pulses when the LB ends. This happens when the victim holds the rest of the LB,
+which is common, since an LB written in order sits in one or two PBs. The only
+effect is that the packer may start the next scrubbed LB in the PU where this
+one ended, so that LB may miss block form and be scrubbed again later.
+
+Clock gate
+----------
+
+The engine runs behind its own clock gate. The enable is high in a cycle in
+which a lookup, read, completion, answer, record or LU can move, the scan has
+a request to make or an answer to take, a token can be used, an LB can start,
+the first cycle of a fence falls, or an event is to be cleared, and in the
+first cycle after reset. The token, the fence inputs and the acknowledgement
+are registers on the free clock. While a scan waits for the cache, or an LB
+waits for room or for the fence, the clock is off. With a token every 2,000
+cycles, a budget of four LBs and no candidate, the enable was low on 98.7% of
+cycles (``idle_power``).
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - From
+     - To
+   * - lookup answer taken in cycle n
+     - window entry written at the end of n + 1
+   * - window entry ready for the resolver in cycle n
+     - ``flash_cmd_valid_o`` in n + 1
+   * - completion taken in cycle n
+     - record row written at the end of n + 1
+   * - LU with its record leaving the window in cycle n
+     - checked in n + 1, in the hold register from n + 2
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Hand-off rate of one LB, four LUs per PU
+     - Result
+   * - lookups of 10 to 20 cycles, reads of 30 cycles (``perf``)
+     - 0.435 LUs per cycle (1,024 in 2,353)
+   * - lookups of 4 cycles, reads of 30 cycles (``perf_fast``)
+     - 0.959 LUs per cycle (1,024 in 1,068)
+   * - lookups of 10 to 20 cycles, reads of 2,000 to 4,000 cycles
+       (``slow_flash``)
+     - 0.017 LUs per cycle (1,024 in 58,763)
+
+The rate counts from the first lookup to the last LU taken by the packer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Synthesis, ASAP7 slow corner, 1,876 ps (``make synth-scrub``)
+     - Result
+   * - cells, of them registers
+     - 26,187, 5,327
+   * - macros
+     - 3 ``fakeregfile_64x64``
+   * - worst slack, netlist timing
+     - +40 ps
+   * - worst slack, with the estimate of wires and clock tree
+     - +7 ps
+
+Synthesis trades spare time for area, and reports that a build for speed
+would have about 525 ps to spare. The latest path is the scan's header address
+(``HEAP_BASE`` plus the registered entry). The window's PUA flops, which the
+64 comparators against the fenced PBN read, account for about half of
+the registers.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - cache error on a directory or header read
+     - the LB is skipped, ``mem_err``
+   * - lookup answered ``RspUnmapped`` or an error status
+     - the LU is skipped
+   * - OOB read ``FlashErased``, or any status but ``FlashOk``
+     - the LUs of that read are skipped
+   * - OOB read ``FlashUncorrectable``
+     - the same, and ``read_uncorrectable``
+   * - OOB slot at or above ``count``, or holding another LPN
+     - the LU is skipped, because the mapping is stale
+   * - OOB ``count`` above 8
+     - taken as 8
+
+A reset abandons the LB in hand. Lookups and reads in flight are forgotten on
+both sides, the cursor returns to 0 and no token is kept.
+
+Assertions
+----------
+
+Each module checks its handshakes and known values, and these invariants:
+
+* lookups and answers use ids 8 to 15 only, and an answer names a busy id
+* no window entry is written while it still holds an LU, and no lookup is
+  more than 64 positions ahead of the hand-off
+* no local tag is sent while it is outstanding, every completion names an
+  outstanding tag of ``FlashClientScrub`` (a shadow bitmap), and no record is
+  read while its read is in flight
+* no read is issued during a fence, the acknowledgement comes only with
+  nothing in flight, and the fenced PBN holds while the fence is up
+* LUs leave in increasing LPN order, only during an LB, with ``scrub_dir`` 0
+* an LB starts only with room and nothing pending, and a scan only while the
+  engine is idle
+
+Testbench
+---------
+
+``make test-scrub`` runs the SystemVerilog bench ``dv/scrub/thb_scrub_tb.sv``
+over the tests in ``dv/scrub/tests.list``. The bench plays the cache (the
+directory and the headers, with latency, backpressure and lines that answer
+with an error), the front end's background port (a map from LPN to status,
+PUA and slot, answers after a random latency in any order), the flash (records
+built by the bench with their sizes, reads in any order, uncorrectable and
+erased PUs that still carry a record), the packer (random ready, room and
+pending) and GC's fence.
+
+Expected values come from the bench's own models. A reference scan walks the
+same rules over the bench's directory and headers and gives the LB found, the
+cache reads and the errors. At the end of each LB the bench lists, from what
+it answered to each lookup and the records it programmed, the LUs that must be
+handed with their sizes and sources. The handed LUs must be exactly those, in
+LPN order, except LUs of a fenced PB, which must be matched by drop events.
+With no fence the number of OOB reads must equal the number of runs of equal
+PUAs. The bench also checks that no lookup or read starts during a fence, that
+the acknowledgement comes with nothing of the engine's in flight, that no LU of
+a fenced PB is handed after the acknowledgement and no read goes to it, that
+nothing is looked up or handed for an LB before a cycle with room, that each
+LPN is looked up once, and that the event counts match.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Case
+   * - ``basic``
+     - four LBs, three candidates, ports always ready
+   * - ``scan``
+     - 200 LBs of every kind (no entry, recycled, young, low count, zero
+       count), cache errors, budgets from 0 to 40, ``scrub_count`` 0
+   * - ``random``
+     - backpressure everywhere, long and scattered latencies, unmapped LUs,
+       failed lookups, stale slots, foreign LPNs, failed reads, OOB counts
+       above 8, room and pending toggling
+   * - ``fence``
+     - GC fences at random moments, mostly on a PB of the LUs just looked up,
+       held for up to 200 cycles and sometimes raised again right after one
+       ends. PBs hold four units each, and the packer stalls for hundreds of
+       cycles now and then.
+   * - ``room``
+     - an LB that waits for room and then for ``pending_i``
+   * - ``gc_needed``
+     - tokens held while ``gc_needed_i`` is high, ten tokens during one LB,
+       an LB that waits while ``gc_needed_i`` is high
+   * - ``reset``
+     - reset in the middle of an LB, then more LBs
+   * - ``wrap``
+     - ages across the timestamp wrap
+   * - ``perf``, ``perf_fast``, ``slow_flash``
+     - one LB of 256 PUs of four LUs, with the latencies of the table under
+       `Timing`_
+   * - ``idle_power``
+     - the clock enable with rare tokens and no candidate
+
+Every test passes. Some ``fence`` runs end an LB without ``lb_last``, as
+described under `Erase fence`_, and the bench accepts that only when the LUs
+after the last one handed were dropped.
+
+``make coverage-scrub`` runs the same list in Verilator with line coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``thb_scrub.sv``
+     - 72 of 74
+     - 25 of 25
+   * - ``thb_scrub_scan.sv``
+     - 88 of 89
+     - 48 of 48
+   * - ``thb_scrub_lookup.sv``
+     - 50 of 50
+     - 20 of 20
+   * - ``thb_scrub_reads.sv``
+     - 134 of 134
+     - 55 of 55
+   * - ``thb_scrub_out.sv``
+     - 39 of 39
+     - 10 of 10
+
+The lines missed are ``default`` arms of case statements, which the
+enumerations cannot reach.
