@@ -193,14 +193,25 @@ under a valid OOB record.
 Scrub
 -----
 
-A token arrives every scrub period. With a token and a free pool above the GC
-threshold, the engine scans LBs from a cursor (a bounded number per token) for a
-fully mapped LB whose age and page-mapped count reach their thresholds. It
-records the directory entry, pins that heap offset, looks up all 1,024 LUs,
-reads the source OOBs for the sizes (the OOB's end offset gives the last LU's
-size), and writes the LB in LPN order on the scrub stream, starting on a new PU.
-The update engine builds the block-form descriptor and commits it by CAS against
-the recorded entry. A failed CAS aborts the scrub and counts the copies invalid.
+A token arrives every scrub period. With a token and a free pool at or above
+the GC threshold, the engine scans LBs from a cursor (a bounded number per
+token) for an LB whose descriptor age and page-mapped count reach their
+thresholds. It looks up all 1,024 LUs, reads the source OOBs for the sizes
+(the OOB's end offset gives the last LU's size), and writes the LB in LPN order
+on the scrub stream, starting on a new PU. Each LU commits through the update
+engine as a conditional relocation, like a GC copy, and once the whole LB has
+been rewritten the update engine's canonical form gives the block-form
+descriptor.
+
+We changed two things from the plan, with reasons given in :doc:`write_path`.
+The plan committed a scrubbed LB by one compare-and-swap against the
+directory entry recorded at the start, with the old heap block pinned. The
+update engine takes groups of at most 64 LUs, so an LB is 16 groups, and the
+first group's commit would defeat the next group's compare. Scrub therefore
+commits per LU, which keeps a host write's version the same way, and the pin is
+not used. And instead of aborting a scrub that would need a PB from the
+reserve, the engine starts an LB only when the scrub stream already holds a
+spare PB and has nothing left to program, so an LB never needs a further PB.
 
 Heap allocator
 --------------
@@ -218,24 +229,34 @@ while the scrub pin holds its offset.
 Checkpoint and recovery
 -----------------------
 
-A checkpoint quiesces updates (lookups go on), flushes the cache, spills the
-allocator's head caches, and programs the directory, heap, block table and
-allocator state into one of two checkpoint areas, writing its commit record
-last. It records per stream the program sequence number of the oldest unit not
-yet committed, across every PB of that stream, not only the open one. Recovery
-replays every unit from that point, including units in PBs that were closed
-before the checkpoint, and a PB holding such units, like a PB with units
-programmed since the checkpoint, is not erased until the next checkpoint
-commits. A checkpoint waits only for the group inside the update engine, never
-for batches stalled on free space.
+A checkpoint holds the write path at a quiet point: no program in flight, no
+group in the update engine, no erase in flight and no block-table operation
+waiting. Lookups go on, and a host batch stalled on free space does not hold
+it up, because it has no program in flight. The checkpoint then spills the
+allocator's head caches, flushes the cache, and programs the directory, heap,
+allocator metadata and block table from DRAM into one of two checkpoint areas,
+writing its commit record last. The record holds, per stream, the program
+sequence number and PB serial of the oldest unit not yet committed, across
+every PB of that stream. Writes resume after the record, since the copy reads
+DRAM while it programs.
+
+Serials of PB grants are counted per stream. Each checkpoint gives every stream
+a floor, the serial of its oldest PB still needed for replay, and GC does not
+erase a PB at or above its stream's floor. When its victim is barred, GC asks
+for a checkpoint and waits for it. This covers both the PBs programmed since
+the checkpoint (DR6) and a closed PB holding units that were uncommitted at it
+(DR5).
 
 Recovery loads the newest complete area, reads the first unit of every PB,
-places each PB written after the checkpoint into a DRAM array indexed by its
-block-open serial, and replays units in program-sequence order, merging the
-three streams. Host units replay unconditionally; GC and scrub units only where
-the LU still resolves to their recorded source. It then rebuilds the bucket
-lists and the free pool and goes online. A reset during a checkpoint leaves the
-other area intact.
+places each PB at or above its stream's floor into a DRAM array indexed by its
+serial, and replays units from each stream's recorded start in
+program-sequence order, merging the three streams. Host units replay
+unconditionally; GC and scrub units only where the LU still resolves to their
+recorded source. The block table rebuilds its free pool and bucket lists from
+the loaded entries before the replay, the replay sends the operations the write
+path would have sent, and a checkpoint follows. A reset during a checkpoint
+leaves the other area intact. The binding details are in :doc:`write_path`,
+and the units in :doc:`checkpoint` and :doc:`recovery`.
 
 Memory system
 -------------

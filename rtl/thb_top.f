@@ -12,4 +12,6 @@ rtl/thb_pkg.sv
 -f rtl/flash.f
 -f rtl/ckpt.f
 -f rtl/gc.f
+-f rtl/scrub.f
+rtl/top/thb_bg_arb.sv
 rtl/top/thb_top.sv

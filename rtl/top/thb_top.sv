@@ -148,9 +148,99 @@ module thb_top
   logic                [NumFlashClients-1:0] fcpl_ready;
   thb_flash_cpl_t                            fcpl;
 
-  // Format
+  // Format, checkpoint and recovery
   logic                                      format_busy;
+  logic                                      format_done;
   logic                                      blocks_idle;
+  logic                                      update_idle;
+  logic                                      scrub_token;
+  logic                                      ckpt_token;
+  logic                                      ckpt_busy;
+  logic                                      flush_busy;
+  logic                                      ckpt_hold;
+  logic                                      ckpt_done;
+  logic                                      packer_quiet;
+  logic                                      gc_quiet;
+  thb_wr_snapshot_t                          snapshot;
+  logic                [NumStreams-1:0][SerialW-1:0] serial_next;
+  logic                [NumStreams-1:0][SerialW-1:0] erase_floor;
+  logic                [       CkptGenW-1:0] ckpt_gen;
+  logic                                      spill_req;
+  logic                                      spill_done;
+  logic                                      gc_ckpt_req;
+  logic                                      recover_busy;
+  logic                                      recover_done;
+  logic                                      recover_load;
+  logic                                      recover_area;
+  logic                [       CkptGenW-1:0] recover_gen;
+  logic                [NumStreams-1:0][SerialW-1:0] recover_floor;
+  logic                                      rebuild;
+  logic                [NumStreams-1:0][SerialW-1:0] rebuild_serial;
+  logic                                      seq_load_valid;
+  logic                [           SeqW-1:0] seq_load;
+  logic                                      active_format;
+  logic                                      active_ckpt;
+  logic                                      active_recover;
+  logic                                      ckpt_owns;
+
+  // Owners of the shared checkpoint ports, one at a time
+  logic                                      fmt_fcmd_valid;
+  thb_flash_cmd_t                            fmt_fcmd;
+  logic                                      fmt_fcpl_ready;
+  logic                                      fmt_cache_valid;
+  thb_cache_req_t                            fmt_cache_req;
+  logic                                      fmt_blk_valid;
+  thb_blk_op_t                               fmt_blk_op;
+  logic                                      ckpt_fcmd_valid;
+  thb_flash_cmd_t                            ckpt_fcmd;
+  logic                                      ckpt_fcpl_ready;
+  logic                                      ckpt_cache_valid;
+  thb_cache_req_t                            ckpt_cache_req;
+  logic                                      rec_fcmd_valid;
+  thb_flash_cmd_t                            rec_fcmd;
+  logic                                      rec_fcpl_ready;
+  logic                                      rec_cache_valid;
+  thb_cache_req_t                            rec_cache_req;
+  logic                                      rec_blk_valid;
+  thb_blk_op_t                               rec_blk_op;
+
+  // Update engine input: the packer, or recovery while it replays
+  logic                                      pk_upd_valid;
+  logic                                      pk_upd_ready;
+  thb_upd_lu_t                               pk_upd_lu;
+  logic                                      rec_upd_valid;
+  logic                                      rec_upd_ready;
+  thb_upd_lu_t                               rec_upd_lu;
+  logic                                      upd_commit_valid;
+  logic                                      upd_commit_ready;
+  logic                                      rec_commit_ready;
+
+  // Scrub
+  logic                                      scrub_arm;
+  logic                                      scrub_room;
+  logic                                      scrub_pending;
+  logic                                      scrub_busy;
+  logic                                      scrub_lu_valid;
+  logic                                      scrub_lu_ready;
+  thb_reloc_lu_t                             scrub_lu;
+  logic                                      fence_req;
+  logic                [           PbnW-1:0] fence_pbn;
+  logic                                      fence_ack;
+  logic                                      gc_close;
+  logic                                      gc_busy;
+  logic                                      gc_bg_req_valid;
+  logic                                      gc_bg_req_ready;
+  thb_bg_req_t                               gc_bg_req;
+  logic                                      gc_bg_rsp_valid;
+  logic                                      gc_bg_rsp_ready;
+  logic                                      scrub_bg_req_valid;
+  logic                                      scrub_bg_req_ready;
+  thb_bg_req_t                               scrub_bg_req;
+  logic                                      scrub_bg_rsp_valid;
+  logic                                      scrub_bg_rsp_ready;
+  thb_event_t                                scrub_events;
+  thb_event_t                                ckpt_events;
+  thb_event_t                                recover_events;
 
   // GC
   logic                                      victim_req_valid;
@@ -211,10 +301,11 @@ module thb_top
   thb_event_t                                events;
   logic                [    NumActivity-1:0] unit_active;
 
-  // The translation ports stay offline while format rewrites the directory
+  // The translation ports stay offline while format or recovery rewrites the
+  // directory
   always_comb begin
     fe_cfg        = cfg;
-    fe_cfg.enable = cfg.enable && !format_busy;
+    fe_cfg.enable = cfg.enable && !format_busy && !recover_busy;
   end
 
   // Front end
@@ -303,10 +394,18 @@ module thb_top
       .gc_lu_valid_i    (gc_lu_valid),
       .gc_lu_ready_o    (gc_lu_ready),
       .gc_lu_i          (gc_lu),
-      .scrub_lu_valid_i (1'b0),
-      .scrub_lu_ready_o (),
-      .scrub_lu_i       ('0),
-      .close_i          (1'b0),
+      .scrub_lu_valid_i (scrub_lu_valid),
+      .scrub_lu_ready_o (scrub_lu_ready),
+      .scrub_lu_i       (scrub_lu),
+      .close_i          (gc_close),
+      .scrub_arm_i      (scrub_arm),
+      .scrub_room_o     (scrub_room),
+      .scrub_pending_o  (scrub_pending),
+      .hold_i           (ckpt_hold),
+      .quiet_o          (packer_quiet),
+      .snapshot_o       (snapshot),
+      .seq_load_valid_i (seq_load_valid),
+      .seq_load_i       (seq_load),
       .pb_req_valid_o   (pb_req_valid),
       .pb_req_ready_i   (pb_req_ready),
       .pb_gnt_valid_i   (pb_gnt_valid),
@@ -320,9 +419,9 @@ module thb_top
       .flash_cpl_valid_i(fcpl_valid[FlashClientPacker]),
       .flash_cpl_ready_o(fcpl_ready[FlashClientPacker]),
       .flash_cpl_i      (fcpl),
-      .upd_lu_valid_o   (upd_lu_valid),
-      .upd_lu_ready_i   (upd_lu_ready),
-      .upd_lu_o         (upd_lu),
+      .upd_lu_valid_o   (pk_upd_valid),
+      .upd_lu_ready_i   (pk_upd_ready),
+      .upd_lu_o         (pk_upd_lu),
       .idle_o           (),
       .events_o         (packer_events),
       .clk_en_o         (unit_active[ActPacker])
@@ -343,8 +442,8 @@ module thb_top
       .excl_gnt_i       (excl_gnt),
       .excl_rel_valid_o (excl_rel_valid),
       .excl_rel_lbn_o   (excl_rel_lbn),
-      .commit_valid_o   (commit_valid),
-      .commit_ready_i   (commit_ready),
+      .commit_valid_o   (upd_commit_valid),
+      .commit_ready_i   (upd_commit_ready),
       .commit_o         (commit),
       .alloc_req_valid_o(alloc_req_valid),
       .alloc_req_ready_i(alloc_req_ready),
@@ -362,7 +461,7 @@ module thb_top
       .cache_req_o      (cache_req[ClientUpdate]),
       .cache_rsp_valid_i(cache_rsp_valid[ClientUpdate]),
       .cache_rsp_i      (cache_rsp),
-      .idle_o           (),
+      .idle_o           (update_idle),
       .events_o         (update_events),
       .clk_en_o         (unit_active[ActUpdate])
   );
@@ -381,11 +480,12 @@ module thb_top
       .free_valid_i     (free_valid),
       .free_ready_o     (free_ready),
       .free_i           (heap_free),
+      // The scrub engine commits per LU and needs no pin
       .pin_valid_i      (1'b0),
       .pin_offset_i     ('0),
       .unpin_i          (1'b0),
-      .spill_req_i      (1'b0),
-      .spill_done_o     (),
+      .spill_req_i      (spill_req),
+      .spill_done_o     (spill_done),
       .cache_req_valid_o(cache_req_valid[ClientHeap]),
       .cache_req_ready_i(cache_req_ready[ClientHeap]),
       .cache_req_o      (cache_req[ClientHeap]),
@@ -395,19 +495,79 @@ module thb_top
       .clk_en_o         (unit_active[ActHeap])
   );
 
-  // Scrub is not built yet
-  assign fcmd_valid[FlashClientScrub] = 1'b0;
-  assign fcmd[FlashClientScrub]       = '0;
-  assign fcpl_ready[FlashClientScrub] = 1'b1;
-  assign cache_req_valid[ClientScrub]    = 1'b0;
-  assign cache_req[ClientScrub]          = '0;
-  assign unit_active[ActScrub]        = 1'b0;
+  // Update engine input and commit routing during recovery
+  always_comb begin
+    upd_lu_valid     = recover_busy ? rec_upd_valid : pk_upd_valid;
+    upd_lu           = recover_busy ? rec_upd_lu : pk_upd_lu;
+    pk_upd_ready     = !recover_busy && upd_lu_ready;
+    rec_upd_ready    = recover_busy && upd_lu_ready;
+    commit_valid     = !recover_busy && upd_commit_valid;
+    upd_commit_ready = recover_busy ? rec_commit_ready : commit_ready;
+  end
 
-  // Nothing reads the scrub side of the flash port yet
-  logic unused_scrub_ports;
-  assign unused_scrub_ports = ^{fcmd_ready[FlashClientScrub], fcpl_valid[FlashClientScrub]};
+  // Background lookups of GC and scrub
+  thb_bg_arb u_bg_arb (
+      .clk_i,
+      .rst_ni,
+      .gc_req_valid_i   (gc_bg_req_valid),
+      .gc_req_ready_o   (gc_bg_req_ready),
+      .gc_req_i         (gc_bg_req),
+      .gc_rsp_valid_o   (gc_bg_rsp_valid),
+      .gc_rsp_ready_i   (gc_bg_rsp_ready),
+      .scrub_req_valid_i(scrub_bg_req_valid),
+      .scrub_req_ready_o(scrub_bg_req_ready),
+      .scrub_req_i      (scrub_bg_req),
+      .scrub_rsp_valid_o(scrub_bg_rsp_valid),
+      .scrub_rsp_ready_i(scrub_bg_rsp_ready),
+      .req_valid_o      (bg_req_valid),
+      .req_ready_i      (bg_req_ready),
+      .req_o            (bg_req),
+      .rsp_valid_i      (bg_rsp_valid),
+      .rsp_ready_o      (bg_rsp_ready),
+      .rsp_i            (bg_rsp)
+  );
 
-  // GC relocation engine
+  // Scrub engine
+  thb_scrub u_scrub (
+      .clk_i,
+      .rst_ni,
+      .cfg_i            (cfg),
+      .timestamp_i      (timestamp),
+      .token_i          (scrub_token),
+      .gc_needed_i      (gc_needed),
+      .arm_o            (scrub_arm),
+      .room_i           (scrub_room),
+      .pending_i        (scrub_pending),
+      .fence_req_i      (fence_req),
+      .fence_pbn_i      (fence_pbn),
+      .fence_ack_o      (fence_ack),
+      .bg_req_valid_o   (scrub_bg_req_valid),
+      .bg_req_ready_i   (scrub_bg_req_ready),
+      .bg_req_o         (scrub_bg_req),
+      .bg_rsp_valid_i   (scrub_bg_rsp_valid),
+      .bg_rsp_ready_o   (scrub_bg_rsp_ready),
+      .bg_rsp_i         (bg_rsp),
+      .cache_req_valid_o(cache_req_valid[ClientScrub]),
+      .cache_req_ready_i(cache_req_ready[ClientScrub]),
+      .cache_req_o      (cache_req[ClientScrub]),
+      .cache_rsp_valid_i(cache_rsp_valid[ClientScrub]),
+      .cache_rsp_i      (cache_rsp),
+      .flash_cmd_valid_o(fcmd_valid[FlashClientScrub]),
+      .flash_cmd_ready_i(fcmd_ready[FlashClientScrub]),
+      .flash_cmd_o      (fcmd[FlashClientScrub]),
+      .flash_cpl_valid_i(fcpl_valid[FlashClientScrub]),
+      .flash_cpl_ready_o(fcpl_ready[FlashClientScrub]),
+      .flash_cpl_i      (fcpl),
+      .scrub_lu_valid_o (scrub_lu_valid),
+      .scrub_lu_ready_i (scrub_lu_ready),
+      .scrub_lu_o       (scrub_lu),
+      .busy_o           (scrub_busy),
+      .events_o         (scrub_events),
+      .clk_en_o         (unit_active[ActScrub])
+  );
+
+  // GC relocation engine. A failed checkpoint wakes GC as a committed one does,
+  // so a barred victim is checked again and a new checkpoint is asked for.
   thb_gc u_gc (
       .clk_i,
       .rst_ni,
@@ -432,11 +592,11 @@ module thb_top
       .flash_cpl_valid_i (fcpl_valid[FlashClientGc]),
       .flash_cpl_ready_o (fcpl_ready[FlashClientGc]),
       .flash_cpl_i       (fcpl),
-      .bg_req_valid_o    (bg_req_valid),
-      .bg_req_ready_i    (bg_req_ready),
-      .bg_req_o          (bg_req),
-      .bg_rsp_valid_i    (bg_rsp_valid),
-      .bg_rsp_ready_o    (bg_rsp_ready),
+      .bg_req_valid_o    (gc_bg_req_valid),
+      .bg_req_ready_i    (gc_bg_req_ready),
+      .bg_req_o          (gc_bg_req),
+      .bg_rsp_valid_i    (gc_bg_rsp_valid),
+      .bg_rsp_ready_o    (gc_bg_rsp_ready),
       .bg_rsp_i          (bg_rsp),
       .fence_tags_i      (fence_tags),
       .rel_fire_i        (rel_valid_i && rel_ready_o),
@@ -444,7 +604,17 @@ module thb_top
       .gc_lu_valid_o     (gc_lu_valid),
       .gc_lu_ready_i     (gc_lu_ready),
       .gc_lu_o           (gc_lu),
-      .busy_o            (),
+      .hold_i            (ckpt_hold),
+      .quiet_o           (gc_quiet),
+      .erase_floor_i     (erase_floor),
+      .ckpt_req_o        (gc_ckpt_req),
+      .ckpt_done_i       (ckpt_done || ckpt_events.ckpt_fail),
+      .fence_req_o       (fence_req),
+      .fence_pbn_o       (fence_pbn),
+      .fence_ack_i       (fence_ack),
+      .close_o           (gc_close),
+      .scrub_pending_i   (scrub_pending),
+      .busy_o            (gc_busy),
       .events_o          (gc_events),
       .clk_en_o          (unit_active[ActGc])
   );
@@ -474,6 +644,9 @@ module thb_top
       .pgs_req_pbn_i     (pgs_req_pbn),
       .pgs_rsp_valid_o   (pgs_rsp_valid),
       .pgs_rsp_curpgs_o  (pgs_rsp_curpgs),
+      .serial_next_o     (serial_next),
+      .rebuild_i         (rebuild),
+      .serial_next_i     (rebuild_serial),
       .idle_o            (blocks_idle),
       .cache_req_valid_o (cache_req_valid[ClientBlock]),
       .cache_req_ready_i (cache_req_ready[ClientBlock]),
@@ -493,23 +666,145 @@ module thb_top
       .busy_o           (format_busy),
       .blk_idle_i       (blocks_idle),
       .heap_init_o      (heap_init),
-      .blk_op_valid_o   (blk_op_valid[BlkSrcFormat]),
+      .blk_op_valid_o   (fmt_blk_valid),
       .blk_op_ready_i   (blk_op_ready[BlkSrcFormat]),
-      .blk_op_o         (blk_op[BlkSrcFormat]),
-      .flash_cmd_valid_o(fcmd_valid[FlashClientCkpt]),
+      .blk_op_o         (fmt_blk_op),
+      .flash_cmd_valid_o(fmt_fcmd_valid),
       .flash_cmd_ready_i(fcmd_ready[FlashClientCkpt]),
-      .flash_cmd_o      (fcmd[FlashClientCkpt]),
-      .flash_cpl_valid_i(fcpl_valid[FlashClientCkpt]),
-      .flash_cpl_ready_o(fcpl_ready[FlashClientCkpt]),
+      .flash_cmd_o      (fmt_fcmd),
+      .flash_cpl_valid_i(fcpl_valid[FlashClientCkpt] && format_busy),
+      .flash_cpl_ready_o(fmt_fcpl_ready),
       .flash_cpl_i      (fcpl),
-      .cache_req_valid_o(cache_req_valid[ClientCkpt]),
+      .cache_req_valid_o(fmt_cache_valid),
       .cache_req_ready_i(cache_req_ready[ClientCkpt]),
-      .cache_req_o      (cache_req[ClientCkpt]),
-      .cache_rsp_valid_i(cache_rsp_valid[ClientCkpt]),
+      .cache_req_o      (fmt_cache_req),
+      .cache_rsp_valid_i(cache_rsp_valid[ClientCkpt] && format_busy),
       .cache_rsp_i      (cache_rsp),
       .events_o         (format_events),
-      .clk_en_o         (unit_active[ActCkpt])
+      .clk_en_o         (active_format)
   );
+
+  assign format_done = format_events.format_done;
+
+  // Completions and cache answers reach only the unit that owns the shared
+  // ports, so the others never see a transfer that is not theirs
+  assign ckpt_owns = !format_busy && !recover_busy;
+
+  // Checkpoint
+  thb_ckpt u_ckpt (
+      .clk_i,
+      .rst_ni,
+      .cfg_i            (cfg),
+      .timestamp_i      (timestamp),
+      .cmd_ckpt_i       (cmd.checkpoint),
+      .cmd_flush_i      (cmd.flush),
+      .timer_i          (ckpt_token),
+      .gc_req_i         (gc_ckpt_req),
+      .format_done_i    (format_done),
+      .recover_done_i   (recover_done),
+      .recover_load_i   (recover_load),
+      .recover_area_i   (recover_area),
+      .recover_gen_i    (recover_gen),
+      .recover_floor_i  (recover_floor),
+      .other_busy_i     (format_busy || recover_busy),
+      .busy_o           (ckpt_busy),
+      .flush_busy_o     (flush_busy),
+      .hold_o           (ckpt_hold),
+      .packer_quiet_i   (packer_quiet),
+      .gc_quiet_i       (gc_quiet),
+      .update_idle_i    (update_idle),
+      .blocks_idle_i    (blocks_idle),
+      .snapshot_i       (snapshot),
+      .serial_next_i    (serial_next),
+      .spill_req_o      (spill_req),
+      .spill_done_i     (spill_done),
+      .erase_floor_o    (erase_floor),
+      .generation_o     (ckpt_gen),
+      .done_o           (ckpt_done),
+      .cache_req_valid_o(ckpt_cache_valid),
+      .cache_req_ready_i(cache_req_ready[ClientCkpt]),
+      .cache_req_o      (ckpt_cache_req),
+      .cache_rsp_valid_i(cache_rsp_valid[ClientCkpt] && ckpt_owns),
+      .cache_rsp_i      (cache_rsp),
+      .flash_cmd_valid_o(ckpt_fcmd_valid),
+      .flash_cmd_ready_i(fcmd_ready[FlashClientCkpt]),
+      .flash_cmd_o      (ckpt_fcmd),
+      .flash_cpl_valid_i(fcpl_valid[FlashClientCkpt] && ckpt_owns),
+      .flash_cpl_ready_o(ckpt_fcpl_ready),
+      .flash_cpl_i      (fcpl),
+      .events_o         (ckpt_events),
+      .clk_en_o         (active_ckpt)
+  );
+
+  // Recovery
+  thb_recover u_recover (
+      .clk_i,
+      .rst_ni,
+      .cfg_i            (cfg),
+      .start_i          (cmd.recover),
+      .busy_o           (recover_busy),
+      .done_o           (recover_done),
+      .load_valid_o     (recover_load),
+      .load_area_o      (recover_area),
+      .load_gen_o       (recover_gen),
+      .load_floor_o     (recover_floor),
+      .cache_req_valid_o(rec_cache_valid),
+      .cache_req_ready_i(cache_req_ready[ClientCkpt]),
+      .cache_req_o      (rec_cache_req),
+      .cache_rsp_valid_i(cache_rsp_valid[ClientCkpt] && recover_busy),
+      .cache_rsp_i      (cache_rsp),
+      .flash_cmd_valid_o(rec_fcmd_valid),
+      .flash_cmd_ready_i(fcmd_ready[FlashClientCkpt]),
+      .flash_cmd_o      (rec_fcmd),
+      .flash_cpl_valid_i(fcpl_valid[FlashClientCkpt] && recover_busy),
+      .flash_cpl_ready_o(rec_fcpl_ready),
+      .flash_cpl_i      (fcpl),
+      .blk_op_valid_o   (rec_blk_valid),
+      .blk_op_ready_i   (blk_op_ready[BlkSrcFormat]),
+      .blk_op_o         (rec_blk_op),
+      .rebuild_o        (rebuild),
+      .rebuild_serial_o (rebuild_serial),
+      .blk_idle_i       (blocks_idle),
+      .upd_lu_valid_o   (rec_upd_valid),
+      .upd_lu_ready_i   (rec_upd_ready),
+      .upd_lu_o         (rec_upd_lu),
+      .update_idle_i    (update_idle),
+      .commit_valid_i   (recover_busy && upd_commit_valid),
+      .commit_ready_o   (rec_commit_ready),
+      .commit_i         (commit),
+      .seq_load_valid_o (seq_load_valid),
+      .seq_load_o       (seq_load),
+      .events_o         (recover_events),
+      .clk_en_o         (active_recover)
+  );
+
+  // Shared ports of format, checkpoint and recovery. Only one of them runs at a
+  // time, so its busy flag selects the owner.
+  always_comb begin
+    if (format_busy) begin
+      fcmd_valid[FlashClientCkpt]   = fmt_fcmd_valid;
+      fcmd[FlashClientCkpt]         = fmt_fcmd;
+      fcpl_ready[FlashClientCkpt]   = fmt_fcpl_ready;
+      cache_req_valid[ClientCkpt]   = fmt_cache_valid;
+      cache_req[ClientCkpt]         = fmt_cache_req;
+    end else if (recover_busy) begin
+      fcmd_valid[FlashClientCkpt]   = rec_fcmd_valid;
+      fcmd[FlashClientCkpt]         = rec_fcmd;
+      fcpl_ready[FlashClientCkpt]   = rec_fcpl_ready;
+      cache_req_valid[ClientCkpt]   = rec_cache_valid;
+      cache_req[ClientCkpt]         = rec_cache_req;
+    end else begin
+      fcmd_valid[FlashClientCkpt]   = ckpt_fcmd_valid;
+      fcmd[FlashClientCkpt]         = ckpt_fcmd;
+      fcpl_ready[FlashClientCkpt]   = ckpt_fcpl_ready;
+      cache_req_valid[ClientCkpt]   = ckpt_cache_valid;
+      cache_req[ClientCkpt]         = ckpt_cache_req;
+    end
+    blk_op_valid[BlkSrcFormat] = recover_busy ? rec_blk_valid : fmt_blk_valid;
+    blk_op[BlkSrcFormat]       = recover_busy ? rec_blk_op : fmt_blk_op;
+  end
+
+  assign unit_active[ActCkpt] = active_format || active_ckpt || active_recover;
 
   // Flash command unit
   thb_flash u_flash (
@@ -621,14 +916,17 @@ module thb_top
   end
 
   assign events = fe_events | lookup_events | cache_events | axi_events | update_counted |
-      heap_events | packer_counted | blocks_events | flash_events | format_events | gc_events;
+      heap_events | packer_counted | blocks_events | flash_events | format_events | gc_events |
+      scrub_events | ckpt_events | recover_events;
 
   // Timers
   thb_timers u_timers (
       .clk_i,
       .rst_ni,
-      .cfg_i      (cfg),
-      .timestamp_o(timestamp)
+      .cfg_i        (cfg),
+      .timestamp_o  (timestamp),
+      .scrub_token_o(scrub_token),
+      .ckpt_token_o (ckpt_token)
   );
 
   // Register unit
@@ -648,6 +946,12 @@ module thb_top
       .cfg_o        (cfg),
       .cmd_o        (cmd),
       .format_busy_i(format_busy),
+      .ckpt_busy_i   (ckpt_busy),
+      .recover_busy_i(recover_busy),
+      .flush_busy_i  (flush_busy),
+      .gc_busy_i     (gc_busy),
+      .scrub_busy_i  (scrub_busy),
+      .ckpt_gen_i    (ckpt_gen),
       .host_stall_i (host_stall),
       .free_count_i (free_count),
       .events_i     (events),
