@@ -407,8 +407,7 @@ bucket list; bad entries stay bad. The serial counters are loaded from
 take nothing until it ends.
 
 ``BlkRecover`` (pbn, serial) reopens a PB that recovery found written after
-the checkpoint: a listed PB leaves its list, and the entry becomes open with
-counts 0 and the given serial. A free PB is marked open and taken out of the
-free count but stays linked in the pool, where the grant path drops it (as
-with ``BlkBad`` of a free PB). The stream's serial counter becomes at least
-``serial + 1``.
+the checkpoint: a PB on a bucket list or in the free pool leaves it, and the
+entry becomes open with counts 0 and the given serial. The free pool is linked
+both ways for this, so a PB can leave it from the middle. The stream's serial
+counter becomes at least ``serial + 1``.
