@@ -138,5 +138,5 @@ include dv/coverage.mk
 include formal/formal.mk
 
 # Every unit and the whole block; the unit fragments above add their own targets
-synth: $(addprefix synth-,$(SYNTH_UNITS)) synth-heap synth-packer synth-blocks synth-gc \
-  $(addprefix synth-,$(CTRL_SYNTH_UNITS))
+synth: $(addprefix synth-,$(SYNTH_UNITS)) synth-heap synth-packer synth-blocks synth-gc synth-scrub \
+  synth-ckpt synth-recover $(addprefix synth-,$(CTRL_SYNTH_UNITS))
