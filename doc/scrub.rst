@@ -4,11 +4,19 @@ Scrub engine
 The scrub engine (``thb_scrub``, ``rtl/scrub``) rewrites cold, fragmented LBs
 so that the update engine can store them in block form. Every scrub token lets
 it scan a few LBs from a cursor for a candidate: an LB whose descriptor is old
-enough and has enough page-mapped positions. For a candidate it looks up all
-1,024 LUs through the front end's background port, reads the OOB record of
-every source PU for the LU sizes, and hands the LUs that still check out to
-the packer's scrub stream in LPN order. Each LU is a conditional relocation
-from its looked-up source, so a host write that lands first always wins.
+enough and has enough page-mapped positions. A candidate is then checked by
+looking up all 1,024 LUs through the front end's background port, and only a
+fully mapped LB is scrubbed. For such an LB the engine looks the LUs up again,
+reads the OOB record of every source PU for the LU sizes, and hands the LUs
+that still check out to the packer's scrub stream in LPN order. Each LU is a
+conditional relocation from its looked-up source, so a host write that lands
+first always wins.
+
+We scrub only fully mapped LBs because an LB with an unmapped LU can never
+reach block form. Its NULL runs count in ``pm_count``, so after a rewrite it
+would still pass the scan and be scrubbed again every time its age passed
+``scrub_age``. The descriptor header cannot tell a NULL run from a written one,
+which is why the engine has to ask the lookup path.
 
 The engine has five parts:
 
@@ -16,8 +24,8 @@ The engine has five parts:
   and the clock gate
 * ``thb_scrub_scan`` walks the directory and the descriptor headers through
   the cache
-* ``thb_scrub_lookup`` sends the background lookups and writes the answers
-  into the window
+* ``thb_scrub_lookup`` sends the background lookups of both passes, decides the
+  check and writes the answers of the rewrite into the window
 * ``thb_scrub_reads`` walks the window in position order, issues the OOB
   reads, keeps the records and checks each LU against its record
 * ``thb_scrub_out`` holds one LU back for ``lb_last`` and offers the LUs to the
@@ -54,7 +62,7 @@ Ports
    * - ``scrub_lu_valid_o``, ``scrub_lu_ready_i``, ``scrub_lu_o``
      - ``thb_reloc_lu_t`` to the packer, ``scrub_dir`` 0
    * - ``busy_o``
-     - a scan runs, or an LB is wanted or in progress
+     - a scan or a check runs, or an LB is wanted or in progress
    * - ``events_o``
      - ``scrub_lb_done``, ``scrub_dropped``, ``read_uncorrectable`` and
        ``mem_err``, one-cycle pulses, every other field 0
@@ -97,10 +105,41 @@ headers of LBNs 30 to 33, stops at 33 and leaves the cursor at 34. The next
 token starts at 34 and finds 35. The scan keeps one cache read in flight,
 which is enough for a few dozen LBs per token.
 
+Check pass
+----------
+
+The candidate's 1,024 LUs are looked up in position order on ids 8 to 15,
+with up to eight in flight, as in the rewrite below. The answers are not kept.
+The check fails on the first answer that is ``RspUnmapped`` or an error
+status, after which no further lookup is sent and the engine waits for those
+still in flight. It passes once all 1,024 have answered ``RspOk``. The check
+makes no OOB read and hands nothing to the packer, and ``arm_o`` stays low
+through it, so a rejected LB never makes the packer take a spare PB.
+
+A rejected LB ends the token's work. The scan does not go on with the rest of
+its budget, because each check can cost as many lookups as a whole scrub and
+we want one token to start at most one. The cursor is already past the
+rejected LB, so the next token goes on from the LB after it. A rejected LB
+raises no event.
+
+The result cannot go stale before the rewrite. An LU that has been written
+never becomes unmapped again (there is no trim), so an LB found fully mapped
+stays so. Host writes and GC relocations only move LUs, and the rewrite looks
+them up afresh.
+
+The check pauses, sending no new lookup, while a fence is up or while
+``gc_needed_i`` is high. The lookups in flight still complete.
+
+For example, take candidates at LBNs 0 to 3 where LBN 0 has LUs 512 to 1,023
+unmapped. The first token checks LBN 0. The lookup of position 512 answers
+``RspUnmapped``, the lookups already sent after it complete, and the engine
+goes idle with nothing handed. The second token scans from LBN 1, checks it
+and scrubs it.
+
 Scrubbing an LB
 ---------------
 
-With a candidate in hand, ``arm_o`` goes high and the LB waits until
+Once the check passes, ``arm_o`` goes high and the LB waits until
 ``room_i`` is high, ``pending_i`` is low, ``gc_needed_i`` is low and no fence
 is up. The whole LB then fits the stream's open PB and its spare, so the
 stream never waits for a PB inside an LB. ``arm_o`` stays high until the last
@@ -113,8 +152,9 @@ The lookups go out in position order, one per cycle, on whichever of ids 8 to
 15 is free. LU ``i`` gets window entry ``i mod 64``, and a lookup is sent only
 while fewer than 64 positions separate it from the oldest LU still in the
 window. The answer is registered and then written into the entry: mapped or
-not, PUA and slot. ``RspUnmapped`` and the error statuses count as not mapped,
-so the LU is skipped.
+not, PUA and slot. An LU that answers with an error status here is skipped.
+``RspUnmapped`` cannot follow a passed check, but it would be skipped the same
+way.
 
 OOB reads
 ~~~~~~~~~
@@ -159,7 +199,8 @@ Erase fence
 GC raises ``fence_req_i`` with ``fence_pbn_i`` before it erases a victim. Both
 are registered on the free clock, and the first cycle of a fence opens the
 clock gate so that every LU held in the window marks itself dropped when its
-source PB is the victim. While the fence is up:
+source PB is the victim. A fence during the check pass only pauses it, since
+the check holds no LU. During the rewrite, while the fence is up:
 
 * no lookup or OOB read is sent (one already in the request register still
   goes out, because a valid request cannot be withdrawn)
@@ -191,11 +232,12 @@ Clock gate
 
 The engine runs behind its own clock gate. The enable is high in a cycle in
 which a lookup, read, completion, answer, record or LU can move, the scan has
-a request to make or an answer to take, a token can be used, an LB can start,
-the first cycle of a fence falls, or an event is to be cleared, and in the
-first cycle after reset. The token, the fence inputs and the acknowledgement
-are registers on the free clock. While a scan waits for the cache, or an LB
-waits for room or for the fence, the clock is off. With a token every 2,000
+a request to make or an answer to take, a token can be used, a check can end,
+an LB can start, the first cycle of a fence falls, or an event is to be
+cleared, and in the first cycle after reset. The token, the fence inputs and
+the acknowledgement are registers on the free clock. While a scan waits for the
+cache, a check waits for its answers, or an LB waits for room or for the
+fence, the clock is off. With a token every 2,000
 cycles, a budget of four LBs and no candidate, the enable was low on 98.7% of
 cycles (``idle_power``).
 
@@ -231,7 +273,9 @@ Timing
        (``slow_flash``)
      - 0.017 LUs per cycle (1,024 in 58,763)
 
-The rate counts from the first lookup to the last LU taken by the packer.
+The rate counts from the first lookup of the rewrite to the last LU taken by
+the packer. The check pass comes before it and took 2,351 cycles with lookups
+of 10 to 20 cycles and 1,032 cycles with lookups of 4 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -240,19 +284,24 @@ The rate counts from the first lookup to the last LU taken by the packer.
    * - Synthesis, ASAP7 slow corner, 1,876 ps (``make synth-scrub``)
      - Result
    * - cells, of them registers
-     - 26,187, 5,327
+     - 26,298, 5,329
    * - macros
      - 3 ``fakeregfile_64x64``
    * - worst slack, netlist timing
-     - +40 ps
+     - +23 ps
    * - worst slack, with the estimate of wires and clock tree
-     - +7 ps
+     - +3 ps
 
 Synthesis trades spare time for area, and reports that a build for speed
-would have about 525 ps to spare. The latest path is the scan's header address
-(``HEAP_BASE`` plus the registered entry). The window's PUA flops, which the
-64 comparators against the fenced PBN read, account for about half of
-the registers.
+would have about 550 ps to spare. The latest path is the resolver's PUA
+compare into ``last_pua_q``. The window's PUA flops, which the 64 comparators
+against the fenced PBN read, account for about half of the registers.
+
+The hand-off does not look at the fence compare of the head entry, only at its
+registered drop mark. Taking the compare as well put the head mux, the 64 PBN
+compares and the record's loaded bit in one path, which had a netlist slack
+of -90 ps. An LU that leaves the window in the first cycle of a fence is
+dropped one cycle later in the hand-off register instead.
 
 Errors
 ------
@@ -265,7 +314,9 @@ Errors
      - Outcome
    * - cache error on a directory or header read
      - the LB is skipped, ``mem_err``
-   * - lookup answered ``RspUnmapped`` or an error status
+   * - check lookup answered ``RspUnmapped`` or an error status
+     - the LB is not scrubbed
+   * - rewrite lookup answered with an error status
      - the LU is skipped
    * - OOB read ``FlashErased``, or any status but ``FlashOk``
      - the LUs of that read are skipped
@@ -285,6 +336,8 @@ Assertions
 Each module checks its handshakes and known values, and these invariants:
 
 * lookups and answers use ids 8 to 15 only, and an answer names a busy id
+* the check pass writes no window entry and issues no OOB read, and each pass
+  starts with no lookup in flight
 * no window entry is written while it still holds an LU, and no lookup is
   more than 64 positions ahead of the hand-off
 * no local tag is sent while it is outstanding, every completion names an
@@ -310,7 +363,12 @@ pending) and GC's fence.
 
 Expected values come from the bench's own models. A reference scan walks the
 same rules over the bench's directory and headers and gives the LB found, the
-cache reads and the errors. At the end of each LB the bench lists, from what
+cache reads and the errors. When the check pass of a candidate starts, the
+bench works out from its own map whether all 1,024 LUs are mapped. A fully
+mapped LB must then raise ``arm_o`` after exactly 1,024 check lookups, and any
+other LB must go idle without ``arm_o``, after at least one lookup the bench
+answered with something other than ``RspOk``. At the end of each LB the bench
+lists, from what
 it answered to each lookup and the records it programmed, the LUs that must be
 handed with their sizes and sources. The handed LUs must be exactly those, in
 LPN order, except LUs of a fenced PB, which must be matched by drop events.
@@ -318,8 +376,9 @@ With no fence the number of OOB reads must equal the number of runs of equal
 PUAs. The bench also checks that no lookup or read starts during a fence, that
 the acknowledgement comes with nothing of the engine's in flight, that no LU of
 a fenced PB is handed after the acknowledgement and no read goes to it, that
-nothing is looked up or handed for an LB before a cycle with room, that each
-LPN is looked up once, and that the event counts match.
+nothing of the rewrite is looked up or handed before a cycle with room, that
+the check pass makes no OOB read, that each LPN is looked up once in each
+pass, and that the event counts match.
 
 .. list-table::
    :header-rows: 1
@@ -333,19 +392,29 @@ LPN is looked up once, and that the event counts match.
      - 200 LBs of every kind (no entry, recycled, young, low count, zero
        count), cache errors, budgets from 0 to 40, ``scrub_count`` 0
    * - ``random``
-     - backpressure everywhere, long and scattered latencies, unmapped LUs,
-       failed lookups, stale slots, foreign LPNs, failed reads, OOB counts
-       above 8, room and pending toggling
+     - backpressure everywhere, long and scattered latencies, LBs with
+       unmapped LUs or failed lookups, failed lookups in the rewrite, stale
+       slots, foreign LPNs, failed reads, OOB counts above 8, room and pending
+       toggling
+   * - ``partial``
+     - candidates with LUs 512 to 1,023 unmapped, with every other LU
+       unmapped, and fully mapped. Only the fully mapped ones are scrubbed.
+   * - ``last_unmapped``
+     - candidates with only LU 1,023 unmapped, only LU 1,023 failing its
+       lookup, and only LU 0 unmapped, between fully mapped ones
+   * - ``fence_check``
+     - fences during the check pass only. Every LB must pass, with no drop.
    * - ``fence``
-     - GC fences at random moments, mostly on a PB of the LUs just looked up,
-       held for up to 200 cycles and sometimes raised again right after one
-       ends. PBs hold four units each, and the packer stalls for hundreds of
+     - GC fences at random moments of the check pass and the rewrite, mostly
+       on a PB of the LUs just looked up, held for up to 200 cycles and
+       sometimes raised again right after one ends. PBs hold four units each, and the packer stalls for hundreds of
        cycles now and then.
    * - ``room``
      - an LB that waits for room and then for ``pending_i``
    * - ``gc_needed``
      - tokens held while ``gc_needed_i`` is high, ten tokens during one LB,
-       an LB that waits while ``gc_needed_i`` is high
+       a check pass that pauses and an LB that waits while ``gc_needed_i`` is
+       high
    * - ``reset``
      - reset in the middle of an LB, then more LBs
    * - ``wrap``
@@ -370,14 +439,14 @@ after the last one handed were dropped.
      - Lines
      - Branches
    * - ``thb_scrub.sv``
-     - 72 of 74
-     - 25 of 25
+     - 76 of 78
+     - 30 of 30
    * - ``thb_scrub_scan.sv``
      - 88 of 89
      - 48 of 48
    * - ``thb_scrub_lookup.sv``
-     - 50 of 50
-     - 20 of 20
+     - 59 of 59
+     - 22 of 22
    * - ``thb_scrub_reads.sv``
      - 134 of 134
      - 55 of 55

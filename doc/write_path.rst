@@ -206,6 +206,13 @@ a PB in the middle of an LB, never takes one from the reserve, and needs no
 abort. New LBs wait while the pool is at or below ``RESERVE``, because the
 packer's spare request is not granted there.
 
+Before it raises ``arm_o`` for a candidate, the engine looks up all 1,024 of
+its LUs on its background IDs, with no OOB read and nothing handed to the
+packer. If any answer is ``RspUnmapped`` or an error, the LB is not scrubbed
+and the engine waits for the next token, which scans on from the LB after it.
+No written LU becomes unmapped again (there is no trim), so only fully mapped
+LBs are rewritten. A fence, or ``gc_needed_i``, pauses this check.
+
 Scrub commits per LU, like GC. Each LU goes to the update engine as a
 conditional relocation from its looked-up source, and is applied only where the
 position still translates to that source. The plan's single compare-and-swap

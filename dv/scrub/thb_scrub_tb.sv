@@ -211,9 +211,12 @@ module thb_scrub_tb;
   endfunction
 
   // Fills LB lbn: runs of consecutive LUs share a PU, with gaps, stale records,
-  // foreign LPNs, failed reads and failed lookups as the percentages say
+  // foreign LPNs, failed reads and failed lookups as the percentages say. Only
+  // the LBs that are not fully mapped get gaps and failed lookups.
+  int p_full_lb = 100;
   int p_unmapped = 10;
   int p_lookup_err = 0;
+  int p_rewrite_err = 0;  // lookups of the rewrite pass answered with an error
   int p_stale = 0;
   int p_foreign = 0;
   int p_uncorrectable = 0;
@@ -223,14 +226,16 @@ module thb_scrub_tb;
 
   function automatic void fill_lb(int unsigned lbn);
     int pos;
-    pos = 0;
+    bit full;
+    pos  = 0;
+    full = chance(p_full_lb);
     while (pos < LusPerLb) begin
       longint unsigned base;
       base = longint'(lbn) << 10;
-      if (chance(p_unmapped)) begin
+      if (!full && chance(p_unmapped)) begin
         map_status.delete(base + pos);
         pos++;
-      end else if (chance(p_lookup_err)) begin
+      end else if (!full && chance(p_lookup_err)) begin
         map_status[base+pos] = RspErrMem;
         pos++;
       end else begin
@@ -391,8 +396,19 @@ module thb_scrub_tb;
   bg_pending_t bg_q[$];
   bit [15:0] bg_busy = '0;
 
-  // What each LPN of the LB in hand was answered
+  // What each LPN of the LB in hand was answered, in the check pass and in
+  // the rewrite pass
   thb_lookup_rsp_t answered[longint unsigned];
+  thb_lookup_rsp_t answered_check[longint unsigned];
+
+  function automatic bit fully_mapped(int unsigned lbn);
+    for (int pos = 0; pos < LusPerLb; pos++) begin
+      longint unsigned lpn;
+      lpn = (longint'(lbn) << 10) | longint'(pos);
+      if (!map_status.exists(lpn) || map_status[lpn] != RspOk) return 0;
+    end
+    return 1;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Flash model
@@ -412,9 +428,16 @@ module thb_scrub_tb;
   // ---------------------------------------------------------------------------
   bit lb_active = 0;
   int unsigned lb_lbn = 0;
-  bit lb_expected = 0;
-  int unsigned lb_expected_lbn = 0;
   bit lb_allowed = 0;
+  bit check_active = 0;
+  int unsigned check_lbn = 0;
+  bit check_expect_pass = 0;
+  longint check_first_cycle = -1;
+  longint check_last_cycle = -1;
+  int lbs_rejected = 0;
+  int fences_in_check = 0;
+  int unsigned scrubbed_lbns[$];
+  int unsigned rejected_lbns[$];
   thb_reloc_lu_t handed[$];
   int dropped_events = 0;
   int lb_done_events = 0;
@@ -536,6 +559,7 @@ module thb_scrub_tb;
     lus_handed += handed.size();
     lus_dropped += missing;
     lbs_checked++;
+    scrubbed_lbns.push_back(lb_lbn);
     if (handed.size() != 0) lbs_with_lus++;
   endfunction
 
@@ -574,7 +598,8 @@ module thb_scrub_tb;
       end
       arm_prev  <= 1'b0;
       busy_prev <= 1'b0;
-      scan_active = 0;
+      scan_active  = 0;
+      check_active = 0;
     end else begin
       counted_cycles++;
       if (clk_en) clk_en_cycles++;
@@ -599,61 +624,13 @@ module thb_scrub_tb;
       cache_req_ready <= chance(cache_ready_pct);
       if (events.mem_err) mem_err_events++;
 
-      // Lookups: answer decided when the request is taken, returned in any order
-      if (bg_req_valid && bg_req_ready) begin
-        thb_lookup_rsp_t rsp;
-        longint unsigned lpn;
-        lpn = bg_req.lpn;
-        if (bg_req.id < 8 || bg_req.id > 15) fail($sformatf("background id %0d", bg_req.id));
-        if (bg_busy[bg_req.id[3:0]])
-          fail($sformatf("background id %0d reused while busy", bg_req.id));
-        bg_busy[bg_req.id[3:0]] = 1'b1;
-        if (!lb_active || lpn[39:10] != lb_lbn)
-          fail($sformatf("lookup of LPN %h outside the LB", lpn));
-        if (answered.exists(lpn)) fail($sformatf("LPN %h looked up twice", lpn));
-        if (!lb_allowed) fail("lookup of an LB started without room");
-        rsp = '0;
-        rsp.cls = LookupBg;
-        rsp.id = bg_req.id;
-        rsp.status = map_status.exists(lpn) ? map_status[lpn] : RspUnmapped;
-        if (rsp.status == RspOk) begin
-          rsp.pua  = map_pua[lpn];
-          rsp.slot = SlotW'(map_slot[lpn]);
-        end
-        answered[lpn] = rsp;
-        bg_q.push_back('{due: cycle + between(bg_lat_min, bg_lat_max), rsp: rsp});
-        if (first_req_cycle < 0) first_req_cycle = cycle;
-      end
-      if (bg_req_valid && !(bg_req_valid_prev && !bg_req_taken_prev) && fence_since >= 0 &&
-          cycle >= fence_since + 3) begin
-        fail("new lookup during the fence");
-      end
-      bg_req_valid_prev <= bg_req_valid;
-      bg_req_taken_prev <= bg_req_valid && bg_req_ready;
-      bg_req_ready <= chance(bg_ready_pct);
-
-      bg_rsp_valid <= 1'b0;
-      if (bg_q.size() != 0) begin
-        int pick;
-        int due  [$];
-        due.delete();
-        foreach (bg_q[i]) if (bg_q[i].due <= cycle) due.push_back(i);
-        if (due.size() != 0) begin
-          if (!bg_rsp_ready) fail("bg_rsp_ready_o low with an answer due");
-          pick = due[$urandom_range(due.size()-1)];
-          bg_rsp <= bg_q[pick].rsp;
-          bg_rsp_valid <= 1'b1;
-          bg_busy[bg_q[pick].rsp.id[3:0]] = 1'b0;
-          bg_q.delete(pick);
-        end
-      end
-
       // Flash: OOB reads with the bench's records
       if (flash_cmd_valid && flash_cmd_ready) begin
         thb_flash_cpl_t  cpl;
         longint unsigned pua;
         pua = flash_cmd.pua;
         if (flash_cmd.op != FlashReadOob) fail("flash command other than FlashReadOob");
+        if (check_active) fail("OOB read during the check pass");
         if (flash_cmd.id[7:6] != FlashClientScrub) fail("flash command of another client");
         if (tag_busy[flash_cmd.id[5:0]])
           fail($sformatf("local tag %0d reused while outstanding", flash_cmd.id[5:0]));
@@ -717,7 +694,8 @@ module thb_scrub_tb;
       if (events.scrub_dropped) dropped_events++;
       if (events.scrub_lb_done) lb_done_events++;
 
-      // Scan: starts with busy, ends when busy falls or arm rises
+      // Scan: starts with busy, ends when busy falls or the check pass sends
+      // its first lookup
       if (busy && !busy_prev) begin
         if (gc_needed_prev) fail("scan started while gc_needed_i was high");
         scan_active = 1;
@@ -726,11 +704,12 @@ module thb_scrub_tb;
         scan_reads_start = cache_reads;
         scan_errs_start  = mem_err_events;
       end
-      if (scan_active && (!busy || arm)) begin
+      if (scan_active && (!busy || bg_req_valid || arm)) begin
         scan_active = 0;
-        if (arm != scan_expect_found) begin
+        if (arm) fail("arm_o rose before the check pass");
+        if (busy != scan_expect_found) begin
           fail($sformatf(
-               "scan found %0d, expected %0d (LB %0d)", arm, scan_expect_found, scan_expect_lbn));
+               "scan found %0d, expected %0d (LB %0d)", busy, scan_expect_found, scan_expect_lbn));
         end
         if (cache_reads - scan_reads_start != scan_expect_reads) begin
           fail($sformatf(
@@ -746,9 +725,29 @@ module thb_scrub_tb;
                scan_expect_errs
                ));
         end
-        lb_expected = scan_expect_found;
-        lb_expected_lbn = scan_expect_lbn;
-        if (scan_expect_found) candidates++;
+        if (busy) begin
+          check_active = 1;
+          check_lbn = scan_expect_lbn;
+          check_expect_pass = fully_mapped(scan_expect_lbn);
+          answered_check.delete();
+          check_first_cycle = -1;
+          candidates++;
+        end
+      end
+
+      // Check pass: ends with arm for a fully mapped LB, or with busy falling
+      if (check_active && !busy) begin
+        check_active = 0;
+        lbs_rejected++;
+        rejected_lbns.push_back(check_lbn);
+        if (check_expect_pass) fail($sformatf("fully mapped LB %0d rejected", check_lbn));
+        if (bg_busy != '0) fail("check pass ended with lookups in flight");
+        begin
+          bit seen;
+          seen = 0;
+          foreach (answered_check[lpn]) if (answered_check[lpn].status != RspOk) seen = 1;
+          if (!seen) fail($sformatf("LB %0d rejected with every lookup mapped", check_lbn));
+        end
       end
       busy_prev <= busy;
       gc_needed_prev <= gc_needed;
@@ -759,9 +758,15 @@ module thb_scrub_tb;
       if (arm && !arm_prev) begin
         lb_active = 1;
         lb_allowed = 0;
-        lb_lbn = lb_expected_lbn;
-        if (!lb_expected) fail("arm_o rose without a candidate");
-        lb_expected = 0;
+        lb_lbn = check_lbn;
+        if (!check_active) fail("arm_o rose without a check pass");
+        if (!check_expect_pass) fail($sformatf("LB %0d armed with an unmapped LU", check_lbn));
+        if (answered_check.size() != LusPerLb) begin
+          fail($sformatf("LB %0d armed after %0d check lookups", check_lbn, answered_check.size()));
+        end
+        if (bg_busy != '0) fail("LB armed with check lookups in flight");
+        check_active = 0;
+        check_last_cycle = cycle;
         handed.delete();
         answered.delete();
         dropped_events = 0;
@@ -775,6 +780,68 @@ module thb_scrub_tb;
         check_lb();
       end
       arm_prev <= arm;
+
+      // Lookups: answer decided when the request is taken, returned in any order
+      if (bg_req_valid && bg_req_ready) begin
+        thb_lookup_rsp_t rsp;
+        longint unsigned lpn;
+        lpn = bg_req.lpn;
+        if (bg_req.id < 8 || bg_req.id > 15) fail($sformatf("background id %0d", bg_req.id));
+        if (bg_busy[bg_req.id[3:0]])
+          fail($sformatf("background id %0d reused while busy", bg_req.id));
+        bg_busy[bg_req.id[3:0]] = 1'b1;
+        if (check_active) begin
+          if (lpn[39:10] != check_lbn)
+            fail($sformatf("check lookup of LPN %h outside LB %0d", lpn, check_lbn));
+          if (answered_check.exists(lpn))
+            fail($sformatf("LPN %h looked up twice in the check pass", lpn));
+        end else begin
+          if (!lb_active || lpn[39:10] != lb_lbn)
+            fail($sformatf("lookup of LPN %h outside the LB", lpn));
+          if (answered.exists(lpn)) fail($sformatf("LPN %h looked up twice", lpn));
+          if (!lb_allowed) fail("lookup of an LB started without room");
+        end
+        rsp = '0;
+        rsp.cls = LookupBg;
+        rsp.id = bg_req.id;
+        rsp.status = map_status.exists(lpn) ? map_status[lpn] : RspUnmapped;
+        if (!check_active && rsp.status == RspOk && chance(p_rewrite_err)) rsp.status = RspErrMem;
+        if (rsp.status == RspOk) begin
+          rsp.pua  = map_pua[lpn];
+          rsp.slot = SlotW'(map_slot[lpn]);
+        end
+        bg_q.push_back('{due: cycle + between(bg_lat_min, bg_lat_max), rsp: rsp});
+        if (check_active) begin
+          answered_check[lpn] = rsp;
+          if (check_first_cycle < 0) check_first_cycle = cycle;
+        end else begin
+          answered[lpn] = rsp;
+          if (first_req_cycle < 0) first_req_cycle = cycle;
+        end
+      end
+      if (bg_req_valid && !(bg_req_valid_prev && !bg_req_taken_prev) && fence_since >= 0 &&
+          cycle >= fence_since + 3) begin
+        fail("new lookup during the fence");
+      end
+      bg_req_valid_prev <= bg_req_valid;
+      bg_req_taken_prev <= bg_req_valid && bg_req_ready;
+      bg_req_ready <= chance(bg_ready_pct);
+
+      bg_rsp_valid <= 1'b0;
+      if (bg_q.size() != 0) begin
+        int pick;
+        int due  [$];
+        due.delete();
+        foreach (bg_q[i]) if (bg_q[i].due <= cycle) due.push_back(i);
+        if (due.size() != 0) begin
+          if (!bg_rsp_ready) fail("bg_rsp_ready_o low with an answer due");
+          pick = due[$urandom_range(due.size()-1)];
+          bg_rsp <= bg_q[pick].rsp;
+          bg_rsp_valid <= 1'b1;
+          bg_busy[bg_q[pick].rsp.id[3:0]] = 1'b0;
+          bg_q.delete(pick);
+        end
+      end
 
 
       // Fence acknowledgement: nothing of the engine's in flight
@@ -811,7 +878,7 @@ module thb_scrub_tb;
     int n;
     n = 0;
     @(posedge clk_i);
-    while ((busy || scan_active || lb_active) && n < limit) begin
+    while ((busy || scan_active || check_active || lb_active) && n < limit) begin
       @(posedge clk_i);
       n++;
     end
@@ -850,19 +917,29 @@ module thb_scrub_tb;
     int hold;
     // Mostly a PB of the LUs answered last, which are the ones held in the
     // engine; otherwise any PB the LB maps to
+    thb_lookup_rsp_t seen[longint unsigned];
+    int unsigned lbn;
     pbn = 0;
-    if (answered.size() != 0 && chance(80)) begin
+    if (check_active) begin
+      seen = answered_check;
+      lbn  = check_lbn;
+      fences_in_check++;
+    end else begin
+      seen = answered;
+      lbn  = lb_lbn;
+    end
+    if (seen.size() != 0 && chance(80)) begin
       longint unsigned newest;
       longint unsigned recent [$];
-      void'(answered.last(newest));
-      foreach (answered[lpn]) begin
-        if (answered[lpn].status == RspOk && lpn + 80 > newest) recent.push_back(lpn);
+      void'(seen.last(newest));
+      foreach (seen[lpn]) begin
+        if (seen[lpn].status == RspOk && lpn + 80 > newest) recent.push_back(lpn);
       end
-      if (recent.size() != 0) pbn = answered[recent[$urandom_range(recent.size()-1)]].pua[39:10];
+      if (recent.size() != 0) pbn = seen[recent[$urandom_range(recent.size()-1)]].pua[39:10];
     end
     if (pbn == 0) begin
       foreach (map_pua[lpn]) begin
-        if (lpn[39:10] == lb_lbn && map_status[lpn] == RspOk && (pbn == 0 || chance(5))) begin
+        if (lpn[39:10] == lbn && map_status[lpn] == RspOk && (pbn == 0 || chance(5))) begin
           pbn = map_pua[lpn][39:10];
         end
       end
@@ -935,6 +1012,7 @@ module thb_scrub_tb;
 
   task automatic test_scan();
     setup(200);
+    p_full_lb  = 50;
     p_unmapped = 50;
     per_pu_max = 8;
     build_lbs(200, 15);
@@ -956,8 +1034,10 @@ module thb_scrub_tb;
 
   task automatic test_random();
     setup(64);
-    p_unmapped = 15;
-    p_lookup_err = 2;
+    p_full_lb = 60;
+    p_unmapped = 1;
+    p_lookup_err = 1;
+    p_rewrite_err = 2;
     p_stale = 3;
     p_foreign = 10;
     p_uncorrectable = 3;
@@ -980,13 +1060,15 @@ module thb_scrub_tb;
     cfg.scrub_scan = 10'd8;
     run_rounds(30, 400000);
     if (lbs_checked == 0) fail("no LB scrubbed");
+    if (lbs_rejected == 0) fail("no LB rejected by the check pass");
     if (uncorrectable_reads == 0) fail("no uncorrectable read met");
   endtask
 
   task automatic test_fence();
     setup(32);
     fence_tests = 1;
-    p_unmapped = 10;
+    p_full_lb = 70;
+    p_unmapped = 1;
     per_pu_min = 1;
     per_pu_max = 4;
     bg_lat_min = 5;
@@ -1003,13 +1085,79 @@ module thb_scrub_tb;
       pulse_token();
       wait_cycles(3);
       while (busy || lb_active) begin
-        if (lb_active && chance(2)) fence_once();
+        if ((lb_active || check_active) && chance(2)) fence_once();
         else @(posedge clk_i);
       end
       wait_cycles(2);
     end
     if (fences == 0) fail("no fence raised");
+    if (fences_in_check == 0) fail("no fence raised during a check pass");
     if (lus_dropped == 0) fail("no LU dropped by a fence");
+  endtask
+
+  // Fences only during the check pass, which pauses and then passes
+  task automatic test_fence_check();
+    int rounds;
+    setup(8);
+    per_pu_min = 1;
+    per_pu_max = 4;
+    bg_lat_min = 5;
+    bg_lat_max = 40;
+    pb_units   = 4;
+    build_lbs(8, 100);
+    do_reset();
+    rounds = 0;
+    while (lbs_checked < 8 && rounds < 12) begin
+      pulse_token();
+      wait_cycles(3);
+      while (busy || check_active || lb_active) begin
+        if (check_active && chance(1)) fence_once();
+        else @(posedge clk_i);
+      end
+      wait_cycles(2);
+      rounds++;
+    end
+    if (lbs_checked != 8) fail($sformatf("%0d of 8 fully mapped LBs scrubbed", lbs_checked));
+    if (fences_in_check < 4) fail($sformatf("only %0d fences in a check pass", fences_in_check));
+    if (lbs_rejected != 0) fail("a fence made the check pass reject an LB");
+    if (lus_dropped != 0) fail("LUs dropped by a fence that ended before the rewrite");
+    if (lus_handed != 8 * LusPerLb) fail("fenced LBs did not hand every LU");
+  endtask
+
+  // Compares the LBs scrubbed and rejected with the lists given
+  function automatic void expect_lbns(string what, int unsigned got[$], int unsigned want[$]);
+    if (got != want) fail($sformatf("LBs %s: %p, expected %p", what, got, want));
+  endfunction
+
+  // Candidates half unmapped, every other LU unmapped, and fully mapped
+  task automatic test_partial();
+    setup(4);
+    for (int lbn = 0; lbn < 4; lbn++) begin
+      place_header(lbn, lbn, 1024, 0);
+      fill_lb(lbn);
+    end
+    for (int pos = 512; pos < LusPerLb; pos++) map_status.delete(longint'(pos));
+    for (int pos = 1; pos < LusPerLb; pos += 2) map_status.delete((longint'(2) << 10) | pos);
+    do_reset();
+    run_rounds(4, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{1, 3});
+    expect_lbns("rejected", rejected_lbns, '{0, 2});
+  endtask
+
+  // One bad LU at the last position, or at the first, ends the LB
+  task automatic test_last_unmapped();
+    setup(5);
+    for (int lbn = 0; lbn < 5; lbn++) begin
+      place_header(lbn, lbn, 1024, 0);
+      fill_lb(lbn);
+    end
+    map_status.delete(longint'(1023));
+    map_status[(longint'(2)<<10)|1023] = RspErrMem;
+    map_status.delete(longint'(3) << 10);
+    do_reset();
+    run_rounds(5, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{1, 4});
+    expect_lbns("rejected", rejected_lbns, '{0, 2, 3});
   endtask
 
   task automatic test_room();
@@ -1034,6 +1182,7 @@ module thb_scrub_tb;
 
   task automatic test_gc_needed();
     int scans_before;
+    int check_count;
     setup(16);
     build_lbs(16, 100);
     do_reset();
@@ -1059,13 +1208,19 @@ module thb_scrub_tb;
     wait_idle(100000);
     if (scans != scans_before + 2) fail($sformatf("%0d scans, expected 2", scans - scans_before));
 
-    // gc_needed while an LB waits for room holds its start
+    // gc_needed pauses the check pass and holds the start of the LB
     room <= 1'b0;
     pulse_token();
     wait_cycles(100);
+    if (!check_active) fail("no check pass running 100 cycles after the token");
     gc_needed <= 1'b1;
     room <= 1'b1;
-    wait_cycles(1000);
+    wait_cycles(4);
+    check_count = answered_check.size();
+    wait_cycles(996);
+    if (!check_active || answered_check.size() != check_count) begin
+      fail("check pass went on while gc_needed_i was high");
+    end
     if (lb_active && first_req_cycle >= 0) fail("LB started while gc_needed_i was high");
     gc_needed <= 1'b0;
     wait_idle(100000);
@@ -1091,10 +1246,10 @@ module thb_scrub_tb;
         // Reset in the middle of the LB: the models forget everything in flight
         rst_ni <= 1'b0;
         wait_cycles(3);
-        lb_active   = 0;
+        lb_active = 0;
         scan_active = 0;
-        lb_expected = 0;
-        ref_cursor  = 0;
+        check_active = 0;
+        ref_cursor = 0;
         fence_since = -1;
         rst_ni <= 1'b1;
         wait_cycles(3);
@@ -1141,6 +1296,8 @@ module thb_scrub_tb;
     do_reset();
     token_round(500000);
     span = last_lu_cycle - first_req_cycle + 1;
+    $display("perf: check pass of %0d lookups in %0d cycles", LusPerLb,
+             check_last_cycle - check_first_cycle + 1);
     $display(
         "perf: %0d LUs in %0d cycles from the first lookup, %0.3f LUs per cycle (lookups %0d-%0d cycles, OOB reads %0d-%0d cycles)",
         lus_handed, span, real'(lus_handed) / real'(span), bg_lat_min, bg_lat_max, oob_lat_min,
@@ -1174,6 +1331,9 @@ module thb_scrub_tb;
       "scan": test_scan();
       "random": test_random();
       "fence": test_fence();
+      "fence_check": test_fence_check();
+      "partial": test_partial();
+      "last_unmapped": test_last_unmapped();
       "room": test_room();
       "gc_needed": test_gc_needed();
       "reset": test_reset();
@@ -1194,8 +1354,9 @@ module thb_scrub_tb;
            ));
     end
     $display(
-        "%s: %0d scans, %0d LBs checked (%0d with LUs), %0d LUs handed, %0d dropped, %0d fences, %0d cycles",
-        test, scans, lbs_checked, lbs_with_lus, lus_handed, lus_dropped, fences, cycle);
+        "%s: %0d scans, %0d LBs rejected, %0d LBs checked (%0d with LUs), %0d LUs handed, %0d dropped, %0d fences, %0d cycles",
+        test, scans, lbs_rejected, lbs_checked, lbs_with_lus, lus_handed, lus_dropped, fences,
+        cycle);
     if (tail_dropped != 0)
       $display(
           "%s: %0d LBs ended without lb_last, their tail dropped by a fence", test, tail_dropped

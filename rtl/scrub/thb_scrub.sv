@@ -1,9 +1,10 @@
 // Scrub engine
 //
 // Each token lets us scan a bounded number of LBs from a cursor for a cold,
-// page-mapped LB. Once the scrub stream has room, we look up all 1,024 LUs of
-// that LB, read the OOB record of every source PU for the sizes, and hand the
-// LUs that still check out to the packer in LPN order as conditional
+// page-mapped LB. We first look up all 1,024 LUs of that LB and drop it if any
+// is unmapped. Once a fully mapped LB has room in the scrub stream, we look its
+// LUs up again, read the OOB record of every source PU for the sizes, and hand
+// the LUs that still check out to the packer in LPN order as conditional
 // relocations. GC's erase fence stops new reads and drops LUs of the victim.
 module thb_scrub
   import thb_pkg::*;
@@ -81,6 +82,8 @@ module thb_scrub
   logic [LbnW-1:0] lbn_q;
   logic found_q;
   logic scan_start;
+  logic check_start;
+  logic check_hold;
   logic lb_start;
   logic ctrl_work;
 
@@ -93,6 +96,8 @@ module thb_scrub
   logic scan_work;
   logic lookup_quiet;
   logic lookup_work;
+  logic check_done;
+  logic check_pass;
   logic win_we;
   logic [WinW-1:0] win_idx;
   logic win_mapped;
@@ -200,7 +205,14 @@ module thb_scrub
       end
       CtrlScan: begin
         if (scan_done) begin
-          state_d = (found_q || scan_found) ? CtrlWant : CtrlIdle;
+          state_d = (found_q || scan_found) ? CtrlCheck : CtrlIdle;
+        end
+      end
+      // A rejected LB ends the token. The cursor is already past it, so the
+      // next token goes on from the LB after it.
+      CtrlCheck: begin
+        if (check_done) begin
+          state_d = check_pass ? CtrlWant : CtrlIdle;
         end
       end
       CtrlWant: begin
@@ -235,15 +247,22 @@ module thb_scrub
 
   always_comb begin
     unique case (state_q)
-      CtrlIdle: ctrl_work = token_q && !gc_needed_i;
-      CtrlScan: ctrl_work = scan_done;
-      CtrlWant: ctrl_work = lb_start;
-      CtrlRun:  ctrl_work = lb_done;
-      default:  ctrl_work = 1'b1;
+      CtrlIdle:  ctrl_work = token_q && !gc_needed_i;
+      CtrlScan:  ctrl_work = scan_done;
+      CtrlCheck: ctrl_work = check_done;
+      CtrlWant:  ctrl_work = lb_start;
+      CtrlRun:   ctrl_work = lb_done;
+      default:   ctrl_work = 1'b1;
     endcase
   end
 
-  assign arm_o  = (state_q inside {CtrlWant, CtrlRun});
+  assign check_start = (state_q == CtrlScan) && (state_d == CtrlCheck);
+
+  // The check pass waits out a fence and a GC shortage. The packer is armed
+  // only after it, so a rejected LB never costs the scrub stream a spare PB.
+  assign check_hold = fence_q || ((state_q == CtrlCheck) && gc_needed_i);
+
+  assign arm_o = (state_q inside {CtrlWant, CtrlRun});
   assign busy_o = (state_q != CtrlIdle);
 
   // ---------------------------------------------------------------------------
@@ -269,26 +288,30 @@ module thb_scrub
   );
 
   thb_scrub_lookup u_lookup (
-      .clk_i       (clk_gated),
+      .clk_i        (clk_gated),
       .rst_ni,
-      .ready_i     (ready_q),
-      .start_i     (lb_start),
-      .lbn_i       (lbn_q),
-      .fence_i     (fence_q),
-      .head_i      (head),
+      .ready_i      (ready_q),
+      .start_i      (lb_start),
+      .lbn_i        (lbn_q),
+      .hold_i       (check_hold),
+      .check_start_i(check_start),
+      .check_i      (state_q == CtrlCheck),
+      .check_done_o (check_done),
+      .check_pass_o (check_pass),
+      .head_i       (head),
       .bg_req_valid_o,
       .bg_req_ready_i,
       .bg_req_o,
       .bg_rsp_valid_i,
       .bg_rsp_ready_o,
       .bg_rsp_i,
-      .win_we_o    (win_we),
-      .win_idx_o   (win_idx),
-      .win_mapped_o(win_mapped),
-      .win_pua_o   (win_pua),
-      .win_slot_o  (win_slot),
-      .quiet_o     (lookup_quiet),
-      .work_o      (lookup_work)
+      .win_we_o     (win_we),
+      .win_idx_o    (win_idx),
+      .win_mapped_o (win_mapped),
+      .win_pua_o    (win_pua),
+      .win_slot_o   (win_slot),
+      .quiet_o      (lookup_quiet),
+      .work_o       (lookup_work)
   );
 
   thb_scrub_reads u_reads (
@@ -379,6 +402,8 @@ module thb_scrub
   `THB_ASSERT(no_reads_in_fence, fence_q && swept_q |-> !(bg_req_valid_o && !$past(bg_req_valid_o)))
   `THB_ASSERT(ack_when_quiet, fence_ack_o && fence_req_i |-> lookup_quiet && reads_quiet)
   `THB_ASSERT(lu_only_in_lb, scrub_lu_valid_o |-> state_q == CtrlRun)
+  `THB_ASSERT(no_oob_in_check, state_q == CtrlCheck |-> !flash_cmd_valid_o)
+  `THB_ASSERT(check_from_scan, check_start |-> scan_done)
   `THB_ASSERT(fence_pbn_held, fence_q && fence_req_i |-> fence_pbn_i == fence_pbn_q)
 
 endmodule

@@ -1,9 +1,10 @@
 // Scrub lookups
 //
 // Sends one background lookup per LU of the LB in position order, up to eight
-// in flight on ids 8 to 15, and writes each answer into the LU's window entry.
-// A lookup is sent only while its position has a free window entry, so every
-// answer has its place and the response port is never held up.
+// in flight on ids 8 to 15. In the check pass the answers only have to be
+// mapped, and the first one that is not ends the pass early. In the rewrite
+// pass each answer goes into the LU's window entry, and a lookup is sent only
+// while its position has a free entry, so the response port is never held up.
 module thb_scrub_lookup
   import thb_pkg::*;
   import thb_scrub_pkg::*;
@@ -14,7 +15,13 @@ module thb_scrub_lookup
 
     input logic            start_i,
     input logic [LbnW-1:0] lbn_i,
-    input logic            fence_i,
+    input logic            hold_i,
+
+    // Check pass
+    input  logic check_start_i,
+    input  logic check_i,
+    output logic check_done_o,
+    output logic check_pass_o,
 
     // Oldest position still in the window
     input logic [PosCountW-1:0] head_i,
@@ -43,6 +50,8 @@ module thb_scrub_lookup
   logic [PosCountW-1:0] ahead;
   logic win_room;
   logic issue;
+  logic check_fail_q;
+  logic unmapped;
 
   // Ids
   logic [ScrubBgIds-1:0] busy_q;
@@ -80,14 +89,18 @@ module thb_scrub_lookup
 
   assign ahead = next_q - head_i;
   assign win_room = (ahead < PosCountW'(WinDepth));
-  assign issue = ready_i && !next_q[PosW] && !fence_i && id_free && win_room &&
+  assign issue = ready_i && !next_q[PosW] && !hold_i && id_free && (check_i || win_room) &&
       (!req_valid_q || bg_req_ready_i);
 
+  // A failed check jumps past the last position, so the lookups still in
+  // flight are the last ones of the pass
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_q <= PosCountW'(LusPerLb);
-    end else if (start_i) begin
+    end else if (start_i || check_start_i) begin
       next_q <= '0;
+    end else if (unmapped) begin
+      next_q <= PosCountW'(LusPerLb);
     end else if (issue) begin
       next_q <= next_q + 1'b1;
     end
@@ -140,7 +153,7 @@ module thb_scrub_lookup
     end
   end
 
-  assign win_we_o = rsp_valid_q;
+  assign win_we_o = rsp_valid_q && !check_i;
   assign win_idx_o = id_idx_q[rsp_id_q];
   assign win_mapped_o = rsp_mapped_q;
   assign win_pua_o = rsp_pua_q;
@@ -167,8 +180,26 @@ module thb_scrub_lookup
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Check pass
+  // ---------------------------------------------------------------------------
+  assign unmapped = check_i && rsp_valid_q && !rsp_mapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_fail_q <= 1'b0;
+    end else if (check_start_i) begin
+      check_fail_q <= 1'b0;
+    end else if (unmapped) begin
+      check_fail_q <= 1'b1;
+    end
+  end
+
+  assign check_done_o = check_i && next_q[PosW] && quiet_o && !req_valid_q;
+  assign check_pass_o = !check_fail_q;
+
   assign quiet_o = (busy_q == '0) && !rsp_valid_q;
-  assign work_o  = issue || (req_valid_q && bg_req_ready_i) || bg_rsp_valid_i || rsp_valid_q;
+  assign work_o = issue || (req_valid_q && bg_req_ready_i) || bg_rsp_valid_i || rsp_valid_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -182,7 +213,9 @@ module thb_scrub_lookup
   `THB_ASSERT(bg_rsp_class, rsp_take |-> bg_rsp_i.cls == LookupBg)
   `THB_ASSERT(bg_rsp_busy_id, rsp_take |-> busy_q[bg_rsp_i.id[ScrubBgIdW-1:0]])
   `THB_ASSERT(bg_rsp_always_ready, bg_rsp_valid_i && ready_i |-> bg_rsp_ready_o)
-  `THB_ASSERT(window_bound, 32'(ahead) <= WinDepth)
-  `THB_ASSERT(start_when_quiet, start_i |-> quiet_o && !req_valid_q)
+  `THB_ASSERT(window_bound, !check_i |-> 32'(ahead) <= WinDepth)
+  `THB_ASSERT(start_when_quiet, start_i || check_start_i |-> quiet_o && !req_valid_q)
+  `THB_ASSERT(no_window_in_check, check_i |-> !win_we_o)
+  `THB_ASSERT(start_one_pass, !(start_i && check_start_i))
 
 endmodule

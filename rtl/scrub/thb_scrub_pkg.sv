@@ -47,11 +47,12 @@ package thb_scrub_pkg;
     logic             read_ok;
   } thb_scrub_item_t;
 
-  typedef enum logic [1:0] {
-    CtrlIdle = 2'd0,
-    CtrlScan = 2'd1,
-    CtrlWant = 2'd2,
-    CtrlRun  = 2'd3
+  typedef enum logic [2:0] {
+    CtrlIdle  = 3'd0,
+    CtrlScan  = 3'd1,
+    CtrlCheck = 3'd2,
+    CtrlWant  = 3'd3,
+    CtrlRun   = 3'd4
   } thb_scrub_ctrl_e;
 
   typedef enum logic [2:0] {

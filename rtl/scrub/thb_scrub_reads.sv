@@ -304,7 +304,10 @@ module thb_scrub_reads
   // ---------------------------------------------------------------------------
   assign head_idx = head_q[WinW-1:0];
   assign head_ready = ready_i && (head_q < res_q);
-  assign head_dropped = mapped_q[head_idx] && (drop_q[head_idx] || fenced[head_idx]);
+  // A fence that starts in this cycle is not looked at here, because the path
+  // through the 64 PBN compares and the head mux misses the clock. The LU is
+  // then caught in item_q by item_fenced, since a fence lasts several cycles.
+  assign head_dropped = mapped_q[head_idx] && drop_q[head_idx];
   assign head_record = mapped_q[head_idx] && !head_dropped;
   assign head_advance = head_ready && (!head_record || loaded_q[tag_q[head_idx]]) &&
       (!item_valid_q || item_ready_i);
