@@ -134,6 +134,7 @@ include dv/scrub/scrub.mk
 
 # Top level: reference model self-test and the top-level tests
 include dv/top/top.mk
+include dv/top/scrub.mk
 include dv/coverage.mk
 include formal/formal.mk
 

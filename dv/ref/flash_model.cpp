@@ -177,6 +177,10 @@ void FlashModel::accept(const FlashCmd& cmd, uint64_t now) {
     error(where(cmd) + ": ID already outstanding");
     return;
   }
+  if (config_.pb_limit != 0 && (cmd.pua >> 10) >= config_.pb_limit) {
+    error(where(cmd) + ": the flash has " + std::to_string(config_.pb_limit) + " PBs");
+    return;
+  }
   Pending pending;
   pending.cmd = cmd;
   pending.serial = accepted_++;
@@ -191,6 +195,14 @@ void FlashModel::accept(const FlashCmd& cmd, uint64_t now) {
       break;
     case kFlashReadOob:
       accept_read(cmd, pending);
+      pending.due = now + uniform(config_.read_min, config_.read_max);
+      break;
+    case kFlashProgramDram:
+      accept_program_dram(cmd, pending);
+      pending.due = now + uniform(config_.program_min, config_.program_max);
+      break;
+    case kFlashReadDram:
+      accept_read_dram(cmd, pending);
       pending.due = now + uniform(config_.read_min, config_.read_max);
       break;
     default:
@@ -210,17 +222,7 @@ void FlashModel::accept_program(const FlashCmd& cmd, Pending& pending) {
   Pb& block = pbs_[pbn];
   const Oob& oob = cmd.oob;
   const std::string what = where(cmd);
-
-  // NAND rules: erased units only, in increasing unit order within a PB
-  if (block.erases == 0) error(what + ": PB was never erased");
-  if (block.erase_pending) error(what + ": PB erase still in flight");
-  if (block.bad) error(what + ": PB is bad (its erase failed)");
-  if (block.units.count(unit_index) != 0) error(what + ": unit is not erased");
-  if (static_cast<int>(unit_index) <= block.last_unit) {
-    error(what + ": unit order, unit " + std::to_string(block.last_unit) +
-          " was programmed already");
-  }
-  block.last_unit = static_cast<int>(unit_index);
+  check_erased_unit(cmd, block);
 
   // Command fields and OOB record
   if (cmd.dram_addr != 0) error(what + ": program with a DRAM address");
@@ -323,6 +325,71 @@ void FlashModel::accept_program(const FlashCmd& cmd, Pending& pending) {
   }
 }
 
+// NAND rules: erased units only, in increasing unit order within a PB
+void FlashModel::check_erased_unit(const FlashCmd& cmd, Pb& block) {
+  const unsigned unit_index = static_cast<unsigned>(cmd.pua & 1023);
+  const std::string what = where(cmd);
+  if (block.erases == 0) error(what + ": PB was never erased");
+  if (block.erase_pending) error(what + ": PB erase still in flight");
+  if (block.bad) error(what + ": PB is bad (its erase failed)");
+  if (block.units.count(unit_index) != 0) error(what + ": unit is not erased");
+  if (static_cast<int>(unit_index) <= block.last_unit) {
+    error(what + ": unit order, unit " + std::to_string(block.last_unit) +
+          " was programmed already");
+  }
+  block.last_unit = static_cast<int>(unit_index);
+}
+
+std::vector<uint32_t> FlashModel::read_pu(uint64_t addr) const {
+  std::vector<uint32_t> data(kPuBytes / 4, 0);
+  if (dram_read_) {
+    for (unsigned i = 0; i < data.size(); ++i) data[i] = dram_read_(addr + 4 * uint64_t{i});
+  }
+  return data;
+}
+
+// The PU is taken from DRAM when the command is accepted and again at its
+// completion; the two must match, because the block promises not to write a
+// region while it is being programmed
+void FlashModel::accept_program_dram(const FlashCmd& cmd, Pending& pending) {
+  ++stats_.dram_programs;
+  const uint64_t pbn = cmd.pua >> 10;
+  Pb& block = pbs_[pbn];
+  const std::string what = where(cmd);
+  check_erased_unit(cmd, block);
+  if (!dram_read_) error(what + ": the flash model has no DRAM to read");
+  for (unsigned i = 0; i < 8; ++i) {
+    if (cmd.host_tag[i] != 0) error(what + ": host tag " + std::to_string(i) + " set");
+  }
+  Unit unit;
+  unit.state = UnitState::kPending;
+  unit.oob = cmd.oob;
+  unit.from_dram = true;
+  unit.data = read_pu(cmd.dram_addr);
+  block.units[static_cast<unsigned>(cmd.pua & 1023)] = unit;
+  if (chance(config_.program_fail)) pending.status = kFlashProgramFail;
+}
+
+void FlashModel::accept_read_dram(const FlashCmd& cmd, Pending& pending) {
+  ++stats_.dram_reads;
+  if (!dram_write_) error(where(cmd) + ": the flash model has no DRAM to write");
+  const Unit* found = unit(cmd.pua);
+  if (found == nullptr) {
+    pending.status = kFlashErased;
+    return;
+  }
+  switch (found->state) {
+    case UnitState::kProgrammed:
+      break;
+    case UnitState::kPending:
+      error(where(cmd) + ": read of a unit whose program is in flight");
+      break;
+    default:
+      pending.status = kFlashUncorrectable;
+      break;
+  }
+}
+
 void FlashModel::accept_erase(const FlashCmd& cmd, Pending& pending) {
   ++stats_.erases;
   const uint64_t pbn = cmd.pua >> 10;
@@ -366,17 +433,37 @@ void FlashModel::complete(const Pending& pending) {
   ++stats_.completions;
   const FlashCmd& cmd = pending.cmd;
   const uint64_t pbn = cmd.pua >> 10;
-  if (cmd.op == kFlashProgram) {
+  if (cmd.op == kFlashProgram || cmd.op == kFlashProgramDram) {
     Pb& block = pbs_[pbn];
     auto found = block.units.find(static_cast<unsigned>(cmd.pua & 1023));
     if (found == block.units.end()) return;
+    if (cmd.op == kFlashProgramDram) {
+      const std::vector<uint32_t> now = read_pu(cmd.dram_addr);
+      for (unsigned i = 0; i < now.size(); ++i) {
+        if (now[i] != found->second.data[i]) {
+          error(where(cmd) + ": DRAM at " + hex(cmd.dram_addr + 4 * uint64_t{i}) +
+                " changed while its program was in flight");
+          break;
+        }
+      }
+    }
     if (pending.status == kFlashOk) {
       found->second.state = UnitState::kProgrammed;
       found->second.programmed_at = now_;
-      block.lus += found->second.oob.count;
+      block.lus += cmd.op == kFlashProgram ? found->second.oob.count : 0;
     } else {
       found->second.state = UnitState::kFailed;
       ++stats_.program_fails;
+    }
+  } else if (cmd.op == kFlashReadDram) {
+    // A PU programmed from the host or a copy has no bytes in the model: it
+    // reads as a pattern of its address
+    const Unit* found = unit(cmd.pua);
+    if (pending.status != kFlashOk || found == nullptr || !dram_write_) return;
+    for (unsigned i = 0; i < kPuBytes / 4; ++i) {
+      const uint32_t word = found->from_dram ? found->data[i]
+                                             : static_cast<uint32_t>(cmd.pua * 0x9e3779b1u + i);
+      dram_write_(cmd.dram_addr + 4 * uint64_t{i}, word);
     }
   } else if (cmd.op == kFlashErase) {
     Pb& block = pbs_[pbn];
@@ -392,7 +479,18 @@ void FlashModel::complete(const Pending& pending) {
 }
 
 void FlashModel::reset() {
-  for (const auto& [id, pending] : outstanding_) complete(pending);
+  for (const auto& [id, pending] : outstanding_) {
+    ++stats_.forgotten;
+    const FlashCmd& cmd = pending.cmd;
+    auto block = pbs_.find(cmd.pua >> 10);
+    if (block == pbs_.end()) continue;
+    if (cmd.op == kFlashErase) block->second.erase_pending = false;
+    if (cmd.op != kFlashProgram && cmd.op != kFlashProgramDram) continue;
+    Pb& pb = block->second;
+    pb.units.erase(static_cast<unsigned>(cmd.pua & 1023));
+    pb.last_unit = pb.units.empty() ? -1 : static_cast<int>(pb.units.rbegin()->first);
+    if (pb.units.empty()) pb.has_serial = false;
+  }
   outstanding_.clear();
   offered_ = false;
   offered_unknown_ = false;

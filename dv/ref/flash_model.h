@@ -1,5 +1,5 @@
 // Flash channel model for the top-level testbench: NAND rules, OOB checks,
-// delayed out-of-order completions and injected failures
+// DRAM transfers, delayed out-of-order completions and injected failures
 #ifndef THB_FLASH_MODEL_H
 #define THB_FLASH_MODEL_H
 
@@ -89,6 +89,7 @@ class FlashModel {
     double program_fail = 0.0;  // chance per program
     double erase_fail = 0.0;    // chance per erase
     bool in_order = false;      // complete in command order, not at random among the due
+    uint64_t pb_limit = 0;      // PBs the flash has, 0 for no limit
   };
 
   // What the command engine knows of a host tag when a program names it
@@ -100,6 +101,10 @@ class FlashModel {
   };
   using HostLookup = std::function<HostLu(unsigned tag)>;
 
+  // DRAM words for FlashProgramDram and FlashReadDram
+  using DramRead = std::function<uint32_t(uint64_t addr)>;
+  using DramWrite = std::function<void(uint64_t addr, uint32_t value)>;
+
   enum class UnitState : uint8_t { kUnknown, kErased, kPending, kProgrammed, kFailed };
 
   struct Unit {
@@ -107,6 +112,8 @@ class FlashModel {
     Oob oob;
     std::array<uint64_t, 8> tokens{};
     uint64_t programmed_at = 0;
+    bool from_dram = false;
+    std::vector<uint32_t> data;  // FlashProgramDram: the PU's 4,096 bytes
   };
 
   struct Pb {
@@ -125,6 +132,9 @@ class FlashModel {
     uint64_t programs = 0;
     uint64_t erases = 0;
     uint64_t reads = 0;
+    uint64_t dram_programs = 0;
+    uint64_t dram_reads = 0;
+    uint64_t forgotten = 0;  // commands in flight at a reset
     uint64_t program_fails = 0;
     uint64_t erase_fails = 0;
     uint64_t completions = 0;
@@ -136,12 +146,17 @@ class FlashModel {
   explicit FlashModel(const Config& config);
   Config& config() { return config_; }
   void set_host_lookup(HostLookup lookup) { host_lookup_ = std::move(lookup); }
+  void set_dram(DramRead read, DramWrite write) {
+    dram_read_ = std::move(read);
+    dram_write_ = std::move(write);
+  }
 
   // Outputs for the coming cycle, then the transfers at its edge
   void drive(bool& cmd_ready, bool& cpl_valid, uint32_t* cpl_words);
   void sample(bool cmd_valid, const uint32_t* cmd_words, bool cpl_ready, uint64_t now);
 
-  // Reset of the block: commands in flight take effect, their completions are lost
+  // Reset of the block and its sequencers: the contents stay, and commands in
+  // flight are forgotten (a program leaves its unit erased, an erase does nothing)
   void reset();
   // Sequence numbers, serials and timestamps may start again (reset, format)
   void restart_order();
@@ -182,12 +197,18 @@ class FlashModel {
   void accept_program(const FlashCmd& cmd, Pending& pending);
   void accept_erase(const FlashCmd& cmd, Pending& pending);
   void accept_read(const FlashCmd& cmd, Pending& pending);
+  void accept_program_dram(const FlashCmd& cmd, Pending& pending);
+  void accept_read_dram(const FlashCmd& cmd, Pending& pending);
+  void check_erased_unit(const FlashCmd& cmd, Pb& block);
+  std::vector<uint32_t> read_pu(uint64_t addr) const;
   void complete(const Pending& pending);
   std::string where(const FlashCmd& cmd) const;
 
   Config config_;
   uint64_t random_state_;
   HostLookup host_lookup_;
+  DramRead dram_read_;
+  DramWrite dram_write_;
   std::map<uint64_t, Pb> pbs_;
   std::map<unsigned, Pending> outstanding_;  // by command ID
   uint64_t accepted_ = 0;

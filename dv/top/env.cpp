@@ -379,6 +379,8 @@ Env::Env(const std::string& name, const Options& options, int argc, char** argv)
       }()),
       flash_cpl_words_(kFlashCplWords, 0) {
   flash_.set_host_lookup([this](unsigned tag) { return cmd_.host_lu(tag); });
+  flash_.set_dram([this](uint64_t addr) { return dram_.read_word(addr); },
+                  [this](uint64_t addr, uint32_t value) { dram_.write_word(addr, value); });
   context_->commandArgs(argc, argv);
 
   // +keep_going runs on past a $stop, to see what a test does after it

@@ -4,6 +4,8 @@
 #include <string>
 
 #include "bench.h"
+#include "tests_scrub.h"
+#include "tests_ckpt.h"
 
 using namespace thb::top;
 
@@ -67,6 +69,22 @@ const Test kTests[] = {
     {"gc_dr9", test_gc_dr9},
     {"gc_r2", test_gc_r2},
     {"gc_soak", test_gc_soak},
+    {"scrub_basic", test_scrub_basic},
+    {"scrub_partial", test_scrub_partial},
+    {"scrub_race", test_scrub_race},
+    {"scrub_gc_fence", test_scrub_gc_fence},
+    {"scrub_reserve", test_scrub_reserve},
+    {"soak_all", test_soak_all},
+    {"mixed_trace", test_mixed_trace},
+    {"ckpt_basic", test_ckpt_basic},
+    {"ckpt_after", test_ckpt_after},
+    {"ckpt_reset_during", test_ckpt_reset_during},
+    {"ckpt_dr5", test_ckpt_dr5},
+    {"ckpt_case1", test_ckpt_case1},
+    {"ckpt_dr6", test_ckpt_dr6},
+    {"ckpt_random_reset", test_ckpt_random_reset},
+    {"recover_none", test_recover_none},
+    {"ckpt_flush_error", test_ckpt_flush_error},
 };
 
 }  // namespace
