@@ -91,6 +91,18 @@ opened with serial ``{1, 32}`` lands in entry ``64 + 2``, at byte
 ``CKPT_BASE + 264``. The entry writes wait until the last zeroing write has
 been accepted, and the cache keeps the order of requests to one line.
 
+A PB whose unit 0 reads ``FlashErased`` gets a ``BlkErased`` on the
+block-table port instead. GC may erase a PB after the newest checkpoint when
+its serial is below the floor, and the image then still lists it with its old
+counts, so without this GC would later pick it as a victim and read units that
+were never programmed. The block table ignores ``BlkErased`` for a PB that is
+already free or bad, so we send it for every erased PB. These PBs queue in an
+eight-entry FIFO and go out only after the rebuild has ended (``blk_idle_i``
+high after the pulse), because the rebuild walk takes no operation and would
+overwrite the entry again. The scan does not finish until the last one has
+been taken, so every ``BlkErased`` comes before the first replay operation.
+When the FIFO is full, the completions are held back until the rebuild ends.
+
 The zeroing and the scan run while the block table rebuilds, because neither
 touches the block table or its region. Only the replay waits until
 ``blk_idle_i`` is high again, and it samples ``blk_idle_i`` only from the cycle
@@ -165,7 +177,8 @@ Ports
    * - ``flash_cmd_*``, ``flash_cpl_*``
      - client ``FlashClientCkpt``: ``FlashReadOob`` and ``FlashReadDram``
    * - ``blk_op_*``
-     - source ``BlkSrcFormat``: ``BlkRecover``, ``BlkProgrammed``, ``BlkClose``
+     - source ``BlkSrcFormat``: ``BlkErased``, ``BlkRecover``, ``BlkProgrammed``,
+       ``BlkClose``
    * - ``rebuild_o``, ``rebuild_serial_o``, ``blk_idle_i``
      - the block-table rebuild
    * - ``upd_lu_*``, ``update_idle_i``
@@ -181,7 +194,8 @@ Ports
 
 ``flash_cpl_ready_o`` is high while recovery reads records, the image or
 replay units. During the unit-0 scan it comes from a flop that falls when the
-eight-entry FIFO in front of the entry writes could overflow.
+eight-entry FIFO in front of the entry writes, or the one in front of the
+``BlkErased`` operations, could overflow.
 
 Errors
 ------
@@ -222,13 +236,13 @@ enable is low except for the start pulse.
 Timing and cost
 ---------------
 
-Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 35,484
-cells, 8,641 of them registers, and an area of 6,357 um2. The slot store of
+Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 35,876
+cells, 8,925 of them registers, and an area of 6,511 um2. The slot store of
 the replay (32 rows of 664 bits, the eight slots of each unit without their
 offsets) takes 15 ``fakeregfile_32x46`` macros. The 1,876 ps clock is met with
-2 ps to spare with ideal clocks, and with 1 ps by the synthesis estimate of
-the layout, whose latest path runs from ``start_i`` to the clock gate's
-enable. Synthesis trades the remaining slack for area.
+79 ps to spare with ideal clocks, and with 23 ps by the synthesis estimate of
+the layout, whose latest path is the 30-bit serial minus floor subtraction in
+the scan.
 
 Completions are registered before the stream cursors see them, the merge
 compares registered heads, and the slot store is read from a register the
@@ -308,6 +322,11 @@ replay in sequence order with its operations and groups, the closes and
    * - ``cache_error``
      - an error response to the invalidate-all, a zeroing write, an entry
        write and an array read
+   * - ``erased_pbs``
+     - most PBs below the floors erased after the checkpoint with a slow
+       rebuild, a drive with every PB erased, and erased PBs mixed with a
+       replay. Every PB whose unit 0 reads erased must get exactly one
+       ``BlkErased``, after the rebuild and before any replay operation
    * - ``timing``
      - fixed latencies, 100 replayed units, the figures above
 

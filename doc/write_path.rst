@@ -381,7 +381,11 @@ at or above s's floor is placed in the array at ``CKPT_BASE``: entry
 pbn}``, the array having been zeroed first. Stream s's replay walks its part of
 the array in order and each PB from unit 0 until an erased unit or unit 1,023,
 skipping units whose sequence number is below ``start[s].seq`` and, in the
-unit whose sequence number equals it, the slots below ``start[s].slot``. The three
+unit whose sequence number equals it, the slots below ``start[s].slot``. A
+data PB whose unit 0 reads ``FlashErased`` is sent ``BlkErased`` on the
+block-table port after the rebuild has ended and before the first replay
+operation, since GC may have erased it after the checkpoint; the block table
+ignores it for a PB that is already free or bad. The three
 streams are merged by sequence number, lowest first.
 
 Each replayed unit goes to the update engine as groups on ``upd_lu``: its LUs

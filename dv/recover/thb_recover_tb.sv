@@ -13,7 +13,8 @@ module thb_recover_tb;
     EvRecover,
     EvProgrammed,
     EvLu,
-    EvClose
+    EvClose,
+    EvErased
   } ev_kind_e;
 
   typedef struct {
@@ -417,6 +418,7 @@ module thb_recover_tb;
   // ---------------------------------------------------------------------------
   ev_t    expected[$];
   longint expected_close[longint];
+  longint expected_erased[longint];
   longint expected_array[longint];
   longint expected_seq_load;
   longint expected_units;
@@ -431,6 +433,7 @@ module thb_recover_tb;
     longint high;
     expected.delete();
     expected_close.delete();
+    expected_erased.delete();
     expected_array.delete();
     high = -1;
 
@@ -438,6 +441,7 @@ module thb_recover_tb;
     for (longint pbn = 0; pbn < longint'(cfg.pb_count); pbn++) begin
       longint pua;
       pua = pua_of(pbn, 0);
+      if (status_at(pua) == FlashErased) expected_erased[pbn] = 1;
       if (status_at(pua) == FlashOk && oob_at[pua].stream != StreamCkpt) begin
         thb_oob_t oob;
         int s;
@@ -819,6 +823,16 @@ module thb_recover_tb;
           BlkProgrammed: begin
             if (blk_op.serial != '0) fail("BlkProgrammed with a serial");
           end
+          BlkErased: begin
+            ev.kind = EvErased;
+            if (blk_op.serial != '0 || blk_op.count != '0) fail("BlkErased with a count or serial");
+            foreach (seen[i]) begin
+              if (seen[i].kind != EvErased) begin
+                fail("BlkErased after a replay operation");
+                break;
+              end
+            end
+          end
           BlkClose: begin
             ev.kind = EvClose;
             if (blk_op.serial != '0 || blk_op.count != '0) fail("BlkClose with a count or serial");
@@ -981,6 +995,7 @@ module thb_recover_tb;
     int next;
     logic [LineAddrW-1:0] first;
     longint closes[longint];
+    longint erased[longint];
     if (dones != 1 || fails != 0 || busy) begin
       fail($sformatf("%s: %0d done, %0d fail, busy %0b", name, dones, fails, busy));
     end
@@ -1037,6 +1052,12 @@ module thb_recover_tb;
     // Replay in order, then the closes in any order
     next = 0;
     foreach (seen[i]) begin
+      if (seen[i].kind == EvErased) begin
+        if (erased.exists(seen[i].pbn) || !expected_erased.exists(seen[i].pbn))
+          fail($sformatf("%s: unexpected BlkErased for PB %0d", name, seen[i].pbn));
+        erased[seen[i].pbn] = 1;
+        continue;
+      end
       if (seen[i].kind == EvClose) begin
         if (closes.exists(seen[i].pbn))
           fail($sformatf("%s: PB %0d closed twice", name, seen[i].pbn));
@@ -1077,6 +1098,9 @@ module thb_recover_tb;
     end
     foreach (expected_close[pbn]) begin
       if (!closes.exists(pbn)) fail($sformatf("%s: PB %0d not closed", name, pbn));
+    end
+    foreach (expected_erased[pbn]) begin
+      if (!erased.exists(pbn)) fail($sformatf("%s: erased PB %0d not sent BlkErased", name, pbn));
     end
 
     $display(
@@ -1166,6 +1190,16 @@ module thb_recover_tb;
         recover_once("small", 80, 30, 30);
         recover_once("erased old PBs", 100, 80, 40, 60);
         recover_once("uncorrectable unit", 100, 40, 60, 20, 1'b1);
+      end
+      "erased_pbs": begin
+        // Most PBs below the floors erased after the checkpoint, a slow rebuild
+        rebuild_min = 300;
+        rebuild_max = 1500;
+        recover_once("erased after the checkpoint", 64, 120, 10, 90);
+        rebuild_min = 20;
+        rebuild_max = 300;
+        recover_once("all PBs erased", 64, 0, 0, 0, 1'b0, 0);
+        recover_once("erased and replayed", 200, 150, 60, 70);
       end
       "random": begin
         for (int i = 0; i < 6; i++) begin

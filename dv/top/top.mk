@@ -9,10 +9,9 @@ TOP_SEEDS ?= 1
 # (see dv/top/README.rst)
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2
 TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1 gc_r2:1
-# ckpt_case1: a PB that GC erased after the newest checkpoint comes back from
-# recovery listed with its old maxpgs. ckpt_random_reset: recovery loses writes
-# that the loaded image holds.
-TOP_KNOWN += ckpt_case1:1 ckpt_random_reset:1
+# ckpt_random_reset: writes committed after the checkpoint's quiet point, of
+# units below the record's host start, are lost on recovery.
+TOP_KNOWN += ckpt_random_reset:1
 # scrub_gc_fence: SCRUB_DROPPED stays 0, the fence never met a scrub LU from
 # its victim. soak_all: PBs 4 and 6 keep pending counts at idle and curpgs
 # differs from the references on five PBs.
@@ -70,6 +69,18 @@ TOP_ARGS ?=
 
 test-top: build-top $(TOP_DIR)/ref_selftest $(TOP_DIR)/write_ref_selftest
 	TOP_ARGS="$(TOP_ARGS)" dv/top/run_tests.sh $(TOP_DIR) $(JOBS) "$(TOP_SEEDS)" "$(TOP_EXTRA)" "$(TOP_KNOWN)" $(TOP_TESTS)
+
+# The lookup path's tests alone, which the lookup engine's mutant rows run
+TOP_LOOKUP_TESTS := random_mix reset backpressure span_lines tag_reuse enable spec_examples \
+  block_form straddle compressed_cm0 page_runs nonzero_slot null_missing ppa_straddle worst_case \
+  rle_maps dr2_neighbours corrupt mem_errors ecc_errors tag_in_use lpn_range release_errors \
+  perf_hit perf_miss perf_rle
+
+.PHONY: build-top-lookup test-top-lookup
+build-top-lookup: build-top
+test-top-lookup: build-top $(TOP_DIR)/ref_selftest $(TOP_DIR)/write_ref_selftest
+	TOP_ARGS="$(TOP_ARGS)" dv/top/run_tests.sh $(TOP_DIR) $(JOBS) "$(TOP_SEEDS)" "$(TOP_EXTRA)" "" \
+	  $(TOP_LOOKUP_TESTS)
 
 seq-fill-top: build-top
 	mkdir -p $(TOP_DIR)/logs

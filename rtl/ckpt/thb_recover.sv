@@ -4,7 +4,9 @@
 // reads its image back into DRAM and has the block table rebuild itself from
 // it. It then reads unit 0 of every data PB and places the PBs opened since the
 // checkpoint into a DRAM array by block-open serial, replays their units in
-// program order as update-engine groups, and closes every placed PB.
+// program order as update-engine groups, and closes every placed PB. A PB
+// whose unit 0 reads erased is sent BlkErased between the rebuild and the
+// replay.
 module thb_recover
   import thb_pkg::*;
 (
@@ -156,6 +158,7 @@ module thb_recover
   logic       cache_err_q;
   logic       rebuild_q;
   logic       armed_q;
+  logic       rebuilt_q;
   logic [1:0] settle_q;
   logic       replay_begin;
   logic       close_begin;
@@ -244,6 +247,7 @@ module thb_recover
       state_q   <= StIdle;
       rebuild_q <= 1'b0;
       armed_q   <= 1'b0;
+      rebuilt_q <= 1'b0;
       settle_q  <= '0;
     end else begin
       started_q <= 1'b1;
@@ -255,6 +259,12 @@ module thb_recover
         armed_q <= 1'b0;
       end else if (rebuild_q) begin
         armed_q <= 1'b1;
+      end
+
+      if (start) begin
+        rebuilt_q <= 1'b0;
+      end else if (armed_q && blk_idle_i) begin
+        rebuilt_q <= 1'b1;
       end
 
       // A group just handed over may not show in update_idle_i yet
@@ -278,11 +288,14 @@ module thb_recover
   logic scan_work;
   logic replay_work;
   logic pulses;
+  logic erased_load;
+  logic erased_valid_q;
 
   assign clk_en = !started_q || start || pulses || (busy_o && (state_d != state_q || cmd_load ||
       cache_load || cpl_take || cache_rsp_valid_i || (flash_cmd_valid_o && flash_cmd_ready_i) ||
       (cache_req_valid_o && cache_req_ready_i) || load_work || scan_work || replay_work ||
-      state_q == StSize || state_q == StBounds || settle_q != '0));
+      state_q == StSize || state_q == StBounds || settle_q != '0 || erased_load ||
+      (erased_valid_q && blk_op_ready_i) || (armed_q && !rebuilt_q && blk_idle_i)));
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -606,6 +619,9 @@ module thb_recover
   logic                             scan_empty;
   logic                             scan_seq_valid;
   logic [      SeqW-1:0]            scan_seq_high;
+  logic                             erased_valid;
+  logic [      PbnW-1:0]            erased_pbn;
+  logic [      PbnW-1:0]            erased_pbn_q;
 
   assign base = {base2_q, base1_q, cfg_i.ckpt_base};
 
@@ -642,6 +658,9 @@ module thb_recover
       .write_byte_en_o(place_byte_en),
       .write_entry_o  (place_entry),
       .write_take_i   (place_load),
+      .erased_valid_o (erased_valid),
+      .erased_pbn_o   (erased_pbn),
+      .erased_take_i  (erased_load),
       .count_o        (count),
       .seq_valid_o    (scan_seq_valid),
       .seq_high_o     (scan_seq_high),
@@ -650,7 +669,29 @@ module thb_recover
   );
 
   assign scan_done = scan_left_q == '0 && !cmd_valid_q && tag_busy_q == '0 && scan_empty && zero_left_q == '0 &&
-      !cache_valid_q && outstanding_q == '0;
+      !cache_valid_q && outstanding_q == '0 && !erased_valid_q;
+
+  // Erased PBs
+  // The block table takes no operation during its rebuild walk, and the walk
+  // would undo an earlier BlkErased, so these wait for rebuilt_q. The replay
+  // starts only after the last one has been taken.
+  assign erased_load = state_q == StScan && rebuilt_q && erased_valid && (!erased_valid_q || blk_op_ready_i);
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      erased_valid_q <= 1'b0;
+    end else if (erased_load) begin
+      erased_valid_q <= 1'b1;
+    end else if (blk_op_ready_i) begin
+      erased_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (erased_load) begin
+      erased_pbn_q <= erased_pbn;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Array bounds
@@ -694,9 +735,11 @@ module thb_recover
   // ---------------------------------------------------------------------------
   // Replay and close walk
   // ---------------------------------------------------------------------------
-  logic            replay_seq_valid;
-  logic [SeqW-1:0] replay_seq_last;
-  logic [SeqW-1:0] seq_load_q;
+  logic                   replay_seq_valid;
+  logic        [SeqW-1:0] replay_seq_last;
+  logic        [SeqW-1:0] seq_load_q;
+  logic                   replay_blk_valid;
+  thb_blk_op_t            replay_blk;
 
   thb_recover_replay u_replay (
       .clk_i            (clk_gated),
@@ -726,9 +769,9 @@ module thb_recover
       .cpl_tag_i        (flash_cpl_i.id[FlashLocalW-1:0]),
       .cpl_status_i     (flash_cpl_i.status),
       .cpl_oob_i        (flash_cpl_i.oob),
-      .blk_op_valid_o,
+      .blk_op_valid_o   (replay_blk_valid),
       .blk_op_ready_i,
-      .blk_op_o,
+      .blk_op_o         (replay_blk),
       .upd_lu_valid_o,
       .upd_lu_ready_i,
       .upd_lu_o,
@@ -785,6 +828,16 @@ module thb_recover
   assign commit_ready_o = 1'b1;
 
   always_comb begin
+    blk_op_valid_o = erased_valid_q || replay_blk_valid;
+    blk_op_o       = replay_blk;
+    if (erased_valid_q) begin
+      blk_op_o     = '0;
+      blk_op_o.op  = BlkErased;
+      blk_op_o.pbn = erased_pbn_q;
+    end
+  end
+
+  always_comb begin
     events_o              = '0;
     events_o.recover_done = done_q;
     events_o.recover_fail = fail_q;
@@ -810,6 +863,8 @@ module thb_recover
               state_q == StScan && state_d != StScan |-> tag_busy_q == '0 && !cmd_valid_q)
   `THB_ASSERT(rebuild_one_cycle, rebuild_q |=> !rebuild_q)
   `THB_ASSERT(done_or_fail, !(done_q && fail_q))
+  `THB_ASSERT(erased_before_replay, !(erased_valid_q && replay_blk_valid))
+  `THB_ASSERT(erased_after_rebuild, erased_valid_q |-> rebuilt_q)
   `THB_COVER(rebuild_still_busy, state_q == StWaitBlk && armed_q && !blk_idle_i)
   `THB_COVER(zero_tail_line, zero_load && zero_tail)
 

@@ -3,8 +3,10 @@
 // Each unit-0 OOB of a data PB goes through three stages: the serial is taken
 // relative to its stream's floor, checked against PB_COUNT, and the PB lands in
 // a small FIFO as (stream, index, PBN). The FIFO drains into masked cache writes
-// of one array entry each. Completions are throttled by a ready flop that
-// leaves room for everything already in the stages.
+// of one array entry each. A PB whose unit 0 reads erased goes to a second
+// FIFO instead, which drains into BlkErased operations once the block table
+// has rebuilt. Completions are throttled by a ready flop that leaves room for
+// everything already in the stages.
 module thb_recover_scan
   import thb_pkg::*;
 (
@@ -34,6 +36,11 @@ module thb_recover_scan
     output logic [LineBytes-1:0] write_byte_en_o,
     output logic [DirEntryW-1:0] write_entry_o,
     input  logic                 write_take_i,
+
+    // PBs whose unit 0 reads erased
+    output logic            erased_valid_o,
+    output logic [PbnW-1:0] erased_pbn_o,
+    input  logic            erased_take_i,
 
     // Entries per stream up to the highest placed index, and the newest unit
     output logic [NumStreams-1:0][PbnW:0] count_o,
@@ -68,7 +75,9 @@ module thb_recover_scan
   logic   [       TagW-1:0]            a_tag_q;
   logic   [       PbnW-1:0]            a_next_q;
   logic   [       TagW-1:0]            a_back;
+  logic                                a_erased_q;
   logic                                b_valid_q;
+  logic                                b_erased_q;
   logic   [    StreamW-1:0]            b_stream_q;
   logic   [         PbnW:0]            b_diff_q;
   logic   [       PbnW-1:0]            b_pbn_q;
@@ -83,6 +92,9 @@ module thb_recover_scan
   logic                                pop;
   logic                                out_valid_q;
   place_t                              out_q;
+  logic   [     LevelW-1:0]            erased_level;
+  logic   [           31:0]            in_stages;
+  logic                                erased_ready;
   logic                                ready_q;
   logic                                ready_d;
   logic   [StreamCodes-1:0][   PbnW:0] count_q;
@@ -107,13 +119,17 @@ module thb_recover_scan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-      b_valid_q <= 1'b0;
-      c_valid_q <= 1'b0;
+      a_valid_q  <= 1'b0;
+      a_erased_q <= 1'b0;
+      b_valid_q  <= 1'b0;
+      b_erased_q <= 1'b0;
+      c_valid_q  <= 1'b0;
     end else begin
-      a_valid_q <= take && cpl_status_i == FlashOk && cpl_stream_i != StreamCkpt;
-      b_valid_q <= a_valid_q;
-      c_valid_q <= b_valid_q && !b_diff_q[PbnW] && b_diff_q[PbnW-1:0] < pb_count_i;
+      a_valid_q  <= take && cpl_status_i == FlashOk && cpl_stream_i != StreamCkpt;
+      a_erased_q <= take && cpl_status_i == FlashErased;
+      b_valid_q  <= a_valid_q;
+      b_erased_q <= a_erased_q;
+      c_valid_q  <= b_valid_q && !b_diff_q[PbnW] && b_diff_q[PbnW-1:0] < pb_count_i;
     end
   end
 
@@ -126,7 +142,7 @@ module thb_recover_scan
       a_tag_q    <= cpl_tag_i;
       a_next_q   <= issue_next_i;
     end
-    if (a_valid_q) begin
+    if (a_valid_q || a_erased_q) begin
       b_stream_q <= a_stream_q;
       b_diff_q   <= {1'b0, a_serial_q} - {1'b0, a_floor_q};
       b_pbn_q    <= a_next_q - PbnW'(a_back) - 1'b1;
@@ -180,6 +196,22 @@ module thb_recover_scan
       .level_o     (level)
   );
 
+  // Erased PBs
+  thb_fifo #(
+      .T    (logic [PbnW-1:0]),
+      .Depth(FifoDepth)
+  ) u_erased_fifo (
+      .clk_i,
+      .rst_ni,
+      .push_valid_i(b_erased_q),
+      .push_ready_o(erased_ready),
+      .push_i      (b_pbn_q),
+      .pop_valid_o (erased_valid_o),
+      .pop_ready_i (erased_take_i),
+      .pop_o       (erased_pbn_o),
+      .level_o     (erased_level)
+  );
+
   assign pop = fifo_valid && (!out_valid_q || write_take_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,10 +238,13 @@ module thb_recover_scan
   // ---------------------------------------------------------------------------
   // Completion flow control
   // ---------------------------------------------------------------------------
-  // A completion taken now reaches the FIFO three cycles later, and one more
-  // may be taken before the flop falls. The flop leaves room for both.
-  assign ready_d = 32'(level) + 32'(a_valid_q) + 32'(b_valid_q) + 32'(c_valid_q) + 32'(take) <=
-      FifoDepth - 2;
+  // A completion taken now reaches a FIFO up to three cycles later, and one
+  // more may be taken before the flop falls. The flop leaves room for both in
+  // either FIFO, whichever kind the completions turn out to be.
+  assign in_stages = 32'(a_valid_q || a_erased_q) + 32'(b_valid_q || b_erased_q) + 32'(c_valid_q) +
+      32'(take);
+  assign ready_d = 32'(level) + in_stages <= FifoDepth - 2 &&
+      32'(erased_level) + in_stages <= FifoDepth - 2;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,17 +258,21 @@ module thb_recover_scan
   assign count_o = count_q[NumStreams-1:0];
   assign seq_valid_o = seq_valid_q;
   assign seq_high_o = seq_high_q;
-  assign empty_o = !a_valid_q && !b_valid_q && !c_valid_q && !fifo_valid && !out_valid_q;
-  assign work_o = clear_i || take || a_valid_q || b_valid_q || c_valid_q || pop || ready_q != ready_d;
+  assign empty_o = !a_valid_q && !b_valid_q && !c_valid_q && !fifo_valid && !out_valid_q &&
+      !a_erased_q && !b_erased_q && !erased_valid_o;
+  assign work_o = clear_i || take || a_valid_q || b_valid_q || c_valid_q || pop || ready_q != ready_d ||
+      a_erased_q || b_erased_q || erased_take_i;
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `THB_ASSERT(fifo_never_full, c_valid_q |-> fifo_ready)
+  `THB_ASSERT(erased_fifo_never_full, b_erased_q |-> erased_ready)
   `THB_ASSERT(write_stable, write_valid_o && !write_take_i |=> write_valid_o && $stable(out_q))
   `THB_ASSERT(index_in_range, c_valid_q |-> c_index_q < pb_count_i)
   `THB_ASSERT(stream_is_data, c_valid_q |-> c_stream_q < StreamW'(NumStreams))
   `THB_COVER(completions_throttled, cpl_valid_i && !cpl_ready_o)
   `THB_COVER(below_floor, b_valid_q && b_diff_q[PbnW])
+  `THB_COVER(erased_throttled, cpl_valid_i && !cpl_ready_o && erased_valid_o && !erased_take_i)
 
 endmodule
