@@ -63,15 +63,20 @@ column names the test or run that covers it, or says that it is not covered yet.
      - critical
      - the checkpoint records per stream the oldest uncommitted unit as the
        replay start
-     - not built yet (checkpoint and recovery)
+     - ``make test-packer`` (snapshot_mid, snapshot_retry, snapshot_switch:
+       the start against the bench's model); ``make test-recover`` (skips
+       below the start, slot of the start unit); ``make test-top`` (ckpt_dr5:
+       a checkpoint with GC relocations in flight, power cycle, recovery)
    * - DR6
      - X written after a checkpoint into PB P, P collected and erased, then a
        reset: recovery could not replay X's copy, so X came back old.
      - critical
      - a PB with units programmed since the last checkpoint is not erased until
-       the next checkpoint commits
-     - not built yet (GC, recovery); the ownership model leaves checkpoints
-       out
+       the next checkpoint commits; GC asks for a checkpoint when its victim is
+       barred (serials counted per stream, one floor per stream)
+     - ``make test-gc`` (erase_bar); ``make test-top`` (ckpt_dr6: that
+       sequence with a power cycle and recovery, and no erase of a PB at or
+       above its floor throughout every checkpoint test)
    * - DR7
      - The bucket index takes 1,025 values; a full PB wrapped to list 0 and GC
        copied full blocks forever.
@@ -133,8 +138,9 @@ column names the test or run that covers it, or says that it is not covered yet.
      - the replay start is the oldest uncommitted unit across all PBs of the
        stream, closed ones included, and such PBs are not erased until the next
        checkpoint commits
-     - not built yet (checkpoint, recovery); planned test: that sequence with a
-       reset and full check
+     - ``make test-top`` (ckpt_case1: the batch survives a power cycle and A
+       is not erased before the next checkpoint); ``make test-recover``
+       (erased_pbs: a PB erased after the checkpoint is freed, not listed)
    * - R2
      - The free pool is at the reserve, host write W waits for a PB, lookup R to
        the same LPN waits behind W's marker with its tag in use. The erase fence
@@ -152,16 +158,21 @@ column names the test or run that covers it, or says that it is not covered yet.
        record, which recovery replayed first.
      - critical
      - V's erase waits for issued scrub copies from it; unissued ones are
-       cancelled
-     - ``make model`` (ownership model); GC and scrub not built yet, planned
-       directed test in the test plan
+       cancelled (scrub drops its LUs from V and hands nothing under the
+       fence, GC closes the scrub batch and waits until its programs are done)
+     - ``make model`` (ownership model); ``make test-scrub`` (fence);
+       ``make test-gc`` (scrub_fence); ``make test-top`` (scrub_gc_fence: no
+       program with a source in the victim after its erase)
    * - R4
      - Scrub took the last free PB after GC had started a victim, so GC could
        not place the survivors and no PB was ever freed.
      - critical
-     - the reserve is for GC alone; scrub aborts rather than use it
-     - ``make model`` (ownership model deadlocks without the rule); scrub and
-       block table not built yet, planned directed test in the test plan
+     - the reserve is for GC alone; scrub starts an LB only while its stream
+       holds a spare PB and has nothing left to program, so it never needs a
+       PB mid-LB and never waits at the reserve (instead of aborting)
+     - ``make model`` (ownership model deadlocks without the rule); ``make
+       test-scrub`` (room); ``make test-top`` (scrub_reserve: no scrub PB at
+       or below the reserve, GC finishes, the host resumes)
    * - R5
      - The OOB record gave only start offsets, so the last LU of a PU could not
        be told from an uncompressed one and grew to a whole PU at every
@@ -169,8 +180,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - major
      - the OOB record carries the end offset of the last LU (13 bits)
      - format fixed in the package and :doc:`interface`; ``make test-packer``
-       checks every end offset, ``make test-gc`` the sizes GC takes from it;
-       scrub not built yet
+       checks every end offset, ``make test-gc`` and ``make test-scrub`` the
+       sizes GC and scrub take from it
    * - R6
      - Freed heap space never moved between size classes, so first writes
        failed as heap exhausted with most of the heap free.

@@ -130,42 +130,55 @@ plan.
        exhausted, memory errors, program and erase failures, the reserve, reset
        in mid-traffic, clock enables at 5% mixed load; the three invariants
        after every write test
-   * - GC at the top level, scrub, recovery
-     - not covered yet; the design review rows name their planned tests
-   * - GC erase fence (R2, planned)
-     - tag 1 writes X, tag 2 looks X up behind tag 1's marker and tag 0 writes
-       Y; the batch closes and X is programmed; a scrub copies X and aborts
-       when its copy of Y would need the reserve; GC picks the scrub's PB,
-       which has no survivor, and takes its fence while Y's program waits for
-       a PB. The fence must not wait for tag 2, and the erase, Y's program,
-       the commit and tag 2's response with the new X must all follow.
-   * - scrub copy from a GC victim (R3, planned)
-     - writes of X, X and Y queued; the scrub pins the entry and issues its
-       copies of X (from PB V) and Y, held in a busy channel; GC relocates X
-       out of V and commits. V's erase must wait until the scrub copy of X has
-       read it, the scrub's CAS must fail and its copies count invalid, and
-       no program may carry erased data.
-   * - scrub at the free-pool reserve (R4, planned)
-     - tag 1 writes X and tag 0 writes Y; the batch closes and X is
-       programmed; a scrub copies X, GC picks the PB of X's old copy while X is
-       still live there, and the scrub's copy of Y would need the reserve. The
-       scrub must abort, GC must place its relocation in the reserve and erase
-       its victim, and Y's write must then complete.
-   * - uncommitted units in a closed PB at a checkpoint (R1, planned)
-     - a host batch of 64 incompressible LUs closes PB A and continues in PB B;
-       all programs complete and a checkpoint is taken before the commit; the
-       batch then commits and a reset follows. Recovery must replay A from the
-       oldest uncommitted unit, every LU of the batch must resolve to its new
-       copy, and GC must not erase A before the next checkpoint commits.
-   * - end offset of the last LU (R5, planned)
+   * - scrub, checkpoint, recovery, GC and scrub engines alone
+     - scrub: scan rules, lookups and OOB reads out of order, sizes from the
+       OOB, lb_last, the fence, the room rule, reset (``make test-scrub``);
+       checkpoint: area choice and alternation, image units and addresses, the
+       commit record, failures, pending requests, format and recovery hand-over
+       (``make test-ckpt``); recovery: record choice, image reads, placement,
+       merged replay, skips, block-table operations, failures (``make
+       test-recover``); block table: rebuild and BlkRecover in every state; GC:
+       erase bar, hold, scrub fence (``make test-blocks``, ``make test-gc``)
+   * - scrub at the top level
+     - an aged page-mapped LB rewritten to the block form that the reference
+       codec predicts from the observed locations (scrub_basic); host
+       overwrites during a scrub (scrub_race); an LB with unmapped LUs is no
+       candidate (scrub_partial); GC, scrub and host traffic on a small drive
+       with the erase-before-program rule throughout (soak_all); the mixed
+       trace (``make mixed-trace``, outside CI)
+   * - checkpoint and recovery at the top level
+     - checkpoint, power cycle (DRAM lost, flash kept, unanswered requests
+       dropped), recovery: every answered write resolves, the record's fields
+       computed from the configuration (ckpt_basic, ckpt_after); power cut
+       during the erase, the image and the record (ckpt_reset_during); a
+       checkpoint with GC relocations in flight (ckpt_dr5); DR6 (ckpt_dr6);
+       random power cycles in a mixed run with GC, scrub and periodic
+       checkpoints (ckpt_random_reset); no valid record (recover_none); a flush
+       write-back error fails the checkpoint (ckpt_flush_error)
+   * - GC erase fence (R2)
+     - ``make test-gc`` (fence) checks that GC waits for exactly the granted
+       tags; ``make test-top`` gc_r2 runs the deadlock sequence
+   * - scrub copy from a GC victim (R3)
+     - ``make test-top`` (scrub_gc_fence): GC collects a PB that scrub copies
+       read; no program with a source in the victim is issued after its
+       erase, and unhanded scrub LUs of the victim are dropped
+   * - scrub at the free-pool reserve (R4)
+     - ``make test-top`` (scrub_reserve): the pool falls to the reserve while
+       scrub runs; scrub takes no PB at or below it, GC completes its victim,
+       the host resumes
+   * - uncommitted units in a closed PB at a checkpoint (R1)
+     - ``make test-top`` (ckpt_case1): a batch across the end of PB A,
+       programmed and uncommitted at the checkpoint, then answered and a power
+       cycle; the batch survives and A is not erased before the next
+       checkpoint
+   * - end offset of the last LU (R5)
      - a PU holding one LU of 1,000 bytes and another holding one uncompressed
        LU; both OOB records have count 1 and offset 0, and their end offsets
        (1,000 and 4,096) tell them apart. Scrub and GC must rewrite the first
        at 1,000 bytes, packed with others.
    * - heap space moving between size classes (R6)
      - ``make test-heap`` (split) frees 8 KiB blocks and then allocates 2,000
-       blocks of 64 B once the bump region is used up; none is refused. The
-       top-level sequence through scrub is planned.
+       blocks of 64 B once the bump region is used up; none is refused.
 
 Cover points
 ------------

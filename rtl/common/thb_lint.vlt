@@ -9,9 +9,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 // and the testbench.
 lint_off -rule UNUSEDPARAM -file "*/thb_pkg.sv"
 
-// Ports of units not built yet (write packer, update engine, GC, scrub, flash
-// command unit) are left open or unread at the top level.
-lint_off -rule PINCONNECTEMPTY -file "*/thb_top.sv"
-lint_off -rule UNUSEDSIGNAL -file "*/thb_top.sv" -match "*flash_c*"
-lint_off -rule UNUSEDSIGNAL -file "*/thb_top.sv" -match "*cache_req_ready*"
-lint_off -rule UNUSEDSIGNAL -file "*/thb_top.sv" -match "*cache_rsp_valid*"
+
+// The packer's idle output has no user at the top, where the checkpoint reads
+// its quiet output instead; the packer's testbench uses it.
+lint_off -rule PINCONNECTEMPTY -file "*/thb_top.sv" -match "*idle_o*"
