@@ -48,10 +48,12 @@ Note that ``flush_i`` is a level: while it stays high, every LU that arrives
 closes a batch of its own. The front end holds it only until the waiting
 lookup's write commits, so this is rare.
 
-A close moves the sorted batch into a free bank in one cycle. If every bank of
-the stream is busy, the close waits, and LUs keep joining the batch until it
-holds 64. The timeout counters and the close requests run on the free clock, so
-a batch that waits for its timeout costs no engine cycle.
+A close moves the sorted batch into a free bank in one cycle. A bank counts as
+free once its last LU has left the output pipeline (see "Checkpoint hold and
+snapshot"). If every bank of the stream is busy, the close waits, and LUs keep
+joining the batch until it holds 64. The timeout counters and the close
+requests run on the free clock, so a batch that waits for its timeout costs no
+engine cycle.
 
 An LU joins the batch in the cycle after its transfer. It is compared against
 every LU held, in one cycle, and inserted behind every LU with a lower or equal
@@ -320,6 +322,14 @@ serial into a RAM addressed by bank and PU, which is where the sequence numbers
 of a held batch come from. The first LU not yet sent can already sit in the
 output pipeline, where its bank and PU travel with it, because a bank is freed
 when its last LU is read.
+
+That RAM entry must still hold the old batch's program when the snapshot reads
+it, so a close into a freed bank waits until no LU of that bank is left in the
+output pipeline. Without the wait, a stalled update port lets the next batch in
+that bank program the same PU numbers, and the start would name one of its
+units and lie above every unit of the other bank. With the update port ready
+the wait is at most two cycles. During a hold it lasts until the hold falls if
+the first beat of a group is parked, and the sorter then fills up to 64 LUs.
 
 ``seq_load_valid_i`` loads the sequence counter with ``seq_load_i``. Recovery
 uses it after replaying the log, while no program is waiting anywhere in the

@@ -1026,6 +1026,21 @@ Start Env::ModelStart(int stream, std::vector<uint32_t>* also) const {
   return start;
 }
 
+bool Env::ModelOldestUnit(int stream, uint32_t* seq) const {
+  for (const Batch& b : batches_[stream]) {
+    if (b.next_first == 0) continue;
+    bool found = false;
+    for (size_t i = b.out_pos; i < b.lus.size(); ++i) {
+      const size_t pu = static_cast<size_t>(b.lu_pu[i]);
+      if (b.pu_state[pu] == 0) continue;
+      if (!found || b.pu_seq[pu] < *seq) *seq = b.pu_seq[pu];
+      found = true;
+    }
+    return found;
+  }
+  return false;
+}
+
 Start Env::SnapshotStart(int stream) const {
   const uint32_t* w = &top_->snapshot_o[0];
   const int base = snapbit::kStart + stream * snapbit::kStartW;

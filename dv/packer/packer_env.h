@@ -165,6 +165,11 @@ class Env {
   bool ModelScrubPending() const;
   int ModelScrubSpare() const;
   Start SnapshotStart(int stream) const;
+  // Start the model expects; a next unit in any PB of also is accepted too
+  Start ModelStart(int stream, std::vector<uint32_t>* also) const;
+  // Lowest sequence number of a unit issued for an LU not yet sent, in the
+  // oldest batch with a program issued; false when there is none
+  bool ModelOldestUnit(int stream, uint32_t* seq) const;
   uint32_t SnapshotSeqNext() const;
   uint32_t next_seq() const { return next_seq_; }
   // Position of the first LU not yet sent in the stream's oldest batch, -1 for none
@@ -277,7 +282,6 @@ class Env {
   void CheckScrub();
   void CheckHold(bool cmd, bool upd);
   void CheckQuiet();
-  Start ModelStart(int stream, std::vector<uint32_t>* also) const;
 
   void OnClose(int stream);
   void OnAccept(int stream);

@@ -689,6 +689,98 @@ bool SnapshotRetry(const Args& a) {
   return CheckpointSummary(env);
 }
 
+// The update port stalls while both host banks hold programmed batches. The
+// first batch is two single-LU LBs, so its bank is freed once its second LU is
+// read, and the third batch reuses that bank and programs the same PU numbers.
+// The seed picks the size of the third batch and when the hold comes relative
+// to the port coming back.
+bool SnapshotBanks(const Args& a) {
+  Knobs k = Quick();
+  k.cpl_delay_min = 20;
+  k.cpl_delay_max = 30;
+  Env env(a.argc, a.argv, a.seed, k);
+  std::mt19937_64 rng(a.seed * 0x9e3779b97f4a7c15ull + 7);
+  const int third = 2 + static_cast<int>(rng() % 5);
+  const int settle = static_cast<int>(rng() % 120);
+  const int release = static_cast<int>(rng() % 4) - 1;
+  env.Reset(4);
+  env.set_traffic(false);
+  env.knobs.upd_ready = 0.0;
+
+  // First batch, held in the output pipeline
+  env.Offer(kHost, 1010ull << 10, 4096);
+  env.Offer(kHost, 1011ull << 10, 4096);
+  env.Run(20);
+  env.Pulse(false, true);
+  while (env.stats.programs < 2 && env.cycle() < 2000 && !env.fatal()) env.Tick();
+  env.Run(100);
+
+  // Second batch in the other bank, third in the freed one
+  for (int i = 0; i < 6; ++i) env.Offer(kHost, (1020ull << 10) | static_cast<uint64_t>(i), 4096);
+  env.Run(20);
+  env.Pulse(false, true);
+  while (env.stats.programs < 8 && env.cycle() < 4000 && !env.fatal()) env.Tick();
+  for (int i = 0; i < third; ++i) env.Offer(kHost, (1030ull << 10) | static_cast<uint64_t>(i), 4096);
+  env.Run(20);
+  env.Pulse(false, true);
+  const uint64_t programs = 8 + static_cast<uint64_t>(third);
+  while (env.stats.programs < programs && env.cycle() < 6000 && !env.fatal()) env.Tick();
+  env.Run(settle);
+  printf("third batch of %d LUs, hold %d cycles after its last program, port back %d cycles after the hold\n",
+         third, settle, release);
+
+  // Hold, with the port back before, with or after it
+  if (release < 0) {
+    env.knobs.upd_ready = 1.0;
+    env.Tick();
+  }
+  env.set_hold(true);
+  env.Run(release > 0 ? release : 0);
+  env.knobs.upd_ready = 1.0;
+  const int64_t waited = WaitQuiet(env, 1000);
+  printf("quiet %lld cycles after hold_i, %d LUs of the oldest host batch sent\n", static_cast<long long>(waited),
+         env.out_pos(kHost));
+  PrintStart(env);
+  if (waited < 0) env.Fail("no quiet point");
+  std::vector<uint32_t> also;
+  const packer::Start want = env.ModelStart(kHost, &also);
+  const packer::Start host = env.SnapshotStart(kHost);
+  printf("  model start[0]: valid %d serial %u seq %u slot %d\n", want.valid, want.serial, want.seq, want.slot);
+  if (host.valid != want.valid || host.seq != want.seq || host.serial != want.serial || host.slot != want.slot) {
+    env.Fail("host start does not name the oldest unsent LU's unit");
+  }
+  env.set_hold(false);
+  return CheckpointSummary(env);
+}
+
+// PU 0 of the batch fails and its retry is issued after PUs 1 to 4. Recovery
+// replays from start[0].seq up, so the start must not lie above any unit that
+// holds an LU not yet sent.
+bool SnapshotRetryOrder(const Args& a) {
+  Knobs k = Quick();
+  k.fail_pu0_once = true;
+  k.cpl_delay_min = 20;
+  k.cpl_delay_max = 30;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.set_traffic(false);
+  for (int i = 0; i < 10; ++i) env.Offer(kHost, (1020ull << 10) | static_cast<uint64_t>(i * 3), 2000);
+  env.Run(20);
+  env.Pulse(false, true);
+  while (env.stats.retries == 0 && env.cycle() < 2000 && !env.fatal()) env.Tick();
+  env.set_hold(true);
+  const int64_t waited = WaitQuiet(env, 500);
+  printf("quiet %lld cycles after hold_i\n", static_cast<long long>(waited));
+  PrintStart(env);
+  if (waited < 0) env.Fail("no quiet point after the retry");
+  uint32_t oldest = 0;
+  if (!env.ModelOldestUnit(kHost, &oldest)) env.Fail("no unsent host unit at the quiet point");
+  printf("  oldest unit with an LU not sent: seq %u\n", oldest);
+  if (env.SnapshotStart(kHost).seq > oldest) env.Fail("host start lies above a unit whose LUs were not sent");
+  env.set_hold(false);
+  return CheckpointSummary(env);
+}
+
 // Recovery loads the sequence counter while the packer is idle; programs go on
 // from the loaded value, through the wrap
 bool SeqLoad(const Args& a) {
@@ -740,7 +832,8 @@ int main(int argc, char** argv) {
       {"reset", ResetTraffic},    {"perf", Perf},                {"perf_fast", PerfFast},                {"power_low", PowerLow},
       {"scrub_arm", ScrubArm},    {"scrub_room", ScrubRoom},     {"hold_random", HoldRandom},  {"hold_stall", HoldStall},
       {"snapshot_mid", SnapshotMid}, {"snapshot_retry", SnapshotRetry}, {"seq_load", SeqLoad},
-      {"hold_short", HoldShort},  {"snapshot_switch", SnapshotSwitch}};
+      {"hold_short", HoldShort},  {"snapshot_banks", SnapshotBanks},
+      {"snapshot_retry_order", SnapshotRetryOrder},  {"snapshot_switch", SnapshotSwitch}};
   auto it = tests.find(test);
   if (it == tests.end()) {
     printf("FAIL unknown test '%s'\n", test.c_str());

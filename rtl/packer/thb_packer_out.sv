@@ -51,6 +51,7 @@ module thb_packer_out
     output logic [    BankW-1:0] next_bank_o,
     output logic [BatchIdxW-1:0] next_pu_o,
     output logic [    SlotW-1:0] next_slot_o,
+    output logic [    Banks-1:0] pipe_banks_o,
 
     output logic busy_o
 );
@@ -148,6 +149,17 @@ module thb_packer_out
       next_bank_o = mid_bank_q;
       next_pu_o   = mid_pu_q;
       next_slot_o = mid_slot_q;
+    end
+  end
+
+  // Banks with an LU in the placement stage or the output register
+  always_comb begin
+    pipe_banks_o = '0;
+    if (mid_valid_q) begin
+      pipe_banks_o[bank_at(mid_bank_q)] = 1'b1;
+    end
+    if (out_valid_q) begin
+      pipe_banks_o[bank_at(out_bank_q)] = 1'b1;
     end
   end
 

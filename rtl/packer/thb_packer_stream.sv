@@ -111,6 +111,7 @@ module thb_packer_stream
   logic              [      BankW-1:0] assign_bank_q;
   logic              [      BankW-1:0] out_bank_q;
   logic                                close_bank_free;
+  logic                                close_bank_piped;
   logic                                walk_busy;
   logic              [BatchCountW-1:0] walk_count;
   logic                                out_bank_busy;
@@ -217,6 +218,7 @@ module thb_packer_stream
   logic              [      BankW-1:0] send_bank;
   logic              [  BatchIdxW-1:0] send_pu;
   logic              [      SlotW-1:0] send_slot;
+  logic              [      Banks-1:0] pipe_banks;
   logic              [      Banks-1:0] stamped_q;
   logic              [      Banks-1:0] bank_wait;
   logic                                cmd_take;
@@ -259,7 +261,13 @@ module thb_packer_stream
   assign lu_ready_o = sort_ready;
   assign nonempty_o = (sort_count != '0);
   assign pending_o = nonempty_o || sort_holding;
-  assign close_bank_free = !bank_busy_q[bank_at(close_bank_q)];
+
+  // A bank is freed when its last LU is read, but a batch closed into it must
+  // wait until that LU has left the output pipeline. Its first programs would
+  // otherwise overwrite the stamps of the PUs the pipeline still names, and the
+  // snapshot would start past every unit of the other bank.
+  assign close_bank_piped = pipe_banks[bank_at(close_bank_q)];
+  assign close_bank_free = !bank_busy_q[bank_at(close_bank_q)] && !close_bank_piped;
   assign close_fire = nonempty_o && close_bank_free && ((sort_count == FullCount) || close_req_i);
   assign close_o = close_fire;
 
@@ -695,28 +703,29 @@ module thb_packer_stream
   ) u_out (
       .clk_i,
       .rst_ni,
-      .bank_i     (out_bank_q),
-      .ready_i    (out_ready_q),
-      .count_i    (bank_count_q[bank_at(out_bank_q)]),
-      .region_i   (bank_region_q[bank_at(out_bank_q)]),
-      .keys_i     (bank_keys_q),
-      .place_i    (place_q),
-      .done_o     (out_done),
-      .re_o       (out_re),
-      .raddr_o    (out_raddr),
-      .rdata_i    (out_rdata),
-      .pua_raddr_o(pua_raddr),
-      .pua_rdata_i(pua_rdata),
+      .bank_i      (out_bank_q),
+      .ready_i     (out_ready_q),
+      .count_i     (bank_count_q[bank_at(out_bank_q)]),
+      .region_i    (bank_region_q[bank_at(out_bank_q)]),
+      .keys_i      (bank_keys_q),
+      .place_i     (place_q),
+      .done_o      (out_done),
+      .re_o        (out_re),
+      .raddr_o     (out_raddr),
+      .rdata_i     (out_rdata),
+      .pua_raddr_o (pua_raddr),
+      .pua_rdata_i (pua_rdata),
       .upd_valid_o,
       .upd_ready_i,
       .upd_o,
       .stop_i,
       .park_i,
-      .beat_o     (out_beat),
-      .next_bank_o(send_bank),
-      .next_pu_o  (send_pu),
-      .next_slot_o(send_slot),
-      .busy_o     (out_busy)
+      .beat_o      (out_beat),
+      .next_bank_o (send_bank),
+      .next_pu_o   (send_pu),
+      .next_slot_o (send_slot),
+      .pipe_banks_o(pipe_banks),
+      .busy_o      (out_busy)
   );
 
   // Banks whose batch has had a program taken by the command port, on the free
@@ -782,6 +791,8 @@ module thb_packer_stream
   `THB_ASSERT_CLK(ok_bound, cpl_take && cpl_ok |-> ok_q[bank_at(cpl_bank)] < FullCount, clk_free_i,
                   rst_ni)
   `THB_ASSERT_CLK(stamp_in_batch, cmd_take |-> bank_busy_q[bank_at(cmd_bank)], clk_free_i, rst_ni)
+  `THB_ASSERT_CLK(no_stamp_under_beat, cmd_take |-> !pipe_banks[bank_at(cmd_bank)], clk_free_i,
+                  rst_ni)
   `THB_ASSERT_CLK(no_close_on_stamp, cmd_take && close_fire |-> cmd_bank != close_bank_q,
                   clk_free_i, rst_ni)
 
