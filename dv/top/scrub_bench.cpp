@@ -191,23 +191,32 @@ bool Bench::drain(uint64_t limit) {
   return done;
 }
 
-// Host idle, and no flash command for quiet cycles in a row: GC and scrub
-// have nothing more to do or wait for a victim or a token
+// Host idle, no flash command for quiet cycles in a row, and scrub not busy:
+// GC and scrub have nothing more to do or wait for a victim or a token. Scrub's
+// check pass sends lookups only, so flash alone can look quiet while it runs.
 void Bench::settle(uint64_t quiet, uint64_t limit) {
   drain(limit);
   const uint64_t span = std::min<uint64_t>(limit, 400000);
   const uint64_t end = cycle_ + span;
-  uint64_t last = cycle_;
-  uint64_t seen = flash.stats().commands;
-  while (cycle_ - last < quiet) {
-    if (cycle_ >= end) {
-      fail("flash still busy " + std::to_string(span) + " cycles after the host went idle");
-      return;
+  for (;;) {
+    uint64_t last = cycle_;
+    uint64_t seen = flash.stats().commands;
+    while (cycle_ - last < quiet) {
+      if (cycle_ >= end) {
+        fail("flash or scrub still busy " + std::to_string(span) +
+             " cycles after the host went idle");
+        return;
+      }
+      tick();
+      if (flash.stats().commands != seen || !flash.idle()) {
+        seen = flash.stats().commands;
+        last = cycle_;
+      }
     }
-    tick();
-    if (flash.stats().commands != seen || !flash.idle()) {
-      seen = flash.stats().commands;
-      last = cycle_;
+    if ((read_reg(THB_REG_STATUS) & THB_STATUS_SCRUB_BUSY_MASK) == 0) break;
+    if (cycle_ >= end) {
+      fail("scrub still busy " + std::to_string(span) + " cycles after the host went idle");
+      return;
     }
   }
   run_until([this] { return env.dram().idle(); }, 20000);

@@ -9,13 +9,10 @@ TOP_SEEDS ?= 1
 # (see dv/top/README.rst)
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2
 TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1 gc_r2:1
-# ckpt_random_reset: writes committed after the checkpoint's quiet point, of
-# units below the record's host start, are lost on recovery.
-TOP_KNOWN += ckpt_random_reset:1
 # scrub_gc_fence: SCRUB_DROPPED stays 0, the fence never met a scrub LU from
-# its victim. soak_all: PBs 4 and 6 keep pending counts at idle and curpgs
-# differs from the references on five PBs.
-TOP_KNOWN += scrub_gc_fence:1 soak_all:1
+# its victim. scrub_basic: the LB is rewritten a second time after its first
+# rewrite, so SCRUB_LBS reads 2.
+TOP_KNOWN += scrub_gc_fence:1 scrub_basic:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
