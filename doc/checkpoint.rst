@@ -45,6 +45,9 @@ Ports
      - format or recovery owns the shared ports
    * - ``busy_o``
      - a checkpoint runs
+   * - ``pending_o``
+     - a checkpoint is requested and not yet started; the top reports it in
+       ``STATUS.CKPT_BUSY``
    * - ``flush_busy_o``
      - a flush command runs
    * - ``hold_o``

@@ -373,7 +373,10 @@ gap. The matching ``STATUS`` bit (``FORMAT_BUSY``, ``CKPT_BUSY``,
 or a second ``CMD`` write in the very next transfer already sees it. Note that
 ``CKPT_BUSY`` is also set by checkpoints that the checkpoint unit starts on its
 own (periodic, or asked for by GC or recovery), and a command is refused then
-too.
+too. It reads 1 while such a checkpoint is requested and not yet started, and
+from the cycle a format or a recovery ends (each is followed by a checkpoint),
+so software that waits for ``RECOVER_BUSY`` and ``CKPT_BUSY`` to read 0 sees
+no gap before the chained checkpoint.
 
 The refusal is decided in the setup phase and checked again in the access
 phase against the busy inputs, because a checkpoint can start between the two.

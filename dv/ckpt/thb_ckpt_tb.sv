@@ -28,6 +28,7 @@ module thb_ckpt_tb;
   logic [NumStreams-1:0][SerialW-1:0] recover_floor = '0;
   logic other_busy = 1'b0;
   logic busy;
+  logic pending;
   logic flush_busy;
   logic hold;
   logic packer_quiet = 1'b0;
@@ -72,6 +73,7 @@ module thb_ckpt_tb;
       .recover_floor_i  (recover_floor),
       .other_busy_i     (other_busy),
       .busy_o           (busy),
+      .pending_o        (pending),
       .flush_busy_o     (flush_busy),
       .hold_o           (hold),
       .packer_quiet_i   (packer_quiet),
@@ -799,7 +801,7 @@ module thb_ckpt_tb;
     int i;
     for (i = 0; i < limit; i++) begin
       if (!busy && !flush_busy && !ck_active && cache_queue.size() == 0 &&
-          flash_due.size() == 0 && !u_dut.pending_q && !u_dut.flush_pending_q) begin
+          flash_due.size() == 0 && !pending && !u_dut.flush_pending_q) begin
         break;
       end
       run(1);

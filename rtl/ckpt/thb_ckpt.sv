@@ -33,6 +33,7 @@ module thb_ckpt
 
     input  logic other_busy_i,
     output logic busy_o,
+    output logic pending_o,
     output logic flush_busy_o,
 
     // Quiet point
@@ -384,6 +385,7 @@ module thb_ckpt
   end
 
   assign busy_o = !(state_q inside {StIdle, StFlushOnly});
+  assign pending_o = pending_q;
   assign flush_busy_o = state_q == StFlushOnly;
   assign hold_o = busy_o;
   assign spill_req_o = spill_q;

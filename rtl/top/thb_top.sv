@@ -182,6 +182,8 @@ module thb_top
   logic                                      active_ckpt;
   logic                                      active_recover;
   logic                                      ckpt_owns;
+  logic                                      ckpt_pending;
+  logic                                      ckpt_status_busy;
 
   // Owners of the shared checkpoint ports, one at a time
   logic                                      fmt_fcmd_valid;
@@ -708,6 +710,7 @@ module thb_top
       .recover_floor_i  (recover_floor),
       .other_busy_i     (format_busy || recover_busy),
       .busy_o           (ckpt_busy),
+      .pending_o        (ckpt_pending),
       .flush_busy_o     (flush_busy),
       .hold_o           (ckpt_hold),
       .packer_quiet_i   (packer_quiet),
@@ -805,6 +808,11 @@ module thb_top
   end
 
   assign unit_active[ActCkpt] = active_format || active_ckpt || active_recover;
+
+  // CKPT_BUSY covers the checkpoint that follows a format or a recovery from
+  // the cycle that one ends, and a request not yet started, so software never
+  // sees a gap with nothing busy before the chained checkpoint
+  assign ckpt_status_busy = ckpt_busy || ckpt_pending || format_done || recover_done;
 
   // Flash command unit
   thb_flash u_flash (
@@ -946,7 +954,7 @@ module thb_top
       .cfg_o        (cfg),
       .cmd_o        (cmd),
       .format_busy_i(format_busy),
-      .ckpt_busy_i   (ckpt_busy),
+      .ckpt_busy_i   (ckpt_status_busy),
       .recover_busy_i(recover_busy),
       .flush_busy_i  (flush_busy),
       .gc_busy_i     (gc_busy),
