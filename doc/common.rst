@@ -252,7 +252,9 @@ is the ASAP7 integrated clock gate ``ICGx1_ASAP7_75t_R`` (``CLK``, ``ENA``,
 
 ``thb_reset_sync`` (``clk_i``, ``rst_ni``, ``rst_no``) drives ``rst_no`` low as
 soon as ``rst_ni`` falls and releases it on the second rising edge of ``clk_i``
-after ``rst_ni`` rises.
+after ``rst_ni`` rises. The top has one, and every unit takes its ``rst_no``
+as its own ``rst_ni``. Every clock gate's ``test_en_i`` comes from the top's
+``test_en_i`` through the unit that holds it.
 
 Testbenches
 -----------

@@ -29,7 +29,11 @@ Ports
    * - ``rst_ni``
      - in
      - 1
-     - asynchronous reset, active low
+     - asynchronous reset, active low, synchronized inside the block
+   * - ``test_en_i``
+     - in
+     - 1
+     - test enable of every clock gate, tied low in functional operation
    * - ``xlt_req_valid_i`` / ``xlt_req_ready_o``
      - in / out
      - 1
@@ -236,7 +240,7 @@ interleaving depth is one). Writes use IDs 0
 to 7 with all strobes set. ``AxLOCK``, ``AxCACHE`` and ``AxPROT`` are 0. A read
 or write answered SLVERR or DECERR is reported to the requester as a memory
 error, counted (``AXI_ERR``) and raises ``MEM_ERR``. The master keeps ``RREADY``
-and ``BREADY`` low during reset.
+and ``BREADY`` low while the block is in reset.
 
 .. list-table::
    :header-rows: 1
@@ -365,8 +369,9 @@ These rules also hold at the flash ports:
   cycle while the units keep up. Every command gets exactly one completion with
   its ID. A completion for a command that has not left the block must not be
   produced.
-* While ``rst_ni`` is low, ``flash_cmd_valid_o`` and ``flash_cpl_ready_o`` are
-  low, and both stay low in the first cycle after reset. Commands in flight at a
+* While the block is in reset (``rst_ni`` low and two cycles after it rises),
+  ``flash_cmd_valid_o`` and ``flash_cpl_ready_o`` are low, and both stay low in
+  the first cycle after reset. Commands in flight at a
   reset are forgotten on both sides, because the sequencers share ``rst_ni``.
 
 The flash command unit's arbitration and format's sequence are in
@@ -415,13 +420,16 @@ Errors
 Reset and bring-up
 ------------------
 
-``rst_ni`` resets every unit at once. It may be asserted at any time, but
-must be released synchronously to ``clk_i``, for example through a reset
-synchronizer such as ``thb_reset_sync`` in the system's reset controller,
-because every flop of the block leaves reset on the same edge. While it is low
-no port accepts a
-transfer: every ready and valid output is low and ``pready_o`` is low. After
-reset the block is offline. APB works from the first cycle after reset ends; the
+``rst_ni`` resets every unit at once. It may be asserted and released at any
+time: the block takes it through its own reset synchronizer, so assertion acts
+at once and release reaches every flop on one edge of ``clk_i``. The block
+leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises, so
+it is in reset while ``rst_ni`` is low and for two cycles after. During all of
+that time no port accepts a transfer: every ready and valid output is low and
+``pready_o`` is low. An APB access or a request offered in the first cycle
+after ``rst_ni`` rises simply waits those two cycles.
+
+After reset the block is offline. APB works as soon as reset ends, and the
 translation ports (request, release, size) stay not ready until software sets
 ``CTRL.ENABLE``, after programming the DRAM regions and counts. A new drive is
 brought up by a format: software programs the configuration, writes
@@ -429,9 +437,17 @@ brought up by a format: software programs the configuration, writes
 ``FORMAT_DONE`` interrupt). Format clears the directory, empties the heap,
 erases every PB and builds the block table and the free pool, and the
 translation ports stay not ready while it runs. Software then sets
-``CTRL.ENABLE``. The heap allocator's and the block table's on-chip state is
-lost at reset, and this build has no recovery yet, so after a reset without a
-format software may enable the block only to serve lookups of a directory and
-heap that DRAM already holds; writes need the state that a format builds. Clearing ``CTRL.ENABLE`` stops the
-translation ports from accepting; work already accepted completes. All cached
-state is lost at reset, so software flushes nothing across it.
+``CTRL.ENABLE``. After a power loss or any other reset, the drive is brought
+back by ``CMD.RECOVER`` instead (see :doc:`recovery`), which loads the newest
+checkpoint and replays what was written since. Clearing ``CTRL.ENABLE`` stops
+the translation ports from accepting; work already accepted completes. All
+cached state is lost at reset, so software flushes nothing across it.
+
+Test enable
+-----------
+
+``test_en_i`` drives the test enable of every clock gate in the block. While it
+is high every gate passes the clock whatever its enable, as scan shift needs.
+In functional operation it must be tied low, and it must not change while
+``rst_ni`` is high and the block is busy, because a unit whose clock was held
+would then see edges it does not expect.

@@ -15,8 +15,8 @@ APB transfers
 -------------
 
 Every transfer takes exactly two cycles, a setup phase and an access phase,
-because ``pready_o`` is high in every access phase. We decode the address
-in the setup phase and register the read data and the error there, so a read
+because ``pready_o`` is high in the cycle after every setup phase. We decode
+the address in the setup phase and register the read data and the error there, so a read
 returns the value the register held during its setup cycle. A write takes effect
 at the end of its access phase. A read whose setup phase is the next cycle
 already sees the new value, and ``cfg_o`` changes in that same cycle.
@@ -36,12 +36,12 @@ refused transfer changes nothing, and a refused read returns 0. The cases are:
 Reads of mapped registers never fail. Bits that a register does not define read
 as 0 and ignore writes.
 
-While ``rst_ni`` is low, ``pready_o`` is low and no transfer takes place.
-``pready_o`` comes from a flop that is set by the first rising edge after
-``rst_ni`` rises, and it stays high until the next reset. The first cycle after
-reset ends may be a setup phase, and that transfer completes normally, because
-its access phase comes after that edge. A transfer cut by reset has no effect
-unless its access phase finished before reset was asserted.
+While the block is in reset (``rst_ni`` low and the two cycles after it rises,
+see :doc:`interface`), ``pready_o`` is low and no transfer takes place. A
+transfer whose setup phase fell in reset is decoded in its first access cycle
+after reset and completes in the next cycle, with one wait state. A transfer
+cut by reset has no effect unless its access phase finished before reset was
+asserted.
 
 Access types
 ------------

@@ -146,6 +146,13 @@ plan.
        candidate (scrub_partial); GC, scrub and host traffic on a small drive
        with the erase-before-program rule throughout (soak_all); the mixed
        trace (``make mixed-trace``, outside CI)
+   * - reset and test enable at the top level
+     - reset in mid-traffic through the reset synchronizer, every ready and
+       valid output low while ``rst_ni`` is low and for the two cycles after,
+       a lookup and an APB read offered in the first cycle after ``rst_ni``
+       rises (reset); clock gates hold the clock while the block is idle, and every
+       one passes it
+       with ``test_en_i`` high (test_enable), which every other test ties low
    * - checkpoint and recovery at the top level
      - checkpoint, power cycle (DRAM lost, flash kept, unanswered requests
        dropped), recovery: every answered write resolves, the record's fields

@@ -149,6 +149,7 @@ module thb_fe_formal
   thb_fe u_fe (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .test_en_i(1'b0),
       .cfg_i             (cfg),
       .xlt_req_valid_i   (stim.xlt_req_valid),
       .xlt_req_ready_o   (xlt_req_ready),

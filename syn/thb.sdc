@@ -38,8 +38,9 @@ set_load 1.0 [all_outputs]
 
 # Reset
 #
-# rst_ni is timed where it meets data pins but not at the asynchronous clear
-# pins. Before placement the reset net is unbuffered, so its recovery check
-# would only measure the missing tree. Recovery and removal are left to
-# layout, after the reset tree is built.
-set_false_path -from [get_ports rst_ni] -to [all_registers -async_pins]
+# The asynchronous clear pins are not timed before placement. A unit takes
+# rst_ni straight to them, and the top takes the output of its reset
+# synchronizer, and either net is unbuffered until layout builds its tree, so
+# recovery and removal would only measure the missing tree. Layout times them.
+# rst_ni is still timed where it meets data pins.
+set_false_path -to [all_registers -async_pins]

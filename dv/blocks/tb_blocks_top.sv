@@ -163,6 +163,7 @@ module tb_blocks_top
   thb_blocks u_blocks (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i             (cfg),
       .op_valid_i        (op_valid_i),
       .op_ready_o        (op_ready_o),
@@ -216,6 +217,7 @@ module tb_blocks_top
   thb_dcache u_dcache (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .req_valid_i     (req_valid),
       .req_ready_o     (req_ready),
       .req_i           (cache_req),
@@ -239,6 +241,7 @@ module tb_blocks_top
   thb_axi_master u_axi_master (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i           (cfg),
       .fill_req_valid_i(fill_req_valid),
       .fill_req_ready_o(fill_req_ready),

@@ -116,6 +116,7 @@ module tb_cache_top
   thb_dcache u_dcache (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .req_valid_i     (req_valid_i),
       .req_ready_o     (req_ready_o),
       .req_i           (cache_req),
@@ -139,6 +140,7 @@ module tb_cache_top
   thb_axi_master u_axi_master (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i           (cfg),
       .fill_req_valid_i(fill_req_valid),
       .fill_req_ready_o(fill_req_ready),

@@ -59,6 +59,7 @@ module thb_ckpt_tb;
   thb_ckpt u_dut (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i            (cfg),
       .timestamp_i      (timestamp),
       .cmd_ckpt_i       (cmd_ckpt),

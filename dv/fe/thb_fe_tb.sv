@@ -178,6 +178,7 @@ module thb_fe_tb
   thb_fe u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .test_en_i(1'b0),
       .cfg_i             (cfg),
       .xlt_req_valid_i   (xlt_req_valid_i),
       .xlt_req_ready_o   (xlt_req_ready_o),

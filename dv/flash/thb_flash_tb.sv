@@ -34,6 +34,7 @@ module thb_flash_tb;
   thb_flash u_dut (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cmd_valid_i      (cmd_valid),
       .cmd_ready_o      (cmd_ready),
       .cmd_i            (cmd),

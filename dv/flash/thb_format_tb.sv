@@ -40,6 +40,7 @@ module thb_format_tb;
   thb_format u_dut (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i            (cfg),
       .start_i          (start),
       .busy_o           (busy),

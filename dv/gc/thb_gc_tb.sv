@@ -83,6 +83,7 @@ module thb_gc_tb
   ) u_dut (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i(cfg),
       .gc_needed_i,
       .victim_req_valid_o,

@@ -145,6 +145,7 @@ module tb_heap_top
   thb_heap u_heap (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i            (cfg),
       .init_i,
       .alloc_req_valid_i,
@@ -198,6 +199,7 @@ module tb_heap_top
   thb_dcache u_dcache (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .req_valid_i     (req_valid),
       .req_ready_o     (req_ready),
       .req_i           (req),
@@ -221,6 +223,7 @@ module tb_heap_top
   thb_axi_master u_axi_master (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i           (cfg),
       .fill_req_valid_i(fill_req_valid),
       .fill_req_ready_o(fill_req_ready),

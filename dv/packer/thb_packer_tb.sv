@@ -66,6 +66,7 @@ module thb_packer_tb
   thb_packer u_dut (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i(cfg),
       .timestamp_i,
       .host_lu_valid_i,

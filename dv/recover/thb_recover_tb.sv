@@ -86,6 +86,7 @@ module thb_recover_tb;
   thb_recover u_dut (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i            (cfg),
       .start_i          (start),
       .busy_o           (busy),

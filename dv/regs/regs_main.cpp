@@ -663,11 +663,10 @@ class Env {
 
   void CheckOutputs() {
     const Vthb_regs_tb& d = *top_;
-    // pready_o is set by the first rising edge after reset
-    const bool ready_expected = cycle_ - reset_end_ + 1 >= 2;
-    if (d.pready_o != ready_expected) {
-      Fail(Fmt("pready_o %d in cycle %llu after reset, expected %d", d.pready_o,
-               static_cast<unsigned long long>(cycle_ - reset_end_ + 1), ready_expected));
+    // Zero wait states: pready_o is high in every access phase after reset
+    if (phase_ == Phase::kAccess && !d.pready_o) {
+      Fail(Fmt("pready_o low in an access phase, cycle %llu after reset",
+               static_cast<unsigned long long>(cycle_ - reset_end_ + 1)));
     }
 
     if (phase_ == Phase::kSetup) {

@@ -55,6 +55,7 @@ module thb_scrub_tb;
   thb_scrub u_dut (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i            (cfg),
       .timestamp_i      (timestamp),
       .token_i          (token),

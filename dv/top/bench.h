@@ -88,6 +88,7 @@ int test_release_errors(const Args& args);
 int test_backpressure(const Args& args);
 int test_reset(const Args& args);
 int test_enable(const Args& args);
+int test_test_enable(const Args& args);
 int test_random_mix(const Args& args);
 int test_perf_hit(const Args& args);
 int test_perf_miss(const Args& args);

@@ -400,6 +400,7 @@ Env::Env(const std::string& name, const Options& options, int argc, char** argv)
   Vthb_top& top = *top_;
   top.clk_i = 0;
   top.rst_ni = 1;
+  top.test_en_i = 0;
   top.xlt_req_valid_i = 0;
   top.xlt_rsp_ready_i = 0;
   top.rel_valid_i = 0;
@@ -500,7 +501,8 @@ void Env::tick(uint64_t cycles) {
     top.eval();
 
     // Outputs settle before the edge: take every transfer of this cycle
-    if (reset_asserted_) check_reset_quiet();
+    // The block leaves reset only after its reset synchronizer
+    if (reset_asserted_ || cycle_ < reset_release_ + kResetSyncCycles) check_reset_quiet();
     axi_sample(top, master_);
     dram_.step(master_, slave_, reset_asserted_);
     if (!reset_asserted_) {
@@ -579,6 +581,7 @@ void Env::reset(unsigned cycles) {
   apb_phase_ = ApbPhase::kIdle;
   tick(cycles);
   reset_asserted_ = false;
+  reset_release_ = cycle_;
   progress();
 }
 

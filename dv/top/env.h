@@ -26,6 +26,8 @@ class Vthb_top;
 namespace thb::top {
 
 constexpr unsigned kTags = 64;
+// Cycles from the rise of rst_ni until the block leaves reset (reset synchronizer)
+constexpr unsigned kResetSyncCycles = 2;
 
 enum RspStatus : unsigned {
   kRspOk = 0,
@@ -356,6 +358,7 @@ class Env {
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
   bool reset_asserted_ = false;
+  uint64_t reset_release_ = 0;
   bool keep_going_ = false;
   int failures_ = 0;
   std::string first_failure_;

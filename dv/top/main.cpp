@@ -43,6 +43,7 @@ const Test kTests[] = {
     {"backpressure", test_backpressure},
     {"reset", test_reset},
     {"enable", test_enable},
+    {"test_enable", test_test_enable},
     {"random_mix", test_random_mix},
     {"perf_hit", test_perf_hit},
     {"perf_miss", test_perf_miss},

@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "Vthb_top.h"
+#include "verilated_vpi.h"
 #include "bench.h"
 #include "thb_regs.h"
 
@@ -65,7 +66,7 @@ int test_reset(const Args& args) {
       env.cmd().push(request);
       const uint64_t start = env.now();
       const ApbResult id = env.apb(false, THB_REG_ID);
-      env.check(env.now() - start <= 2, "first APB access after reset took " +
+      env.check(env.now() - start <= 2 + kResetSyncCycles, "first APB access after reset took " +
                                             std::to_string(env.now() - start) + " cycles");
       env.check(!id.slverr && id.data == THB_ID_VALUE, "ID register after reset");
       env.tick(50);
@@ -105,6 +106,73 @@ int test_enable(const Args& args) {
       env.write_reg(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
       env.drain();
     }
+  });
+}
+
+// Every clock gate instance of the block, below TOP.thb_top
+const char* const kClockGates[] = {
+    "u_fe.u_clock_gate",           "u_lookup.u_clock_gate",       "u_update.u_clock_gate",
+    "u_heap.u_clock_gate",         "u_scrub.u_clock_gate",        "u_gc.u_clock_gate",
+    "u_blocks.u_clock_gate",       "u_format.u_clock_gate",       "u_ckpt.u_clock_gate",
+    "u_recover.u_clock_gate",      "u_flash.u_clock_gate",        "u_dcache.u_clock_gate",
+    "u_axi_master.u_clock_gate",   "u_packer.u_clock_gate",       "u_packer.u_cmd_gate",
+    "u_packer.u_cmd_skid_gate",    "u_packer.u_snap.u_ram_gate",  "u_packer.u_snap.u_start_gate",
+    "u_packer.u_host.u_issue.u_cmd_gate", "u_packer.u_gc.u_issue.u_cmd_gate",
+    "u_packer.u_scrub.u_issue.u_cmd_gate"};
+
+std::vector<vpiHandle> gate_clocks(Env& env) {
+  std::vector<vpiHandle> clocks;
+  for (const char* gate : kClockGates) {
+    const std::string path = std::string("TOP.thb_top.") + gate + ".clk_o";
+    vpiHandle clock = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
+    if (clock == nullptr) {
+      env.fail("no clock gate at " + path);
+    } else {
+      clocks.push_back(clock);
+    }
+  }
+  return clocks;
+}
+
+unsigned gates_passing(const std::vector<vpiHandle>& clocks) {
+  unsigned passing = 0;
+  for (vpiHandle clock : clocks) {
+    s_vpi_value value;
+    value.format = vpiIntVal;
+    vpi_get_value(clock, &value);
+    if (value.value.integer == 1) ++passing;
+  }
+  return passing;
+}
+
+int test_test_enable(const Args& args) {
+  return run_test("test_enable", options_for(args.seed), args, [&](Env& env) {
+    bring_up(env);
+    env.tick(500);
+    const std::vector<vpiHandle> clocks = gate_clocks(env);
+
+    // Idle with the test enable low: some gates hold their clock
+    unsigned held = 0;
+    for (unsigned cycle = 0; cycle < 50; ++cycle) {
+      env.tick(1);
+      held = std::max(held, static_cast<unsigned>(clocks.size()) - gates_passing(clocks));
+    }
+    env.check(held > 0, "no clock gate held its clock while idle");
+
+    // Test enable high: every gate passes every clock high phase
+    env.top().test_en_i = 1;
+    env.tick(1);
+    for (unsigned cycle = 0; cycle < 50; ++cycle) {
+      env.tick(1);
+      const unsigned passing = gates_passing(clocks);
+      if (passing != clocks.size()) {
+        env.fail(std::to_string(clocks.size() - passing) +
+                 " clock gates held the clock with the test enable high");
+        break;
+      }
+    }
+    env.top().test_en_i = 0;
+    env.tick(50);
   });
 }
 

@@ -58,7 +58,7 @@ $(TOP_DIR)/write_ref_selftest: $(TOP_REF_SOURCES) $(TOP_WRITE_REF_SOURCES) \
 # Lint warnings do not stop the build because make lint reports them.
 build-top:
 	$(TOP_SIM) --cc --exe --build -j $(JOBS) --assert --vpi -Wno-fatal \
-	  --x-assign unique --x-initial unique --top-module thb_top -Mdir $(TOP_DIR)/obj \
+	  --x-assign unique --x-initial unique --x-initial-edge --top-module thb_top -Mdir $(TOP_DIR)/obj \
 	  -f dv/top/tb_top.f -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS "$(TOP_LDLIBS)" $(TOP_SOURCES) -o tb_top
 
 # TOP_ARGS adds plusargs to every test, for example +flash_in_order

@@ -235,6 +235,7 @@ module tb_update_top
   thb_update u_update (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i            (cfg),
       .timestamp_i,
       .upd_lu_valid_i,
@@ -285,6 +286,7 @@ module tb_update_top
   thb_heap u_heap (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i            (cfg),
       .init_i           (heap_init_i),
       .spill_req_i      (heap_spill_req_i),
@@ -369,6 +371,7 @@ module tb_update_top
   thb_dcache u_dcache (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .req_valid_i     (cache_req_valid_all),
       .req_ready_o     (cache_req_ready),
       .req_i           (cache_req_all),
@@ -392,6 +395,7 @@ module tb_update_top
   thb_axi_master u_axi_master (
       .clk_i,
       .rst_ni,
+      .test_en_i(1'b0),
       .cfg_i           (cfg),
       .fill_req_valid_i(fill_req_valid),
       .fill_req_ready_o(fill_req_ready),

@@ -15,6 +15,7 @@ module thb_blocks
 (
     input logic     clk_i,
     input logic     rst_ni,
+    input logic     test_en_i,
     input thb_cfg_t cfg_i,
 
     // Operations, indexed by thb_blk_src_e
@@ -150,7 +151,7 @@ module thb_blocks
   thb_clock_gate u_clock_gate (
       .clk_i    (clk_i),
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 

@@ -9,6 +9,7 @@ module thb_axi_master
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // Not used yet, kept for later checks against the DRAM regions
     // verilator lint_off UNUSEDSIGNAL
@@ -141,7 +142,7 @@ module thb_axi_master
   thb_clock_gate u_clock_gate (
       .clk_i,
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 

@@ -12,6 +12,7 @@ module thb_dcache
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // Clients
     input  logic           [NumCacheClients-1:0] req_valid_i,
@@ -231,7 +232,7 @@ module thb_dcache
   thb_clock_gate u_clock_gate (
       .clk_i,
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 

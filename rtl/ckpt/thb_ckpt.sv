@@ -11,6 +11,7 @@ module thb_ckpt
 (
     input logic                      clk_i,
     input logic                      rst_ni,
+    input logic                      test_en_i,
     // Region bases and sizes, PB count and area size are read
     // verilator lint_off UNUSEDSIGNAL
     input thb_cfg_t                  cfg_i,
@@ -247,7 +248,7 @@ module thb_ckpt
   thb_clock_gate u_clock_gate (
       .clk_i,
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 

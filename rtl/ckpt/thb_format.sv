@@ -12,6 +12,7 @@ module thb_format
 (
     input logic     clk_i,
     input logic     rst_ni,
+    input logic     test_en_i,
     // Only the directory base, the LB and PB counts and the area size are read
     // verilator lint_off UNUSEDSIGNAL
     input thb_cfg_t cfg_i,
@@ -151,7 +152,7 @@ module thb_format
   thb_clock_gate u_clock_gate (
       .clk_i,
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 

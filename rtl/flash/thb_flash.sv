@@ -10,6 +10,7 @@ module thb_flash
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // Clients
     input  logic           [NumFlashClients-1:0] cmd_valid_i,
@@ -81,7 +82,7 @@ module thb_flash
   thb_clock_gate u_clock_gate (
       .clk_i,
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 

@@ -19,6 +19,7 @@ module thb_gc
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // Only ENABLE is read
     // verilator lint_off UNUSEDSIGNAL
@@ -165,7 +166,7 @@ module thb_gc
   thb_clock_gate u_clock_gate (
       .clk_i,
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 

@@ -11,6 +11,7 @@ module thb_heap
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // Only the heap's own regions are read
     // verilator lint_off UNUSEDSIGNAL
@@ -63,7 +64,7 @@ module thb_heap
   thb_clock_gate u_clock_gate (
       .clk_i,
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 

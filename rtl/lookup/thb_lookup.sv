@@ -10,6 +10,7 @@ module thb_lookup
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     input thb_cfg_t cfg_i,
 
@@ -51,7 +52,7 @@ module thb_lookup
   thb_clock_gate u_clock_gate (
       .clk_i,
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 

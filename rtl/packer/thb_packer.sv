@@ -14,6 +14,7 @@ module thb_packer
 (
     input logic                      clk_i,
     input logic                      rst_ni,
+    input logic                      test_en_i,
     input thb_cfg_t                  cfg_i,
     input logic     [TimestampW-1:0] timestamp_i,
 
@@ -235,6 +236,7 @@ module thb_packer
       .clk_i         (gclk),
       .clk_free_i    (clk_i),
       .rst_ni,
+      .test_en_i,
       .lu_valid_i    (lu_valid[StreamHost]),
       .lu_ready_o    (lu_ready[StreamHost]),
       .lu_lpn_i      (host_lu_i.lpn),
@@ -284,6 +286,7 @@ module thb_packer
       .clk_i         (gclk),
       .clk_free_i    (clk_i),
       .rst_ni,
+      .test_en_i,
       .lu_valid_i    (lu_valid[StreamGc]),
       .lu_ready_o    (lu_ready[StreamGc]),
       .lu_lpn_i      (gc_lu_i.lpn),
@@ -333,6 +336,7 @@ module thb_packer
       .clk_i         (gclk),
       .clk_free_i    (clk_i),
       .rst_ni,
+      .test_en_i,
       .lu_valid_i    (lu_valid[StreamScrub]),
       .lu_ready_o    (lu_ready[StreamScrub]),
       .lu_lpn_i      (scrub_lu_i.lpn),
@@ -486,14 +490,14 @@ module thb_packer
   thb_clock_gate u_cmd_gate (
       .clk_i,
       .en_i     (cmd_load || cmd_skid_valid_q),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (cmd_clk)
   );
 
   thb_clock_gate u_cmd_skid_gate (
       .clk_i,
       .en_i     (cmd_load && cmd_out_valid_q),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (cmd_skid_clk)
   );
 
@@ -522,6 +526,7 @@ module thb_packer
   thb_packer_snap u_snap (
       .clk_i,
       .rst_ni,
+      .test_en_i,
       .hold_i,
       .stop_o        (stop),
       .quiet_o,
@@ -618,7 +623,7 @@ module thb_packer
   thb_clock_gate u_clock_gate (
       .clk_i,
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (gclk)
   );
 

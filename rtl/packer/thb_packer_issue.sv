@@ -23,6 +23,7 @@ module thb_packer_issue
     input logic clk_i,
     input logic clk_free_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // Closed batches
     input logic                                close_i,
@@ -334,7 +335,7 @@ module thb_packer_issue
   thb_clock_gate u_cmd_gate (
       .clk_i    (clk_free_i),
       .en_i     (load),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (cmd_clk)
   );
 

@@ -11,6 +11,7 @@ module thb_packer_snap
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // Checkpoint
     input  logic             hold_i,
@@ -120,7 +121,7 @@ module thb_packer_snap
   thb_clock_gate u_ram_gate (
       .clk_i,
       .en_i     (stamp_i || read),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (ram_clk)
   );
 
@@ -155,7 +156,7 @@ module thb_packer_snap
   thb_clock_gate u_start_gate (
       .clk_i,
       .en_i     (write),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (start_clk)
   );
 

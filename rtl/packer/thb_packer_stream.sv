@@ -24,6 +24,7 @@ module thb_packer_stream
     input logic clk_i,
     input logic clk_free_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // LUs in
     input  logic                 lu_valid_i,
@@ -571,6 +572,7 @@ module thb_packer_stream
       .clk_i,
       .clk_free_i,
       .rst_ni,
+      .test_en_i,
       .close_i      (close_fire),
       .close_bank_i (close_bank_q),
       .bank_busy_i  (bank_busy_q),

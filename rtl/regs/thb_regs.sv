@@ -291,7 +291,9 @@ module thb_regs
   assign flush_running   = flush_busy_i || cmd_q.flush;
   assign cmd_running     = format_running || ckpt_running || recover_running || flush_running;
 
-  assign setup           = psel_i && !penable_i;
+  // A transfer whose setup phase fell in reset is decoded in its first access
+  // cycle after reset and completes one cycle later
+  assign setup           = psel_i && !ready_q;
   assign access          = psel_i && penable_i && ready_q;
   assign word            = paddr_i[ApbAddrW-1:2];
 
@@ -399,7 +401,7 @@ module thb_regs
       write_kind_q  <= RegNone;
       write_index_q <= '0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q <= setup;
       if (setup) begin
         prdata_q      <= (refused || pwrite_i) ? '0 : read_value;
         pslverr_q     <= refused;

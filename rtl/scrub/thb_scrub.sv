@@ -12,6 +12,7 @@ module thb_scrub
 (
     input logic                      clk_i,
     input logic                      rst_ni,
+    input logic                      test_en_i,
     input thb_cfg_t                  cfg_i,
     input logic     [TimestampW-1:0] timestamp_i,
 
@@ -132,7 +133,7 @@ module thb_scrub
   thb_clock_gate u_clock_gate (
       .clk_i,
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 

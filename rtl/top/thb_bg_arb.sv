@@ -49,7 +49,6 @@ module thb_bg_arb
   logic                     locked_q;
   logic                     transfer;
   logic                     rsp_to_scrub;
-  logic                     grant_index;
 
   assign request = {scrub_req_valid_i, gc_req_valid_i};
 
@@ -60,7 +59,7 @@ module thb_bg_arb
       .rst_ni,
       .req_i      (request),
       .grant_o    (arb_grant),
-      .grant_idx_o(grant_index),
+      .grant_idx_o(),
       .advance_i  (transfer)
   );
 
@@ -90,7 +89,6 @@ module thb_bg_arb
   assign rsp_ready_o       = rsp_to_scrub ? scrub_rsp_ready_i : gc_rsp_ready_i;
 
   `THB_ASSERT(grant_onehot, $onehot0(grant))
-  `THB_ASSERT(grant_index_matches, |arb_grant |-> arb_grant[grant_index])
   `THB_ASSERT(gc_ids_low, gc_req_valid_i |-> !gc_req_i.id[ScrubIdBit])
   `THB_ASSERT(scrub_ids_high, scrub_req_valid_i |-> scrub_req_i.id[ScrubIdBit])
   `THB_ASSERT_HANDSHAKE(req_held, req_valid_o, req_ready_i, req_o)

@@ -4,6 +4,7 @@ module thb_top
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic test_en_i,
 
     // Translation requests, responses and releases
     input  logic                    xlt_req_valid_i,
@@ -81,6 +82,9 @@ module thb_top
     output logic irq_o
 );
 
+  `include "thb_assert.svh"
+
+  logic                                      rst_n;
   thb_cfg_t                                  cfg;
   thb_cfg_t                                  fe_cfg;
   thb_cmd_t                                  cmd;
@@ -310,10 +314,18 @@ module thb_top
     fe_cfg.enable = cfg.enable && !format_busy && !recover_busy;
   end
 
+  // Reset synchronizer: every unit leaves reset on one edge of clk_i
+  thb_reset_sync u_reset_sync (
+      .clk_i,
+      .rst_ni,
+      .rst_no(rst_n)
+  );
+
   // Front end
   thb_fe u_fe (
       .clk_i,
-      .rst_ni,
+      .rst_ni            (rst_n),
+      .test_en_i,
       .cfg_i             (fe_cfg),
       .xlt_req_valid_i,
       .xlt_req_ready_o,
@@ -363,7 +375,8 @@ module thb_top
   // Lookup engine
   thb_lookup u_lookup (
       .clk_i,
-      .rst_ni,
+      .rst_ni           (rst_n),
+      .test_en_i,
       .cfg_i            (cfg),
       .req_valid_i      (lookup_req_valid),
       .req_ready_o      (lookup_req_ready),
@@ -386,7 +399,8 @@ module thb_top
   // Write packer
   thb_packer u_packer (
       .clk_i,
-      .rst_ni,
+      .rst_ni           (rst_n),
+      .test_en_i,
       .cfg_i            (cfg),
       .timestamp_i      (timestamp),
       .host_lu_valid_i  (host_lu_valid),
@@ -432,7 +446,8 @@ module thb_top
   // Update engine
   thb_update u_update (
       .clk_i,
-      .rst_ni,
+      .rst_ni           (rst_n),
+      .test_en_i,
       .cfg_i            (cfg),
       .timestamp_i      (timestamp),
       .upd_lu_valid_i   (upd_lu_valid),
@@ -471,7 +486,8 @@ module thb_top
   // Heap allocator
   thb_heap u_heap (
       .clk_i,
-      .rst_ni,
+      .rst_ni           (rst_n),
+      .test_en_i,
       .cfg_i            (cfg),
       .init_i           (heap_init),
       .alloc_req_valid_i(alloc_req_valid),
@@ -510,7 +526,7 @@ module thb_top
   // Background lookups of GC and scrub
   thb_bg_arb u_bg_arb (
       .clk_i,
-      .rst_ni,
+      .rst_ni           (rst_n),
       .gc_req_valid_i   (gc_bg_req_valid),
       .gc_req_ready_o   (gc_bg_req_ready),
       .gc_req_i         (gc_bg_req),
@@ -532,7 +548,8 @@ module thb_top
   // Scrub engine
   thb_scrub u_scrub (
       .clk_i,
-      .rst_ni,
+      .rst_ni           (rst_n),
+      .test_en_i,
       .cfg_i            (cfg),
       .timestamp_i      (timestamp),
       .token_i          (scrub_token),
@@ -572,7 +589,8 @@ module thb_top
   // so a barred victim is checked again and a new checkpoint is asked for.
   thb_gc u_gc (
       .clk_i,
-      .rst_ni,
+      .rst_ni            (rst_n),
+      .test_en_i,
       .cfg_i             (cfg),
       .gc_needed_i       (gc_needed),
       .victim_req_valid_o(victim_req_valid),
@@ -624,7 +642,8 @@ module thb_top
   // Block table
   thb_blocks u_blocks (
       .clk_i,
-      .rst_ni,
+      .rst_ni            (rst_n),
+      .test_en_i,
       .cfg_i             (cfg),
       .op_valid_i        (blk_op_valid),
       .op_ready_o        (blk_op_ready),
@@ -662,7 +681,8 @@ module thb_top
   // Format
   thb_format u_format (
       .clk_i,
-      .rst_ni,
+      .rst_ni           (rst_n),
+      .test_en_i,
       .cfg_i            (cfg),
       .start_i          (cmd.format),
       .busy_o           (format_busy),
@@ -695,7 +715,8 @@ module thb_top
   // Checkpoint
   thb_ckpt u_ckpt (
       .clk_i,
-      .rst_ni,
+      .rst_ni           (rst_n),
+      .test_en_i,
       .cfg_i            (cfg),
       .timestamp_i      (timestamp),
       .cmd_ckpt_i       (cmd.checkpoint),
@@ -742,7 +763,8 @@ module thb_top
   // Recovery
   thb_recover u_recover (
       .clk_i,
-      .rst_ni,
+      .rst_ni           (rst_n),
+      .test_en_i,
       .cfg_i            (cfg),
       .start_i          (cmd.recover),
       .busy_o           (recover_busy),
@@ -817,7 +839,8 @@ module thb_top
   // Flash command unit
   thb_flash u_flash (
       .clk_i,
-      .rst_ni,
+      .rst_ni     (rst_n),
+      .test_en_i,
       .cmd_valid_i(fcmd_valid),
       .cmd_ready_o(fcmd_ready),
       .cmd_i      (fcmd),
@@ -837,7 +860,8 @@ module thb_top
   // Descriptor cache
   thb_dcache u_dcache (
       .clk_i,
-      .rst_ni,
+      .rst_ni          (rst_n),
+      .test_en_i,
       .req_valid_i     (cache_req_valid),
       .req_ready_o     (cache_req_ready),
       .req_i           (cache_req),
@@ -861,7 +885,8 @@ module thb_top
   // AXI4 master
   thb_axi_master u_axi_master (
       .clk_i,
-      .rst_ni,
+      .rst_ni          (rst_n),
+      .test_en_i,
       .cfg_i           (cfg),
       .fill_req_valid_i(fill_req_valid),
       .fill_req_ready_o(fill_req_ready),
@@ -930,7 +955,7 @@ module thb_top
   // Timers
   thb_timers u_timers (
       .clk_i,
-      .rst_ni,
+      .rst_ni       (rst_n),
       .cfg_i        (cfg),
       .timestamp_o  (timestamp),
       .scrub_token_o(scrub_token),
@@ -940,7 +965,7 @@ module thb_top
   // Register unit
   thb_regs u_regs (
       .clk_i,
-      .rst_ni,
+      .rst_ni       (rst_n),
       .psel_i,
       .penable_i,
       .pwrite_i,
@@ -966,5 +991,13 @@ module thb_top
       .unit_active_i(unit_active),
       .irq_o
   );
+
+  // No port takes a transfer while the block is in reset
+  `THB_ASSERT_CLK(quiet_in_reset,
+                  !rst_n |-> !xlt_req_ready_o && !rel_ready_o && !csz_ready_o && !m_axi_rready_o &&
+                      !m_axi_bready_o && !flash_cpl_ready_o && !pready_o && !xlt_rsp_valid_o &&
+                      !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o &&
+                      !flash_cmd_valid_o, clk_i, 1'b1)
+  `THB_ASSERT_CLK(reset_follows_port, !rst_ni |-> !rst_n, clk_i, 1'b1)
 
 endmodule

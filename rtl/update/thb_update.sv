@@ -11,6 +11,7 @@ module thb_update
 (
     input logic                      clk_i,
     input logic                      rst_ni,
+    input logic                      test_en_i,
     // dir_base, heap_base and heap_size only
     /* verilator lint_off UNUSEDSIGNAL */
     input thb_cfg_t                  cfg_i,
@@ -70,7 +71,7 @@ module thb_update
   thb_clock_gate u_clock_gate (
       .clk_i,
       .en_i     (clk_en),
-      .test_en_i(1'b0),
+      .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
 
