@@ -150,9 +150,9 @@ plan.
      - reset in mid-traffic through the reset synchronizer, every ready and
        valid output low while ``rst_ni`` is low and for the two cycles after,
        a lookup and an APB read offered in the first cycle after ``rst_ni``
-       rises (reset); clock gates hold the clock while the block is idle, and every
-       one passes it
-       with ``test_en_i`` high (test_enable), which every other test ties low
+       rises (reset); clock gates hold the clock while the block is idle, and
+       every one passes it with ``test_en_i`` high (test_enable), which every
+       other test ties low
    * - checkpoint and recovery at the top level
      - checkpoint, power cycle (DRAM lost, flash kept, unanswered requests
        dropped), recovery: every answered write resolves, the record's fields
