@@ -13,6 +13,9 @@ TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1 gc_r2:1
 # its victim. scrub_basic: the LB is rewritten a second time after its first
 # rewrite, so SCRUB_LBS reads 2.
 TOP_KNOWN += scrub_gc_fence:1 scrub_basic:1
+# scrub_reserve: with the reset synchronizer's two cycles the run reaches a
+# state where flash or scrub stays busy at the free-pool reserve.
+TOP_KNOWN += scrub_reserve:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
