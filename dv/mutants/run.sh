@@ -21,17 +21,31 @@ export -f copy_make
 
 run_row() {
   local id=$1 unit=$2 class=$3 file=$4 line=$5 old=$6 new=$7 test=$8
-  local copy="$work/$id" result current
+  local copy="$work/$id" result matches recorded
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
-  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^ *//')
-  if [ "$current" != "$old" ]; then
+  # A line that moved is followed to the one place that still holds its text
+  recorded=$line
+  matches=$(OLD="$old" awk '{ text = $0; gsub(/^[ \t]+|[ \t]+$/, "", text) }
+    text == ENVIRON["OLD"] { print NR }' "$copy/$file")
+  if ! grep -qx "$line" <<< "$matches"; then
+    case $(grep -c . <<< "$matches") in
+      0) line= ;;
+      1) line=$matches ;;
+      *) line=ambiguous ;;
+    esac
+  fi
+
+  if [ -z "$line" ]; then
     result=line-gone
+  elif [ "$line" = ambiguous ]; then
+    result=line-ambiguous
   else
     OLD="$old" NEW="$new" LINE="$line" perl -pi -e \
       'if ($. == $ENV{LINE}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ }' "$copy/$file"
+    [ "$line" = "$recorded" ] || echo "$id: $file line $recorded moved to $line"
     # The copy builds into its own folder, whatever BUILD the caller's make passed down
     if ! copy_make "$copy" "build-${test#test-}" > "$copy/build.log" 2>&1; then
       result=no-build
