@@ -135,7 +135,7 @@ include dv/scrub/scrub.mk
 # Top level: reference model self-test and the top-level tests
 include dv/top/top.mk
 include dv/top/scrub.mk
-include dv/coverage.mk
+include dv/coverage/coverage.mk
 include formal/formal.mk
 
 # Every unit and the whole block; the unit fragments above add their own targets

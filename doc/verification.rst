@@ -21,12 +21,19 @@ synthesis tool's elaboration check, which refuses latches, combinational loops
 and undriven or multiply driven nets. ``make model`` runs the protocol models
 (:doc:`protocol_models`) outside CI.
 
-``make coverage``, also outside CI for now, builds the unit benches and the
-top-level testbench in Verilator with line coverage, which also counts both arms
-of every branch, and runs the same test lists as ``make test``. The results are
-merged so that each source line counts once, whichever bench or parameter set
-ran it, and ``build/coverage/summary.txt`` gives Verilator's line and branch
-figures per RTL unit. Annotated sources go to ``build/coverage/annotated``.
+``make coverage`` builds every unit testbench and the top-level testbench once
+more in Verilator, with line coverage (which also counts both arms of every
+branch) and the cover points below, and runs the same lists as ``make test``.
+Each bench's runs are merged, and then points of the same source line add up
+whichever bench, parameter set or instance ran them. The target writes the
+figures per RTL unit (each folder of ``rtl/``) to
+``build/coverage/summary.txt``, the hits of every cover point to
+``points.txt`` and every missed line and branch to ``missed.txt``. It fails
+when a unit or the whole is below 90% of its lines or of its branches, when a
+cover point of ``dv/coverage`` is never hit, when a run fails that is not on a
+known list, when a shipped file has no points, or when a report is missing or
+has a line it cannot read. The lines left out of the figures are listed, each
+with its reason, in ``dv/coverage/exclusions.txt``.
 
 Environment models
 ------------------
@@ -183,29 +190,79 @@ plan.
 Cover points
 ------------
 
+The cover points are SystemVerilog cover properties in
+``dv/coverage/thb_cover.sv``, bound into the RTL for the coverage builds only.
+Each is counted over every bench that holds its module. A new response status
+or interrupt gets a point of its own in ``thb_fe_cover`` or ``thb_regs_cover``.
+
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 30 45 25
 
-   * - Cover point
-     - Where
-   * - offset sum exactly m, and m - 1
-     - top-level straddle test
-   * - run-length map at each width code 1 to 7, and a plain map
-     - top-level random population
-   * - run starting at slot 1 to 7
-     - top-level DR1 test
-   * - ppa entry straddling two lines
-     - top-level worst-case test
-   * - lookup waiting behind a marker, then granted by the commit
-     - front-end random test
-   * - exclusive request granted with markers queued
-     - front-end DR3 test
-   * - miss merged into an MSHR, miss served from the write-back buffer
-     - cache random test
-   * - write-back slot released while a miss installs from it
-     - cache ``wb_release`` test
-   * - all 32 MSHRs busy
-     - cache directed test
-   * - single and double ECC error
-     - cache random test, top-level error test
+   * - Cover points
+     - Condition
+     - Module
+   * - ``offset_sum_m``, ``offset_sum_m_minus_1``
+     - a block-form answer whose offset sum is exactly m (the LB straddles two
+       PBs and the LU is the first of bp1), and m - 1
+     - ``thb_lookup_step``
+   * - ``am_absent`` to ``cm1_rl7`` (36 points)
+     - each of am, cm0, sm and cm1 read absent, plain and run-length coded at
+       every width from 1 to 7
+     - ``thb_lookup_step``
+   * - ``run_at_slot1`` to ``run_at_slot7``
+     - a page-mapped answer whose run starts at that slot of its PU
+     - ``thb_lookup_step``
+   * - ``ppa_entry_two_lines``
+     - a page-mapped answer whose ppa entry spans two cache lines
+     - ``thb_lookup_step``
+   * - ``run_of_256``
+     - a map with a run of exactly 256 equal bits, sized for encoding
+     - ``thb_update_size``
+   * - ``plain_smaller``
+     - the plain form chosen because every run-length width needs more than 32
+       words
+     - ``thb_update_size``
+   * - ``gc_lost_to_host``, ``scrub_lost_to_host``
+     - a conditional relocation not applied because a host write moved the LU
+       first
+     - ``thb_update``
+   * - ``outgrow_with_lookups_waiting``
+     - the update engine allocates a larger class for an existing descriptor
+       while host lookups wait behind its exclusive lock
+     - ``thb_top``
+   * - ``reset_in_checkpoint``
+     - ``rst_ni`` asserted while a checkpoint runs
+     - ``thb_top``
+   * - ``status_ok`` to ``status_err_write``
+     - a response with each of the eight statuses
+     - ``thb_fe``
+   * - ``irq_req_err`` to ``irq_read_uncorr``
+     - each of the 14 bits of ``IRQ_STATUS`` set
+     - ``thb_regs``
+   * - ``alloc_16b`` to ``alloc_8k``
+     - an allocation of each of the ten size classes
+     - ``thb_heap``
+   * - ``lock_table_full``
+     - every entry of the lock table in use
+     - ``thb_fe_lock_exec``
+   * - ``granted_after_marker_commit``
+     - a lookup that waited behind a write marker granted after that write's
+       commit
+     - ``thb_fe_lock_exec``
+   * - ``exclusive_granted_over_markers``
+     - an exclusive request granted while markers are queued on its LB
+     - ``thb_fe_lock_exec``
+   * - ``miss_merged_into_mshr``, ``miss_served_from_write_back``
+     - a miss merged behind an MSHR of the same line, and a miss installed from
+       the write-back buffer
+     - ``thb_dcache_decide``
+   * - ``slot_released_while_installing``
+     - a write-back slot's response arriving while a miss installs from it
+     - ``thb_dcache_wb``
+   * - ``all_mshrs_busy``
+     - all 32 MSHRs in use
+     - ``thb_dcache_mshr``
+   * - ``ecc_single_error``, ``ecc_double_error``
+     - a corrected and an uncorrectable SECDED error on a line read
+     - ``thb_dcache_data``

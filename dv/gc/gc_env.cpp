@@ -6,6 +6,9 @@
 
 #include "Vthb_gc_tb.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 namespace gc {
 
@@ -75,7 +78,12 @@ Env::Env(int argc, char** argv, uint64_t seed, const Knobs& k)
   cpl_words_.assign(kCplWords, 0);
 }
 
-Env::~Env() { top_->final(); }
+Env::~Env() {
+  top_->final();
+#if VM_COVERAGE
+  context_->coveragep()->write();
+#endif
+}
 
 double Env::Uniform() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_); }
 int Env::Range(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng_); }
