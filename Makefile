@@ -5,6 +5,13 @@ BUILD ?= build
 SEED ?= 1
 JOBS ?= $(shell nproc)
 
+# Targets that do not depend on each other run side by side, also the goals of
+# one command line. Each keeps its output together. Makes started from a recipe
+# share these job slots.
+ifeq ($(MAKELEVEL),0)
+MAKEFLAGS += -j$(JOBS) --output-sync=target
+endif
+
 include tools/tools.mk
 
 LINT_WAIVERS := rtl/common/thb_lint.vlt
