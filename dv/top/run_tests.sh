@@ -2,7 +2,8 @@
 # Runs the reference model self-tests and the top-level tests, a few at a time.
 # Usage: run_tests.sh BUILD_DIR JOBS "SEEDS" "EXTRA" "KNOWN" TEST...
 # EXTRA lists further test:seed runs, such as the seeds of cases found before.
-# TOP_ARGS in the environment adds plusargs to every run.
+# TOP_ARGS in the environment adds plusargs to every run, and FIRST_FAIL stops
+# the list at its first unexpected failure.
 # KNOWN lists test:seed runs that fail on an open design issue. They still run
 # (once, also when the run is in the main list) and print their result, but only
 # an unexpected failure fails the suite.
@@ -37,8 +38,14 @@ run_one() {
     last="FAIL $name (no result line)"
   fi
   echo "$last seed $seed"
+
+  # With FIRST_FAIL set, a failure off the known list stops xargs from starting more
+  if [[ $last != PASS* ]] && [ -n "${FIRST_FAIL:-}" ] && [[ " $KNOWN " != *" $name:$seed "* ]]; then
+    exit 255
+  fi
 }
 export -f run_one
+export KNOWN=$known
 
 {
   echo ref_selftest 0

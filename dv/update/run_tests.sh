@@ -2,7 +2,8 @@
 # Runs the update engine's model self-test and its bench tests, a few at a time.
 # Usage: run_tests.sh BUILD_DIR JOBS "KNOWN" TESTS_LIST
 # KNOWN lists test:seed runs that fail on an open design issue; only an
-# unexpected failure fails the suite.
+# unexpected failure fails the suite. FIRST_FAIL in the environment stops the
+# list at the first one.
 set -uo pipefail
 
 build=$1
@@ -31,8 +32,14 @@ run_one() {
     last="FAIL $name: no result line"
   fi
   echo "$last (seed $seed)"
+
+  # With FIRST_FAIL set, a failure off the known list stops xargs from starting more
+  if [[ $last != PASS* ]] && [ -n "${FIRST_FAIL:-}" ] && [[ " $KNOWN " != *" $name:$seed "* ]]; then
+    exit 255
+  fi
 }
 export -f run_one
+export KNOWN=$known
 
 {
   echo update_ref_selftest 0

@@ -29,4 +29,4 @@ build-update: $(UPDATE_DIR)/update_ref_test
 	  > $(UPDATE_DIR)/build.log 2>&1 || { tail -30 $(UPDATE_DIR)/build.log; echo "FAIL update build"; exit 1; }
 
 test-update: build-update
-	@dv/update/run_tests.sh $(UPDATE_DIR) $(JOBS) "$(UPDATE_KNOWN)" dv/update/tests.list
+	@FIRST_FAIL="$(FIRST_FAIL)" dv/update/run_tests.sh $(UPDATE_DIR) $(JOBS) "$(UPDATE_KNOWN)" dv/update/tests.list
