@@ -6,11 +6,15 @@ SEED ?= 1
 JOBS ?= $(shell nproc)
 
 # Targets that do not depend on each other run side by side, also the goals of
-# one command line. Each keeps its output together. Makes started from a recipe
-# share these job slots.
+# one command line, and a failure does not stop the others. Each keeps its
+# output together. Makes started from a recipe share these job slots.
 ifeq ($(MAKELEVEL),0)
-MAKEFLAGS += -j$(JOBS) --output-sync=target
+MAKEFLAGS += -j$(JOBS) --output-sync=target --keep-going
 endif
+
+# Long lists of runs start at a lower priority. The formal proofs time out by
+# the wall clock (540 s a task), so they must not wait behind the simulations.
+NICE := nice -n 10
 
 include tools/tools.mk
 
@@ -26,8 +30,8 @@ SHIPPED := thb_top:rtl/thb_top.f: thb_fe:rtl/thb_fe.f:
 .PHONY: all lint elab test model mutants clean
 all: lint test elab
 
-TESTS := test-common test-regs test-fe test-cache test-heap test-update test-packer test-blocks \
-  test-flash test-ckpt test-recover test-gc test-scrub test-top
+TESTS := test-top test-common test-regs test-fe test-cache test-heap test-update test-packer test-blocks \
+  test-flash test-ckpt test-recover test-gc test-scrub
 test: $(TESTS)
 
 # Common cells: SystemVerilog benches
@@ -58,7 +62,7 @@ model:
 
 # Each mutant copy builds with two jobs, so half as many copies run at once
 mutants:
-	MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 )) dv/mutants/run.sh
+	MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 )) $(NICE) dv/mutants/run.sh
 
 include tools/synth.mk
 

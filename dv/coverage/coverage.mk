@@ -94,7 +94,7 @@ coverage-run: coverage-build
 	  done; \
 	} | awk '!seen[$$1]++' > $(COV_DIR)/runs.txt
 	@COV_DATA=$(COV_DATA) COV_LOGS=$(COV_DIR)/logs COV_KNOWN="$(COV_KNOWN)" \
-	  xargs -P $(JOBS) -L 1 dv/coverage/run_one.sh < $(COV_DIR)/runs.txt | sort > $(COV_DIR)/results.txt
+	  $(NICE) xargs -P $(JOBS) -L 1 dv/coverage/run_one.sh < $(COV_DIR)/runs.txt | sort > $(COV_DIR)/results.txt
 	@echo "coverage runs: $$(grep -c '^PASS' $(COV_DIR)/results.txt) passed," \
 	  "$$(grep -c -v '^PASS' $(COV_DIR)/results.txt) failed"
 

@@ -65,7 +65,7 @@ build-top:
 TOP_ARGS ?=
 
 test-top: build-top $(TOP_DIR)/ref_selftest $(TOP_DIR)/write_ref_selftest
-	TOP_ARGS="$(TOP_ARGS)" FIRST_FAIL="$(FIRST_FAIL)" dv/top/run_tests.sh $(TOP_DIR) $(JOBS) "$(TOP_SEEDS)" "$(TOP_EXTRA)" "$(TOP_KNOWN)" $(TOP_TESTS)
+	TOP_ARGS="$(TOP_ARGS)" FIRST_FAIL="$(FIRST_FAIL)" $(NICE) dv/top/run_tests.sh $(TOP_DIR) $(JOBS) "$(TOP_SEEDS)" "$(TOP_EXTRA)" "$(TOP_KNOWN)" $(TOP_TESTS)
 
 # The lookup path's tests alone, which the lookup engine's mutant rows run
 TOP_LOOKUP_TESTS := random_mix reset backpressure span_lines tag_reuse enable spec_examples \
