@@ -12,8 +12,9 @@ ifeq ($(MAKELEVEL),0)
 MAKEFLAGS += -j$(JOBS) --output-sync=target --keep-going
 endif
 
-# Long lists of runs start at a lower priority. The formal proofs time out by
-# the wall clock (540 s a task), so they must not wait behind the simulations.
+# Coverage builds and long lists of runs start at a lower priority. The formal
+# proofs time out by the wall clock (540 s a task), so they must not wait
+# behind them.
 NICE := nice -n 10
 
 include tools/tools.mk

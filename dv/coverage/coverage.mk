@@ -21,7 +21,7 @@ coverage: coverage-report
 # package, because Verilator wants a package parsed before a module imports it.
 $(addprefix coverage-build-,$(COV_BENCHES)): coverage-build-%:
 	@mkdir -p $(COV_DIR)
-	@$(MAKE) --no-print-directory build-$* BUILD=$(COV_DIR) JOBS=2 \
+	@$(NICE) $(MAKE) --no-print-directory build-$* BUILD=$(COV_DIR) JOBS=2 \
 	  SIM_CC="$(COV_SIM) -f $(COV_POINTS)" > $(COV_DIR)/build-$*.log 2>&1 \
 	  || { tail -30 $(COV_DIR)/build-$*.log; echo "FAIL coverage build $*"; exit 1; }
 
@@ -29,7 +29,7 @@ $(addprefix coverage-build-,$(COV_BENCHES)): coverage-build-%:
 coverage-build-common:
 	@mkdir -p $(COV_DIR)/common
 	@for bench in $(COMMON_BENCHES); do \
-	  $(COV_SIM) --binary --timing --assert -j 2 -Mdir $(COV_DIR)/common/$$bench \
+	  $(NICE) $(COV_SIM) --binary --timing --assert -j 2 -Mdir $(COV_DIR)/common/$$bench \
 	    --top-module $$bench -f rtl/common.f -f $(MODELS_F) dv/common/$$bench.sv \
 	    > $(COV_DIR)/common/$$bench.build.log 2>&1 \
 	    || { tail -20 $(COV_DIR)/common/$$bench.build.log; echo "FAIL coverage build $$bench"; exit 1; }; \
@@ -37,7 +37,7 @@ coverage-build-common:
 
 coverage-build-top:
 	@mkdir -p $(COV_DIR)/vtop
-	@$(MAKE) --no-print-directory build-top BUILD=$(COV_DIR) TOP_DIR=$(COV_DIR)/vtop JOBS=$(JOBS) \
+	@$(NICE) $(MAKE) --no-print-directory build-top BUILD=$(COV_DIR) TOP_DIR=$(COV_DIR)/vtop JOBS=$(JOBS) \
 	  TOP_SIM="$(COV_SIM) -f $(COV_POINTS)" > $(COV_DIR)/build-top.log 2>&1 \
 	  || { tail -30 $(COV_DIR)/build-top.log; echo "FAIL coverage build top"; exit 1; }
 
