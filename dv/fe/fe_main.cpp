@@ -670,6 +670,38 @@ int TestExclBound(const Args& a) {
   return env.errors();
 }
 
+// ---------------------------------------------------------------------------
+// Every lock entry in use at once: 64 host lookups, 16 background lookups and
+// two exclusives, each on an LB of its own, all held before the first unlock
+// ---------------------------------------------------------------------------
+
+int TestLockFull(const Args& a) {
+  Knobs k = QuietKnobs();
+  k.lb_count = 200;
+  k.unlock_delay_min = 600;
+  k.unlock_delay_max = 600;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(3);
+  env.Run(10);
+  const uint64_t t0 = env.cycle();
+
+  constexpr uint32_t kExclLbs = 2;
+  for (uint32_t lb = 0; lb < kExclLbs; ++lb) env.PushExcl(100 + lb, 800);
+  for (int tag = 0; tag < fe::kNumTags; ++tag) env.PushRequest(kLookup, tag, MakeLpn(static_cast<uint32_t>(tag), 1));
+  for (int id = 0; id < fe::kNumBgIds; ++id) env.PushBg(id, MakeLpn(static_cast<uint32_t>(fe::kNumTags + id), 2));
+
+  // Each lookup reaches the lookup engine, and no unlock comes before the last
+  for (int tag = 0; tag < fe::kNumTags; ++tag) WaitFor(env, Ev::kLkReqFire, tag, t0, 500);
+  for (int id = 0; id < fe::kNumBgIds; ++id) WaitFor(env, Ev::kLkReqFire, id, t0, 500, fe::kBg);
+  for (int i = 0; i < 500 && env.cov().excl_grants < kExclLbs && !env.fatal(); ++i) env.Tick();
+  Expect(env, env.cov().excl_grants == kExclLbs, "the exclusives were not both granted");
+  Expect(env, env.Find(Ev::kUnlockFire, -1, t0) < 0 && env.Find(Ev::kUnlockFire, -1, t0, fe::kBg) < 0,
+         "a lock was released before every entry was taken");
+
+  Finish(env);
+  return env.errors();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -685,7 +717,7 @@ int main(int argc, char** argv) {
       {"fe_random", TestRandom},   {"fe_stress", TestStress},     {"fe_flush", TestFlush},
       {"fe_latency", TestLatency}, {"fe_dr3", TestDr3},           {"fe_background", TestBackground},
       {"fe_errors", TestErrors},   {"fe_reset", TestReset},       {"fe_clock_enable", TestClockEnable},
-      {"fe_writes", TestWrites},   {"fe_excl_bound", TestExclBound},
+      {"fe_writes", TestWrites},   {"fe_excl_bound", TestExclBound}, {"fe_lock_full", TestLockFull},
   };
   auto it = tests.find(test);
   int errors = 1;
