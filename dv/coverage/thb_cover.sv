@@ -36,17 +36,15 @@ module thb_fe_lock_cover #(
     parameter int unsigned HostIds = 64,
     parameter int unsigned EntryW  = 7
 ) (
-    input logic                             clk_i,
-    input logic                             rst_ni,
-    input logic                             table_full,
-    input logic                             commit,
-    input logic                             excl_grant,
-    input logic [             EntryW-1:0]   op_entry,
-    input logic [            HostIds-1:0]   waiting,
-    input logic [            HostIds-1:0]   behind_marker,
-    input logic [            HostIds-1:0]   held,
-    input logic [            HostIds-1:0]   queued_marker,
-    input logic [HostIds-1:0][EntryW-1:0]   entry_of
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           table_full,
+    input logic                           marker_commit,
+    input logic                           granted,
+    input logic                           excl_grant,
+    input logic [             EntryW-1:0] op_entry,
+    input logic [            HostIds-1:0] queued_marker,
+    input logic [HostIds-1:0][EntryW-1:0] entry_of
 );
 
   logic markers_on_entry;
@@ -58,12 +56,12 @@ module thb_fe_lock_cover #(
   end
 
   `THB_COVER(lock_table_full, table_full)
-  `THB_COVER(granted_after_marker_commit,
-             $past(commit) && ((~waiting & held & $past(waiting & behind_marker)) != '0))
+  `THB_COVER(granted_after_marker_commit, marker_commit ##[1:16] granted)
   `THB_COVER(exclusive_granted_over_markers, excl_grant && markers_on_entry)
 
 endmodule
 
+// A marker with a lookup waiting behind it has its lookup_behind bit set
 bind thb_fe_lock_exec thb_fe_lock_cover #(
     .HostIds(HostIds),
     .EntryW (EntryW)
@@ -71,12 +69,10 @@ bind thb_fe_lock_exec thb_fe_lock_cover #(
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .table_full   (&ent_valid_q),
-    .commit       (op_valid_i && (op_i.op == OpCommit)),
+    .marker_commit(op_valid_i && (op_i.op == OpCommit) && behind_q[op_i.id]),
+    .granted      (granted_valid_o && (granted_cls_o == LookupHost)),
     .excl_grant   (excl_gnt_o),
     .op_entry     (op_i.entry[EntryW-1:0]),
-    .waiting      (waiting_q),
-    .behind_marker(behind_q),
-    .held         (lock_held_q),
     .queued_marker(in_list_q & is_marker_q),
     .entry_of     (entry_of_q)
 );
