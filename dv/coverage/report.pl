@@ -98,6 +98,7 @@ for my $id (sort keys %hits) {
   if (exists $excluded{"$file\t$text"}) {
     $used{"$file\t$text"} = 1;
     $dropped{$unit}++;
+    $dropped{'total'}++;
     next;
   }
   $total{$unit}{$type}++;
