@@ -7,8 +7,10 @@ JOBS ?= $(shell nproc)
 
 # Targets that do not depend on each other run side by side, also the goals of
 # one command line, and a failure does not stop the others. Each keeps its
-# output together. Makes started from a recipe share these job slots.
-ifeq ($(MAKELEVEL),0)
+# output together. Makes started from a recipe share these job slots. A command
+# line with clean runs in order, so that nothing builds into a folder being
+# removed.
+ifeq ($(MAKELEVEL)$(filter clean,$(MAKECMDGOALS)),0)
 MAKEFLAGS += -j$(JOBS) --output-sync=target --keep-going
 endif
 
