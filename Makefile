@@ -5,6 +5,20 @@ BUILD ?= build
 SEED ?= 1
 JOBS ?= $(shell nproc)
 
+# Targets that do not depend on each other run side by side, also the goals of
+# one command line, and a failure does not stop the others. Each keeps its
+# output together. Makes started from a recipe share these job slots. A command
+# line with clean runs in order, so that nothing builds into a folder being
+# removed.
+ifeq ($(MAKELEVEL)$(filter clean,$(MAKECMDGOALS)),0)
+MAKEFLAGS += -j$(JOBS) --output-sync=target --keep-going
+endif
+
+# Coverage builds and long lists of runs start at a lower priority. The formal
+# proofs time out by the wall clock (540 s a task), so they must not wait
+# behind them.
+NICE := nice -n 10
+
 include tools/tools.mk
 
 LINT_WAIVERS := rtl/common/thb_lint.vlt
@@ -19,8 +33,8 @@ SHIPPED := thb_top:rtl/thb_top.f: thb_fe:rtl/thb_fe.f:
 .PHONY: all lint elab test model mutants clean
 all: lint test elab
 
-TESTS := test-common test-regs test-fe test-cache test-heap test-update test-packer test-blocks \
-  test-flash test-ckpt test-recover test-gc test-scrub test-top
+TESTS := test-top test-common test-regs test-fe test-cache test-heap test-update test-packer test-blocks \
+  test-flash test-ckpt test-recover test-gc test-scrub
 test: $(TESTS)
 
 # Common cells: SystemVerilog benches
@@ -51,7 +65,7 @@ model:
 
 # Each mutant copy builds with two jobs, so half as many copies run at once
 mutants:
-	MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 )) dv/mutants/run.sh
+	MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 )) $(NICE) dv/mutants/run.sh
 
 include tools/synth.mk
 
@@ -135,7 +149,7 @@ include dv/scrub/scrub.mk
 # Top level: reference model self-test and the top-level tests
 include dv/top/top.mk
 include dv/top/scrub.mk
-include dv/coverage.mk
+include dv/coverage/coverage.mk
 include formal/formal.mk
 
 # Every unit and the whole block; the unit fragments above add their own targets
