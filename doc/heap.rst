@@ -94,14 +94,10 @@ block. The region takes ``64 * min(HEAP_SIZE / 8 KiB, 2^23)`` bytes, about
      - head of the free list of class 0 to 9, 0 for an empty list
    * - 10
      - bump pointer (chunk number)
-   * - 11
-     - offset of the block held back by the scrub pin
-   * - 12
-     - bit 31: a block is held back, bits 3 to 0: its class
+   * - 11 to 14
+     - 0
    * - 15
      - ``0x48454150``, marks a state line written by a checkpoint spill
-   * - 13, 14
-     - 0
 
 A free block on a list holds its next offset in its first word and its
 previous offset in its second (0 ends the list). The previous link of the
@@ -171,7 +167,7 @@ is idle, the allocator does not answer at once. It first spills every head
 cache below the class (the reclaim), so that blocks held there can merge, and
 looks again. If there is still nothing, the response has ``ok`` 0 and offset 0,
 and ``heap_exhausted`` pulses with it. No block changes hands, and the next
-request starts afresh. The block held back by the scrub pin is not counted.
+request starts afresh.
 
 Init
 ~~~~
@@ -180,8 +176,8 @@ The ``init_i`` pulse empties the heap. Allocations and frees are refused from
 that cycle and the sequencer issues no new cache request from the next. Once
 every request it has in flight has answered (at once, if none is), every list
 head is cleared, the bump pointer goes back to chunk 1, the head caches, warm
-bits, pin, held block and any free still in its register are dropped, and the
-state counts as loaded. Nothing in DRAM is read or written: the buddy bits of a chunk are
+bits and any free still in its register are dropped, and the state counts as
+loaded. Nothing in DRAM is read or written: the buddy bits of a chunk are
 written when the bump region hands it out again. Init therefore takes two
 cycles plus the answer time of at most 15 outstanding cache requests,
 whatever the heap size. An allocation accepted before init and not yet
@@ -196,33 +192,18 @@ The sequencer spills every head cache to the lists, merging as usual, writes
 the state line and pulses ``spill_done_o`` once every write it made has been
 answered by the cache. The lists and buddy bits in DRAM then describe every
 free block, with no two free buddies left unmerged, and the state line holds
-the heads, the bump pointer and the held block. The lines are still in the
+the heads and the bump pointer. The lines are still in the
 cache: the checkpoint's cache flush writes them to DRAM.
 
 After reset the state is not loaded and both request ports are not ready. The
 first allocation, free or spill request reads the state line. With the marker
-word present, the heads and bump pointer are taken from it and a held block is
-released to the head caches, since reset also cleared the pin. Without it, or
+word present, the heads and bump pointer are taken from it. Without it, or
 on a read error, every list is taken as empty and the bump region as used up,
 so every allocation fails until an init and nothing is handed out twice. Format
 pulses ``init_i`` instead, which needs no read.
 
-Scrub pin
----------
-
-``pin_valid_i`` sets the pinned offset and ``unpin_i`` clears it. A free of the
-pinned offset while it is pinned is held in one register rather than pushed,
-and goes to its head cache at the unpin. An allocation can therefore not return
-the pinned offset before the scrub's compare-and-swap. A new pin while a block
-is held releases that block as an unpin would, and ``pin_valid_i`` wins over
-``unpin_i`` in one cycle.
-
-The scrub engine reads the directory entry before it pins, so the block may
-have been freed, and may sit in a head cache, by the time the pin arrives. To
-cover that window the allocation stage also compares the top of its class with
-the pinned offset, and moves a matching block into the hold register instead of
-answering with it. The held block is written in the state line by a checkpoint
-spill, so it is neither lost nor handed out across a reload.
+Reuse of a freed block
+----------------------
 
 A freed descriptor is not reused while a lookup holds the old copy, and
 lookups need nothing from the allocator for that. A lookup reads the
@@ -231,8 +212,14 @@ and releases the lock after its last descriptor read. The update engine frees
 the old copy only while it holds the LB's exclusive lock, which is granted only
 when no reader of that LB is active. Every lookup that read the old entry has
 therefore finished its reads before the free, and every lookup granted later
-reads the new entry. The scrub engine is the one reader without a lock, which
-the pin covers.
+reads the new entry.
+
+The scrub engine's scan reads descriptor headers without a lock, and the
+allocator needs no pin for it. Every LU that scrub rewrites commits on its own
+as a conditional relocation, which applies only where the LPN still maps to the
+source that scrub looked up, so no commit depends on a descriptor the scan
+read. A header read from a block that was freed and reused is caught by its
+LBN and skipped.
 
 Where requests meet
 -------------------
@@ -247,10 +234,6 @@ Where requests meet
      - both go ahead; the free replaces the popped top
    * - sequencer and a request on one class in one cycle
      - the request goes ahead, the sequencer waits a cycle
-   * - free of the pinned offset
-     - held until unpin, then pushed
-   * - pinned offset on top of the requested class
-     - moved to the hold register, the request takes the next block
    * - ``init_i`` with an allocation waiting
      - the allocation is answered from the empty heap
    * - ``init_i`` with a free waiting
@@ -316,7 +299,7 @@ Timing
      - 0.67 per cycle
      - ``perf``
    * - clock enable at one allocation and free per 100 cycles
-     - 7.5% of cycles
+     - 7.2% of cycles
      - ``perf``
 
 The figures come from ``make test-heap`` (test ``perf``, see the heap
@@ -336,8 +319,7 @@ Power
 The whole allocator runs on its own clock gate. The enable is high in a cycle
 with a request to take or answer, a head cache to push or pop, a cache request
 waiting in the port, a sequencer step that is not waiting for the cache, a
-cache response, a pin, unpin, init or spill pulse, or a change of the warm
-bits. It is also high in reset. A refill or spill waiting for DRAM holds with
+cache response, an init or spill pulse, or a change of the warm bits. It is also high in reset. A refill or spill waiting for DRAM holds with
 the clock off. ``clk_en_o`` is the enable delayed by a flop on the free clock,
 for the activity counter.
 
@@ -368,9 +350,6 @@ Ports
    * - ``free_valid_i``, ``free_ready_o``, ``free_i``
      - in/out
      - ``thb_heap_free_t``: return a block
-   * - ``pin_valid_i``, ``pin_offset_i``, ``unpin_i``
-     - in
-     - scrub pin
    * - ``spill_req_i``, ``spill_done_o``
      - in/out
      - checkpoint spill, one-cycle pulses
@@ -395,7 +374,7 @@ chunks of the heap (chunks 1 and 2 by default, parameters ``WindowChunk`` and
 ``WindowChunks``), one used bit per granule and the class of each live block
 start, and asserts that a block handed out there touches no used granule and
 that a free names a live block by its offset and class. For every block it
-also asserts alignment, a nonzero offset and no pinned offset. The window
+also asserts alignment and a nonzero offset. The window
 checks start at the first init, because state loaded after a reset brings live
 blocks the module never saw. Each property is written once as an immediate
 assertion of one expression, the form the formal tools take at small sizes,

@@ -98,8 +98,6 @@ Heap allocator
      - ``thb_heap_alloc_rsp_t``, no ready; one response per request, in order
    * - ``free_valid_i``, ``free_ready_o``, ``free_i``
      - ``thb_heap_free_t``: return a block (offset and class)
-   * - ``pin_valid_i``, ``pin_offset_i``, ``unpin_i``
-     - scrub pin: a block freed at the pinned offset is held back until unpinned
    * - ``init_i``
      - one-cycle pulse from format: the heap becomes empty
 
@@ -223,9 +221,9 @@ per-LU condition gives the same outcome for a host write that meets a scrub on
 one LPN (the host's version stays), and the rest of the LB is still rewritten.
 ``scrub_dir`` is therefore 0 on the scrub stream, and the update engine skips
 the directory check of a scrub group whose ``scrub_dir`` is 0. Since no
-commit depends on the recorded entry, the heap's scrub pin is not used (its
-ports are tied off). The scan's lock-free read of a descriptor header can meet
-a recycled heap block, which the scan detects by the header's LBN and skips.
+commit depends on the recorded entry, the heap needs no pin for scrub. The
+scan's lock-free read of a descriptor header can meet a recycled heap block,
+which the scan detects by the header's LBN and skips.
 
 GC erase fence with scrub
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -42,12 +42,9 @@ void HeapModel::clear() {
   order_.clear();
   index_.clear();
   live_granules_ = 0;
-  pin_active = false;
-  deferred_valid = false;
 }
 
 bool HeapModel::occupied(uint64_t begin, uint64_t end) const {
-  if (deferred_valid && deferred.offset < end && deferred.offset + granules(deferred.cls) > begin) return true;
   auto next = live_.lower_bound(static_cast<uint32_t>(std::min<uint64_t>(begin, UINT32_MAX)));
   if (next != live_.end() && next->first < end) return true;
   if (next != live_.begin()) {
@@ -63,9 +60,8 @@ std::string HeapModel::check_alloc(uint32_t offset, unsigned cls) const {
   if (offset % size != 0) return "offset " + hex(offset) + " not aligned to class " + std::to_string(cls);
   if (offset < kChunkGranules) return "offset " + hex(offset) + " inside chunk 0";
   if (offset + size > limit_) return "block " + hex(offset) + " of class " + std::to_string(cls) + " past the heap";
-  if (pin_active && offset == pinned) return "pinned offset " + hex(offset) + " handed out";
   if (occupied(offset, offset + size)) {
-    return "block " + hex(offset) + " of class " + std::to_string(cls) + " overlaps a live or held block";
+    return "block " + hex(offset) + " of class " + std::to_string(cls) + " overlaps a live block";
   }
   return "";
 }
@@ -94,7 +90,6 @@ bool HeapModel::slot_free(unsigned cls) const {
   const uint64_t size = granules(cls);
   std::vector<std::pair<uint64_t, uint64_t>> used;
   for (const auto& block : live_) used.emplace_back(block.first, block.first + granules(block.second));
-  if (deferred_valid) used.emplace_back(deferred.offset, deferred.offset + granules(deferred.cls));
   std::sort(used.begin(), used.end());
   uint64_t start = kChunkGranules;
   auto gap = [&](uint64_t begin, uint64_t end) {
@@ -181,7 +176,7 @@ void Bench::free_random(unsigned count) { random_frees_ += count; }
 
 bool Bench::traffic_idle() const {
   return alloc_queue_.empty() && free_queue_.empty() && random_frees_ == 0 && !alloc_presenting_ &&
-         !free_presenting_ && pending_.empty() && !pin_pending_ && !unpin_pending_ && !init_pending_ &&
+         !free_presenting_ && pending_.empty() && !init_pending_ &&
          other_queue_.empty() && !other_presenting_ && other_open_ == 0;
 }
 
@@ -225,15 +220,8 @@ void Bench::drive_inputs() {
   top.free_class_i = free_presenting_ ? free_presented_.cls : static_cast<unsigned>(random() & 15);
 
   // Pulses
-  pin_now_ = pin_pending_ && !in_reset_;
-  unpin_now_ = unpin_pending_ && !in_reset_ && !pin_now_;
   init_now_ = init_pending_ && !in_reset_;
-  if (pin_now_) pin_pending_ = false;
-  if (unpin_now_) unpin_pending_ = false;
   if (init_now_) init_pending_ = false;
-  top.pin_valid_i = pin_now_;
-  top.pin_offset_i = pin_now_ ? pin_offset_ : static_cast<uint32_t>(random());
-  top.unpin_i = unpin_now_;
   top.init_i = init_now_;
   top.spill_req_i = spill_now_;
 
@@ -282,9 +270,7 @@ void Bench::respond(bool ok, uint32_t offset) {
   } else {
     ++allocs_failed;
     if (offset != 0) fail("failed allocation with offset " + hex(offset));
-
-    // While a free offset is pinned the held block is not known here
-    if (!check_exhaustion || (model_.pin_active && !model_.live(model_.pinned))) {
+    if (!check_exhaustion) {
       ++unchecked_failures;
     } else if (model_.slot_free(request.cls)) {
       fail("heap exhausted for class " + std::to_string(request.cls) + " with a free aligned block left (" +
@@ -333,13 +319,6 @@ void Bench::sample_outputs() {
     ++spill_done_seen_;
   }
 
-  // Pin and unpin take effect at this edge, and release the held block
-  if (pin_now_ || unpin_now_) {
-    model_.deferred_valid = false;
-    model_.pin_active = pin_now_;
-    if (pin_now_) model_.pinned = pin_offset_;
-  }
-
   // Handshakes
   if (alloc_presenting_ && top.alloc_req_ready_o) {
     pending_.push_back(Pending{alloc_presented_, cycle_});
@@ -358,10 +337,6 @@ void Bench::sample_outputs() {
       if (!expect_assertion) fail("testbench freed a block that is not live: " + hex(block.offset));
     } else {
       model_.remove(block.offset);
-      if (model_.pin_active && model_.pinned == block.offset) {
-        model_.deferred_valid = true;
-        model_.deferred = block;
-      }
     }
   }
 
@@ -483,7 +458,7 @@ void Bench::reset(unsigned cycles, bool keep_state) {
   alloc_queue_.clear();
   free_queue_.clear();
   random_frees_ = 0;
-  pin_pending_ = unpin_pending_ = init_pending_ = false;
+  init_pending_ = false;
   spill_now_ = spill_open_ = false;
   other_queue_.clear();
   other_presenting_ = false;
@@ -491,13 +466,7 @@ void Bench::reset(unsigned cycles, bool keep_state) {
   heap_in_flight = 0;
   reads_.clear();
   writes_.clear();
-  if (keep_state) {
-    // A reload releases the block held for a pin, since the pin is gone
-    model_.pin_active = false;
-    model_.deferred_valid = false;
-  } else {
-    model_.clear();
-  }
+  if (!keep_state) model_.clear();
   in_reset_ = false;
   reset_end_ = cycle_;
   last_progress_ = cycle_;
@@ -560,33 +529,19 @@ void Bench::check_dram() {
     if (block.first >= bump * kChunkGranules) fail("live block " + hex(block.first) + " above the bump chunk");
   }
 
-  // Held block
-  const uint32_t defer_word = word(meta + 4 * kStateWordDeferClass);
-  const bool defer_valid = (defer_word >> 31) & 1;
-  Block held{word(meta + 4 * kStateWordDeferOffset), defer_word & 15};
-  if (model_.deferred_valid) {
-    if (!defer_valid || held.offset != model_.deferred.offset || held.cls != model_.deferred.cls) {
-      fail("state line does not hold the deferred block " + hex(model_.deferred.offset));
-    }
-  } else if (defer_valid && !(model_.pin_active && held.offset == model_.pinned && !model_.live(held.offset))) {
-    fail("state line holds a deferred block " + hex(held.offset) + " that is not the pinned free offset");
-  }
-  HeapModel occupancy = model_;
-  if (defer_valid && !model_.deferred_valid) {
-    occupancy.deferred_valid = true;
-    occupancy.deferred = held;
+  for (unsigned index = kStateWordBump + 1; index < kStateWordMagic; ++index) {
+    if (word(meta + 4 * index) != 0) fail("state line word " + std::to_string(index) + " is not 0");
   }
 
   // Expected free blocks
   std::array<std::set<uint32_t>, kClasses> expected;
   std::function<void(uint32_t, unsigned)> split = [&](uint32_t offset, unsigned cls) {
     const uint64_t end = offset + uint64_t{granules(cls)};
-    if (!occupancy.occupied(offset, end)) {
+    if (!model_.occupied(offset, end)) {
       expected[cls].insert(offset);
       return;
     }
     if (model_.live(offset) && model_.live_class(offset) == cls) return;
-    if (occupancy.deferred_valid && occupancy.deferred.offset == offset && occupancy.deferred.cls == cls) return;
     if (cls == 0) return;
     split(offset, cls - 1);
     split(offset + granules(cls - 1), cls - 1);

@@ -26,8 +26,6 @@ constexpr uint32_t kChunkGranules = 512;
 constexpr uint64_t kMaxChunks = uint64_t{1} << 23;
 constexpr unsigned kStateMagic = 0x48454150;
 constexpr unsigned kStateWordBump = 10;
-constexpr unsigned kStateWordDeferOffset = 11;
-constexpr unsigned kStateWordDeferClass = 12;
 constexpr unsigned kStateWordMagic = 15;
 
 inline uint32_t granules(unsigned cls) { return uint32_t{1} << cls; }
@@ -40,7 +38,7 @@ struct Block {
   unsigned cls = 0;
 };
 
-// Every live block, the pin and the block held back by it. Blocks are live
+// Every live block. Blocks are live
 // from their allocation response to the acceptance of their free.
 class HeapModel {
  public:
@@ -60,16 +58,11 @@ class HeapModel {
   const std::map<uint32_t, unsigned>& blocks() const { return live_; }
   void clear();
 
-  // Is any granule of [begin, end) live or held back?
+  // Is any granule of [begin, end) live?
   bool occupied(uint64_t begin, uint64_t end) const;
 
-  // Is there an aligned block of the class with no live or held granule?
+  // Is there an aligned block of the class with no live granule?
   bool slot_free(unsigned cls) const;
-
-  bool pin_active = false;
-  uint32_t pinned = 0;
-  bool deferred_valid = false;
-  Block deferred;
 
  private:
   uint64_t limit_ = 0;
@@ -103,8 +96,6 @@ class Bench {
   void alloc(unsigned cls) { alloc_queue_.push_back(cls); }
   void free_block(uint32_t offset, unsigned cls) { free_queue_.push_back(Block{offset, cls}); }
   void free_random(unsigned count = 1);  // blocks chosen when presented
-  void pin(uint32_t offset) { pin_pending_ = true, pin_offset_ = offset; }
-  void unpin() { unpin_pending_ = true; }
   void init() { init_pending_ = true; }
   void set_alloc_rate(double rate) { alloc_rate_ = rate; }
   void set_free_rate(double rate) { free_rate_ = rate; }
@@ -205,12 +196,7 @@ class Bench {
   double free_rate_ = 1.0;
   double noise_rate_ = 0.0;
 
-  bool pin_pending_ = false;
-  uint32_t pin_offset_ = 0;
-  bool unpin_pending_ = false;
   bool init_pending_ = false;
-  bool pin_now_ = false;
-  bool unpin_now_ = false;
   bool init_now_ = false;
   bool spill_now_ = false;
   bool spill_open_ = false;

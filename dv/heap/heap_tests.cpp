@@ -37,13 +37,9 @@ Bench::Options busy_options(uint64_t seed, uint64_t heap_size) {
   return options;
 }
 
-// Random allocations and frees around a target number of live blocks, with
-// the occasional pin of a live or a free offset
-void random_traffic(Bench& bench, uint64_t cycles, size_t target, unsigned max_class, bool pins) {
-  uint64_t pin_until = 0;
-  bool pinned = false;
+// Random allocations and frees around a target number of live blocks
+void random_traffic(Bench& bench, uint64_t cycles, size_t target, unsigned max_class) {
   const uint64_t end = bench.now() + cycles;
-  uint32_t last_freed = 0;
   bench.on_alloc = [&](uint32_t, unsigned, bool) {};
   while (bench.now() < end) {
     const size_t live = bench.model().live_count();
@@ -54,25 +50,8 @@ void random_traffic(Bench& bench, uint64_t cycles, size_t target, unsigned max_c
         bench.free_random();
       }
     }
-    if (pins && !pinned && bench.chance(0.0005) && live > 0) {
-      // Either a live block, freed later, or one that was just freed
-      uint32_t offset = bench.model().live_at(bench.random() % live);
-      if (bench.chance(0.3) && last_freed != 0 && !bench.model().live(last_freed)) offset = last_freed;
-      bench.pin(offset);
-      if (bench.model().live(offset) && bench.chance(0.7)) {
-        bench.free_block(offset, bench.model().live_class(offset));
-      }
-      pinned = true;
-      pin_until = bench.now() + 500 + bench.random() % 2000;
-    }
-    if (pinned && bench.now() > pin_until) {
-      bench.unpin();
-      pinned = false;
-    }
-    if (live > 0 && bench.chance(0.01)) last_freed = bench.model().live_at(bench.random() % live);
     bench.cycle();
   }
-  if (pinned) bench.unpin();
 }
 
 void free_all(Bench& bench) {
@@ -102,10 +81,10 @@ int test_random() {
   Bench bench("heap_random", options, g_argc, g_argv);
   try {
     bench.set_noise(0.3);
-    random_traffic(bench, 30000, 500, kTopClass, true);
+    random_traffic(bench, 30000, 500, kTopClass);
     bench.drain();
     checkpoint(bench);
-    random_traffic(bench, 10000, 300, 5, true);
+    random_traffic(bench, 10000, 300, 5);
     bench.drain();
     checkpoint(bench);
     bench.set_noise(0.0);
@@ -196,82 +175,6 @@ int test_exhaust() {
   return bench.finish();
 }
 
-int test_pin() {
-  Bench::Options options = busy_options(seed_or(1), 1ull << 20);
-  Bench bench("heap_pin", options, g_argc, g_argv);
-  try {
-    std::vector<uint32_t> returned;
-    bench.on_alloc = [&](uint32_t offset, unsigned, bool ok) {
-      if (ok) returned.push_back(offset);
-    };
-
-    // A live block pinned, then freed: held until unpin
-    for (unsigned index = 0; index < 40; ++index) bench.alloc(3);
-    bench.drain();
-    uint32_t target = bench.model().live_at(5);
-    bench.pin(target);
-    bench.run(2);
-    bench.free_block(target, 3);
-    bench.drain();
-    bench.check(bench.model().deferred_valid, "model did not hold the pinned block");
-    returned.clear();
-    for (unsigned index = 0; index < 300; ++index) {
-      bench.alloc(3);
-      if (index % 3 == 0) bench.free_random();
-    }
-    bench.drain();
-    bench.unpin();
-    bench.run(4);
-    returned.clear();
-    for (unsigned index = 0; index < 4; ++index) bench.alloc(3);
-    bench.drain();
-    bench.check(std::find(returned.begin(), returned.end(), target) != returned.end(),
-                "the unpinned block did not come back to the head cache");
-
-    // A free offset pinned: it must not be handed out until unpin
-    const uint32_t freed = bench.model().live_at(0);
-    const unsigned freed_class = bench.model().live_class(freed);
-    bench.free_block(freed, freed_class);
-    bench.drain();
-    bench.pin(freed);
-    bench.run(2);
-    for (unsigned index = 0; index < 50; ++index) bench.alloc(freed_class);
-    bench.drain();
-    bench.unpin();
-    bench.drain();
-
-    // A second pin releases the block held for the first
-    const uint32_t first = bench.model().live_at(1);
-    const uint32_t second = bench.model().live_at(2);
-    bench.pin(first);
-    bench.run(2);
-    bench.free_block(first, bench.model().live_class(first));
-    bench.drain();
-    bench.pin(second);
-    bench.run(2);
-    bench.free_block(second, bench.model().live_class(second));
-    bench.drain();
-
-    // The held block is part of the checkpoint
-    checkpoint(bench);
-    bench.unpin();
-    bench.drain();
-
-    // Pin and free in the same cycle
-    const uint32_t third = bench.model().live_at(3);
-    bench.pin(third);
-    bench.free_block(third, bench.model().live_class(third));
-    bench.drain();
-    bench.unpin();
-
-    random_traffic(bench, 30000, 200, 6, true);
-    bench.drain();
-    checkpoint(bench);
-  } catch (const BenchAbort&) {
-  }
-  return bench.finish();
-}
-
 // Init in mid-traffic, with allocations waiting and cache requests in flight
 int test_init() {
   constexpr unsigned kChunks = 24;
@@ -280,7 +183,7 @@ int test_init() {
   try {
     bench.set_noise(0.2);
     for (unsigned round = 0; round < 6; ++round) {
-      random_traffic(bench, 2000 + bench.random() % 2000, 150, 7, false);
+      random_traffic(bench, 2000 + bench.random() % 2000, 150, 7);
 
       // Frees pause, since an old block cannot be freed after init, while
       // allocations and the sequencer's cache requests go on
@@ -324,7 +227,7 @@ int test_reset() {
     bench.init();
     bench.set_noise(0.2);
     for (unsigned round = 0; round < 10; ++round) {
-      random_traffic(bench, 500 + bench.random() % 2500, 120, 8, round % 2 == 0);
+      random_traffic(bench, 500 + bench.random() % 2500, 120, 8);
       bench.reset(1 + static_cast<unsigned>(bench.random() % 6), false);
       bench.init();
       bench.alloc(bench.pick_class(9));
@@ -345,20 +248,20 @@ int test_spill() {
   try {
     bench.set_noise(0.2);
     for (unsigned round = 0; round < 2; ++round) {
-      random_traffic(bench, 6000, 300, kTopClass, true);
+      random_traffic(bench, 6000, 300, kTopClass);
       bench.drain();
       checkpoint(bench);
     }
 
     // Reload: reset, then a request in the first cycle, with no init
     for (unsigned round = 0; round < 2; ++round) {
-      random_traffic(bench, 4000, 300, kTopClass, true);
+      random_traffic(bench, 4000, 300, kTopClass);
       bench.drain();
       checkpoint(bench);
       bench.reset(3, true);
       bench.alloc(bench.pick_class(6));
       bench.free_random(4);
-      random_traffic(bench, 6000, 300, kTopClass, true);
+      random_traffic(bench, 6000, 300, kTopClass);
       bench.drain();
       checkpoint(bench);
     }
@@ -375,13 +278,13 @@ int test_mem_err() {
   Bench bench("heap_mem_err", options, g_argc, g_argv);
   try {
     bench.check_exhaustion = false;
-    random_traffic(bench, 4000, 300, kTopClass, false);
+    random_traffic(bench, 4000, 300, kTopClass);
     unsigned injected = 0;
     for (unsigned round = 0; round < 40; ++round) {
       const uint64_t chunk = 1 + bench.random() % 8;
       bench.dram().inject_error(options.meta_base + chunk * 64, AxiDram::kSlvErr, AxiDram::kRead, 1);
       ++injected;
-      random_traffic(bench, 300, 300, kTopClass, false);
+      random_traffic(bench, 300, 300, kTopClass);
       if (round % 8 == 7) {
         // Evict the buddy lines, so the next reads of them miss
         bench.evict_cache();
@@ -390,7 +293,7 @@ int test_mem_err() {
     bench.drain();
     bench.dram().clear_injected_errors();
     bench.check(bench.mem_err_events > 0, "no mem_err after " + std::to_string(injected) + " failed reads");
-    random_traffic(bench, 4000, 300, kTopClass, false);
+    random_traffic(bench, 4000, 300, kTopClass);
     bench.drain();
 
     // Init brings back a heap that trusts its lists
@@ -398,7 +301,7 @@ int test_mem_err() {
     bench.init();
     bench.check_exhaustion = true;
     const uint64_t failed_before = bench.allocs_failed;
-    random_traffic(bench, 4000, 300, kTopClass, false);
+    random_traffic(bench, 4000, 300, kTopClass);
     bench.drain();
     checkpoint(bench);
     bench.check(bench.allocs_failed == failed_before, "allocation failed after init");
@@ -509,10 +412,9 @@ struct TestEntry {
 };
 
 const TestEntry kTests[] = {
-    {"random", test_random}, {"split", test_split}, {"exhaust", test_exhaust},
-    {"pin", test_pin},       {"init", test_init},   {"reset", test_reset},
-    {"spill", test_spill},   {"mem_err", test_mem_err}, {"double_free", test_double_free},
-    {"perf", test_perf},
+    {"random", test_random}, {"split", test_split},     {"exhaust", test_exhaust},
+    {"init", test_init},     {"reset", test_reset},     {"spill", test_spill},
+    {"mem_err", test_mem_err}, {"double_free", test_double_free}, {"perf", test_perf},
 };
 
 }  // namespace

@@ -53,12 +53,9 @@ module tb_update_top
     output logic [PbLuCountW-1:0] blk_count_o,
 
     // Heap controls
-    input  logic                 heap_init_i,
-    input  logic                 heap_spill_req_i,
-    output logic                 heap_spill_done_o,
-    input  logic                 heap_pin_valid_i,
-    input  logic [DirEntryW-1:0] heap_pin_offset_i,
-    input  logic                 heap_unpin_i,
+    input  logic heap_init_i,
+    input  logic heap_spill_req_i,
+    output logic heap_spill_done_o,
 
     // Between the update engine and the heap, observed
     output logic                  alloc_req_valid_o,
@@ -299,9 +296,6 @@ module tb_update_top
       .free_valid_i     (free_valid),
       .free_ready_o     (free_ready),
       .free_i           (free_req),
-      .pin_valid_i      (heap_pin_valid_i),
-      .pin_offset_i     (heap_pin_offset_i),
-      .unpin_i          (heap_unpin_i),
       .cache_req_valid_o(heap_cache_req_valid),
       .cache_req_ready_i(cache_req_ready[ClientHeap]),
       .cache_req_o      (heap_cache_req),

@@ -728,9 +728,6 @@ void UpdateBench::drive_inputs() {
   // Heap controls
   top.heap_init_i = heap_init_;
   top.heap_spill_req_i = 0;
-  top.heap_pin_valid_i = 0;
-  top.heap_pin_offset_i = 0;
-  top.heap_unpin_i = 0;
 
   // Bench client
   if (!bench_presenting_ && !in_reset_ && !bench_queue_.empty()) {

@@ -4,7 +4,7 @@
 // class, so a warm class answers two cycles after the request. The background
 // sequencer keeps each warm cache between its refill and spill marks through
 // the free lists and buddy bits in DRAM, splitting larger blocks and merging
-// buddies as it goes. A free of the pinned offset is deferred until unpin.
+// buddies as it goes.
 module thb_heap
   import thb_pkg::*;
   import thb_heap_pkg::*;
@@ -30,10 +30,6 @@ module thb_heap
     input  logic           free_valid_i,
     output logic           free_ready_o,
     input  thb_heap_free_t free_i,
-
-    input logic                 pin_valid_i,
-    input logic [DirEntryW-1:0] pin_offset_i,
-    input logic                 unpin_i,
 
     input  logic spill_req_i,
     output logic spill_done_o,
@@ -140,12 +136,6 @@ module thb_heap
   logic                               quiet;
   logic                               reclaim_q;
   logic                               want_valid;
-  logic                               defer_valid_q;
-  logic          [     DirEntryW-1:0] defer_offset_q;
-  logic          [        ClassW-1:0] defer_class_q;
-  logic                               load_defer;
-  logic          [     DirEntryW-1:0] load_defer_offset;
-  logic          [        ClassW-1:0] load_defer_class;
   logic                               req_valid;
   logic                               req_ready;
   thb_heap_req_t                      req;
@@ -163,50 +153,44 @@ module thb_heap
   logic          [        ClassW-1:0] alloc_class_q;
 
   thb_heap_seq u_seq (
-      .clk_i              (clk_gated),
+      .clk_i           (clk_gated),
       .rst_ni,
-      .chunk_limit_i      (chunk_limit_q),
-      .clear_i            (clear),
-      .hold_i             (hold),
-      .load_req_i         (load_req),
-      .loaded_o           (loaded),
-      .spill_mode_i       (spill_mode_q),
-      .quiet_i            (quiet),
-      .reclaim_i          (reclaim_q),
-      .reclaim_class_i    (alloc_class_q),
-      .want_valid_i       (want_valid),
-      .want_class_i       (alloc_class_q),
-      .count_i            (count),
-      .top_i              (top),
-      .fg_claim_i         (fg_claim),
-      .bg_pop_o           (bg_pop),
-      .bg_pop_class_o     (bg_pop_class),
-      .bg_push_o          (bg_push),
-      .bg_push_two_o      (bg_push_two),
-      .bg_push_class_o    (bg_push_class),
-      .bg_push_offset_o   (bg_push_offset),
-      .reserve_o          (reserve),
-      .defer_valid_i      (defer_valid_q),
-      .defer_offset_i     (defer_offset_q),
-      .defer_class_i      (defer_class_q),
-      .load_defer_o       (load_defer),
-      .load_defer_offset_o(load_defer_offset),
-      .load_defer_class_o (load_defer_class),
-      .req_valid_o        (req_valid),
-      .req_ready_i        (req_ready),
-      .req_o              (req),
-      .state_line_o       (state_line),
-      .port_idle_i        (port_idle),
-      .rsp_valid_i        (cache_rsp_valid_i),
-      .rsp_id_i           (cache_rsp_i.id),
-      .rsp_ok_i           (cache_rsp_i.status == CacheOk),
-      .rsp_data_i         (cache_rsp_i.data),
-      .idle_o             (seq_idle),
-      .list_nonempty_o    (list_nonempty),
-      .bump_avail_o       (bump_avail),
-      .spill_done_o       (spill_done),
-      .mem_err_o          (mem_err),
-      .active_o           (seq_active)
+      .chunk_limit_i   (chunk_limit_q),
+      .clear_i         (clear),
+      .hold_i          (hold),
+      .load_req_i      (load_req),
+      .loaded_o        (loaded),
+      .spill_mode_i    (spill_mode_q),
+      .quiet_i         (quiet),
+      .reclaim_i       (reclaim_q),
+      .reclaim_class_i (alloc_class_q),
+      .want_valid_i    (want_valid),
+      .want_class_i    (alloc_class_q),
+      .count_i         (count),
+      .top_i           (top),
+      .fg_claim_i      (fg_claim),
+      .bg_pop_o        (bg_pop),
+      .bg_pop_class_o  (bg_pop_class),
+      .bg_push_o       (bg_push),
+      .bg_push_two_o   (bg_push_two),
+      .bg_push_class_o (bg_push_class),
+      .bg_push_offset_o(bg_push_offset),
+      .reserve_o       (reserve),
+      .req_valid_o     (req_valid),
+      .req_ready_i     (req_ready),
+      .req_o           (req),
+      .state_line_o    (state_line),
+      .port_idle_i     (port_idle),
+      .rsp_valid_i     (cache_rsp_valid_i),
+      .rsp_id_i        (cache_rsp_i.id),
+      .rsp_ok_i        (cache_rsp_i.status == CacheOk),
+      .rsp_data_i      (cache_rsp_i.data),
+      .idle_o          (seq_idle),
+      .list_nonempty_o (list_nonempty),
+      .bump_avail_o    (bump_avail),
+      .spill_done_o    (spill_done),
+      .mem_err_o       (mem_err),
+      .active_o        (seq_active)
   );
 
   thb_heap_port u_port (
@@ -281,10 +265,8 @@ module thb_heap
   logic                                open;
   logic                [DirEntryW-1:0] alloc_top;
   logic                                alloc_allowed;
-  logic                                alloc_pinned;
   logic                                alloc_take;
   logic                                alloc_serve;
-  logic                                alloc_divert;
   logic                                alloc_starved;
   logic                                alloc_fail;
   logic                                alloc_done;
@@ -296,36 +278,18 @@ module thb_heap
   logic                                rsp_valid_q;
   thb_heap_alloc_rsp_t                 rsp_q;
   logic                                exhausted_q;
-  logic                                pin_active_q;
-  logic                [DirEntryW-1:0] pin_offset_q;
 
   assign settled = loaded && !init_pending_q && !spill_mode_q;
   assign open = settled && !init_i;
   assign alloc_top = top_slot[alloc_class_q];
   assign alloc_allowed = alloc_valid_q && settled;
 
-  // Every top is compared at once, so the class select comes after the compare
-  logic [ClassSlots-1:0] top_pinned;
-
-  for (genvar c = 0; c < ClassSlots; c++) begin : g_pinned
-    if (c < NumSizeClasses) begin : g_class
-      assign top_pinned[c] = top[c] == pin_offset_q;
-    end else begin : g_spare
-      assign top_pinned[c] = 1'b0;
-    end
-  end
-
-  assign alloc_pinned = pin_active_q && top_pinned[alloc_class_q];
-  assign alloc_take = alloc_allowed && (count_slot[alloc_class_q] != '0) && !alloc_pinned;
+  assign alloc_take = alloc_allowed && (count_slot[alloc_class_q] != '0);
 
   // An init pulse keeps the request for the empty heap. The head caches are
   // cleared behind it, so the block taken in that cycle is not missed, and
   // the pulse stays off the path into the head caches.
   assign alloc_serve = alloc_take && !init_i;
-
-  // A block at the pinned offset that reached a head cache before the pin goes
-  // aside with the deferred free, so it is never handed out while pinned
-  assign alloc_divert = alloc_allowed && (count_slot[alloc_class_q] != '0) && alloc_pinned && !defer_valid_q;
 
   // Nothing at or above the class, in a head cache, a list or the bump region
   always_comb begin
@@ -396,74 +360,28 @@ module thb_heap
   assign alloc_rsp_o       = rsp_q;
 
   // -------------------------------------------------------------------------
-  // Free, scrub pin and deferred free
+  // Free
   // -------------------------------------------------------------------------
 
   logic           free_valid_q;
   thb_heap_free_t free_q;
   logic           free_allowed;
-  logic           free_pinned;
-  logic           free_room;
-  logic           free_defer;
   logic           free_push;
-  logic           free_done;
-  logic           release_q;
-  logic           release_room;
-  logic           release_go;
-  logic           unpinning;
-  logic           free_claim;
 
   // A free taken before a spill still goes to its head cache, to be spilled
   assign free_allowed = free_valid_q && loaded && !init_pending_q;
-  assign free_pinned = pin_active_q && (free_q.offset == pin_offset_q);
-  assign free_room = room[free_q.size_class];
-  assign release_room = room[defer_class_q];
-  assign release_go = release_q && release_room && !init_pending_q;
-  assign free_claim = free_valid_q && loaded && !init_pending_q;
-  assign free_defer = free_allowed && free_pinned && !defer_valid_q;
-  assign free_push = free_allowed && !free_pinned && free_room && !release_go;
-  assign free_done = free_defer || free_push;
-  assign unpinning = pin_valid_i || unpin_i;
-  assign quiet = !free_valid_q && !release_q && !load_defer;
+  assign free_push = free_allowed && room[free_q.size_class];
+  assign quiet = !free_valid_q;
 
-  assign free_ready_o = open && (!free_valid_q || free_done);
+  assign free_ready_o = open && (!free_valid_q || free_push);
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_valid_q  <= 1'b0;
-      pin_active_q  <= 1'b0;
-      defer_valid_q <= 1'b0;
-      release_q     <= 1'b0;
-    end else begin
-      if (free_valid_i && free_ready_o) begin
-        free_valid_q <= 1'b1;
-      end else if (free_done || clear) begin
-        free_valid_q <= 1'b0;
-      end
-
-      // A new pin releases the block held for the old one
-      if (pin_valid_i) begin
-        pin_active_q <= 1'b1;
-      end else if (unpin_i) begin
-        pin_active_q <= 1'b0;
-      end
-
-      if (clear) begin
-        pin_active_q  <= 1'b0;
-        defer_valid_q <= 1'b0;
-        release_q     <= 1'b0;
-      end else if (release_go) begin
-        defer_valid_q <= 1'b0;
-        release_q     <= 1'b0;
-      end else if (free_defer || alloc_divert) begin
-        defer_valid_q <= 1'b1;
-        release_q     <= unpinning;
-      end else if (load_defer) begin
-        defer_valid_q <= 1'b1;
-        release_q     <= 1'b1;
-      end else if (unpinning && defer_valid_q) begin
-        release_q <= 1'b1;
-      end
+      free_valid_q <= 1'b0;
+    end else if (free_valid_i && free_ready_o) begin
+      free_valid_q <= 1'b1;
+    end else if (free_push || clear) begin
+      free_valid_q <= 1'b0;
     end
   end
 
@@ -471,44 +389,30 @@ module thb_heap
     if (free_valid_i && free_ready_o) begin
       free_q <= free_i;
     end
-    if (pin_valid_i) begin
-      pin_offset_q <= pin_offset_i;
-    end
-    if (free_defer) begin
-      defer_offset_q <= free_q.offset;
-      defer_class_q  <= free_q.size_class;
-    end else if (alloc_divert) begin
-      defer_offset_q <= alloc_top;
-      defer_class_q  <= alloc_class_q;
-    end else if (load_defer) begin
-      defer_offset_q <= load_defer_offset;
-      defer_class_q  <= load_defer_class;
-    end
   end
 
   // -------------------------------------------------------------------------
   // Head cache ports
   // -------------------------------------------------------------------------
 
-  assign fg_pop         = alloc_take || alloc_divert;
+  assign fg_pop         = alloc_take;
   assign fg_pop_class   = alloc_class_q;
-  assign fg_push        = release_go || free_push;
-  assign fg_push_class  = release_go ? defer_class_q : free_q.size_class;
-  assign fg_push_offset = release_go ? defer_offset_q : free_q.offset;
+  assign fg_push        = free_push;
+  assign fg_push_class  = free_q.size_class;
+  assign fg_push_offset = free_q.offset;
 
   // Classes the foreground may pop or push this cycle, from registers only, so
   // the sequencer's choice does not wait for the head cache compare. A class
   // waits for the sequencer only while its request cannot go ahead anyway.
   logic alloc_claim;
-  logic release_claim;
+  logic free_claim;
 
-  assign alloc_claim   = alloc_valid_q && settled;
-  assign release_claim = release_q;
+  assign alloc_claim = alloc_valid_q && settled;
+  assign free_claim  = free_valid_q && loaded && !init_pending_q;
 
   for (genvar c = 0; c < NumSizeClasses; c++) begin : g_claim
     assign fg_claim[c] = (alloc_claim && (alloc_class_q == ClassW'(c)) && (count[c] != '0)) ||
-        (((free_claim && (free_q.size_class == ClassW'(c))) ||
-          (release_claim && (defer_class_q == ClassW'(c)))) && room[c]);
+        (free_claim && (free_q.size_class == ClassW'(c)) && room[c]);
   end
 
   // -------------------------------------------------------------------------
@@ -526,11 +430,11 @@ module thb_heap
   // Work this cycle: a request to take or answer, a head cache to move, a
   // cache request to send, or a step of the sequencer. Waiting for the cache
   // holds with the clock off, and its response turns the clock back on.
-  assign busy = rsp_valid_q || exhausted_q || alloc_done || alloc_divert || reclaim_start ||
-      reclaim_done || free_done || release_go || port_busy || seq_active || (hold && port_idle);
+  assign busy = rsp_valid_q || exhausted_q || alloc_done || reclaim_start || reclaim_done ||
+      free_push || port_busy || seq_active || (hold && port_idle);
 
   // The clock also runs in reset, so that checks begun before it see it
-  assign clk_en = busy || !rst_ni || init_i || pin_valid_i || unpin_i || spill_req_i || cache_rsp_valid_i ||
+  assign clk_en = busy || !rst_ni || init_i || spill_req_i || cache_rsp_valid_i ||
       (alloc_req_valid_i && (alloc_req_ready_o || !loaded)) ||
       (free_valid_i && (free_ready_o || !loaded));
 
@@ -554,7 +458,7 @@ module thb_heap
 
   `THB_ASSERT_KNOWN(AllocValidKnown, alloc_req_valid_i)
   `THB_ASSERT_KNOWN(FreeValidKnown, free_valid_i)
-  `THB_ASSERT_KNOWN(ControlKnown, {init_i, pin_valid_i, unpin_i, spill_req_i})
+  `THB_ASSERT_KNOWN(ControlKnown, {init_i, spill_req_i})
   `THB_ASSERT_HANDSHAKE(AllocRequestHeld, alloc_req_valid_i, alloc_req_ready_o, alloc_class_i)
   `THB_ASSERT_HANDSHAKE(FreeHeld, free_valid_i, free_ready_o, free_i)
   `THB_ASSERT(AllocClassInRange, alloc_req_valid_i |-> 32'(alloc_class_i) < NumSizeClasses)
@@ -562,8 +466,6 @@ module thb_heap
   `THB_ASSERT(FreeNotZero, free_valid_i |-> free_i.offset != '0)
   `THB_ASSERT(AnsweredNeverZero, alloc_rsp_valid_o && alloc_rsp_o.ok |-> alloc_rsp_o.offset != '0)
   `THB_ASSERT(ExhaustedWithFail, events_o.heap_exhausted == (alloc_rsp_valid_o && !alloc_rsp_o.ok))
-  `THB_ASSERT(OneDeferredBlock, free_allowed && free_pinned |-> !defer_valid_q)
-  `THB_ASSERT(DivertOnlyIntoEmpty, alloc_divert |-> !free_defer)
   `THB_ASSERT(NotReadyInReset, !loaded |-> !alloc_req_ready_o && !free_ready_o)
   `THB_ASSERT(ClockForResponse, alloc_done |-> clk_en)
   `THB_ASSERT(ForegroundClaimed, fg_pop |-> fg_claim[fg_pop_class])
@@ -579,9 +481,7 @@ module thb_heap
       .alloc_class_i (alloc_class_q),
       .free_i        (free_valid_i && free_ready_o),
       .free_offset_i (free_i.offset),
-      .free_class_i  (free_i.size_class),
-      .pin_active_i  (pin_active_q),
-      .pin_offset_i  (pin_offset_q)
+      .free_class_i  (free_i.size_class)
   );
 `endif
 

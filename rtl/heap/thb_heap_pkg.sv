@@ -25,8 +25,6 @@ package thb_heap_pkg;
 
   // State line (line 0 of the metadata region), one 32-bit word each
   localparam int unsigned StateWordBump = 10;
-  localparam int unsigned StateWordDeferOffset = 11;
-  localparam int unsigned StateWordDeferClass = 12;
   localparam int unsigned StateWordMagic = 15;
   localparam logic [31:0] StateMagic = 32'h4845_4150;
 

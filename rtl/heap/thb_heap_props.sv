@@ -25,10 +25,7 @@ module thb_heap_props
 
     input logic                 free_i,
     input logic [DirEntryW-1:0] free_offset_i,
-    input logic [   ClassW-1:0] free_class_i,
-
-    input logic                 pin_active_i,
-    input logic [DirEntryW-1:0] pin_offset_i
+    input logic [   ClassW-1:0] free_class_i
 );
 
   `include "thb_assert.svh"
@@ -114,9 +111,6 @@ module thb_heap_props
       never_zero_now :
       assert (!(alloc_i && (alloc_offset_i == '0)))
       else $error("%m: never_zero_now");
-      never_pinned_now :
-      assert (!(alloc_i && pin_active_i && (alloc_offset_i == pin_offset_i)))
-      else $error("%m: never_pinned_now");
     end
   end
 
@@ -125,7 +119,6 @@ module thb_heap_props
   `THB_ASSERT(NoDoubleFree, free_i |-> free_live)
   `THB_ASSERT(Aligned, alloc_i |-> (alloc_offset_i & (class_granules(alloc_class_i) - 1'b1)) == '0)
   `THB_ASSERT(NeverZero, alloc_i |-> alloc_offset_i != '0)
-  `THB_ASSERT(NeverPinned, alloc_i && pin_active_i |-> alloc_offset_i != pin_offset_i)
   `THB_COVER(WindowUsed, alloc_i && alloc_in)
   `THB_COVER(WindowFreed, free_i && free_in)
 

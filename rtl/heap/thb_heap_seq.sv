@@ -38,14 +38,6 @@ module thb_heap_seq
     output logic [     DirEntryW-1:0]                 bg_push_offset_o,
     output logic [NumSizeClasses-1:0]                 reserve_o,
 
-    // Deferred block, saved in the state line and restored by a load
-    input  logic                 defer_valid_i,
-    input  logic [DirEntryW-1:0] defer_offset_i,
-    input  logic [   ClassW-1:0] defer_class_i,
-    output logic                 load_defer_o,
-    output logic [DirEntryW-1:0] load_defer_offset_o,
-    output logic [   ClassW-1:0] load_defer_class_o,
-
     // Cache port
     output logic                            req_valid_o,
     input  logic                            req_ready_i,
@@ -113,10 +105,6 @@ module thb_heap_seq
   logic                                              broken_q;
   logic                                              broken_d;
   logic                                              write_err;
-  logic                                              load_defer_q;
-  logic                                              load_defer_d;
-  logic          [     DirEntryW-1:0]                load_defer_offset_q;
-  logic          [        ClassW-1:0]                load_defer_class_q;
 
   // Per-class arrays padded to every class number, so a read never leaves them
   logic          [    ClassSlots-1:0][DirEntryW-1:0] head_slot;
@@ -297,7 +285,6 @@ module thb_heap_seq
     meta_line_d      = meta_line_q;
     spill_done_d     = 1'b0;
     broken_d         = broken_q || write_err;
-    load_defer_d     = 1'b0;
     go               = 1'b0;
 
     req_valid_o      = 1'b0;
@@ -414,7 +401,6 @@ module thb_heap_seq
             end
             bump_d = rsp_data_i[StateWordBump*32+:BumpW];
             bump_avail_d = bump_loaded_avail;
-            load_defer_d = rsp_data_i[StateWordDeferClass*32+31];
           end else begin
             // Nothing trustworthy to load: every list empty and the bump
             // region used up, so nothing is handed out twice
@@ -632,7 +618,6 @@ module thb_heap_seq
       link_wait_d  = 1'b0;
       meta_wait_d  = 1'b0;
       meta_valid_d = 1'b0;
-      load_defer_d = 1'b0;
     end
   end
 
@@ -668,7 +653,6 @@ module thb_heap_seq
       spill_done_q <= 1'b0;
       mem_err_q    <= 1'b0;
       broken_q     <= 1'b0;
-      load_defer_q <= 1'b0;
     end else begin
       state_q      <= state_d;
       head_q       <= head_d;
@@ -686,16 +670,11 @@ module thb_heap_seq
       spill_done_q <= spill_done_d;
       mem_err_q    <= rsp_valid_i && !rsp_ok;
       broken_q     <= broken_d && !clear_i;
-      load_defer_q <= load_defer_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     meta_line_q <= meta_line_d;
-    if (load_defer_d) begin
-      load_defer_offset_q <= rsp_data_i[StateWordDeferOffset*32+:32];
-      load_defer_class_q  <= rsp_data_i[StateWordDeferClass*32+:ClassW];
-    end
   end
 
   // State line for a checkpoint
@@ -704,10 +683,8 @@ module thb_heap_seq
     for (int c = 0; c < NumSizeClasses; c++) begin
       state_line_o[c*32+:32] = head_q[c];
     end
-    state_line_o[StateWordBump*32+:32]        = 32'(bump_q);
-    state_line_o[StateWordDeferOffset*32+:32] = defer_offset_i;
-    state_line_o[StateWordDeferClass*32+:32]  = {defer_valid_i, 27'd0, defer_class_i};
-    state_line_o[StateWordMagic*32+:32]       = broken_q ? '0 : StateMagic;
+    state_line_o[StateWordBump*32+:32]  = 32'(bump_q);
+    state_line_o[StateWordMagic*32+:32] = broken_q ? '0 : StateMagic;
   end
 
   // A refill in flight keeps room for its block
@@ -731,15 +708,12 @@ module thb_heap_seq
     endcase
   end
 
-  assign active_o = !waiting || (warm_d != warm_q) || spill_done_q || mem_err_q || load_defer_q;
+  assign active_o = !waiting || (warm_d != warm_q) || spill_done_q || mem_err_q;
   assign idle_o = state_q == SeqIdle;
   assign loaded_o = loaded_q;
   assign bump_avail_o = bump_avail;
   assign spill_done_o = spill_done_q;
   assign mem_err_o = mem_err_q;
-  assign load_defer_o = load_defer_q;
-  assign load_defer_offset_o = load_defer_offset_q;
-  assign load_defer_class_o = load_defer_class_q;
 
   // Assertions
   `THB_ASSERT(OneLinkRead, rsp_link |-> link_wait_q)

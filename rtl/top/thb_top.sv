@@ -498,10 +498,6 @@ module thb_top
       .free_valid_i     (free_valid),
       .free_ready_o     (free_ready),
       .free_i           (heap_free),
-      // The scrub engine commits per LU and needs no pin
-      .pin_valid_i      (1'b0),
-      .pin_offset_i     ('0),
-      .unpin_i          (1'b0),
       .spill_req_i      (spill_req),
       .spill_done_o     (spill_done),
       .cache_req_valid_o(cache_req_valid[ClientHeap]),
