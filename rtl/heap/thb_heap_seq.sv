@@ -70,8 +70,6 @@ module thb_heap_seq
   logic          [         BumpW-1:0]                bump_d;
   logic                                              loaded_q;
   logic                                              loaded_d;
-  logic          [NumSizeClasses-1:0]                warm_q;
-  logic          [NumSizeClasses-1:0]                warm_d;
 
   // Current block and its class
   logic          [     DirEntryW-1:0]                offset_q;
@@ -193,63 +191,38 @@ module thb_heap_seq
   // Choice of the next operation
   // -------------------------------------------------------------------------
 
-  logic [NumSizeClasses-1:0] below_reclaim;
-  logic [NumSizeClasses-1:0] spill_want;
-  logic [NumSizeClasses-1:0] refill_want;
-  logic [NumSizeClasses-1:0] refill_list;
-  logic [NumSizeClasses-1:0] refill_split;
-  logic                      refill_bump;
-  logic [NumSizeClasses-1:0] grow_warm;
-  logic [NumSizeClasses-1:0] empty;
-  logic                      all_empty;
+  logic              spill_any;
+  logic [ClassW-1:0] spill_class;
+  logic              refill_any;
+  logic [ClassW-1:0] refill_class;
+  logic              all_empty;
+  logic              warm_change;
 
-  for (genvar c = 0; c < NumSizeClasses; c++) begin : g_want
-    assign below_reclaim[c] = reclaim_i && (ClassW'(c) < reclaim_class_i);
-    assign empty[c] = count_i[c] == '0;
-    assign spill_want[c] = !fg_claim_i[c] && !empty[c] &&
-        ((count_i[c] > HeadCountW'(SpillAbove)) || spill_mode_i || below_reclaim[c]);
-    assign refill_want[c] = warm_q[c] && (count_i[c] < HeadCountW'(RefillBelow)) && !spill_mode_i &&
-        !below_reclaim[c] && !fg_claim_i[c];
-    assign refill_list[c] = refill_want[c] && (head_q[c] != '0) && !broken_q;
+  thb_heap_pick u_pick (
+      .clk_i,
+      .rst_ni,
+      .clear_i        (clear_i),
+      .spill_mode_i   (spill_mode_i),
+      .reclaim_i      (reclaim_i),
+      .reclaim_class_i(reclaim_class_i),
+      .want_valid_i   (want_valid_i),
+      .want_class_i   (want_class_i),
+      .count_i        (count_i),
+      .fg_claim_i     (fg_claim_i),
+      .listed_i       (list_nonempty_o),
+      .bump_avail_i   (bump_avail),
+      .spill_any_o    (spill_any),
+      .spill_class_o  (spill_class),
+      .refill_any_o   (refill_any),
+      .refill_class_o (refill_class),
+      .refill_list_o  (refill_list_slot),
+      .refill_split_o (refill_split_slot),
+      .all_empty_o    (all_empty),
+      .warm_change_o  (warm_change)
+  );
+
+  for (genvar c = 0; c < NumSizeClasses; c++) begin : g_listed
     assign list_nonempty_o[c] = (head_q[c] != '0) && !broken_q;
-    if (c < TopClass) begin : g_split
-      assign refill_split[c] = refill_want[c] && (head_q[c] == '0) && !empty[c+1] && !fg_claim_i[c+1];
-      assign grow_warm[c+1] = warm_q[c] && (count_i[c] < HeadCountW'(RefillBelow)) &&
-          (head_q[c] == '0) && empty[c+1] && !spill_mode_i && !below_reclaim[c];
-    end else begin : g_top
-      assign refill_split[c] = 1'b0;
-    end
-  end
-  assign grow_warm[0] = 1'b0;
-  assign refill_bump = refill_want[TopClass] && (head_q[TopClass] == '0) && bump_avail;
-  assign all_empty = &empty;
-
-  // Lowest class first
-  logic                      spill_any;
-  logic [        ClassW-1:0] spill_class;
-  logic                      refill_any;
-  logic [        ClassW-1:0] refill_class;
-  logic [NumSizeClasses-1:0] refill_go;
-
-  assign refill_go = refill_list | refill_split | {refill_bump, {(NumSizeClasses - 1) {1'b0}}};
-  assign refill_list_slot = {{SpareSlots{1'b0}}, refill_list};
-  assign refill_split_slot = {{SpareSlots{1'b0}}, refill_split};
-
-  always_comb begin
-    spill_any    = 1'b0;
-    spill_class  = '0;
-    refill_any   = 1'b0;
-    refill_class = '0;
-    for (int c = NumSizeClasses - 1; c >= 0; c--) begin
-      if (spill_want[c]) begin
-        spill_any   = 1'b1;
-        spill_class = ClassW'(c);
-      end
-      if (refill_go[c]) begin
-        refill_any   = 1'b1;
-        refill_class = ClassW'(c);
-      end
-    end
   end
 
   // -------------------------------------------------------------------------
@@ -623,25 +596,12 @@ module thb_heap_seq
 
   assign req_o = req;
 
-  // Warm classes: asked for, or needed to split for one below
-  always_comb begin
-    warm_d = warm_q | grow_warm;
-    if (want_valid_i) begin
-      warm_d[want_class_i] = 1'b1;
-    end
-    if (spill_mode_i || clear_i) begin
-      warm_d = '0;
-    end
-    warm_d = warm_d & ~below_reclaim;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= SeqIdle;
       head_q       <= '0;
       bump_q       <= FirstChunk;
       loaded_q     <= 1'b0;
-      warm_q       <= '0;
       offset_q     <= '0;
       class_q      <= '0;
       link_wait_q  <= 1'b0;
@@ -658,7 +618,6 @@ module thb_heap_seq
       head_q       <= head_d;
       bump_q       <= bump_d;
       loaded_q     <= loaded_d;
-      warm_q       <= warm_d;
       offset_q     <= offset_d;
       class_q      <= class_d;
       link_wait_q  <= link_wait_d;
@@ -708,7 +667,7 @@ module thb_heap_seq
     endcase
   end
 
-  assign active_o = !waiting || (warm_d != warm_q) || spill_done_q || mem_err_q;
+  assign active_o = !waiting || warm_change || spill_done_q || mem_err_q;
   assign idle_o = state_q == SeqIdle;
   assign loaded_o = loaded_q;
   assign bump_avail_o = bump_avail;
