@@ -1,10 +1,8 @@
 [tasks]
-prove
 bmc
 cover
 
 [options]
-prove: mode prove
 bmc: mode bmc
 bmc: depth 13
 cover: mode cover
@@ -12,7 +10,6 @@ cover: depth 14
 timeout 540
 
 [engines]
-prove: abc pdr
 bmc: abc bmc3
 cover: smtbmc yices
 

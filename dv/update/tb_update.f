@@ -6,3 +6,5 @@ rtl/thb_pkg.sv
 -f rtl/heap.f
 -f rtl/update.f
 dv/update/tb_update_top.sv
+formal/thb_update_cas_props.sv
+formal/thb_update_cas_props_bind.sv
