@@ -374,8 +374,12 @@ chunks of the heap (chunks 1 and 2 by default, parameters ``WindowChunk`` and
 ``WindowChunks``), one used bit per granule and the class of each live block
 start, and asserts that a block handed out there touches no used granule and
 that a free names a live block by its offset and class. For every block it
-also asserts alignment and a nonzero offset. The window
-checks start at the first init, because state loaded after a reset brings live
-blocks the module never saw. Each property is written once as an immediate
+also asserts alignment and a nonzero offset. The window checks start at the
+first init, because state loaded after a reset brings live blocks the module
+never saw. Each property is written once as an immediate
 assertion of one expression, the form the formal tools take at small sizes,
 and once as a concurrent assertion.
+
+The heap testbench also binds ``thb_heap_alloc_props`` from ``formal/``, which
+states the same non-overlap rule at the allocator's ports. Its bounded proof
+on a one-chunk heap is described in ``formal/README.rst``.

@@ -5,3 +5,5 @@ rtl/thb_pkg.sv
 -f rtl/cache.f
 -f rtl/heap.f
 dv/heap/tb_heap_top.sv
+formal/thb_heap_alloc_props.sv
+formal/thb_heap_alloc_props_bind.sv
