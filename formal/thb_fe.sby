@@ -7,8 +7,8 @@ cover
 simple: mode bmc
 order: mode bmc
 cover: mode cover
-simple: depth 8
-order: depth 8
+simple: depth 9
+order: depth 9
 cover: depth 12
 timeout 540
 
