@@ -38,14 +38,6 @@ module thb_heap_seq
     output logic [     DirEntryW-1:0]                 bg_push_offset_o,
     output logic [NumSizeClasses-1:0]                 reserve_o,
 
-    // Deferred block, saved in the state line and restored by a load
-    input  logic                 defer_valid_i,
-    input  logic [DirEntryW-1:0] defer_offset_i,
-    input  logic [   ClassW-1:0] defer_class_i,
-    output logic                 load_defer_o,
-    output logic [DirEntryW-1:0] load_defer_offset_o,
-    output logic [   ClassW-1:0] load_defer_class_o,
-
     // Cache port
     output logic                            req_valid_o,
     input  logic                            req_ready_i,
@@ -78,8 +70,6 @@ module thb_heap_seq
   logic          [         BumpW-1:0]                bump_d;
   logic                                              loaded_q;
   logic                                              loaded_d;
-  logic          [NumSizeClasses-1:0]                warm_q;
-  logic          [NumSizeClasses-1:0]                warm_d;
 
   // Current block and its class
   logic          [     DirEntryW-1:0]                offset_q;
@@ -113,10 +103,6 @@ module thb_heap_seq
   logic                                              broken_q;
   logic                                              broken_d;
   logic                                              write_err;
-  logic                                              load_defer_q;
-  logic                                              load_defer_d;
-  logic          [     DirEntryW-1:0]                load_defer_offset_q;
-  logic          [        ClassW-1:0]                load_defer_class_q;
 
   // Per-class arrays padded to every class number, so a read never leaves them
   logic          [    ClassSlots-1:0][DirEntryW-1:0] head_slot;
@@ -205,63 +191,38 @@ module thb_heap_seq
   // Choice of the next operation
   // -------------------------------------------------------------------------
 
-  logic [NumSizeClasses-1:0] below_reclaim;
-  logic [NumSizeClasses-1:0] spill_want;
-  logic [NumSizeClasses-1:0] refill_want;
-  logic [NumSizeClasses-1:0] refill_list;
-  logic [NumSizeClasses-1:0] refill_split;
-  logic                      refill_bump;
-  logic [NumSizeClasses-1:0] grow_warm;
-  logic [NumSizeClasses-1:0] empty;
-  logic                      all_empty;
+  logic              spill_any;
+  logic [ClassW-1:0] spill_class;
+  logic              refill_any;
+  logic [ClassW-1:0] refill_class;
+  logic              all_empty;
+  logic              warm_change;
 
-  for (genvar c = 0; c < NumSizeClasses; c++) begin : g_want
-    assign below_reclaim[c] = reclaim_i && (ClassW'(c) < reclaim_class_i);
-    assign empty[c] = count_i[c] == '0;
-    assign spill_want[c] = !fg_claim_i[c] && !empty[c] &&
-        ((count_i[c] > HeadCountW'(SpillAbove)) || spill_mode_i || below_reclaim[c]);
-    assign refill_want[c] = warm_q[c] && (count_i[c] < HeadCountW'(RefillBelow)) && !spill_mode_i &&
-        !below_reclaim[c] && !fg_claim_i[c];
-    assign refill_list[c] = refill_want[c] && (head_q[c] != '0) && !broken_q;
+  thb_heap_pick u_pick (
+      .clk_i,
+      .rst_ni,
+      .clear_i        (clear_i),
+      .spill_mode_i   (spill_mode_i),
+      .reclaim_i      (reclaim_i),
+      .reclaim_class_i(reclaim_class_i),
+      .want_valid_i   (want_valid_i),
+      .want_class_i   (want_class_i),
+      .count_i        (count_i),
+      .fg_claim_i     (fg_claim_i),
+      .listed_i       (list_nonempty_o),
+      .bump_avail_i   (bump_avail),
+      .spill_any_o    (spill_any),
+      .spill_class_o  (spill_class),
+      .refill_any_o   (refill_any),
+      .refill_class_o (refill_class),
+      .refill_list_o  (refill_list_slot),
+      .refill_split_o (refill_split_slot),
+      .all_empty_o    (all_empty),
+      .warm_change_o  (warm_change)
+  );
+
+  for (genvar c = 0; c < NumSizeClasses; c++) begin : g_listed
     assign list_nonempty_o[c] = (head_q[c] != '0) && !broken_q;
-    if (c < TopClass) begin : g_split
-      assign refill_split[c] = refill_want[c] && (head_q[c] == '0) && !empty[c+1] && !fg_claim_i[c+1];
-      assign grow_warm[c+1] = warm_q[c] && (count_i[c] < HeadCountW'(RefillBelow)) &&
-          (head_q[c] == '0) && empty[c+1] && !spill_mode_i && !below_reclaim[c];
-    end else begin : g_top
-      assign refill_split[c] = 1'b0;
-    end
-  end
-  assign grow_warm[0] = 1'b0;
-  assign refill_bump = refill_want[TopClass] && (head_q[TopClass] == '0) && bump_avail;
-  assign all_empty = &empty;
-
-  // Lowest class first
-  logic                      spill_any;
-  logic [        ClassW-1:0] spill_class;
-  logic                      refill_any;
-  logic [        ClassW-1:0] refill_class;
-  logic [NumSizeClasses-1:0] refill_go;
-
-  assign refill_go = refill_list | refill_split | {refill_bump, {(NumSizeClasses - 1) {1'b0}}};
-  assign refill_list_slot = {{SpareSlots{1'b0}}, refill_list};
-  assign refill_split_slot = {{SpareSlots{1'b0}}, refill_split};
-
-  always_comb begin
-    spill_any    = 1'b0;
-    spill_class  = '0;
-    refill_any   = 1'b0;
-    refill_class = '0;
-    for (int c = NumSizeClasses - 1; c >= 0; c--) begin
-      if (spill_want[c]) begin
-        spill_any   = 1'b1;
-        spill_class = ClassW'(c);
-      end
-      if (refill_go[c]) begin
-        refill_any   = 1'b1;
-        refill_class = ClassW'(c);
-      end
-    end
   end
 
   // -------------------------------------------------------------------------
@@ -297,7 +258,6 @@ module thb_heap_seq
     meta_line_d      = meta_line_q;
     spill_done_d     = 1'b0;
     broken_d         = broken_q || write_err;
-    load_defer_d     = 1'b0;
     go               = 1'b0;
 
     req_valid_o      = 1'b0;
@@ -414,7 +374,6 @@ module thb_heap_seq
             end
             bump_d = rsp_data_i[StateWordBump*32+:BumpW];
             bump_avail_d = bump_loaded_avail;
-            load_defer_d = rsp_data_i[StateWordDeferClass*32+31];
           end else begin
             // Nothing trustworthy to load: every list empty and the bump
             // region used up, so nothing is handed out twice
@@ -632,23 +591,10 @@ module thb_heap_seq
       link_wait_d  = 1'b0;
       meta_wait_d  = 1'b0;
       meta_valid_d = 1'b0;
-      load_defer_d = 1'b0;
     end
   end
 
   assign req_o = req;
-
-  // Warm classes: asked for, or needed to split for one below
-  always_comb begin
-    warm_d = warm_q | grow_warm;
-    if (want_valid_i) begin
-      warm_d[want_class_i] = 1'b1;
-    end
-    if (spill_mode_i || clear_i) begin
-      warm_d = '0;
-    end
-    warm_d = warm_d & ~below_reclaim;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -656,7 +602,6 @@ module thb_heap_seq
       head_q       <= '0;
       bump_q       <= FirstChunk;
       loaded_q     <= 1'b0;
-      warm_q       <= '0;
       offset_q     <= '0;
       class_q      <= '0;
       link_wait_q  <= 1'b0;
@@ -668,13 +613,11 @@ module thb_heap_seq
       spill_done_q <= 1'b0;
       mem_err_q    <= 1'b0;
       broken_q     <= 1'b0;
-      load_defer_q <= 1'b0;
     end else begin
       state_q      <= state_d;
       head_q       <= head_d;
       bump_q       <= bump_d;
       loaded_q     <= loaded_d;
-      warm_q       <= warm_d;
       offset_q     <= offset_d;
       class_q      <= class_d;
       link_wait_q  <= link_wait_d;
@@ -686,16 +629,11 @@ module thb_heap_seq
       spill_done_q <= spill_done_d;
       mem_err_q    <= rsp_valid_i && !rsp_ok;
       broken_q     <= broken_d && !clear_i;
-      load_defer_q <= load_defer_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
     meta_line_q <= meta_line_d;
-    if (load_defer_d) begin
-      load_defer_offset_q <= rsp_data_i[StateWordDeferOffset*32+:32];
-      load_defer_class_q  <= rsp_data_i[StateWordDeferClass*32+:ClassW];
-    end
   end
 
   // State line for a checkpoint
@@ -704,10 +642,8 @@ module thb_heap_seq
     for (int c = 0; c < NumSizeClasses; c++) begin
       state_line_o[c*32+:32] = head_q[c];
     end
-    state_line_o[StateWordBump*32+:32]        = 32'(bump_q);
-    state_line_o[StateWordDeferOffset*32+:32] = defer_offset_i;
-    state_line_o[StateWordDeferClass*32+:32]  = {defer_valid_i, 27'd0, defer_class_i};
-    state_line_o[StateWordMagic*32+:32]       = broken_q ? '0 : StateMagic;
+    state_line_o[StateWordBump*32+:32]  = 32'(bump_q);
+    state_line_o[StateWordMagic*32+:32] = broken_q ? '0 : StateMagic;
   end
 
   // A refill in flight keeps room for its block
@@ -731,15 +667,12 @@ module thb_heap_seq
     endcase
   end
 
-  assign active_o = !waiting || (warm_d != warm_q) || spill_done_q || mem_err_q || load_defer_q;
+  assign active_o = !waiting || warm_change || spill_done_q || mem_err_q;
   assign idle_o = state_q == SeqIdle;
   assign loaded_o = loaded_q;
   assign bump_avail_o = bump_avail;
   assign spill_done_o = spill_done_q;
   assign mem_err_o = mem_err_q;
-  assign load_defer_o = load_defer_q;
-  assign load_defer_offset_o = load_defer_offset_q;
-  assign load_defer_class_o = load_defer_class_q;
 
   // Assertions
   `THB_ASSERT(OneLinkRead, rsp_link |-> link_wait_q)
