@@ -269,7 +269,7 @@ past that the heap is exhausted.
 Out-of-band record
 ------------------
 
-Every programmed PU carries an OOB record (``thb_oob_t``, 871 bits).
+Every programmed PU carries an OOB record (``thb_oob_t``, 999 bits).
 
 .. list-table::
    :header-rows: 1
@@ -279,19 +279,23 @@ Every programmed PU carries an OOB record (``thb_oob_t``, 871 bits).
      - Bits
      - Meaning
    * - slots[i]
-     - 111 + 95i + 94 : 111 + 95i
+     - 239 + 95i + 94 : 239 + 95i
      - per slot i = 0 to 7, see below
    * - end_offset
-     - 110:98
+     - 238:226
      - byte offset of the end of the last LU (1 to 4,096)
    * - count
-     - 97:94
+     - 225:222
      - number of LUs in the PU (1 to 8)
    * - open_serial
-     - 93:62
-     - block-open serial of the PU's PB
+     - 221:158
+     - block-open serial of the PU's PB, ``{stream, 62-bit count}``
+   * - first_seq
+     - 157:94
+     - sequence number of the first program of this PU, equal to seq except
+       on a retry after a program failure
    * - seq
-     - 61:30
+     - 93:30
      - global program sequence number
    * - timestamp
      - 29:2
@@ -299,6 +303,9 @@ Every programmed PU carries an OOB record (``thb_oob_t``, 871 bits).
    * - stream
      - 1:0
      - 0 host, 1 GC, 2 scrub, 3 checkpoint
+
+Sequence numbers and serials are 64 bits so that they never wrap within the
+drive's life (:doc:`write_path`, "Sequence numbers and block-open serials").
 
 Each slot holds, from its own bit 94 down: lpn [94:55], offset [54:43] (byte
 offset of the LU in the PU), src_pua [42:3] and src_slot [2:0] (source of a GC
@@ -314,7 +321,7 @@ and GC and scrub would rewrite it as a whole PU.
 Flash commands
 --------------
 
-``thb_flash_cmd_t`` (1010 bits): oob [1009:139], host_tag [138:91] (tag of slot
+``thb_flash_cmd_t`` (1138 bits): oob [1137:139], host_tag [138:91] (tag of slot
 i in bits 91 + 6i + 5 : 91 + 6i), dram_addr [90:51], pua [50:11], op [10:8],
 id [7:0].
 
@@ -343,7 +350,7 @@ id [7:0].
      - ``FlashErase``
      - erase PB ``pua[39:10]``
 
-``thb_flash_cpl_t`` (882 bits): oob [881:11] (read commands only), status
+``thb_flash_cpl_t`` (1010 bits): oob [1009:11] (read commands only), status
 [10:8], id [7:0]. Status 0 OK, 1 erased (the PU read was never programmed), 2
 program fail, 3 erase fail, 4 uncorrectable. A completion whose id is not
 outstanding is dropped and counted (``UNKNOWN_CPL``) and raises ``FLASH_ERR``.
@@ -411,6 +418,19 @@ Errors
      - dropped, ``UNKNOWN_CPL``, ``FLASH_ERR``
    * - free pool at ``RESERVE``
      - host writes wait, ``STATUS.HOST_STALL``, ``RESERVE_STALLS``, ``RESERVE``
+
+Power loss
+----------
+
+After a reset and a recovery that ends with ``RECOVER_DONE``, every LPN shows
+the newest write to it that was answered ``RspOk`` before the power loss (or
+its mapping from format, if there was none), or one of the writes to it that
+followed that one and were not answered, or were answered with an error. Which
+of these it shows is not specified. For example, when LPN 7 was written with A
+(answered ``RspOk``), then B (answered ``RspErrHeap``), then C (not answered),
+a lookup of 7 after recovery may return A, B or C, and nothing else. B can come
+back because its LUs were programmed before the commit failed, and recovery
+replays them like those of any other write.
 
 Reset and bring-up
 ------------------

@@ -143,9 +143,12 @@ Each program carries its PU's OOB record (``thb_oob_t``, laid out as in
    * - ``timestamp``
      - ``timestamp_i`` in the cycle the program is taken from its stream
    * - ``seq``
-     - global program sequence number: one 32-bit counter for all three
+     - global program sequence number: one 64-bit counter for all three
        streams, stamped as the program is taken from its stream and
        incremented per program command, retries included
+   * - ``first_seq``
+     - ``seq`` of the PU's first program: the same as ``seq`` on a first
+       program, and the failed program's ``first_seq`` on a retry
    * - ``open_serial``
      - block-open serial of the PB, from its grant
    * - ``count``
@@ -213,7 +216,9 @@ command registers when the stream takes the failure, and a failure waits in the
 completion register while a block-table FIFO is full, with programs issued
 meanwhile. The
 failed PU is programmed again with the same LUs, slots and offsets, under the
-same local tag but with a new PUA, sequence number, timestamp and serial.
+same local tag but with a new PUA, sequence number, timestamp and serial. Its
+``first_seq`` stays that of the first program, which the command port keeps
+per local tag.
 Retries go ahead of new PUs. The batch's LB groups carry the locations of the
 final programs. Once the last program in flight to the failed PB has
 completed, the packer also sends ``BlkClose`` for it, so the block table sees
@@ -299,10 +304,8 @@ For each stream, ``start[s]`` names the first unit that recovery has to replay:
 * If the stream has a batch with at least one program issued and not all of
   its LUs sent on ``upd_lu``, only the oldest such batch counts. Its first LU
   not yet sent decides: ``start[s].seq`` and ``start[s].serial`` are the
-  sequence number and PB serial of the last program of that LU's PU, and
-  ``start[s].slot`` is the LU's slot. A retry counts as the PU's last program
-  once it has been issued. While it still waits, the failed program is the
-  last one.
+  sequence number and PB serial of the first program of that LU's PU, and
+  ``start[s].slot`` is the LU's slot. Retries of the PU do not change them.
 * Otherwise ``start[s]`` is valid with ``seq_next``, slot 0 and the lowest
   serial of the PBs the stream holds. That is the serial of the PB of the
   program in the stream's command register, if one waits there (it can be the
@@ -317,9 +320,12 @@ to LU 14. ``start[0]`` then holds PU 7's sequence number, the serial of its PB
 and slot 1. A GC stream that never held a PB reads valid 0, and an armed scrub
 stream with no LU reads valid 1, its open PB's serial and ``seq_next``.
 
-Every program taken by the command port writes its sequence number and PB
-serial into a RAM addressed by bank and PU, which is where the sequence numbers
-of a held batch come from. The first LU not yet sent can already sit in the
+Every first program taken by the command port writes its sequence number and
+PB serial into a RAM addressed by bank and PU, which is where the sequence
+numbers of a held batch come from. A retry writes nothing there. Its own
+sequence number lies above the later PUs of the batch, which may already sit in
+the failed PB, and a start taken from it would make recovery drop them
+(:doc:`write_path`, "Quiet point"). The first LU not yet sent can already sit in the
 output pipeline, where its bank and PU travel with it, because a bank is freed
 when its last LU is read.
 
@@ -423,9 +429,12 @@ Storage
    * - PUA of each programmed PU
      - 64 x banks x 40 bits
      - RAM wrapper
-   * - sequence number and serial of each PU's last program, all four banks
-     - 256 x 64 bits
+   * - sequence number and serial of each PU's first program, all four banks
+     - 256 x 128 bits
      - RAM wrapper
+   * - ``first_seq`` of each local tag, at the command port
+     - 64 x 64 bits
+     - flops
 
 The key and placement arrays stay in flops because the sorter compares and
 shifts all of them at once, a close copies a whole batch in one cycle, and the
@@ -532,7 +541,7 @@ the rules of :doc:`interface`.
        is high
    * - ``seq_load_valid_i``, ``seq_load_i``
      - in
-     - 32 bits
+     - 64 bits
      - pulse, loads the sequence counter
    * - ``pb_req_valid_o``, ``pb_req_ready_i``
      - out

@@ -78,17 +78,26 @@ per stream. We zero it with full-line cache writes and one masked write for a
 partial last line, so nothing past the array is touched. Meanwhile unit 0 of
 every data PB is read, up to 64 reads in flight, PB n using local tag
 ``n mod 64``. A record with ``FlashOk`` and a data stream s is placed when its
-serial, taken as a 30-bit count, is at or above the floor and less than
+serial, taken as a 62-bit count, is at or above the floor and less than
 ``PB_COUNT`` above it:
 
 .. code-block:: text
 
-   index = open_serial[29:0] - floor[s][29:0]
+   index = open_serial[61:0] - floor[s][61:0]
    entry s * PB_COUNT + index = {1'b1, 1'b0, pbn}     (masked 4-byte write)
 
 For example, with ``PB_COUNT`` 64 and a GC floor of ``{1, 30}``, a GC PB 17
 opened with serial ``{1, 32}`` lands in entry ``64 + 2``, at byte
-``CKPT_BASE + 264``. The entry writes wait until the last zeroing write has
+``CKPT_BASE + 264``. The subtraction is split over two cycles, the low 31 bits
+first, because a 62-bit subtraction does not fit one cycle.
+
+When unit 0 reads anything but ``FlashOk`` or ``FlashErased``, the scan reads
+unit 1 of the same PB under the same local tag, then unit 2 and so on, until a
+unit reads ``FlashOk`` or ``FlashErased`` or unit 1,023 has been read. A unit
+that reads ``FlashOk`` is placed as unit 0 would have been, by its own stream
+and serial. A PB with no such unit is not placed and gets no operation. These
+reads go ahead of the unit-0 reads of further PBs, and PB n + 64 waits until
+PB n has its answer, because it takes the same tag. The entry writes wait until the last zeroing write has
 been accepted, and the cache keeps the order of requests to one line.
 
 A PB whose unit 0 reads ``FlashErased`` gets a ``BlkErased`` on the
@@ -115,18 +124,29 @@ Each stream cursor reads its part of the array one cache line at a time and
 takes the placed entries in index order, skipping zero entries. It only reads
 up to the highest index the scan placed for that stream. For each PB it reads
 the OOB of unit 0, 1, 2 and so on, up to eight reads in flight per stream,
-and stops at the first unit that reads anything but ``FlashOk`` or after unit
-1,023. Units read past such a unit are dropped when they reach the head. Units
-whose sequence number is below ``start[s].seq`` are dropped too, and in the
-unit whose sequence number equals it, the slots below ``start[s].slot`` are not
-sent.
+and stops at the first unit that reads ``FlashErased`` or after unit 1,023.
+Units read past an erased unit are dropped when they reach the head. A unit
+that reads any other status (``FlashUncorrectable`` from a failed program or a
+retention error) is dropped and the walk goes on. Units whose ``first_seq`` is
+below ``start[s].seq`` are dropped too, and in a unit whose ``first_seq``
+equals it, the slots below ``start[s].slot`` are not sent.
+
+``first_seq`` rather than ``seq`` decides, so that a retry belongs to its PU.
+For example, take a host batch whose PU 3 goes to unit 40 of PB X with sequence
+number 100 and fails, while PUs 4 to 6 go to units 41 to 43 with 101 to 103 and
+complete. The retry goes to unit 0 of PB Y with ``seq`` 104 and ``first_seq``
+100. If the checkpoint is taken after slot 0 of PU 3 has been committed, the
+start is ``{X's serial, 100, slot 1}``: X is placed, unit 40 reads
+uncorrectable and is dropped, units 41 to 43 are replayed whole, and the retry
+in Y is replayed from slot 1.
 
 The merge takes the oldest head of the three streams, but only when every
 stream that has not finished offers one, so a slow stream can never be
 overtaken. Each unit goes out in this order:
 
-#. ``BlkRecover`` with the unit's ``open_serial``, when it is unit 0 and its
-   sequence number is at or above ``seq_next``;
+#. ``BlkRecover`` with the unit's ``open_serial``, when it is the first unit
+   of its PB that reads ``FlashOk`` and its sequence number is at or above
+   ``seq_next``;
 #. ``BlkProgrammed`` with the unit's ``count``, when its sequence number is at
    or above ``seq_next``;
 #. its LUs on ``upd_lu`` in slot order, once both operations have been taken.
@@ -149,7 +169,9 @@ cursors then walk the array once more, and every placed PB gets a
 
 The packer must never reuse a sequence number, so ``seq_load_o`` is the larger
 of ``seq_next`` from the record and one more than the highest sequence number
-read from a data unit (unit 0 of any data PB, or a replayed unit). When
+read from a data unit (a unit read by the scan, or any unit the walk read with
+``FlashOk``, replayed or not). Every compare of sequence numbers and serials
+takes the whole 64-bit value, since neither wraps within the drive's life. When
 nothing was written after the checkpoint, this is ``seq_next``.
 
 Ports
@@ -216,8 +238,13 @@ Errors
    * - a cache response with an error
      - the current phase ends, then ``recover_fail`` (after the
        invalidate-all, the scan or the close walk)
-   * - a replayed unit reads anything but ``FlashOk``
-     - its PB ends there, as an erased unit would
+   * - a replayed unit reads ``FlashErased``
+     - its PB ends there
+   * - a replayed unit reads any other status than ``FlashOk``
+     - the unit is dropped and the walk of its PB goes on
+   * - unit 0 of a data PB reads neither ``FlashOk`` nor ``FlashErased``
+     - the first later unit that reads ``FlashOk`` stands for it, and without
+       one the PB is left as the image has it
 
 After ``recover_fail`` nothing is left in flight, and ``done_o`` does not
 pulse. A cache error in an array read returns zeros, so that stream's walk
@@ -301,7 +328,20 @@ replay in sequence order with its operations and groups, the closes and
      - What it covers
    * - ``basic``
      - one unit after a checkpoint, nothing after it, a small mix, erased and
-       reused PBs, an uncorrectable unit that ends its PB
+       reused PBs, an uncorrectable unit in mid-PB that is skipped
+   * - ``w3_gap``
+     - unit 40 of a PB fails and units 41 to 60 follow, and single
+       uncorrectable units in several PBs, with the checkpoint before and
+       among them
+   * - ``unit0_unreadable``
+     - PBs whose unit 0 reads uncorrectable, placed by unit 1 or a later unit,
+       with and without ``BlkRecover``, and one with no readable unit
+   * - ``retry_order``
+     - retries whose ``first_seq`` lies below later units of the stream, with
+       the start on the retried PU and behind it
+   * - ``wrap``
+     - sequence numbers and serials from just below 2^32 to above it, and
+       near 2^62
    * - ``random``
      - random sizes, PB lengths, gaps, latencies and backpressure
    * - ``long_pb``

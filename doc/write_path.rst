@@ -268,20 +268,50 @@ checkpoint spills the heap, flushes the cache, reads the packer's
 ``serial_next_o``, and copies DRAM to flash. ``hold`` stays high until the
 commit record has completed, because the copy reads DRAM while it programs.
 
-``snapshot_o.start[s]`` names stream s's oldest unit that is programmed but not
-committed: its sequence number, the serial of its PB and its first slot not yet
-committed (LUs are committed in LPN order, which is slot order, so only this
-unit can hold both kinds). When the stream has none, it names the next unit the
-stream will program: ``seq_next``, slot 0 and the lowest serial of the PBs the
-stream holds (open or spare). ``valid`` is 0 when the stream holds no PB.
+``snapshot_o.start[s]`` names stream s's oldest PU that is programmed but not
+committed: the sequence number and PB serial of the PU's first program, and its
+first slot not yet committed (LUs are committed in LPN order, which is slot
+order, so only this PU can hold both kinds). When the stream has none, it names
+the next unit the stream will program: ``seq_next``, slot 0 and the lowest
+serial of the PBs the stream holds (open or spare). ``valid`` is 0 when the
+stream holds no PB.
 
-Block-open serials
-~~~~~~~~~~~~~~~~~~
+The start names the first program of the PU, not its last, because of retries.
+A retried program takes a new sequence number above the later PUs of its batch,
+which were issued before the failure was seen and may sit in the failed PB. If
+the start named the retry, recovery would drop those PUs and place no PB below
+the retry's, although their LUs were answered once the batch committed. Every
+program's OOB therefore carries ``first_seq``, the sequence number of its PU's
+first program (equal to ``seq`` for a first program). Recovery compares
+``first_seq`` against the start, so a retry counts as part of its PU and the
+retries of PUs committed before the start are dropped with them.
+
+Sequence numbers and block-open serials
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The block table counts serials per stream: the serial of a grant to stream s
-is ``{s, n}`` with a 30-bit count n of that stream's grants. The recovery's
-placement array is then dense per stream. ``serial_next_o[s]`` is the serial the
-next grant to stream s will carry.
+is ``{s, n}`` (``SerialW`` 64 bits) with a 62-bit count n of that stream's
+grants. The recovery's placement array is then dense per stream.
+``serial_next_o[s]`` is the serial the next grant to stream s will carry.
+Program sequence numbers (``SeqW``) are 64 bits as well.
+
+Both are sized so that they never wrap within the drive's life, and every
+compare of them is a plain unsigned compare of the whole value. The largest
+drive has 2^40 PUs in 2^30 PBs, and QLC flash is rated for at most a few
+thousand program/erase cycles, which we bound by 2^12. Over its life the drive
+then takes at most 2^52 programs (a retry is one more program, and it costs
+a PB) and 2^42 grants in all streams together. A 64-bit sequence number and a
+62-bit serial count leave more than 2^10 times that. With 32 bits, as before,
+the sequence number would wrap after 2^32 programs (16 TiB of host writes) and
+a stream's serial after 2^30 grants, and recovery, the erase bar and the block
+table's counts would all go wrong at the wrap.
+
+Software presets both counters for a test through the commit record: a
+testbench that rewrites the newest record's ``seq_next`` and ``serial_next[s]``
+(for example to ``2^32 - 100`` and ``{s, 2^30 - 4}``, with every start invalid)
+before ``CMD.RECOVER`` gets a recovery that loads the packer's sequence counter
+and the block table's serial counters with those values, so the writes that
+follow cross the old wrap points. No register is provided for it.
 
 Erase bar (DR5, DR6)
 ~~~~~~~~~~~~~~~~~~~~
@@ -294,7 +324,7 @@ checkpoint raises the floor. GC gets the floors of the newest committed
 checkpoint on ``erase_floor_i``. After reset and after format every floor is 0
 until a checkpoint commits. A victim at or above its floor is not erased: GC
 pulses ``ckpt_req_o`` and waits for ``ckpt_done_i`` before it checks again.
-Serials are compared as plain 30-bit counts, which do not wrap within the
+Serials are compared as plain 62-bit counts, which do not wrap within the
 drive's life.
 
 ``CKPT_AREA_PBS`` 0 turns checkpoints off: every floor reads all ones, so
@@ -376,17 +406,34 @@ record it ends with ``recover_fail``. It then invalidates the cache and starts
 the block table's rebuild (below).
 
 It reads the OOB of unit 0 of every data PB. A PB of stream s whose serial is
-at or above s's floor is placed in the array at ``CKPT_BASE``: entry
-``s * PB_COUNT + (serial[29:0] - floor[29:0])``, four bytes, ``{1'b1, 1'b0,
-pbn}``, the array having been zeroed first. Stream s's replay walks its part of
-the array in order and each PB from unit 0 until an erased unit or unit 1,023,
-skipping units whose sequence number is below ``start[s].seq`` and, in the
-unit whose sequence number equals it, the slots below ``start[s].slot``. A
-data PB whose unit 0 reads ``FlashErased`` is sent ``BlkErased`` on the
-block-table port after the rebuild has ended and before the first replay
-operation, since GC may have erased it after the checkpoint; the block table
-ignores it for a PB that is already free or bad. The three
-streams are merged by sequence number, lowest first.
+at or above s's floor and less than ``PB_COUNT`` above it is placed in the
+array at ``CKPT_BASE``: entry ``s * PB_COUNT + (serial - floor)``, four bytes,
+``{1'b1, 1'b0, pbn}``, the array having been zeroed first. When unit 0 reads
+anything but ``FlashOk`` or ``FlashErased`` (a failed program, or a retention
+error), units 1, 2 and so on are read until one reads ``FlashOk``, and that
+unit's stream and serial stand for unit 0's. If a unit reads ``FlashErased``
+first, or none up to unit 1,023 reads ``FlashOk``, the PB holds nothing to
+replay and is left as the image has it. A data PB whose unit 0 reads
+``FlashErased`` is sent ``BlkErased`` on the block-table port after the rebuild
+has ended and before the first replay operation, since GC may have erased it
+after the checkpoint. The block table ignores it for a PB that is already free
+or bad.
+
+Stream s's replay walks its part of the array in order and each PB from unit 0
+until a unit reads ``FlashErased`` or unit 1,023 has been read. A unit that
+reads any other status than ``FlashOk`` is skipped and the walk goes on,
+because a program failure or a single retention error must not cut off the
+units behind it. For example, when the program to unit 40 of PB X fails while
+units 41 to 60 complete and their batch is answered, the walk skips 40 and
+replays 41 to 60. Programs are only issued to erased units, so a unit reads
+``FlashErased`` only behind the last program that reached the PB, or where a
+program was in flight at the power loss. No LU behind such a unit was answered,
+because a batch is answered only after all its programs, and batches of a
+stream leave in program order.
+
+A unit is dropped when its ``first_seq`` is below ``start[s].seq``, and in a
+unit whose ``first_seq`` equals it, the slots below ``start[s].slot`` are not
+sent. The three streams are merged by ``seq``, lowest first.
 
 Each replayed unit goes to the update engine as groups on ``upd_lu``: its LUs
 in slot order, split by LB, with the OOB's stream, the unit's PUA and slot as
@@ -395,15 +442,23 @@ unconditionally, GC and scrub LUs only where they still resolve to their
 source, which is exactly what the update engine does with those streams. The
 update engine's ``commit`` answers go to recovery, not to the front end. Before
 a unit's groups recovery sends the block-table operations the write path would
-have sent: ``BlkRecover`` with the PB's serial when the unit is unit 0 of a PB
-whose unit 0 is at or above ``seq_next`` (the PB was granted at or after the
-quiet point), and ``BlkProgrammed`` with the unit's LU count when its sequence
-number is at or above ``seq_next``. After the last unit it sends ``BlkClose``
+have sent: ``BlkRecover`` with the PB's serial before the PB's first unit that
+reads ``FlashOk``, when that unit's sequence number is at or above
+``seq_next`` (the PB was first programmed after the quiet point), and
+``BlkProgrammed`` with the unit's LU count when its sequence number is at or
+above ``seq_next``. After the last unit it sends ``BlkClose``
 for every PB in the array, loads the packer's sequence counter with one more
 than the highest sequence number read, or with the record's ``seq_next`` if
 that is larger (so a recovery with nothing written after the checkpoint does
 not hand out sequence numbers again), and starts a checkpoint. The block goes
 online when software sets ``CTRL.ENABLE`` after ``STATUS.RECOVER_BUSY`` falls.
+
+A host write answered with an error after its programs (heap exhausted, or a
+memory or descriptor error in the commit) has its LUs on flash like any other,
+and recovery cannot tell it apart, so it replays the write, which may now
+succeed. We do not prevent this, because the units would have to be marked on
+flash after the commit failed. :doc:`interface` gives the outcome seen by the
+host.
 
 Block-table rebuild and ``BlkRecover``
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
