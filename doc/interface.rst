@@ -425,8 +425,9 @@ Power loss
 After a reset and a recovery that ends with ``RECOVER_DONE``, every LPN shows
 the newest write to it that was answered ``RspOk`` before the power loss (or
 its mapping from format, if there was none), or one of the writes to it that
-followed that one and were not answered, or were answered with an error. Which
-of these it shows is not specified. For example, when LPN 7 was written with A
+followed that one and were not answered, or were answered with ``RspErrHeap``,
+``RspErrMem`` or ``RspErrDesc`` (errors of the commit, which come after the
+programs). Which of these it shows is not specified. For example, when LPN 7 was written with A
 (answered ``RspOk``), then B (answered ``RspErrHeap``), then C (not answered),
 a lookup of 7 after recovery may return A, B or C, and nothing else. B can come
 back because its LUs were programmed before the commit failed, and recovery

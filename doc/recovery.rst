@@ -170,7 +170,7 @@ cursors then walk the array once more, and every placed PB gets a
 The packer must never reuse a sequence number, so ``seq_load_o`` is the larger
 of ``seq_next`` from the record and one more than the highest sequence number
 read from a data unit (a unit read by the scan, or any unit the walk read with
-``FlashOk``, replayed or not). Every compare of sequence numbers and serials
+``FlashOk`` before its PB ended, replayed or not). Every compare of sequence numbers and serials
 takes the whole 64-bit value, since neither wraps within the drive's life. When
 nothing was written after the checkpoint, this is ``seq_next``.
 

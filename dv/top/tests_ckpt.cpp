@@ -1531,12 +1531,14 @@ void CkptBench::power_cycle() {
   env.dram().config().fill = AxiDram::kFillPattern;
   env.dram().clear_memory();
 
-  // Writes not answered may or may not have reached flash and a descriptor
+  // Writes not answered may or may not have reached flash and a descriptor.
+  // So may a write answered with an error after its programs, because
+  // recovery replays its units like any other.
   for (auto& [lpn, state] : lpns_) {
     std::set<uint64_t> next = state.floor;
     for (const Version& version : state.versions) {
       if (version.state == 1) next = {version.token};
-      if (version.state == 0) next.insert(version.token);
+      if (version.state == 0 || version.state == 2) next.insert(version.token);
     }
     state.floor = next;
     state.versions.clear();
@@ -1660,18 +1662,27 @@ uint64_t CkptBench::replayed_host_lus(const Record& record) const {
   uint64_t lus = 0;
   for (const auto& [pbn, block] : flash.pbs()) {
     if (pbn >= drive.pb_count) break;
-    auto first = block.units.find(0);
-    if (first == block.units.end() || first->second.state != FlashModel::UnitState::kProgrammed ||
-        first->second.oob.stream != kStreamHost ||
-        (first->second.oob.open_serial & kSerialCount) < (floor & kSerialCount)) {
+
+    // Unit 0, or the first readable unit when unit 0 is unreadable
+    const FlashModel::Unit* first = nullptr;
+    for (unsigned index = 0; index < kUnitsPerPb && first == nullptr; ++index) {
+      auto unit = block.units.find(index);
+      if (unit == block.units.end()) break;
+      if (unit->second.state == FlashModel::UnitState::kProgrammed) first = &unit->second;
+    }
+    if (first == nullptr || first->oob.stream != kStreamHost ||
+        (first->oob.open_serial & kSerialCount) < (floor & kSerialCount)) {
       continue;
     }
+
+    // The walk ends at an erased unit and steps over unreadable ones
     for (unsigned index = 0; index < kUnitsPerPb; ++index) {
       auto unit = block.units.find(index);
-      if (unit == block.units.end() || unit->second.state != FlashModel::UnitState::kProgrammed) break;
+      if (unit == block.units.end()) break;
+      if (unit->second.state != FlashModel::UnitState::kProgrammed) continue;
       const Oob& oob = unit->second.oob;
-      if (static_cast<int32_t>(oob.seq - static_cast<uint32_t>(start.lpn)) < 0) continue;
-      const unsigned skip = oob.seq == static_cast<uint32_t>(start.lpn) ? start.src_slot : 0;
+      if (oob.first_seq < start.lpn) continue;
+      const unsigned skip = oob.first_seq == start.lpn ? start.src_slot : 0;
       lus += oob.count > skip ? oob.count - skip : 0;
     }
   }
