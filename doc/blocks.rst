@@ -48,7 +48,11 @@ listed are written 0.
    * - 2
      - 31:0
      - ``serial``
-     - block-open serial given when the PB was last granted
+     - bits 31:0 of the block-open serial given when the PB was last granted
+   * - 5
+     - 31:0
+     - ``serial``
+     - bits 63:32 of that serial
    * - 3
      - 29:0
      - ``prev``
@@ -128,7 +132,9 @@ the same result once both are applied. The sources keep them in range.
    * - ``BlkRecover``
      - the PB leaves its bucket list or the free pool and becomes open with
        counts 0 and the operation's ``serial``. The serial counter of the
-       serial's stream becomes at least ``serial + 1``.
+       serial's stream becomes at least ``serial + 1``. A PB that is already
+       open with that same serial keeps its counts, because the image counted
+       its units programmed before the checkpoint.
 
 The three count operations apply to open, closed, listed and victim PBs.
 ``BlkClose`` applies to open PBs, ``BlkBad`` to every state but bad,
@@ -232,11 +238,12 @@ and ``pb_gnt_valid_o[t]`` together for one cycle with the PBN and serial on
 ``pb_gnt_o``. When several streams wait, GC goes first, then host, then scrub.
 
 Serials are counted per stream. A grant to stream t carries ``{t, n}``, where
-n is a 30-bit count of that stream's grants since format, so recovery can
+n is a 62-bit count of that stream's grants since format, so recovery can
 place a stream's PBs in a dense array. ``serial_next_o[t]`` is the serial the
 next grant to stream t will carry. For example, after format and two host
-grants, ``serial_next_o`` reads ``0x0000_0002`` for the host,
-``0x4000_0000`` for GC and ``0x8000_0000`` for scrub.
+grants, ``serial_next_o`` reads ``0x0000_0000_0000_0002`` for the host,
+``0x4000_0000_0000_0000`` for GC and ``0x8000_0000_0000_0000`` for scrub. The
+count never wraps within the drive's life (:doc:`write_path`).
 
 Victim selection
 ----------------
@@ -325,7 +332,7 @@ Rebuild
 Recovery loads the checkpoint's image into DRAM, which leaves every entry as
 it was at the checkpoint, but the heads, the bitmap, the pool flops and the
 serial counters are on chip and lost. A ``rebuild_i`` pulse clears them,
-loads the counters from bits 29:0 of ``serial_next_i``, and starts a walk of
+loads the counters from bits 61:0 of ``serial_next_i``, and starts a walk of
 PB 0 to ``PB_COUNT - 1``. The walk feeds one internal operation per PB into
 the format source's FIFO, and each goes through the slot pipeline like any
 other, reading its entry through the cache:

@@ -258,12 +258,13 @@ Recovery replays, from flash, every PB whose block-open serial is at or above
 its stream's floor in the newest committed checkpoint, so such a PB must not be
 erased until a later checkpoint raises the floor (DR5, DR6). GC checks this as
 soon as the victim arrives, before it reads anything. The victim's serial names
-its stream in bits 31:30, and bits 29:0 are compared with the same bits of
+its stream in bits 63:62, and bits 61:0 are compared with the same bits of
 ``erase_floor_i[stream]``. The comparison is registered, because the floors
 come from another unit, which costs each victim two cycles. A serial of the
 checkpoint stream (stream 3) has no floor. For example, with the host floor at
-``0x0000_0200``, a host victim of serial ``0x0000_01FF`` is collected at once,
-while one of serial ``0x0000_0200`` is barred.
+``0x0000_0001_0000_0200``, a host victim of serial ``0x0000_0001_0000_01FF``
+is collected at once, while one of serial ``0x0000_0001_0000_0200`` is
+barred.
 
 A barred victim pulses ``ckpt_req_o`` and waits for ``ckpt_done_i``. It stays
 a victim in the block table, and GC reads, looks up and erases nothing in the

@@ -352,7 +352,9 @@ id [7:0].
 
 ``thb_flash_cpl_t`` (1010 bits): oob [1009:11] (read commands only), status
 [10:8], id [7:0]. Status 0 OK, 1 erased (the PU read was never programmed), 2
-program fail, 3 erase fail, 4 uncorrectable. A completion whose id is not
+program fail, 3 erase fail, 4 uncorrectable. A unit whose program completed
+with status 2 must read status 4 until its PB is erased, never 0 or 1, because
+recovery steps over such a unit and ends a PB at the first erased one. A completion whose id is not
 outstanding is dropped and counted (``UNKNOWN_CPL``) and raises ``FLASH_ERR``.
 The block issues every command with an ID that is not outstanding, programs the
 units of a PB in increasing unit order and only after the PB's erase, and reads
@@ -432,6 +434,12 @@ programs). Which of these it shows is not specified. For example, when LPN 7 was
 a lookup of 7 after recovery may return A, B or C, and nothing else. B can come
 back because its LUs were programmed before the commit failed, and recovery
 replays them like those of any other write.
+
+The one exception is a unit that reads uncorrectable at recovery (a retention
+error in a unit written since the checkpoint). Its LUs are lost, and each LPN
+whose newest write was in it shows an older write. Recovery counts every such
+unit, and every unreadable unit 0 of a data PB, in ``READ_UNCORR`` and raises
+the ``READ_UNCORR`` interrupt, so software learns of the loss.
 
 Reset and bring-up
 ------------------

@@ -89,7 +89,9 @@ serial, taken as a 62-bit count, is at or above the floor and less than
 For example, with ``PB_COUNT`` 64 and a GC floor of ``{1, 30}``, a GC PB 17
 opened with serial ``{1, 32}`` lands in entry ``64 + 2``, at byte
 ``CKPT_BASE + 264``. The subtraction is split over two cycles, the low 31 bits
-first, because a 62-bit subtraction does not fit one cycle.
+first, because a 64-bit subtraction does not fit one cycle. The entry writes
+wait until the last zeroing write has been accepted, and the cache keeps the
+order of requests to one line.
 
 When unit 0 reads anything but ``FlashOk`` or ``FlashErased``, the scan reads
 unit 1 of the same PB under the same local tag, then unit 2 and so on, until a
@@ -97,8 +99,9 @@ unit reads ``FlashOk`` or ``FlashErased`` or unit 1,023 has been read. A unit
 that reads ``FlashOk`` is placed as unit 0 would have been, by its own stream
 and serial. A PB with no such unit is not placed and gets no operation. These
 reads go ahead of the unit-0 reads of further PBs, and PB n + 64 waits until
-PB n has its answer, because it takes the same tag. The entry writes wait until the last zeroing write has
-been accepted, and the cache keeps the order of requests to one line.
+PB n has its answer, because it takes the same tag. Note that a PB whose every
+programmed unit reads uncorrectable costs up to 1,024 reads in series on its
+tag.
 
 A PB whose unit 0 reads ``FlashErased`` gets a ``BlkErased`` on the
 block-table port instead. GC may erase a PB after the newest checkpoint when
@@ -146,7 +149,8 @@ overtaken. Each unit goes out in this order:
 
 #. ``BlkRecover`` with the unit's ``open_serial``, when it is the first unit
    of its PB that reads ``FlashOk`` and its sequence number is at or above
-   ``seq_next``;
+   ``seq_next`` (the block table keeps the counts of a PB already open with
+   that serial);
 #. ``BlkProgrammed`` with the unit's ``count``, when its sequence number is at
    or above ``seq_next``;
 #. its LUs on ``upd_lu`` in slot order, once both operations have been taken.
@@ -210,7 +214,9 @@ Ports
    * - ``seq_load_valid_o``, ``seq_load_o``
      - the packer's next sequence number, with ``done_o``
    * - ``events_o``
-     - ``recover_done`` and ``recover_fail`` only
+     - ``recover_done``, ``recover_fail`` and ``read_uncorrectable``, which
+       pulses for every unit read in the scan or the walk whose status is
+       neither ``FlashOk`` nor ``FlashErased``
    * - ``clk_en_o``
      - the clock enable, registered
 

@@ -369,38 +369,43 @@ error, or one of whose programs fails writes no record and ends with
 newest record and then writes it, so a reset during a checkpoint leaves the
 other area intact.
 
-.. list-table:: Commit record in the OOB of unit U
+.. list-table:: Commit record in the OOB of unit U (``thb_ckpt_record_t``)
    :header-rows: 1
    :widths: 34 66
 
    * - Field
      - Value
    * - ``stream``
-     - ``StreamCkpt``
-   * - ``seq``
-     - generation, one more than the newest record's (1 for the first after
-       format)
+     - ``StreamCkpt``, where the OOB has ``stream``
    * - ``timestamp``
-     - timestamp at the quiet point
-   * - ``open_serial``, ``count``, ``end_offset``
-     - 0
-   * - ``slots[s]``, s = 0 to 2
-     - ``lpn`` = ``start[s].seq``, ``src_pua`` = ``{start[s].valid,
-       start[s].serial}`` (bits 32:0), ``src_slot`` = ``start[s].slot``,
-       ``offset`` 0
-   * - ``slots[3]``
-     - ``lpn`` = ``seq_next``, ``src_pua`` = U
-   * - ``slots[4 + s]``, s = 0 to 2
-     - ``lpn`` = ``serial_next[s]``
-   * - ``slots[7]``
-     - ``lpn`` = ``CkptMagic``
+     - timestamp at the quiet point, where the OOB has ``timestamp``
+   * - ``generation``
+     - one more than the newest record's (1 for the first after format),
+       where the OOB has ``seq``
+   * - ``seq_next``
+     - the packer's ``seq_next``
+   * - ``start[s]``, s = 0 to 2
+     - ``{valid, serial, seq, slot}`` of the snapshot, full width
+   * - ``serial_next[s]``, s = 0 to 2
+     - the block table's ``serial_next_o[s]``
+   * - ``units``
+     - U
+   * - ``magic``
+     - ``CkptMagic``
+   * - ``copy``, ``skip``
+     - the record copy and the area PBs the checkpoint skipped
+       (:doc:`checkpoint`)
+
+The record has a layout of its own over the OOB bits, because its unit holds
+no LUs and the slots' 40-bit fields cannot hold 64-bit sequence numbers and
+serials. Every bit above ``skip`` is 0.
 
 Recovery
 ~~~~~~~~
 
 Recovery is started by ``CMD.RECOVER`` with ``CTRL.ENABLE`` 0, normally
 after a reset. It reads the OOB of unit U of both areas, takes the valid record
-(status ``FlashOk``, stream ``StreamCkpt``, the magic and U) with the higher
+(status ``FlashOk``, stream ``StreamCkpt``, ``magic`` and ``units``) with the higher
 generation, and reads the image back with ``FlashReadDram``. With no valid
 record it ends with ``recover_fail``. It then invalidates the cache and starts
 the block table's rebuild (below).
@@ -425,9 +430,11 @@ reads any other status than ``FlashOk`` is skipped and the walk goes on,
 because a program failure or a single retention error must not cut off the
 units behind it. For example, when the program to unit 40 of PB X fails while
 units 41 to 60 complete and their batch is answered, the walk skips 40 and
-replays 41 to 60. Programs are only issued to erased units, so a unit reads
-``FlashErased`` only behind the last program that reached the PB, or where a
-program was in flight at the power loss. No LU behind such a unit was answered,
+replays 41 to 60. Programs are only issued to erased units, and a unit whose
+program failed reads ``FlashUncorrectable`` until its PB is erased
+(:doc:`interface`), so a unit reads ``FlashErased`` only behind the last
+program that reached the PB, or where a program was in flight at the power
+loss. No LU behind such a unit was answered,
 because a batch is answered only after all its programs, and batches of a
 stream leave in program order.
 
@@ -444,7 +451,8 @@ update engine's ``commit`` answers go to recovery, not to the front end. Before
 a unit's groups recovery sends the block-table operations the write path would
 have sent: ``BlkRecover`` with the PB's serial before the PB's first unit that
 reads ``FlashOk``, when that unit's sequence number is at or above
-``seq_next`` (the PB was first programmed after the quiet point), and
+``seq_next`` (the PB was first programmed after the quiet point, or its earlier units are
+unreadable), and
 ``BlkProgrammed`` with the unit's LU count when its sequence number is at or
 above ``seq_next``. After the last unit it sends ``BlkClose``
 for every PB in the array, loads the packer's sequence counter with one more
@@ -474,6 +482,10 @@ take nothing until it ends.
 
 ``BlkRecover`` (pbn, serial) reopens a PB that recovery found written after
 the checkpoint: a PB on a bucket list or in the free pool leaves it, and the
-entry becomes open with counts 0 and the given serial. The free pool is linked
+entry becomes open with counts 0 and the given serial. A PB that is already
+open with the same serial keeps its counts. That is the case when unit 0 was
+programmed before the checkpoint and has become unreadable since, so recovery
+took a later unit for it, and clearing the counts would leave the LUs of
+unit 0 and of the other units before the checkpoint uncounted. The free pool is linked
 both ways for this, so a PB can leave it from the middle. The stream's serial
 counter becomes at least ``serial + 1``.
