@@ -283,6 +283,7 @@ package thb_pkg;
     logic [OobEndW-1:0]              end_offset;
     logic [OobCountW-1:0]            count;
     logic [SerialW-1:0]              open_serial;
+    logic [SeqW-1:0]                 first_seq;  // seq of the PU's first program
     logic [SeqW-1:0]                 seq;
     logic [TimestampW-1:0]           timestamp;
     thb_stream_e                     stream;

@@ -6,7 +6,7 @@ PACKER_DIR := $(BUILD)/packer
 PACKER_SOURCES := dv/packer/packer_env.cpp dv/packer/packer_model.cpp dv/packer/packer_main.cpp
 
 # Runs that fail on an open issue, listed in dv/packer/README.rst
-PACKER_KNOWN ?= snapshot_retry_order
+PACKER_KNOWN ?=
 
 .PHONY: build-packer test-packer synth-packer
 build-packer:

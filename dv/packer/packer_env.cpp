@@ -37,8 +37,11 @@ constexpr int kFlashProgramFail = 2;
 namespace cmdbit {
 constexpr int kId = 0, kOp = 8, kPua = 11, kDram = 51, kHostTag = 91, kOob = 139;
 }
+// SeqW and SerialW of the package
+constexpr int kSeqW = 32, kSerialW = 32;
 namespace oobbit {
-constexpr int kStream = 0, kTimestamp = 2, kSeq = 30, kSerial = 62, kCount = 94, kEnd = 98, kSlots = 111;
+constexpr int kStream = 0, kTimestamp = 2, kSeq = 30, kFirstSeq = kSeq + kSeqW, kSerial = kFirstSeq + kSeqW,
+              kCount = kSerial + kSerialW, kEnd = kCount + 4, kSlots = kEnd + 13;
 constexpr int kSlotW = 95, kSrcSlot = 0, kSrcPua = 3, kOffset = 43, kLpn = 55;
 }
 namespace updbit {
@@ -54,7 +57,8 @@ constexpr int kCount = 0, kPbn = 14, kOp = 44, kSerial = 48;
 // Snapshot: seq_next at the bottom, then one start per stream of {valid,
 // serial, seq, slot}
 namespace snapbit {
-constexpr int kSeqNext = 0, kStart = 32, kStartW = 68, kSlot = 0, kSeq = 3, kSerial = 35, kValid = 67;
+constexpr int kSeqNext = 0, kStart = kSeqW, kSlot = 0, kSeq = 3, kSerial = kSeq + kSeqW, kValid = kSerial + kSerialW,
+              kStartW = kValid + 1;
 }
 constexpr int kEventBadBlock = 16;
 
@@ -66,6 +70,8 @@ uint64_t GetBits(const uint32_t* w, int lo, int width) {
   }
   return v;
 }
+
+uint64_t SeqMask() { return kSeqW >= 64 ? ~0ull : (1ull << kSeqW) - 1; }
 
 void SetBits(uint32_t* w, int lo, int width, uint64_t v) {
   for (int i = 0; i < width; ++i) {
@@ -95,10 +101,10 @@ struct Sample {
   bool accept[kNumStreams];
   bool pb_req[kNumStreams];
   bool cmd;
-  uint32_t cmd_bits[32];
+  uint32_t cmd_bits[40];
   bool cpl;
   bool blk;
-  uint32_t blk_bits[3];
+  uint32_t blk_bits[4];
   bool seq_load;
   bool upd;
   uint32_t upd_bits[6];
@@ -331,7 +337,8 @@ void Env::Apply() {
   }
   top_->pb_req_ready_i = ready;
   top_->pb_gnt_valid_i = grant;
-  top_->pb_gnt_i = (gnt_stream_ >= 0) ? ((gnt_pbn_ << 32) | gnt_serial_) : 0;
+  top_->pb_gnt_pbn_i = (gnt_stream_ >= 0) ? static_cast<uint32_t>(gnt_pbn_) : 0;
+  top_->pb_gnt_serial_i = (gnt_stream_ >= 0) ? gnt_serial_ : 0;
 }
 
 // ---------------------------------------------------------------------------
@@ -655,8 +662,9 @@ void Env::OnCommand() {
   const int o = cmdbit::kOob;
   const int stream = static_cast<int>(GetBits(w, o + oobbit::kStream, 2));
   const uint64_t ts = GetBits(w, o + oobbit::kTimestamp, 28);
-  const uint64_t seq = GetBits(w, o + oobbit::kSeq, 32);
-  const uint64_t serial = GetBits(w, o + oobbit::kSerial, 32);
+  const uint64_t seq = GetBits(w, o + oobbit::kSeq, kSeqW);
+  const uint64_t first_seq = GetBits(w, o + oobbit::kFirstSeq, kSeqW);
+  const uint64_t serial = GetBits(w, o + oobbit::kSerial, kSerialW);
   const int count = static_cast<int>(GetBits(w, o + oobbit::kCount, 4));
   const int end = static_cast<int>(GetBits(w, o + oobbit::kEnd, 13));
   const int tag = id & 63;
@@ -668,9 +676,10 @@ void Env::OnCommand() {
   }
   if (flash_.count(tag) != 0) Fail(Fmt("local tag %d reused while outstanding", tag));
   if (seq != next_seq_) {
-    Fail(Fmt("sequence number %llu, expected %u", static_cast<unsigned long long>(seq), next_seq_));
+    Fail(Fmt("sequence number %llu, expected %llu", static_cast<unsigned long long>(seq),
+             static_cast<unsigned long long>(next_seq_)));
   }
-  next_seq_ = static_cast<uint32_t>(seq) + 1;
+  next_seq_ = (seq + 1) & SeqMask();
   const uint64_t now = Timestamp();
   // Stamped when taken from the stream, behind at most one other command
   const uint64_t earliest = (prev_cmd_edge_ / 4) & 0xfffffff;
@@ -707,7 +716,10 @@ void Env::OnCommand() {
     if (p.bad && p.taken && p.grace-- <= 0) {
       Fail(Fmt("PB %llu programmed after its failure", static_cast<unsigned long long>(pbn)));
     }
-    if (serial != p.serial) Fail(Fmt("open serial %llu, expected %u", static_cast<unsigned long long>(serial), p.serial));
+    if (serial != p.serial) {
+      Fail(Fmt("open serial %llu, expected %llu", static_cast<unsigned long long>(serial),
+               static_cast<unsigned long long>(p.serial)));
+    }
     p.units = unit + 1;
     ++p.in_flight;
   }
@@ -740,12 +752,23 @@ void Env::OnCommand() {
     return;
   }
   const PuPlan& plan = batch->pus[static_cast<size_t>(pu)];
-  if (batch->pu_state[static_cast<size_t>(pu)] == 1 || batch->pu_state[static_cast<size_t>(pu)] == 2) {
+  const int state = batch->pu_state[static_cast<size_t>(pu)];
+  if (state == 1 || state == 2) {
     Fail("PU programmed twice");
   }
+
+  // The first program of a PU leaves its sequence number and serial for the
+  // snapshot, and a retry carries that sequence number as first_seq
+  if (state == 0) {
+    batch->pu_seq[static_cast<size_t>(pu)] = seq;
+    batch->pu_serial[static_cast<size_t>(pu)] = serial;
+  }
+  const uint64_t want_first = batch->pu_seq[static_cast<size_t>(pu)];
+  if (first_seq != want_first) {
+    Fail(Fmt("batch %d PU %d: first_seq %llu, expected %llu", batch->id, pu,
+             static_cast<unsigned long long>(first_seq), static_cast<unsigned long long>(want_first)));
+  }
   batch->pu_state[static_cast<size_t>(pu)] = 1;
-  batch->pu_seq[static_cast<size_t>(pu)] = static_cast<uint32_t>(seq);
-  batch->pu_serial[static_cast<size_t>(pu)] = static_cast<uint32_t>(serial);
 
   // OOB record and host tags
   if (count != static_cast<int>(plan.lus.size())) {
@@ -831,7 +854,7 @@ void Env::OnBlockOp() {
   const int count = static_cast<int>(GetBits(w, blkbit::kCount, 14));
   const uint64_t pbn = GetBits(w, blkbit::kPbn, 30);
   const int op = static_cast<int>(GetBits(w, blkbit::kOp, 4));
-  const uint64_t serial = GetBits(w, blkbit::kSerial, 32);
+  const uint64_t serial = GetBits(w, blkbit::kSerial, kSerialW);
   if (serial != 0) Fail(Fmt("block-table op %d with serial %llu", op, static_cast<unsigned long long>(serial)));
   auto it = pbs_.find(pbn);
   if (it == pbs_.end()) {
@@ -995,7 +1018,7 @@ void Env::CheckHold(bool cmd, bool upd) {
   }
 }
 
-Start Env::ModelStart(int stream, std::vector<uint32_t>* also) const {
+Start Env::ModelStart(int stream, std::vector<uint64_t>* also) const {
   Start start;
   for (const Batch& b : batches_[stream]) {
     if (b.next_first == 0) continue;
@@ -1026,7 +1049,7 @@ Start Env::ModelStart(int stream, std::vector<uint32_t>* also) const {
   return start;
 }
 
-bool Env::ModelOldestUnit(int stream, uint32_t* seq) const {
+bool Env::ModelOldestUnit(int stream, uint64_t* seq) const {
   for (const Batch& b : batches_[stream]) {
     if (b.next_first == 0) continue;
     bool found = false;
@@ -1046,14 +1069,14 @@ Start Env::SnapshotStart(int stream) const {
   const int base = snapbit::kStart + stream * snapbit::kStartW;
   Start start;
   start.valid = GetBits(w, base + snapbit::kValid, 1);
-  start.serial = static_cast<uint32_t>(GetBits(w, base + snapbit::kSerial, 32));
-  start.seq = static_cast<uint32_t>(GetBits(w, base + snapbit::kSeq, 32));
+  start.serial = GetBits(w, base + snapbit::kSerial, kSerialW);
+  start.seq = GetBits(w, base + snapbit::kSeq, kSeqW);
   start.slot = static_cast<int>(GetBits(w, base + snapbit::kSlot, 3));
   return start;
 }
 
-uint32_t Env::SnapshotSeqNext() const {
-  return static_cast<uint32_t>(GetBits(&top_->snapshot_o[0], snapbit::kSeqNext, 32));
+uint64_t Env::SnapshotSeqNext() const {
+  return GetBits(&top_->snapshot_o[0], snapbit::kSeqNext, kSeqW);
 }
 
 // At the quiet point nothing is out at the flash, no group is under way, no
@@ -1081,10 +1104,13 @@ void Env::CheckQuiet() {
     }
   }
 
-  const uint32_t seq_next = SnapshotSeqNext();
-  if (seq_next != next_seq_) Fail(Fmt("snapshot seq_next %u, expected %u", seq_next, next_seq_));
+  const uint64_t seq_next = SnapshotSeqNext();
+  if (seq_next != next_seq_) {
+    Fail(Fmt("snapshot seq_next %llu, expected %llu", static_cast<unsigned long long>(seq_next),
+             static_cast<unsigned long long>(next_seq_)));
+  }
   for (int s = 0; s < kNumStreams; ++s) {
-    std::vector<uint32_t> also;
+    std::vector<uint64_t> also;
     const Start want = ModelStart(s, &also);
     const Start got = SnapshotStart(s);
     bool ok = got.valid == want.valid;
@@ -1094,8 +1120,10 @@ void Env::CheckQuiet() {
       ok = true;
     }
     if (!ok) {
-      Fail(Fmt("snapshot start[%d] valid %d serial %u seq %u slot %d, expected valid %d serial %u seq %u slot %d", s,
-               got.valid, got.serial, got.seq, got.slot, want.valid, want.serial, want.seq, want.slot));
+      Fail(Fmt("snapshot start[%d] valid %d serial %llu seq %llu slot %d, expected valid %d serial %llu seq %llu slot %d",
+               s, got.valid, static_cast<unsigned long long>(got.serial), static_cast<unsigned long long>(got.seq),
+               got.slot, want.valid, static_cast<unsigned long long>(want.serial),
+               static_cast<unsigned long long>(want.seq), want.slot));
     }
     if (rise) {
       bool bank = false;

@@ -69,8 +69,8 @@ struct Batch {
   std::vector<bool> last;
   std::vector<int> pu_state;  // 0 not issued, 1 in flight, 2 done, 3 failed
   std::vector<uint64_t> pu_pua;
-  std::vector<uint32_t> pu_seq;     // sequence number of the PU's last program
-  std::vector<uint32_t> pu_serial;  // serial of the PB of that program
+  std::vector<uint64_t> pu_seq;     // sequence number of the PU's first program
+  std::vector<uint64_t> pu_serial;  // serial of the PB of that program
   int next_first = 0;
   int done = 0;
   size_t out_pos = 0;
@@ -80,7 +80,7 @@ struct Batch {
 
 struct PbModel {
   uint64_t pbn = 0;
-  uint32_t serial = 0;
+  uint64_t serial = 0;
   int stream = 0;
   int units = 0;
   bool used = false;
@@ -123,8 +123,8 @@ struct Stats {
 // One stream's start in the snapshot
 struct Start {
   bool valid = false;
-  uint32_t serial = 0;
-  uint32_t seq = 0;
+  uint64_t serial = 0;
+  uint64_t seq = 0;
   int slot = 0;
 };
 
@@ -158,7 +158,7 @@ class Env {
     hold_directed_ = on;
     hold_ = on;
   }
-  void LoadSeq(uint32_t seq) { seq_load_ = seq, seq_load_valid_ = true; }
+  void LoadSeq(uint64_t seq) { seq_load_ = seq, seq_load_valid_ = true; }
   bool quiet() const { return top_->quiet_o; }
   bool room() const { return top_->scrub_room_o; }
   bool scrub_pending() const { return top_->scrub_pending_o; }
@@ -166,12 +166,12 @@ class Env {
   int ModelScrubSpare() const;
   Start SnapshotStart(int stream) const;
   // Start the model expects; a next unit in any PB of also is accepted too
-  Start ModelStart(int stream, std::vector<uint32_t>* also) const;
+  Start ModelStart(int stream, std::vector<uint64_t>* also) const;
   // Lowest sequence number of a unit issued for an LU not yet sent, in the
   // oldest batch with a program issued; false when there is none
-  bool ModelOldestUnit(int stream, uint32_t* seq) const;
-  uint32_t SnapshotSeqNext() const;
-  uint32_t next_seq() const { return next_seq_; }
+  bool ModelOldestUnit(int stream, uint64_t* seq) const;
+  uint64_t SnapshotSeqNext() const;
+  uint64_t next_seq() const { return next_seq_; }
   // Position of the first LU not yet sent in the stream's oldest batch, -1 for none
   int out_pos(int stream) const {
     return batches_[stream].empty() ? -1 : static_cast<int>(batches_[stream].front().out_pos);
@@ -212,7 +212,7 @@ class Env {
   bool hold_directed_ = false;
   int hold_left_ = 0;
   bool seq_load_valid_ = false;
-  uint32_t seq_load_ = 0;
+  uint64_t seq_load_ = 0;
 
   // Flash, block table and update engine
   std::map<int, Program> flash_;  // by local tag
@@ -226,14 +226,14 @@ class Env {
   std::deque<Grant> grants_;
   int grant_waiting_[kNumStreams] = {0, 0, 0};
   uint64_t next_pbn_ = 100;
-  uint32_t next_serial_ = 7000;
+  uint64_t next_serial_ = 7000;
   bool upd_ready_ = false;
   bool blk_ready_ = false;
   bool cmd_ready_ = false;
   bool pb_ready_[kNumStreams] = {false, false, false};
   int gnt_stream_ = -1;
   uint64_t gnt_pbn_ = 0;
-  uint32_t gnt_serial_ = 0;
+  uint64_t gnt_serial_ = 0;
 
   // Reference state
   std::vector<Lu> pending_[kNumStreams];
@@ -245,7 +245,7 @@ class Env {
   std::deque<uint64_t> stream_pbs_[kNumStreams];  // granted, not yet left, in grant order
   std::deque<std::pair<int, uint64_t>> expect_ops_[kNumStreams];  // op, pbn (count checked apart)
   std::deque<int> expect_counts_[kNumStreams];
-  uint32_t next_seq_ = 0;
+  uint64_t next_seq_ = 0;
   uint64_t last_cmd_edge_ = 0;
   uint64_t prev_cmd_edge_ = 0;
   int group_stream_ = -1;

@@ -413,9 +413,10 @@ int64_t WaitQuiet(Env& env, uint64_t bound) {
 void PrintStart(Env& env) {
   for (int s = 0; s < kNumStreams; ++s) {
     const packer::Start st = env.SnapshotStart(s);
-    printf("  start[%d]: valid %d serial %u seq %u slot %d\n", s, st.valid, st.serial, st.seq, st.slot);
+    printf("  start[%d]: valid %d serial %llu seq %llu slot %d\n", s, st.valid,
+           static_cast<unsigned long long>(st.serial), static_cast<unsigned long long>(st.seq), st.slot);
   }
-  printf("  seq_next %u\n", env.SnapshotSeqNext());
+  printf("  seq_next %llu\n", static_cast<unsigned long long>(env.SnapshotSeqNext()));
 }
 
 bool CheckpointSummary(Env& env) {
@@ -651,7 +652,8 @@ bool SnapshotMid(const Args& a) {
 }
 
 // PU 0 of every batch fails once. The first hold comes after the retry went
-// out, the second before it can
+// out, the second before it can. Both times the start names the failed first
+// program, since a retry never moves it.
 bool SnapshotRetry(const Args& a) {
   Knobs k = Quick();
   k.fail_pu0_once = true;
@@ -669,7 +671,7 @@ bool SnapshotRetry(const Args& a) {
   printf("retry issued: quiet %lld cycles after hold_i\n", static_cast<long long>(waited));
   PrintStart(env);
   if (waited < 0) env.Fail("no quiet point after the retry");
-  if (env.SnapshotStart(kHost).seq == 0) env.Fail("host start names the failed program, not its retry");
+  if (env.SnapshotStart(kHost).seq != 0) env.Fail("host start does not name PU 0's first program");
   env.set_hold(false);
   env.Run(400);
 
@@ -678,7 +680,7 @@ bool SnapshotRetry(const Args& a) {
   env.Run(20);
   env.Pulse(false, true);
   while (env.stats.programs == before && env.cycle() < 4000 && !env.fatal()) env.Tick();
-  const uint32_t first = env.next_seq() - 1;
+  const uint64_t first = env.next_seq() - 1;
   env.set_hold(true);
   waited = WaitQuiet(env, 500);
   printf("retry held back: quiet %lld cycles after hold_i\n", static_cast<long long>(waited));
@@ -742,10 +744,11 @@ bool SnapshotBanks(const Args& a) {
          env.out_pos(kHost));
   PrintStart(env);
   if (waited < 0) env.Fail("no quiet point");
-  std::vector<uint32_t> also;
+  std::vector<uint64_t> also;
   const packer::Start want = env.ModelStart(kHost, &also);
   const packer::Start host = env.SnapshotStart(kHost);
-  printf("  model start[0]: valid %d serial %u seq %u slot %d\n", want.valid, want.serial, want.seq, want.slot);
+  printf("  model start[0]: valid %d serial %llu seq %llu slot %d\n", want.valid,
+         static_cast<unsigned long long>(want.serial), static_cast<unsigned long long>(want.seq), want.slot);
   if (host.valid != want.valid || host.seq != want.seq || host.serial != want.serial || host.slot != want.slot) {
     env.Fail("host start does not name the oldest unsent LU's unit");
   }
@@ -773,9 +776,9 @@ bool SnapshotRetryOrder(const Args& a) {
   printf("quiet %lld cycles after hold_i\n", static_cast<long long>(waited));
   PrintStart(env);
   if (waited < 0) env.Fail("no quiet point after the retry");
-  uint32_t oldest = 0;
+  uint64_t oldest = 0;
   if (!env.ModelOldestUnit(kHost, &oldest)) env.Fail("no unsent host unit at the quiet point");
-  printf("  oldest unit with an LU not sent: seq %u\n", oldest);
+  printf("  oldest unit with an LU not sent: seq %llu\n", static_cast<unsigned long long>(oldest));
   if (env.SnapshotStart(kHost).seq > oldest) env.Fail("host start lies above a unit whose LUs were not sent");
   env.set_hold(false);
   return CheckpointSummary(env);
@@ -791,7 +794,7 @@ bool SeqLoad(const Args& a) {
   env.Reset(4);
   env.set_traffic(false);
   env.Run(5);
-  const uint32_t loaded = 0xfffffff0u;
+  const uint64_t loaded = 0xfffffff0u;
   env.LoadSeq(loaded);
   env.Tick();
   env.set_hold(true);

@@ -27,12 +27,13 @@ module thb_packer_tb
     output logic                        quiet_o,
     output thb_wr_snapshot_t            snapshot_o,
     input  logic                        seq_load_valid_i,
-    input  logic             [SeqW-1:0] seq_load_i,
+    input  logic             [    63:0] seq_load_i,
 
     output logic          [NumStreams-1:0] pb_req_valid_o,
     input  logic          [NumStreams-1:0] pb_req_ready_i,
     input  logic          [NumStreams-1:0] pb_gnt_valid_i,
-    input  thb_pb_grant_t                  pb_gnt_i,
+    input  logic          [      PbnW-1:0] pb_gnt_pbn_i,
+    input  logic          [          63:0] pb_gnt_serial_i,
     output logic                           blk_op_valid_o,
     input  logic                           blk_op_ready_i,
     output thb_blk_op_t                    blk_op_o,
@@ -56,7 +57,11 @@ module thb_packer_tb
     output logic [NumStreams-1:0] close_o
 );
 
-  thb_cfg_t cfg;
+  thb_cfg_t      cfg;
+  thb_pb_grant_t pb_gnt;
+
+  // The harness drives 64-bit values whatever SeqW and SerialW are
+  assign pb_gnt = '{pbn: pb_gnt_pbn_i, serial: SerialW'(pb_gnt_serial_i)};
 
   always_comb begin
     cfg               = '0;
@@ -86,11 +91,11 @@ module thb_packer_tb
       .quiet_o,
       .snapshot_o,
       .seq_load_valid_i,
-      .seq_load_i,
+      .seq_load_i      (SeqW'(seq_load_i)),
       .pb_req_valid_o,
       .pb_req_ready_i,
       .pb_gnt_valid_i,
-      .pb_gnt_i,
+      .pb_gnt_i        (pb_gnt),
       .blk_op_valid_o,
       .blk_op_ready_i,
       .blk_op_o,

@@ -12,7 +12,13 @@ namespace {
 constexpr unsigned kCmdOobBase = 139;
 constexpr unsigned kCplOobBase = 11;
 constexpr unsigned kSlotBits = 95;
-constexpr unsigned kSlotBase = 111;
+constexpr unsigned kSeqPos = 30;
+constexpr unsigned kFirstSeqPos = kSeqPos + kSeqBits;
+constexpr unsigned kSerialPos = kFirstSeqPos + kSeqBits;
+constexpr unsigned kCountPos = kSerialPos + kSerialBits;
+constexpr unsigned kEndPos = kCountPos + 4;
+constexpr unsigned kSlotBase = kEndPos + 13;
+static_assert(kSlotBase + 8 * kSlotBits == kOobBits, "OOB record layout");
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -56,10 +62,11 @@ Oob unpack_oob(const uint32_t* words, unsigned base) {
   Oob oob;
   oob.stream = static_cast<unsigned>(get_field(words, base + 0, 2));
   oob.timestamp = static_cast<uint32_t>(get_field(words, base + 2, 28));
-  oob.seq = static_cast<uint32_t>(get_field(words, base + 30, 32));
-  oob.open_serial = static_cast<uint32_t>(get_field(words, base + 62, 32));
-  oob.count = static_cast<unsigned>(get_field(words, base + 94, 4));
-  oob.end_offset = static_cast<unsigned>(get_field(words, base + 98, 13));
+  oob.seq = get_field(words, base + kSeqPos, kSeqBits);
+  oob.first_seq = get_field(words, base + kFirstSeqPos, kSeqBits);
+  oob.open_serial = get_field(words, base + kSerialPos, kSerialBits);
+  oob.count = static_cast<unsigned>(get_field(words, base + kCountPos, 4));
+  oob.end_offset = static_cast<unsigned>(get_field(words, base + kEndPos, 13));
   for (unsigned i = 0; i < 8; ++i) {
     const unsigned slot = base + kSlotBase + kSlotBits * i;
     oob.slots[i].src_slot = static_cast<unsigned>(get_field(words, slot + 0, 3));
@@ -73,10 +80,11 @@ Oob unpack_oob(const uint32_t* words, unsigned base) {
 void pack_oob(const Oob& oob, uint32_t* words, unsigned base) {
   put_field(words, base + 0, 2, oob.stream);
   put_field(words, base + 2, 28, oob.timestamp);
-  put_field(words, base + 30, 32, oob.seq);
-  put_field(words, base + 62, 32, oob.open_serial);
-  put_field(words, base + 94, 4, oob.count);
-  put_field(words, base + 98, 13, oob.end_offset);
+  put_field(words, base + kSeqPos, kSeqBits, oob.seq);
+  put_field(words, base + kFirstSeqPos, kSeqBits, oob.first_seq);
+  put_field(words, base + kSerialPos, kSerialBits, oob.open_serial);
+  put_field(words, base + kCountPos, 4, oob.count);
+  put_field(words, base + kEndPos, 13, oob.end_offset);
   for (unsigned i = 0; i < 8; ++i) {
     const unsigned slot = base + kSlotBase + kSlotBits * i;
     put_field(words, slot + 0, 3, oob.slots[i].src_slot);
@@ -253,8 +261,12 @@ void FlashModel::accept_program(const FlashCmd& cmd, Pending& pending) {
       error(what + ": uncompressed LU shares its PU");
     }
   }
-  if (have_seq_ && static_cast<int32_t>(oob.seq - last_seq_) <= 0) {
+  // Sequence numbers and serials never wrap, so they compare as plain numbers
+  if (have_seq_ && oob.seq <= last_seq_) {
     error(what + ": OOB seq " + std::to_string(oob.seq) + " after " + std::to_string(last_seq_));
+  }
+  if (oob.stream != 3 && oob.first_seq > oob.seq) {
+    error(what + ": OOB first_seq " + std::to_string(oob.first_seq) + " above seq " + std::to_string(oob.seq));
   }
   have_seq_ = true;
   last_seq_ = oob.seq;
@@ -268,8 +280,7 @@ void FlashModel::accept_program(const FlashCmd& cmd, Pending& pending) {
           std::to_string(block.serial));
   }
   if (!block.has_serial) {
-    if (have_serial_ && static_cast<int32_t>(oob.open_serial - last_serial_) <= 0 &&
-        oob.stream == 0) {
+    if (have_serial_ && oob.open_serial <= last_serial_ && oob.stream == 0) {
       error(what + ": open serial " + std::to_string(oob.open_serial) + " not above " +
            std::to_string(last_serial_));
     }

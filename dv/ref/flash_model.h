@@ -18,8 +18,12 @@ namespace thb {
 uint64_t get_field(const uint32_t* words, unsigned pos, unsigned width);
 void put_field(uint32_t* words, unsigned pos, unsigned width, uint64_t value);
 
-constexpr unsigned kFlashCmdBits = 1010;
-constexpr unsigned kFlashCplBits = 882;
+// SeqW and SerialW of the package
+constexpr unsigned kSeqBits = 32;
+constexpr unsigned kSerialBits = 32;
+constexpr unsigned kOobBits = 807 + 2 * kSeqBits + kSerialBits;
+constexpr unsigned kFlashCmdBits = 139 + kOobBits;
+constexpr unsigned kFlashCplBits = 11 + kOobBits;
 constexpr unsigned kFlashCmdWords = (kFlashCmdBits + 31) / 32;
 constexpr unsigned kFlashCplWords = (kFlashCplBits + 31) / 32;
 constexpr unsigned kUnitsPerPb = 1024;
@@ -53,8 +57,9 @@ struct Oob {
   std::array<OobSlot, 8> slots{};
   unsigned end_offset = 0;
   unsigned count = 0;
-  uint32_t open_serial = 0;
-  uint32_t seq = 0;
+  uint64_t open_serial = 0;
+  uint64_t seq = 0;
+  uint64_t first_seq = 0;
   uint32_t timestamp = 0;
   unsigned stream = 0;
   unsigned size(unsigned slot) const;
@@ -122,7 +127,7 @@ class FlashModel {
     unsigned erases = 0;
     int last_unit = -1;  // highest unit programmed since the last erase
     bool has_serial = false;
-    uint32_t serial = 0;
+    uint64_t serial = 0;
     uint64_t lus = 0;  // LUs in units programmed without failure since the erase
     std::map<unsigned, Unit> units;
   };
@@ -214,9 +219,9 @@ class FlashModel {
   uint64_t accepted_ = 0;
   std::set<uint64_t> fail_erase_pbs_;
   bool have_seq_ = false;
-  uint32_t last_seq_ = 0;
+  uint64_t last_seq_ = 0;
   bool have_serial_ = false;
-  uint32_t last_serial_ = 0;
+  uint64_t last_serial_ = 0;
   uint32_t last_timestamp_ = 0;
 
   // Completion port

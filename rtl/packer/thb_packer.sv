@@ -142,6 +142,8 @@ module thb_packer
   logic                                cmd_out_valid_q;
   thb_flash_cmd_t                      cmd_out_q;
   logic              [       SeqW-1:0] seq_q;
+  logic              [       SeqW-1:0] first_seq_q           [2**FlashLocalW];
+  logic              [       SeqW-1:0] first_seq;
   logic                                cmd_take;
   logic                                cmd_out_en;
   logic                                cmd_out_free;
@@ -426,6 +428,16 @@ module thb_packer
     assign cpl_valid[s] = cpl_valid_q && (cpl_stream == StreamW'(s));
   end
 
+  // A retry keeps the sequence number of its PU's first program, which stays
+  // with the local tag, since a retry reuses the tag of the failed program
+  assign first_seq = cmd_at[cmd_grant_idx].retry ? first_seq_q[cmd_at[cmd_grant_idx].tag] : seq_q;
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_load && !cmd_at[cmd_grant_idx].retry) begin
+      first_seq_q[cmd_at[cmd_grant_idx].tag] <= seq_q;
+    end
+  end
+
   // Program commands on the free clock: sequence number and timestamp are
   // stamped as they are taken from a stream. The output register has a skid
   // register behind it, so that the streams are answered from flops and
@@ -456,6 +468,7 @@ module thb_packer
     cmd_new               = '0;
     cmd_new.oob           = cmd_at[cmd_grant_idx].oob;
     cmd_new.oob.seq       = seq_q;
+    cmd_new.oob.first_seq = first_seq;
     cmd_new.oob.timestamp = timestamp_i;
     cmd_new.host_tag      = cmd_at[cmd_grant_idx].host_tag;
     cmd_new.pua           = cmd_at[cmd_grant_idx].pua;
@@ -511,8 +524,10 @@ module thb_packer
   assign flash_cmd_valid_o = cmd_out_valid_q;
   assign flash_cmd_o = cmd_out_q;
 
-  // Quiet point and snapshot. Each program taken from a stream leaves its
-  // sequence number and serial behind, by bank and PU.
+  // Quiet point and snapshot. Each first program taken from a stream leaves
+  // its sequence number and serial behind, by bank and PU. A retry leaves
+  // nothing, so that the start of a stream never lies above the later PUs of
+  // the batch, which were issued before the failure.
   assign stamp_addr = {
     cmd_at[cmd_grant_idx].tag[FlashLocalW-1-:GlobalBankW], cmd_at[cmd_grant_idx].pu
   };
@@ -526,7 +541,7 @@ module thb_packer
       .stop_o        (stop),
       .quiet_o,
       .snapshot_o,
-      .stamp_i       (cmd_load),
+      .stamp_i       (cmd_load && !cmd_at[cmd_grant_idx].retry),
       .stamp_addr_i  (stamp_addr),
       .stamp_data_i  (stamp_data),
       .issue_i       (cmd_take),

@@ -107,6 +107,7 @@ module thb_packer_issue
   logic                                          seq_valid_q;
   logic              [      BankW-1:0]           seq_bank_q;
   logic              [  BatchIdxW-1:0]           seq_pu_q;
+  logic                                          seq_retry_q;
   logic              [  BatchIdxW-1:0]           seq_pos_q;
   logic              [      SlotW-1:0]           seq_slot_q;
   logic              [  OobCountW-1:0]           seq_left_q;
@@ -116,6 +117,7 @@ module thb_packer_issue
   logic                                          slot_valid_q;
   logic              [      BankW-1:0]           slot_bank_q;
   logic              [  BatchIdxW-1:0]           slot_pu_q;
+  logic                                          slot_retry_q;
   logic              [      SlotW-1:0]           slot_index_q;
   logic                                          slot_last_q;
   logic              [       LpnW-1:0]           slot_lpn_q;
@@ -209,6 +211,7 @@ module thb_packer_issue
       seq_valid_q <= 1'b0;
       seq_bank_q  <= '0;
       seq_pu_q    <= '0;
+      seq_retry_q <= 1'b0;
       seq_pos_q   <= '0;
       seq_slot_q  <= '0;
       seq_left_q  <= '0;
@@ -216,6 +219,7 @@ module thb_packer_issue
       seq_valid_q <= 1'b1;
       seq_bank_q  <= pick_bank;
       seq_pu_q    <= pick_pu;
+      seq_retry_q <= pick_retry;
       seq_pos_q   <= pick_entry.first;
       seq_slot_q  <= '0;
       seq_left_q  <= pick_entry.count;
@@ -270,6 +274,7 @@ module thb_packer_issue
     if (advance && seq_valid_q) begin
       slot_bank_q   <= seq_bank_q;
       slot_pu_q     <= seq_pu_q;
+      slot_retry_q  <= seq_retry_q;
       slot_index_q  <= seq_slot_q;
       slot_last_q   <= seq_end;
       slot_lpn_q    <= keys_i[bank_at(seq_bank_q)][seq_pos_q].lpn;
@@ -350,6 +355,7 @@ module thb_packer_issue
       cmd_q.pua             <= pb_pua_i;
       cmd_q.tag             <= BankTag | FlashLocalW'(load_idx);
       cmd_q.pu              <= slot_pu_q;
+      cmd_q.retry           <= slot_retry_q;
     end
   end
 

@@ -56,9 +56,10 @@ package thb_packer_pkg;
     logic [PuaW-1:0]                  pua;
     logic [FlashLocalW-1:0]           tag;
     logic [BatchIdxW-1:0]             pu;
+    logic                             retry;
   } thb_packer_prog_t;
 
-  // Sequence number and serial of a PU's last program, kept per PU for the
+  // Sequence number and serial of a PU's first program, kept per PU for the
   // snapshot and addressed by {bank, PU}
   localparam int unsigned StampAddrW = GlobalBankW + BatchIdxW;
 
