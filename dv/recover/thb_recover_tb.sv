@@ -33,6 +33,9 @@ module thb_recover_tb;
     int     unit;
     longint seq;
     int     count;
+    longint first_seq;     // seq of the PU's first program
+    longint first_serial;  // serial of the PB of that program
+    bit     first_ok;      // first unit of its PB that reads OK
   } unit_t;
 
   logic clk_i = 1'b0;
@@ -185,6 +188,15 @@ module thb_recover_tb;
   logic   [NumStreams-1:0][SerialW-1:0] rec_serial_next;
   logic   [      SeqW-1:0]              rec_seq_next;
 
+  function automatic longint serial_of(int s, longint count);
+    return longint'({2'(s), (SerialW - 2)'(count)});
+  endfunction
+
+  // Serials as unsigned SerialW-bit values, for the compares of the model
+  function automatic logic [SerialW-1:0] serial_bits(longint serial);
+    return SerialW'(serial);
+  endfunction
+
   function automatic void clear_flash();
     oob_at.delete();
     bad_at.delete();
@@ -211,6 +223,7 @@ module thb_recover_tb;
     count = $urandom_range(1, MaxLusPerPu);
     oob.stream = thb_stream_e'(s);
     oob.seq = SeqW'(next_seq);
+    oob.first_seq = SeqW'(next_seq);
     oob.open_serial = SerialW'(serial);
     oob.count = OobCountW'(count);
     oob.timestamp = TimestampW'($urandom());
@@ -243,7 +256,7 @@ module thb_recover_tb;
         serial_count[s]++;
       end
       open_pbn[s] = pool.pop_front();
-      open_serial[s] = (longint'(s) << 30) | serial_count[s];
+      open_serial[s] = serial_of(s, serial_count[s]);
       serial_count[s]++;
       open_unit[s] = 0;
       open_len[s]  = (s == long_pb_stream) ? UnitsPerPb : $urandom_range(1, max_pb_len);
@@ -258,7 +271,10 @@ module thb_recover_tb;
         pbn: open_pbn[s],
         unit: open_unit[s],
         seq: next_seq,
-        count: int'(oob.count)
+        count: int'(oob.count),
+        first_seq: next_seq,
+        first_serial: open_serial[s],
+        first_ok: 1'b0
     };
     history[s].push_back(unit);
     next_seq++;
@@ -266,6 +282,36 @@ module thb_recover_tb;
     if (open_unit[s] == open_len[s]) begin
       open_pbn[s] = -1;
     end
+  endfunction
+
+  // A program to the stream's open PB fails: the unit reads uncorrectable,
+  // up to three programs already on their way still go to that PB, and the
+  // PU is programmed again in the next PB with its first sequence number as
+  // first_seq
+  function automatic void fail_unit(int s);
+    thb_oob_t oob;
+    unit_t failed;
+    int behind;
+    int size;
+    if (open_pbn[s] < 0) program_unit(s);
+    if (open_pbn[s] < 0) return;
+    program_unit(s);
+    failed = history[s][$];
+    oob = oob_at[pua_of(failed.pbn, failed.unit)];
+    bad_at[pua_of(failed.pbn, failed.unit)] = FlashUncorrectable;
+    behind = $urandom_range(0, 3);
+    for (int i = 0; i < behind && open_pbn[s] == failed.pbn; i++) program_unit(s);
+    open_pbn[s] = -1;
+    size = history[s].size();
+    program_unit(s);
+    if (history[s].size() == size) return;
+    oob.seq = SeqW'(next_seq - 1);
+    oob.open_serial = SerialW'(pb_serial[history[s][$].pbn]);
+    oob.first_seq = SeqW'(failed.seq);
+    oob_at[pua_of(history[s][$].pbn, history[s][$].unit)] = oob;
+    history[s][$].count = int'(oob.count);
+    history[s][$].first_seq = failed.seq;
+    history[s][$].first_serial = failed.first_serial;
   endfunction
 
   function automatic void program_units(int unit_count);
@@ -280,7 +326,7 @@ module thb_recover_tb;
     rec_seq_next = SeqW'(next_seq);
     for (int s = 0; s < NumStreams; s++) begin
       int back;
-      rec_serial_next[s] = SerialW'((longint'(s) << 30) | serial_count[s]);
+      rec_serial_next[s] = SerialW'(serial_of(s, serial_count[s]));
       back = $urandom_range(0, 3);
       if (back == 0 || history[s].size() < back) begin
         rec_valid[s]  = open_pbn[s] >= 0;
@@ -291,8 +337,8 @@ module thb_recover_tb;
         unit_t unit;
         unit = history[s][history[s].size()-back];
         rec_valid[s]  = 1'b1;
-        rec_serial[s] = SerialW'(pb_serial[unit.pbn]);
-        rec_seq[s]    = SeqW'(unit.seq);
+        rec_serial[s] = SerialW'(unit.first_serial);
+        rec_seq[s]    = SeqW'(unit.first_seq);
         rec_slot[s]   = SlotW'($urandom_range(0, unit.count - 1));
       end
     end
@@ -308,13 +354,15 @@ module thb_recover_tb;
     foreach (pb_serial[pbn]) begin
       int s;
       s = pb_stream[pbn];
-      if (pb_serial[pbn] < floor_of(s) && open_pbn[s] != pbn && $urandom_range(99) < percent) begin
+      if (serial_bits(pb_serial[pbn]) < serial_bits(floor_of(s)) && open_pbn[s] != pbn &&
+          $urandom_range(99) < percent) begin
         victims.push_back(pbn);
       end
     end
     foreach (victims[i]) begin
       for (int unit = 0; unit < UnitsPerPb; unit++) begin
         oob_at.delete(pua_of(victims[i], unit));
+        bad_at.delete(pua_of(victims[i], unit));
       end
       pb_serial.delete(victims[i]);
       pb_stream.delete(victims[i]);
@@ -422,9 +470,25 @@ module thb_recover_tb;
   longint expected_array[longint];
   longint expected_seq_load;
   longint expected_units;
+  int     expected_unreadable;
 
   function automatic int count_of(thb_oob_t oob);
     return int'(oob.count) > MaxLusPerPu ? MaxLusPerPu : int'(oob.count);
+  endfunction
+
+  // The unit that stands for unit 0 of a PB: unit 0 itself unless it reads
+  // anything but OK or erased, else the first later unit that reads OK
+  // before an erased one; -1 when there is none. Counts the unreadable units
+  // on the way.
+  function automatic int scan_unit(longint pbn);
+    for (int unit = 0; unit < UnitsPerPb; unit++) begin
+      thb_flash_status_e status;
+      status = status_at(pua_of(pbn, unit));
+      if (status == FlashOk) return unit;
+      if (status == FlashErased) return -1;
+      expected_unreadable++;
+    end
+    return -1;
   endfunction
 
   function automatic void build_expected();
@@ -435,45 +499,57 @@ module thb_recover_tb;
     expected_close.delete();
     expected_erased.delete();
     expected_array.delete();
+    expected_unreadable = 0;
     high = -1;
 
-    // Unit 0 of every data PB
+    // Unit 0 of every data PB, or the unit that stands for it
     for (longint pbn = 0; pbn < longint'(cfg.pb_count); pbn++) begin
-      longint pua;
-      pua = pua_of(pbn, 0);
-      if (status_at(pua) == FlashErased) expected_erased[pbn] = 1;
-      if (status_at(pua) == FlashOk && oob_at[pua].stream != StreamCkpt) begin
+      int unit;
+      if (status_at(pua_of(pbn, 0)) == FlashErased) expected_erased[pbn] = 1;
+      unit = scan_unit(pbn);
+      if (unit >= 0 && oob_at[pua_of(pbn, unit)].stream != StreamCkpt) begin
         thb_oob_t oob;
         int s;
-        longint index;
-        oob = oob_at[pua];
+        logic [SerialW-1:0] diff;
+        oob = oob_at[pua_of(pbn, unit)];
         s   = int'(oob.stream);
         if (longint'(oob.seq) > high) high = longint'(oob.seq);
-        index = longint'(oob.open_serial[29:0]) - longint'(load_floor_expected(s) & 32'h3fff_ffff);
-        if (index >= 0 && index < longint'(cfg.pb_count)) begin
-          placed[s][index] = pbn;
-          expected_array[s*longint'(cfg.pb_count)+index] = pbn;
+        diff = oob.open_serial - serial_bits(load_floor_expected(s));
+        if (oob.open_serial >= serial_bits(load_floor_expected(s)) && diff < SerialW'(cfg.pb_count)) begin
+          placed[s][longint'(diff)] = pbn;
+          expected_array[s*longint'(cfg.pb_count)+longint'(diff)] = pbn;
           expected_close[pbn] = 1;
         end
       end
     end
 
-    // Each stream's walk
+    // Each stream's walk ends at an erased unit and steps over unreadable ones
     for (int s = 0; s < NumStreams; s++) begin
       longint stream_placed[longint];
       stream_placed = placed[s];
       foreach (stream_placed[index]) begin
         longint pbn;
+        bit seen_ok;
         pbn = stream_placed[index];
+        seen_ok = 1'b0;
         for (int unit = 0; unit < UnitsPerPb; unit++) begin
           longint   pua;
           thb_oob_t oob;
+          bit       first_ok;
           pua = pua_of(pbn, unit);
-          if (status_at(pua) != FlashOk) break;
+          if (status_at(pua) == FlashErased) break;
+          if (status_at(pua) != FlashOk) begin
+            expected_unreadable++;
+            continue;
+          end
           oob = oob_at[pua];
-          if (oob.seq < rec_seq_chosen[s]) continue;
-          replay_units.push_back('{stream: s, pbn: pbn, unit: unit, seq: longint'(oob.seq),
-                                 count: 0});
+          first_ok = !seen_ok;
+          seen_ok = 1'b1;
+          if (longint'(oob.seq) > high) high = longint'(oob.seq);
+          if (oob.first_seq < rec_seq_chosen[s]) continue;
+          replay_units.push_back('{stream: s, pbn: pbn, unit: unit, seq: longint'(oob.seq), count: 0,
+                                 first_seq: longint'(oob.first_seq), first_serial: 0,
+                                 first_ok: first_ok});
         end
       end
     end
@@ -486,10 +562,11 @@ module thb_recover_tb;
       ev_t ev;
       int first;
       int count;
+      int s;
+      s = replay_units[i].stream;
       oob = oob_at[pua_of(replay_units[i].pbn, replay_units[i].unit)];
-      if (replay_units[i].seq > high) high = replay_units[i].seq;
       if (replay_units[i].seq >= longint'(rec_seq_next_chosen)) begin
-        if (replay_units[i].unit == 0) begin
+        if (replay_units[i].first_ok) begin
           ev = '{
               kind: EvRecover,
               pbn: replay_units[i].pbn,
@@ -511,16 +588,16 @@ module thb_recover_tb;
         expected.push_back(ev);
       end
       count = count_of(oob);
-      first = (oob.seq == rec_seq_chosen[replay_units[i].stream]) ? int'(rec_slot_chosen[replay_units[i].stream]) : 0;
+      first = (oob.first_seq == rec_seq_chosen[s]) ? int'(rec_slot_chosen[s]) : 0;
       for (int slot = first; slot < count; slot++) begin
         thb_upd_lu_t lu;
         lu = '0;
-        lu.stream = thb_stream_e'(replay_units[i].stream);
+        lu.stream = thb_stream_e'(s);
         lu.lpn = oob.slots[slot].lpn;
         lu.pua = PuaW'(pua_of(replay_units[i].pbn, replay_units[i].unit));
         lu.slot = SlotW'(slot);
-        lu.src_pua = replay_units[i].stream == 0 ? PuaNull : oob.slots[slot].src_pua;
-        lu.src_slot = replay_units[i].stream == 0 ? '0 : oob.slots[slot].src_slot;
+        lu.src_pua = s == 0 ? PuaNull : oob.slots[slot].src_pua;
+        lu.src_slot = s == 0 ? '0 : oob.slots[slot].src_slot;
         lu.last = slot == count - 1 || (oob.slots[slot+1].lpn / LusPerLb != oob.slots[slot].lpn / LusPerLb);
         ev = '{kind: EvLu, pbn: replay_units[i].pbn, serial: 0, count: 0, lu: lu, cycle: 0};
         expected.push_back(ev);
@@ -557,6 +634,7 @@ module thb_recover_tb;
   int                               rebuild_cycle;
   int                               rebuild_until;
   int                               dones;
+  int                               unreadable_seen;
   int                               done_cycle;
   int                               fails;
   int                               seq_loads;
@@ -598,6 +676,7 @@ module thb_recover_tb;
     rebuild_cycle = -1;
     rebuild_until = -1;
     dones = 0;
+    unreadable_seen = 0;
     done_cycle = -1;
     fails = 0;
     seq_loads = 0;
@@ -874,12 +953,14 @@ module thb_recover_tb;
         seq_load_seen = longint'(seq_load);
       end
       if (events.recover_fail) fails++;
+      if (events.read_uncorrectable) unreadable_seen++;
       if (events.recover_done != done) fail("recover_done differs from done_o");
       begin
         thb_event_t others;
         others = events;
         others.recover_done = 1'b0;
         others.recover_fail = 1'b0;
+        others.read_uncorrectable = 1'b0;
         if (others != '0) fail("unexpected event");
       end
     end
@@ -1012,6 +1093,10 @@ module thb_recover_tb;
     end
     if (cache_open != 0 || flash_pending.size() != 0)
       fail($sformatf("%s: requests left open", name));
+    if (unreadable_seen != expected_unreadable) begin
+      fail($sformatf("%s: %0d read_uncorrectable events, expected %0d", name, unreadable_seen,
+                     expected_unreadable));
+    end
 
     // Image reads
     if (dram_seen.size() != dram_expected.size()) begin
@@ -1149,6 +1234,38 @@ module thb_recover_tb;
     gen = $urandom_range(2, 100000);
     return gen;
   endfunction
+
+  // Units of random streams, some of them failed programs
+  function automatic void program_failing(int unit_count, int fail_percent);
+    for (int i = 0; i < unit_count; i++) begin
+      if ($urandom_range(99) < fail_percent) fail_unit($urandom_range(NumStreams - 1));
+      else program_unit($urandom_range(NumStreams - 1));
+    end
+  endfunction
+
+  // Single retention errors in units written since the checkpoint
+  function automatic void spoil_units(int unit_count, bit first_units);
+    longint candidates[$];
+    foreach (oob_at[pua]) begin
+      if ((pua >> PosW) < longint'(cfg.pb_count) && oob_at[pua].seq >= rec_seq_next &&
+          (!first_units || (pua & (UnitsPerPb - 1)) == 0))
+        candidates.push_back(pua);
+    end
+    candidates.shuffle();
+    for (int i = 0; i < unit_count && i < candidates.size(); i++) begin
+      bad_at[candidates[i]] = FlashUncorrectable;
+    end
+  endfunction
+
+  task automatic recover_built(string name, longint gen);
+    write_area(0, gen);
+    choose_current(0, gen);
+    expect_image(0);
+    build_expected();
+    pulse_start();
+    wait_end();
+    check_success(name);
+  endtask
 
   task automatic recover_once(string name, int pb_count, int units_before, int units_after,
                               int erase_percent = 20, bit bad_unit = 1'b0, int older = 1);
@@ -1314,7 +1431,7 @@ module thb_recover_tb;
           longint gen;
           gen = build_history(20, 20, 0, 1'b0);
           rec_valid = '0;
-          for (int s = 0; s < NumStreams; s++) rec_serial_next[s] = SerialW'(longint'(s) << 30);
+          for (int s = 0; s < NumStreams; s++) rec_serial_next[s] = SerialW'(serial_of(s, 0));
           write_area(0, gen);
           choose_current(0, gen);
           expect_image(0);
@@ -1413,6 +1530,95 @@ module thb_recover_tb;
           pulse_start();
           wait_end();
           check_success("timing");
+        end
+      end
+      "w3_gap": begin
+        // Failed programs in mid-PB with later units of the PB completing,
+        // before and after the checkpoint, and single uncorrectable units
+        for (int i = 0; i < 4; i++) begin
+          longint gen;
+          max_pb_len = 24;
+          configure(96, 1);
+          program_failing(60, 10);
+          take_checkpoint();
+          erase_old_pbs(20);
+          program_failing(80, 10);
+          spoil_units(3, 1'b0);
+          gen = $urandom_range(2, 100000);
+          recover_built($sformatf("gap %0d", i), gen);
+        end
+        max_pb_len = 6;
+      end
+      "unit0_unreadable": begin
+        // Unit 0 unreadable in PBs written before and after the checkpoint,
+        // and a PB whose only programmed unit failed
+        for (int i = 0; i < 4; i++) begin
+          longint gen;
+          max_pb_len = 8;
+          configure(96, 1);
+          program_units(40);
+          take_checkpoint();
+          program_units(60);
+          spoil_units(4, 1'b1);
+          begin
+            int s;
+            s = $urandom_range(NumStreams - 1);
+            open_pbn[s] = -1;
+            program_unit(s);
+            bad_at[pua_of(history[s][$].pbn, history[s][$].unit)] = FlashUncorrectable;
+            open_pbn[s] = -1;
+          end
+          program_units(10);
+          gen = $urandom_range(2, 100000);
+          recover_built($sformatf("unit 0 unreadable %0d", i), gen);
+        end
+        max_pb_len = 6;
+      end
+      "retry_order": begin
+        // The checkpoint's start names a PU whose first program failed, while
+        // later PUs of the stream were programmed before its retry
+        for (int i = 0; i < 6; i++) begin
+          longint gen;
+          unit_t failed;
+          int s;
+          int slot;
+          max_pb_len = 16;
+          configure(96, 1);
+          program_units(30);
+          s = $urandom_range(NumStreams - 1);
+          fail_unit(s);
+          take_checkpoint();
+          foreach (history[s][k]) begin
+            if (bad_at.exists(pua_of(history[s][k].pbn, history[s][k].unit))) failed = history[s][k];
+          end
+          slot = $urandom_range(0, 7);
+          rec_valid[s] = 1'b1;
+          rec_seq[s] = SeqW'(failed.first_seq);
+          rec_serial[s] = SerialW'(failed.first_serial);
+          rec_slot[s] = SlotW'(slot);
+          program_failing(30, 5);
+          gen = $urandom_range(2, 100000);
+          recover_built($sformatf("retry order %0d", i), gen);
+        end
+        max_pb_len = 6;
+      end
+      "wrap": begin
+        // Counters just below the 32-bit wrap points, and far above them
+        for (int i = 0; i < 4; i++) begin
+          longint gen;
+          configure(96, 1);
+          for (int s = 0; s < NumStreams; s++) begin
+            serial_count[s] = i < 2 ? (longint'(1) << 30) - $urandom_range(1, 6) :
+                (longint'(1) << 61) - $urandom_range(1, 6);
+          end
+          next_seq = i < 2 ? (longint'(1) << 32) - $urandom_range(1, 80) :
+              (longint'(1) << 62) - $urandom_range(1, 80);
+          program_failing(40, 5);
+          take_checkpoint();
+          erase_old_pbs(30);
+          program_failing(60, 5);
+          gen = $urandom_range(2, 100000);
+          recover_built($sformatf("wrap %0d", i), gen);
         end
       end
       default: fail($sformatf("unknown test %s", test));

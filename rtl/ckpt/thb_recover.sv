@@ -2,11 +2,11 @@
 //
 // Recovery picks the newest valid commit record of the two checkpoint areas,
 // reads its image back into DRAM and has the block table rebuild itself from
-// it. It then reads unit 0 of every data PB and places the PBs opened since the
-// checkpoint into a DRAM array by block-open serial, replays their units in
-// program order as update-engine groups, and closes every placed PB. A PB
-// whose unit 0 reads erased is sent BlkErased between the rebuild and the
-// replay.
+// it. It then reads unit 0 of every data PB (or the first readable unit when
+// unit 0 is unreadable) and places the PBs opened since the checkpoint into a
+// DRAM array by block-open serial, replays their units in program order as
+// update-engine groups, and closes every placed PB. A PB whose unit 0 reads
+// erased is sent BlkErased between the rebuild and the replay.
 module thb_recover
   import thb_pkg::*;
 (
@@ -340,11 +340,20 @@ module thb_recover
   logic                             load_take;
   logic                             load_cpl;
 
-  // Unit-0 scan reads
+  // Unit-0 scan reads, and reads of the next unit after an unreadable one
   logic          [        PbnW-1:0] scan_pbn_q;
   logic          [        PbnW-1:0] scan_left_q;
   logic                             scan_issue;
   logic                             scan_cpl_ready;
+  logic          [        PosW-1:0] scan_unit_q       [NumFlashTags];
+  logic          [NumFlashTags-1:0] reread_q;
+  logic                             reread_any;
+  logic          [     TagIdxW-1:0] reread_tag;
+  logic          [        PbnW-1:0] reread_pbn;
+  logic                             reread_issue;
+  logic                             main_issue;
+  logic                             scan_unreadable;
+  logic                             scan_cpl_first;
 
   // Replay reads
   logic                             replay_req_valid;
@@ -357,8 +366,24 @@ module thb_recover
   assign own_tags = state_q == StScan;
 
   assign load_take = state_q inside {StRecord, StImage} && load_req_valid && cmd_free;
-  assign scan_issue = state_q == StScan && scan_left_q != '0 && !tag_busy_q[scan_pbn_q[TagIdxW-1:0]] &&
-      cmd_free;
+  // PB n reads with tag n mod 64 and only the last 64 issued can be in
+  // flight, so a tag and the next PB to issue give the PB of a reread
+  always_comb begin
+    reread_any = 1'b0;
+    reread_tag = '0;
+    for (int tag = NumFlashTags - 1; tag >= 0; tag--) begin
+      if (reread_q[tag]) begin
+        reread_any = 1'b1;
+        reread_tag = TagIdxW'(tag);
+      end
+    end
+  end
+
+  assign reread_pbn = scan_pbn_q - PbnW'(TagIdxW'(scan_pbn_q[TagIdxW-1:0] - reread_tag - 1'b1)) - 1'b1;
+  assign reread_issue = state_q == StScan && reread_any && cmd_free;
+  assign main_issue = state_q == StScan && !reread_any && scan_left_q != '0 &&
+      !tag_busy_q[scan_pbn_q[TagIdxW-1:0]] && cmd_free;
+  assign scan_issue = reread_issue || main_issue;
   assign replay_take = state_q == StReplay && replay_req_valid && cmd_free;
   assign cmd_load = load_take || scan_issue || replay_take;
 
@@ -375,6 +400,10 @@ module thb_recover
       StScan: begin
         cmd_pua_d = {scan_pbn_q, {PosW{1'b0}}};
         cmd_tag_d = FlashLocalW'(scan_pbn_q[TagIdxW-1:0]);
+        if (reread_any) begin
+          cmd_pua_d = {reread_pbn, scan_unit_q[reread_tag] + 1'b1};
+          cmd_tag_d = FlashLocalW'(reread_tag);
+        end
       end
       default: begin
         cmd_pua_d = replay_req_pua;
@@ -423,9 +452,37 @@ module thb_recover
 
   assign cpl_take = flash_cpl_valid_i && flash_cpl_ready_o;
 
+  // A unit that reads neither OK nor erased keeps its tag busy for the read of
+  // the next unit of the same PB
+  assign scan_cpl_first = scan_unit_q[cpl_tag] == '0;
+  assign scan_unreadable = state_q == StScan && cpl_take && flash_cpl_i.status != FlashOk &&
+      flash_cpl_i.status != FlashErased;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reread_q <= '0;
+    end else begin
+      if (reread_issue) begin
+        reread_q[reread_tag] <= 1'b0;
+      end
+      if (scan_unreadable && scan_unit_q[cpl_tag] != '1) begin
+        reread_q[cpl_tag] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (main_issue) begin
+      scan_unit_q[scan_pbn_q[TagIdxW-1:0]] <= '0;
+    end
+    if (reread_issue) begin
+      scan_unit_q[reread_tag] <= scan_unit_q[reread_tag] + 1'b1;
+    end
+  end
+
   always_comb begin
     tag_busy_d = tag_busy_q;
-    if (cpl_take && own_tags) begin
+    if (cpl_take && own_tags && !(scan_unreadable && scan_unit_q[cpl_tag] != '1)) begin
       tag_busy_d[cpl_tag] = 1'b0;
     end
     if (cmd_load && own_tags) begin
@@ -632,7 +689,7 @@ module thb_recover
     end else if (state_q == StLoad) begin
       scan_pbn_q  <= '0;
       scan_left_q <= cfg_i.pb_count;
-    end else if (scan_issue) begin
+    end else if (main_issue) begin
       scan_pbn_q  <= scan_pbn_q + 1'b1;
       scan_left_q <= scan_left_q - 1'b1;
     end
@@ -649,8 +706,9 @@ module thb_recover
       .cpl_ready_o    (scan_cpl_ready),
       .cpl_status_i   (flash_cpl_i.status),
       .cpl_stream_i   (flash_cpl_i.oob.stream),
-      .cpl_serial_i   (flash_cpl_i.oob.open_serial[PbnW-1:0]),
+      .cpl_serial_i   (flash_cpl_i.oob.open_serial),
       .cpl_seq_i      (flash_cpl_i.oob.seq),
+      .cpl_first_i    (scan_cpl_first),
       .cpl_tag_i      (cpl_tag),
       .issue_next_i   (scan_pbn_q),
       .write_valid_o  (place_valid),
@@ -736,7 +794,8 @@ module thb_recover
   // Replay and close walk
   // ---------------------------------------------------------------------------
   logic                   replay_seq_valid;
-  logic        [SeqW-1:0] replay_seq_last;
+  logic        [SeqW-1:0] replay_seq_high;
+  logic                   replay_unreadable;
   logic        [SeqW-1:0] seq_load_q;
   logic                   replay_blk_valid;
   thb_blk_op_t            replay_blk;
@@ -778,7 +837,8 @@ module thb_recover
       .replay_done_o    (replay_done),
       .close_done_o     (close_done),
       .seq_valid_o      (replay_seq_valid),
-      .seq_last_o       (replay_seq_last),
+      .seq_high_o       (replay_seq_high),
+      .unreadable_o     (replay_unreadable),
       .work_o           (replay_work)
   );
 
@@ -789,9 +849,8 @@ module thb_recover
       seq_load_q <= seq_next;
     end else if (state_q == StBounds && step_q == 2'd0 && scan_seq_valid && scan_seq_high >= seq_load_q) begin
       seq_load_q <= scan_seq_high + 1'b1;
-    end else if (state_q == StUpdWait && settle_q == 2'(UpdSettle) && replay_seq_valid &&
-        replay_seq_last >= seq_load_q) begin
-      seq_load_q <= replay_seq_last + 1'b1;
+    end else if (close_begin && replay_seq_valid && replay_seq_high >= seq_load_q) begin
+      seq_load_q <= replay_seq_high + 1'b1;
     end
   end
 
@@ -801,20 +860,23 @@ module thb_recover
   logic done_q;
   logic fail_q;
   logic load_valid_q;
+  logic unreadable_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q       <= 1'b0;
       fail_q       <= 1'b0;
       load_valid_q <= 1'b0;
+      unreadable_q <= 1'b0;
     end else begin
+      unreadable_q <= scan_unreadable || (state_q == StReplay && replay_unreadable);
       done_q       <= state_q == StFinish;
       fail_q       <= state_q == StFail;
       load_valid_q <= state_q == StLoad;
     end
   end
 
-  assign pulses = done_q || fail_q || load_valid_q || rebuild_q;
+  assign pulses = done_q || fail_q || load_valid_q || rebuild_q || unreadable_q;
 
   assign done_o = done_q;
   assign load_valid_o = load_valid_q;
@@ -841,6 +903,7 @@ module thb_recover
     events_o              = '0;
     events_o.recover_done = done_q;
     events_o.recover_fail = fail_q;
+    events_o.read_uncorrectable = unreadable_q;
   end
 
   // ---------------------------------------------------------------------------

@@ -57,7 +57,8 @@ module thb_recover_replay
     output logic            replay_done_o,
     output logic            close_done_o,
     output logic            seq_valid_o,
-    output logic [SeqW-1:0] seq_last_o,
+    output logic [SeqW-1:0] seq_high_o,
+    output logic            unreadable_o,
     output logic            work_o
 );
 
@@ -110,6 +111,10 @@ module thb_recover_replay
   logic [StreamCodes-1:0][  SerialW-1:0] head_serial;
   logic [StreamCodes-1:0][    SlotW-1:0] head_first_slot;
   logic [StreamCodes-1:0]                head_post;
+  logic [StreamCodes-1:0]                head_first_ok;
+  logic [ NumStreams-1:0]                stream_seq_valid;
+  logic [ NumStreams-1:0][     SeqW-1:0] stream_seq_high;
+  logic [ NumStreams-1:0]                stream_unreadable;
   logic [ NumStreams-1:0]                head_pop;
   logic [ NumStreams-1:0]                finished;
   logic [ NumStreams-1:0]                stream_work;
@@ -122,7 +127,9 @@ module thb_recover_replay
   logic                 cpl_valid_q;
   logic [ RamAddrW-1:0] cpl_tag_q;
   logic                 cpl_ok_q;
+  logic                 cpl_erased_q;
   logic [     SeqW-1:0] cpl_seq_q;
+  logic [     SeqW-1:0] cpl_first_seq_q;
   logic [OobCountW-1:0] cpl_count_q;
   logic [  SerialW-1:0] cpl_serial_q;
 
@@ -138,7 +145,9 @@ module thb_recover_replay
     if (cpl_valid_i) begin
       cpl_tag_q    <= cpl_tag_i[RamAddrW-1:0];
       cpl_ok_q     <= cpl_status_i == FlashOk;
+      cpl_erased_q <= cpl_status_i == FlashErased;
       cpl_seq_q    <= cpl_oob_i.seq;
+      cpl_first_seq_q <= cpl_oob_i.first_seq;
       cpl_count_q  <= cpl_oob_i.count;
       cpl_serial_q <= cpl_oob_i.open_serial;
     end
@@ -175,7 +184,9 @@ module thb_recover_replay
         .cpl_valid_i      (cpl_stream[s]),
         .cpl_entry_i      (cpl_tag_q[RingW-1:0]),
         .cpl_ok_i         (cpl_ok_q),
+        .cpl_erased_i     (cpl_erased_q),
         .cpl_seq_i        (cpl_seq_q),
+        .cpl_first_seq_i  (cpl_first_seq_q),
         .cpl_count_i      (cpl_count_q),
         .cpl_serial_i     (cpl_serial_q),
         .pb_valid_o       (pb_valid[s]),
@@ -189,7 +200,11 @@ module thb_recover_replay
         .head_serial_o    (head_serial[s]),
         .head_first_slot_o(head_first_slot[s]),
         .head_post_o      (head_post[s]),
+        .head_first_ok_o  (head_first_ok[s]),
         .head_pop_i       (head_pop[s]),
+        .seq_valid_o      (stream_seq_valid[s]),
+        .seq_high_o       (stream_seq_high[s]),
+        .unreadable_o     (stream_unreadable[s]),
         .finished_o       (finished[s]),
         .work_o           (stream_work[s])
     );
@@ -206,6 +221,7 @@ module thb_recover_replay
     assign head_serial[s]     = '0;
     assign head_first_slot[s] = '0;
     assign head_post[s]       = 1'b0;
+    assign head_first_ok[s]   = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -425,7 +441,7 @@ module thb_recover_replay
         EmIdle: begin
           if (fire) begin
             emit_q          <= EmOps;
-            em_recover_q    <= head_post[pick] && head_pua[pick][PosW-1:0] == '0;
+            em_recover_q    <= head_post[pick] && head_first_ok[pick];
             em_programmed_q <= head_post[pick];
             em_slot_q       <= (SlotW + 1)'(head_first_slot[pick]);
             slots_valid_q   <= 1'b0;
@@ -563,15 +579,61 @@ module thb_recover_replay
   // Status
   // ---------------------------------------------------------------------------
   assign replay_done_o = active_q && !close_q && finished == '1 && emit_q == EmIdle && !blk_valid_q &&
-      !upd_valid_q;
+      !upd_valid_q && unreadable_count_q == '0 && stream_unreadable == '0 && high_valid_q == high_valid &&
+      high_q == high;
   assign close_done_o = active_q && close_q && finished == '1 && !blk_valid_q;
-  assign seq_valid_o = seq_valid_q;
-  assign seq_last_o = seq_last_q;
+  // Newest unit of the three walks, registered because two 64-bit compares
+  // in a row would lengthen recovery's sequence-counter path
+  logic            high_valid;
+  logic [SeqW-1:0] high;
+  logic            high_valid_q;
+  logic [SeqW-1:0] high_q;
+  logic [     3:0] unreadable_count_q;
+
+  always_comb begin
+    high_valid = 1'b0;
+    high       = '0;
+    for (int s = 0; s < NumStreams; s++) begin
+      if (stream_seq_valid[s] && (!high_valid || stream_seq_high[s] > high)) begin
+        high_valid = 1'b1;
+        high       = stream_seq_high[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      high_valid_q <= 1'b0;
+      high_q       <= '0;
+    end else begin
+      high_valid_q <= high_valid;
+      high_q       <= high;
+    end
+  end
+
+  assign seq_valid_o = high_valid_q;
+  assign seq_high_o = high_q;
+
+  // Units stepped over, one event per cycle, since streams can step over
+  // units in the same cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unreadable_count_q <= '0;
+    end else if (begin_i) begin
+      unreadable_count_q <= '0;
+    end else begin
+      unreadable_count_q <= unreadable_count_q + 4'($countones(stream_unreadable)) -
+          4'(unreadable_count_q != '0);
+    end
+  end
+
+  assign unreadable_o = unreadable_count_q != '0;
 
   assign work_o = begin_i || close_i || cpl_valid_i || cpl_valid_q || stream_work != '0 || fire || read_q || capture_q || blk_load || lu_load ||
       (blk_valid_q && blk_op_ready_i) || (upd_valid_q && upd_lu_ready_i) ||
       (emit_q == EmOps && ops_done && slots_valid_q) || (emit_q == EmLus && !lus_left) ||
-      (active_q && close_q && close_done_o);
+      (active_q && close_q && close_done_o) || unreadable_count_q != '0 || stream_unreadable != '0 ||
+      high_valid_q != high_valid || high_q != high;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -588,6 +650,7 @@ module thb_recover_replay
   `THB_ASSERT(lu_after_ops, lu_load |-> !em_recover_q && !em_programmed_q && !blk_valid_q)
   `THB_ASSERT(unit_lus_in_order,
               lu_load && upd_valid_q && upd_q.pua == em_pua_q |-> upd_q.slot < em_slot_q[SlotW-1:0])
+  `THB_ASSERT(unreadable_bounded, unreadable_count_q <= 4'd12)
   `THB_COVER(merge_three, fire && head_valid == '1)
   `THB_COVER(recover_then_programmed, blk_load && blk_d.op == BlkRecover)
   `THB_COVER(

@@ -1,8 +1,9 @@
 // Recovery, placement of the first-unit scan
 //
-// Each unit-0 OOB of a data PB goes through three stages: the serial is taken
-// relative to its stream's floor, checked against PB_COUNT, and the PB lands in
-// a small FIFO as (stream, index, PBN). The FIFO drains into masked cache writes
+// Each unit-0 OOB of a data PB (or the OOB of the unit that stands for an
+// unreadable unit 0) goes through three stages: the serial is taken relative
+// to its stream's floor, checked against PB_COUNT, and the PB lands in a small
+// FIFO as (stream, index, PBN). The FIFO drains into masked cache writes
 // of one array entry each. A PB whose unit 0 reads erased goes to a second
 // FIFO instead, which drains into BlkErased operations once the block table
 // has rebuilt. Completions are throttled by a ready flop that leaves room for
@@ -23,8 +24,9 @@ module thb_recover_scan
     output logic                         cpl_ready_o,
     input  thb_flash_status_e            cpl_status_i,
     input  thb_stream_e                  cpl_stream_i,
-    input  logic              [PbnW-1:0] cpl_serial_i,
+    input  logic              [SerialW-1:0] cpl_serial_i,
     input  logic              [SeqW-1:0] cpl_seq_i,
+    input  logic                         cpl_first_i,
     // PB n reads with tag n mod 64 and only the last 64 issued can be in
     // flight. The tag and the next PBN to issue therefore give the PB.
     input  logic              [TagW-1:0] cpl_tag_i,
@@ -60,6 +62,12 @@ module thb_recover_scan
   localparam int unsigned EntryBytes = 4;
   localparam int unsigned StreamCodes = 1 << StreamW;
 
+  // The serial minus the floor is split: the low LowW bits are subtracted in
+  // one stage, and the high bits only have to equal the floor's, or the
+  // floor's plus the borrow
+  localparam int unsigned LowW = PbnW + 1;
+  localparam int unsigned HighW = SerialW - LowW;
+
   typedef struct packed {
     logic [LineAddrW-1:0] line;
     logic [LineWordW-1:0] word;
@@ -69,8 +77,10 @@ module thb_recover_scan
   logic                                take;
   logic                                a_valid_q;
   logic   [    StreamW-1:0]            a_stream_q;
-  logic   [       PbnW-1:0]            a_serial_q;
-  logic   [       PbnW-1:0]            a_floor_q;
+  logic   [       LowW-1:0]            a_serial_q;
+  logic   [       LowW-1:0]            a_floor_q;
+  logic                                a_high_same_q;
+  logic                                a_high_next_q;
   logic   [       SeqW-1:0]            a_seq_q;
   logic   [       TagW-1:0]            a_tag_q;
   logic   [       PbnW-1:0]            a_next_q;
@@ -79,7 +89,10 @@ module thb_recover_scan
   logic                                b_valid_q;
   logic                                b_erased_q;
   logic   [    StreamW-1:0]            b_stream_q;
-  logic   [         PbnW:0]            b_diff_q;
+  logic   [         LowW:0]            b_diff_q;
+  logic                                b_high_same_q;
+  logic                                b_high_next_q;
+  logic                                b_in_range;
   logic   [       PbnW-1:0]            b_pbn_q;
   logic                                c_valid_q;
   place_t                              c_q;
@@ -98,7 +111,9 @@ module thb_recover_scan
   logic                                ready_q;
   logic                                ready_d;
   logic   [StreamCodes-1:0][   PbnW:0] count_q;
-  logic   [StreamCodes-1:0][ PbnW-1:0] floor_low_all;
+  logic   [StreamCodes-1:0][ LowW-1:0] floor_low_all;
+  logic   [StreamCodes-1:0][HighW-1:0] floor_high_all;
+  logic   [StreamCodes-1:0][HighW-1:0] floor_next_all;
   logic   [StreamCodes-1:0][AddrW-1:0] base_all;
   logic                                seq_valid_q;
   logic   [       SeqW-1:0]            seq_high_q;
@@ -113,7 +128,9 @@ module thb_recover_scan
   // Stream code 3 never gets this far, and reads the last stream's values
   for (genvar s = 0; s < StreamCodes; s++) begin : g_stream_code
     localparam int unsigned Source = s < NumStreams ? s : NumStreams - 1;
-    assign floor_low_all[s] = floor_i[Source][PbnW-1:0];
+    assign floor_low_all[s] = floor_i[Source][LowW-1:0];
+    assign floor_high_all[s] = floor_i[Source][SerialW-1:LowW];
+    assign floor_next_all[s] = floor_i[Source][SerialW-1:LowW] + 1'b1;
     assign base_all[s]      = base_i[Source];
   end
 
@@ -126,10 +143,10 @@ module thb_recover_scan
       c_valid_q  <= 1'b0;
     end else begin
       a_valid_q  <= take && cpl_status_i == FlashOk && cpl_stream_i != StreamCkpt;
-      a_erased_q <= take && cpl_status_i == FlashErased;
+      a_erased_q <= take && cpl_status_i == FlashErased && cpl_first_i;
       b_valid_q  <= a_valid_q;
       b_erased_q <= a_erased_q;
-      c_valid_q  <= b_valid_q && !b_diff_q[PbnW] && b_diff_q[PbnW-1:0] < pb_count_i;
+      c_valid_q  <= b_valid_q && b_in_range;
     end
   end
 
@@ -137,7 +154,9 @@ module thb_recover_scan
     if (take) begin
       a_stream_q <= cpl_stream_i;
       a_floor_q  <= floor_low_all[cpl_stream_i];
-      a_serial_q <= cpl_serial_i;
+      a_serial_q <= cpl_serial_i[LowW-1:0];
+      a_high_same_q <= cpl_serial_i[SerialW-1:LowW] == floor_high_all[cpl_stream_i];
+      a_high_next_q <= cpl_serial_i[SerialW-1:LowW] == floor_next_all[cpl_stream_i];
       a_seq_q    <= cpl_seq_i;
       a_tag_q    <= cpl_tag_i;
       a_next_q   <= issue_next_i;
@@ -145,6 +164,8 @@ module thb_recover_scan
     if (a_valid_q || a_erased_q) begin
       b_stream_q <= a_stream_q;
       b_diff_q   <= {1'b0, a_serial_q} - {1'b0, a_floor_q};
+      b_high_same_q <= a_high_same_q;
+      b_high_next_q <= a_high_next_q;
       b_pbn_q    <= a_next_q - PbnW'(a_back) - 1'b1;
     end
     if (b_valid_q) begin
@@ -155,6 +176,11 @@ module thb_recover_scan
       c_q.pbn <= b_pbn_q;
     end
   end
+
+  // In range when the whole difference lies in 0 to PB_COUNT - 1: the high
+  // bits must cancel against the borrow out of the low ones
+  assign b_in_range = (b_diff_q[LowW] ? b_high_next_q : b_high_same_q) && b_diff_q[LowW-1:PbnW] == '0 &&
+      b_diff_q[PbnW-1:0] < pb_count_i;
 
   // Highest placed index per stream, and the newest unit seen
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -272,7 +298,8 @@ module thb_recover_scan
   `THB_ASSERT(index_in_range, c_valid_q |-> c_index_q < pb_count_i)
   `THB_ASSERT(stream_is_data, c_valid_q |-> c_stream_q < StreamW'(NumStreams))
   `THB_COVER(completions_throttled, cpl_valid_i && !cpl_ready_o)
-  `THB_COVER(below_floor, b_valid_q && b_diff_q[PbnW])
+  `THB_COVER(below_floor, b_valid_q && !b_in_range)
+  `THB_COVER(borrow_into_high, b_valid_q && b_in_range && b_diff_q[LowW])
   `THB_COVER(erased_throttled, cpl_valid_i && !cpl_ready_o && erased_valid_o && !erased_take_i)
 
 endmodule

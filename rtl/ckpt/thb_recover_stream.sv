@@ -3,8 +3,9 @@
 // The cursor reads the stream's part of the placement array one cache line at
 // a time and takes its PBs in index order. During replay it reads the OOB of
 // each PB's units ahead of the merge, up to eight in flight, and hands the
-// merge the oldest unit that must be replayed. During the close walk it only
-// offers the PBs.
+// merge the oldest unit that must be replayed. A PB ends at its first erased
+// unit, and units that read anything else but OK are stepped over. During the
+// close walk it only offers the PBs.
 module thb_recover_stream
   import thb_pkg::*;
 #(
@@ -41,7 +42,9 @@ module thb_recover_stream
     input  logic                 cpl_valid_i,
     input  logic [    RingW-1:0] cpl_entry_i,
     input  logic                 cpl_ok_i,
+    input  logic                 cpl_erased_i,
     input  logic [     SeqW-1:0] cpl_seq_i,
+    input  logic [     SeqW-1:0] cpl_first_seq_i,
     input  logic [OobCountW-1:0] cpl_count_i,
     input  logic [  SerialW-1:0] cpl_serial_i,
 
@@ -59,7 +62,13 @@ module thb_recover_stream
     output logic [  SerialW-1:0] head_serial_o,
     output logic [    SlotW-1:0] head_first_slot_o,
     output logic                 head_post_o,
+    output logic                 head_first_ok_o,
     input  logic                 head_pop_i,
+
+    // Newest unit the walk read, and units stepped over
+    output logic            seq_valid_o,
+    output logic [SeqW-1:0] seq_high_o,
+    output logic            unreadable_o,
 
     output logic finished_o,
     output logic work_o
@@ -74,6 +83,7 @@ module thb_recover_stream
     logic [PosW-1:0]      unit;
     logic [PbIdW-1:0]     pb_id;
     logic                 ok;
+    logic                 erased;
     logic                 below_start;
     logic                 at_start;
     logic                 post;
@@ -199,7 +209,16 @@ module thb_recover_stream
   logic   [  SerialW-1:0] offer_serial_q;
   logic   [    SlotW-1:0] offer_first_slot_q;
   logic                   offer_post_q;
+  logic                   offer_first_ok_q;
   logic                   cpl_stops;
+  logic                   last_valid_q;
+  logic   [    PbIdW-1:0] last_id_q;
+  logic                   ok_seen_q;
+  logic                   same_pb;
+  logic                   head_first_ok;
+  logic                   seq_valid_q;
+  logic   [     SeqW-1:0] seq_high_q;
+  logic                   unreadable_q;
 
   assign pb_take = !close_mode_i && !cur_valid_q && pb_valid_o;
   assign flash_req_valid_o = cur_valid_q && used_q != (RingW + 1)'(RingDepth);
@@ -207,9 +226,9 @@ module thb_recover_stream
   assign flash_req_entry_o = tail_q;
   assign issue = flash_req_valid_o && flash_req_take_i;
 
-  // Stop reading a PB once one of its units reads anything but OK, because
-  // that unit ends the PB.
-  assign cpl_stops = cpl_valid_i && !cpl_ok_i && cur_valid_q && ring_q[cpl_entry_i].pb_id == cur_id_q;
+  // Stop reading a PB once one of its units reads erased, because that unit
+  // ends the PB. Any other status only drops the unit.
+  assign cpl_stops = cpl_valid_i && cpl_erased_i && cur_valid_q && ring_q[cpl_entry_i].pb_id == cur_id_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -240,6 +259,42 @@ module thb_recover_stream
   assign head_dead = dead_valid_q && head.pb_id == dead_id_q;
   assign head_done = used_q != '0 && done_q[head_q];
   assign discard = head_done && (head_dead || !head.ok || head.below_start);
+
+  // The first unit of a PB that reads OK carries its BlkRecover, whether or
+  // not it is replayed. Units are consecutive per PB, so the PB of the last
+  // unit popped tells whether this one starts a new PB.
+  assign same_pb = last_valid_q && head.pb_id == last_id_q;
+  assign head_first_ok = head.ok && !(same_pb && ok_seen_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_id_q    <= '0;
+      ok_seen_q    <= 1'b0;
+      seq_valid_q  <= 1'b0;
+      seq_high_q   <= '0;
+      unreadable_q <= 1'b0;
+    end else begin
+      unreadable_q <= pop && !head_dead && !head.ok && !head.erased;
+      if (begin_i && !close_mode_i) begin
+        last_valid_q <= 1'b0;
+        ok_seen_q    <= 1'b0;
+        seq_valid_q  <= 1'b0;
+      end else if (pop && !head_dead) begin
+        last_valid_q <= 1'b1;
+        last_id_q    <= head.pb_id;
+        ok_seen_q    <= (same_pb && ok_seen_q) || head.ok;
+        if (head.ok && (!seq_valid_q || head.seq > seq_high_q)) begin
+          seq_valid_q <= 1'b1;
+          seq_high_q  <= head.seq;
+        end
+      end
+    end
+  end
+
+  assign seq_valid_o  = seq_valid_q;
+  assign seq_high_o   = seq_high_q;
+  assign unreadable_o = unreadable_q;
   assign head_ready = head_done && !discard;
   assign pop = discard || head_pop_i;
 
@@ -262,6 +317,7 @@ module thb_recover_stream
       offer_serial_q     <= head.serial;
       offer_first_slot_q <= head.at_start ? start_slot_i : '0;
       offer_post_q       <= head.post;
+      offer_first_ok_q   <= head_first_ok;
     end
   end
 
@@ -273,6 +329,7 @@ module thb_recover_stream
   assign head_serial_o = offer_serial_q;
   assign head_first_slot_o = offer_first_slot_q;
   assign head_post_o = offer_post_q;
+  assign head_first_ok_o = offer_first_ok_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,7 +357,7 @@ module thb_recover_stream
       if (begin_i) begin
         dead_valid_q <= 1'b0;
       end else if (head_done) begin
-        if (!head.ok && !head_dead) begin
+        if (head.erased && !head_dead) begin
           dead_valid_q <= 1'b1;
           dead_id_q    <= head.pb_id;
         end else if (dead_valid_q && !head_dead) begin
@@ -318,8 +375,9 @@ module thb_recover_stream
     end
     if (cpl_valid_i) begin
       ring_q[cpl_entry_i].ok          <= cpl_ok_i;
-      ring_q[cpl_entry_i].below_start <= cpl_seq_i < start_seq_i;
-      ring_q[cpl_entry_i].at_start    <= cpl_seq_i == start_seq_i;
+      ring_q[cpl_entry_i].erased      <= cpl_erased_i;
+      ring_q[cpl_entry_i].below_start <= cpl_first_seq_i < start_seq_i;
+      ring_q[cpl_entry_i].at_start    <= cpl_first_seq_i == start_seq_i;
       ring_q[cpl_entry_i].post        <= cpl_seq_i >= seq_next_i;
       ring_q[cpl_entry_i].seq         <= cpl_seq_i;
       ring_q[cpl_entry_i].count       <= cpl_count_i;
@@ -331,7 +389,7 @@ module thb_recover_stream
 
   // A head waiting for the merge holds still and needs no clock
   assign work_o = begin_i || pb_take || pop || cpl_valid_i || (line_rsp_valid_i && rsp_pending_q) ||
-      line_req_take_i || issue || offer_q != (head_ready && !head_pop_i);
+      line_req_take_i || issue || offer_q != (head_ready && !head_pop_i) || unreadable_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -349,6 +407,7 @@ module thb_recover_stream
   `THB_ASSERT(no_prefetch_closing, close_mode_i |-> !cur_valid_q && used_q == '0)
   `THB_COVER(ring_full, used_q == (RingW + 1)'(RingDepth))
   `THB_COVER(pb_ended_early, cpl_stops)
+  `THB_COVER(unit_stepped_over, unreadable_q)
   `THB_COVER(dead_units_discarded, discard && head_dead)
 
 endmodule
