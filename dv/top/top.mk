@@ -21,7 +21,7 @@ TOP_SOURCES := dv/top/env.cpp dv/top/drive.cpp dv/top/bench.cpp dv/top/tests_des
   dv/top/main.cpp $(TOP_REF_SOURCES) $(TOP_WRITE_REF_SOURCES) dv/tb/axi_dram.cpp
 TOP_SOURCES += dv/top/scrub_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cpp \
   dv/ref/comp_sizes.cpp
-TOP_SOURCES += dv/top/tests_ckpt.cpp
+TOP_SOURCES += dv/top/ckpt_bench.cpp dv/top/tests_ckpt.cpp
 TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 

@@ -1,0 +1,1646 @@
+// Checkpoint bench of the top-level testbench
+#include "ckpt_bench.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstring>
+#include <unordered_set>
+
+#include "Vthb_top.h"
+#include "verilated.h"
+#include "write_ref.h"
+
+namespace thb::top::ckpt {
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
+std::string place(uint64_t pua, unsigned slot) {
+  return "PB " + std::to_string(pua >> 10) + " unit " + std::to_string(pua & 1023) + " slot " +
+         std::to_string(slot);
+}
+
+std::string lpn_text(uint64_t lpn) {
+  return hex(lpn) + " (LB " + std::to_string(lpn >> ref::kPosBits) + " p " +
+         std::to_string(lpn & (ref::kLusPerLb - 1)) + ")";
+}
+
+bool has_plusarg(const Args& args, const char* name) {
+  for (int i = 1; i < args.argc; ++i) {
+    if (std::strcmp(args.argv[i], name) == 0) return true;
+  }
+  return false;
+}
+
+uint64_t plusarg(const Args& args, const char* name, uint64_t fallback) {
+  const std::string prefix = std::string("+") + name + "=";
+  for (int i = 1; i < args.argc; ++i) {
+    if (std::strncmp(args.argv[i], prefix.c_str(), prefix.size()) == 0) {
+      return std::strtoull(args.argv[i] + prefix.size(), nullptr, 0);
+    }
+  }
+  return fallback;
+}
+Env::Options ckpt_options(uint64_t seed, const Drive& drive) {
+  Env::Options options = options_for(seed);
+  options.regions.lb_count = drive.lb_count;
+  options.regions.heap_size = drive.heap_size;
+  options.flash_ready = 0.9;
+  options.flash.cpl_valid = 0.9;
+  options.flash.program_min = 20;
+  options.flash.program_max = 120;
+  options.flash.erase_min = 10;
+  options.flash.erase_max = 80;
+  options.flash.read_min = 10;
+  options.flash.read_max = 60;
+  options.flash.pb_limit = drive.pb_count + 2 * uint64_t{drive.area_pbs};
+  options.watchdog = drive.watchdog;
+  options.max_cycles = drive.max_cycles;
+  options.drive.pb_count = drive.pb_count;
+  options.drive.gc_threshold = drive.gc_threshold;
+  options.drive.reserve = drive.reserve;
+  options.drive.batch_timeout = drive.batch_timeout;
+  options.drive.ts_prescale = drive.ts_prescale;
+  return options;
+}
+
+
+// DRAM address of every image unit: directory, heap, heap metadata, block table
+std::vector<uint64_t> image_layout(const ref::Regions& regions, const DriveConfig& config) {
+  const uint64_t meta = 64 * std::min<uint64_t>(regions.heap_size >> 13, uint64_t{1} << 23);
+  const std::pair<uint64_t, uint64_t> parts[] = {
+      {regions.dir_base, 4 * uint64_t{regions.lb_count}},
+      {regions.heap_base, regions.heap_size},
+      {config.heap_meta_base, meta},
+      {config.block_base, 32 * uint64_t{config.pb_count}},
+  };
+  std::vector<uint64_t> units;
+  for (const auto& [base, bytes] : parts) {
+    for (uint64_t offset = 0; offset < bytes; offset += kPuBytes) units.push_back(base + offset);
+  }
+  return units;
+}
+
+CkptBench::CkptBench(Env& environment, const Drive& settings)
+    : env(environment),
+      top(environment.top()),
+      flash(environment.flash()),
+      drive(settings),
+      image(image_layout(environment.regions(), environment.drive_config())),
+      cpl_words_(kFlashCplWords, 0) {
+  flash.set_host_lookup([this](unsigned tag) {
+    FlashModel::HostLu lu;
+    const Tag& entry = tags_[tag & 63];
+    lu.waiting = entry.state == kOut && entry.op == kWrite && entry.size_sent;
+    lu.lpn = entry.lpn;
+    lu.size = entry.size;
+    lu.token = entry.token;
+    return lu;
+  });
+  if (drive.image_fits && image.size() + 1 > uint64_t{kUnitsPerPb} * drive.area_pbs) {
+    fail("the image of " + std::to_string(image.size()) + " units does not fit an area");
+  }
+  in_reset_ = true;
+  tick(8 + env.random() % 8);
+  in_reset_ = false;
+  last_progress_ = cycle_;
+}
+
+// ---------------------------------------------------------------------------
+// Cycle loop
+// ---------------------------------------------------------------------------
+
+void CkptBench::tick(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; ++i) {
+    top.rst_ni = !in_reset_;
+    host_drive();
+    apb_drive();
+    axi_drive(top, slave_);
+    bool cmd_ready = false;
+    bool cpl_valid = false;
+    flash.drive(cmd_ready, cpl_valid, cpl_words_.data());
+    flash_ready_ = !in_reset_ && cmd_ready;
+    flash_cpl_valid_ = !in_reset_ && cpl_valid;
+    top.flash_cmd_ready_i = flash_ready_;
+    top.flash_cpl_valid_i = flash_cpl_valid_;
+    for (unsigned word = 0; word < kFlashCplWords; ++word) top.flash_cpl_i[word] = cpl_words_[word];
+
+    top.clk_i = 0;
+    top.eval();
+
+    // Transfers of this cycle
+    axi_sample(top, master_);
+    env.dram().step(master_, slave_, in_reset_);
+    if (in_reset_) {
+      const bool quiet = !top.xlt_req_ready_o && !top.xlt_rsp_valid_o && !top.rel_ready_o &&
+                         !top.csz_ready_o && !top.flash_cmd_valid_o && !top.flash_cpl_ready_o &&
+                         !top.pready_o;
+      if (!quiet) fail("a ready or valid output is high during reset");
+    } else {
+      host_sample();
+      apb_sample();
+      uint32_t cmd_words[kFlashCmdWords];
+      for (unsigned word = 0; word < kFlashCmdWords; ++word) cmd_words[word] = top.flash_cmd_o[word];
+      const bool issues = top.flash_cmd_valid_o && flash_ready_;
+      const bool completes = flash_cpl_valid_ && top.flash_cpl_ready_o;
+      std::vector<uint32_t> completed;
+      if (completes) completed = cpl_words_;
+      if (issues) flash_command(unpack_cmd(cmd_words));
+      const uint64_t events = flash.stats().commands + flash.stats().completions;
+      flash.sample(top.flash_cmd_valid_o, cmd_words, top.flash_cpl_ready_o, cycle_);
+      if (flash.stats().commands + flash.stats().completions != events) last_progress_ = cycle_;
+      for (const std::string& error : flash.take_errors()) fail("flash: " + error);
+      if (completes) flash_completion(completed.data());
+      if (issues && on_command) on_command(unpack_cmd(cmd_words));
+    }
+
+    top.clk_i = 1;
+    top.eval();
+    ++cycle_;
+    top.contextp()->timeInc(1);
+
+    if (top.contextp()->gotError()) {
+      fail("assertion or $error in the design");
+      top.contextp()->gotError(false);
+    }
+    if (top.contextp()->gotFinish()) {
+      fail("$finish or $stop in the design");
+      if (!drive.keep_going) throw TestAbort{};
+      top.contextp()->gotFinish(false);
+    }
+    if (cycle_ >= drive.max_cycles) {
+      fail("test ran past its cycle limit of " + std::to_string(drive.max_cycles));
+      throw TestAbort{};
+    }
+    const bool busy = !host_idle() || apb_ != Apb::kIdle || !flash.idle();
+    if (!busy) last_progress_ = cycle_;
+    if (busy && cycle_ - last_progress_ > drive.watchdog) {
+      fail("watchdog: no progress for " + std::to_string(drive.watchdog) + " cycles (" +
+           std::to_string(outstanding()) + " requests outstanding, " +
+           std::to_string(writes_ok_) + " writes answered, " + std::to_string(sizes_.size()) +
+           " sizes unsent, flash " + std::to_string(flash.outstanding()) +
+           " commands open, req_ready " + std::to_string(top.xlt_req_ready_o) + ")");
+      throw TestAbort{};
+    }
+  }
+}
+
+bool CkptBench::run_until(const std::function<bool()>& done, uint64_t limit) {
+  const uint64_t end = cycle_ + limit;
+  while (!done()) {
+    if (cycle_ >= end) return false;
+    tick();
+  }
+  return true;
+}
+
+void CkptBench::drain(uint64_t limit) {
+  if (!run_until([this] { return host_idle(); }, limit)) {
+    fail(std::to_string(outstanding()) + " requests still open after " + std::to_string(limit) +
+         " cycles");
+    throw TestAbort{};
+  }
+  tick(4);
+}
+
+// Host idle and no flash command for quiet cycles in a row
+void CkptBench::settle(uint64_t quiet, uint64_t limit) {
+  drain(limit);
+  const uint64_t span = std::min<uint64_t>(limit, 600000);
+  const uint64_t end = cycle_ + span;
+  uint64_t last = cycle_;
+  uint64_t seen = flash.stats().commands;
+  while (cycle_ - last < quiet) {
+    if (cycle_ >= end) {
+      fail("flash still busy " + std::to_string(span) + " cycles after the host went idle");
+      return;
+    }
+    tick();
+    if (flash.stats().commands != seen || !flash.idle()) {
+      seen = flash.stats().commands;
+      last = cycle_;
+    }
+  }
+  run_until([this] { return env.dram().idle(); }, 20000);
+}
+
+// ---------------------------------------------------------------------------
+// Host model
+// ---------------------------------------------------------------------------
+
+void CkptBench::write(uint64_t lpn, unsigned size) {
+  Ask ask;
+  ask.op = kWrite;
+  ask.lpn = lpn;
+  ask.size = size;
+  directed_.push_back(ask);
+}
+
+void CkptBench::lookup(uint64_t lpn) {
+  Ask ask;
+  ask.lpn = lpn;
+  directed_.push_back(ask);
+}
+
+bool CkptBench::host_idle() const {
+  if (req_valid_ || rel_valid_ || csz_valid_ || !sizes_.empty()) return false;
+  if (online_ && (!directed_.empty() || (source_ && source_left_ != 0))) return false;
+  for (const Tag& tag : tags_) {
+    if (tag.state != kFree) return false;
+  }
+  return true;
+}
+
+unsigned CkptBench::outstanding() const {
+  unsigned count = 0;
+  for (const Tag& tag : tags_) count += tag.state == kOut;
+  return count;
+}
+
+unsigned CkptBench::draw_size() {
+  const double roll = static_cast<double>(env.random() % 1000000) / 1000000.0;
+  if (roll < traffic.size_tiny) return 1 + static_cast<unsigned>(env.random() % 400);
+  if (roll < traffic.size_tiny + traffic.size_medium) {
+    return 400 + static_cast<unsigned>(env.random() % 3200);
+  }
+  return 4096;
+}
+
+int CkptBench::pick_tag() {
+  unsigned free_tags[kTags];
+  unsigned count = 0;
+  for (unsigned tag = 0; tag < kTags; ++tag) {
+    if (tags_[tag].state == kFree) free_tags[count++] = tag;
+  }
+  if (count == 0) return -1;
+  return static_cast<int>(free_tags[env.random() % count]);
+}
+
+bool CkptBench::next_request(Ask& ask, unsigned& tag) {
+  if (!online_ || outstanding() >= traffic.max_outstanding) return false;
+  const int pick = pick_tag();
+  if (pick < 0) return false;
+  if (!directed_.empty()) {
+    ask = directed_.front();
+    directed_.pop_front();
+  } else {
+    if (!source_ || source_left_ == 0) return false;
+    if (!source_(ask)) return false;
+    --source_left_;
+  }
+  tag = static_cast<unsigned>(pick);
+  return true;
+}
+
+void CkptBench::host_drive() {
+  if (in_reset_) {
+    top.xlt_req_valid_i = 0;
+    top.xlt_rsp_ready_i = 0;
+    top.rel_valid_i = 0;
+    top.csz_valid_i = 0;
+    return;
+  }
+
+  // Request
+  if (!req_valid_ && env.chance(traffic.issue)) {
+    Ask ask;
+    unsigned tag = 0;
+    if (next_request(ask, tag)) {
+      req_ = ask;
+      req_tag_ = tag;
+      req_valid_ = true;
+      tags_[tag].state = kOut;
+      tags_[tag].op = ask.op;
+      tags_[tag].lpn = ask.lpn;
+      tags_[tag].size_sent = false;
+      tags_[tag].token = 0;
+    }
+  }
+  top.xlt_req_valid_i = req_valid_;
+  top.xlt_req_i = req_valid_ ? (uint64_t{req_.op & 1} << 46) | (uint64_t{req_tag_} << 40) |
+                                   (req_.lpn & ((uint64_t{1} << 40) - 1))
+                             : (env.random() & ((uint64_t{1} << 47) - 1));
+
+  rsp_ready_ = env.chance(traffic.rsp_ready);
+  top.xlt_rsp_ready_i = rsp_ready_;
+
+  // Release
+  if (!rel_valid_ && env.chance(traffic.rel_valid)) {
+    const unsigned start = static_cast<unsigned>(env.random() % kTags);
+    for (unsigned i = 0; i < kTags; ++i) {
+      const unsigned tag = (start + i) % kTags;
+      if (tags_[tag].state == kDone && tags_[tag].release_at <= cycle_) {
+        rel_tag_ = tag;
+        rel_valid_ = true;
+        tags_[tag].state = kReleasing;
+        break;
+      }
+    }
+  }
+  top.rel_valid_i = rel_valid_;
+  top.rel_tag_i = rel_valid_ ? rel_tag_ : static_cast<unsigned>(env.random() & 63);
+
+  // Compressed sizes, out of order
+  if (!csz_valid_ && !sizes_.empty()) {
+    std::vector<size_t> due;
+    for (size_t i = 0; i < sizes_.size(); ++i) {
+      if (sizes_[i].due <= cycle_) due.push_back(i);
+    }
+    if (!due.empty()) {
+      const size_t pick = due[env.random() % due.size()];
+      csz_ = sizes_[pick];
+      sizes_.erase(sizes_.begin() + static_cast<long>(pick));
+      csz_valid_ = true;
+    }
+  }
+  top.csz_valid_i = csz_valid_;
+  top.csz_i = csz_valid_ ? ((csz_.tag & 63) << 13) | (csz_.size & 0x1fff)
+                         : static_cast<uint32_t>(env.random() & 0x7ffff);
+}
+
+void CkptBench::host_sample() {
+  if (req_valid_ && top.xlt_req_ready_o) {
+    req_valid_ = false;
+    Tag& tag = tags_[req_tag_];
+    tag.order = ++order_;
+    if (req_.op == kWrite) {
+      tag.size = req_.size != 0 ? req_.size : draw_size();
+      tag.token = ++tokens_;
+      Version version;
+      version.order = tag.order;
+      version.token = tag.token;
+      lpns_[req_.lpn].versions.push_back(version);
+      waiting_tokens_[tag.token] = req_tag_;
+      const unsigned span = traffic.size_delay_max - traffic.size_delay_min + 1;
+      sizes_.push_back({req_tag_, tag.size, cycle_ + traffic.size_delay_min + env.random() % span});
+    }
+    last_progress_ = cycle_;
+  }
+
+  if (top.xlt_rsp_valid_o && rsp_ready_) {
+    const uint64_t word = top.xlt_rsp_o;
+    response(static_cast<unsigned>((word >> 46) & 63), static_cast<unsigned>((word >> 43) & 7),
+             word & ref::kPuaMask, static_cast<unsigned>((word >> 40) & 7));
+    last_progress_ = cycle_;
+  }
+
+  if (rel_valid_ && top.rel_ready_o) {
+    rel_valid_ = false;
+    tags_[rel_tag_].state = kFree;
+    last_progress_ = cycle_;
+  }
+
+  if (csz_valid_ && top.csz_ready_o) {
+    csz_valid_ = false;
+    tags_[csz_.tag].size_sent = true;
+    last_progress_ = cycle_;
+  }
+}
+
+void CkptBench::response(unsigned tag_index, unsigned status, uint64_t pua, unsigned slot) {
+  Tag& tag = tags_[tag_index];
+  const std::string what = std::string(tag.op == kWrite ? "write" : "lookup") + " tag " +
+                           std::to_string(tag_index) + " lpn " + lpn_text(tag.lpn);
+  if (tag.state != kOut) {
+    fail("response " + std::string(rsp_name(status)) + " for tag " + std::to_string(tag_index) +
+         " with nothing outstanding");
+    return;
+  }
+  tag.state = kDone;
+  const unsigned span = traffic.release_max - traffic.release_min + 1;
+  tag.release_at = cycle_ + traffic.release_min + env.random() % span;
+  if (status != kRspOk && (pua != 0 || slot != 0)) fail(what + ": " + rsp_name(status) + " with a location");
+
+  Lpn& state = lpns_[tag.lpn];
+  uint64_t token = 0;
+  const bool superseded = tag.op == kWrite && state.versions.back().order != tag.order;
+  if (status == kRspOk && !superseded) {
+    const FlashModel::Unit* unit = flash.unit(pua);
+    if (unit == nullptr || unit->state != FlashModel::UnitState::kProgrammed ||
+        slot >= unit->oob.count || unit->oob.slots[slot].lpn != tag.lpn) {
+      fail(what + ": answered with " + place(pua, slot) + ", which does not hold this LPN");
+    } else {
+      token = unit->tokens[slot];
+    }
+  }
+
+  if (tag.op == kWrite) {
+    waiting_tokens_.erase(tag.token);
+    auto unit = token_unit_.find(tag.token);
+    if (unit != token_unit_.end()) {
+      HostUnit& host = host_units_[unit->second];
+      if (host.open != 0 && --host.open == 0) host.committed_at = cycle_;
+      token_unit_.erase(unit);
+    }
+    Version* version = nullptr;
+    for (Version& candidate : state.versions) {
+      if (candidate.order == tag.order) version = &candidate;
+    }
+    if (version == nullptr) {
+      fail(what + ": no such write in the model");
+      return;
+    }
+    version->at = cycle_;
+    if (status == kRspOk) {
+      if (!superseded && token != tag.token) {
+        fail(what + ": answered with " + place(pua, slot) + ", which holds other data");
+      }
+      version->state = 1;
+      ++writes_ok_;
+      ++writes_since_reset_;
+    } else {
+      if (!accept_write_errors) fail(what + ": got " + rsp_name(status));
+      version->state = 2;
+      ++write_errors_;
+    }
+    for (size_t i = pending_.size(); i-- > 0;) {
+      if (pending_[i].lpn == tag.lpn) judge(i);
+    }
+    return;
+  }
+
+  ++lookups_since_reset_;
+  if (status == kRspErrMem && accept_lookup_errors) return;
+  if (status != kRspOk && status != kRspUnmapped) {
+    fail(what + ": got " + rsp_name(status));
+    return;
+  }
+  Pending pending;
+  pending.lpn = tag.lpn;
+  pending.order = tag.order;
+  pending.token = token;
+  pending.location = ref::Location{status == kRspOk, pua, slot};
+  pending.tag = tag_index;
+  if (status == kRspOk && token == 0) return;  // reported above
+  pending_.push_back(pending);
+  judge(pending_.size() - 1);
+}
+
+// A lookup sees the last write accepted before it that was answered RspOk, or
+// with none since the last power cycle, one of the data the LPN may have kept
+// through it. Judged once the writes ahead of it are answered.
+void CkptBench::judge(size_t index) {
+  const Pending pending = pending_[index];
+  Lpn& state = lpns_[pending.lpn];
+  std::set<uint64_t> want = state.floor;
+  bool answered = false;
+  for (const Version& version : state.versions) {
+    if (version.order > pending.order) break;
+    if (version.state == 0) return;
+    if (version.state == 1) {
+      want = {version.token};
+      answered = true;
+    }
+  }
+  pending_.erase(pending_.begin() + static_cast<long>(index));
+  const std::string what = "lookup tag " + std::to_string(pending.tag) + " lpn " +
+                           lpn_text(pending.lpn);
+  if (want.count(pending.token) == 0) {
+    std::string text;
+    if (pending.token == 0) {
+      text = "got RspUnmapped";
+    } else {
+      text = "got " + place(pending.location.pua, pending.location.slot) + " holding write " +
+             std::to_string(pending.token);
+    }
+    std::string wanted;
+    for (uint64_t token : want) {
+      wanted += std::string(wanted.empty() ? "" : " or ") +
+                (token == 0 ? std::string("unmapped") : "write " + std::to_string(token));
+    }
+    fail(what + ": " + text + ", want " + wanted);
+    return;
+  }
+
+  // What survived a power cycle is settled by the first lookup that sees it
+  if (!answered) state.floor = {pending.token};
+  if (collect_) seen_[pending.lpn] = pending.location;
+}
+
+std::set<uint64_t> CkptBench::possible(uint64_t lpn) const {
+  auto found = lpns_.find(lpn);
+  if (found == lpns_.end()) return {0};
+  std::set<uint64_t> tokens = found->second.floor;
+  for (const Version& version : found->second.versions) {
+    if (version.state == 1) tokens = {version.token};
+    if (version.state == 0) tokens.insert(version.token);
+  }
+  return tokens;
+}
+
+std::optional<uint32_t> CkptBench::max_data_seq() const {
+  std::optional<uint32_t> seq;
+  for (const auto& [pbn, block] : flash.pbs()) {
+    if (pbn >= drive.pb_count) continue;
+    for (const auto& [index, unit] : block.units) {
+      if (unit.state != FlashModel::UnitState::kProgrammed) continue;
+      if (!seq || seq_before(*seq, unit.oob.seq)) seq = unit.oob.seq;
+    }
+  }
+  return seq;
+}
+
+void CkptBench::check_answered() {
+  unsigned count = 0;
+  for (const auto& [lpn, state] : lpns_) {
+    const std::set<uint64_t> tokens = possible(lpn);
+    if (tokens.size() == 1 && *tokens.begin() == 0) continue;
+    lookup(lpn);
+    ++count;
+  }
+  drain();
+  report(std::to_string(count) + " written LPNs looked up after the power cycle");
+}
+
+// ---------------------------------------------------------------------------
+// Flash port
+// ---------------------------------------------------------------------------
+
+int CkptBench::area_of(uint64_t pb) const {
+  if (pb < drive.pb_count || pb >= drive.pb_count + 2 * uint64_t{drive.area_pbs}) return -1;
+  return static_cast<int>((pb - drive.pb_count) / drive.area_pbs);
+}
+
+void CkptBench::flash_command(const FlashCmd& cmd) {
+  inflight_[cmd.id] = {cmd, cycle_};
+  const unsigned client = cmd.id >> 6;
+  const uint64_t pb = cmd.pua >> 10;
+  const int area = area_of(pb);
+  if (trace) {
+    std::string slots;
+    for (unsigned slot = 0; cmd.op == kFlashProgram && slot < cmd.oob.count && slot < 8; ++slot) {
+      const OobSlot& entry = cmd.oob.slots[slot];
+      const uint64_t token = cmd.oob.stream == kStreamHost ? tags_[cmd.host_tag[slot]].token : 0;
+      slots += " " + hex(entry.lpn) + (token != 0 ? "=" + std::to_string(token) : "<" + place(entry.src_pua, entry.src_slot));
+    }
+    std::printf("cycle %llu: client %u op %u PB %llu unit %llu DRAM %s stream %u seq %u serial %s%s\n",
+                static_cast<unsigned long long>(cycle_), client, cmd.op,
+                static_cast<unsigned long long>(pb), static_cast<unsigned long long>(cmd.pua & 1023),
+                hex(cmd.dram_addr).c_str(), cmd.oob.stream, cmd.oob.seq, hex(cmd.oob.open_serial).c_str(),
+                slots.c_str());
+  }
+  const bool copying = ckpt_.issued != 0 && !ckpt_.record_done;
+  const std::string what = "flash command id " + std::to_string(cmd.id) + " op " +
+                           std::to_string(cmd.op) + " at PB " + std::to_string(pb) + " unit " +
+                           std::to_string(cmd.pua & 1023);
+
+  switch (cmd.op) {
+    case kFlashErase:
+      if (!formatted_) return;
+      if (area >= 0) {
+        check(client == kClientCkpt, what + ": erase of a checkpoint area from client " +
+                                         std::to_string(client));
+        if (ckpt_.area != area || ckpt_.issued != 0 || ckpt_.record_issued) {
+          ckpt_ = Checkpoint{};
+          ckpt_.area = area;
+        }
+        ckpt_.erased.insert(pb);
+        if (newest_ && static_cast<int>(newest_->area) == area) {
+          fail(what + ": a checkpoint erases area " + std::to_string(area) +
+               ", which holds the newest record (generation " + std::to_string(newest_->oob.seq) +
+               ")");
+        }
+        return;
+      }
+      if (client != kClientGc) {
+        fail(what + ": erase of a data PB from client " + std::to_string(client));
+        return;
+      }
+      check(!copying, what + ": GC erase while a checkpoint copies DRAM");
+      check_erase(pb);
+      return;
+
+    case kFlashProgram:
+      check(area < 0, what + ": FlashProgram into a checkpoint area");
+      check(!copying, what + ": data program while a checkpoint copies DRAM");
+      if (client == kClientPacker && cmd.oob.stream == kStreamGc) ++gc_units_;
+      if (client == kClientPacker && cmd.oob.stream == kStreamHost) {
+        HostUnit& unit = host_units_[cmd.pua];
+        unit = HostUnit{};
+        unit.seq = cmd.oob.seq;
+        for (unsigned slot = 0; slot < cmd.oob.count && slot < 8; ++slot) {
+          const unsigned tag = cmd.host_tag[slot];
+          if (tags_[tag].state != kOut || tags_[tag].op != kWrite) continue;
+          unit.tokens.insert(tags_[tag].token);
+          token_unit_[tags_[tag].token] = cmd.pua;
+          ++unit.open;
+        }
+      }
+      return;
+
+    case kFlashProgramDram: {
+      if (client != kClientCkpt || area < 0) {
+        fail(what + ": FlashProgramDram from client " + std::to_string(client) +
+             " outside the checkpoint areas");
+        return;
+      }
+      const uint64_t unit = (pb - first_pb(static_cast<unsigned>(area))) * kUnitsPerPb + (cmd.pua & 1023);
+      if (unit == image.size()) {
+        record_program(cmd, static_cast<unsigned>(area));
+      } else if (unit < image.size()) {
+        image_program(cmd, static_cast<unsigned>(area), unit);
+      } else {
+        fail(what + ": program of area unit " + std::to_string(unit) + " beyond the image of " +
+             std::to_string(image.size()) + " units and its record");
+      }
+      return;
+    }
+
+    case kFlashReadDram: {
+      if (client != kClientCkpt || area < 0) {
+        fail(what + ": FlashReadDram from client " + std::to_string(client) +
+             " outside the checkpoint areas");
+        return;
+      }
+      const uint64_t unit = (pb - first_pb(static_cast<unsigned>(area))) * kUnitsPerPb + (cmd.pua & 1023);
+      check(recovering_, what + ": image read outside recovery");
+      if (unit >= image.size()) {
+        fail(what + ": image read of area unit " + std::to_string(unit) + ", the image has " +
+             std::to_string(image.size()));
+        return;
+      }
+      check(cmd.dram_addr == image[unit], what + ": image unit " + std::to_string(unit) +
+                                              " read to " + hex(cmd.dram_addr) + ", want " +
+                                              hex(image[unit]));
+      ++recover_reads_[static_cast<unsigned>(area)];
+      return;
+    }
+
+    default:
+      return;
+  }
+}
+
+void CkptBench::image_program(const FlashCmd& cmd, unsigned area, uint64_t unit) {
+  const std::string what = "image unit " + std::to_string(unit) + " of area " + std::to_string(area);
+  if (ckpt_.area != static_cast<int>(area)) {
+    fail(what + ": programmed without an erase of its area first");
+    ckpt_ = Checkpoint{};
+    ckpt_.area = static_cast<int>(area);
+  }
+  check(unit == ckpt_.issued, what + ": issued after " + std::to_string(ckpt_.issued) +
+                                  " image units, out of order");
+  check(cmd.dram_addr == image[unit], what + ": from DRAM " + hex(cmd.dram_addr) + ", want " +
+                                          hex(image[unit]));
+  if (ckpt_.issued == 0) {
+    check(ckpt_.erased.size() == drive.area_pbs,
+          what + ": the checkpoint erased " + std::to_string(ckpt_.erased.size()) +
+              " PBs of the area, want " + std::to_string(drive.area_pbs));
+    ckpt_.start = cycle_;
+
+    // Quiet point: nothing of the write path in flight
+    for (const auto& [id, inflight] : inflight_) {
+      const unsigned client = id >> 6;
+      if (client == kClientPacker && inflight.cmd.op == kFlashProgram) {
+        fail(what + ": the copy starts while the data program of unit " +
+             std::to_string(inflight.cmd.pua & 1023) + " of PB " +
+             std::to_string(inflight.cmd.pua >> 10) + " issued at cycle " +
+             std::to_string(inflight.at) + " is in flight");
+        break;
+      }
+      if (client == kClientGc && inflight.cmd.op == kFlashErase) {
+        fail(what + ": the copy starts while GC erases PB " +
+             std::to_string(inflight.cmd.pua >> 10));
+        break;
+      }
+    }
+  }
+  ++ckpt_.issued;
+}
+
+void CkptBench::record_program(const FlashCmd& cmd, unsigned area) {
+  ++records_issued_;
+  const std::string what = "commit record in area " + std::to_string(area);
+  check(ckpt_.area == static_cast<int>(area) && ckpt_.issued == image.size() &&
+            ckpt_.done == image.size(),
+        what + ": programmed after " + std::to_string(ckpt_.done) + " of " +
+            std::to_string(image.size()) + " image units completed");
+  check(cmd.dram_addr == env.drive_config().ckpt_base,
+        what + ": from DRAM " + hex(cmd.dram_addr) + ", want CKPT_BASE");
+  if (trace) {
+    std::string fields;
+    for (unsigned slot = 0; slot < 8; ++slot) {
+      const OobSlot& entry = cmd.oob.slots[slot];
+      fields += " [" + std::to_string(entry.lpn) + " " + hex(entry.src_pua) + " " +
+                std::to_string(entry.src_slot) + "]";
+    }
+    std::printf("cycle %llu: record generation %u timestamp %u:%s\n",
+                static_cast<unsigned long long>(cycle_), cmd.oob.seq, cmd.oob.timestamp,
+                fields.c_str());
+  }
+  ckpt_.record_issued = true;
+  ckpt_.record.area = area;
+  ckpt_.record.oob = cmd.oob;
+  ckpt_.record.start = ckpt_.start;
+  ckpt_.record.issued = cycle_;
+  check_record(ckpt_.record);
+
+  check_image(area, ckpt_.start, cmd.oob.seq);
+
+  // The image holds DRAM as it stands, since nothing writes it until the record completes
+  unsigned reported = 0;
+  for (uint64_t unit = 0; unit < image.size() && reported < 2; ++unit) {
+    const FlashModel::Unit* stored = flash.unit(area_pua(area, unit));
+    if (stored == nullptr || !stored->from_dram || stored->data.size() != kPuBytes / 4) {
+      fail(what + ": image unit " + std::to_string(unit) + " is not in the flash");
+      ++reported;
+      continue;
+    }
+    for (unsigned i = 0; i < kPuBytes / 4; ++i) {
+      const uint64_t addr = image[unit] + 4 * uint64_t{i};
+      if (stored->data[i] != env.dram().read_word(addr)) {
+        fail(what + ": image unit " + std::to_string(unit) + " holds " + hex(stored->data[i]) +
+             " for DRAM " + hex(addr) + ", which now holds " + hex(env.dram().read_word(addr)));
+        ++reported;
+        break;
+      }
+    }
+  }
+}
+
+// The image decoded from the flash against the map model: an LPN whose last
+// write was answered before the copy began maps to that write's data, or to a
+// write still open then, which may have committed before the quiet point
+void CkptBench::check_image(unsigned area, uint64_t start, uint32_t generation) {
+  std::map<uint64_t, const std::vector<uint32_t>*> units;
+  for (uint64_t unit = 0; unit < image.size(); ++unit) {
+    const FlashModel::Unit* stored = flash.unit(area_pua(area, unit));
+    if (stored == nullptr || stored->data.size() != kPuBytes / 4) return;
+    units[image[unit]] = &stored->data;
+  }
+  auto word = [&units](uint64_t addr) -> uint32_t {
+    auto found = units.upper_bound(addr);
+    if (found == units.begin()) return 0;
+    --found;
+    if (addr - found->first >= kPuBytes) return 0;
+    return (*found->second)[(addr - found->first) / 4];
+  };
+  const ref::Regions& regions = env.regions();
+  std::map<uint32_t, ref::FlatLb> flats;
+  for (uint32_t lbn = 0; lbn < regions.lb_count; ++lbn) {
+    const uint32_t entry = word(regions.dir_base + 4 * uint64_t{lbn});
+    if (entry == 0) continue;
+    const uint64_t base = regions.heap_base + 16 * uint64_t{entry};
+    auto read = [&word, base](uint64_t index) { return word(base + 4 * index); };
+    const ref::StoredDescriptor stored = ref::read_stored(read, lbn);
+    for (const std::string& fault : stored.faults) {
+      fail("image of generation " + std::to_string(generation) + ", LB " + std::to_string(lbn) +
+           ": " + fault);
+    }
+    if (stored.faults.empty()) flats[lbn] = ref::flat_of(stored.parsed.state);
+  }
+
+  unsigned reported = 0;
+  for (const auto& [lpn, state] : lpns_) {
+    std::set<uint64_t> want = state.floor;
+    size_t first_open = 0;
+    for (size_t i = 0; i < state.versions.size(); ++i) {
+      const Version& version = state.versions[i];
+      if (version.state == 1 && version.at < start) {
+        want = {version.token};
+        first_open = i + 1;
+      }
+    }
+    for (size_t i = first_open; i < state.versions.size(); ++i) {
+      if (state.versions[i].state != 2 || state.versions[i].at >= start) {
+        want.insert(state.versions[i].token);
+      }
+    }
+    const uint32_t lbn = static_cast<uint32_t>(lpn >> ref::kPosBits);
+    auto flat = flats.find(lbn);
+    ref::Location location;
+    if (flat != flats.end()) location = flat->second[lpn & (ref::kLusPerLb - 1)];
+    uint64_t token = 0;
+    if (location.mapped) {
+      const FlashModel::Unit* unit = flash.unit(location.pua);
+      token = unit != nullptr && location.slot < 8 ? unit->tokens[location.slot] : ~uint64_t{0};
+    }
+    if (want.count(token) == 0 && reported++ < 4) {
+      std::string wanted;
+      for (uint64_t candidate : want) {
+        wanted += std::string(wanted.empty() ? "" : " or ") +
+                  (candidate == 0 ? std::string("unmapped") : "write " + std::to_string(candidate));
+      }
+      fail("image of generation " + std::to_string(generation) + " maps LPN " + lpn_text(lpn) +
+           " to " + (location.mapped ? place(location.pua, location.slot) : std::string("nothing")) +
+           " (write " + std::to_string(token) + "), want " + wanted);
+    }
+  }
+}
+
+// Commit record fields, computed from the configuration and what the flash
+// port showed
+void CkptBench::check_record(const Record& record) {
+  const Oob& oob = record.oob;
+  const std::string what = "commit record in area " + std::to_string(record.area);
+  const uint32_t want_gen = generation() + 1;
+  check(oob.stream == kStreamCkpt, what + ": stream " + std::to_string(oob.stream));
+  check(oob.seq == want_gen, what + ": generation " + std::to_string(oob.seq) + ", want " +
+                                 std::to_string(want_gen));
+  check(oob.open_serial == 0 && oob.count == 0 && oob.end_offset == 0,
+        what + ": open_serial, count or end_offset not 0");
+  check(oob.slots[7].lpn == kCkptMagic, what + ": slot 7 holds " + hex(oob.slots[7].lpn) +
+                                            ", not the magic");
+  check(oob.slots[3].src_pua == image.size(), what + ": slot 3 gives U = " +
+                                                  std::to_string(oob.slots[3].src_pua) +
+                                                  ", the configuration gives " +
+                                                  std::to_string(image.size()));
+  const uint64_t seq_next = oob.slots[3].lpn;
+  const std::optional<uint32_t> highest = max_data_seq();
+  check(!highest || seq_before(*highest, static_cast<uint32_t>(seq_next)),
+        what + ": seq_next " + std::to_string(seq_next) + " not above the programmed seq " +
+            std::to_string(highest.value_or(0)));
+  check(oob.timestamp >= max_timestamp_, what + ": timestamp " + std::to_string(oob.timestamp) +
+                                             " before the last data program's " +
+                                             std::to_string(max_timestamp_));
+  for (unsigned s = 0; s < kStreams; ++s) {
+    const OobSlot& start = oob.slots[s];
+    const uint64_t serial_next = oob.slots[4 + s].lpn;
+    const std::string stream = what + ": stream " + std::to_string(s);
+    check(start.offset == 0, stream + " start slot with an offset");
+    check((serial_next >> 30) == s && serial_next < (uint64_t{1} << 32),
+          stream + " serial_next " + hex(serial_next) + " is not {s, n}");
+    check(start.src_pua < (uint64_t{1} << 33), stream + " start field above bit 32");
+    const bool valid = (start.src_pua >> 32) & 1;
+    if (!valid) continue;
+    const uint64_t serial = start.src_pua & 0xffffffffull;
+    check((serial >> 30) == s, stream + " start serial " + hex(serial) + " is not {s, n}");
+    check(serial_before(static_cast<uint32_t>(serial), static_cast<uint32_t>(serial_next)),
+          stream + " start serial " + hex(serial) +
+                                    " not below serial_next " + hex(serial_next));
+    check(!seq_before(static_cast<uint32_t>(seq_next), static_cast<uint32_t>(start.lpn)),
+          stream + " start seq " + std::to_string(start.lpn) +
+                                     " above seq_next " + std::to_string(seq_next));
+  }
+}
+
+void CkptBench::flash_completion(const uint32_t* words) {
+  const unsigned id = static_cast<unsigned>(get_field(words, 0, 8));
+  const unsigned status = static_cast<unsigned>(get_field(words, 8, 3));
+  auto found = inflight_.find(id);
+  if (found == inflight_.end()) return;
+  const FlashCmd cmd = found->second.cmd;
+  inflight_.erase(found);
+  const unsigned client = cmd.id >> 6;
+  const uint64_t pb = cmd.pua >> 10;
+  const int area = area_of(pb);
+  if (cmd.op == kFlashErase && client == kClientGc) {
+    ++gc_erases_;
+    host_units_.erase(host_units_.lower_bound(pb << 10), host_units_.lower_bound((pb + 1) << 10));
+  }
+  if (cmd.op == kFlashProgram && status == kFlashOk) {
+    max_timestamp_ = std::max(max_timestamp_, cmd.oob.timestamp);
+  }
+  if (cmd.op != kFlashProgramDram || area < 0 || status != kFlashOk) return;
+  const uint64_t unit = (pb - first_pb(static_cast<unsigned>(area))) * kUnitsPerPb + (cmd.pua & 1023);
+  if (unit < image.size() && ckpt_.area == area) ++ckpt_.done;
+  if (unit == image.size() && ckpt_.record_issued && ckpt_.area == area) {
+    ckpt_.record_done = true;
+    ckpt_.record.done = cycle_;
+    records_.push_back(ckpt_.record);
+    newest_ = ckpt_.record;
+    since_reset_ = ckpt_.record;
+    if (!first_since_reset_) first_since_reset_ = ckpt_.record;
+    ++records_since_reset_;
+  }
+}
+
+// A GC erase must wait for a checkpoint that no longer needs the PB (erase
+// bar) and must lose no data the host can still reach
+void CkptBench::check_erase(uint64_t pb) {
+  const std::string what = "GC erase of PB " + std::to_string(pb);
+  const FlashModel::Pb* block = flash.pb(pb);
+  if (block == nullptr) return;
+  const FlashModel::Unit* first = nullptr;
+  for (const auto& [index, unit] : block->units) {
+    if (unit.state == FlashModel::UnitState::kProgrammed) {
+      first = &unit;
+      break;
+    }
+  }
+  if (!since_reset_) {
+    fail(what + " before a checkpoint committed since the last reset or format");
+  } else if (first != nullptr) {
+    const Record& newest = *since_reset_;
+    const unsigned stream = first->oob.stream;
+    const uint32_t serial = first->oob.open_serial;
+    if (stream < kStreams) {
+      const OobSlot& start = newest.oob.slots[stream];
+      const bool valid = (start.src_pua >> 32) & 1;
+      const uint64_t floor = valid ? (start.src_pua & 0xffffffffull) : newest.oob.slots[4 + stream].lpn;
+      check(serial_before(serial, static_cast<uint32_t>(floor)),
+            what + ": its serial " + hex(serial) + " is at or above the floor " + hex(floor) +
+                " of generation " + std::to_string(newest.oob.seq));
+    }
+    for (const auto& [index, unit] : block->units) {
+      if (unit.state != FlashModel::UnitState::kProgrammed) continue;
+      const uint64_t pua = (pb << 10) | index;
+      if (unit.programmed_at >= newest.start) {
+        fail(what + ": unit " + std::to_string(index) + " completed at cycle " +
+             std::to_string(unit.programmed_at) + ", after the copy of generation " +
+             std::to_string(newest.oob.seq) + " began at " + std::to_string(newest.start));
+        break;
+      }
+      auto host = host_units_.find(pua);
+      if (host != host_units_.end() &&
+          (host->second.committed_at == 0 || host->second.committed_at >= newest.start)) {
+        fail(what + ": the writes of unit " + std::to_string(index) +
+             " were answered after the copy of generation " + std::to_string(newest.oob.seq) +
+             " began");
+        break;
+      }
+    }
+  }
+
+  // Data the host can still reach
+  std::unordered_set<uint64_t> elsewhere;
+  for (const auto& [number, other] : flash.pbs()) {
+    if (number == pb) continue;
+    for (const auto& [index, unit] : other.units) {
+      if (unit.state != FlashModel::UnitState::kProgrammed &&
+          unit.state != FlashModel::UnitState::kPending) {
+        continue;
+      }
+      for (unsigned slot = 0; slot < unit.oob.count && slot < 8; ++slot) {
+        elsewhere.insert(unit.tokens[slot]);
+      }
+    }
+  }
+  unsigned reported = 0;
+  for (const auto& [index, unit] : block->units) {
+    if (unit.state != FlashModel::UnitState::kProgrammed) continue;
+    for (unsigned slot = 0; slot < unit.oob.count && slot < 8 && reported < 4; ++slot) {
+      const uint64_t token = unit.tokens[slot];
+      if (token == 0 || elsewhere.count(token) != 0) continue;
+      const uint64_t lpn = unit.oob.slots[slot].lpn;
+      if (possible(lpn).count(token) != 0) {
+        fail(what + " drops write " + std::to_string(token) + " of LPN " + lpn_text(lpn) +
+             " at " + place((pb << 10) | index, slot) + ", which the LPN may still resolve to");
+        ++reported;
+      }
+    }
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Registers and commands
+// ---------------------------------------------------------------------------
+
+void CkptBench::apb_drive() {
+  switch (apb_) {
+    case Apb::kIdle:
+    case Apb::kDone:
+      top.psel_i = 0;
+      top.penable_i = 0;
+      top.paddr_i = static_cast<uint32_t>(env.random() & 0xffc);
+      top.pwrite_i = env.random() & 1;
+      top.pwdata_i = static_cast<uint32_t>(env.random());
+      break;
+    case Apb::kSetup:
+      top.psel_i = 1;
+      top.penable_i = 0;
+      top.paddr_i = apb_addr_;
+      top.pwrite_i = apb_write_;
+      top.pwdata_i = apb_write_ ? apb_data_ : 0;
+      top.pstrb_i = apb_write_ ? 0xf : 0;
+      top.pprot_i = 0;
+      break;
+    case Apb::kAccess:
+      top.penable_i = 1;
+      break;
+  }
+}
+
+void CkptBench::apb_sample() {
+  if (apb_ == Apb::kSetup) {
+    apb_ = Apb::kAccess;
+  } else if (apb_ == Apb::kAccess && top.pready_o) {
+    apb_rdata_ = top.prdata_o;
+    apb_error_ = top.pslverr_o;
+    apb_ = Apb::kDone;
+  }
+}
+
+ApbResult CkptBench::apb(bool write, uint32_t addr, uint32_t data) {
+  apb_write_ = write;
+  apb_addr_ = addr;
+  apb_data_ = data;
+  apb_ = Apb::kSetup;
+  if (!run_until([this] { return apb_ == Apb::kDone; }, 1000)) {
+    fail("APB access to " + hex(addr) + " never completed");
+    apb_ = Apb::kIdle;
+    throw TestAbort{};
+  }
+  apb_ = Apb::kIdle;
+  return {apb_rdata_, apb_error_};
+}
+
+uint32_t CkptBench::read_reg(uint32_t addr) {
+  const ApbResult result = apb(false, addr);
+  check(!result.slverr, "PSLVERR on read of " + hex(addr));
+  return result.data;
+}
+
+void CkptBench::write_reg(uint32_t addr, uint32_t data) {
+  const ApbResult result = apb(true, addr, data);
+  check(!result.slverr, "PSLVERR on write of " + hex(addr));
+}
+
+// Every configuration register, with CTRL.ENABLE 0
+void CkptBench::configure() {
+  const ref::Regions& regions = env.regions();
+  const DriveConfig& config = env.drive_config();
+  auto wide = [this](uint32_t low, uint64_t value) {
+    write_reg(low, static_cast<uint32_t>(value));
+    write_reg(low + 4, static_cast<uint32_t>(value >> 32));
+  };
+  write_reg(THB_REG_CTRL, 0);
+  wide(THB_REG_DIR_BASE_LO, regions.dir_base);
+  wide(THB_REG_HEAP_BASE_LO, regions.heap_base);
+  wide(THB_REG_HEAP_SIZE_LO, regions.heap_size);
+  wide(THB_REG_HEAP_META_BASE_LO, config.heap_meta_base);
+  wide(THB_REG_BLOCK_BASE_LO, config.block_base);
+  wide(THB_REG_CKPT_BASE_LO, config.ckpt_base);
+  write_reg(THB_REG_LB_COUNT, regions.lb_count);
+  write_reg(THB_REG_PB_COUNT, drive.pb_count);
+  write_reg(THB_REG_GC_THRESHOLD, drive.gc_threshold);
+  write_reg(THB_REG_RESERVE, drive.reserve);
+  write_reg(THB_REG_BATCH_TIMEOUT, drive.batch_timeout);
+  write_reg(THB_REG_TS_PRESCALE, drive.ts_prescale);
+  write_reg(kRegCkptAreaPbs, drive.area_pbs);
+  write_reg(kRegCkptPeriod, drive.ckpt_period);
+  if (drive.scrub_period != 0) {
+    write_reg(kRegScrubPeriod, drive.scrub_period);
+    write_reg(kRegScrubAge, 0);
+    write_reg(kRegScrubCount, 32);
+    write_reg(kRegScrubScan, 16);
+  }
+  write_reg(THB_REG_IRQ_ENABLE, kIrqAll);
+}
+
+void CkptBench::format() {
+  configure();
+  write_reg(THB_REG_IRQ_STATUS, kIrqAll);
+  flash.take_erase_log();
+  flash.restart_order();
+  formatted_ = false;
+  online_ = false;
+
+  write_reg(THB_REG_CMD, kCmdFormat);
+  const uint64_t start = cycle_;
+  const uint64_t limit = 50000 + 400 * uint64_t{drive.pb_count + 2 * drive.area_pbs};
+  bool busy = true;
+  while (busy && cycle_ - start < limit) {
+    tick(64);
+    busy = read_reg(THB_REG_STATUS) & kStatusFormatBusy;
+  }
+  if (busy) {
+    fail("format still busy after " + std::to_string(limit) + " cycles");
+    throw TestAbort{};
+  }
+  run_until([this] { return flash.idle(); }, 10000);
+
+  // Data PBs and both areas erased once each
+  const std::map<uint64_t, unsigned> erased = flash.take_erase_log();
+  const uint64_t pbs = drive.pb_count + 2 * uint64_t{drive.area_pbs};
+  for (uint64_t pb = 0; pb < pbs; ++pb) {
+    auto found = erased.find(pb);
+    check(found != erased.end() && found->second == 1,
+          "format did not erase PB " + std::to_string(pb) + " exactly once");
+  }
+  const uint32_t free_pbs = read_reg(THB_REG_FREE_PBS);
+  check(free_pbs == drive.pb_count, "FREE_PBS " + std::to_string(free_pbs) +
+                                        " after the format, want " + std::to_string(drive.pb_count));
+  write_reg(THB_REG_IRQ_STATUS, kIrqAll);
+  records_.clear();
+  newest_.reset();
+  since_reset_.reset();
+  first_since_reset_.reset();
+  ckpt_ = Checkpoint{};
+  formatted_ = true;
+  enable(true);
+  online_ = true;
+}
+
+// GC_THRESHOLD is locked while the block is enabled
+void CkptBench::set_gc_threshold(uint32_t value) {
+  drive.gc_threshold = value;
+  enable(false);
+  write_reg(THB_REG_GC_THRESHOLD, value);
+  enable(true);
+}
+
+// CMD is refused while another command is busy, for example a checkpoint that
+// GC asked for, so the write is tried again
+void CkptBench::start_checkpoint() {
+  if (ckpt_.record_done) ckpt_ = Checkpoint{};
+  write_reg(THB_REG_IRQ_STATUS, kIrqCkptDone | kIrqCkptFail);
+  fails_before_ = read_reg(kRegCkptFails);
+  issued_before_ = records_issued_;
+  generation_before_ = generation();
+  for (unsigned attempt = 0;; ++attempt) {
+    const ApbResult result = apb(true, THB_REG_CMD, kCmdCheckpoint);
+    if (!result.slverr) break;
+    const uint32_t status = read_reg(THB_REG_STATUS);
+    if (attempt > 2000 || !(status & (kStatusCkptBusy | kStatusFlushBusy))) {
+      fail("CMD.CHECKPOINT refused with STATUS " + hex(status));
+      throw TestAbort{};
+    }
+    tick(64);
+  }
+  const uint32_t status = read_reg(THB_REG_STATUS);
+  check(status & kStatusCkptBusy, "STATUS.CKPT_BUSY not set after CMD.CHECKPOINT");
+}
+
+void CkptBench::wait_checkpoint(bool expect_ok) {
+  const uint64_t start = cycle_;
+  while (read_reg(THB_REG_STATUS) & kStatusCkptBusy) {
+    if (cycle_ - start > 2000000) {
+      fail("STATUS.CKPT_BUSY still set 2,000,000 cycles after CMD.CHECKPOINT");
+      throw TestAbort{};
+    }
+    tick(32);
+  }
+  tick(4);
+  const uint32_t irq = read_reg(THB_REG_IRQ_STATUS);
+  if (expect_ok) {
+    check(irq & kIrqCkptDone, "IRQ_STATUS.CKPT_DONE not set after the checkpoint");
+    check(!(irq & kIrqCkptFail), "IRQ_STATUS.CKPT_FAIL set by a checkpoint that should commit");
+    check(generation() > generation_before_, "the checkpoint committed no record");
+    check(read_reg(kRegCkptFails) == fails_before_, "CKPT_FAILS moved");
+  } else {
+    check(irq & kIrqCkptFail, "IRQ_STATUS.CKPT_FAIL not set after a failed checkpoint");
+    check(!(irq & kIrqCkptDone), "IRQ_STATUS.CKPT_DONE set by a failed checkpoint");
+    check(records_issued_ == issued_before_, "a failed checkpoint programmed a commit record");
+    check(read_reg(kRegCkptFails) == fails_before_ + 1,
+          "CKPT_FAILS " + std::to_string(read_reg(kRegCkptFails)) + ", want " +
+              std::to_string(fails_before_ + 1));
+  }
+  check(read_reg(kRegCkpts) == records_since_reset_,
+        "CKPTS " + std::to_string(read_reg(kRegCkpts)) + ", " +
+            std::to_string(records_since_reset_) + " records committed since reset");
+  check(read_reg(kRegCkptGen) == generation(), "CKPT_GEN " + std::to_string(read_reg(kRegCkptGen)) +
+                                                   ", newest record is generation " +
+                                                   std::to_string(generation()));
+  write_reg(THB_REG_IRQ_STATUS, kIrqCkptDone | kIrqCkptFail);
+  report("checkpoint ended after " + std::to_string(cycle_ - start) + " cycles, generation " +
+         std::to_string(generation()));
+}
+
+void CkptBench::flush() {
+  for (unsigned attempt = 0;; ++attempt) {
+    const ApbResult result = apb(true, THB_REG_CMD, kCmdFlush);
+    if (!result.slverr) break;
+    if (attempt > 2000) {
+      fail("CMD.FLUSH refused for 2,000 attempts");
+      throw TestAbort{};
+    }
+    tick(64);
+  }
+  const uint64_t start = cycle_;
+  while (read_reg(THB_REG_STATUS) & kStatusFlushBusy) {
+    if (cycle_ - start > 500000) {
+      fail("STATUS.FLUSH_BUSY still set 500,000 cycles after CMD.FLUSH");
+      throw TestAbort{};
+    }
+    tick(32);
+  }
+  run_until([this] { return env.dram().idle(); }, 20000);
+}
+
+// DRAM is lost, the flash keeps its contents and forgets the commands in
+// flight, and the command engine forgets every request not yet answered
+void CkptBench::power_cycle() {
+  ++power_cycles_;
+  report("power cycle " + std::to_string(power_cycles_) + " at cycle " + std::to_string(cycle_) +
+         ", " + std::to_string(outstanding()) + " requests open, " +
+         std::to_string(flash.outstanding()) + " flash commands open");
+  in_reset_ = true;
+  online_ = false;
+  flash.reset();
+  env.dram().clear_injected_errors();
+  env.dram().config().fill = AxiDram::kFillPattern;
+  env.dram().clear_memory();
+
+  // Writes not answered may or may not have reached flash and a descriptor
+  for (auto& [lpn, state] : lpns_) {
+    std::set<uint64_t> next = state.floor;
+    for (const Version& version : state.versions) {
+      if (version.state == 1) next = {version.token};
+      if (version.state == 0) next.insert(version.token);
+    }
+    state.floor = next;
+    state.versions.clear();
+  }
+  tags_.fill(Tag{});
+  sizes_.clear();
+  directed_.clear();
+  pending_.clear();
+  waiting_tokens_.clear();
+  token_unit_.clear();
+  req_valid_ = false;
+  rel_valid_ = false;
+  csz_valid_ = false;
+  apb_ = Apb::kIdle;
+
+  // A programmed unit whose writes were not all answered is replayed by recovery
+  for (auto it = host_units_.begin(); it != host_units_.end();) {
+    const FlashModel::Unit* unit = flash.unit(it->first);
+    if (unit == nullptr || unit->state != FlashModel::UnitState::kProgrammed) {
+      it = host_units_.erase(it);
+      continue;
+    }
+    if (it->second.open != 0) {
+      it->second.open = 0;
+      it->second.committed_at = cycle_;
+    }
+    ++it;
+  }
+  inflight_.clear();
+  ckpt_ = Checkpoint{};
+  since_reset_.reset();
+  first_since_reset_.reset();
+  records_since_reset_ = 0;
+  max_timestamp_ = 0;
+  writes_since_reset_ = 0;
+  lookups_since_reset_ = 0;
+
+  tick(8 + env.random() % 8);
+  in_reset_ = false;
+  last_progress_ = cycle_;
+}
+
+void CkptBench::recover(bool expect_ok) { run_recovery(expect_ok ? 1 : 0); }
+
+bool CkptBench::recover_either() { return run_recovery(-1); }
+
+void CkptBench::forge_record(const Oob& oob) {
+  if (!newest_) {
+    fail("no record to preset");
+    throw TestAbort{};
+  }
+  const uint64_t pua = area_pua(newest_->area, image.size());
+  if (!flash.set_oob(pua, oob)) {
+    fail("the record at " + place(pua, 0) + " is not on the flash");
+    throw TestAbort{};
+  }
+  newest_->oob = oob;
+  if (!records_.empty()) records_.back().oob = oob;
+  if (since_reset_) since_reset_->oob = oob;
+}
+
+// expect: 1 must recover, 0 must fail, -1 either
+bool CkptBench::run_recovery(int expect) {
+  configure();
+  write_reg(THB_REG_IRQ_STATUS, kIrqAll);
+  const uint32_t recoveries = read_reg(kRegRecoveries);
+  const uint32_t recover_fails = read_reg(kRegRecoverFails);
+  const std::optional<Record> loaded = newest_;
+  const uint64_t replayed = loaded ? replayed_host_lus(*loaded) : 0;
+  recover_reads_ = {0, 0};
+  recovering_ = true;
+
+  const uint64_t start = cycle_;
+  const ApbResult result = apb(true, THB_REG_CMD, kCmdRecover);
+  if (result.slverr) {
+    fail("CMD.RECOVER refused with CTRL.ENABLE 0");
+    throw TestAbort{};
+  }
+  check(read_reg(THB_REG_STATUS) & kStatusRecoverBusy,
+        "STATUS.RECOVER_BUSY not set after CMD.RECOVER");
+  const uint64_t limit = 3000000;
+  while (read_reg(THB_REG_STATUS) & (kStatusRecoverBusy | kStatusCkptBusy)) {
+    if (cycle_ - start > limit) {
+      fail("recovery still busy after " + std::to_string(limit) + " cycles");
+      throw TestAbort{};
+    }
+    tick(64);
+  }
+  recovering_ = false;
+  tick(4);
+  const uint32_t irq = read_reg(THB_REG_IRQ_STATUS);
+  report("recovery ended after " + std::to_string(cycle_ - start) + " cycles, " +
+         std::to_string(recover_reads_[0]) + " and " + std::to_string(recover_reads_[1]) +
+         " image units read from areas 0 and 1");
+  const bool expect_ok = expect < 0 ? (irq & kIrqRecoverFail) == 0 : expect == 1;
+  if (expect < 0) report(std::string("recovery ended with ") + (expect_ok ? "RECOVER_DONE" : "RECOVER_FAIL"));
+  if (!expect_ok) {
+    check(irq & kIrqRecoverFail, "IRQ_STATUS.RECOVER_FAIL not set");
+    check(!(irq & kIrqRecoverDone), "IRQ_STATUS.RECOVER_DONE set with no valid record");
+    check(read_reg(kRegRecoveries) == recoveries, "RECOVERIES moved on a failed recovery");
+    check(read_reg(kRegRecoverFails) == recover_fails + 1, "RECOVER_FAILS did not count");
+    if (expect == 0) check(recover_reads_[0] + recover_reads_[1] == 0, "image read with no valid record");
+    return false;
+  }
+
+  check(irq & kIrqRecoverDone, "IRQ_STATUS.RECOVER_DONE not set after recovery");
+  check(!(irq & kIrqRecoverFail), "IRQ_STATUS.RECOVER_FAIL set");
+  check(read_reg(kRegRecoveries) == recoveries + 1, "RECOVERIES did not count the recovery");
+  check(read_reg(kRegRecoverFails) == recover_fails, "RECOVER_FAILS moved");
+  if (loaded) {
+    const unsigned area = loaded->area;
+    check(recover_reads_[area] == image.size() && recover_reads_[1 - area] == 0,
+          "recovery read " + std::to_string(recover_reads_[0]) + " and " +
+              std::to_string(recover_reads_[1]) + " units of areas 0 and 1, want the " +
+              std::to_string(image.size()) + " of area " + std::to_string(area) +
+              " (generation " + std::to_string(loaded->oob.seq) + ")");
+    check(first_since_reset_ && first_since_reset_->oob.seq == loaded->oob.seq + 1,
+          "recovery did not end with a checkpoint of generation " +
+              std::to_string(loaded->oob.seq + 1));
+  }
+  check(read_reg(kRegCkptGen) == generation(), "CKPT_GEN " + std::to_string(read_reg(kRegCkptGen)) +
+                                                   " after recovery, newest record is generation " +
+                                                   std::to_string(generation()));
+  writes_since_reset_ += replayed;
+  report(std::to_string(replayed) + " host LUs replayed");
+  write_reg(THB_REG_IRQ_STATUS, kIrqAll);
+  enable(true);
+  online_ = true;
+  Source source = std::move(source_);
+  const uint64_t left = source_left_;
+  source_left_ = 0;
+  narrow();
+  source_ = std::move(source);
+  source_left_ = left;
+  return true;
+}
+
+// Host LUs that recovery replays from the record, walked the way recovery
+// walks them: a PB is placed by the serial of any readable unit, and its walk
+// passes over failed and unreadable units and ends at an erased one. Each LU
+// counts in WRITES.
+uint64_t CkptBench::replayed_host_lus(const Record& record) const {
+  const OobSlot& start = record.oob.slots[kStreamHost];
+  const bool valid = (start.src_pua >> 32) & 1;
+  const uint32_t floor = static_cast<uint32_t>(valid ? start.src_pua : record.oob.slots[4].lpn);
+  const uint32_t start_seq = static_cast<uint32_t>(start.lpn);
+  auto readable = [](const FlashModel::Unit& unit) {
+    return unit.state == FlashModel::UnitState::kProgrammed && !unit.unreadable;
+  };
+  uint64_t lus = 0;
+  for (const auto& [pbn, block] : flash.pbs()) {
+    if (pbn >= drive.pb_count) break;
+    const FlashModel::Unit* first = nullptr;
+    for (const auto& [index, unit] : block.units) {
+      if (readable(unit)) {
+        first = &unit;
+        break;
+      }
+    }
+    if (first == nullptr || first->oob.stream != kStreamHost) continue;
+    const uint32_t serial = first->oob.open_serial;
+    if (serial_before(serial, floor) || ((serial - floor) & kSerialCount) >= drive.pb_count) continue;
+    for (unsigned index = 0; index < kUnitsPerPb; ++index) {
+      auto unit = block.units.find(index);
+      if (unit == block.units.end()) break;
+      if (!readable(unit->second)) continue;
+      const Oob& oob = unit->second.oob;
+      if (seq_before(oob.seq, start_seq)) continue;
+      const unsigned skip = oob.seq == start_seq ? start.src_slot : 0;
+      lus += oob.count > skip ? oob.count - skip : 0;
+    }
+  }
+  return lus;
+}
+
+// Looks up every LPN that had a write in flight at the power cycle, which
+// settles what it kept
+void CkptBench::narrow() {
+  unsigned count = 0;
+  for (const auto& [lpn, state] : lpns_) {
+    if (state.floor.size() > 1 && state.versions.empty()) {
+      lookup(lpn);
+      ++count;
+    }
+  }
+  drain();
+  report(std::to_string(count) + " LPNs with a write in flight at the power cycle looked up");
+}
+
+// ---------------------------------------------------------------------------
+// End checks
+// ---------------------------------------------------------------------------
+
+std::vector<uint32_t> CkptBench::dram_descriptor(uint32_t entry) {
+  if (entry == 0) return {};
+  const uint64_t start = env.regions().heap_base + 16 * uint64_t{entry};
+  AxiDram& dram = env.dram();
+  auto word = [&dram, start](uint64_t index) { return dram.read_word(start + 4 * index); };
+  const ref::Parsed parsed = ref::parse_descriptor(word);
+  const unsigned total = std::min<unsigned>(std::max<unsigned>(parsed.total_words, 4), 2048);
+  std::vector<uint32_t> words;
+  for (unsigned i = 0; i < total; ++i) words.push_back(word(i));
+  return words;
+}
+
+void CkptBench::check_counters() {
+  const uint32_t writes = read_reg(THB_REG_WRITES);
+  check(writes == writes_since_reset_, "WRITES " + std::to_string(writes) + ", want " +
+                                           std::to_string(writes_since_reset_));
+  const uint32_t lookups = read_reg(THB_REG_LOOKUPS);
+  check(lookups == lookups_since_reset_, "LOOKUPS " + std::to_string(lookups) + ", want " +
+                                             std::to_string(lookups_since_reset_));
+  const uint32_t ckpts = read_reg(kRegCkpts);
+  check(ckpts == records_since_reset_, "CKPTS " + std::to_string(ckpts) + ", " +
+                                           std::to_string(records_since_reset_) +
+                                           " records committed since reset");
+  const uint32_t gen = read_reg(kRegCkptGen);
+  check(gen == generation(), "CKPT_GEN " + std::to_string(gen) + ", newest record is generation " +
+                                 std::to_string(generation()));
+}
+
+// The three invariants on an idle drive. CMD.FLUSH first, so DRAM holds what
+// the design holds.
+void CkptBench::check_invariants(unsigned max_lookups) {
+  settle(4000, 3000000);
+  check(pending_.empty(), std::to_string(pending_.size()) + " lookups wait for writes ahead of them");
+
+  // Invariant 1: every LPN resolves to data it may hold
+  std::vector<uint64_t> lpns;
+  for (const auto& [lpn, state] : lpns_) {
+    const std::set<uint64_t> tokens = possible(lpn);
+    if (!(tokens.size() == 1 && *tokens.begin() == 0)) lpns.push_back(lpn);
+  }
+  std::sort(lpns.begin(), lpns.end());
+  if (lpns.size() > max_lookups) {
+    fail("the end checks look up " + std::to_string(max_lookups) + " LPNs, " +
+         std::to_string(lpns.size()) + " were written");
+    lpns.resize(max_lookups);
+  }
+  const Traffic saved = traffic;
+  traffic.rsp_ready = 1.0;
+  traffic.release_min = 0;
+  traffic.release_max = 4;
+  seen_.clear();
+  collect_ = true;
+  for (uint64_t lpn : lpns) lookup(lpn);
+  drain();
+  collect_ = false;
+  traffic = saved;
+  check(seen_.size() == lpns.size(), std::to_string(lpns.size() - seen_.size()) +
+                                         " end lookups were not judged");
+
+  // Invariant 1, flash side: each location holds the LPN's data
+  std::map<std::pair<uint64_t, unsigned>, uint64_t> owners;
+  std::map<uint64_t, unsigned> referenced;
+  std::map<uint32_t, ref::FlatLb> flats;
+  for (const auto& [lpn, location] : seen_) {
+    if (!location.mapped) continue;
+    auto [owner, fresh] = owners.emplace(std::make_pair(location.pua, location.slot), lpn);
+    if (!fresh) {
+      fail("LPNs " + lpn_text(owner->second) + " and " + lpn_text(lpn) + " both map to " +
+           place(location.pua, location.slot));
+    }
+    ++referenced[location.pua >> 10];
+    flats[static_cast<uint32_t>(lpn >> ref::kPosBits)][lpn & (ref::kLusPerLb - 1)] = location;
+  }
+
+  flush();
+  const ref::Regions& regions = env.regions();
+  const DriveConfig& config = env.drive_config();
+  AxiDram& dram = env.dram();
+
+  // Invariant 2: curpgs is the count of LPNs resolving into the PB
+  uint32_t free_entries = 0;
+  for (uint64_t pb = 0; pb < drive.pb_count; ++pb) {
+    const uint64_t entry = config.block_base + 32 * pb;
+    const uint32_t word0 = dram.read_word(entry);
+    const uint32_t word1 = dram.read_word(entry + 4);
+    const uint32_t serial = dram.read_word(entry + 8);
+    const unsigned curpgs = word0 & 0x3fff;
+    const unsigned maxpgs = (word0 >> 16) & 0x3fff;
+    const unsigned pending = word1 & 0x3fff;
+    const unsigned state = (word1 >> 16) & 7;
+    const FlashModel::Pb* block = flash.pb(pb);
+    const std::string at = "block table entry of PB " + std::to_string(pb);
+    if (block != nullptr && block->bad) {
+      check(state == 5, at + ": state " + std::to_string(state) + ", want 5 (bad)");
+      continue;
+    }
+
+    // A PB with a failed program is bad, unless a recovery since then found
+    // it open again, which then holds its counts
+    if (state == 5 && block != nullptr) {
+      bool program_failed = false;
+      for (const auto& [index, unit] : block->units) {
+        program_failed = program_failed || unit.state == FlashModel::UnitState::kFailed;
+      }
+      if (program_failed) continue;
+    }
+    const unsigned want = referenced.count(pb) ? referenced[pb] : 0;
+    const uint64_t lus = block == nullptr ? 0 : block->lus;
+    check(curpgs == want, at + ": curpgs " + std::to_string(curpgs) + ", " + std::to_string(want) +
+                              " LPNs resolve to it");
+    // Recovery cannot count the LUs of a unit that reads uncorrectable
+    uint64_t unreadable = 0;
+    if (block != nullptr) {
+      for (const auto& [index, unit] : block->units) {
+        if (unit.unreadable) unreadable += unit.oob.count;
+      }
+    }
+    check(maxpgs <= lus && maxpgs + unreadable >= lus,
+          at + ": maxpgs " + std::to_string(maxpgs) + ", " + std::to_string(lus) +
+              " LUs programmed since its erase" +
+              (unreadable != 0 ? ", " + std::to_string(unreadable) + " of them unreadable" : ""));
+    check(pending == 0, at + ": pending " + std::to_string(pending) + " at idle");
+    if (lus == 0) {
+      check(state <= 1, at + ": PB with nothing programmed in state " + std::to_string(state));
+    } else {
+      check(state >= 1 && state <= 3, at + ": programmed PB in state " + std::to_string(state));
+      check(block == nullptr || !block->has_serial || serial == block->serial,
+            at + ": serial " + hex(serial) + ", its programs carry " +
+                hex(block ? block->serial : 0));
+    }
+    free_entries += state == 0;
+  }
+  const uint32_t free_pbs = read_reg(THB_REG_FREE_PBS);
+  check(free_pbs == free_entries, "FREE_PBS " + std::to_string(free_pbs) + ", " +
+                                      std::to_string(free_entries) + " block table entries free");
+
+  // Invariant 3: every descriptor decodes to the flat map
+  unsigned reported = 0;
+  for (uint32_t lbn = 0; lbn < regions.lb_count; ++lbn) {
+    const uint32_t entry = dram.read_word(regions.dir_base + 4 * uint64_t{lbn});
+    const std::vector<uint32_t> words = dram_descriptor(entry);
+    auto flat = flats.find(lbn);
+    const std::string where = "LB " + std::to_string(lbn) + " descriptor";
+    if (words.empty()) {
+      check(flat == flats.end(), where + ": LB has mapped LUs but directory entry 0");
+      continue;
+    }
+    const ref::StoredDescriptor stored = ref::read_stored(ref::vector_reader(words), lbn);
+    for (const std::string& fault : stored.faults) fail(where + ": " + fault);
+    if (!stored.faults.empty()) continue;
+    const ref::FlatLb got = ref::flat_of(stored.parsed.state);
+    const ref::FlatLb want = flat == flats.end() ? ref::FlatLb{} : flat->second;
+    for (unsigned p = 0; p < ref::kLusPerLb; ++p) {
+      if (got[p] != want[p]) {
+        const std::string decoded = got[p].mapped ? place(got[p].pua, got[p].slot) : "unmapped";
+        const std::string looked = want[p].mapped ? place(want[p].pua, want[p].slot) : "unmapped";
+        fail(where + ": p " + std::to_string(p) + " decodes to " + decoded + ", lookups gave " +
+             looked);
+        if (reported++ < 2) report(where + ": " + ref::to_hex(words));
+        break;
+      }
+    }
+  }
+  check_counters();
+  report(std::to_string(lpns.size()) + " LPNs checked, " + std::to_string(writes_ok_) +
+         " writes answered, " + std::to_string(records_.size()) + " records committed, " +
+         std::to_string(power_cycles_) + " power cycles, " + std::to_string(gc_erases_) +
+         " GC erases, " + std::to_string(gc_units_) + " GC units");
+}
+
+
+
+// Random writes, and lookups in the given share, over the first LBs
+void random_source(CkptBench& bench, uint32_t lbs, double writes, unsigned size, uint64_t count) {
+  bench.set_source(
+      [&bench, lbs, writes, size](CkptBench::Ask& ask) {
+        ask.op = bench.env.chance(writes) ? kWrite : kLookup;
+        ask.lpn = lpn_of(static_cast<uint32_t>(bench.env.random() % lbs),
+                         static_cast<unsigned>(bench.env.random() % ref::kLusPerLb));
+        ask.size = size;
+        return true;
+      },
+      count);
+}
+
+// Writes of positions first to first + count - 1 of an LB, in order
+void sequential_writes(CkptBench& bench, uint32_t lbn, unsigned first, unsigned count,
+                       unsigned size) {
+  for (unsigned p = first; p < first + count; ++p) bench.write(lpn_of(lbn, p), size);
+}
+
+// The PB holding the flash copy of a write
+int64_t pb_of_token(const CkptBench& bench, uint64_t token, int64_t other_than) {
+  for (const auto& [pbn, block] : bench.flash.pbs()) {
+    if (static_cast<int64_t>(pbn) == other_than) continue;
+    for (const auto& [index, unit] : block.units) {
+      for (unsigned slot = 0; slot < unit.oob.count && slot < 8; ++slot) {
+        if (unit.tokens[slot] == token) return static_cast<int64_t>(pbn);
+      }
+    }
+  }
+  return -1;
+}
+
+// The host stream's open PB: that of its newest unit, unless it is full
+int64_t host_open_pb(const CkptBench& bench) {
+  uint32_t seq = 0;
+  int64_t open = -1;
+  for (const auto& [pua, unit] : bench.host_units()) {
+    if (open < 0 || static_cast<int32_t>(unit.seq - seq) > 0) {
+      seq = unit.seq;
+      open = static_cast<int64_t>(pua >> 10);
+    }
+  }
+  const FlashModel::Pb* block = open < 0 ? nullptr : bench.flash.pb(static_cast<uint64_t>(open));
+  if (block == nullptr || block->last_unit == static_cast<int>(kUnitsPerPb) - 1) return -1;
+  return open;
+}
+
+}  // namespace thb::top::ckpt

@@ -1,0 +1,407 @@
+// Checkpoint bench: power cycles, recovery and the checks of every checkpoint
+#ifndef THB_TOP_CKPT_BENCH_H
+#define THB_TOP_CKPT_BENCH_H
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <optional>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "bench.h"
+#include "env.h"
+#include "flash_model.h"
+#include "thb_regs.h"
+
+namespace thb::top::ckpt {
+
+// Commands, status bits, registers and interrupts of checkpoint and recovery
+constexpr uint32_t kCmdFormat = 1u << 0;
+constexpr uint32_t kCmdCheckpoint = 1u << 1;
+constexpr uint32_t kCmdRecover = 1u << 2;
+constexpr uint32_t kCmdFlush = 1u << 3;
+constexpr uint32_t kStatusFormatBusy = 1u << 1;
+constexpr uint32_t kStatusCkptBusy = 1u << 3;
+constexpr uint32_t kStatusRecoverBusy = 1u << 4;
+constexpr uint32_t kStatusFlushBusy = 1u << 5;
+constexpr uint32_t kRegScrubPeriod = 0x08C;
+constexpr uint32_t kRegScrubAge = 0x090;
+constexpr uint32_t kRegScrubCount = 0x094;
+constexpr uint32_t kRegScrubScan = 0x098;
+constexpr uint32_t kRegCkptPeriod = 0x09C;
+constexpr uint32_t kRegCkptAreaPbs = 0x0A0;
+constexpr uint32_t kRegCkptGen = 0x0A4;
+constexpr uint32_t kRegCkpts = 0x160;
+constexpr uint32_t kRegCkptFails = 0x164;
+constexpr uint32_t kRegRecoveries = 0x168;
+constexpr uint32_t kRegRecoverFails = 0x16C;
+constexpr uint32_t kIrqCkptDone = 1u << 9;
+constexpr uint32_t kIrqCkptFail = 1u << 10;
+constexpr uint32_t kIrqRecoverDone = 1u << 11;
+constexpr uint32_t kIrqRecoverFail = 1u << 12;
+constexpr uint32_t kIrqAll = 0x3fff;
+
+// Flash clients, streams and the commit record
+constexpr unsigned kClientPacker = 0;
+constexpr unsigned kClientGc = 1;
+constexpr unsigned kClientCkpt = 3;
+constexpr unsigned kStreamHost = 0;
+constexpr unsigned kStreamGc = 1;
+constexpr unsigned kStreamCkpt = 3;
+constexpr unsigned kStreams = 3;
+constexpr uint64_t kCkptMagic = 0x5448424350ull;
+constexpr uint32_t kSerialCount = (1u << 30) - 1;
+
+// Serials compare as 30-bit counts and sequence numbers as 32-bit ones, both
+// modulo their width, so that the checks still hold across a wrap
+inline bool serial_before(uint32_t a, uint32_t b) {
+  const uint32_t distance = (b - a) & kSerialCount;
+  return distance != 0 && distance < (1u << 29);
+}
+inline bool seq_before(uint32_t a, uint32_t b) { return static_cast<int32_t>(a - b) < 0; }
+constexpr unsigned kCplOobBase = 11;
+
+std::string hex(uint64_t value);
+std::string place(uint64_t pua, unsigned slot);
+std::string lpn_text(uint64_t lpn);
+bool has_plusarg(const Args& args, const char* name);
+uint64_t plusarg(const Args& args, const char* name, uint64_t fallback);
+
+// ---------------------------------------------------------------------------
+// Settings
+// ---------------------------------------------------------------------------
+
+struct Drive {
+  uint32_t lb_count = 8;
+  uint32_t pb_count = 12;
+  uint32_t area_pbs = 1;
+  uint64_t heap_size = 0x40000;
+  uint32_t gc_threshold = 0;
+  uint32_t reserve = 2;
+  uint32_t batch_timeout = 200;
+  uint32_t ts_prescale = 256;
+  uint32_t ckpt_period = 0;
+  uint32_t scrub_period = 0;
+  uint64_t max_cycles = 8000000;
+  uint64_t watchdog = 100000;
+  bool keep_going = false;
+  bool image_fits = true;  // false lets a test configure an image larger than an area
+};
+
+struct Traffic {
+  double issue = 1.0;
+  double rsp_ready = 1.0;
+  double rel_valid = 1.0;
+  unsigned release_min = 0;
+  unsigned release_max = 20;
+  unsigned size_delay_min = 1;
+  unsigned size_delay_max = 40;
+  unsigned max_outstanding = kTags;
+  double size_tiny = 0.2;
+  double size_medium = 0.3;  // the rest are 4,096
+};
+
+Env::Options ckpt_options(uint64_t seed, const Drive& drive);
+
+// DRAM address of every image unit: directory, heap, heap metadata, block table
+std::vector<uint64_t> image_layout(const ref::Regions& regions, const DriveConfig& config);
+
+// ---------------------------------------------------------------------------
+// Bench
+// ---------------------------------------------------------------------------
+
+// Our own cycle loop around the environment's design, DRAM and flash models,
+// because a power cycle drops the host's requests and loses DRAM, and the map
+// model must remember which writes may or may not have survived. Locations are
+// judged by the identity of the data the flash model holds there, as in the GC
+// tests, so relocated and replayed LUs are right wherever they land.
+class CkptBench {
+ public:
+  struct Ask {
+    unsigned op = kLookup;
+    uint64_t lpn = 0;
+    unsigned size = 0;  // write: 0 draws one
+  };
+  using Source = std::function<bool(Ask& ask)>;
+
+  // A commit record as the block programmed it
+  struct Record {
+    unsigned area = 0;
+    Oob oob;
+    uint64_t start = 0;  // first image program of its checkpoint
+    uint64_t issued = 0;
+    uint64_t done = 0;
+  };
+
+  CkptBench(Env& env, const Drive& drive);
+
+  Env& env;
+  Vthb_top& top;
+  FlashModel& flash;
+  Drive drive;
+  Traffic traffic;
+  std::vector<uint64_t> image;  // DRAM address of each image unit
+  bool trace = false;           // +ckpt_trace prints the checkpoint client's commands
+  // Writes may be answered with an error (the mapping is then kept), and
+  // lookups with RspErrMem, which are not judged
+  bool accept_write_errors = false;
+  bool accept_lookup_errors = false;
+
+  // Time
+  void tick(uint64_t cycles = 1);
+  bool run_until(const std::function<bool()>& done, uint64_t limit);
+  void drain(uint64_t limit = 3000000);
+  void settle(uint64_t quiet = 3000, uint64_t limit = 3000000);
+  void fail(const std::string& text) { env.fail("cycle " + std::to_string(cycle_) + ": " + text); }
+  void check(bool condition, const std::string& text) {
+    if (!condition) fail(text);
+  }
+  void report(const std::string& text) { env.note(text); }
+  uint64_t now() const { return cycle_; }
+
+  // Registers and commands
+  ApbResult apb(bool write, uint32_t addr, uint32_t data = 0);
+  uint32_t read_reg(uint32_t addr);
+  void write_reg(uint32_t addr, uint32_t data);
+  void configure();
+  void format();
+  void enable(bool on) { write_reg(THB_REG_CTRL, on ? THB_CTRL_ENABLE_MASK : 0); }
+  void set_gc_threshold(uint32_t value);
+  void start_checkpoint();
+  void wait_checkpoint(bool expect_ok);
+  void checkpoint(bool expect_ok = true) {
+    start_checkpoint();
+    wait_checkpoint(expect_ok);
+  }
+  void flush();
+  void power_cycle();
+  void recover(bool expect_ok = true);
+  // Recovery that may end either way: true when it ended with RECOVER_DONE,
+  // after the same checks as recover(true)
+  bool recover_either();
+  // Replaces the OOB of the newest record on the flash, for a test that
+  // presets what a record carries
+  void forge_record(const Oob& oob);
+
+  // Host
+  void write(uint64_t lpn, unsigned size = 0);
+  void lookup(uint64_t lpn);
+  void set_source(Source source, uint64_t count) {
+    source_ = std::move(source);
+    source_left_ = count;
+  }
+  bool host_idle() const;
+  unsigned outstanding() const;
+  std::set<uint64_t> possible(uint64_t lpn) const;  // data an LPN may resolve to now
+  uint64_t writes_ok() const { return writes_ok_; }
+  uint64_t write_errors() const { return write_errors_; }
+  uint64_t power_cycles() const { return power_cycles_; }
+  bool online() const { return online_; }
+  // Looks up every LPN that was ever written and waits for the answers, so
+  // that each is judged against the writes answered before the last power cycle
+  void check_answered();
+
+  // Flash port
+  std::function<void(const FlashCmd& cmd)> on_command;
+  std::optional<Record> newest() const { return newest_; }
+  const std::vector<Record>& records() const { return records_; }
+  uint32_t generation() const { return newest_ ? newest_->oob.seq : 0; }
+  uint64_t first_pb(unsigned area) const { return drive.pb_count + uint64_t{area} * drive.area_pbs; }
+  int area_of(uint64_t pb) const;
+  uint64_t area_pua(unsigned area, uint64_t unit) const {
+    return ((first_pb(area) + (unit >> 10)) << 10) | (unit & 1023);
+  }
+  bool ckpt_erasing() const { return !ckpt_.erased.empty(); }
+  uint64_t image_issued() const { return ckpt_.issued; }
+  bool record_in_flight() const { return ckpt_.record_issued && !ckpt_.record_done; }
+  std::optional<uint32_t> max_data_seq() const;  // newest seq of a data unit
+
+  // Host units of a host batch, by PUA, with the cycle their writes were all answered
+  struct HostUnit {
+    std::set<uint64_t> tokens;
+    unsigned open = 0;
+    uint64_t committed_at = 0;
+    uint32_t seq = 0;
+  };
+  const std::map<uint64_t, HostUnit>& host_units() const { return host_units_; }
+
+  // End checks: lookups of every written LPN, then the three invariants
+  void check_invariants(unsigned max_lookups = 6000);
+  void check_counters();
+
+ private:
+  enum State : uint8_t { kFree, kOut, kDone, kReleasing };
+  struct Tag {
+    State state = kFree;
+    unsigned op = kLookup;
+    uint64_t lpn = 0;
+    unsigned size = 0;
+    bool size_sent = false;
+    uint64_t order = 0;
+    uint64_t token = 0;
+    uint64_t release_at = 0;
+  };
+  struct Version {
+    uint64_t order = 0;
+    uint64_t token = 0;
+    int state = 0;  // 0 waiting, 1 answered RspOk, 2 failed
+    uint64_t at = 0;  // cycle of the answer
+  };
+  // floor: what the LPN may hold since the last power cycle (0 for unmapped)
+  struct Lpn {
+    std::set<uint64_t> floor{0};
+    std::vector<Version> versions;
+  };
+  struct Pending {
+    uint64_t lpn = 0;
+    uint64_t order = 0;
+    uint64_t token = 0;  // 0 unmapped
+    ref::Location location;
+    unsigned tag = 0;
+  };
+  struct Size {
+    unsigned tag;
+    unsigned size;
+    uint64_t due;
+  };
+  struct Checkpoint {
+    int area = -1;
+    std::set<uint64_t> erased;  // PBs of the area
+    uint64_t issued = 0;  // image units issued
+    uint64_t done = 0;    // image units completed with FlashOk
+    uint64_t start = 0;
+    bool record_issued = false;
+    bool record_done = false;
+    Record record;
+  };
+  struct Inflight {
+    FlashCmd cmd;
+    uint64_t at = 0;
+  };
+
+  void host_drive();
+  void host_sample();
+  bool next_request(Ask& ask, unsigned& tag);
+  int pick_tag();
+  unsigned draw_size();
+  void response(unsigned tag, unsigned status, uint64_t pua, unsigned slot);
+  void judge(size_t index);
+  void apb_drive();
+  void apb_sample();
+  void flash_command(const FlashCmd& cmd);
+  void flash_completion(const uint32_t* words);
+  void image_program(const FlashCmd& cmd, unsigned area, uint64_t unit);
+  void record_program(const FlashCmd& cmd, unsigned area);
+  void check_record(const Record& record);
+  void check_erase(uint64_t pb);
+  bool run_recovery(int expect);
+  void narrow();
+  uint64_t replayed_host_lus(const Record& record) const;
+  void check_image(unsigned area, uint64_t start, uint32_t generation);
+  std::vector<uint32_t> dram_descriptor(uint32_t entry);
+
+  uint64_t cycle_ = 0;
+  uint64_t last_progress_ = 0;
+  bool in_reset_ = true;
+  bool online_ = false;
+  AxiDram::MasterOut master_;
+  AxiDram::SlaveOut slave_;
+
+  // Host
+  std::deque<Ask> directed_;
+  Source source_;
+  uint64_t source_left_ = 0;
+  std::array<Tag, kTags> tags_{};
+  std::vector<Size> sizes_;
+  std::unordered_map<uint64_t, Lpn> lpns_;
+  std::vector<Pending> pending_;
+  std::unordered_map<uint64_t, unsigned> waiting_tokens_;  // token of an unanswered write, tag
+  std::unordered_map<uint64_t, uint64_t> token_unit_;      // token to the PUA of its program
+  std::map<uint64_t, HostUnit> host_units_;
+  uint64_t order_ = 0;
+  uint64_t tokens_ = 0;
+  uint64_t writes_ok_ = 0;
+  uint64_t write_errors_ = 0;
+  bool req_valid_ = false;
+  Ask req_;
+  unsigned req_tag_ = 0;
+  bool rsp_ready_ = false;
+  bool rel_valid_ = false;
+  unsigned rel_tag_ = 0;
+  bool csz_valid_ = false;
+  Size csz_{};
+  bool collect_ = false;
+  std::map<uint64_t, ref::Location> seen_;
+
+  // Flash port
+  bool flash_ready_ = false;
+  bool flash_cpl_valid_ = false;
+  std::vector<uint32_t> cpl_words_;
+  std::map<unsigned, Inflight> inflight_;
+  Checkpoint ckpt_;
+  std::vector<Record> records_;        // committed, oldest first
+  std::optional<Record> newest_;       // newest committed record on the flash
+  std::optional<Record> since_reset_;  // newest committed since the last reset
+  std::optional<Record> first_since_reset_;
+  uint64_t records_issued_ = 0;
+  uint64_t records_since_reset_ = 0;
+  bool recovering_ = false;
+  std::array<uint64_t, 2> recover_reads_{};
+  uint64_t gc_erases_ = 0;
+  uint64_t gc_units_ = 0;
+  bool formatted_ = false;
+  uint64_t power_cycles_ = 0;
+  uint32_t max_timestamp_ = 0;  // of data programs since the last reset
+  uint32_t fails_before_ = 0;
+  uint64_t issued_before_ = 0;
+  uint32_t generation_before_ = 0;
+  uint64_t writes_since_reset_ = 0;
+  uint64_t lookups_since_reset_ = 0;
+
+  // APB
+  enum class Apb { kIdle, kSetup, kAccess, kDone };
+  Apb apb_ = Apb::kIdle;
+  bool apb_write_ = false;
+  uint32_t apb_addr_ = 0;
+  uint32_t apb_data_ = 0;
+  uint32_t apb_rdata_ = 0;
+  bool apb_error_ = false;
+};
+
+template <typename Body>
+int run_ckpt_test(const std::string& name, const Args& args, Drive& drive, Body body) {
+  drive.keep_going = drive.keep_going || has_plusarg(args, "+keep_going");
+  drive.scrub_period = static_cast<uint32_t>(plusarg(args, "scrub_period", drive.scrub_period));
+  Env env(name, ckpt_options(args.seed, drive), args.argc, args.argv);
+  try {
+    CkptBench bench(env, drive);
+    bench.trace = has_plusarg(args, "+ckpt_trace");
+    body(bench);
+  } catch (const TestAbort&) {
+  } catch (const std::exception& error) {
+    env.fail(std::string("exception: ") + error.what());
+  }
+  return env.finish();
+}
+
+// Random writes, and lookups in the given share, over the first LBs
+void random_source(CkptBench& bench, uint32_t lbs, double writes, unsigned size, uint64_t count);
+
+// Writes of positions first to first + count - 1 of an LB, in order
+void sequential_writes(CkptBench& bench, uint32_t lbn, unsigned first, unsigned count,
+                       unsigned size);
+
+// The PB holding the flash copy of a write
+int64_t pb_of_token(const CkptBench& bench, uint64_t token, int64_t other_than = -1);
+
+// The host stream's open PB: that of its newest unit, unless it is full
+int64_t host_open_pb(const CkptBench& bench);
+
+}  // namespace thb::top::ckpt
+
+#endif  // THB_TOP_CKPT_BENCH_H
