@@ -6,6 +6,7 @@
 #include "bench.h"
 #include "tests_scrub.h"
 #include "tests_ckpt.h"
+#include "tests_recovery.h"
 
 using namespace thb::top;
 
@@ -85,6 +86,18 @@ const Test kTests[] = {
     {"ckpt_random_reset", test_ckpt_random_reset},
     {"recover_none", test_recover_none},
     {"ckpt_flush_error", test_ckpt_flush_error},
+    {"ckpt_retry_order", test_ckpt_retry_order},
+    {"recover_w3_gap", test_recover_w3_gap},
+    {"recover_w3_unc", test_recover_w3_unc},
+    {"recover_w3_unc0", test_recover_w3_unc0},
+    {"recover_w2_wrap", test_recover_w2_wrap},
+    {"ckpt_w1_erase", test_ckpt_w1_erase},
+    {"ckpt_w1_program", test_ckpt_w1_program},
+    {"ckpt_w1_flush", test_ckpt_w1_flush},
+    {"ckpt_w1_size", test_ckpt_w1_size},
+    {"recover_w5_record", test_recover_w5_record},
+    {"recover_err_write", test_recover_err_write},
+    {"soak_recover", test_soak_recover},
 };
 
 }  // namespace

@@ -7,12 +7,26 @@ TOP_SEEDS ?= 1
 
 # Seeds that once found a design fault, and runs that fail on an open one
 # (see dv/top/README.rst)
-TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2
+TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2 soak_recover:2
 TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1 gc_r2:1
 # scrub_gc_fence: SCRUB_DROPPED stays 0, the fence never met a scrub LU from
 # its victim. scrub_basic: the LB is rewritten a second time after its first
 # rewrite, so SCRUB_LBS reads 2.
 TOP_KNOWN += scrub_gc_fence:1 scrub_basic:1
+# Recovery after a power loss, each losing answered writes or hanging today.
+# ckpt_retry_order: the checkpoint's host start names the retried PU, whose
+# sequence number lies above the batch's other PUs, and they are not replayed.
+# recover_w3_gap, recover_w3_unc, recover_w3_unc0: the walk of a PB ends at its
+# first unreadable unit, and a PB whose unit 0 is unreadable is never placed.
+# recover_err_write: a write answered RspErrHeap is replayed and shows after
+# recovery. recover_w5_record: with the newest record unreadable, recovery
+# goes back to the older area, whose protection has lapsed, and reports
+# success. ckpt_w1_*: GC waits for good after its checkpoint fails, and an
+# image larger than its area is taken. recover_w2_wrap: units past the wrap of
+# the sequence number are dropped. soak_recover: all of these at random.
+TOP_KNOWN += ckpt_retry_order:1 recover_w3_gap:1 recover_w3_unc:1 recover_w3_unc0:1 \
+  recover_err_write:1 recover_w5_record:1 ckpt_w1_erase:1 ckpt_w1_program:1 ckpt_w1_flush:1 \
+  ckpt_w1_size:1 recover_w2_wrap:1 soak_recover:1 soak_recover:2
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -21,7 +35,7 @@ TOP_SOURCES := dv/top/env.cpp dv/top/drive.cpp dv/top/bench.cpp dv/top/tests_des
   dv/top/main.cpp $(TOP_REF_SOURCES) $(TOP_WRITE_REF_SOURCES) dv/tb/axi_dram.cpp
 TOP_SOURCES += dv/top/scrub_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cpp \
   dv/ref/comp_sizes.cpp
-TOP_SOURCES += dv/top/ckpt_bench.cpp dv/top/tests_ckpt.cpp
+TOP_SOURCES += dv/top/ckpt_bench.cpp dv/top/tests_ckpt.cpp dv/top/tests_recovery.cpp
 TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
@@ -36,6 +50,9 @@ TOP_TESTS := ckpt_random_reset ckpt_case1 ckpt_dr6 ckpt_dr5 $(TOP_TESTS) ckpt_re
   ckpt_after ckpt_basic ckpt_flush_error recover_none
 TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_race scrub_basic scrub_partial \
   $(TOP_TESTS)
+TOP_TESTS := soak_recover recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \
+  recover_w5_record recover_err_write ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc \
+  recover_w3_unc0 ckpt_retry_order
 
 # LBs of the sequential fill in seq-fill-top, the figure the README quotes,
 # and further plusargs for it
@@ -78,6 +95,19 @@ build-top-lookup: build-top
 test-top-lookup: build-top $(TOP_DIR)/ref_selftest $(TOP_DIR)/write_ref_selftest
 	TOP_ARGS="$(TOP_ARGS)" dv/top/run_tests.sh $(TOP_DIR) $(JOBS) "$(TOP_SEEDS)" "$(TOP_EXTRA)" "" \
 	  $(TOP_LOOKUP_TESTS)
+
+# The recovery soak on more seeds than the suite's 1 and 2
+SOAK_SEEDS ?= 3 4 5 6
+SOAK_ARGS ?=
+
+.PHONY: soak-top
+soak-top: build-top
+	mkdir -p $(TOP_DIR)/logs
+	for seed in $(SOAK_SEEDS); do echo "soak_recover $$seed"; done | \
+	  xargs -P $(JOBS) -L 1 sh -c '$(TOP_DIR)/obj/tb_top +test=$$0 +seed=$$1 $(SOAK_ARGS) \
+	  > $(TOP_DIR)/logs/$$0.$$1.log 2>&1; echo "$$(tail -n 1 $(TOP_DIR)/logs/$$0.$$1.log) seed $$1"' | \
+	  tee $(TOP_DIR)/soak_results.txt
+	! grep -qv '^PASS' $(TOP_DIR)/soak_results.txt
 
 seq-fill-top: build-top
 	mkdir -p $(TOP_DIR)/logs

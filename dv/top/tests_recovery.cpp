@@ -1,0 +1,641 @@
+// Top-level tests: every answered write comes back after a power loss
+#include "tests_recovery.h"
+
+#include <optional>
+#include <set>
+#include <string>
+
+#include "ckpt_bench.h"
+
+namespace thb::top {
+
+using namespace ckpt;
+
+namespace {
+
+void wait_ckpt_idle(CkptBench& bench) {
+  const uint64_t start = bench.now();
+  while (bench.read_reg(THB_REG_STATUS) & kStatusCkptBusy) {
+    if (bench.now() - start > 2000000) {
+      bench.fail("STATUS.CKPT_BUSY still set 2,000,000 cycles on");
+      throw TestAbort{};
+    }
+    bench.tick(64);
+  }
+}
+
+// The one write an LPN can resolve to, 0 while it has a choice
+uint64_t answered_token(const CkptBench& bench, uint64_t lpn) {
+  const std::set<uint64_t> tokens = bench.possible(lpn);
+  return tokens.size() == 1 ? *tokens.begin() : 0;
+}
+
+std::optional<uint64_t> unit_of_token(const CkptBench& bench, uint64_t token) {
+  if (token == 0) return std::nullopt;
+  for (const auto& [pbn, block] : bench.flash.pbs()) {
+    for (const auto& [index, unit] : block.units) {
+      if (unit.state != FlashModel::UnitState::kProgrammed) continue;
+      for (unsigned slot = 0; slot < unit.oob.count && slot < 8; ++slot) {
+        if (unit.tokens[slot] == token) return (pbn << 10) | index;
+      }
+    }
+  }
+  return std::nullopt;
+}
+
+// Answered LPNs of positions 0 to count - 1 of an LB whose data lies in the
+// PB above the given unit
+unsigned answered_above(const CkptBench& bench, uint32_t lbn, unsigned count, uint64_t pb,
+                        unsigned unit) {
+  unsigned found = 0;
+  for (unsigned p = 0; p < count; ++p) {
+    const std::optional<uint64_t> pua = unit_of_token(bench, answered_token(bench, lpn_of(lbn, p)));
+    if (pua && (*pua >> 10) == pb && (*pua & 1023) > unit) ++found;
+  }
+  return found;
+}
+
+unsigned programmed_between(const CkptBench& bench, uint64_t pb, unsigned first, unsigned last) {
+  const FlashModel::Pb* block = bench.flash.pb(pb);
+  unsigned count = 0;
+  for (unsigned unit = first; block != nullptr && unit <= last; ++unit) {
+    auto found = block->units.find(unit);
+    count += found != block->units.end() &&
+             found->second.state == FlashModel::UnitState::kProgrammed;
+  }
+  return count;
+}
+
+// Until the held command is the only one open, for 3,000 cycles in a row
+void wait_only_held(CkptBench& bench, uint64_t limit) {
+  const uint64_t end = bench.now() + limit;
+  uint64_t since = bench.now();
+  while (bench.now() - since < 3000) {
+    if (bench.now() >= end) {
+      bench.fail("the flash still had " + std::to_string(bench.flash.outstanding()) +
+                 " commands open beside the held one");
+      throw TestAbort{};
+    }
+    bench.tick();
+    if (bench.flash.outstanding() != 1) since = bench.now();
+  }
+}
+
+bool host_program(const FlashCmd& cmd) {
+  return (cmd.id >> 6) == kClientPacker && cmd.op == kFlashProgram && cmd.oob.stream == kStreamHost;
+}
+
+// A drive with LB 0 written over 100 units and a checkpoint taken after them,
+// so the host's open PB continues at unit 100 under the new floors
+int64_t open_after_checkpoint(CkptBench& bench) {
+  bench.format();
+  wait_ckpt_idle(bench);
+  sequential_writes(bench, 0, 0, 100, kPuBytes);
+  bench.settle();
+  bench.checkpoint();
+  const int64_t pb = host_open_pb(bench);
+  if (pb < 0) {
+    bench.fail("no open host PB after 100 units");
+    throw TestAbort{};
+  }
+  return pb;
+}
+
+// Power loss with no checkpoint since the given generation, then recovery
+void power_loss(CkptBench& bench, uint32_t generation) {
+  bench.check(bench.generation() == generation,
+              "a checkpoint of generation " + std::to_string(bench.generation()) +
+                  " was taken before the power loss, want none after " +
+                  std::to_string(generation));
+  bench.power_cycle();
+  bench.recover();
+  bench.check_answered();
+}
+
+Drive small_drive() {
+  Drive drive;
+  drive.lb_count = 4;
+  drive.pb_count = 10;
+  drive.reserve = 2;
+  return drive;
+}
+
+}  // namespace
+
+// The first PU of a host batch fails while its other PUs complete, and a
+// checkpoint is taken once the retry is out and before the batch commits.
+// The retry's sequence number lies above the other PUs, which must still be
+// replayed.
+int test_ckpt_retry_order(const Args& args) {
+  Drive drive = small_drive();
+  return run_ckpt_test("ckpt_retry_order", args, drive, [](CkptBench& bench) {
+    const int64_t x = open_after_checkpoint(bench);
+    const unsigned first = static_cast<unsigned>(bench.flash.pb(static_cast<uint64_t>(x))->last_unit + 1);
+    const uint64_t failing = (static_cast<uint64_t>(x) << 10) | first;
+
+    // Failure held until the later PUs complete, retry held until the
+    // checkpoint has been asked for
+    bool failure_held = true;
+    bool retry_held = false;
+    bool retry_issued = false;
+    uint32_t retry_seq = 0;
+    bench.flash.fail_program_at(failing);
+    bench.flash.set_hold([&](const FlashCmd& cmd) {
+      if (cmd.pua == failing) return failure_held;
+      return retry_held && host_program(cmd) && (cmd.pua >> 10) != static_cast<uint64_t>(x);
+    });
+    bench.on_command = [&](const FlashCmd& cmd) {
+      if (host_program(cmd) && cmd.pua != failing && cmd.oob.slots[0].lpn == lpn_of(1, 0)) {
+        retry_issued = true;
+        retry_seq = cmd.oob.seq;
+      }
+    };
+    bench.traffic.size_delay_max = 4;
+    sequential_writes(bench, 1, 0, 16, kPuBytes);
+    wait_only_held(bench, 500000);
+    const unsigned later = programmed_between(bench, static_cast<uint64_t>(x), first + 1, first + 15);
+    bench.report(std::to_string(later) + " later PUs of the batch completed in PB " +
+                 std::to_string(x) + " while the failure of unit " + std::to_string(first) +
+                 " was held");
+    if (later == 0) {
+      bench.fail("no later PU of the batch completed ahead of the failed one");
+      throw TestAbort{};
+    }
+
+    retry_held = true;
+    failure_held = false;
+    if (!bench.run_until([&retry_issued] { return retry_issued; }, 200000)) {
+      bench.fail("the failed PU was never programmed again");
+      throw TestAbort{};
+    }
+    const uint32_t generation = bench.generation();
+    bench.start_checkpoint();
+    bench.tick(200);
+    retry_held = false;
+    bench.wait_checkpoint(true);
+    bench.flash.set_hold(nullptr);
+    bench.drain();
+    const std::optional<CkptBench::Record> record = bench.newest();
+    if (record) {
+      bench.report("retry seq " + std::to_string(retry_seq) + ", host start seq " +
+                   std::to_string(record->oob.slots[kStreamHost].lpn) + " slot " +
+                   std::to_string(record->oob.slots[kStreamHost].src_slot));
+    }
+    const unsigned gap = answered_above(bench, 1, 16, static_cast<uint64_t>(x), first);
+    bench.report(std::to_string(gap) + " answered LPNs lie in PB " + std::to_string(x) +
+                 " above the failed unit");
+    bench.check(gap > 0, "no answered write lies in the PB above the failed unit");
+    power_loss(bench, generation + 1);
+    bench.check_invariants();
+  });
+}
+
+// A program in the middle of a PB fails while later units of the PB
+// complete, and the batch is answered. A power loss before the next
+// checkpoint must keep the later units.
+int test_recover_w3_gap(const Args& args) {
+  Drive drive = small_drive();
+  return run_ckpt_test("recover_w3_gap", args, drive, [](CkptBench& bench) {
+    const int64_t x = open_after_checkpoint(bench);
+    const uint32_t generation = bench.generation();
+    const unsigned first = static_cast<unsigned>(bench.flash.pb(static_cast<uint64_t>(x))->last_unit + 1);
+    const unsigned failing_unit = first + 8;
+    const uint64_t failing = (static_cast<uint64_t>(x) << 10) | failing_unit;
+    bool failure_held = true;
+    bench.flash.fail_program_at(failing);
+    bench.flash.set_hold([&](const FlashCmd& cmd) { return failure_held && cmd.pua == failing; });
+    bench.traffic.size_delay_max = 4;
+    sequential_writes(bench, 1, 0, 24, kPuBytes);
+    wait_only_held(bench, 500000);
+    const unsigned later = programmed_between(bench, static_cast<uint64_t>(x), failing_unit + 1, 1023);
+    bench.report(std::to_string(later) + " units after unit " + std::to_string(failing_unit) +
+                 " of PB " + std::to_string(x) + " completed ahead of its failure");
+    if (later == 0) {
+      bench.fail("no later unit of the PB completed ahead of the failed one");
+      throw TestAbort{};
+    }
+    failure_held = false;
+    bench.drain();
+    bench.flash.set_hold(nullptr);
+    const unsigned gap = answered_above(bench, 1, 24, static_cast<uint64_t>(x), failing_unit);
+    bench.report(std::to_string(gap) + " answered LPNs lie after the failed unit");
+    bench.check(gap > 0, "no answered write lies after the failed unit");
+    power_loss(bench, generation);
+    bench.check_invariants();
+  });
+}
+
+// A unit in the middle of a PB written since the checkpoint reads
+// uncorrectable at recovery. Its data was overwritten later in the same PB,
+// so every answered write is still readable.
+int test_recover_w3_unc(const Args& args) {
+  Drive drive = small_drive();
+  return run_ckpt_test("recover_w3_unc", args, drive, [](CkptBench& bench) {
+    const int64_t x = open_after_checkpoint(bench);
+    const uint32_t generation = bench.generation();
+    sequential_writes(bench, 1, 0, 64, kPuBytes);
+    bench.drain();
+    const uint64_t lpn = lpn_of(1, 25);
+    const std::optional<uint64_t> old_unit = unit_of_token(bench, answered_token(bench, lpn));
+    sequential_writes(bench, 1, 20, 10, kPuBytes);
+    bench.settle();
+    if (!old_unit || (*old_unit >> 10) != static_cast<uint64_t>(x)) {
+      bench.fail("the first write of LPN " + lpn_text(lpn) + " is not in PB " + std::to_string(x));
+      throw TestAbort{};
+    }
+    bench.check(unit_of_token(bench, answered_token(bench, lpn)) != old_unit,
+                "the rewrite of LPN " + lpn_text(lpn) + " did not move it");
+    bench.check(bench.flash.make_unreadable(*old_unit), "unit of the first write not programmed");
+    const unsigned gap = answered_above(bench, 1, 64, static_cast<uint64_t>(x),
+                                        static_cast<unsigned>(*old_unit & 1023));
+    bench.report("unit " + std::to_string(*old_unit & 1023) + " of PB " + std::to_string(x) +
+                 " reads uncorrectable, " + std::to_string(gap) + " answered LPNs lie after it");
+    power_loss(bench, generation);
+    bench.check_invariants();
+  });
+}
+
+// Unit 0 of a PB opened since the checkpoint reads uncorrectable at
+// recovery; its LUs were overwritten in later units of the PB
+int test_recover_w3_unc0(const Args& args) {
+  Drive drive = small_drive();
+  return run_ckpt_test("recover_w3_unc0", args, drive, [](CkptBench& bench) {
+    bench.format();
+    wait_ckpt_idle(bench);
+    const uint32_t generation = bench.generation();
+    sequential_writes(bench, 0, 0, 64, kPuBytes);
+    bench.drain();
+    const std::optional<uint64_t> first_unit = unit_of_token(bench, answered_token(bench, lpn_of(0, 0)));
+    sequential_writes(bench, 0, 0, 4, kPuBytes);
+    bench.settle();
+    if (!first_unit || (*first_unit & 1023) != 0) {
+      bench.fail("the first write of LB 0 is not in unit 0 of a PB");
+      throw TestAbort{};
+    }
+    const uint64_t x = *first_unit >> 10;
+    for (unsigned p = 0; p < 64; ++p) {
+      const std::optional<uint64_t> unit = unit_of_token(bench, answered_token(bench, lpn_of(0, p)));
+      bench.check(unit && *unit != *first_unit, "LPN " + lpn_text(lpn_of(0, p)) + " still in unit 0");
+    }
+    bench.check(bench.flash.make_unreadable(*first_unit), "unit 0 not programmed");
+    bench.report("unit 0 of PB " + std::to_string(x) + " reads uncorrectable, " +
+                 std::to_string(answered_above(bench, 0, 64, x, 0)) + " answered LPNs lie after it");
+    power_loss(bench, generation);
+    bench.check_invariants();
+  });
+}
+
+// A host write answered with an error (heap exhausted) keeps the LPN's old
+// mapping, before and after a power loss and recovery
+int test_recover_err_write(const Args& args) {
+  Drive drive;
+  drive.lb_count = 32;
+  drive.pb_count = 12;
+  drive.heap_size = 16384;
+  return run_ckpt_test("recover_err_write", args, drive, [](CkptBench& bench) {
+    bench.accept_write_errors = true;
+    bench.traffic.size_tiny = 0.6;
+    bench.traffic.size_medium = 0.4;
+    bench.format();
+    wait_ckpt_idle(bench);
+    const uint32_t generation = bench.generation();
+    random_source(bench, 32, 0.8, 0, 1500);
+    bench.drain();
+    bench.report(std::to_string(bench.write_errors()) + " writes answered with an error, " +
+                 std::to_string(bench.writes_ok()) + " with RspOk");
+    if (bench.write_errors() == 0) {
+      bench.fail("the heap never ran out");
+      throw TestAbort{};
+    }
+    bench.settle();
+    power_loss(bench, generation);
+    bench.accept_write_errors = false;
+    bench.check_invariants();
+  });
+}
+
+// Checkpoint 2 commits and GC then erases a PB that only checkpoint 1's
+// floors protect. The newest record reads uncorrectable at recovery, which
+// must either find every answered write or fail.
+int test_recover_w5_record(const Args& args) {
+  Drive drive = small_drive();
+  return run_ckpt_test("recover_w5_record", args, drive, [](CkptBench& bench) {
+    bench.format();
+    wait_ckpt_idle(bench);
+    bench.checkpoint();
+    const uint32_t generation = bench.generation();
+    const uint64_t x = lpn_of(2, 7);
+    bench.write(x, kPuBytes);
+    bench.drain();
+    sequential_writes(bench, 0, 0, 1023, kPuBytes);
+    bench.settle();
+    const uint64_t token = answered_token(bench, x);
+    const int64_t pb_p = pb_of_token(bench, token);
+    if (pb_p < 0) {
+      bench.fail("X is not in flash");
+      throw TestAbort{};
+    }
+
+    // GC takes P after a newer checkpoint
+    bool erased = false;
+    uint32_t generation_at_erase = 0;
+    bench.on_command = [&](const FlashCmd& cmd) {
+      if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
+          (cmd.pua >> 10) == static_cast<uint64_t>(pb_p)) {
+        erased = true;
+        generation_at_erase = bench.generation();
+      }
+    };
+    sequential_writes(bench, 0, 0, 1023, kPuBytes);
+    bench.drain();
+    bench.set_gc_threshold(bench.drive.pb_count - 2);
+    if (!bench.run_until([&erased] { return erased; }, 2000000)) {
+      bench.fail("GC never erased PB " + std::to_string(pb_p));
+      throw TestAbort{};
+    }
+    bench.set_gc_threshold(0);
+    bench.settle();
+    bench.check(generation_at_erase > generation,
+                "GC erased P under the record that X postdates");
+    const int64_t moved = pb_of_token(bench, token, pb_p);
+    bench.check(moved >= 0, "X was not relocated before P's erase");
+
+    const std::optional<CkptBench::Record> newest = bench.newest();
+    if (!newest) throw TestAbort{};
+    const uint64_t record = bench.area_pua(newest->area, bench.image.size());
+    bench.check(bench.flash.make_unreadable(record), "the newest record is not on the flash");
+    bench.report("X relocated from PB " + std::to_string(pb_p) + " to PB " +
+                 std::to_string(moved) + ", record of generation " +
+                 std::to_string(newest->oob.seq) + " in area " + std::to_string(newest->area) +
+                 " made uncorrectable");
+    bench.power_cycle();
+    if (!bench.recover_either()) {
+      bench.report("recovery refused to go back to the older record");
+      return;
+    }
+    bench.check_answered();
+    bench.check_invariants();
+  });
+}
+
+// ---------------------------------------------------------------------------
+// Failed checkpoints while GC waits on a barred victim
+// ---------------------------------------------------------------------------
+
+namespace {
+
+enum class CkptFault { kErase, kProgram, kFlush };
+
+// X is written after a checkpoint into the host's first PB P, and LB 0 is
+// written twice so that P is the emptiest PB. GC takes P, whose serial lies
+// above the newest floors, and asks for a checkpoint, which fails. The host
+// then keeps writing past the reserve, which it can only do once GC has
+// asked again and erased.
+int run_w1(const char* name, const Args& args, CkptFault fault) {
+  Drive drive = small_drive();
+  drive.area_pbs = 2;
+  return run_ckpt_test(name, args, drive, [fault](CkptBench& bench) {
+    bench.format();
+    wait_ckpt_idle(bench);
+    bench.checkpoint();
+    const uint64_t x = lpn_of(2, 7);
+    bench.write(x, kPuBytes);
+    bench.drain();
+    sequential_writes(bench, 0, 0, 1023, kPuBytes);
+    bench.settle();
+    const uint64_t token = answered_token(bench, x);
+    const int64_t pb_p = pb_of_token(bench, token);
+    sequential_writes(bench, 0, 0, 1023, kPuBytes);
+    bench.settle();
+
+    bool erased = false;
+    bench.on_command = [&](const FlashCmd& cmd) {
+      if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
+          (cmd.pua >> 10) == static_cast<uint64_t>(pb_p)) {
+        erased = true;
+      }
+    };
+
+    // The next checkpoint goes to the area without the newest record
+    const std::optional<CkptBench::Record> newest = bench.newest();
+    if (!newest || pb_p < 0) throw TestAbort{};
+    const unsigned target = 1 - newest->area;
+    const uint32_t fails = bench.read_reg(kRegCkptFails);
+    const uint32_t generation = bench.generation();
+    std::vector<uint64_t> lines;
+    switch (fault) {
+      case CkptFault::kErase:
+        bench.flash.fail_erase_of(bench.first_pb(target));
+        break;
+      case CkptFault::kProgram:
+        bench.flash.fail_program_at(bench.area_pua(target, bench.image.size() / 2));
+        break;
+      case CkptFault::kFlush: {
+        const DriveConfig& config = bench.env.drive_config();
+        for (uint64_t addr = config.block_base;
+             addr < config.block_base + 32 * uint64_t{bench.drive.pb_count}; addr += 64) {
+          lines.push_back(addr);
+        }
+        for (uint64_t addr : lines) bench.env.dram().inject_error(addr, AxiDram::kSlvErr, AxiDram::kWrite);
+        break;
+      }
+    }
+    bench.write_reg(THB_REG_IRQ_STATUS, kIrqAll);
+    bench.set_gc_threshold(bench.drive.pb_count - 2);
+    if (!bench.run_until([&] { return bench.read_reg(kRegCkptFails) != fails; }, 2000000)) {
+      bench.fail("no checkpoint failed after GC took its victim (CKPT_FAILS " +
+                 std::to_string(fails) + ")");
+      throw TestAbort{};
+    }
+    for (uint64_t addr : lines) bench.env.dram().clear_injected_error(addr);
+    const uint32_t irq = bench.read_reg(THB_REG_IRQ_STATUS);
+    bench.check(irq & kIrqCkptFail, "IRQ_STATUS.CKPT_FAIL not set after the failed checkpoint");
+    bench.report("checkpoint failed, erase of PB " + std::to_string(pb_p) +
+                 (erased ? " already issued" : " still waits"));
+
+    // The host runs through the reserve only if GC goes on
+    for (unsigned round = 0; round < 4; ++round) sequential_writes(bench, 1 + round % 2, 0, 1023, kPuBytes);
+    bench.drain(4000000);
+    bench.check(erased, "GC never erased its victim PB " + std::to_string(pb_p));
+    bench.check(bench.generation() > generation, "no checkpoint committed after the failed one");
+    bench.report(std::to_string(bench.read_reg(kRegCkptFails) - fails) +
+                 " checkpoints failed, newest generation " + std::to_string(bench.generation()));
+    bench.set_gc_threshold(0);
+    bench.settle();
+    bench.power_cycle();
+    bench.recover();
+    bench.check_answered();
+    bench.check_invariants();
+  });
+}
+
+}  // namespace
+
+int test_ckpt_w1_erase(const Args& args) { return run_w1("ckpt_w1_erase", args, CkptFault::kErase); }
+
+int test_ckpt_w1_program(const Args& args) {
+  return run_w1("ckpt_w1_program", args, CkptFault::kProgram);
+}
+
+int test_ckpt_w1_flush(const Args& args) { return run_w1("ckpt_w1_flush", args, CkptFault::kFlush); }
+
+// An image larger than its area is refused when the configuration is
+// locked. A 4 MiB heap gives 1,034 image units, which with the record do not
+// fit one PB, so CKPT_AREA_PBS 1 must be refused and 2 taken.
+int test_ckpt_w1_size(const Args& args) {
+  Drive drive;
+  drive.heap_size = 4 << 20;
+  drive.area_pbs = 2;
+  drive.image_fits = false;
+  return run_ckpt_test("ckpt_w1_size", args, drive, [](CkptBench& bench) {
+    bench.report(std::to_string(bench.image.size()) + " image units");
+    bench.configure();
+    bench.write_reg(kRegCkptAreaPbs, 1);
+    bench.write_reg(THB_REG_IRQ_STATUS, kIrqAll);
+    const ApbResult format = bench.apb(true, THB_REG_CMD, kCmdFormat);
+    bool refused = format.slverr;
+    if (!refused) {
+      const uint64_t start = bench.now();
+      while (bench.read_reg(THB_REG_STATUS) & kStatusFormatBusy) {
+        if (bench.now() - start > 2000000) break;
+        bench.tick(64);
+      }
+      const ApbResult enable = bench.apb(true, THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
+      refused = enable.slverr || !(bench.read_reg(THB_REG_STATUS) & THB_STATUS_ONLINE_MASK);
+    }
+    bench.check(refused, "a configuration whose image does not fit CKPT_AREA_PBS 1 was taken");
+    bench.power_cycle();
+    bench.format();
+    wait_ckpt_idle(bench);
+    bench.check(bench.generation() == 1, "no checkpoint after the format with CKPT_AREA_PBS 2");
+    random_source(bench, 8, 0.8, 0, 300);
+    bench.settle();
+    bench.checkpoint();
+    bench.power_cycle();
+    bench.recover();
+    bench.check_answered();
+    bench.check_invariants();
+  });
+}
+
+// Sequence numbers and serials preset just below their wrap through the
+// commit record, then writes across both wraps, power losses, checkpoints
+// and GC
+int test_recover_w2_wrap(const Args& args) {
+  Drive drive = small_drive();
+  return run_ckpt_test("recover_w2_wrap", args, drive, [](CkptBench& bench) {
+    bench.format();
+    wait_ckpt_idle(bench);
+    const std::optional<CkptBench::Record> record = bench.newest();
+    if (!record) {
+      bench.fail("no record after the format");
+      throw TestAbort{};
+    }
+    const uint32_t seq_next = 0u - 300u;
+    Oob oob = record->oob;
+    oob.slots[3].lpn = seq_next;
+    for (unsigned s = 0; s < kStreams; ++s) {
+      oob.slots[s].lpn = seq_next;
+      oob.slots[s].src_pua = 0;
+      oob.slots[s].src_slot = 0;
+      oob.slots[4 + s].lpn = (uint64_t{s} << 30) | kSerialCount;
+    }
+    bench.forge_record(oob);
+    bench.power_cycle();
+    bench.recover();
+
+    // Across the wrap of the sequence number and then of the host serial
+    const uint32_t generation = bench.generation();
+    sequential_writes(bench, 0, 0, 1024, kPuBytes);
+    sequential_writes(bench, 1, 0, 300, kPuBytes);
+    bench.settle();
+    bool seq_wrapped = false;
+    bool serial_wrapped = false;
+    for (const auto& [pbn, block] : bench.flash.pbs()) {
+      if (pbn >= bench.drive.pb_count) continue;
+      serial_wrapped = serial_wrapped || (block.has_serial && (block.serial & kSerialCount) == 0);
+      for (const auto& [index, unit] : block.units) {
+        seq_wrapped = seq_wrapped || (unit.state == FlashModel::UnitState::kProgrammed &&
+                                      unit.oob.seq < 100000);
+      }
+    }
+    bench.check(seq_wrapped, "no data unit carries a sequence number past the wrap");
+    bench.check(serial_wrapped, "no PB was opened with a serial past the wrap");
+    power_loss(bench, generation);
+
+    // GC and checkpoints after the wrap
+    bench.set_gc_threshold(bench.drive.pb_count - 3);
+    for (unsigned round = 0; round < 3; ++round) {
+      random_source(bench, 2, 0.8, kPuBytes, 800);
+      bench.drain();
+      bench.checkpoint();
+    }
+    random_source(bench, 2, 0.8, kPuBytes, 400);
+    bench.drain();
+    bench.power_cycle();
+    bench.recover();
+    bench.check_answered();
+    bench.set_gc_threshold(0);
+    bench.check_invariants();
+  });
+}
+
+// Host writes and lookups, GC, scrub and periodic checkpoints at once, with
+// program and erase failures, DRAM read errors, backpressure on every port
+// and power losses at random points
+int test_soak_recover(const Args& args) {
+  Drive drive;
+  drive.lb_count = 4;
+  drive.pb_count = 12;
+  drive.area_pbs = 2;
+  drive.gc_threshold = 7;
+  drive.reserve = 2;
+  drive.ckpt_period = 40;
+  drive.scrub_period = 200;
+  drive.watchdog = 200000;
+  drive.max_cycles = 20000000;
+  return run_ckpt_test("soak_recover", args, drive, [&args](CkptBench& bench) {
+    bench.accept_write_errors = true;
+    bench.accept_lookup_errors = true;
+    bench.traffic.issue = 0.8;
+    bench.traffic.rsp_ready = 0.6;
+    bench.traffic.rel_valid = 0.7;
+    bench.traffic.release_max = 200;
+    bench.traffic.size_tiny = 0.1;
+    bench.traffic.size_medium = 0.3;
+    bench.flash.config().cmd_ready = 0.6;
+    bench.flash.config().cpl_valid = 0.6;
+    bench.env.dram().set_backpressure(0.7, 0.7);
+    bench.format();
+    bench.flash.config().program_fail = 0.003;
+
+    const ref::Regions& regions = bench.env.regions();
+    const unsigned cycles = static_cast<unsigned>(plusarg(args, "power_cycles", 4));
+    unsigned erase_faults = 0;
+    for (unsigned i = 0; i < cycles; ++i) {
+      random_source(bench, 4, 0.6, 0, 1000000000);
+      for (unsigned k = 0; k < 3; ++k) {
+        const uint64_t line = bench.env.random() % (regions.heap_size / 64);
+        bench.env.dram().inject_error(regions.heap_base + 64 * line, AxiDram::kSlvErr,
+                                      AxiDram::kRead, 1);
+      }
+      if (erase_faults < 2 && bench.env.chance(0.5)) {
+        bench.flash.fail_erase_of(bench.env.random() % bench.drive.pb_count);
+        ++erase_faults;
+      }
+      bench.tick(20000 + bench.env.random() % 40000);
+      bench.power_cycle();
+      bench.recover();
+      bench.set_source(nullptr, 0);
+      bench.check_answered();
+    }
+    random_source(bench, 4, 0.6, 0, 1000000000);
+    bench.tick(20000);
+    bench.set_source(nullptr, 0);
+    bench.flash.config().program_fail = 0.0;
+    bench.set_gc_threshold(0);
+    bench.check_invariants();
+  });
+}
+
+}  // namespace thb::top
