@@ -21,6 +21,15 @@ const char* rsp_name(unsigned status) {
   return status < 8 ? names[status] : "?";
 }
 
+Response unpack_response(uint64_t word) {
+  Response response;
+  response.pua = word & ref::kPuaMask;
+  response.slot = static_cast<unsigned>((word >> 40) & 7);
+  response.status = static_cast<unsigned>((word >> 43) & 7);
+  response.tag = static_cast<unsigned>((word >> 46) & 63);
+  return response;
+}
+
 namespace {
 
 // Translation port fields
@@ -29,15 +38,6 @@ constexpr uint64_t kLpnMask = (uint64_t{1} << kLpnBits) - 1;
 
 uint64_t pack_request(const Request& request, unsigned tag) {
   return (uint64_t{request.op & 1} << 46) | (uint64_t{tag & 63} << 40) | (request.lpn & kLpnMask);
-}
-
-Response unpack_response(uint64_t word) {
-  Response response;
-  response.pua = word & ref::kPuaMask;
-  response.slot = static_cast<unsigned>((word >> 40) & 7);
-  response.status = static_cast<unsigned>((word >> 43) & 7);
-  response.tag = static_cast<unsigned>((word >> 46) & 63);
-  return response;
 }
 
 std::string hex(uint64_t value) {

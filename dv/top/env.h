@@ -67,6 +67,7 @@ struct Response {
   unsigned slot = 0;
   uint64_t pua = 0;
 };
+Response unpack_response(uint64_t word);
 
 class Env;
 

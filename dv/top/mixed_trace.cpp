@@ -7,7 +7,7 @@
 
 #include "Vthb_top.h"
 #include "comp_sizes.h"
-#include "scrub_bench.h"
+#include "sys_bench.h"
 #include "tests_scrub.h"
 #include "thb_regs.h"
 #include "write_ref.h"
@@ -16,8 +16,8 @@ namespace thb::top {
 
 namespace {
 
-using scrub::Bench;
-using scrub::Drive;
+using Bench = sys::SysBench;
+using sys::Drive;
 
 constexpr uint32_t kTraceLbs = 64;  // +lbs=N for a shorter run
 constexpr double kTargetBits = 4.0;
@@ -83,7 +83,7 @@ std::string describe(const Space& space, uint32_t lb_count) {
 // odd ones.
 int test_mixed_trace(const Args& args) {
   Drive drive;
-  drive.lb_count = static_cast<uint32_t>(scrub::plusarg(args, "lbs", kTraceLbs));
+  drive.lb_count = static_cast<uint32_t>(sys::plusarg(args, "lbs", kTraceLbs));
   drive.pb_count = 192;
   drive.reserve = 4;
   drive.gc_threshold = 0;
@@ -91,7 +91,7 @@ int test_mixed_trace(const Args& args) {
   drive.ts_prescale = 63;
   drive.max_cycles = 60000000;
   drive.watchdog = 200000;
-  return scrub::run_bench("mixed_trace", args, drive, [&args, &drive](Bench& bench) {
+  return sys::run_bench("mixed_trace", args, drive, [&args, &drive](Bench& bench) {
     ref::CompSizes sizes(args.seed);
     auto versions = std::make_shared<std::map<uint64_t, unsigned>>();
     auto size_of = [&sizes, versions](uint64_t lpn) {

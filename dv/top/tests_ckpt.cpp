@@ -14,6 +14,7 @@
 #include <unordered_set>
 
 #include "Vthb_top.h"
+#include "sys_bench.h"
 #include "thb_regs.h"
 #include "verilated.h"
 #include "write_ref.h"
@@ -60,38 +61,11 @@ constexpr uint64_t kCkptMagic = 0x5448424350ull;
 constexpr uint32_t kSerialCount = (1u << 30) - 1;
 constexpr unsigned kCplOobBase = 11;
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
-  return text;
-}
-
-std::string place(uint64_t pua, unsigned slot) {
-  return "PB " + std::to_string(pua >> 10) + " unit " + std::to_string(pua & 1023) + " slot " +
-         std::to_string(slot);
-}
-
-std::string lpn_text(uint64_t lpn) {
-  return hex(lpn) + " (LB " + std::to_string(lpn >> ref::kPosBits) + " p " +
-         std::to_string(lpn & (ref::kLusPerLb - 1)) + ")";
-}
-
-bool has_plusarg(const Args& args, const char* name) {
-  for (int i = 1; i < args.argc; ++i) {
-    if (std::strcmp(args.argv[i], name) == 0) return true;
-  }
-  return false;
-}
-
-uint64_t plusarg(const Args& args, const char* name, uint64_t fallback) {
-  const std::string prefix = std::string("+") + name + "=";
-  for (int i = 1; i < args.argc; ++i) {
-    if (std::strncmp(args.argv[i], prefix.c_str(), prefix.size()) == 0) {
-      return std::strtoull(args.argv[i] + prefix.size(), nullptr, 0);
-    }
-  }
-  return fallback;
-}
+using sys::has_plusarg;
+using sys::hex;
+using sys::lpn_text;
+using sys::place;
+using sys::plusarg;
 
 // ---------------------------------------------------------------------------
 // Settings

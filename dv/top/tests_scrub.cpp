@@ -9,7 +9,7 @@
 
 #include "Vthb_top.h"
 #include "comp_sizes.h"
-#include "scrub_bench.h"
+#include "sys_bench.h"
 #include "thb_regs.h"
 #include "write_ref.h"
 
@@ -17,10 +17,10 @@ namespace thb::top {
 
 namespace {
 
-using scrub::Bench;
-using scrub::Drive;
-using scrub::lpn_text;
-using scrub::place;
+using Bench = sys::SysBench;
+using sys::Drive;
+using sys::lpn_text;
+using sys::place;
 
 constexpr unsigned kBatchLus = 64;
 
@@ -85,7 +85,7 @@ bool wait_counter(Bench& bench, uint32_t addr, uint32_t at_least, uint64_t limit
 std::vector<Bench::Copy> scrub_copies(const Bench& bench, uint32_t lbn) {
   std::vector<Bench::Copy> copies;
   for (const Bench::Copy& copy : bench.copies()) {
-    if (copy.stream == scrub::kStreamScrub && (copy.lpn >> ref::kPosBits) == lbn) {
+    if (copy.stream == sys::kStreamScrub && (copy.lpn >> ref::kPosBits) == lbn) {
       copies.push_back(copy);
     }
   }
@@ -210,7 +210,7 @@ unsigned scrubbed_in_place(Bench& bench, uint32_t lbn, const std::set<uint64_t>&
   for (const auto& [lpn, location] : bench.seen()) {
     if ((lpn >> ref::kPosBits) != lbn || skip.count(lpn) != 0 || !location.mapped) continue;
     const FlashModel::Unit* unit = bench.flash.unit(location.pua);
-    count += unit != nullptr && unit->oob.stream == scrub::kStreamScrub;
+    count += unit != nullptr && unit->oob.stream == sys::kStreamScrub;
   }
   return count;
 }
@@ -231,7 +231,7 @@ int test_scrub_basic(const Args& args) {
   // Scrub batches should close at 64 LUs, not on the timeout, so that only
   // batch ends may close a PU early
   drive.batch_timeout = 4000;
-  return scrub::run_bench("scrub_basic", args, drive, [&args](Bench& bench) {
+  return sys::run_bench("scrub_basic", args, drive, [&args](Bench& bench) {
     Sizes sizes(args.seed);
     bench.format();
 
@@ -320,7 +320,7 @@ int test_scrub_partial(const Args& args) {
   Drive drive;
   drive.lb_count = 4;
   drive.pb_count = 12;
-  return scrub::run_bench("scrub_partial", args, drive, [&args](Bench& bench) {
+  return sys::run_bench("scrub_partial", args, drive, [&args](Bench& bench) {
     Sizes sizes(args.seed + 500);
     bench.format();
     write_lb_shuffled(bench, sizes, 1, ref::kLusPerLb / 2);
@@ -347,7 +347,7 @@ int test_scrub_race(const Args& args) {
   Drive drive;
   drive.lb_count = 4;
   drive.pb_count = 12;
-  return scrub::run_bench("scrub_race", args, drive, [&args](Bench& bench) {
+  return sys::run_bench("scrub_race", args, drive, [&args](Bench& bench) {
     Sizes sizes(args.seed + 100);
     bench.format();
     write_lb_shuffled(bench, sizes, 1);
@@ -415,7 +415,7 @@ int test_scrub_gc_fence(const Args& args) {
   drive.lb_count = 4;
   drive.pb_count = 10;
   drive.reserve = 2;
-  return scrub::run_bench("scrub_gc_fence", args, drive, [&args](Bench& bench) {
+  return sys::run_bench("scrub_gc_fence", args, drive, [&args](Bench& bench) {
     Sizes sizes(args.seed + 200);
     bench.format();
 
@@ -450,10 +450,10 @@ int test_scrub_gc_fence(const Args& args) {
     // Slow programs hold LUs in the scrub's window. GC starts with the scrub's
     // first read, and no further LB is started.
     FlashModel::Config& flash = bench.flash.config();
-    flash.program_min = static_cast<unsigned>(scrub::plusarg(args, "program_min", 1000));
-    flash.program_max = static_cast<unsigned>(scrub::plusarg(args, "program_max", 2000));
-    flash.read_min = static_cast<unsigned>(scrub::plusarg(args, "read_min", flash.read_min));
-    flash.read_max = static_cast<unsigned>(scrub::plusarg(args, "read_max", flash.read_max));
+    flash.program_min = static_cast<unsigned>(sys::plusarg(args, "program_min", 1000));
+    flash.program_max = static_cast<unsigned>(sys::plusarg(args, "program_max", 2000));
+    flash.read_min = static_cast<unsigned>(sys::plusarg(args, "read_min", flash.read_min));
+    flash.read_max = static_cast<unsigned>(sys::plusarg(args, "read_max", flash.read_max));
     uint64_t started_at = 0;
     bench.on_scrub_read = [&](const FlashCmd&) {
       if (started_at == 0) started_at = bench.now();
@@ -482,7 +482,7 @@ int test_scrub_gc_fence(const Args& args) {
     for (uint64_t pb : bench.fenced_with_scrub()) {
       const uint64_t gc_start = bench.victims()[pb].first_read;
       for (const Bench::Copy& copy : bench.copies()) {
-        overlap += copy.stream == scrub::kStreamScrub && (copy.src_pua >> 10) == pb &&
+        overlap += copy.stream == sys::kStreamScrub && (copy.src_pua >> 10) == pb &&
                    copy.at > gc_start;
       }
     }
@@ -508,9 +508,9 @@ int test_scrub_gc_fence(const Args& args) {
     uint64_t last_scrub_from_victim = 0;
     uint64_t last_gc_from_victim = 0;
     for (const Bench::Copy& copy : bench.copies()) {
-      if (copy.stream == scrub::kStreamScrub) last_copy = std::max(last_copy, copy.at);
+      if (copy.stream == sys::kStreamScrub) last_copy = std::max(last_copy, copy.at);
       if (bench.fenced_with_scrub().count(copy.src_pua >> 10) == 0) continue;
-      uint64_t& last = copy.stream == scrub::kStreamScrub ? last_scrub_from_victim
+      uint64_t& last = copy.stream == sys::kStreamScrub ? last_scrub_from_victim
                                                           : last_gc_from_victim;
       last = std::max(last, copy.at);
     }
@@ -539,7 +539,7 @@ int test_scrub_reserve(const Args& args) {
   drive.pb_count = 10;
   drive.reserve = 3;
   drive.watchdog = 200000;
-  return scrub::run_bench("scrub_reserve", args, drive, [&args, &drive](Bench& bench) {
+  return sys::run_bench("scrub_reserve", args, drive, [&args, &drive](Bench& bench) {
     Sizes sizes(args.seed + 300);
     bench.format();
     for (uint32_t lbn = 0; lbn < 3; ++lbn) write_lb_shuffled(bench, sizes, lbn);
@@ -590,7 +590,7 @@ int test_scrub_reserve(const Args& args) {
     std::map<uint32_t, uint64_t> lb_start;
     for (size_t i = 0; i < bench.programs().size(); ++i) {
       const FlashCmd& cmd = bench.programs()[i];
-      if (cmd.oob.stream != scrub::kStreamScrub) continue;
+      if (cmd.oob.stream != sys::kStreamScrub) continue;
       first_use.emplace(cmd.pua >> 10, bench.program_cycles()[i]);
       for (unsigned slot = 0; slot < cmd.oob.count; ++slot) {
         lb_start.emplace(static_cast<uint32_t>(cmd.oob.slots[slot].lpn >> ref::kPosBits),
@@ -628,7 +628,7 @@ int test_scrub_reserve(const Args& args) {
                       " with the pool at the reserve; only the spare held before may be");
       for (size_t i = 0; i < bench.programs().size(); ++i) {
         const uint64_t cycle = bench.program_cycles()[i];
-        const bool scrub_program = bench.programs()[i].oob.stream == scrub::kStreamScrub;
+        const bool scrub_program = bench.programs()[i].oob.stream == sys::kStreamScrub;
         hit += scrub_program && cycle >= from && cycle <= to;
       }
     }
@@ -649,9 +649,9 @@ int test_soak_all(const Args& args) {
   drive.pb_count = 10;
   drive.reserve = 2;
   drive.gc_threshold = 4;
-  return scrub::run_bench("soak_all", args, drive, [&args](Bench& bench) {
+  return sys::run_bench("soak_all", args, drive, [&args](Bench& bench) {
     Sizes sizes(args.seed + 400);
-    scrub::Traffic& traffic = bench.traffic;
+    sys::Traffic& traffic = bench.traffic;
     traffic.issue = 0.6;
     traffic.rsp_ready = 0.8;
     traffic.rel_valid = 0.8;
@@ -678,7 +678,7 @@ int test_soak_all(const Args& args) {
           ask.size = ask.op == kWrite ? sizes.next(ask.lpn) : 0;
           return true;
         },
-        scrub::plusarg(args, "requests", 4800));
+        sys::plusarg(args, "requests", 4800));
     bench.drain(8000000);
     const uint32_t scrubbed = scrub_lbs(bench);
     settle_and_check(bench);

@@ -19,7 +19,7 @@ TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
 TOP_SOURCES := dv/top/env.cpp dv/top/drive.cpp dv/top/bench.cpp dv/top/tests_descriptor.cpp \
   dv/top/tests_errors.cpp dv/top/tests_system.cpp dv/top/tests_perf.cpp dv/top/tests_write.cpp dv/top/tests_gc.cpp \
   dv/top/main.cpp $(TOP_REF_SOURCES) $(TOP_WRITE_REF_SOURCES) dv/tb/axi_dram.cpp
-TOP_SOURCES += dv/top/scrub_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cpp \
+TOP_SOURCES += dv/top/sys_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cpp \
   dv/ref/comp_sizes.cpp
 TOP_SOURCES += dv/top/tests_ckpt.cpp
 TOP_LDLIBS := -lzstd -llz4

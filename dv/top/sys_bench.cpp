@@ -1,5 +1,5 @@
-// Relocation bench for the scrub tests and the mixed trace
-#include "scrub_bench.h"
+// System bench for the GC, scrub and checkpoint tests
+#include "sys_bench.h"
 
 #include <algorithm>
 #include <cstdio>
@@ -11,7 +11,9 @@
 #include "verilated.h"
 #include "write_ref.h"
 
-namespace thb::top::scrub {
+namespace thb::top::sys {
+
+constexpr unsigned kCplOobBase = 11;
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -27,6 +29,13 @@ std::string place(uint64_t pua, unsigned slot) {
 std::string lpn_text(uint64_t lpn) {
   return hex(lpn) + " (LB " + std::to_string(lpn >> ref::kPosBits) + " p " +
          std::to_string(lpn & (ref::kLusPerLb - 1)) + ")";
+}
+
+bool has_plusarg(const Args& args, const char* name) {
+  for (int i = 1; i < args.argc; ++i) {
+    if (std::strcmp(args.argv[i], name) == 0) return true;
+  }
+  return false;
 }
 
 uint64_t plusarg(const Args& args, const char* name, uint64_t fallback) {
@@ -61,7 +70,7 @@ Env::Options bench_options(uint64_t seed, const Drive& drive) {
   return options;
 }
 
-Bench::Bench(Env& environment, const Drive& settings)
+SysBench::SysBench(Env& environment, const Drive& settings)
     : env(environment),
       top(environment.top()),
       flash(environment.flash()),
@@ -88,7 +97,7 @@ Bench::Bench(Env& environment, const Drive& settings)
 // Cycle loop
 // ---------------------------------------------------------------------------
 
-void Bench::tick(uint64_t cycles) {
+void SysBench::tick(uint64_t cycles) {
   for (uint64_t i = 0; i < cycles; ++i) {
     top.rst_ni = !in_reset_;
     host_drive();
@@ -171,7 +180,7 @@ void Bench::tick(uint64_t cycles) {
   }
 }
 
-bool Bench::run_until(const std::function<bool()>& done, uint64_t limit) {
+bool SysBench::run_until(const std::function<bool()>& done, uint64_t limit) {
   const uint64_t end = cycle_ + limit;
   while (!done()) {
     if (cycle_ >= end) return false;
@@ -180,7 +189,7 @@ bool Bench::run_until(const std::function<bool()>& done, uint64_t limit) {
   return true;
 }
 
-bool Bench::drain(uint64_t limit) {
+bool SysBench::drain(uint64_t limit) {
   const bool done = run_until([this] { return host_idle(); }, limit);
   if (!done) {
     fail(std::to_string(outstanding()) + " requests still open after " + std::to_string(limit) +
@@ -194,7 +203,7 @@ bool Bench::drain(uint64_t limit) {
 // Host idle, no flash command for quiet cycles in a row, and scrub not busy:
 // GC and scrub have nothing more to do or wait for a victim or a token. Scrub's
 // check pass sends lookups only, so flash alone can look quiet while it runs.
-void Bench::settle(uint64_t quiet, uint64_t limit) {
+void SysBench::settle(uint64_t quiet, uint64_t limit) {
   drain(limit);
   const uint64_t span = std::min<uint64_t>(limit, 400000);
   const uint64_t end = cycle_ + span;
@@ -222,12 +231,11 @@ void Bench::settle(uint64_t quiet, uint64_t limit) {
   run_until([this] { return env.dram().idle(); }, 20000);
 }
 
-
 // ---------------------------------------------------------------------------
 // Host model
 // ---------------------------------------------------------------------------
 
-void Bench::write(uint64_t lpn, unsigned size, bool front) {
+void SysBench::write(uint64_t lpn, unsigned size, bool front) {
   Ask ask;
   ask.op = kWrite;
   ask.lpn = lpn;
@@ -239,7 +247,7 @@ void Bench::write(uint64_t lpn, unsigned size, bool front) {
   }
 }
 
-void Bench::lookup(uint64_t lpn, bool front) {
+void SysBench::lookup(uint64_t lpn, bool front) {
   Ask ask;
   ask.lpn = lpn;
   if (front) {
@@ -249,7 +257,7 @@ void Bench::lookup(uint64_t lpn, bool front) {
   }
 }
 
-bool Bench::host_idle() const {
+bool SysBench::host_idle() const {
   if (req_valid_ || rel_valid_ || csz_valid_ || !directed_.empty() || !sizes_.empty() ||
       (source_ && source_left_ != 0)) {
     return false;
@@ -260,13 +268,13 @@ bool Bench::host_idle() const {
   return true;
 }
 
-unsigned Bench::outstanding() const {
+unsigned SysBench::outstanding() const {
   unsigned count = 0;
   for (const Tag& tag : tags_) count += tag.state == kOut;
   return count;
 }
 
-unsigned Bench::draw_size() {
+unsigned SysBench::draw_size() {
   const double roll = static_cast<double>(env.random() % 1000000) / 1000000.0;
   if (roll < traffic.size_tiny) return 1 + static_cast<unsigned>(env.random() % 400);
   if (roll < traffic.size_tiny + traffic.size_medium) {
@@ -275,7 +283,7 @@ unsigned Bench::draw_size() {
   return 4096;
 }
 
-int Bench::pick_tag() {
+int SysBench::pick_tag() {
   unsigned free_tags[kTags];
   unsigned count = 0;
   for (unsigned tag = 0; tag < kTags; ++tag) {
@@ -285,7 +293,7 @@ int Bench::pick_tag() {
   return static_cast<int>(free_tags[env.random() % count]);
 }
 
-bool Bench::next_request(Ask& ask, unsigned& tag) {
+bool SysBench::next_request(Ask& ask, unsigned& tag) {
   if (outstanding() >= traffic.max_outstanding) return false;
   const int pick = pick_tag();
   if (pick < 0) return false;
@@ -301,7 +309,7 @@ bool Bench::next_request(Ask& ask, unsigned& tag) {
   return true;
 }
 
-void Bench::host_drive() {
+void SysBench::host_drive() {
   if (in_reset_) {
     top.xlt_req_valid_i = 0;
     top.xlt_rsp_ready_i = 0;
@@ -376,7 +384,7 @@ void Bench::host_drive() {
                          : static_cast<uint32_t>(env.random() & 0x7ffff);
 }
 
-void Bench::host_sample() {
+void SysBench::host_sample() {
   if (req_valid_ && top.xlt_req_ready_o) {
     req_valid_ = false;
     Tag& tag = tags_[req_tag_];
@@ -387,6 +395,7 @@ void Bench::host_sample() {
     tag.size_sent = false;
     tag.holds = false;
     tag.token = 0;
+    last_tag_ = static_cast<int>(req_tag_);
     if (req_.op == kWrite) {
       tag.size = req_.size != 0 ? req_.size : draw_size();
       tag.token = ++tokens_;
@@ -403,13 +412,19 @@ void Bench::host_sample() {
   }
 
   if (top.xlt_rsp_valid_o && rsp_ready_) {
-    const uint64_t word = top.xlt_rsp_o;
-    response(static_cast<unsigned>((word >> 46) & 63), static_cast<unsigned>((word >> 43) & 7),
-             word & ref::kPuaMask, static_cast<unsigned>((word >> 40) & 7));
+    const Response answer = unpack_response(top.xlt_rsp_o);
+    response(answer.tag, answer.status, answer.pua, answer.slot);
     last_progress_ = cycle_;
   }
 
   if (rel_valid_ && top.rel_ready_o) {
+    const Tag& released = tags_[rel_tag_];
+    if (released.holds) {
+      auto victim = victims_.find(released.held_pua >> 10);
+      if (victim != victims_.end() && victim->second.relocated != 0 && !victim->second.erased) {
+        ++fenced_;
+      }
+    }
     rel_valid_ = false;
     tags_[rel_tag_].state = kFree;
     tags_[rel_tag_].holds = false;
@@ -423,7 +438,7 @@ void Bench::host_sample() {
   }
 }
 
-void Bench::response(unsigned tag_index, unsigned status, uint64_t pua, unsigned slot) {
+void SysBench::response(unsigned tag_index, unsigned status, uint64_t pua, unsigned slot) {
   Tag& tag = tags_[tag_index];
   const std::string what = std::string(tag.op == kWrite ? "write" : "lookup") + " tag " +
                            std::to_string(tag_index) + " lpn " + lpn_text(tag.lpn);
@@ -477,8 +492,10 @@ void Bench::response(unsigned tag_index, unsigned status, uint64_t pua, unsigned
       version->at = cycle_;
       ++writes_ok_;
     } else {
-      fail(what + ": got " + rsp_name(status));
+      if (write_errors.count(status) == 0) fail(what + ": got " + rsp_name(status));
       version->state = 2;
+      version->at = cycle_;
+      refusals_.push_back({tag.lpn, status, version->accepted, cycle_});
     }
     for (size_t i = pending_.size(); i-- > 0;) {
       if (pending_[i].lpn == tag.lpn) judge(i);
@@ -509,7 +526,7 @@ void Bench::response(unsigned tag_index, unsigned status, uint64_t pua, unsigned
 // A lookup sees the data of the last write to its LPN accepted before it that
 // committed, wherever GC or scrub has moved it; judged once those writes are
 // answered
-void Bench::judge(size_t index) {
+void SysBench::judge(size_t index) {
   const Pending pending = pending_[index];
   uint64_t want = 0;
   auto found = versions_.find(pending.lpn);
@@ -534,7 +551,7 @@ void Bench::judge(size_t index) {
   if (collect_) seen_[pending.lpn] = pending.location;
 }
 
-uint64_t Bench::latest_token(uint64_t lpn) const {
+uint64_t SysBench::latest_token(uint64_t lpn) const {
   auto found = versions_.find(lpn);
   uint64_t token = 0;
   if (found == versions_.end()) return token;
@@ -546,7 +563,7 @@ uint64_t Bench::latest_token(uint64_t lpn) const {
 
 // A write to the LPN accepted after the given one and not yet answered: the
 // design may have committed it already, so older data may be gone
-bool Bench::rewrite_waits(uint64_t lpn, uint64_t after_order) const {
+bool SysBench::rewrite_waits(uint64_t lpn, uint64_t after_order) const {
   auto found = versions_.find(lpn);
   if (found == versions_.end()) return false;
   for (const Version& version : found->second) {
@@ -555,7 +572,7 @@ bool Bench::rewrite_waits(uint64_t lpn, uint64_t after_order) const {
   return false;
 }
 
-ref::Location Bench::committed(uint64_t lpn) const {
+ref::Location SysBench::committed(uint64_t lpn) const {
   auto found = versions_.find(lpn);
   ref::Location location;
   if (found == versions_.end()) return location;
@@ -565,7 +582,7 @@ ref::Location Bench::committed(uint64_t lpn) const {
   return location;
 }
 
-uint64_t Bench::accepted_after(uint64_t lpn, uint64_t cycle) const {
+uint64_t SysBench::accepted_after(uint64_t lpn, uint64_t cycle) const {
   auto found = versions_.find(lpn);
   uint64_t count = 0;
   if (found == versions_.end()) return count;
@@ -573,7 +590,7 @@ uint64_t Bench::accepted_after(uint64_t lpn, uint64_t cycle) const {
   return count;
 }
 
-std::vector<uint64_t> Bench::written() const {
+std::vector<uint64_t> SysBench::written() const {
   std::vector<uint64_t> lpns;
   for (const auto& [lpn, chain] : versions_) {
     if (latest_token(lpn) != 0) lpns.push_back(lpn);
@@ -586,7 +603,8 @@ std::vector<uint64_t> Bench::written() const {
 // Flash port
 // ---------------------------------------------------------------------------
 
-void Bench::flash_command(const FlashCmd& cmd) {
+void SysBench::flash_command(const FlashCmd& cmd) {
+  if (before_command) before_command(cmd);
   inflight_[cmd.id] = cmd;
   const unsigned client = cmd.id >> 6;
   const uint64_t pb = cmd.pua >> 10;
@@ -617,8 +635,25 @@ void Bench::flash_command(const FlashCmd& cmd) {
     return;
   }
   if (cmd.op == kFlashReadOob && client == kClientGc) {
-    if (victims_[pb].erased) victims_[pb] = Victim{};
-    if (victims_[pb].reads++ == 0) victims_[pb].first_read = cycle_;
+    // A PB taken again after its erase starts a new record
+    if (victims_[pb].erased) {
+      history_.push_back(victims_[pb]);
+      victims_[pb] = Victim{};
+    }
+    Victim& victim = victims_[pb];
+    if (victim.reads == 0) {
+      victim.first_read = cycle_;
+      const FlashModel::Pb* block = flash.pb(pb);
+      if (block != nullptr) {
+        for (const auto& [index, unit] : block->units) {
+          if (unit.state != FlashModel::UnitState::kProgrammed) continue;
+          for (unsigned slot = 0; slot < unit.oob.count; ++slot) {
+            victim.live_lus += unit.tokens[slot] == latest_token(unit.oob.slots[slot].lpn);
+          }
+        }
+      }
+    }
+    ++victim.reads;
     return;
   }
   if (cmd.op == kFlashReadOob && client == kClientScrub) {
@@ -635,6 +670,7 @@ void Bench::flash_command(const FlashCmd& cmd) {
   program_cycles_.push_back(cycle_);
   const unsigned stream = cmd.oob.stream;
   if (stream != kStreamGc && stream != kStreamScrub) return;
+  if (stream == kStreamGc) ++gc_units_;
   check(client == kClientPacker, "program of stream " + std::to_string(stream) +
                                      " from flash client " + std::to_string(client));
   check_sources(cmd);
@@ -660,7 +696,7 @@ void Bench::flash_command(const FlashCmd& cmd) {
 
 // A copy whose source PB GC has started to erase would program garbage under
 // a valid OOB record
-void Bench::check_sources(const FlashCmd& cmd) {
+void SysBench::check_sources(const FlashCmd& cmd) {
   for (unsigned slot = 0; slot < cmd.oob.count && slot < 8; ++slot) {
     const uint64_t source = cmd.oob.slots[slot].src_pua >> 10;
     if (erase_issued_.count(source) != 0) {
@@ -671,24 +707,76 @@ void Bench::check_sources(const FlashCmd& cmd) {
   }
 }
 
-void Bench::flash_completion(const uint32_t* words) {
+void SysBench::flash_completion(const uint32_t* words) {
   const unsigned id = static_cast<unsigned>(get_field(words, 0, 8));
+  const unsigned status = static_cast<unsigned>(get_field(words, 8, 3));
   auto found = inflight_.find(id);
   if (found == inflight_.end()) return;
   const FlashCmd cmd = found->second;
   inflight_.erase(found);
-  if (cmd.op == kFlashErase && (cmd.id >> 6) == kClientGc) {
+  const unsigned client = cmd.id >> 6;
+  if (cmd.op == kFlashErase && client == kClientGc) {
     victims_[cmd.pua >> 10].erased = true;
     ++gc_erases_;
   }
+  if (cmd.op == kFlashReadOob && client == kClientGc && status == kFlashOk) {
+    const Oob oob = unpack_oob(words, kCplOobBase);
+    const FlashModel::Unit* unit = flash.unit(cmd.pua);
+    for (unsigned slot = 0; slot < oob.count && slot < 8; ++slot) {
+      Read read;
+      read.lpn = oob.slots[slot].lpn;
+      read.pua = cmd.pua;
+      read.slot = slot;
+      read.token = unit != nullptr ? unit->tokens[slot] : 0;
+      read.live = read.token != 0 && read.token == latest_token(read.lpn);
+      read.at = cycle_;
+      reads_.push_back(read);
+    }
+    if (on_gc_read) on_gc_read(cmd, oob);
+  }
 }
 
+SysBench::Races SysBench::races() const {
+  Races races;
+  auto rewritten_after = [this](uint64_t lpn, uint64_t at) {
+    auto found = versions_.find(lpn);
+    if (found == versions_.end()) return false;
+    for (const Version& version : found->second) {
+      if (version.state == 1 && version.at > at) return true;
+    }
+    return false;
+  };
+  std::set<std::pair<uint64_t, unsigned>> sources;
+  for (const Copy& copy : copies_) {
+    if (copy.stream != kStreamGc) continue;
+    sources.insert({copy.src_pua, copy.src_slot});
+    if (copy.stale) ++races.lookup_to_program;
+    if (!copy.stale && rewritten_after(copy.lpn, copy.at)) ++races.program_to_commit;
+  }
+  for (const Read& read : reads_) {
+    if (read.live && sources.count({read.pua, read.slot}) == 0 &&
+        rewritten_after(read.lpn, read.at)) {
+      ++races.read_to_lookup;
+    }
+  }
+  return races;
+}
 
+bool SysBench::holds_waiting_write(uint64_t pb) const {
+  const FlashModel::Pb* block = flash.pb(pb);
+  if (block == nullptr) return false;
+  for (const auto& [index, unit] : block->units) {
+    for (unsigned slot = 0; slot < unit.oob.count && slot < 8; ++slot) {
+      if (waiting_tokens_.count(unit.tokens[slot]) != 0) return true;
+    }
+  }
+  return false;
+}
 
 // An erase by GC must lose no data the host can still reach: the latest
 // committed data of an LPN, a write not yet answered, or the location of a
 // lookup whose tag has not been released
-void Bench::check_erase(uint64_t pb) {
+void SysBench::check_erase(uint64_t pb) {
   const std::string what = "GC erase of PB " + std::to_string(pb);
   for (unsigned index = 0; index < kTags; ++index) {
     const Tag& tag = tags_[index];
@@ -738,12 +826,11 @@ void Bench::check_erase(uint64_t pb) {
   }
 }
 
-
 // ---------------------------------------------------------------------------
 // Registers
 // ---------------------------------------------------------------------------
 
-void Bench::apb_drive() {
+void SysBench::apb_drive() {
   if (apb_ == Apb::kIdle && polling_ && !in_reset_) {
     apb_write_ = false;
     apb_addr_ = THB_REG_FREE_PBS;
@@ -774,7 +861,7 @@ void Bench::apb_drive() {
   }
 }
 
-void Bench::apb_sample() {
+void SysBench::apb_sample() {
   if (apb_ == Apb::kSetup) {
     apb_ = Apb::kAccess;
   } else if (apb_ == Apb::kAccess && top.pready_o) {
@@ -789,7 +876,7 @@ void Bench::apb_sample() {
   }
 }
 
-uint32_t Bench::read_reg(uint32_t addr) {
+uint32_t SysBench::read_reg(uint32_t addr) {
   const bool polling = polling_;
   polling_ = false;
   run_until([this] { return !poll_active_; }, 100);
@@ -803,7 +890,7 @@ uint32_t Bench::read_reg(uint32_t addr) {
   return apb_rdata_;
 }
 
-void Bench::write_reg(uint32_t addr, uint32_t data) {
+void SysBench::write_reg(uint32_t addr, uint32_t data) {
   const bool polling = polling_;
   polling_ = false;
   run_until([this] { return !poll_active_; }, 100);
@@ -817,7 +904,7 @@ void Bench::write_reg(uint32_t addr, uint32_t data) {
   check(!apb_error_, "PSLVERR on write of " + hex(addr));
 }
 
-void Bench::format() {
+void SysBench::format() {
   const ref::Regions& regions = env.regions();
   const DriveConfig& config = env.drive_config();
   write_reg(THB_REG_CTRL, 0);
@@ -875,13 +962,13 @@ void Bench::format() {
   write_reg(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
 }
 
-void Bench::reconfigure(const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
+void SysBench::reconfigure(const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
   write_reg(THB_REG_CTRL, 0);
   for (const auto& [addr, data] : writes) write_reg(addr, data);
   write_reg(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
 }
 
-void Bench::set_scrub(uint32_t period, uint32_t age, uint32_t count) {
+void SysBench::set_scrub(uint32_t period, uint32_t age, uint32_t count) {
   drive.scrub_period = period;
   drive.scrub_age = age;
   drive.scrub_count = count;
@@ -895,7 +982,7 @@ void Bench::set_scrub(uint32_t period, uint32_t age, uint32_t count) {
 // Invariants
 // ---------------------------------------------------------------------------
 
-void Bench::check_invariants(unsigned max_lookups) {
+void SysBench::check_invariants(unsigned max_lookups) {
   settle(4000, 3000000);
   check(pending_.empty(),
         std::to_string(pending_.size()) + " lookups wait for writes ahead of them");
@@ -960,6 +1047,21 @@ void Bench::check_invariants(unsigned max_lookups) {
       continue;
     }
     const unsigned want = referenced.count(pb) ? referenced[pb] : 0;
+
+    // A failed program leaves the PB bad, and the LUs it took before stay valid
+    bool failed = false;
+    if (block != nullptr) {
+      for (const auto& [index, unit] : block->units) {
+        failed = failed || unit.state == FlashModel::UnitState::kFailed;
+      }
+    }
+    if (failed) {
+      check(state == 5, at + ": state " + std::to_string(state) + " after a failed program, " +
+                            "want 5 (bad)");
+      check(partial || curpgs == want, at + ": curpgs " + std::to_string(curpgs) + ", " +
+                                           std::to_string(want) + " LPNs resolve to it");
+      continue;
+    }
     const uint64_t lus = block == nullptr ? 0 : block->lus;
     check(partial || curpgs == want, at + ": curpgs " + std::to_string(curpgs) + ", " +
                                          std::to_string(want) + " LPNs resolve to it");
@@ -1016,7 +1118,7 @@ void Bench::check_invariants(unsigned max_lookups) {
 }
 
 int run_bench(const std::string& name, const Args& args, Drive& drive,
-              const std::function<void(Bench&)>& body) {
+              const std::function<void(SysBench&)>& body) {
   drive.pb_count = static_cast<uint32_t>(plusarg(args, "pbs", drive.pb_count));
   drive.reserve = static_cast<uint32_t>(plusarg(args, "reserve", drive.reserve));
   drive.batch_timeout = static_cast<uint32_t>(plusarg(args, "batch_timeout", drive.batch_timeout));
@@ -1026,7 +1128,7 @@ int run_bench(const std::string& name, const Args& args, Drive& drive,
   const Env::Options options = bench_options(args.seed, drive);
   Env env(name, options, args.argc, args.argv);
   try {
-    Bench bench(env, drive);
+    SysBench bench(env, drive);
     body(bench);
   } catch (const TestAbort&) {
   } catch (const std::exception& error) {
@@ -1035,5 +1137,4 @@ int run_bench(const std::string& name, const Args& args, Drive& drive,
   return env.finish();
 }
 
-
-}  // namespace thb::top::scrub
+}  // namespace thb::top::sys

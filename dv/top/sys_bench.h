@@ -1,6 +1,6 @@
-// Relocation bench for the scrub tests and the mixed trace
-#ifndef THB_TOP_SCRUB_BENCH_H
-#define THB_TOP_SCRUB_BENCH_H
+// System bench for the GC, scrub and checkpoint tests
+#ifndef THB_TOP_SYS_BENCH_H
+#define THB_TOP_SYS_BENCH_H
 
 #include <array>
 #include <cstdint>
@@ -17,7 +17,7 @@
 #include "flash_model.h"
 #include "thb_regs.h"
 
-namespace thb::top::scrub {
+namespace thb::top::sys {
 
 // Flash clients and OOB streams
 constexpr unsigned kClientPacker = 0;
@@ -31,6 +31,7 @@ std::string hex(uint64_t value);
 std::string place(uint64_t pua, unsigned slot);
 std::string lpn_text(uint64_t lpn);
 uint64_t plusarg(const Args& args, const char* name, uint64_t fallback);
+bool has_plusarg(const Args& args, const char* name);
 
 struct Drive {
   uint32_t lb_count = 4;
@@ -73,7 +74,7 @@ Env::Options bench_options(uint64_t seed, const Drive& drive);
 // the host model are our own, because GC and scrub move LUs away from the
 // location their write returned. Lookups are judged by the identity of the
 // data the flash model holds at the returned location.
-class Bench {
+class SysBench {
  public:
   struct Ask {
     unsigned op = kLookup;
@@ -97,15 +98,26 @@ class Bench {
     uint64_t program = 0;  // index into programs()
   };
 
+  // An LU of a victim as GC read its OOB
+  struct Read {
+    uint64_t lpn = 0;
+    uint64_t pua = 0;
+    unsigned slot = 0;
+    uint64_t token = 0;
+    bool live = false;
+    uint64_t at = 0;
+  };
+
   struct Victim {
     uint64_t reads = 0;
+    uint64_t live_lus = 0;  // LUs whose latest data it held at its first read
     uint64_t first_read = 0;
     uint64_t erase_at = 0;
     uint64_t relocated = 0;
     bool erased = false;
   };
 
-  Bench(Env& env, const Drive& drive);
+  SysBench(Env& env, const Drive& drive);
 
   Env& env;
   Vthb_top& top;
@@ -147,29 +159,66 @@ class Bench {
   bool host_idle() const;
   unsigned outstanding() const;
   uint64_t latest_token(uint64_t lpn) const;
+  bool unanswered(uint64_t token) const { return waiting_tokens_.count(token) != 0; }
   uint64_t accepted_after(uint64_t lpn, uint64_t cycle) const;  // writes accepted after the cycle
   ref::Location committed(uint64_t lpn) const;
   std::vector<uint64_t> written() const;
   unsigned draw_size();
   uint64_t writes_ok() const { return writes_ok_; }
   uint64_t lookups_done() const { return lookups_done_; }
+  int tag_of_last() const { return last_tag_; }
+  bool tag_waits(int tag, uint64_t lpn) const {
+    return tag >= 0 && tags_[tag].state == kOut && tags_[tag].op == kLookup &&
+           tags_[tag].lpn == lpn;
+  }
+  bool holds_waiting_write(uint64_t pb) const;
+  // Lookups into a victim released after its first relocation, before its erase
+  uint64_t fenced() const { return fenced_; }
 
-  // What the flash port showed
+  // Write answers other than RspOk that a test expects; they keep the old mapping
+  struct Refusal {
+    uint64_t lpn = 0;
+    unsigned status = 0;
+    uint64_t accepted = 0;
+    uint64_t answered = 0;
+  };
+  std::set<unsigned> write_errors;
+  const std::vector<Refusal>& refusals() const { return refusals_; }
+
+  // What the flash port showed. before_command sees a command before the flash
+  // model takes it, so it can arm a fault for that very command.
+  std::function<void(const FlashCmd& cmd)> before_command;
   std::function<void(const FlashCmd& cmd)> on_scrub_read;
+  std::function<void(const FlashCmd& cmd, const Oob& oob)> on_gc_read;
   std::function<void(const FlashCmd& cmd)> on_program;
   std::function<void(uint64_t pb)> on_erase;
   const std::vector<FlashCmd>& programs() const { return programs_; }
   const std::vector<uint64_t>& program_cycles() const { return program_cycles_; }
   const std::vector<Copy>& copies() const { return copies_; }
   std::map<uint64_t, Victim>& victims() { return victims_; }
+  const std::vector<Victim>& history() const { return history_; }  // earlier victims of PBs taken again
+  bool erased(uint64_t pb) const {
+    auto found = victims_.find(pb);
+    return found != victims_.end() && found->second.erased;
+  }
   uint64_t gc_erases() const { return gc_erases_; }
+  uint64_t gc_units() const { return gc_units_; }
   uint64_t scrub_reads() const { return scrub_reads_; }
   // Scrub OOB reads per PB, counted until the PB's next erase is issued
   const std::map<uint64_t, uint64_t>& scrub_reads_of() const { return scrub_reads_of_; }
   // PBs that GC erased while scrub had read from them since their last erase
   const std::set<uint64_t>& fenced_with_scrub() const { return fenced_with_scrub_; }
 
+  // Races of relocations with host writes, counted from the ports
+  struct Races {
+    uint64_t read_to_lookup = 0;     // rewritten after the OOB read, never relocated
+    uint64_t lookup_to_program = 0;  // relocation of data already rewritten
+    uint64_t program_to_commit = 0;  // rewritten after the relocation's program
+  };
+  Races races() const;
+
   // Locations that judged lookups returned, while collecting
+  void collect(bool on) { collect_ = on; }
   const std::map<uint64_t, ref::Location>& seen() const { return seen_; }
 
   // The end checks: the three invariants on an idle drive
@@ -244,6 +293,9 @@ class Bench {
   uint64_t tokens_ = 0;
   uint64_t writes_ok_ = 0;
   uint64_t lookups_done_ = 0;
+  std::vector<Refusal> refusals_;
+  int last_tag_ = -1;
+  uint64_t fenced_ = 0;
   uint64_t stall_until_ = 0;
   bool req_valid_ = false;
   Ask req_;
@@ -265,11 +317,14 @@ class Bench {
   std::vector<FlashCmd> programs_;
   std::vector<uint64_t> program_cycles_;
   std::vector<Copy> copies_;
+  std::vector<Read> reads_;
   std::map<uint64_t, Victim> victims_;
+  std::vector<Victim> history_;
   std::set<uint64_t> erase_issued_;  // GC erases issued, until the PB is programmed again
   std::map<uint64_t, uint64_t> scrub_reads_of_;
   std::set<uint64_t> fenced_with_scrub_;
   uint64_t gc_erases_ = 0;
+  uint64_t gc_units_ = 0;
   uint64_t scrub_reads_ = 0;
   bool formatted_ = false;
 
@@ -288,8 +343,8 @@ class Bench {
 
 // A test body on its own bench; +pbs, +reserve, +batch_timeout and +keep_going apply
 int run_bench(const std::string& name, const Args& args, Drive& drive,
-              const std::function<void(Bench&)>& body);
+              const std::function<void(SysBench&)>& body);
 
-}  // namespace thb::top::scrub
+}  // namespace thb::top::sys
 
-#endif  // THB_TOP_SCRUB_BENCH_H
+#endif  // THB_TOP_SYS_BENCH_H
