@@ -170,6 +170,17 @@ std::set<uint64_t> FlashModel::bad_pbs() const {
 
 void FlashModel::send_unknown_completion() { unknown_due_ = true; }
 
+bool FlashModel::make_unreadable(uint64_t pua) {
+  auto block = pbs_.find(pua >> 10);
+  if (block == pbs_.end()) return false;
+  auto found = block->second.units.find(static_cast<unsigned>(pua & 1023));
+  if (found == block->second.units.end() || found->second.state != UnitState::kProgrammed) {
+    return false;
+  }
+  found->second.unreadable = true;
+  return true;
+}
+
 // Command port
 void FlashModel::accept(const FlashCmd& cmd, uint64_t now) {
   ++stats_.commands;
@@ -320,7 +331,7 @@ void FlashModel::accept_program(const FlashCmd& cmd, Pending& pending) {
     }
   }
   block.units[unit_index] = unit;
-  if (chance(config_.program_fail)) {
+  if (fail_program_puas_.erase(cmd.pua) != 0 || chance(config_.program_fail)) {
     pending.status = kFlashProgramFail;
   }
 }
@@ -367,7 +378,9 @@ void FlashModel::accept_program_dram(const FlashCmd& cmd, Pending& pending) {
   unit.from_dram = true;
   unit.data = read_pu(cmd.dram_addr);
   block.units[static_cast<unsigned>(cmd.pua & 1023)] = unit;
-  if (chance(config_.program_fail)) pending.status = kFlashProgramFail;
+  if (fail_program_puas_.erase(cmd.pua) != 0 || chance(config_.program_fail)) {
+    pending.status = kFlashProgramFail;
+  }
 }
 
 void FlashModel::accept_read_dram(const FlashCmd& cmd, Pending& pending) {
@@ -380,6 +393,7 @@ void FlashModel::accept_read_dram(const FlashCmd& cmd, Pending& pending) {
   }
   switch (found->state) {
     case UnitState::kProgrammed:
+      if (found->unreadable) pending.status = kFlashUncorrectable;
       break;
     case UnitState::kPending:
       error(where(cmd) + ": read of a unit whose program is in flight");
@@ -418,7 +432,11 @@ void FlashModel::accept_read(const FlashCmd& cmd, Pending& pending) {
   }
   switch (found->state) {
     case UnitState::kProgrammed:
-      pending.read_oob = found->oob;
+      if (found->unreadable) {
+        pending.status = kFlashUncorrectable;
+      } else {
+        pending.read_oob = found->oob;
+      }
       break;
     case UnitState::kPending:
       error(where(cmd) + ": read of a unit whose program is in flight");
@@ -526,6 +544,7 @@ void FlashModel::drive(bool& cmd_ready, bool& cpl_valid, uint32_t* cpl_words) {
       std::vector<unsigned> due;
       const Pending* oldest = nullptr;
       for (const auto& [id, pending] : outstanding_) {
+        if (hold_ && hold_(pending.cmd)) continue;
         if (pending.due <= now_) due.push_back(id);
         if (oldest == nullptr || pending.serial < oldest->serial) oldest = &pending;
       }

@@ -113,6 +113,7 @@ class FlashModel {
     std::array<uint64_t, 8> tokens{};
     uint64_t programmed_at = 0;
     bool from_dram = false;
+    bool unreadable = false;     // reads uncorrectable until the PB is erased
     std::vector<uint32_t> data;  // FlashProgramDram: the PU's 4,096 bytes
   };
 
@@ -163,6 +164,15 @@ class FlashModel {
 
   // Failure injection for the next erase of a PB
   void fail_erase_of(uint64_t pb) { fail_erase_pbs_.insert(pb); }
+  // The next program of a unit fails, whichever client sends it
+  void fail_program_at(uint64_t pua) { fail_program_puas_.insert(pua); }
+  // A programmed unit turns uncorrectable (a retention error). False when the
+  // unit holds no completed program.
+  bool make_unreadable(uint64_t pua);
+  // Commands that match are held: their completions are not offered until the
+  // hold no longer matches them. An empty function holds nothing.
+  using Hold = std::function<bool(const FlashCmd& cmd)>;
+  void set_hold(Hold hold) { hold_ = std::move(hold); }
   // A completion with an ID that is not outstanding
   void send_unknown_completion();
 
@@ -213,6 +223,8 @@ class FlashModel {
   std::map<unsigned, Pending> outstanding_;  // by command ID
   uint64_t accepted_ = 0;
   std::set<uint64_t> fail_erase_pbs_;
+  std::set<uint64_t> fail_program_puas_;
+  Hold hold_;
   bool have_seq_ = false;
   uint32_t last_seq_ = 0;
   bool have_serial_ = false;

@@ -149,8 +149,9 @@ uint8_t AxiDram::pick_error(uint64_t addr, Dir dir) {
     return resp;
   }
   const double probability = dir == kRead ? config_.read_error : config_.write_error;
-  if (chance(probability)) return (next_random() & 1) ? kSlvErr : kDecErr;
-  return kOkay;
+  if (!chance(probability)) return kOkay;
+  if (config_.error_resp != kOkay) return config_.error_resp;
+  return (next_random() & 1) ? kSlvErr : kDecErr;
 }
 
 // Burst geometry

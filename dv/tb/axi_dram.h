@@ -139,6 +139,7 @@ class AxiDram {
     double read_error = 0.0;
     double write_error = 0.0;
     bool error_one_beat = false;
+    Resp error_resp = kOkay;  // anything but kOkay replaces the random choice
   };
 
   struct Stats {
