@@ -16,6 +16,7 @@
 #include "bench.h"
 #include "env.h"
 #include "flash_model.h"
+#include "sys_bench.h"
 #include "thb_regs.h"
 
 namespace thb::top::ckpt {
@@ -66,11 +67,11 @@ inline bool serial_before(uint32_t a, uint32_t b) {
 inline bool seq_before(uint32_t a, uint32_t b) { return static_cast<int32_t>(a - b) < 0; }
 constexpr unsigned kCplOobBase = 11;
 
-std::string hex(uint64_t value);
-std::string place(uint64_t pua, unsigned slot);
-std::string lpn_text(uint64_t lpn);
-bool has_plusarg(const Args& args, const char* name);
-uint64_t plusarg(const Args& args, const char* name, uint64_t fallback);
+using sys::has_plusarg;
+using sys::hex;
+using sys::lpn_text;
+using sys::place;
+using sys::plusarg;
 
 // ---------------------------------------------------------------------------
 // Settings
