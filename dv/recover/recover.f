@@ -4,6 +4,7 @@ rtl/thb_pkg.sv
 -f dv/models.f
 rtl/ckpt/thb_recover_stream.sv
 rtl/ckpt/thb_recover_scan.sv
+rtl/ckpt/thb_recover_place.sv
 rtl/ckpt/thb_recover_replay.sv
 rtl/ckpt/thb_recover_load.sv
 rtl/ckpt/thb_recover.sv

@@ -3,7 +3,7 @@
 # FIRST_FAIL and SYNTH_RUN.
 
 RECOVER_DIR ?= $(BUILD)/recover
-RECOVER_RTL := rtl/ckpt/thb_recover_stream.sv rtl/ckpt/thb_recover_scan.sv rtl/ckpt/thb_recover_replay.sv \
+RECOVER_RTL := rtl/ckpt/thb_recover_stream.sv rtl/ckpt/thb_recover_scan.sv rtl/ckpt/thb_recover_place.sv rtl/ckpt/thb_recover_replay.sv \
   rtl/ckpt/thb_recover_load.sv rtl/ckpt/thb_recover.sv
 
 .PHONY: build-recover test-recover synth-recover

@@ -78,15 +78,10 @@ module thb_recover
 
   `include "thb_assert.svh"
 
-  localparam int unsigned NumFlashTags = 64;
-  localparam int unsigned TagIdxW = $clog2(NumFlashTags);
   localparam int unsigned EntriesW = PbnW + 2;
-  localparam int unsigned EntriesPerLineW = LineOffW - 2;
-  localparam int unsigned ZeroLinesW = EntriesW - EntriesPerLineW + 1;
   localparam int unsigned MaxWrites = 64;
   localparam int unsigned WritesW = $clog2(MaxWrites + 1);
   localparam int unsigned UpdSettle = 2;
-  localparam int unsigned HalfW = AddrW / 2;
   localparam logic [CacheReqIdW-1:0] IdWrite = 8'h10;
   localparam logic [CacheReqIdW-1:0] IdInval = 8'h20;
 
@@ -288,14 +283,11 @@ module thb_recover
   logic scan_work;
   logic replay_work;
   logic pulses;
-  logic erased_load;
-  logic erased_valid_q;
 
   assign clk_en = !started_q || start || pulses || (busy_o && (state_d != state_q || cmd_load ||
       cache_load || cpl_take || cache_rsp_valid_i || (flash_cmd_valid_o && flash_cmd_ready_i) ||
       (cache_req_valid_o && cache_req_ready_i) || load_work || scan_work || replay_work ||
-      state_q == StSize || state_q == StBounds || settle_q != '0 || erased_load ||
-      (erased_valid_q && blk_op_ready_i) || (armed_q && !rebuilt_q && blk_idle_i)));
+      state_q == StSize || state_q == StBounds || settle_q != '0 || (armed_q && !rebuilt_q && blk_idle_i)));
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -326,10 +318,6 @@ module thb_recover
   thb_flash_op_e                    cmd_op_d;
   logic          [        PuaW-1:0] cmd_pua_d;
   logic          [ FlashLocalW-1:0] cmd_tag_d;
-  logic          [NumFlashTags-1:0] tag_busy_q;
-  logic          [NumFlashTags-1:0] tag_busy_d;
-  logic          [     TagIdxW-1:0] cpl_tag;
-  logic                             own_tags;
 
   // Record and image reads
   logic                             load_req_valid;
@@ -340,20 +328,13 @@ module thb_recover
   logic                             load_take;
   logic                             load_cpl;
 
-  // Unit-0 scan reads, and reads of the next unit after an unreadable one
-  logic          [        PbnW-1:0] scan_pbn_q;
-  logic          [        PbnW-1:0] scan_left_q;
+  // Unit-0 scan reads
+  logic                             scan_req_valid;
+  logic          [        PuaW-1:0] scan_req_pua;
+  logic          [ FlashLocalW-1:0] scan_req_tag;
   logic                             scan_issue;
   logic                             scan_cpl_ready;
-  logic          [        PosW-1:0] scan_unit_q       [NumFlashTags];
-  logic          [NumFlashTags-1:0] reread_q;
-  logic                             reread_any;
-  logic          [     TagIdxW-1:0] reread_tag;
-  logic          [        PbnW-1:0] reread_pbn;
-  logic                             reread_issue;
-  logic                             main_issue;
   logic                             scan_unreadable;
-  logic                             scan_cpl_first;
 
   // Replay reads
   logic                             replay_req_valid;
@@ -362,28 +343,9 @@ module thb_recover
   logic                             replay_take;
 
   assign cmd_free = !cmd_valid_q || flash_cmd_ready_i;
-  assign cpl_tag = flash_cpl_i.id[TagIdxW-1:0];
-  assign own_tags = state_q == StScan;
 
   assign load_take = state_q inside {StRecord, StImage} && load_req_valid && cmd_free;
-  // PB n reads with tag n mod 64 and only the last 64 issued can be in
-  // flight, so a tag and the next PB to issue give the PB of a reread
-  always_comb begin
-    reread_any = 1'b0;
-    reread_tag = '0;
-    for (int tag = NumFlashTags - 1; tag >= 0; tag--) begin
-      if (reread_q[tag]) begin
-        reread_any = 1'b1;
-        reread_tag = TagIdxW'(tag);
-      end
-    end
-  end
-
-  assign reread_pbn = scan_pbn_q - PbnW'(TagIdxW'(scan_pbn_q[TagIdxW-1:0] - reread_tag - 1'b1)) - 1'b1;
-  assign reread_issue = state_q == StScan && reread_any && cmd_free;
-  assign main_issue = state_q == StScan && !reread_any && scan_left_q != '0 &&
-      !tag_busy_q[scan_pbn_q[TagIdxW-1:0]] && cmd_free;
-  assign scan_issue = reread_issue || main_issue;
+  assign scan_issue = scan_req_valid && cmd_free;
   assign replay_take = state_q == StReplay && replay_req_valid && cmd_free;
   assign cmd_load = load_take || scan_issue || replay_take;
 
@@ -398,12 +360,8 @@ module thb_recover
         cmd_tag_d = load_req_tag;
       end
       StScan: begin
-        cmd_pua_d = {scan_pbn_q, {PosW{1'b0}}};
-        cmd_tag_d = FlashLocalW'(scan_pbn_q[TagIdxW-1:0]);
-        if (reread_any) begin
-          cmd_pua_d = {reread_pbn, scan_unit_q[reread_tag] + 1'b1};
-          cmd_tag_d = FlashLocalW'(reread_tag);
-        end
+        cmd_pua_d = scan_req_pua;
+        cmd_tag_d = scan_req_tag;
       end
       default: begin
         cmd_pua_d = replay_req_pua;
@@ -451,52 +409,6 @@ module thb_recover
   end
 
   assign cpl_take = flash_cpl_valid_i && flash_cpl_ready_o;
-
-  // A unit that reads neither OK nor erased keeps its tag busy for the read of
-  // the next unit of the same PB
-  assign scan_cpl_first = scan_unit_q[cpl_tag] == '0;
-  assign scan_unreadable = state_q == StScan && cpl_take && flash_cpl_i.status != FlashOk &&
-      flash_cpl_i.status != FlashErased;
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reread_q <= '0;
-    end else begin
-      if (reread_issue) begin
-        reread_q[reread_tag] <= 1'b0;
-      end
-      if (scan_unreadable && scan_unit_q[cpl_tag] != '1) begin
-        reread_q[cpl_tag] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (main_issue) begin
-      scan_unit_q[scan_pbn_q[TagIdxW-1:0]] <= '0;
-    end
-    if (reread_issue) begin
-      scan_unit_q[reread_tag] <= scan_unit_q[reread_tag] + 1'b1;
-    end
-  end
-
-  always_comb begin
-    tag_busy_d = tag_busy_q;
-    if (cpl_take && own_tags && !(scan_unreadable && scan_unit_q[cpl_tag] != '1)) begin
-      tag_busy_d[cpl_tag] = 1'b0;
-    end
-    if (cmd_load && own_tags) begin
-      tag_busy_d[TagIdxW'(cmd_tag_d)] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_busy_q <= '0;
-    end else begin
-      tag_busy_q <= tag_busy_d;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Commit record and image
@@ -559,11 +471,10 @@ module thb_recover
   logic                                zero_load;
   logic                                place_load;
   logic                                line_load;
+  logic                                zero_valid;
   logic                                zero_tail;
   logic          [      LineBytes-1:0] zero_byte_en;
-  logic          [      LineAddrW-1:0] zero_line_q;
-  logic          [     ZeroLinesW-1:0] zero_left_q;
-  logic          [EntriesPerLineW-1:0] zero_tail_q;
+  logic          [      LineAddrW-1:0] zero_line;
 
   // Scan and replay sides
   logic                                place_valid;
@@ -576,26 +487,16 @@ module thb_recover
 
   assign cache_free = (!cache_valid_q || cache_req_ready_i) && outstanding_q != WritesW'(MaxWrites);
   assign inval_load = state_q == StInval && !inval_sent_q && cache_free;
-  assign zero_load = state_q == StScan && zero_left_q != '0 && cache_free;
-  assign place_load = state_q == StScan && zero_left_q == '0 && place_valid && cache_free;
+  assign zero_load = zero_valid && cache_free;
+  assign place_load = state_q == StScan && !zero_valid && place_valid && cache_free;
   assign line_load = state_q inside {StReplay, StClose} && read_valid && cache_free;
   assign cache_load = inval_load || zero_load || place_load || line_load;
-  assign zero_tail = zero_left_q == ZeroLinesW'(1) && zero_tail_q != '0;
-
-  always_comb begin
-    for (int i = 0; i < LineBytes; i++) begin
-      zero_byte_en[i] = (i / 4) < 32'(zero_tail_q);
-    end
-  end
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       cache_valid_q <= 1'b0;
       outstanding_q <= '0;
       inval_sent_q  <= 1'b0;
-      zero_left_q   <= '0;
-      zero_line_q   <= '0;
-      zero_tail_q   <= '0;
       cache_err_q   <= 1'b0;
     end else begin
       if (cache_load) begin
@@ -612,17 +513,6 @@ module thb_recover
         inval_sent_q <= 1'b1;
       end
 
-      // Whole lines first, then one masked line for a partial tail
-      if (state_q == StLoad) begin
-        zero_line_q <= cfg_i.ckpt_base[AddrW-1:LineOffW];
-        zero_left_q <= ZeroLinesW'(entries_q >> EntriesPerLineW) +
-            ZeroLinesW'(entries_q[EntriesPerLineW-1:0] != '0);
-        zero_tail_q <= entries_q[EntriesPerLineW-1:0];
-      end else if (zero_load) begin
-        zero_line_q <= zero_line_q + 1'b1;
-        zero_left_q <= zero_left_q - 1'b1;
-      end
-
       if (start) begin
         cache_err_q <= 1'b0;
       end else if (busy_o && cache_rsp_valid_i && cache_rsp_i.status != CacheOk) begin
@@ -635,7 +525,7 @@ module thb_recover
     if (cache_load) begin
       cache_op_q      <= CacheRead;
       cache_id_q      <= IdWrite;
-      cache_line_q    <= zero_line_q;
+      cache_line_q    <= zero_line;
       cache_byte_en_q <= '0;
       cache_entry_q   <= '0;
       if (inval_load) begin
@@ -669,126 +559,70 @@ module thb_recover
   assign inval_done = inval_sent_q && !cache_valid_q && outstanding_q == '0;
 
   // ---------------------------------------------------------------------------
-  // Scan and placement
+  // Zeroing, scan and placement
   // ---------------------------------------------------------------------------
-  logic [NumStreams-1:0][AddrW-1:0] base;
-  logic [NumStreams-1:0][   PbnW:0] count;
-  logic                             scan_empty;
-  logic                             scan_seq_valid;
-  logic [      SeqW-1:0]            scan_seq_high;
-  logic                             erased_valid;
-  logic [      PbnW-1:0]            erased_pbn;
-  logic [      PbnW-1:0]            erased_pbn_q;
+  logic        [NumStreams-1:0][    AddrW-1:0] base;
+  logic                                        place_done;
+  logic                                        scan_seq_valid;
+  logic        [      SeqW-1:0]                scan_seq_high;
+  logic                                        erased_valid;
+  logic        [      PbnW-1:0]                erased_pbn;
+  logic        [NumStreams-1:0]                empty;
+  logic        [NumStreams-1:0][LineAddrW-1:0] first_line;
+  logic        [NumStreams-1:0][LineWordW-1:0] first_word;
+  logic        [NumStreams-1:0][LineAddrW-1:0] last_line;
+  logic        [NumStreams-1:0][LineWordW-1:0] last_word;
 
   assign base = {base2_q, base1_q, cfg_i.ckpt_base};
 
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_pbn_q  <= '0;
-      scan_left_q <= '0;
-    end else if (state_q == StLoad) begin
-      scan_pbn_q  <= '0;
-      scan_left_q <= cfg_i.pb_count;
-    end else if (main_issue) begin
-      scan_pbn_q  <= scan_pbn_q + 1'b1;
-      scan_left_q <= scan_left_q - 1'b1;
-    end
-  end
-
-  thb_recover_scan u_scan (
+  thb_recover_place #(
+      .EntriesW(EntriesW)
+  ) u_place (
       .clk_i          (clk_gated),
       .rst_ni,
-      .clear_i        (state_q == StLoad),
       .pb_count_i     (cfg_i.pb_count),
-      .floor_i        (floor),
+      .ckpt_line_i    (cfg_i.ckpt_base[AddrW-1:LineOffW]),
+      .entries_i      (entries_q),
       .base_i         (base),
-      .cpl_valid_i    (state_q == StScan && flash_cpl_valid_i),
+      .floor_i        (floor),
+      .load_i         (state_q == StLoad),
+      .scan_i         (state_q == StScan),
+      .bounds_i       (state_q == StBounds),
+      .bounds_step_i  (step_q),
+      .cmd_free_i     (cmd_free),
+      .req_valid_o    (scan_req_valid),
+      .req_pua_o      (scan_req_pua),
+      .req_tag_o      (scan_req_tag),
+      .cpl_valid_i    (flash_cpl_valid_i),
       .cpl_ready_o    (scan_cpl_ready),
-      .cpl_status_i   (flash_cpl_i.status),
-      .cpl_stream_i   (flash_cpl_i.oob.stream),
-      .cpl_serial_i   (flash_cpl_i.oob.open_serial),
-      .cpl_seq_i      (flash_cpl_i.oob.seq),
-      .cpl_first_i    (scan_cpl_first),
-      .cpl_tag_i      (cpl_tag),
-      .issue_next_i   (scan_pbn_q),
+      .cpl_i          (flash_cpl_i),
+      .zero_valid_o   (zero_valid),
+      .zero_line_o    (zero_line),
+      .zero_tail_o    (zero_tail),
+      .zero_byte_en_o (zero_byte_en),
+      .zero_take_i    (zero_load),
       .write_valid_o  (place_valid),
       .write_line_o   (place_line),
       .write_byte_en_o(place_byte_en),
       .write_entry_o  (place_entry),
       .write_take_i   (place_load),
+      .rebuilt_i      (rebuilt_q),
       .erased_valid_o (erased_valid),
       .erased_pbn_o   (erased_pbn),
-      .erased_take_i  (erased_load),
-      .count_o        (count),
+      .blk_op_ready_i,
+      .empty_o        (empty),
+      .first_line_o   (first_line),
+      .first_word_o   (first_word),
+      .last_line_o    (last_line),
+      .last_word_o    (last_word),
+      .done_o         (place_done),
       .seq_valid_o    (scan_seq_valid),
       .seq_high_o     (scan_seq_high),
-      .empty_o        (scan_empty),
+      .unreadable_o   (scan_unreadable),
       .work_o         (scan_work)
   );
 
-  assign scan_done = scan_left_q == '0 && !cmd_valid_q && tag_busy_q == '0 && scan_empty && zero_left_q == '0 &&
-      !cache_valid_q && outstanding_q == '0 && !erased_valid_q;
-
-  // Erased PBs
-  // The block table takes no operation during its rebuild walk, and the walk
-  // would undo an earlier BlkErased, so these wait for rebuilt_q. The replay
-  // starts only after the last one has been taken.
-  assign erased_load = state_q == StScan && rebuilt_q && erased_valid && (!erased_valid_q || blk_op_ready_i);
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      erased_valid_q <= 1'b0;
-    end else if (erased_load) begin
-      erased_valid_q <= 1'b1;
-    end else if (blk_op_ready_i) begin
-      erased_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (erased_load) begin
-      erased_pbn_q <= erased_pbn;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Array bounds
-  // ---------------------------------------------------------------------------
-  logic [NumStreams-1:0][    AddrW-1:0] last_offset_q;
-  logic [NumStreams-1:0][    AddrW-1:0] last_addr_q;
-  logic [NumStreams-1:0]                empty_q;
-  logic [NumStreams-1:0]                last_carry_q;
-  logic [NumStreams-1:0][LineAddrW-1:0] first_line;
-  logic [NumStreams-1:0][LineWordW-1:0] first_word;
-  logic [NumStreams-1:0][LineAddrW-1:0] last_line;
-  logic [NumStreams-1:0][LineWordW-1:0] last_word;
-
-  // The 40-bit sum is split over two cycles
-  always_ff @(posedge clk_gated) begin
-    for (int s = 0; s < NumStreams; s++) begin
-      if (state_q == StBounds && step_q == 2'd0) begin
-        last_offset_q[s] <= AddrW'({count[s] - 1'b1, 2'b00});
-        empty_q[s]       <= count[s] == '0;
-      end
-      if (state_q == StBounds && step_q == 2'd1) begin
-        {last_carry_q[s], last_addr_q[s][HalfW-1:0]} <= (HalfW + 1)'(base[s][HalfW-1:0]) +
-            (HalfW + 1)'(last_offset_q[s][HalfW-1:0]);
-      end
-      if (state_q == StBounds && step_q == 2'd2) begin
-        last_addr_q[s][AddrW-1:HalfW] <= base[s][AddrW-1:HalfW] + last_offset_q[s][AddrW-1:HalfW] +
-            (AddrW - HalfW)'(last_carry_q[s]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NumStreams; s++) begin
-      first_line[s] = base[s][AddrW-1:LineOffW];
-      first_word[s] = base[s][LineOffW-1:2];
-      last_line[s]  = last_addr_q[s][AddrW-1:LineOffW];
-      last_word[s]  = last_addr_q[s][LineOffW-1:2];
-    end
-  end
+  assign scan_done = place_done && !cmd_valid_q && !cache_valid_q && outstanding_q == '0;
 
   // ---------------------------------------------------------------------------
   // Replay and close walk
@@ -805,7 +639,7 @@ module thb_recover
       .rst_ni,
       .begin_i          (replay_begin),
       .close_i          (close_begin),
-      .empty_i          (empty_q),
+      .empty_i          (empty),
       .first_line_i     (first_line),
       .first_word_i     (first_word),
       .last_line_i      (last_line),
@@ -890,12 +724,12 @@ module thb_recover
   assign commit_ready_o = 1'b1;
 
   always_comb begin
-    blk_op_valid_o = erased_valid_q || replay_blk_valid;
+    blk_op_valid_o = erased_valid || replay_blk_valid;
     blk_op_o       = replay_blk;
-    if (erased_valid_q) begin
+    if (erased_valid) begin
       blk_op_o     = '0;
       blk_op_o.op  = BlkErased;
-      blk_op_o.pbn = erased_pbn_q;
+      blk_op_o.pbn = erased_pbn;
     end
   end
 
@@ -920,15 +754,11 @@ module thb_recover
   `THB_ASSERT(
       idle_is_quiet,
       !busy_o |-> !cache_req_valid_o && !flash_cmd_valid_o && !blk_op_valid_o && !upd_lu_valid_o)
-  `THB_ASSERT(own_cpl_outstanding, cpl_take && own_tags |-> tag_busy_q[cpl_tag])
   `THB_ASSERT(rsp_expected, busy_o && cache_rsp_valid_i |-> outstanding_q != '0)
-  `THB_ASSERT(scan_drained,
-              state_q == StScan && state_d != StScan |-> tag_busy_q == '0 && !cmd_valid_q)
+  `THB_ASSERT(scan_drained, state_q == StScan && state_d != StScan |-> place_done && !cmd_valid_q)
   `THB_ASSERT(rebuild_one_cycle, rebuild_q |=> !rebuild_q)
   `THB_ASSERT(done_or_fail, !(done_q && fail_q))
-  `THB_ASSERT(erased_before_replay, !(erased_valid_q && replay_blk_valid))
-  `THB_ASSERT(erased_after_rebuild, erased_valid_q |-> rebuilt_q)
+  `THB_ASSERT(erased_before_replay, !(erased_valid && replay_blk_valid))
   `THB_COVER(rebuild_still_busy, state_q == StWaitBlk && armed_q && !blk_idle_i)
-  `THB_COVER(zero_tail_line, zero_load && zero_tail)
 
 endmodule

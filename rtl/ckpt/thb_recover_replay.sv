@@ -578,10 +578,6 @@ module thb_recover_replay
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  assign replay_done_o = active_q && !close_q && finished == '1 && emit_q == EmIdle && !blk_valid_q &&
-      !upd_valid_q && unreadable_count_q == '0 && stream_unreadable == '0 && high_valid_q == high_valid &&
-      high_q == high;
-  assign close_done_o = active_q && close_q && finished == '1 && !blk_valid_q;
   // Newest unit of the three walks, registered because two 64-bit compares
   // in a row would lengthen recovery's sequence-counter path
   logic            high_valid;
@@ -628,6 +624,11 @@ module thb_recover_replay
   end
 
   assign unreadable_o = unreadable_count_q != '0;
+
+  assign replay_done_o = active_q && !close_q && finished == '1 && emit_q == EmIdle && !blk_valid_q &&
+      !upd_valid_q && unreadable_count_q == '0 && stream_unreadable == '0 && high_valid_q == high_valid &&
+      high_q == high;
+  assign close_done_o = active_q && close_q && finished == '1 && !blk_valid_q;
 
   assign work_o = begin_i || close_i || cpl_valid_i || cpl_valid_q || stream_work != '0 || fire || read_q || capture_q || blk_load || lu_load ||
       (blk_valid_q && blk_op_ready_i) || (upd_valid_q && upd_lu_ready_i) ||
