@@ -21,13 +21,16 @@ arrives on them while it is idle.
 Structure
 ---------
 
-The unit is split into five modules:
+The unit is split into six modules:
 
-* ``thb_recover`` holds the sequence, the array zeroing, the unit-0 scan
-  reads, the shared cache and flash request registers and the clock gate;
+* ``thb_recover`` holds the sequence, the shared cache and flash request
+  registers and the clock gate;
 * ``thb_recover_load`` sizes the image, chooses the record and reads the image
   back;
-* ``thb_recover_scan`` turns the unit-0 OOB records into array entries;
+* ``thb_recover_place`` zeroes the array, issues the unit-0 scan reads (and the
+  reads that follow an unreadable unit 0), sends ``BlkErased`` and forms the
+  bounds of each stream's part of the array;
+* ``thb_recover_scan`` turns the scan's OOB records into array entries;
 * ``thb_recover_replay`` merges the three streams and sends the block-table
   operations and the LUs;
 * ``thb_recover_stream`` (one per stream) walks its part of the array and reads
