@@ -190,3 +190,52 @@ column names the test or run that covers it, or says that it is not covered yet.
        state in DRAM and in the checkpoint
      - ``make test-heap`` (split: 8 KiB blocks freed, then 2,000 allocations
        of 64 B after the bump region is used up, none refused)
+   * - W3
+     - A program to unit 40 of PB X failed while units 41 to 60 completed, and
+       the batch was answered. After a power loss recovery's walk of X ended
+       at unit 40, so 41 to 60 went back to their checkpointed mappings. A
+       single retention error cut off a PB the same way.
+     - critical
+     - the walk ends only at an erased unit or after unit 1,023 and steps over
+       every other unreadable unit; a PB whose unit 0 is unreadable is placed
+       by its first readable unit
+     - ``make test-recover`` (w3_gap: failed programs in mid-PB with later
+       units completing, single uncorrectable units; unit0_unreadable);
+       ``make test-top`` (recover_w3_gap, recover_w3_unc, recover_w3_unc0)
+   * - F1
+     - PU 0 of a host batch failed and its retry was issued after PUs 1 to 4.
+       The retry's sequence number lay above theirs, so a checkpoint whose
+       start named the retry made recovery drop PUs 1 to 4 and place no PB
+       below the retry's, although their LUs were answered.
+     - critical
+     - every OOB carries ``first_seq``, the sequence number of its PU's first
+       program; the snapshot's start names that program, and recovery filters
+       by ``first_seq``
+     - ``make test-packer`` (snapshot_retry_order, snapshot_retry, every
+       retry's ``first_seq``); ``make test-recover`` (retry_order); ``make
+       test-top`` (ckpt_retry_order)
+   * - F2
+     - A host write answered ``RspErrHeap`` had its units on flash, so
+       recovery replayed it and it could succeed, which nothing specified.
+     - major
+     - the outcome is specified: after recovery such an LPN shows the newest
+       ``RspOk`` write or a later one that was not answered or answered with
+       a commit error; the top bench accepts exactly that set
+     - ``make test-top`` (recover_err_write)
+   * - X3
+     - Nothing said what a unit whose program failed reads. If it read
+       erased, the walk would end there and lose the answered units behind
+       it; if it read OK, replay could map an LPN to it.
+     - critical
+     - such a unit must read uncorrectable until its PB is erased, which the
+       flash model does
+     - ``make test-recover`` (w3_gap, retry_order); ``make test-top``
+       (recover_w3_gap, ckpt_retry_order)
+   * - X6
+     - A unit that read uncorrectable at recovery was skipped, and the
+       answered writes in it went back to older data with no event.
+     - minor
+     - the loss is specified, and recovery pulses ``read_uncorrectable`` for
+       every unit it steps over, so ``READ_UNCORR`` counts it
+     - ``make test-recover`` (every test checks the count of events against
+       the model's unreadable units)
