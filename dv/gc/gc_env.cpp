@@ -18,8 +18,11 @@ constexpr int kId = 0, kOp = 8, kPua = 11;
 namespace cplbit {
 constexpr int kId = 0, kStatus = 8, kOob = 11;
 }
+// SeqW and SerialW of the package
+constexpr int kSeqW = 32, kSerialW = 32;
 namespace oobbit {
-constexpr int kCount = 94, kEnd = 98, kSlots = 111, kSlotW = 95;
+constexpr int kSeq = 30, kSerial = kSeq + 2 * kSeqW, kCount = kSerial + kSerialW, kEnd = kCount + 4,
+              kSlots = kEnd + 13, kSlotW = 95;
 constexpr int kSrcSlot = 0, kSrcPua = 3, kOffset = 43, kLpn = 55;
 }
 namespace relocbit {
@@ -31,7 +34,7 @@ constexpr int kFlashOk = 0, kFlashErased = 1, kFlashEraseFail = 3, kFlashUncorre
 constexpr int kRspOk = 0, kRspUnmapped = 1, kRspErrMem = 5;
 constexpr int kBlkBad = 4, kBlkErased = 5;
 constexpr int kClientGc = 1;
-constexpr int kCplWords = 28;
+constexpr int kCplWords = (cplbit::kOob + oobbit::kSlots + 8 * oobbit::kSlotW + 31) / 32;
 
 uint64_t GetBits(const uint32_t* w, int lo, int width) {
   uint64_t v = 0;
@@ -601,8 +604,8 @@ void Env::Settle() {
           // Fields GC does not read are filled too, so a wrong slice shows
           SetBits(w, o + 0, 2, 0);
           SetBits(w, o + 2, 28, 0x0abcdef);
-          SetBits(w, o + 30, 32, 0x12345678u + static_cast<uint64_t>(u));
-          SetBits(w, o + 62, 32, 0xfeed0000u | v->pbn);
+          SetBits(w, o + oobbit::kSeq, kSeqW, 0x12345678u + static_cast<uint64_t>(u));
+          SetBits(w, o + oobbit::kSerial, kSerialW, 0xfeed0000u | v->pbn);
           SetBits(w, o + oobbit::kCount, 4, unit.lus.size());
           SetBits(w, o + oobbit::kEnd, 13, static_cast<uint64_t>(unit.end));
           for (size_t i = 0; i < unit.lus.size(); ++i) {
