@@ -7,9 +7,11 @@ recovery can rebuild the block after a power loss. It stops the write path at
 a quiet point, has the heap spill its head caches and the cache write back
 every dirty line, and then programs the directory, the heap, the heap
 metadata and the block table unit by unit with ``FlashProgramDram``. A final
-commit record makes the copy valid. Until that record has completed, the area
-holding the previous record is never touched, so there is always one complete
-checkpoint on flash once the first has committed.
+commit record, written twice, makes the copy valid. Until the record has
+completed, the area holding the previous record is never touched, so there is
+always one complete checkpoint on flash once the first has committed. An area
+keeps spare PBs, and a PB that fails an erase or a program is left out of the
+area from then on.
 
 The same unit runs ``CMD.FLUSH``, a lone ``CacheFlushAll``. It shares cache
 client ``ClientCkpt`` and flash client ``FlashClientCkpt`` with format and
@@ -36,9 +38,9 @@ Ports
    * - ``format_done_i``
      - format has finished: forget the newest record, then take a checkpoint
    * - ``recover_load_i``, ``recover_area_i``, ``recover_gen_i``,
-       ``recover_floor_i``
+       ``recover_floor_i``, ``recover_skip_i``
      - recovery has loaded the record of that area and generation, with
-       these floors
+       these floors, and found these skip lists for areas 0 and 1
    * - ``recover_done_i``
      - recovery has finished: take a checkpoint
    * - ``other_busy_i``
@@ -63,8 +65,9 @@ Ports
      - floors of the newest committed checkpoint, to GC
    * - ``generation_o``
      - generation of the newest record, 0 when there is none
-   * - ``done_o``
-     - one-cycle pulse when a checkpoint commits, to GC's ``ckpt_done_i``
+   * - ``end_o``
+     - one-cycle pulse when a checkpoint ends, committed or failed, to GC's
+       ``ckpt_done_i``
    * - ``cache_req_*``, ``cache_rsp_*``
      - cache client ``ClientCkpt``
    * - ``flash_cmd_*``, ``flash_cpl_*``
@@ -90,15 +93,38 @@ Requests
 ~~~~~~~~
 
 A request from any source sets one pending bit. The unit starts a checkpoint
-from it when it is idle and ``other_busy_i`` is low. A request that arrives
-while the checkpoint is still waiting for its quiet point is covered by that
-checkpoint, because the snapshot is taken later, and is dropped. One arriving
-after the quiet point stays pending, and any number of them give exactly one
-more checkpoint. For example, a GC request during the copy of a checkpoint
-started by the timer leads to a second checkpoint right after the first.
+from it when it is idle, ``other_busy_i`` is low and no retry delay runs. A
+request that arrives while the checkpoint is still waiting for its quiet point
+is covered by that checkpoint, because the snapshot is taken later, and is
+dropped. One arriving after the quiet point stays pending, and any number of
+them give exactly one more checkpoint. For example, a GC request during the
+copy of a checkpoint started by the timer leads to a second checkpoint right
+after the first.
 
 ``cmd_flush_i`` has its own pending bit and goes first when both are set. A
 flush and a checkpoint never overlap.
+
+Every checkpoint ends with one ``end_o`` pulse, together with ``ckpt_done``
+when it committed or ``ckpt_fail`` when it failed. GC waits for ``end_o``, not
+for a commit, so a failed checkpoint never leaves it waiting. GC then checks
+its victim again, and if the victim is still barred it asks again at once.
+
+Retry delay
+~~~~~~~~~~~
+
+A checkpoint that fails usually fails again when it is retried at once, and
+each attempt erases a whole area. After a failure we therefore start no
+checkpoint for ``2^e`` timestamp steps, counted from the timestamp of the
+failing cycle. ``e`` is 10 after a first failure and grows by one with each
+further failure in a row, up to 24. A commit, ``format_done_i`` and
+``recover_load_i`` end the delay and return ``e`` to 10 for the next failure.
+Requests that arrive during the delay stay pending and start when it ends.
+
+At the usual ``TS_PRESCALE`` of 532 a step is 1 us, so the delays run from
+about 1 ms to 16.8 s. A checkpoint that keeps failing, with GC asking for it,
+then erases its area about once every 17 s. The delay is measured as the
+28-bit difference from the stored timestamp, so a request that arrives more
+than 2^28 steps after the failure may wait up to one more delay.
 
 Quiet point, spill and flush
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -116,7 +142,7 @@ Image size
 
 Each region is rounded up to whole 4 KiB units. We compute the unit counts
 with shifts, round them up in a second cycle, add them over two more and
-compare the total ``U`` with the area in a fifth cycle.
+compare the result with the area in a fifth cycle.
 
 .. list-table::
    :header-rows: 1
@@ -133,47 +159,106 @@ compare the total ``U`` with the area in a fifth cycle.
    * - block table
      - ``ceil(PB_COUNT / 128)``
 
-The image and its record take ``U + 1`` units, which must not exceed
-``1024 * CKPT_AREA_PBS``. Otherwise the checkpoint fails before it erases
+The image is ``U`` units, the sum of the four. The two copies of the commit
+record follow it in units ``R`` and ``R + 1``, where ``R`` is ``U``, or
+``U + 1`` when ``U & 1023`` is 1023, so that both copies always sit in one PB.
+The image and record then fill ``P = (R >> 10) + 1`` PBs. The area must hold
+at least one spare PB on top of these:
+
+.. code-block:: text
+
+   P + 1 <= CKPT_AREA_PBS
+
+The register unit refuses a configuration that breaks this rule (see
+:doc:`registers`), and a checkpoint that finds it broken fails before it erases
 anything. For example, ``LB_COUNT`` 4,096, ``HEAP_SIZE`` 64 KiB and
-``PB_COUNT`` 1,024 give 4 + 16 + 1 + 8 = 29 image units, and the record is
-unit 29 of the area.
+``PB_COUNT`` 1,024 give 4 + 16 + 1 + 8 = 29 image units, the copies in units
+29 and 30, and ``P`` = 1, so the area needs two PBs.
+
+Skip lists
+~~~~~~~~~~
+
+Each area has a skip list of up to four area PBs (offsets 0 to
+``CKPT_AREA_PBS - 1`` from the area's first PB) that are left out of the area.
+A PB joins its area's list when its erase or any program into it fails, and it
+stays on the list until format. Both lists are empty after format and after a
+reset, and ``recover_load_i`` loads them from ``recover_skip_i``.
+
+The PBs of the area that are not on the list are used in offset order. Image
+PB ``k`` (holding units ``1024 * k`` to ``1024 * k + 1023`` of the image and
+record) is the ``k``-th of them, counted from 0. For example, with
+``CKPT_AREA_PBS`` 4 and PB 1 on the list, image PB 0 is area PB 0 and image
+PB 1 is area PB 2.
 
 Erase and copy
 ~~~~~~~~~~~~~~
 
 The target area is the one that does not hold the newest record, and area 0
 when there is no record. Its first PB is ``PB_COUNT + area * CKPT_AREA_PBS``.
-Every PB of the area is erased, and the copy starts only when every erase has
-completed. An erase that fails ends the checkpoint with ``ckpt_fail`` and no
-program is sent.
+Every PB of the area that is not on the list is erased, spares included, and
+the copy starts only when every erase has completed. An erase that fails puts
+its PB on the list and the checkpoint goes on. The checkpoint fails without a
+program when a failed erase finds the list full, or when fewer than ``P`` PBs
+of the area are left off the list.
 
-Image unit ``u`` is programmed to PB ``first + (u >> 10)``, unit ``u & 1023``,
+Image unit ``u`` is programmed to image PB ``u >> 10``, unit ``u & 1023``,
 from DRAM at ``base + 4096 * k``, where ``k`` counts the units within the
 region. Regions go in table order, and an empty region is skipped. The OOB of
-an image unit holds ``stream = StreamCkpt`` and ``seq`` = the new generation,
-and is otherwise zero.
+an image unit holds ``stream = StreamCkpt`` and ``seq`` = the checkpoint's
+generation, and is otherwise zero.
 
 One command can leave per cycle, and up to 64 are in flight. Local tags are
 handed out in turn from 0, so a command waits only if the one issued 64
 commands earlier has not completed. Completions come in any order and are
 always taken at once. The first status other than ``FlashOk`` stops the issue,
-and the checkpoint fails once the commands already sent have completed.
+its PB goes on the list, and the checkpoint fails once the commands already
+sent have completed. A failure that finds the list full or its PB already on
+it adds nothing.
+
+Generations
+~~~~~~~~~~~
+
+Every checkpoint that starts takes a new generation, one more than the highest
+generation that was started, committed or loaded by ``recover_load_i``, so the
+first after format is 1. A failed checkpoint uses its generation up, and its
+retry takes the next one. This keeps the units and any record copy of a
+failed checkpoint, which may survive in a PB that the retry skips, from being
+taken for the retry's own. ``generation_o`` shows the generation of the newest
+committed or loaded record, not of an attempt.
 
 Commit record
 ~~~~~~~~~~~~~
 
-When every image unit has completed with ``FlashOk``, unit ``U`` is programmed
-from ``CKPT_BASE`` with the commit record in its OOB, as laid out in the
-"Checkpoint and recovery" section of :doc:`write_path`. Its generation is one
-more than that of the newest record, so the first after format is 1.
+When every image unit has completed with ``FlashOk``, copy 0 of the commit
+record is programmed to unit ``R`` from ``CKPT_BASE``. When copy 0 has
+completed with ``FlashOk``, copy 1 is programmed to unit ``R + 1``. When
+``R`` is ``U + 1``, unit ``U`` is left unprogrammed. The copies differ only
+in their ``copy`` field. The record's other fields are laid out as in the
+"Checkpoint and recovery" section of :doc:`write_path`, and two fields are
+added:
 
-When the record completes with ``FlashOk``, the checkpoint commits in one
-cycle. The target area becomes the newest, ``generation_o`` takes the new
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Value
+   * - ``copy``
+     - 0 or 1
+   * - ``skip[i]``, i = 0 to 3
+     - ``{valid, offset}`` (31 bits), the area's skip list when the record was
+       written, unused entries zero
+
+Copy 1 goes out only after copy 0 completed, so that a reset during copy 0
+leaves copy 1's unit erased. Recovery relies on this to tell an unfinished
+record from a committed one whose copies became unreadable.
+
+When copy 1 completes with ``FlashOk``, the checkpoint commits in one cycle.
+The target area becomes the newest, ``generation_o`` takes the checkpoint's
 generation, and ``erase_floor_o[s]`` takes ``start[s].serial`` when
 ``start[s].valid`` and ``serial_next[s]`` otherwise. In the same cycle
-``done_o`` and ``ckpt_done`` pulse and ``hold_o`` falls. A failed record
-leaves the committed state as it was.
+``end_o`` and ``ckpt_done`` pulse and ``hold_o`` falls. A failed copy leaves
+the committed state as it was.
 
 Failures
 ~~~~~~~~
@@ -186,33 +271,53 @@ Failures
      - What is written
    * - flush answered with an error
      - nothing
-   * - image does not fit the area
+   * - image and record do not fit the area with a spare
      - nothing
-   * - an erase of the area fails
+   * - fewer than ``P`` usable PBs, or a failed erase with the list full
      - the area is partly erased, no program
    * - an image program fails
      - part of the image, no record
-   * - the record program fails
-     - the whole image and a record whose program failed
+   * - copy 0 fails
+     - the whole image and a copy whose program failed
+   * - copy 1 fails
+     - the whole image, copy 0 and a copy whose program failed
 
-Every failure ends with ``ckpt_fail``, drops ``hold_o`` and keeps the newest
-area, generation and floors. The next checkpoint goes to the same area again.
-Note that recovery may still read a record whose program reported a failure.
-That is safe, because the record is written only over a complete image, and
-its floors are at or above the ones GC kept to.
+Every failure pulses ``end_o`` with ``ckpt_fail``, drops ``hold_o``, starts
+the retry delay and keeps the newest area, generation and floors. The next
+checkpoint goes to the same area again, with the failed PB on its list. Note
+that recovery may still read a copy whose program reported a failure, or
+copy 0 of a checkpoint whose copy 1 failed. That is safe, because a copy is
+written only over a complete image, and its floors are at or above the ones GC
+kept to.
 
 A reset in the middle of a checkpoint leaves the other area intact, since only
 the target area has been erased or programmed. That area holds either no
-record, or a record whose image units all completed before it was written.
-Recovery therefore always finds the previous record.
+complete record, or a record whose image units all completed before it was
+written. Recovery therefore finds the previous record, unless it cannot rule
+out a newer one (see :doc:`recovery`).
+
+Wear
+~~~~
+
+Every checkpoint erases each usable PB of its target area once, and the areas
+take turns, so every area PB is erased once per two checkpoints. Nothing else
+bounds this. With one checkpoint a minute (``CKPT_PERIOD`` 60,000,000 at
+``TS_PRESCALE`` 532) and no checkpoints asked for by GC, that is 720 erases a
+day, or 262,800 a year, for each area PB. A QLC PB rated for 3,000 cycles
+then wears out after about four days, and one rated for 1,000 after about a
+day and a half. Worn PBs fail their erases and go on the list, and the four
+entries of each list keep the drive going for only a few more PBs. The areas
+are not rotated through the free pool, so at this rate the checkpoint areas,
+not the data PBs, limit the drive's life. Longer periods scale the figure
+(one checkpoint an hour gives about 6,000 erases a year).
 
 Format and recovery
 ~~~~~~~~~~~~~~~~~~~
 
-Format erases both areas. ``format_done_i`` clears the newest area, sets the
-generation and every floor to 0 and requests a checkpoint, which goes to
-area 0 with generation 1. ``recover_load_i`` takes the area, generation and
-floors of the record that recovery loaded, so the next checkpoint goes to the
+Format erases both areas. ``format_done_i`` clears the newest area, both skip
+lists, the generations and every floor, and requests a checkpoint, which goes
+to area 0 with generation 1. ``recover_load_i`` takes the area, generation,
+floors and skip lists that recovery found, so the next checkpoint goes to the
 other area with the next generation. ``recover_done_i`` requests that
 checkpoint. After a reset the unit has no record and every floor is 0, until
 recovery loads one or a checkpoint commits.
@@ -268,10 +373,10 @@ Results
    * - worst slack, netlist timing
      - -69 ps, on the ``erase_left_q`` decrement
 
-The duration is about ``t_quiet + t_spill + t_flush + t_erase + U + t_program
-+ t_program + 10`` cycles, one erase round and one program latency for the
-image and another for the record, as long as fewer than 64 programs are in
-flight at once. Larger images are limited by the sequencers, at up to 64
+The duration is about ``t_quiet + t_spill + t_flush + t_erase + U + 3 *
+t_program + 10`` cycles, one erase round, one program latency for the image
+and one for each record copy, as long as fewer than 64 programs are in flight
+at once. Larger images are limited by the sequencers, at up to 64
 programs per program time.
 
 Synthesis recovers area from spare time and builds the counters as ripple

@@ -411,6 +411,16 @@ Errors
      - dropped, ``UNKNOWN_CPL``, ``FLASH_ERR``
    * - free pool at ``RESERVE``
      - host writes wait, ``STATUS.HOST_STALL``, ``RESERVE_STALLS``, ``RESERVE``
+   * - checkpoint image, two record copies and a spare PB do not fit an area
+     - enabling, format and recovery refused with ``PSLVERR``,
+       ``STATUS.CFG_ERR``, ``CFG_ERR``
+   * - checkpoint fails (flush error, erase or program failure)
+     - ``CKPT_FAIL``, the previous checkpoint stays the newest, the failed PB
+       is skipped from then on, and the next checkpoint waits out the retry
+       delay of :doc:`checkpoint`. GC waiting on a barred victim asks again
+   * - recovery finds no valid record, or an unreadable one that may be newer
+       than the valid ones
+     - ``RECOVER_FAIL``, nothing loaded, the block is not brought back
 
 Reset and bring-up
 ------------------

@@ -41,7 +41,7 @@ Commit record
 
 At ``start_i`` we size the image in three cycles with shifts and adds only. U is
 the sum of the four regions of :doc:`write_path`, each in 4 KiB units rounded
-up:
+up, and the record copies sit in units R and R + 1 (see :doc:`checkpoint`):
 
 .. code-block:: text
 
@@ -49,22 +49,73 @@ up:
      + (HEAP_SIZE + 4095) >> 12
      + (min(HEAP_SIZE >> 13, 2^23) + 63) >> 6
      + (PB_COUNT + 127) >> 7
+   R = U + ((U & 1023) == 1023)
 
-The OOB of unit U is then read in both areas (area a starts at PB
-``PB_COUNT + a * CKPT_AREA_PBS``, and unit U sits at PB ``first + (U >> 10)``,
-unit ``U & 1023``). A record is valid when the read returns ``FlashOk``, the
-stream is ``StreamCkpt``, ``slots[7].lpn`` is ``CkptMagic`` and
-``slots[3].src_pua`` equals U. We keep the valid record with the larger
-generation (``oob.seq``), and from it the replay starts, ``seq_next``,
+Because earlier PBs of the area may be on its skip list, the PB holding the
+copies is not known before the record has been read. We therefore read
+candidates: for each area a and each j from 0 to 4 with ``(R >> 10) + j``
+below ``CKPT_AREA_PBS``, the OOB of units ``R & 1023`` and ``(R & 1023) + 1``
+of PB ``PB_COUNT + a * CKPT_AREA_PBS + (R >> 10) + j``. These are at most 20
+reads, up to 20 in flight, and call the two units of one PB a pair. With
+``CKPT_AREA_PBS`` 0, or ``P + 1`` above it, recovery fails at once without a
+read.
+
+A read is a valid copy when all of these hold:
+
+* the status is ``FlashOk``, the stream is ``StreamCkpt``, the magic is
+  ``CkptMagic`` and the record's U equals ours;
+* its ``copy`` field matches the unit (0 for ``R``, 1 for ``R + 1``);
+* its own skip list places the record where it was read: exactly j of its
+  valid entries are below ``(R >> 10) + j`` and none equals it.
+
+In each area we keep the valid copy with the largest generation (``oob.seq``)
+and note the pair it came from. Both copies of one record are equal apart from
+``copy``, so either will do. The record taken is the larger of the two areas'
+ones. From it come the generation, the replay starts, ``seq_next``,
 ``serial_next`` and the floors. The floor of stream s is ``start[s].serial``
 when ``start[s].valid`` is set, otherwise ``serial_next[s]``.
+
+A read whose status is neither ``FlashOk`` nor ``FlashErased`` is unreadable.
+Such a read may be the only trace of a committed record newer than the one we
+would take. GC may already have erased PBs that only the older record's floors
+protect, so replaying from those floors can bring back stale data while
+reporting success. An unreadable read is harmless, and we call it explained,
+when one of these holds:
+
+* its area has a valid copy, and the read lies in the pair of that copy or in
+  a PB on that copy's skip list;
+* it is copy 0 of its pair and the pair's copy 1 reads ``FlashErased``. Copy 1
+  is programmed only after copy 0 has completed, so this is a record that was
+  cut by a reset and never committed.
+
+Recovery fails with ``recover_fail`` and loads nothing when no valid copy is
+found, or when any unreadable read is not explained, in either area. So the
+older area's record is used only when every unreadable read of the other area
+is explained, which covers a checkpoint cut by a reset before its copy 1
+completed, a lone unreadable copy of the newest record, and bad PBs that the
+newest record of their area skipped. A committed record whose two copies both
+read uncorrectable always makes recovery fail.
+
+The skip lists of the two areas' valid copies (empty for an area without one)
+go to the checkpoint unit with the record, so the next checkpoint keeps
+skipping the same PBs.
+
+Note that recovery fails, although falling back would be safe, when a reset
+cuts a checkpoint whose target area holds a bad PB reading uncorrectable among
+its candidates, because no record of that area lists it. This takes a bad PB
+found in the same checkpoint that the reset cut, and we prefer it to a
+fallback whose safety we cannot show.
 
 Image
 ~~~~~
 
 The image is read back unit by unit, directory first, then heap, heap
 metadata and block table. Unit k of a region goes to ``base + 4096 * k``, and
-the units of the area follow each other across PB boundaries. Up to 64 reads
+the units follow each other across PB boundaries, passing over the PBs on the
+record's skip list. Every image read must return ``FlashOk`` with stream
+``StreamCkpt`` and ``seq`` equal to the record's generation, otherwise the
+image does not belong to the record (a checkpoint that failed after writing a
+copy, then retried in the same area) and recovery fails. Up to 64 reads
 are in flight, one per local tag. When every read has completed, a
 ``CacheInvalAll`` drops whatever the cache held, and ``load_valid_o`` pulses
 with the area, the generation and the floors for the checkpoint unit. In the
@@ -208,9 +259,12 @@ Errors
      - Result
    * - no valid record in either area
      - ``recover_fail``, nothing loaded
-   * - ``CKPT_AREA_PBS`` is 0, or unit U lies past the area
+   * - ``CKPT_AREA_PBS`` is 0, or ``P + 1`` is above it
      - ``recover_fail`` at once, no flash read
-   * - an image read returns anything but ``FlashOk``
+   * - an unreadable record read that is not explained
+     - ``recover_fail`` after the record reads, nothing loaded
+   * - an image read returns anything but ``FlashOk``, or another stream or
+       generation
      - the remaining image reads complete, then ``recover_fail``, nothing
        loaded
    * - a cache response with an error

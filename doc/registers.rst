@@ -31,7 +31,10 @@ refused transfer changes nothing, and a refused read returns 0. The cases are:
 * a write to a read-only register (``RO``);
 * a write with ``pstrb_i`` other than ``4'hf``;
 * a write to a configuration register (``RW-L``) while ``CTRL.ENABLE`` is 1;
-* a write to ``CMD`` that breaks one of its rules (see Commands).
+* a write to ``CMD`` that breaks one of its rules (see Commands);
+* a write to ``CTRL`` that sets ``ENABLE`` while it is 0, or to ``CMD`` that
+  sets ``FORMAT`` or ``RECOVER``, while the checkpoint image does not fit
+  (see Control and status).
 
 Reads of mapped registers never fail. Bits that a register does not define read
 as 0 and ignore writes.
@@ -103,17 +106,17 @@ Offsets are byte addresses. Every register resets to the value shown.
      - 0
      - ``ONLINE`` [0], ``FORMAT_BUSY`` [1], ``HOST_STALL`` [2],
        ``CKPT_BUSY`` [3], ``RECOVER_BUSY`` [4], ``FLUSH_BUSY`` [5],
-       ``GC_BUSY`` [6], ``SCRUB_BUSY`` [7]
+       ``GC_BUSY`` [6], ``SCRUB_BUSY`` [7], ``CFG_ERR`` [9]
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - interrupt sources [13:0], see below
+     - interrupt sources [15:0], see below
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one enable per ``IRQ_STATUS`` bit [13:0]
+     - one enable per ``IRQ_STATUS`` bit [15:0]
    * - 0x018
      - ``CMD``
      - WO
@@ -314,6 +317,22 @@ setup cycle of the read.
 which is how a measurement window starts. A write to ``CTRL`` is never locked, so
 ``CNT_CLEAR`` can be written together with ``ENABLE = 1``.
 
+With ``CKPT_AREA_PBS`` above 0, the configuration must leave room in each area
+for the checkpoint image, its two record copies and one spare PB, that is
+``P + 1 <= CKPT_AREA_PBS`` with ``P`` from the image size rule of
+:doc:`checkpoint`. A configuration that breaks it is refused where it would be
+used: a ``CTRL`` write that sets ``ENABLE`` while it is 0, and a ``CMD`` write
+that sets ``FORMAT`` or ``RECOVER``, get ``PSLVERR`` and change nothing, and
+``STATUS.CFG_ERR`` and ``IRQ_STATUS.CFG_ERR`` are set. The check uses the
+configuration registers as they are in the access phase. For example,
+``LB_COUNT`` 4,096, ``HEAP_SIZE`` 64 KiB and ``PB_COUNT`` 1,024 need
+``CKPT_AREA_PBS`` of 2 or more, so with 1 the block cannot be enabled.
+
+``STATUS.CFG_ERR`` is also set by ``cfg_refused_i``, which format pulses when
+it refuses a configuration. It is cleared when a later ``CTRL`` write that sets
+``ENABLE``, or a ``FORMAT`` or ``RECOVER`` command, is accepted. When the
+clear and a ``cfg_refused_i`` pulse meet, the pulse wins.
+
 For example, bringing up a new drive with 4,096 LBs and the directory at
 0x10_0000_0000 takes these writes: ``DIR_BASE_LO`` = 0, ``DIR_BASE_HI`` = 0x10,
 then the other bases, ``HEAP_SIZE``, ``LB_COUNT`` = 4096, ``PB_COUNT``,
@@ -502,6 +521,10 @@ in the setup cycle of the clearing write.
      - ``READ_UNCORR``
      - ``read_uncorrectable``
      - an OOB read of GC or scrub came back uncorrectable
+   * - 15
+     - ``CFG_ERR``
+     - a refused write or ``cfg_refused_i`` (not an ``events_i`` field)
+     - a configuration was refused, see Control and status
 
 Counters
 --------
@@ -733,6 +756,9 @@ Besides the APB4 slave port, ``thb_regs`` has these ports:
    * - ``ckpt_gen_i``
      - in
      - shown in ``CKPT_GEN``
+   * - ``cfg_refused_i``
+     - in
+     - one-cycle pulse from format when it refuses a configuration
    * - ``events_i``, ``unit_active_i``
      - in
      - ``thb_event_t`` pulses and clock enables for the counters

@@ -293,7 +293,11 @@ checkpoint, or uncommitted at it), so GC must not erase it until a later
 checkpoint raises the floor. GC gets the floors of the newest committed
 checkpoint on ``erase_floor_i``. After reset and after format every floor is 0
 until a checkpoint commits. A victim at or above its floor is not erased: GC
-pulses ``ckpt_req_o`` and waits for ``ckpt_done_i`` before it checks again.
+pulses ``ckpt_req_o`` and waits for ``ckpt_done_i``, which pulses when the
+checkpoint ends whether it committed or failed, before it checks again. After a
+failure the checkpoint unit holds the next request back for a retry delay
+(:doc:`checkpoint`), so a checkpoint that keeps failing cannot erase its area
+at full rate, and the ``CKPT_FAIL`` interrupt tells software.
 Serials are compared as plain 30-bit counts, which do not wrap within the
 drive's life.
 
@@ -306,8 +310,10 @@ Flash layout
 
 The two checkpoint areas follow the data PBs: area a takes PBs
 ``PB_COUNT + a * CKPT_AREA_PBS`` to ``PB_COUNT + (a + 1) * CKPT_AREA_PBS - 1``.
-Format erases both areas. Unit u of an area is PB ``first + (u >> 10)``, unit
-``u & 1023``. The image is four DRAM regions, each rounded up to whole 4 KiB
+Format erases both areas. Unit u of an area is unit ``u & 1023`` of image PB
+``u >> 10``, which is the area's PB ``first + (u >> 10)`` unless PBs on the
+area's skip list come before it (:doc:`checkpoint`). The image is four DRAM
+regions, each rounded up to whole 4 KiB
 units and copied in this order with ``FlashProgramDram``:
 
 .. list-table::
@@ -330,12 +336,13 @@ units and copied in this order with ``FlashProgramDram``:
      - ``BLOCK_BASE``
      - ``32 * PB_COUNT``
 
-With U image units, the commit record is unit U, programmed (from
-``CKPT_BASE``; its data is not used) only after every image unit has completed
-with ``FlashOk``. Its OOB holds the record. A checkpoint whose image does not
-fit (U + 1 above ``1024 * CKPT_AREA_PBS``), whose flush meets a write-back
-error, or one of whose programs fails writes no record and ends with
-``ckpt_fail``. Each checkpoint first erases the area that does not hold the
+With U image units, the commit record is written twice, to units R and
+R + 1, where R is U, or U + 1 when ``U & 1023`` is 1023. Both are programmed
+(from ``CKPT_BASE``; their data is not used) only after every image unit has
+completed with ``FlashOk``, copy 1 only after copy 0 has. Their OOB holds the
+record. A checkpoint whose image and record do not fit the area with one spare
+PB, whose flush meets a write-back error, or one of whose programs fails does
+not commit and ends with ``ckpt_fail``. Each checkpoint first erases the area that does not hold the
 newest record and then writes it, so a reset during a checkpoint leaves the
 other area intact.
 
@@ -364,15 +371,18 @@ other area intact.
      - ``lpn`` = ``serial_next[s]``
    * - ``slots[7]``
      - ``lpn`` = ``CkptMagic``
+   * - ``copy``, ``skip[i]``
+     - copy 0 or 1, and the area's skip list (:doc:`checkpoint`)
 
 Recovery
 ~~~~~~~~
 
 Recovery is started by ``CMD.RECOVER`` with ``CTRL.ENABLE`` 0, normally
-after a reset. It reads the OOB of unit U of both areas, takes the valid record
-(status ``FlashOk``, stream ``StreamCkpt``, the magic and U) with the higher
-generation, and reads the image back with ``FlashReadDram``. With no valid
-record it ends with ``recover_fail``. It then invalidates the cache and starts
+after a reset. It reads the record candidates of both areas, takes the valid
+copy with the highest generation, and reads the image back with
+``FlashReadDram``. With no valid copy, or with an unreadable candidate that
+could be a newer committed record, it ends with ``recover_fail`` rather than
+fall back to the older area (:doc:`recovery`). It then invalidates the cache and starts
 the block table's rebuild (below).
 
 It reads the OOB of unit 0 of every data PB. A PB of stream s whose serial is
