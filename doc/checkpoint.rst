@@ -114,8 +114,9 @@ Retry delay
 
 A checkpoint that fails usually fails again when it is retried at once, and
 each attempt erases a whole area. After a failure we therefore start no
-checkpoint for ``2^e`` timestamp steps, counted from the timestamp of the
-failing cycle. ``e`` is 10 after a first failure and grows by one with each
+checkpoint for ``2^e`` timestamp steps, counted from ``timestamp_i`` in the
+cycle in which ``ckpt_fail`` pulses. A checkpoint may start in a cycle in which
+``timestamp_i`` is at least ``2^e`` above that value. ``e`` is 10 after a first failure and grows by one with each
 further failure in a row, up to 24. A commit, ``format_done_i`` and
 ``recover_load_i`` end the delay and return ``e`` to 10 for the next failure.
 Requests that arrive during the delay stay pending and start when it ends.
@@ -181,7 +182,8 @@ Skip lists
 Each area has a skip list of up to four area PBs (offsets 0 to
 ``CKPT_AREA_PBS - 1`` from the area's first PB) that are left out of the area.
 A PB joins its area's list when its erase or any program into it fails, and it
-stays on the list until format. Both lists are empty after format and after a
+stays on the list until format. Entries are filled from 0 in the order in
+which the failures complete. Both lists are empty after format and after a
 reset, and ``recover_load_i`` loads them from ``recover_skip_i``.
 
 The PBs of the area that are not on the list are used in offset order. Image
@@ -210,10 +212,10 @@ generation, and is otherwise zero.
 One command can leave per cycle, and up to 64 are in flight. Local tags are
 handed out in turn from 0, so a command waits only if the one issued 64
 commands earlier has not completed. Completions come in any order and are
-always taken at once. The first status other than ``FlashOk`` stops the issue,
-its PB goes on the list, and the checkpoint fails once the commands already
-sent have completed. A failure that finds the list full or its PB already on
-it adds nothing.
+always taken at once. A program that fails stops the issue, and the
+checkpoint fails once the commands already sent have completed. Every failed
+erase or program puts its PB on the list, and one that finds the list full or
+its PB already on it adds nothing.
 
 Generations
 ~~~~~~~~~~~
@@ -301,15 +303,26 @@ Wear
 
 Every checkpoint erases each usable PB of its target area once, and the areas
 take turns, so every area PB is erased once per two checkpoints. Nothing else
-bounds this. With one checkpoint a minute (``CKPT_PERIOD`` 60,000,000 at
-``TS_PRESCALE`` 532) and no checkpoints asked for by GC, that is 720 erases a
-day, or 262,800 a year, for each area PB. A QLC PB rated for 3,000 cycles
+bounds this, and it is a known issue of this design. With one checkpoint a
+minute (``CKPT_PERIOD`` 60,000,000 at ``TS_PRESCALE`` 532) that is 720 erases
+a day, or 262,800 a year, for each area PB. A QLC PB rated for 3,000 cycles
 then wears out after about four days, and one rated for 1,000 after about a
-day and a half. Worn PBs fail their erases and go on the list, and the four
-entries of each list keep the drive going for only a few more PBs. The areas
-are not rotated through the free pool, so at this rate the checkpoint areas,
-not the data PBs, limit the drive's life. Longer periods scale the figure
-(one checkpoint an hour gives about 6,000 erases a year).
+day and a half. Longer periods scale the figure (one checkpoint an hour gives
+about 6,000 erases a year).
+
+Checkpoints asked for by GC come on top and are bounded only by the time a
+checkpoint takes. GC asks whenever its victim is barred, which under hot
+rewrites can be every victim, so the area may be erased once per PB that GC
+frees.
+
+Worn PBs fail their erases and go on the list, and the four entries of each
+list keep the drive going for only a few more PBs. After that every
+checkpoint to the worn area fails, with ``ckpt_fail`` at every attempt and the
+retry delay between them. The floors no longer move, GC keeps waiting on a
+barred victim, and the host stops at the reserve. The areas are not rotated
+through the free pool, so the checkpoint areas, not the data PBs, limit the
+drive's life. Taking the area PBs from the free pool for each checkpoint would
+make them wear with the data PBs.
 
 Format and recovery
 ~~~~~~~~~~~~~~~~~~~

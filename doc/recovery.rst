@@ -100,11 +100,12 @@ The skip lists of the two areas' valid copies (empty for an area without one)
 go to the checkpoint unit with the record, so the next checkpoint keeps
 skipping the same PBs.
 
-Note that recovery fails, although falling back would be safe, when a reset
-cuts a checkpoint whose target area holds a bad PB reading uncorrectable among
-its candidates, because no record of that area lists it. This takes a bad PB
-found in the same checkpoint that the reset cut, and we prefer it to a
-fallback whose safety we cannot show.
+Note that recovery fails, although falling back would be safe, when an area
+holds a bad PB reading uncorrectable among its candidates that no valid copy
+of that area lists. This happens after a reset when a checkpoint that failed
+or was cut since the area's last commit found that PB bad, and it lasts until
+the area commits again. We prefer it to a fallback whose safety we cannot
+show.
 
 Image
 ~~~~~
@@ -113,9 +114,19 @@ The image is read back unit by unit, directory first, then heap, heap
 metadata and block table. Unit k of a region goes to ``base + 4096 * k``, and
 the units follow each other across PB boundaries, passing over the PBs on the
 record's skip list. Every image read must return ``FlashOk`` with stream
-``StreamCkpt`` and ``seq`` equal to the record's generation, otherwise the
-image does not belong to the record (a checkpoint that failed after writing a
-copy, then retried in the same area) and recovery fails. Up to 64 reads
+``StreamCkpt`` and ``seq`` equal to the record's generation.
+
+A checkpoint that wrote copy 0 and then failed leaves a valid copy in a PB
+that its retry skips, while the retry erases and rewrites the rest of the
+area. After a reset in the retry, that copy is the newest valid one, but its
+image is gone. An image read that returns ``FlashErased``, or ``FlashOk`` with
+stream ``StreamCkpt`` and a generation above the record's, shows such a later
+attempt in the same area. After a commit the next checkpoint always goes to
+the other area, so the record was never the newest committed one, and GC kept
+to the other area's floors. In that case, and only then, we read the image
+again with the other area's valid copy, which has passed the same unreadable
+check. Any other bad image read, or this case without a valid copy in the
+other area or in the second pass, ends with ``recover_fail``. Up to 64 reads
 are in flight, one per local tag. When every read has completed, a
 ``CacheInvalAll`` drops whatever the cache held, and ``load_valid_o`` pulses
 with the area, the generation and the floors for the checkpoint unit. In the
@@ -263,8 +274,11 @@ Errors
      - ``recover_fail`` at once, no flash read
    * - an unreadable record read that is not explained
      - ``recover_fail`` after the record reads, nothing loaded
-   * - an image read returns anything but ``FlashOk``, or another stream or
-       generation
+   * - an image read is erased or carries a higher generation
+     - the remaining image reads complete, then the image is read again with
+       the other area's copy, or ``recover_fail`` without one
+   * - any other image read that is not ``FlashOk`` with the record's stream
+       and generation
      - the remaining image reads complete, then ``recover_fail``, nothing
        loaded
    * - a cache response with an error
@@ -365,8 +379,14 @@ replay in sequence order with its operations and groups, the closes and
    * - ``reset``
      - reset in mid-recovery, then a full recovery
    * - ``records``
-     - newer record with a wrong magic, a wrong U or an uncorrectable read,
-       and two valid records
+     - newer record with a wrong magic, a wrong U, or an uncorrectable copy 0
+       and an erased copy 1 (cut by a reset), and two valid records
+   * - ``record_copies``
+     - one unreadable copy of the newer record, both unreadable (recovery
+       fails), skipped PBs explained by either area's list, an unexplained
+       unreadable candidate (fails), a copy its own list does not place,
+       an image unit of another generation (fails), a newer checkpoint cut
+       during its erases, and copies after a skip in both areas
    * - ``out_of_range``
      - serials more than ``PB_COUNT`` above the floor place nothing
    * - ``no_record``

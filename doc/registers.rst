@@ -329,7 +329,8 @@ configuration registers as they are in the access phase. For example,
 ``CKPT_AREA_PBS`` of 2 or more, so with 1 the block cannot be enabled.
 
 ``STATUS.CFG_ERR`` is also set by ``cfg_refused_i``, which format pulses when
-it refuses a configuration. It is cleared when a later ``CTRL`` write that sets
+it refuses a configuration. The pulse is registered first and taken like an
+event (see Counters). It is cleared when a later ``CTRL`` write that sets
 ``ENABLE``, or a ``FORMAT`` or ``RECOVER`` command, is accepted. When the
 clear and a ``cfg_refused_i`` pulse meet, the pulse wins.
 

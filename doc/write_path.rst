@@ -371,8 +371,11 @@ other area intact.
      - ``lpn`` = ``serial_next[s]``
    * - ``slots[7]``
      - ``lpn`` = ``CkptMagic``
-   * - ``copy``, ``skip[i]``
-     - copy 0 or 1, and the area's skip list (:doc:`checkpoint`)
+   * - ``slots[7].src_slot``
+     - ``copy``, 0 or 1 (:doc:`checkpoint`)
+   * - ``slots[4 + i].src_pua``, i = 0 to 3
+     - ``skip[i]`` in bits 30:0, ``{valid, offset}``, the area's skip list
+       (:doc:`checkpoint`), all other bits 0
 
 Recovery
 ~~~~~~~~
