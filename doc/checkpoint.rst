@@ -376,7 +376,7 @@ Results
      - Value
    * - checkpoint of 29 image units, 30-cycle erases and programs, prompt
        neighbours (``make test-ckpt``, ``duration``)
-     - 148 cycles, enable high on 82 of them
+     - 182 cycles, enable high on 88 of them
    * - enable while idle (same test, 2,000 cycles)
      - 0 cycles
    * - synthesis at the ASAP7 slow corner, 1,876 ps (``make synth-ckpt``)

@@ -26,6 +26,7 @@ module thb_ckpt_tb;
   logic recover_area = 1'b0;
   logic [CkptGenW-1:0] recover_gen = '0;
   logic [NumStreams-1:0][SerialW-1:0] recover_floor = '0;
+  logic [1:0][CkptSkipMax-1:0][PbnW:0] recover_skip = '0;
   logic other_busy = 1'b0;
   logic busy;
   logic pending;
@@ -41,7 +42,7 @@ module thb_ckpt_tb;
   logic spill_done = 1'b0;
   logic [NumStreams-1:0][SerialW-1:0] erase_floor;
   logic [CkptGenW-1:0] generation;
-  logic done;
+  logic ended;
   logic cache_req_valid;
   logic cache_req_ready = 1'b0;
   thb_cache_req_t cache_req;
@@ -71,6 +72,7 @@ module thb_ckpt_tb;
       .recover_area_i   (recover_area),
       .recover_gen_i    (recover_gen),
       .recover_floor_i  (recover_floor),
+      .recover_skip_i   (recover_skip),
       .other_busy_i     (other_busy),
       .busy_o           (busy),
       .pending_o        (pending),
@@ -86,7 +88,7 @@ module thb_ckpt_tb;
       .spill_done_i     (spill_done),
       .erase_floor_o    (erase_floor),
       .generation_o     (generation),
-      .done_o           (done),
+      .end_o            (ended),
       .cache_req_valid_o(cache_req_valid),
       .cache_req_ready_i(cache_req_ready),
       .cache_req_o      (cache_req),
@@ -116,7 +118,9 @@ module thb_ckpt_tb;
   int unsigned                                     erase_fail_percent = 0;
   int unsigned                                     spill_max = 40;
   int unsigned                                     quiet_max = 30;
-  bit                                              fail_record = 1'b0;
+  int                                              fail_copy = -1;
+  bit                                              fail_erase_offset         [int];
+  bit                                              fail_program_offset       [int];
   bit                                              quiet_blocked = 1'b0;
   bit                                              stray_traffic = 1'b0;
 
@@ -125,6 +129,14 @@ module thb_ckpt_tb;
   bit                                              model_newest_area = 1'b0;
   logic              [  CkptGenW-1:0]              model_generation = '0;
   logic              [NumStreams-1:0][SerialW-1:0] model_floor = '0;
+  int                                              model_skip                [2][$];
+  logic              [  CkptGenW-1:0]              model_attempt = '0;
+  bit                                              model_delay = 1'b0;
+  logic              [TimestampW-1:0]              model_fail_time;
+  int                                              model_exponent = 10;
+  bit                                              model_delay_armed = 1'b0;
+  int                                              last_fail_cycle = -1;
+  int                                              last_start_gap = -1;
 
   // The checkpoint in progress, as the bench expects it
   bit                                              ck_active = 1'b0;
@@ -132,6 +144,14 @@ module thb_ckpt_tb;
   bit                                              ck_area;
   int                                              ck_first_pb;
   int                                              ck_units;
+  int                                              ck_record_unit;
+  int                                              ck_pbs;
+  int                                              ck_skip                   [$];
+  int                                              ck_skip_at_start          [$];
+  int                                              ck_usable                 [$];
+  bit                                              ck_skip_overflow;
+  bit                                              ck_copy_issued            [2];
+  bit                                              ck_copy_ok                [2];
   logic              [  CkptGenW-1:0]              ck_generation;
   logic              [TimestampW-1:0]              ck_timestamp;
   thb_wr_snapshot_t                                ck_snapshot;
@@ -148,8 +168,6 @@ module thb_ckpt_tb;
   int                                              ck_programmed             [int];
   int                                              ck_program_ok             [int];
   int                                              ck_last_pos               [int];
-  bit                                              ck_record_issued;
-  bit                                              ck_record_ok;
   bit                                              ck_erase_failed;
 
   // Results
@@ -220,8 +238,19 @@ module thb_ckpt_tb;
     return total;
   endfunction
 
+  // Copies at R and R + 1, both in one PB; P PBs hold image and record, and
+  // the area needs one spare on top
+  function automatic longint record_unit();
+    longint units = image_units();
+    return units % UnitsPerPb == UnitsPerPb - 1 ? units + 1 : units;
+  endfunction
+
+  function automatic longint used_pbs();
+    return record_unit() / UnitsPerPb + 1;
+  endfunction
+
   function automatic bit image_fits();
-    return image_units() + 1 <= longint'(UnitsPerPb) * longint'(cfg.ckpt_area_pbs);
+    return cfg.ckpt_area_pbs != '0 && used_pbs() + 1 <= longint'(cfg.ckpt_area_pbs);
   endfunction
 
   function automatic logic [NumStreams-1:0][SerialW-1:0] expected_floor();
@@ -239,7 +268,7 @@ module thb_ckpt_tb;
     return oob;
   endfunction
 
-  function automatic thb_oob_t expected_record();
+  function automatic thb_oob_t expected_record(int copy);
     thb_oob_t oob = '0;
     oob.stream = StreamCkpt;
     oob.seq = SeqW'(ck_generation);
@@ -254,18 +283,54 @@ module thb_ckpt_tb;
     oob.slots[3].lpn = LpnW'(ck_snapshot.seq_next);
     oob.slots[3].src_pua = PuaW'(ck_units);
     oob.slots[7].lpn = CkptMagic;
+    oob.slots[7].src_slot = SlotW'(copy);
+    foreach (ck_skip[i]) begin
+      oob.slots[4+i].src_pua[PbnW:0] = {1'b1, PbnW'(ck_skip[i])};
+    end
     return oob;
+  endfunction
+
+  function automatic bit on_list(int offset);
+    foreach (ck_skip[i]) begin
+      if (ck_skip[i] == offset) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A failed erase or program puts its PB on the list unless it is full or
+  // holds it already
+  function automatic void skip_pb(int offset);
+    if (on_list(offset)) begin
+      return;
+    end
+    if (ck_skip.size() == CkptSkipMax) begin
+      ck_skip_overflow = 1'b1;
+    end else begin
+      ck_skip.push_back(offset);
+    end
   endfunction
 
   // Opens the bench's record of a checkpoint when hold rises
   function automatic void open_checkpoint();
+    logic [TimestampW-1:0] elapsed;
     ck_active = 1'b1;
     ck_quiet = 1'b0;
     ck_area = model_newest_valid ? !model_newest_area : 1'b0;
     ck_first_pb = int'(cfg.pb_count) + (ck_area ? int'(cfg.ckpt_area_pbs) : 0);
     ck_units = int'(image_units());
-    ck_generation = model_generation + 1;
+    ck_record_unit = int'(record_unit());
+    ck_pbs = int'(used_pbs());
+    ck_generation = model_attempt + 1;
+    model_attempt = ck_generation;
     ck_expect_fail = !image_fits();
+    ck_skip = model_skip[ck_area];
+    ck_skip_at_start = model_skip[ck_area];
+    ck_usable.delete();
+    ck_skip_overflow = 1'b0;
+    ck_copy_issued = '{1'b0, 1'b0};
+    ck_copy_ok = '{1'b0, 1'b0};
     ck_spills = 0;
     ck_spill_done_cycle = -1;
     ck_flushes = 0;
@@ -276,8 +341,6 @@ module thb_ckpt_tb;
     ck_programmed.delete();
     ck_program_ok.delete();
     ck_last_pos.delete();
-    ck_record_issued = 1'b0;
-    ck_record_ok = 1'b0;
     ck_erase_failed = 1'b0;
     ck_addr.delete();
     if (!ck_expect_fail) begin
@@ -287,12 +350,38 @@ module thb_ckpt_tb;
         end
       end
     end
+
+    // The decision to start was taken in the cycle before hold rose
+    if (last_fail_cycle >= 0) begin
+      last_start_gap = cycle - last_fail_cycle;
+    end
+    if (model_delay) begin
+      elapsed = timestamp - 1'b1 - model_fail_time;
+      if (longint'(elapsed) < (longint'(1) << model_exponent)) begin
+        fail($sformatf("checkpoint started %0d steps after a failure, delay is 2^%0d", elapsed,
+                       model_exponent));
+      end
+      model_delay = 1'b0;
+    end
     ck_started++;
+  endfunction
+
+  // The usable PBs in offset order, once the erases are done
+  function automatic void plan_layout();
+    ck_usable.delete();
+    for (int offset = 0; offset < int'(cfg.ckpt_area_pbs); offset++) begin
+      if (!on_list(offset)) begin
+        ck_usable.push_back(offset);
+      end
+    end
   endfunction
 
   // Everything a finished checkpoint must have done, on its event
   function automatic void close_checkpoint(bit committed);
     string name;
+    if (ck_skip_overflow || int'(cfg.ckpt_area_pbs) - ck_skip.size() < ck_pbs) begin
+      ck_expect_fail = 1'b1;
+    end
     name = $sformatf(
         "checkpoint %0d (area %0d, generation %0d, %0d units)",
         ck_started,
@@ -319,8 +408,16 @@ module thb_ckpt_tb;
         fail($sformatf("%s: committed with %0d spills and %0d flushes", name, ck_spills, ck_flushes
              ));
       end
-      for (int pb = ck_first_pb; pb < ck_first_pb + int'(cfg.ckpt_area_pbs); pb++) begin
-        if (!ck_erased.exists(pb) || ck_erased[pb] != 1 || !ck_erase_ok.exists(pb)) begin
+      for (int offset = 0; offset < int'(cfg.ckpt_area_pbs); offset++) begin
+        int pb = ck_first_pb + offset;
+        bit listed = 1'b0;
+        foreach (ck_skip_at_start[i]) begin
+          listed |= ck_skip_at_start[i] == offset;
+        end
+        if (listed && ck_erased.exists(pb)) begin
+          fail($sformatf("%s: listed PB %0d erased", name, pb));
+        end
+        if (!listed && (!ck_erased.exists(pb) || ck_erased[pb] != 1)) begin
           fail($sformatf("%s: area PB %0d not erased exactly once", name, pb));
         end
       end
@@ -329,8 +426,8 @@ module thb_ckpt_tb;
           fail($sformatf("%s: image unit %0d not programmed exactly once", name, u));
         end
       end
-      if (!ck_record_ok) begin
-        fail($sformatf("%s: committed without a completed record", name));
+      if (!ck_copy_ok[0] || !ck_copy_ok[1]) begin
+        fail($sformatf("%s: committed without both record copies", name));
       end
       if (generation != ck_generation || erase_floor != expected_floor()) begin
         fail($sformatf(
@@ -346,20 +443,34 @@ module thb_ckpt_tb;
       model_newest_area = ck_area;
       model_generation = ck_generation;
       model_floor = expected_floor();
+      model_exponent = 10;
       ck_done_count++;
     end else begin
-      if (ck_record_issued) begin
-        if (ck_record_ok) begin
-          fail($sformatf("%s: failed after its record completed", name));
-        end else if (!fail_record) begin
-          fail($sformatf("%s: record written although the checkpoint failed", name));
-        end
+      if (ck_copy_issued[0] && fail_copy < 0) begin
+        fail($sformatf("%s: record written although the checkpoint failed", name));
+      end
+      if (ck_copy_issued[1] && fail_copy != 1) begin
+        fail($sformatf("%s: copy 1 written although the checkpoint failed", name));
       end
       if (generation != model_generation || erase_floor != model_floor) begin
         fail($sformatf("%s: committed state changed by a failed checkpoint", name));
       end
+
+      // Retry delay from this event on, one step longer after each failure
+      // in a row
+      if (model_delay_armed) begin
+        model_exponent = model_exponent < 24 ? model_exponent + 1 : 24;
+      end
+      model_delay_armed = 1'b1;
+      model_delay = 1'b1;
+      model_fail_time = timestamp;
+      last_fail_cycle = cycle;
       ck_fail_count++;
     end
+    if (committed) begin
+      model_delay_armed = 1'b0;
+    end
+    model_skip[ck_area] = ck_skip;
     last_duration = cycle - ck_start_cycle;
     ck_active = 1'b0;
   endfunction
@@ -377,7 +488,7 @@ module thb_ckpt_tb;
     end
 
     if (!rst_ni) begin
-      if (busy || flush_busy || hold || spill_req || done || cache_req_valid || flash_cmd_valid ||
+      if (busy || flush_busy || hold || spill_req || ended || cache_req_valid || flash_cmd_valid ||
           flash_cpl_ready || events != '0) begin
         fail("an output is high in reset");
       end
@@ -397,6 +508,13 @@ module thb_ckpt_tb;
       model_newest_area = 1'b0;
       model_generation = '0;
       model_floor = '0;
+      model_skip[0].delete();
+      model_skip[1].delete();
+      model_attempt = '0;
+      model_delay = 1'b0;
+      model_delay_armed = 1'b0;
+      model_exponent = 10;
+      last_fail_cycle = -1;
     end else begin
       en_cycles += int'(clk_en);
       if (!busy && !flush_busy && !ck_active) begin
@@ -520,11 +638,17 @@ module thb_ckpt_tb;
           if (pos != 0) begin
             fail("erase not block aligned");
           end
-          if (ck_programmed.size() != 0 || ck_record_issued) begin
+          if (ck_programmed.size() != 0 || ck_copy_issued[0]) begin
             fail("erase after a program");
           end
+          foreach (ck_skip_at_start[i]) begin
+            if (ck_skip_at_start[i] == pbn - ck_first_pb) begin
+              fail($sformatf("erase of PB %0d, which is on the skip list", pbn));
+            end
+          end
           ck_erased[pbn] = ck_erased.exists(pbn) ? ck_erased[pbn] + 1 : 1;
-          if ($urandom_range(99) < erase_fail_percent) begin
+          if ($urandom_range(99) < erase_fail_percent ||
+              fail_erase_offset.exists(pbn - ck_first_pb)) begin
             status = FlashEraseFail;
           end
           flash_is_erase[tag] = 1'b1;
@@ -532,17 +656,31 @@ module thb_ckpt_tb;
           flash_due[tag] = cycle + $urandom_range(erase_min, erase_max);
         end else if (flash_cmd.op == FlashProgramDram) begin
           int unit;
-          unit = (pbn - ck_first_pb) * UnitsPerPb + pos;
-          if (ck_erased.size() != int'(cfg.ckpt_area_pbs) ||
-              ck_erase_ok.size() != int'(cfg.ckpt_area_pbs)) begin
-            fail("program before every erase of the area completed cleanly");
+          int image_pb;
+          if (ck_usable.size() == 0) begin
+            if (ck_erased.size() + ck_skip_at_start.size() != int'(cfg.ckpt_area_pbs) ||
+                ck_erase_ok.size() + ck_skip.size() != int'(cfg.ckpt_area_pbs) ||
+                ck_skip_overflow) begin
+              fail($sformatf("program before every erase completed or with the list full: %0d erased, %0d listed at start, %0d ok, %0d listed, overflow %0d, area %0d", ck_erased.size(), ck_skip_at_start.size(), ck_erase_ok.size(), ck_skip.size(), ck_skip_overflow, cfg.ckpt_area_pbs));
+            end
+            plan_layout();
           end
+          image_pb = -1;
+          foreach (ck_usable[k]) begin
+            if (ck_usable[k] == pbn - ck_first_pb) begin
+              image_pb = k;
+            end
+          end
+          if (image_pb < 0) begin
+            fail($sformatf("program into PB %0d, which is on the skip list", pbn));
+          end
+          unit = image_pb * UnitsPerPb + pos;
           if (ck_last_pos.exists(pbn) && pos <= ck_last_pos[pbn]) begin
             fail($sformatf("PB %0d: unit %0d after unit %0d", pbn, pos, ck_last_pos[pbn]));
           end
           ck_last_pos[pbn] = pos;
           if (unit < ck_units) begin
-            if (ck_record_issued) begin
+            if (ck_copy_issued[0]) begin
               fail("image unit after the record");
             end
             if (unit >= ck_addr.size() || flash_cmd.dram_addr != ck_addr[unit]) begin
@@ -552,28 +690,34 @@ module thb_ckpt_tb;
               fail($sformatf("unit %0d: wrong OOB", unit));
             end
             ck_programmed[unit] = ck_programmed.exists(unit) ? ck_programmed[unit] + 1 : 1;
-            if ($urandom_range(99) < program_fail_percent) begin
+            if ($urandom_range(99) < program_fail_percent ||
+                fail_program_offset.exists(pbn - ck_first_pb)) begin
               status = FlashProgramFail;
             end
-          end else if (unit == ck_units) begin
+          end else if (unit == ck_record_unit || unit == ck_record_unit + 1) begin
+            automatic int copy = unit - ck_record_unit;
             if (ck_program_ok.size() != ck_units) begin
               fail("record before every image unit completed cleanly");
             end
-            if (ck_record_issued) begin
-              fail("second record");
+            if (copy == 1 && !ck_copy_ok[0]) begin
+              fail("copy 1 before copy 0 completed cleanly");
+            end
+            if (ck_copy_issued[copy]) begin
+              fail($sformatf("copy %0d sent twice", copy));
             end
             if (flash_cmd.dram_addr != cfg.ckpt_base) begin
               fail($sformatf("record from DRAM %h", flash_cmd.dram_addr));
             end
-            if (flash_cmd.oob != expected_record()) begin
-              fail($sformatf("record OOB %h, expected %h", flash_cmd.oob, expected_record()));
+            if (flash_cmd.oob != expected_record(copy)) begin
+              fail($sformatf("copy %0d OOB %h, expected %h", copy, flash_cmd.oob,
+                             expected_record(copy)));
             end
-            ck_record_issued = 1'b1;
-            if (fail_record) begin
+            ck_copy_issued[copy] = 1'b1;
+            if (fail_copy == copy || fail_program_offset.exists(pbn - ck_first_pb)) begin
               status = FlashProgramFail;
             end
           end else begin
-            fail($sformatf("program of unit %0d past the record", unit));
+            fail($sformatf("program of unit %0d, record at %0d", unit, ck_record_unit));
           end
           flash_is_erase[tag] = 1'b0;
           flash_unit[tag] = unit;
@@ -582,7 +726,7 @@ module thb_ckpt_tb;
           fail($sformatf("flash op %0d", flash_cmd.op));
         end
         flash_status[tag] = status;
-        if (status != FlashOk) begin
+        if (status != FlashOk && flash_cmd.op != FlashErase) begin
           ck_expect_fail = 1'b1;
         end
       end
@@ -597,11 +741,18 @@ module thb_ckpt_tb;
         if (flash_is_erase[tag]) begin
           if (flash_cpl.status == FlashOk) begin
             ck_erase_ok[flash_unit[tag]] = 1;
+          end else begin
+            skip_pb(flash_unit[tag] - ck_first_pb);
           end
-        end else if (flash_unit[tag] == ck_units) begin
-          ck_record_ok = flash_cpl.status == FlashOk;
-        end else if (flash_cpl.status == FlashOk) begin
-          ck_program_ok[flash_unit[tag]] = 1;
+        end else begin
+          automatic int unit = flash_unit[tag];
+          if (flash_cpl.status != FlashOk) begin
+            skip_pb(ck_usable[unit / UnitsPerPb]);
+          end else if (unit >= ck_record_unit) begin
+            ck_copy_ok[unit-ck_record_unit] = 1'b1;
+          end else begin
+            ck_program_ok[unit] = 1;
+          end
         end
         flash_due.delete(tag);
         flash_status.delete(tag);
@@ -610,8 +761,8 @@ module thb_ckpt_tb;
       end
 
       // Events
-      if (events.ckpt_done != done) begin
-        fail("done_o and ckpt_done differ");
+      if ((events.ckpt_done || events.ckpt_fail) != ended) begin
+        fail("end_o differs from ckpt_done or ckpt_fail");
       end
       if (events.ckpt_done || events.ckpt_fail) begin
         if (events.ckpt_done && events.ckpt_fail) begin
@@ -832,12 +983,46 @@ module thb_ckpt_tb;
     recover_area  = 1'b1;
     recover_gen   = '0;
     recover_floor = '0;
+    recover_skip  = '0;
     pulse(recover_load);
     model_newest_valid = 1'b1;
     model_newest_area  = 1'b1;
     model_generation   = '0;
     model_floor        = '0;
+    model_attempt      = '0;
+    restart_delay();
+    model_skip[0].delete();
+    model_skip[1].delete();
     run(2);
+  endtask
+
+  // Format and a loaded record end the retry delay
+  function automatic void restart_delay();
+    model_delay = 1'b0;
+    model_delay_armed = 1'b0;
+    model_exponent = 10;
+    last_fail_cycle = -1;
+  endfunction
+
+  task automatic format();
+    pulse(format_done);
+    model_newest_valid = 1'b0;
+    model_generation = '0;
+    model_attempt = '0;
+    model_floor = '0;
+    model_skip[0].delete();
+    model_skip[1].delete();
+    restart_delay();
+  endtask
+
+  // Waits for the next checkpoint to end, and gives its outcome
+  task automatic wait_end(output bit committed);
+    int i;
+    for (i = 0; i < MaxCycles && !ended; i++) begin
+      run(1);
+    end
+    committed = events.ckpt_done;
+    run(1);
   endtask
 
   task automatic do_reset();
@@ -899,7 +1084,15 @@ module thb_ckpt_tb;
         // requests from every source at random times
         stray_traffic = 1'b1;
         for (int i = 0; i < 40; i++) begin
-          configure($urandom_range(1, 3));
+          // The lists hold area offsets, so the area keeps its size while
+          // they are in use
+          begin
+            automatic int area_pbs = int'(cfg.ckpt_area_pbs);
+            configure($urandom_range(2, 4));
+            if (model_skip[0].size() != 0 || model_skip[1].size() != 0) begin
+              cfg.ckpt_area_pbs = PbnW'(area_pbs);
+            end
+          end
           if (i % 7 == 6) begin
             cfg.heap_size = AddrW'($urandom_range(4000000, 6000000));
           end
@@ -909,7 +1102,7 @@ module thb_ckpt_tb;
           program_fail_percent = i % 4 == 1 ? 1 : 0;
           erase_fail_percent = i % 5 == 2 ? 20 : 0;
           cache_err_percent = i % 6 == 3 ? 50 : 0;
-          fail_record = i % 9 == 4;
+          fail_copy = i % 9 == 4 ? int'($urandom_range(1)) : -1;
           program_min = $urandom_range(1, 40);
           program_max = program_min + $urandom_range(0, 300);
           pulse_source($urandom_range(2));
@@ -918,7 +1111,14 @@ module thb_ckpt_tb;
             pulse_source($urandom_range(2));
           end
           wait_idle();
-          fail_record = 1'b0;
+          fail_copy = -1;
+
+          // Long retry delays and full lists would stall the rest of the run
+          if (model_exponent > 12 || model_skip[0].size() > 2 || model_skip[1].size() > 2) begin
+            erase_fail_percent = 0;
+            format();
+            wait_idle();
+          end
         end
         $display("random: %0d commits, %0d failures", ck_done_count, ck_fail_count);
         if (ck_done_count < 15 || ck_fail_count < 5) begin
@@ -928,7 +1128,7 @@ module thb_ckpt_tb;
       "pending": begin
         // A request during the copy is served after it, and several count
         // as one; a request before the quiet point is covered by it
-        configure(1);
+        configure(2);
         cfg.lb_count  = 4096;
         cfg.heap_size = 65536;
         cfg.pb_count  = 300;
@@ -965,38 +1165,250 @@ module thb_ckpt_tb;
         expect_counts("request behind another unit", 4, 0);
       end
       "fit": begin
-        // Image of exactly one PB minus the record fits, one unit more fails
-        configure(1);
+        // 1,022 image units put the copies in units 1,022 and 1,023 of one
+        // PB, which with a spare needs two PBs
+        configure(2);
         cfg.lb_count  = 1;
         cfg.pb_count  = 1;
-        cfg.heap_size = 1013 * PuBytes;
+        cfg.heap_size = 1012 * PuBytes;
         pulse(cmd_ckpt);
         wait_idle();
-        expect_counts("1,023 units in one PB", 1, 0);
-        cfg.heap_size = 1014 * PuBytes;
+        expect_counts("1,022 units in two PBs", 1, 0);
+        cfg.ckpt_area_pbs = 1;
         pulse(cmd_ckpt);
         wait_idle();
-        expect_counts("1,024 units in one PB", 1, 1);
-        cfg.ckpt_area_pbs = 2;
-        pulse(cmd_ckpt);
-        wait_idle();
-        expect_counts("1,024 units in two PBs", 2, 1);
-
-        // Heap metadata capped at 2^23 lines: 2^24 heap units and 2^17
-        // metadata units, one PB short of fitting
-        cfg.heap_size = AddrW'(1) << 36;
-        cfg.ckpt_area_pbs = PbnW'(image_units() / UnitsPerPb);
-        pulse(cmd_ckpt);
-        wait_idle();
-        expect_counts("2^36-byte heap", 2, 2);
+        expect_counts("1,022 units without a spare", 1, 1);
         if (ck_erased.size() != 0) begin
           fail("an image that does not fit erased its area");
+        end
+
+        // 1,023 image units leave unit 1,023 empty and put the copies in the
+        // next PB
+        cfg.heap_size = 1013 * PuBytes;
+        cfg.ckpt_area_pbs = 2;
+        format();
+        wait_idle();
+        expect_counts("1,023 units in two PBs", 1, 2);
+        cfg.ckpt_area_pbs = 3;
+        pulse(cmd_ckpt);
+        wait_idle();
+        expect_counts("1,023 units in three PBs", 2, 2);
+        if (ck_record_unit != 1024 || ck_programmed.exists(1023)) begin
+          fail("copies of a 1,023-unit image not in the next PB");
+        end
+
+        // Heap metadata capped at 2^23 lines: 2^24 heap units and 2^17
+        // metadata units, with the area one PB short of a spare
+        cfg.heap_size = AddrW'(1) << 36;
+        cfg.ckpt_area_pbs = PbnW'(used_pbs());
+        pulse(cmd_ckpt);
+        wait_idle();
+        expect_counts("2^36-byte heap", 2, 3);
+        if (ck_erased.size() != 0) begin
+          fail("an image that does not fit erased its area");
+        end
+      end
+      "end_on_fail": begin
+        // Every kind of failure ends the checkpoint with end_o, and GC's
+        // request after the end is served once the delay has run
+        bit committed;
+        for (int kind = 0; kind < 5; kind++) begin
+          // Five failed erases overflow the list of a six-PB area
+          configure(kind == 1 ? 6 : 3);
+          format();
+          wait_idle();
+          cache_err_percent = kind == 0 ? 100 : 0;
+          for (int pb = 0; pb < 5 && kind == 1; pb++) begin
+            fail_erase_offset[pb] = 1'b1;
+          end
+          program_fail_percent = kind == 2 ? 100 : 0;
+          fail_copy = kind >= 3 ? kind - 3 : -1;
+          pulse(gc_req);
+          wait_end(committed);
+          if (committed) begin
+            fail($sformatf("failure kind %0d committed", kind));
+          end
+          cache_err_percent = 0;
+          fail_erase_offset.delete();
+          program_fail_percent = 0;
+          fail_copy = -1;
+          pulse(gc_req);
+          wait_end(committed);
+          if (!committed) begin
+            fail($sformatf("retry after failure kind %0d did not commit", kind));
+          end
+          wait_idle();
+        end
+        expect_counts("failures and retries", 10, 5);
+      end
+      "retry": begin
+        // The delay is 2^10 steps after a failure, doubles with each failure
+        // in a row, and a commit returns it to 2^10
+        bit committed;
+        configure(2);
+        cache_err_percent = 100;
+        for (int i = 0; i < 4; i++) begin
+          pulse(cmd_ckpt);
+          wait_end(committed);
+        end
+        pulse(timer);
+        wait_end(committed);
+        if (last_start_gap < (1 << 13) || last_start_gap > (1 << 13) + 4) begin
+          fail($sformatf("fifth attempt %0d cycles after the fourth failure, expected 2^13",
+                         last_start_gap));
+        end
+        cache_err_percent = 0;
+        pulse(gc_req);
+        wait_end(committed);
+        if (!committed || last_start_gap < (1 << 14) || last_start_gap > (1 << 14) + 4) begin
+          fail($sformatf("sixth attempt %0d cycles after the fifth failure, expected 2^14",
+                         last_start_gap));
+        end
+        cache_err_percent = 100;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        cache_err_percent = 0;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        if (!committed || last_start_gap < (1 << 10) || last_start_gap > (1 << 10) + 4) begin
+          fail($sformatf("attempt after a commit and a failure %0d cycles late, expected 2^10",
+                         last_start_gap));
+        end
+
+        // Format ends a running delay
+        cache_err_percent = 100;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        cache_err_percent = 0;
+        begin
+          automatic int format_cycle = cycle;
+          format();
+          wait_end(committed);
+          if (!committed || ck_start_cycle - format_cycle > 8) begin
+            fail("checkpoint after format waited for the delay");
+          end
+        end
+        wait_idle();
+        expect_counts("retry", 3, 7);
+      end
+      "skip": begin
+        // A PB that fails its erase is skipped at once, one that fails a
+        // program from the next checkpoint of its area on
+        bit committed;
+        configure(4);
+        fail_erase_offset[0] = 1'b1;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        if (!committed || model_skip[0].size() != 1) begin
+          fail("erase failure not skipped");
+        end
+        fail_erase_offset.delete();
+        fail_program_offset[0] = 1'b1;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        if (committed || model_skip[1].size() != 1) begin
+          fail("program failure not on the list");
+        end
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        if (!committed) begin
+          fail("checkpoint after a program failure did not skip the PB");
+        end
+        fail_program_offset.delete();
+
+        // A failed copy puts its PB on the list too
+        fail_copy = 1;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        fail_copy = -1;
+        if (committed || model_skip[0].size() != 2) begin
+          fail("failed copy not on the list");
+        end
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        if (!committed) begin
+          fail("checkpoint after a failed copy did not commit");
+        end
+
+        // Three of four PBs on the list leave one, which is short of two
+        // usable ones with a large image
+        cfg.heap_size = 1100 * PuBytes;
+        fail_erase_offset[2] = 1'b1;
+        fail_erase_offset[3] = 1'b1;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        if (committed) begin
+          fail("checkpoint committed with too few usable PBs");
+        end
+        if (ck_programmed.size() != 0) begin
+          fail("programs with too few usable PBs");
+        end
+
+        // A full list: every later failure fails the checkpoint
+        fail_erase_offset.delete();
+        configure(8);
+        format();
+        wait_end(committed);
+        for (int pb = 0; pb < 5; pb++) begin
+          fail_erase_offset[pb] = 1'b1;
+        end
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        if (committed || !ck_skip_overflow) begin
+          fail("fifth failed erase did not fail the checkpoint");
+        end
+        fail_erase_offset.delete();
+        wait_idle();
+      end
+      "copies": begin
+        // Copy 1 goes out only after copy 0 completed; a failed copy 0 sends
+        // no copy 1, and a failed copy 1 does not commit
+        bit committed;
+        configure(3);
+        for (int i = 0; i < 6; i++) begin
+          fail_copy = i % 3 - 1;
+          pulse(cmd_ckpt);
+          wait_end(committed);
+          if (committed != (fail_copy < 0)) begin
+            fail($sformatf("failing copy %0d: committed %0d", fail_copy, committed));
+          end
+          if (fail_copy == 0 && ck_copy_issued[1]) begin
+            fail("copy 1 after a failed copy 0");
+          end
+          fail_copy = -1;
+          wait_idle();
+          format();
+          wait_idle();
+        end
+      end
+      "generations": begin
+        // Every attempt takes a new generation, so a retry never reuses the
+        // one of a failed attempt, and generation_o shows commits only
+        bit committed;
+        configure(3);
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        cache_err_percent = 100;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        cache_err_percent = 0;
+        fail_copy = 0;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        fail_copy = -1;
+        if (generation != 1) begin
+          fail("generation_o moved with a failed attempt");
+        end
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        if (!committed || generation != 4 || model_newest_area != 1'b1) begin
+          fail($sformatf("retry committed generation %0d, expected 4 in area 1", generation));
         end
       end
       "flush": begin
         // Flush command: one flush-all, no hold, no event, errors ignored;
         // one during a checkpoint waits for it
-        configure(1);
+        configure(2);
         cache_err_percent = 50;
         for (int i = 0; i < 10; i++) begin
           pulse(cmd_flush);
@@ -1035,16 +1447,13 @@ module thb_ckpt_tb;
       "format_recover": begin
         // Format starts over from area 0 and generation 1; a loaded record
         // sets area, generation and floors, and recover_done checkpoints
-        configure(2);
+        configure(3);
         pulse(cmd_ckpt);
         wait_idle();
         pulse(cmd_ckpt);
         wait_idle();
         expect_counts("two checkpoints", 2, 0);
-        pulse(format_done);
-        model_newest_valid = 1'b0;
-        model_generation = '0;
-        model_floor = '0;
+        format();
         wait_idle();
         expect_counts("format", 3, 0);
         if (model_newest_area != 1'b0 || generation != 1) begin
@@ -1056,11 +1465,17 @@ module thb_ckpt_tb;
           for (int s = 0; s < NumStreams; s++) begin
             recover_floor[s] = $urandom();
           end
+          recover_skip = '0;
+          recover_skip[!recover_area][0] = {1'b1, PbnW'(1)};
           pulse(recover_load);
           model_newest_valid = 1'b1;
           model_newest_area = recover_area;
           model_generation = recover_gen;
+          model_attempt = recover_gen;
           model_floor = recover_floor;
+          model_skip[recover_area].delete();
+          model_skip[!recover_area] = '{1};
+          restart_delay();
           run(5);
           if (busy || generation != recover_gen || erase_floor != recover_floor) begin
             fail("loaded record not taken");
@@ -1086,7 +1501,7 @@ module thb_ckpt_tb;
         if (ck_started != 0 || erase_floor != '1) begin
           fail("checkpoint ran with CKPT_AREA_PBS 0");
         end
-        cfg.ckpt_area_pbs = 1;
+        cfg.ckpt_area_pbs = 2;
         run(50);
         if (ck_started != 0) begin
           fail("a dropped request was served later");
@@ -1099,7 +1514,7 @@ module thb_ckpt_tb;
         // Reset in mid-checkpoint forgets everything; the next checkpoint
         // starts over in area 0 with generation 1
         for (int i = 0; i < 10; i++) begin
-          configure($urandom_range(1, 2));
+          configure($urandom_range(2, 3));
           pulse(cmd_ckpt);
           wait_idle();
           pulse(timer);
@@ -1114,7 +1529,7 @@ module thb_ckpt_tb;
       end
       "duration": begin
         // Small image, prompt neighbours, 30-cycle programs and erases
-        configure(1);
+        configure(2);
         cfg.lb_count = 4096;
         cfg.heap_size = 65536;
         cfg.pb_count = 1024;

@@ -3,9 +3,10 @@
 // A checkpoint raises hold, waits for the write path's quiet point, spills the
 // heap and flushes the cache. It then erases the checkpoint area that does not
 // hold the newest record and copies the directory, heap, heap metadata and
-// block table into it from DRAM, with up to 64 programs in flight. The commit
-// record goes last, once every image unit has completed cleanly, and the same
-// unit also runs the lone flush of CMD.FLUSH.
+// block table into it from DRAM, with up to 64 programs in flight, passing
+// over the area PBs on its skip list. Two copies of the commit record go last,
+// one after the other, and every checkpoint ends with end_o whether it
+// committed or failed. The same unit also runs the lone flush of CMD.FLUSH.
 module thb_ckpt
   import thb_pkg::*;
 (
@@ -30,6 +31,7 @@ module thb_ckpt
     input logic                               recover_area_i,
     input logic [  CkptGenW-1:0]              recover_gen_i,
     input logic [NumStreams-1:0][SerialW-1:0] recover_floor_i,
+    input logic [           1:0][CkptSkipMax-1:0][PbnW:0] recover_skip_i,
 
     input  logic other_busy_i,
     output logic busy_o,
@@ -53,7 +55,7 @@ module thb_ckpt
     // Committed state
     output logic [NumStreams-1:0][SerialW-1:0] erase_floor_o,
     output logic [  CkptGenW-1:0]              generation_o,
-    output logic                               done_o,
+    output logic                               end_o,
 
     // Descriptor cache, client ClientCkpt
     output logic           cache_req_valid_o,
@@ -91,6 +93,14 @@ module thb_ckpt
   localparam int unsigned RegionW = $clog2(NumRegions);
   localparam int unsigned AreaUnitsW = PbnW + PosW;
   localparam int unsigned MetaLinesW = 23;
+  localparam int unsigned SkipIdxW = $clog2(CkptSkipMax);
+  localparam int unsigned SkipCountW = $clog2(CkptSkipMax + 1);
+  // Offsets of the commands in flight lie less than 128 apart, so seven low
+  // bits per tag are enough to find the PB of a failed command
+  localparam int unsigned TagOffsetW = 7;
+  localparam int unsigned ExponentW = 5;
+  localparam logic [ExponentW-1:0] RetryFirst = ExponentW'(10);
+  localparam logic [ExponentW-1:0] RetryLast = ExponentW'(24);
 
   typedef enum logic [3:0] {
     StIdle,
@@ -105,8 +115,11 @@ module thb_ckpt
     StFit,
     StErase,
     StImage,
-    StRecord
+    StCopy0,
+    StCopy1
   } state_e;
+
+  typedef logic [CkptSkipMax-1:0][PbnW:0] skip_list_t;
 
   logic                                             clk_gated;
   logic                                             clk_en;
@@ -127,12 +140,34 @@ module thb_ckpt
   logic                                             start_ckpt;
   logic                                             absorb;
 
+  // Retry delay
+  logic                                             retry_wait_q;
+  logic                                             retry_armed_q;
+  logic             [   ExponentW-1:0]              retry_exponent_q;
+  logic             [  TimestampW-1:0]              fail_time_q;
+  logic             [  TimestampW-1:0]              elapsed;
+  logic                                             delay_over;
+
   // Committed state
   logic                                             newest_valid_q;
   logic                                             newest_area_q;
   logic             [    CkptGenW-1:0]              generation_q;
+  logic             [    CkptGenW-1:0]              attempt_q;
   logic             [  NumStreams-1:0][SerialW-1:0] floor_q;
   logic             [  NumStreams-1:0][SerialW-1:0] new_floor;
+
+  // Skip lists
+  skip_list_t       [             1:0]              skip_q;
+  skip_list_t                                       target_skip;
+  logic             [   SkipCountW-1:0]             skip_count;
+  logic             [    SkipIdxW-1:0]              skip_free;
+  logic                                             skip_full;
+  logic                                             erase_listed;
+  logic                                             program_listed;
+  logic                                             fail_listed;
+  logic             [        PbnW-1:0]              fail_offset;
+  logic                                             cpl_failed;
+  logic                                             skip_add;
 
   // Snapshot at the quiet point
   logic                                             target_area_q;
@@ -151,7 +186,10 @@ module thb_ckpt
   logic             [       UnitW-1:0]              image_units_q;
   logic             [        PbnW-1:0]              area_first_q;
   logic             [    MetaLinesW:0]              meta_lines;
+  logic             [        PbnW-1:0]              record_pb;
+  logic             [        PbnW-1:0]              record_pb_q;
   logic                                             image_fits;
+  logic                                             area_usable;
 
   // Cache flush
   logic                                             cache_valid_q;
@@ -163,32 +201,42 @@ module thb_ckpt
   // Flash commands
   logic             [NumLocalTags-1:0]              tag_busy_q;
   logic             [NumLocalTags-1:0]              tag_busy_d;
+  logic             [  TagOffsetW-1:0]              tag_offset_q      [NumLocalTags];
   logic             [   LocalTagW-1:0]              next_tag_q;
   logic                                             tag_free;
   logic                                             cmd_valid_q;
   logic                                             cmd_accept;
   logic                                             cmd_load;
   logic                                             cmd_more;
+  logic                                             walk_blocked;
   thb_flash_op_e                                    cmd_op_q;
   logic                                             cmd_record_q;
+  logic                                             cmd_copy_q;
   logic             [        PuaW-1:0]              cmd_pua_q;
   logic             [       AddrW-1:0]              cmd_addr_q;
   logic             [   LocalTagW-1:0]              cmd_tag_q;
+  logic             [        PbnW-1:0]              issue_offset_q;
   logic                                             cpl_take;
   logic             [   LocalTagW-1:0]              cpl_tag;
-  logic                                             flash_failed_q;
+  logic                                             stop_q;
   logic                                             phase_idle;
   logic                                             phase_end;
 
   // Erase and program walk
-  logic             [        PbnW-1:0]              erase_left_q;
+  logic             [        PbnW-1:0]              erase_offset_q;
   logic             [        PbnW-1:0]              erase_pbn_q;
+  logic                                             erase_step;
+  logic             [        PbnW-1:0]              program_offset_q;
+  logic             [        PbnW-1:0]              program_pbn_q;
+  logic             [        PosW-1:0]              unit_pos_q;
+  logic                                             program_step;
+  logic                                             pb_next;
   logic             [     RegionW-1:0]              region_q;
   logic             [       UnitW-1:0]              region_left_q;
   logic             [       AddrW-1:0]              unit_addr_q;
-  logic             [        PuaW-1:0]              unit_pua_q;
   logic                                             region_next;
   logic                                             record_sent_q;
+  logic                                             pad;
 
   // Outcome
   logic                                             commit;
@@ -210,7 +258,7 @@ module thb_ckpt
       (format_done_i || recover_done_i || (areas_known_q && (cmd_ckpt_i || timer_i || gc_req_i)));
   assign start_flush = state_q == StIdle && flush_pending_q && !other_busy_i;
   assign start_ckpt = state_q == StIdle && pending_q && !flush_pending_q && !other_busy_i &&
-      ckpt_on;
+      ckpt_on && !fail_q && (!retry_wait_q || delay_over);
   assign absorb = start_ckpt || state_q == StQuiet;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
@@ -232,6 +280,42 @@ module thb_ckpt
   end
 
   // ---------------------------------------------------------------------------
+  // Retry delay
+  // ---------------------------------------------------------------------------
+  // The delay is measured against the timers' timestamp, so the clock can stay
+  // off while it runs. The start condition itself wakes the unit.
+  assign elapsed = timestamp_i - fail_time_q;
+  assign delay_over = (elapsed >> retry_exponent_q) != '0;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_wait_q     <= 1'b0;
+      retry_armed_q    <= 1'b0;
+      retry_exponent_q <= RetryFirst;
+      fail_time_q      <= '0;
+    end else if (format_done_i || recover_load_i) begin
+      retry_wait_q  <= 1'b0;
+      retry_armed_q <= 1'b0;
+    end else if (fail_q) begin
+      retry_wait_q  <= 1'b1;
+      retry_armed_q <= 1'b1;
+      fail_time_q   <= timestamp_i;
+      if (!retry_armed_q) begin
+        retry_exponent_q <= RetryFirst;
+      end else if (retry_exponent_q != RetryLast) begin
+        retry_exponent_q <= retry_exponent_q + 1'b1;
+      end
+    end else begin
+      if (done_q) begin
+        retry_armed_q <= 1'b0;
+      end
+      if (start_ckpt) begin
+        retry_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Clock gate
   // ---------------------------------------------------------------------------
   // Erases and programs take far longer than the issue, so the gate stays shut
@@ -242,7 +326,7 @@ module thb_ckpt
       cache_accept || (cache_sent_q && cache_rsp_valid_i) ||
       (state_q == StQuiet && quiet) || (state_q == StSpill && spill_done_i) ||
       state_q inside {StSize, StRound, StSum, StTotal, StFit} ||
-      cmd_load || cmd_accept || cpl_take || region_next || phase_end;
+      cmd_load || cmd_accept || cpl_take || region_next || erase_step || pb_next || phase_end;
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -286,9 +370,9 @@ module thb_ckpt
   assign quiet = packer_quiet_i && gc_quiet_i && update_idle_i && blocks_idle_i;
   assign cache_done = cache_sent_q && cache_rsp_valid_i;
   assign cache_failed = cache_done && cache_rsp_i.status != CacheOk;
-  assign phase_idle = state_q inside {StErase, StImage, StRecord} && !cmd_valid_q &&
+  assign phase_idle = state_q inside {StErase, StImage, StCopy0, StCopy1} && !cmd_valid_q &&
       tag_busy_q == '0;
-  assign phase_end = phase_idle && (!cmd_more || flash_failed_q);
+  assign phase_end = phase_idle && (!cmd_more || stop_q);
 
   always_comb begin
     state_d = state_q;
@@ -347,21 +431,27 @@ module thb_ckpt
       end
       StErase: begin
         if (phase_end) begin
-          state_d = flash_failed_q ? StIdle : StImage;
-          fail    = flash_failed_q;
+          state_d = stop_q || !area_usable ? StIdle : StImage;
+          fail    = stop_q || !area_usable;
         end
       end
       StImage: begin
         if (phase_end) begin
-          state_d = flash_failed_q ? StIdle : StRecord;
-          fail    = flash_failed_q;
+          state_d = stop_q ? StIdle : StCopy0;
+          fail    = stop_q;
         end
       end
-      StRecord: begin
+      StCopy0: begin
+        if (phase_end) begin
+          state_d = stop_q ? StIdle : StCopy1;
+          fail    = stop_q;
+        end
+      end
+      StCopy1: begin
         if (phase_end) begin
           state_d = StIdle;
-          fail    = flash_failed_q;
-          commit  = !flash_failed_q;
+          fail    = stop_q;
+          commit  = !stop_q;
         end
       end
       default: begin
@@ -389,10 +479,10 @@ module thb_ckpt
   assign flush_busy_o = state_q == StFlushOnly;
   assign hold_o = busy_o;
   assign spill_req_o = spill_q;
-  assign done_o = done_q;
+  assign end_o = done_q || fail_q;
 
   // ---------------------------------------------------------------------------
-  // Committed state
+  // Committed state and generations
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
@@ -425,8 +515,79 @@ module thb_ckpt
     end
   end
 
+  // Every attempt takes a generation of its own, so units and copies left by a
+  // failed attempt never match its retry
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attempt_q <= '0;
+    end else if (format_done_i) begin
+      attempt_q <= '0;
+    end else if (recover_load_i) begin
+      attempt_q <= recover_gen_i;
+    end else if (start_ckpt) begin
+      attempt_q <= attempt_q + 1'b1;
+    end
+  end
+
   assign erase_floor_o = ckpt_off_q ? '1 : floor_q;
   assign generation_o  = generation_q;
+
+  // ---------------------------------------------------------------------------
+  // Skip lists
+  // ---------------------------------------------------------------------------
+  // The PB of a failed command is found from the offset of the last command
+  // issued and the low offset bits kept per tag.
+  assign target_skip = skip_q[target_area_q];
+  assign cpl_failed = cpl_take && flash_cpl_i.status != FlashOk &&
+      state_q inside {StErase, StImage, StCopy0, StCopy1};
+  assign fail_offset = issue_offset_q -
+      PbnW'(TagOffsetW'(issue_offset_q[TagOffsetW-1:0] - tag_offset_q[cpl_tag]));
+
+  always_comb begin
+    erase_listed   = 1'b0;
+    program_listed = 1'b0;
+    fail_listed    = 1'b0;
+    skip_count     = '0;
+    skip_free      = '0;
+    skip_full      = 1'b1;
+    for (int i = CkptSkipMax - 1; i >= 0; i--) begin
+      if (target_skip[i][PbnW]) begin
+        erase_listed   |= target_skip[i][PbnW-1:0] == erase_offset_q;
+        program_listed |= target_skip[i][PbnW-1:0] == program_offset_q;
+        fail_listed    |= target_skip[i][PbnW-1:0] == fail_offset;
+        skip_count     += 1'b1;
+      end else begin
+        skip_free = SkipIdxW'(i);
+        skip_full = 1'b0;
+      end
+    end
+  end
+
+  assign skip_add = cpl_failed && !fail_listed && !skip_full;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= '0;
+    end else if (format_done_i) begin
+      skip_q <= '0;
+    end else if (recover_load_i) begin
+      skip_q <= recover_skip_i;
+    end else if (skip_add) begin
+      skip_q[target_area_q][skip_free] <= {1'b1, fail_offset};
+    end
+  end
+
+  // A failed program stops the issue, and so does a failed erase that finds
+  // the list full
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q <= 1'b0;
+    end else if (start_ckpt) begin
+      stop_q <= 1'b0;
+    end else if (cpl_failed && (state_q != StErase || (!fail_listed && skip_full))) begin
+      stop_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Snapshot
@@ -436,7 +597,7 @@ module thb_ckpt
   always_ff @(posedge clk_gated) begin
     if (start_ckpt) begin
       target_area_q    <= newest_valid_q && !newest_area_q;
-      new_generation_q <= generation_q + 1'b1;
+      new_generation_q <= attempt_q + 1'b1;
     end
     if (state_q == StQuiet && quiet) begin
       timestamp_q <= timestamp_i;
@@ -452,12 +613,15 @@ module thb_ckpt
   // ---------------------------------------------------------------------------
   // Each region is rounded up to whole 4 KiB units with shifts and an
   // increment, then the four sizes are added over two cycles. The increment
-  // gets a cycle of its own because the configuration arrives late.
+  // gets a cycle of its own because the configuration arrives late. The copies
+  // move to the next PB when the image ends at unit 1,022 of a PB, and the
+  // area needs a spare PB beyond the one holding them.
   assign meta_lines = cfg_i.heap_size[AddrW-1:13] >= (AddrW - 13)'(1 << MetaLinesW) ?
       (MetaLinesW + 1)'(1 << MetaLinesW) : (MetaLinesW + 1)'(cfg_i.heap_size[13+:MetaLinesW]);
   assign region_base = {cfg_i.block_base, cfg_i.heap_meta_base, cfg_i.heap_base, cfg_i.dir_base};
-  assign image_fits = {{(AreaUnitsW - UnitW) {1'b0}}, image_units_q} <
-      {cfg_i.ckpt_area_pbs, {PosW{1'b0}}};
+  assign record_pb = PbnW'(image_units_q >> PosW) + PbnW'(image_units_q[PosW-1:0] == '1);
+  assign image_fits = {1'b0, record_pb} + 1'b1 < {1'b0, cfg_i.ckpt_area_pbs};
+  assign area_usable = {1'b0, record_pb_q} + (PbnW + 1)'(skip_count) < {1'b0, cfg_i.ckpt_area_pbs};
 
   always_ff @(posedge clk_gated) begin
     if (state_q == StSize) begin
@@ -485,6 +649,9 @@ module thb_ckpt
 
     if (state_q == StTotal) begin
       image_units_q <= sum_low_q + sum_high_q;
+    end
+    if (state_q == StFit) begin
+      record_pb_q <= record_pb;
     end
   end
 
@@ -523,30 +690,35 @@ module thb_ckpt
   // Erase and program walk
   // ---------------------------------------------------------------------------
   // Local tags are handed out round-robin, so a command waits only for the one
-  // issued 64 commands before it. Every phase starts with all tags free.
+  // issued 64 commands before it. Every phase starts with all tags free. A PB
+  // on the list costs the walk one cycle and no command.
   assign tag_free = !tag_busy_q[next_tag_q];
   assign cmd_accept = cmd_valid_q && flash_cmd_ready_i;
   assign region_next = state_q == StImage && region_left_q == '0 &&
       region_q != RegionW'(NumRegions - 1);
+  assign walk_blocked = state_q == StErase ? erase_listed : program_listed;
+  assign erase_step = state_q == StErase && cmd_more && erase_listed && !stop_q;
+  assign pb_next = state_q inside {StImage, StCopy0, StCopy1} && program_listed && !stop_q;
+  assign program_step = cmd_load && state_q inside {StImage, StCopy0};
+  assign pad = state_q == StImage && phase_end && !stop_q && unit_pos_q == '1;
 
   always_comb begin
     unique case (state_q)
-      StErase:  cmd_more = erase_left_q != '0;
-      StImage:  cmd_more = region_left_q != '0 || region_q != RegionW'(NumRegions - 1);
-      StRecord: cmd_more = !record_sent_q;
-      default:  cmd_more = 1'b0;
+      StErase:          cmd_more = erase_offset_q != cfg_i.ckpt_area_pbs;
+      StImage:          cmd_more = region_left_q != '0 || region_q != RegionW'(NumRegions - 1);
+      StCopy0, StCopy1: cmd_more = !record_sent_q;
+      default:          cmd_more = 1'b0;
     endcase
   end
 
   // A failed command stops the issue, and the phase ends once the rest drain
-  assign cmd_load = state_q inside {StErase, StImage, StRecord} && cmd_more && !region_next &&
-      !flash_failed_q && tag_free && (!cmd_valid_q || cmd_accept);
+  assign cmd_load = state_q inside {StErase, StImage, StCopy0, StCopy1} && cmd_more &&
+      !region_next && !walk_blocked && !stop_q && tag_free && (!cmd_valid_q || cmd_accept);
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_valid_q   <= 1'b0;
       next_tag_q    <= '0;
-      erase_left_q  <= '0;
       region_q      <= '0;
       region_left_q <= '0;
       record_sent_q <= 1'b0;
@@ -564,12 +736,6 @@ module thb_ckpt
       end
 
       if (state_q == StFit) begin
-        erase_left_q <= cfg_i.ckpt_area_pbs;
-      end else if (cmd_load && state_q == StErase) begin
-        erase_left_q <= erase_left_q - 1'b1;
-      end
-
-      if (state_q == StFit) begin
         region_q      <= '0;
         region_left_q <= region_units_q[0];
       end else if (region_next) begin
@@ -579,53 +745,69 @@ module thb_ckpt
         region_left_q <= region_left_q - 1'b1;
       end
 
-      if (state_q == StFit) begin
+      if (state_q == StFit || (state_q == StCopy0 && phase_end)) begin
         record_sent_q <= 1'b0;
-      end else if (cmd_load && state_q == StRecord) begin
+      end else if (cmd_load && state_q inside {StCopy0, StCopy1}) begin
         record_sent_q <= 1'b1;
       end
     end
   end
 
+  // The program walk moves to the next PB after unit 1,023 and then on past
+  // every PB on the list
   always_ff @(posedge clk_gated) begin
     if (state_q == StFit) begin
-      erase_pbn_q <= area_first_q;
-      unit_pua_q  <= {area_first_q, {PosW{1'b0}}};
-      unit_addr_q <= region_base[0];
+      erase_offset_q   <= '0;
+      erase_pbn_q      <= area_first_q;
+      program_offset_q <= '0;
+      program_pbn_q    <= area_first_q;
+      unit_pos_q       <= '0;
+      unit_addr_q      <= region_base[0];
     end else begin
-      if (cmd_load && state_q == StErase) begin
-        erase_pbn_q <= erase_pbn_q + 1'b1;
+      if (erase_step || (cmd_load && state_q == StErase)) begin
+        erase_offset_q <= erase_offset_q + 1'b1;
+        erase_pbn_q    <= erase_pbn_q + 1'b1;
+      end
+      if (pb_next || ((program_step || pad) && unit_pos_q == '1)) begin
+        program_offset_q <= program_offset_q + 1'b1;
+        program_pbn_q    <= program_pbn_q + 1'b1;
+      end
+      if (program_step || pad) begin
+        unit_pos_q <= unit_pos_q + 1'b1;
       end
       if (region_next) begin
         unit_addr_q <= region_base[region_q+1'b1];
       end else if (cmd_load && state_q == StImage) begin
         unit_addr_q <= unit_addr_q + AddrW'(PuBytes);
       end
-      if (cmd_load && state_q == StImage) begin
-        unit_pua_q <= unit_pua_q + 1'b1;
-      end
     end
 
     if (cmd_load) begin
       cmd_tag_q    <= next_tag_q;
-      cmd_record_q <= state_q == StRecord;
+      cmd_record_q <= state_q inside {StCopy0, StCopy1};
+      cmd_copy_q   <= state_q == StCopy1;
       unique case (state_q)
         StErase: begin
-          cmd_op_q   <= FlashErase;
-          cmd_pua_q  <= {erase_pbn_q, {PosW{1'b0}}};
-          cmd_addr_q <= '0;
+          cmd_op_q       <= FlashErase;
+          cmd_pua_q      <= {erase_pbn_q, {PosW{1'b0}}};
+          cmd_addr_q     <= '0;
+          issue_offset_q <= erase_offset_q;
         end
         StImage: begin
-          cmd_op_q   <= FlashProgramDram;
-          cmd_pua_q  <= unit_pua_q;
-          cmd_addr_q <= unit_addr_q;
+          cmd_op_q       <= FlashProgramDram;
+          cmd_pua_q      <= {program_pbn_q, unit_pos_q};
+          cmd_addr_q     <= unit_addr_q;
+          issue_offset_q <= program_offset_q;
         end
         default: begin
-          cmd_op_q   <= FlashProgramDram;
-          cmd_pua_q  <= unit_pua_q;
-          cmd_addr_q <= cfg_i.ckpt_base;
+          cmd_op_q       <= FlashProgramDram;
+          cmd_pua_q      <= {program_pbn_q, unit_pos_q};
+          cmd_addr_q     <= cfg_i.ckpt_base;
+          issue_offset_q <= program_offset_q;
         end
       endcase
+      tag_offset_q[next_tag_q] <= state_q == StErase ? erase_offset_q[TagOffsetW-1:0] :
+          program_offset_q[TagOffsetW-1:0];
     end
   end
 
@@ -633,7 +815,8 @@ module thb_ckpt
   // Flash command and commit record
   // ---------------------------------------------------------------------------
   // The OOB is built from registers that hold still for the whole checkpoint,
-  // so it needs no flops of its own.
+  // so it needs no flops of its own. The list changes only on a failure, and
+  // no copy is sent after one.
   always_comb begin
     flash_cmd_o = '0;
     if (cmd_valid_q) begin
@@ -655,9 +838,13 @@ module thb_ckpt
           flash_cmd_o.oob.slots[s].src_slot = snapshot_q.start[s].slot;
           flash_cmd_o.oob.slots[4+s].lpn = LpnW'(serial_next_q[s]);
         end
-        flash_cmd_o.oob.slots[3].lpn     = LpnW'(snapshot_q.seq_next);
-        flash_cmd_o.oob.slots[3].src_pua = PuaW'(image_units_q);
-        flash_cmd_o.oob.slots[7].lpn     = CkptMagic;
+        for (int i = 0; i < CkptSkipMax; i++) begin
+          flash_cmd_o.oob.slots[4+i].src_pua = PuaW'(target_skip[i]);
+        end
+        flash_cmd_o.oob.slots[3].lpn      = LpnW'(snapshot_q.seq_next);
+        flash_cmd_o.oob.slots[3].src_pua  = PuaW'(image_units_q);
+        flash_cmd_o.oob.slots[7].lpn      = CkptMagic;
+        flash_cmd_o.oob.slots[7].src_slot = SlotW'(cmd_copy_q);
       end
     end
   end
@@ -685,15 +872,9 @@ module thb_ckpt
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_busy_q     <= '0;
-      flash_failed_q <= 1'b0;
+      tag_busy_q <= '0;
     end else begin
       tag_busy_q <= tag_busy_d;
-      if (start_ckpt) begin
-        flash_failed_q <= 1'b0;
-      end else if (cpl_take && flash_cpl_i.status != FlashOk) begin
-        flash_failed_q <= 1'b1;
-      end
     end
   end
 
@@ -729,11 +910,19 @@ module thb_ckpt
       no_ckpt_when_off,
       !ckpt_on && state_q == StIdle |=> !hold_o && !events_o.ckpt_done && !events_o.ckpt_fail)
   `THB_ASSERT(load_when_idle, format_done_i || recover_load_i |-> !busy_o)
-  `THB_ASSERT(record_last, cmd_load && state_q == StRecord |-> tag_busy_q == '0 && !flash_failed_q)
+  `THB_ASSERT(copy_alone,
+              cmd_load && state_q inside {StCopy0, StCopy1} |-> tag_busy_q == '0 && !stop_q)
+  `THB_ASSERT(end_once, end_o |=> !end_o)
+  `THB_ASSERT(no_program_listed, cmd_load |-> !walk_blocked)
   `THB_ASSERT(spill_in_hold, spill_req_o |-> hold_o)
   `THB_ASSERT(cache_rsp_single, cache_done |-> !cache_valid_q)
   `THB_COVER(tags_exhausted, cmd_more && !tag_free && state_q == StImage)
-  `THB_COVER(program_failed, cpl_take && flash_cpl_i.status != FlashOk && state_q == StImage)
+  `THB_COVER(program_failed, cpl_failed && state_q == StImage)
+  `THB_COVER(erase_skipped, skip_add && state_q == StErase)
+  `THB_COVER(list_overflow, cpl_failed && !fail_listed && skip_full)
+  `THB_COVER(walk_past_listed, pb_next)
+  `THB_COVER(copies_padded, pad)
+  `THB_COVER(retry_waits, state_q == StIdle && pending_q && retry_wait_q && !delay_over)
   `THB_COVER(request_pending, pending_q && busy_o)
   `THB_COVER(image_too_big, state_q == StFit && !image_fits)
   `THB_COVER(empty_region, region_next && region_units_q[region_q+1'b1] == '0)

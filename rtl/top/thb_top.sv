@@ -158,7 +158,7 @@ module thb_top
   logic                                      ckpt_busy;
   logic                                      flush_busy;
   logic                                      ckpt_hold;
-  logic                                      ckpt_done;
+  logic                                      ckpt_end;
   logic                                      packer_quiet;
   logic                                      gc_quiet;
   thb_wr_snapshot_t                          snapshot;
@@ -610,7 +610,7 @@ module thb_top
       .quiet_o           (gc_quiet),
       .erase_floor_i     (erase_floor),
       .ckpt_req_o        (gc_ckpt_req),
-      .ckpt_done_i       (ckpt_done || ckpt_events.ckpt_fail),
+      .ckpt_done_i       (ckpt_end),
       .fence_req_o       (fence_req),
       .fence_pbn_o       (fence_pbn),
       .fence_ack_i       (fence_ack),
@@ -708,6 +708,7 @@ module thb_top
       .recover_area_i   (recover_area),
       .recover_gen_i    (recover_gen),
       .recover_floor_i  (recover_floor),
+      .recover_skip_i   ('0),
       .other_busy_i     (format_busy || recover_busy),
       .busy_o           (ckpt_busy),
       .pending_o        (ckpt_pending),
@@ -723,7 +724,7 @@ module thb_top
       .spill_done_i     (spill_done),
       .erase_floor_o    (erase_floor),
       .generation_o     (ckpt_gen),
-      .done_o           (ckpt_done),
+      .end_o            (ckpt_end),
       .cache_req_valid_o(ckpt_cache_valid),
       .cache_req_ready_i(cache_req_ready[ClientCkpt]),
       .cache_req_o      (ckpt_cache_req),
