@@ -380,11 +380,11 @@ Results
    * - enable while idle (same test, 2,000 cycles)
      - 0 cycles
    * - synthesis at the ASAP7 slow corner, 1,876 ps (``make synth-ckpt``)
-     - 6,422 cells, 1,106 of them flops
+     - 10,508 cells, 1,951 of them flops
    * - worst slack, with the estimate of wires and clock tree
-     - +2 ps
+     - +1 ps
    * - worst slack, netlist timing
-     - -69 ps, on the ``erase_left_q`` decrement
+     - -80 ps, from ``target_area_q`` to ``unit_addr_q``
 
 The duration is about ``t_quiet + t_spill + t_flush + t_erase + U + 3 *
 t_program + 10`` cycles, one erase round, one program latency for the image
@@ -393,9 +393,10 @@ at once. Larger images are limited by the sequencers, at up to 64
 programs per program time.
 
 Synthesis recovers area from spare time and builds the counters as ripple
-chains, so the small slack is not a sign of a long path: built for speed, the
-same logic would have about 580 ps to spare. Netlist timing still misses by
-69 ps on the area's erase counter, which synthesis built as a ripple chain,
-and that path must be checked again after layout.
+chains, so the small slack is not a sign of a long path. Netlist timing still
+misses by 80 ps on the path that selects the target area's skip list, compares
+it with the walk's PB offset and gates the issue of the next program. That
+path must be checked again after layout, and registering the target's list at
+the start of the checkpoint would take the area select off it.
 
 The testbench is described in ``dv/ckpt/README.rst``.

@@ -1,4 +1,5 @@
 // Register unit tests through APB, against a cycle model of the register map
+#include <algorithm>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -63,7 +64,8 @@ enum Cmd : int { kCmdFormat = 0, kCmdCheckpoint, kCmdRecover, kCmdFlush };
 constexpr uint64_t kAddrMask = (1ull << 40) - 1;
 constexpr uint32_t kCountMask = (1u << 30) - 1;
 constexpr uint32_t kTimerMask = 0xffffu;
-constexpr uint32_t kIrqMask = 0x3fffu;
+constexpr uint32_t kIrqMask = 0xbfffu;
+constexpr int kIrqCfgErr = 15;
 constexpr uint32_t kTimestampMask = (1u << 28) - 1;
 constexpr uint32_t kScrubCountMask = 0x7ffu;
 constexpr uint32_t kScrubScanMask = 0x3ffu;
@@ -106,6 +108,8 @@ struct Model {
   uint32_t events_q = 0;
   uint32_t active_q = 0;
   uint32_t cmd_pulse = 0;  // one bit per command, high the cycle after its write
+  bool cfg_err = false;
+  bool cfg_refused_q = false;
 
   // Timestamp: advances when the prescaler reaches TS_PRESCALE
   uint32_t prescale_count = 0;
@@ -150,8 +154,30 @@ struct Model {
     const bool online = enable && !running(kCmdFormat) && !running(kCmdRecover);
     return (online ? 1u : 0u) | (running(kCmdFormat) ? 2u : 0u) | (host_stall_in ? 4u : 0u) |
            (running(kCmdCheckpoint) ? 8u : 0u) | (running(kCmdRecover) ? 0x10u : 0u) |
-           (running(kCmdFlush) ? 0x20u : 0u) | (gc_busy_in ? 0x40u : 0u) | (scrub_busy_in ? 0x80u : 0u);
+           (running(kCmdFlush) ? 0x20u : 0u) | (gc_busy_in ? 0x40u : 0u) | (scrub_busy_in ? 0x80u : 0u) |
+           (cfg_err ? 0x200u : 0u);
   }
+
+  // The image, its two record copies and a spare PB must fit an area
+  bool Fits() const {
+    if (ckpt_area_pbs == 0) return true;
+    auto ceil_shift = [](uint64_t v, int s) { return (v + (1ull << s) - 1) >> s; };
+    const uint64_t heap = base[2];
+    const uint64_t meta_lines = std::min<uint64_t>(heap >> 13, 1ull << 23);
+    const uint64_t units = ceil_shift(lb_count, 10) + ceil_shift(heap, 12) + ceil_shift(meta_lines, 6) +
+                           ceil_shift(pb_count, 7);
+    const uint64_t record = (units & 1023) == 1023 ? units + 1 : units;
+    const uint64_t pbs = (record >> 10) + 1;
+    return pbs + 1 <= ckpt_area_pbs;
+  }
+
+  // Writes that use the configuration: ENABLE from 0 to 1, FORMAT, RECOVER
+  bool IsLock(uint32_t addr, uint32_t data) const {
+    const uint32_t a = addr & 0xffcu;
+    return (a == 0x008 && (data & 1u) != 0 && !enable) ||
+           (a == 0x018 && (data & ((1u << kCmdFormat) | (1u << kCmdRecover))) != 0);
+  }
+  bool FitRefused(uint32_t addr, uint32_t data) const { return IsLock(addr, data) && !Fits(); }
 
   uint32_t Value(uint32_t addr) const {
     const uint32_t a = addr & 0xffcu;
@@ -207,6 +233,7 @@ struct Model {
     if (!write) return false;
     if (strb != 0xfu) return true;
     if (k == Kind::kRo) return true;
+    if (FitRefused(addr, data)) return true;
     if (k == Kind::kRwLocked && enable) return true;
     if (k == Kind::kWo && CmdRefused(data)) return true;
     return false;
@@ -228,7 +255,8 @@ struct Model {
   // One clock edge: registered events count, the timer steps with the
   // configuration of this cycle, then the write of an access phase that ends
   // here lands
-  void Edge(uint32_t events_in, uint32_t active_in, bool write, uint32_t addr, uint32_t data) {
+  void Edge(uint32_t events_in, uint32_t active_in, bool write, uint32_t addr, uint32_t data, bool fit_refused,
+            bool cfg_refused_in) {
     const uint32_t e = events_q;
     auto bit = [e](int b) { return (e >> b) & 1u; };
     uint32_t inc[kNumCounters];
@@ -267,6 +295,8 @@ struct Model {
     if (bit(kRecoverDone)) set |= 1u << 11;
     if (bit(kRecoverFail)) set |= 1u << 12;
     if (bit(kReadUncorrectable)) set |= 1u << 13;
+    if (fit_refused || cfg_refused_q) set |= 1u << kIrqCfgErr;
+    const bool lock_accepted = write && IsLock(addr, data);
 
     const bool step = prescale_count >= ts_prescale;
     if (step) {
@@ -348,6 +378,12 @@ struct Model {
       active[i] = (clear_active[i] ? 0u : active[i]) + ((active_q >> i) & 1u);
     }
     irq_status = (irq_status & ~w1c) | set;
+    if (fit_refused || cfg_refused_q) {
+      cfg_err = true;
+    } else if (lock_accepted) {
+      cfg_err = false;
+    }
+    cfg_refused_q = cfg_refused_in;
     events_q = events_in;
     active_q = active_in;
   }
@@ -408,6 +444,7 @@ class Env {
   double event_rate = 0.0;
   double active_rate = 0.0;
   void PulseAt(uint64_t cycle, uint32_t events) { scheduled_[cycle] |= events; }
+  void RefuseAt(uint64_t cycle) { refused_at_[cycle] = true; }
 
   // Status inputs. The units that run the commands are stood in for: busy
   // rises the cycle after the command pulse and stays high for cmd_cycles[c]
@@ -494,8 +531,13 @@ class Env {
 
     // Model of this edge, from this cycle's inputs
     bool write = false;
-    if (!in_reset_ && phase_ == Phase::kAccess) write = current_.write && !captured_.error;
+    bool fit_refused = false;
+    if (!in_reset_ && phase_ == Phase::kAccess) {
+      write = current_.write && !captured_.error;
+      fit_refused = current_.write && model_.FitRefused(current_.addr, current_.data);
+    }
     const uint32_t events_in = top_->events_i;
+    const bool cfg_refused_in = top_->cfg_refused_i != 0;
     const uint32_t active_in = top_->unit_active_i;
 
     top_->clk_i = 1;
@@ -511,7 +553,7 @@ class Env {
     top_->eval();
 
     if (!in_reset_) {
-      model_.Edge(events_in, active_in, write, current_.addr, current_.data);
+      model_.Edge(events_in, active_in, write, current_.addr, current_.data, fit_refused, cfg_refused_in);
       AdvanceApb();
     }
     ++cycle_;
@@ -597,6 +639,7 @@ class Env {
     }
     top_->events_i = events;
     top_->unit_active_i = active;
+    top_->cfg_refused_i = (u(rng_) < event_rate) || refused_at_.erase(cycle_) != 0;
 
     if (random_status) {
       host_stall = (rng_() & 7) == 0;
@@ -639,6 +682,7 @@ class Env {
     d.pprot_i = rng_() & 7;
     d.events_i = rng_() & 0xfffffff;
     d.unit_active_i = rng_() & 0xfff;
+    d.cfg_refused_i = rng_() & 1;
     d.format_busy_i = rng_() & 1;
     d.ckpt_busy_i = rng_() & 1;
     d.recover_busy_i = rng_() & 1;
@@ -763,6 +807,7 @@ class Env {
   std::vector<std::pair<Transfer, int>> queue_;
   std::vector<Result> results_;
   std::map<uint64_t, uint32_t> scheduled_;
+  std::map<uint64_t, bool> refused_at_;
   uint64_t busy_from_[kNumCmds] = {};
   uint64_t busy_until_[kNumCmds] = {};
   uint64_t pulses_[kNumCmds] = {};
@@ -856,6 +901,7 @@ int TestMap(int argc, char** argv, uint64_t seed) {
   env.ckpt_gen = 0x600dcafeu;
   env.free_count = 0x1234u;
   env.PulseAt(env.cycle() + 1, (1u << kNumEvents) - 1);
+  env.RefuseAt(env.cycle() + 1);
   env.active_rate = 1.0;
   env.Run(4);
   env.active_rate = 0.0;
@@ -1454,6 +1500,100 @@ int TestTimers(int argc, char** argv, uint64_t seed) {
 
 }  // namespace
 
+// The checkpoint image must fit its area with a spare: ENABLE, FORMAT and
+// RECOVER are refused otherwise, and CFG_ERR tells software why
+int TestFit(int argc, char** argv, uint64_t seed) {
+  Env env(argc, argv, seed);
+  env.Reset(2);
+  auto configure = [&](uint32_t lb_count, uint64_t heap_size, uint32_t pb_count, uint32_t area_pbs) {
+    env.Write(THB_REG_CTRL, 0);
+    env.Write(THB_REG_LB_COUNT, lb_count);
+    env.Write(THB_REG_PB_COUNT, pb_count);
+    env.Write(THB_REG_HEAP_SIZE_LO, static_cast<uint32_t>(heap_size));
+    env.Write(THB_REG_HEAP_SIZE_HI, static_cast<uint32_t>(heap_size >> 32));
+    env.Write(THB_REG_CKPT_AREA_PBS, area_pbs);
+  };
+  auto cfg_err = [&]() { return (env.Read(THB_REG_STATUS) & THB_STATUS_CFG_ERR_MASK) != 0; };
+  auto check = [&](const char* name, bool fits) {
+    Expect(env, env.Write(THB_REG_CTRL, THB_CTRL_ENABLE_MASK) == fits, Fmt("%s: ENABLE", name));
+    Expect(env, cfg_err() == !fits, Fmt("%s: CFG_ERR", name));
+    env.Write(THB_REG_CTRL, 0);
+  };
+
+  // 29 image units and the copies in one PB need a second, spare PB
+  configure(4096, 65536, 1024, 1);
+  check("29 units in one PB", false);
+  Expect(env, (env.Read(THB_REG_IRQ_STATUS) & THB_IRQ_CFG_ERR_MASK) != 0, "CFG_ERR interrupt");
+  Expect(env, !env.Write(THB_REG_CMD, 1u << kCmdFormat), "FORMAT with an image that does not fit");
+  Expect(env, !env.Write(THB_REG_CMD, 1u << kCmdRecover), "RECOVER with an image that does not fit");
+  Expect(env, env.Write(THB_REG_CMD, 1u << kCmdCheckpoint), "CHECKPOINT is not a use of the configuration");
+  env.Run(30);
+  env.Write(THB_REG_IRQ_STATUS, THB_IRQ_ALL_MASK);
+  Expect(env, cfg_err(), "CFG_ERR cleared by an unrelated write");
+  env.Write(THB_REG_CKPT_AREA_PBS, 2);
+  check("29 units in two PBs", true);
+  env.Write(THB_REG_CKPT_AREA_PBS, 0);
+  check("checkpoints off", true);
+
+  // 1,022 image units put the copies in units 1,022 and 1,023; one more unit
+  // moves them to the next PB
+  configure(1, 1012ull * 4096, 1, 2);
+  check("1,022 units in two PBs", true);
+  configure(1, 1013ull * 4096, 1, 2);
+  check("1,023 units in two PBs", false);
+  env.Write(THB_REG_CKPT_AREA_PBS, 3);
+  check("1,023 units in three PBs", true);
+
+  // A 64 GiB heap caps the metadata at 2^23 lines: 2^24 + 2^17 units
+  configure(0, 1ull << 36, 0, 16513);
+  check("64 GiB heap in 16,513 PBs", false);
+  env.Write(THB_REG_CKPT_AREA_PBS, 16514);
+  check("64 GiB heap in 16,514 PBs", true);
+
+  // A configuration write right before the use counts
+  configure(4096, 65536, 1024, 2);
+  env.Queue({true, THB_REG_CKPT_AREA_PBS, 1, 0xf, 0});
+  env.Queue({true, THB_REG_CTRL, THB_CTRL_ENABLE_MASK, 0xf, 0});
+  env.Drain();
+  Expect(env, env.last().error, "ENABLE right after the area shrank");
+  env.Queue({true, THB_REG_CKPT_AREA_PBS, 2, 0xf, 0});
+  env.Queue({true, THB_REG_CMD, 1u << kCmdFormat, 0xf, 0});
+  env.Drain();
+  Expect(env, !env.last().error, "FORMAT right after the area grew");
+  Expect(env, !cfg_err(), "CFG_ERR after an accepted FORMAT");
+  env.Run(40);
+
+  // Format's own refusal sets CFG_ERR, also when it meets a clear
+  for (int offset = 0; offset < 6; ++offset) {
+    env.RefuseAt(env.cycle() + 3);
+    env.Run(6);
+    Expect(env, cfg_err(), "CFG_ERR after cfg_refused_i");
+    env.RefuseAt(env.cycle() + static_cast<uint64_t>(offset));
+    env.Write(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
+    env.Run(4);
+    env.Read(THB_REG_STATUS);
+    env.Write(THB_REG_CTRL, 0);
+  }
+
+  // Random areas around the limit, checked by the model
+  for (int i = 0; i < 300; ++i) {
+    const uint32_t lb = static_cast<uint32_t>(env.rng()() % 3000000);
+    const uint64_t heap = env.rng()() % (1ull << 33);
+    const uint32_t pb = static_cast<uint32_t>(env.rng()() % 300000);
+    const uint32_t area = static_cast<uint32_t>(env.rng()() % 2200);
+    configure(lb, heap, pb, area);
+    const int use = static_cast<int>(env.rng()() % 3);
+    if (use == 0) {
+      env.Write(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
+    } else {
+      env.Write(THB_REG_CMD, use == 1 ? 1u << kCmdFormat : 1u << kCmdRecover);
+      env.Run(25);
+    }
+    env.Read(THB_REG_STATUS);
+  }
+  return env.errors();
+}
+
 int main(int argc, char** argv) {
   std::string test = "regs_random";
   uint64_t seed = 1;
@@ -1465,7 +1605,7 @@ int main(int argc, char** argv) {
       {"regs_map", TestMap},       {"regs_access", TestAccess},     {"regs_lock", TestLock},
       {"regs_irq", TestIrq},       {"regs_counters", TestCounters}, {"regs_reset", TestReset},
       {"regs_random", TestRandom}, {"regs_cmd", TestCmd},       {"regs_status", TestStatus},
-      {"regs_timestamp", TestTimestamp}, {"regs_timers", TestTimers},
+      {"regs_timestamp", TestTimestamp}, {"regs_timers", TestTimers},   {"regs_fit", TestFit},
   };
   auto it = tests.find(test);
   int errors = 1;

@@ -33,6 +33,7 @@ module thb_regs_tb
     input logic                gc_busy_i,
     input logic                scrub_busy_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
+    input logic                cfg_refused_i,
 
     // Configuration
     output logic                  cfg_enable_o,
@@ -153,6 +154,7 @@ module thb_regs_tb
       .gc_busy_i     (gc_busy_i),
       .scrub_busy_i  (scrub_busy_i),
       .ckpt_gen_i    (ckpt_gen_i),
+      .cfg_refused_i (cfg_refused_i),
       .events_i      (events),
       .unit_active_i (unit_active_i),
       .irq_o         (irq_o)

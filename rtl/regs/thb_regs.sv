@@ -35,6 +35,7 @@ module thb_regs
     input logic                gc_busy_i,
     input logic                scrub_busy_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
+    input logic                cfg_refused_i,
 
     input thb_event_t                   events_i,
     input logic       [NumActivity-1:0] unit_active_i,
@@ -194,7 +195,7 @@ module thb_regs
   localparam int unsigned CountIndexW = $clog2(NumCounters);
 
   // Interrupt sources
-  localparam int unsigned NumIrqs = 14;
+  localparam int unsigned NumIrqs = 16;
   localparam int unsigned IrqReqErr = 0;
   localparam int unsigned IrqDescErr = 1;
   localparam int unsigned IrqMemErr = 2;
@@ -209,6 +210,8 @@ module thb_regs
   localparam int unsigned IrqRecoverDone = 11;
   localparam int unsigned IrqRecoverFail = 12;
   localparam int unsigned IrqReadUncorr = 13;
+  localparam int unsigned IrqCfgErr = 15;
+  localparam logic [NumIrqs-1:0] IrqMask = 16'hbfff;
 
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlCntClearBit = 1;
@@ -223,6 +226,11 @@ module thb_regs
   localparam int unsigned StatusFlushBusyBit = 5;
   localparam int unsigned StatusGcBusyBit = 6;
   localparam int unsigned StatusScrubBusyBit = 7;
+  localparam int unsigned StatusCfgErrBit = 9;
+
+  // Image size check, in 4 KiB units
+  localparam int unsigned FitUnitsW = 30;
+  localparam int unsigned MetaCapW = 23;
 
   localparam int unsigned IndexW = CfgIndexW > CountIndexW ? CfgIndexW : CountIndexW;
 
@@ -283,6 +291,27 @@ module thb_regs
   logic                                       ctrl_write;
   logic                                       cmd_late_refused;
 
+  // Image size check
+  logic       [      LbnW-1:0]               next_lb_count;
+  logic       [      PbnW-1:0]               next_pb_count;
+  logic       [     AddrW-1:0]               next_heap_size;
+  logic       [  MetaCapW:0]                 next_meta_lines;
+  logic       [ FitUnitsW-1:0]               dir_units_q;
+  logic       [ FitUnitsW-1:0]               heap_units_q;
+  logic       [ FitUnitsW-1:0]               meta_units_q;
+  logic       [ FitUnitsW-1:0]               block_units_q;
+  logic       [      PbnW-1:0]               area_pbs_q;
+  logic       [ FitUnitsW-1:0]               image_units;
+  logic       [      PbnW-1:0]               record_pb;
+  logic                                       image_fits;
+  logic                                       lock;
+  logic                                       fit_refused;
+  logic                                       lock_q;
+  logic                                       fit_refused_q;
+  logic                                       cfg_refused_q;
+  logic                                       cfg_err_q;
+  logic                                       cfg_err_raised;
+
   // A command counts as running from the cycle of its pulse, one cycle before
   // the unit that runs it raises busy
   assign format_running  = format_busy_i || cmd_q.format;
@@ -335,6 +364,7 @@ module thb_regs
       read_value[StatusFlushBusyBit]   = flush_running;
       read_value[StatusGcBusyBit]      = gc_busy_i;
       read_value[StatusScrubBusyBit]   = scrub_busy_i;
+      read_value[StatusCfgErrBit]      = cfg_err_q;
     end else if (word == IrqStatusWord) begin
       kind       = RegIrqStatus;
       read_value = ApbDataW'(irq_status_q);
@@ -379,13 +409,20 @@ module thb_regs
     end
   end
 
+  // Writes that put the configuration to use: ENABLE from 0 to 1, FORMAT and
+  // RECOVER. They are refused while the checkpoint image, its two record
+  // copies and a spare PB do not fit an area.
+  assign lock = pwrite_i && ((kind == RegCtrl && pwdata_i[CtrlEnableBit] && !enable_q) ||
+                             (kind == RegCmd && (cmd_bits.format || cmd_bits.recover)));
+  assign fit_refused = lock && !image_fits;
+
   always_comb begin
     refused = 1'b0;
     if (kind == RegNone) begin
       refused = 1'b1;
     end else if (pwrite_i) begin
       refused = (kind == RegReadOnly) || (pstrb_i != 4'hf) || (kind == RegCfg && enable_q) ||
-          (kind == RegCmd && cmd_refused);
+          (kind == RegCmd && cmd_refused) || fit_refused;
     end
   end
 
@@ -398,6 +435,8 @@ module thb_regs
       write_q       <= 1'b0;
       write_kind_q  <= RegNone;
       write_index_q <= '0;
+      lock_q        <= 1'b0;
+      fit_refused_q <= 1'b0;
     end else begin
       ready_q <= 1'b1;
       if (setup) begin
@@ -406,10 +445,14 @@ module thb_regs
         write_q       <= pwrite_i && !refused;
         write_kind_q  <= kind;
         write_index_q <= (kind == RegCfg) ? IndexW'(cfg_index) : IndexW'(count_index);
+        lock_q        <= lock;
+        fit_refused_q <= fit_refused;
       end else begin
-        prdata_q  <= '0;
-        pslverr_q <= 1'b0;
-        write_q   <= 1'b0;
+        prdata_q      <= '0;
+        pslverr_q     <= 1'b0;
+        write_q       <= 1'b0;
+        lock_q        <= 1'b0;
+        fit_refused_q <= 1'b0;
       end
     end
   end
@@ -475,6 +518,7 @@ module thb_regs
     raised[IrqRecoverDone] = events_q.recover_done;
     raised[IrqRecoverFail] = events_q.recover_fail;
     raised[IrqReadUncorr]  = events_q.read_uncorrectable;
+    raised[IrqCfgErr]      = cfg_err_raised;
 
     irq_status_d           = irq_status_q;
     if (write && write_kind_q == RegIrqStatus) begin
@@ -484,7 +528,7 @@ module thb_regs
 
     irq_enable_d = irq_enable_q;
     if (write && write_kind_q == RegIrqEnable) begin
-      irq_enable_d = pwdata_i[NumIrqs-1:0];
+      irq_enable_d = pwdata_i[NumIrqs-1:0] & IrqMask;
     end
   end
 
@@ -541,6 +585,8 @@ module thb_regs
       count_q      <= '{default: '0};
       events_q     <= '0;
       active_q     <= '0;
+      cfg_refused_q <= 1'b0;
+      cfg_err_q    <= 1'b0;
     end else begin
       if (ctrl_write) begin
         enable_q <= pwdata_i[CtrlEnableBit];
@@ -553,8 +599,47 @@ module thb_regs
       count_q      <= count_d;
       events_q     <= events_i;
       active_q     <= unit_active_i;
+      cfg_refused_q <= cfg_refused_i;
+      if (cfg_err_raised) begin
+        cfg_err_q <= 1'b1;
+      end else if (write && lock_q) begin
+        cfg_err_q <= 1'b0;
+      end
     end
   end
+
+  assign cfg_err_raised = (access && fit_refused_q) || cfg_refused_q;
+
+  // ---------------------------------------------------------------------------
+  // Image size check
+  // ---------------------------------------------------------------------------
+  // The region sizes are registered from the next configuration, so a write
+  // in the access phase just before a setup phase is already counted there.
+  assign next_lb_count = cfg_word_d[CfgLbCount][LbnW-1:0];
+  assign next_pb_count = cfg_word_d[CfgPbCount][PbnW-1:0];
+  assign next_heap_size = {cfg_word_d[CfgHeapSizeHi][AddrHiW-1:0], cfg_word_d[CfgHeapSizeLo]};
+  assign next_meta_lines = next_heap_size[AddrW-1:13+MetaCapW] != '0 ?
+      (MetaCapW + 1)'(1 << MetaCapW) : (MetaCapW + 1)'(next_heap_size[13+:MetaCapW]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dir_units_q   <= '0;
+      heap_units_q  <= '0;
+      meta_units_q  <= '0;
+      block_units_q <= '0;
+      area_pbs_q    <= '0;
+    end else begin
+      dir_units_q   <= FitUnitsW'((FitUnitsW + 1)'(next_lb_count) + 1023 >> 10);
+      heap_units_q  <= FitUnitsW'(((AddrW + 1)'(next_heap_size) + 4095) >> 12);
+      meta_units_q  <= FitUnitsW'(((MetaCapW + 1)'(next_meta_lines) + 63) >> 6);
+      block_units_q <= FitUnitsW'(((PbnW + 1)'(next_pb_count) + 127) >> 7);
+      area_pbs_q    <= cfg_word_d[CfgCkptAreaPbs][PbnW-1:0];
+    end
+  end
+
+  assign image_units = dir_units_q + heap_units_q + meta_units_q + block_units_q;
+  assign record_pb = PbnW'(image_units >> 10) + PbnW'(image_units[9:0] == '1);
+  assign image_fits = area_pbs_q == '0 || {1'b0, record_pb} + 1'b1 < {1'b0, area_pbs_q};
 
   assign irq_o = irq_q;
 
@@ -609,6 +694,8 @@ module thb_regs
   `THB_COVER(flush_while_enabled, cmd_q.flush && enable_q)
   `THB_COVER(locked_write_refused, setup && pwrite_i && kind == RegCfg && enable_q)
   `THB_COVER(event_beats_clear, write && write_kind_q == RegIrqStatus && (events_q != '0))
+  `THB_COVER(image_refused, access && fit_refused_q)
+  `THB_COVER(refusal_meets_clear, cfg_refused_q && write && lock_q)
 
   // pprot_i is ignored by design
   logic unused_pprot;

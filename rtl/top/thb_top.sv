@@ -961,6 +961,7 @@ module thb_top
       .gc_busy_i     (gc_busy),
       .scrub_busy_i  (scrub_busy),
       .ckpt_gen_i    (ckpt_gen),
+      .cfg_refused_i (1'b0),
       .host_stall_i (host_stall),
       .free_count_i (free_count),
       .events_i     (events),
