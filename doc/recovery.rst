@@ -331,13 +331,13 @@ backpressure.
    * - Point
      - Cycle after the start
    * - ``load_valid_o`` (records, image, invalidate-all)
-     - 245
+     - 253
    * - first LU (zeroing, scan of 64 PBs, first OOB reads)
-     - 547
+     - 555
    * - last LU
-     - 2,290
+     - 2,298
    * - ``done_o``
-     - 2,322
+     - 2,330
 
 The replay takes about 17 cycles per unit here. A unit costs six cycles plus
 one per LU in the emitter, and each stream has at most eight OOB reads in

@@ -345,15 +345,46 @@ module thb_recover_tb;
     image_units = region_units[0] + region_units[1] + region_units[2] + region_units[3];
   endfunction
 
-  function automatic longint area_unit_pua(int area, longint unit);
-    longint first;
-    first = longint'(cfg.pb_count) + area * longint'(cfg.ckpt_area_pbs);
-    return pua_of(first + (unit >> PosW), int'(unit % UnitsPerPb));
+  // Skip lists of the two areas, as the checkpoint left them
+  int area_skip[2][$];
+
+  // The copies sit in units R and R + 1 of one PB
+  function automatic longint record_unit();
+    return image_units % UnitsPerPb == UnitsPerPb - 1 ? image_units + 1 : image_units;
   endfunction
 
-  // Image units and the commit record of one area
+  // Image PB k is the k-th PB of the area that is not on its skip list
+  function automatic longint area_pb_offset(int area, longint image_pb);
+    longint left = image_pb;
+    for (longint pb = 0; pb < longint'(cfg.ckpt_area_pbs); pb++) begin
+      bit listed = 1'b0;
+      foreach (area_skip[area][i]) listed |= area_skip[area][i] == pb;
+      if (!listed) begin
+        if (left == 0) return pb;
+        left--;
+      end
+    end
+    return longint'(cfg.ckpt_area_pbs) + left;
+  endfunction
+
+  function automatic longint area_first(int area);
+    return longint'(cfg.pb_count) + area * longint'(cfg.ckpt_area_pbs);
+  endfunction
+
+  function automatic longint area_unit_pua(int area, longint unit);
+    return pua_of(area_first(area) + area_pb_offset(area, unit >> PosW), int'(unit % UnitsPerPb));
+  endfunction
+
+  // Where recovery reads copy c of candidate j
+  function automatic longint candidate_pua(int area, int j, int copy);
+    return pua_of(area_first(area) + (record_unit() >> PosW) + j,
+                  int'((record_unit() + copy) % UnitsPerPb));
+  endfunction
+
+  // Image units and the two record copies of one area; copies whose bit in
+  // copies is 0 are not written
   function automatic void write_area(int area, longint gen, bit magic_ok = 1'b1,
-                                     bit units_ok = 1'b1);
+                                     bit units_ok = 1'b1, bit [1:0] copies = 2'b11);
     thb_oob_t oob;
     for (longint unit = 0; unit < image_units; unit++) begin
       oob = '0;
@@ -361,19 +392,27 @@ module thb_recover_tb;
       oob.seq = SeqW'(gen);
       oob_at[area_unit_pua(area, unit)] = oob;
     end
-    oob = '0;
-    oob.stream = StreamCkpt;
-    oob.seq = SeqW'(gen);
-    for (int s = 0; s < NumStreams; s++) begin
-      oob.slots[s].lpn = LpnW'(rec_seq[s]);
-      oob.slots[s].src_pua = PuaW'({rec_valid[s], rec_serial[s]});
-      oob.slots[s].src_slot = rec_slot[s];
-      oob.slots[4+s].lpn = LpnW'(rec_serial_next[s]);
+    for (int copy = 0; copy < 2; copy++) begin
+      oob = '0;
+      oob.stream = StreamCkpt;
+      oob.seq = SeqW'(gen);
+      for (int s = 0; s < NumStreams; s++) begin
+        oob.slots[s].lpn = LpnW'(rec_seq[s]);
+        oob.slots[s].src_pua = PuaW'({rec_valid[s], rec_serial[s]});
+        oob.slots[s].src_slot = rec_slot[s];
+        oob.slots[4+s].lpn = LpnW'(rec_serial_next[s]);
+      end
+      oob.slots[3].lpn = LpnW'(rec_seq_next);
+      oob.slots[3].src_pua = PuaW'(units_ok ? image_units : image_units + 1);
+      oob.slots[7].lpn = magic_ok ? CkptMagic : CkptMagic ^ 40'h1;
+      oob.slots[7].src_slot = SlotW'(copy);
+      foreach (area_skip[area][i]) begin
+        oob.slots[4+i].src_pua[PbnW:0] = {1'b1, PbnW'(area_skip[area][i])};
+      end
+      if (copies[copy]) begin
+        oob_at[area_unit_pua(area, record_unit() + copy)] = oob;
+      end
     end
-    oob.slots[3].lpn = LpnW'(rec_seq_next);
-    oob.slots[3].src_pua = PuaW'(units_ok ? image_units : image_units + 1);
-    oob.slots[7].lpn = magic_ok ? CkptMagic : CkptMagic ^ 40'h1;
-    oob_at[area_unit_pua(area, image_units)] = oob;
   endfunction
 
   function automatic void expect_image(int area);
@@ -939,7 +978,8 @@ module thb_recover_tb;
           flash_cpl = '0;
           flash_cpl.id = flash_pending[tag].id;
           flash_cpl.status = status_at(pua);
-          if (flash_pending[tag].op == FlashReadOob && flash_cpl.status == FlashOk) begin
+          if (flash_pending[tag].op inside {FlashReadOob, FlashReadDram} &&
+              flash_cpl.status == FlashOk) begin
             flash_cpl.oob = oob_at[pua];
           end
           flash_due[tag]  = -1;
@@ -957,11 +997,14 @@ module thb_recover_tb;
     #2;
   endtask
 
+  // Areas get a spare PB on top of area_pbs
   function automatic void configure(int pb_count, int area_pbs = 1);
     cfg = '0;
     cfg.lb_count = LbnW'($urandom_range(1, 5000));
     cfg.pb_count = PbnW'(pb_count);
-    cfg.ckpt_area_pbs = PbnW'(area_pbs);
+    cfg.ckpt_area_pbs = PbnW'(area_pbs + 1);
+    area_skip[0].delete();
+    area_skip[1].delete();
     cfg.dir_base = AddrW'(40'h01_0000_0000);
     cfg.heap_base = AddrW'(40'h02_0000_0000);
     cfg.heap_size =
@@ -1021,7 +1064,7 @@ module thb_recover_tb;
 
     // Record reads and every data PB's unit 0 read
     for (int area = 0; area < 2; area++) begin
-      if (!oob_reads.exists(area_unit_pua(area, image_units))) begin
+      if (!oob_reads.exists(candidate_pua(area, 0, 0))) begin
         fail($sformatf("%s: record of area %0d not read", name, area));
       end
     end
@@ -1251,8 +1294,9 @@ module thb_recover_tb;
             0: write_area(1, gen, 1'b0, 1'b1);
             1: write_area(1, gen, 1'b1, 1'b0);
             2: begin
-              write_area(1, gen);
-              bad_at[area_unit_pua(1, image_units)] = FlashUncorrectable;
+              // Uncorrectable record with an erased copy 1, cut by a reset
+              write_area(1, gen, 1'b1, 1'b1, 2'b01);
+              bad_at[area_unit_pua(1, record_unit())] = FlashUncorrectable;
             end
             default: begin
               // Both valid, the newer in area 1
@@ -1266,6 +1310,143 @@ module thb_recover_tb;
           pulse_start();
           wait_end();
           check_success($sformatf("record variant %0d", variant));
+        end
+      end
+      "record_copies": begin
+        // Two copies, skipped PBs and the rule against falling back past a
+        // record that may be newer. Area 0 holds generation gen - 5, area 1
+        // generation gen unless the variant says otherwise.
+        for (int variant = 0; variant < 12; variant++) begin
+          longint gen;
+          bit expect_fail;
+          configure(96, 3);
+          gen = build_history(40, 40, 20, 1'b0);
+          expect_fail = 1'b0;
+          write_area(0, gen - 5);
+          choose_current(0, gen - 5);
+          case (variant)
+            0: begin
+              // Copy 0 of the newer record unreadable, copy 1 is enough
+              write_area(1, gen);
+              bad_at[area_unit_pua(1, record_unit())] = FlashUncorrectable;
+              choose_current(1, gen);
+            end
+            1: begin
+              // Both copies of a committed newer record unreadable: GC may
+              // have erased PBs that only the older floors protect
+              write_area(1, gen);
+              bad_at[area_unit_pua(1, record_unit())] = FlashUncorrectable;
+              bad_at[area_unit_pua(1, record_unit() + 1)] = FlashUncorrectable;
+              expect_fail = 1'b1;
+            end
+            2: begin
+              // The newer record skipped PB 0, which reads uncorrectable
+              area_skip[1] = '{0};
+              write_area(1, gen);
+              for (int unit = 0; unit < UnitsPerPb; unit++) begin
+                bad_at[pua_of(area_first(1), unit)] = FlashUncorrectable;
+              end
+              choose_current(1, gen);
+            end
+            3: begin
+              // A bad PB on the older record's list among its candidates
+              area_skip[0] = '{int'(record_unit() >> PosW)};
+              write_area(0, gen - 5);
+              for (int copy = 0; copy < 2; copy++) begin
+                bad_at[candidate_pua(0, 0, copy)] = FlashUncorrectable;
+              end
+              write_area(1, gen);
+              choose_current(1, gen);
+            end
+            4: begin
+              // An unreadable candidate that no record explains
+              write_area(1, gen);
+              choose_current(1, gen);
+              bad_at[candidate_pua(0, 1, 0)] = FlashUncorrectable;
+              bad_at[candidate_pua(0, 1, 1)] = FlashUncorrectable;
+              expect_fail = 1'b1;
+            end
+            5: begin
+              // A newer copy whose own list does not place it where it was
+              // read (left in a PB that a later checkpoint skipped) is not
+              // valid
+              thb_oob_t stale;
+              write_area(1, gen);
+              choose_current(1, gen);
+              stale = oob_at[candidate_pua(1, 0, 0)];
+              stale.seq = SeqW'(gen + 3);
+              oob_at[candidate_pua(1, 1, 0)] = stale;
+            end
+            6: begin
+              // An image unit of a later attempt: the newer copy never
+              // committed, so the image is read again from area 0
+              write_area(1, gen);
+              oob_at[area_unit_pua(1, image_units - 1)].seq = SeqW'(gen + 1);
+            end
+            10: begin
+              // An uncorrectable image unit is no proof of a later attempt
+              write_area(1, gen);
+              bad_at[area_unit_pua(1, image_units / 2)] = FlashUncorrectable;
+              expect_image(1);
+              expect_fail = 1'b1;
+            end
+            11: begin
+              // An erased image unit with no copy in the other area
+              oob_at.delete(candidate_pua(0, 0, 0));
+              oob_at.delete(candidate_pua(0, 0, 1));
+              write_area(1, gen);
+              oob_at.delete(area_unit_pua(1, 0));
+              expect_image(1);
+              expect_fail = 1'b1;
+            end
+            7: begin
+              // A newer checkpoint cut during its erases: both copies erased
+              write_area(1, gen, 1'b1, 1'b1, 2'b00);
+            end
+            8: begin
+              // Copy 1 unreadable and copy 0 valid
+              write_area(1, gen);
+              bad_at[area_unit_pua(1, record_unit() + 1)] = FlashUncorrectable;
+              choose_current(1, gen);
+            end
+            default: begin
+              // Copies in the second candidate PB after one skip, both areas
+              oob_at.delete(candidate_pua(0, 0, 0));
+              oob_at.delete(candidate_pua(0, 0, 1));
+              area_skip[0] = '{0};
+              area_skip[1] = '{int'(record_unit() >> PosW)};
+              write_area(0, gen - 5);
+              write_area(1, gen);
+              choose_current(1, gen);
+            end
+          endcase
+          if (!expect_fail) begin
+            longint first_pass[longint];
+            first_pass.delete();
+            if (variant == 6) begin
+              expect_image(1);
+              first_pass = dram_expected;
+            end
+            expect_image(area_chosen);
+            foreach (first_pass[pua]) dram_expected[pua] = first_pass[pua];
+            build_expected();
+          end
+          pulse_start();
+          wait_end();
+          if (expect_fail) begin
+            check_failure($sformatf("record copies %0d", variant), 1'b0);
+          end else begin
+            check_success($sformatf("record copies %0d", variant));
+            for (int area = 0; area < 2; area++) begin
+              logic [CkptSkipMax-1:0][PbnW:0] want;
+              want = '0;
+              foreach (area_skip[area][i]) want[i] = {1'b1, PbnW'(area_skip[area][i])};
+              if (u_dut.u_load.skip_o[area] != want) begin
+                fail($sformatf("record copies %0d: skip list of area %0d is %h, expected %h",
+                               variant, area, u_dut.u_load.skip_o[area], want));
+              end
+            end
+          end
         end
       end
       "reset": begin

@@ -1,9 +1,12 @@
 // Recovery, commit record and image
 //
-// The image size U comes from the configuration in three cycles of shifts and
-// adds. We then read the OOB of unit U in both checkpoint areas and keep the
-// valid record with the larger generation. Its image is read back into DRAM
-// region by region, up to 64 reads in flight.
+// The image size U and the record unit R come from the configuration in three
+// cycles of shifts and adds. We then read both record copies in up to five
+// candidate PBs of each area, keep the newest valid copy of each area and
+// refuse to go on when an unreadable candidate could be a newer record. The
+// chosen image is read back into DRAM region by region, passing over the PBs
+// on its skip list, up to 64 reads in flight. An image that a later attempt
+// overwrote sends us once to the other area's copy.
 module thb_recover_load
   import thb_pkg::*;
 (
@@ -48,6 +51,9 @@ module thb_recover_load
     output logic [NumStreams-1:0][SerialW-1:0] serial_next_o,
     output logic [      SeqW-1:0]              seq_next_o,
 
+    // Skip lists of the newest valid copy of each area, zero without one
+    output logic [1:0][CkptSkipMax-1:0][PbnW:0] skip_o,
+
     output logic work_o
 );
 
@@ -62,12 +68,18 @@ module thb_recover_load
   localparam int unsigned MetaCapW = 23;
   localparam int unsigned MetaEntriesW = MetaCapW + 1;
   localparam logic [AddrW-1:0] UnitBytes = AddrW'(PuBytes);
+  // Candidates j = 0 to 4 cover a record behind up to four skipped PBs
+  localparam int unsigned NumCandidates = CkptSkipMax + 1;
+  localparam int unsigned CandW = 3;
+
+  typedef logic [CkptSkipMax-1:0][PbnW:0] skip_list_t;
 
   // ---------------------------------------------------------------------------
   // Image size
   // ---------------------------------------------------------------------------
   // The heap metadata region holds 64 bytes per 8 KiB of heap, capped at 2^23
-  // entries, which is 2^23 / 64 units.
+  // entries, which is 2^23 / 64 units. The copies move to the next PB when
+  // the image ends at unit 1,022 of a PB.
   logic [      UnitsW-1:0] dir_units_q;
   logic [      UnitsW-1:0] heap_units_q;
   logic [      UnitsW-1:0] meta_units_q;
@@ -76,12 +88,18 @@ module thb_recover_load
   logic [      UnitsW-1:0] sum_high_q;
   logic [      UnitsW-1:0] image_units_q;
   logic [        PbnW-1:0] area1_first_q;
-  logic [        PbnW-1:0] record_pb_q   [2];
+  logic [        PbnW-1:0] record_pb;
+  logic [        PbnW-1:0] record_offset_q;
+  logic [        PosW-1:0] record_pos_q;
+  logic [       CandW-1:0] last_cand_q;
   logic                    area_fits_q;
   logic [MetaEntriesW-1:0] meta_entries;
+  logic [        PbnW-1:0] room;
 
   assign meta_entries = cfg_i.heap_size[AddrW-1:HeapPerMetaW+MetaCapW] != '0 ?
       MetaEntriesW'(1 << MetaCapW) : MetaEntriesW'(cfg_i.heap_size[HeapPerMetaW+MetaCapW-1:HeapPerMetaW]);
+  assign record_pb = PbnW'(image_units_q >> PosW) + PbnW'(image_units_q[PosW-1:0] == '1);
+  assign room = cfg_i.ckpt_area_pbs - record_pb - 1'b1;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -101,10 +119,12 @@ module thb_recover_load
           image_units_q <= sum_low_q + sum_high_q;
         end
         default: begin
-          record_pb_q[0] <= cfg_i.pb_count + PbnW'(image_units_q >> PosW);
-          record_pb_q[1] <= area1_first_q + PbnW'(image_units_q >> PosW);
-          area_fits_q    <= (image_units_q >> PosW) < UnitsW'(cfg_i.ckpt_area_pbs) &&
-              cfg_i.ckpt_area_pbs != '0;
+          record_offset_q <= record_pb;
+          record_pos_q    <= image_units_q[PosW-1:0] + PosW'(image_units_q[PosW-1:0] == '1);
+          area_fits_q     <= cfg_i.ckpt_area_pbs != '0 &&
+              {1'b0, record_pb} + 1'b1 < {1'b0, cfg_i.ckpt_area_pbs};
+          last_cand_q     <= room >= PbnW'(NumCandidates - 1) ? CandW'(NumCandidates - 1) :
+              CandW'(room);
         end
       endcase
     end
@@ -135,72 +155,246 @@ module thb_recover_load
   end
 
   // ---------------------------------------------------------------------------
+  // Candidate reads
+  // ---------------------------------------------------------------------------
+  // Candidate j of area a sits in the area's PB record_offset + j, and the tag
+  // {a, j, copy} tells a completion where it was read.
+  logic             cand_area_q;
+  logic [CandW-1:0] cand_index_q;
+  logic             cand_copy_q;
+  logic             cand_issued_q;
+  logic [ PbnW-1:0] cand_pb_q;
+  logic             cand_take;
+
+  assign cand_take = record_i && req_take_i;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      cand_area_q   <= 1'b0;
+      cand_index_q  <= '0;
+      cand_copy_q   <= 1'b0;
+      cand_issued_q <= 1'b0;
+    end else if (size_i && step_i == 2'd2) begin
+      cand_pb_q <= cfg_i.pb_count + record_pb;
+    end else if (cand_take) begin
+      cand_copy_q <= !cand_copy_q;
+      if (cand_copy_q) begin
+        if (cand_index_q != last_cand_q) begin
+          cand_index_q <= cand_index_q + 1'b1;
+          cand_pb_q    <= cand_pb_q + 1'b1;
+        end else if (!cand_area_q) begin
+          cand_area_q  <= 1'b1;
+          cand_index_q <= '0;
+          cand_pb_q    <= area1_first_q + record_offset_q;
+        end else begin
+          cand_issued_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Commit record
   // ---------------------------------------------------------------------------
-  logic [1:0] record_issued_q;
-  logic [1:0] record_cpls_q;
-  logic       record_found_q;
-  logic       record_valid;
-  logic       record_take;
+  // A copy is valid when its own skip list places it where it was read:
+  // exactly j listed offsets below record_offset + j and none equal to it.
+  // The newest valid copy of each area is kept with its pair and its list.
+  logic       [ NumCandidates-1:0][PbnW-1:0] cand_offset;
+  logic                                      cpl_area;
+  logic       [         CandW-1:0]           cpl_index;
+  logic                                      cpl_copy;
+  skip_list_t                                cpl_skip;
+  logic       [         CandW-1:0]           cpl_below;
+  logic                                      cpl_on_list;
+  logic                                      record_valid;
+  logic                                      unreadable;
+  logic       [               1:0]           record_take;
+
+  logic       [               5:0]           record_issued_q;
+  logic       [               5:0]           record_cpls_q;
+  logic                                      record_settled_q;
+  logic                                      record_done_q;
+  logic       [               1:0]           found_q;
+  logic       [1:0][    CkptGenW-1:0]        best_gen_q;
+  logic       [1:0][       CandW-1:0]        best_index_q;
+  skip_list_t [               1:0]           best_skip_q;
+  logic       [1:0][NumStreams-1:0][SeqW-1:0] best_start_seq_q;
+  logic       [1:0][NumStreams-1:0][SlotW-1:0] best_start_slot_q;
+  logic       [1:0][NumStreams-1:0][SerialW-1:0] best_floor_q;
+  logic       [1:0][NumStreams-1:0][SerialW-1:0] best_serial_next_q;
+  logic       [1:0][        SeqW-1:0]        best_seq_next_q;
+  // Unreadable and erased reads by area, candidate and copy
+  logic       [1:0][NumCandidates-1:0][1:0] unreadable_q;
+  logic       [1:0][NumCandidates-1:0][1:0] erased_q;
+  logic                                      lost_q;
+  logic                                      area_q;
+
+  always_comb begin
+    for (int j = 0; j < NumCandidates; j++) begin
+      cand_offset[j] = record_offset_q + PbnW'(j);
+    end
+  end
+
+  assign cpl_area  = cpl_tag[CandW+1];
+  assign cpl_index = cpl_tag[CandW:1];
+  assign cpl_copy  = cpl_tag[0];
+
+  always_comb begin
+    for (int i = 0; i < CkptSkipMax; i++) begin
+      cpl_skip[i] = cpl_i.oob.slots[4+i].src_pua[PbnW:0];
+    end
+    cpl_below   = '0;
+    cpl_on_list = 1'b0;
+    for (int i = 0; i < CkptSkipMax; i++) begin
+      if (cpl_skip[i][PbnW]) begin
+        cpl_below += CandW'(cpl_skip[i][PbnW-1:0] < cand_offset[cpl_index]);
+        cpl_on_list |= cpl_skip[i][PbnW-1:0] == cand_offset[cpl_index];
+      end
+    end
+  end
 
   assign record_valid = cpl_i.status == FlashOk && cpl_i.oob.stream == StreamCkpt &&
-      cpl_i.oob.slots[7].lpn == CkptMagic && cpl_i.oob.slots[3].src_pua == PuaW'(image_units_q);
-  assign record_take = record_i && cpl_valid_i && record_valid &&
-      (!record_found_q || cpl_i.oob.seq > gen_o);
+      cpl_i.oob.slots[7].lpn == CkptMagic && cpl_i.oob.slots[3].src_pua == PuaW'(image_units_q) &&
+      cpl_i.oob.slots[7].src_slot == SlotW'(cpl_copy) && cpl_below == cpl_index && !cpl_on_list;
+  assign unreadable = cpl_i.status != FlashOk && cpl_i.status != FlashErased;
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      record_take[a] = record_i && cpl_valid_i && record_valid && cpl_area == 1'(a) &&
+          (!found_q[a] || CkptGenW'(cpl_i.oob.seq) > best_gen_q[a]);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      record_issued_q <= '0;
-      record_cpls_q   <= '0;
-      record_found_q  <= 1'b0;
+      record_issued_q  <= '0;
+      record_cpls_q    <= '0;
+      record_settled_q <= 1'b0;
+      record_done_q    <= 1'b0;
+      found_q          <= '0;
+      unreadable_q     <= '0;
+      erased_q         <= '0;
     end else if (start_i) begin
-      record_issued_q <= '0;
-      record_cpls_q   <= '0;
-      record_found_q  <= 1'b0;
+      record_issued_q  <= '0;
+      record_cpls_q    <= '0;
+      record_settled_q <= 1'b0;
+      record_done_q    <= 1'b0;
+      found_q          <= '0;
+      unreadable_q     <= '0;
+      erased_q         <= '0;
     end else if (record_i) begin
       if (req_take_i) begin
         record_issued_q <= record_issued_q + 1'b1;
       end
       if (cpl_valid_i) begin
         record_cpls_q <= record_cpls_q + 1'b1;
+        unreadable_q[cpl_area][cpl_index][cpl_copy] <= unreadable;
+        erased_q[cpl_area][cpl_index][cpl_copy] <= cpl_i.status == FlashErased;
       end
-      if (record_take) begin
-        record_found_q <= 1'b1;
+      for (int a = 0; a < 2; a++) begin
+        if (record_take[a]) begin
+          found_q[a] <= 1'b1;
+        end
       end
+      record_settled_q <= cand_issued_q && record_cpls_q == record_issued_q && !cpl_valid_i;
+      record_done_q    <= record_settled_q;
     end
   end
 
   // Floor of a stream: the serial of its start when the start is valid,
   // otherwise the serial its next PB will get
   always_ff @(posedge clk_i) begin
-    if (record_take) begin
-      area_o     <= cpl_tag[0];
-      gen_o      <= cpl_i.oob.seq;
-      seq_next_o <= cpl_i.oob.slots[3].lpn[SeqW-1:0];
-      for (int s = 0; s < NumStreams; s++) begin
-        start_seq_o[s] <= cpl_i.oob.slots[s].lpn[SeqW-1:0];
-        start_slot_o[s] <= cpl_i.oob.slots[s].src_slot;
-        serial_next_o[s] <= cpl_i.oob.slots[4+s].lpn[SerialW-1:0];
-        floor_o[s]       <= cpl_i.oob.slots[s].src_pua[SerialW] ? cpl_i.oob.slots[s].src_pua[SerialW-1:0] :
-            cpl_i.oob.slots[4+s].lpn[SerialW-1:0];
+    for (int a = 0; a < 2; a++) begin
+      if (record_take[a]) begin
+        best_gen_q[a]      <= CkptGenW'(cpl_i.oob.seq);
+        best_index_q[a]    <= cpl_index;
+        best_skip_q[a]     <= cpl_skip;
+        best_seq_next_q[a] <= cpl_i.oob.slots[3].lpn[SeqW-1:0];
+        for (int s = 0; s < NumStreams; s++) begin
+          best_start_seq_q[a][s]   <= cpl_i.oob.slots[s].lpn[SeqW-1:0];
+          best_start_slot_q[a][s]  <= cpl_i.oob.slots[s].src_slot;
+          best_serial_next_q[a][s] <= cpl_i.oob.slots[4+s].lpn[SerialW-1:0];
+          best_floor_q[a][s]       <= cpl_i.oob.slots[s].src_pua[SerialW] ?
+              cpl_i.oob.slots[s].src_pua[SerialW-1:0] : cpl_i.oob.slots[4+s].lpn[SerialW-1:0];
+        end
       end
     end
   end
 
-  assign record_done_o  = record_cpls_q == 2'd2;
-  assign record_found_o = record_found_q;
+  // Once every read is in, an unreadable read is harmless when its area's
+  // newest copy came from the same pair or skipped that PB, or when it is a
+  // copy 0 whose copy 1 reads erased. Any other could be a newer record.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= 1'b0;
+      area_q <= 1'b0;
+    end else if (record_i && record_settled_q && !record_done_q) begin
+      logic lost;
+      lost = 1'b0;
+      for (int a = 0; a < 2; a++) begin
+        for (int j = 0; j < NumCandidates; j++) begin
+          logic explained_pb;
+          explained_pb = found_q[a] && best_index_q[a] == CandW'(j);
+          for (int i = 0; i < CkptSkipMax; i++) begin
+            explained_pb |= found_q[a] && best_skip_q[a][i][PbnW] &&
+                best_skip_q[a][i][PbnW-1:0] == cand_offset[j];
+          end
+          for (int c = 0; c < 2; c++) begin
+            if (unreadable_q[a][j][c] && !explained_pb && !(c == 0 && erased_q[a][j][1])) begin
+              lost = 1'b1;
+            end
+          end
+        end
+      end
+      lost_q <= lost;
+      area_q <= found_q[1] && (!found_q[0] || best_gen_q[1] > best_gen_q[0]);
+    end else if (image_i && image_restart) begin
+      area_q <= !area_q;
+    end
+  end
+
+  assign record_done_o  = record_done_q;
+  assign record_found_o = found_q != '0 && !lost_q;
+
+  assign area_o         = area_q;
+  assign gen_o          = best_gen_q[area_q];
+  assign start_seq_o    = best_start_seq_q[area_q];
+  assign start_slot_o   = best_start_slot_q[area_q];
+  assign floor_o        = best_floor_q[area_q];
+  assign serial_next_o  = best_serial_next_q[area_q];
+  assign seq_next_o     = best_seq_next_q[area_q];
+
+  always_comb begin
+    for (int a = 0; a < 2; a++) begin
+      skip_o[a] = found_q[a] ? best_skip_q[a] : '0;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Image reads
   // ---------------------------------------------------------------------------
+  // An erased unit, or one of a later generation, shows that a later attempt
+  // wrote this area after the record, so the record never was the newest
+  // committed one. We then read the image once more with the other area's
+  // copy. Any other bad read fails the image.
   logic [RegionW-1:0] region_q;
   logic [ UnitsW-1:0] region_left_q;
   logic [  AddrW-1:0] image_addr_q;
+  logic [   PbnW-1:0] image_offset_q;
   logic [   PbnW-1:0] image_pb_q;
   logic [   PosW-1:0] image_unit_q;
   logic [TagIdxW-1:0] image_tag_q;
   logic               image_fail_q;
+  logic               image_later_q;
+  logic               second_pass_q;
   logic               image_advance;
+  logic               image_listed;
+  logic               image_skip;
+  logic               image_end;
+  logic               image_restart;
+  logic               image_init;
+  logic               cpl_good;
+  logic               cpl_later;
   logic [  AddrW-1:0] region_base;
   logic [ UnitsW-1:0] region_units;
 
@@ -225,48 +419,83 @@ module thb_recover_load
     endcase
   end
 
+  always_comb begin
+    image_listed = 1'b0;
+    for (int i = 0; i < CkptSkipMax; i++) begin
+      image_listed |= best_skip_q[area_q][i][PbnW] &&
+          best_skip_q[area_q][i][PbnW-1:0] == image_offset_q;
+    end
+  end
+
+  assign cpl_good = cpl_i.status == FlashOk && cpl_i.oob.stream == StreamCkpt &&
+      CkptGenW'(cpl_i.oob.seq) == gen_o;
+  assign cpl_later = cpl_i.status == FlashErased || (cpl_i.status == FlashOk &&
+      cpl_i.oob.stream == StreamCkpt && CkptGenW'(cpl_i.oob.seq) > gen_o);
+
   assign image_advance = image_i && region_q != RegionW'(NumRegions) && region_left_q == '0;
+  assign image_skip = image_i && image_listed && region_left_q != '0;
+  assign image_end = image_i && region_q == RegionW'(NumRegions) && region_left_q == '0 &&
+      tag_busy_q == '0;
+  assign image_restart = image_end && image_later_q && !image_fail_q && !second_pass_q &&
+      found_q[!area_q];
+  assign image_init = record_i || image_restart;
 
   // region_q points at the next region to load. Its base and size come from
   // the mux in the cycle before that region's first read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      region_q      <= '0;
-      region_left_q <= '0;
-      image_addr_q  <= '0;
-      image_pb_q    <= '0;
-      image_unit_q  <= '0;
-      image_tag_q   <= '0;
-      image_fail_q  <= 1'b0;
+      region_q       <= '0;
+      region_left_q  <= '0;
+      image_addr_q   <= '0;
+      image_offset_q <= '0;
+      image_pb_q     <= '0;
+      image_unit_q   <= '0;
+      image_tag_q    <= '0;
+      image_fail_q   <= 1'b0;
+      image_later_q  <= 1'b0;
+      second_pass_q  <= 1'b0;
     end else begin
-      if (record_i) begin
-        region_q      <= '0;
-        region_left_q <= '0;
-        image_pb_q    <= area_o ? area1_first_q : cfg_i.pb_count;
-        image_unit_q  <= '0;
-        image_fail_q  <= 1'b0;
+      if (image_init) begin
+        region_q       <= '0;
+        region_left_q  <= '0;
+        image_offset_q <= '0;
+        image_pb_q     <= (area_q ^ image_restart) ? area1_first_q : cfg_i.pb_count;
+        image_unit_q   <= '0;
+        image_later_q  <= 1'b0;
+        second_pass_q  <= image_restart;
       end else if (image_advance) begin
         region_q      <= region_q + 1'b1;
         region_left_q <= region_units;
         image_addr_q  <= region_base;
+      end else if (image_skip) begin
+        image_offset_q <= image_offset_q + 1'b1;
+        image_pb_q     <= image_pb_q + 1'b1;
       end else if (image_i && req_take_i) begin
         region_left_q <= region_left_q - 1'b1;
         image_addr_q  <= image_addr_q + UnitBytes;
         image_unit_q  <= image_unit_q + 1'b1;
         image_tag_q   <= image_tag_q + 1'b1;
         if (image_unit_q == '1) begin
-          image_pb_q <= image_pb_q + 1'b1;
+          image_offset_q <= image_offset_q + 1'b1;
+          image_pb_q     <= image_pb_q + 1'b1;
         end
       end
-      if (image_i && cpl_valid_i && cpl_i.status != FlashOk) begin
-        image_fail_q <= 1'b1;
+
+      if (record_i) begin
+        image_fail_q <= 1'b0;
+      end else if (image_i && cpl_valid_i) begin
+        if (cpl_later) begin
+          image_later_q <= 1'b1;
+        end else if (!cpl_good) begin
+          image_fail_q <= 1'b1;
+        end
       end
     end
   end
 
   // A read taken into the command register already holds its tag
-  assign image_done_o = region_q == RegionW'(NumRegions) && region_left_q == '0 && tag_busy_q == '0;
-  assign image_fail_o = image_fail_q;
+  assign image_done_o = image_end && !image_restart;
+  assign image_fail_o = image_fail_q || image_later_q;
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -274,20 +503,22 @@ module thb_recover_load
   always_comb begin
     req_valid_o = 1'b0;
     req_op_o    = FlashReadOob;
-    req_pua_o   = {record_pb_q[record_issued_q[0]], image_units_q[PosW-1:0]};
+    req_pua_o   = {cand_pb_q, record_pos_q + PosW'(cand_copy_q)};
     req_addr_o  = image_addr_q;
-    req_tag_o   = FlashLocalW'(record_issued_q[0]);
+    req_tag_o   = FlashLocalW'({cand_area_q, cand_index_q, cand_copy_q});
     if (record_i) begin
-      req_valid_o = record_issued_q != 2'd2 && area_fits_q;
+      req_valid_o = !cand_issued_q && area_fits_q;
     end else if (image_i) begin
-      req_valid_o = region_left_q != '0 && !tag_busy_q[image_tag_q];
+      req_valid_o = region_left_q != '0 && !image_listed && !tag_busy_q[image_tag_q];
       req_op_o    = FlashReadDram;
       req_pua_o   = {image_pb_q, image_unit_q};
       req_tag_o   = FlashLocalW'(image_tag_q);
     end
   end
 
-  assign work_o = start_i || size_i || image_advance || req_take_i || cpl_valid_i;
+  assign work_o = start_i || size_i || image_advance || image_skip || image_restart ||
+      req_take_i || cpl_valid_i || (record_i && (record_settled_q || record_cpls_q ==
+      record_issued_q)) || (record_i && record_done_q);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -295,8 +526,12 @@ module thb_recover_load
   `THB_ASSERT(take_requested, req_take_i |-> req_valid_o)
   `THB_ASSERT(tag_free_at_issue, req_take_i |-> !tag_busy_q[req_tag_o[TagIdxW-1:0]])
   `THB_ASSERT(cpl_outstanding, cpl_valid_i |-> tag_busy_q[cpl_tag])
-  `THB_ASSERT(two_records, record_cpls_q <= 2'd2 && record_issued_q <= 2'd2)
-  `THB_COVER(both_records_valid, record_take && record_found_q)
+  `THB_ASSERT(candidates_fit, record_issued_q <= 6'(4 * NumCandidates))
+  `THB_COVER(both_records_valid, record_take != '0 && found_q != '0)
+  `THB_COVER(record_lost, record_i && record_done_q && lost_q)
+  `THB_COVER(copy_after_skip, record_take != '0 && cpl_index != '0)
+  `THB_COVER(image_restarted, image_restart)
+  `THB_COVER(image_skips_pb, image_skip)
   `THB_COVER(image_tags_exhausted, image_i && region_left_q != '0 && tag_busy_q[image_tag_q])
   `THB_COVER(image_crosses_pb, image_i && req_take_i && image_unit_q == '1)
 
