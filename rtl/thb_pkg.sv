@@ -439,6 +439,27 @@ package thb_pkg;
     logic [SeqW-1:0]                    seq_next;  // packer's next sequence number
   } thb_wr_snapshot_t;
 
+  // Commit record, laid over the OOB of the record unit. stream, timestamp and
+  // generation sit where thb_oob_t has stream, timestamp and seq.
+  localparam int unsigned CkptSkipMax = 4;
+  localparam int unsigned OobW = $bits(thb_oob_t);
+  localparam int unsigned RecordUsedW = CkptSkipMax * (PbnW + 1) + 1 + LpnW + 32 +
+      NumStreams * SerialW + NumStreams * $bits(thb_stream_start_t) + 2 * SeqW + TimestampW + 2;
+
+  typedef struct packed {
+    logic [OobW-RecordUsedW-1:0]        zero;
+    logic [CkptSkipMax-1:0][PbnW:0]     skip;         // {valid, area offset}
+    logic                               copy;         // 0 or 1
+    logic [LpnW-1:0]                    magic;        // CkptMagic
+    logic [31:0]                        units;        // U
+    logic [NumStreams-1:0][SerialW-1:0] serial_next;
+    thb_stream_start_t [NumStreams-1:0] start;
+    logic [SeqW-1:0]                    seq_next;
+    logic [SeqW-1:0]                    generation;
+    logic [TimestampW-1:0]              timestamp;
+    thb_stream_e                        stream;       // StreamCkpt
+  } thb_ckpt_record_t;
+
   // ---------------------------------------------------------------------------
   // Register unit
   // ---------------------------------------------------------------------------
