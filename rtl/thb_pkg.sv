@@ -420,7 +420,6 @@ package thb_pkg;
   // Checkpoint and recovery
   // ---------------------------------------------------------------------------
   localparam int unsigned CkptGenW = 32;
-  localparam int unsigned CkptSkipMax = 4;
   localparam logic [LpnW-1:0] CkptMagic = 40'h54_4842_4350;  // "THBCP"
 
   // Where one stream's replay starts: the oldest unit programmed but not
