@@ -235,9 +235,9 @@ When every image unit has completed with ``FlashOk``, copy 0 of the commit
 record is programmed to unit ``R`` from ``CKPT_BASE``. When copy 0 has
 completed with ``FlashOk``, copy 1 is programmed to unit ``R + 1``. When
 ``R`` is ``U + 1``, unit ``U`` is left unprogrammed. The copies differ only
-in their ``copy`` field. The record's other fields are laid out as in the
-"Checkpoint and recovery" section of :doc:`write_path`, and two fields are
-added:
+in their ``copy`` field. The record (``thb_ckpt_record_t``) is laid out in the
+"Checkpoint and recovery" section of :doc:`write_path`. Two of its fields
+serve the copies and the skip list:
 
 .. list-table::
    :header-rows: 1

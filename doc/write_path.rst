@@ -346,36 +346,38 @@ not commit and ends with ``ckpt_fail``. Each checkpoint first erases the area th
 newest record and then writes it, so a reset during a checkpoint leaves the
 other area intact.
 
-.. list-table:: Commit record in the OOB of unit U
+.. list-table:: Commit record in the OOB of units R and R + 1 (``thb_ckpt_record_t``)
    :header-rows: 1
    :widths: 34 66
 
    * - Field
      - Value
    * - ``stream``
-     - ``StreamCkpt``
-   * - ``seq``
-     - generation, one more than the newest record's (1 for the first after
-       format)
+     - ``StreamCkpt``, where the OOB has ``stream``
    * - ``timestamp``
-     - timestamp at the quiet point
-   * - ``open_serial``, ``count``, ``end_offset``
-     - 0
-   * - ``slots[s]``, s = 0 to 2
-     - ``lpn`` = ``start[s].seq``, ``src_pua`` = ``{start[s].valid,
-       start[s].serial}`` (bits 32:0), ``src_slot`` = ``start[s].slot``,
-       ``offset`` 0
-   * - ``slots[3]``
-     - ``lpn`` = ``seq_next``, ``src_pua`` = U
-   * - ``slots[4 + s]``, s = 0 to 2
-     - ``lpn`` = ``serial_next[s]``
-   * - ``slots[7]``
-     - ``lpn`` = ``CkptMagic``
-   * - ``slots[7].src_slot``
-     - ``copy``, 0 or 1 (:doc:`checkpoint`)
-   * - ``slots[4 + i].src_pua``, i = 0 to 3
-     - ``skip[i]`` in bits 30:0, ``{valid, offset}``, the area's skip list
-       (:doc:`checkpoint`), all other bits 0
+     - timestamp at the quiet point, where the OOB has ``timestamp``
+   * - ``generation``
+     - the checkpoint's generation (:doc:`checkpoint`), where the OOB has
+       ``seq``
+   * - ``seq_next``
+     - the packer's ``seq_next``
+   * - ``start[s]``, s = 0 to 2
+     - ``{valid, serial, seq, slot}`` of the snapshot, full width
+   * - ``serial_next[s]``, s = 0 to 2
+     - the block table's ``serial_next_o[s]``
+   * - ``units``
+     - U
+   * - ``magic``
+     - ``CkptMagic``
+   * - ``copy``
+     - 0 in unit R, 1 in unit R + 1
+   * - ``skip[i]``, i = 0 to 3
+     - ``{valid, offset}`` (31 bits), the area's skip list when the record was
+       written (:doc:`checkpoint`), unused entries zero
+
+The record has a layout of its own over the OOB bits, because its unit holds
+no LUs and the slots' 40-bit fields cannot hold 64-bit sequence numbers and
+serials. Every bit above ``skip`` is 0.
 
 Recovery
 ~~~~~~~~

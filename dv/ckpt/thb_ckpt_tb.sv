@@ -269,25 +269,20 @@ module thb_ckpt_tb;
   endfunction
 
   function automatic thb_oob_t expected_record(int copy);
-    thb_oob_t oob = '0;
-    oob.stream = StreamCkpt;
-    oob.seq = SeqW'(ck_generation);
-    oob.timestamp = ck_timestamp;
-    for (int s = 0; s < NumStreams; s++) begin
-      oob.slots[s].lpn = LpnW'(ck_snapshot.start[s].seq);
-      oob.slots[s].src_pua[32] = ck_snapshot.start[s].valid;
-      oob.slots[s].src_pua[31:0] = ck_snapshot.start[s].serial;
-      oob.slots[s].src_slot = ck_snapshot.start[s].slot;
-      oob.slots[4+s].lpn = LpnW'(ck_serial_next[s]);
-    end
-    oob.slots[3].lpn = LpnW'(ck_snapshot.seq_next);
-    oob.slots[3].src_pua = PuaW'(ck_units);
-    oob.slots[7].lpn = CkptMagic;
-    oob.slots[7].src_slot = SlotW'(copy);
+    thb_ckpt_record_t record = '0;
+    record.stream = StreamCkpt;
+    record.timestamp = ck_timestamp;
+    record.generation = SeqW'(ck_generation);
+    record.seq_next = ck_snapshot.seq_next;
+    record.start = ck_snapshot.start;
+    record.serial_next = ck_serial_next;
+    record.units = 32'(ck_units);
+    record.magic = CkptMagic;
+    record.copy = 1'(copy);
     foreach (ck_skip[i]) begin
-      oob.slots[4+i].src_pua[PbnW:0] = {1'b1, PbnW'(ck_skip[i])};
+      record.skip[i] = {1'b1, PbnW'(ck_skip[i])};
     end
-    return oob;
+    return thb_oob_t'(record);
   endfunction
 
   function automatic bit on_list(int offset);

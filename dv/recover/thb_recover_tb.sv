@@ -393,22 +393,25 @@ module thb_recover_tb;
       oob_at[area_unit_pua(area, unit)] = oob;
     end
     for (int copy = 0; copy < 2; copy++) begin
-      oob = '0;
-      oob.stream = StreamCkpt;
-      oob.seq = SeqW'(gen);
+      thb_ckpt_record_t record;
+      record = '0;
+      record.stream = StreamCkpt;
+      record.generation = SeqW'(gen);
+      record.seq_next = rec_seq_next;
       for (int s = 0; s < NumStreams; s++) begin
-        oob.slots[s].lpn = LpnW'(rec_seq[s]);
-        oob.slots[s].src_pua = PuaW'({rec_valid[s], rec_serial[s]});
-        oob.slots[s].src_slot = rec_slot[s];
-        oob.slots[4+s].lpn = LpnW'(rec_serial_next[s]);
+        record.start[s].valid = rec_valid[s];
+        record.start[s].serial = rec_serial[s];
+        record.start[s].seq = rec_seq[s];
+        record.start[s].slot = rec_slot[s];
+        record.serial_next[s] = rec_serial_next[s];
       end
-      oob.slots[3].lpn = LpnW'(rec_seq_next);
-      oob.slots[3].src_pua = PuaW'(units_ok ? image_units : image_units + 1);
-      oob.slots[7].lpn = magic_ok ? CkptMagic : CkptMagic ^ 40'h1;
-      oob.slots[7].src_slot = SlotW'(copy);
+      record.units = 32'(units_ok ? image_units : image_units + 1);
+      record.magic = magic_ok ? CkptMagic : CkptMagic ^ 40'h1;
+      record.copy = 1'(copy);
       foreach (area_skip[area][i]) begin
-        oob.slots[4+i].src_pua[PbnW:0] = {1'b1, PbnW'(area_skip[area][i])};
+        record.skip[i] = {1'b1, PbnW'(area_skip[area][i])};
       end
+      oob = thb_oob_t'(record);
       if (copies[copy]) begin
         oob_at[area_unit_pua(area, record_unit() + copy)] = oob;
       end

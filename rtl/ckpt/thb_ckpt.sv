@@ -817,6 +817,22 @@ module thb_ckpt
   // The OOB is built from registers that hold still for the whole checkpoint,
   // so it needs no flops of its own. The list changes only on a failure, and
   // no copy is sent after one.
+  thb_ckpt_record_t record;
+
+  always_comb begin
+    record             = '0;
+    record.stream      = StreamCkpt;
+    record.timestamp   = timestamp_q;
+    record.generation  = SeqW'(new_generation_q);
+    record.seq_next    = snapshot_q.seq_next;
+    record.start       = snapshot_q.start;
+    record.serial_next = serial_next_q;
+    record.units       = 32'(image_units_q);
+    record.magic       = CkptMagic;
+    record.copy        = cmd_copy_q;
+    record.skip        = target_skip;
+  end
+
   always_comb begin
     flash_cmd_o = '0;
     if (cmd_valid_q) begin
@@ -824,27 +840,11 @@ module thb_ckpt
       flash_cmd_o.pua       = cmd_pua_q;
       flash_cmd_o.dram_addr = cmd_addr_q;
       flash_cmd_o.id        = {FlashClientCkpt, cmd_tag_q};
-      if (cmd_op_q != FlashErase) begin
-        flash_cmd_o.oob.stream = StreamCkpt;
-        flash_cmd_o.oob.seq    = new_generation_q;
-      end
       if (cmd_record_q) begin
-        flash_cmd_o.oob.timestamp = timestamp_q;
-        for (int s = 0; s < NumStreams; s++) begin
-          flash_cmd_o.oob.slots[s].lpn = LpnW'(snapshot_q.start[s].seq);
-          flash_cmd_o.oob.slots[s].src_pua = PuaW'({
-            snapshot_q.start[s].valid, snapshot_q.start[s].serial
-          });
-          flash_cmd_o.oob.slots[s].src_slot = snapshot_q.start[s].slot;
-          flash_cmd_o.oob.slots[4+s].lpn = LpnW'(serial_next_q[s]);
-        end
-        for (int i = 0; i < CkptSkipMax; i++) begin
-          flash_cmd_o.oob.slots[4+i].src_pua = PuaW'(target_skip[i]);
-        end
-        flash_cmd_o.oob.slots[3].lpn      = LpnW'(snapshot_q.seq_next);
-        flash_cmd_o.oob.slots[3].src_pua  = PuaW'(image_units_q);
-        flash_cmd_o.oob.slots[7].lpn      = CkptMagic;
-        flash_cmd_o.oob.slots[7].src_slot = SlotW'(cmd_copy_q);
+        flash_cmd_o.oob = thb_oob_t'(record);
+      end else if (cmd_op_q != FlashErase) begin
+        flash_cmd_o.oob.stream = StreamCkpt;
+        flash_cmd_o.oob.seq    = SeqW'(new_generation_q);
       end
     end
   end

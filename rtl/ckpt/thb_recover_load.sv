@@ -199,6 +199,7 @@ module thb_recover_load
   // A copy is valid when its own skip list places it where it was read:
   // exactly j listed offsets below record_offset + j and none equal to it.
   // The newest valid copy of each area is kept with its pair and its list.
+  thb_ckpt_record_t                          record;
   logic       [ NumCandidates-1:0][PbnW-1:0] cand_offset;
   logic                                      cpl_area;
   logic       [         CandW-1:0]           cpl_index;
@@ -228,6 +229,7 @@ module thb_recover_load
   logic       [1:0][NumCandidates-1:0][1:0] erased_q;
   logic                                      lost_q;
   logic                                      area_q;
+  logic                                      image_restart;
 
   always_comb begin
     for (int j = 0; j < NumCandidates; j++) begin
@@ -239,10 +241,10 @@ module thb_recover_load
   assign cpl_index = cpl_tag[CandW:1];
   assign cpl_copy  = cpl_tag[0];
 
+  assign record = thb_ckpt_record_t'(cpl_i.oob);
+  assign cpl_skip = record.skip;
+
   always_comb begin
-    for (int i = 0; i < CkptSkipMax; i++) begin
-      cpl_skip[i] = cpl_i.oob.slots[4+i].src_pua[PbnW:0];
-    end
     cpl_below   = '0;
     cpl_on_list = 1'b0;
     for (int i = 0; i < CkptSkipMax; i++) begin
@@ -253,15 +255,15 @@ module thb_recover_load
     end
   end
 
-  assign record_valid = cpl_i.status == FlashOk && cpl_i.oob.stream == StreamCkpt &&
-      cpl_i.oob.slots[7].lpn == CkptMagic && cpl_i.oob.slots[3].src_pua == PuaW'(image_units_q) &&
-      cpl_i.oob.slots[7].src_slot == SlotW'(cpl_copy) && cpl_below == cpl_index && !cpl_on_list;
+  assign record_valid = cpl_i.status == FlashOk && record.stream == StreamCkpt &&
+      record.magic == CkptMagic && record.units == image_units_q && record.copy == cpl_copy &&
+      cpl_below == cpl_index && !cpl_on_list;
   assign unreadable = cpl_i.status != FlashOk && cpl_i.status != FlashErased;
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
       record_take[a] = record_i && cpl_valid_i && record_valid && cpl_area == 1'(a) &&
-          (!found_q[a] || CkptGenW'(cpl_i.oob.seq) > best_gen_q[a]);
+          (!found_q[a] || CkptGenW'(record.generation) > best_gen_q[a]);
     end
   end
 
@@ -306,16 +308,16 @@ module thb_recover_load
   always_ff @(posedge clk_i) begin
     for (int a = 0; a < 2; a++) begin
       if (record_take[a]) begin
-        best_gen_q[a]      <= CkptGenW'(cpl_i.oob.seq);
+        best_gen_q[a]      <= CkptGenW'(record.generation);
         best_index_q[a]    <= cpl_index;
         best_skip_q[a]     <= cpl_skip;
-        best_seq_next_q[a] <= cpl_i.oob.slots[3].lpn[SeqW-1:0];
+        best_seq_next_q[a] <= record.seq_next;
         for (int s = 0; s < NumStreams; s++) begin
-          best_start_seq_q[a][s]   <= cpl_i.oob.slots[s].lpn[SeqW-1:0];
-          best_start_slot_q[a][s]  <= cpl_i.oob.slots[s].src_slot;
-          best_serial_next_q[a][s] <= cpl_i.oob.slots[4+s].lpn[SerialW-1:0];
-          best_floor_q[a][s]       <= cpl_i.oob.slots[s].src_pua[SerialW] ?
-              cpl_i.oob.slots[s].src_pua[SerialW-1:0] : cpl_i.oob.slots[4+s].lpn[SerialW-1:0];
+          best_start_seq_q[a][s]   <= record.start[s].seq;
+          best_start_slot_q[a][s]  <= record.start[s].slot;
+          best_serial_next_q[a][s] <= record.serial_next[s];
+          best_floor_q[a][s]       <= record.start[s].valid ? record.start[s].serial :
+              record.serial_next[s];
         end
       end
     end
@@ -391,7 +393,6 @@ module thb_recover_load
   logic               image_listed;
   logic               image_skip;
   logic               image_end;
-  logic               image_restart;
   logic               image_init;
   logic               cpl_good;
   logic               cpl_later;
