@@ -521,7 +521,7 @@ in the setup cycle of the clearing write.
    * - 13
      - ``READ_UNCORR``
      - ``read_uncorrectable``
-     - an OOB read of GC or scrub came back uncorrectable
+     - an OOB read of GC, scrub or recovery came back uncorrectable
    * - 15
      - ``CFG_ERR``
      - a refused write or ``cfg_refused_i`` (not an ``events_i`` field)
@@ -637,7 +637,7 @@ clearing access cycle).
    * - 0x154
      - ``READ_UNCORR``
      - ``read_uncorrectable``
-     - uncorrectable OOB reads of GC and scrub
+     - uncorrectable reads of GC, scrub and recovery
    * - 0x158
      - ``SCRUB_LBS``
      - ``scrub_lb_done``
