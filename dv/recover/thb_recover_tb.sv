@@ -53,6 +53,7 @@ module thb_recover_tb;
   logic load_valid;
   logic load_area;
   logic [CkptGenW-1:0] load_gen;
+  logic [1:0][CkptSkipMax-1:0][PbnW:0] load_skip;
   logic [NumStreams-1:0][SerialW-1:0] load_floor;
   logic cache_req_valid;
   logic cache_req_ready = 1'b0;
@@ -94,6 +95,7 @@ module thb_recover_tb;
       .load_area_o      (load_area),
       .load_gen_o       (load_gen),
       .load_floor_o     (load_floor),
+      .load_skip_o      (load_skip),
       .cache_req_valid_o(cache_req_valid),
       .cache_req_ready_i(cache_req_ready),
       .cache_req_o      (cache_req),
@@ -1444,9 +1446,9 @@ module thb_recover_tb;
               logic [CkptSkipMax-1:0][PbnW:0] want;
               want = '0;
               foreach (area_skip[area][i]) want[i] = {1'b1, PbnW'(area_skip[area][i])};
-              if (u_dut.u_load.skip_o[area] != want) begin
+              if (load_skip[area] != want) begin
                 fail($sformatf("record copies %0d: skip list of area %0d is %h, expected %h",
-                               variant, area, u_dut.u_load.skip_o[area], want));
+                               variant, area, load_skip[area], want));
               end
             end
           end

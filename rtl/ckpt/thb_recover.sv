@@ -26,6 +26,7 @@ module thb_recover
     output logic                               load_area_o,
     output logic [  CkptGenW-1:0]              load_gen_o,
     output logic [NumStreams-1:0][SerialW-1:0] load_floor_o,
+    output logic [           1:0][CkptSkipMax-1:0][PbnW:0] load_skip_o,
 
     // Descriptor cache, client ClientCkpt
     output logic           cache_req_valid_o,
@@ -483,6 +484,7 @@ module thb_recover
       .floor_o       (floor),
       .serial_next_o (serial_next),
       .seq_next_o    (seq_next),
+      .skip_o        (load_skip_o),
       .work_o        (load_work)
   );
 

@@ -174,6 +174,7 @@ module thb_top
   logic                                      recover_area;
   logic                [       CkptGenW-1:0] recover_gen;
   logic                [NumStreams-1:0][SerialW-1:0] recover_floor;
+  logic                [1:0][CkptSkipMax-1:0][PbnW:0] recover_skip;
   logic                                      rebuild;
   logic                [NumStreams-1:0][SerialW-1:0] rebuild_serial;
   logic                                      seq_load_valid;
@@ -708,7 +709,7 @@ module thb_top
       .recover_area_i   (recover_area),
       .recover_gen_i    (recover_gen),
       .recover_floor_i  (recover_floor),
-      .recover_skip_i   ('0),
+      .recover_skip_i   (recover_skip),
       .other_busy_i     (format_busy || recover_busy),
       .busy_o           (ckpt_busy),
       .pending_o        (ckpt_pending),
@@ -752,6 +753,7 @@ module thb_top
       .load_area_o      (recover_area),
       .load_gen_o       (recover_gen),
       .load_floor_o     (recover_floor),
+      .load_skip_o      (recover_skip),
       .cache_req_valid_o(rec_cache_valid),
       .cache_req_ready_i(cache_req_ready[ClientCkpt]),
       .cache_req_o      (rec_cache_req),
