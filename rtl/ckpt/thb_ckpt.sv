@@ -91,7 +91,6 @@ module thb_ckpt
   localparam int unsigned UnitW = 29;
   localparam int unsigned NumRegions = 4;
   localparam int unsigned RegionW = $clog2(NumRegions);
-  localparam int unsigned AreaUnitsW = PbnW + PosW;
   localparam int unsigned MetaLinesW = 23;
   localparam int unsigned SkipIdxW = $clog2(CkptSkipMax);
   localparam int unsigned SkipCountW = $clog2(CkptSkipMax + 1);

@@ -199,7 +199,10 @@ module thb_recover_load
   // A copy is valid when its own skip list places it where it was read:
   // exactly j listed offsets below record_offset + j and none equal to it.
   // The newest valid copy of each area is kept with its pair and its list.
+  // Only the record's fields of the check and the load are read
+  // verilator lint_off UNUSEDSIGNAL
   thb_ckpt_record_t                          record;
+  // verilator lint_on UNUSEDSIGNAL
   logic       [ NumCandidates-1:0][PbnW-1:0] cand_offset;
   logic                                      cpl_area;
   logic       [         CandW-1:0]           cpl_index;

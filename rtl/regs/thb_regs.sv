@@ -629,10 +629,10 @@ module thb_regs
       block_units_q <= '0;
       area_pbs_q    <= '0;
     end else begin
-      dir_units_q   <= FitUnitsW'((FitUnitsW + 1)'(next_lb_count) + 1023 >> 10);
-      heap_units_q  <= FitUnitsW'(((AddrW + 1)'(next_heap_size) + 4095) >> 12);
-      meta_units_q  <= FitUnitsW'(((MetaCapW + 1)'(next_meta_lines) + 63) >> 6);
-      block_units_q <= FitUnitsW'(((PbnW + 1)'(next_pb_count) + 127) >> 7);
+      dir_units_q   <= FitUnitsW'((32'(next_lb_count) + 32'd1023) >> 10);
+      heap_units_q  <= FitUnitsW'((41'(next_heap_size) + 41'd4095) >> 12);
+      meta_units_q  <= FitUnitsW'((32'(next_meta_lines) + 32'd63) >> 6);
+      block_units_q <= FitUnitsW'((32'(next_pb_count) + 32'd127) >> 7);
       area_pbs_q    <= cfg_word_d[CfgCkptAreaPbs][PbnW-1:0];
     end
   end
