@@ -190,3 +190,64 @@ column names the test or run that covers it, or says that it is not covered yet.
        state in DRAM and in the checkpoint
      - ``make test-heap`` (split: 8 KiB blocks freed, then 2,000 allocations
        of 64 B after the bump region is used up, none refused)
+   * - W1
+     - GC's victim is barred and GC asks for a checkpoint, which fails (an
+       area erase or an image program fails, or the flush answers an error).
+       The checkpoint unit signalled only a commit, so GC waited for good and
+       the host stopped at the reserve. One bad area PB failed every later
+       checkpoint, and an image larger than its area failed every time.
+     - critical
+     - ``end_o`` ends every checkpoint, committed or failed, with
+       ``CKPT_FAIL`` on a failure, and GC asks again; a retry delay of 2^10 to
+       2^24 timestamp steps after each failure; a skip list of up to four bad
+       PBs per area, with a spare PB required; the image size is checked when
+       the configuration is used (``CFG_ERR``); the area wear is stated
+     - ``make test-ckpt`` (end_on_fail, retry, skip, fit); ``make test-regs``
+       (regs_fit); ``make test-top`` (ckpt_w1_erase, ckpt_w1_program,
+       ckpt_w1_flush, ckpt_w1_size)
+   * - W5
+     - Checkpoint 2 commits in area B, and GC then erases a PB that only
+       checkpoint 1's floors protect. At recovery B's only record copy reads
+       uncorrectable, recovery falls back to area A and replays from its
+       floors, and an LPN relocated from the erased PB comes back stale while
+       recovery reports success.
+     - critical
+     - the record is written twice, copy 1 only after copy 0 completed;
+       recovery reads both copies in every candidate PB and fails with
+       ``RECOVER_FAIL`` when an unreadable read could be a newer record, so
+       it falls back only past a record that was cut before commit or whose
+       image a later attempt overwrote
+     - ``make test-recover`` (record_copies, records); ``make test-ckpt``
+       (copies); ``make test-top`` (recover_w5_record)
+   * - X11
+     - Copy 0 of checkpoint g3 completes, copy 1 fails and its PB goes on the
+       skip list. The retry g4 overwrites g3's image, and a reset during g4
+       leaves g3's copy as the newest valid one, so recovery failed although
+       the older area's record was intact and was the one GC kept to.
+     - critical
+     - every attempt takes its own generation; an image read that is erased
+       or carries a higher generation sends recovery once to the other area's
+       copy. A bad PB found by a failed attempt still makes recovery fail
+       until the area commits again, which the recovery page states
+     - ``make test-recover`` (record_copies: later generation in the image,
+       uncorrectable image unit, erased image unit with no other copy);
+       ``make test-ckpt`` (generations)
+   * - X12
+     - Area PBs wear out after about four days at one checkpoint a minute,
+       faster with GC's requests. Every checkpoint then fails, the floors
+       never move, GC waits on its barred victim and the host stops at the
+       reserve.
+     - critical
+     - the wear figure now counts GC's requests and the hang at the end of
+       the areas' life is stated as a known issue; rotating the area PBs
+       through the free pool, or GC giving a barred victim back, is left
+       open
+     - not covered
+   * - X13
+     - The record's ``copy`` and ``skip`` fields had no place in the OOB
+       layout, so a model and the RTL could put them in different slots.
+     - minor
+     - the record has its own layout over the OOB (``thb_ckpt_record_t``),
+       with ``copy`` and ``skip`` as fields, given in :doc:`write_path`
+     - ``make test-ckpt`` (every copy's OOB compared whole); ``make
+       test-recover`` (record_copies)
