@@ -231,8 +231,10 @@ Ports
    * - ``busy_o``, ``done_o``
      - busy from the cycle after the start until the end; ``done_o`` pulses
        once after a successful recovery
-   * - ``load_valid_o``, ``load_area_o``, ``load_gen_o``, ``load_floor_o``
-     - one-cycle pulse with the record taken; the values hold afterwards
+   * - ``load_valid_o``, ``load_area_o``, ``load_gen_o``, ``load_floor_o``,
+       ``load_skip_o``
+     - one-cycle pulse with the record taken and the skip lists of both
+       areas' newest valid copies; the values hold afterwards
    * - ``cache_req_*``, ``cache_rsp_*``
      - client ``ClientCkpt``: ``CacheInvalAll``, zeroing and entry writes,
        array line reads (request id = stream)
