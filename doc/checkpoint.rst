@@ -115,11 +115,12 @@ Retry delay
 A checkpoint that fails usually fails again when it is retried at once, and
 each attempt erases a whole area. After a failure we therefore start no
 checkpoint for ``2^e`` timestamp steps, counted from ``timestamp_i`` in the
-cycle in which ``ckpt_fail`` pulses. A checkpoint may start in a cycle in which
-``timestamp_i`` is at least ``2^e`` above that value. ``e`` is 10 after a first failure and grows by one with each
-further failure in a row, up to 24. A commit, ``format_done_i`` and
-``recover_load_i`` end the delay and return ``e`` to 10 for the next failure.
-Requests that arrive during the delay stay pending and start when it ends.
+cycle in which ``ckpt_fail`` pulses. A checkpoint may start in a cycle in
+which ``timestamp_i`` is at least ``2^e`` above that value. ``e`` is 10 after
+a first failure and grows by one with each further failure in a row, up to 24.
+A commit returns ``e`` to 10 for the next failure, and ``format_done_i`` and
+``recover_load_i`` also end a running delay. Requests that arrive during the
+delay stay pending, so ``STATUS.CKPT_BUSY`` reads 1, and start when it ends.
 
 At the usual ``TS_PRESCALE`` of 532 a step is 1 us, so the delays run from
 about 1 ms to 16.8 s. A checkpoint that keeps failing, with GC asking for it,
@@ -380,11 +381,11 @@ Results
    * - enable while idle (same test, 2,000 cycles)
      - 0 cycles
    * - synthesis at the ASAP7 slow corner, 1,876 ps (``make synth-ckpt``)
-     - 10,508 cells, 1,951 of them flops
+     - 11,160 cells, 2,075 of them flops
    * - worst slack, with the estimate of wires and clock tree
-     - +1 ps
+     - +3 ps
    * - worst slack, netlist timing
-     - -80 ps, from ``target_area_q`` to ``unit_addr_q``
+     - +21 ps, from a flash completion to the target's skip list
 
 The duration is about ``t_quiet + t_spill + t_flush + t_erase + U + 3 *
 t_program + 10`` cycles, one erase round, one program latency for the image
@@ -393,10 +394,9 @@ at once. Larger images are limited by the sequencers, at up to 64
 programs per program time.
 
 Synthesis recovers area from spare time and builds the counters as ripple
-chains, so the small slack is not a sign of a long path. Netlist timing still
-misses by 80 ps on the path that selects the target area's skip list, compares
-it with the walk's PB offset and gates the issue of the next program. That
-path must be checked again after layout, and registering the target's list at
-the start of the checkpoint would take the area select off it.
+chains, so the small slack is not a sign of a long path. The latest path runs
+from a failed completion through the search of the list to the new entry. The
+target area's list is copied at the start of the checkpoint, so the walk's
+compares, which gate the issue of every command, start at flops.
 
 The testbench is described in ``dv/ckpt/README.rst``.

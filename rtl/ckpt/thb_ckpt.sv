@@ -157,7 +157,7 @@ module thb_ckpt
 
   // Skip lists
   skip_list_t       [             1:0]              skip_q;
-  skip_list_t                                       target_skip;
+  skip_list_t                                       target_skip_q;
   logic             [   SkipCountW-1:0]             skip_count;
   logic             [    SkipIdxW-1:0]              skip_free;
   logic                                             skip_full;
@@ -535,8 +535,8 @@ module thb_ckpt
   // Skip lists
   // ---------------------------------------------------------------------------
   // The PB of a failed command is found from the offset of the last command
-  // issued and the low offset bits kept per tag.
-  assign target_skip = skip_q[target_area_q];
+  // issued and the low offset bits kept per tag. The target's list is copied
+  // at the start, so the walk's compares do not pass through the area select.
   assign cpl_failed = cpl_take && flash_cpl_i.status != FlashOk &&
       state_q inside {StErase, StImage, StCopy0, StCopy1};
   assign fail_offset = issue_offset_q -
@@ -550,10 +550,10 @@ module thb_ckpt
     skip_free      = '0;
     skip_full      = 1'b1;
     for (int i = CkptSkipMax - 1; i >= 0; i--) begin
-      if (target_skip[i][PbnW]) begin
-        erase_listed   |= target_skip[i][PbnW-1:0] == erase_offset_q;
-        program_listed |= target_skip[i][PbnW-1:0] == program_offset_q;
-        fail_listed    |= target_skip[i][PbnW-1:0] == fail_offset;
+      if (target_skip_q[i][PbnW]) begin
+        erase_listed   |= target_skip_q[i][PbnW-1:0] == erase_offset_q;
+        program_listed |= target_skip_q[i][PbnW-1:0] == program_offset_q;
+        fail_listed    |= target_skip_q[i][PbnW-1:0] == fail_offset;
         skip_count     += 1'b1;
       end else begin
         skip_free = SkipIdxW'(i);
@@ -573,6 +573,14 @@ module thb_ckpt
       skip_q <= recover_skip_i;
     end else if (skip_add) begin
       skip_q[target_area_q][skip_free] <= {1'b1, fail_offset};
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (start_ckpt) begin
+      target_skip_q <= skip_q[newest_valid_q && !newest_area_q];
+    end else if (skip_add) begin
+      target_skip_q[skip_free] <= {1'b1, fail_offset};
     end
   end
 
@@ -829,7 +837,7 @@ module thb_ckpt
     record.units       = 32'(image_units_q);
     record.magic       = CkptMagic;
     record.copy        = cmd_copy_q;
-    record.skip        = target_skip;
+    record.skip        = target_skip_q;
   end
 
   always_comb begin
