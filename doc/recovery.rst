@@ -387,8 +387,10 @@ replay in sequence order with its operations and groups, the closes and
      - one unreadable copy of the newer record, both unreadable (recovery
        fails), skipped PBs explained by either area's list, an unexplained
        unreadable candidate (fails), a copy its own list does not place,
-       an image unit of another generation (fails), a newer checkpoint cut
-       during its erases, and copies after a skip in both areas
+       an image unit of a later attempt (read again from the other area), an
+       uncorrectable or erased image unit (fails), a newer checkpoint cut
+       during its erases, copies after a skip in both areas, and a two-PB
+       image around a skipped PB
    * - ``out_of_range``
      - serials more than ``PB_COUNT`` above the floor place nothing
    * - ``no_record``

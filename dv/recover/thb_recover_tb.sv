@@ -1321,10 +1321,14 @@ module thb_recover_tb;
         // Two copies, skipped PBs and the rule against falling back past a
         // record that may be newer. Area 0 holds generation gen - 5, area 1
         // generation gen unless the variant says otherwise.
-        for (int variant = 0; variant < 12; variant++) begin
+        for (int variant = 0; variant < 13; variant++) begin
           longint gen;
           bit expect_fail;
           configure(96, 3);
+          if (variant == 12) begin
+            cfg.heap_size = AddrW'(5 * 1024 * 1024 + 100);
+            size_image();
+          end
           gen = build_history(40, 40, 20, 1'b0);
           expect_fail = 1'b0;
           write_area(0, gen - 5);
@@ -1394,6 +1398,13 @@ module thb_recover_tb;
               bad_at[area_unit_pua(1, image_units / 2)] = FlashUncorrectable;
               expect_image(1);
               expect_fail = 1'b1;
+            end
+            12: begin
+              // An image of two PBs with a skipped PB between them, and the
+              // copies in the third PB of the area
+              area_skip[1] = '{1};
+              write_area(1, gen);
+              choose_current(1, gen);
             end
             11: begin
               // An erased image unit with no copy in the other area
