@@ -120,7 +120,7 @@ module thb_recover_load
         end
         default: begin
           record_offset_q <= record_pb;
-          record_pos_q    <= image_units_q[PosW-1:0] + PosW'(image_units_q[PosW-1:0] == '1);
+          record_pos_q <= image_units_q[PosW-1:0] + PosW'(image_units_q[PosW-1:0] == '1);
           area_fits_q     <= cfg_i.ckpt_area_pbs != '0 &&
               {1'b0, record_pb} + 1'b1 < {1'b0, cfg_i.ckpt_area_pbs};
           last_cand_q     <= room >= PbnW'(NumCandidates - 1) ? CandW'(NumCandidates - 1) :
@@ -199,40 +199,45 @@ module thb_recover_load
   // A copy is valid when its own skip list places it where it was read:
   // exactly j listed offsets below record_offset + j and none equal to it.
   // The newest valid copy of each area is kept with its pair and its list.
+  // Completions are registered first, because the check and the choice are
+  // too long for the cycle in which they arrive.
   // Only the record's fields of the check and the load are read
   // verilator lint_off UNUSEDSIGNAL
-  thb_ckpt_record_t                          record;
+  thb_ckpt_record_t                                                      record_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [ NumCandidates-1:0][PbnW-1:0] cand_offset;
-  logic                                      cpl_area;
-  logic       [         CandW-1:0]           cpl_index;
-  logic                                      cpl_copy;
-  skip_list_t                                cpl_skip;
-  logic       [         CandW-1:0]           cpl_below;
-  logic                                      cpl_on_list;
-  logic                                      record_valid;
-  logic                                      unreadable;
-  logic       [               1:0]           record_take;
+  logic                                                                  rec_valid_q;
+  logic              [        CandW+1:0]                                 rec_tag_q;
+  thb_flash_status_e                                                     rec_status_q;
+  logic              [NumCandidates-1:0][         PbnW-1:0]              cand_offset;
+  logic                                                                  cpl_area;
+  logic              [        CandW-1:0]                                 cpl_index;
+  logic                                                                  cpl_copy;
+  skip_list_t                                                            cpl_skip;
+  logic              [        CandW-1:0]                                 cpl_below;
+  logic                                                                  cpl_on_list;
+  logic                                                                  record_valid;
+  logic                                                                  unreadable;
+  logic              [              1:0]                                 record_take;
 
-  logic       [               5:0]           record_issued_q;
-  logic       [               5:0]           record_cpls_q;
-  logic                                      record_settled_q;
-  logic                                      record_done_q;
-  logic       [               1:0]           found_q;
-  logic       [1:0][    CkptGenW-1:0]        best_gen_q;
-  logic       [1:0][       CandW-1:0]        best_index_q;
-  skip_list_t [               1:0]           best_skip_q;
-  logic       [1:0][NumStreams-1:0][SeqW-1:0] best_start_seq_q;
-  logic       [1:0][NumStreams-1:0][SlotW-1:0] best_start_slot_q;
-  logic       [1:0][NumStreams-1:0][SerialW-1:0] best_floor_q;
-  logic       [1:0][NumStreams-1:0][SerialW-1:0] best_serial_next_q;
-  logic       [1:0][        SeqW-1:0]        best_seq_next_q;
+  logic              [              5:0]                                 record_issued_q;
+  logic              [              5:0]                                 record_cpls_q;
+  logic                                                                  record_settled_q;
+  logic                                                                  record_done_q;
+  logic              [              1:0]                                 found_q;
+  logic              [              1:0][     CkptGenW-1:0]              best_gen_q;
+  logic              [              1:0][        CandW-1:0]              best_index_q;
+  skip_list_t        [              1:0]                                 best_skip_q;
+  logic              [              1:0][   NumStreams-1:0][   SeqW-1:0] best_start_seq_q;
+  logic              [              1:0][   NumStreams-1:0][  SlotW-1:0] best_start_slot_q;
+  logic              [              1:0][   NumStreams-1:0][SerialW-1:0] best_floor_q;
+  logic              [              1:0][   NumStreams-1:0][SerialW-1:0] best_serial_next_q;
+  logic              [              1:0][         SeqW-1:0]              best_seq_next_q;
   // Unreadable and erased reads by area, candidate and copy
-  logic       [1:0][NumCandidates-1:0][1:0] unreadable_q;
-  logic       [1:0][NumCandidates-1:0][1:0] erased_q;
-  logic                                      lost_q;
-  logic                                      area_q;
-  logic                                      image_restart;
+  logic              [              1:0][NumCandidates-1:0][        1:0] unreadable_q;
+  logic              [              1:0][NumCandidates-1:0][        1:0] erased_q;
+  logic                                                                  lost_q;
+  logic                                                                  area_q;
+  logic                                                                  image_restart;
 
   always_comb begin
     for (int j = 0; j < NumCandidates; j++) begin
@@ -240,12 +245,26 @@ module thb_recover_load
     end
   end
 
-  assign cpl_area  = cpl_tag[CandW+1];
-  assign cpl_index = cpl_tag[CandW:1];
-  assign cpl_copy  = cpl_tag[0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= 1'b0;
+    end else begin
+      rec_valid_q <= record_i && cpl_valid_i;
+    end
+  end
 
-  assign record = thb_ckpt_record_t'(cpl_i.oob);
-  assign cpl_skip = record.skip;
+  always_ff @(posedge clk_i) begin
+    if (record_i && cpl_valid_i) begin
+      record_q     <= thb_ckpt_record_t'(cpl_i.oob);
+      rec_tag_q    <= cpl_tag[CandW+1:0];
+      rec_status_q <= cpl_i.status;
+    end
+  end
+
+  assign cpl_area  = rec_tag_q[CandW+1];
+  assign cpl_index = rec_tag_q[CandW:1];
+  assign cpl_copy  = rec_tag_q[0];
+  assign cpl_skip  = record_q.skip;
 
   always_comb begin
     cpl_below   = '0;
@@ -258,15 +277,15 @@ module thb_recover_load
     end
   end
 
-  assign record_valid = cpl_i.status == FlashOk && record.stream == StreamCkpt &&
-      record.magic == CkptMagic && record.units == image_units_q && record.copy == cpl_copy &&
-      cpl_below == cpl_index && !cpl_on_list;
-  assign unreadable = cpl_i.status != FlashOk && cpl_i.status != FlashErased;
+  assign record_valid = rec_status_q == FlashOk && record_q.stream == StreamCkpt &&
+      record_q.magic == CkptMagic && record_q.units == image_units_q &&
+      record_q.copy == cpl_copy && cpl_below == cpl_index && !cpl_on_list;
+  assign unreadable = rec_status_q != FlashOk && rec_status_q != FlashErased;
 
   always_comb begin
     for (int a = 0; a < 2; a++) begin
-      record_take[a] = record_i && cpl_valid_i && record_valid && cpl_area == 1'(a) &&
-          (!found_q[a] || CkptGenW'(record.generation) > best_gen_q[a]);
+      record_take[a] = record_i && rec_valid_q && record_valid && cpl_area == 1'(a) &&
+          (!found_q[a] || CkptGenW'(record_q.generation) > best_gen_q[a]);
     end
   end
 
@@ -293,16 +312,19 @@ module thb_recover_load
       end
       if (cpl_valid_i) begin
         record_cpls_q <= record_cpls_q + 1'b1;
+      end
+      if (rec_valid_q) begin
         unreadable_q[cpl_area][cpl_index][cpl_copy] <= unreadable;
-        erased_q[cpl_area][cpl_index][cpl_copy] <= cpl_i.status == FlashErased;
+        erased_q[cpl_area][cpl_index][cpl_copy] <= rec_status_q == FlashErased;
       end
       for (int a = 0; a < 2; a++) begin
         if (record_take[a]) begin
           found_q[a] <= 1'b1;
         end
       end
-      record_settled_q <= cand_issued_q && record_cpls_q == record_issued_q && !cpl_valid_i;
-      record_done_q    <= record_settled_q;
+      record_settled_q <= cand_issued_q && record_cpls_q == record_issued_q && !cpl_valid_i &&
+          !rec_valid_q;
+      record_done_q <= record_settled_q;
     end
   end
 
@@ -311,16 +333,16 @@ module thb_recover_load
   always_ff @(posedge clk_i) begin
     for (int a = 0; a < 2; a++) begin
       if (record_take[a]) begin
-        best_gen_q[a]      <= CkptGenW'(record.generation);
+        best_gen_q[a]      <= CkptGenW'(record_q.generation);
         best_index_q[a]    <= cpl_index;
         best_skip_q[a]     <= cpl_skip;
-        best_seq_next_q[a] <= record.seq_next;
+        best_seq_next_q[a] <= record_q.seq_next;
         for (int s = 0; s < NumStreams; s++) begin
-          best_start_seq_q[a][s]   <= record.start[s].seq;
-          best_start_slot_q[a][s]  <= record.start[s].slot;
-          best_serial_next_q[a][s] <= record.serial_next[s];
-          best_floor_q[a][s]       <= record.start[s].valid ? record.start[s].serial :
-              record.serial_next[s];
+          best_start_seq_q[a][s] <= record_q.start[s].seq;
+          best_start_slot_q[a][s] <= record_q.start[s].slot;
+          best_serial_next_q[a][s] <= record_q.serial_next[s];
+          best_floor_q[a][s]       <= record_q.start[s].valid ? record_q.start[s].serial :
+              record_q.serial_next[s];
         end
       end
     end
@@ -521,7 +543,7 @@ module thb_recover_load
   end
 
   assign work_o = start_i || size_i || image_advance || image_skip || image_restart ||
-      req_take_i || cpl_valid_i || (record_i && (record_settled_q || record_cpls_q ==
+      req_take_i || cpl_valid_i || rec_valid_q || (record_i && (record_settled_q || record_cpls_q ==
       record_issued_q)) || (record_i && record_done_q);
 
   // ---------------------------------------------------------------------------
