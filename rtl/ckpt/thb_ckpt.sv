@@ -27,10 +27,10 @@ module thb_ckpt
     input logic recover_done_i,
 
     // Newest record as loaded by recovery
-    input logic                               recover_load_i,
-    input logic                               recover_area_i,
-    input logic [  CkptGenW-1:0]              recover_gen_i,
-    input logic [NumStreams-1:0][SerialW-1:0] recover_floor_i,
+    input logic                                           recover_load_i,
+    input logic                                           recover_area_i,
+    input logic [  CkptGenW-1:0]                          recover_gen_i,
+    input logic [NumStreams-1:0][    SerialW-1:0]         recover_floor_i,
     input logic [           1:0][CkptSkipMax-1:0][PbnW:0] recover_skip_i,
 
     input  logic other_busy_i,
@@ -158,7 +158,7 @@ module thb_ckpt
   // Skip lists
   skip_list_t       [             1:0]              skip_q;
   skip_list_t                                       target_skip_q;
-  logic             [   SkipCountW-1:0]             skip_count;
+  logic             [  SkipCountW-1:0]              skip_count;
   logic             [    SkipIdxW-1:0]              skip_free;
   logic                                             skip_full;
   logic                                             erase_listed;
@@ -200,7 +200,7 @@ module thb_ckpt
   // Flash commands
   logic             [NumLocalTags-1:0]              tag_busy_q;
   logic             [NumLocalTags-1:0]              tag_busy_d;
-  logic             [  TagOffsetW-1:0]              tag_offset_q      [NumLocalTags];
+  logic             [  TagOffsetW-1:0]              tag_offset_q     [NumLocalTags];
   logic             [   LocalTagW-1:0]              next_tag_q;
   logic                                             tag_free;
   logic                                             cmd_valid_q;
@@ -529,7 +529,7 @@ module thb_ckpt
   end
 
   assign erase_floor_o = ckpt_off_q ? '1 : floor_q;
-  assign generation_o  = generation_q;
+  assign generation_o = generation_q;
 
   // ---------------------------------------------------------------------------
   // Skip lists
@@ -551,10 +551,10 @@ module thb_ckpt
     skip_full      = 1'b1;
     for (int i = CkptSkipMax - 1; i >= 0; i--) begin
       if (target_skip_q[i][PbnW]) begin
-        erase_listed   |= target_skip_q[i][PbnW-1:0] == erase_offset_q;
+        erase_listed |= target_skip_q[i][PbnW-1:0] == erase_offset_q;
         program_listed |= target_skip_q[i][PbnW-1:0] == program_offset_q;
-        fail_listed    |= target_skip_q[i][PbnW-1:0] == fail_offset;
-        skip_count     += 1'b1;
+        fail_listed |= target_skip_q[i][PbnW-1:0] == fail_offset;
+        skip_count += 1'b1;
       end else begin
         skip_free = SkipIdxW'(i);
         skip_full = 1'b0;
@@ -578,7 +578,7 @@ module thb_ckpt
 
   always_ff @(posedge clk_gated) begin
     if (start_ckpt) begin
-      target_skip_q <= skip_q[newest_valid_q && !newest_area_q];
+      target_skip_q <= skip_q[newest_valid_q&&!newest_area_q];
     end else if (skip_add) begin
       target_skip_q[skip_free] <= {1'b1, fail_offset};
     end

@@ -22,10 +22,10 @@ module thb_recover
     output logic done_o,
 
     // Checkpoint unit: the record recovery loaded
-    output logic                               load_valid_o,
-    output logic                               load_area_o,
-    output logic [  CkptGenW-1:0]              load_gen_o,
-    output logic [NumStreams-1:0][SerialW-1:0] load_floor_o,
+    output logic                                           load_valid_o,
+    output logic                                           load_area_o,
+    output logic [  CkptGenW-1:0]                          load_gen_o,
+    output logic [NumStreams-1:0][    SerialW-1:0]         load_floor_o,
     output logic [           1:0][CkptSkipMax-1:0][PbnW:0] load_skip_o,
 
     // Descriptor cache, client ClientCkpt

@@ -292,17 +292,17 @@ module thb_regs
   logic                                       cmd_late_refused;
 
   // Image size check
-  logic       [      LbnW-1:0]               next_lb_count;
-  logic       [      PbnW-1:0]               next_pb_count;
-  logic       [     AddrW-1:0]               next_heap_size;
-  logic       [  MetaCapW:0]                 next_meta_lines;
-  logic       [ FitUnitsW-1:0]               dir_units_q;
-  logic       [ FitUnitsW-1:0]               heap_units_q;
-  logic       [ FitUnitsW-1:0]               meta_units_q;
-  logic       [ FitUnitsW-1:0]               block_units_q;
-  logic       [      PbnW-1:0]               area_pbs_q;
-  logic       [ FitUnitsW-1:0]               image_units;
-  logic       [      PbnW-1:0]               record_pb;
+  logic       [       LbnW-1:0]               next_lb_count;
+  logic       [       PbnW-1:0]               next_pb_count;
+  logic       [      AddrW-1:0]               next_heap_size;
+  logic       [     MetaCapW:0]               next_meta_lines;
+  logic       [  FitUnitsW-1:0]               dir_units_q;
+  logic       [  FitUnitsW-1:0]               heap_units_q;
+  logic       [  FitUnitsW-1:0]               meta_units_q;
+  logic       [  FitUnitsW-1:0]               block_units_q;
+  logic       [       PbnW-1:0]               area_pbs_q;
+  logic       [  FitUnitsW-1:0]               image_units;
+  logic       [       PbnW-1:0]               record_pb;
   logic                                       image_fits;
   logic                                       lock;
   logic                                       fit_refused;
@@ -578,27 +578,27 @@ module thb_regs
       for (int i = 0; i < NumCfgWords; i++) begin
         cfg_word_q[i] <= CfgResets[i];
       end
-      cmd_q        <= '0;
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-      irq_q        <= 1'b0;
-      count_q      <= '{default: '0};
-      events_q     <= '0;
-      active_q     <= '0;
+      cmd_q         <= '0;
+      irq_status_q  <= '0;
+      irq_enable_q  <= '0;
+      irq_q         <= 1'b0;
+      count_q       <= '{default: '0};
+      events_q      <= '0;
+      active_q      <= '0;
       cfg_refused_q <= 1'b0;
-      cfg_err_q    <= 1'b0;
+      cfg_err_q     <= 1'b0;
     end else begin
       if (ctrl_write) begin
         enable_q <= pwdata_i[CtrlEnableBit];
       end
-      cfg_word_q   <= cfg_word_d;
-      cmd_q        <= cmd_d;
-      irq_status_q <= irq_status_d;
-      irq_enable_q <= irq_enable_d;
-      irq_q        <= |(irq_status_d & irq_enable_d);
-      count_q      <= count_d;
-      events_q     <= events_i;
-      active_q     <= unit_active_i;
+      cfg_word_q    <= cfg_word_d;
+      cmd_q         <= cmd_d;
+      irq_status_q  <= irq_status_d;
+      irq_enable_q  <= irq_enable_d;
+      irq_q         <= |(irq_status_d & irq_enable_d);
+      count_q       <= count_d;
+      events_q      <= events_i;
+      active_q      <= unit_active_i;
       cfg_refused_q <= cfg_refused_i;
       if (cfg_err_raised) begin
         cfg_err_q <= 1'b1;
