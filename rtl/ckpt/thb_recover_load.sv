@@ -79,7 +79,8 @@ module thb_recover_load
   // ---------------------------------------------------------------------------
   // The heap metadata region holds 64 bytes per 8 KiB of heap, capped at 2^23
   // entries, which is 2^23 / 64 units. The copies move to the next PB when
-  // the image ends at unit 1,022 of a PB.
+  // the image ends at unit 1,022 of a PB. The area's place is registered at
+  // the start, because the configuration arrives late.
   logic [      UnitsW-1:0] dir_units_q;
   logic [      UnitsW-1:0] heap_units_q;
   logic [      UnitsW-1:0] meta_units_q;
@@ -87,6 +88,8 @@ module thb_recover_load
   logic [      UnitsW-1:0] sum_low_q;
   logic [      UnitsW-1:0] sum_high_q;
   logic [      UnitsW-1:0] image_units_q;
+  logic [        PbnW-1:0] area0_first_q;
+  logic [        PbnW-1:0] area_pbs_q;
   logic [        PbnW-1:0] area1_first_q;
   logic [        PbnW-1:0] record_pb;
   logic [        PbnW-1:0] record_offset_q;
@@ -99,7 +102,7 @@ module thb_recover_load
   assign meta_entries = cfg_i.heap_size[AddrW-1:HeapPerMetaW+MetaCapW] != '0 ?
       MetaEntriesW'(1 << MetaCapW) : MetaEntriesW'(cfg_i.heap_size[HeapPerMetaW+MetaCapW-1:HeapPerMetaW]);
   assign record_pb = PbnW'(image_units_q >> PosW) + PbnW'(image_units_q[PosW-1:0] == '1);
-  assign room = cfg_i.ckpt_area_pbs - record_pb - 1'b1;
+  assign room = area_pbs_q - record_pb - 1'b1;
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
@@ -108,6 +111,8 @@ module thb_recover_load
       meta_units_q  <= (UnitsW'(meta_entries) + UnitsW'(63)) >> 6;
       block_units_q <= (UnitsW'(cfg_i.pb_count) + UnitsW'(127)) >> 7;
       area1_first_q <= cfg_i.pb_count + cfg_i.ckpt_area_pbs;
+      area0_first_q <= cfg_i.pb_count;
+      area_pbs_q    <= cfg_i.ckpt_area_pbs;
     end
     if (size_i) begin
       unique case (step_i)
@@ -121,8 +126,7 @@ module thb_recover_load
         default: begin
           record_offset_q <= record_pb;
           record_pos_q <= image_units_q[PosW-1:0] + PosW'(image_units_q[PosW-1:0] == '1);
-          area_fits_q     <= cfg_i.ckpt_area_pbs != '0 &&
-              {1'b0, record_pb} + 1'b1 < {1'b0, cfg_i.ckpt_area_pbs};
+          area_fits_q <= area_pbs_q != '0 && {1'b0, record_pb} + 1'b1 < {1'b0, area_pbs_q};
           last_cand_q     <= room >= PbnW'(NumCandidates - 1) ? CandW'(NumCandidates - 1) :
               CandW'(room);
         end
@@ -175,7 +179,7 @@ module thb_recover_load
       cand_copy_q   <= 1'b0;
       cand_issued_q <= 1'b0;
     end else if (size_i && step_i == 2'd2) begin
-      cand_pb_q <= cfg_i.pb_count + record_pb;
+      cand_pb_q <= area0_first_q + record_pb;
     end else if (cand_take) begin
       cand_copy_q <= !cand_copy_q;
       if (cand_copy_q) begin
@@ -485,7 +489,7 @@ module thb_recover_load
         region_q       <= '0;
         region_left_q  <= '0;
         image_offset_q <= '0;
-        image_pb_q     <= (area_q ^ image_restart) ? area1_first_q : cfg_i.pb_count;
+        image_pb_q     <= (area_q ^ image_restart) ? area1_first_q : area0_first_q;
         image_unit_q   <= '0;
         image_later_q  <= 1'b0;
         second_pass_q  <= image_restart;
