@@ -44,7 +44,7 @@ Commit record
 
 At ``start_i`` we size the image in three cycles with shifts and adds only. U is
 the sum of the four regions of :doc:`write_path`, each in 4 KiB units rounded
-up:
+up, and the record copies sit in units R and R + 1 (see :doc:`checkpoint`):
 
 .. code-block:: text
 
@@ -52,22 +52,84 @@ up:
      + (HEAP_SIZE + 4095) >> 12
      + (min(HEAP_SIZE >> 13, 2^23) + 63) >> 6
      + (PB_COUNT + 127) >> 7
+   R = U + ((U & 1023) == 1023)
 
-The OOB of unit U is then read in both areas (area a starts at PB
-``PB_COUNT + a * CKPT_AREA_PBS``, and unit U sits at PB ``first + (U >> 10)``,
-unit ``U & 1023``). A record is valid when the read returns ``FlashOk``, the
-stream is ``StreamCkpt``, ``slots[7].lpn`` is ``CkptMagic`` and
-``slots[3].src_pua`` equals U. We keep the valid record with the larger
-generation (``oob.seq``), and from it the replay starts, ``seq_next``,
+Because earlier PBs of the area may be on its skip list, the PB holding the
+copies is not known before the record has been read. We therefore read
+candidates: for each area a and each j from 0 to 4 with ``(R >> 10) + j``
+below ``CKPT_AREA_PBS``, the OOB of units ``R & 1023`` and ``(R & 1023) + 1``
+of PB ``PB_COUNT + a * CKPT_AREA_PBS + (R >> 10) + j``. These are at most 20
+reads, up to 20 in flight, and call the two units of one PB a pair. With
+``CKPT_AREA_PBS`` 0, or ``P + 1`` above it, recovery fails at once without a
+read.
+
+A read is a valid copy when all of these hold:
+
+* the status is ``FlashOk``, the stream is ``StreamCkpt``, the magic is
+  ``CkptMagic`` and the record's U equals ours;
+* its ``copy`` field matches the unit (0 for ``R``, 1 for ``R + 1``);
+* its own skip list places the record where it was read: exactly j of its
+  valid entries are below ``(R >> 10) + j`` and none equals it.
+
+In each area we keep the valid copy with the largest generation (``oob.seq``)
+and note the pair it came from. Both copies of one record are equal apart from
+``copy``, so either will do. The record taken is the larger of the two areas'
+ones. From it come the generation, the replay starts, ``seq_next``,
 ``serial_next`` and the floors. The floor of stream s is ``start[s].serial``
 when ``start[s].valid`` is set, otherwise ``serial_next[s]``.
+
+A read whose status is neither ``FlashOk`` nor ``FlashErased`` is unreadable.
+Such a read may be the only trace of a committed record newer than the one we
+would take. GC may already have erased PBs that only the older record's floors
+protect, so replaying from those floors can bring back stale data while
+reporting success. An unreadable read is harmless, and we call it explained,
+when one of these holds:
+
+* its area has a valid copy, and the read lies in the pair of that copy or in
+  a PB on that copy's skip list;
+* it is copy 0 of its pair and the pair's copy 1 reads ``FlashErased``. Copy 1
+  is programmed only after copy 0 has completed, so this is a record that was
+  cut by a reset and never committed.
+
+Recovery fails with ``recover_fail`` and loads nothing when no valid copy is
+found, or when any unreadable read is not explained, in either area. So the
+older area's record is used only when every unreadable read of the other area
+is explained, which covers a checkpoint cut by a reset before its copy 1
+completed, a lone unreadable copy of the newest record, and bad PBs that the
+newest record of their area skipped. A committed record whose two copies both
+read uncorrectable always makes recovery fail.
+
+The skip lists of the two areas' valid copies (empty for an area without one)
+go to the checkpoint unit with the record, so the next checkpoint keeps
+skipping the same PBs.
+
+Note that recovery fails, although falling back would be safe, when an area
+holds a bad PB reading uncorrectable among its candidates that no valid copy
+of that area lists. This happens after a reset when a checkpoint that failed
+or was cut since the area's last commit found that PB bad, and it lasts until
+the area commits again. We prefer it to a fallback whose safety we cannot
+show.
 
 Image
 ~~~~~
 
 The image is read back unit by unit, directory first, then heap, heap
 metadata and block table. Unit k of a region goes to ``base + 4096 * k``, and
-the units of the area follow each other across PB boundaries. Up to 64 reads
+the units follow each other across PB boundaries, passing over the PBs on the
+record's skip list. Every image read must return ``FlashOk`` with stream
+``StreamCkpt`` and ``seq`` equal to the record's generation.
+
+A checkpoint that wrote copy 0 and then failed leaves a valid copy in a PB
+that its retry skips, while the retry erases and rewrites the rest of the
+area. After a reset in the retry, that copy is the newest valid one, but its
+image is gone. An image read that returns ``FlashErased``, or ``FlashOk`` with
+stream ``StreamCkpt`` and a generation above the record's, shows such a later
+attempt in the same area. After a commit the next checkpoint always goes to
+the other area, so the record was never the newest committed one, and GC kept
+to the other area's floors. In that case, and only then, we read the image
+again with the other area's valid copy, which has passed the same unreadable
+check. Any other bad image read, or this case without a valid copy in the
+other area or in the second pass, ends with ``recover_fail``. Up to 64 reads
 are in flight, one per local tag. When every read has completed, a
 ``CacheInvalAll`` drops whatever the cache held, and ``load_valid_o`` pulses
 with the area, the generation and the floors for the checkpoint unit. In the
@@ -198,8 +260,10 @@ Ports
    * - ``busy_o``, ``done_o``
      - busy from the cycle after the start until the end; ``done_o`` pulses
        once after a successful recovery
-   * - ``load_valid_o``, ``load_area_o``, ``load_gen_o``, ``load_floor_o``
-     - one-cycle pulse with the record taken; the values hold afterwards
+   * - ``load_valid_o``, ``load_area_o``, ``load_gen_o``, ``load_floor_o``,
+       ``load_skip_o``
+     - one-cycle pulse with the record taken and the skip lists of both
+       areas' newest valid copies; the values hold afterwards
    * - ``cache_req_*``, ``cache_rsp_*``
      - client ``ClientCkpt``: ``CacheInvalAll``, zeroing and entry writes,
        array line reads (request id = stream)
@@ -239,9 +303,15 @@ Errors
      - Result
    * - no valid record in either area
      - ``recover_fail``, nothing loaded
-   * - ``CKPT_AREA_PBS`` is 0, or unit U lies past the area
+   * - ``CKPT_AREA_PBS`` is 0, or ``P + 1`` is above it
      - ``recover_fail`` at once, no flash read
-   * - an image read returns anything but ``FlashOk``
+   * - an unreadable record read that is not explained
+     - ``recover_fail`` after the record reads, nothing loaded
+   * - an image read is erased or carries a higher generation
+     - the remaining image reads complete, then the image is read again with
+       the other area's copy, or ``recover_fail`` without one
+   * - any other image read that is not ``FlashOk`` with the record's stream
+       and generation
      - the remaining image reads complete, then ``recover_fail``, nothing
        loaded
    * - a cache response with an error
@@ -299,13 +369,13 @@ backpressure.
    * - Point
      - Cycle after the start
    * - ``load_valid_o`` (records, image, invalidate-all)
-     - 245
+     - 253
    * - first LU (zeroing, scan of 64 PBs, first OOB reads)
-     - 547
+     - 555
    * - last LU
-     - 2,290
+     - 2,298
    * - ``done_o``
-     - 2,322
+     - 2,330
 
 The replay takes about 17 cycles per unit here. A unit costs six cycles plus
 one per LU in the emitter, and each stream has at most eight OOB reads in
@@ -360,8 +430,16 @@ replay in sequence order with its operations and groups, the closes and
    * - ``reset``
      - reset in mid-recovery, then a full recovery
    * - ``records``
-     - newer record with a wrong magic, a wrong U or an uncorrectable read,
-       and two valid records
+     - newer record with a wrong magic, a wrong U, or an uncorrectable copy 0
+       and an erased copy 1 (cut by a reset), and two valid records
+   * - ``record_copies``
+     - one unreadable copy of the newer record, both unreadable (recovery
+       fails), skipped PBs explained by either area's list, an unexplained
+       unreadable candidate (fails), a copy its own list does not place,
+       an image unit of a later attempt (read again from the other area), an
+       uncorrectable or erased image unit (fails), a newer checkpoint cut
+       during its erases, copies after a skip in both areas, and a two-PB
+       image around a skipped PB
    * - ``out_of_range``
      - serials more than ``PB_COUNT`` above the floor place nothing
    * - ``no_record``

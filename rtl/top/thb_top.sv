@@ -158,7 +158,7 @@ module thb_top
   logic                                      ckpt_busy;
   logic                                      flush_busy;
   logic                                      ckpt_hold;
-  logic                                      ckpt_done;
+  logic                                      ckpt_end;
   logic                                      packer_quiet;
   logic                                      gc_quiet;
   thb_wr_snapshot_t                          snapshot;
@@ -174,6 +174,7 @@ module thb_top
   logic                                      recover_area;
   logic                [       CkptGenW-1:0] recover_gen;
   logic                [NumStreams-1:0][SerialW-1:0] recover_floor;
+  logic                [1:0][CkptSkipMax-1:0][PbnW:0] recover_skip;
   logic                                      rebuild;
   logic                [NumStreams-1:0][SerialW-1:0] rebuild_serial;
   logic                                      seq_load_valid;
@@ -610,7 +611,7 @@ module thb_top
       .quiet_o           (gc_quiet),
       .erase_floor_i     (erase_floor),
       .ckpt_req_o        (gc_ckpt_req),
-      .ckpt_done_i       (ckpt_done || ckpt_events.ckpt_fail),
+      .ckpt_done_i       (ckpt_end),
       .fence_req_o       (fence_req),
       .fence_pbn_o       (fence_pbn),
       .fence_ack_i       (fence_ack),
@@ -708,6 +709,7 @@ module thb_top
       .recover_area_i   (recover_area),
       .recover_gen_i    (recover_gen),
       .recover_floor_i  (recover_floor),
+      .recover_skip_i   (recover_skip),
       .other_busy_i     (format_busy || recover_busy),
       .busy_o           (ckpt_busy),
       .pending_o        (ckpt_pending),
@@ -723,7 +725,7 @@ module thb_top
       .spill_done_i     (spill_done),
       .erase_floor_o    (erase_floor),
       .generation_o     (ckpt_gen),
-      .done_o           (ckpt_done),
+      .end_o            (ckpt_end),
       .cache_req_valid_o(ckpt_cache_valid),
       .cache_req_ready_i(cache_req_ready[ClientCkpt]),
       .cache_req_o      (ckpt_cache_req),
@@ -751,6 +753,7 @@ module thb_top
       .load_area_o      (recover_area),
       .load_gen_o       (recover_gen),
       .load_floor_o     (recover_floor),
+      .load_skip_o      (recover_skip),
       .cache_req_valid_o(rec_cache_valid),
       .cache_req_ready_i(cache_req_ready[ClientCkpt]),
       .cache_req_o      (rec_cache_req),
@@ -960,6 +963,7 @@ module thb_top
       .gc_busy_i     (gc_busy),
       .scrub_busy_i  (scrub_busy),
       .ckpt_gen_i    (ckpt_gen),
+      .cfg_refused_i (1'b0),
       .host_stall_i (host_stall),
       .free_count_i (free_count),
       .events_i     (events),
