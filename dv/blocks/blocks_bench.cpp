@@ -148,9 +148,11 @@ void TableModel::apply(const Op& op) {
       return;
     case kRecover: {
       // The counter moves past the serial whatever the PB's state
-      const unsigned stream = op.serial >> 30;
-      const uint32_t next = ((op.serial & kSerialCountMask) + 1) & kSerialCountMask;
+      const unsigned stream = static_cast<unsigned>(op.serial >> 62);
+      const uint64_t next = ((op.serial & kSerialCountMask) + 1) & kSerialCountMask;
       if (stream < kStreams && next > serial_count[stream]) serial_count[stream] = next;
+      // A PB already open with this serial keeps its counts
+      if (pb.state == kOpen && pb.serial == op.serial) return;
       if (pb.state == kFree) {
         pool.erase(op.pbn);
       } else if (pb.state == kListed) {
@@ -178,7 +180,7 @@ void TableModel::grant(uint32_t pbn, unsigned stream) {
 }
 
 void TableModel::rebuild(const std::vector<std::array<uint32_t, 8>>& entries,
-                         const std::array<uint32_t, kStreams>& serial_next) {
+                         const std::array<uint64_t, kStreams>& serial_next) {
   pool.clear();
   lazy.clear();
   for (auto& list : lists) list.clear();
@@ -191,7 +193,7 @@ void TableModel::rebuild(const std::vector<std::array<uint32_t, 8>>& entries,
     pb.maxpgs = (entry[0] >> 16) & kCountMask;
     pb.pending = entry[1] & kCountMask;
     pb.state = static_cast<int>((entry[1] >> 16) & 7);
-    pb.serial = entry[2];
+    pb.serial = (uint64_t{entry[5]} << 32) | entry[2];
     const int bucket = static_cast<int>((entry[1] >> 20) & 0x3ff);
     if (pb.state == kFree || (pb.state == kOpen && pb.maxpgs == 0)) {
       pb.state = kFree;
@@ -317,7 +319,7 @@ void BlocksBench::drive_inputs() {
       put_bits(top.op_op_i, 4 * source, 4, op.op);
       put_bits(top.op_pbn_i, 30 * source, 30, op.pbn);
       put_bits(top.op_count_i, 14 * source, 14, op.count);
-      put_bits(top.op_serial_i, 32 * source, 32, op.serial);
+      top.op_serial_i[source] = op.serial;
     }
   }
 
@@ -339,13 +341,16 @@ void BlocksBench::drive_inputs() {
 void BlocksBench::take_grant(unsigned stream) {
   Vtb_blocks_top& top = *top_;
   const uint32_t pbn = top.pb_gnt_pbn_o;
-  const uint32_t serial = top.pb_gnt_serial_o;
+  const uint64_t serial = top.pb_gnt_serial_o;
   ++grants;
-  if (trace_) std::printf("%llu grant stream %u PB %u serial %u\n", (unsigned long long)cycle_, stream, pbn, serial);
+  if (trace_) {
+    std::printf("%llu grant stream %u PB %u serial %llu\n", (unsigned long long)cycle_, stream, pbn,
+                (unsigned long long)serial);
+  }
   if (pbn >= model_.pbs.size()) {
     fail("grant of PB " + std::to_string(pbn) + " beyond PB_COUNT");
   } else if (grant_may_precede_bad && model_.lazy.count(pbn)) {
-    const uint32_t expected = make_serial(stream, model_.serial_count[stream]);
+    const uint64_t expected = make_serial(stream, model_.serial_count[stream]);
     check(serial == expected, "grant serial " + std::to_string(serial) + ", expected " + std::to_string(expected));
     model_.lazy.erase(pbn);
     model_.pool.insert(pbn);
@@ -354,7 +359,7 @@ void BlocksBench::take_grant(unsigned stream) {
   } else {
     check(model_.pool.count(pbn) == 1, "grant of PB " + std::to_string(pbn) + " which is " +
                                            state_name(model_.pbs[pbn].state) + ", not in the free pool");
-    const uint32_t expected = make_serial(stream, model_.serial_count[stream]);
+    const uint64_t expected = make_serial(stream, model_.serial_count[stream]);
     check(serial == expected, "grant serial " + std::to_string(serial) + ", expected " + std::to_string(expected));
     const bool reserve_ok = stream == kGcStream || model_.pool.size() > options_.reserve;
     check(reserve_ok, "stream " + std::to_string(stream) + " granted with " + std::to_string(model_.pool.size()) +
@@ -564,7 +569,7 @@ void BlocksBench::reset(unsigned cycles) {
   last_progress_ = cycle_;
 }
 
-void BlocksBench::rebuild(const std::array<uint32_t, kStreams>& serial_next) {
+void BlocksBench::rebuild(const std::array<uint64_t, kStreams>& serial_next) {
   // The walk reads DRAM through the cache, which recovery has invalidated
   flush();
   invalidate_cache();
@@ -601,7 +606,7 @@ void BlocksBench::rebuild(const std::array<uint32_t, kStreams>& serial_next) {
 void BlocksBench::check_serials() {
   Vtb_blocks_top& top = *top_;
   for (unsigned stream = 0; stream < kStreams; ++stream) {
-    const uint32_t expected = make_serial(stream, model_.serial_count[stream]);
+    const uint64_t expected = make_serial(stream, model_.serial_count[stream]);
     check(top.serial_next_o[stream] == expected, "serial_next_o[" + std::to_string(stream) + "] " +
                                                      std::to_string(top.serial_next_o[stream]) + ", model " +
                                                      std::to_string(expected));
@@ -726,12 +731,13 @@ void BlocksBench::check_dram() {
                "/" + std::to_string(pb.pending));
     }
     if (pb.state == kOpen || pb.state == kClosed || pb.state == kListed || pb.state == kVictim) {
-      if (entry[2] != pb.serial) mismatch(where + "serial " + std::to_string(entry[2]) + ", model " + std::to_string(pb.serial));
+      const uint64_t serial = (uint64_t{entry[5]} << 32) | entry[2];
+      if (serial != pb.serial) mismatch(where + "serial " + std::to_string(serial) + ", model " + std::to_string(pb.serial));
     }
     if (pb.state == kListed && bucket != pb.list) {
       mismatch(where + "bucket " + std::to_string(bucket) + ", model list " + std::to_string(pb.list));
     }
-    if ((entry[0] & 0xc000c000u) || (entry[1] & 0xc008c000u) || entry[5] || entry[6] || entry[7] ||
+    if ((entry[0] & 0xc000c000u) || (entry[1] & 0xc008c000u) || entry[6] || entry[7] ||
         (entry[3] & 0xc0000000u) || (entry[4] & 0xc0000000u)) {
       mismatch(where + "bits that must be 0 are set");
     }

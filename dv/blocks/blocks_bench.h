@@ -47,11 +47,13 @@ struct Op {
   unsigned op = kProgrammed;
   uint32_t pbn = 0;
   uint32_t count = 0;
-  uint32_t serial = 0;
+  uint64_t serial = 0;
 };
 
-constexpr uint32_t kSerialCountMask = 0x3fffffff;
-inline uint32_t make_serial(unsigned stream, uint32_t count) { return (stream << 30) | (count & kSerialCountMask); }
+constexpr uint64_t kSerialCountMask = (uint64_t{1} << 62) - 1;
+inline uint64_t make_serial(unsigned stream, uint64_t count) {
+  return (uint64_t{stream} << 62) | (count & kSerialCountMask);
+}
 
 // The table as the specification defines it, applied in issue order
 class TableModel {
@@ -61,7 +63,7 @@ class TableModel {
     uint32_t curpgs = 0;
     uint32_t pending = 0;
     int state = kUnknown;
-    uint32_t serial = 0;
+    uint64_t serial = 0;
     int list = -1;
   };
 
@@ -73,8 +75,8 @@ class TableModel {
   void apply(const Op& op);
   void grant(uint32_t pbn, unsigned stream);
   // Entries as found in DRAM, before the walk
-  void rebuild(const std::vector<std::array<uint32_t, 8>>& entries, const std::array<uint32_t, kStreams>& serial_next);
-  uint32_t serial_total() const { return serial_count[0] + serial_count[1] + serial_count[2]; }
+  void rebuild(const std::vector<std::array<uint32_t, 8>>& entries, const std::array<uint64_t, kStreams>& serial_next);
+  uint64_t serial_total() const { return serial_count[0] + serial_count[1] + serial_count[2]; }
   void make_victim(uint32_t pbn);
   int lowest_list() const;
 
@@ -82,7 +84,7 @@ class TableModel {
   std::set<uint32_t> pool;  // free PBs that can be granted
   std::set<uint32_t> lazy;  // PBs marked bad while free, still linked in the pool
   std::array<std::set<uint32_t>, kLists> lists;
-  std::array<uint32_t, kStreams> serial_count{};  // grants per stream since format
+  std::array<uint64_t, kStreams> serial_count{};  // grants per stream since format
 
  private:
   void relist(uint32_t pbn);
@@ -110,7 +112,7 @@ class BlocksBench {
     uint32_t pbn = 0;
     uint32_t curpgs = 0;
     uint32_t maxpgs = 0;
-    uint32_t serial = 0;
+    uint64_t serial = 0;
     uint64_t latency = 0;
   };
 
@@ -134,7 +136,7 @@ class BlocksBench {
   // Rebuild: pulses rebuild_i with the counters, checks the ports stay closed
   // and idle_o low until the walk ends, and applies the walk to the model
   // from the entries in DRAM
-  void rebuild(const std::array<uint32_t, kStreams>& serial_next);
+  void rebuild(const std::array<uint64_t, kStreams>& serial_next);
   uint64_t rebuild_cycles = 0;
   void check_serials();  // serial_next_o against the model
 
@@ -245,7 +247,7 @@ class BlocksBench {
   uint32_t last_pgs_ = 0;
 
   bool rebuild_pulse_ = false;
-  std::array<uint32_t, kStreams> rebuild_serials_{};
+  std::array<uint64_t, kStreams> rebuild_serials_{};
 
   bool harness_valid_ = false;
   unsigned harness_op_ = 0;

@@ -810,7 +810,7 @@ int test_pgs(int argc, char** argv, uint64_t seed) {
 
 
 // Recovery ops
-void recover(BlocksBench& bench, uint32_t pbn, uint32_t serial) {
+void recover(BlocksBench& bench, uint32_t pbn, uint64_t serial) {
   Op op;
   op.op = kRecover;
   op.pbn = pbn;
@@ -820,9 +820,9 @@ void recover(BlocksBench& bench, uint32_t pbn, uint32_t serial) {
 
 // A serial of the stream at the given distance from its counter, which may be
 // behind it (the counter stays) or ahead of it (the counter moves past it)
-uint32_t serial_near(BlocksBench& bench, unsigned stream, int distance) {
+uint64_t serial_near(BlocksBench& bench, unsigned stream, int distance) {
   const int64_t count = static_cast<int64_t>(bench.model().serial_count[stream]) + distance;
-  return make_serial(stream, static_cast<uint32_t>(std::max<int64_t>(count, 0)));
+  return make_serial(stream, static_cast<uint64_t>(std::max<int64_t>(count, 0)));
 }
 
 // BlkRecover of a PB in every state, free PBs at the pool's head, middle and
@@ -862,6 +862,18 @@ int test_recover(int argc, char** argv, uint64_t seed) {
   const uint32_t lazy_pb = pool[pool.size() / 2 + 1];
   bench.push(kSrcGc, kBad, lazy_pb);
   bench.quiesce();
+
+  // An open PB recovered with its own serial keeps its counts
+  const uint32_t kept_pb = bench.grant(kHost);
+  program(bench, kept_pb, 120);
+  commit(bench, kept_pb, 70);
+  bench.quiesce();
+  const auto kept = bench.model().pbs[kept_pb];
+  recover(bench, kept_pb, kept.serial);
+  bench.quiesce();
+  bench.check(bench.model().pbs[kept_pb].maxpgs == 120 && bench.model().pbs[kept_pb].pending == 50,
+              "model: counts of an open PB cleared by BlkRecover with its own serial");
+  bench.check_dram();
 
   const uint64_t bad_before = bench.bad_block_events;
   recover(bench, open_pb, serial_near(bench, kHost, 7));
@@ -921,14 +933,15 @@ int test_recover(int argc, char** argv, uint64_t seed) {
 
 // Writes entry words as an image left them, with stale links
 void put_entry(BlocksBench& bench, uint32_t pbn, int state, uint32_t maxpgs, uint32_t curpgs, uint32_t pending,
-               uint32_t bucket, uint32_t serial) {
+               uint32_t bucket, uint64_t serial) {
   const uint64_t addr = bench.entry_addr(pbn);
   bench.dram().write_word(addr + 0, (maxpgs << 16) | curpgs);
   bench.dram().write_word(addr + 4, (bucket << 20) | (static_cast<uint32_t>(state) << 16) | pending);
-  bench.dram().write_word(addr + 8, serial);
+  bench.dram().write_word(addr + 8, static_cast<uint32_t>(serial));
   bench.dram().write_word(addr + 12, bench.below(kPbnNull + 1u));
   bench.dram().write_word(addr + 16, bench.chance(0.2) ? kPbnNull : bench.below(kPbnNull + 1u));
-  for (unsigned word = 5; word < 8; ++word) bench.dram().write_word(addr + 4 * word, 0);
+  bench.dram().write_word(addr + 20, static_cast<uint32_t>(serial >> 32));
+  for (unsigned word = 6; word < 8; ++word) bench.dram().write_word(addr + 4 * word, 0);
 }
 
 // Entries prepared in DRAM in every state, then the rebuild walk, then grants,
@@ -945,7 +958,7 @@ int test_rebuild(int argc, char** argv, uint64_t seed) {
   bench.quiesce();
   bench.flush();
 
-  std::array<uint32_t, kStreams> serial_next{};
+  std::array<uint64_t, kStreams> serial_next{};
   for (unsigned stream = 0; stream < kStreams; ++stream) serial_next[stream] = make_serial(stream, 1000 + bench.below(100000));
   unsigned free_pbs = 0;
   for (uint32_t pbn = 0; pbn < count; ++pbn) {
@@ -953,7 +966,7 @@ int test_rebuild(int argc, char** argv, uint64_t seed) {
     const uint32_t maxpgs = 1 + bench.below(8192);
     const uint32_t curpgs = bench.below(maxpgs + 1);
     const unsigned stream = bench.below(kStreams);
-    const uint32_t serial = make_serial(stream, bench.below(serial_next[stream] & kSerialCountMask));
+    const uint64_t serial = make_serial(stream, bench.below(static_cast<uint32_t>(serial_next[stream] & kSerialCountMask)));
     if (pick < 15) {
       put_entry(bench, pbn, kFree, 0, 0, 0, 0, bench.below(1000));
       ++free_pbs;

@@ -19,14 +19,14 @@ module tb_blocks_top
     input  logic [NumBlkSources-1:0][           3:0] op_op_i,
     input  logic [NumBlkSources-1:0][      PbnW-1:0] op_pbn_i,
     input  logic [NumBlkSources-1:0][PbLuCountW-1:0] op_count_i,
-    input  logic [NumBlkSources-1:0][   SerialW-1:0] op_serial_i,
+    input  logic [          63:0]                    op_serial_i     [NumBlkSources],
 
     // Free PBs and victims
     input  logic [NumStreams-1:0] pb_req_valid_i,
     output logic [NumStreams-1:0] pb_req_ready_o,
     output logic [NumStreams-1:0] pb_gnt_valid_o,
     output logic [      PbnW-1:0] pb_gnt_pbn_o,
-    output logic [   SerialW-1:0] pb_gnt_serial_o,
+    output logic [          63:0] pb_gnt_serial_o,
     input  logic                  victim_req_valid_i,
     output logic                  victim_req_ready_o,
     output logic                  victim_rsp_valid_o,
@@ -34,7 +34,7 @@ module tb_blocks_top
     output logic [      PbnW-1:0] victim_pbn_o,
     output logic [PbLuCountW-1:0] victim_curpgs_o,
     output logic [PbLuCountW-1:0] victim_maxpgs_o,
-    output logic [   SerialW-1:0] victim_serial_o,
+    output logic [          63:0] victim_serial_o,
     input  logic                  pgs_req_valid_i,
     output logic                  pgs_req_ready_o,
     input  logic [      PbnW-1:0] pgs_req_pbn_i,
@@ -46,9 +46,10 @@ module tb_blocks_top
     output logic            host_stall_o,
 
     // Serials and rebuild
-    output logic [NumStreams-1:0][SerialW-1:0] serial_next_o,
+    // Serials are 64 bits at the harness whatever SerialW is
+    output logic [          63:0]              serial_next_o   [NumStreams],
     input  logic                               rebuild_i,
-    input  logic [NumStreams-1:0][SerialW-1:0] serial_next_i,
+    input  logic [          63:0]              serial_next_i   [NumStreams],
     output logic                               event_bad_block_o,
     output logic                               event_reserve_stall_o,
     output logic                               event_mem_err_o,
@@ -121,7 +122,7 @@ module tb_blocks_top
     assign blk_op[src].op    = thb_blk_op_e'(op_op_i[src]);
     assign blk_op[src].pbn   = op_pbn_i[src];
     assign blk_op[src].count = op_count_i[src];
-    assign blk_op[src].serial = op_serial_i[src];
+    assign blk_op[src].serial = SerialW'(op_serial_i[src]);
   end
 
   thb_pb_grant_t  grant;
@@ -132,11 +133,19 @@ module tb_blocks_top
   thb_cache_req_t blk_req;
 
   assign pb_gnt_pbn_o    = grant.pbn;
-  assign pb_gnt_serial_o = grant.serial;
+  assign pb_gnt_serial_o = 64'(grant.serial);
   assign victim_pbn_o    = victim.pbn;
   assign victim_curpgs_o = victim.curpgs;
   assign victim_maxpgs_o = victim.maxpgs;
-  assign victim_serial_o = victim.serial;
+  assign victim_serial_o = 64'(victim.serial);
+
+  logic [NumStreams-1:0][SerialW-1:0] serial_next_out;
+  logic [NumStreams-1:0][SerialW-1:0] serial_next_in;
+
+  for (genvar stream = 0; stream < NumStreams; stream++) begin : g_serial
+    assign serial_next_o[stream] = 64'(serial_next_out[stream]);
+    assign serial_next_in[stream] = SerialW'(serial_next_i[stream]);
+  end
 
   // Cache clients: the block table and the harness
   logic           [NumCacheClients-1:0] req_valid;
@@ -184,9 +193,9 @@ module tb_blocks_top
       .free_count_o      (free_count_o),
       .gc_needed_o       (gc_needed_o),
       .host_stall_o      (host_stall_o),
-      .serial_next_o     (serial_next_o),
+      .serial_next_o     (serial_next_out),
       .rebuild_i         (rebuild_i),
-      .serial_next_i     (serial_next_i),
+      .serial_next_i     (serial_next_in),
       .cache_req_valid_o (blk_req_valid),
       .cache_req_ready_i (blk_req_ready),
       .cache_req_o       (blk_req),

@@ -571,7 +571,7 @@ module thb_blocks
 
   // Spare and padding bits of the entry are written 0 and never read
   logic unused_entry;
-  assign unused_entry = ^{c2_entry_q.spare, c2_entry_q.serial, c2_entry_q.next_zero,
+  assign unused_entry = ^{c2_entry_q.spare, c2_entry_q.next_zero,
                           c2_entry_q.prev_zero, c2_entry_q.bucket_zero, c2_entry_q.state_zero,
                           c2_entry_q.pending_zero, c2_entry_q.maxpgs_zero,
                           c2_entry_q.curpgs_zero};
@@ -589,6 +589,7 @@ module thb_blocks
     calc.maxpgs  = c2_entry_q.maxpgs + slot_prog_q[c2_slot_q];
     calc.curpgs  = c2_entry_q.curpgs + slot_prog_q[c2_slot_q] - slot_inval_q[c2_slot_q];
     calc.pending = c2_entry_q.pending + slot_prog_q[c2_slot_q] - slot_commit_q[c2_slot_q];
+    calc.same_serial = entry_serial(c2_entry_q.serial_high, c2_entry_q.serial_low) == slot_action_q[c2_slot_q].serial;
   end
 
   logic          [BucketW-1:0] div_list;
@@ -854,7 +855,7 @@ module thb_blocks
   // Only curpgs of the polled entry is used
   logic unused_pgs_entry;
   assign unused_pgs_entry = ^{pgs_entry.spare, pgs_entry.next_zero, pgs_entry.next,
-                              pgs_entry.prev_zero, pgs_entry.prev, pgs_entry.serial,
+                              pgs_entry.prev_zero, pgs_entry.prev, pgs_entry.serial_low, pgs_entry.serial_high,
                               pgs_entry.bucket_zero, pgs_entry.bucket, pgs_entry.state_zero,
                               pgs_entry.state, pgs_entry.pending_zero, pgs_entry.pending,
                               pgs_entry.maxpgs_zero, pgs_entry.maxpgs, pgs_entry.curpgs_zero};

@@ -122,19 +122,28 @@ module thb_blocks_decide
         endcase
       end
 
-      // Reopened by recovery: off every list and the pool, counts cleared
+      // Reopened by recovery: off every list and the pool, counts cleared. A PB
+      // already open with the same serial keeps its counts, because the image
+      // counted its units from before the checkpoint.
       ClassRecover: begin
         action_o.counts = '0;
         action_o.status = status_word(c.bucket, PbOpen, '0);
         action_o.reopen = 1'b1;
         unique case (c.state)
+          PbOpen: begin
+            if (c.same_serial) begin
+              drop = 1'b1;
+            end else begin
+              to_list = 1'b1;
+            end
+          end
           PbFree: begin
             to_list         = 1'b1;
             free_drop       = 1'b1;
             action_o.unlink = 1'b1;
             action_o.pool   = 1'b1;
           end
-          PbOpen, PbClosed, PbVictim: to_list = 1'b1;
+          PbClosed, PbVictim: to_list = 1'b1;
           PbListed: begin
             to_list         = 1'b1;
             action_o.unlink = 1'b1;

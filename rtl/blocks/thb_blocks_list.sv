@@ -370,8 +370,10 @@ module thb_blocks_list
           req_word_en[word_at(act_q.half, 3'(WordNext))] = 1'b1;
         end
         if (act_q.reopen) begin
-          req_words[word_at(act_q.half, 3'(WordSerial))]   = act_q.serial;
-          req_word_en[word_at(act_q.half, 3'(WordSerial))] = 1'b1;
+          req_words[word_at(act_q.half, 3'(WordSerial))]       = serial_word(act_q.serial, 1'b0);
+          req_word_en[word_at(act_q.half, 3'(WordSerial))]     = 1'b1;
+          req_words[word_at(act_q.half, 3'(WordSerialHigh))]   = serial_word(act_q.serial, 1'b1);
+          req_word_en[word_at(act_q.half, 3'(WordSerialHigh))] = 1'b1;
         end
         // The old pool tail shares the line, so its next field goes in this write
         if (merge_q) begin
@@ -387,8 +389,10 @@ module thb_blocks_list
         req_word_en[word_at(near_half_q, 3'(WordCounts))] = 1'b1;
         req_words[word_at(near_half_q, 3'(WordStatus))] = status_word('0, PbOpen, '0);
         req_word_en[word_at(near_half_q, 3'(WordStatus))] = 1'b1;
-        req_words[word_at(near_half_q, 3'(WordSerial))] = gnt_serial;
+        req_words[word_at(near_half_q, 3'(WordSerial))] = serial_word(gnt_serial, 1'b0);
         req_word_en[word_at(near_half_q, 3'(WordSerial))] = 1'b1;
+        req_words[word_at(near_half_q, 3'(WordSerialHigh))] = serial_word(gnt_serial, 1'b1);
+        req_word_en[word_at(near_half_q, 3'(WordSerialHigh))] = 1'b1;
       end
       VicWrite: begin
         req_valid_o = 1'b1;
@@ -841,7 +845,7 @@ module thb_blocks_list
       vic_payload_q.pbn    <= vic_pbn_q;
       vic_payload_q.curpgs <= got_q.curpgs;
       vic_payload_q.maxpgs <= got_q.maxpgs;
-      vic_payload_q.serial <= got_q.serial;
+      vic_payload_q.serial <= entry_serial(got_q.serial_high, got_q.serial_low);
     end
   end
 

@@ -46,12 +46,13 @@ package thb_blocks_pkg;
 
   // One 32-byte entry at BLOCK_BASE + 32 * PBN, word 0 in bits [31:0]
   typedef struct packed {
-    logic [2:0][31:0]      spare;         // words 7 to 5, always 0
+    logic [1:0][31:0]      spare;         // words 7 and 6, always 0
+    logic [31:0]           serial_high;   // word 5, serial bits 63:32
     logic [1:0]            next_zero;     // word 4 [31:30]
     logic [PbnW-1:0]       next;          // word 4 [29:0]
     logic [1:0]            prev_zero;     // word 3 [31:30]
     logic [PbnW-1:0]       prev;          // word 3 [29:0]
-    logic [SerialW-1:0]    serial;        // word 2
+    logic [31:0]           serial_low;    // word 2, serial bits 31:0
     logic [1:0]            bucket_zero;   // word 1 [31:30]
     logic [BucketW-1:0]    bucket;        // word 1 [29:20]
     logic                  state_zero;    // word 1 [19]
@@ -69,6 +70,17 @@ package thb_blocks_pkg;
   localparam int unsigned WordSerial = 2;
   localparam int unsigned WordPrev = 3;
   localparam int unsigned WordNext = 4;
+  localparam int unsigned WordSerialHigh = 5;
+
+  function automatic logic [SerialW-1:0] entry_serial(logic [31:0] high, logic [31:0] low);
+    return SerialW'({high, low});
+  endfunction
+
+  function automatic logic [31:0] serial_word(logic [SerialW-1:0] serial, logic high);
+    logic [63:0] wide;
+    wide = 64'(serial);
+    return high ? wide[63:32] : wide[31:0];
+  endfunction
 
   // Operation held in a slot, where count operations merge while the read is out
   typedef enum logic [3:0] {
@@ -94,7 +106,7 @@ package thb_blocks_pkg;
     logic                 link;        // join bucket list new_bucket
     logic                 push;        // join the free pool
     logic                 fresh;       // format: write the whole entry
-    logic                 reopen;      // write serial into word 2
+    logic                 reopen;      // write serial into words 2 and 5
     logic [SerialW-1:0]   serial;
     logic [31:0]          counts;      // new word 0
     logic [31:0]          status;      // new word 1
@@ -115,6 +127,7 @@ package thb_blocks_pkg;
     logic [PbLuCountW-1:0] curpgs;
     logic [PbLuCountW-1:0] maxpgs;
     logic [PbLuCountW-1:0] pending;
+    logic                  same_serial;  // the entry holds the operation's serial
   } thb_blk_calc_t;
 
   function automatic logic [31:0] counts_word(logic [PbLuCountW-1:0] maxpgs,
