@@ -257,8 +257,8 @@ package thb_pkg;
   // ---------------------------------------------------------------------------
   // Out-of-band record and flash commands
   // ---------------------------------------------------------------------------
-  localparam int unsigned SeqW = 32;
-  localparam int unsigned SerialW = 32;
+  localparam int unsigned SeqW = 64;
+  localparam int unsigned SerialW = 64;
   localparam int unsigned OobCountW = 4;
   localparam int unsigned OobOffsetW = 12;
   localparam int unsigned OobEndW = 13;

@@ -19,7 +19,7 @@ namespace cplbit {
 constexpr int kId = 0, kStatus = 8, kOob = 11;
 }
 // SeqW and SerialW of the package
-constexpr int kSeqW = 32, kSerialW = 32;
+constexpr int kSeqW = 64, kSerialW = 64;
 namespace oobbit {
 constexpr int kSeq = 30, kSerial = kSeq + 2 * kSeqW, kCount = kSerial + kSerialW, kEnd = kCount + 4,
               kSlots = kEnd + 13, kSlotW = 95;
@@ -35,6 +35,7 @@ constexpr int kRspOk = 0, kRspUnmapped = 1, kRspErrMem = 5;
 constexpr int kBlkBad = 4, kBlkErased = 5;
 constexpr int kClientGc = 1;
 constexpr int kCplWords = (cplbit::kOob + oobbit::kSlots + 8 * oobbit::kSlotW + 31) / 32;
+constexpr int kVictimWords = (58 + kSerialW + 31) / 32;
 
 uint64_t GetBits(const uint32_t* w, int lo, int width) {
   uint64_t v = 0;
@@ -117,7 +118,7 @@ void Env::SetMap(uint64_t lpn, const Loc* loc) {
   }
 }
 
-int Env::AddVictim(uint32_t pbn, uint32_t serial) {
+int Env::AddVictim(uint32_t pbn, uint64_t serial) {
   Victim v;
   v.pbn = pbn;
   v.serial = serial;
@@ -249,19 +250,19 @@ void Env::Drive() {
   top_->victim_req_ready_i = victim_ready_;
   top_->victim_rsp_valid_i = 0;
   top_->victim_found_i = 0;
-  for (int i = 0; i < 3; ++i) top_->victim_i[i] = 0;
+  for (int i = 0; i < kVictimWords; ++i) top_->victim_i[i] = 0;
   if (victim_rsp_delay_ == 0) {
     top_->victim_rsp_valid_i = 1;
     if (!victim_list_.empty()) {
       const int index = victim_list_.front();
       const Victim& v = victims_[index];
       top_->victim_found_i = 1;
-      uint32_t w[3] = {0, 0, 0};
-      SetBits(w, 0, 32, v.serial);
-      SetBits(w, 32, 14, 0);
-      SetBits(w, 46, 14, static_cast<uint64_t>(curpgs_[v.pbn]));
-      SetBits(w, 60, 30, v.pbn);
-      for (int i = 0; i < 3; ++i) top_->victim_i[i] = w[i];
+      uint32_t w[kVictimWords] = {};
+      SetBits(w, 0, kSerialW, v.serial);
+      SetBits(w, kSerialW, 14, 0);
+      SetBits(w, kSerialW + 14, 14, static_cast<uint64_t>(curpgs_[v.pbn]));
+      SetBits(w, kSerialW + 28, 30, v.pbn);
+      for (int i = 0; i < kVictimWords; ++i) top_->victim_i[i] = w[i];
     }
   }
 
@@ -293,9 +294,10 @@ void Env::Drive() {
 
 // The erase bar as the checkpoint section states it
 bool Env::Barred(const Victim& v) const {
-  const unsigned stream = v.serial >> 30;
+  const unsigned stream = static_cast<unsigned>(v.serial >> (kSerialW - 2));
+  const uint64_t count = (1ull << (kSerialW - 2)) - 1;
   if (stream >= 3) return false;
-  return (v.serial & 0x3fffffffu) >= (floor[stream] & 0x3fffffffu);
+  return (v.serial & count) >= (floor[stream] & count);
 }
 
 void Env::Tick() {
@@ -819,7 +821,7 @@ void Env::OnBlkOp() {
   const int op = static_cast<int>(GetBits(word, 44, 4));
   const uint32_t pbn = static_cast<uint32_t>(GetBits(word, 14, 30));
   const int count = static_cast<int>(GetBits(word, 0, 14));
-  if (GetBits(word, 48, 32) != 0) Error("block-table operation with a serial");
+  if (GetBits(word, 48, kSerialW) != 0) Error("block-table operation with a serial");
   if (op == kBlkErased) ++stats.erased_ops;
   ++stats.blk_ops;
   Victim* v = current();

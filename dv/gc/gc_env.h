@@ -67,8 +67,8 @@ struct Knobs {
   double p_pending = 0.0;  // chance per cycle that unrelated scrub programs are pending
 };
 
-constexpr uint32_t kNoFloor = 0xffffffffu;
-constexpr uint32_t kDefaultSerial = 0x5e41a1u;
+constexpr uint64_t kNoFloor = ~0ull;
+constexpr uint64_t kDefaultSerial = 0x5e41a1u;
 
 struct Loc {
   uint64_t pua = 0;
@@ -91,7 +91,7 @@ struct Unit {
 
 struct Victim {
   uint32_t pbn = 0;
-  uint32_t serial = kDefaultSerial;
+  uint64_t serial = kDefaultSerial;
   int ckpt_reqs = 0;
   bool fence_raised = false;
   bool fence_acked = false;
@@ -146,10 +146,10 @@ class Env {
   bool enable = true;
 
   // Adds a victim to the block table's list, filled from the knobs
-  int AddVictim(uint32_t pbn, uint32_t serial = kDefaultSerial);
+  int AddVictim(uint32_t pbn, uint64_t serial = kDefaultSerial);
   // Floors in force, and the ones the next checkpoint gives
-  uint32_t floor[3] = {kNoFloor, kNoFloor, kNoFloor};
-  uint32_t next_floor[3] = {kNoFloor, kNoFloor, kNoFloor};
+  uint64_t floor[3] = {kNoFloor, kNoFloor, kNoFloor};
+  uint64_t next_floor[3] = {kNoFloor, kNoFloor, kNoFloor};
   bool hold() const { return hold_; }
   Victim& victim(int i) { return victims_[i]; }
   int num_victims() const { return static_cast<int>(victims_.size()); }

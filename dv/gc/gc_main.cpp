@@ -322,7 +322,7 @@ bool Disabled(const Args& a) {
 }
 
 
-uint32_t Serial(uint32_t stream, uint32_t count) { return (stream << 30) | count; }
+uint64_t Serial(uint64_t stream, uint64_t count) { return (stream << 62) | count; }
 
 // Victims at, above and below their floors. A barred victim asks for a
 // checkpoint and waits. The first checkpoint leaves the floor at one victim,

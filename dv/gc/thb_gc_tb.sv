@@ -49,7 +49,7 @@ module thb_gc_tb
 
     input  logic                               hold_i,
     output logic                               quiet_o,
-    input  logic [NumStreams-1:0][SerialW-1:0] erase_floor_i,
+    input  logic [          63:0] erase_floor_i[NumStreams],
     output logic                               ckpt_req_o,
     input  logic                               ckpt_done_i,
 
@@ -78,6 +78,13 @@ module thb_gc_tb
   end
 
   // Stalled victims are scanned again after 64 polls, to keep runs short
+  // The harness drives 64-bit floors whatever SerialW is
+  logic [NumStreams-1:0][SerialW-1:0] erase_floor;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_floor
+    assign erase_floor[s] = SerialW'(erase_floor_i[s]);
+  end
+
   thb_gc #(
       .StallPolls(64)
   ) u_dut (
@@ -118,7 +125,7 @@ module thb_gc_tb
       .gc_lu_o,
       .hold_i,
       .quiet_o,
-      .erase_floor_i,
+      .erase_floor_i (erase_floor),
       .ckpt_req_o,
       .ckpt_done_i,
       .fence_req_o,

@@ -38,7 +38,7 @@ namespace cmdbit {
 constexpr int kId = 0, kOp = 8, kPua = 11, kDram = 51, kHostTag = 91, kOob = 139;
 }
 // SeqW and SerialW of the package
-constexpr int kSeqW = 32, kSerialW = 32;
+constexpr int kSeqW = 64, kSerialW = 64;
 namespace oobbit {
 constexpr int kStream = 0, kTimestamp = 2, kSeq = 30, kFirstSeq = kSeq + kSeqW, kSerial = kFirstSeq + kSeqW,
               kCount = kSerial + kSerialW, kEnd = kCount + 4, kSlots = kEnd + 13;

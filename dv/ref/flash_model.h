@@ -19,8 +19,8 @@ uint64_t get_field(const uint32_t* words, unsigned pos, unsigned width);
 void put_field(uint32_t* words, unsigned pos, unsigned width, uint64_t value);
 
 // SeqW and SerialW of the package
-constexpr unsigned kSeqBits = 32;
-constexpr unsigned kSerialBits = 32;
+constexpr unsigned kSeqBits = 64;
+constexpr unsigned kSerialBits = 64;
 constexpr unsigned kOobBits = 807 + 2 * kSeqBits + kSerialBits;
 constexpr unsigned kFlashCmdBits = 139 + kOobBits;
 constexpr unsigned kFlashCplBits = 11 + kOobBits;
