@@ -300,3 +300,45 @@ column names the test or run that covers it, or says that it is not covered yet.
        with ``copy`` and ``skip`` as fields, given in :doc:`write_path`
      - ``make test-ckpt`` (every copy's OOB compared whole); ``make
        test-recover`` (record_copies)
+   * - W2
+     - Sequence numbers (32 bits) wrapped after 2^32 programs, a small part of
+       one fill of a 1 PiB drive, and block-open serials after a few drive
+       writes. After a wrap recovery dropped or misordered committed units,
+       pending counts underflowed, sequence numbers came back and GC's erase
+       bar let a new PB be erased before the next checkpoint.
+     - critical
+     - ``SeqW`` and ``SerialW`` are 64 bits (a 62-bit count per stream), more
+       than 2^10 times the life of the largest drive, and every compare is a
+       plain compare of the whole value; a test presets the counters through
+       the commit record
+     - ``make test-recover`` (wrap: counters just below 2^32 and 2^30 and far
+       beyond); ``make test-packer`` (seq_load past 2^32); ``make test-gc``
+       (erase_bar with 64-bit floors); ``make test-blocks`` (grants and
+       rebuild with 64-bit serials); ``make test-top`` (recover_w2_wrap)
+   * - X1
+     - The commit record kept ``start[s].seq``, ``seq_next`` and the serials
+       in 40-bit slot fields, so a 64-bit serial lost its upper bits and the
+       floor fell far below the PBs written since the checkpoint.
+     - critical
+     - the record has its own full-width layout over the OOB bits
+       (``thb_ckpt_record_t``)
+     - ``make test-recover`` (wrap, records); ``make test-ckpt``
+   * - X2
+     - The block table and GC still kept 30-bit counts and a 32-bit serial,
+       so a preset near 2^30 made the counter wrap and GC read a victim serial
+       below the floor and erase a PB written since the checkpoint.
+     - critical
+     - entry words 2 and 5 hold the 64-bit serial, the counters and GC's
+       compare take 62 bits
+     - ``make test-blocks`` (every grant, rebuild and DRAM entry with 64-bit
+       serials); ``make test-gc`` (erase_bar)
+   * - X4
+     - With unit 0 unreadable, recovery placed a PB by a later unit written
+       after the checkpoint and sent ``BlkRecover``, which cleared the counts
+       the image held for the units before it. GC could later erase the PB
+       under live LUs.
+     - major
+     - ``BlkRecover`` of a PB already open with the same serial keeps its
+       counts
+     - ``make test-blocks`` (recover: an open PB recovered with its own
+       serial); ``make test-recover`` (unit0_unreadable)
