@@ -68,7 +68,9 @@ CkptBench::CkptBench(Env& environment, const Drive& settings)
     lu.token = entry.token;
     return lu;
   });
-  if (drive.image_fits && image.size() + 1 > uint64_t{kUnitsPerPb} * drive.area_pbs) {
+  // The image, two record copies and a spare PB
+  const uint64_t pbs = (record_unit() >> 10) + 1;
+  if (drive.image_fits && pbs + 1 > drive.area_pbs) {
     fail("the image of " + std::to_string(image.size()) + " units does not fit an area");
   }
   in_reset_ = true;
@@ -422,6 +424,7 @@ void CkptBench::response(unsigned tag_index, unsigned status, uint64_t pua, unsi
     } else {
       if (!accept_write_errors) fail(what + ": got " + rsp_name(status));
       version->state = 2;
+      version->status = status;
       ++write_errors_;
     }
     for (size_t i = pending_.size(); i-- > 0;) {
@@ -527,6 +530,33 @@ void CkptBench::check_answered() {
 // Flash port
 // ---------------------------------------------------------------------------
 
+std::vector<uint64_t> CkptBench::usable_pbs(unsigned area) const {
+  std::vector<uint64_t> pbs;
+  for (uint64_t pb = first_pb(area); pb < first_pb(area) + drive.area_pbs; ++pb) {
+    if (skip_[area].count(pb) == 0) pbs.push_back(pb);
+  }
+  return pbs;
+}
+
+// The PBs in use in an area: those of the checkpoint being written there,
+// else those of the newest record in it, else every PB off the skip list
+std::vector<uint64_t> CkptBench::area_pbs(unsigned area) const {
+  if (ckpt_.area == static_cast<int>(area) && !ckpt_.erased.empty()) {
+    return std::vector<uint64_t>(ckpt_.erased.begin(), ckpt_.erased.end());
+  }
+  for (auto record = records_.rbegin(); record != records_.rend(); ++record) {
+    if (record->area == area && !record->pbs.empty()) return record->pbs;
+  }
+  return usable_pbs(area);
+}
+
+int64_t CkptBench::area_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const {
+  for (size_t index = 0; index < pbs.size(); ++index) {
+    if (pbs[index] == (pua >> 10)) return static_cast<int64_t>(index * kUnitsPerPb + (pua & 1023));
+  }
+  return -1;
+}
+
 int CkptBench::area_of(uint64_t pb) const {
   if (pb < drive.pb_count || pb >= drive.pb_count + 2 * uint64_t{drive.area_pbs}) return -1;
   return static_cast<int>((pb - drive.pb_count) / drive.area_pbs);
@@ -550,7 +580,7 @@ void CkptBench::flash_command(const FlashCmd& cmd) {
                 hex(cmd.dram_addr).c_str(), cmd.oob.stream, cmd.oob.seq, hex(cmd.oob.open_serial).c_str(),
                 slots.c_str());
   }
-  const bool copying = ckpt_.issued != 0 && !ckpt_.record_done;
+  const bool copying = ckpt_.issued != 0 && !ckpt_.record_done && !ckpt_.failed;
   const std::string what = "flash command id " + std::to_string(cmd.id) + " op " +
                            std::to_string(cmd.op) + " at PB " + std::to_string(pb) + " unit " +
                            std::to_string(cmd.pua & 1023);
@@ -561,6 +591,8 @@ void CkptBench::flash_command(const FlashCmd& cmd) {
       if (area >= 0) {
         check(client == kClientCkpt, what + ": erase of a checkpoint area from client " +
                                          std::to_string(client));
+        check(skip_[static_cast<unsigned>(area)].count(pb) == 0,
+              what + ": erase of an area PB whose erase or program failed before");
         if (ckpt_.area != area || ckpt_.issued != 0 || ckpt_.record_issued) {
           ckpt_ = Checkpoint{};
           ckpt_.area = area;
@@ -605,11 +637,18 @@ void CkptBench::flash_command(const FlashCmd& cmd) {
              " outside the checkpoint areas");
         return;
       }
-      const uint64_t unit = (pb - first_pb(static_cast<unsigned>(area))) * kUnitsPerPb + (cmd.pua & 1023);
-      if (unit == image.size()) {
+      const int64_t unit = area_unit(area_pbs(static_cast<unsigned>(area)), cmd.pua);
+      if (unit < 0) {
+        fail(what + ": program into an area PB that this checkpoint did not erase");
+      } else if (static_cast<uint64_t>(unit) == record_unit()) {
         record_program(cmd, static_cast<unsigned>(area));
-      } else if (unit < image.size()) {
-        image_program(cmd, static_cast<unsigned>(area), unit);
+      } else if (static_cast<uint64_t>(unit) == record_unit() + 1) {
+        check(ckpt_.area == area && ckpt_.record_done,
+              what + ": second copy of the record before the first completed");
+        check(cmd.dram_addr == env.drive_config().ckpt_base,
+              what + ": record copy from DRAM " + hex(cmd.dram_addr) + ", want CKPT_BASE");
+      } else if (static_cast<uint64_t>(unit) < image.size()) {
+        image_program(cmd, static_cast<unsigned>(area), static_cast<uint64_t>(unit));
       } else {
         fail(what + ": program of area unit " + std::to_string(unit) + " beyond the image of " +
              std::to_string(image.size()) + " units and its record");
@@ -623,9 +662,9 @@ void CkptBench::flash_command(const FlashCmd& cmd) {
              " outside the checkpoint areas");
         return;
       }
-      const uint64_t unit = (pb - first_pb(static_cast<unsigned>(area))) * kUnitsPerPb + (cmd.pua & 1023);
+      const int64_t unit = area_unit(area_pbs(static_cast<unsigned>(area)), cmd.pua);
       check(recovering_, what + ": image read outside recovery");
-      if (unit >= image.size()) {
+      if (unit < 0 || static_cast<uint64_t>(unit) >= image.size()) {
         fail(what + ": image read of area unit " + std::to_string(unit) + ", the image has " +
              std::to_string(image.size()));
         return;
@@ -654,9 +693,10 @@ void CkptBench::image_program(const FlashCmd& cmd, unsigned area, uint64_t unit)
   check(cmd.dram_addr == image[unit], what + ": from DRAM " + hex(cmd.dram_addr) + ", want " +
                                           hex(image[unit]));
   if (ckpt_.issued == 0) {
-    check(ckpt_.erased.size() == drive.area_pbs,
+    const uint64_t want = drive.area_pbs - skip_[area].size();
+    check(ckpt_.erased.size() == want,
           what + ": the checkpoint erased " + std::to_string(ckpt_.erased.size()) +
-              " PBs of the area, want " + std::to_string(drive.area_pbs));
+              " PBs of the area, want every one off its skip list, " + std::to_string(want));
     ckpt_.start = cycle_;
 
     // Quiet point: nothing of the write path in flight
@@ -700,6 +740,8 @@ void CkptBench::record_program(const FlashCmd& cmd, unsigned area) {
                 fields.c_str());
   }
   ckpt_.record_issued = true;
+  ckpt_.record.pbs.assign(ckpt_.erased.begin(), ckpt_.erased.end());
+  ckpt_.record.skip = skip_[area];
   ckpt_.record.area = area;
   ckpt_.record.oob = cmd.oob;
   ckpt_.record.start = ckpt_.start;
@@ -806,8 +848,8 @@ void CkptBench::check_record(const Record& record) {
   const std::string what = "commit record in area " + std::to_string(record.area);
   const uint32_t want_gen = generation() + 1;
   check(oob.stream == kStreamCkpt, what + ": stream " + std::to_string(oob.stream));
-  check(oob.seq == want_gen, what + ": generation " + std::to_string(oob.seq) + ", want " +
-                                 std::to_string(want_gen));
+  check(oob.seq >= want_gen, what + ": generation " + std::to_string(oob.seq) + ", want " +
+                                 std::to_string(want_gen) + " or more");
   check(oob.open_serial == 0 && oob.count == 0 && oob.end_offset == 0,
         what + ": open_serial, count or end_offset not 0");
   check(oob.slots[7].lpn == kCkptMagic, what + ": slot 7 holds " + hex(oob.slots[7].lpn) +
@@ -862,10 +904,18 @@ void CkptBench::flash_completion(const uint32_t* words) {
   if (cmd.op == kFlashProgram && status == kFlashOk) {
     max_timestamp_ = std::max(max_timestamp_, cmd.oob.timestamp);
   }
-  if (cmd.op != kFlashProgramDram || area < 0 || status != kFlashOk) return;
-  const uint64_t unit = (pb - first_pb(static_cast<unsigned>(area))) * kUnitsPerPb + (cmd.pua & 1023);
-  if (unit < image.size() && ckpt_.area == area) ++ckpt_.done;
-  if (unit == image.size() && ckpt_.record_issued && ckpt_.area == area) {
+  // A failed erase or program puts the area PB on the area's skip list
+  if (area >= 0 && status != kFlashOk && (cmd.op == kFlashErase || cmd.op == kFlashProgramDram)) {
+    std::set<uint64_t>& skip = skip_[static_cast<unsigned>(area)];
+    if (skip.size() < 4) skip.insert(pb);
+    if (cmd.op == kFlashProgramDram && ckpt_.area == area) ckpt_.failed = true;
+  }
+  if (cmd.op != kFlashProgramDram || area < 0 || status != kFlashOk || ckpt_.area != area) return;
+  const int64_t unit =
+      area_unit(std::vector<uint64_t>(ckpt_.erased.begin(), ckpt_.erased.end()), cmd.pua);
+  if (unit < 0) return;
+  if (static_cast<uint64_t>(unit) < image.size()) ++ckpt_.done;
+  if (static_cast<uint64_t>(unit) == record_unit() && ckpt_.record_issued) {
     ckpt_.record_done = true;
     ckpt_.record.done = cycle_;
     records_.push_back(ckpt_.record);
@@ -1084,6 +1134,8 @@ void CkptBench::format() {
                                         " after the format, want " + std::to_string(drive.pb_count));
   write_reg(THB_REG_IRQ_STATUS, kIrqAll);
   records_.clear();
+  skip_[0].clear();
+  skip_[1].clear();
   newest_.reset();
   since_reset_.reset();
   first_since_reset_.reset();
@@ -1193,12 +1245,16 @@ void CkptBench::power_cycle() {
   env.dram().config().fill = AxiDram::kFillPattern;
   env.dram().clear_memory();
 
-  // Writes not answered may or may not have reached flash and a descriptor
+  // Writes not answered may or may not have reached flash and a descriptor,
+  // and so may a write whose commit failed after its programs, since recovery
+  // replays its units like any other
   for (auto& [lpn, state] : lpns_) {
     std::set<uint64_t> next = state.floor;
     for (const Version& version : state.versions) {
+      const bool commit_error = version.status == kRspErrHeap || version.status == kRspErrMem ||
+                                version.status == kRspErrDesc;
       if (version.state == 1) next = {version.token};
-      if (version.state == 0) next.insert(version.token);
+      if (version.state == 0 || (version.state == 2 && commit_error)) next.insert(version.token);
     }
     state.floor = next;
     state.versions.clear();
@@ -1229,6 +1285,15 @@ void CkptBench::power_cycle() {
   }
   inflight_.clear();
   ckpt_ = Checkpoint{};
+  for (unsigned area = 0; area < 2; ++area) {
+    skip_[area].clear();
+    for (auto record = records_.rbegin(); record != records_.rend(); ++record) {
+      if (record->area == area) {
+        skip_[area] = record->skip;
+        break;
+      }
+    }
+  }
   since_reset_.reset();
   first_since_reset_.reset();
   records_since_reset_ = 0;

@@ -80,7 +80,7 @@ using sys::plusarg;
 struct Drive {
   uint32_t lb_count = 8;
   uint32_t pb_count = 12;
-  uint32_t area_pbs = 1;
+  uint32_t area_pbs = 2;
   uint64_t heap_size = 0x40000;
   uint32_t gc_threshold = 0;
   uint32_t reserve = 2;
@@ -137,6 +137,8 @@ class CkptBench {
     uint64_t start = 0;  // first image program of its checkpoint
     uint64_t issued = 0;
     uint64_t done = 0;
+    std::vector<uint64_t> pbs;  // area PBs holding the image, in order
+    std::set<uint64_t> skip;    // area PBs left out when it was written
   };
 
   CkptBench(Env& env, const Drive& drive);
@@ -214,9 +216,17 @@ class CkptBench {
   uint32_t generation() const { return newest_ ? newest_->oob.seq : 0; }
   uint64_t first_pb(unsigned area) const { return drive.pb_count + uint64_t{area} * drive.area_pbs; }
   int area_of(uint64_t pb) const;
+  // Unit u of the image and records lies in the (u >> 10)-th PB the area
+  // uses, passing over the PBs on its skip list
   uint64_t area_pua(unsigned area, uint64_t unit) const {
-    return ((first_pb(area) + (unit >> 10)) << 10) | (unit & 1023);
+    const std::vector<uint64_t> pbs = area_pbs(area);
+    const uint64_t index = unit >> 10;
+    const uint64_t pb = index < pbs.size() ? pbs[index] : first_pb(area) + index;
+    return (pb << 10) | (unit & 1023);
   }
+  std::vector<uint64_t> area_pbs(unsigned area) const;
+  // Unit of the commit record's first copy; the second follows it
+  uint64_t record_unit() const { return image.size() + ((image.size() & 1023) == 1023); }
   bool ckpt_erasing() const { return !ckpt_.erased.empty(); }
   uint64_t image_issued() const { return ckpt_.issued; }
   bool record_in_flight() const { return ckpt_.record_issued && !ckpt_.record_done; }
@@ -251,6 +261,7 @@ class CkptBench {
     uint64_t order = 0;
     uint64_t token = 0;
     int state = 0;  // 0 waiting, 1 answered RspOk, 2 failed
+    unsigned status = 0;
     uint64_t at = 0;  // cycle of the answer
   };
   // floor: what the LPN may hold since the last power cycle (0 for unmapped)
@@ -278,6 +289,7 @@ class CkptBench {
     uint64_t start = 0;
     bool record_issued = false;
     bool record_done = false;
+    bool failed = false;  // a program into the area failed, so no record follows
     Record record;
   };
   struct Inflight {
@@ -305,6 +317,8 @@ class CkptBench {
   uint64_t replayed_host_lus(const Record& record) const;
   void check_image(unsigned area, uint64_t start, uint32_t generation);
   std::vector<uint32_t> dram_descriptor(uint32_t entry);
+  int64_t area_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const;
+  std::vector<uint64_t> usable_pbs(unsigned area) const;
 
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
@@ -345,6 +359,7 @@ class CkptBench {
   std::vector<uint32_t> cpl_words_;
   std::map<unsigned, Inflight> inflight_;
   Checkpoint ckpt_;
+  std::array<std::set<uint64_t>, 2> skip_;  // area PBs whose erase or program failed
   std::vector<Record> records_;        // committed, oldest first
   std::optional<Record> newest_;       // newest committed record on the flash
   std::optional<Record> since_reset_;  // newest committed since the last reset

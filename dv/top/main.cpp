@@ -96,6 +96,7 @@ const Test kTests[] = {
     {"ckpt_w1_flush", test_ckpt_w1_flush},
     {"ckpt_w1_size", test_ckpt_w1_size},
     {"recover_w5_record", test_recover_w5_record},
+    {"recover_w5_both", test_recover_w5_both},
     {"recover_err_write", test_recover_err_write},
     {"soak_recover", test_soak_recover},
 };

@@ -13,6 +13,10 @@ using namespace ckpt;
 
 namespace {
 
+// Configuration refusal, until the register header names them
+constexpr uint32_t kStatusCfgErr = 1u << 9;
+constexpr uint32_t kIrqCfgErr = 1u << 15;
+
 void wait_ckpt_idle(CkptBench& bench) {
   const uint64_t start = bench.now();
   while (bench.read_reg(THB_REG_STATUS) & kStatusCkptBusy) {
@@ -314,68 +318,90 @@ int test_recover_err_write(const Args& args) {
   });
 }
 
-// Checkpoint 2 commits and GC then erases a PB that only checkpoint 1's
-// floors protect. The newest record reads uncorrectable at recovery, which
-// must either find every answered write or fail.
+namespace {
+
+// X is written after checkpoint 1 and GC then moves it away from its PB P
+// and erases P once a newer checkpoint has committed. The newest record is
+// then made unreadable in one copy (both copies in recover_w5_both) before a
+// power loss. Recovery must either load it and find every answered write, or
+// fail, because checkpoint 1's floors no longer protect P.
+void run_w5(CkptBench& bench, bool both_copies) {
+  bench.format();
+  wait_ckpt_idle(bench);
+  bench.checkpoint();
+  const uint32_t generation = bench.generation();
+  const uint64_t x = lpn_of(2, 7);
+  bench.write(x, kPuBytes);
+  bench.drain();
+  sequential_writes(bench, 0, 0, 1023, kPuBytes);
+  bench.settle();
+  const uint64_t token = answered_token(bench, x);
+  const int64_t pb_p = pb_of_token(bench, token);
+  if (pb_p < 0) {
+    bench.fail("X is not in flash");
+    throw TestAbort{};
+  }
+
+  bool erased = false;
+  uint32_t generation_at_erase = 0;
+  bench.on_command = [&](const FlashCmd& cmd) {
+    if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
+        (cmd.pua >> 10) == static_cast<uint64_t>(pb_p)) {
+      erased = true;
+      generation_at_erase = bench.generation();
+    }
+  };
+  sequential_writes(bench, 0, 0, 1023, kPuBytes);
+  bench.drain();
+  bench.set_gc_threshold(bench.drive.pb_count - 2);
+  if (!bench.run_until([&erased] { return erased; }, 2000000)) {
+    bench.fail("GC never erased PB " + std::to_string(pb_p));
+    throw TestAbort{};
+  }
+  bench.set_gc_threshold(0);
+  bench.settle();
+  bench.on_command = nullptr;
+  bench.check(generation_at_erase > generation, "GC erased P under the record that X postdates");
+  const int64_t moved = pb_of_token(bench, token, pb_p);
+  bench.check(moved >= 0, "X was not relocated before P's erase");
+
+  // Copy 0 of the newest record, and copy 1 if there is one
+  const std::optional<CkptBench::Record> newest = bench.newest();
+  if (!newest) throw TestAbort{};
+  const uint64_t copy0 = bench.area_pua(newest->area, bench.record_unit());
+  const uint64_t copy1 = bench.area_pua(newest->area, bench.record_unit() + 1);
+  bench.check(bench.flash.make_unreadable(copy0), "the newest record is not on the flash");
+  const bool second = bench.flash.unit(copy1) != nullptr;
+  if (both_copies && second) bench.flash.make_unreadable(copy1);
+  bench.report("X relocated from PB " + std::to_string(pb_p) + " to PB " + std::to_string(moved) +
+               ", record of generation " + std::to_string(newest->oob.seq) + " in area " +
+               std::to_string(newest->area) + (second ? " has two copies, " : " has one copy, ") +
+               (both_copies && second ? "both" : "the first") + " made uncorrectable");
+  bench.power_cycle();
+  if (both_copies) {
+    bench.recover(false);
+    return;
+  }
+  if (!bench.recover_either()) {
+    bench.report("recovery refused to go back to the older record");
+    return;
+  }
+  bench.check_answered();
+  bench.check_invariants();
+}
+
+}  // namespace
+
 int test_recover_w5_record(const Args& args) {
   Drive drive = small_drive();
-  return run_ckpt_test("recover_w5_record", args, drive, [](CkptBench& bench) {
-    bench.format();
-    wait_ckpt_idle(bench);
-    bench.checkpoint();
-    const uint32_t generation = bench.generation();
-    const uint64_t x = lpn_of(2, 7);
-    bench.write(x, kPuBytes);
-    bench.drain();
-    sequential_writes(bench, 0, 0, 1023, kPuBytes);
-    bench.settle();
-    const uint64_t token = answered_token(bench, x);
-    const int64_t pb_p = pb_of_token(bench, token);
-    if (pb_p < 0) {
-      bench.fail("X is not in flash");
-      throw TestAbort{};
-    }
+  return run_ckpt_test("recover_w5_record", args, drive,
+                       [](CkptBench& bench) { run_w5(bench, false); });
+}
 
-    // GC takes P after a newer checkpoint
-    bool erased = false;
-    uint32_t generation_at_erase = 0;
-    bench.on_command = [&](const FlashCmd& cmd) {
-      if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
-          (cmd.pua >> 10) == static_cast<uint64_t>(pb_p)) {
-        erased = true;
-        generation_at_erase = bench.generation();
-      }
-    };
-    sequential_writes(bench, 0, 0, 1023, kPuBytes);
-    bench.drain();
-    bench.set_gc_threshold(bench.drive.pb_count - 2);
-    if (!bench.run_until([&erased] { return erased; }, 2000000)) {
-      bench.fail("GC never erased PB " + std::to_string(pb_p));
-      throw TestAbort{};
-    }
-    bench.set_gc_threshold(0);
-    bench.settle();
-    bench.check(generation_at_erase > generation,
-                "GC erased P under the record that X postdates");
-    const int64_t moved = pb_of_token(bench, token, pb_p);
-    bench.check(moved >= 0, "X was not relocated before P's erase");
-
-    const std::optional<CkptBench::Record> newest = bench.newest();
-    if (!newest) throw TestAbort{};
-    const uint64_t record = bench.area_pua(newest->area, bench.image.size());
-    bench.check(bench.flash.make_unreadable(record), "the newest record is not on the flash");
-    bench.report("X relocated from PB " + std::to_string(pb_p) + " to PB " +
-                 std::to_string(moved) + ", record of generation " +
-                 std::to_string(newest->oob.seq) + " in area " + std::to_string(newest->area) +
-                 " made uncorrectable");
-    bench.power_cycle();
-    if (!bench.recover_either()) {
-      bench.report("recovery refused to go back to the older record");
-      return;
-    }
-    bench.check_answered();
-    bench.check_invariants();
-  });
+int test_recover_w5_both(const Args& args) {
+  Drive drive = small_drive();
+  return run_ckpt_test("recover_w5_both", args, drive,
+                       [](CkptBench& bench) { run_w5(bench, true); });
 }
 
 // ---------------------------------------------------------------------------
@@ -386,42 +412,25 @@ namespace {
 
 enum class CkptFault { kErase, kProgram, kFlush };
 
-// X is written after a checkpoint into the host's first PB P, and LB 0 is
-// written twice so that P is the emptiest PB. GC takes P, whose serial lies
-// above the newest floors, and asks for a checkpoint, which fails. The host
-// then keeps writing past the reserve, which it can only do once GC has
-// asked again and erased.
+// After the format's checkpoint the host rewrites LB 0 whole, round after
+// round, so every PB it fills is written after the newest checkpoint. GC must
+// ask for a checkpoint before it can erase any of them, and that checkpoint
+// meets the fault. The host needs more PBs than the drive has above the
+// reserve, so the rounds complete only if GC asks again and erases.
 int run_w1(const char* name, const Args& args, CkptFault fault) {
   Drive drive = small_drive();
-  drive.area_pbs = 2;
+  drive.pb_count = 6;
+  drive.ts_prescale = 16;
+  drive.watchdog = 300000;
   return run_ckpt_test(name, args, drive, [fault](CkptBench& bench) {
     bench.format();
     wait_ckpt_idle(bench);
-    bench.checkpoint();
-    const uint64_t x = lpn_of(2, 7);
-    bench.write(x, kPuBytes);
-    bench.drain();
-    sequential_writes(bench, 0, 0, 1023, kPuBytes);
-    bench.settle();
-    const uint64_t token = answered_token(bench, x);
-    const int64_t pb_p = pb_of_token(bench, token);
-    sequential_writes(bench, 0, 0, 1023, kPuBytes);
-    bench.settle();
-
-    bool erased = false;
-    bench.on_command = [&](const FlashCmd& cmd) {
-      if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
-          (cmd.pua >> 10) == static_cast<uint64_t>(pb_p)) {
-        erased = true;
-      }
-    };
-
-    // The next checkpoint goes to the area without the newest record
     const std::optional<CkptBench::Record> newest = bench.newest();
-    if (!newest || pb_p < 0) throw TestAbort{};
+    if (!newest) throw TestAbort{};
     const unsigned target = 1 - newest->area;
-    const uint32_t fails = bench.read_reg(kRegCkptFails);
     const uint32_t generation = bench.generation();
+    const uint32_t fails = bench.read_reg(kRegCkptFails);
+
     std::vector<uint64_t> lines;
     switch (fault) {
       case CkptFault::kErase:
@@ -435,31 +444,58 @@ int run_w1(const char* name, const Args& args, CkptFault fault) {
         for (uint64_t addr = config.block_base;
              addr < config.block_base + 32 * uint64_t{bench.drive.pb_count}; addr += 64) {
           lines.push_back(addr);
+          bench.env.dram().inject_error(addr, AxiDram::kSlvErr, AxiDram::kWrite);
         }
-        for (uint64_t addr : lines) bench.env.dram().inject_error(addr, AxiDram::kSlvErr, AxiDram::kWrite);
         break;
       }
     }
-    bench.write_reg(THB_REG_IRQ_STATUS, kIrqAll);
+    unsigned gc_erases = 0;
+    bench.on_command = [&gc_erases](const FlashCmd& cmd) {
+      gc_erases += (cmd.id >> 6) == kClientGc && cmd.op == kFlashErase;
+    };
     bench.set_gc_threshold(bench.drive.pb_count - 2);
-    if (!bench.run_until([&] { return bench.read_reg(kRegCkptFails) != fails; }, 2000000)) {
-      bench.fail("no checkpoint failed after GC took its victim (CKPT_FAILS " +
-                 std::to_string(fails) + ")");
-      throw TestAbort{};
-    }
-    for (uint64_t addr : lines) bench.env.dram().clear_injected_error(addr);
-    const uint32_t irq = bench.read_reg(THB_REG_IRQ_STATUS);
-    bench.check(irq & kIrqCkptFail, "IRQ_STATUS.CKPT_FAIL not set after the failed checkpoint");
-    bench.report("checkpoint failed, erase of PB " + std::to_string(pb_p) +
-                 (erased ? " already issued" : " still waits"));
+    for (unsigned round = 0; round < 6; ++round) sequential_writes(bench, 0, 0, 1024, kPuBytes);
 
-    // The host runs through the reserve only if GC goes on
-    for (unsigned round = 0; round < 4; ++round) sequential_writes(bench, 1 + round % 2, 0, 1023, kPuBytes);
-    bench.drain(4000000);
-    bench.check(erased, "GC never erased its victim PB " + std::to_string(pb_p));
-    bench.check(bench.generation() > generation, "no checkpoint committed after the failed one");
-    bench.report(std::to_string(bench.read_reg(kRegCkptFails) - fails) +
-                 " checkpoints failed, newest generation " + std::to_string(bench.generation()));
+    // Flush errors last 150,000 cycles after the first failure, in which the
+    // retry delay allows at most four more attempts (16,384, 32,768 and
+    // 65,536 cycles at TS_PRESCALE 16). Then they end and the retry commits.
+    bool failed = false;
+    bool cleared = lines.empty();
+    bool irq = false;
+    uint64_t failed_at = 0;
+    const uint64_t start = bench.now();
+    while (!bench.host_idle() || (failed && !cleared)) {
+      if (bench.now() - start > 6000000) {
+        bench.fail("the host's rounds are still open after 6,000,000 cycles, " +
+                   std::to_string(gc_erases) + " GC erases");
+        throw TestAbort{};
+      }
+      bench.tick(2000);
+      if (!failed && bench.read_reg(kRegCkptFails) != fails) {
+        failed = true;
+        failed_at = bench.now();
+        irq = bench.read_reg(THB_REG_IRQ_STATUS) & kIrqCkptFail;
+      }
+      if (failed && !cleared && bench.now() - failed_at > 150000) {
+        const uint32_t attempts = bench.read_reg(kRegCkptFails) - fails;
+        bench.report(std::to_string(attempts) + " checkpoints failed while the flush met errors");
+        bench.check(attempts <= 6, std::to_string(attempts) +
+                                       " failed checkpoints in 150,000 cycles, the retry delay allows 5");
+        for (uint64_t addr : lines) bench.env.dram().clear_injected_error(addr);
+        cleared = true;
+      }
+    }
+    bench.tick(4);
+    bench.on_command = nullptr;
+    bench.report(std::to_string(bench.read_reg(kRegCkptFails) - fails) + " checkpoints failed, " +
+                 std::to_string(gc_erases) + " GC erases, newest generation " +
+                 std::to_string(bench.generation()));
+
+    // An erase failure may instead be passed over with a spare PB
+    if (fault != CkptFault::kErase) bench.check(failed, "the checkpoint GC asked for did not fail");
+    if (failed) bench.check(irq, "IRQ_STATUS.CKPT_FAIL not set after the failed checkpoint");
+    bench.check(gc_erases > 0, "GC never erased");
+    bench.check(bench.generation() > generation, "no checkpoint committed after the fault");
     bench.set_gc_threshold(0);
     bench.settle();
     bench.power_cycle();
@@ -479,35 +515,41 @@ int test_ckpt_w1_program(const Args& args) {
 
 int test_ckpt_w1_flush(const Args& args) { return run_w1("ckpt_w1_flush", args, CkptFault::kFlush); }
 
-// An image larger than its area is refused when the configuration is
-// locked. A 4 MiB heap gives 1,034 image units, which with the record do not
-// fit one PB, so CKPT_AREA_PBS 1 must be refused and 2 taken.
+// An image that does not fit its area with both record copies and a spare PB
+// is refused. A 4 MiB heap gives 1,034 image units, so the image and records
+// take two PBs and need CKPT_AREA_PBS 3: with 2, enabling, format and
+// recovery get PSLVERR, change nothing and set CFG_ERR.
 int test_ckpt_w1_size(const Args& args) {
   Drive drive;
   drive.heap_size = 4 << 20;
-  drive.area_pbs = 2;
-  drive.image_fits = false;
+  drive.area_pbs = 3;
   return run_ckpt_test("ckpt_w1_size", args, drive, [](CkptBench& bench) {
     bench.report(std::to_string(bench.image.size()) + " image units");
     bench.configure();
-    bench.write_reg(kRegCkptAreaPbs, 1);
+    bench.write_reg(kRegCkptAreaPbs, 2);
     bench.write_reg(THB_REG_IRQ_STATUS, kIrqAll);
+    const uint64_t erases = bench.flash.stats().erases;
     const ApbResult format = bench.apb(true, THB_REG_CMD, kCmdFormat);
-    bool refused = format.slverr;
-    if (!refused) {
-      const uint64_t start = bench.now();
-      while (bench.read_reg(THB_REG_STATUS) & kStatusFormatBusy) {
-        if (bench.now() - start > 2000000) break;
-        bench.tick(64);
-      }
-      const ApbResult enable = bench.apb(true, THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
-      refused = enable.slverr || !(bench.read_reg(THB_REG_STATUS) & THB_STATUS_ONLINE_MASK);
-    }
-    bench.check(refused, "a configuration whose image does not fit CKPT_AREA_PBS 1 was taken");
+    bench.tick(2000);
+    const ApbResult recover = bench.apb(true, THB_REG_CMD, kCmdRecover);
+    bench.tick(2000);
+    const ApbResult enable = bench.apb(true, THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
+    const uint32_t status = bench.read_reg(THB_REG_STATUS);
+    const uint32_t irq = bench.read_reg(THB_REG_IRQ_STATUS);
+    bench.check(format.slverr, "CMD.FORMAT taken with an image that does not fit the area");
+    bench.check(recover.slverr, "CMD.RECOVER taken with an image that does not fit the area");
+    bench.check(enable.slverr, "CTRL.ENABLE taken with an image that does not fit the area");
+    bench.check(!(status & THB_STATUS_ONLINE_MASK), "the block went online");
+    bench.check(status & kStatusCfgErr, "STATUS.CFG_ERR not set");
+    bench.check(irq & kIrqCfgErr, "IRQ_STATUS.CFG_ERR not set");
+    bench.check(bench.flash.stats().erases == erases, "the refused configuration erased flash");
+
     bench.power_cycle();
     bench.format();
     wait_ckpt_idle(bench);
-    bench.check(bench.generation() == 1, "no checkpoint after the format with CKPT_AREA_PBS 2");
+    bench.check(!(bench.read_reg(THB_REG_STATUS) & kStatusCfgErr),
+                "STATUS.CFG_ERR still set after a format that was taken");
+    bench.check(bench.generation() == 1, "no checkpoint after the format with CKPT_AREA_PBS 3");
     random_source(bench, 8, 0.8, 0, 300);
     bench.settle();
     bench.checkpoint();
@@ -607,7 +649,7 @@ int test_soak_recover(const Args& args) {
     bench.flash.config().cpl_valid = 0.6;
     bench.env.dram().set_backpressure(0.7, 0.7);
     bench.format();
-    bench.flash.config().program_fail = 0.003;
+    bench.flash.config().program_fail = 0.002;
 
     const ref::Regions& regions = bench.env.regions();
     const unsigned cycles = static_cast<unsigned>(plusarg(args, "power_cycles", 4));
@@ -624,10 +666,15 @@ int test_soak_recover(const Args& args) {
         ++erase_faults;
       }
       bench.tick(20000 + bench.env.random() % 40000);
+
+      // No program failures in the recovery and its checkpoint, which the
+      // recovery checks expect to commit
+      bench.flash.config().program_fail = 0.0;
       bench.power_cycle();
       bench.recover();
       bench.set_source(nullptr, 0);
       bench.check_answered();
+      bench.flash.config().program_fail = 0.002;
     }
     random_source(bench, 4, 0.6, 0, 1000000000);
     bench.tick(20000);

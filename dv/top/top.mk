@@ -13,19 +13,20 @@ TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1 gc_r2:1
 # its victim. scrub_basic: the LB is rewritten a second time after its first
 # rewrite, so SCRUB_LBS reads 2.
 TOP_KNOWN += scrub_gc_fence:1 scrub_basic:1
-# Recovery after a power loss, each losing answered writes or hanging today.
-# ckpt_retry_order: the checkpoint's host start names the retried PU, whose
-# sequence number lies above the batch's other PUs, and they are not replayed.
-# recover_w3_gap, recover_w3_unc, recover_w3_unc0: the walk of a PB ends at its
-# first unreadable unit, and a PB whose unit 0 is unreadable is never placed.
-# recover_err_write: a write answered RspErrHeap is replayed and shows after
-# recovery. recover_w5_record: with the newest record unreadable, recovery
-# goes back to the older area, whose protection has lapsed, and reports
-# success. ckpt_w1_*: GC waits for good after its checkpoint fails, and an
-# image larger than its area is taken. recover_w2_wrap: units past the wrap of
-# the sequence number are dropped. soak_recover: all of these at random.
+# Recovery after a power loss and failed checkpoints. ckpt_retry_order: the
+# checkpoint's host start names the retried PU, whose sequence number lies
+# above the batch's other PUs, and they are not replayed. recover_w3_gap,
+# recover_w3_unc, recover_w3_unc0: the walk of a PB ends at its first
+# unreadable unit, and a PB whose unit 0 is unreadable is never placed.
+# recover_w2_wrap: units past the wrap of the sequence number are dropped.
+# recover_w5_record, recover_w5_both: with the newest record unreadable,
+# recovery goes back to the older area, whose protection has lapsed, and
+# reports success. ckpt_w1_erase, ckpt_w1_program: an area PB whose erase or
+# program failed is used again. ckpt_w1_flush: a failing checkpoint is tried
+# again with no delay. ckpt_w1_size: an image that cannot fit its area is
+# taken. soak_recover: these at random.
 TOP_KNOWN += ckpt_retry_order:1 recover_w3_gap:1 recover_w3_unc:1 recover_w3_unc0:1 \
-  recover_err_write:1 recover_w5_record:1 ckpt_w1_erase:1 ckpt_w1_program:1 ckpt_w1_flush:1 \
+  recover_w5_record:1 recover_w5_both:1 ckpt_w1_erase:1 ckpt_w1_program:1 ckpt_w1_flush:1 \
   ckpt_w1_size:1 recover_w2_wrap:1 soak_recover:1 soak_recover:2
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
@@ -51,7 +52,7 @@ TOP_TESTS := ckpt_random_reset ckpt_case1 ckpt_dr6 ckpt_dr5 $(TOP_TESTS) ckpt_re
 TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_race scrub_basic scrub_partial \
   $(TOP_TESTS)
 TOP_TESTS := soak_recover recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \
-  recover_w5_record recover_err_write ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc \
+  recover_w5_record recover_w5_both recover_err_write ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc \
   recover_w3_unc0 ckpt_retry_order
 
 # LBs of the sequential fill in seq-fill-top, the figure the README quotes,
