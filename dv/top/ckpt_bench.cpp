@@ -12,6 +12,110 @@
 
 namespace thb::top::ckpt {
 
+namespace {
+
+constexpr unsigned kOobBits = 871;
+constexpr unsigned kOobWords = (kOobBits + 31) / 32;
+constexpr unsigned kStartBits = 1 + kSerialBits + kSeqBits + 3;
+
+// Bit positions of thb_ckpt_record_t, from bit 0 up
+struct RecordLayout {
+  unsigned generation = 30;
+  unsigned seq_next = generation + kSeqBits;
+  unsigned start = seq_next + kSeqBits;
+  unsigned serial_next = start + 3 * kStartBits;
+  unsigned units = serial_next + 3 * kSerialBits;
+  unsigned magic = units + 32;
+  unsigned copy = magic + 40;
+  unsigned skip = copy + 1;
+  unsigned end = skip + 4 * 31;
+};
+
+}  // namespace
+
+RecordFields record_fields(const Oob& oob) {
+  RecordFields fields;
+  fields.stream = oob.stream;
+  fields.timestamp = oob.timestamp;
+  fields.generation = oob.seq;
+  uint32_t words[kOobWords] = {};
+  pack_oob(oob, words, 0);
+  const RecordLayout at;
+  if (get_field(words, at.magic, 40) == kCkptMagic) {
+    fields.seq_next = get_field(words, at.seq_next, kSeqBits);
+    for (unsigned s = 0; s < 3; ++s) {
+      const unsigned base = at.start + s * kStartBits;
+      fields.start[s].slot = static_cast<unsigned>(get_field(words, base, 3));
+      fields.start[s].seq = get_field(words, base + 3, kSeqBits);
+      fields.start[s].serial = get_field(words, base + 3 + kSeqBits, kSerialBits);
+      fields.start[s].valid = get_field(words, base + 3 + kSeqBits + kSerialBits, 1) != 0;
+      fields.serial_next[s] = get_field(words, at.serial_next + s * kSerialBits, kSerialBits);
+    }
+    fields.units = get_field(words, at.units, 32);
+    fields.magic = kCkptMagic;
+    fields.copy = static_cast<unsigned>(get_field(words, at.copy, 1));
+    for (unsigned i = 0; i < 4; ++i) {
+      fields.skip[i] = static_cast<uint32_t>(get_field(words, at.skip + 31 * i, 31));
+    }
+    for (unsigned bit = at.end; bit < kOobBits && fields.zero; bit += 32) {
+      fields.zero = get_field(words, bit, std::min(32u, kOobBits - bit)) == 0;
+    }
+    return fields;
+  }
+
+  // Older layout over the slots
+  fields.overlay = false;
+  fields.seq_next = oob.slots[3].lpn;
+  fields.units = oob.slots[3].src_pua;
+  fields.magic = oob.slots[7].lpn;
+  for (unsigned s = 0; s < 3; ++s) {
+    fields.start[s].valid = (oob.slots[s].src_pua >> 32) & 1;
+    fields.start[s].serial = oob.slots[s].src_pua & 0xffffffffull;
+    fields.start[s].seq = oob.slots[s].lpn;
+    fields.start[s].slot = oob.slots[s].src_slot;
+    fields.serial_next[s] = oob.slots[4 + s].lpn;
+  }
+  fields.zero = oob.open_serial == 0 && oob.count == 0 && oob.end_offset == 0;
+  for (unsigned s = 0; s < 3; ++s) fields.zero = fields.zero && oob.slots[s].offset == 0;
+  return fields;
+}
+
+Oob record_oob(const RecordFields& fields) {
+  Oob oob;
+  oob.stream = fields.stream;
+  oob.timestamp = fields.timestamp;
+  oob.seq = static_cast<uint32_t>(fields.generation);
+  if (fields.overlay) {
+    uint32_t words[kOobWords] = {};
+    pack_oob(oob, words, 0);
+    const RecordLayout at;
+    put_field(words, at.seq_next, kSeqBits, fields.seq_next);
+    for (unsigned s = 0; s < 3; ++s) {
+      const unsigned base = at.start + s * kStartBits;
+      put_field(words, base, 3, fields.start[s].slot);
+      put_field(words, base + 3, kSeqBits, fields.start[s].seq);
+      put_field(words, base + 3 + kSeqBits, kSerialBits, fields.start[s].serial);
+      put_field(words, base + 3 + kSeqBits + kSerialBits, 1, fields.start[s].valid);
+      put_field(words, at.serial_next + s * kSerialBits, kSerialBits, fields.serial_next[s]);
+    }
+    put_field(words, at.units, 32, fields.units);
+    put_field(words, at.magic, 40, fields.magic);
+    put_field(words, at.copy, 1, fields.copy);
+    for (unsigned i = 0; i < 4; ++i) put_field(words, at.skip + 31 * i, 31, fields.skip[i]);
+    return unpack_oob(words, 0);
+  }
+  oob.slots[3].lpn = fields.seq_next;
+  oob.slots[3].src_pua = fields.units;
+  oob.slots[7].lpn = fields.magic;
+  for (unsigned s = 0; s < 3; ++s) {
+    oob.slots[s].src_pua = (uint64_t{fields.start[s].valid} << 32) | (fields.start[s].serial & 0xffffffffull);
+    oob.slots[s].lpn = fields.start[s].seq;
+    oob.slots[s].src_slot = fields.start[s].slot;
+    oob.slots[4 + s].lpn = fields.serial_next[s];
+  }
+  return oob;
+}
+
 Env::Options ckpt_options(uint64_t seed, const Drive& drive) {
   Env::Options options = options_for(seed);
   options.regions.lb_count = drive.lb_count;
@@ -844,46 +948,40 @@ void CkptBench::check_image(unsigned area, uint64_t start, uint32_t generation) 
 // Commit record fields, computed from the configuration and what the flash
 // port showed
 void CkptBench::check_record(const Record& record) {
-  const Oob& oob = record.oob;
+  const RecordFields fields = record_fields(record.oob);
   const std::string what = "commit record in area " + std::to_string(record.area);
   const uint32_t want_gen = generation() + 1;
-  check(oob.stream == kStreamCkpt, what + ": stream " + std::to_string(oob.stream));
-  check(oob.seq >= want_gen, what + ": generation " + std::to_string(oob.seq) + ", want " +
-                                 std::to_string(want_gen) + " or more");
-  check(oob.open_serial == 0 && oob.count == 0 && oob.end_offset == 0,
-        what + ": open_serial, count or end_offset not 0");
-  check(oob.slots[7].lpn == kCkptMagic, what + ": slot 7 holds " + hex(oob.slots[7].lpn) +
-                                            ", not the magic");
-  check(oob.slots[3].src_pua == image.size(), what + ": slot 3 gives U = " +
-                                                  std::to_string(oob.slots[3].src_pua) +
-                                                  ", the configuration gives " +
-                                                  std::to_string(image.size()));
-  const uint64_t seq_next = oob.slots[3].lpn;
+  check(fields.stream == kStreamCkpt, what + ": stream " + std::to_string(fields.stream));
+  check(fields.generation >= want_gen, what + ": generation " + std::to_string(fields.generation) +
+                                           ", want " + std::to_string(want_gen) + " or more");
+  check(fields.zero, what + ": bits outside the record's fields are not 0");
+  check(fields.magic == kCkptMagic, what + ": magic " + hex(fields.magic));
+  check(fields.units == image.size(), what + ": U = " + std::to_string(fields.units) +
+                                          ", the configuration gives " +
+                                          std::to_string(image.size()));
+  check(fields.copy == 0, what + ": copy " + std::to_string(fields.copy) + " in unit R");
+  const uint64_t seq_next = fields.seq_next;
   const std::optional<uint32_t> highest = max_data_seq();
   check(!highest || seq_before(*highest, static_cast<uint32_t>(seq_next)),
         what + ": seq_next " + std::to_string(seq_next) + " not above the programmed seq " +
             std::to_string(highest.value_or(0)));
-  check(oob.timestamp >= max_timestamp_, what + ": timestamp " + std::to_string(oob.timestamp) +
-                                             " before the last data program's " +
-                                             std::to_string(max_timestamp_));
+  check(fields.timestamp >= max_timestamp_, what + ": timestamp " + std::to_string(fields.timestamp) +
+                                                " before the last data program's " +
+                                                std::to_string(max_timestamp_));
   for (unsigned s = 0; s < kStreams; ++s) {
-    const OobSlot& start = oob.slots[s];
-    const uint64_t serial_next = oob.slots[4 + s].lpn;
+    const RecordFields::Start& start = fields.start[s];
+    const uint64_t serial_next = fields.serial_next[s];
     const std::string stream = what + ": stream " + std::to_string(s);
-    check(start.offset == 0, stream + " start slot with an offset");
     check((serial_next >> 30) == s && serial_next < (uint64_t{1} << 32),
           stream + " serial_next " + hex(serial_next) + " is not {s, n}");
-    check(start.src_pua < (uint64_t{1} << 33), stream + " start field above bit 32");
-    const bool valid = (start.src_pua >> 32) & 1;
-    if (!valid) continue;
-    const uint64_t serial = start.src_pua & 0xffffffffull;
+    if (!start.valid) continue;
+    const uint64_t serial = start.serial;
     check((serial >> 30) == s, stream + " start serial " + hex(serial) + " is not {s, n}");
     check(serial_before(static_cast<uint32_t>(serial), static_cast<uint32_t>(serial_next)),
-          stream + " start serial " + hex(serial) +
-                                    " not below serial_next " + hex(serial_next));
-    check(!seq_before(static_cast<uint32_t>(seq_next), static_cast<uint32_t>(start.lpn)),
-          stream + " start seq " + std::to_string(start.lpn) +
-                                     " above seq_next " + std::to_string(seq_next));
+          stream + " start serial " + hex(serial) + " not below serial_next " + hex(serial_next));
+    check(!seq_before(static_cast<uint32_t>(seq_next), static_cast<uint32_t>(start.seq)),
+          stream + " start seq " + std::to_string(start.seq) + " above seq_next " +
+              std::to_string(seq_next));
   }
 }
 
@@ -946,9 +1044,7 @@ void CkptBench::check_erase(uint64_t pb) {
     const unsigned stream = first->oob.stream;
     const uint32_t serial = first->oob.open_serial;
     if (stream < kStreams) {
-      const OobSlot& start = newest.oob.slots[stream];
-      const bool valid = (start.src_pua >> 32) & 1;
-      const uint64_t floor = valid ? (start.src_pua & 0xffffffffull) : newest.oob.slots[4 + stream].lpn;
+      const uint64_t floor = record_fields(newest.oob).floor(stream);
       check(serial_before(serial, static_cast<uint32_t>(floor)),
             what + ": its serial " + hex(serial) + " is at or above the floor " + hex(floor) +
                 " of generation " + std::to_string(newest.oob.seq));
@@ -1310,15 +1406,22 @@ void CkptBench::recover(bool expect_ok) { run_recovery(expect_ok ? 1 : 0); }
 
 bool CkptBench::recover_either() { return run_recovery(-1); }
 
-void CkptBench::forge_record(const Oob& oob) {
+void CkptBench::forge_record(const RecordFields& fields) {
   if (!newest_) {
     fail("no record to preset");
     throw TestAbort{};
   }
-  const uint64_t pua = area_pua(newest_->area, image.size());
-  if (!flash.set_oob(pua, oob)) {
-    fail("the record at " + place(pua, 0) + " is not on the flash");
-    throw TestAbort{};
+  Oob oob;
+  for (unsigned copy = 0; copy < 2; ++copy) {
+    const uint64_t pua = area_pua(newest_->area, record_unit() + copy);
+    if (copy == 1 && flash.unit(pua) == nullptr) break;
+    RecordFields written = fields;
+    written.copy = copy;
+    if (!flash.set_oob(pua, record_oob(written))) {
+      fail("the record at " + place(pua, 0) + " is not on the flash");
+      throw TestAbort{};
+    }
+    if (copy == 0) oob = record_oob(written);
   }
   newest_->oob = oob;
   if (!records_.empty()) records_.back().oob = oob;
@@ -1406,10 +1509,10 @@ bool CkptBench::run_recovery(int expect) {
 // passes over failed and unreadable units and ends at an erased one. Each LU
 // counts in WRITES.
 uint64_t CkptBench::replayed_host_lus(const Record& record) const {
-  const OobSlot& start = record.oob.slots[kStreamHost];
-  const bool valid = (start.src_pua >> 32) & 1;
-  const uint32_t floor = static_cast<uint32_t>(valid ? start.src_pua : record.oob.slots[4].lpn);
-  const uint32_t start_seq = static_cast<uint32_t>(start.lpn);
+  const RecordFields fields = record_fields(record.oob);
+  const RecordFields::Start& start = fields.start[kStreamHost];
+  const uint32_t floor = static_cast<uint32_t>(fields.floor(kStreamHost));
+  const uint32_t start_seq = static_cast<uint32_t>(start.seq);
   auto readable = [](const FlashModel::Unit& unit) {
     return unit.state == FlashModel::UnitState::kProgrammed && !unit.unreadable;
   };
@@ -1432,7 +1535,7 @@ uint64_t CkptBench::replayed_host_lus(const Record& record) const {
       if (!readable(unit->second)) continue;
       const Oob& oob = unit->second.oob;
       if (seq_before(oob.seq, start_seq)) continue;
-      const unsigned skip = oob.seq == start_seq ? start.src_slot : 0;
+      const unsigned skip = oob.seq == start_seq ? start.slot : 0;
       lus += oob.count > skip ? oob.count - skip : 0;
     }
   }

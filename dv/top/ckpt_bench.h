@@ -65,6 +65,37 @@ inline bool serial_before(uint32_t a, uint32_t b) {
   return distance != 0 && distance < (1u << 29);
 }
 inline bool seq_before(uint32_t a, uint32_t b) { return static_cast<int32_t>(a - b) < 0; }
+
+// Widths of sequence numbers and serials in the OOB record
+constexpr unsigned kSeqBits = 32;
+constexpr unsigned kSerialBits = 32;
+
+// Commit record fields. The record has a layout of its own over the OOB bits
+// (thb_ckpt_record_t). A record in the older layout, over the slots' fields,
+// is read as well, and told apart by where its magic sits.
+struct RecordFields {
+  struct Start {
+    bool valid = false;
+    uint64_t serial = 0;
+    uint64_t seq = 0;
+    unsigned slot = 0;
+  };
+  bool overlay = true;
+  unsigned stream = 0;
+  uint32_t timestamp = 0;
+  uint64_t generation = 0;
+  uint64_t seq_next = 0;
+  std::array<Start, 3> start{};
+  std::array<uint64_t, 3> serial_next{};
+  uint64_t units = 0;
+  uint64_t magic = 0;
+  unsigned copy = 0;
+  std::array<uint32_t, 4> skip{};  // {valid, area offset}
+  bool zero = true;                // every bit above the fields is 0
+  uint64_t floor(unsigned s) const { return start[s].valid ? start[s].serial : serial_next[s]; }
+};
+RecordFields record_fields(const Oob& oob);
+Oob record_oob(const RecordFields& fields);
 constexpr unsigned kCplOobBase = 11;
 
 using sys::has_plusarg;
@@ -189,7 +220,8 @@ class CkptBench {
   bool recover_either();
   // Replaces the OOB of the newest record on the flash, for a test that
   // presets what a record carries
-  void forge_record(const Oob& oob);
+  // Both copies are rewritten where there are two.
+  void forge_record(const RecordFields& fields);
 
   // Host
   void write(uint64_t lpn, unsigned size = 0);

@@ -37,21 +37,23 @@ int test_ckpt_basic(const Args& args) {
                  " image units");
 
     // Nothing uncommitted: the host start names the next unit of its open PB
-    const OobSlot& host = oob.slots[kStreamHost];
-    bench.check(host.lpn == oob.slots[3].lpn && host.src_slot == 0,
-                "idle drive: host start seq " + std::to_string(host.lpn) + " slot " +
-                    std::to_string(host.src_slot) + ", want seq_next " +
-                    std::to_string(oob.slots[3].lpn) + " slot 0");
+    const RecordFields fields = record_fields(oob);
+    const RecordFields::Start& host = fields.start[kStreamHost];
+    bench.check(host.seq == fields.seq_next && host.slot == 0,
+                "idle drive: host start seq " + std::to_string(host.seq) + " slot " +
+                    std::to_string(host.slot) + ", want seq_next " +
+                    std::to_string(fields.seq_next) + " slot 0");
     const int64_t open = host_open_pb(bench);
     if (open >= 0) {
       const uint32_t serial = bench.flash.pb(static_cast<uint64_t>(open))->serial;
-      bench.check(((host.src_pua >> 32) & 1) && (host.src_pua & 0xffffffffull) == serial,
-                  "host start serial field " + hex(host.src_pua) + ", the open PB " +
+      bench.check(host.valid && host.serial == serial,
+                  "host start serial " + hex(host.serial) + ", the open PB " +
                       std::to_string(open) + " has serial " + hex(serial));
-      bench.check((oob.slots[4].lpn & kSerialCount) > (serial & kSerialCount),
-                  "host serial_next " + hex(oob.slots[4].lpn) + " not above the open PB's");
+      bench.check((fields.serial_next[kStreamHost] & kSerialCount) > (serial & kSerialCount),
+                  "host serial_next " + hex(fields.serial_next[kStreamHost]) +
+                      " not above the open PB's");
     }
-    const FlashModel::Unit* stored = bench.flash.unit(bench.area_pua(first->area, bench.image.size()));
+    const FlashModel::Unit* stored = bench.flash.unit(bench.area_pua(first->area, bench.record_unit()));
     bench.check(stored != nullptr && stored->state == FlashModel::UnitState::kProgrammed &&
                     stored->oob.seq == oob.seq && stored->oob.stream == kStreamCkpt,
                 "the flash does not hold the record at unit U of its area");
@@ -149,7 +151,7 @@ int test_ckpt_dr5(const Args& args) {
     }
     bench.checkpoint();
     const std::optional<CkptBench::Record> record = bench.newest();
-    const bool gc_start = record && ((record->oob.slots[kStreamGc].src_pua >> 32) & 1);
+    const bool gc_start = record && record_fields(record->oob).start[kStreamGc].valid;
     bench.report(std::string("checkpoint with a GC program in flight, GC start ") +
                  (gc_start ? "valid" : "not valid"));
     bench.tick(2000 + bench.env.random() % 8000);
@@ -204,12 +206,11 @@ int test_ckpt_case1(const Args& args) {
     const std::optional<CkptBench::Record> record = bench.newest();
     if (!record) throw TestAbort{};
     const uint32_t generation = record->oob.seq;
-    const OobSlot& host = record->oob.slots[kStreamHost];
+    const RecordFields::Start host = record_fields(record->oob).start[kStreamHost];
     const uint32_t serial_a = block->serial;
-    bench.check(((host.src_pua >> 32) & 1) && (host.src_pua & 0xffffffffull) == serial_a &&
-                    host.lpn == first_seq && host.src_slot == 0,
-                "host start is seq " + std::to_string(host.lpn) + " slot " +
-                    std::to_string(host.src_slot) + " serial field " + hex(host.src_pua) +
+    bench.check(host.valid && host.serial == serial_a && host.seq == first_seq && host.slot == 0,
+                "host start is seq " + std::to_string(host.seq) + " slot " +
+                    std::to_string(host.slot) + " serial " + hex(host.serial) +
                     ", want the batch's first unit, seq " + std::to_string(first_seq) +
                     " slot 0 in PB A (serial " + hex(serial_a) + ")");
     bench.drain();

@@ -181,9 +181,9 @@ int test_ckpt_retry_order(const Args& args) {
     bench.drain();
     const std::optional<CkptBench::Record> record = bench.newest();
     if (record) {
+      const RecordFields::Start host = record_fields(record->oob).start[kStreamHost];
       bench.report("retry seq " + std::to_string(retry_seq) + ", host start seq " +
-                   std::to_string(record->oob.slots[kStreamHost].lpn) + " slot " +
-                   std::to_string(record->oob.slots[kStreamHost].src_slot));
+                   std::to_string(host.seq) + " slot " + std::to_string(host.slot));
     }
     const unsigned gap = answered_above(bench, 1, 16, static_cast<uint64_t>(x), first);
     bench.report(std::to_string(gap) + " answered LPNs lie in PB " + std::to_string(x) +
@@ -574,15 +574,14 @@ int test_recover_w2_wrap(const Args& args) {
       throw TestAbort{};
     }
     const uint32_t seq_next = 0u - 300u;
-    Oob oob = record->oob;
-    oob.slots[3].lpn = seq_next;
+    RecordFields fields = record_fields(record->oob);
+    fields.seq_next = seq_next;
     for (unsigned s = 0; s < kStreams; ++s) {
-      oob.slots[s].lpn = seq_next;
-      oob.slots[s].src_pua = 0;
-      oob.slots[s].src_slot = 0;
-      oob.slots[4 + s].lpn = (uint64_t{s} << 30) | kSerialCount;
+      fields.start[s] = RecordFields::Start{};
+      fields.start[s].seq = seq_next;
+      fields.serial_next[s] = (uint64_t{s} << 30) | kSerialCount;
     }
-    bench.forge_record(oob);
+    bench.forge_record(fields);
     bench.power_cycle();
     bench.recover();
 

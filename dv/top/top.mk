@@ -19,6 +19,8 @@ TOP_KNOWN += scrub_gc_fence:1 scrub_basic:1
 # recover_w3_unc, recover_w3_unc0: the walk of a PB ends at its first
 # unreadable unit, and a PB whose unit 0 is unreadable is never placed.
 # recover_w2_wrap: units past the wrap of the sequence number are dropped.
+# recover_err_write: the replay meets a full heap where the original commits
+# did not, and answered writes are lost.
 # recover_w5_record, recover_w5_both: with the newest record unreadable,
 # recovery goes back to the older area, whose protection has lapsed, and
 # reports success. ckpt_w1_erase, ckpt_w1_program: an area PB whose erase or
@@ -26,7 +28,7 @@ TOP_KNOWN += scrub_gc_fence:1 scrub_basic:1
 # again with no delay. ckpt_w1_size: an image that cannot fit its area is
 # taken. soak_recover: these at random.
 TOP_KNOWN += ckpt_retry_order:1 recover_w3_gap:1 recover_w3_unc:1 recover_w3_unc0:1 \
-  recover_w5_record:1 recover_w5_both:1 ckpt_w1_erase:1 ckpt_w1_program:1 ckpt_w1_flush:1 \
+  recover_err_write:1 recover_w5_record:1 recover_w5_both:1 ckpt_w1_erase:1 ckpt_w1_program:1 ckpt_w1_flush:1 \
   ckpt_w1_size:1 recover_w2_wrap:1 soak_recover:1 soak_recover:2
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
