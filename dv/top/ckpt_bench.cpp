@@ -14,7 +14,7 @@ namespace thb::top::ckpt {
 
 namespace {
 
-constexpr unsigned kOobBits = 871;
+constexpr unsigned kOobBits = kFlashCplBits - 11;
 constexpr unsigned kOobWords = (kOobBits + 31) / 32;
 constexpr unsigned kStartBits = 1 + kSerialBits + kSeqBits + 3;
 

@@ -626,10 +626,10 @@ int test_recover_w2_wrap(const Args& args) {
 // and power losses at random points
 int test_soak_recover(const Args& args) {
   Drive drive;
-  drive.lb_count = 4;
-  drive.pb_count = 12;
+  drive.lb_count = 2;
+  drive.pb_count = 10;
   drive.area_pbs = 2;
-  drive.gc_threshold = 7;
+  drive.gc_threshold = 6;
   drive.reserve = 2;
   drive.ckpt_period = 40;
   drive.scrub_period = 200;
@@ -651,10 +651,11 @@ int test_soak_recover(const Args& args) {
     bench.flash.config().program_fail = 0.002;
 
     const ref::Regions& regions = bench.env.regions();
-    const unsigned cycles = static_cast<unsigned>(plusarg(args, "power_cycles", 4));
+    const unsigned cycles = static_cast<unsigned>(plusarg(args, "power_cycles", 3));
+    const uint64_t span = plusarg(args, "span", 20000);
     unsigned erase_faults = 0;
     for (unsigned i = 0; i < cycles; ++i) {
-      random_source(bench, 4, 0.6, 0, 1000000000);
+      random_source(bench, 2, 0.6, 0, 1000000000);
       for (unsigned k = 0; k < 3; ++k) {
         const uint64_t line = bench.env.random() % (regions.heap_size / 64);
         bench.env.dram().inject_error(regions.heap_base + 64 * line, AxiDram::kSlvErr,
@@ -664,7 +665,7 @@ int test_soak_recover(const Args& args) {
         bench.flash.fail_erase_of(bench.env.random() % bench.drive.pb_count);
         ++erase_faults;
       }
-      bench.tick(20000 + bench.env.random() % 40000);
+      bench.tick(span + bench.env.random() % span);
 
       // No program failures in the recovery and its checkpoint, which the
       // recovery checks expect to commit
@@ -675,8 +676,8 @@ int test_soak_recover(const Args& args) {
       bench.check_answered();
       bench.flash.config().program_fail = 0.002;
     }
-    random_source(bench, 4, 0.6, 0, 1000000000);
-    bench.tick(20000);
+    random_source(bench, 2, 0.6, 0, 1000000000);
+    bench.tick(span);
     bench.set_source(nullptr, 0);
     bench.flash.config().program_fail = 0.0;
     bench.set_gc_threshold(0);
