@@ -405,7 +405,11 @@ void FlashModel::accept_read_dram(const FlashCmd& cmd, Pending& pending) {
   }
   switch (found->state) {
     case UnitState::kProgrammed:
-      if (found->unreadable) pending.status = kFlashUncorrectable;
+      if (found->unreadable) {
+        pending.status = kFlashUncorrectable;
+      } else {
+        pending.read_oob = found->oob;
+      }
       break;
     case UnitState::kPending:
       error(where(cmd) + ": read of a unit whose program is in flight");
@@ -573,7 +577,8 @@ void FlashModel::drive(bool& cmd_ready, bool& cpl_valid, uint32_t* cpl_words) {
         offered_words_.fill(0);
         put_field(offered_words_.data(), 0, 8, id);
         put_field(offered_words_.data(), 8, 3, pending.status);
-        if (pending.cmd.op == kFlashReadOob && pending.status == kFlashOk) {
+        const bool read = pending.cmd.op == kFlashReadOob || pending.cmd.op == kFlashReadDram;
+        if (read && pending.status == kFlashOk) {
           pack_oob(pending.read_oob, offered_words_.data(), kCplOobBase);
         }
       }

@@ -645,13 +645,21 @@ std::vector<uint64_t> CkptBench::usable_pbs(unsigned area) const {
 // The PBs in use in an area: those of the checkpoint being written there,
 // else those of the newest record in it, else every PB off the skip list
 std::vector<uint64_t> CkptBench::area_pbs(unsigned area) const {
-  if (ckpt_.area == static_cast<int>(area) && !ckpt_.erased.empty()) {
-    return std::vector<uint64_t>(ckpt_.erased.begin(), ckpt_.erased.end());
-  }
+  if (ckpt_.area == static_cast<int>(area) && !ckpt_.erased.empty()) return ckpt_pbs();
   for (auto record = records_.rbegin(); record != records_.rend(); ++record) {
     if (record->area == area && !record->pbs.empty()) return record->pbs;
   }
   return usable_pbs(area);
+}
+
+// The PBs the checkpoint in progress erased without a failure
+std::vector<uint64_t> CkptBench::ckpt_pbs() const {
+  std::vector<uint64_t> pbs;
+  for (uint64_t pb : ckpt_.erased) {
+    const FlashModel::Pb* block = flash.pb(pb);
+    if (block == nullptr || !block->bad) pbs.push_back(pb);
+  }
+  return pbs;
 }
 
 int64_t CkptBench::area_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const {
@@ -700,6 +708,7 @@ void CkptBench::flash_command(const FlashCmd& cmd) {
         if (ckpt_.area != area || ckpt_.issued != 0 || ckpt_.record_issued) {
           ckpt_ = Checkpoint{};
           ckpt_.area = area;
+          ckpt_.skipped = skip_[static_cast<unsigned>(area)].size();
         }
         ckpt_.erased.insert(pb);
         if (newest_ && static_cast<int>(newest_->area) == area) {
@@ -797,7 +806,7 @@ void CkptBench::image_program(const FlashCmd& cmd, unsigned area, uint64_t unit)
   check(cmd.dram_addr == image[unit], what + ": from DRAM " + hex(cmd.dram_addr) + ", want " +
                                           hex(image[unit]));
   if (ckpt_.issued == 0) {
-    const uint64_t want = drive.area_pbs - skip_[area].size();
+    const uint64_t want = drive.area_pbs - ckpt_.skipped;
     check(ckpt_.erased.size() == want,
           what + ": the checkpoint erased " + std::to_string(ckpt_.erased.size()) +
               " PBs of the area, want every one off its skip list, " + std::to_string(want));
@@ -844,7 +853,7 @@ void CkptBench::record_program(const FlashCmd& cmd, unsigned area) {
                 fields.c_str());
   }
   ckpt_.record_issued = true;
-  ckpt_.record.pbs.assign(ckpt_.erased.begin(), ckpt_.erased.end());
+  ckpt_.record.pbs = ckpt_pbs();
   ckpt_.record.skip = skip_[area];
   ckpt_.record.area = area;
   ckpt_.record.oob = cmd.oob;
@@ -1009,8 +1018,7 @@ void CkptBench::flash_completion(const uint32_t* words) {
     if (cmd.op == kFlashProgramDram && ckpt_.area == area) ckpt_.failed = true;
   }
   if (cmd.op != kFlashProgramDram || area < 0 || status != kFlashOk || ckpt_.area != area) return;
-  const int64_t unit =
-      area_unit(std::vector<uint64_t>(ckpt_.erased.begin(), ckpt_.erased.end()), cmd.pua);
+  const int64_t unit = area_unit(ckpt_pbs(), cmd.pua);
   if (unit < 0) return;
   if (static_cast<uint64_t>(unit) < image.size()) ++ckpt_.done;
   if (static_cast<uint64_t>(unit) == record_unit() && ckpt_.record_issued) {

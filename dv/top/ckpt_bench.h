@@ -316,6 +316,7 @@ class CkptBench {
   struct Checkpoint {
     int area = -1;
     std::set<uint64_t> erased;  // PBs of the area
+    size_t skipped = 0;         // PBs on the area's skip list when it began
     uint64_t issued = 0;  // image units issued
     uint64_t done = 0;    // image units completed with FlashOk
     uint64_t start = 0;
@@ -351,6 +352,7 @@ class CkptBench {
   std::vector<uint32_t> dram_descriptor(uint32_t entry);
   int64_t area_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const;
   std::vector<uint64_t> usable_pbs(unsigned area) const;
+  std::vector<uint64_t> ckpt_pbs() const;
 
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;

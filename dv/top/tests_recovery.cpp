@@ -323,8 +323,9 @@ namespace {
 // X is written after checkpoint 1 and GC then moves it away from its PB P
 // and erases P once a newer checkpoint has committed. The newest record is
 // then made unreadable in one copy (both copies in recover_w5_both) before a
-// power loss. Recovery must either load it and find every answered write, or
-// fail, because checkpoint 1's floors no longer protect P.
+// power loss. Recovery must load it from the other copy and find every
+// answered write, or, with no readable copy, fail, because checkpoint 1's
+// floors no longer protect P.
 void run_w5(CkptBench& bench, bool both_copies) {
   bench.format();
   wait_ckpt_idle(bench);
@@ -382,7 +383,10 @@ void run_w5(CkptBench& bench, bool both_copies) {
     bench.recover(false);
     return;
   }
-  if (!bench.recover_either()) {
+  // With a readable second copy the newest record can still be loaded
+  if (second) {
+    bench.recover();
+  } else if (!bench.recover_either()) {
     bench.report("recovery refused to go back to the older record");
     return;
   }
