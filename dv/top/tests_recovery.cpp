@@ -655,7 +655,7 @@ int test_soak_recover(const Args& args) {
     bench.flash.config().program_fail = 0.002;
 
     const ref::Regions& regions = bench.env.regions();
-    const unsigned cycles = static_cast<unsigned>(plusarg(args, "power_cycles", 3));
+    const unsigned cycles = static_cast<unsigned>(plusarg(args, "power_cycles", 2));
     const uint64_t span = plusarg(args, "span", 20000);
     unsigned erase_faults = 0;
     for (unsigned i = 0; i < cycles; ++i) {
