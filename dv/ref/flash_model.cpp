@@ -591,8 +591,8 @@ void FlashModel::drive(bool& cmd_ready, bool& cpl_valid, uint32_t* cpl_words) {
         offered_words_.fill(0);
         put_field(offered_words_.data(), 0, 8, id);
         put_field(offered_words_.data(), 8, 3, pending.status);
-        if ((pending.cmd.op == kFlashReadOob || pending.cmd.op == kFlashReadDram) &&
-            pending.status == kFlashOk) {
+        const bool read = pending.cmd.op == kFlashReadOob || pending.cmd.op == kFlashReadDram;
+        if (read && pending.status == kFlashOk) {
           pack_oob(pending.read_oob, offered_words_.data(), kCplOobBase);
         }
       }

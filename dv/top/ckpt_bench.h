@@ -65,6 +65,37 @@ inline bool serial_before(uint32_t a, uint32_t b) {
   return distance != 0 && distance < (1u << 29);
 }
 inline bool seq_before(uint32_t a, uint32_t b) { return static_cast<int32_t>(a - b) < 0; }
+
+// Widths of sequence numbers and serials in the OOB record
+constexpr unsigned kSeqBits = 32;
+constexpr unsigned kSerialBits = 32;
+
+// Commit record fields. The record has a layout of its own over the OOB bits
+// (thb_ckpt_record_t). A record in the older layout, over the slots' fields,
+// is read as well, and told apart by where its magic sits.
+struct RecordFields {
+  struct Start {
+    bool valid = false;
+    uint64_t serial = 0;
+    uint64_t seq = 0;
+    unsigned slot = 0;
+  };
+  bool overlay = true;
+  unsigned stream = 0;
+  uint32_t timestamp = 0;
+  uint64_t generation = 0;
+  uint64_t seq_next = 0;
+  std::array<Start, 3> start{};
+  std::array<uint64_t, 3> serial_next{};
+  uint64_t units = 0;
+  uint64_t magic = 0;
+  unsigned copy = 0;
+  std::array<uint32_t, 4> skip{};  // {valid, area offset}
+  bool zero = true;                // every bit above the fields is 0
+  uint64_t floor(unsigned s) const { return start[s].valid ? start[s].serial : serial_next[s]; }
+};
+RecordFields record_fields(const Oob& oob);
+Oob record_oob(const RecordFields& fields);
 constexpr unsigned kCplOobBase = 11;
 
 using sys::has_plusarg;
@@ -80,7 +111,7 @@ using sys::plusarg;
 struct Drive {
   uint32_t lb_count = 8;
   uint32_t pb_count = 12;
-  uint32_t area_pbs = 1;
+  uint32_t area_pbs = 2;
   uint64_t heap_size = 0x40000;
   uint32_t gc_threshold = 0;
   uint32_t reserve = 2;
@@ -137,6 +168,8 @@ class CkptBench {
     uint64_t start = 0;  // first image program of its checkpoint
     uint64_t issued = 0;
     uint64_t done = 0;
+    std::vector<uint64_t> pbs;  // area PBs holding the image, in order
+    std::set<uint64_t> skip;    // area PBs left out when it was written
   };
 
   CkptBench(Env& env, const Drive& drive);
@@ -187,7 +220,8 @@ class CkptBench {
   bool recover_either();
   // Replaces the OOB of the newest record on the flash, for a test that
   // presets what a record carries
-  void forge_record(const Oob& oob);
+  // Both copies are rewritten where there are two.
+  void forge_record(const RecordFields& fields);
 
   // Host
   void write(uint64_t lpn, unsigned size = 0);
@@ -214,9 +248,17 @@ class CkptBench {
   uint32_t generation() const { return newest_ ? newest_->oob.seq : 0; }
   uint64_t first_pb(unsigned area) const { return drive.pb_count + uint64_t{area} * drive.area_pbs; }
   int area_of(uint64_t pb) const;
+  // Unit u of the image and records lies in the (u >> 10)-th PB the area
+  // uses, passing over the PBs on its skip list
   uint64_t area_pua(unsigned area, uint64_t unit) const {
-    return ((first_pb(area) + (unit >> 10)) << 10) | (unit & 1023);
+    const std::vector<uint64_t> pbs = area_pbs(area);
+    const uint64_t index = unit >> 10;
+    const uint64_t pb = index < pbs.size() ? pbs[index] : first_pb(area) + index;
+    return (pb << 10) | (unit & 1023);
   }
+  std::vector<uint64_t> area_pbs(unsigned area) const;
+  // Unit of the commit record's first copy; the second follows it
+  uint64_t record_unit() const { return image.size() + ((image.size() & 1023) == 1023); }
   bool ckpt_erasing() const { return !ckpt_.erased.empty(); }
   uint64_t image_issued() const { return ckpt_.issued; }
   bool record_in_flight() const { return ckpt_.record_issued && !ckpt_.record_done; }
@@ -251,6 +293,7 @@ class CkptBench {
     uint64_t order = 0;
     uint64_t token = 0;
     int state = 0;  // 0 waiting, 1 answered RspOk, 2 failed
+    unsigned status = 0;
     uint64_t at = 0;  // cycle of the answer
   };
   // floor: what the LPN may hold since the last power cycle (0 for unmapped)
@@ -273,11 +316,13 @@ class CkptBench {
   struct Checkpoint {
     int area = -1;
     std::set<uint64_t> erased;  // PBs of the area
+    size_t skipped = 0;         // PBs on the area's skip list when it began
     uint64_t issued = 0;  // image units issued
     uint64_t done = 0;    // image units completed with FlashOk
     uint64_t start = 0;
     bool record_issued = false;
     bool record_done = false;
+    bool failed = false;  // a program into the area failed, so no record follows
     Record record;
   };
   struct Inflight {
@@ -305,6 +350,9 @@ class CkptBench {
   uint64_t replayed_host_lus(const Record& record) const;
   void check_image(unsigned area, uint64_t start, uint32_t generation);
   std::vector<uint32_t> dram_descriptor(uint32_t entry);
+  int64_t area_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const;
+  std::vector<uint64_t> usable_pbs(unsigned area) const;
+  std::vector<uint64_t> ckpt_pbs() const;
 
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
@@ -345,6 +393,7 @@ class CkptBench {
   std::vector<uint32_t> cpl_words_;
   std::map<unsigned, Inflight> inflight_;
   Checkpoint ckpt_;
+  std::array<std::set<uint64_t>, 2> skip_;  // area PBs whose erase or program failed
   std::vector<Record> records_;        // committed, oldest first
   std::optional<Record> newest_;       // newest committed record on the flash
   std::optional<Record> since_reset_;  // newest committed since the last reset
