@@ -216,6 +216,7 @@ module thb_recover_load
   logic                                                                  cpl_area;
   logic              [        CandW-1:0]                                 cpl_index;
   logic                                                                  cpl_copy;
+  logic              [         PbnW-1:0]                                 cpl_offset;
   skip_list_t                                                            cpl_skip;
   logic              [        CandW-1:0]                                 cpl_below;
   logic                                                                  cpl_on_list;
@@ -249,6 +250,8 @@ module thb_recover_load
     end
   end
 
+  assign cpl_offset = record_offset_q + PbnW'(cpl_index);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rec_valid_q <= 1'b0;
@@ -275,8 +278,8 @@ module thb_recover_load
     cpl_on_list = 1'b0;
     for (int i = 0; i < CkptSkipMax; i++) begin
       if (cpl_skip[i][PbnW]) begin
-        cpl_below += CandW'(cpl_skip[i][PbnW-1:0] < cand_offset[cpl_index]);
-        cpl_on_list |= cpl_skip[i][PbnW-1:0] == cand_offset[cpl_index];
+        cpl_below += CandW'(cpl_skip[i][PbnW-1:0] < cpl_offset);
+        cpl_on_list |= cpl_skip[i][PbnW-1:0] == cpl_offset;
       end
     end
   end
