@@ -218,7 +218,8 @@ column names the test or run that covers it, or says that it is not covered yet.
        it falls back only past a record that was cut before commit or whose
        image a later attempt overwrote
      - ``make test-recover`` (record_copies, records); ``make test-ckpt``
-       (copies); ``make test-top`` (recover_w5_record)
+       (copies); ``make test-top`` (recover_w5_record: one copy unreadable;
+       recover_w5_both: both unreadable, recovery fails)
    * - X11
      - Copy 0 of checkpoint g3 completes, copy 1 fails and its PB goes on the
        skip list. The retry g4 overwrites g3's image, and a reset during g4
