@@ -369,13 +369,13 @@ backpressure.
    * - Point
      - Cycle after the start
    * - ``load_valid_o`` (records, image, invalidate-all)
-     - 253
+     - 254
    * - first LU (zeroing, scan of 64 PBs, first OOB reads)
-     - 555
+     - 556
    * - last LU
-     - 2,298
+     - 2,299
    * - ``done_o``
-     - 2,330
+     - 2,331
 
 The replay takes about 17 cycles per unit here. A unit costs six cycles plus
 one per LU in the emitter, and each stream has at most eight OOB reads in
