@@ -120,6 +120,7 @@ module thb_recover_place
   logic [NumFlashTags-1:0] tag_busy_q;
   logic [NumFlashTags-1:0] tag_busy_d;
   logic [        PosW-1:0] scan_unit_q [NumFlashTags];
+  logic [NumFlashTags-1:0] unit_zero_q;
   logic [NumFlashTags-1:0] reread_q;
   logic                    reread_any;
   logic [     TagIdxW-1:0] reread_tag;
@@ -130,14 +131,33 @@ module thb_recover_place
   logic                    cpl_take;
   logic                    cpl_first;
   logic                    cpl_unreadable;
-  logic                    cpl_again;
   logic                    scan_ready;
+  logic                    done_valid_q;
+  logic [     TagIdxW-1:0] done_tag_q;
+  logic                    done_unreadable_q;
+  logic                    done_again;
 
   assign cpl_tag = cpl_i.id[TagIdxW-1:0];
   assign cpl_take = scan_i && cpl_valid_i && scan_ready;
-  assign cpl_first = scan_unit_q[cpl_tag] == '0;
+  assign cpl_first = unit_zero_q[cpl_tag];
   assign cpl_unreadable = cpl_take && cpl_i.status != FlashOk && cpl_i.status != FlashErased;
-  assign cpl_again = cpl_unreadable && scan_unit_q[cpl_tag] != '1;
+
+  // A completion is registered before its tag is freed or read again, which
+  // keeps the completion port off the tag state. The tag stays busy meanwhile,
+  // so no other read takes it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q      <= 1'b0;
+      done_tag_q        <= '0;
+      done_unreadable_q <= 1'b0;
+    end else begin
+      done_valid_q      <= cpl_take;
+      done_tag_q        <= cpl_tag;
+      done_unreadable_q <= cpl_unreadable;
+    end
+  end
+
+  assign done_again = done_valid_q && done_unreadable_q && scan_unit_q[done_tag_q] != '1;
 
   always_comb begin
     reread_any = 1'b0;
@@ -189,8 +209,8 @@ module thb_recover_place
       if (reread_issue) begin
         reread_q[reread_tag] <= 1'b0;
       end
-      if (cpl_again) begin
-        reread_q[cpl_tag] <= 1'b1;
+      if (done_again) begin
+        reread_q[done_tag_q] <= 1'b1;
       end
     end
   end
@@ -198,16 +218,18 @@ module thb_recover_place
   always_ff @(posedge clk_i) begin
     if (main_issue) begin
       scan_unit_q[scan_pbn_q[TagIdxW-1:0]] <= '0;
+      unit_zero_q[scan_pbn_q[TagIdxW-1:0]] <= 1'b1;
     end
     if (reread_issue) begin
       scan_unit_q[reread_tag] <= scan_unit_q[reread_tag] + 1'b1;
+      unit_zero_q[reread_tag] <= 1'b0;
     end
   end
 
   always_comb begin
     tag_busy_d = tag_busy_q;
-    if (cpl_take && !cpl_again) begin
-      tag_busy_d[cpl_tag] = 1'b0;
+    if (done_valid_q && !done_again) begin
+      tag_busy_d[done_tag_q] = 1'b0;
     end
     if (main_issue) begin
       tag_busy_d[scan_pbn_q[TagIdxW-1:0]] = 1'b1;
@@ -331,7 +353,7 @@ module thb_recover_place
 
   assign empty_o = empty_q;
 
-  assign work_o = load_i || scan_work || zero_take_i || main_issue || reread_issue || cpl_take ||
+  assign work_o = load_i || scan_work || zero_take_i || main_issue || reread_issue || cpl_take || done_valid_q ||
       erased_load || (erased_valid_q && blk_op_ready_i);
 
   // ---------------------------------------------------------------------------
