@@ -342,18 +342,22 @@ enable is low except for the start pulse.
 Timing and cost
 ---------------
 
-Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 35,876
-cells, 8,925 of them registers, and an area of 6,511 um2. The slot store of
+Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 61,172
+cells, 14,364 of them registers, and an area of 9,970 um2. The slot store of
 the replay (32 rows of 664 bits, the eight slots of each unit without their
-offsets) takes 15 ``fakeregfile_32x46`` macros. The 1,876 ps clock is met with
-79 ps to spare with ideal clocks, and with 23 ps by the synthesis estimate of
-the layout, whose latest path is the 30-bit serial minus floor subtraction in
-the scan.
+offsets) takes 15 ``fakeregfile_32x46`` macros. With ideal clocks the latest
+path, in the record choice of ``thb_recover_load``, misses the 1,876 ps clock
+by 4 ps, and the synthesis estimate of the layout meets it with 27 ps to
+spare, its latest path being the low 31 bits of the serial minus floor
+subtraction in the scan.
 
 Completions are registered before the stream cursors see them, the merge
 compares registered heads, and the slot store is read from a register the
 cycle after the merge picks a unit. In the scan, the floor is selected when
-the completion is taken, and the entry address is formed before the FIFO.
+the completion is taken, the high bits of the serial are only compared with
+the floor's, and the entry address is formed before the FIFO. A scan
+completion is registered before it frees or reuses its tag, and the 64-bit
+compare and increment of ``seq_load_o`` take a cycle each.
 The 40-bit end address of each stream's part of the array is added over two
 cycles.
 

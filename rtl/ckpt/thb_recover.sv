@@ -285,11 +285,13 @@ module thb_recover
   logic scan_work;
   logic replay_work;
   logic pulses;
+  logic seq_raise_q;
 
   assign clk_en = !started_q || start || pulses || (busy_o && (state_d != state_q || cmd_load ||
       cache_load || cpl_take || cache_rsp_valid_i || (flash_cmd_valid_o && flash_cmd_ready_i) ||
       (cache_req_valid_o && cache_req_ready_i) || load_work || scan_work || replay_work ||
-      state_q == StSize || state_q == StBounds || settle_q != '0 || (armed_q && !rebuilt_q && blk_idle_i)));
+      state_q == StSize || state_q == StBounds || settle_q != '0 || seq_raise_q ||
+      (armed_q && !rebuilt_q && blk_idle_i)));
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -680,14 +682,29 @@ module thb_recover
   );
 
   // The packer must never reuse a sequence number. We load the largest of
-  // seq_next from the record and one past every unit seen in flash.
+  // seq_next from the record and one past every unit seen in flash. The
+  // 64-bit compare and the increment take a cycle each.
+  logic [SeqW-1:0] seq_found_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_raise_q <= 1'b0;
+    end else begin
+      seq_raise_q <= (state_q == StBounds && step_q == 2'd0 && scan_seq_valid && scan_seq_high >= seq_load_q) ||
+          (close_begin && replay_seq_valid && replay_seq_high >= seq_load_q);
+    end
+  end
+
   always_ff @(posedge clk_gated) begin
+    if (state_q == StBounds && step_q == 2'd0) begin
+      seq_found_q <= scan_seq_high;
+    end else if (close_begin) begin
+      seq_found_q <= replay_seq_high;
+    end
     if (state_q == StLoad) begin
       seq_load_q <= seq_next;
-    end else if (state_q == StBounds && step_q == 2'd0 && scan_seq_valid && scan_seq_high >= seq_load_q) begin
-      seq_load_q <= scan_seq_high + 1'b1;
-    end else if (close_begin && replay_seq_valid && replay_seq_high >= seq_load_q) begin
-      seq_load_q <= replay_seq_high + 1'b1;
+    end else if (seq_raise_q) begin
+      seq_load_q <= seq_found_q + 1'b1;
     end
   end
 
