@@ -456,6 +456,15 @@ whose newest write was in it shows an older write. Recovery counts every such
 unit, and every unreadable unit 0 of a data PB, in ``READ_UNCORR`` and raises
 the ``READ_UNCORR`` interrupt, so software learns of the loss.
 
+A second exception is a heap that runs out during the replay. Recovery
+replays each unit as groups of its own (one per LB in the unit), not as the
+original batches, and it replays writes that were answered with an error, so
+the replay can need more heap than the writes did. A replayed group that finds
+the heap exhausted is dropped like any other, and the answered writes in it
+show an older version. The ``HEAP_EXHAUSTED`` counter then counts during
+recovery, which software must treat as a loss. This is a known issue of this
+build.
+
 Reset and bring-up
 ------------------
 
