@@ -409,7 +409,7 @@ int test_scrub_race(const Args& args) {
   });
 }
 
-// GC collects a PB that issued scrub copies read (R3)
+// GC collects a PB that scrub is copying from (R3)
 int test_scrub_gc_fence(const Args& args) {
   Drive drive;
   drive.lb_count = 4;
@@ -447,16 +447,20 @@ int test_scrub_gc_fence(const Args& args) {
     bench.check(first != nullptr && first->last_unit == static_cast<int>(ref::kLusPerLb - 1),
                 "PB 0 is not full, so GC cannot take it");
 
-    // Slow programs hold LUs in the scrub's window. GC starts with the scrub's
-    // first read, and no further LB is started.
-    FlashModel::Config& flash = bench.flash.config();
-    flash.program_min = static_cast<unsigned>(sys::plusarg(args, "program_min", 1000));
-    flash.program_max = static_cast<unsigned>(sys::plusarg(args, "program_max", 2000));
-    flash.read_min = static_cast<unsigned>(sys::plusarg(args, "read_min", flash.read_min));
-    flash.read_max = static_cast<unsigned>(sys::plusarg(args, "read_max", flash.read_max));
+    // Scrub's OOB reads of PB 0 are held from its first read on, so LUs of the
+    // victim wait in its window whatever the timing. GC is started at once and
+    // no further LB is started. The reads go on once the fence has dropped an LU,
+    // because the fence is acknowledged only with nothing of scrub in flight.
+    bool holding = false;
+    bench.flash.set_hold([&holding](const FlashCmd& cmd) {
+      return holding && (cmd.id >> 6) == sys::kClientScrub && cmd.op == kFlashReadOob &&
+             (cmd.pua >> 10) == 0;
+    });
     uint64_t started_at = 0;
     bench.on_scrub_read = [&](const FlashCmd&) {
-      if (started_at == 0) started_at = bench.now();
+      if (started_at != 0) return;
+      started_at = bench.now();
+      holding = true;
     };
     bench.set_scrub(32, 64, 400);
     if (!bench.run_until([&] { return started_at != 0; }, 1500000)) {
@@ -467,14 +471,14 @@ int test_scrub_gc_fence(const Args& args) {
     const uint32_t free_pbs = bench.read_reg(THB_REG_FREE_PBS);
     bench.reconfigure({{THB_REG_SCRUB_PERIOD, 0}, {THB_REG_GC_THRESHOLD, free_pbs + 1}});
     bench.drive.scrub_period = 0;
+    const bool met = wait_counter(bench, THB_REG_SCRUB_DROPPED, 1, 1500000);
+    holding = false;
+    bench.check(met, "the fence dropped no scrub LU within 1,500,000 cycles of GC's start");
     const bool erased = bench.run_until([&] { return bench.gc_erases() >= 1; }, 1500000);
     bench.check(erased, "GC erased no victim within 1,500,000 cycles");
     wait_counter(bench, THB_REG_SCRUB_LBS, 1, 1000000);
     bench.set_gc_threshold(0);
-    flash.program_min = 20;
-    flash.program_max = 120;
-    flash.read_min = 10;
-    flash.read_max = 60;
+    bench.flash.set_hold(nullptr);
     bench.settle(4000, 1000000);
 
     // Scrub copies from each fenced PB issued after GC's first read of it
