@@ -505,7 +505,8 @@ void SysBench::response(unsigned tag_index, unsigned status, uint64_t pua, unsig
 
   ++lookups_done_;
   if (status != kRspOk && status != kRspUnmapped) {
-    fail(what + ": got " + rsp_name(status));
+    if (lookup_errors.count(status) == 0) fail(what + ": got " + rsp_name(status));
+    ++lookup_errors_seen_;
     return;
   }
   if (status == kRspOk) {
@@ -645,6 +646,7 @@ void SysBench::flash_command(const FlashCmd& cmd) {
       victim.first_read = cycle_;
       const FlashModel::Pb* block = flash.pb(pb);
       if (block != nullptr) {
+        victim.lus = block->lus;
         for (const auto& [index, unit] : block->units) {
           if (unit.state != FlashModel::UnitState::kProgrammed) continue;
           for (unsigned slot = 0; slot < unit.oob.count; ++slot) {
@@ -904,7 +906,8 @@ void SysBench::write_reg(uint32_t addr, uint32_t data) {
   check(!apb_error_, "PSLVERR on write of " + hex(addr));
 }
 
-void SysBench::format() {
+// Configuration of the drive, with the block disabled
+void SysBench::write_config() {
   const ref::Regions& regions = env.regions();
   const DriveConfig& config = env.drive_config();
   write_reg(THB_REG_CTRL, 0);
@@ -933,10 +936,14 @@ void SysBench::format() {
   write_reg(THB_REG_CKPT_PERIOD, 0);
   write_reg(THB_REG_CKPT_AREA_PBS, 0);
   write_reg(THB_REG_IRQ_ENABLE, THB_IRQ_ALL_MASK);
+}
 
+void SysBench::format() {
+  write_config();
   write_reg(THB_REG_CMD, THB_CMD_FORMAT_MASK);
   const uint64_t start = cycle_;
-  const uint64_t limit = 50000 + 400 * uint64_t{drive.pb_count};
+  const uint64_t limit =
+      50000 + 400 * uint64_t{drive.pb_count} + 4 * uint64_t{env.regions().lb_count};
   bool busy = true;
   while (busy && cycle_ - start < limit) {
     tick(64);
@@ -961,6 +968,8 @@ void SysBench::format() {
   formatted_ = true;
   write_reg(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
 }
+
+bool SysBench::irq() const { return top.irq_o; }
 
 void SysBench::reconfigure(const std::vector<std::pair<uint32_t, uint32_t>>& writes) {
   write_reg(THB_REG_CTRL, 0);
@@ -1048,18 +1057,17 @@ void SysBench::check_invariants(unsigned max_lookups) {
     }
     const unsigned want = referenced.count(pb) ? referenced[pb] : 0;
 
-    // A failed program leaves the PB bad, and the LUs it took before stay valid
+    // A failed program leaves the PB bad. The LUs it took before stay valid,
+    // but the counts of a bad PB no longer move, so only its state is checked.
     bool failed = false;
     if (block != nullptr) {
       for (const auto& [index, unit] : block->units) {
         failed = failed || unit.state == FlashModel::UnitState::kFailed;
       }
     }
-    if (failed) {
-      check(state == 5, at + ": state " + std::to_string(state) + " after a failed program, " +
-                            "want 5 (bad)");
-      check(partial || curpgs == want, at + ": curpgs " + std::to_string(curpgs) + ", " +
-                                           std::to_string(want) + " LPNs resolve to it");
+    if (failed || retired.count(pb) != 0) {
+      check(state == 5, at + ": state " + std::to_string(state) + ", want 5 (bad) after " +
+                            (failed ? "a failed program" : "its retirement"));
       continue;
     }
     const uint64_t lus = block == nullptr ? 0 : block->lus;

@@ -111,6 +111,7 @@ class SysBench {
   struct Victim {
     uint64_t reads = 0;
     uint64_t live_lus = 0;  // LUs whose latest data it held at its first read
+    uint64_t lus = 0;       // LUs programmed into it, at its first read
     uint64_t first_read = 0;
     uint64_t erase_at = 0;
     uint64_t relocated = 0;
@@ -136,11 +137,13 @@ class SysBench {
     if (!condition) fail(text);
   }
   void report(const std::string& text) { env.note(text); }
+  bool irq() const;
 
   // Registers. Configuration registers are locked while the block is enabled,
   // so reconfigure() clears CTRL.ENABLE around its writes.
   uint32_t read_reg(uint32_t addr);
   void write_reg(uint32_t addr, uint32_t data);
+  void write_config();
   void format();
   void reconfigure(const std::vector<std::pair<uint32_t, uint32_t>>& writes);
   void set_gc_threshold(uint32_t value) { reconfigure({{THB_REG_GC_THRESHOLD, value}}); }
@@ -183,6 +186,8 @@ class SysBench {
     uint64_t answered = 0;
   };
   std::set<unsigned> write_errors;
+  std::set<unsigned> lookup_errors;  // besides RspOk and RspUnmapped
+  uint64_t lookup_errors_seen() const { return lookup_errors_seen_; }
   const std::vector<Refusal>& refusals() const { return refusals_; }
 
   // What the flash port showed. before_command sees a command before the flash
@@ -196,7 +201,8 @@ class SysBench {
   const std::vector<uint64_t>& program_cycles() const { return program_cycles_; }
   const std::vector<Copy>& copies() const { return copies_; }
   std::map<uint64_t, Victim>& victims() { return victims_; }
-  const std::vector<Victim>& history() const { return history_; }  // earlier victims of PBs taken again
+  // Earlier victims of PBs taken again
+  const std::vector<Victim>& history() const { return history_; }
   bool erased(uint64_t pb) const {
     auto found = victims_.find(pb);
     return found != victims_.end() && found->second.erased;
@@ -220,6 +226,9 @@ class SysBench {
   // Locations that judged lookups returned, while collecting
   void collect(bool on) { collect_ = on; }
   const std::map<uint64_t, ref::Location>& seen() const { return seen_; }
+
+  // PBs the design is expected to have retired as bad without an erase
+  std::set<uint64_t> retired;
 
   // The end checks: the three invariants on an idle drive
   void check_invariants(unsigned max_lookups = 4096);
@@ -294,6 +303,7 @@ class SysBench {
   uint64_t writes_ok_ = 0;
   uint64_t lookups_done_ = 0;
   std::vector<Refusal> refusals_;
+  uint64_t lookup_errors_seen_ = 0;
   int last_tag_ = -1;
   uint64_t fenced_ = 0;
   uint64_t stall_until_ = 0;
