@@ -6,6 +6,7 @@
 #include "bench.h"
 #include "tests_scrub.h"
 #include "tests_ckpt.h"
+#include "tests_space.h"
 
 using namespace thb::top;
 
@@ -69,10 +70,18 @@ const Test kTests[] = {
     {"gc_dr9", test_gc_dr9},
     {"gc_r2", test_gc_r2},
     {"gc_soak", test_gc_soak},
+    {"w4_host", test_w4_host},
+    {"w4_gc", test_w4_gc},
+    {"w4_scrub", test_w4_scrub},
+    {"format_refuse", test_format_refuse},
+    {"drive_full", test_drive_full},
+    {"gc_oob_unc", test_gc_oob_unc},
+    {"cache_wr_refuse", test_cache_wr_refuse},
     {"scrub_basic", test_scrub_basic},
     {"scrub_partial", test_scrub_partial},
     {"scrub_race", test_scrub_race},
     {"scrub_gc_fence", test_scrub_gc_fence},
+    {"scrub_fence_last", test_scrub_fence_last},
     {"scrub_reserve", test_scrub_reserve},
     {"soak_all", test_soak_all},
     {"mixed_trace", test_mixed_trace},

@@ -21,12 +21,9 @@ using sys::plusarg;
 using sys::Traffic;
 using Bench = sys::SysBench;
 
-// GC tests run on eight PBs with a slow timestamp unless they say otherwise
+// GC tests run with a slow timestamp
 struct Drive : sys::Drive {
-  Drive() {
-    pb_count = 8;
-    ts_prescale = 256;
-  }
+  Drive() { ts_prescale = 256; }
 };
 
 template <typename Body>
@@ -397,14 +394,15 @@ int test_gc_dr9(const Args& args) {
   });
 }
 
-// R2: at the reserve, a lookup waiting behind a stalled host write must not
-// hold up the erase that frees the PB the write needs
+// The smallest legal drive (RESERVE 2, two PBs more) with GC_THRESHOLD 0:
+// GC runs whenever the host waits at the reserve, so no write waits for good,
+// also with lookups holding translations into the PBs GC wants (R2)
 int test_gc_r2(const Args& args) {
   Drive drive;
   drive.lb_count = 3;
   drive.pb_count = 4;
   drive.gc_threshold = 0;
-  drive.reserve = 1;
+  drive.reserve = 2;
   drive.batch_timeout = 100;
   drive.watchdog = 300000;
   return run_gc_test("gc_r2", args, drive, [&drive](Bench& bench) {
@@ -412,55 +410,18 @@ int test_gc_r2(const Args& args) {
     bench.traffic.max_outstanding = 40;
     bench.format();
 
-    // LB 1 p 0..15 stay valid; LB 0 is written over and over until the host stalls
+    // LB 1 p 0..15 stay valid; LB 0 is written over and over, far past the pool
     for (unsigned p = 0; p < 16; ++p) bench.write(lpn_of(1, p), 4096);
     bench.drain(200000);
     auto next = std::make_shared<uint64_t>(0);
-    bench.set_source(
-        [next](Bench::Ask& ask) {
-          ask.op = kWrite;
-          ask.lpn = lpn_of(0, static_cast<unsigned>((*next)++ % ref::kLusPerLb));
-          ask.size = 4096;
-          return true;
-        },
-        5 * uint64_t{kUnitsPerPb});
-    uint64_t last_ok = 0;
-    uint64_t quiet_since = bench.now();
-    while (bench.now() - quiet_since < 4000) {
-      bench.tick(256);
-      if (bench.writes_ok() != last_ok) {
-        last_ok = bench.writes_ok();
-        quiet_since = bench.now();
-      }
-      if (bench.now() > 3000000) break;
-    }
-    const bool stalled = bench.read_reg(THB_REG_STATUS) & THB_STATUS_HOST_STALL_MASK;
-    bench.check(stalled, "writes stopped without STATUS.HOST_STALL");
-    bench.set_source(nullptr, 0);
-    if (!stalled) return;
-    bench.traffic.max_outstanding = kTags;
-
-    // Lookups that hold translations into LB 1's PB, then a write and a lookup behind it
-    bench.traffic.release_min = 3000;
-    bench.traffic.release_max = 6000;
-    for (unsigned p = 0; p < 16; ++p) bench.lookup(lpn_of(1, p));
-    bench.run_until([&] { return bench.lookups_done() >= 16; }, 20000);
-    const uint64_t target = lpn_of(2, 5);
-    bench.write(target, 4096);
-    bench.tick(200);
-    bench.lookup(target);
-    bench.tick(200);
-    const int waiting_tag = bench.tag_of_last();
-    bench.check(bench.tag_waits(waiting_tag, target),
-                "the lookup of the stalled write's LPN was answered");
-
-    // GC on: the erase must come while that lookup still waits
-    bool erase_with_waiting = false;
-    bench.on_erase = [&](uint64_t) {
-      erase_with_waiting = erase_with_waiting || bench.tag_waits(waiting_tag, target);
+    auto overwrite_lb0 = [next](Bench::Ask& ask) {
+      ask.op = kWrite;
+      ask.lpn = lpn_of(0, static_cast<unsigned>((*next)++ % ref::kLusPerLb));
+      ask.size = 4096;
+      return true;
     };
-    bench.set_gc_threshold(2);
-    if (!bench.run_until([&] { return bench.host_idle(); }, 200000)) {
+    bench.set_source(overwrite_lb0, 5 * uint64_t{kUnitsPerPb});
+    if (!bench.run_until([&] { return bench.host_idle(); }, 3000000)) {
       std::string states;
       for (uint64_t pb = 0; pb < drive.pb_count; ++pb) {
         const uint64_t entry = bench.env.drive_config().block_base + 32 * pb;
@@ -469,19 +430,36 @@ int test_gc_r2(const Args& args) {
         states += " PB " + std::to_string(pb) + " state " + std::to_string((word1 >> 16) & 7) +
                   " curpgs " + std::to_string(word0 & 0x3fff) + ",";
       }
-      bench.report("stuck after " + std::to_string(bench.gc_erases()) + " GC erases: FREE_PBS " +
+      bench.report("stuck after " + std::to_string(bench.gc_erases()) + " GC erases and " +
+                   std::to_string(bench.writes_ok()) + " writes: FREE_PBS " +
                    std::to_string(bench.read_reg(THB_REG_FREE_PBS)) + ", HOST_STALL " +
                    std::to_string((bench.read_reg(THB_REG_STATUS) & THB_STATUS_HOST_STALL_MASK) !=
                                   0) +
                    "," + states);
-      bench.fail("the stalled write and the lookup behind it never completed");
+      bench.fail("the overwrites of LB 0 never completed with GC_THRESHOLD 0");
       return;
     }
-    bench.on_erase = nullptr;
+    bench.check(bench.read_reg(THB_REG_RESERVE_STALLS) >= 1,
+                "the host never waited at the reserve");
     bench.check(bench.gc_erases() >= 1, "GC erased nothing");
-    bench.check(erase_with_waiting,
-                "no erase happened while the lookup behind the stalled write waited");
-    bench.set_gc_threshold(0);
+    bench.traffic.max_outstanding = kTags;
+
+    // Lookups that hold translations into LB 1's PB, overwrites that need GC
+    // again, and a write and a lookup of one LPN behind them
+    bench.traffic.release_min = 3000;
+    bench.traffic.release_max = 6000;
+    for (unsigned p = 0; p < 16; ++p) bench.lookup(lpn_of(1, p));
+    bench.run_until([&] { return bench.lookups_done() >= 16; }, 20000);
+    const uint64_t erases = bench.gc_erases();
+    bench.set_source(overwrite_lb0, 2 * uint64_t{kUnitsPerPb});
+    const uint64_t target = lpn_of(2, 5);
+    bench.write(target, 4096);
+    bench.lookup(target);
+    if (!bench.run_until([&] { return bench.host_idle(); }, 3000000)) {
+      bench.fail("the write and the lookup behind the overwrites never completed");
+      return;
+    }
+    bench.check(bench.gc_erases() > erases, "GC erased nothing while the lookups held their tags");
     bench.traffic.release_min = 0;
     bench.traffic.release_max = 20;
     bench.check_invariants();

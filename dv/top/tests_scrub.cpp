@@ -536,6 +536,124 @@ int test_scrub_gc_fence(const Args& args) {
   });
 }
 
+// GC's fence drops the tail of a scrubbed LB, and the next scrubbed LB still
+// starts a PU of its own
+int test_scrub_fence_last(const Args& args) {
+  Drive drive;
+  drive.lb_count = 4;
+  drive.pb_count = 12;
+  drive.reserve = 2;
+  drive.watchdog = 200000;
+  drive.max_cycles = 850000;
+  return sys::run_bench("scrub_fence_last", args, drive, [](Bench& bench) {
+    bench.format();
+
+    // One incompressible LU a unit. PB 0 takes LB 0's last 256 LUs and the
+    // first 768 of LB 2, which is written again later, so it holds the
+    // fewest live LUs of the closed PBs. LB 0's other LUs and LB 1 lie elsewhere.
+    auto write_shuffled = [&bench](uint32_t lbn, unsigned first, unsigned count) {
+      std::vector<unsigned> order;
+      for (unsigned p = first; p < first + count; ++p) order.push_back(p);
+      for (size_t i = order.size() - 1; i > 0; --i) {
+        std::swap(order[i], order[bench.env.random() % (i + 1)]);
+      }
+      for (unsigned p : order) bench.write(lpn_of(lbn, p), 4096);
+    };
+    constexpr unsigned kTail = 256;
+    constexpr unsigned kHead = ref::kLusPerLb - kTail;
+    write_shuffled(0, kHead, kTail);
+    write_shuffled(2, 0, ref::kLusPerLb);
+    bench.drain(3000000);
+    write_shuffled(1, 0, ref::kLusPerLb);
+    write_shuffled(0, 0, kHead);
+    write_shuffled(2, 0, ref::kLusPerLb);
+    bench.drain(3000000);
+    bench.settle(2000, 200000);
+
+    std::set<uint64_t> held;
+    unsigned tail_in_pb0 = 0;
+    for (unsigned p = kHead; p < ref::kLusPerLb; ++p) {
+      const ref::Location at = bench.committed(lpn_of(0, p));
+      tail_in_pb0 += at.mapped && (at.pua >> 10) == 0;
+      if (at.mapped && (at.pua >> 10) == 0 && p >= ref::kLusPerLb - 32) held.insert(at.pua);
+    }
+    const FlashModel::Pb* first = bench.flash.pb(0);
+    bench.check(first != nullptr && first->last_unit == static_cast<int>(kUnitsPerPb - 1),
+                "PB 0 is not full, so GC cannot take it");
+    bench.check(tail_in_pb0 == kTail, std::to_string(tail_in_pb0) +
+                                          " of LB 0's last 256 LUs lie in PB 0, want all");
+    if (held.empty()) return;
+
+    // Scrub's reads of the PUs holding LB 0's last 32 LUs are held, so the tail
+    // of the LB waits in its window when GC fences PB 0
+    bool holding = false;
+    bench.flash.set_hold([&](const FlashCmd& cmd) {
+      return holding && (cmd.id >> 6) == sys::kClientScrub && cmd.op == kFlashReadOob &&
+             held.count(cmd.pua) != 0;
+    });
+    uint64_t reached = 0;
+    bench.on_scrub_read = [&](const FlashCmd& cmd) {
+      holding = true;
+      if (reached == 0 && held.count(cmd.pua) != 0) reached = bench.now();
+    };
+    bench.set_scrub(32, 64, 1);
+    if (!bench.run_until([&] { return reached != 0; }, 3000000)) {
+      bench.fail("scrub never read LB 0's tail within 3,000,000 cycles");
+      return;
+    }
+    bench.on_scrub_read = nullptr;
+    bench.tick(2000);
+    const uint32_t free_pbs = bench.read_reg(THB_REG_FREE_PBS);
+    bench.set_gc_threshold(free_pbs + 1);
+    const bool met = wait_counter(bench, THB_REG_SCRUB_DROPPED, 1, 1500000);
+    holding = false;
+    bench.check(met, "the fence dropped no scrub LU within 1,500,000 cycles of GC's start");
+    bench.check(bench.run_until([&] { return bench.erased(0); }, 1500000),
+                "GC did not erase PB 0");
+    bench.set_gc_threshold(0);
+    bench.flash.set_hold(nullptr);
+
+    // LB 1 is the next candidate after LB 0
+    bench.check(wait_counter(bench, THB_REG_SCRUB_LBS, 2, 4000000),
+                "scrub finished fewer than two LBs");
+    bench.set_scrub(0, 64, 1);
+    bench.settle(4000, 2000000);
+
+    // The fence must have taken LB 0's last LU
+    std::set<uint64_t> copied_of_lb0;
+    for (const Bench::Copy& copy : scrub_copies(bench, 0)) copied_of_lb0.insert(copy.lpn);
+    bench.check(copied_of_lb0.count(lpn_of(0, ref::kLusPerLb - 1)) == 0,
+                "scrub copied LB 0's last LU, so the fence did not drop the LB's tail");
+
+    // No scrub PU mixes LBs, and each scrubbed LB starts at slot 0
+    unsigned shared = 0;
+    for (const FlashCmd& cmd : bench.programs()) {
+      if (cmd.oob.stream != sys::kStreamScrub) continue;
+      for (unsigned slot = 1; slot < cmd.oob.count && slot < 8; ++slot) {
+        if ((cmd.oob.slots[slot].lpn >> ref::kPosBits) !=
+                (cmd.oob.slots[0].lpn >> ref::kPosBits) &&
+            shared++ < 4) {
+          bench.fail("scrub PU " + place(cmd.pua, 0) + " holds " +
+                     lpn_text(cmd.oob.slots[0].lpn) + " and " +
+                     lpn_text(cmd.oob.slots[slot].lpn));
+        }
+      }
+    }
+    const std::vector<Bench::Copy> next = scrub_copies(bench, 1);
+    bench.check(!next.empty(), "LB 1 was not scrubbed");
+    if (!next.empty()) {
+      bench.check(next.front().slot == 0, "LB 1's first scrub copy is at " +
+                                              place(next.front().pua, next.front().slot));
+      bench.check(check_scrub_packing(bench, next) >= 0, "LB 1 was not packed as one LB");
+      bench.check(!page_mapped(bench, 1), "LB 1 is still page-mapped after its scrub");
+    }
+    bench.report("LB 0: " + std::to_string(copied_of_lb0.size()) + " LUs copied, SCRUB_DROPPED " +
+                 std::to_string(scrub_dropped(bench)) + "; LB 1: " +
+                 std::to_string(next.size()) + " LUs copied");
+    settle_and_check(bench);
+  });
+}
+
 // The free pool falls to RESERVE while scrub runs (R4)
 int test_scrub_reserve(const Args& args) {
   Drive drive;

@@ -12,6 +12,11 @@ TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1 gc_r2:1
 # scrub_basic: the LB is rewritten a second time after its first rewrite, so
 # SCRUB_LBS reads 2.
 TOP_KNOWN += scrub_basic:1
+# format_refuse, drive_full: STATUS.CFG_ERR and STATUS.DRIVE_FULL are not built
+# yet. gc_oob_unc: a victim with an unreadable OOB record stays a victim and is
+# not counted bad. w4_gc: GC's program failure at the reserve stops GC and the
+# host for good.
+TOP_KNOWN += format_refuse:1 drive_full:1 gc_oob_unc:1 w4_gc:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -20,7 +25,7 @@ TOP_SOURCES := dv/top/env.cpp dv/top/drive.cpp dv/top/bench.cpp dv/top/tests_des
   dv/top/main.cpp $(TOP_REF_SOURCES) $(TOP_WRITE_REF_SOURCES) dv/tb/axi_dram.cpp
 TOP_SOURCES += dv/top/sys_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cpp \
   dv/ref/comp_sizes.cpp
-TOP_SOURCES += dv/top/tests_ckpt.cpp
+TOP_SOURCES += dv/top/tests_ckpt.cpp dv/top/tests_space.cpp
 TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
@@ -33,7 +38,9 @@ TOP_TESTS := gc_race gc_dr9 gc_dr4 gc_dr8 gc_soak gc_r2 gc_dr1 power_mix seq_fil
   ecc_errors tag_in_use lpn_range release_errors
 TOP_TESTS := ckpt_random_reset ckpt_case1 ckpt_dr6 ckpt_dr5 $(TOP_TESTS) ckpt_reset_during \
   ckpt_after ckpt_basic ckpt_flush_error recover_none
-TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_race scrub_basic scrub_partial \
+TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race scrub_basic \
+  scrub_partial $(TOP_TESTS)
+TOP_TESTS := w4_gc w4_scrub drive_full w4_host cache_wr_refuse gc_oob_unc format_refuse \
   $(TOP_TESTS)
 
 # LBs of the sequential fill in seq-fill-top, the figure the README quotes,

@@ -1,0 +1,636 @@
+// Top-level tests of the free pool, the reserve and drives that run out of space
+#include "tests_space.h"
+
+#include <functional>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "Vthb_top.h"
+#include "comp_sizes.h"
+#include "sys_bench.h"
+#include "thb_regs.h"
+#include "write_ref.h"
+
+namespace thb::top {
+
+namespace {
+
+using Bench = sys::SysBench;
+using sys::Drive;
+using sys::hex;
+using sys::lpn_text;
+using sys::place;
+
+// The smallest reserve format takes, and the response of a write to a full drive
+constexpr uint32_t kMinReserve = 2;
+constexpr unsigned kRspErrFull = 8;
+
+// Register bits of the free-space rules, 0 while the register header lacks them
+#ifdef THB_STATUS_CFG_ERR_MASK
+constexpr uint32_t kStatusCfgErr = THB_STATUS_CFG_ERR_MASK;
+#else
+constexpr uint32_t kStatusCfgErr = 0;
+#endif
+#ifdef THB_STATUS_DRIVE_FULL_MASK
+constexpr uint32_t kStatusDriveFull = THB_STATUS_DRIVE_FULL_MASK;
+#else
+constexpr uint32_t kStatusDriveFull = 0;
+#endif
+#ifdef THB_IRQ_DRIVE_FULL_MASK
+constexpr uint32_t kIrqDriveFull = THB_IRQ_DRIVE_FULL_MASK;
+#else
+constexpr uint32_t kIrqDriveFull = 0;
+#endif
+
+// The cache's write-back stall, STATUS bit 10 and interrupt 16
+constexpr uint32_t kStatusWbStall = 1u << 10;
+constexpr uint32_t kIrqWbStall = 1u << 16;
+
+bool have_bit(Bench& bench, uint32_t mask, const char* name) {
+  if (mask == 0) bench.fail(std::string(name) + " is not in include/thb_regs.h");
+  return mask != 0;
+}
+
+// Writes of 4,096 bytes round and round the LUs of one LB
+void hot_source(Bench& bench, uint32_t lbn, uint64_t count) {
+  auto next = std::make_shared<uint64_t>(0);
+  bench.set_source(
+      [next, lbn](Bench::Ask& ask) {
+        ask.op = kWrite;
+        ask.lpn = lpn_of(lbn, static_cast<unsigned>((*next)++ % ref::kLusPerLb));
+        ask.size = 4096;
+        return true;
+      },
+      count);
+}
+
+// Each LU of the LBs once, shuffled, with sizes from the compressor model, so
+// that the LBs are page-mapped and scrub takes them
+void write_cold(Bench& bench, uint32_t first_lb, uint32_t lbs, ref::CompSizes& sizes) {
+  std::vector<uint64_t> lpns;
+  for (uint32_t lbn = first_lb; lbn < first_lb + lbs; ++lbn) {
+    for (unsigned p = 0; p < ref::kLusPerLb; ++p) lpns.push_back(lpn_of(lbn, p));
+  }
+  for (size_t i = lpns.size() - 1; i > 0; --i) {
+    std::swap(lpns[i], lpns[bench.env.random() % (i + 1)]);
+  }
+  for (uint64_t lpn : lpns) bench.write(lpn, sizes.size_by_lb(lpn, 0));
+}
+
+uint32_t latest_free(const Bench& bench) {
+  return bench.free_samples().empty() ? ~0u : bench.free_samples().back().second;
+}
+
+bool host_stalled(Bench& bench) {
+  return bench.read_reg(THB_REG_STATUS) & THB_STATUS_HOST_STALL_MASK;
+}
+
+// Runs until the host waits at the reserve or has nothing left to send. GC
+// may end the wait at once, so RESERVE_STALLS tells that one began.
+bool run_to_stall(Bench& bench, uint64_t limit) {
+  const uint32_t stalls = bench.read_reg(THB_REG_RESERVE_STALLS);
+  auto stalled = [&] {
+    return host_stalled(bench) || bench.read_reg(THB_REG_RESERVE_STALLS) != stalls;
+  };
+  const uint64_t end = bench.now() + limit;
+  while (bench.now() < end && !bench.host_idle()) {
+    bench.tick(2000);
+    if (stalled()) return true;
+  }
+  return stalled();
+}
+
+// One program of a stream fails, the first one the stream sends while the pool
+// reads at most the reserve
+struct ProgramFault {
+  unsigned stream = 0;
+  bool armed = true;
+  bool hit = false;
+  FlashCmd cmd;
+  uint64_t at = 0;
+  std::vector<uint64_t> tokens;  // host writes in the failed PU
+};
+
+void arm_program_fault(Bench& bench, ProgramFault& fault,
+                       const std::function<bool(const FlashCmd&)>& extra) {
+  bench.before_command = [&bench, &fault, extra](const FlashCmd& cmd) {
+    const bool program = cmd.op == kFlashProgram && (cmd.id >> 6) == sys::kClientPacker &&
+                         cmd.oob.stream == fault.stream;
+    if (!fault.armed || fault.hit || !program || latest_free(bench) > bench.drive.reserve) return;
+    if (extra && !extra(cmd)) return;
+    bench.flash.fail_program_at(cmd.pua);
+    fault.hit = true;
+    fault.cmd = cmd;
+    fault.at = bench.now();
+    bench.report("stream " + std::to_string(fault.stream) + " program of " + place(cmd.pua, 0) +
+                 " fails, FREE_PBS " + std::to_string(latest_free(bench)));
+  };
+}
+
+// Every victim GC started on was erased in the end
+void check_victims_done(Bench& bench) {
+  for (const auto& [pb, victim] : bench.victims()) {
+    if (victim.reads != 0 && !victim.erased) {
+      bench.fail("GC read PB " + std::to_string(pb) + " from cycle " +
+                 std::to_string(victim.first_read) + " and never erased it");
+    }
+  }
+}
+
+void finish(Bench& bench, uint64_t limit) {
+  bench.drain(limit);
+  bench.poll_free_pbs(false);
+  bench.set_scrub(0, bench.drive.scrub_age, bench.drive.scrub_count);
+  bench.settle(4000, 2000000);
+  check_victims_done(bench);
+  bench.set_gc_threshold(0);
+  bench.check_invariants();
+}
+
+}  // namespace
+
+// ---------------------------------------------------------------------------
+// Program failures with the pool at the reserve (W4)
+// ---------------------------------------------------------------------------
+
+// The host stream's open PB fails a program once the pool is at the reserve.
+// Its LUs must be programmed again in a replacement PB from the reserve.
+int test_w4_host(const Args& args) {
+  Drive drive;
+  drive.lb_count = 2;
+  drive.pb_count = 8;
+  drive.reserve = 2;
+  drive.watchdog = 300000;
+  drive.max_cycles = 850000;
+  return sys::run_bench("w4_host", args, drive, [&drive](Bench& bench) {
+    bench.traffic.size_delay_max = 8;
+    bench.format();
+    bench.poll_free_pbs(true);
+
+    ProgramFault fault;
+    fault.stream = sys::kStreamHost;
+    arm_program_fault(bench, fault, [](const FlashCmd& cmd) { return (cmd.pua & 1023) >= 8; });
+    hot_source(bench, 0, 7 * uint64_t{ref::kLusPerLb});
+    const bool stalled = run_to_stall(bench, 4000000);
+    bench.check(fault.hit, "no host program with the pool at the reserve: the case was not hit");
+    bench.check(stalled, "the host never stalled at the reserve");
+    if (!fault.hit) return;
+
+    // GC_THRESHOLD is 0, so the retry must not wait for GC: the replacement
+    // PB comes from the reserve
+    const FlashModel::Unit* failed = bench.flash.unit(fault.cmd.pua);
+    if (failed != nullptr) {
+      for (unsigned slot = 0; slot < failed->oob.count && slot < 8; ++slot) {
+        fault.tokens.push_back(failed->tokens[slot]);
+      }
+    }
+    bench.tick(100000);
+    unsigned waiting = 0;
+    for (uint64_t token : fault.tokens) waiting += bench.unanswered(token);
+    bench.check(waiting == 0, std::to_string(waiting) + " writes of the failed " +
+                                  place(fault.cmd.pua, 0) + " still wait " +
+                                  std::to_string(bench.now() - fault.at) +
+                                  " cycles after the failure, with GC off");
+
+    bench.set_gc_threshold(drive.reserve + 2);
+    finish(bench, 4000000);
+    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) == 1, "BAD_BLOCKS is not 1");
+  });
+}
+
+// GC's stream fails a program while the pool is at the reserve. GC must
+// finish its victim and the host must go on.
+int test_w4_gc(const Args& args) {
+  Drive drive;
+  drive.lb_count = 3;
+  drive.pb_count = 8;
+  drive.reserve = 2;
+  drive.watchdog = 300000;
+  drive.max_cycles = 850000;
+  return sys::run_bench("w4_gc", args, drive, [&drive](Bench& bench) {
+    bench.traffic.size_delay_max = 8;
+    bench.format();
+    bench.poll_free_pbs(true);
+
+    // Cold LBs 1 and 2 interleaved with hot LB 0, so that every victim has
+    // about half its LUs to move
+    auto next = std::make_shared<uint64_t>(0);
+    bench.set_source(
+        [next](Bench::Ask& ask) {
+          const uint64_t index = (*next)++;
+          ask.op = kWrite;
+          ask.size = 4096;
+          if (index % 2 == 1 && index / 2 < 2 * ref::kLusPerLb) {
+            ask.lpn = lpn_of(1, 0) + index / 2;
+          } else {
+            ask.lpn = lpn_of(0, static_cast<unsigned>(index % ref::kLusPerLb));
+          }
+          return true;
+        },
+        8 * uint64_t{ref::kLusPerLb});
+    const bool stalled = run_to_stall(bench, 4000000);
+    bench.check(stalled, "the host never stalled at the reserve");
+    if (!stalled) return;
+
+    ProgramFault fault;
+    fault.stream = sys::kStreamGc;
+    arm_program_fault(bench, fault, nullptr);
+    bench.set_gc_threshold(drive.reserve + 2);
+    bench.run_until([&] { return fault.hit; }, 1000000);
+    bench.check(fault.hit, "no GC program with the pool at the reserve: the case was not hit");
+    finish(bench, 6000000);
+    bench.check(bench.gc_erases() >= 1, "GC erased nothing");
+  });
+}
+
+// The scrub stream fails a program while the pool is at the reserve. Scrub
+// must finish or drop its LB, and GC and the host must go on.
+int test_w4_scrub(const Args& args) {
+  Drive drive;
+  drive.lb_count = 8;
+  drive.pb_count = 10;
+  drive.reserve = 3;
+  drive.watchdog = 300000;
+  drive.max_cycles = 850000;
+  return sys::run_bench("w4_scrub", args, drive, [&args, &drive](Bench& bench) {
+    ref::CompSizes sizes(args.seed + 300);
+    bench.format();
+    write_cold(bench, 0, 3, sizes);
+    bench.drain(3000000);
+    bench.settle(2000, 200000);
+
+    // From the scrub's first read, incompressible passes over LB 3 drain the pool
+    bool started = false;
+    bench.on_scrub_read = [&](const FlashCmd&) {
+      if (started) return;
+      started = true;
+      hot_source(bench, 3, 5 * uint64_t{ref::kLusPerLb});
+    };
+    ProgramFault fault;
+    fault.stream = sys::kStreamScrub;
+    bench.poll_free_pbs(true);
+    arm_program_fault(bench, fault, nullptr);
+    bench.set_scrub(32, 64, 256);
+    if (!bench.run_until([&] { return started; }, 1000000)) {
+      bench.fail("scrub read nothing within 1,000,000 cycles");
+      return;
+    }
+    bench.on_scrub_read = nullptr;
+    const bool stalled = run_to_stall(bench, 3000000);
+    bench.check(stalled, "the host never stalled at the reserve");
+    bench.run_until([&] { return fault.hit; }, 400000);
+    bench.check(fault.hit, "no scrub program with the pool at the reserve: the case was not hit");
+    bench.tick(60000);
+
+    bench.set_gc_threshold(drive.reserve + 2);
+    finish(bench, 6000000);
+    bench.check(bench.gc_erases() >= 1, "GC erased nothing");
+    bench.report("scrub finished " + std::to_string(bench.read_reg(THB_REG_SCRUB_LBS)) +
+                 " LBs and dropped " + std::to_string(bench.read_reg(THB_REG_SCRUB_DROPPED)) +
+                 " LUs");
+  });
+}
+
+// ---------------------------------------------------------------------------
+// Format refusal, drive full and an unreadable victim
+// ---------------------------------------------------------------------------
+
+// A format below the smallest legal configuration is refused and touches
+// nothing; the smallest legal one then works
+int test_format_refuse(const Args& args) {
+  Drive drive;
+  drive.lb_count = 2;
+  drive.pb_count = kMinReserve + 2;
+  drive.reserve = kMinReserve;
+  return sys::run_bench("format_refuse", args, drive, [&drive](Bench& bench) {
+    if (!have_bit(bench, kStatusCfgErr, "STATUS.CFG_ERR")) return;
+
+    // A directory full of a pattern, which a format would clear
+    AxiDram& dram = bench.env.dram();
+    const uint64_t dir_base = bench.env.regions().dir_base;
+    for (uint32_t lbn = 0; lbn < drive.lb_count; ++lbn) {
+      dram.write_word(dir_base + 4 * uint64_t{lbn}, 0x5a5a0000u + lbn);
+    }
+    auto snapshot = [&dram] {
+      std::vector<std::pair<uint64_t, uint32_t>> words;
+      for (uint64_t line : dram.lines_present()) {
+        for (uint64_t offset = 0; offset < 64; offset += 4) {
+          words.push_back({64 * line + offset, dram.read_word(64 * line + offset)});
+        }
+      }
+      return words;
+    };
+
+    const std::pair<uint32_t, uint32_t> refused[] = {
+        {kMinReserve - 1, 8},            // reserve below the minimum
+        {kMinReserve, kMinReserve + 1},  // too few PBs for the reserve
+        {0, 8},
+        {5, 6},
+    };
+    for (const auto& [reserve, pbs] : refused) {
+      const std::string what = "format with RESERVE " + std::to_string(reserve) + " and PB_COUNT " +
+                               std::to_string(pbs);
+      bench.drive.reserve = reserve;
+      bench.drive.pb_count = pbs;
+      bench.write_config();
+      bench.write_reg(THB_REG_IRQ_STATUS, THB_IRQ_ALL_MASK);
+      const auto before = snapshot();
+      const uint64_t commands = bench.flash.stats().commands;
+      const uint64_t start = bench.now();
+      bench.write_reg(THB_REG_CMD, THB_CMD_FORMAT_MASK);
+      uint32_t status = bench.read_reg(THB_REG_STATUS);
+      while ((status & THB_STATUS_FORMAT_BUSY_MASK) != 0 && bench.now() - start < 2000) {
+        status = bench.read_reg(THB_REG_STATUS);
+      }
+      const uint64_t took = bench.now() - start;
+      bench.check((status & THB_STATUS_FORMAT_BUSY_MASK) == 0,
+                  what + ": FORMAT_BUSY still set " + std::to_string(took) + " cycles later");
+      bench.tick(2000);
+      status = bench.read_reg(THB_REG_STATUS);
+      const uint32_t irq = bench.read_reg(THB_REG_IRQ_STATUS);
+      bench.check((status & kStatusCfgErr) != 0, what + ": STATUS.CFG_ERR not set");
+      bench.check((irq & THB_IRQ_FORMAT_DONE_MASK) != 0, what + ": no FORMAT_DONE interrupt");
+      bench.check(bench.flash.stats().commands == commands,
+                  what + ": " + std::to_string(bench.flash.stats().commands - commands) +
+                      " flash commands issued");
+      bench.check(bench.flash.take_erase_log().empty(), what + ": PBs erased");
+      const auto after = snapshot();
+      bench.check(after == before, what + ": DRAM changed");
+      bench.report(what + ": refused within " + std::to_string(took) + " cycles");
+    }
+
+    // The smallest legal drive formats, clears CFG_ERR and takes writes
+    bench.drive.reserve = kMinReserve;
+    bench.drive.pb_count = kMinReserve + 2;
+    bench.format();
+    bench.check((bench.read_reg(THB_REG_STATUS) & kStatusCfgErr) == 0,
+                "STATUS.CFG_ERR still set after a legal format");
+    for (unsigned p = 0; p < 64; ++p) bench.write(lpn_of(0, p));
+    bench.drain(400000);
+    bench.check_invariants();
+  });
+}
+
+// A drive whose LBs outgrow its PBs, filled with incompressible LUs until no
+// space is left: GC never relocates a victim that frees nothing, writes are
+// refused with RspErrFull, and writing resumes once GC frees a PB
+int test_drive_full(const Args& args) {
+  Drive drive;
+  drive.lb_count = 8;
+  drive.pb_count = 6;
+  drive.reserve = kMinReserve;
+  drive.gc_threshold = kMinReserve + 1;
+  drive.watchdog = 300000;
+  drive.max_cycles = 850000;
+  return sys::run_bench("drive_full", args, drive, [](Bench& bench) {
+    if (!have_bit(bench, kStatusDriveFull, "STATUS.DRIVE_FULL") ||
+        !have_bit(bench, kIrqDriveFull, "the DRIVE_FULL interrupt")) {
+      return;
+    }
+    bench.write_errors.insert(kRspErrFull);
+    bench.traffic.size_delay_max = 8;
+    bench.format();
+
+    // LBs 0 and 1
+    for (uint32_t lbn = 0; lbn < 2; ++lbn) {
+      for (unsigned p = 0; p < ref::kLusPerLb; ++p) bench.write(lpn_of(lbn, p), 4096);
+    }
+    bench.drain(3000000);
+
+    // New LUs of LBs 2 to 7, each followed by an overwrite of LB 0, so that
+    // the writes in flight when the drive fills leave dead LUs behind them
+    auto next = std::make_shared<uint64_t>(0);
+    bench.set_source(
+        [next](Bench::Ask& ask) {
+          const uint64_t index = (*next)++;
+          ask.op = kWrite;
+          ask.size = 4096;
+          ask.lpn = index % 2 == 0 ? lpn_of(2, 0) + index / 2
+                                   : lpn_of(0, static_cast<unsigned>((index / 2) % ref::kLusPerLb));
+          return true;
+        },
+        8 * uint64_t{ref::kLusPerLb});
+
+    // The interrupt stays, while STATUS.DRIVE_FULL can fall as soon as the host
+    // has its PB from the reserve, so the status is sampled often
+    uint64_t full_at = 0;
+    bool status_seen = false;
+    auto sample = [&] {
+      status_seen = status_seen || (bench.read_reg(THB_REG_STATUS) & kStatusDriveFull) != 0;
+    };
+    const uint64_t end = bench.now() + 8000000;
+    while (full_at == 0 && bench.now() < end && !bench.host_idle()) {
+      bench.tick(100);
+      sample();
+      if (bench.read_reg(THB_REG_IRQ_STATUS) & kIrqDriveFull) full_at = bench.now();
+    }
+    bench.check(full_at != 0, "no DRIVE_FULL interrupt");
+    if (full_at == 0) return;
+    bench.check(bench.irq(), "irq_o low with DRIVE_FULL pending");
+
+    // Writes go on until the refusals outnumber the writes in flight twice
+    bench.run_until(
+        [&] {
+          sample();
+          return bench.refusals().size() >= 2 * kTags || bench.host_idle();
+        },
+        600000);
+    bench.check(status_seen, "STATUS.DRIVE_FULL never read 1");
+    const uint32_t relocated = bench.read_reg(THB_REG_GC_RELOCATED);
+
+    // Refusals come within 16 cycles of the request, with rsp_ready always high
+    unsigned slow = 0;
+    for (const Bench::Refusal& refusal : bench.refusals()) {
+      bench.check(refusal.status == kRspErrFull, "write to " + lpn_text(refusal.lpn) +
+                                                     " refused with " + rsp_name(refusal.status));
+      if (refusal.answered - refusal.accepted > 16 && slow++ < 4) {
+        bench.fail("write to " + lpn_text(refusal.lpn) + " refused " +
+                   std::to_string(refusal.answered - refusal.accepted) +
+                   " cycles after its request");
+      }
+    }
+    bench.check(!bench.refusals().empty(), "no write was refused while the drive was full");
+
+    // Writing resumes: the source's last writes are answered RspOk again
+    bench.drain(6000000);
+    const uint64_t refused = bench.refusals().size();
+    const uint64_t ok_before = bench.writes_ok();
+    for (unsigned p = 0; p < 16; ++p) bench.write(lpn_of(0, p), 4096);
+    bench.tick(20000);
+    bool cleared = false;
+    const uint64_t wait_end = bench.now() + 3000000;
+    while (!cleared && bench.now() < wait_end) {
+      bench.drain(3000000);
+      cleared = bench.writes_ok() > ok_before;
+      if (!cleared) {
+        for (unsigned p = 0; p < 16; ++p) bench.write(lpn_of(0, p), 4096);
+        bench.tick(20000);
+      }
+    }
+    bench.check(cleared, "no write was answered RspOk after the drive filled");
+
+    // GC never took a victim whose every LU was live
+    unsigned gainless = 0;
+    auto judge = [&](uint64_t pb, const Bench::Victim& victim) {
+      if (victim.reads == 0 || victim.live_lus < victim.lus) return;
+      if (gainless++ < 4) {
+        bench.fail("GC took PB " + std::to_string(pb) + " at cycle " +
+                   std::to_string(victim.first_read) + " with all " +
+                   std::to_string(victim.lus) + " LUs live");
+      }
+    };
+    for (const auto& [pb, victim] : bench.victims()) judge(pb, victim);
+    for (const Bench::Victim& victim : bench.history()) judge(~uint64_t{0}, victim);
+    bench.report("drive full at cycle " + std::to_string(full_at) + ", " +
+                 std::to_string(refused) + " writes refused, GC_RELOCATED " +
+                 std::to_string(relocated) + " when full, " + std::to_string(bench.gc_erases()) +
+                 " GC erases");
+    bench.set_gc_threshold(0);
+    bench.check_invariants();
+  });
+}
+
+// A GC victim whose OOB record reads uncorrectable is retired as bad, and GC
+// goes on with the next victim
+int test_gc_oob_unc(const Args& args) {
+  Drive drive;
+  drive.lb_count = 2;
+  drive.pb_count = 8;
+  drive.reserve = kMinReserve;
+  drive.watchdog = 300000;
+  drive.max_cycles = 850000;
+  return sys::run_bench("gc_oob_unc", args, drive, [](Bench& bench) {
+    bench.traffic.size_delay_max = 8;
+    bench.format();
+
+    // LB 0 fills the first host PB, then all but its last 24 LUs are written again
+    for (unsigned p = 0; p < ref::kLusPerLb; ++p) bench.write(lpn_of(0, p), 4096);
+    bench.drain(2000000);
+    const ref::Location last = bench.committed(lpn_of(0, ref::kLusPerLb - 1));
+    const uint64_t victim = last.pua >> 10;
+    for (unsigned p = 0; p < ref::kLusPerLb - 24; ++p) bench.write(lpn_of(0, p), 4096);
+    for (unsigned p = 0; p < 16; ++p) bench.write(lpn_of(1, p), 4096);
+    bench.drain(2000000);
+
+    // A dead unit ahead of the live ones turns unreadable
+    uint64_t bad_unit = ~uint64_t{0};
+    const FlashModel::Pb* block = bench.flash.pb(victim);
+    if (block != nullptr) {
+      for (const auto& [index, unit] : block->units) {
+        if (index < 10 || unit.state != FlashModel::UnitState::kProgrammed) continue;
+        if (unit.tokens[0] != bench.latest_token(unit.oob.slots[0].lpn)) {
+          bad_unit = (victim << 10) | index;
+          break;
+        }
+      }
+    }
+    bench.check(bad_unit != ~uint64_t{0} && bench.flash.make_unreadable(bad_unit),
+                "no dead unit in PB " + std::to_string(victim) + " to make unreadable");
+    bench.write_reg(THB_REG_IRQ_STATUS, THB_IRQ_ALL_MASK);
+    const uint32_t bad_before = bench.read_reg(THB_REG_BAD_BLOCKS);
+
+    // GC takes that PB, the only closed one
+    bench.set_gc_threshold(bench.drive.pb_count);
+    bench.run_until([&] { return bench.victims()[victim].reads != 0; }, 400000);
+    bench.check(bench.victims()[victim].reads != 0, "GC never read PB " + std::to_string(victim));
+    bench.tick(200000);
+    bench.set_gc_threshold(0);
+    bench.settle(4000, 1000000);
+    bench.check(!bench.erased(victim), "GC erased PB " + std::to_string(victim) +
+                                           " past its unreadable " + place(bad_unit, 0));
+    const uint32_t irq = bench.read_reg(THB_REG_IRQ_STATUS);
+    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) == bad_before + 1,
+                "BAD_BLOCKS did not count the retired victim");
+    bench.check(bench.read_reg(THB_REG_READ_UNCORR) >= 1, "READ_UNCORR did not count the read");
+    bench.check((irq & THB_IRQ_FLASH_ERR_MASK) != 0, "no FLASH_ERR interrupt");
+    bench.check((irq & THB_IRQ_MEM_ERR_MASK) != 0, "no MEM_ERR interrupt");
+    bench.retired.insert(victim);
+
+    // The next victim is collected as usual
+    for (unsigned p = 0; p < ref::kLusPerLb; ++p) bench.write(lpn_of(1, p), 4096);
+    bench.drain(2000000);
+    const uint64_t erases = bench.gc_erases();
+    bench.set_gc_threshold(bench.drive.pb_count);
+    bench.run_until([&] { return bench.gc_erases() > erases; }, 600000);
+    bench.check(bench.gc_erases() > erases, "GC erased nothing after the retired victim");
+    bench.set_gc_threshold(0);
+    bench.check_invariants();
+  });
+}
+
+// ---------------------------------------------------------------------------
+// DRAM refusing every write
+// ---------------------------------------------------------------------------
+
+// Every write-back is answered SLVERR while the host writes and looks up 16
+// LBs whose directory entries lie 32 KiB apart, so their lines share one set
+// of the cache and evict each other. The cache enters its write-back stall,
+// every request is still answered, and once DRAM takes writes again the stall
+// ends and a flush brings DRAM up to date.
+int test_cache_wr_refuse(const Args& args) {
+  constexpr uint32_t kSetStride = 8192;  // LBs per 32 KiB of directory
+  constexpr uint32_t kLbs = 16;
+  Drive drive;
+  drive.lb_count = kSetStride * kLbs;
+  drive.pb_count = 12;
+  drive.reserve = kMinReserve;
+  drive.watchdog = 200000;
+  drive.max_cycles = 850000;
+  return sys::run_bench("cache_wr_refuse", args, drive, [&args](Bench& bench) {
+    bench.format();
+    bench.write_errors.insert(kRspErrMem);
+    bench.lookup_errors.insert(kRspErrMem);
+    AxiDram::Config& dram = bench.env.dram().config();
+    dram.write_error = 1.0;
+    dram.error_resp = AxiDram::kSlvErr;
+
+    // Writes and lookups over the 16 LBs, whose lines evict each other
+    const uint64_t requests = sys::plusarg(args, "requests", 6000);
+    bench.set_source(
+        [&bench](Bench::Ask& ask) {
+          ask.op = bench.env.chance(0.6) ? kWrite : kLookup;
+          ask.lpn = lpn_of(kSetStride * static_cast<uint32_t>(bench.env.random() % kLbs),
+                           static_cast<unsigned>(bench.env.random() % 64));
+          ask.size = 0;
+          return true;
+        },
+        requests);
+    bool stall_seen = false;
+    const uint64_t end = bench.now() + 4000000;
+    while (!bench.host_idle() && bench.now() < end) {
+      bench.tick(200);
+      stall_seen = stall_seen || (bench.read_reg(THB_REG_STATUS) & kStatusWbStall) != 0;
+    }
+    bench.drain(4000000);
+    const uint64_t refused_writes = bench.env.dram().stats().write_errors;
+    bench.check(refused_writes > 8, "only " + std::to_string(refused_writes) +
+                                        " write-backs were refused, so the slots never filled");
+    const uint32_t irq = bench.read_reg(THB_REG_IRQ_STATUS);
+    bench.check((irq & THB_IRQ_MEM_ERR_MASK) != 0, "no MEM_ERR interrupt");
+    bench.check((irq & kIrqWbStall) != 0, "no WB_STALL interrupt");
+    bench.check(stall_seen, "STATUS.WB_STALL never read 1");
+    bench.check(bench.read_reg(THB_REG_AXI_ERR) != 0, "AXI_ERR did not count the refusals");
+    bench.report(std::to_string(refused_writes) + " write-backs refused, " +
+                 std::to_string(bench.refusals().size()) + " writes and " +
+                 std::to_string(bench.lookup_errors_seen()) + " lookups answered with errors, " +
+                 std::to_string(bench.writes_ok()) + " writes committed");
+
+    // DRAM takes writes again, which ends the stall; a flush writes every failed line
+    dram.write_error = 0.0;
+    for (unsigned p = 0; p < 64; ++p) bench.lookup(lpn_of(kSetStride * (p % kLbs), p));
+    bench.drain(400000);
+    const bool ended = bench.run_until(
+        [&] { return (bench.read_reg(THB_REG_STATUS) & kStatusWbStall) == 0; }, 200000);
+    bench.check(ended, "STATUS.WB_STALL still set 200,000 cycles after DRAM took writes again");
+    bench.write_reg(THB_REG_CMD, THB_CMD_FLUSH_MASK);
+    const bool flushed = bench.run_until(
+        [&] { return (bench.read_reg(THB_REG_STATUS) & THB_STATUS_FLUSH_BUSY_MASK) == 0; },
+        400000);
+    bench.check(flushed, "the flush never ended");
+    bench.check_invariants();
+  });
+}
+
+}  // namespace thb::top
