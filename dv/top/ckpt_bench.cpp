@@ -84,7 +84,7 @@ Oob record_oob(const RecordFields& fields) {
   Oob oob;
   oob.stream = fields.stream;
   oob.timestamp = fields.timestamp;
-  oob.seq = static_cast<uint32_t>(fields.generation);
+  oob.seq = static_cast<decltype(oob.seq)>(fields.generation);
   if (fields.overlay) {
     uint32_t words[kOobWords] = {};
     pack_oob(oob, words, 0);
@@ -108,7 +108,8 @@ Oob record_oob(const RecordFields& fields) {
   oob.slots[3].src_pua = fields.units;
   oob.slots[7].lpn = fields.magic;
   for (unsigned s = 0; s < 3; ++s) {
-    oob.slots[s].src_pua = (uint64_t{fields.start[s].valid} << 32) | (fields.start[s].serial & 0xffffffffull);
+    oob.slots[s].src_pua =
+        (uint64_t{fields.start[s].valid} << 32) | (fields.start[s].serial & 0xffffffffull);
     oob.slots[s].lpn = fields.start[s].seq;
     oob.slots[s].src_slot = fields.start[s].slot;
     oob.slots[4 + s].lpn = fields.serial_next[s];
@@ -981,11 +982,12 @@ void CkptBench::check_record(const Record& record) {
     const RecordFields::Start& start = fields.start[s];
     const uint64_t serial_next = fields.serial_next[s];
     const std::string stream = what + ": stream " + std::to_string(s);
-    check((serial_next >> 30) == s && serial_next < (uint64_t{1} << 32),
+    check((serial_next >> (kSerialBits - 2)) == s,
           stream + " serial_next " + hex(serial_next) + " is not {s, n}");
     if (!start.valid) continue;
     const uint64_t serial = start.serial;
-    check((serial >> 30) == s, stream + " start serial " + hex(serial) + " is not {s, n}");
+    check((serial >> (kSerialBits - 2)) == s,
+          stream + " start serial " + hex(serial) + " is not {s, n}");
     check(serial_before(static_cast<uint32_t>(serial), static_cast<uint32_t>(serial_next)),
           stream + " start serial " + hex(serial) + " not below serial_next " + hex(serial_next));
     check(!seq_before(static_cast<uint32_t>(seq_next), static_cast<uint32_t>(start.seq)),
@@ -1542,8 +1544,9 @@ uint64_t CkptBench::replayed_host_lus(const Record& record) const {
       if (unit == block.units.end()) break;
       if (!readable(unit->second)) continue;
       const Oob& oob = unit->second.oob;
-      if (seq_before(oob.seq, start_seq)) continue;
-      const unsigned skip = oob.seq == start_seq ? start.slot : 0;
+      const uint32_t first_seq = static_cast<uint32_t>(first_seq_of(oob, 0));
+      if (seq_before(first_seq, start_seq)) continue;
+      const unsigned skip = first_seq == start_seq ? start.slot : 0;
       lus += oob.count > skip ? oob.count - skip : 0;
     }
   }
@@ -1653,7 +1656,9 @@ void CkptBench::check_invariants(unsigned max_lookups) {
     const uint64_t entry = config.block_base + 32 * pb;
     const uint32_t word0 = dram.read_word(entry);
     const uint32_t word1 = dram.read_word(entry + 4);
-    const uint32_t serial = dram.read_word(entry + 8);
+    // The serial's upper half is in word 5 once serials are 64 bits
+    uint64_t serial = dram.read_word(entry + 8);
+    if (kSerialBits > 32) serial |= uint64_t{dram.read_word(entry + 20)} << 32;
     const unsigned curpgs = word0 & 0x3fff;
     const unsigned maxpgs = (word0 >> 16) & 0x3fff;
     const unsigned pending = word1 & 0x3fff;

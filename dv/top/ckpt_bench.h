@@ -66,9 +66,21 @@ inline bool serial_before(uint32_t a, uint32_t b) {
 }
 inline bool seq_before(uint32_t a, uint32_t b) { return static_cast<int32_t>(a - b) < 0; }
 
-// Widths of sequence numbers and serials in the OOB record
-constexpr unsigned kSeqBits = 32;
-constexpr unsigned kSerialBits = 32;
+// Widths of sequence numbers and serials, told from the width of the OOB
+// record: 871 bits with 32-bit fields, 903 once first_seq joined them, 999
+// with 64-bit fields
+constexpr unsigned kSeqBits = kFlashCplBits - 11 >= 999 ? 64 : 32;
+constexpr unsigned kSerialBits = kSeqBits;
+
+// A unit's first_seq where the OOB has one, else its seq
+template <typename T>
+auto first_seq_of(const T& oob, int) -> decltype(oob.first_seq) {
+  return oob.first_seq;
+}
+template <typename T>
+uint64_t first_seq_of(const T& oob, long) {
+  return oob.seq;
+}
 
 // Commit record fields. The record has a layout of its own over the OOB bits
 // (thb_ckpt_record_t). A record in the older layout, over the slots' fields,

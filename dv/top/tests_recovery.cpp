@@ -290,7 +290,8 @@ int test_recover_w3_unc0(const Args& args) {
 }
 
 // A host write answered with an error (heap exhausted) keeps the LPN's old
-// mapping, before and after a power loss and recovery
+// mapping until a power loss, and after recovery the LPN shows that mapping or
+// the failed write
 int test_recover_err_write(const Args& args) {
   Drive drive;
   drive.lb_count = 32;
@@ -583,7 +584,7 @@ int test_recover_w2_wrap(const Args& args) {
     for (unsigned s = 0; s < kStreams; ++s) {
       fields.start[s] = RecordFields::Start{};
       fields.start[s].seq = seq_next;
-      fields.serial_next[s] = (uint64_t{s} << 30) | kSerialCount;
+      fields.serial_next[s] = (uint64_t{s} << (kSerialBits - 2)) | kSerialCount;
     }
     bench.forge_record(fields);
     bench.power_cycle();
@@ -601,7 +602,7 @@ int test_recover_w2_wrap(const Args& args) {
       serial_wrapped = serial_wrapped || (block.has_serial && (block.serial & kSerialCount) == 0);
       for (const auto& [index, unit] : block.units) {
         seq_wrapped = seq_wrapped || (unit.state == FlashModel::UnitState::kProgrammed &&
-                                      unit.oob.seq < 100000);
+                                      (unit.oob.seq & 0xffffffffull) < 100000);
       }
     }
     bench.check(seq_wrapped, "no data unit carries a sequence number past the wrap");
