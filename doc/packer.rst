@@ -443,9 +443,9 @@ Each array of one bank stays under 4,096 bits. The payload is read once by the
 issue step and once by the output, one LU per cycle each, so it is kept twice
 in RAMs addressed by arrival. The sequence numbers and serials are one RAM for
 all streams, written as the command port takes a program and read only for the
-snapshot, on a clock gate of its own. In synthesis the GC and scrub payloads,
-the host PUA table and the sequence RAM map to eleven ``fakeregfile_128x64``
-macros.
+snapshot, on a clock gate of its own. In synthesis (``make synth-packer``) the
+GC and scrub payloads, the host PUA table and the sequence RAM map to thirteen
+``fakeregfile_128x64`` macros.
 
 Power
 -----
