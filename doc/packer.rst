@@ -400,6 +400,8 @@ their sizes in its read stage, so that each decision takes one 14-bit add of
 the fill. The PU numbers it can reach in a cycle are formed from registers, and
 the PU-table writes are decoded from them, so the decisions only select. The
 PUA needs no add, because it is the open PB with the unit counter appended.
+The 64-bit sequence counter adds one to its lower half only, and its upper
+half takes a value incremented a cycle ahead when the lower half wraps.
 
 Storage
 -------
