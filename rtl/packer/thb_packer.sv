@@ -143,6 +143,7 @@ module thb_packer
   logic                                cmd_out_valid_q;
   thb_flash_cmd_t                      cmd_out_q;
   logic              [       SeqW-1:0] seq_q;
+  logic              [     SeqW/2-1:0] seq_high_next_q;
   logic              [       SeqW-1:0] first_seq_q           [2**FlashLocalW];
   logic              [       SeqW-1:0] first_seq;
   logic                                cmd_take;
@@ -486,15 +487,23 @@ module thb_packer
       cmd_skid_valid_q <= 1'b0;
       cmd_stop_q       <= 1'b0;
       seq_q            <= '0;
+      seq_high_next_q  <= (SeqW / 2)'(1);
     end else begin
       cmd_out_valid_q  <= (cmd_out_valid_q && !cmd_take) || cmd_load || cmd_skid_valid_q;
       cmd_skid_valid_q <= cmd_skid_valid_q ? !cmd_take : cmd_skid_en;
       cmd_stop_q       <= (cmd_skid_valid_q ? !cmd_take : cmd_skid_en) || hold_i;
+      // The upper half takes its increment from a register computed a cycle
+      // ahead, so a 64-bit carry chain never lies between two programs. The
+      // lower half cannot wrap twice in two cycles.
       if (seq_load_valid_i) begin
         seq_q <= seq_load_i;
       end else if (cmd_load) begin
-        seq_q <= seq_q + 1'b1;
+        seq_q[SeqW/2-1:0] <= seq_q[SeqW/2-1:0] + 1'b1;
+        if (&seq_q[SeqW/2-1:0]) begin
+          seq_q[SeqW-1:SeqW/2] <= seq_high_next_q;
+        end
       end
+      seq_high_next_q <= (seq_load_valid_i ? seq_load_i[SeqW-1:SeqW/2] : seq_q[SeqW-1:SeqW/2]) + 1'b1;
     end
   end
 
