@@ -61,7 +61,7 @@ listed are written 0.
      - 29:0
      - ``next``
      - next PB in the bucket list or the free pool, all ones for none
-   * - 5 to 7
+   * - 6 to 7
      -
      -
      - 0

@@ -311,6 +311,51 @@ Every programmed PU carries an OOB record (``thb_oob_t``, 999 bits).
 Sequence numbers and serials are 64 bits so that they never wrap within the
 drive's life (:doc:`write_path`, "Sequence numbers and block-open serials").
 
+The commit record of a checkpoint (``thb_ckpt_record_t``, :doc:`write_path`)
+is laid over the same 999 bits of its unit's OOB:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Field
+     - Bits
+     - Meaning
+   * - zero
+     - 998:943
+     - 0
+   * - skip[i]
+     - 819 + 31i + 30 : 819 + 31i
+     - i = 0 to 3, ``{valid, area offset}`` of a skipped area PB
+   * - copy
+     - 818
+     - record copy, 0 or 1
+   * - magic
+     - 817:778
+     - ``CkptMagic`` (``0x5448424350``)
+   * - units
+     - 777:746
+     - U, the image units
+   * - serial_next[s]
+     - 554 + 64s + 63 : 554 + 64s
+     - s = 0 to 2, the block table's next serial of stream s
+   * - start[s]
+     - 158 + 132s + 131 : 158 + 132s
+     - s = 0 to 2, ``{valid, serial[63:0], seq[63:0], slot[2:0]}``, valid at
+       the top
+   * - seq_next
+     - 157:94
+     - the packer's next sequence number
+   * - generation
+     - 93:30
+     - where the OOB has ``seq``
+   * - timestamp
+     - 29:2
+     - time of the quiet point
+   * - stream
+     - 1:0
+     - 3 (``StreamCkpt``)
+
 Each slot holds, from its own bit 94 down: lpn [94:55], offset [54:43] (byte
 offset of the LU in the PU), src_pua [42:3] and src_slot [2:0] (source of a GC
 or scrub copy, NULL for the host stream). Slots at and above count are zero.
@@ -454,7 +499,10 @@ The one exception is a unit that reads uncorrectable at recovery (a retention
 error in a unit written since the checkpoint). Its LUs are lost, and each LPN
 whose newest write was in it shows an older write. Recovery counts every such
 unit, and every unreadable unit 0 of a data PB, in ``READ_UNCORR`` and raises
-the ``READ_UNCORR`` interrupt, so software learns of the loss.
+the ``READ_UNCORR`` interrupt, so software learns of the loss. Note that the
+count also takes in units whose program failed since the checkpoint, which
+lose nothing, because their retry is replayed, so it bounds the number of lost
+units from above.
 
 A second exception is a heap that runs out during the replay. Recovery
 replays each unit as groups of its own (one per LB in the unit), not as the
