@@ -345,3 +345,20 @@ column names the test or run that covers it, or says that it is not covered yet.
        counts
      - ``make test-blocks`` (recover: an open PB recovered with its own
        serial); ``make test-recover`` (unit0_unreadable)
+   * - X16
+     - After the record moved to its own layout, the block table's document
+       still listed word 5 as always 0 and nothing gave the record's bits at
+       the flash port, so a model could not decode it or would zero the upper
+       serial.
+     - major
+     - word 5 is listed once, as serial bits 63:32, and the record's bit
+       layout is given next to the OOB record
+     - ``make test-blocks`` (every DRAM entry checked with both serial words);
+       ``make test-recover`` (records written by the bench from that layout)
+   * - X17
+     - ``READ_UNCORR`` after recovery also counted units whose program had
+       failed, although their retry was replayed and nothing was lost.
+     - minor
+     - the count is specified as an upper bound that includes such units
+     - ``make test-recover`` (w3_gap and retry_order count failed programs
+       among the expected events)
