@@ -190,3 +190,175 @@ column names the test or run that covers it, or says that it is not covered yet.
        state in DRAM and in the checkpoint
      - ``make test-heap`` (split: 8 KiB blocks freed, then 2,000 allocations
        of 64 B after the bump region is used up, none refused)
+   * - W3
+     - A program to unit 40 of PB X failed while units 41 to 60 completed, and
+       the batch was answered. After a power loss recovery's walk of X ended
+       at unit 40, so 41 to 60 went back to their checkpointed mappings. A
+       single retention error cut off a PB the same way.
+     - critical
+     - the walk ends only at an erased unit or after unit 1,023 and steps over
+       every other unreadable unit; a PB whose unit 0 is unreadable is placed
+       by its first readable unit
+     - ``make test-recover`` (w3_gap: failed programs in mid-PB with later
+       units completing, single uncorrectable units; unit0_unreadable);
+       ``make test-top`` (recover_w3_gap, recover_w3_unc, recover_w3_unc0)
+   * - F1
+     - PU 0 of a host batch failed and its retry was issued after PUs 1 to 4.
+       The retry's sequence number lay above theirs, so a checkpoint whose
+       start named the retry made recovery drop PUs 1 to 4 and place no PB
+       below the retry's, although their LUs were answered.
+     - critical
+     - every OOB carries ``first_seq``, the sequence number of its PU's first
+       program; the snapshot's start names that program, and recovery filters
+       by ``first_seq``
+     - ``make test-packer`` (snapshot_retry_order, snapshot_retry, every
+       retry's ``first_seq``); ``make test-recover`` (retry_order); ``make
+       test-top`` (ckpt_retry_order)
+   * - F2
+     - A host write answered ``RspErrHeap`` had its units on flash, so
+       recovery replayed it and it could succeed, which nothing specified.
+     - major
+     - the outcome is specified: after recovery such an LPN shows the newest
+       ``RspOk`` write or a later one that was not answered or answered with
+       a commit error; the top bench accepts exactly that set
+     - ``make test-top`` (recover_err_write, a known failure: near a full heap
+       the replay can drop a group with answered writes, see
+       :doc:`interface`, "Power loss")
+   * - X3
+     - Nothing said what a unit whose program failed reads. If it read
+       erased, the walk would end there and lose the answered units behind
+       it; if it read OK, replay could map an LPN to it.
+     - critical
+     - such a unit must read uncorrectable until its PB is erased, which the
+       flash model does
+     - ``make test-recover`` (w3_gap, retry_order); ``make test-top``
+       (recover_w3_gap, ckpt_retry_order)
+   * - X6
+     - A unit that read uncorrectable at recovery was skipped, and the
+       answered writes in it went back to older data with no event.
+     - minor
+     - the loss is specified, and recovery pulses ``read_uncorrectable`` for
+       every unit it steps over, so ``READ_UNCORR`` counts it
+     - ``make test-recover`` (every test checks the count of events against
+       the model's unreadable units)
+   * - W1
+     - GC's victim is barred and GC asks for a checkpoint, which fails (an
+       area erase or an image program fails, or the flush answers an error).
+       The checkpoint unit signalled only a commit, so GC waited for good and
+       the host stopped at the reserve. One bad area PB failed every later
+       checkpoint, and an image larger than its area failed every time.
+     - critical
+     - ``end_o`` ends every checkpoint, committed or failed, with
+       ``CKPT_FAIL`` on a failure, and GC asks again; a retry delay of 2^10 to
+       2^24 timestamp steps after each failure; a skip list of up to four bad
+       PBs per area, with a spare PB required; the image size is checked when
+       the configuration is used (``CFG_ERR``); the area wear is stated
+     - ``make test-ckpt`` (end_on_fail, retry, skip, fit); ``make test-regs``
+       (regs_fit); ``make test-top`` (ckpt_w1_erase, ckpt_w1_program,
+       ckpt_w1_flush, ckpt_w1_size)
+   * - W5
+     - Checkpoint 2 commits in area B, and GC then erases a PB that only
+       checkpoint 1's floors protect. At recovery B's only record copy reads
+       uncorrectable, recovery falls back to area A and replays from its
+       floors, and an LPN relocated from the erased PB comes back stale while
+       recovery reports success.
+     - critical
+     - the record is written twice, copy 1 only after copy 0 completed;
+       recovery reads both copies in every candidate PB and fails with
+       ``RECOVER_FAIL`` when an unreadable read could be a newer record, so
+       it falls back only past a record that was cut before commit or whose
+       image a later attempt overwrote
+     - ``make test-recover`` (record_copies, records); ``make test-ckpt``
+       (copies); ``make test-top`` (recover_w5_record: one copy unreadable;
+       recover_w5_both: both unreadable, recovery fails)
+   * - X11
+     - Copy 0 of checkpoint g3 completes, copy 1 fails and its PB goes on the
+       skip list. The retry g4 overwrites g3's image, and a reset during g4
+       leaves g3's copy as the newest valid one, so recovery failed although
+       the older area's record was intact and was the one GC kept to.
+     - critical
+     - every attempt takes its own generation; an image read that is erased
+       or carries a higher generation sends recovery once to the other area's
+       copy. A bad PB found by a failed attempt still makes recovery fail
+       until the area commits again, which the recovery page states
+     - ``make test-recover`` (record_copies: later generation in the image,
+       uncorrectable image unit, erased image unit with no other copy);
+       ``make test-ckpt`` (generations)
+   * - X12
+     - Area PBs wear out after about four days at one checkpoint a minute,
+       faster with GC's requests. Every checkpoint then fails, the floors
+       never move, GC waits on its barred victim and the host stops at the
+       reserve.
+     - critical
+     - the wear figure now counts GC's requests and the hang at the end of
+       the areas' life is stated as a known issue; rotating the area PBs
+       through the free pool, or GC giving a barred victim back, is left
+       open
+     - not covered
+   * - X13
+     - The record's ``copy`` and ``skip`` fields had no place in the OOB
+       layout, so a model and the RTL could put them in different slots.
+     - minor
+     - the record has its own layout over the OOB (``thb_ckpt_record_t``),
+       with ``copy`` and ``skip`` as fields, given in :doc:`write_path`
+     - ``make test-ckpt`` (every copy's OOB compared whole); ``make
+       test-recover`` (record_copies)
+   * - W2
+     - Sequence numbers (32 bits) wrapped after 2^32 programs, a small part of
+       one fill of a 1 PiB drive, and block-open serials after a few drive
+       writes. After a wrap recovery dropped or misordered committed units,
+       pending counts underflowed, sequence numbers came back and GC's erase
+       bar let a new PB be erased before the next checkpoint.
+     - critical
+     - ``SeqW`` and ``SerialW`` are 64 bits (a 62-bit count per stream), more
+       than 2^10 times the life of the largest drive, and every compare is a
+       plain compare of the whole value; a test presets the counters through
+       the commit record
+     - ``make test-recover`` (wrap: counters just below 2^32 and 2^30 and far
+       beyond); ``make test-packer`` (seq_load past 2^32); ``make test-gc``
+       (erase_bar with 64-bit floors); ``make test-blocks`` (grants and
+       rebuild with 64-bit serials); ``make test-top`` (recover_w2_wrap)
+   * - X1
+     - The commit record kept ``start[s].seq``, ``seq_next`` and the serials
+       in 40-bit slot fields, so a 64-bit serial lost its upper bits and the
+       floor fell far below the PBs written since the checkpoint.
+     - critical
+     - the record has its own full-width layout over the OOB bits
+       (``thb_ckpt_record_t``)
+     - ``make test-recover`` (wrap, records); ``make test-ckpt``
+   * - X2
+     - The block table and GC still kept 30-bit counts and a 32-bit serial,
+       so a preset near 2^30 made the counter wrap and GC read a victim serial
+       below the floor and erase a PB written since the checkpoint.
+     - critical
+     - entry words 2 and 5 hold the 64-bit serial, the counters and GC's
+       compare take 62 bits
+     - ``make test-blocks`` (every grant, rebuild and DRAM entry with 64-bit
+       serials); ``make test-gc`` (erase_bar)
+   * - X4
+     - With unit 0 unreadable, recovery placed a PB by a later unit written
+       after the checkpoint and sent ``BlkRecover``, which cleared the counts
+       the image held for the units before it. GC could later erase the PB
+       under live LUs.
+     - major
+     - ``BlkRecover`` of a PB already open with the same serial keeps its
+       counts
+     - ``make test-blocks`` (recover: an open PB recovered with its own
+       serial); ``make test-recover`` (unit0_unreadable)
+   * - X16
+     - After the record moved to its own layout, the block table's document
+       still listed word 5 as always 0 and nothing gave the record's bits at
+       the flash port, so a model could not decode it or would zero the upper
+       serial.
+     - major
+     - word 5 is listed once, as serial bits 63:32, and the record's bit
+       layout is given next to the OOB record
+     - ``make test-blocks`` (every DRAM entry checked with both serial words);
+       ``make test-recover`` (records written by the bench from that layout)
+   * - X17
+     - ``READ_UNCORR`` after recovery also counted units whose program had
+       failed, although their retry was replayed and nothing was lost.
+     - minor
+     - the count is specified as an upper bound that includes such units
+     - ``make test-recover`` (w3_gap and retry_order count failed programs
+       among the expected events)

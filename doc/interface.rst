@@ -273,7 +273,7 @@ past that the heap is exhausted.
 Out-of-band record
 ------------------
 
-Every programmed PU carries an OOB record (``thb_oob_t``, 871 bits).
+Every programmed PU carries an OOB record (``thb_oob_t``, 999 bits).
 
 .. list-table::
    :header-rows: 1
@@ -283,19 +283,23 @@ Every programmed PU carries an OOB record (``thb_oob_t``, 871 bits).
      - Bits
      - Meaning
    * - slots[i]
-     - 111 + 95i + 94 : 111 + 95i
+     - 239 + 95i + 94 : 239 + 95i
      - per slot i = 0 to 7, see below
    * - end_offset
-     - 110:98
+     - 238:226
      - byte offset of the end of the last LU (1 to 4,096)
    * - count
-     - 97:94
+     - 225:222
      - number of LUs in the PU (1 to 8)
    * - open_serial
-     - 93:62
-     - block-open serial of the PU's PB
+     - 221:158
+     - block-open serial of the PU's PB, ``{stream, 62-bit count}``
+   * - first_seq
+     - 157:94
+     - sequence number of the first program of this PU, equal to seq except
+       on a retry after a program failure
    * - seq
-     - 61:30
+     - 93:30
      - global program sequence number
    * - timestamp
      - 29:2
@@ -303,6 +307,54 @@ Every programmed PU carries an OOB record (``thb_oob_t``, 871 bits).
    * - stream
      - 1:0
      - 0 host, 1 GC, 2 scrub, 3 checkpoint
+
+Sequence numbers and serials are 64 bits so that they never wrap within the
+drive's life (:doc:`write_path`, "Sequence numbers and block-open serials").
+
+The commit record of a checkpoint (``thb_ckpt_record_t``, :doc:`write_path`)
+is laid over the same 999 bits of its unit's OOB:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Field
+     - Bits
+     - Meaning
+   * - zero
+     - 998:943
+     - 0
+   * - skip[i]
+     - 819 + 31i + 30 : 819 + 31i
+     - i = 0 to 3, ``{valid, area offset}`` of a skipped area PB
+   * - copy
+     - 818
+     - record copy, 0 or 1
+   * - magic
+     - 817:778
+     - ``CkptMagic`` (``0x5448424350``)
+   * - units
+     - 777:746
+     - U, the image units
+   * - serial_next[s]
+     - 554 + 64s + 63 : 554 + 64s
+     - s = 0 to 2, the block table's next serial of stream s
+   * - start[s]
+     - 158 + 132s + 131 : 158 + 132s
+     - s = 0 to 2, ``{valid, serial[63:0], seq[63:0], slot[2:0]}``, valid at
+       the top
+   * - seq_next
+     - 157:94
+     - the packer's next sequence number
+   * - generation
+     - 93:30
+     - where the OOB has ``seq``
+   * - timestamp
+     - 29:2
+     - time of the quiet point
+   * - stream
+     - 1:0
+     - 3 (``StreamCkpt``)
 
 Each slot holds, from its own bit 94 down: lpn [94:55], offset [54:43] (byte
 offset of the LU in the PU), src_pua [42:3] and src_slot [2:0] (source of a GC
@@ -318,7 +370,7 @@ and GC and scrub would rewrite it as a whole PU.
 Flash commands
 --------------
 
-``thb_flash_cmd_t`` (1010 bits): oob [1009:139], host_tag [138:91] (tag of slot
+``thb_flash_cmd_t`` (1138 bits): oob [1137:139], host_tag [138:91] (tag of slot
 i in bits 91 + 6i + 5 : 91 + 6i), dram_addr [90:51], pua [50:11], op [10:8],
 id [7:0].
 
@@ -347,9 +399,11 @@ id [7:0].
      - ``FlashErase``
      - erase PB ``pua[39:10]``
 
-``thb_flash_cpl_t`` (882 bits): oob [881:11] (read commands only), status
+``thb_flash_cpl_t`` (1010 bits): oob [1009:11] (read commands only), status
 [10:8], id [7:0]. Status 0 OK, 1 erased (the PU read was never programmed), 2
-program fail, 3 erase fail, 4 uncorrectable. A completion whose id is not
+program fail, 3 erase fail, 4 uncorrectable. A unit whose program completed
+with status 2 must read status 4 until its PB is erased, never 0 or 1, because
+recovery steps over such a unit and ends a PB at the first erased one. A completion whose id is not
 outstanding is dropped and counted (``UNKNOWN_CPL``) and raises ``FLASH_ERR``.
 The block issues every command with an ID that is not outstanding, programs the
 units of a PB in increasing unit order and only after the PB's erase, and reads
@@ -416,6 +470,48 @@ Errors
      - dropped, ``UNKNOWN_CPL``, ``FLASH_ERR``
    * - free pool at ``RESERVE``
      - host writes wait, ``STATUS.HOST_STALL``, ``RESERVE_STALLS``, ``RESERVE``
+   * - checkpoint image, two record copies and a spare PB do not fit an area
+     - enabling, format and recovery refused with ``PSLVERR``,
+       ``STATUS.CFG_ERR``, ``CFG_ERR``
+   * - checkpoint fails (flush error, erase or program failure)
+     - ``CKPT_FAIL``, the previous checkpoint stays the newest, the failed PB
+       is skipped from then on, and the next checkpoint waits out the retry
+       delay of :doc:`checkpoint`. GC waiting on a barred victim asks again
+   * - recovery finds no valid record, or an unreadable one that may be newer
+       than the valid ones
+     - ``RECOVER_FAIL``, nothing loaded, the block is not brought back
+
+Power loss
+----------
+
+After a reset and a recovery that ends with ``RECOVER_DONE``, every LPN shows
+the newest write to it that was answered ``RspOk`` before the power loss (or
+its mapping from format, if there was none), or one of the writes to it that
+followed that one and were not answered, or were answered with ``RspErrHeap``,
+``RspErrMem`` or ``RspErrDesc`` (errors of the commit, which come after the
+programs). Which of these it shows is not specified. For example, when LPN 7 was written with A
+(answered ``RspOk``), then B (answered ``RspErrHeap``), then C (not answered),
+a lookup of 7 after recovery may return A, B or C, and nothing else. B can come
+back because its LUs were programmed before the commit failed, and recovery
+replays them like those of any other write.
+
+The one exception is a unit that reads uncorrectable at recovery (a retention
+error in a unit written since the checkpoint). Its LUs are lost, and each LPN
+whose newest write was in it shows an older write. Recovery counts every such
+unit, and every unreadable unit 0 of a data PB, in ``READ_UNCORR`` and raises
+the ``READ_UNCORR`` interrupt, so software learns of the loss. Note that the
+count also takes in units whose program failed since the checkpoint, which
+lose nothing, because their retry is replayed, so it bounds the number of lost
+units from above.
+
+A second exception is a heap that runs out during the replay. Recovery
+replays each unit as groups of its own (one per LB in the unit), not as the
+original batches, and it replays writes that were answered with an error, so
+the replay can need more heap than the writes did. A replayed group that finds
+the heap exhausted is dropped like any other, and the answered writes in it
+show an older version. The ``HEAP_EXHAUSTED`` counter then counts during
+recovery, which software must treat as a loss. This is a known issue of this
+build.
 
 Reset and bring-up
 ------------------

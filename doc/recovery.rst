@@ -21,13 +21,16 @@ arrives on them while it is idle.
 Structure
 ---------
 
-The unit is split into five modules:
+The unit is split into six modules:
 
-* ``thb_recover`` holds the sequence, the array zeroing, the unit-0 scan
-  reads, the shared cache and flash request registers and the clock gate;
+* ``thb_recover`` holds the sequence, the shared cache and flash request
+  registers and the clock gate;
 * ``thb_recover_load`` sizes the image, chooses the record and reads the image
   back;
-* ``thb_recover_scan`` turns the unit-0 OOB records into array entries;
+* ``thb_recover_place`` zeroes the array, issues the unit-0 scan reads (and the
+  reads that follow an unreadable unit 0), sends ``BlkErased`` and forms the
+  bounds of each stream's part of the array;
+* ``thb_recover_scan`` turns the scan's OOB records into array entries;
 * ``thb_recover_replay`` merges the three streams and sends the block-table
   operations and the LUs;
 * ``thb_recover_stream`` (one per stream) walks its part of the array and reads
@@ -41,7 +44,7 @@ Commit record
 
 At ``start_i`` we size the image in three cycles with shifts and adds only. U is
 the sum of the four regions of :doc:`write_path`, each in 4 KiB units rounded
-up:
+up, and the record copies sit in units R and R + 1 (see :doc:`checkpoint`):
 
 .. code-block:: text
 
@@ -49,22 +52,84 @@ up:
      + (HEAP_SIZE + 4095) >> 12
      + (min(HEAP_SIZE >> 13, 2^23) + 63) >> 6
      + (PB_COUNT + 127) >> 7
+   R = U + ((U & 1023) == 1023)
 
-The OOB of unit U is then read in both areas (area a starts at PB
-``PB_COUNT + a * CKPT_AREA_PBS``, and unit U sits at PB ``first + (U >> 10)``,
-unit ``U & 1023``). A record is valid when the read returns ``FlashOk``, the
-stream is ``StreamCkpt``, ``slots[7].lpn`` is ``CkptMagic`` and
-``slots[3].src_pua`` equals U. We keep the valid record with the larger
-generation (``oob.seq``), and from it the replay starts, ``seq_next``,
+Because earlier PBs of the area may be on its skip list, the PB holding the
+copies is not known before the record has been read. We therefore read
+candidates: for each area a and each j from 0 to 4 with ``(R >> 10) + j``
+below ``CKPT_AREA_PBS``, the OOB of units ``R & 1023`` and ``(R & 1023) + 1``
+of PB ``PB_COUNT + a * CKPT_AREA_PBS + (R >> 10) + j``. These are at most 20
+reads, up to 20 in flight, and call the two units of one PB a pair. With
+``CKPT_AREA_PBS`` 0, or ``P + 1`` above it, recovery fails at once without a
+read.
+
+A read is a valid copy when all of these hold:
+
+* the status is ``FlashOk``, the stream is ``StreamCkpt``, the magic is
+  ``CkptMagic`` and the record's U equals ours;
+* its ``copy`` field matches the unit (0 for ``R``, 1 for ``R + 1``);
+* its own skip list places the record where it was read: exactly j of its
+  valid entries are below ``(R >> 10) + j`` and none equals it.
+
+In each area we keep the valid copy with the largest generation (``oob.seq``)
+and note the pair it came from. Both copies of one record are equal apart from
+``copy``, so either will do. The record taken is the larger of the two areas'
+ones. From it come the generation, the replay starts, ``seq_next``,
 ``serial_next`` and the floors. The floor of stream s is ``start[s].serial``
 when ``start[s].valid`` is set, otherwise ``serial_next[s]``.
+
+A read whose status is neither ``FlashOk`` nor ``FlashErased`` is unreadable.
+Such a read may be the only trace of a committed record newer than the one we
+would take. GC may already have erased PBs that only the older record's floors
+protect, so replaying from those floors can bring back stale data while
+reporting success. An unreadable read is harmless, and we call it explained,
+when one of these holds:
+
+* its area has a valid copy, and the read lies in the pair of that copy or in
+  a PB on that copy's skip list;
+* it is copy 0 of its pair and the pair's copy 1 reads ``FlashErased``. Copy 1
+  is programmed only after copy 0 has completed, so this is a record that was
+  cut by a reset and never committed.
+
+Recovery fails with ``recover_fail`` and loads nothing when no valid copy is
+found, or when any unreadable read is not explained, in either area. So the
+older area's record is used only when every unreadable read of the other area
+is explained, which covers a checkpoint cut by a reset before its copy 1
+completed, a lone unreadable copy of the newest record, and bad PBs that the
+newest record of their area skipped. A committed record whose two copies both
+read uncorrectable always makes recovery fail.
+
+The skip lists of the two areas' valid copies (empty for an area without one)
+go to the checkpoint unit with the record, so the next checkpoint keeps
+skipping the same PBs.
+
+Note that recovery fails, although falling back would be safe, when an area
+holds a bad PB reading uncorrectable among its candidates that no valid copy
+of that area lists. This happens after a reset when a checkpoint that failed
+or was cut since the area's last commit found that PB bad, and it lasts until
+the area commits again. We prefer it to a fallback whose safety we cannot
+show.
 
 Image
 ~~~~~
 
 The image is read back unit by unit, directory first, then heap, heap
 metadata and block table. Unit k of a region goes to ``base + 4096 * k``, and
-the units of the area follow each other across PB boundaries. Up to 64 reads
+the units follow each other across PB boundaries, passing over the PBs on the
+record's skip list. Every image read must return ``FlashOk`` with stream
+``StreamCkpt`` and ``seq`` equal to the record's generation.
+
+A checkpoint that wrote copy 0 and then failed leaves a valid copy in a PB
+that its retry skips, while the retry erases and rewrites the rest of the
+area. After a reset in the retry, that copy is the newest valid one, but its
+image is gone. An image read that returns ``FlashErased``, or ``FlashOk`` with
+stream ``StreamCkpt`` and a generation above the record's, shows such a later
+attempt in the same area. After a commit the next checkpoint always goes to
+the other area, so the record was never the newest committed one, and GC kept
+to the other area's floors. In that case, and only then, we read the image
+again with the other area's valid copy, which has passed the same unreadable
+check. Any other bad image read, or this case without a valid copy in the
+other area or in the second pass, ends with ``recover_fail``. Up to 64 reads
 are in flight, one per local tag. When every read has completed, a
 ``CacheInvalAll`` drops whatever the cache held, and ``load_valid_o`` pulses
 with the area, the generation and the floors for the checkpoint unit. In the
@@ -78,18 +143,30 @@ per stream. We zero it with full-line cache writes and one masked write for a
 partial last line, so nothing past the array is touched. Meanwhile unit 0 of
 every data PB is read, up to 64 reads in flight, PB n using local tag
 ``n mod 64``. A record with ``FlashOk`` and a data stream s is placed when its
-serial, taken as a 30-bit count, is at or above the floor and less than
+serial, taken as a 62-bit count, is at or above the floor and less than
 ``PB_COUNT`` above it:
 
 .. code-block:: text
 
-   index = open_serial[29:0] - floor[s][29:0]
+   index = open_serial[61:0] - floor[s][61:0]
    entry s * PB_COUNT + index = {1'b1, 1'b0, pbn}     (masked 4-byte write)
 
 For example, with ``PB_COUNT`` 64 and a GC floor of ``{1, 30}``, a GC PB 17
 opened with serial ``{1, 32}`` lands in entry ``64 + 2``, at byte
-``CKPT_BASE + 264``. The entry writes wait until the last zeroing write has
-been accepted, and the cache keeps the order of requests to one line.
+``CKPT_BASE + 264``. The subtraction is split over two cycles, the low 31 bits
+first, because a 64-bit subtraction does not fit one cycle. The entry writes
+wait until the last zeroing write has been accepted, and the cache keeps the
+order of requests to one line.
+
+When unit 0 reads anything but ``FlashOk`` or ``FlashErased``, the scan reads
+unit 1 of the same PB under the same local tag, then unit 2 and so on, until a
+unit reads ``FlashOk`` or ``FlashErased`` or unit 1,023 has been read. A unit
+that reads ``FlashOk`` is placed as unit 0 would have been, by its own stream
+and serial. A PB with no such unit is not placed and gets no operation. These
+reads go ahead of the unit-0 reads of further PBs, and PB n + 64 waits until
+PB n has its answer, because it takes the same tag. Note that a PB whose every
+programmed unit reads uncorrectable costs up to 1,024 reads in series on its
+tag.
 
 A PB whose unit 0 reads ``FlashErased`` gets a ``BlkErased`` on the
 block-table port instead. GC may erase a PB after the newest checkpoint when
@@ -115,18 +192,30 @@ Each stream cursor reads its part of the array one cache line at a time and
 takes the placed entries in index order, skipping zero entries. It only reads
 up to the highest index the scan placed for that stream. For each PB it reads
 the OOB of unit 0, 1, 2 and so on, up to eight reads in flight per stream,
-and stops at the first unit that reads anything but ``FlashOk`` or after unit
-1,023. Units read past such a unit are dropped when they reach the head. Units
-whose sequence number is below ``start[s].seq`` are dropped too, and in the
-unit whose sequence number equals it, the slots below ``start[s].slot`` are not
-sent.
+and stops at the first unit that reads ``FlashErased`` or after unit 1,023.
+Units read past an erased unit are dropped when they reach the head. A unit
+that reads any other status (``FlashUncorrectable`` from a failed program or a
+retention error) is dropped and the walk goes on. Units whose ``first_seq`` is
+below ``start[s].seq`` are dropped too, and in a unit whose ``first_seq``
+equals it, the slots below ``start[s].slot`` are not sent.
+
+``first_seq`` rather than ``seq`` decides, so that a retry belongs to its PU.
+For example, take a host batch whose PU 3 goes to unit 40 of PB X with sequence
+number 100 and fails, while PUs 4 to 6 go to units 41 to 43 with 101 to 103 and
+complete. The retry goes to unit 0 of PB Y with ``seq`` 104 and ``first_seq``
+100. If the checkpoint is taken after slot 0 of PU 3 has been committed, the
+start is ``{X's serial, 100, slot 1}``: X is placed, unit 40 reads
+uncorrectable and is dropped, units 41 to 43 are replayed whole, and the retry
+in Y is replayed from slot 1.
 
 The merge takes the oldest head of the three streams, but only when every
 stream that has not finished offers one, so a slow stream can never be
 overtaken. Each unit goes out in this order:
 
-#. ``BlkRecover`` with the unit's ``open_serial``, when it is unit 0 and its
-   sequence number is at or above ``seq_next``;
+#. ``BlkRecover`` with the unit's ``open_serial``, when it is the first unit
+   of its PB that reads ``FlashOk`` and its sequence number is at or above
+   ``seq_next`` (the block table keeps the counts of a PB already open with
+   that serial);
 #. ``BlkProgrammed`` with the unit's ``count``, when its sequence number is at
    or above ``seq_next``;
 #. its LUs on ``upd_lu`` in slot order, once both operations have been taken.
@@ -149,7 +238,9 @@ cursors then walk the array once more, and every placed PB gets a
 
 The packer must never reuse a sequence number, so ``seq_load_o`` is the larger
 of ``seq_next`` from the record and one more than the highest sequence number
-read from a data unit (unit 0 of any data PB, or a replayed unit). When
+read from a data unit (a unit read by the scan, or any unit the walk read with
+``FlashOk`` before its PB ended, replayed or not). Every compare of sequence numbers and serials
+takes the whole 64-bit value, since neither wraps within the drive's life. When
 nothing was written after the checkpoint, this is ``seq_next``.
 
 Ports
@@ -169,8 +260,10 @@ Ports
    * - ``busy_o``, ``done_o``
      - busy from the cycle after the start until the end; ``done_o`` pulses
        once after a successful recovery
-   * - ``load_valid_o``, ``load_area_o``, ``load_gen_o``, ``load_floor_o``
-     - one-cycle pulse with the record taken; the values hold afterwards
+   * - ``load_valid_o``, ``load_area_o``, ``load_gen_o``, ``load_floor_o``,
+       ``load_skip_o``
+     - one-cycle pulse with the record taken and the skip lists of both
+       areas' newest valid copies; the values hold afterwards
    * - ``cache_req_*``, ``cache_rsp_*``
      - client ``ClientCkpt``: ``CacheInvalAll``, zeroing and entry writes,
        array line reads (request id = stream)
@@ -188,7 +281,9 @@ Ports
    * - ``seq_load_valid_o``, ``seq_load_o``
      - the packer's next sequence number, with ``done_o``
    * - ``events_o``
-     - ``recover_done`` and ``recover_fail`` only
+     - ``recover_done``, ``recover_fail`` and ``read_uncorrectable``, which
+       pulses for every unit read in the scan or the walk whose status is
+       neither ``FlashOk`` nor ``FlashErased``
    * - ``clk_en_o``
      - the clock enable, registered
 
@@ -208,16 +303,27 @@ Errors
      - Result
    * - no valid record in either area
      - ``recover_fail``, nothing loaded
-   * - ``CKPT_AREA_PBS`` is 0, or unit U lies past the area
+   * - ``CKPT_AREA_PBS`` is 0, or ``P + 1`` is above it
      - ``recover_fail`` at once, no flash read
-   * - an image read returns anything but ``FlashOk``
+   * - an unreadable record read that is not explained
+     - ``recover_fail`` after the record reads, nothing loaded
+   * - an image read is erased or carries a higher generation
+     - the remaining image reads complete, then the image is read again with
+       the other area's copy, or ``recover_fail`` without one
+   * - any other image read that is not ``FlashOk`` with the record's stream
+       and generation
      - the remaining image reads complete, then ``recover_fail``, nothing
        loaded
    * - a cache response with an error
      - the current phase ends, then ``recover_fail`` (after the
        invalidate-all, the scan or the close walk)
-   * - a replayed unit reads anything but ``FlashOk``
-     - its PB ends there, as an erased unit would
+   * - a replayed unit reads ``FlashErased``
+     - its PB ends there
+   * - a replayed unit reads any other status than ``FlashOk``
+     - the unit is dropped and the walk of its PB goes on
+   * - unit 0 of a data PB reads neither ``FlashOk`` nor ``FlashErased``
+     - the first later unit that reads ``FlashOk`` stands for it, and without
+       one the PB is left as the image has it
 
 After ``recover_fail`` nothing is left in flight, and ``done_o`` does not
 pulse. A cache error in an array read returns zeros, so that stream's walk
@@ -236,18 +342,22 @@ enable is low except for the start pulse.
 Timing and cost
 ---------------
 
-Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 35,876
-cells, 8,925 of them registers, and an area of 6,511 um2. The slot store of
+Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 61,172
+cells, 14,364 of them registers, and an area of 9,970 um2. The slot store of
 the replay (32 rows of 664 bits, the eight slots of each unit without their
-offsets) takes 15 ``fakeregfile_32x46`` macros. The 1,876 ps clock is met with
-79 ps to spare with ideal clocks, and with 23 ps by the synthesis estimate of
-the layout, whose latest path is the 30-bit serial minus floor subtraction in
-the scan.
+offsets) takes 15 ``fakeregfile_32x46`` macros. With ideal clocks the latest
+path, in the record choice of ``thb_recover_load``, misses the 1,876 ps clock
+by 4 ps, and the synthesis estimate of the layout meets it with 27 ps to
+spare, its latest path being the low 31 bits of the serial minus floor
+subtraction in the scan.
 
 Completions are registered before the stream cursors see them, the merge
 compares registered heads, and the slot store is read from a register the
 cycle after the merge picks a unit. In the scan, the floor is selected when
-the completion is taken, and the entry address is formed before the FIFO.
+the completion is taken, the high bits of the serial are only compared with
+the floor's, and the entry address is formed before the FIFO. A scan
+completion is registered before it frees or reuses its tag, and the 64-bit
+compare and increment of ``seq_load_o`` take a cycle each.
 The 40-bit end address of each stream's part of the array is added over two
 cycles.
 
@@ -263,13 +373,13 @@ backpressure.
    * - Point
      - Cycle after the start
    * - ``load_valid_o`` (records, image, invalidate-all)
-     - 245
+     - 254
    * - first LU (zeroing, scan of 64 PBs, first OOB reads)
-     - 547
+     - 556
    * - last LU
-     - 2,290
+     - 2,299
    * - ``done_o``
-     - 2,322
+     - 2,331
 
 The replay takes about 17 cycles per unit here. A unit costs six cycles plus
 one per LU in the emitter, and each stream has at most eight OOB reads in
@@ -301,7 +411,20 @@ replay in sequence order with its operations and groups, the closes and
      - What it covers
    * - ``basic``
      - one unit after a checkpoint, nothing after it, a small mix, erased and
-       reused PBs, an uncorrectable unit that ends its PB
+       reused PBs, an uncorrectable unit in mid-PB that is skipped
+   * - ``w3_gap``
+     - unit 40 of a PB fails and units 41 to 60 follow, and single
+       uncorrectable units in several PBs, with the checkpoint before and
+       among them
+   * - ``unit0_unreadable``
+     - PBs whose unit 0 reads uncorrectable, placed by unit 1 or a later unit,
+       with and without ``BlkRecover``, and one with no readable unit
+   * - ``retry_order``
+     - retries whose ``first_seq`` lies below later units of the stream, with
+       the start on the retried PU and behind it
+   * - ``wrap``
+     - sequence numbers and serials from just below 2^32 to above it, and
+       near 2^62
    * - ``random``
      - random sizes, PB lengths, gaps, latencies and backpressure
    * - ``long_pb``
@@ -311,8 +434,16 @@ replay in sequence order with its operations and groups, the closes and
    * - ``reset``
      - reset in mid-recovery, then a full recovery
    * - ``records``
-     - newer record with a wrong magic, a wrong U or an uncorrectable read,
-       and two valid records
+     - newer record with a wrong magic, a wrong U, or an uncorrectable copy 0
+       and an erased copy 1 (cut by a reset), and two valid records
+   * - ``record_copies``
+     - one unreadable copy of the newer record, both unreadable (recovery
+       fails), skipped PBs explained by either area's list, an unexplained
+       unreadable candidate (fails), a copy its own list does not place,
+       an image unit of a later attempt (read again from the other area), an
+       uncorrectable or erased image unit (fails), a newer checkpoint cut
+       during its erases, copies after a skip in both areas, and a two-PB
+       image around a skipped PB
    * - ``out_of_range``
      - serials more than ``PB_COUNT`` above the floor place nothing
    * - ``no_record``

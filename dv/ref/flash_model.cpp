@@ -12,7 +12,13 @@ namespace {
 constexpr unsigned kCmdOobBase = 139;
 constexpr unsigned kCplOobBase = 11;
 constexpr unsigned kSlotBits = 95;
-constexpr unsigned kSlotBase = 111;
+constexpr unsigned kSeqPos = 30;
+constexpr unsigned kFirstSeqPos = kSeqPos + kSeqBits;
+constexpr unsigned kSerialPos = kFirstSeqPos + kSeqBits;
+constexpr unsigned kCountPos = kSerialPos + kSerialBits;
+constexpr unsigned kEndPos = kCountPos + 4;
+constexpr unsigned kSlotBase = kEndPos + 13;
+static_assert(kSlotBase + 8 * kSlotBits == kOobBits, "OOB record layout");
 
 std::string hex(uint64_t value) {
   char text[24];
@@ -56,10 +62,11 @@ Oob unpack_oob(const uint32_t* words, unsigned base) {
   Oob oob;
   oob.stream = static_cast<unsigned>(get_field(words, base + 0, 2));
   oob.timestamp = static_cast<uint32_t>(get_field(words, base + 2, 28));
-  oob.seq = static_cast<uint32_t>(get_field(words, base + 30, 32));
-  oob.open_serial = static_cast<uint32_t>(get_field(words, base + 62, 32));
-  oob.count = static_cast<unsigned>(get_field(words, base + 94, 4));
-  oob.end_offset = static_cast<unsigned>(get_field(words, base + 98, 13));
+  oob.seq = get_field(words, base + kSeqPos, kSeqBits);
+  oob.first_seq = get_field(words, base + kFirstSeqPos, kSeqBits);
+  oob.open_serial = get_field(words, base + kSerialPos, kSerialBits);
+  oob.count = static_cast<unsigned>(get_field(words, base + kCountPos, 4));
+  oob.end_offset = static_cast<unsigned>(get_field(words, base + kEndPos, 13));
   for (unsigned i = 0; i < 8; ++i) {
     const unsigned slot = base + kSlotBase + kSlotBits * i;
     oob.slots[i].src_slot = static_cast<unsigned>(get_field(words, slot + 0, 3));
@@ -73,10 +80,11 @@ Oob unpack_oob(const uint32_t* words, unsigned base) {
 void pack_oob(const Oob& oob, uint32_t* words, unsigned base) {
   put_field(words, base + 0, 2, oob.stream);
   put_field(words, base + 2, 28, oob.timestamp);
-  put_field(words, base + 30, 32, oob.seq);
-  put_field(words, base + 62, 32, oob.open_serial);
-  put_field(words, base + 94, 4, oob.count);
-  put_field(words, base + 98, 13, oob.end_offset);
+  put_field(words, base + kSeqPos, kSeqBits, oob.seq);
+  put_field(words, base + kFirstSeqPos, kSeqBits, oob.first_seq);
+  put_field(words, base + kSerialPos, kSerialBits, oob.open_serial);
+  put_field(words, base + kCountPos, 4, oob.count);
+  put_field(words, base + kEndPos, 13, oob.end_offset);
   for (unsigned i = 0; i < 8; ++i) {
     const unsigned slot = base + kSlotBase + kSlotBits * i;
     put_field(words, slot + 0, 3, oob.slots[i].src_slot);
@@ -170,6 +178,28 @@ std::set<uint64_t> FlashModel::bad_pbs() const {
 
 void FlashModel::send_unknown_completion() { unknown_due_ = true; }
 
+bool FlashModel::make_unreadable(uint64_t pua) {
+  auto block = pbs_.find(pua >> 10);
+  if (block == pbs_.end()) return false;
+  auto found = block->second.units.find(static_cast<unsigned>(pua & 1023));
+  if (found == block->second.units.end() || found->second.state != UnitState::kProgrammed) {
+    return false;
+  }
+  found->second.unreadable = true;
+  return true;
+}
+
+bool FlashModel::set_oob(uint64_t pua, const Oob& oob) {
+  auto block = pbs_.find(pua >> 10);
+  if (block == pbs_.end()) return false;
+  auto found = block->second.units.find(static_cast<unsigned>(pua & 1023));
+  if (found == block->second.units.end() || found->second.state != UnitState::kProgrammed) {
+    return false;
+  }
+  found->second.oob = oob;
+  return true;
+}
+
 // Command port
 void FlashModel::accept(const FlashCmd& cmd, uint64_t now) {
   ++stats_.commands;
@@ -253,8 +283,12 @@ void FlashModel::accept_program(const FlashCmd& cmd, Pending& pending) {
       error(what + ": uncompressed LU shares its PU");
     }
   }
-  if (have_seq_ && static_cast<int32_t>(oob.seq - last_seq_) <= 0) {
+  // Sequence numbers and serials never wrap, so they compare as plain numbers
+  if (have_seq_ && oob.seq <= last_seq_) {
     error(what + ": OOB seq " + std::to_string(oob.seq) + " after " + std::to_string(last_seq_));
+  }
+  if (oob.stream != 3 && oob.first_seq > oob.seq) {
+    error(what + ": OOB first_seq " + std::to_string(oob.first_seq) + " above seq " + std::to_string(oob.seq));
   }
   have_seq_ = true;
   last_seq_ = oob.seq;
@@ -268,8 +302,11 @@ void FlashModel::accept_program(const FlashCmd& cmd, Pending& pending) {
           std::to_string(block.serial));
   }
   if (!block.has_serial) {
-    if (have_serial_ && static_cast<int32_t>(oob.open_serial - last_serial_) <= 0 &&
-        oob.stream == 0) {
+    // Serials are a count below the stream bits, compared modulo its width,
+    // which a 64-bit serial never reaches
+    const uint64_t count_mask = (uint64_t{1} << (kSerialBits - 2)) - 1;
+    const uint64_t rise = (oob.open_serial - last_serial_) & count_mask;
+    if (have_serial_ && (rise == 0 || rise > (count_mask >> 1)) && oob.stream == 0) {
       error(what + ": open serial " + std::to_string(oob.open_serial) + " not above " +
            std::to_string(last_serial_));
     }
@@ -320,7 +357,7 @@ void FlashModel::accept_program(const FlashCmd& cmd, Pending& pending) {
     }
   }
   block.units[unit_index] = unit;
-  if (chance(config_.program_fail)) {
+  if (fail_program_puas_.erase(cmd.pua) != 0 || chance(config_.program_fail)) {
     pending.status = kFlashProgramFail;
   }
 }
@@ -367,7 +404,9 @@ void FlashModel::accept_program_dram(const FlashCmd& cmd, Pending& pending) {
   unit.from_dram = true;
   unit.data = read_pu(cmd.dram_addr);
   block.units[static_cast<unsigned>(cmd.pua & 1023)] = unit;
-  if (chance(config_.program_fail)) pending.status = kFlashProgramFail;
+  if (fail_program_puas_.erase(cmd.pua) != 0 || chance(config_.program_fail)) {
+    pending.status = kFlashProgramFail;
+  }
 }
 
 void FlashModel::accept_read_dram(const FlashCmd& cmd, Pending& pending) {
@@ -380,6 +419,11 @@ void FlashModel::accept_read_dram(const FlashCmd& cmd, Pending& pending) {
   }
   switch (found->state) {
     case UnitState::kProgrammed:
+      if (found->unreadable) {
+        pending.status = kFlashUncorrectable;
+      } else {
+        pending.read_oob = found->oob;
+      }
       break;
     case UnitState::kPending:
       error(where(cmd) + ": read of a unit whose program is in flight");
@@ -418,7 +462,11 @@ void FlashModel::accept_read(const FlashCmd& cmd, Pending& pending) {
   }
   switch (found->state) {
     case UnitState::kProgrammed:
-      pending.read_oob = found->oob;
+      if (found->unreadable) {
+        pending.status = kFlashUncorrectable;
+      } else {
+        pending.read_oob = found->oob;
+      }
       break;
     case UnitState::kPending:
       error(where(cmd) + ": read of a unit whose program is in flight");
@@ -526,6 +574,7 @@ void FlashModel::drive(bool& cmd_ready, bool& cpl_valid, uint32_t* cpl_words) {
       std::vector<unsigned> due;
       const Pending* oldest = nullptr;
       for (const auto& [id, pending] : outstanding_) {
+        if (hold_ && hold_(pending.cmd)) continue;
         if (pending.due <= now_) due.push_back(id);
         if (oldest == nullptr || pending.serial < oldest->serial) oldest = &pending;
       }
@@ -542,7 +591,8 @@ void FlashModel::drive(bool& cmd_ready, bool& cpl_valid, uint32_t* cpl_words) {
         offered_words_.fill(0);
         put_field(offered_words_.data(), 0, 8, id);
         put_field(offered_words_.data(), 8, 3, pending.status);
-        if (pending.cmd.op == kFlashReadOob && pending.status == kFlashOk) {
+        const bool read = pending.cmd.op == kFlashReadOob || pending.cmd.op == kFlashReadDram;
+        if (read && pending.status == kFlashOk) {
           pack_oob(pending.read_oob, offered_words_.data(), kCplOobBase);
         }
       }

@@ -18,8 +18,12 @@ namespace thb {
 uint64_t get_field(const uint32_t* words, unsigned pos, unsigned width);
 void put_field(uint32_t* words, unsigned pos, unsigned width, uint64_t value);
 
-constexpr unsigned kFlashCmdBits = 1010;
-constexpr unsigned kFlashCplBits = 882;
+// SeqW and SerialW of the package
+constexpr unsigned kSeqBits = 64;
+constexpr unsigned kSerialBits = 64;
+constexpr unsigned kOobBits = 807 + 2 * kSeqBits + kSerialBits;
+constexpr unsigned kFlashCmdBits = 139 + kOobBits;
+constexpr unsigned kFlashCplBits = 11 + kOobBits;
 constexpr unsigned kFlashCmdWords = (kFlashCmdBits + 31) / 32;
 constexpr unsigned kFlashCplWords = (kFlashCplBits + 31) / 32;
 constexpr unsigned kUnitsPerPb = 1024;
@@ -53,8 +57,9 @@ struct Oob {
   std::array<OobSlot, 8> slots{};
   unsigned end_offset = 0;
   unsigned count = 0;
-  uint32_t open_serial = 0;
-  uint32_t seq = 0;
+  uint64_t open_serial = 0;
+  uint64_t seq = 0;
+  uint64_t first_seq = 0;
   uint32_t timestamp = 0;
   unsigned stream = 0;
   unsigned size(unsigned slot) const;
@@ -113,6 +118,7 @@ class FlashModel {
     std::array<uint64_t, 8> tokens{};
     uint64_t programmed_at = 0;
     bool from_dram = false;
+    bool unreadable = false;     // reads uncorrectable until the PB is erased
     std::vector<uint32_t> data;  // FlashProgramDram: the PU's 4,096 bytes
   };
 
@@ -122,7 +128,7 @@ class FlashModel {
     unsigned erases = 0;
     int last_unit = -1;  // highest unit programmed since the last erase
     bool has_serial = false;
-    uint32_t serial = 0;
+    uint64_t serial = 0;
     uint64_t lus = 0;  // LUs in units programmed without failure since the erase
     std::map<unsigned, Unit> units;
   };
@@ -163,6 +169,18 @@ class FlashModel {
 
   // Failure injection for the next erase of a PB
   void fail_erase_of(uint64_t pb) { fail_erase_pbs_.insert(pb); }
+  // The next program of a unit fails, whichever client sends it
+  void fail_program_at(uint64_t pua) { fail_program_puas_.insert(pua); }
+  // A programmed unit turns uncorrectable (a retention error). False when the
+  // unit holds no completed program.
+  bool make_unreadable(uint64_t pua);
+  // Rewrites the OOB of a programmed unit in place, as a test that presets
+  // state kept in flash does. False when the unit holds no completed program.
+  bool set_oob(uint64_t pua, const Oob& oob);
+  // Commands that match are held: their completions are not offered until the
+  // hold no longer matches them. An empty function holds nothing.
+  using Hold = std::function<bool(const FlashCmd& cmd)>;
+  void set_hold(Hold hold) { hold_ = std::move(hold); }
   // A completion with an ID that is not outstanding
   void send_unknown_completion();
 
@@ -213,10 +231,12 @@ class FlashModel {
   std::map<unsigned, Pending> outstanding_;  // by command ID
   uint64_t accepted_ = 0;
   std::set<uint64_t> fail_erase_pbs_;
+  std::set<uint64_t> fail_program_puas_;
+  Hold hold_;
   bool have_seq_ = false;
-  uint32_t last_seq_ = 0;
+  uint64_t last_seq_ = 0;
   bool have_serial_ = false;
-  uint32_t last_serial_ = 0;
+  uint64_t last_serial_ = 0;
   uint32_t last_timestamp_ = 0;
 
   // Completion port

@@ -69,6 +69,7 @@ struct Response {
   unsigned slot = 0;
   uint64_t pua = 0;
 };
+Response unpack_response(uint64_t word);
 
 class Env;
 

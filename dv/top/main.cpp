@@ -6,6 +6,8 @@
 #include "bench.h"
 #include "tests_scrub.h"
 #include "tests_ckpt.h"
+#include "tests_recovery.h"
+#include "tests_space.h"
 
 using namespace thb::top;
 
@@ -70,10 +72,18 @@ const Test kTests[] = {
     {"gc_dr9", test_gc_dr9},
     {"gc_r2", test_gc_r2},
     {"gc_soak", test_gc_soak},
+    {"w4_host", test_w4_host},
+    {"w4_gc", test_w4_gc},
+    {"w4_scrub", test_w4_scrub},
+    {"format_refuse", test_format_refuse},
+    {"drive_full", test_drive_full},
+    {"gc_oob_unc", test_gc_oob_unc},
+    {"cache_wr_refuse", test_cache_wr_refuse},
     {"scrub_basic", test_scrub_basic},
     {"scrub_partial", test_scrub_partial},
     {"scrub_race", test_scrub_race},
     {"scrub_gc_fence", test_scrub_gc_fence},
+    {"scrub_fence_last", test_scrub_fence_last},
     {"scrub_reserve", test_scrub_reserve},
     {"soak_all", test_soak_all},
     {"mixed_trace", test_mixed_trace},
@@ -86,6 +96,19 @@ const Test kTests[] = {
     {"ckpt_random_reset", test_ckpt_random_reset},
     {"recover_none", test_recover_none},
     {"ckpt_flush_error", test_ckpt_flush_error},
+    {"ckpt_retry_order", test_ckpt_retry_order},
+    {"recover_w3_gap", test_recover_w3_gap},
+    {"recover_w3_unc", test_recover_w3_unc},
+    {"recover_w3_unc0", test_recover_w3_unc0},
+    {"recover_w2_wrap", test_recover_w2_wrap},
+    {"ckpt_w1_erase", test_ckpt_w1_erase},
+    {"ckpt_w1_program", test_ckpt_w1_program},
+    {"ckpt_w1_flush", test_ckpt_w1_flush},
+    {"ckpt_w1_size", test_ckpt_w1_size},
+    {"recover_w5_record", test_recover_w5_record},
+    {"recover_w5_both", test_recover_w5_both},
+    {"recover_err_write", test_recover_err_write},
+    {"soak_recover", test_soak_recover},
 };
 
 }  // namespace

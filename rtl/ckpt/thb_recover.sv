@@ -2,11 +2,11 @@
 //
 // Recovery picks the newest valid commit record of the two checkpoint areas,
 // reads its image back into DRAM and has the block table rebuild itself from
-// it. It then reads unit 0 of every data PB and places the PBs opened since the
-// checkpoint into a DRAM array by block-open serial, replays their units in
-// program order as update-engine groups, and closes every placed PB. A PB
-// whose unit 0 reads erased is sent BlkErased between the rebuild and the
-// replay.
+// it. It then reads unit 0 of every data PB (or the first readable unit when
+// unit 0 is unreadable) and places the PBs opened since the checkpoint into a
+// DRAM array by block-open serial, replays their units in program order as
+// update-engine groups, and closes every placed PB. A PB whose unit 0 reads
+// erased is sent BlkErased between the rebuild and the replay.
 module thb_recover
   import thb_pkg::*;
 (
@@ -23,10 +23,11 @@ module thb_recover
     output logic done_o,
 
     // Checkpoint unit: the record recovery loaded
-    output logic                               load_valid_o,
-    output logic                               load_area_o,
-    output logic [  CkptGenW-1:0]              load_gen_o,
-    output logic [NumStreams-1:0][SerialW-1:0] load_floor_o,
+    output logic                                           load_valid_o,
+    output logic                                           load_area_o,
+    output logic [  CkptGenW-1:0]                          load_gen_o,
+    output logic [NumStreams-1:0][    SerialW-1:0]         load_floor_o,
+    output logic [           1:0][CkptSkipMax-1:0][PbnW:0] load_skip_o,
 
     // Descriptor cache, client ClientCkpt
     output logic           cache_req_valid_o,
@@ -79,15 +80,10 @@ module thb_recover
 
   `include "thb_assert.svh"
 
-  localparam int unsigned NumFlashTags = 64;
-  localparam int unsigned TagIdxW = $clog2(NumFlashTags);
   localparam int unsigned EntriesW = PbnW + 2;
-  localparam int unsigned EntriesPerLineW = LineOffW - 2;
-  localparam int unsigned ZeroLinesW = EntriesW - EntriesPerLineW + 1;
   localparam int unsigned MaxWrites = 64;
   localparam int unsigned WritesW = $clog2(MaxWrites + 1);
   localparam int unsigned UpdSettle = 2;
-  localparam int unsigned HalfW = AddrW / 2;
   localparam logic [CacheReqIdW-1:0] IdWrite = 8'h10;
   localparam logic [CacheReqIdW-1:0] IdInval = 8'h20;
 
@@ -289,14 +285,13 @@ module thb_recover
   logic scan_work;
   logic replay_work;
   logic pulses;
-  logic erased_load;
-  logic erased_valid_q;
+  logic seq_raise_q;
 
   assign clk_en = !started_q || start || pulses || (busy_o && (state_d != state_q || cmd_load ||
       cache_load || cpl_take || cache_rsp_valid_i || (flash_cmd_valid_o && flash_cmd_ready_i) ||
       (cache_req_valid_o && cache_req_ready_i) || load_work || scan_work || replay_work ||
-      state_q == StSize || state_q == StBounds || settle_q != '0 || erased_load ||
-      (erased_valid_q && blk_op_ready_i) || (armed_q && !rebuilt_q && blk_idle_i)));
+      state_q == StSize || state_q == StBounds || settle_q != '0 || seq_raise_q ||
+      (armed_q && !rebuilt_q && blk_idle_i)));
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -327,10 +322,6 @@ module thb_recover
   thb_flash_op_e                    cmd_op_d;
   logic          [        PuaW-1:0] cmd_pua_d;
   logic          [ FlashLocalW-1:0] cmd_tag_d;
-  logic          [NumFlashTags-1:0] tag_busy_q;
-  logic          [NumFlashTags-1:0] tag_busy_d;
-  logic          [     TagIdxW-1:0] cpl_tag;
-  logic                             own_tags;
 
   // Record and image reads
   logic                             load_req_valid;
@@ -342,10 +333,12 @@ module thb_recover
   logic                             load_cpl;
 
   // Unit-0 scan reads
-  logic          [        PbnW-1:0] scan_pbn_q;
-  logic          [        PbnW-1:0] scan_left_q;
+  logic                             scan_req_valid;
+  logic          [        PuaW-1:0] scan_req_pua;
+  logic          [ FlashLocalW-1:0] scan_req_tag;
   logic                             scan_issue;
   logic                             scan_cpl_ready;
+  logic                             scan_unreadable;
 
   // Replay reads
   logic                             replay_req_valid;
@@ -354,12 +347,9 @@ module thb_recover
   logic                             replay_take;
 
   assign cmd_free = !cmd_valid_q || flash_cmd_ready_i;
-  assign cpl_tag = flash_cpl_i.id[TagIdxW-1:0];
-  assign own_tags = state_q == StScan;
 
   assign load_take = state_q inside {StRecord, StImage} && load_req_valid && cmd_free;
-  assign scan_issue = state_q == StScan && scan_left_q != '0 && !tag_busy_q[scan_pbn_q[TagIdxW-1:0]] &&
-      cmd_free;
+  assign scan_issue = scan_req_valid && cmd_free;
   assign replay_take = state_q == StReplay && replay_req_valid && cmd_free;
   assign cmd_load = load_take || scan_issue || replay_take;
 
@@ -374,8 +364,8 @@ module thb_recover
         cmd_tag_d = load_req_tag;
       end
       StScan: begin
-        cmd_pua_d = {scan_pbn_q, {PosW{1'b0}}};
-        cmd_tag_d = FlashLocalW'(scan_pbn_q[TagIdxW-1:0]);
+        cmd_pua_d = scan_req_pua;
+        cmd_tag_d = scan_req_tag;
       end
       default: begin
         cmd_pua_d = replay_req_pua;
@@ -424,24 +414,6 @@ module thb_recover
 
   assign cpl_take = flash_cpl_valid_i && flash_cpl_ready_o;
 
-  always_comb begin
-    tag_busy_d = tag_busy_q;
-    if (cpl_take && own_tags) begin
-      tag_busy_d[cpl_tag] = 1'b0;
-    end
-    if (cmd_load && own_tags) begin
-      tag_busy_d[TagIdxW'(cmd_tag_d)] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_busy_q <= '0;
-    end else begin
-      tag_busy_q <= tag_busy_d;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Commit record and image
   // ---------------------------------------------------------------------------
@@ -484,6 +456,7 @@ module thb_recover
       .floor_o       (floor),
       .serial_next_o (serial_next),
       .seq_next_o    (seq_next),
+      .skip_o        (load_skip_o),
       .work_o        (load_work)
   );
 
@@ -503,11 +476,10 @@ module thb_recover
   logic                                zero_load;
   logic                                place_load;
   logic                                line_load;
+  logic                                zero_valid;
   logic                                zero_tail;
   logic          [      LineBytes-1:0] zero_byte_en;
-  logic          [      LineAddrW-1:0] zero_line_q;
-  logic          [     ZeroLinesW-1:0] zero_left_q;
-  logic          [EntriesPerLineW-1:0] zero_tail_q;
+  logic          [      LineAddrW-1:0] zero_line;
 
   // Scan and replay sides
   logic                                place_valid;
@@ -520,26 +492,16 @@ module thb_recover
 
   assign cache_free = (!cache_valid_q || cache_req_ready_i) && outstanding_q != WritesW'(MaxWrites);
   assign inval_load = state_q == StInval && !inval_sent_q && cache_free;
-  assign zero_load = state_q == StScan && zero_left_q != '0 && cache_free;
-  assign place_load = state_q == StScan && zero_left_q == '0 && place_valid && cache_free;
+  assign zero_load = zero_valid && cache_free;
+  assign place_load = state_q == StScan && !zero_valid && place_valid && cache_free;
   assign line_load = state_q inside {StReplay, StClose} && read_valid && cache_free;
   assign cache_load = inval_load || zero_load || place_load || line_load;
-  assign zero_tail = zero_left_q == ZeroLinesW'(1) && zero_tail_q != '0;
-
-  always_comb begin
-    for (int i = 0; i < LineBytes; i++) begin
-      zero_byte_en[i] = (i / 4) < 32'(zero_tail_q);
-    end
-  end
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       cache_valid_q <= 1'b0;
       outstanding_q <= '0;
       inval_sent_q  <= 1'b0;
-      zero_left_q   <= '0;
-      zero_line_q   <= '0;
-      zero_tail_q   <= '0;
       cache_err_q   <= 1'b0;
     end else begin
       if (cache_load) begin
@@ -556,17 +518,6 @@ module thb_recover
         inval_sent_q <= 1'b1;
       end
 
-      // Whole lines first, then one masked line for a partial tail
-      if (state_q == StLoad) begin
-        zero_line_q <= cfg_i.ckpt_base[AddrW-1:LineOffW];
-        zero_left_q <= ZeroLinesW'(entries_q >> EntriesPerLineW) +
-            ZeroLinesW'(entries_q[EntriesPerLineW-1:0] != '0);
-        zero_tail_q <= entries_q[EntriesPerLineW-1:0];
-      end else if (zero_load) begin
-        zero_line_q <= zero_line_q + 1'b1;
-        zero_left_q <= zero_left_q - 1'b1;
-      end
-
       if (start) begin
         cache_err_q <= 1'b0;
       end else if (busy_o && cache_rsp_valid_i && cache_rsp_i.status != CacheOk) begin
@@ -579,7 +530,7 @@ module thb_recover
     if (cache_load) begin
       cache_op_q      <= CacheRead;
       cache_id_q      <= IdWrite;
-      cache_line_q    <= zero_line_q;
+      cache_line_q    <= zero_line;
       cache_byte_en_q <= '0;
       cache_entry_q   <= '0;
       if (inval_load) begin
@@ -613,131 +564,77 @@ module thb_recover
   assign inval_done = inval_sent_q && !cache_valid_q && outstanding_q == '0;
 
   // ---------------------------------------------------------------------------
-  // Scan and placement
+  // Zeroing, scan and placement
   // ---------------------------------------------------------------------------
-  logic [NumStreams-1:0][AddrW-1:0] base;
-  logic [NumStreams-1:0][   PbnW:0] count;
-  logic                             scan_empty;
-  logic                             scan_seq_valid;
-  logic [      SeqW-1:0]            scan_seq_high;
-  logic                             erased_valid;
-  logic [      PbnW-1:0]            erased_pbn;
-  logic [      PbnW-1:0]            erased_pbn_q;
+  logic        [NumStreams-1:0][    AddrW-1:0] base;
+  logic                                        place_done;
+  logic                                        scan_seq_valid;
+  logic        [      SeqW-1:0]                scan_seq_high;
+  logic                                        erased_valid;
+  logic        [      PbnW-1:0]                erased_pbn;
+  logic        [NumStreams-1:0]                empty;
+  logic        [NumStreams-1:0][LineAddrW-1:0] first_line;
+  logic        [NumStreams-1:0][LineWordW-1:0] first_word;
+  logic        [NumStreams-1:0][LineAddrW-1:0] last_line;
+  logic        [NumStreams-1:0][LineWordW-1:0] last_word;
 
   assign base = {base2_q, base1_q, cfg_i.ckpt_base};
 
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scan_pbn_q  <= '0;
-      scan_left_q <= '0;
-    end else if (state_q == StLoad) begin
-      scan_pbn_q  <= '0;
-      scan_left_q <= cfg_i.pb_count;
-    end else if (scan_issue) begin
-      scan_pbn_q  <= scan_pbn_q + 1'b1;
-      scan_left_q <= scan_left_q - 1'b1;
-    end
-  end
-
-  thb_recover_scan u_scan (
+  thb_recover_place #(
+      .EntriesW(EntriesW)
+  ) u_place (
       .clk_i          (clk_gated),
       .rst_ni,
-      .clear_i        (state_q == StLoad),
       .pb_count_i     (cfg_i.pb_count),
-      .floor_i        (floor),
+      .ckpt_line_i    (cfg_i.ckpt_base[AddrW-1:LineOffW]),
+      .entries_i      (entries_q),
       .base_i         (base),
-      .cpl_valid_i    (state_q == StScan && flash_cpl_valid_i),
+      .floor_i        (floor),
+      .load_i         (state_q == StLoad),
+      .scan_i         (state_q == StScan),
+      .bounds_i       (state_q == StBounds),
+      .bounds_step_i  (step_q),
+      .cmd_free_i     (cmd_free),
+      .req_valid_o    (scan_req_valid),
+      .req_pua_o      (scan_req_pua),
+      .req_tag_o      (scan_req_tag),
+      .cpl_valid_i    (flash_cpl_valid_i),
       .cpl_ready_o    (scan_cpl_ready),
-      .cpl_status_i   (flash_cpl_i.status),
-      .cpl_stream_i   (flash_cpl_i.oob.stream),
-      .cpl_serial_i   (flash_cpl_i.oob.open_serial[PbnW-1:0]),
-      .cpl_seq_i      (flash_cpl_i.oob.seq),
-      .cpl_tag_i      (cpl_tag),
-      .issue_next_i   (scan_pbn_q),
+      .cpl_i          (flash_cpl_i),
+      .zero_valid_o   (zero_valid),
+      .zero_line_o    (zero_line),
+      .zero_tail_o    (zero_tail),
+      .zero_byte_en_o (zero_byte_en),
+      .zero_take_i    (zero_load),
       .write_valid_o  (place_valid),
       .write_line_o   (place_line),
       .write_byte_en_o(place_byte_en),
       .write_entry_o  (place_entry),
       .write_take_i   (place_load),
+      .rebuilt_i      (rebuilt_q),
       .erased_valid_o (erased_valid),
       .erased_pbn_o   (erased_pbn),
-      .erased_take_i  (erased_load),
-      .count_o        (count),
+      .blk_op_ready_i,
+      .empty_o        (empty),
+      .first_line_o   (first_line),
+      .first_word_o   (first_word),
+      .last_line_o    (last_line),
+      .last_word_o    (last_word),
+      .done_o         (place_done),
       .seq_valid_o    (scan_seq_valid),
       .seq_high_o     (scan_seq_high),
-      .empty_o        (scan_empty),
+      .unreadable_o   (scan_unreadable),
       .work_o         (scan_work)
   );
 
-  assign scan_done = scan_left_q == '0 && !cmd_valid_q && tag_busy_q == '0 && scan_empty && zero_left_q == '0 &&
-      !cache_valid_q && outstanding_q == '0 && !erased_valid_q;
-
-  // Erased PBs
-  // The block table takes no operation during its rebuild walk, and the walk
-  // would undo an earlier BlkErased, so these wait for rebuilt_q. The replay
-  // starts only after the last one has been taken.
-  assign erased_load = state_q == StScan && rebuilt_q && erased_valid && (!erased_valid_q || blk_op_ready_i);
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      erased_valid_q <= 1'b0;
-    end else if (erased_load) begin
-      erased_valid_q <= 1'b1;
-    end else if (blk_op_ready_i) begin
-      erased_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (erased_load) begin
-      erased_pbn_q <= erased_pbn;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Array bounds
-  // ---------------------------------------------------------------------------
-  logic [NumStreams-1:0][    AddrW-1:0] last_offset_q;
-  logic [NumStreams-1:0][    AddrW-1:0] last_addr_q;
-  logic [NumStreams-1:0]                empty_q;
-  logic [NumStreams-1:0]                last_carry_q;
-  logic [NumStreams-1:0][LineAddrW-1:0] first_line;
-  logic [NumStreams-1:0][LineWordW-1:0] first_word;
-  logic [NumStreams-1:0][LineAddrW-1:0] last_line;
-  logic [NumStreams-1:0][LineWordW-1:0] last_word;
-
-  // The 40-bit sum is split over two cycles
-  always_ff @(posedge clk_gated) begin
-    for (int s = 0; s < NumStreams; s++) begin
-      if (state_q == StBounds && step_q == 2'd0) begin
-        last_offset_q[s] <= AddrW'({count[s] - 1'b1, 2'b00});
-        empty_q[s]       <= count[s] == '0;
-      end
-      if (state_q == StBounds && step_q == 2'd1) begin
-        {last_carry_q[s], last_addr_q[s][HalfW-1:0]} <= (HalfW + 1)'(base[s][HalfW-1:0]) +
-            (HalfW + 1)'(last_offset_q[s][HalfW-1:0]);
-      end
-      if (state_q == StBounds && step_q == 2'd2) begin
-        last_addr_q[s][AddrW-1:HalfW] <= base[s][AddrW-1:HalfW] + last_offset_q[s][AddrW-1:HalfW] +
-            (AddrW - HalfW)'(last_carry_q[s]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NumStreams; s++) begin
-      first_line[s] = base[s][AddrW-1:LineOffW];
-      first_word[s] = base[s][LineOffW-1:2];
-      last_line[s]  = last_addr_q[s][AddrW-1:LineOffW];
-      last_word[s]  = last_addr_q[s][LineOffW-1:2];
-    end
-  end
+  assign scan_done = place_done && !cmd_valid_q && !cache_valid_q && outstanding_q == '0;
 
   // ---------------------------------------------------------------------------
   // Replay and close walk
   // ---------------------------------------------------------------------------
   logic                   replay_seq_valid;
-  logic        [SeqW-1:0] replay_seq_last;
+  logic        [SeqW-1:0] replay_seq_high;
+  logic                   replay_unreadable;
   logic        [SeqW-1:0] seq_load_q;
   logic                   replay_blk_valid;
   thb_blk_op_t            replay_blk;
@@ -747,7 +644,7 @@ module thb_recover
       .rst_ni,
       .begin_i          (replay_begin),
       .close_i          (close_begin),
-      .empty_i          (empty_q),
+      .empty_i          (empty),
       .first_line_i     (first_line),
       .first_word_i     (first_word),
       .last_line_i      (last_line),
@@ -779,20 +676,35 @@ module thb_recover
       .replay_done_o    (replay_done),
       .close_done_o     (close_done),
       .seq_valid_o      (replay_seq_valid),
-      .seq_last_o       (replay_seq_last),
+      .seq_high_o       (replay_seq_high),
+      .unreadable_o     (replay_unreadable),
       .work_o           (replay_work)
   );
 
   // The packer must never reuse a sequence number. We load the largest of
-  // seq_next from the record and one past every unit seen in flash.
+  // seq_next from the record and one past every unit seen in flash. The
+  // 64-bit compare and the increment take a cycle each.
+  logic [SeqW-1:0] seq_found_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_raise_q <= 1'b0;
+    end else begin
+      seq_raise_q <= (state_q == StBounds && step_q == 2'd0 && scan_seq_valid && scan_seq_high >= seq_load_q) ||
+          (close_begin && replay_seq_valid && replay_seq_high >= seq_load_q);
+    end
+  end
+
   always_ff @(posedge clk_gated) begin
+    if (state_q == StBounds && step_q == 2'd0) begin
+      seq_found_q <= scan_seq_high;
+    end else if (close_begin) begin
+      seq_found_q <= replay_seq_high;
+    end
     if (state_q == StLoad) begin
       seq_load_q <= seq_next;
-    end else if (state_q == StBounds && step_q == 2'd0 && scan_seq_valid && scan_seq_high >= seq_load_q) begin
-      seq_load_q <= scan_seq_high + 1'b1;
-    end else if (state_q == StUpdWait && settle_q == 2'(UpdSettle) && replay_seq_valid &&
-        replay_seq_last >= seq_load_q) begin
-      seq_load_q <= replay_seq_last + 1'b1;
+    end else if (seq_raise_q) begin
+      seq_load_q <= seq_found_q + 1'b1;
     end
   end
 
@@ -802,20 +714,23 @@ module thb_recover
   logic done_q;
   logic fail_q;
   logic load_valid_q;
+  logic unreadable_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       done_q       <= 1'b0;
       fail_q       <= 1'b0;
       load_valid_q <= 1'b0;
+      unreadable_q <= 1'b0;
     end else begin
+      unreadable_q <= scan_unreadable || (state_q == StReplay && replay_unreadable);
       done_q       <= state_q == StFinish;
       fail_q       <= state_q == StFail;
       load_valid_q <= state_q == StLoad;
     end
   end
 
-  assign pulses = done_q || fail_q || load_valid_q || rebuild_q;
+  assign pulses = done_q || fail_q || load_valid_q || rebuild_q || unreadable_q;
 
   assign done_o = done_q;
   assign load_valid_o = load_valid_q;
@@ -829,12 +744,12 @@ module thb_recover
   assign commit_ready_o = 1'b1;
 
   always_comb begin
-    blk_op_valid_o = erased_valid_q || replay_blk_valid;
+    blk_op_valid_o = erased_valid || replay_blk_valid;
     blk_op_o       = replay_blk;
-    if (erased_valid_q) begin
+    if (erased_valid) begin
       blk_op_o     = '0;
       blk_op_o.op  = BlkErased;
-      blk_op_o.pbn = erased_pbn_q;
+      blk_op_o.pbn = erased_pbn;
     end
   end
 
@@ -842,6 +757,7 @@ module thb_recover
     events_o              = '0;
     events_o.recover_done = done_q;
     events_o.recover_fail = fail_q;
+    events_o.read_uncorrectable = unreadable_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -858,15 +774,11 @@ module thb_recover
   `THB_ASSERT(
       idle_is_quiet,
       !busy_o |-> !cache_req_valid_o && !flash_cmd_valid_o && !blk_op_valid_o && !upd_lu_valid_o)
-  `THB_ASSERT(own_cpl_outstanding, cpl_take && own_tags |-> tag_busy_q[cpl_tag])
   `THB_ASSERT(rsp_expected, busy_o && cache_rsp_valid_i |-> outstanding_q != '0)
-  `THB_ASSERT(scan_drained,
-              state_q == StScan && state_d != StScan |-> tag_busy_q == '0 && !cmd_valid_q)
+  `THB_ASSERT(scan_drained, state_q == StScan && state_d != StScan |-> place_done && !cmd_valid_q)
   `THB_ASSERT(rebuild_one_cycle, rebuild_q |=> !rebuild_q)
   `THB_ASSERT(done_or_fail, !(done_q && fail_q))
-  `THB_ASSERT(erased_before_replay, !(erased_valid_q && replay_blk_valid))
-  `THB_ASSERT(erased_after_rebuild, erased_valid_q |-> rebuilt_q)
+  `THB_ASSERT(erased_before_replay, !(erased_valid && replay_blk_valid))
   `THB_COVER(rebuild_still_busy, state_q == StWaitBlk && armed_q && !blk_idle_i)
-  `THB_COVER(zero_tail_line, zero_load && zero_tail)
 
 endmodule
