@@ -48,8 +48,8 @@ Ports
    * - ``busy_o``
      - a checkpoint runs
    * - ``pending_o``
-     - a checkpoint is requested and not yet started; the top reports it in
-       ``STATUS.CKPT_BUSY``
+     - a checkpoint is requested and not yet started, and no retry delay
+       holds it back; the top reports it in ``STATUS.CKPT_BUSY``
    * - ``flush_busy_o``
      - a flush command runs
    * - ``hold_o``
@@ -119,8 +119,12 @@ cycle in which ``ckpt_fail`` pulses. A checkpoint may start in a cycle in
 which ``timestamp_i`` is at least ``2^e`` above that value. ``e`` is 10 after
 a first failure and grows by one with each further failure in a row, up to 24.
 A commit returns ``e`` to 10 for the next failure, and ``format_done_i`` and
-``recover_load_i`` also end a running delay. Requests that arrive during the
-delay stay pending, so ``STATUS.CKPT_BUSY`` reads 1, and start when it ends.
+``recover_load_i`` also end a running delay. Requests from the timer and GC
+that arrive during the delay stay pending and start when it ends, but
+``pending_o`` stays low while they wait, so ``STATUS.CKPT_BUSY`` reads 0 and
+software's commands are not refused for seconds. ``cmd_ckpt_i`` ends the delay
+and its checkpoint starts at once, so the command shows busy in the cycle
+after its pulse as the register unit requires.
 
 At the usual ``TS_PRESCALE`` of 532 a step is 1 us, so the delays run from
 about 1 ms to 16.8 s. A checkpoint that keeps failing, with GC asking for it,

@@ -527,6 +527,15 @@ module thb_ckpt_tb;
         fail($sformatf("generation_o %0d, expected %0d", generation, model_generation));
       end
 
+      // CMD.CHECKPOINT ends a running retry delay, and a request waiting it out
+      // does not show on pending_o
+      if (cmd_ckpt) begin
+        model_delay = 1'b0;
+      end
+      if (pending && model_delay) begin
+        fail("pending_o high during the retry delay");
+      end
+
       // Hold rises with a checkpoint and falls only with its event
       if (hold && !hold_q) begin
         if (cfg.ckpt_area_pbs == '0) begin
@@ -947,7 +956,7 @@ module thb_ckpt_tb;
     int i;
     for (i = 0; i < limit; i++) begin
       if (!busy && !flush_busy && !ck_active && cache_queue.size() == 0 &&
-          flash_due.size() == 0 && !pending && !u_dut.flush_pending_q) begin
+          flash_due.size() == 0 && !u_dut.pending_q && !u_dut.flush_pending_q) begin
         break;
       end
       run(1);
@@ -1243,10 +1252,14 @@ module thb_ckpt_tb;
         configure(2);
         cache_err_percent = 100;
         for (int i = 0; i < 4; i++) begin
-          pulse(cmd_ckpt);
+          pulse(gc_req);
           wait_end(committed);
         end
         pulse(timer);
+        run(20);
+        if (pending || !u_dut.pending_q) begin
+          fail("a request waiting out the delay shows on pending_o, or is lost");
+        end
         wait_end(committed);
         if (last_start_gap < (1 << 13) || last_start_gap > (1 << 13) + 4) begin
           fail($sformatf("fifth attempt %0d cycles after the fourth failure, expected 2^13",
@@ -1260,14 +1273,29 @@ module thb_ckpt_tb;
                          last_start_gap));
         end
         cache_err_percent = 100;
-        pulse(cmd_ckpt);
+        pulse(timer);
         wait_end(committed);
         cache_err_percent = 0;
-        pulse(cmd_ckpt);
+        pulse(timer);
         wait_end(committed);
         if (!committed || last_start_gap < (1 << 10) || last_start_gap > (1 << 10) + 4) begin
           fail($sformatf("attempt after a commit and a failure %0d cycles late, expected 2^10",
                          last_start_gap));
+        end
+
+        // CMD.CHECKPOINT ends a running delay and shows busy at once
+        cache_err_percent = 100;
+        pulse(gc_req);
+        wait_end(committed);
+        cache_err_percent = 0;
+        run(50);
+        pulse(cmd_ckpt);
+        if (!pending && !busy) begin
+          fail("no busy in the cycle after CMD.CHECKPOINT during the delay");
+        end
+        wait_end(committed);
+        if (!committed || ck_start_cycle - last_fail_cycle > 60) begin
+          fail("CMD.CHECKPOINT waited for the delay");
         end
 
         // Format ends a running delay
@@ -1284,7 +1312,7 @@ module thb_ckpt_tb;
           end
         end
         wait_idle();
-        expect_counts("retry", 3, 7);
+        expect_counts("retry", 4, 8);
       end
       "skip": begin
         // A PB that fails its erase is skipped at once, one that fails a

@@ -282,7 +282,10 @@ module thb_ckpt
   // Retry delay
   // ---------------------------------------------------------------------------
   // The delay is measured against the timers' timestamp, so the clock can stay
-  // off while it runs. The start condition itself wakes the unit.
+  // off while it runs. The start condition itself wakes the unit. A request
+  // that waits out the delay is not shown on pending_o, so software's commands
+  // are not refused for seconds, and CMD.CHECKPOINT ends the delay so that its
+  // checkpoint shows busy at once.
   assign elapsed = timestamp_i - fail_time_q;
   assign delay_over = (elapsed >> retry_exponent_q) != '0;
 
@@ -308,7 +311,7 @@ module thb_ckpt
       if (done_q) begin
         retry_armed_q <= 1'b0;
       end
-      if (start_ckpt) begin
+      if (start_ckpt || cmd_ckpt_i) begin
         retry_wait_q <= 1'b0;
       end
     end
@@ -474,7 +477,7 @@ module thb_ckpt
   end
 
   assign busy_o = !(state_q inside {StIdle, StFlushOnly});
-  assign pending_o = pending_q;
+  assign pending_o = pending_q && !retry_wait_q;
   assign flush_busy_o = state_q == StFlushOnly;
   assign hold_o = busy_o;
   assign spill_req_o = spill_q;
