@@ -164,9 +164,18 @@ pin covers the one reader that holds no lock.
 Host batches of one stream commit in order, and writes are acknowledged only
 after their program and commit, so a lookup never returns a PU that was not
 programmed. Host allocation stops at a free-pool reserve. The reserve belongs
-to GC alone and is sized for a victim's survivors, so GC can always finish the
+to GC and is sized for a victim's survivors, so GC can always finish the
 victim it has started. A running scrub that would need a PB from the reserve is
 aborted and its copies count as invalid.
+
+As built, the PBs GC holds open or as its spare count against the reserve,
+and a PB that replaces one left after a program failure comes from it. The
+plan's rule let GC park the last free PB as its spare while the host waited
+at the reserve, and left a stream whose program failed at the reserve with no
+PB for the retry while GC waited for that stream at its fence. Format refuses
+a reserve too small for this. GC skips PBs on the fullest bucket list, which
+would free nothing, and a drive with nothing else to collect answers writes
+with ``RspErrFull`` rather than leave them waiting (:doc:`interface`).
 
 GC
 --

@@ -144,7 +144,8 @@ of the free count, but the PB stays linked in the pool until it reaches the
 head, where the grant path drops it (a singly linked pool cannot unlink from
 the middle).
 
-The ``bad_block`` event counts PBs, not operations. It pulses once for a
+The ``bad_block`` event counts PBs, not operations, and no other unit raises
+it. It pulses once for a
 ``BlkBad`` that finds the PB in any state but bad, and once for every
 ``BlkFormatBad`` below ``PB_COUNT``. A ``BlkBad`` of a PB that is already bad
 gives no pulse. When the two kinds meet in one cycle, the second pulse comes
@@ -222,11 +223,25 @@ PB linked in the pool until the grant path reaches it, as with ``BlkBad``,
 would break the pool, because the reopened PB is soon closed and listed, and
 the list's link write would cut the pool short behind it.
 
-A stream asks for a PB by holding ``pb_req_valid_i[t]``. A GC request is served
-while the pool holds any PB. A host or scrub request is served only while
-``free_count_o > RESERVE``. While a host request waits for that reason
-``host_stall_o`` is high, and ``reserve_stall`` pulses once when such a wait
-begins. A grant reads the head's entry for its ``next`` link, writes the entry
+A stream asks for a PB by holding ``pb_req_valid_i[t]``. The reserve counts the
+PBs that the GC stream holds, which the packer gives on ``gc_held_i`` (0 to
+2), so a host or scrub request is served only while ``free_count_o + gc_held_i
+> RESERVE``. These are served while the pool holds any PB:
+
+* a GC request;
+* a request with ``pb_req_repl_i[t]`` high, which the packer raises for the
+  first request after a program failure in the stream's open PB;
+* one host request while ``full_o`` is high (see `Drive full`_).
+
+While a host request waits, ``host_stall_o`` is high, and ``reserve_stall``
+pulses once when such a wait begins. ``gc_needed_o`` is high while
+``free_count_o < GC_THRESHOLD`` or ``host_stall_o`` is high. ``gc_held_i`` is
+one cycle late after a grant to GC, which only holds the host back for that
+cycle. For example, with ``RESERVE`` 4, a pool of 3 and GC holding its open PB
+only, a host request waits (3 + 1 is not above 4), while a GC request or a
+scrub replacement is served.
+
+A grant reads the head's entry for its ``next`` link, writes the entry
 as open with the new block-open serial, and then raises ``pb_req_ready_o[t]``
 and ``pb_gnt_valid_o[t]`` together for one cycle with the PBN and serial on
 ``pb_gnt_o``. When several streams wait, GC goes first, then host, then scrub.
@@ -241,19 +256,40 @@ grants, ``serial_next_o`` reads ``0x0000_0002`` for the host,
 Victim selection
 ----------------
 
-GC holds ``victim_req_valid_i``. The sequencer finds the lowest set summary bit,
+GC holds ``victim_req_valid_i``. Only lists 0 to 1,022 are searched, because a
+PB on list 1,023 would free almost nothing (see `Drive full`_). The sequencer
+finds the lowest set summary bit,
 then the lowest set bit of that word, reads the list's head from the RAM, reads
 the head's entry, makes its ``next`` the new head, clears that PB's ``prev``,
 and writes the victim's state. It then raises ``victim_req_ready_o`` and
 ``victim_rsp_valid_o`` together for one cycle with the PB's ``curpgs``,
 ``maxpgs`` and serial on ``victim_o``. When every list is empty the answer
-comes two cycles after the request with ``victim_found_o`` low.
+comes two cycles after the request with ``victim_found_o`` low, and so does
+the answer when only list 1,023 holds PBs.
 
 A victim is answered 16 cycles after the request when its entry is in the
 cache, and 49 cycles after it with a 20-cycle DRAM on a miss (``make
 test-blocks``, test ``perf``). Only closed PBs with nothing pending are ever on
 a list, so a PB with programmed LUs waiting for their commit cannot become a
 victim.
+
+Drive full
+----------
+
+``full_o`` rises one cycle after a cycle in which ``host_stall_o`` is high,
+lists 0 to 1,022 are empty and ``gc_busy_i`` is low, and the ``drive_full``
+event pulses with it. It falls one cycle after ``free_count_o + gc_held_i >
+RESERVE`` holds again, and it is cleared by a format and by a rebuild. While
+it is high the host may take one PB whatever the reserve, so that the at most
+64 writes already taken can be programmed. A second host request in the same
+full period waits as usual. The front end refuses new writes while ``full_o``
+is high.
+
+For example, with ``RESERVE`` 4, GC idle and holding nothing, and every listed
+PB on list 1,023, a host request at a pool of 4 raises ``full_o``, takes one PB
+(pool 3) and then waits. When host commits lower a listed PB to list 900, GC
+collects it, the pool returns to 4 and, with GC now holding two PBs, 4 + 2 is
+above 4, so ``full_o`` falls.
 
 curpgs polls
 ------------
@@ -458,8 +494,13 @@ Ports
      - the PB's ``curpgs``, no ready
    * - ``free_count_o``, ``gc_needed_o``, ``host_stall_o``
      - out
-     - free pool size, pool below the GC threshold, host request waiting at
-       the reserve
+     - free pool size, GC wanted, host request waiting at the reserve
+   * - ``gc_held_i``, ``pb_req_repl_i[3]``
+     - in
+     - PBs the GC stream holds, and replacement requests, from the packer
+   * - ``gc_busy_i``, ``full_o``
+     - in/out
+     - GC holds a victim, and the drive is full
    * - ``serial_next_o[3]``
      - out
      - the serial of each stream's next grant
@@ -476,7 +517,8 @@ Ports
      - responses of that client
    * - ``events_o``
      - out
-     - ``bad_block``, ``reserve_stall`` and ``mem_err`` pulses, other fields 0
+     - ``bad_block``, ``reserve_stall``, ``drive_full`` and ``mem_err``
+       pulses, other fields 0
    * - ``idle_o``
      - out
      - no operation queued or in flight, no list action, grant, victim, poll
@@ -526,6 +568,13 @@ after any operation is taken. ``make test-blocks`` runs the list in
    * - ``reserve``
      - host and scrub wait at the reserve while GC is served, and are
        released as erased PBs return
+   * - ``held``
+     - the reserve rule with ``gc_held_i`` at 0, 1 and 2, and replacement
+       requests of every stream served from the reserve
+   * - ``full``
+     - every listed PB on list 1,023: no victim, ``full_o`` and its event, the
+       one host grant from the reserve, and ``full_o`` falling once an erased
+       PB returns
    * - ``bad``
      - bad blocks in every state, including free, and format-bad, with one
        ``bad_block`` pulse per PB

@@ -361,12 +361,14 @@ Errors
      - ``RspErrTag`` with that tag, tag state unchanged, ``fe_err_rsp``
    * - LBN (LPN bits 39:10) at or above ``cfg_i.lb_count``
      - ``RspErrRange``, tag in use until released, ``fe_err_rsp``
+   * - write while ``drive_full_i`` is high
+     - ``RspErrFull``, tag in use until released, ``fe_err_rsp``
    * - release of a tag not in the done state
      - dropped, ``bad_release``
    * - size for a tag not waiting for its size
      - dropped, ``bad_size``
 
-A tag error is checked first, then the range.
+A tag error is checked first, then the range, then the drive-full state.
 
 Events
 ------
@@ -386,7 +388,8 @@ Events
        end counts as ``fe_err_rsp`` only)
      - 1 cycle after the transfer
    * - ``fe_err_rsp``
-     - a ``RspErrTag`` or ``RspErrRange`` response was transferred on
+     - a ``RspErrTag``, ``RspErrRange`` or ``RspErrFull`` response was
+       transferred on
        ``xlt_rsp``
      - 1 cycle after the transfer
    * - ``bad_size``

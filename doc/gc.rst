@@ -17,7 +17,10 @@ that recovery might still replay is not touched until a checkpoint has moved
 past it.
 
 A victim is always a closed PB, so all 1,024 units were programmed. A PB that
-a program failure closed early is marked bad and never becomes a victim.
+a program failure closed early is marked bad and never becomes a victim. The
+block table hands out no PB of bucket list 1,023, because relocating one would
+free almost nothing, so GC never works without gain. When nothing else is
+listed, GC retries every 256 cycles as it does with no victim at all.
 
 The engine has three parts:
 
@@ -40,7 +43,8 @@ Ports
    * - ``cfg_i``
      - only ``enable`` is read: a new victim is taken only while it is 1
    * - ``gc_needed_i``
-     - from the block table, free pool below ``GC_THRESHOLD``
+     - from the block table, free pool below ``GC_THRESHOLD`` or a host request
+       waiting at the reserve
    * - ``victim_req_valid_o``, ``victim_req_ready_i``
      - asks the block table for the next victim
    * - ``victim_rsp_valid_i``, ``victim_found_i``, ``victim_i``
@@ -81,7 +85,9 @@ Ports
    * - ``scrub_pending_i``
      - the packer's ``scrub_pending_o``
    * - ``busy_o``
-     - high from the victim request until the victim is erased or given up
+     - high from the victim request until the victim is erased, retired or
+       given up, and low while GC retries after finding no victim. The block
+       table reads it to tell a full drive.
    * - ``events_o``
      - ``mem_err`` and ``read_uncorrectable`` once per uncorrectable OOB read,
        ``gc_relocated`` once per LU the packer takes, and ``gc_victim_done``
@@ -131,8 +137,8 @@ Victim life cycle
      - ``FlashErase`` of ``{pbn, 10'd0}``, then its completion, which drops
        ``fence_req_o``. Waits while ``hold_i`` is high.
    * - block table
-     - ``BlkErased`` on ``FlashOk``, ``BlkBad`` on ``FlashEraseFail``, raised
-       only while ``hold_i`` is low. Then idle, and the next victim follows at
+     - ``BlkErased`` on ``FlashOk``, ``BlkBad`` on ``FlashEraseFail`` or for a
+       retired victim, raised only while ``hold_i`` is low. Then idle, and the next victim follows at
        once while ``gc_needed_i`` is high.
 
 ``gc_needed_i`` and ``ENABLE`` are looked at only in the idle state, so a
@@ -367,12 +373,15 @@ Errors
        and ``FlashErased``)
      - ``mem_err`` and ``read_uncorrectable`` pulse, no further reads are sent
        and records not yet looked up are dropped. Once the reads and lookups
-       in flight are done, GC gives the victim up without erasing it.
+       in flight are done, GC retires the victim with ``BlkBad`` (raised only
+       while ``hold_i`` is low) and does not erase it.
    * - background answer other than ``RspOk`` or ``RspUnmapped``
      - the victim is given up in the same way. The front end and lookup
        engine count the error themselves, so GC raises no event.
    * - ``FlashEraseFail``
      - ``BlkBad`` for the victim; the block table raises ``bad_block``
+   * - ``hold_i`` high when a victim is retired
+     - ``BlkBad`` waits for ``hold_i`` to fall, as after an erase
    * - ``curpgs`` unchanged for ``StallPolls`` polls
      - GC scans the victim again. This covers relocation groups that failed
        in the update engine and left their LUs in the victim. The default is
@@ -381,12 +390,16 @@ Errors
    * - OOB ``count`` 0, or above 8
      - no LUs, or taken as 8
 
-A victim that is given up keeps LUs that nothing else holds, so it must not be
-erased. The block table took it off the bucket lists when it handed it out,
-and nothing puts it back, so it stays in the victim state, readable but never
-erased or reused until the next format. Each such victim costs one PB. This
-is a limitation of the present block table, which has no operation to put a
-victim back on its list.
+A victim with an uncorrectable unit keeps LUs that nothing else holds, so it
+must not be erased. We retire it as bad, which counts it in ``BAD_BLOCKS`` and
+raises ``FLASH_ERR``, so software sees the lost PB. LUs relocated before the
+error have moved, and the rest stay readable in place. A PB whose OOB record
+cannot be read cannot be told apart from one that is wearing out, and leaving
+it as a victim would hide it until the next format.
+
+A victim given up after a failed lookup is a DRAM fault, not a flash one. It
+stays in the victim state, readable but never erased or reused until the next
+format, and costs one PB.
 
 A reset abandons the victim in hand along with the block table's state, which
 is also lost. Reads and lookups in flight are forgotten on both sides.
@@ -457,7 +470,8 @@ uncorrectable reads and the erased victims the bench saw. The bench builds with
    * - ``empty``
      - a victim with ``curpgs`` 0 is erased without a read
    * - ``uncorrectable``
-     - a victim with uncorrectable units is given up, the next one erased
+     - a victim with uncorrectable units is retired with ``BlkBad`` and not
+       erased, the next one erased
    * - ``erase_fail``
      - ``BlkBad`` after a failed erase
    * - ``lookup_err``

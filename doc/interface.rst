@@ -44,8 +44,8 @@ Ports
      - translation response handshake
    * - ``xlt_rsp_o``
      - out
-     - 52
-     - ``thb_xlt_rsp_t``: tag [51:46], status [45:43], slot [42:40], pua [39:0]
+     - 53
+     - ``thb_xlt_rsp_t``: tag [52:47], status [46:43], slot [42:40], pua [39:0]
    * - ``rel_valid_i`` / ``rel_ready_o``
      - in / out
      - 1
@@ -153,6 +153,12 @@ place of being started, and the tag's earlier request still gets its own.
    * - 7
      - ``RspErrWrite``
      - reserved, never sent
+   * - 8
+     - ``RspErrFull``
+     - write refused because the drive is full (``STATUS.DRIVE_FULL``);
+       mapping unchanged
+
+Codes 9 to 15 are reserved and never sent.
 
 Fields other than the tag and status are zero unless the status is ``RspOk``.
 
@@ -178,9 +184,71 @@ completed, the update engine commits it one LB at a time, and each write is
 answered with ``RspOk`` and the LU's new PUA and slot. A write whose LB group
 fails is answered ``RspErrHeap`` (heap exhausted), ``RspErrMem`` or
 ``RspErrDesc`` (the old descriptor could not be read), and its LPN keeps its
-old mapping. While the free pool is at ``RESERVE``, the host stream cannot open
-a new PB, so writes wait (``STATUS.HOST_STALL``, ``RESERVE`` interrupt) and
-sizes back up on ``csz_i``.
+old mapping. While the host stream may not take a PB (see `Free space`_), its
+programs wait (``STATUS.HOST_STALL``, ``RESERVE`` interrupt) and sizes back up
+on ``csz_i``. A write taken while ``STATUS.DRIVE_FULL`` is set is answered
+``RspErrFull`` and never enters the write path.
+
+Free space
+----------
+
+PBs come from the free pool, and ``RESERVE`` of them are held back for GC. We
+count the PBs that the GC stream holds open or as its spare (0 to 2) against
+the reserve, so a PB is handed out by these rules, where ``free`` is
+``FREE_PBS`` and ``gc_held`` the GC stream's PBs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Request
+     - Granted while
+   * - GC stream
+     - ``free >= 1``
+   * - replacement after a program failure, any stream
+     - ``free >= 1``
+   * - host stream, while the drive is full (once per full period)
+     - ``free >= 1``
+   * - host or scrub stream, otherwise
+     - ``free + gc_held > RESERVE``
+
+The replacement is the first PB a stream asks for after a program failure in
+its open PB. It comes from the reserve, so a failure at the reserve never
+leaves a stream waiting for the PB its retry needs. GC runs while ``free`` is
+below ``GC_THRESHOLD`` and also whenever a host request waits, so a
+``GC_THRESHOLD`` of 0 cannot hang the host.
+
+Format refuses a configuration with ``RESERVE`` below 4 or ``PB_COUNT``
+below ``RESERVE + 2``. Two reserved PBs cover GC's open and spare PB, one a
+replacement and one the host's grant while the drive is full. A refused format
+erases nothing, changes no DRAM, ends at once (``FORMAT_BUSY`` falls,
+``FORMAT_DONE`` is raised) and sets ``STATUS.CFG_ERR``, which the next format
+that is not refused clears.
+
+GC takes a victim only from bucket lists 0 to 1,022. A PB on list 1,023 has
+more than 1,023/1,024 of its LUs live, so relocating it frees nothing worth
+an erase, and it stays listed. The drive is full when a host request waits,
+every list below 1,023 is empty and GC holds no victim (``STATUS.GC_BUSY`` is
+0). ``STATUS.DRIVE_FULL`` is then set and the ``DRIVE_FULL`` interrupt is
+raised. While it is set:
+
+* every write request taken is answered ``RspErrFull`` within 16 cycles of its
+  transfer when ``xlt_rsp_ready_i`` is high, and needs its release as usual;
+* writes taken before it was set are programmed and answered as usual. At most
+  64 are in flight, so the single grant the host may take from the reserve
+  holds them all;
+* lookups are served as usual.
+
+``DRIVE_FULL`` clears when ``free + gc_held > RESERVE`` again, and writes are
+then taken as usual. Space is freed when writes answered before the drive was
+full commit and leave a PB below list 1,023, GC collects it and the erase
+returns it to the pool, or by a format. There is no trim, so a drive whose
+closed PBs all hold only live LUs stays full until software formats it.
+
+For example, with ``RESERVE`` 4 and GC holding its open and spare PB, the host
+takes PBs until ``FREE_PBS`` reads 2. A host write that then fills the host's
+open PB waits, GC collects the emptiest listed PB and erases it, and the pool
+at 3 lets the host take one more.
 
 Where requests meet
 -------------------
@@ -221,6 +289,13 @@ Where requests meet
      - handled inside the block; the outcome is that of the LB rules above
    * - release and a new request with the same tag in one cycle
      - the request sees the tag still in use and is answered ``RspErrTag``
+   * - a write taken in the cycle ``STATUS.DRIVE_FULL`` is set or clears
+     - the write sees the value of the previous cycle
+   * - write while ``STATUS.DRIVE_FULL`` and a lookup of the same LPN
+     - the write is answered ``RspErrFull`` and the lookup gets the old
+       location
+   * - requests of several streams waiting for one free PB
+     - GC first, then host, then scrub, each under its own rule above
 
 AXI4 master
 -----------
@@ -402,15 +477,23 @@ Errors
        ``HEAP_EXHAUSTED`` counter, ``HEAP_ERR``
    * - program failure
      - PB marked bad (``BAD_BLOCKS``, ``FLASH_ERR``), the PU's LUs programmed
-       again in a new PB, no error response
+       again in the stream's spare or a replacement PB from the reserve, no
+       error response
    * - erase failure (format or GC)
      - PB marked bad and left out of allocation, ``BAD_BLOCKS``, ``FLASH_ERR``
    * - uncorrectable OOB read in GC
-     - the victim's LUs stay in place and it is not erased, ``MEM_ERR``
+     - the victim is retired as bad without an erase, ``MEM_ERR``,
+       ``READ_UNCORR``, ``BAD_BLOCKS``, ``FLASH_ERR``. LUs it still holds
+       stay mapped and readable where their units read.
    * - completion with an unknown ID
      - dropped, ``UNKNOWN_CPL``, ``FLASH_ERR``
    * - free pool at ``RESERVE``
      - host writes wait, ``STATUS.HOST_STALL``, ``RESERVE_STALLS``, ``RESERVE``
+   * - drive full
+     - new writes answered ``RspErrFull``, ``STATUS.DRIVE_FULL``,
+       ``DRIVE_FULL`` interrupt, ``ERR_RSP`` counter, ``REQ_ERR``
+   * - format with ``RESERVE`` below 4 or ``PB_COUNT`` below ``RESERVE + 2``
+     - refused, ``STATUS.CFG_ERR``, ``FORMAT_DONE``
 
 Reset and bring-up
 ------------------

@@ -219,6 +219,21 @@ final programs. Once the last program in flight to the failed PB has
 completed, the packer also sends ``BlkClose`` for it, so the block table sees
 every PB it handed out closed.
 
+Leaving a PB early costs the stream a PB it did not plan for, so the next PB
+request of a stream after a failure in its open PB is a replacement:
+``pb_req_repl_o[s]`` is high with it until the grant. That is the request for
+a new spare when the stream had one, and otherwise the request the stream is
+already waiting on. The block table serves a replacement from the reserve, so
+a failure while the pool is at the reserve does not leave the retry waiting.
+A failure in a PB the stream has already left needs no replacement, because
+the retry goes to the open PB like any new PU.
+
+For example, the scrub stream has opened its spare and its request for a new
+one waits at the reserve. A scrub program to that PB fails, so the stream
+leaves it and has no PB at all. Its waiting request turns into a replacement,
+is granted from the reserve, and the retry goes to unit 0 of the new PB, which
+lets ``scrub_pending_o`` fall and GC's fence go on.
+
 Scrub stream
 ------------
 
@@ -343,6 +358,10 @@ The host stream then issues no further programs, its banks stay full, the
 sorter fills to 64 LUs and ``host_lu_ready_o`` goes low until the grant comes.
 The GC and scrub streams have their own PBs, banks and tags and go on
 meanwhile. While the host waits for its grant, it holds its clock off.
+
+The reserve counts the PBs the GC stream holds, so the packer gives their
+number on ``gc_held_o``: its open PB and its spare, 0 to 2, from the PB
+registers. A PB the stream has left but not yet closed is not counted.
 
 Timing
 ------
@@ -538,6 +557,14 @@ the rules of :doc:`interface`.
      - out
      - 3 bits
      - PB request per stream (bit = ``thb_stream_e`` value)
+   * - ``pb_req_repl_o``
+     - out
+     - 3 bits
+     - the stream's request is a replacement after a program failure
+   * - ``gc_held_o``
+     - out
+     - 2 bits
+     - PBs the GC stream holds, open and spare
    * - ``pb_gnt_valid_i``, ``pb_gnt_i``
      - in
      - ``thb_pb_grant_t``
@@ -565,8 +592,8 @@ the rules of :doc:`interface`.
    * - ``events_o``
      - out
      - ``thb_event_t``
-     - ``bad_block`` pulses once per failed completion, two cycles after
-       its transfer when the streams have room, other bits 0
+     - all 0, because bad blocks are counted by the block table from
+       ``BlkBad``
    * - ``clk_en_o``
      - out
      - 1 bit
@@ -597,7 +624,7 @@ Errors
      - Outcome
    * - program completes with a status other than ``FlashOk``
      - ``BlkBad`` once per PB, the PB is left, the PU is programmed again in
-       the next PB, ``bad_block`` event
+       the spare or a replacement PB
    * - free pool at the reserve
      - host grant held by the block table, host LUs back up
    * - completion for a tag that is not outstanding

@@ -126,13 +126,16 @@ Block table
      - GC asks for the head of the lowest non-empty bucket list
    * - ``victim_rsp_valid_o``, ``victim_found_o``, ``victim_o``
      - ``thb_victim_t``, no ready; ``victim_found_o`` 0 when every list is empty
-   * - ``free_count_o``, ``gc_needed_o``, ``host_stall_o``
-     - free pool size, free pool below ``GC_THRESHOLD``, free pool at or below
-       ``RESERVE``
+   * - ``free_count_o``, ``gc_needed_o``, ``host_stall_o``, ``full_o``
+     - free pool size, GC wanted (pool below ``GC_THRESHOLD`` or a host request
+       waiting), a host request waiting at the reserve, drive full
 
-A host PB request is granted only while the free pool is above ``RESERVE``;
-until then it waits and ``host_stall_o`` is high. A GC request is granted from
-any free PB.
+A host or scrub PB request is granted only while the free pool plus the PBs
+the GC stream holds (the packer's ``gc_held_o``) is above ``RESERVE``. Until
+then a host request waits and ``host_stall_o`` is high. A GC request, a
+replacement after a program failure (``pb_req_repl_o``) and the host's one
+request while the drive is full are granted from any free PB. The full rules
+are in :doc:`interface` and :doc:`blocks`.
 
 The operations count LUs, not PUs: ``maxpgs`` is the number of LUs programmed
 into a PB and ``curpgs`` the number of them still referenced. The packer sends
@@ -202,8 +205,8 @@ reads, background lookup IDs 8 to 15, and the packer's scrub stream.
 The engine starts an LB only while ``room_i`` is high and ``pending_i`` is
 low, so the LB's copies always fit the stream's open PB and its spare (an LB
 takes at most 1,024 PUs, one PB). The scrub stream therefore never waits for
-a PB in the middle of an LB, never takes one from the reserve, and needs no
-abort. New LBs wait while the pool is at or below ``RESERVE``, because the
+a PB in the middle of an LB and needs no abort. It takes a PB from the reserve
+only as a replacement after a program failure. New LBs wait while the pool is at or below ``RESERVE``, because the
 packer's spare request is not granted there.
 
 Before it raises ``arm_o`` for a candidate, the engine looks up all 1,024 of
