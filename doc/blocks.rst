@@ -226,9 +226,11 @@ the list's link write would cut the pool short behind it.
 A stream asks for a PB by holding ``pb_req_valid_i[t]``. The reserve counts the
 PBs that the GC stream holds, which the packer gives on ``gc_held_i`` (0 to
 2), so a host or scrub request is served only while ``free_count_o + gc_held_i
-> RESERVE``. These are served while the pool holds any PB:
+> RESERVE``. A GC request is served while the pool holds two PBs, or any PB
+when ``gc_held_i`` is 0, so the last free PB is kept for a replacement unless
+GC has nothing to program into. These are served while the pool holds any
+PB:
 
-* a GC request;
 * a request with ``pb_req_repl_i[t]`` high, which the packer raises for the
   first request after a program failure in the stream's open PB;
 * one host request while ``full_o`` is high (see `Drive full`_).
@@ -239,7 +241,8 @@ pulses once when such a wait begins. ``gc_needed_o`` is high while
 one cycle late after a grant to GC, which only holds the host back for that
 cycle. For example, with ``RESERVE`` 4, a pool of 3 and GC holding its open PB
 only, a host request waits (3 + 1 is not above 4), while a GC request or a
-scrub replacement is served.
+scrub replacement is served. At a pool of 1, GC's spare request waits while a
+replacement is served.
 
 A grant reads the head's entry for its ``next`` link, writes the entry
 as open with the new block-open serial, and then raises ``pb_req_ready_o[t]``

@@ -203,8 +203,10 @@ the reserve, so a PB is handed out by these rules, where ``free`` is
 
    * - Request
      - Granted while
-   * - GC stream
+   * - GC stream holding no PB
      - ``free >= 1``
+   * - GC stream holding its open PB (asking for a spare)
+     - ``free >= 2``
    * - replacement after a program failure, any stream
      - ``free >= 1``
    * - host stream, while the drive is full (once per full period)
@@ -212,15 +214,18 @@ the reserve, so a PB is handed out by these rules, where ``free`` is
    * - host or scrub stream, otherwise
      - ``free + gc_held > RESERVE``
 
-The replacement is the first PB a stream asks for after a program failure in
-its open PB. It comes from the reserve, so a failure at the reserve never
-leaves a stream waiting for the PB its retry needs. GC runs while ``free`` is
-below ``GC_THRESHOLD`` and also whenever a host request waits, so a
-``GC_THRESHOLD`` of 0 cannot hang the host.
+So GC asks for its spare only while the pool keeps a PB after it, and the
+last free PB goes to GC only when GC has no PB to program into.
 
-Format refuses a configuration with ``RESERVE`` below 4 or ``PB_COUNT``
-below ``RESERVE + 2``. Two reserved PBs cover GC's open and spare PB, one a
-replacement and one the host's grant while the drive is full. A refused format
+The replacement is the first PB a stream asks for after a program failure in
+its open PB. It comes from the reserve, so a failure at the reserve does not
+leave a stream waiting for the PB its retry needs while GC can still free one.
+GC runs while ``free`` is below ``GC_THRESHOLD`` and also whenever a host
+request waits, so a ``GC_THRESHOLD`` of 0 cannot hang the host.
+
+Format refuses a configuration with ``RESERVE`` below 2 or ``PB_COUNT``
+below ``RESERVE + 2``. The two reserved PBs cover GC's open and spare PB, and
+the host's own open and spare PB come on top. A refused format
 erases nothing, changes no DRAM, ends at once (``FORMAT_BUSY`` falls,
 ``FORMAT_DONE`` is raised) and sets ``STATUS.CFG_ERR``, which the next format
 that is not refused clears.
@@ -249,6 +254,13 @@ For example, with ``RESERVE`` 4 and GC holding its open and spare PB, the host
 takes PBs until ``FREE_PBS`` reads 2. A host write that then fills the host's
 open PB waits, GC collects the emptiest listed PB and erases it, and the pool
 at 3 lets the host take one more.
+
+A replacement can still wait in one case. When the pool is empty because GC
+took the last PB after filling its open PB, and a scrub program then fails,
+the scrub retry waits for a free PB while GC waits at its erase fence for that
+retry. Both streams then stop, and the host with them. The reserve makes this
+need two demands on the last free PB inside one GC victim, one of them a
+program failure.
 
 Where requests meet
 -------------------
