@@ -226,9 +226,11 @@ the list's link write would cut the pool short behind it.
 A stream asks for a PB by holding ``pb_req_valid_i[t]``. The reserve counts the
 PBs that the GC stream holds, which the packer gives on ``gc_held_i`` (0 to
 2), so a host or scrub request is served only while ``free_count_o + gc_held_i
-> RESERVE``. A GC request is served while the pool holds two PBs, or any PB
-when ``gc_held_i`` is 0, so the last free PB is kept for a replacement unless
-GC has nothing to program into. These are served while the pool holds any
+> RESERVE`` and the pool holds two PBs. A GC request is served while the pool
+holds two PBs, or any PB when GC holds none, so the last free PB is kept for a
+replacement unless GC has nothing to program into. GC holds none when
+``gc_held_i`` is 0 and no GC grant was made in the previous cycle, because
+``gc_held_i`` counts a grant one cycle late. These are served while the pool holds any
 PB:
 
 * a request with ``pb_req_repl_i[t]`` high, which the packer raises for the
@@ -238,8 +240,8 @@ PB:
 While a host request waits, ``host_stall_o`` is high, and ``reserve_stall``
 pulses once when such a wait begins. ``gc_needed_o`` is high while
 ``free_count_o < GC_THRESHOLD`` or ``host_stall_o`` is high. ``gc_held_i`` is
-one cycle late after a grant to GC, which only holds the host back for that
-cycle. For example, with ``RESERVE`` 4, a pool of 3 and GC holding its open PB
+one cycle late after a grant to GC, so a GC grant in the previous cycle counts
+as one more PB held. For example, with ``RESERVE`` 4, a pool of 3 and GC holding its open PB
 only, a host request waits (3 + 1 is not above 4), while a GC request or a
 scrub replacement is served. At a pool of 1, GC's spare request waits while a
 replacement is served.
@@ -279,20 +281,31 @@ victim.
 Drive full
 ----------
 
-``full_o`` rises one cycle after a cycle in which ``host_stall_o`` is high,
-lists 0 to 1,022 are empty and ``gc_busy_i`` is low, and the ``drive_full``
-event pulses with it. It falls one cycle after ``free_count_o + gc_held_i >
-RESERVE`` holds again, and it is cleared by a format and by a rebuild. While
-it is high the host may take one PB whatever the reserve, so that the at most
-64 writes already taken can be programmed. A second host request in the same
-full period waits as usual. The front end refuses new writes while ``full_o``
-is high.
+The host stream says on ``host_low_i`` that it holds fewer than 128 units to
+program into. ``full_o`` rises one cycle after a cycle in which
+``host_stall_o``, ``host_low_i`` are high, ``gc_busy_i`` is low, and either
+lists 0 to 1,022 are empty or GC is without gain, and the ``drive_full`` event
+pulses with it. It falls one cycle after a host request could be served by the
+usual rule, and it is cleared by a format and by a rebuild. While it is high
+the host may take one PB whatever the reserve, so that the at most 64 writes
+already taken can be programmed. A second host request in the same full period
+waits as usual. The front end refuses new writes while ``full_o`` and
+``host_low_i`` are both high.
 
-For example, with ``RESERVE`` 4, GC idle and holding nothing, and every listed
-PB on list 1,023, a host request at a pool of 4 raises ``full_o``, takes one PB
-(pool 3) and then waits. When host commits lower a listed PB to list 900, GC
-collects it, the pool returns to 4 and, with GC now holding two PBs, 4 + 2 is
-above 4, so ``full_o`` falls.
+GC is without gain after four ``BlkErased`` from ``BlkSrcGc`` in a row, taken
+while ``host_stall_o`` is high, that leave ``free_count_o + gc_held_i`` no
+higher than a reference. The reference is the sum when ``host_stall_o`` rose,
+and it follows the sum up whenever the sum rises. The count and the mark clear
+when ``host_stall_o`` falls. While the mark is set a victim request is answered
+with ``victim_found_o`` low.
+
+For example, with ``RESERVE`` 4, GC holding nothing and every listed PB on
+list 1,023, the host fills its open PB to unit 896 while its spare request
+waits at a pool of 4. ``full_o`` rises, the host takes one PB (pool 3) and its
+next request waits. Writes overwrite LPNs of a listed PB, which drops to list
+900. GC takes two PBs (pool 1), collects that PB and erases it (pool 2). Two
+more such victims leave the pool at 4 with GC holding two PBs, 4 + 2 is above
+4, and ``full_o`` falls.
 
 curpgs polls
 ------------
@@ -501,9 +514,10 @@ Ports
    * - ``gc_held_i``, ``pb_req_repl_i[3]``
      - in
      - PBs the GC stream holds, and replacement requests, from the packer
-   * - ``gc_busy_i``, ``full_o``
+   * - ``gc_busy_i``, ``host_low_i``, ``full_o``
      - in/out
-     - GC holds a victim, and the drive is full
+     - GC holds a victim, the host holds fewer than 128 units, and the drive is
+       full
    * - ``serial_next_o[3]``
      - out
      - the serial of each stream's next grant
@@ -576,8 +590,11 @@ after any operation is taken. ``make test-blocks`` runs the list in
        requests of every stream served from the reserve
    * - ``full``
      - every listed PB on list 1,023: no victim, ``full_o`` and its event, the
-       one host grant from the reserve, and ``full_o`` falling once an erased
-       PB returns
+       one host grant from the reserve, and ``full_o`` falling once erased PBs
+       return
+   * - ``gainless``
+     - four erased victims with no rise of the pool while the host waits: no
+       further victim, ``full_o``, and a victim again once the host is served
    * - ``bad``
      - bad blocks in every state, including free, and format-bad, with one
        ``bad_block`` pulse per PB

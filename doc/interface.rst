@@ -212,10 +212,11 @@ the reserve, so a PB is handed out by these rules, where ``free`` is
    * - host stream, while the drive is full (once per full period)
      - ``free >= 1``
    * - host or scrub stream, otherwise
-     - ``free + gc_held > RESERVE``
+     - ``free + gc_held > RESERVE`` and ``free >= 2``
 
-So GC asks for its spare only while the pool keeps a PB after it, and the
-last free PB goes to GC only when GC has no PB to program into.
+So the last free PB is kept for a replacement, and goes to GC only when GC
+has no PB to program into. A GC grant counts in ``gc_held`` from the cycle of
+the grant.
 
 The replacement is the first PB a stream asks for after a program failure in
 its open PB. It comes from the reserve, so a failure at the reserve does not
@@ -232,35 +233,55 @@ that is not refused clears.
 
 GC takes a victim only from bucket lists 0 to 1,022. A PB on list 1,023 has
 more than 1,023/1,024 of its LUs live, so relocating it frees nothing worth
-an erase, and it stays listed. The drive is full when a host request waits,
-every list below 1,023 is empty and GC holds no victim (``STATUS.GC_BUSY`` is
-0). ``STATUS.DRIVE_FULL`` is then set and the ``DRIVE_FULL`` interrupt is
-raised. While it is set:
+an erase, and it stays listed. The lists count LUs, but the survivors of a
+victim are packed again in LPN order and can need as many units as they held,
+or more. So the block table also watches the result: while a host request
+waits, four victims erased in a row that leave ``free + gc_held`` no higher
+than it was when the wait began (or last rose) count as GC without gain, and
+GC is given no further victim until the host request is served.
+
+The host is out of space when it holds fewer than 128 units to program into
+(no spare PB, and no open PB or one at unit 896 or above), its request waits,
+GC holds no victim (``STATUS.GC_BUSY`` is 0), and either lists 0 to 1,022 are
+empty or GC is without gain. The drive is then full: the ``DRIVE_FULL``
+interrupt is raised, and the host may take one PB from the reserve, so the
+writes already taken can be programmed. The full period lasts until
+``free + gc_held > RESERVE`` again.
+
+``STATUS.DRIVE_FULL`` is set while the drive is full and the host holds fewer
+than 128 units. While it is set:
 
 * every write request taken is answered ``RspErrFull`` within 16 cycles of its
-  transfer when ``xlt_rsp_ready_i`` is high, and needs its release as usual;
+  transfer while ``xlt_rsp_ready_i`` stays high, and needs its release as
+  usual;
 * writes taken before it was set are programmed and answered as usual. At most
-  64 are in flight, so the single grant the host may take from the reserve
-  holds them all;
+  64 are in flight, and the host held 128 units, or took its PB from the
+  reserve, when they were taken, so they all fit;
 * lookups are served as usual.
 
-``DRIVE_FULL`` clears when ``free + gc_held > RESERVE`` again, and writes are
-then taken as usual. Space is freed when writes answered before the drive was
-full commit and leave a PB below list 1,023, GC collects it and the erase
-returns it to the pool, or by a format. There is no trim, so a drive whose
-closed PBs all hold only live LUs stays full until software formats it.
+After the reserve PB is granted, the host holds room again, ``STATUS.DRIVE_FULL``
+reads 0, and writes are taken until fewer than 128 units are left. Those
+writes overwrite older copies, which lowers their PBs from list 1,023, and GC
+collects them. Once the pool is above the reserve again writing goes on as
+usual. There is no trim, so a drive whose closed PBs hold only live LUs and
+whose host writes only new LPNs stays full until software formats it.
 
 For example, with ``RESERVE`` 4 and GC holding its open and spare PB, the host
 takes PBs until ``FREE_PBS`` reads 2. A host write that then fills the host's
 open PB waits, GC collects the emptiest listed PB and erases it, and the pool
 at 3 lets the host take one more.
 
-A replacement can still wait in one case. When the pool is empty because GC
-took the last PB after filling its open PB, and a scrub program then fails,
-the scrub retry waits for a free PB while GC waits at its erase fence for that
-retry. Both streams then stop, and the host with them. The reserve makes this
-need two demands on the last free PB inside one GC victim, one of them a
-program failure.
+A replacement can still wait in two cases, and both stop GC, scrub and the
+host for good:
+
+* Two demands on the last free PB inside one GC victim: GC took it after
+  filling its open PB, or a first replacement took it, and then a scrub
+  program fails. The scrub retry waits for a free PB while GC waits at its
+  erase fence for that retry.
+* A victim whose survivors need more units than GC holds plus the pool (see
+  the packing above). GC then waits for a PB in the middle of the victim.
+
+Both are known limitations of this build.
 
 Where requests meet
 -------------------

@@ -362,6 +362,9 @@ meanwhile. While the host waits for its grant, it holds its clock off.
 The reserve counts the PBs the GC stream holds, so the packer gives their
 number on ``gc_held_o``: its open PB and its spare, 0 to 2, from the PB
 registers. A PB the stream has left but not yet closed is not counted.
+``host_low_o`` is high while the host stream holds no spare and its open PB is
+missing or at unit 896 or above, so fewer than 128 units are left to it. The
+block table and the front end use it to tell a full drive.
 
 Timing
 ------
@@ -565,6 +568,10 @@ the rules of :doc:`interface`.
      - out
      - 2 bits
      - PBs the GC stream holds, open and spare
+   * - ``host_low_o``
+     - out
+     - 1 bit
+     - the host stream holds fewer than 128 units
    * - ``pb_gnt_valid_i``, ``pb_gnt_i``
      - in
      - ``thb_pb_grant_t``
