@@ -14,6 +14,7 @@ module thb_fe_props
     input logic rst_ni,
 
     input thb_cfg_t cfg_i,
+    input logic     drive_full_i,
 
     input logic                    xlt_req_valid_i,
     input logic                    xlt_req_ready_o,
@@ -341,7 +342,7 @@ module thb_fe_props
           markers_ahead_d[req_tag][w] = marker_q[w] && lbn_of(lpn_q[w]) == req_lbn;
         end
       end
-      if (xlt_req_i.op == XltWrite && req_in_range) begin
+      if (xlt_req_i.op == XltWrite && req_in_range && !drive_full_i) begin
         write_d[req_tag]  = 1'b1;
         marker_d[req_tag] = 1'b1;
         for (int unsigned w = 0; w < HostIds; w++) begin

@@ -3,6 +3,7 @@ bind thb_fe thb_fe_props u_fe_props (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .cfg_i             (cfg_i),
+    .drive_full_i      (drive_full_i),
     .xlt_req_valid_i   (xlt_req_valid_i),
     .xlt_req_ready_o   (xlt_req_ready_o),
     .xlt_req_i         (xlt_req_i),

@@ -99,15 +99,18 @@ package thb_pkg;
     XltWrite  = 1'b1
   } thb_xlt_op_e;
 
-  typedef enum logic [2:0] {
-    RspOk       = 3'd0,
-    RspUnmapped = 3'd1,
-    RspErrRange = 3'd2,
-    RspErrTag   = 3'd3,
-    RspErrDesc  = 3'd4,
-    RspErrMem   = 3'd5,
-    RspErrHeap  = 3'd6,
-    RspErrWrite = 3'd7
+  localparam int unsigned RspStatusW = 4;
+
+  typedef enum logic [RspStatusW-1:0] {
+    RspOk       = 4'd0,
+    RspUnmapped = 4'd1,
+    RspErrRange = 4'd2,
+    RspErrTag   = 4'd3,
+    RspErrDesc  = 4'd4,
+    RspErrMem   = 4'd5,
+    RspErrHeap  = 4'd6,
+    RspErrWrite = 4'd7,
+    RspErrFull  = 4'd8
   } thb_rsp_status_e;
 
   typedef struct packed {
@@ -489,6 +492,7 @@ package thb_pkg;
 
   // Event pulses counted by the register unit and raised as interrupts
   typedef struct packed {
+    logic drive_full;         // the host ran out of space with nothing to collect
     logic gc_victim_done;     // a victim was erased
     logic gc_relocated;       // an LU was handed to the GC stream
     logic read_uncorrectable; // a GC or scrub OOB read came back uncorrectable

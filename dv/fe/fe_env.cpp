@@ -567,6 +567,7 @@ void Env::Apply() {
   Vthb_fe_tb& d = *top_;
   d.cfg_enable_i = enable_;
   d.cfg_lb_count_i = knobs.lb_count;
+  d.drive_full_i = drive_full_;
   d.xlt_req_valid_i = in_.xlt_req_valid;
   d.xlt_req_op_i = static_cast<uint8_t>(in_.xlt_req_op);
   d.xlt_req_tag_i = static_cast<uint8_t>(in_.xlt_req_tag);
@@ -939,7 +940,7 @@ void Env::OnRspFire() {
   rec.state = TagState::kDone;
   rec.rsp_cycle = t;
   if (rec.translated) expect_exact_[t + 1] |= 1u;
-  if (!rec.translated && r.status == kRspErrRange) expect_exact_[t + 1] |= 2u;
+  if (!rec.translated && (r.status == kRspErrRange || r.status == kRspErrFull)) expect_exact_[t + 1] |= 2u;
 
   if (knobs.auto_release && !release_scheduled_[tag]) {
     releases_.push_back({tag, t + static_cast<uint64_t>(rng.Range(1, knobs.rel_delay_max))});
@@ -1196,6 +1197,12 @@ void Env::OnRequest() {
     rec.state = TagState::kRspPending;
     rec.expect = {kRspErrRange, 0, 0};
     ++cov_.err_range;
+    return;
+  }
+  if (write && drive_full_) {
+    rec.state = TagState::kRspPending;
+    rec.expect = {kRspErrFull, 0, 0};
+    ++cov_.err_full;
     return;
   }
   const uint32_t lbn = LbnOf(lpn);
@@ -1521,6 +1528,7 @@ void Env::AfterCycle() {
     if (enable_ && rng.Chance(knobs.disable_rate)) enable_ = false;
     else if (!enable_ && rng.Chance(0.02)) enable_ = true;
   }
+  if (knobs.traffic && knobs.full_rate > 0.0 && rng.Chance(knobs.full_rate)) drive_full_ = !drive_full_;
   enable_prev_ = top_->cfg_enable_i != 0;
 }
 
@@ -1528,8 +1536,8 @@ void Env::PrintCoverage() const {
   const Coverage& c = cov_;
   printf("  lookups %llu writes %llu commits %llu bg %llu\n", (unsigned long long)c.lookups,
          (unsigned long long)c.writes, (unsigned long long)c.commits, (unsigned long long)c.bg_lookups);
-  printf("  errors: tag %llu range %llu bad_size %llu bad_release %llu same-cycle release %llu\n",
-         (unsigned long long)c.err_tag, (unsigned long long)c.err_range,
+  printf("  errors: tag %llu range %llu full %llu bad_size %llu bad_release %llu same-cycle release %llu\n",
+         (unsigned long long)c.err_tag, (unsigned long long)c.err_range, (unsigned long long)c.err_full,
          (unsigned long long)c.bad_size, (unsigned long long)c.bad_release,
          (unsigned long long)c.same_cycle_release);
   printf("  lock: waited behind marker %llu, exclusive grants %llu (with markers %llu, handover %llu), "

@@ -28,7 +28,8 @@ enum Status : int {
   kRspErrDesc = 4,
   kRspErrMem = 5,
   kRspErrHeap = 6,
-  kRspErrWrite = 7
+  kRspErrWrite = 7,
+  kRspErrFull = 8
 };
 
 enum LookupClass : int { kHost = 0, kBg = 1 };
@@ -86,6 +87,7 @@ struct Knobs {
   double bad_size_rate = 0.004;
   double size_with_req = 0.02;
   double disable_rate = 0.0;
+  double full_rate = 0.0;  // chance per cycle to flip drive_full_i
 
   // Lookup engine
   double lkreq_ready = 0.7;
@@ -223,6 +225,7 @@ struct Coverage {
   uint64_t commits = 0;
   uint64_t err_tag = 0;
   uint64_t err_range = 0;
+  uint64_t err_full = 0;
   uint64_t bad_size = 0;
   uint64_t bad_release = 0;
   uint64_t same_cycle_release = 0;
@@ -281,6 +284,7 @@ class Env {
   void SetTrace(bool on) { trace_on_ = on; }
   void PrintCoverage() const;
 
+  void SetDriveFull(bool full) { drive_full_ = full; }
   Knobs knobs;
   Rng rng;
 
@@ -380,6 +384,7 @@ class Env {
   bool in_reset_ = false;
   uint64_t reset_end_cycle_ = 0;
   bool enable_ = true;
+  bool drive_full_ = false;
   bool enable_prev_ = true;
   int errors_ = 0;
   bool fatal_ = false;

@@ -379,6 +379,62 @@ int TestBackground(const Args& a) {
 }
 
 // ---------------------------------------------------------------------------
+// Drive full
+// ---------------------------------------------------------------------------
+
+// Writes taken while drive_full_i is high are answered RspErrFull; lookups,
+// tag and range errors are not affected, and writes go on once it falls
+int TestFull(const Args& a) {
+  Knobs k = QuietKnobs();
+  k.auto_release = false;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(3);
+  env.Run(10);
+  const uint32_t count = env.knobs.lb_count;
+
+  env.SetDriveFull(true);
+  uint64_t t0 = env.cycle();
+  env.PushRequest(kWrite, 1, MakeLpn(0, 1));
+  env.PushRequest(kLookup, 2, MakeLpn(0, 1));
+  env.PushRequest(kWrite, 3, MakeLpn(count, 0));
+  env.PushRequest(kWrite, 1, MakeLpn(1, 1));
+  for (int tag = 1; tag <= 3; ++tag) WaitFor(env, Ev::kRspFire, tag, t0, 300);
+  Expect(env, env.tag(1).expect.status == fe::kRspErrFull, "write while full not answered RspErrFull");
+  Expect(env, env.tag(2).expect.status != fe::kRspErrFull, "lookup answered RspErrFull");
+  Expect(env, env.tag(3).expect.status == fe::kRspErrRange, "range error not checked before the full state");
+  const uint64_t latency = env.tag(1).rsp_cycle - env.tag(1).accept_cycle;
+  Expect(env, latency <= 16, "RspErrFull " + std::to_string(latency) + " cycles after the request");
+
+  // A refused write keeps its tag until the release
+  env.Run(20);
+  for (int tag = 1; tag <= 3; ++tag) env.PushRelease(tag);
+  env.Run(20);
+  env.SetDriveFull(false);
+  t0 = env.cycle();
+  env.PushRequest(kWrite, 1, MakeLpn(0, 2));
+  WaitFor(env, Ev::kRspFire, 1, t0, 3000);
+  Expect(env, env.tag(1).expect.status != fe::kRspErrFull, "write refused after the full state fell");
+
+  env.knobs.auto_release = true;
+  for (int tag = 0; tag < fe::kNumTags; ++tag) {
+    if (env.tag(tag).state == fe::TagState::kDone) env.PushRelease(tag);
+  }
+  env.Drain(5000);
+  Expect(env, env.cov().err_full == 1, "full refusals: " + std::to_string(env.cov().err_full) + ", injected 1");
+
+  // Then at random under traffic
+  env.knobs = Knobs{};
+  env.knobs.full_rate = 0.01;
+  env.Run(20000);
+  env.SetDriveFull(false);
+  env.knobs.full_rate = 0.0;
+  env.Drain(20000);
+  Expect(env, env.cov().err_full > 20, "full refusals under traffic: " + std::to_string(env.cov().err_full));
+  Finish(env);
+  return env.errors();
+}
+
+// ---------------------------------------------------------------------------
 // Errors
 // ---------------------------------------------------------------------------
 
@@ -685,7 +741,7 @@ int main(int argc, char** argv) {
       {"fe_random", TestRandom},   {"fe_stress", TestStress},     {"fe_flush", TestFlush},
       {"fe_latency", TestLatency}, {"fe_dr3", TestDr3},           {"fe_background", TestBackground},
       {"fe_errors", TestErrors},   {"fe_reset", TestReset},       {"fe_clock_enable", TestClockEnable},
-      {"fe_writes", TestWrites},   {"fe_excl_bound", TestExclBound},
+      {"fe_writes", TestWrites},   {"fe_excl_bound", TestExclBound},  {"fe_full", TestFull},
   };
   auto it = tests.find(test);
   int errors = 1;

@@ -16,9 +16,9 @@
 namespace thb::top {
 
 const char* rsp_name(unsigned status) {
-  static const char* names[8] = {"RspOk",      "RspUnmapped", "RspErrRange", "RspErrTag",
-                                 "RspErrDesc", "RspErrMem",   "RspErrHeap",  "RspErrWrite"};
-  return status < 8 ? names[status] : "?";
+  static const char* names[9] = {"RspOk",     "RspUnmapped", "RspErrRange", "RspErrTag",  "RspErrDesc",
+                                 "RspErrMem", "RspErrHeap",  "RspErrWrite", "RspErrFull"};
+  return status < 9 ? names[status] : "?";
 }
 
 namespace {
@@ -35,8 +35,8 @@ Response unpack_response(uint64_t word) {
   Response response;
   response.pua = word & ref::kPuaMask;
   response.slot = static_cast<unsigned>((word >> 40) & 7);
-  response.status = static_cast<unsigned>((word >> 43) & 7);
-  response.tag = static_cast<unsigned>((word >> 46) & 63);
+  response.status = static_cast<unsigned>((word >> 43) & 15);
+  response.tag = static_cast<unsigned>((word >> 47) & 63);
   return response;
 }
 

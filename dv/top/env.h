@@ -36,6 +36,7 @@ enum RspStatus : unsigned {
   kRspErrMem = 5,
   kRspErrHeap = 6,
   kRspErrWrite = 7,
+  kRspErrFull = 8,
 };
 const char* rsp_name(unsigned status);
 
@@ -131,7 +132,7 @@ class CommandEngine {
     uint64_t releases = 0;
     uint64_t sizes = 0;
     uint64_t raw_releases = 0;
-    std::array<uint64_t, 8> status{};
+    std::array<uint64_t, 16> status{};
     uint64_t latency_sum = 0;
     uint64_t latency_max = 0;
     uint64_t first_accept = 0;

@@ -705,7 +705,7 @@ void CkptBench::host_sample() {
 
   if (top.xlt_rsp_valid_o && rsp_ready_) {
     const uint64_t word = top.xlt_rsp_o;
-    response(static_cast<unsigned>((word >> 46) & 63), static_cast<unsigned>((word >> 43) & 7),
+    response(static_cast<unsigned>((word >> 47) & 63), static_cast<unsigned>((word >> 43) & 15),
              word & ref::kPuaMask, static_cast<unsigned>((word >> 40) & 7));
     last_progress_ = cycle_;
   }

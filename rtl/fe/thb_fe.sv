@@ -14,6 +14,9 @@ module thb_fe
 
     input thb_cfg_t cfg_i,
 
+    // The drive is full and the host holds no room: writes are refused
+    input logic drive_full_i,
+
     // Host requests, responses and releases
     input  logic                    xlt_req_valid_i,
     output logic                    xlt_req_ready_o,
@@ -82,10 +85,11 @@ module thb_fe
   localparam int unsigned ErrLevelW = $clog2(ErrDepth + 1);
   localparam int unsigned WrRspLevelW = $clog2(WrRspDepth + 1);
 
-  // The LBN range is checked at the port, where the request arrives early in
-  // the cycle, and travels with the request
+  // The LBN range and the full state are checked at the port, where the
+  // request arrives early in the cycle, and travel with the request
   typedef struct packed {
     logic         in_range;
+    logic         full;
     thb_xlt_req_t req;
   } checked_req_t;
 
@@ -243,6 +247,7 @@ module thb_fe
   assign csz_ready_o = csz_in_ready && out_of_reset_q && cfg_i.enable;
 
   assign req_in.in_range = (xlt_req_i.lpn[LpnW-1:PosW] < lb_count_q);
+  assign req_in.full = drive_full_i && (xlt_req_i.op == XltWrite);
   assign req_in.req = xlt_req_i;
 
   thb_skid #(
@@ -386,6 +391,7 @@ module thb_fe
       .req_valid_i      (req_valid),
       .req_i            (req.req),
       .req_in_range_i   (req.in_range),
+      .req_full_i       (req.full),
       .rel_valid_i      (rel_valid),
       .rel_tag_i        (rel_tag),
       .csz_valid_i      (csz_valid),

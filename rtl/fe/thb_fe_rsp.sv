@@ -179,11 +179,12 @@ module thb_fe_rsp
       lookup_rsp_valid_i && (lookup_rsp_i.cls == LookupBg) |-> lookup_rsp_i.id < TagW'(NumBgIds))
   `THB_ASSERT(
       lookup_status_own,
-      lookup_rsp_valid_i |-> !(lookup_rsp_i.status inside {RspErrTag, RspErrRange, RspErrWrite}))
-  `THB_ASSERT(commit_status_own,
-              wr_valid_i |-> !(wr_i.status inside {RspErrTag, RspErrRange, RspErrWrite}))
+      lookup_rsp_valid_i |-> !(lookup_rsp_i.status inside {RspErrTag, RspErrRange, RspErrWrite, RspErrFull}))
+  `THB_ASSERT(
+      commit_status_own,
+      wr_valid_i |-> !(wr_i.status inside {RspErrTag, RspErrRange, RspErrWrite, RspErrFull}))
   `THB_ASSERT(err_status_own,
-              err_valid_i |-> err_i.status inside {RspErrTag, RspErrRange, RspErrWrite})
+              err_valid_i |-> err_i.status inside {RspErrTag, RspErrRange, RspErrFull})
   `THB_COVER(all_sources_wait, src_req == '1)
 
 endmodule

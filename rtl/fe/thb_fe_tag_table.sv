@@ -17,6 +17,7 @@ module thb_fe_tag_table
     input  logic                      req_valid_i,
     input  thb_xlt_req_t              req_i,
     input  logic                      req_in_range_i,
+    input  logic                      req_full_i,
     input  logic                      rel_valid_i,
     input  logic           [TagW-1:0] rel_tag_i,
     input  logic                      csz_valid_i,
@@ -143,7 +144,8 @@ module thb_fe_tag_table
   assign req_tag_free = (state_q[req_i.tag] == TagFree);
   assign req_lbn = req_i.lpn[LpnW-1:PosW];
   assign req_take_lookup = req_valid_i && req_tag_free && req_in_range_i && (req_i.op == XltLookup);
-  assign req_take_write = req_valid_i && req_tag_free && req_in_range_i && (req_i.op == XltWrite);
+  assign req_take_write = req_valid_i && req_tag_free && req_in_range_i && !req_full_i &&
+      (req_i.op == XltWrite);
   assign req_refuse = req_valid_i && !req_take_lookup && !req_take_write;
 
   assign arrival_valid_o = req_take_lookup || req_take_write;
@@ -154,7 +156,7 @@ module thb_fe_tag_table
   always_comb begin
     err_o        = '0;
     err_o.tag    = req_i.tag;
-    err_o.status = req_tag_free ? RspErrRange : RspErrTag;
+    err_o.status = !req_tag_free ? RspErrTag : !req_in_range_i ? RspErrRange : RspErrFull;
   end
 
   assign err_valid_o   = req_refuse;
