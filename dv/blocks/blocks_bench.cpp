@@ -213,7 +213,7 @@ void TableModel::make_victim(uint32_t pbn) {
 }
 
 int TableModel::lowest_list() const {
-  for (unsigned list = 0; list < kLists; ++list) {
+  for (unsigned list = 0; list + 1 < kLists; ++list) {
     if (!lists[list].empty()) return static_cast<int>(list);
   }
   return -1;
@@ -325,6 +325,13 @@ void BlocksBench::drive_inputs() {
   for (unsigned stream = 0; stream < kStreams; ++stream) {
     if (want_grant_[stream] && !in_reset_) top.pb_req_valid_i |= 1u << stream;
   }
+  top.pb_req_repl_i = 0;
+  for (unsigned stream = 0; stream < kStreams; ++stream) {
+    if (repl[stream]) top.pb_req_repl_i |= 1u << stream;
+  }
+  top.gc_held_i = gc_held;
+  top.gc_busy_i = gc_busy;
+  top.host_low_i = host_low;
   top.victim_req_valid_i = want_victim_ && !in_reset_;
   top.pgs_req_valid_i = want_pgs_ && !in_reset_;
   top.pgs_req_pbn_i = pgs_pbn_;
@@ -356,12 +363,20 @@ void BlocksBench::take_grant(unsigned stream) {
                                            state_name(model_.pbs[pbn].state) + ", not in the free pool");
     const uint32_t expected = make_serial(stream, model_.serial_count[stream]);
     check(serial == expected, "grant serial " + std::to_string(serial) + ", expected " + std::to_string(expected));
-    const bool reserve_ok = stream == kGcStream || model_.pool.size() > options_.reserve;
+    const bool normal_ok = model_.pool.size() + gc_held > options_.reserve;
+    const bool full_ok = stream == kHost && full_seen_ != 0 && !full_grant_used_;
+    const bool reserve_ok = stream == kGcStream || repl[stream] || normal_ok || full_ok;
     check(reserve_ok, "stream " + std::to_string(stream) + " granted with " + std::to_string(model_.pool.size()) +
-                          " free PBs and reserve " + std::to_string(options_.reserve));
+                          " free PBs, GC holding " + std::to_string(gc_held) + " and reserve " +
+                          std::to_string(options_.reserve));
+    if (full_ok && !normal_ok && !repl[stream]) {
+      full_grant_used_ = true;
+      ++full_grants;
+    }
     model_.grant(pbn, stream);
   }
   want_grant_[stream] = false;
+  repl[stream] = false;
   last_grant_ = pbn;
   grant_done_ = true;
   if (on_grant) on_grant(stream, pbn);
@@ -404,6 +419,9 @@ void BlocksBench::take_victim() {
     const TableModel::Pb& pb = model_.pbs[result.pbn];
     check(pb.state == kListed, "victim PB " + std::to_string(result.pbn) + " is " + state_name(pb.state) +
                                    " with " + std::to_string(pb.pending) + " LUs pending");
+    check(TableModel::list_of(result.curpgs, result.maxpgs) + 1 < static_cast<int>(kLists),
+          "victim PB " + std::to_string(result.pbn) + " taken from list 1023 with curpgs " +
+              std::to_string(result.curpgs) + " of " + std::to_string(result.maxpgs));
   }
   if (result.found && result.pbn < model_.pbs.size() && model_.pbs[result.pbn].state == kListed) {
     model_.make_victim(result.pbn);
@@ -496,6 +514,13 @@ void BlocksBench::sample_outputs() {
 
   bad_block_events += top.event_bad_block_o;
   reserve_stall_events += top.event_reserve_stall_o;
+  drive_full_events += top.event_drive_full_o;
+  if (top.full_o) {
+    if (full_seen_ == 0) full_grant_used_ = false;
+    full_seen_ = cycle_ + 1;
+  } else if (full_seen_ != 0 && cycle_ > full_seen_ + 64) {
+    full_seen_ = 0;
+  }
   mem_err_events += top.event_mem_err_o;
   cache_mem_err_events += top.cache_mem_err_o;
   enable_cycles += top.blk_clk_en_o;
@@ -676,8 +701,10 @@ void BlocksBench::check_status() {
   const uint64_t free_count = model_.pool.size();
   check(top.free_count_o == free_count,
         "free count " + std::to_string(top.free_count_o) + ", model " + std::to_string(free_count));
-  check(top.gc_needed_o == (free_count < options_.gc_threshold), "gc_needed_o " + std::to_string(top.gc_needed_o) +
-                                                                      " with " + std::to_string(free_count) + " free");
+  const bool needed = free_count < options_.gc_threshold || top.host_stall_o;
+  check(top.gc_needed_o == needed, "gc_needed_o " + std::to_string(top.gc_needed_o) + " with " +
+                                       std::to_string(free_count) + " free and host_stall_o " +
+                                       std::to_string(top.host_stall_o));
 }
 
 static void harness_op(BlocksBench& bench, bool& valid, unsigned& op, bool& done, unsigned& status, unsigned code,

@@ -76,7 +76,7 @@ class TableModel {
   void rebuild(const std::vector<std::array<uint32_t, 8>>& entries, const std::array<uint32_t, kStreams>& serial_next);
   uint32_t serial_total() const { return serial_count[0] + serial_count[1] + serial_count[2]; }
   void make_victim(uint32_t pbn);
-  int lowest_list() const;
+  int lowest_list() const;  // lowest non-empty list that GC may take a victim from
 
   std::vector<Pb> pbs;
   std::set<uint32_t> pool;  // free PBs that can be granted
@@ -188,7 +188,16 @@ class BlocksBench {
   Options& options() { return options_; }
   uint64_t entry_addr(uint32_t pbn) const { return options_.block_base + uint64_t{kEntryBytes} * pbn; }
 
+  // Packer and GC inputs of the reserve rule, set by the tests. A replacement
+  // request clears with its grant, as the packer does it.
+  unsigned gc_held = 0;
+  std::array<bool, kStreams> repl{};
+  bool gc_busy = false;
+  bool host_low = false;
+
   // Counters
+  uint64_t drive_full_events = 0;
+  uint64_t full_grants = 0;
   uint64_t bad_block_events = 0;
   uint64_t reserve_stall_events = 0;
   uint64_t mem_err_events = 0;
@@ -222,6 +231,8 @@ class BlocksBench {
   uint64_t reset_end_ = 0;
   uint64_t last_progress_ = 0;
   bool in_reset_ = false;
+  bool full_grant_used_ = false;
+  uint64_t full_seen_ = 0;
   int failures_ = 0;
   bool trace_ = false;
 

@@ -263,11 +263,11 @@ int test_dr7(int argc, char** argv, uint64_t seed) {
   bench.quiesce();
   BlocksBench::Victim victim = bench.victim(true);
   bench.check(victim.found && victim.pbn == low, "first victim is not the PB with one LU left");
+  // List 1023 would free nothing, so it gives no victim
   victim = bench.victim(true);
-  bench.check(victim.found && (victim.pbn == full || victim.pbn == almost), "second victim is not from list 1023");
-  victim = bench.victim(true);
-  victim = bench.victim(true);
-  bench.check(!victim.found, "a victim found after both lists were emptied");
+  bench.check(!victim.found, "a victim taken from list 1023");
+  bench.check(bench.model().pbs[full].state == kListed && bench.model().pbs[almost].state == kListed,
+              "the PBs of list 1023 left their list");
   bench.check_dram();
   return bench.finish();
 }
@@ -360,16 +360,206 @@ int test_reserve(int argc, char** argv, uint64_t seed) {
   bench.check(bench.grant_open(kScrub), "scrub granted at the reserve");
   bench.check(bench.reserve_stall_events == 1, "reserve_stall events " + std::to_string(bench.reserve_stall_events));
 
-  // One more erase lets the scrub stream in
+  // One more erase lets the scrub stream in. A PB with every LU live is on
+  // list 1023 and no victim, so some are invalidated first.
   const uint32_t pbn = host[2];
   program(bench, pbn, 10);
   bench.push(kSrcPacker, kClose, pbn);
   commit(bench, pbn, 10);
+  bench.push(kSrcUpdate, kInvalidate, pbn, 5);
   bench.quiesce(200000);
   const BlocksBench::Victim victim = bench.victim(true);
   collect(bench, victim);
   bench.quiesce();
   bench.check(!bench.grant_open(kScrub), "scrub not granted above the reserve");
+  bench.check_dram();
+  return bench.finish();
+}
+
+// The reserve counts the PBs GC holds, and replacements come from it
+int test_held(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 16);
+  options.reserve = 4;
+  BlocksBench bench("held", options, argc, argv);
+  bench.format(16);
+  bench.quiesce();
+  bench.gc_held = 2;
+  std::vector<uint32_t> host;
+  while (bench.model().pool.size() + bench.gc_held > options.reserve) host.push_back(bench.grant(kHost));
+  bench.check(bench.model().pool.size() == 2, "host stopped at " + std::to_string(bench.model().pool.size()) +
+                                                  " free PBs with GC holding two");
+
+  // Host and scrub wait, and the host's wait starts GC with no threshold
+  bench.request_grant(kHost);
+  bench.request_grant(kScrub);
+  bench.run(300);
+  bench.check(bench.grant_open(kHost) && bench.grant_open(kScrub), "request granted at the reserve");
+  bench.check(bench.top().host_stall_o && bench.top().gc_needed_o, "host wait without host_stall_o and gc_needed_o");
+  bench.check_status();
+  bench.gc_held = 1;
+  bench.run(300);
+  bench.check(bench.grant_open(kHost) && bench.grant_open(kScrub), "request granted below the reserve");
+
+  // A scrub replacement takes the next to last PB. The last goes to GC only
+  // when it holds no PB.
+  bench.repl[kScrub] = true;
+  bench.run(300);
+  bench.check(!bench.grant_open(kScrub), "scrub replacement not served from the reserve");
+  bench.check(bench.grant_open(kHost), "host granted below the reserve");
+  bench.request_grant(kGcStream);
+  bench.run(300);
+  bench.check(bench.grant_open(kGcStream), "GC holding a PB took the last free PB");
+  bench.gc_held = 0;
+  bench.grant(kGcStream);
+  bench.check(bench.model().pool.empty(), "pool not empty");
+
+  // A host replacement waits for an erased PB
+  bench.repl[kHost] = true;
+  bench.run(300);
+  bench.check(bench.grant_open(kHost), "host granted from an empty pool");
+  const uint32_t pbn = host[0];
+  program(bench, pbn, 100);
+  bench.push(kSrcPacker, kClose, pbn);
+  commit(bench, pbn, 100);
+  bench.push(kSrcUpdate, kInvalidate, pbn, 60);
+  bench.quiesce();
+  const BlocksBench::Victim victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == pbn, "no victim");
+  if (victim.found) collect(bench, victim);
+  bench.quiesce();
+  bench.check(!bench.grant_open(kHost), "host replacement not served after the erase");
+  bench.check(bench.model().pool.empty(), "pool not empty after the replacement");
+
+  // GC holds nothing: four erases bring the pool to the reserve, and the host
+  // goes on once GC holds a PB again
+  bench.gc_held = 0;
+  bench.request_grant(kHost);
+  bench.request_grant(kScrub);
+  for (unsigned index = 1; index < 5; ++index) {
+    const uint32_t used = host[index];
+    program(bench, used, 50);
+    bench.push(kSrcPacker, kClose, used);
+    commit(bench, used, 50);
+    bench.push(kSrcUpdate, kInvalidate, used, 50);
+    bench.quiesce();
+    const BlocksBench::Victim next = bench.victim(true);
+    bench.check(next.found, "no victim");
+    if (next.found) collect(bench, next);
+    bench.quiesce();
+    bench.check(bench.grant_open(kHost) && bench.grant_open(kScrub),
+                "request granted with " + std::to_string(bench.model().pool.size()) + " free PBs");
+  }
+  bench.gc_held = 1;
+  bench.quiesce();
+  bench.check(!bench.grant_open(kHost), "host not granted with 4 free and GC holding one");
+  bench.check(bench.grant_open(kScrub), "scrub granted with 3 free and GC holding one");
+  bench.check_status();
+  bench.check_dram();
+  return bench.finish();
+}
+
+// Every listed PB on list 1023: no victim, the drive is full, the host gets
+// one PB from the reserve, and an erase ends it
+int test_full(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 16);
+  options.reserve = 4;
+  BlocksBench bench("full", options, argc, argv);
+  bench.format(16);
+  bench.quiesce();
+  std::vector<uint32_t> listed;
+  while (bench.model().pool.size() > options.reserve + 1) {
+    listed.push_back(make_listed(bench, kHost, 4096, 4096 - bench.below(3)));
+  }
+  bench.grant(kHost);
+  bench.quiesce();
+  BlocksBench::Victim victim = bench.victim(true);
+  bench.check(!victim.found, "a victim taken from list 1023");
+
+  // The host still holding room, or GC busy, holds the full state off
+  bench.request_grant(kHost);
+  bench.run(500);
+  bench.check(bench.grant_open(kHost) && !bench.top().full_o, "drive full while the host holds room");
+  bench.gc_busy = true;
+  bench.host_low = true;
+  bench.run(500);
+  bench.check(bench.grant_open(kHost) && !bench.top().full_o, "drive full while GC holds a victim");
+  bench.check(bench.drive_full_events == 0, "drive_full event while GC holds a victim");
+  bench.gc_busy = false;
+  bench.run(500);
+  bench.check(!bench.grant_open(kHost), "host not granted from the reserve while the drive is full");
+  bench.check(bench.top().full_o, "full_o low after the host's grant from the reserve");
+  bench.check(bench.drive_full_events == 1 && bench.full_grants == 1,
+              "drive_full events " + std::to_string(bench.drive_full_events) + ", full grants " +
+                  std::to_string(bench.full_grants));
+  bench.request_grant(kHost);
+  bench.run(500);
+  bench.check(bench.grant_open(kHost), "a second host grant in one full period");
+  bench.check(bench.top().full_o, "full_o fell while the host waits");
+  bench.check(bench.drive_full_events == 1, "drive_full pulsed twice");
+
+  // Host commits leave a PB below list 1023, GC collects it and the pool is
+  // above the reserve again with GC holding its two PBs
+  bench.push(kSrcUpdate, kInvalidate, listed[0], 2000);
+  bench.quiesce();
+  victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == listed[0], "the PB below list 1023 is not the victim");
+  if (victim.found) collect(bench, victim);
+  bench.gc_held = 2;
+  bench.quiesce();
+  bench.check(!bench.grant_open(kHost), "host not granted after the erase");
+  bench.check(!bench.top().full_o, "full_o still high with the pool above the reserve");
+
+  // A full period of its own after a format
+  bench.gc_held = 0;
+  bench.format(16);
+  bench.quiesce();
+  bench.check(!bench.top().full_o, "full_o high after the format");
+  bench.check_dram();
+  return bench.finish();
+}
+
+// Victims that free nothing while the host waits: after five erases with no
+// rise of the pool plus GC's PBs, GC gets no victim and the drive is full
+int test_gainless(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 24);
+  options.reserve = 4;
+  BlocksBench bench("gainless", options, argc, argv);
+  bench.format(24);
+  bench.quiesce();
+  for (unsigned index = 0; index < 8; ++index) make_listed(bench, kHost, 4096, 2048);
+  bench.quiesce();
+  while (bench.model().pool.size() > options.reserve) bench.grant(kHost);
+  bench.host_low = true;
+  bench.request_grant(kHost);
+  bench.quiesce();
+  bench.check(bench.top().host_stall_o, "host not waiting at the reserve");
+
+  // Each victim costs GC a whole PB
+  for (unsigned round = 0; round < 5; ++round) {
+    bench.gc_busy = true;
+    const BlocksBench::Victim victim = bench.victim(true);
+    bench.check(victim.found, "no victim in round " + std::to_string(round));
+    if (!victim.found) break;
+    const uint32_t used = bench.grant(kGcStream);
+    program(bench, used, 4096);
+    bench.push(kSrcPacker, kClose, used);
+    commit(bench, used, 4096);
+    collect(bench, victim);
+    bench.quiesce();
+    bench.gc_busy = false;
+    bench.check(!bench.top().full_o, "drive full after " + std::to_string(round + 1) + " victims");
+  }
+  BlocksBench::Victim victim = bench.victim(false);
+  bench.check(!victim.found, "a victim after five erases without gain");
+  bench.run(200);
+  bench.check(bench.top().full_o, "full_o low with GC without gain");
+  bench.check(!bench.grant_open(kHost) && bench.full_grants == 1, "host not granted from the reserve");
+
+  // The host was served, so GC may try again
+  victim = bench.victim(true);
+  bench.check(victim.found, "no victim after the host was served");
+  if (victim.found) collect(bench, victim);
+  bench.quiesce();
   bench.check_dram();
   return bench.finish();
 }
@@ -519,9 +709,10 @@ int test_claims(int argc, char** argv, uint64_t seed) {
 int test_erase(int argc, char** argv, uint64_t seed) {
   BlocksBench bench("erase", options_for(seed, 16), argc, argv);
   bench.format(16);
+  // Below list 1023, which gives no victim
   for (unsigned index = 0; index < 16; ++index) {
     const uint32_t maxpgs = 1 + bench.below(8192);
-    make_listed(bench, kGcStream, maxpgs, bench.below(maxpgs + 1));
+    make_listed(bench, kGcStream, maxpgs, bench.below(maxpgs / 2 + 1));
   }
   bench.quiesce();
   bench.check_status();
@@ -537,7 +728,10 @@ int test_erase(int argc, char** argv, uint64_t seed) {
   bench.check(!bench.victim(true).found, "victim found with every PB erased");
   bench.check_dram();
   std::set<uint32_t> granted;
-  for (unsigned index = 0; index < 16; ++index) granted.insert(bench.grant(index % kStreams));
+  // The last free PB goes only to GC or a replacement
+  for (unsigned index = 0; index < 16; ++index) {
+    granted.insert(bench.grant(bench.model().pool.size() > 1 ? index % kStreams : kGcStream));
+  }
   bench.check(granted.size() == 16, "erased PBs not all granted again");
   bench.check(bench.model().serial_total() == 32,
               "serials " + std::to_string(bench.model().serial_total()) + " after 32 grants");
@@ -1044,7 +1238,7 @@ int main(int argc, char** argv) {
   const uint64_t seed = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
   static const std::map<std::string, int (*)(int, char**, uint64_t)> tests = {
       {"format", test_format}, {"random", test_random}, {"moves", test_moves}, {"miss", test_miss},     {"dr7", test_dr7},
-      {"dr4", test_dr4},       {"reserve", test_reserve}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
+      {"dr4", test_dr4},       {"reserve", test_reserve}, {"held", test_held}, {"full", test_full}, {"gainless", test_gainless}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
       {"recycle", test_recycle}, {"reset", test_reset},   {"mem_err", test_mem_err}, {"perf", test_perf},
       {"close_bad", test_close_bad}, {"pgs", test_pgs}, {"recover", test_recover}, {"rebuild", test_rebuild},
   };

@@ -23,6 +23,10 @@ module tb_blocks_top
 
     // Free PBs and victims
     input  logic [NumStreams-1:0] pb_req_valid_i,
+    input  logic [NumStreams-1:0] pb_req_repl_i,
+    input  logic [           1:0] gc_held_i,
+    input  logic                  gc_busy_i,
+    input  logic                  host_low_i,
     output logic [NumStreams-1:0] pb_req_ready_o,
     output logic [NumStreams-1:0] pb_gnt_valid_o,
     output logic [      PbnW-1:0] pb_gnt_pbn_o,
@@ -44,6 +48,7 @@ module tb_blocks_top
     output logic [PbnW-1:0] free_count_o,
     output logic            gc_needed_o,
     output logic            host_stall_o,
+    output logic            full_o,
 
     // Serials and rebuild
     output logic [NumStreams-1:0][SerialW-1:0] serial_next_o,
@@ -52,6 +57,7 @@ module tb_blocks_top
     output logic                               event_bad_block_o,
     output logic                               event_reserve_stall_o,
     output logic                               event_mem_err_o,
+    output logic                               event_drive_full_o,
     output logic                               event_other_o,
     output logic                               blk_clk_en_o,
     output logic                               blk_idle_o,
@@ -168,6 +174,10 @@ module tb_blocks_top
       .op_ready_o        (op_ready_o),
       .op_i              (blk_op),
       .pb_req_valid_i    (pb_req_valid_i),
+      .pb_req_repl_i     (pb_req_repl_i),
+      .gc_held_i         (gc_held_i),
+      .gc_busy_i         (gc_busy_i),
+      .host_low_i        (host_low_i),
       .pb_req_ready_o    (pb_req_ready_o),
       .pb_gnt_valid_o    (pb_gnt_valid_o),
       .pb_gnt_o          (grant),
@@ -184,6 +194,7 @@ module tb_blocks_top
       .free_count_o      (free_count_o),
       .gc_needed_o       (gc_needed_o),
       .host_stall_o      (host_stall_o),
+      .full_o            (full_o),
       .serial_next_o     (serial_next_o),
       .rebuild_i         (rebuild_i),
       .serial_next_i     (serial_next_i),
@@ -297,11 +308,13 @@ module tb_blocks_top
     other_events.bad_block     = 1'b0;
     other_events.reserve_stall = 1'b0;
     other_events.mem_err       = 1'b0;
+    other_events.drive_full    = 1'b0;
   end
 
   assign event_bad_block_o     = blk_events.bad_block;
   assign event_reserve_stall_o = blk_events.reserve_stall;
   assign event_mem_err_o       = blk_events.mem_err;
+  assign event_drive_full_o    = blk_events.drive_full;
   assign event_other_o         = other_events != '0;
   assign cache_mem_err_o       = cache_events.mem_err;
   assign blk_req_valid_o       = blk_req_valid;

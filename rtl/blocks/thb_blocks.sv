@@ -24,6 +24,8 @@ module thb_blocks
 
     // Free PBs, indexed by thb_stream_e
     input  logic          [NumStreams-1:0] pb_req_valid_i,
+    input  logic          [NumStreams-1:0] pb_req_repl_i,
+    input  logic          [           1:0] gc_held_i,
     output logic          [NumStreams-1:0] pb_req_ready_o,
     output logic          [NumStreams-1:0] pb_gnt_valid_o,
     output thb_pb_grant_t                  pb_gnt_o,
@@ -45,6 +47,11 @@ module thb_blocks
     output logic [PbnW-1:0] free_count_o,
     output logic            gc_needed_o,
     output logic            host_stall_o,
+
+    // Drive full
+    input  logic gc_busy_i,
+    input  logic host_low_i,
+    output logic full_o,
 
     // Block-open serials and the rebuild after recovery
     output logic [NumStreams-1:0][SerialW-1:0] serial_next_o,
@@ -116,8 +123,84 @@ module thb_blocks
                         cfg_i.scrub_age, cfg_i.scrub_count, cfg_i.scrub_scan, cfg_i.ckpt_period,
                         cfg_i.ckpt_area_pbs};
 
-  assign host_stall_d = alive_q && pb_req_valid_i[StreamHost] && !pb_req_ready_o[StreamHost] &&
-      (free_count <= cfg_q.reserve);
+  logic host_waits;
+  logic host_usual;
+  logic gain_empty;
+  logic full_take;
+  logic full_q;
+  logic full_used_q;
+  logic full_set;
+  logic gc_erase_taken;
+  logic rebuild_take;
+
+  assign host_stall_d = alive_q && host_waits;
+
+  // GC without gain: while the host waits, free + gc_held has not risen over
+  // the four victims between five GC erases
+  localparam int unsigned GainlessErases = 5;
+  localparam int unsigned ErasesW = $clog2(GainlessErases + 1);
+
+  logic [   PbnW+1:0] room_now;
+  logic [   PbnW+1:0] room_ref_q;
+  logic               room_rose_q;
+  logic [ErasesW-1:0] erases_q;
+  logic               gainless_q;
+
+  assign room_now = (PbnW + 2)'(free_count) + (PbnW + 2)'(gc_held_i);
+  assign gc_erase_taken = op_valid_i[BlkSrcGc] && op_ready_o[BlkSrcGc] &&
+      op_i[BlkSrcGc].op == BlkErased;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_ref_q  <= '0;
+      room_rose_q <= 1'b0;
+      erases_q    <= '0;
+      gainless_q  <= 1'b0;
+    end else if (!host_stall_q) begin
+      room_ref_q  <= room_now;
+      room_rose_q <= 1'b0;
+      erases_q    <= '0;
+      gainless_q  <= 1'b0;
+    end else begin
+      if (room_now > room_ref_q) begin
+        room_ref_q  <= room_now;
+        room_rose_q <= 1'b1;
+        gainless_q  <= 1'b0;
+      end
+      if (gc_erase_taken) begin
+        room_rose_q <= 1'b0;
+        if (room_rose_q || room_now > room_ref_q) begin
+          erases_q <= ErasesW'(1);
+        end else if (erases_q != ErasesW'(GainlessErases)) begin
+          erases_q <= erases_q + 1'b1;
+          if (erases_q == ErasesW'(GainlessErases - 1)) gainless_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Drive full, and the one host grant of a full period from the reserve
+  assign full_set = host_stall_q && host_low_i && !gc_busy_i && (gain_empty || gainless_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q      <= 1'b0;
+      full_used_q <= 1'b0;
+    end else begin
+      if (host_usual || rebuild_take) begin
+        full_q <= 1'b0;
+      end else if (full_set) begin
+        full_q <= 1'b1;
+      end
+      if (!full_q) begin
+        full_used_q <= 1'b0;
+      end else if (full_take) begin
+        full_used_q <= 1'b1;
+      end
+    end
+  end
+
+  assign full_o = full_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,7 +214,7 @@ module thb_blocks
     end else begin
       alive_q      <= 1'b1;
       host_stall_q <= host_stall_d;
-      gc_needed_q  <= free_count < cfg_q.gc_threshold;
+      gc_needed_q  <= free_count < cfg_q.gc_threshold || host_stall_d;
       clk_en_q     <= clk_en;
       events_q     <= events_d;
       idle_q       <= idle_d;
@@ -243,7 +326,6 @@ module thb_blocks
   // ---------------------------------------------------------------------------
   // The walk owns the format source's FIFO while it runs and the ports take
   // nothing. It ends once the last PB has left its slot.
-  logic                            rebuild_take;
   logic                            rebuild_q;
   logic                            rebuild_start_q;
   logic                            walk_left;
@@ -758,6 +840,14 @@ module thb_blocks
       .rsp_valid_i       (rsp_list_read),
       .rsp_i             (cache_rsp_i),
       .pb_req_valid_i    (pb_req_valid_i & {NumStreams{alive_q && !rebuild_q}}),
+      .pb_req_repl_i     (pb_req_repl_i),
+      .gc_held_i         (gc_held_i),
+      .full_i            (full_q && !full_used_q),
+      .no_victim_i       (gainless_q),
+      .host_waits_o      (host_waits),
+      .full_take_o       (full_take),
+      .host_usual_o      (host_usual),
+      .gain_empty_o      (gain_empty),
       .pb_req_ready_o    (pb_req_ready_o),
       .pb_gnt_valid_o    (pb_gnt_valid_o),
       .pb_gnt_o          (pb_gnt_o),
@@ -904,6 +994,7 @@ module thb_blocks
     events_d.bad_block     = bad_owed_d != '0;
     events_d.mem_err       = rsp_failed;
     events_d.reserve_stall = host_stall_d && !host_stall_q;
+    events_d.drive_full    = full_set && !full_q && !host_usual && !rebuild_take;
     if (bad_owed_d != '0) bad_owed_d = bad_owed_d - 1'b1;
   end
 
@@ -933,6 +1024,8 @@ module thb_blocks
   end
   `THB_ASSERT(one_slot_per_pb, slot_dup == '0)
   `THB_ASSERT(free_count_at_most_pbs, free_count <= cfg_q.pb_count)
+  `THB_ASSERT(full_grant_once, full_take |-> full_q && !full_used_q)
+  `THB_ASSERT(gc_held_range, alive_q |-> gc_held_i <= 2'd2)
   `THB_ASSERT(rsp_for_live_slot, rsp_op_read |-> slot_valid_q[rsp_slot] && !slot_rsp_q[rsp_slot])
   `THB_ASSERT(decide_for_live_slot, div_valid |-> slot_valid_q[decide_slot])
   `THB_ASSERT(one_decision, div_valid |-> $onehot({decide_write, decide_list, decide_drop}))

@@ -15,8 +15,9 @@ module thb_blocks_bitmap
     input  logic [BucketW-1:0] query_i,
     output logic               query_o,
 
-    // Lowest non-empty list in two steps: the word, then the bit in it
-    output logic                   empty_o,
+    // Lowest non-empty list in two steps: the word, then the bit in it. List
+    // 1,023 holds PBs that would free nothing, so it never gives a victim.
+    output logic                   gain_empty_o,
     output logic [BitmapWordW-1:0] first_word_o,
     input  logic [BitmapWordW-1:0] word_i,
     output logic [            4:0] first_bit_o
@@ -52,10 +53,10 @@ module thb_blocks_bitmap
     end
   end
 
-  assign query_o      = bitmap_q[query_i[BucketW-1:5]][query_i[4:0]];
-  assign empty_o      = summary_q == '0;
+  assign query_o = bitmap_q[query_i[BucketW-1:5]][query_i[4:0]];
+  assign gain_empty_o = (summary_q[BitmapWords-2:0] == '0) && (bitmap_q[BitmapWords-1][30:0] == '0);
   assign first_word_o = first_set(summary_q);
-  assign first_bit_o  = first_set(bitmap_q[word_i]);
+  assign first_bit_o = first_set(bitmap_q[word_i]);
 
   // Assertions
   logic [BitmapWords-1:0] bitmap_any;

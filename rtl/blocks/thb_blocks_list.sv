@@ -48,6 +48,14 @@ module thb_blocks_list
 
     // PB requests and victims
     input  logic          [NumStreams-1:0] pb_req_valid_i,
+    input  logic          [NumStreams-1:0] pb_req_repl_i,
+    input  logic          [           1:0] gc_held_i,
+    input  logic                           full_i,
+    input  logic                           no_victim_i,
+    output logic                           host_waits_o,
+    output logic                           full_take_o,
+    output logic                           host_usual_o,
+    output logic                           gain_empty_o,
     output logic          [NumStreams-1:0] pb_req_ready_o,
     output logic          [NumStreams-1:0] pb_gnt_valid_o,
     output thb_pb_grant_t                  pb_gnt_o,
@@ -196,7 +204,7 @@ module thb_blocks_list
   logic [BucketW-1:0] bitmap_list;
   logic format_start;
   logic link_occupied;
-  logic lists_empty;
+  logic gain_empty;
   logic [BitmapWordW-1:0] lowest_word;
   logic [4:0] lowest_bit;
 
@@ -209,7 +217,7 @@ module thb_blocks_list
       .list_i      (bitmap_list),
       .query_i     (act_q.new_bucket),
       .query_o     (link_occupied),
-      .empty_o     (lists_empty),
+      .gain_empty_o(gain_empty),
       .first_word_o(lowest_word),
       .word_i      (vic_word_q),
       .first_bit_o (lowest_bit)
@@ -225,24 +233,47 @@ module thb_blocks_list
     end
   end
 
-  // Requests that may be served now
+  // Requests that may be served now. The last free PB is kept for a
+  // replacement, or for GC when it has nothing to program into. A GC grant
+  // reaches gc_held_i a cycle late, so the grant pulse counts as a PB held.
   logic [NumStreams-1:0] grantable;
   logic                  ext_pending;
   logic                  take_action;
   logic                  take_grant;
   logic                  take_victim;
   logic [           1:0] pick_stream;
+  logic [           1:0] gc_held;
+  logic [      PbnW+1:0] usual_room;
+  logic                  pool_any;
+  logic                  pool_two;
+  logic                  usual_ok;
+  logic                  gc_ok;
+  logic                  full_ok;
+
+  assign gc_held    = gc_held_i + 2'(gnt_q[StreamGc]);
+  assign usual_room = (PbnW + 2)'(free_count_q) + (PbnW + 2)'(gc_held);
+  assign pool_any   = free_count_q != '0;
+  assign pool_two   = free_count_q > PbnW'(1);
+  assign usual_ok   = pool_two && (usual_room > (PbnW + 2)'(cfg_i.reserve));
+  assign gc_ok      = pool_two || (pool_any && gc_held == '0);
+  assign full_ok    = pool_any && full_i;
 
   always_comb begin
     for (int stream = 0; stream < NumStreams; stream++) begin
-      if (stream == int'(StreamGc)) begin
-        grantable[stream] = pb_req_valid_i[stream] && !gnt_q[stream] && (free_count_q != '0);
-      end else begin
-        grantable[stream] = pb_req_valid_i[stream] && !gnt_q[stream] &&
-            (free_count_q > cfg_i.reserve);
-      end
+      grantable[stream] = pb_req_valid_i[stream] && !gnt_q[stream] &&
+          ((pool_any && pb_req_repl_i[stream]) || usual_ok);
     end
+    grantable[StreamGc] = pb_req_valid_i[StreamGc] && !gnt_q[StreamGc] &&
+        ((pool_any && pb_req_repl_i[StreamGc]) || gc_ok);
+    grantable[StreamHost] = grantable[StreamHost] ||
+        (pb_req_valid_i[StreamHost] && !gnt_q[StreamHost] && full_ok);
   end
+
+  assign full_take_o = take_grant && pick_stream == StreamHost && !usual_ok &&
+      !pb_req_repl_i[StreamHost];
+  assign host_waits_o = pb_req_valid_i[StreamHost] && !gnt_q[StreamHost] && !grantable[StreamHost];
+  assign host_usual_o = usual_ok;
+  assign gain_empty_o = gain_empty;
 
   always_comb begin
     pick_stream = StreamHost;
@@ -579,7 +610,7 @@ module thb_blocks_list
 
       // Victim: lowest non-empty list, then its head
       VicSummary: begin
-        list_state_d = lists_empty ? ListIdle : VicWord;
+        list_state_d = (gain_empty || no_victim_i) ? ListIdle : VicWord;
       end
       VicWord:     list_state_d = VicHead;
       VicHead: begin
@@ -824,7 +855,7 @@ module thb_blocks_list
       if (granted) begin
         gnt_q[stream_q] <= 1'b1;
       end
-      if ((list_state_q == VicSummary && lists_empty) ||
+      if ((list_state_q == VicSummary && (gain_empty || no_victim_i)) ||
           (list_state_q == VicWrite && req_taken_i)) begin
         vic_rsp_q   <= 1'b1;
         vic_found_q <= list_state_q == VicWrite;
