@@ -56,7 +56,6 @@ constexpr int kCount = 0, kPbn = 14, kOp = 44, kSerial = 48;
 namespace snapbit {
 constexpr int kSeqNext = 0, kStart = 32, kStartW = 68, kSlot = 0, kSeq = 3, kSerial = 35, kValid = 67;
 }
-constexpr int kEventBadBlock = 16;
 
 uint64_t GetBits(const uint32_t* w, int lo, int width) {
   uint64_t v = 0;
@@ -94,6 +93,7 @@ struct Sample {
   bool close[kNumStreams];
   bool accept[kNumStreams];
   bool pb_req[kNumStreams];
+  bool pb_repl[kNumStreams];
   bool cmd;
   uint32_t cmd_bits[32];
   bool cpl;
@@ -260,11 +260,20 @@ void Env::Drive() {
   // Block table and update engine
   upd_ready_ = Chance(knobs.upd_ready);
   blk_ready_ = Chance(knobs.blk_ready);
-  for (int s = 0; s < kNumStreams; ++s) pb_ready_[s] = Chance(knobs.pb_req_ready);
+  for (int s = 0; s < kNumStreams; ++s) {
+    pb_ready_[s] = Chance(knobs.pb_req_ready);
+    // At the reserve the block table takes a request only when it can serve
+    // it, so a request waits with its valid high until it turns into a
+    // replacement
+    if (knobs.repl_only && grants_taken_[s] + grant_waiting_[s] >= 2 && !((top_->pb_req_repl_o >> s) & 1u)) {
+      pb_ready_[s] = false;
+    }
+  }
   gnt_stream_ = -1;
   for (size_t i = 0; i < grants_.size(); ++i) {
     if (grants_[i].due > cycle_) continue;
     if (grants_[i].stream == kHost && knobs.host_stall) continue;
+    if (knobs.repl_only && grants_taken_[grants_[i].stream] >= 2 && !grants_[i].repl) continue;
     gnt_stream_ = grants_[i].stream;
     gnt_pbn_ = next_pbn_;
     gnt_serial_ = next_serial_;
@@ -352,6 +361,7 @@ void Env::Tick() {
   for (int i = 0; i < kNumStreams; ++i) {
     s.close[i] = (top_->close_o >> i) & 1u;
     s.pb_req[i] = ((top_->pb_req_valid_o >> i) & 1u) && pb_ready_[i];
+    s.pb_repl[i] = (top_->pb_req_repl_o >> i) & 1u;
   }
   s.accept[kHost] = top_->host_lu_valid_i && top_->host_lu_ready_o;
   s.accept[kGc] = top_->gc_lu_valid_i && top_->gc_lu_ready_o;
@@ -367,7 +377,10 @@ void Env::Tick() {
   s.flush = flush_;
   s.close_in = close_;
   s.grant = gnt_stream_ >= 0;
-  s.bad_event = (top_->events_o >> kEventBadBlock) & 1u;
+  s.bad_event = top_->fail_taken_o;
+  if (!in_reset_ && top_->events_o != 0) Fail("event from the packer");
+  if (!in_reset_ && (top_->pb_req_repl_o & ~top_->pb_req_valid_o) != 0) Fail("replacement flag without a request");
+  if (!in_reset_ && top_->gc_held_o > 2) Fail("GC holds more than two PBs");
   if (in_reset_) {
     CheckResetOutputs();
   } else {
@@ -425,6 +438,7 @@ void Env::Observe() {
     } else {
       PbModel& p = pbs_[failed_pbns_.front()];
       failed_pbns_.pop_front();
+      repl_owed_[p.stream] = true;
       if (!p.taken) {
         p.taken = true;
         p.grace = kFailGrace;
@@ -478,6 +492,8 @@ void Env::ClearModel() {
     expect_counts_[s].clear();
     trigger_[s] = false;
     grant_waiting_[s] = 0;
+    grants_taken_[s] = 0;
+    repl_owed_[s] = false;
   }
   batch_by_id_.clear();
   flash_.clear();
@@ -498,6 +514,25 @@ void Env::ClearModel() {
   prev_upd_taken_ = false;
   pending_low_since_ = cycle_;
   failed_pu0_.clear();
+}
+
+bool Env::Settle(uint64_t max_cycles) {
+  const bool traffic = traffic_;
+  traffic_ = false;
+  auto busy = [&]() {
+    for (int s = 0; s < kNumStreams; ++s) {
+      if (offer_[s].valid || !directed_[s].empty() || !pending_[s].empty() || !batches_[s].empty()) return true;
+    }
+    return !flash_.empty();
+  };
+  for (uint64_t n = 0; busy() && n < max_cycles && !fatal_; ++n) {
+    bool open = false;
+    for (int s = 0; s < kNumStreams; ++s) open = open || !pending_[s].empty();
+    if (open && n % 64 == 32) close_ = true;
+    Tick();
+  }
+  traffic_ = traffic;
+  return !busy();
 }
 
 bool Env::Drain(uint64_t max_cycles) {
@@ -625,7 +660,15 @@ void Env::OnClose(int stream) {
 
 void Env::OnGrantRequest(int stream) {
   ++stats.pb_requests[stream];
-  grants_.push_back({cycle_ + static_cast<uint64_t>(Range(knobs.grant_delay_min, knobs.grant_delay_max)), stream});
+  const bool repl = g_sample.pb_repl[stream];
+  if (repl) {
+    ++stats.replacements[stream];
+    if (!repl_owed_[stream] && !g_sample.bad_event) {
+      Fail(Fmt("stream %d asks for a replacement without a program failure", stream));
+    }
+  }
+  grants_.push_back(
+      {cycle_ + static_cast<uint64_t>(Range(knobs.grant_delay_min, knobs.grant_delay_max)), stream, repl});
   if (++grant_waiting_[stream] > 1) Fail(Fmt("stream %d has two PB requests outstanding", stream));
 }
 
@@ -642,6 +685,8 @@ void Env::OnGrant() {
   }
   if (usable > 2) Fail(Fmt("stream %d holds more than two PBs", gnt_stream_));
   --grant_waiting_[gnt_stream_];
+  ++grants_taken_[gnt_stream_];
+  repl_owed_[gnt_stream_] = false;
   ++next_pbn_;
   next_serial_ += 3;
 }

@@ -35,6 +35,9 @@ struct Knobs {
   int grant_delay_min = 2;
   int grant_delay_max = 20;
   bool host_stall = false;   // block table holds host grants (free pool at the reserve)
+  // After a stream's first two grants, only replacements are granted (pool at
+  // the reserve for every stream)
+  bool repl_only = false;
   int timeout = 0;
   double flush_rate = 0.0;
   double close_rate = 0.0;
@@ -116,6 +119,7 @@ struct Stats {
   uint64_t snapshot_banks = 0;      // stream starts checked against a batch
   uint64_t snapshot_fallbacks = 0;  // stream starts checked against held PBs
   uint64_t pb_requests[kNumStreams] = {0, 0, 0};
+  uint64_t replacements[kNumStreams] = {0, 0, 0};
   uint64_t room_cycles = 0;
   uint64_t pending_cycles = 0;
 };
@@ -139,6 +143,8 @@ class Env {
   void Reset(int cycles);
   void Tick();
   void Run(uint64_t cycles);
+  // Every LU taken programmed and sent, with the PB requests left as they are
+  bool Settle(uint64_t max_cycles);
   bool Drain(uint64_t max_cycles);
   void Fail(const std::string& msg);
 
@@ -222,9 +228,12 @@ class Env {
   struct Grant {
     uint64_t due;
     int stream;
+    bool repl;
   };
   std::deque<Grant> grants_;
   int grant_waiting_[kNumStreams] = {0, 0, 0};
+  int grants_taken_[kNumStreams] = {0, 0, 0};
+  bool repl_owed_[kNumStreams] = {false, false, false};
   uint64_t next_pbn_ = 100;
   uint32_t next_serial_ = 7000;
   bool upd_ready_ = false;

@@ -304,6 +304,50 @@ bool ProgramFail(const Args& a) {
   return ok && env.stats.retries != 0;
 }
 
+// Every stream at the reserve: after its first two PBs only replacements are
+// granted, so each retry after a failure in an open PB needs one. Every batch
+// must still be programmed and sent.
+bool ReserveFail(const Args& a) {
+  Knobs k = Noisy();
+  k.lu_rate[kHost] = 0.2;
+  k.lu_rate[kGc] = 0.1;
+  k.lu_rate[kScrub] = 0.1;
+  k.fail_rate = 0.05;
+  k.repl_only = true;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.Run(6000);
+  if (!env.Settle(200000)) env.Fail("batches not done with replacements only");
+  env.knobs.repl_only = false;
+  const bool ok = Finish(env);
+  bool each = true;
+  for (int s = 0; s < kNumStreams; ++s) {
+    printf("stream %d: %llu replacements\n", s, static_cast<unsigned long long>(env.stats.replacements[s]));
+    each = each && env.stats.replacements[s] != 0;
+  }
+  if (!each) env.Fail("a stream never asked for a replacement");
+  return ok && each;
+}
+
+// The scrub stream has opened its spare and waits at the reserve when a
+// program fails: the replacement lets scrub_pending_o fall
+bool ReserveScrub(const Args& a) {
+  Knobs k = Noisy();
+  k.lu_rate[kHost] = 0.0;
+  k.lu_rate[kGc] = 0.0;
+  k.lu_rate[kScrub] = 0.3;
+  k.fail_pu0_once = true;
+  k.repl_only = true;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.Run(6000);
+  if (!env.Settle(200000)) env.Fail("scrub batches not done with replacements only");
+  env.knobs.repl_only = false;
+  const bool ok = Finish(env);
+  if (env.stats.replacements[kScrub] == 0) env.Fail("no scrub replacement");
+  return ok && env.stats.replacements[kScrub] != 0;
+}
+
 // Host grants withheld at the reserve: host LUs back up, GC goes on
 bool ReserveStall(const Args& a) {
   Knobs k = Noisy();
@@ -828,7 +872,7 @@ int main(int argc, char** argv) {
       {"basic", Basic},           {"random_host", RandomHost},   {"random_all", RandomAll},
       {"sizes_full", SizesFull},  {"sizes_tiny", SizesTiny},     {"sizes_exact", SizesExact},   {"sizes_count", SizesCount},     {"close_full", CloseFull},
       {"close_flush", CloseFlush}, {"close_timeout", CloseTimeout}, {"close_checkpoint", CloseCheckpoint},
-      {"scrub_lb", ScrubLb},      {"latency", Latency},      {"program_fail", ProgramFail}, {"reserve_stall", ReserveStall},
+      {"scrub_lb", ScrubLb},      {"latency", Latency},      {"program_fail", ProgramFail}, {"reserve_stall", ReserveStall}, {"reserve_fail", ReserveFail}, {"reserve_scrub", ReserveScrub},
       {"reset", ResetTraffic},    {"perf", Perf},                {"perf_fast", PerfFast},                {"power_low", PowerLow},
       {"scrub_arm", ScrubArm},    {"scrub_room", ScrubRoom},     {"hold_random", HoldRandom},  {"hold_stall", HoldStall},
       {"snapshot_mid", SnapshotMid}, {"snapshot_retry", SnapshotRetry}, {"seq_load", SeqLoad},

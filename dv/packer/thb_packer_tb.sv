@@ -30,6 +30,9 @@ module thb_packer_tb
     input  logic             [SeqW-1:0] seq_load_i,
 
     output logic          [NumStreams-1:0] pb_req_valid_o,
+    output logic          [NumStreams-1:0] pb_req_repl_o,
+    output logic          [           1:0] gc_held_o,
+    output logic                           host_low_o,
     input  logic          [NumStreams-1:0] pb_req_ready_i,
     input  logic          [NumStreams-1:0] pb_gnt_valid_i,
     input  thb_pb_grant_t                  pb_gnt_i,
@@ -53,7 +56,10 @@ module thb_packer_tb
     output logic       clk_en_o,
 
     // Batch closes, one bit per stream, high in the cycle before the close edge
-    output logic [NumStreams-1:0] close_o
+    output logic [NumStreams-1:0] close_o,
+
+    // A stream took a program failure, one cycle late
+    output logic fail_taken_o
 );
 
   thb_cfg_t cfg;
@@ -88,6 +94,9 @@ module thb_packer_tb
       .seq_load_valid_i,
       .seq_load_i,
       .pb_req_valid_o,
+      .pb_req_repl_o,
+      .gc_held_o,
+      .host_low_o,
       .pb_req_ready_i,
       .pb_gnt_valid_i,
       .pb_gnt_i,
@@ -109,5 +118,15 @@ module thb_packer_tb
   );
 
   assign close_o = u_dut.stream_close;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_taken_o <= 1'b0;
+    end else begin
+      fail_taken_o <= (u_dut.u_host.cpl_take && !u_dut.u_host.cpl_ok) ||
+          (u_dut.u_gc.cpl_take && !u_dut.u_gc.cpl_ok) ||
+          (u_dut.u_scrub.cpl_take && !u_dut.u_scrub.cpl_ok);
+    end
+  end
 
 endmodule

@@ -44,6 +44,9 @@ module thb_packer
 
     // Block table
     output logic          [NumStreams-1:0] pb_req_valid_o,
+    output logic          [NumStreams-1:0] pb_req_repl_o,
+    output logic          [           1:0] gc_held_o,
+    output logic                           host_low_o,
     input  logic          [NumStreams-1:0] pb_req_ready_i,
     input  logic          [NumStreams-1:0] pb_gnt_valid_i,
     input  thb_pb_grant_t                  pb_gnt_i,
@@ -96,7 +99,6 @@ module thb_packer
   thb_packer_prog_t                    cmd               [ NumStreams];
   logic              [ NumStreams-1:0] cpl_valid;
   logic              [ NumStreams-1:0] cpl_ready;
-  logic              [ NumStreams-1:0] stream_fail;
   logic              [ NumStreams-1:0] upd_valid;
   logic              [ NumStreams-1:0] upd_ready;
   thb_upd_lu_t                         upd               [ NumStreams];
@@ -163,7 +165,6 @@ module thb_packer
   // Free-running part: reset release, flush, batch timers and close requests
   logic                                flush_q;
   logic                                unused_cfg;
-  logic                                bad_block_q;
   logic              [     TimerW-1:0] timer_q           [ NumStreams];
   logic              [ NumStreams-1:0] close_flag_q;
   logic              [ NumStreams-1:0] timeout_hit;
@@ -216,7 +217,18 @@ module thb_packer
   end
 
   assign stream_arm = {arm_q, 2'b00};
+  // PBs held per stream, and whether a stream is low on units
+  logic [NumStreams-1:0][1:0] stream_pbs;
+  logic [NumStreams-1:0]      stream_low;
+
   assign scrub_room_o = stream_room[StreamScrub];
+  assign gc_held_o    = stream_pbs[StreamGc];
+  assign host_low_o   = stream_low[StreamHost];
+
+  // Only GC's PB count and the host's room leave the packer
+  logic unused_stream_state;
+  assign unused_stream_state = ^{stream_pbs[StreamHost], stream_pbs[StreamScrub],
+                                 stream_low[StreamGc], stream_low[StreamScrub]};
   assign scrub_pending_o = scrub_pending_q;
 
   // Streams
@@ -248,12 +260,15 @@ module thb_packer
       .pending_o     (stream_pending[StreamHost]),
       .arm_i         (stream_arm[StreamHost]),
       .room_o        (stream_room[StreamHost]),
+      .pbs_o         (stream_pbs[StreamHost]),
+      .low_o         (stream_low[StreamHost]),
       .wait_o        (stream_wait[StreamHost]),
       .stop_i        (stop),
       .park_i        (park),
       .quiet_o       (stream_quiet[StreamHost]),
       .view_o        (stream_view[StreamHost]),
       .pb_req_valid_o(pb_req_valid_o[StreamHost]),
+      .pb_req_repl_o (pb_req_repl_o[StreamHost]),
       .pb_req_ready_i(pb_req_ready_i[StreamHost]),
       .pb_gnt_valid_i(pb_gnt_valid_i[StreamHost]),
       .pb_gnt_i,
@@ -267,7 +282,6 @@ module thb_packer
       .cpl_ready_i   (cpl_take),
       .cpl_ready_o   (cpl_ready[StreamHost]),
       .cpl_i         (cpl_q),
-      .fail_o        (stream_fail[StreamHost]),
       .upd_valid_o   (upd_valid[StreamHost]),
       .upd_ready_i   (upd_ready[StreamHost]),
       .upd_o         (upd[StreamHost]),
@@ -297,12 +311,15 @@ module thb_packer
       .pending_o     (stream_pending[StreamGc]),
       .arm_i         (stream_arm[StreamGc]),
       .room_o        (stream_room[StreamGc]),
+      .pbs_o         (stream_pbs[StreamGc]),
+      .low_o         (stream_low[StreamGc]),
       .wait_o        (stream_wait[StreamGc]),
       .stop_i        (stop),
       .park_i        (park),
       .quiet_o       (stream_quiet[StreamGc]),
       .view_o        (stream_view[StreamGc]),
       .pb_req_valid_o(pb_req_valid_o[StreamGc]),
+      .pb_req_repl_o (pb_req_repl_o[StreamGc]),
       .pb_req_ready_i(pb_req_ready_i[StreamGc]),
       .pb_gnt_valid_i(pb_gnt_valid_i[StreamGc]),
       .pb_gnt_i,
@@ -316,7 +333,6 @@ module thb_packer
       .cpl_ready_i   (cpl_take),
       .cpl_ready_o   (cpl_ready[StreamGc]),
       .cpl_i         (cpl_q),
-      .fail_o        (stream_fail[StreamGc]),
       .upd_valid_o   (upd_valid[StreamGc]),
       .upd_ready_i   (upd_ready[StreamGc]),
       .upd_o         (upd[StreamGc]),
@@ -346,12 +362,15 @@ module thb_packer
       .pending_o     (stream_pending[StreamScrub]),
       .arm_i         (stream_arm[StreamScrub]),
       .room_o        (stream_room[StreamScrub]),
+      .pbs_o         (stream_pbs[StreamScrub]),
+      .low_o         (stream_low[StreamScrub]),
       .wait_o        (stream_wait[StreamScrub]),
       .stop_i        (stop),
       .park_i        (park),
       .quiet_o       (stream_quiet[StreamScrub]),
       .view_o        (stream_view[StreamScrub]),
       .pb_req_valid_o(pb_req_valid_o[StreamScrub]),
+      .pb_req_repl_o (pb_req_repl_o[StreamScrub]),
       .pb_req_ready_i(pb_req_ready_i[StreamScrub]),
       .pb_gnt_valid_i(pb_gnt_valid_i[StreamScrub]),
       .pb_gnt_i,
@@ -365,7 +384,6 @@ module thb_packer
       .cpl_ready_i   (cpl_take),
       .cpl_ready_o   (cpl_ready[StreamScrub]),
       .cpl_i         (cpl_q),
-      .fail_o        (stream_fail[StreamScrub]),
       .upd_valid_o   (upd_valid[StreamScrub]),
       .upd_ready_i   (upd_ready[StreamScrub]),
       .upd_o         (upd[StreamScrub]),
@@ -625,19 +643,8 @@ module thb_packer
   assign clk_en_o = clk_en;
   assign idle_o   = (stream_idle == '1) && !cmd_out_valid_q && !cpl_valid_q;
 
-  // Events leave from a register on the free clock
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bad_block_q <= 1'b0;
-    end else begin
-      bad_block_q <= (stream_fail != '0);
-    end
-  end
-
-  always_comb begin
-    events_o           = '0;
-    events_o.bad_block = bad_block_q;
-  end
+  // Bad blocks are counted by the block table from BlkBad
+  assign events_o = '0;
 
   // Assertions
   logic any_ready;

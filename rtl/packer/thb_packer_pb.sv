@@ -4,8 +4,9 @@
 // the next PB as soon as one is open, so the switch at 1,024 units does not
 // wait. A PB that is full or had a program fail is retired into a short queue
 // and gets its BlkClose once none of its programs is still in flight. The
-// stream runs this module on the free clock, so that grants, failures and
-// closes need no engine cycle.
+// first request after a failure in the open PB is marked as a replacement,
+// which the block table serves from the reserve. The stream runs this module
+// on the free clock, so that grants, failures and closes need no engine cycle.
 module thb_packer_pb
   import thb_pkg::*;
   import thb_packer_pkg::*;
@@ -20,6 +21,7 @@ module thb_packer_pb
 
     // Block table
     output logic          req_valid_o,
+    output logic          req_repl_o,
     input  logic          req_ready_i,
     input  logic          gnt_valid_i,
     input  thb_pb_grant_t gnt_i,
@@ -44,9 +46,11 @@ module thb_packer_pb
     input  logic            close_take_i,
     output logic [PbnW-1:0] close_pbn_o,
 
-    // Open PB held, spare held, and a BlkClose due or about to be
+    // Open PB held, spare held, fewer than LowUnits units left, and a BlkClose
+    // due or about to be
     output logic held_o,
     output logic spare_o,
+    output logic low_o,
     output logic close_due_o,
 
     output logic empty_o
@@ -55,6 +59,8 @@ module thb_packer_pb
   `include "thb_assert.svh"
 
   localparam logic [UnitW-1:0] LastUnit = '1;
+  localparam int unsigned LowUnits = 128;
+  localparam logic [UnitW-1:0] LowUnit = UnitW'((1 << UnitW) - LowUnits);
   localparam int unsigned RetirePtrW = $clog2(RetireDepth);
 
   // Open and next PB
@@ -68,6 +74,7 @@ module thb_packer_pb
   logic [    SerialW-1:0] next_serial_q;
   logic                   req_valid_q;
   logic                   req_wait_q;
+  logic                   repl_q;
   logic                   req_start;
   logic                   cur_valid_d;
   logic                   cur_bad_d;
@@ -185,6 +192,7 @@ module thb_packer_pb
       next_serial_q <= '0;
       req_valid_q   <= 1'b0;
       req_wait_q    <= 1'b0;
+      repl_q        <= 1'b0;
     end else begin
       cur_valid_q   <= cur_valid_d;
       cur_bad_q     <= cur_bad_d;
@@ -196,10 +204,16 @@ module thb_packer_pb
       next_serial_q <= next_serial_d;
       req_valid_q   <= req_valid_d;
       req_wait_q    <= req_wait_d;
+      if (gnt_valid_i) begin
+        repl_q <= 1'b0;
+      end else if (fail_i && fail_in_cur && !cur_bad_q) begin
+        repl_q <= 1'b1;
+      end
     end
   end
 
   assign req_valid_o = req_valid_q;
+  assign req_repl_o  = req_valid_q && repl_q;
 
   // Retire queue
   for (genvar t = 0; t < Tags; t++) begin : g_head
@@ -253,6 +267,7 @@ module thb_packer_pb
   // The drained flag lags by a cycle, so a due close is seen from the live match
   assign held_o      = cur_valid_q;
   assign spare_o     = next_valid_q;
+  assign low_o       = !next_valid_q && (!cur_valid_q || cur_bad_q || unit_q >= LowUnit);
   assign close_due_o = (retire_level_q != '0) && (head_match == '0);
 
   // Assertions

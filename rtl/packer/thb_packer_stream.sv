@@ -42,9 +42,11 @@ module thb_packer_stream
 
     // Hold a PB and a spare even with no LU; an LU whose program has not
     // completed is held
-    input  logic arm_i,
-    output logic room_o,
-    output logic wait_o,
+    input  logic       arm_i,
+    output logic       room_o,
+    output logic [1:0] pbs_o,
+    output logic       low_o,
+    output logic       wait_o,
 
     // Checkpoint: stop_i holds programs and new groups, park_i says that the
     // update port takes no first beat, and quiet_o that no block-table
@@ -56,6 +58,7 @@ module thb_packer_stream
 
     // Block table
     output logic          pb_req_valid_o,
+    output logic          pb_req_repl_o,
     input  logic          pb_req_ready_i,
     input  logic          pb_gnt_valid_i,
     input  thb_pb_grant_t pb_gnt_i,
@@ -71,7 +74,6 @@ module thb_packer_stream
     input  logic             cpl_ready_i,
     output logic             cpl_ready_o,
     input  thb_packer_cpl_t  cpl_i,
-    output logic             fail_o,
 
     // LB groups
     output logic        upd_valid_o,
@@ -615,6 +617,7 @@ module thb_packer_stream
       .rst_ni,
       .work_i       (work),
       .req_valid_o  (pb_req_valid_o),
+      .req_repl_o   (pb_req_repl_o),
       .req_ready_i  (pb_req_ready_i),
       .gnt_valid_i  (pb_gnt_valid_i),
       .gnt_i        (pb_gnt_i),
@@ -632,9 +635,12 @@ module thb_packer_stream
       .close_pbn_o  (close_pbn),
       .held_o       (pb_held),
       .spare_o      (room_o),
+      .low_o        (low_o),
       .close_due_o  (close_due),
       .empty_o      (pb_empty)
   );
+
+  assign pbs_o       = 2'(pb_held) + 2'(room_o);
 
   // Block operations: a BlkClose goes ahead of a completion. Completions, the
   // FIFO and the PB logic run on the free clock, so that none of them wakes
@@ -644,7 +650,6 @@ module thb_packer_stream
   assign cpl_ok      = (cpl_i.status == FlashOk);
   assign cpl_take    = cpl_valid_i && cpl_ready_i;
   assign cpl_ready_o = blk_space && !close_take;
-  assign fail_o      = cpl_take && !cpl_ok;
 
   always_comb begin
     blk_push     = 1'b0;
