@@ -345,6 +345,7 @@ void Env::Sample() {
       Victim& v = victims_[current_];
       if (!v.blk_op_seen) {
         if (!v.uncorrectable && !v.abandoned) Error("victim " + std::to_string(v.pbn) + " given up without a cause");
+        if (v.read_failed) Error("victim " + std::to_string(v.pbn) + " with an uncorrectable read not retired");
         if (v.scans > 0) CheckScan(v, true);
       }
       current_ = -1;
@@ -407,6 +408,7 @@ void Env::Sample() {
     if (cpl_op_ == kOpReadOob) ScanEvent();
     if (cpl_op_ == kOpReadOob && GetBits(cpl_words_.data(), cplbit::kStatus, 3) == kFlashUncorrectable) {
       ++stats.uncorrectable_cpls;
+      if (current()) current()->read_failed = true;
     }
     if (cpl_op_ == kOpReadOob && hold_) ++stats.work_in_hold;
     if (cpl_op_ == kOpErase) {
@@ -653,7 +655,7 @@ void Env::Settle() {
         if (status == kRspOk && PbOf(loc.pua) == v->pbn) ++v->answered[loc];
       }
       rsp_word_ = (loc.pua & ((1ull << 40) - 1)) | (static_cast<uint64_t>(loc.slot) << 40) |
-                  (static_cast<uint64_t>(status) << 43) | (static_cast<uint64_t>(p.id) << 46) | (1ull << 52);
+                  (static_cast<uint64_t>(status) << 43) | (static_cast<uint64_t>(p.id) << 47) | (1ull << 53);
       rsp_id_ = p.id;
       rsp_valid_ = true;
     }
@@ -820,6 +822,14 @@ void Env::OnBlkOp() {
   if (op == kBlkErased) ++stats.erased_ops;
   ++stats.blk_ops;
   Victim* v = current();
+  if (v && pbn == v->pbn && !v->erased && !v->blk_op_seen && v->read_failed) {
+    if (op != kBlkBad) Error("retired victim answered with operation " + std::to_string(op));
+    if (erase_out_) Error("victim retired with its erase in flight");
+    if (count != 0) Error("block-table operation with a count");
+    v->retired = true;
+    v->blk_op_seen = true;
+    return;
+  }
   if (!v || pbn != v->pbn || !v->erased || v->blk_op_seen) {
     Error("block-table operation without an erase of the victim");
     return;
@@ -909,7 +919,7 @@ bool Env::RunVictims(uint64_t bound) {
   for (uint64_t i = 0; i < bound; ++i) {
     bool done = victim_list_.empty() && upd_queue_.empty();
     for (const auto& v : victims_) {
-      const bool given_up = (v.uncorrectable || v.abandoned) && !v.erased;
+      const bool given_up = (v.uncorrectable || v.abandoned) && !v.erased && !v.read_failed;
       if (!v.blk_op_seen && !given_up) done = false;
     }
     if (done && current_ < 0 && !top_->busy_o) return true;
@@ -944,6 +954,7 @@ void Env::CheckEnd() {
   for (const auto& v : victims_) {
     const bool expect_erase = !v.uncorrectable && !v.abandoned;
     if (expect_erase && !v.blk_op_seen) Error("victim " + std::to_string(v.pbn) + " not erased");
+    if (v.read_failed && !v.retired) Error("victim " + std::to_string(v.pbn) + " with an uncorrectable read not retired");
     if (!expect_erase && v.erased) Error("victim " + std::to_string(v.pbn) + " erased despite a failure");
   }
 }

@@ -104,6 +104,8 @@ struct Victim {
   bool erased = false;
   bool blk_op_seen = false;
   bool abandoned = false;  // a failed lookup was answered
+  bool read_failed = false;  // an OOB read came back uncorrectable
+  bool retired = false;      // BlkBad without an erase
   bool interrupted = false;  // a reset cut the last scan short
   // Resolution: tags held when curpgs reached zero, with their release counts then
   bool resolved = false;

@@ -145,7 +145,7 @@ bool Empty(const Args& a) {
   return Finish(env, "empty");
 }
 
-// An uncorrectable read gives the victim up; the next one is erased
+// An uncorrectable read retires the victim as bad; the next one is erased
 bool Uncorrectable(const Args& a) {
   Knobs k = Noisy();
   Env env(a.argc, a.argv, a.seed, k);
@@ -159,7 +159,8 @@ bool Uncorrectable(const Args& a) {
   uint64_t bad_units = 0;
   for (const auto& u : env.victim(0).units) bad_units += u.kind == 2 ? 1 : 0;
   Expect(env, env.victim(0).uncorrectable, "the first victim has an uncorrectable unit");
-  Expect(env, !env.victim(0).erased && env.victim(1).blk_op_seen, "first victim kept, second erased");
+  Expect(env, !env.victim(0).erased && env.victim(0).retired, "first victim retired without an erase");
+  Expect(env, env.victim(1).blk_op_seen && env.victim(1).erased, "second victim erased");
   Expect(env, env.stats.mem_err >= 1 && env.stats.mem_err <= bad_units, "mem_err once per uncorrectable read");
   return Finish(env, "uncorrectable");
 }

@@ -106,6 +106,9 @@ module thb_gc
   logic [PbnW-1:0] pbn_q;
   logic abandon_q;
   logic abandon_d;
+  logic retire_q;
+  logic retire_d;
+  logic retire_load;
   logic scan_start;
   logic found_full;
   logic scan_done;
@@ -250,7 +253,9 @@ module thb_gc
       end
       GcScan: begin
         if (scan_done) begin
-          if (abandon_q) begin
+          if (abandon_q && retire_q) begin
+            state_d = GcBlkOp;
+          end else if (abandon_q) begin
             state_d = GcIdle;
           end else begin
             state_d     = GcPollWait;
@@ -320,25 +325,35 @@ module thb_gc
 
   // Read errors and failed lookups give the victim up. The mark of the last
   // victim is kept until the next one starts, because it also keeps the reads
-  // stopped while the next one waits at the erase bar.
+  // stopped while the next one waits at the erase bar. A victim with an
+  // uncorrectable read is also retired as bad, so it is not lost unseen.
   always_comb begin
     abandon_d = abandon_q;
+    retire_d  = retire_q;
     if (state_q == GcBarDecide && !barred_q) begin
       abandon_d = 1'b0;
+      retire_d  = 1'b0;
     end
     if (uncorrectable || lookup_err) begin
       abandon_d = 1'b1;
     end
+    if (uncorrectable) begin
+      retire_d = 1'b1;
+    end
   end
+
+  assign retire_load = state_q == GcScan && scan_done && abandon_q && retire_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= GcIdle;
       pbn_q     <= '0;
       abandon_q <= 1'b0;
+      retire_q  <= 1'b0;
     end else begin
       state_q   <= state_d;
       abandon_q <= abandon_d;
+      retire_q  <= retire_d;
       if (victim_take && victim_found_i) begin
         pbn_q <= victim_i.pbn;
       end
@@ -472,6 +487,11 @@ module thb_gc
     end else if (state_q == GcEraseWait && erase_done) begin
       blk_op_valid_q <= !hold_i;
       blk_op_q.op    <= erase_ok ? BlkErased : BlkBad;
+      blk_op_q.pbn   <= pbn_q;
+      blk_op_q.count <= '0;
+    end else if (retire_load) begin
+      blk_op_valid_q <= !hold_i;
+      blk_op_q.op    <= BlkBad;
       blk_op_q.pbn   <= pbn_q;
       blk_op_q.count <= '0;
     end else if (state_q == GcBlkOp && !blk_op_valid_q && !hold_i) begin
@@ -617,8 +637,10 @@ module thb_gc
   end
 
   `THB_ASSERT(erase_after_resolve, erase_fire |-> resolved_q && snap_q == '0 && !abandon_q)
+  `THB_ASSERT(retire_only_unreadable, retire_load |-> !erase_fire && abandon_q)
   `THB_ASSERT(one_erase_per_victim, erase_fire |-> erases_q == '0)
-  `THB_ASSERT(victim_erased_once, state_q == GcBlkOp && blk_op_ready_i |-> erases_q == 2'd1)
+  `THB_ASSERT(victim_erased_once_or_retired,
+              state_q == GcBlkOp && blk_op_ready_i |-> (erases_q == 2'd1) != retire_q)
   `THB_ASSERT(resolved_at_zero, snap_load |-> poll_zero || (state_q == GcBarDecide && !full_q))
   `THB_ASSERT(erase_below_floor, erase_fire |-> cleared_q)
   `THB_ASSERT(erase_behind_scrub_fence, erase_fire |-> fence_req_o)
