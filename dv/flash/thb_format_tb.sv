@@ -35,6 +35,7 @@ module thb_format_tb;
   logic cache_rsp_valid = 1'b0;
   thb_cache_rsp_t cache_rsp = '0;
   thb_event_t events;
+  logic cfg_refused;
   logic clk_en;
 
   thb_format u_dut (
@@ -60,6 +61,7 @@ module thb_format_tb;
       .cache_rsp_valid_i(cache_rsp_valid),
       .cache_rsp_i      (cache_rsp),
       .events_o         (events),
+      .cfg_refused_o    (cfg_refused),
       .clk_en_o         (clk_en)
   );
 
@@ -108,6 +110,7 @@ module thb_format_tb;
   int dones = 0;
   int done_cycle = -1;
   int mem_errs = 0;
+  int refusals = 0;
   int area_erased_at_done = -1;
   int start_cycle = -1;
   int en_cycles = 0;
@@ -152,6 +155,7 @@ module thb_format_tb;
     dones = 0;
     done_cycle = -1;
     mem_errs = 0;
+    refusals = 0;
     area_erased_at_done = -1;
     en_cycles = 0;
     busy_cycles = 0;
@@ -328,6 +332,12 @@ module thb_format_tb;
       if (events.mem_err) begin
         mem_errs++;
       end
+      if (cfg_refused) begin
+        refusals++;
+        if (!events.format_done) begin
+          fail("cfg_refused without format_done");
+        end
+      end
       begin
         thb_event_t others;
         others = events;
@@ -411,9 +421,11 @@ module thb_format_tb;
     #2;
   endtask
 
-  // A negative area size picks a random one from 0 to 3
-  task automatic configure(int lb_count, int pb_count, int area_pbs = -1);
+  // A negative area size picks a random one from 0 to 3. The reserve is the
+  // smallest that format takes.
+  task automatic configure(int lb_count, int pb_count, int area_pbs = -1, int reserve = 2);
     cfg = '0;
+    cfg.reserve = PbnW'(reserve);
     cfg.dir_base = {4'($urandom()), 30'($urandom()), 6'b0};
     cfg.lb_count = LbnW'(lb_count);
     cfg.pb_count = PbnW'(pb_count);
@@ -463,6 +475,9 @@ module thb_format_tb;
     end
     if (busy) begin
       fail($sformatf("%s: busy after format_done", name));
+    end
+    if (refusals != 0) begin
+      fail($sformatf("%s: format refused", name));
     end
     if ((mem_errs != 0) != cache_errors || mem_errs > 1) begin
       fail($sformatf("%s: %0d mem_err pulses with cache errors %0b", name, mem_errs, cache_errors));
@@ -519,8 +534,9 @@ module thb_format_tb;
                                                  100.0 * en_cycles / busy_cycles));
   endtask
 
-  task automatic format_once(string name, int lb_count, int pb_count, int area_pbs = -1);
-    configure(lb_count, pb_count, area_pbs);
+  task automatic format_once(string name, int lb_count, int pb_count, int area_pbs = -1,
+                             int reserve = 2);
+    configure(lb_count, pb_count, area_pbs, reserve);
     pulse_start();
     wait_done(MaxCycles);
     check_result(name);
@@ -540,14 +556,14 @@ module thb_format_tb;
     case (test)
       "basic": begin
         // Edge sizes: empty, partial single line, exact lines, one PB
-        format_once("empty", 0, 0);
-        format_once("one entry", 1, 1);
-        format_once("partial line", 15, 3);
+        format_once("empty", 0, 4);
+        format_once("one entry", 1, 4);
+        format_once("partial line", 15, 5);
         format_once("one line", 16, 64);
         format_once("tail", 16 * 40 + 7, 65);
         format_once("exact", 16 * 100, 200);
         for (int i = 0; i < 6; i++) begin
-          format_once($sformatf("random %0d", i), $urandom_range(1, 5000), $urandom_range(1, 700));
+          format_once($sformatf("random %0d", i), $urandom_range(1, 5000), $urandom_range(4, 700));
         end
       end
       "stress": begin
@@ -563,7 +579,7 @@ module thb_format_tb;
           erase_min = $urandom_range(1, 100);
           erase_max = erase_min + $urandom_range(0, 3000);
           cache_err_percent = i % 3 == 2 ? 2 : 0;
-          configure($urandom_range(1, 3000), $urandom_range(1, 500));
+          configure($urandom_range(1, 3000), $urandom_range(4, 500));
           pulse_start();
           run($urandom_range(1, 300));
           if (busy) begin
@@ -587,7 +603,7 @@ module thb_format_tb;
           @(negedge clk_i);
           rst_ni = 1'b0;
           run($urandom_range(1, 3));
-          configure($urandom_range(1, 2000), $urandom_range(1, 300));
+          configure($urandom_range(1, 2000), $urandom_range(4, 300));
           start = 1'b1;
           @(negedge clk_i);
           rst_ni = 1'b1;
@@ -625,14 +641,44 @@ module thb_format_tb;
         // Checkpoint areas of several sizes, with many failed erases that
         // format must ignore, and areas that share a tag window with data PBs
         erase_fail_percent = 30;
-        format_once("no data PBs", 20, 0, 3);
+        format_once("fewest data PBs", 20, 4, 3);
         format_once("one area PB", 100, 10, 1);
         format_once("areas across the window", 300, 50, 40);
         format_once("areas past 64 tags", 64, 70, 90);
         for (int i = 0; i < 4; i++) begin
           format_once($sformatf("areas random %0d", i), $urandom_range(1, 2000),
-                      $urandom_range(0, 300), $urandom_range(1, 100));
+                      $urandom_range(4, 300), $urandom_range(1, 100));
         end
+      end
+      "refuse": begin
+        // A reserve below 2 or too few PBs for it: format_done at once with
+        // cfg_refused, and nothing erased, written or sent to the block table
+        int cases[4][2] = '{'{1, 100}, '{0, 100}, '{2, 3}, '{6, 7}};
+        foreach (cases[i]) begin
+          configure($urandom_range(1, 3000), cases[i][1], $urandom_range(0, 3), cases[i][0]);
+          pulse_start();
+          wait_done(200);
+          if (dones != 1 || refusals != 1 || done_cycle - start_cycle > 8) begin
+            fail($sformatf("reserve %0d, %0d PBs: %0d done and %0d refused pulses, done %0d cycles after start",
+                           cases[i][0], cases[i][1], dones, refusals, done_cycle - start_cycle));
+          end
+          if (erased.size() != 0 || blk_ops.size() != 0 || flushes != 0 || heap_inits != 0) begin
+            fail($sformatf("reserve %0d, %0d PBs: %0d erases, %0d operations, %0d flushes, %0d heap inits",
+                           cases[i][0], cases[i][1], erased.size(), blk_ops.size(), flushes, heap_inits));
+          end
+          foreach (memory[line]) begin
+            if (memory[line] != initial_lines[line]) begin
+              fail($sformatf("refused format changed line %h", line));
+            end
+          end
+          if (busy) begin
+            fail("busy after a refused format");
+          end
+        end
+
+        // The smallest configurations that are taken
+        format_once("reserve 2, 4 PBs", 100, 4, 1, 2);
+        format_once("reserve 6, 8 PBs", 100, 8, 0, 6);
       end
       default: fail($sformatf("unknown test %s", test));
     endcase

@@ -12,7 +12,8 @@ module thb_format
 (
     input logic     clk_i,
     input logic     rst_ni,
-    // Only the directory base, the LB and PB counts and the area size are read
+    // Only the directory base, the LB and PB counts, the reserve and the area
+    // size are read
     // verilator lint_off UNUSEDSIGNAL
     input thb_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -46,6 +47,7 @@ module thb_format
     // verilator lint_on UNUSEDSIGNAL
 
     output thb_event_t events_o,
+    output logic       cfg_refused_o,
     output logic       clk_en_o
 );
 
@@ -76,6 +78,9 @@ module thb_format
   state_e                           state_q;
   state_e                           state_d;
   logic                             start;
+  logic                             refuse;
+  logic                             cfg_bad;
+  logic                             refused_q;
 
   // Configuration taken at start
   logic          [   LineAddrW-1:0] dir_line_q;
@@ -131,7 +136,14 @@ module thb_format
   logic                             done_q;
   logic                             mem_err_q;
 
-  assign start = start_i && (state_q == StIdle);
+  // A reserve below 2, or too few PBs for it and the host's own two, is
+  // refused before anything is touched
+  localparam int unsigned MinReserve = 2;
+
+  assign cfg_bad = cfg_i.reserve < PbnW'(MinReserve) ||
+      (PbnW + 1)'(cfg_i.pb_count) < (PbnW + 1)'(cfg_i.reserve) + (PbnW + 1)'(2);
+  assign start = start_i && (state_q == StIdle) && !cfg_bad;
+  assign refuse = start_i && (state_q == StIdle) && cfg_bad;
 
   // ---------------------------------------------------------------------------
   // Clock gate
@@ -140,7 +152,7 @@ module thb_format
   // flight and nothing else can move. The gated clock also runs in reset and
   // at the first edge after it, so that the checks of the cells on it are
   // sampled through reset.
-  assign clk_en = !started_q || start || heap_init_q || done_q || mem_err_q || cache_rsp_valid_i ||
+  assign clk_en = !started_q || start || refuse || heap_init_q || done_q || mem_err_q || cache_rsp_valid_i ||
       (state_q == StRun && (line_ready || (erase_valid_q && flash_cmd_ready_i) ||
       (!erase_valid_q && erases_left && tag_found) || flash_cpl_valid_i || (op_in_valid && op_in_ready) ||
       release_area || (blk_op_valid_o && blk_op_ready_i) || run_done)) ||
@@ -177,6 +189,8 @@ module thb_format
       StIdle: begin
         if (start) begin
           state_d = StRun;
+        end else if (refuse) begin
+          state_d = StDone;
         end
       end
       StRun: begin
@@ -221,10 +235,12 @@ module thb_format
       state_q     <= StIdle;
       heap_init_q <= 1'b0;
       done_q      <= 1'b0;
+      refused_q   <= 1'b0;
     end else begin
       state_q     <= state_d;
       heap_init_q <= start;
       done_q      <= state_q == StDone;
+      if (start || refuse) refused_q <= refuse;
     end
   end
 
@@ -465,6 +481,9 @@ module thb_format
     events_o.format_done = done_q;
     events_o.mem_err     = mem_err_q;
   end
+
+  // A refused format ends with format_done like any other, and says why here
+  assign cfg_refused_o = done_q && refused_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
