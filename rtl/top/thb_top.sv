@@ -139,6 +139,12 @@ module thb_top
   logic                [           PbnW-1:0] free_count;
   logic                                      gc_needed;
   logic                                      host_stall;
+  logic                                      host_low;
+  logic                                      drive_full_state;
+  logic                                      drive_full;
+  logic              [            1:0]       gc_held;
+  logic              [ NumStreams-1:0]       pb_req_repl;
+  logic                                      format_refused;
 
   // Flash command clients
   logic                [NumFlashClients-1:0] fcmd_valid;
@@ -299,7 +305,6 @@ module thb_top
   thb_event_t                                flash_events;
   thb_event_t                                format_events;
   thb_event_t                                update_counted;
-  thb_event_t                                packer_counted;
   thb_event_t                                events;
   logic                [    NumActivity-1:0] unit_active;
 
@@ -315,6 +320,7 @@ module thb_top
       .clk_i,
       .rst_ni,
       .cfg_i             (fe_cfg),
+      .drive_full_i      (drive_full),
       .xlt_req_valid_i,
       .xlt_req_ready_o,
       .xlt_req_i,
@@ -409,6 +415,9 @@ module thb_top
       .seq_load_valid_i (seq_load_valid),
       .seq_load_i       (seq_load),
       .pb_req_valid_o   (pb_req_valid),
+      .pb_req_repl_o    (pb_req_repl),
+      .gc_held_o        (gc_held),
+      .host_low_o       (host_low),
       .pb_req_ready_i   (pb_req_ready),
       .pb_gnt_valid_i   (pb_gnt_valid),
       .pb_gnt_i         (pb_gnt),
@@ -630,6 +639,8 @@ module thb_top
       .op_ready_o        (blk_op_ready),
       .op_i              (blk_op),
       .pb_req_valid_i    (pb_req_valid),
+      .pb_req_repl_i     (pb_req_repl),
+      .gc_held_i         (gc_held),
       .pb_req_ready_o    (pb_req_ready),
       .pb_gnt_valid_o    (pb_gnt_valid),
       .pb_gnt_o          (pb_gnt),
@@ -641,6 +652,9 @@ module thb_top
       .free_count_o      (free_count),
       .gc_needed_o       (gc_needed),
       .host_stall_o      (host_stall),
+      .gc_busy_i         (gc_busy),
+      .host_low_i        (host_low),
+      .full_o            (drive_full_state),
       .pgs_req_valid_i   (pgs_req_valid),
       .pgs_req_ready_o   (pgs_req_ready),
       .pgs_req_pbn_i     (pgs_req_pbn),
@@ -683,10 +697,15 @@ module thb_top
       .cache_rsp_valid_i(cache_rsp_valid[ClientCkpt] && format_busy),
       .cache_rsp_i      (cache_rsp),
       .events_o         (format_events),
+      .cfg_refused_o    (format_refused),
       .clk_en_o         (active_format)
   );
 
-  assign format_done = format_events.format_done;
+  // A refused format chains no checkpoint
+  assign format_done = format_events.format_done && !format_refused;
+
+  // Writes are refused while the drive is full and the host holds no room
+  assign drive_full = drive_full_state && host_low;
 
   // Completions and cache answers reach only the unit that owns the shared
   // ports, so the others never see a transfer that is not theirs
@@ -913,18 +932,15 @@ module thb_top
       .clk_en_o        (unit_active[ActAxi])
   );
 
-  // The heap and the update engine both see an exhausted heap, and the packer and
-  // the block table both see a bad PB. Each is counted once, where the
-  // allocation failed and where the PB was marked bad.
+  // The heap and the update engine both see an exhausted heap, which is
+  // counted once, where the allocation failed
   always_comb begin
     update_counted                = update_events;
     update_counted.heap_exhausted = 1'b0;
-    packer_counted                = packer_events;
-    packer_counted.bad_block      = 1'b0;
   end
 
   assign events = fe_events | lookup_events | cache_events | axi_events | update_counted |
-      heap_events | packer_counted | blocks_events | flash_events | format_events | gc_events |
+      heap_events | packer_events | blocks_events | flash_events | format_events | gc_events |
       scrub_events | ckpt_events | recover_events;
 
   // Timers
@@ -959,6 +975,7 @@ module thb_top
       .flush_busy_i  (flush_busy),
       .gc_busy_i     (gc_busy),
       .scrub_busy_i  (scrub_busy),
+      .drive_full_i  (drive_full),
       .ckpt_gen_i    (ckpt_gen),
       .host_stall_i (host_stall),
       .free_count_i (free_count),
