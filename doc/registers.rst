@@ -103,17 +103,17 @@ Offsets are byte addresses. Every register resets to the value shown.
      - 0
      - ``ONLINE`` [0], ``FORMAT_BUSY`` [1], ``HOST_STALL`` [2],
        ``CKPT_BUSY`` [3], ``RECOVER_BUSY`` [4], ``FLUSH_BUSY`` [5],
-       ``GC_BUSY`` [6], ``SCRUB_BUSY`` [7]
+       ``GC_BUSY`` [6], ``SCRUB_BUSY`` [7], ``DRIVE_FULL`` [8]
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - interrupt sources [13:0], see below
+     - interrupt sources [14:0], see below
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one enable per ``IRQ_STATUS`` bit [13:0]
+     - one enable per ``IRQ_STATUS`` bit [14:0]
    * - 0x018
      - ``CMD``
      - WO
@@ -265,12 +265,12 @@ Offsets are byte addresses. Every register resets to the value shown.
      - RO-WC
      - 0
      - clock cycles
-   * - 0x104 to 0x16C
+   * - 0x104 to 0x170
      - event counters
      - RO-WC
      - 0
      - see the counter table
-   * - 0x170 to 0x17C
+   * - 0x174 to 0x17C
      - reserved
      -
      -
@@ -304,8 +304,9 @@ registers and sets ``ENABLE`` again.
 ``RECOVER_BUSY`` is set. Setting ``ENABLE`` during a format or a recovery is
 not refused, but the translation ports stay not ready until it ends.
 
-``STATUS.HOST_STALL`` is 1 while the free pool is at or below ``RESERVE`` and
-host PB requests wait, and ``FREE_PBS`` gives the free pool count.
+``STATUS.HOST_STALL`` is 1 while a host PB request waits at the reserve, and
+``FREE_PBS`` gives the free pool count. ``STATUS.DRIVE_FULL`` is 1 while writes
+are answered ``RspErrFull`` (see :doc:`interface`).
 ``GC_BUSY`` and ``SCRUB_BUSY`` show the ``gc_busy_i`` and ``scrub_busy_i``
 inputs as they are. These status inputs and ``CKPT_GEN`` are read in the
 setup cycle of the read.
@@ -502,6 +503,11 @@ in the setup cycle of the clearing write.
      - ``READ_UNCORR``
      - ``read_uncorrectable``
      - an OOB read of GC or scrub came back uncorrectable
+   * - 14
+     - ``DRIVE_FULL``
+     - ``drive_full``
+     - the host ran out of space with nothing for GC to collect, see
+       :doc:`interface`
 
 Counters
 --------
@@ -638,6 +644,10 @@ clearing access cycle).
      - ``RECOVER_FAILS``
      - ``recover_fail``
      -
+   * - 0x170
+     - ``DRIVE_FULLS``
+     - ``drive_full``
+     - full periods begun
 
 The activity counters follow the unit numbering of ``thb_pkg``:
 

@@ -36,7 +36,9 @@
 #define THB_STATUS_GC_BUSY_MASK     0x00000040u
 #define THB_STATUS_SCRUB_BUSY_SHIFT 7u
 #define THB_STATUS_SCRUB_BUSY_MASK  0x00000080u
-#define THB_STATUS_ALL_MASK         0x000000ffu
+#define THB_STATUS_DRIVE_FULL_SHIFT 8u
+#define THB_STATUS_DRIVE_FULL_MASK  0x00000100u
+#define THB_STATUS_ALL_MASK         0x000001ffu
 
 /* Commands, write-only, one bit per write. FORMAT and RECOVER need
  * CTRL.ENABLE = 0, and no command is taken while format, checkpoint, recovery
@@ -83,7 +85,9 @@
 #define THB_IRQ_RECOVER_FAIL_MASK   0x00001000u
 #define THB_IRQ_READ_UNCORR_SHIFT   13u
 #define THB_IRQ_READ_UNCORR_MASK    0x00002000u
-#define THB_IRQ_ALL_MASK            0x00003fffu
+#define THB_IRQ_DRIVE_FULL_SHIFT    14u
+#define THB_IRQ_DRIVE_FULL_MASK     0x00004000u
+#define THB_IRQ_ALL_MASK            0x00007fffu
 
 /* Configuration, writable only while CTRL.ENABLE is 0 */
 #define THB_REG_DIR_BASE_LO         0x040u
@@ -179,6 +183,7 @@
 #define THB_REG_CKPT_FAILS          0x164u
 #define THB_REG_RECOVERIES          0x168u
 #define THB_REG_RECOVER_FAILS       0x16Cu
+#define THB_REG_DRIVE_FULLS         0x170u
 
 /* Activity counters, one per clock enable */
 #define THB_REG_ACTIVE_BASE         0x180u
@@ -270,6 +275,7 @@
   X(CKPT_FAILS, THB_REG_CKPT_FAILS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)          \
   X(RECOVERIES, THB_REG_RECOVERIES, THB_ACCESS_RO_WC, 0u, 0xffffffffu)          \
   X(RECOVER_FAILS, THB_REG_RECOVER_FAILS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)    \
+  X(DRIVE_FULLS, THB_REG_DRIVE_FULLS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)        \
   X(ACTIVE_FE, THB_REG_ACTIVE(THB_ACTIVE_FE), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
   X(ACTIVE_LOOKUP, THB_REG_ACTIVE(THB_ACTIVE_LOOKUP), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \
   X(ACTIVE_CACHE, THB_REG_ACTIVE(THB_ACTIVE_CACHE), THB_ACCESS_RO_WC, 0u, 0xffffffffu) \

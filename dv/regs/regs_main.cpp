@@ -19,9 +19,9 @@
 
 namespace {
 
-constexpr int kNumEvents = 28;
+constexpr int kNumEvents = 29;
 constexpr int kNumActive = 12;
-constexpr int kNumCounters = 28;  // CYCLES, then the event counters
+constexpr int kNumCounters = 29;  // CYCLES, then the event counters
 constexpr int kNumCmds = 4;       // format, checkpoint, recover, flush
 constexpr int kMaxMessages = 40;
 constexpr int kNumBases = 6;
@@ -55,7 +55,8 @@ enum EventBit : int {
   kCkptDone,
   kCkptFail,
   kRecoverDone,
-  kRecoverFail
+  kRecoverFail,
+  kDriveFull
 };
 
 enum Cmd : int { kCmdFormat = 0, kCmdCheckpoint, kCmdRecover, kCmdFlush };
@@ -63,7 +64,7 @@ enum Cmd : int { kCmdFormat = 0, kCmdCheckpoint, kCmdRecover, kCmdFlush };
 constexpr uint64_t kAddrMask = (1ull << 40) - 1;
 constexpr uint32_t kCountMask = (1u << 30) - 1;
 constexpr uint32_t kTimerMask = 0xffffu;
-constexpr uint32_t kIrqMask = 0x3fffu;
+constexpr uint32_t kIrqMask = 0x7fffu;
 constexpr uint32_t kTimestampMask = (1u << 28) - 1;
 constexpr uint32_t kScrubCountMask = 0x7ffu;
 constexpr uint32_t kScrubScanMask = 0x3ffu;
@@ -121,6 +122,7 @@ struct Model {
   bool busy_in[kNumCmds] = {};
   bool gc_busy_in = false;
   bool scrub_busy_in = false;
+  bool drive_full_in = false;
   bool host_stall_in = false;
   uint32_t free_count_in = 0;
   uint32_t ckpt_gen_in = 0;
@@ -133,7 +135,7 @@ struct Model {
     if (a == 0x018) return Kind::kWo;
     if (a >= 0x040 && a <= 0x084) return Kind::kRwLocked;
     if (a >= 0x08c && a <= 0x0a0) return Kind::kRwLocked;
-    if (a >= 0x100 && a <= 0x16c) return Kind::kCounter;
+    if (a >= 0x100 && a <= 0x170) return Kind::kCounter;
     if (a >= 0x180 && a <= 0x1ac) return Kind::kCounter;
     return Kind::kUnmapped;
   }
@@ -150,7 +152,8 @@ struct Model {
     const bool online = enable && !running(kCmdFormat) && !running(kCmdRecover);
     return (online ? 1u : 0u) | (running(kCmdFormat) ? 2u : 0u) | (host_stall_in ? 4u : 0u) |
            (running(kCmdCheckpoint) ? 8u : 0u) | (running(kCmdRecover) ? 0x10u : 0u) |
-           (running(kCmdFlush) ? 0x20u : 0u) | (gc_busy_in ? 0x40u : 0u) | (scrub_busy_in ? 0x80u : 0u);
+           (running(kCmdFlush) ? 0x20u : 0u) | (gc_busy_in ? 0x40u : 0u) | (scrub_busy_in ? 0x80u : 0u) |
+           (drive_full_in ? 0x100u : 0u);
   }
 
   uint32_t Value(uint32_t addr) const {
@@ -185,7 +188,7 @@ struct Model {
       const uint64_t v = base[(a - 0x040) / 8];
       return (a & 4u) ? static_cast<uint32_t>(v >> 32) : static_cast<uint32_t>(v);
     }
-    if (a >= 0x100 && a <= 0x16c) return counters[(a - 0x100) / 4];
+    if (a >= 0x100 && a <= 0x170) return counters[(a - 0x100) / 4];
     if (a >= 0x180 && a <= 0x1ac) return active[(a - 0x180) / 4];
     return 0;
   }
@@ -267,6 +270,7 @@ struct Model {
     if (bit(kRecoverDone)) set |= 1u << 11;
     if (bit(kRecoverFail)) set |= 1u << 12;
     if (bit(kReadUncorrectable)) set |= 1u << 13;
+    if (bit(kDriveFull)) set |= 1u << 14;
 
     const bool step = prescale_count >= ts_prescale;
     if (step) {
@@ -336,7 +340,7 @@ struct Model {
         ckpt_period = data & kTimestampMask;
       } else if (a == 0x0a0) {
         ckpt_area_pbs = data & kCountMask;
-      } else if (a >= 0x100 && a <= 0x16c) {
+      } else if (a >= 0x100 && a <= 0x170) {
         clear_counter[(a - 0x100) / 4] = true;
       } else if (a >= 0x180 && a <= 0x1ac) {
         clear_active[(a - 0x180) / 4] = true;
@@ -418,6 +422,7 @@ class Env {
   uint32_t ckpt_gen = 0;
   bool gc_busy = false;
   bool scrub_busy = false;
+  bool drive_full = false;
   bool random_status = false;
   double auto_ckpt_rate = 0.0;
   uint64_t cmd_cycles[kNumCmds] = {20, 20, 20, 20};
@@ -604,6 +609,7 @@ class Env {
       ckpt_gen = static_cast<uint32_t>(rng_());
       gc_busy = (rng_() & 3) == 0;
       scrub_busy = (rng_() & 3) == 0;
+      drive_full = (rng_() & 7) == 0;
     }
     bool idle = model_.cmd_pulse == 0;
     for (int c = 0; c < kNumCmds; ++c) idle = idle && !busy(c);
@@ -617,12 +623,14 @@ class Env {
     top_->flush_busy_i = busy(kCmdFlush);
     top_->gc_busy_i = gc_busy;
     top_->scrub_busy_i = scrub_busy;
+    top_->drive_full_i = drive_full;
     top_->host_stall_i = host_stall;
     top_->free_count_i = free_count & kCountMask;
     top_->ckpt_gen_i = ckpt_gen;
     for (int c = 0; c < kNumCmds; ++c) model_.busy_in[c] = busy(c);
     model_.gc_busy_in = gc_busy;
     model_.scrub_busy_in = scrub_busy;
+    model_.drive_full_in = drive_full;
     model_.host_stall_in = host_stall;
     model_.free_count_in = free_count & kCountMask;
     model_.ckpt_gen_in = ckpt_gen;
@@ -637,7 +645,7 @@ class Env {
     d.pwdata_i = static_cast<uint32_t>(rng_());
     d.pstrb_i = rng_() & 0xf;
     d.pprot_i = rng_() & 7;
-    d.events_i = rng_() & 0xfffffff;
+    d.events_i = rng_() & 0x1fffffff;
     d.unit_active_i = rng_() & 0xfff;
     d.format_busy_i = rng_() & 1;
     d.ckpt_busy_i = rng_() & 1;
@@ -645,6 +653,7 @@ class Env {
     d.flush_busy_i = rng_() & 1;
     d.gc_busy_i = rng_() & 1;
     d.scrub_busy_i = rng_() & 1;
+    d.drive_full_i = rng_() & 1;
     d.host_stall_i = rng_() & 1;
     d.free_count_i = rng_() & kCountMask;
     d.ckpt_gen_i = static_cast<uint32_t>(rng_());
@@ -1038,6 +1047,7 @@ int TestIrq(int argc, char** argv, uint64_t seed) {
       {kScrubLbDone, 0},                       {kScrubDropped, 0},
       {kCkptDone, THB_IRQ_CKPT_DONE_MASK},     {kCkptFail, THB_IRQ_CKPT_FAIL_MASK},
       {kRecoverDone, THB_IRQ_RECOVER_DONE_MASK}, {kRecoverFail, THB_IRQ_RECOVER_FAIL_MASK},
+      {kDriveFull, THB_IRQ_DRIVE_FULL_MASK},
   };
 
   for (const Source& s : sources) {
@@ -1065,10 +1075,10 @@ int TestIrq(int argc, char** argv, uint64_t seed) {
   env.Write(THB_REG_IRQ_STATUS, THB_IRQ_ALL_MASK);
 
   // An event in the setup cycle of the clearing write wins
-  const int bit_events[14] = {kBadSize,       kDescErr,         kAxiErr,       kDirtyLoss,   kEccCorrected,
+  const int bit_events[15] = {kBadSize,       kDescErr,         kAxiErr,       kDirtyLoss,   kEccCorrected,
                               kHeapExhausted, kFlashUnknownCpl, kReserveStall, kFormatDone,  kCkptDone,
-                              kCkptFail,      kRecoverDone,     kRecoverFail,  kReadUncorrectable};
-  for (uint32_t bit = 0; bit < 14; ++bit) {
+                              kCkptFail,      kRecoverDone,     kRecoverFail,  kReadUncorrectable, kDriveFull};
+  for (uint32_t bit = 0; bit < 15; ++bit) {
     const int event = bit_events[bit];
     env.PulseAt(env.cycle() + 1, 1u << event);
     env.Run(4);
@@ -1114,7 +1124,7 @@ int TestCounters(int argc, char** argv, uint64_t seed) {
     for (int i = 0; i < pulses; ++i) env.PulseAt(env.cycle() + 1 + 2 * static_cast<uint64_t>(i), 1u << event);
     env.Run(2 * static_cast<uint64_t>(pulses) + 4);
     uint32_t total = 0;
-    for (uint32_t a = THB_REG_LOOKUPS; a <= THB_REG_RECOVER_FAILS; a += 4) total += env.Read(a);
+    for (uint32_t a = THB_REG_LOOKUPS; a <= THB_REG_DRIVE_FULLS; a += 4) total += env.Read(a);
     Expect(env, total == static_cast<uint32_t>(pulses), Fmt("event %d counted %u times, pulsed %d", event, total, pulses));
   }
 
@@ -1133,7 +1143,7 @@ int TestCounters(int argc, char** argv, uint64_t seed) {
   env.Write(THB_REG_ACTIVE(3), 0xffffffffu);
   env.Write(THB_REG_LOOKUPS, 7);
   env.Run(100);
-  for (uint32_t a = THB_REG_CYCLES; a <= THB_REG_RECOVER_FAILS; a += 4) env.Read(a);
+  for (uint32_t a = THB_REG_CYCLES; a <= THB_REG_DRIVE_FULLS; a += 4) env.Read(a);
   for (uint32_t u = 0; u < THB_NUM_ACTIVE; ++u) env.Read(THB_REG_ACTIVE(u));
 
   // A pulse in the setup cycle of a clearing write is kept
@@ -1297,6 +1307,10 @@ int TestCmd(int argc, char** argv, uint64_t seed) {
   env.Run(env.busy_left(kCmdFlush) + 2);
   env.gc_busy = false;
   env.scrub_busy = false;
+  env.drive_full = true;
+  Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_DRIVE_FULL_MASK) != 0, "DRIVE_FULL low");
+  env.drive_full = false;
+  Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_DRIVE_FULL_MASK) == 0, "DRIVE_FULL high");
 
   // A checkpoint that starts on its own in the access phase of a CMD write
   for (int c = 0; c < kNumCmds; ++c) {

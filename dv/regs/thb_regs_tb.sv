@@ -20,7 +20,7 @@ module thb_regs_tb
     output logic                pslverr_o,
 
     // Events in the harness's order, see the assignments below
-    input logic [           27:0] events_i,
+    input logic [           28:0] events_i,
     input logic [NumActivity-1:0] unit_active_i,
 
     // Status
@@ -32,6 +32,7 @@ module thb_regs_tb
     input logic                flush_busy_i,
     input logic                gc_busy_i,
     input logic                scrub_busy_i,
+    input logic                drive_full_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
 
     // Configuration
@@ -99,6 +100,7 @@ module thb_regs_tb
     events.ckpt_fail          = events_i[25];
     events.recover_done       = events_i[26];
     events.recover_fail       = events_i[27];
+    events.drive_full         = events_i[28];
   end
 
   always_comb begin
@@ -152,6 +154,7 @@ module thb_regs_tb
       .flush_busy_i  (flush_busy_i),
       .gc_busy_i     (gc_busy_i),
       .scrub_busy_i  (scrub_busy_i),
+      .drive_full_i  (drive_full_i),
       .ckpt_gen_i    (ckpt_gen_i),
       .events_i      (events),
       .unit_active_i (unit_active_i),

@@ -34,6 +34,7 @@ module thb_regs
     input logic                flush_busy_i,
     input logic                gc_busy_i,
     input logic                scrub_busy_i,
+    input logic                drive_full_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
 
     input thb_event_t                   events_i,
@@ -160,7 +161,7 @@ module thb_regs
   };
 
   // Counters: cycles, then events, then one per clock enable
-  localparam int unsigned NumEventCounters = 28;
+  localparam int unsigned NumEventCounters = 29;
   localparam int unsigned NumCounters = NumEventCounters + NumActivity;
   localparam int unsigned CountCycles = 0;
   localparam int unsigned CountLookups = 1;
@@ -190,11 +191,12 @@ module thb_regs
   localparam int unsigned CountCkptFails = 25;
   localparam int unsigned CountRecoveries = 26;
   localparam int unsigned CountRecoverFails = 27;
+  localparam int unsigned CountDriveFulls = 28;
   localparam int unsigned CountActive = NumEventCounters;
   localparam int unsigned CountIndexW = $clog2(NumCounters);
 
   // Interrupt sources
-  localparam int unsigned NumIrqs = 14;
+  localparam int unsigned NumIrqs = 15;
   localparam int unsigned IrqReqErr = 0;
   localparam int unsigned IrqDescErr = 1;
   localparam int unsigned IrqMemErr = 2;
@@ -209,6 +211,7 @@ module thb_regs
   localparam int unsigned IrqRecoverDone = 11;
   localparam int unsigned IrqRecoverFail = 12;
   localparam int unsigned IrqReadUncorr = 13;
+  localparam int unsigned IrqDriveFull = 14;
 
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlCntClearBit = 1;
@@ -223,6 +226,7 @@ module thb_regs
   localparam int unsigned StatusFlushBusyBit = 5;
   localparam int unsigned StatusGcBusyBit = 6;
   localparam int unsigned StatusScrubBusyBit = 7;
+  localparam int unsigned StatusDriveFullBit = 8;
 
   localparam int unsigned IndexW = CfgIndexW > CountIndexW ? CfgIndexW : CountIndexW;
 
@@ -335,6 +339,7 @@ module thb_regs
       read_value[StatusFlushBusyBit]   = flush_running;
       read_value[StatusGcBusyBit]      = gc_busy_i;
       read_value[StatusScrubBusyBit]   = scrub_busy_i;
+      read_value[StatusDriveFullBit]   = drive_full_i;
     end else if (word == IrqStatusWord) begin
       kind       = RegIrqStatus;
       read_value = ApbDataW'(irq_status_q);
@@ -475,6 +480,7 @@ module thb_regs
     raised[IrqRecoverDone] = events_q.recover_done;
     raised[IrqRecoverFail] = events_q.recover_fail;
     raised[IrqReadUncorr]  = events_q.read_uncorrectable;
+    raised[IrqDriveFull]   = events_q.drive_full;
 
     irq_status_d           = irq_status_q;
     if (write && write_kind_q == RegIrqStatus) begin
@@ -519,6 +525,7 @@ module thb_regs
     count_add[CountCkptFails]     = {1'b0, events_q.ckpt_fail};
     count_add[CountRecoveries]    = {1'b0, events_q.recover_done};
     count_add[CountRecoverFails]  = {1'b0, events_q.recover_fail};
+    count_add[CountDriveFulls]    = {1'b0, events_q.drive_full};
     for (int unit = 0; unit < NumActivity; unit++) begin
       count_add[CountActive+unit] = {1'b0, active_q[unit]};
     end
