@@ -228,8 +228,8 @@ Format refuses a configuration with ``RESERVE`` below 2 or ``PB_COUNT``
 below ``RESERVE + 2``. The two reserved PBs cover GC's open and spare PB, and
 the host's own open and spare PB come on top. A refused format
 erases nothing, changes no DRAM, ends at once (``FORMAT_BUSY`` falls,
-``FORMAT_DONE`` is raised) and sets ``STATUS.CFG_ERR``, which the next format
-that is not refused clears.
+``FORMAT_DONE`` is raised) and sets ``STATUS.CFG_ERR`` with its interrupt, as
+:doc:`registers` describes.
 
 GC takes a victim only from bucket lists 0 to 1,022. A PB on list 1,023 has
 more than 1,023/1,024 of its LUs live, so relocating it frees nothing worth
@@ -525,8 +525,8 @@ Errors
    * - drive full
      - new writes answered ``RspErrFull``, ``STATUS.DRIVE_FULL``,
        ``DRIVE_FULL`` interrupt, ``ERR_RSP`` counter, ``REQ_ERR``
-   * - format with ``RESERVE`` below 4 or ``PB_COUNT`` below ``RESERVE + 2``
-     - refused, ``STATUS.CFG_ERR``, ``FORMAT_DONE``
+   * - format with ``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 2``
+     - refused, ``STATUS.CFG_ERR``, ``CFG_ERR`` and ``FORMAT_DONE``
 
 Reset and bring-up
 ------------------
