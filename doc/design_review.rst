@@ -190,3 +190,78 @@ column names the test or run that covers it, or says that it is not covered yet.
        state in DRAM and in the checkpoint
      - ``make test-heap`` (split: 8 KiB blocks freed, then 2,000 allocations
        of 64 B after the bump region is used up, none refused)
+   * - W4
+     - Scrub's spare PB opens, host writes drain the pool to the reserve and a
+       scrub program fails. The retry needs a PB the scrub stream cannot get
+       above the reserve, scrub stays pending, GC waits for it at its fence, and
+       GC, scrub and host all stop.
+     - critical
+     - the first request after a failure in a stream's open PB is a
+       replacement, served from the reserve while the pool holds any PB, and
+       host and scrub leave the last free PB for it
+     - ``make test-packer`` (reserve_fail: every stream at the reserve with
+       failures, only replacements granted, every batch done; reserve_scrub:
+       the scrub case); ``make test-blocks`` (held: replacements of every
+       stream served from the reserve)
+   * - H1
+     - With 4 PBs and a reserve of one, GC's spare holds the last free PB while
+       the host waits at the reserve, and the write never completes.
+     - critical
+     - the PBs GC holds count against the reserve, GC also runs while a host
+       request waits, and format refuses a reserve below 2 or fewer than
+       ``RESERVE + 2`` PBs
+     - ``make test-blocks`` (held); ``make test-flash`` (format refuse);
+       ``make test-top`` (gc_r2, at the smallest legal configuration once the
+       top-level test is updated)
+   * - H2
+     - GC takes a victim whose every LU is live when nothing better is listed,
+       so a drive whose closed PBs are all full relocates whole PBs forever.
+     - major
+     - no victim from list 1,023; a full drive sets ``STATUS.DRIVE_FULL`` and
+       its interrupt, gives the host one PB from the reserve, and answers
+       later writes ``RspErrFull`` while the host holds fewer than 128 units
+     - ``make test-blocks`` (dr7, full); ``make test-fe`` (fe_full);
+       ``make test-regs`` (status and interrupt bits)
+   * - H3
+     - A GC victim whose OOB read is uncorrectable left the lists and the pool
+       until the next format, unseen.
+     - major
+     - the victim is retired with ``BlkBad``, counted in ``BAD_BLOCKS`` with
+       ``FLASH_ERR``, and its readable LUs stay mapped
+     - ``make test-gc`` (uncorrectable)
+   * - X7
+     - The lists count LUs, but survivors repack in LPN order and can need as
+       many units as they held or more, so a victim below list 1,023 can free
+       nothing or cost space while the host waits.
+     - critical
+     - while the host waits, five GC erases with no rise of the pool plus GC's
+       PBs stop victim selection and count towards a full drive. A victim that
+       needs more units than GC holds plus the pool still stops the streams,
+       which is a known limitation.
+     - ``make test-blocks`` (gainless); the limitation is not covered
+   * - X8
+     - At the minimum reserve the host could take the last free PB, and one
+       scrub program failure then deadlocked GC, scrub and host.
+     - critical
+     - host and scrub grants need two free PBs, so the last one is left for a
+       replacement or for GC with no PB. Two demands on it inside one victim
+       still stop the streams, a known limitation.
+     - ``make test-blocks`` (held: the last PB goes to a replacement, not to
+       the host, and to GC only when it holds none); the limitation is not
+       covered
+   * - X9
+     - Once set, the full state refused every write, so no overwrite could free
+       space and only a format ended it, and it was set while the host still
+       held a fresh PB.
+     - critical
+     - the drive is full only while the host holds fewer than 128 units, and
+       writes are refused only then, so writes after the reserve grant can
+       overwrite and free space
+     - ``make test-blocks`` (full: no full state while the host holds room);
+       ``make test-fe`` (fe_full)
+   * - X10
+     - ``gc_held`` reached the block table a cycle after a GC grant, so GC's
+       spare could be judged as if GC held nothing and take the last PB.
+     - minor
+     - the grant pulse counts as a PB held
+     - not covered by a test yet
