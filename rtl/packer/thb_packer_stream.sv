@@ -121,28 +121,9 @@ module thb_packer_stream
   logic              [BatchCountW-1:0] out_assigned;
 
   // Packing walk
-  logic              [BatchCountW-1:0] walk_pos_q;
-  logic                                walk_read;
-  logic                                pack_valid_q;
-  logic              [  BatchIdxW-1:0] pack_pos_q;
-  logic              [  CompSizeW-1:0] pack_size_q;
-  logic                                pack_lb_last_q;
-  logic                                pack_end_q;
-  logic              [      FillW-1:0] fill_q;
-  logic              [  OobCountW-1:0] fill_count_q;
-  logic              [  BatchIdxW-1:0] fill_pu_q;
-  logic              [  BatchIdxW-1:0] fill_pu_next_q;
-  logic              [BatchCountW-1:0] assigned_now;
-  logic              [  BatchIdxW-1:0] fill_pu_next2_q;
   logic              [  BatchIdxW-1:0] walk_pos;
   logic              [  BatchIdxW-1:0] walk_next;
-  logic              [  CompSizeW-1:0] walk_size;
-  logic              [  CompSizeW-1:0] walk_size_b;
-  logic                                pack_b_valid_q;
-  logic              [  CompSizeW-1:0] pack_b_size_q;
-  logic                                pack_b_lb_last_q;
-  logic              [        FillW:0] pack_pair_sum_q;
-  logic                                pack_first;
+  logic                                walk_active;
   logic                                write_valid_q;
   logic                                write_end_q;
   logic              [BatchCountW-1:0] write_assigned_q;
@@ -155,26 +136,6 @@ module thb_packer_stream
   logic              [   BatchLus-1:0] write_pu_b_q;
   logic                                write_new_a_q;
   logic              [  OobCountW-1:0] write_count_a_q;
-  logic              [        FillW:0] fill_sum_b;
-  logic                                new_pu_b;
-  logic                                join_b;
-  logic                                start_b;
-  logic              [BatchCountW-1:0] pu_base;
-  logic              [BatchCountW-1:0] pu_step          [       4];
-  logic              [BatchCountW-1:0] pu_step1         [       4];
-  logic              [BatchCountW-1:0] pu_step2         [       4];
-  logic              [            1:0] step_a;
-  logic              [            1:0] step_b;
-  logic              [            1:0] step_open;
-  logic              [  BatchIdxW-1:0] pack_pu_b;
-  logic              [      FillW-1:0] fill_a;
-  logic              [  OobCountW-1:0] count_a;
-  logic              [   BatchLus-1:0] pu_write_a;
-  logic              [   BatchLus-1:0] pu_write_b;
-  logic                                prev_lb_last_q;
-  logic                                new_pu;
-  logic              [        FillW:0] fill_sum;
-  logic              [  BatchIdxW-1:0] pack_pu;
 
   // Payload RAMs, one read port for issue and one for output
   logic                                payload_we;
@@ -379,151 +340,36 @@ module thb_packer_stream
     end
   end
 
-  // Packing walk, read stage: two LUs per cycle
-  assign walk_busy = bank_busy_q[bank_at(assign_bank_q)] && !assign_done_q[bank_at(assign_bank_q)];
+  // Packing walk
+  assign walk_busy  = bank_busy_q[bank_at(assign_bank_q)] && !assign_done_q[bank_at(assign_bank_q)];
   assign walk_count = bank_count_q[bank_at(assign_bank_q)];
-  assign walk_read = walk_busy && (walk_pos_q < walk_count);
-  assign walk_pos = BatchIdxW'(walk_pos_q);
-  assign walk_next = walk_pos + 1'b1;
-  assign walk_size = bank_keys_q[bank_at(assign_bank_q)][walk_pos].size;
-  assign walk_size_b = bank_keys_q[bank_at(assign_bank_q)][walk_next].size;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_pos_q   <= '0;
-      pack_valid_q <= 1'b0;
-    end else begin
-      pack_valid_q <= walk_read;
-      if (write_valid_q && write_end_q) begin
-        walk_pos_q <= '0;
-      end else if (walk_read) begin
-        walk_pos_q <= walk_pos_q + BatchCountW'(2);
-      end
-    end
-  end
+  thb_packer_walk #(
+      .Stream(Stream)
+  ) u_walk (
+      .clk_i,
+      .rst_ni,
+      .busy_i          (walk_busy),
+      .count_i         (walk_count),
+      .pos_o           (walk_pos),
+      .next_o          (walk_next),
+      .key_a_i         (bank_keys_q[bank_at(assign_bank_q)][walk_pos]),
+      .key_b_i         (bank_keys_q[bank_at(assign_bank_q)][walk_next]),
+      .write_valid_o   (write_valid_q),
+      .write_end_o     (write_end_q),
+      .write_assigned_o(write_assigned_q),
+      .write_pos_o     (write_pos_q),
+      .write_b_valid_o (write_b_valid_q),
+      .write_place_o   (write_place_q),
+      .write_place_b_o (write_place_b_q),
+      .write_pu_a_o    (write_pu_a_q),
+      .write_pu_b_o    (write_pu_b_q),
+      .write_new_a_o   (write_new_a_q),
+      .write_count_a_o (write_count_a_q),
+      .busy_o          (walk_active)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (walk_read) begin
-      pack_pos_q <= walk_pos;
-      pack_size_q <= walk_size;
-      pack_lb_last_q <= bank_keys_q[bank_at(assign_bank_q)][walk_pos].lb_last;
-      pack_b_valid_q <= (walk_pos_q + 1'b1 < walk_count);
-      pack_b_size_q <= walk_size_b;
-      pack_pair_sum_q <= (FillW + 1)'(walk_size) + (FillW + 1)'(walk_size_b);
-      pack_end_q <= (walk_pos_q + BatchCountW'(2) >= walk_count);
-      pack_b_lb_last_q <= bank_keys_q[bank_at(assign_bank_q)][walk_next].lb_last;
-    end
-  end
-
-  // Packing rule: an LU joins the open PU when it fits whole. The second LU of
-  // a pair is judged against both outcomes of the first, whose sizes were
-  // summed in the read stage. Sums are one bit wider than a fill, since a full
-  // PU plus a whole LU reaches 8,192.
-  assign pack_first = (pack_pos_q == '0);
-  assign fill_sum = {1'b0, fill_q} + (FillW + 1)'(pack_size_q);
-  assign fill_sum_b = {1'b0, fill_q} + pack_pair_sum_q;
-  assign new_pu     = pack_first || (fill_sum > {1'b0, PuFill}) ||
-                      (fill_count_q == OobCountW'(MaxLusPerPu)) ||
-                      ((Stream == StreamScrub) && prev_lb_last_q);
-  assign new_pu_b   = ((Stream == StreamScrub) && pack_lb_last_q) ||
-                      (new_pu ? (pack_pair_sum_q > {1'b0, PuFill}) :
-                                ((fill_sum_b > {1'b0, PuFill}) ||
-                                 (fill_count_q == OobCountW'(MaxLusPerPu - 1))));
-  assign join_b = pack_b_valid_q && !new_pu_b;
-  assign start_b = pack_b_valid_q && new_pu_b;
-
-  // PU numbers: every number a pair can reach is formed from registers, and
-  // the two packing decisions only pick among them. The first pair starts
-  // below PU 0.
-  assign pu_base = pack_first ? '1 : {1'b0, fill_pu_q};
-  for (genvar k = 0; k < 4; k++) begin : g_pu_step
-    assign pu_step[k]  = pu_base + BatchCountW'(k);
-    assign pu_step1[k] = pu_base + BatchCountW'(k + 1);
-    assign pu_step2[k] = pu_base + BatchCountW'(k + 2);
-  end
-
-  assign step_a    = new_pu ? 2'd1 : 2'd0;
-  assign step_b    = step_a + 2'(new_pu_b);
-  assign step_open = pack_b_valid_q ? step_b : step_a;
-  assign pack_pu   = BatchIdxW'(pu_step[step_a]);
-  assign pack_pu_b = BatchIdxW'(pu_step[step_b]);
-  assign fill_a    = new_pu ? FillW'(pack_size_q) : FillW'(fill_sum);
-  assign count_a   = new_pu ? OobCountW'(1) : fill_count_q + 1'b1;
-
-  // Final PU count: every PU below the open one, and the open one at the end
-  assign assigned_now = pack_end_q ? pu_step1[step_open] : pu_step[step_open];
-
-  // PU table writes, decoded from the open PU and the two after it
-  for (genvar j = 0; j < BatchLus; j++) begin : g_pu_write
-    logic at_base;
-    logic at_next;
-    logic at_next2;
-    assign at_base       = !pack_first && (fill_pu_q == BatchIdxW'(j));
-    assign at_next       = pack_first ? (j == 0) : (fill_pu_next_q == BatchIdxW'(j));
-    assign at_next2      = pack_first ? (j == 1) : (fill_pu_next2_q == BatchIdxW'(j));
-    assign pu_write_a[j] = new_pu ? at_next : at_base;
-    assign pu_write_b[j] = new_pu ? at_next2 : at_next;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_q          <= '0;
-      fill_count_q    <= '0;
-      fill_pu_q       <= '0;
-      fill_pu_next_q  <= '0;
-      fill_pu_next2_q <= '0;
-      prev_lb_last_q  <= 1'b0;
-    end else if (pack_valid_q) begin
-      if (!pack_b_valid_q) begin
-        fill_q         <= fill_a;
-        fill_count_q   <= count_a;
-        prev_lb_last_q <= pack_lb_last_q;
-      end else begin
-        fill_q         <= new_pu_b ? FillW'(pack_b_size_q) :
-                          (new_pu ? FillW'(pack_pair_sum_q) : FillW'(fill_sum_b));
-        fill_count_q <= new_pu_b ? OobCountW'(1) : count_a + 1'b1;
-        prev_lb_last_q <= pack_b_lb_last_q;
-      end
-      fill_pu_q       <= BatchIdxW'(pu_step[step_open]);
-      fill_pu_next_q  <= BatchIdxW'(pu_step1[step_open]);
-      fill_pu_next2_q <= BatchIdxW'(pu_step2[step_open]);
-    end
-  end
-
-  // Write stage: the decisions are registered first, so that their fan-out to
-  // the placement and PU tables starts from flops. Packed PUs become visible to
-  // the issue step in the same cycle as their table entries.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_valid_q <= 1'b0;
-    end else begin
-      write_valid_q <= pack_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pack_valid_q) begin
-      write_end_q <= pack_end_q;
-      write_assigned_q <= assigned_now;
-      write_pos_q <= pack_pos_q;
-      write_b_valid_q <= pack_b_valid_q;
-      write_place_q <= '{
-          pu: pack_pu,
-          slot: new_pu ? '0 : SlotW'(fill_count_q),
-          offset: new_pu ? '0 : OobOffsetW'(fill_q)
-      };
-      write_place_b_q <= '{
-          pu: pack_pu_b,
-          slot: new_pu_b ? '0 : SlotW'(count_a),
-          offset: new_pu_b ? '0 : OobOffsetW'(fill_a)
-      };
-      write_pu_a_q <= pu_write_a;
-      write_pu_b_q <= start_b ? pu_write_b : '0;
-      write_new_a_q <= new_pu;
-      write_count_a_q <= join_b ? count_a + 1'b1 : count_a;
-    end
-  end
-
+  // Placement and PU tables, written from the walk's write stage
   assign write_pos_b = write_pos_q + 1'b1;
 
   always_ff @(posedge clk_i) begin
@@ -777,20 +623,12 @@ module thb_packer_stream
 
   assign idle_o = !nonempty_o && !sort_holding && (bank_busy_q == '0) && pb_empty && !blk_valid_o &&
                   !cmd_valid_o && !upd_valid_o;
-  assign busy_o = insert_o || close_fire || walk_read || pack_valid_q || write_valid_q ||
-      issue_busy || out_busy;
+  assign busy_o = insert_o || close_fire || walk_active || issue_busy || out_busy;
 
   // Assertions
   `THB_ASSERT_CLK(blk_handshake, blk_valid_o && !blk_ready_i |=> blk_valid_o && $stable(blk_o),
                   clk_free_i, rst_ni)
   `THB_ASSERT_CLK(blk_no_overflow, blk_push |-> blk_space && blk_push_ready, clk_free_i, rst_ni)
-  `THB_ASSERT(pu_fill, pack_valid_q |-> 32'(fill_a) <= PuBytes)
-  `THB_ASSERT(pu_fill_b, pack_valid_q && join_b |-> 32'(fill_a) + 32'(pack_b_size_q) <= PuBytes)
-  `THB_ASSERT(pu_count, pack_valid_q |-> new_pu || (fill_count_q < OobCountW'(MaxLusPerPu)))
-  `THB_ASSERT(pu_count_b, pack_valid_q && join_b |-> count_a < OobCountW'(MaxLusPerPu))
-  `THB_ASSERT(whole_pu_alone, pack_valid_q && (pack_size_q == CompSizeW'(PuBytes)) |-> new_pu)
-  `THB_ASSERT(whole_pu_alone_b,
-              pack_valid_q && pack_b_valid_q && (pack_b_size_q == CompSizeW'(PuBytes)) |-> new_pu_b)
   `THB_ASSERT(batch_bound, close_fire |-> sort_count <= FullCount)
   `THB_ASSERT_CLK(cpl_in_batch, cpl_valid_i |-> bank_busy_q[bank_at(cpl_bank)], clk_free_i, rst_ni)
   `THB_ASSERT_CLK(ok_bound, cpl_take && cpl_ok |-> ok_q[bank_at(cpl_bank)] < FullCount, clk_free_i,
