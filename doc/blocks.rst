@@ -292,11 +292,12 @@ already taken can be programmed. A second host request in the same full period
 waits as usual. The front end refuses new writes while ``full_o`` and
 ``host_low_i`` are both high.
 
-GC is without gain after four ``BlkErased`` from ``BlkSrcGc`` in a row, taken
-while ``host_stall_o`` is high, that leave ``free_count_o + gc_held_i`` no
-higher than a reference. The reference is the sum when ``host_stall_o`` rose,
-and it follows the sum up whenever the sum rises. The count and the mark clear
-when ``host_stall_o`` falls. While the mark is set a victim request is answered
+GC is without gain after five ``BlkErased`` from ``BlkSrcGc`` in a row, taken
+while ``host_stall_o`` is high, none of which finds ``free_count_o +
+gc_held_i`` risen above a reference since the one before (or since the wait
+began). The reference is the sum when ``host_stall_o`` rose, and it follows
+the sum up whenever the sum rises. The count and the mark clear when
+``host_stall_o`` falls. While the mark is set a victim request is answered
 with ``victim_found_o`` low.
 
 For example, with ``RESERVE`` 4, GC holding nothing and every listed PB on
@@ -593,7 +594,7 @@ after any operation is taken. ``make test-blocks`` runs the list in
        one host grant from the reserve, and ``full_o`` falling once erased PBs
        return
    * - ``gainless``
-     - four erased victims with no rise of the pool while the host waits: no
+     - five erases with no rise of the pool while the host waits: no
        further victim, ``full_o``, and a victim again once the host is served
    * - ``bad``
      - bad blocks in every state, including free, and format-bad, with one

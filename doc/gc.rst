@@ -20,7 +20,7 @@ A victim is always a closed PB, so all 1,024 units were programmed. A PB that
 a program failure closed early is marked bad and never becomes a victim. The
 block table hands out no PB of bucket list 1,023, because relocating one would
 free almost nothing, and it stops handing out victims while the host waits
-and the last four victims did not raise the pool (:doc:`blocks`). GC then
+and the last five erases did not raise the pool (:doc:`blocks`). GC then
 retries every 256 cycles as it does with no victim at all.
 
 The engine has three parts:

@@ -236,8 +236,8 @@ more than 1,023/1,024 of its LUs live, so relocating it frees nothing worth
 an erase, and it stays listed. The lists count LUs, but the survivors of a
 victim are packed again in LPN order and can need as many units as they held,
 or more. So the block table also watches the result: while a host request
-waits, four victims erased in a row that leave ``free + gc_held`` no higher
-than it was when the wait began (or last rose) count as GC without gain, and
+waits, five GC erases in a row, none of which finds ``free + gc_held`` above
+the highest value it had since the wait began, count as GC without gain, and
 GC is given no further victim until the host request is served.
 
 The host is out of space when it holds fewer than 128 units to program into
