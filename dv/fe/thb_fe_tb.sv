@@ -179,6 +179,7 @@ module thb_fe_tb
   thb_fe u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .test_en_i(1'b0),
       .cfg_i             (cfg),
       .drive_full_i      (drive_full_i),
       .xlt_req_valid_i   (xlt_req_valid_i),
