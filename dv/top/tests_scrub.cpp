@@ -9,7 +9,7 @@
 
 #include "Vthb_top.h"
 #include "comp_sizes.h"
-#include "scrub_bench.h"
+#include "sys_bench.h"
 #include "thb_regs.h"
 #include "write_ref.h"
 
@@ -17,10 +17,10 @@ namespace thb::top {
 
 namespace {
 
-using scrub::Bench;
-using scrub::Drive;
-using scrub::lpn_text;
-using scrub::place;
+using Bench = sys::SysBench;
+using sys::Drive;
+using sys::lpn_text;
+using sys::place;
 
 constexpr unsigned kBatchLus = 64;
 
@@ -85,7 +85,7 @@ bool wait_counter(Bench& bench, uint32_t addr, uint32_t at_least, uint64_t limit
 std::vector<Bench::Copy> scrub_copies(const Bench& bench, uint32_t lbn) {
   std::vector<Bench::Copy> copies;
   for (const Bench::Copy& copy : bench.copies()) {
-    if (copy.stream == scrub::kStreamScrub && (copy.lpn >> ref::kPosBits) == lbn) {
+    if (copy.stream == sys::kStreamScrub && (copy.lpn >> ref::kPosBits) == lbn) {
       copies.push_back(copy);
     }
   }
@@ -210,7 +210,7 @@ unsigned scrubbed_in_place(Bench& bench, uint32_t lbn, const std::set<uint64_t>&
   for (const auto& [lpn, location] : bench.seen()) {
     if ((lpn >> ref::kPosBits) != lbn || skip.count(lpn) != 0 || !location.mapped) continue;
     const FlashModel::Unit* unit = bench.flash.unit(location.pua);
-    count += unit != nullptr && unit->oob.stream == scrub::kStreamScrub;
+    count += unit != nullptr && unit->oob.stream == sys::kStreamScrub;
   }
   return count;
 }
@@ -231,7 +231,7 @@ int test_scrub_basic(const Args& args) {
   // Scrub batches should close at 64 LUs, not on the timeout, so that only
   // batch ends may close a PU early
   drive.batch_timeout = 4000;
-  return scrub::run_bench("scrub_basic", args, drive, [&args](Bench& bench) {
+  return sys::run_bench("scrub_basic", args, drive, [&args](Bench& bench) {
     Sizes sizes(args.seed);
     bench.format();
 
@@ -320,7 +320,7 @@ int test_scrub_partial(const Args& args) {
   Drive drive;
   drive.lb_count = 4;
   drive.pb_count = 12;
-  return scrub::run_bench("scrub_partial", args, drive, [&args](Bench& bench) {
+  return sys::run_bench("scrub_partial", args, drive, [&args](Bench& bench) {
     Sizes sizes(args.seed + 500);
     bench.format();
     write_lb_shuffled(bench, sizes, 1, ref::kLusPerLb / 2);
@@ -347,7 +347,7 @@ int test_scrub_race(const Args& args) {
   Drive drive;
   drive.lb_count = 4;
   drive.pb_count = 12;
-  return scrub::run_bench("scrub_race", args, drive, [&args](Bench& bench) {
+  return sys::run_bench("scrub_race", args, drive, [&args](Bench& bench) {
     Sizes sizes(args.seed + 100);
     bench.format();
     write_lb_shuffled(bench, sizes, 1);
@@ -409,13 +409,13 @@ int test_scrub_race(const Args& args) {
   });
 }
 
-// GC collects a PB that issued scrub copies read (R3)
+// GC collects a PB that scrub is copying from (R3)
 int test_scrub_gc_fence(const Args& args) {
   Drive drive;
   drive.lb_count = 4;
   drive.pb_count = 10;
   drive.reserve = 2;
-  return scrub::run_bench("scrub_gc_fence", args, drive, [&args](Bench& bench) {
+  return sys::run_bench("scrub_gc_fence", args, drive, [&args](Bench& bench) {
     Sizes sizes(args.seed + 200);
     bench.format();
 
@@ -447,16 +447,20 @@ int test_scrub_gc_fence(const Args& args) {
     bench.check(first != nullptr && first->last_unit == static_cast<int>(ref::kLusPerLb - 1),
                 "PB 0 is not full, so GC cannot take it");
 
-    // Slow programs hold LUs in the scrub's window. GC starts with the scrub's
-    // first read, and no further LB is started.
-    FlashModel::Config& flash = bench.flash.config();
-    flash.program_min = static_cast<unsigned>(scrub::plusarg(args, "program_min", 1000));
-    flash.program_max = static_cast<unsigned>(scrub::plusarg(args, "program_max", 2000));
-    flash.read_min = static_cast<unsigned>(scrub::plusarg(args, "read_min", flash.read_min));
-    flash.read_max = static_cast<unsigned>(scrub::plusarg(args, "read_max", flash.read_max));
+    // Scrub's OOB reads of PB 0 are held from its first read on, so LUs of the
+    // victim wait in its window whatever the timing. GC is started at once and
+    // no further LB is started. The reads go on once the fence has dropped an LU,
+    // because the fence is acknowledged only with nothing of scrub in flight.
+    bool holding = false;
+    bench.flash.set_hold([&holding](const FlashCmd& cmd) {
+      return holding && (cmd.id >> 6) == sys::kClientScrub && cmd.op == kFlashReadOob &&
+             (cmd.pua >> 10) == 0;
+    });
     uint64_t started_at = 0;
     bench.on_scrub_read = [&](const FlashCmd&) {
-      if (started_at == 0) started_at = bench.now();
+      if (started_at != 0) return;
+      started_at = bench.now();
+      holding = true;
     };
     bench.set_scrub(32, 64, 400);
     if (!bench.run_until([&] { return started_at != 0; }, 1500000)) {
@@ -467,14 +471,14 @@ int test_scrub_gc_fence(const Args& args) {
     const uint32_t free_pbs = bench.read_reg(THB_REG_FREE_PBS);
     bench.reconfigure({{THB_REG_SCRUB_PERIOD, 0}, {THB_REG_GC_THRESHOLD, free_pbs + 1}});
     bench.drive.scrub_period = 0;
+    const bool met = wait_counter(bench, THB_REG_SCRUB_DROPPED, 1, 1500000);
+    holding = false;
+    bench.check(met, "the fence dropped no scrub LU within 1,500,000 cycles of GC's start");
     const bool erased = bench.run_until([&] { return bench.gc_erases() >= 1; }, 1500000);
     bench.check(erased, "GC erased no victim within 1,500,000 cycles");
     wait_counter(bench, THB_REG_SCRUB_LBS, 1, 1000000);
     bench.set_gc_threshold(0);
-    flash.program_min = 20;
-    flash.program_max = 120;
-    flash.read_min = 10;
-    flash.read_max = 60;
+    bench.flash.set_hold(nullptr);
     bench.settle(4000, 1000000);
 
     // Scrub copies from each fenced PB issued after GC's first read of it
@@ -482,7 +486,7 @@ int test_scrub_gc_fence(const Args& args) {
     for (uint64_t pb : bench.fenced_with_scrub()) {
       const uint64_t gc_start = bench.victims()[pb].first_read;
       for (const Bench::Copy& copy : bench.copies()) {
-        overlap += copy.stream == scrub::kStreamScrub && (copy.src_pua >> 10) == pb &&
+        overlap += copy.stream == sys::kStreamScrub && (copy.src_pua >> 10) == pb &&
                    copy.at > gc_start;
       }
     }
@@ -508,9 +512,9 @@ int test_scrub_gc_fence(const Args& args) {
     uint64_t last_scrub_from_victim = 0;
     uint64_t last_gc_from_victim = 0;
     for (const Bench::Copy& copy : bench.copies()) {
-      if (copy.stream == scrub::kStreamScrub) last_copy = std::max(last_copy, copy.at);
+      if (copy.stream == sys::kStreamScrub) last_copy = std::max(last_copy, copy.at);
       if (bench.fenced_with_scrub().count(copy.src_pua >> 10) == 0) continue;
-      uint64_t& last = copy.stream == scrub::kStreamScrub ? last_scrub_from_victim
+      uint64_t& last = copy.stream == sys::kStreamScrub ? last_scrub_from_victim
                                                           : last_gc_from_victim;
       last = std::max(last, copy.at);
     }
@@ -532,6 +536,124 @@ int test_scrub_gc_fence(const Args& args) {
   });
 }
 
+// GC's fence drops the tail of a scrubbed LB, and the next scrubbed LB still
+// starts a PU of its own
+int test_scrub_fence_last(const Args& args) {
+  Drive drive;
+  drive.lb_count = 4;
+  drive.pb_count = 12;
+  drive.reserve = 2;
+  drive.watchdog = 200000;
+  drive.max_cycles = 850000;
+  return sys::run_bench("scrub_fence_last", args, drive, [](Bench& bench) {
+    bench.format();
+
+    // One incompressible LU a unit. PB 0 takes LB 0's last 256 LUs and the
+    // first 768 of LB 2, which is written again later, so it holds the
+    // fewest live LUs of the closed PBs. LB 0's other LUs and LB 1 lie elsewhere.
+    auto write_shuffled = [&bench](uint32_t lbn, unsigned first, unsigned count) {
+      std::vector<unsigned> order;
+      for (unsigned p = first; p < first + count; ++p) order.push_back(p);
+      for (size_t i = order.size() - 1; i > 0; --i) {
+        std::swap(order[i], order[bench.env.random() % (i + 1)]);
+      }
+      for (unsigned p : order) bench.write(lpn_of(lbn, p), 4096);
+    };
+    constexpr unsigned kTail = 256;
+    constexpr unsigned kHead = ref::kLusPerLb - kTail;
+    write_shuffled(0, kHead, kTail);
+    write_shuffled(2, 0, ref::kLusPerLb);
+    bench.drain(3000000);
+    write_shuffled(1, 0, ref::kLusPerLb);
+    write_shuffled(0, 0, kHead);
+    write_shuffled(2, 0, ref::kLusPerLb);
+    bench.drain(3000000);
+    bench.settle(2000, 200000);
+
+    std::set<uint64_t> held;
+    unsigned tail_in_pb0 = 0;
+    for (unsigned p = kHead; p < ref::kLusPerLb; ++p) {
+      const ref::Location at = bench.committed(lpn_of(0, p));
+      tail_in_pb0 += at.mapped && (at.pua >> 10) == 0;
+      if (at.mapped && (at.pua >> 10) == 0 && p >= ref::kLusPerLb - 32) held.insert(at.pua);
+    }
+    const FlashModel::Pb* first = bench.flash.pb(0);
+    bench.check(first != nullptr && first->last_unit == static_cast<int>(kUnitsPerPb - 1),
+                "PB 0 is not full, so GC cannot take it");
+    bench.check(tail_in_pb0 == kTail, std::to_string(tail_in_pb0) +
+                                          " of LB 0's last 256 LUs lie in PB 0, want all");
+    if (held.empty()) return;
+
+    // Scrub's reads of the PUs holding LB 0's last 32 LUs are held, so the tail
+    // of the LB waits in its window when GC fences PB 0
+    bool holding = false;
+    bench.flash.set_hold([&](const FlashCmd& cmd) {
+      return holding && (cmd.id >> 6) == sys::kClientScrub && cmd.op == kFlashReadOob &&
+             held.count(cmd.pua) != 0;
+    });
+    uint64_t reached = 0;
+    bench.on_scrub_read = [&](const FlashCmd& cmd) {
+      holding = true;
+      if (reached == 0 && held.count(cmd.pua) != 0) reached = bench.now();
+    };
+    bench.set_scrub(32, 64, 1);
+    if (!bench.run_until([&] { return reached != 0; }, 3000000)) {
+      bench.fail("scrub never read LB 0's tail within 3,000,000 cycles");
+      return;
+    }
+    bench.on_scrub_read = nullptr;
+    bench.tick(2000);
+    const uint32_t free_pbs = bench.read_reg(THB_REG_FREE_PBS);
+    bench.set_gc_threshold(free_pbs + 1);
+    const bool met = wait_counter(bench, THB_REG_SCRUB_DROPPED, 1, 1500000);
+    holding = false;
+    bench.check(met, "the fence dropped no scrub LU within 1,500,000 cycles of GC's start");
+    bench.check(bench.run_until([&] { return bench.erased(0); }, 1500000),
+                "GC did not erase PB 0");
+    bench.set_gc_threshold(0);
+    bench.flash.set_hold(nullptr);
+
+    // LB 1 is the next candidate after LB 0
+    bench.check(wait_counter(bench, THB_REG_SCRUB_LBS, 2, 4000000),
+                "scrub finished fewer than two LBs");
+    bench.set_scrub(0, 64, 1);
+    bench.settle(4000, 2000000);
+
+    // The fence must have taken LB 0's last LU
+    std::set<uint64_t> copied_of_lb0;
+    for (const Bench::Copy& copy : scrub_copies(bench, 0)) copied_of_lb0.insert(copy.lpn);
+    bench.check(copied_of_lb0.count(lpn_of(0, ref::kLusPerLb - 1)) == 0,
+                "scrub copied LB 0's last LU, so the fence did not drop the LB's tail");
+
+    // No scrub PU mixes LBs, and each scrubbed LB starts at slot 0
+    unsigned shared = 0;
+    for (const FlashCmd& cmd : bench.programs()) {
+      if (cmd.oob.stream != sys::kStreamScrub) continue;
+      for (unsigned slot = 1; slot < cmd.oob.count && slot < 8; ++slot) {
+        if ((cmd.oob.slots[slot].lpn >> ref::kPosBits) !=
+                (cmd.oob.slots[0].lpn >> ref::kPosBits) &&
+            shared++ < 4) {
+          bench.fail("scrub PU " + place(cmd.pua, 0) + " holds " +
+                     lpn_text(cmd.oob.slots[0].lpn) + " and " +
+                     lpn_text(cmd.oob.slots[slot].lpn));
+        }
+      }
+    }
+    const std::vector<Bench::Copy> next = scrub_copies(bench, 1);
+    bench.check(!next.empty(), "LB 1 was not scrubbed");
+    if (!next.empty()) {
+      bench.check(next.front().slot == 0, "LB 1's first scrub copy is at " +
+                                              place(next.front().pua, next.front().slot));
+      bench.check(check_scrub_packing(bench, next) >= 0, "LB 1 was not packed as one LB");
+      bench.check(!page_mapped(bench, 1), "LB 1 is still page-mapped after its scrub");
+    }
+    bench.report("LB 0: " + std::to_string(copied_of_lb0.size()) + " LUs copied, SCRUB_DROPPED " +
+                 std::to_string(scrub_dropped(bench)) + "; LB 1: " +
+                 std::to_string(next.size()) + " LUs copied");
+    settle_and_check(bench);
+  });
+}
+
 // The free pool falls to RESERVE while scrub runs (R4)
 int test_scrub_reserve(const Args& args) {
   Drive drive;
@@ -539,7 +661,7 @@ int test_scrub_reserve(const Args& args) {
   drive.pb_count = 10;
   drive.reserve = 3;
   drive.watchdog = 200000;
-  return scrub::run_bench("scrub_reserve", args, drive, [&args, &drive](Bench& bench) {
+  return sys::run_bench("scrub_reserve", args, drive, [&args, &drive](Bench& bench) {
     Sizes sizes(args.seed + 300);
     bench.format();
     for (uint32_t lbn = 0; lbn < 3; ++lbn) write_lb_shuffled(bench, sizes, lbn);
@@ -590,7 +712,7 @@ int test_scrub_reserve(const Args& args) {
     std::map<uint32_t, uint64_t> lb_start;
     for (size_t i = 0; i < bench.programs().size(); ++i) {
       const FlashCmd& cmd = bench.programs()[i];
-      if (cmd.oob.stream != scrub::kStreamScrub) continue;
+      if (cmd.oob.stream != sys::kStreamScrub) continue;
       first_use.emplace(cmd.pua >> 10, bench.program_cycles()[i]);
       for (unsigned slot = 0; slot < cmd.oob.count; ++slot) {
         lb_start.emplace(static_cast<uint32_t>(cmd.oob.slots[slot].lpn >> ref::kPosBits),
@@ -628,7 +750,7 @@ int test_scrub_reserve(const Args& args) {
                       " with the pool at the reserve; only the spare held before may be");
       for (size_t i = 0; i < bench.programs().size(); ++i) {
         const uint64_t cycle = bench.program_cycles()[i];
-        const bool scrub_program = bench.programs()[i].oob.stream == scrub::kStreamScrub;
+        const bool scrub_program = bench.programs()[i].oob.stream == sys::kStreamScrub;
         hit += scrub_program && cycle >= from && cycle <= to;
       }
     }
@@ -649,9 +771,9 @@ int test_soak_all(const Args& args) {
   drive.pb_count = 10;
   drive.reserve = 2;
   drive.gc_threshold = 4;
-  return scrub::run_bench("soak_all", args, drive, [&args](Bench& bench) {
+  return sys::run_bench("soak_all", args, drive, [&args](Bench& bench) {
     Sizes sizes(args.seed + 400);
-    scrub::Traffic& traffic = bench.traffic;
+    sys::Traffic& traffic = bench.traffic;
     traffic.issue = 0.6;
     traffic.rsp_ready = 0.8;
     traffic.rel_valid = 0.8;
@@ -678,7 +800,7 @@ int test_soak_all(const Args& args) {
           ask.size = ask.op == kWrite ? sizes.next(ask.lpn) : 0;
           return true;
         },
-        scrub::plusarg(args, "requests", 4800));
+        sys::plusarg(args, "requests", 4800));
     bench.drain(8000000);
     const uint32_t scrubbed = scrub_lbs(bench);
     settle_and_check(bench);
