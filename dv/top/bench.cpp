@@ -93,12 +93,15 @@ std::vector<uint32_t> lbns_of(const ref::Population& population, bool valid_only
   return lbns;
 }
 
+// RspErrFull, answered by the front end like a range error
+constexpr unsigned kStatusFull = 8;
+
 // Counters against what the command engine saw since the last reset
 void check_counters(Env& env) {
   const CommandEngine::Stats& stats = env.cmd().stats();
   const uint64_t fe_errors =
       stats.status[kRspErrTag] + stats.status[kRspErrRange] + stats.status[kRspErrWrite] +
-      stats.status[kRspErrFull];
+      stats.status[kStatusFull];
   const uint64_t lookup_errors = stats.status[kRspErrDesc] + stats.status[kRspErrMem] +
                                  stats.status[kRspErrHeap] - stats.write_errors;
   const uint32_t err_rsp = env.read_reg(THB_REG_ERR_RSP);
