@@ -202,7 +202,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - ``make test-packer`` (reserve_fail: every stream at the reserve with
        failures, only replacements granted, every batch done; reserve_scrub:
        the scrub case); ``make test-blocks`` (held: replacements of every
-       stream served from the reserve)
+       stream served from the reserve); ``make test-top`` (w4_host, w4_gc,
+       w4_scrub)
    * - H1
      - With 4 PBs and a reserve of one, GC's spare holds the last free PB while
        the host waits at the reserve, and the write never completes.
@@ -211,8 +212,7 @@ column names the test or run that covers it, or says that it is not covered yet.
        request waits, and format refuses a reserve below 2 or fewer than
        ``RESERVE + 2`` PBs
      - ``make test-blocks`` (held); ``make test-flash`` (format refuse);
-       ``make test-top`` (gc_r2, at the smallest legal configuration once the
-       top-level test is updated)
+       ``make test-top`` (gc_r2 at a reserve of 2 and 4 PBs, format_refuse)
    * - H2
      - GC takes a victim whose every LU is live when nothing better is listed,
        so a drive whose closed PBs are all full relocates whole PBs forever.
@@ -221,14 +221,15 @@ column names the test or run that covers it, or says that it is not covered yet.
        its interrupt, gives the host one PB from the reserve, and answers
        later writes ``RspErrFull`` while the host holds fewer than 128 units
      - ``make test-blocks`` (dr7, full); ``make test-fe`` (fe_full);
-       ``make test-regs`` (status and interrupt bits)
+       ``make test-regs`` (status and interrupt bits); ``make test-top``
+       (drive_full)
    * - H3
      - A GC victim whose OOB read is uncorrectable left the lists and the pool
        until the next format, unseen.
      - major
      - the victim is retired with ``BlkBad``, counted in ``BAD_BLOCKS`` with
        ``FLASH_ERR``, and its readable LUs stay mapped
-     - ``make test-gc`` (uncorrectable)
+     - ``make test-gc`` (uncorrectable); ``make test-top`` (gc_oob_unc)
    * - X7
      - The lists count LUs, but survivors repack in LPN order and can need as
        many units as they held or more, so a victim below list 1,023 can free
