@@ -275,8 +275,8 @@ takes PBs until ``FREE_PBS`` reads 2. A host write that then fills the host's
 open PB waits, GC collects the emptiest listed PB and erases it, and the pool
 at 3 lets the host take one more.
 
-A replacement can still wait in two cases, and both stop GC, scrub and the
-host for good:
+A replacement or GC can still wait for a PB in these cases, and each stops GC,
+and with it scrub and host writes, for good:
 
 * Two demands on the last free PB inside one GC victim: GC took it after
   filling its open PB, or a first replacement took it, and then a scrub
@@ -284,8 +284,12 @@ host for good:
   erase fence for that retry.
 * A victim whose survivors need more units than GC holds plus the pool (see
   the packing above). GC then waits for a PB in the middle of the victim.
+* On a drive with few PBs beyond the reserve, the full period's grant can
+  take the last free PB while GC holds none. A victim GC then starts waits for
+  a PB, and writes are answered ``RspErrFull`` from then on. The ``gc_r2``
+  test (``make test-top``) ends this way with 4 PBs and a reserve of 2.
 
-Both are known limitations of this build.
+These are known limitations of this build.
 
 Where requests meet
 -------------------
