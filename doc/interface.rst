@@ -48,8 +48,8 @@ Ports
      - translation response handshake
    * - ``xlt_rsp_o``
      - out
-     - 52
-     - ``thb_xlt_rsp_t``: tag [51:46], status [45:43], slot [42:40], pua [39:0]
+     - 53
+     - ``thb_xlt_rsp_t``: tag [52:47], status [46:43], slot [42:40], pua [39:0]
    * - ``rel_valid_i`` / ``rel_ready_o``
      - in / out
      - 1
@@ -157,6 +157,12 @@ place of being started, and the tag's earlier request still gets its own.
    * - 7
      - ``RspErrWrite``
      - reserved, never sent
+   * - 8
+     - ``RspErrFull``
+     - write refused because the drive is full (``STATUS.DRIVE_FULL``);
+       mapping unchanged
+
+Codes 9 to 15 are reserved and never sent.
 
 Fields other than the tag and status are zero unless the status is ``RspOk``.
 
@@ -182,9 +188,108 @@ completed, the update engine commits it one LB at a time, and each write is
 answered with ``RspOk`` and the LU's new PUA and slot. A write whose LB group
 fails is answered ``RspErrHeap`` (heap exhausted), ``RspErrMem`` or
 ``RspErrDesc`` (the old descriptor could not be read), and its LPN keeps its
-old mapping. While the free pool is at ``RESERVE``, the host stream cannot open
-a new PB, so writes wait (``STATUS.HOST_STALL``, ``RESERVE`` interrupt) and
-sizes back up on ``csz_i``.
+old mapping. While the host stream may not take a PB (see `Free space`_), its
+programs wait (``STATUS.HOST_STALL``, ``RESERVE`` interrupt) and sizes back up
+on ``csz_i``. A write taken while ``STATUS.DRIVE_FULL`` is set is answered
+``RspErrFull`` and never enters the write path.
+
+Free space
+----------
+
+PBs come from the free pool, and ``RESERVE`` of them are held back for GC. We
+count the PBs that the GC stream holds open or as its spare (0 to 2) against
+the reserve, so a PB is handed out by these rules, where ``free`` is
+``FREE_PBS`` and ``gc_held`` the GC stream's PBs:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 56
+
+   * - Request
+     - Granted while
+   * - GC stream holding no PB
+     - ``free >= 1``
+   * - GC stream holding its open PB (asking for a spare)
+     - ``free >= 2``
+   * - replacement after a program failure, any stream
+     - ``free >= 1``
+   * - host stream, while the drive is full (once per full period)
+     - ``free >= 1``
+   * - host or scrub stream, otherwise
+     - ``free + gc_held > RESERVE`` and ``free >= 2``
+
+So the last free PB is kept for a replacement, and goes to GC only when GC
+has no PB to program into. A GC grant counts in ``gc_held`` from the cycle of
+the grant.
+
+The replacement is the first PB a stream asks for after a program failure in
+its open PB. It comes from the reserve, so a failure at the reserve does not
+leave a stream waiting for the PB its retry needs while GC can still free one.
+GC runs while ``free`` is below ``GC_THRESHOLD`` and also whenever a host
+request waits, so a ``GC_THRESHOLD`` of 0 cannot hang the host.
+
+Format refuses a configuration with ``RESERVE`` below 2 or ``PB_COUNT``
+below ``RESERVE + 2``. The two reserved PBs cover GC's open and spare PB, and
+the host's own open and spare PB come on top. A refused format
+erases nothing, changes no DRAM, ends at once (``FORMAT_BUSY`` falls,
+``FORMAT_DONE`` is raised) and sets ``STATUS.CFG_ERR`` with its interrupt, as
+:doc:`registers` describes.
+
+GC takes a victim only from bucket lists 0 to 1,022. A PB on list 1,023 has
+more than 1,023/1,024 of its LUs live, so relocating it frees nothing worth
+an erase, and it stays listed. The lists count LUs, but the survivors of a
+victim are packed again in LPN order and can need as many units as they held,
+or more. So the block table also watches the result: while a host request
+waits, five GC erases in a row, none of which finds ``free + gc_held`` above
+the highest value it had since the wait began, count as GC without gain, and
+GC is given no further victim until the host request is served.
+
+The host is out of space when it holds fewer than 128 units to program into
+(no spare PB, and no open PB or one at unit 896 or above), its request waits,
+GC holds no victim (``STATUS.GC_BUSY`` is 0), and either lists 0 to 1,022 are
+empty or GC is without gain. The drive is then full: the ``DRIVE_FULL``
+interrupt is raised, and the host may take one PB from the reserve, so the
+writes already taken can be programmed. The full period lasts until GC erases
+a victim or ``free + gc_held > RESERVE`` again. Each period gives the host at
+most one PB, and GC's erase returned one before the next period can begin.
+
+``STATUS.DRIVE_FULL`` is set while the drive is full and the host holds fewer
+than 128 units. While it is set:
+
+* every write request taken is answered ``RspErrFull`` within 16 cycles of its
+  transfer while ``xlt_rsp_ready_i`` stays high, and needs its release as
+  usual;
+* writes taken before it was set are programmed and answered as usual. At most
+  64 are in flight, and the host held 128 units, or took its PB from the
+  reserve, when they were taken, so they all fit;
+* lookups are served as usual.
+
+After the reserve PB is granted, the host holds room again, ``STATUS.DRIVE_FULL``
+reads 0, and writes are taken until fewer than 128 units are left. Those
+writes overwrite older copies, which lowers their PBs from list 1,023, and GC
+collects them. Once GC has erased one, writing goes on as usual. There is no trim, so a drive whose closed PBs hold only live LUs and
+whose host writes only new LPNs stays full until software formats it.
+
+For example, with ``RESERVE`` 4 and GC holding its open and spare PB, the host
+takes PBs until ``FREE_PBS`` reads 2. A host write that then fills the host's
+open PB waits, GC collects the emptiest listed PB and erases it, and the pool
+at 3 lets the host take one more.
+
+A replacement or GC can still wait for a PB in these cases, and each stops GC,
+and with it scrub and host writes, for good:
+
+* Two demands on the last free PB inside one GC victim: GC took it after
+  filling its open PB, or a first replacement took it, and then a scrub
+  program fails. The scrub retry waits for a free PB while GC waits at its
+  erase fence for that retry.
+* A victim whose survivors need more units than GC holds plus the pool (see
+  the packing above). GC then waits for a PB in the middle of the victim.
+* On a drive with few PBs beyond the reserve, the full period's grant can
+  take the last free PB while GC holds none. A victim GC then starts waits for
+  a PB, and writes are answered ``RspErrFull`` from then on. The ``gc_r2``
+  test (``make test-top``) ends this way with 4 PBs and a reserve of 2.
+
+These are known limitations of this build.
 
 Where requests meet
 -------------------
@@ -225,6 +330,13 @@ Where requests meet
      - handled inside the block; the outcome is that of the LB rules above
    * - release and a new request with the same tag in one cycle
      - the request sees the tag still in use and is answered ``RspErrTag``
+   * - a write taken in the cycle ``STATUS.DRIVE_FULL`` is set or clears
+     - the write sees the value of the previous cycle
+   * - write while ``STATUS.DRIVE_FULL`` and a lookup of the same LPN
+     - the write is answered ``RspErrFull`` and the lookup gets the old
+       location
+   * - requests of several streams waiting for one free PB
+     - GC first, then host, then scrub, each under its own rule above
 
 AXI4 master
 -----------
@@ -461,11 +573,14 @@ Errors
        ``HEAP_EXHAUSTED`` counter, ``HEAP_ERR``
    * - program failure
      - PB marked bad (``BAD_BLOCKS``, ``FLASH_ERR``), the PU's LUs programmed
-       again in a new PB, no error response
+       again in the stream's spare or a replacement PB from the reserve, no
+       error response
    * - erase failure (format or GC)
      - PB marked bad and left out of allocation, ``BAD_BLOCKS``, ``FLASH_ERR``
    * - uncorrectable OOB read in GC
-     - the victim's LUs stay in place and it is not erased, ``MEM_ERR``
+     - the victim is retired as bad without an erase, ``MEM_ERR``,
+       ``READ_UNCORR``, ``BAD_BLOCKS``, ``FLASH_ERR``. LUs it still holds
+       stay mapped and readable where their units read.
    * - completion with an unknown ID
      - dropped, ``UNKNOWN_CPL``, ``FLASH_ERR``
    * - free pool at ``RESERVE``
@@ -480,6 +595,11 @@ Errors
    * - recovery finds no valid record, or an unreadable one that may be newer
        than the valid ones
      - ``RECOVER_FAIL``, nothing loaded, the block is not brought back
+   * - drive full
+     - new writes answered ``RspErrFull``, ``STATUS.DRIVE_FULL``,
+       ``DRIVE_FULL`` interrupt, ``ERR_RSP`` counter, ``REQ_ERR``
+   * - format with ``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 2``
+     - refused, ``STATUS.CFG_ERR``, ``CFG_ERR`` and ``FORMAT_DONE``
 
 Power loss
 ----------

@@ -106,7 +106,7 @@ Offsets are byte addresses. Every register resets to the value shown.
      - 0
      - ``ONLINE`` [0], ``FORMAT_BUSY`` [1], ``HOST_STALL`` [2],
        ``CKPT_BUSY`` [3], ``RECOVER_BUSY`` [4], ``FLUSH_BUSY`` [5],
-       ``GC_BUSY`` [6], ``SCRUB_BUSY`` [7], ``CFG_ERR`` [9]
+       ``GC_BUSY`` [6], ``SCRUB_BUSY`` [7], ``DRIVE_FULL`` [8], ``CFG_ERR`` [9]
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -268,12 +268,12 @@ Offsets are byte addresses. Every register resets to the value shown.
      - RO-WC
      - 0
      - clock cycles
-   * - 0x104 to 0x16C
+   * - 0x104 to 0x170
      - event counters
      - RO-WC
      - 0
      - see the counter table
-   * - 0x170 to 0x17C
+   * - 0x174 to 0x17C
      - reserved
      -
      -
@@ -307,8 +307,9 @@ registers and sets ``ENABLE`` again.
 ``RECOVER_BUSY`` is set. Setting ``ENABLE`` during a format or a recovery is
 not refused, but the translation ports stay not ready until it ends.
 
-``STATUS.HOST_STALL`` is 1 while the free pool is at or below ``RESERVE`` and
-host PB requests wait, and ``FREE_PBS`` gives the free pool count.
+``STATUS.HOST_STALL`` is 1 while a host PB request waits at the reserve, and
+``FREE_PBS`` gives the free pool count. ``STATUS.DRIVE_FULL`` is 1 while writes
+are answered ``RspErrFull`` (see :doc:`interface`).
 ``GC_BUSY`` and ``SCRUB_BUSY`` show the ``gc_busy_i`` and ``scrub_busy_i``
 inputs as they are. These status inputs and ``CKPT_GEN`` are read in the
 setup cycle of the read.
@@ -524,6 +525,11 @@ in the setup cycle of the clearing write.
      - ``READ_UNCORR``
      - ``read_uncorrectable``
      - an OOB read of GC, scrub or recovery came back uncorrectable
+   * - 14
+     - ``DRIVE_FULL``
+     - ``drive_full``
+     - the host ran out of space with nothing for GC to collect, see
+       :doc:`interface`
    * - 15
      - ``CFG_ERR``
      - a refused write or ``cfg_refused_i`` (not an ``events_i`` field)
@@ -664,6 +670,10 @@ clearing access cycle).
      - ``RECOVER_FAILS``
      - ``recover_fail``
      -
+   * - 0x170
+     - ``DRIVE_FULLS``
+     - ``drive_full``
+     - full periods begun
 
 The activity counters follow the unit numbering of ``thb_pkg``:
 

@@ -34,6 +34,7 @@ module thb_regs
     input logic                flush_busy_i,
     input logic                gc_busy_i,
     input logic                scrub_busy_i,
+    input logic                drive_full_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
     input logic                cfg_refused_i,
 
@@ -161,7 +162,7 @@ module thb_regs
   };
 
   // Counters: cycles, then events, then one per clock enable
-  localparam int unsigned NumEventCounters = 28;
+  localparam int unsigned NumEventCounters = 29;
   localparam int unsigned NumCounters = NumEventCounters + NumActivity;
   localparam int unsigned CountCycles = 0;
   localparam int unsigned CountLookups = 1;
@@ -191,6 +192,7 @@ module thb_regs
   localparam int unsigned CountCkptFails = 25;
   localparam int unsigned CountRecoveries = 26;
   localparam int unsigned CountRecoverFails = 27;
+  localparam int unsigned CountDriveFulls = 28;
   localparam int unsigned CountActive = NumEventCounters;
   localparam int unsigned CountIndexW = $clog2(NumCounters);
 
@@ -210,8 +212,9 @@ module thb_regs
   localparam int unsigned IrqRecoverDone = 11;
   localparam int unsigned IrqRecoverFail = 12;
   localparam int unsigned IrqReadUncorr = 13;
+  localparam int unsigned IrqDriveFull = 14;
   localparam int unsigned IrqCfgErr = 15;
-  localparam logic [NumIrqs-1:0] IrqMask = 16'hbfff;
+  localparam logic [NumIrqs-1:0] IrqMask = 16'hffff;
 
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlCntClearBit = 1;
@@ -226,6 +229,7 @@ module thb_regs
   localparam int unsigned StatusFlushBusyBit = 5;
   localparam int unsigned StatusGcBusyBit = 6;
   localparam int unsigned StatusScrubBusyBit = 7;
+  localparam int unsigned StatusDriveFullBit = 8;
   localparam int unsigned StatusCfgErrBit = 9;
 
   // Image size check, in 4 KiB units
@@ -366,6 +370,7 @@ module thb_regs
       read_value[StatusFlushBusyBit]   = flush_running;
       read_value[StatusGcBusyBit]      = gc_busy_i;
       read_value[StatusScrubBusyBit]   = scrub_busy_i;
+      read_value[StatusDriveFullBit]   = drive_full_i;
       read_value[StatusCfgErrBit]      = cfg_err_q;
     end else if (word == IrqStatusWord) begin
       kind       = RegIrqStatus;
@@ -520,6 +525,7 @@ module thb_regs
     raised[IrqRecoverDone] = events_q.recover_done;
     raised[IrqRecoverFail] = events_q.recover_fail;
     raised[IrqReadUncorr]  = events_q.read_uncorrectable;
+    raised[IrqDriveFull]   = events_q.drive_full;
     raised[IrqCfgErr]      = cfg_err_raised;
 
     irq_status_d           = irq_status_q;
@@ -565,6 +571,7 @@ module thb_regs
     count_add[CountCkptFails]     = {1'b0, events_q.ckpt_fail};
     count_add[CountRecoveries]    = {1'b0, events_q.recover_done};
     count_add[CountRecoverFails]  = {1'b0, events_q.recover_fail};
+    count_add[CountDriveFulls]    = {1'b0, events_q.drive_full};
     for (int unit = 0; unit < NumActivity; unit++) begin
       count_add[CountActive+unit] = {1'b0, active_q[unit]};
     end
