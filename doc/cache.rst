@@ -102,7 +102,8 @@ while it has no request, and is high only when all of these hold:
 * the skid register in S1 has room and no higher-priority source wants S0,
 * enough MSHRs, park entries and write-back slots are free for every client
   request already in S1 and S2 plus this one (each may need one of each), with
-  retries and flush steps in S1 and S2 also counted against the slots,
+  retries and flush steps in S1 and S2 also counted against the slots. During
+  a write-back stall (below) the slots are not counted,
 * no flush-all or invalidate-all is in progress,
 * the cache is out of reset. ``req_ready_o`` stays low during reset and in the
   first cycle after it.
@@ -289,7 +290,8 @@ answers ``CacheErrEcc`` if it dropped a dirty line for an uncorrectable error,
 otherwise ``CacheErrAxi`` if any write-back was answered with an error while it
 ran, otherwise ``CacheOk``. A flush that answers ``CacheErrAxi`` leaves every
 line it could not write dirty, in the cache or in a failed slot, so the next
-flush tries them again.
+flush tries them again. A write-back stall ends a flush early (see Write-back
+stall).
 
 Failed write-backs
 ~~~~~~~~~~~~~~~~~~
@@ -342,6 +344,55 @@ later misses fill set 90, A is a dirty victim and is written back again. If
 that write also fails, A becomes a failed slot, and a read of A before the next
 flush takes it from the slot with no DRAM read.
 
+Write-back stall
+~~~~~~~~~~~~~~~~
+
+When DRAM refuses every write, the eight slots end up holding evicted lines
+that cannot leave. Every client request is counted as needing a slot, so
+without a further rule the cache would stop taking requests for good. We call
+a slot *refused* from the error response that makes it failed until the slot
+is released. Resending it does not clear the mark. The cache is in the
+*write-back stall* while all eight slots are refused. ``wb_stall_o`` is a flop
+that rises in the cycle after the eighth slot is marked and falls in the
+cycle after a slot is released.
+
+While the stall lasts, nothing waits for a slot:
+
+* Client requests and retries of no-way MSHRs are accepted without counting
+  slots. MSHRs and park entries are still counted.
+* A client request that reaches S2 and would evict a dirty line while no slot
+  is free answers ``CacheErrAxi``, and nothing in the cache changes. Every
+  other request goes on as usual: hits, requests that park behind an MSHR,
+  misses and full-line writes whose victim is clean or invalid.
+* A retry that would evict a dirty line while no slot is free answers
+  ``CacheErrAxi`` to every request parked on its MSHR, in order, through the
+  replays, and the MSHR is freed. No line changes.
+* A running flush-all stops sending steps and answers as soon as the stall
+  is seen, with ``CacheErrEcc`` if it dropped a dirty line and
+  ``CacheErrAxi`` otherwise. Every line it did not write stays dirty. It has
+  no write of its own in flight then, because a flushed line whose write
+  fails is released rather than refused.
+
+Failed slots still go out again whenever no slot is free, so the stall ends
+by itself as soon as DRAM takes one write. It also ends when a request takes a
+failed line back into a way (which needs a clean or invalid victim), at
+invalidate-all and at reset. A request accepted during the stall can reach S2
+after it has ended. The rules above then still apply to it when no slot is
+free for it, which is the only case in which a request meets S2 without a
+slot.
+
+The top level shows the stall as ``STATUS.WB_STALL`` and sets
+``IRQ_STATUS.WB_STALL`` when it starts. Software is expected to look at DRAM
+and then run a flush-all or an invalidate-all. Note that a stalled cache loses
+no data: every refused line stays in its slot and is served from there.
+
+For example, with every AXI write answered SLVERR, eight misses that evict
+dirty lines fill the eight slots, each is refused and resent in turn, and
+``wb_stall_o`` rises after the eighth refusal. A read that hits answers
+``CacheOk``, a read that misses onto a set whose victim is dirty answers
+``CacheErrAxi``, and a flush-all answers ``CacheErrAxi``. Once DRAM answers
+OKAY again, the next resend releases its slot and ``wb_stall_o`` falls.
+
 Ordering
 --------
 
@@ -392,6 +443,9 @@ Errors
      - the line stays dirty, in its way or in a failed slot (see Failed
        write-backs). ``axi_err`` is raised by the AXI master, and a flush-all
        running at the time answers ``CacheErrAxi``.
+   * - all eight slots refused (write-back stall)
+     - ``wb_stall_o``. Requests that would need a slot answer ``CacheErrAxi``
+       (see Write-back stall).
 
 A request that reads a line which another request has just found uncorrectable
 (the two were less than three cycles apart) gets ``CacheErrEcc`` too, and each
@@ -505,6 +559,9 @@ Ports
    * - ``events_o``
      - out
      - event pulses
+   * - ``wb_stall_o``
+     - out
+     - level, the write-back stall
    * - ``clk_en_o``
      - out
      - clock enable of the cache

@@ -411,6 +411,14 @@ Errors
      - dropped, ``UNKNOWN_CPL``, ``FLASH_ERR``
    * - free pool at ``RESERVE``
      - host writes wait, ``STATUS.HOST_STALL``, ``RESERVE_STALLS``, ``RESERVE``
+   * - DRAM refuses write-backs until all eight write-back slots of the cache
+       hold refused lines
+     - ``STATUS.WB_STALL``, ``WB_STALL`` interrupt when it starts. A cache
+       request that would evict a dirty line answers with an error, so the
+       lookup gets ``RspErrMem`` and a write group fails with ``RspErrMem``,
+       ``MEM_ERR``. A flush ends early with its error. Requests that need no
+       eviction go on. The stall ends when DRAM takes a write again, or at
+       invalidate-all or reset (:doc:`cache`).
 
 Reset and bring-up
 ------------------

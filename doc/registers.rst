@@ -103,17 +103,17 @@ Offsets are byte addresses. Every register resets to the value shown.
      - 0
      - ``ONLINE`` [0], ``FORMAT_BUSY`` [1], ``HOST_STALL`` [2],
        ``CKPT_BUSY`` [3], ``RECOVER_BUSY`` [4], ``FLUSH_BUSY`` [5],
-       ``GC_BUSY`` [6], ``SCRUB_BUSY`` [7]
+       ``GC_BUSY`` [6], ``SCRUB_BUSY`` [7], ``WB_STALL`` [10]
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - interrupt sources [13:0], see below
+     - interrupt sources [16:0], see below
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one enable per ``IRQ_STATUS`` bit [13:0]
+     - one enable per ``IRQ_STATUS`` bit [16:0]
    * - 0x018
      - ``CMD``
      - WO
@@ -306,6 +306,9 @@ not refused, but the translation ports stay not ready until it ends.
 
 ``STATUS.HOST_STALL`` is 1 while the free pool is at or below ``RESERVE`` and
 host PB requests wait, and ``FREE_PBS`` gives the free pool count.
+``STATUS.WB_STALL`` is 1 while the descriptor cache is in its write-back
+stall, with all eight write-back slots holding lines that DRAM refused (the
+cache's ``wb_stall_o``).
 ``GC_BUSY`` and ``SCRUB_BUSY`` show the ``gc_busy_i`` and ``scrub_busy_i``
 inputs as they are. These status inputs and ``CKPT_GEN`` are read in the
 setup cycle of the read.
@@ -502,6 +505,10 @@ in the setup cycle of the clearing write.
      - ``READ_UNCORR``
      - ``read_uncorrectable``
      - an OOB read of GC or scrub came back uncorrectable
+   * - 16
+     - ``WB_STALL``
+     - the rise of ``wb_stall_i`` (not an ``events_i`` field)
+     - the descriptor cache entered its write-back stall, see Control and status
 
 Counters
 --------
@@ -730,6 +737,9 @@ Besides the APB4 slave port, ``thb_regs`` has these ports:
    * - ``host_stall_i``, ``free_count_i``
      - in
      - shown in ``STATUS`` and ``FREE_PBS``
+   * - ``wb_stall_i``
+     - in
+     - shown in ``STATUS``, its rise sets ``IRQ_STATUS.WB_STALL``
    * - ``ckpt_gen_i``
      - in
      - shown in ``CKPT_GEN``

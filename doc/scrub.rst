@@ -105,6 +105,42 @@ headers of LBNs 30 to 33, stops at 33 and leaves the cursor at 34. The next
 token starts at 34 and finds 35. The scan keeps one cache read in flight,
 which is enough for a few dozen LBs per token.
 
+LB just rewritten
+~~~~~~~~~~~~~~~~~
+
+The update engine commits a rewrite well after the packer has taken its last
+LU, because the programs have to complete first. Until then the header still
+shows the LB page-mapped, and its timestamp is that of the last group
+committed so far, which can already be older than ``scrub_age``. A scan in that
+gap would pick the same LB again and rewrite it a second time.
+
+So when a rewrite ends after handing at least one LU, the engine records the
+LBN and the timestamp of the cycle the packer took the last LU (the end stamp).
+While this mark is set, every token first probes the marked LB before it
+scans. The probe reads the LB's directory entry and header by the same rules
+as the scan, and it finds the rewrite landed when the header names the LB and
+its timestamp is at or after the end stamp, taken modulo 2^28 (``timestamp -
+end`` below 2^27). The last group of the rewrite is taken by the update engine
+after the end, and every group writes the header with a new timestamp even
+when none of its LUs applies, so the probe succeeds once the rewrite has been
+committed. A landed probe clears the mark, and the scan then goes on from the
+cursor with its full budget, judging the LB by its new header like any other.
+A probe that does not find the rewrite landed, or that meets an entry of 0, a
+header of another LB or a cache error, spends the token, with ``mem_err`` for
+the error, and the cursor stays where it is. A probe costs one directory read
+and one header read, and it counts against no budget.
+
+The mark covers one LB, because no other LB is scanned until it clears. A
+rewrite that hands no LU leaves no mark, and a reset clears it. With
+``scrub_scan`` 0 nothing is read, the probe included.
+
+For example, say LB 1 is rewritten and the packer takes its last LU at
+timestamp 4,940. The LB's header still reads timestamp 4,806 and
+``pm_count`` 1,024. The next token probes LB 1, sees 4,806, and ends. Once the
+last group has been committed, the header reads 4,951, ``pm_count`` 0, and the
+next token clears the mark and scans. LB 1 is then passed over because its
+``pm_count`` is 0.
+
 Check pass
 ----------
 
@@ -204,28 +240,46 @@ the check holds no LU. During the rewrite, while the fence is up:
 
 * no lookup or OOB read is sent (one already in the request register still
   goes out, because a valid request cannot be withdrawn)
-* every LU that reaches the window, leaves it, or sits in the hold register is
-  compared with the victim and dropped on a match, with one ``scrub_dropped``
-  pulse per LU
+* every LU that reaches the window or leaves it is compared with the victim
+  and dropped on a match, with one ``scrub_dropped`` pulse per LU
+* an LU in the hold register whose source is the victim is offered to the
+  packer at once with ``lb_last`` 1, as soon as the output register is free
 * LUs whose source is elsewhere keep going, as far as the reads already in
   flight allow
 
 ``fence_ack_o`` rises three cycles after ``fence_req_i`` at the earliest,
-once no lookup or read of the engine is in flight and the LU on offer to the
-packer, if any, is not from the victim. That LU cannot be taken back, so the acknowledgement waits
-until the packer takes it, and GC's close and wait on ``scrub_pending_o`` then
-cover its copy. The acknowledgement stays high until ``fence_req_i`` falls.
-The drop marks stay after the fence, so no LU found in the victim during the
-fence is handed later.
+once no lookup or read of the engine is in flight, the hold register holds no
+LU of the victim, and the LU on offer to the packer, if any, is not from the
+victim. An offered LU cannot be taken back, so the acknowledgement waits until
+the packer takes it, and GC's close and wait on ``scrub_pending_o`` then cover
+its copy. The acknowledgement stays high until ``fence_req_i`` falls. The drop
+marks stay after the fence, so no LU found in the victim during the fence is
+handed later.
 
-A dropped LU is not handed, and ``lb_last`` goes on the last LU that is. There
-is one case we cannot cover. If the fence drops the held LU after the LU before
-it has already been offered, and nothing later in the LB survives, the LB ends
-without ``lb_last`` (the offered LU cannot be changed). ``scrub_lb_done`` then
-pulses when the LB ends. This happens when the victim holds the rest of the LB,
-which is common, since an LB written in order sits in one or two PBs. The only
-effect is that the packer may start the next scrubbed LB in the PU where this
-one ended, so that LB may miss block form and be scrubbed again later.
+Every scrubbed LB starts a new PU, whatever the fence drops. The packer starts
+a new PU after every LU with ``lb_last``, so it is enough that the last LU
+handed for each LB carries it. An LU leaves the hold register in one of three
+ways: with ``lb_last`` 0 when the next LU of the LB arrives, with ``lb_last``
+1 when the window has nothing left, or with ``lb_last`` 1 when a fence flushes
+it as above. The hold register is never emptied by a drop, so the last LU
+handed always leaves one of the two later ways. We flush rather than drop the
+held LU because its successor may never come (the victim often holds the rest
+of the LB), and an LU already offered without ``lb_last`` cannot be changed.
+
+A flush ends a run of the LB early, so LUs of the same LB that survive the
+fence start a new PU of their own. Those LUs cannot give block form anyway,
+since the LUs dropped between them are relocated by GC. ``scrub_lb_done``
+still pulses once per LB that handed an LU, when the window is empty and the
+packer has taken the last LU.
+
+For example, say LUs 0 to 599 have been handed, LU 600 is held, LUs 601 to
+660 sit in the window, and GC fences PB 7, the source of LUs 600 to 1,023. LU
+600 is offered with ``lb_last`` 1, and LUs 601 to 660 are dropped with 60
+``scrub_dropped`` pulses. The lookups of LUs 661 on are sent after the fence,
+find those LUs where GC moved them, and hand them from there. They start a
+new PU, and LU 1,023 goes out with ``lb_last`` 1. Had the fence come after
+every lookup was answered, LUs 601 to 1,023 would all be dropped, and LU 600
+would be the last LU of the LB.
 
 Clock gate
 ----------
@@ -425,9 +479,8 @@ pass, and that the event counts match.
    * - ``idle_power``
      - the clock enable with rare tokens and no candidate
 
-Every test passes. Some ``fence`` runs end an LB without ``lb_last``, as
-described under `Erase fence`_, and the bench accepts that only when the LUs
-after the last one handed were dropped.
+Every test passes. In every test the last LU handed for each LB must carry
+``lb_last``.
 
 ``make coverage-scrub`` runs the same list in Verilator with line coverage.
 

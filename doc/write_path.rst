@@ -196,8 +196,8 @@ reads, background lookup IDs 8 to 15, and the packer's scrub stream.
    * - ``bg_req``, ``bg_rsp``
      - background lookups, IDs 8 to 15 (``id[3]`` set)
    * - ``scrub_lu_valid_o``, ``scrub_lu_ready_i``, ``scrub_lu_o``
-     - ``thb_reloc_lu_t`` to the packer, LPN order, ``lb_last`` on the LB's
-       last LU, ``scrub_dir`` 0
+     - ``thb_reloc_lu_t`` to the packer, LPN order, ``lb_last`` on the last
+       LU handed for each LB (and on an LU flushed by a fence), ``scrub_dir`` 0
 
 The engine starts an LB only while ``room_i`` is high and ``pending_i`` is
 low, so the LB's copies always fit the stream's open PB and its spare (an LB
@@ -232,9 +232,13 @@ GC erase fence with scrub
 
 Before it erases a victim, GC raises ``fence_req_o`` with the victim's PBN on
 ``fence_pbn_o`` and holds both. The scrub engine then issues no new background
-lookup or OOB read, drops every LU it holds but has not yet handed to the packer
-whose source is in that PB (``scrub_dropped`` event per LU), and raises
-``fence_ack_o`` once none of its lookups or OOB reads is in flight. GC then
+lookup or OOB read, drops every LU in its window whose source is in that PB
+(``scrub_dropped`` event per LU), offers the LU it holds back for ``lb_last``
+with ``lb_last`` 1 if that LU's source is in the PB, and raises
+``fence_ack_o`` once none of its lookups or OOB reads is in flight and the
+packer has taken any LU of the PB it offered. The held LU is handed rather
+than dropped so that every scrubbed LB still ends on an LU with ``lb_last``,
+and the next one starts a new PU. GC then
 pulses the packer's ``close_i`` and waits until ``scrub_pending_o`` is low, so
 every scrub copy that could read the victim has been programmed. Only then is
 the victim erased and ``fence_req_o`` dropped. A dropped LU stays where it was;
