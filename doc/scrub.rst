@@ -115,7 +115,8 @@ committed so far, which can already be older than ``scrub_age``. A scan in that
 gap would pick the same LB again and rewrite it a second time.
 
 So when a rewrite ends after handing at least one LU, the engine records the
-LBN and the timestamp of the cycle the packer took the last LU (the end stamp).
+LBN and the timestamp of the cycle in which the rewrite ends, one cycle after
+the packer took the last LU (the end stamp).
 While this mark is set, every token first probes the marked LB before it
 scans. The probe reads the LB's directory entry and header by the same rules
 as the scan, and it finds the rewrite landed when the header names the LB and
@@ -441,12 +442,16 @@ pass, and that the event counts match.
    * - Test
      - Case
    * - ``basic``
-     - four LBs, three candidates, ports always ready
+     - four LBs, three candidates, ports always ready. The rewritten LBs are
+       not scrubbed again until they are older than ``scrub_age``.
+   * - ``rewrite``
+     - rewrites committed late, with an older timestamp than the end, never,
+       after a cache error on the probe and across the timestamp wrap
    * - ``scan``
      - 200 LBs of every kind (no entry, recycled, young, low count, zero
        count), cache errors, budgets from 0 to 40, ``scrub_count`` 0
    * - ``random``
-     - backpressure everywhere, long and scattered latencies, LBs with
+     - rewrites committed up to two tokens late, backpressure everywhere, long and scattered latencies, LBs with
        unmapped LUs or failed lookups, failed lookups in the rewrite, stale
        slots, foreign LPNs, failed reads, OOB counts above 8, room and pending
        toggling

@@ -291,6 +291,13 @@ module thb_scrub_tb;
   // ---------------------------------------------------------------------------
   int unsigned ref_cursor = 0;
 
+  // Last LB rewritten with at least one LU handed, and the timestamp at its end
+  bit ref_mark_valid = 0;
+  int unsigned ref_mark_lbn = 0;
+  logic [TimestampW-1:0] ref_mark_stamp = '0;
+  int probes = 0;
+  int probes_landed = 0;
+
   function automatic bit is_candidate(int unsigned lbn);
     thb_desc_hdr_t hdr;
     int unsigned entry;
@@ -317,6 +324,41 @@ module thb_scrub_tb;
     have_group = 0;
     group = 0;
     cursor = (ref_cursor >= cfg.lb_count) ? 0 : ref_cursor;
+
+    // The probe: the scan goes on only when the rewrite shows in the header
+    if (ref_mark_valid && cfg.scrub_scan != 0 && cfg.lb_count != 0) begin
+      int unsigned entry;
+      thb_desc_hdr_t hdr;
+      logic [TimestampW-1:0] since;
+      probes++;
+      reads++;
+      if (dir_err_line.exists(dir_line(ref_mark_lbn))) begin
+        mem_errs++;
+        ref_cursor = cursor;
+        return;
+      end
+      have_group = 1;
+      group = ref_mark_lbn / 16;
+      entry = dir.exists(ref_mark_lbn) ? dir[ref_mark_lbn] : 0;
+      if (entry == 0) begin
+        ref_cursor = cursor;
+        return;
+      end
+      reads++;
+      if (hdr_err_line.exists(hdr_line(entry))) begin
+        mem_errs++;
+        ref_cursor = cursor;
+        return;
+      end
+      hdr = header.exists(entry) ? header[entry] : '0;
+      since = hdr.timestamp - ref_mark_stamp;
+      if (hdr.lbn != ref_mark_lbn || since[TimestampW-1]) begin
+        ref_cursor = cursor;
+        return;
+      end
+      ref_mark_valid = 0;
+      probes_landed++;
+    end
     for (int n = 0; n < int'(cfg.scrub_scan); n++) begin
       int unsigned x;
       int unsigned entry;
@@ -464,6 +506,31 @@ module thb_scrub_tb;
   int scans = 0;
   int candidates = 0;
 
+  // The update engine's commit of a rewrite: a new header at a new entry,
+  // stamped now, keeping the page-mapped count. A lag of n tokens holds it back.
+  int commit_lag_max = 0;
+  int unsigned lag_lbns[$];
+  int lag_left[$];
+
+  function automatic void commit_lb(int unsigned lbn);
+    int unsigned count;
+    count = 1024;
+    if (dir.exists(lbn) && header.exists(dir[lbn])) count = header[dir[lbn]].pm_count;
+    place_header(lbn, lbn, count, int'(timestamp));
+  endfunction
+
+  function automatic void commit_due();
+    for (int i = lag_lbns.size() - 1; i >= 0; i--) begin
+      if (lag_left[i] == 0) begin
+        commit_lb(lag_lbns[i]);
+        lag_lbns.delete(i);
+        lag_left.delete(i);
+      end else begin
+        lag_left[i]--;
+      end
+    end
+  endfunction
+
   function automatic bit pbn_fenced(longint unsigned pua);
     foreach (fenced_pbns[i]) begin
       if (pua[39:10] == fenced_pbns[i]) return 1;
@@ -560,7 +627,15 @@ module thb_scrub_tb;
     lus_dropped += missing;
     lbs_checked++;
     scrubbed_lbns.push_back(lb_lbn);
-    if (handed.size() != 0) lbs_with_lus++;
+    if (handed.size() != 0) begin
+      lbs_with_lus++;
+      ref_mark_valid = 1;
+      ref_mark_lbn   = lb_lbn;
+      ref_mark_stamp = timestamp;
+      lag_lbns.push_back(lb_lbn);
+      lag_left.push_back(between(0, commit_lag_max));
+      if (commit_lag_max == 0) commit_due();
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -862,6 +937,7 @@ module thb_scrub_tb;
   endtask
 
   task automatic do_reset();
+    ref_mark_valid = 0;
     rst_ni <= 1'b0;
     wait_cycles(4);
     rst_ni <= 1'b1;
@@ -869,6 +945,7 @@ module thb_scrub_tb;
   endtask
 
   task automatic pulse_token();
+    commit_due();
     token <= 1'b1;
     @(posedge clk_i);
     token <= 1'b0;
@@ -1005,9 +1082,70 @@ module thb_scrub_tb;
     for (int lbn = 0; lbn < 4; lbn++) fill_lb(lbn);
     do_reset();
     run_rounds(4, 50000);
-    if (lbs_checked != 4)
-      fail($sformatf(
-           "%0d LBs scrubbed, expected 4 (three candidates, the cursor wraps)", lbs_checked));
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2});
+
+    // Once older than the age, the rewritten LBs are candidates again
+    timestamp += cfg.scrub_age;
+    run_rounds(3, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 0, 1, 2});
+  endtask
+
+  // A rewrite committed late is not scanned past, and not scrubbed again
+  task automatic test_rewrite();
+    setup(4);
+    cfg.scrub_scan = 10'd4;
+    for (int lbn = 0; lbn < 4; lbn++) begin
+      place_header(lbn, lbn, 1024, 0);
+      fill_lb(lbn);
+    end
+    do_reset();
+    commit_lag_max = 1000000;
+    token_round(50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0});
+
+    // Not committed: every token ends with the probe
+    run_rounds(3, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0});
+    if (probes != 3 || probes_landed != 0) fail($sformatf("%0d probes, %0d landed", probes, probes_landed));
+
+    // Committed with an older timestamp than the end, as by a group taken before it
+    lag_lbns.delete();
+    lag_left.delete();
+    place_header(0, 0, 1024, int'(timestamp) - 1);
+    run_rounds(1, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0});
+
+    // Committed: the probe lands and the scan goes on from LB 1
+    place_header(0, 0, 1024, int'(timestamp));
+    commit_lag_max = 0;
+    run_rounds(1, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1});
+    if (probes_landed != 1) fail("probe did not land after the commit");
+
+    // A cache error on the probe's header read spends the token
+    hdr_err_line[hdr_line(dir[1])] = 1;
+    run_rounds(1, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1});
+    if (mem_err_events != 1) fail($sformatf("%0d cache errors, expected 1", mem_err_events));
+    hdr_err_line.delete();
+    run_rounds(1, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2});
+    mem_err_events = 0;
+
+    // The stamps are compared across the wrap
+    timestamp = 28'hfff_fffe;
+    commit_lag_max = 1000000;
+    run_rounds(1, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 3});
+    lag_lbns.delete();
+    lag_left.delete();
+    place_header(3, 3, 1024, 28'hfff_fffd);
+    run_rounds(1, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 3});
+    place_header(3, 3, 1024, 1);
+    run_rounds(1, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 3, 0});
+    if (probes_landed != 4) fail($sformatf("%0d probes landed, expected 4", probes_landed));
   endtask
 
   task automatic test_scan();
@@ -1055,6 +1193,7 @@ module thb_scrub_tb;
     cpl_gap_pct = 30;
     lu_ready_pct = 40;
     room_toggle_pct = 2;
+    commit_lag_max = 2;
     build_lbs(64, 40);
     do_reset();
     cfg.scrub_scan = 10'd8;
@@ -1250,6 +1389,7 @@ module thb_scrub_tb;
         scan_active = 0;
         check_active = 0;
         ref_cursor = 0;
+        ref_mark_valid = 0;
         fence_since = -1;
         rst_ni <= 1'b1;
         wait_cycles(3);
@@ -1328,6 +1468,7 @@ module thb_scrub_tb;
     if (!$value$plusargs("test=%s", test)) test = "basic";
     case (test)
       "basic": test_basic();
+      "rewrite": test_rewrite();
       "scan": test_scan();
       "random": test_random();
       "fence": test_fence();

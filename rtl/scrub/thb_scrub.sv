@@ -114,6 +114,8 @@ module thb_scrub
   logic reads_quiet;
   logic reads_work;
   logic lb_done;
+  logic lb_handed;
+  logic lb_mark;
   logic lb_done_event;
   logic dropped_event;
   logic out_quiet;
@@ -258,6 +260,10 @@ module thb_scrub
 
   assign check_start = (state_q == CtrlScan) && (state_d == CtrlCheck);
 
+  // A rewrite that handed anything is probed before the next scan, because its
+  // header only changes once the update engine has committed it
+  assign lb_mark = (state_q == CtrlRun) && lb_done && lb_handed;
+
   // The check pass waits out a fence and a GC shortage. The packer is armed
   // only after it, so a rejected LB never costs the scrub stream a spare PB.
   assign check_hold = fence_q || ((state_q == CtrlCheck) && gc_needed_i);
@@ -275,6 +281,8 @@ module thb_scrub
       .timestamp_i,
       .start_i  (scan_start),
       .done_o   (scan_done),
+      .mark_i   (lb_mark),
+      .mark_lbn_i(lbn_q),
       .found_o  (scan_found),
       .lbn_o    (scan_lbn),
       .cache_req_valid_o,
@@ -361,6 +369,7 @@ module thb_scrub
       .scrub_lu_ready_i,
       .scrub_lu_o,
       .lb_done_o      (lb_done),
+      .handed_o       (lb_handed),
       .lb_done_event_o(lb_done_event),
       .dropped_event_o(dropped_event),
       .quiet_o        (out_quiet),

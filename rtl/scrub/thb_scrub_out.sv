@@ -26,6 +26,7 @@ module thb_scrub_out
     output thb_reloc_lu_t scrub_lu_o,
 
     output logic lb_done_o,
+    output logic handed_o,
     output logic lb_done_event_o,
     output logic dropped_event_o,
     output logic quiet_o,
@@ -135,6 +136,7 @@ module thb_scrub_out
   end
 
   assign lb_done_event_o = lb_done_event_q;
+  assign handed_o = handed_q;
   assign dropped_event_o = (drops_q != '0);
 
   // An LU offered before the fence cannot be taken back, so the fence waits for

@@ -4,7 +4,8 @@
 // the descriptor header, both through the cache with one read in flight. An LB
 // is a candidate when its header names it and is old and page-mapped enough.
 // The scan stops at the first candidate or after the per-token LB budget, and
-// the cursor moves past the last LB looked at.
+// the cursor moves past the last LB looked at. After a rewrite, each scan first
+// probes that LB and goes on only once its header shows the rewrite committed.
 module thb_scrub_scan
   import thb_pkg::*;
   import thb_scrub_pkg::*;
@@ -19,6 +20,11 @@ module thb_scrub_scan
 
     input  logic            start_i,
     output logic            done_o,
+
+    // LB whose rewrite just ended
+    input logic            mark_i,
+    input logic [LbnW-1:0] mark_lbn_i,
+
     output logic            found_o,
     output logic [LbnW-1:0] lbn_o,
 
@@ -46,6 +52,16 @@ module thb_scrub_scan
   logic [LbnW-1:0] cursor_next;
   logic [ScrubScanW-1:0] left_q;
   logic stop_q;
+  logic [LbnW-1:0] lbn;
+
+  // Probe of the last LB rewritten
+  logic mark_valid_q;
+  logic [LbnW-1:0] mark_lbn_q;
+  logic [TimestampW-1:0] mark_stamp_q;
+  logic probe_q;
+  logic landed_q;
+  logic [TimestampW-1:0] since_mark;
+  logic probe_end;
 
   // Directory line kept for the next LBs of its group
   logic [LineW-1:0] dir_line_q;
@@ -80,8 +96,9 @@ module thb_scrub_scan
   // ---------------------------------------------------------------------------
   // Addresses
   // ---------------------------------------------------------------------------
-  assign dir_line = cfg_i.dir_base[AddrW-1:LineOffW] + LineAddrW'(cursor_q[LbnW-1:LineWordW]);
-  assign dir_hit = dir_valid_q && (dir_group_q == cursor_q[LbnW-1:LineWordW]);
+  assign lbn = probe_q ? mark_lbn_q : cursor_q;
+  assign dir_line = cfg_i.dir_base[AddrW-1:LineOffW] + LineAddrW'(lbn[LbnW-1:LineWordW]);
+  assign dir_hit = dir_valid_q && (dir_group_q == lbn[LbnW-1:LineWordW]);
   // The entry is registered before this add, which keeps the line mux off the path
   assign hdr_addr = cfg_i.heap_base[AddrW-1:GranuleOffW] + (AddrW - GranuleOffW)'(entry_q);
   assign cursor_next = (cursor_q + 1'b1 >= cfg_i.lb_count) ? '0 : cursor_q + 1'b1;
@@ -90,7 +107,14 @@ module thb_scrub_scan
   assign hdr = cache_rsp_i.data[DescHdrW*granule_q+:DescHdrW];
 
   // Age modulo 2^28, so a timestamp that wrapped still gives the right age
-  assign candidate = lbn_ok_q && count_ok_q && (age_q >= cfg_i.scrub_age);
+  assign candidate = !probe_q && lbn_ok_q && count_ok_q && (age_q >= cfg_i.scrub_age);
+
+  // The header is at or after the end stamp when the difference is in the
+  // lower half of the timestamp range
+  assign since_mark = hdr_stamp_q - mark_stamp_q;
+
+  // A probe that did not find the rewrite landed spends the token
+  assign probe_end = probe_q && !landed_q;
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -118,7 +142,7 @@ module thb_scrub_scan
       ScanHdrAge: state_d = ScanCheck;
       ScanCheck: state_d = ScanNext;
       ScanNext: begin
-        if (stop_q || left_q == ScrubScanW'(1)) begin
+        if (probe_end || (!probe_q && (stop_q || left_q == ScrubScanW'(1)))) begin
           state_d = ScanIdle;
         end else begin
           state_d = ScanDirReq;
@@ -140,6 +164,11 @@ module thb_scrub_scan
       age_q       <= '0;
       lbn_ok_q    <= 1'b0;
       count_ok_q  <= 1'b0;
+      mark_valid_q <= 1'b0;
+      mark_lbn_q   <= '0;
+      mark_stamp_q <= '0;
+      probe_q      <= 1'b0;
+      landed_q     <= 1'b0;
     end else begin
       state_q <= state_d;
 
@@ -148,6 +177,8 @@ module thb_scrub_scan
         left_q      <= cfg_i.scrub_scan;
         stop_q      <= 1'b0;
         dir_valid_q <= 1'b0;
+        probe_q     <= mark_valid_q && !skip_scan;
+        landed_q    <= 1'b0;
         if (cursor_q >= cfg_i.lb_count) begin
           cursor_q <= '0;
         end
@@ -155,7 +186,7 @@ module thb_scrub_scan
 
       if (state_q == ScanDirWait && cache_rsp_valid_i) begin
         dir_valid_q <= rsp_ok;
-        dir_group_q <= cursor_q[LbnW-1:LineWordW];
+        dir_group_q <= lbn[LbnW-1:LineWordW];
       end
 
       if (state_q == ScanEntry) begin
@@ -164,7 +195,8 @@ module thb_scrub_scan
 
       if (state_q == ScanHdrAge) begin
         age_q      <= timestamp_i - hdr_stamp_q;
-        lbn_ok_q   <= (hdr_lbn_q == cursor_q);
+        lbn_ok_q   <= (hdr_lbn_q == lbn);
+        landed_q   <= (hdr_lbn_q == lbn) && !since_mark[TimestampW-1];
         count_ok_q <= (hdr_pm_count_q != '0) && (hdr_pm_count_q >= cfg_i.scrub_count);
       end
 
@@ -172,9 +204,21 @@ module thb_scrub_scan
         stop_q <= 1'b1;
       end
 
-      if (state_q == ScanNext) begin
+      if (state_q == ScanNext && probe_q) begin
+        probe_q <= 1'b0;
+        if (landed_q) begin
+          mark_valid_q <= 1'b0;
+        end
+      end else if (state_q == ScanNext) begin
         cursor_q <= cursor_next;
         left_q   <= left_q - 1'b1;
+      end
+
+      // Only set while the scan is idle, as the rewrite ends
+      if (mark_i) begin
+        mark_valid_q <= 1'b1;
+        mark_lbn_q   <= mark_lbn_i;
+        mark_stamp_q <= timestamp_i;
       end
     end
   end
@@ -182,10 +226,10 @@ module thb_scrub_scan
   always_ff @(posedge clk_i) begin
     if (state_q == ScanDirWait && cache_rsp_valid_i) begin
       dir_line_q <= cache_rsp_i.data;
-      entry_q    <= cache_rsp_i.data[32*cursor_q[LineWordW-1:0]+:DirEntryW];
+      entry_q    <= cache_rsp_i.data[32*lbn[LineWordW-1:0]+:DirEntryW];
     end
     if (state_q == ScanDirReq) begin
-      entry_q <= dir_line_q[32*cursor_q[LineWordW-1:0]+:DirEntryW];
+      entry_q <= dir_line_q[32*lbn[LineWordW-1:0]+:DirEntryW];
     end
     if (state_q == ScanHdrWait && cache_rsp_valid_i) begin
       hdr_pm_count_q <= hdr.pm_count;
@@ -229,8 +273,8 @@ module thb_scrub_scan
   // ---------------------------------------------------------------------------
   assign found_o = (state_q == ScanCheck) && candidate;
   assign lbn_o = cursor_q;
-  assign done_o = (state_q == ScanNext && (stop_q || left_q == ScrubScanW'(1))) ||
-      (state_q == ScanIdle && start_i && skip_scan);
+  assign done_o = (state_q == ScanNext && (probe_end || (!probe_q && (stop_q ||
+      left_q == ScrubScanW'(1))))) || (state_q == ScanIdle && start_i && skip_scan);
   assign mem_err_o = cache_rsp_valid_i && !rsp_ok;
   assign busy_o = (state_q != ScanIdle);
 
@@ -249,6 +293,8 @@ module thb_scrub_scan
   `THB_ASSERT(rsp_after_req, cache_rsp_valid_i |-> !req_valid_q)
   `THB_ASSERT(rsp_id, cache_rsp_valid_i |-> cache_rsp_i.id == req_id_q)
   `THB_ASSERT(start_when_idle, start_i |-> state_q == ScanIdle)
+  `THB_ASSERT(mark_when_idle, mark_i |-> state_q == ScanIdle)
+  `THB_ASSERT(probe_only_marked, probe_q |-> mark_valid_q)
   `THB_ASSERT(dir_base_aligned, busy_o |-> cfg_i.dir_base[LineOffW-1:0] == '0)
   `THB_ASSERT(cursor_in_range, state_q inside {ScanDirReq, ScanCheck} |-> cursor_q < cfg_i.lb_count)
 
