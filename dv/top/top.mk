@@ -10,9 +10,8 @@ TOP_SEEDS ?= 1
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2
 TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1 gc_r2:1
 # scrub_gc_fence: SCRUB_DROPPED stays 0, the fence never met a scrub LU from
-# its victim. scrub_basic: the LB is rewritten a second time after its first
-# rewrite, so SCRUB_LBS reads 2.
-TOP_KNOWN += scrub_gc_fence:1 scrub_basic:1
+# its victim.
+TOP_KNOWN += scrub_gc_fence:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
