@@ -103,7 +103,8 @@ while it has no request, and is high only when all of these hold:
 * enough MSHRs, park entries and write-back slots are free for every client
   request already in S1 and S2 plus this one (each may need one of each), with
   retries and flush steps in S1 and S2 also counted against the slots. During
-  a write-back stall (below) the slots are not counted,
+  a write-back stall (below) they are not counted for lookup and scan
+  requests,
 * no flush-all or invalidate-all is in progress,
 * the cache is out of reset. ``req_ready_o`` stays low during reset and in the
   first cycle after it.
@@ -356,30 +357,44 @@ is released. Resending it does not clear the mark. The cache is in the
 that rises in the cycle after the eighth slot is marked and falls in the
 cycle after a slot is released.
 
-While the stall lasts, nothing waits for a slot:
+During the stall we answer errors only to clients that can take them without
+losing state. A lookup that fails answers ``RspErrMem`` and leaves the
+mapping alone, and a failed scan read only skips an LB. The block table drops
+an operation whose access fails and the heap leaks a block, and a failed
+write group of the update engine sends its own operations to the block table,
+so requests of ``ClientUpdate``, ``ClientHeap``, ``ClientBlock`` and
+``ClientCkpt`` keep waiting for a slot, as before. While the stall lasts:
 
-* Client requests and retries of no-way MSHRs are accepted without counting
-  slots. MSHRs and park entries are still counted.
-* A client request that reaches S2 and would evict a dirty line while no slot
-  is free answers ``CacheErrAxi``, and nothing in the cache changes. Every
-  other request goes on as usual: hits, requests that park behind an MSHR,
-  misses and full-line writes whose victim is clean or invalid.
-* A retry that would evict a dirty line while no slot is free answers
-  ``CacheErrAxi`` to every request parked on its MSHR, in order, through the
-  replays, and the MSHR is freed. No line changes.
+* Requests of ``ClientLookup`` and ``ClientScrub`` are accepted without
+  counting slots (MSHRs and park entries are still counted). Requests of the
+  other clients are counted as before, so they are accepted only once a slot
+  is free for them.
+* A ``ClientLookup`` or ``ClientScrub`` request that reaches S2 and would
+  evict a dirty line while no slot is free answers ``CacheErrAxi``, and
+  nothing in the cache changes. Hits, requests that park behind an MSHR, and
+  misses whose victim is clean or invalid go on as usual.
+* Each MSHR records whether a request of another client is parked on it. A
+  no-way MSHR is retried during the stall without waiting for a slot. If the
+  retry would evict a dirty line while no slot is free, an MSHR with only
+  lookup and scrub requests answers ``CacheErrAxi`` to each of them, in order,
+  through the replays, and is freed with no line changed. Any other MSHR
+  stays in the no-way state until the next retry.
 * A running flush-all stops sending steps and answers as soon as the stall
   is seen, with ``CacheErrEcc`` if it dropped a dirty line and
   ``CacheErrAxi`` otherwise. Every line it did not write stays dirty. It has
   no write of its own in flight then, because a flushed line whose write
-  fails is released rather than refused.
+  fails is released rather than refused. The checkpoint takes this as a
+  failed flush.
 
 Failed slots still go out again whenever no slot is free, so the stall ends
 by itself as soon as DRAM takes one write. It also ends when a request takes a
 failed line back into a way (which needs a clean or invalid victim), at
-invalidate-all and at reset. A request accepted during the stall can reach S2
-after it has ended. The rules above then still apply to it when no slot is
-free for it, which is the only case in which a request meets S2 without a
-slot.
+invalidate-all and at reset. A lookup or scan request accepted during the stall
+can reach S2 after it has ended. The rules above then still apply to it when
+no slot is free for it, which is the only case in which a request meets S2
+without a slot. The requests that wait go on once the stall ends. If DRAM
+never takes a write again they wait until software steps in, which is why
+the stall raises an interrupt.
 
 The top level shows the stall as ``STATUS.WB_STALL`` and sets
 ``IRQ_STATUS.WB_STALL`` when it starts. Software is expected to look at DRAM
@@ -388,9 +403,10 @@ no data: every refused line stays in its slot and is served from there.
 
 For example, with every AXI write answered SLVERR, eight misses that evict
 dirty lines fill the eight slots, each is refused and resent in turn, and
-``wb_stall_o`` rises after the eighth refusal. A read that hits answers
-``CacheOk``, a read that misses onto a set whose victim is dirty answers
-``CacheErrAxi``, and a flush-all answers ``CacheErrAxi``. Once DRAM answers
+``wb_stall_o`` rises after the eighth refusal. A lookup that hits answers
+``CacheOk``, a lookup that misses onto a set whose victim is dirty answers
+``CacheErrAxi``, a block-table read of such a set waits, and a flush-all
+answers ``CacheErrAxi``. Once DRAM answers
 OKAY again, the next resend releases its slot and ``wb_stall_o`` falls.
 
 Ordering
@@ -444,8 +460,8 @@ Errors
        write-backs). ``axi_err`` is raised by the AXI master, and a flush-all
        running at the time answers ``CacheErrAxi``.
    * - all eight slots refused (write-back stall)
-     - ``wb_stall_o``. Requests that would need a slot answer ``CacheErrAxi``
-       (see Write-back stall).
+     - ``wb_stall_o``. Lookup and scan requests that would need a slot answer
+       ``CacheErrAxi``, other clients wait (see Write-back stall).
 
 A request that reads a line which another request has just found uncorrectable
 (the two were less than three cycles apart) gets ``CacheErrEcc`` too, and each

@@ -413,12 +413,12 @@ Errors
      - host writes wait, ``STATUS.HOST_STALL``, ``RESERVE_STALLS``, ``RESERVE``
    * - DRAM refuses write-backs until all eight write-back slots of the cache
        hold refused lines
-     - ``STATUS.WB_STALL``, ``WB_STALL`` interrupt when it starts. A cache
-       request that would evict a dirty line answers with an error, so the
-       lookup gets ``RspErrMem`` and a write group fails with ``RspErrMem``,
-       ``MEM_ERR``. A flush ends early with its error. Requests that need no
-       eviction go on. The stall ends when DRAM takes a write again, or at
-       invalidate-all or reset (:doc:`cache`).
+     - ``STATUS.WB_STALL``, ``WB_STALL`` interrupt when it starts. A lookup
+       whose descriptor read would evict a dirty cache line answers
+       ``RspErrMem`` (``MEM_ERR``), and the scrub scan skips such an LB. The
+       write path, heap and block table wait for the stall to end, and a
+       flush ends early with its error. The stall ends when DRAM takes a write
+       again, or at invalidate-all or reset (:doc:`cache`).
 
 Reset and bring-up
 ------------------

@@ -114,33 +114,44 @@ shows the LB page-mapped, and its timestamp is that of the last group
 committed so far, which can already be older than ``scrub_age``. A scan in that
 gap would pick the same LB again and rewrite it a second time.
 
-So when a rewrite ends after handing at least one LU, the engine records the
-LBN and the timestamp of the cycle in which the rewrite ends, one cycle after
-the packer took the last LU (the end stamp).
-While this mark is set, every token first probes the marked LB before it
-scans. The probe reads the LB's directory entry and header by the same rules
-as the scan, and it finds the rewrite landed when the header names the LB and
-its timestamp is at or after the end stamp, taken modulo 2^28 (``timestamp -
-end`` below 2^27). The last group of the rewrite is taken by the update engine
-after the end, and every group writes the header with a new timestamp even
-when none of its LUs applies, so the probe succeeds once the rewrite has been
-committed. A landed probe clears the mark, and the scan then goes on from the
-cursor with its full budget, judging the LB by its new header like any other.
-A probe that does not find the rewrite landed, or that meets an entry of 0, a
-header of another LB or a cache error, spends the token, with ``mem_err`` for
-the error, and the cursor stays where it is. A probe costs one directory read
-and one header read, and it counts against no budget.
+So the engine keeps marks for the last two LBs it rewrote. When a rewrite
+ends after handing at least one LU, its LBN and the timestamp of the cycle in
+which it ends, one cycle after the packer took the last LU (the end stamp),
+become the newest mark, and the older of the two marks is dropped. The scan
+passes over a marked LB, as it does over any LB that is not a candidate,
+while the header it reads is dated before that mark's end stamp, taken modulo
+2^28 (``timestamp - end`` at 2^27 or more). The last group of the rewrite is
+taken by the update engine after the end, and every group writes the header
+with a new timestamp even when none of its LUs applies, so the header is at
+or after the end stamp once the rewrite has been committed. The first scan
+that reads such a header drops the mark and judges the LB by that header like
+any other. A mark is only looked at when the scan reads the header and the
+header names the LB. Other LBs are scanned as usual meanwhile, and a reset
+drops both marks.
 
-The mark covers one LB, because no other LB is scanned until it clears. A
-rewrite that hands no LU leaves no mark, and a reset clears it. With
-``scrub_scan`` 0 nothing is read, the probe included.
+Two marks are enough. The packer's scrub stream has a single bank, and a
+rewrite starts only while ``pending_i`` is low, so the rewrite after next
+cannot start before the packer has passed every group of the older LB to the
+update engine, which commits groups in order.
+
+Three cases are worth knowing. If the last group of a rewrite fails in the
+update engine, the header keeps its old timestamp, and the LB is passed over
+until two more LBs have been rewritten. It is then scrubbed again, which is
+what a failed rewrite needs. A host or GC group on the LB that commits after
+the end stamp drops the mark early. The header is then fresh, so the LB comes
+back only after ``scrub_age``, and a second rewrite happens only if the
+rewrite's own last group is still held back by then (for example behind a
+long checkpoint). Such a rewrite only costs a copy, because every LU is a
+conditional relocation. A header written 2^27 or more steps after the end
+stamp looks older than it, and the LB is then passed over until its mark is
+pushed out.
 
 For example, say LB 1 is rewritten and the packer takes its last LU at
 timestamp 4,940. The LB's header still reads timestamp 4,806 and
-``pm_count`` 1,024. The next token probes LB 1, sees 4,806, and ends. Once the
-last group has been committed, the header reads 4,951, ``pm_count`` 0, and the
-next token clears the mark and scans. LB 1 is then passed over because its
-``pm_count`` is 0.
+``pm_count`` 1,024, so the next scan passes over LB 1 although it is old and
+page-mapped enough, and goes on to LB 2. Once the last group has been
+committed, the header reads 4,951 and ``pm_count`` 0. The next scan that
+reaches LB 1 drops its mark and passes over it because its ``pm_count`` is 0.
 
 Check pass
 ----------
@@ -446,7 +457,8 @@ pass, and that the event counts match.
        not scrubbed again until they are older than ``scrub_age``.
    * - ``rewrite``
      - rewrites committed late, with an older timestamp than the end, never,
-       after a cache error on the probe and across the timestamp wrap
+       and across the timestamp wrap. Every LB is a candidate, so only the
+       marks keep a rewritten LB from being picked again.
    * - ``scan``
      - 200 LBs of every kind (no entry, recycled, young, low count, zero
        count), cache errors, budgets from 0 to 40, ``scrub_count`` 0
@@ -463,6 +475,11 @@ pass, and that the event counts match.
        lookup, and only LU 0 unmapped, between fully mapped ones
    * - ``fence_check``
      - fences during the check pass only. Every LB must pass, with no drop.
+   * - ``fence_tail``
+     - a fence on the PB holding the last 256 LUs of each LB, raised once
+       every lookup has been answered while the packer takes one LU in ten
+       cycles. The held LU must be handed with ``lb_last`` and the rest
+       dropped.
    * - ``fence``
      - GC fences at random moments of the check pass and the rewrite, mostly
        on a PB of the LUs just looked up, held for up to 200 cycles and
