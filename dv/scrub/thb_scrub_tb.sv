@@ -291,12 +291,45 @@ module thb_scrub_tb;
   // ---------------------------------------------------------------------------
   int unsigned ref_cursor = 0;
 
-  // Last LB rewritten with at least one LU handed, and the timestamp at its end
-  bit ref_mark_valid = 0;
-  int unsigned ref_mark_lbn = 0;
-  logic [TimestampW-1:0] ref_mark_stamp = '0;
-  int probes = 0;
-  int probes_landed = 0;
+  // The last two LBs rewritten with at least one LU handed, newest first, and
+  // the timestamp at the end of each rewrite
+  bit ref_mark_valid[2] = '{0, 0};
+  int unsigned ref_mark_lbn[2] = '{0, 0};
+  logic [TimestampW-1:0] ref_mark_stamp[2] = '{0, 0};
+  int marks_passed = 0;  // LBs passed over for their mark
+  int marks_landed = 0;
+
+  function automatic void ref_mark(int unsigned lbn);
+    ref_mark_valid[1] = ref_mark_valid[0];
+    ref_mark_lbn[1]   = ref_mark_lbn[0];
+    ref_mark_stamp[1] = ref_mark_stamp[0];
+    ref_mark_valid[0] = 1;
+    ref_mark_lbn[0]   = lbn;
+    ref_mark_stamp[0] = timestamp;
+  endfunction
+
+  function automatic void ref_unmark();
+    ref_mark_valid = '{0, 0};
+  endfunction
+
+  // Whether a mark keeps LB lbn back, dropping the marks its header shows landed
+  function automatic bit ref_marked(int unsigned lbn, thb_desc_hdr_t hdr);
+    bit early;
+    early = 0;
+    if (hdr.lbn != lbn) return 0;
+    for (int mark = 0; mark < 2; mark++) begin
+      logic [TimestampW-1:0] since;
+      if (!ref_mark_valid[mark] || ref_mark_lbn[mark] != lbn) continue;
+      since = hdr.timestamp - ref_mark_stamp[mark];
+      if (since[TimestampW-1]) begin
+        early = 1;
+      end else begin
+        ref_mark_valid[mark] = 0;
+        marks_landed++;
+      end
+    end
+    return early;
+  endfunction
 
   function automatic bit is_candidate(int unsigned lbn);
     thb_desc_hdr_t hdr;
@@ -325,40 +358,6 @@ module thb_scrub_tb;
     group = 0;
     cursor = (ref_cursor >= cfg.lb_count) ? 0 : ref_cursor;
 
-    // The probe: the scan goes on only when the rewrite shows in the header
-    if (ref_mark_valid && cfg.scrub_scan != 0 && cfg.lb_count != 0) begin
-      int unsigned entry;
-      thb_desc_hdr_t hdr;
-      logic [TimestampW-1:0] since;
-      probes++;
-      reads++;
-      if (dir_err_line.exists(dir_line(ref_mark_lbn))) begin
-        mem_errs++;
-        ref_cursor = cursor;
-        return;
-      end
-      have_group = 1;
-      group = ref_mark_lbn / 16;
-      entry = dir.exists(ref_mark_lbn) ? dir[ref_mark_lbn] : 0;
-      if (entry == 0) begin
-        ref_cursor = cursor;
-        return;
-      end
-      reads++;
-      if (hdr_err_line.exists(hdr_line(entry))) begin
-        mem_errs++;
-        ref_cursor = cursor;
-        return;
-      end
-      hdr = header.exists(entry) ? header[entry] : '0;
-      since = hdr.timestamp - ref_mark_stamp;
-      if (hdr.lbn != ref_mark_lbn || since[TimestampW-1]) begin
-        ref_cursor = cursor;
-        return;
-      end
-      ref_mark_valid = 0;
-      probes_landed++;
-    end
     for (int n = 0; n < int'(cfg.scrub_scan); n++) begin
       int unsigned x;
       int unsigned entry;
@@ -379,6 +378,10 @@ module thb_scrub_tb;
       reads++;
       if (hdr_err_line.exists(hdr_line(entry))) begin
         mem_errs++;
+        continue;
+      end
+      if (ref_marked(x, header.exists(entry) ? header[entry] : '0)) begin
+        marks_passed++;
         continue;
       end
       if (is_candidate(x)) begin
@@ -487,7 +490,8 @@ module thb_scrub_tb;
   int lus_handed = 0;
   int lus_dropped = 0;
   int lbs_with_lus = 0;
-  int tail_dropped = 0;  // LBs whose tail a fence dropped after their last LU left
+  int fence_flushes = 0;  // LUs handed with lb_last by a fence before the end of their LB
+  bit flushed[$];  // per LU handed: lb_last set during a fence on its source PB
   longint first_req_cycle = -1;
   longint last_lu_cycle = 0;
   bit fence_tests = 0;
@@ -508,6 +512,7 @@ module thb_scrub_tb;
 
   // The update engine's commit of a rewrite: a new header at a new entry,
   // stamped now, keeping the page-mapped count. A lag of n tokens holds it back.
+  // The count is kept so that only the marks keep the LB from the next scan.
   int commit_lag_max = 0;
   int unsigned lag_lbns[$];
   int lag_left[$];
@@ -595,11 +600,11 @@ module thb_scrub_tb;
       end else begin
         next++;
       end
-      // The last LU may lack lb_last only when a fence dropped the LUs behind
-      // it after it had been offered (checked below)
-      if (handed[i].lb_last && i != handed.size() - 1) begin
-        fail($sformatf("lb_last on LU %0d of %0d", i, handed.size()));
+      // Before the end, lb_last only comes from a fence on the LU's own PB
+      if (handed[i].lb_last && i != handed.size() - 1 && !flushed[i]) begin
+        fail($sformatf("lb_last on LU %0d of %0d outside a fence", i, handed.size()));
       end
+      if (flushed[i]) fence_flushes++;
     end
     for (; next < expect_lus.size(); next++) begin
       if (!pbn_fenced(expect_lus[next].src_pua)) begin
@@ -607,12 +612,9 @@ module thb_scrub_tb;
       end
       missing++;
     end
+    // The next LB must start a new PU, whatever the fence dropped
     if (handed.size() != 0 && !handed[$].lb_last) begin
-      if (expect_lus.size() == 0 || expect_lus[$].lpn <= handed[$].lpn) begin
-        fail($sformatf("last LU %h of LB %0d handed without lb_last", handed[$].lpn, lb_lbn));
-      end else begin
-        tail_dropped++;
-      end
+      fail($sformatf("last LU %h of LB %0d handed without lb_last", handed[$].lpn, lb_lbn));
     end
     if (!fence_tests && reads_lb != reads_expected) begin
       fail($sformatf("%0d OOB reads for LB %0d, expected %0d", reads_lb, lb_lbn, reads_expected));
@@ -629,12 +631,13 @@ module thb_scrub_tb;
     scrubbed_lbns.push_back(lb_lbn);
     if (handed.size() != 0) begin
       lbs_with_lus++;
-      ref_mark_valid = 1;
-      ref_mark_lbn   = lb_lbn;
-      ref_mark_stamp = timestamp;
-      lag_lbns.push_back(lb_lbn);
-      lag_left.push_back(between(0, commit_lag_max));
-      if (commit_lag_max == 0) commit_due();
+      ref_mark(lb_lbn);
+      // A lag below 0 leaves the commit to the test
+      if (commit_lag_max >= 0) begin
+        lag_lbns.push_back(lb_lbn);
+        lag_left.push_back(between(0, commit_lag_max));
+        if (commit_lag_max == 0) commit_due();
+      end
     end
   endfunction
 
@@ -755,7 +758,10 @@ module thb_scrub_tb;
           fail($sformatf("LU %h of the fenced PB %h handed after the ack", lu.lpn, lu.src_pua[39:10]
                ));
         end
-        if (handed.size() != 0 && handed[$].lb_last) fail("LU handed after lb_last");
+        if (handed.size() != 0 && handed[$].lb_last && !flushed[$]) begin
+          fail("LU handed after lb_last");
+        end
+        flushed.push_back(lu.lb_last && fence_req && lu.src_pua[39:10] == fence_pbn);
         // GC closes the scrub batch after the ack, so nothing may follow it
         if (fence_req && ack_cycle >= 0 && cycle > ack_cycle) begin
           fail($sformatf("LU %h handed after the fence was acknowledged", lu.lpn));
@@ -843,6 +849,7 @@ module thb_scrub_tb;
         check_active = 0;
         check_last_cycle = cycle;
         handed.delete();
+        flushed.delete();
         answered.delete();
         dropped_events = 0;
         lb_done_events = 0;
@@ -937,7 +944,7 @@ module thb_scrub_tb;
   endtask
 
   task automatic do_reset();
-    ref_mark_valid = 0;
+    ref_unmark();
     rst_ni <= 1'b0;
     wait_cycles(4);
     rst_ni <= 1'b1;
@@ -1090,62 +1097,61 @@ module thb_scrub_tb;
     expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 0, 1, 2});
   endtask
 
-  // A rewrite committed late is not scanned past, and not scrubbed again
+  // Rewrites the test commits itself, late, early, never and across the wrap
   task automatic test_rewrite();
+    int unsigned young;
     setup(4);
     cfg.scrub_scan = 10'd4;
-    for (int lbn = 0; lbn < 4; lbn++) begin
-      place_header(lbn, lbn, 1024, 0);
-      fill_lb(lbn);
-    end
+    young = int'(timestamp) - 10;
+    place_header(0, 0, 1024, 0);
+    place_header(1, 1, 1024, 0);
+    place_header(2, 2, 1024, young);
+    place_header(3, 3, 1024, young);
+    for (int lbn = 0; lbn < 4; lbn++) fill_lb(lbn);
     do_reset();
-    commit_lag_max = 1000000;
-    token_round(50000);
-    expect_lbns("scrubbed", scrubbed_lbns, '{0});
+    commit_lag_max = -1;
+    run_rounds(2, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1});
 
-    // Not committed: every token ends with the probe
-    run_rounds(3, 50000);
-    expect_lbns("scrubbed", scrubbed_lbns, '{0});
-    if (probes != 3 || probes_landed != 0) fail($sformatf("%0d probes, %0d landed", probes, probes_landed));
-
-    // Committed with an older timestamp than the end, as by a group taken before it
-    lag_lbns.delete();
-    lag_left.delete();
-    place_header(0, 0, 1024, int'(timestamp) - 1);
+    // Neither committed: both are passed over although old and page-mapped
     run_rounds(1, 50000);
-    expect_lbns("scrubbed", scrubbed_lbns, '{0});
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1});
+    if (marks_passed != 2) fail($sformatf("%0d LBs passed over, expected 2", marks_passed));
 
-    // Committed: the probe lands and the scan goes on from LB 1
+    // LB 0 committed at its end stamp drops its mark, and is young now. LB 1
+    // shows a group from before its end and stays marked.
     place_header(0, 0, 1024, int'(timestamp));
-    commit_lag_max = 0;
+    place_header(1, 1, 1024, int'(timestamp) - 1);
     run_rounds(1, 50000);
     expect_lbns("scrubbed", scrubbed_lbns, '{0, 1});
-    if (probes_landed != 1) fail("probe did not land after the commit");
+    if (marks_passed != 3 || marks_landed != 1) begin
+      fail($sformatf("%0d passed over and %0d marks dropped, expected 3 and 1", marks_passed, marks_landed));
+    end
 
-    // A cache error on the probe's header read spends the token
-    hdr_err_line[hdr_line(dir[1])] = 1;
-    run_rounds(1, 50000);
-    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1});
-    if (mem_err_events != 1) fail($sformatf("%0d cache errors, expected 1", mem_err_events));
-    hdr_err_line.delete();
-    run_rounds(1, 50000);
-    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2});
-    mem_err_events = 0;
+    // Two more rewrites push LB 1's mark out, and it is picked again like a
+    // failed rewrite
+    timestamp += cfg.scrub_age;
+    run_rounds(4, 50000);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 3, 0, 1});
 
-    // The stamps are compared across the wrap
+    // Across the timestamp wrap. LB 2 is rewritten at the end of the range and
+    // its header is first dated before the end stamp, then after the wrap.
     timestamp = 28'hfff_fffe;
-    commit_lag_max = 1000000;
     run_rounds(1, 50000);
-    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 3});
-    lag_lbns.delete();
-    lag_left.delete();
-    place_header(3, 3, 1024, 28'hfff_fffd);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 3, 0, 1, 2});
+    place_header(2, 2, 1024, 28'hfff_fffd);
+    place_header(3, 3, 1024, 28'hfff_fffe);
+    place_header(0, 0, 1024, 28'hfff_fffe);
     run_rounds(1, 50000);
-    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 3});
-    place_header(3, 3, 1024, 1);
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 3, 0, 1, 2});
+    place_header(2, 2, 1024, 1);
+    place_header(3, 3, 1024, 5);
+    place_header(0, 0, 1024, 5);
+    cfg.scrub_age = 28'd4;
+    timestamp = 28'd5;
     run_rounds(1, 50000);
-    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 3, 0});
-    if (probes_landed != 4) fail($sformatf("%0d probes landed, expected 4", probes_landed));
+    expect_lbns("scrubbed", scrubbed_lbns, '{0, 1, 2, 3, 0, 1, 2, 2});
+    if (marks_landed != 2) fail($sformatf("%0d marks dropped, expected 2", marks_landed));
   endtask
 
   task automatic test_scan();
@@ -1232,6 +1238,61 @@ module thb_scrub_tb;
     if (fences == 0) fail("no fence raised");
     if (fences_in_check == 0) fail("no fence raised during a check pass");
     if (lus_dropped == 0) fail("no LU dropped by a fence");
+  endtask
+
+  // The fence takes the rest of the LB while the hand-off lags behind the
+  // lookups, so the LU in the hold register is the last one that can be handed
+  task automatic test_fence_tail();
+    setup(4);
+    fence_tests = 1;
+    per_pu_min = 4;
+    per_pu_max = 4;
+    pb_units = 64;
+    bg_lat_min = 2;
+    bg_lat_max = 6;
+    oob_lat_min = 20;
+    oob_lat_max = 40;
+    lu_ready_pct = 10;
+    for (int lbn = 0; lbn < 4; lbn++) begin
+      // Every LB starts on a fresh PB, so its last 256 LUs fill one PB
+      next_pbn++;
+      next_unit = 0;
+      place_header(lbn, lbn, 1024, 0);
+      fill_lb(lbn);
+    end
+    do_reset();
+    for (int round = 0; round < 4; round++) begin
+      bit fenced;
+      int unsigned victim;
+      fenced = 0;
+      pulse_token();
+      wait_cycles(3);
+      while (busy || lb_active) begin
+        if (!fenced && lb_active && answered.size() == LusPerLb &&
+            handed.size() >= 770 + 50 * round) begin
+          longint unsigned last;
+          last = (longint'(lb_lbn) << 10) | 1023;
+          victim = answered[last].pua[39:10];
+          fence_pbn <= victim;
+          fence_req <= 1'b1;
+          fence_since = cycle + 1;
+          ack_cycle = -1;
+          fenced_pbns.push_back(victim);
+          fences++;
+          fenced = 1;
+          @(posedge clk_i);
+          while (ack_cycle < 0) @(posedge clk_i);
+          wait_cycles(20);
+          fence_req <= 1'b0;
+          fence_since = -1;
+        end
+        @(posedge clk_i);
+      end
+      if (!fenced) fail($sformatf("round %0d ended before its fence", round));
+      wait_cycles(2);
+    end
+    if (lbs_with_lus != 4) fail($sformatf("%0d LBs handed LUs, expected 4", lbs_with_lus));
+    if (fence_flushes != 4) fail($sformatf("%0d LBs ended by a fence flush, expected 4", fence_flushes));
   endtask
 
   // Fences only during the check pass, which pauses and then passes
@@ -1389,7 +1450,7 @@ module thb_scrub_tb;
         scan_active = 0;
         check_active = 0;
         ref_cursor = 0;
-        ref_mark_valid = 0;
+        ref_unmark();
         fence_since = -1;
         rst_ni <= 1'b1;
         wait_cycles(3);
@@ -1473,6 +1534,7 @@ module thb_scrub_tb;
       "random": test_random();
       "fence": test_fence();
       "fence_check": test_fence_check();
+      "fence_tail": test_fence_tail();
       "partial": test_partial();
       "last_unmapped": test_last_unmapped();
       "room": test_room();
@@ -1498,10 +1560,7 @@ module thb_scrub_tb;
         "%s: %0d scans, %0d LBs rejected, %0d LBs checked (%0d with LUs), %0d LUs handed, %0d dropped, %0d fences, %0d cycles",
         test, scans, lbs_rejected, lbs_checked, lbs_with_lus, lus_handed, lus_dropped, fences,
         cycle);
-    if (tail_dropped != 0)
-      $display(
-          "%s: %0d LBs ended without lb_last, their tail dropped by a fence", test, tail_dropped
-      );
+    if (fence_flushes != 0) $display("%s: %0d held LUs handed with lb_last by a fence", test, fence_flushes);
     if (errors == 0) $display("PASS %s", test);
     else $display("FAIL %s: %0d errors", test, errors);
     $finish;

@@ -260,8 +260,8 @@ module thb_scrub
 
   assign check_start = (state_q == CtrlScan) && (state_d == CtrlCheck);
 
-  // A rewrite that handed anything is probed before the next scan, because its
-  // header only changes once the update engine has committed it
+  // A rewrite that handed anything is marked for the scan, because its header
+  // only changes once the update engine has committed it
   assign lb_mark = (state_q == CtrlRun) && lb_done && lb_handed;
 
   // The check pass waits out a fence and a GC shortage. The packer is armed

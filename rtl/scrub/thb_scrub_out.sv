@@ -1,8 +1,9 @@
 // Scrub hand-off to the packer's scrub stream
 //
 // Each checked LU waits in a hold register until the next one arrives or the LB
-// has no more, so lb_last can go on the last LU actually handed. LUs of the PB
-// under GC's erase fence are dropped here as well as in the window.
+// has no more, so lb_last can go on the last LU actually handed. A held LU of
+// the PB under GC's erase fence is handed at once with lb_last, because the
+// rest of its LB may never come, and the next LB must start a new PU.
 module thb_scrub_out
   import thb_pkg::*;
   import thb_scrub_pkg::*;
@@ -38,6 +39,7 @@ module thb_scrub_out
   logic hold_valid_q;
   thb_reloc_lu_t hold_q;
   logic hold_fenced;
+  logic flush;
   logic advance_ok;
   logic out_valid_q;
   thb_reloc_lu_t out_q;
@@ -50,6 +52,7 @@ module thb_scrub_out
   logic hold_last;
   logic handed_q;
   logic last_sent_q;
+  logic ended_q;
   logic [DropCountW-1:0] drops_q;
   logic lb_done_event_q;
 
@@ -67,8 +70,12 @@ module thb_scrub_out
   // only its timeout closes, with GC's erase waiting for it.
   assign advance_ok = out_free && !fence_i;
 
+  // The held LU of the victim goes out before the acknowledgement, so GC's
+  // close still covers its copy
+  assign flush = hold_fenced && out_free;
+
   // Ready does not look at the item, which keeps the record RAM off this path
-  assign item_ready_o = !hold_valid_q || hold_fenced || advance_ok;
+  assign item_ready_o = !hold_valid_q || flush || advance_ok;
   assign item_take = item_valid_i && item_ready_o;
   assign new_lu = item_take && item_lu_i && !item_dropped_i;
   assign new_drop = item_take && item_dropped_i;
@@ -87,14 +94,14 @@ module thb_scrub_out
       if (new_lu) begin
         hold_valid_q <= 1'b1;
         hold_q       <= item_i;
-      end else if (hold_fenced || hold_last) begin
+      end else if (flush || hold_last) begin
         hold_valid_q <= 1'b0;
       end
 
-      if (hold_next || hold_last) begin
+      if (hold_next || hold_last || flush) begin
         out_valid_q     <= 1'b1;
         out_q           <= hold_q;
-        out_q.lb_last   <= hold_last;
+        out_q.lb_last   <= hold_last || flush;
         out_q.scrub_dir <= '0;
       end else if (scrub_lu_ready_i) begin
         out_valid_q <= 1'b0;
@@ -108,14 +115,13 @@ module thb_scrub_out
   // ---------------------------------------------------------------------------
   // End of the LB and events
   // ---------------------------------------------------------------------------
-  // A fence can drop the held LU after its predecessor left without lb_last.
-  // The LB then ends with no lb_last, and its done event comes at the end.
   assign lb_done_o = drained_i && !hold_valid_q && !out_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       handed_q        <= 1'b0;
       last_sent_q     <= 1'b0;
+      ended_q         <= 1'b0;
       drops_q         <= '0;
       lb_done_event_q <= 1'b0;
     end else begin
@@ -125,13 +131,16 @@ module thb_scrub_out
       end else if (out_take) begin
         handed_q    <= 1'b1;
         last_sent_q <= out_q.lb_last;
-      end else if (lb_done_o && handed_q) begin
-        last_sent_q <= 1'b1;
       end
-      lb_done_event_q <= (out_take && out_q.lb_last) ||
-          (!start_i && lb_done_o && handed_q && !last_sent_q);
-      drops_q <= drops_q + DropCountW'(new_drop) + DropCountW'(hold_fenced) -
-          DropCountW'(drops_q != '0);
+
+      // A fence flush puts lb_last inside the LB, so the event waits for its end
+      if (start_i) begin
+        ended_q <= 1'b0;
+      end else if (lb_done_o && handed_q) begin
+        ended_q <= 1'b1;
+      end
+      lb_done_event_q <= !start_i && lb_done_o && handed_q && !ended_q;
+      drops_q <= drops_q + DropCountW'(new_drop) - DropCountW'(drops_q != '0);
     end
   end
 
@@ -141,10 +150,10 @@ module thb_scrub_out
 
   // An LU offered before the fence cannot be taken back, so the fence waits for
   // its transfer, which GC's close then covers
-  assign quiet_o = !out_valid_q;
+  assign quiet_o = !out_valid_q && !hold_fenced;
 
-  assign work_o = item_take || out_take || hold_fenced || hold_last || lb_done_event_q ||
-      (drops_q != '0) || (lb_done_o && handed_q && !last_sent_q);
+  assign work_o = item_take || out_take || flush || hold_last || lb_done_event_q ||
+      (drops_q != '0) || (lb_done_o && handed_q && !ended_q);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -155,5 +164,7 @@ module thb_scrub_out
   `THB_ASSERT(lpn_order, hold_next |-> item_i.lpn > hold_q.lpn)
   `THB_ASSERT(no_scrub_dir, scrub_lu_valid_o |-> scrub_lu_o.scrub_dir == '0)
   `THB_ASSERT(start_when_empty, start_i |-> !hold_valid_q && !out_valid_q)
+  `THB_ASSERT(flush_in_fence, flush |-> fence_i)
+  `THB_ASSERT(lb_ends_with_last, lb_done_o && handed_q |-> last_sent_q)
 
 endmodule

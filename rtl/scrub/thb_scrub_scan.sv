@@ -4,8 +4,8 @@
 // the descriptor header, both through the cache with one read in flight. An LB
 // is a candidate when its header names it and is old and page-mapped enough.
 // The scan stops at the first candidate or after the per-token LB budget, and
-// the cursor moves past the last LB looked at. After a rewrite, each scan first
-// probes that LB and goes on only once its header shows the rewrite committed.
+// the cursor moves past the last LB looked at. The last two LBs rewritten are
+// passed over until their headers show the rewrite committed.
 module thb_scrub_scan
   import thb_pkg::*;
   import thb_scrub_pkg::*;
@@ -52,16 +52,6 @@ module thb_scrub_scan
   logic [LbnW-1:0] cursor_next;
   logic [ScrubScanW-1:0] left_q;
   logic stop_q;
-  logic [LbnW-1:0] lbn;
-
-  // Probe of the last LB rewritten
-  logic mark_valid_q;
-  logic [LbnW-1:0] mark_lbn_q;
-  logic [TimestampW-1:0] mark_stamp_q;
-  logic probe_q;
-  logic landed_q;
-  logic [TimestampW-1:0] since_mark;
-  logic probe_end;
 
   // Directory line kept for the next LBs of its group
   logic [LineW-1:0] dir_line_q;
@@ -86,6 +76,16 @@ module thb_scrub_scan
   logic count_ok_q;
   logic candidate;
 
+  // Marks of the last two rewrites, newest first
+  localparam int unsigned NumMarks = 2;
+  logic [NumMarks-1:0] mark_valid_q;
+  logic [NumMarks-1:0][LbnW-1:0] mark_lbn_q;
+  logic [NumMarks-1:0][TimestampW-1:0] mark_stamp_q;
+  logic [NumMarks-1:0] mark_hit;
+  logic [NumMarks-1:0] mark_early;
+  logic [NumMarks-1:0] early_q;
+  logic [NumMarks-1:0] landed_q;
+
   // Request register
   logic req_valid_q;
   logic [CacheReqIdW-1:0] req_id_q;
@@ -96,9 +96,8 @@ module thb_scrub_scan
   // ---------------------------------------------------------------------------
   // Addresses
   // ---------------------------------------------------------------------------
-  assign lbn = probe_q ? mark_lbn_q : cursor_q;
-  assign dir_line = cfg_i.dir_base[AddrW-1:LineOffW] + LineAddrW'(lbn[LbnW-1:LineWordW]);
-  assign dir_hit = dir_valid_q && (dir_group_q == lbn[LbnW-1:LineWordW]);
+  assign dir_line = cfg_i.dir_base[AddrW-1:LineOffW] + LineAddrW'(cursor_q[LbnW-1:LineWordW]);
+  assign dir_hit = dir_valid_q && (dir_group_q == cursor_q[LbnW-1:LineWordW]);
   // The entry is registered before this add, which keeps the line mux off the path
   assign hdr_addr = cfg_i.heap_base[AddrW-1:GranuleOffW] + (AddrW - GranuleOffW)'(entry_q);
   assign cursor_next = (cursor_q + 1'b1 >= cfg_i.lb_count) ? '0 : cursor_q + 1'b1;
@@ -106,15 +105,18 @@ module thb_scrub_scan
   assign skip_scan = (cfg_i.scrub_scan == '0) || (cfg_i.lb_count == '0);
   assign hdr = cache_rsp_i.data[DescHdrW*granule_q+:DescHdrW];
 
+  // A header dated before the end stamp is one whose difference lands in the
+  // upper half of the timestamp range
+  for (genvar mark = 0; mark < NumMarks; mark++) begin : g_mark
+    logic [TimestampW-1:0] since_end;
+    assign since_end = hdr_stamp_q - mark_stamp_q[mark];
+    assign mark_hit[mark] = mark_valid_q[mark] && (mark_lbn_q[mark] == cursor_q) &&
+        (hdr_lbn_q == cursor_q);
+    assign mark_early[mark] = since_end[TimestampW-1];
+  end
+
   // Age modulo 2^28, so a timestamp that wrapped still gives the right age
-  assign candidate = !probe_q && lbn_ok_q && count_ok_q && (age_q >= cfg_i.scrub_age);
-
-  // The header is at or after the end stamp when the difference is in the
-  // lower half of the timestamp range
-  assign since_mark = hdr_stamp_q - mark_stamp_q;
-
-  // A probe that did not find the rewrite landed spends the token
-  assign probe_end = probe_q && !landed_q;
+  assign candidate = lbn_ok_q && count_ok_q && (age_q >= cfg_i.scrub_age) && (early_q == '0);
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -142,7 +144,7 @@ module thb_scrub_scan
       ScanHdrAge: state_d = ScanCheck;
       ScanCheck: state_d = ScanNext;
       ScanNext: begin
-        if (probe_end || (!probe_q && (stop_q || left_q == ScrubScanW'(1)))) begin
+        if (stop_q || left_q == ScrubScanW'(1)) begin
           state_d = ScanIdle;
         end else begin
           state_d = ScanDirReq;
@@ -164,11 +166,11 @@ module thb_scrub_scan
       age_q       <= '0;
       lbn_ok_q    <= 1'b0;
       count_ok_q  <= 1'b0;
-      mark_valid_q <= 1'b0;
+      mark_valid_q <= '0;
       mark_lbn_q   <= '0;
       mark_stamp_q <= '0;
-      probe_q      <= 1'b0;
-      landed_q     <= 1'b0;
+      early_q      <= '0;
+      landed_q     <= '0;
     end else begin
       state_q <= state_d;
 
@@ -177,8 +179,6 @@ module thb_scrub_scan
         left_q      <= cfg_i.scrub_scan;
         stop_q      <= 1'b0;
         dir_valid_q <= 1'b0;
-        probe_q     <= mark_valid_q && !skip_scan;
-        landed_q    <= 1'b0;
         if (cursor_q >= cfg_i.lb_count) begin
           cursor_q <= '0;
         end
@@ -186,7 +186,7 @@ module thb_scrub_scan
 
       if (state_q == ScanDirWait && cache_rsp_valid_i) begin
         dir_valid_q <= rsp_ok;
-        dir_group_q <= lbn[LbnW-1:LineWordW];
+        dir_group_q <= cursor_q[LbnW-1:LineWordW];
       end
 
       if (state_q == ScanEntry) begin
@@ -195,30 +195,31 @@ module thb_scrub_scan
 
       if (state_q == ScanHdrAge) begin
         age_q      <= timestamp_i - hdr_stamp_q;
-        lbn_ok_q   <= (hdr_lbn_q == lbn);
-        landed_q   <= (hdr_lbn_q == lbn) && !since_mark[TimestampW-1];
+        lbn_ok_q   <= (hdr_lbn_q == cursor_q);
         count_ok_q <= (hdr_pm_count_q != '0) && (hdr_pm_count_q >= cfg_i.scrub_count);
+        early_q    <= mark_hit & mark_early;
+        landed_q   <= mark_hit & ~mark_early;
+      end
+
+      // A header at or after the end stamp shows the rewrite committed
+      if (state_q == ScanCheck) begin
+        mark_valid_q <= mark_valid_q & ~landed_q;
+      end
+
+      // Only while the scan is idle, as the rewrite ends
+      if (mark_i) begin
+        mark_valid_q <= {mark_valid_q[0], 1'b1};
+        mark_lbn_q   <= {mark_lbn_q[0], mark_lbn_i};
+        mark_stamp_q <= {mark_stamp_q[0], timestamp_i};
       end
 
       if (state_q == ScanCheck && candidate) begin
         stop_q <= 1'b1;
       end
 
-      if (state_q == ScanNext && probe_q) begin
-        probe_q <= 1'b0;
-        if (landed_q) begin
-          mark_valid_q <= 1'b0;
-        end
-      end else if (state_q == ScanNext) begin
+      if (state_q == ScanNext) begin
         cursor_q <= cursor_next;
         left_q   <= left_q - 1'b1;
-      end
-
-      // Only set while the scan is idle, as the rewrite ends
-      if (mark_i) begin
-        mark_valid_q <= 1'b1;
-        mark_lbn_q   <= mark_lbn_i;
-        mark_stamp_q <= timestamp_i;
       end
     end
   end
@@ -226,10 +227,10 @@ module thb_scrub_scan
   always_ff @(posedge clk_i) begin
     if (state_q == ScanDirWait && cache_rsp_valid_i) begin
       dir_line_q <= cache_rsp_i.data;
-      entry_q    <= cache_rsp_i.data[32*lbn[LineWordW-1:0]+:DirEntryW];
+      entry_q    <= cache_rsp_i.data[32*cursor_q[LineWordW-1:0]+:DirEntryW];
     end
     if (state_q == ScanDirReq) begin
-      entry_q <= dir_line_q[32*lbn[LineWordW-1:0]+:DirEntryW];
+      entry_q <= dir_line_q[32*cursor_q[LineWordW-1:0]+:DirEntryW];
     end
     if (state_q == ScanHdrWait && cache_rsp_valid_i) begin
       hdr_pm_count_q <= hdr.pm_count;
@@ -273,8 +274,8 @@ module thb_scrub_scan
   // ---------------------------------------------------------------------------
   assign found_o = (state_q == ScanCheck) && candidate;
   assign lbn_o = cursor_q;
-  assign done_o = (state_q == ScanNext && (probe_end || (!probe_q && (stop_q ||
-      left_q == ScrubScanW'(1))))) || (state_q == ScanIdle && start_i && skip_scan);
+  assign done_o = (state_q == ScanNext && (stop_q || left_q == ScrubScanW'(1))) ||
+      (state_q == ScanIdle && start_i && skip_scan);
   assign mem_err_o = cache_rsp_valid_i && !rsp_ok;
   assign busy_o = (state_q != ScanIdle);
 
@@ -294,7 +295,6 @@ module thb_scrub_scan
   `THB_ASSERT(rsp_id, cache_rsp_valid_i |-> cache_rsp_i.id == req_id_q)
   `THB_ASSERT(start_when_idle, start_i |-> state_q == ScanIdle)
   `THB_ASSERT(mark_when_idle, mark_i |-> state_q == ScanIdle)
-  `THB_ASSERT(probe_only_marked, probe_q |-> mark_valid_q)
   `THB_ASSERT(dir_base_aligned, busy_o |-> cfg_i.dir_base[LineOffW-1:0] == '0)
   `THB_ASSERT(cursor_in_range, state_q inside {ScanDirReq, ScanCheck} |-> cursor_q < cfg_i.lb_count)
 
