@@ -114,7 +114,9 @@ and whenever the granted client has no request, the grant moves round-robin to
 the next client with a request, which takes effect the next cycle. When no other
 client has a request the grant stays, so one busy client can issue every cycle.
 A client that holds its request is therefore served within six acceptances. A
-barrier (below) keeps the grant until it is accepted.
+barrier (below) keeps the grant until it is accepted. During a write-back
+stall a client that waits for a slot does not keep the grant, so that the
+lookups, scan reads and barriers behind it are still served.
 
 Hits, misses and MSHRs
 ----------------------
@@ -368,7 +370,9 @@ so requests of ``ClientUpdate``, ``ClientHeap``, ``ClientBlock`` and
 * Requests of ``ClientLookup`` and ``ClientScrub`` are accepted without
   counting slots (MSHRs and park entries are still counted). Requests of the
   other clients are counted as before, so they are accepted only once a slot
-  is free for them.
+  is free for them, and they give up the grant while they wait. They also
+  wait while an MSHR answers errors (below), so that none of them parks on
+  it.
 * A ``ClientLookup`` or ``ClientScrub`` request that reaches S2 and would
   evict a dirty line while no slot is free answers ``CacheErrAxi``, and
   nothing in the cache changes. Hits, requests that park behind an MSHR, and

@@ -281,6 +281,13 @@ void Bench::accept(unsigned client) {
     barrier_open_ = true;
     barrier_seq_ = pending.seq;
     barrier_write_errors_ = 0;
+    stall_in_barrier_ = stall_model_;
+    if (pending.request.op == kInvalAll) {
+      for (unsigned slot = 0; slot < kWbSlots; ++slot) {
+        if (writes_.count(slot)) inval_released_[slot] = true;
+        else refused_[slot] = false;
+      }
+    }
     ++barrier_requests;
   } else {
     ++line_requests;
@@ -307,6 +314,13 @@ bool Bench::error_allowed(const Pending& pending, Status status, uint64_t when) 
     if (!failures.empty() && failures.front() > pending.accept_cycle && failures.front() <= when) {
       failures.pop_front();
       error_block_[line] = true;
+      return true;
+    }
+    // A lookup or scan read that needs a write-back slot during the stall. The
+    // stall follows the last refusal by a few cycles, and the request may
+    // reach S2 a few cycles after it ends.
+    if (stall_ever_ && last_stall_cycle_ + 4 >= pending.accept_cycle &&
+        (pending.client == kClientLookup || pending.client == kClientScrub)) {
       return true;
     }
     return error_block_[line];
@@ -364,7 +378,9 @@ void Bench::respond(const Response& response) {
       model_.revert_all();
       return;
     }
-    if (response.status == kErrAxi && barrier_write_errors_ == 0) fail(what + " answered AXI error with no write error");
+    if (response.status == kErrAxi && barrier_write_errors_ == 0 && !stall_in_barrier_) {
+      fail(what + " answered AXI error with no write error and no write-back stall");
+    }
     if (response.status == kOk && barrier_write_errors_ != 0) fail(what + " answered OK after a write-back error");
     if (response.status == kErrEcc) {
       if (poisoned_.empty()) fail(what + " answered ECC error with no error injected");
@@ -447,6 +463,10 @@ void Bench::watch_axi(const AxiDram::MasterOut& master) {
     if (master.awid >= kWbSlots) fail("AWID " + std::to_string(master.awid) + " above the write-back slots");
     if (writes_.count(master.awid)) fail("AWID " + std::to_string(master.awid) + " reused while in flight");
     writes_[master.awid] = master.awaddr / kLineBytes;
+    if (master.awid < kWbSlots && slot_line_[master.awid] != master.awaddr / kLineBytes) {
+      refused_[master.awid] = false;
+      slot_line_[master.awid] = master.awaddr / kLineBytes;
+    }
   }
   if (master.wvalid && slave_.wready && master.wstrb != 0xffffffffu) fail("WSTRB not all ones");
 
@@ -473,6 +493,10 @@ void Bench::watch_axi(const AxiDram::MasterOut& master) {
       if (slave_.bresp != 0) {
         ++axi_errors_seen_;
         if (barrier_open_) ++barrier_write_errors_;
+      }
+      if (slave_.bid < kWbSlots) {
+        refused_[slave_.bid] = slave_.bresp != 0 && !inval_released_[slave_.bid];
+        inval_released_[slave_.bid] = false;
       }
       writes_.erase(found);
     }
@@ -514,6 +538,11 @@ void Bench::sample_outputs() {
   for (unsigned client = 0; client < kClients; ++client) {
     if (!presenting_[client]) continue;
     if (static_cast<int>(client) == taken_client) continue;
+    // During a write-back stall only lookups and scan reads are served
+    if (stall_model_ && client != kClientLookup && client != kClientScrub) {
+      waiting_grants_[client] = 0;
+      continue;
+    }
     if (taken_client >= 0 && ++waiting_grants_[client] > kClients - 1) {
       fail("client " + std::to_string(client) + " waited more than five grants");
     }
@@ -530,6 +559,14 @@ void Bench::sample_outputs() {
   events_.mem_err += top.event_mem_err_o;
   if (top.event_other_o) fail("event outside the cache's own fields");
   cache_enable_cycles += top.cache_clk_en_o;
+  stall_model_ = !in_reset_;
+  for (bool slot : refused_) stall_model_ = stall_model_ && slot;
+  if (stall_model_) {
+    last_stall_cycle_ = cycle_;
+    stall_ever_ = true;
+    ++stall_cycles_;
+    if (barrier_open_) stall_in_barrier_ = true;
+  }
   axi_enable_cycles += top.axi_clk_en_o;
 
   // DRAM, whose transfers also count as progress for the watchdog
@@ -612,6 +649,8 @@ void Bench::reset(unsigned cycles) {
   barrier_open_ = false;
   reads_.clear();
   writes_.clear();
+  refused_.fill(false);
+  inval_released_.fill(false);
   failed_fills_.clear();
   error_block_.clear();
   poisoned_.clear();

@@ -29,6 +29,9 @@ constexpr unsigned kMshrs = 32;
 constexpr unsigned kWbSlots = 8;
 constexpr unsigned kStoredBits = 523;
 constexpr unsigned kHitLatency = 6;
+constexpr unsigned kClientLookup = 0;
+constexpr unsigned kClientBlock = 3;
+constexpr unsigned kClientScrub = 4;
 
 enum Op : uint8_t { kRead = 0, kWriteMask = 1, kWriteFull = 2, kCas = 3, kFlushAll = 4, kInvalAll = 5 };
 enum Status : uint8_t { kOk = 0, kErrEcc = 1, kErrAxi = 2 };
@@ -163,6 +166,11 @@ class Bench {
   std::vector<Pending> accepted;
   bool record = false;
   uint64_t open_requests() const { return pending_.size(); }
+
+  // Write-back stall as seen from AXI: every slot holds a line whose last
+  // write was refused
+  bool stall_model() const { return stall_model_; }
+  uint64_t stall_cycles() const { return stall_cycles_; }
   uint64_t axi_errors_seen() const { return axi_errors_seen_; }
   uint64_t error_responses() const { return error_responses_; }
   uint64_t merges_seen = 0;       // accepted while a fill of the line was on AXI
@@ -232,6 +240,17 @@ class Bench {
   unsigned read_beat_error_[64] = {};
   uint64_t axi_errors_seen_ = 0;
   uint64_t error_responses_ = 0;
+
+  // Slots refused by DRAM. A slot given to another line, answered OKAY or
+  // released by invalidate-all is no longer refused.
+  std::array<bool, kWbSlots> refused_{};
+  std::array<uint64_t, kWbSlots> slot_line_{};
+  std::array<bool, kWbSlots> inval_released_{};
+  bool stall_model_ = false;
+  bool stall_in_barrier_ = false;
+  uint64_t last_stall_cycle_ = 0;
+  bool stall_ever_ = false;
+  uint64_t stall_cycles_ = 0;
 
   EventCounts events_;
 };

@@ -1563,6 +1563,154 @@ int test_wb_retry() {
   return bench.finish();
 }
 
+// DRAM refuses every write until all eight slots hold refused lines. The
+// cache must then answer whatever needs a slot with an error, go on with
+// everything else, and lose nothing once DRAM takes writes again.
+int test_wb_stall() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(10, 40, 1.0, 1.0);
+  Bench bench("cache_wb_stall", options, g_argc, g_argv);
+  try {
+    AxiLog log;
+    uint64_t mismatch_cycles = 0;
+    uint64_t stall_seen = 0;
+    bench.per_cycle = [&] {
+      log.sample(bench);
+      stall_seen += bench.top().wb_stall_o;
+      mismatch_cycles += bench.top().wb_stall_o != bench.stall_model();
+    };
+    bench.record = true;
+    auto status_of = [&](size_t first, uint64_t line, Op op) {
+      for (size_t index = first; index < bench.responses.size(); ++index) {
+        const Response& response = bench.responses[index];
+        for (const Pending& pending : bench.accepted) {
+          // The bench gives a barrier a random line
+          if (pending.client == response.client && pending.id == response.id &&
+              (pending.request.line == line || op == kFlushAll) && pending.request.op == op &&
+              pending.accept_cycle <= response.cycle) {
+            return static_cast<int>(response.status);
+          }
+        }
+      }
+      return -1;
+    };
+    // Waits for this request's own response only, since a block-table read
+    // stays open through the stall
+    auto ask = [&](unsigned client, const Request& request) {
+      const size_t first = bench.responses.size();
+      bench.push(client, request);
+      int status = -1;
+      bench.run_until([&] { return (status = status_of(first, request.line, request.op)) != -1; }, 5000);
+      return status;
+    };
+
+    // Eight sets with every way dirty, so each miss there evicts a dirty line
+    const unsigned first_set = 200;
+    for (unsigned set = first_set; set < first_set + kWbSlots; ++set) {
+      for (unsigned tag = 0; tag < kWays; ++tag) {
+        bench.push(tag % kClients, write_full(line_in_set(set, 600 + tag), bench.random_line()));
+      }
+    }
+    bench.drain();
+    bench.check(!bench.top().wb_stall_o, "wb_stall_o high with no write refused");
+
+    // Every write refused: the eight evictions fill the buffer
+    bench.dram().config().write_error = 1.0;
+    mismatch_cycles = 0;
+    for (unsigned set = first_set; set < first_set + kWbSlots; ++set) {
+      bench.push(set % kClients, make(kRead, line_in_set(set, 700)));
+    }
+    bench.wait_responses(5000);
+    bench.check(bench.run_until([&] { return bench.stall_model(); }, 5000), "the slots were never all refused");
+    bench.run(4);
+    bench.check(bench.top().wb_stall_o, "wb_stall_o low with every slot refused");
+
+    // The lines just read become dirty, so every way of those sets is dirty.
+    // Only lookups and scan reads (clients 0 and 4) are served in the stall.
+    for (unsigned set = first_set; set < first_set + kWbSlots; ++set) {
+      bench.check(ask(kClientLookup, write_mask(line_in_set(set, 700), 0xffull, bench.random_line())) == kOk,
+                  "masked write hit during the stall not answered CacheOk");
+    }
+
+    // A block-table request waits for a slot while lookups go on
+    const size_t before_block = bench.responses.size();
+    const uint64_t block_line = line_in_set(first_set + 4, 900);
+    bench.push(kClientBlock, make(kRead, block_line));
+
+    // Hits, and misses with a free way, go on
+    unsigned way = 0;
+    uint64_t resident = 0;
+    for (unsigned tag = 0; tag < kWays; ++tag) {
+      if (bench.find_way(line_in_set(first_set, 600 + tag), way)) resident = line_in_set(first_set, 600 + tag);
+    }
+    bench.check(resident != 0, "no line of the first set resident");
+    bench.check(ask(kClientScrub, make(kRead, resident)) == kOk, "read hit during the stall not answered CacheOk");
+    bench.check(ask(kClientLookup, cas(resident, 3, 0, 0x1234)) == kOk, "CAS hit during the stall not answered CacheOk");
+    bench.check(ask(kClientScrub, make(kRead, line_in_set(300, 1))) == kOk,
+                "read miss into an empty set during the stall not answered CacheOk");
+    bench.check(ask(kClientLookup, write_full(line_in_set(301, 1), bench.random_line())) == kOk,
+                "full-line write into an empty set during the stall not answered CacheOk");
+
+    // Misses that would evict a dirty line answer an AXI error and fetch nothing
+    const uint64_t refused_read = line_in_set(first_set + 1, 800);
+    bench.check(ask(kClientLookup, make(kRead, refused_read)) == kErrAxi, "read that needs a slot not answered CacheErrAxi");
+    bench.check(log.reads.count(refused_read) == 0, "read answered with an error still fetched its line");
+    bench.check(ask(kClientScrub, write_full(line_in_set(first_set + 2, 800), bench.random_line())) == kErrAxi,
+                "full-line write that needs a slot not answered CacheErrAxi");
+    bench.check(ask(kClientLookup, write_mask(line_in_set(first_set + 3, 800), 1, bench.random_line())) == kErrAxi,
+                "masked write that needs a slot not answered CacheErrAxi");
+
+    // A miss parked with no way: its retry needs a slot, so its request
+    // answers an AXI error once the ways it waited for are dirty
+    const unsigned no_way_set = 310;
+    bench.dram().config().r_valid = 0.0;
+    const size_t before_no_way = bench.responses.size();
+    for (unsigned tag = 0; tag < kWays; ++tag) {
+      bench.push(kClientLookup, write_mask(line_in_set(no_way_set, tag), 0xf0ull, bench.random_line()));
+    }
+    const uint64_t no_way_line = line_in_set(no_way_set, kWays);
+    bench.push(kClientLookup, make(kRead, no_way_line));
+    bench.run(300);
+    bench.dram().config().r_valid = 1.0;
+    bench.run_until([&] { return status_of(before_no_way, no_way_line, kRead) != -1; }, 5000);
+    bench.check(status_of(before_no_way, no_way_line, kRead) == kErrAxi,
+                "read parked with no way not answered CacheErrAxi during the stall");
+    for (unsigned tag = 0; tag < kWays; ++tag) {
+      bench.check(status_of(before_no_way, line_in_set(no_way_set, tag), kWriteMask) == kOk,
+                  "masked write miss during the stall not answered CacheOk");
+    }
+
+    // A flush cannot write anything and answers at once
+    const uint64_t flush_start = bench.now();
+    bench.check(ask(5, make(kFlushAll, 0)) == kErrAxi, "flush-all during the stall not answered CacheErrAxi");
+    bench.check(bench.now() - flush_start < 500, "flush-all during the stall took " +
+                                                     std::to_string(bench.now() - flush_start) + " cycles");
+    bench.check(bench.top().wb_stall_o, "wb_stall_o fell while DRAM still refuses writes");
+
+    bench.check(status_of(before_block, block_line, kRead) == -1, "block-table read answered during the stall");
+
+    // DRAM takes writes again: the next resend ends the stall, the block-table
+    // read goes on, and nothing is lost
+    bench.dram().config().write_error = 0.0;
+    bench.check(bench.run_until([&] { return !bench.top().wb_stall_o; }, 2000), "wb_stall_o did not fall");
+    bench.wait_responses(5000);
+    bench.check(status_of(before_block, block_line, kRead) == kOk, "block-table read not answered CacheOk after the stall");
+    bench.check(mismatch_cycles <= 4, "wb_stall_o differed from the slots refused on AXI on " +
+                                          std::to_string(mismatch_cycles) + " cycles");
+    bench.check(stall_seen > 0, "wb_stall_o never high");
+    bench.per_cycle = nullptr;
+    flush_and_compare(bench);
+    check_event_totals(bench, true);
+    std::printf("  wb_stall_o high on %llu cycles, %llu error responses\n",
+                static_cast<unsigned long long>(stall_seen),
+                static_cast<unsigned long long>(bench.error_responses()));
+  } catch (const BenchAbort&) {
+  }
+  bench.per_cycle = nullptr;
+  return bench.finish();
+}
+
 // Every way of a set pending or held while lines of the set wait in the
 // write-back buffer: a read miss and a full-line write miss park with no way,
 // the read is then installed from its slot rather than fetched, and a
@@ -1876,7 +2024,7 @@ const TestEntry kTests[] = {
     {"dirty_evict", test_dirty_evict}, {"cas_race", test_cas_race},   {"dr2_neighbours", test_dr2_neighbours},
     {"mshr_full", test_mshr_full}, {"flush", test_flush},             {"inval", test_inval},
     {"reset", test_reset},         {"ecc", test_ecc},                 {"axi_errors", test_axi_errors}, {"err_bursts", test_err_bursts},
-    {"wb_release", test_wb_release}, {"wb_retry", test_wb_retry},   {"wb_err_random", test_wb_err_random},   {"no_way", test_no_way},
+    {"wb_release", test_wb_release}, {"wb_retry", test_wb_retry}, {"wb_stall", test_wb_stall},   {"wb_err_random", test_wb_err_random},   {"no_way", test_no_way},
     {"back_to_back", test_back_to_back},
     {"perf", test_perf},
 };

@@ -73,7 +73,8 @@ module tb_cache_top
     output logic event_other_o,
 
     output logic cache_clk_en_o,
-    output logic axi_clk_en_o
+    output logic axi_clk_en_o,
+    output logic wb_stall_o
 );
 
   thb_cfg_t cfg;
@@ -133,7 +134,8 @@ module tb_cache_top
       .wb_rsp_valid_i  (wb_rsp_valid),
       .wb_rsp_i        (wb_rsp),
       .events_o        (cache_events),
-      .clk_en_o        (cache_clk_en_o)
+      .clk_en_o        (cache_clk_en_o),
+      .wb_stall_o
   );
 
   thb_axi_master u_axi_master (

@@ -34,7 +34,8 @@ module thb_dcache
     input  thb_wb_rsp_t   wb_rsp_i,
 
     output thb_event_t events_o,
-    output logic       clk_en_o
+    output logic       clk_en_o,
+    output logic       wb_stall_o
 );
 
   `include "thb_assert.svh"
@@ -43,6 +44,13 @@ module thb_dcache
   logic                                 clk_en;
   logic                                 clk_en_q;
   logic                                 wake_q;
+  logic                                 wb_stall;
+  logic                                 wb_stall_q;
+  logic                                 mshr_keep;
+  logic                                 mshr_refused;
+  logic                                 mshr_refused_any;
+  logic                                 mshr_change_refuse;
+  logic                                 park_keep;
 
   // S0 and S1
   logic                                 s0_busy;
@@ -265,6 +273,8 @@ module thb_dcache
       .park_free_i     (park_free),
       .wb_free_i       (wb_free),
       .wb_room_o       (wb_room),
+      .wb_stall_i      (wb_stall),
+      .mshr_refused_i  (mshr_refused_any),
       .barrier_idle_i  (barrier_idle),
       .drained_i       (drained),
       .s2_advance_i    (s2_advance),
@@ -343,12 +353,16 @@ module thb_dcache
       .mshr_way_i         (mshr_way),
       .mshr_err_i         (mshr_err),
       .mshr_last_i        (mshr_last),
+      .mshr_keep_i        (mshr_keep),
+      .mshr_refused_i     (mshr_refused),
       .mshr_alloc_idx_i   (mshr_alloc_idx),
       .mshr_alloc_o       (mshr_alloc),
       .mshr_alloc_state_o (mshr_alloc_state),
       .mshr_change_o      (mshr_change),
       .mshr_change_state_o(mshr_change_state),
       .mshr_change_err_o  (mshr_change_err),
+      .mshr_change_refuse_o(mshr_change_refuse),
+      .mshr_keep_o        (park_keep),
       .mshr_way_o         (mshr_new_way),
       .mshr_park_o        (mshr_park),
       .mshr_replay_o      (mshr_replay),
@@ -364,6 +378,7 @@ module thb_dcache
       .wb_hit_data_i      (wb_hit_data),
       .wb_held_i          (wb_held),
       .wb_alloc_idx_i     (wb_alloc_idx),
+      .wb_none_i          (wb_free == '0),
       .wb_alloc_o         (wb_alloc),
       .wb_alloc_line_o    (wb_alloc_line),
       .wb_alloc_held_o    (wb_alloc_held),
@@ -446,6 +461,9 @@ module thb_dcache
       .read_way_o     (mshr_way),
       .read_err_o     (mshr_err),
       .read_last_o    (mshr_last),
+      .read_keep_o    (mshr_keep),
+      .read_refused_o (mshr_refused),
+      .refused_any_o  (mshr_refused_any),
       .issue_idx_i    (mshr_issue_idx),
       .issue_line_o   (mshr_issue_line),
       .alloc_idx_o    (mshr_alloc_idx),
@@ -455,13 +473,16 @@ module thb_dcache
       .alloc_line_i   (mshr_lookup_line),
       .alloc_state_i  (mshr_alloc_state),
       .alloc_way_i    (mshr_new_way),
+      .alloc_keep_i   (park_keep),
       .change_i       (mshr_change && s2_advance),
       .change_idx_i   (mshr_read_idx),
       .change_state_i (mshr_change_state),
       .change_way_i   (mshr_new_way),
       .change_err_i   (mshr_change_err),
+      .change_refuse_i(mshr_change_refuse),
       .park_i         (mshr_park && s2_advance),
       .park_idx_i     (mshr_hit_idx),
+      .park_keep_i    (park_keep),
       .replay_i       (mshr_replay && s2_advance),
       .replay_idx_i   (mshr_read_idx),
       .retry_kick_i   (mshr_freed || wb_release),
@@ -529,8 +550,21 @@ module thb_dcache
       .redirty_o      (wb_redirty),
       .redirty_set_o  (wb_redirty_set),
       .redirty_way_o  (wb_redirty_way),
-      .pending_o      (wb_pending)
+      .pending_o      (wb_pending),
+      .stall_o        (wb_stall)
   );
+
+  // The status copy runs on the free clock, since the gate may be shut in the
+  // cycle after the last slot is refused or the first one is released
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_stall_q <= 1'b0;
+    end else begin
+      wb_stall_q <= wb_stall;
+    end
+  end
+
+  assign wb_stall_o = wb_stall_q;
 
   // ---------------------------------------------------------------------------
   // S3 to S5
@@ -588,6 +622,7 @@ module thb_dcache
       .wb_idle_i   (wb_idle),
       .flush_loss_i(flush_loss),
       .pipe_busy_i (s3_valid || s4_valid || s5_valid),
+      .wb_stall_i  (wb_stall),
       .idle_o      (barrier_idle),
       .inval_all_o (inval_all),
       .rsp_o       (barrier_rsp),

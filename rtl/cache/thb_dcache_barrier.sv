@@ -32,6 +32,7 @@ module thb_dcache_barrier
     input logic wb_idle_i,
     input logic flush_loss_i,
     input logic pipe_busy_i,
+    input logic wb_stall_i,
 
     output logic idle_o,
     output logic inval_all_o,
@@ -60,22 +61,29 @@ module thb_dcache_barrier
   logic                             hold_q;
   logic                             loss_q;
   logic                             axi_err_q;
+  logic                             stop;
 
   assign idle_o       = state_q == BarrierIdle;
   assign inval_all_o  = state_q == BarrierInval;
   assign step_valid_o = (state_q == BarrierFlush) && !busy_q && !hold_q && room_i;
   assign step_set_o   = set_q;
 
-  assign rsp_o        = inval_all_o || ((state_q == BarrierDrain) && wb_idle_i && !pipe_busy_i);
+  // A write-back stall ends a flush at once. Its own writes are all answered
+  // by then, because a flushed line whose write fails is released, not refused.
+  assign stop = wb_stall_i && !pipe_busy_i &&
+      (((state_q == BarrierFlush) && !busy_q) || (state_q == BarrierDrain));
+
+  assign rsp_o        = inval_all_o || ((state_q == BarrierDrain) && wb_idle_i && !pipe_busy_i) ||
+      stop;
   assign rsp_client_o = client_q;
   assign rsp_id_o     = id_q;
 
   always_comb begin
     rsp_status_o = CacheOk;
-    if (state_q == BarrierDrain) begin
+    if ((state_q == BarrierDrain) || stop) begin
       if (loss_q) begin
         rsp_status_o = CacheErrEcc;
-      end else if (axi_err_q) begin
+      end else if (axi_err_q || stop) begin
         rsp_status_o = CacheErrAxi;
       end
     end
@@ -109,6 +117,9 @@ module thb_dcache_barrier
           state_q <= BarrierIdle;
         end
         BarrierFlush: begin
+          if (stop) begin
+            state_q <= BarrierIdle;
+          end
           if (step_taken_i) begin
             busy_q <= 1'b1;
           end

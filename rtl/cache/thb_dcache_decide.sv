@@ -47,12 +47,16 @@ module thb_dcache_decide
     input  thb_dc_way_t                        mshr_way_i,
     input  logic                               mshr_err_i,
     input  logic                               mshr_last_i,
+    input  logic                               mshr_keep_i,
+    input  logic                               mshr_refused_i,
     input  logic               [  MshrIdW-1:0] mshr_alloc_idx_i,
     output logic                               mshr_alloc_o,
     output thb_dc_mshr_state_e                 mshr_alloc_state_o,
     output logic                               mshr_change_o,
     output thb_dc_mshr_state_e                 mshr_change_state_o,
     output logic                               mshr_change_err_o,
+    output logic                               mshr_change_refuse_o,
+    output logic                               mshr_keep_o,
     output thb_dc_way_t                        mshr_way_o,
     output logic                               mshr_park_o,
     output logic                               mshr_replay_o,
@@ -72,6 +76,7 @@ module thb_dcache_decide
     input  logic         [    LineW-1:0] wb_hit_data_i,
     input  thb_dc_ways_t                 wb_held_i,
     input  logic         [    WbIdW-1:0] wb_alloc_idx_i,
+    input  logic                         wb_none_i,
     output logic                         wb_alloc_o,
     output logic         [LineAddrW-1:0] wb_alloc_line_o,
     output logic                         wb_alloc_held_o,
@@ -142,6 +147,8 @@ module thb_dcache_decide
   logic                       flush_wait;
   logic                       count_hit;
   logic                       count_miss;
+  logic                       tolerant;
+  logic                       refuse;
 
   logic                       hazard_overwrite;
   logic                       hazard_bank;
@@ -233,6 +240,10 @@ module thb_dcache_decide
     endcase
   end
 
+  // Lookups and scan reads take an error without losing state
+  assign tolerant = (op_q.client == ClientW'(ClientLookup)) ||
+      (op_q.client == ClientW'(ClientScrub));
+
   assign state_set_o        = set;
   assign mshr_lookup_line_o = op_q.req.line;
   assign mshr_read_idx_o    = op_q.mshr;
@@ -266,6 +277,7 @@ module thb_dcache_decide
     mshr_change_o       = 1'b0;
     mshr_change_state_o = MshrReplay;
     mshr_change_err_o   = 1'b0;
+    mshr_change_refuse_o = 1'b0;
     mshr_park_o         = 1'b0;
     mshr_replay_o       = 1'b0;
     wake_o              = 1'b0;
@@ -301,13 +313,14 @@ module thb_dcache_decide
           do_park     = 1'b1;
           park_ready  = mshr_hit_replay_i;
           mshr_park_o = 1'b1;
-        end else if (op_q.kind == KindReplay && !valid_i[mshr_way_i]) begin
-          // The line was lost after its fill
+        end else if (op_q.kind == KindReplay && (mshr_refused_i || !valid_i[mshr_way_i])) begin
+          // The line was lost after its fill, or never got a way. A refused
+          // MSHR reserved no way, so its replays leave the line state alone.
           do_issue        = 1'b1;
           exec.respond    = 1'b1;
           exec.status     = mshr_err_i ? CacheErrAxi : CacheErrEcc;
           mshr_replay_o   = 1'b1;
-          state_update_o  = mshr_last_i;
+          state_update_o  = mshr_last_i && !mshr_refused_i;
           state_pending_o = 1'b0;
         end else if (op_q.kind == KindReplay || hit) begin
           do_issue       = 1'b1;
@@ -418,6 +431,37 @@ module thb_dcache_decide
       end
     endcase
 
+    // Write-back stall: a dirty victim with no slot to take it. The client is
+    // answered at once, and an MSHR of lookups and scan reads answers them all
+    // through error replays. Anything else waits for a slot.
+    refuse = allocate && victim_dirty && wb_none_i;
+    if (refuse) begin
+      allocate       = 1'b0;
+      install        = 1'b0;
+      overwrite      = 1'b0;
+      do_issue       = 1'b0;
+      do_park        = 1'b0;
+      park_new       = 1'b0;
+      park_ready     = 1'b0;
+      mshr_alloc_o   = 1'b0;
+      mshr_change_o  = 1'b0;
+      state_update_o = 1'b0;
+      wb_reinstall_o = 1'b0;
+      exec.respond   = 1'b0;
+      exec.write     = WriteNone;
+      if (op_q.kind == KindClient) begin
+        do_issue     = 1'b1;
+        exec.respond = 1'b1;
+        exec.status  = CacheErrAxi;
+      end else if (!mshr_keep_i) begin
+        mshr_change_o        = 1'b1;
+        mshr_change_state_o  = MshrReplay;
+        mshr_change_err_o    = 1'b1;
+        mshr_change_refuse_o = 1'b1;
+        wake_o               = 1'b1;
+      end
+    end
+
     // Victim eviction and fill or install of the new line
     if (allocate) begin
       overwrite      = 1'b1;
@@ -485,6 +529,7 @@ module thb_dcache_decide
   assign park_mshr_o        = park_new ? mshr_alloc_idx_i : mshr_hit_idx_i;
   assign park_ready_o       = park_ready;
   assign park_payload_o     = '{client: op_q.client, req: op_q.req};
+  assign mshr_keep_o        = !tolerant;
   assign wb_reinstall_idx_o = wb_hit_idx_i;
 
   assign issue_o            = advance && do_issue;
@@ -508,9 +553,12 @@ module thb_dcache_decide
   `THB_ASSERT(fill_for_waiting_mshr,
               valid_q && (op_q.kind == KindFill) |-> mshr_state_i == MshrWait)
   `THB_ASSERT(retry_for_live_mshr, valid_q && (op_q.kind == KindRetry) |-> mshr_state_i != MshrFree)
-  `THB_ASSERT(
-      replay_line_in_its_way,
-      valid_q && (op_q.kind == KindReplay) && valid_i[mshr_way_i] |-> tags[mshr_way_i] == tag)
+  `THB_ASSERT(replay_line_in_its_way,
+              valid_q && (op_q.kind == KindReplay) && valid_i[mshr_way_i] && !mshr_refused_i |->
+              tags[mshr_way_i] == tag)
+  `THB_ASSERT(slot_for_every_eviction, advance && wb_alloc_o |-> !wb_none_i)
+  `THB_ASSERT(refuse_only_tolerant, advance && refuse && (op_q.kind == KindClient) |-> tolerant)
+  `THB_ASSERT(refuse_only_client_or_retry, valid_q && refuse |-> op_q.kind inside {KindClient, KindRetry})
   `THB_ASSERT(pending_line_has_mshr,
               valid_q && (op_q.kind == KindClient) && hit |-> !pending_i[hit_way] || mshr_hit_i)
   `THB_ASSERT(waiting_line_not_in_tags,

@@ -24,6 +24,9 @@ module thb_dcache_mshr
     output thb_dc_way_t                      read_way_o,
     output logic                             read_err_o,
     output logic                             read_last_o,
+    output logic                             read_keep_o,
+    output logic                             read_refused_o,
+    output logic                             refused_any_o,
 
     // S0 read by number
     input  logic [  MshrIdW-1:0] issue_idx_i,
@@ -39,13 +42,16 @@ module thb_dcache_mshr
     input logic               [LineAddrW-1:0] alloc_line_i,
     input thb_dc_mshr_state_e                 alloc_state_i,
     input thb_dc_way_t                        alloc_way_i,
+    input logic                               alloc_keep_i,
     input logic                               change_i,
     input logic               [  MshrIdW-1:0] change_idx_i,
     input thb_dc_mshr_state_e                 change_state_i,
     input thb_dc_way_t                        change_way_i,
     input logic                               change_err_i,
+    input logic                               change_refuse_i,
     input logic                               park_i,
     input logic               [  MshrIdW-1:0] park_idx_i,
+    input logic                               park_keep_i,
     input logic                               replay_i,
     input logic               [  MshrIdW-1:0] replay_idx_i,
 
@@ -69,6 +75,10 @@ module thb_dcache_mshr
   logic               [  NumMshrs-1:0][ LineAddrW-1:0] line_q;
   thb_dc_way_t        [  NumMshrs-1:0]                 way_q;
   logic               [  NumMshrs-1:0]                 err_q;
+  // A request parked here that must not be answered with an error, and an
+  // MSHR turned down for want of a write-back slot
+  logic               [  NumMshrs-1:0]                 keep_q;
+  logic               [  NumMshrs-1:0]                 refused_q;
   logic               [  NumMshrs-1:0][ParkCountW-1:0] count_q;
   logic               [  NumMshrs-1:0]                 retry_q;
   logic               [  NumMshrs-1:0]                 retry_d;
@@ -105,6 +115,9 @@ module thb_dcache_mshr
   assign read_way_o   = way_q[read_idx_i];
   assign read_err_o   = err_q[read_idx_i];
   assign read_last_o  = count_q[read_idx_i] == ParkCountW'(1);
+  assign read_keep_o  = keep_q[read_idx_i];
+  assign read_refused_o = refused_q[read_idx_i];
+  assign refused_any_o = (refused_q & ~free) != '0;
 
   assign issue_line_o = line_q[issue_idx_i];
 
@@ -194,18 +207,26 @@ module thb_dcache_mshr
   // Payload
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      line_q <= '0;
-      way_q  <= '0;
-      err_q  <= '0;
+      line_q    <= '0;
+      way_q     <= '0;
+      err_q     <= '0;
+      keep_q    <= '0;
+      refused_q <= '0;
     end else begin
       if (alloc_i) begin
-        line_q[alloc_idx_o] <= alloc_line_i;
-        way_q[alloc_idx_o]  <= alloc_way_i;
-        err_q[alloc_idx_o]  <= 1'b0;
+        line_q[alloc_idx_o]    <= alloc_line_i;
+        way_q[alloc_idx_o]     <= alloc_way_i;
+        err_q[alloc_idx_o]     <= 1'b0;
+        keep_q[alloc_idx_o]    <= alloc_keep_i;
+        refused_q[alloc_idx_o] <= 1'b0;
       end
       if (change_i) begin
-        way_q[change_idx_i] <= change_way_i;
-        err_q[change_idx_i] <= change_err_i;
+        way_q[change_idx_i]     <= change_way_i;
+        err_q[change_idx_i]     <= change_err_i;
+        refused_q[change_idx_i] <= change_refuse_i;
+      end
+      if (park_i && park_keep_i) begin
+        keep_q[park_idx_i] <= 1'b1;
       end
     end
   end

@@ -40,6 +40,8 @@ module thb_dcache_s0
     input  logic [ParkCountW-1:0] park_free_i,
     input  logic [  WbCountW-1:0] wb_free_i,
     output logic                  wb_room_o,
+    input  logic                  wb_stall_i,
+    input  logic                  mshr_refused_i,
     input  logic                  barrier_idle_i,
     input  logic                  drained_i,
 
@@ -74,12 +76,14 @@ module thb_dcache_s0
   logic           [NumCacheClients-1:0] arb_request;
   logic           [NumCacheClients-1:0] arb_grant;
   logic                                 grant_hold;
+  logic                                 grant_blocked;
   logic           [NumCacheClients-1:0] barrier_op;
   logic           [NumCacheClients-1:0] accepted;
   logic                                 client_ok;
   logic                                 barrier_ok;
   thb_cache_req_t                       granted;
   logic                                 resources_ok;
+  logic                                 tolerant;
   logic                                 quiescent;
   logic                                 accept_client;
   logic                                 accept_barrier;
@@ -119,8 +123,11 @@ module thb_dcache_s0
   // The grant is registered so that req_ready_o does not wait on req_valid_i.
   // It stays with a client that keeps asking and moves round-robin to the
   // others after each acceptance, so one busy client still gets every cycle.
-  assign accepted    = req_valid_i & req_ready_o;
-  assign grant_hold  = (grant_q & req_valid_i & ~accepted) != '0;
+  // During a write-back stall a client that waits for a slot lets the grant
+  // go, so that lookups, scan reads and barriers behind it are still served
+  assign accepted      = req_valid_i & req_ready_o;
+  assign grant_blocked = wb_stall_i && !tolerant && ((grant_q & barrier_op) == '0);
+  assign grant_hold    = ((grant_q & req_valid_i & ~accepted) != '0) && !grant_blocked;
   assign arb_request = req_valid_i & ~accepted;
 
   thb_rr_arb #(
@@ -173,17 +180,21 @@ module thb_dcache_s0
   // ---------------------------------------------------------------------------
   // Acceptance
   // ---------------------------------------------------------------------------
-  // Room for everything already between S0 and S2 plus this request
+  // Room for everything already between S0 and S2 plus this request. During a
+  // write-back stall lookups and scan reads go in without a slot and are
+  // answered with an error if they need one. Other clients also wait while an
+  // MSHR answers errors, so that none of theirs merges into it.
+  assign tolerant = (grant_idx == ClientW'(ClientLookup)) || (grant_idx == ClientW'(ClientScrub));
+  assign wb_room_o = wb_free_i > WbCountW'(inflight_wb_q);
   assign resources_ok = (mshr_free_i > MshrCountW'(inflight_client_q)) &&
       (park_free_i > ParkCountW'(inflight_client_q)) &&
-      (wb_free_i > WbCountW'(inflight_wb_q));
-  assign wb_room_o = wb_free_i > WbCountW'(inflight_wb_q);
+      (wb_room_o || (wb_stall_i && tolerant)) && (tolerant || !mshr_refused_i);
 
   assign quiescent = drained_i && !fill_queue_valid;
 
   assign select_fill = fill_queue_valid;
   assign select_flush = !select_fill && flush_valid_i;
-  assign select_retry = !select_fill && !select_flush && retry_valid_i && wb_room_o;
+  assign select_retry = !select_fill && !select_flush && retry_valid_i && (wb_room_o || wb_stall_i);
   assign select_replay = !select_fill && !select_flush && !select_retry && replay_valid_i;
   assign higher_valid = select_fill || select_flush || select_retry || select_replay;
 

@@ -60,7 +60,8 @@ module thb_dcache_wb
     output logic        redirty_o,
     output thb_dc_set_t redirty_set_o,
     output thb_dc_way_t redirty_way_o,
-    output logic        pending_o
+    output logic        pending_o,
+    output logic        stall_o
 );
 
   `include "thb_assert.svh"
@@ -81,6 +82,7 @@ module thb_dcache_wb
   logic        [NumWbSlots-1:0]                keep_q;
   logic        [NumWbSlots-1:0]                clean_q;
   logic        [NumWbSlots-1:0]                redirty_q;
+  logic        [NumWbSlots-1:0]                refused_q;
   logic                                        head_valid_q;
   logic        [     WbIdW-1:0]                head_idx_q;
   thb_dc_set_t                                 head_set_q;
@@ -149,6 +151,10 @@ module thb_dcache_wb
   assign resend = (resend_i || free_count_q == '0) && (failed != '0) && !inval_all_i;
 
   assign free_count_o = free_count_q;
+
+  // A slot stays refused through its resends, so a stall is every slot holding
+  // a line that DRAM has turned away at least once
+  assign stall_o = (refused_q & ~free) == '1;
   assign idle_o = in_flight == '0;
   assign pending_o = (sendable != '0) || select_valid_q || resend || (redirty_q != '0);
 
@@ -180,6 +186,7 @@ module thb_dcache_wb
       keep_q         <= '0;
       clean_q        <= '0;
       redirty_q      <= '0;
+      refused_q      <= '0;
       head_valid_q   <= 1'b0;
       head_idx_q     <= '0;
       head_set_q     <= '0;
@@ -196,6 +203,7 @@ module thb_dcache_wb
         clean_q[alloc_idx_o]    <= alloc_held_i;
         held_way_q[alloc_idx_o] <= way_i;
         keep_q[alloc_idx_o]     <= 1'b1;
+        refused_q[alloc_idx_o]  <= 1'b0;
         line_q[alloc_idx_o]     <= alloc_line_i;
       end
 
@@ -243,6 +251,9 @@ module thb_dcache_wb
       end else if (response) begin
         state_q[wb_rsp_i.slot] <= response_fails ? SlotFailed : SlotFree;
         held_q[wb_rsp_i.slot]  <= 1'b0;
+        if (response_fails) begin
+          refused_q[wb_rsp_i.slot] <= 1'b1;
+        end
       end
 
       // The head of the re-dirty queue is registered, so the state port sees
@@ -320,6 +331,8 @@ module thb_dcache_wb
   `THB_COVER(failed_slot_resent, resend)
   `THB_COVER(flushed_slot_failed, response_redirty)
   `THB_COVER(redirty_waits, (redirty_q != '0) && !redirty_ready_i)
+  `THB_COVER(write_back_stall, stall_o)
+  `THB_ASSERT(stall_without_free_slot, stall_o |-> free_count_q == '0)
   `THB_ASSERT(free_count_matches, free_count_q == WbCountW'($countones(free)))
   `THB_ASSERT(selected_slot_ready, select_valid_q |-> sendable[select_idx_q])
   `THB_ASSERT_HANDSHAKE(wb_req_stable, wb_req_valid_o, wb_req_ready_i, wb_req_o)
