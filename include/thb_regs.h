@@ -36,7 +36,9 @@
 #define THB_STATUS_GC_BUSY_MASK     0x00000040u
 #define THB_STATUS_SCRUB_BUSY_SHIFT 7u
 #define THB_STATUS_SCRUB_BUSY_MASK  0x00000080u
-#define THB_STATUS_ALL_MASK         0x000000ffu
+#define THB_STATUS_WB_STALL_SHIFT   10u
+#define THB_STATUS_WB_STALL_MASK    0x00000400u
+#define THB_STATUS_ALL_MASK         0x000004ffu
 
 /* Commands, write-only, one bit per write. FORMAT and RECOVER need
  * CTRL.ENABLE = 0, and no command is taken while format, checkpoint, recovery
@@ -83,7 +85,9 @@
 #define THB_IRQ_RECOVER_FAIL_MASK   0x00001000u
 #define THB_IRQ_READ_UNCORR_SHIFT   13u
 #define THB_IRQ_READ_UNCORR_MASK    0x00002000u
-#define THB_IRQ_ALL_MASK            0x00003fffu
+#define THB_IRQ_WB_STALL_SHIFT      16u
+#define THB_IRQ_WB_STALL_MASK       0x00010000u
+#define THB_IRQ_ALL_MASK            0x00013fffu
 
 /* Configuration, writable only while CTRL.ENABLE is 0 */
 #define THB_REG_DIR_BASE_LO         0x040u

@@ -63,7 +63,7 @@ enum Cmd : int { kCmdFormat = 0, kCmdCheckpoint, kCmdRecover, kCmdFlush };
 constexpr uint64_t kAddrMask = (1ull << 40) - 1;
 constexpr uint32_t kCountMask = (1u << 30) - 1;
 constexpr uint32_t kTimerMask = 0xffffu;
-constexpr uint32_t kIrqMask = 0x3fffu;
+constexpr uint32_t kIrqMask = 0x13fffu;
 constexpr uint32_t kTimestampMask = (1u << 28) - 1;
 constexpr uint32_t kScrubCountMask = 0x7ffu;
 constexpr uint32_t kScrubScanMask = 0x3ffu;
@@ -105,6 +105,8 @@ struct Model {
   uint32_t active[kNumActive] = {};
   uint32_t events_q = 0;
   uint32_t active_q = 0;
+  bool wb_stall_q = false;  // registered like the events, its rise sets WB_STALL
+  bool wb_stall_seen_q = false;
   uint32_t cmd_pulse = 0;  // one bit per command, high the cycle after its write
 
   // Timestamp: advances when the prescaler reaches TS_PRESCALE
@@ -121,6 +123,7 @@ struct Model {
   bool busy_in[kNumCmds] = {};
   bool gc_busy_in = false;
   bool scrub_busy_in = false;
+  bool wb_stall_in = false;
   bool host_stall_in = false;
   uint32_t free_count_in = 0;
   uint32_t ckpt_gen_in = 0;
@@ -150,7 +153,8 @@ struct Model {
     const bool online = enable && !running(kCmdFormat) && !running(kCmdRecover);
     return (online ? 1u : 0u) | (running(kCmdFormat) ? 2u : 0u) | (host_stall_in ? 4u : 0u) |
            (running(kCmdCheckpoint) ? 8u : 0u) | (running(kCmdRecover) ? 0x10u : 0u) |
-           (running(kCmdFlush) ? 0x20u : 0u) | (gc_busy_in ? 0x40u : 0u) | (scrub_busy_in ? 0x80u : 0u);
+           (running(kCmdFlush) ? 0x20u : 0u) | (gc_busy_in ? 0x40u : 0u) | (scrub_busy_in ? 0x80u : 0u) |
+           (wb_stall_in ? 0x400u : 0u);
   }
 
   uint32_t Value(uint32_t addr) const {
@@ -347,9 +351,12 @@ struct Model {
     for (int i = 0; i < kNumActive; ++i) {
       active[i] = (clear_active[i] ? 0u : active[i]) + ((active_q >> i) & 1u);
     }
+    if (wb_stall_q && !wb_stall_seen_q) set |= 1u << 16;
     irq_status = (irq_status & ~w1c) | set;
     events_q = events_in;
     active_q = active_in;
+    wb_stall_seen_q = wb_stall_q;
+    wb_stall_q = wb_stall_in;
   }
 };
 
@@ -418,6 +425,7 @@ class Env {
   uint32_t ckpt_gen = 0;
   bool gc_busy = false;
   bool scrub_busy = false;
+  bool wb_stall = false;
   bool random_status = false;
   double auto_ckpt_rate = 0.0;
   uint64_t cmd_cycles[kNumCmds] = {20, 20, 20, 20};
@@ -604,6 +612,7 @@ class Env {
       ckpt_gen = static_cast<uint32_t>(rng_());
       gc_busy = (rng_() & 3) == 0;
       scrub_busy = (rng_() & 3) == 0;
+      if ((rng_() & 63) == 0) wb_stall = !wb_stall;
     }
     bool idle = model_.cmd_pulse == 0;
     for (int c = 0; c < kNumCmds; ++c) idle = idle && !busy(c);
@@ -617,12 +626,14 @@ class Env {
     top_->flush_busy_i = busy(kCmdFlush);
     top_->gc_busy_i = gc_busy;
     top_->scrub_busy_i = scrub_busy;
+    top_->wb_stall_i = wb_stall;
     top_->host_stall_i = host_stall;
     top_->free_count_i = free_count & kCountMask;
     top_->ckpt_gen_i = ckpt_gen;
     for (int c = 0; c < kNumCmds; ++c) model_.busy_in[c] = busy(c);
     model_.gc_busy_in = gc_busy;
     model_.scrub_busy_in = scrub_busy;
+    model_.wb_stall_in = wb_stall;
     model_.host_stall_in = host_stall;
     model_.free_count_in = free_count & kCountMask;
     model_.ckpt_gen_in = ckpt_gen;
@@ -645,6 +656,7 @@ class Env {
     d.flush_busy_i = rng_() & 1;
     d.gc_busy_i = rng_() & 1;
     d.scrub_busy_i = rng_() & 1;
+    d.wb_stall_i = rng_() & 1;
     d.host_stall_i = rng_() & 1;
     d.free_count_i = rng_() & kCountMask;
     d.ckpt_gen_i = static_cast<uint32_t>(rng_());
@@ -855,6 +867,7 @@ int TestMap(int argc, char** argv, uint64_t seed) {
   // every event and a few active cycles make every counter and IRQ bit nonzero.
   env.ckpt_gen = 0x600dcafeu;
   env.free_count = 0x1234u;
+  env.wb_stall = true;
   env.PulseAt(env.cycle() + 1, (1u << kNumEvents) - 1);
   env.active_rate = 1.0;
   env.Run(4);
@@ -1297,6 +1310,20 @@ int TestCmd(int argc, char** argv, uint64_t seed) {
   env.Run(env.busy_left(kCmdFlush) + 2);
   env.gc_busy = false;
   env.scrub_busy = false;
+
+  // The cache's write-back stall shows in STATUS, and only its rise sets the
+  // interrupt bit
+  env.Write(THB_REG_IRQ_STATUS, THB_IRQ_ALL_MASK);
+  env.wb_stall = true;
+  env.Run(4);
+  Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_WB_STALL_MASK) != 0, "WB_STALL low in STATUS");
+  Expect(env, (env.Read(THB_REG_IRQ_STATUS) & THB_IRQ_WB_STALL_MASK) != 0, "WB_STALL interrupt not set");
+  env.Write(THB_REG_IRQ_STATUS, THB_IRQ_WB_STALL_MASK);
+  env.Run(4);
+  Expect(env, (env.Read(THB_REG_IRQ_STATUS) & THB_IRQ_WB_STALL_MASK) == 0, "WB_STALL set again with no new stall");
+  env.wb_stall = false;
+  env.Run(2);
+  Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_WB_STALL_MASK) == 0, "WB_STALL high in STATUS after the stall");
 
   // A checkpoint that starts on its own in the access phase of a CMD write
   for (int c = 0; c < kNumCmds; ++c) {

@@ -32,6 +32,7 @@ module thb_regs_tb
     input logic                flush_busy_i,
     input logic                gc_busy_i,
     input logic                scrub_busy_i,
+    input logic                wb_stall_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
 
     // Configuration
@@ -152,6 +153,7 @@ module thb_regs_tb
       .flush_busy_i  (flush_busy_i),
       .gc_busy_i     (gc_busy_i),
       .scrub_busy_i  (scrub_busy_i),
+      .wb_stall_i    (wb_stall_i),
       .ckpt_gen_i    (ckpt_gen_i),
       .events_i      (events),
       .unit_active_i (unit_active_i),

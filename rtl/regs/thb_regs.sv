@@ -34,6 +34,7 @@ module thb_regs
     input logic                flush_busy_i,
     input logic                gc_busy_i,
     input logic                scrub_busy_i,
+    input logic                wb_stall_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
 
     input thb_event_t                   events_i,
@@ -194,7 +195,7 @@ module thb_regs
   localparam int unsigned CountIndexW = $clog2(NumCounters);
 
   // Interrupt sources
-  localparam int unsigned NumIrqs = 14;
+  localparam int unsigned NumIrqs = 17;
   localparam int unsigned IrqReqErr = 0;
   localparam int unsigned IrqDescErr = 1;
   localparam int unsigned IrqMemErr = 2;
@@ -209,6 +210,9 @@ module thb_regs
   localparam int unsigned IrqRecoverDone = 11;
   localparam int unsigned IrqRecoverFail = 12;
   localparam int unsigned IrqReadUncorr = 13;
+  localparam int unsigned IrqWbStall = 16;
+  // Bits 14 and 15 are not defined and read as 0
+  localparam logic [NumIrqs-1:0] IrqDefined = 17'h1_3fff;
 
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlCntClearBit = 1;
@@ -223,6 +227,7 @@ module thb_regs
   localparam int unsigned StatusFlushBusyBit = 5;
   localparam int unsigned StatusGcBusyBit = 6;
   localparam int unsigned StatusScrubBusyBit = 7;
+  localparam int unsigned StatusWbStallBit = 10;
 
   localparam int unsigned IndexW = CfgIndexW > CountIndexW ? CfgIndexW : CountIndexW;
 
@@ -253,6 +258,9 @@ module thb_regs
   logic       [NumCounters-1:0]               count_clear;
 
   thb_event_t                                 events_q;
+  // The stall level is registered like the events, and its rise raises WB_STALL
+  logic                                       wb_stall_q;
+  logic                                       wb_stall_seen_q;
   logic       [NumActivity-1:0]               active_q;
 
   logic                                       format_running;
@@ -335,6 +343,7 @@ module thb_regs
       read_value[StatusFlushBusyBit]   = flush_running;
       read_value[StatusGcBusyBit]      = gc_busy_i;
       read_value[StatusScrubBusyBit]   = scrub_busy_i;
+      read_value[StatusWbStallBit]     = wb_stall_i;
     end else if (word == IrqStatusWord) begin
       kind       = RegIrqStatus;
       read_value = ApbDataW'(irq_status_q);
@@ -475,6 +484,7 @@ module thb_regs
     raised[IrqRecoverDone] = events_q.recover_done;
     raised[IrqRecoverFail] = events_q.recover_fail;
     raised[IrqReadUncorr]  = events_q.read_uncorrectable;
+    raised[IrqWbStall]     = wb_stall_q && !wb_stall_seen_q;
 
     irq_status_d           = irq_status_q;
     if (write && write_kind_q == RegIrqStatus) begin
@@ -484,7 +494,7 @@ module thb_regs
 
     irq_enable_d = irq_enable_q;
     if (write && write_kind_q == RegIrqEnable) begin
-      irq_enable_d = pwdata_i[NumIrqs-1:0];
+      irq_enable_d = pwdata_i[NumIrqs-1:0] & IrqDefined;
     end
   end
 
@@ -541,6 +551,8 @@ module thb_regs
       count_q      <= '{default: '0};
       events_q     <= '0;
       active_q     <= '0;
+      wb_stall_q      <= 1'b0;
+      wb_stall_seen_q <= 1'b0;
     end else begin
       if (ctrl_write) begin
         enable_q <= pwdata_i[CtrlEnableBit];
@@ -553,6 +565,8 @@ module thb_regs
       count_q      <= count_d;
       events_q     <= events_i;
       active_q     <= unit_active_i;
+      wb_stall_q      <= wb_stall_i;
+      wb_stall_seen_q <= wb_stall_q;
     end
   end
 

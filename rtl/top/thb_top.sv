@@ -139,6 +139,7 @@ module thb_top
   logic                [           PbnW-1:0] free_count;
   logic                                      gc_needed;
   logic                                      host_stall;
+  logic                                      wb_stall;
 
   // Flash command clients
   logic                [NumFlashClients-1:0] fcmd_valid;
@@ -855,7 +856,8 @@ module thb_top
       .wb_rsp_valid_i  (wb_rsp_valid),
       .wb_rsp_i        (wb_rsp),
       .events_o        (cache_events),
-      .clk_en_o        (unit_active[ActCache])
+      .clk_en_o        (unit_active[ActCache]),
+      .wb_stall_o      (wb_stall)
   );
 
   // AXI4 master
@@ -959,6 +961,7 @@ module thb_top
       .flush_busy_i  (flush_busy),
       .gc_busy_i     (gc_busy),
       .scrub_busy_i  (scrub_busy),
+      .wb_stall_i    (wb_stall),
       .ckpt_gen_i    (ckpt_gen),
       .host_stall_i (host_stall),
       .free_count_i (free_count),
