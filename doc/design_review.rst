@@ -190,3 +190,50 @@ column names the test or run that covers it, or says that it is not covered yet.
        state in DRAM and in the checkpoint
      - ``make test-heap`` (split: 8 KiB blocks freed, then 2,000 allocations
        of 64 B after the bump region is used up, none refused)
+   * - H4
+     - A token right after a rewrite read the LB's header before the update
+       engine had committed the rewrite. The header was still page-mapped and
+       older than ``scrub_age``, so the LB was rewritten a second time.
+     - major
+     - the scan passes over the last two LBs rewritten until their headers
+       are dated at or after the end of the rewrite
+     - ``make test-scrub`` (rewrite, basic); ``make test-top`` (scrub_basic:
+       ``SCRUB_LBS`` 1)
+   * - H5
+     - GC's fence dropped the held LU after the LU before it had been offered
+       without ``lb_last``, so the LB ended without its marker and the next
+       scrubbed LB shared its first PU.
+     - major
+     - a held LU of the victim is handed with ``lb_last`` before the
+       acknowledgement instead of being dropped
+     - ``make test-scrub`` (fence_tail; fence and every other test check that
+       the last LU of each LB carries ``lb_last``)
+   * - H6
+     - With DRAM refusing every write, all eight write-back slots held failed
+       lines and the cache took no request that might need a slot, so every
+       client waited for good.
+     - critical
+     - write-back stall: ``STATUS.WB_STALL`` and its interrupt, lookups and
+       scan reads that need a slot answer ``CacheErrAxi``, a flush ends with
+       its error, failed slots are resent until DRAM takes one
+     - ``make test-cache`` (wb_stall, err_bursts); ``make test-regs``
+       (regs_cmd, regs_map)
+   * - X14
+     - The last group of a rewrite failed, so the header never showed the
+       rewrite and a probe of that LB before every scan stopped scrub for good.
+     - major
+     - no probe. The scan only passes over a marked LB, and a mark is dropped
+       when two later LBs have been rewritten, so a failed rewrite is picked
+       again.
+     - ``make test-scrub`` (rewrite: a rewrite never committed is passed over,
+       then scrubbed again once two more LBs have been rewritten)
+   * - X15
+     - During the stall the block table's count operations were answered with
+       errors and dropped, so a PB's count missed live LUs and GC erased them.
+     - critical
+     - only lookups and scan reads are answered with errors. Other clients
+       wait for a slot and give up the grant meanwhile, and an MSHR with any
+       of their requests parked is never answered with errors.
+     - ``make test-cache`` (wb_stall: a block-table read waits through the
+       stall and answers ``CacheOk`` after it; every test accepts stall errors
+       only for lookups and scan reads)
