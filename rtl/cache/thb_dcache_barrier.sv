@@ -63,20 +63,19 @@ module thb_dcache_barrier
   logic                             axi_err_q;
   logic                             stop;
 
-  assign idle_o       = state_q == BarrierIdle;
-  assign inval_all_o  = state_q == BarrierInval;
+  assign idle_o = state_q == BarrierIdle;
+  assign inval_all_o = state_q == BarrierInval;
   assign step_valid_o = (state_q == BarrierFlush) && !busy_q && !hold_q && room_i;
-  assign step_set_o   = set_q;
+  assign step_set_o = set_q;
 
   // A write-back stall ends a flush at once. Its own writes are all answered
   // by then, because a flushed line whose write fails is released, not refused.
   assign stop = wb_stall_i && !pipe_busy_i &&
       (((state_q == BarrierFlush) && !busy_q) || (state_q == BarrierDrain));
 
-  assign rsp_o        = inval_all_o || ((state_q == BarrierDrain) && wb_idle_i && !pipe_busy_i) ||
-      stop;
+  assign rsp_o = inval_all_o || ((state_q == BarrierDrain) && wb_idle_i && !pipe_busy_i) || stop;
   assign rsp_client_o = client_q;
-  assign rsp_id_o     = id_q;
+  assign rsp_id_o = id_q;
 
   always_comb begin
     rsp_status_o = CacheOk;

@@ -244,62 +244,62 @@ module thb_dcache_decide
   assign tolerant = (op_q.client == ClientW'(ClientLookup)) ||
       (op_q.client == ClientW'(ClientScrub));
 
-  assign state_set_o        = set;
+  assign state_set_o = set;
   assign mshr_lookup_line_o = op_q.req.line;
-  assign mshr_read_idx_o    = op_q.mshr;
+  assign mshr_read_idx_o = op_q.mshr;
 
   // ---------------------------------------------------------------------------
   // Plan
   // ---------------------------------------------------------------------------
   always_comb begin
-    stall               = 1'b0;
-    access_read         = 1'b0;
-    overwrite           = 1'b0;
-    do_issue            = 1'b0;
-    allocate            = 1'b0;
-    install             = 1'b0;
-    do_park             = 1'b0;
-    park_new            = 1'b0;
-    park_ready          = 1'b0;
-    flush_again         = 1'b0;
-    flush_wait          = 1'b0;
-    count_hit           = 1'b0;
-    count_miss          = 1'b0;
+    stall                = 1'b0;
+    access_read          = 1'b0;
+    overwrite            = 1'b0;
+    do_issue             = 1'b0;
+    allocate             = 1'b0;
+    install              = 1'b0;
+    do_park              = 1'b0;
+    park_new             = 1'b0;
+    park_ready           = 1'b0;
+    flush_again          = 1'b0;
+    flush_wait           = 1'b0;
+    count_hit            = 1'b0;
+    count_miss           = 1'b0;
 
-    state_update_o      = 1'b0;
-    state_valid_o       = valid_i[way];
-    state_dirty_o       = dirty_i[way];
-    state_pending_o     = pending_i[way];
-    state_touch_o       = 1'b0;
+    state_update_o       = 1'b0;
+    state_valid_o        = valid_i[way];
+    state_dirty_o        = dirty_i[way];
+    state_pending_o      = pending_i[way];
+    state_touch_o        = 1'b0;
 
-    mshr_alloc_o        = 1'b0;
-    mshr_alloc_state_o  = MshrWait;
-    mshr_change_o       = 1'b0;
-    mshr_change_state_o = MshrReplay;
-    mshr_change_err_o   = 1'b0;
+    mshr_alloc_o         = 1'b0;
+    mshr_alloc_state_o   = MshrWait;
+    mshr_change_o        = 1'b0;
+    mshr_change_state_o  = MshrReplay;
+    mshr_change_err_o    = 1'b0;
     mshr_change_refuse_o = 1'b0;
-    mshr_park_o         = 1'b0;
-    mshr_replay_o       = 1'b0;
-    wake_o              = 1'b0;
-    wake_mshr_o         = op_q.mshr;
+    mshr_park_o          = 1'b0;
+    mshr_replay_o        = 1'b0;
+    wake_o               = 1'b0;
+    wake_mshr_o          = op_q.mshr;
 
-    wb_alloc_o          = 1'b0;
-    wb_alloc_held_o     = 1'b0;
-    wb_alloc_line_o     = {tags[victim], set};
-    wb_reinstall_o      = 1'b0;
+    wb_alloc_o           = 1'b0;
+    wb_alloc_held_o      = 1'b0;
+    wb_alloc_line_o      = {tags[victim], set};
+    wb_reinstall_o       = 1'b0;
 
-    exec                = '0;
-    exec.set            = set;
-    exec.client         = op_q.client;
-    exec.op             = op_q.req.op;
-    exec.id             = op_q.req.id;
-    exec.byte_en        = op_q.req.byte_en;
-    exec.cas_word       = op_q.req.cas_word;
-    exec.cas_expect     = op_q.req.cas_expect;
-    exec.cas_new        = op_q.req.cas_new;
-    exec.data           = op_q.req.data;
-    exec.status         = CacheOk;
-    exec.write          = WriteNone;
+    exec                 = '0;
+    exec.set             = set;
+    exec.client          = op_q.client;
+    exec.op              = op_q.req.op;
+    exec.id              = op_q.req.id;
+    exec.byte_en         = op_q.req.byte_en;
+    exec.cas_word        = op_q.req.cas_word;
+    exec.cas_expect      = op_q.req.cas_expect;
+    exec.cas_new         = op_q.req.cas_new;
+    exec.data            = op_q.req.data;
+    exec.status          = CacheOk;
+    exec.write           = WriteNone;
 
     case (op_q.kind)
       KindClient, KindReplay: begin
@@ -553,12 +553,13 @@ module thb_dcache_decide
   `THB_ASSERT(fill_for_waiting_mshr,
               valid_q && (op_q.kind == KindFill) |-> mshr_state_i == MshrWait)
   `THB_ASSERT(retry_for_live_mshr, valid_q && (op_q.kind == KindRetry) |-> mshr_state_i != MshrFree)
-  `THB_ASSERT(replay_line_in_its_way,
-              valid_q && (op_q.kind == KindReplay) && valid_i[mshr_way_i] && !mshr_refused_i |->
-              tags[mshr_way_i] == tag)
+  `THB_ASSERT(
+      replay_line_in_its_way,
+      valid_q && (op_q.kind == KindReplay) && valid_i[mshr_way_i] && !mshr_refused_i |-> tags[mshr_way_i] == tag)
   `THB_ASSERT(slot_for_every_eviction, advance && wb_alloc_o |-> !wb_none_i)
   `THB_ASSERT(refuse_only_tolerant, advance && refuse && (op_q.kind == KindClient) |-> tolerant)
-  `THB_ASSERT(refuse_only_client_or_retry, valid_q && refuse |-> op_q.kind inside {KindClient, KindRetry})
+  `THB_ASSERT(refuse_only_client_or_retry,
+              valid_q && refuse |-> op_q.kind inside {KindClient, KindRetry})
   `THB_ASSERT(pending_line_has_mshr,
               valid_q && (op_q.kind == KindClient) && hit |-> !pending_i[hit_way] || mshr_hit_i)
   `THB_ASSERT(waiting_line_not_in_tags,

@@ -128,7 +128,7 @@ module thb_dcache_s0
   assign accepted      = req_valid_i & req_ready_o;
   assign grant_blocked = wb_stall_i && !tolerant && ((grant_q & barrier_op) == '0);
   assign grant_hold    = ((grant_q & req_valid_i & ~accepted) != '0) && !grant_blocked;
-  assign arb_request = req_valid_i & ~accepted;
+  assign arb_request   = req_valid_i & ~accepted;
 
   thb_rr_arb #(
       .N(NumCacheClients)

@@ -544,27 +544,27 @@ module thb_regs
       for (int i = 0; i < NumCfgWords; i++) begin
         cfg_word_q[i] <= CfgResets[i];
       end
-      cmd_q        <= '0;
-      irq_status_q <= '0;
-      irq_enable_q <= '0;
-      irq_q        <= 1'b0;
-      count_q      <= '{default: '0};
-      events_q     <= '0;
-      active_q     <= '0;
+      cmd_q           <= '0;
+      irq_status_q    <= '0;
+      irq_enable_q    <= '0;
+      irq_q           <= 1'b0;
+      count_q         <= '{default: '0};
+      events_q        <= '0;
+      active_q        <= '0;
       wb_stall_q      <= 1'b0;
       wb_stall_seen_q <= 1'b0;
     end else begin
       if (ctrl_write) begin
         enable_q <= pwdata_i[CtrlEnableBit];
       end
-      cfg_word_q   <= cfg_word_d;
-      cmd_q        <= cmd_d;
-      irq_status_q <= irq_status_d;
-      irq_enable_q <= irq_enable_d;
-      irq_q        <= |(irq_status_d & irq_enable_d);
-      count_q      <= count_d;
-      events_q     <= events_i;
-      active_q     <= unit_active_i;
+      cfg_word_q      <= cfg_word_d;
+      cmd_q           <= cmd_d;
+      irq_status_q    <= irq_status_d;
+      irq_enable_q    <= irq_enable_d;
+      irq_q           <= |(irq_status_d & irq_enable_d);
+      count_q         <= count_d;
+      events_q        <= events_i;
+      active_q        <= unit_active_i;
       wb_stall_q      <= wb_stall_i;
       wb_stall_seen_q <= wb_stall_q;
     end

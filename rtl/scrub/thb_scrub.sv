@@ -275,24 +275,24 @@ module thb_scrub
   // Stages
   // ---------------------------------------------------------------------------
   thb_scrub_scan u_scan (
-      .clk_i    (clk_gated),
+      .clk_i     (clk_gated),
       .rst_ni,
       .cfg_i,
       .timestamp_i,
-      .start_i  (scan_start),
-      .done_o   (scan_done),
-      .mark_i   (lb_mark),
+      .start_i   (scan_start),
+      .done_o    (scan_done),
+      .mark_i    (lb_mark),
       .mark_lbn_i(lbn_q),
-      .found_o  (scan_found),
-      .lbn_o    (scan_lbn),
+      .found_o   (scan_found),
+      .lbn_o     (scan_lbn),
       .cache_req_valid_o,
       .cache_req_ready_i,
       .cache_req_o,
       .cache_rsp_valid_i,
       .cache_rsp_i,
-      .mem_err_o(scan_mem_err),
-      .busy_o   (scan_busy),
-      .work_o   (scan_work)
+      .mem_err_o (scan_mem_err),
+      .busy_o    (scan_busy),
+      .work_o    (scan_work)
   );
 
   thb_scrub_lookup u_lookup (

@@ -18,8 +18,8 @@ module thb_scrub_scan
     // verilator lint_on UNUSEDSIGNAL
     input logic     [TimestampW-1:0] timestamp_i,
 
-    input  logic            start_i,
-    output logic            done_o,
+    input  logic start_i,
+    output logic done_o,
 
     // LB whose rewrite just ended
     input logic            mark_i,
@@ -156,16 +156,16 @@ module thb_scrub_scan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= ScanIdle;
-      cursor_q    <= '0;
-      left_q      <= '0;
-      stop_q      <= 1'b0;
-      dir_valid_q <= 1'b0;
-      dir_group_q <= '0;
-      granule_q   <= '0;
-      age_q       <= '0;
-      lbn_ok_q    <= 1'b0;
-      count_ok_q  <= 1'b0;
+      state_q      <= ScanIdle;
+      cursor_q     <= '0;
+      left_q       <= '0;
+      stop_q       <= 1'b0;
+      dir_valid_q  <= 1'b0;
+      dir_group_q  <= '0;
+      granule_q    <= '0;
+      age_q        <= '0;
+      lbn_ok_q     <= 1'b0;
+      count_ok_q   <= 1'b0;
       mark_valid_q <= '0;
       mark_lbn_q   <= '0;
       mark_stamp_q <= '0;
