@@ -412,6 +412,8 @@ Each module checks its handshakes and known values, and these invariants:
 * no read is issued during a fence, the acknowledgement comes only with
   nothing in flight, and the fenced PBN holds while the fence is up
 * LUs leave in increasing LPN order, only during an LB, with ``scrub_dir`` 0
+* an LB that handed an LU ends with ``lb_last`` on its last LU, and a held LU
+  leaves with ``lb_last`` outside the end of an LB only during a fence
 * an LB starts only with room and nothing pending, and a scan only while the
   engine is idle
 
@@ -425,11 +427,12 @@ with an error), the front end's background port (a map from LPN to status,
 PUA and slot, answers after a random latency in any order), the flash (records
 built by the bench with their sizes, reads in any order, uncorrectable and
 erased PUs that still carry a record), the packer (random ready, room and
-pending) and GC's fence.
+pending), GC's fence and the update engine's commit of each rewrite, which
+writes the LB's header anew, stamped at once, some tokens later, or never.
 
 Expected values come from the bench's own models. A reference scan walks the
-same rules over the bench's directory and headers and gives the LB found, the
-cache reads and the errors. When the check pass of a candidate starts, the
+same rules over the bench's directory and headers, with its own two marks, and
+gives the LB found, the cache reads and the errors. When the check pass of a candidate starts, the
 bench works out from its own map whether all 1,024 LUs are mapped. A fully
 mapped LB must then raise ``arm_o`` after exactly 1,024 check lookups, and any
 other LB must go idle without ``arm_o``, after at least one lookup the bench
