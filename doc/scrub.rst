@@ -520,8 +520,8 @@ Every test passes. In every test the last LU handed for each LB must carry
      - 76 of 78
      - 30 of 30
    * - ``thb_scrub_scan.sv``
-     - 88 of 89
-     - 48 of 48
+     - 101 of 102
+     - 52 of 52
    * - ``thb_scrub_lookup.sv``
      - 59 of 59
      - 22 of 22
@@ -529,8 +529,8 @@ Every test passes. In every test the last LU handed for each LB must carry
      - 134 of 134
      - 55 of 55
    * - ``thb_scrub_out.sv``
-     - 39 of 39
-     - 10 of 10
+     - 41 of 41
+     - 12 of 12
 
 The lines missed are ``default`` arms of case statements, which the
 enumerations cannot reach.
