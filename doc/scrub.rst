@@ -350,17 +350,18 @@ of 10 to 20 cycles and 1,032 cycles with lookups of 4 cycles.
    * - Synthesis, ASAP7 slow corner, 1,876 ps (``make synth-scrub``)
      - Result
    * - cells, of them registers
-     - 26,298, 5,329
+     - 26,805, 5,451
    * - macros
      - 3 ``fakeregfile_64x64``
    * - worst slack, netlist timing
-     - +23 ps
+     - +21 ps
    * - worst slack, with the estimate of wires and clock tree
      - +3 ps
 
 Synthesis trades spare time for area, and reports that a build for speed
-would have about 550 ps to spare. The latest path is the resolver's PUA
-compare into ``last_pua_q``. The window's PUA flops, which the 64 comparators
+would have about 550 ps to spare. With the estimate of wires, the latest path
+runs from ``HEAP_BASE`` through the header address add into the scan's
+request register, and in the netlist it ends at the hand-off register. The window's PUA flops, which the 64 comparators
 against the fenced PBN read, account for about half of the registers.
 
 The hand-off does not look at the fence compare of the head entry, only at its
