@@ -395,8 +395,8 @@ by itself as soon as DRAM takes one write. It also ends when a request takes a
 failed line back into a way (which needs a clean or invalid victim), at
 invalidate-all and at reset. A lookup or scan request accepted during the stall
 can reach S2 after it has ended. The rules above then still apply to it when
-no slot is free for it, which is the only case in which a request meets S2
-without a slot. The requests that wait go on once the stall ends. If DRAM
+no slot is free for it. Apart from the retries above, this is the only case
+in which a request meets S2 without a slot. The requests that wait go on once the stall ends. If DRAM
 never takes a write again they wait until software steps in, which is why
 the stall raises an interrupt.
 
@@ -409,9 +409,9 @@ For example, with every AXI write answered SLVERR, eight misses that evict
 dirty lines fill the eight slots, each is refused and resent in turn, and
 ``wb_stall_o`` rises after the eighth refusal. A lookup that hits answers
 ``CacheOk``, a lookup that misses onto a set whose victim is dirty answers
-``CacheErrAxi``, a block-table read of such a set waits, and a flush-all
-answers ``CacheErrAxi``. Once DRAM answers
-OKAY again, the next resend releases its slot and ``wb_stall_o`` falls.
+``CacheErrAxi``, a block-table read waits, hit or miss, and a flush-all
+answers ``CacheErrAxi``. Once DRAM answers OKAY again, the next resend
+releases its slot, ``wb_stall_o`` falls and the block-table read goes on.
 
 Ordering
 --------
