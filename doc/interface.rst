@@ -600,6 +600,14 @@ Errors
        ``DRIVE_FULL`` interrupt, ``ERR_RSP`` counter, ``REQ_ERR``
    * - format with ``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 2``
      - refused, ``STATUS.CFG_ERR``, ``CFG_ERR`` and ``FORMAT_DONE``
+   * - DRAM refuses write-backs until all eight write-back slots of the cache
+       hold refused lines
+     - ``STATUS.WB_STALL``, ``WB_STALL`` interrupt when it starts. A lookup
+       whose descriptor read would evict a dirty cache line answers
+       ``RspErrMem`` (``MEM_ERR``), and the scrub scan skips such an LB. The
+       write path, heap and block table wait for the stall to end, and a
+       flush ends early with its error. The stall ends when DRAM takes a write
+       again, or at invalidate-all or reset (:doc:`cache`).
 
 Power loss
 ----------

@@ -105,6 +105,54 @@ headers of LBNs 30 to 33, stops at 33 and leaves the cursor at 34. The next
 token starts at 34 and finds 35. The scan keeps one cache read in flight,
 which is enough for a few dozen LBs per token.
 
+LB just rewritten
+~~~~~~~~~~~~~~~~~
+
+The update engine commits a rewrite well after the packer has taken its last
+LU, because the programs have to complete first. Until then the header still
+shows the LB page-mapped, and its timestamp is that of the last group
+committed so far, which can already be older than ``scrub_age``. A scan in that
+gap would pick the same LB again and rewrite it a second time.
+
+So the engine keeps marks for the last two LBs it rewrote. When a rewrite
+ends after handing at least one LU, its LBN and the timestamp of the cycle in
+which it ends, one cycle after the packer took the last LU (the end stamp),
+become the newest mark, and the older of the two marks is dropped. The scan
+passes over a marked LB, as it does over any LB that is not a candidate,
+while the header it reads is dated before that mark's end stamp, taken modulo
+2^28 (``timestamp - end`` at 2^27 or more). The last group of the rewrite is
+taken by the update engine after the end, and every group writes the header
+with a new timestamp even when none of its LUs applies, so the header is at
+or after the end stamp once the rewrite has been committed. The first scan
+that reads such a header drops the mark and judges the LB by that header like
+any other. A mark is only looked at when the scan reads the header and the
+header names the LB. Other LBs are scanned as usual meanwhile, and a reset
+drops both marks.
+
+Two marks are enough. The packer's scrub stream has a single bank, and a
+rewrite starts only while ``pending_i`` is low, so the rewrite after next
+cannot start before the packer has passed every group of the older LB to the
+update engine, which commits groups in order.
+
+Three cases are worth knowing. If the last group of a rewrite fails in the
+update engine, the header keeps its old timestamp, and the LB is passed over
+until two more LBs have been rewritten. It is then scrubbed again, which is
+what a failed rewrite needs. A host or GC group on the LB that commits after
+the end stamp drops the mark early. The header is then fresh, so the LB comes
+back only after ``scrub_age``, and a second rewrite happens only if the
+rewrite's own last group is still held back by then (for example behind a
+long checkpoint). Such a rewrite only costs a copy, because every LU is a
+conditional relocation. A header written 2^27 or more steps after the end
+stamp looks older than it, and the LB is then passed over until its mark is
+pushed out.
+
+For example, say LB 1 is rewritten and the packer takes its last LU at
+timestamp 4,940. The LB's header still reads timestamp 4,806 and
+``pm_count`` 1,024, so the next scan passes over LB 1 although it is old and
+page-mapped enough, and goes on to LB 2. Once the last group has been
+committed, the header reads 4,951 and ``pm_count`` 0. The next scan that
+reaches LB 1 drops its mark and passes over it because its ``pm_count`` is 0.
+
 Check pass
 ----------
 
@@ -204,28 +252,46 @@ the check holds no LU. During the rewrite, while the fence is up:
 
 * no lookup or OOB read is sent (one already in the request register still
   goes out, because a valid request cannot be withdrawn)
-* every LU that reaches the window, leaves it, or sits in the hold register is
-  compared with the victim and dropped on a match, with one ``scrub_dropped``
-  pulse per LU
+* every LU that reaches the window or leaves it is compared with the victim
+  and dropped on a match, with one ``scrub_dropped`` pulse per LU
+* an LU in the hold register whose source is the victim is offered to the
+  packer at once with ``lb_last`` 1, as soon as the output register is free
 * LUs whose source is elsewhere keep going, as far as the reads already in
   flight allow
 
 ``fence_ack_o`` rises three cycles after ``fence_req_i`` at the earliest,
-once no lookup or read of the engine is in flight and the LU on offer to the
-packer, if any, is not from the victim. That LU cannot be taken back, so the acknowledgement waits
-until the packer takes it, and GC's close and wait on ``scrub_pending_o`` then
-cover its copy. The acknowledgement stays high until ``fence_req_i`` falls.
-The drop marks stay after the fence, so no LU found in the victim during the
-fence is handed later.
+once no lookup or read of the engine is in flight, the hold register holds no
+LU of the victim, and the LU on offer to the packer, if any, is not from the
+victim. An offered LU cannot be taken back, so the acknowledgement waits until
+the packer takes it, and GC's close and wait on ``scrub_pending_o`` then cover
+its copy. The acknowledgement stays high until ``fence_req_i`` falls. The drop
+marks stay after the fence, so no LU found in the victim during the fence is
+handed later.
 
-A dropped LU is not handed, and ``lb_last`` goes on the last LU that is. There
-is one case we cannot cover. If the fence drops the held LU after the LU before
-it has already been offered, and nothing later in the LB survives, the LB ends
-without ``lb_last`` (the offered LU cannot be changed). ``scrub_lb_done`` then
-pulses when the LB ends. This happens when the victim holds the rest of the LB,
-which is common, since an LB written in order sits in one or two PBs. The only
-effect is that the packer may start the next scrubbed LB in the PU where this
-one ended, so that LB may miss block form and be scrubbed again later.
+Every scrubbed LB starts a new PU, whatever the fence drops. The packer starts
+a new PU after every LU with ``lb_last``, so it is enough that the last LU
+handed for each LB carries it. An LU leaves the hold register in one of three
+ways: with ``lb_last`` 0 when the next LU of the LB arrives, with ``lb_last``
+1 when the window has nothing left, or with ``lb_last`` 1 when a fence flushes
+it as above. The hold register is never emptied by a drop, so the last LU
+handed always leaves one of the two later ways. We flush rather than drop the
+held LU because its successor may never come (the victim often holds the rest
+of the LB), and an LU already offered without ``lb_last`` cannot be changed.
+
+A flush ends a run of the LB early, so LUs of the same LB that survive the
+fence start a new PU of their own. Those LUs cannot give block form anyway,
+since the LUs dropped between them are relocated by GC. ``scrub_lb_done``
+still pulses once per LB that handed an LU, when the window is empty and the
+packer has taken the last LU.
+
+For example, say LUs 0 to 599 have been handed, LU 600 is held, LUs 601 to
+660 sit in the window, and GC fences PB 7, the source of LUs 600 to 1,023. LU
+600 is offered with ``lb_last`` 1, and LUs 601 to 660 are dropped with 60
+``scrub_dropped`` pulses. The lookups of LUs 661 on are sent after the fence,
+find those LUs where GC moved them, and hand them from there. They start a
+new PU, and LU 1,023 goes out with ``lb_last`` 1. Had the fence come after
+every lookup was answered, LUs 601 to 1,023 would all be dropped, and LU 600
+would be the last LU of the LB.
 
 Clock gate
 ----------
@@ -284,17 +350,18 @@ of 10 to 20 cycles and 1,032 cycles with lookups of 4 cycles.
    * - Synthesis, ASAP7 slow corner, 1,876 ps (``make synth-scrub``)
      - Result
    * - cells, of them registers
-     - 26,298, 5,329
+     - 26,805, 5,451
    * - macros
      - 3 ``fakeregfile_64x64``
    * - worst slack, netlist timing
-     - +23 ps
+     - +21 ps
    * - worst slack, with the estimate of wires and clock tree
      - +3 ps
 
 Synthesis trades spare time for area, and reports that a build for speed
-would have about 550 ps to spare. The latest path is the resolver's PUA
-compare into ``last_pua_q``. The window's PUA flops, which the 64 comparators
+would have about 550 ps to spare. With the estimate of wires, the latest path
+runs from ``HEAP_BASE`` through the header address add into the scan's
+request register, and in the netlist it ends at the hand-off register. The window's PUA flops, which the 64 comparators
 against the fenced PBN read, account for about half of the registers.
 
 The hand-off does not look at the fence compare of the head entry, only at its
@@ -346,6 +413,8 @@ Each module checks its handshakes and known values, and these invariants:
 * no read is issued during a fence, the acknowledgement comes only with
   nothing in flight, and the fenced PBN holds while the fence is up
 * LUs leave in increasing LPN order, only during an LB, with ``scrub_dir`` 0
+* an LB that handed an LU ends with ``lb_last`` on its last LU, and a held LU
+  leaves with ``lb_last`` outside the end of an LB only during a fence
 * an LB starts only with room and nothing pending, and a scan only while the
   engine is idle
 
@@ -359,11 +428,12 @@ with an error), the front end's background port (a map from LPN to status,
 PUA and slot, answers after a random latency in any order), the flash (records
 built by the bench with their sizes, reads in any order, uncorrectable and
 erased PUs that still carry a record), the packer (random ready, room and
-pending) and GC's fence.
+pending), GC's fence and the update engine's commit of each rewrite, which
+writes the LB's header anew, stamped at once, some tokens later, or never.
 
 Expected values come from the bench's own models. A reference scan walks the
-same rules over the bench's directory and headers and gives the LB found, the
-cache reads and the errors. When the check pass of a candidate starts, the
+same rules over the bench's directory and headers, with its own two marks, and
+gives the LB found, the cache reads and the errors. When the check pass of a candidate starts, the
 bench works out from its own map whether all 1,024 LUs are mapped. A fully
 mapped LB must then raise ``arm_o`` after exactly 1,024 check lookups, and any
 other LB must go idle without ``arm_o``, after at least one lookup the bench
@@ -387,12 +457,17 @@ pass, and that the event counts match.
    * - Test
      - Case
    * - ``basic``
-     - four LBs, three candidates, ports always ready
+     - four LBs, three candidates, ports always ready. The rewritten LBs are
+       not scrubbed again until they are older than ``scrub_age``.
+   * - ``rewrite``
+     - rewrites committed late, with an older timestamp than the end, never,
+       and across the timestamp wrap. Every LB is a candidate, so only the
+       marks keep a rewritten LB from being picked again.
    * - ``scan``
      - 200 LBs of every kind (no entry, recycled, young, low count, zero
        count), cache errors, budgets from 0 to 40, ``scrub_count`` 0
    * - ``random``
-     - backpressure everywhere, long and scattered latencies, LBs with
+     - rewrites committed up to two tokens late, backpressure everywhere, long and scattered latencies, LBs with
        unmapped LUs or failed lookups, failed lookups in the rewrite, stale
        slots, foreign LPNs, failed reads, OOB counts above 8, room and pending
        toggling
@@ -404,6 +479,11 @@ pass, and that the event counts match.
        lookup, and only LU 0 unmapped, between fully mapped ones
    * - ``fence_check``
      - fences during the check pass only. Every LB must pass, with no drop.
+   * - ``fence_tail``
+     - a fence on the PB holding the last 256 LUs of each LB, raised once
+       every lookup has been answered while the packer takes one LU in ten
+       cycles. The held LU must be handed with ``lb_last`` and the rest
+       dropped.
    * - ``fence``
      - GC fences at random moments of the check pass and the rewrite, mostly
        on a PB of the LUs just looked up, held for up to 200 cycles and
@@ -425,9 +505,8 @@ pass, and that the event counts match.
    * - ``idle_power``
      - the clock enable with rare tokens and no candidate
 
-Every test passes. Some ``fence`` runs end an LB without ``lb_last``, as
-described under `Erase fence`_, and the bench accepts that only when the LUs
-after the last one handed were dropped.
+Every test passes. In every test the last LU handed for each LB must carry
+``lb_last``.
 
 ``make coverage-scrub`` runs the same list in Verilator with line coverage.
 
@@ -442,8 +521,8 @@ after the last one handed were dropped.
      - 76 of 78
      - 30 of 30
    * - ``thb_scrub_scan.sv``
-     - 88 of 89
-     - 48 of 48
+     - 101 of 102
+     - 52 of 52
    * - ``thb_scrub_lookup.sv``
      - 59 of 59
      - 22 of 22
@@ -451,8 +530,8 @@ after the last one handed were dropped.
      - 134 of 134
      - 55 of 55
    * - ``thb_scrub_out.sv``
-     - 39 of 39
-     - 10 of 10
+     - 41 of 41
+     - 12 of 12
 
 The lines missed are ``default`` arms of case statements, which the
 enumerations cannot reach.

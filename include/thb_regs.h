@@ -40,7 +40,9 @@
 #define THB_STATUS_DRIVE_FULL_MASK  0x00000100u
 #define THB_STATUS_CFG_ERR_SHIFT    9u
 #define THB_STATUS_CFG_ERR_MASK     0x00000200u
-#define THB_STATUS_ALL_MASK         0x000003ffu
+#define THB_STATUS_WB_STALL_SHIFT   10u
+#define THB_STATUS_WB_STALL_MASK    0x00000400u
+#define THB_STATUS_ALL_MASK         0x000007ffu
 
 /* Commands, write-only, one bit per write. FORMAT and RECOVER need
  * CTRL.ENABLE = 0, and no command is taken while format, checkpoint, recovery
@@ -91,7 +93,9 @@
 #define THB_IRQ_DRIVE_FULL_MASK     0x00004000u
 #define THB_IRQ_CFG_ERR_SHIFT       15u
 #define THB_IRQ_CFG_ERR_MASK        0x00008000u
-#define THB_IRQ_ALL_MASK            0x0000ffffu
+#define THB_IRQ_WB_STALL_SHIFT      16u
+#define THB_IRQ_WB_STALL_MASK       0x00010000u
+#define THB_IRQ_ALL_MASK            0x0001ffffu
 
 /* Configuration, writable only while CTRL.ENABLE is 0 */
 #define THB_REG_DIR_BASE_LO         0x040u

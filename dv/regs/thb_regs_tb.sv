@@ -33,6 +33,7 @@ module thb_regs_tb
     input logic                gc_busy_i,
     input logic                scrub_busy_i,
     input logic                drive_full_i,
+    input logic                wb_stall_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
     input logic                cfg_refused_i,
 
@@ -156,6 +157,7 @@ module thb_regs_tb
       .gc_busy_i     (gc_busy_i),
       .scrub_busy_i  (scrub_busy_i),
       .drive_full_i  (drive_full_i),
+      .wb_stall_i    (wb_stall_i),
       .ckpt_gen_i    (ckpt_gen_i),
       .cfg_refused_i (cfg_refused_i),
       .events_i      (events),

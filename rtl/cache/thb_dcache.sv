@@ -35,7 +35,8 @@ module thb_dcache
     input  thb_wb_rsp_t   wb_rsp_i,
 
     output thb_event_t events_o,
-    output logic       clk_en_o
+    output logic       clk_en_o,
+    output logic       wb_stall_o
 );
 
   `include "thb_assert.svh"
@@ -44,6 +45,13 @@ module thb_dcache
   logic                                 clk_en;
   logic                                 clk_en_q;
   logic                                 wake_q;
+  logic                                 wb_stall;
+  logic                                 wb_stall_q;
+  logic                                 mshr_keep;
+  logic                                 mshr_refused;
+  logic                                 mshr_refused_any;
+  logic                                 mshr_change_refuse;
+  logic                                 park_keep;
 
   // S0 and S1
   logic                                 s0_busy;
@@ -266,6 +274,8 @@ module thb_dcache
       .park_free_i     (park_free),
       .wb_free_i       (wb_free),
       .wb_room_o       (wb_room),
+      .wb_stall_i      (wb_stall),
+      .mshr_refused_i  (mshr_refused_any),
       .barrier_idle_i  (barrier_idle),
       .drained_i       (drained),
       .s2_advance_i    (s2_advance),
@@ -315,79 +325,84 @@ module thb_dcache
   // S2
   // ---------------------------------------------------------------------------
   thb_dcache_decide u_decide (
-      .clk_i              (clk_gated),
+      .clk_i               (clk_gated),
       .rst_ni,
-      .op_valid_i         (s1_valid),
-      .op_ready_o         (s1_ready),
-      .op_i               (s1_op),
-      .tag_row_i          (tag_row),
-      .tag_write_o        (tag_write),
-      .tag_write_set_o    (tag_write_set),
-      .tag_write_row_o    (tag_write_row),
-      .state_set_o        (state_set),
-      .valid_i            (state_valid),
-      .dirty_i            (state_dirty),
-      .pending_i          (state_pending),
-      .plru_i             (state_plru),
-      .state_update_o     (state_update),
-      .state_way_o        (state_way),
-      .state_valid_o      (state_new_valid),
-      .state_dirty_o      (state_new_dirty),
-      .state_pending_o    (state_new_pending),
-      .state_touch_o      (state_touch),
-      .mshr_lookup_line_o (mshr_lookup_line),
-      .mshr_hit_i         (mshr_hit),
-      .mshr_hit_idx_i     (mshr_hit_idx),
-      .mshr_hit_replay_i  (mshr_hit_replay),
-      .mshr_read_idx_o    (mshr_read_idx),
-      .mshr_state_i       (mshr_state),
-      .mshr_way_i         (mshr_way),
-      .mshr_err_i         (mshr_err),
-      .mshr_last_i        (mshr_last),
-      .mshr_alloc_idx_i   (mshr_alloc_idx),
-      .mshr_alloc_o       (mshr_alloc),
-      .mshr_alloc_state_o (mshr_alloc_state),
-      .mshr_change_o      (mshr_change),
-      .mshr_change_state_o(mshr_change_state),
-      .mshr_change_err_o  (mshr_change_err),
-      .mshr_way_o         (mshr_new_way),
-      .mshr_park_o        (mshr_park),
-      .mshr_replay_o      (mshr_replay),
-      .park_o             (park),
-      .park_mshr_o        (park_mshr),
-      .park_ready_o       (park_ready),
-      .park_payload_o     (park_payload),
-      .wake_o             (wake),
-      .wake_mshr_o        (wake_mshr),
-      .wb_hit_i           (wb_hit),
-      .wb_hit_idx_i       (wb_hit_idx),
-      .wb_hit_ready_i     (wb_hit_ready),
-      .wb_hit_data_i      (wb_hit_data),
-      .wb_held_i          (wb_held),
-      .wb_alloc_idx_i     (wb_alloc_idx),
-      .wb_alloc_o         (wb_alloc),
-      .wb_alloc_line_o    (wb_alloc_line),
-      .wb_alloc_held_o    (wb_alloc_held),
-      .wb_reinstall_o     (wb_reinstall),
-      .wb_reinstall_idx_o (wb_reinstall_idx),
-      .s3_valid_i         (s3_valid),
-      .s3_loc_i           (s3_loc),
-      .s4_valid_i         (s4_valid),
-      .s4_loc_i           (s4_loc),
-      .inval_i            (inval),
-      .inval_set_i        (inval_set),
-      .inval_way_i        (inval_way),
-      .issue_o            (issue),
-      .issue_op_o         (issue_op),
-      .valid_o            (s2_valid),
-      .kind_o             (s2_kind),
-      .advance_o          (s2_advance),
-      .mshr_freed_o       (mshr_freed),
-      .flush_step_o       (flush_step),
-      .flush_again_o      (flush_again),
-      .flush_wait_o       (flush_wait),
-      .hit_o              (count_hit),
-      .miss_o             (count_miss)
+      .op_valid_i          (s1_valid),
+      .op_ready_o          (s1_ready),
+      .op_i                (s1_op),
+      .tag_row_i           (tag_row),
+      .tag_write_o         (tag_write),
+      .tag_write_set_o     (tag_write_set),
+      .tag_write_row_o     (tag_write_row),
+      .state_set_o         (state_set),
+      .valid_i             (state_valid),
+      .dirty_i             (state_dirty),
+      .pending_i           (state_pending),
+      .plru_i              (state_plru),
+      .state_update_o      (state_update),
+      .state_way_o         (state_way),
+      .state_valid_o       (state_new_valid),
+      .state_dirty_o       (state_new_dirty),
+      .state_pending_o     (state_new_pending),
+      .state_touch_o       (state_touch),
+      .mshr_lookup_line_o  (mshr_lookup_line),
+      .mshr_hit_i          (mshr_hit),
+      .mshr_hit_idx_i      (mshr_hit_idx),
+      .mshr_hit_replay_i   (mshr_hit_replay),
+      .mshr_read_idx_o     (mshr_read_idx),
+      .mshr_state_i        (mshr_state),
+      .mshr_way_i          (mshr_way),
+      .mshr_err_i          (mshr_err),
+      .mshr_last_i         (mshr_last),
+      .mshr_keep_i         (mshr_keep),
+      .mshr_refused_i      (mshr_refused),
+      .mshr_alloc_idx_i    (mshr_alloc_idx),
+      .mshr_alloc_o        (mshr_alloc),
+      .mshr_alloc_state_o  (mshr_alloc_state),
+      .mshr_change_o       (mshr_change),
+      .mshr_change_state_o (mshr_change_state),
+      .mshr_change_err_o   (mshr_change_err),
+      .mshr_change_refuse_o(mshr_change_refuse),
+      .mshr_keep_o         (park_keep),
+      .mshr_way_o          (mshr_new_way),
+      .mshr_park_o         (mshr_park),
+      .mshr_replay_o       (mshr_replay),
+      .park_o              (park),
+      .park_mshr_o         (park_mshr),
+      .park_ready_o        (park_ready),
+      .park_payload_o      (park_payload),
+      .wake_o              (wake),
+      .wake_mshr_o         (wake_mshr),
+      .wb_hit_i            (wb_hit),
+      .wb_hit_idx_i        (wb_hit_idx),
+      .wb_hit_ready_i      (wb_hit_ready),
+      .wb_hit_data_i       (wb_hit_data),
+      .wb_held_i           (wb_held),
+      .wb_alloc_idx_i      (wb_alloc_idx),
+      .wb_none_i           (wb_free == '0),
+      .wb_alloc_o          (wb_alloc),
+      .wb_alloc_line_o     (wb_alloc_line),
+      .wb_alloc_held_o     (wb_alloc_held),
+      .wb_reinstall_o      (wb_reinstall),
+      .wb_reinstall_idx_o  (wb_reinstall_idx),
+      .s3_valid_i          (s3_valid),
+      .s3_loc_i            (s3_loc),
+      .s4_valid_i          (s4_valid),
+      .s4_loc_i            (s4_loc),
+      .inval_i             (inval),
+      .inval_set_i         (inval_set),
+      .inval_way_i         (inval_way),
+      .issue_o             (issue),
+      .issue_op_o          (issue_op),
+      .valid_o             (s2_valid),
+      .kind_o              (s2_kind),
+      .advance_o           (s2_advance),
+      .mshr_freed_o        (mshr_freed),
+      .flush_step_o        (flush_step),
+      .flush_again_o       (flush_again),
+      .flush_wait_o        (flush_wait),
+      .hit_o               (count_hit),
+      .miss_o              (count_miss)
   );
 
   thb_dcache_state u_state (
@@ -447,6 +462,9 @@ module thb_dcache
       .read_way_o     (mshr_way),
       .read_err_o     (mshr_err),
       .read_last_o    (mshr_last),
+      .read_keep_o    (mshr_keep),
+      .read_refused_o (mshr_refused),
+      .refused_any_o  (mshr_refused_any),
       .issue_idx_i    (mshr_issue_idx),
       .issue_line_o   (mshr_issue_line),
       .alloc_idx_o    (mshr_alloc_idx),
@@ -456,13 +474,16 @@ module thb_dcache
       .alloc_line_i   (mshr_lookup_line),
       .alloc_state_i  (mshr_alloc_state),
       .alloc_way_i    (mshr_new_way),
+      .alloc_keep_i   (park_keep),
       .change_i       (mshr_change && s2_advance),
       .change_idx_i   (mshr_read_idx),
       .change_state_i (mshr_change_state),
       .change_way_i   (mshr_new_way),
       .change_err_i   (mshr_change_err),
+      .change_refuse_i(mshr_change_refuse),
       .park_i         (mshr_park && s2_advance),
       .park_idx_i     (mshr_hit_idx),
+      .park_keep_i    (park_keep),
       .replay_i       (mshr_replay && s2_advance),
       .replay_idx_i   (mshr_read_idx),
       .retry_kick_i   (mshr_freed || wb_release),
@@ -530,8 +551,21 @@ module thb_dcache
       .redirty_o      (wb_redirty),
       .redirty_set_o  (wb_redirty_set),
       .redirty_way_o  (wb_redirty_way),
-      .pending_o      (wb_pending)
+      .pending_o      (wb_pending),
+      .stall_o        (wb_stall)
   );
+
+  // The status copy runs on the free clock, since the gate may be shut in the
+  // cycle after the last slot is refused or the first one is released
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_stall_q <= 1'b0;
+    end else begin
+      wb_stall_q <= wb_stall;
+    end
+  end
+
+  assign wb_stall_o = wb_stall_q;
 
   // ---------------------------------------------------------------------------
   // S3 to S5
@@ -589,6 +623,7 @@ module thb_dcache
       .wb_idle_i   (wb_idle),
       .flush_loss_i(flush_loss),
       .pipe_busy_i (s3_valid || s4_valid || s5_valid),
+      .wb_stall_i  (wb_stall),
       .idle_o      (barrier_idle),
       .inval_all_o (inval_all),
       .rsp_o       (barrier_rsp),

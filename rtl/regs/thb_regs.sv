@@ -35,6 +35,7 @@ module thb_regs
     input logic                gc_busy_i,
     input logic                scrub_busy_i,
     input logic                drive_full_i,
+    input logic                wb_stall_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
     input logic                cfg_refused_i,
 
@@ -197,7 +198,7 @@ module thb_regs
   localparam int unsigned CountIndexW = $clog2(NumCounters);
 
   // Interrupt sources
-  localparam int unsigned NumIrqs = 16;
+  localparam int unsigned NumIrqs = 17;
   localparam int unsigned IrqReqErr = 0;
   localparam int unsigned IrqDescErr = 1;
   localparam int unsigned IrqMemErr = 2;
@@ -214,7 +215,8 @@ module thb_regs
   localparam int unsigned IrqReadUncorr = 13;
   localparam int unsigned IrqDriveFull = 14;
   localparam int unsigned IrqCfgErr = 15;
-  localparam logic [NumIrqs-1:0] IrqMask = 16'hffff;
+  localparam int unsigned IrqWbStall = 16;
+  localparam logic [NumIrqs-1:0] IrqMask = 17'h1_ffff;
 
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlCntClearBit = 1;
@@ -231,6 +233,7 @@ module thb_regs
   localparam int unsigned StatusScrubBusyBit = 7;
   localparam int unsigned StatusDriveFullBit = 8;
   localparam int unsigned StatusCfgErrBit = 9;
+  localparam int unsigned StatusWbStallBit = 10;
 
   // Image size check, in 4 KiB units
   localparam int unsigned FitUnitsW = 30;
@@ -265,6 +268,9 @@ module thb_regs
   logic       [NumCounters-1:0]               count_clear;
 
   thb_event_t                                 events_q;
+  // The stall level is registered like the events, and its rise raises WB_STALL
+  logic                                       wb_stall_q;
+  logic                                       wb_stall_seen_q;
   logic       [NumActivity-1:0]               active_q;
 
   logic                                       format_running;
@@ -372,6 +378,7 @@ module thb_regs
       read_value[StatusScrubBusyBit]   = scrub_busy_i;
       read_value[StatusDriveFullBit]   = drive_full_i;
       read_value[StatusCfgErrBit]      = cfg_err_q;
+      read_value[StatusWbStallBit]     = wb_stall_i;
     end else if (word == IrqStatusWord) begin
       kind       = RegIrqStatus;
       read_value = ApbDataW'(irq_status_q);
@@ -527,6 +534,7 @@ module thb_regs
     raised[IrqReadUncorr]  = events_q.read_uncorrectable;
     raised[IrqDriveFull]   = events_q.drive_full;
     raised[IrqCfgErr]      = cfg_err_raised;
+    raised[IrqWbStall]     = wb_stall_q && !wb_stall_seen_q;
 
     irq_status_d           = irq_status_q;
     if (write && write_kind_q == RegIrqStatus) begin
@@ -587,28 +595,32 @@ module thb_regs
       for (int i = 0; i < NumCfgWords; i++) begin
         cfg_word_q[i] <= CfgResets[i];
       end
-      cmd_q         <= '0;
-      irq_status_q  <= '0;
-      irq_enable_q  <= '0;
-      irq_q         <= 1'b0;
-      count_q       <= '{default: '0};
-      events_q      <= '0;
-      active_q      <= '0;
-      cfg_refused_q <= 1'b0;
-      cfg_err_q     <= 1'b0;
+      cmd_q           <= '0;
+      irq_status_q    <= '0;
+      irq_enable_q    <= '0;
+      irq_q           <= 1'b0;
+      count_q         <= '{default: '0};
+      events_q        <= '0;
+      active_q        <= '0;
+      cfg_refused_q   <= 1'b0;
+      cfg_err_q       <= 1'b0;
+      wb_stall_q      <= 1'b0;
+      wb_stall_seen_q <= 1'b0;
     end else begin
       if (ctrl_write) begin
         enable_q <= pwdata_i[CtrlEnableBit];
       end
-      cfg_word_q    <= cfg_word_d;
-      cmd_q         <= cmd_d;
-      irq_status_q  <= irq_status_d;
-      irq_enable_q  <= irq_enable_d;
-      irq_q         <= |(irq_status_d & irq_enable_d);
-      count_q       <= count_d;
-      events_q      <= events_i;
-      active_q      <= unit_active_i;
-      cfg_refused_q <= cfg_refused_i;
+      cfg_word_q      <= cfg_word_d;
+      cmd_q           <= cmd_d;
+      irq_status_q    <= irq_status_d;
+      irq_enable_q    <= irq_enable_d;
+      irq_q           <= |(irq_status_d & irq_enable_d);
+      count_q         <= count_d;
+      events_q        <= events_i;
+      active_q        <= unit_active_i;
+      cfg_refused_q   <= cfg_refused_i;
+      wb_stall_q      <= wb_stall_i;
+      wb_stall_seen_q <= wb_stall_q;
       if (cfg_err_raised) begin
         cfg_err_q <= 1'b1;
       end else if (write && lock_q) begin

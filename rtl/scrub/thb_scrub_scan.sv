@@ -4,7 +4,8 @@
 // the descriptor header, both through the cache with one read in flight. An LB
 // is a candidate when its header names it and is old and page-mapped enough.
 // The scan stops at the first candidate or after the per-token LB budget, and
-// the cursor moves past the last LB looked at.
+// the cursor moves past the last LB looked at. The last two LBs rewritten are
+// passed over until their headers show the rewrite committed.
 module thb_scrub_scan
   import thb_pkg::*;
   import thb_scrub_pkg::*;
@@ -17,8 +18,13 @@ module thb_scrub_scan
     // verilator lint_on UNUSEDSIGNAL
     input logic     [TimestampW-1:0] timestamp_i,
 
-    input  logic            start_i,
-    output logic            done_o,
+    input  logic start_i,
+    output logic done_o,
+
+    // LB whose rewrite just ended
+    input logic            mark_i,
+    input logic [LbnW-1:0] mark_lbn_i,
+
     output logic            found_o,
     output logic [LbnW-1:0] lbn_o,
 
@@ -70,6 +76,16 @@ module thb_scrub_scan
   logic count_ok_q;
   logic candidate;
 
+  // Marks of the last two rewrites, newest first
+  localparam int unsigned NumMarks = 2;
+  logic [NumMarks-1:0] mark_valid_q;
+  logic [NumMarks-1:0][LbnW-1:0] mark_lbn_q;
+  logic [NumMarks-1:0][TimestampW-1:0] mark_stamp_q;
+  logic [NumMarks-1:0] mark_hit;
+  logic [NumMarks-1:0] mark_early;
+  logic [NumMarks-1:0] early_q;
+  logic [NumMarks-1:0] landed_q;
+
   // Request register
   logic req_valid_q;
   logic [CacheReqIdW-1:0] req_id_q;
@@ -89,8 +105,18 @@ module thb_scrub_scan
   assign skip_scan = (cfg_i.scrub_scan == '0) || (cfg_i.lb_count == '0);
   assign hdr = cache_rsp_i.data[DescHdrW*granule_q+:DescHdrW];
 
+  // A header dated before the end stamp is one whose difference lands in the
+  // upper half of the timestamp range
+  for (genvar mark = 0; mark < NumMarks; mark++) begin : g_mark
+    logic [TimestampW-1:0] since_end;
+    assign since_end = hdr_stamp_q - mark_stamp_q[mark];
+    assign mark_hit[mark] = mark_valid_q[mark] && (mark_lbn_q[mark] == cursor_q) &&
+        (hdr_lbn_q == cursor_q);
+    assign mark_early[mark] = since_end[TimestampW-1];
+  end
+
   // Age modulo 2^28, so a timestamp that wrapped still gives the right age
-  assign candidate = lbn_ok_q && count_ok_q && (age_q >= cfg_i.scrub_age);
+  assign candidate = lbn_ok_q && count_ok_q && (age_q >= cfg_i.scrub_age) && (early_q == '0);
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -130,16 +156,21 @@ module thb_scrub_scan
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= ScanIdle;
-      cursor_q    <= '0;
-      left_q      <= '0;
-      stop_q      <= 1'b0;
-      dir_valid_q <= 1'b0;
-      dir_group_q <= '0;
-      granule_q   <= '0;
-      age_q       <= '0;
-      lbn_ok_q    <= 1'b0;
-      count_ok_q  <= 1'b0;
+      state_q      <= ScanIdle;
+      cursor_q     <= '0;
+      left_q       <= '0;
+      stop_q       <= 1'b0;
+      dir_valid_q  <= 1'b0;
+      dir_group_q  <= '0;
+      granule_q    <= '0;
+      age_q        <= '0;
+      lbn_ok_q     <= 1'b0;
+      count_ok_q   <= 1'b0;
+      mark_valid_q <= '0;
+      mark_lbn_q   <= '0;
+      mark_stamp_q <= '0;
+      early_q      <= '0;
+      landed_q     <= '0;
     end else begin
       state_q <= state_d;
 
@@ -166,6 +197,20 @@ module thb_scrub_scan
         age_q      <= timestamp_i - hdr_stamp_q;
         lbn_ok_q   <= (hdr_lbn_q == cursor_q);
         count_ok_q <= (hdr_pm_count_q != '0) && (hdr_pm_count_q >= cfg_i.scrub_count);
+        early_q    <= mark_hit & mark_early;
+        landed_q   <= mark_hit & ~mark_early;
+      end
+
+      // A header at or after the end stamp shows the rewrite committed
+      if (state_q == ScanCheck) begin
+        mark_valid_q <= mark_valid_q & ~landed_q;
+      end
+
+      // Only while the scan is idle, as the rewrite ends
+      if (mark_i) begin
+        mark_valid_q <= {mark_valid_q[0], 1'b1};
+        mark_lbn_q   <= {mark_lbn_q[0], mark_lbn_i};
+        mark_stamp_q <= {mark_stamp_q[0], timestamp_i};
       end
 
       if (state_q == ScanCheck && candidate) begin
@@ -249,6 +294,7 @@ module thb_scrub_scan
   `THB_ASSERT(rsp_after_req, cache_rsp_valid_i |-> !req_valid_q)
   `THB_ASSERT(rsp_id, cache_rsp_valid_i |-> cache_rsp_i.id == req_id_q)
   `THB_ASSERT(start_when_idle, start_i |-> state_q == ScanIdle)
+  `THB_ASSERT(mark_when_idle, mark_i |-> state_q == ScanIdle)
   `THB_ASSERT(dir_base_aligned, busy_o |-> cfg_i.dir_base[LineOffW-1:0] == '0)
   `THB_ASSERT(cursor_in_range, state_q inside {ScanDirReq, ScanCheck} |-> cursor_q < cfg_i.lb_count)
 

@@ -149,6 +149,7 @@ module thb_top
   logic              [            1:0]       gc_held;
   logic              [ NumStreams-1:0]       pb_req_repl;
   logic                                      format_refused;
+  logic                                      wb_stall;
 
   // Flash command clients
   logic                [NumFlashClients-1:0] fcmd_valid;
@@ -897,7 +898,8 @@ module thb_top
       .wb_rsp_valid_i  (wb_rsp_valid),
       .wb_rsp_i        (wb_rsp),
       .events_o        (cache_events),
-      .clk_en_o        (unit_active[ActCache])
+      .clk_en_o        (unit_active[ActCache]),
+      .wb_stall_o      (wb_stall)
   );
 
   // AXI4 master
@@ -1000,6 +1002,7 @@ module thb_top
       .gc_busy_i     (gc_busy),
       .scrub_busy_i  (scrub_busy),
       .drive_full_i  (drive_full),
+      .wb_stall_i    (wb_stall),
       .ckpt_gen_i    (ckpt_gen),
       .cfg_refused_i (1'b0),
       .host_stall_i (host_stall),
