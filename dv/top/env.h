@@ -38,6 +38,7 @@ enum RspStatus : unsigned {
   kRspErrMem = 5,
   kRspErrHeap = 6,
   kRspErrWrite = 7,
+  kRspErrFull = 8,
 };
 const char* rsp_name(unsigned status);
 

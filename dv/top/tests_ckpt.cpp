@@ -678,9 +678,8 @@ void CkptBench::host_sample() {
   }
 
   if (top.xlt_rsp_valid_o && rsp_ready_) {
-    const uint64_t word = top.xlt_rsp_o;
-    response(static_cast<unsigned>((word >> 46) & 63), static_cast<unsigned>((word >> 43) & 7),
-             word & ref::kPuaMask, static_cast<unsigned>((word >> 40) & 7));
+    const Response answer = unpack_response(top.xlt_rsp_o);
+    response(answer.tag, answer.status, answer.pua, answer.slot);
     last_progress_ = cycle_;
   }
 

@@ -396,7 +396,9 @@ int test_gc_dr9(const Args& args) {
 
 // The smallest legal drive (RESERVE 2, two PBs more) with GC_THRESHOLD 0:
 // GC runs whenever the host waits at the reserve, so no write waits for good,
-// also with lookups holding translations into the PBs GC wants (R2)
+// also with lookups holding translations into the PBs GC wants (R2). GC's two
+// PBs leave the host about one PB, so writes may be refused with RspErrFull
+// while GC frees space, but overwrites must keep committing.
 int test_gc_r2(const Args& args) {
   Drive drive;
   drive.lb_count = 3;
@@ -408,6 +410,7 @@ int test_gc_r2(const Args& args) {
   return run_gc_test("gc_r2", args, drive, [&drive](Bench& bench) {
     bench.traffic.size_delay_max = 8;
     bench.traffic.max_outstanding = 40;
+    bench.write_errors.insert(kRspErrFull);
     bench.format();
 
     // LB 1 p 0..15 stay valid; LB 0 is written over and over, far past the pool
@@ -442,6 +445,10 @@ int test_gc_r2(const Args& args) {
     bench.check(bench.read_reg(THB_REG_RESERVE_STALLS) >= 1,
                 "the host never waited at the reserve");
     bench.check(bench.gc_erases() >= 1, "GC erased nothing");
+    bench.check(bench.writes_ok() >= 2 * uint64_t{kUnitsPerPb},
+                "only " + std::to_string(bench.writes_ok()) + " of " +
+                    std::to_string(5 * kUnitsPerPb + 16) + " writes committed, " +
+                    std::to_string(bench.refusals().size()) + " refused");
     bench.traffic.max_outstanding = kTags;
 
     // Lookups that hold translations into LB 1's PB, overwrites that need GC
@@ -459,6 +466,15 @@ int test_gc_r2(const Args& args) {
       bench.fail("the write and the lookup behind the overwrites never completed");
       return;
     }
+
+    // A refused write is sent again until it commits
+    for (unsigned attempt = 0; attempt < 16 && bench.latest_token(target) == 0; ++attempt) {
+      bench.tick(20000);
+      bench.write(target, 4096);
+      bench.drain(1000000);
+    }
+    bench.check(bench.latest_token(target) != 0, "the write of " + lpn_text(target) +
+                                                     " never committed");
     bench.check(bench.gc_erases() > erases, "GC erased nothing while the lookups held their tags");
     bench.traffic.release_min = 0;
     bench.traffic.release_max = 20;

@@ -23,9 +23,8 @@ using sys::hex;
 using sys::lpn_text;
 using sys::place;
 
-// The smallest reserve format takes, and the response of a write to a full drive
+// The smallest reserve format takes
 constexpr uint32_t kMinReserve = 2;
-constexpr unsigned kRspErrFull = 8;
 
 // Register bits of the free-space rules, 0 while the register header lacks them
 #ifdef THB_STATUS_CFG_ERR_MASK
