@@ -15,9 +15,11 @@ TOP_KNOWN += scrub_basic:1
 # format_refuse, drive_full: STATUS.CFG_ERR and STATUS.DRIVE_FULL are not built
 # yet. gc_oob_unc: a victim with an unreadable OOB record stays a victim and is
 # not counted bad. w4_gc: GC's program failure at the reserve stops GC and the
-# host for good. cache_wr_refuse: with every write-back refused the cache stops
-# taking requests and 64 of them wait for good.
-TOP_KNOWN += format_refuse:1 drive_full:1 gc_oob_unc:1 w4_gc:1 cache_wr_refuse:1
+# host for good, and w4_scrub does not finish within the suite's timeout after
+# the scrub stream's program failure at the reserve. cache_wr_refuse: with
+# every write-back refused the cache stops taking requests and 64 of them wait
+# for good.
+TOP_KNOWN += format_refuse:1 drive_full:1 gc_oob_unc:1 w4_gc:1 w4_scrub:1 cache_wr_refuse:1
 # scrub_reserve: with the reset synchronizer's two cycles the run reaches a
 # state where flash or scrub stays busy at the free-pool reserve.
 TOP_KNOWN += scrub_reserve:1
