@@ -548,25 +548,26 @@ int test_scrub_fence_last(const Args& args) {
   return sys::run_bench("scrub_fence_last", args, drive, [](Bench& bench) {
     bench.format();
 
-    // One incompressible LU a unit. PB 0 takes LB 0's last 256 LUs and the
-    // first 768 of LB 2, which is written again later, so it holds the
-    // fewest live LUs of the closed PBs. LB 0's other LUs and LB 1 lie elsewhere.
-    auto write_shuffled = [&bench](uint32_t lbn, unsigned first, unsigned count) {
+    // LB 0's LUs take 3,000 bytes, so each has a unit of its own with room
+    // left that LB 1's 512-byte LUs would fill if the packer ran the two LBs
+    // together. PB 0 takes LB 0's last 256 LUs and the first 768 of LB 2, which
+    // is written again later, so it holds the fewest live LUs of the closed PBs.
+    auto write_shuffled = [&bench](uint32_t lbn, unsigned first, unsigned count, unsigned size) {
       std::vector<unsigned> order;
       for (unsigned p = first; p < first + count; ++p) order.push_back(p);
       for (size_t i = order.size() - 1; i > 0; --i) {
         std::swap(order[i], order[bench.env.random() % (i + 1)]);
       }
-      for (unsigned p : order) bench.write(lpn_of(lbn, p), 4096);
+      for (unsigned p : order) bench.write(lpn_of(lbn, p), size);
     };
     constexpr unsigned kTail = 256;
     constexpr unsigned kHead = ref::kLusPerLb - kTail;
-    write_shuffled(0, kHead, kTail);
-    write_shuffled(2, 0, ref::kLusPerLb);
+    write_shuffled(0, kHead, kTail, 3000);
+    write_shuffled(2, 0, ref::kLusPerLb, 4096);
     bench.drain(3000000);
-    write_shuffled(1, 0, ref::kLusPerLb);
-    write_shuffled(0, 0, kHead);
-    write_shuffled(2, 0, ref::kLusPerLb);
+    write_shuffled(1, 0, ref::kLusPerLb, 512);
+    write_shuffled(0, 0, kHead, 3000);
+    write_shuffled(2, 0, ref::kLusPerLb, 4096);
     bench.drain(3000000);
     bench.settle(2000, 200000);
 
