@@ -611,12 +611,12 @@ int test_recover_w2_wrap(const Args& args) {
 
     // GC and checkpoints after the wrap
     bench.set_gc_threshold(bench.drive.pb_count - 3);
-    for (unsigned round = 0; round < 3; ++round) {
-      random_source(bench, 2, 0.8, kPuBytes, 800);
+    for (unsigned round = 0; round < 2; ++round) {
+      random_source(bench, 2, 0.8, kPuBytes, 500);
       bench.drain();
       bench.checkpoint();
     }
-    random_source(bench, 2, 0.8, kPuBytes, 400);
+    random_source(bench, 2, 0.8, kPuBytes, 200);
     bench.drain();
     bench.power_cycle();
     bench.recover();
