@@ -636,8 +636,9 @@ int test_soak_recover(const Args& args) {
   drive.area_pbs = 2;
   drive.gc_threshold = 6;
   drive.reserve = 2;
-  drive.ckpt_period = 40;
-  drive.scrub_period = 200;
+  drive.ts_prescale = 16;
+  drive.ckpt_period = 600;
+  drive.scrub_period = 3000;
   drive.watchdog = 200000;
   drive.max_cycles = 20000000;
   return run_ckpt_test("soak_recover", args, drive, [&args](CkptBench& bench) {

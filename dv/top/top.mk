@@ -27,7 +27,7 @@ TOP_KNOWN += scrub_reserve:1
 # unreadable unit, and a PB whose unit 0 is unreadable is never placed.
 # recover_w2_wrap: units past the wrap of the sequence number are dropped.
 # recover_err_write: the replay meets a full heap where the original commits
-# did not, and answered writes are lost.
+# did not, and answered writes are lost (to stay a stated known issue).
 # recover_w5_record, recover_w5_both: with the newest record unreadable,
 # recovery goes back to the older area, whose protection has lapsed, and
 # reports success. ckpt_w1_erase, ckpt_w1_program: an area PB whose erase or
