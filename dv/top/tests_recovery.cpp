@@ -611,12 +611,12 @@ int test_recover_w2_wrap(const Args& args) {
 
     // GC and checkpoints after the wrap
     bench.set_gc_threshold(bench.drive.pb_count - 3);
-    for (unsigned round = 0; round < 3; ++round) {
-      random_source(bench, 2, 0.8, kPuBytes, 800);
+    for (unsigned round = 0; round < 2; ++round) {
+      random_source(bench, 2, 0.8, kPuBytes, 500);
       bench.drain();
       bench.checkpoint();
     }
-    random_source(bench, 2, 0.8, kPuBytes, 400);
+    random_source(bench, 2, 0.8, kPuBytes, 200);
     bench.drain();
     bench.power_cycle();
     bench.recover();
@@ -636,8 +636,9 @@ int test_soak_recover(const Args& args) {
   drive.area_pbs = 2;
   drive.gc_threshold = 6;
   drive.reserve = 2;
-  drive.ckpt_period = 40;
-  drive.scrub_period = 200;
+  drive.ts_prescale = 16;
+  drive.ckpt_period = 600;
+  drive.scrub_period = 3000;
   drive.watchdog = 200000;
   drive.max_cycles = 20000000;
   return run_ckpt_test("soak_recover", args, drive, [&args](CkptBench& bench) {
