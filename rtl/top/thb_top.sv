@@ -1004,7 +1004,7 @@ module thb_top
       .drive_full_i  (drive_full),
       .wb_stall_i    (wb_stall),
       .ckpt_gen_i    (ckpt_gen),
-      .cfg_refused_i (1'b0),
+      .cfg_refused_i (format_refused),
       .host_stall_i (host_stall),
       .free_count_i (free_count),
       .events_i     (events),
