@@ -596,13 +596,15 @@ int test_cache_wr_refuse(const Args& args) {
           return true;
         },
         requests);
+    // The write path waits out the stall (doc/cache.rst, "Write-back stall"),
+    // so the requests are drained only after DRAM takes writes again
     bool stall_seen = false;
     const uint64_t end = bench.now() + 4000000;
-    while (!bench.host_idle() && bench.now() < end) {
+    while (!stall_seen && !bench.host_idle() && bench.now() < end) {
       bench.tick(200);
-      stall_seen = stall_seen || (bench.read_reg(THB_REG_STATUS) & kStatusWbStall) != 0;
+      stall_seen = (bench.read_reg(THB_REG_STATUS) & kStatusWbStall) != 0;
     }
-    bench.drain(4000000);
+    bench.tick(20000);
     const uint64_t refused_writes = bench.env.dram().stats().write_errors;
     bench.check(refused_writes > 8, "only " + std::to_string(refused_writes) +
                                         " write-backs were refused, so the slots never filled");
@@ -618,6 +620,7 @@ int test_cache_wr_refuse(const Args& args) {
 
     // DRAM takes writes again, which ends the stall; a flush writes every failed line
     dram.write_error = 0.0;
+    bench.drain(4000000);
     for (unsigned p = 0; p < 64; ++p) bench.lookup(lpn_of(kSetStride * (p % kLbs), p));
     bench.drain(400000);
     const bool ended = bench.run_until(
