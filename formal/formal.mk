@@ -2,7 +2,8 @@
 # passes only when sby exits with 0, so a failed, undecided or timed-out task
 # fails the target.
 FORMAL_OUT := $(abspath $(BUILD))/formal
-FORMAL_TASKS := thb_fe_lock:prove thb_fe_lock:cover thb_fe:simple thb_fe:order
+FORMAL_TASKS := thb_fe_lock:prove thb_fe_lock:cover thb_fe:simple thb_fe:order \
+  thb_dcache_cas:bmc thb_dcache_cas:cover thb_update_cas:bmc thb_update_cas:cover thb_heap:bmc
 
 .PHONY: formal
 formal:

@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 11
+bmc: depth 10
 cover: mode cover
-cover: depth 12
+cover: depth 11
 timeout 540
 
 [engines]
@@ -18,7 +18,8 @@ read_slang -D FORMAL +incdir+rtl/common rtl/thb_pkg.sv -f rtl/common.f -f rtl/he
 hierarchy -top thb_heap_formal
 proc
 flatten
-memory_map
+memory -nomap
+memory_map thb_heap_formal/r:MEMID=*u_heap*
 opt_clean
 dffunmap
 select thb_heap_formal

@@ -191,7 +191,7 @@ module thb_heap_formal
   end
 
 `ifdef FORMAL
-  // Reset in the first two cycles and an init right after it. The counter
+  // Reset in the first cycle and an init right after it. The counter
   // starts from its declared value, which only the proof uses.
   /* verilator lint_off PROCASSINIT */
   logic [1:0] start_q = 2'd0;
@@ -222,8 +222,8 @@ module thb_heap_formal
   end
 
   always_comb begin
-    if (start_q < 2'd2) reset_first : assume (!rst_ni);
-    if (start_q == 2'd2) init_first : assume (rst_ni && init_i);
+    if (start_q == 2'd0) reset_first : assume (!rst_ni);
+    if (start_q == 2'd1) init_first : assume (rst_ni && init_i);
     if (rst_ni) begin
       alloc_class_ok : assume (32'(alloc_class_i) < NumSizeClasses);
       free_class_ok : assume (32'(free_i.size_class) < NumSizeClasses);
