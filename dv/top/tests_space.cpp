@@ -19,7 +19,6 @@ namespace {
 
 using Bench = sys::SysBench;
 using sys::Drive;
-using sys::hex;
 using sys::lpn_text;
 using sys::place;
 
