@@ -1,4 +1,4 @@
-// System bench for the GC, scrub and checkpoint tests
+// System bench for the GC, scrub and space tests
 #include "sys_bench.h"
 
 #include <algorithm>

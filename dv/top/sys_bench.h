@@ -1,4 +1,4 @@
-// System bench for the GC, scrub and checkpoint tests
+// System bench for the GC, scrub and space tests
 #ifndef THB_TOP_SYS_BENCH_H
 #define THB_TOP_SYS_BENCH_H
 
