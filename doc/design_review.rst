@@ -210,9 +210,10 @@ column names the test or run that covers it, or says that it is not covered yet.
      - critical
      - the PBs GC holds count against the reserve, GC also runs while a host
        request waits, and format refuses a reserve below 2 or fewer than
-       ``RESERVE + 2`` PBs
+       ``RESERVE + 4`` PBs
      - ``make test-blocks`` (held); ``make test-flash`` (format refuse);
-       ``make test-top`` (gc_r2 at a reserve of 2 and 4 PBs, format_refuse)
+       ``make test-top`` (gc_r2 passes at a reserve of 2 with 6 PBs;
+       format_refuse)
    * - H2
      - GC takes a victim whose every LU is live when nothing better is listed,
        so a drive whose closed PBs are all full relocates whole PBs forever.

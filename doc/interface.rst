@@ -229,8 +229,10 @@ GC runs while ``free`` is below ``GC_THRESHOLD`` and also whenever a host
 request waits, so a ``GC_THRESHOLD`` of 0 cannot hang the host.
 
 Format refuses a configuration with ``RESERVE`` below 2 or ``PB_COUNT``
-below ``RESERVE + 2``. The two reserved PBs cover GC's open and spare PB, and
-the host's own open and spare PB come on top. A refused format
+below ``RESERVE + 4``. The two reserved PBs cover GC's open and spare PB. On
+top of them the host holds its own open and spare PB, and two more PBs hold
+data that GC can collect. With only two above the reserve, the full period's
+grant below could leave GC with no PB to relocate into. A refused format
 erases nothing, changes no DRAM, ends at once (``FORMAT_BUSY`` falls,
 ``FORMAT_DONE`` is raised) and sets ``STATUS.CFG_ERR`` with its interrupt, as
 :doc:`registers` describes.
@@ -284,10 +286,11 @@ and with it scrub and host writes, for good:
   erase fence for that retry.
 * A victim whose survivors need more units than GC holds plus the pool (see
   the packing above). GC then waits for a PB in the middle of the victim.
-* On a drive with few PBs beyond the reserve, the full period's grant can
-  take the last free PB while GC holds none. A victim GC then starts waits for
-  a PB, and writes are answered ``RspErrFull`` from then on. The ``gc_r2``
-  test (``make test-top``) ends this way with 4 PBs and a reserve of 2.
+* The full period's grant takes the last free PB while GC holds none. A
+  victim GC then starts waits for a PB, and writes are answered
+  ``RspErrFull`` from then on. The minimum of ``RESERVE + 4`` PBs keeps the
+  ``gc_r2`` test (``make test-top``) clear of it, which ended this way with 4
+  PBs and a reserve of 2 and passes with 6.
 
 These are known limitations of this build.
 
@@ -534,7 +537,7 @@ Errors
    * - drive full
      - new writes answered ``RspErrFull``, ``STATUS.DRIVE_FULL``,
        ``DRIVE_FULL`` interrupt, ``ERR_RSP`` counter, ``REQ_ERR``
-   * - format with ``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 2``
+   * - format with ``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 4``
      - refused, ``STATUS.CFG_ERR``, ``CFG_ERR`` and ``FORMAT_DONE``
 
 Reset and bring-up

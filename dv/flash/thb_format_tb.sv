@@ -557,14 +557,14 @@ module thb_format_tb;
     case (test)
       "basic": begin
         // Edge sizes: empty, partial single line, exact lines, one PB
-        format_once("empty", 0, 4);
-        format_once("one entry", 1, 4);
-        format_once("partial line", 15, 5);
+        format_once("empty", 0, 6);
+        format_once("one entry", 1, 6);
+        format_once("partial line", 15, 7);
         format_once("one line", 16, 64);
         format_once("tail", 16 * 40 + 7, 65);
         format_once("exact", 16 * 100, 200);
         for (int i = 0; i < 6; i++) begin
-          format_once($sformatf("random %0d", i), $urandom_range(1, 5000), $urandom_range(4, 700));
+          format_once($sformatf("random %0d", i), $urandom_range(1, 5000), $urandom_range(6, 700));
         end
       end
       "stress": begin
@@ -580,7 +580,7 @@ module thb_format_tb;
           erase_min = $urandom_range(1, 100);
           erase_max = erase_min + $urandom_range(0, 3000);
           cache_err_percent = i % 3 == 2 ? 2 : 0;
-          configure($urandom_range(1, 3000), $urandom_range(4, 500));
+          configure($urandom_range(1, 3000), $urandom_range(6, 500));
           pulse_start();
           run($urandom_range(1, 300));
           if (busy) begin
@@ -604,7 +604,7 @@ module thb_format_tb;
           @(negedge clk_i);
           rst_ni = 1'b0;
           run($urandom_range(1, 3));
-          configure($urandom_range(1, 2000), $urandom_range(4, 300));
+          configure($urandom_range(1, 2000), $urandom_range(6, 300));
           start = 1'b1;
           @(negedge clk_i);
           rst_ni = 1'b1;
@@ -642,19 +642,19 @@ module thb_format_tb;
         // Checkpoint areas of several sizes, with many failed erases that
         // format must ignore, and areas that share a tag window with data PBs
         erase_fail_percent = 30;
-        format_once("fewest data PBs", 20, 4, 3);
+        format_once("fewest data PBs", 20, 6, 3);
         format_once("one area PB", 100, 10, 1);
         format_once("areas across the window", 300, 50, 40);
         format_once("areas past 64 tags", 64, 70, 90);
         for (int i = 0; i < 4; i++) begin
           format_once($sformatf("areas random %0d", i), $urandom_range(1, 2000),
-                      $urandom_range(4, 300), $urandom_range(1, 100));
+                      $urandom_range(6, 300), $urandom_range(1, 100));
         end
       end
       "refuse": begin
-        // A reserve below 2 or too few PBs for it: format_done at once with
+        // A reserve below 2 or fewer than 4 PBs beyond it: format_done at once with
         // cfg_refused, and nothing erased, written or sent to the block table
-        int cases[4][2] = '{'{1, 100}, '{0, 100}, '{2, 3}, '{6, 7}};
+        int cases[4][2] = '{'{1, 100}, '{0, 100}, '{2, 5}, '{6, 9}};
         foreach (cases[i]) begin
           configure($urandom_range(1, 3000), cases[i][1], $urandom_range(0, 3), cases[i][0]);
           pulse_start();
@@ -678,8 +678,8 @@ module thb_format_tb;
         end
 
         // The smallest configurations that are taken
-        format_once("reserve 2, 4 PBs", 100, 4, 1, 2);
-        format_once("reserve 6, 8 PBs", 100, 8, 0, 6);
+        format_once("reserve 2, 6 PBs", 100, 6, 1, 2);
+        format_once("reserve 6, 10 PBs", 100, 10, 0, 6);
       end
       default: fail($sformatf("unknown test %s", test));
     endcase

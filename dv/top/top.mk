@@ -13,12 +13,12 @@ TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1 gc_r2:1
 # SCRUB_LBS reads 2.
 TOP_KNOWN += scrub_basic:1
 # format_refuse: STATUS.CFG_ERR comes with the register unit's own refusal,
-# which is not on this branch. cache_wr_refuse: with every write-back refused
-# the cache stops taking requests and 64 of them wait for good. gc_r2: with 4
-# PBs and a reserve of 2 the full drive's one grant leaves the pool empty while
-# GC holds no PB, so GC cannot move LB 0's survivors and writes are answered
-# RspErrFull. w4_scrub: the failed scrub program is retried, but flash or scrub
-# stays busy after the host went idle, as in scrub_reserve.
+# which is not on this branch, and the smallest legal drive is now RESERVE + 4
+# PBs. cache_wr_refuse: with every write-back refused the cache stops taking
+# requests and 64 of them wait for good. gc_r2: format refuses its 4 PBs at a
+# reserve of 2; with 6 PBs it passes. w4_scrub: the failed scrub program is
+# retried, but flash or scrub stays busy after the host went idle, as in
+# scrub_reserve.
 TOP_KNOWN += format_refuse:1 cache_wr_refuse:1 w4_scrub:1
 # write_reserve: every PB holds only live LUs and GC is off, so the drive is
 # full by doc/interface.rst ("Free space"). The host takes its one PB from the

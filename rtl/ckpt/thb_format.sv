@@ -137,12 +137,13 @@ module thb_format
   logic                             done_q;
   logic                             mem_err_q;
 
-  // A reserve below 2, or too few PBs for it and the host's own two, is
-  // refused before anything is touched
+  // A reserve below 2, or fewer than 4 PBs beyond it, is refused before
+  // anything is touched
   localparam int unsigned MinReserve = 2;
+  localparam int unsigned MinAboveReserve = 4;
 
   assign cfg_bad = cfg_i.reserve < PbnW'(MinReserve) ||
-      (PbnW + 1)'(cfg_i.pb_count) < (PbnW + 1)'(cfg_i.reserve) + (PbnW + 1)'(2);
+      (PbnW + 1)'(cfg_i.pb_count) < (PbnW + 1)'(cfg_i.reserve) + (PbnW + 1)'(MinAboveReserve);
   assign start = start_i && (state_q == StIdle) && !cfg_bad;
   assign refuse = start_i && (state_q == StIdle) && cfg_bad;
 
