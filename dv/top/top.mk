@@ -20,10 +20,9 @@ TOP_KNOWN += scrub_basic:1
 # retried, but flash or scrub stays busy after the host went idle, as in
 # scrub_reserve.
 TOP_KNOWN += format_refuse:1 cache_wr_refuse:1 w4_scrub:1
-# write_reserve: every PB holds only live LUs and GC is off, so the drive is
-# full by doc/interface.rst ("Free space"). The host takes its one PB from the
-# reserve and all 2,088 writes complete, where the test expects them to wait
-# at FREE_PBS 4.
+# write_reserve: 6 PBs at a reserve of 4 are below the smallest legal drive,
+# and with every PB full of live LUs the drive is full by doc/interface.rst
+# ("Free space"), where the test expects writes to wait at FREE_PBS 4.
 TOP_KNOWN += write_reserve:1
 # scrub_reserve: with the reset synchronizer's two cycles the run reaches a
 # state where flash or scrub stays busy at the free-pool reserve.
