@@ -286,8 +286,7 @@ program into. ``full_o`` rises one cycle after a cycle in which
 ``host_stall_o``, ``host_low_i`` are high, ``gc_busy_i`` is low, and either
 lists 0 to 1,022 are empty or GC is without gain, and the ``drive_full`` event
 pulses with it. It falls one cycle after a host request could be served by the
-usual rule or GC's ``BlkErased`` is taken, and it is cleared by a format and by
-a rebuild. While it is high
+usual rule, and it is cleared by a format and by a rebuild. While it is high
 the host may take one PB whatever the reserve, so that the at most 64 writes
 already taken can be programmed. A second host request in the same full period
 waits as usual. The front end refuses new writes while ``full_o`` and

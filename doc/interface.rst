@@ -251,9 +251,8 @@ The host is out of space when it holds fewer than 128 units to program into
 GC holds no victim (``STATUS.GC_BUSY`` is 0), and either lists 0 to 1,022 are
 empty or GC is without gain. The drive is then full: the ``DRIVE_FULL``
 interrupt is raised, and the host may take one PB from the reserve, so the
-writes already taken can be programmed. The full period lasts until GC erases
-a victim or ``free + gc_held > RESERVE`` again. Each period gives the host at
-most one PB, and GC's erase returned one before the next period can begin.
+writes already taken can be programmed. The full period lasts until
+``free + gc_held > RESERVE`` again.
 
 ``STATUS.DRIVE_FULL`` is set while the drive is full and the host holds fewer
 than 128 units. While it is set:
@@ -269,7 +268,8 @@ than 128 units. While it is set:
 After the reserve PB is granted, the host holds room again, ``STATUS.DRIVE_FULL``
 reads 0, and writes are taken until fewer than 128 units are left. Those
 writes overwrite older copies, which lowers their PBs from list 1,023, and GC
-collects them. Once GC has erased one, writing goes on as usual. There is no trim, so a drive whose closed PBs hold only live LUs and
+collects them. Once the pool is above the reserve again writing goes on as
+usual. There is no trim, so a drive whose closed PBs hold only live LUs and
 whose host writes only new LPNs stays full until software formats it.
 
 For example, with ``RESERVE`` 4 and GC holding its open and spare PB, the host

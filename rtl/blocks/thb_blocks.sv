@@ -188,8 +188,7 @@ module thb_blocks
       full_q      <= 1'b0;
       full_used_q <= 1'b0;
     end else begin
-      // An erase by GC ends the period, because the drive then has room again
-      if (host_usual || gc_erase_taken || rebuild_take) begin
+      if (host_usual || rebuild_take) begin
         full_q <= 1'b0;
       end else if (full_set) begin
         full_q <= 1'b1;
@@ -996,7 +995,7 @@ module thb_blocks
     events_d.bad_block     = bad_owed_d != '0;
     events_d.mem_err       = rsp_failed;
     events_d.reserve_stall = host_stall_d && !host_stall_q;
-    events_d.drive_full    = full_set && !full_q && !host_usual && !gc_erase_taken && !rebuild_take;
+    events_d.drive_full    = full_set && !full_q && !host_usual && !rebuild_take;
     if (bad_owed_d != '0) bad_owed_d = bad_owed_d - 1'b1;
   end
 
