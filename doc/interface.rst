@@ -288,9 +288,8 @@ and with it scrub and host writes, for good:
   the packing above). GC then waits for a PB in the middle of the victim.
 * The full period's grant takes the last free PB while GC holds none. A
   victim GC then starts waits for a PB, and writes are answered
-  ``RspErrFull`` from then on. The minimum of ``RESERVE + 4`` PBs keeps the
-  ``gc_r2`` test (``make test-top``) clear of it, which ended this way with 4
-  PBs and a reserve of 2 and passes with 6.
+  ``RspErrFull`` from then on. The ``gc_r2`` test (``make test-top``) ended
+  this way with 4 PBs and a reserve of 2, which format now refuses.
 
 These are known limitations of this build.
 
