@@ -229,8 +229,10 @@ GC runs while ``free`` is below ``GC_THRESHOLD`` and also whenever a host
 request waits, so a ``GC_THRESHOLD`` of 0 cannot hang the host.
 
 Format refuses a configuration with ``RESERVE`` below 2 or ``PB_COUNT``
-below ``RESERVE + 2``. The two reserved PBs cover GC's open and spare PB, and
-the host's own open and spare PB come on top. A refused format
+below ``RESERVE + 4``. The two reserved PBs cover GC's open and spare PB. On
+top of them the host holds its own open and spare PB, and two more PBs hold
+data that GC can collect. With only two above the reserve, the full period's
+grant below could leave GC with no PB to relocate into. A refused format
 erases nothing, changes no DRAM, ends at once (``FORMAT_BUSY`` falls,
 ``FORMAT_DONE`` is raised) and sets ``STATUS.CFG_ERR`` with its interrupt, as
 :doc:`registers` describes.
@@ -249,9 +251,8 @@ The host is out of space when it holds fewer than 128 units to program into
 GC holds no victim (``STATUS.GC_BUSY`` is 0), and either lists 0 to 1,022 are
 empty or GC is without gain. The drive is then full: the ``DRIVE_FULL``
 interrupt is raised, and the host may take one PB from the reserve, so the
-writes already taken can be programmed. The full period lasts until GC erases
-a victim or ``free + gc_held > RESERVE`` again. Each period gives the host at
-most one PB, and GC's erase returned one before the next period can begin.
+writes already taken can be programmed. The full period lasts until
+``free + gc_held > RESERVE`` again.
 
 ``STATUS.DRIVE_FULL`` is set while the drive is full and the host holds fewer
 than 128 units. While it is set:
@@ -267,7 +268,8 @@ than 128 units. While it is set:
 After the reserve PB is granted, the host holds room again, ``STATUS.DRIVE_FULL``
 reads 0, and writes are taken until fewer than 128 units are left. Those
 writes overwrite older copies, which lowers their PBs from list 1,023, and GC
-collects them. Once GC has erased one, writing goes on as usual. There is no trim, so a drive whose closed PBs hold only live LUs and
+collects them. Once the pool is above the reserve again writing goes on as
+usual. There is no trim, so a drive whose closed PBs hold only live LUs and
 whose host writes only new LPNs stays full until software formats it.
 
 For example, with ``RESERVE`` 4 and GC holding its open and spare PB, the host
@@ -284,10 +286,10 @@ and with it scrub and host writes, for good:
   erase fence for that retry.
 * A victim whose survivors need more units than GC holds plus the pool (see
   the packing above). GC then waits for a PB in the middle of the victim.
-* On a drive with few PBs beyond the reserve, the full period's grant can
-  take the last free PB while GC holds none. A victim GC then starts waits for
-  a PB, and writes are answered ``RspErrFull`` from then on. The ``gc_r2``
-  test (``make test-top``) ends this way with 4 PBs and a reserve of 2.
+* The full period's grant takes the last free PB while GC holds none. A
+  victim GC then starts waits for a PB, and writes are answered
+  ``RspErrFull`` from then on. The ``gc_r2`` test (``make test-top``) ended
+  this way with 4 PBs and a reserve of 2, which format now refuses.
 
 These are known limitations of this build.
 
@@ -598,7 +600,7 @@ Errors
    * - drive full
      - new writes answered ``RspErrFull``, ``STATUS.DRIVE_FULL``,
        ``DRIVE_FULL`` interrupt, ``ERR_RSP`` counter, ``REQ_ERR``
-   * - format with ``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 2``
+   * - format with ``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 4``
      - refused, ``STATUS.CFG_ERR``, ``CFG_ERR`` and ``FORMAT_DONE``
    * - DRAM refuses write-backs until all eight write-back slots of the cache
        hold refused lines
