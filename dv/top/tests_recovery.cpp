@@ -667,6 +667,14 @@ int test_soak_recover(const Args& args) {
         bench.env.dram().inject_error(regions.heap_base + 64 * line, AxiDram::kSlvErr,
                                       AxiDram::kRead, 1);
       }
+      // A host program a few units ahead of the open PB's last one fails, so
+      // that later units of the PB may complete before the failure is seen
+      const int64_t open = host_open_pb(bench);
+      if (open >= 0) {
+        const int last = bench.flash.pb(static_cast<uint64_t>(open))->last_unit;
+        const uint64_t unit = static_cast<uint64_t>(last) + 4 + bench.env.random() % 16;
+        if (unit < kUnitsPerPb) bench.flash.fail_program_at((static_cast<uint64_t>(open) << 10) | unit);
+      }
       if (erase_faults < 2 && bench.env.chance(0.5)) {
         bench.flash.fail_erase_of(bench.env.random() % bench.drive.pb_count);
         ++erase_faults;
