@@ -244,11 +244,11 @@ or interrupt gets a point of its own in ``thb_fe_cover`` or ``thb_regs_cover``.
    * - ``reset_in_checkpoint``
      - ``rst_ni`` asserted while a checkpoint runs
      - ``thb_top``
-   * - ``status_ok`` to ``status_err_write``
-     - a response with each of the eight statuses
+   * - ``status_ok`` to ``status_err_full``
+     - a response with each of the nine statuses
      - ``thb_fe``
-   * - ``irq_req_err`` to ``irq_read_uncorr``
-     - each of the 14 bits of ``IRQ_STATUS`` set
+   * - ``irq_req_err`` to ``irq_wb_stall``
+     - each of the 17 bits of ``IRQ_STATUS`` set
      - ``thb_regs``
    * - ``alloc_16b`` to ``alloc_8k``
      - an allocation of each of the ten size classes

@@ -20,6 +20,7 @@ module thb_fe_cover
   `THB_COVER(status_err_mem, rsp_fire && status == RspErrMem)
   `THB_COVER(status_err_heap, rsp_fire && status == RspErrHeap)
   `THB_COVER(status_err_write, rsp_fire && status == RspErrWrite)
+  `THB_COVER(status_err_full, rsp_fire && status == RspErrFull)
   // New statuses go here, one point each
 
 endmodule
@@ -376,7 +377,7 @@ bind thb_heap thb_heap_cover u_cover (
 module thb_regs_cover (
     input logic        clk_i,
     input logic        rst_ni,
-    input logic [13:0] status
+    input logic [16:0] status
 );
 
   `THB_COVER(irq_req_err, $rose(status[0]))
@@ -393,6 +394,9 @@ module thb_regs_cover (
   `THB_COVER(irq_recover_done, $rose(status[11]))
   `THB_COVER(irq_recover_fail, $rose(status[12]))
   `THB_COVER(irq_read_uncorr, $rose(status[13]))
+  `THB_COVER(irq_drive_full, $rose(status[14]))
+  `THB_COVER(irq_cfg_err, $rose(status[15]))
+  `THB_COVER(irq_wb_stall, $rose(status[16]))
   // New interrupts go here, with the width of status
 
 endmodule
