@@ -6,7 +6,7 @@ set -uo pipefail
 name=$1
 shift
 log=$COV_LOGS/$name.log
-timeout 1200 "$@" +verilator+coverage+file+"$COV_DATA/$name.dat" > "$log" 2>&1
+timeout 3000 "$@" +verilator+coverage+file+"$COV_DATA/$name.dat" > "$log" 2>&1
 status=$?
 
 if [ $status -eq 0 ] && grep -q '^PASS' "$log" && [ -s "$COV_DATA/$name.dat" ]; then

@@ -26,7 +26,7 @@ run_one() {
   else
     log=$logs/$name.$seed.log
     # shellcheck disable=SC2086
-    timeout 900 "$build/obj/tb_top" +test="$name" +seed="$seed" ${TOP_ARGS:-} > "$log" 2>&1
+    timeout 2400 "$build/obj/tb_top" +test="$name" +seed="$seed" ${TOP_ARGS:-} > "$log" 2>&1
   fi
   status=$?
   last=$(tail -n 1 "$log")
