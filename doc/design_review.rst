@@ -212,8 +212,8 @@ column names the test or run that covers it, or says that it is not covered yet.
        request waits, and format refuses a reserve below 2 or fewer than
        ``RESERVE + 4`` PBs
      - ``make test-blocks`` (held); ``make test-flash`` (format refuse);
-       ``make test-top`` (gc_r2, known failing until it moves to 6 PBs at a
-       reserve of 2; format_refuse)
+       ``make test-top`` (gc_r2, which passes with 6 PBs at a reserve of 2
+       and is known failing until it moves there; format_refuse)
    * - H2
      - GC takes a victim whose every LU is live when nothing better is listed,
        so a drive whose closed PBs are all full relocates whole PBs forever.

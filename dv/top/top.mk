@@ -16,7 +16,7 @@ TOP_KNOWN += scrub_basic:1
 # which is not on this branch, and the smallest legal drive is now RESERVE + 4
 # PBs. cache_wr_refuse: with every write-back refused the cache stops taking
 # requests and 64 of them wait for good. gc_r2: format refuses its 4 PBs at a
-# reserve of 2. w4_scrub: the failed scrub program is
+# reserve of 2; with 6 PBs it passes. w4_scrub: the failed scrub program is
 # retried, but flash or scrub stays busy after the host went idle, as in
 # scrub_reserve.
 TOP_KNOWN += format_refuse:1 cache_wr_refuse:1 w4_scrub:1
