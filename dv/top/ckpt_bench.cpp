@@ -1603,6 +1603,18 @@ void CkptBench::check_counters() {
 // the design holds.
 void CkptBench::check_invariants(unsigned max_lookups) {
   settle(4000, 3000000);
+
+  // GC can hold a victim until a checkpoint lifts its erase bar
+  const uint64_t start = cycle_;
+  const uint32_t busy = THB_STATUS_GC_BUSY_MASK | THB_STATUS_SCRUB_BUSY_MASK | kStatusCkptBusy;
+  while (read_reg(THB_REG_STATUS) & busy) {
+    if (cycle_ - start > 2000000) {
+      fail("GC, scrub or a checkpoint still busy 2,000,000 cycles into the end checks");
+      break;
+    }
+    tick(256);
+  }
+  settle(4000, 3000000);
   check(pending_.empty(), std::to_string(pending_.size()) + " lookups wait for writes ahead of them");
 
   // Invariant 1: every LPN resolves to data it may hold
