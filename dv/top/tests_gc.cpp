@@ -394,7 +394,7 @@ int test_gc_dr9(const Args& args) {
   });
 }
 
-// The smallest legal drive (RESERVE 2, two PBs more) with GC_THRESHOLD 0:
+// The smallest legal drive (RESERVE 2, four PBs more) with GC_THRESHOLD 0:
 // GC runs whenever the host waits at the reserve, so no write waits for good,
 // also with lookups holding translations into the PBs GC wants (R2). GC's two
 // PBs leave the host about one PB, so writes may be refused with RspErrFull
@@ -402,7 +402,7 @@ int test_gc_dr9(const Args& args) {
 int test_gc_r2(const Args& args) {
   Drive drive;
   drive.lb_count = 3;
-  drive.pb_count = 4;
+  drive.pb_count = 6;
   drive.gc_threshold = 0;
   drive.reserve = 2;
   drive.batch_timeout = 100;

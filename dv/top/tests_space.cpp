@@ -24,6 +24,8 @@ using sys::place;
 
 // The smallest reserve format takes
 constexpr uint32_t kMinReserve = 2;
+// PBs above RESERVE that format asks for (doc/interface.rst, "Free space")
+constexpr uint32_t kMinAboveReserve = 4;
 
 // Register bits of the free-space rules, 0 while the register header lacks them
 #ifdef THB_STATUS_CFG_ERR_MASK
@@ -300,7 +302,7 @@ int test_w4_scrub(const Args& args) {
 int test_format_refuse(const Args& args) {
   Drive drive;
   drive.lb_count = 2;
-  drive.pb_count = kMinReserve + 2;
+  drive.pb_count = kMinReserve + kMinAboveReserve;
   drive.reserve = kMinReserve;
   return sys::run_bench("format_refuse", args, drive, [&drive](Bench& bench) {
     if (!have_bit(bench, kStatusCfgErr, "STATUS.CFG_ERR")) return;
@@ -323,7 +325,7 @@ int test_format_refuse(const Args& args) {
 
     const std::pair<uint32_t, uint32_t> refused[] = {
         {kMinReserve - 1, 8},            // reserve below the minimum
-        {kMinReserve, kMinReserve + 1},  // too few PBs for the reserve
+        {kMinReserve, kMinReserve + kMinAboveReserve - 1},  // too few PBs for the reserve
         {0, 8},
         {5, 6},
     };
@@ -361,7 +363,7 @@ int test_format_refuse(const Args& args) {
 
     // The smallest legal drive formats, clears CFG_ERR and takes writes
     bench.drive.reserve = kMinReserve;
-    bench.drive.pb_count = kMinReserve + 2;
+    bench.drive.pb_count = kMinReserve + kMinAboveReserve;
     bench.format();
     bench.check((bench.read_reg(THB_REG_STATUS) & kStatusCfgErr) == 0,
                 "STATUS.CFG_ERR still set after a legal format");
