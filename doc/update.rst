@@ -95,8 +95,8 @@ transfer on every valid/ready channel, and no channel transfers while
    * - ``events_o``
      - out
      - ``thb_event_t``
-     - ``write_done``, ``desc_err``, ``mem_err`` and ``heap_exhausted`` pulses;
-       every other field is 0
+     - ``write_done``, ``desc_err`` and ``mem_err`` pulses; every other field
+       is 0
    * - ``clk_en_o``
      - out
      - 1 bit
@@ -373,7 +373,7 @@ Errors
    * - corrupt old copy (below) or its start plus 16 bytes beyond the heap
      - ``RspErrDesc``, ``desc_err``
    * - ``alloc_rsp_i.ok`` = 0
-     - ``RspErrHeap``, ``heap_exhausted``
+     - ``RspErrHeap`` (the heap raises ``heap_exhausted``)
    * - error status on a write or on the CAS
      - ``RspErrMem``, ``mem_err``, the new copy is freed
 

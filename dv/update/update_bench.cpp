@@ -1083,16 +1083,17 @@ void UpdateBench::sample_outputs() {
     progress = true;
   }
 
-  // Events: write_done, desc_err, mem_err and heap_exhausted only
+  // Events: write_done, desc_err and mem_err only. The heap raises
+  // heap_exhausted, once per refused allocation.
   constexpr uint32_t kWriteDone = 1u << 18;
   constexpr uint32_t kHeapExhausted = 1u << 17;
   constexpr uint32_t kDescErr = 1u << 7;
   constexpr uint32_t kMemErr = 1u << 6;
   const uint32_t events = top.update_events_o;
-  if (events & ~(kWriteDone | kHeapExhausted | kDescErr | kMemErr)) {
-    fail("update engine raised event bits " + hex(events & ~(kWriteDone | kHeapExhausted | kDescErr | kMemErr)));
+  if (events & ~(kWriteDone | kDescErr | kMemErr)) {
+    fail("update engine raised event bits " + hex(events & ~(kWriteDone | kDescErr | kMemErr)));
   }
-  heap_exhausted_events += (events & kHeapExhausted) != 0;
+  heap_exhausted_events += (top.heap_events_o & kHeapExhausted) != 0;
   desc_err_events += (events & kDescErr) != 0;
   mem_err_events += (events & kMemErr) != 0;
 

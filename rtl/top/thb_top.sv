@@ -302,7 +302,6 @@ module thb_top
   thb_event_t                                blocks_events;
   thb_event_t                                flash_events;
   thb_event_t                                format_events;
-  thb_event_t                                update_counted;
   thb_event_t                                packer_counted;
   thb_event_t                                events;
   logic                [    NumActivity-1:0] unit_active;
@@ -938,17 +937,14 @@ module thb_top
       .clk_en_o        (unit_active[ActAxi])
   );
 
-  // The heap and the update engine both see an exhausted heap, and the packer and
-  // the block table both see a bad PB. Each is counted once, where the
-  // allocation failed and where the PB was marked bad.
+  // The packer and the block table both see a bad PB. It is counted once,
+  // where the PB was marked bad.
   always_comb begin
-    update_counted                = update_events;
-    update_counted.heap_exhausted = 1'b0;
-    packer_counted                = packer_events;
-    packer_counted.bad_block      = 1'b0;
+    packer_counted           = packer_events;
+    packer_counted.bad_block = 1'b0;
   end
 
-  assign events = fe_events | lookup_events | cache_events | axi_events | update_counted |
+  assign events = fe_events | lookup_events | cache_events | axi_events | update_events |
       heap_events | packer_counted | blocks_events | flash_events | format_events | gc_events |
       scrub_events | ckpt_events | recover_events;
 

@@ -744,29 +744,26 @@ module thb_update
   // Events and status
   // -------------------------------------------------------------------------
 
-  // Error events leave from a register, one cycle after the decision
+  // Error events leave from a register, one cycle after the decision. A
+  // refused allocation is raised by the heap alone.
   logic err_desc_q;
   logic err_mem_q;
-  logic err_heap_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       err_desc_q <= 1'b0;
       err_mem_q  <= 1'b0;
-      err_heap_q <= 1'b0;
     end else begin
       err_desc_q <= fail_set && (fail_result == GroupErrDesc);
       err_mem_q  <= fail_set && (fail_result == GroupErrMem);
-      err_heap_q <= fail_set && (fail_result == GroupErrHeap);
     end
   end
 
   always_comb begin
-    events_o                = '0;
-    events_o.write_done     = write_done;
-    events_o.heap_exhausted = err_heap_q;
-    events_o.desc_err       = err_desc_q;
-    events_o.mem_err        = err_mem_q;
+    events_o            = '0;
+    events_o.write_done = write_done;
+    events_o.desc_err   = err_desc_q;
+    events_o.mem_err    = err_mem_q;
   end
 
   assign idle_o = (state_q == StIdle);
@@ -783,7 +780,7 @@ module thb_update
       StFinish: work = fin_pass_busy;
       default: work = 1'b1;
     endcase
-    if (err_desc_q || err_mem_q || err_heap_q) begin
+    if (err_desc_q || err_mem_q) begin
       work = 1'b1;
     end
   end
