@@ -774,7 +774,8 @@ module thb_update
       StIdle: work = !out_of_reset_q;
       StTake, StDirWait, StAllocReq, StAllocWait, StCasWait: work = 1'b0;
       StLock: work = granted_q;
-      StFetch: work = fetch_issue || dec_busy || (outstanding_q == '0);
+      StFetch: work = fetch_issue && !cache_req_valid_o || dec_busy || (outstanding_q == '0);
+      StEmit: work = !(emit_line_valid && cache_req_valid_o);
       StWriteWait: work = (outstanding_q == '0) && !cache_req_valid_o;
       StFree: work = !free_valid_o;
       StFinish: work = fin_pass_busy;
