@@ -241,7 +241,8 @@ module thb_dcache_mshr
       // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign fill_pending_o = fill_head_valid || fill_req_valid_o;
+  // A fill request waiting for the AXI master's ready holds with the clock off
+  assign fill_pending_o = fill_head_valid && fill_head_ready || fill_req_valid_o && fill_req_ready_i;
 
   assign fill_head_req.mshr = fill_head;
   assign fill_head_req.line = line_q[fill_head];
