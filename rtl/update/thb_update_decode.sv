@@ -66,16 +66,18 @@ module thb_update_decode
   logic [DescLineW-1:0] buf_raddr;
   logic [LineW-1:0] buf_rdata;
 
-  thb_ram_sp #(
+  // Two ports, so the window refills while the fetched lines stream in
+  thb_ram_1r1w #(
       .Depth(MaxDescLines),
       .Width(LineW)
   ) u_lines (
       .clk_i,
-      .en_i   (line_we_i || buf_re),
+      .re_i   (buf_re),
+      .raddr_i(buf_raddr),
+      .rdata_o(buf_rdata),
       .we_i   (line_we_i),
-      .addr_i (line_we_i ? line_idx_i : buf_raddr),
-      .wdata_i(line_data_i),
-      .rdata_o(buf_rdata)
+      .waddr_i(line_idx_i),
+      .wdata_i(line_data_i)
   );
 
   // -------------------------------------------------------------------------
@@ -91,8 +93,8 @@ module thb_update_decode
   logic load_pending_q;
   logic [BitCntW-1:0] bit_cnt_q;
 
-  logic [7:0] take_bits;
-  logic [7:0] step_bits;
+  logic [8:0] take_bits;
+  logic [8:0] step_bits;
   logic line_used;
   logic rl_field;
   logic rl_first;
@@ -103,7 +105,7 @@ module thb_update_decode
   logic [63:0] field;
   logic [PpaRowBits-1:0] field_wide;
   logic [CountW-1:0] ppa_left;
-  logic [2:0] ppa_take;
+  logic [PpaSelW:0] ppa_take;
   logic [10:0] avail;  // end of the field in the window
 
   assign avail = 11'(ptr_q) + 11'(take_bits);
@@ -111,8 +113,12 @@ module thb_update_decode
   assign field = win_q[10'(ptr_q)+:64];
   assign field_wide = win_q[10'(ptr_q)+:PpaRowBits];
 
-  assign buf_re    = (state_q != DecIdle) && (state_q != DecDone) && !line_we_i &&
-      !load_pending_q && (lines_in_q != 2'd2) && next_line_q < (DescLineW + 1)'(MaxDescLines) && present_q[next_line_q[DescLineW-1:0]];
+  // The next line is read as soon as the window will have room for it, the
+  // cycle a line is used up included, so a full window never waits a cycle.
+  logic [2:0] lines_after;
+  assign lines_after = 3'(lines_in_q) + 3'(load_pending_q) - 3'(line_used);
+  assign buf_re    = (state_q != DecIdle) && (state_q != DecDone) && (lines_after < 3'd2) &&
+      next_line_q < (DescLineW + 1)'(MaxDescLines) && present_q[next_line_q[DescLineW-1:0]];
   assign buf_raddr = next_line_q[DescLineW-1:0];
 
 
@@ -240,7 +246,7 @@ module thb_update_decode
     end
   end
 
-  assign step_bits = rl_field ? rl_bits : take_bits;
+  assign step_bits = rl_field ? 9'(rl_bits) : take_bits;
 
   // Stored map header bytes and the total size of the old copy
   logic [NumMaps-1:0] stored;
@@ -283,19 +289,20 @@ module thb_update_decode
   logic any_map;
   assign any_map  = hdr_q.flag_am || hdr_q.flag_cm || hdr_q.flag_sm;
 
-  // Up to four ppa entries at once
+  // Up to a RAM row of ppa entries at once
   assign ppa_left = hdr_q.num_ppa - ppa_idx_q;
-  assign ppa_take = (ppa_left > CountW'(PpaPerRow)) ? 3'(PpaPerRow) : 3'(ppa_left);
+  assign ppa_take = (ppa_left > CountW'(PpaPerRow)) ? (PpaSelW + 1)'(PpaPerRow) :
+      (PpaSelW + 1)'(ppa_left);
 
   always_comb begin
-    take_bits = 8'd64;
+    take_bits = 9'd64;
     unique case (state_q)
-      DecMapHdr: take_bits = 8'd32;
-      DecMap: take_bits = (width == '0) ? 8'd128 : 8'(entry_bits);
+      DecMapHdr: take_bits = 9'd32;
+      DecMap: take_bits = (width == '0) ? 9'd128 : 9'(entry_bits);
       DecSkip:
-      take_bits = ((map_start_q - bit_cnt_q) > 16'd64) ? 8'd64 : 8'(map_start_q - bit_cnt_q);
-      DecPpa: take_bits = 8'(ppa_take) * 8'(PpaEntryW);
-      default: take_bits = 8'd64;
+      take_bits = ((map_start_q - bit_cnt_q) > 16'd64) ? 9'd64 : 9'(map_start_q - bit_cnt_q);
+      DecPpa: take_bits = 9'(ppa_take) * 9'(PpaEntryW);
+      default: take_bits = 9'd64;
     endcase
   end
 
@@ -540,7 +547,7 @@ module thb_update_decode
     ppa_wdata_o = '0;
     if (state_q == DecPpa) begin
       for (int e = 0; e < PpaPerRow; e++) begin
-        if (3'(e) < ppa_take) begin
+        if ((PpaSelW + 1)'(e) < ppa_take) begin
           ppa_wdata_o[e] = field_wide[PpaEntryW*e+:PpaEntryW];
         end
       end
@@ -558,6 +565,7 @@ module thb_update_decode
   // -------------------------------------------------------------------------
 
   `THB_ASSERT(window_never_overflows, load_pending_q |-> lines_in_q != 2'd2 || ptr_d < ptr_q)
+  `THB_ASSERT(window_room, 3'(lines_in_q) + 3'(load_pending_q) <= 3'd2)
   `THB_ASSERT(line_in_range, line_we_i |-> !present_q[line_idx_i] || start_i)
 
 endmodule

@@ -2,8 +2,8 @@
 //
 // A field generator produces the descriptor one field per cycle: a header
 // half, bp1, the map-header word, 128 bits of a plain map, up to four
-// run-length entries, an entry of the operation list, or up to four old ppa entries from one
-// RAM row. A bit packer appends each field at the current bit of a two-line
+// run-length entries, an entry of the operation list, or up to eight old ppa entries from
+// one RAM row. A bit packer appends each field at the current bit of a two-line
 // window and hands every completed line to the cache port.
 module thb_update_emit
   import thb_pkg::*;
@@ -69,7 +69,7 @@ module thb_update_emit
 
   logic fld_valid_q;
   logic [FieldW-1:0] fld_data_q;
-  logic [7:0] fld_bits_q;
+  logic [8:0] fld_bits_q;
   logic [2*LineW-1:0] acc_q;
   logic [8:0] ptr_q;
   logic out_valid_q;
@@ -136,7 +136,7 @@ module thb_update_emit
 
   logic gen;
   logic [FieldW-1:0] gen_data;
-  logic [7:0] gen_bits;
+  logic [8:0] gen_bits;
   logic [1:0] map_q;
   logic [2:0] chunk_q;
   logic [PosW:0] rl_pos_q;
@@ -304,7 +304,7 @@ module thb_update_emit
   logic more_ops;
   logic copy_more;
   logic [CountW-1:0] copy_left;
-  logic [2:0] copy_count;
+  logic [PpaSelW:0] copy_count;
   logic [CountW-1:0] copy_next;
   // Block form has no ppa, whatever the walk listed
   assign more_ops  = (op_idx_q < ops_count_i) && (hdr_i.num_ppa != '0);
@@ -312,10 +312,10 @@ module thb_update_emit
 
   // Old entries taken this cycle: up to the end of the RAM row or of the copy
   always_comb begin
-    logic [2:0] row_left;
-    row_left   = 3'(PpaPerRow) - 3'(old_ptr_q[PpaSelW-1:0]);
+    logic [PpaSelW:0] row_left;
+    row_left   = (PpaSelW + 1)'(PpaPerRow) - (PpaSelW + 1)'(old_ptr_q[PpaSelW-1:0]);
     copy_left  = ops_rdata_i.copy_to - old_ptr_q;
-    copy_count = (copy_left < CountW'(row_left)) ? 3'(copy_left) : row_left;
+    copy_count = (copy_left < CountW'(row_left)) ? (PpaSelW + 1)'(copy_left) : row_left;
     copy_next  = old_ptr_q + CountW'(copy_count);
   end
 
@@ -330,38 +330,38 @@ module thb_update_emit
       EmHdrLo: begin
         gen      = 1'b1;
         gen_data = FieldW'(hdr_i[63:0]);
-        gen_bits = 8'd64;
+        gen_bits = 9'd64;
       end
       EmHdrHi: begin
         gen      = 1'b1;
         gen_data = FieldW'(hdr_i[127:64]);
-        gen_bits = 8'd64;
+        gen_bits = 9'd64;
       end
       EmBp1: begin
         gen      = 1'b1;
         gen_data = FieldW'(bp1_i);
-        gen_bits = 8'd64;
+        gen_bits = 9'd64;
       end
       EmMapHdr: begin
         gen      = 1'b1;
         gen_data = FieldW'(map_hdr_i);
-        gen_bits = 8'd32;
+        gen_bits = 9'd32;
       end
       EmMap: begin
         if (map_stored_i[map_q] && map_ready) begin
           gen = 1'b1;
           if (map_hdr.width == '0) begin
             gen_data = FieldW'(map_bits_q[128*chunk_q+:128]);
-            gen_bits = 8'd128;
+            gen_bits = 9'd128;
           end else begin
             gen_data = rl_data;
-            gen_bits = rl_bits;
+            gen_bits = 9'(rl_bits);
           end
         end
       end
       EmMapPad, EmPad: begin
         gen      = (word_fill != '0);
-        gen_bits = 8'(6'd32 - 6'(word_fill));
+        gen_bits = 9'(6'd32 - 6'(word_fill));
       end
       EmOpRead: ops_re_o = more_ops;
       EmOp: begin
@@ -370,13 +370,13 @@ module thb_update_emit
         end else if (ops_rdata_i.has_entry) begin
           gen      = 1'b1;
           gen_data = FieldW'(ops_rdata_i.entry);
-          gen_bits = 8'(PpaEntryW);
+          gen_bits = 9'(PpaEntryW);
         end
       end
       EmCopy: begin
         gen      = 1'b1;
         gen_data = FieldW'(ppa_rdata_i >> (PpaEntryW * old_ptr_q[PpaSelW-1:0]));
-        gen_bits = 8'(copy_count) * 8'(PpaEntryW);
+        gen_bits = 9'(copy_count) * 9'(PpaEntryW);
         ppa_re_o = can_gen && (copy_next < ops_rdata_i.copy_to);
       end
       EmFlush:  flush = !fld_valid_q && (ptr_q != '0) && (!out_valid_q || line_ready_i);

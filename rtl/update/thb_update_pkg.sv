@@ -13,10 +13,11 @@ package thb_update_pkg;
   localparam int unsigned DescLineW = $clog2(MaxDescLines);
   localparam int unsigned PpaIdxW = PosW;
 
-  // The old ppa RAM holds four entries per row, so the decode and the writer
-  // move four entries a cycle
-  localparam int unsigned PpaPerRow = 4;
-  localparam int unsigned PpaSelW = 2;
+  // The old ppa RAM holds eight entries per row, so the decode and the writer
+  // move eight entries a cycle. Eight entries (344 bits) are the most that fit
+  // a two-line window from any bit of its first line.
+  localparam int unsigned PpaPerRow = 8;
+  localparam int unsigned PpaSelW = 3;
   localparam int unsigned PpaRows = LusPerLb / PpaPerRow;
   localparam int unsigned PpaRowW = PpaIdxW - PpaSelW;
   localparam int unsigned PpaRowBits = PpaPerRow * PpaEntryW;
