@@ -11,4 +11,5 @@ rtl/update/thb_update_finish.sv
 rtl/update/thb_update_intake.sv
 rtl/update/thb_update_seq.sv
 rtl/update/thb_update_creq.sv
+rtl/update/thb_update_group.sv
 rtl/update/thb_update.sv

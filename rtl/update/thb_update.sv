@@ -89,56 +89,39 @@ module thb_update
   thb_upd_state_e state_q, state_d;
   logic out_of_reset_q;
 
-  logic [LbnW-1:0] lbn_q;
-  thb_stream_e stream_q;
-  logic [DirEntryW-1:0] scrub_dir_q;
-  logic [TimestampW-1:0] stamp_q;
+  logic err_pending;
   logic [LuCountW-1:0] lu_count;
   logic [MaxGroupLus-1:0][PosW-1:0] positions;
-  logic excl_pending_q;
-  logic granted_q;
-  thb_upd_result_e result_q;
-  logic aborted_q;
-  logic [DirEntryW-1:0] old_entry_q;
-  logic [SizeClassW-1:0] old_class_q;
-  logic [DirEntryW-1:0] new_entry_q;
-  logic [SizeClassW-1:0] new_class_q;
-  logic new_alloc_q;
-  logic committed_q;
-  logic [7:0] outstanding_q;
-  logic fetch_err_q;
-  logic write_err_q;
-  logic [DescLineW:0] fetch_ptr_q;
-  logic [LineAddrW-1:0] old_line0_q;
-  logic [LineAddrW-1:0] dir_line_q;
-  logic [LineWordW-1:0] dir_word_q;
-
+  logic [LbnW-1:0] lbn;
+  thb_stream_e stream;
+  logic [DirEntryW-1:0] scrub_dir;
+  logic [TimestampW-1:0] stamp;
+  logic excl_pending;
+  logic granted;
+  thb_upd_result_e result;
+  logic aborted;
+  logic [DirEntryW-1:0] old_entry;
+  logic [SizeClassW-1:0] old_class;
+  logic [DirEntryW-1:0] new_entry;
+  logic [SizeClassW-1:0] new_class;
+  logic new_alloc;
+  logic committed;
+  logic [7:0] outstanding;
+  logic fetch_err;
+  logic write_err;
+  logic [DescLineW:0] fetch_ptr;
+  logic [LineAddrW-1:0] old_line0;
+  logic [LineAddrW-1:0] dir_line;
+  logic [LineWordW-1:0] dir_word;
+  logic [LineAddrW-1:0] new_line0;
+  logic [1:0] new_granule;
+  logic [1:0] old_granule;
+  logic old_zero;
+  logic old_beyond;
+  logic scrub_stale;
+  logic alloc_ok;
   logic conditional;
-  assign conditional = (stream_q != StreamHost);
-
-  // A scrub group checks its recorded entry only when scrub_dir is nonzero. With
-  // scrub_dir 0 it commits per LU, like a GC group.
   logic scrub_checked;
-  assign scrub_checked = (stream_q == StreamScrub) && (scrub_dir_q != '0);
-
-  // Addresses
-  // Byte and granule bits of the addresses are not needed past the line
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [AddrW-1:0] dir_addr;
-  logic [AddrW-1:0] new_addr;
-  logic [AddrW-1:0] dir_entry_word;
-  logic [AddrW-1:0] old_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [AddrW-1:0] heap_end;
-  logic old_beyond_q;
-  logic old_zero_q;
-  logic scrub_stale_q;
-  logic [1:0] old_granule_q;
-  logic alloc_ok_q;
-  assign dir_addr = cfg_i.dir_base + AddrW'({upd_lu_i.lpn[LpnW-1:PosW], 2'b00});
-  assign dir_entry_word = AddrW'(cache_rsp_i.data[32*dir_word_q+:32]);
-  assign old_addr = cfg_i.heap_base + AddrW'({old_entry_q, 4'b0000});
-  assign heap_end = AddrW'({old_entry_q, 4'b0000}) + AddrW'(16);
 
   // -------------------------------------------------------------------------
   // Intake and group buffer
@@ -204,8 +187,8 @@ module thb_update
       .start_i     (dec_start),
       .empty_i     (dec_empty),
       .abort_i     (dec_abort),
-      .granule_i   (old_granule_q),
-      .lbn_i       (lbn_q),
+      .granule_i   (old_granule),
+      .lbn_i       (lbn),
       .line_we_i   (dec_line_we),
       .line_idx_i  (cache_rsp_i.id[DescLineW-1:0]),
       .line_data_i (cache_rsp_i.data),
@@ -371,8 +354,8 @@ module thb_update
       .clk_i      (clk_gated),
       .rst_ni,
       .start_i    (fin_start),
-      .lbn_i      (lbn_q),
-      .stamp_i    (stamp_q),
+      .lbn_i      (lbn),
+      .stamp_i    (stamp),
       .old_hdr_i  (old_hdr),
       .old_bp1_i  (old_bp1),
       .am_i       (am_new),
@@ -418,7 +401,7 @@ module thb_update
   thb_desc_hdr_t emit_hdr;
   always_comb begin
     emit_hdr            = new_hdr;
-    emit_hdr.size_class = new_class_q;
+    emit_hdr.size_class = new_class;
   end
 
   // -------------------------------------------------------------------------
@@ -431,16 +414,12 @@ module thb_update
   logic [DescLineW-1:0] emit_line_idx;
   logic [LineW-1:0] emit_line_data;
   logic emit_done;
-  logic [LineAddrW-1:0] new_line0_q;
-  logic [1:0] new_granule_q;
-
-  assign new_addr = cfg_i.heap_base + AddrW'({new_entry_q, 4'b0000});
 
   thb_update_emit u_emit (
       .clk_i       (clk_gated),
       .rst_ni,
       .start_i     (emit_start),
-      .granule_i   (new_granule_q),
+      .granule_i   (new_granule),
       .hdr_i       (emit_hdr),
       .bp1_i       (new_bp1),
       .map_hdr_i   (map_hdr_word),
@@ -471,23 +450,23 @@ module thb_update
   logic creq_take;
   logic creq_sent;
 
-  assign fetch_issue = (state_q == StFetch) && !fetch_err_q &&
-      (fetch_ptr_q < dec_lines_need) && !dec_corrupt;
+  assign fetch_issue = (state_q == StFetch) && !fetch_err &&
+      (fetch_ptr < dec_lines_need) && !dec_corrupt;
 
   thb_update_creq u_creq (
       .clk_i            (clk_gated),
       .rst_ni,
       .state_i          (state_q),
       .fetch_i          (fetch_issue),
-      .fetch_ptr_i      (fetch_ptr_q),
-      .old_line0_i      (old_line0_q),
-      .dir_line_i       (dir_line_q),
-      .dir_word_i       (dir_word_q),
-      .cas_expect_i     (scrub_checked ? scrub_dir_q : old_entry_q),
-      .cas_new_i        (new_entry_q),
-      .new_class_i      (new_class_q),
-      .new_granule_i    (new_granule_q),
-      .new_line0_i      (new_line0_q),
+      .fetch_ptr_i      (fetch_ptr),
+      .old_line0_i      (old_line0),
+      .dir_line_i       (dir_line),
+      .dir_word_i       (dir_word),
+      .cas_expect_i     (scrub_checked ? scrub_dir : old_entry),
+      .cas_new_i        (new_entry),
+      .new_class_i      (new_class),
+      .new_granule_i    (new_granule),
+      .new_line0_i      (new_line0),
       .emit_line_valid_i(emit_line_valid),
       .emit_line_idx_i  (emit_line_idx),
       .emit_line_data_i (emit_line_data),
@@ -521,7 +500,7 @@ module thb_update
   logic group_ok;
   logic write_done;
 
-  assign group_ok = (result_q == GroupOk) && !aborted_q;
+  assign group_ok = (result == GroupOk) && !aborted;
 
   thb_update_finish u_finish (
       .clk_i          (clk_gated),
@@ -530,7 +509,7 @@ module thb_update
       .lu_count_i     (lu_count),
       .host_i         (!conditional),
       .ok_i           (group_ok),
-      .result_i       (result_q),
+      .result_i       (result),
       .group_re_o     (group_re_fin),
       .group_raddr_o  (group_raddr_fin),
       .group_rdata_i  (group_rdata),
@@ -561,17 +540,17 @@ module thb_update
       .state_i         (state_q),
       .take_first_i    (take_first),
       .take_last_i     (take_last),
-      .granted_i       (granted_q || excl_gnt_i),
+      .granted_i       (granted || excl_gnt_i),
       .creq_take_i     (creq_take),
       .creq_busy_i     (cache_req_valid_o),
-      .quiet_i         (outstanding_q == '0),
+      .quiet_i         (outstanding == '0),
       .rsp_dir_i       (rsp_dir),
       .rsp_cas_i       (rsp_cas),
       .rsp_err_i       (rsp_err),
-      .scrub_stale_i   (scrub_stale_q),
-      .old_zero_i      (old_zero_q),
-      .old_beyond_i    (old_beyond_q),
-      .fetch_err_i     (fetch_err_q),
+      .scrub_stale_i   (scrub_stale),
+      .old_zero_i      (old_zero),
+      .old_beyond_i    (old_beyond),
+      .fetch_err_i     (fetch_err),
       .dec_corrupt_i   (dec_corrupt),
       .dec_done_i      (dec_done),
       .walk_done_i     (walk_done),
@@ -580,9 +559,9 @@ module thb_update
       .size_done_i     (size_done),
       .alloc_req_ready_i,
       .alloc_rsp_valid_i,
-      .alloc_ok_i      (alloc_ok_q),
+      .alloc_ok_i      (alloc_ok),
       .emit_done_i     (emit_done),
-      .write_err_i     (write_err_q),
+      .write_err_i     (write_err),
       .free_done_i     (!free_valid_o || free_ready_i),
       .fin_pass_done_i (fin_pass_done),
       .state_o         (state_d),
@@ -599,172 +578,93 @@ module thb_update
   );
 
   // Free: the old copy after a commit, the new one after a failure
-  assign free_valid_o = (state_q == StFree) && new_alloc_q &&
-      (committed_q ? (old_entry_q != '0) : 1'b1);
-  assign free_o.size_class = committed_q ? old_class_q : new_class_q;
-  assign free_o.offset = committed_q ? old_entry_q : new_entry_q;
+  assign free_valid_o = (state_q == StFree) && new_alloc && (committed ? (old_entry != '0) : 1'b1);
+  assign free_o.size_class = committed ? old_class : new_class;
+  assign free_o.offset = committed ? old_entry : new_entry;
 
   assign alloc_req_valid_o = (state_q == StAllocReq);
-  assign alloc_class_o = new_class_q;
+  assign alloc_class_o = new_class;
 
-  assign excl_req_valid_o = excl_pending_q;
-  assign excl_req_lbn_o = lbn_q;
-  assign excl_rel_valid_o = (state_q == StRelease) && granted_q;
-  assign excl_rel_lbn_o = lbn_q;
+  assign excl_req_valid_o = excl_pending;
+  assign excl_req_lbn_o = lbn;
+  assign excl_rel_valid_o = (state_q == StRelease) && granted;
+  assign excl_rel_lbn_o = lbn;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q        <= StIdle;
       out_of_reset_q <= 1'b0;
-      lbn_q          <= '0;
-      stream_q       <= StreamHost;
-      scrub_dir_q    <= '0;
-      stamp_q        <= '0;
-      excl_pending_q <= 1'b0;
-      granted_q      <= 1'b0;
-      result_q       <= GroupOk;
-      aborted_q      <= 1'b0;
-      old_entry_q    <= '0;
-      old_class_q    <= '0;
-      new_entry_q    <= '0;
-      new_class_q    <= '0;
-      new_alloc_q    <= 1'b0;
-      committed_q    <= 1'b0;
-      outstanding_q  <= '0;
-      fetch_err_q    <= 1'b0;
-      write_err_q    <= 1'b0;
-      fetch_ptr_q    <= '0;
-      old_line0_q    <= '0;
-      dir_line_q     <= '0;
-      dir_word_q     <= '0;
-      new_line0_q    <= '0;
-      new_granule_q  <= '0;
-      old_granule_q  <= '0;
-      old_zero_q     <= 1'b0;
-      old_beyond_q   <= 1'b0;
-      scrub_stale_q  <= 1'b0;
-      alloc_ok_q     <= 1'b0;
     end else begin
       state_q        <= state_d;
       out_of_reset_q <= 1'b1;
-
-      // Intake
-      if (take_first) begin
-        lbn_q          <= upd_lu_i.lpn[LpnW-1:PosW];
-        stream_q       <= upd_lu_i.stream;
-        scrub_dir_q    <= upd_lu_i.scrub_dir;
-        stamp_q        <= timestamp_i;
-        excl_pending_q <= 1'b1;
-        result_q       <= GroupOk;
-        aborted_q      <= 1'b0;
-        new_alloc_q    <= 1'b0;
-        committed_q    <= 1'b0;
-        fetch_err_q    <= 1'b0;
-        write_err_q    <= 1'b0;
-      end
-
-      // Lock
-      if (excl_pending_q && excl_req_ready_i) begin
-        excl_pending_q <= 1'b0;
-      end
-      if (excl_gnt_i) begin
-        granted_q <= 1'b1;
-      end
-      if (excl_rel_valid_o) begin
-        granted_q <= 1'b0;
-      end
-
-      // Outstanding cache requests
-      if (creq_sent && !cache_rsp_valid_i) begin
-        outstanding_q <= outstanding_q + 1'b1;
-      end else if (!creq_sent && cache_rsp_valid_i) begin
-        outstanding_q <= outstanding_q - 1'b1;
-      end
-
-      // Directory entry and the old copy's place
-      if (take_first) begin
-        dir_line_q <= dir_addr[AddrW-1:LineOffW];
-        dir_word_q <= dir_addr[LineOffW-1:2];
-      end
-      if ((state_q == StDirWait) && rsp_dir) begin
-        old_entry_q <= dir_entry_word[DirEntryW-1:0];
-      end
-      if (state_q == StDirCheck) begin
-        old_line0_q   <= old_addr[AddrW-1:LineOffW];
-        old_granule_q <= old_addr[LineOffW-1:4];
-        old_zero_q    <= (old_entry_q == '0);
-        old_beyond_q  <= heap_end > cfg_i.heap_size;
-        scrub_stale_q <= scrub_checked && (old_entry_q != scrub_dir_q);
-        fetch_ptr_q   <= '0;
-        if (scrub_checked && (old_entry_q != scrub_dir_q)) begin
-          aborted_q <= 1'b1;
-        end
-      end
-      if (fetch_issue && creq_take) begin
-        fetch_ptr_q <= fetch_ptr_q + 1'b1;
-      end
-      if (rsp_fetch && rsp_err) begin
-        fetch_err_q <= 1'b1;
-      end
-      if (dec_done && (state_q == StFetch)) begin
-        old_class_q <= old_hdr.size_class;
-      end
-
-      // Allocation
-      if (state_q == StSize) begin
-        new_class_q <= desc_class;
-      end
-      if ((state_q == StAllocWait) && alloc_rsp_valid_i) begin
-        new_entry_q <= alloc_rsp_i.offset;
-        alloc_ok_q  <= alloc_rsp_i.ok;
-      end
-      if ((state_q == StAllocGot) && alloc_ok_q) begin
-        new_alloc_q   <= 1'b1;
-        new_line0_q   <= new_addr[AddrW-1:LineOffW];
-        new_granule_q <= new_addr[LineOffW-1:4];
-      end
-      if (rsp_write && rsp_err) begin
-        write_err_q <= 1'b1;
-      end
-      if ((state_q == StCasWait) && rsp_cas && !rsp_err) begin
-        if (cache_rsp_i.cas_ok) begin
-          committed_q <= 1'b1;
-        end else begin
-          aborted_q <= 1'b1;
-        end
-      end
-
-      if (fail_set) begin
-        result_q <= fail_result;
-      end
     end
   end
 
+  thb_update_group u_group (
+      .clk_i          (clk_gated),
+      .rst_ni,
+      .cfg_i,
+      .timestamp_i,
+      .state_i        (state_q),
+      .take_first_i   (take_first),
+      .upd_lu_i,
+      .excl_req_ready_i,
+      .excl_gnt_i,
+      .excl_rel_i     (excl_rel_valid_o),
+      .creq_sent_i    (creq_sent),
+      .fetch_take_i   (fetch_issue && creq_take),
+      .rsp_valid_i    (cache_rsp_valid_i),
+      .rsp_i          (cache_rsp_i),
+      .rsp_dir_i      (rsp_dir),
+      .rsp_fetch_i    (rsp_fetch),
+      .rsp_write_i    (rsp_write),
+      .rsp_cas_i      (rsp_cas),
+      .rsp_err_i      (rsp_err),
+      .dec_done_i     (dec_done),
+      .old_class_i    (old_hdr.size_class),
+      .desc_class_i   (desc_class),
+      .alloc_rsp_valid_i,
+      .alloc_rsp_i,
+      .fail_set_i     (fail_set),
+      .fail_result_i  (fail_result),
+      .write_done_i   (write_done),
+      .events_o,
+      .err_pending_o  (err_pending),
+      .lbn_o          (lbn),
+      .stream_o       (stream),
+      .scrub_dir_o    (scrub_dir),
+      .stamp_o        (stamp),
+      .excl_pending_o (excl_pending),
+      .granted_o      (granted),
+      .result_o       (result),
+      .aborted_o      (aborted),
+      .old_entry_o    (old_entry),
+      .old_class_o    (old_class),
+      .new_entry_o    (new_entry),
+      .new_class_o    (new_class),
+      .new_alloc_o    (new_alloc),
+      .committed_o    (committed),
+      .outstanding_o  (outstanding),
+      .fetch_err_o    (fetch_err),
+      .write_err_o    (write_err),
+      .fetch_ptr_o    (fetch_ptr),
+      .old_line0_o    (old_line0),
+      .dir_line_o     (dir_line),
+      .dir_word_o     (dir_word),
+      .new_line0_o    (new_line0),
+      .new_granule_o  (new_granule),
+      .old_granule_o  (old_granule),
+      .old_zero_o     (old_zero),
+      .old_beyond_o   (old_beyond),
+      .scrub_stale_o  (scrub_stale),
+      .alloc_ok_o     (alloc_ok),
+      .conditional_o  (conditional),
+      .scrub_checked_o(scrub_checked)
+  );
+
   // -------------------------------------------------------------------------
-  // Events and status
+  // Status and clock enable
   // -------------------------------------------------------------------------
-
-  // Error events leave from a register, one cycle after the decision. A
-  // refused allocation is raised by the heap alone.
-  logic err_desc_q;
-  logic err_mem_q;
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_desc_q <= 1'b0;
-      err_mem_q  <= 1'b0;
-    end else begin
-      err_desc_q <= fail_set && (fail_result == GroupErrDesc);
-      err_mem_q  <= fail_set && (fail_result == GroupErrMem);
-    end
-  end
-
-  always_comb begin
-    events_o            = '0;
-    events_o.write_done = write_done;
-    events_o.desc_err   = err_desc_q;
-    events_o.mem_err    = err_mem_q;
-  end
 
   assign idle_o = (state_q == StIdle);
 
@@ -773,15 +673,15 @@ module thb_update
     unique case (state_q)
       StIdle: work = !out_of_reset_q;
       StTake, StDirWait, StAllocReq, StAllocWait, StCasWait: work = 1'b0;
-      StLock: work = granted_q;
-      StFetch: work = fetch_issue && !cache_req_valid_o || dec_busy || (outstanding_q == '0);
+      StLock: work = granted;
+      StFetch: work = fetch_issue && !cache_req_valid_o || dec_busy || (outstanding == '0);
       StEmit: work = !(emit_line_valid && cache_req_valid_o);
-      StWriteWait: work = (outstanding_q == '0) && !cache_req_valid_o;
+      StWriteWait: work = (outstanding == '0) && !cache_req_valid_o;
       StFree: work = !free_valid_o;
       StFinish: work = fin_pass_busy;
       default: work = 1'b1;
     endcase
-    if (err_desc_q || err_mem_q) begin
+    if (err_pending) begin
       work = 1'b1;
     end
   end
@@ -795,16 +695,14 @@ module thb_update
   `THB_ASSERT_HANDSHAKE(alloc_req_stable, alloc_req_valid_o, alloc_req_ready_i, alloc_class_o)
   `THB_ASSERT_HANDSHAKE(free_stable, free_valid_o, free_ready_i, free_o)
   `THB_ASSERT_KNOWN(clk_en_known, clk_en_o)
-  `THB_ASSERT(group_one_lb, take && !take_first |-> upd_lu_i.lpn[LpnW-1:PosW] == lbn_q)
-  `THB_ASSERT(group_one_stream, take && !take_first |-> upd_lu_i.stream == stream_q)
-  `THB_ASSERT(grant_expected, excl_gnt_i |-> !granted_q && state_q inside {StTake, StLock})
+  `THB_ASSERT(group_one_lb, take && !take_first |-> upd_lu_i.lpn[LpnW-1:PosW] == lbn)
+  `THB_ASSERT(group_one_stream, take && !take_first |-> upd_lu_i.stream == stream)
+  `THB_ASSERT(grant_expected, excl_gnt_i |-> !granted && state_q inside {StTake, StLock})
   `THB_ASSERT(alloc_rsp_expected, alloc_rsp_valid_i |-> state_q == StAllocWait)
   `THB_ASSERT(
       alloc_aligned,
-      state_q == StAllocGot && alloc_ok_q |-> (new_entry_q & ((DirEntryW'(1) << new_class_q) - 1'b1)) == '0)
-  `THB_ASSERT(rsp_expected, cache_rsp_valid_i |-> outstanding_q != '0 || creq_sent)
-  `THB_ASSERT(host_cas_holds,
-              rsp_cas && !rsp_err && !scrub_checked |-> cache_rsp_i.cas_ok)
+      state_q == StAllocGot && alloc_ok |-> (new_entry & ((DirEntryW'(1) << new_class) - 1'b1)) == '0)
+  `THB_ASSERT(host_cas_holds, rsp_cas && !rsp_err && !scrub_checked |-> cache_rsp_i.cas_ok)
   `THB_ASSERT(heap_granule_aligned, state_q != StIdle |-> cfg_i.heap_base[3:0] == '0)
 
 endmodule
