@@ -2,9 +2,9 @@
 //
 // Lines of the old copy land in a line buffer in any order. A bit reader walks
 // them in order from the descriptor's first bit and takes one field per cycle:
-// a header half, bp1, the map-header word, 128 bits of a plain map, up to four
-// run-length entries, or four ppa entries. Maps are expanded into flops and ppa
-// entries go to the old ppa RAM, four to a row, and the checks of a
+// a header half, bp1, the map-header word, 256 bits of a plain map, up to four
+// run-length entries, or eight ppa entries. Maps are expanded into flops and ppa
+// entries go to the old ppa RAM, eight to a row, and the checks of a
 // whole-descriptor decode run on the way.
 module thb_update_decode
   import thb_pkg::*;
@@ -161,7 +161,7 @@ module thb_update_decode
   logic [BitCntW-1:0] map_start_q;
   logic [1:0] granule_q;
   logic map_done;
-  logic [2:0] chunk_q;
+  logic [PlainChunkW-1:0] chunk_q;
   logic [PosW:0] rl_pos_q;
   logic [CountW-1:0] ppa_idx_q;
   logic corrupt_q;
@@ -172,7 +172,7 @@ module thb_update_decode
   logic [MapW-1:0] rl_mask_q;
 
   assign map_done = (state_q == DecMap && !map_is_stored) ||
-      (state_q == DecMap && width == '0 && take && chunk_q == 3'd7) ||
+      (state_q == DecMap && width == '0 && take && chunk_q == PlainChunkW'(PlainChunks - 1)) ||
       (state_q == DecSkip && bit_cnt_q == map_start_q);
 
   thb_map_hdr_t cur_hdr;
@@ -287,7 +287,7 @@ module thb_update_decode
   // -------------------------------------------------------------------------
 
   logic any_map;
-  assign any_map  = hdr_q.flag_am || hdr_q.flag_cm || hdr_q.flag_sm;
+  assign any_map = hdr_q.flag_am || hdr_q.flag_cm || hdr_q.flag_sm;
 
   // Up to a RAM row of ppa entries at once
   assign ppa_left = hdr_q.num_ppa - ppa_idx_q;
@@ -298,7 +298,7 @@ module thb_update_decode
     take_bits = 9'd64;
     unique case (state_q)
       DecMapHdr: take_bits = 9'd32;
-      DecMap: take_bits = (width == '0) ? 9'd128 : 9'(entry_bits);
+      DecMap: take_bits = (width == '0) ? 9'(PlainBits) : 9'(entry_bits);
       DecSkip:
       take_bits = ((map_start_q - bit_cnt_q) > 16'd64) ? 9'd64 : 9'(map_start_q - bit_cnt_q);
       DecPpa: take_bits = 9'(ppa_take) * 9'(PpaEntryW);
@@ -474,14 +474,14 @@ module thb_update_decode
             end else if (width == '0) begin
               if (take) begin
                 unique case (map_q)
-                  2'd0: am_q[128*chunk_q+:128] <= field_wide[127:0];
-                  2'd1: cm0_q[128*chunk_q+:128] <= field_wide[127:0];
-                  2'd2: sm_q[128*chunk_q+:128] <= field_wide[127:0];
-                  default: cm1_q[128*chunk_q+:128] <= field_wide[127:0];
+                  2'd0: am_q[PlainBits*chunk_q+:PlainBits] <= field_wide[PlainBits-1:0];
+                  2'd1: cm0_q[PlainBits*chunk_q+:PlainBits] <= field_wide[PlainBits-1:0];
+                  2'd2: sm_q[PlainBits*chunk_q+:PlainBits] <= field_wide[PlainBits-1:0];
+                  default: cm1_q[PlainBits*chunk_q+:PlainBits] <= field_wide[PlainBits-1:0];
                 endcase
                 chunk_q <= chunk_q + 1'b1;
-                if (chunk_q == 3'd7) begin
-                  map_start_q <= bit_cnt_q + 16'd128;
+                if (chunk_q == PlainChunkW'(PlainChunks - 1)) begin
+                  map_start_q <= bit_cnt_q + BitCntW'(PlainBits);
                 end
               end
             end else if (take) begin

@@ -1,7 +1,7 @@
 // New descriptor writer
 //
 // A field generator produces the descriptor one field per cycle: a header
-// half, bp1, the map-header word, 128 bits of a plain map, up to four
+// half, bp1, the map-header word, 256 bits of a plain map, up to four
 // run-length entries, an entry of the operation list, or up to eight old ppa entries from
 // one RAM row. A bit packer appends each field at the current bit of a two-line
 // window and hands every completed line to the cache port.
@@ -138,7 +138,7 @@ module thb_update_emit
   logic [FieldW-1:0] gen_data;
   logic [8:0] gen_bits;
   logic [1:0] map_q;
-  logic [2:0] chunk_q;
+  logic [PlainChunkW-1:0] chunk_q;
   logic [PosW:0] rl_pos_q;
   logic [OpsAddrW:0] op_idx_q;
   logic [CountW-1:0] old_ptr_q;
@@ -351,8 +351,8 @@ module thb_update_emit
         if (map_stored_i[map_q] && map_ready) begin
           gen = 1'b1;
           if (map_hdr.width == '0) begin
-            gen_data = FieldW'(map_bits_q[128*chunk_q+:128]);
-            gen_bits = 9'd128;
+            gen_data = FieldW'(map_bits_q[PlainBits*chunk_q+:PlainBits]);
+            gen_bits = 9'(PlainBits);
           end else begin
             gen_data = rl_data;
             gen_bits = 9'(rl_bits);
@@ -428,7 +428,7 @@ module thb_update_emit
           end else if (can_gen && map_ready) begin
             if (map_hdr.width == '0) begin
               chunk_q <= chunk_q + 1'b1;
-              if (chunk_q == 3'd7) begin
+              if (chunk_q == PlainChunkW'(PlainChunks - 1)) begin
                 map_q   <= map_q + 1'b1;
                 state_q <= (map_q == 2'd3) ? EmOpRead : EmMap;
               end

@@ -23,6 +23,11 @@ package thb_update_pkg;
   localparam int unsigned PpaRowBits = PpaPerRow * PpaEntryW;
   localparam int unsigned MapW = LusPerLb;
 
+  // A plain map moves 256 bits a cycle, four chunks per map
+  localparam int unsigned PlainBits = 256;
+  localparam int unsigned PlainChunks = MapW / PlainBits;
+  localparam int unsigned PlainChunkW = $clog2(PlainChunks);
+
   // Cache request ids: fetches carry the line number, the rest a kind
   localparam logic [CacheReqIdW-1:0] IdDir = 8'h00;
   localparam logic [CacheReqIdW-1:0] IdWrite = 8'h01;
