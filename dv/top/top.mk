@@ -64,6 +64,18 @@ build-top:
 	  --x-assign unique --x-initial unique --x-initial-edge --top-module thb_top -Mdir $(TOP_DIR)/obj \
 	  -f dv/top/tb_top.f -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS "$(TOP_LDLIBS)" $(TOP_SOURCES) -o tb_top
 
+# power_mix on the mixed trace's own 64 LBs, the figure reported against the
+# power target. The CI run of power_mix fills 4 LBs to keep it short.
+POWER_MIX_LBS ?= 64
+
+.PHONY: power-mix-full
+power-mix-full: build-top
+	mkdir -p $(TOP_DIR)/logs
+	$(TOP_DIR)/obj/tb_top +test=power_mix +seed=1 +lbs=$(POWER_MIX_LBS) \
+	  > $(TOP_DIR)/logs/power_mix_$(POWER_MIX_LBS).log; \
+	  status=$$?; grep -E "saturated rate|clock enable high|^PASS|^FAIL" \
+	  $(TOP_DIR)/logs/power_mix_$(POWER_MIX_LBS).log; exit $$status
+
 # TOP_ARGS adds plusargs to every test, for example +flash_in_order
 TOP_ARGS ?=
 
