@@ -290,8 +290,17 @@ Power
 Every engine sits behind its own clock gate, enabled only on cycles when it has
 work: an input to take, a valid pipeline stage, or a response due next cycle.
 Work that only waits holds its state with the clock off. The AXI master raises a
-wake to the cache one cycle before a fill returns, and the lookup engine takes
-the cache's response valid straight into its enable. Timers (batch
+wake to the cache one cycle before a fill returns, and the lookup and update
+engines take the cache's response valid straight into their enables. The
+update engine does the same with the heap's response, the lock grant and the
+ready of every request it holds, so a request waiting for its ready costs no
+enabled cycles. The cache's fill request waits for the AXI master in the same
+way. Timers (batch
 timeout, scrub tokens, checkpoint period, timestamp), the front end's input
 stage and the register unit are always clocked. The register unit counts each
 engine's enabled cycles, which is how the 90% target at 5% load is measured.
+
+At low load most of the update engine's enabled cycles are real work, and they
+follow the size of the old and new descriptor copies it reads and writes. A
+single overwrite of a page-mapped LB moves about 1,024 ppa entries each way, at
+eight a cycle.

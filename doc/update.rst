@@ -259,7 +259,7 @@ Storage
      - flops, read by the walk's issue side every cycle
    * - old line buffer
      - 128 lines of 512 bits
-     - ``thb_ram_sp``, eight fakeram7_128x64
+     - ``thb_ram_1r1w``, eight fakeregfile_128x64
    * - old maps am, cm0, sm, cm1
      - 4 x 1,024 bits
      - flops
@@ -273,7 +273,7 @@ Storage
      - 1,024 bits
      - flops
    * - old ppa
-     - 256 rows of four 43-bit entries
+     - 128 rows of eight 43-bit entries
      - ``thb_ram_1r1w``, six fakeregfile_128x64
    * - ppa operations
      - 130 x 66 bits
@@ -284,10 +284,16 @@ Storage
 
 The maps sit in flops because the translation pipeline reads all 1,024 bits of
 three of them every cycle for its masked popcounts, the canonical-form step
-counts over whole maps, and the sizers and the writer read 64 or 128 bits of
+counts over whole maps, and the sizers and the writer read up to 256 bits of
 any map at any offset. The old line buffer is needed because lines of the old
 copy can come back from the cache in any order, while the decode reads them in
-order.
+order. It has a read and a write port, so the decoder's window refills while
+the fetched lines are still arriving. The window reads its next line in the
+cycle a line is used up, and a page-mapped copy is decoded at eight ppa entries
+a cycle with no gaps between lines.
+
+Eight ppa entries (344 bits) are the widest field that fits the two-line window
+from any bit of its first line, which is why a RAM row holds eight.
 
 The descriptor cache's word order is kept throughout: a field taken by the bit
 reader or appended by the bit packer starts at the current bit of a window of
@@ -312,7 +318,7 @@ last commit, whichever is later.
    * - 64 sequential LUs into a cached block-form descriptor
      - 302
    * - one random LU into a cached page-mapped descriptor (8 KiB class)
-     - 783
+     - 510
    * - back-to-back single-LU groups
      - 120
 
@@ -322,7 +328,7 @@ The cost of a group is about the sum of:
 * four round trips to the cache for the directory, the first line, the CAS and
   the last write (six cycles each on a hit);
 * one cycle per field of the old copy: a header half, bp1, the map-header
-  word, 128 bits of a plain map, up to four run-length entries, four ppa
+  word, 256 bits of a plain map, up to four run-length entries, eight ppa
   entries;
 * one cycle per translated position (at most three per LU) plus six of
   pipeline depth;
@@ -330,7 +336,7 @@ The cost of a group is about the sum of:
   canonical-form counts;
 * one cycle per field of the new copy, as for the old one, where the
   run-length entries of a cycle end in one block of 16 positions or leave it
-  (see `Run-length entries`_), and a copy of old ppa entries moves up to four
+  (see `Run-length entries`_), and a copy of old ppa entries moves up to eight
   a cycle (the rest of one RAM row), plus one cycle for each stored map;
 * one cycle per LU for the counts and commits.
 
@@ -410,6 +416,12 @@ latest paths are the writer's lanes, from its position through the search past
 the block into the field register. The run-length lanes, the 128-position
 sizers and the two extra maps cost about a quarter more cell area than one
 entry a cycle did.
+
+These figures were taken before the line buffer moved to two ports (eight
+fakeregfile_128x64 in place of the eight fakeram7_128x64) and the ppa RAM to
+eight entries a row, and have not been measured again since. The ppa row adds a
+344-bit shift to the decoder's bit reader and the writer's bit packer, which
+``make synth-update`` should be rerun to check.
 
 Limits
 ------

@@ -187,6 +187,24 @@ plan.
      - ``make test-heap`` (split) frees 8 KiB blocks and then allocates 2,000
        blocks of 64 B once the bump region is used up; none is refused.
 
+Clock-enable duty
+-----------------
+
+The power target is checked by ``power_mix`` at the top level. It fills LBs of
+the mixed trace in order with compressed sizes, measures the saturated rate of
+lookups and overwrites 1:1 at random LPNs of those LBs, and then offers 5% of
+that rate at cycles drawn uniformly over a 100,000-cycle window. At the end it
+reads ``CYCLES`` and every ``ACTIVE`` counter, and each engine's enable must be
+high on at most 10% of the cycles.
+
+The run in ``make test-top`` fills only 4 LBs to keep it short. The figure
+reported against the target comes from ``make power-mix-full``, which runs the
+same test on the mixed trace's own 64 LBs (``+lbs=64``, set by
+``POWER_MIX_LBS``) and prints the duty of every engine.
+
+``power_low`` is the lookup-only version on a preloaded mixed trace, over a
+22,000-cycle window.
+
 Cover points
 ------------
 
