@@ -128,7 +128,7 @@ with the line number for a line of the old copy.
    sm and cm1 are patched there (see `Walk`_).
 #. Canonical form. The block part is dropped when am has no one left, and the
    block form is taken when its conditions hold.
-#. Size. Each stored map is sized in all eight forms at once, 128 positions a
+#. Size. Each stored map is sized in all eight forms at once, 256 positions a
    cycle, and the smallest is chosen. The header, the size and the class
    follow.
 #. Allocate. One request of the class, and the engine waits for its response.
@@ -314,13 +314,13 @@ last commit, whichever is later.
    * - Case
      - Cycles per group
    * - one LU into a cached block-form descriptor
-     - 109
+     - 105
    * - 64 sequential LUs into a cached block-form descriptor
-     - 302
+     - 298
    * - one random LU into a cached page-mapped descriptor (8 KiB class)
-     - 510
+     - 506
    * - back-to-back single-LU groups
-     - 120
+     - 116
 
 The cost of a group is about the sum of:
 
@@ -332,7 +332,7 @@ The cost of a group is about the sum of:
   entries;
 * one cycle per translated position (at most three per LU) plus six of
   pipeline depth;
-* 11 cycles for the sizes (128 positions a cycle) and about six for the
+* seven cycles for the sizes (256 positions a cycle) and about six for the
   canonical-form counts;
 * one cycle per field of the new copy, as for the old one, where the
   run-length entries of a cycle end in one block of 16 positions or leave it
@@ -418,10 +418,12 @@ sizers and the two extra maps cost about a quarter more cell area than one
 entry a cycle did.
 
 These figures were taken before the line buffer moved to two ports (eight
-fakeregfile_128x64 in place of the eight fakeram7_128x64) and the ppa RAM to
-eight entries a row, and have not been measured again since. The ppa row adds a
-344-bit shift to the decoder's bit reader and the writer's bit packer, which
-``make synth-update`` should be rerun to check.
+fakeregfile_128x64 in place of the eight fakeram7_128x64), the ppa RAM to eight
+entries a row, plain maps to 256 bits a cycle and the sizers to 256 positions a
+cycle, and have not been measured again since. The ppa row adds a 344-bit shift
+to the decoder's bit reader and the writer's bit packer, and the sizers one
+more level of scan and wider popcounts, so ``make synth-update`` must be rerun
+to check the timing.
 
 Limits
 ------

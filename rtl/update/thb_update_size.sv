@@ -1,6 +1,6 @@
 // Coded size of one map
 //
-// The map is scanned 128 positions per cycle. A run-length entry of width k
+// The map is scanned 256 positions per cycle. A run-length entry of width k
 // starts at every run start and every 2^(k+1) positions inside a run, so each
 // position's distance from its run start gives the entry count of all seven
 // widths at once. The smallest form wins, plain on a tie with run-length and
@@ -22,7 +22,7 @@ module thb_update_size
 
   `include "thb_assert.svh"
 
-  localparam int unsigned Chunk = 128;
+  localparam int unsigned Chunk = 256;
   localparam int unsigned ChunkPosW = $clog2(Chunk);
   localparam int unsigned Chunks = MapW / Chunk;
   localparam int unsigned ChunkIdxW = $clog2(Chunks);
