@@ -8,7 +8,7 @@ TOP_SEEDS ?= 1
 # Seeds that once found a design fault, and runs that fail on an open one
 # (see dv/top/README.rst)
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2
-TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1 gc_r2:1
+TOP_KNOWN ?= perf_rle_page:1 power_low:1 gc_r2:1
 # scrub_gc_fence: SCRUB_DROPPED stays 0, the fence never met a scrub LU from
 # its victim. scrub_basic: the LB is rewritten a second time after its first
 # rewrite, so SCRUB_LBS reads 2.
