@@ -310,7 +310,6 @@ module thb_top
   thb_event_t                                blocks_events;
   thb_event_t                                flash_events;
   thb_event_t                                format_events;
-  thb_event_t                                update_counted;
   thb_event_t                                events;
   logic                [    NumActivity-1:0] unit_active;
 
@@ -958,14 +957,7 @@ module thb_top
       .clk_en_o        (unit_active[ActAxi])
   );
 
-  // The heap and the update engine both see an exhausted heap, which is
-  // counted once, where the allocation failed
-  always_comb begin
-    update_counted                = update_events;
-    update_counted.heap_exhausted = 1'b0;
-  end
-
-  assign events = fe_events | lookup_events | cache_events | axi_events | update_counted |
+  assign events = fe_events | lookup_events | cache_events | axi_events | update_events |
       heap_events | packer_events | blocks_events | flash_events | format_events | gc_events |
       scrub_events | ckpt_events | recover_events;
 

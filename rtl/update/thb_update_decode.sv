@@ -2,9 +2,9 @@
 //
 // Lines of the old copy land in a line buffer in any order. A bit reader walks
 // them in order from the descriptor's first bit and takes one field per cycle:
-// a header half, bp1, the map-header word, 128 bits of a plain map, up to four
-// run-length entries, or four ppa entries. Maps are expanded into flops and ppa
-// entries go to the old ppa RAM, four to a row, and the checks of a
+// a header half, bp1, the map-header word, 256 bits of a plain map, up to four
+// run-length entries, or eight ppa entries. Maps are expanded into flops and ppa
+// entries go to the old ppa RAM, eight to a row, and the checks of a
 // whole-descriptor decode run on the way.
 module thb_update_decode
   import thb_pkg::*;
@@ -66,16 +66,18 @@ module thb_update_decode
   logic [DescLineW-1:0] buf_raddr;
   logic [LineW-1:0] buf_rdata;
 
-  thb_ram_sp #(
+  // Two ports, so the window refills while the fetched lines stream in
+  thb_ram_1r1w #(
       .Depth(MaxDescLines),
       .Width(LineW)
   ) u_lines (
       .clk_i,
-      .en_i   (line_we_i || buf_re),
+      .re_i   (buf_re),
+      .raddr_i(buf_raddr),
+      .rdata_o(buf_rdata),
       .we_i   (line_we_i),
-      .addr_i (line_we_i ? line_idx_i : buf_raddr),
-      .wdata_i(line_data_i),
-      .rdata_o(buf_rdata)
+      .waddr_i(line_idx_i),
+      .wdata_i(line_data_i)
   );
 
   // -------------------------------------------------------------------------
@@ -91,8 +93,8 @@ module thb_update_decode
   logic load_pending_q;
   logic [BitCntW-1:0] bit_cnt_q;
 
-  logic [7:0] take_bits;
-  logic [7:0] step_bits;
+  logic [8:0] take_bits;
+  logic [8:0] step_bits;
   logic line_used;
   logic rl_field;
   logic rl_first;
@@ -103,7 +105,7 @@ module thb_update_decode
   logic [63:0] field;
   logic [PpaRowBits-1:0] field_wide;
   logic [CountW-1:0] ppa_left;
-  logic [2:0] ppa_take;
+  logic [PpaSelW:0] ppa_take;
   logic [10:0] avail;  // end of the field in the window
 
   assign avail = 11'(ptr_q) + 11'(take_bits);
@@ -111,8 +113,12 @@ module thb_update_decode
   assign field = win_q[10'(ptr_q)+:64];
   assign field_wide = win_q[10'(ptr_q)+:PpaRowBits];
 
-  assign buf_re    = (state_q != DecIdle) && (state_q != DecDone) && !line_we_i &&
-      !load_pending_q && (lines_in_q != 2'd2) && next_line_q < (DescLineW + 1)'(MaxDescLines) && present_q[next_line_q[DescLineW-1:0]];
+  // The next line is read as soon as the window will have room for it, the
+  // cycle a line is used up included, so a full window never waits a cycle.
+  logic [2:0] lines_after;
+  assign lines_after = 3'(lines_in_q) + 3'(load_pending_q) - 3'(line_used);
+  assign buf_re    = (state_q != DecIdle) && (state_q != DecDone) && (lines_after < 3'd2) &&
+      next_line_q < (DescLineW + 1)'(MaxDescLines) && present_q[next_line_q[DescLineW-1:0]];
   assign buf_raddr = next_line_q[DescLineW-1:0];
 
 
@@ -155,7 +161,7 @@ module thb_update_decode
   logic [BitCntW-1:0] map_start_q;
   logic [1:0] granule_q;
   logic map_done;
-  logic [2:0] chunk_q;
+  logic [PlainChunkW-1:0] chunk_q;
   logic [PosW:0] rl_pos_q;
   logic [CountW-1:0] ppa_idx_q;
   logic corrupt_q;
@@ -166,7 +172,7 @@ module thb_update_decode
   logic [MapW-1:0] rl_mask_q;
 
   assign map_done = (state_q == DecMap && !map_is_stored) ||
-      (state_q == DecMap && width == '0 && take && chunk_q == 3'd7) ||
+      (state_q == DecMap && width == '0 && take && chunk_q == PlainChunkW'(PlainChunks - 1)) ||
       (state_q == DecSkip && bit_cnt_q == map_start_q);
 
   thb_map_hdr_t cur_hdr;
@@ -240,7 +246,7 @@ module thb_update_decode
     end
   end
 
-  assign step_bits = rl_field ? rl_bits : take_bits;
+  assign step_bits = rl_field ? 9'(rl_bits) : take_bits;
 
   // Stored map header bytes and the total size of the old copy
   logic [NumMaps-1:0] stored;
@@ -281,21 +287,22 @@ module thb_update_decode
   // -------------------------------------------------------------------------
 
   logic any_map;
-  assign any_map  = hdr_q.flag_am || hdr_q.flag_cm || hdr_q.flag_sm;
+  assign any_map = hdr_q.flag_am || hdr_q.flag_cm || hdr_q.flag_sm;
 
-  // Up to four ppa entries at once
+  // Up to a RAM row of ppa entries at once
   assign ppa_left = hdr_q.num_ppa - ppa_idx_q;
-  assign ppa_take = (ppa_left > CountW'(PpaPerRow)) ? 3'(PpaPerRow) : 3'(ppa_left);
+  assign ppa_take = (ppa_left > CountW'(PpaPerRow)) ? (PpaSelW + 1)'(PpaPerRow) :
+      (PpaSelW + 1)'(ppa_left);
 
   always_comb begin
-    take_bits = 8'd64;
+    take_bits = 9'd64;
     unique case (state_q)
-      DecMapHdr: take_bits = 8'd32;
-      DecMap: take_bits = (width == '0) ? 8'd128 : 8'(entry_bits);
+      DecMapHdr: take_bits = 9'd32;
+      DecMap: take_bits = (width == '0) ? 9'(PlainBits) : 9'(entry_bits);
       DecSkip:
-      take_bits = ((map_start_q - bit_cnt_q) > 16'd64) ? 8'd64 : 8'(map_start_q - bit_cnt_q);
-      DecPpa: take_bits = 8'(ppa_take) * 8'(PpaEntryW);
-      default: take_bits = 8'd64;
+      take_bits = ((map_start_q - bit_cnt_q) > 16'd64) ? 9'd64 : 9'(map_start_q - bit_cnt_q);
+      DecPpa: take_bits = 9'(ppa_take) * 9'(PpaEntryW);
+      default: take_bits = 9'd64;
     endcase
   end
 
@@ -467,14 +474,14 @@ module thb_update_decode
             end else if (width == '0) begin
               if (take) begin
                 unique case (map_q)
-                  2'd0: am_q[128*chunk_q+:128] <= field_wide[127:0];
-                  2'd1: cm0_q[128*chunk_q+:128] <= field_wide[127:0];
-                  2'd2: sm_q[128*chunk_q+:128] <= field_wide[127:0];
-                  default: cm1_q[128*chunk_q+:128] <= field_wide[127:0];
+                  2'd0: am_q[PlainBits*chunk_q+:PlainBits] <= field_wide[PlainBits-1:0];
+                  2'd1: cm0_q[PlainBits*chunk_q+:PlainBits] <= field_wide[PlainBits-1:0];
+                  2'd2: sm_q[PlainBits*chunk_q+:PlainBits] <= field_wide[PlainBits-1:0];
+                  default: cm1_q[PlainBits*chunk_q+:PlainBits] <= field_wide[PlainBits-1:0];
                 endcase
                 chunk_q <= chunk_q + 1'b1;
-                if (chunk_q == 3'd7) begin
-                  map_start_q <= bit_cnt_q + 16'd128;
+                if (chunk_q == PlainChunkW'(PlainChunks - 1)) begin
+                  map_start_q <= bit_cnt_q + BitCntW'(PlainBits);
                 end
               end
             end else if (take) begin
@@ -540,7 +547,7 @@ module thb_update_decode
     ppa_wdata_o = '0;
     if (state_q == DecPpa) begin
       for (int e = 0; e < PpaPerRow; e++) begin
-        if (3'(e) < ppa_take) begin
+        if ((PpaSelW + 1)'(e) < ppa_take) begin
           ppa_wdata_o[e] = field_wide[PpaEntryW*e+:PpaEntryW];
         end
       end
@@ -558,6 +565,7 @@ module thb_update_decode
   // -------------------------------------------------------------------------
 
   `THB_ASSERT(window_never_overflows, load_pending_q |-> lines_in_q != 2'd2 || ptr_d < ptr_q)
+  `THB_ASSERT(window_room, 3'(lines_in_q) + 3'(load_pending_q) <= 3'd2)
   `THB_ASSERT(line_in_range, line_we_i |-> !present_q[line_idx_i] || start_i)
 
 endmodule
