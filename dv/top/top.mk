@@ -8,53 +8,24 @@ TOP_SEEDS ?= 1
 # Seeds that once found a design fault, and runs that fail on an open one
 # (see dv/top/README.rst)
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2 soak_recover:2
-TOP_KNOWN ?= perf_rle_page:1 power_low:1 power_mix:1 gc_r2:1
-# scrub_basic: the LB is rewritten a second time after its first rewrite, so
-# SCRUB_LBS reads 2.
-TOP_KNOWN += scrub_basic:1
-# format_refuse: STATUS.CFG_ERR comes with the register unit's own refusal,
-# which is not on this branch, and the smallest legal drive is now RESERVE + 4
-# PBs. cache_wr_refuse: with every write-back refused the cache stops taking
-# requests and 64 of them wait for good. gc_r2: format refuses its 4 PBs at a
-# reserve of 2; with 6 PBs it passes. w4_scrub: the failed scrub program is
-# retried, but flash or scrub stays busy after the host went idle, as in
-# scrub_reserve.
-TOP_KNOWN += format_refuse:1 cache_wr_refuse:1 w4_scrub:1
-# write_reserve: 6 PBs at a reserve of 4 are below the smallest legal drive,
-# and with every PB full of live LUs the drive is full by doc/interface.rst
-# ("Free space"), where the test expects writes to wait at FREE_PBS 4.
+# perf_rle_page: page-mapped descriptors with run-length am, sm and cm1 read ten
+# lines per cached lookup and take about 18 cycles, against 8. power_low: the
+# lookup engine's enable is high on about 31% of cycles at 5% lookup load.
+TOP_KNOWN ?= perf_rle_page:1 power_low:1
+# write_reserve: its drive (6 PBs at a reserve of 4) is below the smallest
+# legal one, which format refuses, and it expects writes to wait at the
+# reserve with every PB full, where doc/interface.rst ("Free space") now
+# declares the drive full. The test predates those rules.
 TOP_KNOWN += write_reserve:1
-# scrub_reserve: with the reset synchronizer's two cycles the run reaches a
-# state where flash or scrub stays busy at the free-pool reserve.
-TOP_KNOWN += scrub_reserve:1
-# Recovery after a power loss and failed checkpoints. ckpt_retry_order: the
-# checkpoint's host start names the retried PU, whose sequence number lies
-# above the batch's other PUs, and they are not replayed. recover_w3_gap,
-# recover_w3_unc, recover_w3_unc0: the walk of a PB ends at its first
-# unreadable unit, and a PB whose unit 0 is unreadable is never placed.
-# recover_w2_wrap: units past the wrap of the sequence number are dropped.
-# recover_err_write: the replay meets a full heap where the original commits
-# did not, and answered writes are lost (to stay a stated known issue).
-# recover_w5_record, recover_w5_both: with the newest record unreadable,
-# recovery goes back to the older area, whose protection has lapsed, and
-# reports success. ckpt_w1_erase, ckpt_w1_program: an area PB whose erase or
-# program failed is used again. ckpt_w1_flush: a failing checkpoint is tried
-# again with no delay. ckpt_w1_size: an image that cannot fit its area is
-# taken. soak_recover: these at random.
-TOP_KNOWN += ckpt_retry_order:1 recover_w3_gap:1 recover_w3_unc:1 recover_w3_unc0:1 \
-  recover_err_write:1 recover_w5_record:1 recover_w5_both:1 ckpt_w1_erase:1 ckpt_w1_program:1 ckpt_w1_flush:1 \
-  ckpt_w1_size:1 recover_w2_wrap:1 soak_recover:1 soak_recover:2
-# format_refuse, drive_full: STATUS.CFG_ERR and STATUS.DRIVE_FULL are not built
-# yet. gc_oob_unc: a victim with an unreadable OOB record stays a victim and is
-# not counted bad. w4_gc: GC's program failure at the reserve stops GC and the
-# host for good, and w4_scrub does not finish within the suite's timeout after
-# the scrub stream's program failure at the reserve. cache_wr_refuse: with
-# every write-back refused the cache stops taking requests and 64 of them wait
-# for good.
-TOP_KNOWN += format_refuse:1 drive_full:1 gc_oob_unc:1 w4_gc:1 w4_scrub:1 cache_wr_refuse:1
-# scrub_reserve: with the reset synchronizer's two cycles the run reaches a
-# state where flash or scrub stays busy at the free-pool reserve.
-TOP_KNOWN += scrub_reserve:1
+# w4_scrub: after a scrub program failure at the reserve, flash or scrub stays
+# busy 400,000 cycles after the host went idle (the reserve case that the
+# free-space rules leave open, see the README).
+TOP_KNOWN += w4_scrub:1
+# recover_err_write: recovery replays each unit as groups of its own and
+# replays writes answered with an error, so near a full heap a replayed group
+# can meet the heap exhausted and lose answered writes (doc/interface.rst,
+# "Power loss").
+TOP_KNOWN += recover_err_write:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
