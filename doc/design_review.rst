@@ -113,10 +113,13 @@ column names the test or run that covers it, or says that it is not covered yet.
        latency, and the packer while a batch waited.
      - major
      - enables only on cycles with work; timers in the always-clocked part
-     - not met: ``make test-top`` (power_mix, listed as known failing) gives
-       the update engine 15.7% and the cache 10.8% enabled at 5% of the
-       saturated mixed rate, every other engine under 4%; the packer holds a
-       waiting batch with its clock off (``make test-packer``, close_timeout)
+     - ``make power-mix-full`` gives the update engine 5.7% and the cache
+       5.3% enabled at 5% of the saturated mixed rate on the mixed trace's 64
+       LBs; ``make test-top`` (power_mix, 4 LBs) gives 7.6% and 7.3%, every
+       other engine under 3%; the update engine holds its clock while it waits
+       for the cache; the packer holds a waiting batch with its clock off
+       (``make test-packer``, close_timeout). The lookup-only proxy
+       (power_low) still misses
    * - DR12
      - 32 banks of 8 KiB with 512-bit rows cannot be built from 256x256
        macros.
