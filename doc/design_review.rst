@@ -485,3 +485,13 @@ column names the test or run that covers it, or says that it is not covered yet.
      - ``make test-cache`` (wb_stall: a block-table read waits through the
        stall and answers ``CacheOk`` after it; every test accepts stall errors
        only for lookups and scan reads)
+   * - F3
+     - A reset cut unit 6 of an open PB while units 7 to 9 of the same PB,
+       issued behind it, completed. The replay walk ended at unit 6, so the
+       packer was loaded below the sequence numbers of units 7 to 9 and
+       handed them out again.
+     - critical
+     - the walk reads up to 31 units past the first erased unit it sees and
+       counts the units that read OK there for the sequence load, without
+       replaying them
+     - ``make test-recover`` (cut_programs)

@@ -192,8 +192,19 @@ Each stream cursor reads its part of the array one cache line at a time and
 takes the placed entries in index order, skipping zero entries. It only reads
 up to the highest index the scan placed for that stream. For each PB it reads
 the OOB of unit 0, 1, 2 and so on, up to eight reads in flight per stream,
-and stops at the first unit that reads ``FlashErased`` or after unit 1,023.
-Units read past an erased unit are dropped when they reach the head. A unit
+and the first unit that reads ``FlashErased`` ends the PB for the replay.
+Units read past an erased unit are dropped when they reach the head.
+
+An erased unit in mid-PB is usually the write point, but it can also be a
+program cut by the reset while later programs to the same PB completed, since
+a stream has up to 32 programs in flight. Those later units were never
+committed, because their batch waits for the cut program, so they are not
+replayed. Their sequence numbers are in flash all the same, and the packer must
+not reuse them. We therefore keep reading up to 31 units past the erased unit
+that completed first (or to unit 1,023) and count the units that read
+``FlashOk`` there only for ``seq_load_o``. For example, with units 0 to 9 of a
+PB programmed and unit 6 cut, units 0 to 5 are replayed, units 7 to 9 raise
+the sequence load, and reads go on to unit 37. A unit
 that reads any other status (``FlashUncorrectable`` from a failed program or a
 retention error) is dropped and the walk goes on. Units whose ``first_seq`` is
 below ``start[s].seq`` are dropped too, and in a unit whose ``first_seq``
@@ -239,7 +250,7 @@ cursors then walk the array once more, and every placed PB gets a
 The packer must never reuse a sequence number, so ``seq_load_o`` is the larger
 of ``seq_next`` from the record and one more than the highest sequence number
 read from a data unit (a unit read by the scan, or any unit the walk read with
-``FlashOk`` before its PB ended, replayed or not). Every compare of sequence numbers and serials
+``FlashOk``, replayed or not, including those past an erased unit). Every compare of sequence numbers and serials
 takes the whole 64-bit value, since neither wraps within the drive's life. When
 nothing was written after the checkpoint, this is ``seq_next``.
 
@@ -318,7 +329,8 @@ Errors
      - the current phase ends, then ``recover_fail`` (after the
        invalidate-all, the scan or the close walk)
    * - a replayed unit reads ``FlashErased``
-     - its PB ends there
+     - its PB ends there for the replay, and the next 31 units are read for
+       ``seq_load_o`` only
    * - a replayed unit reads any other status than ``FlashOk``
      - the unit is dropped and the walk of its PB goes on
    * - unit 0 of a data PB reads neither ``FlashOk`` nor ``FlashErased``
@@ -416,6 +428,10 @@ replay in sequence order with its operations and groups, the closes and
      - unit 40 of a PB fails and units 41 to 60 follow, and single
        uncorrectable units in several PBs, with the checkpoint before and
        among them
+   * - ``cut_programs``
+     - a program cut in mid-PB with up to 31 later units of the PB completed,
+       the newest of them above every other unit, which must raise
+       ``seq_load_o`` without being replayed
    * - ``unit0_unreadable``
      - PBs whose unit 0 reads uncorrectable, placed by unit 1 or a later unit,
        with and without ``BlkRecover``, and one with no readable unit

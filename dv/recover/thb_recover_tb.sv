@@ -582,7 +582,15 @@ module thb_recover_tb;
           thb_oob_t oob;
           bit       first_ok;
           pua = pua_of(pbn, unit);
-          if (status_at(pua) == FlashErased) break;
+          if (status_at(pua) == FlashErased) begin
+            // Units just past a cut program still count for the sequence load
+            for (int tail = unit + 1; tail <= unit + 31 && tail < UnitsPerPb; tail++) begin
+              if (status_at(pua_of(pbn, tail)) == FlashOk && longint'(oob_at[pua_of(pbn, tail)].seq) > high) begin
+                high = longint'(oob_at[pua_of(pbn, tail)].seq);
+              end
+            end
+            break;
+          end
           if (status_at(pua) != FlashOk) begin
             expected_unreadable++;
             continue;
@@ -1744,6 +1752,32 @@ module thb_recover_tb;
           spoil_units(3, 1'b0);
           gen = $urandom_range(2, 100000);
           recover_built($sformatf("gap %0d", i), gen);
+        end
+        max_pb_len = 6;
+      end
+      "cut_programs": begin
+        // A reset cut a program in mid-PB while later programs to the same PB
+        // completed. The units past the hole are not replayed, and the newest
+        // of them must still raise the sequence load.
+        for (int i = 0; i < 6; i++) begin
+          longint gen;
+          int s;
+          int written;
+          int hole;
+          max_pb_len = 8;
+          configure(96, 1);
+          program_units(40);
+          take_checkpoint();
+          program_units(60);
+          s = $urandom_range(NumStreams - 1);
+          open_pbn[s] = -1;
+          long_pb_stream = s;
+          written = $urandom_range(3, 40);
+          for (int k = 0; k < written; k++) program_unit(s);
+          hole = $urandom_range(written - 1 > 32 ? written - 32 : 1, written - 2);
+          oob_at.delete(pua_of(history[s][$].pbn, hole));
+          gen = $urandom_range(2, 100000);
+          recover_built($sformatf("cut programs %0d", i), gen);
         end
         max_pb_len = 6;
       end

@@ -184,10 +184,18 @@ module thb_recover_stream
   // ---------------------------------------------------------------------------
   localparam logic [PosW-1:0] LastUnit = '1;
 
+  // A stream has at most 32 programs in flight, so a program cut by a reset
+  // can be followed by up to 31 units of its PB that did complete. We read
+  // those too, because the packer must continue above their sequence numbers.
+  localparam int unsigned TailUnits = 31;
+
   logic                   cur_valid_q;
   logic   [     PbnW-1:0] cur_pbn_q;
   logic   [     PosW-1:0] cur_unit_q;
   logic   [    PbIdW-1:0] cur_id_q;
+  logic                   cut_q;
+  logic   [     PosW-1:0] cut_end_q;
+  logic   [       PosW:0] cut_end;
   logic   [    RingW-1:0] tail_q;
   logic   [    RingW-1:0] head_q;
   logic   [      RingW:0] used_q;
@@ -226,9 +234,12 @@ module thb_recover_stream
   assign flash_req_entry_o = tail_q;
   assign issue = flash_req_valid_o && flash_req_take_i;
 
-  // Stop reading a PB once one of its units reads erased, because that unit
-  // ends the PB. Any other status only drops the unit.
-  assign cpl_stops = cpl_valid_i && cpl_erased_i && cur_valid_q && ring_q[cpl_entry_i].pb_id == cur_id_q;
+  // The first erased unit ends the PB for the replay. Reads go on up to
+  // TailUnits past the erased unit that completed first, which is at or
+  // above the first one, and the units read there only count for seq_high_o.
+  assign cpl_stops = cpl_valid_i && cpl_erased_i && cur_valid_q && ring_q[cpl_entry_i].pb_id == cur_id_q &&
+      !cut_q;
+  assign cut_end = (PosW + 1)'(ring_q[cpl_entry_i].unit) + (PosW + 1)'(TailUnits);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,18 +247,28 @@ module thb_recover_stream
       cur_pbn_q   <= '0;
       cur_unit_q  <= '0;
       cur_id_q    <= '0;
+      cut_q       <= 1'b0;
+      cut_end_q   <= '0;
     end else begin
       if (begin_i) begin
         cur_valid_q <= 1'b0;
+        cut_q       <= 1'b0;
       end else if (pb_take) begin
         cur_valid_q <= 1'b1;
         cur_pbn_q   <= pb_o;
         cur_unit_q  <= '0;
         cur_id_q    <= cur_id_q + 1'b1;
-      end else if (cpl_stops || (issue && cur_unit_q == LastUnit)) begin
-        cur_valid_q <= 1'b0;
-      end else if (issue) begin
-        cur_unit_q <= cur_unit_q + 1'b1;
+        cut_q       <= 1'b0;
+      end else begin
+        if (cpl_stops) begin
+          cut_q     <= 1'b1;
+          cut_end_q <= cut_end[PosW] ? LastUnit : cut_end[PosW-1:0];
+        end
+        if (issue && (cur_unit_q == LastUnit || (cut_q && cur_unit_q == cut_end_q))) begin
+          cur_valid_q <= 1'b0;
+        end else if (issue) begin
+          cur_unit_q <= cur_unit_q + 1'b1;
+        end
       end
     end
   end
@@ -280,11 +301,13 @@ module thb_recover_stream
         last_valid_q <= 1'b0;
         ok_seen_q    <= 1'b0;
         seq_valid_q  <= 1'b0;
-      end else if (pop && !head_dead) begin
-        last_valid_q <= 1'b1;
-        last_id_q    <= head.pb_id;
-        ok_seen_q    <= (same_pb && ok_seen_q) || head.ok;
-        if (head.ok && (!seq_valid_q || head.seq > seq_high_q)) begin
+      end else begin
+        if (pop && !head_dead) begin
+          last_valid_q <= 1'b1;
+          last_id_q    <= head.pb_id;
+          ok_seen_q    <= (same_pb && ok_seen_q) || head.ok;
+        end
+        if (pop && head.ok && (!seq_valid_q || head.seq > seq_high_q)) begin
           seq_valid_q <= 1'b1;
           seq_high_q  <= head.seq;
         end
