@@ -495,3 +495,12 @@ column names the test or run that covers it, or says that it is not covered yet.
        counts the units that read OK there for the sequence load, without
        replaying them
      - ``make test-recover`` (cut_programs)
+   * - F4
+     - The packer issued unit 1 of a new PB while unit 0 was in flight. A
+       reset cut unit 0 after unit 1 completed, so recovery read unit 0
+       erased, sent ``BlkErased`` and never saw unit 1. The PB was granted
+       again over a programmed unit, and unit 1's sequence number was reused.
+     - critical
+     - unit 1 of a PB waits until unit 0 has completed
+     - ``make test-packer`` (every test checks that unit 1 of a PB is issued
+       only after unit 0 completed)

@@ -176,6 +176,13 @@ the 1,024 units has been issued the stream moves to the spare and asks for
 another, so programs do not wait at the switch. The left PB gets ``BlkClose``
 once none of its programs is still in flight.
 
+Unit 1 of a PB is issued only after unit 0 has completed. A reset can cut any
+program in flight, and if it cut unit 0 after unit 1 had completed, recovery
+would find unit 0 erased, take the PB for an erased one and hand it out again
+over a programmed unit. Units further on need no such wait, because recovery
+reads past an erased unit in mid-PB (:doc:`recovery`, "Replay"). The wait
+holds the stream for one program latency per 1,024 units.
+
 The local tag of a program is its bank number (host 0 and 1, GC 2, scrub 3)
 times 16 plus its PU index modulo 16. A bank therefore has at most 16 programs
 in flight, and the host stream 32, and PU n + 16 of a batch waits for PU n to
@@ -393,9 +400,9 @@ between transfers (``make test-packer``, test ``latency`` and ``perf``).
    * - last completion of a batch, to its first ``upd_lu`` transfer
      - 5
    * - sustained host rate, random sizes, completions after 30 to 40 cycles
-     - 0.571 LU per cycle
+     - 0.561 LU per cycle
    * - the same, completions after 2 cycles
-     - 0.909 LU per cycle
+     - 0.895 LU per cycle
    * - first cycle with ``hold_i`` high, to ``quiet_o`` high (idle packer,
        test ``seq_load``)
      - 5
@@ -408,7 +415,8 @@ sustained host rate is set by the two host banks: a bank is busy from its
 close until its last LU has left, which is the packing walk, the program
 latency and the output. With 16 programs in flight per bank, a batch of about
 40 PUs waits for the flash latency two or three times, which is why the rate
-drops to 0.571 when completions take 30 to 40 cycles.
+drops to 0.561 when completions take 30 to 40 cycles. The wait for unit 0 of
+each new PB takes about 1.5% off both rates.
 
 ``scrub_room_o``, ``scrub_pending_o``, ``quiet_o`` and ``snapshot_o`` leave
 from registers, and ``hold_i`` and ``scrub_arm_i`` are registered before they

@@ -758,6 +758,9 @@ void Env::OnCommand() {
   } else {
     PbModel& p = pbs_[pbn];
     if (unit != p.units) Fail(Fmt("PB %llu: unit %d programmed, expected %d", static_cast<unsigned long long>(pbn), unit, p.units));
+    if (unit == 1 && p.in_flight != 0) {
+      Fail(Fmt("PB %llu: unit 1 programmed before unit 0 completed", static_cast<unsigned long long>(pbn)));
+    }
     if (p.bad && p.taken && p.grace-- <= 0) {
       Fail(Fmt("PB %llu programmed after its failure", static_cast<unsigned long long>(pbn)));
     }

@@ -103,11 +103,14 @@ module thb_packer_pb
   logic [RetireDepth-1:0] fail_in_retired;
   logic [RetireDepth-1:0] retired_live;
   logic                   fail_in_cur;
+  logic [       Tags-1:0] first_flight;
+  logic                   first_wait_q;
 
   assign retire_space   = (retire_level_q != RetireW'(RetireDepth));
 
   // Programs may use the open PB unless it must retire and cannot
-  assign ok_o           = cur_valid_q && !cur_bad_q && ((unit_q != LastUnit) || retire_space);
+  assign ok_o           = cur_valid_q && !cur_bad_q && !first_wait_q &&
+                          ((unit_q != LastUnit) || retire_space);
   assign pua_o          = {cur_pbn_q, unit_q};
   assign serial_o       = cur_serial_q;
 
@@ -214,6 +217,24 @@ module thb_packer_pb
 
   assign req_valid_o = req_valid_q;
   assign req_repl_o  = req_valid_q && repl_q;
+
+  // Unit 1 of a PB waits until unit 0 has completed. A reset could otherwise
+  // cut unit 0 after unit 1 completed, and recovery takes a PB whose unit 0
+  // reads erased for an erased PB. The flight bit of unit 0 shows from the
+  // cycle after its take, when the flag is already set.
+  for (genvar t = 0; t < Tags; t++) begin : g_first
+    assign first_flight[t] = flight_i[t] && (flight_pbn_i[t] == cur_pbn_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_wait_q <= 1'b0;
+    end else if (take_i && unit_q == '0) begin
+      first_wait_q <= 1'b1;
+    end else if (first_flight == '0) begin
+      first_wait_q <= 1'b0;
+    end
+  end
 
   // Retire queue
   for (genvar t = 0; t < Tags; t++) begin : g_head
