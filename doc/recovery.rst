@@ -389,14 +389,17 @@ backpressure.
    * - first LU (zeroing, scan of 64 PBs, first OOB reads)
      - 556
    * - last LU
-     - 2,299
+     - 7,693
    * - ``done_o``
-     - 2,331
+     - 8,134
 
-The replay takes about 17 cycles per unit here. A unit costs six cycles plus
-one per LU in the emitter, and each stream has at most eight OOB reads in
-flight, so with long flash reads the replay rate is eight units per read
-latency per stream.
+A unit costs six cycles plus one per LU in the emitter, and each stream has
+at most eight OOB reads in flight, so with long flash reads the replay rate is
+eight units per read latency per stream. Every PB of this test ends at an
+erased unit after a few units, so each also costs the 31 reads past it, about
+four read latencies, and those dominate the 71 cycles per unit seen here. On a
+drive in use the PBs before the newest of each stream are full, and only the
+newest ones and the PBs left after a failed program pay for those reads.
 
 Verification
 ------------
