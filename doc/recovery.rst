@@ -169,7 +169,9 @@ programmed unit reads uncorrectable costs up to 1,024 reads in series on its
 tag.
 
 A PB whose unit 0 reads ``FlashErased`` gets a ``BlkErased`` on the
-block-table port instead. GC may erase a PB after the newest checkpoint when
+block-table port instead. Such a PB holds no programmed unit even after a
+reset in mid-program, because the packer issues unit 1 of a PB only after
+unit 0 has completed (:doc:`packer`). GC may erase a PB after the newest checkpoint when
 its serial is below the floor, and the image then still lists it with its old
 counts, so without this GC would later pick it as a victim and read units that
 were never programmed. The block table ignores ``BlkErased`` for a PB that is
