@@ -206,7 +206,12 @@ not reuse them. We therefore keep reading up to 31 units past the erased unit
 that completed first (or to unit 1,023) and count the units that read
 ``FlashOk`` there only for ``seq_load_o``. For example, with units 0 to 9 of a
 PB programmed and unit 6 cut, units 0 to 5 are replayed, units 7 to 9 raise
-the sequence load, and reads go on to unit 37. A unit
+the sequence load, and reads go on to unit 37.
+
+Note that the units past the erased unit get no ``BlkProgrammed``, so the PB's
+``maxpgs`` stays below the LUs programmed into it by their count until the PB
+is erased. Nothing is lost, because GC reads every unit of a victim, but the
+PB is ranked on a slightly higher list than its contents warrant. A unit
 that reads any other status (``FlashUncorrectable`` from a failed program or a
 retention error) is dropped and the walk goes on. Units whose ``first_seq`` is
 below ``start[s].seq`` are dropped too, and in a unit whose ``first_seq``
