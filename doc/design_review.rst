@@ -492,9 +492,10 @@ column names the test or run that covers it, or says that it is not covered yet.
        handed them out again.
      - critical
      - the walk reads up to 31 units past the first erased unit it sees and
-       counts the units that read OK there for the sequence load, without
-       replaying them
-     - ``make test-recover`` (cut_programs)
+       replays the units that read OK there, so the sequence load and
+       ``maxpgs`` cover them
+     - ``make test-recover`` (cut_programs); ``make test-top``
+       (recover_w2_wrap, whose last power cycle cuts 17 programs)
    * - F4
      - The packer issued unit 1 of a new PB while unit 0 was in flight. A
        reset cut unit 0 after unit 1 completed, so recovery read unit 0

@@ -515,7 +515,7 @@ id [7:0].
 [10:8], id [7:0]. Status 0 OK, 1 erased (the PU read was never programmed), 2
 program fail, 3 erase fail, 4 uncorrectable. A unit whose program completed
 with status 2 must read status 4 until its PB is erased, never 0 or 1, because
-recovery steps over such a unit and ends its replay of a PB at the first erased one. A completion whose id is not
+recovery steps over such a unit but stops reading a PB 31 units past its first erased one. A completion whose id is not
 outstanding is dropped and counted (``UNKNOWN_CPL``) and raises ``FLASH_ERR``.
 The block issues every command with an ID that is not outstanding, programs the
 units of a PB in increasing unit order and only after the PB's erase, issues

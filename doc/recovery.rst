@@ -194,26 +194,10 @@ Each stream cursor reads its part of the array one cache line at a time and
 takes the placed entries in index order, skipping zero entries. It only reads
 up to the highest index the scan placed for that stream. For each PB it reads
 the OOB of unit 0, 1, 2 and so on, up to eight reads in flight per stream,
-and the first unit that reads ``FlashErased`` ends the PB for the replay.
-Units read past an erased unit are dropped when they reach the head.
-
-An erased unit in mid-PB is usually the write point, but it can also be a
-program cut by the reset while later programs to the same PB completed, since
-a stream has up to 32 programs in flight. Those later units were never
-committed, because their batch waits for the cut program, so they are not
-replayed. Their sequence numbers are in flash all the same, and the packer must
-not reuse them. We therefore keep reading up to 31 units past the erased unit
-that completed first (or to unit 1,023) and count the units that read
-``FlashOk`` there only for ``seq_load_o``. For example, with units 0 to 9 of a
-PB programmed and unit 6 cut, units 0 to 5 are replayed, units 7 to 9 raise
-the sequence load, and reads go on to unit 37.
-
-Note that the units past the erased unit get no ``BlkProgrammed``, so the PB's
-``maxpgs`` stays below the LUs programmed into it by their count until the PB
-is erased. Nothing is lost, because GC reads every unit of a victim, but the
-PB is ranked on a slightly higher list than its contents warrant. A unit
-that reads any other status (``FlashUncorrectable`` from a failed program or a
-retention error) is dropped and the walk goes on. Units whose ``first_seq`` is
+and stops 31 units past the first unit that reads ``FlashErased`` (or after
+unit 1,023). A unit that reads ``FlashErased``, or any other status but
+``FlashOk`` (``FlashUncorrectable`` from a failed program or a
+retention error), is dropped and the walk goes on. Units whose ``first_seq`` is
 below ``start[s].seq`` are dropped too, and in a unit whose ``first_seq``
 equals it, the slots below ``start[s].slot`` are not sent.
 
@@ -225,6 +209,16 @@ complete. The retry goes to unit 0 of PB Y with ``seq`` 104 and ``first_seq``
 start is ``{X's serial, 100, slot 1}``: X is placed, unit 40 reads
 uncorrectable and is dropped, units 41 to 43 are replayed whole, and the retry
 in Y is replayed from slot 1.
+
+An erased unit in mid-PB is usually the write point, but it can also be a
+program cut by the reset while later programs to the same PB completed, since
+a stream has up to 32 programs in flight. We read up to 31 units past the
+erased unit that completed first and replay the ones that read ``FlashOk``.
+Their batch never committed, so their writes were never answered, and
+replaying them keeps the packer above their sequence numbers and the block
+table's ``maxpgs`` equal to the LUs on flash. For example, with units 0 to 9 of
+a PB programmed and unit 6 cut, units 0 to 5 and 7 to 9 are replayed and reads
+go on to unit 37.
 
 The merge takes the oldest head of the three streams, but only when every
 stream that has not finished offers one, so a slow stream can never be
@@ -257,7 +251,7 @@ cursors then walk the array once more, and every placed PB gets a
 The packer must never reuse a sequence number, so ``seq_load_o`` is the larger
 of ``seq_next`` from the record and one more than the highest sequence number
 read from a data unit (a unit read by the scan, or any unit the walk read with
-``FlashOk``, replayed or not, including those past an erased unit). Every compare of sequence numbers and serials
+``FlashOk``, replayed or not). Every compare of sequence numbers and serials
 takes the whole 64-bit value, since neither wraps within the drive's life. When
 nothing was written after the checkpoint, this is ``seq_next``.
 
@@ -336,8 +330,8 @@ Errors
      - the current phase ends, then ``recover_fail`` (after the
        invalidate-all, the scan or the close walk)
    * - a replayed unit reads ``FlashErased``
-     - its PB ends there for the replay, and the next 31 units are read for
-       ``seq_load_o`` only
+     - the unit is dropped, and the walk of its PB ends 31 units past the
+       first such unit
    * - a replayed unit reads any other status than ``FlashOk``
      - the unit is dropped and the walk of its PB goes on
    * - unit 0 of a data PB reads neither ``FlashOk`` nor ``FlashErased``
@@ -440,8 +434,8 @@ replay in sequence order with its operations and groups, the closes and
        among them
    * - ``cut_programs``
      - a program cut in mid-PB with up to 31 later units of the PB completed,
-       the newest of them above every other unit, which must raise
-       ``seq_load_o`` without being replayed
+       the newest of them above every other unit. They must be replayed and
+       raise ``seq_load_o``
    * - ``unit0_unreadable``
      - PBs whose unit 0 reads uncorrectable, placed by unit 1 or a later unit,
        with and without ``BlkRecover``, and one with no readable unit

@@ -440,8 +440,9 @@ after the checkpoint. The block table ignores it for a PB that is already free
 or bad.
 
 Stream s's replay walks its part of the array in order and each PB from unit 0
-until a unit reads ``FlashErased`` or unit 1,023 has been read. A unit that
-reads any other status than ``FlashOk`` is skipped and the walk goes on,
+until 31 units past the first unit that reads ``FlashErased``, or until unit
+1,023 has been read. A unit that reads any other status than ``FlashOk`` is
+skipped and the walk goes on,
 because a program failure or a single retention error must not cut off the
 units behind it. For example, when the program to unit 40 of PB X fails while
 units 41 to 60 complete and their batch is answered, the walk skips 40 and
@@ -451,7 +452,10 @@ program failed reads ``FlashUncorrectable`` until its PB is erased
 program that reached the PB, or where a program was in flight at the power
 loss. No LU behind such a unit was answered,
 because a batch is answered only after all its programs, and batches of a
-stream leave in program order.
+stream leave in program order. The units that completed behind a cut program
+are still replayed, so that their sequence numbers are not reused and the
+block table counts their LUs. A stream has at most 32 programs in flight, so
+they lie within 31 units of the cut.
 
 A unit is dropped when its ``first_seq`` is below ``start[s].seq``, and in a
 unit whose ``first_seq`` equals it, the slots below ``start[s].slot`` are not

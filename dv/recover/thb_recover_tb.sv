@@ -568,28 +568,27 @@ module thb_recover_tb;
       end
     end
 
-    // Each stream's walk ends at an erased unit and steps over unreadable ones
+    // Each stream's walk steps over unreadable and erased units
     for (int s = 0; s < NumStreams; s++) begin
       longint stream_placed[longint];
       stream_placed = placed[s];
       foreach (stream_placed[index]) begin
         longint pbn;
         bit seen_ok;
+        int erased_at;
         pbn = stream_placed[index];
         seen_ok = 1'b0;
+        erased_at = -1;
         for (int unit = 0; unit < UnitsPerPb; unit++) begin
           longint   pua;
           thb_oob_t oob;
           bit       first_ok;
           pua = pua_of(pbn, unit);
+          // Reads end 31 units past the first erased unit
+          if (erased_at >= 0 && unit > erased_at + 31) break;
           if (status_at(pua) == FlashErased) begin
-            // Units just past a cut program still count for the sequence load
-            for (int tail = unit + 1; tail <= unit + 31 && tail < UnitsPerPb; tail++) begin
-              if (status_at(pua_of(pbn, tail)) == FlashOk && longint'(oob_at[pua_of(pbn, tail)].seq) > high) begin
-                high = longint'(oob_at[pua_of(pbn, tail)].seq);
-              end
-            end
-            break;
+            if (erased_at < 0) erased_at = unit;
+            continue;
           end
           if (status_at(pua) != FlashOk) begin
             expected_unreadable++;
@@ -1757,8 +1756,8 @@ module thb_recover_tb;
       end
       "cut_programs": begin
         // A reset cut a program in mid-PB while later programs to the same PB
-        // completed. The units past the hole are not replayed, and the newest
-        // of them must still raise the sequence load.
+        // completed. The units past the hole are replayed, and the newest of
+        // them must raise the sequence load.
         for (int i = 0; i < 6; i++) begin
           longint gen;
           int s;

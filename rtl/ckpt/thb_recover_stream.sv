@@ -3,9 +3,9 @@
 // The cursor reads the stream's part of the placement array one cache line at
 // a time and takes its PBs in index order. During replay it reads the OOB of
 // each PB's units ahead of the merge, up to eight in flight, and hands the
-// merge the oldest unit that must be replayed. A PB ends at its first erased
-// unit, and units that read anything else but OK are stepped over. During the
-// close walk it only offers the PBs.
+// merge the oldest unit that must be replayed. Reads of a PB end 31 units
+// past its first erased unit, and units that read anything but OK are stepped
+// over. During the close walk it only offers the PBs.
 module thb_recover_stream
   import thb_pkg::*;
 #(
@@ -186,7 +186,8 @@ module thb_recover_stream
 
   // A stream has at most 32 programs in flight, so a program cut by a reset
   // can be followed by up to 31 units of its PB that did complete. We read
-  // those too, because the packer must continue above their sequence numbers.
+  // and replay those too, so that the packer continues above their sequence
+  // numbers and the block table counts their LUs.
   localparam int unsigned TailUnits = 31;
 
   logic                   cur_valid_q;
@@ -205,9 +206,6 @@ module thb_recover_stream
   logic                   issue;
   logic                   pop;
   logic                   discard;
-  logic                   dead_valid_q;
-  logic   [    PbIdW-1:0] dead_id_q;
-  logic                   head_dead;
   logic                   head_done;
   logic                   head_ready;
   logic                   offer_q;
@@ -234,9 +232,9 @@ module thb_recover_stream
   assign flash_req_entry_o = tail_q;
   assign issue = flash_req_valid_o && flash_req_take_i;
 
-  // The first erased unit ends the PB for the replay. Reads go on up to
-  // TailUnits past the erased unit that completed first, which is at or
-  // above the first one, and the units read there only count for seq_high_o.
+  // Reads go on up to TailUnits past the erased unit that completed first,
+  // which is at or above the first one. Erased units are dropped like
+  // unreadable ones, without the event.
   assign cpl_stops = cpl_valid_i && cpl_erased_i && cur_valid_q && ring_q[cpl_entry_i].pb_id == cur_id_q &&
       !cut_q;
   assign cut_end = (PosW + 1)'(ring_q[cpl_entry_i].unit) + (PosW + 1)'(TailUnits);
@@ -277,9 +275,8 @@ module thb_recover_stream
   // Ring of units in unit order
   // ---------------------------------------------------------------------------
   assign head = ring_q[head_q];
-  assign head_dead = dead_valid_q && head.pb_id == dead_id_q;
   assign head_done = used_q != '0 && done_q[head_q];
-  assign discard = head_done && (head_dead || !head.ok || head.below_start);
+  assign discard = head_done && (!head.ok || head.below_start);
 
   // The first unit of a PB that reads OK carries its BlkRecover, whether or
   // not it is replayed. Units are consecutive per PB, so the PB of the last
@@ -296,13 +293,13 @@ module thb_recover_stream
       seq_high_q   <= '0;
       unreadable_q <= 1'b0;
     end else begin
-      unreadable_q <= pop && !head_dead && !head.ok && !head.erased;
+      unreadable_q <= pop && !head.ok && !head.erased;
       if (begin_i && !close_mode_i) begin
         last_valid_q <= 1'b0;
         ok_seen_q    <= 1'b0;
         seq_valid_q  <= 1'b0;
       end else begin
-        if (pop && !head_dead) begin
+        if (pop) begin
           last_valid_q <= 1'b1;
           last_id_q    <= head.pb_id;
           ok_seen_q    <= (same_pb && ok_seen_q) || head.ok;
@@ -360,8 +357,6 @@ module thb_recover_stream
       head_q       <= '0;
       used_q       <= '0;
       done_q       <= '0;
-      dead_valid_q <= 1'b0;
-      dead_id_q    <= '0;
     end else begin
       if (issue) begin
         tail_q         <= tail_q + 1'b1;
@@ -374,19 +369,6 @@ module thb_recover_stream
         head_q <= head_q + 1'b1;
       end
       used_q <= used_q + (RingW + 1)'(issue) - (RingW + 1)'(pop);
-
-      // Units of a PB are consecutive in the ring, and the mark is dropped at
-      // the first unit of another PB.
-      if (begin_i) begin
-        dead_valid_q <= 1'b0;
-      end else if (head_done) begin
-        if (head.erased && !head_dead) begin
-          dead_valid_q <= 1'b1;
-          dead_id_q    <= head.pb_id;
-        end else if (dead_valid_q && !head_dead) begin
-          dead_valid_q <= 1'b0;
-        end
-      end
     end
   end
 
@@ -431,6 +413,5 @@ module thb_recover_stream
   `THB_COVER(ring_full, used_q == (RingW + 1)'(RingDepth))
   `THB_COVER(pb_ended_early, cpl_stops)
   `THB_COVER(unit_stepped_over, unreadable_q)
-  `THB_COVER(dead_units_discarded, discard && head_dead)
 
 endmodule
