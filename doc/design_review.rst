@@ -489,3 +489,23 @@ column names the test or run that covers it, or says that it is not covered yet.
      - ``make test-cache`` (wb_stall: a block-table read waits through the
        stall and answers ``CacheOk`` after it; every test accepts stall errors
        only for lookups and scan reads)
+   * - F3
+     - A reset cut unit 6 of an open PB while units 7 to 9 of the same PB,
+       issued behind it, completed. The replay walk ended at unit 6, so the
+       packer was loaded below the sequence numbers of units 7 to 9 and
+       handed them out again.
+     - critical
+     - the walk reads up to 31 units past the first erased unit it sees and
+       replays the units that read OK there, so the sequence load and
+       ``maxpgs`` cover them
+     - ``make test-recover`` (cut_programs); ``make test-top``
+       (recover_w2_wrap, whose last power cycle cuts 17 programs)
+   * - F4
+     - The packer issued unit 1 of a new PB while unit 0 was in flight. A
+       reset cut unit 0 after unit 1 completed, so recovery read unit 0
+       erased, sent ``BlkErased`` and never saw unit 1. The PB was granted
+       again over a programmed unit, and unit 1's sequence number was reused.
+     - critical
+     - unit 1 of a PB waits until unit 0 has completed
+     - ``make test-packer`` (every test checks that unit 1 of a PB is issued
+       only after unit 0 completed)

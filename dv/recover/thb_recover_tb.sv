@@ -568,21 +568,28 @@ module thb_recover_tb;
       end
     end
 
-    // Each stream's walk ends at an erased unit and steps over unreadable ones
+    // Each stream's walk steps over unreadable and erased units
     for (int s = 0; s < NumStreams; s++) begin
       longint stream_placed[longint];
       stream_placed = placed[s];
       foreach (stream_placed[index]) begin
         longint pbn;
         bit seen_ok;
+        int erased_at;
         pbn = stream_placed[index];
         seen_ok = 1'b0;
+        erased_at = -1;
         for (int unit = 0; unit < UnitsPerPb; unit++) begin
           longint   pua;
           thb_oob_t oob;
           bit       first_ok;
           pua = pua_of(pbn, unit);
-          if (status_at(pua) == FlashErased) break;
+          // Reads end 31 units past the first erased unit
+          if (erased_at >= 0 && unit > erased_at + 31) break;
+          if (status_at(pua) == FlashErased) begin
+            if (erased_at < 0) erased_at = unit;
+            continue;
+          end
           if (status_at(pua) != FlashOk) begin
             expected_unreadable++;
             continue;
@@ -1744,6 +1751,32 @@ module thb_recover_tb;
           spoil_units(3, 1'b0);
           gen = $urandom_range(2, 100000);
           recover_built($sformatf("gap %0d", i), gen);
+        end
+        max_pb_len = 6;
+      end
+      "cut_programs": begin
+        // A reset cut a program in mid-PB while later programs to the same PB
+        // completed. The units past the hole are replayed, and the newest of
+        // them must raise the sequence load.
+        for (int i = 0; i < 6; i++) begin
+          longint gen;
+          int s;
+          int written;
+          int hole;
+          max_pb_len = 8;
+          configure(96, 1);
+          program_units(40);
+          take_checkpoint();
+          program_units(60);
+          s = $urandom_range(NumStreams - 1);
+          open_pbn[s] = -1;
+          long_pb_stream = s;
+          written = $urandom_range(3, 40);
+          for (int k = 0; k < written; k++) program_unit(s);
+          hole = $urandom_range(written - 1 > 32 ? written - 32 : 1, written - 2);
+          oob_at.delete(pua_of(history[s][$].pbn, hole));
+          gen = $urandom_range(2, 100000);
+          recover_built($sformatf("cut programs %0d", i), gen);
         end
         max_pb_len = 6;
       end
