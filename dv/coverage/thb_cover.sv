@@ -338,7 +338,7 @@ endmodule
 bind thb_update thb_update_cover u_cover (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
-    .stream      (stream_q),
+    .stream      (u_group.stream_q),
     .current_item(u_walk.xlt_valid && (u_walk.item.role == XltForCur)),
     .applied     (u_walk.applied)
 );
@@ -428,8 +428,8 @@ bind thb_top thb_top_cover u_cover (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .ckpt_busy      (ckpt_busy),
-    .grow_alloc     (alloc_req_valid && alloc_req_ready && (u_update.old_entry_q != '0) &&
-                     (u_update.new_class_q > u_update.old_class_q)),
+    .grow_alloc     (alloc_req_valid && alloc_req_ready && (u_update.u_group.old_entry_q != '0) &&
+                     (u_update.u_group.new_class_q > u_update.u_group.old_class_q)),
     .lookups_blocked(|(u_fe.u_lock_table.u_exec.waiting_q & u_fe.u_lock_table.u_exec.blocked_q &
                        ~u_fe.u_lock_table.u_exec.is_marker_q))
 );
