@@ -88,7 +88,7 @@ Units
        writes the new copy, commits by CAS, frees the old copy
    * - heap allocator
      - size-class free lists in DRAM with on-chip head caches, splitting and
-       buddy merging, scrub pin
+       buddy merging
    * - write packer
      - batches of up to 64 LUs per stream (host, GC, scrub), sort by LPN,
        packing, OOB records, program commands, open blocks
@@ -232,8 +232,9 @@ its free buddy. The buddy state (one bit per buddy pair) lives in DRAM behind
 the cache and is part of the checkpoint. Without splitting and merging, space
 freed in one class could never serve another: after large page-mapped
 descriptors were scrubbed back to block form, first writes to new LBs failed as
-heap exhausted with most of the heap free. A freed descriptor is not reused
-while the scrub pin holds its offset.
+heap exhausted with most of the heap free. Scrub commits each LU as a
+conditional relocation, so no reader outside the lock table holds a freed
+offset, and the heap needs no pin (:doc:`heap`).
 
 Checkpoint and recovery
 -----------------------
