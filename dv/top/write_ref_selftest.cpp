@@ -157,6 +157,11 @@ int main() {
     config.cpl_valid = 1.0;
     config.program_min = 5;
     config.program_max = 30;
+    // Every command below must complete within the 40 cycles send() waits
+    config.erase_min = 5;
+    config.erase_max = 30;
+    config.read_min = 5;
+    config.read_max = 30;
     FlashModel flash(config);
     flash.set_host_lookup([&host](unsigned tag) {
       FlashModel::HostLu lu;
