@@ -33,7 +33,9 @@ when a unit or the whole is below 90% of its lines or of its branches, when a
 cover point of ``dv/coverage`` is never hit, when a run fails that is not on a
 known list, when a shipped file has no points, or when a report is missing or
 has a line it cannot read. The lines left out of the figures are listed, each
-with its reason, in ``dv/coverage/exclusions.txt``.
+with its reason, in ``dv/coverage/exclusions.txt``. The target runs outside CI
+for now, because its build of the top-level testbench takes longer than CI
+allows.
 
 Environment models
 ------------------
