@@ -113,12 +113,11 @@ column names the test or run that covers it, or says that it is not covered yet.
        latency, and the packer while a batch waited.
      - major
      - enables only on cycles with work; timers in the always-clocked part
-     - ``make power-mix-full`` gives the update engine 5.7% and the cache
-       5.3% enabled at 5% of the saturated mixed rate on the mixed trace's 64
-       LBs on the update engine's own branch; ``make test-top`` (power_mix,
-       4 LBs, listed as known failing) gives 10.45% and 9.2% on the integrated
-       design, every other engine under 3%; the update engine holds its clock while it waits
-       for the cache; the packer holds a waiting batch with its clock off
+     - ``make power-mix-full`` gives the update engine 4.4% and the cache
+       4.3% enabled at 5% of the saturated mixed rate on the mixed trace's 64
+       LBs, every other engine under 3%; ``make test-top`` (power_mix, 4 LBs,
+       listed as known failing) gives 10.45% and 9.2%; the update engine holds
+       its clock while it waits for the cache; the packer holds a waiting batch with its clock off
        (``make test-packer``, close_timeout). The lookup-only proxy
        (power_low) still misses
    * - DR12
