@@ -307,12 +307,13 @@ class Env {
   void describe(uint64_t lpn);  // prints the LB's descriptor once, for failure reports
   bool failed() const { return failures_ != 0; }
   int finish();
+  // Fails the test when a port would take or offer a transfer; called in reset
+  void check_reset_quiet();
   const std::string& name() const { return name_; }
 
  private:
   void apb_drive();
   void apb_sample();
-  void check_reset_quiet();
   void check_lookup(size_t index);
   bool find_cache_way(uint64_t addr, std::string& cache, int& way);
   void check_block_table();

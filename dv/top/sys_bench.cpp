@@ -119,10 +119,7 @@ void SysBench::tick(uint64_t cycles) {
     axi_sample(top, master_);
     env.dram().step(master_, slave_, in_reset_);
     if (in_reset_) {
-      const bool quiet = !top.xlt_req_ready_o && !top.xlt_rsp_valid_o && !top.rel_ready_o &&
-                         !top.csz_ready_o && !top.flash_cmd_valid_o && !top.flash_cpl_ready_o &&
-                         !top.pready_o;
-      if (!quiet) fail("a ready or valid output is high during reset");
+      env.check_reset_quiet();
     } else {
       host_sample();
       apb_sample();
