@@ -41,8 +41,8 @@ two).
      - Time
      - Deadlock check
    * - ``ownership``
-     - 3,655,365
-     - 49 s
+     - 3,430,247
+     - 81 s
      - no enabled rule, except in the quiescent state
    * - ``cache_pipeline``
      - 20,557,936
@@ -76,17 +76,22 @@ The parts follow the plan and the front end as built (:doc:`frontend`):
   A batch of up to two LUs closes at any time (this stands for the timeout and
   every other reason), programs its LUs in LPN order and stalls while the pool
   is at the reserve. One host batch is in flight at a time.
-* The update engine takes one group at a time (host batch, GC relocations or a
-  scrub), waits for the exclusive lock, applies the group, writes the new copy
-  into any free heap block that is not pinned, CASes the directory, frees the
-  old copy and releases the lock.
+* The update engine takes one group at a time (host batch, GC relocation or
+  scrub batch), waits for the exclusive lock, applies the group, writes the new
+  copy into any free heap block, CASes the directory, frees the old copy and
+  releases the lock.
 * GC picks the closed PB with the fewest valid units among those with no unit
   waiting for a commit, looks its unit up, relocates it if it still resolves to
   the victim, and commits the relocation only if the LU still resolves there.
   When the update engine reports the relocations resolved, GC takes its fence
   snapshot, waits for it and erases the victim.
-* Scrub reads the directory entry, pins it, looks up both LUs, copies them to
-  the scrub stream and commits by CAS against the entry it read.
+* Scrub takes a destination PB for each LU of the LB before it starts, looks
+  the LUs up one at a time, hands them to its stream in LPN order and commits
+  the programmed ones as one group. Each LU of the group is a conditional
+  relocation from the source its lookup found, as GC's is. GC's fence drops
+  the scrub LUs from the victim that have not been handed yet, and the erase
+  waits until the scrub stream has nothing pending, that is until every LU
+  handed has been taken by the update engine.
 
 Flash is modelled per unit with the LPN and version it holds. A copy (GC or
 scrub) reads its source when the program command runs, so an erase in between
@@ -118,8 +123,8 @@ Properties
        nothing in use
    * - one LPN per batch
      - a host batch never holds two writes of one LPN
-   * - scrub pin
-     - the entry the scrub recorded stays pinned until the scrub ends
+   * - scrub state
+     - no scrub copy exists while the scrub is idle
    * - deadlock
      - every state other than the quiescent one has an enabled rule
 
@@ -127,8 +132,9 @@ The covers include the cases of DR3 (a rewrite of LPN X held while a write of
 the other LPN is batched, and a later write batched while an earlier size is
 outstanding), a lookup queued behind a marker, the host stalled at the reserve
 while GC runs, a relocation that commits and one that loses to a host
-overwrite, an erase fence waiting for a lookup tag, and a scrub that commits,
-one whose CAS fails and one that aborts.
+overwrite, an erase fence waiting for a lookup tag, a scrub relocation that
+commits, one that loses to a host overwrite or GC, and a fence that drops a
+scrub LU.
 
 Rules added to the plan
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -151,36 +157,46 @@ With the fence as first written (every lookup tag in use), the run deadlocks:
    commit waits for the program of Y, which waits for a PB above the reserve,
    and only this erase can free one.
 
-**Scrub copies from a victim.** The victim's erase waits until every issued
-scrub copy that reads it has completed, and a scrub with copies from the
-victim not yet issued is aborted at the fence snapshot (the copies count
-invalid). Without the rule the search finds:
+**Scrub copies from a victim.** At the fence snapshot the scrub LUs from the
+victim that have not been handed to the stream are dropped, and the erase
+waits until the stream has nothing pending. Without the rule a copy reads the
+victim after its erase (GC relocates X out of V, erases V, and the scrub copy
+of X, looked up at V before the relocation, then runs).
 
-#. Host writes of X, X and Y are queued. The scrub records and pins the
-   entry, looks up X (at unit V) and Y, and issues both copies, which leaves
-   one free PB.
-#. GC picks V, where X is still the live copy, relocates X into the last free
-   PB and commits.
-#. GC takes the fence and erases V.
-#. The scrub copy of X then runs and reads erased flash.
+**Scrub pending until the update engine takes the group.** The design first
+let the scrub stream's pending fall once its programs had completed, before
+its group reached the update engine. Scrub commits each LU as a conditional
+relocation, which compares only the unit the LPN maps to. With that rule the
+search found a stale commit:
 
-The plan as written does not corrupt the mapping here. Any relocation or
-overwrite that lets V be erased changes the directory entry, so the scrub's
-CAS always fails. A variant that lets such copies carry garbage found no
-wrong mapping in 15.7 million states. The rule keeps flash from being asked
-to copy an erased unit or one already reused for other data.
+#. A scrub takes its destinations, looks up X at V (a PB GC had just filled)
+   and Y, and programs both copies. They wait for the update engine.
+#. GC picks V, relocates X into another PB and commits. The scrub has nothing
+   pending, so GC erases V.
+#. A host write of X is programmed into V and commits, and the host batch gets
+   the update engine ahead of the scrub group.
+#. The scrub group commits. X maps to V again, the source of its copy, so the
+   relocation goes through and maps X to its old data.
 
-**Reserve for GC only.** The free-pool reserve belongs to GC. A scrub that would
-need a PB while the pool is at the reserve aborts, and its copies count
-invalid. When scrub may use the reserve, the run deadlocks:
+In a drive the same needs the host to write the LPN into the very unit and
+slot it had in the erased PB, while the scrub group waits for the update
+port, so it is rare, but nothing excludes it. The fix keeps the scrub stream's
+``scrub_pending_o`` high until its batch has left on the update port
+(:doc:`packer`). The update engine commits groups in the order it takes them,
+so the scrub group is decided before any group that can map an LU into the
+erased PB again. The packer test ``scrub_pending_port`` covers it.
 
-#. Tag 1 writes X and tag 0 writes Y. The batch closes and X is programmed.
-#. A scrub starts and copies X into one PB. The pool is now below the
-   threshold, and GC picks the PB of X's old copy, which is still live, so it
-   queues a relocation.
-#. The scrub copies Y into the last free PB, the reserve, and commits.
-#. GC needs a PB for its relocation and the host needs one for Y. Nothing else
-   frees a PB.
+**Reserve for GC only.** The free-pool reserve belongs to GC. A scrub starts an
+LB only when the pool holds a destination for every LU above the reserve and
+GC is not needed, and then never waits for a PB inside the LB. With the start
+allowed into the reserve, the run deadlocks:
+
+#. A host write of X commits into a free PB, which leaves two.
+#. The scrub takes both for X and Y. GC picks the PB of Y, where Y is still
+   live, and queues a relocation.
+#. The scrub commits both LUs, and the next host batch closes.
+#. GC's relocation and the host batch both wait for a PB, which only GC's
+   erase could free.
 
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -196,18 +212,19 @@ What the model leaves out
 * Time inside the update engine. After the exclusive grant the whole commit is
   one step, which is safe because nothing else can touch the LB then, and the
   scrub reads the entry outside the lock only once.
-* The GC and scrub streams' own batching. Each relocation and each scrub copy
-  is a program of its own.
+* GC's own batching. Each relocation is a program and a group of its own. A
+  scrub batch is all the LUs programmed when the update engine takes it, so
+  the model does not close a scrub batch early.
 
 Decisions
 ~~~~~~~~~
 
-* The scrub reads the directory entry and pins it in two steps with no lock,
-  as the plan describes. A commit may free and reuse the offset in between.
-  That is safe because the scrub looks its LUs up only after the pin and its
-  CAS compares against the entry it read, and the model checks it.
-* A scrub starts only when the pool is above the GC threshold, and needs a PB
-  per LU. At five PBs a scrub can complete.
+* Scrub commits per LU as a conditional relocation, as the design does, and
+  not by one CAS against the directory entry it read first. A scrub of a whole
+  LB spans many groups, and the first commit would defeat the next group's
+  compare. The heap therefore needs no pin.
+* A scrub takes a PB per LU before its first lookup. At five PBs a scrub can
+  complete.
 * Lookup release and response are one step, as the front end requires the
   unlock before or with the response.
 * GC takes its fence snapshot in its own step after the update engine reports

@@ -41,7 +41,6 @@ type
   -- map is undefined while the heap block is free
   Descriptor: record
     live: boolean;
-    pinned: boolean;
     map: Map;
   end;
 
@@ -98,23 +97,18 @@ type
     fence: array [TagId] of boolean;
   end;
 
-  ScrubState: enum {
-    SC_IDLE,
-    SC_PIN,
-    SC_LOOKUP,
-    SC_COPY,
-    SC_COMMIT_WAIT,
-    SC_COMMIT,
-    SC_ABORT
-  };
+  ScrubState: enum {SC_IDLE, SC_LOOKUP, SC_COPY};
 
   Scrub: record
     state: ScrubState;
-    handle: HandleId;
     lpn: Lpn;
   end;
 
-  CopyState: enum {CP_NONE, CP_WAIT, CP_ISSUED, CP_DONE};
+  -- Held: the destination is taken for the LB, the LU not yet looked up.
+  -- Wait: looked up, not yet handed. Issued: its program is in flight. Done:
+  -- programmed, its group not yet taken by the update engine. Taken: in the
+  -- group the update engine holds.
+  CopyState: enum {CP_NONE, CP_HELD, CP_WAIT, CP_ISSUED, CP_DONE, CP_TAKEN};
 
   Copy: record
     state: CopyState;
@@ -142,6 +136,7 @@ var
   writes_left: WriteCount;
   lookups_left: LookupCount;
   scrubs_left: ScrubCount;
+  scrub_dropped: boolean;
 
 ------------------------------------------------------------------------------
 -- helpers
@@ -190,8 +185,7 @@ begin
           endexists)
        | ((gc.reloc = RL_PROGRAM | gc.reloc = RL_PROGRAMMED) & gc.dest = b)
        | (exists l: Lpn do
-            (copies[l].state = CP_ISSUED | copies[l].state = CP_DONE)
-            & copies[l].dest = b
+            copies[l].state != CP_NONE & copies[l].dest = b
           endexists);
 end;
 
@@ -300,26 +294,29 @@ begin
   undefine heap[h].map;
 end;
 
-procedure ScrubClear();
+-- a dropped LU gives its unprogrammed destination back
+procedure CopyDrop(l: Lpn);
 begin
-  for l: Lpn do
-    undefine copies[l];
-    copies[l].state := CP_NONE;
-  endfor;
-  undefine scrub;
-  scrub.state := SC_IDLE;
+  assert !blocks[copies[l].dest].programmed "drop of a programmed copy";
+  blocks[copies[l].dest].used := false;
+  scrub_dropped := true;
+  undefine copies[l];
+  copies[l].state := CP_NONE;
 end;
 
--- copies not yet issued are dropped, issued ones still complete
-procedure ScrubAbort();
+function CopyHasSource(l: Lpn): boolean;
 begin
-  for l: Lpn do
-    if copies[l].state = CP_WAIT then
-      undefine copies[l];
-      copies[l].state := CP_NONE;
-    endif;
-  endfor;
-  scrub.state := SC_ABORT;
+  return copies[l].state = CP_WAIT | copies[l].state = CP_ISSUED
+       | copies[l].state = CP_DONE | copies[l].state = CP_TAKEN;
+end;
+
+-- the packer's scrub pending: a copy handed and not yet sent to the update
+-- engine
+function ScrubPending(): boolean;
+begin
+  return exists l: Lpn do
+           copies[l].state = CP_ISSUED | copies[l].state = CP_DONE
+         endexists;
 end;
 
 function Quiescent(): boolean;
@@ -477,7 +474,7 @@ ruleset s: Stream do
     & (  (s = HOST & HostGroupReady())
        | (s = GC & gc.state = GC_PROGRAM
           & (gc.reloc = RL_NONE | gc.reloc = RL_PROGRAMMED))
-       | (s = SCRUB & scrub.state = SC_COMMIT_WAIT))
+       )
   ==>
   begin
     update.state := UP_WAIT_LOCK;
@@ -485,10 +482,26 @@ ruleset s: Stream do
     exclusive := EX_WAITING;
     if s = GC then
       gc.state := GC_COMMIT;
-    elsif s = SCRUB then
-      scrub.state := SC_COMMIT;
     endif;
   end;
+end;
+
+-- A scrub group holds every programmed copy of the closed batch. Each LU
+-- commits as a conditional relocation like GC's.
+rule "update engine takes a scrub group"
+  update.state = UP_IDLE
+  & (exists l: Lpn do copies[l].state = CP_DONE endexists)
+  & !exists l: Lpn do copies[l].state = CP_ISSUED endexists
+==>
+begin
+  for l: Lpn do
+    if copies[l].state = CP_DONE then
+      copies[l].state := CP_TAKEN;
+    endif;
+  endfor;
+  update.state := UP_WAIT_LOCK;
+  update.group := SCRUB;
+  exclusive := EX_WAITING;
 end;
 
 -- queued write markers do not hold the exclusive grant back
@@ -505,7 +518,7 @@ end;
 -- the directory, free the old copy and release the lock.
 ruleset h: HandleId do
   rule "update engine commits"
-    update.state = UP_LOCKED & !heap[h].live & !heap[h].pinned
+    update.state = UP_LOCKED & !heap[h].live
   ==>
   var
     old: HandleId;
@@ -544,15 +557,18 @@ ruleset h: HandleId do
       gc.state := GC_RESOLVED;
 
     case SCRUB:
-      if directory = scrub.handle then
-        for l: Lpn do
-          assert copies[l].version = latest[l] "scrub CAS succeeds on old data";
-          newest[l] := copies[l].dest;
-        endfor;
-        changed := true;
-      endif;
-      heap[scrub.handle].pinned := false;
-      ScrubClear();
+      for l: Lpn do
+        if copies[l].state = CP_TAKEN then
+          if newest[l] = copies[l].src then
+            assert copies[l].version = latest[l]
+              "scrub relocation carries old data";
+            newest[l] := copies[l].dest;
+            changed := true;
+          endif;
+          undefine copies[l];
+          copies[l].state := CP_NONE;
+        endif;
+      endfor;
     endswitch;
 
     if changed then
@@ -633,13 +649,14 @@ begin
                  | tags[t].state = LOOKUP_RESPONDED;
   endfor;
 
-  -- scrub copies from the victim that are not issued yet are cancelled
-  if (scrub.state = SC_LOOKUP | scrub.state = SC_COPY)
-     & exists l: Lpn do
-         copies[l].state = CP_WAIT & copies[l].src = gc.victim
-       endexists then
-    ScrubAbort();
-  endif;
+  -- scrub LUs from the victim that are not handed yet are dropped
+  for l: Lpn do
+    if copies[l].state = CP_WAIT then
+      if copies[l].src = gc.victim then
+        CopyDrop(l);
+      endif;
+    endif;
+  endfor;
 
   gc.state := GC_FENCE;
 end;
@@ -647,14 +664,13 @@ end;
 rule "GC erases the victim"
   gc.state = GC_FENCE
   & (forall t: TagId do !gc.fence[t] endforall)
-  & !exists l: Lpn do
-       copies[l].state = CP_ISSUED & copies[l].src = gc.victim
-     endexists
+  & !ScrubPending()
 ==>
 begin
   for l: Lpn do
     assert heap[directory].map[l] != gc.victim "erase of a mapped unit";
-    assert copies[l].state = CP_NONE | copies[l].state = CP_DONE
+    assert !(copies[l].state = CP_WAIT | copies[l].state = CP_ISSUED
+             | copies[l].state = CP_DONE)
          | copies[l].src != gc.victim "erase under a scrub copy";
   endfor;
   for t: TagId do
@@ -679,30 +695,35 @@ end;
 ------------------------------------------------------------------------------
 -- scrub
 
--- The entry is read and pinned without a lock. A commit may free and even
--- reuse the offset in between, which is harmless because the lookups come
--- after the pin and the CAS compares against the entry read here.
-rule "scrub token and snapshot"
-  scrub.state = SC_IDLE & scrubs_left > 0 & FreeBlocks() > GC_THRESHOLD
+-- The scrub stream takes a destination for every LU of the LB before the
+-- first lookup, so it never waits for a PB inside an LB. It starts only
+-- with room above the reserve, GC not needed and no fence up.
+rule "scrub token and start"
+  scrub.state = SC_IDLE & scrubs_left > 0
+  & FreeBlocks() >= RESERVE + LPN_COUNT & FreeBlocks() >= GC_THRESHOLD
+  & gc.state != GC_FENCE
 ==>
+var taken: 0..LPN_COUNT;
 begin
   scrubs_left := scrubs_left - 1;
-  scrub.handle := directory;
-  scrub.state := SC_PIN;
-end;
-
-rule "scrub pin"
-  scrub.state = SC_PIN
-==>
-begin
-  heap[scrub.handle].pinned := true;
+  scrub_dropped := false;
+  taken := 0;
+  for b: PbId do
+    if !blocks[b].used & taken < LPN_COUNT then
+      blocks[b].used := true;
+      copies[taken].state := CP_HELD;
+      copies[taken].dest := b;
+      taken := taken + 1;
+    endif;
+  endfor;
   scrub.lpn := 0;
   scrub.state := SC_LOOKUP;
 end;
 
--- one step per lookup: grant, descriptor read and unlock
+-- One step per lookup (grant, descriptor read, unlock), none while a fence
+-- is up
 rule "scrub lookup"
-  scrub.state = SC_LOOKUP & exclusive != EX_HELD
+  scrub.state = SC_LOOKUP & exclusive != EX_HELD & gc.state != GC_FENCE
 ==>
 begin
   copies[scrub.lpn].state := CP_WAIT;
@@ -715,56 +736,32 @@ begin
   endif;
 end;
 
--- The reserve belongs to GC. A scrub that would need it aborts.
+-- LUs are handed in LPN order into the destinations already held
 ruleset l: Lpn do
-  rule "scrub aborts at the reserve"
+  rule "scrub copy issued"
     scrub.state = SC_COPY & copies[l].state = CP_WAIT
     & !exists o: Lpn do o < l & copies[o].state = CP_WAIT endexists
-    & FreeBlocks() <= RESERVE
   ==>
   begin
-    ScrubAbort();
+    copies[l].state := CP_ISSUED;
   end;
 
   rule "scrub copy done"
     copies[l].state = CP_ISSUED
   ==>
   begin
-    switch scrub.state
-    case SC_COPY, SC_ABORT:
-      CopyUnit(copies[l].src, copies[l].dest, l, copies[l].version);
-      copies[l].state := CP_DONE;
-      if scrub.state = SC_COPY
-         & forall o: Lpn do copies[o].state = CP_DONE endforall then
-        scrub.state := SC_COMMIT_WAIT;
-      endif;
-    else
-      error "scrub copy completion in an unexpected state";
-    endswitch;
+    CopyUnit(copies[l].src, copies[l].dest, l, copies[l].version);
+    copies[l].state := CP_DONE;
   end;
 end;
 
-ruleset l: Lpn; b: PbId do
-  rule "scrub copy issued"
-    scrub.state = SC_COPY & copies[l].state = CP_WAIT
-    & !exists o: Lpn do o < l & copies[o].state = CP_WAIT endexists
-    & !blocks[b].used & FreeBlocks() > RESERVE
-  ==>
-  begin
-    blocks[b].used := true;
-    copies[l].dest := b;
-    copies[l].state := CP_ISSUED;
-  end;
-end;
-
--- aborted copies stay in flash as stale units
-rule "scrub abort completes"
-  scrub.state = SC_ABORT
-  & !exists l: Lpn do copies[l].state = CP_ISSUED endexists
+rule "scrub ends"
+  scrub.state = SC_COPY
+  & forall l: Lpn do copies[l].state = CP_NONE endforall
 ==>
 begin
-  heap[scrub.handle].pinned := false;
-  ScrubClear();
+  undefine scrub;
+  scrub.state := SC_IDLE;
 end;
 
 ------------------------------------------------------------------------------
@@ -797,7 +794,6 @@ begin
   undefine heap;
   for h: HandleId do
     heap[h].live := false;
-    heap[h].pinned := false;
   endfor;
   first := true;
   for h: HandleId do
@@ -844,6 +840,7 @@ begin
   writes_left := WRITE_BUDGET;
   lookups_left := LOOKUP_BUDGET;
   scrubs_left := SCRUB_BUDGET;
+  scrub_dropped := false;
 end;
 
 ------------------------------------------------------------------------------
@@ -876,8 +873,9 @@ invariant "a free block holds nothing in use"
        & !Pending(b))
   endforall;
 
-invariant "the scrub keeps its recorded entry pinned"
-  scrub.state = SC_IDLE | scrub.state = SC_PIN | heap[scrub.handle].pinned;
+invariant "scrub copies exist only while scrub runs"
+  scrub.state != SC_IDLE
+  | forall l: Lpn do copies[l].state = CP_NONE endforall;
 
 -- scenarios the run must reach
 cover "rewrite held while a write to the other LPN is batched"
@@ -910,13 +908,17 @@ cover "relocation loses to a host overwrite"
 cover "erase fence waits for a lookup tag"
   gc.state = GC_FENCE & exists t: TagId do gc.fence[t] endexists;
 
-cover "scrub commits"
-  scrub.state = SC_COMMIT & update.state = UP_LOCKED
-  & directory = scrub.handle;
+cover "scrub relocation commits"
+  update.state = UP_LOCKED & update.group = SCRUB
+  & exists l: Lpn do
+      copies[l].state = CP_TAKEN & heap[directory].map[l] = copies[l].src
+    endexists;
 
-cover "scrub CAS fails"
-  scrub.state = SC_COMMIT & update.state = UP_LOCKED
-  & directory != scrub.handle;
+cover "scrub relocation loses to a host overwrite or GC"
+  update.state = UP_LOCKED & update.group = SCRUB
+  & exists l: Lpn do
+      copies[l].state = CP_TAKEN & heap[directory].map[l] != copies[l].src
+    endexists;
 
-cover "scrub aborts"
-  scrub.state = SC_ABORT;
+cover "GC fence drops a scrub LU"
+  gc.state = GC_FENCE & scrub_dropped;
