@@ -509,3 +509,16 @@ column names the test or run that covers it, or says that it is not covered yet.
      - unit 1 of a PB waits until unit 0 has completed
      - ``make test-packer`` (every test checks that unit 1 of a PB is issued
        only after unit 0 completed)
+   * - M1
+     - Scrub copies X from unit V, its programs complete and its batch waits
+       for the update port. GC relocates X out of V, sees no scrub copy
+       pending and erases V. The host writes X into V at the same unit and
+       slot, and its group commits before the scrub group, whose relocation
+       then finds X at its source and maps it to the old data. Found by the
+       ownership model once scrub commits per LU.
+     - critical
+     - ``scrub_pending_o`` stays high until the scrub batch has left on the
+       update port, so GC erases only after the update engine has taken it
+     - ``make model`` (ownership); ``make test-packer``
+       (scrub_pending_port: pending stays high while the update port refuses
+       a completed scrub batch)

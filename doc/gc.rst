@@ -213,7 +213,8 @@ yet handed to the packer, and raises ``fence_ack_i`` once nothing of its own is
 in flight. GC pulses ``close_o`` in the cycle after it sees the acknowledge,
 so that the packer closes its scrub batch, and then waits for a cycle with
 ``scrub_pending_i`` low. By then every scrub copy that could have read the
-victim has been programmed, and the erase goes out. A dropped LU stays where it
+victim has been programmed and taken by the update engine, which decides it
+before any group taken later, and the erase goes out. A dropped LU stays where it
 was, and GC has already relocated it if it was live.
 
 A tag that is never released, or an acknowledge that never comes, holds the

@@ -263,14 +263,24 @@ after the grant and falls in the cycle after the spare is opened. Note that the
 spare is opened when the program for the last unit of the open PB is loaded in
 the stream, a few cycles before that program reaches the flash command unit.
 
-``scrub_pending_o`` is high while the scrub stream holds an LU whose program
-has not completed: from the cycle after the LU is taken on ``scrub_lu`` until
-two cycles after the transfer of the last completion of the batch, as long as
-the streams have room for the block-table operation (otherwise the completion
-waits in its register and pending stays high with it). A failed program keeps
-pending high until its retry has completed. The output does not wait for the
-batch's groups on ``upd_lu``, so the engine can start its next LB while the
-update engine still commits the last one.
+``scrub_pending_o`` is high while the scrub stream holds an LU that has not
+yet left on ``upd_lu``: from the cycle after the LU is taken on ``scrub_lu``
+until two cycles after the transfer of the last beat of the stream's last
+batch. A failed program keeps pending high until its retry has completed, and
+a batch waiting for the update port keeps it high too. The scrub engine can
+start its next LB while the update engine still commits the last one.
+
+Pending covers the wait for the update port because of GC. A scrub LU is a
+conditional relocation that commits only while its LPN still maps to the
+source unit it was read from. Say scrub copies LPN 5 from unit 0 slot 2 of PB
+9, and the group waits for the port while GC relocates LPN 5, erases PB 9 and
+the host opens PB 9 again and writes LPN 5 to unit 0 slot 2. Had GC erased PB
+9 once the copy was programmed, the host group could commit first and the
+scrub group after it, finding LPN 5 at its source again and mapping it to the
+old data. With pending held until the transfer, GC erases only after the
+update engine has taken the scrub group, and the update engine commits groups
+in the order it takes them. The ownership model in :doc:`protocol_models`
+found this case.
 
 GC's erase fence uses the existing ``close_i`` pulse. The pulse closes the scrub
 batch if it holds an LU or one is in its input register, so the fence only waits

@@ -1000,14 +1000,10 @@ void Env::OnUpdate() {
 // Scrub stream and checkpoint
 // ---------------------------------------------------------------------------
 
-// A scrub LU is pending from its transfer until the program holding it has
-// completed
+// A scrub LU is pending from its transfer until its batch has left on the
+// update port (a batch leaves the list with its last beat)
 bool Env::ModelScrubPending() const {
-  if (!pending_[kScrub].empty()) return true;
-  for (const Batch& b : batches_[kScrub]) {
-    if (b.done < static_cast<int>(b.pus.size())) return true;
-  }
-  return false;
+  return !pending_[kScrub].empty() || !batches_[kScrub].empty();
 }
 
 // PBs the scrub stream can still program: not full, and not bad once the
@@ -1025,11 +1021,11 @@ void Env::CheckScrub() {
   const bool model = ModelScrubPending();
   const bool pending = top_->scrub_pending_o;
   if (pending) ++stats.pending_cycles;
-  if (model && !pending) Fail("scrub_pending_o low while a scrub LU waits for its program");
+  if (model && !pending) Fail("scrub_pending_o low while a scrub LU has not left on the update port");
   if (model) {
     pending_low_since_ = cycle_ + 1;
   } else if (pending && knobs.pending_lag >= 0 && cycle_ >= pending_low_since_ + static_cast<uint64_t>(knobs.pending_lag)) {
-    Fail(Fmt("scrub_pending_o high %llu cycles after the last scrub program completed",
+    Fail(Fmt("scrub_pending_o high %llu cycles after the last scrub batch left",
              static_cast<unsigned long long>(cycle_ - pending_low_since_)));
   }
 

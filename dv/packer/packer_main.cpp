@@ -514,6 +514,39 @@ bool ScrubArm(const Args& a) {
   return Finish(env);
 }
 
+// A scrub batch whose programs have all completed keeps scrub_pending_o high
+// while the update port refuses it, and pending falls once its last beat has
+// left
+bool ScrubPendingPort(const Args& a) {
+  Knobs k = Quick();
+  k.room_exact = true;
+  k.pending_lag = 2;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.set_traffic(false);
+  env.set_arm(true);
+  env.Run(200);
+  if (!env.room()) env.Fail("no scrub spare 200 cycles after the arm");
+
+  env.knobs.upd_ready = 0.0;
+  for (int i = 0; i < 12; ++i) env.Offer(kScrub, (9200ull << 10) | static_cast<uint64_t>(i), 900, i == 11);
+  env.Run(100);
+  env.Pulse(false, true);
+  env.Run(800);
+  if (env.pending(kScrub) != 0 || env.open_batches(kScrub) != 1) {
+    env.Fail("expected the closed scrub batch alone, waiting for the update port");
+  }
+  if (!env.scrub_pending()) env.Fail("scrub_pending_o low while the scrub batch waits for the update port");
+
+  const uint64_t opened = env.cycle();
+  env.knobs.upd_ready = 1.0;
+  while (env.scrub_pending() && env.cycle() < opened + 200 && !env.fatal()) env.Tick();
+  printf("scrub_pending_o fell %llu cycles after the update port opened\n",
+         static_cast<unsigned long long>(env.cycle() - opened));
+  if (env.scrub_pending()) env.Fail("scrub_pending_o still high 200 cycles after the update port opened");
+  return Finish(env);
+}
+
 // Whole-PU scrub LUs with the arm on fill PBs; the spare is asked for again
 // after every switch
 bool ScrubRoom(const Args& a) {
@@ -875,7 +908,7 @@ int main(int argc, char** argv) {
       {"basic", Basic},           {"random_host", RandomHost},   {"random_all", RandomAll},
       {"sizes_full", SizesFull},  {"sizes_tiny", SizesTiny},     {"sizes_exact", SizesExact},   {"sizes_count", SizesCount},     {"close_full", CloseFull},
       {"close_flush", CloseFlush}, {"close_timeout", CloseTimeout}, {"close_checkpoint", CloseCheckpoint},
-      {"scrub_lb", ScrubLb},      {"latency", Latency},      {"program_fail", ProgramFail}, {"reserve_stall", ReserveStall}, {"reserve_fail", ReserveFail}, {"reserve_scrub", ReserveScrub},
+      {"scrub_lb", ScrubLb},      {"latency", Latency},      {"program_fail", ProgramFail}, {"reserve_stall", ReserveStall}, {"reserve_fail", ReserveFail}, {"reserve_scrub", ReserveScrub}, {"scrub_pending_port", ScrubPendingPort},
       {"reset", ResetTraffic},    {"perf", Perf},                {"perf_fast", PerfFast},                {"power_low", PowerLow},
       {"scrub_arm", ScrubArm},    {"scrub_room", ScrubRoom},     {"hold_random", HoldRandom},  {"hold_stall", HoldStall},
       {"snapshot_mid", SnapshotMid}, {"snapshot_retry", SnapshotRetry}, {"seq_load", SeqLoad},

@@ -208,8 +208,8 @@ module thb_packer
   assign close_req  = close_flag_q | {{(NumStreams - 1) {1'b0}}, flush_q};
 
   // Scrub arm and pending, both registered. Pending is high from the cycle
-  // after a scrub LU is taken until the stream has taken the completion of the
-  // last program holding a scrub LU, and one cycle more.
+  // after a scrub LU is taken until the last LU of the stream's last batch has
+  // been transferred on the update port, and one cycle more.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       arm_q           <= 1'b0;

@@ -184,7 +184,6 @@ module thb_packer_stream
   logic              [      SlotW-1:0] send_slot;
   logic              [      Banks-1:0] pipe_banks;
   logic              [      Banks-1:0] stamped_q;
-  logic              [      Banks-1:0] bank_wait;
   logic                                cmd_take;
   logic              [      BankW-1:0] cmd_bank;
 
@@ -599,12 +598,11 @@ module thb_packer_stream
     end
   end
 
-  // A bank waits until every PU of its batch has completed
-  for (genvar b = 0; b < Banks; b++) begin : g_wait
-    assign bank_wait[b] = bank_busy_q[b] && !(assign_done_q[b] && (ok_q[b] == assigned_q[b]));
-  end
-
-  assign wait_o = pending_o || (bank_wait != '0);
+  // The stream waits until its last batch has left on the update port. A
+  // scrub copy read from a GC victim must be decided by the update engine
+  // before the erase, or a host group that later programs the same LU into
+  // the same unit of that PB could commit first and make the stale copy match.
+  assign wait_o = pending_o || (bank_busy_q != '0) || out_beat;
 
   // Snapshot view. A beat in the output pipeline belongs to a batch whose
   // programs all completed, and its bank may already be free. Otherwise the
