@@ -620,11 +620,23 @@ int test_scrub_fence_last(const Args& args) {
     bench.set_scrub(0, 64, 1);
     bench.settle(4000, 2000000);
 
-    // The fence must have taken LB 0's last LU
+    // The fence must have taken LB 0's last LU in the pass that GC fenced. LB 0
+    // is cut and stays page-mapped, so a later pass may scrub it again from
+    // where GC moved it.
+    const uint64_t erased_at = bench.victims()[0].erase_at;
     std::set<uint64_t> copied_of_lb0;
-    for (const Bench::Copy& copy : scrub_copies(bench, 0)) copied_of_lb0.insert(copy.lpn);
+    unsigned later_pass = 0;
+    for (const Bench::Copy& copy : scrub_copies(bench, 0)) {
+      if (copy.at < erased_at) {
+        copied_of_lb0.insert(copy.lpn);
+      } else {
+        ++later_pass;
+      }
+    }
+    bench.check(erased_at != 0, "PB 0 has no erase time");
     bench.check(copied_of_lb0.count(lpn_of(0, ref::kLusPerLb - 1)) == 0,
-                "scrub copied LB 0's last LU, so the fence did not drop the LB's tail");
+                "scrub copied LB 0's last LU before PB 0 was erased, so the fence did not drop "
+                "the LB's tail");
 
     // No scrub PU mixes LBs, and each scrubbed LB starts at slot 0
     unsigned shared = 0;
@@ -648,7 +660,8 @@ int test_scrub_fence_last(const Args& args) {
       bench.check(check_scrub_packing(bench, next) >= 0, "LB 1 was not packed as one LB");
       bench.check(!page_mapped(bench, 1), "LB 1 is still page-mapped after its scrub");
     }
-    bench.report("LB 0: " + std::to_string(copied_of_lb0.size()) + " LUs copied, SCRUB_DROPPED " +
+    bench.report("LB 0: " + std::to_string(copied_of_lb0.size()) + " LUs copied before PB 0's erase, " +
+                 std::to_string(later_pass) + " by a later pass, SCRUB_DROPPED " +
                  std::to_string(scrub_dropped(bench)) + "; LB 1: " +
                  std::to_string(next.size()) + " LUs copied");
     settle_and_check(bench);
