@@ -98,12 +98,6 @@ module thb_lookup
   logic                                  buf_re;
   logic                 [RlBufAddrW-1:0] buf_raddr;
   logic                 [     LineW-1:0] buf_rdata;
-  logic                                  job_push;
-  thb_lookup_rl_id_t                     job_in;
-  logic                                  job_push_ready;
-  logic                                  job_valid;
-  logic                                  job_ready;
-  thb_lookup_rl_id_t                     job;
   logic                                  line_busy;
 
   thb_lookup_line u_line (
@@ -119,8 +113,6 @@ module thb_lookup
       .buf_we_o    (buf_we),
       .buf_waddr_o (buf_waddr),
       .buf_wdata_o (buf_wdata),
-      .job_valid_o (job_push),
-      .job_o       (job_in),
       .busy_o      (line_busy)
   );
 
@@ -152,35 +144,17 @@ module thb_lookup
       .wdata_i(buf_wdata)
   );
 
-  // Every context has at most three scans queued, so the queue never fills
-  thb_fifo #(
-      .T    (thb_lookup_rl_id_t),
-      .Depth(NumCtx * NumScans)
-  ) u_job_fifo (
-      .clk_i       (clk_gated),
-      .rst_ni,
-      .push_valid_i(job_push),
-      .push_ready_o(job_push_ready),
-      .push_i      (job_in),
-      .pop_valid_o (job_valid),
-      .pop_ready_i (job_ready),
-      .pop_o       (job),
-      // Only pop_valid is needed, so the level stays open
-      /* verilator lint_off PINCONNECTEMPTY */
-      .level_o     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  thb_lookup_scan_upd_t rl_upd;
-  logic                 rl_busy;
+  logic                               rl_pick;
+  thb_lookup_rl_id_t                  rl_pick_id;
+  thb_lookup_scan_upd_t [RlLanes-1:0] rl_upd;
+  logic                               rl_busy;
 
   thb_lookup_rl u_rl (
       .clk_i      (clk_gated),
       .rst_ni,
       .ctx_i      (ctx_q),
-      .job_valid_i(job_valid),
-      .job_ready_o(job_ready),
-      .job_i      (job),
+      .pick_o     (rl_pick),
+      .pick_id_o  (rl_pick_id),
       .buf_re_o   (buf_re),
       .buf_raddr_o(buf_raddr),
       .buf_rdata_i(buf_rdata),
@@ -349,13 +323,31 @@ module thb_lookup
                                                 rank_upd.found, rank_upd.last, rank_upd.err);
       end
 
-      // Run-length scan decoded
-      if (rl_upd.valid && (rl_upd.ctx == CtxW'(c))) begin
-        ctx_d[c].scan[rl_upd.scan].count = rl_upd.count;
-        ctx_d[c].scan[rl_upd.scan].found = rl_upd.found;
-        ctx_d[c].scan[rl_upd.scan].last  = rl_upd.last;
-        ctx_d[c].scan[rl_upd.scan].err   = rl_upd.err;
-        ctx_d[c].scan[rl_upd.scan].done  = 1'b1;
+      // Run-length scan picked, and decoded by one of the lanes
+      if (rl_pick && (rl_pick_id.ctx == CtxW'(c))) begin
+        ctx_d[c].scan[rl_pick_id.scan].queued = 1'b1;
+      end
+      for (int l = 0; l < RlLanes; l++) begin
+        if (rl_upd[l].valid && (rl_upd[l].ctx == CtxW'(c))) begin
+          ctx_d[c].scan[rl_upd[l].scan].count = rl_upd[l].count;
+          ctx_d[c].scan[rl_upd[l].scan].found = rl_upd[l].found;
+          ctx_d[c].scan[rl_upd[l].scan].last  = rl_upd[l].last;
+          ctx_d[c].scan[rl_upd[l].scan].err   = rl_upd[l].err;
+          ctx_d[c].scan[rl_upd[l].scan].done  = 1'b1;
+        end
+      end
+
+      // A run-length sm or cm0 that am[p] leaves unused is never decoded
+      for (int s = 1; s < NumScans; s++) begin
+        if ((ctx_q[c].state == CtxWait) && (ctx_q[c].phase == PhMapA) &&
+            ctx_q[c].scan[ScanA].done && ctx_q[c].scan[s].active && ctx_q[c].scan[s].rl &&
+            !ctx_q[c].scan[s].queued && !ctx_q[c].scan[s].done &&
+            (ctx_q[c].scan[s].lines_seen == ctx_q[c].scan[s].num_lines) &&
+            !scan_needed(
+                ctx_q[c], ScanIdxW'(s)
+            )) begin
+          ctx_d[c].scan[s].done = 1'b1;
+        end
       end
 
       // Unlock and response
@@ -410,7 +402,7 @@ module thb_lookup
   // Enable and events
   // -------------------------------------------------------------------------
 
-  assign busy = issue_busy || line_busy || rank_busy || job_valid || rl_busy || step_busy ||
+  assign busy = issue_busy || line_busy || rank_busy || rl_busy || step_busy ||
       reply_busy || (|step_grant) || (|ctx_ready_to_step) || (ready_q != (|ctx_idle));
 
   always_comb begin
@@ -432,11 +424,13 @@ module thb_lookup
   `THB_ASSERT_KNOWN(cache_rsp_valid_known, cache_rsp_valid_i)
   `THB_ASSERT_KNOWN(clk_en_known, clk_en_o)
   `THB_ASSERT(accept_into_idle, accept |-> ctx_idle[free_idx])
-  `THB_ASSERT(job_queue_never_full, job_push |-> job_push_ready)
   `THB_ASSERT(line_scan_in_range,
               line_upd.valid && line_upd.rl_line |-> 32'(line_upd.scan) < NumScans)
   `THB_ASSERT(rank_scan_in_range, rank_upd.valid |-> 32'(rank_upd.scan) < NumScans)
-  `THB_ASSERT(rl_scan_in_range, rl_upd.valid |-> 32'(rl_upd.scan) < NumScans)
+  for (genvar l = 0; l < RlLanes; l++) begin : g_lane_assert
+    `THB_ASSERT(rl_scan_in_range, rl_upd[l].valid |-> 32'(rl_upd[l].scan) < NumScans)
+  end
+  `THB_ASSERT(rl_pick_in_range, rl_pick |-> 32'(rl_pick_id.scan) < NumScans)
   `THB_ASSERT(response_needs_request,
               cache_rsp_valid_i |-> ctx_q[cache_rsp_i.id[CacheReqIdW-1:SlotIdW]].state != CtxIdle)
 

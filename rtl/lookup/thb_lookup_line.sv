@@ -4,8 +4,8 @@
 // directory word, the header and the words after it go straight into the
 // context, plain map lines go to the rank pipeline, run-length map lines go to
 // the line buffer, and ppa lines give up their part of the 43-bit entry. When
-// the last line of a run-length scan is in the buffer, the scan is queued for
-// the decoder.
+// the last line of a run-length scan is in the buffer, the decoder can pick
+// the scan.
 module thb_lookup_line
   import thb_pkg::*;
   import thb_lookup_pkg::*;
@@ -32,9 +32,6 @@ module thb_lookup_line
     output logic                  buf_we_o,
     output logic [RlBufAddrW-1:0] buf_waddr_o,
     output logic [     LineW-1:0] buf_wdata_o,
-
-    output logic              job_valid_o,
-    output thb_lookup_rl_id_t job_o,
 
     output logic busy_o
 );
@@ -184,14 +181,10 @@ module thb_lookup_line
   assign rank_tag_o.line_bit0 = {scan.first_line + RelLineW'(line_idx), LineBitW'(0)};
   assign rank_tag_o.map_bit0  = scan.bit0;
 
-  // Run-length line to the buffer, and the job once all lines are in
+  // Run-length line to the buffer
   assign buf_we_o             = upd_o.rl_line;
   assign buf_waddr_o          = {cap_ctx_q, scan_idx, line_idx};
   assign buf_wdata_o          = cap_data_q;
-
-  assign job_valid_o          = upd_o.rl_line && (scan.lines_seen + 1'b1 == scan.num_lines);
-  assign job_o.ctx            = cap_ctx_q;
-  assign job_o.scan           = scan_idx;
 
   assign busy_o               = cap_valid_q;
 

@@ -24,12 +24,9 @@ package thb_lookup_pkg;
   localparam int unsigned RlRemW = 10;
   localparam int unsigned RlLanes = 4;
   localparam int unsigned RlLaneEntries = 4;
-  localparam int unsigned RlGroup = RlLanes * RlLaneEntries;
   localparam int unsigned RlMaxEntryW = 9;
-  localparam int unsigned RlLenFieldW = 8;
   localparam int unsigned RlLenW = 9;
   localparam int unsigned RlPosW = 13;
-  localparam int unsigned RlSeqW = 3;
   localparam int unsigned RlBufAddrW = CtxW + ScanIdxW + LineIdxW;
   localparam int unsigned RlBufDepth = 2 ** RlBufAddrW;
 
@@ -81,6 +78,7 @@ package thb_lookup_pkg;
     logic [RelLineW-1:0]  first_line;
     logic [LineIdxW-1:0]  num_lines;
     logic [LineIdxW-1:0]  lines_seen;
+    logic                 queued;
     logic                 done;
     logic [CountW-1:0]    count;
     logic                 found;
@@ -131,6 +129,28 @@ package thb_lookup_pkg;
     logic                            unlock_sent;
     logic                            unlock_done;
   } thb_lookup_ctx_t;
+
+  // am[p] from a finished scan A: am over [p, p] with SM, else inverted am
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic am_bit_of(thb_lookup_ctx_t ctx);
+    if (ctx.flag_sm) begin
+      return ctx.scan[ScanA].found;
+    end
+    return !(ctx.scan[ScanA].found && (ctx.scan[ScanA].last == ctx.lpn[PosW-1:0]));
+  endfunction
+
+  // Map A reads sm and cm0 before am[p] is known, but decodes only the one
+  // that am[p] selects
+  function automatic logic scan_needed(thb_lookup_ctx_t ctx, logic [ScanIdxW-1:0] scan);
+    if ((ctx.phase != PhMapA) || (scan == ScanA)) begin
+      return 1'b1;
+    end
+    if (!ctx.scan[ScanA].done) begin
+      return 1'b0;
+    end
+    return (scan == ScanB) ? !am_bit_of(ctx) : am_bit_of(ctx);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Plain map line into the rank pipeline
   typedef struct packed {

@@ -1,10 +1,11 @@
-// One run-length decode lane of four entries
+// One run-length decode lane
 //
-// The lane takes four consecutive entries of a group. It sums their lengths
-// first, so the decoder can place the lane inside the group, then gets its
-// first position back three cycles later and works out how many ones each entry
-// puts into [lo, hi], the last one at or before hi and whether an entry covers
-// hi. Invalid entries (past the stored words) have length 0 and count nothing.
+// A lane holds one map and decodes four entries of it a cycle, keeping the
+// running position in a one-cycle loop so that it stops right after the entry
+// that covers hi. Three stages behind the loop work out how many ones each
+// entry puts into [lo, hi], the last one at or before hi and whether an entry
+// covers hi, and add them up over the job. A lane takes its next map in the
+// cycle it issues the last entries of the current one.
 module thb_lookup_rl_lane
   import thb_pkg::*;
   import thb_lookup_pkg::*;
@@ -12,115 +13,162 @@ module thb_lookup_rl_lane
     input logic clk_i,
     input logic rst_ni,
 
-    // Stage 1: entries
-    input logic [RlLaneEntries-1:0]                  entry_valid_i,
-    input logic [RlLaneEntries-1:0]                  entry_value_i,
-    input logic [RlLaneEntries-1:0][RlLenFieldW-1:0] entry_len_i,
+    output logic                            free_o,
+    input  logic                            start_i,
+    // Only the decode fields of the job are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  thb_lookup_rl_job_t              job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               [RlMapW-1:0] map_i,
 
-    // Stage 2: lane length
-    output logic [RlPosW-1:0] total_o,
-
-    // Stage 4: first position of the lane
-    input logic [RlPosW-1:0] lane_base_i,
-
-    // Stage 5: range of the scan
-    input logic            invert_i,
-    input logic [PosW-1:0] lo_i,
-    input logic [PosW-1:0] hi_i,
-
-    // Stage 7: lane result
-    output logic [CountW-1:0] count_o,
-    output logic              found_o,
-    output logic [  PosW-1:0] last_o,
-    output logic              cover_o,
-    output logic              pass_o
+    output thb_lookup_scan_upd_t upd_o,
+    output logic                 busy_o
 );
 
   `include "thb_assert.svh"
 
-  localparam int unsigned LocalW = 11;
   localparam int unsigned RunW = RlLenW;
+  localparam int unsigned BaseW = 12;
+  localparam int unsigned StepW = 6;
   localparam logic [RlPosW-1:0] MapEnd = RlPosW'(LusPerLb);
 
-  // Local ends
-  logic [RlLaneEntries-1:0][  RunW-1:0] length;
-  logic [RlLaneEntries-1:0][LocalW-1:0] local_end;
+  typedef struct packed {
+    logic                valid;
+    logic                first;
+    logic                last;
+    logic [CtxW-1:0]     ctx;
+    logic [ScanIdxW-1:0] scan;
+    logic                invert;
+    logic [PosW-1:0]     lo;
+    logic [PosW-1:0]     hi;
+  } tag_t;
 
+  // -------------------------------------------------------------------------
+  // Issue loop
+  // -------------------------------------------------------------------------
+
+  logic                                active_q;
+  logic                                first_q;
+  logic [       RlMapW-1:0]            map_q;
+  logic [    MapWidthW-1:0]            width_q;
+  logic [       RlRemW-1:0]            rem_q;
+  logic [        BaseW-1:0]            base_q;
+  tag_t                                tag_q;
+
+  logic [        StepW-1:0]            entry_bits;
+  logic [        StepW-1:0]            step_bits;
+  logic [RlLaneEntries-1:0]            entry_valid;
+  logic [RlLaneEntries-1:0]            entry_value;
+  logic [RlLaneEntries-1:0][ RunW-1:0] length;
+  logic [RlLaneEntries-1:0][BaseW-1:0] entry_end;
+  logic                                last;
+
+  assign entry_bits = StepW'(width_q) + StepW'(2);
+  assign step_bits  = entry_bits << 2;
+
+  // Entry e starts at bit e * (width + 2) of the map register
   always_comb begin
     for (int e = 0; e < RlLaneEntries; e++) begin
-      length[e] = entry_valid_i[e] ? RunW'(entry_len_i[e]) + 1'b1 : '0;
+      logic [RlMaxEntryW-1:0] raw;
+      case (width_q)
+        3'd1: raw = RlMaxEntryW'(map_q[e*3+:3]);
+        3'd2: raw = RlMaxEntryW'(map_q[e*4+:4]);
+        3'd3: raw = RlMaxEntryW'(map_q[e*5+:5]);
+        3'd4: raw = RlMaxEntryW'(map_q[e*6+:6]);
+        3'd5: raw = RlMaxEntryW'(map_q[e*7+:7]);
+        3'd6: raw = RlMaxEntryW'(map_q[e*8+:8]);
+        default: raw = map_q[e*9+:9];
+      endcase
+      entry_valid[e] = RlRemW'((e + 1) * entry_bits) <= rem_q;
+      entry_value[e] = raw[0];
+      length[e] = entry_valid[e] ? RunW'(raw[RlMaxEntryW-1:1]) + 1'b1 : '0;
     end
-    local_end[0] = LocalW'(length[0]);
-    local_end[1] = LocalW'(length[0]) + LocalW'(length[1]);
-    local_end[2] = local_end[1] + LocalW'(length[2]);
-    local_end[3] = local_end[1] + (LocalW'(length[2]) + LocalW'(length[3]));
+    entry_end[0] = base_q + BaseW'(length[0]);
+    entry_end[1] = base_q + (BaseW'(length[0]) + BaseW'(length[1]));
+    entry_end[2] = entry_end[1] + BaseW'(length[2]);
+    entry_end[3] = entry_end[1] + (BaseW'(length[2]) + BaseW'(length[3]));
   end
 
-  logic [RlLaneEntries-1:0]             s2_valid_q;
-  logic [RlLaneEntries-1:0]             s2_value_q;
-  logic [RlLaneEntries-1:0][LocalW-1:0] s2_end_q;
-  logic [RlLaneEntries-1:0]             s3_valid_q;
-  logic [RlLaneEntries-1:0]             s3_value_q;
-  logic [RlLaneEntries-1:0][LocalW-1:0] s3_end_q;
-  logic [RlLaneEntries-1:0]             s4_valid_q;
-  logic [RlLaneEntries-1:0]             s4_value_q;
-  logic [RlLaneEntries-1:0][LocalW-1:0] s4_end_q;
+  // The job ends once the entry covering hi or the last stored entry is out
+  assign last = active_q && ((entry_end[RlLaneEntries-1] > BaseW'(tag_q.hi)) ||
+                             (rem_q < RlRemW'(step_bits) + RlRemW'(entry_bits)));
+  assign free_o = !active_q || last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q <= '0;
-      s3_valid_q <= '0;
-      s4_valid_q <= '0;
-    end else begin
-      s2_valid_q <= entry_valid_i;
-      s3_valid_q <= s2_valid_q;
-      s4_valid_q <= s3_valid_q;
+      active_q <= 1'b0;
+      first_q  <= 1'b0;
+      width_q  <= MapWidthW'(1);
+      rem_q    <= '0;
+      base_q   <= '0;
+      tag_q    <= '0;
+    end else if (start_i) begin
+      active_q     <= 1'b1;
+      first_q      <= 1'b1;
+      width_q      <= job_i.width;
+      rem_q        <= {job_i.len_words, 5'd0};
+      base_q       <= '0;
+      tag_q.ctx    <= job_i.ctx;
+      tag_q.scan   <= job_i.scan;
+      tag_q.invert <= job_i.invert;
+      tag_q.lo     <= job_i.lo;
+      tag_q.hi     <= job_i.hi;
+    end else if (active_q) begin
+      first_q <= 1'b0;
+      rem_q   <= (rem_q > RlRemW'(step_bits)) ? rem_q - RlRemW'(step_bits) : '0;
+      base_q  <= entry_end[RlLaneEntries-1];
+      if (last) begin
+        active_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s2_value_q <= entry_value_i;
-    s2_end_q   <= local_end;
-    s3_value_q <= s2_value_q;
-    s3_end_q   <= s2_end_q;
-    s4_value_q <= s3_value_q;
-    s4_end_q   <= s3_end_q;
-  end
-
-  assign total_o = RlPosW'(s2_end_q[RlLaneEntries-1]);
-
-  // Absolute ends
-  logic [RlLaneEntries-1:0][RlPosW-1:0] abs_end;
-
-  always_comb begin
-    for (int e = 0; e < RlLaneEntries; e++) begin
-      abs_end[e] = lane_base_i + RlPosW'(s4_end_q[e]);
+    if (start_i) begin
+      map_q <= map_i;
+    end else if (active_q) begin
+      map_q <= map_q >> step_bits;
     end
   end
 
-  logic [RlLaneEntries-1:0]             s5_valid_q;
-  logic [RlLaneEntries-1:0]             s5_value_q;
-  logic [RlLaneEntries-1:0][RlPosW-1:0] s5_start_q;
-  logic [RlLaneEntries-1:0][RlPosW-1:0] s5_end_q;
+  // -------------------------------------------------------------------------
+  // Entry placement
+  // -------------------------------------------------------------------------
+
+  tag_t                                 s1_tag_q;
+  logic [RlLaneEntries-1:0]             s1_valid_q;
+  logic [RlLaneEntries-1:0]             s1_value_q;
+  logic [RlLaneEntries-1:0][RlPosW-1:0] s1_start_q;
+  logic [RlLaneEntries-1:0][RlPosW-1:0] s1_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s5_valid_q <= '0;
+      s1_tag_q   <= '0;
+      s1_valid_q <= '0;
     end else begin
-      s5_valid_q <= s4_valid_q;
+      s1_tag_q       <= tag_q;
+      s1_tag_q.valid <= active_q;
+      s1_tag_q.first <= first_q;
+      s1_tag_q.last  <= last;
+      s1_valid_q     <= active_q ? entry_valid : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s5_value_q    <= s4_value_q;
-    s5_end_q      <= abs_end;
-    s5_start_q[0] <= lane_base_i;
-    for (int e = 1; e < RlLaneEntries; e++) begin
-      s5_start_q[e] <= abs_end[e-1];
+    s1_value_q    <= entry_value;
+    s1_start_q[0] <= RlPosW'(base_q);
+    for (int e = 0; e < RlLaneEntries; e++) begin
+      s1_end_q[e] <= RlPosW'(entry_end[e]);
+      if (e > 0) begin
+        s1_start_q[e] <= RlPosW'(entry_end[e-1]);
+      end
     end
   end
 
+  // -------------------------------------------------------------------------
   // Overlap of each entry with [lo, hi]
+  // -------------------------------------------------------------------------
+
   logic [       RlPosW-1:0]             lo_pos;
   logic [       RlPosW-1:0]             hi_pos;
   logic [       RlPosW-1:0]             hi_end;
@@ -132,70 +180,137 @@ module thb_lookup_rl_lane
   logic [RlLaneEntries-1:0][RlPosW-1:0] clip_start;
   logic [RlLaneEntries-1:0][RlPosW-1:0] clip_end;
 
-  assign lo_pos = RlPosW'(lo_i);
-  assign hi_pos = RlPosW'(hi_i);
+  assign lo_pos = RlPosW'(s1_tag_q.lo);
+  assign hi_pos = RlPosW'(s1_tag_q.hi);
   assign hi_end = hi_pos + 1'b1;
 
   always_comb begin
     for (int e = 0; e < RlLaneEntries; e++) begin
-      in_range[e]   = s5_valid_q[e] && (s5_start_q[e] <= hi_pos) && (s5_end_q[e] > lo_pos);
-      counts[e]     = in_range[e] && (s5_value_q[e] ^ invert_i);
-      clip_start[e] = (s5_start_q[e] > lo_pos) ? s5_start_q[e] : lo_pos;
-      clip_end[e]   = (s5_end_q[e] < hi_end) ? s5_end_q[e] : hi_end;
+      in_range[e]   = s1_valid_q[e] && (s1_start_q[e] <= hi_pos) && (s1_end_q[e] > lo_pos);
+      counts[e]     = in_range[e] && (s1_value_q[e] ^ s1_tag_q.invert);
+      clip_start[e] = (s1_start_q[e] > lo_pos) ? s1_start_q[e] : lo_pos;
+      clip_end[e]   = (s1_end_q[e] < hi_end) ? s1_end_q[e] : hi_end;
       overlap[e]    = counts[e] ? RunW'(clip_end[e] - clip_start[e]) : '0;
       top[e]        = PosW'(clip_end[e] - 1'b1);
-      covers[e]     = s5_valid_q[e] && (s5_start_q[e] <= hi_pos) && (s5_end_q[e] > hi_pos);
+      covers[e]     = s1_valid_q[e] && (s1_start_q[e] <= hi_pos) && (s1_end_q[e] > hi_pos);
     end
   end
 
-  logic [RlLaneEntries-1:0]           s6_counts_q;
-  logic [RlLaneEntries-1:0][RunW-1:0] s6_overlap_q;
-  logic [RlLaneEntries-1:0][PosW-1:0] s6_top_q;
-  logic [RlLaneEntries-1:0]           s6_covers_q;
-  logic [RlLaneEntries-1:0]           s6_pass_q;
+  // The range is no longer needed after the overlap stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t                               s2_tag_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RlLaneEntries-1:0]           s2_counts_q;
+  logic [RlLaneEntries-1:0][RunW-1:0] s2_overlap_q;
+  logic [RlLaneEntries-1:0][PosW-1:0] s2_top_q;
+  logic [RlLaneEntries-1:0]           s2_covers_q;
+  logic [RlLaneEntries-1:0]           s2_pass_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_tag_q <= '0;
+    end else begin
+      s2_tag_q <= s1_tag_q;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    s6_counts_q  <= counts;
-    s6_overlap_q <= overlap;
-    s6_top_q     <= top;
-    s6_covers_q  <= covers;
+    s2_counts_q  <= counts;
+    s2_overlap_q <= overlap;
+    s2_top_q     <= top;
+    s2_covers_q  <= covers;
     for (int e = 0; e < RlLaneEntries; e++) begin
-      s6_pass_q[e] <= covers[e] && (s5_end_q[e] > MapEnd);
+      s2_pass_q[e] <= covers[e] && (s1_end_q[e] > MapEnd);
     end
   end
 
-  // Lane sum and last one
-  logic [CountW-1:0] lane_count;
-  logic              lane_found;
-  logic [  PosW-1:0] lane_last;
+  // -------------------------------------------------------------------------
+  // Job totals
+  // -------------------------------------------------------------------------
+
+  logic [CountW-1:0] step_count;
+  logic              step_found;
+  logic [  PosW-1:0] step_last;
+  logic [CountW-1:0] acc_count_q;
+  logic              acc_found_q;
+  logic [  PosW-1:0] acc_last_q;
+  logic              acc_cover_q;
+  logic              acc_pass_q;
+  logic [CountW-1:0] new_count;
+  logic              new_found;
+  logic [  PosW-1:0] new_last;
+  logic              new_cover;
+  logic              new_pass;
 
   always_comb begin
-    lane_count = '0;
-    lane_found = 1'b0;
-    lane_last  = '0;
+    step_count = '0;
+    step_found = 1'b0;
+    step_last  = '0;
     for (int e = 0; e < RlLaneEntries; e++) begin
-      lane_count = lane_count + CountW'(s6_overlap_q[e]);
-      if (s6_counts_q[e]) begin
-        lane_found = 1'b1;
-        lane_last  = s6_top_q[e];
+      step_count = step_count + CountW'(s2_overlap_q[e]);
+      if (s2_counts_q[e]) begin
+        step_found = 1'b1;
+        step_last  = s2_top_q[e];
+      end
+    end
+
+    if (s2_tag_q.first) begin
+      new_count = step_count;
+      new_found = step_found;
+      new_last  = step_last;
+      new_cover = |s2_covers_q;
+      new_pass  = |s2_pass_q;
+    end else begin
+      new_count = acc_count_q + step_count;
+      new_found = acc_found_q || step_found;
+      new_last  = step_found ? step_last : acc_last_q;
+      new_cover = acc_cover_q || (|s2_covers_q);
+      new_pass  = acc_pass_q || (|s2_pass_q);
+    end
+  end
+
+  thb_lookup_scan_upd_t upd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_count_q <= '0;
+      acc_found_q <= 1'b0;
+      acc_last_q  <= '0;
+      acc_cover_q <= 1'b0;
+      acc_pass_q  <= 1'b0;
+      upd_q       <= '0;
+    end else begin
+      if (s2_tag_q.valid) begin
+        acc_count_q <= new_count;
+        acc_found_q <= new_found;
+        acc_last_q  <= new_last;
+        acc_cover_q <= new_cover;
+        acc_pass_q  <= new_pass;
+      end
+      upd_q.valid <= s2_tag_q.valid && s2_tag_q.last;
+      if (s2_tag_q.valid && s2_tag_q.last) begin
+        upd_q.ctx   <= s2_tag_q.ctx;
+        upd_q.scan  <= s2_tag_q.scan;
+        upd_q.count <= new_count;
+        upd_q.found <= new_found;
+        upd_q.last  <= new_last;
+        upd_q.err   <= !new_cover || new_pass;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    count_o <= lane_count;
-    found_o <= lane_found;
-    last_o  <= lane_last;
-    cover_o <= |s6_covers_q;
-    pass_o  <= |s6_pass_q;
-  end
+  assign upd_o  = upd_q;
+  assign busy_o = active_q || s1_tag_q.valid || s2_tag_q.valid || upd_q.valid;
 
   // Assertions
-  `THB_ASSERT(valid_entries_first, ((s2_valid_q + 1'b1) & s2_valid_q) == '0)
+  `THB_ASSERT(start_when_free, start_i |-> free_o)
+  `THB_ASSERT(start_has_entries, start_i |-> job_i.width != '0 && job_i.len_words != '0)
+  `THB_ASSERT(valid_entries_first, ((s1_valid_q + 1'b1) & s1_valid_q) == '0)
+  `THB_ASSERT(issue_below_hi, active_q |-> base_q <= BaseW'(tag_q.hi))
+  `THB_ASSERT(one_last_per_job,
+              s2_tag_q.valid && s2_tag_q.last |=> !s2_tag_q.valid || s2_tag_q.first)
   for (genvar e = 0; e < RlLaneEntries; e++) begin : g_entry_assert
-    `THB_ASSERT(entry_has_length, s5_valid_q[e] |-> s5_end_q[e] > s5_start_q[e])
-    `THB_ASSERT(no_count_while_invalid,
-                !s5_valid_q[e] |=> !s6_counts_q[e] && s6_overlap_q[e] == '0 && !s6_covers_q[e])
+    `THB_ASSERT(entry_has_length, s1_valid_q[e] |-> s1_end_q[e] > s1_start_q[e])
   end
 
 endmodule
