@@ -307,6 +307,9 @@ module thb_lookup
         if (line_upd.need_ext) begin
           ctx_d[c].pending[SlotExt] = 1'b1;
         end
+        if (line_upd.kept && (line_upd.slot == SlotExt)) begin
+          ctx_d[c].ext_read = 1'b1;
+        end
         if (line_upd.rl_line) begin
           ctx_d[c].scan[line_upd.scan].lines_seen = ctx_q[c].scan[line_upd.scan].lines_seen + 1'b1;
         end
@@ -337,17 +340,18 @@ module thb_lookup
         end
       end
 
-      // A run-length sm or cm0 that am[p] leaves unused is never decoded
-      for (int s = 1; s < NumScans; s++) begin
-        if ((ctx_q[c].state == CtxWait) && (ctx_q[c].phase == PhMapA) &&
-            ctx_q[c].scan[ScanA].done && ctx_q[c].scan[s].active && ctx_q[c].scan[s].rl &&
-            !ctx_q[c].scan[s].queued && !ctx_q[c].scan[s].done &&
-            (ctx_q[c].scan[s].lines_seen == ctx_q[c].scan[s].num_lines) &&
-            !scan_needed(
-                ctx_q[c], ScanIdxW'(s)
-            )) begin
-          ctx_d[c].scan[s].done = 1'b1;
+      // Once am[p] is known, Map A drops the one of sm and cm0 it does not
+      // use, with whatever of its lines are not yet read, and reads the other
+      // at full priority
+      if ((ctx_q[c].state == CtxWait) && (ctx_q[c].phase == PhMapA) &&
+          ctx_q[c].scan[ScanA].done) begin
+        for (int s = 1; s < NumScans; s++) begin
+          if (ctx_q[c].scan[s].active && !scan_needed(ctx_q[c], ScanIdxW'(s))) begin
+            ctx_d[c].scan[s].active = 1'b0;
+            ctx_d[c].pending = ctx_d[c].pending & ~scan_slots(ScanIdxW'(s));
+          end
         end
+        ctx_d[c].spec = '0;
       end
 
       // Unlock and response

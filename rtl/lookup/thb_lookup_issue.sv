@@ -41,9 +41,18 @@ module thb_lookup_issue
   logic            [LineIdxW-1:0] line_idx;
   logic                           stage_ready;
 
+  // Reads that Map A may not need go only when no other read waits
+  logic            [  NumCtx-1:0] sure_req;
+  logic            [  NumCtx-1:0] spec_req;
+  logic                           any_sure;
+
   for (genvar c = 0; c < NumCtx; c++) begin : g_req
-    assign issue_req[c] = (ctx_i[c].pending != '0);
+    assign sure_req[c] = ((ctx_i[c].pending & ~ctx_i[c].spec) != '0);
+    assign spec_req[c] = ((ctx_i[c].pending & ctx_i[c].spec) != '0);
   end
+
+  assign any_sure  = (sure_req != '0);
+  assign issue_req = any_sure ? sure_req : spec_req;
 
   thb_rr_arb #(
       .N(NumCtx)
@@ -58,10 +67,14 @@ module thb_lookup_issue
 
   assign ctx = ctx_i[grant_idx];
 
+  logic [NumSlots-1:0] slots;
+
+  assign slots = any_sure ? (ctx.pending & ~ctx.spec) : (ctx.pending & ctx.spec);
+
   always_comb begin
     slot = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (ctx.pending[s]) begin
+      if (slots[s]) begin
         slot = SlotIdW'(s);
       end
     end

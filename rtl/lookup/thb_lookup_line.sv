@@ -3,7 +3,9 @@
 // Every cache response is registered, then steered by the slot in its id: the
 // directory word, the header and the words after it go straight into the
 // context, plain map lines go to the rank pipeline, run-length map lines go to
-// the line buffer, and ppa lines give up their part of the 43-bit entry. When
+// the line buffer, and ppa lines give up their part of the 43-bit entry. The
+// header line and the line after it are kept in the buffer too, for a
+// run-length map that starts in them. When
 // the last line of a run-length scan is in the buffer, the decoder can pick
 // the scan.
 module thb_lookup_line
@@ -164,35 +166,39 @@ module thb_lookup_line
     upd_o.map_hdr = tail_bp1 ? tail[2] : tail[0];
     upd_o.need_ext = upd_o.header && !cap_err_q && (header_pos == LastGranule) &&
         (header.flag_bp1 || header.flag_am || header.flag_cm || header.flag_sm);
-    upd_o.rl_line = cap_valid_q && is_scan && scan.rl;
+    upd_o.rl_line = cap_valid_q && is_scan && scan.active && scan.rl;
+    upd_o.kept = cap_valid_q && (is_ext || (cap_slot_q == SlotHdr));
     upd_o.scan = scan_idx;
     upd_o.ppa_line = cap_valid_q && is_ppa;
     upd_o.ppa_bits = ppa_bits;
   end
 
   // Plain line to the rank pipeline
-  assign rank_valid_o         = cap_valid_q && is_scan && !scan.rl;
-  assign rank_data_o          = cap_data_q;
-  assign rank_tag_o.ctx       = cap_ctx_q;
-  assign rank_tag_o.scan      = scan_idx;
-  assign rank_tag_o.invert    = scan.invert;
-  assign rank_tag_o.lo_bit    = (line_idx == '0) ? scan.lo_bit : '0;
-  assign rank_tag_o.hi_bit    = (line_idx == scan.num_lines - 1'b1) ? scan.hi_bit : '1;
+  assign rank_valid_o = cap_valid_q && is_scan && scan.active && !scan.rl;
+  assign rank_data_o = cap_data_q;
+  assign rank_tag_o.ctx = cap_ctx_q;
+  assign rank_tag_o.scan = scan_idx;
+  assign rank_tag_o.invert = scan.invert;
+  assign rank_tag_o.lo_bit = (line_idx == '0) ? scan.lo_bit : '0;
+  assign rank_tag_o.hi_bit = (line_idx == scan.num_lines - 1'b1) ? scan.hi_bit : '1;
   assign rank_tag_o.line_bit0 = {scan.first_line + RelLineW'(line_idx), LineBitW'(0)};
-  assign rank_tag_o.map_bit0  = scan.bit0;
+  assign rank_tag_o.map_bit0 = scan.bit0;
 
-  // Run-length line to the buffer
-  assign buf_we_o             = upd_o.rl_line;
-  assign buf_waddr_o          = {cap_ctx_q, scan_idx, line_idx};
-  assign buf_wdata_o          = cap_data_q;
+  // Run-length lines and the header lines to the buffer. A line of a scan
+  // that am[p] has dropped is discarded.
+  assign buf_we_o = upd_o.rl_line || upd_o.kept;
+  assign buf_waddr_o          = upd_o.kept ? {cap_ctx_q, KeptLines, LineIdxW'(is_ext)} :
+      {cap_ctx_q, scan_idx, line_idx};
+  assign buf_wdata_o = cap_data_q;
 
-  assign busy_o               = cap_valid_q;
+  assign busy_o = cap_valid_q;
 
   // Assertions
   `THB_ASSERT(line_slot_in_range, cap_valid_q |-> 32'(cap_slot_q) < NumSlots)
   `THB_ASSERT(line_was_requested, cap_valid_q |-> ctx.outstanding[cap_slot_q])
-  `THB_ASSERT(scan_line_in_range,
-              cap_valid_q && is_scan |-> scan.active && line_idx < scan.num_lines)
+  `THB_ASSERT(
+      scan_line_in_range,
+      cap_valid_q && is_scan && scan.active |-> line_idx < scan.num_lines && !(scan.first_kept && line_idx == '0))
   `THB_ASSERT(ppa_line_in_range,
               cap_valid_q && is_ppa |-> ctx.ppa.active && line_idx < ctx.ppa.num_lines)
 

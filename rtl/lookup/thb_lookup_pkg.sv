@@ -42,6 +42,10 @@ package thb_lookup_pkg;
   } thb_lookup_slot_e;
   localparam int unsigned NumSlots = 14;
 
+  // The header line and the line after it stay in the line buffer, in the
+  // places no scan uses
+  localparam logic [ScanIdxW-1:0] KeptLines = 2'd3;
+
   // Scan A holds am and then cm1, scan B sm, scan C cm0
   localparam logic [ScanIdxW-1:0] ScanA = 2'd0;
   localparam logic [ScanIdxW-1:0] ScanB = 2'd1;
@@ -78,6 +82,7 @@ package thb_lookup_pkg;
     logic [RelLineW-1:0]  first_line;
     logic [LineIdxW-1:0]  num_lines;
     logic [LineIdxW-1:0]  lines_seen;
+    logic                 first_kept;
     logic                 queued;
     logic                 done;
     logic [CountW-1:0]    count;
@@ -100,6 +105,7 @@ package thb_lookup_pkg;
     thb_lookup_state_e               state;
     thb_lookup_phase_e               phase;
     logic [NumSlots-1:0]             pending;
+    logic [NumSlots-1:0]             spec;
     logic [NumSlots-1:0]             outstanding;
     logic                            err_mem;
     thb_lookup_class_e               cls;
@@ -117,6 +123,7 @@ package thb_lookup_pkg;
     logic [PuaW-1:0]                 bp0;
     logic [PuaW-1:0]                 bp1;
     thb_map_hdr_word_t               map_hdr;
+    logic                            ext_read;
     logic [RelBitW-1:0]              cm1_bit0;
     logic [RelBitW-1:0]              ppa_bit0;
     logic                            am_bit;
@@ -151,6 +158,15 @@ package thb_lookup_pkg;
     return (scan == ScanB) ? !am_bit_of(ctx) : am_bit_of(ctx);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Request slots of a scan
+  function automatic logic [NumSlots-1:0] scan_slots(logic [ScanIdxW-1:0] scan);
+    case (scan)
+      ScanA:   return NumSlots'(7) << SlotScanA;
+      ScanB:   return NumSlots'(7) << SlotScanB;
+      default: return NumSlots'(7) << SlotScanC;
+    endcase
+  endfunction
 
   // Plain map line into the rank pipeline
   typedef struct packed {
@@ -188,6 +204,8 @@ package thb_lookup_pkg;
     logic [MapLenW-1:0]   len_words;
     logic [LineWordW-1:0] word0;
     logic [LineIdxW-1:0]  num_lines;
+    logic                 first_kept;
+    logic                 first_line;
     logic                 invert;
     logic [PosW-1:0]      lo;
     logic [PosW-1:0]      hi;
@@ -207,6 +225,7 @@ package thb_lookup_pkg;
     logic [PuaW-1:0]      bp1;
     thb_map_hdr_word_t    map_hdr;
     logic                 need_ext;
+    logic                 kept;
     logic                 rl_line;
     logic [ScanIdxW-1:0]  scan;
     logic                 ppa_line;

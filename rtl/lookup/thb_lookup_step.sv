@@ -93,6 +93,30 @@ module thb_lookup_step
     return mask;
   endfunction
 
+  // A run-length map that starts in the header line, or in the line after it
+  // when that was read, takes its first line from the line buffer
+  function automatic thb_lookup_scan_t keep_first(thb_lookup_scan_t scan, logic ext_read);
+    thb_lookup_scan_t result;
+    result = scan;
+    if (scan.rl && ((scan.first_line == '0) || ((scan.first_line == RelLineW'(1)) && ext_read)))
+    begin
+      result.first_kept = 1'b1;
+      result.lines_seen = LineIdxW'(1);
+    end
+    return result;
+  endfunction
+
+  // Lines a scan still has to read
+  function automatic logic [NumSlots-1:0] scan_reads(
+      logic [LineIdxW-1:0] num_lines, logic first_kept, logic [SlotIdW-1:0] first_slot);
+    logic [NumSlots-1:0] mask;
+    mask = line_mask(first_slot, num_lines);
+    if (first_kept) begin
+      mask[first_slot] = 1'b0;
+    end
+    return mask;
+  endfunction
+
   // -------------------------------------------------------------------------
   // Stage 0: pick a context
   // -------------------------------------------------------------------------
@@ -490,6 +514,7 @@ module thb_lookup_step
     result.state   = CtxReply;
     result.phase   = PhFinal;
     result.pending = '0;
+    result.spec    = '0;
     result.status  = status;
     result.pua     = (status == RspOk) ? pua : PuaNull;
     result.slot    = (status == RspOk) ? slot : '0;
@@ -502,6 +527,7 @@ module thb_lookup_step
     result         = ctx;
     result.phase   = phase;
     result.pending = pending;
+    result.spec    = '0;
     result.state   = CtxWait;
     return result;
   endfunction
@@ -512,8 +538,10 @@ module thb_lookup_step
     thb_lookup_scan_t scan_c;
     logic [PosW-1:0] run_start;
     logic [NumSlots-1:0] reads;
+    logic [NumSlots-1:0] spec;
 
     next      = c4;
+    spec      = '0;
     scan_a    = '0;
     scan_b    = '0;
     scan_c    = '0;
@@ -546,19 +574,25 @@ module thb_lookup_step
             next.cm1_bit0 = s4_cm1_bit0_q;
             next.ppa_bit0 = s4_ppa_bit0_q;
             if (c4.flag_cm) begin
-              scan_c = scan_setup(c4.map_hdr.cm0, s4_cm0_bit0_q, '0, p4, 1'b0);
-              reads  = line_mask(SlotScanC, scan_c.num_lines);
+              scan_c =
+                  keep_first(scan_setup(c4.map_hdr.cm0, s4_cm0_bit0_q, '0, p4, 1'b0), c4.ext_read);
+              reads = scan_reads(scan_c.num_lines, scan_c.first_kept, SlotScanC);
             end
             if (c4.flag_am) begin
               if (c4.flag_sm) begin
                 scan_a = scan_setup(c4.map_hdr.am, s4_am_bit0_q, p4, p4, 1'b0);
-                scan_b = scan_setup(c4.map_hdr.sm, s4_sm_bit0_q, '0, p4, 1'b0);
-                reads  = reads | line_mask(SlotScanB, scan_b.num_lines);
+                scan_b =
+                    keep_first(scan_setup(c4.map_hdr.sm, s4_sm_bit0_q, '0, p4, 1'b0), c4.ext_read);
+                reads = reads | scan_reads(scan_b.num_lines, scan_b.first_kept, SlotScanB);
               end else begin
                 scan_a = scan_setup(c4.map_hdr.am, s4_am_bit0_q, '0, p4, 1'b1);
               end
-              reads = reads | line_mask(SlotScanA, scan_a.num_lines);
-              next  = advance(next, PhMapA, reads);
+              scan_a = keep_first(scan_a, c4.ext_read);
+              // sm and cm0 wait behind every other read until am[p] picks one
+              spec = reads;
+              reads = reads | scan_reads(scan_a.num_lines, scan_a.first_kept, SlotScanA);
+              next = advance(next, PhMapA, reads);
+              next.spec = spec;
             end else if (c4.flag_cm) begin
               next = advance(next, PhMapB, reads);
             end else begin
@@ -591,9 +625,10 @@ module thb_lookup_step
             end else if (c4.flag_cm && (c4.map_hdr.cm1.width != '0)) begin
               scan_a = scan_setup(c4.map_hdr.cm1, c4.cm1_bit0, p4, p4, 1'b0);
             end
-            reads = line_mask(SlotPpa, next.ppa.num_lines);
+            scan_a = keep_first(scan_a, c4.ext_read);
+            reads  = line_mask(SlotPpa, next.ppa.num_lines);
             if (scan_a.active) begin
-              reads = reads | line_mask(SlotScanA, scan_a.num_lines);
+              reads = reads | scan_reads(scan_a.num_lines, scan_a.first_kept, SlotScanA);
             end
             next = advance(next, PhMapB, reads);
             next.scan[ScanA] = scan_a;
