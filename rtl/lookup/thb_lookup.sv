@@ -12,7 +12,10 @@ module thb_lookup
     input logic rst_ni,
     input logic test_en_i,
 
+    // Only the directory and heap placement are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input thb_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic            req_valid_i,
     output logic            req_ready_o,
@@ -172,7 +175,6 @@ module thb_lookup
   thb_lookup_step u_step (
       .clk_i     (clk_gated),
       .rst_ni,
-      .cfg_i,
       .ctx_i     (ctx_q),
       .ready_i   (ctx_ready_to_step),
       .grant_o   (step_grant),
@@ -221,7 +223,8 @@ module thb_lookup
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_flags
     assign ctx_idle[c] = (ctx_q[c].state == CtxIdle);
-    assign ctx_ready_to_step[c] = (ctx_q[c].state == CtxWait) && (ctx_q[c].pending == '0) &&
+    assign ctx_ready_to_step[c] = (ctx_q[c].state == CtxWait) && (ctx_q[c].phase != PhDir) &&
+        (ctx_q[c].pending == '0) &&
         (ctx_q[c].outstanding == '0) && (!ctx_q[c].scan[ScanA].active || ctx_q[c].scan[ScanA].done) &&
         (!ctx_q[c].scan[ScanB].active || ctx_q[c].scan[ScanB].done) &&
         (!ctx_q[c].scan[ScanC].active || ctx_q[c].scan[ScanC].done) &&
@@ -239,6 +242,48 @@ module thb_lookup
 
   assign req_ready_o = ready_q;
   assign accept      = req_valid_i && ready_q;
+
+  // Directory entry, the cycle after it is captured: the descriptor start and
+  // the checks that need no header, without a pass through the step pipeline
+  logic                            dir_valid_q;
+  logic            [     CtxW-1:0] dir_ctx_q;
+  logic                            dir_err_q;
+  logic            [DirEntryW-1:0] dir_entry_q;
+  logic            [    AddrW-1:0] dir_start;
+  logic                            dir_bound_bad;
+  thb_rsp_status_e                 dir_status;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dir_valid_q <= 1'b0;
+    end else begin
+      dir_valid_q <= line_upd.dir;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (line_upd.dir) begin
+      dir_ctx_q   <= line_upd.ctx;
+      dir_err_q   <= line_upd.err;
+      dir_entry_q <= line_upd.entry;
+    end
+  end
+
+  assign dir_start = cfg_i.heap_base + {4'd0, dir_entry_q, GranuleOffW'(0)};
+  assign dir_bound_bad = (AddrW + 1)'({{1'b0, dir_entry_q} + 1'b1, GranuleOffW'(0)}) >
+      (AddrW + 1)'(cfg_i.heap_size);
+
+  always_comb begin
+    if (dir_err_q) begin
+      dir_status = RspErrMem;
+    end else if (dir_entry_q == '0) begin
+      dir_status = RspUnmapped;
+    end else if (dir_bound_bad) begin
+      dir_status = RspErrDesc;
+    end else begin
+      dir_status = RspOk;
+    end
+  end
 
   // Scan results
   function automatic thb_lookup_scan_t add_line(thb_lookup_scan_t scan, logic [CountW-1:0] count,
@@ -354,6 +399,21 @@ module thb_lookup
         ctx_d[c].spec = '0;
       end
 
+      // Header read, or the answer without one
+      if (dir_valid_q && (dir_ctx_q == CtxW'(c))) begin
+        if (dir_status == RspOk) begin
+          ctx_d[c].phase   = PhHdr;
+          ctx_d[c].addr    = dir_start;
+          ctx_d[c].pending = NumSlots'(1) << SlotHdr;
+        end else begin
+          ctx_d[c].state  = CtxReply;
+          ctx_d[c].phase  = PhFinal;
+          ctx_d[c].status = dir_status;
+          ctx_d[c].pua    = PuaNull;
+          ctx_d[c].slot   = '0;
+        end
+      end
+
       // Unlock and response
       if (unlock_load && (unlock_load_ctx == CtxW'(c))) begin
         ctx_d[c].unlock_sent = 1'b1;
@@ -406,7 +466,7 @@ module thb_lookup
   // Enable and events
   // -------------------------------------------------------------------------
 
-  assign busy = issue_busy || line_busy || rank_busy || rl_busy || step_busy ||
+  assign busy = issue_busy || line_busy || dir_valid_q || rank_busy || rl_busy || step_busy ||
       reply_busy || (|step_grant) || (|ctx_ready_to_step) || (ready_q != (|ctx_idle));
 
   always_comb begin
@@ -435,6 +495,9 @@ module thb_lookup
     `THB_ASSERT(rl_scan_in_range, rl_upd[l].valid |-> 32'(rl_upd[l].scan) < NumScans)
   end
   `THB_ASSERT(rl_pick_in_range, rl_pick |-> 32'(rl_pick_id.scan) < NumScans)
+  `THB_ASSERT(
+      dir_after_read,
+      dir_valid_q |-> ctx_q[dir_ctx_q].phase == PhDir && ctx_q[dir_ctx_q].state == CtxWait && ctx_q[dir_ctx_q].pending == '0 && ctx_q[dir_ctx_q].outstanding == '0)
   `THB_ASSERT(response_needs_request,
               cache_rsp_valid_i |-> ctx_q[cache_rsp_i.id[CacheReqIdW-1:SlotIdW]].state != CtxIdle)
 

@@ -92,18 +92,19 @@ module thb_lookup_rl
   /* verilator lint_on UNUSEDSIGNAL */
   thb_lookup_rl_job_t job;
 
-  assign scan           = ctx_i[grant_idx].scan[grant_scan];
-  assign job.ctx        = grant_idx;
-  assign job.scan       = grant_scan;
-  assign job.width      = scan.width;
-  assign job.len_words  = scan.len_words;
-  assign job.word0      = scan.bit0[LineBitW-1:5];
-  assign job.num_lines  = scan.num_lines;
-  assign job.first_kept = scan.first_kept;
-  assign job.first_line = scan.first_line[0];
-  assign job.invert     = scan.invert;
-  assign job.lo         = scan.lo;
-  assign job.hi         = scan.hi;
+  assign scan            = ctx_i[grant_idx].scan[grant_scan];
+  assign job.ctx         = grant_idx;
+  assign job.scan        = grant_scan;
+  assign job.width       = scan.width;
+  assign job.len_words   = scan.len_words;
+  assign job.word0       = scan.bit0[LineBitW-1:5];
+  assign job.num_lines   = scan.num_lines;
+  assign job.first_kept  = scan.first_kept;
+  assign job.first_place = scan.first_place;
+  assign job.first_idx   = scan.first_idx;
+  assign job.invert      = scan.invert;
+  assign job.lo          = scan.lo;
+  assign job.hi          = scan.hi;
 
   // Reads of the picked scan, one line a cycle
   logic                                    read_active_q;
@@ -137,7 +138,7 @@ module thb_lookup_rl
 
   assign buf_re_o = read_active_q || pick_o;
   assign buf_raddr_o = read_active_q ? {read_job_q.ctx, read_job_q.scan, read_idx_q} :
-      job.first_kept ? {job.ctx, KeptLines, LineIdxW'(job.first_line)} :
+      job.first_kept ? {job.ctx, job.first_place, job.first_idx} :
       {job.ctx, job.scan, LineIdxW'(0)};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -2,9 +2,8 @@
 //
 // A context that has all the lines of its current phase asks for a step. One
 // context a cycle enters this four-stage pipeline, which does the arithmetic
-// that moves the lookup on: the descriptor address after the directory entry,
-// the header checks and map layout, the ppa entry position after the sm rank,
-// and the final PUA and slot. The last stage writes the whole context back with
+// that moves the lookup on: the header checks and map layout, the ppa entry
+// position after the sm rank, and the final PUA and slot. The last stage writes the whole context back with
 // its next phase and the lines to read, or with its response.
 module thb_lookup_step
   import thb_pkg::*;
@@ -13,10 +12,6 @@ module thb_lookup_step
     input logic clk_i,
     input logic rst_ni,
 
-    // Only the heap base and size are used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input thb_cfg_t                     cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input thb_lookup_ctx_t [NumCtx-1:0] ctx_i,
     input logic            [NumCtx-1:0] ready_i,
 
@@ -100,11 +95,37 @@ module thb_lookup_step
     result = scan;
     if (scan.rl && ((scan.first_line == '0) || ((scan.first_line == RelLineW'(1)) && ext_read)))
     begin
-      result.first_kept = 1'b1;
-      result.lines_seen = LineIdxW'(1);
+      result.first_kept  = 1'b1;
+      result.first_place = KeptLines;
+      result.first_idx   = LineIdxW'(scan.first_line);
+      result.lines_seen  = LineIdxW'(1);
     end
     return result;
   endfunction
+
+  // A run-length cm1 that starts in the last line of a run-length sm takes
+  // that line from the line buffer
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic thb_lookup_scan_t follow_sm(thb_lookup_scan_t scan, thb_lookup_scan_t sm);
+    thb_lookup_scan_t result;
+    logic [LineIdxW-1:0] sm_last;
+    result  = scan;
+    sm_last = sm.num_lines - 1'b1;
+    if (scan.rl && !scan.first_kept && sm.active && sm.rl &&
+        (scan.first_line == sm.first_line + RelLineW'(sm_last))) begin
+      result.first_kept = 1'b1;
+      result.lines_seen = LineIdxW'(1);
+      if (sm.first_kept && (sm_last == '0)) begin
+        result.first_place = sm.first_place;
+        result.first_idx   = sm.first_idx;
+      end else begin
+        result.first_place = ScanB;
+        result.first_idx   = sm_last;
+      end
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Lines a scan still has to read
   function automatic logic [NumSlots-1:0] scan_reads(
@@ -168,8 +189,6 @@ module thb_lookup_step
   assign c1 = ctx_i[stage_ctx_q[1]];
   assign p1 = c1.lpn[PosW-1:0];
 
-  logic [ DirEntryW:0] entry_next;
-  logic                entry_zero;
   logic                hdr_bad;
   logic                any_map;
   logic                layout_bad;
@@ -196,9 +215,6 @@ module thb_lookup_step
   logic [    PosW-1:0] cm1_last;
 
   always_comb begin
-    entry_next = {1'b0, c1.entry} + 1'b1;
-    entry_zero = (c1.entry == '0);
-
     // Header checks and map sizes
     any_map = c1.flag_am || c1.flag_cm || c1.flag_sm;
     hdr_bad = (c1.lbn != c1.lpn[LpnW-1:PosW]) || (c1.size_class > MaxSizeClass) ||
@@ -263,8 +279,6 @@ module thb_lookup_step
   end
 
   // Stage 1 registers
-  logic [ DirEntryW:0] s2_entry_next_q;
-  logic                s2_entry_zero_q;
   logic                s2_hdr_bad_q;
   logic                s2_layout_bad_q;
   logic [WordOffW-1:0] s2_base_word_q;
@@ -288,8 +302,6 @@ module thb_lookup_step
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[1]) begin
-      s2_entry_next_q   <= entry_next;
-      s2_entry_zero_q   <= entry_zero;
       s2_hdr_bad_q      <= hdr_bad;
       s2_layout_bad_q   <= layout_bad;
       s2_base_word_q    <= base_word;
@@ -322,8 +334,6 @@ module thb_lookup_step
   assign c2 = ctx_i[stage_ctx_q[2]];
   assign p2 = c2.lpn[PosW-1:0];
 
-  logic                            bound_bad;
-  logic            [    AddrW-1:0] desc_start;
   logic            [ WordOffW-1:0] am_word;
   logic            [ WordOffW-1:0] cm0_word;
   logic            [ WordOffW-1:0] sm_word;
@@ -340,10 +350,6 @@ module thb_lookup_step
   thb_rsp_status_e                 final_status;
 
   always_comb begin
-    // Descriptor start and heap bound
-    bound_bad = (AddrW + 1)'({s2_entry_next_q, GranuleOffW'(0)}) > (AddrW + 1)'(cfg_i.heap_size);
-    desc_start = cfg_i.heap_base + {4'd0, c2.entry, GranuleOffW'(0)};
-
     // Map word offsets
     am_word = s2_base_word_q;
     cm0_word = s2_base_word_q + WordOffW'(s2_size_am_q);
@@ -390,8 +396,6 @@ module thb_lookup_step
   end
 
   // Stage 2 registers
-  logic                            s3_bound_bad_q;
-  logic            [    AddrW-1:0] s3_desc_start_q;
   logic            [ WordOffW-1:0] s3_am_word_q;
   logic            [ WordOffW-1:0] s3_cm0_word_q;
   logic            [ WordOffW-1:0] s3_sm_word_q;
@@ -405,7 +409,6 @@ module thb_lookup_step
   thb_rsp_status_e                 s3_final_status_q;
 
   // Stage 1 results still needed later
-  logic                            s3_entry_zero_q;
   logic                            s3_hdr_bad_q;
   logic                            s3_layout_bad_q;
   logic                            s3_am_bit_q;
@@ -414,8 +417,6 @@ module thb_lookup_step
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[2]) begin
-      s3_bound_bad_q    <= bound_bad;
-      s3_desc_start_q   <= desc_start;
       s3_am_word_q      <= am_word;
       s3_cm0_word_q     <= cm0_word;
       s3_sm_word_q      <= sm_word;
@@ -427,7 +428,6 @@ module thb_lookup_step
       s3_increment_q    <= increment;
       s3_final_slot_q   <= final_slot;
       s3_final_status_q <= final_status;
-      s3_entry_zero_q   <= s2_entry_zero_q;
       s3_hdr_bad_q      <= s2_hdr_bad_q;
       s3_layout_bad_q   <= s2_layout_bad_q;
       s3_am_bit_q       <= s2_am_bit_q;
@@ -455,8 +455,6 @@ module thb_lookup_step
   assign final_pua = s3_pointer_q + s3_increment_q;
 
   // Stage 3 registers
-  logic                          s4_bound_bad_q;
-  logic            [  AddrW-1:0] s4_desc_start_q;
   logic            [RelBitW-1:0] s4_am_bit0_q;
   logic            [RelBitW-1:0] s4_cm0_bit0_q;
   logic            [RelBitW-1:0] s4_sm_bit0_q;
@@ -467,7 +465,6 @@ module thb_lookup_step
   logic            [   PuaW-1:0] s4_pua_q;
   logic            [  SlotW-1:0] s4_final_slot_q;
   thb_rsp_status_e               s4_final_status_q;
-  logic                          s4_entry_zero_q;
   logic                          s4_hdr_bad_q;
   logic                          s4_layout_bad_q;
   logic                          s4_am_bit_q;
@@ -476,8 +473,6 @@ module thb_lookup_step
 
   always_ff @(posedge clk_i) begin
     if (stage_valid_q[3]) begin
-      s4_bound_bad_q    <= s3_bound_bad_q;
-      s4_desc_start_q   <= s3_desc_start_q;
       s4_am_bit0_q      <= word_bit(header_bit, s3_am_word_q);
       s4_cm0_bit0_q     <= word_bit(header_bit, s3_cm0_word_q);
       s4_sm_bit0_q      <= word_bit(header_bit, s3_sm_word_q);
@@ -488,7 +483,6 @@ module thb_lookup_step
       s4_pua_q          <= final_pua;
       s4_final_slot_q   <= s3_final_slot_q;
       s4_final_status_q <= s3_final_status_q;
-      s4_entry_zero_q   <= s3_entry_zero_q;
       s4_hdr_bad_q      <= s3_hdr_bad_q;
       s4_layout_bad_q   <= s3_layout_bad_q;
       s4_am_bit_q       <= s3_am_bit_q;
@@ -554,17 +548,6 @@ module thb_lookup_step
       next = reply(c4, RspErrDesc, '0, '0);
     end else begin
       case (c4.phase)
-        PhDir: begin
-          if (s4_entry_zero_q) begin
-            next = reply(c4, RspUnmapped, '0, '0);
-          end else if (s4_bound_bad_q) begin
-            next = reply(c4, RspErrDesc, '0, '0);
-          end else begin
-            next      = advance(c4, PhHdr, NumSlots'(1) << SlotHdr);
-            next.addr = s4_desc_start_q;
-          end
-        end
-
         PhHdr: begin
           if (s4_hdr_bad_q) begin
             next = reply(c4, RspErrDesc, '0, '0);
@@ -626,7 +609,10 @@ module thb_lookup_step
               scan_a = scan_setup(c4.map_hdr.cm1, c4.cm1_bit0, p4, p4, 1'b0);
             end
             scan_a = keep_first(scan_a, c4.ext_read);
-            reads  = line_mask(SlotPpa, next.ppa.num_lines);
+            if (c4.flag_sm) begin
+              scan_a = follow_sm(scan_a, c4.scan[ScanB]);
+            end
+            reads = line_mask(SlotPpa, next.ppa.num_lines);
             if (scan_a.active) begin
               reads = reads | scan_reads(scan_a.num_lines, scan_a.first_kept, SlotScanA);
             end
