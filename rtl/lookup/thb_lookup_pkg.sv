@@ -23,7 +23,10 @@ package thb_lookup_pkg;
   localparam int unsigned RlMapW = RlMaxWords * 32;
   localparam int unsigned RlRemW = 10;
   localparam int unsigned RlLanes = 4;
-  localparam int unsigned RlLaneEntries = 4;
+  // A lane decodes four entries a cycle, or eight of up to five bits
+  localparam int unsigned RlLaneEntries = 8;
+  localparam int unsigned RlWideEntries = 4;
+  localparam int unsigned RlNarrowMaxWidth = 3;
   localparam int unsigned RlMaxEntryW = 9;
   localparam int unsigned RlLenW = 9;
   localparam int unsigned RlPosW = 13;

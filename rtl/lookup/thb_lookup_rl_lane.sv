@@ -1,8 +1,8 @@
 // One run-length decode lane
 //
-// A lane holds one map and decodes four entries of it a cycle, keeping the
-// running position in a one-cycle loop so that it stops right after the entry
-// that covers hi. Three stages behind the loop work out how many ones each
+// A lane holds one map and decodes four entries of it a cycle, or eight when
+// they are at most five bits wide, keeping the running position in a one-cycle
+// loop so that it stops right after the entry that covers hi. Three stages behind the loop work out how many ones each
 // entry puts into [lo, hi], the last one at or before hi and whether an entry
 // covers hi, and add them up over the job. A lane takes its next map in the
 // cycle it issues the last entries of the current one.
@@ -63,10 +63,17 @@ module thb_lookup_rl_lane
   logic [RlLaneEntries-1:0][BaseW-1:0] entry_end;
   logic                                last;
 
-  assign entry_bits = StepW'(width_q) + StepW'(2);
-  assign step_bits  = entry_bits << 2;
+  logic                                narrow;
+  logic [        BaseW-1:0]            sum_low;
+  logic [        BaseW-1:0]            sum_high;
+  logic [        BaseW-1:0]            step_end;
 
-  // Entry e starts at bit e * (width + 2) of the map register
+  assign narrow     = (width_q <= MapWidthW'(RlNarrowMaxWidth));
+  assign entry_bits = StepW'(width_q) + StepW'(2);
+  assign step_bits  = narrow ? entry_bits << 3 : entry_bits << 2;
+
+  // Entry e starts at bit e * (width + 2) of the map register. Entries 4 to 7
+  // exist only at the narrow widths.
   always_comb begin
     for (int e = 0; e < RlLaneEntries; e++) begin
       logic [RlMaxEntryW-1:0] raw;
@@ -74,23 +81,32 @@ module thb_lookup_rl_lane
         3'd1: raw = RlMaxEntryW'(map_q[e*3+:3]);
         3'd2: raw = RlMaxEntryW'(map_q[e*4+:4]);
         3'd3: raw = RlMaxEntryW'(map_q[e*5+:5]);
-        3'd4: raw = RlMaxEntryW'(map_q[e*6+:6]);
-        3'd5: raw = RlMaxEntryW'(map_q[e*7+:7]);
-        3'd6: raw = RlMaxEntryW'(map_q[e*8+:8]);
-        default: raw = map_q[e*9+:9];
+        3'd4: raw = (e < RlWideEntries) ? RlMaxEntryW'(map_q[e*6+:6]) : '0;
+        3'd5: raw = (e < RlWideEntries) ? RlMaxEntryW'(map_q[e*7+:7]) : '0;
+        3'd6: raw = (e < RlWideEntries) ? RlMaxEntryW'(map_q[e*8+:8]) : '0;
+        default: raw = (e < RlWideEntries) ? map_q[e*9+:9] : '0;
       endcase
-      entry_valid[e] = RlRemW'((e + 1) * entry_bits) <= rem_q;
+      entry_valid[e] = (narrow || (e < RlWideEntries)) && (RlRemW'((e + 1) * entry_bits) <= rem_q);
       entry_value[e] = raw[0];
       length[e] = entry_valid[e] ? RunW'(raw[RlMaxEntryW-1:1]) + 1'b1 : '0;
     end
+
+    // Running ends, as a prefix sum over pairs
+    sum_low = (BaseW'(length[0]) + BaseW'(length[1])) + (BaseW'(length[2]) + BaseW'(length[3]));
+    sum_high = (BaseW'(length[4]) + BaseW'(length[5])) + (BaseW'(length[6]) + BaseW'(length[7]));
     entry_end[0] = base_q + BaseW'(length[0]);
     entry_end[1] = base_q + (BaseW'(length[0]) + BaseW'(length[1]));
     entry_end[2] = entry_end[1] + BaseW'(length[2]);
-    entry_end[3] = entry_end[1] + (BaseW'(length[2]) + BaseW'(length[3]));
+    entry_end[3] = base_q + sum_low;
+    entry_end[4] = entry_end[3] + BaseW'(length[4]);
+    entry_end[5] = entry_end[3] + (BaseW'(length[4]) + BaseW'(length[5]));
+    entry_end[6] = entry_end[5] + BaseW'(length[6]);
+    entry_end[7] = base_q + sum_low + sum_high;
+    step_end = entry_end[RlLaneEntries-1];
   end
 
   // The job ends once the entry covering hi or the last stored entry is out
-  assign last = active_q && ((entry_end[RlLaneEntries-1] > BaseW'(tag_q.hi)) ||
+  assign last = active_q && ((step_end > BaseW'(tag_q.hi)) ||
                              (rem_q < RlRemW'(step_bits) + RlRemW'(entry_bits)));
   assign free_o = !active_q || last;
 
@@ -116,7 +132,7 @@ module thb_lookup_rl_lane
     end else if (active_q) begin
       first_q <= 1'b0;
       rem_q   <= (rem_q > RlRemW'(step_bits)) ? rem_q - RlRemW'(step_bits) : '0;
-      base_q  <= entry_end[RlLaneEntries-1];
+      base_q  <= step_end;
       if (last) begin
         active_q <= 1'b0;
       end
