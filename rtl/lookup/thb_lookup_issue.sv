@@ -1,10 +1,10 @@
 // Line read issue
 //
-// Contexts with lines to read take turns, one line a cycle. The first stage
-// picks a context and its lowest pending slot and looks up where that slot's
-// scan starts. The second adds the descriptor's line address, the scan's first
-// line and the line's index into the request register, which holds until the
-// cache takes it.
+// Contexts with lines to read take turns, one line a cycle. The arbiter picks a
+// context and its lowest pending slot, and the descriptor's line address plus
+// the line's offset from the header line go straight into the request register,
+// which holds until the cache takes it. Reads that Map A may not need wait
+// behind every other read.
 module thb_lookup_issue
   import thb_pkg::*;
   import thb_lookup_pkg::*;
@@ -39,9 +39,7 @@ module thb_lookup_issue
   logic            [ SlotIdW-1:0] slot;
   logic            [RelLineW-1:0] rel_line;
   logic            [LineIdxW-1:0] line_idx;
-  logic                           stage_ready;
 
-  // Reads that Map A may not need go only when no other read waits
   logic            [  NumCtx-1:0] sure_req;
   logic            [  NumCtx-1:0] spec_req;
   logic                           any_sure;
@@ -101,60 +99,34 @@ module thb_lookup_issue
     end
   end
 
-  assign grant_valid_o = (issue_req != '0) && stage_ready;
+  assign grant_valid_o = (issue_req != '0) && out_ready;
   assign grant_ctx_o   = grant_idx;
   assign grant_slot_o  = slot;
 
-  // Offset stage
-  logic                           stage_valid_q;
-  logic           [     CtxW-1:0] stage_ctx_q;
-  logic           [  SlotIdW-1:0] stage_slot_q;
-  logic           [LineAddrW-1:0] stage_line_q;
-  logic           [ RelLineW-1:0] stage_rel_q;
-  logic           [ LineIdxW-1:0] stage_idx_q;
-  logic                           out_valid_q;
-  thb_cache_req_t                 out_req_q;
-  logic                           out_ready;
+  // Request register, which holds until the cache takes it
+  logic           out_valid_q;
+  thb_cache_req_t out_req_q;
+  logic           out_ready;
 
-  assign out_ready   = !out_valid_q || cache_req_ready_i;
-  assign stage_ready = !stage_valid_q || out_ready;
+  assign out_ready = !out_valid_q || cache_req_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= 1'b0;
-    end else if (stage_ready) begin
-      stage_valid_q <= grant_valid_o;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (grant_valid_o) begin
-      stage_ctx_q  <= grant_idx;
-      stage_slot_q <= slot;
-      stage_line_q <= ctx.addr[AddrW-1:LineOffW];
-      stage_rel_q  <= rel_line;
-      stage_idx_q  <= line_idx;
-    end
-  end
-
-  // Request register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_req_q   <= '0;
     end else if (out_ready) begin
-      out_valid_q <= stage_valid_q;
-      if (stage_valid_q) begin
+      out_valid_q <= grant_valid_o;
+      if (grant_valid_o) begin
         out_req_q.op   <= CacheRead;
-        out_req_q.id   <= {stage_ctx_q, stage_slot_q};
-        out_req_q.line <= stage_line_q + LineAddrW'(stage_rel_q) + LineAddrW'(stage_idx_q);
+        out_req_q.id   <= {grant_idx, slot};
+        out_req_q.line <= ctx.addr[AddrW-1:LineOffW] + LineAddrW'(rel_line) + LineAddrW'(line_idx);
       end
     end
   end
 
   assign cache_req_valid_o = out_valid_q;
   assign cache_req_o       = out_req_q;
-  assign busy_o            = (issue_req != '0) || stage_valid_q || out_valid_q;
+  assign busy_o            = (issue_req != '0) || out_valid_q;
 
   // Assertions
   `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
