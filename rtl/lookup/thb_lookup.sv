@@ -70,6 +70,7 @@ module thb_lookup
   thb_lookup_ctx_t [ NumCtx-1:0] ctx_d;
   logic            [ NumCtx-1:0] ctx_idle;
   logic            [ NumCtx-1:0] ctx_ready_to_step;
+  logic            [ NumCtx-1:0] ctx_resolve;
 
   // Issue
   logic                          grant_valid;
@@ -222,7 +223,15 @@ module thb_lookup
   logic            ready_d;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_flags
+    logic drop;
     assign ctx_idle[c] = (ctx_q[c].state == CtxIdle);
+    assign drop = (ctx_q[c].scan[ScanB].active && !scan_needed(
+        ctx_q[c], ScanB
+    )) || (ctx_q[c].scan[ScanC].active && !scan_needed(
+        ctx_q[c], ScanC
+    ));
+    assign ctx_resolve[c] = (ctx_q[c].state == CtxWait) && (ctx_q[c].phase == PhMapA) &&
+        ctx_q[c].scan[ScanA].done && ((ctx_q[c].spec != '0) || drop);
     assign ctx_ready_to_step[c] = (ctx_q[c].state == CtxWait) && (ctx_q[c].phase != PhDir) &&
         (ctx_q[c].pending == '0) &&
         (ctx_q[c].outstanding == '0) && (!ctx_q[c].scan[ScanA].active || ctx_q[c].scan[ScanA].done) &&
@@ -388,10 +397,9 @@ module thb_lookup
       // Once am[p] is known, Map A drops the one of sm and cm0 it does not
       // use, with whatever of its lines are not yet read, and reads the other
       // at full priority
-      if ((ctx_q[c].state == CtxWait) && (ctx_q[c].phase == PhMapA) &&
-          ctx_q[c].scan[ScanA].done) begin
+      if (ctx_resolve[c]) begin
         for (int s = 1; s < NumScans; s++) begin
-          if (ctx_q[c].scan[s].active && !scan_needed(ctx_q[c], ScanIdxW'(s))) begin
+          if (!scan_needed(ctx_q[c], ScanIdxW'(s))) begin
             ctx_d[c].scan[s].active = 1'b0;
             ctx_d[c].pending = ctx_d[c].pending & ~scan_slots(ScanIdxW'(s));
           end
@@ -466,7 +474,8 @@ module thb_lookup
   // Enable and events
   // -------------------------------------------------------------------------
 
-  assign busy = issue_busy || line_busy || dir_valid_q || rank_busy || rl_busy || step_busy ||
+  assign busy = issue_busy || line_busy || dir_valid_q || (|ctx_resolve) || rank_busy || rl_busy ||
+      step_busy ||
       reply_busy || (|step_grant) || (|ctx_ready_to_step) || (ready_q != (|ctx_idle));
 
   always_comb begin
@@ -487,6 +496,8 @@ module thb_lookup
   `THB_ASSERT_KNOWN(cache_req_valid_known, cache_req_valid_o)
   `THB_ASSERT_KNOWN(cache_rsp_valid_known, cache_rsp_valid_i)
   `THB_ASSERT_KNOWN(clk_en_known, clk_en_o)
+  // Nothing that changes a context may happen while the clock is off
+  `THB_ASSERT(gated_contexts_hold, !clk_en |-> ctx_d == ctx_q && ready_d == ready_q)
   `THB_ASSERT(accept_into_idle, accept |-> ctx_idle[free_idx])
   `THB_ASSERT(line_scan_in_range,
               line_upd.valid && line_upd.rl_line |-> 32'(line_upd.scan) < NumScans)
