@@ -8,10 +8,10 @@ TOP_SEEDS ?= 1
 # Seeds that once found a design fault, and runs that fail on an open one
 # (see dv/top/README.rst)
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2 soak_recover:2
-# perf_rle_page: page-mapped descriptors with run-length am, sm and cm1 read ten
-# lines per cached lookup and take about 18 cycles, against 8. power_low: the
-# lookup engine's enable is high on about 31% of cycles at 5% lookup load.
-TOP_KNOWN ?= perf_rle_page:1 power_low:1
+# power_low: the lookup engine's enable is high on about 29% of cycles at 5%
+# lookup load, about 34 cycles per lookup against a budget of 11, and the
+# cache's on about 18%.
+TOP_KNOWN ?= power_low:1
 # power_mix: on its 4 LBs the update engine's enable is high on 10.45% of
 # cycles, just over the 10% limit, at a saturated rate of 39.7 cycles per
 # request; the figure against the target comes from make power-mix-full on the
