@@ -105,8 +105,9 @@ column names the test or run that covers it, or says that it is not covered yet.
      - A run-length cm0 of 128 runs took 32 cycles in one decoder, half the
        cached lookup rate.
      - major
-     - four run-length decode lanes of four entries per cycle
-     - ``make test-top`` (perf_rle: cm0 at width 3 with about 130 entries, 7.8
+     - four run-length decode lanes, each decoding a map of its own at four
+       entries per cycle, or eight at widths up to 3
+     - ``make test-top`` (perf_rle: cm0 at width 3 with about 130 entries, 3.7
        cycles per lookup)
    * - DR11
      - At 5% load the lookup engine stayed enabled through each lookup's hit
@@ -119,7 +120,12 @@ column names the test or run that covers it, or says that it is not covered yet.
        listed as known failing) gives 10.45% and 9.2%; the update engine holds
        its clock while it waits for the cache; the packer holds a waiting batch with its clock off
        (``make test-packer``, close_timeout). The lookup-only proxy
-       (power_low) still misses
+       (``make test-top``, power_low, known failing) still misses: the lookup
+       engine is enabled on 29% of cycles, 34 cycles per lookup, at 5% of a
+       saturated rate of 5.8 cycles per lookup (32% and 42 cycles at 6.6
+       before); cached lookups take 5.8 cycles on the mixed trace (perf_hit),
+       3.7 with a run-length cm0 (perf_rle) and 6.7 with run-length am, sm and
+       cm1 (perf_rle_page), and 29.2 when every access misses (perf_miss)
    * - DR12
      - 32 banks of 8 KiB with 512-bit rows cannot be built from 256x256
        macros.

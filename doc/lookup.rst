@@ -5,16 +5,17 @@ The lookup engine (``thb_lookup``) translates one LPN per request into a PUA
 and slot by reading the directory entry and the LB's descriptor through the
 descriptor cache. The descriptor format, rank, select and the translation rules
 are those of :doc:`descriptor`. The engine reads only the lines that position
-``p`` needs, so a lookup of a block-form descriptor costs two to six line reads
-and one of a page-mapped position up to fifteen.
+``p`` needs and reads each of them once, so a lookup of a block-form descriptor
+costs two to six line reads and one of a page-mapped position up to thirteen.
 
 Sixteen contexts each hold one lookup. They share:
 
 * one cache client port, issuing one line read a cycle;
 * the response capture, which steers each returned line by its request id;
 * one rank pipeline that takes one 512-bit plain map line per cycle;
-* one run-length decoder with four lanes of four entries per cycle, fed from a
-  line buffer;
+* a line buffer that holds run-length map lines and the header lines;
+* four run-length decode lanes, each decoding a map of its own at four entries
+  a cycle, or eight when the entries are at most five bits wide;
 * one step pipeline that does the arithmetic between read phases and computes
   the final PUA and slot;
 * the unlock and response outputs.
@@ -97,9 +98,10 @@ Contexts
 A context runs through up to four phases. In each phase it issues the line
 reads of that phase together, waits until every one of them has returned and
 been processed, and then passes once through the step pipeline, which decides
-the next phase and its reads or the response. A block-part lookup therefore
-waits for at most three dependent reads (directory, header, maps) and a
-page-mapped one for four (the ppa and cm1 follow sm).
+the next phase and its reads or the response. The Dir phase is the exception:
+its step is a single cycle right after the directory line is captured. A
+block-part lookup therefore waits for at most three dependent reads (directory,
+header, maps) and a page-mapped one for four (the ppa and cm1 follow sm).
 
 .. list-table::
    :header-rows: 1
@@ -110,8 +112,9 @@ page-mapped one for four (the ppa and cm1 follow sm).
      - Step at the end of the phase
    * - Dir
      - the directory line
-     - entry 0 gives ``RspUnmapped``; otherwise the descriptor start
-       ``heap_base + 16 * entry`` and the heap bound check
+     - in the cycle after its capture: entry 0 gives ``RspUnmapped``;
+       otherwise the descriptor start ``heap_base + 16 * entry`` and the heap
+       bound check
    * - Header
      - the header line, and the next line as soon as the header has arrived
        when the header fills the last 16 bytes of its line and its flags call
@@ -119,8 +122,8 @@ page-mapped one for four (the ppa and cm1 follow sm).
      - header checks, map-header byte checks and the word offset of every map
        and of the ppa; without AM and CM, the final PUA and slot
    * - Map A
-     - am, sm when SM is set and cm0 when CM is set, all together (only with
-       AM)
+     - am, and held back behind every other read, sm when SM is set and cm0
+       when CM is set (only with AM)
      - am[p]; for the block part the final PUA and slot, for a page-mapped
        position ``r = rank(sm, p + 1)``, ``pbase = last(sm, p)`` and the sm
        checks
@@ -135,6 +138,17 @@ they are found.
 
 Each context's cache request id is ``{context, slot}`` (4 bits each), and a
 slot has at most one read outstanding.
+
+Map A needs sm only when am[p] is 0 and cm0 only when am[p] is 1, but waiting
+for am before reading either would add a dependent read to every lookup. The
+step therefore marks the reads of sm and cm0 as held back. The issue stage
+serves a held-back read only in a cycle when no context has another read to
+issue. As soon as the am scan is done, the context drops the map it does not
+need, together with its reads not yet issued, and its lines still in flight are
+discarded on return. The other map's remaining reads then go at full priority.
+Under load the cache port is rarely idle, so the unused map is mostly never
+read. At light load both are read at once, which costs a read but no latency. A
+run-length sm or cm0 is decoded only after am[p] has chosen it.
 
 .. list-table::
    :header-rows: 1
@@ -165,6 +179,14 @@ range, the position of the last one in it and, for a run-length map, whether its
 entries cover ``hi``. A plain map is read only over the lines holding positions
 ``lo`` to ``hi``. A run-length map is read whole (every line of its stored
 words, at most three) because its entries are decoded from the first.
+
+A line that the lookup already holds is not read again. The header line, and
+the line after it when the Header phase read it, stay in the line buffer, so a
+run-length map whose first line is one of them reads only its other lines. A
+run-length cm1 whose first line is the last line of a run-length sm takes that
+line from the buffer too, since sm was read in the phase before. Plain map
+lines and ppa lines go straight from the capture to their users and are always
+read from the cache.
 
 .. list-table::
    :header-rows: 1
@@ -197,20 +219,18 @@ words, at most three) because its entries are decoded from the first.
 
 A map that is not stored is never read. Without CM the block part uses ``po =
 p`` and slot 0, and a run uses ``d = p - pbase``. A plain cm1 is not read when
-``pbase = p``, because d is 0 and a plain map has nothing to check. Map A reads
-sm and cm0 before am[p] is known, so one of the two is always read in vain.
-This costs about one line read per lookup on hits and saves a dependent read
-(about 100 cycles on a miss) for every block-part lookup.
+``pbase = p``, because d is 0 and a plain map has nothing to check.
 
 For example, take the page-mapped descriptor of the worked example in
 :doc:`descriptor` (LB 3, 19 words, every map at k = 7, SM set) placed at byte
 48 of a line, so that everything after the header sits in the next line. For p
-= 103 the lookup reads the directory line, the header line, the next line (for
-the map-header word), am, sm and cm0 (Map A), then cm1 and ppa entry 1 (Map B,
-because ``pbase = 100 < 103``). That is eight reads, six of them of the same
-line, since every scan reads its own lines. For p = 100, ``pbase = p`` and d is
-0, but the run-length cm1 is still decoded for its checks, so that lookup makes
-eight reads too.
+= 103 the lookup reads the directory line, the header line and the next line
+(for the map-header word). Every map starts in that next line, which stays in
+the line buffer, so am and sm are decoded without another read, and cm0 is
+dropped once am[103] = 0 is known. In Map B cm1 is decoded over ``[101, 103]``
+from the same kept line, and only the line holding ppa entry 1 is read. That is
+four reads. For p = 100, ``pbase = p`` and d is 0, but the run-length cm1 is
+still decoded for its checks, so that lookup makes four reads too.
 
 Pipelines
 ---------
@@ -219,11 +239,11 @@ Issue
 ~~~~~
 
 A round-robin arbiter picks one context with a pending slot each cycle, and the
-lowest pending slot of that context. The first stage looks up where the slot's
-scan starts, as a line offset from the header line. The second adds the line
-address of the descriptor start (or of the directory entry for slot 0), that
-offset and the line's index within the scan into the request register, which
-holds the read until the cache takes it. A read is on ``cache_req_o`` two cycles
+lowest pending slot of that context. Held-back slots count only when no context
+has any other slot pending. The line address of the descriptor start (or of the
+directory entry for slot 0), the offset of the slot's scan from the header line
+and the line's index within the scan are added into the request register, which
+holds the read until the cache takes it. A read is on ``cache_req_o`` one cycle
 after it became pending.
 
 Response capture
@@ -232,10 +252,15 @@ Response capture
 Every valid cache response is registered, and in the next cycle steered by its
 slot. The directory word, the header fields, bp1 and the map-header word go
 into the context. A plain map line goes to the rank pipeline with the bit range
-of its scan inside the line. A run-length map line is written to the line
-buffer, and when the last line of its scan is in, the scan is queued for the
-decoder. A ppa line gives up its part of the 43-bit entry, which the context
-ORs together. A response with an error status is processed like any other and
+of its scan inside the line. A run-length map line, the header line and the
+line after it are written to the line buffer. A ppa line gives up its part of
+the 43-bit entry, which the context ORs together. A line of a scan that Map A
+has dropped is discarded.
+
+The directory entry is registered once more, and in that cycle the context
+either answers (``RspErrMem`` for a memory error, then ``RspUnmapped`` or the
+heap bound's ``RspErrDesc``) or takes the descriptor start and goes on to the
+Header phase. A response with an error status is processed like any other and
 marks the context for ``RspErrMem``.
 
 Rank pipeline
@@ -270,20 +295,25 @@ position is ``p``.
 Run-length decoder
 ~~~~~~~~~~~~~~~~~~
 
-Lines of run-length maps wait in a line buffer of 256 lines, a one-read
-one-write RAM addressed by context, scan and line (4, 2 and 2 bits, so nine of
-every sixteen places are used). Scans whose lines have all arrived queue in a 48-entry
-FIFO, which cannot fill because every context has at most three scans.
+Lines wait in a line buffer of 256 lines, a one-read one-write RAM addressed by
+context, place and line (4, 2 and 2 bits). Places 0 to 2 hold the lines of
+scans A to C, and place 3 holds the header line and the line after it. A
+run-length scan is ready once all its lines are in the buffer and the lookup
+still needs its map. Each cycle the loader is free, a round-robin over the
+contexts picks one ready scan. The loader reads its one to three lines, one a
+cycle, and lines the map up at bit 0 of a 992-bit assembly register (31 words,
+the longest run-length map). In the cycle the last line comes out of the buffer
+the map goes to the first free lane, or waits in the assembly register until a
+lane is free. The next scan's reads start only when its first line cannot meet
+a map still waiting there.
 
-The loader reads the one to three lines of the queued scan from the buffer, one
-per cycle, and lines the map up at bit 0 of a 992-bit register (31 words, the
-longest run-length map). The decoder takes that register as soon as the last
-line is in and the previous map has been issued, so loading and decoding
-overlap.
-
-Each cycle the decoder issues the next 16 entries of ``k + 2`` bits, four to
-each lane, and shifts the register by ``16 * (k + 2)`` bits. Entries past the
-map's stored words are marked invalid and count nothing. The group pipeline:
+Each of the four lanes holds one map in a 992-bit register and decodes it on
+its own. Every cycle it takes the next four entries, or eight when k is at most
+3, adds their lengths to its running position and shifts the register by as
+many entries. The running position is a one-cycle loop, so a lane stops in the
+cycle it issues the entry that covers ``hi`` (or the last stored entry) and can
+take its next map in that same cycle. Entries past the map's stored words are
+marked invalid and count nothing. Three stages follow the loop:
 
 .. list-table::
    :header-rows: 1
@@ -291,29 +321,19 @@ map's stored words are marked invalid and count nothing. The group pipeline:
 
    * - Stage
      - Work
-   * - D1
-     - each lane adds its four lengths and keeps the end of each entry
-       relative to the lane start
-   * - D2
-     - the offsets of the lanes inside the group and the group length
-   * - D3
-     - the running position of the group, from the previous group's
-       (capped at 2,048), and the first position of each lane
-   * - D4
-     - each lane turns its entries into absolute start and end positions
-   * - D5
+   * - L1
+     - the absolute start and end of each entry
+   * - L2
      - per entry: the ones it puts into ``[lo, hi]``, its last position at or
        before ``hi``, and whether it covers ``hi``
-   * - D6
-     - per lane: the sum, the last one and the cover flags
-   * - D7
-     - per group: the sum over the lanes, added to the scan's totals; the
-       scan result goes to the context after its last group
+   * - L3
+     - the lane's sums added to the scan's totals; after the last entries the
+       scan result goes to the context
 
-The decoder stops issuing a map when its last stored entry has been issued, or
-when stage D3 reports that a group already starts past ``hi`` (the few groups
-issued after that start past ``hi`` too and count nothing). A 128-entry map
-therefore takes 8 issue cycles, or fewer when ``p`` is early in the map.
+Maps of different contexts are decoded side by side, so the lanes stay busy as
+long as any context has a map ready. For example, a 128-entry map at k = 7
+decoded up to p = 600 covers about 76 entries and keeps one lane for 19 cycles.
+At k = 3 the same entries take 10 cycles.
 
 Step pipeline
 ~~~~~~~~~~~~~
@@ -331,8 +351,8 @@ by round robin.
      - header checks and map sizes, am[p], r and pbase from the scans, the
        block offset ``po``, ``bo + po`` and the run offset ``p - pbase``
    * - T2
-     - descriptor start and heap bound, word offsets of the maps and the ppa,
-       ``43 * (r - 1)``, the final pointer, increment, slot and status
+     - word offsets of the maps and the ppa, ``43 * (r - 1)``, the final
+       pointer, increment, slot and status
    * - T3
      - bit offsets of the maps and of ppa entry ``r - 1``, and the 40-bit PUA
        add
@@ -364,7 +384,7 @@ that phase could make, and no line of a later phase is read.
    ``p`` ends past position 1,023, or whose stored entries end before reaching
    ``p``: ``RspErrDesc``. The maps used are am, then cm0 for the block part, or
    sm and cm1 for a page-mapped position. A fault in sm is ignored when am[p]
-   is 1, and one in cm0 when am[p] is 0, although both were read. A fault in
+   is 1, and one in cm0 when am[p] is 0, although both may have been read. A fault in
    cm1 counts even when the ppa entry is NULL or ``pbase = p``.
 #. Page-mapped (am[p] = 0): no one in sm at or before ``p``, or ``r >
    num_ppa``: ``RspErrDesc``. The ppa and cm1 are not read.
@@ -377,43 +397,55 @@ that phase could make, and no line of a later phase is read.
 Latency and throughput
 ----------------------
 
-Each dependent read phase costs ``9 + L`` cycles, where ``L`` is the cache's
-hit latency from request to response (6 for a hit in the descriptor cache): two
-cycles of issue, the cache, two cycles of capture and steering, and five of the
-step. The next line of a header adds another ``4 + L``, a plain map phase four
-cycles of the rank pipeline, and a run-length phase about 10 to 20 cycles of
-loading and decoding. The response leaves two to four cycles after the last
-step.
+Each dependent read phase costs ``8 + L`` cycles, where ``L`` is the cache's
+hit latency from request to response (6 for a hit in the descriptor cache): one
+cycle of issue, the cache, two cycles of capture and steering, and five of the
+step. The Dir phase costs ``4 + L``, because its step is the cycle after
+capture. The next line of a header adds another ``3 + L``, a plain map phase
+four cycles of the rank pipeline, and a run-length phase about five cycles of
+loading plus one lane cycle per four (or eight) entries up to ``hi``. The
+response leaves two to four cycles after the last step.
 
-The figures below were measured in simulation of the engine alone, against a
-cache model of fixed latency 6 that takes every request at once, with no
-backpressure and one lookup at a time:
+The figures below were measured on the whole design by ``make test-top``, with
+every descriptor line resident in the cache and 20-cycle DRAM reads. Each
+throughput figure is the steady rate of random lookups over the test's LBs
+with the front end's 64 tags in use. The earlier design read every map's lines
+in its own scan, read sm and cm0 at full priority, decoded every run-length
+scan in one group decoder of sixteen entries a cycle that ran three groups
+past ``hi`` before it stopped, and passed the Dir phase through the step
+pipeline.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 20 20
+   :widths: 46 18 18 18
 
-   * - Lookup
-     - Reads
-     - Cycles
-   * - directory entry 0
-     - 1
-     - 19
-   * - block form, header only (worked examples LB 5 and LB 6)
-     - 2
-     - 34
-   * - page-mapped run, every map run-length, header at byte 48 (worked
-       example LB 3)
+   * - Test
+     - Line reads per lookup, earlier / now
+     - Cycles per lookup, earlier / now
+     - Target
+   * - perf_rle_page: page-mapped stripes over a block part, am, sm and cm1
+       run-length coded at k = 2 or 3 with about 120, 134 and 105 entries
+     - 10.0 / 6.7
+     - 18.1 / 6.7
      - 8
-     - 96
-   * - random descriptors, plain or run-length maps, mixed block and page
-     - 6.7 on average
-     - 71 on average
+   * - perf_rle: block form, cm0 at k = 3 with about 132 entries
+     - 4.0 / 3.0
+     - 7.9 / 3.7
+     - 8
+   * - perf_hit: the mixed trace's 64 LBs
+     -
+     - 6.6 / 5.8
+     - 8
+   * - perf_miss: every access a miss, 80-cycle DRAM reads
+     -
+     - 31.3 / 29.2
+     - 32
 
-With all 16 contexts busy the cache port is the limit: random lookups over
-cached descriptors with the same mix take 6.3 to 7.2 cycles each (6.2 to 6.8
-line reads per lookup). With every read taking 100 cycles (an 80-cycle DRAM
-read behind the cache), they take 25 cycles each, with all 16 contexts busy.
+One cached lookup alone takes 57 cycles from request to response (64 before),
+and one whose every read misses 444 (459 before). In perf_rle_page the cache
+port issues a read on nearly every cycle. Part of that is held-back reads of sm
+and cm0 that went out in cycles no other read wanted, so the line count there
+includes some lines of maps that were then dropped.
 
 Clock gating
 ------------
@@ -423,24 +455,30 @@ also driven on ``clk_en_o``, is high in a cycle with any of:
 
 * a request being taken (``req_valid_i`` and ``req_ready_o``);
 * a cache response arriving (``cache_rsp_valid_i``);
-* a context with a line to issue, a request in the issue stages, a captured
-  response, a valid stage in the rank, decoder or step pipelines, a queued
-  run-length scan, or a context ready for its step;
+* a context with a line to issue, a request in the request register, a captured
+  response or directory entry, a valid stage in the rank, loader, lane or step
+  pipelines, a run-length scan ready to decode, a context whose Map A has to
+  drop a map, or a context ready for its step;
 * a context with an unlock or response to send, or a valid unlock or response
   register;
 * ``req_ready_o`` about to change.
 
 A context that only waits for the cache keeps none of these high, so the clock
-stops. ``cache_rsp_valid_i`` goes into the enable combinationally, because the
+stops. An assertion checks that no context changes in a cycle with the enable
+low. ``cache_rsp_valid_i`` goes into the enable combinationally, because the
 cache sends a response without warning and the capture register must be
 clocked in that cycle. This is glitch-free: the clock gate latches its enable
 while the clock is low and holds it through the high phase, so the enable only
 has to settle before the rising edge, like any flop input. The response valid
 comes from a flop in the cache, which gives it most of the cycle.
 
-At one lookup every 160 cycles with the cache model above, the enable is high
-on about 35% of cycles, roughly 57 cycles per lookup. Most of them are the
-issue, capture and step cycles of the three or four dependent phases.
+At 5% of the saturated rate on the mixed trace (power_low), the enable is high
+on about 29% of cycles, about 34 cycles per lookup (32% and 42 before). The
+target of 10% allows about 11 cycles per lookup at that rate. Most of the
+enabled cycles are the issue, capture and step cycles of the three or four
+dependent phases and the rank and decode cycles of Map A. At light load Map A
+reads sm and cm0 at once, because reading the one it needs after am would add a
+phase, which costs more enabled cycles than the unused reads.
 
 Storage
 -------
@@ -453,14 +491,11 @@ Storage
      - Shape
      - Built from
    * - contexts
-     - 16 of 771 bits
+     - 16 of 805 bits
      - flops
    * - line buffer
      - 256 x 512 bits
      - ``thb_ram_1r1w`` (sixteen 128 x 64 register-file macros)
-   * - run-length queue
-     - 48 x 6 bits
-     - ``thb_fifo``
    * - map registers
-     - two of 992 bits (loader and decoder)
+     - five of 992 bits (the assembly register and one per lane)
      - flops

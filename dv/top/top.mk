@@ -10,7 +10,7 @@ TOP_SEEDS ?= 1
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2 soak_recover:2
 # power_low: the lookup engine's enable is high on about 29% of cycles at 5%
 # lookup load, about 34 cycles per lookup against a budget of 11, and the
-# cache's on about 18%.
+# cache's on about 20%.
 TOP_KNOWN ?= power_low:1
 # power_mix: on its 4 LBs the update engine's enable is high on 10.45% of
 # cycles, just over the 10% limit, at a saturated rate of 39.7 cycles per
