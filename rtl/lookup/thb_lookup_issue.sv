@@ -99,14 +99,14 @@ module thb_lookup_issue
     end
   end
 
-  assign grant_valid_o = (issue_req != '0) && out_ready;
-  assign grant_ctx_o   = grant_idx;
-  assign grant_slot_o  = slot;
-
   // Request register, which holds until the cache takes it
   logic           out_valid_q;
   thb_cache_req_t out_req_q;
   logic           out_ready;
+
+  assign grant_valid_o = (issue_req != '0) && out_ready;
+  assign grant_ctx_o = grant_idx;
+  assign grant_slot_o = slot;
 
   assign out_ready = !out_valid_q || cache_req_ready_i;
 
