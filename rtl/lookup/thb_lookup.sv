@@ -223,15 +223,13 @@ module thb_lookup
   logic            ready_d;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_flags
-    logic drop;
+    logic drop_sm;
+    logic drop_cm0;
     assign ctx_idle[c] = (ctx_q[c].state == CtxIdle);
-    assign drop = (ctx_q[c].scan[ScanB].active && !scan_needed(
-        ctx_q[c], ScanB
-    )) || (ctx_q[c].scan[ScanC].active && !scan_needed(
-        ctx_q[c], ScanC
-    ));
+    assign drop_sm = ctx_q[c].scan[ScanB].active && !scan_needed(ctx_q[c], ScanB);
+    assign drop_cm0 = ctx_q[c].scan[ScanC].active && !scan_needed(ctx_q[c], ScanC);
     assign ctx_resolve[c] = (ctx_q[c].state == CtxWait) && (ctx_q[c].phase == PhMapA) &&
-        ctx_q[c].scan[ScanA].done && ((ctx_q[c].spec != '0) || drop);
+        ctx_q[c].scan[ScanA].done && ((ctx_q[c].spec != '0) || drop_sm || drop_cm0);
     assign ctx_ready_to_step[c] = (ctx_q[c].state == CtxWait) && (ctx_q[c].phase != PhDir) &&
         (ctx_q[c].pending == '0) &&
         (ctx_q[c].outstanding == '0) && (!ctx_q[c].scan[ScanA].active || ctx_q[c].scan[ScanA].done) &&
@@ -474,9 +472,9 @@ module thb_lookup
   // Enable and events
   // -------------------------------------------------------------------------
 
-  assign busy = issue_busy || line_busy || dir_valid_q || (|ctx_resolve) || rank_busy || rl_busy ||
-      step_busy ||
-      reply_busy || (|step_grant) || (|ctx_ready_to_step) || (ready_q != (|ctx_idle));
+  assign busy = issue_busy || line_busy || dir_valid_q || rank_busy || rl_busy || step_busy ||
+      reply_busy || (|ctx_resolve) || (|step_grant) || (|ctx_ready_to_step) ||
+      (ready_q != (|ctx_idle));
 
   always_comb begin
     events_o = '0;

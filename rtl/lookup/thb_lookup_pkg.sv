@@ -195,7 +195,7 @@ package thb_lookup_pkg;
     logic                err;
   } thb_lookup_scan_upd_t;
 
-  // Run-length scan queued once all its lines are buffered
+  // Run-length scan picked for decoding
   typedef struct packed {
     logic [CtxW-1:0]     ctx;
     logic [ScanIdxW-1:0] scan;

@@ -36,17 +36,16 @@ module thb_lookup_rl
   // Scans ready to decode
   // -------------------------------------------------------------------------
 
+  logic [NumCtx-1:0][NumScans-1:0] needed;
   logic [NumCtx-1:0][NumScans-1:0] ready;
   logic [NumCtx-1:0]               ctx_ready;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ready
     for (genvar s = 0; s < NumScans; s++) begin : g_scan
+      assign needed[c][s] = scan_needed(ctx_i[c], ScanIdxW'(s));
       assign ready[c][s] = (ctx_i[c].state == CtxWait) && ctx_i[c].scan[s].active &&
           ctx_i[c].scan[s].rl && !ctx_i[c].scan[s].queued && !ctx_i[c].scan[s].done &&
-          (ctx_i[c].scan[s].lines_seen == ctx_i[c].scan[s].num_lines) &&
-          scan_needed(
-          ctx_i[c], ScanIdxW'(s)
-      );
+          (ctx_i[c].scan[s].lines_seen == ctx_i[c].scan[s].num_lines) && needed[c][s];
     end
     assign ctx_ready[c] = (ready[c] != '0);
   end

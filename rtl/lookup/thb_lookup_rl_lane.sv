@@ -1,11 +1,11 @@
 // One run-length decode lane
 //
 // A lane holds one map and decodes four entries of it a cycle, or eight when
-// they are at most five bits wide, keeping the running position in a one-cycle
-// loop so that it stops right after the entry that covers hi. Three stages behind the loop work out how many ones each
+// they are at most five bits wide. The running position is a one-cycle loop, so
+// the lane stops right after the entry that covers hi and takes its next map in
+// that same cycle. Three stages behind the loop work out how many ones each
 // entry puts into [lo, hi], the last one at or before hi and whether an entry
-// covers hi, and add them up over the job. A lane takes its next map in the
-// cycle it issues the last entries of the current one.
+// covers hi, and add them up over the job.
 module thb_lookup_rl_lane
   import thb_pkg::*;
   import thb_lookup_pkg::*;
