@@ -12,7 +12,10 @@ module thb_lookup
     input logic rst_ni,
     input logic test_en_i,
 
+    // Only the directory and heap placement are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input thb_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  logic            req_valid_i,
     output logic            req_ready_o,
@@ -67,6 +70,7 @@ module thb_lookup
   thb_lookup_ctx_t [ NumCtx-1:0] ctx_d;
   logic            [ NumCtx-1:0] ctx_idle;
   logic            [ NumCtx-1:0] ctx_ready_to_step;
+  logic            [ NumCtx-1:0] ctx_resolve;
 
   // Issue
   logic                          grant_valid;
@@ -98,12 +102,6 @@ module thb_lookup
   logic                                  buf_re;
   logic                 [RlBufAddrW-1:0] buf_raddr;
   logic                 [     LineW-1:0] buf_rdata;
-  logic                                  job_push;
-  thb_lookup_rl_id_t                     job_in;
-  logic                                  job_push_ready;
-  logic                                  job_valid;
-  logic                                  job_ready;
-  thb_lookup_rl_id_t                     job;
   logic                                  line_busy;
 
   thb_lookup_line u_line (
@@ -119,8 +117,6 @@ module thb_lookup
       .buf_we_o    (buf_we),
       .buf_waddr_o (buf_waddr),
       .buf_wdata_o (buf_wdata),
-      .job_valid_o (job_push),
-      .job_o       (job_in),
       .busy_o      (line_busy)
   );
 
@@ -152,35 +148,17 @@ module thb_lookup
       .wdata_i(buf_wdata)
   );
 
-  // Every context has at most three scans queued, so the queue never fills
-  thb_fifo #(
-      .T    (thb_lookup_rl_id_t),
-      .Depth(NumCtx * NumScans)
-  ) u_job_fifo (
-      .clk_i       (clk_gated),
-      .rst_ni,
-      .push_valid_i(job_push),
-      .push_ready_o(job_push_ready),
-      .push_i      (job_in),
-      .pop_valid_o (job_valid),
-      .pop_ready_i (job_ready),
-      .pop_o       (job),
-      // Only pop_valid is needed, so the level stays open
-      /* verilator lint_off PINCONNECTEMPTY */
-      .level_o     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  thb_lookup_scan_upd_t rl_upd;
-  logic                 rl_busy;
+  logic                               rl_pick;
+  thb_lookup_rl_id_t                  rl_pick_id;
+  thb_lookup_scan_upd_t [RlLanes-1:0] rl_upd;
+  logic                               rl_busy;
 
   thb_lookup_rl u_rl (
       .clk_i      (clk_gated),
       .rst_ni,
       .ctx_i      (ctx_q),
-      .job_valid_i(job_valid),
-      .job_ready_o(job_ready),
-      .job_i      (job),
+      .pick_o     (rl_pick),
+      .pick_id_o  (rl_pick_id),
       .buf_re_o   (buf_re),
       .buf_raddr_o(buf_raddr),
       .buf_rdata_i(buf_rdata),
@@ -198,7 +176,6 @@ module thb_lookup
   thb_lookup_step u_step (
       .clk_i     (clk_gated),
       .rst_ni,
-      .cfg_i,
       .ctx_i     (ctx_q),
       .ready_i   (ctx_ready_to_step),
       .grant_o   (step_grant),
@@ -246,8 +223,15 @@ module thb_lookup
   logic            ready_d;
 
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_flags
+    logic drop_sm;
+    logic drop_cm0;
     assign ctx_idle[c] = (ctx_q[c].state == CtxIdle);
-    assign ctx_ready_to_step[c] = (ctx_q[c].state == CtxWait) && (ctx_q[c].pending == '0) &&
+    assign drop_sm = ctx_q[c].scan[ScanB].active && !scan_needed(ctx_q[c], ScanB);
+    assign drop_cm0 = ctx_q[c].scan[ScanC].active && !scan_needed(ctx_q[c], ScanC);
+    assign ctx_resolve[c] = (ctx_q[c].state == CtxWait) && (ctx_q[c].phase == PhMapA) &&
+        ctx_q[c].scan[ScanA].done && ((ctx_q[c].spec != '0) || drop_sm || drop_cm0);
+    assign ctx_ready_to_step[c] = (ctx_q[c].state == CtxWait) && (ctx_q[c].phase != PhDir) &&
+        (ctx_q[c].pending == '0) &&
         (ctx_q[c].outstanding == '0) && (!ctx_q[c].scan[ScanA].active || ctx_q[c].scan[ScanA].done) &&
         (!ctx_q[c].scan[ScanB].active || ctx_q[c].scan[ScanB].done) &&
         (!ctx_q[c].scan[ScanC].active || ctx_q[c].scan[ScanC].done) &&
@@ -265,6 +249,48 @@ module thb_lookup
 
   assign req_ready_o = ready_q;
   assign accept      = req_valid_i && ready_q;
+
+  // Directory entry, the cycle after it is captured: the descriptor start and
+  // the checks that need no header, without a pass through the step pipeline
+  logic                            dir_valid_q;
+  logic            [     CtxW-1:0] dir_ctx_q;
+  logic                            dir_err_q;
+  logic            [DirEntryW-1:0] dir_entry_q;
+  logic            [    AddrW-1:0] dir_start;
+  logic                            dir_bound_bad;
+  thb_rsp_status_e                 dir_status;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dir_valid_q <= 1'b0;
+    end else begin
+      dir_valid_q <= line_upd.dir;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (line_upd.dir) begin
+      dir_ctx_q   <= line_upd.ctx;
+      dir_err_q   <= line_upd.err;
+      dir_entry_q <= line_upd.entry;
+    end
+  end
+
+  assign dir_start = cfg_i.heap_base + {4'd0, dir_entry_q, GranuleOffW'(0)};
+  assign dir_bound_bad = (AddrW + 1)'({{1'b0, dir_entry_q} + 1'b1, GranuleOffW'(0)}) >
+      (AddrW + 1)'(cfg_i.heap_size);
+
+  always_comb begin
+    if (dir_err_q) begin
+      dir_status = RspErrMem;
+    end else if (dir_entry_q == '0) begin
+      dir_status = RspUnmapped;
+    end else if (dir_bound_bad) begin
+      dir_status = RspErrDesc;
+    end else begin
+      dir_status = RspOk;
+    end
+  end
 
   // Scan results
   function automatic thb_lookup_scan_t add_line(thb_lookup_scan_t scan, logic [CountW-1:0] count,
@@ -333,6 +359,9 @@ module thb_lookup
         if (line_upd.need_ext) begin
           ctx_d[c].pending[SlotExt] = 1'b1;
         end
+        if (line_upd.kept && (line_upd.slot == SlotExt)) begin
+          ctx_d[c].ext_read = 1'b1;
+        end
         if (line_upd.rl_line) begin
           ctx_d[c].scan[line_upd.scan].lines_seen = ctx_q[c].scan[line_upd.scan].lines_seen + 1'b1;
         end
@@ -349,13 +378,46 @@ module thb_lookup
                                                 rank_upd.found, rank_upd.last, rank_upd.err);
       end
 
-      // Run-length scan decoded
-      if (rl_upd.valid && (rl_upd.ctx == CtxW'(c))) begin
-        ctx_d[c].scan[rl_upd.scan].count = rl_upd.count;
-        ctx_d[c].scan[rl_upd.scan].found = rl_upd.found;
-        ctx_d[c].scan[rl_upd.scan].last  = rl_upd.last;
-        ctx_d[c].scan[rl_upd.scan].err   = rl_upd.err;
-        ctx_d[c].scan[rl_upd.scan].done  = 1'b1;
+      // Run-length scan picked, and decoded by one of the lanes
+      if (rl_pick && (rl_pick_id.ctx == CtxW'(c))) begin
+        ctx_d[c].scan[rl_pick_id.scan].queued = 1'b1;
+      end
+      for (int l = 0; l < RlLanes; l++) begin
+        if (rl_upd[l].valid && (rl_upd[l].ctx == CtxW'(c))) begin
+          ctx_d[c].scan[rl_upd[l].scan].count = rl_upd[l].count;
+          ctx_d[c].scan[rl_upd[l].scan].found = rl_upd[l].found;
+          ctx_d[c].scan[rl_upd[l].scan].last  = rl_upd[l].last;
+          ctx_d[c].scan[rl_upd[l].scan].err   = rl_upd[l].err;
+          ctx_d[c].scan[rl_upd[l].scan].done  = 1'b1;
+        end
+      end
+
+      // Once am[p] is known, Map A drops the one of sm and cm0 it does not
+      // use, with whatever of its lines are not yet read, and reads the other
+      // at full priority
+      if (ctx_resolve[c]) begin
+        for (int s = 1; s < NumScans; s++) begin
+          if (!scan_needed(ctx_q[c], ScanIdxW'(s))) begin
+            ctx_d[c].scan[s].active = 1'b0;
+            ctx_d[c].pending = ctx_d[c].pending & ~scan_slots(ScanIdxW'(s));
+          end
+        end
+        ctx_d[c].spec = '0;
+      end
+
+      // Header read, or the answer without one
+      if (dir_valid_q && (dir_ctx_q == CtxW'(c))) begin
+        if (dir_status == RspOk) begin
+          ctx_d[c].phase   = PhHdr;
+          ctx_d[c].addr    = dir_start;
+          ctx_d[c].pending = NumSlots'(1) << SlotHdr;
+        end else begin
+          ctx_d[c].state  = CtxReply;
+          ctx_d[c].phase  = PhFinal;
+          ctx_d[c].status = dir_status;
+          ctx_d[c].pua    = PuaNull;
+          ctx_d[c].slot   = '0;
+        end
       end
 
       // Unlock and response
@@ -410,8 +472,9 @@ module thb_lookup
   // Enable and events
   // -------------------------------------------------------------------------
 
-  assign busy = issue_busy || line_busy || rank_busy || job_valid || rl_busy || step_busy ||
-      reply_busy || (|step_grant) || (|ctx_ready_to_step) || (ready_q != (|ctx_idle));
+  assign busy = issue_busy || line_busy || dir_valid_q || rank_busy || rl_busy || step_busy ||
+      reply_busy || (|ctx_resolve) || (|step_grant) || (|ctx_ready_to_step) ||
+      (ready_q != (|ctx_idle));
 
   always_comb begin
     events_o = '0;
@@ -431,12 +494,19 @@ module thb_lookup
   `THB_ASSERT_KNOWN(cache_req_valid_known, cache_req_valid_o)
   `THB_ASSERT_KNOWN(cache_rsp_valid_known, cache_rsp_valid_i)
   `THB_ASSERT_KNOWN(clk_en_known, clk_en_o)
+  // Nothing that changes a context may happen while the clock is off
+  `THB_ASSERT(gated_contexts_hold, !clk_en |-> ctx_d == ctx_q && ready_d == ready_q)
   `THB_ASSERT(accept_into_idle, accept |-> ctx_idle[free_idx])
-  `THB_ASSERT(job_queue_never_full, job_push |-> job_push_ready)
   `THB_ASSERT(line_scan_in_range,
               line_upd.valid && line_upd.rl_line |-> 32'(line_upd.scan) < NumScans)
   `THB_ASSERT(rank_scan_in_range, rank_upd.valid |-> 32'(rank_upd.scan) < NumScans)
-  `THB_ASSERT(rl_scan_in_range, rl_upd.valid |-> 32'(rl_upd.scan) < NumScans)
+  for (genvar l = 0; l < RlLanes; l++) begin : g_lane_assert
+    `THB_ASSERT(rl_scan_in_range, rl_upd[l].valid |-> 32'(rl_upd[l].scan) < NumScans)
+  end
+  `THB_ASSERT(rl_pick_in_range, rl_pick |-> 32'(rl_pick_id.scan) < NumScans)
+  `THB_ASSERT(
+      dir_after_read,
+      dir_valid_q |-> ctx_q[dir_ctx_q].phase == PhDir && ctx_q[dir_ctx_q].state == CtxWait && ctx_q[dir_ctx_q].pending == '0 && ctx_q[dir_ctx_q].outstanding == '0)
   `THB_ASSERT(response_needs_request,
               cache_rsp_valid_i |-> ctx_q[cache_rsp_i.id[CacheReqIdW-1:SlotIdW]].state != CtxIdle)
 

@@ -23,13 +23,13 @@ package thb_lookup_pkg;
   localparam int unsigned RlMapW = RlMaxWords * 32;
   localparam int unsigned RlRemW = 10;
   localparam int unsigned RlLanes = 4;
-  localparam int unsigned RlLaneEntries = 4;
-  localparam int unsigned RlGroup = RlLanes * RlLaneEntries;
+  // A lane decodes four entries a cycle, or eight of up to five bits
+  localparam int unsigned RlLaneEntries = 8;
+  localparam int unsigned RlWideEntries = 4;
+  localparam int unsigned RlNarrowMaxWidth = 3;
   localparam int unsigned RlMaxEntryW = 9;
-  localparam int unsigned RlLenFieldW = 8;
   localparam int unsigned RlLenW = 9;
   localparam int unsigned RlPosW = 13;
-  localparam int unsigned RlSeqW = 3;
   localparam int unsigned RlBufAddrW = CtxW + ScanIdxW + LineIdxW;
   localparam int unsigned RlBufDepth = 2 ** RlBufAddrW;
 
@@ -44,6 +44,10 @@ package thb_lookup_pkg;
     SlotPpa   = 4'd12
   } thb_lookup_slot_e;
   localparam int unsigned NumSlots = 14;
+
+  // The header line and the line after it stay in the line buffer, in the
+  // places no scan uses
+  localparam logic [ScanIdxW-1:0] KeptLines = 2'd3;
 
   // Scan A holds am and then cm1, scan B sm, scan C cm0
   localparam logic [ScanIdxW-1:0] ScanA = 2'd0;
@@ -81,6 +85,10 @@ package thb_lookup_pkg;
     logic [RelLineW-1:0]  first_line;
     logic [LineIdxW-1:0]  num_lines;
     logic [LineIdxW-1:0]  lines_seen;
+    logic                 first_kept;
+    logic [ScanIdxW-1:0]  first_place;
+    logic [LineIdxW-1:0]  first_idx;
+    logic                 queued;
     logic                 done;
     logic [CountW-1:0]    count;
     logic                 found;
@@ -102,6 +110,7 @@ package thb_lookup_pkg;
     thb_lookup_state_e               state;
     thb_lookup_phase_e               phase;
     logic [NumSlots-1:0]             pending;
+    logic [NumSlots-1:0]             spec;
     logic [NumSlots-1:0]             outstanding;
     logic                            err_mem;
     thb_lookup_class_e               cls;
@@ -119,6 +128,7 @@ package thb_lookup_pkg;
     logic [PuaW-1:0]                 bp0;
     logic [PuaW-1:0]                 bp1;
     thb_map_hdr_word_t               map_hdr;
+    logic                            ext_read;
     logic [RelBitW-1:0]              cm1_bit0;
     logic [RelBitW-1:0]              ppa_bit0;
     logic                            am_bit;
@@ -131,6 +141,37 @@ package thb_lookup_pkg;
     logic                            unlock_sent;
     logic                            unlock_done;
   } thb_lookup_ctx_t;
+
+  // am[p] from a finished scan A: am over [p, p] with SM, else inverted am
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic am_bit_of(thb_lookup_ctx_t ctx);
+    if (ctx.flag_sm) begin
+      return ctx.scan[ScanA].found;
+    end
+    return !(ctx.scan[ScanA].found && (ctx.scan[ScanA].last == ctx.lpn[PosW-1:0]));
+  endfunction
+
+  // Map A reads sm and cm0 before am[p] is known, but decodes only the one
+  // that am[p] selects
+  function automatic logic scan_needed(thb_lookup_ctx_t ctx, logic [ScanIdxW-1:0] scan);
+    if ((ctx.phase != PhMapA) || (scan == ScanA)) begin
+      return 1'b1;
+    end
+    if (!ctx.scan[ScanA].done) begin
+      return 1'b0;
+    end
+    return (scan == ScanB) ? !am_bit_of(ctx) : am_bit_of(ctx);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Request slots of a scan
+  function automatic logic [NumSlots-1:0] scan_slots(logic [ScanIdxW-1:0] scan);
+    case (scan)
+      ScanA:   return NumSlots'(7) << SlotScanA;
+      ScanB:   return NumSlots'(7) << SlotScanB;
+      default: return NumSlots'(7) << SlotScanC;
+    endcase
+  endfunction
 
   // Plain map line into the rank pipeline
   typedef struct packed {
@@ -154,7 +195,7 @@ package thb_lookup_pkg;
     logic                err;
   } thb_lookup_scan_upd_t;
 
-  // Run-length scan queued once all its lines are buffered
+  // Run-length scan picked for decoding
   typedef struct packed {
     logic [CtxW-1:0]     ctx;
     logic [ScanIdxW-1:0] scan;
@@ -168,6 +209,9 @@ package thb_lookup_pkg;
     logic [MapLenW-1:0]   len_words;
     logic [LineWordW-1:0] word0;
     logic [LineIdxW-1:0]  num_lines;
+    logic                 first_kept;
+    logic [ScanIdxW-1:0]  first_place;
+    logic [LineIdxW-1:0]  first_idx;
     logic                 invert;
     logic [PosW-1:0]      lo;
     logic [PosW-1:0]      hi;
@@ -187,6 +231,7 @@ package thb_lookup_pkg;
     logic [PuaW-1:0]      bp1;
     thb_map_hdr_word_t    map_hdr;
     logic                 need_ext;
+    logic                 kept;
     logic                 rl_line;
     logic [ScanIdxW-1:0]  scan;
     logic                 ppa_line;
