@@ -1,20 +1,17 @@
-# Formal proofs: every task of formal/README.rst, run side by side. A task
-# passes only when sby exits with 0, so a failed, undecided or timed-out task
-# fails the target.
+# Formal proofs: every task of formal/README.rst, longest first, at most
+# FORMAL_JOBS at a time. A task passes only when sby exits with 0, so a
+# failed, undecided or timed-out task fails the target.
 FORMAL_OUT := $(abspath $(BUILD))/formal
-FORMAL_TASKS := thb_fe_lock:prove thb_fe_lock:cover thb_fe:simple thb_fe:order \
-  thb_dcache_cas:bmc thb_dcache_cas:cover thb_update_cas:bmc thb_update_cas:cover thb_heap:bmc
+FORMAL_JOBS ?= $(JOBS)
+FORMAL_TASKS := thb_fe:simple thb_fe:order thb_heap:bmc thb_dcache_cas:bmc thb_update_cas:bmc \
+  thb_fe_lock:prove thb_update_cas:cover thb_update_reloc:cover thb_dcache_cas:cover \
+  thb_update_reloc:bmc thb_fe_lock:cover
 
+# Each task times out by the wall clock (540 s), so no more of them run than
+# there are job slots, and the other long targets run at a lower priority.
 .PHONY: formal
 formal:
 	@mkdir -p $(FORMAL_OUT)
-	@pids=(); for job in $(FORMAL_TASKS); do \
-	  IFS=: read -r file task <<< "$$job"; \
-	  ( cd formal && TMPDIR=/tmp sby -f -d $(FORMAL_OUT)/$$file.$$task $$file.sby $$task \
-	      > $(FORMAL_OUT)/$$file.$$task.log 2>&1 ) & pids+=($$!); \
-	done; \
-	fail=0; i=0; for job in $(FORMAL_TASKS); do \
-	  if wait $${pids[$$i]}; then echo "PASS formal $$job"; \
-	  else fail=1; echo "FAIL formal $$job"; tail -n 5 $(FORMAL_OUT)/$${job/:/.}.log; fi; \
-	  i=$$((i + 1)); \
-	done; exit $$fail
+	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(FORMAL_JOBS) -I{} formal/run_task.sh $(FORMAL_OUT) {} \
+	  | tee $(FORMAL_OUT)/results.txt
+	@! grep -q '^FAIL' $(FORMAL_OUT)/results.txt

@@ -8,3 +8,5 @@ rtl/thb_pkg.sv
 dv/update/tb_update_top.sv
 formal/thb_update_cas_props.sv
 formal/thb_update_cas_props_bind.sv
+formal/thb_update_reloc_props.sv
+formal/thb_update_reloc_props_bind.sv

@@ -1,0 +1,25 @@
+// Relocation condition on every walk of the update engine
+bind thb_update_walk thb_update_reloc_props u_reloc_props (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .start_i        (start_i),
+    .conditional_i  (conditional_i),
+    .group_re_o     (group_re_o),
+    .group_raddr_o  (group_raddr_o),
+    .group_rdata_i  (group_rdata_i),
+    .hdr_i          (hdr_i),
+    .bp1_i          (bp1_i),
+    .num_ppa_i      (num_ppa_i),
+    .am_i           (am_i),
+    .cm0_i          (cm0_i),
+    .sm_i           (sm_i),
+    .cm1_i          (cm1_i),
+    .ppa_re_o       (ppa_re_o),
+    .ppa_raddr_o    (ppa_raddr_o),
+    .ppa_rdata_i    (ppa_rdata_i),
+    .outcome_we_o   (outcome_we_o),
+    .outcome_waddr_o(outcome_waddr_o),
+    .outcome_wdata_o(outcome_wdata_o),
+    .done_o         (done_o),
+    .corrupt_o      (corrupt_o)
+);
