@@ -3,7 +3,24 @@
 
 COV_DIR ?= $(BUILD)/coverage
 COV_DATA := $(COV_DIR)/data
-COV_SIM := verilator --coverage-line --coverage-user -Wno-fatal -Wno-MODDUP
+
+# The generated model is cut into files of about 5,000 statements, kept apart,
+# so that its compile spreads over the jobs. Unsplit, the top-level bench left
+# a few functions that took the compiler half an hour each.
+COV_SPLIT := --output-split 5000 --output-split-cfuncs 5000 --output-groups 0
+COV_SIM := verilator --coverage-line --coverage-user -Wno-fatal -Wno-MODDUP $(COV_SPLIT)
+
+# The top-level bench's model compiles at -O1 and its constructors and initial
+# code, which run once, at -O0. The bench's own -O flag is dropped, because it
+# would override these.
+COV_TOP_OPT := -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
+
+# The top-level bench starts from zeros here. Verilator gives a flop no
+# negedge on a synchronized reset whose random initial value is already 0, so
+# such a flop keeps its random value until the first clock edge, and the top's
+# check that every port is quiet in reset fails at cycle 1 on about one seed
+# in four. The simulator of make test starts from X and sees the edge.
+COV_TOP_X_INITIAL := 0
 COV_POINTS := dv/coverage/cover.f
 COV_LINE_MIN ?= 90
 COV_BRANCH_MIN ?= 90
@@ -11,7 +28,7 @@ COV_BRANCH_MIN ?= 90
 # Benches whose own build rule takes the coverage build in place of the simulator
 COV_BENCHES := regs fe cache heap update packer blocks flash ckpt recover gc scrub
 
-.PHONY: coverage coverage-build coverage-run coverage-report
+.PHONY: coverage coverage-run coverage-report
 .PHONY: coverage-build-common coverage-build-top $(addprefix coverage-build-,$(COV_BENCHES))
 
 coverage: coverage-report
@@ -38,32 +55,33 @@ coverage-build-common:
 coverage-build-top:
 	@mkdir -p $(COV_DIR)/vtop
 	@$(NICE) $(MAKE) --no-print-directory build-top BUILD=$(COV_DIR) TOP_DIR=$(COV_DIR)/vtop JOBS=$(JOBS) \
-	  TOP_SIM="$(COV_SIM) -f $(COV_POINTS)" > $(COV_DIR)/build-top.log 2>&1 \
+	  TOP_SIM="$(COV_SIM) $(COV_TOP_OPT) -f $(COV_POINTS)" TOP_CFLAGS="$(filter-out -O%,$(TOP_CFLAGS))" \
+	  TOP_X_INITIAL=$(COV_TOP_X_INITIAL) \
+	  > $(COV_DIR)/build-top.log 2>&1 \
 	  || { tail -30 $(COV_DIR)/build-top.log; echo "FAIL coverage build top"; exit 1; }
 
-# The top-level build is the longest, so it starts first
-coverage-build:
-	@$(MAKE) --no-print-directory coverage-build-top coverage-build-common \
-	  $(addprefix coverage-build-,$(COV_BENCHES))
+# Runs of the top-level bench as test:seed, by default every run of make test
+COV_TOP_RUNS ?= $(foreach test,$(TOP_TESTS),$(foreach seed,$(TOP_SEEDS),$(test):$(seed))) \
+  $(TOP_EXTRA) $(TOP_KNOWN)
 
-# Every run of the make test lists, each writing a data file of its own, longest
-# first. A run on a known list may fail and still counts towards coverage.
+# A run on a known list may fail and still counts towards coverage
 COV_KNOWN := $(foreach run,$(TOP_KNOWN),top_$(subst :,_,$(run))) \
   $(foreach test,$(PACKER_KNOWN),packer_$(test)_%) \
   $(foreach run,$(UPDATE_KNOWN),update_$(subst :,_,$(run)))
 
-coverage-run: coverage-build
+COV_RUN = COV_DATA=$(COV_DATA) COV_LOGS=$(COV_DIR)/logs COV_KNOWN="$(COV_KNOWN)" \
+  $(NICE) xargs -P $(JOBS) -L 1 dv/coverage/run_one.sh
+
+.PHONY: coverage-data coverage-run-units coverage-run-top
+
+coverage-data:
 	@rm -rf $(COV_DATA) $(COV_DIR)/logs
 	@mkdir -p $(COV_DATA) $(COV_DIR)/logs
+
+# The unit benches run as soon as they are built, beside the top-level build,
+# each run writing a data file of its own
+coverage-run-units: coverage-data coverage-build-common $(addprefix coverage-build-,$(COV_BENCHES))
 	@{ \
-	  for test in $(TOP_TESTS); do \
-	    for seed in $(TOP_SEEDS); do \
-	      echo "top_$${test}_$$seed $(COV_DIR)/vtop/obj/tb_top +test=$$test +seed=$$seed"; \
-	    done; \
-	  done; \
-	  for run in $(TOP_EXTRA) $(TOP_KNOWN); do \
-	    echo "top_$${run%%:*}_$${run##*:} $(COV_DIR)/vtop/obj/tb_top +test=$${run%%:*} +seed=$${run##*:}"; \
-	  done; \
 	  grep -v '^#' dv/update/tests.list | while read -r test seed; do \
 	    echo "update_$${test}_$$seed $(COV_DIR)/vupdate/obj/tb_update $$test $$seed"; \
 	  done; \
@@ -92,9 +110,19 @@ coverage-run: coverage-build
 	  for bench in $(COMMON_BENCHES); do \
 	    echo "common_$$bench $(COV_DIR)/common/$$bench/V$$bench +verilator+seed+$(SEED)"; \
 	  done; \
-	} | awk '!seen[$$1]++' > $(COV_DIR)/runs.txt
-	@COV_DATA=$(COV_DATA) COV_LOGS=$(COV_DIR)/logs COV_KNOWN="$(COV_KNOWN)" \
-	  $(NICE) xargs -P $(JOBS) -L 1 dv/coverage/run_one.sh < $(COV_DIR)/runs.txt | sort > $(COV_DIR)/results.txt
+	} | awk '!seen[$$1]++' > $(COV_DIR)/runs-units.txt
+	@$(COV_RUN) < $(COV_DIR)/runs-units.txt > $(COV_DIR)/results-units.txt
+
+# The top-level runs in the order of the list, longest first
+coverage-run-top: coverage-data coverage-build-top
+	@for run in $(COV_TOP_RUNS); do \
+	  echo "top_$${run%%:*}_$${run##*:} $(COV_DIR)/vtop/obj/tb_top +test=$${run%%:*} +seed=$${run##*:}"; \
+	done | awk '!seen[$$1]++' > $(COV_DIR)/runs-top.txt
+	@$(COV_RUN) < $(COV_DIR)/runs-top.txt > $(COV_DIR)/results-top.txt
+
+# The top-level build is the longest, so it starts first
+coverage-run: coverage-run-top coverage-run-units
+	@sort $(COV_DIR)/results-units.txt $(COV_DIR)/results-top.txt > $(COV_DIR)/results.txt
 	@echo "coverage runs: $$(grep -c '^PASS' $(COV_DIR)/results.txt) passed," \
 	  "$$(grep -c -v '^PASS' $(COV_DIR)/results.txt) failed"
 

@@ -6,7 +6,9 @@ set -uo pipefail
 name=$1
 shift
 log=$COV_LOGS/$name.log
-timeout 3000 "$@" +verilator+coverage+file+"$COV_DATA/$name.dat" > "$log" 2>&1
+# Processor seconds of the run go to its own file, for choosing the top-level subset
+TIMEFORMAT='%U %S %R'
+{ time timeout 3000 "$@" +verilator+coverage+file+"$COV_DATA/$name.dat" > "$log" 2>&1; } 2> "$COV_LOGS/$name.time"
 status=$?
 
 if [ $status -eq 0 ] && grep -q '^PASS' "$log" && [ -s "$COV_DATA/$name.dat" ]; then

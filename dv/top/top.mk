@@ -77,11 +77,14 @@ $(TOP_DIR)/write_ref_selftest: $(TOP_REF_SOURCES) $(TOP_WRITE_REF_SOURCES) \
 	$(CXX) -std=c++17 -O2 -Wall -Idv/ref -o $@ $(TOP_REF_SOURCES) $(TOP_WRITE_REF_SOURCES) \
 	  dv/top/write_ref_selftest.cpp
 
+# Initial values of variables, random per seed unless a build sets 0
+TOP_X_INITIAL ?= unique
+
 # The simulator's own make rebuilds only what changed, so it runs every time.
 # Lint warnings do not stop the build because make lint reports them.
 build-top:
 	$(TOP_SIM) --cc --exe --build -j $(JOBS) --assert --vpi -Wno-fatal \
-	  --x-assign unique --x-initial unique --x-initial-edge --top-module thb_top -Mdir $(TOP_DIR)/obj \
+	  --x-assign unique --x-initial $(TOP_X_INITIAL) --x-initial-edge --top-module thb_top -Mdir $(TOP_DIR)/obj \
 	  -f dv/top/tb_top.f -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS "$(TOP_LDLIBS)" $(TOP_SOURCES) -o tb_top
 
 # power_mix on the mixed trace's own 64 LBs, the figure reported against the
