@@ -60,9 +60,18 @@ coverage-build-top:
 	  > $(COV_DIR)/build-top.log 2>&1 \
 	  || { tail -30 $(COV_DIR)/build-top.log; echo "FAIL coverage build top"; exit 1; }
 
-# Runs of the top-level bench as test:seed, by default every run of make test
-COV_TOP_RUNS ?= $(foreach test,$(TOP_TESTS),$(foreach seed,$(TOP_SEEDS),$(test):$(seed))) \
+# Runs of the top-level bench as test:seed. Instrumented, the whole list of
+# make test takes hours, so coverage runs the lookup path's tests and a few
+# short write-path and system tests (doc/verification.rst, "Coverage").
+# COV_TOP_RUNS=all takes every run of make test.
+COV_TOP_SUBSET := $(TOP_LOOKUP_TESTS) write_basic write_outgrow write_heap_full write_mem_errors \
+  write_straddle format_refuse drive_full ckpt_basic ckpt_flush_error recover_none scrub_basic \
+  cache_wr_refuse gc_r2
+COV_TOP_RUNS ?= $(addsuffix :1,$(COV_TOP_SUBSET))
+ifeq ($(COV_TOP_RUNS),all)
+override COV_TOP_RUNS := $(foreach test,$(TOP_TESTS),$(foreach seed,$(TOP_SEEDS),$(test):$(seed))) \
   $(TOP_EXTRA) $(TOP_KNOWN)
+endif
 
 # A run on a known list may fail and still counts towards coverage
 COV_KNOWN := $(foreach run,$(TOP_KNOWN),top_$(subst :,_,$(run))) \
