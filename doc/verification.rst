@@ -23,19 +23,43 @@ and undriven or multiply driven nets. ``make model`` runs the protocol models
 
 ``make coverage`` builds every unit testbench and the top-level testbench once
 more in Verilator, with line coverage (which also counts both arms of every
-branch) and the cover points below, and runs the same lists as ``make test``.
-Each bench's runs are merged, and then points of the same source line add up
-whichever bench, parameter set or instance ran them. The target writes the
-figures per RTL unit (each folder of ``rtl/``) to
+branch) and the cover points below. It runs every test of the unit benches and
+a subset of the top-level tests (below). Each bench's runs are merged, and
+then points of the same source line add up whichever bench, parameter set or
+instance ran them. The target writes the figures per RTL unit (each folder of
+``rtl/``, with the files of ``rtl/thb_top.f``) to
 ``build/coverage/summary.txt``, the hits of every cover point to
 ``points.txt`` and every missed line and branch to ``missed.txt``. It fails
 when a unit or the whole is below 90% of its lines or of its branches, when a
 cover point of ``dv/coverage`` is never hit, when a run fails that is not on a
 known list, when a shipped file has no points, or when a report is missing or
 has a line it cannot read. The lines left out of the figures are listed, each
-with its reason, in ``dv/coverage/exclusions.txt``. The target runs outside CI
-for now, because its build of the top-level testbench takes longer than CI
-allows.
+with its reason, in ``dv/coverage/exclusions.txt``. The target is part of the
+CI test command.
+
+The instrumented model of the whole block is large, so its build is set up
+for a parallel compile. Verilator cuts the generated code into files of about
+5,000 statements (``--output-split``, ``--output-split-cfuncs``) and keeps
+them apart (``--output-groups 0``), and the model compiles at ``-O1``, with its
+constructors and initial code, which run once, at ``-O0``. Unsplit, a few
+functions took the compiler about half an hour each. Split, the build took
+about 9 minutes of processor time at ``-O0`` and the same at ``-O1``, so
+``-O1`` was kept for its faster runs. The initial code at ``-O1`` took over
+4 minutes a file. This bench starts from zeros rather than random values,
+because Verilator gives no edge on a synchronized reset whose random initial
+value is already low, and the flops behind it then hold random values in the
+first cycle.
+
+Instrumented, the top-level tests run several times slower than in the
+simulator of ``make test`` (``gc_dr4`` alone took over 8 minutes), so the
+whole list would take hours. Coverage runs the lookup path's 26 tests
+(``TOP_LOOKUP_TESTS``, the lookup engine has no bench of its own) and
+``write_basic``, ``write_outgrow``, ``write_heap_full``, ``write_mem_errors``,
+``write_straddle``, ``format_refuse``, ``drive_full``, ``ckpt_basic``,
+``ckpt_flush_error``, ``recover_none``, ``scrub_basic``, ``cache_wr_refuse`` and
+``gc_r2``, all on seed 1. Every other unit reaches its figures from its own
+bench together with these runs. ``make coverage COV_TOP_RUNS=all`` takes every
+run of ``make test`` instead.
 
 Environment models
 ------------------

@@ -1,13 +1,5 @@
 +incdir+rtl/common
 rtl/thb_pkg.sv
 -f rtl/common.f
-rtl/packer/thb_packer_pkg.sv
-rtl/packer/thb_packer_sort.sv
-rtl/packer/thb_packer_issue.sv
-rtl/packer/thb_packer_pb.sv
-rtl/packer/thb_packer_out.sv
-rtl/packer/thb_packer_snap.sv
-rtl/packer/thb_packer_walk.sv
-rtl/packer/thb_packer_stream.sv
-rtl/packer/thb_packer.sv
+-f rtl/packer.f
 dv/packer/thb_packer_tb.sv

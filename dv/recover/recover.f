@@ -2,9 +2,4 @@
 rtl/thb_pkg.sv
 -f rtl/common.f
 -f dv/models.f
-rtl/ckpt/thb_recover_stream.sv
-rtl/ckpt/thb_recover_scan.sv
-rtl/ckpt/thb_recover_place.sv
-rtl/ckpt/thb_recover_replay.sv
-rtl/ckpt/thb_recover_load.sv
-rtl/ckpt/thb_recover.sv
+-f rtl/ckpt.f
