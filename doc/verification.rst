@@ -42,18 +42,21 @@ for a parallel compile. Verilator cuts the generated code into files of about
 5,000 statements (``--output-split``, ``--output-split-cfuncs``) and keeps
 them apart (``--output-groups 0``), and the model compiles at ``-O1``, with its
 constructors and initial code, which run once, at ``-O0``. Unsplit, a few
-functions took the compiler about half an hour each. Split, the build took
-about 9 minutes of processor time at ``-O0`` and the same at ``-O1``, so
-``-O1`` was kept for its faster runs. The initial code at ``-O1`` took over
-4 minutes a file. This bench starts from zeros rather than random values,
-because Verilator gives no edge on a synchronized reset whose random initial
+functions took the compiler about half an hour each. Split and at ``-O0``
+throughout, the build took 9.5 minutes of processor time (7.7 minutes of
+wall-clock time on three jobs of a shared machine). A file of the model
+(400 KB) compiles in 3.6 s at ``-O0``, 4.5 s at ``-O1`` and 4.6 s at ``-Os``,
+so ``-O1`` costs little and is kept for the runs, which take most of the
+target's time. A file of initial code (2.2 MB) takes 11 s at ``-O0`` and more
+than 4.5 minutes at ``-O1``. This bench starts from zeros rather than random
+values, because Verilator gives no edge on a synchronized reset whose random initial
 value is already low, and the flops behind it then hold random values in the
 first cycle.
 
-Instrumented, the top-level tests run several times slower than in the
-simulator of ``make test`` (``gc_dr4`` alone took over 8 minutes), so the
-whole list would take hours. Coverage runs the lookup path's 26 tests
-(``TOP_LOOKUP_TESTS``, the lookup engine has no bench of its own) and
+Instrumented at ``-O0``, ``gc_dr4`` took 8.6 minutes of processor time,
+``scrub_basic`` 1.9, ``ckpt_basic`` 1.6 and ``random_mix`` 0.14. Coverage
+therefore runs the lookup path's 26 tests (``TOP_LOOKUP_TESTS``, the lookup
+engine has no bench of its own) and
 ``write_basic``, ``write_outgrow``, ``write_heap_full``, ``write_mem_errors``,
 ``write_straddle``, ``format_refuse``, ``drive_full``, ``ckpt_basic``,
 ``ckpt_flush_error``, ``recover_none``, ``scrub_basic``, ``cache_wr_refuse`` and
