@@ -244,11 +244,16 @@ group in the update engine, no erase in flight and no block-table operation
 waiting. Lookups go on, and a host batch stalled on free space does not hold
 it up, because it has no program in flight. The checkpoint then spills the
 allocator's head caches, flushes the cache, and programs the directory, heap,
-allocator metadata and block table from DRAM into one of two checkpoint areas,
-writing its commit record last. The record holds, per stream, the program
+allocator metadata and block table from DRAM into PBs it takes from the free
+pool, so the image wears like the data. Its commit record goes last, as two
+copies appended to a log in four fixed anchor PBs, and names the first image
+PB, whose units chain to the rest. The record holds, per stream, the program
 sequence number and PB serial of the oldest unit not yet committed, across
 every PB of that stream. Writes resume after the record, since the copy reads
-DRAM while it programs.
+DRAM while it programs. Once the record has committed, the previous image's
+PBs are erased and go back to the pool. The pool keeps the PBs of one image
+beyond GC's reserve, so a checkpoint that GC waits for always finds them, and
+an anchor PB takes 512 records between erases.
 
 Serials of PB grants are counted per stream. Each checkpoint gives every stream
 a floor, the serial of its oldest PB still needed for replay, and GC does not
@@ -257,7 +262,10 @@ for a checkpoint and waits for it. This covers both the PBs programmed since
 the checkpoint (DR6) and a closed PB holding units that were uncommitted at it
 (DR5).
 
-Recovery loads the newest complete area, reads the first unit of every PB,
+Recovery finds the newest record in the anchor log, failing rather than
+falling back past unreadable units that could hold a newer one, loads the image
+from the PBs it names, reads the first unit of every PB, returns the image PBs
+of other checkpoints to the pool,
 places each PB at or above its stream's floor into a DRAM array indexed by its
 serial, and replays units from each stream's recorded start in
 program-sequence order, merging the three streams. Host units replay
@@ -265,7 +273,7 @@ unconditionally; GC and scrub units only where the LU still resolves to their
 recorded source. The block table rebuilds its free pool and bucket lists from
 the loaded entries before the replay, the replay sends the operations the write
 path would have sent, and a checkpoint follows. A reset during a checkpoint
-leaves the other area intact. The binding details are in :doc:`write_path`,
+leaves the newest record and its image intact. The binding details are in :doc:`write_path`,
 and the units in :doc:`checkpoint` and :doc:`recovery`.
 
 Memory system

@@ -3,8 +3,8 @@ Block table and victim selector
 
 The block table keeps one 32-byte entry per PB in DRAM, behind the descriptor
 cache, and threads the same entries into 1,024 bucket lists and a free pool.
-The unit counts LUs per PB, hands free PBs to the three write streams, and
-gives GC the head of the lowest non-empty bucket list as its next victim and
+The unit counts LUs per PB, hands free PBs to the three write streams and to
+the checkpoint unit, and gives GC the head of the lowest non-empty bucket list as its next victim and
 the current ``curpgs`` of that victim while GC collects it. After recovery it
 rebuilds the lists and the pool from the entries that the checkpoint image
 left in DRAM.
@@ -40,7 +40,7 @@ listed are written 0.
    * - 1
      - 18:16
      - ``state``
-     - 0 free, 1 open, 2 closed, 3 listed, 4 victim, 5 bad
+     - 0 free, 1 open, 2 closed, 3 listed, 4 victim, 5 bad, 6 image
    * - 1
      - 29:20
      - ``bucket``
@@ -97,6 +97,10 @@ PB states
      - handed to GC, off every list, waiting for ``BlkErased`` or ``BlkBad``
    * - bad
      - out of allocation for good
+   * - image
+     - granted to the checkpoint unit and holding, or about to hold, part of
+       a checkpoint image, off every list, waiting for ``BlkErased`` or
+       ``BlkBad``
 
 Operations
 ----------
@@ -138,8 +142,8 @@ the same result once both are applied. The sources keep them in range.
 
 The three count operations apply to open, closed, listed and victim PBs.
 ``BlkClose`` applies to open PBs, ``BlkBad`` to every state but bad,
-``BlkErased`` to open, closed, listed and victim PBs, and ``BlkRecover`` to
-every state but bad. An operation on a PB in any other state changes nothing,
+``BlkErased`` to open, closed, listed, victim and image PBs, and
+``BlkRecover`` to every state but bad (an image PB simply becomes open). An operation on a PB in any other state changes nothing,
 and so does an operation whose PBN is not below ``PB_COUNT``, which is
 dropped at the intake, or whose code is above ``BlkRecover``. The serial
 counter still moves for a ``BlkRecover`` of a bad PB, because the serial was
@@ -264,6 +268,35 @@ next grant to stream t will carry. For example, after format and two host
 grants, ``serial_next_o`` reads ``0x0000_0000_0000_0002`` for the host,
 ``0x4000_0000_0000_0000`` for GC and ``0x8000_0000_0000_0000`` for scrub. The
 count never wraps within the drive's life (:doc:`write_path`).
+
+Image PBs
+---------
+
+The checkpoint unit is a fourth requester with a grant port of its own
+(``ckpt_req_valid_i``, ``ckpt_req_ready_o``, ``ckpt_gnt_valid_o``, the PBN on
+``pb_gnt_o``). Its request is served while the pool holds any PB, and ahead
+of the three streams. The grant reads the head's entry for its ``next`` link
+like any grant, writes the entry as an image PB (state 6, counts 0, the
+serial left as it was), and moves no serial counter. An image PB stays off the
+pool and the bucket lists until ``BlkErased`` returns it to the pool or
+``BlkBad`` retires it. It is never a victim, and the count operations and
+``BlkClose`` change nothing on it.
+
+The pool also keeps the PBs of the next image. ``ckpt_need_i`` (from the
+checkpoint unit's ``pb_need_o``) gives how many, and every rule of `Free
+pool`_ and `Drive full`_ that counts the pool, ``free_count_o`` or "the pool
+holds N PBs", counts
+
+.. code-block:: text
+
+   avail = max(free_count_o - ckpt_need_i, 0)
+
+instead, apart from the checkpoint unit's own requests. ``gc_needed_o`` is
+high while ``avail < GC_THRESHOLD`` or ``host_stall_o`` is high.
+``free_count_o`` itself still counts every PB of the pool. For example, with
+``RESERVE`` 4, ``ckpt_need_i`` 1, a pool of 4 and GC holding its open PB only,
+``avail`` is 3 and a host request waits (3 + 1 is not above 4), while the
+checkpoint unit's request is served down to an empty pool.
 
 Victim selection
 ----------------
@@ -408,6 +441,8 @@ other, reading its entry through the cache:
      - listed on its ``bucket`` list, with fresh links
    * - bad
      - unchanged
+   * - image
+     - unchanged
 
 The links in the image are stale, and the walk never reads them. While the
 walk runs the operation ports are not ready, grant and victim requests wait,
@@ -503,6 +538,13 @@ Ports
    * - ``pb_gnt_valid_o[3]``, ``pb_gnt_o``
      - out
      - granted PBN and block-open serial, no ready
+   * - ``ckpt_req_valid_i``, ``ckpt_req_ready_o``, ``ckpt_gnt_valid_o``
+     - in/out
+     - image PB requests of the checkpoint unit, PBN on ``pb_gnt_o``. Ready
+       pulses with the grant.
+   * - ``ckpt_need_i``
+     - in
+     - PBs the pool keeps for the next image
    * - ``victim_req_valid_i``, ``victim_req_ready_o``
      - in/out
      - victim request. Ready pulses with the response.
@@ -633,6 +675,12 @@ after any operation is taken. ``make test-blocks`` runs the list in
        PB still linked in the pool, and of free PBs at the pool's head, middle
        and tail, with serials behind and ahead of each counter. Then 60
        rounds of random reopens, programs, closes, grants and erases.
+   * - ``image``
+     - image grants with the streams waiting, served down to an empty pool
+       and ahead of GC; ``avail`` with ``ckpt_need_i`` 0, 1 and above the
+       pool in the reserve, GC and full rules; count operations, ``BlkClose``
+       and victim requests leave image PBs alone; ``BlkErased``, ``BlkBad``
+       and ``BlkRecover`` of image PBs
    * - ``rebuild``
      - entries written into DRAM in every state with stale links, random
        buckets and counts, then the walk: the ports stay closed, a host

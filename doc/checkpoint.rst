@@ -2,20 +2,26 @@ Checkpoint unit
 ===============
 
 The checkpoint unit (``thb_ckpt``, ``rtl/ckpt``) copies the drive's DRAM
-state to one of the two checkpoint areas at the end of the flash, so that
-recovery can rebuild the block after a power loss. It stops the write path at
-a quiet point, has the heap spill its head caches and the cache write back
-every dirty line, and then programs the directory, the heap, the heap
-metadata and the block table unit by unit with ``FlashProgramDram``. A final
-commit record, written twice, makes the copy valid. Until the record has
-completed, the area holding the previous record is never touched, so there is
-always one complete checkpoint on flash once the first has committed. An area
-keeps spare PBs, and a PB that fails an erase or a program is left out of the
-area from then on.
+state to flash, so that recovery can rebuild the block after a power loss. It
+stops the write path at a quiet point, takes the PBs for the image from the
+block table's free pool, has the heap spill its head caches and the cache
+write back every dirty line, and then programs the directory, the heap, the
+heap metadata and the block table unit by unit into those PBs with
+``FlashProgramDram``. A commit record, written twice into a small log of
+fixed anchor PBs, makes the copy valid and names the image's PBs. Once the
+record has committed, the PBs of the previous image are erased and go back to
+the pool. Until then the previous record and its image are never touched, so
+there is always one complete checkpoint on flash once the first has
+committed.
+
+The image PBs wear like every other PB of the pool. Only the anchor PBs are
+fixed, and each of them takes hundreds of records between erases (see
+`Wear`_).
 
 The same unit runs ``CMD.FLUSH``, a lone ``CacheFlushAll``. It shares cache
-client ``ClientCkpt`` and flash client ``FlashClientCkpt`` with format and
-recovery, which never run at the same time as it.
+client ``ClientCkpt``, flash client ``FlashClientCkpt`` and block-table
+source ``BlkSrcFormat`` with format and recovery, which never run at the same
+time as it.
 
 Ports
 -----
@@ -27,7 +33,8 @@ Ports
    * - Port
      - Use
    * - ``cfg_i``
-     - region bases and sizes, ``PB_COUNT``, ``CKPT_AREA_PBS``, ``CKPT_BASE``
+     - region bases and sizes, ``PB_COUNT``, ``CKPT_ON``, ``CKPT_BASE`` and
+       the image PB count ``I`` (``ckpt_pbs``, from the register unit)
    * - ``timestamp_i``
      - the timers' timestamp, recorded at the quiet point
    * - ``cmd_ckpt_i``, ``timer_i``, ``gc_req_i``
@@ -36,29 +43,48 @@ Ports
    * - ``cmd_flush_i``
      - ``CMD.FLUSH`` (pulse)
    * - ``format_done_i``
-     - format has finished: forget the newest record, then take a checkpoint
-   * - ``recover_load_i``, ``recover_area_i``, ``recover_gen_i``,
-       ``recover_floor_i``, ``recover_skip_i``
-     - recovery has loaded the record of that area and generation, with
-       these floors, and found these skip lists for areas 0 and 1
+     - format has finished: forget the newest record and image, then take a
+       checkpoint
+   * - ``recover_image_valid_i``, ``recover_image_index_i``,
+       ``recover_image_pbn_i``
+     - recovery names image PB ``index`` of the record it is loading, one
+       per cycle, no ready
+   * - ``recover_load_i``, ``recover_gen_i``, ``recover_floor_i``,
+       ``recover_anchor_i``, ``recover_anchor_bad_i``,
+       ``recover_image_pbs_i``
+     - recovery has loaded the record of that generation, with these floors,
+       found in that anchor PB, with that bad-anchor mask and that many image
+       PBs
    * - ``recover_done_i``
      - recovery has finished: take a checkpoint
    * - ``other_busy_i``
      - format or recovery owns the shared ports
    * - ``busy_o``
-     - a checkpoint runs
+     - a checkpoint runs, including the release of PBs after it ends
    * - ``pending_o``
      - a checkpoint is requested and not yet started, and no retry delay
        holds it back; the top reports it in ``STATUS.CKPT_BUSY``
    * - ``flush_busy_o``
      - a flush command runs
    * - ``hold_o``
-     - level to the packer and GC, high for the whole checkpoint
+     - level to the packer and GC, high from the start of a checkpoint until
+       it ends
    * - ``packer_quiet_i``, ``gc_quiet_i``, ``update_idle_i``,
        ``blocks_idle_i``
      - the quiet inputs of the packer, GC, update engine and block table
    * - ``snapshot_i``, ``serial_next_i``
      - the packer's ``snapshot_o`` and the block table's ``serial_next_o``
+   * - ``free_count_i``
+     - the block table's ``free_count_o``
+   * - ``pb_req_valid_o``, ``pb_req_ready_i``, ``pb_gnt_valid_i``,
+       ``pb_gnt_i``
+     - the checkpoint writer's PB requests to the block table and its grants
+   * - ``pb_need_o``
+     - image PBs the block table keeps in the pool for this unit (see
+       :doc:`blocks`), registered
+   * - ``blk_op_valid_o``, ``blk_op_ready_i``, ``blk_op_o``
+     - block-table source ``BlkSrcFormat``: ``BlkErased`` and ``BlkBad`` of
+       released image PBs
    * - ``spill_req_o``, ``spill_done_i``
      - heap spill, a pulse each way
    * - ``erase_floor_o``
@@ -77,14 +103,29 @@ Ports
    * - ``clk_en_o``
      - the clock enable, registered
 
-The unit drives ``cache_req_valid_o`` and ``flash_cmd_valid_o`` only while
-``busy_o`` or ``flush_busy_o`` is high, and ``flash_cpl_ready_o`` only while
-``busy_o`` is high. Both request payloads are all zeros whenever their valid
-is low, so the top can OR them with format's and recovery's. Responses and
-completions that arrive while the unit is idle are ignored. The top must keep
-format and recovery from starting while ``busy_o`` or ``flush_busy_o`` is
-high, and must include their busy signals in ``other_busy_i``. The configuration
-is read while the checkpoint runs, so software must not change it then.
+The unit drives ``cache_req_valid_o``, ``flash_cmd_valid_o`` and
+``blk_op_valid_o`` only while ``busy_o`` or ``flush_busy_o`` is high, and
+``flash_cpl_ready_o`` only while ``busy_o`` is high. Every request payload is
+all zeros whenever its valid is low, so the top can OR them with format's and
+recovery's. Responses and completions that arrive while the unit is idle are
+ignored. The top must keep format and recovery from starting while
+``busy_o`` or ``flush_busy_o`` is high, and must include their busy signals in
+``other_busy_i``. The configuration is read while the checkpoint runs, so
+software must not change it then.
+
+Flash layout
+------------
+
+The image goes into data PBs (0 to ``PB_COUNT - 1``) that the block table
+grants from its free pool. The four anchor PBs follow the data PBs: anchor
+``a`` is PB ``PB_COUNT + a``, a = 0 to 3, and the flash must have these
+``PB_COUNT + 4`` PBs while ``CKPT_ON`` is 1. The anchor PBs have no
+block-table entry and hold nothing but commit records.
+
+The image is ``U`` units (see `Image size`_) in ``I = (U + 1023) >> 10``
+image PBs. Image unit ``u`` is unit ``u & 1023`` of image PB ``u >> 10``, and
+the units of the last image PB past the image stay erased. For example, a
+1,295-unit image takes two PBs, the second holding units 0 to 270.
 
 Operation
 ---------
@@ -99,7 +140,7 @@ is covered by that checkpoint, because the snapshot is taken later, and is
 dropped. One arriving after the quiet point stays pending, and any number of
 them give exactly one more checkpoint. For example, a GC request during the
 copy of a checkpoint started by the timer leads to a second checkpoint right
-after the first.
+after the first, once the first has released its PBs.
 
 ``cmd_flush_i`` has its own pending bit and goes first when both are set. A
 flush and a checkpoint never overlap.
@@ -112,43 +153,60 @@ its victim again, and if the victim is still barred it asks again at once.
 Retry delay
 ~~~~~~~~~~~
 
-A checkpoint that fails usually fails again when it is retried at once, and
-each attempt erases a whole area. After a failure we therefore start no
-checkpoint for ``2^e`` timestamp steps, counted from ``timestamp_i`` in the
-cycle in which ``ckpt_fail`` pulses. A checkpoint may start in a cycle in
-which ``timestamp_i`` is at least ``2^e`` above that value. ``e`` is 10 after
-a first failure and grows by one with each further failure in a row, up to 24.
-A commit returns ``e`` to 10 for the next failure, and ``format_done_i`` and
-``recover_load_i`` also end a running delay. Requests from the timer and GC
-that arrive during the delay stay pending and start when it ends, but
-``pending_o`` stays low while they wait, so ``STATUS.CKPT_BUSY`` reads 0 and
-software's commands are not refused for seconds. ``cmd_ckpt_i`` ends the delay
-and its checkpoint starts at once, so the command shows busy in the cycle
-after its pulse as the register unit requires.
+A checkpoint that fails usually fails again when it is retried at once. After
+a failure we therefore start no checkpoint for ``2^e`` timestamp steps,
+counted from ``timestamp_i`` in the cycle in which ``ckpt_fail`` pulses. A
+checkpoint may start in a cycle in which ``timestamp_i`` is at least ``2^e``
+above that value. ``e`` is 10 after a first failure and grows by one with each
+further failure in a row, up to 24. A commit returns ``e`` to 10 for the next
+failure, and ``format_done_i`` and ``recover_load_i`` also end a running
+delay. Requests from the timer and GC that arrive during the delay stay
+pending and start when it ends, but ``pending_o`` stays low while they wait,
+so ``STATUS.CKPT_BUSY`` reads 0 and software's commands are not refused for
+seconds. ``cmd_ckpt_i`` ends the delay and its checkpoint starts at once, so
+the command shows busy in the cycle after its pulse as the register unit
+requires.
 
 At the usual ``TS_PRESCALE`` of 532 a step is 1 us, so the delays run from
-about 1 ms to 16.8 s. A checkpoint that keeps failing, with GC asking for it,
-then erases its area about once every 17 s. The delay is measured as the
-28-bit difference from the stored timestamp, so a request that arrives more
-than 2^28 steps after the failure may wait up to one more delay.
+about 1 ms to 16.8 s. The delay is measured as the 28-bit difference from the
+stored timestamp, so a request that arrives more than 2^28 steps after the
+failure may wait up to one more delay.
 
-Quiet point, spill and flush
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Quiet point and image PBs
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The checkpoint raises ``hold_o`` and waits for a cycle in which all four quiet
-inputs are high. In that cycle it records ``timestamp_i``, and in the next it
-pulses ``spill_req_o``. After ``spill_done_i`` it sends one ``CacheFlushAll``.
-When the flush answers with ``CacheOk``, the write path's state is in DRAM and
-the unit takes ``snapshot_i`` and ``serial_next_i``. Nothing in the write path
-can change them while ``hold_o`` is high. A flush answered with an error ends
-the checkpoint with ``ckpt_fail``.
+inputs are high. In that cycle it records ``timestamp_i``. It then takes the
+``I`` image PBs from the block table, one request at a time. Before each
+request it waits for ``blocks_idle_i`` to be high, so that the previous
+grant's entry has been written and ``free_count_i`` counts it. It raises
+``pb_req_valid_o`` only while ``free_count_i`` is above 0, and when it finds
+``free_count_i`` at 0 the checkpoint fails (see `Failures`_). The grants'
+PBNs go into the unit's image list in grant order, image PB ``k`` being the
+``k``-th grant, counted from 0.
+
+The block table writes a PB granted to the checkpoint writer as an image PB
+(state 6 in :doc:`blocks`), which is never on a bucket list or in the pool,
+so GC never picks it as a victim and nothing else is granted it. The grants
+come before the spill and the flush, so the copy of the block table holds the
+attempt's own PBs as image PBs, together with those of the newest committed
+image, which are still held. A grant to the checkpoint writer lowers the
+pool and the PBs kept for the image together, so it leaves what the others may
+take unchanged (see :doc:`interface`, "Free space"), and a stream request that
+waited at the quiet point still waits.
+
+After the last grant and a high ``blocks_idle_i``, the unit pulses
+``spill_req_o``. After ``spill_done_i`` it sends one ``CacheFlushAll``. When
+the flush answers with ``CacheOk``, the write path's state is in DRAM and the
+unit takes ``snapshot_i`` and ``serial_next_i``. Nothing in the write path can
+change them while ``hold_o`` is high. A flush answered with an error ends the
+checkpoint with ``ckpt_fail``.
 
 Image size
 ~~~~~~~~~~
 
 Each region is rounded up to whole 4 KiB units. We compute the unit counts
-with shifts, round them up in a second cycle, add them over two more and
-compare the result with the area in a fifth cycle.
+with shifts, round them up in a second cycle and add them over two more.
 
 .. list-table::
    :header-rows: 1
@@ -165,107 +223,115 @@ compare the result with the area in a fifth cycle.
    * - block table
      - ``ceil(PB_COUNT / 128)``
 
-The image is ``U`` units, the sum of the four. The two copies of the commit
-record follow it in units ``R`` and ``R + 1``, where ``R`` is ``U``, or
-``U + 1`` when ``U & 1023`` is 1023, so that both copies always sit in one PB.
-The image and record then fill ``P = (R >> 10) + 1`` PBs. The area must hold
-at least one spare PB on top of these:
+The image is ``U`` units, the sum of the four, and takes
+``I = (U + 1023) >> 10`` PBs. The register unit computes ``I`` from the same
+registers and gives it to the checkpoint unit and the block table
+(``cfg.ckpt_pbs``). The image list holds at most 1,024 PBs
+(``CkptImagePbsMax``), so ``I`` may be 1 to 1,024, and the register unit
+refuses a configuration above that (see :doc:`registers`). For example,
+``LB_COUNT`` 4,096, ``HEAP_SIZE`` 64 KiB and ``PB_COUNT`` 1,024 give 4 + 16 +
+1 + 8 = 29 image units in one PB.
 
-.. code-block:: text
-
-   P + 1 <= CKPT_AREA_PBS
-
-The register unit refuses a configuration that breaks this rule (see
-:doc:`registers`), and a checkpoint that finds it broken fails before it erases
-anything. For example, ``LB_COUNT`` 4,096, ``HEAP_SIZE`` 64 KiB and
-``PB_COUNT`` 1,024 give 4 + 16 + 1 + 8 = 29 image units, the copies in units
-29 and 30, and ``P`` = 1, so the area needs two PBs.
-
-Skip lists
-~~~~~~~~~~
-
-Each area has a skip list of up to four area PBs (offsets 0 to
-``CKPT_AREA_PBS - 1`` from the area's first PB) that are left out of the area.
-A PB joins its area's list when its erase or any program into it fails, and it
-stays on the list until format. Entries are filled from 0 in the order in
-which the failures complete. Both lists are empty after format and after a
-reset, and ``recover_load_i`` loads them from ``recover_skip_i``.
-
-The PBs of the area that are not on the list are used in offset order. Image
-PB ``k`` (holding units ``1024 * k`` to ``1024 * k + 1023`` of the image and
-record) is the ``k``-th of them, counted from 0. For example, with
-``CKPT_AREA_PBS`` 4 and PB 1 on the list, image PB 0 is area PB 0 and image
-PB 1 is area PB 2.
-
-Erase and copy
+Image programs
 ~~~~~~~~~~~~~~
-
-The target area is the one that does not hold the newest record, and area 0
-when there is no record. Its first PB is ``PB_COUNT + area * CKPT_AREA_PBS``.
-Every PB of the area that is not on the list is erased, spares included, and
-the copy starts only when every erase has completed. An erase that fails puts
-its PB on the list and the checkpoint goes on. The checkpoint fails without a
-program when a failed erase finds the list full, or when fewer than ``P`` PBs
-of the area are left off the list.
 
 Image unit ``u`` is programmed to image PB ``u >> 10``, unit ``u & 1023``,
 from DRAM at ``base + 4096 * k``, where ``k`` counts the units within the
 region. Regions go in table order, and an empty region is skipped. The OOB of
-an image unit holds ``stream = StreamCkpt`` and ``seq`` = the checkpoint's
-generation, and is otherwise zero.
+an image unit (``thb_ckpt_image_oob_t``, laid out in :doc:`interface`,
+"Out-of-band record") holds stream ``StreamCkpt``, the checkpoint's
+generation where ``thb_oob_t`` has ``seq``, the timestamp of the quiet point,
+``index`` (the unit's image PB ``k``) and ``next`` (the PBN of image PB
+``k + 1``, all ones in the last image PB).
+
+Every unit of an image PB carries the same ``index`` and ``next``, so the
+image forms a chain from the PB the record names, and any readable unit of a
+PB gives the next one. The packer's sequence numbers are not used here, and
+the image units take none.
 
 One command can leave per cycle, and up to 64 are in flight. Local tags are
 handed out in turn from 0, so a command waits only if the one issued 64
 commands earlier has not completed. Completions come in any order and are
 always taken at once. A program that fails stops the issue, and the
-checkpoint fails once the commands already sent have completed. Every failed
-erase or program puts its PB on the list, and one that finds the list full or
-its PB already on it adds nothing.
-
-Generations
-~~~~~~~~~~~
-
-Every checkpoint that starts takes a new generation, one more than the highest
-generation that was started, committed or loaded by ``recover_load_i``, so the
-first after format is 1. A failed checkpoint uses its generation up, and its
-retry takes the next one. This keeps the units and any record copy of a
-failed checkpoint, which may survive in a PB that the retry skips, from being
-taken for the retry's own. ``generation_o`` shows the generation of the newest
-committed or loaded record, not of an attempt.
+checkpoint fails once the commands already sent have completed.
 
 Commit record
 ~~~~~~~~~~~~~
 
-When every image unit has completed with ``FlashOk``, copy 0 of the commit
-record is programmed to unit ``R`` from ``CKPT_BASE``. When copy 0 has
-completed with ``FlashOk``, copy 1 is programmed to unit ``R + 1``. When
-``R`` is ``U + 1``, unit ``U`` is left unprogrammed. The copies differ only
-in their ``copy`` field. The record (``thb_ckpt_record_t``) is laid out in the
-"Checkpoint and recovery" section of :doc:`write_path`. Two of its fields
-serve the copies and the skip list:
+The record (``thb_ckpt_record_t``) is laid over the 999 OOB bits of its unit
+as :doc:`interface` ("Out-of-band record") shows. Its data is programmed from
+``CKPT_BASE`` with ``FlashProgramDram`` and is not used. It holds stream
+``StreamCkpt``, the timestamp of the quiet point, the generation where
+``thb_oob_t`` has ``seq``, the packer's ``seq_next``, the snapshot's three
+starts, the block table's three ``serial_next``, ``U`` (``units``),
+``CkptMagic``, ``copy``, the PBN of image PB 0 (``image_head``), ``I``
+(``image_pbs``) and the bad-anchor mask (``anchor_bad``). The two copies are
+equal apart from ``copy``.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
+The floor of stream s is ``start[s].serial`` when ``start[s].valid`` is set,
+and ``serial_next[s]`` otherwise.
 
-   * - Field
-     - Value
-   * - ``copy``
-     - 0 or 1
-   * - ``skip[i]``, i = 0 to 3
-     - ``{valid, offset}`` (31 bits), the area's skip list when the record was
-       written, unused entries zero
+Record log
+~~~~~~~~~~
 
-Copy 1 goes out only after copy 0 completed, so that a reset during copy 0
-leaves copy 1's unit erased. Recovery relies on this to tell an unfinished
-record from a committed one whose copies became unreadable.
+The anchor PBs are used one at a time as a log. The unit keeps the active
+anchor ``A``, its write point ``w`` (the next erased unit), the home anchor
+``H`` that holds the newest committed record (none after format), and a
+bad-anchor mask. When every image unit has completed with ``FlashOk``, the
+record is appended at ``w``:
 
-When copy 1 completes with ``FlashOk``, the checkpoint commits in one cycle.
-The target area becomes the newest, ``generation_o`` takes the checkpoint's
-generation, and ``erase_floor_o[s]`` takes ``start[s].serial`` when
-``start[s].valid`` and ``serial_next[s]`` otherwise. In the same cycle
-``end_o`` and ``ckpt_done`` pulse and ``hold_o`` falls. A failed copy leaves
-the committed state as it was.
+#. If the active anchor must be left (after format or recovery, or with
+   ``w`` above 1,022, so fewer than two erased units remain), the next anchor
+   is opened: the first anchor after ``A`` in the order 0, 1, 2, 3, 0, ...
+   that is neither marked bad nor ``H``. It is erased with ``FlashErase``,
+   and becomes ``A`` with ``w`` 0. An erase that fails marks that anchor bad,
+   and the next one is tried. No event counts it, since the anchors have no
+   block-table entry, but every later record carries the mask.
+#. Copy 0 is programmed to unit ``w`` of ``A``. When it fails, ``w`` steps
+   over that unit, and copy 0 is programmed again at the new ``w``, or in a
+   newly opened anchor when ``w`` is above 1,022.
+#. When copy 0 has completed with ``FlashOk``, copy 1 is programmed to the
+   unit after it. When it fails, ``w`` steps over that unit and copy 1 is
+   programmed again, or the whole record starts again with copy 0 in a newly
+   opened anchor when ``w`` is above 1,023.
+
+The checkpoint commits when copy 1 completes with ``FlashOk``, and ``w`` then
+points past it. Each copy carries the mask as it stands when the copy is
+programmed. One attempt opens at most three anchors. It fails when it would
+need a fourth, or when no anchor is left to open.
+
+Copy 1 goes out only after copy 0 has completed, so a record whose copy 1 is
+readable is always complete, and copy 0 directly before an erased unit shows a
+record cut by a reset. A unit that failed its program reads uncorrectable
+until its anchor is erased, and recovery steps over it.
+
+For example, after format the first checkpoint erases anchor 0 and writes its
+copies to units 0 and 1, the next to units 2 and 3, and the 512th to units
+1,022 and 1,023. The 513th erases anchor 1 and writes units 0 and 1 there,
+while anchor 0 still holds the 512th record as the newest until then. When
+the program of unit 1 fails, copy 1 goes to unit 2 instead, and the next
+record starts at unit 3.
+
+Never erasing ``H`` keeps the newest committed record on flash while a record
+is written. The anchor that is opened holds only older records, because the
+log moves through the anchors in one order.
+
+Commit and release
+~~~~~~~~~~~~~~~~~~
+
+At the commit, in one cycle, the attempt's image list becomes the committed
+one, ``H`` becomes ``A``, ``generation_o`` takes the checkpoint's
+generation, and ``erase_floor_o[s]`` takes the record's floor of stream s. In
+the same cycle ``end_o`` and ``ckpt_done`` pulse and ``hold_o`` falls.
+
+The unit then releases the previous image: each of its PBs is erased with
+``FlashErase``, up to 64 in flight, and each completion sends ``BlkErased``
+for the PB on the block-table port, or ``BlkBad`` when the erase failed, so
+the PB goes back to the pool or is retired like any other. ``busy_o`` stays
+high until the last operation has been taken, and the next checkpoint starts
+only after that. After format or recovery there is no previous image to
+release, and a recovered image's PBs are the ones recovery named on
+``recover_image_*``.
 
 Failures
 ~~~~~~~~
@@ -276,83 +342,150 @@ Failures
 
    * - Cause
      - What is written
+   * - ``free_count_i`` at 0 while the attempt still needs a PB
+     - nothing
    * - flush answered with an error
      - nothing
-   * - image and record do not fit the area with a spare
-     - nothing
-   * - fewer than ``P`` usable PBs, or a failed erase with the list full
-     - the area is partly erased, no program
    * - an image program fails
      - part of the image, no record
-   * - copy 0 fails
-     - the whole image and a copy whose program failed
-   * - copy 1 fails
-     - the whole image, copy 0 and a copy whose program failed
+   * - no anchor left to open, or a fourth opening needed
+     - the whole image, possibly copy 0 and failed record units
 
 Every failure pulses ``end_o`` with ``ckpt_fail``, drops ``hold_o``, starts
-the retry delay and keeps the newest area, generation and floors. The next
-checkpoint goes to the same area again, with the failed PB on its list. Note
-that recovery may still read a copy whose program reported a failure, or
-copy 0 of a checkpoint whose copy 1 failed. That is safe, because a copy is
-written only over a complete image, and its floors are at or above the ones GC
-kept to.
+the retry delay and keeps the newest record, generation, floors and image. The
+attempt's own PBs are then released like a previous image after a commit:
+each PB it was granted is erased and sent ``BlkErased`` or ``BlkBad``, and
+``busy_o`` falls when the last one has been taken. The anchor state
+(``A``, ``w`` and the mask) keeps what the attempt did.
 
-A reset in the middle of a checkpoint leaves the other area intact, since only
-the target area has been erased or programmed. That area holds either no
-complete record, or a record whose image units all completed before it was
-written. Recovery therefore finds the previous record, unless it cannot rule
-out a newer one (see :doc:`recovery`).
+A reset in the middle of a checkpoint leaves the newest committed record and
+its image intact: the record sits in ``H``, which is never erased, and its
+image PBs are erased only after a newer record has committed. The attempt's
+own PBs hold units with a newer generation, which recovery erases and returns
+(see :doc:`recovery`).
+
+Generations
+~~~~~~~~~~~
+
+Every checkpoint that starts takes a new generation, one more than the highest
+generation that was started, committed or loaded by ``recover_load_i``, so the
+first after format is 1. A failed checkpoint uses its generation up, and its
+retry takes the next one. So every image unit on flash belongs to exactly one
+attempt, and a unit of a failed or cut attempt can never be taken for one of a
+committed record. ``generation_o`` shows the generation of the newest
+committed or loaded record, not of an attempt.
 
 Wear
 ~~~~
 
-Every checkpoint erases each usable PB of its target area once, and the areas
-take turns, so every area PB is erased once per two checkpoints. Nothing else
-bounds this, and it is a known issue of this design. With one checkpoint a
-minute (``CKPT_PERIOD`` 60,000,000 at ``TS_PRESCALE`` 532) that is 720 erases
-a day, or 262,800 a year, for each area PB. A QLC PB rated for 3,000 cycles
-then wears out after about four days, and one rated for 1,000 after about a
-day and a half. Longer periods scale the figure (one checkpoint an hour gives
-about 6,000 erases a year).
+A record takes two anchor units, so an anchor PB holds 512 records when no
+program fails, and the four anchors take 2,048 records per turn. Every anchor
+PB is then erased once per 2,048 checkpoints, and once more at most after each
+recovery, which opens a fresh anchor. Every checkpoint also erases the ``I``
+PBs of the image it replaces, and these come from the whole pool and wear with
+the data PBs.
 
-Checkpoints asked for by GC come on top and are bounded only by the time a
-checkpoint takes. GC asks whenever its victim is barred, which under hot
-rewrites can be every victim, so the area may be erased once per PB that GC
-frees.
+With one checkpoint a minute (``CKPT_PERIOD`` 60,000,000 at ``TS_PRESCALE``
+532, 525,600 checkpoints a year):
 
-Worn PBs fail their erases and go on the list, and the four entries of each
-list keep the drive going for only a few more PBs. After that every
-checkpoint to the worn area fails, with ``ckpt_fail`` at every attempt and the
-retry delay between them. The floors no longer move, GC keeps waiting on a
-barred victim, and the host stops at the reserve. The areas are not rotated
-through the free pool, so the checkpoint areas, not the data PBs, limit the
-drive's life. Taking the area PBs from the free pool for each checkpoint would
-make them wear with the data PBs.
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - PBs
+     - Erases a year
+     - Life at 3,000 cycles
+   * - each anchor PB, four good anchors
+     - 257
+     - 11.7 years
+   * - each anchor PB, one anchor bad
+     - 342
+     - 8.8 years
+   * - pool, per PB, ``I`` 1 and ``PB_COUNT`` 1,024
+     - 513 on top of the data's
+     - 5.8 years from checkpoints alone
+   * - pool, per PB, in general
+     - ``525,600 * I / PB_COUNT``
+     - ``3,000 / that``
+
+The pool's figure is the image written once a minute. For example,
+``LB_COUNT`` 2^24, ``HEAP_SIZE`` 1 GiB and ``PB_COUNT`` 65,536 give ``I`` 275
+and 2,205 erases a year per PB, so such a drive should take a checkpoint far
+less often, every hour (37 a year) for instance.
+
+GC asks for a checkpoint whenever its victim is barred and again after each
+one that ends with the victim still barred, and nothing else bounds its rate,
+so at worst checkpoints follow one another back to back. The ``I`` erases of a
+release overlap, so a checkpoint of a one-PB image then takes about
+``t_quiet + t_flush + 3 * t_program + t_erase``. At a program time of 2 ms and
+an erase time of 10 ms that is about 16 ms, or 1.97 billion checkpoints a
+year:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 44 28 28
+
+   * - PBs, back-to-back checkpoints of a one-PB image
+     - Erases a year
+     - Life at 3,000 cycles
+   * - each anchor PB, four good anchors
+     - 960,000
+     - 27 hours
+   * - pool, per PB, ``PB_COUNT`` 1,024
+     - 1.9 million on top of the data's
+     - 14 hours
+
+GC's own erases limit this in practice, since a victim can be barred only when
+it was closed after the newest checkpoint, so a checkpoint that unbars it is
+followed by another only when GC reaches such a victim again. At one such
+victim per PB the host fills, each anchor PB is erased once per 2,048 PBs
+filled, and the pool takes ``I`` erases per PB filled on top of the data's
+one. This is a known issue of this build (see :doc:`design_review`).
 
 Format and recovery
 ~~~~~~~~~~~~~~~~~~~
 
-Format erases both areas. ``format_done_i`` clears the newest area, both skip
-lists, the generations and every floor, and requests a checkpoint, which goes
-to area 0 with generation 1. ``recover_load_i`` takes the area, generation,
-floors and skip lists that recovery found, so the next checkpoint goes to the
-other area with the next generation. ``recover_done_i`` requests that
-checkpoint. After a reset the unit has no record and every floor is 0, until
-recovery loads one or a checkpoint commits.
+Format erases the four anchor PBs with the data PBs. ``format_done_i`` clears
+the newest record, the committed image (nothing to release), ``H``, the
+bad-anchor mask, the generations and every floor, sets ``A`` to 3 so that the
+next record opens anchor 0, and requests a checkpoint, which goes out with
+generation 1.
 
-After a reset the unit does not know which area holds the newest record, and a
-checkpoint taken then could erase it. Command, timer and GC requests are
+Recovery names each image PB of the record it loads on
+``recover_image_valid_i`` with its index and PBN, one per cycle, all before
+``recover_load_i``. The unit writes them into its spare image list, and
+``recover_load_i`` makes that list the committed image of
+``recover_image_pbs_i`` PBs, takes the generation, floors and mask, sets both
+``A`` and ``H`` to ``recover_anchor_i``, and marks the active anchor to be
+left, so the next record opens a fresh anchor. Unit ``w`` of the recovered
+anchor may have been cut by the reset in mid-program, and a fresh anchor keeps
+the log free of such units. ``recover_done_i`` requests that checkpoint.
+After a reset the unit has no record and every floor is 0, until recovery
+loads one or a checkpoint commits.
+
+After a reset the unit does not know which anchor holds the newest record, and
+a checkpoint taken then could erase it. Command, timer and GC requests are
 therefore dropped after a reset until ``format_done_i`` or ``recover_load_i``
 has arrived (test ``unknown``).
 
 Checkpoints off
 ~~~~~~~~~~~~~~~
 
-With ``CKPT_AREA_PBS`` 0, ``erase_floor_o`` reads all ones one cycle later,
-and every checkpoint request is dropped without an event or ``hold_o``. A
-request that was pending is dropped too. ``format_done_i`` and
-``recover_load_i`` still update the stored state, and ``cmd_flush_i`` still
-runs a flush.
+With ``CKPT_ON`` 0, ``erase_floor_o`` reads all ones one cycle later,
+``pb_need_o`` is 0, and every checkpoint request is dropped without an event
+or ``hold_o``. A request that was pending is dropped too. ``format_done_i``
+and ``recover_load_i`` still update the stored state, and ``cmd_flush_i``
+still runs a flush.
+
+Block-table reserve
+~~~~~~~~~~~~~~~~~~~
+
+``pb_need_o`` is ``I`` less the PBs granted to the running attempt, and ``I``
+while no attempt holds grants, so the block table keeps that many PBs in the
+pool for the next image (the rule is in :doc:`interface`, "Free space"). It
+returns to ``I`` in the cycle after ``end_o``. The PBs of the image being
+released are then still out of the pool, so for the length of a release the
+others see up to ``I`` PBs fewer.
 
 Flush command
 -------------
@@ -366,41 +499,8 @@ Clock gate
 
 The unit sits behind its own clock gate. The enable is high only in cycles
 with work: a request or state input arriving, a handshake, a response or
-completion, a phase change and the five cycles of the size computation. While
-it waits for the quiet point, the spill, the flush or commands in flight, the
-clock is off. An idle unit keeps its enable low on every cycle.
-
-Results
--------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Figure
-     - Value
-   * - checkpoint of 29 image units, 30-cycle erases and programs, prompt
-       neighbours (``make test-ckpt``, ``duration``)
-     - 182 cycles, enable high on 88 of them
-   * - enable while idle (same test, 2,000 cycles)
-     - 0 cycles
-   * - synthesis at the ASAP7 slow corner, 1,876 ps (``make synth-ckpt``)
-     - 11,160 cells, 2,075 of them flops
-   * - worst slack, with the estimate of wires and clock tree
-     - +3 ps
-   * - worst slack, netlist timing
-     - +21 ps, from a flash completion to the target's skip list
-
-The duration is about ``t_quiet + t_spill + t_flush + t_erase + U + 3 *
-t_program + 10`` cycles, one erase round, one program latency for the image
-and one for each record copy, as long as fewer than 64 programs are in flight
-at once. Larger images are limited by the sequencers, at up to 64
-programs per program time.
-
-Synthesis recovers area from spare time and builds the counters as ripple
-chains, so the small slack is not a sign of a long path. The latest path runs
-from a failed completion through the search of the list to the new entry. The
-target area's list is copied at the start of the checkpoint, so the walk's
-compares, which gate the issue of every command, start at flops.
+completion, a phase change and the cycles of the size computation. While it
+waits for the quiet point, a grant, the spill, the flush or commands in
+flight, the clock is off. An idle unit keeps its enable low on every cycle.
 
 The testbench is described in ``dv/ckpt/README.rst``.

@@ -13,8 +13,8 @@ the bitmap and offered to its client.
 
 Format (``thb_format``, ``rtl/ckpt``) is started by ``CMD.FORMAT`` and brings a
 new drive to a consistent empty state: a zeroed directory, an empty heap, every
-PB erased and entered in the block table, and both checkpoint areas erased. It
-is described after the flash command unit.
+PB erased and entered in the block table, and the four anchor PBs of the
+checkpoint record log erased. It is described after the flash command unit.
 
 Flash command unit
 ------------------
@@ -179,8 +179,8 @@ Ports
    * - Port
      - Use
    * - ``cfg_i``
-     - ``DIR_BASE``, ``LB_COUNT``, ``PB_COUNT`` and ``CKPT_AREA_PBS`` are read
-       at the start
+     - ``DIR_BASE``, ``LB_COUNT``, ``PB_COUNT``, ``RESERVE``, ``CKPT_ON`` and
+       ``I`` (``cfg.ckpt_pbs``) are read at the start
    * - ``start_i``, ``busy_o``
      - start pulse from ``CMD.FORMAT``, busy while format runs
    * - ``heap_init_o``
@@ -203,9 +203,14 @@ Operation
 ~~~~~~~~~
 
 At the start, format takes ``DIR_BASE``, ``LB_COUNT``, ``PB_COUNT`` and
-``CKPT_AREA_PBS`` from the configuration, so later writes to those registers do not change a format in
+``CKPT_ON`` from the configuration, so later writes to those registers do not change a format in
 progress. It pulses ``heap_init_o`` in the cycle after ``start_i``, and then
 clears the directory and erases the PBs at the same time.
+
+A configuration that breaks the rule of :doc:`interface` ("Free space"),
+``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 4 + I`` (with ``I`` 0
+when checkpoints are off), is refused at the start: format touches nothing and
+pulses ``cfg_refused_o`` together with ``format_done`` one cycle later.
 
 The directory holds 16 entries per 64-byte line and takes
 ``ceil(LB_COUNT / 16)`` lines from ``DIR_BASE``. Every whole line gets a
@@ -231,14 +236,15 @@ own result flop, so the completion port is always ready while format runs,
 and a skid register in front of the block table keeps ``blk_op_valid_o`` from
 a flop.
 
-The two checkpoint areas follow the data PBs, so the erases simply go on from
-PB ``PB_COUNT`` to ``PB_COUNT + 2 * CKPT_AREA_PBS - 1`` with the same tags.
-These PBs have no block-table entry. Their results still pass through the
-window in order, but they free their tag without sending an operation, and a
-failed erase is ignored: the next checkpoint erases its area again and fails
-if that erase fails. With ``CKPT_AREA_PBS`` 0 there is nothing to erase.
-For example, with 100 data PBs and areas of 4 PBs, format erases PBs 0 to 107
-and sends operations for PBs 0 to 99 only.
+The four anchor PBs follow the data PBs, so with ``CKPT_ON`` 1 the erases
+simply go on from PB ``PB_COUNT`` to ``PB_COUNT + 3`` with the same tags. This
+removes the records of the drive's earlier life. These PBs have no block-table
+entry. Their results still pass through the window in order, but they free
+their tag without sending an operation, and a failed erase is ignored: the
+checkpoint unit erases each anchor again before it writes to it and marks it
+bad if that erase fails. With ``CKPT_ON`` 0 there is nothing to erase. For
+example, with 100 data PBs, format erases PBs 0 to 103 and sends operations
+for PBs 0 to 99 only.
 
 When every directory write has been answered, every erase has completed and
 the block table has taken every operation, format waits for ``blk_idle_i``
@@ -280,7 +286,8 @@ The directory clear and the erases overlap, so a format takes about
 cycles, where ``t_line`` is the cycles per line write the cache sustains
 (1 when every write is taken at once, more while it writes back evicted dirty
 lines), ``t_erase`` is the erase time in cycles and ``t_flush`` is the time of
-the final flush-all, and ``E = PB_COUNT + 2 * CKPT_AREA_PBS`` is the number of
+the final flush-all, and ``E = PB_COUNT + 4`` (``PB_COUNT`` with checkpoints
+off) is the number of
 erases. The erases nearly always dominate. With 65,536 PBs and a
 3 ms erase, 1,024 rounds of 64 erases take about 3 s, while a directory of
 16 million LBs needs 1 million line writes, about 2 ms at one per cycle. The
@@ -290,7 +297,7 @@ sequencers may run fewer than 64 erases at once, which makes the rounds longer.
    :header-rows: 1
    :widths: 46 18 36
 
-   * - Case (simulation, ``make test-flash``, ``duration``, no checkpoint areas)
+   * - Case (simulation, ``make test-flash``, ``duration``, checkpoints off)
      - Cycles
      - Expected
    * - 4,096 LBs, 1,024 PBs, 2,000-cycle erases

@@ -196,10 +196,21 @@ on ``csz_i``. A write taken while ``STATUS.DRIVE_FULL`` is set is answered
 Free space
 ----------
 
-PBs come from the free pool, and ``RESERVE`` of them are held back for GC. We
-count the PBs that the GC stream holds open or as its spare (0 to 2) against
-the reserve, so a PB is handed out by these rules, where ``free`` is
-``FREE_PBS`` and ``gc_held`` the GC stream's PBs:
+PBs come from the free pool, and ``RESERVE`` of them are held back for GC.
+Beyond those, the pool keeps the PBs of the next checkpoint image, so that a
+checkpoint always finds them, also the one GC waits for when its victim is
+barred and the host waits at the reserve. The checkpoint needs ``I`` PBs
+(:doc:`checkpoint`, "Image size"), and while it runs it takes them one by one,
+so the pool keeps
+
+.. code-block:: text
+
+   need  = I - (PBs granted to the running checkpoint)    (0 with CKPT_ON 0)
+   avail = max(free - need, 0)
+
+where ``free`` is ``FREE_PBS``. We count the PBs that the GC stream holds
+open or as its spare (0 to 2) against the reserve, so a PB is handed out by
+these rules, where ``gc_held`` is the GC stream's PBs:
 
 .. list-table::
    :header-rows: 1
@@ -207,31 +218,48 @@ the reserve, so a PB is handed out by these rules, where ``free`` is
 
    * - Request
      - Granted while
+   * - checkpoint image PB
+     - ``free >= 1``
    * - GC stream holding no PB
-     - ``free >= 1``
+     - ``avail >= 1``
    * - GC stream holding its open PB (asking for a spare)
-     - ``free >= 2``
+     - ``avail >= 2``
    * - replacement after a program failure, any stream
-     - ``free >= 1``
+     - ``avail >= 1``
    * - host stream, while the drive is full (once per full period)
-     - ``free >= 1``
+     - ``avail >= 1``
    * - host or scrub stream, otherwise
-     - ``free + gc_held > RESERVE`` and ``free >= 2``
+     - ``avail + gc_held > RESERVE`` and ``avail >= 2``
 
-So the last free PB is kept for a replacement, and goes to GC only when GC
-has no PB to program into. A GC grant counts in ``gc_held`` from the cycle of
+For example, with ``RESERVE`` 4, ``I`` 1 and GC holding two PBs, the host
+takes PBs until ``FREE_PBS`` reads 3, and a checkpoint then takes one more,
+leaving 2 for GC. A grant to the checkpoint lowers ``free`` and ``need``
+together, so it leaves ``avail`` as it was. When a checkpoint commits,
+``need`` returns to ``I`` while the PBs of the image it replaces are being
+erased, so ``avail`` is up to ``I`` lower for the length of that release.
+
+So the last PB of ``avail`` is kept for a replacement, and goes to GC only
+when GC has no PB to program into. A GC grant counts in ``gc_held`` from the cycle of
 the grant.
 
 The replacement is the first PB a stream asks for after a program failure in
 its open PB. It comes from the reserve, so a failure at the reserve does not
 leave a stream waiting for the PB its retry needs while GC can still free one.
-GC runs while ``free`` is below ``GC_THRESHOLD`` and also whenever a host
+GC runs while ``avail`` is below ``GC_THRESHOLD`` and also whenever a host
 request waits, so a ``GC_THRESHOLD`` of 0 cannot hang the host.
 
-Format refuses a configuration with ``RESERVE`` below 2 or ``PB_COUNT``
-below ``RESERVE + 4``. The two reserved PBs cover GC's open and spare PB. On
-top of them the host holds its own open and spare PB, and two more PBs hold
-data that GC can collect. With only two above the reserve, the full period's
+Format refuses a configuration with ``RESERVE`` below 2 or, with ``CKPT_ON``
+1,
+
+.. code-block:: text
+
+   PB_COUNT < RESERVE + 4 + I        (PB_COUNT < RESERVE + 4 with CKPT_ON 0)
+
+The two reserved PBs cover GC's open and spare PB. On top of them the host
+holds its own open and spare PB, two more PBs hold data that GC can collect,
+and ``I`` PBs hold the newest image, while ``need`` keeps ``I`` more in the
+pool. The register unit refuses the same rule when software enables the block
+or starts a recovery (see :doc:`registers`). With only two above the reserve, the full period's
 grant below could leave GC with no PB to relocate into. A refused format
 erases nothing, changes no DRAM, ends at once (``FORMAT_BUSY`` falls,
 ``FORMAT_DONE`` is raised) and sets ``STATUS.CFG_ERR`` with its interrupt, as
@@ -242,7 +270,7 @@ more than 1,023/1,024 of its LUs live, so relocating it frees nothing worth
 an erase, and it stays listed. The lists count LUs, but the survivors of a
 victim are packed again in LPN order and can need as many units as they held,
 or more. So the block table also watches the result: while a host request
-waits, five GC erases in a row, none of which finds ``free + gc_held`` above
+waits, five GC erases in a row, none of which finds ``avail + gc_held`` above
 the highest value it had since the wait began, count as GC without gain, and
 GC is given no further victim until the host request is served.
 
@@ -252,7 +280,7 @@ GC holds no victim (``STATUS.GC_BUSY`` is 0), and either lists 0 to 1,022 are
 empty or GC is without gain. The drive is then full: the ``DRIVE_FULL``
 interrupt is raised, and the host may take one PB from the reserve, so the
 writes already taken can be programmed. The full period lasts until
-``free + gc_held > RESERVE`` again.
+``avail + gc_held > RESERVE`` again.
 
 ``STATUS.DRIVE_FULL`` is set while the drive is full and the host holds fewer
 than 128 units. While it is set:
@@ -272,10 +300,11 @@ collects them. Once the pool is above the reserve again writing goes on as
 usual. There is no trim, so a drive whose closed PBs hold only live LUs and
 whose host writes only new LPNs stays full until software formats it.
 
-For example, with ``RESERVE`` 4 and GC holding its open and spare PB, the host
-takes PBs until ``FREE_PBS`` reads 2. A host write that then fills the host's
-open PB waits, GC collects the emptiest listed PB and erases it, and the pool
-at 3 lets the host take one more.
+For example, with ``RESERVE`` 4, checkpoints off and GC holding its open and
+spare PB, the host takes PBs until ``FREE_PBS`` reads 2. A host write that
+then fills the host's open PB waits, GC collects the emptiest listed PB and
+erases it, and the pool at 3 lets the host take one more. With checkpoints on
+and ``I`` 1, each of these counts is one higher.
 
 A replacement or GC can still wait for a PB in these cases, and each stops GC,
 and with it scrub and host writes, for good:
@@ -425,22 +454,49 @@ Every programmed PU carries an OOB record (``thb_oob_t``, 999 bits).
 Sequence numbers and serials are 64 bits so that they never wrap within the
 drive's life (:doc:`write_path`, "Sequence numbers and block-open serials").
 
-The commit record of a checkpoint (``thb_ckpt_record_t``, :doc:`write_path`)
-is laid over the same 999 bits of its unit's OOB:
+A checkpoint image unit carries ``thb_ckpt_image_oob_t`` over the same 999
+bits, and the two copies of a commit record in an anchor unit carry
+``thb_ckpt_record_t`` (:doc:`checkpoint`). Bits not listed are 0.
 
-.. list-table::
+.. list-table:: Image unit
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Field
+     - Bits
+     - Meaning
+   * - index
+     - 153:124
+     - image PB of the unit, counted from 0
+   * - next
+     - 123:94
+     - PBN of the next image PB, all ones in the last one
+   * - generation
+     - 93:30
+     - the checkpoint's generation, where the OOB has ``seq``
+   * - timestamp
+     - 29:2
+     - time of the quiet point
+   * - stream
+     - 1:0
+     - 3 (``StreamCkpt``)
+
+.. list-table:: Commit record
    :header-rows: 1
    :widths: 24 22 54
 
    * - Field
      - Bits
      - Meaning
-   * - zero
-     - 998:943
-     - 0
-   * - skip[i]
-     - 819 + 31i + 30 : 819 + 31i
-     - i = 0 to 3, ``{valid, area offset}`` of a skipped area PB
+   * - anchor_bad
+     - 882:879
+     - bit a set when anchor PB ``PB_COUNT + a`` is marked bad
+   * - image_pbs
+     - 878:849
+     - I, the image PBs
+   * - image_head
+     - 848:819
+     - PBN of image PB 0
    * - copy
      - 818
      - record copy, 0 or 1
@@ -525,6 +581,12 @@ unit 1 of a data PB only after unit 0 has completed, and reads
 only units it has programmed (GC reads the OOB record of every unit of a
 closed victim PB).
 
+The flash holds the ``PB_COUNT`` data PBs and, with ``CKPT_ON`` 1, four anchor
+PBs after them (``PB_COUNT`` to ``PB_COUNT + 3``), so it must have
+``PB_COUNT + 4`` PBs. The block programs the anchor PBs only with commit
+records, one unit at a time, and issues a record copy only after the previous
+program to that anchor has completed.
+
 These rules also hold at the flash ports:
 
 * ``flash_cmd_o`` is stable while ``flash_cmd_valid_o`` waits for
@@ -588,20 +650,27 @@ Errors
      - dropped, ``UNKNOWN_CPL``, ``FLASH_ERR``
    * - free pool at ``RESERVE``
      - host writes wait, ``STATUS.HOST_STALL``, ``RESERVE_STALLS``, ``RESERVE``
-   * - checkpoint image, two record copies and a spare PB do not fit an area
+   * - checkpoints on with an image above 1,024 PBs, or ``PB_COUNT`` below
+       ``RESERVE + 4 + I``
      - enabling, format and recovery refused with ``PSLVERR``,
        ``STATUS.CFG_ERR``, ``CFG_ERR``
-   * - checkpoint fails (flush error, erase or program failure)
-     - ``CKPT_FAIL``, the previous checkpoint stays the newest, the failed PB
-       is skipped from then on, and the next checkpoint waits out the retry
-       delay of :doc:`checkpoint`. GC waiting on a barred victim asks again
-   * - recovery finds no valid record, or an unreadable one that may be newer
-       than the valid ones
+   * - checkpoint fails (flush error, no free PB for the image, image program
+       failure, no anchor PB left)
+     - ``CKPT_FAIL``, the previous checkpoint stays the newest, the attempt's
+       image PBs are erased and returned to the pool, and the next checkpoint
+       waits out the retry delay of :doc:`checkpoint`. GC waiting on a barred
+       victim asks again
+   * - program failure in an anchor PB, or erase failure of an anchor PB
+     - the unit or the anchor is stepped over, no event; the checkpoint goes
+       on (:doc:`checkpoint`, "Record log")
+   * - recovery finds no record, or unreadable units that may hold a newer
+       record than the one found
      - ``RECOVER_FAIL``, nothing loaded, the block is not brought back
    * - drive full
      - new writes answered ``RspErrFull``, ``STATUS.DRIVE_FULL``,
        ``DRIVE_FULL`` interrupt, ``ERR_RSP`` counter, ``REQ_ERR``
    * - format with ``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 4``
+       (``RESERVE + 4 + I`` with checkpoints on)
      - refused, ``STATUS.CFG_ERR``, ``CFG_ERR`` and ``FORMAT_DONE``
    * - DRAM refuses write-backs until all eight write-back slots of the cache
        hold refused lines
@@ -643,6 +712,13 @@ the heap exhausted is dropped like any other, and the answered writes in it
 show an older version. The ``HEAP_EXHAUSTED`` counter then counts during
 recovery, which software must treat as a loss. This is a known issue of this
 build.
+
+A reset during a checkpoint changes none of the above. The newest committed record
+and the image it names stay on flash until a newer record has committed, and
+recovery erases the image PBs of any other checkpoint, finished or not, and
+returns them to the pool. After recovery exactly ``I`` PBs are held as image
+PBs, those of the record loaded, wherever the checkpoint was cut (apart from
+a PB that reads unreadable throughout, see :doc:`recovery`).
 
 Reset and bring-up
 ------------------

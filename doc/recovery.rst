@@ -2,16 +2,18 @@ Recovery
 ========
 
 The recovery unit (``thb_recover``, ``rtl/ckpt``) brings the block back after a
-reset from the newest complete checkpoint. It reads the commit records of both
-checkpoint areas, copies the chosen image back into DRAM with
-``FlashReadDram``, and has the block table rebuild itself from that image. It
-then finds every PB opened since the checkpoint by reading unit 0 of each data
-PB, sorts those PBs by block-open serial in a DRAM array, and replays their
-units to the update engine in program order, merging the three streams by
-sequence number. Finally it closes every PB it placed, loads the packer's
-sequence counter and pulses ``done_o``. The contract with the other units is
-in :doc:`write_path` (sections "Checkpoint and recovery" and "Block-table
-rebuild and ``BlkRecover``").
+reset from the newest checkpoint. It searches the log of commit records in the
+four anchor PBs for the newest record, copies the image back into DRAM with
+``FlashReadDram`` from the chain of image PBs that the record names, and has
+the block table rebuild itself from that image. It then finds every PB opened
+since the checkpoint by reading unit 0 of each data PB, returns the image PBs
+of other checkpoints to the pool, sorts the PBs opened since the checkpoint by
+block-open serial in a DRAM array, and replays their units to the update
+engine in program order, merging the three streams by sequence number.
+Finally it closes every PB it placed, loads the packer's sequence counter and
+pulses ``done_o``. The contract with the other units is in :doc:`write_path`
+(sections "Checkpoint and recovery" and "Block-table rebuild and
+``BlkRecover``"), and the record and image formats are in :doc:`checkpoint`.
 
 Recovery shares cache client ``ClientCkpt``, flash client ``FlashClientCkpt``
 and block-table source ``BlkSrcFormat`` with format and the checkpoint unit.
@@ -42,9 +44,8 @@ Operation
 Commit record
 ~~~~~~~~~~~~~
 
-At ``start_i`` we size the image in three cycles with shifts and adds only. U is
-the sum of the four regions of :doc:`write_path`, each in 4 KiB units rounded
-up, and the record copies sit in units R and R + 1 (see :doc:`checkpoint`):
+At ``start_i`` we size the image in three cycles with shifts and adds only, as
+the checkpoint unit does (see :doc:`checkpoint`, "Image size"):
 
 .. code-block:: text
 
@@ -52,88 +53,104 @@ up, and the record copies sit in units R and R + 1 (see :doc:`checkpoint`):
      + (HEAP_SIZE + 4095) >> 12
      + (min(HEAP_SIZE >> 13, 2^23) + 63) >> 6
      + (PB_COUNT + 127) >> 7
-   R = U + ((U & 1023) == 1023)
+   I = (U + 1023) >> 10
 
-Because earlier PBs of the area may be on its skip list, the PB holding the
-copies is not known before the record has been read. We therefore read
-candidates: for each area a and each j from 0 to 4 with ``(R >> 10) + j``
-below ``CKPT_AREA_PBS``, the OOB of units ``R & 1023`` and ``(R & 1023) + 1``
-of PB ``PB_COUNT + a * CKPT_AREA_PBS + (R >> 10) + j``. These are at most 20
-reads, up to 20 in flight, and call the two units of one PB a pair. With
-``CKPT_AREA_PBS`` 0, or ``P + 1`` above it, recovery fails at once without a
-read.
+With ``CKPT_ON`` 0 recovery fails at once without a read.
 
-A read is a valid copy when all of these hold:
+The records sit in the anchor PBs ``PB_COUNT`` to ``PB_COUNT + 3``, appended
+in generation order, two copies per record, with units whose program failed
+stepped over (:doc:`checkpoint`, "Record log"). We sort every unit read from an
+anchor into one of three kinds:
 
-* the status is ``FlashOk``, the stream is ``StreamCkpt``, the magic is
-  ``CkptMagic`` and the record's U equals ours;
-* its ``copy`` field matches the unit (0 for ``R``, 1 for ``R + 1``);
-* its own skip list places the record where it was read: exactly j of its
-  valid entries are below ``(R >> 10) + j`` and none equals it.
+* valid: status ``FlashOk``, stream ``StreamCkpt``, magic ``CkptMagic``,
+  ``units`` equal to U and ``image_pbs`` equal to I. Its generation is
+  ``oob.seq``;
+* erased: status ``FlashErased``;
+* unreadable: anything else, which includes ``FlashOk`` with other contents.
 
-In each area we keep the valid copy with the largest generation (``oob.seq``)
-and note the pair it came from. Both copies of one record are equal apart from
-``copy``, so either will do. The record taken is the larger of the two areas'
-ones. From it come the generation, the replay starts, ``seq_next``,
-``serial_next`` and the floors. The floor of stream s is ``start[s].serial``
-when ``start[s].valid`` is set, otherwise ``serial_next[s]``.
+A committed record needs two programmed units, copy 0 and then copy 1 in a
+later unit, and either copy gives the whole record. A record whose copies both
+read unreadable therefore leaves at least two unreadable units behind the last
+valid unit, and a lone unreadable unit can never hide one. The search rests
+on this.
 
-A read whose status is neither ``FlashOk`` nor ``FlashErased`` is unreadable.
-Such a read may be the only trace of a committed record newer than the one we
-would take. GC may already have erased PBs that only the older record's floors
-protect, so replaying from those floors can bring back stale data while
-reporting success. An unreadable read is harmless, and we call it explained,
-when one of these holds:
+First we read the head of each anchor: units 0, 1, 2 and so on, until a unit
+reads valid or erased, or unit 1,023 has been read. Every anchor has its own
+local tags, so the four heads are read in parallel. The anchor is then
 
-* its area has a valid copy, and the read lies in the pair of that copy or in
-  a PB on that copy's skip list;
-* it is copy 0 of its pair and the pair's copy 1 reads ``FlashErased``. Copy 1
-  is programmed only after copy 0 has completed, so this is a record that was
-  cut by a reset and never committed.
+* used, with first generation g, when a valid unit of generation g ended the
+  read;
+* empty, when an erased unit ended it with at most one unreadable unit before
+  it;
+* suspect, otherwise: two or more unreadable units and no valid one.
 
-Recovery fails with ``recover_fail`` and loads nothing when no valid copy is
-found, or when any unreadable read is not explained, in either area. So the
-older area's record is used only when every unreadable read of the other area
-is explained, which covers a checkpoint cut by a reset before its copy 1
-completed, a lone unreadable copy of the newest record, and bad PBs that the
-newest record of their area skipped. A committed record whose two copies both
-read uncorrectable always makes recovery fail.
+The active anchor X is the used anchor with the largest first generation. The
+log moves through the anchors in one order and erases an anchor before it
+takes records again, so every record in X is newer than every record in the
+other anchors. With no used anchor, recovery fails.
 
-The skip lists of the two areas' valid copies (empty for an area without one)
-go to the checkpoint unit with the record, so the next checkpoint keeps
-skipping the same PBs.
+Then we walk X from unit 0 to its first erased unit, or to unit 1,023, with up
+to 64 reads in flight. The record taken, r, is the valid unit with the largest
+generation in X. Recovery fails when
 
-Note that recovery fails, although falling back would be safe, when an area
-holds a bad PB reading uncorrectable among its candidates that no valid copy
-of that area lists. This happens after a reset when a checkpoint that failed
-or was cut since the area's last commit found that PB bad, and it lasts until
-the area commits again. We prefer it to a fallback whose safety we cannot
-show.
+* two or more units after the last valid unit of r's generation and before the
+  first erased unit read unreadable, since they may hold a newer committed
+  record; or
+* an anchor other than X is suspect and r's ``anchor_bad`` does not mark it,
+  since it may be the anchor that the log moved on to.
+
+An anchor that r marks bad is ignored whatever it reads, because its erase
+failed and it holds no record newer than its failure. For example, with
+anchor 0 full and anchor 1 holding records 513 to 600 at units 0 to 175, unit
+176 uncorrectable and unit 177 erased, r is record 600. If units 176 and 177
+both read uncorrectable and 178 erased, recovery fails, because they may be the
+two copies of record 601.
+
+A record whose copy 0 is followed by an erased unit was cut by a reset before
+its copy 1 completed. It is still taken when it is the newest, since copy 0 is
+programmed only over a complete image, whose PBs are released only after a
+later record commits or after the attempt fails (below, "Image"). Its floors
+are at or above those GC kept to. The record of the attempt before it has
+committed, but its image PBs are now those of an older generation, which the
+scan below returns to the pool.
+
+From r come the generation, the floors, ``seq_next``, ``serial_next``, the
+starts, ``image_head`` and ``anchor_bad``. The floor of stream s is
+``start[s].serial`` when ``start[s].valid`` is set, otherwise
+``serial_next[s]``.
+
+Note that recovery fails, although falling back would be safe, when a pair of
+units that a failed copy 1 and a failed retry left behind the newest record
+was cut by the reset before the next retry, and when an erase of an anchor was
+cut so that it reads uncorrectable. We prefer this to a fallback whose safety
+we cannot show. An anchor whose erase failed at format may also still hold
+records of the drive's earlier life, which can then be taken and fail the
+image check below. And when an attempt fails after its copy 0 has completed
+(no anchor left to open), that copy is the newest record while its image is
+released, so recovery fails at the image check until a later record
+commits.
 
 Image
 ~~~~~
 
-The image is read back unit by unit, directory first, then heap, heap
-metadata and block table. Unit k of a region goes to ``base + 4096 * k``, and
-the units follow each other across PB boundaries, passing over the PBs on the
-record's skip list. Every image read must return ``FlashOk`` with stream
-``StreamCkpt`` and ``seq`` equal to the record's generation.
+The image is read back from the chain of image PBs: image PB 0 is
+``r.image_head``, and image PB ``k + 1`` is the ``next`` field of any unit of
+image PB ``k`` read with ``FlashOk``. Unit u of the image is unit ``u & 1023``
+of image PB ``u >> 10``. The image goes back directory first, then heap, heap
+metadata and block table, unit k of a region to ``base + 4096 * k``. Up to 64
+reads are in flight, one per local tag. Every image read must return
+``FlashOk`` with stream ``StreamCkpt``, ``seq`` equal to r's generation and
+``index`` equal to its image PB, and the last image PB's ``next`` must be all
+ones. Anything else ends with ``recover_fail`` after the reads in flight have
+completed, and there is no fallback to an older record, whose image PBs are
+erased once r has committed.
 
-A checkpoint that wrote copy 0 and then failed leaves a valid copy in a PB
-that its retry skips, while the retry erases and rewrites the rest of the
-area. After a reset in the retry, that copy is the newest valid one, but its
-image is gone. An image read that returns ``FlashErased``, or ``FlashOk`` with
-stream ``StreamCkpt`` and a generation above the record's, shows such a later
-attempt in the same area. After a commit the next checkpoint always goes to
-the other area, so the record was never the newest committed one, and GC kept
-to the other area's floors. In that case, and only then, we read the image
-again with the other area's valid copy, which has passed the same unreadable
-check. Any other bad image read, or this case without a valid copy in the
-other area or in the second pass, ends with ``recover_fail``. Up to 64 reads
-are in flight, one per local tag. When every read has completed, a
-``CacheInvalAll`` drops whatever the cache held, and ``load_valid_o`` pulses
-with the area, the generation and the floors for the checkpoint unit. In the
-same cycle ``rebuild_o`` pulses with ``serial_next`` from the record.
+Each image PB is named to the checkpoint unit on ``image_valid_o`` with its
+index and PBN, once, before ``load_valid_o``. When every read has completed,
+a ``CacheInvalAll`` drops whatever the cache held, and ``load_valid_o``
+pulses with the generation, the floors, X on ``load_anchor_o``,
+``r.anchor_bad`` and I for the checkpoint unit. In the same cycle
+``rebuild_o`` pulses with ``serial_next`` from the record.
 
 Placement array
 ~~~~~~~~~~~~~~~
@@ -181,6 +198,22 @@ high after the pulse), because the rebuild walk takes no operation and would
 overwrite the entry again. The scan does not finish until the last one has
 been taken, so every ``BlkErased`` comes before the first replay operation.
 When the FIFO is full, the completions are held back until the rebuild ends.
+
+A data PB whose unit 0, or the later unit that stands for it, reads
+``FlashOk`` with stream ``StreamCkpt`` is an image PB and is never placed.
+When its generation (``oob.seq``) is r's, it belongs to the image just loaded,
+which the rebuilt table already holds as image PBs, and it gets no operation.
+Any other generation marks a PB of an older image that was not yet released,
+or of an attempt that failed or was cut by the reset. Recovery erases such a
+PB with ``FlashErase`` and sends ``BlkErased`` for it when the erase completes
+with ``FlashOk``, or ``BlkBad`` otherwise. These operations go out like the
+``BlkErased`` of erased PBs, after the rebuild and before the first replay
+operation, and the scan does not finish until the last has been taken. An
+image PB whose unit 0 reads ``FlashErased`` (an older image released since the
+checkpoint) gets ``BlkErased`` like any erased PB, which the block table
+applies to image PBs too. After the scan the table holds exactly r's image
+PBs as image PBs, apart from a PB whose every unit reads unreadable, which
+stays as the image has it until format.
 
 The zeroing and the scan run while the block table rebuilds, because neither
 touches the block table or its region. Only the replay waits until
@@ -266,24 +299,29 @@ Ports
      - Use
    * - ``cfg_i``
      - ``LB_COUNT``, ``PB_COUNT``, the region bases and sizes, ``CKPT_BASE``
-       and ``CKPT_AREA_PBS``, which must not change while ``busy_o`` is high
+       and ``CKPT_ON``, which must not change while ``busy_o`` is high
    * - ``start_i``
      - one-cycle pulse from ``CMD.RECOVER``; ignored while busy
    * - ``busy_o``, ``done_o``
      - busy from the cycle after the start until the end; ``done_o`` pulses
        once after a successful recovery
-   * - ``load_valid_o``, ``load_area_o``, ``load_gen_o``, ``load_floor_o``,
-       ``load_skip_o``
-     - one-cycle pulse with the record taken and the skip lists of both
-       areas' newest valid copies; the values hold afterwards
+   * - ``image_valid_o``, ``image_index_o``, ``image_pbn_o``
+     - image PB ``index`` of the record taken is ``pbn``; one pulse per image
+       PB, all before ``load_valid_o``, no ready
+   * - ``load_valid_o``, ``load_gen_o``, ``load_floor_o``,
+       ``load_anchor_o``, ``load_anchor_bad_o``, ``load_image_pbs_o``
+     - one-cycle pulse with the record taken: its generation and floors, the
+       active anchor X, the record's ``anchor_bad`` and I; the values hold
+       afterwards
    * - ``cache_req_*``, ``cache_rsp_*``
      - client ``ClientCkpt``: ``CacheInvalAll``, zeroing and entry writes,
        array line reads (request id = stream)
    * - ``flash_cmd_*``, ``flash_cpl_*``
-     - client ``FlashClientCkpt``: ``FlashReadOob`` and ``FlashReadDram``
+     - client ``FlashClientCkpt``: ``FlashReadOob``, ``FlashReadDram`` and
+       ``FlashErase`` (image PBs of other generations)
    * - ``blk_op_*``
-     - source ``BlkSrcFormat``: ``BlkErased``, ``BlkRecover``, ``BlkProgrammed``,
-       ``BlkClose``
+     - source ``BlkSrcFormat``: ``BlkErased``, ``BlkBad``, ``BlkRecover``,
+       ``BlkProgrammed``, ``BlkClose``
    * - ``rebuild_o``, ``rebuild_serial_o``, ``blk_idle_i``
      - the block-table rebuild
    * - ``upd_lu_*``, ``update_idle_i``
@@ -313,19 +351,21 @@ Errors
 
    * - Condition
      - Result
-   * - no valid record in either area
+   * - no used anchor
      - ``recover_fail``, nothing loaded
-   * - ``CKPT_AREA_PBS`` is 0, or ``P + 1`` is above it
+   * - ``CKPT_ON`` is 0
      - ``recover_fail`` at once, no flash read
-   * - an unreadable record read that is not explained
-     - ``recover_fail`` after the record reads, nothing loaded
-   * - an image read is erased or carries a higher generation
-     - the remaining image reads complete, then the image is read again with
-       the other area's copy, or ``recover_fail`` without one
-   * - any other image read that is not ``FlashOk`` with the record's stream
-       and generation
+   * - two or more unreadable units after the newest record in X, or a
+       suspect anchor that the record does not mark bad
+     - ``recover_fail`` after the anchor reads, nothing loaded
+   * - an image read that is not ``FlashOk`` with stream ``StreamCkpt``, the
+       record's generation and the right ``index``, or a last image PB whose
+       ``next`` is not all ones
      - the remaining image reads complete, then ``recover_fail``, nothing
        loaded
+   * - a data PB holds image units of another generation
+     - the PB is erased and sent ``BlkErased``, or ``BlkBad`` when the erase
+       fails
    * - a cache response with an error
      - the current phase ends, then ``recover_fail`` (after the
        invalidate-all, the scan or the close walk)
@@ -450,24 +490,25 @@ replay in sequence order with its operations and groups, the closes and
    * - ``long_pb``
      - a PB written to unit 1,023 after the checkpoint
    * - ``big_image``
-     - a 1,295-unit image, so reads and the record cross a PB boundary
+     - a 1,295-unit image in a chain of two image PBs
    * - ``reset``
      - reset in mid-recovery, then a full recovery
    * - ``records``
-     - newer record with a wrong magic, a wrong U, or an uncorrectable copy 0
-       and an erased copy 1 (cut by a reset), and two valid records
+     - a log over all four anchors with the active one picked by first
+       generation, newer units with a wrong magic, a wrong U or a wrong I, a
+       copy 0 followed by an erased unit (taken), stepped-over units before
+       and between copies, and unit 0 of an anchor unreadable
    * - ``record_copies``
-     - one unreadable copy of the newer record, both unreadable (recovery
-       fails), skipped PBs explained by either area's list, an unexplained
-       unreadable candidate (fails), a copy its own list does not place,
-       an image unit of a later attempt (read again from the other area), an
-       uncorrectable or erased image unit (fails), a newer checkpoint cut
-       during its erases, copies after a skip in both areas, and a two-PB
-       image around a skipped PB
+     - one unreadable copy of the newest record, one and two unreadable units
+       after it (the second fails), a suspect anchor with and without its
+       bit in ``anchor_bad``, an empty anchor with one unreadable unit, an
+       image unit of another generation, index or ``next`` (fails), and image
+       PBs of older and newer generations in the scan, erased and returned
+       with ``BlkErased`` or ``BlkBad``
    * - ``out_of_range``
      - serials more than ``PB_COUNT`` above the floor place nothing
    * - ``no_record``
-     - both areas empty or invalid, and ``CKPT_AREA_PBS`` 0
+     - every anchor empty or suspect, and ``CKPT_ON`` 0
    * - ``image_fail``
      - one image read fails
    * - ``cache_error``

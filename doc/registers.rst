@@ -249,11 +249,11 @@ Offsets are byte addresses. Every register resets to the value shown.
      - 0
      - timestamp steps between periodic checkpoints [27:0], 0 for none
    * - 0x0A0
-     - ``CKPT_AREA_PBS``
+     - ``CKPT_ON``
      - RW-L
      - 0
-     - PBs in each of the two checkpoint areas [29:0], 0 turns checkpoints
-       off
+     - 1 in [0] turns checkpoints on, with the record log in the four anchor
+       PBs after the data PBs; other bits read 0
    * - 0x0A4
      - ``CKPT_GEN``
      - RO
@@ -322,16 +322,25 @@ setup cycle of the read.
 which is how a measurement window starts. A write to ``CTRL`` is never locked, so
 ``CNT_CLEAR`` can be written together with ``ENABLE = 1``.
 
-With ``CKPT_AREA_PBS`` above 0, the configuration must leave room in each area
-for the checkpoint image, its two record copies and one spare PB, that is
-``P + 1 <= CKPT_AREA_PBS`` with ``P`` from the image size rule of
-:doc:`checkpoint`. A configuration that breaks it is refused where it would be
-used: a ``CTRL`` write that sets ``ENABLE`` while it is 0, and a ``CMD`` write
-that sets ``FORMAT`` or ``RECOVER``, get ``PSLVERR`` and change nothing, and
-``STATUS.CFG_ERR`` and ``IRQ_STATUS.CFG_ERR`` are set. The check uses the
-configuration registers as they are in the access phase. For example,
-``LB_COUNT`` 4,096, ``HEAP_SIZE`` 64 KiB and ``PB_COUNT`` 1,024 need
-``CKPT_AREA_PBS`` of 2 or more, so with 1 the block cannot be enabled.
+With ``CKPT_ON`` 1, the configuration must give an image of at most 1,024
+PBs and leave room in the pool for it beyond the reserve (see :doc:`interface`,
+"Free space"):
+
+.. code-block:: text
+
+   I <= 1024  and  PB_COUNT >= RESERVE + 4 + I
+
+with ``I`` from the image size rule of :doc:`checkpoint`. A configuration that
+breaks it is refused where it would be used: a ``CTRL`` write that sets
+``ENABLE`` while it is 0, and a ``CMD`` write that sets ``FORMAT`` or
+``RECOVER``, get ``PSLVERR`` and change nothing, and ``STATUS.CFG_ERR`` and
+``IRQ_STATUS.CFG_ERR`` are set. The check uses the configuration registers as
+they are in the access phase. For example, ``LB_COUNT`` 4,096, ``HEAP_SIZE``
+64 KiB and ``PB_COUNT`` 1,024 give ``I`` 1 and need a ``RESERVE`` of at most
+1,019, while ``HEAP_SIZE`` 8 GiB alone takes 2,097,152 image units, more than
+1,024 PBs, and the block cannot be enabled with checkpoints on. The register unit gives
+``I`` to the checkpoint unit and the block table as ``cfg.ckpt_pbs``, 0 with
+``CKPT_ON`` 0.
 
 ``STATUS.CFG_ERR`` is also set by ``cfg_refused_i``, which format pulses when
 it refuses a configuration. The pulse is registered first and taken like an

@@ -142,14 +142,18 @@ plan.
    * - scrub, checkpoint, recovery, GC and scrub engines alone
      - scrub: scan rules, lookups and OOB reads out of order, sizes from the
        OOB, lb_last, the fence, the room rule, reset (``make test-scrub``);
-       checkpoint: area choice and alternation, image units and addresses, the
-       two record copies, skip lists, the retry delay, generations per
-       attempt, failures, pending requests, format and recovery hand-over
-       (``make test-ckpt``); recovery: record choice among the candidates,
-       unreadable records, image reads past skipped PBs and the fallback from
-       an overwritten image, placement, merged replay, skips, block-table
-       operations, failures (``make test-recover``); registers: the image fit
-       check and ``CFG_ERR`` (``make test-regs``); block table: rebuild and BlkRecover in every state; GC:
+       checkpoint: image PB grants, image units, their chain and addresses, the
+       record log over the anchors with stepped-over units and anchors, the
+       two record copies, the release of replaced and failed images, the
+       retry delay, generations per attempt, failures, pending requests,
+       format and recovery hand-over
+       (``make test-ckpt``); recovery: the anchor-log search, unreadable
+       record units and suspect anchors, the image chain, the return of other
+       image PBs, placement, merged replay, skips, block-table
+       operations, failures (``make test-recover``); registers: the image size
+       and free-space check and ``CFG_ERR`` (``make test-regs``); block table:
+       image grants, the pool kept for the image, rebuild and BlkRecover in
+       every state; GC:
        erase bar, hold, scrub fence (``make test-blocks``, ``make test-gc``)
    * - scrub at the top level
      - an aged page-mapped LB rewritten to the block form that the reference

@@ -128,11 +128,15 @@ Block table
      - free pool size, GC wanted (pool below ``GC_THRESHOLD`` or a host request
        waiting), a host request waiting at the reserve, drive full
 
-A host or scrub PB request is granted only while the free pool plus the PBs
-the GC stream holds (the packer's ``gc_held_o``) is above ``RESERVE``. Until
+The block table also grants image PBs to the checkpoint unit (see "Ports
+between checkpoint, block table and recovery" below), and keeps ``I`` PBs of
+the pool for the next image, so the rules below count the pool less those
+(``avail``). A host or scrub PB request is granted only while ``avail`` plus
+the PBs the GC stream holds (the packer's ``gc_held_o``) is above
+``RESERVE``. Until
 then a host request waits and ``host_stall_o`` is high. A GC request, a
 replacement after a program failure (``pb_req_repl_o``) and the host's one
-request while the drive is full are granted from any free PB. The full rules
+request while the drive is full are granted from any PB of ``avail``. The full rules
 are in :doc:`interface` and :doc:`blocks`.
 
 The operations count LUs, not PUs: ``maxpgs`` is the number of LUs programmed
@@ -331,25 +335,24 @@ until a checkpoint commits. A victim at or above its floor is not erased: GC
 pulses ``ckpt_req_o`` and waits for ``ckpt_done_i``, which pulses when the
 checkpoint ends whether it committed or failed, before it checks again. After a
 failure the checkpoint unit holds the next request back for a retry delay
-(:doc:`checkpoint`), so a checkpoint that keeps failing cannot erase its area
-at full rate, and the ``CKPT_FAIL`` interrupt tells software.
+(:doc:`checkpoint`), so a checkpoint that keeps failing cannot take and
+release its image PBs at full rate, and the ``CKPT_FAIL`` interrupt tells
+software.
 Serials are compared as plain 62-bit counts, which do not wrap within the
 drive's life.
 
-``CKPT_AREA_PBS`` 0 turns checkpoints off: every floor reads all ones, so
+``CKPT_ON`` 0 turns checkpoints off: every floor reads all ones, so
 nothing is barred, and checkpoint requests of any source are dropped without
 an event. Such a drive cannot be recovered.
 
 Flash layout
 ~~~~~~~~~~~~
 
-The two checkpoint areas follow the data PBs: area a takes PBs
-``PB_COUNT + a * CKPT_AREA_PBS`` to ``PB_COUNT + (a + 1) * CKPT_AREA_PBS - 1``.
-Format erases both areas. Unit u of an area is unit ``u & 1023`` of image PB
-``u >> 10``, which is the area's PB ``first + (u >> 10)`` unless PBs on the
-area's skip list come before it (:doc:`checkpoint`). The image is four DRAM
-regions, each rounded up to whole 4 KiB
-units and copied in this order with ``FlashProgramDram``:
+The image goes into ``I`` data PBs that the checkpoint unit takes from the
+free pool, and the commit records go into a log in the four anchor PBs that
+follow the data PBs (``PB_COUNT`` to ``PB_COUNT + 3``). Format erases the
+anchors with the data PBs. The image is four DRAM regions, each rounded up to
+whole 4 KiB units and copied in this order with ``FlashProgramDram``:
 
 .. list-table::
    :header-rows: 1
@@ -371,59 +374,71 @@ units and copied in this order with ``FlashProgramDram``:
      - ``BLOCK_BASE``
      - ``32 * PB_COUNT``
 
-With U image units, the commit record is written twice, to units R and
-R + 1, where R is U, or U + 1 when ``U & 1023`` is 1023. Both are programmed
-(from ``CKPT_BASE``; their data is not used) only after every image unit has
-completed with ``FlashOk``, copy 1 only after copy 0 has. Their OOB holds the
-record. A checkpoint whose image and record do not fit the area with one spare
-PB, whose flush meets a write-back error, or one of whose programs fails does
-not commit and ends with ``ckpt_fail``. Each checkpoint first erases the area that does not hold the
-newest record and then writes it, so a reset during a checkpoint leaves the
-other area intact.
+Each image unit's OOB names its generation, its image PB's index and the next
+image PB, and the record (``thb_ckpt_record_t``, two copies in the OOB of two
+anchor units) names the first image PB, ``I`` and the starts, floors and
+counters listed in :doc:`checkpoint` ("Commit record"), which also gives both
+layouts bit by bit. The record has a layout of its own over the OOB bits,
+because its unit holds no LUs and the slots' 40-bit fields cannot hold 64-bit
+sequence numbers and serials. A checkpoint whose flush meets a write-back
+error, which finds no free PB for its image, one of whose image programs fails
+or which finds no anchor to write its record to, does not commit and ends with
+``ckpt_fail``. A reset during a checkpoint leaves the newest committed record
+and its image intact.
 
-.. list-table:: Commit record in the OOB of units R and R + 1 (``thb_ckpt_record_t``)
+Ports between checkpoint, block table and recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
    :header-rows: 1
-   :widths: 34 66
+   :widths: 30 22 48
 
-   * - Field
-     - Value
-   * - ``stream``
-     - ``StreamCkpt``, where the OOB has ``stream``
-   * - ``timestamp``
-     - timestamp at the quiet point, where the OOB has ``timestamp``
-   * - ``generation``
-     - the checkpoint's generation (:doc:`checkpoint`), where the OOB has
-       ``seq``
-   * - ``seq_next``
-     - the packer's ``seq_next``
-   * - ``start[s]``, s = 0 to 2
-     - ``{valid, serial, seq, slot}`` of the snapshot, full width
-   * - ``serial_next[s]``, s = 0 to 2
-     - the block table's ``serial_next_o[s]``
-   * - ``units``
-     - U
-   * - ``magic``
-     - ``CkptMagic``
-   * - ``copy``
-     - 0 in unit R, 1 in unit R + 1
-   * - ``skip[i]``, i = 0 to 3
-     - ``{valid, offset}`` (31 bits), the area's skip list when the record was
-       written (:doc:`checkpoint`), unused entries zero
+   * - Port
+     - From, to
+     - Use
+   * - ``ckpt_req_valid``, ``ckpt_req_ready``, ``ckpt_gnt_valid`` with
+       ``pb_gnt``
+     - checkpoint unit, block table
+     - one image PB per grant, taken from the pool and written as an image PB
+       (state 6); served while the pool holds any PB, ahead of the streams
+   * - ``ckpt_need``
+     - checkpoint unit, block table
+     - PBs the block table keeps in the pool for the next image (``I`` less
+       the running attempt's grants, 0 with checkpoints off)
+   * - ``blk_op`` of ``BlkSrcFormat``
+     - checkpoint unit or recovery, block table
+     - ``BlkErased`` or ``BlkBad`` for each released image PB, and from
+       recovery the operations of :doc:`recovery`
+   * - ``free_count``
+     - block table, checkpoint unit
+     - the pool's size; a checkpoint that needs a PB while it is 0 fails
+   * - ``image_valid``, ``image_index``, ``image_pbn``
+     - recovery, checkpoint unit
+     - each image PB of the record recovery loads, before ``load_valid``
+   * - ``load_valid``, ``load_gen``, ``load_floor``, ``load_anchor``,
+       ``load_anchor_bad``, ``load_image_pbs``
+     - recovery, checkpoint unit
+     - the record loaded: generation, floors, active anchor, bad-anchor mask
+       and ``I``
+   * - ``rebuild``, ``rebuild_serial``
+     - recovery, block table
+     - the rebuild walk, below
 
-The record has a layout of its own over the OOB bits, because its unit holds
-no LUs and the slots' 40-bit fields cannot hold 64-bit sequence numbers and
-serials. Every bit above ``skip`` is 0.
+The block table holds an image PB out of the pool and off every bucket list
+until a ``BlkErased`` or ``BlkBad`` for it arrives, keeps it as an image PB
+through a rebuild, and reopens it on ``BlkRecover``. Recovery returns every
+image PB that does not belong to the record it loads (see :doc:`recovery`).
 
 Recovery
 ~~~~~~~~
 
 Recovery is started by ``CMD.RECOVER`` with ``CTRL.ENABLE`` 0, normally
-after a reset. It reads the record candidates of both areas, takes the valid
-copy with the highest generation, and reads the image back with
-``FlashReadDram``. With no valid copy, or with an unreadable candidate that
-could be a newer committed record, it ends with ``recover_fail`` rather than
-fall back to the older area (:doc:`recovery`). It then invalidates the cache and starts
-the block table's rebuild (below).
+after a reset. It finds the newest record in the anchor log and reads the
+image back with ``FlashReadDram`` from the PBs the record names. With no
+record, or with unreadable units that could hold a newer committed record, it
+ends with ``recover_fail`` rather than fall back to an older record
+(:doc:`recovery`). It then invalidates the cache and starts the block table's
+rebuild (below).
 
 It reads the OOB of unit 0 of every data PB. A PB of stream s whose serial is
 at or above s's floor and less than ``PB_COUNT`` above it is placed in the
@@ -437,7 +452,9 @@ replay and is left as the image has it. A data PB whose unit 0 reads
 ``FlashErased`` is sent ``BlkErased`` on the block-table port after the rebuild
 has ended and before the first replay operation, since GC may have erased it
 after the checkpoint. The block table ignores it for a PB that is already free
-or bad.
+or bad. A data PB whose unit reads ``FlashOk`` with stream ``StreamCkpt`` and
+another generation than the record's is erased and sent ``BlkErased`` (or
+``BlkBad`` when the erase fails) at the same point.
 
 Stream s's replay walks its part of the array in order and each PB from unit 0
 until 31 units past the first unit that reads ``FlashErased``, or until unit
@@ -495,7 +512,7 @@ walk every entry of PB 0 to ``PB_COUNT - 1`` as the image left them and rebuild
 its on-chip state: free entries, and open entries with ``maxpgs`` 0, join the
 free pool (written free); open entries with ``maxpgs`` above 0 stay open;
 closed entries stay closed; listed and victim entries are listed on their
-bucket list; bad entries stay bad. The serial counters are loaded from
+bucket list; bad and image entries stay as they are. The serial counters are loaded from
 ``serial_next_i``. ``idle_o`` is low during the walk, and the operation ports
 take nothing until it ends.
 
