@@ -208,7 +208,7 @@ progress. It pulses ``heap_init_o`` in the cycle after ``start_i``, and then
 clears the directory and erases the PBs at the same time.
 
 A configuration that breaks the rule of :doc:`interface` ("Free space"),
-``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 4 + I`` (with ``I`` 0
+``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 4 + 2 * I`` (with ``I`` 0
 when checkpoints are off), is refused at the start: format touches nothing and
 pulses ``cfg_refused_o`` together with ``format_done`` one cycle later.
 

@@ -253,14 +253,15 @@ Format refuses a configuration with ``RESERVE`` below 2 or, with ``CKPT_ON``
 
 .. code-block:: text
 
-   PB_COUNT < RESERVE + 4 + I        (PB_COUNT < RESERVE + 4 with CKPT_ON 0)
+   PB_COUNT < RESERVE + 4 + 2 * I    (PB_COUNT < RESERVE + 4 with CKPT_ON 0)
 
 The two reserved PBs cover GC's open and spare PB. On top of them the host
 holds its own open and spare PB, two more PBs hold data that GC can collect,
 and ``I`` PBs hold the newest image, while ``need`` keeps ``I`` more in the
-pool. The register unit refuses the same rule when software enables the block
-or starts a recovery (see :doc:`registers`). With only two above the reserve, the full period's
-grant below could leave GC with no PB to relocate into. A refused format
+pool. With only two above the reserve, the full period's grant below could
+leave GC with no PB to relocate into. The register unit refuses the same rule
+when software enables the block or starts a recovery (see :doc:`registers`).
+A refused format
 erases nothing, changes no DRAM, ends at once (``FORMAT_BUSY`` falls,
 ``FORMAT_DONE`` is raised) and sets ``STATUS.CFG_ERR`` with its interrupt, as
 :doc:`registers` describes.
@@ -651,7 +652,7 @@ Errors
    * - free pool at ``RESERVE``
      - host writes wait, ``STATUS.HOST_STALL``, ``RESERVE_STALLS``, ``RESERVE``
    * - checkpoints on with an image above 1,024 PBs, or ``PB_COUNT`` below
-       ``RESERVE + 4 + I``
+       ``RESERVE + 4 + 2 * I``
      - enabling, format and recovery refused with ``PSLVERR``,
        ``STATUS.CFG_ERR``, ``CFG_ERR``
    * - checkpoint fails (flush error, no free PB for the image, image program
@@ -670,7 +671,7 @@ Errors
      - new writes answered ``RspErrFull``, ``STATUS.DRIVE_FULL``,
        ``DRIVE_FULL`` interrupt, ``ERR_RSP`` counter, ``REQ_ERR``
    * - format with ``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 4``
-       (``RESERVE + 4 + I`` with checkpoints on)
+       (``RESERVE + 4 + 2 * I`` with checkpoints on)
      - refused, ``STATUS.CFG_ERR``, ``CFG_ERR`` and ``FORMAT_DONE``
    * - DRAM refuses write-backs until all eight write-back slots of the cache
        hold refused lines
