@@ -355,7 +355,10 @@ Every failure pulses ``end_o`` with ``ckpt_fail``, drops ``hold_o``, starts
 the retry delay and keeps the newest record, generation, floors and image. The
 attempt's own PBs are then released like a previous image after a commit:
 each PB it was granted is erased and sent ``BlkErased`` or ``BlkBad``, and
-``busy_o`` falls when the last one has been taken. The anchor state
+``busy_o`` falls when the last one has been taken. A PB in which an image
+program failed is sent ``BlkBad`` at once, without an erase, as the write
+streams retire a PB after a failed program. All programs in flight lie within
+64 units, so at most two PBs are retired this way per attempt. The anchor state
 (``A``, ``w`` and the mask) keeps what the attempt did.
 
 A reset in the middle of a checkpoint leaves the newest committed record and

@@ -658,7 +658,8 @@ Errors
    * - checkpoint fails (flush error, no free PB for the image, image program
        failure, no anchor PB left)
      - ``CKPT_FAIL``, the previous checkpoint stays the newest, the attempt's
-       image PBs are erased and returned to the pool, and the next checkpoint
+       image PBs are erased and returned to the pool (a PB whose program
+       failed is marked bad, ``BAD_BLOCKS``), and the next checkpoint
        waits out the retry delay of :doc:`checkpoint`. GC waiting on a barred
        victim asks again
    * - program failure in an anchor PB, or erase failure of an anchor PB
