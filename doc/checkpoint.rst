@@ -42,19 +42,20 @@ Ports
        timer and GC's erase bar
    * - ``cmd_flush_i``
      - ``CMD.FLUSH`` (pulse)
-   * - ``format_done_i``
-     - format has finished: forget the newest record and image, then take a
-       checkpoint
+   * - ``format_done_i``, ``format_gen_i``
+     - format has finished: forget the newest record and image, continue the
+       generations above ``format_gen_i``, then take a checkpoint
    * - ``recover_image_valid_i``, ``recover_image_index_i``,
        ``recover_image_pbn_i``
      - recovery names image PB ``index`` of the record it is loading, one
        per cycle, no ready
    * - ``recover_load_i``, ``recover_gen_i``, ``recover_floor_i``,
-       ``recover_anchor_i``, ``recover_anchor_bad_i``,
-       ``recover_image_pbs_i``
+       ``recover_anchor_i``, ``recover_write_i``, ``recover_anchor_bad_i``,
+       ``recover_next_i``, ``recover_image_pbs_i``
      - recovery has loaded the record of that generation, with these floors,
-       found in that anchor PB, with that bad-anchor mask and that many image
-       PBs
+       found in that anchor PB, whose first erased unit is ``write``, with
+       the record's bad-anchor mask, its ``{next_ready, next_anchor}`` and
+       that many image PBs
    * - ``recover_done_i``
      - recovery has finished: take a checkpoint
    * - ``other_busy_i``
@@ -99,7 +100,8 @@ Ports
    * - ``flash_cmd_*``, ``flash_cpl_*``
      - flash client ``FlashClientCkpt``, local tags 0 to 63
    * - ``events_o``
-     - ``ckpt_done`` and ``ckpt_fail``
+     - ``ckpt_done``, ``ckpt_fail``, and ``bad_block`` for an anchor PB
+       marked bad
    * - ``clk_en_o``
      - the clock enable, registered
 
@@ -150,6 +152,20 @@ when it committed or ``ckpt_fail`` when it failed. GC waits for ``end_o``, not
 for a commit, so a failed checkpoint never leaves it waiting. GC then checks
 its victim again, and if the victim is still barred it asks again at once.
 
+A checkpoint that only the timer or GC asked for is skipped when nothing was
+programmed since the newest commit. At the quiet point the unit compares the
+snapshot's ``seq_next`` and the floors it would commit with those of the
+newest record it committed. When both are equal it ends there, with ``end_o``
+and no event, takes no PB and no generation, and starts the retry delay as a
+failure does. No program means no new LU in the directory and no new heap
+block, and equal floors mean GC would gain nothing. The block table may have
+moved on (a victim with nothing live erased, a PB marked bad), which the
+older image shows one step behind: after a recovery such a victim is listed
+and erased again, and such a PB fails again. A command, format and recovery
+always take their checkpoint, and after ``recover_load_i`` nothing is skipped
+until the first commit, since the unit does not know the loaded record's
+``seq_next``. An idle drive therefore writes no checkpoints at all.
+
 Retry delay
 ~~~~~~~~~~~
 
@@ -176,7 +192,8 @@ Quiet point and image PBs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The checkpoint raises ``hold_o`` and waits for a cycle in which all four quiet
-inputs are high. In that cycle it records ``timestamp_i``. It then takes the
+inputs are high. In that cycle it records ``timestamp_i`` and checks for a skip
+(above). It then takes the
 ``I`` image PBs from the block table, one request at a time. Before each
 request it waits for ``blocks_idle_i`` to be high, so that the previous
 grant's entry has been written and ``free_count_i`` counts it. It raises
@@ -252,8 +269,12 @@ the image units take none.
 One command can leave per cycle, and up to 64 are in flight. Local tags are
 handed out in turn from 0, so a command waits only if the one issued 64
 commands earlier has not completed. Completions come in any order and are
-always taken at once. A program that fails stops the issue, and the
-checkpoint fails once the commands already sent have completed.
+always taken at once. Unit 1 of an image PB is issued only after unit 0 of that
+PB has completed with ``FlashOk``, as the write streams do with data PBs, so a
+PB whose unit 0 reads erased after a reset holds no programmed unit and
+recovery can return it as empty. This costs one program latency per image PB.
+A program that fails stops the issue, and the checkpoint fails once the
+commands already sent have completed.
 
 Commit record
 ~~~~~~~~~~~~~
@@ -265,8 +286,9 @@ as :doc:`interface` ("Out-of-band record") shows. Its data is programmed from
 ``thb_oob_t`` has ``seq``, the packer's ``seq_next``, the snapshot's three
 starts, the block table's three ``serial_next``, ``U`` (``units``),
 ``CkptMagic``, ``copy``, the PBN of image PB 0 (``image_head``), ``I``
-(``image_pbs``) and the bad-anchor mask (``anchor_bad``). The two copies are
-equal apart from ``copy``.
+(``image_pbs``), the bad-anchor mask (``anchor_bad``) and the prepared anchor
+(``next_ready``, ``next_anchor``, see `Record log`_). The two copies are equal
+apart from ``copy``.
 
 The floor of stream s is ``start[s].serial`` when ``start[s].valid`` is set,
 and ``serial_next[s]`` otherwise.
@@ -275,30 +297,42 @@ Record log
 ~~~~~~~~~~
 
 The anchor PBs are used one at a time as a log. The unit keeps the active
-anchor ``A``, its write point ``w`` (the next erased unit), the home anchor
-``H`` that holds the newest committed record (none after format), and a
-bad-anchor mask. When every image unit has completed with ``FlashOk``, the
-record is appended at ``w``:
+anchor ``A``, its write point ``w`` (the next unit to program), the home anchor
+``H`` that holds the newest committed record (none after format), the
+bad-anchor mask, and at most one prepared anchor ``P``: an anchor that has
+been erased to take the log once ``A`` is full. Every record names ``P``
+(``next_ready`` 1 and ``next_anchor`` ``P``, or ``next_ready`` 0), so once a
+record naming ``P`` has committed, recovery knows that the log may have moved
+there. An anchor is erased only while no committed record names it, so an
+erase cut by a reset, or one that fails, leaves an anchor that recovery may
+ignore.
 
-#. If the active anchor must be left (after format or recovery, or with
-   ``w`` above 1,022, so fewer than two erased units remain), the next anchor
-   is opened: the first anchor after ``A`` in the order 0, 1, 2, 3, 0, ...
-   that is neither marked bad nor ``H``. It is erased with ``FlashErase``,
-   and becomes ``A`` with ``w`` 0. An erase that fails marks that anchor bad,
-   and the next one is tried. No event counts it, since the anchors have no
-   block-table entry, but every later record carries the mask.
+When every image unit has completed with ``FlashOk``, the record is appended
+in these steps:
+
+#. Moving on. With ``w`` above 1,022 (fewer than two units left), or after
+   format, the log leaves ``A``. A prepared ``P`` becomes ``A`` with ``w`` 0,
+   without an erase. With none prepared, the next anchor is opened: the first
+   anchor after ``A`` in the order 0, 1, 2, 3, 0, ... that is neither marked
+   bad nor ``H`` is erased with ``FlashErase`` and becomes ``A`` with ``w``
+   0. An erase that fails marks that anchor bad and pulses ``bad_block``, and
+   the next one is tried.
+#. Preparing. With ``w`` at 512 or above and no anchor prepared, the first
+   anchor after ``A`` that is neither bad nor ``H`` is erased and becomes
+   ``P``. A failed erase marks it bad, pulses ``bad_block``, and the next one
+   is tried. When none is left, nothing is prepared and the record goes on.
 #. Copy 0 is programmed to unit ``w`` of ``A``. When it fails, ``w`` steps
-   over that unit, and copy 0 is programmed again at the new ``w``, or in a
-   newly opened anchor when ``w`` is above 1,022.
+   over that unit, and copy 0 is programmed again at the new ``w``, after
+   step 1 when ``w`` is above 1,022.
 #. When copy 0 has completed with ``FlashOk``, copy 1 is programmed to the
    unit after it. When it fails, ``w`` steps over that unit and copy 1 is
-   programmed again, or the whole record starts again with copy 0 in a newly
-   opened anchor when ``w`` is above 1,023.
+   programmed again, or the whole record starts again at step 1 when ``w`` is
+   above 1,023.
 
 The checkpoint commits when copy 1 completes with ``FlashOk``, and ``w`` then
-points past it. Each copy carries the mask as it stands when the copy is
-programmed. One attempt opens at most three anchors. It fails when it would
-need a fourth, or when no anchor is left to open.
+points past it. Each copy carries the mask and ``P`` as they stand when the
+copy is programmed. One attempt erases at most three anchors. It fails when it
+would need a fourth for step 1, or when no anchor is left to open.
 
 Copy 1 goes out only after copy 0 has completed, so a record whose copy 1 is
 readable is always complete, and copy 0 directly before an erased unit shows a
@@ -306,32 +340,48 @@ record cut by a reset. A unit that failed its program reads uncorrectable
 until its anchor is erased, and recovery steps over it.
 
 For example, after format the first checkpoint erases anchor 0 and writes its
-copies to units 0 and 1, the next to units 2 and 3, and the 512th to units
-1,022 and 1,023. The 513th erases anchor 1 and writes units 0 and 1 there,
-while anchor 0 still holds the 512th record as the newest until then. When
-the program of unit 1 fails, copy 1 goes to unit 2 instead, and the next
-record starts at unit 3.
+copies to units 0 and 1, the next to units 2 and 3, and so on. The 257th finds
+``w`` at 512, erases anchor 1 as ``P`` and writes units 512 and 513, naming
+anchor 1. The 512th writes units 1,022 and 1,023, and the 513th moves to
+anchor 1 and writes its units 0 and 1, while anchor 0 still holds the 512th
+record as the newest until then. When the program of unit 1 fails, copy 1 goes
+to unit 2 instead, and the next record starts at unit 3.
 
 Never erasing ``H`` keeps the newest committed record on flash while a record
-is written. The anchor that is opened holds only older records, because the
-log moves through the anchors in one order.
+is written, and the anchor that is erased holds only older records, because
+the log moves through the anchors in one order. The log can move into a ``P``
+that no committed record names only when ``A`` fills up within one attempt,
+which takes more than 500 failed units in a row. Recovery cannot see records
+there if all of their units later read unreadable, which we accept.
+
+After a recovery the log goes on in the anchor that holds the loaded record,
+at its first erased unit, which recovery passes on ``recover_write_i``. A
+program cut by the reset at that unit is programmed again. If it later reads
+badly, it is stepped over at recovery like any failed unit, and the other copy
+holds the record.
 
 Commit and release
 ~~~~~~~~~~~~~~~~~~
 
-At the commit, in one cycle, the attempt's image list becomes the committed
-one, ``H`` becomes ``A``, ``generation_o`` takes the checkpoint's
-generation, and ``erase_floor_o[s]`` takes the record's floor of stream s. In
-the same cycle ``end_o`` and ``ckpt_done`` pulse and ``hold_o`` falls.
+At the commit, in one cycle, the attempt's image list becomes the held one,
+``H`` becomes ``A``, ``generation_o`` takes the checkpoint's generation, and
+``erase_floor_o[s]`` takes the record's floor of stream s. In the same cycle
+``end_o`` and ``ckpt_done`` pulse and ``hold_o`` falls.
 
 The unit then releases the previous image: each of its PBs is erased with
 ``FlashErase``, up to 64 in flight, and each completion sends ``BlkErased``
 for the PB on the block-table port, or ``BlkBad`` when the erase failed, so
 the PB goes back to the pool or is retired like any other. ``busy_o`` stays
 high until the last operation has been taken, and the next checkpoint starts
-only after that. After format or recovery there is no previous image to
-release, and a recovered image's PBs are the ones recovery named on
-``recover_image_*``.
+only after that. After format there is no previous image to release, and a
+recovered image's PBs are the ones recovery named on ``recover_image_*``.
+
+An attempt that fails after its copy 0 has completed (no anchor left for copy
+1) holds a record that recovery takes as the newest. Its image therefore
+replaces the previous one as the held image as if it had committed, and the
+previous image is released instead, while the generation and the floors stay
+those of the last commit. Those floors are at or below the attempt's, so GC
+keeps to both records.
 
 Failures
 ~~~~~~~~
@@ -352,8 +402,9 @@ Failures
      - the whole image, possibly copy 0 and failed record units
 
 Every failure pulses ``end_o`` with ``ckpt_fail``, drops ``hold_o``, starts
-the retry delay and keeps the newest record, generation, floors and image. The
-attempt's own PBs are then released like a previous image after a commit:
+the retry delay and keeps the newest record, generation, floors and, unless
+copy 0 completed (above), image. The attempt's own PBs are then released like
+a previous image after a commit:
 each PB it was granted is erased and sent ``BlkErased`` or ``BlkBad``, and
 ``busy_o`` falls when the last one has been taken. A PB in which an image
 program failed is sent ``BlkBad`` at once, without an erase, as the write
@@ -370,26 +421,32 @@ own PBs hold units with a newer generation, which recovery erases and returns
 Generations
 ~~~~~~~~~~~
 
-Every checkpoint that starts takes a new generation, one more than the highest
-generation that was started, committed or loaded by ``recover_load_i``, so the
-first after format is 1. A failed checkpoint uses its generation up, and its
-retry takes the next one. So every image unit on flash belongs to exactly one
-attempt, and a unit of a failed or cut attempt can never be taken for one of a
-committed record. ``generation_o`` shows the generation of the newest
-committed or loaded record, not of an attempt.
+Every checkpoint that is not skipped takes a new generation, one more than the
+highest generation that was started, committed or loaded by
+``recover_load_i``, or given by ``format_gen_i``. A failed checkpoint uses its
+generation up, and its retry takes the next one, so while the unit runs every
+image unit on flash belongs to exactly one attempt. After a reset the unit
+goes on from the loaded record's generation, and a cut attempt above it may
+have left units of the generation that the next attempt takes. Recovery has
+erased every such PB before it loads the record (:doc:`recovery`), so no
+unit of an older attempt is left to be taken for the new one's.
+``generation_o`` shows the generation of the newest committed or loaded
+record, not of an attempt.
 
 Wear
 ~~~~
 
 A record takes two anchor units, so an anchor PB holds 512 records when no
 program fails, and the four anchors take 2,048 records per turn. Every anchor
-PB is then erased once per 2,048 checkpoints, and once more at most after each
-recovery, which opens a fresh anchor. Every checkpoint also erases the ``I``
-PBs of the image it replaces, and these come from the whole pool and wear with
-the data PBs.
+PB is then erased once per 2,048 checkpoints. Every checkpoint also erases the
+``I`` PBs of the image it replaces. The pool is a queue, so a checkpoint takes
+its ``I`` PBs from the head and the ``I`` it releases join the tail, and when
+the host and GC take few PBs only the free PBs and the held image, ``FREE_PBS +
+I`` PBs, share these erases. Checkpoints with nothing programmed since the
+last one are skipped, so an idle drive wears nothing.
 
 With one checkpoint a minute (``CKPT_PERIOD`` 60,000,000 at ``TS_PRESCALE``
-532, 525,600 checkpoints a year):
+532, 525,600 checkpoints a year, each with something written since the last):
 
 .. list-table::
    :header-rows: 1
@@ -404,65 +461,64 @@ With one checkpoint a minute (``CKPT_PERIOD`` 60,000,000 at ``TS_PRESCALE``
    * - each anchor PB, one anchor bad
      - 342
      - 8.8 years
-   * - pool, per PB, ``I`` 1 and ``PB_COUNT`` 1,024
+   * - pool PBs sharing the image, ``I`` 1, ``FREE_PBS`` 1,023 (empty drive)
      - 513 on top of the data's
      - 5.8 years from checkpoints alone
-   * - pool, per PB, in general
-     - ``525,600 * I / PB_COUNT``
+   * - pool PBs sharing the image, ``I`` 1, ``FREE_PBS`` 9 (full drive, few
+       writes)
+     - 52,560
+     - 21 days
+   * - pool PBs sharing the image, in general
+     - ``checkpoints a year * I / (FREE_PBS + I)``
      - ``3,000 / that``
 
-The pool's figure is the image written once a minute. For example,
-``LB_COUNT`` 2^24, ``HEAP_SIZE`` 1 GiB and ``PB_COUNT`` 65,536 give ``I`` 275
-and 2,205 erases a year per PB, so such a drive should take a checkpoint far
-less often, every hour (37 a year) for instance.
+So ``CKPT_PERIOD`` must be chosen for the drive's life from the last row. For
+a life of ``L`` years the checkpoints a year must stay below ``3,000 * (FREE_PBS
++ I) / (I * L)``. For example, ``I`` 1, ``FREE_PBS`` 9 and 10 years allow 3,000
+a year, one checkpoint every three hours, and ``LB_COUNT`` 2^24, ``HEAP_SIZE``
+1 GiB and ``PB_COUNT`` 65,536 give ``I`` 275, which with ``FREE_PBS`` 300 and
+10 years allows 627 a year, one every 14 hours.
 
-GC asks for a checkpoint whenever its victim is barred and again after each
-one that ends with the victim still barred, and nothing else bounds its rate,
-so at worst checkpoints follow one another back to back. The ``I`` erases of a
-release overlap, so a checkpoint of a one-PB image then takes about
-``t_quiet + t_flush + 3 * t_program + t_erase``. At a program time of 2 ms and
-an erase time of 10 ms that is about 16 ms, or 1.97 billion checkpoints a
-year:
+GC asks for a checkpoint when its victim is barred, and a victim can be barred
+only when it was opened after the newest checkpoint or holds units that were
+not committed at it. A checkpoint with nothing new is skipped, so at worst GC
+gets one checkpoint for every PB that is filled. Each costs two anchor units
+and ``I`` pool erases, so the pool then wears ``1 + I`` times as fast as from
+the data alone, and each anchor PB is erased once per 2,048 PBs filled. At one
+PB filled a second (4 MiB/s of programs), that is 15,400 erases a year for an
+anchor PB, 3,000 cycles in 71 days. The host also waits at the reserve for the
+whole checkpoint: for the largest image, ``I`` 1,024, 1,048,576 programs at
+64 in flight and 2 ms each take about 33 s. This is a known issue of this
+build, because GC waits on a barred victim instead of taking another (see
+:doc:`design_review`).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 44 28 28
-
-   * - PBs, back-to-back checkpoints of a one-PB image
-     - Erases a year
-     - Life at 3,000 cycles
-   * - each anchor PB, four good anchors
-     - 960,000
-     - 27 hours
-   * - pool, per PB, ``PB_COUNT`` 1,024
-     - 1.9 million on top of the data's
-     - 14 hours
-
-GC's own erases limit this in practice, since a victim can be barred only when
-it was closed after the newest checkpoint, so a checkpoint that unbars it is
-followed by another only when GC reaches such a victim again. At one such
-victim per PB the host fills, each anchor PB is erased once per 2,048 PBs
-filled, and the pool takes ``I`` erases per PB filled on top of the data's
-one. This is a known issue of this build (see :doc:`design_review`).
+Only one good anchor is the end of the log's life: the home anchor can never
+be erased, so once it is full every checkpoint fails, the floors stop moving
+and GC's barred victims stay barred. Every anchor marked bad counts in
+``BAD_BLOCKS`` and raises ``FLASH_ERR``, so software sees it coming.
 
 Format and recovery
 ~~~~~~~~~~~~~~~~~~~
 
-Format erases the four anchor PBs with the data PBs. ``format_done_i`` clears
-the newest record, the committed image (nothing to release), ``H``, the
-bad-anchor mask, the generations and every floor, sets ``A`` to 3 so that the
-next record opens anchor 0, and requests a checkpoint, which goes out with
-generation 1.
+Format reads the head of each anchor PB and then erases the four of them with
+the data PBs (:doc:`flash`). An anchor whose erase fails may still hold records
+of the drive's earlier life, so the generations must go on above them:
+format gives the largest generation it found at the anchor heads plus 512 on
+``format_gen_i`` (0 when it found none), because an anchor holds at most 512
+records. ``format_done_i`` clears the newest record, the held image (nothing
+to release), ``H``, ``P``, the bad-anchor mask and every floor, sets the
+generations to ``format_gen_i`` and ``A`` to 3 so that the next record opens
+anchor 0, and requests a checkpoint. Its generation is ``format_gen_i + 1``,
+so every record of the new life is newer than every one an anchor kept.
 
 Recovery names each image PB of the record it loads on
 ``recover_image_valid_i`` with its index and PBN, one per cycle, all before
 ``recover_load_i``. The unit writes them into its spare image list, and
 ``recover_load_i`` makes that list the committed image of
 ``recover_image_pbs_i`` PBs, takes the generation, floors and mask, sets both
-``A`` and ``H`` to ``recover_anchor_i``, and marks the active anchor to be
-left, so the next record opens a fresh anchor. Unit ``w`` of the recovered
-anchor may have been cut by the reset in mid-program, and a fresh anchor keeps
-the log free of such units. ``recover_done_i`` requests that checkpoint.
+``A`` and ``H`` to ``recover_anchor_i`` and ``w`` to ``recover_write_i``, and
+takes ``P`` from ``recover_next_i``. ``recover_done_i`` requests a checkpoint,
+which goes on in the same anchor.
 After a reset the unit has no record and every floor is 0, until recovery
 loads one or a checkpoint commits.
 

@@ -296,8 +296,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - the wear figure now counts GC's requests and the hang at the end of
        the areas' life is stated as a known issue; rotating the area PBs
        through the free pool, or GC giving a barred victim back, is left
-       open
-     - not covered
+       open. Superseded by W6, which retires the areas.
+     - W6
    * - X13
      - The record's ``copy`` and ``skip`` fields had no place in the OOB
        layout, so a model and the RTL could put them in different slots.
@@ -509,3 +509,96 @@ column names the test or run that covers it, or says that it is not covered yet.
      - unit 1 of a PB waits until unit 0 has completed
      - ``make test-packer`` (every test checks that unit 1 of a PB is issued
        only after unit 0 completed)
+   * - W6
+     - The fixed checkpoint areas were erased at every second checkpoint,
+       262,800 times a year at one a minute, and wore out within days. Then
+       every checkpoint failed, GC waited for good on a barred victim and the
+       host stopped at the reserve, and the two areas kept twice the image
+       out of use.
+     - critical
+     - the image goes into PBs granted from the free pool and chained through
+       their OOB, and is held until the next record commits, then erased
+       back into the pool. The records go into a log of four anchor PBs, two
+       copies each, 512 records per anchor. The pool keeps ``I`` PBs for the
+       next image beyond the reserve, and format refuses ``PB_COUNT`` below
+       ``RESERVE + 4 + 2 * I``. Wear figures in :doc:`checkpoint`.
+     - ``make test-ckpt`` (basic, anchors, copies, release, image_size,
+       end_on_fail, format_recover); ``make test-blocks`` (image); ``make
+       test-regs`` (the image and free-space check); ``make test-flash``
+       (format of the anchors); ``make test-top`` (ckpt_w1_erase,
+       ckpt_w1_program, ckpt_w1_size rewritten for the pool and the log)
+   * - W6a
+     - A reset during the erase of the next anchor, or a failed anchor erase,
+       left an anchor reading uncorrectable that recovery took for a newer
+       record whose copies had both gone bad, so recovery failed. After every
+       recovery the log opened a fresh anchor, so a second power loss during
+       bring-up had the same effect.
+     - critical
+     - the log erases an anchor only while no committed record names it: it
+       prepares the next anchor once the active one is half full and names
+       it in every record, recovery fails only on a suspect anchor that the
+       newest record names, and after recovery the log goes on at the first
+       erased unit of its anchor
+     - ``make test-ckpt`` (anchors: preparing, moving on, a failed prepare);
+       ``make test-recover`` (record_copies: suspect anchors named and not
+       named)
+   * - W6b
+     - Image units went out up to 64 at a time in any order. A reset that cut
+       unit 0 of an image PB after later units completed left a PB whose
+       unit 0 read erased, which recovery returned to the pool with
+       programmed units in it.
+     - critical
+     - unit 1 of an image PB waits until unit 0 has completed, as for data
+       PBs
+     - ``make test-ckpt`` (every test checks the order of the units of a PB)
+   * - W6c
+     - An anchor that failed its erase at format kept the earlier life's
+       records, whose generations were far above the new ones, so recovery
+       picked the earlier life's record for up to 1,024 checkpoints.
+     - critical
+     - format reads the anchor heads first and the generations go on 512
+       above the largest it finds
+     - ``make test-flash`` (format_anchors); ``make test-ckpt``
+       (format_recover)
+   * - W6d
+     - An idle drive still took a checkpoint every period, each erasing ``I``
+       of the few PBs that circulate through the pool of a full drive, which
+       wore those out in weeks.
+     - major
+     - a timer or GC checkpoint with no program and no floor change since the
+       newest commit is skipped; the pool figure counts the PBs that
+       circulate, and the period is bounded from it in :doc:`checkpoint`
+     - ``make test-ckpt`` (skip)
+   * - W6e
+     - Under hot rewrites every victim can be barred, and each barred victim
+       costs a checkpoint of ``I`` pool erases during which the host waits at
+       the reserve, for the largest image about 33 s.
+     - major
+     - none in this change: GC waits on a barred victim, and taking another
+       victim instead belongs to GC. The figures are stated in
+       :doc:`checkpoint` as a known issue.
+     - not covered
+   * - W6f
+     - Bad anchors raised no event, and a drive with one good anchor left
+       failed every checkpoint. An attempt whose copy 1 found no anchor
+       released an image that its copy 0 still named, so recovery of that
+       record failed.
+     - major
+     - an anchor marked bad counts in ``BAD_BLOCKS`` with ``FLASH_ERR``, the
+       one-good-anchor end is stated, and an attempt whose copy 0 completed
+       keeps its image in place of the previous one
+     - ``make test-ckpt`` (anchors, end_on_fail)
+   * - W6g
+     - A PB granted after a release whose unit 0 program failed, with the
+       ``BlkBad`` lost at a reset, stayed an image PB in the rebuilt table
+       for good.
+     - minor
+     - recovery sends ``BlkBad`` for a data PB with no readable unit whose
+       unit 0 is not erased
+     - ``make test-recover`` (unit0_unreadable)
+   * - W6h
+     - With ``PB_COUNT`` above ``2^30 - 4`` the anchors' PBNs wrapped onto
+       data PBs, and the log erased PB 0.
+     - major
+     - the register unit and format refuse it with checkpoints on
+     - ``make test-regs`` (the free-space check)

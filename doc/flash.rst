@@ -196,6 +196,9 @@ Ports
    * - ``events_o``
      - ``format_done`` at the end, and ``mem_err`` with it when a cache
        request failed
+   * - ``format_gen_o``
+     - the generation the checkpoint unit goes on above, valid with
+       ``format_done``
    * - ``clk_en_o``
      - the clock enable, registered, for ``ACTIVE_CKPT``
 
@@ -208,8 +211,9 @@ progress. It pulses ``heap_init_o`` in the cycle after ``start_i``, and then
 clears the directory and erases the PBs at the same time.
 
 A configuration that breaks the rule of :doc:`interface` ("Free space"),
-``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 4 + 2 * I`` (with ``I`` 0
-when checkpoints are off), is refused at the start: format touches nothing and
+``RESERVE`` below 2, ``PB_COUNT`` below ``RESERVE + 4 + 2 * I`` (with ``I`` 0
+when checkpoints are off), or ``PB_COUNT`` above ``2^30 - 4`` with checkpoints
+on, is refused at the start: format touches nothing and
 pulses ``cfg_refused_o`` together with ``format_done`` one cycle later.
 
 The directory holds 16 entries per 64-byte line and takes
@@ -238,7 +242,15 @@ a flop.
 
 The four anchor PBs follow the data PBs, so with ``CKPT_ON`` 1 the erases
 simply go on from PB ``PB_COUNT`` to ``PB_COUNT + 3`` with the same tags. This
-removes the records of the drive's earlier life. These PBs have no block-table
+removes the records of the drive's earlier life. An anchor whose erase fails
+keeps them, so before any erase format reads the head of each anchor as
+recovery does (:doc:`recovery`, "Commit record"): units 0, 1, 2 and so on with
+``FlashReadOob``, one at a time, until a unit reads erased, or ``FlashOk``
+with stream ``StreamCkpt`` and ``CkptMagic`` (whatever its ``units``), or
+unit 1,023 has been read. The largest generation found this way plus 512
+goes to the checkpoint unit on ``format_gen_o`` with ``format_done``, 0 when
+none was found, and the new life's generations start above it. A head read
+that finds no record costs one read per anchor. These PBs have no block-table
 entry. Their results still pass through the window in order, but they free
 their tag without sending an operation, and a failed erase is ignored: the
 checkpoint unit erases each anchor again before it writes to it and marks it

@@ -255,6 +255,9 @@ Format refuses a configuration with ``RESERVE`` below 2 or, with ``CKPT_ON``
 
    PB_COUNT < RESERVE + 4 + 2 * I    (PB_COUNT < RESERVE + 4 with CKPT_ON 0)
 
+and, with ``CKPT_ON`` 1, ``PB_COUNT`` above ``2^30 - 4``, which would leave an
+anchor PB without a PBN.
+
 The two reserved PBs cover GC's open and spare PB. On top of them the host
 holds its own open and spare PB, two more PBs hold data that GC can collect,
 and ``I`` PBs hold the newest image, while ``need`` keeps ``I`` more in the
@@ -489,6 +492,12 @@ bits, and the two copies of a commit record in an anchor unit carry
    * - Field
      - Bits
      - Meaning
+   * - next_ready
+     - 885
+     - 1 when the anchor in ``next_anchor`` is prepared for the log
+   * - next_anchor
+     - 884:883
+     - the prepared anchor, 0 when ``next_ready`` is 0
    * - anchor_bad
      - 882:879
      - bit a set when anchor PB ``PB_COUNT + a`` is marked bad
@@ -584,7 +593,8 @@ closed victim PB).
 
 The flash holds the ``PB_COUNT`` data PBs and, with ``CKPT_ON`` 1, four anchor
 PBs after them (``PB_COUNT`` to ``PB_COUNT + 3``), so it must have
-``PB_COUNT + 4`` PBs. The block programs the anchor PBs only with commit
+``PB_COUNT + 4`` PBs, and ``PB_COUNT`` is at most ``2^30 - 4`` so that every
+anchor has a PBN. The block programs the anchor PBs only with commit
 records, one unit at a time, and issues a record copy only after the previous
 program to that anchor has completed.
 
@@ -651,8 +661,8 @@ Errors
      - dropped, ``UNKNOWN_CPL``, ``FLASH_ERR``
    * - free pool at ``RESERVE``
      - host writes wait, ``STATUS.HOST_STALL``, ``RESERVE_STALLS``, ``RESERVE``
-   * - checkpoints on with an image above 1,024 PBs, or ``PB_COUNT`` below
-       ``RESERVE + 4 + 2 * I``
+   * - checkpoints on with an image above 1,024 PBs, ``PB_COUNT`` below
+       ``RESERVE + 4 + 2 * I``, or ``PB_COUNT`` above ``2^30 - 4``
      - enabling, format and recovery refused with ``PSLVERR``,
        ``STATUS.CFG_ERR``, ``CFG_ERR``
    * - checkpoint fails (flush error, no free PB for the image, image program
@@ -662,9 +672,12 @@ Errors
        failed is marked bad, ``BAD_BLOCKS``), and the next checkpoint
        waits out the retry delay of :doc:`checkpoint`. GC waiting on a barred
        victim asks again
-   * - program failure in an anchor PB, or erase failure of an anchor PB
-     - the unit or the anchor is stepped over, no event; the checkpoint goes
-       on (:doc:`checkpoint`, "Record log")
+   * - program failure in an anchor PB
+     - the unit is stepped over, no event; the checkpoint goes on
+       (:doc:`checkpoint`, "Record log")
+   * - erase failure of an anchor PB
+     - the anchor is marked bad for good and stepped over, ``BAD_BLOCKS``,
+       ``FLASH_ERR``; with one good anchor left every checkpoint fails
    * - recovery finds no record, or unreadable units that may hold a newer
        record than the one found
      - ``RECOVER_FAIL``, nothing loaded, the block is not brought back
@@ -719,8 +732,7 @@ A reset during a checkpoint changes none of the above. The newest committed reco
 and the image it names stay on flash until a newer record has committed, and
 recovery erases the image PBs of any other checkpoint, finished or not, and
 returns them to the pool. After recovery exactly ``I`` PBs are held as image
-PBs, those of the record loaded, wherever the checkpoint was cut (apart from
-a PB that reads unreadable throughout, see :doc:`recovery`).
+PBs, those of the record loaded, wherever the checkpoint was cut.
 
 Reset and bring-up
 ------------------
@@ -741,7 +753,10 @@ brought up by a format: software programs the configuration, writes
 ``CMD.FORMAT`` and waits until ``STATUS.FORMAT_BUSY`` reads 0 (or for the
 ``FORMAT_DONE`` interrupt). Format clears the directory, empties the heap,
 erases every PB and builds the block table and the free pool, and the
-translation ports stay not ready while it runs. Software then sets
+translation ports stay not ready while it runs. Format takes over a block
+fresh from reset: the write streams keep the PBs they hold, and their open
+units, across a format, so software resets the block before every format of a
+drive that was in use. Software then sets
 ``CTRL.ENABLE``. After a power loss or any other reset, the drive is brought
 back by ``CMD.RECOVER`` instead (see :doc:`recovery`), which loads the newest
 checkpoint and replays what was written since. Clearing ``CTRL.ENABLE`` stops

@@ -96,11 +96,14 @@ generation in X. Recovery fails when
 * two or more units after the last valid unit of r's generation and before the
   first erased unit read unreadable, since they may hold a newer committed
   record; or
-* an anchor other than X is suspect and r's ``anchor_bad`` does not mark it,
-  since it may be the anchor that the log moved on to.
+* r names a prepared anchor (``next_ready`` 1) that is suspect and that
+  ``anchor_bad`` does not mark, since the log may have moved on to it.
 
-An anchor that r marks bad is ignored whatever it reads, because its erase
-failed and it holds no record newer than its failure. For example, with
+Every other suspect anchor, and every anchor that r marks bad, is ignored
+whatever it reads. The checkpoint unit erases an anchor only while no
+committed record names it (:doc:`checkpoint`, "Record log"), so a suspect
+anchor that r does not name is an erase that was cut by a reset or failed, and
+holds no record newer than r. For example, with
 anchor 0 full and anchor 1 holding records 513 to 600 at units 0 to 175, unit
 176 uncorrectable and unit 177 erased, r is record 600. If units 176 and 177
 both read uncorrectable and 178 erased, recovery fails, because they may be the
@@ -115,20 +118,16 @@ committed, but its image PBs are now those of an older generation, which the
 scan below returns to the pool.
 
 From r come the generation, the floors, ``seq_next``, ``serial_next``, the
-starts, ``image_head`` and ``anchor_bad``. The floor of stream s is
+starts, ``image_head``, ``anchor_bad`` and ``{next_ready, next_anchor}``. The floor of stream s is
 ``start[s].serial`` when ``start[s].valid`` is set, otherwise
 ``serial_next[s]``.
 
-Note that recovery fails, although falling back would be safe, when a pair of
-units that a failed copy 1 and a failed retry left behind the newest record
-was cut by the reset before the next retry, and when an erase of an anchor was
-cut so that it reads uncorrectable. We prefer this to a fallback whose safety
-we cannot show. An anchor whose erase failed at format may also still hold
-records of the drive's earlier life, which can then be taken and fail the
-image check below. And when an attempt fails after its copy 0 has completed
-(no anchor left to open), that copy is the newest record while its image is
-released, so recovery fails at the image check until a later record
-commits.
+Note that recovery fails, although falling back would be safe, when a failed
+copy 1 and a failed retry left two unreadable units behind the newest record
+and the reset cut the next retry. We prefer this to a fallback whose safety we
+cannot show. An anchor whose erase failed at format may still hold records of
+the drive's earlier life, but format has set the generations above them
+(:doc:`checkpoint`, "Format and recovery"), so they never win.
 
 Image
 ~~~~~
@@ -148,8 +147,9 @@ erased once r has committed.
 Each image PB is named to the checkpoint unit on ``image_valid_o`` with its
 index and PBN, once, before ``load_valid_o``. When every read has completed,
 a ``CacheInvalAll`` drops whatever the cache held, and ``load_valid_o``
-pulses with the generation, the floors, X on ``load_anchor_o``,
-``r.anchor_bad`` and I for the checkpoint unit. In the same cycle
+pulses with the generation, the floors, X on ``load_anchor_o``, X's first
+erased unit on ``load_write_o`` (1,024 when X has none), ``r.anchor_bad``,
+``{r.next_ready, r.next_anchor}`` and I for the checkpoint unit. In the same cycle
 ``rebuild_o`` pulses with ``serial_next`` from the record.
 
 Placement array
@@ -211,9 +211,11 @@ with ``FlashOk``, or ``BlkBad`` otherwise. These operations go out like the
 operation, and the scan does not finish until the last has been taken. An
 image PB whose unit 0 reads ``FlashErased`` (an older image released since the
 checkpoint) gets ``BlkErased`` like any erased PB, which the block table
-applies to image PBs too. After the scan the table holds exactly r's image
-PBs as image PBs, apart from a PB whose every unit reads unreadable, which
-stays as the image has it until format.
+applies to image PBs too. A data PB in which no unit reads ``FlashOk`` and
+whose unit 0 does not read ``FlashErased`` (a failed program of unit 0 whose
+``BlkBad`` was lost at the reset, or a PB that reads unreadable throughout) is
+sent ``BlkBad`` at the same point, so no PB is left out of the pool unseen.
+After the scan the table holds exactly r's image PBs as image PBs.
 
 The zeroing and the scan run while the block table rebuilds, because neither
 touches the block table or its region. Only the replay waits until
@@ -309,10 +311,12 @@ Ports
      - image PB ``index`` of the record taken is ``pbn``; one pulse per image
        PB, all before ``load_valid_o``, no ready
    * - ``load_valid_o``, ``load_gen_o``, ``load_floor_o``,
-       ``load_anchor_o``, ``load_anchor_bad_o``, ``load_image_pbs_o``
+       ``load_anchor_o``, ``load_write_o``, ``load_anchor_bad_o``,
+       ``load_next_o``, ``load_image_pbs_o``
      - one-cycle pulse with the record taken: its generation and floors, the
-       active anchor X, the record's ``anchor_bad`` and I; the values hold
-       afterwards
+       active anchor X and its first erased unit (11 bits), the record's
+       ``anchor_bad`` and ``{next_ready, next_anchor}``, and I; the values
+       hold afterwards
    * - ``cache_req_*``, ``cache_rsp_*``
      - client ``ClientCkpt``: ``CacheInvalAll``, zeroing and entry writes,
        array line reads (request id = stream)
@@ -376,7 +380,7 @@ Errors
      - the unit is dropped and the walk of its PB goes on
    * - unit 0 of a data PB reads neither ``FlashOk`` nor ``FlashErased``
      - the first later unit that reads ``FlashOk`` stands for it, and without
-       one the PB is left as the image has it
+       one the PB is sent ``BlkBad``
 
 After ``recover_fail`` nothing is left in flight, and ``done_o`` does not
 pulse. A cache error in an array read returns zeros, so that stream's walk
@@ -497,11 +501,13 @@ replay in sequence order with its operations and groups, the closes and
      - a log over all four anchors with the active one picked by first
        generation, newer units with a wrong magic, a wrong U or a wrong I, a
        copy 0 followed by an erased unit (taken), stepped-over units before
-       and between copies, and unit 0 of an anchor unreadable
+       and between copies, unit 0 of an anchor unreadable, and
+       ``load_write_o`` for a full and a partly written anchor
    * - ``record_copies``
      - one unreadable copy of the newest record, one and two unreadable units
-       after it (the second fails), a suspect anchor with and without its
-       bit in ``anchor_bad``, an empty anchor with one unreadable unit, an
+       after it (the second fails), a suspect anchor that r names as
+       prepared (fails) with and without its bit in ``anchor_bad``, and one
+       that r does not name (ignored), an empty anchor with one unreadable unit, an
        image unit of another generation, index or ``next`` (fails), and image
        PBs of older and newer generations in the scan, erased and returned
        with ``BlkErased`` or ``BlkBad``

@@ -323,12 +323,12 @@ which is how a measurement window starts. A write to ``CTRL`` is never locked, s
 ``CNT_CLEAR`` can be written together with ``ENABLE = 1``.
 
 With ``CKPT_ON`` 1, the configuration must give an image of at most 1,024
-PBs and leave room in the pool for it beyond the reserve (see :doc:`interface`,
-"Free space"):
+PBs, leave room in the pool for it beyond the reserve (see :doc:`interface`,
+"Free space"), and leave PBNs for the four anchor PBs:
 
 .. code-block:: text
 
-   I <= 1024  and  PB_COUNT >= RESERVE + 4 + 2 * I
+   I <= 1024  and  PB_COUNT >= RESERVE + 4 + 2 * I  and  PB_COUNT <= 2^30 - 4
 
 with ``I`` from the image size rule of :doc:`checkpoint`. A configuration that
 breaks it is refused where it would be used: a ``CTRL`` write that sets

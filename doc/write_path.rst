@@ -416,10 +416,13 @@ Ports between checkpoint, block table and recovery
      - recovery, checkpoint unit
      - each image PB of the record recovery loads, before ``load_valid``
    * - ``load_valid``, ``load_gen``, ``load_floor``, ``load_anchor``,
-       ``load_anchor_bad``, ``load_image_pbs``
+       ``load_write``, ``load_anchor_bad``, ``load_next``, ``load_image_pbs``
      - recovery, checkpoint unit
-     - the record loaded: generation, floors, active anchor, bad-anchor mask
-       and ``I``
+     - the record loaded: generation, floors, active anchor and its first
+       erased unit, bad-anchor mask, prepared anchor and ``I``
+   * - ``format_done``, ``format_gen``
+     - format, checkpoint unit
+     - format has ended, and the generation to go on above
    * - ``rebuild``, ``rebuild_serial``
      - recovery, block table
      - the rebuild walk, below
