@@ -1,38 +1,46 @@
 // Checkpoint
 //
-// A checkpoint raises hold, waits for the write path's quiet point, spills the
-// heap and flushes the cache. It then erases the checkpoint area that does not
-// hold the newest record and copies the directory, heap, heap metadata and
-// block table into it from DRAM, with up to 64 programs in flight, passing
-// over the area PBs on its skip list. Two copies of the commit record go last,
-// one after the other, and every checkpoint ends with end_o whether it
-// committed or failed. The same unit also runs the lone flush of CMD.FLUSH.
+// A checkpoint raises hold and waits for the write path's quiet point, where it
+// skips itself if nothing was programmed since the last commit. It then takes
+// its image PBs from the block table, spills the heap, flushes the cache and
+// copies the directory, heap, heap metadata and block table into those PBs,
+// up to 64 programs in flight, each image PB's unit 0 first. Two copies of the
+// commit record are appended to the record log in the anchor PBs, and the
+// image the record replaces (or the attempt's own, after a failure) is erased
+// back into the pool. The same unit also runs the lone flush of CMD.FLUSH.
 module thb_ckpt
   import thb_pkg::*;
 (
     input logic                      clk_i,
     input logic                      rst_ni,
     input logic                      test_en_i,
-    // Region bases and sizes, PB count and area size are read
+    // Region bases and sizes, PB count, image PBs and checkpoints on are read
     // verilator lint_off UNUSEDSIGNAL
     input thb_cfg_t                  cfg_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic     [TimestampW-1:0] timestamp_i,
 
     // Requests
-    input logic cmd_ckpt_i,
-    input logic cmd_flush_i,
-    input logic timer_i,
-    input logic gc_req_i,
-    input logic format_done_i,
-    input logic recover_done_i,
+    input logic                cmd_ckpt_i,
+    input logic                cmd_flush_i,
+    input logic                timer_i,
+    input logic                gc_req_i,
+    input logic                format_done_i,
+    input logic [CkptGenW-1:0] format_gen_i,
+    input logic                recover_done_i,
 
-    // Newest record as loaded by recovery
-    input logic                                           recover_load_i,
-    input logic                                           recover_area_i,
-    input logic [  CkptGenW-1:0]                          recover_gen_i,
-    input logic [NumStreams-1:0][    SerialW-1:0]         recover_floor_i,
-    input logic [           1:0][CkptSkipMax-1:0][PbnW:0] recover_skip_i,
+    // Image and newest record as loaded by recovery
+    input logic                                recover_image_valid_i,
+    input logic [  CkptListW-1:0]              recover_image_index_i,
+    input logic [       PbnW-1:0]              recover_image_pbn_i,
+    input logic                                recover_load_i,
+    input logic [   CkptGenW-1:0]              recover_gen_i,
+    input logic [ NumStreams-1:0][SerialW-1:0] recover_floor_i,
+    input logic [CkptAnchorW-1:0]              recover_anchor_i,
+    input logic [         PosW:0]              recover_write_i,
+    input logic [CkptAnchors-1:0]              recover_anchor_bad_i,
+    input logic [  CkptAnchorW:0]              recover_next_i,
+    input logic [       PbnW-1:0]              recover_image_pbs_i,
 
     input  logic other_busy_i,
     output logic busy_o,
@@ -48,6 +56,20 @@ module thb_ckpt
 
     input thb_wr_snapshot_t                               snapshot_i,
     input logic             [NumStreams-1:0][SerialW-1:0] serial_next_i,
+
+    // Block table: image PB grants, the PBs kept for them, and releases
+    input  logic          [PbnW-1:0] free_count_i,
+    output logic                     pb_req_valid_o,
+    input  logic                     pb_req_ready_i,
+    input  logic                     pb_gnt_valid_i,
+    // Only the PBN is read
+    // verilator lint_off UNUSEDSIGNAL
+    input  thb_pb_grant_t            pb_gnt_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic          [PbnW-1:0] pb_need_o,
+    output logic                     blk_op_valid_o,
+    input  logic                     blk_op_ready_i,
+    output thb_blk_op_t              blk_op_o,
 
     // Heap spill
     output logic spill_req_o,
@@ -93,33 +115,41 @@ module thb_ckpt
   localparam int unsigned NumRegions = 4;
   localparam int unsigned RegionW = $clog2(NumRegions);
   localparam int unsigned MetaLinesW = 23;
-  localparam int unsigned SkipIdxW = $clog2(CkptSkipMax);
-  localparam int unsigned SkipCountW = $clog2(CkptSkipMax + 1);
-  // Offsets of the commands in flight lie less than 128 apart, so seven low
-  // bits per tag are enough to find the PB of a failed command
-  localparam int unsigned TagOffsetW = 7;
+  localparam int unsigned ListAddrW = CkptListW + 1;
+  localparam int unsigned WriteW = PosW + 1;
+  localparam int unsigned OpensW = 2;
+  localparam logic [WriteW-1:0] LastUnit = WriteW'((1 << PosW) - 1);
+  localparam logic [WriteW-1:0] PrepareAt = WriteW'(CkptRecordsPerAnchor);
+  localparam logic [OpensW-1:0] OpensMax = OpensW'(CkptAnchors - 1);
   localparam int unsigned ExponentW = 5;
   localparam logic [ExponentW-1:0] RetryFirst = ExponentW'(10);
   localparam logic [ExponentW-1:0] RetryLast = ExponentW'(24);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StIdle,
     StFlushOnly,
     StQuiet,
+    StCheck,
+    StGrant,
     StSpill,
     StFlush,
     StSize,
     StRound,
     StSum,
     StTotal,
-    StFit,
-    StErase,
+    StPlan,
     StImage,
-    StCopy0,
-    StCopy1
+    StLog,
+    StLogWait,
+    StRelease
   } state_e;
 
-  typedef logic [CkptSkipMax-1:0][PbnW:0] skip_list_t;
+  // What the anchor command in flight does
+  typedef enum logic [1:0] {
+    LogOpen,
+    LogPrepare,
+    LogCopy
+  } log_e;
 
   logic                                             clk_gated;
   logic                                             clk_en;
@@ -133,8 +163,11 @@ module thb_ckpt
   logic                                             ckpt_on;
   logic                                             ckpt_off_q;
   logic                                             ckpt_request;
+  logic                                             forced_request;
   logic                                             pending_q;
-  logic                                             areas_known_q;
+  logic                                             forced_q;
+  logic                                             attempt_forced_q;
+  logic                                             log_known_q;
   logic                                             flush_pending_q;
   logic                                             start_flush;
   logic                                             start_ckpt;
@@ -149,33 +182,42 @@ module thb_ckpt
   logic                                             delay_over;
 
   // Committed state
-  logic                                             newest_valid_q;
-  logic                                             newest_area_q;
   logic             [    CkptGenW-1:0]              generation_q;
   logic             [    CkptGenW-1:0]              attempt_q;
   logic             [  NumStreams-1:0][SerialW-1:0] floor_q;
   logic             [  NumStreams-1:0][SerialW-1:0] new_floor;
-
-  // Skip lists
-  skip_list_t       [             1:0]              skip_q;
-  skip_list_t                                       target_skip_q;
-  logic             [  SkipCountW-1:0]              skip_count;
-  logic             [    SkipIdxW-1:0]              skip_free;
-  logic                                             skip_full;
-  logic                                             erase_listed;
-  logic                                             program_listed;
-  logic                                             fail_listed;
-  logic             [        PbnW-1:0]              fail_offset;
-  logic                                             cpl_failed;
-  logic                                             skip_add;
+  logic                                             seq_known_q;
+  logic             [        SeqW-1:0]              committed_seq_q;
+  logic                                             skip;
 
   // Snapshot at the quiet point
-  logic                                             target_area_q;
   logic             [    CkptGenW-1:0]              new_generation_q;
   logic             [  TimestampW-1:0]              timestamp_q;
   thb_wr_snapshot_t                                 snapshot_q;
   logic             [  NumStreams-1:0][SerialW-1:0] serial_next_q;
   logic                                             quiet;
+
+  // Image list: two banks, the held image and the attempt's
+  logic                                             held_bank_q;
+  logic             [        PbnW-1:0]              held_count_q;
+  logic                                             list_re;
+  logic             [   ListAddrW-1:0]              list_raddr;
+  logic             [        PbnW-1:0]              list_rdata;
+  logic                                             list_we;
+  logic             [   ListAddrW-1:0]              list_waddr;
+  logic             [        PbnW-1:0]              list_wdata;
+
+  // Grants
+  logic             [        PbnW-1:0]              image_pbs;
+  logic             [        PbnW-1:0]              taken_q;
+  logic             [        PbnW-1:0]              taken_d;
+  logic             [        PbnW-1:0]              need_q;
+  logic                                             req_q;
+  logic             [             1:0]              settle_q;
+  logic                                             grant_ready;
+  logic                                             grants_done;
+  logic                                             grant_step;
+  logic             [        PbnW-1:0]              image_head_q;
 
   // Image plan
   logic             [  NumRegions-1:0][  UnitW-1:0] region_units_q;
@@ -184,12 +226,7 @@ module thb_ckpt
   logic             [       UnitW-1:0]              sum_low_q;
   logic             [       UnitW-1:0]              sum_high_q;
   logic             [       UnitW-1:0]              image_units_q;
-  logic             [        PbnW-1:0]              area_first_q;
   logic             [    MetaLinesW:0]              meta_lines;
-  logic             [        PbnW-1:0]              record_pb;
-  logic             [        PbnW-1:0]              record_pb_q;
-  logic                                             image_fits;
-  logic                                             area_usable;
 
   // Cache flush
   logic                                             cache_valid_q;
@@ -201,81 +238,135 @@ module thb_ckpt
   // Flash commands
   logic             [NumLocalTags-1:0]              tag_busy_q;
   logic             [NumLocalTags-1:0]              tag_busy_d;
-  logic             [  TagOffsetW-1:0]              tag_offset_q     [NumLocalTags];
+  logic             [        PbnW-1:0]              tag_pb_q         [NumLocalTags];
   logic             [   LocalTagW-1:0]              next_tag_q;
   logic                                             tag_free;
   logic                                             cmd_valid_q;
   logic                                             cmd_accept;
   logic                                             cmd_load;
-  logic                                             cmd_more;
-  logic                                             walk_blocked;
+  logic                                             cmd_free;
   thb_flash_op_e                                    cmd_op_q;
   logic                                             cmd_record_q;
   logic                                             cmd_copy_q;
   logic             [        PuaW-1:0]              cmd_pua_q;
   logic             [       AddrW-1:0]              cmd_addr_q;
   logic             [   LocalTagW-1:0]              cmd_tag_q;
-  logic             [        PbnW-1:0]              issue_offset_q;
+  logic             [        PbnW-1:0]              cmd_index_q;
+  logic             [        PbnW-1:0]              cmd_next_q;
   logic                                             cpl_take;
   logic             [   LocalTagW-1:0]              cpl_tag;
+  logic                                             cpl_ok;
   logic                                             stop_q;
-  logic                                             phase_idle;
-  logic                                             phase_end;
+  logic                                             tags_idle;
 
-  // Erase and program walk
-  logic             [        PbnW-1:0]              erase_offset_q;
-  logic             [        PbnW-1:0]              erase_pbn_q;
-  logic                                             erase_step;
-  logic             [        PbnW-1:0]              program_offset_q;
-  logic             [        PbnW-1:0]              program_pbn_q;
-  logic             [        PosW-1:0]              unit_pos_q;
-  logic                                             program_step;
-  logic                                             pb_next;
+  // Image walk
+  logic                                             image_more;
+  logic                                             image_load;
+  logic                                             region_next;
   logic             [     RegionW-1:0]              region_q;
   logic             [       UnitW-1:0]              region_left_q;
   logic             [       AddrW-1:0]              unit_addr_q;
-  logic                                             region_next;
-  logic                                             record_sent_q;
-  logic                                             pad;
+  logic             [        PosW-1:0]              unit_pos_q;
+  logic             [        PbnW-1:0]              pb_index_q;
+  logic             [        PbnW-1:0]              cur_pbn_q;
+  logic             [        PbnW-1:0]              next_pbn_q;
+  logic                                             fetch_req_q;
+  logic                                             fetch_wait_q;
+  logic                                             chain_ready_q;
+  logic                                             unit0_wait_q;
+  logic             [   LocalTagW-1:0]              unit0_tag_q;
+  logic             [             1:0]              bad_pb_valid_q;
+  logic             [        PbnW-1:0]              bad_pb_q         [           2];
+  logic                                             bad_pb_known;
+
+  // Record log
+  logic             [ CkptAnchorW-1:0]              anchor_q;
+  logic             [      WriteW-1:0]              write_q;
+  logic                                             home_valid_q;
+  logic             [ CkptAnchorW-1:0]              home_q;
+  logic             [ CkptAnchors-1:0]              bad_q;
+  logic                                             leave_q;
+  logic                                             prep_valid_q;
+  logic             [ CkptAnchorW-1:0]              prep_q;
+  logic                                             prep_given_up_q;
+  logic             [      OpensW-1:0]              opens_q;
+  logic                                             copy_q;
+  logic                                             copy0_done_q;
+  log_e                                             log_op_q;
+  logic             [ CkptAnchorW-1:0]              cand_q;
+  logic                                             cand_valid;
+  logic             [ CkptAnchorW-1:0]              cand;
+  logic                                             must_move;
+  logic                                             may_prepare;
+  logic                                             log_issue;
+  logic                                             log_cpl;
+  logic                                             anchor_bad_q;
+
+  // Release
+  logic                                             rel_bank_q;
+  logic             [        PbnW-1:0]              rel_count_q;
+  logic             [        PbnW-1:0]              rel_idx_q;
+  logic                                             rel_attempt_q;
+  logic                                             rel_read_q;
+  logic                                             rel_have_q;
+  logic                                             rel_bad_now;
+  logic                                             rel_erase;
+  logic                                             rel_direct;
+  logic                                             rel_walk_done;
+  logic                                             rel_end;
+  logic                                             op_valid_q;
+  thb_blk_op_t                                      op_q;
+  logic                                             op_from_cpl;
 
   // Outcome
   logic                                             commit;
   logic                                             fail;
+  logic                                             keep_attempt;
   logic                                             done_q;
   logic                                             fail_q;
+  logic                                             skip_q;
   logic                                             spill_q;
 
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
   // A request that arrives before the quiet point is covered by the checkpoint
-  // that is about to take it, so only later ones stay pending.
-  // After reset we do not know which area holds the newest record until format
-  // or recovery has run, so a checkpoint before that could erase it. Requests
-  // are dropped until then.
-  assign ckpt_on = cfg_i.ckpt_area_pbs != '0;
-  assign ckpt_request = ckpt_on &&
-      (format_done_i || recover_done_i || (areas_known_q && (cmd_ckpt_i || timer_i || gc_req_i)));
+  // that is about to take it, so only later ones stay pending. Until format or
+  // recovery has run we do not know which anchor holds the newest record, so
+  // requests are dropped.
+  assign ckpt_on = cfg_i.ckpt_on;
+  assign forced_request = format_done_i || recover_done_i || (log_known_q && cmd_ckpt_i);
+  assign ckpt_request = ckpt_on && (forced_request || (log_known_q && (timer_i || gc_req_i)));
   assign start_flush = state_q == StIdle && flush_pending_q && !other_busy_i;
   assign start_ckpt = state_q == StIdle && pending_q && !flush_pending_q && !other_busy_i &&
-      ckpt_on && !fail_q && (!retry_wait_q || delay_over);
+      ckpt_on && !fail_q && !skip_q && (!retry_wait_q || delay_over);
   assign absorb = start_ckpt || state_q == StQuiet;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      areas_known_q <= 1'b0;
+      log_known_q <= 1'b0;
     end else if (format_done_i || recover_load_i) begin
-      areas_known_q <= 1'b1;
+      log_known_q <= 1'b1;
     end
   end
 
+  // A command, format or recovery always takes its checkpoint; only the timer
+  // and GC alone may be skipped
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q       <= 1'b0;
-      flush_pending_q <= 1'b0;
+      pending_q        <= 1'b0;
+      forced_q         <= 1'b0;
+      attempt_forced_q <= 1'b0;
+      flush_pending_q  <= 1'b0;
     end else begin
       pending_q       <= (pending_q || ckpt_request) && !absorb && ckpt_on;
+      forced_q        <= (forced_q || (ckpt_on && forced_request)) && !absorb && ckpt_on;
       flush_pending_q <= (flush_pending_q || cmd_flush_i) && !start_flush;
+      if (start_ckpt) begin
+        attempt_forced_q <= forced_q || forced_request;
+      end else if (state_q == StQuiet && forced_request) begin
+        attempt_forced_q <= 1'b1;
+      end
     end
   end
 
@@ -283,10 +374,8 @@ module thb_ckpt
   // Retry delay
   // ---------------------------------------------------------------------------
   // The delay is measured against the timers' timestamp, so the clock can stay
-  // off while it runs. The start condition itself wakes the unit. A request
-  // that waits out the delay is not shown on pending_o, so software's commands
-  // are not refused for seconds, and CMD.CHECKPOINT ends the delay so that its
-  // checkpoint shows busy at once.
+  // off while it runs. A skip starts it too, so an idle drive does not reach a
+  // quiet point at every GC request.
   assign elapsed = timestamp_i - fail_time_q;
   assign delay_over = (elapsed >> retry_exponent_q) != '0;
 
@@ -299,7 +388,7 @@ module thb_ckpt
     end else if (format_done_i || recover_load_i) begin
       retry_wait_q  <= 1'b0;
       retry_armed_q <= 1'b0;
-    end else if (fail_q) begin
+    end else if (fail_q || skip_q) begin
       retry_wait_q  <= 1'b1;
       retry_armed_q <= 1'b1;
       fail_time_q   <= timestamp_i;
@@ -319,63 +408,12 @@ module thb_ckpt
   end
 
   // ---------------------------------------------------------------------------
-  // Clock gate
-  // ---------------------------------------------------------------------------
-  // Erases and programs take far longer than the issue, so the gate stays shut
-  // while every command is in flight. The gated clock runs in reset and at
-  // the first edge after it, so the checks on it are sampled through reset.
-  assign clk_en = !started_q || ckpt_request || cmd_flush_i || format_done_i || recover_load_i ||
-      done_q || fail_q || spill_q || (pending_q && !ckpt_on) || start_flush || start_ckpt ||
-      cache_accept || (cache_sent_q && cache_rsp_valid_i) ||
-      (state_q == StQuiet && quiet) || (state_q == StSpill && spill_done_i) ||
-      state_q inside {StSize, StRound, StSum, StTotal, StFit} ||
-      cmd_load || cmd_accept || cpl_take || region_next || erase_step || pb_next || phase_end;
-
-  thb_clock_gate u_clock_gate (
-      .clk_i,
-      .en_i     (clk_en),
-      .test_en_i(test_en_i),
-      .clk_o    (clk_gated)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clk_en_q <= 1'b0;
-    end else begin
-      clk_en_q <= clk_en;
-    end
-  end
-
-  assign clk_en_o = clk_en_q;
-
-  // The floors go to GC, so whether checkpoints are off is registered on the
-  // free clock to keep the configuration off a path straight to an output.
-  // It resets to on, which bars every erase for the first cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ckpt_off_q <= 1'b0;
-    end else begin
-      ckpt_off_q <= !ckpt_on;
-    end
-  end
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_q <= 1'b0;
-    end else begin
-      started_q <= 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   assign quiet = packer_quiet_i && gc_quiet_i && update_idle_i && blocks_idle_i;
   assign cache_done = cache_sent_q && cache_rsp_valid_i;
   assign cache_failed = cache_done && cache_rsp_i.status != CacheOk;
-  assign phase_idle = state_q inside {StErase, StImage, StCopy0, StCopy1} && !cmd_valid_q &&
-      tag_busy_q == '0;
-  assign phase_end = phase_idle && (!cmd_more || stop_q);
+  assign tags_idle = !cmd_valid_q && tag_busy_q == '0;
 
   always_comb begin
     state_d = state_q;
@@ -396,7 +434,18 @@ module thb_ckpt
       end
       StQuiet: begin
         if (quiet) begin
+          state_d = StCheck;
+        end
+      end
+      StCheck: begin
+        state_d = skip ? StIdle : StGrant;
+      end
+      StGrant: begin
+        if (grants_done) begin
           state_d = StSpill;
+        end else if (grant_ready && free_count_i == '0) begin
+          state_d = StRelease;
+          fail    = 1'b1;
         end
       end
       StSpill: begin
@@ -406,60 +455,48 @@ module thb_ckpt
       end
       StFlush: begin
         if (cache_failed) begin
-          state_d = StIdle;
+          state_d = StRelease;
           fail    = 1'b1;
         end else if (cache_done) begin
           state_d = StSize;
         end
       end
-      StSize: begin
-        state_d = StRound;
+      StSize:  state_d = StRound;
+      StRound: state_d = StSum;
+      StSum:   state_d = StTotal;
+      StTotal: state_d = StPlan;
+      StPlan:  state_d = StImage;
+      StImage: begin
+        if (tags_idle && (stop_q || !image_more)) begin
+          state_d = stop_q ? StRelease : StLog;
+          fail    = stop_q;
+        end
       end
-      StRound: begin
-        state_d = StSum;
-      end
-      StSum: begin
-        state_d = StTotal;
-      end
-      StTotal: begin
-        state_d = StFit;
-      end
-      StFit: begin
-        if (image_fits) begin
-          state_d = StErase;
-        end else begin
-          state_d = StIdle;
+      StLog: begin
+        if (log_issue) begin
+          state_d = StLogWait;
+        end else if (must_move && !prep_valid_q && (!cand_valid || opens_q == OpensMax)) begin
+          // No anchor left to open
+          state_d = StRelease;
           fail    = 1'b1;
         end
       end
-      StErase: begin
-        if (phase_end) begin
-          state_d = stop_q || !area_usable ? StIdle : StImage;
-          fail    = stop_q || !area_usable;
+      StLogWait: begin
+        if (log_cpl) begin
+          if (log_op_q == LogCopy && cpl_ok && copy_q) begin
+            state_d = StRelease;
+            commit  = 1'b1;
+          end else begin
+            state_d = StLog;
+          end
         end
       end
-      StImage: begin
-        if (phase_end) begin
-          state_d = stop_q ? StIdle : StCopy0;
-          fail    = stop_q;
-        end
-      end
-      StCopy0: begin
-        if (phase_end) begin
-          state_d = stop_q ? StIdle : StCopy1;
-          fail    = stop_q;
-        end
-      end
-      StCopy1: begin
-        if (phase_end) begin
+      StRelease: begin
+        if (rel_end) begin
           state_d = StIdle;
-          fail    = stop_q;
-          commit  = !stop_q;
         end
       end
-      default: begin
-        state_d = StIdle;
-      end
+      default: state_d = StIdle;
     endcase
   end
 
@@ -468,21 +505,80 @@ module thb_ckpt
       state_q <= StIdle;
       done_q  <= 1'b0;
       fail_q  <= 1'b0;
+      skip_q  <= 1'b0;
       spill_q <= 1'b0;
     end else begin
       state_q <= state_d;
       done_q  <= commit;
       fail_q  <= fail;
-      spill_q <= state_q == StQuiet && quiet;
+      skip_q  <= state_q == StCheck && skip;
+      spill_q <= state_q == StGrant && grants_done;
     end
   end
 
   assign busy_o = !(state_q inside {StIdle, StFlushOnly});
   assign pending_o = pending_q && !retry_wait_q;
   assign flush_busy_o = state_q == StFlushOnly;
-  assign hold_o = busy_o;
+  assign hold_o = busy_o && state_q != StRelease;
   assign spill_req_o = spill_q;
-  assign end_o = done_q || fail_q;
+  assign end_o = done_q || fail_q || skip_q;
+
+  // ---------------------------------------------------------------------------
+  // Clock gate
+  // ---------------------------------------------------------------------------
+  // Erases, programs, grants and the neighbours' answers take far longer than
+  // the issue, so the gate stays shut while the unit only waits for them. The
+  // gated clock runs in reset and at the first edge after it, so the checks on
+  // it are sampled through reset.
+  assign clk_en = !started_q || ckpt_request || cmd_flush_i || format_done_i || recover_load_i ||
+      recover_image_valid_i || done_q || fail_q || skip_q || spill_q || anchor_bad_q ||
+      (pending_q && !ckpt_on) || start_flush || start_ckpt || cache_accept || cache_done ||
+      (state_q == StQuiet && quiet) || (state_q == StSpill && spill_done_i) ||
+      state_q inside {StCheck, StSize, StRound, StSum, StTotal, StPlan} || grant_step ||
+      cmd_load || cmd_accept || cpl_take || region_next || fetch_req_q || fetch_wait_q ||
+      (state_q == StImage && tags_idle) || (state_q == StLog) || rel_read_q || rel_bad_now ||
+      rel_erase || list_re || (blk_op_valid_o && blk_op_ready_i) || rel_end;
+
+  thb_clock_gate u_clock_gate (
+      .clk_i,
+      .en_i     (clk_en),
+      .test_en_i(test_en_i),
+      .clk_o    (clk_gated)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_en_q <= 1'b0;
+    end else begin
+      clk_en_q <= clk_en;
+    end
+  end
+
+  assign clk_en_o = clk_en_q;
+
+  // The floors and the kept PBs go to other units, so whether checkpoints are
+  // off is registered on the free clock to keep the configuration off a path
+  // straight to an output. It resets to on, which bars every erase for the
+  // first cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_off_q <= 1'b0;
+      need_q     <= '0;
+    end else begin
+      ckpt_off_q <= !ckpt_on;
+      need_q     <= ckpt_on ? image_pbs - taken_d : '0;
+    end
+  end
+
+  assign pb_need_o = need_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else begin
+      started_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Committed state and generations
@@ -493,146 +589,156 @@ module thb_ckpt
     end
   end
 
-  // Format leaves no record, and recovery hands over the one it loaded
+  // Nothing programmed since the last commit and no floor to raise
+  assign skip = !attempt_forced_q && seq_known_q && snapshot_q.seq_next == committed_seq_q &&
+      new_floor == floor_q;
+
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      newest_valid_q <= 1'b0;
-      newest_area_q  <= 1'b0;
-      generation_q   <= '0;
-      floor_q        <= '0;
+      generation_q    <= '0;
+      floor_q         <= '0;
+      seq_known_q     <= 1'b0;
+      committed_seq_q <= '0;
     end else if (format_done_i) begin
-      newest_valid_q <= 1'b0;
-      newest_area_q  <= 1'b0;
-      generation_q   <= '0;
-      floor_q        <= '0;
+      generation_q <= '0;
+      floor_q      <= '0;
+      seq_known_q  <= 1'b0;
     end else if (recover_load_i) begin
-      newest_valid_q <= 1'b1;
-      newest_area_q  <= recover_area_i;
-      generation_q   <= recover_gen_i;
-      floor_q        <= recover_floor_i;
+      generation_q <= recover_gen_i;
+      floor_q      <= recover_floor_i;
+      seq_known_q  <= 1'b0;
     end else if (commit) begin
-      newest_valid_q <= 1'b1;
-      newest_area_q  <= target_area_q;
-      generation_q   <= new_generation_q;
-      floor_q        <= new_floor;
+      generation_q    <= new_generation_q;
+      floor_q         <= new_floor;
+      seq_known_q     <= 1'b1;
+      committed_seq_q <= snapshot_q.seq_next;
     end
   end
 
   // Every attempt takes a generation of its own, so units and copies left by a
-  // failed attempt never match its retry
+  // failed attempt never match its retry. A skipped one takes none.
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       attempt_q <= '0;
     end else if (format_done_i) begin
-      attempt_q <= '0;
+      attempt_q <= format_gen_i;
     end else if (recover_load_i) begin
       attempt_q <= recover_gen_i;
-    end else if (start_ckpt) begin
+    end else if (state_q == StCheck && !skip) begin
       attempt_q <= attempt_q + 1'b1;
     end
   end
 
   assign erase_floor_o = ckpt_off_q ? '1 : floor_q;
-  assign generation_o = generation_q;
+  assign generation_o  = generation_q;
+
+  // Nothing in the write path moves while hold is high, so the quiet point's
+  // snapshot is the one the flush leaves in DRAM
+  always_ff @(posedge clk_gated) begin
+    if (state_q == StQuiet && quiet) begin
+      timestamp_q   <= timestamp_i;
+      snapshot_q    <= snapshot_i;
+      serial_next_q <= serial_next_i;
+    end
+    if (state_q == StCheck) begin
+      new_generation_q <= attempt_q + 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // Skip lists
+  // Image list
   // ---------------------------------------------------------------------------
-  // The PB of a failed command is found from the offset of the last command
-  // issued and the low offset bits kept per tag. The target's list is copied
-  // at the start, so the walk's compares do not pass through the area select.
-  assign cpl_failed = cpl_take && flash_cpl_i.status != FlashOk &&
-      state_q inside {StErase, StImage, StCopy0, StCopy1};
-  assign fail_offset = issue_offset_q -
-      PbnW'(TagOffsetW'(issue_offset_q[TagOffsetW-1:0] - tag_offset_q[cpl_tag]));
+  // Bank held_bank_q holds the image the newest record names, the other bank
+  // the attempt's grants or the image recovery names
+  thb_ram_1r1w #(
+      .Depth(2 * CkptImagePbsMax),
+      .Width(PbnW)
+  ) u_list (
+      .clk_i  (clk_gated),
+      .re_i   (list_re),
+      .raddr_i(list_raddr),
+      .rdata_o(list_rdata),
+      .we_i   (list_we),
+      .waddr_i(list_waddr),
+      .wdata_i(list_wdata)
+  );
 
   always_comb begin
-    erase_listed   = 1'b0;
-    program_listed = 1'b0;
-    fail_listed    = 1'b0;
-    skip_count     = '0;
-    skip_free      = '0;
-    skip_full      = 1'b1;
-    for (int i = CkptSkipMax - 1; i >= 0; i--) begin
-      if (target_skip_q[i][PbnW]) begin
-        erase_listed |= target_skip_q[i][PbnW-1:0] == erase_offset_q;
-        program_listed |= target_skip_q[i][PbnW-1:0] == program_offset_q;
-        fail_listed |= target_skip_q[i][PbnW-1:0] == fail_offset;
-        skip_count += 1'b1;
-      end else begin
-        skip_free = SkipIdxW'(i);
-        skip_full = 1'b0;
+    list_we    = 1'b0;
+    list_waddr = {!held_bank_q, CkptListW'(taken_q)};
+    list_wdata = pb_gnt_i.pbn;
+    if (recover_image_valid_i) begin
+      list_we    = 1'b1;
+      list_waddr = {!held_bank_q, recover_image_index_i};
+      list_wdata = recover_image_pbn_i;
+    end else if (state_q == StGrant && pb_gnt_valid_i) begin
+      list_we = 1'b1;
+    end
+  end
+
+  assign list_re = fetch_req_q || (state_q == StRelease && !rel_read_q && !rel_have_q &&
+                                   !rel_walk_done);
+  assign list_raddr = state_q == StRelease ? {rel_bank_q, CkptListW'(rel_idx_q)} :
+      {!held_bank_q, CkptListW'(pb_index_q + 1'b1)};
+
+  // ---------------------------------------------------------------------------
+  // Grants
+  // ---------------------------------------------------------------------------
+  // One request at a time, each once the previous grant's entry is written, so
+  // free_count_i counts it and the flush finds every entry in the cache
+  assign image_pbs = cfg_i.ckpt_pbs;
+  assign grant_ready = state_q == StGrant && !req_q && settle_q == '0 && blocks_idle_i &&
+      taken_q != image_pbs;
+  assign grants_done = state_q == StGrant && !req_q && settle_q == '0 && blocks_idle_i &&
+      taken_q == image_pbs;
+  assign grant_step = (grant_ready || grants_done) || pb_gnt_valid_i || settle_q != '0;
+
+  always_comb begin
+    taken_d = taken_q;
+    if (done_q || fail_q || skip_q) begin
+      taken_d = '0;
+    end else if (state_q == StGrant && pb_gnt_valid_i) begin
+      taken_d = taken_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q    <= 1'b0;
+      settle_q <= '0;
+      taken_q  <= '0;
+    end else begin
+      taken_q <= taken_d;
+      if (grant_ready && free_count_i != '0) begin
+        req_q <= 1'b1;
+      end else if (pb_gnt_valid_i) begin
+        req_q <= 1'b0;
+      end
+      if (state_q == StGrant && pb_gnt_valid_i) begin
+        settle_q <= 2'd2;
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
       end
     end
   end
 
-  assign skip_add = cpl_failed && !fail_listed && !skip_full;
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skip_q <= '0;
-    end else if (format_done_i) begin
-      skip_q <= '0;
-    end else if (recover_load_i) begin
-      skip_q <= recover_skip_i;
-    end else if (skip_add) begin
-      skip_q[target_area_q][skip_free] <= {1'b1, fail_offset};
-    end
-  end
-
   always_ff @(posedge clk_gated) begin
-    if (start_ckpt) begin
-      target_skip_q <= skip_q[newest_valid_q&&!newest_area_q];
-    end else if (skip_add) begin
-      target_skip_q[skip_free] <= {1'b1, fail_offset};
+    if (state_q == StGrant && pb_gnt_valid_i && taken_q == '0) begin
+      image_head_q <= pb_gnt_i.pbn;
     end
   end
 
-  // A failed program stops the issue, and so does a failed erase that finds
-  // the list full
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stop_q <= 1'b0;
-    end else if (start_ckpt) begin
-      stop_q <= 1'b0;
-    end else if (cpl_failed && (state_q != StErase || (!fail_listed && skip_full))) begin
-      stop_q <= 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Snapshot
-  // ---------------------------------------------------------------------------
-  // Nothing in the write path moves while hold is high, so the snapshot taken
-  // after the flush is still the quiet point's.
-  always_ff @(posedge clk_gated) begin
-    if (start_ckpt) begin
-      target_area_q    <= newest_valid_q && !newest_area_q;
-      new_generation_q <= attempt_q + 1'b1;
-    end
-    if (state_q == StQuiet && quiet) begin
-      timestamp_q <= timestamp_i;
-    end
-    if (state_q == StFlush && cache_done) begin
-      snapshot_q    <= snapshot_i;
-      serial_next_q <= serial_next_i;
-    end
-  end
+  assign pb_req_valid_o = req_q;
 
   // ---------------------------------------------------------------------------
   // Image plan
   // ---------------------------------------------------------------------------
   // Each region is rounded up to whole 4 KiB units with shifts and an
   // increment, then the four sizes are added over two cycles. The increment
-  // gets a cycle of its own because the configuration arrives late. The copies
-  // move to the next PB when the image ends at unit 1,022 of a PB, and the
-  // area needs a spare PB beyond the one holding them.
+  // gets a cycle of its own because the configuration arrives late.
   assign meta_lines = cfg_i.heap_size[AddrW-1:13] >= (AddrW - 13)'(1 << MetaLinesW) ?
       (MetaLinesW + 1)'(1 << MetaLinesW) : (MetaLinesW + 1)'(cfg_i.heap_size[13+:MetaLinesW]);
   assign region_base = {cfg_i.block_base, cfg_i.heap_meta_base, cfg_i.heap_base, cfg_i.dir_base};
-  assign record_pb = PbnW'(image_units_q >> PosW) + PbnW'(image_units_q[PosW-1:0] == '1);
-  assign image_fits = {1'b0, record_pb} + 1'b1 < {1'b0, cfg_i.ckpt_area_pbs};
-  assign area_usable = {1'b0, record_pb_q} + (PbnW + 1)'(skip_count) < {1'b0, cfg_i.ckpt_area_pbs};
 
   always_ff @(posedge clk_gated) begin
     if (state_q == StSize) begin
@@ -646,7 +752,6 @@ module thb_ckpt
         cfg_i.heap_size[11:0] != '0,
         cfg_i.lb_count[9:0] != '0
       };
-      area_first_q <= cfg_i.pb_count + (target_area_q ? cfg_i.ckpt_area_pbs : '0);
     end
     if (state_q == StRound) begin
       for (int r = 0; r < NumRegions; r++) begin
@@ -660,9 +765,6 @@ module thb_ckpt
 
     if (state_q == StTotal) begin
       image_units_q <= sum_low_q + sum_high_q;
-    end
-    if (state_q == StFit) begin
-      record_pb_q <= record_pb;
     end
   end
 
@@ -698,150 +800,303 @@ module thb_ckpt
   assign cache_req_valid_o = cache_valid_q;
 
   // ---------------------------------------------------------------------------
-  // Erase and program walk
+  // Image walk
   // ---------------------------------------------------------------------------
-  // Local tags are handed out round-robin, so a command waits only for the one
-  // issued 64 commands before it. Every phase starts with all tags free. A PB
-  // on the list costs the walk one cycle and no command.
+  // Units go out in image order, one PB after the other. The walk reads the
+  // next PB of the chain from the list a PB ahead, and holds unit 1 of each PB
+  // until its unit 0 has completed, so a PB whose unit 0 reads erased after a
+  // reset holds nothing.
   assign tag_free = !tag_busy_q[next_tag_q];
   assign cmd_accept = cmd_valid_q && flash_cmd_ready_i;
+  assign cmd_free = (!cmd_valid_q || cmd_accept) && tag_free;
+  assign image_more = region_left_q != '0 || region_q != RegionW'(NumRegions - 1);
   assign region_next = state_q == StImage && region_left_q == '0 &&
       region_q != RegionW'(NumRegions - 1);
-  assign walk_blocked = state_q == StErase ? erase_listed : program_listed;
-  assign erase_step = state_q == StErase && cmd_more && erase_listed && !stop_q;
-  assign pb_next = state_q inside {StImage, StCopy0, StCopy1} && program_listed && !stop_q;
-  assign program_step = cmd_load && state_q inside {StImage, StCopy0};
-  assign pad = state_q == StImage && phase_end && !stop_q && unit_pos_q == '1;
-
-  always_comb begin
-    unique case (state_q)
-      StErase:          cmd_more = erase_offset_q != cfg_i.ckpt_area_pbs;
-      StImage:          cmd_more = region_left_q != '0 || region_q != RegionW'(NumRegions - 1);
-      StCopy0, StCopy1: cmd_more = !record_sent_q;
-      default:          cmd_more = 1'b0;
-    endcase
-  end
-
-  // A failed command stops the issue, and the phase ends once the rest drain
-  assign cmd_load = state_q inside {StErase, StImage, StCopy0, StCopy1} && cmd_more &&
-      !region_next && !walk_blocked && !stop_q && tag_free && (!cmd_valid_q || cmd_accept);
+  assign image_load = state_q == StImage && image_more && !region_next && !stop_q &&
+      chain_ready_q && !unit0_wait_q && cmd_free;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      cmd_valid_q   <= 1'b0;
-      next_tag_q    <= '0;
       region_q      <= '0;
       region_left_q <= '0;
-      record_sent_q <= 1'b0;
+      fetch_req_q   <= 1'b0;
+      fetch_wait_q  <= 1'b0;
+      chain_ready_q <= 1'b0;
+      unit0_wait_q  <= 1'b0;
+    end else begin
+      if (state_q == StPlan) begin
+        region_q      <= '0;
+        region_left_q <= region_units_q[0];
+      end else if (region_next) begin
+        region_q      <= region_q + 1'b1;
+        region_left_q <= region_units_q[region_q+1'b1];
+      end else if (image_load) begin
+        region_left_q <= region_left_q - 1'b1;
+      end
+
+      // The next PB of the chain, read a cycle after the walk moves on
+      fetch_req_q  <= state_q == StPlan || (image_load && unit_pos_q == '1);
+      fetch_wait_q <= fetch_req_q;
+      if (state_q == StPlan || (image_load && unit_pos_q == '1)) begin
+        chain_ready_q <= 1'b0;
+      end else if (fetch_wait_q) begin
+        chain_ready_q <= 1'b1;
+      end
+
+      if (image_load && unit_pos_q == '0) begin
+        unit0_wait_q <= 1'b1;
+      end else if (cpl_take && cpl_tag == unit0_tag_q) begin
+        unit0_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (state_q == StPlan) begin
+      unit_pos_q  <= '0;
+      pb_index_q  <= '0;
+      cur_pbn_q   <= image_head_q;
+      unit_addr_q <= region_base[0];
+    end else begin
+      if (image_load) begin
+        unit_pos_q <= unit_pos_q + 1'b1;
+        if (unit_pos_q == '1) begin
+          pb_index_q <= pb_index_q + 1'b1;
+          cur_pbn_q  <= next_pbn_q;
+        end
+      end
+      if (region_next) begin
+        unit_addr_q <= region_base[region_q+1'b1];
+      end else if (image_load) begin
+        unit_addr_q <= unit_addr_q + AddrW'(PuBytes);
+      end
+    end
+    if (fetch_wait_q) begin
+      next_pbn_q <= pb_index_q + 1'b1 < image_pbs ? list_rdata : '1;
+    end
+    if (image_load && unit_pos_q == '0) begin
+      unit0_tag_q <= next_tag_q;
+    end
+  end
+
+  // A failed program stops the issue. The PBs it failed in are retired at the
+  // release; commands in flight lie within 64 units, so in at most two PBs.
+  assign cpl_ok = flash_cpl_i.status == FlashOk;
+  assign bad_pb_known = (bad_pb_valid_q[0] && bad_pb_q[0] == tag_pb_q[cpl_tag]) ||
+      (bad_pb_valid_q[1] && bad_pb_q[1] == tag_pb_q[cpl_tag]);
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stop_q         <= 1'b0;
+      bad_pb_valid_q <= '0;
+    end else if (state_q == StCheck) begin
+      stop_q         <= 1'b0;
+      bad_pb_valid_q <= '0;
+    end else if (cpl_take && !cpl_ok && state_q == StImage) begin
+      stop_q <= 1'b1;
+      if (!bad_pb_known) begin
+        bad_pb_valid_q <= {bad_pb_valid_q[0], 1'b1};
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (cpl_take && !cpl_ok && state_q == StImage && !bad_pb_known) begin
+      bad_pb_q[1] <= bad_pb_q[0];
+      bad_pb_q[0] <= tag_pb_q[cpl_tag];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Record log
+  // ---------------------------------------------------------------------------
+  // The next anchor to erase: after the active one, neither bad nor home. An
+  // anchor is erased only while no committed record names it, so a cut or
+  // failed erase never hides a newer record from recovery.
+  always_comb begin
+    cand_valid = 1'b0;
+    cand       = anchor_q;
+    for (int step = CkptAnchors - 1; step >= 1; step--) begin
+      automatic logic [CkptAnchorW-1:0] a = anchor_q + CkptAnchorW'(step);
+      if (!bad_q[a] && !(home_valid_q && home_q == a)) begin
+        cand_valid = 1'b1;
+        cand       = a;
+      end
+    end
+  end
+
+  assign must_move = leave_q || (copy_q ? write_q > LastUnit : write_q > LastUnit - 1'b1);
+  assign may_prepare = !copy_q && !must_move && write_q >= PrepareAt && !prep_valid_q &&
+      !prep_given_up_q;
+  assign log_issue = state_q == StLog && cmd_free &&
+      (must_move ? !prep_valid_q && cand_valid && opens_q != OpensMax :
+       !may_prepare || (cand_valid && opens_q != OpensMax));
+  assign log_cpl = state_q == StLogWait && cpl_take;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_q        <= CkptAnchorW'(CkptAnchors - 1);
+      write_q         <= '0;
+      home_valid_q    <= 1'b0;
+      home_q          <= '0;
+      bad_q           <= '0;
+      leave_q         <= 1'b1;
+      prep_valid_q    <= 1'b0;
+      prep_q          <= '0;
+      prep_given_up_q <= 1'b0;
+      opens_q         <= '0;
+      copy_q          <= 1'b0;
+      copy0_done_q    <= 1'b0;
+      log_op_q        <= LogCopy;
+      cand_q          <= '0;
+      anchor_bad_q    <= 1'b0;
+    end else begin
+      anchor_bad_q <= log_cpl && log_op_q != LogCopy && !cpl_ok;
+      if (format_done_i) begin
+        anchor_q     <= CkptAnchorW'(CkptAnchors - 1);
+        write_q      <= '0;
+        home_valid_q <= 1'b0;
+        bad_q        <= '0;
+        leave_q      <= 1'b1;
+        prep_valid_q <= 1'b0;
+      end else if (recover_load_i) begin
+        anchor_q     <= recover_anchor_i;
+        home_q       <= recover_anchor_i;
+        home_valid_q <= 1'b1;
+        write_q      <= recover_write_i;
+        bad_q        <= recover_anchor_bad_i;
+        leave_q      <= 1'b0;
+        prep_valid_q <= recover_next_i[CkptAnchorW];
+        prep_q       <= recover_next_i[CkptAnchorW-1:0];
+      end else if (state_q == StCheck) begin
+        opens_q         <= '0;
+        copy_q          <= 1'b0;
+        copy0_done_q    <= 1'b0;
+        prep_given_up_q <= 1'b0;
+      end else if (state_q == StLog && must_move && prep_valid_q) begin
+        // A prepared anchor takes the log without an erase
+        anchor_q     <= prep_q;
+        write_q      <= '0;
+        leave_q      <= 1'b0;
+        prep_valid_q <= 1'b0;
+        copy_q       <= 1'b0;
+      end else if (state_q == StLog && may_prepare && (!cand_valid || opens_q == OpensMax)) begin
+        prep_given_up_q <= 1'b1;
+      end else if (log_issue) begin
+        log_op_q <= must_move ? LogOpen : may_prepare ? LogPrepare : LogCopy;
+        cand_q   <= cand;
+      end else if (log_cpl) begin
+        unique case (log_op_q)
+          LogOpen, LogPrepare: begin
+            opens_q <= opens_q + 1'b1;
+            if (!cpl_ok) begin
+              bad_q[cand_q] <= 1'b1;
+            end else if (log_op_q == LogOpen) begin
+              anchor_q <= cand_q;
+              write_q  <= '0;
+              leave_q  <= 1'b0;
+              copy_q   <= 1'b0;
+            end else begin
+              prep_valid_q <= 1'b1;
+              prep_q       <= cand_q;
+            end
+          end
+          default: begin
+            write_q <= write_q + 1'b1;
+            if (cpl_ok && !copy_q) begin
+              copy_q       <= 1'b1;
+              copy0_done_q <= 1'b1;
+            end else if (copy_q && !cpl_ok && write_q == LastUnit) begin
+              // No unit left for copy 1: the record starts again elsewhere
+              copy_q <= 1'b0;
+            end
+            if (cpl_ok && copy_q) begin
+              home_q       <= anchor_q;
+              home_valid_q <= 1'b1;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Flash command
+  // ---------------------------------------------------------------------------
+  assign cmd_load = image_load || log_issue || rel_erase;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+      next_tag_q  <= '0;
     end else begin
       if (cmd_load) begin
         cmd_valid_q <= 1'b1;
       end else if (cmd_accept) begin
         cmd_valid_q <= 1'b0;
       end
-
-      if (state_q == StFit) begin
-        next_tag_q <= '0;
-      end else if (cmd_load) begin
+      if (cmd_load) begin
         next_tag_q <= next_tag_q + 1'b1;
       end
-
-      if (state_q == StFit) begin
-        region_q      <= '0;
-        region_left_q <= region_units_q[0];
-      end else if (region_next) begin
-        region_q      <= region_q + 1'b1;
-        region_left_q <= region_units_q[region_q+1'b1];
-      end else if (cmd_load && state_q == StImage) begin
-        region_left_q <= region_left_q - 1'b1;
-      end
-
-      if (state_q == StFit || (state_q == StCopy0 && phase_end)) begin
-        record_sent_q <= 1'b0;
-      end else if (cmd_load && state_q inside {StCopy0, StCopy1}) begin
-        record_sent_q <= 1'b1;
-      end
     end
   end
 
-  // The program walk moves to the next PB after unit 1,023 and then on past
-  // every PB on the list
   always_ff @(posedge clk_gated) begin
-    if (state_q == StFit) begin
-      erase_offset_q   <= '0;
-      erase_pbn_q      <= area_first_q;
-      program_offset_q <= '0;
-      program_pbn_q    <= area_first_q;
-      unit_pos_q       <= '0;
-      unit_addr_q      <= region_base[0];
-    end else begin
-      if (erase_step || (cmd_load && state_q == StErase)) begin
-        erase_offset_q <= erase_offset_q + 1'b1;
-        erase_pbn_q    <= erase_pbn_q + 1'b1;
-      end
-      if (pb_next || ((program_step || pad) && unit_pos_q == '1)) begin
-        program_offset_q <= program_offset_q + 1'b1;
-        program_pbn_q    <= program_pbn_q + 1'b1;
-      end
-      if (program_step || pad) begin
-        unit_pos_q <= unit_pos_q + 1'b1;
-      end
-      if (region_next) begin
-        unit_addr_q <= region_base[region_q+1'b1];
-      end else if (cmd_load && state_q == StImage) begin
-        unit_addr_q <= unit_addr_q + AddrW'(PuBytes);
-      end
-    end
-
     if (cmd_load) begin
       cmd_tag_q    <= next_tag_q;
-      cmd_record_q <= state_q inside {StCopy0, StCopy1};
-      cmd_copy_q   <= state_q == StCopy1;
-      unique case (state_q)
-        StErase: begin
-          cmd_op_q       <= FlashErase;
-          cmd_pua_q      <= {erase_pbn_q, {PosW{1'b0}}};
-          cmd_addr_q     <= '0;
-          issue_offset_q <= erase_offset_q;
-        end
-        StImage: begin
-          cmd_op_q       <= FlashProgramDram;
-          cmd_pua_q      <= {program_pbn_q, unit_pos_q};
-          cmd_addr_q     <= unit_addr_q;
-          issue_offset_q <= program_offset_q;
-        end
-        default: begin
-          cmd_op_q       <= FlashProgramDram;
-          cmd_pua_q      <= {program_pbn_q, unit_pos_q};
-          cmd_addr_q     <= cfg_i.ckpt_base;
-          issue_offset_q <= program_offset_q;
-        end
-      endcase
-      tag_offset_q[next_tag_q] <= state_q == StErase ? erase_offset_q[TagOffsetW-1:0] :
-          program_offset_q[TagOffsetW-1:0];
+      cmd_record_q <= log_issue && !must_move && !may_prepare;
+      cmd_copy_q   <= copy_q;
+      cmd_index_q  <= pb_index_q;
+      cmd_next_q   <= next_pbn_q;
+      if (image_load) begin
+        cmd_op_q             <= FlashProgramDram;
+        cmd_pua_q            <= {cur_pbn_q, unit_pos_q};
+        cmd_addr_q           <= unit_addr_q;
+        tag_pb_q[next_tag_q] <= pb_index_q;
+      end else if (log_issue) begin
+        cmd_op_q <= must_move || may_prepare ? FlashErase : FlashProgramDram;
+        cmd_pua_q <= {
+          cfg_i.pb_count + PbnW'(must_move || may_prepare ? cand : anchor_q),
+          must_move || may_prepare ? PosW'(0) : PosW'(write_q)
+        };
+        cmd_addr_q <= cfg_i.ckpt_base;
+      end else begin
+        cmd_op_q             <= FlashErase;
+        cmd_pua_q            <= {list_rdata, PosW'(0)};
+        cmd_addr_q           <= '0;
+        tag_pb_q[next_tag_q] <= list_rdata;
+      end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Flash command and commit record
-  // ---------------------------------------------------------------------------
   // The OOB is built from registers that hold still for the whole checkpoint,
-  // so it needs no flops of its own. The list changes only on a failure, and
-  // no copy is sent after one.
-  thb_ckpt_record_t record;
+  // so it needs no flops of its own
+  thb_ckpt_record_t    record;
+  thb_ckpt_image_oob_t image_oob;
 
   always_comb begin
-    record             = '0;
-    record.stream      = StreamCkpt;
-    record.timestamp   = timestamp_q;
-    record.generation  = SeqW'(new_generation_q);
-    record.seq_next    = snapshot_q.seq_next;
-    record.start       = snapshot_q.start;
-    record.serial_next = serial_next_q;
-    record.units       = 32'(image_units_q);
-    record.magic       = CkptMagic;
-    record.copy        = cmd_copy_q;
-    record.skip        = target_skip_q;
+    record               = '0;
+    record.stream        = StreamCkpt;
+    record.timestamp     = timestamp_q;
+    record.generation    = SeqW'(new_generation_q);
+    record.seq_next      = snapshot_q.seq_next;
+    record.start         = snapshot_q.start;
+    record.serial_next   = serial_next_q;
+    record.units         = 32'(image_units_q);
+    record.magic         = CkptMagic;
+    record.copy          = cmd_copy_q;
+    record.image_head    = image_head_q;
+    record.image_pbs     = image_pbs;
+    record.anchor_bad    = bad_q;
+    record.next_ready    = prep_valid_q;
+    record.next_anchor   = prep_valid_q ? prep_q : '0;
+
+    image_oob            = '0;
+    image_oob.stream     = StreamCkpt;
+    image_oob.timestamp  = timestamp_q;
+    image_oob.generation = SeqW'(new_generation_q);
+    image_oob.index      = cmd_index_q;
+    image_oob.next       = cmd_next_q;
   end
 
   always_comb begin
@@ -854,8 +1109,7 @@ module thb_ckpt
       if (cmd_record_q) begin
         flash_cmd_o.oob = thb_oob_t'(record);
       end else if (cmd_op_q != FlashErase) begin
-        flash_cmd_o.oob.stream = StreamCkpt;
-        flash_cmd_o.oob.seq    = SeqW'(new_generation_q);
+        flash_cmd_o.oob = thb_oob_t'(image_oob);
       end
     end
   end
@@ -865,10 +1119,11 @@ module thb_ckpt
   // ---------------------------------------------------------------------------
   // Completions
   // ---------------------------------------------------------------------------
-  // Completions are taken at once while a checkpoint runs. Outside one the
+  // Taken at once while a checkpoint runs, except in the release while the
+  // block-table operation of the last one still waits. Outside a checkpoint the
   // client port belongs to format or recovery.
-  assign flash_cpl_ready_o = busy_o;
-  assign cpl_take = flash_cpl_valid_i && busy_o;
+  assign flash_cpl_ready_o = busy_o && !(state_q == StRelease && op_valid_q);
+  assign cpl_take = flash_cpl_valid_i && flash_cpl_ready_o;
   assign cpl_tag = flash_cpl_i.id[LocalTagW-1:0];
 
   always_comb begin
@@ -890,52 +1145,150 @@ module thb_ckpt
   end
 
   // ---------------------------------------------------------------------------
+  // Outcome and release
+  // ---------------------------------------------------------------------------
+  // A commit, or a failure once copy 0 has completed, makes the attempt's image
+  // the held one and releases the previous image. Any other failure releases
+  // the attempt's own PBs, retiring those with a failed program unerased.
+  assign keep_attempt = commit || (fail && copy0_done_q);
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_bank_q   <= 1'b0;
+      held_count_q  <= '0;
+      rel_bank_q    <= 1'b0;
+      rel_count_q   <= '0;
+      rel_attempt_q <= 1'b0;
+    end else if (format_done_i) begin
+      held_count_q <= '0;
+    end else if (recover_load_i) begin
+      held_bank_q  <= !held_bank_q;
+      held_count_q <= recover_image_pbs_i;
+    end else if (keep_attempt) begin
+      held_bank_q   <= !held_bank_q;
+      held_count_q  <= taken_q;
+      rel_bank_q    <= held_bank_q;
+      rel_count_q   <= held_count_q;
+      rel_attempt_q <= 1'b0;
+    end else if (fail) begin
+      rel_bank_q    <= !held_bank_q;
+      rel_count_q   <= taken_q;
+      rel_attempt_q <= 1'b1;
+    end
+  end
+
+  // The walk reads one list entry, then erases its PB or retires it directly
+  assign rel_walk_done = rel_idx_q == rel_count_q;
+  assign rel_bad_now = state_q == StRelease && rel_have_q && rel_attempt_q &&
+      ((bad_pb_valid_q[0] && bad_pb_q[0] == rel_idx_q) ||
+       (bad_pb_valid_q[1] && bad_pb_q[1] == rel_idx_q));
+  assign rel_direct = rel_bad_now && !op_valid_q && !flash_cpl_valid_i;
+  assign rel_erase = state_q == StRelease && rel_have_q && !rel_bad_now && cmd_free;
+  assign op_from_cpl = cpl_take && state_q == StRelease;
+  assign rel_end = state_q == StRelease && rel_walk_done && !rel_read_q && !rel_have_q &&
+      tags_idle && !op_valid_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_idx_q  <= '0;
+      rel_read_q <= 1'b0;
+      rel_have_q <= 1'b0;
+      op_valid_q <= 1'b0;
+    end else begin
+      if (state_q != StRelease) begin
+        rel_idx_q  <= '0;
+        rel_read_q <= 1'b0;
+        rel_have_q <= 1'b0;
+      end else begin
+        rel_read_q <= list_re;
+        if (rel_read_q) begin
+          rel_have_q <= 1'b1;
+        end else if (rel_erase || rel_direct) begin
+          rel_have_q <= 1'b0;
+          rel_idx_q  <= rel_idx_q + 1'b1;
+        end
+      end
+
+      if (op_from_cpl || rel_direct) begin
+        op_valid_q <= 1'b1;
+      end else if (blk_op_ready_i) begin
+        op_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (op_from_cpl) begin
+      op_q.op  <= cpl_ok ? BlkErased : BlkBad;
+      op_q.pbn <= tag_pb_q[cpl_tag];
+    end else if (rel_direct) begin
+      op_q.op  <= BlkBad;
+      op_q.pbn <= list_rdata;
+    end
+    op_q.serial <= '0;
+    op_q.count  <= '0;
+  end
+
+  assign blk_op_valid_o = op_valid_q;
+  assign blk_op_o = op_valid_q ? op_q : '0;
+
+  // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
   always_comb begin
     events_o           = '0;
     events_o.ckpt_done = done_q;
     events_o.ckpt_fail = fail_q;
+    events_o.bad_block = anchor_bad_q;
   end
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `THB_ASSERT_KNOWN(request_known, {cmd_ckpt_i, cmd_flush_i, timer_i, gc_req_i, format_done_i,
-                                    recover_done_i, recover_load_i})
-  `THB_ASSERT_KNOWN(ready_known, {flash_cmd_ready_i, cache_req_ready_i})
-  `THB_ASSERT_KNOWN(valid_known, {flash_cpl_valid_i, cache_rsp_valid_i, spill_done_i})
+                                    recover_done_i, recover_load_i, recover_image_valid_i})
+  `THB_ASSERT_KNOWN(ready_known, {flash_cmd_ready_i, cache_req_ready_i, blk_op_ready_i})
+  `THB_ASSERT_KNOWN(valid_known, {
+                    flash_cpl_valid_i, cache_rsp_valid_i, spill_done_i, pb_gnt_valid_i})
   `THB_ASSERT_KNOWN(quiet_known, {packer_quiet_i, gc_quiet_i, update_idle_i, blocks_idle_i,
                                   other_busy_i})
   `THB_ASSERT_KNOWN(clk_en_known, clk_en)
   `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
   `THB_ASSERT_HANDSHAKE(flash_cmd_stable, flash_cmd_valid_o, flash_cmd_ready_i, flash_cmd_o)
+  `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
+  `THB_ASSERT(pb_req_held, pb_req_valid_o && !pb_req_ready_i |=> pb_req_valid_o)
+  `THB_ASSERT(grant_with_request, pb_gnt_valid_i |-> pb_req_valid_o && pb_req_ready_i)
   `THB_ASSERT(cpl_tag_busy, cpl_take |-> tag_busy_q[cpl_tag])
   `THB_ASSERT(
       owned_only_when_busy,
-      !busy_o && !flush_busy_o |-> !cache_req_valid_o && !flash_cmd_valid_o && !flash_cpl_ready_o)
+      !busy_o && !flush_busy_o |-> !cache_req_valid_o && !flash_cmd_valid_o && !flash_cpl_ready_o && !blk_op_valid_o && !pb_req_valid_o)
   `THB_ASSERT(one_owner, busy_o || flush_busy_o |-> !other_busy_i)
   `THB_ASSERT(idle_tags_free, !busy_o |-> tag_busy_q == '0 && !cmd_valid_q)
   `THB_ASSERT(flush_only_alone, flush_busy_o |-> !busy_o && !hold_o)
   `THB_ASSERT(
       no_ckpt_when_off,
       !ckpt_on && state_q == StIdle |=> !hold_o && !events_o.ckpt_done && !events_o.ckpt_fail)
-  `THB_ASSERT(load_when_idle, format_done_i || recover_load_i |-> !busy_o)
-  `THB_ASSERT(copy_alone,
-              cmd_load && state_q inside {StCopy0, StCopy1} |-> tag_busy_q == '0 && !stop_q)
+  `THB_ASSERT(load_when_idle, format_done_i || recover_load_i || recover_image_valid_i |-> !busy_o)
+  `THB_ASSERT(log_alone, log_issue |-> tag_busy_q == '0 && !stop_q)
   `THB_ASSERT(end_once, end_o |=> !end_o)
-  `THB_ASSERT(no_program_listed, cmd_load |-> !walk_blocked)
+  `THB_ASSERT(home_never_erased,
+              log_issue && (must_move || may_prepare) |-> !(home_valid_q && cand == home_q))
+  `THB_ASSERT(unit1_after_unit0, image_load && unit_pos_q != '0 |-> !unit0_wait_q)
   `THB_ASSERT(spill_in_hold, spill_req_o |-> hold_o)
+  `THB_ASSERT(grants_in_range, taken_q <= image_pbs || !busy_o)
   `THB_ASSERT(cache_rsp_single, cache_done |-> !cache_valid_q)
-  `THB_COVER(tags_exhausted, cmd_more && !tag_free && state_q == StImage)
-  `THB_COVER(program_failed, cpl_failed && state_q == StImage)
-  `THB_COVER(erase_skipped, skip_add && state_q == StErase)
-  `THB_COVER(list_overflow, cpl_failed && !fail_listed && skip_full)
-  `THB_COVER(walk_past_listed, pb_next)
-  `THB_COVER(copies_padded, pad)
+  `THB_COVER(tags_exhausted, image_more && !tag_free && state_q == StImage)
+  `THB_COVER(program_failed, cpl_take && !cpl_ok && state_q == StImage)
+  `THB_COVER(unit0_held, state_q == StImage && unit0_wait_q && unit_pos_q == PosW'(1))
+  `THB_COVER(anchor_prepared, log_cpl && log_op_q == LogPrepare && cpl_ok)
+  `THB_COVER(anchor_entered, state_q == StLog && must_move && prep_valid_q)
+  `THB_COVER(anchor_failed, anchor_bad_q)
+  `THB_COVER(copy_stepped, log_cpl && log_op_q == LogCopy && !cpl_ok)
+  `THB_COVER(skipped, skip_q)
+  `THB_COVER(no_free_pb, state_q == StGrant && grant_ready && free_count_i == '0)
+  `THB_COVER(release_direct_bad, rel_direct)
   `THB_COVER(retry_waits, state_q == StIdle && pending_q && retry_wait_q && !delay_over)
   `THB_COVER(request_pending, pending_q && busy_o)
-  `THB_COVER(image_too_big, state_q == StFit && !image_fits)
   `THB_COVER(empty_region, region_next && region_units_q[region_q+1'b1] == '0)
 
 endmodule
