@@ -35,6 +35,7 @@ module thb_format_tb;
   logic cache_rsp_valid = 1'b0;
   thb_cache_rsp_t cache_rsp = '0;
   thb_event_t events;
+  logic [CkptGenW-1:0] format_gen;
   logic cfg_refused;
   logic clk_en;
 
@@ -62,6 +63,7 @@ module thb_format_tb;
       .cache_rsp_valid_i(cache_rsp_valid),
       .cache_rsp_i      (cache_rsp),
       .events_o         (events),
+      .format_gen_o     (format_gen),
       .cfg_refused_o    (cfg_refused),
       .clk_en_o         (clk_en)
   );
@@ -113,6 +115,11 @@ module thb_format_tb;
   int mem_errs = 0;
   int refusals = 0;
   int area_erased_at_done = -1;
+  int read_due = -1;
+  logic [CkptGenW-1:0] format_gen_at_done = '0;
+  int read_anchor = 0;
+  int read_unit = 0;
+  bit read_cpl = 1'b0;
   int start_cycle = -1;
   int en_cycles = 0;
   int busy_cycles = 0;
@@ -122,9 +129,57 @@ module thb_format_tb;
     errors++;
   endfunction
 
-  // First PB past both checkpoint areas
+  // First PB past the anchors
   function automatic int area_end();
-    return int'(cfg.pb_count) + 2 * int'(cfg.ckpt_area_pbs);
+    return int'(cfg.pb_count) + (cfg.ckpt_on ? CkptAnchors : 0);
+  endfunction
+
+  // Anchor contents the earlier life left: per unit 0 erased, 1 a record of
+  // generation anchor_gen, 2 uncorrectable, 3 readable but no record
+  int anchor_kind[CkptAnchors][int];
+  logic [SeqW-1:0] anchor_gen[CkptAnchors][int];
+  int head_reads = 0;
+  int head_next[CkptAnchors];
+
+  function automatic int unit_kind(int anchor, int unit);
+    return anchor_kind[anchor].exists(unit) ? anchor_kind[anchor][unit] : 0;
+  endfunction
+
+  // What the head search must find: the largest generation of the first
+  // record in each anchor, plus 512
+  function automatic logic [CkptGenW-1:0] expected_gen();
+    bit found = 1'b0;
+    logic [SeqW-1:0] best = '0;
+    for (int a = 0; a < CkptAnchors; a++) begin
+      for (int u = 0; u < 1024; u++) begin
+        automatic int kind = unit_kind(a, u);
+        if (kind == 0) break;
+        if (kind == 1) begin
+          if (!found || anchor_gen[a][u] > best) best = anchor_gen[a][u];
+          found = 1'b1;
+          break;
+        end
+      end
+    end
+    return found ? CkptGenW'(best) + CkptGenW'(CkptRecordsPerAnchor) : '0;
+  endfunction
+
+  function automatic void fill_anchors(int style);
+    for (int a = 0; a < CkptAnchors; a++) begin
+      int units;
+      anchor_kind[a].delete();
+      anchor_gen[a].delete();
+      head_next[a] = 0;
+      units = style == 0 ? 0 : $urandom_range(0, 12);
+      for (int u = 0; u < units; u++) begin
+        anchor_kind[a][u] = style == 2 ? 2 : $urandom_range(1, 3);
+        anchor_gen[a][u] = {$urandom_range(0, 3), $urandom()};
+      end
+      if (style == 3 && a == 1) begin
+        // An anchor unreadable throughout
+        for (int u = 0; u < 1024; u++) anchor_kind[a][u] = 2;
+      end
+    end
   endfunction
 
   function automatic line_t random_line();
@@ -158,6 +213,10 @@ module thb_format_tb;
     mem_errs = 0;
     refusals = 0;
     area_erased_at_done = -1;
+    read_due = -1;
+    read_cpl = 1'b0;
+    head_reads = 0;
+    for (int a = 0; a < CkptAnchors; a++) head_next[a] = cfg.ckpt_on ? 0 : -1;
     en_cycles = 0;
     busy_cycles = 0;
   endfunction
@@ -195,6 +254,8 @@ module thb_format_tb;
       erase_pbn.delete();
       erase_due.delete();
       erase_status.delete();
+      read_due = -1;
+      read_cpl = 1'b0;
       flash_cpl_taken = 1'b0;
     end else begin
       if (busy) begin
@@ -258,12 +319,49 @@ module thb_format_tb;
         end
       end
 
+      // Head reads of the anchors before any erase, each anchor's units in
+      // order up to its first record or erased unit
+      if (flash_cmd_valid && flash_cmd_ready && flash_cmd.op == FlashReadOob) begin
+        int pbn;
+        int unit;
+        int anchor;
+        pbn = int'(flash_cmd.pua[PuaW-1:PosW]);
+        unit = int'(flash_cmd.pua[PosW-1:0]);
+        anchor = pbn - int'(cfg.pb_count);
+        if (!cfg.ckpt_on || anchor < 0 || anchor >= CkptAnchors) begin
+          fail($sformatf("head read of PB %0d", pbn));
+        end else begin
+          if (erased.size() != 0) begin
+            fail("head read after an erase");
+          end
+          if (read_due >= 0) begin
+            fail("second head read in flight");
+          end
+          for (int a = 0; a < anchor; a++) begin
+            if (head_next[a] >= 0) fail($sformatf("anchor %0d read before anchor %0d was done", anchor, a));
+          end
+          if (unit != head_next[anchor]) begin
+            fail($sformatf("anchor %0d: unit %0d read, expected %0d", anchor, unit,
+                           head_next[anchor]));
+          end
+          read_anchor = anchor;
+          read_unit = unit;
+          read_due = cycle + $urandom_range(erase_min, erase_max) / 4;
+          head_reads++;
+        end
+      end
+
       // Erases: in range, block aligned, each PB once, local tags unique
-      if (flash_cmd_valid && flash_cmd_ready) begin
+      if (flash_cmd_valid && flash_cmd_ready && flash_cmd.op != FlashReadOob) begin
         int pbn;
         int tag;
         pbn = int'(flash_cmd.pua[PuaW-1:PosW]);
         tag = int'(flash_cmd.id);
+        if (cfg.ckpt_on) begin
+          for (int a = 0; a < CkptAnchors; a++) begin
+            if (head_next[a] >= 0) fail("erase before the head search ended");
+          end
+        end
         if (flash_cmd.op != FlashErase || flash_cmd.pua[PosW-1:0] != '0) begin
           fail("not a block erase");
         end
@@ -282,7 +380,12 @@ module thb_format_tb;
         erase_status[tag] = $urandom_range(99) < erase_fail_percent ? FlashEraseFail : FlashOk;
       end
       flash_cpl_taken = flash_cpl_valid && flash_cpl_ready;
-      if (flash_cpl_taken) begin
+      if (flash_cpl_taken && read_cpl) begin
+        // The head of this anchor ends at a record or an erased unit
+        automatic int kind = unit_kind(read_anchor, read_unit);
+        head_next[read_anchor] = kind <= 1 || read_unit == 1023 ? -1 : read_unit + 1;
+        read_cpl = 1'b0;
+      end else if (flash_cpl_taken) begin
         int tag;
         tag = int'(flash_cpl.id[FlashLocalW-1:0]);
         outcome[erase_pbn[tag]] = flash_cpl.status;
@@ -323,6 +426,7 @@ module thb_format_tb;
         dones++;
         done_cycle = cycle;
         area_erased_at_done = 0;
+        format_gen_at_done = format_gen;
         for (int pbn = int'(cfg.pb_count); pbn < area_end(); pbn++) begin
           area_erased_at_done += int'(outcome.exists(pbn));
         end
@@ -398,7 +502,28 @@ module thb_format_tb;
             due.push_back(tag);
           end
         end
-        if (due.size() != 0 && $urandom_range(99) < cpl_percent) begin
+        if (read_due >= 0 && read_due <= cycle && $urandom_range(99) < cpl_percent) begin
+          thb_ckpt_record_t record;
+          automatic int kind = unit_kind(read_anchor, read_unit);
+          record = '0;
+          for (int i = 0; i < $bits(thb_oob_t); i += 32) begin
+            record[i+:32] = $urandom();
+          end
+          flash_cpl = '0;
+          flash_cpl.id = {FlashClientCkpt, FlashLocalW'(0)};
+          flash_cpl.status = kind == 0 ? FlashErased : kind == 2 ? FlashUncorrectable : FlashOk;
+          if (kind == 1) begin
+            record.stream = StreamCkpt;
+            record.magic = CkptMagic;
+            record.generation = anchor_gen[read_anchor][read_unit];
+          end else if (kind == 3) begin
+            record.stream = StreamHost;
+          end
+          flash_cpl.oob = thb_oob_t'(record);
+          flash_cpl_valid = 1'b1;
+          read_cpl = 1'b1;
+          read_due = -1;
+        end else if (due.size() != 0 && $urandom_range(99) < cpl_percent) begin
           int tag;
           tag = due[$urandom_range(due.size()-1)];
           flash_cpl = '0;
@@ -422,17 +547,23 @@ module thb_format_tb;
     #2;
   endtask
 
-  // A negative area size picks a random one from 0 to 3. The reserve is the
-  // smallest that format takes.
-  task automatic configure(int lb_count, int pb_count, int area_pbs = -1, int reserve = 2);
+  // A negative image size turns checkpoints on with a random one that fits,
+  // 0 turns them off. The reserve is the smallest that format takes.
+  task automatic configure(int lb_count, int pb_count, int image_pbs = -1, int reserve = 2,
+                           int anchors_style = 1);
     cfg = '0;
     cfg.reserve = PbnW'(reserve);
     cfg.dir_base = {4'($urandom()), 30'($urandom()), 6'b0};
     cfg.lb_count = LbnW'(lb_count);
     cfg.pb_count = PbnW'(pb_count);
-    cfg.ckpt_area_pbs = PbnW'(area_pbs < 0 ? $urandom_range(3) : area_pbs);
+    if (image_pbs < 0) begin
+      image_pbs = pb_count >= reserve + 6 ? $urandom_range(0, (pb_count - reserve - 4) / 2) : 0;
+    end
+    cfg.ckpt_on = image_pbs != 0;
+    cfg.ckpt_pbs = PbnW'(image_pbs);
     cfg.heap_base = AddrW'($urandom());
     fill_memory();
+    fill_anchors(anchors_style);
     clear_models();
   endtask
 
@@ -519,25 +650,30 @@ module thb_format_tb;
            ));
     end
 
-    // Both checkpoint areas erased once each before format_done
+    // Every anchor erased once before format_done, after the head search,
+    // and the generation above every head record
     for (int pbn = int'(cfg.pb_count); pbn < area_end(); pbn++) begin
       if (!erased.exists(pbn)) begin
-        fail($sformatf("%s: checkpoint-area PB %0d not erased", name, pbn));
+        fail($sformatf("%s: anchor PB %0d not erased", name, pbn));
       end
     end
-    if (area_erased_at_done != 2 * int'(cfg.ckpt_area_pbs)) begin
-      fail($sformatf("%s: %0d of %0d checkpoint-area erases completed at format_done", name,
-                     area_erased_at_done, 2 * cfg.ckpt_area_pbs));
+    if (area_erased_at_done != area_end() - int'(cfg.pb_count)) begin
+      fail($sformatf("%s: %0d of %0d anchor erases completed at format_done", name,
+                     area_erased_at_done, area_end() - int'(cfg.pb_count)));
     end
-    $display("%s: LB_COUNT %0d (%0d lines), PB_COUNT %0d (%0d bad), area %0d, %0d cycles, %s",
-             name, cfg.lb_count, lines, cfg.pb_count, bad, cfg.ckpt_area_pbs,
+    if (format_gen_at_done != (cfg.ckpt_on ? expected_gen() : '0)) begin
+      fail($sformatf("%s: format_gen_o %0d, expected %0d", name, format_gen_at_done,
+                     expected_gen()));
+    end
+    $display("%s: LB_COUNT %0d (%0d lines), PB_COUNT %0d (%0d bad), I %0d, %0d head reads, %0d cycles, %s",
+             name, cfg.lb_count, lines, cfg.pb_count, bad, cfg.ckpt_pbs, head_reads,
              done_cycle - start_cycle, $sformatf("enable %0.1f%%", busy_cycles == 0 ? 0.0 :
                                                  100.0 * en_cycles / busy_cycles));
   endtask
 
-  task automatic format_once(string name, int lb_count, int pb_count, int area_pbs = -1,
-                             int reserve = 2);
-    configure(lb_count, pb_count, area_pbs, reserve);
+  task automatic format_once(string name, int lb_count, int pb_count, int image_pbs = -1,
+                             int reserve = 2, int anchors_style = 1);
+    configure(lb_count, pb_count, image_pbs, reserve, anchors_style);
     pulse_start();
     wait_done(MaxCycles);
     check_result(name);
@@ -638,32 +774,37 @@ module thb_format_tb;
           fail("directory clear slower than a line per cycle");
         end
       end
-      "areas": begin
-        // Checkpoint areas of several sizes, with many failed erases that
-        // format must ignore, and areas that share a tag window with data PBs
+      "anchors": begin
+        // Anchor heads of an earlier life: empty anchors, records behind
+        // unreadable and foreign units, an anchor unreadable throughout, and
+        // anchors that share a tag window with data PBs, with many failed
+        // erases that format must ignore
         erase_fail_percent = 30;
-        format_once("fewest data PBs", 20, 6, 3);
-        format_once("one area PB", 100, 10, 1);
-        format_once("areas across the window", 300, 50, 40);
-        format_once("areas past 64 tags", 64, 70, 90);
+        format_once("fewest data PBs", 20, 8, 1, 2, 0);
+        format_once("records", 100, 10, 2, 2, 1);
+        format_once("unreadable heads", 300, 50, 4, 2, 2);
+        format_once("one anchor unreadable throughout", 64, 70, 3, 2, 3);
         for (int i = 0; i < 4; i++) begin
-          format_once($sformatf("areas random %0d", i), $urandom_range(1, 2000),
-                      $urandom_range(6, 300), $urandom_range(1, 100));
+          format_once($sformatf("anchors random %0d", i), $urandom_range(1, 2000),
+                      $urandom_range(8, 300), -1, 2, 1);
         end
       end
       "refuse": begin
-        // A reserve below 2 or fewer than 4 PBs beyond it: format_done at once with
-        // cfg_refused, and nothing erased, written or sent to the block table
-        int cases[4][2] = '{'{1, 100}, '{0, 100}, '{2, 5}, '{6, 9}};
+        // A reserve below 2, too few PBs for the streams and two images, or
+        // no PBN for the anchors: format_done at once with cfg_refused, and
+        // nothing read, erased, written or sent to the block table
+        int cases[6][3] = '{'{1, 100, 0}, '{0, 100, 1}, '{2, 5, 0}, '{6, 9, 0}, '{2, 9, 2},
+                            '{2, (1 << 30) - 3, 1}};
         foreach (cases[i]) begin
-          configure($urandom_range(1, 3000), cases[i][1], $urandom_range(0, 3), cases[i][0]);
+          configure($urandom_range(1, 3000), cases[i][1], cases[i][2], cases[i][0]);
           pulse_start();
           wait_done(200);
           if (dones != 1 || refusals != 1 || done_cycle - start_cycle > 8) begin
             fail($sformatf("reserve %0d, %0d PBs: %0d done and %0d refused pulses, done %0d cycles after start",
                            cases[i][0], cases[i][1], dones, refusals, done_cycle - start_cycle));
           end
-          if (erased.size() != 0 || blk_ops.size() != 0 || flushes != 0 || heap_inits != 0) begin
+          if (erased.size() != 0 || blk_ops.size() != 0 || flushes != 0 || heap_inits != 0 ||
+              head_reads != 0) begin
             fail($sformatf("reserve %0d, %0d PBs: %0d erases, %0d operations, %0d flushes, %0d heap inits",
                            cases[i][0], cases[i][1], erased.size(), blk_ops.size(), flushes, heap_inits));
           end
@@ -678,8 +819,9 @@ module thb_format_tb;
         end
 
         // The smallest configurations that are taken
-        format_once("reserve 2, 6 PBs", 100, 6, 1, 2);
+        format_once("reserve 2, 6 PBs", 100, 6, 0, 2);
         format_once("reserve 6, 10 PBs", 100, 10, 0, 6);
+        format_once("reserve 2, 8 PBs, I 1", 100, 8, 1, 2);
       end
       default: fail($sformatf("unknown test %s", test));
     endcase

@@ -1,9 +1,10 @@
 // Format
 //
-// A format clears the directory with full-line cache writes of zero (a masked
-// write for a partial last line), initializes the heap and erases every PB,
-// the two checkpoint areas after the data PBs included, up to 64 erases in
-// flight. Erases complete in any order, but the block table needs its BlkFormat
+// A format first reads the head of each anchor PB for the largest generation
+// an earlier life left there. It then clears the directory with full-line
+// cache writes of zero (a masked write for a partial last line), initializes
+// the heap and erases every PB, the anchor PBs after the data PBs included, up
+// to 64 erases in flight. Erases complete in any order, but the block table needs its BlkFormat
 // and BlkFormatBad operations in PB order, so we hold each result in a 64-entry
 // window indexed by the PBN's low bits and release them in order. Once the
 // block table reports idle, a flush-all puts the result in DRAM.
@@ -13,8 +14,8 @@ module thb_format
     input logic     clk_i,
     input logic     rst_ni,
     input logic     test_en_i,
-    // Only the directory base, the LB and PB counts, the reserve and the area
-    // size are read
+    // Only the directory base, the LB and PB counts, the reserve and the
+    // checkpoint fields are read
     // verilator lint_off UNUSEDSIGNAL
     input thb_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -47,9 +48,10 @@ module thb_format
     input  thb_cache_rsp_t cache_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    output thb_event_t events_o,
-    output logic       cfg_refused_o,
-    output logic       clk_en_o
+    output thb_event_t                events_o,
+    output logic       [CkptGenW-1:0] format_gen_o,
+    output logic                      cfg_refused_o,
+    output logic                      clk_en_o
 );
 
   `include "thb_assert.svh"
@@ -64,6 +66,7 @@ module thb_format
 
   typedef enum logic [2:0] {
     StIdle,
+    StHeads,
     StRun,
     StDrain,
     StFlush,
@@ -71,79 +74,100 @@ module thb_format
     StDone
   } state_e;
 
-  logic                             clk_gated;
-  logic                             clk_en;
-  logic                             clk_en_q;
-  logic                             started_q;
+  logic                                clk_gated;
+  logic                                clk_en;
+  logic                                clk_en_q;
+  logic                                started_q;
 
-  state_e                           state_q;
-  state_e                           state_d;
-  logic                             start;
-  logic                             refuse;
-  logic                             cfg_bad;
-  logic                             refused_q;
+  state_e                              state_q;
+  state_e                              state_d;
+  logic                                start;
+  logic                                refuse;
+  logic                                cfg_bad;
+  logic                                refused_q;
 
   // Configuration taken at start
-  logic          [   LineAddrW-1:0] dir_line_q;
-  logic          [   DirLinesW-1:0] lines_left_q;
-  logic          [ DirPerLineW-1:0] tail_entries_q;
-  logic          [        PbnW-1:0] next_pbn_q;
-  logic          [        PbnW-1:0] pbs_left_q;
-  logic          [          PbnW:0] area_left_q;
-  logic                             erases_left;
-  logic          [        PbnW-1:0] data_pbs_q;
+  logic             [   LineAddrW-1:0] dir_line_q;
+  logic             [   DirLinesW-1:0] lines_left_q;
+  logic             [ DirPerLineW-1:0] tail_entries_q;
+  logic             [        PbnW-1:0] next_pbn_q;
+  logic             [        PbnW-1:0] pbs_left_q;
+  logic             [          PbnW:0] anchors_left_q;
+  logic                                erases_left;
+  logic             [        PbnW-1:0] data_pbs_q;
 
   // Directory writes
-  logic                             cache_valid_q;
-  thb_cache_op_e                    req_op_q;
-  logic          [   LineAddrW-1:0] req_line_q;
-  logic          [   LineBytes-1:0] req_byte_en_q;
-  logic                             cache_accept;
-  logic                             line_ready;
-  logic                             line_load;
-  logic                             line_tail;
-  logic          [   LineBytes-1:0] tail_byte_en;
-  logic          [     WritesW-1:0] writes_q;
-  logic          [     WritesW-1:0] writes_d;
-  logic                             cache_err_q;
+  logic                                cache_valid_q;
+  thb_cache_op_e                       req_op_q;
+  logic             [   LineAddrW-1:0] req_line_q;
+  logic             [   LineBytes-1:0] req_byte_en_q;
+  logic                                cache_accept;
+  logic                                line_ready;
+  logic                                line_load;
+  logic                                line_tail;
+  logic             [   LineBytes-1:0] tail_byte_en;
+  logic             [     WritesW-1:0] writes_q;
+  logic             [     WritesW-1:0] writes_d;
+  logic                                cache_err_q;
 
   // Erases
-  logic          [NumEraseTags-1:0] tag_busy_q;
-  logic          [NumEraseTags-1:0] tag_busy_d;
-  logic          [NumEraseTags-1:0] tag_done_q;
-  logic          [NumEraseTags-1:0] tag_done_d;
-  logic          [NumEraseTags-1:0] tag_failed_q;
-  logic          [   EraseTagW-1:0] free_tag;
-  logic                             tag_found;
-  logic          [        PbnW-1:0] release_pbn_q;
-  logic          [   EraseTagW-1:0] release_tag;
-  logic                             release_ready;
-  logic                             release_data;
-  logic                             release_area;
-  logic                             release_take;
-  logic                             erase_valid_q;
-  logic          [        PbnW-1:0] erase_pbn_q;
-  logic          [   EraseTagW-1:0] erase_tag_q;
-  logic                             erase_load;
-  logic                             erase_accept;
-  logic                             cpl_take;
-  logic          [   EraseTagW-1:0] cpl_tag;
-  logic                             op_in_ready;
-  logic                             op_in_valid;
-  thb_blk_op_t                      op_in;
-  logic                             run_done;
+  logic             [NumEraseTags-1:0] tag_busy_q;
+  logic             [NumEraseTags-1:0] tag_busy_d;
+  logic             [NumEraseTags-1:0] tag_done_q;
+  logic             [NumEraseTags-1:0] tag_done_d;
+  logic             [NumEraseTags-1:0] tag_failed_q;
+  logic             [   EraseTagW-1:0] free_tag;
+  logic                                tag_found;
+  logic             [        PbnW-1:0] release_pbn_q;
+  logic             [   EraseTagW-1:0] release_tag;
+  logic                                release_ready;
+  logic                                release_data;
+  logic                                release_anchor;
+  logic                                release_take;
+  logic                                erase_valid_q;
+  logic             [        PbnW-1:0] erase_pbn_q;
+  logic             [   EraseTagW-1:0] erase_tag_q;
+  logic                                erase_load;
+  logic                                erase_accept;
+  logic                                cpl_take;
+  logic             [   EraseTagW-1:0] cpl_tag;
+  logic                                op_in_ready;
+  logic                                op_in_valid;
+  thb_blk_op_t                         op_in;
+  logic                                run_done;
 
-  logic                             heap_init_q;
-  logic                             done_q;
-  logic                             mem_err_q;
+  // Anchor heads
+  logic                                head_valid_q;
+  logic                                head_sent_q;
+  logic             [ CkptAnchorW-1:0] head_anchor_q;
+  logic             [        PosW-1:0] head_unit_q;
+  logic                                head_found_q;
+  logic             [        SeqW-1:0] head_gen_q;
+  logic                                head_accept;
+  logic                                head_cpl;
+  logic                                head_record;
+  logic                                head_next;
+  logic                                heads_done;
+  thb_ckpt_record_t                    head_oob;
 
-  // A reserve below 2, or fewer than 4 PBs beyond it, is refused before
+  logic                                heap_init_q;
+  logic                                done_q;
+  logic                                mem_err_q;
+
+  // A reserve below 2, or too few PBs beyond it for the streams and two
+  // checkpoint images, or no PBN left for the anchors, is refused before
   // anything is touched
   localparam int unsigned MinReserve = 2;
   localparam int unsigned MinAboveReserve = 4;
+  localparam logic [PbnW:0] MaxPbCount = (PbnW + 1)'((1 << PbnW) - CkptAnchors);
 
+  logic [PbnW+1:0] pbs_needed;
+
+  assign pbs_needed = (PbnW + 2)'(cfg_i.reserve) + (PbnW + 2)'(MinAboveReserve) +
+      (cfg_i.ckpt_on ? {1'b0, cfg_i.ckpt_pbs, 1'b0} : '0);
   assign cfg_bad = cfg_i.reserve < PbnW'(MinReserve) ||
-      (PbnW + 1)'(cfg_i.pb_count) < (PbnW + 1)'(cfg_i.reserve) + (PbnW + 1)'(MinAboveReserve);
+      (PbnW + 2)'(cfg_i.pb_count) < pbs_needed ||
+      (cfg_i.ckpt_on && (PbnW + 1)'(cfg_i.pb_count) > MaxPbCount);
   assign start = start_i && (state_q == StIdle) && !cfg_bad;
   assign refuse = start_i && (state_q == StIdle) && cfg_bad;
 
@@ -157,7 +181,8 @@ module thb_format
   assign clk_en = !started_q || start || refuse || heap_init_q || done_q || mem_err_q || cache_rsp_valid_i ||
       (state_q == StRun && (line_ready || (erase_valid_q && flash_cmd_ready_i) ||
       (!erase_valid_q && erases_left && tag_found) || flash_cpl_valid_i || (op_in_valid && op_in_ready) ||
-      release_area || (blk_op_valid_o && blk_op_ready_i) || run_done)) ||
+      release_anchor || (blk_op_valid_o && blk_op_ready_i) || run_done)) ||
+      (state_q == StHeads && (!head_valid_q && !head_sent_q || head_accept || head_cpl)) ||
       (state_q == StDrain && blk_idle_i) || state_q == StDone ||
       (state_q == StFlush && (!cache_valid_q || cache_req_ready_i)) ||
       (cache_valid_q && cache_req_ready_i);
@@ -190,9 +215,14 @@ module thb_format
     unique case (state_q)
       StIdle: begin
         if (start) begin
-          state_d = StRun;
+          state_d = cfg_i.ckpt_on ? StHeads : StRun;
         end else if (refuse) begin
           state_d = StDone;
+        end
+      end
+      StHeads: begin
+        if (heads_done) begin
+          state_d = StRun;
         end
       end
       StRun: begin
@@ -349,11 +379,11 @@ module thb_format
   assign tag_found = !tag_busy_q[free_tag];
 
   assign erase_accept = erase_valid_q && flash_cmd_ready_i;
-  assign erases_left = pbs_left_q != '0 || area_left_q != '0;
+  assign erases_left = pbs_left_q != '0 || anchors_left_q != '0;
   assign erase_load = state_q == StRun && erases_left && tag_found &&
       (!erase_valid_q || erase_accept);
   assign cpl_tag = flash_cpl_i.id[EraseTagW-1:0];
-  assign cpl_take = flash_cpl_valid_i && flash_cpl_ready_o;
+  assign cpl_take = flash_cpl_valid_i && state_q == StRun;
 
   // Release window
   assign release_tag = release_pbn_q[EraseTagW-1:0];
@@ -361,10 +391,10 @@ module thb_format
   assign release_data = release_pbn_q < data_pbs_q;
   assign op_in_valid = state_q == StRun && release_ready && release_data;
 
-  // Checkpoint-area erases have no block-table entry, and a failed one is left
-  // for the next checkpoint's own erase to find
-  assign release_area = state_q == StRun && release_ready && !release_data;
-  assign release_take = (op_in_valid && op_in_ready) || release_area;
+  // Anchor erases have no block-table entry, and a failed one is left for the
+  // checkpoint unit's own erase to find
+  assign release_anchor = state_q == StRun && release_ready && !release_data;
+  assign release_take = (op_in_valid && op_in_ready) || release_anchor;
 
   always_comb begin
     tag_busy_d = tag_busy_q;
@@ -388,7 +418,7 @@ module thb_format
       tag_done_q    <= '0;
       next_pbn_q    <= '0;
       pbs_left_q    <= '0;
-      area_left_q   <= '0;
+      anchors_left_q   <= '0;
       data_pbs_q    <= '0;
       release_pbn_q <= '0;
     end else begin
@@ -400,16 +430,16 @@ module thb_format
         release_pbn_q <= release_pbn_q + 1'b1;
       end
       if (start) begin
-        next_pbn_q  <= '0;
-        pbs_left_q  <= cfg_i.pb_count;
-        area_left_q <= {cfg_i.ckpt_area_pbs, 1'b0};
-        data_pbs_q  <= cfg_i.pb_count;
+        next_pbn_q <= '0;
+        pbs_left_q <= cfg_i.pb_count;
+        anchors_left_q <= cfg_i.ckpt_on ? (PbnW + 1)'(CkptAnchors) : '0;
+        data_pbs_q <= cfg_i.pb_count;
       end else if (erase_load) begin
         next_pbn_q <= next_pbn_q + 1'b1;
         if (pbs_left_q != '0) begin
           pbs_left_q <= pbs_left_q - 1'b1;
         end else begin
-          area_left_q <= area_left_q - 1'b1;
+          anchors_left_q <= anchors_left_q - 1'b1;
         end
       end
       if (erase_load) begin
@@ -430,21 +460,84 @@ module thb_format
     end
   end
 
-  always_comb begin
-    flash_cmd_o     = '0;
-    flash_cmd_o.op  = FlashErase;
-    flash_cmd_o.pua = {erase_pbn_q, {PosW{1'b0}}};
-    flash_cmd_o.id  = FlashCmdIdW'(erase_tag_q);
+  // ---------------------------------------------------------------------------
+  // Anchor heads
+  // ---------------------------------------------------------------------------
+  // One read at a time, units 0, 1, 2 and so on of each anchor until a record
+  // or an erased unit. These come before any erase, so the anchors still hold
+  // what the earlier life left.
+  assign head_accept = head_valid_q && flash_cmd_ready_i;
+  assign head_cpl = state_q == StHeads && head_sent_q && flash_cpl_valid_i;
+  assign head_oob = thb_ckpt_record_t'(flash_cpl_i.oob);
+  assign head_record = flash_cpl_i.status == FlashOk && head_oob.stream == StreamCkpt &&
+      head_oob.magic == CkptMagic;
+  assign head_next = head_record || flash_cpl_i.status == FlashErased || head_unit_q == '1;
+  assign heads_done = head_cpl && head_next && head_anchor_q == CkptAnchorW'(CkptAnchors - 1);
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q  <= 1'b0;
+      head_sent_q   <= 1'b0;
+      head_anchor_q <= '0;
+      head_unit_q   <= '0;
+      head_found_q  <= 1'b0;
+      head_gen_q    <= '0;
+    end else begin
+      if (start) begin
+        head_valid_q  <= cfg_i.ckpt_on;
+        head_anchor_q <= '0;
+        head_unit_q   <= '0;
+        head_found_q  <= 1'b0;
+        head_gen_q    <= '0;
+      end else if (head_accept) begin
+        head_valid_q <= 1'b0;
+      end else if (head_cpl && !heads_done) begin
+        head_valid_q <= 1'b1;
+        if (head_next) begin
+          head_anchor_q <= head_anchor_q + 1'b1;
+          head_unit_q   <= '0;
+        end else begin
+          head_unit_q <= head_unit_q + 1'b1;
+        end
+      end
+
+      if (head_accept) begin
+        head_sent_q <= 1'b1;
+      end else if (head_cpl) begin
+        head_sent_q <= 1'b0;
+      end
+
+      if (head_cpl && head_record && (!head_found_q || head_oob.generation > head_gen_q)) begin
+        head_found_q <= 1'b1;
+        head_gen_q   <= head_oob.generation;
+      end
+    end
   end
 
-  assign flash_cmd_valid_o = erase_valid_q;
+  // An anchor holds at most 512 records, so the earlier life's last one is
+  // below the largest head plus 512
+  assign format_gen_o = head_found_q ? CkptGenW'(head_gen_q) + CkptGenW'(CkptRecordsPerAnchor) : '0;
+
+  always_comb begin
+    flash_cmd_o = '0;
+    if (head_valid_q) begin
+      flash_cmd_o.op  = FlashReadOob;
+      flash_cmd_o.pua = {cfg_i.pb_count + PbnW'(head_anchor_q), head_unit_q};
+    end else begin
+      flash_cmd_o.op  = FlashErase;
+      flash_cmd_o.pua = {erase_pbn_q, {PosW{1'b0}}};
+      flash_cmd_o.id  = FlashCmdIdW'(erase_tag_q);
+    end
+  end
+
+  assign flash_cmd_valid_o = erase_valid_q || head_valid_q;
 
   // ---------------------------------------------------------------------------
   // Block-table operations
   // ---------------------------------------------------------------------------
   // Anything but a clean erase leaves the PB bad. Every tag has its own
   // result flop, so completions are never held back.
-  assign flash_cpl_ready_o = state_q == StRun;
+  assign flash_cpl_ready_o = state_q inside {StRun, StHeads};
 
   always_comb begin
     op_in       = '0;
@@ -504,11 +597,15 @@ module thb_format
   `THB_ASSERT(ops_before_flush, state_q inside {StDrain, StFlush, StFlushWait} |-> !blk_op_valid_o)
   `THB_ASSERT(rsp_expected, cache_rsp_valid_i |-> writes_q != '0 || state_q == StFlushWait)
   `THB_ASSERT(writes_bounded, writes_q <= WritesW'(MaxWrites))
-  `THB_ASSERT(idle_is_quiet, state_q == StIdle |-> !cache_valid_q && !erase_valid_q)
+  `THB_ASSERT(idle_is_quiet,
+              state_q == StIdle |-> !cache_valid_q && !erase_valid_q && !head_valid_q)
+  `THB_ASSERT(heads_alone, head_valid_q |-> !erase_valid_q && state_q == StHeads)
   `THB_COVER(tags_exhausted, state_q == StRun && erases_left && !tag_found)
   `THB_ASSERT(ops_for_data_pbs, op_in_valid |-> release_pbn_q < data_pbs_q)
   `THB_COVER(erase_failed, cpl_take && flash_cpl_i.status != FlashOk)
-  `THB_COVER(area_erase_failed, release_area && tag_failed_q[release_tag])
+  `THB_COVER(anchor_erase_failed, release_anchor && tag_failed_q[release_tag])
+  `THB_COVER(head_past_unreadable, head_cpl && !head_next)
+  `THB_COVER(head_record_found, head_cpl && head_record)
   `THB_COVER(result_held, cpl_take && cpl_tag != release_tag)
   `THB_COVER(flush_waits_for_table, state_q == StDrain && !blk_idle_i)
   `THB_COVER(partial_tail, line_load && line_tail)
