@@ -144,7 +144,7 @@
 #define THB_REG_SCRUB_COUNT         0x094u
 #define THB_REG_SCRUB_SCAN          0x098u
 #define THB_REG_CKPT_PERIOD         0x09Cu
-#define THB_REG_CKPT_AREA_PBS       0x0A0u
+#define THB_REG_CKPT_ON             0x0A0u
 #define THB_SCRUB_PERIOD_SHIFT      0u
 #define THB_SCRUB_PERIOD_MASK       0x0fffffffu
 #define THB_SCRUB_AGE_SHIFT         0u
@@ -156,8 +156,8 @@
 #define THB_SCRUB_SCAN_RESET        0x00000010u
 #define THB_CKPT_PERIOD_SHIFT       0u
 #define THB_CKPT_PERIOD_MASK        0x0fffffffu
-#define THB_CKPT_AREA_PBS_SHIFT     0u
-#define THB_CKPT_AREA_PBS_MASK      0x3fffffffu
+#define THB_CKPT_ON_SHIFT           0u
+#define THB_CKPT_ON_MASK            0x00000001u
 
 /* Newest committed or loaded checkpoint */
 #define THB_REG_CKPT_GEN            0x0A4u
@@ -253,7 +253,7 @@
   X(SCRUB_SCAN, THB_REG_SCRUB_SCAN, THB_ACCESS_RW_L, THB_SCRUB_SCAN_RESET,      \
     THB_SCRUB_SCAN_MASK)                                                        \
   X(CKPT_PERIOD, THB_REG_CKPT_PERIOD, THB_ACCESS_RW_L, 0u, THB_CKPT_PERIOD_MASK) \
-  X(CKPT_AREA_PBS, THB_REG_CKPT_AREA_PBS, THB_ACCESS_RW_L, 0u, THB_CKPT_AREA_PBS_MASK) \
+  X(CKPT_ON, THB_REG_CKPT_ON, THB_ACCESS_RW_L, 0u, THB_CKPT_ON_MASK) \
   X(CKPT_GEN, THB_REG_CKPT_GEN, THB_ACCESS_RO, 0u, 0xffffffffu)                 \
   X(CYCLES, THB_REG_CYCLES, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                  \
   X(LOOKUPS, THB_REG_LOOKUPS, THB_ACCESS_RO_WC, 0u, 0xffffffffu)                \

@@ -103,7 +103,7 @@ struct Model {
   uint32_t scrub_count = 0;
   uint32_t scrub_scan = 16;
   uint32_t ckpt_period = 0;
-  uint32_t ckpt_area_pbs = 0;
+  uint32_t ckpt_on = 0;
   uint32_t counters[kNumCounters] = {};
   uint32_t active[kNumActive] = {};
   uint32_t events_q = 0;
@@ -163,17 +163,23 @@ struct Model {
            (drive_full_in ? 0x100u : 0u) | (cfg_err ? 0x200u : 0u) | (wb_stall_in ? 0x400u : 0u);
   }
 
-  // The image, its two record copies and a spare PB must fit an area
-  bool Fits() const {
-    if (ckpt_area_pbs == 0) return true;
+  // Image PBs of the checkpoint
+  uint64_t ImagePbs() const {
     auto ceil_shift = [](uint64_t v, int s) { return (v + (1ull << s) - 1) >> s; };
     const uint64_t heap = base[2];
     const uint64_t meta_lines = std::min<uint64_t>(heap >> 13, 1ull << 23);
     const uint64_t units = ceil_shift(lb_count, 10) + ceil_shift(heap, 12) + ceil_shift(meta_lines, 6) +
                            ceil_shift(pb_count, 7);
-    const uint64_t record = (units & 1023) == 1023 ? units + 1 : units;
-    const uint64_t pbs = (record >> 10) + 1;
-    return pbs + 1 <= ckpt_area_pbs;
+    return ceil_shift(units, 10);
+  }
+
+  // With checkpoints on, an image of at most 1,024 PBs, two of them beyond
+  // the reserve and four PBs above it, and a PBN for every anchor
+  bool Fits() const {
+    if (ckpt_on == 0) return true;
+    const uint64_t pbs = ImagePbs();
+    return pbs <= 1024 && uint64_t{pb_count} >= uint64_t{reserve} + 4 + 2 * pbs &&
+           uint64_t{pb_count} <= (1ull << 30) - 4;
   }
 
   // Writes that use the configuration: ENABLE from 0 to 1, FORMAT, RECOVER
@@ -208,7 +214,7 @@ struct Model {
       case 0x094: return scrub_count;
       case 0x098: return scrub_scan;
       case 0x09c: return ckpt_period;
-      case 0x0a0: return ckpt_area_pbs;
+      case 0x0a0: return ckpt_on;
       case 0x0a4: return ckpt_gen_in;
       default: break;
     }
@@ -371,7 +377,7 @@ struct Model {
       } else if (a == 0x09c) {
         ckpt_period = data & kTimestampMask;
       } else if (a == 0x0a0) {
-        ckpt_area_pbs = data & kCountMask;
+        ckpt_on = data & 1u;
       } else if (a >= 0x100 && a <= 0x170) {
         clear_counter[(a - 0x100) / 4] = true;
       } else if (a >= 0x180 && a <= 0x1ac) {
@@ -782,7 +788,8 @@ class Env {
         {"scrub_count", d.cfg_scrub_count_o, model_.scrub_count},
         {"scrub_scan", d.cfg_scrub_scan_o, model_.scrub_scan},
         {"ckpt_period", d.cfg_ckpt_period_o, model_.ckpt_period},
-        {"ckpt_area_pbs", d.cfg_ckpt_area_pbs_o, model_.ckpt_area_pbs},
+        {"ckpt_on", d.cfg_ckpt_on_o, model_.ckpt_on},
+        {"ckpt_pbs", d.cfg_ckpt_pbs_o, model_.ckpt_on ? static_cast<uint32_t>(model_.ImagePbs() & 0x3fffffff) : 0u},
         {"cmd.format", d.cmd_format_o, (model_.cmd_pulse >> kCmdFormat) & 1u},
         {"cmd.checkpoint", d.cmd_checkpoint_o, (model_.cmd_pulse >> kCmdCheckpoint) & 1u},
         {"cmd.recover", d.cmd_recover_o, (model_.cmd_pulse >> kCmdRecover) & 1u},
@@ -1538,18 +1545,20 @@ int TestTimers(int argc, char** argv, uint64_t seed) {
 
 }  // namespace
 
-// The checkpoint image must fit its area with a spare: ENABLE, FORMAT and
-// RECOVER are refused otherwise, and CFG_ERR tells software why
+// With checkpoints on, the image must be at most 1,024 PBs and the pool must
+// hold two images beyond the reserve: ENABLE, FORMAT and RECOVER are refused
+// otherwise, and CFG_ERR tells software why
 int TestFit(int argc, char** argv, uint64_t seed) {
   Env env(argc, argv, seed);
   env.Reset(2);
-  auto configure = [&](uint32_t lb_count, uint64_t heap_size, uint32_t pb_count, uint32_t area_pbs) {
+  auto configure = [&](uint32_t lb_count, uint64_t heap_size, uint32_t pb_count, uint32_t reserve, uint32_t on) {
     env.Write(THB_REG_CTRL, 0);
     env.Write(THB_REG_LB_COUNT, lb_count);
     env.Write(THB_REG_PB_COUNT, pb_count);
+    env.Write(THB_REG_RESERVE, reserve);
     env.Write(THB_REG_HEAP_SIZE_LO, static_cast<uint32_t>(heap_size));
     env.Write(THB_REG_HEAP_SIZE_HI, static_cast<uint32_t>(heap_size >> 32));
-    env.Write(THB_REG_CKPT_AREA_PBS, area_pbs);
+    env.Write(THB_REG_CKPT_ON, on);
   };
   auto cfg_err = [&]() { return (env.Read(THB_REG_STATUS) & THB_STATUS_CFG_ERR_MASK) != 0; };
   auto check = [&](const char* name, bool fits) {
@@ -1558,46 +1567,55 @@ int TestFit(int argc, char** argv, uint64_t seed) {
     env.Write(THB_REG_CTRL, 0);
   };
 
-  // 29 image units and the copies in one PB need a second, spare PB
-  configure(4096, 65536, 1024, 1);
-  check("29 units in one PB", false);
+  // 29 image units in one PB: 6 PBs above a reserve of 2 hold it, 7 do not
+  configure(4096, 65536, 7, 2, 1);
+  check("I 1, 7 PBs, reserve 2", false);
   Expect(env, (env.Read(THB_REG_IRQ_STATUS) & THB_IRQ_CFG_ERR_MASK) != 0, "CFG_ERR interrupt");
-  Expect(env, !env.Write(THB_REG_CMD, 1u << kCmdFormat), "FORMAT with an image that does not fit");
-  Expect(env, !env.Write(THB_REG_CMD, 1u << kCmdRecover), "RECOVER with an image that does not fit");
+  Expect(env, !env.Write(THB_REG_CMD, 1u << kCmdFormat), "FORMAT with no room for the image");
+  Expect(env, !env.Write(THB_REG_CMD, 1u << kCmdRecover), "RECOVER with no room for the image");
   Expect(env, env.Write(THB_REG_CMD, 1u << kCmdCheckpoint), "CHECKPOINT is not a use of the configuration");
   env.Run(30);
   env.Write(THB_REG_IRQ_STATUS, THB_IRQ_ALL_MASK);
   Expect(env, cfg_err(), "CFG_ERR cleared by an unrelated write");
-  env.Write(THB_REG_CKPT_AREA_PBS, 2);
-  check("29 units in two PBs", true);
-  env.Write(THB_REG_CKPT_AREA_PBS, 0);
+  env.Write(THB_REG_PB_COUNT, 8);
+  check("I 1, 8 PBs, reserve 2", true);
+  env.Write(THB_REG_PB_COUNT, 7);
+  env.Write(THB_REG_CKPT_ON, 0);
   check("checkpoints off", true);
 
-  // 1,022 image units put the copies in units 1,022 and 1,023; one more unit
-  // moves them to the next PB
-  configure(1, 1012ull * 4096, 1, 2);
-  check("1,022 units in two PBs", true);
-  configure(1, 1013ull * 4096, 1, 2);
-  check("1,023 units in two PBs", false);
-  env.Write(THB_REG_CKPT_AREA_PBS, 3);
-  check("1,023 units in three PBs", true);
+  // 1,024 image units take one PB and 1,025 two
+  configure(1, 1014ull * 4096, 1, 0, 1);
+  env.Write(THB_REG_PB_COUNT, 6);
+  check("1,024 units, 6 PBs", true);
+  configure(1, 1015ull * 4096, 6, 0, 1);
+  check("1,025 units, 6 PBs", false);
+  env.Write(THB_REG_PB_COUNT, 8);
+  check("1,025 units, 8 PBs", true);
 
-  // A 64 GiB heap caps the metadata at 2^23 lines: 2^24 + 2^17 units
-  configure(0, 1ull << 36, 0, 16513);
-  check("64 GiB heap in 16,513 PBs", false);
-  env.Write(THB_REG_CKPT_AREA_PBS, 16514);
-  check("64 GiB heap in 16,514 PBs", true);
+  // The list holds 1,024 PBs: 1,048,576 units fit, one more does not
+  // (heap units h, metadata ceil(h / 128), block table 64)
+  configure(0, 1040384ull * 4096, 8192, 2, 1);
+  check("1,024 image PBs", true);
+  configure(0, 1040385ull * 4096, 8192, 2, 1);
+  check("1,025 image PBs", false);
+
+  // The anchors need PBNs: PB_COUNT at most 2^30 - 4, which the image limit
+  // keeps far off anyway
+  configure(1, 4096, (1u << 30) - 3, 2, 1);
+  check("PB_COUNT 2^30 - 3", false);
+  env.Write(THB_REG_CKPT_ON, 0);
+  check("PB_COUNT 2^30 - 3, checkpoints off", true);
 
   // A configuration write right before the use counts
-  configure(4096, 65536, 1024, 2);
-  env.Queue({true, THB_REG_CKPT_AREA_PBS, 1, 0xf, 0});
+  configure(4096, 65536, 8, 2, 1);
+  env.Queue({true, THB_REG_PB_COUNT, 7, 0xf, 0});
   env.Queue({true, THB_REG_CTRL, THB_CTRL_ENABLE_MASK, 0xf, 0});
   env.Drain();
-  Expect(env, env.last().error, "ENABLE right after the area shrank");
-  env.Queue({true, THB_REG_CKPT_AREA_PBS, 2, 0xf, 0});
+  Expect(env, env.last().error, "ENABLE right after the pool shrank");
+  env.Queue({true, THB_REG_PB_COUNT, 8, 0xf, 0});
   env.Queue({true, THB_REG_CMD, 1u << kCmdFormat, 0xf, 0});
   env.Drain();
-  Expect(env, !env.last().error, "FORMAT right after the area grew");
+  Expect(env, !env.last().error, "FORMAT right after the pool grew");
   Expect(env, !cfg_err(), "CFG_ERR after an accepted FORMAT");
   env.Run(40);
 
@@ -1613,13 +1631,13 @@ int TestFit(int argc, char** argv, uint64_t seed) {
     env.Write(THB_REG_CTRL, 0);
   }
 
-  // Random areas around the limit, checked by the model
+  // Random sizes around the limits, checked by the model
   for (int i = 0; i < 300; ++i) {
     const uint32_t lb = static_cast<uint32_t>(env.rng()() % 3000000);
     const uint64_t heap = env.rng()() % (1ull << 33);
-    const uint32_t pb = static_cast<uint32_t>(env.rng()() % 300000);
-    const uint32_t area = static_cast<uint32_t>(env.rng()() % 2200);
-    configure(lb, heap, pb, area);
+    const uint32_t pb = static_cast<uint32_t>(env.rng()() % 3000);
+    const uint32_t reserve = static_cast<uint32_t>(env.rng()() % 40);
+    configure(lb, heap, pb, reserve, static_cast<uint32_t>(env.rng()() % 4 != 0));
     const int use = static_cast<int>(env.rng()() % 3);
     if (use == 0) {
       env.Write(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);

@@ -56,7 +56,8 @@ module thb_regs_tb
     output logic [    CountW-1:0] cfg_scrub_count_o,
     output logic [ScrubScanW-1:0] cfg_scrub_scan_o,
     output logic [TimestampW-1:0] cfg_ckpt_period_o,
-    output logic [      PbnW-1:0] cfg_ckpt_area_pbs_o,
+    output logic                  cfg_ckpt_on_o,
+    output logic [      PbnW-1:0] cfg_ckpt_pbs_o,
 
     // Commands and timers
     output logic                  cmd_format_o,
@@ -124,7 +125,8 @@ module thb_regs_tb
     cfg_scrub_count_o    = cfg.scrub_count;
     cfg_scrub_scan_o     = cfg.scrub_scan;
     cfg_ckpt_period_o    = cfg.ckpt_period;
-    cfg_ckpt_area_pbs_o  = cfg.ckpt_area_pbs;
+    cfg_ckpt_on_o        = cfg.ckpt_on;
+    cfg_ckpt_pbs_o       = cfg.ckpt_pbs;
   end
 
   thb_cmd_t cmd;

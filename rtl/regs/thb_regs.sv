@@ -96,7 +96,7 @@ module thb_regs
   localparam int unsigned CfgScrubCount = 20;
   localparam int unsigned CfgScrubScan = 21;
   localparam int unsigned CfgCkptPeriod = 22;
-  localparam int unsigned CfgCkptAreaPbs = 23;
+  localparam int unsigned CfgCkptOn = 23;
   localparam int unsigned CfgIndexW = $clog2(NumCfgWords);
 
   localparam logic [ApbDataW-1:0] AddrLoMask = '1;
@@ -107,6 +107,7 @@ module thb_regs
   localparam logic [ApbDataW-1:0] TimestampMask = ApbDataW'({TimestampW{1'b1}});
   localparam logic [ApbDataW-1:0] ScrubCountMask = ApbDataW'({CountW{1'b1}});
   localparam logic [ApbDataW-1:0] ScrubScanMask = ApbDataW'({ScrubScanW{1'b1}});
+  localparam logic [ApbDataW-1:0] CkptOnMask = 32'h0000_0001;
   localparam logic [ApbDataW-1:0] BatchTimeoutReset = 32'h0000_0100;
   localparam logic [ApbDataW-1:0] ScrubScanReset = 32'h0000_0010;
   localparam logic [ApbDataW-1:0] CfgMasks[NumCfgWords] = '{
@@ -133,7 +134,7 @@ module thb_regs
       ScrubCountMask,
       ScrubScanMask,
       TimestampMask,
-      PbCountMask
+      CkptOnMask
   };
   localparam logic [ApbDataW-1:0] CfgResets[NumCfgWords] = '{
       32'h0,
@@ -235,9 +236,11 @@ module thb_regs
   localparam int unsigned StatusCfgErrBit = 9;
   localparam int unsigned StatusWbStallBit = 10;
 
-  // Image size check, in 4 KiB units
+  // Image size and free-space check, in 4 KiB units and PBs
   localparam int unsigned FitUnitsW = 30;
   localparam int unsigned MetaCapW = 23;
+  localparam int unsigned MinAboveReserve = 4;
+  localparam logic [PbnW:0] MaxPbCount = (PbnW + 1)'((1 << PbnW) - CkptAnchors);
 
   localparam int unsigned IndexW = CfgIndexW > CountIndexW ? CfgIndexW : CountIndexW;
 
@@ -310,9 +313,11 @@ module thb_regs
   logic       [  FitUnitsW-1:0]               heap_units_q;
   logic       [  FitUnitsW-1:0]               meta_units_q;
   logic       [  FitUnitsW-1:0]               block_units_q;
-  logic       [       PbnW-1:0]               area_pbs_q;
+  logic                                       ckpt_on;
+  logic       [       PbnW-1:0]               pb_count;
+  logic       [       PbnW-1:0]               reserve;
   logic       [  FitUnitsW-1:0]               image_units;
-  logic       [       PbnW-1:0]               record_pb;
+  logic       [  FitUnitsW-1:0]               image_pbs;
   logic                                       image_fits;
   logic                                       lock;
   logic                                       fit_refused;
@@ -424,8 +429,9 @@ module thb_regs
   end
 
   // Writes that put the configuration to use: ENABLE from 0 to 1, FORMAT and
-  // RECOVER. They are refused while the checkpoint image, its two record
-  // copies and a spare PB do not fit an area.
+  // RECOVER. With checkpoints on they are refused while the image is over
+  // 1,024 PBs, the pool has no room for two images beyond the reserve, or the
+  // anchors would have no PBN.
   assign lock = pwrite_i && ((kind == RegCtrl && pwdata_i[CtrlEnableBit] && !enable_q) ||
                              (kind == RegCmd && (cmd_bits.format || cmd_bits.recover)));
   assign fit_refused = lock && !image_fits;
@@ -648,19 +654,23 @@ module thb_regs
       heap_units_q  <= '0;
       meta_units_q  <= '0;
       block_units_q <= '0;
-      area_pbs_q    <= '0;
     end else begin
       dir_units_q   <= FitUnitsW'((32'(next_lb_count) + 32'd1023) >> 10);
       heap_units_q  <= FitUnitsW'((41'(next_heap_size) + 41'd4095) >> 12);
       meta_units_q  <= FitUnitsW'((32'(next_meta_lines) + 32'd63) >> 6);
       block_units_q <= FitUnitsW'((32'(next_pb_count) + 32'd127) >> 7);
-      area_pbs_q    <= cfg_word_d[CfgCkptAreaPbs][PbnW-1:0];
+
     end
   end
 
   assign image_units = dir_units_q + heap_units_q + meta_units_q + block_units_q;
-  assign record_pb = PbnW'(image_units >> 10) + PbnW'(image_units[9:0] == '1);
-  assign image_fits = area_pbs_q == '0 || {1'b0, record_pb} + 1'b1 < {1'b0, area_pbs_q};
+  assign ckpt_on = cfg_word_q[CfgCkptOn][0];
+  assign pb_count = cfg_word_q[CfgPbCount][PbnW-1:0];
+  assign reserve = cfg_word_q[CfgReserve][PbnW-1:0];
+  assign image_pbs = (image_units + FitUnitsW'(1023)) >> 10;
+  assign image_fits = !ckpt_on || (image_pbs <= FitUnitsW'(CkptImagePbsMax) &&
+      (FitUnitsW + 1)'(pb_count) >= (FitUnitsW + 1)'(reserve) + (FitUnitsW + 1)'(MinAboveReserve) +
+      {image_pbs, 1'b0} && {1'b0, pb_count} <= MaxPbCount);
 
   assign irq_o = irq_q;
 
@@ -685,7 +695,8 @@ module thb_regs
     cfg_o.scrub_count    = cfg_word_q[CfgScrubCount][CountW-1:0];
     cfg_o.scrub_scan     = cfg_word_q[CfgScrubScan][ScrubScanW-1:0];
     cfg_o.ckpt_period    = cfg_word_q[CfgCkptPeriod][TimestampW-1:0];
-    cfg_o.ckpt_area_pbs  = cfg_word_q[CfgCkptAreaPbs][PbnW-1:0];
+    cfg_o.ckpt_on        = ckpt_on;
+    cfg_o.ckpt_pbs       = ckpt_on ? PbnW'(image_pbs) : '0;
   end
 
   assign cmd_o = cmd_q;
