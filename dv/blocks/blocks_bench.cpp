@@ -47,7 +47,7 @@ void put_bits(VlWide<N>& target, unsigned lsb, unsigned width, uint64_t value) {
 }  // namespace
 
 const char* state_name(int state) {
-  static const char* const names[] = {"free", "open", "closed", "listed", "victim", "bad"};
+  static const char* const names[] = {"free", "open", "closed", "listed", "victim", "bad", "image"};
   return (state >= 0 && state < 6) ? names[state] : "unknown";
 }
 
@@ -121,13 +121,15 @@ void TableModel::apply(const Op& op) {
         lazy.insert(op.pbn);
       } else if (pb.state == kListed) {
         unlist(op.pbn);
-      } else if (pb.state != kOpen && pb.state != kClosed && pb.state != kVictim) {
+      } else if (pb.state != kOpen && pb.state != kClosed && pb.state != kVictim && pb.state != kImage) {
         return;
       }
       pb.state = kBadPb;
       return;
     case kErased:
-      if (pb.state != kOpen && pb.state != kClosed && pb.state != kListed && pb.state != kVictim) return;
+      if (pb.state != kOpen && pb.state != kClosed && pb.state != kListed && pb.state != kVictim &&
+          pb.state != kImage)
+        return;
       unlist(op.pbn);
       pb.state = kFree;
       pb.maxpgs = pb.curpgs = pb.pending = 0;
@@ -157,7 +159,7 @@ void TableModel::apply(const Op& op) {
         pool.erase(op.pbn);
       } else if (pb.state == kListed) {
         unlist(op.pbn);
-      } else if (pb.state != kOpen && pb.state != kClosed && pb.state != kVictim) {
+      } else if (pb.state != kOpen && pb.state != kClosed && pb.state != kVictim && pb.state != kImage) {
         return;
       }
       pb.state = kOpen;
@@ -173,6 +175,14 @@ void TableModel::apply(const Op& op) {
 void TableModel::grant(uint32_t pbn, unsigned stream) {
   Pb& pb = pbs[pbn];
   pool.erase(pbn);
+  if (stream == kCkptWriter) {
+    // An image PB keeps its serial and moves no counter
+    const uint64_t serial = pb.serial;
+    pb = Pb{};
+    pb.state = kImage;
+    pb.serial = serial;
+    return;
+  }
   pb = Pb{};
   pb.state = kOpen;
   pb.serial = make_serial(stream, serial_count[stream]);
@@ -203,7 +213,7 @@ void TableModel::rebuild(const std::vector<std::array<uint32_t, 8>>& entries,
       pb.state = kListed;
       pb.list = bucket;
       lists[bucket].insert(pbn);
-    } else if (pb.state != kOpen && pb.state != kClosed) {
+    } else if (pb.state != kOpen && pb.state != kClosed && pb.state != kImage) {
       pb.state = kBadPb;
     }
   }
@@ -327,6 +337,8 @@ void BlocksBench::drive_inputs() {
   for (unsigned stream = 0; stream < kStreams; ++stream) {
     if (want_grant_[stream] && !in_reset_) top.pb_req_valid_i |= 1u << stream;
   }
+  top.ckpt_req_valid_i = want_grant_[kCkptWriter] && !in_reset_;
+  top.ckpt_need_i = ckpt_need;
   top.pb_req_repl_i = 0;
   for (unsigned stream = 0; stream < kStreams; ++stream) {
     if (repl[stream]) top.pb_req_repl_i |= 1u << stream;
@@ -356,6 +368,11 @@ void BlocksBench::take_grant(unsigned stream) {
   }
   if (pbn >= model_.pbs.size()) {
     fail("grant of PB " + std::to_string(pbn) + " beyond PB_COUNT");
+  } else if (stream == kCkptWriter) {
+    // From any free PB, whatever the reserve
+    check(model_.pool.count(pbn) == 1, "image grant of PB " + std::to_string(pbn) + " which is " +
+                                           state_name(model_.pbs[pbn].state) + ", not in the free pool");
+    model_.grant(pbn, stream);
   } else if (grant_may_precede_bad && model_.lazy.count(pbn)) {
     const uint64_t expected = make_serial(stream, model_.serial_count[stream]);
     check(serial == expected, "grant serial " + std::to_string(serial) + ", expected " + std::to_string(expected));
@@ -368,12 +385,15 @@ void BlocksBench::take_grant(unsigned stream) {
                                            state_name(model_.pbs[pbn].state) + ", not in the free pool");
     const uint64_t expected = make_serial(stream, model_.serial_count[stream]);
     check(serial == expected, "grant serial " + std::to_string(serial) + ", expected " + std::to_string(expected));
-    const bool normal_ok = model_.pool.size() + gc_held > options_.reserve;
+    // The streams see the pool less the PBs kept for the image
+    const uint64_t avail = model_.avail(ckpt_need);
+    const bool normal_ok = avail + gc_held > options_.reserve && avail >= 2;
     const bool full_ok = stream == kHost && full_seen_ != 0 && !full_grant_used_;
-    const bool reserve_ok = stream == kGcStream || repl[stream] || normal_ok || full_ok;
+    const bool gc_ok = stream == kGcStream && avail >= 1;
+    const bool reserve_ok = gc_ok || (repl[stream] && avail >= 1) || normal_ok || (full_ok && avail >= 1);
     check(reserve_ok, "stream " + std::to_string(stream) + " granted with " + std::to_string(model_.pool.size()) +
-                          " free PBs, GC holding " + std::to_string(gc_held) + " and reserve " +
-                          std::to_string(options_.reserve));
+                          " free PBs, " + std::to_string(ckpt_need) + " kept for the image, GC holding " +
+                          std::to_string(gc_held) + " and reserve " + std::to_string(options_.reserve));
     if (full_ok && !normal_ok && !repl[stream]) {
       full_grant_used_ = true;
       ++full_grants;
@@ -381,7 +401,7 @@ void BlocksBench::take_grant(unsigned stream) {
     model_.grant(pbn, stream);
   }
   want_grant_[stream] = false;
-  repl[stream] = false;
+  if (stream < kStreams) repl[stream] = false;
   last_grant_ = pbn;
   grant_done_ = true;
   if (on_grant) on_grant(stream, pbn);
@@ -460,6 +480,13 @@ void BlocksBench::sample_outputs() {
       take_grant(stream);
       last_progress_ = cycle_;
     }
+  }
+  check(top.ckpt_gnt_valid_o == top.ckpt_req_ready_o, "image grant valid differs from request ready");
+  check(!top.ckpt_gnt_valid_o || top.ckpt_req_valid_i, "image grant without a request");
+  if (top.ckpt_gnt_valid_o) {
+    check(top.pb_gnt_valid_o == 0, "image grant together with a stream grant");
+    take_grant(kCkptWriter);
+    last_progress_ = cycle_;
   }
   if (top.victim_rsp_valid_o) {
     check(want_victim_, "victim response without a request");
@@ -706,7 +733,7 @@ void BlocksBench::check_status() {
   const uint64_t free_count = model_.pool.size();
   check(top.free_count_o == free_count,
         "free count " + std::to_string(top.free_count_o) + ", model " + std::to_string(free_count));
-  const bool needed = free_count < options_.gc_threshold || top.host_stall_o;
+  const bool needed = model_.avail(ckpt_need) < options_.gc_threshold || top.host_stall_o;
   check(top.gc_needed_o == needed, "gc_needed_o " + std::to_string(top.gc_needed_o) + " with " +
                                        std::to_string(free_count) + " free and host_stall_o " +
                                        std::to_string(top.host_stall_o));

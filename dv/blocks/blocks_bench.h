@@ -26,7 +26,8 @@ constexpr uint32_t kPbnNull = 0x3fffffff;
 constexpr unsigned kEntryBytes = 32;
 
 enum Source : unsigned { kSrcPacker = 0, kSrcUpdate = 1, kSrcGc = 2, kSrcFormat = 3 };
-enum Stream : unsigned { kHost = 0, kGcStream = 1, kScrub = 2 };
+enum Stream : unsigned { kHost = 0, kGcStream = 1, kScrub = 2, kCkptWriter = 3 };
+constexpr unsigned kRequesters = 4;  // the three streams and the checkpoint unit
 enum BlkOp : unsigned {
   kProgrammed = 0,
   kCommitted = 1,
@@ -38,7 +39,7 @@ enum BlkOp : unsigned {
   kFormatBad = 7,
   kRecover = 8
 };
-enum PbState : int { kUnknown = -1, kFree = 0, kOpen = 1, kClosed = 2, kListed = 3, kVictim = 4, kBadPb = 5 };
+enum PbState : int { kUnknown = -1, kFree = 0, kOpen = 1, kClosed = 2, kListed = 3, kVictim = 4, kBadPb = 5, kImage = 6 };
 
 const char* state_name(int state);
 const char* op_name(unsigned op);
@@ -79,6 +80,7 @@ class TableModel {
   uint64_t serial_total() const { return serial_count[0] + serial_count[1] + serial_count[2]; }
   void make_victim(uint32_t pbn);
   int lowest_list() const;  // lowest non-empty list that GC may take a victim from
+  uint64_t avail(uint32_t need) const { return pool.size() > need ? pool.size() - need : 0; }
 
   std::vector<Pb> pbs;
   std::set<uint32_t> pool;  // free PBs that can be granted
@@ -193,6 +195,7 @@ class BlocksBench {
   // Packer and GC inputs of the reserve rule, set by the tests. A replacement
   // request clears with its grant, as the packer does it.
   unsigned gc_held = 0;
+  uint32_t ckpt_need = 0;  // PBs kept in the pool for the checkpoint's image
   std::array<bool, kStreams> repl{};
   bool gc_busy = false;
   bool host_low = false;
@@ -240,7 +243,7 @@ class BlocksBench {
 
   std::array<std::deque<Op>, kSources> queues_;
   std::array<bool, kSources> presenting_{};
-  std::array<bool, kStreams> want_grant_{};
+  std::array<bool, kRequesters> want_grant_{};
   bool want_victim_ = false;
   bool victim_exact_ = true;
   uint64_t victim_start_ = 0;

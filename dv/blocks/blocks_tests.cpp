@@ -1242,6 +1242,98 @@ int test_rebuild(int argc, char** argv, uint64_t seed) {
 }
 }  // namespace
 
+// Image PBs of the checkpoint unit: granted from any free PB ahead of the
+// streams, kept out of the pool and the lists, and the pool less the PBs kept
+// for the next image in every stream rule
+int test_image(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 32);
+  options.reserve = 4;
+  options.gc_threshold = 3;
+  BlocksBench bench("image", options, argc, argv);
+  bench.format(32);
+  bench.quiesce();
+  bench.gc_held = 2;
+  bench.ckpt_need = 2;
+
+  // The host stops with the pool at the reserve plus the kept PBs
+  std::vector<uint32_t> host;
+  while (bench.model().avail(bench.ckpt_need) + bench.gc_held > options.reserve) host.push_back(bench.grant(kHost));
+  bench.check(bench.model().pool.size() == 4, "host stopped at " + std::to_string(bench.model().pool.size()) +
+                                                  " free PBs with two kept for the image");
+  bench.request_grant(kHost);
+  bench.request_grant(kScrub);
+  bench.run(300);
+  bench.check(bench.grant_open(kHost) && bench.grant_open(kScrub), "stream granted into the kept PBs");
+  bench.check_status();
+
+  // Image grants lower the pool and the kept PBs together, so the streams
+  // still wait, and go on down to an empty pool
+  std::vector<uint32_t> image;
+  for (int i = 0; i < 2; ++i) {
+    image.push_back(bench.grant(kCkptWriter));
+    bench.ckpt_need--;
+    bench.run(50);
+    bench.check(bench.grant_open(kHost) && bench.grant_open(kScrub), "stream granted after an image grant");
+  }
+  bench.check_status();
+  for (int i = 0; i < 2; ++i) image.push_back(bench.grant(kCkptWriter));
+  bench.check(bench.model().pool.empty(), "image grants did not reach the end of the pool");
+  bench.check_status();
+
+  // Image PBs take no count, close or victim, and no list
+  for (uint32_t pbn : image) {
+    bench.push(kSrcPacker, kProgrammed, pbn, 10);
+    bench.push(kSrcUpdate, kCommitted, pbn, 10);
+    bench.push(kSrcUpdate, kInvalidate, pbn, 5);
+    bench.push(kSrcPacker, kClose, pbn);
+  }
+  bench.quiesce();
+  const BlocksBench::Victim none = bench.victim(true);
+  bench.check(!none.found, "an image PB or an empty list gave a victim");
+  bench.flush();
+  bench.check_dram();
+
+  // The release: erased image PBs rejoin the pool, a failed one is retired,
+  // and recovery may reopen one
+  bench.push(kSrcFormat, kErased, image[0]);
+  bench.push(kSrcFormat, kErased, image[1]);
+  bench.push(kSrcFormat, kBad, image[2]);
+  bench.quiesce();
+  bench.check(bench.bad_block_events == 1, "retired image PB without one bad_block");
+  bench.check(bench.model().pool.size() == 2, "erased image PBs not back in the pool");
+  bench.check_status();
+
+  // The image request goes ahead of GC's at the same time
+  std::vector<unsigned> order;
+  bench.on_grant = [&](unsigned stream, uint32_t) { order.push_back(stream); };
+  bench.ckpt_need = 0;
+  bench.request_grant(kGcStream);
+  bench.request_grant(kCkptWriter);
+  bench.run(400);
+  bench.check(!order.empty() && order[0] == kCkptWriter, "image grant not ahead of GC");
+  bench.check(order.size() == 1 && bench.grant_open(kGcStream),
+              "GC holding two PBs granted a spare with one PB left to it");
+  bench.on_grant = nullptr;
+  bench.quiesce();
+
+  // A rebuild keeps image PBs, and BlkRecover reopens one
+  bench.flush();
+  bench.invalidate_cache();
+  std::vector<std::array<uint32_t, 8>> entries;
+  std::array<uint64_t, kStreams> serials{};
+  for (unsigned stream = 0; stream < kStreams; ++stream) serials[stream] = make_serial(stream, bench.model().serial_count[stream]);
+  bench.rebuild(serials);
+  bench.quiesce();
+  bench.check(bench.model().pbs[image[3]].state == kImage, "image PB not kept by the rebuild");
+  bench.push(kSrcFormat, Op{kRecover, image[3], 0, make_serial(kHost, bench.model().serial_count[kHost])});
+  bench.quiesce();
+  bench.check(bench.model().pbs[image[3]].state == kOpen, "BlkRecover did not reopen the image PB");
+  bench.flush();
+  bench.check_dram();
+  bench.check_status();
+  return bench.finish();
+}
+
 int main(int argc, char** argv) {
   if (argc < 2) {
     std::fprintf(stderr, "usage: %s TEST [SEED]\n", argv[0]);
@@ -1251,7 +1343,7 @@ int main(int argc, char** argv) {
   const uint64_t seed = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
   static const std::map<std::string, int (*)(int, char**, uint64_t)> tests = {
       {"format", test_format}, {"random", test_random}, {"moves", test_moves}, {"miss", test_miss},     {"dr7", test_dr7},
-      {"dr4", test_dr4},       {"reserve", test_reserve}, {"held", test_held}, {"full", test_full}, {"gainless", test_gainless}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
+      {"dr4", test_dr4},       {"reserve", test_reserve}, {"held", test_held}, {"image", test_image}, {"full", test_full}, {"gainless", test_gainless}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
       {"recycle", test_recycle}, {"reset", test_reset},   {"mem_err", test_mem_err}, {"perf", test_perf},
       {"close_bad", test_close_bad}, {"pgs", test_pgs}, {"recover", test_recover}, {"rebuild", test_rebuild},
   };

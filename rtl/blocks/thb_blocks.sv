@@ -31,6 +31,12 @@ module thb_blocks
     output logic          [NumStreams-1:0] pb_gnt_valid_o,
     output thb_pb_grant_t                  pb_gnt_o,
 
+    // Image PBs of the checkpoint unit, and the PBs kept for them
+    input  logic            ckpt_req_valid_i,
+    output logic            ckpt_req_ready_o,
+    output logic            ckpt_gnt_valid_o,
+    input  logic [PbnW-1:0] ckpt_need_i,
+
     // Victims
     input  logic        victim_req_valid_i,
     output logic        victim_req_ready_o,
@@ -93,6 +99,7 @@ module thb_blocks
   thb_event_t                events_d;
   thb_event_t                events_q;
   logic       [    PbnW-1:0] free_count;
+  logic       [    PbnW-1:0] avail;
   logic                      idle_d;
   logic                      idle_q;
   logic                      decide_bad;
@@ -122,7 +129,7 @@ module thb_blocks
                         cfg_i.heap_size, cfg_i.heap_meta_base, cfg_i.ckpt_base,
                         cfg_i.batch_timeout, cfg_i.ts_prescale, cfg_i.scrub_period,
                         cfg_i.scrub_age, cfg_i.scrub_count, cfg_i.scrub_scan, cfg_i.ckpt_period,
-                        cfg_i.ckpt_area_pbs};
+                        cfg_i.ckpt_on, cfg_i.ckpt_pbs};
 
   logic host_waits;
   logic host_usual;
@@ -147,7 +154,7 @@ module thb_blocks
   logic [ErasesW-1:0] erases_q;
   logic               gainless_q;
 
-  assign room_now = (PbnW + 2)'(free_count) + (PbnW + 2)'(gc_held_i);
+  assign room_now = (PbnW + 2)'(avail) + (PbnW + 2)'(gc_held_i);
   assign gc_erase_taken = op_valid_i[BlkSrcGc] && op_ready_o[BlkSrcGc] &&
       op_i[BlkSrcGc].op == BlkErased;
 
@@ -215,7 +222,7 @@ module thb_blocks
     end else begin
       alive_q      <= 1'b1;
       host_stall_q <= host_stall_d;
-      gc_needed_q  <= free_count < cfg_q.gc_threshold || host_stall_d;
+      gc_needed_q  <= avail < cfg_q.gc_threshold || host_stall_d;
       clk_en_q     <= clk_en;
       events_q     <= events_d;
       idle_q       <= idle_d;
@@ -230,6 +237,7 @@ module thb_blocks
   assign clk_en_o     = clk_en_q;
   assign events_o     = events_q;
   assign free_count_o = free_count;
+  assign ckpt_req_ready_o = ckpt_gnt_valid_o;
 
   thb_clock_gate u_clock_gate (
       .clk_i    (clk_i),
@@ -844,6 +852,10 @@ module thb_blocks
       .pb_req_valid_i    (pb_req_valid_i & {NumStreams{alive_q && !rebuild_q}}),
       .pb_req_repl_i     (pb_req_repl_i),
       .gc_held_i         (gc_held_i),
+      .ckpt_req_valid_i  (ckpt_req_valid_i && alive_q && !rebuild_q),
+      .ckpt_need_i       (ckpt_need_i),
+      .ckpt_gnt_valid_o  (ckpt_gnt_valid_o),
+      .avail_o           (avail),
       .full_i            (full_q && !full_used_q),
       .no_victim_i       (gainless_q),
       .host_waits_o      (host_waits),
@@ -1015,6 +1027,7 @@ module thb_blocks
   end
 
   `THB_ASSERT_KNOWN(pb_req_valid_known, pb_req_valid_i)
+  `THB_ASSERT_KNOWN(ckpt_req_valid_known, ckpt_req_valid_i)
   `THB_ASSERT_KNOWN(victim_req_valid_known, victim_req_valid_i)
   `THB_ASSERT_KNOWN(cache_rsp_valid_known, cache_rsp_valid_i)
   `THB_ASSERT_HANDSHAKE(cache_req_held, cache_req_valid_o, cache_req_ready_i, cache_req_o)

@@ -96,12 +96,12 @@ module thb_blocks_decide
             write     = 1'b1;
             free_drop = 1'b1;
           end
-          PbOpen, PbClosed, PbVictim: write = 1'b1;
+          PbOpen, PbClosed, PbVictim, PbImage: write = 1'b1;
           PbListed: begin
             to_list         = 1'b1;
             action_o.unlink = 1'b1;
           end
-          default:                    drop = 1'b1;
+          default:                             drop = 1'b1;
         endcase
       end
 
@@ -109,7 +109,7 @@ module thb_blocks_decide
         action_o.counts = '0;
         action_o.status = status_word('0, PbFree, '0);
         unique case (c.state)
-          PbOpen, PbClosed, PbVictim: begin
+          PbOpen, PbClosed, PbVictim, PbImage: begin
             to_list       = 1'b1;
             action_o.push = 1'b1;
           end
@@ -143,12 +143,12 @@ module thb_blocks_decide
             action_o.unlink = 1'b1;
             action_o.pool   = 1'b1;
           end
-          PbClosed, PbVictim: to_list = 1'b1;
+          PbClosed, PbVictim, PbImage: to_list = 1'b1;
           PbListed: begin
             to_list         = 1'b1;
             action_o.unlink = 1'b1;
           end
-          default:                    drop = 1'b1;
+          default:                     drop = 1'b1;
         endcase
       end
 

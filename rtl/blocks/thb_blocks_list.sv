@@ -50,6 +50,10 @@ module thb_blocks_list
     input  logic          [NumStreams-1:0] pb_req_valid_i,
     input  logic          [NumStreams-1:0] pb_req_repl_i,
     input  logic          [           1:0] gc_held_i,
+    input  logic                           ckpt_req_valid_i,
+    input  logic          [      PbnW-1:0] ckpt_need_i,
+    output logic                           ckpt_gnt_valid_o,
+    output logic          [      PbnW-1:0] avail_o,
     input  logic                           full_i,
     input  logic                           no_victim_i,
     output logic                           host_waits_o,
@@ -136,6 +140,7 @@ module thb_blocks_list
 
   // Outputs that pulse
   logic            [     NumStreams-1:0] gnt_q;
+  logic                                  ckpt_gnt_q;
   thb_pb_grant_t                         gnt_payload_q;
   logic                                  vic_rsp_q;
   logic                                  vic_found_q;
@@ -233,10 +238,14 @@ module thb_blocks_list
     end
   end
 
-  // Requests that may be served now. The last free PB is kept for a
+  // Requests that may be served now. The streams see the pool less the PBs
+  // kept for the next checkpoint image, which only the checkpoint takes, from
+  // any free PB and ahead of them. The last PB they see is kept for a
   // replacement, or for GC when it has nothing to program into. A GC grant
   // reaches gc_held_i a cycle late, so the grant pulse counts as a PB held.
   logic [NumStreams-1:0] grantable;
+  logic                  ckpt_grantable;
+  logic [      PbnW-1:0] avail;
   logic                  ext_pending;
   logic                  take_action;
   logic                  take_grant;
@@ -250,10 +259,13 @@ module thb_blocks_list
   logic                  gc_ok;
   logic                  full_ok;
 
+  assign avail      = free_count_q > ckpt_need_i ? free_count_q - ckpt_need_i : '0;
   assign gc_held    = gc_held_i + 2'(gnt_q[StreamGc]);
-  assign usual_room = (PbnW + 2)'(free_count_q) + (PbnW + 2)'(gc_held);
-  assign pool_any   = free_count_q != '0;
-  assign pool_two   = free_count_q > PbnW'(1);
+  assign usual_room = (PbnW + 2)'(avail) + (PbnW + 2)'(gc_held);
+  assign pool_any   = avail != '0;
+  assign pool_two   = avail > PbnW'(1);
+  assign ckpt_grantable = ckpt_req_valid_i && !ckpt_gnt_q && free_count_q != '0;
+  assign avail_o    = avail;
   assign usual_ok   = pool_two && (usual_room > (PbnW + 2)'(cfg_i.reserve));
   assign gc_ok      = pool_two || (pool_any && gc_held == '0);
   assign full_ok    = pool_any && full_i;
@@ -277,7 +289,9 @@ module thb_blocks_list
 
   always_comb begin
     pick_stream = StreamHost;
-    if (grantable[StreamGc]) begin
+    if (ckpt_grantable) begin
+      pick_stream = StreamCkpt;
+    end else if (grantable[StreamGc]) begin
       pick_stream = StreamGc;
     end else if (grantable[StreamHost]) begin
       pick_stream = StreamHost;
@@ -286,9 +300,10 @@ module thb_blocks_list
     end
   end
 
-  assign ext_pending = (grantable != '0) || (victim_req_valid_i && !vic_rsp_q);
+  assign ext_pending = (grantable != '0) || ckpt_grantable || (victim_req_valid_i && !vic_rsp_q);
   assign take_action   = (list_state_q == ListIdle) && action_valid_i && (!ext_pending || !ext_turn_q);
-  assign take_grant = (list_state_q == ListIdle) && !take_action && (grantable != '0);
+  assign take_grant = (list_state_q == ListIdle) && !take_action &&
+      ((grantable != '0) || ckpt_grantable);
   assign take_victim   = (list_state_q == ListIdle) && !take_action && !take_grant &&
       victim_req_valid_i && !vic_rsp_q;
   assign action_take_o = take_action;
@@ -418,12 +433,14 @@ module thb_blocks_list
         req_o.line = near_line_q;
         req_words[word_at(near_half_q, 3'(WordCounts))] = '0;
         req_word_en[word_at(near_half_q, 3'(WordCounts))] = 1'b1;
-        req_words[word_at(near_half_q, 3'(WordStatus))] = status_word('0, PbOpen, '0);
+        // An image PB keeps its old serial, since the checkpoint has no serials
+        req_words[word_at(near_half_q, 3'(WordStatus))] =
+            status_word('0, stream_q == StreamCkpt ? PbImage : PbOpen, '0);
         req_word_en[word_at(near_half_q, 3'(WordStatus))] = 1'b1;
         req_words[word_at(near_half_q, 3'(WordSerial))] = serial_word(gnt_serial, 1'b0);
-        req_word_en[word_at(near_half_q, 3'(WordSerial))] = 1'b1;
+        req_word_en[word_at(near_half_q, 3'(WordSerial))] = stream_q != StreamCkpt;
         req_words[word_at(near_half_q, 3'(WordSerialHigh))] = serial_word(gnt_serial, 1'b1);
-        req_word_en[word_at(near_half_q, 3'(WordSerialHigh))] = 1'b1;
+        req_word_en[word_at(near_half_q, 3'(WordSerialHigh))] = stream_q != StreamCkpt;
       end
       VicWrite: begin
         req_valid_o = 1'b1;
@@ -851,13 +868,19 @@ module thb_blocks_list
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gnt_q       <= '0;
+      ckpt_gnt_q  <= 1'b0;
       vic_rsp_q   <= 1'b0;
       vic_found_q <= 1'b0;
     end else begin
-      gnt_q     <= '0;
+      gnt_q      <= '0;
+      ckpt_gnt_q <= 1'b0;
       vic_rsp_q <= 1'b0;
       if (granted) begin
-        gnt_q[stream_q] <= 1'b1;
+        if (stream_q == StreamCkpt) begin
+          ckpt_gnt_q <= 1'b1;
+        end else begin
+          gnt_q[stream_q] <= 1'b1;
+        end
       end
       if ((list_state_q == VicSummary && (gain_empty || no_victim_i)) ||
           (list_state_q == VicWrite && req_taken_i)) begin
@@ -882,6 +905,7 @@ module thb_blocks_list
 
   assign pb_req_ready_o = gnt_q;
   assign pb_gnt_valid_o = gnt_q;
+  assign ckpt_gnt_valid_o = ckpt_gnt_q;
   assign pb_gnt_o = gnt_payload_q;
   assign victim_req_ready_o = vic_rsp_q;
   assign victim_rsp_valid_o = vic_rsp_q;
@@ -890,8 +914,9 @@ module thb_blocks_list
   assign release_slot_o = act_slot_q;
   assign free_count_o = free_count_q;
 
-  assign work_o = (list_state_q != ListIdle) || (gnt_q != '0) || vic_rsp_q || ext_pending;
-  assign idle_o = (list_state_q == ListIdle) && (gnt_q == '0) && !vic_rsp_q;
+  assign work_o = (list_state_q != ListIdle) || (gnt_q != '0) || ckpt_gnt_q || vic_rsp_q ||
+      ext_pending;
+  assign idle_o = (list_state_q == ListIdle) && (gnt_q == '0) && !ckpt_gnt_q && !vic_rsp_q;
 
   // Configuration the sequencer does not use, and entry bits it never reads
   logic unused;
@@ -913,7 +938,8 @@ module thb_blocks_list
   `THB_ASSERT(victim_head_present, list_state_q == VicHeadData |-> head_rdata != PbnNull)
   `THB_ASSERT(head_matches_bitmap,
               list_state_q == ActLinkHead && link_occupied |-> head_rdata != PbnNull)
-  `THB_ASSERT(one_grant, $onehot0(gnt_q))
+  `THB_ASSERT(one_grant, $onehot0({gnt_q, ckpt_gnt_q}))
+  `THB_ASSERT(ckpt_grant_needs_request, ckpt_gnt_q |-> ckpt_req_valid_i)
   `THB_ASSERT(response_needs_request, vic_rsp_q |-> victim_req_valid_i)
   `THB_ASSERT(grant_needs_request, (gnt_q & ~pb_req_valid_i) == '0)
   `THB_ASSERT(list_read_expected,

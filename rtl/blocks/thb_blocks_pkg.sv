@@ -41,7 +41,8 @@ package thb_blocks_pkg;
     PbClosed = 3'd2,
     PbListed = 3'd3,
     PbVictim = 3'd4,
-    PbBad    = 3'd5
+    PbBad    = 3'd5,
+    PbImage  = 3'd6
   } thb_pb_state_e;
 
   // One 32-byte entry at BLOCK_BASE + 32 * PBN, word 0 in bits [31:0]
