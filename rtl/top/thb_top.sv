@@ -182,10 +182,23 @@ module thb_top
   logic                                      recover_busy;
   logic                                      recover_done;
   logic                                      recover_load;
-  logic                                      recover_area;
   logic                [       CkptGenW-1:0] recover_gen;
   logic                [NumStreams-1:0][SerialW-1:0] recover_floor;
-  logic                [1:0][CkptSkipMax-1:0][PbnW:0] recover_skip;
+  logic                [    CkptAnchorW-1:0] recover_anchor;
+  logic                [             PosW:0] recover_write;
+  logic                [    CkptAnchors-1:0] recover_anchor_bad;
+  logic                [      CkptAnchorW:0] recover_next;
+  logic                [           PbnW-1:0] recover_image_pbs;
+  logic                                      recover_image_valid;
+  logic                [      CkptListW-1:0] recover_image_index;
+  logic                [           PbnW-1:0] recover_image_pbn;
+  logic                [       CkptGenW-1:0] format_gen;
+  logic                                      ckpt_pb_req;
+  logic                                      ckpt_pb_ready;
+  logic                                      ckpt_pb_gnt;
+  logic                [           PbnW-1:0] ckpt_need;
+  logic                                      ckpt_blk_valid;
+  thb_blk_op_t                               ckpt_blk_op;
   logic                                      rebuild;
   logic                [NumStreams-1:0][SerialW-1:0] rebuild_serial;
   logic                                      seq_load_valid;
@@ -666,6 +679,10 @@ module thb_top
       .victim_found_o    (victim_found),
       .victim_o          (victim),
       .free_count_o      (free_count),
+      .ckpt_req_valid_i  (ckpt_pb_req),
+      .ckpt_req_ready_o  (ckpt_pb_ready),
+      .ckpt_gnt_valid_o  (ckpt_pb_gnt),
+      .ckpt_need_i       (ckpt_need),
       .gc_needed_o       (gc_needed),
       .host_stall_o      (host_stall),
       .gc_busy_i         (gc_busy),
@@ -714,6 +731,7 @@ module thb_top
       .cache_rsp_valid_i(cache_rsp_valid[ClientCkpt] && format_busy),
       .cache_rsp_i      (cache_rsp),
       .events_o         (format_events),
+      .format_gen_o     (format_gen),
       .cfg_refused_o    (format_refused),
       .clk_en_o         (active_format)
   );
@@ -740,12 +758,19 @@ module thb_top
       .timer_i          (ckpt_token),
       .gc_req_i         (gc_ckpt_req),
       .format_done_i    (format_done),
+      .format_gen_i     (format_gen),
       .recover_done_i   (recover_done),
+      .recover_image_valid_i(recover_image_valid),
+      .recover_image_index_i(recover_image_index),
+      .recover_image_pbn_i(recover_image_pbn),
       .recover_load_i   (recover_load),
-      .recover_area_i   (recover_area),
       .recover_gen_i    (recover_gen),
       .recover_floor_i  (recover_floor),
-      .recover_skip_i   (recover_skip),
+      .recover_anchor_i (recover_anchor),
+      .recover_write_i  (recover_write),
+      .recover_anchor_bad_i(recover_anchor_bad),
+      .recover_next_i   (recover_next),
+      .recover_image_pbs_i(recover_image_pbs),
       .other_busy_i     (format_busy || recover_busy),
       .busy_o           (ckpt_busy),
       .pending_o        (ckpt_pending),
@@ -757,6 +782,15 @@ module thb_top
       .blocks_idle_i    (blocks_idle),
       .snapshot_i       (snapshot),
       .serial_next_i    (serial_next),
+      .free_count_i     (free_count),
+      .pb_req_valid_o   (ckpt_pb_req),
+      .pb_req_ready_i   (ckpt_pb_ready),
+      .pb_gnt_valid_i   (ckpt_pb_gnt),
+      .pb_gnt_i         (pb_gnt),
+      .pb_need_o        (ckpt_need),
+      .blk_op_valid_o   (ckpt_blk_valid),
+      .blk_op_ready_i   (blk_op_ready[BlkSrcFormat]),
+      .blk_op_o         (ckpt_blk_op),
       .spill_req_o      (spill_req),
       .spill_done_i     (spill_done),
       .erase_floor_o    (erase_floor),
@@ -786,11 +820,17 @@ module thb_top
       .start_i          (cmd.recover),
       .busy_o           (recover_busy),
       .done_o           (recover_done),
+      .image_valid_o    (recover_image_valid),
+      .image_index_o    (recover_image_index),
+      .image_pbn_o      (recover_image_pbn),
       .load_valid_o     (recover_load),
-      .load_area_o      (recover_area),
       .load_gen_o       (recover_gen),
       .load_floor_o     (recover_floor),
-      .load_skip_o      (recover_skip),
+      .load_anchor_o    (recover_anchor),
+      .load_write_o     (recover_write),
+      .load_anchor_bad_o(recover_anchor_bad),
+      .load_next_o      (recover_next),
+      .load_image_pbs_o (recover_image_pbs),
       .cache_req_valid_o(rec_cache_valid),
       .cache_req_ready_i(cache_req_ready[ClientCkpt]),
       .cache_req_o      (rec_cache_req),
@@ -843,8 +883,17 @@ module thb_top
       cache_req_valid[ClientCkpt]   = ckpt_cache_valid;
       cache_req[ClientCkpt]         = ckpt_cache_req;
     end
-    blk_op_valid[BlkSrcFormat] = recover_busy ? rec_blk_valid : fmt_blk_valid;
-    blk_op[BlkSrcFormat]       = recover_busy ? rec_blk_op : fmt_blk_op;
+    // The checkpoint's releases run while neither of the others is busy
+    if (format_busy) begin
+      blk_op_valid[BlkSrcFormat] = fmt_blk_valid;
+      blk_op[BlkSrcFormat]       = fmt_blk_op;
+    end else if (recover_busy) begin
+      blk_op_valid[BlkSrcFormat] = rec_blk_valid;
+      blk_op[BlkSrcFormat]       = rec_blk_op;
+    end else begin
+      blk_op_valid[BlkSrcFormat] = ckpt_blk_valid;
+      blk_op[BlkSrcFormat]       = ckpt_blk_op;
+    end
   end
 
   assign unit_active[ActCkpt] = active_format || active_ckpt || active_recover;
