@@ -214,10 +214,10 @@ waited at the quiet point still waits.
 
 After the last grant and a high ``blocks_idle_i``, the unit pulses
 ``spill_req_o``. After ``spill_done_i`` it sends one ``CacheFlushAll``. When
-the flush answers with ``CacheOk``, the write path's state is in DRAM and the
-unit takes ``snapshot_i`` and ``serial_next_i``. Nothing in the write path can
-change them while ``hold_o`` is high. A flush answered with an error ends the
-checkpoint with ``ckpt_fail``.
+the flush answers with ``CacheOk``, the write path's state is in DRAM. The
+unit took ``snapshot_i`` and ``serial_next_i`` at the quiet point, and nothing
+in the write path can change them while ``hold_o`` is high. A flush answered
+with an error ends the checkpoint with ``ckpt_fail``.
 
 Image size
 ~~~~~~~~~~
@@ -428,8 +428,9 @@ generation up, and its retry takes the next one, so while the unit runs every
 image unit on flash belongs to exactly one attempt. After a reset the unit
 goes on from the loaded record's generation, and a cut attempt above it may
 have left units of the generation that the next attempt takes. Recovery has
-erased every such PB before it loads the record (:doc:`recovery`), so no
-unit of an older attempt is left to be taken for the new one's.
+erased every such PB before it ends (:doc:`recovery`), and the first
+checkpoint after it starts only on ``recover_done_i``, so no unit of an older
+attempt is left to be taken for the new one's.
 ``generation_o`` shows the generation of the newest committed or loaded
 record, not of an attempt.
 
@@ -561,5 +562,30 @@ with work: a request or state input arriving, a handshake, a response or
 completion, a phase change and the cycles of the size computation. While it
 waits for the quiet point, a grant, the spill, the flush or commands in
 flight, the clock is off. An idle unit keeps its enable low on every cycle.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure (``make test-ckpt``, ``duration``)
+     - Value
+   * - checkpoint of 29 image units in one PB, 30-cycle erases and programs,
+       prompt neighbours, quiet point to commit
+     - 187 cycles, enable high on 89 of them
+   * - release of the replaced one-PB image after the commit
+     - 36 cycles
+   * - enable while idle (2,000 cycles)
+     - 0 cycles
+
+The duration is about ``t_quiet + I * t_grant + t_spill + t_flush + 2 *
+t_program + U + 2 * t_program + 10`` cycles: the grants, unit 0 of the image
+PB and then the rest of the image, and the two record copies one after the
+other, as long as fewer than 64 programs are in flight at once. Larger images
+are limited by the sequencers, at up to 64 programs per program time, plus
+one program time per image PB for its unit 0, and one erase time whenever an
+anchor is opened or prepared.
 
 The testbench is described in ``dv/ckpt/README.rst``.

@@ -140,9 +140,14 @@ metadata and block table, unit k of a region to ``base + 4096 * k``. Up to 64
 reads are in flight, one per local tag. Every image read must return
 ``FlashOk`` with stream ``StreamCkpt``, ``seq`` equal to r's generation and
 ``index`` equal to its image PB, and the last image PB's ``next`` must be all
-ones. Anything else ends with ``recover_fail`` after the reads in flight have
-completed, and there is no fallback to an older record, whose image PBs are
-erased once r has committed.
+ones, while that of every other image PB must name a data PB (below
+``PB_COUNT``). When the units of one image PB disagree on ``next``, the first
+one read with ``FlashOk`` names the next PB. Anything else ends with
+``recover_fail`` after the reads in flight have completed, and there is no
+fallback to an older record, whose image PBs are erased once r has
+committed. Recovery also fails when the lowest valid unit of the largest
+generation lies at or past the first erased unit, which a log written one
+program at a time never shows.
 
 Each image PB is named to the checkpoint unit on ``image_valid_o`` with its
 index and PBN, once, before ``load_valid_o``. When every read has completed,
