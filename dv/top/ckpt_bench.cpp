@@ -27,9 +27,36 @@ struct RecordLayout {
   unsigned units = serial_next + 3 * kSerialBits;
   unsigned magic = units + 32;
   unsigned copy = magic + 40;
-  unsigned skip = copy + 1;
-  unsigned end = skip + 4 * 31;
+  unsigned image_head = copy + 1;
+  unsigned image_pbs = image_head + 30;
+  unsigned anchor_bad = image_pbs + 30;
+  unsigned next_anchor = anchor_bad + 4;
+  unsigned next_ready = next_anchor + 2;
+  unsigned end = next_ready + 1;
 };
+
+// Image unit OOB (thb_ckpt_image_oob_t): next and index above the generation
+constexpr unsigned kImageNext = 94;
+constexpr unsigned kImageIndex = 124;
+constexpr unsigned kImageEnd = 154;
+
+struct ImageFields {
+  uint64_t next = 0;
+  uint64_t index = 0;
+  bool zero = true;
+};
+
+ImageFields image_fields(const Oob& oob) {
+  uint32_t words[kOobWords] = {};
+  pack_oob(oob, words, 0);
+  ImageFields fields;
+  fields.next = get_field(words, kImageNext, 30);
+  fields.index = get_field(words, kImageIndex, 30);
+  for (unsigned bit = kImageEnd; bit < kOobBits && fields.zero; bit += 32) {
+    fields.zero = get_field(words, bit, std::min(32u, kOobBits - bit)) == 0;
+  }
+  return fields;
+}
 
 }  // namespace
 
@@ -54,9 +81,11 @@ RecordFields record_fields(const Oob& oob) {
     fields.units = get_field(words, at.units, 32);
     fields.magic = kCkptMagic;
     fields.copy = static_cast<unsigned>(get_field(words, at.copy, 1));
-    for (unsigned i = 0; i < 4; ++i) {
-      fields.skip[i] = static_cast<uint32_t>(get_field(words, at.skip + 31 * i, 31));
-    }
+    fields.image_head = get_field(words, at.image_head, 30);
+    fields.image_pbs = get_field(words, at.image_pbs, 30);
+    fields.anchor_bad = static_cast<unsigned>(get_field(words, at.anchor_bad, 4));
+    fields.next_anchor = static_cast<unsigned>(get_field(words, at.next_anchor, 2));
+    fields.next_ready = get_field(words, at.next_ready, 1) != 0;
     for (unsigned bit = at.end; bit < kOobBits && fields.zero; bit += 32) {
       fields.zero = get_field(words, bit, std::min(32u, kOobBits - bit)) == 0;
     }
@@ -101,7 +130,11 @@ Oob record_oob(const RecordFields& fields) {
     put_field(words, at.units, 32, fields.units);
     put_field(words, at.magic, 40, fields.magic);
     put_field(words, at.copy, 1, fields.copy);
-    for (unsigned i = 0; i < 4; ++i) put_field(words, at.skip + 31 * i, 31, fields.skip[i]);
+    put_field(words, at.image_head, 30, fields.image_head);
+    put_field(words, at.image_pbs, 30, fields.image_pbs);
+    put_field(words, at.anchor_bad, 4, fields.anchor_bad);
+    put_field(words, at.next_anchor, 2, fields.next_anchor);
+    put_field(words, at.next_ready, 1, fields.next_ready ? 1 : 0);
     return unpack_oob(words, 0);
   }
   oob.slots[3].lpn = fields.seq_next;
@@ -129,7 +162,7 @@ Env::Options ckpt_options(uint64_t seed, const Drive& drive) {
   options.flash.erase_max = 80;
   options.flash.read_min = 10;
   options.flash.read_max = 60;
-  options.flash.pb_limit = drive.pb_count + 2 * uint64_t{drive.area_pbs};
+  options.flash.pb_limit = drive.pb_count + (drive.ckpt_on ? 4 : 0);
   options.watchdog = drive.watchdog;
   options.max_cycles = drive.max_cycles;
   options.drive.pb_count = drive.pb_count;
@@ -173,10 +206,11 @@ CkptBench::CkptBench(Env& environment, const Drive& settings)
     lu.token = entry.token;
     return lu;
   });
-  // The image, two record copies and a spare PB
-  const uint64_t pbs = (record_unit() >> 10) + 1;
-  if (drive.image_fits && pbs + 1 > drive.area_pbs) {
-    fail("the image of " + std::to_string(image.size()) + " units does not fit an area");
+  // The image in at most 1,024 PBs, and room for two of them beyond the reserve
+  if (drive.image_fits && drive.ckpt_on &&
+      (image_pbs() > 1024 || drive.pb_count < drive.reserve + 4 + 2 * image_pbs())) {
+    fail("the image of " + std::to_string(image.size()) + " units in " + std::to_string(image_pbs()) +
+         " PBs does not fit PB_COUNT " + std::to_string(drive.pb_count));
   }
   in_reset_ = true;
   tick(8 + env.random() % 8);
@@ -631,51 +665,18 @@ void CkptBench::check_answered() {
 // Flash port
 // ---------------------------------------------------------------------------
 
-std::vector<uint64_t> CkptBench::usable_pbs(unsigned area) const {
-  std::vector<uint64_t> pbs;
-  for (uint64_t pb = first_pb(area); pb < first_pb(area) + drive.area_pbs; ++pb) {
-    if (skip_[area].count(pb) == 0) pbs.push_back(pb);
-  }
-  return pbs;
-}
-
-// The PBs in use in an area: those of the checkpoint being written there,
-// else those of the newest record in it, else every PB off the skip list
-std::vector<uint64_t> CkptBench::area_pbs(unsigned area) const {
-  if (ckpt_.area == static_cast<int>(area) && !ckpt_.erased.empty()) return ckpt_pbs();
-  for (auto record = records_.rbegin(); record != records_.rend(); ++record) {
-    if (record->area == area && !record->pbs.empty()) return record->pbs;
-  }
-  return usable_pbs(area);
-}
-
-// The PBs the checkpoint in progress erased without a failure
-std::vector<uint64_t> CkptBench::ckpt_pbs() const {
-  std::vector<uint64_t> pbs;
-  for (uint64_t pb : ckpt_.erased) {
-    const FlashModel::Pb* block = flash.pb(pb);
-    if (block == nullptr || !block->bad) pbs.push_back(pb);
-  }
-  return pbs;
-}
-
-int64_t CkptBench::area_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const {
+int64_t CkptBench::image_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const {
   for (size_t index = 0; index < pbs.size(); ++index) {
     if (pbs[index] == (pua >> 10)) return static_cast<int64_t>(index * kUnitsPerPb + (pua & 1023));
   }
   return -1;
 }
 
-int CkptBench::area_of(uint64_t pb) const {
-  if (pb < drive.pb_count || pb >= drive.pb_count + 2 * uint64_t{drive.area_pbs}) return -1;
-  return static_cast<int>((pb - drive.pb_count) / drive.area_pbs);
-}
-
 void CkptBench::flash_command(const FlashCmd& cmd) {
   inflight_[cmd.id] = {cmd, cycle_};
   const unsigned client = cmd.id >> 6;
   const uint64_t pb = cmd.pua >> 10;
-  const int area = area_of(pb);
+  const int anchor = anchor_of(pb);
   if (trace) {
     std::string slots;
     for (unsigned slot = 0; cmd.op == kFlashProgram && slot < cmd.oob.count && slot < 8; ++slot) {
@@ -697,22 +698,17 @@ void CkptBench::flash_command(const FlashCmd& cmd) {
   switch (cmd.op) {
     case kFlashErase:
       if (!formatted_) return;
-      if (area >= 0) {
-        check(client == kClientCkpt, what + ": erase of a checkpoint area from client " +
-                                         std::to_string(client));
-        check(skip_[static_cast<unsigned>(area)].count(pb) == 0,
-              what + ": erase of an area PB whose erase or program failed before");
-        if (ckpt_.area != area || ckpt_.issued != 0 || ckpt_.record_issued) {
-          ckpt_ = Checkpoint{};
-          ckpt_.area = area;
-          ckpt_.skipped = skip_[static_cast<unsigned>(area)].size();
+      if (anchor >= 0) {
+        check(client == kClientCkpt, what + ": erase of an anchor from client " + std::to_string(client));
+        if (newest_ && static_cast<int>(newest_->anchor) == anchor) {
+          fail(what + ": a checkpoint erases anchor " + std::to_string(anchor) +
+               ", which holds the newest record (generation " + std::to_string(newest_->oob.seq) + ")");
         }
-        ckpt_.erased.insert(pb);
-        if (newest_ && static_cast<int>(newest_->area) == area) {
-          fail(what + ": a checkpoint erases area " + std::to_string(area) +
-               ", which holds the newest record (generation " + std::to_string(newest_->oob.seq) +
-               ")");
-        }
+        ckpt_.anchor_erase = true;
+        return;
+      }
+      if (client == kClientCkpt) {
+        check_release(pb);
         return;
       }
       if (client != kClientGc) {
@@ -724,7 +720,8 @@ void CkptBench::flash_command(const FlashCmd& cmd) {
       return;
 
     case kFlashProgram:
-      check(area < 0, what + ": FlashProgram into a checkpoint area");
+      check(anchor < 0, what + ": FlashProgram into an anchor");
+      check(image_held_.count(pb) == 0, what + ": data program into a PB that holds image units");
       check(!copying, what + ": data program while a checkpoint copies DRAM");
       if (client == kClientPacker && cmd.oob.stream == kStreamGc) ++gc_units_;
       if (client == kClientPacker && cmd.oob.stream == kStreamHost) {
@@ -742,47 +739,51 @@ void CkptBench::flash_command(const FlashCmd& cmd) {
       return;
 
     case kFlashProgramDram: {
-      if (client != kClientCkpt || area < 0) {
-        fail(what + ": FlashProgramDram from client " + std::to_string(client) +
-             " outside the checkpoint areas");
+      if (client != kClientCkpt) {
+        fail(what + ": FlashProgramDram from client " + std::to_string(client));
         return;
       }
-      const int64_t unit = area_unit(area_pbs(static_cast<unsigned>(area)), cmd.pua);
-      if (unit < 0) {
-        fail(what + ": program into an area PB that this checkpoint did not erase");
-      } else if (static_cast<uint64_t>(unit) == record_unit()) {
-        record_program(cmd, static_cast<unsigned>(area));
-      } else if (static_cast<uint64_t>(unit) == record_unit() + 1) {
-        check(ckpt_.area == area && ckpt_.record_done,
-              what + ": second copy of the record before the first completed");
+      if (anchor >= 0) {
         check(cmd.dram_addr == env.drive_config().ckpt_base,
               what + ": record copy from DRAM " + hex(cmd.dram_addr) + ", want CKPT_BASE");
-      } else if (static_cast<uint64_t>(unit) < image.size()) {
-        image_program(cmd, static_cast<unsigned>(area), static_cast<uint64_t>(unit));
-      } else {
-        fail(what + ": program of area unit " + std::to_string(unit) + " beyond the image of " +
-             std::to_string(image.size()) + " units and its record");
+        const RecordFields fields = record_fields(cmd.oob);
+        if (fields.copy == 0) {
+          record_program(cmd, static_cast<unsigned>(anchor));
+        } else {
+          check(ckpt_.copy0_done, what + ": copy 1 of the record before copy 0 completed");
+          check(record_fields(ckpt_.record.oob).generation == fields.generation,
+                what + ": copy 1 of generation " + std::to_string(fields.generation) +
+                    " after copy 0 of another");
+        }
+        return;
       }
+      const ImageFields fields = image_fields(cmd.oob);
+      check(cmd.oob.stream == kStreamCkpt && fields.zero, what + ": image unit OOB is not an image unit's");
+      const uint64_t unit = fields.index * kUnitsPerPb + (cmd.pua & 1023);
+      if (fields.index >= image_pbs() || unit >= image.size()) {
+        fail(what + ": image unit " + std::to_string(unit) + " beyond the image of " +
+             std::to_string(image.size()) + " units");
+        return;
+      }
+      image_program(cmd, fields.index, unit);
       return;
     }
 
     case kFlashReadDram: {
-      if (client != kClientCkpt || area < 0) {
-        fail(what + ": FlashReadDram from client " + std::to_string(client) +
-             " outside the checkpoint areas");
+      if (client != kClientCkpt || anchor >= 0) {
+        fail(what + ": FlashReadDram from client " + std::to_string(client) + " outside the image PBs");
         return;
       }
-      const int64_t unit = area_unit(area_pbs(static_cast<unsigned>(area)), cmd.pua);
       check(recovering_, what + ": image read outside recovery");
+      const int64_t unit = loadable_ ? image_unit(loadable_->pbs, cmd.pua) : -1;
       if (unit < 0 || static_cast<uint64_t>(unit) >= image.size()) {
-        fail(what + ": image read of area unit " + std::to_string(unit) + ", the image has " +
-             std::to_string(image.size()));
+        fail(what + ": image read outside the image of the newest record");
         return;
       }
       check(cmd.dram_addr == image[unit], what + ": image unit " + std::to_string(unit) +
                                               " read to " + hex(cmd.dram_addr) + ", want " +
                                               hex(image[unit]));
-      ++recover_reads_[static_cast<unsigned>(area)];
+      ++recover_reads_;
       return;
     }
 
@@ -791,22 +792,11 @@ void CkptBench::flash_command(const FlashCmd& cmd) {
   }
 }
 
-void CkptBench::image_program(const FlashCmd& cmd, unsigned area, uint64_t unit) {
-  const std::string what = "image unit " + std::to_string(unit) + " of area " + std::to_string(area);
-  if (ckpt_.area != static_cast<int>(area)) {
-    fail(what + ": programmed without an erase of its area first");
+void CkptBench::image_program(const FlashCmd& cmd, uint64_t index, uint64_t unit) {
+  const uint64_t pb = cmd.pua >> 10;
+  const std::string what = "image unit " + std::to_string(unit) + " in PB " + std::to_string(pb);
+  if (unit == 0) {
     ckpt_ = Checkpoint{};
-    ckpt_.area = static_cast<int>(area);
-  }
-  check(unit == ckpt_.issued, what + ": issued after " + std::to_string(ckpt_.issued) +
-                                  " image units, out of order");
-  check(cmd.dram_addr == image[unit], what + ": from DRAM " + hex(cmd.dram_addr) + ", want " +
-                                          hex(image[unit]));
-  if (ckpt_.issued == 0) {
-    const uint64_t want = drive.area_pbs - ckpt_.skipped;
-    check(ckpt_.erased.size() == want,
-          what + ": the checkpoint erased " + std::to_string(ckpt_.erased.size()) +
-              " PBs of the area, want every one off its skip list, " + std::to_string(want));
     ckpt_.start = cycle_;
 
     // Quiet point: nothing of the write path in flight
@@ -820,50 +810,69 @@ void CkptBench::image_program(const FlashCmd& cmd, unsigned area, uint64_t unit)
         break;
       }
       if (client == kClientGc && inflight.cmd.op == kFlashErase) {
-        fail(what + ": the copy starts while GC erases PB " +
-             std::to_string(inflight.cmd.pua >> 10));
+        fail(what + ": the copy starts while GC erases PB " + std::to_string(inflight.cmd.pua >> 10));
         break;
       }
     }
   }
+  check(unit == ckpt_.issued, what + ": issued after " + std::to_string(ckpt_.issued) +
+                                  " image units, out of order");
+  check(cmd.dram_addr == image[unit], what + ": from DRAM " + hex(cmd.dram_addr) + ", want " +
+                                          hex(image[unit]));
+  check(cmd.oob.seq > generation(), what + ": generation " + std::to_string(cmd.oob.seq) +
+                                        " not above the newest record's");
+  if (ckpt_.pbs.size() <= index) ckpt_.pbs.resize(index + 1, ~uint64_t{0});
+  if (ckpt_.pbs[index] == ~uint64_t{0}) {
+    ckpt_.pbs[index] = pb;
+    check(image_held_.count(pb) == 0, what + ": a PB still holding another image");
+    if (newest_) {
+      for (uint64_t held : newest_->pbs) check(held != pb, what + ": a PB of the newest record's image");
+    }
+  }
+  check(ckpt_.pbs[index] == pb, what + ": image PB " + std::to_string(index) + " was PB " +
+                                    std::to_string(ckpt_.pbs[index]));
+  check((cmd.pua & 1023) == 0 || ckpt_.unit0_done.count(pb) != 0,
+        what + ": issued before unit 0 of its PB completed");
+  image_held_.insert(pb);
   ++ckpt_.issued;
 }
 
-void CkptBench::record_program(const FlashCmd& cmd, unsigned area) {
+void CkptBench::record_program(const FlashCmd& cmd, unsigned anchor) {
   ++records_issued_;
-  const std::string what = "commit record in area " + std::to_string(area);
-  check(ckpt_.area == static_cast<int>(area) && ckpt_.issued == image.size() &&
-            ckpt_.done == image.size(),
+  const std::string what = "commit record in anchor " + std::to_string(anchor);
+  check(ckpt_.issued == image.size() && ckpt_.done == image.size(),
         what + ": programmed after " + std::to_string(ckpt_.done) + " of " +
             std::to_string(image.size()) + " image units completed");
-  check(cmd.dram_addr == env.drive_config().ckpt_base,
-        what + ": from DRAM " + hex(cmd.dram_addr) + ", want CKPT_BASE");
   if (trace) {
-    std::string fields;
-    for (unsigned slot = 0; slot < 8; ++slot) {
-      const OobSlot& entry = cmd.oob.slots[slot];
-      fields += " [" + std::to_string(entry.lpn) + " " + hex(entry.src_pua) + " " +
-                std::to_string(entry.src_slot) + "]";
-    }
-    std::printf("cycle %llu: record generation %u timestamp %u:%s\n",
-                static_cast<unsigned long long>(cycle_), cmd.oob.seq, cmd.oob.timestamp,
-                fields.c_str());
+    std::printf("cycle %llu: record generation %u timestamp %u in anchor %u unit %llu\n",
+                static_cast<unsigned long long>(cycle_), cmd.oob.seq, cmd.oob.timestamp, anchor,
+                static_cast<unsigned long long>(cmd.pua & 1023));
   }
   ckpt_.record_issued = true;
-  ckpt_.record.pbs = ckpt_pbs();
-  ckpt_.record.skip = skip_[area];
-  ckpt_.record.area = area;
+  ckpt_.record.pbs = ckpt_.pbs;
+  ckpt_.record.anchor = anchor;
   ckpt_.record.oob = cmd.oob;
   ckpt_.record.start = ckpt_.start;
   ckpt_.record.issued = cycle_;
+  ckpt_.record.copy_pua = {cmd.pua, 0};
   check_record(ckpt_.record);
 
-  check_image(area, ckpt_.start, cmd.oob.seq);
+  // The chain: every image PB names the next, the last one none
+  for (size_t index = 0; index < ckpt_.pbs.size(); ++index) {
+    const FlashModel::Unit* first = flash.unit(ckpt_.pbs[index] << 10);
+    if (first == nullptr) continue;
+    const ImageFields fields = image_fields(first->oob);
+    const uint64_t want = index + 1 < ckpt_.pbs.size() ? ckpt_.pbs[index + 1] : (uint64_t{1} << 30) - 1;
+    check(fields.index == index && fields.next == want,
+          what + ": image PB " + std::to_string(index) + " names index " + std::to_string(fields.index) +
+              " and next " + std::to_string(fields.next) + ", want " + std::to_string(want));
+  }
+  check_image(ckpt_.pbs, ckpt_.start, cmd.oob.seq);
 
   // The image holds DRAM as it stands, since nothing writes it until the record completes
   unsigned reported = 0;
   for (uint64_t unit = 0; unit < image.size() && reported < 2; ++unit) {
-    const FlashModel::Unit* stored = flash.unit(area_pua(area, unit));
+    const FlashModel::Unit* stored = flash.unit(image_pua(ckpt_.pbs, unit));
     if (stored == nullptr || !stored->from_dram || stored->data.size() != kPuBytes / 4) {
       fail(what + ": image unit " + std::to_string(unit) + " is not in the flash");
       ++reported;
@@ -884,10 +893,10 @@ void CkptBench::record_program(const FlashCmd& cmd, unsigned area) {
 // The image decoded from the flash against the map model: an LPN whose last
 // write was answered before the copy began maps to that write's data, or to a
 // write still open then, which may have committed before the quiet point
-void CkptBench::check_image(unsigned area, uint64_t start, uint32_t generation) {
+void CkptBench::check_image(const std::vector<uint64_t>& pbs, uint64_t start, uint32_t generation) {
   std::map<uint64_t, const std::vector<uint32_t>*> units;
   for (uint64_t unit = 0; unit < image.size(); ++unit) {
-    const FlashModel::Unit* stored = flash.unit(area_pua(area, unit));
+    const FlashModel::Unit* stored = flash.unit(image_pua(pbs, unit));
     if (stored == nullptr || stored->data.size() != kPuBytes / 4) return;
     units[image[unit]] = &stored->data;
   }
@@ -955,7 +964,7 @@ void CkptBench::check_image(unsigned area, uint64_t start, uint32_t generation) 
 // port showed
 void CkptBench::check_record(const Record& record) {
   const RecordFields fields = record_fields(record.oob);
-  const std::string what = "commit record in area " + std::to_string(record.area);
+  const std::string what = "commit record in anchor " + std::to_string(record.anchor);
   const uint32_t want_gen = generation() + 1;
   check(fields.stream == kStreamCkpt, what + ": stream " + std::to_string(fields.stream));
   check(fields.generation >= want_gen, what + ": generation " + std::to_string(fields.generation) +
@@ -965,7 +974,13 @@ void CkptBench::check_record(const Record& record) {
   check(fields.units == image.size(), what + ": U = " + std::to_string(fields.units) +
                                           ", the configuration gives " +
                                           std::to_string(image.size()));
-  check(fields.copy == 0, what + ": copy " + std::to_string(fields.copy) + " in unit R");
+  check(fields.copy == 0, what + ": copy " + std::to_string(fields.copy) + " first");
+  check(!record.pbs.empty() && fields.image_head == record.pbs[0] && fields.image_pbs == image_pbs() &&
+            record.pbs.size() == image_pbs(),
+        what + ": image head " + std::to_string(fields.image_head) + " and " +
+            std::to_string(fields.image_pbs) + " PBs, the image took " + std::to_string(record.pbs.size()));
+  check(!fields.next_ready || fields.next_anchor != record.anchor,
+        what + ": names its own anchor as the prepared one");
   const uint64_t seq_next = fields.seq_next;
   const std::optional<uint32_t> highest = max_data_seq();
   check(!highest || seq_before(*highest, static_cast<uint32_t>(seq_next)),
@@ -1001,7 +1016,7 @@ void CkptBench::flash_completion(const uint32_t* words) {
   inflight_.erase(found);
   const unsigned client = cmd.id >> 6;
   const uint64_t pb = cmd.pua >> 10;
-  const int area = area_of(pb);
+  const int anchor = anchor_of(pb);
   if (cmd.op == kFlashErase && client == kClientGc) {
     ++gc_erases_;
     host_units_.erase(host_units_.lower_bound(pb << 10), host_units_.lower_bound((pb + 1) << 10));
@@ -1009,31 +1024,67 @@ void CkptBench::flash_completion(const uint32_t* words) {
   if (cmd.op == kFlashProgram && status == kFlashOk) {
     max_timestamp_ = std::max(max_timestamp_, cmd.oob.timestamp);
   }
-  // A failed erase or program puts the area PB on the area's skip list
-  if (area >= 0 && status != kFlashOk && (cmd.op == kFlashErase || cmd.op == kFlashProgramDram)) {
-    std::set<uint64_t>& skip = skip_[static_cast<unsigned>(area)];
-    if (skip.size() < 4) skip.insert(pb);
-    if (cmd.op == kFlashProgramDram && ckpt_.area == area) ckpt_.failed = true;
+  if (cmd.op == kFlashErase && anchor >= 0) ckpt_.anchor_erase = false;
+  if (cmd.op != kFlashProgramDram || client != kClientCkpt) return;
+  if (anchor < 0) {
+    if (status != kFlashOk) {
+      ckpt_.failed = true;
+      return;
+    }
+    ++ckpt_.done;
+    if ((cmd.pua & 1023) == 0) ckpt_.unit0_done.insert(pb);
+    return;
   }
-  if (cmd.op != kFlashProgramDram || area < 0 || status != kFlashOk || ckpt_.area != area) return;
-  const int64_t unit = area_unit(ckpt_pbs(), cmd.pua);
-  if (unit < 0) return;
-  if (static_cast<uint64_t>(unit) < image.size()) ++ckpt_.done;
-  if (static_cast<uint64_t>(unit) == record_unit() && ckpt_.record_issued) {
-    ckpt_.record_done = true;
-    ckpt_.record.done = cycle_;
-    records_.push_back(ckpt_.record);
-    newest_ = ckpt_.record;
-    since_reset_ = ckpt_.record;
-    if (!first_since_reset_) first_since_reset_ = ckpt_.record;
-    ++records_since_reset_;
+  if (status != kFlashOk || !ckpt_.record_issued) return;
+  const RecordFields fields = record_fields(cmd.oob);
+  if (fields.copy == 0) {
+    // A record with copy 0 is the one recovery takes, committed or not
+    ckpt_.copy0_done = true;
+    ckpt_.record.copy_pua[0] = cmd.pua;
+    ckpt_.record.oob = cmd.oob;
+    loadable_ = ckpt_.record;
+    return;
   }
+  ckpt_.record_done = true;
+  ckpt_.record.done = cycle_;
+  ckpt_.record.copy_pua[1] = cmd.pua;
+  records_.push_back(ckpt_.record);
+  newest_ = ckpt_.record;
+  loadable_ = ckpt_.record;
+  since_reset_ = ckpt_.record;
+  if (!first_since_reset_) first_since_reset_ = ckpt_.record;
+  ++records_since_reset_;
+}
+
+// A release erases a PB of a replaced or failed image, never one of the
+// image recovery would load, and never one holding data
+void CkptBench::check_release(uint64_t pb) {
+  const std::string what = "checkpoint erase of data PB " + std::to_string(pb);
+  if (loadable_) {
+    for (uint64_t held : loadable_->pbs) {
+      check(held != pb, what + ": a PB of the image of generation " +
+                            std::to_string(loadable_->oob.seq) + ", which recovery would load");
+    }
+  }
+  const FlashModel::Pb* block = flash.pb(pb);
+  if (block != nullptr) {
+    for (const auto& [index, unit] : block->units) {
+      if (unit.state != FlashModel::UnitState::kProgrammed) continue;
+      if (unit.oob.stream != kStreamCkpt) {
+        fail(what + ": unit " + std::to_string(index) + " holds data of stream " +
+             std::to_string(unit.oob.stream));
+        break;
+      }
+    }
+  }
+  image_held_.erase(pb);
 }
 
 // A GC erase must wait for a checkpoint that no longer needs the PB (erase
 // bar) and must lose no data the host can still reach
 void CkptBench::check_erase(uint64_t pb) {
   const std::string what = "GC erase of PB " + std::to_string(pb);
+  check(image_held_.count(pb) == 0, what + ", which holds checkpoint image units");
   const FlashModel::Pb* block = flash.pb(pb);
   if (block == nullptr) return;
   const FlashModel::Unit* first = nullptr;
@@ -1190,7 +1241,7 @@ void CkptBench::configure() {
   write_reg(THB_REG_RESERVE, drive.reserve);
   write_reg(THB_REG_BATCH_TIMEOUT, drive.batch_timeout);
   write_reg(THB_REG_TS_PRESCALE, drive.ts_prescale);
-  write_reg(kRegCkptAreaPbs, drive.area_pbs);
+  write_reg(kRegCkptOn, drive.ckpt_on ? 1 : 0);
   write_reg(kRegCkptPeriod, drive.ckpt_period);
   if (drive.scrub_period != 0) {
     write_reg(kRegScrubPeriod, drive.scrub_period);
@@ -1211,7 +1262,7 @@ void CkptBench::format() {
 
   write_reg(THB_REG_CMD, kCmdFormat);
   const uint64_t start = cycle_;
-  const uint64_t limit = 50000 + 400 * uint64_t{drive.pb_count + 2 * drive.area_pbs};
+  const uint64_t limit = 50000 + 400 * uint64_t{drive.pb_count + 4};
   bool busy = true;
   while (busy && cycle_ - start < limit) {
     tick(64);
@@ -1223,22 +1274,26 @@ void CkptBench::format() {
   }
   run_until([this] { return flash.idle(); }, 10000);
 
-  // Data PBs and both areas erased once each
+  // Data PBs erased once each and the anchors at least once, since the
+  // checkpoint that follows format opens anchor 0 again
   const std::map<uint64_t, unsigned> erased = flash.take_erase_log();
-  const uint64_t pbs = drive.pb_count + 2 * uint64_t{drive.area_pbs};
+  const uint64_t pbs = drive.pb_count + (drive.ckpt_on ? 4 : 0);
   for (uint64_t pb = 0; pb < pbs; ++pb) {
     auto found = erased.find(pb);
-    check(found != erased.end() && found->second == 1,
+    check(found != erased.end() && (found->second == 1 || (pb >= drive.pb_count && found->second == 2)),
           "format did not erase PB " + std::to_string(pb) + " exactly once");
   }
+  const uint64_t ckpt_start = cycle_;
+  while ((read_reg(THB_REG_STATUS) & kStatusCkptBusy) && cycle_ - ckpt_start < 400000) tick(64);
   const uint32_t free_pbs = read_reg(THB_REG_FREE_PBS);
-  check(free_pbs == drive.pb_count, "FREE_PBS " + std::to_string(free_pbs) +
-                                        " after the format, want " + std::to_string(drive.pb_count));
+  const uint64_t want_free = drive.pb_count - (drive.ckpt_on ? image_pbs() : 0);
+  check(free_pbs == want_free, "FREE_PBS " + std::to_string(free_pbs) + " after the format and its checkpoint, want " +
+                                   std::to_string(want_free));
   write_reg(THB_REG_IRQ_STATUS, kIrqAll);
   records_.clear();
-  skip_[0].clear();
-  skip_[1].clear();
   newest_.reset();
+  loadable_.reset();
+  image_held_.clear();
   since_reset_.reset();
   first_since_reset_.reset();
   ckpt_ = Checkpoint{};
@@ -1387,14 +1442,17 @@ void CkptBench::power_cycle() {
   }
   inflight_.clear();
   ckpt_ = Checkpoint{};
-  for (unsigned area = 0; area < 2; ++area) {
-    skip_[area].clear();
-    for (auto record = records_.rbegin(); record != records_.rend(); ++record) {
-      if (record->area == area) {
-        skip_[area] = record->skip;
-        break;
+  // An image PB whose programs the reset cut before any completed holds
+  // nothing, and recovery returns it without an erase
+  for (auto it = image_held_.begin(); it != image_held_.end();) {
+    const FlashModel::Pb* block = flash.pb(*it);
+    bool programmed = false;
+    if (block != nullptr) {
+      for (const auto& [index, unit] : block->units) {
+        programmed = programmed || unit.state == FlashModel::UnitState::kProgrammed;
       }
     }
+    it = programmed ? std::next(it) : image_held_.erase(it);
   }
   since_reset_.reset();
   first_since_reset_.reset();
@@ -1419,8 +1477,8 @@ void CkptBench::forge_record(const RecordFields& fields) {
   }
   Oob oob;
   for (unsigned copy = 0; copy < 2; ++copy) {
-    const uint64_t pua = area_pua(newest_->area, record_unit() + copy);
-    if (copy == 1 && flash.unit(pua) == nullptr) break;
+    const uint64_t pua = newest_->copy_pua[copy];
+    if (copy == 1 && (pua == 0 || flash.unit(pua) == nullptr)) break;
     RecordFields written = fields;
     written.copy = copy;
     if (!flash.set_oob(pua, record_oob(written))) {
@@ -1432,6 +1490,7 @@ void CkptBench::forge_record(const RecordFields& fields) {
   newest_->oob = oob;
   if (!records_.empty()) records_.back().oob = oob;
   if (since_reset_) since_reset_->oob = oob;
+  if (loadable_ && loadable_->oob.seq == newest_->oob.seq) loadable_->oob = oob;
 }
 
 // expect: 1 must recover, 0 must fail, -1 either
@@ -1440,9 +1499,9 @@ bool CkptBench::run_recovery(int expect) {
   write_reg(THB_REG_IRQ_STATUS, kIrqAll);
   const uint32_t recoveries = read_reg(kRegRecoveries);
   const uint32_t recover_fails = read_reg(kRegRecoverFails);
-  const std::optional<Record> loaded = newest_;
+  const std::optional<Record> loaded = loadable_;
   const uint64_t replayed = loaded ? replayed_host_lus(*loaded) : 0;
-  recover_reads_ = {0, 0};
+  recover_reads_ = 0;
   recovering_ = true;
 
   const uint64_t start = cycle_;
@@ -1465,8 +1524,7 @@ bool CkptBench::run_recovery(int expect) {
   tick(4);
   const uint32_t irq = read_reg(THB_REG_IRQ_STATUS);
   report("recovery ended after " + std::to_string(cycle_ - start) + " cycles, " +
-         std::to_string(recover_reads_[0]) + " and " + std::to_string(recover_reads_[1]) +
-         " image units read from areas 0 and 1");
+         std::to_string(recover_reads_) + " image units read");
   const bool expect_ok = expect < 0 ? (irq & kIrqRecoverFail) == 0 : expect == 1;
   if (expect < 0) report(std::string("recovery ended with ") + (expect_ok ? "RECOVER_DONE" : "RECOVER_FAIL"));
   if (!expect_ok) {
@@ -1474,7 +1532,7 @@ bool CkptBench::run_recovery(int expect) {
     check(!(irq & kIrqRecoverDone), "IRQ_STATUS.RECOVER_DONE set with no valid record");
     check(read_reg(kRegRecoveries) == recoveries, "RECOVERIES moved on a failed recovery");
     check(read_reg(kRegRecoverFails) == recover_fails + 1, "RECOVER_FAILS did not count");
-    if (expect == 0) check(recover_reads_[0] + recover_reads_[1] == 0, "image read with no valid record");
+    if (expect == 0 && !loaded) check(recover_reads_ == 0, "image read with no valid record");
     return false;
   }
 
@@ -1483,12 +1541,9 @@ bool CkptBench::run_recovery(int expect) {
   check(read_reg(kRegRecoveries) == recoveries + 1, "RECOVERIES did not count the recovery");
   check(read_reg(kRegRecoverFails) == recover_fails, "RECOVER_FAILS moved");
   if (loaded) {
-    const unsigned area = loaded->area;
-    check(recover_reads_[area] == image.size() && recover_reads_[1 - area] == 0,
-          "recovery read " + std::to_string(recover_reads_[0]) + " and " +
-              std::to_string(recover_reads_[1]) + " units of areas 0 and 1, want the " +
-              std::to_string(image.size()) + " of area " + std::to_string(area) +
-              " (generation " + std::to_string(loaded->oob.seq) + ")");
+    check(recover_reads_ == image.size(),
+          "recovery read " + std::to_string(recover_reads_) + " image units, want the " +
+              std::to_string(image.size()) + " of generation " + std::to_string(loaded->oob.seq));
     check(first_since_reset_ && first_since_reset_->oob.seq == loaded->oob.seq + 1,
           "recovery did not end with a checkpoint of generation " +
               std::to_string(loaded->oob.seq + 1));

@@ -35,7 +35,7 @@ constexpr uint32_t kRegScrubAge = 0x090;
 constexpr uint32_t kRegScrubCount = 0x094;
 constexpr uint32_t kRegScrubScan = 0x098;
 constexpr uint32_t kRegCkptPeriod = 0x09C;
-constexpr uint32_t kRegCkptAreaPbs = 0x0A0;
+constexpr uint32_t kRegCkptOn = 0x0A0;
 constexpr uint32_t kRegCkptGen = 0x0A4;
 constexpr uint32_t kRegCkpts = 0x160;
 constexpr uint32_t kRegCkptFails = 0x164;
@@ -102,8 +102,12 @@ struct RecordFields {
   uint64_t units = 0;
   uint64_t magic = 0;
   unsigned copy = 0;
-  std::array<uint32_t, 4> skip{};  // {valid, area offset}
-  bool zero = true;                // every bit above the fields is 0
+  uint64_t image_head = 0;
+  uint64_t image_pbs = 0;
+  unsigned anchor_bad = 0;
+  bool next_ready = false;
+  unsigned next_anchor = 0;
+  bool zero = true;  // every bit above the fields is 0
   uint64_t floor(unsigned s) const { return start[s].valid ? start[s].serial : serial_next[s]; }
 };
 RecordFields record_fields(const Oob& oob);
@@ -123,7 +127,7 @@ using sys::plusarg;
 struct Drive {
   uint32_t lb_count = 8;
   uint32_t pb_count = 12;
-  uint32_t area_pbs = 2;
+  bool ckpt_on = true;
   uint64_t heap_size = 0x40000;
   uint32_t gc_threshold = 0;
   uint32_t reserve = 2;
@@ -134,7 +138,7 @@ struct Drive {
   uint64_t max_cycles = 8000000;
   uint64_t watchdog = 100000;
   bool keep_going = false;
-  bool image_fits = true;  // false lets a test configure an image larger than an area
+  bool image_fits = true;  // false lets a test configure a drive without room for its image
 };
 
 struct Traffic {
@@ -175,13 +179,13 @@ class CkptBench {
 
   // A commit record as the block programmed it
   struct Record {
-    unsigned area = 0;
+    unsigned anchor = 0;
     Oob oob;
     uint64_t start = 0;  // first image program of its checkpoint
     uint64_t issued = 0;
     uint64_t done = 0;
-    std::vector<uint64_t> pbs;  // area PBs holding the image, in order
-    std::set<uint64_t> skip;    // area PBs left out when it was written
+    std::vector<uint64_t> pbs;           // image PBs in chain order
+    std::array<uint64_t, 2> copy_pua{};  // where its copies went, copy 1's 0 until it completes
   };
 
   CkptBench(Env& env, const Drive& drive);
@@ -256,24 +260,25 @@ class CkptBench {
   // Flash port
   std::function<void(const FlashCmd& cmd)> on_command;
   std::optional<Record> newest() const { return newest_; }
+  // The record recovery takes: the newest one whose copy 0 completed
+  std::optional<Record> loadable() const { return loadable_; }
   const std::vector<Record>& records() const { return records_; }
   uint32_t generation() const { return newest_ ? newest_->oob.seq : 0; }
-  uint64_t first_pb(unsigned area) const { return drive.pb_count + uint64_t{area} * drive.area_pbs; }
-  int area_of(uint64_t pb) const;
-  // Unit u of the image and records lies in the (u >> 10)-th PB the area
-  // uses, passing over the PBs on its skip list
-  uint64_t area_pua(unsigned area, uint64_t unit) const {
-    const std::vector<uint64_t> pbs = area_pbs(area);
-    const uint64_t index = unit >> 10;
-    const uint64_t pb = index < pbs.size() ? pbs[index] : first_pb(area) + index;
-    return (pb << 10) | (unit & 1023);
+  // Anchor a is PB PB_COUNT + a, and the image PBs are data PBs
+  int anchor_of(uint64_t pb) const {
+    return drive.ckpt_on && pb >= drive.pb_count && pb < drive.pb_count + 4 ? static_cast<int>(pb - drive.pb_count) : -1;
   }
-  std::vector<uint64_t> area_pbs(unsigned area) const;
-  // Unit of the commit record's first copy; the second follows it
-  uint64_t record_unit() const { return image.size() + ((image.size() & 1023) == 1023); }
-  bool ckpt_erasing() const { return !ckpt_.erased.empty(); }
+  uint64_t image_pbs() const { return (image.size() + 1023) >> 10; }
+  static uint64_t image_pua(const std::vector<uint64_t>& pbs, uint64_t unit) {
+    const uint64_t index = unit >> 10;
+    return index < pbs.size() ? (pbs[index] << 10) | (unit & 1023) : ~uint64_t{0};
+  }
+  bool ckpt_erasing() const { return ckpt_.anchor_erase; }
   uint64_t image_issued() const { return ckpt_.issued; }
   bool record_in_flight() const { return ckpt_.record_issued && !ckpt_.record_done; }
+  bool copy0_done() const { return ckpt_.copy0_done; }
+  // PBs holding image units that no release has erased yet
+  const std::set<uint64_t>& image_held() const { return image_held_; }
   std::optional<uint32_t> max_data_seq() const;  // newest seq of a data unit
 
   // Host units of a host batch, by PUA, with the cycle their writes were all answered
@@ -326,15 +331,16 @@ class CkptBench {
     uint64_t due;
   };
   struct Checkpoint {
-    int area = -1;
-    std::set<uint64_t> erased;  // PBs of the area
-    size_t skipped = 0;         // PBs on the area's skip list when it began
-    uint64_t issued = 0;  // image units issued
-    uint64_t done = 0;    // image units completed with FlashOk
+    std::vector<uint64_t> pbs;  // image PBs by index, as their units name them
+    std::set<uint64_t> unit0_done;
+    bool anchor_erase = false;  // an anchor erase is in flight
+    uint64_t issued = 0;        // image units issued
+    uint64_t done = 0;          // image units completed with FlashOk
     uint64_t start = 0;
     bool record_issued = false;
+    bool copy0_done = false;
     bool record_done = false;
-    bool failed = false;  // a program into the area failed, so no record follows
+    bool failed = false;  // an image program failed, so no record follows
     Record record;
   };
   struct Inflight {
@@ -353,18 +359,17 @@ class CkptBench {
   void apb_sample();
   void flash_command(const FlashCmd& cmd);
   void flash_completion(const uint32_t* words);
-  void image_program(const FlashCmd& cmd, unsigned area, uint64_t unit);
-  void record_program(const FlashCmd& cmd, unsigned area);
+  void image_program(const FlashCmd& cmd, uint64_t index, uint64_t unit);
+  void record_program(const FlashCmd& cmd, unsigned anchor);
   void check_record(const Record& record);
   void check_erase(uint64_t pb);
+  void check_release(uint64_t pb);
   bool run_recovery(int expect);
   void narrow();
   uint64_t replayed_host_lus(const Record& record) const;
-  void check_image(unsigned area, uint64_t start, uint32_t generation);
+  void check_image(const std::vector<uint64_t>& pbs, uint64_t start, uint32_t generation);
   std::vector<uint32_t> dram_descriptor(uint32_t entry);
-  int64_t area_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const;
-  std::vector<uint64_t> usable_pbs(unsigned area) const;
-  std::vector<uint64_t> ckpt_pbs() const;
+  int64_t image_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const;
 
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
@@ -405,15 +410,16 @@ class CkptBench {
   std::vector<uint32_t> cpl_words_;
   std::map<unsigned, Inflight> inflight_;
   Checkpoint ckpt_;
-  std::array<std::set<uint64_t>, 2> skip_;  // area PBs whose erase or program failed
+  std::set<uint64_t> image_held_;
   std::vector<Record> records_;        // committed, oldest first
   std::optional<Record> newest_;       // newest committed record on the flash
+  std::optional<Record> loadable_;     // newest record with a completed copy 0
   std::optional<Record> since_reset_;  // newest committed since the last reset
   std::optional<Record> first_since_reset_;
   uint64_t records_issued_ = 0;
   uint64_t records_since_reset_ = 0;
   bool recovering_ = false;
-  std::array<uint64_t, 2> recover_reads_{};
+  uint64_t recover_reads_ = 0;
   uint64_t gc_erases_ = 0;
   uint64_t gc_units_ = 0;
   bool formatted_ = false;

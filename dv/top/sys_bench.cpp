@@ -931,7 +931,7 @@ void SysBench::write_config() {
   write_reg(THB_REG_SCRUB_COUNT, drive.scrub_count);
   write_reg(THB_REG_SCRUB_SCAN, drive.scrub_scan);
   write_reg(THB_REG_CKPT_PERIOD, 0);
-  write_reg(THB_REG_CKPT_AREA_PBS, 0);
+  write_reg(THB_REG_CKPT_ON, 0);
   write_reg(THB_REG_IRQ_ENABLE, THB_IRQ_ALL_MASK);
 }
 

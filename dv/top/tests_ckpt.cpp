@@ -16,7 +16,8 @@ using namespace ckpt;
 // ---------------------------------------------------------------------------
 
 // A checkpoint of an idle drive, its image and record checked field by field,
-// a second one in the other area, then a power cycle and recovery
+// a second one appended after it in the same anchor, then a power cycle and
+// recovery
 int test_ckpt_basic(const Args& args) {
   Drive drive;
   return run_ckpt_test("ckpt_basic", args, drive, [](CkptBench& bench) {
@@ -32,8 +33,8 @@ int test_ckpt_basic(const Args& args) {
                 "first record after the format has generation " +
                     std::to_string(bench.records().front().oob.seq));
     bench.report(std::to_string(bench.records().size()) +
-                 " records since the format, the requested checkpoint went to area " +
-                 std::to_string(first->area) + ", " + std::to_string(bench.image.size()) +
+                 " records since the format, the requested checkpoint went to anchor " +
+                 std::to_string(first->anchor) + ", " + std::to_string(bench.image.size()) +
                  " image units");
 
     // Nothing uncommitted: the host start names the next unit of its open PB
@@ -53,18 +54,26 @@ int test_ckpt_basic(const Args& args) {
                   "host serial_next " + hex(fields.serial_next[kStreamHost]) +
                       " not above the open PB's");
     }
-    const FlashModel::Unit* stored = bench.flash.unit(bench.area_pua(first->area, bench.record_unit()));
+    const FlashModel::Unit* stored = bench.flash.unit(first->copy_pua[0]);
     bench.check(stored != nullptr && stored->state == FlashModel::UnitState::kProgrammed &&
-                    stored->oob.seq == oob.seq && stored->oob.stream == kStreamCkpt,
-                "the flash does not hold the record at unit U of its area");
+                    stored->oob.seq == oob.seq && stored->oob.stream == kStreamCkpt &&
+                    first->copy_pua[1] == first->copy_pua[0] + 1,
+                "the flash does not hold the record's two copies side by side in its anchor");
 
-    // A second checkpoint goes to the other area
+    // A second checkpoint follows in the next units, and the first image's PBs
+    // go back to the pool
     random_source(bench, 4, 0.8, 0, 300);
     bench.settle();
     bench.checkpoint();
     const std::optional<CkptBench::Record> second = bench.newest();
-    bench.check(second && second->oob.seq == oob.seq + 1 && second->area != first->area,
-                "the second checkpoint did not write the next generation to the other area");
+    bench.check(second && second->oob.seq == oob.seq + 1 && second->anchor == first->anchor &&
+                    second->copy_pua[0] == first->copy_pua[1] + 1,
+                "the second checkpoint did not append the next generation after the first");
+    bench.settle();
+    for (uint64_t pb : first->pbs) {
+      bench.check(bench.image_held().count(pb) == 0,
+                  "PB " + std::to_string(pb) + " of the replaced image was not released");
+    }
 
     bench.power_cycle();
     bench.recover();
@@ -93,8 +102,9 @@ int test_ckpt_after(const Args& args) {
   });
 }
 
-// Power cycles while a checkpoint erases its area, programs its image, and
-// has its record in flight: recovery loads the older area
+// Power cycles while a checkpoint programs its image, with copy 0 in flight
+// and with copy 1 in flight: recovery loads the older record, or the new one
+// once its copy 0 completed
 int test_ckpt_reset_during(const Args& args) {
   Drive drive;
   return run_ckpt_test("ckpt_reset_during", args, drive, [](CkptBench& bench) {
@@ -102,17 +112,17 @@ int test_ckpt_reset_during(const Args& args) {
     random_source(bench, 4, 1.0, 0, 300);
     bench.settle();
     bench.checkpoint();
-    const char* points[] = {"during the erase", "during the image programs",
-                            "with the commit record in flight"};
+    const char* points[] = {"during the image programs", "with copy 0 in flight",
+                            "with copy 1 in flight"};
     for (unsigned point = 0; point < 3; ++point) {
       random_source(bench, 4, 0.8, 0, 200);
       bench.drain();
       const uint32_t generation = bench.generation();
       bench.start_checkpoint();
       std::function<bool()> reached;
-      if (point == 0) reached = [&bench] { return bench.ckpt_erasing() && bench.image_issued() == 0; };
-      if (point == 1) reached = [&bench] { return bench.image_issued() >= bench.image.size() / 2; };
-      if (point == 2) reached = [&bench] { return bench.record_in_flight(); };
+      if (point == 0) reached = [&bench] { return bench.image_issued() >= (bench.image.size() + 1) / 2; };
+      if (point == 1) reached = [&bench] { return bench.record_in_flight() && !bench.copy0_done(); };
+      if (point == 2) reached = [&bench] { return bench.copy0_done() && bench.record_in_flight(); };
       if (!bench.run_until(reached, 1000000)) {
         bench.fail(std::string("the checkpoint never got to the point ") + points[point]);
         throw TestAbort{};

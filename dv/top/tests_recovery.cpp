@@ -370,14 +370,14 @@ void run_w5(CkptBench& bench, bool both_copies) {
   // Copy 0 of the newest record, and copy 1 if there is one
   const std::optional<CkptBench::Record> newest = bench.newest();
   if (!newest) throw TestAbort{};
-  const uint64_t copy0 = bench.area_pua(newest->area, bench.record_unit());
-  const uint64_t copy1 = bench.area_pua(newest->area, bench.record_unit() + 1);
+  const uint64_t copy0 = newest->copy_pua[0];
+  const uint64_t copy1 = newest->copy_pua[1];
   bench.check(bench.flash.make_unreadable(copy0), "the newest record is not on the flash");
-  const bool second = bench.flash.unit(copy1) != nullptr;
+  const bool second = copy1 != 0 && bench.flash.unit(copy1) != nullptr;
   if (both_copies && second) bench.flash.make_unreadable(copy1);
   bench.report("X relocated from PB " + std::to_string(pb_p) + " to PB " + std::to_string(moved) +
-               ", record of generation " + std::to_string(newest->oob.seq) + " in area " +
-               std::to_string(newest->area) + (second ? " has two copies, " : " has one copy, ") +
+               ", record of generation " + std::to_string(newest->oob.seq) + " in anchor " +
+               std::to_string(newest->anchor) + (second ? " has two copies, " : " has one copy, ") +
                (both_copies && second ? "both" : "the first") + " made uncorrectable");
   bench.power_cycle();
   if (both_copies) {
@@ -424,7 +424,7 @@ enum class CkptFault { kErase, kProgram, kFlush };
 // reserve, so the rounds complete only if GC asks again and erases.
 int run_w1(const char* name, const Args& args, CkptFault fault) {
   Drive drive = small_drive();
-  drive.pb_count = 6;
+  drive.pb_count = 8;
   drive.ts_prescale = 16;
   drive.watchdog = 300000;
   return run_ckpt_test(name, args, drive, [fault](CkptBench& bench) {
@@ -432,17 +432,20 @@ int run_w1(const char* name, const Args& args, CkptFault fault) {
     wait_ckpt_idle(bench);
     const std::optional<CkptBench::Record> newest = bench.newest();
     if (!newest) throw TestAbort{};
-    const unsigned target = 1 - newest->area;
     const uint32_t generation = bench.generation();
     const uint32_t fails = bench.read_reg(kRegCkptFails);
+    const uint32_t bad_before = bench.read_reg(THB_REG_BAD_BLOCKS);
 
+    // The erase fault hits the release of the image the next record
+    // replaces, and the program fault unit image.size() / 2 of the next image
     std::vector<uint64_t> lines;
+    bool program_armed = false;
     switch (fault) {
       case CkptFault::kErase:
-        bench.flash.fail_erase_of(bench.first_pb(target));
+        bench.flash.fail_erase_of(newest->pbs[0]);
         break;
       case CkptFault::kProgram:
-        bench.flash.fail_program_at(bench.area_pua(target, bench.image.size() / 2));
+        program_armed = true;
         break;
       case CkptFault::kFlush: {
         const DriveConfig& config = bench.env.drive_config();
@@ -455,8 +458,13 @@ int run_w1(const char* name, const Args& args, CkptFault fault) {
       }
     }
     unsigned gc_erases = 0;
-    bench.on_command = [&gc_erases](const FlashCmd& cmd) {
+    bench.on_command = [&gc_erases, &program_armed, &bench](const FlashCmd& cmd) {
       gc_erases += (cmd.id >> 6) == kClientGc && cmd.op == kFlashErase;
+      if (program_armed && (cmd.id >> 6) == kClientCkpt && cmd.op == kFlashProgramDram &&
+          bench.anchor_of(cmd.pua >> 10) < 0 && (cmd.pua & 1023) == 0) {
+        bench.flash.fail_program_at(cmd.pua | ((bench.image.size() / 2) & 1023));
+        program_armed = false;
+      }
     };
     bench.set_gc_threshold(bench.drive.pb_count - 2);
     for (unsigned round = 0; round < 6; ++round) sequential_writes(bench, 0, 0, 1024, kPuBytes);
@@ -496,8 +504,13 @@ int run_w1(const char* name, const Args& args, CkptFault fault) {
                  std::to_string(gc_erases) + " GC erases, newest generation " +
                  std::to_string(bench.generation()));
 
-    // An erase failure may instead be passed over with a spare PB
+    // A failed release erase retires its PB and fails no checkpoint
     if (fault != CkptFault::kErase) bench.check(failed, "the checkpoint GC asked for did not fail");
+    if (fault == CkptFault::kErase) {
+      bench.check(!failed, "a failed release erase failed a checkpoint");
+      bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) > bad_before,
+                  "the image PB whose release erase failed was not retired");
+    }
     if (failed) bench.check(irq, "IRQ_STATUS.CKPT_FAIL not set after the failed checkpoint");
     bench.check(gc_erases > 0, "GC never erased");
     bench.check(bench.generation() > generation, "no checkpoint committed after the fault");
@@ -520,18 +533,18 @@ int test_ckpt_w1_program(const Args& args) {
 
 int test_ckpt_w1_flush(const Args& args) { return run_w1("ckpt_w1_flush", args, CkptFault::kFlush); }
 
-// An image that does not fit its area with both record copies and a spare PB
-// is refused. A 4 MiB heap gives 1,034 image units, so the image and records
-// take two PBs and need CKPT_AREA_PBS 3: with 2, enabling, format and
-// recovery get PSLVERR, change nothing and set CFG_ERR.
+// A drive with no room for two images beyond the reserve is refused. A 4 MiB
+// heap gives 1,034 image units in two PBs, so with RESERVE 2 the drive needs
+// 10 PBs: with 9, enabling, format and recovery get PSLVERR, change nothing
+// and set CFG_ERR.
 int test_ckpt_w1_size(const Args& args) {
   Drive drive;
   drive.heap_size = 4 << 20;
-  drive.area_pbs = 3;
+  drive.pb_count = 10;
   return run_ckpt_test("ckpt_w1_size", args, drive, [](CkptBench& bench) {
     bench.report(std::to_string(bench.image.size()) + " image units");
     bench.configure();
-    bench.write_reg(kRegCkptAreaPbs, 2);
+    bench.write_reg(THB_REG_PB_COUNT, 9);
     bench.write_reg(THB_REG_IRQ_STATUS, kIrqAll);
     const uint64_t erases = bench.flash.stats().erases;
     const ApbResult format = bench.apb(true, THB_REG_CMD, kCmdFormat);
@@ -541,9 +554,9 @@ int test_ckpt_w1_size(const Args& args) {
     const ApbResult enable = bench.apb(true, THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
     const uint32_t status = bench.read_reg(THB_REG_STATUS);
     const uint32_t irq = bench.read_reg(THB_REG_IRQ_STATUS);
-    bench.check(format.slverr, "CMD.FORMAT taken with an image that does not fit the area");
-    bench.check(recover.slverr, "CMD.RECOVER taken with an image that does not fit the area");
-    bench.check(enable.slverr, "CTRL.ENABLE taken with an image that does not fit the area");
+    bench.check(format.slverr, "CMD.FORMAT taken with no room for two images");
+    bench.check(recover.slverr, "CMD.RECOVER taken with no room for two images");
+    bench.check(enable.slverr, "CTRL.ENABLE taken with no room for two images");
     bench.check(!(status & THB_STATUS_ONLINE_MASK), "the block went online");
     bench.check(status & kStatusCfgErr, "STATUS.CFG_ERR not set");
     bench.check(irq & kIrqCfgErr, "IRQ_STATUS.CFG_ERR not set");
@@ -554,7 +567,7 @@ int test_ckpt_w1_size(const Args& args) {
     wait_ckpt_idle(bench);
     bench.check(!(bench.read_reg(THB_REG_STATUS) & kStatusCfgErr),
                 "STATUS.CFG_ERR still set after a format that was taken");
-    bench.check(bench.generation() == 1, "no checkpoint after the format with CKPT_AREA_PBS 3");
+    bench.check(bench.generation() == 1, "no checkpoint after the format with 10 PBs");
     random_source(bench, 8, 0.8, 0, 300);
     bench.settle();
     bench.checkpoint();
@@ -633,7 +646,6 @@ int test_soak_recover(const Args& args) {
   Drive drive;
   drive.lb_count = 2;
   drive.pb_count = 10;
-  drive.area_pbs = 2;
   drive.gc_threshold = 6;
   drive.reserve = 2;
   drive.ts_prescale = 16;
