@@ -602,3 +602,15 @@ column names the test or run that covers it, or says that it is not covered yet.
      - major
      - the register unit and format refuse it with checkpoints on
      - ``make test-regs`` (the free-space check)
+   * - W6i
+     - An image PB whose release erase failed was retired, and a reset before
+       the next commit brought back the block table that still held it as an
+       image PB. Recovery read it as erased, returned it to the pool, and a
+       later checkpoint programmed the bad PB. A GC victim whose erase fails
+       met the same.
+     - major
+     - a PB whose erase failed reads uncorrectable in every unit until it is
+       erased again (:doc:`interface`), and recovery retires a PB with no
+       readable unit whose unit 0 is not erased; the flash model of the
+       testbench follows the rule
+     - ``make test-top`` (soak_recover seed 1)

@@ -583,7 +583,12 @@ id [7:0].
 [10:8], id [7:0]. Status 0 OK, 1 erased (the PU read was never programmed), 2
 program fail, 3 erase fail, 4 uncorrectable. A unit whose program completed
 with status 2 must read status 4 until its PB is erased, never 0 or 1, because
-recovery steps over such a unit but stops reading a PB 31 units past its first erased one. A completion whose id is not
+recovery steps over such a unit but stops reading a PB 31 units past its first erased one.
+Every unit of a PB whose erase completed with status 3 must read status 4
+until the PB is erased again, never 1, because a PB retired after the newest
+checkpoint is still free or in use in the checkpoint's block table, and
+recovery retires it again only when no unit reads ``FlashOk`` or
+``FlashErased`` in it (:doc:`recovery`). A completion whose id is not
 outstanding is dropped and counted (``UNKNOWN_CPL``) and raises ``FLASH_ERR``.
 The block issues every command with an ID that is not outstanding, programs the
 units of a PB in increasing unit order and only after the PB's erase, issues

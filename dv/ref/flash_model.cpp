@@ -413,6 +413,10 @@ void FlashModel::accept_read_dram(const FlashCmd& cmd, Pending& pending) {
   ++stats_.dram_reads;
   if (!dram_write_) error(where(cmd) + ": the flash model has no DRAM to write");
   const Unit* found = unit(cmd.pua);
+  if (erase_failed(cmd.pua >> 10)) {
+    pending.status = kFlashUncorrectable;
+    return;
+  }
   if (found == nullptr) {
     pending.status = kFlashErased;
     return;
@@ -453,9 +457,19 @@ void FlashModel::accept_erase(const FlashCmd& cmd, Pending& pending) {
   }
 }
 
+// Every unit of a PB whose last erase failed reads uncorrectable
+bool FlashModel::erase_failed(uint64_t pbn) const {
+  auto block = pbs_.find(pbn);
+  return block != pbs_.end() && block->second.bad && !block->second.erase_pending;
+}
+
 void FlashModel::accept_read(const FlashCmd& cmd, Pending& pending) {
   ++stats_.reads;
   const Unit* found = unit(cmd.pua);
+  if (erase_failed(cmd.pua >> 10)) {
+    pending.status = kFlashUncorrectable;
+    return;
+  }
   if (found == nullptr) {
     pending.status = kFlashErased;
     return;

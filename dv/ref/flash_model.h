@@ -189,6 +189,7 @@ class FlashModel {
   const Unit* unit(uint64_t pua) const;
   const std::map<uint64_t, Pb>& pbs() const { return pbs_; }
   std::set<uint64_t> bad_pbs() const;
+  bool erase_failed(uint64_t pbn) const;
   unsigned outstanding() const { return static_cast<unsigned>(outstanding_.size()); }
   bool idle() const { return outstanding_.empty() && !offered_; }
   const Stats& stats() const { return stats_; }
