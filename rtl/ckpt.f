@@ -1,4 +1,6 @@
 rtl/ckpt/thb_format.sv
+rtl/ckpt/thb_ckpt_log.sv
+rtl/ckpt/thb_ckpt_release.sv
 rtl/ckpt/thb_ckpt.sv
 rtl/ckpt/thb_recover_stream.sv
 rtl/ckpt/thb_recover_scan.sv

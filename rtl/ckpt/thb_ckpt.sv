@@ -116,11 +116,6 @@ module thb_ckpt
   localparam int unsigned RegionW = $clog2(NumRegions);
   localparam int unsigned MetaLinesW = 23;
   localparam int unsigned ListAddrW = CkptListW + 1;
-  localparam int unsigned WriteW = PosW + 1;
-  localparam int unsigned OpensW = 2;
-  localparam logic [WriteW-1:0] LastUnit = WriteW'((1 << PosW) - 1);
-  localparam logic [WriteW-1:0] PrepareAt = WriteW'(CkptRecordsPerAnchor);
-  localparam logic [OpensW-1:0] OpensMax = OpensW'(CkptAnchors - 1);
   localparam int unsigned ExponentW = 5;
   localparam logic [ExponentW-1:0] RetryFirst = ExponentW'(10);
   localparam logic [ExponentW-1:0] RetryLast = ExponentW'(24);
@@ -144,12 +139,6 @@ module thb_ckpt
     StRelease
   } state_e;
 
-  // What the anchor command in flight does
-  typedef enum logic [1:0] {
-    LogOpen,
-    LogPrepare,
-    LogCopy
-  } log_e;
 
   logic                                             clk_gated;
   logic                                             clk_en;
@@ -280,43 +269,28 @@ module thb_ckpt
   logic                                             bad_pb_known;
 
   // Record log
-  logic             [ CkptAnchorW-1:0]              anchor_q;
-  logic             [      WriteW-1:0]              write_q;
-  logic                                             home_valid_q;
-  logic             [ CkptAnchorW-1:0]              home_q;
-  logic             [ CkptAnchors-1:0]              bad_q;
-  logic                                             leave_q;
-  logic                                             prep_valid_q;
-  logic             [ CkptAnchorW-1:0]              prep_q;
-  logic                                             prep_given_up_q;
-  logic             [      OpensW-1:0]              opens_q;
-  logic                                             copy_q;
-  logic                                             copy0_done_q;
-  log_e                                             log_op_q;
-  logic             [ CkptAnchorW-1:0]              cand_q;
-  logic                                             cand_valid;
-  logic             [ CkptAnchorW-1:0]              cand;
-  logic                                             must_move;
-  logic                                             may_prepare;
   logic                                             log_issue;
-  logic                                             log_cpl;
-  logic                                             anchor_bad_q;
+  logic                                             log_erase;
+  logic             [ CkptAnchorW-1:0]              log_anchor;
+  logic             [        PosW-1:0]              log_unit;
+  logic                                             log_copy;
+  logic                                             log_no_anchor;
+  logic                                             log_commit;
+  logic                                             copy0_done;
+  logic             [ CkptAnchors-1:0]              anchor_bad_mask;
+  logic                                             prep_valid;
+  logic             [ CkptAnchorW-1:0]              prep_anchor;
+  logic                                             anchor_bad;
 
   // Release
   logic                                             rel_bank_q;
   logic             [        PbnW-1:0]              rel_count_q;
-  logic             [        PbnW-1:0]              rel_idx_q;
   logic                                             rel_attempt_q;
-  logic                                             rel_read_q;
-  logic                                             rel_have_q;
-  logic                                             rel_bad_now;
+  logic                                             rel_list_re;
+  logic             [        PbnW-1:0]              rel_idx;
   logic                                             rel_erase;
-  logic                                             rel_direct;
-  logic                                             rel_walk_done;
+  logic                                             rel_work;
   logic                                             rel_end;
-  logic                                             op_valid_q;
-  thb_blk_op_t                                      op_q;
-  logic                                             op_from_cpl;
 
   // Outcome
   logic                                             commit;
@@ -475,20 +449,18 @@ module thb_ckpt
       StLog: begin
         if (log_issue) begin
           state_d = StLogWait;
-        end else if (must_move && !prep_valid_q && (!cand_valid || opens_q == OpensMax)) begin
+        end else if (log_no_anchor) begin
           // No anchor left to open
           state_d = StRelease;
           fail    = 1'b1;
         end
       end
       StLogWait: begin
-        if (log_cpl) begin
-          if (log_op_q == LogCopy && cpl_ok && copy_q) begin
-            state_d = StRelease;
-            commit  = 1'b1;
-          end else begin
-            state_d = StLog;
-          end
+        if (log_commit) begin
+          state_d = StRelease;
+          commit  = 1'b1;
+        end else if (cpl_take) begin
+          state_d = StLog;
         end
       end
       StRelease: begin
@@ -531,13 +503,12 @@ module thb_ckpt
   // gated clock runs in reset and at the first edge after it, so the checks on
   // it are sampled through reset.
   assign clk_en = !started_q || ckpt_request || cmd_flush_i || format_done_i || recover_load_i ||
-      recover_image_valid_i || done_q || fail_q || skip_q || spill_q || anchor_bad_q ||
+      recover_image_valid_i || done_q || fail_q || skip_q || spill_q || anchor_bad ||
       (pending_q && !ckpt_on) || start_flush || start_ckpt || cache_accept || cache_done ||
       (state_q == StQuiet && quiet) || (state_q == StSpill && spill_done_i) ||
       state_q inside {StCheck, StSize, StRound, StSum, StTotal, StPlan} || grant_step ||
       cmd_load || cmd_accept || cpl_take || region_next || fetch_req_q || fetch_wait_q ||
-      (state_q == StImage && tags_idle) || (state_q == StLog) || rel_read_q || rel_bad_now ||
-      rel_erase || list_re || (blk_op_valid_o && blk_op_ready_i) || rel_end;
+      (state_q == StImage && tags_idle) || (state_q == StLog) || rel_work || list_re;
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -676,9 +647,8 @@ module thb_ckpt
     end
   end
 
-  assign list_re = fetch_req_q || (state_q == StRelease && !rel_read_q && !rel_have_q &&
-                                   !rel_walk_done);
-  assign list_raddr = state_q == StRelease ? {rel_bank_q, CkptListW'(rel_idx_q)} :
+  assign list_re = fetch_req_q || rel_list_re;
+  assign list_raddr = state_q == StRelease ? {rel_bank_q, CkptListW'(rel_idx)} :
       {!held_bank_q, CkptListW'(pb_index_q + 1'b1)};
 
   // ---------------------------------------------------------------------------
@@ -910,115 +880,34 @@ module thb_ckpt
   // ---------------------------------------------------------------------------
   // Record log
   // ---------------------------------------------------------------------------
-  // The next anchor to erase: after the active one, neither bad nor home. An
-  // anchor is erased only while no committed record names it, so a cut or
-  // failed erase never hides a newer record from recovery.
-  always_comb begin
-    cand_valid = 1'b0;
-    cand       = anchor_q;
-    for (int step = CkptAnchors - 1; step >= 1; step--) begin
-      automatic logic [CkptAnchorW-1:0] a = anchor_q + CkptAnchorW'(step);
-      if (!bad_q[a] && !(home_valid_q && home_q == a)) begin
-        cand_valid = 1'b1;
-        cand       = a;
-      end
-    end
-  end
-
-  assign must_move = leave_q || (copy_q ? write_q > LastUnit : write_q > LastUnit - 1'b1);
-  assign may_prepare = !copy_q && !must_move && write_q >= PrepareAt && !prep_valid_q &&
-      !prep_given_up_q;
-  assign log_issue = state_q == StLog && cmd_free &&
-      (must_move ? !prep_valid_q && cand_valid && opens_q != OpensMax :
-       !may_prepare || (cand_valid && opens_q != OpensMax));
-  assign log_cpl = state_q == StLogWait && cpl_take;
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      anchor_q        <= CkptAnchorW'(CkptAnchors - 1);
-      write_q         <= '0;
-      home_valid_q    <= 1'b0;
-      home_q          <= '0;
-      bad_q           <= '0;
-      leave_q         <= 1'b1;
-      prep_valid_q    <= 1'b0;
-      prep_q          <= '0;
-      prep_given_up_q <= 1'b0;
-      opens_q         <= '0;
-      copy_q          <= 1'b0;
-      copy0_done_q    <= 1'b0;
-      log_op_q        <= LogCopy;
-      cand_q          <= '0;
-      anchor_bad_q    <= 1'b0;
-    end else begin
-      anchor_bad_q <= log_cpl && log_op_q != LogCopy && !cpl_ok;
-      if (format_done_i) begin
-        anchor_q     <= CkptAnchorW'(CkptAnchors - 1);
-        write_q      <= '0;
-        home_valid_q <= 1'b0;
-        bad_q        <= '0;
-        leave_q      <= 1'b1;
-        prep_valid_q <= 1'b0;
-      end else if (recover_load_i) begin
-        anchor_q     <= recover_anchor_i;
-        home_q       <= recover_anchor_i;
-        home_valid_q <= 1'b1;
-        write_q      <= recover_write_i;
-        bad_q        <= recover_anchor_bad_i;
-        leave_q      <= 1'b0;
-        prep_valid_q <= recover_next_i[CkptAnchorW];
-        prep_q       <= recover_next_i[CkptAnchorW-1:0];
-      end else if (state_q == StCheck) begin
-        opens_q         <= '0;
-        copy_q          <= 1'b0;
-        copy0_done_q    <= 1'b0;
-        prep_given_up_q <= 1'b0;
-      end else if (state_q == StLog && must_move && prep_valid_q) begin
-        // A prepared anchor takes the log without an erase
-        anchor_q     <= prep_q;
-        write_q      <= '0;
-        leave_q      <= 1'b0;
-        prep_valid_q <= 1'b0;
-        copy_q       <= 1'b0;
-      end else if (state_q == StLog && may_prepare && (!cand_valid || opens_q == OpensMax)) begin
-        prep_given_up_q <= 1'b1;
-      end else if (log_issue) begin
-        log_op_q <= must_move ? LogOpen : may_prepare ? LogPrepare : LogCopy;
-        cand_q   <= cand;
-      end else if (log_cpl) begin
-        unique case (log_op_q)
-          LogOpen, LogPrepare: begin
-            opens_q <= opens_q + 1'b1;
-            if (!cpl_ok) begin
-              bad_q[cand_q] <= 1'b1;
-            end else if (log_op_q == LogOpen) begin
-              anchor_q <= cand_q;
-              write_q  <= '0;
-              leave_q  <= 1'b0;
-              copy_q   <= 1'b0;
-            end else begin
-              prep_valid_q <= 1'b1;
-              prep_q       <= cand_q;
-            end
-          end
-          default: begin
-            write_q <= write_q + 1'b1;
-            if (cpl_ok && !copy_q) begin
-              copy_q       <= 1'b1;
-              copy0_done_q <= 1'b1;
-            end else if (copy_q && !cpl_ok && write_q == LastUnit) begin
-              // No unit left for copy 1: the record starts again elsewhere
-              copy_q <= 1'b0;
-            end
-            if (cpl_ok && copy_q) begin
-              home_q       <= anchor_q;
-              home_valid_q <= 1'b1;
-            end
-          end
-        endcase
-      end
-    end
-  end
+  thb_ckpt_log u_log (
+      .clk_i       (clk_gated),
+      .rst_ni,
+      .format_done_i,
+      .recover_load_i,
+      .recover_anchor_i,
+      .recover_write_i,
+      .recover_anchor_bad_i,
+      .recover_next_i,
+      .start_i     (state_q == StCheck),
+      .active_i    (state_q == StLog),
+      .wait_i      (state_q == StLogWait),
+      .cmd_free_i  (cmd_free),
+      .cpl_take_i  (cpl_take),
+      .cpl_ok_i    (cpl_ok),
+      .issue_o     (log_issue),
+      .erase_o     (log_erase),
+      .anchor_o    (log_anchor),
+      .unit_o      (log_unit),
+      .copy_o      (log_copy),
+      .no_anchor_o (log_no_anchor),
+      .commit_o    (log_commit),
+      .copy0_done_o(copy0_done),
+      .bad_o       (anchor_bad_mask),
+      .prep_valid_o(prep_valid),
+      .prep_o      (prep_anchor),
+      .anchor_bad_o(anchor_bad)
+  );
 
   // ---------------------------------------------------------------------------
   // Flash command
@@ -1044,8 +933,8 @@ module thb_ckpt
   always_ff @(posedge clk_gated) begin
     if (cmd_load) begin
       cmd_tag_q    <= next_tag_q;
-      cmd_record_q <= log_issue && !must_move && !may_prepare;
-      cmd_copy_q   <= copy_q;
+      cmd_record_q <= log_issue && !log_erase;
+      cmd_copy_q   <= log_copy;
       cmd_index_q  <= pb_index_q;
       cmd_next_q   <= next_pbn_q;
       if (image_load) begin
@@ -1054,11 +943,8 @@ module thb_ckpt
         cmd_addr_q           <= unit_addr_q;
         tag_pb_q[next_tag_q] <= pb_index_q;
       end else if (log_issue) begin
-        cmd_op_q <= must_move || may_prepare ? FlashErase : FlashProgramDram;
-        cmd_pua_q <= {
-          cfg_i.pb_count + PbnW'(must_move || may_prepare ? cand : anchor_q),
-          must_move || may_prepare ? PosW'(0) : PosW'(write_q)
-        };
+        cmd_op_q   <= log_erase ? FlashErase : FlashProgramDram;
+        cmd_pua_q  <= {cfg_i.pb_count + PbnW'(log_anchor), log_erase ? PosW'(0) : log_unit};
         cmd_addr_q <= cfg_i.ckpt_base;
       end else begin
         cmd_op_q             <= FlashErase;
@@ -1087,9 +973,9 @@ module thb_ckpt
     record.copy          = cmd_copy_q;
     record.image_head    = image_head_q;
     record.image_pbs     = image_pbs;
-    record.anchor_bad    = bad_q;
-    record.next_ready    = prep_valid_q;
-    record.next_anchor   = prep_valid_q ? prep_q : '0;
+    record.anchor_bad    = anchor_bad_mask;
+    record.next_ready    = prep_valid;
+    record.next_anchor   = prep_valid ? prep_anchor : '0;
 
     image_oob            = '0;
     image_oob.stream     = StreamCkpt;
@@ -1122,7 +1008,7 @@ module thb_ckpt
   // Taken at once while a checkpoint runs, except in the release while the
   // block-table operation of the last one still waits. Outside a checkpoint the
   // client port belongs to format or recovery.
-  assign flash_cpl_ready_o = busy_o && !(state_q == StRelease && op_valid_q);
+  assign flash_cpl_ready_o = busy_o && !(state_q == StRelease && blk_op_valid_o);
   assign cpl_take = flash_cpl_valid_i && flash_cpl_ready_o;
   assign cpl_tag = flash_cpl_i.id[LocalTagW-1:0];
 
@@ -1150,7 +1036,7 @@ module thb_ckpt
   // A commit, or a failure once copy 0 has completed, makes the attempt's image
   // the held one and releases the previous image. Any other failure releases
   // the attempt's own PBs, retiring those with a failed program unerased.
-  assign keep_attempt = commit || (fail && copy0_done_q);
+  assign keep_attempt = commit || (fail && copy0_done);
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1178,59 +1064,30 @@ module thb_ckpt
   end
 
   // The walk reads one list entry, then erases its PB or retires it directly
-  assign rel_walk_done = rel_idx_q == rel_count_q;
-  assign rel_bad_now = state_q == StRelease && rel_have_q && rel_attempt_q &&
-      ((bad_pb_valid_q[0] && bad_pb_q[0] == rel_idx_q) ||
-       (bad_pb_valid_q[1] && bad_pb_q[1] == rel_idx_q));
-  assign rel_direct = rel_bad_now && !op_valid_q && !flash_cpl_valid_i;
-  assign rel_erase = state_q == StRelease && rel_have_q && !rel_bad_now && cmd_free;
-  assign op_from_cpl = cpl_take && state_q == StRelease;
-  assign rel_end = state_q == StRelease && rel_walk_done && !rel_read_q && !rel_have_q &&
-      tags_idle && !op_valid_q;
-
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_idx_q  <= '0;
-      rel_read_q <= 1'b0;
-      rel_have_q <= 1'b0;
-      op_valid_q <= 1'b0;
-    end else begin
-      if (state_q != StRelease) begin
-        rel_idx_q  <= '0;
-        rel_read_q <= 1'b0;
-        rel_have_q <= 1'b0;
-      end else begin
-        rel_read_q <= list_re;
-        if (rel_read_q) begin
-          rel_have_q <= 1'b1;
-        end else if (rel_erase || rel_direct) begin
-          rel_have_q <= 1'b0;
-          rel_idx_q  <= rel_idx_q + 1'b1;
-        end
-      end
-
-      if (op_from_cpl || rel_direct) begin
-        op_valid_q <= 1'b1;
-      end else if (blk_op_ready_i) begin
-        op_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_gated) begin
-    if (op_from_cpl) begin
-      op_q.op  <= cpl_ok ? BlkErased : BlkBad;
-      op_q.pbn <= tag_pb_q[cpl_tag];
-    end else if (rel_direct) begin
-      op_q.op  <= BlkBad;
-      op_q.pbn <= list_rdata;
-    end
-    op_q.serial <= '0;
-    op_q.count  <= '0;
-  end
-
-  assign blk_op_valid_o = op_valid_q;
-  assign blk_op_o = op_valid_q ? op_q : '0;
+  thb_ckpt_release u_release (
+      .clk_i         (clk_gated),
+      .rst_ni,
+      .active_i      (state_q == StRelease),
+      .count_i       (rel_count_q),
+      .attempt_i     (rel_attempt_q),
+      .bad_pb_valid_i(bad_pb_valid_q),
+      .bad_pb_i      (bad_pb_q),
+      .list_re_o     (rel_list_re),
+      .idx_o         (rel_idx),
+      .list_rdata_i  (list_rdata),
+      .cmd_free_i    (cmd_free),
+      .erase_o       (rel_erase),
+      .tags_idle_i   (tags_idle),
+      .cpl_valid_i   (flash_cpl_valid_i),
+      .cpl_take_i    (cpl_take),
+      .cpl_ok_i      (cpl_ok),
+      .cpl_pbn_i     (tag_pb_q[cpl_tag]),
+      .work_o        (rel_work),
+      .end_o         (rel_end),
+      .op_valid_o    (blk_op_valid_o),
+      .op_ready_i    (blk_op_ready_i),
+      .op_o          (blk_op_o)
+  );
 
   // ---------------------------------------------------------------------------
   // Events
@@ -1239,7 +1096,7 @@ module thb_ckpt
     events_o           = '0;
     events_o.ckpt_done = done_q;
     events_o.ckpt_fail = fail_q;
-    events_o.bad_block = anchor_bad_q;
+    events_o.bad_block = anchor_bad;
   end
 
   // ---------------------------------------------------------------------------
@@ -1271,8 +1128,6 @@ module thb_ckpt
   `THB_ASSERT(load_when_idle, format_done_i || recover_load_i || recover_image_valid_i |-> !busy_o)
   `THB_ASSERT(log_alone, log_issue |-> tag_busy_q == '0 && !stop_q)
   `THB_ASSERT(end_once, end_o |=> !end_o)
-  `THB_ASSERT(home_never_erased,
-              log_issue && (must_move || may_prepare) |-> !(home_valid_q && cand == home_q))
   `THB_ASSERT(unit1_after_unit0, image_load && unit_pos_q != '0 |-> !unit0_wait_q)
   `THB_ASSERT(spill_in_hold, spill_req_o |-> hold_o)
   `THB_ASSERT(grants_in_range, taken_q <= image_pbs || !busy_o)
@@ -1280,13 +1135,8 @@ module thb_ckpt
   `THB_COVER(tags_exhausted, image_more && !tag_free && state_q == StImage)
   `THB_COVER(program_failed, cpl_take && !cpl_ok && state_q == StImage)
   `THB_COVER(unit0_held, state_q == StImage && unit0_wait_q && unit_pos_q == PosW'(1))
-  `THB_COVER(anchor_prepared, log_cpl && log_op_q == LogPrepare && cpl_ok)
-  `THB_COVER(anchor_entered, state_q == StLog && must_move && prep_valid_q)
-  `THB_COVER(anchor_failed, anchor_bad_q)
-  `THB_COVER(copy_stepped, log_cpl && log_op_q == LogCopy && !cpl_ok)
   `THB_COVER(skipped, skip_q)
   `THB_COVER(no_free_pb, state_q == StGrant && grant_ready && free_count_i == '0)
-  `THB_COVER(release_direct_bad, rel_direct)
   `THB_COVER(retry_waits, state_q == StIdle && pending_q && retry_wait_q && !delay_over)
   `THB_COVER(request_pending, pending_q && busy_o)
   `THB_COVER(empty_region, region_next && region_units_q[region_q+1'b1] == '0)

@@ -1,0 +1,118 @@
+// Checkpoint release
+//
+// Walks a list of image PBs, one entry at a time: a PB with a failed program
+// is retired at once, every other one is erased, and each erase completion
+// becomes BlkErased or BlkBad on the block-table port. Completions wait while
+// the last operation has not been taken.
+module thb_ckpt_release
+  import thb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // The list: its length, and whether it is a failed attempt's, whose PBs
+    // with a failed program are retired unerased
+    input logic            active_i,
+    input logic [PbnW-1:0] count_i,
+    input logic            attempt_i,
+    input logic [     1:0] bad_pb_valid_i,
+    input logic [PbnW-1:0] bad_pb_i      [2],
+
+    // List reads, answered the cycle after
+    output logic            list_re_o,
+    output logic [PbnW-1:0] idx_o,
+    input  logic [PbnW-1:0] list_rdata_i,
+
+    // Erases and their completions
+    input  logic            cmd_free_i,
+    output logic            erase_o,
+    input  logic            tags_idle_i,
+    input  logic            cpl_valid_i,
+    input  logic            cpl_take_i,
+    input  logic            cpl_ok_i,
+    input  logic [PbnW-1:0] cpl_pbn_i,
+    output logic            work_o,
+    output logic            end_o,
+
+    // Block-table operations
+    output logic        op_valid_o,
+    input  logic        op_ready_i,
+    output thb_blk_op_t op_o
+);
+
+  `include "thb_assert.svh"
+
+  logic        [PbnW-1:0] idx_q;
+  logic                   read_q;
+  logic                   have_q;
+  logic                   bad_now;
+  logic                   direct;
+  logic                   walk_done;
+  logic                   op_valid_q;
+  thb_blk_op_t            op_q;
+  logic                   op_from_cpl;
+
+  assign walk_done = idx_q == count_i;
+  assign list_re_o = active_i && !read_q && !have_q && !walk_done;
+  assign idx_o = idx_q;
+  assign bad_now = active_i && have_q && attempt_i &&
+      ((bad_pb_valid_i[0] && bad_pb_i[0] == idx_q) || (bad_pb_valid_i[1] && bad_pb_i[1] == idx_q));
+  assign direct = bad_now && !op_valid_q && !cpl_valid_i;
+  assign erase_o = active_i && have_q && !bad_now && cmd_free_i;
+  assign op_from_cpl = cpl_take_i && active_i;
+  assign end_o = active_i && walk_done && !read_q && !have_q && tags_idle_i && !op_valid_q;
+  assign work_o = read_q || bad_now || erase_o || list_re_o || (op_valid_o && op_ready_i) || end_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idx_q      <= '0;
+      read_q     <= 1'b0;
+      have_q     <= 1'b0;
+      op_valid_q <= 1'b0;
+    end else begin
+      if (!active_i) begin
+        idx_q  <= '0;
+        read_q <= 1'b0;
+        have_q <= 1'b0;
+      end else begin
+        read_q <= list_re_o;
+        if (read_q) begin
+          have_q <= 1'b1;
+        end else if (erase_o || direct) begin
+          have_q <= 1'b0;
+          idx_q  <= idx_q + 1'b1;
+        end
+      end
+
+      if (op_from_cpl || direct) begin
+        op_valid_q <= 1'b1;
+      end else if (op_ready_i) begin
+        op_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (op_from_cpl) begin
+      op_q.op  <= cpl_ok_i ? BlkErased : BlkBad;
+      op_q.pbn <= cpl_pbn_i;
+    end else if (direct) begin
+      op_q.op  <= BlkBad;
+      op_q.pbn <= list_rdata_i;
+    end
+    op_q.serial <= '0;
+    op_q.count  <= '0;
+  end
+
+  assign op_valid_o = op_valid_q;
+  assign op_o = op_valid_q ? op_q : '0;
+
+  // Assertions
+  `THB_ASSERT_KNOWN(active_known, active_i)
+  `THB_ASSERT(one_step, !(erase_o && direct))
+  `THB_ASSERT(no_cpl_with_op, op_from_cpl |-> !op_valid_q)
+  `THB_ASSERT_HANDSHAKE(op_stable, op_valid_o, op_ready_i, op_o)
+  `THB_COVER(retired_unerased, direct)
+  `THB_COVER(op_waits, op_valid_q && !op_ready_i)
+
+endmodule
