@@ -287,7 +287,10 @@ module thb_ckpt
   logic             [        PbnW-1:0]              rel_count_q;
   logic                                             rel_attempt_q;
   logic                                             rel_list_re;
+  // Only the low bits address the list, since it holds at most 1,024 PBs
+  // verilator lint_off UNUSEDSIGNAL
   logic             [        PbnW-1:0]              rel_idx;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                             rel_erase;
   logic                                             rel_work;
   logic                                             rel_end;

@@ -148,7 +148,10 @@ module thb_format
   logic                                head_record;
   logic                                head_next;
   logic                                heads_done;
+  // Only the stream, magic and generation of a head are read
+  // verilator lint_off UNUSEDSIGNAL
   thb_ckpt_record_t                    head_oob;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic                                heap_init_q;
   logic                                done_q;
