@@ -1029,6 +1029,7 @@ void CkptBench::flash_completion(const uint32_t* words) {
   if (anchor < 0) {
     if (status != kFlashOk) {
       ckpt_.failed = true;
+      retired_images_.insert(pb);
       return;
     }
     ++ckpt_.done;
@@ -1742,6 +1743,10 @@ void CkptBench::check_invariants(unsigned max_lookups) {
       }
       if (program_failed) continue;
     }
+    // An image PB with a failed program is retired without an erase, and
+    // recovery may erase it later, which leaves it bad with nothing in it
+    if (state == 5 && retired_images_.count(pb) != 0) continue;
+
     // The newest image's PBs, and only they, are image PBs at idle
     bool newest_image = false;
     if (loadable_) {

@@ -411,6 +411,7 @@ class CkptBench {
   std::map<unsigned, Inflight> inflight_;
   Checkpoint ckpt_;
   std::set<uint64_t> image_held_;
+  std::set<uint64_t> retired_images_;  // image PBs retired after a failed program
   std::vector<Record> records_;        // committed, oldest first
   std::optional<Record> newest_;       // newest committed record on the flash
   std::optional<Record> loadable_;     // newest record with a completed copy 0
