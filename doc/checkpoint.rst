@@ -18,6 +18,9 @@ The image PBs wear like every other PB of the pool. Only the anchor PBs are
 fixed, and each of them takes hundreds of records between erases (see
 `Wear`_).
 
+The record log (``thb_ckpt_log``) and the release walk (``thb_ckpt_release``)
+are modules of their own inside the unit.
+
 The same unit runs ``CMD.FLUSH``, a lone ``CacheFlushAll``. It shares cache
 client ``ClientCkpt``, flash client ``FlashClientCkpt`` and block-table
 source ``BlkSrcFormat`` with format and recovery, which never run at the same
