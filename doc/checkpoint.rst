@@ -582,6 +582,11 @@ Results
      - 36 cycles
    * - enable while idle (2,000 cycles)
      - 0 cycles
+   * - synthesis at the ASAP7 slow corner, 1,876 ps (``make synth-ckpt``)
+     - 18,368 cells, 3,935 of them flops
+   * - worst slack, with the estimate of wires and clock tree
+     - +10 ps, from a flash completion through the check of the failed PBs
+       to their valid bits
 
 The duration is about ``t_quiet + I * t_grant + t_spill + t_flush + 2 *
 t_program + U + 2 * t_program + 10`` cycles: the grants, unit 0 of the image
@@ -590,5 +595,9 @@ other, as long as fewer than 64 programs are in flight at once. Larger images
 are limited by the sequencers, at up to 64 programs per program time, plus
 one program time per image PB for its unit 0, and one erase time whenever an
 anchor is opened or prepared.
+
+Half of the flops are the PB of each local tag (64 of 30 bits), which the
+release needs to name the PB of each erase completion and the image walk
+reuses for the image PB index of each program.
 
 The testbench is described in ``dv/ckpt/README.rst``.
