@@ -524,9 +524,10 @@ column names the test or run that covers it, or says that it is not covered yet.
        ``RESERVE + 4 + 2 * I``. Wear figures in :doc:`checkpoint`.
      - ``make test-ckpt`` (basic, anchors, copies, release, image_size,
        end_on_fail, format_recover); ``make test-blocks`` (image); ``make
-       test-regs`` (the image and free-space check); ``make test-flash``
-       (format of the anchors); ``make test-top`` (ckpt_w1_erase,
-       ckpt_w1_program, ckpt_w1_size rewritten for the pool and the log)
+       test-regs`` (regs_fit); ``make test-flash`` (format anchors, format
+       refuse); ``make test-top`` (ckpt_basic, ckpt_reset_during,
+       ckpt_w1_erase, ckpt_w1_program, ckpt_w1_size rewritten for the pool
+       and the log)
    * - W6a
      - A reset during the erase of the next anchor, or a failed anchor erase,
        left an anchor reading uncorrectable that recovery took for a newer
@@ -558,7 +559,7 @@ column names the test or run that covers it, or says that it is not covered yet.
      - critical
      - format reads the anchor heads first and the generations go on 512
        above the largest it finds
-     - ``make test-flash`` (format_anchors); ``make test-ckpt``
+     - ``make test-flash`` (format anchors); ``make test-ckpt``
        (format_recover)
    * - W6d
      - An idle drive still took a checkpoint every period, each erasing ``I``
@@ -601,7 +602,7 @@ column names the test or run that covers it, or says that it is not covered yet.
        data PBs, and the log erased PB 0.
      - major
      - the register unit and format refuse it with checkpoints on
-     - ``make test-regs`` (the free-space check)
+     - ``make test-regs`` (regs_fit); ``make test-flash`` (format refuse)
    * - W6i
      - An image PB whose release erase failed was retired, and a reset before
        the next commit brought back the block table that still held it as an
