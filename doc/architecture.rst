@@ -260,7 +260,8 @@ the checkpoint (DR6) and a closed PB holding units that were uncommitted at it
 Recovery loads the newest complete area, reads the first unit of every PB,
 places each PB at or above its stream's floor into a DRAM array indexed by its
 serial, and replays units from each stream's recorded start in
-program-sequence order, merging the three streams. Host units replay
+program-sequence order, merging the three streams, in the LB groups of the
+batches they were written in. Host units replay
 unconditionally; GC and scrub units only where the LU still resolves to their
 recorded source. The block table rebuilds its free pool and bucket lists from
 the loaded entries before the replay, the replay sends the operations the write

@@ -509,3 +509,20 @@ column names the test or run that covers it, or says that it is not covered yet.
      - unit 1 of a PB waits until unit 0 has completed
      - ``make test-packer`` (every test checks that unit 1 of a PB is issued
        only after unit 0 completed)
+   * - F5
+     - Near a full 16 KiB heap, 335 host writes were answered ``RspOk`` and
+       864 ``RspErrHeap``. Recovery sent the LUs of each unit as groups of
+       their own, so an LB group that spanned two units was committed in two
+       steps. The extra allocations and frees left the same 32 descriptors
+       (7,680 bytes) at other offsets, with no free 256-byte block where
+       there had been one, and the groups of three answered writes failed
+       with ``RspErrHeap`` at the replay.
+     - critical
+     - replayed LUs go out in the LB groups of their batches, which the
+       flash shows by stream, LB, rising LPNs and PUs full for the next LU,
+       up to 64 LUs. The cases where the groups or the heap can still differ
+       (:doc:`recovery`, "Replay groups") remain a known limitation.
+     - ``make test-recover`` (groups: runs across units, batch ends told by
+       a PU that is not full, 64-LU groups, other streams and falling LPNs
+       between units); ``make test-top`` (recover_err_write); the limitation
+       is not covered

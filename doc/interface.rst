@@ -620,29 +620,41 @@ the newest write to it that was answered ``RspOk`` before the power loss (or
 its mapping from format, if there was none), or one of the writes to it that
 followed that one and were not answered, or were answered with ``RspErrHeap``,
 ``RspErrMem`` or ``RspErrDesc`` (errors of the commit, which come after the
-programs). Which of these it shows is not specified. For example, when LPN 7 was written with A
-(answered ``RspOk``), then B (answered ``RspErrHeap``), then C (not answered),
-a lookup of 7 after recovery may return A, B or C, and nothing else. B can come
-back because its LUs were programmed before the commit failed, and recovery
-replays them like those of any other write.
+programs). Which of these it shows is not specified. For example, when LPN 7
+was written with A (answered ``RspOk``), then B (answered ``RspErrHeap``),
+then C (not answered), a lookup of 7 after recovery may return A, B or C, and
+nothing else. B can come back because its LUs were programmed before the
+commit failed, and recovery replays them like those of any other write. An
+LPN whose last write was answered with an error thus shows that write, an
+earlier one answered with an error since the newest ``RspOk``, or the newest
+``RspOk`` one.
 
-The one exception is a unit that reads uncorrectable at recovery (a retention
-error in a unit written since the checkpoint). Its LUs are lost, and each LPN
-whose newest write was in it shows an older write. Recovery counts every such
-unit, and every unreadable unit 0 of a data PB, in ``READ_UNCORR`` and raises
-the ``READ_UNCORR`` interrupt, so software learns of the loss. Note that the
-count also takes in units whose program failed since the checkpoint, which
-lose nothing, because their retry is replayed, so it bounds the number of lost
-units from above.
+Recovery sends the replayed LUs to the update engine in the LB groups of the
+batches they were written in (see :doc:`recovery`, "Replay groups"), so the
+heap gets the same requests as before the power loss. A write answered
+``RspErrHeap`` then usually fails again, and its LPN shows the write before
+it. ``WRITES`` counts the replayed host LUs whose groups commit, and
+``HEAP_EXHAUSTED`` the replayed groups that find the heap exhausted.
 
-A second exception is a heap that runs out during the replay. Recovery
-replays each unit as groups of its own (one per LB in the unit), not as the
-original batches, and it replays writes that were answered with an error, so
-the replay can need more heap than the writes did. A replayed group that finds
-the heap exhausted is dropped like any other, and the answered writes in it
-show an older version. The ``HEAP_EXHAUSTED`` counter then counts during
-recovery, which software must treat as a loss. This is a known issue of this
-build.
+The exceptions are these:
+
+* A unit that reads uncorrectable at recovery (a retention error in a unit
+  written since the checkpoint) loses its LUs, and each LPN whose newest
+  write was in it shows an older write. Recovery counts every such unit, and
+  every unreadable unit 0 of a data PB, in ``READ_UNCORR`` and raises the
+  ``READ_UNCORR`` interrupt, so software learns of the loss. Note that the
+  count also takes in units whose program failed since the checkpoint, which
+  lose nothing, because their retry is replayed, so it bounds the number of
+  lost units from above.
+* Near a full heap, a replayed group can find the heap exhausted where the
+  commit before the power loss did not, in the cases that :doc:`recovery`
+  lists under "Replay groups" (batches that cannot be told apart on flash,
+  programs of other streams between the units of a batch, retries, commit
+  errors other than ``RspErrHeap``, and the allocator's timing). The answered
+  writes in that group then show an older version. Such a group counts in
+  ``HEAP_EXHAUSTED`` during recovery, like the groups of writes answered
+  ``RspErrHeap`` that fail again, so software cannot tell the two apart
+  from the counter alone.
 
 Reset and bring-up
 ------------------

@@ -224,21 +224,85 @@ The merge takes the oldest head of the three streams, but only when every
 stream that has not finished offers one, so a slow stream can never be
 overtaken. Each unit goes out in this order:
 
+#. the last LU of the unit before, held back until recovery knows whether its
+   group goes on into this unit (see `Replay groups`_);
 #. ``BlkRecover`` with the unit's ``open_serial``, when it is the first unit
    of its PB that reads ``FlashOk`` and its sequence number is at or above
    ``seq_next`` (the block table keeps the counts of a PB already open with
    that serial);
 #. ``BlkProgrammed`` with the unit's ``count``, when its sequence number is at
    or above ``seq_next``;
-#. its LUs on ``upd_lu`` in slot order, once both operations have been taken.
+#. its LUs on ``upd_lu`` in slot order but the last, once both operations
+   have been taken.
 
+After the last unit of the replay its held LU goes out with ``last`` set.
 Every LU carries the unit's stream, tag 0, its LPN, the unit's PUA and its
 slot, and ``scrub_dir`` 0. GC and scrub LUs carry their source PUA and slot,
-and host LUs carry ``PuaNull`` and 0. ``last`` is set where the LB changes
-(``lpn[39:10]`` differs from the next slot's) and on the unit's last LU, so
-a unit of LPNs 1021, 1022, 1024 and 1025 goes out as two groups of two. The
-next unit starts only after the last LU of this one has been taken. Commits
-from the update engine are taken every cycle and dropped.
+and host LUs carry ``PuaNull`` and 0. Commits from the update engine are taken
+every cycle and dropped. The update engine still counts every host LU it
+commits in ``WRITES``.
+
+Replay groups
+~~~~~~~~~~~~~
+
+The LUs go to the update engine in the LB groups it took before the power
+loss, as far as the flash shows them. A batch of the packer holds at most 64
+LUs in LPN order and never shares a PU with another batch, and inside a batch
+a PU ends only when the next LU does not fit it (:doc:`packer`, "Packing
+rule"). An LB group of a batch is therefore a run of LUs of one LB with rising
+LPNs in consecutive units of one stream, and every unit of the run but the
+last is full for the LU that follows it. Two LUs that follow each other in the
+replay are sent in one group when all of these hold:
+
+* they have the same stream and the same LB (``lpn[39:10]``), and the second
+  has the higher LPN;
+* they lie in one unit, or the first is the last LU of its unit and that unit
+  holds 8 LUs or its ``end_offset`` plus the size of the next unit's slot 0 is
+  above 4,096. That size is the next unit's ``slots[1].offset`` when it holds
+  two LUs or more, and its ``end_offset`` otherwise;
+* the group holds fewer than 64 LUs.
+
+Otherwise ``last`` is set on the first of the two. For example, take a host
+batch of 1,000-byte LUs with LPNs 0x1001 to 0x1004 of LB 4 and 0x1401 to
+0x1409 of LB 5, programmed to units 20 to 23 with four LUs in each of the
+first three. It goes out as a group of four for LB 4 and one of nine for LB 5,
+because units 21 and 22 end at offset 4,000 and a fifth LU of 1,000 bytes
+would not have fit. If the next batch starts at unit 24 with LPN 0x140A of LB
+5 and 500 bytes, that LU starts a new group, because it would have fit into
+unit 23 behind its single LU had it been in the same batch.
+
+The groups matter because of the heap. Each group allocates a block for the
+LB's new descriptor and frees the old one. Sent as one group per unit, the
+LB 5 group above would allocate and free blocks for two descriptors that never
+existed before the power loss. The buddy heap then holds the same descriptors
+at other offsets, and near a full heap a size class that had a free block
+before the power loss can have none. The group with an answered write then
+fails with ``RspErrHeap`` and the write is lost. With the groups as they were, the allocator starts from
+the checkpoint's state and gets the same requests in the same order, so the
+groups that found a block before the power loss find one again, and those of
+writes answered ``RspErrHeap`` fail again.
+
+The groups and the heap can still differ from what they were in these cases:
+
+* two batches of a stream meet in one LB with rising LPNs and the last PU of
+  the first is full for the first LU of the second (always so with 4,096-byte
+  LUs). Their groups go out as one;
+* a program of another stream lies between two units of one batch. The merge
+  goes by sequence number, so the batch's group is split there;
+* a retried PU comes after the later PUs of its batch and starts a group;
+* the update engine took the batches of different streams in the order their
+  programs completed, which can differ from the order of their sequence
+  numbers;
+* a write answered ``RspErrMem`` or ``RspErrDesc`` can commit at the replay;
+* the allocator hands out blocks from head caches that its sequencer refills
+  and spills in the background, so which block a request gets can depend on
+  timing.
+
+In those cases a replayed group can still find the heap exhausted near a full
+heap where the commit before the power loss did not. ``HEAP_EXHAUSTED`` then
+counts during recovery, as it does for the groups of writes answered
+``RspErrHeap`` that fail again. :doc:`interface` ("Power loss") gives what the
+host sees.
 
 Close and finish
 ~~~~~~~~~~~~~~~~

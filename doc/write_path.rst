@@ -461,13 +461,15 @@ A unit is dropped when its ``first_seq`` is below ``start[s].seq``, and in a
 unit whose ``first_seq`` equals it, the slots below ``start[s].slot`` are not
 sent. The three streams are merged by ``seq``, lowest first.
 
-Each replayed unit goes to the update engine as groups on ``upd_lu``: its LUs
-in slot order, split by LB, with the OOB's stream, the unit's PUA and slot as
-the new location and, for GC and scrub, the OOB's source. Host LUs apply
+The replayed LUs go to the update engine on ``upd_lu`` in slot order, unit
+after unit, in the LB groups of the batches they were written in as far as
+the flash shows them (:doc:`recovery`, "Replay groups"). Each carries the
+OOB's stream, the unit's PUA and slot as the new location and, for GC and
+scrub, the OOB's source. Host LUs apply
 unconditionally, GC and scrub LUs only where they still resolve to their
 source, which is exactly what the update engine does with those streams. The
 update engine's ``commit`` answers go to recovery, not to the front end. Before
-a unit's groups recovery sends the block-table operations the write path would
+a unit's LUs recovery sends the block-table operations the write path would
 have sent: ``BlkRecover`` with the PB's serial before the PB's first unit that
 reads ``FlashOk``, when that unit's sequence number is at or above
 ``seq_next`` (the PB was first programmed after the quiet point, or its earlier units are
