@@ -520,9 +520,26 @@ column names the test or run that covers it, or says that it is not covered yet.
      - critical
      - replayed LUs go out in the LB groups of their batches, which the
        flash shows by stream, LB, rising LPNs and PUs full for the next LU,
-       up to 64 LUs. The cases where the groups or the heap can still differ
+       up to 64 LUs. An open host group takes the host stream's next unit
+       ahead of GC and scrub units, so GC programs between its units do not
+       split it. The cases where the groups or the heap can still differ
        (:doc:`recovery`, "Replay groups") remain a known limitation.
      - ``make test-recover`` (groups: runs across units, batch ends told by
-       a PU that is not full, 64-LU groups, other streams and falling LPNs
-       between units); ``make test-top`` (recover_err_write); the limitation
-       is not covered
+       a PU that is not full, 64-LU groups, host groups across GC and scrub
+       units, falling LPNs); ``make test-top`` (recover_err_write); the
+       limitation is not covered
+   * - F6
+     - Near a full heap, a host batch stalled at the reserve while GC
+       relocated LPN x from victim V, committed and erased V, and V went back
+       to the host. At replay the stalled batch committed first and took the
+       last block, the relocation was dropped for want of heap, and x stayed
+       mapped to a unit of V that held other data.
+     - critical
+     - none in recovery, which cannot tell such a group from one that failed
+       before the power loss too. It needs heap that only the replay may use
+       (the groups that can be programmed and uncommitted at a power loss),
+       and heap errors made durable before they are answered, which are
+       changes to the allocator, the update engine and the checkpoint. The
+       case is stated in :doc:`interface` ("Power loss").
+     - not covered; ``HEAP_EXHAUSTED`` during recovery shows that a group was
+       dropped, not which

@@ -648,13 +648,17 @@ The exceptions are these:
   lost units from above.
 * Near a full heap, a replayed group can find the heap exhausted where the
   commit before the power loss did not, in the cases that :doc:`recovery`
-  lists under "Replay groups" (batches that cannot be told apart on flash,
-  programs of other streams between the units of a batch, retries, commit
-  errors other than ``RspErrHeap``, and the allocator's timing). The answered
-  writes in that group then show an older version. Such a group counts in
-  ``HEAP_EXHAUSTED`` during recovery, like the groups of writes answered
-  ``RspErrHeap`` that fail again, so software cannot tell the two apart
-  from the counter alone.
+  lists under "Replay groups" (among them batches that cannot be told apart
+  on flash, batches that were programmed and never committed, commit errors
+  other than ``RspErrHeap``, and the allocator's timing). The answered writes
+  in a host group that is dropped this way show an older version. When a GC
+  or scrub group is dropped and GC had erased the relocation's source PB,
+  the LPN stays mapped to that PB, and a lookup of it can return a location
+  that holds other data. Such a group counts in ``HEAP_EXHAUSTED`` during
+  recovery, like the groups of writes answered ``RspErrHeap`` that fail
+  again, so software cannot tell the two apart from the counter alone. This
+  is a known issue of this build. Software avoids it by sizing ``HEAP_SIZE``
+  well above what the descriptors need.
 
 Reset and bring-up
 ------------------

@@ -222,7 +222,10 @@ go on to unit 37.
 
 The merge takes the oldest head of the three streams, but only when every
 stream that has not finished offers one, so a slow stream can never be
-overtaken. Each unit goes out in this order:
+overtaken. There is one exception. While a host group is open (the held LU
+below is a host LU), the merge waits for the host stream's next unit or its
+end, and takes that unit first when the group goes on into it (see `Replay
+groups`_). Each unit goes out in this order:
 
 #. the last LU of the unit before, held back until recovery knows whether its
    group goes on into this unit (see `Replay groups`_);
@@ -262,6 +265,16 @@ replay are sent in one group when all of these hold:
   two LUs or more, and its ``end_offset`` otherwise;
 * the group holds fewer than 64 LUs.
 
+The next unit is the one the merge takes. For a host group that is the host
+stream's next unit whenever the rule joins it, even if GC or scrub units with
+lower sequence numbers wait. Host LUs apply unconditionally, so taking them
+ahead changes no mapping, and GC programs that fall between the units of a
+host batch, as they do on a full drive, no longer split its groups. GC and
+scrub units keep the order of sequence numbers. A relocation in a later batch
+can take its source from a host unit programmed between the two batches, and
+if its group ran ahead of that unit, the relocation would not apply and the
+LPN would stay in a PB that GC has since erased.
+
 Otherwise ``last`` is set on the first of the two. For example, take a host
 batch of 1,000-byte LUs with LPNs 0x1001 to 0x1004 of LB 4 and 0x1401 to
 0x1409 of LB 5, programmed to units 20 to 23 with four LUs in each of the
@@ -287,21 +300,34 @@ The groups and the heap can still differ from what they were in these cases:
 * two batches of a stream meet in one LB with rising LPNs and the last PU of
   the first is full for the first LU of the second (always so with 4,096-byte
   LUs). Their groups go out as one;
-* a program of another stream lies between two units of one batch. The merge
-  goes by sequence number, so the batch's group is split there;
+* a program of another stream lies between two units of a GC or scrub batch,
+  which splits the batch's group there;
 * a retried PU comes after the later PUs of its batch and starts a group;
+* during GC's scrub fence, LUs of the LB being scrubbed that are handed after
+  the LU with ``lb_last`` join its batch and group but start a PU of their
+  own, which splits the group;
 * the update engine took the batches of different streams in the order their
   programs completed, which can differ from the order of their sequence
   numbers;
+* programmed batches that were never committed (one stalled at the reserve,
+  or cut by the power loss) commit at the replay and take heap that they never
+  had before;
 * a write answered ``RspErrMem`` or ``RspErrDesc`` can commit at the replay;
 * the allocator hands out blocks from head caches that its sequencer refills
   and spills in the background, so which block a request gets can depend on
   timing.
 
 In those cases a replayed group can still find the heap exhausted near a full
-heap where the commit before the power loss did not. ``HEAP_EXHAUSTED`` then
-counts during recovery, as it does for the groups of writes answered
-``RspErrHeap`` that fail again. :doc:`interface` ("Power loss") gives what the
+heap where the commit before the power loss did not, and it is dropped like
+any failed group. ``HEAP_EXHAUSTED`` then counts during recovery, as it does
+for the groups of writes answered ``RspErrHeap`` that fail again, so the
+count does not tell the two apart. A dropped host group loses the answered
+writes in it. A dropped GC or scrub group is worse: when GC erased the
+relocation's source PB after the relocation committed, the LPN stays mapped
+to that PB, which may hold other data by now. Recovery cannot prevent this on
+its own, because it cannot tell such a group from one that also failed before
+the power loss. It needs heap that only the replay may use, which the
+allocator does not provide. :doc:`interface` ("Power loss") gives what the
 host sees.
 
 Close and finish
