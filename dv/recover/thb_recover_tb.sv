@@ -182,6 +182,8 @@ module thb_recover_tb;
   int                                   max_pb_len = 6;
   int                                   long_pb_stream = -1;
   int                                   gap_percent = 10;
+  int                                   interleave_percent = 0;
+  int                                   seq_batch_lus       [] = '{30, 64, 50, 20, 64};
 
   // What the checkpoint recorded
   logic   [NumStreams-1:0]              rec_valid;
@@ -251,6 +253,12 @@ module thb_recover_tb;
   endfunction
 
   function automatic void program_unit(int s);
+    program_oob(s, '0, 1'b0);
+  endfunction
+
+  // Programs the stream's next unit with the given record, or with a random
+  // one when given is 0
+  function automatic void program_oob(int s, thb_oob_t given, bit use_given);
     thb_oob_t oob;
     unit_t unit;
     if (open_pbn[s] < 0) begin
@@ -267,7 +275,14 @@ module thb_recover_tb;
       pb_serial[open_pbn[s]] = open_serial[s];
       pb_stream[open_pbn[s]] = s;
     end
-    oob = data_oob(s, open_serial[s]);
+    if (use_given) begin
+      oob = given;
+      oob.seq = SeqW'(next_seq);
+      oob.first_seq = SeqW'(next_seq);
+      oob.open_serial = SerialW'(open_serial[s]);
+    end else begin
+      oob = data_oob(s, open_serial[s]);
+    end
     oob_at[pua_of(open_pbn[s], open_unit[s])] = oob;
     unit = '{
         stream: s,
@@ -321,6 +336,61 @@ module thb_recover_tb;
     for (int i = 0; i < unit_count; i++) begin
       program_unit($urandom_range(NumStreams - 1));
     end
+  endfunction
+
+  function automatic longint last_lpn(int s);
+    thb_oob_t oob;
+    oob = oob_at[pua_of(history[s][$].pbn, history[s][$].unit)];
+    return longint'(oob.slots[count_of(oob)-1].lpn);
+  endfunction
+
+  // A batch as the packer writes it: LPNs sorted, packed into PUs by the
+  // packing rule. The LPNs are spread over the given LBs from first_lpn on,
+  // and size 0 picks a random size per LU.
+  function automatic void program_batch(int s, longint first_lpn, int lus, int lbs, int size);
+    longint lpns[$];
+    int sizes[$];
+    longint lpn;
+    thb_oob_t oob;
+    int fill;
+    lpn = first_lpn;
+    for (int i = 0; i < lus; i++) begin
+      int lu_size;
+      lpns.push_back(lpn);
+      lu_size = size != 0 ? size : ($urandom_range(3) == 0 ? 4096 : $urandom_range(100, 2500));
+      sizes.push_back(lu_size);
+      if (lbs > 1 && $urandom_range(lus - 1) < lbs - 1) lpn = (lpn / LusPerLb + 1) * LusPerLb;
+      lpn += $urandom_range(1, 3);
+    end
+
+    oob = '0;
+    fill = 0;
+    foreach (lpns[i]) begin
+      int count;
+      count = int'(oob.count);
+      if (count != 0 && (fill + sizes[i] > 4096 || count == MaxLusPerPu)) begin
+        program_oob(s, oob, 1'b1);
+        if ($urandom_range(99) < interleave_percent)
+          program_unit((s + $urandom_range(1, NumStreams - 1)) % NumStreams);
+        oob = '0;
+        fill = 0;
+        count = 0;
+      end
+      oob.stream = thb_stream_e'(s);
+      oob.timestamp = TimestampW'($urandom());
+      oob.slots[count].lpn = LpnW'(lpns[i]);
+      oob.slots[count].offset = OobOffsetW'(fill);
+      if (s == int'(StreamHost)) begin
+        oob.slots[count].src_pua = PuaNull;
+      end else begin
+        oob.slots[count].src_pua  = PuaW'({$urandom_range(0, 1000), PosW'($urandom())});
+        oob.slots[count].src_slot = SlotW'($urandom());
+      end
+      fill += sizes[i];
+      oob.count = OobCountW'(count + 1);
+      oob.end_offset = OobEndW'(fill);
+    end
+    if (oob.count != 0) program_oob(s, oob, 1'b1);
   endfunction
 
   // The packer's snapshot: the oldest uncommitted unit a few units back, or
@@ -515,6 +585,10 @@ module thb_recover_tb;
   longint expected_array[longint];
   longint expected_seq_load;
   longint expected_units;
+  unit_t  replay_units_model[$];
+  int     expected_groups;
+  int     expected_joins;       // groups going on into the next unit
+  int     expected_host_ahead;  // host units taken ahead of older ones
   int     expected_unreadable;
 
   function automatic int count_of(thb_oob_t oob);
@@ -536,11 +610,43 @@ module thb_recover_tb;
     return -1;
   endfunction
 
+  // A PU of a batch ends only when the batch's next LU would not fit it
+  function automatic bit unit_full(thb_oob_t oob, thb_oob_t next);
+    int next_size;
+    next_size = count_of(next) >= 2 ? int'(next.slots[1].offset) : int'(next.end_offset);
+    return count_of(oob) == MaxLusPerPu || int'(oob.end_offset) + next_size > 4096;
+  endfunction
+
+  // First slot a unit sends: its stream's start slot in the unit at the start
+  function automatic int first_slot_of(int i);
+    thb_oob_t oob;
+    int s;
+    s = replay_units_model[i].stream;
+    oob = oob_at[pua_of(replay_units_model[i].pbn, replay_units_model[i].unit)];
+    return (oob.first_seq == rec_seq_chosen[s]) ? int'(rec_slot_chosen[s]) : 0;
+  endfunction
+
+  // Whether the group of the held LU goes on into unit i; group_len counts
+  // the group's LUs with the held one
+  function automatic bit unit_joins(thb_upd_lu_t held, int i, int group_len);
+    thb_oob_t oob;
+    int first;
+    oob = oob_at[pua_of(replay_units_model[i].pbn, replay_units_model[i].unit)];
+    first = first_slot_of(i);
+    if (int'(held.stream) != replay_units_model[i].stream || first >= count_of(oob)) return 1'b0;
+    return oob.slots[first].lpn / LusPerLb == held.lpn / LusPerLb &&
+        oob.slots[first].lpn > held.lpn && group_len < 64 && unit_full(oob_at[held.pua], oob);
+  endfunction
+
   function automatic void build_expected();
     longint placed[NumStreams][longint];
-    unit_t replay_units[$];
     longint high;
+    int queues[NumStreams][$];
+    bit have_tail;
+    int tail_k;
+    int group_len;
     expected.delete();
+    replay_units_model.delete();
     expected_close.delete();
     expected_erased.delete();
     expected_array.delete();
@@ -599,29 +705,69 @@ module thb_recover_tb;
           seen_ok = 1'b1;
           if (longint'(oob.seq) > high) high = longint'(oob.seq);
           if (oob.first_seq < rec_seq_chosen[s]) continue;
-          replay_units.push_back('{stream: s, pbn: pbn, unit: unit, seq: longint'(oob.seq), count: 0,
+          replay_units_model.push_back('{stream: s, pbn: pbn, unit: unit, seq: longint'(oob.seq), count: 0,
                                  first_seq: longint'(oob.first_seq), first_serial: 0,
                                  first_ok: first_ok});
         end
       end
     end
 
-    // Merge by sequence number
-    replay_units.sort() with (item.seq);
-    expected_units = replay_units.size();
-    foreach (replay_units[i]) begin
+    // Merge by sequence number, except that an open host group takes the
+    // host stream's next unit first when the group goes on into it. The
+    // last LU of each unit ends its group or not by the next unit taken.
+    replay_units_model.sort() with (item.seq);
+    expected_units = replay_units_model.size();
+    foreach (replay_units_model[i]) queues[replay_units_model[i].stream].push_back(i);
+    have_tail = 1'b0;
+    tail_k = 0;
+    group_len = 0;
+    expected_groups = 0;
+    expected_joins = 0;
+    expected_host_ahead = 0;
+    while (queues[0].size() + queues[1].size() + queues[2].size() != 0) begin
       thb_oob_t oob;
       ev_t ev;
       int first;
       int count;
       int s;
-      s = replay_units[i].stream;
-      oob = oob_at[pua_of(replay_units[i].pbn, replay_units[i].unit)];
-      if (replay_units[i].seq >= longint'(rec_seq_next_chosen)) begin
-        if (replay_units[i].first_ok) begin
+      int i;
+      bit joins;
+      s = -1;
+      if (have_tail && expected[tail_k].lu.stream == StreamHost && queues[0].size() != 0 &&
+          unit_joins(expected[tail_k].lu, queues[0][0], group_len)) begin
+        s = 0;
+        for (int t = 1; t < NumStreams; t++) begin
+          if (queues[t].size() != 0 &&
+              replay_units_model[queues[t][0]].seq < replay_units_model[queues[0][0]].seq)
+            s = -1;
+        end
+        if (s < 0) expected_host_ahead++;
+        s = 0;
+      end else begin
+        for (int t = 0; t < NumStreams; t++) begin
+          if (queues[t].size() != 0 &&
+              (s < 0 || replay_units_model[queues[t][0]].seq < replay_units_model[queues[s][0]].seq))
+            s = t;
+        end
+      end
+      i = queues[s].pop_front();
+      if (have_tail) begin
+        joins = unit_joins(expected[tail_k].lu, i, group_len);
+        expected[tail_k].lu.last = !joins;
+        if (joins) expected_joins++;
+        if (!joins) begin
+          group_len = 0;
+          expected_groups++;
+        end
+        have_tail = 1'b0;
+      end
+
+      oob = oob_at[pua_of(replay_units_model[i].pbn, replay_units_model[i].unit)];
+      if (replay_units_model[i].seq >= longint'(rec_seq_next_chosen)) begin
+        if (replay_units_model[i].first_ok) begin
           ev = '{
               kind: EvRecover,
-              pbn: replay_units[i].pbn,
+              pbn: replay_units_model[i].pbn,
               serial: longint'(oob.open_serial),
               count: 0,
               lu: '0,
@@ -631,7 +777,7 @@ module thb_recover_tb;
         end
         ev = '{
             kind: EvProgrammed,
-            pbn: replay_units[i].pbn,
+            pbn: replay_units_model[i].pbn,
             serial: 0,
             count: int'(oob.count),
             lu: '0,
@@ -640,20 +786,35 @@ module thb_recover_tb;
         expected.push_back(ev);
       end
       count = count_of(oob);
-      first = (oob.first_seq == rec_seq_chosen[s]) ? int'(rec_slot_chosen[s]) : 0;
+      first = first_slot_of(i);
       for (int slot = first; slot < count; slot++) begin
         thb_upd_lu_t lu;
         lu = '0;
         lu.stream = thb_stream_e'(s);
         lu.lpn = oob.slots[slot].lpn;
-        lu.pua = PuaW'(pua_of(replay_units[i].pbn, replay_units[i].unit));
+        lu.pua = PuaW'(pua_of(replay_units_model[i].pbn, replay_units_model[i].unit));
         lu.slot = SlotW'(slot);
         lu.src_pua = s == 0 ? PuaNull : oob.slots[slot].src_pua;
         lu.src_slot = s == 0 ? '0 : oob.slots[slot].src_slot;
-        lu.last = slot == count - 1 || (oob.slots[slot+1].lpn / LusPerLb != oob.slots[slot].lpn / LusPerLb);
-        ev = '{kind: EvLu, pbn: replay_units[i].pbn, serial: 0, count: 0, lu: lu, cycle: 0};
+        group_len++;
+        if (slot == count - 1) begin
+          have_tail = 1'b1;
+          tail_k = expected.size();
+        end else begin
+          lu.last = oob.slots[slot+1].lpn / LusPerLb != oob.slots[slot].lpn / LusPerLb ||
+              group_len == 64;
+          if (lu.last) begin
+            group_len = 0;
+            expected_groups++;
+          end
+        end
+        ev = '{kind: EvLu, pbn: replay_units_model[i].pbn, serial: 0, count: 0, lu: lu, cycle: 0};
         expected.push_back(ev);
       end
+    end
+    if (have_tail) begin
+      expected[tail_k].lu.last = 1'b1;
+      expected_groups++;
     end
 
     expected_seq_load = longint'(rec_seq_next_chosen);
@@ -1363,6 +1524,92 @@ module thb_recover_tb;
         recover_once("small", 80, 30, 30);
         recover_once("erased old PBs", 100, 80, 40, 60);
         recover_once("uncorrectable unit", 100, 40, 60, 20, 1'b1);
+      end
+      "groups": begin
+        int host_ahead_total;
+        host_ahead_total = 0;
+        // Batches of 100-byte LUs in one LB with rising LPNs. No last PU is
+        // full, so every batch must go out as a group of its own.
+        begin
+          longint gen;
+          int batches;
+          longint lpn;
+          configure(96, 1);
+          take_checkpoint();
+          batches = 0;
+          lpn = 7 * LusPerLb;
+          for (int b = 0; b < 8; b++) begin
+            int lus;
+            lus = $urandom_range(1, 36);
+            if (lus % MaxLusPerPu == 0) lus++;
+            program_batch(int'(StreamHost), lpn, lus, 1, 100);
+            lpn = last_lpn(int'(StreamHost)) + $urandom_range(1, 10);
+            batches++;
+          end
+          gen = $urandom_range(2, 100000);
+          write_area(0, gen);
+          choose_current(0, gen);
+          expect_image(0);
+          build_expected();
+          if (expected_groups != batches)
+            fail($sformatf("model: %0d groups for %0d batches", expected_groups, batches));
+          pulse_start();
+          wait_end();
+          check_success("batches in one LB");
+        end
+        // 4,096-byte LUs in LPN order: batches cannot be told apart, so the
+        // groups run across them up to 64 LUs
+        begin
+          longint gen;
+          longint lpn;
+          configure(96, 1);
+          max_pb_len = 200;
+          take_checkpoint();
+          lpn = 3 * LusPerLb + 500;
+          foreach (seq_batch_lus[b]) begin
+            program_batch(int'(StreamGc), lpn, seq_batch_lus[b], 1, 4096);
+            lpn = last_lpn(int'(StreamGc)) + 1;
+          end
+          gen = $urandom_range(2, 100000);
+          write_area(0, gen);
+          choose_current(0, gen);
+          expect_image(0);
+          build_expected();
+          if (expected_joins == 0) fail("model: no group across units");
+          pulse_start();
+          wait_end();
+          check_success("4096-byte LUs");
+          max_pb_len = 6;
+        end
+        // Batches of every stream over one to three LBs, with units of other
+        // streams between their units and the checkpoint among them
+        for (int i = 0; i < 4; i++) begin
+          longint gen;
+          configure(200, 1);
+          max_pb_len = $urandom_range(2, 40);
+          upd_ready_percent = $urandom_range(20, 100);
+          for (int b = 0; b < 30; b++) begin
+            if (b == 10) take_checkpoint();
+            interleave_percent = (i == 0) ? 0 : 20;
+            program_batch($urandom_range(NumStreams - 1),
+                          longint'($urandom_range(0, 8)) * LusPerLb + $urandom_range(0, 900),
+                          $urandom_range(1, 64), $urandom_range(1, 3), 0);
+          end
+          interleave_percent = 0;
+          gen = $urandom_range(2, 100000);
+          write_area(0, gen);
+          choose_current(0, gen);
+          expect_image(0);
+          build_expected();
+          host_ahead_total += expected_host_ahead;
+          $display("mixed batches %0d: %0d groups, %0d across units, %0d host units ahead", i,
+                   expected_groups, expected_joins, expected_host_ahead);
+          pulse_start();
+          wait_end();
+          check_success($sformatf("mixed batches %0d", i));
+        end
+        if (host_ahead_total == 0) fail("no host unit was taken ahead of an older unit");
+        max_pb_len = 6;
       end
       "erased_pbs": begin
         // Most PBs below the floors erased after the checkpoint, a slow rebuild

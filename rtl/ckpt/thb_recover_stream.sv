@@ -47,6 +47,10 @@ module thb_recover_stream
     input  logic [     SeqW-1:0] cpl_first_seq_i,
     input  logic [OobCountW-1:0] cpl_count_i,
     input  logic [  SerialW-1:0] cpl_serial_i,
+    input  logic [     LpnW-1:0] cpl_lpn0_i,
+    input  logic [     LpnW-1:0] cpl_lpn_start_i,
+    input  logic [  OobEndW-1:0] cpl_size0_i,
+    input  logic [  OobEndW-1:0] cpl_end_i,
 
     // Close walk
     output logic            pb_valid_o,
@@ -63,6 +67,10 @@ module thb_recover_stream
     output logic [    SlotW-1:0] head_first_slot_o,
     output logic                 head_post_o,
     output logic                 head_first_ok_o,
+    output logic                 head_has_lus_o,
+    output logic [     LpnW-1:0] head_first_lpn_o,
+    output logic [  OobEndW-1:0] head_size0_o,
+    output logic [  OobEndW-1:0] head_end_o,
     input  logic                 head_pop_i,
 
     // Newest unit the walk read, and units stepped over
@@ -90,6 +98,9 @@ module thb_recover_stream
     logic [SeqW-1:0]      seq;
     logic [OobCountW-1:0] count;
     logic [SerialW-1:0]   serial;
+    logic [LpnW-1:0]      first_lpn;
+    logic [OobEndW-1:0]   size0;
+    logic [OobEndW-1:0]   end_offset;
   } entry_t;
 
   // ---------------------------------------------------------------------------
@@ -216,6 +227,11 @@ module thb_recover_stream
   logic   [    SlotW-1:0] offer_first_slot_q;
   logic                   offer_post_q;
   logic                   offer_first_ok_q;
+  logic                   offer_has_lus_q;
+  logic   [     LpnW-1:0] offer_first_lpn_q;
+  logic   [  OobEndW-1:0] offer_size0_q;
+  logic   [  OobEndW-1:0] offer_end_q;
+  logic   [    SlotW-1:0] head_first_slot;
   logic                   cpl_stops;
   logic                   last_valid_q;
   logic   [    PbIdW-1:0] last_id_q;
@@ -312,8 +328,8 @@ module thb_recover_stream
     end
   end
 
-  assign seq_valid_o  = seq_valid_q;
-  assign seq_high_o   = seq_high_q;
+  assign seq_valid_o = seq_valid_q;
+  assign seq_high_o = seq_high_q;
   assign unreadable_o = unreadable_q;
   assign head_ready = head_done && !discard;
   assign pop = discard || head_pop_i;
@@ -329,15 +345,21 @@ module thb_recover_stream
     end
   end
 
+  assign head_first_slot = head.at_start ? start_slot_i : '0;
+
   always_ff @(posedge clk_i) begin
     if (head_ready) begin
       offer_seq_q        <= head.seq;
       offer_pua_q        <= {head.pbn, head.unit};
       offer_count_q      <= head.count;
       offer_serial_q     <= head.serial;
-      offer_first_slot_q <= head.at_start ? start_slot_i : '0;
+      offer_first_slot_q <= head_first_slot;
       offer_post_q       <= head.post;
       offer_first_ok_q   <= head_first_ok;
+      offer_has_lus_q    <= OobCountW'(head_first_slot) < head.count;
+      offer_first_lpn_q  <= head.first_lpn;
+      offer_size0_q      <= head.size0;
+      offer_end_q        <= head.end_offset;
     end
   end
 
@@ -350,13 +372,17 @@ module thb_recover_stream
   assign head_first_slot_o = offer_first_slot_q;
   assign head_post_o = offer_post_q;
   assign head_first_ok_o = offer_first_ok_q;
+  assign head_has_lus_o = offer_has_lus_q;
+  assign head_first_lpn_o = offer_first_lpn_q;
+  assign head_size0_o = offer_size0_q;
+  assign head_end_o = offer_end_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_q       <= '0;
-      head_q       <= '0;
-      used_q       <= '0;
-      done_q       <= '0;
+      tail_q <= '0;
+      head_q <= '0;
+      used_q <= '0;
+      done_q <= '0;
     end else begin
       if (issue) begin
         tail_q         <= tail_q + 1'b1;
@@ -379,14 +405,18 @@ module thb_recover_stream
       ring_q[tail_q].pb_id <= cur_id_q;
     end
     if (cpl_valid_i) begin
-      ring_q[cpl_entry_i].ok          <= cpl_ok_i;
-      ring_q[cpl_entry_i].erased      <= cpl_erased_i;
+      ring_q[cpl_entry_i].ok <= cpl_ok_i;
+      ring_q[cpl_entry_i].erased <= cpl_erased_i;
       ring_q[cpl_entry_i].below_start <= cpl_first_seq_i < start_seq_i;
-      ring_q[cpl_entry_i].at_start    <= cpl_first_seq_i == start_seq_i;
-      ring_q[cpl_entry_i].post        <= cpl_seq_i >= seq_next_i;
-      ring_q[cpl_entry_i].seq         <= cpl_seq_i;
-      ring_q[cpl_entry_i].count       <= cpl_count_i;
-      ring_q[cpl_entry_i].serial      <= cpl_serial_i;
+      ring_q[cpl_entry_i].at_start <= cpl_first_seq_i == start_seq_i;
+      ring_q[cpl_entry_i].post <= cpl_seq_i >= seq_next_i;
+      ring_q[cpl_entry_i].seq <= cpl_seq_i;
+      ring_q[cpl_entry_i].count <= cpl_count_i;
+      ring_q[cpl_entry_i].serial <= cpl_serial_i;
+      ring_q[cpl_entry_i].first_lpn   <= cpl_first_seq_i == start_seq_i ? cpl_lpn_start_i :
+          cpl_lpn0_i;
+      ring_q[cpl_entry_i].size0 <= cpl_size0_i;
+      ring_q[cpl_entry_i].end_offset <= cpl_end_i;
     end
   end
 
