@@ -224,9 +224,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - the outcome is specified: after recovery such an LPN shows the newest
        ``RspOk`` write or a later one that was not answered or answered with
        a commit error; the top bench accepts exactly that set
-     - ``make test-top`` (recover_err_write, a known failure: near a full heap
-       the replay can drop a group with answered writes, see
-       :doc:`interface`, "Power loss")
+     - ``make test-top`` (recover_err_write; near a full heap the replay can
+       still drop a group in the cases of F5 and F6)
    * - X3
      - Nothing said what a unit whose program failed reads. If it read
        erased, the walk would end there and lose the answered units behind

@@ -1356,7 +1356,10 @@ void CkptBench::power_cycle() {
       const bool commit_error = version.status == kRspErrHeap || version.status == kRspErrMem ||
                                 version.status == kRspErrDesc;
       if (version.state == 1) next = {version.token};
-      if (version.state == 0 || (version.state == 2 && commit_error)) next.insert(version.token);
+      if (version.state == 0 || (version.state == 2 && commit_error)) {
+        next.insert(version.token);
+        open_tokens_.insert(version.token);
+      }
     }
     state.floor = next;
     state.versions.clear();
@@ -1401,6 +1404,7 @@ void CkptBench::power_cycle() {
   records_since_reset_ = 0;
   max_timestamp_ = 0;
   writes_since_reset_ = 0;
+  writes_open_ = 0;
   lookups_since_reset_ = 0;
 
   tick(8 + env.random() % 8);
@@ -1441,7 +1445,9 @@ bool CkptBench::run_recovery(int expect) {
   const uint32_t recoveries = read_reg(kRegRecoveries);
   const uint32_t recover_fails = read_reg(kRegRecoverFails);
   const std::optional<Record> loaded = newest_;
-  const uint64_t replayed = loaded ? replayed_host_lus(*loaded) : 0;
+  const std::pair<uint64_t, uint64_t> replay =
+      loaded ? replayed_host_lus(*loaded) : std::pair<uint64_t, uint64_t>{0, 0};
+  const uint64_t replayed = replay.first;
   recover_reads_ = {0, 0};
   recovering_ = true;
 
@@ -1496,8 +1502,10 @@ bool CkptBench::run_recovery(int expect) {
   check(read_reg(kRegCkptGen) == generation(), "CKPT_GEN " + std::to_string(read_reg(kRegCkptGen)) +
                                                    " after recovery, newest record is generation " +
                                                    std::to_string(generation()));
-  writes_since_reset_ += replayed;
-  report(std::to_string(replayed) + " host LUs replayed");
+  writes_since_reset_ += replayed - replay.second;
+  writes_open_ += replay.second;
+  report(std::to_string(replayed) + " host LUs replayed, " + std::to_string(replay.second) +
+         " of writes not answered RspOk");
   write_reg(THB_REG_IRQ_STATUS, kIrqAll);
   enable(true);
   online_ = true;
@@ -1513,8 +1521,8 @@ bool CkptBench::run_recovery(int expect) {
 // Host LUs that recovery replays from the record, walked the way recovery
 // walks them: a PB is placed by the serial of any readable unit, and its walk
 // passes over failed and unreadable units and ends at an erased one. Each LU
-// counts in WRITES.
-uint64_t CkptBench::replayed_host_lus(const Record& record) const {
+// of a write answered RspOk counts in WRITES, and the others may.
+std::pair<uint64_t, uint64_t> CkptBench::replayed_host_lus(const Record& record) const {
   const RecordFields fields = record_fields(record.oob);
   const RecordFields::Start& start = fields.start[kStreamHost];
   const uint32_t floor = static_cast<uint32_t>(fields.floor(kStreamHost));
@@ -1523,6 +1531,7 @@ uint64_t CkptBench::replayed_host_lus(const Record& record) const {
     return unit.state == FlashModel::UnitState::kProgrammed && !unit.unreadable;
   };
   uint64_t lus = 0;
+  uint64_t open = 0;
   for (const auto& [pbn, block] : flash.pbs()) {
     if (pbn >= drive.pb_count) break;
     const FlashModel::Unit* first = nullptr;
@@ -1543,10 +1552,13 @@ uint64_t CkptBench::replayed_host_lus(const Record& record) const {
       const uint32_t first_seq = static_cast<uint32_t>(first_seq_of(oob, 0));
       if (seq_before(first_seq, start_seq)) continue;
       const unsigned skip = first_seq == start_seq ? start.slot : 0;
-      lus += oob.count > skip ? oob.count - skip : 0;
+      for (unsigned slot = skip; slot < oob.count && slot < 8; ++slot) {
+        ++lus;
+        if (open_tokens_.count(unit->second.tokens[slot]) != 0) ++open;
+      }
     }
   }
-  return lus;
+  return {lus, open};
 }
 
 // Looks up every LPN that had a write in flight at the power cycle, which
@@ -1581,8 +1593,14 @@ std::vector<uint32_t> CkptBench::dram_descriptor(uint32_t entry) {
 
 void CkptBench::check_counters() {
   const uint32_t writes = read_reg(THB_REG_WRITES);
-  check(writes == writes_since_reset_, "WRITES " + std::to_string(writes) + ", want " +
-                                           std::to_string(writes_since_reset_));
+  if (writes_open_ == 0) {
+    check(writes == writes_since_reset_, "WRITES " + std::to_string(writes) + ", want " +
+                                             std::to_string(writes_since_reset_));
+  } else {
+    check(writes >= writes_since_reset_ && writes <= writes_since_reset_ + writes_open_,
+          "WRITES " + std::to_string(writes) + ", want " + std::to_string(writes_since_reset_) +
+              " to " + std::to_string(writes_since_reset_ + writes_open_));
+  }
   const uint32_t lookups = read_reg(THB_REG_LOOKUPS);
   check(lookups == lookups_since_reset_, "LOOKUPS " + std::to_string(lookups) + ", want " +
                                              std::to_string(lookups_since_reset_));

@@ -359,7 +359,9 @@ class CkptBench {
   void check_erase(uint64_t pb);
   bool run_recovery(int expect);
   void narrow();
-  uint64_t replayed_host_lus(const Record& record) const;
+  // Host LUs that recovery replays, and how many of them belong to writes
+  // whose commit at the replay the specification leaves open
+  std::pair<uint64_t, uint64_t> replayed_host_lus(const Record& record) const;
   void check_image(unsigned area, uint64_t start, uint32_t generation);
   std::vector<uint32_t> dram_descriptor(uint32_t entry);
   int64_t area_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const;
@@ -423,6 +425,8 @@ class CkptBench {
   uint64_t issued_before_ = 0;
   uint32_t generation_before_ = 0;
   uint64_t writes_since_reset_ = 0;
+  uint64_t writes_open_ = 0;           // replayed LUs that may or may not commit
+  std::set<uint64_t> open_tokens_;     // writes not answered RspOk before a power cycle
   uint64_t lookups_since_reset_ = 0;
 
   // APB

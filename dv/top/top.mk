@@ -26,11 +26,6 @@ TOP_KNOWN += write_reserve:1
 # busy 400,000 cycles after the host went idle (the reserve case that the
 # free-space rules leave open, see the README).
 TOP_KNOWN += w4_scrub:1
-# recover_err_write: recovery replays each unit as groups of its own and
-# replays writes answered with an error, so near a full heap a replayed group
-# can meet the heap exhausted and lose answered writes (doc/interface.rst,
-# "Power loss").
-TOP_KNOWN += recover_err_write:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
