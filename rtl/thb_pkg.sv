@@ -442,16 +442,26 @@ package thb_pkg;
     logic [SeqW-1:0]                    seq_next;  // packer's next sequence number
   } thb_wr_snapshot_t;
 
+  // Record log in the anchor PBs after the data PBs, and the image list
+  localparam int unsigned CkptAnchors = 4;
+  localparam int unsigned CkptAnchorW = 2;
+  localparam int unsigned CkptImagePbsMax = 1024;
+  localparam int unsigned CkptListW = 10;
+  localparam int unsigned CkptRecordsPerAnchor = 512;
+
   // Commit record, laid over the OOB of the record unit. stream, timestamp and
   // generation sit where thb_oob_t has stream, timestamp and seq.
-  localparam int unsigned CkptSkipMax = 4;
   localparam int unsigned OobW = $bits(thb_oob_t);
-  localparam int unsigned RecordUsedW = CkptSkipMax * (PbnW + 1) + 1 + LpnW + 32 +
+  localparam int unsigned RecordUsedW = 1 + CkptAnchorW + CkptAnchors + 2 * PbnW + 1 + LpnW + 32 +
       NumStreams * SerialW + NumStreams * $bits(thb_stream_start_t) + 2 * SeqW + TimestampW + 2;
 
   typedef struct packed {
     logic [OobW-RecordUsedW-1:0]        zero;
-    logic [CkptSkipMax-1:0][PbnW:0]     skip;         // {valid, area offset}
+    logic                               next_ready;   // next_anchor is prepared
+    logic [CkptAnchorW-1:0]             next_anchor;
+    logic [CkptAnchors-1:0]             anchor_bad;
+    logic [PbnW-1:0]                    image_pbs;    // I
+    logic [PbnW-1:0]                    image_head;   // image PB 0
     logic                               copy;         // 0 or 1
     logic [LpnW-1:0]                    magic;        // CkptMagic
     logic [31:0]                        units;        // U
@@ -463,17 +473,30 @@ package thb_pkg;
     thb_stream_e                        stream;       // StreamCkpt
   } thb_ckpt_record_t;
 
+  // OOB of an image unit: its image PB and the next one, which chain the image
+  localparam int unsigned ImageOobUsedW = 2 * PbnW + SeqW + TimestampW + 2;
+
+  typedef struct packed {
+    logic [OobW-ImageOobUsedW-1:0] zero;
+    logic [PbnW-1:0]               index;       // image PB of the unit
+    logic [PbnW-1:0]               next;        // next image PB, all ones in the last
+    logic [SeqW-1:0]               generation;
+    logic [TimestampW-1:0]         timestamp;
+    thb_stream_e                   stream;      // StreamCkpt
+  } thb_ckpt_image_oob_t;
+
   // ---------------------------------------------------------------------------
   // Register unit
   // ---------------------------------------------------------------------------
   // Fields added later sit at the top, so the older fields keep their bits
   typedef struct packed {
+    logic                  ckpt_on;        // checkpoints on, record log in the anchors
     logic [TimestampW-1:0] scrub_period;   // timestamp ticks between scrub tokens, 0 off
     logic [TimestampW-1:0] scrub_age;      // minimum descriptor age in timestamp ticks
     logic [CountW-1:0]     scrub_count;    // minimum page-mapped count
     logic [ScrubScanW-1:0] scrub_scan;     // LBs scanned per token
     logic [TimestampW-1:0] ckpt_period;    // timestamp ticks between checkpoints, 0 off
-    logic [PbnW-1:0]       ckpt_area_pbs;  // PBs per checkpoint area
+    logic [PbnW-1:0]       ckpt_pbs;       // image PBs I, 0 with checkpoints off
     logic              enable;
     logic [LbnW-1:0]   lb_count;
     logic [PbnW-1:0]   pb_count;
