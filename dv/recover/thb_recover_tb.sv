@@ -14,7 +14,8 @@ module thb_recover_tb;
     EvProgrammed,
     EvLu,
     EvClose,
-    EvErased
+    EvErased,
+    EvBad
   } ev_kind_e;
 
   typedef struct {
@@ -53,11 +54,17 @@ module thb_recover_tb;
   logic start = 1'b0;
   logic busy;
   logic done;
+  logic image_valid;
+  logic [CkptListW-1:0] image_index;
+  logic [PbnW-1:0] image_pbn;
   logic load_valid;
-  logic load_area;
   logic [CkptGenW-1:0] load_gen;
-  logic [1:0][CkptSkipMax-1:0][PbnW:0] load_skip;
   logic [NumStreams-1:0][SerialW-1:0] load_floor;
+  logic [CkptAnchorW-1:0] load_anchor;
+  logic [PosW:0] load_write;
+  logic [CkptAnchors-1:0] load_anchor_bad;
+  logic [CkptAnchorW:0] load_next;
+  logic [PbnW-1:0] load_image_pbs;
   logic cache_req_valid;
   logic cache_req_ready = 1'b0;
   thb_cache_req_t cache_req;
@@ -95,11 +102,17 @@ module thb_recover_tb;
       .start_i          (start),
       .busy_o           (busy),
       .done_o           (done),
+      .image_valid_o    (image_valid),
+      .image_index_o    (image_index),
+      .image_pbn_o      (image_pbn),
       .load_valid_o     (load_valid),
-      .load_area_o      (load_area),
       .load_gen_o       (load_gen),
       .load_floor_o     (load_floor),
-      .load_skip_o      (load_skip),
+      .load_anchor_o    (load_anchor),
+      .load_write_o     (load_write),
+      .load_anchor_bad_o(load_anchor_bad),
+      .load_next_o      (load_next),
+      .load_image_pbs_o (load_image_pbs),
       .cache_req_valid_o(cache_req_valid),
       .cache_req_ready_i(cache_req_ready),
       .cache_req_o      (cache_req),
@@ -218,6 +231,11 @@ module thb_recover_tb;
       pool.push_back(pbn);
     end
     pool.shuffle();
+    for (int a = 0; a < CkptAnchors; a++) begin
+      anchor_w[a] = 0;
+    end
+    image_pool.delete();
+    erase_fail_pbs.delete();
   endfunction
 
   function automatic thb_oob_t data_oob(int s, longint serial);
@@ -450,6 +468,7 @@ module thb_recover_tb;
   longint region_base  [4];
   longint region_units [4];
   longint dram_expected[longint];
+  longint expected_images[$];
 
   function automatic void size_image();
     longint meta;
@@ -464,94 +483,105 @@ module thb_recover_tb;
     region_units[2] = (64 * meta + 4095) / 4096;
     region_units[3] = (32 * longint'(cfg.pb_count) + 4095) / 4096;
     image_units = region_units[0] + region_units[1] + region_units[2] + region_units[3];
+    image_pbs_count = (image_units + UnitsPerPb - 1) / UnitsPerPb;
   endfunction
 
-  // Skip lists of the two areas, as the checkpoint left them
-  int area_skip[2][$];
+  longint image_pbs_count;
 
-  // The copies sit in units R and R + 1 of one PB
-  function automatic longint record_unit();
-    return image_units % UnitsPerPb == UnitsPerPb - 1 ? image_units + 1 : image_units;
+  // Anchor PB a follows the data PBs. The log writer keeps each anchor's next
+  // unit, and image PBs come from a pool of their own.
+  int     anchor_w       [CkptAnchors];
+  longint image_pool     [$];
+  longint erase_fail_pbs [longint];
+
+  function automatic longint anchor_pbn(int a);
+    return longint'(cfg.pb_count) + a;
   endfunction
 
-  // Image PB k is the k-th PB of the area that is not on its skip list
-  function automatic longint area_pb_offset(int area, longint image_pb);
-    longint left = image_pb;
-    for (longint pb = 0; pb < longint'(cfg.ckpt_area_pbs); pb++) begin
-      bit listed = 1'b0;
-      foreach (area_skip[area][i]) listed |= area_skip[area][i] == pb;
-      if (!listed) begin
-        if (left == 0) return pb;
-        left--;
-      end
+  // One image of generation gen, chained through its PBs; returns image PB 0
+  function automatic longint write_image(longint gen);
+    longint pbs[$];
+    for (longint k = 0; k < image_pbs_count; k++) begin
+      if (image_pool.size() == 0) image_pool.push_back(pool.pop_back());
+      pbs.push_back(image_pool.pop_front());
     end
-    return longint'(cfg.ckpt_area_pbs) + left;
-  endfunction
-
-  function automatic longint area_first(int area);
-    return longint'(cfg.pb_count) + area * longint'(cfg.ckpt_area_pbs);
-  endfunction
-
-  function automatic longint area_unit_pua(int area, longint unit);
-    return pua_of(area_first(area) + area_pb_offset(area, unit >> PosW), int'(unit % UnitsPerPb));
-  endfunction
-
-  // Where recovery reads copy c of candidate j
-  function automatic longint candidate_pua(int area, int j, int copy);
-    return pua_of(area_first(area) + (record_unit() >> PosW) + j,
-                  int'((record_unit() + copy) % UnitsPerPb));
-  endfunction
-
-  // Image units and the two record copies of one area; copies whose bit in
-  // copies is 0 are not written
-  function automatic void write_area(int area, longint gen, bit magic_ok = 1'b1,
-                                     bit units_ok = 1'b1, bit [1:0] copies = 2'b11);
-    thb_oob_t oob;
     for (longint unit = 0; unit < image_units; unit++) begin
+      thb_ckpt_image_oob_t oob;
+      int k;
+      k = int'(unit >> PosW);
       oob = '0;
       oob.stream = StreamCkpt;
-      oob.seq = SeqW'(gen);
-      oob_at[area_unit_pua(area, unit)] = oob;
+      oob.generation = SeqW'(gen);
+      oob.index = PbnW'(k);
+      oob.next = k + 1 < pbs.size() ? PbnW'(pbs[k+1]) : '1;
+      oob_at[pua_of(pbs[k], int'(unit % UnitsPerPb))] = thb_oob_t'(oob);
+      bad_at.delete(pua_of(pbs[k], int'(unit % UnitsPerPb)));
     end
-    for (int copy = 0; copy < 2; copy++) begin
-      thb_ckpt_record_t record;
-      record = '0;
-      record.stream = StreamCkpt;
-      record.generation = SeqW'(gen);
-      record.seq_next = rec_seq_next;
-      for (int s = 0; s < NumStreams; s++) begin
-        record.start[s].valid = rec_valid[s];
-        record.start[s].serial = rec_serial[s];
-        record.start[s].seq = rec_seq[s];
-        record.start[s].slot = rec_slot[s];
-        record.serial_next[s] = rec_serial_next[s];
-      end
-      record.units = 32'(units_ok ? image_units : image_units + 1);
-      record.magic = magic_ok ? CkptMagic : CkptMagic ^ 40'h1;
-      record.copy = 1'(copy);
-      foreach (area_skip[area][i]) begin
-        record.skip[i] = {1'b1, PbnW'(area_skip[area][i])};
-      end
-      oob = thb_oob_t'(record);
-      if (copies[copy]) begin
-        oob_at[area_unit_pua(area, record_unit() + copy)] = oob;
-      end
-    end
+    return pbs[0];
   endfunction
 
-  function automatic void expect_image(int area);
-    longint unit;
-    dram_expected.delete();
-    unit = 0;
-    for (int region = 0; region < 4; region++) begin
-      for (longint k = 0; k < region_units[region]; k++) begin
-        dram_expected[area_unit_pua(area, unit)] = region_base[region] + 4096 * k;
-        unit++;
-      end
+  // One copy of a record of generation gen at the anchor's next unit
+  function automatic void write_record(int a, longint gen, int copy, longint head,
+                                       logic [CkptAnchors-1:0] anchor_bad = '0,
+                                       logic [CkptAnchorW:0] next = '0, bit magic_ok = 1'b1,
+                                       bit units_ok = 1'b1, bit pbs_ok = 1'b1);
+    thb_ckpt_record_t record;
+    record = '0;
+    record.stream = StreamCkpt;
+    record.generation = SeqW'(gen);
+    record.seq_next = rec_seq_next;
+    for (int s = 0; s < NumStreams; s++) begin
+      record.start[s].valid = rec_valid[s];
+      record.start[s].serial = rec_serial[s];
+      record.start[s].seq = rec_seq[s];
+      record.start[s].slot = rec_slot[s];
+      record.serial_next[s] = rec_serial_next[s];
     end
+    record.units = 32'(units_ok ? image_units : image_units + 1);
+    record.magic = magic_ok ? CkptMagic : CkptMagic ^ 40'h1;
+    record.copy = 1'(copy);
+    record.image_head = PbnW'(head);
+    record.image_pbs = PbnW'(pbs_ok ? image_pbs_count : image_pbs_count + 1);
+    record.anchor_bad = anchor_bad;
+    record.next_ready = next[CkptAnchorW];
+    record.next_anchor = next[CkptAnchorW-1:0];
+    oob_at[pua_of(anchor_pbn(a), anchor_w[a])] = thb_oob_t'(record);
+    bad_at.delete(pua_of(anchor_pbn(a), anchor_w[a]));
+    anchor_w[a]++;
   endfunction
 
-  // The record the DUT should choose, set by each test
+  // A unit of the anchor that reads uncorrectable, as a failed program does
+  function automatic void write_bad_unit(int a);
+    bad_at[pua_of(anchor_pbn(a), anchor_w[a])] = FlashUncorrectable;
+    anchor_w[a]++;
+  endfunction
+
+  // A checkpoint: its image and both copies of its record in anchor a. The
+  // copies whose bit in copies is 0 are stepped over as failed programs,
+  // except that copy 1 is left erased when only copy 0 is written.
+  function automatic void write_area(int a, longint gen, bit magic_ok = 1'b1, bit units_ok = 1'b1,
+                                     bit [1:0] copies = 2'b11,
+                                     logic [CkptAnchorW:0] next = '0,
+                                     logic [CkptAnchors-1:0] anchor_bad = '0);
+    longint head;
+    head = write_image(gen);
+    if (copies[0]) write_record(a, gen, 0, head, anchor_bad, next, magic_ok, units_ok);
+    if (copies[1]) write_record(a, gen, 1, head, anchor_bad, next, magic_ok, units_ok);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the record search
+  // ---------------------------------------------------------------------------
+  // Written from the specification: the heads of the four anchors, the active
+  // anchor, its walk to the first erased unit and the checks of the record
+  // and its image chain.
+  typedef enum int {
+    AnchorUsed,
+    AnchorEmpty,
+    AnchorSuspect
+  } anchor_class_e;
+
+  bit                                   model_found;
   int                                   area_chosen;
   longint                               gen_chosen;
   logic   [NumStreams-1:0][   SeqW-1:0] rec_seq_chosen;
@@ -559,20 +589,170 @@ module thb_recover_tb;
   logic   [      SeqW-1:0]              rec_seq_next_chosen;
   logic   [NumStreams-1:0][SerialW-1:0] floor_chosen;
   logic   [NumStreams-1:0][SerialW-1:0] serial_next_chosen;
+  int                                   write_chosen;
+  logic   [CkptAnchors-1:0]             anchor_bad_chosen;
+  logic   [CkptAnchorW:0]               next_chosen;
+  longint                               chain_chosen         [$];
+  bit                                   image_ok_chosen;
+  int                                   anchor_reads_expected[CkptAnchors];
+
+  // valid 2, erased 1, unreadable 0
+  function automatic int anchor_kind(int a, int unit);
+    thb_ckpt_record_t record;
+    longint pua;
+    pua = pua_of(anchor_pbn(a), unit);
+    if (status_at(pua) == FlashErased) return 1;
+    if (status_at(pua) != FlashOk) return 0;
+    record = thb_ckpt_record_t'(oob_at[pua]);
+    if (record.stream == StreamCkpt && record.magic == CkptMagic &&
+        longint'(record.units) == image_units && longint'(record.image_pbs) == image_pbs_count)
+      return 2;
+    return 0;
+  endfunction
 
   function automatic longint load_floor_expected(int s);
     return longint'(floor_chosen[s]);
   endfunction
 
-  function automatic void choose_current(int area, longint gen);
-    area_chosen = area;
-    gen_chosen = gen;
-    rec_seq_chosen = rec_seq;
-    rec_slot_chosen = rec_slot;
-    rec_seq_next_chosen = rec_seq_next;
-    serial_next_chosen = rec_serial_next;
+  function automatic void model_record();
+    anchor_class_e cls[CkptAnchors];
+    longint first_gen[CkptAnchors];
+    int active;
+    int end_unit;
+    int best_unit;
+    longint best_gen;
+    int behind;
+    thb_ckpt_record_t r;
+    model_found = 1'b0;
+    image_ok_chosen = 1'b0;
+    chain_chosen.delete();
+    if (!cfg.ckpt_on) return;
+
+    // Heads
+    for (int a = 0; a < CkptAnchors; a++) begin
+      int bad;
+      bad = 0;
+      cls[a] = AnchorSuspect;
+      anchor_reads_expected[a] = 0;
+      for (int unit = 0; unit < UnitsPerPb; unit++) begin
+        int kind;
+        kind = anchor_kind(a, unit);
+        anchor_reads_expected[a]++;
+        if (kind == 2) begin
+          cls[a] = AnchorUsed;
+          first_gen[a] = longint'(thb_ckpt_record_t'(oob_at[pua_of(anchor_pbn(a), unit)]).generation);
+          break;
+        end
+        if (kind == 1) begin
+          cls[a] = bad >= 2 ? AnchorSuspect : AnchorEmpty;
+          break;
+        end
+        bad++;
+      end
+    end
+    active = -1;
+    for (int a = 0; a < CkptAnchors; a++) begin
+      if (cls[a] == AnchorUsed && (active < 0 || first_gen[a] > first_gen[active])) active = a;
+    end
+    if (active < 0) return;
+
+    // Walk the active anchor to its first erased unit
+    end_unit = UnitsPerPb;
+    best_unit = -1;
+    best_gen = 0;
+    behind = 0;
+    for (int unit = 0; unit < UnitsPerPb; unit++) begin
+      int kind;
+      kind = anchor_kind(active, unit);
+      if (kind == 1) begin
+        end_unit = unit;
+        break;
+      end
+      if (kind == 2) begin
+        longint gen;
+        gen = longint'(thb_ckpt_record_t'(oob_at[pua_of(anchor_pbn(active), unit)]).generation);
+        if (best_unit < 0 || gen > best_gen) begin
+          best_unit = unit;
+          best_gen = gen;
+          behind = 0;
+        end else if (gen == best_gen) begin
+          behind = 0;
+        end
+      end else begin
+        behind++;
+      end
+    end
+    if (best_unit < 0 || behind >= 2) return;
+    r = thb_ckpt_record_t'(oob_at[pua_of(anchor_pbn(active), best_unit)]);
+    if (r.next_ready && cls[r.next_anchor] == AnchorSuspect && !r.anchor_bad[r.next_anchor])
+      return;
+    if (longint'(r.image_head) >= longint'(cfg.pb_count)) return;
+
+    model_found = 1'b1;
+    area_chosen = active;
+    gen_chosen = longint'(r.generation) & 64'hffff_ffff;
+    rec_seq_next_chosen = r.seq_next;
     for (int s = 0; s < NumStreams; s++) begin
-      floor_chosen[s] = SerialW'(floor_of(s));
+      rec_seq_chosen[s] = r.start[s].seq;
+      rec_slot_chosen[s] = r.start[s].slot;
+      serial_next_chosen[s] = r.serial_next[s];
+      floor_chosen[s] = r.start[s].valid ? r.start[s].serial : r.serial_next[s];
+    end
+    write_chosen = end_unit;
+    anchor_bad_chosen = r.anchor_bad;
+    next_chosen = {r.next_ready, r.next_anchor};
+
+    // The image chain: every unit OK, of this generation and PB index, and
+    // the last PB's next all ones
+    image_ok_chosen = 1'b1;
+    chain_chosen.push_back(longint'(r.image_head));
+    for (longint unit = 0; unit < image_units; unit++) begin
+      longint k;
+      longint pua;
+      thb_ckpt_image_oob_t oob;
+      k = unit >> PosW;
+      if (k >= chain_chosen.size()) begin
+        image_ok_chosen = 1'b0;
+        break;
+      end
+      pua = pua_of(chain_chosen[k], int'(unit % UnitsPerPb));
+      oob = thb_ckpt_image_oob_t'(oob_at.exists(pua) ? oob_at[pua] : '0);
+      if (status_at(pua) != FlashOk || oob.stream != StreamCkpt ||
+          (longint'(oob.generation) & 64'hffff_ffff) != gen_chosen || longint'(oob.index) != k ||
+          (k == image_pbs_count - 1 ? oob.next != '1 : longint'(oob.next) >= longint'(cfg.pb_count))) begin
+        image_ok_chosen = 1'b0;
+      end else if (k + 1 < image_pbs_count && chain_chosen.size() == k + 1) begin
+        chain_chosen.push_back(longint'(oob.next));
+      end
+    end
+  endfunction
+
+  // The test's intent against the model: the record of generation gen in
+  // anchor a, or a failure when a is negative
+  function automatic void choose_current(int a, longint gen);
+    model_record();
+    if (a < 0) begin
+      if (model_found && image_ok_chosen) fail($sformatf("model takes generation %0d, the test expects a failure", gen_chosen));
+    end else if (!model_found || area_chosen != a || gen_chosen != gen) begin
+      fail($sformatf("model: found %0b anchor %0d generation %0d, the test expects anchor %0d generation %0d",
+                     model_found, area_chosen, gen_chosen, a, gen));
+    end
+  endfunction
+
+  function automatic void expect_image(int a = 0);
+    longint unit;
+    dram_expected.delete();
+    expected_images.delete();
+    unit = 0;
+    foreach (chain_chosen[k]) expected_images.push_back(chain_chosen[k]);
+    for (int region = 0; region < 4; region++) begin
+      for (longint k = 0; k < region_units[region]; k++) begin
+        if ((unit >> PosW) < chain_chosen.size()) begin
+          dram_expected[pua_of(chain_chosen[unit>>PosW], int'(unit % UnitsPerPb))] =
+              region_base[region] + 4096 * k;
+        end
+        unit++;
+      end
     end
   endfunction
 
@@ -582,6 +762,10 @@ module thb_recover_tb;
   ev_t    expected[$];
   longint expected_close[longint];
   longint expected_erased[longint];
+  longint expected_bad[longint];
+  longint expected_image_erase[longint];
+  longint erases_seen[longint];
+  longint images_seen[$];
   longint expected_array[longint];
   longint expected_seq_load;
   longint expected_units;
@@ -649,15 +833,26 @@ module thb_recover_tb;
     replay_units_model.delete();
     expected_close.delete();
     expected_erased.delete();
+    expected_bad.delete();
+    expected_image_erase.delete();
     expected_array.delete();
     expected_unreadable = 0;
     high = -1;
 
-    // Unit 0 of every data PB, or the unit that stands for it
+    // Unit 0 of every data PB, or the unit that stands for it. Image PBs of
+    // another generation are erased, and a PB without a unit that reads OK
+    // goes out of use unless unit 0 reads erased.
     for (longint pbn = 0; pbn < longint'(cfg.pb_count); pbn++) begin
       int unit;
       if (status_at(pua_of(pbn, 0)) == FlashErased) expected_erased[pbn] = 1;
       unit = scan_unit(pbn);
+      if (unit < 0 && status_at(pua_of(pbn, 0)) != FlashErased) expected_bad[pbn] = 1;
+      if (unit >= 0 && oob_at[pua_of(pbn, unit)].stream == StreamCkpt &&
+          (longint'(oob_at[pua_of(pbn, unit)].seq) & 64'hffff_ffff) != gen_chosen) begin
+        expected_image_erase[pbn] = 1;
+        if (erase_fail_pbs.exists(pbn)) expected_bad[pbn] = 1;
+        else expected_erased[pbn] = 1;
+      end
       if (unit >= 0 && oob_at[pua_of(pbn, unit)].stream != StreamCkpt) begin
         thb_oob_t oob;
         int s;
@@ -871,6 +1066,8 @@ module thb_recover_tb;
   function automatic void clear_observed();
     seen.delete();
     dram_seen.delete();
+    erases_seen.delete();
+    images_seen.delete();
     oob_reads.delete();
     flash_tag_pua.delete();
     flash_due.delete();
@@ -1046,6 +1243,17 @@ module thb_recover_tb;
             if (dram_seen.exists(pua)) fail($sformatf("PUA %h read to DRAM twice", pua));
             dram_seen[pua] = longint'(flash_cmd.dram_addr);
           end
+          FlashErase: begin
+            longint pbn;
+            pbn = pua >> PosW;
+            if (!expected_image_erase.exists(pbn)) begin
+              fail($sformatf("erase of PB %0d, which holds no image of another generation", pbn));
+            end
+            if (erases_seen.exists(pbn)) fail($sformatf("PB %0d erased twice", pbn));
+            if ((pua & (UnitsPerPb - 1)) != 0) fail("erase with a unit other than 0");
+            if (load_cycle < 0) fail("erase before load_valid");
+            erases_seen[pbn] = 1;
+          end
           default: fail($sformatf("unexpected flash op %0d", flash_cmd.op));
         endcase
         flash_pending[tag] = flash_cmd;
@@ -1074,16 +1282,33 @@ module thb_recover_tb;
         load_cycle = cycle;
         if (inval_rsp_cycle < 0 || inval_rsp_cycle >= cycle)
           fail("load_valid before the invalidate-all answered");
-        if (int'(load_area) != area_chosen || longint'(load_gen) != gen_chosen) begin
+        if (int'(load_anchor) != area_chosen || longint'(load_gen) != gen_chosen) begin
           fail($sformatf(
-               "loaded area %0d generation %0d, expected area %0d generation %0d",
-               load_area,
+               "loaded anchor %0d generation %0d, expected anchor %0d generation %0d",
+               load_anchor,
                load_gen,
                area_chosen,
                gen_chosen
                ));
         end
         if (load_floor != floor_chosen) fail("floors differ");
+        if (int'(load_write) != write_chosen)
+          fail($sformatf("load_write %0d, expected %0d", load_write, write_chosen));
+        if (load_anchor_bad != anchor_bad_chosen || load_next != next_chosen)
+          fail("anchor_bad or next differ from the record");
+        if (longint'(load_image_pbs) != image_pbs_count) fail("load_image_pbs differs from I");
+        if (images_seen.size() != expected_images.size())
+          fail($sformatf("%0d image PBs named before load_valid, expected %0d", images_seen.size(),
+                         expected_images.size()));
+      end
+      if (image_valid) begin
+        if (load_cycle >= 0) fail("image PB named after load_valid");
+        if (int'(image_index) != images_seen.size() || images_seen.size() >= expected_images.size() ||
+            longint'(image_pbn) != expected_images[images_seen.size()]) begin
+          fail($sformatf("image PB %0d named as %0d, expected index %0d", image_index, image_pbn,
+                         images_seen.size()));
+        end
+        images_seen.push_back(longint'(image_pbn));
       end
 
       // Block table
@@ -1115,12 +1340,12 @@ module thb_recover_tb;
           BlkProgrammed: begin
             if (blk_op.serial != '0) fail("BlkProgrammed with a serial");
           end
-          BlkErased: begin
-            ev.kind = EvErased;
-            if (blk_op.serial != '0 || blk_op.count != '0) fail("BlkErased with a count or serial");
+          BlkErased, BlkBad: begin
+            ev.kind = blk_op.op == BlkBad ? EvBad : EvErased;
+            if (blk_op.serial != '0 || blk_op.count != '0) fail("BlkErased or BlkBad with a count or serial");
             foreach (seen[i]) begin
-              if (seen[i].kind != EvErased) begin
-                fail("BlkErased after a replay operation");
+              if (!(seen[i].kind inside {EvErased, EvBad})) begin
+                fail("BlkErased or BlkBad after a replay operation");
                 break;
               end
             end
@@ -1237,6 +1462,17 @@ module thb_recover_tb;
               flash_cpl.status == FlashOk) begin
             flash_cpl.oob = oob_at[pua];
           end
+          if (flash_pending[tag].op == FlashErase) begin
+            if (erase_fail_pbs.exists(pua >> PosW)) begin
+              flash_cpl.status = FlashEraseFail;
+            end else begin
+              flash_cpl.status = FlashOk;
+              for (int unit = 0; unit < UnitsPerPb; unit++) begin
+                oob_at.delete(pua_of(pua >> PosW, unit));
+                bad_at.delete(pua_of(pua >> PosW, unit));
+              end
+            end
+          end
           flash_due[tag]  = -1;
           flash_cpl_valid = 1'b1;
         end
@@ -1252,14 +1488,12 @@ module thb_recover_tb;
     #2;
   endtask
 
-  // Areas get a spare PB on top of area_pbs
-  function automatic void configure(int pb_count, int area_pbs = 1);
+  // The second argument is kept for the callers and unused
+  function automatic void configure(int pb_count, int unused = 1);
     cfg = '0;
     cfg.lb_count = LbnW'($urandom_range(1, 5000));
     cfg.pb_count = PbnW'(pb_count);
-    cfg.ckpt_area_pbs = PbnW'(area_pbs + 1);
-    area_skip[0].delete();
-    area_skip[1].delete();
+    cfg.ckpt_on = 1'b1;
     cfg.dir_base = AddrW'(40'h01_0000_0000);
     cfg.heap_base = AddrW'(40'h02_0000_0000);
     cfg.heap_size =
@@ -1271,7 +1505,10 @@ module thb_recover_tb;
     clear_observed();
     fill_memory();
     size_image();
+    cfg.ckpt_pbs = PbnW'(image_pbs_count);
     dram_expected.delete();
+    // PBs for a few images, away from the history's PBs
+    for (int i = 0; i < 4 * image_pbs_count; i++) image_pool.push_back(pool.pop_back());
   endfunction
 
   task automatic pulse_start();
@@ -1294,6 +1531,7 @@ module thb_recover_tb;
     logic [LineAddrW-1:0] first;
     longint closes[longint];
     longint erased[longint];
+    longint bad[longint];
     if (dones != 1 || fails != 0 || busy) begin
       fail($sformatf("%s: %0d done, %0d fail, busy %0b", name, dones, fails, busy));
     end
@@ -1321,10 +1559,11 @@ module thb_recover_tb;
            "%s: %0d image reads, expected %0d", name, dram_seen.size(), dram_expected.size()));
     end
 
-    // Record reads and every data PB's unit 0 read
-    for (int area = 0; area < 2; area++) begin
-      if (!oob_reads.exists(candidate_pua(area, 0, 0))) begin
-        fail($sformatf("%s: record of area %0d not read", name, area));
+    // Every anchor's head and every data PB's unit 0 read
+    for (int a = 0; a < CkptAnchors; a++) begin
+      for (int unit = 0; unit < anchor_reads_expected[a]; unit++) begin
+        if (!oob_reads.exists(pua_of(anchor_pbn(a), unit)))
+          fail($sformatf("%s: unit %0d of anchor %0d not read", name, unit, a));
       end
     end
     for (longint pbn = 0; pbn < longint'(cfg.pb_count); pbn++) begin
@@ -1358,6 +1597,12 @@ module thb_recover_tb;
         if (erased.exists(seen[i].pbn) || !expected_erased.exists(seen[i].pbn))
           fail($sformatf("%s: unexpected BlkErased for PB %0d", name, seen[i].pbn));
         erased[seen[i].pbn] = 1;
+        continue;
+      end
+      if (seen[i].kind == EvBad) begin
+        if (bad.exists(seen[i].pbn) || !expected_bad.exists(seen[i].pbn))
+          fail($sformatf("%s: unexpected BlkBad for PB %0d", name, seen[i].pbn));
+        bad[seen[i].pbn] = 1;
         continue;
       end
       if (seen[i].kind == EvClose) begin
@@ -1404,6 +1649,15 @@ module thb_recover_tb;
     foreach (expected_erased[pbn]) begin
       if (!erased.exists(pbn)) fail($sformatf("%s: erased PB %0d not sent BlkErased", name, pbn));
     end
+    foreach (expected_bad[pbn]) begin
+      if (!bad.exists(pbn)) fail($sformatf("%s: PB %0d not sent BlkBad", name, pbn));
+    end
+    foreach (expected_image_erase[pbn]) begin
+      if (!erases_seen.exists(pbn)) fail($sformatf("%s: image PB %0d not erased", name, pbn));
+    end
+    if (images_seen.size() != expected_images.size())
+      fail($sformatf("%s: %0d image PBs named, expected %0d", name, images_seen.size(),
+                     expected_images.size()));
 
     $display(
         "%s: PB_COUNT %0d, image %0d units, %0d units replayed, %0d events, %0d PBs placed, %0d cycles, enable %0.1f%%",
@@ -1659,164 +1913,211 @@ module thb_recover_tb;
         end
       end
       "records": begin
-        // Newer record invalid in three ways, so the older one is taken
-        for (int variant = 0; variant < 4; variant++) begin
+        // The log and the choice of the active anchor and its newest record
+        for (int variant = 0; variant < 7; variant++) begin
           longint gen;
-          logic [NumStreams-1:0][SeqW-1:0] seq_new;
+          int a;
           configure(96, 1);
           gen = build_history(40, 40, 20, 1'b0);
-          write_area(0, gen - 5);
-          choose_current(0, gen - 5);
+          a = $urandom_range(0, CkptAnchors - 1);
           case (variant)
-            0: write_area(1, gen, 1'b0, 1'b1);
-            1: write_area(1, gen, 1'b1, 1'b0);
+            0: begin
+              // Records over all four anchors, the active one by first
+              // generation, full anchors before it
+              for (int i = 0; i < CkptAnchors; i++) begin
+                int b;
+                b = (a + 1 + i) % CkptAnchors;
+                if (b == a) break;
+                for (int r = 0; r < 3; r++) write_area(b, gen - 100 + 10 * i + r);
+              end
+              write_area(a, gen - 2);
+              write_area(a, gen);
+              choose_current(a, gen);
+            end
+            1: begin
+              // Newer units with a wrong magic, a wrong U and a wrong I count
+              // as unreadable, one of them is allowed
+              write_area(a, gen);
+              write_record(a, gen + 1, 0, 0, '0, '0, 1'b0);
+              choose_current(a, gen);
+            end
             2: begin
-              // Uncorrectable record with an erased copy 1, cut by a reset
-              write_area(1, gen, 1'b1, 1'b1, 2'b01);
-              bad_at[area_unit_pua(1, record_unit())] = FlashUncorrectable;
+              write_area(a, gen);
+              write_record(a, gen + 1, 0, 0, '0, '0, 1'b1, 1'b0);
+              choose_current(a, gen);
+            end
+            3: begin
+              write_area(a, gen);
+              write_record(a, gen + 1, 0, 0, '0, '0, 1'b1, 1'b1, 1'b0);
+              choose_current(a, gen);
+            end
+            4: begin
+              // Copy 0 followed by an erased unit, cut by a reset: taken
+              write_area(a, gen - 1);
+              write_area(a, gen, 1'b1, 1'b1, 2'b01);
+              choose_current(a, gen);
+            end
+            5: begin
+              // Stepped-over units before and between the copies, and unit 0
+              // of the anchor unreadable
+              write_bad_unit(a);
+              write_area(a, gen - 1);
+              begin
+                longint head;
+                head = write_image(gen);
+                write_record(a, gen, 0, head);
+                write_bad_unit(a);
+                write_record(a, gen, 1, head);
+              end
+              choose_current(a, gen);
             end
             default: begin
-              // Both valid, the newer in area 1
-              write_area(1, gen);
-              choose_current(1, gen);
+              // A full anchor: no erased unit, so the write point is 1,024
+              longint head;
+              head = write_image(gen - 1);
+              while (anchor_w[a] < UnitsPerPb - 2) write_record(a, gen - 1, anchor_w[a] % 2, head);
+              write_area(a, gen);
+              choose_current(a, gen);
+              if (write_chosen != UnitsPerPb) fail("model: a full anchor has a write point");
             end
           endcase
-          seq_new = rec_seq;
-          expect_image(area_chosen);
+          expect_image();
           build_expected();
           pulse_start();
           wait_end();
-          check_success($sformatf("record variant %0d", variant));
+          check_success($sformatf("records %0d", variant));
         end
       end
       "record_copies": begin
-        // Two copies, skipped PBs and the rule against falling back past a
-        // record that may be newer. Area 0 holds generation gen - 5, area 1
-        // generation gen unless the variant says otherwise.
-        for (int variant = 0; variant < 13; variant++) begin
+        // Unreadable units after the newest record, suspect anchors, and the
+        // image checks
+        for (int variant = 0; variant < 12; variant++) begin
           longint gen;
+          int a;
+          int b;
           bit expect_fail;
-          configure(96, 3);
-          if (variant == 12) begin
-            cfg.heap_size = AddrW'(5 * 1024 * 1024 + 100);
-            size_image();
-          end
+          configure(96, 1);
           gen = build_history(40, 40, 20, 1'b0);
+          a = $urandom_range(0, CkptAnchors - 1);
+          b = (a + 1) % CkptAnchors;
           expect_fail = 1'b0;
-          write_area(0, gen - 5);
-          choose_current(0, gen - 5);
           case (variant)
             0: begin
-              // Copy 0 of the newer record unreadable, copy 1 is enough
-              write_area(1, gen);
-              bad_at[area_unit_pua(1, record_unit())] = FlashUncorrectable;
-              choose_current(1, gen);
+              // Copy 0 of the newest record unreadable, copy 1 is enough
+              write_area(a, gen - 1);
+              write_area(a, gen);
+              bad_at[pua_of(anchor_pbn(a), anchor_w[a] - 2)] = FlashUncorrectable;
+              choose_current(a, gen);
             end
             1: begin
-              // Both copies of a committed newer record unreadable: GC may
-              // have erased PBs that only the older floors protect
-              write_area(1, gen);
-              bad_at[area_unit_pua(1, record_unit())] = FlashUncorrectable;
-              bad_at[area_unit_pua(1, record_unit() + 1)] = FlashUncorrectable;
-              expect_fail = 1'b1;
+              // Copy 1 unreadable
+              write_area(a, gen - 1);
+              write_area(a, gen);
+              bad_at[pua_of(anchor_pbn(a), anchor_w[a] - 1)] = FlashUncorrectable;
+              choose_current(a, gen);
             end
             2: begin
-              // The newer record skipped PB 0, which reads uncorrectable
-              area_skip[1] = '{0};
-              write_area(1, gen);
-              for (int unit = 0; unit < UnitsPerPb; unit++) begin
-                bad_at[pua_of(area_first(1), unit)] = FlashUncorrectable;
-              end
-              choose_current(1, gen);
+              // One unreadable unit after the newest record
+              write_area(a, gen);
+              write_bad_unit(a);
+              choose_current(a, gen);
             end
             3: begin
-              // A bad PB on the older record's list among its candidates
-              area_skip[0] = '{int'(record_unit() >> PosW)};
-              write_area(0, gen - 5);
-              for (int copy = 0; copy < 2; copy++) begin
-                bad_at[candidate_pua(0, 0, copy)] = FlashUncorrectable;
-              end
-              write_area(1, gen);
-              choose_current(1, gen);
+              // Two: they may be both copies of a newer record
+              write_area(a, gen);
+              write_bad_unit(a);
+              write_bad_unit(a);
+              choose_current(-1, 0);
+              expect_fail = 1'b1;
             end
             4: begin
-              // An unreadable candidate that no record explains
-              write_area(1, gen);
-              choose_current(1, gen);
-              bad_at[candidate_pua(0, 1, 0)] = FlashUncorrectable;
-              bad_at[candidate_pua(0, 1, 1)] = FlashUncorrectable;
+              // A suspect anchor that the record names as prepared
+              for (int i = 0; i < 3; i++) write_bad_unit(b);
+              write_area(a, gen, 1'b1, 1'b1, 2'b11, {1'b1, 2'(b)});
+              choose_current(-1, 0);
               expect_fail = 1'b1;
             end
             5: begin
-              // A newer copy whose own list does not place it where it was
-              // read (left in a PB that a later checkpoint skipped) is not
-              // valid
-              thb_oob_t stale;
-              write_area(1, gen);
-              choose_current(1, gen);
-              stale = oob_at[candidate_pua(1, 0, 0)];
-              stale.seq = SeqW'(gen + 3);
-              oob_at[candidate_pua(1, 1, 0)] = stale;
+              // The same anchor marked bad by the record is ignored
+              for (int i = 0; i < 3; i++) write_bad_unit(b);
+              write_area(a, gen, 1'b1, 1'b1, 2'b11, {1'b1, 2'(b)}, 4'(1 << b));
+              choose_current(a, gen);
             end
             6: begin
-              // An image unit of a later attempt: the newer copy never
-              // committed, so the image is read again from area 0
-              write_area(1, gen);
-              oob_at[area_unit_pua(1, image_units - 1)].seq = SeqW'(gen + 1);
-            end
-            10: begin
-              // An uncorrectable image unit is no proof of a later attempt
-              write_area(1, gen);
-              bad_at[area_unit_pua(1, image_units / 2)] = FlashUncorrectable;
-              expect_image(1);
-              expect_fail = 1'b1;
-            end
-            12: begin
-              // An image of two PBs with a skipped PB between them, and the
-              // copies in the third PB of the area
-              area_skip[1] = '{1};
-              write_area(1, gen);
-              choose_current(1, gen);
-            end
-            11: begin
-              // An erased image unit with no copy in the other area
-              oob_at.delete(candidate_pua(0, 0, 0));
-              oob_at.delete(candidate_pua(0, 0, 1));
-              write_area(1, gen);
-              oob_at.delete(area_unit_pua(1, 0));
-              expect_image(1);
-              expect_fail = 1'b1;
+              // A suspect anchor that no record names is ignored, and an
+              // empty anchor with one unreadable unit
+              for (int i = 0; i < 2; i++) write_bad_unit(b);
+              write_bad_unit((a + 2) % CkptAnchors);
+              write_area(a, gen, 1'b1, 1'b1, 2'b11, {1'b0, 2'(b)});
+              choose_current(a, gen);
             end
             7: begin
-              // A newer checkpoint cut during its erases: both copies erased
-              write_area(1, gen, 1'b1, 1'b1, 2'b00);
+              // An image unit of another generation fails the image
+              write_area(a, gen);
+              choose_current(a, gen);
+              expect_image();
+              begin
+                longint pua;
+                pua = pua_of(expected_images[0], 0);
+                oob_at[pua].seq = SeqW'(gen + 1);
+              end
+              expect_fail = 1'b1;
             end
             8: begin
-              // Copy 1 unreadable and copy 0 valid
-              write_area(1, gen);
-              bad_at[area_unit_pua(1, record_unit() + 1)] = FlashUncorrectable;
-              choose_current(1, gen);
+              // An image unit with the wrong index fails the image
+              write_area(a, gen);
+              choose_current(a, gen);
+              expect_image();
+              begin
+                thb_ckpt_image_oob_t oob;
+                longint pua;
+                pua = pua_of(expected_images[0], int'(image_units - 1) % UnitsPerPb);
+                oob = thb_ckpt_image_oob_t'(oob_at[pua]);
+                oob.index = oob.index + 1'b1;
+                oob_at[pua] = thb_oob_t'(oob);
+              end
+              expect_fail = 1'b1;
+            end
+            9: begin
+              // The last image PB's next is not all ones
+              write_area(a, gen);
+              choose_current(a, gen);
+              expect_image();
+              begin
+                thb_ckpt_image_oob_t oob;
+                longint pua;
+                pua = pua_of(expected_images[$], 0);
+                oob = thb_ckpt_image_oob_t'(oob_at[pua]);
+                oob.next = PbnW'(3);
+                oob_at[pua] = thb_oob_t'(oob);
+              end
+              expect_fail = 1'b1;
+            end
+            10: begin
+              // Image PBs of an older and of a newer attempt in the scan
+              // are erased and returned, one of them failing its erase
+              longint older;
+              longint newer;
+              write_area(b, gen - 1);
+              write_area(a, gen);
+              newer = write_image(gen + 1);
+              older = write_image(gen - 3);
+              erase_fail_pbs[older] = 1;
+              choose_current(a, gen);
             end
             default: begin
-              // Copies in the second candidate PB after one skip, both areas
-              oob_at.delete(candidate_pua(0, 0, 0));
-              oob_at.delete(candidate_pua(0, 0, 1));
-              area_skip[0] = '{0};
-              area_skip[1] = '{int'(record_unit() >> PosW)};
-              write_area(0, gen - 5);
-              write_area(1, gen);
-              choose_current(1, gen);
+              // An image PB released since the checkpoint reads erased
+              longint older;
+              older = write_image(gen - 1);
+              for (int unit = 0; unit < UnitsPerPb; unit++) begin
+                oob_at.delete(pua_of(older, unit));
+              end
+              write_area(a, gen);
+              choose_current(a, gen);
             end
           endcase
           if (!expect_fail) begin
-            longint first_pass[longint];
-            first_pass.delete();
-            if (variant == 6) begin
-              expect_image(1);
-              first_pass = dram_expected;
-            end
-            expect_image(area_chosen);
-            foreach (first_pass[pua]) dram_expected[pua] = first_pass[pua];
+            expect_image();
             build_expected();
           end
           pulse_start();
@@ -1825,15 +2126,6 @@ module thb_recover_tb;
             check_failure($sformatf("record copies %0d", variant), 1'b0);
           end else begin
             check_success($sformatf("record copies %0d", variant));
-            for (int area = 0; area < 2; area++) begin
-              logic [CkptSkipMax-1:0][PbnW:0] want;
-              want = '0;
-              foreach (area_skip[area][i]) want[i] = {1'b1, PbnW'(area_skip[area][i])};
-              if (load_skip[area] != want) begin
-                fail($sformatf("record copies %0d: skip list of area %0d is %h, expected %h",
-                               variant, area, load_skip[area], want));
-              end
-            end
           end
         end
       end
@@ -1894,18 +2186,26 @@ module thb_recover_tb;
         end
       end
       "no_record": begin
-        for (int variant = 0; variant < 3; variant++) begin
+        // Every anchor empty or suspect, a record of another configuration,
+        // and checkpoints off
+        for (int variant = 0; variant < 4; variant++) begin
           configure(64, 1);
           void'(build_history(20, 20, 0, 1'b0));
           if (variant == 1) write_area(0, 7, 1'b0, 1'b1);
           if (variant == 2) begin
-            write_area(1, 7, 1'b1, 1'b0);
-            cfg.ckpt_area_pbs = '0;
+            for (int a = 0; a < CkptAnchors; a++) begin
+              for (int i = 0; i < 2; i++) write_bad_unit(a);
+            end
           end
-          choose_current(0, 0);
+          if (variant == 3) begin
+            write_area(1, 7);
+            cfg.ckpt_on = 1'b0;
+          end
+          choose_current(-1, 0);
           pulse_start();
           wait_end();
           check_failure($sformatf("no record %0d", variant), 1'b0);
+          if (variant == 3 && oob_reads.size() != 0) fail("no record 3: read with checkpoints off");
         end
       end
       "image_fail": begin

@@ -1,19 +1,21 @@
 // Recovery
 //
-// Recovery picks the newest valid commit record of the two checkpoint areas,
-// reads its image back into DRAM and has the block table rebuild itself from
-// it. It then reads unit 0 of every data PB (or the first readable unit when
-// unit 0 is unreadable) and places the PBs opened since the checkpoint into a
-// DRAM array by block-open serial, replays their units in program order as
-// update-engine groups, and closes every placed PB. A PB whose unit 0 reads
-// erased is sent BlkErased between the rebuild and the replay.
+// Recovery finds the newest commit record in the log of the anchor PBs, reads
+// its image back into DRAM along the chain of image PBs and has the block
+// table rebuild itself from it. It then reads unit 0 of every data PB (or the
+// first readable unit when unit 0 is unreadable), erases the image PBs of
+// other checkpoints, places the PBs opened since the checkpoint into a DRAM
+// array by block-open serial, replays their units in program order as
+// update-engine groups, and closes every placed PB. Erased, erased-here and
+// unreadable PBs are sent BlkErased or BlkBad between the rebuild and the
+// replay.
 module thb_recover
   import thb_pkg::*;
 (
     input logic     clk_i,
     input logic     rst_ni,
     input logic     test_en_i,
-    // Counts, bases and the area size are read
+    // Counts, bases and the checkpoint switch are read
     // verilator lint_off UNUSEDSIGNAL
     input thb_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -22,12 +24,18 @@ module thb_recover
     output logic busy_o,
     output logic done_o,
 
-    // Checkpoint unit: the record recovery loaded
-    output logic                                           load_valid_o,
-    output logic                                           load_area_o,
-    output logic [  CkptGenW-1:0]                          load_gen_o,
-    output logic [NumStreams-1:0][    SerialW-1:0]         load_floor_o,
-    output logic [           1:0][CkptSkipMax-1:0][PbnW:0] load_skip_o,
+    // Checkpoint unit: the image PBs and the record recovery loaded
+    output logic                                image_valid_o,
+    output logic [  CkptListW-1:0]              image_index_o,
+    output logic [       PbnW-1:0]              image_pbn_o,
+    output logic                                load_valid_o,
+    output logic [   CkptGenW-1:0]              load_gen_o,
+    output logic [ NumStreams-1:0][SerialW-1:0] load_floor_o,
+    output logic [CkptAnchorW-1:0]              load_anchor_o,
+    output logic [         PosW:0]              load_write_o,
+    output logic [CkptAnchors-1:0]              load_anchor_bad_o,
+    output logic [  CkptAnchorW:0]              load_next_o,
+    output logic [       PbnW-1:0]              load_image_pbs_o,
 
     // Descriptor cache, client ClientCkpt
     output logic           cache_req_valid_o,
@@ -143,7 +151,7 @@ module thb_recover
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
-  logic       area_fits;
+  logic       ckpt_on;
   logic       record_done;
   logic       record_found;
   logic       image_done;
@@ -177,7 +185,7 @@ module thb_recover
         end
       end
       StRecord: begin
-        if (!area_fits) begin
+        if (!ckpt_on) begin
           state_d = StFail;
         end else if (record_done) begin
           state_d = record_found ? StImage : StFail;
@@ -313,38 +321,39 @@ module thb_recover
   // ---------------------------------------------------------------------------
   // Flash commands
   // ---------------------------------------------------------------------------
-  logic                             cmd_valid_q;
-  thb_flash_op_e                    cmd_op_q;
-  logic          [        PuaW-1:0] cmd_pua_q;
-  logic          [       AddrW-1:0] cmd_addr_q;
-  logic          [ FlashLocalW-1:0] cmd_tag_q;
-  logic                             cmd_free;
-  thb_flash_op_e                    cmd_op_d;
-  logic          [        PuaW-1:0] cmd_pua_d;
-  logic          [ FlashLocalW-1:0] cmd_tag_d;
+  logic                            cmd_valid_q;
+  thb_flash_op_e                   cmd_op_q;
+  logic          [       PuaW-1:0] cmd_pua_q;
+  logic          [      AddrW-1:0] cmd_addr_q;
+  logic          [FlashLocalW-1:0] cmd_tag_q;
+  logic                            cmd_free;
+  thb_flash_op_e                   cmd_op_d;
+  logic          [       PuaW-1:0] cmd_pua_d;
+  logic          [FlashLocalW-1:0] cmd_tag_d;
 
   // Record and image reads
-  logic                             load_req_valid;
-  thb_flash_op_e                    load_req_op;
-  logic          [        PuaW-1:0] load_req_pua;
-  logic          [       AddrW-1:0] load_req_addr;
-  logic          [ FlashLocalW-1:0] load_req_tag;
-  logic                             load_take;
-  logic                             load_cpl;
+  logic                            load_req_valid;
+  thb_flash_op_e                   load_req_op;
+  logic          [       PuaW-1:0] load_req_pua;
+  logic          [      AddrW-1:0] load_req_addr;
+  logic          [FlashLocalW-1:0] load_req_tag;
+  logic                            load_take;
+  logic                            load_cpl;
 
   // Unit-0 scan reads
-  logic                             scan_req_valid;
-  logic          [        PuaW-1:0] scan_req_pua;
-  logic          [ FlashLocalW-1:0] scan_req_tag;
-  logic                             scan_issue;
-  logic                             scan_cpl_ready;
-  logic                             scan_unreadable;
+  logic                            scan_req_valid;
+  thb_flash_op_e                   scan_req_op;
+  logic          [       PuaW-1:0] scan_req_pua;
+  logic          [FlashLocalW-1:0] scan_req_tag;
+  logic                            scan_issue;
+  logic                            scan_cpl_ready;
+  logic                            scan_unreadable;
 
   // Replay reads
-  logic                             replay_req_valid;
-  logic          [        PuaW-1:0] replay_req_pua;
-  logic          [ FlashLocalW-1:0] replay_req_tag;
-  logic                             replay_take;
+  logic                            replay_req_valid;
+  logic          [       PuaW-1:0] replay_req_pua;
+  logic          [FlashLocalW-1:0] replay_req_tag;
+  logic                            replay_take;
 
   assign cmd_free = !cmd_valid_q || flash_cmd_ready_i;
 
@@ -364,6 +373,7 @@ module thb_recover
         cmd_tag_d = load_req_tag;
       end
       StScan: begin
+        cmd_op_d  = scan_req_op;
         cmd_pua_d = scan_req_pua;
         cmd_tag_d = scan_req_tag;
       end
@@ -417,7 +427,6 @@ module thb_recover
   // ---------------------------------------------------------------------------
   // Commit record and image
   // ---------------------------------------------------------------------------
-  logic                               record_area;
   logic [  CkptGenW-1:0]              record_gen;
   logic [NumStreams-1:0][   SeqW-1:0] start_seq;
   logic [NumStreams-1:0][  SlotW-1:0] start_slot;
@@ -444,51 +453,57 @@ module thb_recover
       .req_take_i    (load_take),
       .cpl_valid_i   (load_cpl),
       .cpl_i         (flash_cpl_i),
-      .area_fits_o   (area_fits),
+      .ckpt_on_o     (ckpt_on),
       .record_done_o (record_done),
       .record_found_o(record_found),
       .image_done_o  (image_done),
       .image_fail_o  (image_fail),
-      .area_o        (record_area),
       .gen_o         (record_gen),
       .start_seq_o   (start_seq),
       .start_slot_o  (start_slot),
       .floor_o       (floor),
       .serial_next_o (serial_next),
       .seq_next_o    (seq_next),
-      .skip_o        (load_skip_o),
+      .anchor_o      (load_anchor_o),
+      .write_o       (load_write_o),
+      .anchor_bad_o  (load_anchor_bad_o),
+      .next_o        (load_next_o),
+      .image_pbs_o   (load_image_pbs_o),
+      .image_valid_o,
+      .image_index_o,
+      .image_pbn_o,
       .work_o        (load_work)
   );
 
   // ---------------------------------------------------------------------------
   // Cache requests
   // ---------------------------------------------------------------------------
-  logic                                cache_valid_q;
-  thb_cache_op_e                       cache_op_q;
-  logic          [    CacheReqIdW-1:0] cache_id_q;
-  logic          [      LineAddrW-1:0] cache_line_q;
-  logic          [      LineBytes-1:0] cache_byte_en_q;
-  logic          [      DirEntryW-1:0] cache_entry_q;
-  logic                                cache_free;
-  logic          [        WritesW-1:0] outstanding_q;
-  logic                                inval_sent_q;
-  logic                                inval_load;
-  logic                                zero_load;
-  logic                                place_load;
-  logic                                line_load;
-  logic                                zero_valid;
-  logic                                zero_tail;
-  logic          [      LineBytes-1:0] zero_byte_en;
-  logic          [      LineAddrW-1:0] zero_line;
+  logic                            cache_valid_q;
+  thb_cache_op_e                   cache_op_q;
+  logic          [CacheReqIdW-1:0] cache_id_q;
+  logic          [  LineAddrW-1:0] cache_line_q;
+  logic          [  LineBytes-1:0] cache_byte_en_q;
+  logic          [  DirEntryW-1:0] cache_entry_q;
+  logic                            cache_free;
+  logic          [    WritesW-1:0] outstanding_q;
+  logic                            inval_sent_q;
+  logic                            inval_load;
+  logic                            zero_load;
+  logic                            place_load;
+  logic                            line_load;
+  logic                            zero_valid;
+  logic                            zero_tail;
+  logic          [  LineBytes-1:0] zero_byte_en;
+  logic          [  LineAddrW-1:0] zero_line;
 
   // Scan and replay sides
-  logic                                place_valid;
-  logic          [      LineAddrW-1:0] place_line;
-  logic          [      LineBytes-1:0] place_byte_en;
-  logic          [      DirEntryW-1:0] place_entry;
-  logic                                read_valid;
-  logic          [      LineAddrW-1:0] read_line;
-  logic          [                1:0] read_stream;
+  logic                            place_valid;
+  logic          [  LineAddrW-1:0] place_line;
+  logic          [  LineBytes-1:0] place_byte_en;
+  logic          [  DirEntryW-1:0] place_entry;
+  logic                            read_valid;
+  logic          [  LineAddrW-1:0] read_line;
+  logic          [            1:0] read_stream;
 
   assign cache_free = (!cache_valid_q || cache_req_ready_i) && outstanding_q != WritesW'(MaxWrites);
   assign inval_load = state_q == StInval && !inval_sent_q && cache_free;
@@ -566,17 +581,18 @@ module thb_recover
   // ---------------------------------------------------------------------------
   // Zeroing, scan and placement
   // ---------------------------------------------------------------------------
-  logic        [NumStreams-1:0][    AddrW-1:0] base;
-  logic                                        place_done;
-  logic                                        scan_seq_valid;
-  logic        [      SeqW-1:0]                scan_seq_high;
-  logic                                        erased_valid;
-  logic        [      PbnW-1:0]                erased_pbn;
-  logic        [NumStreams-1:0]                empty;
-  logic        [NumStreams-1:0][LineAddrW-1:0] first_line;
-  logic        [NumStreams-1:0][LineWordW-1:0] first_word;
-  logic        [NumStreams-1:0][LineAddrW-1:0] last_line;
-  logic        [NumStreams-1:0][LineWordW-1:0] last_word;
+  logic [NumStreams-1:0][    AddrW-1:0] base;
+  logic                                 place_done;
+  logic                                 scan_seq_valid;
+  logic [      SeqW-1:0]                scan_seq_high;
+  logic                                 erased_valid;
+  logic [      PbnW-1:0]                erased_pbn;
+  logic                                 erased_bad;
+  logic [NumStreams-1:0]                empty;
+  logic [NumStreams-1:0][LineAddrW-1:0] first_line;
+  logic [NumStreams-1:0][LineWordW-1:0] first_word;
+  logic [NumStreams-1:0][LineAddrW-1:0] last_line;
+  logic [NumStreams-1:0][LineWordW-1:0] last_word;
 
   assign base = {base2_q, base1_q, cfg_i.ckpt_base};
 
@@ -590,12 +606,14 @@ module thb_recover
       .entries_i      (entries_q),
       .base_i         (base),
       .floor_i        (floor),
+      .gen_i          (record_gen),
       .load_i         (state_q == StLoad),
       .scan_i         (state_q == StScan),
       .bounds_i       (state_q == StBounds),
       .bounds_step_i  (step_q),
       .cmd_free_i     (cmd_free),
       .req_valid_o    (scan_req_valid),
+      .req_op_o       (scan_req_op),
       .req_pua_o      (scan_req_pua),
       .req_tag_o      (scan_req_tag),
       .cpl_valid_i    (flash_cpl_valid_i),
@@ -614,6 +632,7 @@ module thb_recover
       .rebuilt_i      (rebuilt_q),
       .erased_valid_o (erased_valid),
       .erased_pbn_o   (erased_pbn),
+      .erased_bad_o   (erased_bad),
       .blk_op_ready_i,
       .empty_o        (empty),
       .first_line_o   (first_line),
@@ -734,7 +753,6 @@ module thb_recover
 
   assign done_o = done_q;
   assign load_valid_o = load_valid_q;
-  assign load_area_o = record_area;
   assign load_gen_o = record_gen;
   assign load_floor_o = floor;
   assign rebuild_o = rebuild_q;
@@ -748,15 +766,15 @@ module thb_recover
     blk_op_o       = replay_blk;
     if (erased_valid) begin
       blk_op_o     = '0;
-      blk_op_o.op  = BlkErased;
+      blk_op_o.op  = erased_bad ? BlkBad : BlkErased;
       blk_op_o.pbn = erased_pbn;
     end
   end
 
   always_comb begin
-    events_o              = '0;
-    events_o.recover_done = done_q;
-    events_o.recover_fail = fail_q;
+    events_o                    = '0;
+    events_o.recover_done       = done_q;
+    events_o.recover_fail       = fail_q;
     events_o.read_uncorrectable = unreadable_q;
   end
 

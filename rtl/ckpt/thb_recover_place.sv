@@ -3,9 +3,11 @@
 // While the block table rebuilds, the placement array is zeroed with full-line
 // writes and the OOB of unit 0 of every data PB is read, up to 64 in flight. A
 // unit 0 that reads neither OK nor erased is followed by reads of the next
-// units of its PB under the same tag, until one answers. The scan stage turns
-// the answers into array entries and BlkErased operations, and once the scan
-// has ended the bounds of each stream's part of the array are formed.
+// units of its PB under the same tag, until one answers. A PB that holds image
+// units of another checkpoint is erased under the same tag. The scan stage
+// turns the answers into array entries and BlkErased or BlkBad operations,
+// and once the scan has ended the bounds of each stream's part of the array
+// are formed.
 module thb_recover_place
   import thb_pkg::*;
 #(
@@ -14,11 +16,12 @@ module thb_recover_place
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [    PbnW-1:0]                pb_count_i,
-    input logic [LineAddrW-1:0]               ckpt_line_i,
-    input logic [EntriesW-1:0]                entries_i,
+    input logic [      PbnW-1:0]              pb_count_i,
+    input logic [ LineAddrW-1:0]              ckpt_line_i,
+    input logic [  EntriesW-1:0]              entries_i,
     input logic [NumStreams-1:0][  AddrW-1:0] base_i,
     input logic [NumStreams-1:0][SerialW-1:0] floor_i,
+    input logic [  CkptGenW-1:0]              gen_i,
 
     // Phases: a load pulse before the scan, and the three bounds steps after
     input logic       load_i,
@@ -27,15 +30,16 @@ module thb_recover_place
     input logic [1:0] bounds_step_i,
 
     // OOB reads, loaded into the shared command register when it is free
-    input  logic                          cmd_free_i,
-    output logic                          req_valid_o,
-    output logic       [      PuaW-1:0]   req_pua_o,
-    output logic       [FlashLocalW-1:0]  req_tag_o,
-    input  logic                          cpl_valid_i,
-    output logic                          cpl_ready_o,
+    input  logic                             cmd_free_i,
+    output logic                             req_valid_o,
+    output thb_flash_op_e                    req_op_o,
+    output logic           [       PuaW-1:0] req_pua_o,
+    output logic           [FlashLocalW-1:0] req_tag_o,
+    input  logic                             cpl_valid_i,
+    output logic                             cpl_ready_o,
     // Only the status, the ID and the fields the placement needs are read
     // verilator lint_off UNUSEDSIGNAL
-    input  thb_flash_cpl_t                cpl_i,
+    input  thb_flash_cpl_t                   cpl_i,
     // verilator lint_on UNUSEDSIGNAL
 
     // Zeroing and entry writes
@@ -50,10 +54,11 @@ module thb_recover_place
     output logic [DirEntryW-1:0] write_entry_o,
     input  logic                 write_take_i,
 
-    // BlkErased, only once the block table has rebuilt
+    // BlkErased and BlkBad, only once the block table has rebuilt
     input  logic            rebuilt_i,
     output logic            erased_valid_o,
     output logic [PbnW-1:0] erased_pbn_o,
+    output logic            erased_bad_o,
     input  logic            blk_op_ready_i,
 
     // Array bounds per stream
@@ -86,8 +91,8 @@ module thb_recover_place
   logic [EntriesPerLineW-1:0] zero_tail_q;
 
   assign zero_valid_o = scan_i && zero_left_q != '0;
-  assign zero_line_o = zero_line_q;
-  assign zero_tail_o = zero_left_q == ZeroLinesW'(1) && zero_tail_q != '0;
+  assign zero_line_o  = zero_line_q;
+  assign zero_tail_o  = zero_left_q == ZeroLinesW'(1) && zero_tail_q != '0;
 
   always_comb begin
     for (int i = 0; i < LineBytes; i++) begin
@@ -119,9 +124,18 @@ module thb_recover_place
   logic [        PbnW-1:0] scan_left_q;
   logic [NumFlashTags-1:0] tag_busy_q;
   logic [NumFlashTags-1:0] tag_busy_d;
-  logic [        PosW-1:0] scan_unit_q [NumFlashTags];
+  logic [        PosW-1:0] scan_unit_q       [NumFlashTags];
   logic [NumFlashTags-1:0] unit_zero_q;
   logic [NumFlashTags-1:0] reread_q;
+  logic [NumFlashTags-1:0] erase_want_q;
+  logic [NumFlashTags-1:0] erasing_q;
+  logic                    erase_any;
+  logic [     TagIdxW-1:0] erase_tag;
+  logic [        PbnW-1:0] erase_pbn;
+  logic                    erase_issue;
+  logic                    cpl_erase;
+  logic                    cpl_image;
+  logic                    done_image_q;
   logic                    reread_any;
   logic [     TagIdxW-1:0] reread_tag;
   logic [        PbnW-1:0] reread_pbn;
@@ -140,7 +154,13 @@ module thb_recover_place
   assign cpl_tag = cpl_i.id[TagIdxW-1:0];
   assign cpl_take = scan_i && cpl_valid_i && scan_ready;
   assign cpl_first = unit_zero_q[cpl_tag];
-  assign cpl_unreadable = cpl_take && cpl_i.status != FlashOk && cpl_i.status != FlashErased;
+  assign cpl_erase = erasing_q[cpl_tag];
+  assign cpl_unreadable = cpl_take && !cpl_erase && cpl_i.status != FlashOk &&
+      cpl_i.status != FlashErased;
+  // Image units of another generation belong to an older image or to an
+  // attempt that failed or was cut, and their PB is erased
+  assign cpl_image = cpl_take && !cpl_erase && cpl_i.status == FlashOk &&
+      cpl_i.oob.stream == StreamCkpt && CkptGenW'(cpl_i.oob.seq) != gen_i;
 
   // A completion is registered before its tag is freed or read again, which
   // keeps the completion port off the tag state. The tag stays busy meanwhile,
@@ -150,10 +170,12 @@ module thb_recover_place
       done_valid_q      <= 1'b0;
       done_tag_q        <= '0;
       done_unreadable_q <= 1'b0;
+      done_image_q      <= 1'b0;
     end else begin
       done_valid_q      <= cpl_take;
       done_tag_q        <= cpl_tag;
       done_unreadable_q <= cpl_unreadable;
+      done_image_q      <= cpl_image;
     end
   end
 
@@ -170,18 +192,37 @@ module thb_recover_place
     end
   end
 
+  always_comb begin
+    erase_any = 1'b0;
+    erase_tag = '0;
+    for (int tag = NumFlashTags - 1; tag >= 0; tag--) begin
+      if (erase_want_q[tag]) begin
+        erase_any = 1'b1;
+        erase_tag = TagIdxW'(tag);
+      end
+    end
+  end
+
   // PB n reads with tag n mod 64 and only the last 64 issued can be in
   // flight, so a tag and the next PB to issue give the PB of a reread
   assign reread_pbn = scan_pbn_q - PbnW'(TagIdxW'(scan_pbn_q[TagIdxW-1:0] - reread_tag - 1'b1)) - 1'b1;
+  assign erase_pbn = scan_pbn_q - PbnW'(TagIdxW'(scan_pbn_q[TagIdxW-1:0] - erase_tag - 1'b1)) - 1'b1;
 
-  assign req_valid_o = scan_i && (reread_any || (scan_left_q != '0 && !tag_busy_q[scan_pbn_q[TagIdxW-1:0]]));
-  assign reread_issue = req_valid_o && cmd_free_i && reread_any;
-  assign main_issue = req_valid_o && cmd_free_i && !reread_any;
+  assign req_valid_o = scan_i && (erase_any || reread_any ||
+      (scan_left_q != '0 && !tag_busy_q[scan_pbn_q[TagIdxW-1:0]]));
+  assign erase_issue = req_valid_o && cmd_free_i && erase_any;
+  assign reread_issue = req_valid_o && cmd_free_i && !erase_any && reread_any;
+  assign main_issue = req_valid_o && cmd_free_i && !erase_any && !reread_any;
 
   always_comb begin
+    req_op_o  = FlashReadOob;
     req_pua_o = {scan_pbn_q, {PosW{1'b0}}};
     req_tag_o = FlashLocalW'(scan_pbn_q[TagIdxW-1:0]);
-    if (reread_any) begin
+    if (erase_any) begin
+      req_op_o  = FlashErase;
+      req_pua_o = {erase_pbn, {PosW{1'b0}}};
+      req_tag_o = FlashLocalW'(erase_tag);
+    end else if (reread_any) begin
       req_pua_o = {reread_pbn, scan_unit_q[reread_tag] + 1'b1};
       req_tag_o = FlashLocalW'(reread_tag);
     end
@@ -204,13 +245,25 @@ module thb_recover_place
   // the next unit of the same PB
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reread_q <= '0;
+      reread_q     <= '0;
+      erase_want_q <= '0;
+      erasing_q    <= '0;
     end else begin
       if (reread_issue) begin
         reread_q[reread_tag] <= 1'b0;
       end
       if (done_again) begin
         reread_q[done_tag_q] <= 1'b1;
+      end
+      if (erase_issue) begin
+        erase_want_q[erase_tag] <= 1'b0;
+        erasing_q[erase_tag]    <= 1'b1;
+      end
+      if (done_image_q) begin
+        erase_want_q[done_tag_q] <= 1'b1;
+      end
+      if (cpl_take && cpl_erase) begin
+        erasing_q[cpl_tag] <= 1'b0;
       end
     end
   end
@@ -228,7 +281,7 @@ module thb_recover_place
 
   always_comb begin
     tag_busy_d = tag_busy_q;
-    if (done_valid_q && !done_again) begin
+    if (done_valid_q && !done_again && !done_image_q) begin
       tag_busy_d[done_tag_q] = 1'b0;
     end
     if (main_issue) begin
@@ -244,7 +297,7 @@ module thb_recover_place
     end
   end
 
-  assign cpl_ready_o = scan_i && scan_ready;
+  assign cpl_ready_o  = scan_i && scan_ready;
   assign unreadable_o = cpl_unreadable;
 
   // ---------------------------------------------------------------------------
@@ -254,40 +307,45 @@ module thb_recover_place
   logic                          scan_empty;
   logic                          scan_work;
   logic                          erased_valid;
-  logic [          PbnW-1:0]     erased_pbn;
+  logic [      PbnW-1:0]         erased_pbn;
+  logic                          erased_bad;
   logic                          erased_load;
   logic                          erased_valid_q;
-  logic [          PbnW-1:0]     erased_pbn_q;
+  logic [      PbnW-1:0]         erased_pbn_q;
+  logic                          erased_bad_q;
 
   thb_recover_scan u_scan (
       .clk_i,
       .rst_ni,
-      .clear_i        (load_i),
+      .clear_i       (load_i),
       .pb_count_i,
       .floor_i,
       .base_i,
-      .cpl_valid_i    (scan_i && cpl_valid_i),
-      .cpl_ready_o    (scan_ready),
-      .cpl_status_i   (cpl_i.status),
-      .cpl_stream_i   (cpl_i.oob.stream),
-      .cpl_serial_i   (cpl_i.oob.open_serial),
-      .cpl_seq_i      (cpl_i.oob.seq),
-      .cpl_first_i    (cpl_first),
-      .cpl_tag_i      (cpl_tag),
-      .issue_next_i   (scan_pbn_q),
+      .cpl_valid_i   (scan_i && cpl_valid_i),
+      .cpl_ready_o   (scan_ready),
+      .cpl_status_i  (cpl_i.status),
+      .cpl_stream_i  (cpl_i.oob.stream),
+      .cpl_serial_i  (cpl_i.oob.open_serial),
+      .cpl_seq_i     (cpl_i.oob.seq),
+      .cpl_first_i   (cpl_first),
+      .cpl_last_i    (scan_unit_q[cpl_tag] == '1),
+      .cpl_erase_i   (cpl_erase),
+      .cpl_tag_i     (cpl_tag),
+      .issue_next_i  (scan_pbn_q),
       .write_valid_o,
       .write_line_o,
       .write_byte_en_o,
       .write_entry_o,
       .write_take_i,
-      .erased_valid_o (erased_valid),
-      .erased_pbn_o   (erased_pbn),
-      .erased_take_i  (erased_load),
-      .count_o        (count),
+      .erased_valid_o(erased_valid),
+      .erased_pbn_o  (erased_pbn),
+      .erased_bad_o  (erased_bad),
+      .erased_take_i (erased_load),
+      .count_o       (count),
       .seq_valid_o,
       .seq_high_o,
-      .empty_o        (scan_empty),
-      .work_o         (scan_work)
+      .empty_o       (scan_empty),
+      .work_o        (scan_work)
   );
 
   // The block table takes no operation during its rebuild walk, and the walk
@@ -308,11 +366,13 @@ module thb_recover_place
   always_ff @(posedge clk_i) begin
     if (erased_load) begin
       erased_pbn_q <= erased_pbn;
+      erased_bad_q <= erased_bad;
     end
   end
 
   assign erased_valid_o = erased_valid_q;
   assign erased_pbn_o = erased_pbn_q;
+  assign erased_bad_o = erased_bad_q;
 
   assign done_o = scan_left_q == '0 && tag_busy_q == '0 && scan_empty && zero_left_q == '0 && !erased_valid_q;
 
@@ -353,17 +413,21 @@ module thb_recover_place
 
   assign empty_o = empty_q;
 
-  assign work_o = load_i || scan_work || zero_take_i || main_issue || reread_issue || cpl_take || done_valid_q ||
+  assign work_o = load_i || scan_work || zero_take_i || main_issue || reread_issue || erase_issue ||
+      cpl_take || done_valid_q ||
       erased_load || (erased_valid_q && blk_op_ready_i);
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
   `THB_ASSERT(cpl_outstanding, cpl_take |-> tag_busy_q[cpl_tag])
-  `THB_ASSERT(drained_when_done, done_o && scan_i |-> reread_q == '0)
+  `THB_ASSERT(drained_when_done,
+              done_o && scan_i |-> reread_q == '0 && erase_want_q == '0 && erasing_q == '0)
+  `THB_ASSERT(erase_on_busy_tag, done_image_q |-> tag_busy_q[done_tag_q])
   `THB_ASSERT(erased_after_rebuild, erased_valid_q |-> rebuilt_i)
   `THB_COVER(unit0_reread, reread_issue)
   `THB_COVER(reread_found, cpl_take && !cpl_first && cpl_i.status == FlashOk)
   `THB_COVER(zero_tail_line, zero_take_i && zero_tail_o)
+  `THB_COVER(image_pb_erased, erase_issue)
 
 endmodule

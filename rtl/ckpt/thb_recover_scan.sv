@@ -4,10 +4,11 @@
 // unreadable unit 0) goes through three stages: the serial is taken relative
 // to its stream's floor, checked against PB_COUNT, and the PB lands in a small
 // FIFO as (stream, index, PBN). The FIFO drains into masked cache writes
-// of one array entry each. A PB whose unit 0 reads erased goes to a second
-// FIFO instead, which drains into BlkErased operations once the block table
-// has rebuilt. Completions are throttled by a ready flop that leaves room for
-// everything already in the stages.
+// of one array entry each. A PB whose unit 0 reads erased, one that was
+// erased here, and one without any unit that reads OK go to a second FIFO
+// instead, which drains into BlkErased or BlkBad operations once the block
+// table has rebuilt. Completions are throttled by a ready flop that leaves
+// room for everything already in the stages.
 module thb_recover_scan
   import thb_pkg::*;
 (
@@ -20,17 +21,19 @@ module thb_recover_scan
     input logic [NumStreams-1:0][  AddrW-1:0] base_i,
 
     // Unit-0 OOB reads
-    input  logic                         cpl_valid_i,
-    output logic                         cpl_ready_o,
-    input  thb_flash_status_e            cpl_status_i,
-    input  thb_stream_e                  cpl_stream_i,
+    input  logic                            cpl_valid_i,
+    output logic                            cpl_ready_o,
+    input  thb_flash_status_e               cpl_status_i,
+    input  thb_stream_e                     cpl_stream_i,
     input  logic              [SerialW-1:0] cpl_serial_i,
-    input  logic              [SeqW-1:0] cpl_seq_i,
-    input  logic                         cpl_first_i,
+    input  logic              [   SeqW-1:0] cpl_seq_i,
+    input  logic                            cpl_first_i,
+    input  logic                            cpl_last_i,
+    input  logic                            cpl_erase_i,
     // PB n reads with tag n mod 64 and only the last 64 issued can be in
     // flight. The tag and the next PBN to issue therefore give the PB.
-    input  logic              [TagW-1:0] cpl_tag_i,
-    input  logic              [PbnW-1:0] issue_next_i,
+    input  logic              [   TagW-1:0] cpl_tag_i,
+    input  logic              [   PbnW-1:0] issue_next_i,
 
     // Entry writes
     output logic                 write_valid_o,
@@ -39,9 +42,10 @@ module thb_recover_scan
     output logic [DirEntryW-1:0] write_entry_o,
     input  logic                 write_take_i,
 
-    // PBs whose unit 0 reads erased
+    // PBs for BlkErased, or for BlkBad with bad set
     output logic            erased_valid_o,
     output logic [PbnW-1:0] erased_pbn_o,
+    output logic            erased_bad_o,
     input  logic            erased_take_i,
 
     // Entries per stream up to the highest placed index, and the newest unit
@@ -74,6 +78,11 @@ module thb_recover_scan
     logic [PbnW-1:0]      pbn;
   } place_t;
 
+  typedef struct packed {
+    logic            bad;
+    logic [PbnW-1:0] pbn;
+  } pb_op_t;
+
   logic                                take;
   logic                                a_valid_q;
   logic   [    StreamW-1:0]            a_stream_q;
@@ -86,8 +95,11 @@ module thb_recover_scan
   logic   [       PbnW-1:0]            a_next_q;
   logic   [       TagW-1:0]            a_back;
   logic                                a_erased_q;
+  logic                                a_bad_q;
   logic                                b_valid_q;
   logic                                b_erased_q;
+  logic                                b_bad_q;
+  pb_op_t                              op_out;
   logic   [    StreamW-1:0]            b_stream_q;
   logic   [         LowW:0]            b_diff_q;
   logic                                b_high_same_q;
@@ -128,10 +140,10 @@ module thb_recover_scan
   // Stream code 3 never gets this far, and reads the last stream's values
   for (genvar s = 0; s < StreamCodes; s++) begin : g_stream_code
     localparam int unsigned Source = s < NumStreams ? s : NumStreams - 1;
-    assign floor_low_all[s] = floor_i[Source][LowW-1:0];
+    assign floor_low_all[s]  = floor_i[Source][LowW-1:0];
     assign floor_high_all[s] = floor_i[Source][SerialW-1:LowW];
     assign floor_next_all[s] = floor_i[Source][SerialW-1:LowW] + 1'b1;
-    assign base_all[s]      = base_i[Source];
+    assign base_all[s]       = base_i[Source];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,24 +154,29 @@ module thb_recover_scan
       b_erased_q <= 1'b0;
       c_valid_q  <= 1'b0;
     end else begin
-      a_valid_q  <= take && cpl_status_i == FlashOk && cpl_stream_i != StreamCkpt;
-      a_erased_q <= take && cpl_status_i == FlashErased && cpl_first_i;
-      b_valid_q  <= a_valid_q;
+      // An erase's completion, an erased unit, and an unreadable unit 1,023
+      // end a PB that is not placed
+      a_valid_q <= take && !cpl_erase_i && cpl_status_i == FlashOk && cpl_stream_i != StreamCkpt;
+      a_erased_q <= take && (cpl_erase_i || cpl_status_i == FlashErased ||
+          (cpl_status_i != FlashOk && cpl_last_i));
+      b_valid_q <= a_valid_q;
       b_erased_q <= a_erased_q;
-      c_valid_q  <= b_valid_q && b_in_range;
+      c_valid_q <= b_valid_q && b_in_range;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (take) begin
       a_stream_q <= cpl_stream_i;
-      a_floor_q  <= floor_low_all[cpl_stream_i];
+      a_floor_q <= floor_low_all[cpl_stream_i];
       a_serial_q <= cpl_serial_i[LowW-1:0];
       a_high_same_q <= cpl_serial_i[SerialW-1:LowW] == floor_high_all[cpl_stream_i];
       a_high_next_q <= cpl_serial_i[SerialW-1:LowW] == floor_next_all[cpl_stream_i];
-      a_seq_q    <= cpl_seq_i;
-      a_tag_q    <= cpl_tag_i;
-      a_next_q   <= issue_next_i;
+      a_seq_q <= cpl_seq_i;
+      a_tag_q <= cpl_tag_i;
+      a_next_q <= issue_next_i;
+      a_bad_q    <= cpl_erase_i ? cpl_status_i != FlashOk :
+          !(cpl_status_i == FlashErased && cpl_first_i);
     end
     if (a_valid_q || a_erased_q) begin
       b_stream_q <= a_stream_q;
@@ -167,6 +184,7 @@ module thb_recover_scan
       b_high_same_q <= a_high_same_q;
       b_high_next_q <= a_high_next_q;
       b_pbn_q    <= a_next_q - PbnW'(a_back) - 1'b1;
+      b_bad_q    <= a_bad_q;
     end
     if (b_valid_q) begin
       c_stream_q <= b_stream_q;
@@ -222,21 +240,24 @@ module thb_recover_scan
       .level_o     (level)
   );
 
-  // Erased PBs
+  // PBs for BlkErased and BlkBad
   thb_fifo #(
-      .T    (logic [PbnW-1:0]),
+      .T    (pb_op_t),
       .Depth(FifoDepth)
   ) u_erased_fifo (
       .clk_i,
       .rst_ni,
       .push_valid_i(b_erased_q),
       .push_ready_o(erased_ready),
-      .push_i      (b_pbn_q),
+      .push_i      ('{bad: b_bad_q, pbn: b_pbn_q}),
       .pop_valid_o (erased_valid_o),
       .pop_ready_i (erased_take_i),
-      .pop_o       (erased_pbn_o),
+      .pop_o       (op_out),
       .level_o     (erased_level)
   );
+
+  assign erased_pbn_o = op_out.pbn;
+  assign erased_bad_o = op_out.bad;
 
   assign pop = fifo_valid && (!out_valid_q || write_take_i);
 
@@ -301,5 +322,6 @@ module thb_recover_scan
   `THB_COVER(below_floor, b_valid_q && !b_in_range)
   `THB_COVER(borrow_into_high, b_valid_q && b_in_range && b_diff_q[LowW])
   `THB_COVER(erased_throttled, cpl_valid_i && !cpl_ready_o && erased_valid_o && !erased_take_i)
+  `THB_COVER(pb_sent_bad, b_erased_q && b_bad_q)
 
 endmodule
