@@ -578,10 +578,16 @@ module thb_recover_load
   logic                                   image_issue;
   logic                [       AddrW-1:0] region_base;
   logic                [      UnitsW-1:0] region_units;
+  // Completions are registered before the checks, as for the records. The
+  // tag's parity is taken with them, since the tag may be read again at once.
   // Only the image fields of a completion are read
   // verilator lint_off UNUSEDSIGNAL
   thb_ckpt_image_oob_t                    cpl_image;
+  thb_ckpt_image_oob_t                    img_q;
   // verilator lint_on UNUSEDSIGNAL
+  logic                                   img_valid_q;
+  logic                                   img_ok_q;
+  logic                                   img_parity_q;
   logic                [        PbnW-1:0] cpl_k;
   logic                                   cpl_last;
   logic                                   cpl_good;
@@ -608,20 +614,37 @@ module thb_recover_load
   end
 
   assign cpl_image = thb_ckpt_image_oob_t'(cpl_i.oob);
-  assign cpl_k = tag_parity_q[cpl_tag] == image_k_q[0] ? image_k_q : image_k_q - 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      img_valid_q <= 1'b0;
+    end else begin
+      img_valid_q <= image_i && cpl_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (image_i && cpl_valid_i) begin
+      img_q        <= cpl_image;
+      img_ok_q     <= cpl_i.status == FlashOk;
+      img_parity_q <= tag_parity_q[cpl_tag];
+    end
+  end
+
+  assign cpl_k = img_parity_q == image_k_q[0] ? image_k_q : image_k_q - 1'b1;
   assign cpl_last = cpl_k == image_pbs_q - 1'b1;
-  assign cpl_good = cpl_i.status == FlashOk && cpl_image.stream == StreamCkpt &&
-      CkptGenW'(cpl_image.generation) == best_gen_q && cpl_image.index == cpl_k &&
-      (cpl_last ? cpl_image.next == '1 : cpl_image.next < pb_count_q);
+  assign cpl_good = img_ok_q && img_q.stream == StreamCkpt &&
+      CkptGenW'(img_q.generation) == best_gen_q && img_q.index == cpl_k &&
+      (cpl_last ? img_q.next == '1 : img_q.next < pb_count_q);
 
   // The next unit crosses into a new image PB when the unit count wraps
   assign image_cross = image_i && region_left_q != '0 && image_unit_q == '0 && !named_q;
   assign image_advance = image_i && region_q != RegionW'(NumRegions) && region_left_q == '0;
   assign image_issue = image_i && req_take_i;
   assign image_end = image_i && region_q == RegionW'(NumRegions) && region_left_q == '0 &&
-      tag_busy_q == '0;
+      tag_busy_q == '0 && !img_valid_q;
   // Waiting for the next PB with no read of the current one left to name it
-  assign image_stuck = image_cross && !next_known_q && tag_busy_q == '0;
+  assign image_stuck = image_cross && !next_known_q && tag_busy_q == '0 && !img_valid_q;
 
   // region_q points at the next region to load. Its base and size come from
   // the mux in the cycle before that region's first read.
@@ -670,12 +693,12 @@ module thb_recover_load
         end
       end
 
-      if (image_i && cpl_valid_i) begin
+      if (image_i && img_valid_q) begin
         if (!cpl_good) begin
           image_fail_q <= 1'b1;
         end else if (!next_known_q && cpl_k == image_k_q && !cpl_last) begin
           next_known_q <= 1'b1;
-          next_pbn_q   <= cpl_image.next;
+          next_pbn_q   <= img_q.next;
         end
       end
     end
@@ -694,10 +717,11 @@ module thb_recover_load
 
   assign image_valid_o = image_valid_q;
   assign image_index_o = CkptListW'(image_k_q);
-  assign image_pbn_o   = image_pbn_q;
+  assign image_pbn_o = image_pbn_q;
 
-  assign image_done_o  = image_end || image_stuck || (image_i && image_fail_q && tag_busy_q == '0);
-  assign image_fail_o  = image_fail_q || image_stuck;
+  assign image_done_o = image_end || image_stuck ||
+      (image_i && image_fail_q && tag_busy_q == '0 && !img_valid_q);
+  assign image_fail_o = image_fail_q || image_stuck;
 
   // ---------------------------------------------------------------------------
   // Requests
@@ -723,7 +747,7 @@ module thb_recover_load
   end
 
   assign work_o = start_i || size_i || image_advance || (image_cross && next_known_q) || image_valid_q ||
-      req_take_i || cpl_valid_i || rec_valid_q || retire_re || retire_q || choose ||
+      req_take_i || cpl_valid_i || rec_valid_q || img_valid_q || retire_re || retire_q || choose ||
       (record_i && walk_finished && !record_done_q) || (record_i && record_done_q) || image_stuck;
 
   // ---------------------------------------------------------------------------
@@ -734,7 +758,7 @@ module thb_recover_load
   `THB_ASSERT(cpl_outstanding, cpl_valid_i |-> tag_busy_q[cpl_tag])
   `THB_ASSERT(retire_in_order, retire_q |-> walk_pos_q != walk_issue_q)
   `THB_ASSERT(image_in_two_pbs,
-              image_i && cpl_valid_i |-> cpl_k == image_k_q || cpl_k + 1'b1 == image_k_q)
+              image_i && img_valid_q |-> cpl_k == image_k_q || cpl_k + 1'b1 == image_k_q)
   `THB_COVER(head_skips_unreadable, head_cpl && rec_kind == KindUnreadable)
   `THB_COVER(
       suspect_anchor,

@@ -136,6 +136,7 @@ module thb_recover_place
   logic                    cpl_erase;
   logic                    cpl_image;
   logic                    done_image_q;
+  logic                    done_erase_q;
   logic                    reread_any;
   logic [     TagIdxW-1:0] reread_tag;
   logic [        PbnW-1:0] reread_pbn;
@@ -171,11 +172,13 @@ module thb_recover_place
       done_tag_q        <= '0;
       done_unreadable_q <= 1'b0;
       done_image_q      <= 1'b0;
+      done_erase_q      <= 1'b0;
     end else begin
       done_valid_q      <= cpl_take;
       done_tag_q        <= cpl_tag;
       done_unreadable_q <= cpl_unreadable;
       done_image_q      <= cpl_image;
+      done_erase_q      <= cpl_take && cpl_erase;
     end
   end
 
@@ -262,8 +265,10 @@ module thb_recover_place
       if (done_image_q) begin
         erase_want_q[done_tag_q] <= 1'b1;
       end
-      if (cpl_take && cpl_erase) begin
-        erasing_q[cpl_tag] <= 1'b0;
+      // Cleared from the registered completion, which is also when the tag
+      // is freed
+      if (done_valid_q && done_erase_q) begin
+        erasing_q[done_tag_q] <= 1'b0;
       end
     end
   end
