@@ -519,22 +519,31 @@ backpressure.
 
    * - Point
      - Cycle after the start
-   * - ``load_valid_o`` (records, image, invalidate-all)
-     - 254
+   * - ``load_valid_o`` (anchor heads, walk, image, invalidate-all)
+     - 417
    * - first LU (zeroing, scan of 64 PBs, first OOB reads)
-     - 556
+     - 719
    * - last LU
-     - 7,693
+     - 8,266
    * - ``done_o``
-     - 8,134
+     - 8,298
 
-A unit costs six cycles plus one per LU in the emitter, and each stream has
+A unit costs seven cycles plus one per LU in the emitter, and each stream has
 at most eight OOB reads in flight, so with long flash reads the replay rate is
 eight units per read latency per stream. Every PB of this test ends at an
 erased unit after a few units, so each also costs the 31 reads past it, about
-four read latencies, and those dominate the 71 cycles per unit seen here. On a
+four read latencies, and those dominate the 75 cycles per unit seen here. On a
 drive in use the PBs before the newest of each stream are full, and only the
-newest ones and the PBs left after a failed program pay for those reads.
+newest ones and the PBs left after a failed program pay for those reads. The
+last LU goes out only when every walk has ended, because it is held until
+the replay has no unit left.
+
+The bench's update engine takes each group at once. In the block the update
+engine takes a group, commits it and releases the LB's lock before it takes
+the next, so the number of groups sets the replay time there. For example,
+in the top-level test ``recover_err_write`` 1,199 host LUs replay as 775
+groups (one group per unit would make 905), and recovery takes 80,664
+cycles.
 
 Verification
 ------------
@@ -547,11 +556,16 @@ after the rebuild pulse and takes nothing meanwhile) and the update engine
 (random backpressure, ``update_idle_i`` low for a while after each group,
 random commits). It writes a history into flash: three streams program units
 into PBs with consecutive serials (with gaps, as from a spare that was never
-written), a checkpoint records the starts somewhere among each stream's last
-units, GC erases and reuses some PBs below the floors, and more units follow.
-A reference model built from that history gives the expected array, the
-replay in sequence order with its operations and groups, the closes and
-``seq_load_o``, and the bench compares every transfer against it.
+written), or whole batches packed by the packing rule, a checkpoint records
+the starts somewhere among each stream's last units, GC erases and reuses some
+PBs below the floors, and more units follow. The checkpoint's image goes into
+a chain of data PBs and its record copies into an anchor's log. A model of
+the record search, written from this page, picks the record, the anchor, the
+write point and the image chain from the flash contents. A reference model
+built from the history gives the expected array, the image PBs to erase and
+the ``BlkErased`` and ``BlkBad`` operations, the replay in merge order with
+its operations and replay groups, the closes and ``seq_load_o``, and the
+bench compares every transfer against them.
 
 .. list-table::
    :header-rows: 1
@@ -572,7 +586,8 @@ replay in sequence order with its operations and groups, the closes and
        raise ``seq_load_o``
    * - ``unit0_unreadable``
      - PBs whose unit 0 reads uncorrectable, placed by unit 1 or a later unit,
-       with and without ``BlkRecover``, and one with no readable unit
+       with and without ``BlkRecover``, and one with no readable unit, which
+       gets ``BlkBad``
    * - ``retry_order``
      - retries whose ``first_seq`` lies below later units of the stream, with
        the start on the retried PU and behind it
@@ -615,6 +630,13 @@ replay in sequence order with its operations and groups, the closes and
        rebuild, a drive with every PB erased, and erased PBs mixed with a
        replay. Every PB whose unit 0 reads erased must get exactly one
        ``BlkErased``, after the rebuild and before any replay operation
+   * - ``groups``
+     - batches of one LB told apart by PUs that are not full (one group per
+       batch, which the model itself must find), 4,096-byte LUs whose groups
+       run across batches up to 64 LUs, and batches of all three streams with
+       units of other streams between their units, where host groups run
+       ahead (at least one host unit taken ahead of an older unit over the
+       four histories)
    * - ``timing``
      - fixed latencies, 100 replayed units, the figures above
 
