@@ -542,6 +542,19 @@ column names the test or run that covers it, or says that it is not covered yet.
        case is stated in :doc:`interface` ("Power loss").
      - not covered; ``HEAP_EXHAUSTED`` during recovery shows that a group was
        dropped, not which
+   * - F7
+     - Near a full heap the power-loss contract excuses answered writes lost
+       in the listed cases, and ``HEAP_EXHAUSTED`` counts those groups
+       together with the groups of writes answered ``RspErrHeap`` that fail
+       again, so neither software nor a testbench can tell a listed case
+       from a fault of the update engine.
+     - major
+     - none yet: a count of the replayed groups that held a relocation or an
+       LU of an answered write needs the register unit and a way to know
+       which writes were answered, which recovery does not have. The count
+       is stated as not telling the two apart in :doc:`interface`.
+     - ``make test-top`` (recover_err_write checks every answered write on
+       its seeds, so a loss there fails it)
    * - W6
      - The fixed checkpoint areas were erased at every second checkpoint,
        262,800 times a year at one a minute, and wore out within days. Then
