@@ -614,6 +614,12 @@ module thb_recover_tb;
     return longint'(floor_chosen[s]);
   endfunction
 
+  function automatic longint record_gen(longint pua);
+    thb_ckpt_record_t record;
+    record = thb_ckpt_record_t'(oob_at[pua]);
+    return longint'(record.generation);
+  endfunction
+
   function automatic void model_record();
     anchor_class_e cls[CkptAnchors];
     longint first_gen[CkptAnchors];
@@ -640,7 +646,7 @@ module thb_recover_tb;
         anchor_reads_expected[a]++;
         if (kind == 2) begin
           cls[a] = AnchorUsed;
-          first_gen[a] = longint'(thb_ckpt_record_t'(oob_at[pua_of(anchor_pbn(a), unit)]).generation);
+          first_gen[a] = record_gen(pua_of(anchor_pbn(a), unit));
           break;
         end
         if (kind == 1) begin
@@ -670,7 +676,7 @@ module thb_recover_tb;
       end
       if (kind == 2) begin
         longint gen;
-        gen = longint'(thb_ckpt_record_t'(oob_at[pua_of(anchor_pbn(active), unit)]).generation);
+        gen = record_gen(pua_of(anchor_pbn(active), unit));
         if (best_unit < 0 || gen > best_gen) begin
           best_unit = unit;
           best_gen = gen;
