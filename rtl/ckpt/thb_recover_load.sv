@@ -310,7 +310,13 @@ module thb_recover_load
   logic                   active_found;
   logic [CkptAnchorW-1:0] active;
 
-  assign choose = record_i && heads_done;
+  // The choice is registered every cycle and used once the heads have been
+  // done for a cycle, since the compare chain is too long to load the walk
+  logic                   heads_settled_q;
+  logic                   active_found_q;
+  logic [CkptAnchorW-1:0] active_next_q;
+
+  assign choose = record_i && heads_done && heads_settled_q;
 
   always_comb begin
     active_found = 1'b0;
@@ -333,8 +339,20 @@ module thb_recover_load
       walk_q  <= 1'b0;
     end else if (choose) begin
       heads_q  <= 1'b0;
-      walk_q   <= active_found;
-      active_q <= active;
+      walk_q   <= active_found_q;
+      active_q <= active_next_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heads_settled_q <= 1'b0;
+      active_found_q  <= 1'b0;
+      active_next_q   <= '0;
+    end else begin
+      heads_settled_q <= heads_done && !start_i;
+      active_found_q  <= active_found;
+      active_next_q   <= active;
     end
   end
 
@@ -527,7 +545,7 @@ module thb_recover_load
       record_done_q <= 1'b0;
       found_q       <= 1'b0;
     end else if (record_i && !record_done_q) begin
-      if (choose && !active_found) begin
+      if (choose && !active_found_q) begin
         record_done_q <= 1'b1;
       end else if (walk_finished) begin
         record_done_q <= 1'b1;
@@ -748,6 +766,7 @@ module thb_recover_load
 
   assign work_o = start_i || size_i || image_advance || (image_cross && next_known_q) || image_valid_q ||
       req_take_i || cpl_valid_i || rec_valid_q || img_valid_q || retire_re || retire_q || choose ||
+      heads_done != heads_settled_q ||
       (record_i && walk_finished && !record_done_q) || (record_i && record_done_q) || image_stuck;
 
   // ---------------------------------------------------------------------------

@@ -120,69 +120,74 @@ module thb_recover_place
   // ---------------------------------------------------------------------------
   // Unit-0 reads, and reads of the next unit after an unreadable one
   // ---------------------------------------------------------------------------
-  logic [        PbnW-1:0] scan_pbn_q;
-  logic [        PbnW-1:0] scan_left_q;
-  logic [NumFlashTags-1:0] tag_busy_q;
-  logic [NumFlashTags-1:0] tag_busy_d;
-  logic [        PosW-1:0] scan_unit_q       [NumFlashTags];
-  logic [NumFlashTags-1:0] unit_zero_q;
-  logic [NumFlashTags-1:0] reread_q;
-  logic [NumFlashTags-1:0] erase_want_q;
-  logic [NumFlashTags-1:0] erasing_q;
-  logic                    erase_any;
-  logic [     TagIdxW-1:0] erase_tag;
-  logic [        PbnW-1:0] erase_pbn;
-  logic                    erase_issue;
-  logic                    cpl_erase;
-  logic                    cpl_image;
-  logic                    done_image_q;
-  logic                    done_erase_q;
-  logic                    reread_any;
-  logic [     TagIdxW-1:0] reread_tag;
-  logic [        PbnW-1:0] reread_pbn;
-  logic                    reread_issue;
-  logic                    main_issue;
-  logic [     TagIdxW-1:0] cpl_tag;
-  logic                    cpl_take;
-  logic                    cpl_first;
-  logic                    cpl_unreadable;
-  logic                    scan_ready;
-  logic                    done_valid_q;
-  logic [     TagIdxW-1:0] done_tag_q;
-  logic                    done_unreadable_q;
-  logic                    done_again;
+  logic              [        PbnW-1:0] scan_pbn_q;
+  logic              [        PbnW-1:0] scan_left_q;
+  logic              [NumFlashTags-1:0] tag_busy_q;
+  logic              [NumFlashTags-1:0] tag_busy_d;
+  logic              [        PosW-1:0] scan_unit_q     [NumFlashTags];
+  logic              [NumFlashTags-1:0] unit_zero_q;
+  logic              [NumFlashTags-1:0] reread_q;
+  logic              [NumFlashTags-1:0] erase_want_q;
+  logic              [NumFlashTags-1:0] erasing_q;
+  logic                                 erase_any;
+  logic              [     TagIdxW-1:0] erase_tag;
+  logic              [        PbnW-1:0] erase_pbn;
+  logic                                 erase_issue;
+  logic                                 cpl_erase;
+  thb_flash_status_e                    done_status_q;
+  logic                                 done_ckpt_q;
+  logic              [    CkptGenW-1:0] done_gen_q;
+  logic                                 done_image;
+  logic                                 done_erase;
+  logic                                 reread_any;
+  logic              [     TagIdxW-1:0] reread_tag;
+  logic              [        PbnW-1:0] reread_pbn;
+  logic                                 reread_issue;
+  logic                                 main_issue;
+  logic              [     TagIdxW-1:0] cpl_tag;
+  logic                                 cpl_take;
+  logic                                 cpl_first;
+  logic                                 scan_ready;
+  logic                                 done_valid_q;
+  logic              [     TagIdxW-1:0] done_tag_q;
+  logic                                 done_unreadable;
+  logic                                 done_again;
 
-  assign cpl_tag = cpl_i.id[TagIdxW-1:0];
-  assign cpl_take = scan_i && cpl_valid_i && scan_ready;
+  assign cpl_tag   = cpl_i.id[TagIdxW-1:0];
+  assign cpl_take  = scan_i && cpl_valid_i && scan_ready;
   assign cpl_first = unit_zero_q[cpl_tag];
   assign cpl_erase = erasing_q[cpl_tag];
-  assign cpl_unreadable = cpl_take && !cpl_erase && cpl_i.status != FlashOk &&
-      cpl_i.status != FlashErased;
-  // Image units of another generation belong to an older image or to an
-  // attempt that failed or was cut, and their PB is erased
-  assign cpl_image = cpl_take && !cpl_erase && cpl_i.status == FlashOk &&
-      cpl_i.oob.stream == StreamCkpt && CkptGenW'(cpl_i.oob.seq) != gen_i;
 
   // A completion is registered before its tag is freed or read again, which
   // keeps the completion port off the tag state. The tag stays busy meanwhile,
-  // so no other read takes it.
+  // so no other read takes it. It is classified from the registers.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_valid_q      <= 1'b0;
-      done_tag_q        <= '0;
-      done_unreadable_q <= 1'b0;
-      done_image_q      <= 1'b0;
-      done_erase_q      <= 1'b0;
+      done_valid_q <= 1'b0;
+      done_tag_q   <= '0;
     end else begin
-      done_valid_q      <= cpl_take;
-      done_tag_q        <= cpl_tag;
-      done_unreadable_q <= cpl_unreadable;
-      done_image_q      <= cpl_image;
-      done_erase_q      <= cpl_take && cpl_erase;
+      done_valid_q <= cpl_take;
+      done_tag_q   <= cpl_tag;
     end
   end
 
-  assign done_again = done_valid_q && done_unreadable_q && scan_unit_q[done_tag_q] != '1;
+  always_ff @(posedge clk_i) begin
+    if (cpl_take) begin
+      done_status_q <= cpl_i.status;
+      done_ckpt_q   <= cpl_i.oob.stream == StreamCkpt;
+      done_gen_q    <= CkptGenW'(cpl_i.oob.seq);
+    end
+  end
+
+  assign done_erase = erasing_q[done_tag_q];
+  assign done_unreadable = done_valid_q && !done_erase && done_status_q != FlashOk &&
+      done_status_q != FlashErased;
+  // Image units of another generation belong to an older image or to an
+  // attempt that failed or was cut, and their PB is erased
+  assign done_image = done_valid_q && !done_erase && done_status_q == FlashOk && done_ckpt_q &&
+      done_gen_q != gen_i;
+
+  assign done_again = done_valid_q && done_unreadable && scan_unit_q[done_tag_q] != '1;
 
   always_comb begin
     reread_any = 1'b0;
@@ -262,12 +267,12 @@ module thb_recover_place
         erase_want_q[erase_tag] <= 1'b0;
         erasing_q[erase_tag]    <= 1'b1;
       end
-      if (done_image_q) begin
+      if (done_image) begin
         erase_want_q[done_tag_q] <= 1'b1;
       end
       // Cleared from the registered completion, which is also when the tag
       // is freed
-      if (done_valid_q && done_erase_q) begin
+      if (done_valid_q && done_erase) begin
         erasing_q[done_tag_q] <= 1'b0;
       end
     end
@@ -286,7 +291,7 @@ module thb_recover_place
 
   always_comb begin
     tag_busy_d = tag_busy_q;
-    if (done_valid_q && !done_again && !done_image_q) begin
+    if (done_valid_q && !done_again && !done_image) begin
       tag_busy_d[done_tag_q] = 1'b0;
     end
     if (main_issue) begin
@@ -303,7 +308,7 @@ module thb_recover_place
   end
 
   assign cpl_ready_o  = scan_i && scan_ready;
-  assign unreadable_o = cpl_unreadable;
+  assign unreadable_o = done_unreadable;
 
   // ---------------------------------------------------------------------------
   // Placement
@@ -428,7 +433,7 @@ module thb_recover_place
   `THB_ASSERT(cpl_outstanding, cpl_take |-> tag_busy_q[cpl_tag])
   `THB_ASSERT(drained_when_done,
               done_o && scan_i |-> reread_q == '0 && erase_want_q == '0 && erasing_q == '0)
-  `THB_ASSERT(erase_on_busy_tag, done_image_q |-> tag_busy_q[done_tag_q])
+  `THB_ASSERT(erase_on_busy_tag, done_image |-> tag_busy_q[done_tag_q])
   `THB_ASSERT(erased_after_rebuild, erased_valid_q |-> rebuilt_i)
   `THB_COVER(unit0_reread, reread_issue)
   `THB_COVER(reread_found, cpl_take && !cpl_first && cpl_i.status == FlashOk)

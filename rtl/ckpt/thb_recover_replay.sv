@@ -136,25 +136,26 @@ module thb_recover_replay
   // Completions are registered before the cursors see them, while the slots
   // go straight into the slot store. A unit is thus stored a cycle before
   // its cursor marks it done.
-  logic                 cpl_valid_q;
-  logic [ RamAddrW-1:0] cpl_tag_q;
-  logic                 cpl_ok_q;
-  logic                 cpl_erased_q;
-  logic [     SeqW-1:0] cpl_seq_q;
-  logic [     SeqW-1:0] cpl_first_seq_q;
-  logic [OobCountW-1:0] cpl_count_q;
-  logic [  SerialW-1:0] cpl_serial_q;
-  logic [     LpnW-1:0] cpl_lpn0_q;
-  logic [     LpnW-1:0] cpl_lpn_start_q;
-  logic [  OobEndW-1:0] cpl_size0_q;
-  logic [  OobEndW-1:0] cpl_end_q;
-  logic [    SlotW-1:0] cpl_start_slot;
-  logic [  StreamW-1:0] cpl_stream_code;
+  logic                             cpl_valid_q;
+  logic [   RamAddrW-1:0]           cpl_tag_q;
+  logic                             cpl_ok_q;
+  logic                             cpl_erased_q;
+  logic [       SeqW-1:0]           cpl_seq_q;
+  logic [       SeqW-1:0]           cpl_first_seq_q;
+  logic [  OobCountW-1:0]           cpl_count_q;
+  logic [    SerialW-1:0]           cpl_serial_q;
+  logic [MaxLusPerPu-1:0][LpnW-1:0] cpl_lpns_q;
+  logic [       LpnW-1:0]           cpl_lpn_start;
+  logic [    OobEndW-1:0]           cpl_size0_q;
+  logic [    OobEndW-1:0]           cpl_end_q;
+  logic [      SlotW-1:0]           cpl_start_slot;
+  logic [    StreamW-1:0]           cpl_stream_code;
 
   // The start slot only matters for a unit at its stream's start
-  assign cpl_stream_code = cpl_tag_i[RingW+:StreamW];
+  assign cpl_stream_code = cpl_tag_q[RingW+:StreamW];
   assign cpl_start_slot = cpl_stream_code < StreamW'(NumStreams) ?
       start_slot_i[cpl_stream_code[1:0]] : '0;
+  assign cpl_lpn_start = cpl_lpns_q[cpl_start_slot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,8 +174,9 @@ module thb_recover_replay
       cpl_first_seq_q <= cpl_oob_i.first_seq;
       cpl_count_q <= cpl_oob_i.count;
       cpl_serial_q <= cpl_oob_i.open_serial;
-      cpl_lpn0_q <= cpl_oob_i.slots[0].lpn;
-      cpl_lpn_start_q <= cpl_oob_i.slots[cpl_start_slot].lpn;
+      for (int slot = 0; slot < MaxLusPerPu; slot++) begin
+        cpl_lpns_q[slot] <= cpl_oob_i.slots[slot].lpn;
+      end
       cpl_size0_q  <= cpl_oob_i.count >= OobCountW'(2) ? OobEndW'(cpl_oob_i.slots[1].offset) :
           cpl_oob_i.end_offset;
       cpl_end_q <= cpl_oob_i.end_offset;
@@ -217,8 +219,8 @@ module thb_recover_replay
         .cpl_first_seq_i  (cpl_first_seq_q),
         .cpl_count_i      (cpl_count_q),
         .cpl_serial_i     (cpl_serial_q),
-        .cpl_lpn0_i       (cpl_lpn0_q),
-        .cpl_lpn_start_i  (cpl_lpn_start_q),
+        .cpl_lpn0_i       (cpl_lpns_q[0]),
+        .cpl_lpn_start_i  (cpl_lpn_start),
         .cpl_size0_i      (cpl_size0_q),
         .cpl_end_i        (cpl_end_q),
         .pb_valid_o       (pb_valid[s]),

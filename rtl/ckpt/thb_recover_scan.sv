@@ -84,7 +84,16 @@ module thb_recover_scan
   } pb_op_t;
 
   logic                                take;
-  logic                                a_valid_q;
+  logic                                a_take_q;
+  logic                                a_ok_q;
+  logic                                a_erased_status_q;
+  logic                                a_ckpt_q;
+  logic                                a_first_q;
+  logic                                a_last_q;
+  logic                                a_erase_q;
+  logic                                a_valid;
+  logic                                a_erased;
+  logic                                a_bad;
   logic   [    StreamW-1:0]            a_stream_q;
   logic   [       LowW-1:0]            a_serial_q;
   logic   [       LowW-1:0]            a_floor_q;
@@ -94,8 +103,6 @@ module thb_recover_scan
   logic   [       TagW-1:0]            a_tag_q;
   logic   [       PbnW-1:0]            a_next_q;
   logic   [       TagW-1:0]            a_back;
-  logic                                a_erased_q;
-  logic                                a_bad_q;
   logic                                b_valid_q;
   logic                                b_erased_q;
   logic                                b_bad_q;
@@ -146,22 +153,23 @@ module thb_recover_scan
     assign base_all[s]       = base_i[Source];
   end
 
+  // The completion is classified from its registers. An erase's completion,
+  // an erased unit, and an unreadable unit 1,023 end a PB that is not placed.
+  assign a_valid = a_take_q && !a_erase_q && a_ok_q && !a_ckpt_q;
+  assign a_erased = a_take_q && (a_erase_q || a_erased_status_q || (!a_ok_q && a_last_q));
+  assign a_bad = a_erase_q ? !a_ok_q : !(a_erased_status_q && a_first_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      a_valid_q  <= 1'b0;
-      a_erased_q <= 1'b0;
+      a_take_q   <= 1'b0;
       b_valid_q  <= 1'b0;
       b_erased_q <= 1'b0;
       c_valid_q  <= 1'b0;
     end else begin
-      // An erase's completion, an erased unit, and an unreadable unit 1,023
-      // end a PB that is not placed
-      a_valid_q <= take && !cpl_erase_i && cpl_status_i == FlashOk && cpl_stream_i != StreamCkpt;
-      a_erased_q <= take && (cpl_erase_i || cpl_status_i == FlashErased ||
-          (cpl_status_i != FlashOk && cpl_last_i));
-      b_valid_q <= a_valid_q;
-      b_erased_q <= a_erased_q;
-      c_valid_q <= b_valid_q && b_in_range;
+      a_take_q   <= take;
+      b_valid_q  <= a_valid;
+      b_erased_q <= a_erased;
+      c_valid_q  <= b_valid_q && b_in_range;
     end
   end
 
@@ -175,16 +183,20 @@ module thb_recover_scan
       a_seq_q <= cpl_seq_i;
       a_tag_q <= cpl_tag_i;
       a_next_q <= issue_next_i;
-      a_bad_q    <= cpl_erase_i ? cpl_status_i != FlashOk :
-          !(cpl_status_i == FlashErased && cpl_first_i);
+      a_ok_q <= cpl_status_i == FlashOk;
+      a_erased_status_q <= cpl_status_i == FlashErased;
+      a_ckpt_q <= cpl_stream_i == StreamCkpt;
+      a_first_q <= cpl_first_i;
+      a_last_q <= cpl_last_i;
+      a_erase_q <= cpl_erase_i;
     end
-    if (a_valid_q || a_erased_q) begin
+    if (a_take_q) begin
       b_stream_q <= a_stream_q;
       b_diff_q   <= {1'b0, a_serial_q} - {1'b0, a_floor_q};
       b_high_same_q <= a_high_same_q;
       b_high_next_q <= a_high_next_q;
       b_pbn_q    <= a_next_q - PbnW'(a_back) - 1'b1;
-      b_bad_q    <= a_bad_q;
+      b_bad_q    <= a_bad;
     end
     if (b_valid_q) begin
       c_stream_q <= b_stream_q;
@@ -214,7 +226,7 @@ module thb_recover_scan
         if (c_valid_q && (PbnW + 1)'(c_index_q) >= count_q[c_stream_q]) begin
           count_q[c_stream_q] <= (PbnW + 1)'(c_index_q) + 1'b1;
         end
-        if (a_valid_q && (!seq_valid_q || a_seq_q > seq_high_q)) begin
+        if (a_valid && (!seq_valid_q || a_seq_q > seq_high_q)) begin
           seq_valid_q <= 1'b1;
           seq_high_q  <= a_seq_q;
         end
@@ -288,8 +300,7 @@ module thb_recover_scan
   // A completion taken now reaches a FIFO up to three cycles later, and one
   // more may be taken before the flop falls. The flop leaves room for both in
   // either FIFO, whichever kind the completions turn out to be.
-  assign in_stages = 32'(a_valid_q || a_erased_q) + 32'(b_valid_q || b_erased_q) + 32'(c_valid_q) +
-      32'(take);
+  assign in_stages = 32'(a_take_q) + 32'(b_valid_q || b_erased_q) + 32'(c_valid_q) + 32'(take);
   assign ready_d = 32'(level) + in_stages <= FifoDepth - 2 &&
       32'(erased_level) + in_stages <= FifoDepth - 2;
 
@@ -305,10 +316,10 @@ module thb_recover_scan
   assign count_o = count_q[NumStreams-1:0];
   assign seq_valid_o = seq_valid_q;
   assign seq_high_o = seq_high_q;
-  assign empty_o = !a_valid_q && !b_valid_q && !c_valid_q && !fifo_valid && !out_valid_q &&
-      !a_erased_q && !b_erased_q && !erased_valid_o;
-  assign work_o = clear_i || take || a_valid_q || b_valid_q || c_valid_q || pop || ready_q != ready_d ||
-      a_erased_q || b_erased_q || erased_take_i;
+  assign empty_o = !a_take_q && !b_valid_q && !c_valid_q && !fifo_valid && !out_valid_q &&
+      !b_erased_q && !erased_valid_o;
+  assign work_o = clear_i || take || a_take_q || b_valid_q || c_valid_q || pop || ready_q != ready_d ||
+      b_erased_q || erased_take_i;
 
   // ---------------------------------------------------------------------------
   // Assertions
