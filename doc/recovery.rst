@@ -494,17 +494,21 @@ enable is low except for the start pulse.
 Timing and cost
 ---------------
 
-Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 61,172
-cells, 14,364 of them registers, and an area of 9,970 um2. The slot store of
+Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 73,848
+cells, 18,523 of them registers, and an area of 12,002 um2. The slot store of
 the replay (32 rows of 664 bits, the eight slots of each unit without their
-offsets) takes 15 ``fakeregfile_32x46`` macros. With ideal clocks the latest
-path, in the record choice of ``thb_recover_load``, misses the 1,876 ps clock
-by 4 ps, and the synthesis estimate of the layout meets it with 27 ps to
-spare, its latest path being the low 31 bits of the serial minus floor
-subtraction in the scan.
+offsets) takes 15 ``fakeregfile_32x46`` macros. The walk's ring of unit
+outcomes (64 entries of 34 bits) and the stream cursors' rings, which carry
+each unit's first LPN, slot 0 size and end offset for the replay groups, are
+flops. With ideal clocks the latest path, from the completion port's tag to
+the scan's flag for unit 1,023, misses the 1,876 ps clock by 17 ps, and the
+synthesis estimate of the layout meets it with 72 ps to spare.
 
-Completions are registered before the stream cursors see them, the merge
-compares registered heads, and the slot store is read from a register the
+Completions are registered before the stream cursors see them, and so are
+the record, image and scan completions before they are checked. The merge
+compares registered heads, the active anchor is chosen from registered
+generations a cycle after the heads are in, and the slot store is read from
+a register the
 cycle after the merge picks a unit. In the scan, the floor is selected when
 the completion is taken, the high bits of the serial are only compared with
 the floor's, and the entry address is formed before the FIFO. A scan
@@ -525,13 +529,13 @@ backpressure.
    * - Point
      - Cycle after the start
    * - ``load_valid_o`` (anchor heads, walk, image, invalidate-all)
-     - 417
+     - 419
    * - first LU (zeroing, scan of 64 PBs, first OOB reads)
-     - 719
+     - 721
    * - last LU
-     - 8,266
+     - 8,268
    * - ``done_o``
-     - 8,298
+     - 8,300
 
 A unit costs seven cycles plus one per LU in the emitter, and each stream has
 at most eight OOB reads in flight, so with long flash reads the replay rate is

@@ -126,6 +126,7 @@ module thb_recover_place
   logic              [NumFlashTags-1:0] tag_busy_d;
   logic              [        PosW-1:0] scan_unit_q     [NumFlashTags];
   logic              [NumFlashTags-1:0] unit_zero_q;
+  logic              [NumFlashTags-1:0] unit_last_q;
   logic              [NumFlashTags-1:0] reread_q;
   logic              [NumFlashTags-1:0] erase_want_q;
   logic              [NumFlashTags-1:0] erasing_q;
@@ -282,10 +283,13 @@ module thb_recover_place
     if (main_issue) begin
       scan_unit_q[scan_pbn_q[TagIdxW-1:0]] <= '0;
       unit_zero_q[scan_pbn_q[TagIdxW-1:0]] <= 1'b1;
+      unit_last_q[scan_pbn_q[TagIdxW-1:0]] <= 1'b0;
     end
     if (reread_issue) begin
       scan_unit_q[reread_tag] <= scan_unit_q[reread_tag] + 1'b1;
       unit_zero_q[reread_tag] <= 1'b0;
+      // Unit 1,023 is kept as a flag, so that a completion reads one bit
+      unit_last_q[reread_tag] <= scan_unit_q[reread_tag] + 1'b1 == '1;
     end
   end
 
@@ -338,7 +342,7 @@ module thb_recover_place
       .cpl_serial_i  (cpl_i.oob.open_serial),
       .cpl_seq_i     (cpl_i.oob.seq),
       .cpl_first_i   (cpl_first),
-      .cpl_last_i    (scan_unit_q[cpl_tag] == '1),
+      .cpl_last_i    (unit_last_q[cpl_tag]),
       .cpl_erase_i   (cpl_erase),
       .cpl_tag_i     (cpl_tag),
       .issue_next_i  (scan_pbn_q),
