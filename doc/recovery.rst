@@ -508,12 +508,11 @@ Completions are registered before the stream cursors see them, and so are
 the record, image and scan completions before they are checked. The merge
 compares registered heads, the active anchor is chosen from registered
 generations a cycle after the heads are in, and the slot store is read from
-a register the
-cycle after the merge picks a unit. In the scan, the floor is selected when
-the completion is taken, the high bits of the serial are only compared with
-the floor's, and the entry address is formed before the FIFO. A scan
-completion is registered before it frees or reuses its tag, and the 64-bit
-compare and increment of ``seq_load_o`` take a cycle each.
+a register the cycle after the merge picks a unit. In the scan, the floor is
+selected when the completion is taken, the high bits of the serial are only
+compared with the floor's, and the entry address is formed before the FIFO. A
+scan completion is registered before it frees or reuses its tag, and the
+64-bit compare and increment of ``seq_load_o`` take a cycle each.
 The 40-bit end address of each stream's part of the array is added over two
 cycles.
 
