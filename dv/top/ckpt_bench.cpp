@@ -642,7 +642,8 @@ std::optional<uint32_t> CkptBench::max_data_seq() const {
   for (const auto& [pbn, block] : flash.pbs()) {
     if (pbn >= drive.pb_count) continue;
     for (const auto& [index, unit] : block.units) {
-      if (unit.state != FlashModel::UnitState::kProgrammed) continue;
+      // Image units carry a generation where data units carry seq
+      if (unit.state != FlashModel::UnitState::kProgrammed || unit.oob.stream == kStreamCkpt) continue;
       if (!seq || seq_before(*seq, unit.oob.seq)) seq = unit.oob.seq;
     }
   }
@@ -1259,6 +1260,13 @@ void CkptBench::format() {
   flash.restart_order();
   formatted_ = false;
   online_ = false;
+  records_.clear();
+  newest_.reset();
+  loadable_.reset();
+  image_held_.clear();
+  since_reset_.reset();
+  first_since_reset_.reset();
+  ckpt_ = Checkpoint{};
 
   write_reg(THB_REG_CMD, kCmdFormat);
   const uint64_t start = cycle_;
@@ -1272,6 +1280,7 @@ void CkptBench::format() {
     fail("format still busy after " + std::to_string(limit) + " cycles");
     throw TestAbort{};
   }
+  formatted_ = true;
   run_until([this] { return flash.idle(); }, 10000);
 
   // Data PBs erased once each and the anchors at least once, since the
@@ -1290,14 +1299,6 @@ void CkptBench::format() {
   check(free_pbs == want_free, "FREE_PBS " + std::to_string(free_pbs) + " after the format and its checkpoint, want " +
                                    std::to_string(want_free));
   write_reg(THB_REG_IRQ_STATUS, kIrqAll);
-  records_.clear();
-  newest_.reset();
-  loadable_.reset();
-  image_held_.clear();
-  since_reset_.reset();
-  first_since_reset_.reset();
-  ckpt_ = Checkpoint{};
-  formatted_ = true;
   enable(true);
   online_ = true;
 }
