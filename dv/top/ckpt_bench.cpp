@@ -642,7 +642,6 @@ std::optional<uint32_t> CkptBench::max_data_seq() const {
   for (const auto& [pbn, block] : flash.pbs()) {
     if (pbn >= drive.pb_count) continue;
     for (const auto& [index, unit] : block.units) {
-      // Image units carry a generation where data units carry seq
       if (unit.state != FlashModel::UnitState::kProgrammed || unit.oob.stream == kStreamCkpt) continue;
       if (!seq || seq_before(*seq, unit.oob.seq)) seq = unit.oob.seq;
     }
@@ -1030,6 +1029,7 @@ void CkptBench::flash_completion(const uint32_t* words) {
   if (anchor < 0) {
     if (status != kFlashOk) {
       ckpt_.failed = true;
+      retired_images_.insert(pb);
       return;
     }
     ++ckpt_.done;
@@ -1760,6 +1760,20 @@ void CkptBench::check_invariants(unsigned max_lookups) {
         program_failed = program_failed || unit.state == FlashModel::UnitState::kFailed;
       }
       if (program_failed) continue;
+    }
+    // An image PB with a failed program is retired without an erase, and
+    // recovery may erase it later, which leaves it bad with nothing in it
+    if (state == 5 && retired_images_.count(pb) != 0) continue;
+
+    // The newest image's PBs, and only they, are image PBs at idle
+    bool newest_image = false;
+    if (loadable_) {
+      for (uint64_t held : loadable_->pbs) newest_image = newest_image || held == pb;
+    }
+    if (newest_image || state == 6) {
+      check(newest_image && state == 6, at + ": state " + std::to_string(state) +
+                                            (newest_image ? ", holds the newest image" : ", holds no image of the newest record"));
+      continue;
     }
     const unsigned want = referenced.count(pb) ? referenced[pb] : 0;
     const uint64_t lus = block == nullptr ? 0 : block->lus;
