@@ -14,7 +14,8 @@ module thb_recover_tb;
     EvProgrammed,
     EvLu,
     EvClose,
-    EvErased
+    EvErased,
+    EvBad
   } ev_kind_e;
 
   typedef struct {
@@ -53,11 +54,17 @@ module thb_recover_tb;
   logic start = 1'b0;
   logic busy;
   logic done;
+  logic image_valid;
+  logic [CkptListW-1:0] image_index;
+  logic [PbnW-1:0] image_pbn;
   logic load_valid;
-  logic load_area;
   logic [CkptGenW-1:0] load_gen;
-  logic [1:0][CkptSkipMax-1:0][PbnW:0] load_skip;
   logic [NumStreams-1:0][SerialW-1:0] load_floor;
+  logic [CkptAnchorW-1:0] load_anchor;
+  logic [PosW:0] load_write;
+  logic [CkptAnchors-1:0] load_anchor_bad;
+  logic [CkptAnchorW:0] load_next;
+  logic [PbnW-1:0] load_image_pbs;
   logic cache_req_valid;
   logic cache_req_ready = 1'b0;
   thb_cache_req_t cache_req;
@@ -95,11 +102,17 @@ module thb_recover_tb;
       .start_i          (start),
       .busy_o           (busy),
       .done_o           (done),
+      .image_valid_o    (image_valid),
+      .image_index_o    (image_index),
+      .image_pbn_o      (image_pbn),
       .load_valid_o     (load_valid),
-      .load_area_o      (load_area),
       .load_gen_o       (load_gen),
       .load_floor_o     (load_floor),
-      .load_skip_o      (load_skip),
+      .load_anchor_o    (load_anchor),
+      .load_write_o     (load_write),
+      .load_anchor_bad_o(load_anchor_bad),
+      .load_next_o      (load_next),
+      .load_image_pbs_o (load_image_pbs),
       .cache_req_valid_o(cache_req_valid),
       .cache_req_ready_i(cache_req_ready),
       .cache_req_o      (cache_req),
@@ -182,6 +195,8 @@ module thb_recover_tb;
   int                                   max_pb_len = 6;
   int                                   long_pb_stream = -1;
   int                                   gap_percent = 10;
+  int                                   interleave_percent = 0;
+  int                                   seq_batch_lus       [] = '{30, 64, 50, 20, 64};
 
   // What the checkpoint recorded
   logic   [NumStreams-1:0]              rec_valid;
@@ -216,6 +231,11 @@ module thb_recover_tb;
       pool.push_back(pbn);
     end
     pool.shuffle();
+    for (int a = 0; a < CkptAnchors; a++) begin
+      anchor_w[a] = 0;
+    end
+    image_pool.delete();
+    erase_fail_pbs.delete();
   endfunction
 
   function automatic thb_oob_t data_oob(int s, longint serial);
@@ -251,6 +271,12 @@ module thb_recover_tb;
   endfunction
 
   function automatic void program_unit(int s);
+    program_oob(s, '0, 1'b0);
+  endfunction
+
+  // Programs the stream's next unit with the given record, or with a random
+  // one when given is 0
+  function automatic void program_oob(int s, thb_oob_t given, bit use_given);
     thb_oob_t oob;
     unit_t unit;
     if (open_pbn[s] < 0) begin
@@ -267,7 +293,14 @@ module thb_recover_tb;
       pb_serial[open_pbn[s]] = open_serial[s];
       pb_stream[open_pbn[s]] = s;
     end
-    oob = data_oob(s, open_serial[s]);
+    if (use_given) begin
+      oob = given;
+      oob.seq = SeqW'(next_seq);
+      oob.first_seq = SeqW'(next_seq);
+      oob.open_serial = SerialW'(open_serial[s]);
+    end else begin
+      oob = data_oob(s, open_serial[s]);
+    end
     oob_at[pua_of(open_pbn[s], open_unit[s])] = oob;
     unit = '{
         stream: s,
@@ -321,6 +354,61 @@ module thb_recover_tb;
     for (int i = 0; i < unit_count; i++) begin
       program_unit($urandom_range(NumStreams - 1));
     end
+  endfunction
+
+  function automatic longint last_lpn(int s);
+    thb_oob_t oob;
+    oob = oob_at[pua_of(history[s][$].pbn, history[s][$].unit)];
+    return longint'(oob.slots[count_of(oob)-1].lpn);
+  endfunction
+
+  // A batch as the packer writes it: LPNs sorted, packed into PUs by the
+  // packing rule. The LPNs are spread over the given LBs from first_lpn on,
+  // and size 0 picks a random size per LU.
+  function automatic void program_batch(int s, longint first_lpn, int lus, int lbs, int size);
+    longint lpns[$];
+    int sizes[$];
+    longint lpn;
+    thb_oob_t oob;
+    int fill;
+    lpn = first_lpn;
+    for (int i = 0; i < lus; i++) begin
+      int lu_size;
+      lpns.push_back(lpn);
+      lu_size = size != 0 ? size : ($urandom_range(3) == 0 ? 4096 : $urandom_range(100, 2500));
+      sizes.push_back(lu_size);
+      if (lbs > 1 && $urandom_range(lus - 1) < lbs - 1) lpn = (lpn / LusPerLb + 1) * LusPerLb;
+      lpn += $urandom_range(1, 3);
+    end
+
+    oob = '0;
+    fill = 0;
+    foreach (lpns[i]) begin
+      int count;
+      count = int'(oob.count);
+      if (count != 0 && (fill + sizes[i] > 4096 || count == MaxLusPerPu)) begin
+        program_oob(s, oob, 1'b1);
+        if ($urandom_range(99) < interleave_percent)
+          program_unit((s + $urandom_range(1, NumStreams - 1)) % NumStreams);
+        oob = '0;
+        fill = 0;
+        count = 0;
+      end
+      oob.stream = thb_stream_e'(s);
+      oob.timestamp = TimestampW'($urandom());
+      oob.slots[count].lpn = LpnW'(lpns[i]);
+      oob.slots[count].offset = OobOffsetW'(fill);
+      if (s == int'(StreamHost)) begin
+        oob.slots[count].src_pua = PuaNull;
+      end else begin
+        oob.slots[count].src_pua  = PuaW'({$urandom_range(0, 1000), PosW'($urandom())});
+        oob.slots[count].src_slot = SlotW'($urandom());
+      end
+      fill += sizes[i];
+      oob.count = OobCountW'(count + 1);
+      oob.end_offset = OobEndW'(fill);
+    end
+    if (oob.count != 0) program_oob(s, oob, 1'b1);
   endfunction
 
   // The packer's snapshot: the oldest uncommitted unit a few units back, or
@@ -380,6 +468,7 @@ module thb_recover_tb;
   longint region_base  [4];
   longint region_units [4];
   longint dram_expected[longint];
+  longint expected_images[$];
 
   function automatic void size_image();
     longint meta;
@@ -394,94 +483,105 @@ module thb_recover_tb;
     region_units[2] = (64 * meta + 4095) / 4096;
     region_units[3] = (32 * longint'(cfg.pb_count) + 4095) / 4096;
     image_units = region_units[0] + region_units[1] + region_units[2] + region_units[3];
+    image_pbs_count = (image_units + UnitsPerPb - 1) / UnitsPerPb;
   endfunction
 
-  // Skip lists of the two areas, as the checkpoint left them
-  int area_skip[2][$];
+  longint image_pbs_count;
 
-  // The copies sit in units R and R + 1 of one PB
-  function automatic longint record_unit();
-    return image_units % UnitsPerPb == UnitsPerPb - 1 ? image_units + 1 : image_units;
+  // Anchor PB a follows the data PBs. The log writer keeps each anchor's next
+  // unit, and image PBs come from a pool of their own.
+  int     anchor_w       [CkptAnchors];
+  longint image_pool     [$];
+  longint erase_fail_pbs [longint];
+
+  function automatic longint anchor_pbn(int a);
+    return longint'(cfg.pb_count) + a;
   endfunction
 
-  // Image PB k is the k-th PB of the area that is not on its skip list
-  function automatic longint area_pb_offset(int area, longint image_pb);
-    longint left = image_pb;
-    for (longint pb = 0; pb < longint'(cfg.ckpt_area_pbs); pb++) begin
-      bit listed = 1'b0;
-      foreach (area_skip[area][i]) listed |= area_skip[area][i] == pb;
-      if (!listed) begin
-        if (left == 0) return pb;
-        left--;
-      end
+  // One image of generation gen, chained through its PBs; returns image PB 0
+  function automatic longint write_image(longint gen);
+    longint pbs[$];
+    for (longint k = 0; k < image_pbs_count; k++) begin
+      if (image_pool.size() == 0) image_pool.push_back(pool.pop_back());
+      pbs.push_back(image_pool.pop_front());
     end
-    return longint'(cfg.ckpt_area_pbs) + left;
-  endfunction
-
-  function automatic longint area_first(int area);
-    return longint'(cfg.pb_count) + area * longint'(cfg.ckpt_area_pbs);
-  endfunction
-
-  function automatic longint area_unit_pua(int area, longint unit);
-    return pua_of(area_first(area) + area_pb_offset(area, unit >> PosW), int'(unit % UnitsPerPb));
-  endfunction
-
-  // Where recovery reads copy c of candidate j
-  function automatic longint candidate_pua(int area, int j, int copy);
-    return pua_of(area_first(area) + (record_unit() >> PosW) + j,
-                  int'((record_unit() + copy) % UnitsPerPb));
-  endfunction
-
-  // Image units and the two record copies of one area; copies whose bit in
-  // copies is 0 are not written
-  function automatic void write_area(int area, longint gen, bit magic_ok = 1'b1,
-                                     bit units_ok = 1'b1, bit [1:0] copies = 2'b11);
-    thb_oob_t oob;
     for (longint unit = 0; unit < image_units; unit++) begin
+      thb_ckpt_image_oob_t oob;
+      int k;
+      k = int'(unit >> PosW);
       oob = '0;
       oob.stream = StreamCkpt;
-      oob.seq = SeqW'(gen);
-      oob_at[area_unit_pua(area, unit)] = oob;
+      oob.generation = SeqW'(gen);
+      oob.index = PbnW'(k);
+      oob.next = k + 1 < pbs.size() ? PbnW'(pbs[k+1]) : '1;
+      oob_at[pua_of(pbs[k], int'(unit % UnitsPerPb))] = thb_oob_t'(oob);
+      bad_at.delete(pua_of(pbs[k], int'(unit % UnitsPerPb)));
     end
-    for (int copy = 0; copy < 2; copy++) begin
-      thb_ckpt_record_t record;
-      record = '0;
-      record.stream = StreamCkpt;
-      record.generation = SeqW'(gen);
-      record.seq_next = rec_seq_next;
-      for (int s = 0; s < NumStreams; s++) begin
-        record.start[s].valid = rec_valid[s];
-        record.start[s].serial = rec_serial[s];
-        record.start[s].seq = rec_seq[s];
-        record.start[s].slot = rec_slot[s];
-        record.serial_next[s] = rec_serial_next[s];
-      end
-      record.units = 32'(units_ok ? image_units : image_units + 1);
-      record.magic = magic_ok ? CkptMagic : CkptMagic ^ 40'h1;
-      record.copy = 1'(copy);
-      foreach (area_skip[area][i]) begin
-        record.skip[i] = {1'b1, PbnW'(area_skip[area][i])};
-      end
-      oob = thb_oob_t'(record);
-      if (copies[copy]) begin
-        oob_at[area_unit_pua(area, record_unit() + copy)] = oob;
-      end
-    end
+    return pbs[0];
   endfunction
 
-  function automatic void expect_image(int area);
-    longint unit;
-    dram_expected.delete();
-    unit = 0;
-    for (int region = 0; region < 4; region++) begin
-      for (longint k = 0; k < region_units[region]; k++) begin
-        dram_expected[area_unit_pua(area, unit)] = region_base[region] + 4096 * k;
-        unit++;
-      end
+  // One copy of a record of generation gen at the anchor's next unit
+  function automatic void write_record(int a, longint gen, int copy, longint head,
+                                       logic [CkptAnchors-1:0] anchor_bad = '0,
+                                       logic [CkptAnchorW:0] next = '0, bit magic_ok = 1'b1,
+                                       bit units_ok = 1'b1, bit pbs_ok = 1'b1);
+    thb_ckpt_record_t record;
+    record = '0;
+    record.stream = StreamCkpt;
+    record.generation = SeqW'(gen);
+    record.seq_next = rec_seq_next;
+    for (int s = 0; s < NumStreams; s++) begin
+      record.start[s].valid = rec_valid[s];
+      record.start[s].serial = rec_serial[s];
+      record.start[s].seq = rec_seq[s];
+      record.start[s].slot = rec_slot[s];
+      record.serial_next[s] = rec_serial_next[s];
     end
+    record.units = 32'(units_ok ? image_units : image_units + 1);
+    record.magic = magic_ok ? CkptMagic : CkptMagic ^ 40'h1;
+    record.copy = 1'(copy);
+    record.image_head = PbnW'(head);
+    record.image_pbs = PbnW'(pbs_ok ? image_pbs_count : image_pbs_count + 1);
+    record.anchor_bad = anchor_bad;
+    record.next_ready = next[CkptAnchorW];
+    record.next_anchor = next[CkptAnchorW-1:0];
+    oob_at[pua_of(anchor_pbn(a), anchor_w[a])] = thb_oob_t'(record);
+    bad_at.delete(pua_of(anchor_pbn(a), anchor_w[a]));
+    anchor_w[a]++;
   endfunction
 
-  // The record the DUT should choose, set by each test
+  // A unit of the anchor that reads uncorrectable, as a failed program does
+  function automatic void write_bad_unit(int a);
+    bad_at[pua_of(anchor_pbn(a), anchor_w[a])] = FlashUncorrectable;
+    anchor_w[a]++;
+  endfunction
+
+  // A checkpoint: its image and both copies of its record in anchor a. The
+  // copies whose bit in copies is 0 are stepped over as failed programs,
+  // except that copy 1 is left erased when only copy 0 is written.
+  function automatic void write_area(int a, longint gen, bit magic_ok = 1'b1, bit units_ok = 1'b1,
+                                     bit [1:0] copies = 2'b11,
+                                     logic [CkptAnchorW:0] next = '0,
+                                     logic [CkptAnchors-1:0] anchor_bad = '0);
+    longint head;
+    head = write_image(gen);
+    if (copies[0]) write_record(a, gen, 0, head, anchor_bad, next, magic_ok, units_ok);
+    if (copies[1]) write_record(a, gen, 1, head, anchor_bad, next, magic_ok, units_ok);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the record search
+  // ---------------------------------------------------------------------------
+  // Written from the specification: the heads of the four anchors, the active
+  // anchor, its walk to the first erased unit and the checks of the record
+  // and its image chain.
+  typedef enum int {
+    AnchorUsed,
+    AnchorEmpty,
+    AnchorSuspect
+  } anchor_class_e;
+
+  bit                                   model_found;
   int                                   area_chosen;
   longint                               gen_chosen;
   logic   [NumStreams-1:0][   SeqW-1:0] rec_seq_chosen;
@@ -489,20 +589,176 @@ module thb_recover_tb;
   logic   [      SeqW-1:0]              rec_seq_next_chosen;
   logic   [NumStreams-1:0][SerialW-1:0] floor_chosen;
   logic   [NumStreams-1:0][SerialW-1:0] serial_next_chosen;
+  int                                   write_chosen;
+  logic   [CkptAnchors-1:0]             anchor_bad_chosen;
+  logic   [CkptAnchorW:0]               next_chosen;
+  longint                               chain_chosen         [$];
+  bit                                   image_ok_chosen;
+  int                                   anchor_reads_expected[CkptAnchors];
+
+  // valid 2, erased 1, unreadable 0
+  function automatic int anchor_kind(int a, int unit);
+    thb_ckpt_record_t record;
+    longint pua;
+    pua = pua_of(anchor_pbn(a), unit);
+    if (status_at(pua) == FlashErased) return 1;
+    if (status_at(pua) != FlashOk) return 0;
+    record = thb_ckpt_record_t'(oob_at[pua]);
+    if (record.stream == StreamCkpt && record.magic == CkptMagic &&
+        longint'(record.units) == image_units && longint'(record.image_pbs) == image_pbs_count)
+      return 2;
+    return 0;
+  endfunction
 
   function automatic longint load_floor_expected(int s);
     return longint'(floor_chosen[s]);
   endfunction
 
-  function automatic void choose_current(int area, longint gen);
-    area_chosen = area;
-    gen_chosen = gen;
-    rec_seq_chosen = rec_seq;
-    rec_slot_chosen = rec_slot;
-    rec_seq_next_chosen = rec_seq_next;
-    serial_next_chosen = rec_serial_next;
+  function automatic longint record_gen(longint pua);
+    thb_ckpt_record_t record;
+    record = thb_ckpt_record_t'(oob_at[pua]);
+    return longint'(record.generation);
+  endfunction
+
+  function automatic void model_record();
+    anchor_class_e cls[CkptAnchors];
+    longint first_gen[CkptAnchors];
+    int active;
+    int end_unit;
+    int best_unit;
+    longint best_gen;
+    int behind;
+    thb_ckpt_record_t r;
+    model_found = 1'b0;
+    image_ok_chosen = 1'b0;
+    chain_chosen.delete();
+    if (!cfg.ckpt_on) return;
+
+    // Heads
+    for (int a = 0; a < CkptAnchors; a++) begin
+      int bad;
+      bad = 0;
+      cls[a] = AnchorSuspect;
+      anchor_reads_expected[a] = 0;
+      for (int unit = 0; unit < UnitsPerPb; unit++) begin
+        int kind;
+        kind = anchor_kind(a, unit);
+        anchor_reads_expected[a]++;
+        if (kind == 2) begin
+          cls[a] = AnchorUsed;
+          first_gen[a] = record_gen(pua_of(anchor_pbn(a), unit));
+          break;
+        end
+        if (kind == 1) begin
+          cls[a] = bad >= 2 ? AnchorSuspect : AnchorEmpty;
+          break;
+        end
+        bad++;
+      end
+    end
+    active = -1;
+    for (int a = 0; a < CkptAnchors; a++) begin
+      if (cls[a] == AnchorUsed && (active < 0 || first_gen[a] > first_gen[active])) active = a;
+    end
+    if (active < 0) return;
+
+    // Walk the active anchor to its first erased unit
+    end_unit = UnitsPerPb;
+    best_unit = -1;
+    best_gen = 0;
+    behind = 0;
+    for (int unit = 0; unit < UnitsPerPb; unit++) begin
+      int kind;
+      kind = anchor_kind(active, unit);
+      if (kind == 1) begin
+        end_unit = unit;
+        break;
+      end
+      if (kind == 2) begin
+        longint gen;
+        gen = record_gen(pua_of(anchor_pbn(active), unit));
+        if (best_unit < 0 || gen > best_gen) begin
+          best_unit = unit;
+          best_gen = gen;
+          behind = 0;
+        end else if (gen == best_gen) begin
+          behind = 0;
+        end
+      end else begin
+        behind++;
+      end
+    end
+    if (best_unit < 0 || behind >= 2) return;
+    r = thb_ckpt_record_t'(oob_at[pua_of(anchor_pbn(active), best_unit)]);
+    if (r.next_ready && cls[r.next_anchor] == AnchorSuspect && !r.anchor_bad[r.next_anchor])
+      return;
+    if (longint'(r.image_head) >= longint'(cfg.pb_count)) return;
+
+    model_found = 1'b1;
+    area_chosen = active;
+    gen_chosen = longint'(r.generation) & 64'hffff_ffff;
+    rec_seq_next_chosen = r.seq_next;
     for (int s = 0; s < NumStreams; s++) begin
-      floor_chosen[s] = SerialW'(floor_of(s));
+      rec_seq_chosen[s] = r.start[s].seq;
+      rec_slot_chosen[s] = r.start[s].slot;
+      serial_next_chosen[s] = r.serial_next[s];
+      floor_chosen[s] = r.start[s].valid ? r.start[s].serial : r.serial_next[s];
+    end
+    write_chosen = end_unit;
+    anchor_bad_chosen = r.anchor_bad;
+    next_chosen = {r.next_ready, r.next_anchor};
+
+    // The image chain: every unit OK, of this generation and PB index, and
+    // the last PB's next all ones
+    image_ok_chosen = 1'b1;
+    chain_chosen.push_back(longint'(r.image_head));
+    for (longint unit = 0; unit < image_units; unit++) begin
+      longint k;
+      longint pua;
+      thb_ckpt_image_oob_t oob;
+      k = unit >> PosW;
+      if (k >= chain_chosen.size()) begin
+        image_ok_chosen = 1'b0;
+        break;
+      end
+      pua = pua_of(chain_chosen[k], int'(unit % UnitsPerPb));
+      oob = thb_ckpt_image_oob_t'(oob_at.exists(pua) ? oob_at[pua] : '0);
+      if (status_at(pua) != FlashOk || oob.stream != StreamCkpt ||
+          (longint'(oob.generation) & 64'hffff_ffff) != gen_chosen || longint'(oob.index) != k ||
+          (k == image_pbs_count - 1 ? oob.next != '1 : longint'(oob.next) >= longint'(cfg.pb_count))) begin
+        image_ok_chosen = 1'b0;
+      end else if (k + 1 < image_pbs_count && chain_chosen.size() == k + 1) begin
+        chain_chosen.push_back(longint'(oob.next));
+      end
+    end
+  endfunction
+
+  // The test's intent against the model: the record of generation gen in
+  // anchor a, or a failure when a is negative
+  function automatic void choose_current(int a, longint gen);
+    model_record();
+    if (a < 0) begin
+      if (model_found && image_ok_chosen) fail($sformatf("model takes generation %0d, the test expects a failure", gen_chosen));
+    end else if (!model_found || area_chosen != a || gen_chosen != gen) begin
+      fail($sformatf("model: found %0b anchor %0d generation %0d, the test expects anchor %0d generation %0d",
+                     model_found, area_chosen, gen_chosen, a, gen));
+    end
+  endfunction
+
+  function automatic void expect_image(int a = 0);
+    longint unit;
+    dram_expected.delete();
+    expected_images.delete();
+    unit = 0;
+    foreach (chain_chosen[k]) expected_images.push_back(chain_chosen[k]);
+    for (int region = 0; region < 4; region++) begin
+      for (longint k = 0; k < region_units[region]; k++) begin
+        if ((unit >> PosW) < chain_chosen.size()) begin
+          dram_expected[pua_of(chain_chosen[unit>>PosW], int'(unit % UnitsPerPb))] =
+              region_base[region] + 4096 * k;
+        end
+        unit++;
+      end
     end
   endfunction
 
@@ -512,9 +768,17 @@ module thb_recover_tb;
   ev_t    expected[$];
   longint expected_close[longint];
   longint expected_erased[longint];
+  longint expected_bad[longint];
+  longint expected_image_erase[longint];
+  longint erases_seen[longint];
+  longint images_seen[$];
   longint expected_array[longint];
   longint expected_seq_load;
   longint expected_units;
+  unit_t  replay_units_model[$];
+  int     expected_groups;
+  int     expected_joins;       // groups going on into the next unit
+  int     expected_host_ahead;  // host units taken ahead of older ones
   int     expected_unreadable;
 
   function automatic int count_of(thb_oob_t oob);
@@ -536,22 +800,65 @@ module thb_recover_tb;
     return -1;
   endfunction
 
+  // A PU of a batch ends only when the batch's next LU would not fit it
+  function automatic bit unit_full(thb_oob_t oob, thb_oob_t next);
+    int next_size;
+    next_size = count_of(next) >= 2 ? int'(next.slots[1].offset) : int'(next.end_offset);
+    return count_of(oob) == MaxLusPerPu || int'(oob.end_offset) + next_size > 4096;
+  endfunction
+
+  // First slot a unit sends: its stream's start slot in the unit at the start
+  function automatic int first_slot_of(int i);
+    thb_oob_t oob;
+    int s;
+    s = replay_units_model[i].stream;
+    oob = oob_at[pua_of(replay_units_model[i].pbn, replay_units_model[i].unit)];
+    return (oob.first_seq == rec_seq_chosen[s]) ? int'(rec_slot_chosen[s]) : 0;
+  endfunction
+
+  // Whether the group of the held LU goes on into unit i; group_len counts
+  // the group's LUs with the held one
+  function automatic bit unit_joins(thb_upd_lu_t held, int i, int group_len);
+    thb_oob_t oob;
+    int first;
+    oob = oob_at[pua_of(replay_units_model[i].pbn, replay_units_model[i].unit)];
+    first = first_slot_of(i);
+    if (int'(held.stream) != replay_units_model[i].stream || first >= count_of(oob)) return 1'b0;
+    return oob.slots[first].lpn / LusPerLb == held.lpn / LusPerLb &&
+        oob.slots[first].lpn > held.lpn && group_len < 64 && unit_full(oob_at[held.pua], oob);
+  endfunction
+
   function automatic void build_expected();
     longint placed[NumStreams][longint];
-    unit_t replay_units[$];
     longint high;
+    int queues[NumStreams][$];
+    bit have_tail;
+    int tail_k;
+    int group_len;
     expected.delete();
+    replay_units_model.delete();
     expected_close.delete();
     expected_erased.delete();
+    expected_bad.delete();
+    expected_image_erase.delete();
     expected_array.delete();
     expected_unreadable = 0;
     high = -1;
 
-    // Unit 0 of every data PB, or the unit that stands for it
+    // Unit 0 of every data PB, or the unit that stands for it. Image PBs of
+    // another generation are erased, and a PB without a unit that reads OK
+    // goes out of use unless unit 0 reads erased.
     for (longint pbn = 0; pbn < longint'(cfg.pb_count); pbn++) begin
       int unit;
       if (status_at(pua_of(pbn, 0)) == FlashErased) expected_erased[pbn] = 1;
       unit = scan_unit(pbn);
+      if (unit < 0 && status_at(pua_of(pbn, 0)) != FlashErased) expected_bad[pbn] = 1;
+      if (unit >= 0 && oob_at[pua_of(pbn, unit)].stream == StreamCkpt &&
+          (longint'(oob_at[pua_of(pbn, unit)].seq) & 64'hffff_ffff) != gen_chosen) begin
+        expected_image_erase[pbn] = 1;
+        if (erase_fail_pbs.exists(pbn)) expected_bad[pbn] = 1;
+        else expected_erased[pbn] = 1;
+      end
       if (unit >= 0 && oob_at[pua_of(pbn, unit)].stream != StreamCkpt) begin
         thb_oob_t oob;
         int s;
@@ -599,29 +906,69 @@ module thb_recover_tb;
           seen_ok = 1'b1;
           if (longint'(oob.seq) > high) high = longint'(oob.seq);
           if (oob.first_seq < rec_seq_chosen[s]) continue;
-          replay_units.push_back('{stream: s, pbn: pbn, unit: unit, seq: longint'(oob.seq), count: 0,
+          replay_units_model.push_back('{stream: s, pbn: pbn, unit: unit, seq: longint'(oob.seq), count: 0,
                                  first_seq: longint'(oob.first_seq), first_serial: 0,
                                  first_ok: first_ok});
         end
       end
     end
 
-    // Merge by sequence number
-    replay_units.sort() with (item.seq);
-    expected_units = replay_units.size();
-    foreach (replay_units[i]) begin
+    // Merge by sequence number, except that an open host group takes the
+    // host stream's next unit first when the group goes on into it. The
+    // last LU of each unit ends its group or not by the next unit taken.
+    replay_units_model.sort() with (item.seq);
+    expected_units = replay_units_model.size();
+    foreach (replay_units_model[i]) queues[replay_units_model[i].stream].push_back(i);
+    have_tail = 1'b0;
+    tail_k = 0;
+    group_len = 0;
+    expected_groups = 0;
+    expected_joins = 0;
+    expected_host_ahead = 0;
+    while (queues[0].size() + queues[1].size() + queues[2].size() != 0) begin
       thb_oob_t oob;
       ev_t ev;
       int first;
       int count;
       int s;
-      s = replay_units[i].stream;
-      oob = oob_at[pua_of(replay_units[i].pbn, replay_units[i].unit)];
-      if (replay_units[i].seq >= longint'(rec_seq_next_chosen)) begin
-        if (replay_units[i].first_ok) begin
+      int i;
+      bit joins;
+      s = -1;
+      if (have_tail && expected[tail_k].lu.stream == StreamHost && queues[0].size() != 0 &&
+          unit_joins(expected[tail_k].lu, queues[0][0], group_len)) begin
+        s = 0;
+        for (int t = 1; t < NumStreams; t++) begin
+          if (queues[t].size() != 0 &&
+              replay_units_model[queues[t][0]].seq < replay_units_model[queues[0][0]].seq)
+            s = -1;
+        end
+        if (s < 0) expected_host_ahead++;
+        s = 0;
+      end else begin
+        for (int t = 0; t < NumStreams; t++) begin
+          if (queues[t].size() != 0 &&
+              (s < 0 || replay_units_model[queues[t][0]].seq < replay_units_model[queues[s][0]].seq))
+            s = t;
+        end
+      end
+      i = queues[s].pop_front();
+      if (have_tail) begin
+        joins = unit_joins(expected[tail_k].lu, i, group_len);
+        expected[tail_k].lu.last = !joins;
+        if (joins) expected_joins++;
+        if (!joins) begin
+          group_len = 0;
+          expected_groups++;
+        end
+        have_tail = 1'b0;
+      end
+
+      oob = oob_at[pua_of(replay_units_model[i].pbn, replay_units_model[i].unit)];
+      if (replay_units_model[i].seq >= longint'(rec_seq_next_chosen)) begin
+        if (replay_units_model[i].first_ok) begin
           ev = '{
               kind: EvRecover,
-              pbn: replay_units[i].pbn,
+              pbn: replay_units_model[i].pbn,
               serial: longint'(oob.open_serial),
               count: 0,
               lu: '0,
@@ -631,7 +978,7 @@ module thb_recover_tb;
         end
         ev = '{
             kind: EvProgrammed,
-            pbn: replay_units[i].pbn,
+            pbn: replay_units_model[i].pbn,
             serial: 0,
             count: int'(oob.count),
             lu: '0,
@@ -640,20 +987,35 @@ module thb_recover_tb;
         expected.push_back(ev);
       end
       count = count_of(oob);
-      first = (oob.first_seq == rec_seq_chosen[s]) ? int'(rec_slot_chosen[s]) : 0;
+      first = first_slot_of(i);
       for (int slot = first; slot < count; slot++) begin
         thb_upd_lu_t lu;
         lu = '0;
         lu.stream = thb_stream_e'(s);
         lu.lpn = oob.slots[slot].lpn;
-        lu.pua = PuaW'(pua_of(replay_units[i].pbn, replay_units[i].unit));
+        lu.pua = PuaW'(pua_of(replay_units_model[i].pbn, replay_units_model[i].unit));
         lu.slot = SlotW'(slot);
         lu.src_pua = s == 0 ? PuaNull : oob.slots[slot].src_pua;
         lu.src_slot = s == 0 ? '0 : oob.slots[slot].src_slot;
-        lu.last = slot == count - 1 || (oob.slots[slot+1].lpn / LusPerLb != oob.slots[slot].lpn / LusPerLb);
-        ev = '{kind: EvLu, pbn: replay_units[i].pbn, serial: 0, count: 0, lu: lu, cycle: 0};
+        group_len++;
+        if (slot == count - 1) begin
+          have_tail = 1'b1;
+          tail_k = expected.size();
+        end else begin
+          lu.last = oob.slots[slot+1].lpn / LusPerLb != oob.slots[slot].lpn / LusPerLb ||
+              group_len == 64;
+          if (lu.last) begin
+            group_len = 0;
+            expected_groups++;
+          end
+        end
+        ev = '{kind: EvLu, pbn: replay_units_model[i].pbn, serial: 0, count: 0, lu: lu, cycle: 0};
         expected.push_back(ev);
       end
+    end
+    if (have_tail) begin
+      expected[tail_k].lu.last = 1'b1;
+      expected_groups++;
     end
 
     expected_seq_load = longint'(rec_seq_next_chosen);
@@ -710,6 +1072,8 @@ module thb_recover_tb;
   function automatic void clear_observed();
     seen.delete();
     dram_seen.delete();
+    erases_seen.delete();
+    images_seen.delete();
     oob_reads.delete();
     flash_tag_pua.delete();
     flash_due.delete();
@@ -885,6 +1249,17 @@ module thb_recover_tb;
             if (dram_seen.exists(pua)) fail($sformatf("PUA %h read to DRAM twice", pua));
             dram_seen[pua] = longint'(flash_cmd.dram_addr);
           end
+          FlashErase: begin
+            longint pbn;
+            pbn = pua >> PosW;
+            if (!expected_image_erase.exists(pbn)) begin
+              fail($sformatf("erase of PB %0d, which holds no image of another generation", pbn));
+            end
+            if (erases_seen.exists(pbn)) fail($sformatf("PB %0d erased twice", pbn));
+            if ((pua & (UnitsPerPb - 1)) != 0) fail("erase with a unit other than 0");
+            if (load_cycle < 0) fail("erase before load_valid");
+            erases_seen[pbn] = 1;
+          end
           default: fail($sformatf("unexpected flash op %0d", flash_cmd.op));
         endcase
         flash_pending[tag] = flash_cmd;
@@ -913,16 +1288,33 @@ module thb_recover_tb;
         load_cycle = cycle;
         if (inval_rsp_cycle < 0 || inval_rsp_cycle >= cycle)
           fail("load_valid before the invalidate-all answered");
-        if (int'(load_area) != area_chosen || longint'(load_gen) != gen_chosen) begin
+        if (int'(load_anchor) != area_chosen || longint'(load_gen) != gen_chosen) begin
           fail($sformatf(
-               "loaded area %0d generation %0d, expected area %0d generation %0d",
-               load_area,
+               "loaded anchor %0d generation %0d, expected anchor %0d generation %0d",
+               load_anchor,
                load_gen,
                area_chosen,
                gen_chosen
                ));
         end
         if (load_floor != floor_chosen) fail("floors differ");
+        if (int'(load_write) != write_chosen)
+          fail($sformatf("load_write %0d, expected %0d", load_write, write_chosen));
+        if (load_anchor_bad != anchor_bad_chosen || load_next != next_chosen)
+          fail("anchor_bad or next differ from the record");
+        if (longint'(load_image_pbs) != image_pbs_count) fail("load_image_pbs differs from I");
+        if (images_seen.size() != expected_images.size())
+          fail($sformatf("%0d image PBs named before load_valid, expected %0d", images_seen.size(),
+                         expected_images.size()));
+      end
+      if (image_valid) begin
+        if (load_cycle >= 0) fail("image PB named after load_valid");
+        if (int'(image_index) != images_seen.size() || images_seen.size() >= expected_images.size() ||
+            longint'(image_pbn) != expected_images[images_seen.size()]) begin
+          fail($sformatf("image PB %0d named as %0d, expected index %0d", image_index, image_pbn,
+                         images_seen.size()));
+        end
+        images_seen.push_back(longint'(image_pbn));
       end
 
       // Block table
@@ -954,12 +1346,12 @@ module thb_recover_tb;
           BlkProgrammed: begin
             if (blk_op.serial != '0) fail("BlkProgrammed with a serial");
           end
-          BlkErased: begin
-            ev.kind = EvErased;
-            if (blk_op.serial != '0 || blk_op.count != '0) fail("BlkErased with a count or serial");
+          BlkErased, BlkBad: begin
+            ev.kind = blk_op.op == BlkBad ? EvBad : EvErased;
+            if (blk_op.serial != '0 || blk_op.count != '0) fail("BlkErased or BlkBad with a count or serial");
             foreach (seen[i]) begin
-              if (seen[i].kind != EvErased) begin
-                fail("BlkErased after a replay operation");
+              if (!(seen[i].kind inside {EvErased, EvBad})) begin
+                fail("BlkErased or BlkBad after a replay operation");
                 break;
               end
             end
@@ -1076,6 +1468,17 @@ module thb_recover_tb;
               flash_cpl.status == FlashOk) begin
             flash_cpl.oob = oob_at[pua];
           end
+          if (flash_pending[tag].op == FlashErase) begin
+            if (erase_fail_pbs.exists(pua >> PosW)) begin
+              flash_cpl.status = FlashEraseFail;
+            end else begin
+              flash_cpl.status = FlashOk;
+              for (int unit = 0; unit < UnitsPerPb; unit++) begin
+                oob_at.delete(pua_of(pua >> PosW, unit));
+                bad_at.delete(pua_of(pua >> PosW, unit));
+              end
+            end
+          end
           flash_due[tag]  = -1;
           flash_cpl_valid = 1'b1;
         end
@@ -1091,14 +1494,12 @@ module thb_recover_tb;
     #2;
   endtask
 
-  // Areas get a spare PB on top of area_pbs
-  function automatic void configure(int pb_count, int area_pbs = 1);
+  // The second argument is kept for the callers and unused
+  function automatic void configure(int pb_count, int unused = 1);
     cfg = '0;
     cfg.lb_count = LbnW'($urandom_range(1, 5000));
     cfg.pb_count = PbnW'(pb_count);
-    cfg.ckpt_area_pbs = PbnW'(area_pbs + 1);
-    area_skip[0].delete();
-    area_skip[1].delete();
+    cfg.ckpt_on = 1'b1;
     cfg.dir_base = AddrW'(40'h01_0000_0000);
     cfg.heap_base = AddrW'(40'h02_0000_0000);
     cfg.heap_size =
@@ -1110,7 +1511,10 @@ module thb_recover_tb;
     clear_observed();
     fill_memory();
     size_image();
+    cfg.ckpt_pbs = PbnW'(image_pbs_count);
     dram_expected.delete();
+    // PBs for a few images, away from the history's PBs
+    for (int i = 0; i < 4 * image_pbs_count; i++) image_pool.push_back(pool.pop_back());
   endfunction
 
   task automatic pulse_start();
@@ -1133,6 +1537,7 @@ module thb_recover_tb;
     logic [LineAddrW-1:0] first;
     longint closes[longint];
     longint erased[longint];
+    longint bad[longint];
     if (dones != 1 || fails != 0 || busy) begin
       fail($sformatf("%s: %0d done, %0d fail, busy %0b", name, dones, fails, busy));
     end
@@ -1160,10 +1565,11 @@ module thb_recover_tb;
            "%s: %0d image reads, expected %0d", name, dram_seen.size(), dram_expected.size()));
     end
 
-    // Record reads and every data PB's unit 0 read
-    for (int area = 0; area < 2; area++) begin
-      if (!oob_reads.exists(candidate_pua(area, 0, 0))) begin
-        fail($sformatf("%s: record of area %0d not read", name, area));
+    // Every anchor's head and every data PB's unit 0 read
+    for (int a = 0; a < CkptAnchors; a++) begin
+      for (int unit = 0; unit < anchor_reads_expected[a]; unit++) begin
+        if (!oob_reads.exists(pua_of(anchor_pbn(a), unit)))
+          fail($sformatf("%s: unit %0d of anchor %0d not read", name, unit, a));
       end
     end
     for (longint pbn = 0; pbn < longint'(cfg.pb_count); pbn++) begin
@@ -1197,6 +1603,12 @@ module thb_recover_tb;
         if (erased.exists(seen[i].pbn) || !expected_erased.exists(seen[i].pbn))
           fail($sformatf("%s: unexpected BlkErased for PB %0d", name, seen[i].pbn));
         erased[seen[i].pbn] = 1;
+        continue;
+      end
+      if (seen[i].kind == EvBad) begin
+        if (bad.exists(seen[i].pbn) || !expected_bad.exists(seen[i].pbn))
+          fail($sformatf("%s: unexpected BlkBad for PB %0d", name, seen[i].pbn));
+        bad[seen[i].pbn] = 1;
         continue;
       end
       if (seen[i].kind == EvClose) begin
@@ -1243,6 +1655,15 @@ module thb_recover_tb;
     foreach (expected_erased[pbn]) begin
       if (!erased.exists(pbn)) fail($sformatf("%s: erased PB %0d not sent BlkErased", name, pbn));
     end
+    foreach (expected_bad[pbn]) begin
+      if (!bad.exists(pbn)) fail($sformatf("%s: PB %0d not sent BlkBad", name, pbn));
+    end
+    foreach (expected_image_erase[pbn]) begin
+      if (!erases_seen.exists(pbn)) fail($sformatf("%s: image PB %0d not erased", name, pbn));
+    end
+    if (images_seen.size() != expected_images.size())
+      fail($sformatf("%s: %0d image PBs named, expected %0d", name, images_seen.size(),
+                     expected_images.size()));
 
     $display(
         "%s: PB_COUNT %0d, image %0d units, %0d units replayed, %0d events, %0d PBs placed, %0d cycles, enable %0.1f%%",
@@ -1364,6 +1785,92 @@ module thb_recover_tb;
         recover_once("erased old PBs", 100, 80, 40, 60);
         recover_once("uncorrectable unit", 100, 40, 60, 20, 1'b1);
       end
+      "groups": begin
+        int host_ahead_total;
+        host_ahead_total = 0;
+        // Batches of 100-byte LUs in one LB with rising LPNs. No last PU is
+        // full, so every batch must go out as a group of its own.
+        begin
+          longint gen;
+          int batches;
+          longint lpn;
+          configure(96, 1);
+          take_checkpoint();
+          batches = 0;
+          lpn = 7 * LusPerLb;
+          for (int b = 0; b < 8; b++) begin
+            int lus;
+            lus = $urandom_range(1, 36);
+            if (lus % MaxLusPerPu == 0) lus++;
+            program_batch(int'(StreamHost), lpn, lus, 1, 100);
+            lpn = last_lpn(int'(StreamHost)) + $urandom_range(1, 10);
+            batches++;
+          end
+          gen = $urandom_range(2, 100000);
+          write_area(0, gen);
+          choose_current(0, gen);
+          expect_image(0);
+          build_expected();
+          if (expected_groups != batches)
+            fail($sformatf("model: %0d groups for %0d batches", expected_groups, batches));
+          pulse_start();
+          wait_end();
+          check_success("batches in one LB");
+        end
+        // 4,096-byte LUs in LPN order: batches cannot be told apart, so the
+        // groups run across them up to 64 LUs
+        begin
+          longint gen;
+          longint lpn;
+          configure(96, 1);
+          max_pb_len = 200;
+          take_checkpoint();
+          lpn = 3 * LusPerLb + 500;
+          foreach (seq_batch_lus[b]) begin
+            program_batch(int'(StreamGc), lpn, seq_batch_lus[b], 1, 4096);
+            lpn = last_lpn(int'(StreamGc)) + 1;
+          end
+          gen = $urandom_range(2, 100000);
+          write_area(0, gen);
+          choose_current(0, gen);
+          expect_image(0);
+          build_expected();
+          if (expected_joins == 0) fail("model: no group across units");
+          pulse_start();
+          wait_end();
+          check_success("4096-byte LUs");
+          max_pb_len = 6;
+        end
+        // Batches of every stream over one to three LBs, with units of other
+        // streams between their units and the checkpoint among them
+        for (int i = 0; i < 4; i++) begin
+          longint gen;
+          configure(200, 1);
+          max_pb_len = $urandom_range(2, 40);
+          upd_ready_percent = $urandom_range(20, 100);
+          for (int b = 0; b < 30; b++) begin
+            if (b == 10) take_checkpoint();
+            interleave_percent = (i == 0) ? 0 : 20;
+            program_batch($urandom_range(NumStreams - 1),
+                          longint'($urandom_range(0, 8)) * LusPerLb + $urandom_range(0, 900),
+                          $urandom_range(1, 64), $urandom_range(1, 3), 0);
+          end
+          interleave_percent = 0;
+          gen = $urandom_range(2, 100000);
+          write_area(0, gen);
+          choose_current(0, gen);
+          expect_image(0);
+          build_expected();
+          host_ahead_total += expected_host_ahead;
+          $display("mixed batches %0d: %0d groups, %0d across units, %0d host units ahead", i,
+                   expected_groups, expected_joins, expected_host_ahead);
+          pulse_start();
+          wait_end();
+          check_success($sformatf("mixed batches %0d", i));
+        end
+        if (host_ahead_total == 0) fail("no host unit was taken ahead of an older unit");
+        max_pb_len = 6;
+      end
       "erased_pbs": begin
         // Most PBs below the floors erased after the checkpoint, a slow rebuild
         rebuild_min = 300;
@@ -1412,164 +1919,211 @@ module thb_recover_tb;
         end
       end
       "records": begin
-        // Newer record invalid in three ways, so the older one is taken
-        for (int variant = 0; variant < 4; variant++) begin
+        // The log and the choice of the active anchor and its newest record
+        for (int variant = 0; variant < 7; variant++) begin
           longint gen;
-          logic [NumStreams-1:0][SeqW-1:0] seq_new;
+          int a;
           configure(96, 1);
           gen = build_history(40, 40, 20, 1'b0);
-          write_area(0, gen - 5);
-          choose_current(0, gen - 5);
+          a = $urandom_range(0, CkptAnchors - 1);
           case (variant)
-            0: write_area(1, gen, 1'b0, 1'b1);
-            1: write_area(1, gen, 1'b1, 1'b0);
+            0: begin
+              // Records over all four anchors, the active one by first
+              // generation, full anchors before it
+              for (int i = 0; i < CkptAnchors; i++) begin
+                int b;
+                b = (a + 1 + i) % CkptAnchors;
+                if (b == a) break;
+                for (int r = 0; r < 3; r++) write_area(b, gen - 100 + 10 * i + r);
+              end
+              write_area(a, gen - 2);
+              write_area(a, gen);
+              choose_current(a, gen);
+            end
+            1: begin
+              // Newer units with a wrong magic, a wrong U and a wrong I count
+              // as unreadable, one of them is allowed
+              write_area(a, gen);
+              write_record(a, gen + 1, 0, 0, '0, '0, 1'b0);
+              choose_current(a, gen);
+            end
             2: begin
-              // Uncorrectable record with an erased copy 1, cut by a reset
-              write_area(1, gen, 1'b1, 1'b1, 2'b01);
-              bad_at[area_unit_pua(1, record_unit())] = FlashUncorrectable;
+              write_area(a, gen);
+              write_record(a, gen + 1, 0, 0, '0, '0, 1'b1, 1'b0);
+              choose_current(a, gen);
+            end
+            3: begin
+              write_area(a, gen);
+              write_record(a, gen + 1, 0, 0, '0, '0, 1'b1, 1'b1, 1'b0);
+              choose_current(a, gen);
+            end
+            4: begin
+              // Copy 0 followed by an erased unit, cut by a reset: taken
+              write_area(a, gen - 1);
+              write_area(a, gen, 1'b1, 1'b1, 2'b01);
+              choose_current(a, gen);
+            end
+            5: begin
+              // Stepped-over units before and between the copies, and unit 0
+              // of the anchor unreadable
+              write_bad_unit(a);
+              write_area(a, gen - 1);
+              begin
+                longint head;
+                head = write_image(gen);
+                write_record(a, gen, 0, head);
+                write_bad_unit(a);
+                write_record(a, gen, 1, head);
+              end
+              choose_current(a, gen);
             end
             default: begin
-              // Both valid, the newer in area 1
-              write_area(1, gen);
-              choose_current(1, gen);
+              // A full anchor: no erased unit, so the write point is 1,024
+              longint head;
+              head = write_image(gen - 1);
+              while (anchor_w[a] < UnitsPerPb - 2) write_record(a, gen - 1, anchor_w[a] % 2, head);
+              write_area(a, gen);
+              choose_current(a, gen);
+              if (write_chosen != UnitsPerPb) fail("model: a full anchor has a write point");
             end
           endcase
-          seq_new = rec_seq;
-          expect_image(area_chosen);
+          expect_image();
           build_expected();
           pulse_start();
           wait_end();
-          check_success($sformatf("record variant %0d", variant));
+          check_success($sformatf("records %0d", variant));
         end
       end
       "record_copies": begin
-        // Two copies, skipped PBs and the rule against falling back past a
-        // record that may be newer. Area 0 holds generation gen - 5, area 1
-        // generation gen unless the variant says otherwise.
-        for (int variant = 0; variant < 13; variant++) begin
+        // Unreadable units after the newest record, suspect anchors, and the
+        // image checks
+        for (int variant = 0; variant < 12; variant++) begin
           longint gen;
+          int a;
+          int b;
           bit expect_fail;
-          configure(96, 3);
-          if (variant == 12) begin
-            cfg.heap_size = AddrW'(5 * 1024 * 1024 + 100);
-            size_image();
-          end
+          configure(96, 1);
           gen = build_history(40, 40, 20, 1'b0);
+          a = $urandom_range(0, CkptAnchors - 1);
+          b = (a + 1) % CkptAnchors;
           expect_fail = 1'b0;
-          write_area(0, gen - 5);
-          choose_current(0, gen - 5);
           case (variant)
             0: begin
-              // Copy 0 of the newer record unreadable, copy 1 is enough
-              write_area(1, gen);
-              bad_at[area_unit_pua(1, record_unit())] = FlashUncorrectable;
-              choose_current(1, gen);
+              // Copy 0 of the newest record unreadable, copy 1 is enough
+              write_area(a, gen - 1);
+              write_area(a, gen);
+              bad_at[pua_of(anchor_pbn(a), anchor_w[a] - 2)] = FlashUncorrectable;
+              choose_current(a, gen);
             end
             1: begin
-              // Both copies of a committed newer record unreadable: GC may
-              // have erased PBs that only the older floors protect
-              write_area(1, gen);
-              bad_at[area_unit_pua(1, record_unit())] = FlashUncorrectable;
-              bad_at[area_unit_pua(1, record_unit() + 1)] = FlashUncorrectable;
-              expect_fail = 1'b1;
+              // Copy 1 unreadable
+              write_area(a, gen - 1);
+              write_area(a, gen);
+              bad_at[pua_of(anchor_pbn(a), anchor_w[a] - 1)] = FlashUncorrectable;
+              choose_current(a, gen);
             end
             2: begin
-              // The newer record skipped PB 0, which reads uncorrectable
-              area_skip[1] = '{0};
-              write_area(1, gen);
-              for (int unit = 0; unit < UnitsPerPb; unit++) begin
-                bad_at[pua_of(area_first(1), unit)] = FlashUncorrectable;
-              end
-              choose_current(1, gen);
+              // One unreadable unit after the newest record
+              write_area(a, gen);
+              write_bad_unit(a);
+              choose_current(a, gen);
             end
             3: begin
-              // A bad PB on the older record's list among its candidates
-              area_skip[0] = '{int'(record_unit() >> PosW)};
-              write_area(0, gen - 5);
-              for (int copy = 0; copy < 2; copy++) begin
-                bad_at[candidate_pua(0, 0, copy)] = FlashUncorrectable;
-              end
-              write_area(1, gen);
-              choose_current(1, gen);
+              // Two: they may be both copies of a newer record
+              write_area(a, gen);
+              write_bad_unit(a);
+              write_bad_unit(a);
+              choose_current(-1, 0);
+              expect_fail = 1'b1;
             end
             4: begin
-              // An unreadable candidate that no record explains
-              write_area(1, gen);
-              choose_current(1, gen);
-              bad_at[candidate_pua(0, 1, 0)] = FlashUncorrectable;
-              bad_at[candidate_pua(0, 1, 1)] = FlashUncorrectable;
+              // A suspect anchor that the record names as prepared
+              for (int i = 0; i < 3; i++) write_bad_unit(b);
+              write_area(a, gen, 1'b1, 1'b1, 2'b11, {1'b1, 2'(b)});
+              choose_current(-1, 0);
               expect_fail = 1'b1;
             end
             5: begin
-              // A newer copy whose own list does not place it where it was
-              // read (left in a PB that a later checkpoint skipped) is not
-              // valid
-              thb_oob_t stale;
-              write_area(1, gen);
-              choose_current(1, gen);
-              stale = oob_at[candidate_pua(1, 0, 0)];
-              stale.seq = SeqW'(gen + 3);
-              oob_at[candidate_pua(1, 1, 0)] = stale;
+              // The same anchor marked bad by the record is ignored
+              for (int i = 0; i < 3; i++) write_bad_unit(b);
+              write_area(a, gen, 1'b1, 1'b1, 2'b11, {1'b1, 2'(b)}, 4'(1 << b));
+              choose_current(a, gen);
             end
             6: begin
-              // An image unit of a later attempt: the newer copy never
-              // committed, so the image is read again from area 0
-              write_area(1, gen);
-              oob_at[area_unit_pua(1, image_units - 1)].seq = SeqW'(gen + 1);
-            end
-            10: begin
-              // An uncorrectable image unit is no proof of a later attempt
-              write_area(1, gen);
-              bad_at[area_unit_pua(1, image_units / 2)] = FlashUncorrectable;
-              expect_image(1);
-              expect_fail = 1'b1;
-            end
-            12: begin
-              // An image of two PBs with a skipped PB between them, and the
-              // copies in the third PB of the area
-              area_skip[1] = '{1};
-              write_area(1, gen);
-              choose_current(1, gen);
-            end
-            11: begin
-              // An erased image unit with no copy in the other area
-              oob_at.delete(candidate_pua(0, 0, 0));
-              oob_at.delete(candidate_pua(0, 0, 1));
-              write_area(1, gen);
-              oob_at.delete(area_unit_pua(1, 0));
-              expect_image(1);
-              expect_fail = 1'b1;
+              // A suspect anchor that no record names is ignored, and an
+              // empty anchor with one unreadable unit
+              for (int i = 0; i < 2; i++) write_bad_unit(b);
+              write_bad_unit((a + 2) % CkptAnchors);
+              write_area(a, gen, 1'b1, 1'b1, 2'b11, {1'b0, 2'(b)});
+              choose_current(a, gen);
             end
             7: begin
-              // A newer checkpoint cut during its erases: both copies erased
-              write_area(1, gen, 1'b1, 1'b1, 2'b00);
+              // An image unit of another generation fails the image
+              write_area(a, gen);
+              choose_current(a, gen);
+              expect_image();
+              begin
+                longint pua;
+                pua = pua_of(expected_images[0], 0);
+                oob_at[pua].seq = SeqW'(gen + 1);
+              end
+              expect_fail = 1'b1;
             end
             8: begin
-              // Copy 1 unreadable and copy 0 valid
-              write_area(1, gen);
-              bad_at[area_unit_pua(1, record_unit() + 1)] = FlashUncorrectable;
-              choose_current(1, gen);
+              // An image unit with the wrong index fails the image
+              write_area(a, gen);
+              choose_current(a, gen);
+              expect_image();
+              begin
+                thb_ckpt_image_oob_t oob;
+                longint pua;
+                pua = pua_of(expected_images[0], int'(image_units - 1) % UnitsPerPb);
+                oob = thb_ckpt_image_oob_t'(oob_at[pua]);
+                oob.index = oob.index + 1'b1;
+                oob_at[pua] = thb_oob_t'(oob);
+              end
+              expect_fail = 1'b1;
+            end
+            9: begin
+              // The last image PB's next is not all ones
+              write_area(a, gen);
+              choose_current(a, gen);
+              expect_image();
+              begin
+                thb_ckpt_image_oob_t oob;
+                longint pua;
+                pua = pua_of(expected_images[$], 0);
+                oob = thb_ckpt_image_oob_t'(oob_at[pua]);
+                oob.next = PbnW'(3);
+                oob_at[pua] = thb_oob_t'(oob);
+              end
+              expect_fail = 1'b1;
+            end
+            10: begin
+              // Image PBs of an older and of a newer attempt in the scan
+              // are erased and returned, one of them failing its erase
+              longint older;
+              longint newer;
+              write_area(b, gen - 1);
+              write_area(a, gen);
+              newer = write_image(gen + 1);
+              older = write_image(gen - 3);
+              erase_fail_pbs[older] = 1;
+              choose_current(a, gen);
             end
             default: begin
-              // Copies in the second candidate PB after one skip, both areas
-              oob_at.delete(candidate_pua(0, 0, 0));
-              oob_at.delete(candidate_pua(0, 0, 1));
-              area_skip[0] = '{0};
-              area_skip[1] = '{int'(record_unit() >> PosW)};
-              write_area(0, gen - 5);
-              write_area(1, gen);
-              choose_current(1, gen);
+              // An image PB released since the checkpoint reads erased
+              longint older;
+              older = write_image(gen - 1);
+              for (int unit = 0; unit < UnitsPerPb; unit++) begin
+                oob_at.delete(pua_of(older, unit));
+              end
+              write_area(a, gen);
+              choose_current(a, gen);
             end
           endcase
           if (!expect_fail) begin
-            longint first_pass[longint];
-            first_pass.delete();
-            if (variant == 6) begin
-              expect_image(1);
-              first_pass = dram_expected;
-            end
-            expect_image(area_chosen);
-            foreach (first_pass[pua]) dram_expected[pua] = first_pass[pua];
+            expect_image();
             build_expected();
           end
           pulse_start();
@@ -1578,15 +2132,6 @@ module thb_recover_tb;
             check_failure($sformatf("record copies %0d", variant), 1'b0);
           end else begin
             check_success($sformatf("record copies %0d", variant));
-            for (int area = 0; area < 2; area++) begin
-              logic [CkptSkipMax-1:0][PbnW:0] want;
-              want = '0;
-              foreach (area_skip[area][i]) want[i] = {1'b1, PbnW'(area_skip[area][i])};
-              if (load_skip[area] != want) begin
-                fail($sformatf("record copies %0d: skip list of area %0d is %h, expected %h",
-                               variant, area, load_skip[area], want));
-              end
-            end
           end
         end
       end
@@ -1647,18 +2192,26 @@ module thb_recover_tb;
         end
       end
       "no_record": begin
-        for (int variant = 0; variant < 3; variant++) begin
+        // Every anchor empty or suspect, a record of another configuration,
+        // and checkpoints off
+        for (int variant = 0; variant < 4; variant++) begin
           configure(64, 1);
           void'(build_history(20, 20, 0, 1'b0));
           if (variant == 1) write_area(0, 7, 1'b0, 1'b1);
           if (variant == 2) begin
-            write_area(1, 7, 1'b1, 1'b0);
-            cfg.ckpt_area_pbs = '0;
+            for (int a = 0; a < CkptAnchors; a++) begin
+              for (int i = 0; i < 2; i++) write_bad_unit(a);
+            end
           end
-          choose_current(0, 0);
+          if (variant == 3) begin
+            write_area(1, 7);
+            cfg.ckpt_on = 1'b0;
+          end
+          choose_current(-1, 0);
           pulse_start();
           wait_end();
           check_failure($sformatf("no record %0d", variant), 1'b0);
+          if (variant == 3 && oob_reads.size() != 0) fail("no record 3: read with checkpoints off");
         end
       end
       "image_fail": begin
