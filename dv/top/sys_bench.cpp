@@ -966,6 +966,19 @@ void SysBench::format() {
   write_reg(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
 }
 
+void SysBench::forget_drive() {
+  check(host_idle(), "host model reset with requests open");
+  versions_.clear();
+  pending_.clear();
+  waiting_tokens_.clear();
+  victims_.clear();
+  history_.clear();
+  erase_issued_.clear();
+  scrub_reads_of_.clear();
+  flash.restart_order();
+  formatted_ = false;
+}
+
 bool SysBench::irq() const { return top.irq_o; }
 
 void SysBench::reconfigure(const std::vector<std::pair<uint32_t, uint32_t>>& writes) {

@@ -145,6 +145,9 @@ class SysBench {
   void write_reg(uint32_t addr, uint32_t data);
   void write_config();
   void format();
+  // Before a second format: the host model forgets every write, and the
+  // format's erases are expected again. The host must be idle.
+  void forget_drive();
   void reconfigure(const std::vector<std::pair<uint32_t, uint32_t>>& writes);
   void set_gc_threshold(uint32_t value) { reconfigure({{THB_REG_GC_THRESHOLD, value}}); }
   void set_scrub(uint32_t period, uint32_t age, uint32_t count);

@@ -9,6 +9,7 @@
 
 #include "Vthb_top.h"
 #include "bench.h"
+#include "sys_bench.h"
 #include "thb_regs.h"
 
 namespace thb::top {
@@ -525,65 +526,167 @@ int test_write_flash_fail(const Args& args) {
   });
 }
 
-// Host writes stall at the free-pool reserve; a reset frees the block
+// The host fills the pool to the reserve with new LPNs, so GC has nothing to
+// gain: the drive is full, the host takes one PB from the reserve, and from
+// then on writes are refused until a format
 int test_write_reserve(const Args& args) {
-  Env::Options options = write_options(args.seed);
-  options.drive.pb_count = 6;
-  options.drive.reserve = 4;
-  // GC stays off: every PB here is full of live LUs, and the stall alone is
-  // under test (GC at the reserve is covered by the GC tests)
-  options.drive.gc_threshold = 0;
-  return run_test("write_reserve", options, args, [&](Env& env) {
-    bring_up_drive(env);
-    full_speed(env);
-    fast_sizes(env);
-    env.set_watchdog(1000000);
+  sys::Drive drive;
+  drive.lb_count = 8;
+  drive.pb_count = 8;
+  drive.reserve = 4;
+  drive.gc_threshold = drive.reserve + 1;
+  drive.watchdog = 300000;
+  drive.max_cycles = 6000000;
+  return sys::run_bench("write_reserve", args, drive, [](sys::SysBench& bench) {
+    const uint32_t reserve = bench.drive.reserve;
+    bench.write_errors.insert(kRspErrFull);
+    bench.traffic.size_delay_max = 8;
+    bench.format();
 
-    // Two PBs for the host, then the stall
+    // Only DRIVE_FULL drives irq_o, so its rise dates the full event
+    bench.write_reg(THB_REG_IRQ_ENABLE, THB_IRQ_DRIVE_FULL_MASK);
+
+    // New LPNs in order, with a lookup of a random earlier one now and then
     auto next = std::make_shared<uint64_t>(0);
-    env.cmd().set_source(
-        [next](Request& request) {
-          request.op = kWrite;
-          request.lpn = (*next)++;
-          request.size = 4096;
+    const uint64_t lpns = uint64_t{bench.drive.lb_count} * ref::kLusPerLb;
+    sys::SysBench* host = &bench;
+    bench.set_source(
+        [next, host](sys::SysBench::Ask& ask) {
+          if (*next > 256 && host->env.chance(0.02)) {
+            ask.op = kLookup;
+            ask.lpn = host->env.random() % *next;
+            return true;
+          }
+          ask.op = kWrite;
+          ask.lpn = (*next)++;
+          ask.size = 4096;
           return true;
         },
-        2048 + 40);
-    env.run_until([&] { return env.cmd().stats().writes_ok >= 2048; }, 400000);
-    env.tick(3000);
-    const uint64_t committed = env.cmd().stats().writes_ok;
-    const uint32_t status = env.read_reg(THB_REG_STATUS);
-    const uint32_t free_pbs = env.read_reg(THB_REG_FREE_PBS);
-    env.note(std::to_string(committed) + " writes committed before the stall, FREE_PBS " +
-             std::to_string(free_pbs) + ", STATUS " + std::to_string(status));
-    env.check(committed >= 1024 && committed <= 2048, "writes did not stop at the reserve");
-    env.check(env.cmd().outstanding() > 0, "no write waits at the reserve");
-    env.check(status & THB_STATUS_HOST_STALL_MASK, "STATUS.HOST_STALL low at the reserve");
-    env.check(free_pbs == 4, "FREE_PBS " + std::to_string(free_pbs) + " at the stall, want 4");
-    env.check(env.read_reg(THB_REG_IRQ_STATUS) & THB_IRQ_RESERVE_MASK, "RESERVE not set");
-    env.check(env.read_reg(THB_REG_RESERVE_STALLS) >= 1, "RESERVE_STALLS did not count");
+        lpns);
+    bench.run_until([&] { return bench.irq() || bench.host_idle(); }, 4000000);
+    const uint64_t full_at = bench.now();
+    bench.check(bench.irq(), "no DRIVE_FULL interrupt after " + std::to_string(*next) +
+                                 " new LPNs on " + std::to_string(bench.drive.pb_count) + " PBs");
+    if (!bench.irq()) return;
 
-    // Lookups still run while the writes wait
-    for (unsigned i = 0; i < 20; ++i) {
-      Request request;
-      request.lpn = env.random() % (committed > 256 ? committed - 256 : 1);
-      env.cmd().push(request);
+    // The host's PB from the reserve takes the writes in flight and those
+    // that follow, until fewer than 128 of its units are left. The status is
+    // sampled, because it can be set for a few cycles only before that grant.
+    bool status_seen = false;
+    bench.run_until(
+        [&] {
+          if (bench.now() % 64 == 0) {
+            status_seen = status_seen ||
+                          (bench.read_reg(THB_REG_STATUS) & THB_STATUS_DRIVE_FULL_MASK) != 0;
+          }
+          return bench.refusals().size() >= 2 * kTags || bench.host_idle();
+        },
+        3000000);
+    bench.check(bench.refusals().size() >= 2 * kTags,
+                "only " + std::to_string(bench.refusals().size()) +
+                    " writes refused after the pool reached the reserve");
+    bench.set_source(nullptr, 0);
+    bench.drain(2000000);
+    const uint32_t status = bench.read_reg(THB_REG_STATUS);
+    status_seen = status_seen || (status & THB_STATUS_DRIVE_FULL_MASK) != 0;
+    bench.check(status_seen, "STATUS.DRIVE_FULL never read 1");
+    bench.check(status & THB_STATUS_DRIVE_FULL_MASK, "STATUS.DRIVE_FULL low once the PB from "
+                                                     "the reserve is used up");
+    bench.check((status & THB_STATUS_GC_BUSY_MASK) == 0, "GC busy on a drive of live LUs");
+
+    // Writes taken after the interrupt fill the PB from the reserve up to its
+    // last 128 units, less the at most 64 writes in flight at the full event
+    uint64_t after = 0;
+    for (uint64_t lpn : bench.written()) after += bench.accepted_after(lpn, full_at) != 0;
+    bench.check(after >= 1024 - 128 - kTags && after < 1024 + 128,
+                std::to_string(after) + " writes taken after the DRIVE_FULL interrupt were "
+                "answered RspOk, want one PB from the reserve less 128 units");
+
+    // The drive stays full: new LPNs and overwrites alike are refused, lookups
+    // are served, and nothing is erased
+    const uint32_t free_pbs = bench.read_reg(THB_REG_FREE_PBS);
+    bench.check(free_pbs < reserve, "FREE_PBS " + std::to_string(free_pbs) +
+                                        " with the PB from the reserve taken, want below " +
+                                        std::to_string(reserve));
+    bench.check(*next + kTags <= lpns, "no new LPN left for the writes to a full drive");
+    const uint64_t ok_before = bench.writes_ok();
+    const size_t refused_before = bench.refusals().size();
+    const uint64_t lookups_before = bench.lookups_done();
+    for (unsigned i = 0; i < kTags; ++i) {
+      bench.write(*next + i, 4096);
+      bench.write(lpn_of(0, i * 7), 4096);
+      if (i % 2 == 0) bench.lookup(bench.env.random() % *next);
     }
-    env.run_until([&] { return env.cmd().stats().lookup_responses == 20; }, 20000);
-    env.check(env.cmd().stats().lookup_responses == 20, "lookups blocked by the stall");
+    bench.drain(400000);
+    bench.tick(100000);
+    bench.check(bench.writes_ok() == ok_before,
+                std::to_string(bench.writes_ok() - ok_before) + " writes taken on a full drive");
+    bench.check(bench.refusals().size() == refused_before + 2 * kTags,
+                "not every write to a full drive was refused");
+    bench.check(bench.lookups_done() == lookups_before + kTags / 2,
+                "lookups were not served on a full drive");
+    bench.check(bench.read_reg(THB_REG_STATUS) & THB_STATUS_DRIVE_FULL_MASK,
+                "STATUS.DRIVE_FULL fell on a drive of live LUs");
+    bench.check(bench.read_reg(THB_REG_FREE_PBS) == free_pbs, "FREE_PBS moved on a full drive");
+    bench.check(bench.flash.take_erase_log().empty(), "a PB was erased on a drive of live LUs");
 
-    // Reset with writes stalled, a write offered in the first cycle after it
-    env.cmd().set_source(nullptr);
-    env.reset(3);
-    env.cmd().push(write_of(2, 5, 4096));
-    env.tick(50);
-    env.check(env.cmd().stats().accepted == 0, "request accepted before CTRL.ENABLE");
-    env.format(true);
-    env.set_watchdog(60000);
-    env.drain(100000);
-    env.check(env.cmd().stats().accepted == 1, "write not accepted after the format");
-    write_range(env, 3, 0, 200, 0);
-    env.check_drive(DriveCheck{});
+    // Refusals: RspErrFull within 16 cycles, never for a write taken before the
+    // drive was full. The event reaches irq_o two cycles after the status can
+    // refuse, and a write sees the status of the cycle before its transfer.
+    unsigned reported = 0;
+    for (const sys::SysBench::Refusal& refusal : bench.refusals()) {
+      std::string fault;
+      if (refusal.status != kRspErrFull) {
+        fault = "refused with " + std::string(rsp_name(refusal.status));
+      } else if (refusal.answered - refusal.accepted > 16) {
+        fault = "refused " + std::to_string(refusal.answered - refusal.accepted) +
+                " cycles after its request";
+      } else if (refusal.accepted + 3 < full_at) {
+        fault = "taken at cycle " + std::to_string(refusal.accepted) +
+                " and refused, before the DRIVE_FULL interrupt at " + std::to_string(full_at);
+      }
+      if (!fault.empty() && reported++ < 4) {
+        bench.fail("write to " + sys::lpn_text(refusal.lpn) + " " + fault);
+      }
+    }
+
+    // No victim with every LU live
+    unsigned gainless = 0;
+    for (const auto& [pb, victim] : bench.victims()) {
+      if (victim.reads != 0 && victim.live_lus == victim.lus && gainless++ < 4) {
+        bench.fail("GC took PB " + std::to_string(pb) + " with all " +
+                   std::to_string(victim.lus) + " LUs live");
+      }
+    }
+
+    // Registers of the full period
+    const uint32_t irqs = bench.read_reg(THB_REG_IRQ_STATUS);
+    bench.check(irqs & THB_IRQ_RESERVE_MASK, "RESERVE interrupt not set");
+    bench.check(irqs & THB_IRQ_REQ_ERR_MASK, "REQ_ERR not set by the refusals");
+    bench.check(bench.read_reg(THB_REG_RESERVE_STALLS) >= 1, "RESERVE_STALLS did not count");
+    const uint32_t fulls = bench.read_reg(THB_REG_DRIVE_FULLS);
+    bench.check(fulls == 1, "DRIVE_FULLS " + std::to_string(fulls) + ", want 1 full period");
+    const uint32_t errors = bench.read_reg(THB_REG_ERR_RSP);
+    bench.check(errors == bench.refusals().size(),
+                "ERR_RSP " + std::to_string(errors) + ", " +
+                    std::to_string(bench.refusals().size()) + " writes refused");
+    bench.report("drive full at cycle " + std::to_string(full_at) + " after " +
+                 std::to_string(ok_before) + " writes, " + std::to_string(after) +
+                 " of them taken since, " + std::to_string(bench.refusals().size()) +
+                 " refused, FREE_PBS " + std::to_string(free_pbs));
+    bench.check_invariants(2 * static_cast<unsigned>(lpns));
+
+    // Only a format frees the drive
+    bench.forget_drive();
+    bench.format();
+    const uint64_t ok_formatted = bench.writes_ok();
+    for (uint64_t lpn = 0; lpn < 2 * ref::kLusPerLb; ++lpn) bench.write(lpn, 4096);
+    bench.drain(2000000);
+    bench.check(bench.writes_ok() == ok_formatted + 2 * ref::kLusPerLb,
+                "writes refused after the format");
+    bench.check(bench.refusals().size() == refused_before + 2 * kTags,
+                "a write refused after the format");
+    bench.check_invariants();
   });
 }
 
