@@ -129,7 +129,7 @@ Env::Options ckpt_options(uint64_t seed, const Drive& drive) {
   options.flash.erase_max = 80;
   options.flash.read_min = 10;
   options.flash.read_max = 60;
-  options.flash.pb_limit = drive.pb_count + 2 * uint64_t{drive.area_pbs};
+  options.flash.pb_limit = drive.pb_count + (drive.anchors ? 4 : 2 * uint64_t{drive.area_pbs});
   options.watchdog = drive.watchdog;
   options.max_cycles = drive.max_cycles;
   options.drive.pb_count = drive.pb_count;
@@ -175,7 +175,7 @@ CkptBench::CkptBench(Env& environment, const Drive& settings)
   });
   // The image, two record copies and a spare PB
   const uint64_t pbs = (record_unit() >> 10) + 1;
-  if (drive.image_fits && pbs + 1 > drive.area_pbs) {
+  if (drive.image_fits && !drive.anchors && pbs + 1 > drive.area_pbs) {
     fail("the image of " + std::to_string(image.size()) + " units does not fit an area");
   }
   in_reset_ = true;
@@ -221,11 +221,21 @@ void CkptBench::tick(uint64_t cycles) {
       std::vector<uint32_t> completed;
       if (completes) completed = cpl_words_;
       if (issues) flash_command(unpack_cmd(cmd_words));
+      if (issues && before_command) before_command(unpack_cmd(cmd_words));
       const uint64_t events = flash.stats().commands + flash.stats().completions;
       flash.sample(top.flash_cmd_valid_o, cmd_words, top.flash_cpl_ready_o, cycle_);
       if (flash.stats().commands + flash.stats().completions != events) last_progress_ = cycle_;
       for (const std::string& error : flash.take_errors()) fail("flash: " + error);
-      if (completes) flash_completion(completed.data());
+      if (completes) {
+        auto found = inflight_.find(static_cast<unsigned>(get_field(completed.data(), 0, 8)));
+        const bool known = found != inflight_.end();
+        const FlashCmd done = known ? found->second.cmd : FlashCmd{};
+        flash_completion(completed.data());
+        if (known && on_completion) {
+          on_completion(done, static_cast<unsigned>(get_field(completed.data(), 8, 3)),
+                        completed.data());
+        }
+      }
       if (issues && on_command) on_command(unpack_cmd(cmd_words));
     }
 
@@ -689,6 +699,7 @@ void CkptBench::flash_command(const FlashCmd& cmd) {
                 hex(cmd.dram_addr).c_str(), cmd.oob.stream, cmd.oob.seq, hex(cmd.oob.open_serial).c_str(),
                 slots.c_str());
   }
+  if (drive.anchors && client == kClientCkpt) return;
   const bool copying = ckpt_.issued != 0 && !ckpt_.record_done && !ckpt_.failed;
   const std::string what = "flash command id " + std::to_string(cmd.id) + " op " +
                            std::to_string(cmd.op) + " at PB " + std::to_string(pb) + " unit " +
@@ -885,9 +896,17 @@ void CkptBench::record_program(const FlashCmd& cmd, unsigned area) {
 // write was answered before the copy began maps to that write's data, or to a
 // write still open then, which may have committed before the quiet point
 void CkptBench::check_image(unsigned area, uint64_t start, uint32_t generation) {
+  std::vector<uint64_t> puas;
+  for (uint64_t unit = 0; unit < image.size(); ++unit) puas.push_back(area_pua(area, unit));
+  check_image_units(puas, start, generation);
+}
+
+void CkptBench::check_image_units(const std::vector<uint64_t>& puas, uint64_t start,
+                                  uint32_t generation) {
   std::map<uint64_t, const std::vector<uint32_t>*> units;
   for (uint64_t unit = 0; unit < image.size(); ++unit) {
-    const FlashModel::Unit* stored = flash.unit(area_pua(area, unit));
+    if (unit >= puas.size()) return;
+    const FlashModel::Unit* stored = flash.unit(puas[unit]);
     if (stored == nullptr || stored->data.size() != kPuBytes / 4) return;
     units[image[unit]] = &stored->data;
   }
@@ -1190,7 +1209,7 @@ void CkptBench::configure() {
   write_reg(THB_REG_RESERVE, drive.reserve);
   write_reg(THB_REG_BATCH_TIMEOUT, drive.batch_timeout);
   write_reg(THB_REG_TS_PRESCALE, drive.ts_prescale);
-  write_reg(kRegCkptAreaPbs, drive.area_pbs);
+  write_reg(kRegCkptAreaPbs, drive.anchors ? 1 : drive.area_pbs);
   write_reg(kRegCkptPeriod, drive.ckpt_period);
   if (drive.scrub_period != 0) {
     write_reg(kRegScrubPeriod, drive.scrub_period);
@@ -1211,7 +1230,7 @@ void CkptBench::format() {
 
   write_reg(THB_REG_CMD, kCmdFormat);
   const uint64_t start = cycle_;
-  const uint64_t limit = 50000 + 400 * uint64_t{drive.pb_count + 2 * drive.area_pbs};
+  const uint64_t limit = 50000 + 400 * flash_pbs();
   bool busy = true;
   while (busy && cycle_ - start < limit) {
     tick(64);
@@ -1223,19 +1242,26 @@ void CkptBench::format() {
   }
   run_until([this] { return flash.idle(); }, 10000);
 
-  // Data PBs and both areas erased once each
+  // Data PBs and both areas, or the four anchors, erased once each. The
+  // checkpoint that follows the format may already have erased anchor 0 again
+  // to open it, and taken its image PBs from the pool.
   const std::map<uint64_t, unsigned> erased = flash.take_erase_log();
-  const uint64_t pbs = drive.pb_count + 2 * uint64_t{drive.area_pbs};
+  const uint64_t pbs = flash_pbs();
   for (uint64_t pb = 0; pb < pbs; ++pb) {
     auto found = erased.find(pb);
-    check(found != erased.end() && found->second == 1,
+    const unsigned most = drive.anchors && pb == drive.pb_count ? 2 : 1;
+    check(found != erased.end() && found->second >= 1 && found->second <= most,
           "format did not erase PB " + std::to_string(pb) + " exactly once");
   }
   const uint32_t free_pbs = read_reg(THB_REG_FREE_PBS);
-  check(free_pbs == drive.pb_count, "FREE_PBS " + std::to_string(free_pbs) +
-                                        " after the format, want " + std::to_string(drive.pb_count));
+  const uint32_t held = drive.anchors ? static_cast<uint32_t>((image.size() + 1023) >> 10) : 0;
+  check(free_pbs == drive.pb_count || free_pbs + held == drive.pb_count,
+        "FREE_PBS " + std::to_string(free_pbs) + " after the format, want " +
+            std::to_string(drive.pb_count) +
+            (held != 0 ? " or " + std::to_string(drive.pb_count - held) : ""));
   write_reg(THB_REG_IRQ_STATUS, kIrqAll);
   records_.clear();
+  image_pbs.clear();
   skip_[0].clear();
   skip_[1].clear();
   newest_.reset();
@@ -1410,6 +1436,20 @@ void CkptBench::power_cycle() {
 
 void CkptBench::recover(bool expect_ok) { run_recovery(expect_ok ? 1 : 0); }
 
+void CkptBench::record_committed(const Record& record) {
+  ++records_issued_;
+  records_.push_back(record);
+  newest_ = record;
+  since_reset_ = record;
+  if (!first_since_reset_) first_since_reset_ = record;
+  ++records_since_reset_;
+}
+
+void CkptBench::record_found(const Record& record) {
+  records_.push_back(record);
+  newest_ = record;
+}
+
 bool CkptBench::recover_either() { return run_recovery(-1); }
 
 void CkptBench::forge_record(const RecordFields& fields) {
@@ -1482,13 +1522,15 @@ bool CkptBench::run_recovery(int expect) {
   check(!(irq & kIrqRecoverFail), "IRQ_STATUS.RECOVER_FAIL set");
   check(read_reg(kRegRecoveries) == recoveries + 1, "RECOVERIES did not count the recovery");
   check(read_reg(kRegRecoverFails) == recover_fails, "RECOVER_FAILS moved");
-  if (loaded) {
+  if (loaded && !drive.anchors) {
     const unsigned area = loaded->area;
     check(recover_reads_[area] == image.size() && recover_reads_[1 - area] == 0,
           "recovery read " + std::to_string(recover_reads_[0]) + " and " +
               std::to_string(recover_reads_[1]) + " units of areas 0 and 1, want the " +
               std::to_string(image.size()) + " of area " + std::to_string(area) +
               " (generation " + std::to_string(loaded->oob.seq) + ")");
+  }
+  if (loaded) {
     check(first_since_reset_ && first_since_reset_->oob.seq == loaded->oob.seq + 1,
           "recovery did not end with a checkpoint of generation " +
               std::to_string(loaded->oob.seq + 1));
@@ -1688,6 +1730,19 @@ void CkptBench::check_invariants(unsigned max_lookups) {
       if (program_failed) continue;
     }
     const unsigned want = referenced.count(pb) ? referenced[pb] : 0;
+
+    // Image PBs: exactly those of the newest record, holding no LU
+    if (drive.anchors && (state == 6 || image_pbs.count(pb) != 0)) {
+      check(state == 6 && image_pbs.count(pb) != 0,
+            at + ": state " + std::to_string(state) +
+                (image_pbs.count(pb) != 0 ? ", want 6 (an image PB of the newest record)"
+                                          : " (image), but the newest record does not name it"));
+      check(curpgs == 0 && maxpgs == 0 && pending == 0 && want == 0,
+            at + ": image PB with curpgs " + std::to_string(curpgs) + ", maxpgs " +
+                std::to_string(maxpgs) + ", pending " + std::to_string(pending) + ", " +
+                std::to_string(want) + " LPNs resolving to it");
+      continue;
+    }
     const uint64_t lus = block == nullptr ? 0 : block->lus;
     check(curpgs == want, at + ": curpgs " + std::to_string(curpgs) + ", " + std::to_string(want) +
                               " LPNs resolve to it");

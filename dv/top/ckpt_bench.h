@@ -135,6 +135,10 @@ struct Drive {
   uint64_t watchdog = 100000;
   bool keep_going = false;
   bool image_fits = true;  // false lets a test configure an image larger than an area
+  // Image PBs from the pool and the record log in four anchor PBs after the
+  // data PBs. CKPT_ON is written in place of the area size, and the
+  // checkpoint client's commands are left to on_command and on_completion.
+  bool anchors = false;
 };
 
 struct Traffic {
@@ -255,6 +259,18 @@ class CkptBench {
 
   // Flash port
   std::function<void(const FlashCmd& cmd)> on_command;
+  std::function<void(const FlashCmd& cmd, unsigned status, const uint32_t* words)> on_completion;
+  // Sees a command before the flash model takes it, so it can arm a fault for it
+  std::function<void(const FlashCmd& cmd)> before_command;
+  // Anchor layout: a record whose copy 1 completed, and a newer record that
+  // recovery must load although it never committed (copy 0 before an erased unit)
+  void record_committed(const Record& record);
+  void record_found(const Record& record);
+  // Anchor layout: the image PBs of the newest record, which the block table
+  // must hold as image PBs (state 6)
+  std::set<uint64_t> image_pbs;
+  // The image decoded from the given units against the map model
+  void check_image_units(const std::vector<uint64_t>& puas, uint64_t start, uint32_t generation);
   std::optional<Record> newest() const { return newest_; }
   const std::vector<Record>& records() const { return records_; }
   uint32_t generation() const { return newest_ ? newest_->oob.seq : 0; }
@@ -361,6 +377,9 @@ class CkptBench {
   void narrow();
   uint64_t replayed_host_lus(const Record& record) const;
   void check_image(unsigned area, uint64_t start, uint32_t generation);
+  uint64_t flash_pbs() const {
+    return drive.pb_count + (drive.anchors ? 4 : 2 * uint64_t{drive.area_pbs});
+  }
   std::vector<uint32_t> dram_descriptor(uint32_t entry);
   int64_t area_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const;
   std::vector<uint64_t> usable_pbs(unsigned area) const;

@@ -11,6 +11,16 @@
 
 using namespace thb::top;
 
+namespace thb::top {
+int test_anchor_log(const Args& args);
+int test_anchor_image_fail(const Args& args);
+int test_anchor_erase_fail(const Args& args);
+int test_anchor_unc(const Args& args);
+int test_anchor_suspect(const Args& args);
+int test_anchor_gc_barred(const Args& args);
+int test_anchor_space_rule(const Args& args);
+}  // namespace thb::top
+
 namespace {
 
 // ---------------------------------------------------------------------------
@@ -109,6 +119,13 @@ const Test kTests[] = {
     {"recover_w5_both", test_recover_w5_both},
     {"recover_err_write", test_recover_err_write},
     {"soak_recover", test_soak_recover},
+    {"anchor_log", test_anchor_log},
+    {"anchor_image_fail", test_anchor_image_fail},
+    {"anchor_erase_fail", test_anchor_erase_fail},
+    {"anchor_unc", test_anchor_unc},
+    {"anchor_suspect", test_anchor_suspect},
+    {"anchor_gc_barred", test_anchor_gc_barred},
+    {"anchor_space_rule", test_anchor_space_rule},
 };
 
 }  // namespace

@@ -39,6 +39,7 @@ TOP_SOURCES := dv/top/env.cpp dv/top/drive.cpp dv/top/bench.cpp dv/top/tests_des
 TOP_SOURCES += dv/top/sys_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cpp \
   dv/ref/comp_sizes.cpp
 TOP_SOURCES += dv/top/ckpt_bench.cpp dv/top/tests_ckpt.cpp dv/top/tests_recovery.cpp dv/top/tests_space.cpp
+TOP_SOURCES += dv/top/tests_anchor.cpp
 TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
@@ -55,6 +56,8 @@ TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race s
   scrub_partial $(TOP_TESTS)
 TOP_TESTS := w4_gc w4_scrub drive_full w4_host cache_wr_refuse gc_oob_unc format_refuse \
   $(TOP_TESTS)
+TOP_TESTS := anchor_log anchor_image_fail anchor_gc_barred anchor_erase_fail anchor_unc \
+  anchor_suspect anchor_space_rule $(TOP_TESTS)
 TOP_TESTS := soak_recover recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \
   recover_w5_record recover_w5_both recover_err_write ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc \
   recover_w3_unc0 ckpt_retry_order
