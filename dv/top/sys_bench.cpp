@@ -979,6 +979,22 @@ void SysBench::forget_drive() {
   formatted_ = false;
 }
 
+void SysBench::reset(unsigned cycles) {
+  check(host_idle(), "reset with requests open");
+  in_reset_ = true;
+  apb_ = Apb::kIdle;
+  poll_active_ = false;
+  flash.reset();
+  inflight_.clear();
+  tick(cycles);
+  in_reset_ = false;
+  last_progress_ = cycle_;
+
+  // WRITES and LOOKUPS restart with the block
+  writes_ok_ = 0;
+  lookups_done_ = 0;
+}
+
 bool SysBench::irq() const { return top.irq_o; }
 
 void SysBench::reconfigure(const std::vector<std::pair<uint32_t, uint32_t>>& writes) {

@@ -148,6 +148,9 @@ class SysBench {
   // Before a second format: the host model forgets every write, and the
   // format's erases are expected again. The host must be idle.
   void forget_drive();
+  // rst_ni low for the given cycles on an idle host; the flash forgets its
+  // commands in flight, and the counts of answers start again
+  void reset(unsigned cycles);
   void reconfigure(const std::vector<std::pair<uint32_t, uint32_t>>& writes);
   void set_gc_threshold(uint32_t value) { reconfigure({{THB_REG_GC_THRESHOLD, value}}); }
   void set_scrub(uint32_t period, uint32_t age, uint32_t count);

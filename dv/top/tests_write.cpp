@@ -676,8 +676,9 @@ int test_write_reserve(const Args& args) {
                  " refused, FREE_PBS " + std::to_string(free_pbs));
     bench.check_invariants(2 * static_cast<unsigned>(lpns));
 
-    // Only a format frees the drive
+    // Only a format frees the drive, on a block fresh from reset
     bench.forget_drive();
+    bench.reset(4 + bench.env.random() % 8);
     bench.format();
     const uint64_t ok_formatted = bench.writes_ok();
     for (uint64_t lpn = 0; lpn < 2 * ref::kLusPerLb; ++lpn) bench.write(lpn, 4096);

@@ -17,10 +17,6 @@ TOP_KNOWN ?= perf_rle_page:1 power_low:1
 # request; the figure against the target comes from make power-mix-full on the
 # mixed trace's 64 LBs.
 TOP_KNOWN += power_mix:1
-# write_reserve: the format that frees the full drive (no reset before it)
-# leaves the host's open PB out of the pool, FREE_PBS 7 of 8, and the host
-# stream programs on into it from unit 942 after its erase.
-TOP_KNOWN += write_reserve:1
 # w4_scrub: after a scrub program failure at the reserve, flash or scrub stays
 # busy 400,000 cycles after the host went idle (the reserve case that the
 # free-space rules leave open, see the README).
