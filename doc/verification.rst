@@ -178,6 +178,43 @@ plan.
        random power cycles in a mixed run with GC, scrub and periodic
        checkpoints (ckpt_random_reset); no valid record (recover_none); a flush
        write-back error fails the checkpoint (ckpt_flush_error)
+   * - anchor record log (anchor_log)
+     - 513 and more records over anchors 0 and 1 with power cut while anchor 1
+       is prepared (the cut erase leaves it unreadable), during an image
+       program, during copy 0 and during copy 1, each followed by recovery,
+       every answered write and the three invariants. A model of the log
+       judges every anchor erase, record copy and image release at the flash
+       port, and the anchors' erase counts are held to the wear rule
+   * - failed image program (anchor_image_fail)
+     - a two-PB image whose program fails in its second PB, then in its
+       first: ``CKPT_FAIL``, the failed PB bad, the other erased and back in
+       the pool, the retry commits with the next generation, then recovery
+   * - failed anchor erase (anchor_erase_fail)
+     - the opening of anchor 0 after format and the preparation of anchor 2
+       fail: each is marked in ``anchor_bad``, counted in ``BAD_BLOCKS`` and
+       passed over, also across recovery; a failed copy 0 and a failed copy
+       1 are stepped over
+   * - unreadable record units (anchor_unc, anchor_suspect)
+     - one copy of the newest record unreadable, recovery loads it; both
+       copies unreadable, recovery fails rather than load the record before;
+       an unreadable anchor that no record names is ignored, the prepared one
+       that the newest record names fails recovery; a format then continues
+       the generations 512 above those at the anchor heads
+   * - barred victim at the reserve (anchor_gc_barred)
+     - the smallest drive with a one-PB image and ``GC_THRESHOLD`` 0,
+       overwrites of one LB: the checkpoints GC asks for find their image PB
+       while the host waits at the reserve, and every write commits
+   * - free-space rule of the image (anchor_space_rule)
+     - a two-PB image and ``PB_COUNT`` one below ``RESERVE + 4 + 2 * I``:
+       format, enable and recover refused with ``PSLVERR`` and ``CFG_ERR``,
+       no flash command, no DRAM write; one PB more formats with the image
+       held and recovers
+   * - drive full (write_reserve)
+     - new LPNs fill a legal drive to the reserve while GC has nothing to
+       gain: ``DRIVE_FULL`` and its interrupt, one PB from the reserve for
+       the writes in flight and those that fit, then every write refused with
+       ``RspErrFull`` within 16 cycles while lookups are served and nothing
+       is erased; the invariants, and writes again after a reset and a format
    * - GC erase fence (R2)
      - ``make test-gc`` (fence) checks that GC waits for exactly the granted
        tags; ``make test-top`` gc_r2 runs the deadlock sequence

@@ -189,6 +189,15 @@ bool FlashModel::make_unreadable(uint64_t pua) {
   return true;
 }
 
+void FlashModel::garble(uint64_t pbn) {
+  Pb& block = pbs_[pbn];
+  block.units.clear();
+  block.last_unit = -1;
+  block.has_serial = false;
+  block.lus = 0;
+  block.garbled = true;
+}
+
 bool FlashModel::set_oob(uint64_t pua, const Oob& oob) {
   auto block = pbs_.find(pua >> 10);
   if (block == pbs_.end()) return false;
@@ -369,6 +378,7 @@ void FlashModel::check_erased_unit(const FlashCmd& cmd, Pb& block) {
   if (block.erases == 0) error(what + ": PB was never erased");
   if (block.erase_pending) error(what + ": PB erase still in flight");
   if (block.bad) error(what + ": PB is bad (its erase failed)");
+  if (block.garbled) error(what + ": PB not erased since an erase was cut");
   if (block.units.count(unit_index) != 0) error(what + ": unit is not erased");
   if (static_cast<int>(unit_index) <= block.last_unit) {
     error(what + ": unit order, unit " + std::to_string(block.last_unit) +
@@ -414,7 +424,8 @@ void FlashModel::accept_read_dram(const FlashCmd& cmd, Pending& pending) {
   if (!dram_write_) error(where(cmd) + ": the flash model has no DRAM to write");
   const Unit* found = unit(cmd.pua);
   if (found == nullptr) {
-    pending.status = kFlashErased;
+    const Pb* block = pb(cmd.pua >> 10);
+    pending.status = block != nullptr && block->garbled ? kFlashUncorrectable : kFlashErased;
     return;
   }
   switch (found->state) {
@@ -457,7 +468,8 @@ void FlashModel::accept_read(const FlashCmd& cmd, Pending& pending) {
   ++stats_.reads;
   const Unit* found = unit(cmd.pua);
   if (found == nullptr) {
-    pending.status = kFlashErased;
+    const Pb* block = pb(cmd.pua >> 10);
+    pending.status = block != nullptr && block->garbled ? kFlashUncorrectable : kFlashErased;
     return;
   }
   switch (found->state) {
@@ -521,6 +533,7 @@ void FlashModel::complete(const Pending& pending) {
     block.last_unit = -1;
     block.has_serial = false;
     block.lus = 0;
+    block.garbled = false;
     block.bad = pending.status != kFlashOk;
     if (block.bad) ++stats_.erase_fails;
   }
@@ -532,7 +545,10 @@ void FlashModel::reset() {
     const FlashCmd& cmd = pending.cmd;
     auto block = pbs_.find(cmd.pua >> 10);
     if (block == pbs_.end()) continue;
-    if (cmd.op == kFlashErase) block->second.erase_pending = false;
+    if (cmd.op == kFlashErase) {
+      block->second.erase_pending = false;
+      if ((cmd.pua >> 10) >= config_.garble_cut_from) garble(cmd.pua >> 10);
+    }
     if (cmd.op != kFlashProgram && cmd.op != kFlashProgramDram) continue;
     Pb& pb = block->second;
     pb.units.erase(static_cast<unsigned>(cmd.pua & 1023));

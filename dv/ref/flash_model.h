@@ -95,6 +95,9 @@ class FlashModel {
     double erase_fail = 0.0;    // chance per erase
     bool in_order = false;      // complete in command order, not at random among the due
     uint64_t pb_limit = 0;      // PBs the flash has, 0 for no limit
+    // An erase of a PB at or above this one that a reset cuts leaves the PB
+    // reading uncorrectable in every unit, as a cut erase of QLC does
+    uint64_t garble_cut_from = ~uint64_t{0};
   };
 
   // What the command engine knows of a host tag when a program names it
@@ -130,6 +133,7 @@ class FlashModel {
     bool has_serial = false;
     uint64_t serial = 0;
     uint64_t lus = 0;  // LUs in units programmed without failure since the erase
+    bool garbled = false;  // every unit reads uncorrectable until the next erase
     std::map<unsigned, Unit> units;
   };
 
@@ -174,6 +178,8 @@ class FlashModel {
   // A programmed unit turns uncorrectable (a retention error). False when the
   // unit holds no completed program.
   bool make_unreadable(uint64_t pua);
+  // The whole PB reads uncorrectable until its next erase
+  void garble(uint64_t pbn);
   // Rewrites the OOB of a programmed unit in place, as a test that presets
   // state kept in flash does. False when the unit holds no completed program.
   bool set_oob(uint64_t pua, const Oob& oob);

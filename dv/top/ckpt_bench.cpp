@@ -130,6 +130,7 @@ Env::Options ckpt_options(uint64_t seed, const Drive& drive) {
   options.flash.read_min = 10;
   options.flash.read_max = 60;
   options.flash.pb_limit = drive.pb_count + (drive.anchors ? 4 : 2 * uint64_t{drive.area_pbs});
+  if (drive.anchors) options.flash.garble_cut_from = drive.pb_count;
   options.watchdog = drive.watchdog;
   options.max_cycles = drive.max_cycles;
   options.drive.pb_count = drive.pb_count;

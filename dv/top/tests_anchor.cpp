@@ -57,13 +57,15 @@ ImageOob image_oob(const Oob& oob) {
   return fields;
 }
 
-// Fields of thb_ckpt_record_t that the anchor layout added, over the old skip list
+// Fields of thb_ckpt_record_t that the anchor layout added above copy
 struct RecordOob {
   ckpt::RecordFields fields;
   uint64_t image_head = 0;
   uint64_t image_pbs = 0;
   unsigned anchor_bad = 0;
-  bool zero = true;  // every bit above anchor_bad is 0
+  unsigned next_anchor = 0;
+  bool next_ready = false;
+  bool zero = true;  // every bit above next_ready is 0
 };
 
 RecordOob record_oob(const Oob& oob) {
@@ -74,7 +76,9 @@ RecordOob record_oob(const Oob& oob) {
   record.image_head = get_field(words, 819, 30);
   record.image_pbs = get_field(words, 849, 30);
   record.anchor_bad = static_cast<unsigned>(get_field(words, 879, 4));
-  for (unsigned bit = 883; bit < kOobBits && record.zero; bit += 32) {
+  record.next_anchor = static_cast<unsigned>(get_field(words, 883, 2));
+  record.next_ready = get_field(words, 885, 1) != 0;
+  for (unsigned bit = 886; bit < kOobBits && record.zero; bit += 32) {
     record.zero = get_field(words, bit, std::min(32u, kOobBits - bit)) == 0;
   }
   return record;
@@ -105,54 +109,57 @@ class AnchorLog {
     std::string why;
     unsigned anchor = 0;
     unsigned unit = 0;
+    unsigned write = kUnitsPerPb;  // the anchor's first erased unit
     Oob record;
-    std::vector<uint64_t> image;     // PBNs of the record's chain
+    std::vector<uint64_t> image;      // PBNs of the record's chain
     std::set<uint64_t> other_images;  // data PBs that recovery must erase
   };
   Search search() const;
+  // The generation format goes on above: the largest at the anchor heads plus 512
+  uint64_t format_generation() const;
 
   void format();
   void power_cycle();
   // Recovery with the outcome the search predicts; true when it loaded a record
   bool recover();
-  // Checkpoint by command, with the generation the model expects
+  // Checkpoint by command; no release may be left when it ends
   void checkpoint(bool expect_ok = true);
 
   // State for tests that cut a checkpoint at a chosen point
   uint64_t image_issued() const { return attempt_.active ? attempt_.issued : 0; }
   bool image_in_flight() const;
   bool copy_in_flight(unsigned copy) const;
-  bool opening_in_flight() const;
+  bool anchor_erase_in_flight() const;
   int active_anchor() const { return active_; }
+  int prepared_anchor() const { return prepared_; }
   unsigned write_point() const { return write_point_; }
   unsigned anchor_bad() const { return bad_mask_; }
   uint64_t commits() const { return commits_; }
-  uint64_t openings() const { return openings_; }
+  uint64_t anchor_erases() const { return anchor_erases_; }
   uint64_t recoveries() const { return recoveries_; }
   uint64_t release_erases() const { return release_erases_; }
   uint64_t anchor_erase_fails() const { return anchor_erase_fails_; }
-  const std::vector<uint64_t>& committed_image() const { return committed_; }
-  std::optional<Oob> newest_copy(unsigned copy) const;
-  uint64_t newest_unit(unsigned copy) const;  // PUA of a copy of the newest committed record
-  unsigned image_pbs() const { return image_pbs_; }
+  uint64_t last_generation() const { return last_generation_; }
+  uint64_t newest_unit(unsigned copy) const { return newest_pua_[copy & 1]; }
   uint64_t anchor_pb(unsigned anchor) const { return pb_count_ + anchor; }
-  bool pending_releases() const { return !releases_.empty(); }
-  // Data PBs the bench expects retired by a failed image program
+  // Data PBs retired by a failed image program
   const std::set<uint64_t>& retired() const { return retired_; }
 
  private:
-  enum class Want { kNothing, kOpen, kCopy0, kCopy1 };
+  enum class Want { kNothing, kOpen, kPrepare, kCopy0, kCopy1 };
   struct Attempt {
     bool active = false;
     uint64_t generation = 0;
     std::vector<uint64_t> pbs;
     std::map<uint64_t, uint64_t> next;  // image PB to the next field its units carry
+    std::set<uint64_t> unit0_done;      // image PBs whose unit 0 completed
     uint64_t issued = 0;
     uint64_t done = 0;
     bool failed = false;
+    bool copy0_done = false;
     uint32_t timestamp = 0;
     uint64_t start = 0;
-    unsigned opened = 0;
+    unsigned erased = 0;  // anchors this attempt erased
     Oob copy0;
     uint64_t copy0_pua = 0;
   };
@@ -164,11 +171,15 @@ class AnchorLog {
   void record_copy(const FlashCmd& cmd, unsigned anchor);
   void anchor_erase(unsigned anchor);
   void data_erase(uint64_t pb);
-  void image_done();
-  void open_next();
+  void move_on();
+  void prepare();
+  void want_copy(Want copy);
+  int candidate() const;
   void commit(const FlashCmd& cmd);
+  void hold_image();
   void fail_attempt(const std::string& why);
   void check_record(const Oob& oob, unsigned copy, const std::string& what);
+  std::string wanted() const;
   Kind kind(uint64_t pua, Oob* oob) const;
   bool copying() const { return attempt_.active && attempt_.issued != 0 && !attempt_.failed; }
 
@@ -181,6 +192,7 @@ class AnchorLog {
   int active_ = -1;
   unsigned write_point_ = 0;
   int home_ = -1;
+  int prepared_ = -1;
   bool leave_ = true;
   unsigned bad_mask_ = 0;
   Want want_ = Want::kNothing;
@@ -188,12 +200,11 @@ class AnchorLog {
   unsigned want_unit_ = 0;
   uint64_t last_generation_ = 0;
   bool generation_known_ = false;
-  std::vector<uint64_t> committed_;
-  std::optional<Oob> newest_[2];
+  std::vector<uint64_t> held_;
   uint64_t newest_pua_[2] = {0, 0};
   Attempt attempt_;
 
-  // Erases the model waits for: previous images, failed attempts, recovery
+  // Erases the model waits for: replaced images, failed attempts, recovery
   std::set<uint64_t> releases_;
   std::set<uint64_t> recovery_erases_;
   std::set<uint64_t> retired_;
@@ -205,7 +216,7 @@ class AnchorLog {
   std::map<unsigned, FlashCmd> inflight_;
 
   uint64_t commits_ = 0;
-  uint64_t openings_ = 0;
+  uint64_t anchor_erases_ = 0;
   uint64_t recoveries_ = 0;
   uint64_t release_erases_ = 0;
   uint64_t anchor_erase_fails_ = 0;
@@ -242,7 +253,7 @@ bool AnchorLog::copy_in_flight(unsigned copy) const {
   return false;
 }
 
-bool AnchorLog::opening_in_flight() const {
+bool AnchorLog::anchor_erase_in_flight() const {
   for (const auto& [id, cmd] : inflight_) {
     if ((id >> 6) == ckpt::kClientCkpt && cmd.op == kFlashErase && (cmd.pua >> 10) >= pb_count_) {
       return true;
@@ -251,8 +262,20 @@ bool AnchorLog::opening_in_flight() const {
   return false;
 }
 
-std::optional<Oob> AnchorLog::newest_copy(unsigned copy) const { return newest_[copy & 1]; }
-uint64_t AnchorLog::newest_unit(unsigned copy) const { return newest_pua_[copy & 1]; }
+std::string AnchorLog::wanted() const {
+  switch (want_) {
+    case Want::kOpen:
+      return "the opening of anchor " + std::to_string(want_anchor_);
+    case Want::kPrepare:
+      return "the preparation of anchor " + std::to_string(want_anchor_);
+    case Want::kCopy0:
+    case Want::kCopy1:
+      return "copy " + std::to_string(want_ == Want::kCopy1) + " at anchor " +
+             std::to_string(want_anchor_) + " unit " + std::to_string(want_unit_);
+    default:
+      return "no anchor command";
+  }
+}
 
 void AnchorLog::command(const FlashCmd& cmd) {
   inflight_[cmd.id] = cmd;
@@ -268,12 +291,18 @@ void AnchorLog::command(const FlashCmd& cmd) {
                 std::to_string(attempt_.generation) + " is copied");
   }
   if (client != ckpt::kClientCkpt) {
-    if (anchor) bench_.fail("client " + std::to_string(client) + " command at anchor PB " + std::to_string(pb));
+    if (anchor) {
+      bench_.fail("client " + std::to_string(client) + " op " + std::to_string(cmd.op) +
+                  " at anchor PB " + std::to_string(pb));
+    }
     return;
   }
   const std::string what = "checkpoint client op " + std::to_string(cmd.op) + " at PB " +
                            std::to_string(pb) + " unit " + std::to_string(cmd.pua & 1023);
+
+  // Format reads the anchor heads, then erases every PB once
   if (formatting_) {
+    if (cmd.op == kFlashReadOob && anchor && format_erases_.empty()) return;
     if (cmd.op == kFlashErase && format_erases_.insert(pb).second) {
       if (format_erases_.size() == pb_count_ + kAnchorCount) formatting_ = false;
       return;
@@ -305,20 +334,18 @@ void AnchorLog::command(const FlashCmd& cmd) {
       }
       const uint64_t unit = recovery_reads_++;
       const uint64_t index = unit >> 10;
-      if (unit >= units_ || index >= recovery_image_.size() ||
-          cmd.pua != ((recovery_image_[index] << 10) | (unit & 1023)) ||
-          cmd.dram_addr != bench_.image[unit]) {
+      const bool known = unit < units_ && index < recovery_image_.size();
+      const uint64_t want = known ? (recovery_image_[index] << 10) | (unit & 1023) : 0;
+      if (!known || cmd.pua != want || cmd.dram_addr != bench_.image[unit]) {
         bench_.fail(what + ": image read " + std::to_string(unit) + " to DRAM " +
                     hex(cmd.dram_addr) + ", want " +
-                    (unit < units_ && index < recovery_image_.size()
-                         ? sys::place((recovery_image_[index] << 10) | (unit & 1023), 0) +
-                               " to " + hex(bench_.image[unit])
-                         : std::string("no read")));
+                    (known ? sys::place(want, 0) + " to " + hex(bench_.image[unit])
+                           : std::string("no read")));
       }
       return;
     }
     case kFlashReadOob:
-      if (!recovering_) bench_.fail(what + ": OOB read outside recovery");
+      if (!recovering_) bench_.fail(what + ": OOB read outside recovery and format");
       return;
     default:
       bench_.fail(what + ": not a command of the checkpoint client");
@@ -329,26 +356,19 @@ void AnchorLog::command(const FlashCmd& cmd) {
 void AnchorLog::image_unit(const FlashCmd& cmd) {
   const uint64_t pb = cmd.pua >> 10;
   const ImageOob fields = image_oob(cmd.oob);
-  std::string what = "image unit " + std::to_string(attempt_.issued) + " at " +
-                     sys::place(cmd.pua, 0);
-  if (recovering_) {
-    bench_.fail(what + ": image program during recovery");
+  if (recovering_ && !attempt_.active && fields.generation != last_generation_ + 1) {
+    bench_.fail("image program at " + sys::place(cmd.pua, 0) + " during recovery");
     return;
   }
   if (!attempt_.active || attempt_.failed) {
-    // A new attempt starts at image unit 0
-    if (attempt_.active && attempt_.failed) {
-      bench_.fail(what + ": program after the attempt of generation " +
-                  std::to_string(attempt_.generation) + " failed");
-      return;
-    }
+    // A new attempt starts with image unit 0
     attempt_ = Attempt{};
     attempt_.active = true;
     attempt_.generation = fields.generation;
     attempt_.timestamp = fields.timestamp;
     attempt_.start = bench_.now();
     if (generation_known_ && fields.generation != last_generation_ + 1) {
-      bench_.fail(what + ": generation " + std::to_string(fields.generation) + ", want " +
+      bench_.fail("image of generation " + std::to_string(fields.generation) + ", want " +
                   std::to_string(last_generation_ + 1));
     }
     last_generation_ = fields.generation;
@@ -360,7 +380,8 @@ void AnchorLog::image_unit(const FlashCmd& cmd) {
       const unsigned client = id >> 6;
       if ((client == ckpt::kClientPacker && other.op == kFlashProgram) ||
           (client == ckpt::kClientGc && other.op == kFlashErase)) {
-        bench_.fail(what + ": the copy starts with client " + std::to_string(client) + " op " +
+        bench_.fail("the copy of generation " + std::to_string(fields.generation) +
+                    " starts with client " + std::to_string(client) + " op " +
                     std::to_string(other.op) + " in flight at " + sys::place(other.pua, 0));
         break;
       }
@@ -368,8 +389,8 @@ void AnchorLog::image_unit(const FlashCmd& cmd) {
   }
   const uint64_t unit = attempt_.issued++;
   const uint64_t index = unit >> 10;
-  what = "image unit " + std::to_string(unit) + " of generation " +
-         std::to_string(attempt_.generation) + " at " + sys::place(cmd.pua, 0);
+  const std::string what = "image unit " + std::to_string(unit) + " of generation " +
+                           std::to_string(attempt_.generation) + " at " + sys::place(cmd.pua, 0);
   if (unit >= units_) {
     bench_.fail(what + ": the image has " + std::to_string(units_) + " units");
     return;
@@ -378,19 +399,23 @@ void AnchorLog::image_unit(const FlashCmd& cmd) {
     bench_.fail(what + ": want unit " + std::to_string(unit & 1023) + " of its PB");
   }
   if ((unit & 1023) == 0) {
-    // A new image PB: never one of the newest image, nor of this attempt
-    if (std::find(committed_.begin(), committed_.end(), pb) != committed_.end() ||
+    // A new image PB: never one of the held image, nor of this attempt
+    if (std::find(held_.begin(), held_.end(), pb) != held_.end() ||
         std::find(attempt_.pbs.begin(), attempt_.pbs.end(), pb) != attempt_.pbs.end()) {
       bench_.fail(what + ": PB " + std::to_string(pb) + " already holds an image");
     }
-    if (index > 0 && attempt_.next.count(attempt_.pbs[index - 1]) &&
-        attempt_.next[attempt_.pbs[index - 1]] != pb) {
-      bench_.fail(what + ": image PB " + std::to_string(index - 1) + " names PB " +
-                  std::to_string(attempt_.next[attempt_.pbs[index - 1]]) + " as the next");
+    if (index > 0) {
+      auto named = attempt_.next.find(attempt_.pbs[index - 1]);
+      if (named != attempt_.next.end() && named->second != pb) {
+        bench_.fail(what + ": image PB " + std::to_string(index - 1) + " names PB " +
+                    std::to_string(named->second) + " as the next");
+      }
     }
     attempt_.pbs.push_back(pb);
   } else if (index >= attempt_.pbs.size() || attempt_.pbs[index] != pb) {
     bench_.fail(what + ": not in image PB " + std::to_string(index));
+  } else if (attempt_.unit0_done.count(pb) == 0) {
+    bench_.fail(what + ": issued before unit 0 of its PB completed");
   }
   if (cmd.dram_addr != bench_.image[unit]) {
     bench_.fail(what + ": from DRAM " + hex(cmd.dram_addr) + ", want " + hex(bench_.image[unit]));
@@ -416,39 +441,78 @@ void AnchorLog::image_unit(const FlashCmd& cmd) {
   if (cmd.host_tag != std::array<unsigned, 8>{}) bench_.fail(what + ": host tags set");
 }
 
-// The next anchor in the order 0, 1, 2, 3, 0, ... that is neither bad nor home
-void AnchorLog::open_next() {
-  if (attempt_.opened == 3) {
-    fail_attempt("a fourth anchor would be opened");
-    return;
-  }
-  const int from = active_ < 0 ? kAnchorCount - 1 : active_;
+// The first anchor after A in the order 0, 1, 2, 3, 0, ... that is neither bad nor home
+int AnchorLog::candidate() const {
+  const unsigned from = active_ < 0 ? kAnchorCount - 1 : static_cast<unsigned>(active_);
   for (unsigned step = 1; step <= kAnchorCount; ++step) {
-    const unsigned anchor = (static_cast<unsigned>(from) + step) % kAnchorCount;
-    if ((bad_mask_ >> anchor) & 1) continue;
-    if (static_cast<int>(anchor) == home_) continue;
-    want_ = Want::kOpen;
-    want_anchor_ = anchor;
-    ++attempt_.opened;
-    return;
+    const unsigned anchor = (from + step) % kAnchorCount;
+    if (((bad_mask_ >> anchor) & 1) == 0 && static_cast<int>(anchor) != home_) {
+      return static_cast<int>(anchor);
+    }
   }
-  fail_attempt("no anchor left to open");
+  return -1;
 }
 
-void AnchorLog::image_done() {
-  if (leave_ || write_point_ > kLastRecordUnit) {
-    open_next();
-  } else {
-    want_ = Want::kCopy0;
-    want_anchor_ = static_cast<unsigned>(active_);
-    want_unit_ = write_point_;
+void AnchorLog::want_copy(Want copy) {
+  want_ = copy;
+  want_anchor_ = static_cast<unsigned>(active_);
+  want_unit_ = write_point_;
+}
+
+// Step 1: leave a full anchor, for the prepared one or a newly opened one
+void AnchorLog::move_on() {
+  if (!leave_ && write_point_ <= kLastRecordUnit) {
+    prepare();
+    return;
   }
+  if (prepared_ >= 0) {
+    active_ = prepared_;
+    prepared_ = -1;
+    write_point_ = 0;
+    leave_ = false;
+    prepare();
+    return;
+  }
+  const int anchor = candidate();
+  if (anchor < 0) {
+    fail_attempt("no anchor left to open");
+  } else if (attempt_.erased == 3) {
+    fail_attempt("a fourth anchor erase would be needed");
+  } else {
+    want_ = Want::kOpen;
+    want_anchor_ = static_cast<unsigned>(anchor);
+  }
+}
+
+// Step 2: from unit 512 on, an anchor is prepared for the log to move to
+void AnchorLog::prepare() {
+  if (write_point_ >= 512 && prepared_ < 0 && attempt_.erased < 3) {
+    const int anchor = candidate();
+    if (anchor >= 0) {
+      want_ = Want::kPrepare;
+      want_anchor_ = static_cast<unsigned>(anchor);
+      return;
+    }
+  }
+  want_copy(Want::kCopy0);
+}
+
+void AnchorLog::hold_image() {
+  for (uint64_t pb : held_) releases_.insert(pb);
+  held_ = attempt_.pbs;
+  bench_.image_pbs = std::set<uint64_t>(held_.begin(), held_.end());
 }
 
 void AnchorLog::fail_attempt(const std::string& why) {
   bench_.report("generation " + std::to_string(attempt_.generation) + " fails: " + why);
   attempt_.failed = true;
   want_ = Want::kNothing;
+
+  // With copy 0 on the flash the attempt's image is held in place of the previous one
+  if (attempt_.copy0_done) {
+    hold_image();
+    return;
+  }
   for (uint64_t pb : attempt_.pbs) {
     if (retired_.count(pb) == 0) releases_.insert(pb);
   }
@@ -456,38 +520,25 @@ void AnchorLog::fail_attempt(const std::string& why) {
 
 void AnchorLog::anchor_erase(unsigned anchor) {
   const std::string what = "erase of anchor " + std::to_string(anchor);
-  if (recovering_ && !attempt_.active) {
-    bench_.fail(what + " during recovery");
-    return;
-  }
-  if (want_ != Want::kOpen || want_anchor_ != anchor) {
-    std::string wanted = want_ == Want::kOpen ? "the opening of anchor " + std::to_string(want_anchor_)
-                         : want_ == Want::kCopy0 ? "copy 0 at anchor " + std::to_string(want_anchor_) + " unit " + std::to_string(want_unit_)
-                         : want_ == Want::kCopy1 ? "copy 1 at anchor " + std::to_string(want_anchor_) + " unit " + std::to_string(want_unit_)
-                                                 : "no anchor command";
-    bench_.fail(what + ", want " + wanted + " (active " + std::to_string(active_) + ", write point " +
-                std::to_string(write_point_) + ", home " + std::to_string(home_) + ", bad " +
+  if ((want_ != Want::kOpen && want_ != Want::kPrepare) || want_anchor_ != anchor) {
+    bench_.fail(what + ", want " + wanted() + " (active " + std::to_string(active_) +
+                ", write point " + std::to_string(write_point_) + ", home " +
+                std::to_string(home_) + ", prepared " + std::to_string(prepared_) + ", bad " +
                 hex(bad_mask_) + ")");
   }
   if (static_cast<int>(anchor) == home_) bench_.fail(what + ", which holds the newest record");
-  want_ = Want::kNothing;
+  ++attempt_.erased;
 }
 
 void AnchorLog::record_copy(const FlashCmd& cmd, unsigned anchor) {
   const unsigned unit = static_cast<unsigned>(cmd.pua & 1023);
-  const RecordOob record = record_oob(cmd.oob);
-  const unsigned copy = record.fields.copy;
+  const unsigned copy = record_oob(cmd.oob).fields.copy;
   const std::string what = "record copy " + std::to_string(copy) + " of generation " +
-                           std::to_string(record.fields.generation) + " at anchor " +
-                           std::to_string(anchor) + " unit " + std::to_string(unit);
+                           std::to_string(cmd.oob.seq) + " at anchor " + std::to_string(anchor) +
+                           " unit " + std::to_string(unit);
   const Want want = copy == 0 ? Want::kCopy0 : Want::kCopy1;
   if (want_ != want || want_anchor_ != anchor || want_unit_ != unit) {
-    bench_.fail(what + ", want " +
-                (want_ == Want::kNothing ? std::string("no record")
-                 : want_ == Want::kOpen  ? "the opening of anchor " + std::to_string(want_anchor_)
-                                         : "copy " + std::to_string(want_ == Want::kCopy1) +
-                                               " at anchor " + std::to_string(want_anchor_) +
-                                               " unit " + std::to_string(want_unit_)));
+    bench_.fail(what + ", want " + wanted());
   }
   want_ = Want::kNothing;
   check_record(cmd.oob, copy, what);
@@ -497,34 +548,35 @@ void AnchorLog::record_copy(const FlashCmd& cmd, unsigned anchor) {
   if (copy == 1 && record_body(cmd.oob) != record_body(attempt_.copy0)) {
     bench_.fail(what + ": differs from copy 0 in more than the copy bit");
   }
-  if (copy == 0) {
-    attempt_.copy0 = cmd.oob;
-    attempt_.copy0_pua = cmd.pua;
+  if (copy != 0) return;
+  attempt_.copy0 = cmd.oob;
+  attempt_.copy0_pua = cmd.pua;
 
-    // The image on the flash against DRAM and the map model
-    std::vector<uint64_t> puas;
-    for (uint64_t u = 0; u < units_; ++u) puas.push_back((attempt_.pbs[u >> 10] << 10) | (u & 1023));
-    unsigned reported = 0;
-    for (uint64_t u = 0; u < units_ && reported < 2; ++u) {
-      const FlashModel::Unit* stored = bench_.flash.unit(puas[u]);
-      if (stored == nullptr || !stored->from_dram || stored->data.size() != kPuBytes / 4) {
-        bench_.fail(what + ": image unit " + std::to_string(u) + " is not on the flash");
+  // The image on the flash against DRAM and the map model
+  std::vector<uint64_t> puas;
+  for (uint64_t u = 0; u < units_ && (u >> 10) < attempt_.pbs.size(); ++u) {
+    puas.push_back((attempt_.pbs[u >> 10] << 10) | (u & 1023));
+  }
+  unsigned reported = 0;
+  for (uint64_t u = 0; u < puas.size() && reported < 2; ++u) {
+    const FlashModel::Unit* stored = bench_.flash.unit(puas[u]);
+    if (stored == nullptr || !stored->from_dram || stored->data.size() != kPuBytes / 4) {
+      bench_.fail(what + ": image unit " + std::to_string(u) + " is not on the flash");
+      ++reported;
+      continue;
+    }
+    for (unsigned i = 0; i < kPuBytes / 4; ++i) {
+      const uint64_t addr = bench_.image[u] + 4 * uint64_t{i};
+      if (stored->data[i] != bench_.env.dram().read_word(addr)) {
+        bench_.fail(what + ": image unit " + std::to_string(u) + " holds " + hex(stored->data[i]) +
+                    " for DRAM " + hex(addr) + ", which holds " +
+                    hex(bench_.env.dram().read_word(addr)));
         ++reported;
-        continue;
-      }
-      for (unsigned i = 0; i < kPuBytes / 4; ++i) {
-        const uint64_t addr = bench_.image[u] + 4 * uint64_t{i};
-        if (stored->data[i] != bench_.env.dram().read_word(addr)) {
-          bench_.fail(what + ": image unit " + std::to_string(u) + " holds " +
-                      hex(stored->data[i]) + " for DRAM " + hex(addr) + ", which holds " +
-                      hex(bench_.env.dram().read_word(addr)));
-          ++reported;
-          break;
-        }
+        break;
       }
     }
-    bench_.check_image_units(puas, attempt_.start, static_cast<uint32_t>(attempt_.generation));
   }
+  bench_.check_image_units(puas, attempt_.start, static_cast<uint32_t>(attempt_.generation));
 }
 
 void AnchorLog::check_record(const Oob& oob, unsigned copy, const std::string& what) {
@@ -551,8 +603,13 @@ void AnchorLog::check_record(const Oob& oob, unsigned copy, const std::string& w
              std::to_string(attempt_.pbs.empty() ? 0 : attempt_.pbs[0]));
   expect(record.anchor_bad == bad_mask_, "anchor_bad " + hex(record.anchor_bad) + ", want " +
                                              hex(bad_mask_));
+  const bool ready = prepared_ >= 0;
+  expect(record.next_ready == ready &&
+             record.next_anchor == (ready ? static_cast<unsigned>(prepared_) : 0),
+         "next " + std::to_string(record.next_ready) + "/" + std::to_string(record.next_anchor) +
+             ", want " + (ready ? "anchor " + std::to_string(prepared_) : std::string("none")));
   expect(fields.copy == copy, "copy " + std::to_string(fields.copy));
-  expect(record.zero, "bits above anchor_bad set");
+  expect(record.zero, "bits above next_ready set");
   const std::optional<uint32_t> highest = bench_.max_data_seq();
   expect(!highest || ckpt::seq_before(*highest, static_cast<uint32_t>(fields.seq_next)),
          "seq_next " + std::to_string(fields.seq_next) + " not above the programmed seq " +
@@ -570,18 +627,19 @@ void AnchorLog::check_record(const Oob& oob, unsigned copy, const std::string& w
 }
 
 void AnchorLog::data_erase(uint64_t pb) {
-  const std::string what = "checkpoint client erase of data PB " + std::to_string(pb);
   if (recovery_erases_.erase(pb) != 0) return;
   if (releases_.erase(pb) != 0) {
     ++release_erases_;
     return;
   }
 
-  // A PB granted to a failed attempt before any unit was programmed into it
+  // A PB granted to a failed attempt before anything was programmed into it
   const FlashModel::Pb* block = bench_.flash.pb(pb);
-  if (attempt_.failed && (block == nullptr || block->units.empty())) return;
-  bench_.fail(what + ", which is neither of the image replaced, of a failed attempt nor " +
-              "found by recovery");
+  if (attempt_.failed && !attempt_.copy0_done && (block == nullptr || block->units.empty())) {
+    return;
+  }
+  bench_.fail("checkpoint client erase of data PB " + std::to_string(pb) +
+              ", which holds no image replaced, of a failed attempt or found by recovery");
 }
 
 void AnchorLog::completion(const FlashCmd& cmd, unsigned status) {
@@ -590,20 +648,28 @@ void AnchorLog::completion(const FlashCmd& cmd, unsigned status) {
   const uint64_t pb = cmd.pua >> 10;
   const bool anchor = pb >= pb_count_ && pb < pb_count_ + kAnchorCount;
 
-  if (cmd.op == kFlashErase && anchor && !formatting_) {
+  if (cmd.op == kFlashErase && anchor) {
     const unsigned number = static_cast<unsigned>(pb - pb_count_);
-    ++openings_;
-    if (status == kFlashOk) {
+    const bool opening = want_ != Want::kPrepare;
+    ++anchor_erases_;
+    if (status != kFlashOk) {
+      ++anchor_erase_fails_;
+      bad_mask_ |= 1u << number;
+      if (opening) {
+        move_on();
+      } else {
+        prepare();
+      }
+      return;
+    }
+    if (opening) {
       active_ = static_cast<int>(number);
       write_point_ = 0;
       leave_ = false;
-      want_ = Want::kCopy0;
-      want_anchor_ = number;
-      want_unit_ = 0;
+      want_copy(Want::kCopy0);
     } else {
-      ++anchor_erase_fails_;
-      bad_mask_ |= 1u << number;
-      open_next();
+      prepared_ = static_cast<int>(number);
+      want_copy(Want::kCopy0);
     }
     return;
   }
@@ -612,58 +678,45 @@ void AnchorLog::completion(const FlashCmd& cmd, unsigned status) {
   if (!anchor) {
     if (status != kFlashOk) {
       retired_.insert(pb);
-      if (!attempt_.failed) fail_attempt("image program at " + sys::place(cmd.pua, 0) + " failed");
       releases_.erase(pb);
+      if (!attempt_.failed) fail_attempt("image program at " + sys::place(cmd.pua, 0) + " failed");
       return;
     }
+    if ((cmd.pua & 1023) == 0) attempt_.unit0_done.insert(pb);
     if (attempt_.failed) return;
-    if (++attempt_.done == units_) image_done();
+    if (++attempt_.done == units_) move_on();
     return;
   }
 
   // Record copies
   const unsigned unit = static_cast<unsigned>(cmd.pua & 1023);
   const unsigned copy = record_oob(cmd.oob).fields.copy;
+  write_point_ = unit + 1;
   if (copy == 0) {
     if (status == kFlashOk) {
-      want_ = Want::kCopy1;
-      want_anchor_ = static_cast<unsigned>(active_);
-      want_unit_ = unit + 1;
-      write_point_ = unit + 1;
+      attempt_.copy0_done = true;
+      want_copy(Want::kCopy1);
+    } else if (write_point_ > kLastRecordUnit) {
+      move_on();
     } else {
-      write_point_ = unit + 1;
-      if (write_point_ > kLastRecordUnit) {
-        open_next();
-      } else {
-        want_ = Want::kCopy0;
-        want_anchor_ = static_cast<unsigned>(active_);
-        want_unit_ = write_point_;
-      }
+      want_copy(Want::kCopy0);
     }
     return;
   }
-  write_point_ = unit + 1;
   if (status == kFlashOk) {
     commit(cmd);
-    return;
-  }
-  if (write_point_ > kLastRecordUnit + 1) {
-    open_next();
+  } else if (write_point_ > kLastRecordUnit + 1) {
+    attempt_.copy0_done = false;
+    move_on();
   } else {
-    want_ = Want::kCopy1;
-    want_anchor_ = static_cast<unsigned>(active_);
-    want_unit_ = write_point_;
+    want_copy(Want::kCopy1);
   }
 }
 
 void AnchorLog::commit(const FlashCmd& cmd) {
   ++commits_;
   home_ = active_;
-  for (uint64_t pb : committed_) releases_.insert(pb);
-  committed_ = attempt_.pbs;
-  bench_.image_pbs = std::set<uint64_t>(committed_.begin(), committed_.end());
-  newest_[0] = attempt_.copy0;
-  newest_[1] = cmd.oob;
+  hold_image();
   newest_pua_[0] = attempt_.copy0_pua;
   newest_pua_[1] = cmd.pua;
   CkptBench::Record record;
@@ -671,7 +724,7 @@ void AnchorLog::commit(const FlashCmd& cmd) {
   record.start = attempt_.start;
   record.issued = bench_.now();
   record.done = bench_.now();
-  record.pbs = committed_;
+  record.pbs = held_;
   bench_.record_committed(record);
   attempt_ = Attempt{};
 }
@@ -682,7 +735,10 @@ void AnchorLog::commit(const FlashCmd& cmd) {
 
 AnchorLog::Kind AnchorLog::kind(uint64_t pua, Oob* oob) const {
   const FlashModel::Unit* unit = bench_.flash.unit(pua);
-  if (unit == nullptr) return Kind::kErased;
+  if (unit == nullptr) {
+    const FlashModel::Pb* block = bench_.flash.pb(pua >> 10);
+    return block != nullptr && block->garbled ? Kind::kUnreadable : Kind::kErased;
+  }
   if (unit->state != FlashModel::UnitState::kProgrammed || unit->unreadable) return Kind::kUnreadable;
   const RecordOob record = record_oob(unit->oob);
   if (unit->oob.stream != ckpt::kStreamCkpt || record.fields.magic != ckpt::kCkptMagic ||
@@ -691,6 +747,28 @@ AnchorLog::Kind AnchorLog::kind(uint64_t pua, Oob* oob) const {
   }
   if (oob != nullptr) *oob = unit->oob;
   return Kind::kValid;
+}
+
+uint64_t AnchorLog::format_generation() const {
+  uint64_t largest = 0;
+  bool found = false;
+  for (unsigned a = 0; a < kAnchorCount; ++a) {
+    for (unsigned u = 0; u < kUnitsPerPb; ++u) {
+      const FlashModel::Unit* unit = bench_.flash.unit((anchor_pb(a) << 10) | u);
+      const FlashModel::Pb* block = bench_.flash.pb(anchor_pb(a));
+      if (unit == nullptr && !(block != nullptr && block->garbled)) break;
+      if (unit == nullptr || unit->state != FlashModel::UnitState::kProgrammed ||
+          unit->unreadable) {
+        continue;
+      }
+      if (unit->oob.stream == ckpt::kStreamCkpt && record_oob(unit->oob).fields.magic == ckpt::kCkptMagic) {
+        largest = std::max<uint64_t>(largest, unit->oob.seq);
+        found = true;
+        break;
+      }
+    }
+  }
+  return found ? largest + 512 : 0;
 }
 
 AnchorLog::Search AnchorLog::search() const {
@@ -718,7 +796,8 @@ AnchorLog::Search AnchorLog::search() const {
   }
   int active = -1;
   for (unsigned a = 0; a < kAnchorCount; ++a) {
-    if (heads[a] == Head::kUsed && (active < 0 || first[a] > first[static_cast<unsigned>(active)])) {
+    if (heads[a] == Head::kUsed &&
+        (active < 0 || first[a] > first[static_cast<unsigned>(active)])) {
       active = static_cast<int>(a);
     }
   }
@@ -730,14 +809,20 @@ AnchorLog::Search AnchorLog::search() const {
 
   // The walk of the active anchor up to its first erased unit
   std::vector<std::pair<unsigned, Kind>> walk;
+  std::map<unsigned, uint64_t> generations;
   uint64_t best = 0;
   bool have = false;
   for (unsigned u = 0; u < kUnitsPerPb; ++u) {
     Oob oob;
     const Kind read = kind((anchor_pb(found.anchor) << 10) | u, &oob);
-    if (read == Kind::kErased) break;
+    if (read == Kind::kErased) {
+      found.write = u;
+      break;
+    }
     walk.push_back({u, read});
-    if (read == Kind::kValid && (!have || oob.seq > best)) {
+    if (read != Kind::kValid) continue;
+    generations[u] = oob.seq;
+    if (!have || oob.seq > best) {
       best = oob.seq;
       have = true;
       found.record = oob;
@@ -745,12 +830,8 @@ AnchorLog::Search AnchorLog::search() const {
     }
   }
   unsigned last_valid = 0;
-  for (const auto& [u, read] : walk) {
-    Oob oob;
-    if (read == Kind::kValid && kind((anchor_pb(found.anchor) << 10) | u, &oob) == Kind::kValid &&
-        oob.seq == best) {
-      last_valid = u;
-    }
+  for (const auto& [u, generation] : generations) {
+    if (generation == best) last_valid = u;
   }
   unsigned behind = 0;
   for (const auto& [u, read] : walk) behind += u > last_valid && read == Kind::kUnreadable;
@@ -760,11 +841,10 @@ AnchorLog::Search AnchorLog::search() const {
     return found;
   }
   const RecordOob record = record_oob(found.record);
-  for (unsigned a = 0; a < kAnchorCount; ++a) {
-    if (a != found.anchor && heads[a] == Head::kSuspect && ((record.anchor_bad >> a) & 1) == 0) {
-      found.why = "anchor " + std::to_string(a) + " is suspect and not marked bad";
-      return found;
-    }
+  if (record.next_ready && heads[record.next_anchor] == Head::kSuspect &&
+      ((record.anchor_bad >> record.next_anchor) & 1) == 0) {
+    found.why = "the prepared anchor " + std::to_string(record.next_anchor) + " is suspect";
+    return found;
   }
 
   // The image chain
@@ -776,19 +856,17 @@ AnchorLog::Search AnchorLog::search() const {
     }
     found.image.push_back(pb);
     uint64_t next = kChainEnd;
-    bool have_next = false;
     for (uint64_t u = uint64_t{k} << 10; u < units_ && u < (uint64_t{k} + 1) << 10; ++u) {
       const FlashModel::Unit* unit = bench_.flash.unit((pb << 10) | (u & 1023));
       const ImageOob fields = unit == nullptr ? ImageOob{} : image_oob(unit->oob);
       if (unit == nullptr || unit->state != FlashModel::UnitState::kProgrammed ||
-          unit->unreadable || fields.stream != ckpt::kStreamCkpt ||
-          fields.generation != best || fields.index != k) {
-        found.why = "image unit " + std::to_string(u) + " of generation " +
-                    std::to_string(best) + " in PB " + std::to_string(pb) + " does not read back";
+          unit->unreadable || fields.stream != ckpt::kStreamCkpt || fields.generation != best ||
+          fields.index != k) {
+        found.why = "image unit " + std::to_string(u) + " of generation " + std::to_string(best) +
+                    " in PB " + std::to_string(pb) + " does not read back";
         return found;
       }
-      if (!have_next) next = fields.next;
-      have_next = true;
+      next = fields.next;
     }
     if (k + 1 == image_pbs_ && next != kChainEnd) {
       found.why = "the last image PB names a next PB";
@@ -815,21 +893,21 @@ AnchorLog::Search AnchorLog::search() const {
 }
 
 void AnchorLog::format() {
+  const uint64_t base = format_generation();
   formatting_ = true;
   format_erases_.clear();
   active_ = kAnchorCount - 1;
   write_point_ = 0;
   home_ = -1;
+  prepared_ = -1;
   leave_ = true;
   bad_mask_ = 0;
   want_ = Want::kNothing;
-  committed_.clear();
-  newest_[0].reset();
-  newest_[1].reset();
+  held_.clear();
   attempt_ = Attempt{};
   releases_.clear();
   recovery_erases_.clear();
-  last_generation_ = 0;
+  last_generation_ = base;
   generation_known_ = true;
   bench_.format();
   const uint64_t start = bench_.now();
@@ -843,6 +921,9 @@ void AnchorLog::format() {
   bench_.check(!formatting_, "format erased " + std::to_string(format_erases_.size()) +
                                  " distinct PBs, want " + std::to_string(pb_count_ + kAnchorCount));
   formatting_ = false;
+  bench_.check(bench_.generation() == base + 1,
+               "the checkpoint after the format has generation " +
+                   std::to_string(bench_.generation()) + ", want " + std::to_string(base + 1));
 }
 
 void AnchorLog::power_cycle() {
@@ -875,15 +956,18 @@ bool AnchorLog::recover() {
       bench_.record_found(record);
     }
 
-    // The log state recovery hands over: the active anchor is home and is left
+    // The log goes on in the anchor of the record, at its first erased unit
+    const RecordOob record = record_oob(found.record);
     active_ = static_cast<int>(found.anchor);
     home_ = active_;
-    leave_ = true;
-    bad_mask_ = record_oob(found.record).anchor_bad;
-    committed_ = found.image;
+    write_point_ = found.write;
+    prepared_ = record.next_ready ? static_cast<int>(record.next_anchor) : -1;
+    leave_ = false;
+    bad_mask_ = record.anchor_bad;
+    held_ = found.image;
     last_generation_ = found.record.seq;
     generation_known_ = true;
-    bench_.image_pbs = std::set<uint64_t>(committed_.begin(), committed_.end());
+    bench_.image_pbs = std::set<uint64_t>(held_.begin(), held_.end());
   }
   bench_.recover(found.ok);
   recovering_ = false;
@@ -908,10 +992,10 @@ bool AnchorLog::recover() {
 // table, so no release erase may be left then
 void AnchorLog::checkpoint(bool expect_ok) {
   bench_.checkpoint(expect_ok);
-  bench_.check(!pending_releases(), std::to_string(releases_.size()) +
-                                        " image PBs not erased when the checkpoint ended, PB " +
-                                        std::to_string(releases_.empty() ? 0 : *releases_.begin()) +
-                                        " first");
+  bench_.check(releases_.empty(), std::to_string(releases_.size()) +
+                                      " image PBs not erased when the checkpoint ended, PB " +
+                                      std::to_string(releases_.empty() ? 0 : *releases_.begin()) +
+                                      " first");
 }
 
 // ---------------------------------------------------------------------------
@@ -968,8 +1052,8 @@ unsigned entry_state(CkptBench& bench, uint64_t pb) {
 }
 
 // Every anchor PB erased by the rule of "Wear": once at format, once per 512
-// records it takes, once per recovery and once per failed opening at most
-void check_wear(CkptBench& bench, const AnchorLog& log, uint64_t checkpoints) {
+// records, and once more for each erase cut by a power loss or failed
+void check_wear(CkptBench& bench, const AnchorLog& log, uint64_t records, uint64_t cuts) {
   uint64_t total = 0;
   std::string counts;
   for (unsigned a = 0; a < kAnchorCount; ++a) {
@@ -978,18 +1062,26 @@ void check_wear(CkptBench& bench, const AnchorLog& log, uint64_t checkpoints) {
     total += erases;
     counts += (a == 0 ? "" : ", ") + std::to_string(erases);
   }
-  const uint64_t bound = kAnchorCount + checkpoints / 512 + 1 + log.recoveries() +
-                         log.anchor_erase_fails();
-  bench.report(std::to_string(checkpoints) + " records after " + std::to_string(log.recoveries()) +
-               " recoveries: anchor erases " + counts + " (" + std::to_string(log.openings()) +
-               " openings), " + std::to_string(log.release_erases()) + " image PBs released");
-  bench.check(total == kAnchorCount + log.openings(),
-              "anchor PBs erased " + std::to_string(total) + " times, format and " +
-                  std::to_string(log.openings()) + " openings give " +
-                  std::to_string(kAnchorCount + log.openings()));
+  const uint64_t bound = kAnchorCount + (records + 511) / 512 + cuts + log.anchor_erase_fails();
+  bench.report(std::to_string(records) + " records: anchor erases " + counts + ", " +
+               std::to_string(log.release_erases()) + " image PBs released");
+  bench.check(total == kAnchorCount + log.anchor_erases(),
+              "anchor PBs erased " + std::to_string(total) + " times, the format and " +
+                  std::to_string(log.anchor_erases()) + " erases of the log give " +
+                  std::to_string(kAnchorCount + log.anchor_erases()));
   bench.check(total <= bound, "anchor PBs erased " + std::to_string(total) + " times for " +
-                                  std::to_string(checkpoints) + " records, the wear rule allows " +
+                                  std::to_string(records) + " records, the wear rule allows " +
                                   std::to_string(bound));
+}
+
+// Checkpoints by command until the log's write point reaches the unit, with
+// a few writes between them
+void checkpoints_until(CkptBench& bench, AnchorLog& log, int anchor, unsigned unit) {
+  unsigned count = 0;
+  while (!bench.env.failed() && log.active_anchor() == anchor && log.write_point() < unit) {
+    if (count++ % 32 == 0) some_writes(bench, 48);
+    log.checkpoint();
+  }
 }
 
 }  // namespace
@@ -998,8 +1090,8 @@ void check_wear(CkptBench& bench, const AnchorLog& log, uint64_t checkpoints) {
 // Tests
 // ---------------------------------------------------------------------------
 
-// More records than one anchor holds, with power cut during the opening of the
-// next anchor, during image programs and during each record copy
+// More records than one anchor holds: power cut while the next anchor is
+// prepared, during image programs and during each record copy
 int test_anchor_log(const Args& args) {
   Drive drive = anchor_drive();
   const uint64_t extra = plusarg(args, "checkpoints", 24);
@@ -1008,27 +1100,34 @@ int test_anchor_log(const Args& args) {
     log.format();
     bench.check(log.active_anchor() == 0 && log.commits() == 1,
                 "the checkpoint after the format did not commit in anchor 0");
-    uint64_t checkpoints = log.commits();
 
-    // Anchor 0 fills with 512 records
-    while (log.active_anchor() == 0 && log.write_point() <= kLastRecordUnit) {
-      if (checkpoints % 32 == 0) some_writes(bench, 48);
-      log.checkpoint();
-      ++checkpoints;
-    }
-    bench.check(log.write_point() == kUnitsPerPb && log.commits() == 512,
-                "anchor 0 took " + std::to_string(log.commits()) + " records up to unit " +
-                    std::to_string(log.write_point()) + ", want 512 up to unit 1,024");
-    bench.check_invariants();
-
-    // Power cut while the next checkpoint erases anchor 1
+    // 256 records, then a power cut while record 257 prepares anchor 1. The cut
+    // erase leaves anchor 1 unreadable, which no record names.
+    checkpoints_until(bench, log, 0, 512);
+    bench.check(log.commits() == 256 && log.prepared_anchor() < 0,
+                std::to_string(log.commits()) + " records up to unit 512 of anchor 0");
     some_writes(bench, 32);
     bench.start_checkpoint();
-    bench.run_until([&] { return log.opening_in_flight(); }, 400000);
-    bench.check(log.opening_in_flight(), "record 513 did not open anchor 1");
+    bench.run_until([&] { return log.anchor_erase_in_flight(); }, 400000);
+    bench.check(log.anchor_erase_in_flight(), "record 257 did not prepare anchor 1");
     bench.tick(bench.env.random() % 8);
-    bench.report("power cut while anchor 1 is erased, cycle " + std::to_string(bench.now()));
+    bench.report("power cut while anchor 1 is prepared, cycle " + std::to_string(bench.now()));
+    const uint64_t cuts = 1;
     power_cycle_and_recover(bench, log);
+    bench.check(log.active_anchor() == 0 && log.prepared_anchor() == 1,
+                "after the recovery the log is at anchor " + std::to_string(log.active_anchor()) +
+                    " with anchor " + std::to_string(log.prepared_anchor()) + " prepared");
+
+    // Anchor 0 fills, and the log moves into anchor 1 without an erase
+    checkpoints_until(bench, log, 0, kUnitsPerPb);
+    const uint64_t erases = log.anchor_erases();
+    log.checkpoint();
+    bench.check(log.active_anchor() == 1 && log.write_point() == 2 && log.anchor_erases() == erases,
+                "record " + std::to_string(log.commits()) + " went to anchor " +
+                    std::to_string(log.active_anchor()) + " up to unit " +
+                    std::to_string(log.write_point()) + " after " +
+                    std::to_string(log.anchor_erases() - erases) + " anchor erases");
+    bench.check_invariants();
 
     // Power cut at random points of later checkpoints
     const char* points[] = {"an image program", "copy 0", "copy 1"};
@@ -1043,9 +1142,12 @@ int test_anchor_log(const Args& args) {
       const uint64_t cut_unit = bench.env.random() % bench.image.size();
       auto reached = [&] {
         switch (point) {
-          case 0: return log.image_in_flight() && log.image_issued() > cut_unit;
-          case 1: return log.copy_in_flight(0);
-          default: return log.copy_in_flight(1);
+          case 0:
+            return log.image_in_flight() && log.image_issued() > cut_unit;
+          case 1:
+            return log.copy_in_flight(0);
+          default:
+            return log.copy_in_flight(1);
         }
       };
       bench.start_checkpoint();
@@ -1057,13 +1159,12 @@ int test_anchor_log(const Args& args) {
       power_cycle_and_recover(bench, log);
     }
 
-    // The log wraps to anchor 0 again
     for (uint64_t i = 0; i < extra; ++i) {
       if (i % 8 == 0) some_writes(bench, 24);
       log.checkpoint();
     }
     bench.check_invariants();
-    check_wear(bench, log, log.commits());
+    check_wear(bench, log, log.commits(), cuts);
   });
 }
 
@@ -1129,32 +1230,35 @@ int test_anchor_image_fail(const Args& args) {
   });
 }
 
-// Anchor erases and record programs that fail: the anchor is marked bad and
-// left out of the log for good, a failed copy is stepped over
+// Anchor erases and record programs that fail: the opening of anchor 0 after
+// the format and later the preparation of anchor 2 fail, both are marked bad
+// and counted, the log goes on in the next good anchor, and failed copies are
+// stepped over
 int test_anchor_erase_fail(const Args& args) {
   Drive drive = anchor_drive();
   return ckpt::run_ckpt_test("anchor_erase_fail", args, drive, [](CkptBench& bench) {
     AnchorLog log(bench);
 
-    // The first opening after the format fails, at anchor 0. The format's own
-    // erase of anchor 0 comes first.
-    unsigned erases = 0;
-    bool failed_once = false;
+    // The format's own erase of an anchor comes first, the log's second
+    std::map<uint64_t, unsigned> erases;
+    std::set<uint64_t> failing{log.anchor_pb(0), log.anchor_pb(2)};
     bench.before_command = [&](const FlashCmd& cmd) {
-      if ((cmd.id >> 6) == ckpt::kClientCkpt && cmd.op == kFlashErase &&
-          (cmd.pua >> 10) == log.anchor_pb(0) && ++erases == 2) {
-        bench.flash.fail_erase_of(log.anchor_pb(0));
-        failed_once = true;
+      const uint64_t pb = cmd.pua >> 10;
+      if ((cmd.id >> 6) == ckpt::kClientCkpt && cmd.op == kFlashErase && failing.count(pb) != 0 &&
+          ++erases[pb] == 2) {
+        bench.flash.fail_erase_of(pb);
       }
     };
     const uint32_t bad_before = bench.read_reg(THB_REG_BAD_BLOCKS);
     log.format();
-    bench.check(failed_once, "the checkpoint after the format did not erase anchor 0");
     bench.check(log.anchor_bad() == 1 && log.active_anchor() == 1,
                 "after the failed erase of anchor 0 the log is at anchor " +
                     std::to_string(log.active_anchor()) + " with mask " + hex(log.anchor_bad()));
-    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) == bad_before,
-                "BAD_BLOCKS counted the erase failure of an anchor");
+    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) == bad_before + 1,
+                "BAD_BLOCKS " + std::to_string(bench.read_reg(THB_REG_BAD_BLOCKS)) +
+                    " after an anchor was marked bad, want " + std::to_string(bad_before + 1));
+    bench.check(bench.read_reg(THB_REG_IRQ_STATUS) & THB_IRQ_FLASH_ERR_MASK,
+                "FLASH_ERR not set by the bad anchor");
 
     // A failed copy 0, then a failed copy 1
     for (unsigned copy = 0; copy < 2; ++copy) {
@@ -1168,21 +1272,30 @@ int test_anchor_erase_fail(const Args& args) {
                       std::to_string(copy) + " failed at unit " + std::to_string(from + copy) +
                       ", want " + std::to_string(from + 3));
     }
-    log.checkpoint();
+    power_cycle_and_recover(bench, log);
+    bench.check(log.anchor_bad() == 1, "the mask " + hex(log.anchor_bad()) + " after recovery");
 
-    // Recoveries move the log on; anchor 0 is never opened again
-    for (unsigned round = 0; round < 4; ++round) {
+    // From unit 512 on anchor 2 is prepared, fails, and anchor 3 takes its place
+    checkpoints_until(bench, log, 1, 512);
+    log.checkpoint();
+    bench.check(log.anchor_bad() == 5 && log.prepared_anchor() == 3,
+                "mask " + hex(log.anchor_bad()) + " and prepared anchor " +
+                    std::to_string(log.prepared_anchor()) + ", want 0x5 and 3");
+    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) == bad_before + 2,
+                "BAD_BLOCKS " + std::to_string(bench.read_reg(THB_REG_BAD_BLOCKS)) + ", want " +
+                    std::to_string(bad_before + 2));
+    some_writes(bench, 40);
+    log.checkpoint();
+    power_cycle_and_recover(bench, log);
+    bench.check(log.anchor_bad() == 5 && log.prepared_anchor() == 3,
+                "after recovery the mask is " + hex(log.anchor_bad()) +
+                    " and the prepared anchor " + std::to_string(log.prepared_anchor()));
+    for (unsigned i = 0; i < 4; ++i) {
       some_writes(bench, 40);
       log.checkpoint();
-      power_cycle_and_recover(bench, log);
-      bench.check(log.anchor_bad() == 1, "the mask " + hex(log.anchor_bad()) +
-                                             " lost anchor 0 after recovery");
     }
-    const FlashModel::Pb* zero = bench.flash.pb(log.anchor_pb(0));
-    bench.check(zero != nullptr && zero->erases == 2,
-                "anchor 0 erased " + std::to_string(zero ? zero->erases : 0) +
-                    " times, want the format's and the failed one");
-    check_wear(bench, log, log.commits());
+    bench.check_invariants();
+    check_wear(bench, log, log.commits(), 0);
   });
 }
 
@@ -1227,32 +1340,43 @@ int test_anchor_unc(const Args& args) {
   });
 }
 
-// The head of an older anchor reads uncorrectable throughout: it may be where
-// the log went on, so recovery must fail
+// Anchors that read uncorrectable throughout, as after a cut erase: one that no
+// record names is ignored, the prepared one that the newest record names may
+// hold newer records and fails recovery. A format then goes on above the
+// generations it finds at the anchor heads.
 int test_anchor_suspect(const Args& args) {
   Drive drive = anchor_drive();
   return ckpt::run_ckpt_test("anchor_suspect", args, drive, [](CkptBench& bench) {
     AnchorLog log(bench);
     log.format();
-    for (unsigned i = 0; i < 2; ++i) {
+    for (unsigned i = 0; i < 3; ++i) {
       some_writes(bench, 40);
       log.checkpoint();
     }
-    const unsigned old_anchor = static_cast<unsigned>(log.active_anchor());
-    const unsigned used = log.write_point();
+    bench.flash.garble(log.anchor_pb(2));
+    const AnchorLog::Search ignored = log.search();
+    bench.check(ignored.ok, "the search does not ignore anchor 2, which no record names: " +
+                                ignored.why);
     power_cycle_and_recover(bench, log);
-    for (unsigned i = 0; i < 2; ++i) {
-      some_writes(bench, 40);
-      log.checkpoint();
-    }
-    bench.check(log.active_anchor() != static_cast<int>(old_anchor), "the log did not move on");
-    for (unsigned unit = 0; unit < used; ++unit) {
-      bench.flash.make_unreadable((log.anchor_pb(old_anchor) << 10) | unit);
-    }
-    const AnchorLog::Search search = log.search();
-    bench.check(!search.ok, "the search ignores suspect anchor " + std::to_string(old_anchor));
+
+    // Anchor 1 prepared and named, then unreadable
+    checkpoints_until(bench, log, 0, 512);
+    some_writes(bench, 40);
+    log.checkpoint();
+    bench.check(log.prepared_anchor() == 1, "anchor 1 was not prepared at unit 512");
+    bench.flash.garble(log.anchor_pb(1));
+    const AnchorLog::Search named = log.search();
+    bench.check(!named.ok, "the search ignores the prepared anchor 1");
     log.power_cycle();
-    bench.check(!log.recover(), "recovery loaded a record with a suspect anchor");
+    bench.check(!log.recover(), "recovery loaded a record with the prepared anchor unreadable");
+
+    // Format after the failed recovery
+    log.power_cycle();
+    const uint64_t base = log.format_generation();
+    bench.check(base == 1 + 512, "the anchor heads give generation " + std::to_string(base) +
+                                     ", want 1 + 512 from anchor 0");
+    log.format();
+    bench.report("the format went on at generation " + std::to_string(bench.generation()));
   });
 }
 
