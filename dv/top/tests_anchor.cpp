@@ -20,16 +20,13 @@ namespace {
 using ckpt::CkptBench;
 using ckpt::Drive;
 using ckpt::hex;
-using ckpt::lpn_text;
 using ckpt::plusarg;
 
 constexpr unsigned kAnchorCount = 4;
 constexpr unsigned kWords = (kOobBits + 31) / 32;
 constexpr uint64_t kChainEnd = (uint64_t{1} << 30) - 1;
-constexpr uint32_t kRegCkptOn = 0x0A0;
 constexpr uint32_t kStatusCfgErr = 1u << 9;
 constexpr uint32_t kIrqCfgErr = 1u << 15;
-constexpr uint32_t kIrqFormatDone = 1u << 8;
 constexpr unsigned kLastRecordUnit = 1022;  // a record needs two erased units
 
 // Fields of thb_ckpt_image_oob_t
@@ -1051,27 +1048,29 @@ unsigned entry_state(CkptBench& bench, uint64_t pb) {
   return (bench.env.dram().read_word(entry + 4) >> 16) & 7;
 }
 
-// Every anchor PB erased by the rule of "Wear": once at format, once per 512
-// records, and once more for each erase cut by a power loss or failed
+// Each anchor PB erased by the rule of "Wear": at format, and once per 2,048
+// records, so at most once more below that, apart from erases cut by a power
+// loss and retried
 void check_wear(CkptBench& bench, const AnchorLog& log, uint64_t records, uint64_t cuts) {
   uint64_t total = 0;
   std::string counts;
+  const uint64_t most = 2 + records / 2048 + cuts;
   for (unsigned a = 0; a < kAnchorCount; ++a) {
     const FlashModel::Pb* block = bench.flash.pb(log.anchor_pb(a));
     const unsigned erases = block == nullptr ? 0 : block->erases;
     total += erases;
     counts += (a == 0 ? "" : ", ") + std::to_string(erases);
+    bench.check(erases <= most, "anchor " + std::to_string(a) + " erased " +
+                                    std::to_string(erases) + " times for " +
+                                    std::to_string(records) + " records, the wear rule allows " +
+                                    std::to_string(most));
   }
-  const uint64_t bound = kAnchorCount + (records + 511) / 512 + cuts + log.anchor_erase_fails();
   bench.report(std::to_string(records) + " records: anchor erases " + counts + ", " +
                std::to_string(log.release_erases()) + " image PBs released");
   bench.check(total == kAnchorCount + log.anchor_erases(),
               "anchor PBs erased " + std::to_string(total) + " times, the format and " +
                   std::to_string(log.anchor_erases()) + " erases of the log give " +
                   std::to_string(kAnchorCount + log.anchor_erases()));
-  bench.check(total <= bound, "anchor PBs erased " + std::to_string(total) + " times for " +
-                                  std::to_string(records) + " records, the wear rule allows " +
-                                  std::to_string(bound));
 }
 
 // Checkpoints by command until the log's write point reaches the unit, with
