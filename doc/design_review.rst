@@ -224,9 +224,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - the outcome is specified: after recovery such an LPN shows the newest
        ``RspOk`` write or a later one that was not answered or answered with
        a commit error; the top bench accepts exactly that set
-     - ``make test-top`` (recover_err_write, a known failure: near a full heap
-       the replay can drop a group with answered writes, see
-       :doc:`interface`, "Power loss")
+     - ``make test-top`` (recover_err_write; near a full heap the replay can
+       still drop a group in the cases of F5 and F6)
    * - X3
      - Nothing said what a unit whose program failed reads. If it read
        erased, the walk would end there and lose the answered units behind
@@ -509,6 +508,40 @@ column names the test or run that covers it, or says that it is not covered yet.
      - unit 1 of a PB waits until unit 0 has completed
      - ``make test-packer`` (every test checks that unit 1 of a PB is issued
        only after unit 0 completed)
+   * - F5
+     - Near a full 16 KiB heap, 335 host writes were answered ``RspOk`` and
+       864 ``RspErrHeap``. Recovery sent the LUs of each unit as groups of
+       their own, so an LB group that spanned two units was committed in two
+       steps. The extra allocations and frees left the same 32 descriptors
+       (7,680 bytes) at other offsets, with no free 256-byte block where
+       there had been one, and the groups of three answered writes failed
+       with ``RspErrHeap`` at the replay.
+     - critical
+     - replayed LUs go out in the LB groups of their batches, which the
+       flash shows by stream, LB, rising LPNs and PUs full for the next LU,
+       up to 64 LUs. An open host group takes the host stream's next unit
+       ahead of GC and scrub units, so GC programs between its units do not
+       split it. The cases where the groups or the heap can still differ
+       (:doc:`recovery`, "Replay groups") remain a known limitation.
+     - ``make test-recover`` (groups: runs across units, batch ends told by
+       a PU that is not full, 64-LU groups, host groups across GC and scrub
+       units, falling LPNs); ``make test-top`` (recover_err_write); the
+       limitation is not covered
+   * - F6
+     - Near a full heap, a host batch stalled at the reserve while GC
+       relocated LPN x from victim V, committed and erased V, and V went back
+       to the host. At replay the stalled batch committed first and took the
+       last block, the relocation was dropped for want of heap, and x stayed
+       mapped to a unit of V that held other data.
+     - critical
+     - none in recovery, which cannot tell such a group from one that failed
+       before the power loss too. It needs heap that only the replay may use
+       (the groups that can be programmed and uncommitted at a power loss),
+       and heap errors made durable before they are answered, which are
+       changes to the allocator, the update engine and the checkpoint. The
+       case is stated in :doc:`interface` ("Power loss").
+     - not covered; ``HEAP_EXHAUSTED`` during recovery shows that a group was
+       dropped, not which
    * - W6
      - The fixed checkpoint areas were erased at every second checkpoint,
        262,800 times a year at one a minute, and wore out within days. Then

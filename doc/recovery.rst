@@ -140,9 +140,14 @@ metadata and block table, unit k of a region to ``base + 4096 * k``. Up to 64
 reads are in flight, one per local tag. Every image read must return
 ``FlashOk`` with stream ``StreamCkpt``, ``seq`` equal to r's generation and
 ``index`` equal to its image PB, and the last image PB's ``next`` must be all
-ones. Anything else ends with ``recover_fail`` after the reads in flight have
-completed, and there is no fallback to an older record, whose image PBs are
-erased once r has committed.
+ones, while that of every other image PB must name a data PB (below
+``PB_COUNT``). When the units of one image PB disagree on ``next``, the first
+one read with ``FlashOk`` names the next PB. Anything else ends with
+``recover_fail`` after the reads in flight have completed, and there is no
+fallback to an older record, whose image PBs are erased once r has
+committed. Recovery also fails when the lowest valid unit of the largest
+generation lies at or past the first erased unit, which a log written one
+program at a time never shows.
 
 Each image PB is named to the checkpoint unit on ``image_valid_o`` with its
 index and PBN, once, before ``load_valid_o``. When every read has completed,
@@ -257,23 +262,113 @@ go on to unit 37.
 
 The merge takes the oldest head of the three streams, but only when every
 stream that has not finished offers one, so a slow stream can never be
-overtaken. Each unit goes out in this order:
+overtaken. There is one exception. While a host group is open (the held LU
+below is a host LU), the merge waits for the host stream's next unit or its
+end, and takes that unit first when the group goes on into it (see `Replay
+groups`_). Each unit goes out in this order:
 
+#. the last LU of the unit before, held back until recovery knows whether its
+   group goes on into this unit (see `Replay groups`_);
 #. ``BlkRecover`` with the unit's ``open_serial``, when it is the first unit
    of its PB that reads ``FlashOk`` and its sequence number is at or above
    ``seq_next`` (the block table keeps the counts of a PB already open with
    that serial);
 #. ``BlkProgrammed`` with the unit's ``count``, when its sequence number is at
    or above ``seq_next``;
-#. its LUs on ``upd_lu`` in slot order, once both operations have been taken.
+#. its LUs on ``upd_lu`` in slot order but the last, once both operations
+   have been taken.
 
+After the last unit of the replay its held LU goes out with ``last`` set.
 Every LU carries the unit's stream, tag 0, its LPN, the unit's PUA and its
 slot, and ``scrub_dir`` 0. GC and scrub LUs carry their source PUA and slot,
-and host LUs carry ``PuaNull`` and 0. ``last`` is set where the LB changes
-(``lpn[39:10]`` differs from the next slot's) and on the unit's last LU, so
-a unit of LPNs 1021, 1022, 1024 and 1025 goes out as two groups of two. The
-next unit starts only after the last LU of this one has been taken. Commits
-from the update engine are taken every cycle and dropped.
+and host LUs carry ``PuaNull`` and 0. Commits from the update engine are taken
+every cycle and dropped. The update engine still counts every host LU it
+commits in ``WRITES``.
+
+Replay groups
+~~~~~~~~~~~~~
+
+The LUs go to the update engine in the LB groups it took before the power
+loss, as far as the flash shows them. A batch of the packer holds at most 64
+LUs in LPN order and never shares a PU with another batch, and inside a batch
+a PU ends only when the next LU does not fit it (:doc:`packer`, "Packing
+rule"). An LB group of a batch is therefore a run of LUs of one LB with rising
+LPNs in consecutive units of one stream, and every unit of the run but the
+last is full for the LU that follows it. Two LUs that follow each other in the
+replay are sent in one group when all of these hold:
+
+* they have the same stream and the same LB (``lpn[39:10]``), and the second
+  has the higher LPN;
+* they lie in one unit, or the first is the last LU of its unit and that unit
+  holds 8 LUs or its ``end_offset`` plus the size of the next unit's slot 0 is
+  above 4,096. That size is the next unit's ``slots[1].offset`` when it holds
+  two LUs or more, and its ``end_offset`` otherwise;
+* the group holds fewer than 64 LUs.
+
+The next unit is the one the merge takes. For a host group that is the host
+stream's next unit whenever the rule joins it, even if GC or scrub units with
+lower sequence numbers wait. Host LUs apply unconditionally, so taking them
+ahead changes no mapping, and GC programs that fall between the units of a
+host batch, as they do on a full drive, no longer split its groups. GC and
+scrub units keep the order of sequence numbers. A relocation in a later batch
+can take its source from a host unit programmed between the two batches, and
+if its group ran ahead of that unit, the relocation would not apply and the
+LPN would stay in a PB that GC has since erased.
+
+Otherwise ``last`` is set on the first of the two. For example, take a host
+batch of 1,000-byte LUs with LPNs 0x1001 to 0x1004 of LB 4 and 0x1401 to
+0x1409 of LB 5, programmed to units 20 to 23 with four LUs in each of the
+first three. It goes out as a group of four for LB 4 and one of nine for LB 5,
+because units 21 and 22 end at offset 4,000 and a fifth LU of 1,000 bytes
+would not have fit. If the next batch starts at unit 24 with LPN 0x140A of LB
+5 and 500 bytes, that LU starts a new group, because it would have fit into
+unit 23 behind its single LU had it been in the same batch.
+
+The groups matter because of the heap. Each group allocates a block for the
+LB's new descriptor and frees the old one. Sent as one group per unit, the
+LB 5 group above would allocate and free blocks for two descriptors that never
+existed before the power loss. The buddy heap then holds the same descriptors
+at other offsets, and near a full heap a size class that had a free block
+before the power loss can have none. The group with an answered write then
+fails with ``RspErrHeap`` and the write is lost. With the groups as they were, the allocator starts from
+the checkpoint's state and gets the same requests in the same order, so the
+groups that found a block before the power loss find one again, and those of
+writes answered ``RspErrHeap`` fail again.
+
+The groups and the heap can still differ from what they were in these cases:
+
+* two batches of a stream meet in one LB with rising LPNs and the last PU of
+  the first is full for the first LU of the second (always so with 4,096-byte
+  LUs). Their groups go out as one;
+* a program of another stream lies between two units of a GC or scrub batch,
+  which splits the batch's group there;
+* a retried PU comes after the later PUs of its batch and starts a group;
+* during GC's scrub fence, LUs of the LB being scrubbed that are handed after
+  the LU with ``lb_last`` join its batch and group but start a PU of their
+  own, which splits the group;
+* the update engine took the batches of different streams in the order their
+  programs completed, which can differ from the order of their sequence
+  numbers;
+* programmed batches that were never committed (one stalled at the reserve,
+  or cut by the power loss) commit at the replay and take heap that they never
+  had before;
+* a write answered ``RspErrMem`` or ``RspErrDesc`` can commit at the replay;
+* the allocator hands out blocks from head caches that its sequencer refills
+  and spills in the background, so which block a request gets can depend on
+  timing.
+
+In those cases a replayed group can still find the heap exhausted near a full
+heap where the commit before the power loss did not, and it is dropped like
+any failed group. ``HEAP_EXHAUSTED`` then counts during recovery, as it does
+for the groups of writes answered ``RspErrHeap`` that fail again, so the
+count does not tell the two apart. A dropped host group loses the answered
+writes in it. A dropped GC or scrub group is worse: when GC erased the
+relocation's source PB after the relocation committed, the LPN stays mapped
+to that PB, which may hold other data by now. Recovery cannot prevent this on
+its own, because it cannot tell such a group from one that also failed before
+the power loss. It needs heap that only the replay may use, which the
+allocator does not provide. :doc:`interface` ("Power loss") gives what the
+host sees.
 
 Close and finish
 ~~~~~~~~~~~~~~~~
@@ -429,22 +524,31 @@ backpressure.
 
    * - Point
      - Cycle after the start
-   * - ``load_valid_o`` (records, image, invalidate-all)
-     - 254
+   * - ``load_valid_o`` (anchor heads, walk, image, invalidate-all)
+     - 417
    * - first LU (zeroing, scan of 64 PBs, first OOB reads)
-     - 556
+     - 719
    * - last LU
-     - 7,693
+     - 8,266
    * - ``done_o``
-     - 8,134
+     - 8,298
 
-A unit costs six cycles plus one per LU in the emitter, and each stream has
+A unit costs seven cycles plus one per LU in the emitter, and each stream has
 at most eight OOB reads in flight, so with long flash reads the replay rate is
 eight units per read latency per stream. Every PB of this test ends at an
 erased unit after a few units, so each also costs the 31 reads past it, about
-four read latencies, and those dominate the 71 cycles per unit seen here. On a
+four read latencies, and those dominate the 75 cycles per unit seen here. On a
 drive in use the PBs before the newest of each stream are full, and only the
-newest ones and the PBs left after a failed program pay for those reads.
+newest ones and the PBs left after a failed program pay for those reads. The
+last LU goes out only when every walk has ended, because it is held until
+the replay has no unit left.
+
+The bench's update engine takes each group at once. In the block the update
+engine takes a group, commits it and releases the LB's lock before it takes
+the next, so the number of groups sets the replay time there. For example,
+in the top-level test ``recover_err_write`` 1,199 host LUs replay as 775
+groups (one group per unit would make 905), and recovery takes 80,664
+cycles.
 
 Verification
 ------------
@@ -457,11 +561,16 @@ after the rebuild pulse and takes nothing meanwhile) and the update engine
 (random backpressure, ``update_idle_i`` low for a while after each group,
 random commits). It writes a history into flash: three streams program units
 into PBs with consecutive serials (with gaps, as from a spare that was never
-written), a checkpoint records the starts somewhere among each stream's last
-units, GC erases and reuses some PBs below the floors, and more units follow.
-A reference model built from that history gives the expected array, the
-replay in sequence order with its operations and groups, the closes and
-``seq_load_o``, and the bench compares every transfer against it.
+written), or whole batches packed by the packing rule, a checkpoint records
+the starts somewhere among each stream's last units, GC erases and reuses some
+PBs below the floors, and more units follow. The checkpoint's image goes into
+a chain of data PBs and its record copies into an anchor's log. A model of
+the record search, written from this page, picks the record, the anchor, the
+write point and the image chain from the flash contents. A reference model
+built from the history gives the expected array, the image PBs to erase and
+the ``BlkErased`` and ``BlkBad`` operations, the replay in merge order with
+its operations and replay groups, the closes and ``seq_load_o``, and the
+bench compares every transfer against them.
 
 .. list-table::
    :header-rows: 1
@@ -482,7 +591,8 @@ replay in sequence order with its operations and groups, the closes and
        raise ``seq_load_o``
    * - ``unit0_unreadable``
      - PBs whose unit 0 reads uncorrectable, placed by unit 1 or a later unit,
-       with and without ``BlkRecover``, and one with no readable unit
+       with and without ``BlkRecover``, and one with no readable unit, which
+       gets ``BlkBad``
    * - ``retry_order``
      - retries whose ``first_seq`` lies below later units of the stream, with
        the start on the retried PU and behind it
@@ -525,6 +635,13 @@ replay in sequence order with its operations and groups, the closes and
        rebuild, a drive with every PB erased, and erased PBs mixed with a
        replay. Every PB whose unit 0 reads erased must get exactly one
        ``BlkErased``, after the rebuild and before any replay operation
+   * - ``groups``
+     - batches of one LB told apart by PUs that are not full (one group per
+       batch, which the model itself must find), 4,096-byte LUs whose groups
+       run across batches up to 64 LUs, and batches of all three streams with
+       units of other streams between their units, where host groups run
+       ahead (at least one host unit taken ahead of an older unit over the
+       four histories)
    * - ``timing``
      - fixed latencies, 100 replayed units, the figures above
 
