@@ -619,7 +619,10 @@ std::optional<uint32_t> CkptBench::max_data_seq() const {
   for (const auto& [pbn, block] : flash.pbs()) {
     if (pbn >= drive.pb_count) continue;
     for (const auto& [index, unit] : block.units) {
-      if (unit.state != FlashModel::UnitState::kProgrammed) continue;
+      // Image units carry their generation where data units carry seq
+      if (unit.state != FlashModel::UnitState::kProgrammed || unit.oob.stream == kStreamCkpt) {
+        continue;
+      }
       if (!seq || seq_before(*seq, unit.oob.seq)) seq = unit.oob.seq;
     }
   }
@@ -1256,13 +1259,16 @@ void CkptBench::format() {
   }
   const uint32_t free_pbs = read_reg(THB_REG_FREE_PBS);
   const uint32_t held = drive.anchors ? static_cast<uint32_t>((image.size() + 1023) >> 10) : 0;
-  check(free_pbs == drive.pb_count || free_pbs + held == drive.pb_count,
+  check(free_pbs <= drive.pb_count && free_pbs + held >= drive.pb_count,
         "FREE_PBS " + std::to_string(free_pbs) + " after the format, want " +
             std::to_string(drive.pb_count) +
-            (held != 0 ? " or " + std::to_string(drive.pb_count - held) : ""));
+            (held != 0 ? " or, with image PBs granted, down to " +
+                             std::to_string(drive.pb_count - held)
+                       : ""));
   write_reg(THB_REG_IRQ_STATUS, kIrqAll);
   records_.clear();
   image_pbs.clear();
+  retired.clear();
   skip_[0].clear();
   skip_[1].clear();
   newest_.reset();
@@ -1734,7 +1740,7 @@ void CkptBench::check_invariants(unsigned max_lookups) {
     const unsigned state = (word1 >> 16) & 7;
     const FlashModel::Pb* block = flash.pb(pb);
     const std::string at = "block table entry of PB " + std::to_string(pb);
-    if (block != nullptr && block->bad) {
+    if ((block != nullptr && block->bad) || retired.count(pb) != 0) {
       check(state == 5, at + ": state " + std::to_string(state) + ", want 5 (bad)");
       continue;
     }

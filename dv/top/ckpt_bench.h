@@ -269,6 +269,9 @@ class CkptBench {
   // Anchor layout: the image PBs of the newest record, which the block table
   // must hold as image PBs (state 6)
   std::set<uint64_t> image_pbs;
+  // PBs the block table must hold as bad whatever the flash holds now, such
+  // as one retired after a failed image program and erased by recovery since
+  std::set<uint64_t> retired;
   // The image decoded from the given units against the map model
   void check_image_units(const std::vector<uint64_t>& puas, uint64_t start, uint32_t generation);
   std::optional<Record> newest() const { return newest_; }

@@ -121,6 +121,8 @@ class AnchorLog {
   bool recover();
   // Checkpoint by command; no release may be left when it ends
   void checkpoint(bool expect_ok = true);
+  // With the checkpoint unit idle: every release done, nothing wanted of the log
+  void check_idle();
 
   // State for tests that cut a checkpoint at a chosen point
   uint64_t image_issued() const { return attempt_.active ? attempt_.issued : 0; }
@@ -206,6 +208,7 @@ class AnchorLog {
   std::set<uint64_t> recovery_erases_;
   std::set<uint64_t> retired_;
   std::set<uint64_t> format_erases_;
+  std::set<unsigned> format_ids_;  // the format's commands still in flight
   bool formatting_ = false;
   bool recovering_ = false;
   std::vector<uint64_t> recovery_image_;
@@ -299,6 +302,7 @@ void AnchorLog::command(const FlashCmd& cmd) {
 
   // Format reads the anchor heads, then erases every PB once
   if (formatting_) {
+    format_ids_.insert(cmd.id);
     if (cmd.op == kFlashReadOob && anchor && format_erases_.empty()) return;
     if (cmd.op == kFlashErase && format_erases_.insert(pb).second) {
       if (format_erases_.size() == pb_count_ + kAnchorCount) formatting_ = false;
@@ -641,7 +645,7 @@ void AnchorLog::data_erase(uint64_t pb) {
 
 void AnchorLog::completion(const FlashCmd& cmd, unsigned status) {
   inflight_.erase(cmd.id);
-  if ((cmd.id >> 6) != ckpt::kClientCkpt || formatting_) return;
+  if ((cmd.id >> 6) != ckpt::kClientCkpt || format_ids_.erase(cmd.id) != 0) return;
   const uint64_t pb = cmd.pua >> 10;
   const bool anchor = pb >= pb_count_ && pb < pb_count_ + kAnchorCount;
 
@@ -675,6 +679,7 @@ void AnchorLog::completion(const FlashCmd& cmd, unsigned status) {
   if (!anchor) {
     if (status != kFlashOk) {
       retired_.insert(pb);
+      bench_.retired.insert(pb);
       releases_.erase(pb);
       if (!attempt_.failed) fail_attempt("image program at " + sys::place(cmd.pua, 0) + " failed");
       return;
@@ -893,6 +898,7 @@ void AnchorLog::format() {
   const uint64_t base = format_generation();
   formatting_ = true;
   format_erases_.clear();
+  format_ids_.clear();
   active_ = kAnchorCount - 1;
   write_point_ = 0;
   home_ = -1;
@@ -918,6 +924,10 @@ void AnchorLog::format() {
   bench_.check(!formatting_, "format erased " + std::to_string(format_erases_.size()) +
                                  " distinct PBs, want " + std::to_string(pb_count_ + kAnchorCount));
   formatting_ = false;
+  const uint32_t free_pbs = bench_.read_reg(THB_REG_FREE_PBS);
+  bench_.check(free_pbs + image_pbs_ == pb_count_,
+               "FREE_PBS " + std::to_string(free_pbs) + " with the first image held, want " +
+                   std::to_string(pb_count_ - image_pbs_));
   bench_.check(bench_.generation() == base + 1,
                "the checkpoint after the format has generation " +
                    std::to_string(bench_.generation()) + ", want " + std::to_string(base + 1));
@@ -993,6 +1003,12 @@ void AnchorLog::checkpoint(bool expect_ok) {
                                       " image PBs not erased when the checkpoint ended, PB " +
                                       std::to_string(releases_.empty() ? 0 : *releases_.begin()) +
                                       " first");
+}
+
+void AnchorLog::check_idle() {
+  bench_.check(releases_.empty(), std::to_string(releases_.size()) +
+                                      " image PBs not erased with the checkpoint unit idle");
+  bench_.check(want_ == Want::kNothing, "the log still waits for " + wanted());
 }
 
 // ---------------------------------------------------------------------------
@@ -1475,6 +1491,79 @@ int test_anchor_space_rule(const Args& args) {
     log.checkpoint();
     bench.check_invariants();
     power_cycle_and_recover(bench, log);
+  });
+}
+
+// Host, GC, scrub and periodic checkpoints on 2 LBs and 10 PBs with program
+// and erase failures, DRAM read errors, backpressure on every port and power
+// losses at random points, under the model of the log
+int test_anchor_soak(const Args& args) {
+  Drive drive = anchor_drive();
+  drive.lb_count = 2;
+  drive.pb_count = 10;
+  drive.heap_size = 0x40000;
+  drive.gc_threshold = 6;
+  drive.ts_prescale = 16;
+  drive.ckpt_period = 600;
+  drive.scrub_period = 3000;
+  return ckpt::run_ckpt_test("anchor_soak", args, drive, [&args](CkptBench& bench) {
+    AnchorLog log(bench);
+    bench.accept_write_errors = true;
+    bench.accept_lookup_errors = true;
+    bench.traffic.issue = 0.8;
+    bench.traffic.rsp_ready = 0.6;
+    bench.traffic.rel_valid = 0.7;
+    bench.traffic.release_max = 200;
+    bench.traffic.size_tiny = 0.1;
+    bench.traffic.size_medium = 0.3;
+    bench.flash.config().cmd_ready = 0.6;
+    bench.flash.config().cpl_valid = 0.6;
+    bench.env.dram().set_backpressure(0.7, 0.7);
+    log.format();
+    bench.flash.config().program_fail = 0.002;
+
+    const ref::Regions& regions = bench.env.regions();
+    const unsigned cycles = static_cast<unsigned>(plusarg(args, "power_cycles", 2));
+    const uint64_t span = plusarg(args, "span", 20000);
+    unsigned erase_faults = 0;
+    for (unsigned i = 0; i < cycles; ++i) {
+      ckpt::random_source(bench, 2, 0.6, 0, 1000000000);
+      for (unsigned k = 0; k < 3; ++k) {
+        const uint64_t line = bench.env.random() % (regions.heap_size / 64);
+        bench.env.dram().inject_error(regions.heap_base + 64 * line, AxiDram::kSlvErr,
+                                      AxiDram::kRead, 1);
+      }
+      const int64_t open = ckpt::host_open_pb(bench);
+      if (open >= 0) {
+        const int last = bench.flash.pb(static_cast<uint64_t>(open))->last_unit;
+        const uint64_t unit = static_cast<uint64_t>(last) + 4 + bench.env.random() % 16;
+        if (unit < kUnitsPerPb) bench.flash.fail_program_at((static_cast<uint64_t>(open) << 10) | unit);
+      }
+
+      // An erase failure of a data PB, or now and then of an anchor
+      if (erase_faults < 2 && bench.env.chance(0.5)) {
+        bench.flash.fail_erase_of(bench.env.random() % (bench.drive.pb_count + kAnchorCount));
+        ++erase_faults;
+      }
+      bench.tick(span + bench.env.random() % span);
+
+      // No program failures in the recovery and its checkpoint, which the
+      // recovery checks expect to commit
+      bench.flash.config().program_fail = 0.0;
+      log.power_cycle();
+      bench.check(log.recover(), "recovery failed after power cycle " + std::to_string(i + 1));
+      bench.set_source(nullptr, 0);
+      bench.check_answered();
+      bench.flash.config().program_fail = 0.002;
+    }
+    ckpt::random_source(bench, 2, 0.6, 0, 1000000000);
+    bench.tick(span);
+    bench.set_source(nullptr, 0);
+    bench.flash.config().program_fail = 0.0;
+    bench.set_gc_threshold(0);
+    bench.check_invariants();
+    log.check_idle();
+    check_wear(bench, log, log.commits(), cycles);
   });
 }
 
