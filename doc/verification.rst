@@ -185,6 +185,12 @@ plan.
        every answered write and the three invariants. A model of the log
        judges every anchor erase, record copy and image release at the flash
        port, and the anchors' erase counts are held to the wear rule
+   * - anchor layout soak (anchor_soak)
+     - the stimulus of soak_recover under the model of the log: host, GC,
+       scrub and periodic checkpoints on 2 LBs and 10 PBs with program and
+       erase failures (data and anchor PBs), DRAM read errors, backpressure
+       and power losses at random points, then the invariants and the wear
+       rule (``+power_cycles`` and ``+span`` as in soak_recover)
    * - failed image program (anchor_image_fail)
      - a two-PB image whose program fails in its second PB, then in its
        first: ``CKPT_FAIL``, the failed PB bad, the other erased and back in

@@ -1290,15 +1290,17 @@ int test_anchor_erase_fail(const Args& args) {
     power_cycle_and_recover(bench, log);
     bench.check(log.anchor_bad() == 1, "the mask " + hex(log.anchor_bad()) + " after recovery");
 
-    // From unit 512 on anchor 2 is prepared, fails, and anchor 3 takes its place
+    // From unit 512 on anchor 2 is prepared, fails, and anchor 3 takes its
+    // place. BAD_BLOCKS restarted with the power cycle.
     checkpoints_until(bench, log, 1, 512);
+    const uint32_t bad_since = bench.read_reg(THB_REG_BAD_BLOCKS);
     log.checkpoint();
     bench.check(log.anchor_bad() == 5 && log.prepared_anchor() == 3,
                 "mask " + hex(log.anchor_bad()) + " and prepared anchor " +
                     std::to_string(log.prepared_anchor()) + ", want 0x5 and 3");
-    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) == bad_before + 2,
+    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) == bad_since + 1,
                 "BAD_BLOCKS " + std::to_string(bench.read_reg(THB_REG_BAD_BLOCKS)) + ", want " +
-                    std::to_string(bad_before + 2));
+                    std::to_string(bad_since + 1));
     some_writes(bench, 40);
     log.checkpoint();
     power_cycle_and_recover(bench, log);
