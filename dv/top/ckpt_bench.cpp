@@ -1234,7 +1234,9 @@ void CkptBench::format() {
 
   write_reg(THB_REG_CMD, kCmdFormat);
   const uint64_t start = cycle_;
-  const uint64_t limit = 50000 + 400 * flash_pbs();
+  // Format reads the anchor heads one unit at a time, all 1,024 units of a
+  // head that reads uncorrectable throughout
+  const uint64_t limit = 50000 + 400 * flash_pbs() + (drive.anchors ? 4 * kUnitsPerPb * 100 : 0);
   bool busy = true;
   while (busy && cycle_ - start < limit) {
     tick(64);
