@@ -501,7 +501,6 @@ void AnchorLog::prepare() {
 void AnchorLog::hold_image() {
   for (uint64_t pb : held_) releases_.insert(pb);
   held_ = attempt_.pbs;
-  bench_.image_pbs = std::set<uint64_t>(held_.begin(), held_.end());
 }
 
 void AnchorLog::fail_attempt(const std::string& why) {
@@ -577,7 +576,6 @@ void AnchorLog::record_copy(const FlashCmd& cmd, unsigned anchor) {
       }
     }
   }
-  bench_.check_image_units(puas, attempt_.start, static_cast<uint32_t>(attempt_.generation));
 }
 
 void AnchorLog::check_record(const Oob& oob, unsigned copy, const std::string& what) {
@@ -721,13 +719,6 @@ void AnchorLog::commit(const FlashCmd& cmd) {
   hold_image();
   newest_pua_[0] = attempt_.copy0_pua;
   newest_pua_[1] = cmd.pua;
-  CkptBench::Record record;
-  record.oob = attempt_.copy0;
-  record.start = attempt_.start;
-  record.issued = bench_.now();
-  record.done = bench_.now();
-  record.pbs = held_;
-  bench_.record_committed(record);
   attempt_ = Attempt{};
 }
 
@@ -735,12 +726,16 @@ void AnchorLog::commit(const FlashCmd& cmd) {
 // Recovery's search, from doc/recovery.rst ("Commit record" and "Image")
 // ---------------------------------------------------------------------------
 
+// Every unit of a PB reads uncorrectable after a cut or failed erase
+bool unreadable_pb(const FlashModel& flash, uint64_t pb) {
+  const FlashModel::Pb* block = flash.pb(pb);
+  return (block != nullptr && block->garbled) || flash.erase_failed(pb);
+}
+
 AnchorLog::Kind AnchorLog::kind(uint64_t pua, Oob* oob) const {
+  if (unreadable_pb(bench_.flash, pua >> 10)) return Kind::kUnreadable;
   const FlashModel::Unit* unit = bench_.flash.unit(pua);
-  if (unit == nullptr) {
-    const FlashModel::Pb* block = bench_.flash.pb(pua >> 10);
-    return block != nullptr && block->garbled ? Kind::kUnreadable : Kind::kErased;
-  }
+  if (unit == nullptr) return Kind::kErased;
   if (unit->state != FlashModel::UnitState::kProgrammed || unit->unreadable) return Kind::kUnreadable;
   const RecordOob record = record_oob(unit->oob);
   if (unit->oob.stream != ckpt::kStreamCkpt || record.fields.magic != ckpt::kCkptMagic ||
@@ -755,14 +750,11 @@ uint64_t AnchorLog::format_generation() const {
   uint64_t largest = 0;
   bool found = false;
   for (unsigned a = 0; a < kAnchorCount; ++a) {
+    if (unreadable_pb(bench_.flash, anchor_pb(a))) continue;
     for (unsigned u = 0; u < kUnitsPerPb; ++u) {
       const FlashModel::Unit* unit = bench_.flash.unit((anchor_pb(a) << 10) | u);
-      const FlashModel::Pb* block = bench_.flash.pb(anchor_pb(a));
-      if (unit == nullptr && !(block != nullptr && block->garbled)) break;
-      if (unit == nullptr || unit->state != FlashModel::UnitState::kProgrammed ||
-          unit->unreadable) {
-        continue;
-      }
+      if (unit == nullptr) break;
+      if (unit->state != FlashModel::UnitState::kProgrammed || unit->unreadable) continue;
       if (unit->oob.stream == ckpt::kStreamCkpt && record_oob(unit->oob).fields.magic == ckpt::kCkptMagic) {
         largest = std::max<uint64_t>(largest, unit->oob.seq);
         found = true;
@@ -859,7 +851,8 @@ AnchorLog::Search AnchorLog::search() const {
     found.image.push_back(pb);
     uint64_t next = kChainEnd;
     for (uint64_t u = uint64_t{k} << 10; u < units_ && u < (uint64_t{k} + 1) << 10; ++u) {
-      const FlashModel::Unit* unit = bench_.flash.unit((pb << 10) | (u & 1023));
+      const FlashModel::Unit* unit =
+          unreadable_pb(bench_.flash, pb) ? nullptr : bench_.flash.unit((pb << 10) | (u & 1023));
       const ImageOob fields = unit == nullptr ? ImageOob{} : image_oob(unit->oob);
       if (unit == nullptr || unit->state != FlashModel::UnitState::kProgrammed ||
           unit->unreadable || fields.stream != ckpt::kStreamCkpt || fields.generation != best ||
@@ -880,6 +873,7 @@ AnchorLog::Search AnchorLog::search() const {
   // Image PBs of other generations, which recovery erases
   for (uint64_t data = 0; data < pb_count_; ++data) {
     if (std::find(found.image.begin(), found.image.end(), data) != found.image.end()) continue;
+    if (unreadable_pb(bench_.flash, data)) continue;
     for (unsigned u = 0; u < kUnitsPerPb; ++u) {
       const FlashModel::Unit* unit = bench_.flash.unit((data << 10) | u);
       if (unit == nullptr) break;
@@ -955,14 +949,6 @@ bool AnchorLog::recover() {
   recovery_image_ = found.image;
   recovery_erases_ = found.other_images;
   if (found.ok) {
-    const std::optional<CkptBench::Record> newest = bench_.newest();
-    if (!newest || newest->oob.seq != found.record.seq) {
-      CkptBench::Record record;
-      record.oob = found.record;
-      record.pbs = found.image;
-      bench_.record_found(record);
-    }
-
     // The log goes on in the anchor of the record, at its first erased unit
     const RecordOob record = record_oob(found.record);
     active_ = static_cast<int>(found.anchor);
@@ -974,7 +960,6 @@ bool AnchorLog::recover() {
     held_ = found.image;
     last_generation_ = found.record.seq;
     generation_known_ = true;
-    bench_.image_pbs = std::set<uint64_t>(held_.begin(), held_.end());
   }
   bench_.recover(found.ok);
   recovering_ = false;
@@ -1009,6 +994,19 @@ void AnchorLog::check_idle() {
   bench_.check(releases_.empty(), std::to_string(releases_.size()) +
                                       " image PBs not erased with the checkpoint unit idle");
   bench_.check(want_ == Want::kNothing, "the log still waits for " + wanted());
+
+  // Exactly the held image's PBs are image PBs in the block table
+  bench_.flush();
+  const uint64_t base = bench_.env.drive_config().block_base;
+  for (uint64_t pb = 0; pb < pb_count_; ++pb) {
+    const unsigned state = (bench_.env.dram().read_word(base + 32 * pb + 4) >> 16) & 7;
+    const bool held = std::find(held_.begin(), held_.end(), pb) != held_.end();
+    if ((state == 6) != held) {
+      bench_.fail("block table entry of PB " + std::to_string(pb) + " in state " +
+                  std::to_string(state) + (held ? ", an image PB of the newest record"
+                                                : ", no image PB of the newest record"));
+    }
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -1020,8 +1018,7 @@ Drive anchor_drive() {
   Drive drive;
   drive.lb_count = 8;
   drive.pb_count = 12;
-  drive.area_pbs = 0;
-  drive.anchors = true;
+  drive.ckpt_on = true;
   drive.heap_size = 0x10000;
   drive.reserve = 2;
   drive.gc_threshold = 5;
@@ -1053,6 +1050,7 @@ bool power_cycle_and_recover(CkptBench& bench, AnchorLog& log) {
   if (loaded) {
     bench.check_answered();
     bench.check_invariants();
+    log.check_idle();
   }
   return loaded;
 }
@@ -1143,6 +1141,7 @@ int test_anchor_log(const Args& args) {
                     std::to_string(log.write_point()) + " after " +
                     std::to_string(log.anchor_erases() - erases) + " anchor erases");
     bench.check_invariants();
+    log.check_idle();
 
     // Power cut at random points of later checkpoints
     const char* points[] = {"an image program", "copy 0", "copy 1"};
@@ -1179,6 +1178,7 @@ int test_anchor_log(const Args& args) {
       log.checkpoint();
     }
     bench.check_invariants();
+    log.check_idle();
     check_wear(bench, log, log.commits(), cuts);
   });
 }
@@ -1237,11 +1237,13 @@ int test_anchor_image_fail(const Args& args) {
       // CMD.CHECKPOINT ends the retry delay and commits with the next generation
       log.checkpoint();
       bench.check_invariants();
+      log.check_idle();
     }
     power_cycle_and_recover(bench, log);
     some_writes(bench, 100);
     log.checkpoint();
     bench.check_invariants();
+    log.check_idle();
   });
 }
 
@@ -1312,6 +1314,7 @@ int test_anchor_erase_fail(const Args& args) {
       log.checkpoint();
     }
     bench.check_invariants();
+    log.check_idle();
     check_wear(bench, log, log.commits(), 0);
   });
 }
@@ -1437,6 +1440,7 @@ int test_anchor_gc_barred(const Args& args) {
     bench.check((bench.read_reg(THB_REG_IRQ_STATUS) & ckpt::kIrqCkptFail) == 0,
                 "a checkpoint failed");
     bench.check_invariants();
+    log.check_idle();
     power_cycle_and_recover(bench, log);
   });
 }
@@ -1492,6 +1496,7 @@ int test_anchor_space_rule(const Args& args) {
     some_writes(bench, 600);
     log.checkpoint();
     bench.check_invariants();
+    log.check_idle();
     power_cycle_and_recover(bench, log);
   });
 }
