@@ -262,9 +262,6 @@ class CkptBench {
   std::function<void(const FlashCmd& cmd, unsigned status, const uint32_t* words)> on_completion;
   // Sees a command before the flash model takes it, so it can arm a fault for it
   std::function<void(const FlashCmd& cmd)> before_command;
-  // PBs the block table must hold as bad whatever the flash holds now, such
-  // as one retired after a failed image program and erased by recovery since
-  std::set<uint64_t> retired;
   std::optional<Record> newest() const { return newest_; }
   // The record recovery takes: the newest one whose copy 0 completed
   std::optional<Record> loadable() const { return loadable_; }
@@ -372,7 +369,9 @@ class CkptBench {
   void check_release(uint64_t pb);
   bool run_recovery(int expect);
   void narrow();
-  uint64_t replayed_host_lus(const Record& record) const;
+  // Host LUs that recovery replays, and how many of them belong to writes
+  // whose commit at the replay the specification leaves open
+  std::pair<uint64_t, uint64_t> replayed_host_lus(const Record& record) const;
   void check_image(const std::vector<uint64_t>& pbs, uint64_t start, uint32_t generation);
   std::vector<uint32_t> dram_descriptor(uint32_t entry);
   int64_t image_unit(const std::vector<uint64_t>& pbs, uint64_t pua) const;
@@ -417,6 +416,7 @@ class CkptBench {
   std::map<unsigned, Inflight> inflight_;
   Checkpoint ckpt_;
   std::set<uint64_t> image_held_;
+  std::set<uint64_t> retired_images_;  // image PBs retired after a failed program
   std::vector<Record> records_;        // committed, oldest first
   std::optional<Record> newest_;       // newest committed record on the flash
   std::optional<Record> loadable_;     // newest record with a completed copy 0
@@ -435,6 +435,8 @@ class CkptBench {
   uint64_t issued_before_ = 0;
   uint32_t generation_before_ = 0;
   uint64_t writes_since_reset_ = 0;
+  uint64_t writes_open_ = 0;           // replayed LUs that may or may not commit
+  std::set<uint64_t> open_tokens_;     // writes not answered RspOk before a power cycle
   uint64_t lookups_since_reset_ = 0;
 
   // APB

@@ -677,7 +677,6 @@ void AnchorLog::completion(const FlashCmd& cmd, unsigned status) {
   if (!anchor) {
     if (status != kFlashOk) {
       retired_.insert(pb);
-      bench_.retired.insert(pb);
       releases_.erase(pb);
       if (!attempt_.failed) fail_attempt("image program at " + sys::place(cmd.pua, 0) + " failed");
       return;
