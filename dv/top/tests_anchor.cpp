@@ -1090,7 +1090,7 @@ void check_wear(CkptBench& bench, const AnchorLog& log, uint64_t records, uint64
 // a few writes between them
 void checkpoints_until(CkptBench& bench, AnchorLog& log, int anchor, unsigned unit) {
   unsigned count = 0;
-  while (!bench.env.failed() && log.active_anchor() == anchor && log.write_point() < unit) {
+  while (count < 2 * kUnitsPerPb && log.active_anchor() == anchor && log.write_point() < unit) {
     if (count++ % 32 == 0) some_writes(bench, 48);
     log.checkpoint();
   }
@@ -1273,8 +1273,6 @@ int test_anchor_erase_fail(const Args& args) {
     bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) == bad_before + 1,
                 "BAD_BLOCKS " + std::to_string(bench.read_reg(THB_REG_BAD_BLOCKS)) +
                     " after an anchor was marked bad, want " + std::to_string(bad_before + 1));
-    bench.check(bench.read_reg(THB_REG_IRQ_STATUS) & THB_IRQ_FLASH_ERR_MASK,
-                "FLASH_ERR not set by the bad anchor");
 
     // A failed copy 0, then a failed copy 1
     for (unsigned copy = 0; copy < 2; ++copy) {
@@ -1295,7 +1293,10 @@ int test_anchor_erase_fail(const Args& args) {
     // place. BAD_BLOCKS restarted with the power cycle.
     checkpoints_until(bench, log, 1, 512);
     const uint32_t bad_since = bench.read_reg(THB_REG_BAD_BLOCKS);
+    bench.write_reg(THB_REG_IRQ_STATUS, THB_IRQ_FLASH_ERR_MASK);
     log.checkpoint();
+    bench.check(bench.read_reg(THB_REG_IRQ_STATUS) & THB_IRQ_FLASH_ERR_MASK,
+                "FLASH_ERR not set by the bad anchor");
     bench.check(log.anchor_bad() == 5 && log.prepared_anchor() == 3,
                 "mask " + hex(log.anchor_bad()) + " and prepared anchor " +
                     std::to_string(log.prepared_anchor()) + ", want 0x5 and 3");
