@@ -21,11 +21,10 @@ TOP_KNOWN += power_mix:1
 # busy 400,000 cycles after the host went idle (the reserve case that the
 # free-space rules leave open, see the README).
 TOP_KNOWN += w4_scrub:1
-# anchor_*: the checkpoint unit still writes its image and records to the two
-# fixed areas, so CKPT_ON, the image PBs from the pool and the anchor log are
-# not there to test.
-TOP_KNOWN += anchor_log:1 anchor_image_fail:1 anchor_erase_fail:1 anchor_unc:1 anchor_suspect:1 \
-  anchor_gc_barred:1 anchor_space_rule:1
+# anchor_log, anchor_erase_fail, anchor_suspect: not yet run to their end on
+# the merged design, whose simulation of 260 to 550 checkpoints each did not
+# finish before this list was last updated.
+TOP_KNOWN += anchor_log:1 anchor_erase_fail:1 anchor_suspect:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
