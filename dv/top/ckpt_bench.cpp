@@ -163,6 +163,7 @@ Env::Options ckpt_options(uint64_t seed, const Drive& drive) {
   options.flash.read_min = 10;
   options.flash.read_max = 60;
   options.flash.pb_limit = drive.pb_count + (drive.ckpt_on ? 4 : 0);
+  if (drive.ckpt_on) options.flash.garble_cut_from = drive.pb_count;
   options.watchdog = drive.watchdog;
   options.max_cycles = drive.max_cycles;
   options.drive.pb_count = drive.pb_count;
@@ -255,11 +256,21 @@ void CkptBench::tick(uint64_t cycles) {
       std::vector<uint32_t> completed;
       if (completes) completed = cpl_words_;
       if (issues) flash_command(unpack_cmd(cmd_words));
+      if (issues && before_command) before_command(unpack_cmd(cmd_words));
       const uint64_t events = flash.stats().commands + flash.stats().completions;
       flash.sample(top.flash_cmd_valid_o, cmd_words, top.flash_cpl_ready_o, cycle_);
       if (flash.stats().commands + flash.stats().completions != events) last_progress_ = cycle_;
       for (const std::string& error : flash.take_errors()) fail("flash: " + error);
-      if (completes) flash_completion(completed.data());
+      if (completes) {
+        auto found = inflight_.find(static_cast<unsigned>(get_field(completed.data(), 0, 8)));
+        const bool known = found != inflight_.end();
+        const FlashCmd done = known ? found->second.cmd : FlashCmd{};
+        flash_completion(completed.data());
+        if (known && on_completion) {
+          on_completion(done, static_cast<unsigned>(get_field(completed.data(), 8, 3)),
+                        completed.data());
+        }
+      }
       if (issues && on_command) on_command(unpack_cmd(cmd_words));
     }
 
@@ -1270,7 +1281,10 @@ void CkptBench::format() {
 
   write_reg(THB_REG_CMD, kCmdFormat);
   const uint64_t start = cycle_;
-  const uint64_t limit = 50000 + 400 * uint64_t{drive.pb_count + 4};
+  // Format reads the anchor heads one unit at a time, all 1,024 units of a
+  // head that reads uncorrectable throughout
+  const uint64_t limit = 50000 + 400 * uint64_t{drive.pb_count + 4} +
+                         (drive.ckpt_on ? 4 * uint64_t{kUnitsPerPb} * 100 : 0);
   bool busy = true;
   while (busy && cycle_ - start < limit) {
     tick(64);

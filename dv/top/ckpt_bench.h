@@ -259,6 +259,9 @@ class CkptBench {
 
   // Flash port
   std::function<void(const FlashCmd& cmd)> on_command;
+  std::function<void(const FlashCmd& cmd, unsigned status, const uint32_t* words)> on_completion;
+  // Sees a command before the flash model takes it, so it can arm a fault for it
+  std::function<void(const FlashCmd& cmd)> before_command;
   std::optional<Record> newest() const { return newest_; }
   // The record recovery takes: the newest one whose copy 0 completed
   std::optional<Record> loadable() const { return loadable_; }

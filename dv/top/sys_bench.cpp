@@ -966,6 +966,35 @@ void SysBench::format() {
   write_reg(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
 }
 
+void SysBench::forget_drive() {
+  check(host_idle(), "host model reset with requests open");
+  versions_.clear();
+  pending_.clear();
+  waiting_tokens_.clear();
+  victims_.clear();
+  history_.clear();
+  erase_issued_.clear();
+  scrub_reads_of_.clear();
+  flash.restart_order();
+  formatted_ = false;
+}
+
+void SysBench::reset(unsigned cycles) {
+  check(host_idle(), "reset with requests open");
+  in_reset_ = true;
+  apb_ = Apb::kIdle;
+  poll_active_ = false;
+  flash.reset();
+  inflight_.clear();
+  tick(cycles);
+  in_reset_ = false;
+  last_progress_ = cycle_;
+
+  // WRITES and LOOKUPS restart with the block
+  writes_ok_ = 0;
+  lookups_done_ = 0;
+}
+
 bool SysBench::irq() const { return top.irq_o; }
 
 void SysBench::reconfigure(const std::vector<std::pair<uint32_t, uint32_t>>& writes) {

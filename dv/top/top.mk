@@ -17,15 +17,14 @@ TOP_KNOWN ?= power_low:1
 # request; the figure against the target comes from make power-mix-full on the
 # mixed trace's 64 LBs.
 TOP_KNOWN += power_mix:1
-# write_reserve: its drive (6 PBs at a reserve of 4) is below the smallest
-# legal one, which format refuses, and it expects writes to wait at the
-# reserve with every PB full, where doc/interface.rst ("Free space") now
-# declares the drive full. The test predates those rules.
-TOP_KNOWN += write_reserve:1
 # w4_scrub: after a scrub program failure at the reserve, flash or scrub stays
 # busy 400,000 cycles after the host went idle (the reserve case that the
 # free-space rules leave open, see the README).
 TOP_KNOWN += w4_scrub:1
+# anchor_log, anchor_erase_fail, anchor_suspect: not yet run to their end on
+# the merged design, whose simulation of 260 to 550 checkpoints each did not
+# finish before this list was last updated.
+TOP_KNOWN += anchor_log:1 anchor_erase_fail:1 anchor_suspect:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -35,6 +34,7 @@ TOP_SOURCES := dv/top/env.cpp dv/top/drive.cpp dv/top/bench.cpp dv/top/tests_des
 TOP_SOURCES += dv/top/sys_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cpp \
   dv/ref/comp_sizes.cpp
 TOP_SOURCES += dv/top/ckpt_bench.cpp dv/top/tests_ckpt.cpp dv/top/tests_recovery.cpp dv/top/tests_space.cpp
+TOP_SOURCES += dv/top/tests_anchor.cpp
 TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
@@ -51,6 +51,8 @@ TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race s
   scrub_partial $(TOP_TESTS)
 TOP_TESTS := w4_gc w4_scrub drive_full w4_host cache_wr_refuse gc_oob_unc format_refuse \
   $(TOP_TESTS)
+TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_erase_fail \
+  anchor_unc anchor_suspect anchor_space_rule $(TOP_TESTS)
 TOP_TESTS := soak_recover recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \
   recover_w5_record recover_w5_both recover_err_write ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc \
   recover_w3_unc0 ckpt_retry_order
