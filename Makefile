@@ -38,7 +38,7 @@ TESTS := test-top test-common test-regs test-fe test-cache test-heap test-update
 test: $(TESTS)
 
 # Common cells: SystemVerilog benches
-COMMON_BENCHES := thb_fifo_tb thb_skid_tb thb_rr_arb_tb thb_secded_tb thb_ram_tb
+COMMON_BENCHES := thb_fifo_tb thb_skid_tb thb_rr_arb_tb thb_secded_tb thb_ram_tb thb_reset_sync_tb
 .PHONY: test-common
 test-common:
 	@mkdir -p $(BUILD)/common

@@ -108,7 +108,7 @@ Units
      - APB registers, counters, interrupts, DRAM region configuration
 
 The common library holds the FIFO, skid buffer, round-robin arbiter, SECDED
-encoder and decoder, RAM wrappers, clock gate and reset synchronizer
+encoder and decoder, RAM wrappers, clock gate, test mux and reset synchronizer
 (:doc:`common`).
 
 Lookup flow

@@ -3,7 +3,7 @@ Common library
 
 The common library in ``rtl/common/`` holds the cells that every unit shares:
 a FIFO, a skid buffer, a round-robin arbiter, the SECDED encoder and decoder,
-two RAM wrappers, a clock gate and a reset synchronizer. ``rtl/common.f`` lists
+two RAM wrappers, a clock gate, a test mux and a reset synchronizer. ``rtl/common.f`` lists
 them (paths from the repository root). ``dv/models.f`` lists the simulation
 models of the ASAP7 macros that the RAM wrappers instantiate, and every build
 that contains a RAM wrapper needs it in simulation and lint.
@@ -240,8 +240,8 @@ value or on read data after a write. A fakeregfile model returns the old word
 when the row read is written on the same edge. Under ``SYNTHESIS`` the models
 keep only their storage and registered read.
 
-Clock gate and reset synchronizer
----------------------------------
+Clock gate, test mux and reset synchronizer
+-------------------------------------------
 
 ``thb_clock_gate`` (``clk_i``, ``en_i``, ``test_en_i``, ``clk_o``) passes the
 clock while ``en_i`` or ``test_en_i`` is high. In simulation the enable goes
@@ -250,11 +250,23 @@ made after a rising edge takes effect on the next one. Under ``SYNTHESIS`` it
 is the ASAP7 integrated clock gate ``ICGx1_ASAP7_75t_R`` (``CLK``, ``ENA``,
 ``SE``, ``GCLK``). The elaboration check treats the module as a black box.
 
-``thb_reset_sync`` (``clk_i``, ``rst_ni``, ``rst_no``) drives ``rst_no`` low as
-soon as ``rst_ni`` falls and releases it on the second rising edge of ``clk_i``
-after ``rst_ni`` rises. The top has one, and every unit takes its ``rst_no``
-as its own ``rst_ni``. Every clock gate's ``test_en_i`` comes from the top's
-``test_en_i`` through the unit that holds it.
+``thb_test_mux`` (``func_i``, ``test_i``, ``test_en_i``, ``out_o``) gives
+``test_i`` while ``test_en_i`` is high and ``func_i`` otherwise. It is meant for
+reset and clock nets that scan mode must take from a pin. Under ``SYNTHESIS``
+it is built by hand from ``INVx1_ASAP7_75t_R`` and ``AO22x1_ASAP7_75t_R``
+(ASAP7 has no mux cell), so that synthesis keeps the select apart from the
+logic around it.
+
+``thb_reset_sync`` (``clk_i``, ``rst_ni``, ``test_en_i``, ``rst_no``) drives
+``rst_no`` low as soon as ``rst_ni`` falls. With ``test_en_i`` low it releases
+``rst_no`` on the second rising edge of ``clk_i`` after ``rst_ni`` rises. With
+``test_en_i`` high a ``thb_test_mux`` behind the two flops passes ``rst_ni``
+straight to ``rst_no``, so the tester holds and releases reset from the pin.
+The two flops run in either mode, and since ``rst_ni`` clears them, they hold
+the release once scan mode ends with ``rst_ni`` high for two edges. The top
+has one, and every unit takes its ``rst_no`` as its own ``rst_ni``. Every
+clock gate's ``test_en_i``, and the synchronizer's, comes from the top's
+``test_en_i``.
 
 Testbenches
 -----------
@@ -285,6 +297,16 @@ bench.
        lines (all zeros, all ones and random) clean; every one of the 523 single
        flips on six lines and random ones on the rest; eight random double flips
        per line.
+   * - ``thb_reset_sync_tb``
+     - Random reset pulses against a model of the release edge, each checked
+       one step after every change of ``clk_i``, ``rst_ni`` or ``test_en_i``.
+       In functional mode, pulses of a few cycles and pulses between two
+       edges, with assertions that ``rst_no`` stays low on the first edge after
+       ``rst_ni`` rises and is high after the second. In scan mode,
+       ``rst_no`` equals ``rst_ni`` at every edge and at every change of the
+       pin, with the clock running and with it stopped. Scan mode ends with
+       ``rst_ni`` high and the flops already released. The bench fails with
+       fewer than 100 releases of each kind.
    * - ``thb_ram_tb``
      - Every shape of the mapping table that is built, against an array model:
        read data, its hold, and old data on a same-row read and write; the

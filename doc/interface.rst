@@ -651,7 +651,9 @@ Reset and bring-up
 time: the block takes it through its own reset synchronizer, so assertion acts
 at once and release reaches every flop on one edge of ``clk_i``. The block
 leaves reset on the second rising edge of ``clk_i`` after ``rst_ni`` rises, so
-it is in reset while ``rst_ni`` is low and for two cycles after. During all of
+it is in reset while ``rst_ni`` is low and for two cycles after. This holds
+with ``test_en_i`` low. In scan mode the synchronizer is bypassed (see "Test
+enable" below). During all of
 that time no port accepts a transfer: every ready and valid output is low and
 ``pready_o`` is low. An APB access or a request offered in the first cycle
 after ``rst_ni`` rises simply waits those two cycles.
@@ -673,8 +675,28 @@ cached state is lost at reset, so software flushes nothing across it.
 Test enable
 -----------
 
-``test_en_i`` drives the test enable of every clock gate in the block. While it
-is high every gate passes the clock whatever its enable, as scan shift needs.
-In functional operation it must be tied low, and it must not change while
-``rst_ni`` is high and the block is busy, because a unit whose clock was held
-would then see edges it does not expect.
+``test_en_i`` drives the test enable of every clock gate in the block and the
+select of the reset mux behind the reset synchronizer. While it is high every
+gate passes the clock whatever its enable, as scan shift needs, and the
+internal reset is ``rst_ni`` itself, through the mux and no flop. The tester
+can then hold the block in reset or release it from the pin in any cycle of
+shift and capture, and the synchronizer's own flops may be in a scan chain
+without disturbing it. A release from the pin in scan mode is not
+synchronized, so the tester changes ``rst_ni`` away from the capture edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - ``test_en_i``
+     - Internal reset
+   * - 0
+     - asserted while ``rst_ni`` is low, released on the second rising edge of
+       ``clk_i`` after ``rst_ni`` rises
+   * - 1
+     - equal to ``rst_ni`` at all times, with or without a clock
+
+In functional operation ``test_en_i`` must be tied low, and it must not change
+while ``rst_ni`` is high and the block is busy, because a unit whose clock was
+held would then see edges it does not expect, and a unit's reset could be
+released without synchronization.

@@ -2,6 +2,7 @@
 module thb_reset_sync (
     input  logic clk_i,
     input  logic rst_ni,
+    input  logic test_en_i,
     output logic rst_no
 );
 
@@ -17,8 +18,17 @@ module thb_reset_sync (
     end
   end
 
-  assign rst_no = sync_q[1];
+  // Scan mode bypasses the flops, so that the tester holds and releases reset
+  // from the pin in shift and capture
+  thb_test_mux u_test_mux (
+      .func_i(sync_q[1]),
+      .test_i(rst_ni),
+      .test_en_i,
+      .out_o (rst_no)
+  );
 
   `THB_ASSERT_CLK(held_in_reset, !rst_ni |-> !rst_no, clk_i, 1'b1)
+  `THB_ASSERT_CLK(test_follows_pin, test_en_i |-> rst_no == rst_ni, clk_i, 1'b1)
+  `THB_ASSERT_CLK(func_follows_sync, !test_en_i |-> rst_no == sync_q[1], clk_i, 1'b1)
 
 endmodule

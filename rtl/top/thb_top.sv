@@ -324,7 +324,8 @@ module thb_top
   thb_reset_sync u_reset_sync (
       .clk_i,
       .rst_ni,
-      .rst_no(rst_n)
+      .test_en_i,
+      .rst_no   (rst_n)
   );
 
   // Front end
