@@ -51,7 +51,8 @@ set_reset_inputs rst_ni
 set_design_rules -same_polarity
 read_sdc $sdc
 
-synthesize
+# Inner stages guide the equivalence check and leave the netlist as it is
+synthesize -stages $out_dir/stages
 
 # Netlist and reports
 write_netlist $out_dir/$top.v
