@@ -68,6 +68,7 @@ mutants:
 	MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 )) $(NICE) dv/mutants/run.sh
 
 include tools/synth.mk
+include tools/layout.mk
 
 # Synthesis: each unit with the package and common cells, and the whole block
 SYNTH_UNITS := fe lookup dcache axi_master regs update top

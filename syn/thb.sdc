@@ -5,11 +5,6 @@ set clock_period 1876
 
 create_clock -name clk -period $clock_period [get_ports $clock_port]
 
-# Port delays count from a virtual clock of the same period, so the budget
-# below is measured from the edge at our registers, which the neighbours'
-# flops share.
-create_clock -name clk_ports -period $clock_period
-
 # Port budget
 #
 # Every port is taken to face a flop in the neighbouring block. An input may
@@ -27,10 +22,25 @@ set output_min -10
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay -max $input_max -clock clk_ports $data_inputs
-set_input_delay -min $input_min -clock clk_ports $data_inputs
-set_output_delay -max $output_max -clock clk_ports [all_outputs]
-set_output_delay -min $output_min -clock clk_ports [all_outputs]
+# Synthesis counts port delays from a virtual clock of the same period, that
+# is from the edge at our registers, which the neighbours' flops share. In
+# layout a virtual clock would carry one latency for both corners, while the
+# tree at the slow corner is about twice as deep as at the fast one. So the
+# layout's config sets THB_PORTS_AT_TREE, and the delays then count from the
+# clock at one of our own registers, corner by corner. Before the tree is
+# built the two are the same.
+if {[info exists ::env(THB_PORTS_AT_TREE)]} {
+  set port_clock [list -clock clk -reference_pin \
+      [lindex [all_registers -edge_triggered -clock_pins] 0]]
+} else {
+  create_clock -name clk_ports -period $clock_period
+  set port_clock [list -clock clk_ports]
+}
+
+set_input_delay -max $input_max {*}$port_clock $data_inputs
+set_input_delay -min $input_min {*}$port_clock $data_inputs
+set_output_delay -max $output_max {*}$port_clock [all_outputs]
+set_output_delay -min $output_min {*}$port_clock [all_outputs]
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

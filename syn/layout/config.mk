@@ -1,0 +1,44 @@
+# Layout of one unit of Thuban-FTL in the stock flow on ASAP7.
+# LAYOUT_TOP names the module, LAYOUT_NETLIST its synthesized netlist.
+
+LAYOUT_HOME := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(LAYOUT_TOP)
+export DESIGN_NICKNAME = $(LAYOUT_TOP)
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE = $(abspath $(LAYOUT_HOME)/../thb.sdc)
+
+# Port delays from the clock at our registers, corner by corner (thb.sdc)
+export THB_PORTS_AT_TREE = 1
+
+# Slow corner for sizing and setup, fast corner for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Every macro that the RAM wrappers can place; a unit reads those it lacks
+# without harm
+LAYOUT_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY_LB_ADDON ?= 0.2
+
+# Units have wide ports (the AXI master 2,384 pins on a core of 39 um), so
+# pins may take every track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Repair every endpoint, not only the worst ones
+export TNS_END_PERCENT = 100
+
+# Reset timing after placement, sign-off report at the end
+export PRE_CTS_TCL = $(abspath $(LAYOUT_HOME)/reset_timing.tcl)
+export POST_FINAL_REPORT_TCL = $(abspath $(LAYOUT_HOME)/signoff.tcl)
