@@ -32,9 +32,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.2
 
-# Units have wide ports (the AXI master 2,384 pins on a core of 39 um), so
-# pins may take every track
+# Units have wide ports (the flash command unit 7,763 pins on a core of
+# 78 um), so pins take every track on two layers each way
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 
 # Repair every endpoint, not only the worst ones
 export TNS_END_PERCENT = 100
