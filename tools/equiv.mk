@@ -10,12 +10,13 @@ EQUIV_DIR = $(abspath $(BUILD)/equiv/$(1))
 # links, so everything is copied one folder below the job.
 define EQUIV_RUN
 @test -s $(call LAYOUT_RESULTS,$(1))/6_final.v || { echo "FAIL $(1): no routed netlist, run make layout-$(1)"; exit 1; }
-@test -d $(BUILD)/synth/thb_$(1)/stages || { echo "FAIL $(1): no synthesis stages, run make synth-$(1)"; exit 1; }
+@test -d $(BUILD)/synth/thb_$(1)/stages -a -s $(BUILD)/synth/thb_$(1)/sources.txt || \
+  { echo "FAIL $(1): no synthesis stages or sources, run make synth-$(1)"; exit 1; }
 rm -rf $(call EQUIV_DIR,$(1))
 mkdir -p $(call EQUIV_DIR,$(1))/in
 TMPDIR=/tmp gatesyn ref --top thb_$(1) $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
   -o $(call EQUIV_DIR,$(1))/in/ref.v --findings $(call EQUIV_DIR,$(1))/findings.txt \
-  $(SYNTH_FILES_$(1)) > $(call EQUIV_DIR,$(1))/ref.log 2>&1 || \
+  $$(cat $(BUILD)/synth/thb_$(1)/sources.txt) > $(call EQUIV_DIR,$(1))/ref.log 2>&1 || \
   { tail -20 $(call EQUIV_DIR,$(1))/ref.log; echo "FAIL $(1): reference"; exit 1; }
 cp $(call LAYOUT_RESULTS,$(1))/6_final.v $(call EQUIV_DIR,$(1))/in/net.v
 cp -rL $(BUILD)/synth/thb_$(1)/stages $(call EQUIV_DIR,$(1))/in/stages

@@ -19,6 +19,7 @@ SYNTH_MACRO_LIBS = $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(SYNTH_MACROS
 
 define SYNTH_RUN
 @mkdir -p $(BUILD)/synth/$(1)
+@echo '$(2)' > $(BUILD)/synth/$(1)/sources.txt
 TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(BUILD)/synth/$(1) $(SYNTH_SDC) '$(2)' $(SYNTH_THREADS) \
   $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) 2>&1 | tee $(BUILD)/synth/$(1)/synth.log
 @grep -h 'FLOW-04[0-6]' $(BUILD)/synth/$(1)/synth.log >> $(BUILD)/synth/$(1)/summary.rpt
