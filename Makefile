@@ -70,6 +70,7 @@ mutants:
 include tools/synth.mk
 include tools/layout.mk
 include tools/equiv.mk
+include tools/netsim.mk
 
 # Synthesis: each unit with the package and common cells, and the whole block
 SYNTH_UNITS := fe lookup dcache axi_master regs update top

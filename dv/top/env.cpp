@@ -862,8 +862,33 @@ bool Env::find_cache_way(uint64_t addr, std::string& cache, int& way) {
   return true;
 }
 
-// The 16 words of a resident line, read from the data macros
+// A netlist has no cache arrays to look into by name
+bool Env::cache_visible() {
+  if (cache_visible_ < 0) {
+    cache_visible_ = handle("thb_top.u_dcache.u_state.valid_q") != nullptr ||
+                     handle("TOP.thb_top.u_dcache.u_state.valid_q") != nullptr;
+  }
+  return cache_visible_ != 0;
+}
+
+// Dirty lines out to DRAM, once for every run of reads at one cycle
+void Env::flush_to_dram() {
+  if (flushed_at_ == cycle_) return;
+  write_reg(THB_REG_CMD, THB_CMD_FLUSH_MASK);
+  const bool flushed = run_until(
+      [this] { return (read_reg(THB_REG_STATUS) & THB_STATUS_FLUSH_BUSY_MASK) == 0; }, 400000);
+  check(flushed, "the flush for a view of DRAM never ended");
+  run_until([this] { return dram_.idle(); }, 20000);
+  flushed_at_ = cycle_;
+}
+
+// The 16 words of a resident line, read from the data macros. Without the
+// arrays the cache is flushed instead, so that DRAM holds every line.
 bool Env::cache_line(uint64_t addr, uint32_t* words) {
+  if (!cache_visible()) {
+    flush_to_dram();
+    return false;
+  }
   std::string cache;
   int way = -1;
   if (!find_cache_way(addr, cache, way) || way < 0) return false;

@@ -316,6 +316,8 @@ class Env {
   void apb_sample();
   void check_lookup(size_t index);
   bool find_cache_way(uint64_t addr, std::string& cache, int& way);
+  bool cache_visible();
+  void flush_to_dram();
   void check_block_table();
 
   std::string name_;
@@ -360,6 +362,8 @@ class Env {
 
   uint64_t cycle_ = 0;
   uint64_t last_progress_ = 0;
+  int cache_visible_ = -1;  // unknown until first asked
+  uint64_t flushed_at_ = ~uint64_t{0};
   bool reset_asserted_ = false;
   uint64_t reset_release_ = 0;
   bool keep_going_ = false;
