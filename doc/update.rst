@@ -100,7 +100,7 @@ transfer on every valid/ready channel, and no channel transfers while
    * - ``clk_en_o``
      - out
      - 1 bit
-     - the engine's clock enable, for the activity counter
+     - the engine's clock enable one cycle late, for the activity counter
 
 ``upd_lu_ready_o`` is high while the engine has no group or is taking one, so
 the next group waits on the port until the current one has released its lock.

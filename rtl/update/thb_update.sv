@@ -80,7 +80,20 @@ module thb_update
       cache_req_valid_o && cache_req_ready_i || alloc_req_valid_o && alloc_req_ready_i ||
       free_valid_o && free_ready_i || blk_op_valid_o && blk_op_ready_i ||
       commit_valid_o && commit_ready_i;
-  assign clk_en_o = clk_en;
+
+  // The activity counter takes the enable a cycle late. The enable comes from
+  // deep decode logic and leaves too little of the output budget otherwise.
+  logic clk_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_en_q <= 1'b0;
+    end else begin
+      clk_en_q <= clk_en;
+    end
+  end
+
+  assign clk_en_o = clk_en_q;
 
   // -------------------------------------------------------------------------
   // Group state
