@@ -37,7 +37,7 @@ layout-%:
 
 # Synthesis first, then the layout, in order
 pnr-%:
-	$(MAKE) synth-$*
+	$(MAKE) synth-$* SYNTH_THREADS=$(LAYOUT_CORES)
 	$(MAKE) layout-$*
 
 pnr:
