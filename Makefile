@@ -38,7 +38,7 @@ TESTS := test-top test-common test-regs test-fe test-cache test-heap test-update
 test: $(TESTS)
 
 # Common cells: SystemVerilog benches
-COMMON_BENCHES := thb_fifo_tb thb_skid_tb thb_rr_arb_tb thb_secded_tb thb_ram_tb
+COMMON_BENCHES := thb_fifo_tb thb_skid_tb thb_rr_arb_tb thb_secded_tb thb_ram_tb thb_reset_sync_tb
 .PHONY: test-common
 test-common:
 	@mkdir -p $(BUILD)/common
@@ -68,6 +68,9 @@ mutants:
 	MUTANT_JOBS=$$(( ($(JOBS) + 1) / 2 )) $(NICE) dv/mutants/run.sh
 
 include tools/synth.mk
+include tools/layout.mk
+include tools/equiv.mk
+include tools/netsim.mk
 
 # Synthesis: each unit with the package and common cells, and the whole block
 SYNTH_UNITS := fe lookup dcache axi_master regs update top
