@@ -119,7 +119,8 @@ the same result once both are applied. The sources keep them in range.
    * - ``BlkInvalidate``
      - ``curpgs`` shrinks by ``count``. A listed PB moves to its new list.
    * - ``BlkClose``
-     - an open PB becomes listed if nothing is pending, otherwise closed
+     - an open PB becomes listed if nothing is pending, otherwise closed. A
+       victim (parked by GC) becomes listed on list 1,023.
    * - ``BlkBad``
      - the PB becomes bad and leaves its list
    * - ``BlkErased``
@@ -137,7 +138,7 @@ the same result once both are applied. The sources keep them in range.
        its units programmed before the checkpoint.
 
 The three count operations apply to open, closed, listed and victim PBs.
-``BlkClose`` applies to open PBs, ``BlkBad`` to every state but bad,
+``BlkClose`` applies to open and victim PBs, ``BlkBad`` to every state but bad,
 ``BlkErased`` to open, closed, listed and victim PBs, and ``BlkRecover`` to
 every state but bad. An operation on a PB in any other state changes nothing,
 and so does an operation whose PBN is not below ``PB_COUNT``, which is
@@ -232,16 +233,19 @@ the list's link write would cut the pool short behind it.
 A stream asks for a PB by holding ``pb_req_valid_i[t]``. The reserve counts the
 PBs that the GC stream holds, which the packer gives on ``gc_held_i`` (0 to
 2), so a host or scrub request is served only while ``free_count_o + gc_held_i
-> RESERVE`` and the pool holds two PBs. A GC request is served while the pool
+> RESERVE``, the pool holds two PBs and the pool holds more than GC's claim
+(see `Victim selection`_). A GC request is served while the pool
 holds two PBs, or any PB when GC holds none, so the last free PB is kept for a
 replacement unless GC has nothing to program into. GC holds none when
 ``gc_held_i`` is 0 and no GC grant was made in the previous cycle, because
 ``gc_held_i`` counts a grant one cycle late. These are served while the pool holds any
-PB:
+PB and, apart from GC's own, more than GC's claim:
 
 * a request with ``pb_req_repl_i[t]`` high, which the packer raises for the
-  first request after a program failure in the stream's open PB;
+  first request after a program failure in the host or GC stream's open PB;
 * one host request while ``full_o`` is high (see `Drive full`_).
+
+GC's requests, its replacement included, are never held back by the claim.
 
 While a host request waits, ``host_stall_o`` is high, and ``reserve_stall``
 pulses once when such a wait begins. ``gc_needed_o`` is high while
@@ -279,6 +283,26 @@ and writes the victim's state. It then raises ``victim_req_ready_o`` and
 comes two cycles after the request with ``victim_found_o`` low, and so does
 the answer when only list 1,023 holds PBs.
 
+The victim must fit what GC can program into. The packer gives on
+``gc_units_i`` the units left in the GC stream's open PB and spare, less one
+for every LU it holds whose program has not completed (0 to 2,048). When the
+head's entry comes in, the sequencer checks ``curpgs <= gc_units_i + 1024 *
+free_count_o``. A head that fails the check is left on its list, untouched,
+and the request is answered with ``victim_found_o`` low in the cycle after the
+entry arrived. This refusal is remembered for the drive-full rule until a
+victim is handed out or ``host_stall_o`` falls.
+
+A victim that is handed out sets GC's claim, the PBs the pool keeps for it.
+With ``need = ceil((curpgs - gc_units_i) / 1024)`` (0 when ``gc_units_i``
+covers ``curpgs``), the claim is ``need + 1`` when the pool holds more than
+``need`` PBs, and ``need`` otherwise. The extra PB covers a program failure in
+the GC stream. Each grant to GC lowers the claim by one down to 0, and the
+claim is cleared while ``gc_busy_i`` is low. For example, with
+``gc_units_i`` 300 and a pool of 4, a victim with ``curpgs`` 1,500 needs 2 PBs
+and claims 3, so host and scrub requests and a host replacement wait until the
+pool holds 4 again or GC's victim ends. A victim with ``curpgs`` 4,500 would
+need 5 and is refused.
+
 A victim is answered 16 cycles after the request when its entry is in the
 cache, and 49 cycles after it with a 20-cycle DRAM on a miss (``make
 test-blocks``, test ``perf``). Only closed PBs with nothing pending are ever on
@@ -291,7 +315,8 @@ Drive full
 The host stream says on ``host_low_i`` that it holds fewer than 128 units to
 program into. ``full_o`` rises one cycle after a cycle in which
 ``host_stall_o``, ``host_low_i`` are high, ``gc_busy_i`` is low, and either
-lists 0 to 1,022 are empty or GC is without gain, and the ``drive_full`` event
+lists 0 to 1,022 are empty, or GC is without gain, or a victim was refused
+because it did not fit since ``host_stall_o`` rose, and the ``drive_full`` event
 pulses with it. It falls one cycle after a host request could be served by the
 usual rule, and it is cleared by a format and by a rebuild. While it is high
 the host may take one PB whatever the reserve, so that the at most 64 writes
@@ -522,6 +547,10 @@ Ports
    * - ``gc_held_i``, ``pb_req_repl_i[3]``
      - in
      - PBs the GC stream holds, and replacement requests, from the packer
+   * - ``gc_units_i``
+     - in
+     - units GC can still program into without a grant, from the packer's
+       ``gc_units_o``
    * - ``gc_busy_i``, ``host_low_i``, ``full_o``
      - in/out
      - GC holds a victim, the host holds fewer than 128 units, and the drive is
@@ -603,6 +632,18 @@ after any operation is taken. ``make test-blocks`` runs the list in
    * - ``gainless``
      - five erases with no rise of the pool while the host waits: no
        further victim, ``full_o``, and a victim again once the host is served
+   * - ``fit``
+     - victims just inside and just outside ``gc_units_i + 1024 *
+       free_count_o``: the refused head stays listed and is handed out once
+       the pool grows, and a refusal counts towards ``full_o``
+   * - ``claim``
+     - the claim with and without the PB for a failure, host, scrub, host
+       replacement and full-period requests held back by it while GC's own
+       requests are served, the claim falling with GC's grants and cleared
+       with ``gc_busy_i``
+   * - ``park``
+     - ``BlkClose`` of a victim lists it on list 1,023, where no victim
+       request finds it, and a count operation moves it to its own list
    * - ``bad``
      - bad blocks in every state, including free, and format-bad, with one
        ``bad_block`` pulse per PB

@@ -57,7 +57,8 @@ Ports
    * - ``pgs_rsp_valid_i``, ``pgs_rsp_curpgs_i``
      - the answer, no ready
    * - ``blk_op_valid_o``, ``blk_op_ready_i``, ``blk_op_o``
-     - block-table source ``BlkSrcGc``: ``BlkErased`` or ``BlkBad``, count 0
+     - block-table source ``BlkSrcGc``: ``BlkErased``, ``BlkBad`` or
+       ``BlkClose`` (a parked victim), count 0
    * - ``flash_cmd_*``, ``flash_cpl_*``
      - flash client ``FlashClientGc``: ``FlashReadOob`` and ``FlashErase``
    * - ``bg_req_*``, ``bg_rsp_*``
@@ -84,7 +85,8 @@ Ports
    * - ``close_o``
      - one-cycle pulse to the packer's ``close_i``
    * - ``scrub_pending_i``
-     - the packer's ``scrub_pending_o``
+     - the packer's ``scrub_drain_o``: a closed or closing scrub batch still
+       has a program to complete
    * - ``busy_o``
      - high from the victim request until the victim is erased, retired or
        given up, and low while GC retries after finding no victim. The block
@@ -98,8 +100,8 @@ Ports
 
 Without a scrub engine, ``fence_ack_i`` is tied high and ``scrub_pending_i``
 low. Without checkpoints, ``hold_i`` is tied low and every floor reads all
-ones. The parameter ``StallPolls`` (default 65,536) is described under
-`Errors`_.
+ones. The parameters ``StallPolls`` (default 65,536) and ``ErrorPolls``
+(default 4) are described under `Errors`_.
 ``flash_cpl_ready_o`` and ``bg_rsp_ready_o`` are high in every cycle after the
 first one following reset, so GC never holds up the flash command unit's
 completions or the front end's background responses.
@@ -117,7 +119,8 @@ Victim life cycle
      - waits for ``gc_needed_i`` with ``ENABLE`` set
    * - victim request
      - ``victim_req_valid_o`` until taken, then waits for the answer. With no
-       victim listed, GC waits 256 cycles and asks again.
+       victim listed, or none that fits (:doc:`blocks`), GC waits 256 cycles
+       and asks again.
    * - erase bar
      - a victim at or above its floor pulses ``ckpt_req_o`` and waits for
        ``ckpt_done_i``, then is checked again (see `Checkpoints`_). A victim
@@ -139,7 +142,8 @@ Victim life cycle
        ``fence_req_o``. Waits while ``hold_i`` is high.
    * - block table
      - ``BlkErased`` on ``FlashOk``, ``BlkBad`` on ``FlashEraseFail`` or for a
-       retired victim, raised only while ``hold_i`` is low. Then idle, and the next victim follows at
+       retired victim, ``BlkClose`` for a parked one, raised only while
+       ``hold_i`` is low. Then idle, and the next victim follows at
        once while ``gc_needed_i`` is high.
 
 ``gc_needed_i`` and ``ENABLE`` are looked at only in the idle state, so a
@@ -212,8 +216,14 @@ engine then starts no lookup or OOB read, drops the LUs of that PB it has not
 yet handed to the packer, and raises ``fence_ack_i`` once nothing of its own is
 in flight. GC pulses ``close_o`` in the cycle after it sees the acknowledge,
 so that the packer closes its scrub batch, and then waits for a cycle with
-``scrub_pending_i`` low. By then every scrub copy that could have read the
-victim has been programmed, and the erase goes out. A dropped LU stays where it
+``scrub_pending_i`` low. The scrub engine hands no LU of the victim after its
+acknowledge, so every scrub copy that could read the victim lies in the batch
+the pulse closes or in the one ahead of it in the scrub bank. By then all of
+them have been programmed or dropped, and the erase goes out. Scrub LUs handed
+after the pulse start a new batch, which GC does not wait for, so a batch
+timeout of 0 cannot hold the erase. No scrub program waits for a PB
+(:doc:`packer`, "Scrub stream"), so the wait lasts at most two batches of
+programs. A dropped LU stays where it
 was, and GC has already relocated it if it was live.
 
 A tag that is never released, or an acknowledge that never comes, holds the
@@ -378,8 +388,9 @@ Errors
        in flight are done, GC retires the victim with ``BlkBad`` (raised only
        while ``hold_i`` is low) and does not erase it.
    * - background answer other than ``RspOk`` or ``RspUnmapped``
-     - the victim is given up in the same way. The front end and lookup
-       engine count the error themselves, so GC raises no event.
+     - the LU is skipped and the scan goes on (see `Failed lookups`_). The
+       front end and lookup engine count the error themselves, so GC raises
+       no event.
    * - ``FlashEraseFail``
      - ``BlkBad`` for the victim; the block table raises ``bad_block``
    * - ``hold_i`` high when a victim is retired
@@ -399,9 +410,29 @@ error have moved, and the rest stay readable in place. A PB whose OOB record
 cannot be read cannot be told apart from one that is wearing out, and leaving
 it as a victim would hide it until the next format.
 
-A victim given up after a failed lookup is a DRAM fault, not a flash one. It
-stays in the victim state, readable but never erased or reused until the next
-format, and costs one PB.
+Failed lookups
+~~~~~~~~~~~~~~
+
+A failed lookup is a DRAM fault, not a flash one, and GC cannot tell whether
+its LU is live. GC skips the LU, relocates the rest and polls as usual. At a
+``curpgs`` of 0 the skipped LUs were dead, and the victim goes through the
+fences and is erased. Otherwise the scan is judged by a short stall rule of
+its own: once ``ErrorPolls`` answers in a row (default 4) have repeated the
+nonzero ``curpgs`` of the answer before them, GC scans the victim once more,
+which sends those lookups again. If that second scan also has a failed lookup
+and ``curpgs`` again stops moving the same way, GC parks the victim with
+``BlkClose`` (raised only while ``hold_i`` is low) and goes idle. The block
+table lists a parked victim on list 1,023, where no victim request finds it,
+and the next count operation on it (the commit of a relocation still in
+flight, or a host write of one of its LUs) moves it to the list its counts
+give, so GC takes it again later. A parked PB is never erased while it may
+hold a live LU that cannot be looked up, and it is not lost: it is listed,
+counted in the block table's image and erased once its LUs are dead or can be
+looked up. Parking raises no event.
+
+A second scan can relocate LUs whose first relocation has not committed yet.
+The update engine drops the later of the two copies, so this costs units but
+never a wrong mapping.
 
 A reset abandons the victim in hand along with the block table's state, which
 is also lost. Reads and lookups in flight are forgotten on both sides.
@@ -416,8 +447,8 @@ Each module checks its handshakes and known values, and these invariants:
 * background requests and answers use ids 0 to 7 only, and an answer names a
   busy id;
 * the erase goes out only after ``curpgs`` was 0, with an empty snapshot, for
-  a victim that was not given up and is below its floor, inside the scrub
-  fence, and exactly once per victim;
+  a victim that was not retired and is below its floor, inside the scrub
+  fence, and exactly once per victim, and a parked victim is not erased;
 * no erase starts and no block-table operation rises while ``hold_i`` is high;
 * ``close_o`` only inside the fence, ``fence_pbn_o`` steady while the fence
   is up, and ``ckpt_req_o`` one cycle long;
@@ -439,8 +470,10 @@ every LU that resolved to the victim at its lookup is relocated exactly once
 with the right source and size, that stale LUs are not relocated, that the
 erase comes only after ``curpgs`` reached 0 and every tag held at that moment
 was released, that every ``curpgs`` request keeps the poll backoff, that a
-victim with a failed read or lookup is never erased, and that the block-table
-operation matches the erase status. A checkpoint model answers ``ckpt_req_o``
+victim with a failed read is never erased, that a victim with a failed lookup
+is erased only once every LU that resolved to it was relocated and is
+otherwise parked after two such scans, and that the block-table operation
+matches the erase status. A checkpoint model answers ``ckpt_req_o``
 after a delay, raises ``hold_i`` until ``quiet_o`` has been seen, and moves the
 floors to values the test sets. It also starts checkpoints of its own at
 random. A scrub model acknowledges the fence after a random delay and keeps
@@ -477,8 +510,13 @@ uncorrectable reads and the erased victims the bench saw. The bench builds with
    * - ``erase_fail``
      - ``BlkBad`` after a failed erase
    * - ``lookup_err``
-     - a failed lookup (at random, and always on the 2,000th answer) gives
-       the victim up
+     - a failed lookup (at random, and always on the 2,000th answer): the LU
+       is skipped, a victim whose ``curpgs`` reaches 0 is erased, and one
+       whose failed LUs are live is scanned a second time and parked with
+       ``BlkClose``
+   * - ``lookup_err_once``
+     - a failed lookup of a live LU that succeeds when repeated: the second
+       scan relocates it and the victim is erased
    * - ``update_fail``
      - relocations lost in the update engine, the victim is scanned again
    * - ``not_found``

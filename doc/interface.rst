@@ -198,8 +198,11 @@ Free space
 
 PBs come from the free pool, and ``RESERVE`` of them are held back for GC. We
 count the PBs that the GC stream holds open or as its spare (0 to 2) against
-the reserve, so a PB is handed out by these rules, where ``free`` is
-``FREE_PBS`` and ``gc_held`` the GC stream's PBs:
+the reserve. While GC collects a victim, the pool also keeps GC's claim, the
+PBs GC may still need for that victim (see below), and no grant but GC's own
+takes it. A PB is handed out by these rules, where ``free`` is ``FREE_PBS``,
+``gc_held`` the GC stream's PBs and ``claim`` GC's claim (0 while GC holds no
+victim):
 
 .. list-table::
    :header-rows: 1
@@ -211,48 +214,90 @@ the reserve, so a PB is handed out by these rules, where ``free`` is
      - ``free >= 1``
    * - GC stream holding its open PB (asking for a spare)
      - ``free >= 2``
-   * - replacement after a program failure, any stream
+   * - replacement after a program failure in the GC stream
      - ``free >= 1``
+   * - replacement after a program failure in the host stream
+     - ``free >= 1`` and ``free > claim``
    * - host stream, while the drive is full (once per full period)
-     - ``free >= 1``
+     - ``free >= 1`` and ``free > claim``
    * - host or scrub stream, otherwise
-     - ``free + gc_held > RESERVE`` and ``free >= 2``
+     - ``free + gc_held > RESERVE``, ``free >= 2`` and ``free > claim``
 
 So the last free PB is kept for a replacement, and goes to GC only when GC
 has no PB to program into. A GC grant counts in ``gc_held`` from the cycle of
-the grant.
+the grant. The scrub stream takes no replacement (see `Scrub copies`_).
 
 The replacement is the first PB a stream asks for after a program failure in
 its open PB. It comes from the reserve, so a failure at the reserve does not
 leave a stream waiting for the PB its retry needs while GC can still free one.
+The host's replacement leaves GC's claim in the pool, so while GC collects a
+victim it may wait for that victim's erase, which never waits for the host.
 GC runs while ``free`` is below ``GC_THRESHOLD`` and also whenever a host
 request waits, so a ``GC_THRESHOLD`` of 0 cannot hang the host.
 
 Format refuses a configuration with ``RESERVE`` below 2 or ``PB_COUNT``
 below ``RESERVE + 4``. The two reserved PBs cover GC's open and spare PB. On
 top of them the host holds its own open and spare PB, and two more PBs hold
-data that GC can collect. With only two above the reserve, the full period's
-grant below could leave GC with no PB to relocate into. A refused format
-erases nothing, changes no DRAM, ends at once (``FORMAT_BUSY`` falls,
-``FORMAT_DONE`` is raised) and sets ``STATUS.CFG_ERR`` with its interrupt, as
-:doc:`registers` describes.
+data that GC can collect. A refused format erases nothing, changes no DRAM,
+ends at once (``FORMAT_BUSY`` falls, ``FORMAT_DONE`` is raised) and sets
+``STATUS.CFG_ERR`` with its interrupt, as :doc:`registers` describes.
+
+Victims and GC's claim
+~~~~~~~~~~~~~~~~~~~~~~
 
 GC takes a victim only from bucket lists 0 to 1,022. A PB on list 1,023 has
 more than 1,023/1,024 of its LUs live, so relocating it frees nothing worth
-an erase, and it stays listed. The lists count LUs, but the survivors of a
-victim are packed again in LPN order and can need as many units as they held,
-or more. So the block table also watches the result: while a host request
-waits, five GC erases in a row, none of which finds ``free + gc_held`` above
-the highest value it had since the wait began, count as GC without gain, and
-GC is given no further victim until the host request is served.
+an erase, and it stays listed.
+
+The lists count LUs, but the survivors of a victim are packed again in LPN
+order and can need more units than they held. Each survivor needs at most one
+unit, so a victim needs at most ``curpgs`` units. GC can program into the
+units left in its open PB and its spare (``gc_units``, 0 to 2,048) and into
+1,024 units of every free PB. The block table hands out the head of the lowest
+list only if
+
+    ``curpgs <= gc_units + 1024 * free``
+
+and otherwise leaves it listed and answers GC's request without a victim, as
+when the lists are empty. GC asks again 256 cycles later. A victim that is
+handed out sets ``claim`` to the PBs GC may still take from the pool for it,
+``ceil((curpgs - gc_units) / 1024)``, or 0 when ``gc_units`` covers
+``curpgs``. When the pool holds a PB beyond that, ``claim`` takes one more,
+which covers a program failure in the GC stream during the victim. Every grant
+to GC lowers ``claim`` by one down to 0, and ``claim`` is 0 while
+``STATUS.GC_BUSY`` is 0. Because no other grant takes the claimed PBs, GC
+never waits for a PB in the middle of a victim.
+
+``gc_units`` counts the units left in GC's PBs less one unit for every LU the
+GC stream holds whose program has not completed, so a victim is judged on the
+units that are really free.
+
+For example, with ``RESERVE`` 2, GC's open PB at unit 600 and its spare held
+(``gc_units`` 1,448) and a pool of 3, a victim with ``curpgs`` 4,000 fits
+(4,000 <= 1,448 + 3,072) and sets ``claim`` to 3, for the 2,552 units beyond
+``gc_units``. There is no PB beyond them, so no PB is added for a failure. A
+host request, which the reserve rule alone would serve (3 + 2 is above 2),
+waits because ``free > claim`` does not hold. After GC's next grant the pool is
+2 and ``claim`` 2. A victim with ``curpgs`` 4,600 would not fit and stays
+listed, and one with ``curpgs`` 1,000 sets ``claim`` to 1, the PB for a
+failure.
+
+The block table also watches the result: while a host request waits, five GC
+erases in a row, none of which finds ``free + gc_held`` above the highest
+value it had since the wait began, count as GC without gain, and GC is given
+no further victim until the host request is served.
+
+Drive full
+~~~~~~~~~~
 
 The host is out of space when it holds fewer than 128 units to program into
 (no spare PB, and no open PB or one at unit 896 or above), its request waits,
 GC holds no victim (``STATUS.GC_BUSY`` is 0), and either lists 0 to 1,022 are
-empty or GC is without gain. The drive is then full: the ``DRIVE_FULL``
-interrupt is raised, and the host may take one PB from the reserve, so the
-writes already taken can be programmed. The full period lasts until
-``free + gc_held > RESERVE`` again.
+empty, or GC is without gain, or the head victim did not fit since the host
+request began waiting. The drive is then full: the ``DRIVE_FULL`` interrupt
+is raised, and the host may take one PB from the reserve, so the writes
+already taken can be programmed. The full period lasts until ``free + gc_held
+> RESERVE`` again.
 
 ``STATUS.DRIVE_FULL`` is set while the drive is full and the host holds fewer
 than 128 units. While it is set:
@@ -268,30 +313,83 @@ than 128 units. While it is set:
 After the reserve PB is granted, the host holds room again, ``STATUS.DRIVE_FULL``
 reads 0, and writes are taken until fewer than 128 units are left. Those
 writes overwrite older copies, which lowers their PBs from list 1,023, and GC
-collects them. Once the pool is above the reserve again writing goes on as
-usual. There is no trim, so a drive whose closed PBs hold only live LUs and
-whose host writes only new LPNs stays full until software formats it.
+collects them once they fit. Once the pool is above the reserve again writing
+goes on as usual. There is no trim, so a drive whose closed PBs hold only live
+LUs and whose host writes only new LPNs stays full until software formats it.
+
+The full period's grant can take the last free PB while GC holds none. GC then
+takes only victims that need no unit (``curpgs`` 0, erased without a read)
+until an erase returns a PB, and the drive stays full meanwhile. It never
+starts a victim it cannot finish.
 
 For example, with ``RESERVE`` 4 and GC holding its open and spare PB, the host
 takes PBs until ``FREE_PBS`` reads 2. A host write that then fills the host's
 open PB waits, GC collects the emptiest listed PB and erases it, and the pool
 at 3 lets the host take one more.
 
-A replacement or GC can still wait for a PB in these cases, and each stops GC,
-and with it scrub and host writes, for good:
+Scrub copies
+~~~~~~~~~~~~
 
-* Two demands on the last free PB inside one GC victim: GC took it after
-  filling its open PB, or a first replacement took it, and then a scrub
-  program fails. The scrub retry waits for a free PB while GC waits at its
-  erase fence for that retry.
-* A victim whose survivors need more units than GC holds plus the pool (see
-  the packing above). GC then waits for a PB in the middle of the victim.
-* The full period's grant takes the last free PB while GC holds none. A
-  victim GC then starts waits for a PB, and writes are answered
-  ``RspErrFull`` from then on. The ``gc_r2`` test (``make test-top``) ended
-  this way with 4 PBs and a reserve of 2, which format now refuses.
+A scrub copy is a conditional relocation that nothing depends on, so the scrub
+stream never waits for a PB while it holds copies. A scrub program that fails
+is not retried, and a scrub PU that is next to be programmed while the stream
+holds no PB (no open PB and no spare) is dropped together with every later PU
+of its batch. The LUs of a dropped PU stay where they were, are not sent to
+the update engine and are not counted in ``SCRUB_DROPPED``. The failed PB is
+marked bad as on every stream. An LB that lost LUs this way does not reach
+block form and is scrubbed again later.
 
-These are known limitations of this build.
+The scrub engine starts a rewrite only while GC is not wanted (``free`` at
+least ``GC_THRESHOLD`` and no host request waiting). It gives up an LB that it
+has checked but not started, or is still checking, as soon as GC is wanted, so
+``STATUS.SCRUB_BUSY`` never stays high while GC wants the pool. After a scrub
+program failed at the reserve, the failed PB and the PBs the streams hold can
+keep ``free`` below ``GC_THRESHOLD`` for good, and an engine that waited for it
+with its LB armed stayed busy, holding the scrub stream's PBs out of the pool.
+
+GC's erase fence waits for the scrub copies that were handed to the packer
+before its close pulse, and not for later ones. The scrub engine hands no LU
+of the victim after its acknowledge, so every copy that reads the victim lies
+in a batch that the pulse closes (:doc:`gc`, "Erase fence"). We do not pick
+out the copies whose source is the victim, because the sources of queued
+copies are kept in a RAM of the packer. The wait is bounded instead. GC waits
+for the batch in the scrub bank and any batch closed or closing behind it,
+while the fence keeps the scrub engine from reading anything new, so only the
+64 LUs of its window can still arrive. Each program completes within one flash
+program time and none waits for a PB. A batch left open by a timeout of 0 is
+not waited for.
+
+Victim with a failed lookup
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A lookup that GC sends and that is answered with an error leaves GC unsure
+whether the LU is live. GC skips that LU and finishes the scan. If the
+victim's ``curpgs`` then reaches 0, the skipped LUs were dead and the victim is
+erased as usual. If ``curpgs`` stays the same for four polls, GC scans the
+victim once more, which repeats the lookups. When that scan again has a failed
+lookup, GC parks the victim: it returns it to the block table with
+``BlkClose``, which lists it on list 1,023, where GC does not look. Any later
+count operation on the PB (a commit of one of GC's relocations, or a host
+write of one of its LUs) moves it to the list its counts give, and GC takes it
+again from there. A parked PB is therefore erased once its LUs are dead or can
+be looked up, and stays listed for as long as an LU whose lookup fails may
+still be live in it. Parking raises no event. ``GC_VICTIMS`` counts erased
+victims only.
+
+Remaining cases
+~~~~~~~~~~~~~~~
+
+GC can still wait for a PB in two cases, each after a failure elsewhere:
+
+* A program failure in the GC stream inside a victim that was handed out with
+  no PB to spare beyond its survivors, or a second such failure inside one
+  victim. GC's replacement is served from any free PB, but when the pool is
+  empty GC waits, and with it the host.
+* A victim scanned again because relocation groups failed in the update engine
+  (:doc:`gc`, "Errors") relocates some LUs a second time, beyond the units the
+  check above counted.
+
+Both need a PB to fail or a DRAM fault while the pool is at its last PBs.
 
 Where requests meet
 -------------------
@@ -339,6 +437,20 @@ Where requests meet
        location
    * - requests of several streams waiting for one free PB
      - GC first, then host, then scrub, each under its own rule above
+   * - a host request or host replacement while GC's claim holds the pool
+     - it waits until the claim falls (GC's grants or the end of its victim)
+   * - a scrub program failure
+     - the PU's LUs are dropped, the PB is marked bad, no replacement is
+       asked for, and the copies of the LB that were programmed still commit
+   * - a scrub PU with no PB to program into
+     - it is dropped with every later PU of its batch
+   * - scrub LUs handed after GC's close pulse
+     - GC's erase does not wait for them
+   * - GC asking for a victim that does not fit
+     - answered without a victim; the victim stays listed
+   * - a GC lookup answered with an error
+     - the LU is skipped; the victim is erased if its ``curpgs`` reaches 0,
+       and otherwise scanned once more and then parked on list 1,023
 
 AXI4 master
 -----------

@@ -231,8 +231,12 @@ final programs. Once the last program in flight to the failed PB has
 completed, the packer also sends ``BlkClose`` for it, so the block table sees
 every PB it handed out closed.
 
+The scrub stream is the exception: it drops a failed PU instead of programming
+it again (see `Scrub stream`_).
+
 Leaving a PB early costs the stream a PB it did not plan for, so the next PB
-request of a stream after a failure in its open PB is a replacement:
+request of the host or GC stream after a failure in its open PB is a
+replacement:
 ``pb_req_repl_o[s]`` is high with it until the grant. That is the request for
 a new spare when the stream had one, and otherwise the request the stream is
 already waiting on. The block table serves a replacement from the reserve, so
@@ -240,11 +244,10 @@ a failure while the pool is at the reserve does not leave the retry waiting.
 A failure in a PB the stream has already left needs no replacement, because
 the retry goes to the open PB like any new PU.
 
-For example, the scrub stream has opened its spare and its request for a new
-one waits at the reserve. A scrub program to that PB fails, so the stream
-leaves it and has no PB at all. Its waiting request turns into a replacement,
-is granted from the reserve, and the retry goes to unit 0 of the new PB, which
-lets ``scrub_pending_o`` fall and GC's fence go on.
+For example, the GC stream has opened its spare and its request for a new
+one waits at the reserve. A GC program to that PB fails, so the stream leaves
+it and has no PB at all. Its waiting request turns into a replacement, is
+granted from the reserve, and the retry goes to unit 0 of the new PB.
 
 Scrub stream
 ------------
@@ -272,13 +275,50 @@ pending high until its retry has completed. The output does not wait for the
 batch's groups on ``upd_lu``, so the engine can start its next LB while the
 update engine still commits the last one.
 
+Scrub copies are optional, so the scrub stream never waits for a PB while it
+holds one. It never asks for a replacement, and it drops PUs instead:
+
+* a scrub program that completes with any status but ``FlashOk`` is not
+  programmed again. Its PU is dropped, and the PB gets its ``BlkBad`` and
+  ``BlkClose`` as on every stream;
+* a PU whose OOB record is complete while the stream holds no PB it may
+  program into (no open PB, or a failed one, and no spare) is dropped without
+  a program, and so is every later PU of the same batch. While the
+  checkpoint's ``hold_i`` is high the PU waits instead.
+
+A dropped PU counts as completed for its batch, sends no ``BlkProgrammed``,
+and its LUs are left out on ``upd_lu``. The LU before them carries ``last``
+when every later LU of the batch was dropped, and a batch whose LUs were all
+dropped sends no group. Each scrub batch holds LUs of one LB only, because the
+engine starts an LB only while ``scrub_pending_o`` is low, so a group always
+ends on the last LU sent. Programs go out in PU order and nothing of a batch
+is programmed after its first PU dropped for want of a PB, so a batch with a
+program out has programmed its first PU. A snapshot taken while such a batch
+waits for its group therefore names a PU with a stamp.
+
+For example, an LB of 1,000 PUs starts with the open PB at unit 900 and a
+spare. PU 50 fails in the spare after the open PB was filled, and the stream's
+request for a new spare waits at the reserve. PU 50 is dropped at its
+completion, PUs 51 to 53, already in flight to the failed PB, complete and
+stay, and PU 54 finds no PB, so PUs 54 to 999 are dropped as well. The batch
+completes, and the LUs of PUs 0 to 49 and 51 to 53 go to the update engine,
+the last of them with ``last``.
+
 GC's erase fence uses the existing ``close_i`` pulse. The pulse closes the scrub
 batch if it holds an LU or one is in its input register, so the fence only waits
 for the programs and never for the batch timeout. A closed batch that finds the
-scrub bank still sending its previous batch waits for the bank, and pending
-stays high meanwhile. Note that an LU handed over after the pulse joins a new
-batch, which closes only by the usual rules and keeps pending high until its
-program has completed.
+scrub bank still sending its previous batch waits for the bank. GC waits on
+``scrub_drain_o``, which is high in the cycle after a pulse that found a scrub
+LU in the sorter or its input register, and in every cycle in which a scrub
+batch waits to close (by the pulse or the timeout) or the scrub bank holds a
+batch with a program left to complete. Dropped PUs count as completed. An LU
+handed over while the closed batch still waits for the bank joins that batch.
+An LU handed over after the batch has moved into the bank joins a new batch.
+Until that batch is closed it does not hold ``scrub_drain_o`` up, so a batch
+timeout of 0 cannot stop GC, but it keeps ``scrub_pending_o`` high until its
+program has completed. ``scrub_drain_o`` falls for at least one cycle after
+the bank's programs complete, because the bank takes no new batch before its
+group has been sent.
 
 Checkpoint hold and snapshot
 ----------------------------
@@ -375,6 +415,12 @@ meanwhile. While the host waits for its grant, it holds its clock off.
 The reserve counts the PBs the GC stream holds, so the packer gives their
 number on ``gc_held_o``: its open PB and its spare, 0 to 2, from the PB
 registers. A PB the stream has left but not yet closed is not counted.
+``gc_units_o`` gives the units GC can program into without a grant: 1,024
+minus the unit reached in its open PB (0 for a failed one), plus 1,024 for a
+spare, less one for every LU of the GC stream in the sorter and every LU of a
+batch whose programs have not all completed, and 0 if that goes below 0. The
+block table checks each victim against it (:doc:`interface`, "Free space").
+It is registered, one cycle behind the PB registers.
 ``host_low_o`` is high while the host stream holds no spare and its open PB is
 missing or at unit 896 or above, so fewer than 128 units are left to it. The
 block table and the front end use it to tell a full drive.

@@ -175,8 +175,10 @@ never becomes unmapped again (there is no trim), so an LB found fully mapped
 stays so. Host writes and GC relocations only move LUs, and the rewrite looks
 them up afresh.
 
-The check pauses, sending no new lookup, while a fence is up or while
-``gc_needed_i`` is high. The lookups in flight still complete.
+The check pauses, sending no new lookup, while a fence is up. The lookups in
+flight still complete. A GC shortage (``gc_needed_i`` high) ends the check
+instead: no further lookup is sent, and once those in flight have answered the
+engine goes idle as after a rejected LB.
 
 For example, take candidates at LBNs 0 to 3 where LBN 0 has LUs 512 to 1,023
 unmapped. The first token checks LBN 0. The lookup of position 512 answers
@@ -188,9 +190,18 @@ Scrubbing an LB
 ---------------
 
 Once the check passes, ``arm_o`` goes high and the LB waits until
-``room_i`` is high, ``pending_i`` is low, ``gc_needed_i`` is low and no fence
-is up. The whole LB then fits the stream's open PB and its spare, so the
-stream never waits for a PB inside an LB. ``arm_o`` stays high until the last
+``room_i`` is high, ``pending_i`` is low and no fence is up. If
+``gc_needed_i`` is high in the meantime, the engine gives the LB up: ``arm_o``
+falls and the engine goes idle, and the LB is found again when the cursor next
+comes round to it. An LB that is already running is finished. We give the LB
+up rather than wait, because the armed stream holds its PBs out of the pool,
+and a pool that cannot reach ``GC_THRESHOLD`` (the streams hold up to six PBs,
+and PBs go bad) would keep the engine busy for good. The whole LB then fits the stream's open PB and its spare, so the
+stream never waits for a PB inside an LB. When a scrub program fails, the
+packer drops the copies it cannot program rather than wait for a PB
+(:doc:`packer`, "Scrub stream"). The engine does not see this: the LB ends as
+usual, ``scrub_lb_done`` still pulses, and the LUs that were dropped stay where
+they were until a later rewrite. ``arm_o`` stays high until the last
 LU has been handed.
 
 Lookups
@@ -263,7 +274,7 @@ the check holds no LU. During the rewrite, while the fence is up:
 once no lookup or read of the engine is in flight, the hold register holds no
 LU of the victim, and the LU on offer to the packer, if any, is not from the
 victim. An offered LU cannot be taken back, so the acknowledgement waits until
-the packer takes it, and GC's close and wait on ``scrub_pending_o`` then cover
+the packer takes it, and GC's close and wait on ``scrub_drain_o`` then cover
 its copy. The acknowledgement stays high until ``fence_req_i`` falls. The drop
 marks stay after the fence, so no LU found in the victim during the fence is
 handed later.
@@ -493,8 +504,8 @@ pass, and that the event counts match.
      - an LB that waits for room and then for ``pending_i``
    * - ``gc_needed``
      - tokens held while ``gc_needed_i`` is high, ten tokens during one LB,
-       a check pass that pauses and an LB that waits while ``gc_needed_i`` is
-       high
+       a check pass ended and a wanted LB given up when ``gc_needed_i``
+       rises, an LB running on, and the LB found again by a later token
    * - ``reset``
      - reset in the middle of an LB, then more LBs
    * - ``wrap``

@@ -132,7 +132,8 @@ A host or scrub PB request is granted only while the free pool plus the PBs
 the GC stream holds (the packer's ``gc_held_o``) is above ``RESERVE``. Until
 then a host request waits and ``host_stall_o`` is high. A GC request, a
 replacement after a program failure (``pb_req_repl_o``) and the host's one
-request while the drive is full are granted from any free PB. The full rules
+request while the drive is full are granted from any free PB, but only GC's
+own requests take the PBs the pool keeps for GC's current victim. The full rules
 are in :doc:`interface` and :doc:`blocks`.
 
 The operations count LUs, not PUs: ``maxpgs`` is the number of LUs programmed
@@ -240,9 +241,9 @@ with ``lb_last`` 1 if that LU's source is in the PB, and raises
 packer has taken any LU of the PB it offered. The held LU is handed rather
 than dropped so that every scrubbed LB still ends on an LU with ``lb_last``,
 and the next one starts a new PU. GC then
-pulses the packer's ``close_i`` and waits until ``scrub_pending_o`` is low, so
-every scrub copy that could read the victim has been programmed. Only then is
-the victim erased and ``fence_req_o`` dropped. A dropped LU stays where it was;
+pulses the packer's ``close_i`` and waits until ``scrub_drain_o`` is low, so
+every scrub copy that could read the victim has been programmed or dropped.
+Only then is the victim erased and ``fence_req_o`` dropped. A dropped LU stays where it was;
 GC has already relocated it if it was live.
 
 Checkpoint and recovery
