@@ -365,16 +365,17 @@ Victim with a failed lookup
 A lookup that GC sends and that is answered with an error leaves GC unsure
 whether the LU is live. GC skips that LU and finishes the scan. If the
 victim's ``curpgs`` then reaches 0, the skipped LUs were dead and the victim is
-erased as usual. If ``curpgs`` stays the same for four polls, GC scans the
-victim once more, which repeats the lookups. When that scan again has a failed
-lookup, GC parks the victim: it returns it to the block table with
-``BlkClose``, which lists it on list 1,023, where GC does not look. Any later
-count operation on the PB (a commit of one of GC's relocations, or a host
-write of one of its LUs) moves it to the list its counts give, and GC takes it
-again from there. A parked PB is therefore erased once its LUs are dead or can
-be looked up, and stays listed for as long as an LU whose lookup fails may
-still be live in it. Parking raises no event. ``GC_VICTIMS`` counts erased
-victims only.
+erased as usual. If four polls in a row answer the same nonzero ``curpgs`` as
+the poll before them, GC scans the victim once more, which repeats the
+lookups, so a passing fault costs one more scan. When that scan again has a
+failed lookup, GC takes the fault for a lasting one and parks the victim: it
+returns it to the block table with ``BlkClose``, which lists it on list 1,023,
+where GC does not look. Any later count operation on the PB (a commit of one
+of GC's relocations, or a host write of one of its LUs) moves it to the list
+its counts give, and GC takes it again from there. A parked PB is not lost: it
+stays listed, counted in the block table's image, and is erased once its LUs
+are dead. It is never erased while an LU whose lookup failed may still be live
+in it. Parking raises no event, and ``GC_VICTIMS`` counts erased victims only.
 
 Remaining cases
 ~~~~~~~~~~~~~~~
