@@ -284,24 +284,23 @@ comes two cycles after the request with ``victim_found_o`` low, and so does
 the answer when only list 1,023 holds PBs.
 
 The victim must fit what GC can program into. The packer gives on
-``gc_units_i`` the units left in the GC stream's open PB and spare, less one
-for every LU it holds whose program has not completed (0 to 2,048). When the
-head's entry comes in, the sequencer checks ``curpgs <= gc_units_i + 1024 *
-free_count_o``. A head that fails the check is left on its list, untouched,
-and the request is answered with ``victim_found_o`` low in the cycle after the
-entry arrived. This refusal is remembered for the drive-full rule until a
-victim is handed out or ``host_stall_o`` falls.
+``gc_units_i`` the units left in the GC stream's open PB and spare, or 0 while
+the stream holds an LU (0 to 2,048). When the head's entry comes in, the
+sequencer checks ``curpgs + 1024 <= gc_units_i + 1024 * free_count_o``, which
+leaves one free PB for a program failure. A head that fails the check is left
+on its list, untouched, and the request is answered with ``victim_found_o`` low
+in the cycle after the entry arrived. This refusal is remembered for the
+drive-full rule until a victim is handed out or ``host_stall_o`` falls.
 
-A victim that is handed out sets GC's claim, the PBs the pool keeps for it.
-With ``need = ceil((curpgs - gc_units_i) / 1024)`` (0 when ``gc_units_i``
-covers ``curpgs``), the claim is ``need + 1`` when the pool holds more than
-``need`` PBs, and ``need`` otherwise. The extra PB covers a program failure in
+A victim that is handed out sets GC's claim, the PBs the pool keeps for it:
+``need + 1``, with ``need = ceil((curpgs - gc_units_i) / 1024)`` (0 when
+``gc_units_i`` covers ``curpgs``). The extra PB covers a program failure in
 the GC stream. Each grant to GC lowers the claim by one down to 0, and the
-claim is cleared while ``gc_busy_i`` is low. For example, with
-``gc_units_i`` 300 and a pool of 4, a victim with ``curpgs`` 1,500 needs 2 PBs
-and claims 3, so host and scrub requests and a host replacement wait until the
-pool holds 4 again or GC's victim ends. A victim with ``curpgs`` 4,500 would
-need 5 and is refused.
+claim is cleared while ``gc_busy_i`` is low. For example, with ``gc_units_i``
+300 and a pool of 4, a victim with ``curpgs`` 1,500 needs 2 PBs and claims 3.
+A host or scrub request is served once more, at a pool of 4, and then waits
+with a host replacement until GC's grants lower the claim or its victim ends.
+A victim with ``curpgs`` 3,500 would need 4 and claim 5, and is refused.
 
 A victim is answered 16 cycles after the request when its entry is in the
 cache, and 49 cycles after it with a 20-cycle DRAM on a miss (``make
@@ -549,8 +548,8 @@ Ports
      - PBs the GC stream holds, and replacement requests, from the packer
    * - ``gc_units_i``
      - in
-     - units GC can still program into without a grant, from the packer's
-       ``gc_units_o``
+     - units GC can still program into without a grant, 0 while the GC stream
+       holds an LU, from the packer's ``gc_units_o``
    * - ``gc_busy_i``, ``host_low_i``, ``full_o``
      - in/out
      - GC holds a victim, the host holds fewer than 128 units, and the drive is
@@ -633,14 +632,14 @@ after any operation is taken. ``make test-blocks`` runs the list in
      - five erases with no rise of the pool while the host waits: no
        further victim, ``full_o``, and a victim again once the host is served
    * - ``fit``
-     - victims just inside and just outside ``gc_units_i + 1024 *
-       free_count_o``: the refused head stays listed and is handed out once
-       the pool grows, and a refusal counts towards ``full_o``
+     - a victim just outside ``curpgs + 1024 <= gc_units_i + 1024 *
+       free_count_o`` is refused and stays listed, a refusal while the host
+       waits makes ``full_o`` rise, and the victim that fits exactly is
+       handed out
    * - ``claim``
-     - the claim with and without the PB for a failure, host, scrub, host
-       replacement and full-period requests held back by it while GC's own
-       requests are served, the claim falling with GC's grants and cleared
-       with ``gc_busy_i``
+     - host, scrub and replacement requests held back by the claim while
+       GC's own requests are served, the claim falling with GC's grants and
+       cleared with ``gc_busy_i``
    * - ``park``
      - ``BlkClose`` of a victim lists it on list 1,023, where no victim
        request finds it, and a count operation moves it to its own list

@@ -83,7 +83,10 @@ Ports
      - the erase fence with the scrub engine (its ``fence_req_i``,
        ``fence_pbn_i`` and ``fence_ack_o``)
    * - ``close_o``
-     - one-cycle pulse to the packer's ``close_i``
+     - one-cycle pulse to the packer's ``close_i``, at the end of every scan
+       and inside the scrub fence
+   * - ``drained_i``
+     - the packer's ``gc_drained_o``: no LU of the GC stream is in the packer
    * - ``scrub_pending_i``
      - the packer's ``scrub_drain_o``: a closed or closing scrub batch still
        has a program to complete
@@ -128,7 +131,9 @@ Victim life cycle
        fence.
    * - scan
      - OOB reads, lookups and relocations, until every unit has been read,
-       every lookup answered and every relocation taken by the packer
+       every lookup answered and every relocation taken by the packer. The
+       scan ends with a ``close_o`` pulse, so that its last relocations are
+       programmed whatever the batch timeout.
    * - poll
      - ``curpgs`` of the victim is read after each poll backoff (see
        `Polls`_). At 0 the relocations are resolved and the fence is taken.
@@ -417,9 +422,11 @@ A failed lookup is a DRAM fault, not a flash one, and GC cannot tell whether
 its LU is live. GC skips the LU, relocates the rest and polls as usual. At a
 ``curpgs`` of 0 the skipped LUs were dead, and the victim goes through the
 fences and is erased. Otherwise the scan is judged by a short stall rule of
-its own: once ``ErrorPolls`` answers in a row (default 4) have repeated the
-nonzero ``curpgs`` of the answer before them, GC scans the victim once more,
-which sends those lookups again. If that second scan also has a failed lookup
+its own, which counts only polls answered while ``drained_i`` is high, so that
+every relocation of the scan has been programmed and handed to the update
+engine. Once ``ErrorPolls`` such answers in a row (default 4) have repeated
+the nonzero ``curpgs`` of the answer before them, GC scans the victim once
+more, which sends those lookups again. If that second scan also has a failed lookup
 and ``curpgs`` again stops moving the same way, GC parks the victim with
 ``BlkClose`` (raised only while ``hold_i`` is low) and goes idle. The block
 table lists a parked victim on list 1,023, where no victim request finds it,
@@ -430,9 +437,9 @@ hold a live LU that cannot be looked up, and it is not lost: it is listed,
 counted in the block table's image and erased once its LUs are dead or can be
 looked up. Parking raises no event.
 
-A second scan can relocate LUs whose first relocation has not committed yet.
-The update engine drops the later of the two copies, so this costs units but
-never a wrong mapping.
+Because the second scan starts only after the first one's relocations have
+left the packer, it relocates only LUs that still resolve to the victim, which
+the victim's ``curpgs`` already counted when it was handed out.
 
 A reset abandons the victim in hand along with the block table's state, which
 is also lost. Reads and lookups in flight are forgotten on both sides.
@@ -450,8 +457,8 @@ Each module checks its handshakes and known values, and these invariants:
   a victim that was not retired and is below its floor, inside the scrub
   fence, and exactly once per victim, and a parked victim is not erased;
 * no erase starts and no block-table operation rises while ``hold_i`` is high;
-* ``close_o`` only inside the fence, ``fence_pbn_o`` steady while the fence
-  is up, and ``ckpt_req_o`` one cycle long;
+* ``close_o`` only at the end of a scan or inside the fence, ``fence_pbn_o``
+  steady while the fence is up, and ``ckpt_req_o`` one cycle long;
 * the credits equal the lookups in flight plus the queued relocations, and
   the queue always has room for an answer;
 * the scan ends with nothing left for the packer or the front end.

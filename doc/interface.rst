@@ -223,8 +223,10 @@ victim):
    * - host or scrub stream, otherwise
      - ``free + gc_held > RESERVE``, ``free >= 2`` and ``free > claim``
 
-So the last free PB is kept for a replacement, and goes to GC only when GC
-has no PB to program into. A GC grant counts in ``gc_held`` from the cycle of
+Where the pool also keeps PBs for another writer, ``free`` in these rules and
+in the checks below counts only the PBs the streams may take. So the last free
+PB is kept for a replacement, and goes to GC only when GC has no PB to program
+into. A GC grant counts in ``gc_held`` from the cycle of
 the grant. The scrub stream takes no replacement (see `Scrub copies`_).
 
 The replacement is the first PB a stream asks for after a program failure in
@@ -253,34 +255,40 @@ The lists count LUs, but the survivors of a victim are packed again in LPN
 order and can need more units than they held. Each survivor needs at most one
 unit, so a victim needs at most ``curpgs`` units. GC can program into the
 units left in its open PB and its spare (``gc_units``, 0 to 2,048) and into
-1,024 units of every free PB. The block table hands out the head of the lowest
-list only if
+1,024 units of every free PB, and one free PB stays back for a program
+failure. The block table hands out the head of the lowest list only if
 
-    ``curpgs <= gc_units + 1024 * free``
+    ``curpgs + 1024 <= gc_units + 1024 * free``
 
 and otherwise leaves it listed and answers GC's request without a victim, as
 when the lists are empty. GC asks again 256 cycles later. A victim that is
-handed out sets ``claim`` to the PBs GC may still take from the pool for it,
-``ceil((curpgs - gc_units) / 1024)``, or 0 when ``gc_units`` covers
-``curpgs``. When the pool holds a PB beyond that, ``claim`` takes one more,
-which covers a program failure in the GC stream during the victim. Every grant
-to GC lowers ``claim`` by one down to 0, and ``claim`` is 0 while
+handed out sets ``claim`` to the PBs the pool keeps for it, ``need + 1``,
+where ``need`` is ``ceil((curpgs - gc_units) / 1024)``, or 0 when
+``gc_units`` covers ``curpgs``. The check makes ``claim`` at most ``free``.
+The last of these PBs is the failure PB. It covers one program failure in the
+GC stream, whose replacement may take it, and a host replacement does not.
+Every grant to GC lowers ``claim`` by one down to 0, and ``claim`` is 0 while
 ``STATUS.GC_BUSY`` is 0. Because no other grant takes the claimed PBs, GC
-never waits for a PB in the middle of a victim.
+never waits for a PB in the middle of a victim unless two of its programs
+fail there.
 
-``gc_units`` counts the units left in GC's PBs less one unit for every LU the
-GC stream holds whose program has not completed, so a victim is judged on the
-units that are really free.
+``gc_units`` is 0 while the GC stream holds an LU whose program has not
+completed or whose group has not been sent, so a victim is judged only on
+units that are really free. Between victims the stream holds nothing.
 
 For example, with ``RESERVE`` 2, GC's open PB at unit 600 and its spare held
-(``gc_units`` 1,448) and a pool of 3, a victim with ``curpgs`` 4,000 fits
-(4,000 <= 1,448 + 3,072) and sets ``claim`` to 3, for the 2,552 units beyond
-``gc_units``. There is no PB beyond them, so no PB is added for a failure. A
-host request, which the reserve rule alone would serve (3 + 2 is above 2),
-waits because ``free > claim`` does not hold. After GC's next grant the pool is
-2 and ``claim`` 2. A victim with ``curpgs`` 4,600 would not fit and stays
-listed, and one with ``curpgs`` 1,000 sets ``claim`` to 1, the PB for a
-failure.
+(``gc_units`` 1,448) and a pool of 3, a victim with ``curpgs`` 2,000 fits
+(3,024 <= 1,448 + 3,072) and needs 1 PB beyond ``gc_units``, so ``claim`` is
+2. The host may take one PB (3 is above 2, and 3 + 2 is above the reserve),
+and its next request waits, because ``free > claim`` no longer holds at a pool
+of 2. A victim with ``curpgs`` 4,000 would not fit (5,024 > 4,520) and stays
+listed, and one with ``curpgs`` 1,000 sets ``claim`` to 1, the failure PB.
+
+The check counts one unit per live LU, which is exact for LUs of 4,096 bytes.
+With compressed LUs a unit holds up to eight, so near the reserve the check can
+refuse a victim whose survivors would fit, and the drive can report itself
+full while some of its PBs hold dead LUs. A larger ``RESERVE`` or
+``GC_THRESHOLD`` keeps GC working before the pool gets that low.
 
 The block table also watches the result: while a host request waits, five GC
 erases in a row, none of which finds ``free + gc_held`` above the highest
@@ -318,8 +326,8 @@ goes on as usual. There is no trim, so a drive whose closed PBs hold only live
 LUs and whose host writes only new LPNs stays full until software formats it.
 
 The full period's grant can take the last free PB while GC holds none. GC then
-takes only victims that need no unit (``curpgs`` 0, erased without a read)
-until an erase returns a PB, and the drive stays full meanwhile. It never
+takes no victim until an erase returns a PB, apart from victims with
+``curpgs`` 0 when it holds units, and the drive stays full meanwhile. It never
 starts a victim it cannot finish.
 
 For example, with ``RESERVE`` 4 and GC holding its open and spare PB, the host
@@ -365,9 +373,12 @@ Victim with a failed lookup
 A lookup that GC sends and that is answered with an error leaves GC unsure
 whether the LU is live. GC skips that LU and finishes the scan. If the
 victim's ``curpgs`` then reaches 0, the skipped LUs were dead and the victim is
-erased as usual. If four polls in a row answer the same nonzero ``curpgs`` as
-the poll before them, GC scans the victim once more, which repeats the
-lookups, so a passing fault costs one more scan. When that scan again has a
+erased as usual. Otherwise GC waits until the packer holds no LU of the GC
+stream, so that every relocation of the scan has been programmed and handed to
+the update engine. If four polls in a row from then on answer the same nonzero
+``curpgs`` as the poll before them, GC scans the victim once more, which
+repeats the lookups and relocates only LUs that still resolve to the victim,
+so a passing fault costs one more scan. When that scan again has a
 failed lookup, GC takes the fault for a lasting one and parks the victim: it
 returns it to the block table with ``BlkClose``, which lists it on list 1,023,
 where GC does not look. Any later count operation on the PB (a commit of one
@@ -377,20 +388,35 @@ stays listed, counted in the block table's image, and is erased once its LUs
 are dead. It is never erased while an LU whose lookup failed may still be live
 in it. Parking raises no event, and ``GC_VICTIMS`` counts erased victims only.
 
+Batches that never time out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``BATCH_TIMEOUT`` 0 a batch closes only when full or when something closes
+it, so the internal streams close their own. GC pulses the packer's close at
+the end of every scan, and the scrub stream closes its batch at the LU with
+``lb_last`` and takes no LU of the next LB before that batch has closed. Host
+writes still wait for 64 LUs, a lookup behind them, a checkpoint or GC's close.
+
 Remaining cases
 ~~~~~~~~~~~~~~~
 
-GC can still wait for a PB in two cases, each after a failure elsewhere:
+The pool keeps one PB for one program failure. A stream can still wait for a
+PB with nothing left to free one in these cases:
 
-* A program failure in the GC stream inside a victim that was handed out with
-  no PB to spare beyond its survivors, or a second such failure inside one
-  victim. GC's replacement is served from any free PB, but when the pool is
-  empty GC waits, and with it the host.
+* Two program failures before GC has returned a PB, with the pool at its last
+  PB: a host failure whose replacement takes the failure PB between victims,
+  and then a GC failure inside the next victim, or two GC failures inside one
+  victim.
+* A host program failure in the full period's PB, when that grant took the
+  last free PB. The writes taken before ``STATUS.DRIVE_FULL`` was set then
+  wait for good.
 * A victim scanned again because relocation groups failed in the update engine
   (:doc:`gc`, "Errors") relocates some LUs a second time, beyond the units the
   check above counted.
 
-Both need a PB to fail or a DRAM fault while the pool is at its last PBs.
+Each of them needs a PB to go bad, or a DRAM fault, while the pool is at its
+last PB. Closing them would keep more PBs out of use than the smallest
+configuration has.
 
 Where requests meet
 -------------------

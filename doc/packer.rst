@@ -270,8 +270,9 @@ the stream, a few cycles before that program reaches the flash command unit.
 has not completed: from the cycle after the LU is taken on ``scrub_lu`` until
 two cycles after the transfer of the last completion of the batch, as long as
 the streams have room for the block-table operation (otherwise the completion
-waits in its register and pending stays high with it). A failed program keeps
-pending high until its retry has completed. The output does not wait for the
+waits in its register and pending stays high with it). A failed scrub program
+is dropped rather than retried (see below), so it holds pending up only until
+its own completion. The output does not wait for the
 batch's groups on ``upd_lu``, so the engine can start its next LB while the
 update engine still commits the last one.
 
@@ -279,7 +280,7 @@ Scrub copies are optional, so the scrub stream never waits for a PB while it
 holds one. It never asks for a replacement, and it drops PUs instead:
 
 * a scrub program that completes with any status but ``FlashOk`` is not
-  programmed again. Its PU is dropped, and the PB gets its ``BlkBad`` and
+  programmed again, so ``scrub_pending_o`` does not wait for a retry. Its PU is dropped, and the PB gets its ``BlkBad`` and
   ``BlkClose`` as on every stream;
 * a PU whose OOB record is complete while the stream holds no PB it may
   program into (no open PB, or a failed one, and no spare) is dropped without
@@ -289,19 +290,21 @@ holds one. It never asks for a replacement, and it drops PUs instead:
 A dropped PU counts as completed for its batch, sends no ``BlkProgrammed``,
 and its LUs are left out on ``upd_lu``. The LU before them carries ``last``
 when every later LU of the batch was dropped, and a batch whose LUs were all
-dropped sends no group. Each scrub batch holds LUs of one LB only, because the
-engine starts an LB only while ``scrub_pending_o`` is low, so a group always
-ends on the last LU sent. Programs go out in PU order and nothing of a batch
+dropped sends no group. Each scrub batch holds LUs of one LB only: an LU with
+``lb_last`` closes the batch, and ``scrub_lu_ready_o`` stays low until that
+close has happened, so a group always ends on the last LU sent. The close also
+keeps the last LUs of an LB from waiting for a batch timeout that may be 0. Programs go out in PU order and nothing of a batch
 is programmed after its first PU dropped for want of a PB, so a batch with a
 program out has programmed its first PU. A snapshot taken while such a batch
 waits for its group therefore names a PU with a stamp.
 
 For example, an LB of 1,000 PUs starts with the open PB at unit 900 and a
-spare. PU 50 fails in the spare after the open PB was filled, and the stream's
-request for a new spare waits at the reserve. PU 50 is dropped at its
-completion, PUs 51 to 53, already in flight to the failed PB, complete and
-stay, and PU 54 finds no PB, so PUs 54 to 999 are dropped as well. The batch
-completes, and the LUs of PUs 0 to 49 and 51 to 53 go to the update engine,
+spare. PUs 0 to 123 fill the open PB, the spare is opened, and the stream's
+request for a new spare waits at the reserve. PU 150 fails, so the stream
+leaves that PB and holds none. PU 150 is dropped at its completion, PUs 151 to
+153, already in flight to the failed PB, complete and stay, and PU 154 finds
+no PB, so PUs 154 to 999 are dropped as well. The batch
+completes, and the LUs of PUs 0 to 149 and 151 to 153 go to the update engine,
 the last of them with ``last``.
 
 GC's erase fence uses the existing ``close_i`` pulse. The pulse closes the scrub
@@ -417,10 +420,11 @@ number on ``gc_held_o``: its open PB and its spare, 0 to 2, from the PB
 registers. A PB the stream has left but not yet closed is not counted.
 ``gc_units_o`` gives the units GC can program into without a grant: 1,024
 minus the unit reached in its open PB (0 for a failed one), plus 1,024 for a
-spare, less one for every LU of the GC stream in the sorter and every LU of a
-batch whose programs have not all completed, and 0 if that goes below 0. The
-block table checks each victim against it (:doc:`interface`, "Free space").
-It is registered, one cycle behind the PB registers.
+spare. It reads 0 while ``gc_drained_o`` is low, which is while the GC stream
+holds an LU in its input register, its sorter or a bank. The block table
+checks each victim against it (:doc:`interface`, "Free space"), and GC waits
+for ``gc_drained_o`` before it judges a scan with a failed lookup. Both are
+registered, one cycle behind the stream.
 ``host_low_o`` is high while the host stream holds no spare and its open PB is
 missing or at unit 896 or above, so fewer than 128 units are left to it. The
 block table and the front end use it to tell a full drive.
