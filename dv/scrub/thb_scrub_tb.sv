@@ -478,6 +478,10 @@ module thb_scrub_tb;
   bit check_active = 0;
   int unsigned check_lbn = 0;
   bit check_expect_pass = 0;
+  bit check_cut = 0;  // gc_needed_i rose during the check pass, which ends it
+  bit arm_cut = 0;  // gc_needed_i was high while the LB waited to start
+  int checks_cut = 0;
+  int lbs_given_up = 0;
   longint check_first_cycle = -1;
   longint check_last_cycle = -1;
   int lbs_rejected = 0;
@@ -809,6 +813,7 @@ module thb_scrub_tb;
         end
         if (busy) begin
           check_active = 1;
+          check_cut = 0;
           check_lbn = scan_expect_lbn;
           check_expect_pass = fully_mapped(scan_expect_lbn);
           answered_check.delete();
@@ -817,18 +822,24 @@ module thb_scrub_tb;
         end
       end
 
-      // Check pass: ends with arm for a fully mapped LB, or with busy falling
+      // Check pass: ends with arm for a fully mapped LB, or with busy falling.
+      // A GC shortage during the pass ends it whatever the answers.
+      if (check_active && (gc_needed || gc_needed_prev)) check_cut = 1;
       if (check_active && !busy) begin
         check_active = 0;
-        lbs_rejected++;
-        rejected_lbns.push_back(check_lbn);
-        if (check_expect_pass) fail($sformatf("fully mapped LB %0d rejected", check_lbn));
         if (bg_busy != '0) fail("check pass ended with lookups in flight");
-        begin
-          bit seen;
-          seen = 0;
-          foreach (answered_check[lpn]) if (answered_check[lpn].status != RspOk) seen = 1;
-          if (!seen) fail($sformatf("LB %0d rejected with every lookup mapped", check_lbn));
+        if (check_cut) begin
+          checks_cut++;
+        end else begin
+          lbs_rejected++;
+          rejected_lbns.push_back(check_lbn);
+          if (check_expect_pass) fail($sformatf("fully mapped LB %0d rejected", check_lbn));
+          begin
+            bit seen;
+            seen = 0;
+            foreach (answered_check[lpn]) if (answered_check[lpn].status != RspOk) seen = 1;
+            if (!seen) fail($sformatf("LB %0d rejected with every lookup mapped", check_lbn));
+          end
         end
       end
       busy_prev <= busy;
@@ -847,7 +858,9 @@ module thb_scrub_tb;
           fail($sformatf("LB %0d armed after %0d check lookups", check_lbn, answered_check.size()));
         end
         if (bg_busy != '0) fail("LB armed with check lookups in flight");
+        if (check_cut) fail($sformatf("LB %0d armed after GC wanted the pool", check_lbn));
         check_active = 0;
+        arm_cut = 0;
         check_last_cycle = cycle;
         handed.delete();
         flushed.delete();
@@ -858,9 +871,16 @@ module thb_scrub_tb;
         first_req_cycle = -1;
       end
       if (arm && room && !pending && !gc_needed && !fence_req) lb_allowed = 1;
+      if (arm && !lb_allowed && (gc_needed || gc_needed_prev)) arm_cut = 1;
+      // An LB that never started is given up once GC wants the pool
       if (!arm && arm_prev) begin
         lb_active = 0;
-        check_lb();
+        if (answered.size() == 0 && handed.size() == 0 && first_req_cycle < 0) begin
+          if (!arm_cut) fail($sformatf("LB %0d given up with no GC shortage", lb_lbn));
+          lbs_given_up++;
+        end else begin
+          check_lb();
+        end
       end
       arm_prev <= arm;
 
@@ -968,6 +988,15 @@ module thb_scrub_tb;
       n++;
     end
     if (n >= limit) fail("engine did not go idle");
+  endtask
+
+  task automatic wait_arm(int limit);
+    int n;
+    n = 0;
+    while (!arm && busy && n < limit) begin
+      @(posedge clk_i);
+      n++;
+    end
   endtask
 
   // One token and the scan and LB that follow
@@ -1409,22 +1438,42 @@ module thb_scrub_tb;
     wait_idle(100000);
     if (scans != scans_before + 2) fail($sformatf("%0d scans, expected 2", scans - scans_before));
 
-    // gc_needed pauses the check pass and holds the start of the LB
+    // gc_needed ends a check pass, and the engine goes idle with no arm
     room <= 1'b0;
     pulse_token();
     wait_cycles(100);
     if (!check_active) fail("no check pass running 100 cycles after the token");
+    check_count = checks_cut;
     gc_needed <= 1'b1;
-    room <= 1'b1;
-    wait_cycles(4);
-    check_count = answered_check.size();
-    wait_cycles(996);
-    if (!check_active || answered_check.size() != check_count) begin
-      fail("check pass went on while gc_needed_i was high");
-    end
-    if (lb_active && first_req_cycle >= 0) fail("LB started while gc_needed_i was high");
+    wait_cycles(1000);
+    if (busy || arm) fail("engine still busy 1,000 cycles after gc_needed_i cut its check pass");
+    if (checks_cut != check_count + 1) fail("the check pass was not ended by gc_needed_i");
     gc_needed <= 1'b0;
     wait_idle(100000);
+
+    // A checked LB waiting for room is given up when gc_needed rises
+    check_count = lbs_given_up;
+    room <= 1'b0;
+    room_toggle_pct = 0;
+    pulse_token();
+    wait_cycles(10);
+    wait_arm(200000);
+    if (!arm) fail("no LB armed while it waits for room");
+    gc_needed <= 1'b1;
+    wait_cycles(20);
+    if (arm || busy) fail("armed LB kept 20 cycles after gc_needed_i rose");
+    if (lbs_given_up != check_count + 1) fail("the waiting LB was not given up");
+    gc_needed <= 1'b0;
+    room <= 1'b1;
+
+    // The LB is found again when the cursor comes round, and scrubbed
+    check_count = lbs_checked;
+    for (int i = 0; i < 20 && lbs_checked == check_count; i++) begin
+      pulse_token();
+      wait_cycles(3);
+      wait_idle(200000);
+    end
+    if (lbs_checked == check_count) fail("no LB scrubbed after the one given up");
   endtask
 
   task automatic test_reset();

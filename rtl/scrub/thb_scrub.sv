@@ -85,6 +85,8 @@ module thb_scrub
   logic scan_start;
   logic check_start;
   logic check_hold;
+  logic check_cut;
+  logic cut_q;
   logic lb_start;
   logic ctrl_work;
 
@@ -218,9 +220,13 @@ module thb_scrub
           state_d = check_pass ? CtrlWant : CtrlIdle;
         end
       end
+      // A GC shortage gives up an LB that has not started, because the armed
+      // stream holds its PBs out of a pool that may never reach the threshold
       CtrlWant: begin
         if (lb_start) begin
           state_d = CtrlRun;
+        end else if (ready_q && gc_needed_i) begin
+          state_d = CtrlIdle;
         end
       end
       CtrlRun: begin
@@ -252,8 +258,8 @@ module thb_scrub
     unique case (state_q)
       CtrlIdle:  ctrl_work = token_q && !gc_needed_i;
       CtrlScan:  ctrl_work = scan_done;
-      CtrlCheck: ctrl_work = check_done;
-      CtrlWant:  ctrl_work = lb_start;
+      CtrlCheck: ctrl_work = check_done || check_cut;
+      CtrlWant:  ctrl_work = lb_start || gc_needed_i;
       CtrlRun:   ctrl_work = lb_done;
       default:   ctrl_work = 1'b1;
     endcase
@@ -265,9 +271,21 @@ module thb_scrub
   // only changes once the update engine has committed it
   assign lb_mark = (state_q == CtrlRun) && lb_done && lb_handed;
 
-  // The check pass waits out a fence and a GC shortage. The packer is armed
-  // only after it, so a rejected LB never costs the scrub stream a spare PB.
+  // The check pass waits out a fence, and a GC shortage ends it as a
+  // rejection. The packer is armed only after it, so a rejected LB never costs
+  // the scrub stream a spare PB.
   assign check_hold = fence_q || ((state_q == CtrlCheck) && gc_needed_i);
+  assign check_cut  = (state_q == CtrlCheck) && gc_needed_i && !cut_q;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_q <= 1'b0;
+    end else if (check_start) begin
+      cut_q <= 1'b0;
+    end else if (check_cut) begin
+      cut_q <= 1'b1;
+    end
+  end
 
   assign arm_o = (state_q inside {CtrlWant, CtrlRun});
   assign busy_o = (state_q != CtrlIdle);
@@ -305,6 +323,7 @@ module thb_scrub
       .hold_i       (check_hold),
       .check_start_i(check_start),
       .check_i      (state_q == CtrlCheck),
+      .check_cut_i  (check_cut),
       .check_done_o (check_done),
       .check_pass_o (check_pass),
       .head_i       (head),

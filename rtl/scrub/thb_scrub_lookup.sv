@@ -20,6 +20,7 @@ module thb_scrub_lookup
     // Check pass
     input  logic check_start_i,
     input  logic check_i,
+    input  logic check_cut_i,
     output logic check_done_o,
     output logic check_pass_o,
 
@@ -92,14 +93,14 @@ module thb_scrub_lookup
   assign issue = ready_i && !next_q[PosW] && !hold_i && id_free && (check_i || win_room) &&
       (!req_valid_q || bg_req_ready_i);
 
-  // A failed check jumps past the last position, so the lookups still in
-  // flight are the last ones of the pass
+  // A failed or cut check jumps past the last position, so the lookups still
+  // in flight are the last ones of the pass
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_q <= PosCountW'(LusPerLb);
     end else if (start_i || check_start_i) begin
       next_q <= '0;
-    end else if (unmapped) begin
+    end else if (unmapped || (check_i && check_cut_i)) begin
       next_q <= PosCountW'(LusPerLb);
     end else if (issue) begin
       next_q <= next_q + 1'b1;
@@ -190,7 +191,7 @@ module thb_scrub_lookup
       check_fail_q <= 1'b0;
     end else if (check_start_i) begin
       check_fail_q <= 1'b0;
-    end else if (unmapped) begin
+    end else if (unmapped || (check_i && check_cut_i)) begin
       check_fail_q <= 1'b1;
     end
   end
