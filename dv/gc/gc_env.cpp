@@ -35,7 +35,7 @@ constexpr int kDir = 0, kSrcSlot = 32, kSrcPua = 35, kSize = 75, kLpn = 88, kLbL
 constexpr int kOpReadOob = 0, kOpErase = 4;
 constexpr int kFlashOk = 0, kFlashErased = 1, kFlashEraseFail = 3, kFlashUncorrectable = 4;
 constexpr int kRspOk = 0, kRspUnmapped = 1, kRspErrMem = 5;
-constexpr int kBlkBad = 4, kBlkErased = 5;
+constexpr int kBlkClose = 3, kBlkBad = 4, kBlkErased = 5;
 constexpr int kClientGc = 1;
 constexpr int kCplWords = (cplbit::kOob + oobbit::kSlots + 8 * oobbit::kSlotW + 31) / 32;
 constexpr int kVictimWords = (58 + kSerialW + 31) / 32;
@@ -298,6 +298,8 @@ void Env::Drive() {
   top_->ckpt_done_i = ckpt_done_;
   top_->fence_ack_i = fence_ack_;
   top_->scrub_pending_i = scrub_pending_;
+  // The packer model holds a relocation until the update engine applies it
+  top_->drained_i = upd_queue_.empty() && !top_->gc_lu_valid_o;
 }
 
 // The erase bar as the checkpoint section states it
@@ -529,9 +531,16 @@ void Env::SampleFence() {
   if (fence) ++stats.fence_wait_cycles;
 
   if (v && v->closes > 0 && !top_->scrub_pending_i) v->pending_low_after_close = true;
-  if (top_->close_o) {
+  // A close outside the fence ends a scan, so that its last relocations are
+  // programmed whatever the batch timeout
+  if (top_->close_o && !fence) {
+    ++stats.scan_closes;
+    bool out = reads_out_ != 0 || top_->gc_lu_valid_o;
+    for (int i = 0; i < kGcIds; ++i) out = out || id_out_[i];
+    if (!v || v->scans == 0) Error("close_o outside the fence with no scan");
+    if (out) Error("close_o outside the fence before the scan ended");
+  } else if (top_->close_o) {
     ++stats.closes;
-    if (!fence) Error("close_o outside the fence");
     if (!v || !v->fence_acked) {
       Error("close_o before the fence was acknowledged");
     } else if (++v->closes > 1) {
@@ -658,7 +667,7 @@ void Env::Settle() {
       ++answers_;
       if (Uniform() < knobs.p_lookup_err || answers_ == knobs.lookup_err_nth) {
         status = kRspErrMem;
-        if (v) v->abandoned = true;
+        if (v) v->err_in_scan = true;
       } else if (found != map_.end()) {
         status = kRspOk;
         loc = found->second;
@@ -736,6 +745,8 @@ void Env::Overwrite() {
 void Env::StartScan(Victim& v) {
   if (v.scans > 0 && !v.interrupted) CheckScan(v, false);
   v.interrupted = false;
+  if (v.err_in_scan) ++v.err_scans;
+  v.err_in_scan = false;
   ++v.scans;
   v.units_read.clear();
   v.relocated.clear();
@@ -774,7 +785,6 @@ void Env::OnErase(int tag, uint64_t pua) {
   if (v->closes != 1 || !v->pending_low_after_close) Error("erase before the close and scrub's programs");
   erase_out_ = true;
   if (v->uncorrectable) Error("erase of a victim with an uncorrectable read");
-  if (v->abandoned) Error("erase of a victim with a failed lookup");
   if (v->erased) Error("second erase of a victim");
   if (!v->resolved) Error("erase before the victim resolved");
   for (const auto& held : v->fence) {
@@ -835,6 +845,21 @@ void Env::OnBlkOp() {
   if (op == kBlkErased) ++stats.erased_ops;
   ++stats.blk_ops;
   Victim* v = current();
+  // A victim whose last two scans both had a failed lookup is parked
+  if (v && pbn == v->pbn && !v->erased && !v->blk_op_seen && op == kBlkClose) {
+    if (v->read_failed) Error("victim with an uncorrectable read parked");
+    if (!v->err_in_scan || v->err_scans < 1) {
+      Error("victim parked after " + std::to_string(v->err_scans + (v->err_in_scan ? 1 : 0)) +
+            " scans with a failed lookup");
+    }
+    if (curpgs_[v->pbn] == 0) Error("victim parked with curpgs 0");
+    if (erase_out_) Error("victim parked with its erase in flight");
+    if (count != 0) Error("block-table operation with a count");
+    v->parked = true;
+    v->blk_op_seen = true;
+    ++stats.parked;
+    return;
+  }
   if (v && pbn == v->pbn && !v->erased && !v->blk_op_seen && v->read_failed) {
     if (op != kBlkBad) Error("retired victim answered with operation " + std::to_string(op));
     if (erase_out_) Error("victim retired with its erase in flight");
@@ -965,10 +990,11 @@ void Env::CheckEnd() {
           std::to_string(stats.erased_ops) + " erased victims");
   }
   for (const auto& v : victims_) {
-    const bool expect_erase = !v.uncorrectable && !v.abandoned;
+    const bool expect_erase = !v.uncorrectable && !v.parked;
     if (expect_erase && !v.blk_op_seen) Error("victim " + std::to_string(v.pbn) + " not erased");
     if (v.read_failed && !v.retired) Error("victim " + std::to_string(v.pbn) + " with an uncorrectable read not retired");
     if (!expect_erase && v.erased) Error("victim " + std::to_string(v.pbn) + " erased despite a failure");
+    if (v.parked && !v.blk_op_seen) Error("victim " + std::to_string(v.pbn) + " parked twice");
   }
 }
 

@@ -103,7 +103,10 @@ struct Victim {
   bool erase_fail = false;
   bool erased = false;
   bool blk_op_seen = false;
-  bool abandoned = false;  // a failed lookup was answered
+  bool abandoned = false;  // given up with no erase and no block-table operation
+  bool err_in_scan = false;  // a lookup of the current scan was answered with an error
+  int err_scans = 0;         // earlier scans with a failed lookup
+  bool parked = false;       // returned with BlkClose
   bool read_failed = false;  // an OOB read came back uncorrectable
   bool retired = false;      // BlkBad without an erase
   bool interrupted = false;  // a reset cut the last scan short
@@ -129,6 +132,7 @@ struct Stats {
   uint64_t polls = 0, polls_after_scan = 0, polls_after_answer = 0;
   uint64_t min_scan_gap = UINT64_MAX, min_answer_gap = UINT64_MAX;
   uint64_t ckpt_reqs = 0, ckpts = 0, hold_cycles = 0, quiet_cycles = 0;
+  uint64_t parked = 0, scan_closes = 0;
   uint64_t work_in_hold = 0;  // reads, lookups and relocations taken while hold was high
   uint64_t fences = 0, closes = 0, fence_wait_cycles = 0;
   uint64_t uncorrectable_cpls = 0, erased_ops = 0;

@@ -177,11 +177,11 @@ bool EraseFail(const Args& a) {
   return Finish(env, "erase_fail");
 }
 
-// Failed lookups give the victim up
+// Failed lookups: the LU is skipped, and a victim whose skipped LUs stay live
+// is scanned once more and then parked with BlkClose
 bool LookupErr(const Args& a) {
   Knobs k;
-  k.p_lookup_err = 0.001;
-  k.lookup_err_nth = 2000;
+  k.p_lookup_err = 0.3;
   Env env(a.argc, a.argv, a.seed, k);
   env.Reset(4);
   env.AddVictim(550);
@@ -190,8 +190,27 @@ bool LookupErr(const Args& a) {
   env.knobs.p_lookup_err = 0.0;
   env.AddVictim(551);
   env.RunVictims(kBound);
-  Expect(env, env.victim(0).abandoned && !env.victim(0).erased, "victim with a failed lookup kept");
+  Expect(env, env.victim(0).parked && !env.victim(0).erased,
+         "victim with live LUs behind failed lookups parked, not erased");
+  Expect(env, env.victim(0).scans == 2, "parked victim scanned twice");
+  Expect(env, env.victim(1).erased && env.victim(1).blk_op_seen, "next victim erased");
   return Finish(env, "lookup_err");
+}
+
+// A failed lookup that succeeds when repeated: the second scan relocates the
+// LU and the victim is erased
+bool LookupErrOnce(const Args& a) {
+  Knobs k;
+  k.lookup_err_nth = 40;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  env.AddVictim(552);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound);
+  Expect(env, env.victim(0).err_scans + (env.victim(0).err_in_scan ? 1 : 0) == 1,
+         "one scan with a failed lookup");
+  Expect(env, env.victim(0).erased && env.victim(0).blk_op_seen, "victim erased after the repeated lookup");
+  return Finish(env, "lookup_err_once");
 }
 
 // Relocation groups that fail in the update engine leave curpgs stuck, so GC scans again
@@ -449,7 +468,7 @@ int main(int argc, char** argv) {
   const std::map<std::string, std::function<bool(const Args&)>> tests = {
       {"basic", Basic},         {"random", Random},       {"races", Races},
       {"fence", Fence},         {"empty", Empty},         {"uncorrectable", Uncorrectable},
-      {"erase_fail", EraseFail}, {"lookup_err", LookupErr}, {"update_fail", UpdateFail},
+      {"erase_fail", EraseFail}, {"lookup_err", LookupErr}, {"lookup_err_once", LookupErrOnce}, {"update_fail", UpdateFail},
       {"not_found", NotFound},  {"reset", Reset},         {"poll_backoff", PollBackoff},
       {"perf", Perf},
       {"slow_flash", SlowFlash}, {"disabled", Disabled},

@@ -58,6 +58,7 @@ module thb_gc_tb
     input  logic            fence_ack_i,
     output logic            close_o,
     input  logic            scrub_pending_i,
+    input  logic            drained_i,
 
     output logic busy_o,
     output logic mem_err_o,
@@ -134,6 +135,7 @@ module thb_gc_tb
       .fence_ack_i,
       .close_o,
       .scrub_pending_i,
+      .drained_i,
       .busy_o,
       .events_o(events),
       .clk_en_o

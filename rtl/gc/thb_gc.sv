@@ -14,6 +14,8 @@ module thb_gc
 #(
     // Polls with an unchanged curpgs before the victim is scanned again
     parameter int unsigned StallPolls = 65536,
+    // The same after a scan with a failed lookup, counted once the packer is drained
+    parameter int unsigned ErrorPolls = 4,
 
     localparam int unsigned StallW = $clog2(StallPolls + 1)
 ) (
@@ -89,6 +91,9 @@ module thb_gc
     output logic            close_o,
     input  logic            scrub_pending_i,
 
+    // No LU of the GC stream left in the packer
+    input logic drained_i,
+
     output logic       busy_o,
     output thb_event_t events_o,
     output logic       clk_en_o
@@ -117,6 +122,15 @@ module thb_gc
   logic poll_stalled;
   logic [PbLuCountW-1:0] last_curpgs_q;
   logic [StallW-1:0] stall_q;
+
+  // Failed lookups: the scan that had one, a rescan already made for it, and
+  // the victim returned to the block table
+  logic errored_q;
+  logic retried_q;
+  logic parked_q;
+  logic error_stalled;
+  logic [StallW-1:0] error_q;
+  logic park_load;
 
   // Erase bar
   logic [SerialW-1:0] serial_q;
@@ -201,12 +215,15 @@ module thb_gc
   assign scan_done = reads_idle && lookup_idle;
   assign poll_zero = pgs_rsp_valid_i && (pgs_rsp_curpgs_i == '0);
   assign poll_stalled = (pgs_rsp_curpgs_i == last_curpgs_q) && (stall_q == StallW'(StallPolls - 1));
+  assign error_stalled = errored_q && drained_i && (pgs_rsp_curpgs_i == last_curpgs_q) &&
+      (error_q == StallW'(ErrorPolls - 1));
 
   always_comb begin
     state_d     = state_q;
     scan_start  = 1'b0;
     timer_start = 1'b0;
     snap_load   = 1'b0;
+    park_load   = 1'b0;
 
     unique case (state_q)
       GcIdle: begin
@@ -254,10 +271,8 @@ module thb_gc
       end
       GcScan: begin
         if (scan_done) begin
-          if (abandon_q && retire_q) begin
+          if (abandon_q) begin
             state_d = GcBlkOp;
-          end else if (abandon_q) begin
-            state_d = GcIdle;
           end else begin
             state_d     = GcPollWait;
             timer_start = 1'b1;
@@ -274,10 +289,18 @@ module thb_gc
           state_d = GcPollRsp;
         end
       end
+      // A victim whose failed lookups leave live LUs behind is scanned once
+      // more, then parked
       GcPollRsp: begin
         if (poll_zero) begin
           state_d   = GcFence;
           snap_load = 1'b1;
+        end else if (pgs_rsp_valid_i && error_stalled && retried_q) begin
+          state_d   = GcBlkOp;
+          park_load = 1'b1;
+        end else if (pgs_rsp_valid_i && error_stalled) begin
+          state_d    = GcScan;
+          scan_start = 1'b1;
         end else if (pgs_rsp_valid_i && poll_stalled) begin
           state_d    = GcScan;
           scan_start = 1'b1;
@@ -324,10 +347,10 @@ module thb_gc
     endcase
   end
 
-  // Read errors and failed lookups give the victim up. The mark of the last
-  // victim is kept until the next one starts, because it also keeps the reads
-  // stopped while the next one waits at the erase bar. A victim with an
-  // uncorrectable read is also retired as bad, so it is not lost unseen.
+  // Read errors give the victim up. The mark of the last victim is kept until
+  // the next one starts, because it also keeps the reads stopped while the
+  // next one waits at the erase bar. A victim with an uncorrectable read is
+  // also retired as bad, so it is not lost unseen.
   always_comb begin
     abandon_d = abandon_q;
     retire_d  = retire_q;
@@ -335,11 +358,33 @@ module thb_gc
       abandon_d = 1'b0;
       retire_d  = 1'b0;
     end
-    if (uncorrectable || lookup_err) begin
-      abandon_d = 1'b1;
-    end
     if (uncorrectable) begin
-      retire_d = 1'b1;
+      abandon_d = 1'b1;
+      retire_d  = 1'b1;
+    end
+  end
+
+  // A failed lookup only skips its LU
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      errored_q <= 1'b0;
+      retried_q <= 1'b0;
+      parked_q  <= 1'b0;
+    end else begin
+      if (scan_start) begin
+        errored_q <= 1'b0;
+      end else if (lookup_err) begin
+        errored_q <= 1'b1;
+      end
+      if (victim_take) begin
+        retried_q <= 1'b0;
+        parked_q  <= 1'b0;
+      end else if (scan_start && errored_q) begin
+        retried_q <= 1'b1;
+      end
+      if (park_load) begin
+        parked_q <= 1'b1;
+      end
     end
   end
 
@@ -395,7 +440,9 @@ module thb_gc
   assign fence_req_o = state_q inside {GcScrubFence, GcScrubClose, GcScrubDrain, GcErase,
                                        GcEraseWait};
   assign fence_pbn_o = pbn_q;
-  assign close_o = state_q == GcScrubClose;
+  // The end of a scan closes the GC batch, which a batch timeout of 0 would
+  // otherwise leave open
+  assign close_o = (state_q == GcScrubClose) || (state_q == GcScan && scan_done && !abandon_q);
 
   // A victim whose erase has completed but whose block-table operation waits
   // for the hold to fall is quiet
@@ -408,15 +455,22 @@ module thb_gc
     if (!rst_ni) begin
       last_curpgs_q <= '0;
       stall_q       <= '0;
+      error_q       <= '0;
     end else if (scan_start) begin
       last_curpgs_q <= '0;
       stall_q       <= '0;
+      error_q       <= '0;
     end else if (state_q == GcPollRsp && pgs_rsp_valid_i) begin
       last_curpgs_q <= pgs_rsp_curpgs_i;
       if (pgs_rsp_curpgs_i == last_curpgs_q) begin
         stall_q <= stall_q + 1'b1;
       end else begin
         stall_q <= '0;
+      end
+      if (pgs_rsp_curpgs_i == last_curpgs_q && drained_i) begin
+        error_q <= error_q + 1'b1;
+      end else begin
+        error_q <= '0;
       end
     end
   end
@@ -493,6 +547,11 @@ module thb_gc
     end else if (retire_load) begin
       blk_op_valid_q <= !hold_i;
       blk_op_q.op    <= BlkBad;
+      blk_op_q.pbn   <= pbn_q;
+      blk_op_q.count <= '0;
+    end else if (park_load) begin
+      blk_op_valid_q <= !hold_i;
+      blk_op_q.op    <= BlkClose;
       blk_op_q.pbn   <= pbn_q;
       blk_op_q.count <= '0;
     end else if (state_q == GcBlkOp && !blk_op_valid_q && !hold_i) begin
@@ -641,7 +700,8 @@ module thb_gc
   `THB_ASSERT(retire_only_unreadable, retire_load |-> !erase_fire && abandon_q)
   `THB_ASSERT(one_erase_per_victim, erase_fire |-> erases_q == '0)
   `THB_ASSERT(victim_erased_once_or_retired,
-              state_q == GcBlkOp && blk_op_ready_i |-> (erases_q == 2'd1) != retire_q)
+              state_q == GcBlkOp && blk_op_ready_i |-> (erases_q == 2'd1) != (retire_q || parked_q))
+  `THB_ASSERT(park_after_two_failed_scans, park_load |-> errored_q && retried_q && !abandon_q)
   `THB_ASSERT(resolved_at_zero, snap_load |-> poll_zero || (state_q == GcBarDecide && !full_q))
   `THB_ASSERT(erase_below_floor, erase_fire |-> cleared_q)
   `THB_ASSERT(erase_behind_scrub_fence, erase_fire |-> fence_req_o)
@@ -649,6 +709,7 @@ module thb_gc
 `endif
 
   `THB_ASSERT_INIT(stall_polls_range, StallPolls >= 2)
+  `THB_ASSERT_INIT(error_polls_range, ErrorPolls >= 2 && ErrorPolls <= StallPolls)
   `THB_ASSERT_KNOWN(gc_needed_known, gc_needed_i)
   `THB_ASSERT_KNOWN(victim_req_ready_known, victim_req_ready_i)
   `THB_ASSERT_KNOWN(victim_rsp_valid_known, victim_rsp_valid_i)
@@ -670,7 +731,7 @@ module thb_gc
   `THB_ASSERT_KNOWN(fence_ack_known, fence_ack_i)
   `THB_ASSERT_KNOWN(scrub_pending_known, scrub_pending_i)
   `THB_ASSERT(no_blk_op_raised_in_hold, !blk_op_valid_o ##1 blk_op_valid_o |-> !$past(hold_i))
-  `THB_ASSERT(close_inside_fence, close_o |-> fence_req_o)
+  `THB_ASSERT(close_at_scan_end_or_in_fence, close_o |-> fence_req_o || (state_q == GcScan && scan_done))
   `THB_ASSERT(fence_pbn_stable, fence_req_o && $past(fence_req_o) |-> $stable(fence_pbn_o))
   `THB_ASSERT(ckpt_req_pulse, ckpt_req_o |=> !ckpt_req_o)
   `THB_ASSERT(scan_ends_quiet, state_q == GcScan && scan_done |-> !gc_lu_valid_o && !bg_req_valid_o)
