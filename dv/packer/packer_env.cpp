@@ -523,11 +523,14 @@ void Env::ClearModel() {
   failed_pu0_.clear();
 }
 
-bool Env::Settle(uint64_t max_cycles) {
+bool Env::Settle(uint64_t max_cycles, bool skip_scrub) {
   const bool traffic = traffic_;
   traffic_ = false;
   auto busy = [&]() {
+    // A scrub batch whose LUs were all dropped sends no beat
+    if (top_->idle_o) SkipDroppedScrub(true);
     for (int s = 0; s < kNumStreams; ++s) {
+      if (skip_scrub && s == kScrub) continue;
       if (offer_[s].valid || !directed_[s].empty() || !pending_[s].empty() || !batches_[s].empty()) return true;
     }
     return !flash_.empty();
@@ -548,6 +551,8 @@ bool Env::Drain(uint64_t max_cycles) {
   set_hold(false);
   uint64_t n = 0;
   auto busy = [&]() {
+    // A scrub batch whose LUs were all dropped sends no beat
+    if (top_->idle_o) SkipDroppedScrub(true);
     for (int s = 0; s < kNumStreams; ++s) {
       if (offer_[s].valid || !directed_[s].empty() || !pending_[s].empty() || !batches_[s].empty()) return true;
     }
@@ -600,6 +605,7 @@ bool Env::Drain(uint64_t max_cycles) {
 
 void Env::OnAccept(int stream) {
   Lu lu = offer_[stream].lu;
+  if (stream == kScrub && lu.lb_last) trigger_[stream] = true;
   lu.accept_edge = cycle_;
   pending_[stream].push_back(lu);
   last_accept_edge_[stream] = cycle_;
@@ -608,6 +614,9 @@ void Env::OnAccept(int stream) {
 }
 
 void Env::OnClose(int stream) {
+  // The scrub stream has one bank, so every older scrub batch has been read
+  // out, dropped LUs and all
+  if (stream == kScrub) SkipDroppedScrub(true);
   // LUs taken two or more edges before the close are in the batch
   std::vector<Lu> arrived;
   auto& pend = pending_[stream];
@@ -692,6 +701,7 @@ void Env::OnGrant() {
   }
   if (usable > 2) Fail(Fmt("stream %d holds more than two PBs", gnt_stream_));
   --grant_waiting_[gnt_stream_];
+  if (gnt_stream_ == kScrub) scrub_lost_ = false;
   ++grants_taken_[gnt_stream_];
   repl_owed_[gnt_stream_] = false;
   ++next_pbn_;
@@ -804,6 +814,7 @@ void Env::OnCommand() {
   if (state == 1 || state == 2) {
     Fail("PU programmed twice");
   }
+  if (state == 4) Fail("dropped scrub PU programmed again");
 
   // The first program of a PU leaves its sequence number and serial for the
   // snapshot, and a retry carries that sequence number as first_seq
@@ -885,6 +896,17 @@ void Env::OnCompletion() {
     ++b.done;
     expect_ops_[prog.stream].push_back({kBlkProgrammed, pbn});
     expect_counts_[prog.stream].push_back(static_cast<int>(b.pus[pu].lus.size()));
+  } else if (prog.stream == kScrub) {
+    scrub_lost_ = true;
+    b.pu_state[pu] = 4;
+    ++b.done;
+    ++stats.failures;
+    failed_pbns_.push_back(pbn);
+    if (!p.bad) {
+      p.bad = true;
+      expect_ops_[prog.stream].push_back({kBlkBad, pbn});
+      expect_counts_[prog.stream].push_back(0);
+    }
   } else {
     b.pu_state[pu] = 3;
     ++stats.failures;
@@ -961,12 +983,17 @@ void Env::OnUpdate() {
   }
   if (group_stream_ >= 0 && group_stream_ != stream) Fail("LB groups of two streams interleave");
   group_stream_ = last ? -1 : stream;
+  if (stream == kScrub) SkipDroppedScrub(true);
   if (batches_[stream].empty()) {
     Fail(Fmt("stream %d sends a group beat with no closed batch", stream));
     return;
   }
   Batch& b = batches_[stream].front();
-  if (b.done != static_cast<int>(b.pus.size())) {
+  if (stream == kScrub) {
+    for (size_t pu = 0; pu < b.pus.size(); ++pu) {
+      if (b.pu_state[pu] == 1) Fail(Fmt("batch %d sent with PU %zu in flight", b.id, pu));
+    }
+  } else if (b.done != static_cast<int>(b.pus.size())) {
     Fail(Fmt("batch %d sent before all its programs completed (%d of %zu)", b.id, b.done, b.pus.size()));
   }
   const size_t i = b.out_pos++;
@@ -976,16 +1003,29 @@ void Env::OnUpdate() {
   const uint64_t want_src = (stream == kHost) ? kPuaNull : lu.src_pua;
   const int want_src_slot = (stream == kHost) ? 0 : lu.src_slot;
   const uint32_t want_dir = (stream == kScrub) ? lu.dir : 0;
-  if (lpn != lu.lpn || pua != want_pua || slot != b.lu_slot[i] || last != b.last[i] || tag != want_tag ||
+  bool want_last = b.last[i];
+  if (stream == kScrub) {
+    // The last LU sent of a group carries last when the rest of it was dropped
+    want_last = true;
+    for (size_t j = i + 1; j < b.lus.size() && want_last; ++j) {
+      if (b.last[j - 1]) break;
+      if (b.pu_state[static_cast<size_t>(b.lu_pu[j])] == 2) want_last = false;
+    }
+  }
+  if (lpn != lu.lpn || pua != want_pua || slot != b.lu_slot[i] || last != want_last || tag != want_tag ||
       src_pua != want_src || src_slot != want_src_slot || dir != want_dir) {
     Fail(Fmt("batch %d beat %zu: lpn 0x%llx pua 0x%llx/%d last %d tag %d src 0x%llx/%d dir 0x%x, expected lpn "
              "0x%llx pua 0x%llx/%d last %d tag %d src 0x%llx/%d dir 0x%x",
              b.id, i, static_cast<unsigned long long>(lpn), static_cast<unsigned long long>(pua), slot, last, tag,
              static_cast<unsigned long long>(src_pua), src_slot, dir, static_cast<unsigned long long>(lu.lpn),
-             static_cast<unsigned long long>(want_pua), b.lu_slot[i], static_cast<int>(b.last[i]), want_tag,
+             static_cast<unsigned long long>(want_pua), b.lu_slot[i], static_cast<int>(want_last), want_tag,
              static_cast<unsigned long long>(want_src), want_src_slot, want_dir));
   }
   live_lpns_[stream].erase(lu.lpn);
+  if (stream == kScrub) {
+    SkipDroppedScrub(true);
+    return;
+  }
   if (b.out_pos == b.lus.size()) {
     batches_[stream].pop_front();
     batch_by_id_.clear();
@@ -1004,10 +1044,49 @@ void Env::OnUpdate() {
 // completed
 bool Env::ModelScrubPending() const {
   if (!pending_[kScrub].empty()) return true;
+  const bool no_pb = scrub_lost_ && ModelScrubSpare() == 0;
   for (const Batch& b : batches_[kScrub]) {
-    if (b.done < static_cast<int>(b.pus.size())) return true;
+    for (size_t pu = 0; pu < b.pus.size(); ++pu) {
+      if (b.pu_state[pu] == 1 || (b.pu_state[pu] == 0 && !no_pb)) return true;
+    }
   }
   return false;
+}
+
+// Scrub LUs at the output position whose PU was dropped, after a failure or
+// for want of a PB, are left out. A PU never programmed counts as dropped only
+// once final says that the batch can program nothing more. Once a PU was
+// dropped without a program, no later PU of its batch may have been
+// programmed.
+void Env::SkipDroppedScrub(bool final) {
+  auto& q = batches_[kScrub];
+  while (!q.empty()) {
+    // The output reads a batch only once every PU of it is final
+    Batch& b = q.front();
+    bool open = false;
+    for (size_t pu = 0; pu < b.pus.size(); ++pu) {
+      open = open || b.pu_state[pu] == 1 || (b.pu_state[pu] == 0 && !final);
+    }
+    if (open) return;
+    while (b.out_pos < b.lus.size()) {
+      const size_t pu = static_cast<size_t>(b.lu_pu[b.out_pos]);
+      const int state = b.pu_state[pu];
+      if (state == 2 || (state == 0 && !final)) return;
+      if (state == 0) {
+        for (size_t later = pu + 1; later < b.pus.size(); ++later) {
+          if (b.pu_state[later] == 2) Fail(Fmt("batch %d PU %zu dropped ahead of a programmed PU", b.id, pu));
+        }
+      }
+      live_lpns_[kScrub].erase(b.lus[b.out_pos].lpn);
+      ++stats.scrub_dropped_lus;
+      ++b.out_pos;
+    }
+    q.pop_front();
+    batch_by_id_.clear();
+    for (int s = 0; s < kNumStreams; ++s) {
+      for (Batch& x : batches_[s]) batch_by_id_[x.id] = &x;
+    }
+  }
 }
 
 // PBs the scrub stream can still program: not full, and not bad once the
@@ -1152,6 +1231,10 @@ void Env::CheckQuiet() {
     }
   }
 
+  // At a quiet point the output has read past every failed scrub LU of a
+  // batch whose programs all completed. Drops for want of a PB wait out the
+  // hold.
+  SkipDroppedScrub(false);
   const uint64_t seq_next = SnapshotSeqNext();
   if (seq_next != next_seq_) {
     Fail(Fmt("snapshot seq_next %llu, expected %llu", static_cast<unsigned long long>(seq_next),

@@ -70,7 +70,7 @@ struct Batch {
   std::vector<int> lu_pu;
   std::vector<int> lu_slot;
   std::vector<bool> last;
-  std::vector<int> pu_state;  // 0 not issued, 1 in flight, 2 done, 3 failed
+  std::vector<int> pu_state;  // 0 not issued, 1 in flight, 2 done, 3 failed, 4 dropped (scrub)
   std::vector<uint64_t> pu_pua;
   std::vector<uint64_t> pu_seq;     // sequence number of the PU's first program
   std::vector<uint64_t> pu_serial;  // serial of the PB of that program
@@ -100,6 +100,7 @@ struct Stats {
   uint64_t programs = 0;
   uint64_t retries = 0;
   uint64_t failures = 0;
+  uint64_t scrub_dropped_lus = 0;  // scrub LUs left out of their groups
   uint64_t beats = 0;
   uint64_t batches[kNumStreams] = {0, 0, 0};
   uint64_t full_closes = 0;
@@ -144,7 +145,7 @@ class Env {
   void Tick();
   void Run(uint64_t cycles);
   // Every LU taken programmed and sent, with the PB requests left as they are
-  bool Settle(uint64_t max_cycles);
+  bool Settle(uint64_t max_cycles, bool skip_scrub = false);
   bool Drain(uint64_t max_cycles);
   void Fail(const std::string& msg);
 
@@ -185,6 +186,8 @@ class Env {
   uint64_t held_pbs(int stream) const { return stream_pbs_[stream].size(); }
   // Offers one LU of a stream with a given LPN and size on the next cycles
   void Offer(int stream, uint64_t lpn, int size, bool lb_last = false);
+  void SkipDroppedScrub(bool final);
+  bool scrub_lost_ = false;  // a scrub program failed since the stream's last grant
   uint64_t last_close_edge(int stream) const { return last_close_edge_[stream]; }
   uint64_t last_accept_edge(int stream) const { return last_accept_edge_[stream]; }
   int last_close_size(int stream) const { return last_close_size_[stream]; }

@@ -252,7 +252,8 @@ bool CloseTimeout(const Args& a) {
   return Finish(env);
 }
 
-// A checkpoint closes every non-empty batch
+// A checkpoint closes every non-empty batch. The scrub LUs end no LB, since an
+// LU with lb_last would close the scrub batch by itself.
 bool CloseCheckpoint(const Args& a) {
   Knobs k = Quick();
   Env env(a.argc, a.argv, a.seed, k);
@@ -261,7 +262,7 @@ bool CloseCheckpoint(const Args& a) {
   for (int s = 0; s < kNumStreams; ++s) {
     for (int i = 0; i < 5 + s; ++i) {
       env.Offer(s, ((2000ull + static_cast<uint64_t>(s) * 3000) << 10) | static_cast<uint64_t>(50 - i), 900,
-                i == 4 + s);
+                i == 4 + s && s != kScrub);
     }
   }
   env.Run(40);
@@ -305,8 +306,9 @@ bool ProgramFail(const Args& a) {
 }
 
 // Every stream at the reserve: after its first two PBs only replacements are
-// granted, so each retry after a failure in an open PB needs one. Every batch
-// must still be programmed and sent.
+// granted, so each host or GC retry after a failure in an open PB needs one,
+// and the scrub stream, which takes none, drops what it cannot program. Every
+// batch must still be sent.
 bool ReserveFail(const Args& a) {
   Knobs k = Noisy();
   k.lu_rate[kHost] = 0.2;
@@ -317,20 +319,23 @@ bool ReserveFail(const Args& a) {
   Env env(a.argc, a.argv, a.seed, k);
   env.Reset(4);
   env.Run(6000);
-  if (!env.Settle(200000)) env.Fail("batches not done with replacements only");
+  // The scrub stream, left without a PB, waits for a grant the knobs withhold
+  if (!env.Settle(200000, true)) env.Fail("host or GC batches not done with replacements only");
   env.knobs.repl_only = false;
   const bool ok = Finish(env);
   bool each = true;
   for (int s = 0; s < kNumStreams; ++s) {
     printf("stream %d: %llu replacements\n", s, static_cast<unsigned long long>(env.stats.replacements[s]));
-    each = each && env.stats.replacements[s] != 0;
+    if (s != kScrub) each = each && env.stats.replacements[s] != 0;
   }
-  if (!each) env.Fail("a stream never asked for a replacement");
-  return ok && each;
+  if (!each) env.Fail("the host or GC stream never asked for a replacement");
+  if (env.stats.replacements[kScrub] != 0) env.Fail("the scrub stream asked for a replacement");
+  return ok && each && env.stats.replacements[kScrub] == 0;
 }
 
 // The scrub stream has opened its spare and waits at the reserve when a
-// program fails: the replacement lets scrub_pending_o fall
+// program fails: it asks for no replacement, drops the failed PU and every PU
+// it has no PB for, and scrub_pending_o falls
 bool ReserveScrub(const Args& a) {
   Knobs k = Noisy();
   k.lu_rate[kHost] = 0.0;
@@ -341,11 +346,13 @@ bool ReserveScrub(const Args& a) {
   Env env(a.argc, a.argv, a.seed, k);
   env.Reset(4);
   env.Run(6000);
-  if (!env.Settle(200000)) env.Fail("scrub batches not done with replacements only");
   env.knobs.repl_only = false;
   const bool ok = Finish(env);
-  if (env.stats.replacements[kScrub] == 0) env.Fail("no scrub replacement");
-  return ok && env.stats.replacements[kScrub] != 0;
+  if (env.stats.replacements[kScrub] != 0) env.Fail("scrub replacement asked for");
+  if (env.stats.failures == 0) env.Fail("no scrub program failed");
+  if (env.stats.scrub_dropped_lus == 0) env.Fail("no scrub LU dropped");
+  printf("scrub LUs dropped: %llu\n", static_cast<unsigned long long>(env.stats.scrub_dropped_lus));
+  return ok && env.stats.replacements[kScrub] == 0 && env.stats.scrub_dropped_lus != 0;
 }
 
 // Host grants withheld at the reserve: host LUs back up, GC goes on
@@ -500,8 +507,9 @@ bool ScrubArm(const Args& a) {
   env.Run(50);
   if (!env.room()) env.Fail("scrub spare lost when the arm fell");
 
-  // One LB of 20 LUs with no timeout: the batch stays open until close_i
-  for (int i = 0; i < 20; ++i) env.Offer(kScrub, (9100ull << 10) | static_cast<uint64_t>(i), 700, i == 19);
+  // 20 LUs of an LB not yet ended, with no timeout: the batch stays open until
+  // close_i (an LU with lb_last would close it)
+  for (int i = 0; i < 20; ++i) env.Offer(kScrub, (9100ull << 10) | static_cast<uint64_t>(i), 700, false);
   env.Run(600);
   if (!env.scrub_pending()) env.Fail("scrub_pending_o low with an open scrub batch");
   if (env.open_batches(kScrub) != 0) env.Fail("the scrub batch closed with no reason");

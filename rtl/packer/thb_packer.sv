@@ -35,6 +35,7 @@ module thb_packer
     input  logic          scrub_arm_i,
     output logic          scrub_room_o,
     output logic          scrub_pending_o,
+    output logic          scrub_drain_o,
 
     // Checkpoint and recovery
     input  logic                        hold_i,
@@ -47,6 +48,8 @@ module thb_packer
     output logic          [NumStreams-1:0] pb_req_valid_o,
     output logic          [NumStreams-1:0] pb_req_repl_o,
     output logic          [           1:0] gc_held_o,
+    output logic          [  GcUnitsW-1:0] gc_units_o,
+    output logic                           gc_drained_o,
     output logic                           host_low_o,
     input  logic          [NumStreams-1:0] pb_req_ready_i,
     input  logic          [NumStreams-1:0] pb_gnt_valid_i,
@@ -113,11 +116,19 @@ module thb_packer
   /* verilator lint_off UNUSEDSIGNAL */
   logic              [ NumStreams-1:0] stream_room;
   logic              [ NumStreams-1:0] stream_wait;
+  logic              [ NumStreams-1:0] stream_bank_wait;
+  logic              [ NumStreams-1:0] stream_drained;
+  logic              [   GcUnitsW-1:0] stream_units      [ NumStreams];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Scrub and checkpoint
   logic                                arm_q;
   logic                                scrub_pending_q;
+  logic                                scrub_drain_q;
+  logic                                lb_close_q;
+  logic                                lb_recent_q;
+  logic              [   GcUnitsW-1:0] gc_units_q;
+  logic                                gc_drained_q;
   logic                                stop;
   logic                                park;
   logic                                cmd_stop_q;
@@ -192,7 +203,8 @@ module thb_packer
         end
         if (stream_close[s]) begin
           close_flag_q[s] <= 1'b0;
-        end else if ((stream_pending[s] && close_i) || (stream_nonempty[s] && timeout_hit[s])) begin
+        end else if ((stream_pending[s] && close_i) || (stream_nonempty[s] && timeout_hit[s]) ||
+                     (s == StreamScrub && lb_close_q && !lb_recent_q && stream_nonempty[s])) begin
           close_flag_q[s] <= 1'b1;
         end
       end
@@ -220,6 +232,41 @@ module thb_packer
     end
   end
 
+  // An LU with lb_last closes the scrub batch, and no LU of the next LB joins
+  // before the sorter has emptied, so a scrub batch holds one LB. The close is
+  // asked for from the second cycle after the transfer, once the LU is in the
+  // sorter.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lb_close_q  <= 1'b0;
+      lb_recent_q <= 1'b0;
+    end else begin
+      lb_recent_q <= scrub_lu_valid_i && scrub_lu_ready_o && scrub_lu_i.lb_last;
+      if (scrub_lu_valid_i && scrub_lu_ready_o && scrub_lu_i.lb_last) begin
+        lb_close_q <= 1'b1;
+      end else if (!stream_pending[StreamScrub] && !lb_recent_q) begin
+        lb_close_q <= 1'b0;
+      end
+    end
+  end
+
+  // GC's erase waits for the scrub batches closed or closing, not for a batch
+  // still open after its close pulse. GC's units count only with its stream
+  // drained.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_drain_q <= 1'b0;
+      gc_units_q    <= '0;
+      gc_drained_q  <= 1'b0;
+    end else begin
+      scrub_drain_q <= (close_i && stream_pending[StreamScrub]) || close_flag_q[StreamScrub] ||
+          stream_bank_wait[StreamScrub];
+      gc_drained_q  <= stream_drained[StreamGc] && !(gc_lu_valid_i && gc_lu_ready_o);
+      gc_units_q    <= (stream_drained[StreamGc] && !(gc_lu_valid_i && gc_lu_ready_o)) ?
+          stream_units[StreamGc] : '0;
+    end
+  end
+
   assign stream_arm = {arm_q, 2'b00};
   // PBs held per stream, and whether a stream is low on units
   logic [NumStreams-1:0][1:0] stream_pbs;
@@ -234,13 +281,16 @@ module thb_packer
   assign unused_stream_state = ^{stream_pbs[StreamHost], stream_pbs[StreamScrub],
                                  stream_low[StreamGc], stream_low[StreamScrub]};
   assign scrub_pending_o = scrub_pending_q;
+  assign scrub_drain_o   = scrub_drain_q;
+  assign gc_units_o      = gc_units_q;
+  assign gc_drained_o    = gc_drained_q;
 
   // Streams
-  assign lu_valid = {scrub_lu_valid_i, gc_lu_valid_i, host_lu_valid_i} &
+  assign lu_valid = {scrub_lu_valid_i && !lb_close_q, gc_lu_valid_i, host_lu_valid_i} &
       {NumStreams{out_of_reset_q}};
   assign host_lu_ready_o = lu_ready[StreamHost] && out_of_reset_q;
   assign gc_lu_ready_o = lu_ready[StreamGc] && out_of_reset_q;
-  assign scrub_lu_ready_o = lu_ready[StreamScrub] && out_of_reset_q;
+  assign scrub_lu_ready_o = lu_ready[StreamScrub] && out_of_reset_q && !lb_close_q;
 
   thb_packer_stream #(
       .Banks   (HostBanks),
@@ -268,6 +318,9 @@ module thb_packer
       .pbs_o         (stream_pbs[StreamHost]),
       .low_o         (stream_low[StreamHost]),
       .wait_o        (stream_wait[StreamHost]),
+      .bank_wait_o   (stream_bank_wait[StreamHost]),
+      .drained_o     (stream_drained[StreamHost]),
+      .units_o       (stream_units[StreamHost]),
       .stop_i        (stop),
       .park_i        (park),
       .quiet_o       (stream_quiet[StreamHost]),
@@ -320,6 +373,9 @@ module thb_packer
       .pbs_o         (stream_pbs[StreamGc]),
       .low_o         (stream_low[StreamGc]),
       .wait_o        (stream_wait[StreamGc]),
+      .bank_wait_o   (stream_bank_wait[StreamGc]),
+      .drained_o     (stream_drained[StreamGc]),
+      .units_o       (stream_units[StreamGc]),
       .stop_i        (stop),
       .park_i        (park),
       .quiet_o       (stream_quiet[StreamGc]),
@@ -350,7 +406,8 @@ module thb_packer
       .Banks   (RelocBanks),
       .BankBase(HostBanks + RelocBanks),
       .Stream  (StreamScrub),
-      .PayloadW(RelocPayloadW)
+      .PayloadW(RelocPayloadW),
+      .Drop    (1'b1)
   ) u_scrub (
       .clk_i         (gclk),
       .clk_free_i    (clk_i),
@@ -372,6 +429,9 @@ module thb_packer
       .pbs_o         (stream_pbs[StreamScrub]),
       .low_o         (stream_low[StreamScrub]),
       .wait_o        (stream_wait[StreamScrub]),
+      .bank_wait_o   (stream_bank_wait[StreamScrub]),
+      .drained_o     (stream_drained[StreamScrub]),
+      .units_o       (stream_units[StreamScrub]),
       .stop_i        (stop),
       .park_i        (park),
       .quiet_o       (stream_quiet[StreamScrub]),

@@ -6,7 +6,8 @@
 // command register with the PUA of the stream's open PB. The local tag of a
 // program is {bank, PU index modulo 16}, so PU n + 16 of a batch waits until
 // PU n has completed, and every tag's PB and LU count are kept for its
-// completion.
+// completion. A stream built with Drop (scrub) programs no PU twice: a failed
+// one is dropped, and so is a PU that finds no PB, with the rest of its batch.
 module thb_packer_issue
   import thb_pkg::*;
   import thb_packer_pkg::*;
@@ -15,6 +16,7 @@ module thb_packer_issue
     parameter int unsigned BankBase = 0,
     parameter thb_stream_e Stream   = StreamHost,
     parameter int unsigned PayloadW = TagW,
+    parameter bit          Drop     = 1'b0,
 
     localparam int unsigned RegionW = $clog2(Banks + 1),
     localparam int unsigned PayAddrW = $clog2((Banks + 1) * BatchLus),
@@ -43,6 +45,7 @@ module thb_packer_issue
 
     // Open PB
     input  logic               pb_ok_i,
+    input  logic               pb_none_i,
     input  logic [   PuaW-1:0] pb_pua_i,
     input  logic [SerialW-1:0] pb_serial_i,
     output logic               pb_take_o,
@@ -65,6 +68,12 @@ module thb_packer_issue
     output logic            [     PbnW-1:0] cpl_pbn_o,
     output logic            [OobCountW-1:0] cpl_count_o,
     output logic            [    BankW-1:0] cpl_bank_o,
+    output logic            [BatchIdxW-1:0] cpl_pu_o,
+
+    // PU dropped without a program for want of a PB
+    output logic                 drop_o,
+    output logic [    BankW-1:0] drop_bank_o,
+    output logic [BatchIdxW-1:0] drop_pu_o,
 
     // Programs in flight and their PBs
     output logic [Tags-1:0] flight_o,
@@ -146,6 +155,8 @@ module thb_packer_issue
   logic                                          cmd_clk;
   logic                                          pb_wait;
   logic                                          cmd_wait;
+  logic                                          drop_now;
+  logic                                          drop_rest_q;
 
   logic              [    TagIdxW-1:0]           cpl_idx;
   logic              [    TagIdxW-1:0]           load_idx;
@@ -253,8 +264,9 @@ module thb_packer_issue
     end
   end
 
-  // Slot read: key, place and payload
-  assign advance = !(slot_valid_q && slot_last_q && !(cmd_free && pb_ok_i));
+  // Slot read: key, place and payload. A dropped PU leaves the slot stage
+  // without a load.
+  assign advance = !(slot_valid_q && slot_last_q && !(cmd_free && pb_ok_i)) || drop_now;
   assign re_o    = seq_valid_q && advance;
 
   always_comb begin
@@ -322,7 +334,7 @@ module thb_packer_issue
 
   // Command register
   assign cmd_free = !cmd_valid_q || cmd_ready_i;
-  assign load     = slot_valid_q && slot_last_q && cmd_free && pb_ok_i;
+  assign load     = slot_valid_q && slot_last_q && cmd_free && pb_ok_i && !drop_now;
   assign load_idx = tag_index(slot_bank_q, slot_pu_q);
 
   // The command register runs on the free clock, so that a program waiting for
@@ -372,6 +384,27 @@ module thb_packer_issue
   assign cpl_pbn_o   = tag_pbn_q[cpl_idx];
   assign cpl_count_o = tag_count_q[cpl_idx];
   assign cpl_bank_o  = (Banks > 1) ? BankW'(cpl_idx >> WindowW) : '0;
+  assign cpl_pu_o    = {tag_pu_high_q[cpl_idx], cpl_idx[WindowW-1:0]};
+
+  // Drops for want of a PB wait out the checkpoint's stop, so that the
+  // snapshot does not move. Once a batch has dropped a PU this way, its later
+  // PUs are dropped too, so a batch with a program out has programmed its first
+  // PU.
+  assign drop_now = Drop && slot_valid_q && slot_last_q && !stop_i &&
+      (drop_rest_q || (!pb_ok_i && pb_none_i));
+  assign drop_o      = drop_now;
+  assign drop_bank_o = slot_bank_q;
+  assign drop_pu_o   = slot_pu_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_rest_q <= 1'b0;
+    end else if (close_i) begin
+      drop_rest_q <= 1'b0;
+    end else if (drop_now) begin
+      drop_rest_q <= 1'b1;
+    end
+  end
 
   // Tag state, on the free clock since completions change it
   always_ff @(posedge clk_free_i or negedge rst_ni) begin
@@ -389,9 +422,12 @@ module thb_packer_issue
       if (load) begin
         tag_flight_q[load_idx] <= 1'b1;
       end
+      if (drop_now) begin
+        tag_busy_q[load_idx] <= 1'b0;
+      end
       if (cpl_take_i) begin
         tag_flight_q[cpl_idx] <= 1'b0;
-        if (cpl_i.status == FlashOk) begin
+        if (cpl_i.status == FlashOk || Drop) begin
           tag_busy_q[cpl_idx] <= 1'b0;
         end else begin
           tag_retry_q[cpl_idx] <= 1'b1;
@@ -417,7 +453,7 @@ module thb_packer_issue
   // reaches the clock enable through it. A wait on the open PB is no work, and
   // neither is a full command register while the port is stopped, since the
   // port then cannot take it.
-  assign pb_wait = slot_valid_q && slot_last_q && !pb_ok_i;
+  assign pb_wait = slot_valid_q && slot_last_q && !pb_ok_i && !drop_now;
   assign cmd_wait = slot_valid_q && slot_last_q && cmd_valid_q && stop_i;
   assign busy_o = (seq_valid_q || slot_valid_q) && !pb_wait && !cmd_wait;
 
@@ -440,5 +476,7 @@ module thb_packer_issue
   `THB_ASSERT(pu_count, seq_valid_q |-> seq_left_q != '0 && 32'(seq_left_q) <= MaxLusPerPu)
   `THB_ASSERT(pua_in_pb, load |-> pb_pua_i != PuaNull)
   `THB_ASSERT_CLK(stopped_port, stop_i |-> !cmd_ready_i, clk_free_i, rst_ni)
+  `THB_ASSERT_CLK(no_retry_when_dropping, Drop |-> tag_retry_q == '0, clk_free_i, rst_ni)
+  `THB_ASSERT(drop_in_engine_cycle, drop_now |-> busy_o)
 
 endmodule

@@ -6,7 +6,8 @@
 // then the payload RAM and the PU table, into the output register. While
 // stop_i is high no new LB group is read, and a group already begun finishes.
 // A group's first beat that the shared port may not start yet is parked in the
-// output register with the clock off.
+// output register with the clock off. With Drop (scrub), LUs of dropped PUs are
+// read past without a beat, and the LU before a dropped tail carries last.
 module thb_packer_out
   import thb_pkg::*;
   import thb_packer_pkg::*;
@@ -14,6 +15,7 @@ module thb_packer_out
     parameter int unsigned Banks    = 1,
     parameter thb_stream_e Stream   = StreamHost,
     parameter int unsigned PayloadW = TagW,
+    parameter bit          Drop     = 1'b0,
 
     localparam int unsigned RegionW  = $clog2(Banks + 1),
     localparam int unsigned PayAddrW = $clog2((Banks + 1) * BatchLus),
@@ -29,6 +31,7 @@ module thb_packer_out
     input  logic              [    RegionW-1:0] region_i,
     input  thb_packer_key_t                     keys_i  [Banks][BatchLus],
     input  thb_packer_place_t                   place_i [Banks][BatchLus],
+    input  logic              [   BatchLus-1:0] dropped_i [Banks],
     output logic                                done_o,
 
     // Payload RAM read port
@@ -52,6 +55,8 @@ module thb_packer_out
     output logic [BatchIdxW-1:0] next_pu_o,
     output logic [    SlotW-1:0] next_slot_o,
     output logic [    Banks-1:0] pipe_banks_o,
+    // A dropped LU waits to be read past
+    output logic                 skip_o,
 
     output logic busy_o
 );
@@ -86,6 +91,10 @@ module thb_packer_out
   logic              [      BankW-1:0] out_bank_q;
   logic              [  BatchIdxW-1:0] out_pu_q;
   logic                                parked;
+  logic                                pos_dropped;
+  logic                                rest_dropped;
+  logic                                kept;
+  logic              [   BatchLus-1:0] later_pus;
 
   // Bank of an array index; with one bank every index is 0
   function automatic logic [BankW-1:0] bank_at(logic [BankW-1:0] bank);
@@ -101,10 +110,25 @@ module thb_packer_out
   assign pos       = BatchIdxW'(pos_q);
   assign next_pos  = pos + 1'b1;
   assign batch_end = (pos_q + 1'b1 == count_i);
-  assign group_end = batch_end || (next_lbn != keys_i[bank_at(bank_i)][pos].lpn[LpnW-1:PosW]);
-  assign allowed   = group_open_q || !stop_i;
-  assign read      = ready_i && allowed && (pos_q < count_i) && (!mid_valid_q || out_free);
-  assign re_o      = read;
+  // PU indices grow with the position, so the rest of the batch is dropped
+  // when this LU ends its PU and every PU after it, up to the batch's last,
+  // is dropped
+  assign later_pus = ({BatchLus{1'b1}} << (32'(place_i[bank_at(bank_i)][pos].pu) + 1)) &
+      ~({BatchLus{1'b1}} << (32'(place_i[bank_at(bank_i)][BatchIdxW'(count_i - 1'b1)].pu) + 1));
+  assign pos_dropped  = Drop && dropped_i[bank_at(bank_i)][place_i[bank_at(bank_i)][pos].pu];
+  assign rest_dropped = Drop && ((later_pus & ~dropped_i[bank_at(bank_i)]) == '0) &&
+      (place_i[bank_at(bank_i)][next_pos].pu != place_i[bank_at(bank_i)][pos].pu);
+  assign kept = !pos_dropped;
+  assign group_end = batch_end || (next_lbn != keys_i[bank_at(bank_i)][pos].lpn[LpnW-1:PosW]) ||
+      rest_dropped;
+  // A dropped LU sends nothing, so it is read past even at a group boundary
+  // while the checkpoint stops the output. The snapshot then never names a PU
+  // that was dropped without a program.
+  assign allowed   = group_open_q || !stop_i || pos_dropped;
+  assign read      = ready_i && allowed && (pos_q < count_i) &&
+      (pos_dropped || !mid_valid_q || out_free);
+  assign skip_o    = ready_i && (pos_q < count_i) && pos_dropped;
+  assign re_o      = read && kept;
   assign done_o    = read && batch_end;
 
   always_comb begin
@@ -129,7 +153,7 @@ module thb_packer_out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_open_q <= 1'b0;
-    end else if (read) begin
+    end else if (read && kept) begin
       group_open_q <= !group_end;
     end
   end
@@ -167,7 +191,7 @@ module thb_packer_out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mid_valid_q <= 1'b0;
-    end else if (read) begin
+    end else if (read && kept) begin
       mid_valid_q <= 1'b1;
     end else if (mid_move) begin
       mid_valid_q <= 1'b0;
@@ -175,7 +199,7 @@ module thb_packer_out
   end
 
   always_ff @(posedge clk_i) begin
-    if (read) begin
+    if (read && kept) begin
       mid_lpn_q <= keys_i[bank_at(bank_i)][pos].lpn;
       mid_slot_q <= place_i[bank_at(bank_i)][pos].slot;
       mid_last_q <= group_end;

@@ -5,13 +5,16 @@
 // wait. A PB that is full or had a program fail is retired into a short queue
 // and gets its BlkClose once none of its programs is still in flight. The
 // first request after a failure in the open PB is marked as a replacement,
-// which the block table serves from the reserve. The stream runs this module
-// on the free clock, so that grants, failures and closes need no engine cycle.
+// which the block table serves from the reserve; a stream built without
+// replacements (scrub) drops what it cannot program instead. The stream runs
+// this module on the free clock, so that grants, failures and closes need no
+// engine cycle.
 module thb_packer_pb
   import thb_pkg::*;
   import thb_packer_pkg::*;
 #(
-    parameter int unsigned Tags = 16
+    parameter int unsigned Tags = 16,
+    parameter bit Replace = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -52,6 +55,11 @@ module thb_packer_pb
     output logic spare_o,
     output logic low_o,
     output logic close_due_o,
+
+    // No PB to program into since a program failure, and the units left in
+    // the open PB and the spare
+    output logic                 none_o,
+    output logic [GcUnitsW-1:0] units_o,
 
     output logic empty_o
 );
@@ -216,7 +224,7 @@ module thb_packer_pb
   end
 
   assign req_valid_o = req_valid_q;
-  assign req_repl_o  = req_valid_q && repl_q;
+  assign req_repl_o  = req_valid_q && repl_q && Replace;
 
   // Unit 1 of a PB waits until unit 0 has completed. A reset could otherwise
   // cut unit 0 after unit 1 completed, and recovery takes a PB whose unit 0
@@ -290,6 +298,23 @@ module thb_packer_pb
   assign spare_o     = next_valid_q;
   assign low_o       = !next_valid_q && (!cur_valid_q || cur_bad_q || unit_q >= LowUnit);
   assign close_due_o = (retire_level_q != '0) && (head_match == '0);
+
+  // A failure in the open PB leaves the stream short until its next grant
+  logic lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lost_q <= 1'b0;
+    end else if (gnt_valid_i) begin
+      lost_q <= 1'b0;
+    end else if (fail_i && fail_in_cur) begin
+      lost_q <= 1'b1;
+    end
+  end
+
+  assign none_o  = lost_q && !(cur_valid_q && !cur_bad_q) && !next_valid_q;
+  assign units_o = ((cur_valid_q && !cur_bad_q) ? GcUnitsW'((1 << UnitW) - 32'(unit_q)) : '0) +
+      (next_valid_q ? GcUnitsW'(1 << UnitW) : '0);
 
   // Assertions
   `THB_ASSERT_HANDSHAKE(req_handshake, req_valid_o, req_ready_i, 1'b1)

@@ -7,6 +7,8 @@ package thb_packer_pkg;
   localparam int unsigned BatchCountW = BatchIdxW + 1;
   localparam int unsigned FillW = OobEndW;
   localparam int unsigned UnitW = PuaW - PbnW;
+  // Units a stream can program into without a grant, 0 to 2,048
+  localparam int unsigned GcUnitsW = UnitW + 2;
 
   // Closed batches per stream: two on the host stream, one on GC and scrub
   localparam int unsigned HostBanks = 2;

@@ -15,6 +15,8 @@ module thb_packer_stream
     parameter int unsigned BankBase = 0,
     parameter thb_stream_e Stream   = StreamHost,
     parameter int unsigned PayloadW = TagW,
+    // Scrub: no replacements, and PUs that fail or find no PB are dropped
+    parameter bit          Drop     = 1'b0,
 
     localparam int unsigned RegionW = $clog2(Banks + 1),
     localparam int unsigned PayAddrW = $clog2((Banks + 1) * BatchLus),
@@ -48,6 +50,12 @@ module thb_packer_stream
     output logic [1:0] pbs_o,
     output logic       low_o,
     output logic       wait_o,
+
+    // A batch with a program left to complete, no LU held at all, and the
+    // units left in the PBs held
+    output logic                bank_wait_o,
+    output logic                drained_o,
+    output logic [GcUnitsW-1:0] units_o,
 
     // Checkpoint: stop_i holds programs and new groups, park_i says that the
     // update port takes no first beat, and quiet_o that no block-table
@@ -186,6 +194,16 @@ module thb_packer_stream
   logic              [      Banks-1:0] stamped_q;
   logic              [      Banks-1:0] bank_wait;
   logic                                cmd_take;
+
+  // Dropped PUs per bank
+  logic              [   BatchLus-1:0] dropped_q        [   Banks];
+  logic                                drop;
+  logic              [      BankW-1:0] drop_bank;
+  logic              [  BatchIdxW-1:0] drop_pu;
+  logic              [  BatchIdxW-1:0] cpl_pu;
+  logic                                cpl_drop;
+  logic                                pb_none;
+  logic                                out_skip;
   logic              [      BankW-1:0] cmd_bank;
 
   // Block operations
@@ -319,18 +337,27 @@ module thb_packer_stream
     end
   end
 
-  // Completed programs, counted on the free clock with the completions
-  always_ff @(posedge clk_free_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int b = 0; b < Banks; b++) begin
-        ok_q[b] <= '0;
-      end
-    end else begin
-      if (close_fire) begin
-        ok_q[bank_at(close_bank_q)] <= '0;
-      end
-      if (cpl_take && cpl_ok) begin
-        ok_q[bank_at(cpl_bank)] <= ok_q[bank_at(cpl_bank)] + 1'b1;
+  // Completed programs, counted on the free clock with the completions. A
+  // dropped PU counts as completed and is marked for the output.
+  assign cpl_drop = Drop && cpl_take && !cpl_ok;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_done
+    logic cpl_here;
+    logic drop_here;
+    assign cpl_here  = cpl_take && (cpl_ok || Drop) && (32'(bank_at(cpl_bank)) == b);
+    assign drop_here = drop && (32'(bank_at(drop_bank)) == b);
+
+    always_ff @(posedge clk_free_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ok_q[b]      <= '0;
+        dropped_q[b] <= '0;
+      end else if (close_fire && (32'(bank_at(close_bank_q)) == b)) begin
+        ok_q[b]      <= '0;
+        dropped_q[b] <= '0;
+      end else begin
+        ok_q[b] <= ok_q[b] + BatchCountW'(cpl_here) + BatchCountW'(drop_here);
+        if (cpl_here && cpl_drop) dropped_q[b][cpl_pu] <= 1'b1;
+        if (drop_here) dropped_q[b][drop_pu] <= 1'b1;
       end
     end
   end
@@ -415,7 +442,8 @@ module thb_packer_stream
       .Banks   (Banks),
       .BankBase(BankBase),
       .Stream  (Stream),
-      .PayloadW(PayloadW)
+      .PayloadW(PayloadW),
+      .Drop    (Drop)
   ) u_issue (
       .clk_i,
       .clk_free_i,
@@ -434,6 +462,7 @@ module thb_packer_stream
       .raddr_o      (issue_raddr),
       .rdata_i      (issue_rdata),
       .pb_ok_i      (pb_ok),
+      .pb_none_i    (pb_none),
       .pb_pua_i     (pb_pua),
       .pb_serial_i  (pb_serial),
       .pb_take_o    (pb_take),
@@ -450,6 +479,10 @@ module thb_packer_stream
       .cpl_pbn_o    (cpl_pbn),
       .cpl_count_o  (cpl_count),
       .cpl_bank_o   (cpl_bank),
+      .cpl_pu_o     (cpl_pu),
+      .drop_o       (drop),
+      .drop_bank_o  (drop_bank),
+      .drop_pu_o    (drop_pu),
       .flight_o     (flight),
       .flight_pbn_o (flight_pbn),
       .busy_o       (issue_busy)
@@ -459,7 +492,8 @@ module thb_packer_stream
   assign work = nonempty_o || (bank_busy_q != '0) || arm_i;
 
   thb_packer_pb #(
-      .Tags(Tags)
+      .Tags   (Tags),
+      .Replace(!Drop)
   ) u_pb (
       .clk_i        (clk_free_i),
       .rst_ni,
@@ -485,6 +519,8 @@ module thb_packer_stream
       .spare_o      (room_o),
       .low_o        (low_o),
       .close_due_o  (close_due),
+      .none_o       (pb_none),
+      .units_o      (units_o),
       .empty_o      (pb_empty)
   );
 
@@ -552,7 +588,8 @@ module thb_packer_stream
   thb_packer_out #(
       .Banks   (Banks),
       .Stream  (Stream),
-      .PayloadW(PayloadW)
+      .PayloadW(PayloadW),
+      .Drop    (Drop)
   ) u_out (
       .clk_i,
       .rst_ni,
@@ -562,6 +599,7 @@ module thb_packer_stream
       .region_i    (bank_region_q[bank_at(out_bank_q)]),
       .keys_i      (bank_keys_q),
       .place_i     (place_q),
+      .dropped_i   (dropped_q),
       .done_o      (out_done),
       .re_o        (out_re),
       .raddr_o     (out_raddr),
@@ -578,6 +616,7 @@ module thb_packer_stream
       .next_pu_o   (send_pu),
       .next_slot_o (send_slot),
       .pipe_banks_o(pipe_banks),
+      .skip_o      (out_skip),
       .busy_o      (out_busy)
   );
 
@@ -604,7 +643,9 @@ module thb_packer_stream
     assign bank_wait[b] = bank_busy_q[b] && !(assign_done_q[b] && (ok_q[b] == assigned_q[b]));
   end
 
-  assign wait_o = pending_o || (bank_wait != '0);
+  assign wait_o      = pending_o || (bank_wait != '0);
+  assign bank_wait_o = bank_wait != '0;
+  assign drained_o   = !pending_o && (bank_busy_q == '0);
 
   // Snapshot view. A beat in the output pipeline belongs to a batch whose
   // programs all completed, and its bank may already be free. Otherwise the
@@ -621,7 +662,10 @@ module thb_packer_stream
     view_o.serial = cmd_valid_o ? cmd_o.oob.open_serial : pb_serial;
   end
 
-  assign quiet_o = !blk_valid_o && !close_due;
+  // A batch whose programs have all completed but whose output has not yet
+  // read past its dropped LUs would still move the snapshot
+  assign quiet_o = !blk_valid_o && !close_due && !out_skip &&
+      !(Drop && out_bank_busy && (out_ok == out_assigned) && !out_ready_q && !out_done);
 
   assign idle_o = !nonempty_o && !sort_holding && (bank_busy_q == '0) && pb_empty && !blk_valid_o &&
                   !cmd_valid_o && !upd_valid_o;
@@ -633,6 +677,7 @@ module thb_packer_stream
   `THB_ASSERT_CLK(blk_no_overflow, blk_push |-> blk_space && blk_push_ready, clk_free_i, rst_ni)
   `THB_ASSERT(batch_bound, close_fire |-> sort_count <= FullCount)
   `THB_ASSERT_CLK(cpl_in_batch, cpl_valid_i |-> bank_busy_q[bank_at(cpl_bank)], clk_free_i, rst_ni)
+  `THB_ASSERT_CLK(drop_only_here, (drop || cpl_drop) |-> Drop, clk_free_i, rst_ni)
   `THB_ASSERT_CLK(ok_bound, cpl_take && cpl_ok |-> ok_q[bank_at(cpl_bank)] < FullCount, clk_free_i,
                   rst_ni)
   `THB_ASSERT_CLK(stamp_in_batch, cmd_take |-> bank_busy_q[bank_at(cmd_bank)], clk_free_i, rst_ni)
