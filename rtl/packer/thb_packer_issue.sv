@@ -373,18 +373,18 @@ module thb_packer_issue
   end
 
   assign cmd_valid_o = cmd_valid_q;
-  assign cmd_o       = cmd_q;
-  assign pb_take_o   = load;
-  assign pua_we_o    = load;
-  assign pua_bank_o  = slot_bank_q;
-  assign pua_pu_o    = slot_pu_q;
+  assign cmd_o = cmd_q;
+  assign pb_take_o = load;
+  assign pua_we_o = load;
+  assign pua_bank_o = slot_bank_q;
+  assign pua_pu_o = slot_pu_q;
 
   // Completion lookup
-  assign cpl_idx     = TagIdxW'(cpl_i.tag - BankTag);
-  assign cpl_pbn_o   = tag_pbn_q[cpl_idx];
+  assign cpl_idx = TagIdxW'(cpl_i.tag - BankTag);
+  assign cpl_pbn_o = tag_pbn_q[cpl_idx];
   assign cpl_count_o = tag_count_q[cpl_idx];
-  assign cpl_bank_o  = (Banks > 1) ? BankW'(cpl_idx >> WindowW) : '0;
-  assign cpl_pu_o    = {tag_pu_high_q[cpl_idx], cpl_idx[WindowW-1:0]};
+  assign cpl_bank_o = (Banks > 1) ? BankW'(cpl_idx >> WindowW) : '0;
+  assign cpl_pu_o = {tag_pu_high_q[cpl_idx], cpl_idx[WindowW-1:0]};
 
   // Drops for want of a PB wait out the checkpoint's stop, so that the
   // snapshot does not move. Once a batch has dropped a PU this way, its later
@@ -392,9 +392,9 @@ module thb_packer_issue
   // PU.
   assign drop_now = Drop && slot_valid_q && slot_last_q && !stop_i &&
       (drop_rest_q || (!pb_ok_i && pb_none_i));
-  assign drop_o      = drop_now;
+  assign drop_o = drop_now;
   assign drop_bank_o = slot_bank_q;
-  assign drop_pu_o   = slot_pu_q;
+  assign drop_pu_o = slot_pu_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

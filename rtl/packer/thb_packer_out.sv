@@ -29,9 +29,9 @@ module thb_packer_out
     input  logic                                ready_i,
     input  logic              [BatchCountW-1:0] count_i,
     input  logic              [    RegionW-1:0] region_i,
-    input  thb_packer_key_t                     keys_i  [Banks][BatchLus],
-    input  thb_packer_place_t                   place_i [Banks][BatchLus],
-    input  logic              [   BatchLus-1:0] dropped_i [Banks],
+    input  thb_packer_key_t                     keys_i   [Banks][BatchLus],
+    input  thb_packer_place_t                   place_i  [Banks][BatchLus],
+    input  logic              [   BatchLus-1:0] dropped_i[Banks],
     output logic                                done_o,
 
     // Payload RAM read port
@@ -101,35 +101,44 @@ module thb_packer_out
     return (Banks > 1) ? bank : '0;
   endfunction
 
-  assign out_free  = !out_valid_q || upd_ready_i;
-  assign mid_move  = mid_valid_q && out_free;
+  assign out_free = !out_valid_q || upd_ready_i;
+  assign mid_move = mid_valid_q && out_free;
 
-  assign next_lbn  = keys_i[bank_at(bank_i)][next_pos].lpn[LpnW-1:PosW];
+  assign next_lbn = keys_i[bank_at(bank_i)][next_pos].lpn[LpnW-1:PosW];
 
   // Read stage
-  assign pos       = BatchIdxW'(pos_q);
-  assign next_pos  = pos + 1'b1;
+  assign pos = BatchIdxW'(pos_q);
+  assign next_pos = pos + 1'b1;
   assign batch_end = (pos_q + 1'b1 == count_i);
   // PU indices grow with the position, so the rest of the batch is dropped
   // when this LU ends its PU and every PU after it, up to the batch's last,
   // is dropped
-  assign later_pus = ({BatchLus{1'b1}} << (32'(place_i[bank_at(bank_i)][pos].pu) + 1)) &
-      ~({BatchLus{1'b1}} << (32'(place_i[bank_at(bank_i)][BatchIdxW'(count_i - 1'b1)].pu) + 1));
-  assign pos_dropped  = Drop && dropped_i[bank_at(bank_i)][place_i[bank_at(bank_i)][pos].pu];
-  assign rest_dropped = Drop && ((later_pus & ~dropped_i[bank_at(bank_i)]) == '0) &&
-      (place_i[bank_at(bank_i)][next_pos].pu != place_i[bank_at(bank_i)][pos].pu);
+  assign later_pus = ({BatchLus{1'b1}} << (32'(place_i[bank_at(
+      bank_i
+  )][pos].pu) + 1)) & ~({BatchLus{1'b1}} << (32'(place_i[bank_at(
+      bank_i
+  )][BatchIdxW'(count_i-1'b1)].pu) + 1));
+  assign pos_dropped = Drop && dropped_i[bank_at(bank_i)][place_i[bank_at(bank_i)][pos].pu];
+  assign rest_dropped = Drop && ((later_pus & ~dropped_i[bank_at(
+      bank_i
+  )]) == '0) && (place_i[bank_at(
+      bank_i
+  )][next_pos].pu != place_i[bank_at(
+      bank_i
+  )][pos].pu);
   assign kept = !pos_dropped;
-  assign group_end = batch_end || (next_lbn != keys_i[bank_at(bank_i)][pos].lpn[LpnW-1:PosW]) ||
-      rest_dropped;
+  assign group_end = batch_end || (next_lbn != keys_i[bank_at(
+      bank_i
+  )][pos].lpn[LpnW-1:PosW]) || rest_dropped;
   // A dropped LU sends nothing, so it is read past even at a group boundary
   // while the checkpoint stops the output. The snapshot then never names a PU
   // that was dropped without a program.
-  assign allowed   = group_open_q || !stop_i || pos_dropped;
+  assign allowed = group_open_q || !stop_i || pos_dropped;
   assign read      = ready_i && allowed && (pos_q < count_i) &&
       (pos_dropped || !mid_valid_q || out_free);
-  assign skip_o    = ready_i && (pos_q < count_i) && pos_dropped;
-  assign re_o      = read && kept;
-  assign done_o    = read && batch_end;
+  assign skip_o = ready_i && (pos_q < count_i) && pos_dropped;
+  assign re_o = read && kept;
+  assign done_o = read && batch_end;
 
   always_comb begin
     logic [RegionW+BatchIdxW-1:0] wide;

@@ -275,7 +275,7 @@ module thb_scrub
   // rejection. The packer is armed only after it, so a rejected LB never costs
   // the scrub stream a spare PB.
   assign check_hold = fence_q || ((state_q == CtrlCheck) && gc_needed_i);
-  assign check_cut  = (state_q == CtrlCheck) && gc_needed_i && !cut_q;
+  assign check_cut = (state_q == CtrlCheck) && gc_needed_i && !cut_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -287,7 +287,7 @@ module thb_scrub
     end
   end
 
-  assign arm_o = (state_q inside {CtrlWant, CtrlRun});
+  assign arm_o  = (state_q inside {CtrlWant, CtrlRun});
   assign busy_o = (state_q != CtrlIdle);
 
   // ---------------------------------------------------------------------------
