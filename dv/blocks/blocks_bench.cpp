@@ -107,6 +107,14 @@ void TableModel::apply(const Op& op) {
       }
       return;
     case kClose:
+      // A victim parked by GC joins list 1,023, where no victim request looks
+      if (pb.state == kVictim) {
+        unlist(op.pbn);
+        pb.state = kListed;
+        pb.list = kLists - 1;
+        lists[pb.list].insert(op.pbn);
+        return;
+      }
       if (pb.state != kOpen) return;
       if (pb.pending == 0) {
         pb.state = kListed;
@@ -332,6 +340,7 @@ void BlocksBench::drive_inputs() {
     if (repl[stream]) top.pb_req_repl_i |= 1u << stream;
   }
   top.gc_held_i = gc_held;
+  top.gc_units_i = gc_units;
   top.gc_busy_i = gc_busy;
   top.host_low_i = host_low;
   top.victim_req_valid_i = want_victim_ && !in_reset_;
@@ -403,13 +412,29 @@ void BlocksBench::take_victim() {
   }
   const int lowest = model_.lowest_list();
   if (victim_exact_) {
+    // A head that does not fit what GC can program into is refused. The model
+    // keeps no order within a list, so some PB of the list must not fit. The
+    // model applies operations when they are queued, so the pool is the
+    // design's own.
+    const uint64_t free_pbs = top.free_count_o;
+    bool unfit = false;
+    if (lowest >= 0) {
+      for (uint32_t pbn : model_.lists[lowest]) {
+        unfit = unfit || model_.pbs[pbn].curpgs + 1024 > gc_units + 1024 * free_pbs;
+      }
+    }
     if (!result.found) {
-      check(lowest < 0, "no victim found while list " + std::to_string(lowest) + " holds PBs");
+      if (lowest >= 0 && unfit) ++refusals;
+      check(lowest < 0 || unfit, "no victim found while list " + std::to_string(lowest) + " holds PBs");
     } else if (result.pbn >= model_.pbs.size()) {
       fail("victim PB " + std::to_string(result.pbn) + " beyond PB_COUNT");
     } else {
       const TableModel::Pb& pb = model_.pbs[result.pbn];
       check(lowest >= 0, "victim PB " + std::to_string(result.pbn) + " found while every list is empty");
+      check(result.curpgs + 1024 <= gc_units + 1024 * free_pbs,
+            "victim PB " + std::to_string(result.pbn) + " with curpgs " + std::to_string(result.curpgs) +
+                " handed out with gc_units " + std::to_string(gc_units) + " and " +
+                std::to_string(free_pbs) + " free PBs");
       check(pb.state == kListed && pb.list == lowest,
             "victim PB " + std::to_string(result.pbn) + " is " + state_name(pb.state) + " on list " +
                 std::to_string(pb.list) + ", lowest non-empty list is " + std::to_string(lowest));

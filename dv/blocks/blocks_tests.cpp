@@ -744,9 +744,12 @@ int test_recycle(int argc, char** argv, uint64_t seed) {
   bench.format(24);
   std::map<uint32_t, unsigned> uses;
   for (unsigned round = 0; round < 400; ++round) {
+    // At most 3,000 LUs live, so that every victim fits a pool of 4 (the
+    // refusal of victims that do not fit is the fit test's)
     while (bench.model().pool.size() > 4) {
       const uint32_t maxpgs = 1 + bench.below(8192);
-      const uint32_t pbn = make_listed(bench, bench.below(kStreams), maxpgs, bench.below(maxpgs + 1));
+      const uint32_t pbn =
+          make_listed(bench, bench.below(kStreams), maxpgs, bench.below(std::min<uint32_t>(maxpgs, 3000) + 1));
       ++uses[pbn];
     }
     bench.quiesce();
@@ -1240,6 +1243,134 @@ int test_rebuild(int argc, char** argv, uint64_t seed) {
   bench.check_dram();
   return bench.finish();
 }
+// A victim must fit the units GC holds plus 1,024 per free PB. A head that
+// does not fit stays listed, counts towards a full drive, and is handed out
+// once the pool has grown.
+int test_fit(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 16);
+  options.reserve = 2;
+  BlocksBench bench("fit", options, argc, argv);
+  bench.format(16);
+  bench.quiesce();
+
+  // One PB on list 511 with 4,000 of 8,000 LUs live, and the pool at the reserve
+  const uint32_t pbn = make_listed(bench, kHost, 8000, 4000);
+  while (bench.model().pool.size() > options.reserve) make_listed(bench, kHost, 1024, 1024);
+  bench.quiesce();
+
+  // 4,000 + 1,024 > 900 + 2 * 1,024: refused, and the PB stays on its list
+  bench.gc_units = 900;
+  BlocksBench::Victim victim = bench.victim(true);
+  bench.check(!victim.found, "victim handed out that does not fit");
+  bench.check(bench.model().pbs[pbn].state == kListed, "refused victim left its list");
+  bench.check(bench.refusals == 1, "refusal not seen by the model");
+
+  // A host request waits at the reserve with little room left. A refusal
+  // during the wait makes the drive full, and the host takes its PB.
+  bench.host_low = true;
+  bench.request_grant(kHost);
+  bench.run(300);
+  bench.check(bench.grant_open(kHost), "host granted at the reserve before the drive was full");
+  victim = bench.victim(true);
+  bench.check(!victim.found, "victim handed out that does not fit");
+  bench.run(300);
+  bench.check(bench.top().full_o, "full_o low after a refused victim while the host waits");
+  bench.check(!bench.grant_open(kHost), "host not granted from the reserve while the drive is full");
+  bench.host_low = false;
+  bench.quiesce();
+
+  // One free PB left for a failure: 4,000 fits 4,000 units held exactly
+  bench.gc_units = 4000 + 1024 - 1024 * static_cast<unsigned>(bench.model().pool.size());
+  victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == pbn, "victim that fits exactly not handed out");
+  if (victim.found) collect(bench, victim);
+  bench.quiesce();
+  bench.check_dram();
+  return bench.finish();
+}
+
+// GC's claim keeps the PBs its victim may need from every grant but GC's own
+int test_claim(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 24);
+  options.reserve = 2;
+  BlocksBench bench("claim", options, argc, argv);
+  bench.format(24);
+  bench.quiesce();
+  const uint32_t pbn = make_listed(bench, kHost, 8000, 3000);
+  while (bench.model().pool.size() > 6) make_listed(bench, kHost, 1024, 1024);
+  bench.quiesce();
+
+  // 3,000 + 1,024 <= 200 + 6 * 1,024, need = ceil((3,000 - 200) / 1,024) = 3,
+  // and one more for a failure: claim 4
+  bench.gc_units = 200;
+  bench.gc_busy = true;
+  BlocksBench::Victim victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == pbn, "no victim");
+  bench.quiesce();
+
+  // Six free: host, scrub and a host replacement may take two, down to a pool
+  // of 4 held by the claim
+  bench.request_grant(kHost);
+  bench.quiesce();
+  bench.check(!bench.grant_open(kHost), "host not granted above the claim");
+  bench.request_grant(kScrub);
+  bench.quiesce();
+  bench.check(!bench.grant_open(kScrub), "scrub not granted above the claim");
+  bench.check(bench.model().pool.size() == 4, "pool not at the claim");
+  bench.request_grant(kHost);
+  bench.request_grant(kScrub);
+  bench.repl[kScrub] = true;
+  bench.run(500);
+  bench.check(bench.grant_open(kHost), "host granted into GC's claim");
+  bench.check(bench.grant_open(kScrub), "scrub replacement granted into GC's claim");
+
+  // GC's own requests are served from the claim, and each lowers it by one,
+  // so the pool and the claim stay level
+  bench.grant(kGcStream);
+  bench.grant(kGcStream);
+  bench.run(500);
+  bench.check(bench.model().pool.size() == 2, "GC not served from its claim");
+  bench.check(bench.grant_open(kScrub), "scrub replacement granted into GC's claim after GC's grants");
+
+  // The claim ends with the victim, and the replacement is served
+  bench.gc_busy = false;
+  bench.run(500);
+  bench.check(!bench.grant_open(kScrub), "scrub replacement not served once the claim ended");
+  bench.check(bench.grant_open(kHost), "host granted at the reserve");
+  collect(bench, victim);
+  bench.quiesce();
+  bench.check_dram();
+  return bench.finish();
+}
+
+// BlkClose of a victim parks it on list 1,023, and a count operation brings
+// it back to its own list
+int test_park(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 16);
+  options.reserve = 2;
+  BlocksBench bench("park", options, argc, argv);
+  bench.format(16);
+  bench.quiesce();
+  const uint32_t pbn = make_listed(bench, kHost, 1024, 100);
+  bench.quiesce();
+  BlocksBench::Victim victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == pbn, "no victim");
+  bench.push(kSrcGc, kClose, pbn);
+  bench.quiesce();
+  bench.check(bench.model().pbs[pbn].state == kListed && bench.model().pbs[pbn].list == 1023,
+              "parked victim not on list 1023");
+  victim = bench.victim(true);
+  bench.check(!victim.found, "parked victim handed out again");
+  bench.push(kSrcUpdate, kInvalidate, pbn, 10);
+  bench.quiesce();
+  victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == pbn, "PB not handed out again after its counts changed");
+  if (victim.found) collect(bench, victim);
+  bench.quiesce();
+  bench.check_dram();
+  return bench.finish();
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1251,7 +1382,7 @@ int main(int argc, char** argv) {
   const uint64_t seed = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
   static const std::map<std::string, int (*)(int, char**, uint64_t)> tests = {
       {"format", test_format}, {"random", test_random}, {"moves", test_moves}, {"miss", test_miss},     {"dr7", test_dr7},
-      {"dr4", test_dr4},       {"reserve", test_reserve}, {"held", test_held}, {"full", test_full}, {"gainless", test_gainless}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
+      {"dr4", test_dr4},       {"reserve", test_reserve}, {"held", test_held}, {"full", test_full}, {"gainless", test_gainless}, {"fit", test_fit}, {"claim", test_claim}, {"park", test_park}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
       {"recycle", test_recycle}, {"reset", test_reset},   {"mem_err", test_mem_err}, {"perf", test_perf},
       {"close_bad", test_close_bad}, {"pgs", test_pgs}, {"recover", test_recover}, {"rebuild", test_rebuild},
   };

@@ -27,6 +27,7 @@ module thb_blocks
     input  logic          [NumStreams-1:0] pb_req_valid_i,
     input  logic          [NumStreams-1:0] pb_req_repl_i,
     input  logic          [           1:0] gc_held_i,
+    input  logic          [  GcUnitsW-1:0] gc_units_i,
     output logic          [NumStreams-1:0] pb_req_ready_o,
     output logic          [NumStreams-1:0] pb_gnt_valid_o,
     output thb_pb_grant_t                  pb_gnt_o,
@@ -180,8 +181,23 @@ module thb_blocks
     end
   end
 
+  // A victim refused for want of room while the host waits counts as no
+  // victim for the drive-full rule
+  logic refused;
+  logic unfit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unfit_q <= 1'b0;
+    end else if (!host_stall_q || (victim_rsp_valid_o && victim_found_o)) begin
+      unfit_q <= 1'b0;
+    end else if (refused) begin
+      unfit_q <= 1'b1;
+    end
+  end
+
   // Drive full, and the one host grant of a full period from the reserve
-  assign full_set = host_stall_q && host_low_i && !gc_busy_i && (gain_empty || gainless_q);
+  assign full_set = host_stall_q && host_low_i && !gc_busy_i && (gain_empty || gainless_q || unfit_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -844,12 +860,15 @@ module thb_blocks
       .pb_req_valid_i    (pb_req_valid_i & {NumStreams{alive_q && !rebuild_q}}),
       .pb_req_repl_i     (pb_req_repl_i),
       .gc_held_i         (gc_held_i),
+      .gc_units_i        (gc_units_i),
+      .gc_busy_i         (gc_busy_i),
       .full_i            (full_q && !full_used_q),
       .no_victim_i       (gainless_q),
       .host_waits_o      (host_waits),
       .full_take_o       (full_take),
       .host_usual_o      (host_usual),
       .gain_empty_o      (gain_empty),
+      .refused_o         (refused),
       .pb_req_ready_o    (pb_req_ready_o),
       .pb_gnt_valid_o    (pb_gnt_valid_o),
       .pb_gnt_o          (pb_gnt_o),

@@ -75,8 +75,15 @@ module thb_blocks_decide
         endcase
       end
 
+      // A victim that GC parks goes to list 1,023, where no victim request
+      // looks, until its next count operation moves it
       ClassClose: begin
-        if (c.state != PbOpen) begin
+        if (c.state == PbVictim) begin
+          to_list             = 1'b1;
+          action_o.link       = 1'b1;
+          action_o.new_bucket = ParkBucket;
+          action_o.status     = status_word(ParkBucket, PbListed, c.pending);
+        end else if (c.state != PbOpen) begin
           drop = 1'b1;
         end else if (c.pending == '0) begin
           to_list         = 1'b1;

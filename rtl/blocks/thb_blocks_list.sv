@@ -50,12 +50,15 @@ module thb_blocks_list
     input  logic          [NumStreams-1:0] pb_req_valid_i,
     input  logic          [NumStreams-1:0] pb_req_repl_i,
     input  logic          [           1:0] gc_held_i,
+    input  logic          [  GcUnitsW-1:0] gc_units_i,
+    input  logic                           gc_busy_i,
     input  logic                           full_i,
     input  logic                           no_victim_i,
     output logic                           host_waits_o,
     output logic                           full_take_o,
     output logic                           host_usual_o,
     output logic                           gain_empty_o,
+    output logic                           refused_o,
     output logic          [NumStreams-1:0] pb_req_ready_o,
     output logic          [NumStreams-1:0] pb_gnt_valid_o,
     output thb_pb_grant_t                  pb_gnt_o,
@@ -233,6 +236,48 @@ module thb_blocks_list
     end
   end
 
+  // Victim fit and GC's claim. A victim's survivors need at most one unit per
+  // live LU. It is handed out only if they fit GC's units and the pool with
+  // one PB to spare for a program failure, and the pool then keeps what GC
+  // may still take, that PB included. Pools of eight or more always fit.
+  localparam int unsigned FitW = PbLuCountW + 2;
+  localparam int unsigned ClaimW = 4;
+
+  logic              fit;
+  logic [  FitW-1:0] fit_units;
+  logic [  FitW-1:0] fit_need;
+  logic [  FitW-1:0] over_units;
+  logic [ClaimW-1:0] need_pbs;
+  logic [ClaimW-1:0] gc_claim_q;
+  logic              gc_granted;
+  logic              granted;
+  logic              beyond_claim;
+
+  assign fit_units = FitW'(gc_units_i) + FitW'({free_count_q[2:0], 10'b0});
+  assign fit_need = FitW'(rsp_entry.curpgs) + FitW'(1024);
+  assign fit = (free_count_q > PbnW'(7)) || (fit_need <= fit_units);
+
+  // PBs beyond gc_units, from the entry registered for the victim's final write
+  assign over_units = (FitW'(got_q.curpgs) > FitW'(gc_units_i)) ?
+      FitW'(got_q.curpgs) - FitW'(gc_units_i) + FitW'(1023) : '0;
+  assign need_pbs = ClaimW'(over_units >> 10);
+  assign gc_granted = granted && (stream_q == 2'(StreamGc));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gc_claim_q <= '0;
+    end else if (!gc_busy_i) begin
+      gc_claim_q <= '0;
+    end else if (list_state_q == VicWrite && req_taken_i) begin
+      gc_claim_q <= need_pbs + 1'b1;
+    end else if (gc_granted && gc_claim_q != '0) begin
+      gc_claim_q <= gc_claim_q - 1'b1;
+    end
+  end
+
+  assign beyond_claim = free_count_q > PbnW'(gc_claim_q);
+  assign refused_o    = (list_state_q == VicWait) && rsp_ok && !fit;
+
   // Requests that may be served now. The last free PB is kept for a
   // replacement, or for GC when it has nothing to program into. A GC grant
   // reaches gc_held_i a cycle late, so the grant pulse counts as a PB held.
@@ -254,14 +299,15 @@ module thb_blocks_list
   assign usual_room = (PbnW + 2)'(free_count_q) + (PbnW + 2)'(gc_held);
   assign pool_any   = free_count_q != '0;
   assign pool_two   = free_count_q > PbnW'(1);
-  assign usual_ok   = pool_two && (usual_room > (PbnW + 2)'(cfg_i.reserve));
+  assign usual_ok   = pool_two && (usual_room > (PbnW + 2)'(cfg_i.reserve)) && beyond_claim;
   assign gc_ok      = pool_two || (pool_any && gc_held == '0);
-  assign full_ok    = pool_any && full_i;
+  assign full_ok    = pool_any && full_i && beyond_claim;
 
+  // Every grant but GC's own leaves GC's claim in the pool
   always_comb begin
     for (int stream = 0; stream < NumStreams; stream++) begin
       grantable[stream] = pb_req_valid_i[stream] && !gnt_q[stream] &&
-          ((pool_any && pb_req_repl_i[stream]) || usual_ok);
+          ((pool_any && beyond_claim && pb_req_repl_i[stream]) || usual_ok);
     end
     grantable[StreamGc] = pb_req_valid_i[StreamGc] && !gnt_q[StreamGc] &&
         ((pool_any && pb_req_repl_i[StreamGc]) || gc_ok);
@@ -449,7 +495,6 @@ module thb_blocks_list
   logic pool_pop;
   logic pool_unlink_head;
   logic pool_unlink_tail;
-  logic granted;
 
   always_comb begin
     list_state_d     = list_state_q;
@@ -632,8 +677,11 @@ module thb_blocks_list
       VicRead: begin
         if (req_taken_i) list_state_d = VicWait;
       end
+      // A head that does not fit what GC can program into stays listed
       VicWait: begin
-        if (rsp_ok) begin
+        if (rsp_ok && !fit) begin
+          list_state_d = ListIdle;
+        end else if (rsp_ok) begin
           head_we      = 1'b1;
           head_waddr   = vic_list_q;
           head_wdata   = rsp_entry.next;
@@ -860,6 +908,7 @@ module thb_blocks_list
         gnt_q[stream_q] <= 1'b1;
       end
       if ((list_state_q == VicSummary && (gain_empty || no_victim_i)) ||
+          (list_state_q == VicWait && rsp_ok && !fit) ||
           (list_state_q == VicWrite && req_taken_i)) begin
         vic_rsp_q   <= 1'b1;
         vic_found_q <= list_state_q == VicWrite;
@@ -890,7 +939,9 @@ module thb_blocks_list
   assign release_slot_o = act_slot_q;
   assign free_count_o = free_count_q;
 
-  assign work_o = (list_state_q != ListIdle) || (gnt_q != '0) || vic_rsp_q || ext_pending;
+  // A claim left after GC's victim needs a clock edge to clear
+  assign work_o = (list_state_q != ListIdle) || (gnt_q != '0) || vic_rsp_q || ext_pending ||
+      ((gc_claim_q != '0) && !gc_busy_i);
   assign idle_o = (list_state_q == ListIdle) && (gnt_q == '0) && !vic_rsp_q;
 
   // Configuration the sequencer does not use, and entry bits it never reads

@@ -11,6 +11,10 @@ package thb_blocks_pkg;
   localparam int unsigned SourceFifoDepth = 2;
 
   localparam logic [PbnW-1:0] PbnNull = '1;
+  // List of a victim that GC parks: the last one, which no victim request searches
+  localparam logic [BucketW-1:0] ParkBucket = '1;
+  // Units GC can program into without a grant, 0 to 2,048
+  localparam int unsigned GcUnitsW = 12;
   localparam int unsigned SerialCountW = SerialW - 2;
 
   // Operation codes used inside the table only. The rebuild walk feeds one
