@@ -147,6 +147,8 @@ module thb_top
   logic                                      drive_full_state;
   logic                                      drive_full;
   logic              [            1:0]       gc_held;
+  logic [thb_packer_pkg::GcUnitsW-1:0]       gc_units;
+  logic                                      gc_drained;
   logic              [ NumStreams-1:0]       pb_req_repl;
   logic                                      format_refused;
   logic                                      wb_stall;
@@ -233,6 +235,7 @@ module thb_top
   logic                                      scrub_arm;
   logic                                      scrub_room;
   logic                                      scrub_pending;
+  logic                                      scrub_drain;
   logic                                      scrub_busy;
   logic                                      scrub_lu_valid;
   logic                                      scrub_lu_ready;
@@ -424,6 +427,7 @@ module thb_top
       .scrub_arm_i      (scrub_arm),
       .scrub_room_o     (scrub_room),
       .scrub_pending_o  (scrub_pending),
+      .scrub_drain_o    (scrub_drain),
       .hold_i           (ckpt_hold),
       .quiet_o          (packer_quiet),
       .snapshot_o       (snapshot),
@@ -432,6 +436,8 @@ module thb_top
       .pb_req_valid_o   (pb_req_valid),
       .pb_req_repl_o    (pb_req_repl),
       .gc_held_o        (gc_held),
+      .gc_units_o       (gc_units),
+      .gc_drained_o     (gc_drained),
       .host_low_o       (host_low),
       .pb_req_ready_i   (pb_req_ready),
       .pb_gnt_valid_i   (pb_gnt_valid),
@@ -639,7 +645,8 @@ module thb_top
       .fence_pbn_o       (fence_pbn),
       .fence_ack_i       (fence_ack),
       .close_o           (gc_close),
-      .scrub_pending_i   (scrub_pending),
+      .scrub_pending_i   (scrub_drain),
+      .drained_i         (gc_drained),
       .busy_o            (gc_busy),
       .events_o          (gc_events),
       .clk_en_o          (unit_active[ActGc])
@@ -657,6 +664,7 @@ module thb_top
       .pb_req_valid_i    (pb_req_valid),
       .pb_req_repl_i     (pb_req_repl),
       .gc_held_i         (gc_held),
+      .gc_units_i        (gc_units),
       .pb_req_ready_o    (pb_req_ready),
       .pb_gnt_valid_o    (pb_gnt_valid),
       .pb_gnt_o          (pb_gnt),
