@@ -409,13 +409,15 @@ int test_scrub_race(const Args& args) {
   });
 }
 
-// GC collects a PB that scrub is copying from (R3)
-int test_scrub_gc_fence(const Args& args) {
+// GC collects a PB that scrub is copying from (R3). With open_batches the
+// batch timeout is 0 from GC's start on, so batches close only when full, at
+// the end of a scrubbed LB, at the end of a GC scan or at GC's close pulse.
+static int gc_fence_run(const Args& args, const char* name, bool open_batches) {
   Drive drive;
   drive.lb_count = 4;
   drive.pb_count = 10;
   drive.reserve = 2;
-  return sys::run_bench("scrub_gc_fence", args, drive, [&args](Bench& bench) {
+  return sys::run_bench(name, args, drive, [&args, open_batches](Bench& bench) {
     Sizes sizes(args.seed + 200);
     bench.format();
 
@@ -469,7 +471,14 @@ int test_scrub_gc_fence(const Args& args) {
     }
     bench.on_scrub_read = nullptr;
     const uint32_t free_pbs = bench.read_reg(THB_REG_FREE_PBS);
-    bench.reconfigure({{THB_REG_SCRUB_PERIOD, 0}, {THB_REG_GC_THRESHOLD, free_pbs + 1}});
+    if (open_batches) {
+      bench.drive.batch_timeout = 0;
+      bench.reconfigure({{THB_REG_SCRUB_PERIOD, 0},
+                         {THB_REG_GC_THRESHOLD, free_pbs + 1},
+                         {THB_REG_BATCH_TIMEOUT, 0}});
+    } else {
+      bench.reconfigure({{THB_REG_SCRUB_PERIOD, 0}, {THB_REG_GC_THRESHOLD, free_pbs + 1}});
+    }
     bench.drive.scrub_period = 0;
     const bool met = wait_counter(bench, THB_REG_SCRUB_DROPPED, 1, 1500000);
     holding = false;
@@ -535,6 +544,12 @@ int test_scrub_gc_fence(const Args& args) {
     settle_and_check(bench);
   });
 }
+
+int test_scrub_gc_fence(const Args& args) { return gc_fence_run(args, "scrub_gc_fence", false); }
+
+// The same with a batch timeout of 0: GC's erase must not wait for scrub LUs
+// handed after its close pulse, nor for its own last relocations
+int test_scrub_fence_open(const Args& args) { return gc_fence_run(args, "scrub_fence_open", true); }
 
 // GC's fence drops the tail of a scrubbed LB, and the next scrubbed LB still
 // starts a PU of its own

@@ -10,6 +10,7 @@ int test_scrub_basic(const Args& args);
 int test_scrub_partial(const Args& args);
 int test_scrub_race(const Args& args);
 int test_scrub_gc_fence(const Args& args);
+int test_scrub_fence_open(const Args& args);
 int test_scrub_fence_last(const Args& args);
 int test_scrub_reserve(const Args& args);
 int test_soak_all(const Args& args);

@@ -293,6 +293,76 @@ int test_w4_scrub(const Args& args) {
   });
 }
 
+// Two demands on the last free PB inside one GC victim: a host program fails
+// with one PB left, its replacement may take that PB, and then a scrub program
+// fails. The scrub copies are dropped rather than wait for a PB, so GC's fence
+// goes on and the host, GC and scrub all finish.
+int test_gc_scrub_fail(const Args& args) {
+  Drive drive;
+  drive.lb_count = 8;
+  drive.pb_count = 10;
+  drive.reserve = 3;
+  drive.watchdog = 300000;
+  drive.max_cycles = 1200000;
+  return sys::run_bench("gc_scrub_fail", args, drive, [&args, &drive](Bench& bench) {
+    ref::CompSizes sizes(args.seed + 500);
+    bench.format();
+    write_cold(bench, 0, 3, sizes);
+    bench.drain(3000000);
+    bench.settle(2000, 200000);
+
+    // From the scrub's first read, incompressible passes over LB 3 drain the pool
+    bool started = false;
+    bench.on_scrub_read = [&](const FlashCmd&) {
+      if (started) return;
+      started = true;
+      hot_source(bench, 3, 5 * uint64_t{ref::kLusPerLb});
+    };
+
+    // The first host program with at most one free PB fails, then the next
+    // scrub program fails
+    ProgramFault host;
+    ProgramFault scrub;
+    host.stream = sys::kStreamHost;
+    scrub.stream = sys::kStreamScrub;
+    bench.before_command = [&](const FlashCmd& cmd) {
+      if (cmd.op != kFlashProgram || (cmd.id >> 6) != sys::kClientPacker) return;
+      ProgramFault* fault = nullptr;
+      if (!host.hit && cmd.oob.stream == host.stream && latest_free(bench) <= 1 &&
+          (cmd.pua & 1023) >= 8) {
+        fault = &host;
+      } else if (host.hit && !scrub.hit && cmd.oob.stream == scrub.stream) {
+        fault = &scrub;
+      }
+      if (fault == nullptr) return;
+      bench.flash.fail_program_at(cmd.pua);
+      fault->hit = true;
+      fault->cmd = cmd;
+      fault->at = bench.now();
+      bench.report("stream " + std::to_string(fault->stream) + " program of " +
+                   place(cmd.pua, 0) + " fails, FREE_PBS " + std::to_string(latest_free(bench)));
+    };
+    bench.poll_free_pbs(true);
+    bench.set_scrub(32, 64, 256);
+    bench.set_gc_threshold(drive.reserve + 2);
+    if (!bench.run_until([&] { return started; }, 1000000)) {
+      bench.fail("scrub read nothing within 1,000,000 cycles");
+      return;
+    }
+    bench.on_scrub_read = nullptr;
+    bench.run_until([&] { return scrub.hit; }, 600000);
+    bench.check(host.hit, "no host program with at most one free PB: the case was not hit");
+    bench.check(scrub.hit, "no scrub program after the host's failure: the case was not hit");
+    bench.tick(60000);
+
+    finish(bench, 6000000);
+    bench.check(bench.gc_erases() >= 1, "GC erased nothing");
+    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) >= 2, "BAD_BLOCKS is below 2");
+    bench.report("scrub finished " + std::to_string(bench.read_reg(THB_REG_SCRUB_LBS)) +
+                 " LBs, GC erased " + std::to_string(bench.gc_erases()) + " PBs");
+  });
+}
+
 // ---------------------------------------------------------------------------
 // Format refusal, drive full and an unreadable victim
 // ---------------------------------------------------------------------------
@@ -556,6 +626,139 @@ int test_gc_oob_unc(const Args& args) {
     bench.run_until([&] { return bench.gc_erases() > erases; }, 600000);
     bench.check(bench.gc_erases() > erases, "GC erased nothing after the retired victim");
     bench.set_gc_threshold(0);
+    bench.check_invariants();
+  });
+}
+
+// A GC lookup answered with an error. A passing fault costs one more scan and
+// the victim is erased. A lasting one parks the victim on list 1,023, and a
+// host write to one of its LUs brings it back to GC, which erases it once the
+// fault is gone (doc/interface.rst, "Free space").
+int test_gc_lookup_err(const Args& args) {
+  Drive drive;
+  drive.lb_count = 2;
+  drive.pb_count = 8;
+  drive.reserve = kMinReserve;
+  drive.watchdog = 300000;
+  drive.max_cycles = 1500000;
+  return sys::run_bench("gc_lookup_err", args, drive, [](Bench& bench) {
+    bench.traffic.size_delay_max = 8;
+    bench.format();
+    const uint64_t line = bench.env.regions().dir_base & ~uint64_t{63};
+
+    // LBs 0 and 1 fill their first PBs, then all but their last 24 LUs are
+    // written again, which leaves two PBs with 24 live LUs each
+    auto fill = [&bench](uint32_t lbn, unsigned count) {
+      for (unsigned p = 0; p < count; ++p) bench.write(lpn_of(lbn, p), 4096);
+      bench.drain(2000000);
+    };
+    fill(0, ref::kLusPerLb);
+    fill(1, ref::kLusPerLb);
+    fill(0, ref::kLusPerLb - 24);
+    fill(1, ref::kLusPerLb - 24);
+
+    // The directory line of both LBs is clean and resident, and turns
+    // uncorrectable at GC's first OOB read
+    auto flush = [&bench] {
+      bench.write_reg(THB_REG_CMD, THB_CMD_FLUSH_MASK);
+      return bench.run_until(
+          [&] { return (bench.read_reg(THB_REG_STATUS) & THB_STATUS_FLUSH_BUSY_MASK) == 0; },
+          400000);
+    };
+    bool armed = false;
+    bool flipped = false;
+    bench.on_gc_read = [&](const FlashCmd&, const Oob&) {
+      if (!armed) return;
+      armed = false;
+      flipped = bench.env.flip_cache_bit(line, 3) && bench.env.flip_cache_bit(line, 200);
+    };
+    auto arm = [&] {
+      bench.lookup(lpn_of(0, 0));
+      bench.drain(200000);
+      bench.check(flush(), "the flush never ended");
+      armed = true;
+      flipped = false;
+    };
+    auto gc_read = [&bench] {
+      std::set<uint64_t> pbs;
+      for (const auto& [pb, victim] : bench.victims()) {
+        if (victim.reads != 0) pbs.insert(pb);
+      }
+      return pbs;
+    };
+
+    // A passing fault: the line is read again from DRAM, and the second scan
+    // relocates what the first one skipped
+    arm();
+    const uint64_t erases = bench.gc_erases();
+    bench.set_gc_threshold(bench.drive.pb_count);
+    bench.run_until([&] { return bench.gc_erases() > erases; }, 600000);
+    bench.check(flipped, "the directory line was not resident at GC's first read");
+    bench.check(bench.gc_erases() > erases, "GC erased nothing after a passing lookup error");
+    bench.set_gc_threshold(0);
+    bench.settle(4000, 1000000);
+    for (uint64_t pb : gc_read()) {
+      bench.check(bench.erased(pb), "PB " + std::to_string(pb) +
+                                        " read by GC around a passing fault was never erased");
+    }
+
+    // A lasting fault: every fill of the line fails while the error stays
+    fill(0, 200);
+    fill(1, 200);
+    bench.env.inject_line_error(line, AxiDram::kSlvErr);
+    arm();
+    const std::set<uint64_t> before = gc_read();
+    bench.set_gc_threshold(bench.drive.pb_count);
+    bench.run_until([&] { return gc_read() != before; }, 400000);
+    bench.tick(200000);
+    std::set<uint64_t> parked;
+    for (uint64_t pb : gc_read()) {
+      if (!bench.erased(pb)) parked.insert(pb);
+    }
+    bench.check(flipped, "the directory line was not resident at GC's first read");
+    bench.check(!parked.empty(), "GC took no PB with live LUs it could not look up");
+    bench.check((bench.read_reg(THB_REG_STATUS) & THB_STATUS_GC_BUSY_MASK) == 0,
+                "GC still holds a victim 200,000 cycles into a lasting lookup fault");
+    bench.set_gc_threshold(0);
+    bench.env.clear_line_errors();
+    bench.settle(4000, 1000000);
+
+    // A host write to a live LU of each parked PB changes its counts, and GC
+    // takes it again
+    for (uint64_t pb : parked) {
+      const FlashModel::Pb* block = bench.flash.pb(pb);
+      bool written = false;
+      if (block != nullptr) {
+        for (const auto& [index, unit] : block->units) {
+          if (written || unit.state != FlashModel::UnitState::kProgrammed) continue;
+          for (unsigned slot = 0; slot < unit.oob.count && slot < 8 && !written; ++slot) {
+            const uint64_t lpn = unit.oob.slots[slot].lpn;
+            if (unit.tokens[slot] != bench.latest_token(lpn)) continue;
+            bench.write(lpn, 4096);
+            written = true;
+          }
+        }
+      }
+      bench.check(written, "parked PB " + std::to_string(pb) + " holds no live LU");
+    }
+    bench.drain(1000000);
+    bench.set_gc_threshold(bench.drive.pb_count);
+    bench.run_until(
+        [&] {
+          for (uint64_t pb : parked) {
+            if (!bench.erased(pb)) return false;
+          }
+          return true;
+        },
+        600000);
+    for (uint64_t pb : parked) {
+      bench.check(bench.erased(pb), "parked PB " + std::to_string(pb) +
+                                        " was not erased once its counts changed");
+    }
+    bench.set_gc_threshold(0);
+    bench.report(std::to_string(parked.size()) + " PBs parked, " +
+                 std::to_string(bench.gc_erases()) + " GC erases");
+    check_victims_done(bench);
     bench.check_invariants();
   });
 }
