@@ -412,20 +412,19 @@ column names the test or run that covers it, or says that it is not covered yet.
        nothing or cost space while the host waits.
      - critical
      - while the host waits, five GC erases with no rise of the pool plus GC's
-       PBs stop victim selection and count towards a full drive. A victim that
-       needs more units than GC holds plus the pool still stops the streams,
-       which is a known limitation.
-     - ``make test-blocks`` (gainless); the limitation is not covered
+       PBs stop victim selection and count towards a full drive. A victim is
+       handed out only if one unit per live LU fits GC's units and the pool
+       with one PB to spare, and the pool keeps what GC may still take (row
+       S2).
+     - ``make test-blocks`` (gainless, fit, claim)
    * - X8
      - At the minimum reserve the host could take the last free PB, and one
        scrub program failure then deadlocked GC, scrub and host.
      - critical
      - host and scrub grants need two free PBs, so the last one is left for a
-       replacement or for GC with no PB. Two demands on it inside one victim
-       still stop the streams, a known limitation.
-     - ``make test-blocks`` (held: the last PB goes to a replacement, not to
-       the host, and to GC only when it holds none); the limitation is not
-       covered
+       replacement or for GC with no PB. Scrub copies that cannot be
+       programmed are dropped (row S1).
+     - ``make test-blocks`` (held); ``make test-top`` (gc_scrub_fail)
    * - X9
      - Once set, the full state refused every write, so no overwrite could free
        space and only a format ended it, and it was set while the host still
@@ -509,3 +508,68 @@ column names the test or run that covers it, or says that it is not covered yet.
      - unit 1 of a PB waits until unit 0 has completed
      - ``make test-packer`` (every test checks that unit 1 of a PB is issued
        only after unit 0 completed)
+   * - S1
+     - GC took the last free PB after filling its open PB, or a first
+       replacement took it, and then a scrub program failed. The scrub retry
+       waited for a PB while GC waited at its erase fence for that retry.
+     - critical
+     - the scrub stream takes no replacement. A failed scrub PU is dropped,
+       and so is a PU that finds no PB, with the rest of its batch. Dropped
+       LUs stay where they were and are left out of the groups.
+     - ``make test-packer`` (reserve_scrub, reserve_fail); ``make test-top``
+       (gc_scrub_fail, w4_scrub)
+   * - S2
+     - A victim whose survivors, packed again in LPN order, need more units
+       than GC holds plus the pool made GC wait for a PB in mid-victim, and so
+       did the full period's grant taking the last free PB before a victim.
+     - critical
+     - the fit check ``curpgs + 1024 <= gc_units + 1024 * free`` and GC's
+       claim, which every grant but GC's own leaves in the pool, with one PB
+       for a GC program failure
+     - ``make test-blocks`` (fit, claim); not covered at the top level yet
+   * - S3
+     - A scrub program failure at the reserve left the pool below
+       ``GC_THRESHOLD`` for good (the failed PB and the PBs the streams hold),
+       and the scrub engine waited with its LB armed, busy and holding the
+       scrub stream's PBs.
+     - major
+     - scrub gives up an LB it has checked or is checking as soon as GC is
+       wanted, and finds it again when the cursor comes round
+     - ``make test-scrub`` (gc_needed); ``make test-top`` (w4_scrub)
+   * - S4
+     - GC's erase fence waited for every scrub copy in flight. With a batch
+       timeout of 0 a scrub LU handed after GC's close pulse sat in an open
+       batch, and GC's own last relocations did too, so the erase never came.
+     - major
+     - GC waits only for scrub batches closed or closing, which hold every
+       copy of the victim. GC closes its batch at the end of each scan, and an
+       LU with ``lb_last`` closes the scrub batch.
+     - ``make test-top`` (scrub_fence_open)
+   * - S5
+     - A GC victim given up after a failed lookup stayed a victim until
+       format, so its PB was lost even once its LUs were dead.
+     - major
+     - a failed lookup skips its LU. The victim is erased at a ``curpgs`` of
+       0, scanned once more after its relocations left the packer, and parked
+       on list 1,023 with ``BlkClose`` when the failure lasts, from where its
+       next count operation brings it back.
+     - ``make test-gc`` (lookup_err, lookup_err_once); ``make test-blocks``
+       (park); ``make test-top`` (gc_lookup_err)
+   * - S6
+     - Two program failures before GC returns a PB at the minimum
+       configuration (a host replacement between victims and then a GC
+       failure), or a host failure in the full period's PB, leave a stream
+       waiting with nothing to free a PB.
+     - critical
+     - none: the pool keeps one PB for one failure, and closing these would
+       keep more PBs out of use than the smallest configuration has. Listed
+       in ``doc/interface.rst`` ("Remaining cases").
+     - not covered
+   * - S7
+     - The fit check counts one unit per live LU, so near the reserve it
+       refuses compressed victims whose survivors would fit and reports the
+       drive full with dead LUs in it.
+     - major
+     - none yet: a tighter bound needs the live bytes of each PB in the
+       block table. A larger ``RESERVE`` or ``GC_THRESHOLD`` keeps GC ahead.
+     - not covered

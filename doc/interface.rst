@@ -340,9 +340,9 @@ Scrub copies
 
 A scrub copy is a conditional relocation that nothing depends on, so the scrub
 stream never waits for a PB while it holds copies. A scrub program that fails
-is not retried, and a scrub PU that is next to be programmed while the stream
-holds no PB (no open PB and no spare) is dropped together with every later PU
-of its batch. The LUs of a dropped PU stay where they were, are not sent to
+is not retried, and a scrub PU that is next to be programmed while that
+failure has left the stream with no PB (no open PB, no spare and no grant
+since) is dropped together with every later PU of its batch. The LUs of a dropped PU stay where they were, are not sent to
 the update engine and are not counted in ``SCRUB_DROPPED``. The failed PB is
 marked bad as on every stream. An LB that lost LUs this way does not reach
 block form and is scrubbed again later.
@@ -469,7 +469,7 @@ Where requests meet
    * - a scrub program failure
      - the PU's LUs are dropped, the PB is marked bad, no replacement is
        asked for, and the copies of the LB that were programmed still commit
-   * - a scrub PU with no PB to program into
+   * - a scrub PU with no PB to program into after a scrub program failure
      - it is dropped with every later PU of its batch
    * - scrub LUs handed after GC's close pulse
      - GC's erase does not wait for them

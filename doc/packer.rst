@@ -282,10 +282,12 @@ holds one. It never asks for a replacement, and it drops PUs instead:
 * a scrub program that completes with any status but ``FlashOk`` is not
   programmed again, so ``scrub_pending_o`` does not wait for a retry. Its PU is dropped, and the PB gets its ``BlkBad`` and
   ``BlkClose`` as on every stream;
-* a PU whose OOB record is complete while the stream holds no PB it may
-  program into (no open PB, or a failed one, and no spare) is dropped without
-  a program, and so is every later PU of the same batch. While the
-  checkpoint's ``hold_i`` is high the PU waits instead.
+* a PU whose OOB record is complete while a failure in the open PB has left
+  the stream with no PB it may program into (no open PB, or a failed one, no
+  spare, and no grant since the failure) is dropped without a program, and so
+  is every later PU of the same batch. While the checkpoint's ``hold_i`` is
+  high the PU waits instead. Before any failure the stream waits for its PBs
+  as the others do, which the scrub engine never lets happen inside an LB.
 
 A dropped PU counts as completed for its batch, sends no ``BlkProgrammed``,
 and its LUs are left out on ``upd_lu``. The LU before them carries ``last``
@@ -293,10 +295,12 @@ when every later LU of the batch was dropped, and a batch whose LUs were all
 dropped sends no group. Each scrub batch holds LUs of one LB only: an LU with
 ``lb_last`` closes the batch, and ``scrub_lu_ready_o`` stays low until that
 close has happened, so a group always ends on the last LU sent. The close also
-keeps the last LUs of an LB from waiting for a batch timeout that may be 0. Programs go out in PU order and nothing of a batch
-is programmed after its first PU dropped for want of a PB, so a batch with a
-program out has programmed its first PU. A snapshot taken while such a batch
-waits for its group therefore names a PU with a stamp.
+keeps the last LUs of an LB from waiting for a batch timeout that may be 0.
+The output reads past dropped LUs even while the checkpoint's hold stops it at
+a group boundary, since they send nothing, and the stream reaches no quiet
+point before it has. A snapshot
+therefore never names a PU that was dropped without a program, whose stamp
+would be stale.
 
 For example, an LB of 1,000 PUs starts with the open PB at unit 900 and a
 spare. PUs 0 to 123 fill the open PB, the spare is opened, and the stream's
