@@ -286,21 +286,22 @@ the answer when only list 1,023 holds PBs.
 The victim must fit what GC can program into. The packer gives on
 ``gc_units_i`` the units left in the GC stream's open PB and spare, or 0 while
 the stream holds an LU (0 to 2,048). When the head's entry comes in, the
-sequencer checks ``curpgs + 1024 <= gc_units_i + 1024 * free_count_o``, which
-leaves one free PB for a program failure. A head that fails the check is left
+sequencer checks ``curpgs <= gc_units_i + 1024 * free_count_o``. A head that
+fails the check is left
 on its list, untouched, and the request is answered with ``victim_found_o`` low
 in the cycle after the entry arrived. This refusal is remembered for the
 drive-full rule until a victim is handed out or ``host_stall_o`` falls.
 
 A victim that is handed out sets GC's claim, the PBs the pool keeps for it:
-``need + 1``, with ``need = ceil((curpgs - gc_units_i) / 1024)`` (0 when
-``gc_units_i`` covers ``curpgs``). The extra PB covers a program failure in
-the GC stream. Each grant to GC lowers the claim by one down to 0, and the
+``need = ceil((curpgs - gc_units_i) / 1024)`` (0 when ``gc_units_i`` covers
+``curpgs``), plus one when the pool holds more than ``need`` PBs. The extra
+PB covers a program failure in the GC stream. Each grant to GC lowers the claim by one down to 0, and the
 claim is cleared while ``gc_busy_i`` is low. For example, with ``gc_units_i``
 300 and a pool of 4, a victim with ``curpgs`` 1,500 needs 2 PBs and claims 3.
 A host or scrub request is served once more, at a pool of 4, and then waits
 with a host replacement until GC's grants lower the claim or its victim ends.
-A victim with ``curpgs`` 3,500 would need 4 and claim 5, and is refused.
+A victim with ``curpgs`` 4,500 would need 5 and is refused, and one with
+``curpgs`` 4,300 needs all 4 and claims 4.
 
 A victim is answered 16 cycles after the request when its entry is in the
 cache, and 49 cycles after it with a 20-cycle DRAM on a miss (``make
@@ -632,10 +633,9 @@ after any operation is taken. ``make test-blocks`` runs the list in
      - five erases with no rise of the pool while the host waits: no
        further victim, ``full_o``, and a victim again once the host is served
    * - ``fit``
-     - a victim just outside ``curpgs + 1024 <= gc_units_i + 1024 *
-       free_count_o`` is refused and stays listed, a refusal while the host
-       waits makes ``full_o`` rise, and the victim that fits exactly is
-       handed out
+     - a victim just outside ``curpgs <= gc_units_i + 1024 * free_count_o``
+       is refused and stays listed, a refusal while the host waits makes
+       ``full_o`` rise, and the victim that fits exactly is handed out
    * - ``claim``
      - host, scrub and replacement requests held back by the claim while
        GC's own requests are served, the claim falling with GC's grants and

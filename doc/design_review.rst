@@ -523,9 +523,9 @@ column names the test or run that covers it, or says that it is not covered yet.
        than GC holds plus the pool made GC wait for a PB in mid-victim, and so
        did the full period's grant taking the last free PB before a victim.
      - critical
-     - the fit check ``curpgs + 1024 <= gc_units + 1024 * free`` and GC's
-       claim, which every grant but GC's own leaves in the pool, with one PB
-       for a GC program failure
+     - the fit check ``curpgs <= gc_units + 1024 * free`` and GC's claim,
+       which every grant but GC's own leaves in the pool, with one PB for a
+       GC program failure when the pool has it
      - ``make test-blocks`` (fit, claim); not covered at the top level yet
    * - S3
      - A scrub program failure at the reserve left the pool below
@@ -556,14 +556,15 @@ column names the test or run that covers it, or says that it is not covered yet.
      - ``make test-gc`` (lookup_err, lookup_err_once); ``make test-blocks``
        (park); ``make test-top`` (gc_lookup_err)
    * - S6
-     - Two program failures before GC returns a PB at the minimum
-       configuration (a host replacement between victims and then a GC
-       failure), or a host failure in the full period's PB, leave a stream
-       waiting with nothing to free a PB.
+     - A GC program failure in a victim that needs every free PB, two
+       program failures before GC returns a PB (a host replacement between
+       victims and then a GC failure), or a host failure in the full period's
+       PB leave a stream waiting with nothing to free a PB.
      - critical
-     - none: the pool keeps one PB for one failure, and closing these would
-       keep more PBs out of use than the smallest configuration has. Listed
-       in ``doc/interface.rst`` ("Remaining cases").
+     - none: keeping a failure PB out of every victim's reach made the
+       smallest configuration report itself full where GC could still free
+       PBs (w4_gc and drive_full failed that way). Listed in
+       ``doc/interface.rst`` ("Remaining cases").
      - not covered
    * - S7
      - The fit check counts one unit per live LU, so near the reserve it

@@ -255,22 +255,22 @@ The lists count LUs, but the survivors of a victim are packed again in LPN
 order and can need more units than they held. Each survivor needs at most one
 unit, so a victim needs at most ``curpgs`` units. GC can program into the
 units left in its open PB and its spare (``gc_units``, 0 to 2,048) and into
-1,024 units of every free PB, and one free PB stays back for a program
-failure. The block table hands out the head of the lowest list only if
+1,024 units of every free PB. The block table hands out the head of the lowest
+list only if
 
-    ``curpgs + 1024 <= gc_units + 1024 * free``
+    ``curpgs <= gc_units + 1024 * free``
 
 and otherwise leaves it listed and answers GC's request without a victim, as
 when the lists are empty. GC asks again 256 cycles later. A victim that is
-handed out sets ``claim`` to the PBs the pool keeps for it, ``need + 1``,
-where ``need`` is ``ceil((curpgs - gc_units) / 1024)``, or 0 when
-``gc_units`` covers ``curpgs``. The check makes ``claim`` at most ``free``.
-The last of these PBs is the failure PB. It covers one program failure in the
-GC stream, whose replacement may take it, and a host replacement does not.
-Every grant to GC lowers ``claim`` by one down to 0, and ``claim`` is 0 while
-``STATUS.GC_BUSY`` is 0. Because no other grant takes the claimed PBs, GC
-never waits for a PB in the middle of a victim unless two of its programs
-fail there.
+handed out sets ``claim`` to the PBs the pool keeps for it, ``need``, where
+``need`` is ``ceil((curpgs - gc_units) / 1024)``, or 0 when ``gc_units``
+covers ``curpgs``, and one more when the pool holds a PB beyond ``need``. The
+check makes ``need`` at most ``free``. The extra PB is the failure PB. It
+covers one program failure in the GC stream, whose replacement may take it,
+and a host replacement does not. Every grant to GC lowers ``claim`` by one
+down to 0, and ``claim`` is 0 while ``STATUS.GC_BUSY`` is 0. Because no other
+grant takes the claimed PBs, GC never waits for a PB in the middle of a victim
+unless one of its programs fails there with no failure PB in the claim.
 
 ``gc_units`` is 0 while the GC stream holds an LU whose program has not
 completed or whose group has not been sent, so a victim is judged only on
@@ -278,13 +278,15 @@ units that are really free. Between victims the stream holds nothing.
 
 For example, with ``RESERVE`` 2, GC's open PB at unit 600 and its spare held
 (``gc_units`` 1,448) and a pool of 3, a victim with ``curpgs`` 2,000 fits
-(3,024 <= 1,448 + 3,072) and needs 1 PB beyond ``gc_units``, so ``claim`` is
-2. The host may take one PB (3 is above 2, and 3 + 2 is above the reserve),
-and its next request waits, because ``free > claim`` no longer holds at a pool
-of 2. A victim with ``curpgs`` 4,000 would not fit (5,024 > 4,520) and stays
-listed, and one with ``curpgs`` 1,000 sets ``claim`` to 1, the failure PB.
+(2,000 <= 1,448 + 3,072) and needs 1 PB beyond ``gc_units``, so ``claim`` is
+2 with the failure PB. The host may take one PB (3 is above 2, and 3 + 2 is
+above the reserve), and its next request waits, because ``free > claim`` no
+longer holds at a pool of 2. A victim with ``curpgs`` 4,600 would not fit
+(4,600 > 4,520) and stays listed. One with ``curpgs`` 4,400 fits, needs all 3
+PBs and sets ``claim`` to 3 with no failure PB, and one with ``curpgs`` 1,000
+sets ``claim`` to 1, the failure PB.
 
-The check counts one unit per live LU, which is exact for LUs of 4,096 bytes.
+The check counts one unit per live LU, which is what LUs of 4,096 bytes take.
 With compressed LUs a unit holds up to eight, so near the reserve the check can
 refuse a victim whose survivors would fit, and the drive can report itself
 full while some of its PBs hold dead LUs. A larger ``RESERVE`` or
@@ -403,9 +405,10 @@ Remaining cases
 The pool keeps one PB for one program failure. A stream can still wait for a
 PB with nothing left to free one in these cases:
 
-* Two program failures before GC has returned a PB, with the pool at its last
-  PB: a host failure whose replacement takes the failure PB between victims,
-  and then a GC failure inside the next victim, or two GC failures inside one
+* A program failure in the GC stream inside a victim whose survivors need
+  every PB of the pool, so that its claim holds no failure PB, or two such
+  failures inside one victim. So can a host failure whose replacement takes
+  the last free PB between victims, followed by a GC failure inside the next
   victim.
 * A host program failure in the full period's PB, when that grant took the
   last free PB. The writes taken before ``STATUS.DRIVE_FULL`` was set then
@@ -415,8 +418,10 @@ PB with nothing left to free one in these cases:
   check above counted.
 
 Each of them needs a PB to go bad, or a DRAM fault, while the pool is at its
-last PB. Closing them would keep more PBs out of use than the smallest
-configuration has.
+last PB. Closing them would keep one more PB out of every victim's reach,
+which the smallest configuration does not have: with it the check above
+refused the victims GC needs at a reserve of 2, and the drive reported itself
+full where GC could still have freed PBs.
 
 Where requests meet
 -------------------

@@ -22,10 +22,6 @@ TOP_KNOWN += power_mix:1
 # reserve with every PB full, where doc/interface.rst ("Free space") now
 # declares the drive full. The test predates those rules.
 TOP_KNOWN += write_reserve:1
-# w4_scrub: after a scrub program failure at the reserve, flash or scrub stays
-# busy 400,000 cycles after the host went idle (the reserve case that the
-# free-space rules leave open, see the README).
-TOP_KNOWN += w4_scrub:1
 # recover_err_write: recovery replays each unit as groups of its own and
 # replays writes answered with an error, so near a full heap a replayed group
 # can meet the heap exhausted and lose answered writes (doc/interface.rst,
