@@ -420,7 +420,7 @@ void BlocksBench::take_victim() {
     bool unfit = false;
     if (lowest >= 0) {
       for (uint32_t pbn : model_.lists[lowest]) {
-        unfit = unfit || model_.pbs[pbn].curpgs + 1024 > gc_units + 1024 * free_pbs;
+        unfit = unfit || model_.pbs[pbn].curpgs > gc_units + 1024 * free_pbs;
       }
     }
     if (!result.found) {
@@ -431,7 +431,7 @@ void BlocksBench::take_victim() {
     } else {
       const TableModel::Pb& pb = model_.pbs[result.pbn];
       check(lowest >= 0, "victim PB " + std::to_string(result.pbn) + " found while every list is empty");
-      check(result.curpgs + 1024 <= gc_units + 1024 * free_pbs,
+      check(result.curpgs <= gc_units + 1024 * free_pbs,
             "victim PB " + std::to_string(result.pbn) + " with curpgs " + std::to_string(result.curpgs) +
                 " handed out with gc_units " + std::to_string(gc_units) + " and " +
                 std::to_string(free_pbs) + " free PBs");

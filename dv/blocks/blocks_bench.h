@@ -193,7 +193,7 @@ class BlocksBench {
   // Packer and GC inputs of the reserve rule, set by the tests. A replacement
   // request clears with its grant, as the packer does it.
   unsigned gc_held = 0;
-  unsigned gc_units = 4095;  // a victim fits while curpgs + 1024 <= gc_units + 1024 * free
+  unsigned gc_units = 4095;  // a victim fits while curpgs <= gc_units + 1024 * free
   std::array<bool, kStreams> repl{};
   bool gc_busy = false;
   bool host_low = false;

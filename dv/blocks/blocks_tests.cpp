@@ -1258,7 +1258,7 @@ int test_fit(int argc, char** argv, uint64_t seed) {
   while (bench.model().pool.size() > options.reserve) make_listed(bench, kHost, 1024, 1024);
   bench.quiesce();
 
-  // 4,000 + 1,024 > 900 + 2 * 1,024: refused, and the PB stays on its list
+  // 4,000 > 900 + 2 * 1,024: refused, and the PB stays on its list
   bench.gc_units = 900;
   BlocksBench::Victim victim = bench.victim(true);
   bench.check(!victim.found, "victim handed out that does not fit");
@@ -1279,8 +1279,8 @@ int test_fit(int argc, char** argv, uint64_t seed) {
   bench.host_low = false;
   bench.quiesce();
 
-  // One free PB left for a failure: 4,000 fits 4,000 units held exactly
-  bench.gc_units = 4000 + 1024 - 1024 * static_cast<unsigned>(bench.model().pool.size());
+  // 4,000 fits units held and the pool exactly
+  bench.gc_units = 4000 - 1024 * static_cast<unsigned>(bench.model().pool.size());
   victim = bench.victim(true);
   bench.check(victim.found && victim.pbn == pbn, "victim that fits exactly not handed out");
   if (victim.found) collect(bench, victim);
@@ -1300,8 +1300,8 @@ int test_claim(int argc, char** argv, uint64_t seed) {
   while (bench.model().pool.size() > 6) make_listed(bench, kHost, 1024, 1024);
   bench.quiesce();
 
-  // 3,000 + 1,024 <= 200 + 6 * 1,024, need = ceil((3,000 - 200) / 1,024) = 3,
-  // and one more for a failure: claim 4
+  // 3,000 <= 200 + 6 * 1,024, need = ceil((3,000 - 200) / 1,024) = 3, and
+  // one more for a failure because the pool holds it: claim 4
   bench.gc_units = 200;
   bench.gc_busy = true;
   BlocksBench::Victim victim = bench.victim(true);

@@ -237,9 +237,9 @@ module thb_blocks_list
   end
 
   // Victim fit and GC's claim. A victim's survivors need at most one unit per
-  // live LU. It is handed out only if they fit GC's units and the pool with
-  // one PB to spare for a program failure, and the pool then keeps what GC
-  // may still take, that PB included. Pools of eight or more always fit.
+  // live LU. It is handed out only if they fit GC's units and the pool, and
+  // the pool then keeps what GC may still take, with one PB more for a program
+  // failure when the pool has it. Pools of eight or more always fit.
   localparam int unsigned FitW = PbLuCountW + 2;
   localparam int unsigned ClaimW = 4;
 
@@ -254,7 +254,7 @@ module thb_blocks_list
   logic              beyond_claim;
 
   assign fit_units = FitW'(gc_units_i) + FitW'({free_count_q[2:0], 10'b0});
-  assign fit_need = FitW'(rsp_entry.curpgs) + FitW'(1024);
+  assign fit_need = FitW'(rsp_entry.curpgs);
   assign fit = (free_count_q > PbnW'(7)) || (fit_need <= fit_units);
 
   // PBs beyond gc_units, from the entry registered for the victim's final write
@@ -269,7 +269,7 @@ module thb_blocks_list
     end else if (!gc_busy_i) begin
       gc_claim_q <= '0;
     end else if (list_state_q == VicWrite && req_taken_i) begin
-      gc_claim_q <= need_pbs + 1'b1;
+      gc_claim_q <= need_pbs + ClaimW'(free_count_q > PbnW'(need_pbs));
     end else if (gc_granted && gc_claim_q != '0) begin
       gc_claim_q <= gc_claim_q - 1'b1;
     end
