@@ -424,7 +424,7 @@ column names the test or run that covers it, or says that it is not covered yet.
      - host and scrub grants need two free PBs, so the last one is left for a
        replacement or for GC with no PB. Scrub copies that cannot be
        programmed are dropped (row S1).
-     - ``make test-blocks`` (held); ``make test-top`` (gc_scrub_fail)
+     - ``make test-blocks`` (held); ``make test-packer`` (reserve_scrub)
    * - X9
      - Once set, the full state refused every write, so no overwrite could free
        space and only a format ended it, and it was set while the host still
@@ -517,7 +517,8 @@ column names the test or run that covers it, or says that it is not covered yet.
        and so is a PU that finds no PB, with the rest of its batch. Dropped
        LUs stay where they were and are left out of the groups.
      - ``make test-packer`` (reserve_scrub, reserve_fail); ``make test-top``
-       (gc_scrub_fail, w4_scrub)
+       (w4_scrub); the top-level case itself is not hit yet (gc_scrub_fail,
+       known failing)
    * - S2
      - A victim whose survivors, packed again in LPN order, need more units
        than GC holds plus the pool made GC wait for a PB in mid-victim, and so

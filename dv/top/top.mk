@@ -22,6 +22,11 @@ TOP_KNOWN += power_mix:1
 # reserve with every PB full, where doc/interface.rst ("Free space") now
 # declares the drive full. The test predates those rules.
 TOP_KNOWN += write_reserve:1
+# gc_scrub_fail: its stimulus does not hit the case. The scrub program it fails
+# comes more than 600,000 cycles after the host's failure and with two free
+# PBs, on this build and on the one before the free-space rules, so the test
+# stops at its check that the case was hit.
+TOP_KNOWN += gc_scrub_fail:1
 # recover_err_write: recovery replays each unit as groups of its own and
 # replays writes answered with an error, so near a full heap a replayed group
 # can meet the heap exhausted and lose answered writes (doc/interface.rst,
