@@ -123,7 +123,8 @@ the same result once both are applied. The sources keep them in range.
    * - ``BlkInvalidate``
      - ``curpgs`` shrinks by ``count``. A listed PB moves to its new list.
    * - ``BlkClose``
-     - an open PB becomes listed if nothing is pending, otherwise closed
+     - an open PB becomes listed if nothing is pending, otherwise closed. A
+       victim (parked by GC) becomes listed on list 1,023.
    * - ``BlkBad``
      - the PB becomes bad and leaves its list
    * - ``BlkErased``
@@ -141,9 +142,10 @@ the same result once both are applied. The sources keep them in range.
        its units programmed before the checkpoint.
 
 The three count operations apply to open, closed, listed and victim PBs.
-``BlkClose`` applies to open PBs, ``BlkBad`` to every state but bad,
-``BlkErased`` to open, closed, listed, victim and image PBs, and
-``BlkRecover`` to every state but bad (an image PB simply becomes open). An operation on a PB in any other state changes nothing,
+``BlkClose`` applies to open and victim PBs, ``BlkBad`` to every state but
+bad, ``BlkErased`` to open, closed, listed, victim and image PBs, and
+``BlkRecover`` to every state but bad (an image PB simply becomes open). An
+operation on a PB in any other state changes nothing,
 and so does an operation whose PBN is not below ``PB_COUNT``, which is
 dropped at the intake, or whose code is above ``BlkRecover``. The serial
 counter still moves for a ``BlkRecover`` of a bad PB, because the serial was
@@ -222,8 +224,16 @@ Free pool
 The free pool is a list through ``next`` and ``prev``, with its head, tail and
 count in flops. Erased and formatted PBs are appended at the tail and PBs are
 granted from the head, so a PB rests in the pool for as long as possible.
-``free_count_o`` is the number of free PBs that can be granted.
-``gc_needed_o`` is high while ``free_count_o < GC_THRESHOLD``.
+``free_count_o`` is the number of free PBs that can be granted. The streams
+see fewer, because the pool keeps the PBs of the next checkpoint image:
+
+.. code-block:: text
+
+   avail = max(free_count_o - ckpt_need_i, 0)
+
+Only the checkpoint unit's grant draws on those kept PBs (see `Image PBs`_).
+Every rule below that counts the pool, or says "the pool holds N PBs", counts
+``avail``.
 
 A grant only follows ``next`` and leaves the new head's ``prev`` as it was.
 The ``prev`` links are there for ``BlkRecover`` of a free PB, which unlinks
@@ -235,21 +245,24 @@ the list's link write would cut the pool short behind it.
 
 A stream asks for a PB by holding ``pb_req_valid_i[t]``. The reserve counts the
 PBs that the GC stream holds, which the packer gives on ``gc_held_i`` (0 to
-2), so a host or scrub request is served only while ``free_count_o + gc_held_i
-> RESERVE`` and the pool holds two PBs. A GC request is served while the pool
-holds two PBs, or any PB when GC holds none, so the last free PB is kept for a
+2), so a host or scrub request is served only while ``avail + gc_held_i >
+RESERVE``, the pool holds two PBs and the pool holds more than GC's claim
+(see `Victim selection`_). A GC request is served while the pool
+holds two PBs, or any PB when GC holds none, so the last PB is kept for a
 replacement unless GC has nothing to program into. GC holds none when
 ``gc_held_i`` is 0 and no GC grant was made in the previous cycle, because
 ``gc_held_i`` counts a grant one cycle late. These are served while the pool holds any
-PB:
+PB and, apart from GC's own, more than GC's claim:
 
 * a request with ``pb_req_repl_i[t]`` high, which the packer raises for the
-  first request after a program failure in the stream's open PB;
+  first request after a program failure in the host or GC stream's open PB;
 * one host request while ``full_o`` is high (see `Drive full`_).
+
+GC's requests, its replacement included, are never held back by the claim.
 
 While a host request waits, ``host_stall_o`` is high, and ``reserve_stall``
 pulses once when such a wait begins. ``gc_needed_o`` is high while
-``free_count_o < GC_THRESHOLD`` or ``host_stall_o`` is high. ``gc_held_i`` is
+``avail < GC_THRESHOLD`` or ``host_stall_o`` is high. ``gc_held_i`` is
 one cycle late after a grant to GC, so a GC grant in the previous cycle counts
 as one more PB held. For example, with ``RESERVE`` 4, a pool of 3 and GC holding its open PB
 only, a host request waits (3 + 1 is not above 4), while a GC request or a
@@ -282,18 +295,12 @@ pool and the bucket lists until ``BlkErased`` returns it to the pool or
 ``BlkBad`` retires it. It is never a victim, and the count operations and
 ``BlkClose`` change nothing on it.
 
-The pool also keeps the PBs of the next image. ``ckpt_need_i`` (from the
-checkpoint unit's ``pb_need_o``) gives how many, and every rule of `Free
-pool`_ and `Drive full`_ that counts the pool, ``free_count_o`` or "the pool
-holds N PBs", counts
-
-.. code-block:: text
-
-   avail = max(free_count_o - ckpt_need_i, 0)
-
-instead, apart from the checkpoint unit's own requests. ``gc_needed_o`` is
-high while ``avail < GC_THRESHOLD`` or ``host_stall_o`` is high.
-``free_count_o`` itself still counts every PB of the pool. For example, with
+The pool also keeps the PBs of the next image, and ``ckpt_need_i`` (from the
+checkpoint unit's ``pb_need_o``) gives how many. The checkpoint unit asks only
+while ``ckpt_need_i`` is at least 1, so its grant lowers the pool and the kept
+PBs together and leaves ``avail`` and GC's claim as they were. Every other
+rule counts ``avail`` (see `Free pool`_), while ``free_count_o`` itself still
+counts every PB of the pool. For example, with
 ``RESERVE`` 4, ``ckpt_need_i`` 1, a pool of 4 and GC holding its open PB only,
 ``avail`` is 3 and a host request waits (3 + 1 is not above 4), while the
 checkpoint unit's request is served down to an empty pool.
@@ -312,6 +319,29 @@ and writes the victim's state. It then raises ``victim_req_ready_o`` and
 comes two cycles after the request with ``victim_found_o`` low, and so does
 the answer when only list 1,023 holds PBs.
 
+The victim must fit what GC can program into. The packer gives on
+``gc_units_i`` the units left in the GC stream's open PB and spare, or 0 while
+the stream holds an LU (0 to 2,048). When the head's entry comes in, the
+sequencer checks ``curpgs <= gc_units_i + 1024 * avail``. A head that fails
+the check is left on its list, untouched, and the request is answered with
+``victim_found_o`` low in the cycle after the entry arrived. This refusal is
+remembered for the drive-full rule until a victim is handed out or
+``host_stall_o`` falls, unless ``ckpt_release_i`` was high with it. The
+checkpoint unit raises ``ckpt_release_i`` while it erases the image it
+replaced, and ``ckpt_need_i`` is back at the image size then, so ``avail`` is
+low only for that release.
+
+A victim that is handed out sets GC's claim, the PBs the pool keeps for it:
+``need = ceil((curpgs - gc_units_i) / 1024)`` (0 when ``gc_units_i`` covers
+``curpgs``), plus one when ``avail`` is above ``need``. The extra
+PB covers a program failure in the GC stream. Each grant to GC lowers the claim by one down to 0, and the
+claim is cleared while ``gc_busy_i`` is low. For example, with ``gc_units_i``
+300 and ``avail`` 4, a victim with ``curpgs`` 1,500 needs 2 PBs and claims 3.
+A host or scrub request is served once more, at ``avail`` 4, and then waits
+with a host replacement until GC's grants lower the claim or its victim ends.
+A victim with ``curpgs`` 4,500 would need 5 and is refused, and one with
+``curpgs`` 4,300 needs all 4 and claims 4.
+
 A victim is answered 16 cycles after the request when its entry is in the
 cache, and 49 cycles after it with a 20-cycle DRAM on a miss (``make
 test-blocks``, test ``perf``). Only closed PBs with nothing pending are ever on
@@ -324,7 +354,8 @@ Drive full
 The host stream says on ``host_low_i`` that it holds fewer than 128 units to
 program into. ``full_o`` rises one cycle after a cycle in which
 ``host_stall_o``, ``host_low_i`` are high, ``gc_busy_i`` is low, and either
-lists 0 to 1,022 are empty or GC is without gain, and the ``drive_full`` event
+lists 0 to 1,022 are empty, or GC is without gain, or a victim was refused
+because it did not fit since ``host_stall_o`` rose, and the ``drive_full`` event
 pulses with it. It falls one cycle after a host request could be served by the
 usual rule, and it is cleared by a format and by a rebuild. While it is high
 the host may take one PB whatever the reserve, so that the at most 64 writes
@@ -333,8 +364,8 @@ waits as usual. The front end refuses new writes while ``full_o`` and
 ``host_low_i`` are both high.
 
 GC is without gain after five ``BlkErased`` from ``BlkSrcGc`` in a row, taken
-while ``host_stall_o`` is high, none of which finds ``free_count_o +
-gc_held_i`` risen above a reference since the one before (or since the wait
+while ``host_stall_o`` is high, none of which finds ``avail + gc_held_i``
+risen above a reference since the one before (or since the wait
 began). The reference is the sum when ``host_stall_o`` rose, and it follows
 the sum up whenever the sum rises. The count and the mark clear when
 ``host_stall_o`` falls. While the mark is set a victim request is answered
@@ -545,6 +576,9 @@ Ports
    * - ``ckpt_need_i``
      - in
      - PBs the pool keeps for the next image
+   * - ``ckpt_release_i``
+     - in
+     - the checkpoint unit erases the image it replaced
    * - ``victim_req_valid_i``, ``victim_req_ready_o``
      - in/out
      - victim request. Ready pulses with the response.
@@ -564,6 +598,10 @@ Ports
    * - ``gc_held_i``, ``pb_req_repl_i[3]``
      - in
      - PBs the GC stream holds, and replacement requests, from the packer
+   * - ``gc_units_i``
+     - in
+     - units GC can still program into without a grant, 0 while the GC stream
+       holds an LU, from the packer's ``gc_units_o``
    * - ``gc_busy_i``, ``host_low_i``, ``full_o``
      - in/out
      - GC holds a victim, the host holds fewer than 128 units, and the drive is
@@ -645,6 +683,22 @@ after any operation is taken. ``make test-blocks`` runs the list in
    * - ``gainless``
      - five erases with no rise of the pool while the host waits: no
        further victim, ``full_o``, and a victim again once the host is served
+   * - ``fit``
+     - a victim just outside ``curpgs <= gc_units_i + 1024 * avail``
+       is refused and stays listed, a refusal while the host waits makes
+       ``full_o`` rise, and the victim that fits exactly is handed out
+   * - ``claim``
+     - host, scrub and replacement requests held back by the claim while
+       GC's own requests are served, the claim falling with GC's grants and
+       cleared with ``gc_busy_i``
+   * - ``park``
+     - ``BlkClose`` of a victim lists it on list 1,023, where no victim
+       request finds it, and a count operation moves it to its own list
+   * - ``fit_image``
+     - with PBs kept for the image, a victim that fits the pool but not
+       ``avail`` is refused, a refusal during ``ckpt_release_i`` leaves
+       ``full_o`` low and one after it raises it, and an image grant leaves
+       GC's claim to GC
    * - ``bad``
      - bad blocks in every state, including free, and format-bad, with one
        ``bad_block`` pulse per PB

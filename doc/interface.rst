@@ -208,9 +208,12 @@ so the pool keeps
    need  = I - (PBs granted to the running checkpoint)    (0 with CKPT_ON 0)
    avail = max(free - need, 0)
 
-where ``free`` is ``FREE_PBS``. We count the PBs that the GC stream holds
-open or as its spare (0 to 2) against the reserve, so a PB is handed out by
-these rules, where ``gc_held`` is the GC stream's PBs:
+where ``free`` is ``FREE_PBS``. The streams see only ``avail``. We count the
+PBs that the GC stream holds open or as its spare (0 to 2) against the
+reserve. While GC collects a victim, ``avail`` also holds GC's claim, the PBs
+GC may still need for that victim (see `Victims and GC's claim`_). A PB is
+handed out by these rules, where ``gc_held`` is the GC stream's PBs and
+``claim`` GC's claim (0 while GC holds no victim):
 
 .. list-table::
    :header-rows: 1
@@ -224,27 +227,34 @@ these rules, where ``gc_held`` is the GC stream's PBs:
      - ``avail >= 1``
    * - GC stream holding its open PB (asking for a spare)
      - ``avail >= 2``
-   * - replacement after a program failure, any stream
+   * - replacement after a program failure in the GC stream
      - ``avail >= 1``
+   * - replacement after a program failure in the host stream
+     - ``avail >= 1`` and ``avail > claim``
    * - host stream, while the drive is full (once per full period)
-     - ``avail >= 1``
+     - ``avail >= 1`` and ``avail > claim``
    * - host or scrub stream, otherwise
-     - ``avail + gc_held > RESERVE`` and ``avail >= 2``
+     - ``avail + gc_held > RESERVE``, ``avail >= 2`` and ``avail > claim``
 
-For example, with ``RESERVE`` 4, ``I`` 1 and GC holding two PBs, the host
-takes PBs until ``FREE_PBS`` reads 3, and a checkpoint then takes one more,
-leaving 2 for GC. A grant to the checkpoint lowers ``free`` and ``need``
-together, so it leaves ``avail`` as it was. When a checkpoint commits,
+The checkpoint unit asks for a PB only while ``need`` is at least 1, and its
+grant lowers ``free`` and ``need`` together, so it leaves ``avail`` and the
+claim as they were. It is the only grant that draws on the kept PBs, and no
+grant but GC's own draws on the claim. For example, with ``RESERVE`` 4, ``I`` 1
+and GC holding two PBs, the host takes PBs until ``FREE_PBS`` reads 3, and a
+checkpoint then takes one more, leaving 2 for GC. When a checkpoint commits,
 ``need`` returns to ``I`` while the PBs of the image it replaces are being
 erased, so ``avail`` is up to ``I`` lower for the length of that release.
 
 So the last PB of ``avail`` is kept for a replacement, and goes to GC only
-when GC has no PB to program into. A GC grant counts in ``gc_held`` from the cycle of
-the grant.
+when GC has no PB to program into. A GC grant counts in ``gc_held`` from the
+cycle of the grant. The scrub stream takes no replacement (see `Scrub
+copies`_).
 
 The replacement is the first PB a stream asks for after a program failure in
 its open PB. It comes from the reserve, so a failure at the reserve does not
 leave a stream waiting for the PB its retry needs while GC can still free one.
+The host's replacement leaves GC's claim in the pool, so while GC collects a
+victim it may wait for that victim's erase, which never waits for the host.
 GC runs while ``avail`` is below ``GC_THRESHOLD`` and also whenever a host
 request waits, so a ``GC_THRESHOLD`` of 0 cannot hang the host.
 
@@ -264,27 +274,86 @@ and ``I`` PBs hold the newest image, while ``need`` keeps ``I`` more in the
 pool. With only two above the reserve, the full period's grant below could
 leave GC with no PB to relocate into. The register unit refuses the same rule
 when software enables the block or starts a recovery (see :doc:`registers`).
-A refused format
-erases nothing, changes no DRAM, ends at once (``FORMAT_BUSY`` falls,
-``FORMAT_DONE`` is raised) and sets ``STATUS.CFG_ERR`` with its interrupt, as
-:doc:`registers` describes.
+A refused format erases nothing, changes no DRAM, ends at once
+(``FORMAT_BUSY`` falls, ``FORMAT_DONE`` is raised) and sets
+``STATUS.CFG_ERR`` with its interrupt, as :doc:`registers` describes.
+
+Victims and GC's claim
+~~~~~~~~~~~~~~~~~~~~~~
 
 GC takes a victim only from bucket lists 0 to 1,022. A PB on list 1,023 has
 more than 1,023/1,024 of its LUs live, so relocating it frees nothing worth
-an erase, and it stays listed. The lists count LUs, but the survivors of a
-victim are packed again in LPN order and can need as many units as they held,
-or more. So the block table also watches the result: while a host request
-waits, five GC erases in a row, none of which finds ``avail + gc_held`` above
-the highest value it had since the wait began, count as GC without gain, and
-GC is given no further victim until the host request is served.
+an erase, and it stays listed.
+
+The lists count LUs, but the survivors of a victim are packed again in LPN
+order and can need more units than they held. Each survivor needs at most one
+unit, so a victim needs at most ``curpgs`` units. GC can program into the
+units left in its open PB and its spare (``gc_units``, 0 to 2,048) and into
+1,024 units of every PB of ``avail``. The block table hands out the head of
+the lowest list only if
+
+.. code-block:: text
+
+   curpgs <= gc_units + 1024 * avail
+
+and otherwise leaves it listed and answers GC's request without a victim, as
+when the lists are empty. GC asks again 256 cycles later. A victim that is
+handed out sets ``claim`` to the PBs the pool keeps for it:
+
+.. code-block:: text
+
+   victim_pbs = ceil((curpgs - gc_units) / 1024)    (0 when gc_units covers curpgs)
+   claim      = victim_pbs + 1                      (when avail > victim_pbs)
+              = victim_pbs                          (otherwise)
+
+The check makes ``victim_pbs`` at most ``avail``. The extra PB is the failure
+PB. It covers one program failure in the GC stream, whose replacement may take
+it, and a host replacement does not. Every grant to GC lowers ``claim`` by one
+down to 0, and ``claim`` is 0 while ``STATUS.GC_BUSY`` is 0. Because no other
+grant takes the claimed PBs, GC never waits for a PB in the middle of a victim
+unless one of its programs fails there with no failure PB in the claim, or a
+checkpoint release lowers ``avail`` below the claim. In the release GC's
+request waits only until the old image's erases have returned its PBs.
+
+``gc_units`` is 0 while the GC stream holds an LU whose program has not
+completed or whose group has not been sent, so a victim is judged only on
+units that are really free. Between victims the stream holds nothing.
+
+For example, with ``RESERVE`` 2, GC's open PB at unit 600 and its spare held
+(``gc_units`` 1,448) and ``avail`` 3, a victim with ``curpgs`` 2,000 fits
+(2,000 <= 1,448 + 3,072) and needs 1 PB beyond ``gc_units``, so ``claim`` is
+2 with the failure PB. The host may take one PB (3 is above 2, and 3 + 2 is
+above the reserve), and its next request waits, because ``avail > claim`` no
+longer holds at ``avail`` 2. A victim with ``curpgs`` 4,600 would not fit
+(4,600 > 4,520) and stays listed. One with ``curpgs`` 4,400 fits, needs all 3
+PBs and sets ``claim`` to 3 with no failure PB, and one with ``curpgs`` 1,000
+sets ``claim`` to 1, the failure PB. With ``I`` 1 and no checkpoint running,
+each example needs a pool one PB larger.
+
+The check counts one unit per live LU, which is what LUs of 4,096 bytes take.
+With compressed LUs a unit holds up to eight, so near the reserve the check can
+refuse a victim whose survivors would fit, and the drive can report itself
+full while some of its PBs hold dead LUs. A larger ``RESERVE`` or
+``GC_THRESHOLD`` keeps GC working before the pool gets that low.
+
+The block table also watches the result: while a host request waits, five GC
+erases in a row, none of which finds ``avail + gc_held`` above the highest
+value it had since the wait began, count as GC without gain, and GC is given
+no further victim until the host request is served.
+
+Drive full
+~~~~~~~~~~
 
 The host is out of space when it holds fewer than 128 units to program into
 (no spare PB, and no open PB or one at unit 896 or above), its request waits,
 GC holds no victim (``STATUS.GC_BUSY`` is 0), and either lists 0 to 1,022 are
-empty or GC is without gain. The drive is then full: the ``DRIVE_FULL``
-interrupt is raised, and the host may take one PB from the reserve, so the
-writes already taken can be programmed. The full period lasts until
-``avail + gc_held > RESERVE`` again.
+empty, or GC is without gain, or the head victim did not fit since the host
+request began waiting. The drive is then full: the ``DRIVE_FULL`` interrupt
+is raised, and the host may take one PB from the reserve, so the writes
+already taken can be programmed. The full period lasts until ``avail +
+gc_held > RESERVE`` again. A victim refused while a checkpoint releases its
+previous image does not count towards this rule, because ``avail`` is then up
+to ``I`` PBs lower, and those come back once the release ends.
 
 ``STATUS.DRIVE_FULL`` is set while the drive is full and the host holds fewer
 than 128 units. While it is set:
@@ -300,9 +369,14 @@ than 128 units. While it is set:
 After the reserve PB is granted, the host holds room again, ``STATUS.DRIVE_FULL``
 reads 0, and writes are taken until fewer than 128 units are left. Those
 writes overwrite older copies, which lowers their PBs from list 1,023, and GC
-collects them. Once the pool is above the reserve again writing goes on as
-usual. There is no trim, so a drive whose closed PBs hold only live LUs and
-whose host writes only new LPNs stays full until software formats it.
+collects them once they fit. Once the pool is above the reserve again writing
+goes on as usual. There is no trim, so a drive whose closed PBs hold only live
+LUs and whose host writes only new LPNs stays full until software formats it.
+
+The full period's grant can take the last PB of ``avail`` while GC holds none. GC then
+takes no victim until an erase returns a PB, apart from victims with
+``curpgs`` 0 when it holds units, and the drive stays full meanwhile. It never
+starts a victim it cannot finish.
 
 For example, with ``RESERVE`` 4, checkpoints off and GC holding its open and
 spare PB, the host takes PBs until ``FREE_PBS`` reads 2. A host write that
@@ -310,21 +384,91 @@ then fills the host's open PB waits, GC collects the emptiest listed PB and
 erases it, and the pool at 3 lets the host take one more. With checkpoints on
 and ``I`` 1, each of these counts is one higher.
 
-A replacement or GC can still wait for a PB in these cases, and each stops GC,
-and with it scrub and host writes, for good:
+Scrub copies
+~~~~~~~~~~~~
 
-* Two demands on the last free PB inside one GC victim: GC took it after
-  filling its open PB, or a first replacement took it, and then a scrub
-  program fails. The scrub retry waits for a free PB while GC waits at its
-  erase fence for that retry.
-* A victim whose survivors need more units than GC holds plus the pool (see
-  the packing above). GC then waits for a PB in the middle of the victim.
-* The full period's grant takes the last free PB while GC holds none. A
-  victim GC then starts waits for a PB, and writes are answered
-  ``RspErrFull`` from then on. The ``gc_r2`` test (``make test-top``) ended
-  this way with 4 PBs and a reserve of 2, which format now refuses.
+A scrub copy is a conditional relocation that nothing depends on, so the scrub
+stream never waits for a PB while it holds copies. A scrub program that fails
+is not retried, and a scrub PU that is next to be programmed while that
+failure has left the stream with no PB (no open PB, no spare and no grant
+since) is dropped together with every later PU of its batch. The LUs of a dropped PU stay where they were, are not sent to
+the update engine and are not counted in ``SCRUB_DROPPED``. The failed PB is
+marked bad as on every stream. An LB that lost LUs this way does not reach
+block form and is scrubbed again later.
 
-These are known limitations of this build.
+The scrub engine starts a rewrite only while GC is not wanted (``avail`` at
+least ``GC_THRESHOLD`` and no host request waiting). It gives up an LB that it
+has checked but not started, or is still checking, as soon as GC is wanted, so
+``STATUS.SCRUB_BUSY`` never stays high while GC wants the pool. After a scrub
+program failed at the reserve, the failed PB and the PBs the streams hold can
+keep ``avail`` below ``GC_THRESHOLD`` for good, and an engine that waited for it
+with its LB armed stayed busy, holding the scrub stream's PBs out of the pool.
+
+GC's erase fence waits for the scrub copies that were handed to the packer
+before its close pulse, and not for later ones. The scrub engine hands no LU
+of the victim after its acknowledge, so every copy that reads the victim lies
+in a batch that the pulse closes (:doc:`gc`, "Erase fence"). We do not pick
+out the copies whose source is the victim, because the sources of queued
+copies are kept in a RAM of the packer. The wait is bounded instead. GC waits
+for the batch in the scrub bank and any batch closed or closing behind it,
+while the fence keeps the scrub engine from reading anything new, so only the
+64 LUs of its window can still arrive. Each program completes within one flash
+program time and none waits for a PB. A batch left open by a timeout of 0 is
+not waited for.
+
+Victim with a failed lookup
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A lookup that GC sends and that is answered with an error leaves GC unsure
+whether the LU is live. GC skips that LU and finishes the scan. If the
+victim's ``curpgs`` then reaches 0, the skipped LUs were dead and the victim is
+erased as usual. Otherwise GC waits until the packer holds no LU of the GC
+stream, so that every relocation of the scan has been programmed and handed to
+the update engine. If four polls in a row from then on answer the same nonzero
+``curpgs`` as the poll before them, GC scans the victim once more, which
+repeats the lookups and relocates only LUs that still resolve to the victim,
+so a passing fault costs one more scan. When that scan again has a
+failed lookup, GC takes the fault for a lasting one and parks the victim: it
+returns it to the block table with ``BlkClose``, which lists it on list 1,023,
+where GC does not look. Any later count operation on the PB (a commit of one
+of GC's relocations, or a host write of one of its LUs) moves it to the list
+its counts give, and GC takes it again from there. A parked PB is not lost: it
+stays listed, counted in the block table's image, and is erased once its LUs
+are dead. It is never erased while an LU whose lookup failed may still be live
+in it. Parking raises no event, and ``GC_VICTIMS`` counts erased victims only.
+
+Batches that never time out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``BATCH_TIMEOUT`` 0 a batch closes only when full or when something closes
+it, so the internal streams close their own. GC pulses the packer's close at
+the end of every scan, and the scrub stream closes its batch at the LU with
+``lb_last`` and takes no LU of the next LB before that batch has closed. Host
+writes still wait for 64 LUs, a lookup behind them, a checkpoint or GC's close.
+
+Remaining cases
+~~~~~~~~~~~~~~~
+
+The pool keeps one PB for one program failure. A stream can still wait for a
+PB with nothing left to free one in these cases:
+
+* A program failure in the GC stream inside a victim whose survivors need
+  every PB of the pool, so that its claim holds no failure PB, or two such
+  failures inside one victim. So can a host failure whose replacement takes
+  the last PB of ``avail`` between victims, followed by a GC failure inside
+  the next victim.
+* A host program failure in the full period's PB, when that grant took the
+  last PB of ``avail``. The writes taken before ``STATUS.DRIVE_FULL`` was set
+  then wait for good.
+* A victim scanned again because relocation groups failed in the update engine
+  (:doc:`gc`, "Errors") relocates some LUs a second time, beyond the units the
+  check above counted.
+
+Each of them needs a PB to go bad, or a DRAM fault, while the pool is at its
+last PB. Closing them would keep one more PB out of every victim's reach,
+which the smallest configuration does not have: with it the check above
+refused the victims GC needs at a reserve of 2, and the drive reported itself
+full where GC could still have freed PBs.
 
 Where requests meet
 -------------------
@@ -372,6 +516,20 @@ Where requests meet
        location
    * - requests of several streams waiting for one free PB
      - GC first, then host, then scrub, each under its own rule above
+   * - a host request or host replacement while GC's claim holds the pool
+     - it waits until the claim falls (GC's grants or the end of its victim)
+   * - a scrub program failure
+     - the PU's LUs are dropped, the PB is marked bad, no replacement is
+       asked for, and the copies of the LB that were programmed still commit
+   * - a scrub PU with no PB to program into after a scrub program failure
+     - it is dropped with every later PU of its batch
+   * - scrub LUs handed after GC's close pulse
+     - GC's erase does not wait for them
+   * - GC asking for a victim that does not fit
+     - answered without a victim; the victim stays listed
+   * - a GC lookup answered with an error
+     - the LU is skipped; the victim is erased if its ``curpgs`` reaches 0,
+       and otherwise scanned once more and then parked on list 1,023
 
 AXI4 master
 -----------

@@ -231,8 +231,12 @@ final programs. Once the last program in flight to the failed PB has
 completed, the packer also sends ``BlkClose`` for it, so the block table sees
 every PB it handed out closed.
 
+The scrub stream is the exception: it drops a failed PU instead of programming
+it again (see `Scrub stream`_).
+
 Leaving a PB early costs the stream a PB it did not plan for, so the next PB
-request of a stream after a failure in its open PB is a replacement:
+request of the host or GC stream after a failure in its open PB is a
+replacement:
 ``pb_req_repl_o[s]`` is high with it until the grant. That is the request for
 a new spare when the stream had one, and otherwise the request the stream is
 already waiting on. The block table serves a replacement from the reserve, so
@@ -240,11 +244,10 @@ a failure while the pool is at the reserve does not leave the retry waiting.
 A failure in a PB the stream has already left needs no replacement, because
 the retry goes to the open PB like any new PU.
 
-For example, the scrub stream has opened its spare and its request for a new
-one waits at the reserve. A scrub program to that PB fails, so the stream
-leaves it and has no PB at all. Its waiting request turns into a replacement,
-is granted from the reserve, and the retry goes to unit 0 of the new PB, which
-lets ``scrub_pending_o`` fall and GC's fence go on.
+For example, the GC stream has opened its spare and its request for a new
+one waits at the reserve. A GC program to that PB fails, so the stream leaves
+it and has no PB at all. Its waiting request turns into a replacement, is
+granted from the reserve, and the retry goes to unit 0 of the new PB.
 
 Scrub stream
 ------------
@@ -266,9 +269,12 @@ the stream, a few cycles before that program reaches the flash command unit.
 ``scrub_pending_o`` is high while the scrub stream holds an LU that has not
 yet left on ``upd_lu``: from the cycle after the LU is taken on ``scrub_lu``
 until two cycles after the transfer of the last beat of the stream's last
-batch. A failed program keeps pending high until its retry has completed, and
-a batch waiting for the update port keeps it high too. The scrub engine can
-start its next LB while the update engine still commits the last one.
+batch. A batch waiting for the update port keeps it high too, and so does a
+completion that waits in its register for room for its block-table operation.
+A failed scrub program is dropped rather than retried (see below), and its
+LUs never leave, so they hold pending up only until the output has read past
+them. The scrub engine can start its next LB while the update engine still
+commits the last one.
 
 Pending covers the wait for the update port because of GC. A scrub LU is a
 conditional relocation that commits only while its LPN still maps to the
@@ -280,15 +286,60 @@ scrub group after it, finding LPN 5 at its source again and mapping it to the
 old data. With pending held until the transfer, GC erases only after the
 update engine has taken the scrub group, and the update engine commits groups
 in the order it takes them. The ownership model in :doc:`protocol_models`
-found this case.
+found this case. GC's fence signal ``scrub_drain_o`` follows the same rule
+for the batches it covers (see below).
+
+Scrub copies are optional, so the scrub stream never waits for a PB while it
+holds one. It never asks for a replacement, and it drops PUs instead:
+
+* a scrub program that completes with any status but ``FlashOk`` is not
+  programmed again, so ``scrub_pending_o`` does not wait for a retry. Its PU is dropped, and the PB gets its ``BlkBad`` and
+  ``BlkClose`` as on every stream;
+* a PU whose OOB record is complete while a failure in the open PB has left
+  the stream with no PB it may program into (no open PB, or a failed one, no
+  spare, and no grant since the failure) is dropped without a program, and so
+  is every later PU of the same batch. While the checkpoint's ``hold_i`` is
+  high the PU waits instead. Before any failure the stream waits for its PBs
+  as the others do, which the scrub engine never lets happen inside an LB.
+
+A dropped PU counts as completed for its batch, sends no ``BlkProgrammed``,
+and its LUs are left out on ``upd_lu``. The LU before them carries ``last``
+when every later LU of the batch was dropped, and a batch whose LUs were all
+dropped sends no group. Each scrub batch holds LUs of one LB only: an LU with
+``lb_last`` closes the batch, and ``scrub_lu_ready_o`` stays low until that
+close has happened, so a group always ends on the last LU sent. The close also
+keeps the last LUs of an LB from waiting for a batch timeout that may be 0.
+The output reads past dropped LUs even while the checkpoint's hold stops it at
+a group boundary, since they send nothing, and the stream reaches no quiet
+point before it has. A snapshot
+therefore never names a PU that was dropped without a program, whose stamp
+would be stale.
+
+For example, an LB of 1,000 PUs starts with the open PB at unit 900 and a
+spare. PUs 0 to 123 fill the open PB, the spare is opened, and the stream's
+request for a new spare waits at the reserve. PU 150 fails, so the stream
+leaves that PB and holds none. PU 150 is dropped at its completion, PUs 151 to
+153, already in flight to the failed PB, complete and stay, and PU 154 finds
+no PB, so PUs 154 to 999 are dropped as well. The batch
+completes, and the LUs of PUs 0 to 149 and 151 to 153 go to the update engine,
+the last of them with ``last``.
 
 GC's erase fence uses the existing ``close_i`` pulse. The pulse closes the scrub
 batch if it holds an LU or one is in its input register, so the fence only waits
 for the programs and never for the batch timeout. A closed batch that finds the
-scrub bank still sending its previous batch waits for the bank, and pending
-stays high meanwhile. Note that an LU handed over after the pulse joins a new
-batch, which closes only by the usual rules and keeps pending high until its
-program has completed.
+scrub bank still sending its previous batch waits for the bank. GC waits on
+``scrub_drain_o``, which is high in the cycle after a pulse that found a scrub
+LU in the sorter or its input register, and in every cycle in which a scrub
+batch waits to close (by the pulse or the timeout) or the scrub bank holds a
+batch that has not yet left on ``upd_lu``. A bank counts until it is no longer
+busy and no beat of it is in the output pipeline, for the reason given with
+``scrub_pending_o`` above. Dropped PUs count as completed and send nothing. An
+LU handed over while the closed batch still waits for the bank joins that
+batch. An LU handed over after the batch has moved into the bank joins a new
+batch. Until that batch is closed it does not hold ``scrub_drain_o`` up, so a
+batch timeout of 0 cannot stop GC, but it keeps ``scrub_pending_o`` high until
+it has left. ``scrub_drain_o`` falls for at least one cycle after the bank's
+last beat has left, because the bank takes no new batch before then.
 
 Checkpoint hold and snapshot
 ----------------------------
@@ -385,6 +436,13 @@ meanwhile. While the host waits for its grant, it holds its clock off.
 The reserve counts the PBs the GC stream holds, so the packer gives their
 number on ``gc_held_o``: its open PB and its spare, 0 to 2, from the PB
 registers. A PB the stream has left but not yet closed is not counted.
+``gc_units_o`` gives the units GC can program into without a grant: 1,024
+minus the unit reached in its open PB (0 for a failed one), plus 1,024 for a
+spare. It reads 0 while ``gc_drained_o`` is low, which is while the GC stream
+holds an LU in its input register, its sorter, a bank or the output pipeline. The block table
+checks each victim against it (:doc:`interface`, "Free space"), and GC waits
+for ``gc_drained_o`` before it judges a scan with a failed lookup. Both are
+registered, one cycle behind the stream.
 ``host_low_o`` is high while the host stream holds no spare and its open PB is
 missing or at unit 896 or above, so fewer than 128 units are left to it. The
 block table and the front end use it to tell a full drive.

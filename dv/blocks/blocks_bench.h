@@ -195,7 +195,9 @@ class BlocksBench {
   // Packer and GC inputs of the reserve rule, set by the tests. A replacement
   // request clears with its grant, as the packer does it.
   unsigned gc_held = 0;
-  uint32_t ckpt_need = 0;  // PBs kept in the pool for the checkpoint's image
+  uint32_t ckpt_need = 0;    // PBs kept in the pool for the checkpoint's image
+  bool ckpt_release = false;  // the checkpoint unit releases its previous image
+  unsigned gc_units = 4095;   // a victim fits while curpgs <= gc_units + 1024 * avail
   std::array<bool, kStreams> repl{};
   bool gc_busy = false;
   bool host_low = false;
@@ -215,6 +217,7 @@ class BlocksBench {
   uint64_t last_op_taken_cycle = 0;
   uint64_t grants = 0;
   uint64_t victims = 0;
+  uint64_t refusals = 0;  // victim requests answered without one because the head did not fit
 
  private:
   void drive_inputs();

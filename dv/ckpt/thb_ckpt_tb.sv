@@ -53,6 +53,7 @@ module thb_ckpt_tb;
   logic                                              pb_gnt_valid = 1'b0;
   thb_pb_grant_t                                     pb_gnt = '0;
   logic              [       PbnW-1:0]               pb_need;
+  logic                                              ckpt_release;
   logic                                              blk_op_valid;
   logic                                              blk_op_ready = 1'b0;
   thb_blk_op_t                                       blk_op;
@@ -116,6 +117,7 @@ module thb_ckpt_tb;
       .pb_gnt_valid_i       (pb_gnt_valid),
       .pb_gnt_i             (pb_gnt),
       .pb_need_o            (pb_need),
+      .release_o            (ckpt_release),
       .blk_op_valid_o       (blk_op_valid),
       .blk_op_ready_i       (blk_op_ready),
       .blk_op_o             (blk_op),

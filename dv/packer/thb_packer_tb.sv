@@ -22,6 +22,7 @@ module thb_packer_tb
     input  logic          scrub_arm_i,
     output logic          scrub_room_o,
     output logic          scrub_pending_o,
+    output logic          scrub_drain_o,
 
     input  logic                        hold_i,
     output logic                        quiet_o,
@@ -94,6 +95,7 @@ module thb_packer_tb
       .scrub_arm_i,
       .scrub_room_o,
       .scrub_pending_o,
+      .scrub_drain_o,
       .hold_i,
       .quiet_o,
       .snapshot_o,

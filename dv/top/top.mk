@@ -17,14 +17,15 @@ TOP_KNOWN ?= power_low:1
 # request; the figure against the target comes from make power-mix-full on the
 # mixed trace's 64 LBs.
 TOP_KNOWN += power_mix:1
-# w4_scrub: after a scrub program failure at the reserve, flash or scrub stays
-# busy 400,000 cycles after the host went idle (the reserve case that the
-# free-space rules leave open, see the README).
-TOP_KNOWN += w4_scrub:1
 # anchor_log, anchor_erase_fail, anchor_suspect: not yet run to their end on
 # the merged design, whose simulation of 260 to 550 checkpoints each did not
 # finish before this list was last updated.
 TOP_KNOWN += anchor_log:1 anchor_erase_fail:1 anchor_suspect:1
+# gc_scrub_fail: its stimulus does not hit the case. The scrub program it fails
+# comes more than 600,000 cycles after the host's failure and with two free
+# PBs, on this build and on the one before the free-space rules, so the test
+# stops at its check that the case was hit.
+TOP_KNOWN += gc_scrub_fail:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -50,7 +51,7 @@ TOP_TESTS := ckpt_random_reset ckpt_case1 ckpt_dr6 ckpt_dr5 $(TOP_TESTS) ckpt_re
 TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race scrub_basic \
   scrub_partial $(TOP_TESTS)
 TOP_TESTS := w4_gc w4_scrub drive_full w4_host cache_wr_refuse gc_oob_unc format_refuse \
-  $(TOP_TESTS)
+  gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
 TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_erase_fail \
   anchor_unc anchor_suspect anchor_space_rule $(TOP_TESTS)
 TOP_TESTS := soak_recover recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \

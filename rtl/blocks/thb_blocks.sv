@@ -27,15 +27,18 @@ module thb_blocks
     input  logic          [NumStreams-1:0] pb_req_valid_i,
     input  logic          [NumStreams-1:0] pb_req_repl_i,
     input  logic          [           1:0] gc_held_i,
+    input  logic          [  GcUnitsW-1:0] gc_units_i,
     output logic          [NumStreams-1:0] pb_req_ready_o,
     output logic          [NumStreams-1:0] pb_gnt_valid_o,
     output thb_pb_grant_t                  pb_gnt_o,
 
-    // Image PBs of the checkpoint unit, and the PBs kept for them
+    // Image PBs of the checkpoint unit, the PBs kept for them, and the
+    // release of the previous image
     input  logic            ckpt_req_valid_i,
     output logic            ckpt_req_ready_o,
     output logic            ckpt_gnt_valid_o,
     input  logic [PbnW-1:0] ckpt_need_i,
+    input  logic            ckpt_release_i,
 
     // Victims
     input  logic        victim_req_valid_i,
@@ -187,8 +190,25 @@ module thb_blocks
     end
   end
 
+  // A victim refused for want of room while the host waits counts as no
+  // victim for the drive-full rule. A refusal during an image release does not
+  // count, because avail is up to the image size lower until the old image is
+  // erased, and the victim may fit once it is.
+  logic refused;
+  logic unfit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unfit_q <= 1'b0;
+    end else if (!host_stall_q || (victim_rsp_valid_o && victim_found_o)) begin
+      unfit_q <= 1'b0;
+    end else if (refused && !ckpt_release_i) begin
+      unfit_q <= 1'b1;
+    end
+  end
+
   // Drive full, and the one host grant of a full period from the reserve
-  assign full_set = host_stall_q && host_low_i && !gc_busy_i && (gain_empty || gainless_q);
+  assign full_set = host_stall_q && host_low_i && !gc_busy_i && (gain_empty || gainless_q || unfit_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -856,12 +876,15 @@ module thb_blocks
       .ckpt_need_i       (ckpt_need_i),
       .ckpt_gnt_valid_o  (ckpt_gnt_valid_o),
       .avail_o           (avail),
+      .gc_units_i        (gc_units_i),
+      .gc_busy_i         (gc_busy_i),
       .full_i            (full_q && !full_used_q),
       .no_victim_i       (gainless_q),
       .host_waits_o      (host_waits),
       .full_take_o       (full_take),
       .host_usual_o      (host_usual),
       .gain_empty_o      (gain_empty),
+      .refused_o         (refused),
       .pb_req_ready_o    (pb_req_ready_o),
       .pb_gnt_valid_o    (pb_gnt_valid_o),
       .pb_gnt_o          (pb_gnt_o),
@@ -1027,7 +1050,7 @@ module thb_blocks
   end
 
   `THB_ASSERT_KNOWN(pb_req_valid_known, pb_req_valid_i)
-  `THB_ASSERT_KNOWN(ckpt_req_valid_known, ckpt_req_valid_i)
+  `THB_ASSERT_KNOWN(ckpt_req_valid_known, {ckpt_req_valid_i, ckpt_release_i})
   `THB_ASSERT_KNOWN(victim_req_valid_known, victim_req_valid_i)
   `THB_ASSERT_KNOWN(cache_rsp_valid_known, cache_rsp_valid_i)
   `THB_ASSERT_HANDSHAKE(cache_req_held, cache_req_valid_o, cache_req_ready_i, cache_req_o)

@@ -67,6 +67,7 @@ module thb_ckpt
     input  thb_pb_grant_t            pb_gnt_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic          [PbnW-1:0] pb_need_o,
+    output logic                     release_o,
     output logic                     blk_op_valid_o,
     input  logic                     blk_op_ready_i,
     output thb_blk_op_t              blk_op_o,
@@ -495,6 +496,7 @@ module thb_ckpt
   assign pending_o = pending_q && !retry_wait_q;
   assign flush_busy_o = state_q == StFlushOnly;
   assign hold_o = busy_o && state_q != StRelease;
+  assign release_o = state_q == StRelease;
   assign spill_req_o = spill_q;
   assign end_o = done_q || fail_q || skip_q;
 

@@ -147,6 +147,8 @@ module thb_top
   logic                                      drive_full_state;
   logic                                      drive_full;
   logic              [            1:0]       gc_held;
+  logic [thb_packer_pkg::GcUnitsW-1:0]       gc_units;
+  logic                                      gc_drained;
   logic              [ NumStreams-1:0]       pb_req_repl;
   logic                                      format_refused;
   logic                                      wb_stall;
@@ -197,6 +199,7 @@ module thb_top
   logic                                      ckpt_pb_ready;
   logic                                      ckpt_pb_gnt;
   logic                [           PbnW-1:0] ckpt_need;
+  logic                                      ckpt_release;
   logic                                      ckpt_blk_valid;
   thb_blk_op_t                               ckpt_blk_op;
   logic                                      rebuild;
@@ -246,6 +249,7 @@ module thb_top
   logic                                      scrub_arm;
   logic                                      scrub_room;
   logic                                      scrub_pending;
+  logic                                      scrub_drain;
   logic                                      scrub_busy;
   logic                                      scrub_lu_valid;
   logic                                      scrub_lu_ready;
@@ -438,6 +442,7 @@ module thb_top
       .scrub_arm_i      (scrub_arm),
       .scrub_room_o     (scrub_room),
       .scrub_pending_o  (scrub_pending),
+      .scrub_drain_o    (scrub_drain),
       .hold_i           (ckpt_hold),
       .quiet_o          (packer_quiet),
       .snapshot_o       (snapshot),
@@ -446,6 +451,8 @@ module thb_top
       .pb_req_valid_o   (pb_req_valid),
       .pb_req_repl_o    (pb_req_repl),
       .gc_held_o        (gc_held),
+      .gc_units_o       (gc_units),
+      .gc_drained_o     (gc_drained),
       .host_low_o       (host_low),
       .pb_req_ready_i   (pb_req_ready),
       .pb_gnt_valid_i   (pb_gnt_valid),
@@ -653,7 +660,8 @@ module thb_top
       .fence_pbn_o       (fence_pbn),
       .fence_ack_i       (fence_ack),
       .close_o           (gc_close),
-      .scrub_pending_i   (scrub_pending),
+      .scrub_pending_i   (scrub_drain),
+      .drained_i         (gc_drained),
       .busy_o            (gc_busy),
       .events_o          (gc_events),
       .clk_en_o          (unit_active[ActGc])
@@ -671,6 +679,7 @@ module thb_top
       .pb_req_valid_i    (pb_req_valid),
       .pb_req_repl_i     (pb_req_repl),
       .gc_held_i         (gc_held),
+      .gc_units_i        (gc_units),
       .pb_req_ready_o    (pb_req_ready),
       .pb_gnt_valid_o    (pb_gnt_valid),
       .pb_gnt_o          (pb_gnt),
@@ -684,6 +693,7 @@ module thb_top
       .ckpt_req_ready_o  (ckpt_pb_ready),
       .ckpt_gnt_valid_o  (ckpt_pb_gnt),
       .ckpt_need_i       (ckpt_need),
+      .ckpt_release_i    (ckpt_release),
       .gc_needed_o       (gc_needed),
       .host_stall_o      (host_stall),
       .gc_busy_i         (gc_busy),
@@ -789,6 +799,7 @@ module thb_top
       .pb_gnt_valid_i   (ckpt_pb_gnt),
       .pb_gnt_i         (pb_gnt),
       .pb_need_o        (ckpt_need),
+      .release_o        (ckpt_release),
       .blk_op_valid_o   (ckpt_blk_valid),
       .blk_op_ready_i   (blk_op_ready[BlkSrcFormat]),
       .blk_op_o         (ckpt_blk_op),
