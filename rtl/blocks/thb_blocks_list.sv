@@ -307,15 +307,15 @@ module thb_blocks_list
   logic                  gc_ok;
   logic                  full_ok;
 
-  assign gc_held    = gc_held_i + 2'(gnt_q[StreamGc]);
-  assign usual_room = (PbnW + 2)'(avail) + (PbnW + 2)'(gc_held);
-  assign pool_any   = avail != '0;
-  assign pool_two   = avail > PbnW'(1);
+  assign gc_held        = gc_held_i + 2'(gnt_q[StreamGc]);
+  assign usual_room     = (PbnW + 2)'(avail) + (PbnW + 2)'(gc_held);
+  assign pool_any       = avail != '0;
+  assign pool_two       = avail > PbnW'(1);
   assign ckpt_grantable = ckpt_req_valid_i && !ckpt_gnt_q && free_count_q != '0;
-  assign avail_o    = avail;
-  assign usual_ok   = pool_two && (usual_room > (PbnW + 2)'(cfg_i.reserve)) && beyond_claim;
-  assign gc_ok      = pool_two || (pool_any && gc_held == '0);
-  assign full_ok    = pool_any && full_i && beyond_claim;
+  assign avail_o        = avail;
+  assign usual_ok       = pool_two && (usual_room > (PbnW + 2)'(cfg_i.reserve)) && beyond_claim;
+  assign gc_ok          = pool_two || (pool_any && gc_held == '0);
+  assign full_ok        = pool_any && full_i && beyond_claim;
 
   // Every grant but GC's own leaves GC's claim in the pool
   always_comb begin
@@ -924,7 +924,7 @@ module thb_blocks_list
     end else begin
       gnt_q      <= '0;
       ckpt_gnt_q <= 1'b0;
-      vic_rsp_q <= 1'b0;
+      vic_rsp_q  <= 1'b0;
       if (granted) begin
         if (stream_q == StreamCkpt) begin
           ckpt_gnt_q <= 1'b1;
