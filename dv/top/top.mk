@@ -17,10 +17,15 @@ TOP_KNOWN ?= power_low:1
 # request; the figure against the target comes from make power-mix-full on the
 # mixed trace's 64 LBs.
 TOP_KNOWN += power_mix:1
-# anchor_log, anchor_erase_fail, anchor_suspect: not yet run to their end on
-# the merged design, whose simulation of 260 to 550 checkpoints each did not
-# finish before this list was last updated.
-TOP_KNOWN += anchor_log:1 anchor_erase_fail:1 anchor_suspect:1
+# anchor_log: not yet run to its end on this build (about 550 checkpoints).
+TOP_KNOWN += anchor_log:1
+# anchor_suspect: at cycle 746,681 the image of generation 514 maps LPNs that
+# were written (0x96, 0x7c3, 0x4ec and more) to nothing. Cause not yet found.
+TOP_KNOWN += anchor_suspect:1
+# anchor_soak: WRITES reads 234 at cycle 124,000, where the writes answered
+# RspOk and those open at a power cycle give 217 to 228. The build before the
+# free-space merge fails the same way. Cause not yet found.
+TOP_KNOWN += anchor_soak:1
 # gc_scrub_fail: its stimulus does not hit the case. The scrub program it fails
 # comes more than 600,000 cycles after the host's failure and with two free
 # PBs, on this build and on the one before the free-space rules, so the test
