@@ -17,8 +17,6 @@ TOP_KNOWN ?= power_low:1
 # request; the figure against the target comes from make power-mix-full on the
 # mixed trace's 64 LBs.
 TOP_KNOWN += power_mix:1
-# anchor_log: not yet run to its end on this build (about 550 checkpoints).
-TOP_KNOWN += anchor_log:1
 # anchor_suspect: at cycle 746,681 the image of generation 514 maps LPNs that
 # were written (0x96, 0x7c3, 0x4ec and more) to nothing. Cause not yet found.
 TOP_KNOWN += anchor_suspect:1
