@@ -18,7 +18,9 @@ TOP_KNOWN ?= power_low:1
 # mixed trace's 64 LBs.
 TOP_KNOWN += power_mix:1
 # anchor_suspect: at cycle 746,681 the image of generation 514 maps LPNs that
-# were written (0x96, 0x7c3, 0x4ec and more) to nothing. Cause not yet found.
+# were written (0x96, 0x7c3, 0x4ec and more) to nothing, after the format went
+# on at generation 514. The build before the free-space merge fails the same
+# way. Cause not yet found.
 TOP_KNOWN += anchor_suspect:1
 # anchor_soak: WRITES reads 234 at cycle 124,000, where the writes answered
 # RspOk and those open at a power cycle give 217 to 228. The build before the
