@@ -1576,8 +1576,9 @@ bool CkptBench::run_recovery(int expect) {
 
 // Host LUs that recovery replays from the record, walked the way recovery
 // walks them: a PB is placed by the serial of any readable unit, and its walk
-// passes over failed and unreadable units and ends at an erased one. Each LU
-// of a write answered RspOk counts in WRITES, and the others may.
+// passes over failed and unreadable units and ends 31 units past the first
+// erased one. Each LU of a write answered RspOk counts in WRITES, and the
+// others may.
 std::pair<uint64_t, uint64_t> CkptBench::replayed_host_lus(const Record& record) const {
   const RecordFields fields = record_fields(record.oob);
   const RecordFields::Start& start = fields.start[kStreamHost];
@@ -1600,9 +1601,16 @@ std::pair<uint64_t, uint64_t> CkptBench::replayed_host_lus(const Record& record)
     if (first == nullptr || first->oob.stream != kStreamHost) continue;
     const uint32_t serial = first->oob.open_serial;
     if (serial_before(serial, floor) || ((serial - floor) & kSerialCount) >= drive.pb_count) continue;
+    // The walk reads on up to 31 units past the first erased one, where
+    // programs that completed behind a cut one are replayed
+    int erased_at = -1;
     for (unsigned index = 0; index < kUnitsPerPb; ++index) {
+      if (erased_at >= 0 && index > static_cast<unsigned>(erased_at) + 31) break;
       auto unit = block.units.find(index);
-      if (unit == block.units.end()) break;
+      if (unit == block.units.end()) {
+        if (erased_at < 0) erased_at = static_cast<int>(index);
+        continue;
+      }
       if (!readable(unit->second)) continue;
       const Oob& oob = unit->second.oob;
       const uint32_t first_seq = static_cast<uint32_t>(first_seq_of(oob, 0));
