@@ -5,8 +5,8 @@ The lookup engine (``thb_lookup``) translates one LPN per request into a PUA
 and slot by reading the directory entry and the LB's descriptor through the
 descriptor cache. The descriptor format, rank, select and the translation rules
 are those of :doc:`descriptor`. The engine reads only the lines that position
-``p`` needs and reads each of them once, so a lookup of a block-form descriptor
-costs two to six line reads and one of a page-mapped position up to thirteen.
+``p`` needs, so a lookup of a block-form descriptor costs two to six line reads
+and one of a page-mapped position up to fifteen.
 
 Sixteen contexts each hold one lookup. They share:
 
