@@ -180,9 +180,10 @@ entries cover ``hi``. A plain map is read only over the lines holding positions
 ``lo`` to ``hi``. A run-length map is read whole (every line of its stored
 words, at most three) because its entries are decoded from the first.
 
-A line that the lookup already holds is not read again. The header line, and
-the line after it when the Header phase read it, stay in the line buffer, so a
-run-length map whose first line is one of them reads only its other lines. A
+A run-length map does not read again a line that the lookup already holds in
+the line buffer. The header line, and the line after it when the Header phase
+read it, stay there, so a run-length map whose first line is one of them reads
+only its other lines. A
 run-length cm1 whose first line is the last line of a run-length sm takes that
 line from the buffer too, since sm was read in the phase before. Plain map
 lines and ppa lines go straight from the capture to their users and are always
