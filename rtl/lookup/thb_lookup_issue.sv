@@ -4,7 +4,7 @@
 // context and its lowest pending slot, and the descriptor's line address plus
 // the line's offset from the header line go straight into the request register,
 // which holds until the cache takes it. Reads that Map A may not need wait
-// behind every other read.
+// behind every other read, and for a while after the cache kept one waiting.
 module thb_lookup_issue
   import thb_pkg::*;
   import thb_lookup_pkg::*;
@@ -49,8 +49,19 @@ module thb_lookup_issue
     assign spec_req[c] = ((ctx_i[c].pending & ctx_i[c].spec) != '0);
   end
 
+  // A held-back read would take a cache slot from another client whenever the
+  // cache is busy with one, so it goes only after the cache has taken our reads
+  // without delay for the last HoldCycles enabled cycles.
+  localparam int unsigned HoldW = 4;
+  localparam logic [HoldW-1:0] HoldCycles = '1;
+
+  logic             held;
+  logic [HoldW-1:0] hold_q;
+  logic             spec_ok;
+
+  assign spec_ok   = (hold_q == '0);
   assign any_sure  = (sure_req != '0);
-  assign issue_req = any_sure ? sure_req : spec_req;
+  assign issue_req = any_sure ? sure_req : (spec_ok ? spec_req : '0);
 
   thb_rr_arb #(
       .N(NumCtx)
@@ -121,6 +132,19 @@ module thb_lookup_issue
         out_req_q.id   <= {grant_idx, slot};
         out_req_q.line <= ctx.addr[AddrW-1:LineOffW] + LineAddrW'(rel_line) + LineAddrW'(line_idx);
       end
+    end
+  end
+
+  // A read that waits for the cache restarts the hold
+  assign held = out_valid_q && !cache_req_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+    end else if (held) begin
+      hold_q <= HoldCycles;
+    end else if (hold_q != '0) begin
+      hold_q <= hold_q - 1'b1;
     end
   end
 
