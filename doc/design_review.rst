@@ -116,16 +116,16 @@ column names the test or run that covers it, or says that it is not covered yet.
      - enables only on cycles with work; timers in the always-clocked part
      - ``make power-mix-full`` gives the update engine 4.4% and the cache
        4.3% enabled at 5% of the saturated mixed rate on the mixed trace's 64
-       LBs, every other engine under 3%; ``make test-top`` (power_mix, 4 LBs,
-       listed as known failing) gives 10.45% and 9.2%; the update engine holds
+       LBs, every other engine under 3%; ``make test-top`` (power_mix, 4 LBs)
+       gives 8.5% and 8.1%, 10.45% and 9.2% before the lookup changes; the update engine holds
        its clock while it waits for the cache; the packer holds a waiting batch with its clock off
        (``make test-packer``, close_timeout). The lookup-only proxy
        (``make test-top``, power_low, known failing) still misses: the lookup
-       engine is enabled on 29% of cycles, 34 cycles per lookup, at 5% of a
-       saturated rate of 5.8 cycles per lookup (32% and 42 cycles at 6.6
-       before); cached lookups take 5.8 cycles on the mixed trace (perf_hit),
-       3.7 with a run-length cm0 (perf_rle) and 6.7 with run-length am, sm and
-       cm1 (perf_rle_page), and 29.2 when every access misses (perf_miss)
+       engine is enabled on 31% of cycles, 35 cycles per lookup, at 5% of a
+       saturated rate of 5.7 cycles per lookup (32% and 42 cycles at 6.6
+       before); cached lookups take 5.7 cycles on the mixed trace (perf_hit),
+       3.7 with a run-length cm0 (perf_rle) and 6.8 with run-length am, sm and
+       cm1 (perf_rle_page), and 29.3 when every access misses (perf_miss)
    * - DR12
      - 32 banks of 8 KiB with 512-bit rows cannot be built from 256x256
        macros.

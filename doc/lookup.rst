@@ -143,7 +143,9 @@ Map A needs sm only when am[p] is 0 and cm0 only when am[p] is 1, but waiting
 for am before reading either would add a dependent read to every lookup. The
 step therefore marks the reads of sm and cm0 as held back. The issue stage
 serves a held-back read only in a cycle when no context has another read to
-issue. As soon as the am scan is done, the context drops the map it does not
+issue, and not within 15 enabled cycles of a cycle in which the cache kept one
+of our reads waiting. Such a wait means the cache is busy, and a held-back read
+would then take a slot from another client. As soon as the am scan is done, the context drops the map it does not
 need, together with its reads not yet issued, and its lines still in flight are
 discarded on return. The other map's remaining reads then go at full priority.
 Under load the cache port is rarely idle, so the unused map is mostly never
@@ -241,7 +243,8 @@ Issue
 
 A round-robin arbiter picks one context with a pending slot each cycle, and the
 lowest pending slot of that context. Held-back slots count only when no context
-has any other slot pending. The line address of the descriptor start (or of the
+has any other slot pending and the cache has not kept a read waiting within the
+last 15 enabled cycles. The line address of the descriptor start (or of the
 directory entry for slot 0), the offset of the slot's scan from the header line
 and the line's index within the scan are added into the request register, which
 holds the read until the cache takes it. A read is on ``cache_req_o`` one cycle
@@ -427,7 +430,7 @@ pipeline.
    * - perf_rle_page: page-mapped stripes over a block part, am, sm and cm1
        run-length coded at k = 2 or 3 with about 120, 134 and 105 entries
      - 10.0 / 6.7
-     - 18.1 / 6.7
+     - 18.1 / 6.8
      - 8
    * - perf_rle: block form, cm0 at k = 3 with about 132 entries
      - 4.0 / 3.0
@@ -435,18 +438,21 @@ pipeline.
      - 8
    * - perf_hit: the mixed trace's 64 LBs
      -
-     - 6.6 / 5.8
+     - 6.6 / 5.7
      - 8
    * - perf_miss: every access a miss, 80-cycle DRAM reads
      -
-     - 31.3 / 29.2
+     - 31.3 / 29.3
      - 32
 
 One cached lookup alone takes 57 cycles from request to response (64 before),
 and one whose every read misses 444 (459 before). In perf_rle_page the cache
 port issues a read on nearly every cycle. Part of that is held-back reads of sm
 and cm0 that went out in cycles no other read wanted, so the line count there
-includes some lines of maps that were then dropped.
+includes some lines of maps that were then dropped. With lookups and overwrites
+mixed 1:1 (power_mix) the saturated rate is 39.0 cycles per request (39.7
+before). Without the hold after a wait it was 42.2, because held-back reads
+took cache slots from the update engine.
 
 Clock gating
 ------------
@@ -474,7 +480,7 @@ has to settle before the rising edge, like any flop input. The response valid
 comes from a flop in the cache, which gives it most of the cycle.
 
 At 5% of the saturated rate on the mixed trace (power_low), the enable is high
-on about 29% of cycles, about 34 cycles per lookup (32% and 42 before). The
+on about 31% of cycles, about 35 cycles per lookup (32% and 42 before). The
 target of 10% allows about 11 cycles per lookup at that rate. Most of the
 enabled cycles are the issue, capture and step cycles of the three or four
 dependent phases and the rank and decode cycles of Map A. At light load Map A

@@ -8,15 +8,10 @@ TOP_SEEDS ?= 1
 # Seeds that once found a design fault, and runs that fail on an open one
 # (see dv/top/README.rst)
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2 soak_recover:2
-# power_low: the lookup engine's enable is high on about 29% of cycles at 5%
-# lookup load, about 34 cycles per lookup against a budget of 11, and the
-# cache's on about 20%.
+# power_low: the lookup engine's enable is high on about 31% of cycles at 5%
+# lookup load, about 35 cycles per lookup against a budget of 11, and the
+# cache's on about 21%.
 TOP_KNOWN ?= power_low:1
-# power_mix: on its 4 LBs the update engine's enable is high on 10.45% of
-# cycles, just over the 10% limit, at a saturated rate of 39.7 cycles per
-# request; the figure against the target comes from make power-mix-full on the
-# mixed trace's 64 LBs.
-TOP_KNOWN += power_mix:1
 # write_reserve: its drive (6 PBs at a reserve of 4) is below the smallest
 # legal one, which format refuses, and it expects writes to wait at the
 # reserve with every PB full, where doc/interface.rst ("Free space") now
