@@ -145,9 +145,10 @@ step therefore marks the reads of sm and cm0 as held back. The issue stage
 serves a held-back read only in a cycle when no context has another read to
 issue, and not within 15 enabled cycles of a cycle in which the cache kept one
 of our reads waiting. Such a wait means the cache is busy, and a held-back read
-would then take a slot from another client. As soon as the am scan is done, the context drops the map it does not
-need, together with its reads not yet issued, and its lines still in flight are
-discarded on return. The other map's remaining reads then go at full priority.
+would then take a slot from another client. As soon as the am scan is done,
+the context drops the map it does not need, together with its reads not yet
+issued, and its lines still in flight are discarded on return. The other map's
+remaining reads then go at full priority.
 Under load the cache port is rarely idle, so the unused map is mostly never
 read. At light load both are read at once, which costs a read but no latency. A
 run-length sm or cm0 is decoded only after am[p] has chosen it.
@@ -242,9 +243,8 @@ Issue
 ~~~~~
 
 A round-robin arbiter picks one context with a pending slot each cycle, and the
-lowest pending slot of that context. Held-back slots count only when no context
-has any other slot pending and the cache has not kept a read waiting within the
-last 15 enabled cycles. The line address of the descriptor start (or of the
+lowest pending slot of that context. Held-back slots count only under the rule
+given in `Contexts`_. The line address of the descriptor start (or of the
 directory entry for slot 0), the offset of the slot's scan from the header line
 and the line's index within the scan are added into the request register, which
 holds the read until the cache takes it. A read is on ``cache_req_o`` one cycle
