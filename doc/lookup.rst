@@ -5,8 +5,8 @@ The lookup engine (``thb_lookup``) translates one LPN per request into a PUA
 and slot by reading the directory entry and the LB's descriptor through the
 descriptor cache. The descriptor format, rank, select and the translation rules
 are those of :doc:`descriptor`. The engine reads only the lines that position
-``p`` needs and reads each of them once, so a lookup of a block-form descriptor
-costs two to six line reads and one of a page-mapped position up to thirteen.
+``p`` needs, so a lookup of a block-form descriptor costs two to six line reads
+and one of a page-mapped position up to fifteen.
 
 Sixteen contexts each hold one lookup. They share:
 
@@ -143,9 +143,12 @@ Map A needs sm only when am[p] is 0 and cm0 only when am[p] is 1, but waiting
 for am before reading either would add a dependent read to every lookup. The
 step therefore marks the reads of sm and cm0 as held back. The issue stage
 serves a held-back read only in a cycle when no context has another read to
-issue. As soon as the am scan is done, the context drops the map it does not
-need, together with its reads not yet issued, and its lines still in flight are
-discarded on return. The other map's remaining reads then go at full priority.
+issue, and not within 15 enabled cycles of a cycle in which the cache kept one
+of our reads waiting. Such a wait means the cache is busy, and a held-back read
+would then take a slot from another client. As soon as the am scan is done,
+the context drops the map it does not need, together with its reads not yet
+issued, and its lines still in flight are discarded on return. The other map's
+remaining reads then go at full priority.
 Under load the cache port is rarely idle, so the unused map is mostly never
 read. At light load both are read at once, which costs a read but no latency. A
 run-length sm or cm0 is decoded only after am[p] has chosen it.
@@ -180,9 +183,10 @@ entries cover ``hi``. A plain map is read only over the lines holding positions
 ``lo`` to ``hi``. A run-length map is read whole (every line of its stored
 words, at most three) because its entries are decoded from the first.
 
-A line that the lookup already holds is not read again. The header line, and
-the line after it when the Header phase read it, stay in the line buffer, so a
-run-length map whose first line is one of them reads only its other lines. A
+A run-length map does not read again a line that the lookup already holds in
+the line buffer. The header line, and the line after it when the Header phase
+read it, stay there, so a run-length map whose first line is one of them reads
+only its other lines. A
 run-length cm1 whose first line is the last line of a run-length sm takes that
 line from the buffer too, since sm was read in the phase before. Plain map
 lines and ppa lines go straight from the capture to their users and are always
@@ -239,8 +243,8 @@ Issue
 ~~~~~
 
 A round-robin arbiter picks one context with a pending slot each cycle, and the
-lowest pending slot of that context. Held-back slots count only when no context
-has any other slot pending. The line address of the descriptor start (or of the
+lowest pending slot of that context. Held-back slots count only under the rule
+given in `Contexts`_. The line address of the descriptor start (or of the
 directory entry for slot 0), the offset of the slot's scan from the header line
 and the line's index within the scan are added into the request register, which
 holds the read until the cache takes it. A read is on ``cache_req_o`` one cycle
@@ -426,7 +430,7 @@ pipeline.
    * - perf_rle_page: page-mapped stripes over a block part, am, sm and cm1
        run-length coded at k = 2 or 3 with about 120, 134 and 105 entries
      - 10.0 / 6.7
-     - 18.1 / 6.7
+     - 18.1 / 6.8
      - 8
    * - perf_rle: block form, cm0 at k = 3 with about 132 entries
      - 4.0 / 3.0
@@ -434,18 +438,21 @@ pipeline.
      - 8
    * - perf_hit: the mixed trace's 64 LBs
      -
-     - 6.6 / 5.8
+     - 6.6 / 5.7
      - 8
    * - perf_miss: every access a miss, 80-cycle DRAM reads
      -
-     - 31.3 / 29.2
+     - 31.3 / 29.3
      - 32
 
 One cached lookup alone takes 57 cycles from request to response (64 before),
 and one whose every read misses 444 (459 before). In perf_rle_page the cache
 port issues a read on nearly every cycle. Part of that is held-back reads of sm
 and cm0 that went out in cycles no other read wanted, so the line count there
-includes some lines of maps that were then dropped.
+includes some lines of maps that were then dropped. With lookups and overwrites
+mixed 1:1 (power_mix) the saturated rate is 39.0 cycles per request (39.7
+before). Without the hold after a wait it was 42.2, because held-back reads
+took cache slots from the update engine.
 
 Clock gating
 ------------
@@ -473,7 +480,7 @@ has to settle before the rising edge, like any flop input. The response valid
 comes from a flop in the cache, which gives it most of the cycle.
 
 At 5% of the saturated rate on the mixed trace (power_low), the enable is high
-on about 29% of cycles, about 34 cycles per lookup (32% and 42 before). The
+on about 31% of cycles, about 35 cycles per lookup (32% and 42 before). The
 target of 10% allows about 11 cycles per lookup at that rate. Most of the
 enabled cycles are the issue, capture and step cycles of the three or four
 dependent phases and the rank and decode cycles of Map A. At light load Map A
