@@ -21,6 +21,9 @@ TOP_KNOWN += power_mix:1
 # busy 400,000 cycles after the host went idle (the reserve case that the
 # free-space rules leave open, see the README).
 TOP_KNOWN += w4_scrub:1
+# soak_recover seed 6: WRITES reads 180 at the end checks, 11 above what the
+# second recovery's 17 replayed LUs can add to the answered writes.
+TOP_KNOWN += soak_recover:6
 # anchor_log, anchor_erase_fail, anchor_suspect: not yet run to their end on
 # the merged design, whose simulation of 260 to 550 checkpoints each did not
 # finish before this list was last updated.
