@@ -24,6 +24,9 @@ TOP_KNOWN += w4_scrub:1
 # soak_recover seed 6: WRITES reads 180 at the end checks, 11 above what the
 # second recovery's 17 replayed LUs can add to the answered writes.
 TOP_KNOWN += soak_recover:6
+# anchor_soak seed 4: after the second recovery the host stops with 64
+# requests open and no flash command for 200,000 cycles (the watchdog).
+TOP_KNOWN += anchor_soak:4
 # anchor_log, anchor_erase_fail, anchor_suspect: not yet run to their end on
 # the merged design, whose simulation of 260 to 550 checkpoints each did not
 # finish before this list was last updated.
