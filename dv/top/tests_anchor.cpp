@@ -1501,6 +1501,38 @@ int test_anchor_space_rule(const Args& args) {
   });
 }
 
+// Runs the given cycles, and when the host has requests open and the flash
+// has seen no command for 190,000 cycles, reports the registers that tell why
+// and stops the test before the watchdog does
+void run_watched(CkptBench& bench, uint64_t cycles) {
+  const uint64_t end = bench.now() + cycles;
+  uint64_t commands = bench.flash.stats().commands;
+  uint64_t last = bench.now();
+  while (bench.now() < end) {
+    bench.tick(1000);
+    if (bench.flash.stats().commands != commands || bench.host_idle()) {
+      commands = bench.flash.stats().commands;
+      last = bench.now();
+      continue;
+    }
+    if (bench.now() - last < 190000) continue;
+    const std::pair<const char*, uint32_t> registers[] = {
+        {"STATUS", THB_REG_STATUS},         {"FREE_PBS", THB_REG_FREE_PBS},
+        {"IRQ_STATUS", THB_REG_IRQ_STATUS}, {"GC_VICTIMS", THB_REG_GC_VICTIMS},
+        {"CKPTS", ckpt::kRegCkpts},         {"CKPT_FAILS", ckpt::kRegCkptFails},
+        {"BAD_BLOCKS", THB_REG_BAD_BLOCKS}, {"RESERVE_STALLS", THB_REG_RESERVE_STALLS},
+        {"DRIVE_FULLS", THB_REG_DRIVE_FULLS}, {"CKPT_GEN", ckpt::kRegCkptGen},
+    };
+    std::string text;
+    for (const auto& [name, addr] : registers) {
+      text += std::string(text.empty() ? "" : ", ") + name + " " + hex(bench.read_reg(addr));
+    }
+    bench.fail("no flash command for 190,000 cycles with " + std::to_string(bench.outstanding()) +
+               " requests open: " + text);
+    throw TestAbort{};
+  }
+}
+
 // Host, GC, scrub and periodic checkpoints on 2 LBs and 10 PBs with program
 // and erase failures, DRAM read errors, backpressure on every port and power
 // losses at random points, under the model of the log
@@ -1552,7 +1584,7 @@ int test_anchor_soak(const Args& args) {
         bench.flash.fail_erase_of(bench.env.random() % (bench.drive.pb_count + kAnchorCount));
         ++erase_faults;
       }
-      bench.tick(span + bench.env.random() % span);
+      run_watched(bench, span + bench.env.random() % span);
 
       // No program failures in the recovery and its checkpoint, which the
       // recovery checks expect to commit
@@ -1564,7 +1596,7 @@ int test_anchor_soak(const Args& args) {
       bench.flash.config().program_fail = 0.002;
     }
     ckpt::random_source(bench, 2, 0.6, 0, 1000000000);
-    bench.tick(span);
+    run_watched(bench, span);
     bench.set_source(nullptr, 0);
     bench.flash.config().program_fail = 0.0;
     bench.set_gc_threshold(0);
