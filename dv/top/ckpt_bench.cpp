@@ -1485,6 +1485,15 @@ void CkptBench::power_cycle() {
   last_progress_ = cycle_;
 }
 
+void CkptBench::forget_writes() {
+  check(host_idle(), "host model reset with requests open");
+  lpns_.clear();
+  pending_.clear();
+  waiting_tokens_.clear();
+  token_unit_.clear();
+  host_units_.clear();
+}
+
 void CkptBench::recover(bool expect_ok) { run_recovery(expect_ok ? 1 : 0); }
 
 bool CkptBench::recover_either() { return run_recovery(-1); }

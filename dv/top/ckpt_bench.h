@@ -230,6 +230,9 @@ class CkptBench {
   }
   void flush();
   void power_cycle();
+  // Before a format of a drive that was in use: the host model forgets every
+  // write, so nothing is expected of the new drive's LPNs. The host must be idle.
+  void forget_writes();
   void recover(bool expect_ok = true);
   // Recovery that may end either way: true when it ended with RECOVER_DONE,
   // after the same checks as recover(true)

@@ -1390,8 +1390,9 @@ int test_anchor_suspect(const Args& args) {
     log.power_cycle();
     bench.check(!log.recover(), "recovery loaded a record with the prepared anchor unreadable");
 
-    // Format after the failed recovery
+    // Format after the failed recovery, of a drive whose data is given up
     log.power_cycle();
+    bench.forget_writes();
     const uint64_t base = log.format_generation();
     bench.check(base == 1 + 512, "the anchor heads give generation " + std::to_string(base) +
                                      ", want 1 + 512 from anchor 0");

@@ -27,10 +27,11 @@ TOP_KNOWN += soak_recover:6
 # anchor_soak seed 4: after the second recovery the host stops with 64
 # requests open and no flash command for 200,000 cycles (the watchdog).
 TOP_KNOWN += anchor_soak:4
-# anchor_log, anchor_erase_fail, anchor_suspect: not yet run to their end on
-# the merged design, whose simulation of 260 to 550 checkpoints each did not
-# finish before this list was last updated.
-TOP_KNOWN += anchor_log:1 anchor_erase_fail:1 anchor_suspect:1
+# anchor_log: passed on the design as first merged, not yet run to its end
+# on the latest merge (550 checkpoints). anchor_suspect: its last run failed
+# only in the map model after the final format, which was stale until the
+# bench forgot the given-up drive's writes; not rerun to its end since.
+TOP_KNOWN += anchor_log:1 anchor_suspect:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
