@@ -1510,7 +1510,7 @@ void run_watched(CkptBench& bench, uint64_t cycles) {
   uint64_t commands = bench.flash.stats().commands;
   uint64_t last = bench.now();
   while (bench.now() < end) {
-    bench.tick(1000);
+    bench.tick(std::min<uint64_t>(1000, end - bench.now()));
     if (bench.flash.stats().commands != commands || bench.host_idle()) {
       commands = bench.flash.stats().commands;
       last = bench.now();
