@@ -55,14 +55,15 @@ first cycle.
 
 Instrumented at ``-O0``, ``gc_dr4`` took 8.6 minutes of processor time,
 ``scrub_basic`` 1.9, ``ckpt_basic`` 1.6 and ``random_mix`` 0.14. Coverage
-therefore runs the lookup path's 26 tests (``TOP_LOOKUP_TESTS``, the lookup
-engine has no bench of its own) and
+therefore runs the lookup path's 26 tests (``TOP_LOOKUP_TESTS``) and
 ``write_basic``, ``write_outgrow``, ``write_heap_full``, ``write_mem_errors``,
 ``write_straddle``, ``format_refuse``, ``drive_full``, ``ckpt_basic``,
-``ckpt_flush_error``, ``recover_none``, ``scrub_basic``, ``cache_wr_refuse`` and
-``gc_r2``, all on seed 1. Every other unit reaches its figures from its own
-bench together with these runs. ``make coverage COV_TOP_RUNS=all`` takes every
-run of ``make test`` instead.
+``ckpt_flush_error``, ``recover_none``, ``scrub_basic``, ``cache_wr_refuse``
+and ``gc_r2``, all on seed 1. These reach the lookup engine and the top, which
+have no bench of their own, and every other unit counts its own bench together
+with them. The target's thresholds hold for this subset, so if a unit stays
+below 90% the subset has to grow. ``make coverage COV_TOP_RUNS=all`` takes
+every run of ``make test`` instead.
 
 Environment models
 ------------------
