@@ -27,11 +27,6 @@ TOP_KNOWN += soak_recover:6
 # anchor_soak seed 4: after the second recovery the host stops with 64
 # requests open and no flash command for 200,000 cycles (the watchdog).
 TOP_KNOWN += anchor_soak:4
-# anchor_log: passed on the design as first merged, not yet run to its end
-# on the latest merge (550 checkpoints). anchor_suspect: its last run failed
-# only in the map model after the final format, which was stale until the
-# bench forgot the given-up drive's writes; not rerun to its end since.
-TOP_KNOWN += anchor_log:1 anchor_suspect:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -118,7 +113,9 @@ test-top-lookup: build-top $(TOP_DIR)/ref_selftest $(TOP_DIR)/write_ref_selftest
 	TOP_ARGS="$(TOP_ARGS)" FIRST_FAIL="$(FIRST_FAIL)" dv/top/run_tests.sh $(TOP_DIR) $(JOBS) "$(TOP_SEEDS)" "$(TOP_EXTRA)" "" \
 	  $(TOP_LOOKUP_TESTS)
 
-# The recovery soak on more seeds than the suite's 1 and 2
+# The recovery soak on more seeds than the suite's 1 and 2. Seed 5 with
+# SOAK_ARGS="+power_cycles=4" fails: GC, scrub or a checkpoint is still busy
+# 2,000,000 cycles into the end checks.
 SOAK_SEEDS ?= 3 4 5 6
 SOAK_ARGS ?=
 
