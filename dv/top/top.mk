@@ -25,7 +25,8 @@ TOP_KNOWN += w4_scrub:1
 # second recovery's 17 replayed LUs can add to the answered writes.
 TOP_KNOWN += soak_recover:6
 # anchor_soak seed 4: after the second recovery the host stops with 64
-# requests open and no flash command for 200,000 cycles (the watchdog).
+# requests open and no flash command for 200,000 cycles (the watchdog). Seed 5
+# with +power_cycles=4 stops the same way.
 TOP_KNOWN += anchor_soak:4
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
