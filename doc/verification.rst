@@ -46,16 +46,17 @@ functions took the compiler about half an hour each. Split and at ``-O0``
 throughout, the build took 9.5 minutes of processor time (7.7 minutes of
 wall-clock time on three jobs of a shared machine). A file of the model
 (400 KB) compiles in 3.6 s at ``-O0``, 4.5 s at ``-O1`` and 4.6 s at ``-Os``,
-so ``-O1`` costs little and is kept for the runs, which take most of the
-target's time. A file of initial code (2.2 MB) takes 11 s at ``-O0`` and more
-than 4.5 minutes at ``-O1``. This bench starts from zeros rather than random
-values, because Verilator gives no edge on a synchronized reset whose random initial
-value is already low, and the flops behind it then hold random values in the
-first cycle.
+so ``-O1`` costs little. It pays back in the runs, which are three to five
+times faster than at ``-O0`` (``ckpt_basic`` 19 s of processor time against
+97 s, ``scrub_basic`` 22 s against 117 s, ``random_mix`` 2.9 s against
+8.4 s). A file of initial code (2.2 MB) takes 11 s at ``-O0`` and more than
+4.5 minutes at ``-O1``. This bench starts from zeros rather than random
+values, because Verilator gives no edge on a synchronized reset whose random
+initial value is already low, and the flops behind it then hold random values
+in the first cycle.
 
-Instrumented at ``-O0``, ``gc_dr4`` took 8.6 minutes of processor time,
-``scrub_basic`` 1.9, ``ckpt_basic`` 1.6 and ``random_mix`` 0.14. Coverage
-therefore runs the lookup path's 26 tests (``TOP_LOOKUP_TESTS``) and
+At ``-O0``, ``gc_dr4`` took 8.6 minutes of processor time, and the whole
+list of ``make test`` was not timed at ``-O1``. Coverage runs the lookup path's 26 tests (``TOP_LOOKUP_TESTS``) and
 ``write_basic``, ``write_outgrow``, ``write_heap_full``, ``write_mem_errors``,
 ``write_straddle``, ``format_refuse``, ``drive_full``, ``ckpt_basic``,
 ``ckpt_flush_error``, ``recover_none``, ``scrub_basic``, ``cache_wr_refuse``
@@ -63,7 +64,10 @@ and ``gc_r2``, all on seed 1. These reach the lookup engine and the top, which
 have no bench of their own, and every other unit counts its own bench together
 with them. The target's thresholds hold for this subset, so if a unit stays
 below 90% the subset has to grow. ``make coverage COV_TOP_RUNS=all`` takes
-every run of ``make test`` instead.
+every run of ``make test`` instead. At ``-O1`` the subset took 8.6 minutes
+of processor time in all, most of it in ``cache_wr_refuse`` (156 s),
+``gc_r2`` (73 s), ``drive_full`` (60 s) and ``write_heap_full`` (35 s), and
+each lookup test took 1 to 6 s.
 
 Environment models
 ------------------
