@@ -8,29 +8,23 @@ TOP_SEEDS ?= 1
 # Seeds that once found a design fault, and runs that fail on an open one
 # (see dv/top/README.rst)
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2 soak_recover:2
-# power_low: the lookup engine's enable is high on about 29% of cycles at 5%
-# lookup load, about 34 cycles per lookup against a budget of 11, and the
-# cache's on about 20%.
+# power_low: the lookup engine's enable is high on about 31% of cycles at 5%
+# lookup load, about 35 cycles per lookup against a budget of 11, and the
+# cache's on about 21%.
 TOP_KNOWN ?= power_low:1
-# power_mix: on its 4 LBs the update engine's enable is high on 10.45% of
-# cycles, just over the 10% limit, at a saturated rate of 39.7 cycles per
-# request; the figure against the target comes from make power-mix-full on the
-# mixed trace's 64 LBs.
-TOP_KNOWN += power_mix:1
-# anchor_suspect: at cycle 746,681 the image of generation 514 maps LPNs that
-# were written (0x96, 0x7c3, 0x4ec and more) to nothing, after the format went
-# on at generation 514. The build before the free-space merge fails the same
-# way. Cause not yet found.
-TOP_KNOWN += anchor_suspect:1
-# anchor_soak: WRITES reads 234 at cycle 124,000, where the writes answered
-# RspOk and those open at a power cycle give 217 to 228. The build before the
-# free-space merge fails the same way. Cause not yet found.
-TOP_KNOWN += anchor_soak:1
 # gc_scrub_fail: its stimulus does not hit the case. The scrub program it fails
 # comes more than 600,000 cycles after the host's failure and with two free
 # PBs, on this build and on the one before the free-space rules, so the test
 # stops at its check that the case was hit.
 TOP_KNOWN += gc_scrub_fail:1
+# soak_recover seed 6: WRITES reads 180 at the end checks, 11 above what the
+# second recovery's 17 replayed LUs can add to the answered writes.
+TOP_KNOWN += soak_recover:6
+# anchor_soak seed 4 stopped on an earlier build with the host waiting after a
+# checkpoint's release. The cause stays (the README's known issue of a pool
+# held at exactly the PBs kept for the next image), and seed 5 with
+# +power_cycles=4, outside the suite, still stops that way.
+TOP_KNOWN += anchor_soak:4
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -120,7 +114,9 @@ test-top-lookup: build-top $(TOP_DIR)/ref_selftest $(TOP_DIR)/write_ref_selftest
 	TOP_ARGS="$(TOP_ARGS)" FIRST_FAIL="$(FIRST_FAIL)" dv/top/run_tests.sh $(TOP_DIR) $(JOBS) "$(TOP_SEEDS)" "$(TOP_EXTRA)" "" \
 	  $(TOP_LOOKUP_TESTS)
 
-# The recovery soak on more seeds than the suite's 1 and 2
+# The recovery soak on more seeds than the suite's 1 and 2. Seed 5 with
+# SOAK_ARGS="+power_cycles=4" fails: GC, scrub or a checkpoint is still busy
+# 2,000,000 cycles into the end checks.
 SOAK_SEEDS ?= 3 4 5 6
 SOAK_ARGS ?=
 
