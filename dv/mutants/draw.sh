@@ -17,8 +17,10 @@ control_re='if \(|case|state|valid|ready|grant|_en|busy|full|empty|hit|miss|lock
 skip_re='^[[:space:]]*(//|$)|^[[:space:]]*(module|import|input|output|inout|parameter|localparam|typedef|logic|`|end|begin|else[[:space:]]*$)|THB_ASSERT|THB_COVER|[|][-=]>|[$]error|[$]fatal'
 
 [ -f "$table" ] || printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\n' > "$table"
-# Ids are never reused, also when a row has left the table
-next_id=$(awk -F'\t' 'NR > 1 { id = substr($1, 2) + 0; if (id > max) max = id } END { print max + 1 }' "$table")
+# Ids are never reused, also when a row has left the table: the README names
+# every row that left
+next_id=$( (cut -f1 "$table"; grep -o 'M[0-9][0-9]*' "$here/README.rst") |
+  awk '/^M[0-9]+$/ { id = substr($1, 2) + 0; if (id > max) max = id } END { print max + 1 }')
 
 candidates() {
   local class=$1
