@@ -25,10 +25,9 @@ LAYOUT_MACROS = fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x3
   fakeregfile_128x64 fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-# The register files have about 200 pins on one M4 edge. With a 2 um halo
-# the router could not get them past the M5 straps and left about 1,150
-# violations there, so we keep the platform's 10 um.
-export MACRO_PLACE_HALO = 10 10
+# A 10 um halo moved the router's violations at the register files' pins to
+# other macros and raised their count (syn/README.rst), so we keep 2 um.
+export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
