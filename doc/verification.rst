@@ -34,8 +34,9 @@ when a unit or the whole is below 90% of its lines or of its branches, when a
 cover point of ``dv/coverage`` is never hit, when a run fails that is not on a
 known list, when a shipped file has no points, or when a report is missing or
 has a line it cannot read. The lines left out of the figures are listed, each
-with its reason, in ``dv/coverage/exclusions.txt``. The target is part of the
-CI test command.
+with its reason, in ``dv/coverage/exclusions.txt``. The target is not part of
+the CI test command yet, because it fails on this build (the README's known
+issues say where).
 
 The instrumented model of the whole block is large, so its build is set up
 for a parallel compile. Verilator cuts the generated code into files of about
