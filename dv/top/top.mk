@@ -17,8 +17,9 @@ TOP_KNOWN ?= power_low:1
 # PBs, on this build and on the one before the free-space rules, so the test
 # stops at its check that the case was hit.
 TOP_KNOWN += gc_scrub_fail:1
-# soak_recover seed 6: WRITES reads 180 at the end checks, 11 above what the
-# second recovery's 17 replayed LUs can add to the answered writes.
+# soak_recover seed 6 fails its end checks: on this build FREE_PBS reads 3
+# where the block table holds 4 free entries; an earlier build read WRITES 11
+# above what the second recovery's replayed LUs can add. Cause not found.
 TOP_KNOWN += soak_recover:6
 # anchor_soak seed 4 stopped on an earlier build with the host waiting after a
 # checkpoint's release. The cause stays (the README's known issue of a pool
