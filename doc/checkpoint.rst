@@ -446,8 +446,8 @@ PB is then erased once per 2,048 checkpoints. Every checkpoint also erases the
 ``I`` PBs of the image it replaces. The pool is a queue, so a checkpoint takes
 its ``I`` PBs from the head and the ``I`` it releases join the tail, and when
 the host and GC take few PBs only the free PBs and the held image, ``FREE_PBS +
-I`` PBs, share these erases. Checkpoints with nothing programmed since the
-last one are skipped, so an idle drive wears nothing.
+I`` PBs, share these erases. Periodic and GC checkpoints with nothing
+programmed since the last one are skipped, so an idle drive wears nothing.
 
 With one checkpoint a minute (``CKPT_PERIOD`` 60,000,000 at ``TS_PRESCALE``
 532, 525,600 checkpoints a year, each with something written since the last):
@@ -485,7 +485,7 @@ a year, one checkpoint every three hours, and ``LB_COUNT`` 2^24, ``HEAP_SIZE``
 
 GC asks for a checkpoint when its victim is barred, and a victim can be barred
 only when it was opened after the newest checkpoint or holds units that were
-not committed at it. A checkpoint with nothing new is skipped, so at worst GC
+not committed at it. A GC checkpoint with nothing new is skipped, so at worst GC
 gets one checkpoint for every PB that is filled. Each costs two anchor units
 and ``I`` pool erases, so the pool then wears ``1 + I`` times as fast as from
 the data alone, and each anchor PB is erased once per 2,048 PBs filled. At one

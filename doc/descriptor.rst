@@ -209,7 +209,9 @@ It checks what it reads and decodes for p, not the whole descriptor.
 * The descriptor's start plus 16 bytes lies beyond ``HEAP_BASE + HEAP_SIZE``.
 
 An uncorrectable ECC error or an AXI error on any line the lookup reads answers
-``RspErrMem`` instead.
+``RspErrMem`` instead. A corrupt descriptor near the heap's end can make the
+lookup read lines past ``HEAP_BASE + HEAP_SIZE``, and a read error there
+answers ``RspErrMem``.
 
 Updates and canonical form
 --------------------------

@@ -76,7 +76,7 @@ Ports
      - flash command handshake
    * - ``flash_cmd_o``
      - out
-     - 1010
+     - 1138
      - ``thb_flash_cmd_t``, see below
    * - ``flash_cpl_valid_i`` / ``flash_cpl_ready_o``
      - in / out
@@ -84,7 +84,7 @@ Ports
      - flash completion handshake
    * - ``flash_cpl_i``
      - in
-     - 882
+     - 1010
      - ``thb_flash_cpl_t``, see below
    * - ``psel_i``, ``penable_i``, ``pwrite_i``
      - in
@@ -571,7 +571,11 @@ Software places four regions in DRAM through the configuration registers. The
 directory holds ``LB_COUNT`` 32-bit entries from ``DIR_BASE``. The heap spans
 ``HEAP_SIZE`` bytes from ``HEAP_BASE`` and holds the descriptors. The block
 table and the checkpoint staging area start at ``BLOCK_BASE`` and
-``CKPT_BASE``. Regions must not overlap and must be 64-byte aligned. The 32-bit
+``CKPT_BASE``. Regions must not overlap and must be 64-byte aligned, and each
+region takes its size rounded up to a multiple of 4 KiB, because checkpoints
+and recovery move every region in whole 4 KiB units from its base. The heap is
+used in 8 KiB chunks. Its first chunk and a tail shorter than a chunk hold no
+descriptor (see :doc:`heap`, "Chunks and the bump region"). The 32-bit
 directory entry counts 16-byte granules, so the heap reaches at most 64 GiB;
 past that the heap is exhausted.
 
@@ -941,7 +945,9 @@ drive that was in use. Software then sets
 ``CTRL.ENABLE``. After a power loss or any other reset, the drive is brought
 back by ``CMD.RECOVER`` instead (see :doc:`recovery`), which loads the newest
 checkpoint and replays what was written since. Clearing ``CTRL.ENABLE`` stops
-the translation ports from accepting; work already accepted completes. All
+the request, release and size ports. Accepted work completes, except that a
+write still waiting for its size waits, like every release, until
+``CTRL.ENABLE`` is set again. All
 cached state is lost at reset, so software flushes nothing across it.
 
 Test enable

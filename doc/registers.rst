@@ -44,7 +44,8 @@ see :doc:`interface`), ``pready_o`` is low and no transfer takes place. A
 transfer whose setup phase fell in reset is decoded in its first access cycle
 after reset and completes in the next cycle, with one wait state. A transfer
 cut by reset has no effect unless its access phase finished before reset was
-asserted.
+asserted. A transfer that the master still presents when reset ends is decoded
+in its first access cycle after reset, wherever its setup phase fell.
 
 Access types
 ------------
@@ -152,7 +153,7 @@ Offsets are byte addresses. Every register resets to the value shown.
      - ``HEAP_SIZE_LO``
      - RW-L
      - 0
-     - heap size in bytes [31:0]
+     - heap size in bytes [31:0] (see :doc:`interface`, "DRAM layout")
    * - 0x054
      - ``HEAP_SIZE_HI``
      - RW-L
@@ -379,7 +380,7 @@ Bits above 3 are ignored.
      - ``format_busy_i``
      - 0 only
    * - 1
-     - ``CHECKPOINT``
+     - ``CHECKPOINT`` (runs even with nothing written since the last one)
      - ``checkpoint``
      - ``ckpt_busy_i``
      - 0 or 1
