@@ -275,8 +275,12 @@ commit's status, slot and PUA. A commit must only name a tag whose LU has been
 sent on ``host_lu``. Every write is carried out, so the front end never sends
 ``RspErrWrite``. The status stays defined in ``thb_pkg``.
 
-``flush_o`` is high while some LB has a host lookup waiting behind a marker
-whose LU has been transferred to the packer and not yet committed.
+``flush_o`` is high while a request waits for an LU that has been transferred
+to the packer and not yet committed. That is a host lookup behind the LU's
+marker, or a later write to the LU's LPN, which is held from the packer until
+the commit. Without the flush, a batch that never times out could wait for
+that LU for good, for example when every tag is taken by writes and one of
+them rewrites an LPN of the open batch.
 
 Where requests meet
 -------------------

@@ -56,6 +56,7 @@ module thb_fe_tag_table
     output logic [NumTags-1:0]           lookup_unlocked_o,
     output logic [NumTags-1:0]           write_open_o,
     output logic [NumTags-1:0]           write_packed_o,
+    output logic                         rewrite_held_o,
     output logic [NumTags-1:0]           fence_o,
     output logic                         busy_o
 );
@@ -137,6 +138,10 @@ module thb_fe_tag_table
   end
 
   assign write_open_o = write_open;
+
+  // A packed write stops being the last of its LPN only when a later write to
+  // that LPN arrives, which then waits for its commit
+  assign rewrite_held_o = ((write_packed_o & ~is_last_q) != '0);
   assign lookup_queued_o = lookup_queued;
   assign lpn_o = lpn_q;
 
@@ -383,6 +388,7 @@ module thb_fe_tag_table
   `THB_ASSERT(last_lookup_unique, $onehot0(lookup_match))
   `THB_COVER(same_lpn_held, req_take_write && (last_match != '0))
   `THB_COVER(lookup_ahead_held, req_take_write && (lookup_match != '0))
+  `THB_COVER(rewrite_behind_packed, rewrite_held_o)
   `THB_COVER(tag_in_use, req_valid_i && !req_tag_free)
   `THB_COVER(release_dropped, bad_release_o)
 
