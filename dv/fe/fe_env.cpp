@@ -1391,12 +1391,29 @@ void Env::CheckFlush() {
     behind[seq] = start;
     if (t - start >= kFlushWindow) long_wait = true;
   }
+
+  // A write to the LPN of a packed, uncommitted write is held until that commit
+  for (const auto& [seq, m] : markers_) {
+    if (!m.packed) continue;
+    for (auto later = markers_.upper_bound(seq); later != markers_.end(); ++later) {
+      if (later->second.lpn != m.lpn) continue;
+      cond = true;
+      auto since = behind_since_.find(later->first);
+      const uint64_t start = since == behind_since_.end() ? t : since->second;
+      behind[later->first] = start;
+      if (t - start >= kFlushWindow) long_wait = true;
+      break;
+    }
+  }
   behind_since_.swap(behind);
 
   if (cycle_ >= debug_from_ && cycle_ <= debug_to_) {
     printf("  [%llu] flush %d cond %d:", static_cast<unsigned long long>(cycle_), out_.flush, cond);
     for (const auto& [seq, start] : behind_since_) {
-      printf(" L%d since %llu", waiting_lookups_[seq], static_cast<unsigned long long>(start));
+      auto lookup = waiting_lookups_.find(seq);
+      const bool is_lookup = lookup != waiting_lookups_.end();
+      printf(" %c%d since %llu", is_lookup ? 'L' : 'W', is_lookup ? lookup->second : markers_[seq].tag,
+             static_cast<unsigned long long>(start));
     }
     printf("\n");
   }
@@ -1406,9 +1423,9 @@ void Env::CheckFlush() {
   if (flush_cond_hist_.size() > kFlushWindow) flush_cond_hist_.pop_front();
   bool none = true;
   for (bool c : flush_cond_hist_) none = none && !c;
-  if (long_wait && !out_.flush) Fail("flush_o low while a lookup has waited behind a packed write");
+  if (long_wait && !out_.flush) Fail("flush_o low while a request has waited behind a packed write");
   if (none && flush_cond_hist_.size() == kFlushWindow && out_.flush) {
-    Fail("flush_o high with no lookup waiting behind a packed write");
+    Fail("flush_o high with no request waiting behind a packed write");
   }
 }
 

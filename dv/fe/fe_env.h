@@ -414,7 +414,7 @@ class Env {
   std::deque<uint64_t> expect_bad_size_;
   std::deque<uint64_t> expect_bad_release_;
   std::deque<bool> flush_cond_hist_;
-  std::map<uint64_t, uint64_t> behind_since_;  // lookup sequence -> first cycle behind a packed write
+  std::map<uint64_t, uint64_t> behind_since_;  // request sequence -> first cycle behind a packed write
   bool host_transfer_prev_ = false;
   std::vector<TraceEntry> trace_;
   bool trace_on_ = true;

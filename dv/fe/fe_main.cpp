@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <iterator>
 #include <map>
 #include <string>
 
@@ -303,6 +304,89 @@ int TestDr3(const Args& a) {
   }
   for (int i = 0; i < 8; ++i) WaitFor(env, Ev::kRspFire, 10 + i, t0, 3000);
   WaitFor(env, Ev::kRspFire, 20, t0, 3000);
+
+  Finish(env);
+  env.PrintCoverage();
+  return env.errors();
+}
+
+// ---------------------------------------------------------------------------
+// A rewrite held behind a packed write closes the batch, with every tag in use
+// and batches that close only when full or on flush_o
+// ---------------------------------------------------------------------------
+
+// Sends writes on tags 0 to 63, each size 1 to 20 cycles after its request
+void WriteAllTags(Env& env, const uint64_t (&lpns)[fe::kNumTags]) {
+  const uint64_t t0 = env.cycle();
+  for (int tag = 0; tag < fe::kNumTags; ++tag) env.PushRequest(kWrite, tag, lpns[tag]);
+  int64_t size_due[fe::kNumTags];
+  std::fill(std::begin(size_due), std::end(size_due), -1);
+  int sized = 0;
+  for (uint64_t i = 0; i < 5000 && sized < fe::kNumTags && !env.fatal(); ++i) {
+    for (int tag = 0; tag < fe::kNumTags; ++tag) {
+      if (size_due[tag] == -1) {
+        const int64_t fire = env.Find(Ev::kReqFire, tag, t0);
+        if (fire >= 0) size_due[tag] = fire + env.rng.Range(1, 20);
+      }
+      if (size_due[tag] >= 0 && static_cast<uint64_t>(size_due[tag]) <= env.cycle()) {
+        env.PushSize(tag, 4096);
+        size_due[tag] = -2;
+        ++sized;
+      }
+    }
+    env.Tick();
+  }
+  Expect(env, sized == fe::kNumTags, "not every write request was taken");
+}
+
+int TestRewriteFlush(const Args& a) {
+  Knobs k = QuietKnobs();
+  k.auto_sizes = false;
+  k.timeout_close = false;
+  k.program_min = 200;
+  k.program_max = 400;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(3);
+  env.Run(10);
+
+  // A full batch closes by itself
+  uint64_t lpns[fe::kNumTags];
+  uint64_t t0 = env.cycle();
+  for (int tag = 0; tag < fe::kNumTags; ++tag) lpns[tag] = 1000 + static_cast<uint64_t>(tag);
+  WriteAllTags(env, lpns);
+  for (int tag = 0; tag < fe::kNumTags; ++tag) WaitFor(env, Ev::kRspFire, tag, t0, 20000);
+  Expect(env, env.cov().full_closes == 1 && env.cov().flush_closes == 0, "first batch not closed as full");
+  env.Run(100);
+
+  // The 41st write rewrites the first one's LPN and is held, so the batch
+  // holds 63 LUs and no tag is left for a lookup
+  constexpr int kRewrite = 40;
+  t0 = env.cycle();
+  for (int tag = 0; tag < fe::kNumTags; ++tag) lpns[tag] = 2000 + static_cast<uint64_t>(tag);
+  lpns[kRewrite] = 2000;
+  WriteAllTags(env, lpns);
+  for (int tag = 0; tag < fe::kNumTags; ++tag) {
+    if (tag != kRewrite) WaitFor(env, Ev::kRspFire, tag, t0, 20000);
+  }
+  const uint64_t flush_closes = env.cov().flush_closes;
+  Expect(env, flush_closes > 0, "the batch behind the held rewrite did not close on flush_o");
+  const int64_t commit0 = env.Find(Ev::kCommitFire, 0, t0);
+  const int64_t lu40 = WaitFor(env, Ev::kHostLuFirstValid, kRewrite, t0, 100);
+  Expect(env, commit0 >= 0 && lu40 > commit0, "the rewrite reached the packer before the first write committed");
+
+  // Alone in its batch, the rewrite waits for more LUs; a lookup of its LPN
+  // behind it closes that batch too
+  WaitFor(env, Ev::kRspFire, 0, t0, 100);
+  env.Run(2 * env.knobs.rel_delay_max + 10);
+  Expect(env, env.tag(kRewrite).state == fe::TagState::kWritePacked, "the rewrite left the packer on its own");
+  const uint64_t t1 = env.cycle();
+  env.PushRequest(kLookup, 0, 2000);
+  const int64_t commit40 = WaitFor(env, Ev::kCommitFire, kRewrite, t1, 5000);
+  const int64_t issue = WaitFor(env, Ev::kLkReqFirstValid, 0, t1, 5000);
+  Expect(env, commit40 >= 0 && issue > commit40, "lookup of the rewritten LPN sent before the rewrite committed");
+  WaitFor(env, Ev::kRspFire, kRewrite, t1, 200);
+  WaitFor(env, Ev::kRspFire, 0, t1, 200);
+  Expect(env, env.cov().flush_closes > flush_closes, "the rewrite's batch did not close on flush_o");
 
   Finish(env);
   env.PrintCoverage();
@@ -774,7 +858,7 @@ int main(int argc, char** argv) {
       {"fe_latency", TestLatency}, {"fe_dr3", TestDr3},           {"fe_background", TestBackground},
       {"fe_errors", TestErrors},   {"fe_reset", TestReset},       {"fe_clock_enable", TestClockEnable},
       {"fe_writes", TestWrites},   {"fe_excl_bound", TestExclBound}, {"fe_lock_full", TestLockFull},
-      {"fe_full", TestFull},
+      {"fe_full", TestFull},       {"fe_rewrite_flush", TestRewriteFlush},
   };
   auto it = tests.find(test);
   int errors = 1;
