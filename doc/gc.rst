@@ -393,7 +393,9 @@ Errors
      - ``mem_err`` and ``read_uncorrectable`` pulse, no further reads are sent
        and records not yet looked up are dropped. Once the reads and lookups
        in flight are done, GC retires the victim with ``BlkBad`` (raised only
-       while ``hold_i`` is low) and does not erase it.
+       while ``hold_i`` is low) and does not erase it. The scan of the next
+       victim starts from unit 0 as usual, and one whose ``curpgs`` is 0 is
+       erased without a read.
    * - background answer other than ``RspOk`` or ``RspUnmapped``
      - the LU is skipped and the scan goes on (see `Failed lookups`_). The
        front end and lookup engine count the error themselves, so GC raises

@@ -347,10 +347,10 @@ module thb_gc
     endcase
   end
 
-  // Read errors give the victim up. The mark of the last victim is kept until
-  // the next one starts, because it also keeps the reads stopped while the
-  // next one waits at the erase bar. A victim with an uncorrectable read is
-  // also retired as bad, so it is not lost unseen.
+  // Read errors give the victim up, and the stop ends its read scan for good.
+  // The mark of the last victim is kept until the next one starts. A victim
+  // with an uncorrectable read is also retired as bad, so it is not lost
+  // unseen.
   always_comb begin
     abandon_d = abandon_q;
     retire_d  = retire_q;
@@ -696,6 +696,8 @@ module thb_gc
     end
   end
 
+  `THB_ASSERT(read_in_scan,
+              flash_cmd_valid_o && flash_cmd_o.op == FlashReadOob |-> state_q == GcScan)
   `THB_ASSERT(erase_after_resolve, erase_fire |-> resolved_q && snap_q == '0 && !abandon_q)
   `THB_ASSERT(retire_only_unreadable, retire_load |-> !erase_fire && abandon_q)
   `THB_ASSERT(one_erase_per_victim, erase_fire |-> erases_q == '0)

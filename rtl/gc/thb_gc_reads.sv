@@ -110,11 +110,15 @@ module thb_gc_reads
   assign erase_issue = ready_i && erase_req_i && !erase_busy_q && (free_q == '1) && cmd_room;
   assign erase_taken_o = erase_issue;
 
+  // A stopped scan is ended for good, so that the next victim, which may be
+  // erased without a scan, never reads on from where this one stopped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unit_q <= UnitCountW'(2 ** UnitW);
     end else if (start_i) begin
       unit_q <= '0;
+    end else if (stop_i) begin
+      unit_q <= UnitCountW'(2 ** UnitW);
     end else if (read_issue) begin
       unit_q <= unit_q + 1'b1;
     end
@@ -355,6 +359,7 @@ module thb_gc_reads
   `THB_ASSERT(one_issue, !(read_issue && erase_issue))
   `THB_ASSERT(start_when_idle, start_i |-> idle_o && !erase_busy_q)
   `THB_ASSERT(erase_after_reads, erase_issue |-> unit_q[UnitW] || stop_i)
+  `THB_ASSERT(stop_ends_scan, stop_i && !start_i |=> unit_q[UnitW])
   `THB_ASSERT(erase_cpl_tag, cpl_erase |-> cpl_tag_q == EraseTag)
 
 endmodule
