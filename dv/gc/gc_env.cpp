@@ -356,6 +356,7 @@ void Env::Sample() {
   // Block table
   if (top_->victim_req_valid_o && victim_ready_) {
     if (victim_rsp_delay_ >= 0) Error("victim request while one is answered");
+    if (reads_out_ != 0 || cpl_valid_) Error("victim request with OOB reads of the last victim outstanding");
     if (current_ >= 0) {
       Victim& v = victims_[current_];
       if (!v.blk_op_seen) {
@@ -423,7 +424,9 @@ void Env::Sample() {
     if (cpl_op_ == kOpReadOob) ScanEvent();
     if (cpl_op_ == kOpReadOob && GetBits(cpl_words_.data(), cplbit::kStatus, 3) == kFlashUncorrectable) {
       ++stats.uncorrectable_cpls;
-      if (current()) current()->read_failed = true;
+      Victim* v = current();
+      if (v && !v->read_failed) v->fail_cycle = cycle_;
+      if (v) v->read_failed = true;
     }
     if (cpl_op_ == kOpReadOob && hold_) ++stats.work_in_hold;
     if (cpl_op_ == kOpErase) {
@@ -765,9 +768,14 @@ void Env::OnRead(int tag, uint64_t pua) {
     return;
   }
   const int u = static_cast<int>(pua & 1023);
-  if (u == 0) StartScan(*v);
+  if (u == 0) {
+    StartScan(*v);
+  } else if (v->units_read.empty() || u != *v->units_read.rbegin() + 1) {
+    Error("unit " + std::to_string(u) + " read out of unit order, or with no scan from unit 0");
+  }
   if (v->units_read.count(u)) Error("unit " + std::to_string(u) + " read twice in one scan");
   v->units_read.insert(u);
+  v->last_read_cycle = cycle_;
   flash_pending_.push_back(
       {cycle_ + static_cast<uint64_t>(Range(knobs.read_lat_min, knobs.read_lat_max)), tag, pua, kOpReadOob});
 }

@@ -108,6 +108,8 @@ struct Victim {
   int err_scans = 0;         // earlier scans with a failed lookup
   bool parked = false;       // returned with BlkClose
   bool read_failed = false;  // an OOB read came back uncorrectable
+  uint64_t fail_cycle = 0;   // the first uncorrectable completion
+  uint64_t last_read_cycle = 0;
   bool retired = false;      // BlkBad without an erase
   bool interrupted = false;  // a reset cut the last scan short
   // Resolution: tags held when curpgs reached zero, with their release counts then

@@ -165,6 +165,43 @@ bool Uncorrectable(const Args& a) {
   return Finish(env, "uncorrectable");
 }
 
+// An uncorrectable read in the middle of a slow scan, with reads still to
+// issue, followed by a victim with curpgs 0 and a full one. The reads stop at
+// the failure, the empty victim is erased without a read and the full one is
+// read from unit 0.
+bool UncorrectableEmpty(const Args& a) {
+  Knobs k;
+  k.read_lat_min = 1500;
+  k.read_lat_max = 2000;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  const int failing = env.AddVictim(1400);
+  env.knobs.p_valid = 0.0;
+  const int empty = env.AddVictim(1401);
+  env.knobs.p_valid = 0.7;
+  const int full = env.AddVictim(1402);
+  gc::Victim& first = env.victim(failing);
+  const int bad_unit = 850 + static_cast<int>(a.seed % 100);
+  first.units[bad_unit].kind = 2;
+  first.uncorrectable = true;
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 4);
+
+  const gc::Victim& v0 = env.victim(failing);
+  const gc::Victim& v1 = env.victim(empty);
+  const gc::Victim& v2 = env.victim(full);
+  Expect(env, v0.read_failed && v0.retired && !v0.erased, "the failing victim retired without an erase");
+  Expect(env, static_cast<int>(v0.units_read.size()) < gc::kUnits, "the failure came after the last read was sent");
+  // The completion is registered before it stops the reads, so a read sent in
+  // the next cycle may still go out
+  Expect(env, v0.last_read_cycle <= v0.fail_cycle + 2, "reads of the failing victim went on after the failure");
+  Expect(env, v1.scans == 0 && v1.units_read.empty(), "the victim with curpgs 0 was read");
+  Expect(env, v1.erased && v1.blk_op_seen, "the victim with curpgs 0 erased");
+  Expect(env, v2.scans == 1 && v2.erased && v2.blk_op_seen, "the full victim scanned once and erased");
+  Expect(env, env.stats.erases == 2, "two erases");
+  return Finish(env, "uncorrectable_empty");
+}
+
 // Erase failures become BlkBad
 bool EraseFail(const Args& a) {
   Knobs k;
@@ -468,7 +505,7 @@ int main(int argc, char** argv) {
   const std::map<std::string, std::function<bool(const Args&)>> tests = {
       {"basic", Basic},         {"random", Random},       {"races", Races},
       {"fence", Fence},         {"empty", Empty},         {"uncorrectable", Uncorrectable},
-      {"erase_fail", EraseFail}, {"lookup_err", LookupErr}, {"lookup_err_once", LookupErrOnce}, {"update_fail", UpdateFail},
+      {"uncorrectable_empty", UncorrectableEmpty}, {"erase_fail", EraseFail}, {"lookup_err", LookupErr}, {"lookup_err_once", LookupErrOnce}, {"update_fail", UpdateFail},
       {"not_found", NotFound},  {"reset", Reset},         {"poll_backoff", PollBackoff},
       {"perf", Perf},
       {"slow_flash", SlowFlash}, {"disabled", Disabled},
