@@ -423,6 +423,7 @@ void FlashModel::accept_read_dram(const FlashCmd& cmd, Pending& pending) {
   ++stats_.dram_reads;
   if (!dram_write_) error(where(cmd) + ": the flash model has no DRAM to write");
   const Unit* found = unit(cmd.pua);
+  check_programmed_read(cmd, found);
   if (erase_failed(cmd.pua >> 10)) {
     pending.status = kFlashUncorrectable;
     return;
@@ -468,6 +469,19 @@ void FlashModel::accept_erase(const FlashCmd& cmd, Pending& pending) {
   }
 }
 
+// The write path, GC and scrub read only units they programmed: never an
+// erased unit, and never a PB while its erase is in flight. Recovery (the
+// checkpoint client) reads past the programmed units by design.
+void FlashModel::check_programmed_read(const FlashCmd& cmd, const Unit* found) {
+  if ((cmd.id >> 6) == kFlashClientCkpt) return;
+  const Pb* block = pb(cmd.pua >> 10);
+  if (block != nullptr && block->erase_pending) {
+    error(where(cmd) + ": read of a PB whose erase is in flight");
+  } else if (found == nullptr) {
+    error(where(cmd) + ": read of a unit with no program since its PB's erase");
+  }
+}
+
 // Every unit of a PB whose last erase failed reads uncorrectable
 bool FlashModel::erase_failed(uint64_t pbn) const {
   auto block = pbs_.find(pbn);
@@ -477,6 +491,7 @@ bool FlashModel::erase_failed(uint64_t pbn) const {
 void FlashModel::accept_read(const FlashCmd& cmd, Pending& pending) {
   ++stats_.reads;
   const Unit* found = unit(cmd.pua);
+  check_programmed_read(cmd, found);
   if (erase_failed(cmd.pua >> 10)) {
     pending.status = kFlashUncorrectable;
     return;

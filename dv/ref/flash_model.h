@@ -29,6 +29,8 @@ constexpr unsigned kFlashCplWords = (kFlashCplBits + 31) / 32;
 constexpr unsigned kUnitsPerPb = 1024;
 constexpr unsigned kPuBytes = 4096;
 constexpr uint64_t kFlashPuaNull = (uint64_t{1} << 40) - 1;
+// Flash client of checkpoint, format and recovery (id[7:6])
+constexpr unsigned kFlashClientCkpt = 3;
 
 enum FlashOp : unsigned {
   kFlashReadOob = 0,
@@ -225,6 +227,7 @@ class FlashModel {
   void accept_program_dram(const FlashCmd& cmd, Pending& pending);
   void accept_read_dram(const FlashCmd& cmd, Pending& pending);
   void check_erased_unit(const FlashCmd& cmd, Pb& block);
+  void check_programmed_read(const FlashCmd& cmd, const Unit* found);
   std::vector<uint32_t> read_pu(uint64_t addr) const;
   void complete(const Pending& pending);
   std::string where(const FlashCmd& cmd) const;

@@ -713,6 +713,7 @@ void SysBench::flash_completion(const uint32_t* words) {
   if (found == inflight_.end()) return;
   const FlashCmd cmd = found->second;
   inflight_.erase(found);
+  if (on_completion) on_completion(cmd, status);
   const unsigned client = cmd.id >> 6;
   if (cmd.op == kFlashErase && client == kClientGc) {
     victims_[cmd.pua >> 10].erased = true;
@@ -1077,23 +1078,29 @@ void SysBench::check_invariants(unsigned max_lookups) {
     const unsigned state = (word1 >> 16) & 7;
     const FlashModel::Pb* block = flash.pb(pb);
     const std::string at = "block table entry of PB " + std::to_string(pb);
-    if (block != nullptr && block->bad) {
-      check(state == 5, at + ": state " + std::to_string(state) + ", want 5 (bad)");
-      continue;
-    }
     const unsigned want = referenced.count(pb) ? referenced[pb] : 0;
 
-    // A failed program leaves the PB bad. The LUs it took before stay valid,
-    // but the counts of a bad PB no longer move, so only its state is checked.
+    // A bad PB keeps counting: curpgs follows the LPNs that still resolve to
+    // it and pending its commits. After a failed erase the flash no longer
+    // shows what was programmed, so maxpgs is left alone there.
     bool failed = false;
     if (block != nullptr) {
       for (const auto& [index, unit] : block->units) {
         failed = failed || unit.state == FlashModel::UnitState::kFailed;
       }
     }
-    if (failed || retired.count(pb) != 0) {
-      check(state == 5, at + ": state " + std::to_string(state) + ", want 5 (bad) after " +
-                            (failed ? "a failed program" : "its retirement"));
+    const bool erase_failed = block != nullptr && block->bad;
+    if (erase_failed || failed || retired.count(pb) != 0) {
+      const char* why = erase_failed ? "a failed erase" : failed ? "a failed program" : "its retirement";
+      check(state == 5, at + ": state " + std::to_string(state) + ", want 5 (bad) after " + why);
+      check(partial || curpgs == want, at + ": bad PB with curpgs " + std::to_string(curpgs) +
+                                           ", " + std::to_string(want) + " LPNs resolve to it");
+      check(pending == 0, at + ": bad PB with pending " + std::to_string(pending) + " at idle");
+      if (!erase_failed) {
+        const uint64_t lus = block == nullptr ? 0 : block->lus;
+        check(maxpgs == lus, at + ": bad PB with maxpgs " + std::to_string(maxpgs) + ", " +
+                                 std::to_string(lus) + " LUs programmed since its erase");
+      }
       continue;
     }
     const uint64_t lus = block == nullptr ? 0 : block->lus;

@@ -174,6 +174,7 @@ class SysBench {
   std::vector<uint64_t> written() const;
   unsigned draw_size();
   uint64_t writes_ok() const { return writes_ok_; }
+  uint64_t writes_accepted() const { return tokens_; }
   uint64_t lookups_done() const { return lookups_done_; }
   int tag_of_last() const { return last_tag_; }
   bool tag_waits(int tag, uint64_t lpn) const {
@@ -203,6 +204,8 @@ class SysBench {
   std::function<void(const FlashCmd& cmd, const Oob& oob)> on_gc_read;
   std::function<void(const FlashCmd& cmd)> on_program;
   std::function<void(uint64_t pb)> on_erase;
+  // Every completion the block takes, with its command
+  std::function<void(const FlashCmd& cmd, unsigned status)> on_completion;
   const std::vector<FlashCmd>& programs() const { return programs_; }
   const std::vector<uint64_t>& program_cycles() const { return program_cycles_; }
   const std::vector<Copy>& copies() const { return copies_; }
