@@ -20,6 +20,7 @@ int test_anchor_suspect(const Args& args);
 int test_anchor_gc_barred(const Args& args);
 int test_anchor_space_rule(const Args& args);
 int test_anchor_soak(const Args& args);
+int test_batch_hold_close(const Args& args);
 }  // namespace thb::top
 
 namespace {
@@ -131,6 +132,7 @@ const Test kTests[] = {
     {"anchor_gc_barred", test_anchor_gc_barred},
     {"anchor_space_rule", test_anchor_space_rule},
     {"anchor_soak", test_anchor_soak},
+    {"batch_hold_close", test_batch_hold_close},
 };
 
 }  // namespace

@@ -26,6 +26,9 @@ TOP_KNOWN += soak_recover:6
 # held at exactly the PBs kept for the next image), and seed 5 with
 # +power_cycles=4, outside the suite, still stops that way.
 TOP_KNOWN += anchor_soak:4
+# batch_hold_close: with BATCH_TIMEOUT 0 a burst of 64 writes holding one
+# rewrite of an LPN is never answered (STATUS 0x1, no response in 19,360 cycles).
+TOP_KNOWN += batch_hold_close:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -35,7 +38,7 @@ TOP_SOURCES := dv/top/env.cpp dv/top/drive.cpp dv/top/bench.cpp dv/top/tests_des
 TOP_SOURCES += dv/top/sys_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cpp \
   dv/ref/comp_sizes.cpp
 TOP_SOURCES += dv/top/ckpt_bench.cpp dv/top/tests_ckpt.cpp dv/top/tests_recovery.cpp dv/top/tests_space.cpp
-TOP_SOURCES += dv/top/tests_anchor.cpp
+TOP_SOURCES += dv/top/tests_anchor.cpp dv/top/tests_ports.cpp
 TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
@@ -57,6 +60,7 @@ TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_er
 TOP_TESTS := soak_recover recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \
   recover_w5_record recover_w5_both recover_err_write ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc \
   recover_w3_unc0 ckpt_retry_order
+TOP_TESTS := batch_hold_close $(TOP_TESTS)
 
 # LBs of the sequential fill in seq-fill-top, the figure the README quotes,
 # and further plusargs for it
