@@ -280,7 +280,10 @@ to the packer and not yet committed. That is a host lookup behind the LU's
 marker, or a later write to the LU's LPN, which is held from the packer until
 the commit. Without the flush, a batch that never times out could wait for
 that LU for good, for example when every tag is taken by writes and one of
-them rewrites an LPN of the open batch.
+them rewrites an LPN of the open batch. A write held that way also keeps
+``flush_o`` high from its own transfer to its commit. It was held out of a
+batch it would have helped to fill, so no other LU may come to close the
+batch it joins.
 
 Where requests meet
 -------------------

@@ -182,8 +182,8 @@ compressed size follows on ``csz_i``; a size for a tag that is not a write
 waiting for its size is dropped, counted (``BAD_SIZE``) and raises
 ``REQ_ERR``. Once its size is in, the LU joins the host batch of the write
 packer, which closes the batch when it holds 64 LUs, when a lookup or a later
-write to the same LPN waits for one of its LUs, or after ``BATCH_TIMEOUT``
-cycles without a new LU. The batch
+write to the same LPN waits for one of its LUs, when it holds such a later
+write, or after ``BATCH_TIMEOUT`` cycles without a new LU. The batch
 is sorted by LPN, packed into PUs and programmed. When its programs have
 completed, the update engine commits it one LB at a time, and each write is
 answered with ``RspOk`` and the LU's new PUA and slot. A write whose LB group
@@ -447,8 +447,9 @@ the end of every scan, and the scrub stream closes its batch at the LU with
 ``lb_last`` and takes no LU of the next LB before that batch has closed. Host
 writes still wait for 64 LUs, a checkpoint or GC's close, or for a request
 that cannot go on before one of them commits: a lookup behind them, or a later
-write to the LPN of one of them. Note that such a write goes to the packer
-only after that commit, and then waits in the next batch like any other.
+write to the LPN of one of them. Such a write goes to the packer only after
+that commit and closes the batch it joins as well, so 64 writes on every tag
+are all answered even when one of them rewrites the LPN of another.
 
 Remaining cases
 ~~~~~~~~~~~~~~~

@@ -45,8 +45,8 @@ A batch holds at most 64 LUs. It closes when one of these holds:
      - every batch that is not empty, counting an LU taken in the cycle before
 
 Note that ``flush_i`` is a level: while it stays high, every LU that arrives
-closes a batch of its own. The front end holds it only until the LU that a
-request waits for commits, so this is rare.
+closes a batch of its own. The front end holds it only while a request waits
+for an LU in the packer or a held rewrite is in the packer, so this is rare.
 
 A close moves the sorted batch into a free bank in one cycle. A bank counts as
 free once its last LU has left the output pipeline (see "Checkpoint hold and

@@ -58,8 +58,8 @@ Front end to packer
 
 ``host_lu`` (``thb_host_lu_t``: tag, LPN, size) carries one host LU whose size
 has arrived. ``flush`` is high while a host lookup waits behind a marker whose LU
-the packer holds, or a later write to that LU's LPN waits for its commit, and
-makes the packer close its host batch.
+the packer holds, or while a later write to that LU's LPN waits for its commit
+or is in the packer itself, and makes the packer close its host batch.
 
 Packer to update engine
 -----------------------

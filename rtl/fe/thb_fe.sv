@@ -178,7 +178,7 @@ module thb_fe
   logic              [      NumTags-1:0]           lookup_unlocked;
   logic              [      NumTags-1:0]           write_open;
   logic              [      NumTags-1:0]           write_packed;
-  logic                                            rewrite_held;
+  logic                                            rewrite_flush;
 
   // Lock table
   logic                                            commit_room;
@@ -426,7 +426,7 @@ module thb_fe
       .lookup_unlocked_o(lookup_unlocked),
       .write_open_o     (write_open),
       .write_packed_o   (write_packed),
-      .rewrite_held_o   (rewrite_held),
+      .rewrite_flush_o  (rewrite_flush),
       .fence_o          (fence_tags_o),
       .busy_o           (tag_busy)
   );
@@ -540,8 +540,7 @@ module thb_fe
       .busy_o           (lock_busy)
   );
 
-  // Either waiter can only go on once a packed LU commits, so its batch must close
-  assign flush_o = ((lookup_behind & marker & write_packed) != '0) || rewrite_held;
+  assign flush_o = ((lookup_behind & marker & write_packed) != '0) || rewrite_flush;
 
   // Lookup issue
   thb_fe_lookup_issue u_lookup_issue (

@@ -56,7 +56,7 @@ module thb_fe_tag_table
     output logic [NumTags-1:0]           lookup_unlocked_o,
     output logic [NumTags-1:0]           write_open_o,
     output logic [NumTags-1:0]           write_packed_o,
-    output logic                         rewrite_held_o,
+    output logic                         rewrite_flush_o,
     output logic [NumTags-1:0]           fence_o,
     output logic                         busy_o
 );
@@ -88,6 +88,8 @@ module thb_fe_tag_table
   logic         [  NumTags-1:0][     TagW-1:0] pred_d;
   logic         [  NumTags-1:0]                is_last_q;
   logic         [  NumTags-1:0]                is_last_d;
+  logic         [  NumTags-1:0]                rewrite_q;
+  logic         [  NumTags-1:0]                rewrite_d;
   logic         [  NumTags-1:0]                has_lookup_pred_q;
   logic         [  NumTags-1:0]                has_lookup_pred_d;
   logic         [  NumTags-1:0][     TagW-1:0] lookup_pred_q;
@@ -140,8 +142,10 @@ module thb_fe_tag_table
   assign write_open_o = write_open;
 
   // A packed write stops being the last of its LPN only when a later write to
-  // that LPN arrives, which then waits for its commit
-  assign rewrite_held_o = ((write_packed_o & ~is_last_q) != '0);
+  // that LPN arrives, which then waits for its commit. A write that was held
+  // that way closes its own batch too, because it was held out of a batch it
+  // would have helped to fill, and nothing else may come to close the next.
+  assign rewrite_flush_o = ((write_packed_o & (~is_last_q | rewrite_q)) != '0);
   assign lookup_queued_o = lookup_queued;
   assign lpn_o = lpn_q;
 
@@ -203,6 +207,7 @@ module thb_fe_tag_table
     has_pred_d        = has_pred_q;
     pred_d            = pred_q;
     is_last_d         = is_last_q;
+    rewrite_d         = rewrite_q;
     has_lookup_pred_d = has_lookup_pred_q;
     lookup_pred_d     = lookup_pred_q;
     lookup_last_d     = lookup_last_q;
@@ -221,6 +226,7 @@ module thb_fe_tag_table
       state_d[req_i.tag]           = TagWrSize;
       lpn_d[req_i.tag]             = req_i.lpn;
       has_pred_d[req_i.tag]        = (last_match != '0);
+      rewrite_d[req_i.tag]         = (last_match != '0);
       pred_d[req_i.tag]            = last_match_tag;
       is_last_d                    = is_last_d & ~last_match;
       is_last_d[req_i.tag]         = 1'b1;
@@ -283,6 +289,7 @@ module thb_fe_tag_table
       has_pred_q        <= '0;
       pred_q            <= '0;
       is_last_q         <= '0;
+      rewrite_q         <= '0;
       has_lookup_pred_q <= '0;
       lookup_pred_q     <= '0;
       lookup_last_q     <= '0;
@@ -291,6 +298,7 @@ module thb_fe_tag_table
       has_pred_q        <= has_pred_d;
       pred_q            <= pred_d;
       is_last_q         <= is_last_d;
+      rewrite_q         <= rewrite_d;
       has_lookup_pred_q <= has_lookup_pred_d;
       lookup_pred_q     <= lookup_pred_d;
       lookup_last_q     <= lookup_last_d;
@@ -388,7 +396,8 @@ module thb_fe_tag_table
   `THB_ASSERT(last_lookup_unique, $onehot0(lookup_match))
   `THB_COVER(same_lpn_held, req_take_write && (last_match != '0))
   `THB_COVER(lookup_ahead_held, req_take_write && (lookup_match != '0))
-  `THB_COVER(rewrite_behind_packed, rewrite_held_o)
+  `THB_COVER(rewrite_behind_packed, (write_packed_o & ~is_last_q) != '0)
+  `THB_COVER(rewrite_packed, (write_packed_o & rewrite_q) != '0)
   `THB_COVER(tag_in_use, req_valid_i && !req_tag_free)
   `THB_COVER(release_dropped, bad_release_o)
 
