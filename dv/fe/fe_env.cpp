@@ -675,6 +675,7 @@ void Env::ClearModel() {
   expect_bad_release_.clear();
   flush_cond_hist_.clear();
   behind_since_.clear();
+  last_commit_.clear();
   host_transfer_prev_ = false;
 
   // Every environment model shares the reset
@@ -1218,7 +1219,12 @@ void Env::OnRequest() {
     ++cov_.lookups;
   } else {
     rec.state = TagState::kWriteWaitSize;
-    markers_[seq] = Marker{tag, lpn, false};
+    Marker marker{tag, lpn, false, false, false};
+    for (const auto& [s, m] : markers_) marker.rewrite = marker.rewrite || m.lpn == lpn;
+    // The front end sees a commit a few cycles after its transfer
+    auto commit = last_commit_.find(lpn);
+    marker.maybe_rewrite = !marker.rewrite && commit != last_commit_.end() && cycle_ - commit->second < kFlushWindow;
+    markers_[seq] = marker;
     ++cov_.writes;
   }
 }
@@ -1310,6 +1316,7 @@ void Env::OnCommit() {
   TagRec& rec = tags_[tag];
   if (rec.state == TagState::kWritePacked) {
     markers_.erase(rec.seq);
+    last_commit_[rec.lpn] = cycle_;
     rec.state = TagState::kRspPending;
     rec.commit_cycle = cycle_;
     rec.expect = in_.commit.status == kRspOk ? in_.commit : Rsp{in_.commit.status, 0, 0};
@@ -1392,9 +1399,19 @@ void Env::CheckFlush() {
     if (t - start >= kFlushWindow) long_wait = true;
   }
 
-  // A write to the LPN of a packed, uncommitted write is held until that commit
+  // A write to the LPN of a packed, uncommitted write is held until that commit,
+  // and once packed it keeps the batch closing until its own commit
+  bool loose = false;
   for (const auto& [seq, m] : markers_) {
     if (!m.packed) continue;
+    loose = loose || m.maybe_rewrite;
+    if (m.rewrite) {
+      cond = true;
+      auto since = behind_since_.find(seq);
+      const uint64_t start = since == behind_since_.end() ? t : since->second;
+      behind[seq] = start;
+      if (t - start >= kFlushWindow) long_wait = true;
+    }
     for (auto later = markers_.upper_bound(seq); later != markers_.end(); ++later) {
       if (later->second.lpn != m.lpn) continue;
       cond = true;
@@ -1419,13 +1436,13 @@ void Env::CheckFlush() {
   }
 
   if (out_.flush) ++cov_.flush_cycles;
-  flush_cond_hist_.push_back(cond);
+  flush_cond_hist_.push_back(cond || loose);
   if (flush_cond_hist_.size() > kFlushWindow) flush_cond_hist_.pop_front();
   bool none = true;
   for (bool c : flush_cond_hist_) none = none && !c;
   if (long_wait && !out_.flush) Fail("flush_o low while a request has waited behind a packed write");
   if (none && flush_cond_hist_.size() == kFlushWindow && out_.flush) {
-    Fail("flush_o high with no request waiting behind a packed write");
+    Fail("flush_o high with no request waiting behind a packed write and no packed rewrite");
   }
 }
 

@@ -165,6 +165,8 @@ struct Marker {
   int tag = 0;
   uint64_t lpn = 0;
   bool packed = false;
+  bool rewrite = false;        // an earlier write to its LPN was uncommitted
+  bool maybe_rewrite = false;  // one had committed only a few cycles before
 };
 
 struct Excl {
@@ -415,6 +417,7 @@ class Env {
   std::deque<uint64_t> expect_bad_release_;
   std::deque<bool> flush_cond_hist_;
   std::map<uint64_t, uint64_t> behind_since_;  // request sequence -> first cycle behind a packed write
+  std::map<uint64_t, uint64_t> last_commit_;   // LPN -> cycle of its last commit
   bool host_transfer_prev_ = false;
   std::vector<TraceEntry> trace_;
   bool trace_on_ = true;

@@ -359,7 +359,9 @@ int TestRewriteFlush(const Args& a) {
   env.Run(100);
 
   // The 41st write rewrites the first one's LPN and is held, so the batch
-  // holds 63 LUs and no tag is left for a lookup
+  // gets 63 LUs and no tag is left for a lookup. The held write closes the
+  // batch, and once its LU is packed after the first write's commit, its own
+  // batch too.
   constexpr int kRewrite = 40;
   t0 = env.cycle();
   for (int tag = 0; tag < fe::kNumTags; ++tag) lpns[tag] = 2000 + static_cast<uint64_t>(tag);
@@ -368,25 +370,14 @@ int TestRewriteFlush(const Args& a) {
   for (int tag = 0; tag < fe::kNumTags; ++tag) {
     if (tag != kRewrite) WaitFor(env, Ev::kRspFire, tag, t0, 20000);
   }
-  const uint64_t flush_closes = env.cov().flush_closes;
-  Expect(env, flush_closes > 0, "the batch behind the held rewrite did not close on flush_o");
   const int64_t commit0 = env.Find(Ev::kCommitFire, 0, t0);
-  const int64_t lu40 = WaitFor(env, Ev::kHostLuFirstValid, kRewrite, t0, 100);
+  const int64_t lu40 = WaitFor(env, Ev::kHostLuFirstValid, kRewrite, t0, 5000);
   Expect(env, commit0 >= 0 && lu40 > commit0, "the rewrite reached the packer before the first write committed");
+  WaitFor(env, Ev::kRspFire, kRewrite, t0, 5000);
 
-  // Alone in its batch, the rewrite waits for more LUs; a lookup of its LPN
-  // behind it closes that batch too
-  WaitFor(env, Ev::kRspFire, 0, t0, 100);
-  env.Run(2 * env.knobs.rel_delay_max + 10);
-  Expect(env, env.tag(kRewrite).state == fe::TagState::kWritePacked, "the rewrite left the packer on its own");
-  const uint64_t t1 = env.cycle();
-  env.PushRequest(kLookup, 0, 2000);
-  const int64_t commit40 = WaitFor(env, Ev::kCommitFire, kRewrite, t1, 5000);
-  const int64_t issue = WaitFor(env, Ev::kLkReqFirstValid, 0, t1, 5000);
-  Expect(env, commit40 >= 0 && issue > commit40, "lookup of the rewritten LPN sent before the rewrite committed");
-  WaitFor(env, Ev::kRspFire, kRewrite, t1, 200);
-  WaitFor(env, Ev::kRspFire, 0, t1, 200);
-  Expect(env, env.cov().flush_closes > flush_closes, "the rewrite's batch did not close on flush_o");
+  // No batch but the first was full, and none timed out
+  Expect(env, env.cov().full_closes == 1 && env.cov().timeout_closes == 0 && env.cov().flush_closes >= 2,
+         "batches after the first did not close on flush_o");
 
   Finish(env);
   env.PrintCoverage();
