@@ -140,14 +140,15 @@ module thb_fe_tag_table
   end
 
   assign write_open_o = write_open;
+  assign lookup_queued_o = lookup_queued;
+  assign lpn_o = lpn_q;
 
   // A packed write stops being the last of its LPN only when a later write to
   // that LPN arrives, which then waits for its commit. A write that was held
-  // that way closes its own batch too, because it was held out of a batch it
-  // would have helped to fill, and nothing else may come to close the next.
+  // that way also closes the batch it joins, because it was held out of a
+  // batch it would have helped to fill and no other LU may come to close the
+  // next one.
   assign rewrite_flush_o = ((write_packed_o & (~is_last_q | rewrite_q)) != '0);
-  assign lookup_queued_o = lookup_queued;
-  assign lpn_o = lpn_q;
 
   // Request check
   assign req_tag_free = (state_q[req_i.tag] == TagFree);
