@@ -21,6 +21,7 @@ int test_anchor_gc_barred(const Args& args);
 int test_anchor_space_rule(const Args& args);
 int test_anchor_soak(const Args& args);
 int test_batch_hold_close(const Args& args);
+int test_gc_unc_next(const Args& args);
 }  // namespace thb::top
 
 namespace {
@@ -133,6 +134,7 @@ const Test kTests[] = {
     {"anchor_space_rule", test_anchor_space_rule},
     {"anchor_soak", test_anchor_soak},
     {"batch_hold_close", test_batch_hold_close},
+    {"gc_unc_next", test_gc_unc_next},
 };
 
 }  // namespace

@@ -29,6 +29,9 @@ TOP_KNOWN += anchor_soak:4
 # batch_hold_close: with BATCH_TIMEOUT 0 a burst of 64 writes holding one
 # rewrite of an LPN is never answered (STATUS 0x1, no response in 19,360 cycles).
 TOP_KNOWN += batch_hold_close:1
+# gc_unc_next: a design assertion (erase_after_reads) fires when GC erases the
+# emptied PB that follows a victim retired for an uncorrectable OOB read.
+TOP_KNOWN += gc_unc_next:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -60,7 +63,7 @@ TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_er
 TOP_TESTS := soak_recover recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \
   recover_w5_record recover_w5_both recover_err_write ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc \
   recover_w3_unc0 ckpt_retry_order
-TOP_TESTS := batch_hold_close $(TOP_TESTS)
+TOP_TESTS := gc_unc_next batch_hold_close $(TOP_TESTS)
 
 # LBs of the sequential fill in seq-fill-top, the figure the README quotes,
 # and further plusargs for it
