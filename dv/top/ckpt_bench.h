@@ -254,6 +254,7 @@ class CkptBench {
   std::set<uint64_t> possible(uint64_t lpn) const;  // data an LPN may resolve to now
   uint64_t writes_ok() const { return writes_ok_; }
   uint64_t write_errors() const { return write_errors_; }
+  uint64_t writes_accepted() const { return tokens_; }
   uint64_t power_cycles() const { return power_cycles_; }
   bool online() const { return online_; }
   // Looks up every LPN that was ever written and waits for the answers, so

@@ -22,6 +22,10 @@ int test_anchor_space_rule(const Args& args);
 int test_anchor_soak(const Args& args);
 int test_batch_hold_close(const Args& args);
 int test_gc_unc_next(const Args& args);
+int test_bad_pb_counts(const Args& args);
+int test_bad_pb_counts_gc(const Args& args);
+int test_offline_tokens(const Args& args);
+int test_ckpt_retry_skip(const Args& args);
 }  // namespace thb::top
 
 namespace {
@@ -135,6 +139,10 @@ const Test kTests[] = {
     {"anchor_soak", test_anchor_soak},
     {"batch_hold_close", test_batch_hold_close},
     {"gc_unc_next", test_gc_unc_next},
+    {"bad_pb_counts", test_bad_pb_counts},
+    {"bad_pb_counts_gc", test_bad_pb_counts_gc},
+    {"offline_tokens", test_offline_tokens},
+    {"ckpt_retry_skip", test_ckpt_retry_skip},
 };
 
 }  // namespace

@@ -32,6 +32,15 @@ TOP_KNOWN += batch_hold_close:1
 # gc_unc_next: a design assertion (erase_after_reads) fires when GC erases the
 # emptied PB that follows a victim retired for an uncorrectable OOB read.
 TOP_KNOWN += gc_unc_next:1
+# bad_pb_counts, bad_pb_counts_gc: the entry of a bad PB keeps the counts it
+# had when it went bad (curpgs, maxpgs and pending stop moving).
+TOP_KNOWN += bad_pb_counts:1 bad_pb_counts_gc:1
+# w4_host, w4_gc: the end check now holds bad PBs to their counts, and the
+# failed PB's entry keeps curpgs or pending from when it went bad.
+TOP_KNOWN += w4_host:1 w4_gc:1
+# offline_tokens: with ENABLE cleared, scrub rewrites LBs and periodic
+# checkpoints are taken on the timers' tokens.
+TOP_KNOWN += offline_tokens:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -63,7 +72,7 @@ TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_er
 TOP_TESTS := soak_recover recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \
   recover_w5_record recover_w5_both recover_err_write ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc \
   recover_w3_unc0 ckpt_retry_order
-TOP_TESTS := gc_unc_next batch_hold_close $(TOP_TESTS)
+TOP_TESTS := gc_unc_next bad_pb_counts bad_pb_counts_gc offline_tokens ckpt_retry_skip batch_hold_close $(TOP_TESTS)
 
 # LBs of the sequential fill in seq-fill-top, the figure the README quotes,
 # and further plusargs for it
