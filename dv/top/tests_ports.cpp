@@ -675,6 +675,7 @@ int test_ckpt_retry_skip(const Args& args) {
     // 40 writes, and the next checkpoint's first image program fails, then
     // the retry's as well
     const uint32_t fails_before = bench.read_reg(ckpt::kRegCkptFails);
+    const uint32_t generation_before = bench.generation();
     uint64_t prev_fail = 0;
     for (unsigned failures = 1; failures <= 2; ++failures) {
       if (failures == 1) {
@@ -713,9 +714,16 @@ int test_ckpt_retry_skip(const Args& args) {
                       std::to_string(9 + failures) + " steps, a period and the end of the attempt)");
       prev_fail = failed_at;
     }
-    bench.wait_checkpoint(true);
+    // The third attempt commits
+    if (!wait_clear(bench, THB_STATUS_CKPT_BUSY_MASK, 400000)) {
+      bench.fail("the checkpoint after two failures still busy after 400,000 cycles");
+      throw TestAbort{};
+    }
+    bench.check(bench.generation() > generation_before,
+                "no record committed after the two failures");
     bench.check(bench.read_reg(ckpt::kRegCkptFails) == fails_before + 2,
                 "CKPT_FAILS did not count the two failures");
+    bench.write_reg(THB_REG_IRQ_STATUS, ckpt::kIrqCkptDone | ckpt::kIrqCkptFail);
 
     // A long idle stretch of skipped requests, then writes
     bench.tick(60000);
