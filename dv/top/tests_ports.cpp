@@ -16,13 +16,11 @@ namespace thb::top {
 namespace {
 
 using Bench = sys::SysBench;
-using sys::lpn_text;
 using sys::place;
 
 constexpr unsigned kLuBytes = 4096;
 
-// Every write the host sent was answered, and every write answered RspOk
-// resolves to its latest version (the lookups of check_invariants)
+// Every write taken was answered
 void check_all_answered(Bench& bench) {
   const uint64_t answered = bench.writes_ok() + bench.refusals().size();
   bench.check(answered == bench.writes_accepted(),
@@ -41,7 +39,7 @@ void write_range(Bench& bench, uint32_t lbn, unsigned first, unsigned last) {
   for (unsigned p = first; p <= last; ++p) bench.write(lpn_of(lbn, p), kLuBytes);
 }
 
-// The PBs the committed LPNs of an LB resolve to, with their counts
+// PBs holding the answered writes of an LB, with their counts
 std::map<uint64_t, unsigned> pbs_of(const Bench& bench, uint32_t lbn) {
   std::map<uint64_t, unsigned> count;
   for (unsigned p = 0; p < ref::kLusPerLb; ++p) {
@@ -51,6 +49,7 @@ std::map<uint64_t, unsigned> pbs_of(const Bench& bench, uint32_t lbn) {
   return count;
 }
 
+// Answered writes that went to the PB and were not overwritten since
 unsigned live_in(const Bench& bench, uint64_t pb, uint32_t lb_count) {
   unsigned live = 0;
   for (uint32_t lbn = 0; lbn < lb_count; ++lbn) {
@@ -61,7 +60,6 @@ unsigned live_in(const Bench& bench, uint64_t pb, uint32_t lb_count) {
   }
   return live;
 }
-
 
 // CMD.FLUSH on an idle block, then every block table entry read from DRAM,
 // bad PBs included. The LUs are counted where the end check's lookups found
@@ -110,18 +108,7 @@ void check_table_in_dram(Bench& bench) {
   }
 }
 
-// The PBs holding a unit whose program failed
-std::set<uint64_t> program_failed_pbs(const Bench& bench) {
-  std::set<uint64_t> failed;
-  for (const auto& [pb, block] : bench.flash.pbs()) {
-    for (const auto& [index, unit] : block.units) {
-      if (unit.state == FlashModel::UnitState::kFailed) failed.insert(pb);
-    }
-  }
-  return failed;
-}
-
-// Writes of 4,096 bytes to every LPN whose committed copy lies in the PB
+// Writes of 4,096 bytes to every LPN (or every n-th) whose answered write went to the PB
 unsigned rewrite_lpns_in(Bench& bench, uint64_t pb, unsigned every = 1) {
   unsigned count = 0;
   unsigned seen = 0;
@@ -158,6 +145,7 @@ bool is_ckpt_program(const FlashCmd& cmd) {
   return (cmd.id >> 6) == ckpt::kClientCkpt &&
          (cmd.op == kFlashProgram || cmd.op == kFlashProgramDram);
 }
+
 }  // namespace
 
 // ---------------------------------------------------------------------------
