@@ -666,12 +666,13 @@ int test_ckpt_retry_skip(const Args& args) {
     const uint32_t generation_before = bench.generation();
     uint64_t prev_fail = 0;
     for (unsigned failures = 1; failures <= 2; ++failures) {
+      failed_at = 0;
+      armed = true;
       if (failures == 1) {
+        // A checkpoint may start while the writes are still going in
         ckpt::random_source(bench, 2, 1.0, 0, 40);
         bench.drain();
       }
-      failed_at = 0;
-      armed = true;
       if (!bench.run_until([&] { return failed_at != 0; }, 200000)) {
         bench.fail("no checkpoint image program after failure " + std::to_string(failures - 1));
         throw TestAbort{};
