@@ -96,7 +96,7 @@ PB states
    * - victim
      - handed to GC, off every list, waiting for ``BlkErased`` or ``BlkBad``
    * - bad
-     - out of allocation for good
+     - out of allocation for good, with counts that still follow its LUs
    * - image
      - granted to the checkpoint unit and holding, or about to hold, part of
        a checkpoint image, off every list, waiting for ``BlkErased`` or
@@ -141,7 +141,7 @@ the same result once both are applied. The sources keep them in range.
        open with that same serial keeps its counts, because the image counted
        its units programmed before the checkpoint.
 
-The three count operations apply to open, closed, listed and victim PBs.
+The three count operations apply to open, closed, listed, victim and bad PBs.
 ``BlkClose`` applies to open and victim PBs, ``BlkBad`` to every state but
 bad, ``BlkErased`` to open, closed, listed, victim and image PBs, and
 ``BlkRecover`` to every state but bad (an image PB simply becomes open). An
@@ -155,6 +155,19 @@ PB stays bad. A ``BlkBad`` of a free PB marks its entry bad and takes it out
 of the free count, but the PB stays linked in the pool until it reaches the
 head, where the grant path drops it (a singly linked pool cannot unlink from
 the middle).
+
+A bad PB still holds LUs, and its counts go on following them. When a program
+fails, the later programs of that PB already in flight complete after the
+``BlkBad`` and send ``BlkProgrammed``, their commits follow, and writes and
+GC's relocations invalidate the LUs left in it. A victim that GC retires after
+an uncorrectable read sees the same invalidations. A count operation on a bad
+PB writes only its counts. The PB stays off the bucket lists and the pool
+whatever ``pending`` and ``curpgs`` reach, and is never granted or handed to
+GC. For example, take a host PB with 20 LUs programmed and none committed yet,
+whose next program fails while programs of 12 more LUs are in flight. It reads
+``curpgs`` 32, ``maxpgs`` 32 and ``pending`` 32 once those programs complete,
+``pending`` 0 once all 32 LUs are committed, and ``curpgs`` 0 once every one
+of them has been overwritten.
 
 The ``bad_block`` event counts PBs, not operations, and no other unit raises
 it. It pulses once for a

@@ -530,4 +530,6 @@ programmed before the checkpoint and has become unreadable since, so recovery
 took a later unit for it, and clearing the counts would leave the LUs of
 unit 0 and of the other units before the checkpoint uncounted. The free pool is linked
 both ways for this, so a PB can leave it from the middle. The stream's serial
-counter becomes at least ``serial + 1``.
+counter becomes at least ``serial + 1``. A bad PB stays bad and keeps its
+counts, and the replay's ``BlkProgrammed`` and the update engine's operations
+still count its LUs, as they did before the reset.

@@ -1067,6 +1067,10 @@ module thb_blocks
   `THB_ASSERT(rsp_for_live_slot, rsp_op_read |-> slot_valid_q[rsp_slot] && !slot_rsp_q[rsp_slot])
   `THB_ASSERT(decide_for_live_slot, div_valid |-> slot_valid_q[decide_slot])
   `THB_ASSERT(one_decision, div_valid |-> $onehot({decide_write, decide_list, decide_drop}))
+  `THB_ASSERT(bad_stays_off_lists, decide_list |-> div_calc.state != PbBad)
+  `THB_ASSERT(bad_count_keeps_state,
+              decide_write && div_calc.state == PbBad |->
+              decide_action.status == status_word(div_calc.bucket, PbBad, div_calc.pending))
   `THB_ASSERT(list_push_not_shared, !(decide_list && adm_create && adm_format_q))
   `THB_ASSERT(created_slot_free, adm_create |-> !slot_valid_q[adm_slot_q])
   `THB_ASSERT(merged_slot_live, adm_merge |-> slot_valid_q[adm_slot_q])

@@ -47,11 +47,12 @@ module thb_blocks_decide
     free_drop           = 1'b0;
 
     unique case (c.cls)
-      // Counts change in every live state. A closed PB joins the lists when
-      // nothing is pending, and a listed one moves when its list changes.
+      // Counts change in every state that can hold LUs. A closed PB joins the
+      // lists when nothing is pending, and a listed one moves when its list
+      // changes. A bad PB keeps following its LUs but stays off every list.
       ClassCount: begin
         unique case (c.state)
-          PbOpen, PbVictim: write = 1'b1;
+          PbOpen, PbVictim, PbBad: write = 1'b1;
           PbClosed: begin
             if (c.pending == '0) begin
               to_list         = 1'b1;
@@ -71,7 +72,7 @@ module thb_blocks_decide
               write = 1'b1;
             end
           end
-          default:          drop = 1'b1;
+          default:                 drop = 1'b1;
         endcase
       end
 
