@@ -718,6 +718,12 @@ after any operation is taken. ``make test-blocks`` runs the list in
    * - ``close_bad``
      - ``BlkClose`` after ``BlkBad`` of an open PB leaves it bad, and a
        second ``BlkBad`` gives no pulse
+   * - ``bad_counts``
+     - programs, commits and invalidations of PBs that went bad while open,
+       closed, listed and as a victim, with the mark before, among and after
+       them: the counts in DRAM and the poll answers follow the LUs, and no
+       such PB joins a list or the pool, becomes a victim or is granted, even
+       with ``pending`` and ``curpgs`` at 0
    * - ``pgs``
      - curpgs polls of open, listed and victim PBs among count operations
        from every source, each answer against the model less the operations

@@ -89,7 +89,10 @@ void TableModel::apply(const Op& op) {
     case kProgrammed:
     case kCommitted:
     case kInvalidate:
-      if (pb.state != kOpen && pb.state != kClosed && pb.state != kListed && pb.state != kVictim) return;
+      // A bad PB counts the LUs it still holds, but never rejoins a list
+      if (pb.state != kOpen && pb.state != kClosed && pb.state != kListed && pb.state != kVictim &&
+          pb.state != kBadPb)
+        return;
       if (op.op == kProgrammed) {
         pb.maxpgs = (pb.maxpgs + count) & kCountMask;
         pb.curpgs = (pb.curpgs + count) & kCountMask;
@@ -804,7 +807,6 @@ void BlocksBench::check_dram() {
     const int bucket = static_cast<int>((entry[1] >> 20) & 0x3ff);
     const std::string where = "PB " + std::to_string(pbn) + ": ";
     if (state != pb.state) mismatch(where + "state " + state_name(state) + ", model " + state_name(pb.state));
-    if (pb.state == kBadPb) continue;
     if (curpgs != pb.curpgs || maxpgs != pb.maxpgs || pending != pb.pending) {
       mismatch(where + "curpgs/maxpgs/pending " + std::to_string(curpgs) + "/" + std::to_string(maxpgs) + "/" +
                std::to_string(pending) + ", model " + std::to_string(pb.curpgs) + "/" + std::to_string(pb.maxpgs) +

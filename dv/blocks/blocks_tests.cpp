@@ -639,7 +639,7 @@ int test_odd(int argc, char** argv, uint64_t seed) {
   bench.push(kSrcPacker, kClose, listed_a);
   bench.push(kSrcPacker, kClose, free_pb);
   bench.push(kSrcPacker, kProgrammed, free_pb, 5);
-  bench.push(kSrcUpdate, kInvalidate, 0, 5);
+  bench.push(kSrcUpdate, kInvalidate, free_pb, 5);
   bench.push(kSrcGc, kErased, free_pb);
   bench.push(kSrcGc, kErased, 0);
   bench.push(kSrcUpdate, kCommitted, 32 + 5, 1);
@@ -933,6 +933,156 @@ int test_close_bad(int argc, char** argv, uint64_t seed) {
   const BlocksBench::Victim victim = bench.victim(true);
   bench.check(!victim.found, "a bad PB became a victim");
   bench.check_status();
+  bench.check_dram();
+  return bench.finish();
+}
+
+// Flush-all, then one entry in DRAM against counts worked out by the test
+void expect_entry(BlocksBench& bench, uint32_t pbn, int state, uint32_t curpgs, uint32_t maxpgs, uint32_t pending,
+                  const std::string& what) {
+  bench.quiesce();
+  bench.flush();
+  const uint32_t word0 = bench.dram().read_word(bench.entry_addr(pbn));
+  const uint32_t word1 = bench.dram().read_word(bench.entry_addr(pbn) + 4);
+  const int got_state = static_cast<int>((word1 >> 16) & 7);
+  const uint32_t got_curpgs = word0 & kCountMask;
+  const uint32_t got_maxpgs = (word0 >> 16) & kCountMask;
+  const uint32_t got_pending = word1 & kCountMask;
+  bench.check(got_state == state && got_curpgs == curpgs && got_maxpgs == maxpgs && got_pending == pending,
+              what + ": PB " + std::to_string(pbn) + " is " + state_name(got_state) + " " +
+                  std::to_string(got_curpgs) + "/" + std::to_string(got_maxpgs) + "/" + std::to_string(got_pending) +
+                  ", expected " + state_name(state) + " " + std::to_string(curpgs) + "/" + std::to_string(maxpgs) +
+                  "/" + std::to_string(pending));
+}
+
+// The model's view of a PB that went bad: off every list and the pool
+void expect_retired(BlocksBench& bench, uint32_t pbn, const std::string& what) {
+  const TableModel::Pb& pb = bench.model().pbs[pbn];
+  bench.check(pb.state == kBadPb && pb.list < 0 && !bench.model().pool.count(pbn),
+              what + ": PB " + std::to_string(pbn) + " is " + state_name(pb.state) + " on list " +
+                  std::to_string(pb.list));
+}
+
+// A bad PB goes on counting the LUs it holds: programs that complete after the
+// mark, their commits, overwrites and GC's relocations. Neither pending nor
+// curpgs reaching zero, nor a change of list, brings it back to a list, the
+// pool or GC.
+int test_bad_counts(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 64);
+  options.reserve = 2;
+  if (seed > 1) set_latency(options, 10, 60);
+  BlocksBench bench("bad_counts", options, argc, argv);
+  bench.format(64);
+  bench.quiesce();
+
+  // A listed PB on list 511 that every victim request below must find first
+  const uint32_t keeper = make_listed(bench, kScrub, 1024, 512);
+  bench.quiesce();
+  const size_t free_before = bench.model().pool.size();
+
+  // Program failure: 20 LUs programmed and 8 committed, then the mark, and 12
+  // more LUs from programs that were in flight
+  const uint32_t failed = bench.grant(kHost);
+  program(bench, failed, 20);
+  commit(bench, failed, 8);
+  bench.quiesce();
+  bench.push(kSrcPacker, kBad, failed);
+  program(bench, failed, 12);
+  bench.push(kSrcPacker, kClose, failed);
+  expect_entry(bench, failed, kBadPb, 32, 32, 24, "programs after the mark");
+  commit(bench, failed, 24);
+  expect_entry(bench, failed, kBadPb, 32, 32, 0, "pending down to 0");
+  expect_retired(bench, failed, "pending down to 0");
+  bench.push(kSrcUpdate, kInvalidate, failed, 10);
+  expect_entry(bench, failed, kBadPb, 22, 32, 0, "overwrites");
+  bench.push(kSrcUpdate, kInvalidate, failed, 22);
+  expect_entry(bench, failed, kBadPb, 0, 32, 0, "curpgs down to 0");
+  expect_retired(bench, failed, "curpgs down to 0");
+
+  // Closed with LUs pending, then bad: the commits that empty pending do not list it
+  const uint32_t closed = bench.grant(kGcStream);
+  program(bench, closed, 100);
+  bench.push(kSrcPacker, kClose, closed);
+  bench.push(kSrcPacker, kBad, closed);
+  bench.quiesce();
+  commit(bench, closed, 100);
+  bench.push(kSrcUpdate, kInvalidate, closed, 30);
+  expect_entry(bench, closed, kBadPb, 70, 100, 0, "closed PB gone bad");
+  expect_retired(bench, closed, "closed PB gone bad");
+
+  // Listed, then bad: a count that would move it between lists leaves it off them
+  const uint32_t listed = make_listed(bench, kHost, 1024, 900);
+  bench.quiesce();
+  bench.push(kSrcGc, kBad, listed);
+  bench.quiesce();
+  bench.push(kSrcUpdate, kInvalidate, listed, 600);
+  expect_entry(bench, listed, kBadPb, 300, 1024, 0, "listed PB gone bad");
+  expect_retired(bench, listed, "listed PB gone bad");
+
+  // GC's victim retired after an uncorrectable read. Relocations committed
+  // before and after the retirement, then overwrites, take curpgs to 0, and
+  // the polls on the way follow.
+  const uint32_t doomed = make_listed(bench, kGcStream, 1024, 200);
+  bench.quiesce();
+  BlocksBench::Victim victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == doomed, "the emptiest PB was not handed out");
+  bench.push(kSrcUpdate, kInvalidate, doomed, 50);
+  bench.quiesce();
+  bench.push(kSrcGc, kBad, doomed);
+  bench.quiesce();
+  bench.push(kSrcUpdate, kInvalidate, doomed, 40);
+  bench.quiesce();
+  bench.check(bench.pgs(doomed) == 110, "curpgs poll of the retired victim");
+  bench.push(kSrcUpdate, kInvalidate, doomed, 110);
+  expect_entry(bench, doomed, kBadPb, 0, 1024, 0, "retired victim emptied");
+  expect_retired(bench, doomed, "retired victim emptied");
+  bench.check(bench.pgs(doomed) == 0, "curpgs poll of the emptied victim");
+
+  // Only the listed PB is ever a victim, and the pool is as it was
+  bench.quiesce();
+  bench.check(bench.model().pool.size() == free_before - 4, "free pool " + std::to_string(bench.model().pool.size()));
+  bench.check_status();
+  victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == keeper, "a bad PB was handed out as a victim");
+  bench.push(kSrcGc, kClose, keeper);
+  bench.check_dram();
+
+  // The mark follows commits and overwrites from another source at every
+  // offset up to well past an entry read, so that it lands before, after or
+  // among them. A closed PB may be listed by the commit before the mark.
+  std::vector<uint32_t> marked{failed, closed, listed, doomed};
+  for (unsigned round = 0; round < 12; ++round) {
+    const unsigned delay = round < 6 ? round : 6 * (round - 5);
+    const uint32_t pbn = bench.grant(round % 2 ? kHost : kGcStream);
+    program(bench, pbn, 64);
+    if (round % 3 != 0) bench.push(kSrcPacker, kClose, pbn);
+    commit(bench, pbn, 40);
+    bench.quiesce();
+    commit(bench, pbn, 24);
+    bench.push(kSrcUpdate, kInvalidate, pbn, 16);
+    bench.run(delay);
+    bench.push(round % 2 ? kSrcPacker : kSrcGc, kBad, pbn);
+    bench.push(kSrcGc, kInvalidate, pbn, 8);
+    bench.push(kSrcPacker, kProgrammed, pbn, 5);
+    bench.push(kSrcUpdate, kCommitted, pbn, 5);
+    expect_entry(bench, pbn, kBadPb, 45, 69, 0, "mark among counts, delay " + std::to_string(delay));
+    expect_retired(bench, pbn, "mark among counts, delay " + std::to_string(delay));
+    marked.push_back(pbn);
+    bench.push(kSrcUpdate, kInvalidate, pbn, 45);
+    bench.quiesce();
+  }
+
+  // Every bad PB at curpgs 0 or partly referenced, and still no victim but
+  // the parked PB's list, no grant of a bad PB and no change of the pool
+  bench.check(bench.bad_block_events == marked.size(), "bad_block events " + std::to_string(bench.bad_block_events) +
+                                                          ", expected " + std::to_string(marked.size()));
+  victim = bench.victim(true);
+  bench.check(!victim.found, "victim handed out with only bad PBs and list 1,023 left");
+  bench.check_dram();
+  while (!bench.model().pool.empty()) bench.grant(kGcStream);
+  bench.quiesce();
+  for (const uint32_t pbn : marked) expect_retired(bench, pbn, "after every good PB was granted");
+  bench.check(bench.top().free_count_o == 0, "free count not 0 with every good PB granted");
   bench.check_dram();
   return bench.finish();
 }
@@ -1543,7 +1693,7 @@ int main(int argc, char** argv) {
       {"format", test_format}, {"random", test_random}, {"moves", test_moves}, {"miss", test_miss},     {"dr7", test_dr7},
       {"dr4", test_dr4},       {"reserve", test_reserve}, {"held", test_held}, {"image", test_image}, {"full", test_full}, {"gainless", test_gainless}, {"fit", test_fit}, {"claim", test_claim}, {"park", test_park}, {"fit_image", test_fit_image}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
       {"recycle", test_recycle}, {"reset", test_reset},   {"mem_err", test_mem_err}, {"perf", test_perf},
-      {"close_bad", test_close_bad}, {"pgs", test_pgs}, {"recover", test_recover}, {"rebuild", test_rebuild},
+      {"close_bad", test_close_bad}, {"bad_counts", test_bad_counts}, {"pgs", test_pgs}, {"recover", test_recover}, {"rebuild", test_rebuild},
   };
   const auto found = tests.find(test);
   if (found == tests.end()) {
