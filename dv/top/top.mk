@@ -32,12 +32,6 @@ TOP_KNOWN += batch_hold_close:1
 # gc_unc_next: a design assertion (erase_after_reads) fires when GC erases the
 # emptied PB that follows a victim retired for an uncorrectable OOB read.
 TOP_KNOWN += gc_unc_next:1
-# bad_pb_counts, bad_pb_counts_gc: the entry of a bad PB keeps the counts it
-# had when it went bad (curpgs, maxpgs and pending stop moving).
-TOP_KNOWN += bad_pb_counts:1 bad_pb_counts_gc:1
-# w4_host, w4_gc: the end check now holds bad PBs to their counts, and the
-# failed PB's entry keeps curpgs or pending from when it went bad.
-TOP_KNOWN += w4_host:1 w4_gc:1
 # offline_tokens: with ENABLE cleared, scrub rewrites LBs and periodic
 # checkpoints are taken on the timers' tokens.
 TOP_KNOWN += offline_tokens:1
