@@ -1703,19 +1703,21 @@ void CkptBench::check_counters() {
 // The three invariants on an idle drive. CMD.FLUSH first, so DRAM holds what
 // the design holds.
 void CkptBench::check_invariants(unsigned max_lookups) {
-  settle(4000, 3000000);
-
   // GC can hold a victim until a checkpoint lifts its erase bar
-  const uint64_t start = cycle_;
   const uint32_t busy = THB_STATUS_GC_BUSY_MASK | THB_STATUS_SCRUB_BUSY_MASK | kStatusCkptBusy;
-  while (read_reg(THB_REG_STATUS) & busy) {
-    if (cycle_ - start > 2000000) {
-      fail("GC, scrub or a checkpoint still busy 2,000,000 cycles into the end checks");
-      break;
+  auto wait_quiet = [this, busy] {
+    settle(4000, 3000000);
+    const uint64_t start = cycle_;
+    while (read_reg(THB_REG_STATUS) & busy) {
+      if (cycle_ - start > 2000000) {
+        fail("GC, scrub or a checkpoint still busy 2,000,000 cycles into the end checks");
+        break;
+      }
+      tick(256);
     }
-    tick(256);
-  }
-  settle(4000, 3000000);
+    settle(4000, 3000000);
+  };
+  wait_quiet();
   check(pending_.empty(), std::to_string(pending_.size()) + " lookups wait for writes ahead of them");
 
   // Invariant 1: every LPN resolves to data it may hold
@@ -1730,16 +1732,53 @@ void CkptBench::check_invariants(unsigned max_lookups) {
          std::to_string(lpns.size()) + " were written");
     lpns.resize(max_lookups);
   }
-  const Traffic saved = traffic;
-  traffic.rsp_ready = 1.0;
-  traffic.release_min = 0;
-  traffic.release_max = 4;
-  seen_.clear();
-  collect_ = true;
-  for (uint64_t lpn : lpns) lookup(lpn);
-  drain();
-  collect_ = false;
-  traffic = saved;
+  // A checkpoint request held back by the retry delay shows in no busy bit,
+  // and the checkpoint can start in the middle of these checks and take a
+  // PB. We therefore take the lookups and the block table again until no
+  // flash command was issued and nothing was busy across them.
+  struct EntryWords {
+    uint32_t word0;
+    uint32_t word1;
+    uint64_t serial;
+  };
+  const ref::Regions& regions = env.regions();
+  const DriveConfig& config = env.drive_config();
+  AxiDram& dram = env.dram();
+  std::vector<EntryWords> entries;
+  uint32_t free_pbs = 0;
+  for (unsigned attempt = 0;; ++attempt) {
+    const uint64_t commands = flash.stats().commands;
+    const Traffic saved = traffic;
+    traffic.rsp_ready = 1.0;
+    traffic.release_min = 0;
+    traffic.release_max = 4;
+    seen_.clear();
+    collect_ = true;
+    for (uint64_t lpn : lpns) lookup(lpn);
+    drain();
+    collect_ = false;
+    traffic = saved;
+    flush();
+
+    entries.clear();
+    for (uint64_t pb = 0; pb < drive.pb_count; ++pb) {
+      const uint64_t entry = config.block_base + 32 * pb;
+      // The serial's upper half is in word 5 once serials are 64 bits
+      uint64_t serial = dram.read_word(entry + 8);
+      if (kSerialBits > 32) serial |= uint64_t{dram.read_word(entry + 20)} << 32;
+      entries.push_back({dram.read_word(entry), dram.read_word(entry + 4), serial});
+    }
+    free_pbs = read_reg(THB_REG_FREE_PBS);
+    const bool quiet = !(read_reg(THB_REG_STATUS) & (busy | kStatusFlushBusy)) &&
+                       flash.stats().commands == commands;
+    if (quiet) break;
+    if (attempt == 3) {
+      fail("GC, scrub or a checkpoint started during each of four tries at the end checks");
+      break;
+    }
+    report("GC, scrub or a checkpoint started during the end checks, which are taken again");
+    wait_quiet();
+  }
   check(seen_.size() == lpns.size(), std::to_string(lpns.size() - seen_.size()) +
                                          " end lookups were not judged");
 
@@ -1758,20 +1797,12 @@ void CkptBench::check_invariants(unsigned max_lookups) {
     flats[static_cast<uint32_t>(lpn >> ref::kPosBits)][lpn & (ref::kLusPerLb - 1)] = location;
   }
 
-  flush();
-  const ref::Regions& regions = env.regions();
-  const DriveConfig& config = env.drive_config();
-  AxiDram& dram = env.dram();
-
   // Invariant 2: curpgs is the count of LPNs resolving into the PB
   uint32_t free_entries = 0;
   for (uint64_t pb = 0; pb < drive.pb_count; ++pb) {
-    const uint64_t entry = config.block_base + 32 * pb;
-    const uint32_t word0 = dram.read_word(entry);
-    const uint32_t word1 = dram.read_word(entry + 4);
-    // The serial's upper half is in word 5 once serials are 64 bits
-    uint64_t serial = dram.read_word(entry + 8);
-    if (kSerialBits > 32) serial |= uint64_t{dram.read_word(entry + 20)} << 32;
+    const uint32_t word0 = entries[pb].word0;
+    const uint32_t word1 = entries[pb].word1;
+    const uint64_t serial = entries[pb].serial;
     const unsigned curpgs = word0 & 0x3fff;
     const unsigned maxpgs = (word0 >> 16) & 0x3fff;
     const unsigned pending = word1 & 0x3fff;
@@ -1832,7 +1863,6 @@ void CkptBench::check_invariants(unsigned max_lookups) {
     }
     free_entries += state == 0;
   }
-  const uint32_t free_pbs = read_reg(THB_REG_FREE_PBS);
   check(free_pbs == free_entries, "FREE_PBS " + std::to_string(free_pbs) + ", " +
                                       std::to_string(free_entries) + " block table entries free");
 
