@@ -182,7 +182,8 @@ failure, and ``format_done_i`` and ``recover_load_i`` also end a running
 delay. Requests from the timer and GC that arrive during the delay stay
 pending and start when it ends, but ``pending_o`` stays low while they wait,
 so ``STATUS.CKPT_BUSY`` reads 0 and software's commands are not refused for
-seconds. ``cmd_ckpt_i`` ends the delay and its checkpoint starts at once, so
+seconds. Note that such a checkpoint can start after ``STATUS`` has shown
+every unit idle. ``cmd_ckpt_i`` ends the delay and its checkpoint starts at once, so
 the command shows busy in the cycle after its pulse as the register unit
 requires.
 
