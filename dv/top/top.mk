@@ -8,6 +8,9 @@ TOP_SEEDS ?= 1
 # Seeds that once found a design fault, and runs that fail on an open one
 # (see dv/top/README.rst)
 TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2 soak_recover:2
+# soak_recover seed 6 found the end checks reading the block table while a
+# checkpoint held back by its retry delay started
+TOP_EXTRA += soak_recover:6
 # power_low: the lookup engine's enable is high on about 31% of cycles at 5%
 # lookup load, about 35 cycles per lookup against a budget of 11, and the
 # cache's on about 21%.
@@ -17,10 +20,6 @@ TOP_KNOWN ?= power_low:1
 # PBs, on this build and on the one before the free-space rules, so the test
 # stops at its check that the case was hit.
 TOP_KNOWN += gc_scrub_fail:1
-# soak_recover seed 6 fails its end checks: on this build FREE_PBS reads 3
-# where the block table holds 4 free entries; an earlier build read WRITES 11
-# above what the second recovery's replayed LUs can add. Cause not found.
-TOP_KNOWN += soak_recover:6
 # anchor_soak seed 4 stopped on an earlier build with the host waiting after a
 # checkpoint's release. The cause stays (the README's known issue of a pool
 # held at exactly the PBs kept for the next image), and seed 5 with
