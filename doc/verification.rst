@@ -282,12 +282,17 @@ plan.
 Clock-enable duty
 -----------------
 
-The power target is checked by ``power_mix`` at the top level. It fills LBs of
-the mixed trace in order with compressed sizes, measures the saturated rate of
-lookups and overwrites 1:1 at random LPNs of those LBs, and then offers 5% of
-that rate at cycles drawn uniformly over a 100,000-cycle window. At the end it
-reads ``CYCLES`` and every ``ACTIVE`` counter, and each engine's enable must be
-high on at most 10% of the cycles.
+The power target is checked by ``power_mix`` at the top level on the mixed
+trace. It fills LBs in LPN order, then overwrites a random quarter of their
+LUs, each once and in random order, with sizes from zstd and lz4 as the mixed
+trace has them (a rewrite draws new data). On that drive it measures the
+saturated rate of lookups and overwrites 1:1 at random LPNs of those LBs
+(1,000 requests back to back, leaving out the first and last 150 answers), and
+then offers 5% of that rate, with the same mix, at cycles drawn uniformly over
+a 100,000-cycle window. At the end it reads ``CYCLES`` and every ``ACTIVE``
+counter, and each engine's enable must be high on at most 10% of the cycles.
+The drive has 16 PBs more than it has LBs, checkpoints and scrub are off, and
+every port is always ready.
 
 The run in ``make test-top`` fills only 4 LBs to keep it short. The figure
 reported against the target comes from ``make power-mix-full``, which runs the

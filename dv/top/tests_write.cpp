@@ -9,6 +9,7 @@
 
 #include "Vthb_top.h"
 #include "bench.h"
+#include "comp_sizes.h"
 #include "sys_bench.h"
 #include "thb_regs.h"
 
@@ -728,35 +729,58 @@ int test_write_reset(const Args& args) {
 
 int test_power_mix(const Args& args) {
   const unsigned lbs = static_cast<unsigned>(plusarg(args, "lbs", 4));
+  const uint64_t span = uint64_t{lbs} * ref::kLusPerLb;
   Env::Options options = fast_options(args.seed);
   options.drive.pb_count = 16 + lbs;
+  options.max_cycles = 4000000 + span * 400;
   return run_test("power_mix", options, args, [&](Env& env) {
     bring_up_drive(env);
     full_speed(env);
     fast_sizes(env);
-    env.cmd().config().size_in_order = true;
 
-    // Mixed trace: a sequential fill with compressed sizes
-    ref::SizeModel fill_sizes(args.seed + 5);
+    // Sizes from zstd and lz4 as in the mixed trace, new data on every rewrite
+    ref::CompSizes sizes(args.seed);
+    std::vector<unsigned> versions(span, 0);
+    auto size_of = [&sizes, &versions](uint64_t lpn) {
+      return sizes.size_by_lb(lpn, versions[lpn]++);
+    };
+
+    // Sequential fill
+    env.cmd().config().size_in_order = true;
     auto next = std::make_shared<uint64_t>(0);
     env.cmd().set_source(
-        [next, &fill_sizes](Request& request) {
+        [next, &size_of](Request& request) {
           request.op = kWrite;
           request.lpn = (*next)++;
-          request.size = fill_sizes.next();
+          request.size = size_of(request.lpn);
           return true;
         },
-        uint64_t{lbs} * ref::kLusPerLb);
+        span);
     env.drain(4000000);
     env.cmd().config().size_in_order = false;
 
+    // A quarter of the LUs overwritten, each once, in random order
+    auto order = std::make_shared<std::vector<uint64_t>>(span);
+    for (uint64_t i = 0; i < span; ++i) (*order)[i] = i;
+    for (uint64_t i = span - 1; i > 0; --i) std::swap((*order)[i], (*order)[env.random() % (i + 1)]);
+    order->resize(span / 4);
+    auto index = std::make_shared<size_t>(0);
+    env.cmd().set_source(
+        [order, index, &size_of](Request& request) {
+          request.op = kWrite;
+          request.lpn = (*order)[(*index)++];
+          request.size = size_of(request.lpn);
+          return true;
+        },
+        order->size());
+    env.drain(options.max_cycles);
+    env.note("after the trace's overwrites at cycle " + std::to_string(env.now()));
+
     // Lookups and overwrites 1:1 at random LPNs of the trace
-    ref::SizeModel sizes(args.seed + 6);
-    const uint64_t span = uint64_t{lbs} * ref::kLusPerLb;
-    auto mix = [&env, &sizes, span](Request& request) {
+    auto mix = [&env, &size_of, span](Request& request) {
       request.op = env.chance(0.5) ? kWrite : kLookup;
       request.lpn = env.random() % span;
-      if (request.op == kWrite) request.size = sizes.next();
+      if (request.op == kWrite) request.size = size_of(request.lpn);
       return true;
     };
 
