@@ -286,7 +286,7 @@ The power target is checked by ``power_mix`` at the top level on the mixed
 trace. It fills LBs in LPN order, then overwrites a random quarter of their
 LUs, each once and in random order, with sizes from zstd and lz4 as the mixed
 trace has them (a rewrite draws new data). On that drive it measures the
-saturated rate of lookups and overwrites 1:1 at random LPNs of those LBs
+saturated rate of lookups and overwrites in turn at random LPNs of those LBs
 (1,000 requests back to back, leaving out the first and last 150 answers), and
 then offers 5% of that rate, with the same mix, at cycles drawn uniformly over
 a 100,000-cycle window. At the end it reads ``CYCLES`` and every ``ACTIVE``

@@ -776,9 +776,10 @@ int test_power_mix(const Args& args) {
     env.drain(options.max_cycles);
     env.note("after the trace's overwrites at cycle " + std::to_string(env.now()));
 
-    // Lookups and overwrites 1:1 at random LPNs of the trace
-    auto mix = [&env, &size_of, span](Request& request) {
-      request.op = env.chance(0.5) ? kWrite : kLookup;
+    // Lookups and overwrites in turn at random LPNs of the trace
+    auto turn = std::make_shared<uint64_t>(0);
+    auto mix = [&env, &size_of, span, turn](Request& request) {
+      request.op = ((*turn)++ & 1) ? kWrite : kLookup;
       request.lpn = env.random() % span;
       if (request.op == kWrite) request.size = size_of(request.lpn);
       return true;
