@@ -321,5 +321,6 @@ engine's enabled cycles, which is how the 90% target at 5% load is measured.
 
 At low load most of the update engine's enabled cycles are real work, and they
 follow the size of the old and new descriptor copies it reads and writes. A
-single overwrite of a page-mapped LB moves about 1,024 ppa entries each way, at
-eight a cycle.
+single overwrite of a page-mapped LB moves up to 1,024 ppa entries each way
+(about 350 on the mixed trace), eight a cycle as the old copy is decoded and up
+to sixteen a cycle as the new one is written.

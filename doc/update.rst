@@ -195,7 +195,7 @@ Both sides handle up to four entries of a run-length map per cycle, and a
 long run costs no more than a short one.
 
 The decoder takes four entries at once when all four lie in the first line of
-its two-line window, and one entry otherwise. The lanes add their lengths in
+its window, and one entry otherwise. The lanes add their lengths in
 turn, and no lane after the one that reaches position 1,024 is taken, so the
 next map's bits are never read as entries. The runs found in a cycle
 are ORed into their map one cycle later, to keep the adds and the 1,024-bit
@@ -273,8 +273,8 @@ Storage
      - 1,024 bits
      - flops
    * - old ppa
-     - 128 rows of eight 43-bit entries
-     - ``thb_ram_1r1w``, six fakeregfile_128x64
+     - 128 rows of eight 43-bit entries, even and odd rows in two banks
+     - ``thb_update_ppa``, two ``thb_ram_1r1w`` of six fakeregfile_64x64 each
    * - ppa operations
      - 130 x 66 bits
      - ``thb_ram_1r1w``, four fakeregfile_128x64
@@ -288,16 +288,18 @@ counts over whole maps, and the sizers and the writer read up to 256 bits of
 any map at any offset. The old line buffer is needed because lines of the old
 copy can come back from the cache in any order, while the decode reads them in
 order. It has a read and a write port, so the decoder's window refills while
-the fetched lines are still arriving. The window reads its next line in the
-cycle a line is used up, and a page-mapped copy is decoded at eight ppa entries
-a cycle with no gaps between lines.
+the fetched lines are still arriving. The decoder's window holds three lines.
+A field starts in the first and reaches at most into the second, and the third
+is read ahead, so a field that crosses into the next line never waits for it.
+A page-mapped copy is decoded at eight ppa entries a cycle with no gaps between
+lines.
 
-Eight ppa entries (344 bits) are the widest field that fits the two-line window
-from any bit of its first line, which is why a RAM row holds eight.
+Eight ppa entries (344 bits) are the widest field that fits two lines from any
+bit of the first, which is why a RAM row holds eight.
 
 The descriptor cache's word order is kept throughout: a field taken by the bit
-reader or appended by the bit packer starts at the current bit of a window of
-two lines, so a descriptor can start at any 16-byte granule of a line.
+reader or appended by the bit packer starts at the current bit of its window,
+so a descriptor can start at any 16-byte granule of a line.
 
 Timing and cost per group
 -------------------------
@@ -318,7 +320,7 @@ last commit, whichever is later.
    * - 64 sequential LUs into a cached block-form descriptor
      - 298
    * - one random LU into a cached page-mapped descriptor (8 KiB class)
-     - 506
+     - 446
    * - back-to-back single-LU groups
      - 116
 
@@ -336,8 +338,9 @@ The cost of a group is about the sum of:
   canonical-form counts;
 * one cycle per field of the new copy, as for the old one, where the
   run-length entries of a cycle end in one block of 16 positions or leave it
-  (see `Run-length entries`_), and a copy of old ppa entries moves up to eight
-  a cycle (the rest of one RAM row), plus one cycle for each stored map;
+  (see `Run-length entries`_), and a copy of old ppa entries moves up to
+  sixteen a cycle (the rest of two RAM rows), plus one cycle for each stored
+  map. The bit packer sends at most one line a cycle;
 * one cycle per LU for the counts and commits.
 
 Where requests meet
@@ -419,11 +422,12 @@ entry a cycle did.
 
 These figures were taken before the line buffer moved to two ports (eight
 fakeregfile_128x64 in place of the eight fakeram7_128x64), the ppa RAM to eight
-entries a row, plain maps to 256 bits a cycle and the sizers to 256 positions a
-cycle, and have not been measured again since. The ppa row adds a 344-bit shift
-to the decoder's bit reader and the writer's bit packer, and the sizers one
-more level of scan and wider popcounts, so ``make synth-update`` must be rerun
-to check the timing.
+entries a row and then to two banks, plain maps to 256 bits a cycle, the sizers
+to 256 positions a cycle and the windows to three lines, and have not been
+measured again since. The ppa row adds a 344-bit shift to the decoder's bit
+reader, the writer's copy of two rows a 688-bit shift into a 1,536-bit window,
+and the sizers one more level of scan and wider popcounts, so ``make
+synth-update`` must be rerun to check the timing.
 
 Limits
 ------

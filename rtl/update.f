@@ -1,6 +1,7 @@
 rtl/update/thb_update_pkg.sv
 rtl/update/thb_update_prio.sv
 rtl/update/thb_update_decode.sv
+rtl/update/thb_update_ppa.sv
 rtl/update/thb_update_xlate.sv
 rtl/update/thb_update_walk.sv
 rtl/update/thb_update_final.sv

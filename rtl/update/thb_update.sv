@@ -226,6 +226,7 @@ module thb_update
   logic ppa_old_re;
   logic [PpaRowW-1:0] ppa_old_raddr;
   thb_upd_ppa_row_t ppa_old_rdata;
+  thb_upd_ppa_row_t ppa_old_rdata_next;
   logic xlt_ppa_re;
   logic [PpaRowW-1:0] xlt_ppa_raddr;
   logic fin_ppa_re;
@@ -245,17 +246,16 @@ module thb_update
     end
   end
 
-  thb_ram_1r1w #(
-      .Depth(PpaRows),
-      .Width($bits(thb_upd_ppa_row_t))
-  ) u_ppa_old (
-      .clk_i  (clk_gated),
-      .re_i   (ppa_old_re),
-      .raddr_i(ppa_old_raddr),
-      .rdata_o(ppa_old_rdata),
-      .we_i   (ppa_old_we),
-      .waddr_i(ppa_old_waddr),
-      .wdata_i(ppa_old_wdata)
+  thb_update_ppa u_ppa_old (
+      .clk_i       (clk_gated),
+      .rst_ni,
+      .re_i        (ppa_old_re),
+      .raddr_i     (ppa_old_raddr),
+      .rdata_o     (ppa_old_rdata),
+      .rdata_next_o(ppa_old_rdata_next),
+      .we_i        (ppa_old_we),
+      .waddr_i     (ppa_old_waddr),
+      .wdata_i     (ppa_old_wdata)
   );
 
   // -------------------------------------------------------------------------
@@ -448,6 +448,7 @@ module thb_update
       .ppa_re_o    (emit_ppa_re),
       .ppa_raddr_o (emit_ppa_raddr),
       .ppa_rdata_i (ppa_old_rdata),
+      .ppa_next_i  (ppa_old_rdata_next),
       .line_valid_o(emit_line_valid),
       .line_ready_i(emit_line_ready),
       .line_idx_o  (emit_line_idx),

@@ -56,6 +56,7 @@ module thb_update_decode
 
   localparam int unsigned BitCntW = 16;
   localparam int unsigned RlLanes = 4;
+  localparam int unsigned WinLines = 3;
 
   // -------------------------------------------------------------------------
   // Line buffer
@@ -86,7 +87,7 @@ module thb_update_decode
 
   dec_state_e state_q, state_d;
 
-  logic [2*LineW-1:0] win_q, win_d;
+  logic [WinLines*LineW-1:0] win_q, win_d;
   logic [1:0] lines_in_q, lines_in_d;
   logic [8:0] ptr_q, ptr_d;
   logic [DescLineW:0] next_line_q;
@@ -114,10 +115,13 @@ module thb_update_decode
   assign field_wide = win_q[10'(ptr_q)+:PpaRowBits];
 
   // The next line is read as soon as the window will have room for it, the
-  // cycle a line is used up included, so a full window never waits a cycle.
+  // cycle a line is used up included. A field reaches at most into the second
+  // line, and the third is read ahead, so a field that crosses into the next
+  // line finds it loaded.
   logic [2:0] lines_after;
   assign lines_after = 3'(lines_in_q) + 3'(load_pending_q) - 3'(line_used);
-  assign buf_re    = (state_q != DecIdle) && (state_q != DecDone) && (lines_after < 3'd2) &&
+  assign buf_re    = (state_q != DecIdle) && (state_q != DecDone) &&
+      (lines_after < 3'(WinLines)) &&
       next_line_q < (DescLineW + 1)'(MaxDescLines) && present_q[next_line_q[DescLineW-1:0]];
   assign buf_raddr = next_line_q[DescLineW-1:0];
 
@@ -127,15 +131,11 @@ module thb_update_decode
     lines_in_d = lines_in_q;
     ptr_d      = ptr_q + (take ? 9'(step_bits) : 9'd0);
     if (line_used) begin
-      win_d      = {{LineW{1'b0}}, win_q[2*LineW-1:LineW]};
+      win_d      = {{LineW{1'b0}}, win_q[WinLines*LineW-1:LineW]};
       lines_in_d = lines_in_q - 1'b1;
     end
     if (load_pending_q) begin
-      if (lines_in_d == 2'd0) begin
-        win_d[LineW-1:0] = buf_rdata;
-      end else begin
-        win_d[2*LineW-1:LineW] = buf_rdata;
-      end
+      win_d[LineW*lines_in_d+:LineW] = buf_rdata;
       lines_in_d = lines_in_d + 1'b1;
     end
   end
@@ -564,8 +564,9 @@ module thb_update_decode
   // Assertions
   // -------------------------------------------------------------------------
 
-  `THB_ASSERT(window_never_overflows, load_pending_q |-> lines_in_q != 2'd2 || ptr_d < ptr_q)
-  `THB_ASSERT(window_room, 3'(lines_in_q) + 3'(load_pending_q) <= 3'd2)
+  `THB_ASSERT(window_never_overflows,
+              load_pending_q |-> lines_in_q != 2'(WinLines) || ptr_d < ptr_q)
+  `THB_ASSERT(window_room, 3'(lines_in_q) + 3'(load_pending_q) <= 3'(WinLines))
   `THB_ASSERT(line_in_range, line_we_i |-> !present_q[line_idx_i] || start_i)
 
 endmodule

@@ -2,9 +2,9 @@
 //
 // A field generator produces the descriptor one field per cycle: a header
 // half, bp1, the map-header word, 256 bits of a plain map, up to four
-// run-length entries, an entry of the operation list, or up to eight old ppa entries from
-// one RAM row. A bit packer appends each field at the current bit of a two-line
-// window and hands every completed line to the cache port.
+// run-length entries, an entry of the operation list, or up to sixteen old ppa
+// entries from two RAM rows. A bit packer appends each field at the current bit
+// of a three-line window and hands one completed line a cycle to the cache port.
 module thb_update_emit
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -30,6 +30,7 @@ module thb_update_emit
     output logic                            ppa_re_o,
     output logic             [ PpaRowW-1:0] ppa_raddr_o,
     input  thb_upd_ppa_row_t                ppa_rdata_i,
+    input  thb_upd_ppa_row_t                ppa_next_i,
 
     output logic                 line_valid_o,
     input  logic                 line_ready_i,
@@ -62,26 +63,33 @@ module thb_update_emit
   // Bit packer
   // -------------------------------------------------------------------------
 
-  localparam int unsigned FieldW = PpaRowBits;
+  localparam int unsigned FieldW = 2 * PpaRowBits;
+  localparam int unsigned AccLines = 3;
+  localparam int unsigned PtrW = $clog2(AccLines * LineW + 1);
   localparam int unsigned RlLanes = 4;
   localparam int unsigned BlockW = 4;
   localparam int unsigned BlockLen = 1 << BlockW;
 
   logic fld_valid_q;
   logic [FieldW-1:0] fld_data_q;
-  logic [8:0] fld_bits_q;
-  logic [2*LineW-1:0] acc_q;
-  logic [8:0] ptr_q;
+  logic [9:0] fld_bits_q;
+  logic [AccLines*LineW-1:0] acc_q;
+  logic [PtrW-1:0] ptr_q;
   logic out_valid_q;
   logic [LineW-1:0] out_data_q;
   logic [DescLineW-1:0] out_idx_q;
   logic [DescLineW-1:0] next_idx_q;
   logic pack;
+  logic drain;
   logic flush;
 
   logic [FieldW-1:0] fld_mask;
 
-  assign pack     = fld_valid_q && (!out_valid_q || line_ready_i);
+  // A full first line leaves whenever the output register is free, and a field
+  // goes in whenever it fits, so the two can happen in the same cycle.
+  assign drain = (ptr_q >= PtrW'(LineW)) && (!out_valid_q || line_ready_i);
+  assign pack     = fld_valid_q &&
+      ((PtrW + 1)'(ptr_q) + (PtrW + 1)'(fld_bits_q) <= (PtrW + 1)'(AccLines * LineW));
   assign fld_mask = ~({FieldW{1'b1}} << fld_bits_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -94,27 +102,32 @@ module thb_update_emit
       next_idx_q  <= '0;
     end else if (start_i) begin
       acc_q       <= '0;
-      ptr_q       <= {granule_i, 7'd0};
+      ptr_q       <= PtrW'({granule_i, 7'd0});
       out_valid_q <= 1'b0;
       next_idx_q  <= '0;
     end else begin
       if (out_valid_q && line_ready_i) begin
         out_valid_q <= 1'b0;
       end
-      if (pack) begin
-        logic [2*LineW-1:0] acc;
-        logic [9:0] ptr;
-        acc = acc_q | ((2 * LineW)'(fld_data_q & fld_mask) << ptr_q);
-        ptr = {1'b0, ptr_q} + 10'(fld_bits_q);
-        if (ptr[9]) begin
+      if (pack || drain) begin
+        logic [AccLines*LineW-1:0] acc;
+        logic [PtrW-1:0] ptr;
+        acc = acc_q;
+        ptr = ptr_q;
+        if (pack) begin
+          acc = acc | ((AccLines * LineW)'(fld_data_q & fld_mask) << ptr_q);
+          ptr = ptr + PtrW'(fld_bits_q);
+        end
+        if (drain) begin
           out_valid_q <= 1'b1;
           out_data_q  <= acc[LineW-1:0];
           out_idx_q   <= next_idx_q;
           next_idx_q  <= next_idx_q + 1'b1;
-          acc = {{LineW{1'b0}}, acc[2*LineW-1:LineW]};
+          acc = {{LineW{1'b0}}, acc[AccLines*LineW-1:LineW]};
+          ptr = ptr - PtrW'(LineW);
         end
         acc_q <= acc;
-        ptr_q <= ptr[8:0];
+        ptr_q <= ptr;
       end else if (flush) begin
         out_valid_q <= 1'b1;
         out_data_q  <= acc_q[LineW-1:0];
@@ -136,7 +149,7 @@ module thb_update_emit
 
   logic gen;
   logic [FieldW-1:0] gen_data;
-  logic [8:0] gen_bits;
+  logic [9:0] gen_bits;
   logic [1:0] map_q;
   logic [PlainChunkW-1:0] chunk_q;
   logic [PosW:0] rl_pos_q;
@@ -304,18 +317,19 @@ module thb_update_emit
   logic more_ops;
   logic copy_more;
   logic [CountW-1:0] copy_left;
-  logic [PpaSelW:0] copy_count;
+  logic [PpaSelW+1:0] copy_count;
   logic [CountW-1:0] copy_next;
   // Block form has no ppa, whatever the walk listed
   assign more_ops  = (op_idx_q < ops_count_i) && (hdr_i.num_ppa != '0);
   assign copy_more = old_ptr_q < ops_rdata_i.copy_to;
 
-  // Old entries taken this cycle: up to the end of the RAM row or of the copy
+  // Old entries taken this cycle: up to the end of the second RAM row or of
+  // the copy
   always_comb begin
-    logic [PpaSelW:0] row_left;
-    row_left   = (PpaSelW + 1)'(PpaPerRow) - (PpaSelW + 1)'(old_ptr_q[PpaSelW-1:0]);
+    logic [PpaSelW+1:0] row_left;
+    row_left   = (PpaSelW + 2)'(2 * PpaPerRow) - (PpaSelW + 2)'(old_ptr_q[PpaSelW-1:0]);
     copy_left  = ops_rdata_i.copy_to - old_ptr_q;
-    copy_count = (copy_left < CountW'(row_left)) ? (PpaSelW + 1)'(copy_left) : row_left;
+    copy_count = (copy_left < CountW'(row_left)) ? (PpaSelW + 2)'(copy_left) : row_left;
     copy_next  = old_ptr_q + CountW'(copy_count);
   end
 
@@ -330,38 +344,38 @@ module thb_update_emit
       EmHdrLo: begin
         gen      = 1'b1;
         gen_data = FieldW'(hdr_i[63:0]);
-        gen_bits = 9'd64;
+        gen_bits = 10'd64;
       end
       EmHdrHi: begin
         gen      = 1'b1;
         gen_data = FieldW'(hdr_i[127:64]);
-        gen_bits = 9'd64;
+        gen_bits = 10'd64;
       end
       EmBp1: begin
         gen      = 1'b1;
         gen_data = FieldW'(bp1_i);
-        gen_bits = 9'd64;
+        gen_bits = 10'd64;
       end
       EmMapHdr: begin
         gen      = 1'b1;
         gen_data = FieldW'(map_hdr_i);
-        gen_bits = 9'd32;
+        gen_bits = 10'd32;
       end
       EmMap: begin
         if (map_stored_i[map_q] && map_ready) begin
           gen = 1'b1;
           if (map_hdr.width == '0) begin
             gen_data = FieldW'(map_bits_q[PlainBits*chunk_q+:PlainBits]);
-            gen_bits = 9'(PlainBits);
+            gen_bits = 10'(PlainBits);
           end else begin
             gen_data = rl_data;
-            gen_bits = 9'(rl_bits);
+            gen_bits = 10'(rl_bits);
           end
         end
       end
       EmMapPad, EmPad: begin
         gen      = (word_fill != '0);
-        gen_bits = 9'(6'd32 - 6'(word_fill));
+        gen_bits = 10'(6'd32 - 6'(word_fill));
       end
       EmOpRead: ops_re_o = more_ops;
       EmOp: begin
@@ -370,17 +384,19 @@ module thb_update_emit
         end else if (ops_rdata_i.has_entry) begin
           gen      = 1'b1;
           gen_data = FieldW'(ops_rdata_i.entry);
-          gen_bits = 9'(PpaEntryW);
+          gen_bits = 10'(PpaEntryW);
         end
       end
       EmCopy: begin
         gen      = 1'b1;
-        gen_data = FieldW'(ppa_rdata_i >> (PpaEntryW * old_ptr_q[PpaSelW-1:0]));
-        gen_bits = 9'(copy_count) * 9'(PpaEntryW);
+        gen_data = FieldW'({ppa_next_i, ppa_rdata_i} >> (PpaEntryW * old_ptr_q[PpaSelW-1:0]));
+        gen_bits = 10'(copy_count) * 10'(PpaEntryW);
         ppa_re_o = can_gen && (copy_next < ops_rdata_i.copy_to);
       end
-      EmFlush:  flush = !fld_valid_q && (ptr_q != '0) && (!out_valid_q || line_ready_i);
-      default:  ;
+      EmFlush:
+      flush = !fld_valid_q && (ptr_q != '0) && (ptr_q < PtrW'(LineW)) &&
+          (!out_valid_q || line_ready_i);
+      default: ;
     endcase
   end
   assign ops_raddr_o = op_idx_q[OpsAddrW-1:0];
@@ -483,6 +499,9 @@ module thb_update_emit
   end
 
   assign done_o = (state_q == EmDone) && !out_valid_q;
+
+  `THB_ASSERT(window_holds_field, pack |-> ptr_q + PtrW'(fld_bits_q) <= PtrW'(AccLines * LineW))
+  `THB_ASSERT(window_bounded, ptr_q <= PtrW'(AccLines * LineW))
 
   `THB_ASSERT_HANDSHAKE(line_stable, line_valid_o, line_ready_i, {line_idx_o, line_data_o})
 
