@@ -111,8 +111,8 @@ module thb_update_decode
 
   assign avail = 11'(ptr_q) + 11'(take_bits);
   assign can_take = ({lines_in_q, 9'd0} >= avail);
-  assign field = win_q[10'(ptr_q)+:64];
-  assign field_wide = win_q[10'(ptr_q)+:PpaRowBits];
+  assign field = win_q[11'(ptr_q)+:64];
+  assign field_wide = win_q[11'(ptr_q)+:PpaRowBits];
 
   // The next line is read as soon as the window will have room for it, the
   // cycle a line is used up included. A field reaches at most into the second

@@ -28,13 +28,11 @@ module thb_update_ppa
   // whose next row is never used.
   logic [BankAddrW-1:0] even_raddr;
   logic [BankAddrW-1:0] odd_raddr;
-  logic [PpaRowW-1:0] raddr_up;
   thb_upd_ppa_row_t even_rdata;
   thb_upd_ppa_row_t odd_rdata;
   logic odd_first_q;
 
-  assign raddr_up   = raddr_i + 1'b1;
-  assign even_raddr = raddr_up[PpaRowW-1:1];
+  assign even_raddr = raddr_i[PpaRowW-1:1] + BankAddrW'(raddr_i[0]);
   assign odd_raddr  = raddr_i[PpaRowW-1:1];
 
   thb_ram_1r1w #(
