@@ -450,8 +450,8 @@ and one whose every read misses 444 (459 before). In perf_rle_page the cache
 port issues a read on nearly every cycle. Part of that is held-back reads of sm
 and cm0 that went out in cycles no other read wanted, so the line count there
 includes some lines of maps that were then dropped. With lookups and overwrites
-mixed 1:1 (power_mix) the saturated rate is 39.0 cycles per request (39.7
-before). Without the hold after a wait it was 42.2, because held-back reads
+mixed 1:1 on 4 freshly filled LBs the saturated rate is 39.0 cycles per request
+(39.7 before). Without the hold after a wait it was 42.2, because held-back reads
 took cache slots from the update engine.
 
 Clock gating

@@ -819,7 +819,7 @@ int test_power_mix(const Args& args) {
     const double load = static_cast<double>(stats.accepted) * saturated / cycles;
     char text[240];
     std::snprintf(text, sizeof(text),
-                  "saturated rate %.2f cycles per request (lookups and overwrites 1:1), %llu "
+                  "saturated rate %.2f cycles per request (lookups and overwrites in turn), %llu "
                   "requests at random cycles over %u cycles, %.2f%% of the saturated rate",
                   saturated, static_cast<unsigned long long>(stats.accepted), cycles,
                   100.0 * load);

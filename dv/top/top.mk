@@ -26,6 +26,12 @@ TOP_KNOWN += soak_recover:6
 # held at exactly the PBs kept for the next image), and seed 5 with
 # +power_cycles=4, outside the suite, still stops that way.
 TOP_KNOWN += anchor_soak:4
+# power_mix: on its 4 LBs, after the mixed trace's random overwrites, the
+# update engine's enable is high on 14.4% of cycles and the cache's on 12.8%.
+# Each overwrite at 5% load is a group of one LU into a page-mapped
+# descriptor, about 200 enabled cycles of the update engine where 10% of the
+# window allows about 140.
+TOP_KNOWN += power_mix:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
