@@ -603,9 +603,11 @@ are flops that are low in reset and high from the first clock after it, and
 
 Read data of different IDs may come back in any order, and the master expects
 the two beats of one burst to arrive together, interleaving only between bursts.
-When the last beat of a burst is taken the master raises ``fill_wake_o``, and
-the next cycle drives ``fill_rsp_valid_o`` with the 512-bit line and
-``err`` set if either beat was SLVERR or DECERR. A write response becomes
+Every R beat is taken into a register first, so nothing from the DRAM
+controller's side reaches the cache in the cycle it arrives. The cycle after
+the last beat of a burst is taken, the master raises ``fill_wake_o``, and the
+cycle after that drives ``fill_rsp_valid_o`` with the 512-bit line and ``err``
+set if either beat was SLVERR or DECERR. A write response becomes
 ``wb_rsp`` the cycle after it is taken, with ``err`` set for SLVERR or DECERR.
 ``events_o.axi_err`` pulses once for every fill and every write-back that
 carries an error. Errors can arrive faster than one pulse per cycle, for example

@@ -98,6 +98,11 @@ module thb_axi_master
   logic                          ar_valid;
   thb_fill_req_t                 ar_req;
   logic                          r_beat;
+  logic                          r_valid_q;
+  logic                          r_last_q;
+  logic          [   AxiIdW-1:0] r_id_q;
+  logic                          r_err_q;
+  logic          [    BeatW-1:0] r_data_q;
   logic                          first_valid_q;
   logic          [   AxiIdW-1:0] first_id_q;
   logic                          first_err_q;
@@ -126,7 +131,7 @@ module thb_axi_master
   // ---------------------------------------------------------------------------
   assign clk_en = !ready_q || fill_req_valid_i || wb_req_valid_i || ar_valid ||
       aw_valid_q || w_valid_q || m_axi_rvalid_i || m_axi_bvalid_i ||
-      fill_rsp_valid_q || wb_rsp_valid_q || (err_count_q != '0);
+      r_valid_q || fill_rsp_valid_q || wb_rsp_valid_q || (err_count_q != '0);
 
   // Registered for the activity counter, to keep the ports off the enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,9 +192,29 @@ module thb_axi_master
   // Read data
   // ---------------------------------------------------------------------------
   assign m_axi_rready_o   = ready_q;
-  assign r_beat           = m_axi_rvalid_i && ready_q;
-  assign fill_wake_o      = r_beat && m_axi_rlast_i;
-  assign fill_err         = fill_wake_o && (first_err_q || m_axi_rresp_i[1]);
+
+  // Every beat is taken into a register first, so fill_wake_o leaves a flop
+  // and no path runs from the DRAM controller straight into the cache.
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= m_axi_rvalid_i && ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (m_axi_rvalid_i && ready_q) begin
+      r_last_q <= m_axi_rlast_i;
+      r_id_q   <= m_axi_rid_i;
+      r_err_q  <= m_axi_rresp_i[1];
+      r_data_q <= m_axi_rdata_i;
+    end
+  end
+
+  assign r_beat      = r_valid_q;
+  assign fill_wake_o = r_beat && r_last_q;
+  assign fill_err    = fill_wake_o && (first_err_q || r_err_q);
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,21 +225,21 @@ module thb_axi_master
     end else begin
       fill_rsp_valid_q <= fill_wake_o;
       if (r_beat) begin
-        first_valid_q <= !m_axi_rlast_i;
-        first_err_q   <= m_axi_rresp_i[1];
-        first_id_q    <= m_axi_rid_i;
+        first_valid_q <= !r_last_q;
+        first_err_q   <= r_err_q;
+        first_id_q    <= r_id_q;
       end
     end
   end
 
   always_ff @(posedge clk_gated) begin
-    if (r_beat && !m_axi_rlast_i) begin
-      first_data_q <= m_axi_rdata_i;
+    if (r_beat && !r_last_q) begin
+      first_data_q <= r_data_q;
     end
     if (fill_wake_o) begin
-      fill_rsp_q.mshr <= m_axi_rid_i[MshrIdW-1:0];
-      fill_rsp_q.err  <= first_err_q || m_axi_rresp_i[1];
-      fill_rsp_q.data <= {m_axi_rdata_i, first_data_q};
+      fill_rsp_q.mshr <= r_id_q[MshrIdW-1:0];
+      fill_rsp_q.err  <= first_err_q || r_err_q;
+      fill_rsp_q.data <= {r_data_q, first_data_q};
     end
   end
 
@@ -327,8 +352,8 @@ module thb_axi_master
   `THB_ASSERT(read_id_is_mshr, m_axi_rvalid_i |-> 32'(m_axi_rid_i) < NumMshrs)
   `THB_ASSERT(write_id_is_slot, m_axi_bvalid_i |-> 32'(m_axi_bid_i) < NumWbSlots)
   `THB_ASSERT(burst_beats_together,
-              r_beat && first_valid_q |-> m_axi_rlast_i && (m_axi_rid_i == first_id_q))
-  `THB_ASSERT(burst_has_two_beats, r_beat && m_axi_rlast_i |-> first_valid_q)
+              r_beat && first_valid_q |-> r_last_q && (r_id_q == first_id_q))
+  `THB_ASSERT(burst_has_two_beats, r_beat && r_last_q |-> first_valid_q)
   `THB_ASSERT(wake_before_fill, fill_rsp_valid_o |-> $past(fill_wake_o))
   `THB_ASSERT(no_ready_in_reset_exit, !ready_q |-> !m_axi_rready_o && !m_axi_bready_o)
   `THB_ASSERT_KNOWN(rvalid_known, m_axi_rvalid_i)
