@@ -70,7 +70,7 @@ transfer on every valid/ready channel, and no channel transfers while
    * - ``clk_en_o``
      - out
      - 1 bit
-     - the engine's clock enable, for the activity counter
+     - the engine's clock enable, one cycle late, for the activity counter
 
 ``req_ready_o`` is high while at least one context is free. It comes from a
 flop, so a request offered in the first cycle after reset is taken in the
@@ -79,9 +79,10 @@ response. Responses leave in any order, round-robin over the finished contexts.
 
 Every response status is one of ``RspOk`` (PUA and slot valid), ``RspUnmapped``,
 ``RspErrDesc`` or ``RspErrMem``. On anything but ``RspOk`` the PUA is NULL and
-the slot 0. ``events_o.desc_err`` pulses in the cycle a ``RspErrDesc``
-response is taken, and ``events_o.lookup_err_rsp`` in the cycle any
-``RspErrDesc`` or ``RspErrMem`` response is taken.
+the slot 0. ``events_o.desc_err`` pulses in the cycle after a ``RspErrDesc``
+response is taken, and ``events_o.lookup_err_rsp`` in the cycle after any
+``RspErrDesc`` or ``RspErrMem`` response is taken. Both come from flops, as
+does ``clk_en_o``.
 
 Unlock before response
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -457,8 +458,9 @@ took cache slots from the update engine.
 Clock gating
 ------------
 
-Everything except the clock gate itself runs on the gated clock. The enable,
-also driven on ``clk_en_o``, is high in a cycle with any of:
+Everything except the clock gate and the flops of ``clk_en_o`` and
+``events_o`` runs on the gated clock. The enable, which ``clk_en_o`` repeats
+one cycle late, is high in a cycle with any of:
 
 * a request being taken (``req_valid_i`` and ``req_ready_o``);
 * a cache response arriving (``cache_rsp_valid_i``);

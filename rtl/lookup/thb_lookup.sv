@@ -51,6 +51,7 @@ module thb_lookup
   logic clk_gated;
   logic busy;
   logic clk_en;
+  logic clk_en_q;
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -59,8 +60,19 @@ module thb_lookup
       .clk_o    (clk_gated)
   );
 
-  assign clk_en   = busy || cache_rsp_valid_i || (req_valid_i && req_ready_o);
-  assign clk_en_o = clk_en;
+  assign clk_en = busy || cache_rsp_valid_i || (req_valid_i && req_ready_o);
+
+  // The activity counter takes the enable a cycle late from a flop on the free
+  // clock, which keeps the ports out of a path straight through the engine
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_en_q <= 1'b0;
+    end else begin
+      clk_en_q <= clk_en;
+    end
+  end
+
+  assign clk_en_o = clk_en_q;
 
   // -------------------------------------------------------------------------
   // Units
@@ -476,12 +488,27 @@ module thb_lookup
       reply_busy || (|ctx_resolve) || (|step_grant) || (|ctx_ready_to_step) ||
       (ready_q != (|ctx_idle));
 
+  // Event pulses leave a cycle after the response is taken, from flops on the
+  // free clock, for the same reason as the enable
+  thb_event_t events_d;
+  thb_event_t events_q;
+
   always_comb begin
-    events_o = '0;
-    events_o.desc_err = rsp_valid_o && rsp_ready_i && (rsp_o.status == RspErrDesc);
-    events_o.lookup_err_rsp = rsp_valid_o && rsp_ready_i &&
+    events_d = '0;
+    events_d.desc_err = rsp_valid_o && rsp_ready_i && (rsp_o.status == RspErrDesc);
+    events_d.lookup_err_rsp = rsp_valid_o && rsp_ready_i &&
         ((rsp_o.status == RspErrDesc) || (rsp_o.status == RspErrMem));
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q <= events_d;
+    end
+  end
+
+  assign events_o = events_q;
 
   // -------------------------------------------------------------------------
   // Assertions
