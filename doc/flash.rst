@@ -207,7 +207,9 @@ Operation
 
 At the start, format takes ``DIR_BASE``, ``LB_COUNT``, ``PB_COUNT`` and
 ``CKPT_ON`` from the configuration, so later writes to those registers do not change a format in
-progress. It pulses ``heap_init_o`` in the cycle after ``start_i``, and then
+progress. It reads the configuration through flops of its own, one cycle
+behind the register unit, which a write two or more cycles ahead of
+``CMD.FORMAT`` always covers. It pulses ``heap_init_o`` in the cycle after ``start_i``, and then
 clears the directory and erases the PBs at the same time.
 
 A configuration that breaks the rule of :doc:`interface` ("Free space"),

@@ -77,6 +77,9 @@ module thb_format
   logic                                clk_gated;
   logic                                clk_en;
   logic                                clk_en_q;
+  // verilator lint_off UNUSEDSIGNAL
+  thb_cfg_t                            cfg_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic                                started_q;
 
   state_e                              state_q;
@@ -166,11 +169,11 @@ module thb_format
 
   logic [PbnW+1:0] pbs_needed;
 
-  assign pbs_needed = (PbnW + 2)'(cfg_i.reserve) + (PbnW + 2)'(MinAboveReserve) +
-      (cfg_i.ckpt_on ? {1'b0, cfg_i.ckpt_pbs, 1'b0} : '0);
-  assign cfg_bad = cfg_i.reserve < PbnW'(MinReserve) ||
-      (PbnW + 2)'(cfg_i.pb_count) < pbs_needed ||
-      (cfg_i.ckpt_on && (PbnW + 1)'(cfg_i.pb_count) > MaxPbCount);
+  assign pbs_needed = (PbnW + 2)'(cfg_q.reserve) + (PbnW + 2)'(MinAboveReserve) +
+      (cfg_q.ckpt_on ? {1'b0, cfg_q.ckpt_pbs, 1'b0} : '0);
+  assign cfg_bad = cfg_q.reserve < PbnW'(MinReserve) ||
+      (PbnW + 2)'(cfg_q.pb_count) < pbs_needed ||
+      (cfg_q.ckpt_on && (PbnW + 1)'(cfg_q.pb_count) > MaxPbCount);
   assign start = start_i && (state_q == StIdle) && !cfg_bad;
   assign refuse = start_i && (state_q == StIdle) && cfg_bad;
 
@@ -207,6 +210,18 @@ module thb_format
 
   assign clk_en_o = clk_en_q;
 
+  // The configuration is taken into flops on the free clock, so the refusal
+  // check, the directory length and the anchor addresses start at a flop
+  // rather than at a port of another unit. Software writes it at least two
+  // cycles before the command that starts a format.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else begin
+      cfg_q <= cfg_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -218,7 +233,7 @@ module thb_format
     unique case (state_q)
       StIdle: begin
         if (start) begin
-          state_d = cfg_i.ckpt_on ? StHeads : StRun;
+          state_d = cfg_q.ckpt_on ? StHeads : StRun;
         end else if (refuse) begin
           state_d = StDone;
         end
@@ -309,10 +324,10 @@ module thb_format
       cache_err_q    <= 1'b0;
     end else begin
       if (start) begin
-        dir_line_q <= cfg_i.dir_base[AddrW-1:LineOffW];
-        lines_left_q   <= DirLinesW'(cfg_i.lb_count >> DirPerLineW) +
-            DirLinesW'(cfg_i.lb_count[DirPerLineW-1:0] != '0);
-        tail_entries_q <= cfg_i.lb_count[DirPerLineW-1:0];
+        dir_line_q <= cfg_q.dir_base[AddrW-1:LineOffW];
+        lines_left_q   <= DirLinesW'(cfg_q.lb_count >> DirPerLineW) +
+            DirLinesW'(cfg_q.lb_count[DirPerLineW-1:0] != '0);
+        tail_entries_q <= cfg_q.lb_count[DirPerLineW-1:0];
         cache_err_q <= 1'b0;
       end else if (line_load) begin
         dir_line_q   <= dir_line_q + 1'b1;
@@ -434,9 +449,9 @@ module thb_format
       end
       if (start) begin
         next_pbn_q <= '0;
-        pbs_left_q <= cfg_i.pb_count;
-        anchors_left_q <= cfg_i.ckpt_on ? (PbnW + 1)'(CkptAnchors) : '0;
-        data_pbs_q <= cfg_i.pb_count;
+        pbs_left_q <= cfg_q.pb_count;
+        anchors_left_q <= cfg_q.ckpt_on ? (PbnW + 1)'(CkptAnchors) : '0;
+        data_pbs_q <= cfg_q.pb_count;
       end else if (erase_load) begin
         next_pbn_q <= next_pbn_q + 1'b1;
         if (pbs_left_q != '0) begin
@@ -487,7 +502,7 @@ module thb_format
       head_gen_q    <= '0;
     end else begin
       if (start) begin
-        head_valid_q  <= cfg_i.ckpt_on;
+        head_valid_q  <= cfg_q.ckpt_on;
         head_anchor_q <= '0;
         head_unit_q   <= '0;
         head_found_q  <= 1'b0;
@@ -525,7 +540,7 @@ module thb_format
     flash_cmd_o = '0;
     if (head_valid_q) begin
       flash_cmd_o.op  = FlashReadOob;
-      flash_cmd_o.pua = {cfg_i.pb_count + PbnW'(head_anchor_q), head_unit_q};
+      flash_cmd_o.pua = {cfg_q.pb_count + PbnW'(head_anchor_q), head_unit_q};
     end else begin
       flash_cmd_o.op  = FlashErase;
       flash_cmd_o.pua = {erase_pbn_q, {PosW{1'b0}}};
