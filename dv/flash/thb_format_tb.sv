@@ -565,6 +565,9 @@ module thb_format_tb;
     fill_memory();
     fill_anchors(anchors_style);
     clear_models();
+    // An APB write of the configuration ends at least two cycles before the
+    // command that starts a format
+    run(2);
   endtask
 
   task automatic pulse_start();

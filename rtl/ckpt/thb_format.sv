@@ -213,13 +213,10 @@ module thb_format
   // The configuration is taken into flops on the free clock, so the refusal
   // check, the directory length and the anchor addresses start at a flop
   // rather than at a port of another unit. Software writes it at least two
-  // cycles before the command that starts a format.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_q <= '0;
-    end else begin
-      cfg_q <= cfg_i;
-    end
+  // cycles before the command that starts a format. The flops follow the port
+  // in reset as well, which the first cycle after reset needs.
+  always_ff @(posedge clk_i) begin
+    cfg_q <= cfg_i;
   end
 
   // ---------------------------------------------------------------------------
