@@ -231,9 +231,9 @@ see fewer, because the pool keeps the PBs of the next checkpoint image:
 
    avail = max(free_count_o - ckpt_need_i, 0)
 
-Only the checkpoint unit's grant draws on those kept PBs (see `Image PBs`_).
-Every rule below that counts the pool, or says "the pool holds N PBs", counts
-``avail``.
+Only the checkpoint unit's grant draws on those kept PBs, apart from the one
+PB lent when the pool holds nothing else (see `Image PBs`_). Every rule below
+that counts the pool, or says "the pool holds N PBs", counts ``avail``.
 
 A grant only follows ``next`` and leaves the new head's ``prev`` as it was.
 The ``prev`` links are there for ``BlkRecover`` of a free PB, which unlinks
@@ -259,6 +259,8 @@ PB and, apart from GC's own, more than GC's claim:
 * one host request while ``full_o`` is high (see `Drive full`_).
 
 GC's requests, its replacement included, are never held back by the claim.
+A GC request while GC holds none, and the host request of a full period, may
+also take a lent image PB (see `Image PBs`_).
 
 While a host request waits, ``host_stall_o`` is high, and ``reserve_stall``
 pulses once when such a wait begins. ``gc_needed_o`` is high while
@@ -305,6 +307,34 @@ counts every PB of the pool. For example, with
 ``avail`` is 3 and a host request waits (3 + 1 is not above 4), while the
 checkpoint unit's request is served down to an empty pool.
 
+PBs that go bad can leave the pool at exactly the kept PBs with GC holding
+none, for example after two program failures inside one victim, or after a
+power loss that turns the PBs the streams held into data. No stream could
+take a PB then, and each checkpoint would take the kept PB while its release
+returns one. To keep GC going, the block table lends one kept PB while
+
+.. code-block:: text
+
+   free_count_o = ckpt_need_i = I,   I >= 1
+
+where ``I`` is ``cfg_i.ckpt_pbs``, so no checkpoint holds grants and none of
+the kept PBs is out. Only two requests may take it, GC first:
+
+* a GC request while GC holds no PB, which then has survivors of its victim
+  and nothing to program them into;
+* the host request of a full period (see `Drive full`_) while ``gc_busy_i``
+  is low, so that the writes already taken are programmed when no victim
+  fits. A victim in hand may be counting on the lent PB.
+
+The lent grant is an ordinary stream grant. It lowers ``free_count_o`` below
+``ckpt_need_i``, leaves ``avail`` at 0, and the next erase returns the PB to
+the kept ones. A checkpoint that starts before then finds too few PBs and
+fails (:doc:`checkpoint`, "Failures"), and its retry waits for the usual
+delay. No second PB is lent until the pool is back at the kept PBs. For
+example, with ``I`` 1, a pool of 1 and GC holding nothing, GC's request takes
+the pool's last PB, GC relocates its victim's survivors into it and erases the
+victim, and the pool is back at 1.
+
 Victim selection
 ----------------
 
@@ -322,7 +352,8 @@ the answer when only list 1,023 holds PBs.
 The victim must fit what GC can program into. The packer gives on
 ``gc_units_i`` the units left in the GC stream's open PB and spare, or 0 while
 the stream holds an LU (0 to 2,048). When the head's entry comes in, the
-sequencer checks ``curpgs <= gc_units_i + 1024 * avail``. A head that fails
+sequencer checks ``curpgs <= gc_units_i + 1024 * room``, where ``room`` is
+``avail``, or 1 while a PB can be lent (see `Image PBs`_). A head that fails
 the check is left on its list, untouched, and the request is answered with
 ``victim_found_o`` low in the cycle after the entry arrived. This refusal is
 remembered for the drive-full rule until a victim is handed out or
@@ -359,7 +390,8 @@ because it did not fit since ``host_stall_o`` rose, and the ``drive_full`` event
 pulses with it. It falls one cycle after a host request could be served by the
 usual rule, and it is cleared by a format and by a rebuild. While it is high
 the host may take one PB whatever the reserve, so that the at most 64 writes
-already taken can be programmed. A second host request in the same full period
+already taken can be programmed, and a lent PB when the pool holds only the
+kept PBs. A second host request in the same full period
 waits as usual. The front end refuses new writes while ``full_o`` and
 ``host_low_i`` are both high.
 
@@ -557,8 +589,8 @@ Ports
      - Use
    * - ``cfg_i``
      - in
-     - ``block_base``, ``pb_count``, ``gc_threshold`` and ``reserve``,
-       registered on the free clock
+     - ``block_base``, ``pb_count``, ``gc_threshold``, ``reserve`` and
+       ``ckpt_pbs``, registered on the free clock
    * - ``op_valid_i[4]``, ``op_ready_o[4]``, ``op_i[4]``
      - in/out
      - operations, one channel per ``thb_blk_src_e``. Ready comes from the

@@ -550,6 +550,13 @@ returns to ``I`` in the cycle after ``end_o``. The PBs of the image being
 released are then still out of the pool, so for the length of a release the
 others see up to ``I`` PBs fewer.
 
+When bad PBs leave the pool at exactly the ``I`` kept PBs with GC holding
+none, the block table lends one of them to GC, or to the host in a full
+period, until the next erase returns it (:doc:`blocks`, "Image PBs"). A
+checkpoint that starts meanwhile finds ``free_count_i`` at 0 before its last
+grant and fails like any other, so the lend costs a retry delay while the
+newest image stays as it was.
+
 Flush command
 -------------
 

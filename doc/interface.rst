@@ -224,7 +224,7 @@ handed out by these rules, where ``gc_held`` is the GC stream's PBs and
    * - checkpoint image PB
      - ``free >= 1``
    * - GC stream holding no PB
-     - ``avail >= 1``
+     - ``avail >= 1``, or the lend below
    * - GC stream holding its open PB (asking for a spare)
      - ``avail >= 2``
    * - replacement after a program failure in the GC stream
@@ -232,16 +232,17 @@ handed out by these rules, where ``gc_held`` is the GC stream's PBs and
    * - replacement after a program failure in the host stream
      - ``avail >= 1`` and ``avail > claim``
    * - host stream, while the drive is full (once per full period)
-     - ``avail >= 1`` and ``avail > claim``
+     - ``avail >= 1`` and ``avail > claim``, or the lend below
    * - host or scrub stream, otherwise
      - ``avail + gc_held > RESERVE``, ``avail >= 2`` and ``avail > claim``
 
 The checkpoint unit asks for a PB only while ``need`` is at least 1, and its
 grant lowers ``free`` and ``need`` together, so it leaves ``avail`` and the
-claim as they were. It is the only grant that draws on the kept PBs, and no
-grant but GC's own draws on the claim. For example, with ``RESERVE`` 4, ``I`` 1
-and GC holding two PBs, the host takes PBs until ``FREE_PBS`` reads 3, and a
-checkpoint then takes one more, leaving 2 for GC. When a checkpoint commits,
+claim as they were. It is the only grant that draws on the kept PBs, apart
+from the lend below, and no grant but GC's own draws on the claim. For
+example, with ``RESERVE`` 4, ``I`` 1 and GC holding two PBs, the host takes
+PBs until ``FREE_PBS`` reads 3, and a checkpoint then takes one more, leaving
+2 for GC. When a checkpoint commits,
 ``need`` returns to ``I`` while the PBs of the image it replaces are being
 erased, so ``avail`` is up to ``I`` lower for the length of that release.
 
@@ -257,6 +258,17 @@ The host's replacement leaves GC's claim in the pool, so while GC collects a
 victim it may wait for that victim's erase, which never waits for the host.
 GC runs while ``avail`` is below ``GC_THRESHOLD`` and also whenever a host
 request waits, so a ``GC_THRESHOLD`` of 0 cannot hang the host.
+
+PBs that go bad can leave the pool at exactly the kept PBs while GC holds
+none, so that no stream could take a PB and GC would stop in the middle of a
+victim. Each checkpoint would then take the kept PB and its release return
+one, and nothing else would move. The pool therefore lends one kept PB while
+``free = need = I`` (no checkpoint holds grants, none of the kept PBs is out,
+checkpoints on). GC's request while it holds no PB takes it first, and
+otherwise the host's request of a full period while GC holds no victim. The
+next erase returns it to the kept PBs, and a checkpoint that starts before
+then fails for want of a PB and is retried after its delay. No second PB is
+lent until ``free`` is back at ``need``.
 
 Format refuses a configuration with ``RESERVE`` below 2 or, with ``CKPT_ON``
 1,
@@ -289,12 +301,13 @@ The lists count LUs, but the survivors of a victim are packed again in LPN
 order and can need more units than they held. Each survivor needs at most one
 unit, so a victim needs at most ``curpgs`` units. GC can program into the
 units left in its open PB and its spare (``gc_units``, 0 to 2,048) and into
-1,024 units of every PB of ``avail``. The block table hands out the head of
-the lowest list only if
+1,024 units of every PB of ``avail``, or of the one PB it can be lent. The
+block table hands out the head of the lowest list only if
 
 .. code-block:: text
 
-   curpgs <= gc_units + 1024 * avail
+   curpgs <= gc_units + 1024 * room
+   room    = 1 while a PB can be lent (avail is 0 then), avail otherwise
 
 and otherwise leaves it listed and answers GC's request without a victim, as
 when the lists are empty. GC asks again 256 cycles later. A victim that is
@@ -349,8 +362,9 @@ The host is out of space when it holds fewer than 128 units to program into
 GC holds no victim (``STATUS.GC_BUSY`` is 0), and either lists 0 to 1,022 are
 empty, or GC is without gain, or the head victim did not fit since the host
 request began waiting. The drive is then full: the ``DRIVE_FULL`` interrupt
-is raised, and the host may take one PB from the reserve, so the writes
-already taken can be programmed. The full period lasts until ``avail +
+is raised, and the host may take one PB from the reserve, or the lent PB when
+the pool holds only the kept PBs, so the writes already taken can be
+programmed. The full period lasts until ``avail +
 gc_held > RESERVE`` again. A victim refused while a checkpoint releases its
 previous image does not count towards this rule, because ``avail`` is then up
 to ``I`` PBs lower, and those come back once the release ends.
@@ -449,20 +463,27 @@ writes still wait for 64 LUs, a lookup behind them, a checkpoint or GC's close.
 Remaining cases
 ~~~~~~~~~~~~~~~
 
-The pool keeps one PB for one program failure. A stream can still wait for a
-PB with nothing left to free one in these cases:
+The pool keeps one PB for one program failure, and with checkpoints on it can
+lend one kept PB when that is gone. A stream can still wait for a PB with
+nothing left to free one in these cases:
 
-* A program failure in the GC stream inside a victim whose survivors need
-  every PB of the pool, so that its claim holds no failure PB, or two such
-  failures inside one victim. So can a host failure whose replacement takes
-  the last PB of ``avail`` between victims, followed by a GC failure inside
-  the next victim.
+* Program failures in the GC stream inside one victim beyond what the pool
+  covers. With checkpoints off that is one failure when the victim's claim
+  holds no failure PB, or two failures. With checkpoints on the lent PB covers
+  one more, unless a PB is already lent or the failure falls in the lent PB.
+  A host failure whose replacement takes the last PB of ``avail`` between
+  victims counts as one of them.
 * A host program failure in the full period's PB, when that grant took the
-  last PB of ``avail``. The writes taken before ``STATUS.DRIVE_FULL`` was set
-  then wait for good.
+  last PB of ``avail`` or the lent PB. The writes taken before
+  ``STATUS.DRIVE_FULL`` was set then wait for good.
 * A victim scanned again because relocation groups failed in the update engine
   (:doc:`gc`, "Errors") relocates some LUs a second time, beyond the units the
   check above counted.
+* While a lent PB stays out, because the victim that took it was retired or
+  parked or its erase failed, or because the host took it in a full period,
+  every checkpoint fails for want of a PB. A barred victim then waits until
+  some other erase returns a PB, and if none comes the drive stays full and
+  answers writes ``RspErrFull``.
 
 Each of them needs a PB to go bad, or a DRAM fault, while the pool is at its
 last PB. Closing them would keep one more PB out of every victim's reach,
