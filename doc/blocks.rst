@@ -731,6 +731,12 @@ after any operation is taken. ``make test-blocks`` runs the list in
        ``avail`` is refused, a refusal during ``ckpt_release_i`` leaves
        ``full_o`` low and one after it raises it, and an image grant leaves
        GC's claim to GC
+   * - ``lend``
+     - the pool at exactly the kept PB: a victim that fits only with the lent
+       PB is handed out and one that needs a unit more is refused, only GC
+       holding nothing is lent the PB, the host is lent it in a full period
+       but not while GC holds a victim, and no second PB is lent before an
+       erase
    * - ``bad``
      - bad blocks in every state, including free, and format-bad, with one
        ``bad_block`` pulse per PB

@@ -325,6 +325,7 @@ void BlocksBench::drive_inputs() {
   top.cfg_pb_count_i = options_.pb_count;
   top.cfg_gc_threshold_i = options_.gc_threshold;
   top.cfg_reserve_i = options_.reserve;
+  top.cfg_ckpt_pbs_i = ckpt_pbs;
 
   top.op_valid_i = 0;
   for (unsigned source = 0; source < kSources; ++source) {
@@ -399,8 +400,11 @@ void BlocksBench::take_grant(unsigned stream) {
     const uint64_t avail = model_.avail(ckpt_need);
     const bool normal_ok = avail + gc_held > options_.reserve && avail >= 2;
     const bool full_ok = stream == kHost && full_seen_ != 0 && !full_grant_used_;
-    const bool gc_ok = stream == kGcStream && avail >= 1;
-    const bool reserve_ok = gc_ok || (repl[stream] && avail >= 1) || normal_ok || (full_ok && avail >= 1);
+    const bool lend = TableModel::lendable(model_.pool.size(), ckpt_need, ckpt_pbs);
+    const bool gc_ok = stream == kGcStream && (avail >= 1 || (lend && gc_held == 0));
+    const bool full_lend = full_ok && lend && !gc_busy;
+    const bool reserve_ok =
+        gc_ok || (repl[stream] && avail >= 1) || normal_ok || (full_ok && avail >= 1) || full_lend;
     check(reserve_ok, "stream " + std::to_string(stream) + " granted with " + std::to_string(model_.pool.size()) +
                           " free PBs, " + std::to_string(ckpt_need) + " kept for the image, GC holding " +
                           std::to_string(gc_held) + " and reserve " + std::to_string(options_.reserve));
@@ -408,6 +412,7 @@ void BlocksBench::take_grant(unsigned stream) {
       full_grant_used_ = true;
       ++full_grants;
     }
+    if (lend && avail == 0) ++lent_grants;
     model_.grant(pbn, stream);
   }
   want_grant_[stream] = false;
@@ -437,7 +442,9 @@ void BlocksBench::take_victim() {
     // keeps no order within a list, so some PB of the list must not fit. The
     // model applies operations when they are queued, so the pool is the
     // design's own, less the PBs kept for the image.
-    const uint64_t free_pbs = top.free_count_o > ckpt_need ? top.free_count_o - ckpt_need : 0;
+    const uint64_t free_pbs = TableModel::lendable(top.free_count_o, ckpt_need, ckpt_pbs)
+                                  ? 1
+                                  : (top.free_count_o > ckpt_need ? top.free_count_o - ckpt_need : 0);
     bool unfit = false;
     if (lowest >= 0) {
       for (uint32_t pbn : model_.lists[lowest]) {

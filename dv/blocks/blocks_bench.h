@@ -81,6 +81,10 @@ class TableModel {
   void make_victim(uint32_t pbn);
   int lowest_list() const;  // lowest non-empty list that GC may take a victim from
   uint64_t avail(uint32_t need) const { return pool.size() > need ? pool.size() - need : 0; }
+  // One kept PB is lent while the pool holds exactly the I kept PBs
+  static bool lendable(uint64_t free_pbs, uint32_t need, uint32_t image_pbs) {
+    return image_pbs >= 1 && free_pbs == need && need == image_pbs;
+  }
 
   std::vector<Pb> pbs;
   std::set<uint32_t> pool;  // free PBs that can be granted
@@ -196,6 +200,7 @@ class BlocksBench {
   // request clears with its grant, as the packer does it.
   unsigned gc_held = 0;
   uint32_t ckpt_need = 0;    // PBs kept in the pool for the checkpoint's image
+  uint32_t ckpt_pbs = 0;     // the image size I, cfg.ckpt_pbs
   bool ckpt_release = false;  // the checkpoint unit releases its previous image
   unsigned gc_units = 4095;   // a victim fits while curpgs <= gc_units + 1024 * avail
   std::array<bool, kStreams> repl{};
@@ -205,6 +210,7 @@ class BlocksBench {
   // Counters
   uint64_t drive_full_events = 0;
   uint64_t full_grants = 0;
+  uint64_t lent_grants = 0;
   uint64_t bad_block_events = 0;
   uint64_t reserve_stall_events = 0;
   uint64_t mem_err_events = 0;

@@ -1438,6 +1438,111 @@ int test_fit_image(int argc, char** argv, uint64_t seed) {
   return bench.finish();
 }
 
+// The pool at exactly the kept PBs with GC holding none: one kept PB is lent
+// to GC, or to the host's full-period grant while GC holds no victim, the fit
+// counts it, and no second one goes out before an erase brings it back
+int test_lend(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 16);
+  options.reserve = 2;
+  BlocksBench bench("lend", options, argc, argv);
+  bench.format(16);
+  bench.quiesce();
+
+  // Lowest list: 1,100 of 2,000 live (list 563), then full PBs on list 1023
+  // down to one free PB, which is kept for the image
+  const uint32_t wide = make_listed(bench, kGcStream, 2000, 1100);
+  std::vector<uint32_t> listed;
+  while (bench.model().pool.size() > 1) listed.push_back(make_listed(bench, kGcStream, 1024, 1024));
+  bench.quiesce();
+  bench.ckpt_need = 1;
+  bench.ckpt_pbs = 1;
+
+  // 1,100 fits 76 + one lent PB, but not 76 alone, nor 75 + one
+  bench.gc_units = 76;
+  bench.ckpt_pbs = 2;
+  BlocksBench::Victim victim = bench.victim(true);
+  bench.check(!victim.found, "victim handed out on a lend while a checkpoint holds grants");
+  bench.ckpt_pbs = 1;
+  bench.gc_units = 75;
+  victim = bench.victim(true);
+  bench.check(!victim.found, "victim 1,100 handed out with 75 units and one lent PB");
+  bench.check(bench.model().pbs[wide].state == kListed, "refused victim left its list");
+
+  // Only GC holding nothing is lent the PB. The host, scrub, and GC asking
+  // for its spare wait.
+  bench.gc_held = 1;
+  bench.request_grant(kHost);
+  bench.request_grant(kScrub);
+  bench.request_grant(kGcStream);
+  bench.run(400);
+  bench.check(bench.grant_open(kHost) && bench.grant_open(kScrub) && bench.grant_open(kGcStream),
+              "a stream granted the kept PB while GC holds a PB");
+  bench.gc_held = 0;
+  bench.run(400);
+  bench.check(!bench.grant_open(kGcStream), "GC holding nothing not lent the kept PB");
+  bench.check(bench.lent_grants == 1, "lent grants " + std::to_string(bench.lent_grants));
+  bench.check(bench.model().pool.empty() && bench.top().free_count_o == 0, "lent PB still in the pool");
+  bench.check(bench.grant_open(kHost) && bench.grant_open(kScrub), "host or scrub granted with an empty pool");
+  bench.check_status();
+
+  // An erase brings the pool back to the kept PB, and the fit counts it again
+  bench.gc_held = 1;
+  bench.gc_units = 76;
+  bench.push(kSrcGc, kInvalidate, listed[0], 1024);
+  bench.quiesce();
+  victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == listed[0], "the empty PB is not the victim");
+  if (victim.found) collect(bench, victim);
+  bench.quiesce();
+  bench.check(bench.model().pool.size() == 1, "erased victim not back at the kept PB");
+  victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == wide, "victim 1,100 refused with 76 units and one lent PB");
+  bench.gc_busy = true;
+
+  // The host's full period: no lend while GC holds a victim, one after it
+  bench.host_low = true;
+  bench.run(400);
+  bench.check(bench.grant_open(kHost) && !bench.top().full_o, "drive full while GC holds a victim");
+  bench.gc_busy = false;
+  bench.gc_units = 0;
+  bench.push(kSrcPacker, kClose, wide);
+  bench.quiesce();
+  victim = bench.victim(true);
+  bench.check(!victim.found, "victim handed out from list 1023");
+  bench.run(600);
+  bench.check(bench.drive_full_events == 1, "drive_full events " + std::to_string(bench.drive_full_events));
+  bench.check(!bench.grant_open(kHost) && bench.full_grants == 1 && bench.lent_grants == 2,
+              "host not lent the kept PB in a full period");
+  bench.check(bench.grant_open(kScrub), "scrub granted with an empty pool");
+  bench.host_low = false;
+  bench.check_status();
+
+  // No second lend before an erase brings the pool back to the kept PB
+  bench.gc_held = 0;
+  bench.request_grant(kGcStream);
+  bench.run(400);
+  bench.check(bench.grant_open(kGcStream), "GC granted from an empty pool");
+  size_t next = 1;
+  while (bench.grant_open(kScrub) && next < listed.size()) {
+    bench.push(kSrcUpdate, kInvalidate, listed[next], 1024);
+    bench.quiesce();
+    victim = bench.victim(true);
+    bench.check(victim.found && victim.pbn == listed[next], "the empty PB is not the victim");
+    if (victim.found) collect(bench, victim);
+    bench.quiesce();
+    if (next == 1) {
+      bench.check(!bench.grant_open(kGcStream) && bench.lent_grants == 3,
+                  "GC not lent the kept PB after the erase");
+    }
+    ++next;
+  }
+  bench.check(!bench.grant_open(kScrub), "scrub not granted once erases refilled the pool");
+  bench.quiesce();
+  bench.flush();
+  bench.check_dram();
+  return bench.finish();
+}
+
 }  // namespace
 
 // Image PBs of the checkpoint unit: granted from any free PB ahead of the
@@ -1541,7 +1646,7 @@ int main(int argc, char** argv) {
   const uint64_t seed = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
   static const std::map<std::string, int (*)(int, char**, uint64_t)> tests = {
       {"format", test_format}, {"random", test_random}, {"moves", test_moves}, {"miss", test_miss},     {"dr7", test_dr7},
-      {"dr4", test_dr4},       {"reserve", test_reserve}, {"held", test_held}, {"image", test_image}, {"full", test_full}, {"gainless", test_gainless}, {"fit", test_fit}, {"claim", test_claim}, {"park", test_park}, {"fit_image", test_fit_image}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
+      {"dr4", test_dr4},       {"reserve", test_reserve}, {"held", test_held}, {"image", test_image}, {"full", test_full}, {"gainless", test_gainless}, {"fit", test_fit}, {"claim", test_claim}, {"park", test_park}, {"fit_image", test_fit_image}, {"lend", test_lend}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
       {"recycle", test_recycle}, {"reset", test_reset},   {"mem_err", test_mem_err}, {"perf", test_perf},
       {"close_bad", test_close_bad}, {"pgs", test_pgs}, {"recover", test_recover}, {"rebuild", test_rebuild},
   };

@@ -12,6 +12,7 @@ module tb_blocks_top
     input logic [ PbnW-1:0] cfg_pb_count_i,
     input logic [ PbnW-1:0] cfg_gc_threshold_i,
     input logic [ PbnW-1:0] cfg_reserve_i,
+    input logic [ PbnW-1:0] cfg_ckpt_pbs_i,
 
     // Operations, source s in bits s * width up
     input  logic [NumBlkSources-1:0]                 op_valid_i,
@@ -127,6 +128,7 @@ module tb_blocks_top
     cfg.pb_count     = cfg_pb_count_i;
     cfg.gc_threshold = cfg_gc_threshold_i;
     cfg.reserve      = cfg_reserve_i;
+    cfg.ckpt_pbs     = cfg_ckpt_pbs_i;
   end
 
   thb_blk_op_t [NumBlkSources-1:0] blk_op;

@@ -124,6 +124,7 @@ module thb_blocks
       cfg_q.pb_count     <= cfg_i.pb_count;
       cfg_q.gc_threshold <= cfg_i.gc_threshold;
       cfg_q.reserve      <= cfg_i.reserve;
+      cfg_q.ckpt_pbs     <= cfg_i.ckpt_pbs;
     end
   end
 
@@ -132,7 +133,7 @@ module thb_blocks
                         cfg_i.heap_size, cfg_i.heap_meta_base, cfg_i.ckpt_base,
                         cfg_i.batch_timeout, cfg_i.ts_prescale, cfg_i.scrub_period,
                         cfg_i.scrub_age, cfg_i.scrub_count, cfg_i.scrub_scan, cfg_i.ckpt_period,
-                        cfg_i.ckpt_on, cfg_i.ckpt_pbs};
+                        cfg_i.ckpt_on};
 
   logic host_waits;
   logic host_usual;

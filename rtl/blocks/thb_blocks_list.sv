@@ -247,6 +247,16 @@ module thb_blocks_list
 
   assign avail = free_count_q > ckpt_need_i ? free_count_q - ckpt_need_i : '0;
 
+  // Bad PBs can leave the pool at exactly the kept PBs with GC holding none,
+  // and then no stream could take a PB while each checkpoint takes one and its
+  // release returns one. One kept PB is lent to GC, or to the host's grant of
+  // a full period, and the next erase brings the pool back to the kept PBs.
+  // A checkpoint that starts meanwhile fails for want of a PB.
+  logic lend;
+
+  assign lend = (free_count_q != '0) && (free_count_q == ckpt_need_i) &&
+      (ckpt_need_i == cfg_i.ckpt_pbs);
+
   // Victim fit and GC's claim. A victim's survivors need at most one unit per
   // live LU. It is handed out only if they fit GC's units and the PBs the
   // streams see, and the pool then keeps what GC may still take, with one PB
@@ -256,6 +266,7 @@ module thb_blocks_list
 
   logic              fit;
   logic [  FitW-1:0] fit_units;
+  logic [       2:0] fit_pbs;
   logic [  FitW-1:0] fit_need;
   logic [  FitW-1:0] over_units;
   logic [ClaimW-1:0] need_pbs;
@@ -264,7 +275,8 @@ module thb_blocks_list
   logic              granted;
   logic              beyond_claim;
 
-  assign fit_units = FitW'(gc_units_i) + FitW'({avail[2:0], 10'b0});
+  assign fit_pbs = lend ? 3'd1 : avail[2:0];
+  assign fit_units = FitW'(gc_units_i) + FitW'({fit_pbs, 10'b0});
   assign fit_need = FitW'(rsp_entry.curpgs);
   assign fit = (avail > PbnW'(7)) || (fit_need <= fit_units);
 
@@ -314,8 +326,8 @@ module thb_blocks_list
   assign ckpt_grantable = ckpt_req_valid_i && !ckpt_gnt_q && free_count_q != '0;
   assign avail_o        = avail;
   assign usual_ok       = pool_two && (usual_room > (PbnW + 2)'(cfg_i.reserve)) && beyond_claim;
-  assign gc_ok          = pool_two || (pool_any && gc_held == '0);
-  assign full_ok        = pool_any && full_i && beyond_claim;
+  assign gc_ok          = pool_two || ((pool_any || lend) && gc_held == '0);
+  assign full_ok        = full_i && ((pool_any && beyond_claim) || (lend && !gc_busy_i));
 
   // Every grant but GC's own leaves GC's claim in the pool
   always_comb begin
@@ -980,6 +992,9 @@ module thb_blocks_list
   // Assertions
   `THB_ASSERT_KNOWN(state_known, list_state_q)
   `THB_ASSERT(free_count_in_range, free_count_q <= cfg_i.pb_count)
+  `THB_ASSERT(lent_grant_rule,
+              take_grant && !ckpt_grantable && !pool_any |->
+              lend && (pick_stream == StreamGc ? gc_held == '0 : pick_stream == StreamHost && full_i))
   `THB_ASSERT(grant_needs_pool, take_grant |-> pool_head_q != PbnNull)
   `THB_ASSERT(
       granted_pb_free,
