@@ -315,10 +315,12 @@ returns one. To keep GC going, the block table lends one kept PB while
 
 .. code-block:: text
 
-   free_count_o = ckpt_need_i = I,   I >= 1
+   1 <= free_count_o <= ckpt_need_i = I
 
-where ``I`` is ``cfg_i.ckpt_pbs``, so no checkpoint holds grants and none of
-the kept PBs is out. Only two requests may take it, GC first:
+and no PB was lent since a PB last joined the pool. ``I`` is
+``cfg_i.ckpt_pbs``, so ``ckpt_need_i = I`` means that no checkpoint holds
+grants, and with checkpoints off (``I`` 0) nothing is lent. Only two requests
+may take it, GC first:
 
 * a GC request while GC holds no PB, which then has survivors of its victim
   and nothing to program them into;
@@ -327,10 +329,12 @@ the kept PBs is out. Only two requests may take it, GC first:
   fits. A victim in hand may be counting on the lent PB.
 
 The lent grant is an ordinary stream grant. It lowers ``free_count_o`` below
-``ckpt_need_i``, leaves ``avail`` at 0, and the next erase returns the PB to
-the kept ones. A checkpoint that starts before then finds too few PBs and
-fails (:doc:`checkpoint`, "Failures"), and its retry waits for the usual
-delay. No second PB is lent until the pool is back at the kept PBs. For
+``ckpt_need_i`` and leaves ``avail`` at 0. A checkpoint that starts before an
+erase has returned a PB finds too few PBs and fails (:doc:`checkpoint`,
+"Failures") with the shortest retry delay. Every PB that joins the pool
+(``BlkErased``, ``BlkFormat``, the rebuild) allows one more lend, so a lent PB
+that is lost, because a program in it fails, the erase of its victim fails or
+a power loss turns it into data, is replaced while the pool holds any PB. For
 example, with ``I`` 1, a pool of 1 and GC holding nothing, GC's request takes
 the pool's last PB, GC relocates its victim's survivors into it and erases the
 victim, and the pool is back at 1.

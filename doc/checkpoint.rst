@@ -177,7 +177,9 @@ a failure we therefore start no checkpoint for ``2^e`` timestamp steps,
 counted from ``timestamp_i`` in the cycle in which ``ckpt_fail`` pulses. A
 checkpoint may start in a cycle in which ``timestamp_i`` is at least ``2^e``
 above that value. ``e`` is 10 after a first failure and grows by one with each
-further failure in a row, up to 24. A commit returns ``e`` to 10 for the next
+further failure in a row, up to 24, apart from a failure for want of a PB,
+after which ``e`` is 10. Such a failure comes while the block table lends a
+kept PB, which usually returns with the next erase. A commit returns ``e`` to 10 for the next
 failure, and ``format_done_i`` and ``recover_load_i`` also end a running
 delay. Requests from the timer and GC that arrive during the delay stay
 pending and start when it ends, but ``pending_o`` stays low while they wait,
@@ -550,12 +552,11 @@ returns to ``I`` in the cycle after ``end_o``. The PBs of the image being
 released are then still out of the pool, so for the length of a release the
 others see up to ``I`` PBs fewer.
 
-When bad PBs leave the pool at exactly the ``I`` kept PBs with GC holding
+When bad PBs leave the pool at or below the ``I`` kept PBs with GC holding
 none, the block table lends one of them to GC, or to the host in a full
-period, until the next erase returns it (:doc:`blocks`, "Image PBs"). A
-checkpoint that starts meanwhile finds ``free_count_i`` at 0 before its last
-grant and fails like any other, so the lend costs a retry delay while the
-newest image stays as it was.
+period (:doc:`blocks`, "Image PBs"). A checkpoint that starts before an erase
+has returned it finds ``free_count_i`` at 0 before its last grant and fails
+like any other, while the newest image stays as it was.
 
 Flush command
 -------------

@@ -263,12 +263,12 @@ PBs that go bad can leave the pool at exactly the kept PBs while GC holds
 none, so that no stream could take a PB and GC would stop in the middle of a
 victim. Each checkpoint would then take the kept PB and its release return
 one, and nothing else would move. The pool therefore lends one kept PB while
-``free = need = I`` (no checkpoint holds grants, none of the kept PBs is out,
-checkpoints on). GC's request while it holds no PB takes it first, and
-otherwise the host's request of a full period while GC holds no victim. The
-next erase returns it to the kept PBs, and a checkpoint that starts before
-then fails for want of a PB and is retried after its delay. No second PB is
-lent until ``free`` is back at ``need``.
+``1 <= free <= need = I`` (no checkpoint holds grants) and no PB was lent
+since a PB last joined the pool. With checkpoints off nothing is lent. GC's
+request while it holds no PB takes it first, and otherwise the host's request
+of a full period while GC holds no victim. The erase of GC's victim returns
+the PB, and a checkpoint that starts before then fails for want of a PB and
+is retried after the shortest delay.
 
 Format refuses a configuration with ``RESERVE`` below 2 or, with ``CKPT_ON``
 1,
@@ -470,7 +470,8 @@ nothing left to free one in these cases:
 * Program failures in the GC stream inside one victim beyond what the pool
   covers. With checkpoints off that is one failure when the victim's claim
   holds no failure PB, or two failures. With checkpoints on the lent PB covers
-  one more, unless a PB is already lent or the failure falls in the lent PB.
+  one more, unless a PB was lent since a PB last joined the pool, or the
+  failure falls in the lent PB.
   A host failure whose replacement takes the last PB of ``avail`` between
   victims counts as one of them.
 * A host program failure in the full period's PB, when that grant took the
@@ -480,10 +481,13 @@ nothing left to free one in these cases:
   (:doc:`gc`, "Errors") relocates some LUs a second time, beyond the units the
   check above counted.
 * While a lent PB stays out, because the victim that took it was retired or
-  parked or its erase failed, or because the host took it in a full period,
-  every checkpoint fails for want of a PB. A barred victim then waits until
-  some other erase returns a PB, and if none comes the drive stays full and
-  answers writes ``RspErrFull``.
+  parked or its erase failed, a power loss cut that victim, or the host took
+  it in a full period, every checkpoint fails for want of a PB. The host's PB
+  stays out until it is filled, closed and collected as a victim. A barred
+  victim waits meanwhile, and with ``I`` 1 the pool is then empty, so GC takes
+  only victims with no live LU until an erase returns a PB. If none comes,
+  the drive stays full and answers writes ``RspErrFull`` although listed PBs
+  may hold dead LUs, and writes taken after a recovery can wait for good.
 
 Each of them needs a PB to go bad, or a DRAM fault, while the pool is at its
 last PB. Closing them would keep one more PB out of every victim's reach,
