@@ -142,6 +142,7 @@ void TableModel::apply(const Op& op) {
       pb.state = kFree;
       pb.maxpgs = pb.curpgs = pb.pending = 0;
       pool.insert(op.pbn);
+      ++pushes;
       return;
     case kFormat:
     case kFormatBad:
@@ -155,6 +156,7 @@ void TableModel::apply(const Op& op) {
       pb = Pb{};
       pb.state = (op.op == kFormat) ? kFree : kBadPb;
       if (op.op == kFormat) pool.insert(op.pbn);
+      ++pushes;
       return;
     case kRecover: {
       // The counter moves past the serial whatever the PB's state
@@ -217,6 +219,7 @@ void TableModel::rebuild(const std::vector<std::array<uint32_t, 8>>& entries,
       pb.state = kFree;
       pb.curpgs = pb.maxpgs = pb.pending = 0;
       pool.insert(pbn);
+      ++pushes;
     } else if (pb.state == kListed || pb.state == kVictim) {
       pb.state = kListed;
       pb.list = bucket;
@@ -400,7 +403,7 @@ void BlocksBench::take_grant(unsigned stream) {
     const uint64_t avail = model_.avail(ckpt_need);
     const bool normal_ok = avail + gc_held > options_.reserve && avail >= 2;
     const bool full_ok = stream == kHost && full_seen_ != 0 && !full_grant_used_;
-    const bool lend = TableModel::lendable(model_.pool.size(), ckpt_need, ckpt_pbs);
+    const bool lend = lendable(model_.pool.size());
     const bool gc_ok = stream == kGcStream && (avail >= 1 || (lend && gc_held == 0));
     const bool full_lend = full_ok && lend && !gc_busy;
     const bool reserve_ok =
@@ -412,7 +415,10 @@ void BlocksBench::take_grant(unsigned stream) {
       full_grant_used_ = true;
       ++full_grants;
     }
-    if (lend && avail == 0) ++lent_grants;
+    if (lend && avail == 0) {
+      ++lent_grants;
+      lent_at_ = model_.pushes;
+    }
     model_.grant(pbn, stream);
   }
   want_grant_[stream] = false;
@@ -442,7 +448,7 @@ void BlocksBench::take_victim() {
     // keeps no order within a list, so some PB of the list must not fit. The
     // model applies operations when they are queued, so the pool is the
     // design's own, less the PBs kept for the image.
-    const uint64_t free_pbs = TableModel::lendable(top.free_count_o, ckpt_need, ckpt_pbs)
+    const uint64_t free_pbs = lendable(top.free_count_o)
                                   ? 1
                                   : (top.free_count_o > ckpt_need ? top.free_count_o - ckpt_need : 0);
     bool unfit = false;

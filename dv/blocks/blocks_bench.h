@@ -81,10 +81,7 @@ class TableModel {
   void make_victim(uint32_t pbn);
   int lowest_list() const;  // lowest non-empty list that GC may take a victim from
   uint64_t avail(uint32_t need) const { return pool.size() > need ? pool.size() - need : 0; }
-  // One kept PB is lent while the pool holds exactly the I kept PBs
-  static bool lendable(uint64_t free_pbs, uint32_t need, uint32_t image_pbs) {
-    return image_pbs >= 1 && free_pbs == need && need == image_pbs;
-  }
+  uint64_t pushes = 0;  // PBs appended to the pool
 
   std::vector<Pb> pbs;
   std::set<uint32_t> pool;  // free PBs that can be granted
@@ -211,6 +208,12 @@ class BlocksBench {
   uint64_t drive_full_events = 0;
   uint64_t full_grants = 0;
   uint64_t lent_grants = 0;
+  // One kept PB is lent while the pool holds no more than the I kept PBs, no
+  // checkpoint holds grants, and no PB was lent since a PB last joined the pool
+  bool lendable(uint64_t free_pbs) const {
+    return ckpt_pbs >= 1 && free_pbs >= 1 && free_pbs <= ckpt_need && ckpt_need == ckpt_pbs &&
+           lent_at_ != model_.pushes;
+  }
   uint64_t bad_block_events = 0;
   uint64_t reserve_stall_events = 0;
   uint64_t mem_err_events = 0;
@@ -239,6 +242,7 @@ class BlocksBench {
   AxiDram::MasterOut master_;
   AxiDram::SlaveOut slave_;
   TableModel model_;
+  uint64_t lent_at_ = ~uint64_t{0};  // pushes when a PB was last lent
   uint64_t random_state_;
 
   uint64_t cycle_ = 0;

@@ -1538,6 +1538,28 @@ int test_lend(int argc, char** argv, uint64_t seed) {
   }
   bench.check(!bench.grant_open(kScrub), "scrub not granted once erases refilled the pool");
   bench.quiesce();
+
+  // Two kept PBs: one lend, then none until a PB joins the pool
+  bench.gc_held = 0;
+  bench.ckpt_need = 2;
+  bench.ckpt_pbs = 2;
+  while (bench.model().pool.size() > 2) bench.grant(kGcStream);
+  bench.quiesce();
+  const uint64_t lent_before = bench.lent_grants;
+  bench.grant(kGcStream);
+  bench.request_grant(kGcStream);
+  bench.run(400);
+  bench.check(bench.lent_grants == lent_before + 1 && bench.grant_open(kGcStream),
+              "a second PB lent before a PB joined the pool");
+  bench.push(kSrcUpdate, kInvalidate, listed[next], 1024);
+  bench.quiesce();
+  victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == listed[next], "the empty PB is not the victim");
+  if (victim.found) collect(bench, victim);
+  bench.quiesce();
+  bench.check(!bench.grant_open(kGcStream) && bench.lent_grants == lent_before + 2,
+              "no PB lent after an erase brought the pool back to the kept PBs");
+  bench.quiesce();
   bench.flush();
   bench.check_dram();
   return bench.finish();

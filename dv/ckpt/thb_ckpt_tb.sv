@@ -561,8 +561,10 @@ module thb_ckpt_tb;
       end
 
       // Retry delay from this event on, one step longer after each failure
-      // in a row
-      if (model_delay_armed) begin
+      // in a row, and the first delay after a failure for want of a PB
+      if (ck_spills == 0 && ck_list.size() < ck_pbs) begin
+        model_exponent = 10;
+      end else if (model_delay_armed) begin
         model_exponent = model_exponent < 24 ? model_exponent + 1 : 24;
       end
       model_delay_armed = 1'b1;

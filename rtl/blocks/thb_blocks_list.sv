@@ -247,15 +247,16 @@ module thb_blocks_list
 
   assign avail = free_count_q > ckpt_need_i ? free_count_q - ckpt_need_i : '0;
 
-  // Bad PBs can leave the pool at exactly the kept PBs with GC holding none,
+  // Bad PBs can leave the pool at or below the kept PBs with GC holding none,
   // and then no stream could take a PB while each checkpoint takes one and its
   // release returns one. One kept PB is lent to GC, or to the host's grant of
-  // a full period, and the next erase brings the pool back to the kept PBs.
-  // A checkpoint that starts meanwhile fails for want of a PB.
+  // a full period, and no other until a PB joins the pool again. A checkpoint
+  // that starts meanwhile fails for want of a PB.
   logic lend;
+  logic lent_q;
 
-  assign lend = (free_count_q != '0) && (free_count_q == ckpt_need_i) &&
-      (ckpt_need_i == cfg_i.ckpt_pbs);
+  assign lend = (free_count_q != '0) && (free_count_q <= ckpt_need_i) &&
+      (ckpt_need_i == cfg_i.ckpt_pbs) && !lent_q;
 
   // Victim fit and GC's claim. A victim's survivors need at most one unit per
   // live LU. It is handed out only if they fit GC's units and the PBs the
@@ -976,6 +977,16 @@ module thb_blocks_list
   assign victim_o = vic_payload_q;
   assign release_slot_o = act_slot_q;
   assign free_count_o = free_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lent_q <= 1'b0;
+    end else if (format_start || rebuild_start_i || pool_push) begin
+      lent_q <= 1'b0;
+    end else if (granted && stream_q != StreamCkpt && avail == '0) begin
+      lent_q <= 1'b1;
+    end
+  end
 
   // A claim left after GC's victim needs a clock edge to clear
   assign work_o = (list_state_q != ListIdle) || (gnt_q != '0) || ckpt_gnt_q || vic_rsp_q ||

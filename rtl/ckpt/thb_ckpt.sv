@@ -302,6 +302,7 @@ module thb_ckpt
   logic                                             keep_attempt;
   logic                                             done_q;
   logic                                             fail_q;
+  logic                                             short_q;
   logic                                             skip_q;
   logic                                             spill_q;
 
@@ -370,7 +371,9 @@ module thb_ckpt
       retry_wait_q  <= 1'b1;
       retry_armed_q <= 1'b1;
       fail_time_q   <= timestamp_i;
-      if (!retry_armed_q) begin
+      // A pool short of the image, while the block table lends a kept PB,
+      // comes back with the next erase, so that failure keeps the first delay
+      if (short_q || !retry_armed_q) begin
         retry_exponent_q <= RetryFirst;
       end else if (retry_exponent_q != RetryLast) begin
         retry_exponent_q <= retry_exponent_q + 1'b1;
@@ -481,12 +484,14 @@ module thb_ckpt
       state_q <= StIdle;
       done_q  <= 1'b0;
       fail_q  <= 1'b0;
+      short_q <= 1'b0;
       skip_q  <= 1'b0;
       spill_q <= 1'b0;
     end else begin
       state_q <= state_d;
       done_q  <= commit;
       fail_q  <= fail;
+      short_q <= fail && state_q == StGrant;
       skip_q  <= state_q == StCheck && skip;
       spill_q <= state_q == StGrant && grants_done;
     end
