@@ -248,6 +248,12 @@ plan.
        format, enable and recover refused with ``PSLVERR`` and ``CFG_ERR``,
        no flash command, no DRAM write; one PB more formats with the image
        held and recovers
+   * - a kept image PB lent to GC (anchor_lend)
+     - GC programs fail inside victims, each the first program of its PB,
+       until the pool holds exactly the PB kept for the next image and GC
+       holds none: GC must take that PB, finish the victim and let the host
+       go on, and every write must be answered; the invariants, then a power
+       cycle and recovery
    * - drive full (write_reserve)
      - new LPNs fill a legal drive to the reserve while GC has nothing to
        gain: ``DRIVE_FULL`` and its interrupt, one PB from the reserve for

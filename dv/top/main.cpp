@@ -19,6 +19,7 @@ int test_anchor_unc(const Args& args);
 int test_anchor_suspect(const Args& args);
 int test_anchor_gc_barred(const Args& args);
 int test_anchor_space_rule(const Args& args);
+int test_anchor_lend(const Args& args);
 int test_anchor_soak(const Args& args);
 }  // namespace thb::top
 
@@ -130,6 +131,7 @@ const Test kTests[] = {
     {"anchor_suspect", test_anchor_suspect},
     {"anchor_gc_barred", test_anchor_gc_barred},
     {"anchor_space_rule", test_anchor_space_rule},
+    {"anchor_lend", test_anchor_lend},
     {"anchor_soak", test_anchor_soak},
 };
 

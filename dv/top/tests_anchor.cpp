@@ -12,6 +12,7 @@
 #include "Vthb_top.h"
 #include "ckpt_bench.h"
 #include "thb_regs.h"
+#include "vpi_user.h"
 
 namespace thb::top {
 
@@ -1604,6 +1605,135 @@ int test_anchor_soak(const Args& args) {
     bench.check_invariants();
     log.check_idle();
     check_wear(bench, log, log.commits(), cycles);
+  });
+}
+
+namespace {
+
+// Pool state of the block table through VPI, which the lend test uses to time
+// its program failures and to tell that its case came about. Expected values
+// never come from here.
+struct PoolProbe {
+  vpiHandle free_count = nullptr;
+  vpiHandle need = nullptr;
+  vpiHandle gc_held = nullptr;
+  vpiHandle requests = nullptr;
+
+  static vpiHandle find(const std::string& name) {
+    for (const char* scope : {"thb_top.u_blocks.u_list.", "TOP.thb_top.u_blocks.u_list."}) {
+      const std::string path = scope + name;
+      vpiHandle object = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
+      if (object != nullptr) return object;
+    }
+    return nullptr;
+  }
+  static uint32_t value(vpiHandle object) {
+    s_vpi_value result;
+    result.format = vpiIntVal;
+    vpi_get_value(object, &result);
+    return static_cast<uint32_t>(result.value.integer);
+  }
+  bool open() {
+    free_count = find("free_count_q");
+    need = find("ckpt_need_i");
+    gc_held = find("gc_held_i");
+    requests = find("pb_req_valid_i");
+    return free_count != nullptr && need != nullptr && gc_held != nullptr && requests != nullptr;
+  }
+  uint32_t free_pbs() const { return value(free_count); }
+  // The pool holds exactly the kept PB and GC, holding none, asks for one
+  bool at_kept(uint32_t image_pbs) const {
+    return value(free_count) == image_pbs && value(need) == image_pbs && value(gc_held) == 0 &&
+           ((value(requests) >> ckpt::kStreamGc) & 1) != 0;
+  }
+};
+
+}  // namespace
+
+// GC programs fail inside a victim until the pool holds exactly the PB kept
+// for the next image and GC holds none. GC must be lent that PB and erase its
+// victim, and every write must be answered. The failures can leave fewer good
+// PBs than the drive's smallest configuration, so writes refused as full are
+// accepted.
+int test_anchor_lend(const Args& args) {
+  Drive drive = anchor_drive();
+  drive.lb_count = 2;
+  drive.reserve = 2;
+  drive.pb_count = static_cast<uint32_t>(plusarg(args, "pbs", 14));
+  drive.gc_threshold = 4;
+  drive.watchdog = 300000;
+  return ckpt::run_ckpt_test("anchor_lend", args, drive, [](CkptBench& bench) {
+    AnchorLog log(bench);
+    bench.accept_write_errors = true;
+    log.format();
+    const unsigned image_pbs = image_pbs_of(bench);
+    bench.check(image_pbs == 1, "the image takes " + std::to_string(image_pbs) + " PBs, want 1");
+    PoolProbe probe;
+    if (!probe.open()) {
+      bench.fail("cannot reach the block table's pool through VPI");
+      return;
+    }
+
+    // Overwrites of LB 0 between each write of LB 1, so every victim keeps
+    // about half its LUs
+    auto next = std::make_shared<uint64_t>(0);
+    bench.set_source(
+        [next](CkptBench::Ask& ask) {
+          const uint64_t index = (*next)++;
+          ask.op = kWrite;
+          ask.size = 4096;
+          const unsigned p = static_cast<unsigned>((index / 2) % kUnitsPerPb);
+          ask.lpn = index % 2 == 1 ? lpn_of(1, p) : lpn_of(0, p);
+          return true;
+        },
+        12 * uint64_t{kUnitsPerPb});
+
+    // Once the pool is down to the reserve, the first GC program into each PB
+    // fails while the pool holds any PB, so the failures use it up
+    bool armed = false;
+    unsigned failures = 0;
+    std::set<uint64_t> failed;
+    bench.before_command = [&](const FlashCmd& cmd) {
+      const bool gc_program = cmd.op == kFlashProgram && (cmd.id >> 6) == ckpt::kClientPacker &&
+                              cmd.oob.stream == ckpt::kStreamGc;
+      const uint64_t pb = cmd.pua >> 10;
+      if (!armed || !gc_program || failed.count(pb) != 0 || probe.free_pbs() == 0) return;
+      bench.flash.fail_program_at(cmd.pua);
+      failed.insert(pb);
+      ++failures;
+    };
+
+    uint64_t hit_at = 0;
+    unsigned erases_after = 0;
+    bench.on_command = [&](const FlashCmd& cmd) {
+      if (hit_at != 0 && cmd.op == kFlashErase && (cmd.id >> 6) == ckpt::kClientGc) ++erases_after;
+    };
+    const uint64_t end = bench.now() + 6000000;
+    while (bench.now() < end && !bench.host_idle()) {
+      bench.tick(1);
+      if (!armed && probe.free_pbs() <= image_pbs + bench.drive.reserve) armed = true;
+      if (hit_at == 0 && armed && probe.at_kept(image_pbs)) {
+        hit_at = bench.now();
+        bench.report("pool at the kept PB with GC holding none at cycle " + std::to_string(hit_at) +
+                     " after " + std::to_string(failures) + " GC program failures");
+        armed = false;
+      }
+    }
+    bench.before_command = nullptr;
+    bench.on_command = nullptr;
+    bench.check(hit_at != 0, "the pool never held exactly the kept PB with GC asking: the case was not hit");
+    bench.check(bench.host_idle(), "the host's writes did not finish");
+    bench.check(erases_after != 0, "GC erased no victim after the pool reached the kept PB");
+    bench.drain();
+    bench.set_gc_threshold(0);
+    bench.settle();
+    bench.report(std::to_string(bench.writes_ok()) + " writes, " + std::to_string(bench.write_errors()) +
+                 " refused, " + std::to_string(failures) + " GC program failures, " +
+                 std::to_string(erases_after) + " GC erases after the case, BAD_BLOCKS " +
+                 std::to_string(bench.read_reg(THB_REG_BAD_BLOCKS)));
+    bench.check_invariants();
+    log.check_idle();
+    power_cycle_and_recover(bench, log);
   });
 }
 

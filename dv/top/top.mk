@@ -21,11 +21,6 @@ TOP_KNOWN += gc_scrub_fail:1
 # where the block table holds 4 free entries; an earlier build read WRITES 11
 # above what the second recovery's replayed LUs can add. Cause not found.
 TOP_KNOWN += soak_recover:6
-# anchor_soak seed 4 stopped on an earlier build with the host waiting after a
-# checkpoint's release. The cause stays (the README's known issue of a pool
-# held at exactly the PBs kept for the next image), and seed 5 with
-# +power_cycles=4, outside the suite, still stops that way.
-TOP_KNOWN += anchor_soak:4
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -53,7 +48,7 @@ TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race s
 TOP_TESTS := w4_gc w4_scrub drive_full w4_host cache_wr_refuse gc_oob_unc format_refuse \
   gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
 TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_erase_fail \
-  anchor_unc anchor_suspect anchor_space_rule $(TOP_TESTS)
+  anchor_unc anchor_suspect anchor_space_rule anchor_lend $(TOP_TESTS)
 TOP_TESTS := soak_recover recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \
   recover_w5_record recover_w5_both recover_err_write ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc \
   recover_w3_unc0 ckpt_retry_order
