@@ -760,6 +760,54 @@ column names the test or run that covers it, or says that it is not covered yet.
        those. A refusal while the checkpoint releases its previous image
        does not count towards a full drive.
      - ``make test-blocks`` (fit_image)
+   * - S9
+     - ``I`` 1, ``RESERVE`` 2, 10 PBs. Program failures retire GC's PBs one
+       by one inside a victim until ``FREE_PBS`` reads 1, the PB kept for the
+       next image, and GC holds none. GC waits for a PB with 266 LUs of its
+       victim still to relocate, the host waits at the reserve, and each
+       checkpoint takes the kept PB while its release returns one. After a
+       power loss the same pool (1 free, 1 kept, GC holding none) refuses
+       every victim, and the host's full-period grant finds ``avail`` 0.
+     - critical
+     - one kept PB is lent to GC holding none, or to the host's full-period
+       grant while GC holds no victim, and the fit counts it
+       (``doc/blocks.rst``, "Image PBs")
+     - ``make test-blocks`` (lend); ``make test-top`` (anchor_lend);
+       anchor_soak and soak_recover at seed 5 with ``+power_cycles=4``
+   * - S10
+     - The lend needed ``free = need``. A lent PB that was lost (a program
+       failure in it, a failed erase of its victim, or a power loss before
+       that erase) left ``free`` below ``need`` for good, so nothing was lent
+       again and every checkpoint failed.
+     - critical
+     - the lend needs ``1 <= free <= need = I`` and no lend since a PB last
+       joined the pool. With ``I`` 1 and the pool empty nothing is left to
+       lend, which ``doc/interface.rst`` ("Remaining cases") states.
+     - ``make test-blocks`` (lend, two kept PBs); the empty pool is not
+       covered
+   * - S11
+     - Every checkpoint that started while a PB was lent failed for want of a
+       PB and grew the retry delay towards 16.8 s, which the next checkpoint
+       then waited out after the PB was back.
+     - major
+     - a failure for want of a PB keeps the first delay (``e`` 10)
+     - ``make test-ckpt`` (its model of the delay); not covered by a test of
+       its own
+   * - S12
+     - The host's full-period lend can leave the drive full for good while a
+       listed PB holds dead LUs: with ``I`` 1 the pool is then empty, and no
+       victim with live LUs fits.
+     - major
+     - none: without that grant the writes already taken would wait for
+       good. The case is stated in ``doc/interface.rst`` ("Remaining cases")
+     - not covered
+   * - S13
+     - The lend condition read as true with checkpoints off, and the time a
+       host's lent PB stays out was not stated.
+     - minor
+     - nothing is lent with checkpoints off, and the host's PB stays out until
+       it is filled, closed and collected (``doc/interface.rst``)
+     - text only
    * - M1a
      - GC's erase fence on ``scrub_drain_o`` fell once the scrub batch's
        programs completed, before its group left on the update port, which
