@@ -232,7 +232,7 @@ see fewer, because the pool keeps the PBs of the next checkpoint image:
    avail = max(free_count_o - ckpt_need_i, 0)
 
 Only the checkpoint unit's grant draws on those kept PBs, apart from the one
-PB lent when the pool holds nothing else (see `Image PBs`_). Every rule below
+PB that can be lent when nothing else is left (see `Image PBs`_). Every rule below
 that counts the pool, or says "the pool holds N PBs", counts ``avail``.
 
 A grant only follows ``next`` and leaves the new head's ``prev`` as it was.
@@ -393,10 +393,9 @@ lists 0 to 1,022 are empty, or GC is without gain, or a victim was refused
 because it did not fit since ``host_stall_o`` rose, and the ``drive_full`` event
 pulses with it. It falls one cycle after a host request could be served by the
 usual rule, and it is cleared by a format and by a rebuild. While it is high
-the host may take one PB whatever the reserve, so that the at most 64 writes
-already taken can be programmed, and a lent PB when the pool holds only the
-kept PBs. A second host request in the same full period
-waits as usual. The front end refuses new writes while ``full_o`` and
+the host may take one PB whatever the reserve, or a lent PB, so that the at
+most 64 writes already taken can be programmed. A second host request in the
+same full period waits as usual. The front end refuses new writes while ``full_o`` and
 ``host_low_i`` are both high.
 
 GC is without gain after five ``BlkErased`` from ``BlkSrcGc`` in a row, taken
@@ -739,8 +738,8 @@ after any operation is taken. ``make test-blocks`` runs the list in
      - the pool at exactly the kept PB: a victim that fits only with the lent
        PB is handed out and one that needs a unit more is refused, only GC
        holding nothing is lent the PB, the host is lent it in a full period
-       but not while GC holds a victim, and no second PB is lent before an
-       erase
+       but not while GC holds a victim; with two kept PBs no second PB is
+       lent before an erase
    * - ``bad``
      - bad blocks in every state, including free, and format-bad, with one
        ``bad_block`` pulse per PB

@@ -362,10 +362,9 @@ The host is out of space when it holds fewer than 128 units to program into
 GC holds no victim (``STATUS.GC_BUSY`` is 0), and either lists 0 to 1,022 are
 empty, or GC is without gain, or the head victim did not fit since the host
 request began waiting. The drive is then full: the ``DRIVE_FULL`` interrupt
-is raised, and the host may take one PB from the reserve, or the lent PB when
-the pool holds only the kept PBs, so the writes already taken can be
-programmed. The full period lasts until ``avail +
-gc_held > RESERVE`` again. A victim refused while a checkpoint releases its
+is raised, and the host may take one PB from the reserve, or a lent PB, so
+the writes already taken can be programmed. The full period lasts until
+``avail + gc_held > RESERVE`` again. A victim refused while a checkpoint releases its
 previous image does not count towards this rule, because ``avail`` is then up
 to ``I`` PBs lower, and those come back once the release ends.
 
