@@ -1674,16 +1674,16 @@ int test_anchor_lend(const Args& args) {
       return;
     }
 
-    // Overwrites of LB 0 between each write of LB 1, so every victim keeps
-    // about half its LUs
+    // LB 1 written once, then random overwrites of both LBs, so that every
+    // victim keeps some live LUs for GC to program
     auto next = std::make_shared<uint64_t>(0);
     bench.set_source(
-        [next](CkptBench::Ask& ask) {
+        [next, &bench](CkptBench::Ask& ask) {
           const uint64_t index = (*next)++;
           ask.op = kWrite;
           ask.size = 4096;
-          const unsigned p = static_cast<unsigned>((index / 2) % kUnitsPerPb);
-          ask.lpn = index % 2 == 1 ? lpn_of(1, p) : lpn_of(0, p);
+          const uint64_t pick = index < kUnitsPerPb ? kUnitsPerPb + index : bench.env.random() % (2 * kUnitsPerPb);
+          ask.lpn = lpn_of(static_cast<uint32_t>(pick / kUnitsPerPb), static_cast<unsigned>(pick % kUnitsPerPb));
           return true;
         },
         12 * uint64_t{kUnitsPerPb});
