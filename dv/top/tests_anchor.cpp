@@ -1659,7 +1659,7 @@ int test_anchor_lend(const Args& args) {
   Drive drive = anchor_drive();
   drive.lb_count = 2;
   drive.reserve = 2;
-  drive.pb_count = static_cast<uint32_t>(plusarg(args, "pbs", 14));
+  drive.pb_count = static_cast<uint32_t>(plusarg(args, "pbs", 10));
   drive.gc_threshold = 4;
   drive.watchdog = 300000;
   return ckpt::run_ckpt_test("anchor_lend", args, drive, [](CkptBench& bench) {
@@ -1711,7 +1711,7 @@ int test_anchor_lend(const Args& args) {
     const uint64_t end = bench.now() + 6000000;
     while (bench.now() < end && !bench.host_idle()) {
       bench.tick(1);
-      if (!armed && probe.free_pbs() <= image_pbs + bench.drive.reserve) armed = true;
+      if (!armed && hit_at == 0 && probe.free_pbs() <= image_pbs + bench.drive.reserve) armed = true;
       if (hit_at == 0 && armed && probe.at_kept(image_pbs)) {
         hit_at = bench.now();
         bench.report("pool at the kept PB with GC holding none at cycle " + std::to_string(hit_at) +
