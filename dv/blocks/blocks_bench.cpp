@@ -145,6 +145,7 @@ void TableModel::apply(const Op& op) {
       pb.state = kFree;
       pb.maxpgs = pb.curpgs = pb.pending = 0;
       pool.insert(op.pbn);
+      ++pushes;
       return;
     case kFormat:
     case kFormatBad:
@@ -158,6 +159,7 @@ void TableModel::apply(const Op& op) {
       pb = Pb{};
       pb.state = (op.op == kFormat) ? kFree : kBadPb;
       if (op.op == kFormat) pool.insert(op.pbn);
+      ++pushes;
       return;
     case kRecover: {
       // The counter moves past the serial whatever the PB's state
@@ -220,6 +222,7 @@ void TableModel::rebuild(const std::vector<std::array<uint32_t, 8>>& entries,
       pb.state = kFree;
       pb.curpgs = pb.maxpgs = pb.pending = 0;
       pool.insert(pbn);
+      ++pushes;
     } else if (pb.state == kListed || pb.state == kVictim) {
       pb.state = kListed;
       pb.list = bucket;
@@ -328,6 +331,7 @@ void BlocksBench::drive_inputs() {
   top.cfg_pb_count_i = options_.pb_count;
   top.cfg_gc_threshold_i = options_.gc_threshold;
   top.cfg_reserve_i = options_.reserve;
+  top.cfg_ckpt_pbs_i = ckpt_pbs;
 
   top.op_valid_i = 0;
   for (unsigned source = 0; source < kSources; ++source) {
@@ -402,14 +406,21 @@ void BlocksBench::take_grant(unsigned stream) {
     const uint64_t avail = model_.avail(ckpt_need);
     const bool normal_ok = avail + gc_held > options_.reserve && avail >= 2;
     const bool full_ok = stream == kHost && full_seen_ != 0 && !full_grant_used_;
-    const bool gc_ok = stream == kGcStream && avail >= 1;
-    const bool reserve_ok = gc_ok || (repl[stream] && avail >= 1) || normal_ok || (full_ok && avail >= 1);
+    const bool lend = lendable(model_.pool.size());
+    const bool gc_ok = stream == kGcStream && (avail >= 1 || (lend && gc_held == 0));
+    const bool full_lend = full_ok && lend && !gc_busy;
+    const bool reserve_ok =
+        gc_ok || (repl[stream] && avail >= 1) || normal_ok || (full_ok && avail >= 1) || full_lend;
     check(reserve_ok, "stream " + std::to_string(stream) + " granted with " + std::to_string(model_.pool.size()) +
                           " free PBs, " + std::to_string(ckpt_need) + " kept for the image, GC holding " +
                           std::to_string(gc_held) + " and reserve " + std::to_string(options_.reserve));
     if (full_ok && !normal_ok && !repl[stream]) {
       full_grant_used_ = true;
       ++full_grants;
+    }
+    if (lend && avail == 0) {
+      ++lent_grants;
+      lent_at_ = model_.pushes;
     }
     model_.grant(pbn, stream);
   }
@@ -440,7 +451,9 @@ void BlocksBench::take_victim() {
     // keeps no order within a list, so some PB of the list must not fit. The
     // model applies operations when they are queued, so the pool is the
     // design's own, less the PBs kept for the image.
-    const uint64_t free_pbs = top.free_count_o > ckpt_need ? top.free_count_o - ckpt_need : 0;
+    const uint64_t free_pbs = lendable(top.free_count_o)
+                                  ? 1
+                                  : (top.free_count_o > ckpt_need ? top.free_count_o - ckpt_need : 0);
     bool unfit = false;
     if (lowest >= 0) {
       for (uint32_t pbn : model_.lists[lowest]) {

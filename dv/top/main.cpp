@@ -19,6 +19,7 @@ int test_anchor_unc(const Args& args);
 int test_anchor_suspect(const Args& args);
 int test_anchor_gc_barred(const Args& args);
 int test_anchor_space_rule(const Args& args);
+int test_anchor_lend(const Args& args);
 int test_anchor_soak(const Args& args);
 int test_batch_hold_close(const Args& args);
 int test_gc_unc_next(const Args& args);
@@ -136,6 +137,7 @@ const Test kTests[] = {
     {"anchor_suspect", test_anchor_suspect},
     {"anchor_gc_barred", test_anchor_gc_barred},
     {"anchor_space_rule", test_anchor_space_rule},
+    {"anchor_lend", test_anchor_lend},
     {"anchor_soak", test_anchor_soak},
     {"batch_hold_close", test_batch_hold_close},
     {"gc_unc_next", test_gc_unc_next},
