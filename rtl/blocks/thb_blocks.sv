@@ -1054,10 +1054,11 @@ module thb_blocks
   `THB_ASSERT_KNOWN(victim_req_valid_known, victim_req_valid_i)
   `THB_ASSERT_KNOWN(cache_rsp_valid_known, cache_rsp_valid_i)
   `THB_ASSERT_HANDSHAKE(cache_req_held, cache_req_valid_o, cache_req_ready_i, cache_req_o)
-  `THB_ASSERT(victim_req_held, victim_req_valid_i && !victim_req_ready_o |=> victim_req_valid_i)
+  `THB_ASSERT_PAST(victim_req_held,
+                   victim_req_valid_i && !victim_req_ready_o |=> victim_req_valid_i)
   for (genvar stream = 0; stream < NumStreams; stream++) begin : g_stream_assert
-    `THB_ASSERT(pb_req_held,
-                pb_req_valid_i[stream] && !pb_req_ready_o[stream] |=> pb_req_valid_i[stream])
+    `THB_ASSERT_PAST(pb_req_held,
+                     pb_req_valid_i[stream] && !pb_req_ready_o[stream] |=> pb_req_valid_i[stream])
     `THB_ASSERT(grant_with_ready, pb_gnt_valid_o[stream] == pb_req_ready_o[stream])
   end
   `THB_ASSERT(one_slot_per_pb, slot_dup == '0)

@@ -329,7 +329,7 @@ module thb_axi_master
   `THB_ASSERT(burst_beats_together,
               r_beat && first_valid_q |-> m_axi_rlast_i && (m_axi_rid_i == first_id_q))
   `THB_ASSERT(burst_has_two_beats, r_beat && m_axi_rlast_i |-> first_valid_q)
-  `THB_ASSERT(wake_before_fill, fill_rsp_valid_o |-> $past(fill_wake_o))
+  `THB_ASSERT_PAST(wake_before_fill, fill_rsp_valid_o |-> $past(fill_wake_o))
   `THB_ASSERT(no_ready_in_reset_exit, !ready_q |-> !m_axi_rready_o && !m_axi_bready_o)
   `THB_ASSERT_KNOWN(rvalid_known, m_axi_rvalid_i)
   `THB_ASSERT_KNOWN(bvalid_known, m_axi_bvalid_i)

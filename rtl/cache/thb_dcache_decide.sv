@@ -565,6 +565,6 @@ module thb_dcache_decide
   `THB_ASSERT(waiting_line_not_in_tags,
               valid_q && (op_q.kind == KindClient) && mshr_hit_i && !mshr_hit_replay_i |-> !hit)
   `THB_ASSERT(victim_not_pending, advance && allocate |-> !excluded[victim])
-  `THB_ASSERT(stall_is_short, valid_q && stall |-> ##[1:4] !(valid_q && stall))
+  `THB_ASSERT_PAST(stall_is_short, valid_q && stall |-> ##[1:4] !(valid_q && stall))
 
 endmodule

@@ -1118,7 +1118,7 @@ module thb_ckpt
   `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
   `THB_ASSERT_HANDSHAKE(flash_cmd_stable, flash_cmd_valid_o, flash_cmd_ready_i, flash_cmd_o)
   `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
-  `THB_ASSERT(pb_req_held, pb_req_valid_o && !pb_req_ready_i |=> pb_req_valid_o)
+  `THB_ASSERT_PAST(pb_req_held, pb_req_valid_o && !pb_req_ready_i |=> pb_req_valid_o)
   `THB_ASSERT(grant_with_request, pb_gnt_valid_i |-> pb_req_valid_o && pb_req_ready_i)
   `THB_ASSERT(cpl_tag_busy, cpl_take |-> tag_busy_q[cpl_tag])
   `THB_ASSERT(
@@ -1127,12 +1127,12 @@ module thb_ckpt
   `THB_ASSERT(one_owner, busy_o || flush_busy_o |-> !other_busy_i)
   `THB_ASSERT(idle_tags_free, !busy_o |-> tag_busy_q == '0 && !cmd_valid_q)
   `THB_ASSERT(flush_only_alone, flush_busy_o |-> !busy_o && !hold_o)
-  `THB_ASSERT(
+  `THB_ASSERT_PAST(
       no_ckpt_when_off,
       !ckpt_on && state_q == StIdle |=> !hold_o && !events_o.ckpt_done && !events_o.ckpt_fail)
   `THB_ASSERT(load_when_idle, format_done_i || recover_load_i || recover_image_valid_i |-> !busy_o)
   `THB_ASSERT(log_alone, log_issue |-> tag_busy_q == '0 && !stop_q)
-  `THB_ASSERT(end_once, end_o |=> !end_o)
+  `THB_ASSERT_PAST(end_once, end_o |=> !end_o)
   `THB_ASSERT(unit1_after_unit0, image_load && unit_pos_q != '0 |-> !unit0_wait_q)
   `THB_ASSERT(spill_in_hold, spill_req_o |-> hold_o)
   `THB_ASSERT(grants_in_range, taken_q <= image_pbs || !busy_o)

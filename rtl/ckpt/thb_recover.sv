@@ -794,7 +794,7 @@ module thb_recover
       !busy_o |-> !cache_req_valid_o && !flash_cmd_valid_o && !blk_op_valid_o && !upd_lu_valid_o)
   `THB_ASSERT(rsp_expected, busy_o && cache_rsp_valid_i |-> outstanding_q != '0)
   `THB_ASSERT(scan_drained, state_q == StScan && state_d != StScan |-> place_done && !cmd_valid_q)
-  `THB_ASSERT(rebuild_one_cycle, rebuild_q |=> !rebuild_q)
+  `THB_ASSERT_PAST(rebuild_one_cycle, rebuild_q |=> !rebuild_q)
   `THB_ASSERT(done_or_fail, !(done_q && fail_q))
   `THB_ASSERT(erased_before_replay, !(erased_valid && replay_blk_valid))
   `THB_COVER(rebuild_still_busy, state_q == StWaitBlk && armed_q && !blk_idle_i)

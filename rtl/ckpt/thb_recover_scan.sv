@@ -326,7 +326,7 @@ module thb_recover_scan
   // ---------------------------------------------------------------------------
   `THB_ASSERT(fifo_never_full, c_valid_q |-> fifo_ready)
   `THB_ASSERT(erased_fifo_never_full, b_erased_q |-> erased_ready)
-  `THB_ASSERT(write_stable, write_valid_o && !write_take_i |=> write_valid_o && $stable(out_q))
+  `THB_ASSERT_PAST(write_stable, write_valid_o && !write_take_i |=> write_valid_o && $stable(out_q))
   `THB_ASSERT(index_in_range, c_valid_q |-> c_index_q < pb_count_i)
   `THB_ASSERT(stream_is_data, c_valid_q |-> c_stream_q < StreamW'(NumStreams))
   `THB_COVER(completions_throttled, cpl_valid_i && !cpl_ready_o)

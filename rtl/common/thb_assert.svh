@@ -14,6 +14,23 @@
   name : assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
     else $error("%m: %s", `"name`");
 
+// A property that looks back past its own edge ($past, $stable, |=> or ##).
+// A reset released while the clock is stopped, as scan mode allows, leaves the
+// sampled history from before it, and a simulator may also keep attempts that
+// started then. So each such property keeps a flag that is set only by an edge
+// out of reset, and it is checked only while that flag is set.
+`define THB_ASSERT_PAST_CLK(name, prop, clk, rst_n) \
+  logic name``_armed_q; \
+  always_ff @(posedge clk or negedge rst_n) begin \
+    if (!(rst_n)) name``_armed_q <= 1'b0; \
+    else name``_armed_q <= 1'b1; \
+  end \
+  name : assert property (@(posedge clk) disable iff (!(rst_n) || !name``_armed_q) \
+    name``_armed_q |-> (prop)) else $error("%m: %s", `"name`");
+
+`define THB_ASSERT_PAST(name, prop) \
+  `THB_ASSERT_PAST_CLK(name, prop, clk_i, rst_ni)
+
 `define THB_ASSUME(name, prop) \
   name : assume property (@(posedge clk_i) disable iff (!rst_ni) (prop)) \
     else $error("%m: %s", `"name`");
@@ -27,7 +44,7 @@
 
 // Valid/ready: valid holds and payload is stable until accepted
 `define THB_ASSERT_HANDSHAKE(name, valid, ready, payload) \
-  `THB_ASSERT(name, (valid) && !(ready) |=> (valid) && $stable(payload))
+  `THB_ASSERT_PAST(name, (valid) && !(ready) |=> (valid) && $stable(payload))
 
 // Elaboration-time check of parameters
 `define THB_ASSERT_INIT(name, expr) \
@@ -39,6 +56,8 @@
 
 `define THB_ASSERT(name, prop)
 `define THB_ASSERT_CLK(name, prop, clk, rst_n)
+`define THB_ASSERT_PAST_CLK(name, prop, clk, rst_n)
+`define THB_ASSERT_PAST(name, prop)
 `define THB_ASSUME(name, prop)
 `define THB_COVER(name, prop)
 `define THB_ASSERT_KNOWN(name, sig)

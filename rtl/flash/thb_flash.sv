@@ -254,7 +254,8 @@ module thb_flash
   `THB_ASSERT(one_client_served, $onehot0(cpl_valid_o))
   `THB_ASSERT(local_tag_free, queue_push |-> !outstanding_q[queue_in.id])
   `THB_ASSERT(issued_id_outstanding, flash_cmd_valid_o |-> outstanding_q[flash_cmd_o.id])
-  `THB_ASSERT(known_head_stays, head_valid && head_known && !head_pop |=> head_valid && head_known)
+  `THB_ASSERT_PAST(known_head_stays,
+                   head_valid && head_known && !head_pop |=> head_valid && head_known)
   `THB_ASSERT(gate_open_on_accept, queue_push || queue_pop || head_pop |-> clk_en)
   `THB_COVER(unknown_dropped, head_drop)
   `THB_COVER(queue_full, queue_level == QueueLevelW'(QueueDepth))

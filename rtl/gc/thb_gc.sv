@@ -730,11 +730,11 @@ module thb_gc
   `THB_ASSERT_KNOWN(ckpt_done_known, ckpt_done_i)
   `THB_ASSERT_KNOWN(fence_ack_known, fence_ack_i)
   `THB_ASSERT_KNOWN(scrub_pending_known, scrub_pending_i)
-  `THB_ASSERT(no_blk_op_raised_in_hold, !blk_op_valid_o ##1 blk_op_valid_o |-> !$past(hold_i))
+  `THB_ASSERT_PAST(no_blk_op_raised_in_hold, !blk_op_valid_o ##1 blk_op_valid_o |-> !$past(hold_i))
   `THB_ASSERT(close_at_scan_end_or_in_fence,
               close_o |-> fence_req_o || (state_q == GcScan && scan_done))
-  `THB_ASSERT(fence_pbn_stable, fence_req_o && $past(fence_req_o) |-> $stable(fence_pbn_o))
-  `THB_ASSERT(ckpt_req_pulse, ckpt_req_o |=> !ckpt_req_o)
+  `THB_ASSERT_PAST(fence_pbn_stable, fence_req_o && $past(fence_req_o) |-> $stable(fence_pbn_o))
+  `THB_ASSERT_PAST(ckpt_req_pulse, ckpt_req_o |=> !ckpt_req_o)
   `THB_ASSERT(scan_ends_quiet, state_q == GcScan && scan_done |-> !gc_lu_valid_o && !bg_req_valid_o)
 
 endmodule

@@ -351,7 +351,7 @@ module thb_gc_reads
   `THB_ASSERT_KNOWN(flash_cpl_valid_known, flash_cpl_valid_i)
   `THB_ASSERT_HANDSHAKE(flash_cmd_stable, flash_cmd_valid_o, flash_cmd_ready_i, flash_cmd_o)
   `THB_ASSERT(loaded_tags_busy, (loaded_q & free_q) == '0)
-  `THB_ASSERT(record_stable, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
+  `THB_ASSERT_PAST(record_stable, rec_valid_o && !rec_ready_i |=> rec_valid_o && $stable(rec_o))
   `THB_ASSERT(one_issue, !(read_issue && erase_issue))
   `THB_ASSERT(start_when_idle, start_i |-> idle_o && !erase_busy_q)
   `THB_ASSERT(erase_after_reads, erase_issue |-> unit_q[UnitW] || stop_i)

@@ -323,8 +323,8 @@ module thb_lookup_rl_lane
   `THB_ASSERT(start_has_entries, start_i |-> job_i.width != '0 && job_i.len_words != '0)
   `THB_ASSERT(valid_entries_first, ((s1_valid_q + 1'b1) & s1_valid_q) == '0)
   `THB_ASSERT(issue_below_hi, active_q |-> base_q <= BaseW'(tag_q.hi))
-  `THB_ASSERT(one_last_per_job,
-              s2_tag_q.valid && s2_tag_q.last |=> !s2_tag_q.valid || s2_tag_q.first)
+  `THB_ASSERT_PAST(one_last_per_job,
+                   s2_tag_q.valid && s2_tag_q.last |=> !s2_tag_q.valid || s2_tag_q.first)
   for (genvar e = 0; e < RlLaneEntries; e++) begin : g_entry_assert
     `THB_ASSERT(entry_has_length, s1_valid_q[e] |-> s1_end_q[e] > s1_start_q[e])
   end

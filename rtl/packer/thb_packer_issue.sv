@@ -459,8 +459,8 @@ module thb_packer_issue
 
 
   // Assertions
-  `THB_ASSERT_CLK(cmd_handshake, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o),
-                  clk_free_i, rst_ni)
+  `THB_ASSERT_PAST_CLK(cmd_handshake, cmd_valid_o && !cmd_ready_i |=> cmd_valid_o && $stable(cmd_o),
+                       clk_free_i, rst_ni)
   `THB_ASSERT_CLK(load_in_engine_cycle, load |-> busy_o, clk_free_i, rst_ni)
   `THB_ASSERT_CLK(move_in_engine_cycle, seq_valid_q && advance |-> busy_o, clk_free_i, rst_ni)
   `THB_ASSERT_CLK(cpl_outstanding, cpl_take_i |-> tag_flight_q[cpl_idx] && tag_busy_q[cpl_idx],

@@ -183,7 +183,7 @@ module thb_packer_snap
   `THB_ASSERT(complete_outstanding, complete_i |-> (outstanding_q != '0) || issue_i)
   `THB_ASSERT(quiet_with_hold, quiet_o |-> hold_q)
   `THB_ASSERT(quiet_no_issue, quiet_o |-> !issue_i && !stamp_i)
-  `THB_ASSERT(quiet_stable, quiet_o && settled |=> $stable(snapshot_o))
+  `THB_ASSERT_PAST(quiet_stable, quiet_o && settled |=> $stable(snapshot_o))
   `THB_ASSERT(no_stamp_in_hold, hold_q |-> !stamp_i)
   `THB_ASSERT_KNOWN(known_quiet, quiet_o)
 

@@ -134,8 +134,8 @@ module thb_packer_sort
   assign count_o = count_q;
 
   // Assertions
-  `THB_ASSERT_CLK(in_handshake, in_valid_i && !in_ready_o |=> in_valid_i && $stable
-                                ({in_lpn_i, in_size_i, in_lb_last_i}), clk_free_i, rst_ni)
+  `THB_ASSERT_PAST_CLK(in_handshake, in_valid_i && !in_ready_o |=> in_valid_i && $stable
+                                     ({in_lpn_i, in_size_i, in_lb_last_i}), clk_free_i, rst_ni)
   `THB_ASSERT(count_bound, count_q <= FullCount)
   `THB_ASSERT(close_not_empty, close_i |-> count_q != '0)
   `THB_ASSERT(insert_onehot, insert_o |-> $onehot(at_insert))

@@ -676,8 +676,8 @@ module thb_packer_stream
   assign busy_o = insert_o || close_fire || walk_active || issue_busy || out_busy;
 
   // Assertions
-  `THB_ASSERT_CLK(blk_handshake, blk_valid_o && !blk_ready_i |=> blk_valid_o && $stable(blk_o),
-                  clk_free_i, rst_ni)
+  `THB_ASSERT_PAST_CLK(blk_handshake, blk_valid_o && !blk_ready_i |=> blk_valid_o && $stable(blk_o),
+                       clk_free_i, rst_ni)
   `THB_ASSERT_CLK(blk_no_overflow, blk_push |-> blk_space && blk_push_ready, clk_free_i, rst_ni)
   `THB_ASSERT(batch_bound, close_fire |-> sort_count <= FullCount)
   `THB_ASSERT_CLK(cpl_in_batch, cpl_valid_i |-> bank_busy_q[bank_at(cpl_bank)], clk_free_i, rst_ni)

@@ -83,7 +83,7 @@ module thb_timers
     `THB_ASSERT(token_off_at_zero,
                 period_q[token] == '0 |-> remaining_q[token] == '0 && !token_q[token])
     `THB_ASSERT(token_within_period, remaining_q[token] <= period_q[token])
-    `THB_ASSERT(token_after_step, token_q[token] |-> $past(tick))
+    `THB_ASSERT_PAST(token_after_step, token_q[token] |-> $past(tick))
   end
 
   assign scrub_token_o = token_q[TokenScrub];
@@ -92,7 +92,8 @@ module thb_timers
   // Assertions
   `THB_ASSERT_KNOWN(prescale_known, cfg_i.ts_prescale)
   `THB_ASSERT_KNOWN(periods_known, {cfg_i.scrub_period, cfg_i.ckpt_period})
-  `THB_ASSERT(timestamp_steps, $stable(timestamp_q) || timestamp_q == $past(timestamp_q) + 1'b1)
+  `THB_ASSERT_PAST(timestamp_steps, $stable(timestamp_q) || timestamp_q == $past(timestamp_q)
+                   + 1'b1)
   `THB_COVER(timestamp_wraps, tick && timestamp_q == '1)
   `THB_COVER(scrub_token, scrub_token_o)
   `THB_COVER(ckpt_token, ckpt_token_o)

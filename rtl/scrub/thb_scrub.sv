@@ -428,7 +428,8 @@ module thb_scrub
   `THB_ASSERT_KNOWN(clk_en_known, clk_en)
   `THB_ASSERT(scan_only_idle_lb, scan_busy |-> state_q == CtrlScan)
   `THB_ASSERT(lb_starts_with_room, lb_start |-> room_i && !pending_i)
-  `THB_ASSERT(no_reads_in_fence, fence_q && swept_q |-> !(bg_req_valid_o && !$past(bg_req_valid_o)))
+  `THB_ASSERT_PAST(no_reads_in_fence, fence_q && swept_q |-> !(bg_req_valid_o && !$past
+                                      (bg_req_valid_o)))
   `THB_ASSERT(ack_when_quiet, fence_ack_o && fence_req_i |-> lookup_quiet && reads_quiet)
   `THB_ASSERT(lu_only_in_lb, scrub_lu_valid_o |-> state_q == CtrlRun)
   `THB_ASSERT(no_oob_in_check, state_q == CtrlCheck |-> !flash_cmd_valid_o)
