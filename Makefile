@@ -33,7 +33,7 @@ SHIPPED := thb_top:rtl/thb_top.f: thb_fe:rtl/thb_fe.f:
 .PHONY: all lint elab test model mutants clean
 all: lint test elab
 
-TESTS := test-top test-common test-regs test-fe test-cache test-heap test-update test-packer test-blocks \
+TESTS := test-top test-top-sv test-common test-regs test-fe test-cache test-heap test-update test-packer test-blocks \
   test-flash test-ckpt test-recover test-gc test-scrub
 test: $(TESTS)
 

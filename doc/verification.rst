@@ -201,7 +201,10 @@ plan.
        a lookup and an APB read offered in the first cycle after ``rst_ni``
        rises (reset); clock gates hold the clock while the block is idle, and
        every one passes it with ``test_en_i`` high (test_enable), which every
-       other test ties low
+       other test ties low; in scan mode, a reset asserted and released with
+       the clock stopped, at power-up and again with the block enabled and
+       both tokens running, then APB reads with every assertion on
+       (``thb_top_scan_reset_tb``, ``make test-top-sv``)
    * - checkpoint and recovery at the top level
      - checkpoint, power cycle (DRAM lost, flash kept, unanswered requests
        dropped), recovery: every answered write resolves, the record's fields

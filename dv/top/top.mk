@@ -136,3 +136,16 @@ seq-fill-top: build-top
 	  > $(TOP_DIR)/logs/seq_fill_$(SEQ_FILL_LBS).log; \
 	  status=$$?; grep -E "sequential fill:|^PASS|^FAIL" $(TOP_DIR)/logs/seq_fill_$(SEQ_FILL_LBS).log; \
 	  exit $$status
+
+# SystemVerilog benches of the RTL block, in the simulator's own runner
+TOP_SV_BENCHES := thb_top_scan_reset_tb
+
+.PHONY: test-top-sv
+test-top-sv:
+	@mkdir -p $(TOP_DIR)/sv
+	@for bench in $(TOP_SV_BENCHES); do \
+	  $(SIM_SV) -f $(MODELS_F) -f rtl/thb_top.f dv/top/$$bench.sv --top $$bench --seed $(SEED) \
+	    > $(TOP_DIR)/sv/$$bench.log 2>&1 || { grep -A1 '^ERROR\|^FAIL' $(TOP_DIR)/sv/$$bench.log | head -20; \
+	    echo "FAIL $$bench"; exit 1; }; \
+	  echo "PASS $$bench"; \
+	done
