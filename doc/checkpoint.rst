@@ -159,9 +159,9 @@ A checkpoint that only the timer or GC asked for is skipped when nothing was
 programmed since the newest commit. At the quiet point the unit compares the
 snapshot's ``seq_next`` and the floors it would commit with those of the
 newest record it committed. When both are equal it ends there, with ``end_o``
-and no event, takes no PB and no generation, and starts the retry delay as a
-failure does. No program means no new LU in the directory and no new heap
-block, and equal floors mean GC would gain nothing. The block table may have
+and no event, takes no PB and no generation, and starts a retry delay of
+``2^10`` steps (see `Retry delay`_). No program means no new LU in the
+directory and no new heap block, and equal floors mean GC would gain nothing. The block table may have
 moved on (a victim with nothing live erased, a PB marked bad), which the
 older image shows one step behind: after a recovery such a victim is listed
 and erased again, and such a PB fails again. A command, format and recovery
@@ -179,7 +179,19 @@ checkpoint may start in a cycle in which ``timestamp_i`` is at least ``2^e``
 above that value. ``e`` is 10 after a first failure and grows by one with each
 further failure in a row, up to 24. A commit returns ``e`` to 10 for the next
 failure, and ``format_done_i`` and ``recover_load_i`` also end a running
-delay. Requests from the timer and GC that arrive during the delay stay
+delay.
+
+A skip starts a delay of ``2^10`` steps, counted the same way from the cycle
+of its ``end_o``, so that the GC requests of an idle drive do not reach a
+quiet point every few cycles. A skip is no failure. It leaves ``e`` as it
+is, so skips in a row always wait ``2^10`` steps each, and the first failure
+after a commit waits ``2^10`` steps even when skips came between. For
+example, with ``TS_PRESCALE`` 0 and ``CKPT_PERIOD`` 150 on an idle drive, a
+token always arrives during the delay, so each skip is followed by the next
+attempt about 1,024 cycles later. A write then waits at most about that long
+for a checkpoint that holds it to start.
+
+Requests from the timer and GC that arrive during a delay stay
 pending and start when it ends, but ``pending_o`` stays low while they wait,
 so ``STATUS.CKPT_BUSY`` reads 0 and software's commands are not refused for
 seconds. ``cmd_ckpt_i`` ends the delay and its checkpoint starts at once, so

@@ -187,6 +187,7 @@ module thb_ckpt_tb;
   bit model_delay = 1'b0;
   logic [TimestampW-1:0] model_fail_time;
   int model_exponent = 10;
+  int model_delay_exponent = 10;
   bit model_delay_armed = 1'b0;
   int last_fail_cycle = -1;
   int last_idle_cycle = -1;
@@ -440,9 +441,9 @@ module thb_ckpt_tb;
     end
     if (model_delay) begin
       elapsed = timestamp - 1'b1 - model_fail_time;
-      if (longint'(elapsed) < (longint'(1) << model_exponent)) begin
-        fail($sformatf("checkpoint started %0d steps after a failure, delay is 2^%0d", elapsed,
-                       model_exponent));
+      if (longint'(elapsed) < (longint'(1) << model_delay_exponent)) begin
+        fail($sformatf("checkpoint started %0d steps after a failure or skip, delay is 2^%0d",
+                       elapsed, model_delay_exponent));
       end
       model_delay = 1'b0;
     end
@@ -567,6 +568,7 @@ module thb_ckpt_tb;
       end
       model_delay_armed = 1'b1;
       model_delay = 1'b1;
+      model_delay_exponent = model_exponent;
       model_fail_time = timestamp;
       last_fail_cycle = cycle;
       ck_fail_count++;
@@ -593,11 +595,10 @@ module thb_ckpt_tb;
       fail("a skipped checkpoint took PBs, spilled or flushed");
     end
     model_attempt = ck_generation - 1;
-    if (model_delay_armed) begin
-      model_exponent = model_exponent < 24 ? model_exponent + 1 : 24;
-    end
-    model_delay_armed = 1'b1;
+
+    // The shortest delay, and the failures in a row go on counting past it
     model_delay = 1'b1;
+    model_delay_exponent = 10;
     model_fail_time = timestamp;
     last_fail_cycle = cycle;
     skips++;
@@ -1905,6 +1906,53 @@ module thb_ckpt_tb;
         if (skips != 2) begin
           fail("a checkpoint with something new was skipped");
         end
+        snapshot_fixed = 1'b0;
+      end
+      "skip_retry": begin
+        // A skip waits 2^10 steps and is no failure: skips in a row keep that
+        // delay, and the first failure after them is followed by 2^10 steps,
+        // the second in a row by 2^11
+        bit committed;
+        configure();
+        snapshot_fixed = 1'b1;
+        pulse(cmd_ckpt);
+        wait_idle();
+        for (int i = 0; i < 4; i++) begin
+          pulse(timer);
+          wait_end(committed);
+          if (committed || skips != i + 1) begin
+            fail($sformatf("timer request %0d with nothing new was not skipped", i));
+          end
+          if (i > 0 && (last_start_gap < (1 << 10) || last_start_gap > (1 << 10) + 4)) begin
+            fail($sformatf("skip %0d started %0d cycles after the one before, expected 2^10", i,
+                           last_start_gap));
+          end
+        end
+
+        // New writes, then two failures in a row and a commit
+        snapshot.seq_next = snapshot.seq_next + 1'b1;
+        cache_err_percent = 100;
+        pulse(timer);
+        wait_end(committed);
+        if (committed || last_start_gap < (1 << 10) || last_start_gap > (1 << 10) + 4) begin
+          fail($sformatf("first attempt with new writes %0d cycles after the last skip",
+                         last_start_gap));
+        end
+        pulse(timer);
+        wait_end(committed);
+        if (committed || last_start_gap < (1 << 10) || last_start_gap > (1 << 10) + 4) begin
+          fail($sformatf("retry %0d cycles after a first failure after skips, expected 2^10",
+                         last_start_gap));
+        end
+        cache_err_percent = 0;
+        pulse(timer);
+        wait_end(committed);
+        if (!committed || last_start_gap < (1 << 11) || last_start_gap > (1 << 11) + 4) begin
+          fail($sformatf("retry %0d cycles after the second failure in a row, expected 2^11",
+                         last_start_gap));
+        end
+        wait_idle();
+        expect_counts("skip_retry", 2, 2);
         snapshot_fixed = 1'b0;
       end
       "flush": begin

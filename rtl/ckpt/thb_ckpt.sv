@@ -167,6 +167,8 @@ module thb_ckpt
   logic                                             retry_wait_q;
   logic                                             retry_armed_q;
   logic             [   ExponentW-1:0]              retry_exponent_q;
+  logic             [   ExponentW-1:0]              fail_exponent;
+  logic             [   ExponentW-1:0]              delay_exponent_q;
   logic             [  TimestampW-1:0]              fail_time_q;
   logic             [  TimestampW-1:0]              elapsed;
   logic                                             delay_over;
@@ -352,29 +354,42 @@ module thb_ckpt
   // Retry delay
   // ---------------------------------------------------------------------------
   // The delay is measured against the timers' timestamp, so the clock can stay
-  // off while it runs. A skip starts it too, so an idle drive does not reach a
-  // quiet point at every GC request.
+  // off while it runs. A skip starts the shortest delay, so an idle drive does
+  // not reach a quiet point at every GC request, but it is no failure and
+  // leaves the exponent of the failures in a row alone.
   assign elapsed = timestamp_i - fail_time_q;
-  assign delay_over = (elapsed >> retry_exponent_q) != '0;
+  assign delay_over = (elapsed >> delay_exponent_q) != '0;
+
+  always_comb begin
+    if (!retry_armed_q) begin
+      fail_exponent = RetryFirst;
+    end else if (retry_exponent_q != RetryLast) begin
+      fail_exponent = retry_exponent_q + 1'b1;
+    end else begin
+      fail_exponent = RetryLast;
+    end
+  end
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_wait_q     <= 1'b0;
       retry_armed_q    <= 1'b0;
       retry_exponent_q <= RetryFirst;
+      delay_exponent_q <= RetryFirst;
       fail_time_q      <= '0;
     end else if (format_done_i || recover_load_i) begin
       retry_wait_q  <= 1'b0;
       retry_armed_q <= 1'b0;
-    end else if (fail_q || skip_q) begin
-      retry_wait_q  <= 1'b1;
-      retry_armed_q <= 1'b1;
-      fail_time_q   <= timestamp_i;
-      if (!retry_armed_q) begin
-        retry_exponent_q <= RetryFirst;
-      end else if (retry_exponent_q != RetryLast) begin
-        retry_exponent_q <= retry_exponent_q + 1'b1;
-      end
+    end else if (fail_q) begin
+      retry_wait_q     <= 1'b1;
+      retry_armed_q    <= 1'b1;
+      retry_exponent_q <= fail_exponent;
+      delay_exponent_q <= fail_exponent;
+      fail_time_q      <= timestamp_i;
+    end else if (skip_q) begin
+      retry_wait_q     <= 1'b1;
+      delay_exponent_q <= RetryFirst;
+      fail_time_q      <= timestamp_i;
     end else begin
       if (done_q) begin
         retry_armed_q <= 1'b0;
