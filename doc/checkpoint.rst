@@ -42,7 +42,8 @@ Ports
      - the timers' timestamp, recorded at the quiet point
    * - ``cmd_ckpt_i``, ``timer_i``, ``gc_req_i``
      - checkpoint requests (pulses) from ``CMD.CHECKPOINT``, the checkpoint
-       timer and GC's erase bar
+       timer and GC's erase bar; ``timer_i`` is taken only while
+       ``cfg_i.enable`` is 1
    * - ``cmd_flush_i``
      - ``CMD.FLUSH`` (pulse)
    * - ``format_done_i``, ``format_gen_i``
@@ -149,6 +150,15 @@ after the first, once the first has released its PBs.
 
 ``cmd_flush_i`` has its own pending bit and goes first when both are set. A
 flush and a checkpoint never overlap.
+
+Periodic checkpoints belong to an online block. A ``timer_i`` pulse that
+arrives while ``cfg_i.enable`` (``CTRL.ENABLE``) is 0 is dropped, and when
+``ENABLE`` falls while the pending bit was set by the timer alone, the request
+is dropped too, also while it waits out a retry delay. It is not served when
+``ENABLE`` is set again, and the next token makes the next periodic
+checkpoint. A checkpoint that has already started runs to its end, and
+requests from the command, GC, format and recovery are served whatever
+``ENABLE`` holds, because GC may be finishing a victim that waits for one.
 
 Every checkpoint ends with one ``end_o`` pulse, together with ``ckpt_done``
 when it committed or ``ckpt_fail`` when it failed. GC waits for ``end_o``, not

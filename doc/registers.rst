@@ -455,10 +455,18 @@ pulses once every period steps. The rules for a token with period P are:
   nothing.
 
 For example, with ``TS_PRESCALE`` = 532 and ``CKPT_PERIOD`` = 60,000,000 the
-checkpoint unit gets a token once a minute. Tokens run whatever ``ENABLE``
-holds, and it is up to the engines to ignore them while the block is offline.
-Because the periods are locked while ``ENABLE`` is 1, the tokens of an online
-block never restart.
+checkpoint unit gets a token once a minute. Because the periods are locked
+while ``ENABLE`` is 1, the tokens of an online block never restart.
+
+Tokens run whatever ``ENABLE`` holds, but while it is 0 the engines drop
+them. A token is never held until ``ENABLE`` is set again. The scrub engine
+also drops the token it kept and gives up an LB it has checked but not
+started, and the checkpoint unit drops a periodic request still waiting to
+start (see :doc:`scrub` and :doc:`checkpoint`). Work already started runs to
+its end. So after software clears ``ENABLE`` and ``SCRUB_BUSY`` and
+``CKPT_BUSY`` read 0, no scrub or periodic checkpoint starts until
+``ENABLE`` is set again, and the first ones after that come with the next
+tokens. GC likewise takes no new victim while ``ENABLE`` is 0 (:doc:`gc`).
 
 Interrupts
 ----------

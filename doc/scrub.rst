@@ -41,7 +41,7 @@ Ports
    * - Port
      - Use
    * - ``cfg_i``
-     - ``lb_count``, ``dir_base``, ``heap_base``, ``scrub_scan``,
+     - ``enable``, ``lb_count``, ``dir_base``, ``heap_base``, ``scrub_scan``,
        ``scrub_age`` and ``scrub_count`` are read
    * - ``timestamp_i``
      - the current timestamp, for the age of a descriptor
@@ -78,8 +78,14 @@ Tokens and the scan
 
 A token is kept until it is used, and at most one is kept, so tokens that
 arrive during a long LB start one scan afterwards. A token is used when the
-engine is idle and ``gc_needed_i`` is low. With ``scrub_scan`` 0 the token is
-spent and nothing is read.
+engine is idle, ``gc_needed_i`` is low and ``cfg_i.enable`` is 1. With
+``scrub_scan`` 0 the token is spent and nothing is read.
+
+The engine scrubs only while the block is online. A token that arrives while
+``cfg_i.enable`` is 0 is dropped, and the kept token is dropped when it falls.
+An LB that has passed its check and waits to start is given up then, as when
+``gc_needed_i`` rises. A scan or a check pass already running goes on, and
+the LB it passes is given up. An LB already being rewritten is finished.
 
 The scan looks at up to ``scrub_scan`` LBs, starting at the cursor and wrapping
 from ``lb_count - 1`` to 0, and stops at the first candidate. For each LBN it
@@ -506,6 +512,10 @@ pass, and that the event counts match.
      - tokens held while ``gc_needed_i`` is high, ten tokens during one LB,
        a check pass ended and a wanted LB given up when ``gc_needed_i``
        rises, an LB running on, and the LB found again by a later token
+   * - ``offline``
+     - tokens dropped while ``enable`` is 0, also one held behind
+       ``gc_needed_i`` when ``enable`` falls, a wanted LB given up when it
+       falls, and LBs scrubbed again once it is 1
    * - ``reset``
      - reset in the middle of an LB, then more LBs
    * - ``wrap``

@@ -1298,9 +1298,11 @@ module thb_ckpt_tb;
     #2;
   endtask
 
-  // Small image: a few units in each region, bases 4 KiB apart or not
+  // Small image: a few units in each region, bases 4 KiB apart or not, and
+  // the block online
   task automatic configure(bit on = 1'b1);
     cfg = '0;
+    cfg.enable = 1'b1;
     cfg.lb_count = LbnW'($urandom_range(1, 6000));
     cfg.pb_count = PbnW'($urandom_range(64, 400));
     cfg.heap_size = AddrW'($urandom_range(0, 80000));
@@ -1954,6 +1956,79 @@ module thb_ckpt_tb;
         wait_idle();
         expect_counts("skip_retry", 2, 2);
         snapshot_fixed = 1'b0;
+      end
+      "offline": begin
+        // Timer requests count only while the block is online, and one that
+        // waits out a retry delay is dropped when the block goes offline.
+        // Commands and GC are served either way.
+        bit committed;
+        int started;
+        configure();
+        pulse(cmd_ckpt);
+        wait_idle();
+        cfg.enable = 1'b0;
+        for (int i = 0; i < 3; i++) begin
+          pulse(timer);
+          run(1000);
+        end
+        if (ck_started != 1 || pending) begin
+          fail("a timer request taken while offline");
+        end
+        pulse(gc_req);
+        wait_end(committed);
+        if (!committed) begin
+          fail("GC's request while offline not served");
+        end
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        if (!committed) begin
+          fail("CMD.CHECKPOINT while offline not served");
+        end
+        wait_idle();
+
+        // A timer request in a retry delay, then offline past its end
+        cfg.enable = 1'b1;
+        cache_err_percent = 100;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        cache_err_percent = 0;
+        pulse(timer);
+        run(20);
+        if (!u_dut.pending_q) begin
+          fail("timer request during the retry delay lost while online");
+        end
+        started = ck_started;
+        cfg.enable = 1'b0;
+        run((1 << 10) + 200);
+        if (ck_started != started) begin
+          fail("a timer request ran after the block went offline");
+        end
+        cfg.enable = 1'b1;
+        run(200);
+        if (ck_started != started) begin
+          fail("a dropped timer request ran once the block was online again");
+        end
+        pulse(timer);
+        wait_end(committed);
+        if (!committed || ck_started != started + 1) begin
+          fail("timer request once online again not served");
+        end
+        wait_idle();
+
+        // GC's request in a retry delay is kept offline
+        cache_err_percent = 100;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        cache_err_percent = 0;
+        pulse(gc_req);
+        run(20);
+        cfg.enable = 1'b0;
+        wait_end(committed);
+        if (!committed) begin
+          fail("GC's request in a retry delay dropped when the block went offline");
+        end
+        wait_idle();
+        expect_counts("offline", 5, 2);
       end
       "flush": begin
         // Flush command: one flush-all, no hold, no event, errors ignored;

@@ -656,6 +656,7 @@ module thb_scrub_tb;
   logic   arm_prev = 0;
   logic   busy_prev = 0;
   logic   gc_needed_prev = 0;
+  logic   online_prev = 0;
   longint fence_since = -1;
   longint ack_cycle = -1;
   longint clk_en_cycles = 0;
@@ -784,6 +785,7 @@ module thb_scrub_tb;
       // its first lookup
       if (busy && !busy_prev) begin
         if (gc_needed_prev) fail("scan started while gc_needed_i was high");
+        if (!online_prev) fail("scan started while the block was offline");
         scan_active = 1;
         scans++;
         ref_scan(scan_expect_found, scan_expect_lbn, scan_expect_reads, scan_expect_errs);
@@ -844,6 +846,7 @@ module thb_scrub_tb;
       end
       busy_prev <= busy;
       gc_needed_prev <= gc_needed;
+      online_prev <= cfg.enable;
 
       // Room and pending; an LB may start only after a cycle with room
       if (chance(room_toggle_pct)) room <= !room;
@@ -870,13 +873,15 @@ module thb_scrub_tb;
         reads_lb = 0;
         first_req_cycle = -1;
       end
-      if (arm && room && !pending && !gc_needed && !fence_req) lb_allowed = 1;
-      if (arm && !lb_allowed && (gc_needed || gc_needed_prev)) arm_cut = 1;
-      // An LB that never started is given up once GC wants the pool
+      if (arm && room && !pending && !gc_needed && cfg.enable && !fence_req) lb_allowed = 1;
+      if (arm && !lb_allowed && (gc_needed || gc_needed_prev || !cfg.enable || !online_prev))
+        arm_cut = 1;
+      // An LB that never started is given up once GC wants the pool or the
+      // block goes offline
       if (!arm && arm_prev) begin
         lb_active = 0;
         if (answered.size() == 0 && handed.size() == 0 && first_req_cycle < 0) begin
-          if (!arm_cut) fail($sformatf("LB %0d given up with no GC shortage", lb_lbn));
+          if (!arm_cut) fail($sformatf("LB %0d given up online with no GC shortage", lb_lbn));
           lbs_given_up++;
         end else begin
           check_lb();
@@ -1476,6 +1481,62 @@ module thb_scrub_tb;
     if (lbs_checked == check_count) fail("no LB scrubbed after the one given up");
   endtask
 
+  // Tokens are dropped while the block is offline, also one kept from before,
+  // and an LB waiting for room is given up when it goes offline
+  task automatic test_offline();
+    int count;
+    setup(16);
+    build_lbs(16, 100);
+    do_reset();
+    cfg.enable <= 1'b0;
+    for (int i = 0; i < 5; i++) begin
+      pulse_token();
+      wait_cycles(500);
+    end
+    if (scans != 0 || busy) fail("scan ran while the block was offline");
+    cfg.enable <= 1'b1;
+    wait_cycles(500);
+    if (scans != 0 || busy) fail("a token from while the block was offline was kept");
+
+    // A token held behind gc_needed_i
+    gc_needed <= 1'b1;
+    pulse_token();
+    wait_cycles(50);
+    cfg.enable <= 1'b0;
+    wait_cycles(5);
+    gc_needed <= 1'b0;
+    wait_cycles(500);
+    cfg.enable <= 1'b1;
+    wait_cycles(500);
+    if (scans != 0 || busy) fail("a token held when the block went offline started a scan");
+
+    // An LB waiting for room
+    count = lbs_given_up;
+    room <= 1'b0;
+    room_toggle_pct = 0;
+    pulse_token();
+    wait_cycles(10);
+    wait_arm(200000);
+    if (!arm) fail("no LB armed while it waits for room");
+    cfg.enable <= 1'b0;
+    wait_cycles(20);
+    if (arm || busy) fail("armed LB kept 20 cycles after the block went offline");
+    if (lbs_given_up != count + 1) fail("the waiting LB was not given up");
+    room <= 1'b1;
+    wait_cycles(2000);
+    if (busy || arm) fail("engine busy while offline with room");
+
+    // Online again, the next tokens scrub
+    cfg.enable <= 1'b1;
+    count = lbs_checked;
+    for (int i = 0; i < 20 && lbs_checked == count; i++) begin
+      pulse_token();
+      wait_cycles(3);
+      wait_idle(200000);
+    end
+    if (lbs_checked == count) fail("no LB scrubbed once the block was online again");
+  endtask
+
   task automatic test_reset();
     setup(16);
     bg_ready_pct = 70;
@@ -1589,6 +1650,7 @@ module thb_scrub_tb;
       "last_unmapped": test_last_unmapped();
       "room": test_room();
       "gc_needed": test_gc_needed();
+      "offline": test_offline();
       "reset": test_reset();
       "wrap": test_wrap();
       "perf": test_perf(10, 20, 30, 30);

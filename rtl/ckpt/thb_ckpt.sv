@@ -154,7 +154,13 @@ module thb_ckpt
   logic                                             ckpt_off_q;
   logic                                             ckpt_request;
   logic                                             forced_request;
+  logic                                             other_request;
+  logic                                             timer_request;
+  logic                                             offline_drop;
+  logic                                             pending_keep;
+  logic                                             pending_d;
   logic                                             pending_q;
+  logic                                             periodic_q;
   logic                                             forced_q;
   logic                                             attempt_forced_q;
   logic                                             log_known_q;
@@ -313,13 +319,20 @@ module thb_ckpt
   // A request that arrives before the quiet point is covered by the checkpoint
   // that is about to take it, so only later ones stay pending. Until format or
   // recovery has run we do not know which anchor holds the newest record, so
-  // requests are dropped.
+  // requests are dropped. Timer tokens count only while the block is online,
+  // and a request that only the timer made is dropped when it goes offline,
+  // even while it waits out a retry delay.
   assign ckpt_on = cfg_i.ckpt_on;
   assign forced_request = format_done_i || recover_done_i || (log_known_q && cmd_ckpt_i);
-  assign ckpt_request = ckpt_on && (forced_request || (log_known_q && (timer_i || gc_req_i)));
+  assign other_request = ckpt_on && (forced_request || (log_known_q && gc_req_i));
+  assign timer_request = ckpt_on && log_known_q && timer_i && cfg_i.enable;
+  assign ckpt_request = other_request || timer_request;
+  assign offline_drop = periodic_q && !cfg_i.enable;
+  assign pending_keep = pending_q && !offline_drop;
+  assign pending_d = (pending_keep || ckpt_request) && !absorb && ckpt_on;
   assign start_flush = state_q == StIdle && flush_pending_q && !other_busy_i;
-  assign start_ckpt = state_q == StIdle && pending_q && !flush_pending_q && !other_busy_i &&
-      ckpt_on && !fail_q && !skip_q && (!retry_wait_q || delay_over);
+  assign start_ckpt = state_q == StIdle && pending_q && !offline_drop && !flush_pending_q &&
+      !other_busy_i && ckpt_on && !fail_q && !skip_q && (!retry_wait_q || delay_over);
   assign absorb = start_ckpt || state_q == StQuiet;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
@@ -335,11 +348,13 @@ module thb_ckpt
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q        <= 1'b0;
+      periodic_q       <= 1'b0;
       forced_q         <= 1'b0;
       attempt_forced_q <= 1'b0;
       flush_pending_q  <= 1'b0;
     end else begin
-      pending_q       <= (pending_q || ckpt_request) && !absorb && ckpt_on;
+      pending_q       <= pending_d;
+      periodic_q      <= pending_d && !other_request && (periodic_q || !pending_keep);
       forced_q        <= (forced_q || (ckpt_on && forced_request)) && !absorb && ckpt_on;
       flush_pending_q <= (flush_pending_q || cmd_flush_i) && !start_flush;
       if (start_ckpt) begin
@@ -524,7 +539,7 @@ module thb_ckpt
   // it are sampled through reset.
   assign clk_en = !started_q || ckpt_request || cmd_flush_i || format_done_i || recover_load_i ||
       recover_image_valid_i || done_q || fail_q || skip_q || spill_q || anchor_bad ||
-      (pending_q && !ckpt_on) || start_flush || start_ckpt || cache_accept || cache_done ||
+      (pending_q && (!ckpt_on || offline_drop)) || start_flush || start_ckpt || cache_accept || cache_done ||
       (state_q == StQuiet && quiet) || (state_q == StSpill && spill_done_i) ||
       state_q inside {StCheck, StSize, StRound, StSum, StTotal, StPlan} || grant_step ||
       cmd_load || cmd_accept || cpl_take || region_next || fetch_req_q || fetch_wait_q ||
@@ -1148,6 +1163,7 @@ module thb_ckpt
   `THB_ASSERT(load_when_idle, format_done_i || recover_load_i || recover_image_valid_i |-> !busy_o)
   `THB_ASSERT(log_alone, log_issue |-> tag_busy_q == '0 && !stop_q)
   `THB_ASSERT_PAST(end_once, end_o |=> !end_o)
+  `THB_ASSERT(periodic_is_pending, periodic_q |-> pending_q)
   `THB_ASSERT(unit1_after_unit0, image_load && unit_pos_q != '0 |-> !unit0_wait_q)
   `THB_ASSERT(spill_in_hold, spill_req_o |-> hold_o)
   `THB_ASSERT(grants_in_range, taken_q <= image_pbs || !busy_o)

@@ -78,6 +78,7 @@ module thb_scrub
   logic fence_ack_q;
 
   // Control
+  logic online;
   thb_scrub_ctrl_e state_q;
   thb_scrub_ctrl_e state_d;
   logic [LbnW-1:0] lbn_q;
@@ -163,12 +164,12 @@ module thb_scrub
   // Token and fence
   // ---------------------------------------------------------------------------
   // The token is cleared only on an edge where the gate is open, since the scan
-  // starts on that same edge
+  // starts on that same edge. Tokens are dropped while the block is offline.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_q <= 1'b0;
     end else begin
-      token_q <= token_i || (token_q && !(clk_en && scan_start));
+      token_q <= online && (token_i || (token_q && !(clk_en && scan_start)));
     end
   end
 
@@ -195,9 +196,10 @@ module thb_scrub
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
-  assign scan_start = ready_q && (state_q == CtrlIdle) && token_q && !gc_needed_i;
-  assign lb_start = ready_q && (state_q == CtrlWant) && room_i && !pending_i && !gc_needed_i &&
-      !fence_q;
+  assign online = cfg_i.enable;
+  assign scan_start = ready_q && (state_q == CtrlIdle) && token_q && online && !gc_needed_i;
+  assign lb_start = ready_q && (state_q == CtrlWant) && room_i && !pending_i && online &&
+      !gc_needed_i && !fence_q;
 
   always_comb begin
     state_d = state_q;
@@ -221,11 +223,12 @@ module thb_scrub
         end
       end
       // A GC shortage gives up an LB that has not started, because the armed
-      // stream holds its PBs out of a pool that may never reach the threshold
+      // stream holds its PBs out of a pool that may never reach the threshold.
+      // Going offline gives it up too.
       CtrlWant: begin
         if (lb_start) begin
           state_d = CtrlRun;
-        end else if (ready_q && gc_needed_i) begin
+        end else if (ready_q && (gc_needed_i || !online)) begin
           state_d = CtrlIdle;
         end
       end
@@ -256,10 +259,10 @@ module thb_scrub
 
   always_comb begin
     unique case (state_q)
-      CtrlIdle:  ctrl_work = token_q && !gc_needed_i;
+      CtrlIdle:  ctrl_work = token_q && online && !gc_needed_i;
       CtrlScan:  ctrl_work = scan_done;
       CtrlCheck: ctrl_work = check_done || check_cut;
-      CtrlWant:  ctrl_work = lb_start || gc_needed_i;
+      CtrlWant:  ctrl_work = lb_start || gc_needed_i || !online;
       CtrlRun:   ctrl_work = lb_done;
       default:   ctrl_work = 1'b1;
     endcase
