@@ -408,8 +408,8 @@ or a second ``CMD`` write in the very next transfer already sees it. Note that
 ``CKPT_BUSY`` is also set by checkpoints that the checkpoint unit starts on its
 own (periodic, or asked for by GC or recovery), and a command is refused then
 too. It reads 1 while such a checkpoint is requested and not yet started,
-except while the request waits out the retry delay after a failed checkpoint
-(see :doc:`checkpoint`), and
+except while the request waits out the retry delay after a failed or
+skipped checkpoint (see :doc:`checkpoint`), and
 from the cycle a format or a recovery ends (each is followed by a checkpoint),
 so software that waits for ``RECOVER_BUSY`` and ``CKPT_BUSY`` to read 0 sees
 no gap before the chained checkpoint.
