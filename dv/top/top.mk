@@ -38,12 +38,6 @@ TOP_KNOWN += bad_pb_counts:1 bad_pb_counts_gc:1
 # w4_host, w4_gc: the end check now holds bad PBs to their counts, and the
 # failed PB's entry keeps curpgs or pending from when it went bad.
 TOP_KNOWN += w4_host:1 w4_gc:1
-# offline_tokens: with ENABLE cleared, scrub rewrites LBs and periodic
-# checkpoints are taken on the timers' tokens.
-TOP_KNOWN += offline_tokens:1
-# ckpt_retry_skip: skipped periodic requests lengthen the retry delay, so the
-# checkpoint after a first failure waits about 2^12 steps, not 2^10.
-TOP_KNOWN += ckpt_retry_skip:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
