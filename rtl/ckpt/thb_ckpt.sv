@@ -539,7 +539,8 @@ module thb_ckpt
   // it are sampled through reset.
   assign clk_en = !started_q || ckpt_request || cmd_flush_i || format_done_i || recover_load_i ||
       recover_image_valid_i || done_q || fail_q || skip_q || spill_q || anchor_bad ||
-      (pending_q && (!ckpt_on || offline_drop)) || start_flush || start_ckpt || cache_accept || cache_done ||
+      (pending_q && (!ckpt_on || offline_drop)) || start_flush || start_ckpt || cache_accept ||
+      cache_done ||
       (state_q == StQuiet && quiet) || (state_q == StSpill && spill_done_i) ||
       state_q inside {StCheck, StSize, StRound, StSum, StTotal, StPlan} || grant_step ||
       cmd_load || cmd_accept || cpl_take || region_next || fetch_req_q || fetch_wait_q ||
