@@ -42,7 +42,8 @@ Ports
      - the timers' timestamp, recorded at the quiet point
    * - ``cmd_ckpt_i``, ``timer_i``, ``gc_req_i``
      - checkpoint requests (pulses) from ``CMD.CHECKPOINT``, the checkpoint
-       timer and GC's erase bar
+       timer and GC's erase bar; ``timer_i`` is taken only while
+       ``cfg_i.enable`` is 1
    * - ``cmd_flush_i``
      - ``CMD.FLUSH`` (pulse)
    * - ``format_done_i``, ``format_gen_i``
@@ -150,6 +151,15 @@ after the first, once the first has released its PBs.
 ``cmd_flush_i`` has its own pending bit and goes first when both are set. A
 flush and a checkpoint never overlap.
 
+Periodic checkpoints belong to an online block. A ``timer_i`` pulse that
+arrives while ``cfg_i.enable`` (``CTRL.ENABLE``) is 0 is dropped, and when
+``ENABLE`` falls while the pending bit was set by the timer alone, the request
+is dropped too, also while it waits out a retry delay. It is not served when
+``ENABLE`` is set again, and the next token makes the next periodic
+checkpoint. A checkpoint that has already started runs to its end, and
+requests from the command, GC, format and recovery are served whatever
+``ENABLE`` holds, because GC may be finishing a victim that waits for one.
+
 Every checkpoint ends with one ``end_o`` pulse, together with ``ckpt_done``
 when it committed or ``ckpt_fail`` when it failed. GC waits for ``end_o``, not
 for a commit, so a failed checkpoint never leaves it waiting. GC then checks
@@ -159,9 +169,9 @@ A checkpoint that only the timer or GC asked for is skipped when nothing was
 programmed since the newest commit. At the quiet point the unit compares the
 snapshot's ``seq_next`` and the floors it would commit with those of the
 newest record it committed. When both are equal it ends there, with ``end_o``
-and no event, takes no PB and no generation, and starts the retry delay as a
-failure does. No program means no new LU in the directory and no new heap
-block, and equal floors mean GC would gain nothing. The block table may have
+and no event, takes no PB and no generation, and starts a retry delay of
+``2^10`` steps (see `Retry delay`_). No program means no new LU in the
+directory and no new heap block, and equal floors mean GC would gain nothing. The block table may have
 moved on (a victim with nothing live erased, a PB marked bad), which the
 older image shows one step behind: after a recovery such a victim is listed
 and erased again, and such a PB fails again. A command, format and recovery
@@ -181,7 +191,19 @@ further failure in a row, up to 24, apart from a failure for want of a PB,
 after which ``e`` is 10. Such a failure comes while the block table lends a
 kept PB, which usually returns with the next erase. A commit returns ``e`` to 10 for the next
 failure, and ``format_done_i`` and ``recover_load_i`` also end a running
-delay. Requests from the timer and GC that arrive during the delay stay
+delay.
+
+A skip starts a delay of ``2^10`` steps, counted the same way from the cycle
+of its ``end_o``, so that the GC requests of an idle drive do not reach a
+quiet point every few cycles. A skip is no failure. It leaves ``e`` as it
+is, so skips in a row always wait ``2^10`` steps each, and the first failure
+after a commit waits ``2^10`` steps even when skips came between. For
+example, with ``TS_PRESCALE`` 0 and ``CKPT_PERIOD`` 150 on an idle drive, a
+token always arrives during the delay, so each skip is followed by the next
+attempt about 1,024 cycles later. A write then waits at most about that long
+for a checkpoint that holds it to start.
+
+Requests from the timer and GC that arrive during a delay stay
 pending and start when it ends, but ``pending_o`` stays low while they wait,
 so ``STATUS.CKPT_BUSY`` reads 0 and software's commands are not refused for
 seconds. Note that such a checkpoint can start after ``STATUS`` has shown

@@ -187,6 +187,7 @@ module thb_ckpt_tb;
   bit model_delay = 1'b0;
   logic [TimestampW-1:0] model_fail_time;
   int model_exponent = 10;
+  int model_delay_exponent = 10;
   bit model_delay_armed = 1'b0;
   int last_fail_cycle = -1;
   int last_idle_cycle = -1;
@@ -440,9 +441,9 @@ module thb_ckpt_tb;
     end
     if (model_delay) begin
       elapsed = timestamp - 1'b1 - model_fail_time;
-      if (longint'(elapsed) < (longint'(1) << model_exponent)) begin
-        fail($sformatf("checkpoint started %0d steps after a failure, delay is 2^%0d", elapsed,
-                       model_exponent));
+      if (longint'(elapsed) < (longint'(1) << model_delay_exponent)) begin
+        fail($sformatf("checkpoint started %0d steps after a failure or skip, delay is 2^%0d",
+                       elapsed, model_delay_exponent));
       end
       model_delay = 1'b0;
     end
@@ -569,6 +570,7 @@ module thb_ckpt_tb;
       end
       model_delay_armed = 1'b1;
       model_delay = 1'b1;
+      model_delay_exponent = model_exponent;
       model_fail_time = timestamp;
       last_fail_cycle = cycle;
       ck_fail_count++;
@@ -595,11 +597,10 @@ module thb_ckpt_tb;
       fail("a skipped checkpoint took PBs, spilled or flushed");
     end
     model_attempt = ck_generation - 1;
-    if (model_delay_armed) begin
-      model_exponent = model_exponent < 24 ? model_exponent + 1 : 24;
-    end
-    model_delay_armed = 1'b1;
+
+    // The shortest delay, and the failures in a row go on counting past it
     model_delay = 1'b1;
+    model_delay_exponent = 10;
     model_fail_time = timestamp;
     last_fail_cycle = cycle;
     skips++;
@@ -1299,9 +1300,11 @@ module thb_ckpt_tb;
     #2;
   endtask
 
-  // Small image: a few units in each region, bases 4 KiB apart or not
+  // Small image: a few units in each region, bases 4 KiB apart or not, and
+  // the block online
   task automatic configure(bit on = 1'b1);
     cfg = '0;
+    cfg.enable = 1'b1;
     cfg.lb_count = LbnW'($urandom_range(1, 6000));
     cfg.pb_count = PbnW'($urandom_range(64, 400));
     cfg.heap_size = AddrW'($urandom_range(0, 80000));
@@ -1908,6 +1911,126 @@ module thb_ckpt_tb;
           fail("a checkpoint with something new was skipped");
         end
         snapshot_fixed = 1'b0;
+      end
+      "skip_retry": begin
+        // A skip waits 2^10 steps and is no failure: skips in a row keep that
+        // delay, and the first failure after them is followed by 2^10 steps,
+        // the second in a row by 2^11
+        bit committed;
+        configure();
+        snapshot_fixed = 1'b1;
+        pulse(cmd_ckpt);
+        wait_idle();
+        for (int i = 0; i < 4; i++) begin
+          pulse(timer);
+          wait_end(committed);
+          if (committed || skips != i + 1) begin
+            fail($sformatf("timer request %0d with nothing new was not skipped", i));
+          end
+          if (i > 0 && (last_start_gap < (1 << 10) || last_start_gap > (1 << 10) + 4)) begin
+            fail($sformatf("skip %0d started %0d cycles after the one before, expected 2^10", i,
+                           last_start_gap));
+          end
+        end
+
+        // New writes, then two failures in a row and a commit
+        snapshot.seq_next = snapshot.seq_next + 1'b1;
+        cache_err_percent = 100;
+        pulse(timer);
+        wait_end(committed);
+        if (committed || last_start_gap < (1 << 10) || last_start_gap > (1 << 10) + 4) begin
+          fail($sformatf("first attempt with new writes %0d cycles after the last skip",
+                         last_start_gap));
+        end
+        pulse(timer);
+        wait_end(committed);
+        if (committed || last_start_gap < (1 << 10) || last_start_gap > (1 << 10) + 4) begin
+          fail($sformatf("retry %0d cycles after a first failure after skips, expected 2^10",
+                         last_start_gap));
+        end
+        cache_err_percent = 0;
+        pulse(timer);
+        wait_end(committed);
+        if (!committed || last_start_gap < (1 << 11) || last_start_gap > (1 << 11) + 4) begin
+          fail($sformatf("retry %0d cycles after the second failure in a row, expected 2^11",
+                         last_start_gap));
+        end
+        wait_idle();
+        expect_counts("skip_retry", 2, 2);
+        snapshot_fixed = 1'b0;
+      end
+      "offline": begin
+        // Timer requests count only while the block is online, and one that
+        // waits out a retry delay is dropped when the block goes offline.
+        // Commands and GC are served either way.
+        bit committed;
+        int started;
+        configure();
+        pulse(cmd_ckpt);
+        wait_idle();
+        cfg.enable = 1'b0;
+        for (int i = 0; i < 3; i++) begin
+          pulse(timer);
+          run(1000);
+        end
+        if (ck_started != 1 || pending) begin
+          fail("a timer request taken while offline");
+        end
+        pulse(gc_req);
+        wait_end(committed);
+        if (!committed) begin
+          fail("GC's request while offline not served");
+        end
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        if (!committed) begin
+          fail("CMD.CHECKPOINT while offline not served");
+        end
+        wait_idle();
+
+        // A timer request in a retry delay, then offline past its end
+        cfg.enable = 1'b1;
+        cache_err_percent = 100;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        cache_err_percent = 0;
+        pulse(timer);
+        run(20);
+        if (!u_dut.pending_q) begin
+          fail("timer request during the retry delay lost while online");
+        end
+        started = ck_started;
+        cfg.enable = 1'b0;
+        run((1 << 10) + 200);
+        if (ck_started != started) begin
+          fail("a timer request ran after the block went offline");
+        end
+        cfg.enable = 1'b1;
+        run(200);
+        if (ck_started != started) begin
+          fail("a dropped timer request ran once the block was online again");
+        end
+        pulse(timer);
+        wait_end(committed);
+        if (!committed || ck_started != started + 1) begin
+          fail("timer request once online again not served");
+        end
+        wait_idle();
+
+        // GC's request in a retry delay is kept offline
+        cache_err_percent = 100;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        cache_err_percent = 0;
+        pulse(gc_req);
+        run(20);
+        cfg.enable = 1'b0;
+        wait_end(committed);
+        if (!committed) begin
+          fail("GC's request in a retry delay dropped when the block went offline");
+        end
+        wait_idle();
+        expect_counts("offline", 5, 2);
       end
       "flush": begin
         // Flush command: one flush-all, no hold, no event, errors ignored;

@@ -26,12 +26,6 @@ TOP_KNOWN += batch_hold_close:1
 # gc_unc_next: a design assertion (erase_after_reads) fires when GC erases the
 # emptied PB that follows a victim retired for an uncorrectable OOB read.
 TOP_KNOWN += gc_unc_next:1
-# offline_tokens: with ENABLE cleared, scrub rewrites LBs and periodic
-# checkpoints are taken on the timers' tokens.
-TOP_KNOWN += offline_tokens:1
-# ckpt_retry_skip: skipped periodic requests lengthen the retry delay, so the
-# checkpoint after a first failure waits about 2^12 steps, not 2^10.
-TOP_KNOWN += ckpt_retry_skip:1
 # power_mix: on its 4 LBs, after the mixed trace's random overwrites, the
 # update engine's enable is high on 14.4% of cycles and the cache's on 12.8%.
 # Each overwrite at 5% load is a group of one LU into a page-mapped
@@ -154,3 +148,16 @@ seq-fill-top: build-top
 	  > $(TOP_DIR)/logs/seq_fill_$(SEQ_FILL_LBS).log; \
 	  status=$$?; grep -E "sequential fill:|^PASS|^FAIL" $(TOP_DIR)/logs/seq_fill_$(SEQ_FILL_LBS).log; \
 	  exit $$status
+
+# SystemVerilog benches of the RTL block, in the simulator's own runner
+TOP_SV_BENCHES := thb_top_scan_reset_tb
+
+.PHONY: test-top-sv
+test-top-sv:
+	@mkdir -p $(TOP_DIR)/sv
+	@for bench in $(TOP_SV_BENCHES); do \
+	  $(SIM_SV) -f $(MODELS_F) -f rtl/thb_top.f dv/top/$$bench.sv --top $$bench --seed $(SEED) \
+	    > $(TOP_DIR)/sv/$$bench.log 2>&1 || { grep -A1 '^ERROR\|^FAIL' $(TOP_DIR)/sv/$$bench.log | head -20; \
+	    echo "FAIL $$bench"; exit 1; }; \
+	  echo "PASS $$bench"; \
+	done

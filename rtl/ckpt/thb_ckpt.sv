@@ -154,7 +154,13 @@ module thb_ckpt
   logic                                             ckpt_off_q;
   logic                                             ckpt_request;
   logic                                             forced_request;
+  logic                                             other_request;
+  logic                                             timer_request;
+  logic                                             offline_drop;
+  logic                                             pending_keep;
+  logic                                             pending_d;
   logic                                             pending_q;
+  logic                                             periodic_q;
   logic                                             forced_q;
   logic                                             attempt_forced_q;
   logic                                             log_known_q;
@@ -167,6 +173,8 @@ module thb_ckpt
   logic                                             retry_wait_q;
   logic                                             retry_armed_q;
   logic             [   ExponentW-1:0]              retry_exponent_q;
+  logic             [   ExponentW-1:0]              fail_exponent;
+  logic             [   ExponentW-1:0]              delay_exponent_q;
   logic             [  TimestampW-1:0]              fail_time_q;
   logic             [  TimestampW-1:0]              elapsed;
   logic                                             delay_over;
@@ -312,13 +320,20 @@ module thb_ckpt
   // A request that arrives before the quiet point is covered by the checkpoint
   // that is about to take it, so only later ones stay pending. Until format or
   // recovery has run we do not know which anchor holds the newest record, so
-  // requests are dropped.
+  // requests are dropped. Timer tokens count only while the block is online,
+  // and a request that only the timer made is dropped when it goes offline,
+  // even while it waits out a retry delay.
   assign ckpt_on = cfg_i.ckpt_on;
   assign forced_request = format_done_i || recover_done_i || (log_known_q && cmd_ckpt_i);
-  assign ckpt_request = ckpt_on && (forced_request || (log_known_q && (timer_i || gc_req_i)));
+  assign other_request = ckpt_on && (forced_request || (log_known_q && gc_req_i));
+  assign timer_request = ckpt_on && log_known_q && timer_i && cfg_i.enable;
+  assign ckpt_request = other_request || timer_request;
+  assign offline_drop = periodic_q && !cfg_i.enable;
+  assign pending_keep = pending_q && !offline_drop;
+  assign pending_d = (pending_keep || ckpt_request) && !absorb && ckpt_on;
   assign start_flush = state_q == StIdle && flush_pending_q && !other_busy_i;
-  assign start_ckpt = state_q == StIdle && pending_q && !flush_pending_q && !other_busy_i &&
-      ckpt_on && !fail_q && !skip_q && (!retry_wait_q || delay_over);
+  assign start_ckpt = state_q == StIdle && pending_q && !offline_drop && !flush_pending_q &&
+      !other_busy_i && ckpt_on && !fail_q && !skip_q && (!retry_wait_q || delay_over);
   assign absorb = start_ckpt || state_q == StQuiet;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
@@ -334,11 +349,13 @@ module thb_ckpt
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q        <= 1'b0;
+      periodic_q       <= 1'b0;
       forced_q         <= 1'b0;
       attempt_forced_q <= 1'b0;
       flush_pending_q  <= 1'b0;
     end else begin
-      pending_q       <= (pending_q || ckpt_request) && !absorb && ckpt_on;
+      pending_q       <= pending_d;
+      periodic_q      <= pending_d && !other_request && (periodic_q || !pending_keep);
       forced_q        <= (forced_q || (ckpt_on && forced_request)) && !absorb && ckpt_on;
       flush_pending_q <= (flush_pending_q || cmd_flush_i) && !start_flush;
       if (start_ckpt) begin
@@ -353,31 +370,44 @@ module thb_ckpt
   // Retry delay
   // ---------------------------------------------------------------------------
   // The delay is measured against the timers' timestamp, so the clock can stay
-  // off while it runs. A skip starts it too, so an idle drive does not reach a
-  // quiet point at every GC request.
+  // off while it runs. A skip starts the shortest delay, so an idle drive does
+  // not reach a quiet point at every GC request, but it is no failure and
+  // leaves the exponent of the failures in a row alone.
   assign elapsed = timestamp_i - fail_time_q;
-  assign delay_over = (elapsed >> retry_exponent_q) != '0;
+  assign delay_over = (elapsed >> delay_exponent_q) != '0;
+
+  always_comb begin
+    // A pool short of the image, while the block table lends a kept PB,
+    // comes back with the next erase, so that failure keeps the first delay
+    if (!retry_armed_q || short_q) begin
+      fail_exponent = RetryFirst;
+    end else if (retry_exponent_q != RetryLast) begin
+      fail_exponent = retry_exponent_q + 1'b1;
+    end else begin
+      fail_exponent = RetryLast;
+    end
+  end
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       retry_wait_q     <= 1'b0;
       retry_armed_q    <= 1'b0;
       retry_exponent_q <= RetryFirst;
+      delay_exponent_q <= RetryFirst;
       fail_time_q      <= '0;
     end else if (format_done_i || recover_load_i) begin
       retry_wait_q  <= 1'b0;
       retry_armed_q <= 1'b0;
-    end else if (fail_q || skip_q) begin
-      retry_wait_q  <= 1'b1;
-      retry_armed_q <= 1'b1;
-      fail_time_q   <= timestamp_i;
-      // A pool short of the image, while the block table lends a kept PB,
-      // comes back with the next erase, so that failure keeps the first delay
-      if (short_q || !retry_armed_q) begin
-        retry_exponent_q <= RetryFirst;
-      end else if (retry_exponent_q != RetryLast) begin
-        retry_exponent_q <= retry_exponent_q + 1'b1;
-      end
+    end else if (fail_q) begin
+      retry_wait_q     <= 1'b1;
+      retry_armed_q    <= 1'b1;
+      retry_exponent_q <= fail_exponent;
+      delay_exponent_q <= fail_exponent;
+      fail_time_q      <= timestamp_i;
+    end else if (skip_q) begin
+      retry_wait_q     <= 1'b1;
+      delay_exponent_q <= RetryFirst;
+      fail_time_q      <= timestamp_i;
     end else begin
       if (done_q) begin
         retry_armed_q <= 1'b0;
@@ -514,7 +544,8 @@ module thb_ckpt
   // it are sampled through reset.
   assign clk_en = !started_q || ckpt_request || cmd_flush_i || format_done_i || recover_load_i ||
       recover_image_valid_i || done_q || fail_q || skip_q || spill_q || anchor_bad ||
-      (pending_q && !ckpt_on) || start_flush || start_ckpt || cache_accept || cache_done ||
+      (pending_q && (!ckpt_on || offline_drop)) || start_flush || start_ckpt || cache_accept ||
+      cache_done ||
       (state_q == StQuiet && quiet) || (state_q == StSpill && spill_done_i) ||
       state_q inside {StCheck, StSize, StRound, StSum, StTotal, StPlan} || grant_step ||
       cmd_load || cmd_accept || cpl_take || region_next || fetch_req_q || fetch_wait_q ||
@@ -1123,7 +1154,7 @@ module thb_ckpt
   `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
   `THB_ASSERT_HANDSHAKE(flash_cmd_stable, flash_cmd_valid_o, flash_cmd_ready_i, flash_cmd_o)
   `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
-  `THB_ASSERT(pb_req_held, pb_req_valid_o && !pb_req_ready_i |=> pb_req_valid_o)
+  `THB_ASSERT_PAST(pb_req_held, pb_req_valid_o && !pb_req_ready_i |=> pb_req_valid_o)
   `THB_ASSERT(grant_with_request, pb_gnt_valid_i |-> pb_req_valid_o && pb_req_ready_i)
   `THB_ASSERT(cpl_tag_busy, cpl_take |-> tag_busy_q[cpl_tag])
   `THB_ASSERT(
@@ -1132,12 +1163,13 @@ module thb_ckpt
   `THB_ASSERT(one_owner, busy_o || flush_busy_o |-> !other_busy_i)
   `THB_ASSERT(idle_tags_free, !busy_o |-> tag_busy_q == '0 && !cmd_valid_q)
   `THB_ASSERT(flush_only_alone, flush_busy_o |-> !busy_o && !hold_o)
-  `THB_ASSERT(
+  `THB_ASSERT_PAST(
       no_ckpt_when_off,
       !ckpt_on && state_q == StIdle |=> !hold_o && !events_o.ckpt_done && !events_o.ckpt_fail)
   `THB_ASSERT(load_when_idle, format_done_i || recover_load_i || recover_image_valid_i |-> !busy_o)
   `THB_ASSERT(log_alone, log_issue |-> tag_busy_q == '0 && !stop_q)
-  `THB_ASSERT(end_once, end_o |=> !end_o)
+  `THB_ASSERT_PAST(end_once, end_o |=> !end_o)
+  `THB_ASSERT(periodic_is_pending, periodic_q |-> pending_q)
   `THB_ASSERT(unit1_after_unit0, image_load && unit_pos_q != '0 |-> !unit0_wait_q)
   `THB_ASSERT(spill_in_hold, spill_req_o |-> hold_o)
   `THB_ASSERT(grants_in_range, taken_q <= image_pbs || !busy_o)
