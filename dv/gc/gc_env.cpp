@@ -135,9 +135,10 @@ int Env::AddVictim(uint32_t pbn, uint64_t serial) {
   const int index = static_cast<int>(victims_.size());
   victims_.push_back(v);
   Victim& victim = victims_.back();
+  const int programmed = Uniform() < knobs.p_short ? Range(1, kUnits - 1) : kUnits;
   for (int u = 0; u < kUnits; ++u) {
     Unit& unit = victim.units[u];
-    if (Uniform() < knobs.p_erased) {
+    if (u >= programmed || Uniform() < knobs.p_erased) {
       unit.kind = 1;
       continue;
     }
@@ -179,6 +180,14 @@ int Env::AddVictim(uint32_t pbn, uint64_t serial) {
     }
     unit.end = offset;
   }
+
+  // Erased units count for nothing, uncorrectable ones were programmed
+  for (int u = 0; u < kUnits; ++u) {
+    if (victim.units[u].kind == 1) continue;
+    victim.end_unit = u + 1;
+    victim.maxpgs += static_cast<int>(victim.units[u].lus.size());
+  }
+
   if (curpgs_[pbn] == 0) {
     victim.resolved = true;
     for (int t = 0; t < kTags; ++t) {
@@ -267,7 +276,7 @@ void Env::Drive() {
       top_->victim_found_i = 1;
       uint32_t w[kVictimWords] = {};
       SetBits(w, 0, kSerialW, v.serial);
-      SetBits(w, kSerialW, 14, 0);
+      SetBits(w, kSerialW, 14, static_cast<uint64_t>(v.maxpgs));
       SetBits(w, kSerialW + 14, 14, static_cast<uint64_t>(curpgs_[v.pbn]));
       SetBits(w, kSerialW + 28, 30, v.pbn);
       for (int i = 0; i < kVictimWords; ++i) top_->victim_i[i] = w[i];
@@ -774,6 +783,9 @@ void Env::OnRead(int tag, uint64_t pua) {
     Error("unit " + std::to_string(u) + " read out of unit order, or with no scan from unit 0");
   }
   if (v->units_read.count(u)) Error("unit " + std::to_string(u) + " read twice in one scan");
+  if (u >= v->end_unit) {
+    Error("unit " + std::to_string(u) + " read past the last programmed unit " + std::to_string(v->end_unit - 1));
+  }
   v->units_read.insert(u);
   v->last_read_cycle = cycle_;
   flash_pending_.push_back(
@@ -923,8 +935,8 @@ void Env::CheckPoll() {
 // Relocations of one scan against the lookups the front end answered
 void Env::CheckScan(Victim& v, bool final) {
   const bool complete = !v.uncorrectable && !v.abandoned;
-  if (complete && static_cast<int>(v.units_read.size()) != kUnits) {
-    Error("scan read " + std::to_string(v.units_read.size()) + " units");
+  if (complete && static_cast<int>(v.units_read.size()) != v.end_unit) {
+    Error("scan read " + std::to_string(v.units_read.size()) + " units of " + std::to_string(v.end_unit));
   }
   std::map<uint64_t, int> copies;
   for (int u = 0; u < kUnits; ++u) {

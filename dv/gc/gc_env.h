@@ -56,6 +56,7 @@ struct Knobs {
   double p_valid = 0.7;  // LU still mapped where its OOB says
   double p_dup = 0.05;   // LU repeats an LPN already in the victim
   double p_single = 0.1;  // PU with one uncompressed LU
+  double p_short = 0.0;   // victim programmed only up to a random unit, as after recovery
   // Checkpoints: a request is served after a delay; hold then stays high
   // until GC is quiet and for a while after, and the floors move up
   int ckpt_lat_min = 20, ckpt_lat_max = 400;
@@ -99,6 +100,8 @@ struct Victim {
   bool pending_low_after_close = false;
   bool erase_done = false;
   std::vector<Unit> units;
+  int end_unit = 0;  // one past the last programmed unit
+  int maxpgs = 0;    // LUs in the programmed units
   bool uncorrectable = false;
   bool erase_fail = false;
   bool erased = false;

@@ -97,6 +97,21 @@ bool Random(const Args& a) {
   return Finish(env, "random");
 }
 
+// Victims that a power loss left open, with erased units behind their last
+// program and a few cut programs before it, so maxpgs must end every scan
+bool ShortVictim(const Args& a) {
+  Knobs k = Noisy();
+  k.p_short = 1.0;
+  k.p_single = 0.5;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.Reset(4);
+  for (int i = 0; i < 4; ++i) env.AddVictim(300 + static_cast<uint32_t>(i));
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 4);
+  Expect(env, env.stats.erases == 4, "four victims erased");
+  return Finish(env, "short_victim");
+}
+
 // Host overwrites and trims at a high rate, racing lookups and relocations
 bool Races(const Args& a) {
   Knobs k = Noisy();
@@ -510,7 +525,7 @@ int main(int argc, char** argv) {
       {"perf", Perf},
       {"slow_flash", SlowFlash}, {"disabled", Disabled},
       {"erase_bar", EraseBar},  {"hold", Hold},           {"scrub_fence", ScrubFence},
-      {"ckpt_random", CkptRandom},
+      {"ckpt_random", CkptRandom}, {"short_victim", ShortVictim},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

@@ -134,6 +134,7 @@ module thb_gc
 
   // Erase bar
   logic [SerialW-1:0] serial_q;
+  logic [PbLuCountW-1:0] maxpgs_q;
   logic full_q;
   logic [1:0] serial_stream;
   logic barred;
@@ -409,6 +410,7 @@ module thb_gc
   always_ff @(posedge clk_gated) begin
     if (victim_take && victim_found_i) begin
       serial_q <= victim_i.serial;
+      maxpgs_q <= victim_i.maxpgs;
       full_q   <= found_full;
     end
     if (state_q == GcBarCheck) begin
@@ -599,6 +601,7 @@ module thb_gc
       .start_i        (scan_start),
       .stop_i         (abandon_q),
       .pbn_i          (pbn_q),
+      .maxpgs_i       (maxpgs_q),
       .erase_req_i    (state_q == GcErase && !hold_i),
       .erase_taken_o  (erase_taken),
       .erase_done_o   (erase_done),

@@ -1,7 +1,8 @@
 // GC OOB reads and the victim's erase
 //
-// Every unit of the victim is read with FlashReadOob, up to 64 at once, one
-// local tag per read. A completed record has its LU sizes worked out and is
+// The victim's units are read with FlashReadOob from unit 0 on, up to 64 at
+// once, one local tag per read, and the scan ends at unit 1,023 or once the
+// records have shown all of the victim's maxpgs LUs. A completed record has its LU sizes worked out and is
 // written to the buffer row of its tag, and buffered records are read out and
 // offered to the lookup stage one at a time. The erase of a resolved victim leaves through the
 // same command register once every read has completed.
@@ -17,6 +18,7 @@ module thb_gc_reads
     input logic            start_i,
     input logic            stop_i,
     input logic [PbnW-1:0] pbn_i,
+    input logic [PbLuCountW-1:0] maxpgs_i,
 
     // Erase of the victim
     input  logic erase_req_i,
@@ -55,6 +57,14 @@ module thb_gc_reads
   logic read_issue;
   logic erase_issue;
   logic erase_busy_q;
+
+  // LUs still to be found
+  logic [PbLuCountW-1:0] left_q;
+  logic [ReadTagW:0] inflight_q;
+  logic [PbLuCountW-1:0] inflight_lus;
+  logic cpl_read;
+  logic room;
+  logic found_all;
 
   // Command register
   logic cmd_valid_q;
@@ -104,7 +114,8 @@ module thb_gc_reads
   end
 
   assign cmd_room = !cmd_valid_q || flash_cmd_ready_i;
-  assign read_issue = ready_i && !unit_q[UnitW] && !stop_i && !erase_req_i && free_any && cmd_room;
+  assign read_issue = ready_i && !unit_q[UnitW] && !stop_i && !erase_req_i && free_any &&
+      cmd_room && room;
 
   // The erase waits for every read tag, so it takes its fixed tag
   assign erase_issue = ready_i && erase_req_i && !erase_busy_q && (free_q == '1) && cmd_room;
@@ -117,7 +128,7 @@ module thb_gc_reads
       unit_q <= UnitCountW'(2 ** UnitW);
     end else if (start_i) begin
       unit_q <= '0;
-    end else if (stop_i) begin
+    end else if (stop_i || found_all) begin
       unit_q <= UnitCountW'(2 ** UnitW);
     end else if (read_issue) begin
       unit_q <= unit_q + 1'b1;
@@ -127,6 +138,31 @@ module thb_gc_reads
   always_ff @(posedge clk_i) begin
     if (read_issue) begin
       tag_unit_q[free_tag] <= unit_q[UnitW-1:0];
+    end
+  end
+
+  // Scan end by maxpgs
+  //
+  // After recovery a victim can be a PB that was open at the power loss, with
+  // erased units behind its last program, and those must not be read. Every
+  // programmed unit holds one to eight LUs, so we read a further unit only
+  // while the LUs not yet found exceed eight per read in flight.
+  assign cpl_read = cpl_valid_q && !erase_busy_q;
+  assign inflight_lus = PbLuCountW'(inflight_q) << $clog2(MaxLusPerPu);
+  assign room = left_q > inflight_lus;
+  assign found_all = !unit_q[UnitW] && (inflight_q == '0) && (left_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_q     <= '0;
+      inflight_q <= '0;
+    end else begin
+      if (start_i) begin
+        left_q <= maxpgs_i;
+      end else if (cpl_read && cpl_status_q == FlashOk) begin
+        left_q <= (PbLuCountW'(count_clamped) > left_q) ? '0 : left_q - PbLuCountW'(count_clamped);
+      end
+      inflight_q <= inflight_q + (ReadTagW + 1)'(read_issue) - (ReadTagW + 1)'(cpl_read);
     end
   end
 
@@ -324,7 +360,7 @@ module thb_gc_reads
   assign idle_o = (unit_q[UnitW] || stop_i) && (free_q == '1) && (loaded_q == '0) &&
       !cpl_valid_q && !rd_valid_q && !cmd_valid_q;
 
-  assign work_o = read_issue || erase_issue || (cmd_valid_q && flash_cmd_ready_i) ||
+  assign work_o = read_issue || erase_issue || found_all || (cmd_valid_q && flash_cmd_ready_i) ||
       flash_cpl_valid_i || cpl_valid_q || (rd_valid_q && rec_ready_i) || read_record;
 
   // ---------------------------------------------------------------------------
@@ -361,5 +397,7 @@ module thb_gc_reads
   `THB_ASSERT(erase_after_reads, erase_issue |-> unit_q[UnitW] || stop_i)
   `THB_ASSERT(stop_ends_scan, stop_i && !start_i |=> unit_q[UnitW])
   `THB_ASSERT(erase_cpl_tag, cpl_erase |-> cpl_tag_q == EraseTag)
+  `THB_ASSERT(inflight_in_range, inflight_q <= (ReadTagW + 1)'(NumReadTags))
+  `THB_ASSERT(inflight_empty_at_start, start_i |-> inflight_q == '0)
 
 endmodule
