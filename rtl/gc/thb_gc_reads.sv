@@ -15,9 +15,9 @@ module thb_gc_reads
     input logic ready_i,
 
     // Scan of one victim
-    input logic            start_i,
-    input logic            stop_i,
-    input logic [PbnW-1:0] pbn_i,
+    input logic                  start_i,
+    input logic                  stop_i,
+    input logic [      PbnW-1:0] pbn_i,
     input logic [PbLuCountW-1:0] maxpgs_i,
 
     // Erase of the victim
