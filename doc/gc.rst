@@ -17,8 +17,12 @@ erases the victim and hands it back to the block table, free or bad. A victim
 that recovery might still replay is not touched until a checkpoint has moved
 past it.
 
-A victim is always a closed PB, so all 1,024 units were programmed. A PB that
-a program failure closed early is marked bad and never becomes a victim. The
+A victim is always a closed PB. The packer closes a PB after its last unit,
+but recovery closes every PB that was open at the power loss, so a victim can
+have erased units behind its last program, and a program cut by the reset can
+leave an erased unit before it. GC therefore reads a victim only as far as its
+``maxpgs`` LUs reach (see `Scan`_). A PB that a program failure closed early
+is marked bad and never becomes a victim. The
 block table hands out no PB of bucket list 1,023, because relocating one would
 free almost nothing, and it stops handing out victims while the host waits
 and the last five erases did not raise the pool (:doc:`blocks`). GC then
@@ -50,7 +54,7 @@ Ports
    * - ``victim_req_valid_o``, ``victim_req_ready_i``
      - asks the block table for the next victim
    * - ``victim_rsp_valid_i``, ``victim_found_i``, ``victim_i``
-     - the answer, no ready; ``pbn`` and ``curpgs`` are used. It may come in
+     - the answer, no ready; ``pbn``, ``curpgs`` and ``maxpgs`` are used. It may come in
        the cycle the request is taken (the block table answers with its ready)
        or later
    * - ``pgs_req_valid_o``, ``pgs_req_ready_i``, ``pgs_req_pbn_o``
@@ -158,14 +162,25 @@ victim that has been started is always finished.
 Scan
 ~~~~
 
-The reads go out in unit order, 0 to 1,023, one per cycle, each on a free
-local tag of 64. A read keeps its tag until its record has been passed on, and
+The reads go out in unit order from unit 0, one per cycle, each on a free
+local tag of 64. Every programmed unit holds one to eight LUs, and the block
+table's ``maxpgs`` counts the LUs programmed into the victim, so we keep count
+of the LUs still to be found: ``maxpgs`` at the start, less the ``count`` of
+each record read with ``FlashOk``. A further unit is read only while that
+count is above eight times the reads in flight, and the scan ends once it is 0
+with no read in flight, or after unit 1,023. No unit behind the last program
+is read. For example, a victim that recovery closed after 300 units of four
+LUs has ``maxpgs`` 1,200. Up to 64 reads are in flight until 128 units are
+left, fewer after that, and unit 299 is the last one read.
+Recovery keeps ``maxpgs`` equal to the LUs on flash (:doc:`recovery`,
+"Replay"). If it were ever too small, the LUs behind the end of the scan would
+hold ``curpgs`` up and the victim would be scanned again, not erased. A read keeps its tag until its record has been passed on, and
 the tag also names the record's row in a 64 x 428-bit buffer (seven
 ``fakeregfile_64x64`` macros). When a completion arrives, its record is
 registered, the LU sizes are worked out (the next slot's offset minus the
 slot's own, and ``end_offset`` minus the offset for the last LU, so an
 uncompressed LU comes out as 4,096) and the row is written. ``FlashErased``
-means that the unit was never programmed, and its tag is freed at once.
+means that the unit's program was cut by a reset, and its tag is freed at once.
 
 Rows are read out one at a time and offered to the lookup stage, which walks
 the record's LUs and sends one background lookup per LU and cycle. Each of the
@@ -478,7 +493,8 @@ change while GC runs), the fence tags (held for random times, released as the
 front end does) and the packer with the update engine, which applies a
 relocation only where the LU still resolves to its source. It checks that
 every LU that resolved to the victim at its lookup is relocated exactly once
-with the right source and size, that stale LUs are not relocated, that the
+with the right source and size, that the scan reads every unit up to the
+victim's last program and none after it, that stale LUs are not relocated, that the
 erase comes only after ``curpgs`` reached 0 and every tag held at that moment
 was released, that every ``curpgs`` request keeps the poll backoff, that a
 victim with a failed read is never erased, that a victim with a failed lookup
@@ -554,3 +570,7 @@ uncorrectable reads and the erased victims the bench saw. The bench builds with
    * - ``ckpt_random``
      - barred victims, random checkpoints, a slow fence and host races
        together
+   * - ``short_victim``
+     - four victims programmed up to a random unit, as recovery leaves the
+       PBs that were open, with erased units before the last program. The
+       scan must read every unit up to the last program and none after it
