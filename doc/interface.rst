@@ -759,10 +759,11 @@ recovery retires it again only when no unit reads ``FlashOk`` or
 outstanding is dropped and counted (``UNKNOWN_CPL``) and raises ``FLASH_ERR``.
 The block issues every command with an ID that is not outstanding, programs the
 units of a PB in increasing unit order and only after the PB's erase, issues
-unit 1 of a data PB only after unit 0 has completed, and reads
-only units it has programmed. GC reads a victim's OOB records from unit 0 on
-until they have shown the victim's ``maxpgs`` LUs (:doc:`gc`). Recovery
-reads past the programmed units to find where each PB ends.
+unit 1 of a data PB only after unit 0 has completed, and reads only units it
+has programmed, a unit whose program a reset cut included. GC reads a
+victim's OOB records from unit 0 on until they have shown the victim's
+``maxpgs`` LUs (:doc:`gc`). Recovery reads past the programmed units to find
+where each PB ends.
 
 The flash holds the ``PB_COUNT`` data PBs and, with ``CKPT_ON`` 1, four anchor
 PBs after them (``PB_COUNT`` to ``PB_COUNT + 3``), so it must have

@@ -192,6 +192,7 @@ bool FlashModel::make_unreadable(uint64_t pua) {
 void FlashModel::garble(uint64_t pbn) {
   Pb& block = pbs_[pbn];
   block.units.clear();
+  block.cut.clear();
   block.last_unit = -1;
   block.has_serial = false;
   block.lus = 0;
@@ -470,14 +471,17 @@ void FlashModel::accept_erase(const FlashCmd& cmd, Pending& pending) {
 }
 
 // The write path, GC and scrub read only units they programmed: never an
-// erased unit, and never a PB while its erase is in flight. Recovery (the
-// checkpoint client) reads past the programmed units by design.
+// erased unit, and never a PB while its erase is in flight. A unit whose
+// program a reset cut counts as programmed, and GC reads it when later units
+// of the PB completed. Recovery (the checkpoint client) reads past the
+// programmed units by design.
 void FlashModel::check_programmed_read(const FlashCmd& cmd, const Unit* found) {
   if ((cmd.id >> 6) == kFlashClientCkpt) return;
   const Pb* block = pb(cmd.pua >> 10);
+  const bool cut = block != nullptr && block->cut.count(static_cast<unsigned>(cmd.pua & 1023)) != 0;
   if (block != nullptr && block->erase_pending) {
     error(where(cmd) + ": read of a PB whose erase is in flight");
-  } else if (found == nullptr) {
+  } else if (found == nullptr && !cut) {
     error(where(cmd) + ": read of a unit with no program since its PB's erase");
   }
 }
@@ -559,6 +563,7 @@ void FlashModel::complete(const Pending& pending) {
     block.erase_pending = false;
     ++block.erases;
     block.units.clear();
+    block.cut.clear();
     block.last_unit = -1;
     block.has_serial = false;
     block.lus = 0;
@@ -581,6 +586,7 @@ void FlashModel::reset() {
     if (cmd.op != kFlashProgram && cmd.op != kFlashProgramDram) continue;
     Pb& pb = block->second;
     pb.units.erase(static_cast<unsigned>(cmd.pua & 1023));
+    pb.cut.insert(static_cast<unsigned>(cmd.pua & 1023));
     pb.last_unit = pb.units.empty() ? -1 : static_cast<int>(pb.units.rbegin()->first);
     if (pb.units.empty()) pb.has_serial = false;
   }

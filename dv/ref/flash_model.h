@@ -137,6 +137,7 @@ class FlashModel {
     uint64_t lus = 0;  // LUs in units programmed without failure since the erase
     bool garbled = false;  // every unit reads uncorrectable until the next erase
     std::map<unsigned, Unit> units;
+    std::set<unsigned> cut;  // units whose program a reset cut since the erase
   };
 
   struct Stats {
