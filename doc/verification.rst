@@ -187,7 +187,8 @@ plan.
        and free-space check and ``CFG_ERR`` (``make test-regs``); block table:
        image grants, the pool kept for the image, rebuild and BlkRecover in
        every state; GC:
-       erase bar, hold, scrub fence (``make test-blocks``, ``make test-gc``)
+       erase bar, hold, scrub fence, the scan of a PB that recovery closed
+       part way (``make test-blocks``, ``make test-gc``)
    * - scrub at the top level
      - an aged page-mapped LB rewritten to the block form that the reference
        codec predicts from the observed locations (scrub_basic); host
