@@ -2,10 +2,11 @@
 //
 // The victim's units are read with FlashReadOob from unit 0 on, up to 64 at
 // once, one local tag per read, and the scan ends at unit 1,023 or once the
-// records have shown all of the victim's maxpgs LUs. A completed record has its LU sizes worked out and is
-// written to the buffer row of its tag, and buffered records are read out and
-// offered to the lookup stage one at a time. The erase of a resolved victim leaves through the
-// same command register once every read has completed.
+// records have shown all of the victim's maxpgs LUs. A completed record has
+// its LU sizes worked out and is written to the buffer row of its tag, and
+// buffered records are read out and offered to the lookup stage one at a time.
+// The erase of a resolved victim leaves through the same command register once
+// every read has completed.
 module thb_gc_reads
   import thb_pkg::*;
   import thb_gc_pkg::*;
