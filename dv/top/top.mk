@@ -20,9 +20,6 @@ TOP_KNOWN ?= power_low:1
 # PBs, on this build and on the one before the free-space rules, so the test
 # stops at its check that the case was hit.
 TOP_KNOWN += gc_scrub_fail:1
-# batch_hold_close: with BATCH_TIMEOUT 0 a burst of 64 writes holding one
-# rewrite of an LPN is never answered (STATUS 0x1, no response in 19,360 cycles).
-TOP_KNOWN += batch_hold_close:1
 # power_mix: on its 4 LBs, after the mixed trace's random overwrites, the
 # update engine's enable is high on 14.4% of cycles and the cache's on 12.8%.
 # Each overwrite at 5% load is a group of one LU into a page-mapped
