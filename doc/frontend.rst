@@ -113,7 +113,7 @@ nothing is accepted while ``rst_ni`` is low.
    * - ``clk_en_o``
      - out
      - 1 bit
-     - enable of the unit's clock gate
+     - the unit's clock enable, one cycle late, for the activity counter
 
 Tag life cycle
 --------------
@@ -440,9 +440,9 @@ smoke test (the smallest delay seen over a random run).
    * - size transfer of a write with its marker placed, to ``host_lu_valid_o``
      - 3
 
-``xlt_req_ready_o`` is low while ``cfg_i.enable`` is low, and also for a few
-cycles when the queues behind the tag check are near full. The lock table does
-one operation per cycle. A lookup takes two (its arrival and its unlock), or
+``xlt_req_ready_o`` is low in the cycle after one with ``cfg_i.enable`` low,
+and also for a few cycles when the queues behind the tag check are near full.
+The lock table does one operation per cycle. A lookup takes two (its arrival and its unlock), or
 three when it has to wait, so the table allows about one lookup every two to
 three cycles, well above the lookup engine's one per eight. Lock operations are
 chosen round-robin among unlocks, commits, exclusive requests, new requests,
@@ -452,9 +452,10 @@ goes first, because it has no ready.
 Power
 -----
 
-The skid buffers of the host channels and the ready, event and LB count
-registers run on ``clk_i``. The rest runs on a clock from ``thb_clock_gate``,
-whose enable is ``clk_en_o``. It is high in a cycle when a valid is high on an
+The skid buffers of the host channels and the ready, enable, event and LB
+count registers run on ``clk_i``, and so does the flop of ``clk_en_o``. The
+rest runs on a clock from ``thb_clock_gate``. Its enable, which ``clk_en_o``
+repeats one cycle late so that no port drives it straight, is high in a cycle when a valid is high on an
 engine-side input (lookup, unlock, background, commit and exclusive channels),
 an input skid buffer holds a transfer, a queue or the lock pipeline holds an
 operation, a waiting lookup can be granted, a lookup or LU waits to be sent, or
@@ -467,10 +468,11 @@ Reset
 -----
 
 While ``rst_ni`` is low every ready and valid output is low and nothing is
-taken. The first transfer can happen at the second rising edge of ``clk_i``
-after ``rst_ni`` rises, on the host channels only if ``cfg_i.enable`` is high.
-After reset every tag is free and the lock table is empty. Clearing
-``cfg_i.enable`` stops the host channels from accepting, and work already
+taken, and ``clk_en_o`` is low. The first transfer can happen at the second
+rising edge of ``clk_i`` after ``rst_ni`` rises, on the host channels only if
+``cfg_i.enable`` was high in the first cycle. After reset every tag is free
+and the lock table is empty. ``cfg_i.enable`` is registered, so the host
+channels start and stop accepting one cycle after it changes, and work already
 accepted runs to the end. ``cfg_i.lb_count`` is registered, so it must be
 stable for a cycle before ``cfg_i.enable`` rises and must not change while it
 is high.

@@ -658,7 +658,7 @@ void Env::CheckResetOutputs(const char* where) {
              o.excl_req_ready, o.excl_gnt, in_.unlock_valid, in_.lkrsp_valid, in_.commit_valid,
              in_.excl_req_valid, in_.bg_req_valid, in_.xlt_req_valid));
   }
-  if (!o.clk_en) Fail(Fmt("clk_en_o low in reset (%s)", where));
+  if (o.clk_en) Fail(Fmt("clk_en_o high in reset (%s)", where));
 }
 
 void Env::ClearModel() {
@@ -677,6 +677,8 @@ void Env::ClearModel() {
   behind_since_.clear();
   last_commit_.clear();
   host_transfer_prev_ = false;
+  work_prev_ = false;
+  work_prev_first_ = false;
 
   // Every environment model shares the reset
   script_reqs_.clear();
@@ -1448,19 +1450,23 @@ void Env::CheckFlush() {
 
 void Env::CheckClockEnable() {
   // Host channels enter always-clocked skid buffers, so their valids count from
-  // the cycle after the transfer
+  // the cycle after the transfer. clk_en_o repeats the enable one cycle late,
+  // so it is checked against the work of the cycle before.
+  const bool first = cycle_ == reset_end_cycle_;
   const bool work = in_.lkrsp_valid || in_.unlock_valid || in_.bg_req_valid || in_.commit_valid ||
                     in_.excl_req_valid || in_.excl_rel_valid ||
                     out_.xlt_rsp_valid || out_.bg_rsp_valid || out_.lkreq_valid || out_.host_lu_valid ||
-                    host_transfer_prev_ || cycle_ == reset_end_cycle_;
-  if (work && !out_.clk_en) {
-    Fail(Fmt("clk_en_o low in a cycle with work: valids req %d rel %d csz %d lkrsp %d unlock %d bg %d commit %d "
-             "excl %d excl_rel %d, outputs rsp %d bg_rsp %d lkreq %d lu %d, host transfer last cycle %d, "
-             "first cycle after reset %d",
-             in_.xlt_req_valid, in_.rel_valid, in_.csz_valid, in_.lkrsp_valid, in_.unlock_valid, in_.bg_req_valid,
-             in_.commit_valid, in_.excl_req_valid, in_.excl_rel_valid, out_.xlt_rsp_valid, out_.bg_rsp_valid,
-             out_.lkreq_valid, out_.host_lu_valid, host_transfer_prev_, cycle_ == reset_end_cycle_));
+                    host_transfer_prev_ || first;
+  if (work_prev_ && !out_.clk_en) {
+    const In& i = prev_in_;
+    const Out& o = prev_out_;
+    Fail(Fmt("clk_en_o low in the cycle after one with work: valids lkrsp %d unlock %d bg %d commit %d "
+             "excl %d excl_rel %d, outputs rsp %d bg_rsp %d lkreq %d lu %d, first cycle after reset %d",
+             i.lkrsp_valid, i.unlock_valid, i.bg_req_valid, i.commit_valid, i.excl_req_valid, i.excl_rel_valid,
+             o.xlt_rsp_valid, o.bg_rsp_valid, o.lkreq_valid, o.host_lu_valid, work_prev_first_));
   }
+  work_prev_ = work;
+  work_prev_first_ = first;
   if (out_.clk_en) ++cov_.clk_en_cycles;
 }
 

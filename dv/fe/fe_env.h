@@ -419,6 +419,8 @@ class Env {
   std::map<uint64_t, uint64_t> behind_since_;  // request sequence -> first cycle behind a packed write
   std::map<uint64_t, uint64_t> last_commit_;   // LPN -> cycle of its last commit
   bool host_transfer_prev_ = false;
+  bool work_prev_ = false;
+  bool work_prev_first_ = false;
   std::vector<TraceEntry> trace_;
   bool trace_on_ = true;
   uint64_t debug_from_ = 1;

@@ -102,9 +102,11 @@ module thb_fe
 
   logic                                            gclk;
   logic                                            clk_en;
+  logic                                            clk_en_q;
 
   // Input stage
   logic                                            out_of_reset_q;
+  logic                                            enable_q;
   logic              [         LbnW-1:0]           lb_count_q;
   logic                                            req_room_q;
   logic                                            req_room_d;
@@ -220,7 +222,10 @@ module thb_fe
   // The request skid is fed only while the queues behind the tag check have
   // room for every request that may still be in flight, so the check never
   // waits and the three host channels stay in acceptance order. The LB count
-  // is registered because it only changes while the unit is offline.
+  // is registered because it only changes while the unit is offline. The
+  // enable is registered so that no host ready depends on a port between
+  // units, and since it resets low the host channels also wait out the first
+  // cycle after reset.
   assign req_accept = xlt_req_valid_i && xlt_req_ready_o;
   assign req_room_d = (32'(arrival_level) + 32'(arrival_push) + 32'(req_accept) < ArrivalDepth) &&
                       (32'(err_level) + 32'(err_push) + 32'(req_accept) < ErrDepth);
@@ -228,25 +233,29 @@ module thb_fe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_of_reset_q <= 1'b0;
+      enable_q       <= 1'b0;
       req_room_q     <= 1'b0;
       lb_count_q     <= '0;
       events_q       <= '0;
       excl_gnt_q     <= 1'b0;
+      clk_en_q       <= 1'b0;
     end else begin
       out_of_reset_q <= 1'b1;
+      enable_q       <= cfg_i.enable;
       req_room_q     <= req_room_d;
       lb_count_q     <= cfg_i.lb_count;
       events_q       <= events_d;
       excl_gnt_q     <= excl_gnt_d;
+      clk_en_q       <= clk_en;
     end
   end
 
   // Only the enable and the LB count matter here
   assign unused_cfg = ^cfg_i;
 
-  assign xlt_req_ready_o = req_in_ready && req_room_q && cfg_i.enable;
-  assign rel_ready_o = rel_in_ready && out_of_reset_q && cfg_i.enable;
-  assign csz_ready_o = csz_in_ready && out_of_reset_q && cfg_i.enable;
+  assign xlt_req_ready_o = req_in_ready && req_room_q && enable_q;
+  assign rel_ready_o = rel_in_ready && enable_q;
+  assign csz_ready_o = csz_in_ready && enable_q;
 
   assign req_in.in_range = (xlt_req_i.lpn[LpnW-1:PosW] < lb_count_q);
   assign req_in.full = drive_full_i && (xlt_req_i.op == XltWrite);
@@ -257,7 +266,7 @@ module thb_fe
   ) u_req_skid (
       .clk_i,
       .rst_ni,
-      .in_valid_i (xlt_req_valid_i && req_room_q && cfg_i.enable),
+      .in_valid_i (xlt_req_valid_i && req_room_q && enable_q),
       .in_ready_o (req_in_ready),
       .in_i       (req_in),
       .out_valid_o(req_valid),
@@ -270,7 +279,7 @@ module thb_fe
   ) u_rel_skid (
       .clk_i,
       .rst_ni,
-      .in_valid_i (rel_valid_i && out_of_reset_q && cfg_i.enable),
+      .in_valid_i (rel_valid_i && enable_q),
       .in_ready_o (rel_in_ready),
       .in_i       (rel_tag_i),
       .out_valid_o(rel_valid),
@@ -283,7 +292,7 @@ module thb_fe
   ) u_csz_skid (
       .clk_i,
       .rst_ni,
-      .in_valid_i (csz_valid_i && out_of_reset_q && cfg_i.enable),
+      .in_valid_i (csz_valid_i && enable_q),
       .in_ready_o (csz_in_ready),
       .in_i       (csz_i),
       .out_valid_o(csz_valid),
@@ -384,7 +393,9 @@ module thb_fe
       .clk_o    (gclk)
   );
 
-  assign clk_en_o = clk_en;
+  // The activity output leaves from a flop, one cycle late, because the
+  // engine-side valids reach the enable straight from their ports
+  assign clk_en_o = clk_en_q;
 
   // Tag table
   thb_fe_tag_table u_tag_table (
@@ -617,7 +628,8 @@ module thb_fe
       lookup_rsp_for_sent,
       lookup_rsp_valid_i && (lookup_rsp_i.cls == LookupHost) |-> lookup_granted[lookup_rsp_i.id] || lookup_unlocked[lookup_rsp_i.id])
   `THB_ASSERT(commit_for_packed, commit_valid_i |-> write_packed[commit_i.tag])
-  `THB_ASSERT(offline_not_ready, !cfg_i.enable |-> !xlt_req_ready_o && !rel_ready_o && !csz_ready_o)
+  `THB_ASSERT(offline_not_ready,
+              !$past(cfg_i.enable) |-> !xlt_req_ready_o && !rel_ready_o && !csz_ready_o)
   `THB_COVER(flush_raised, flush_o)
 
 endmodule
