@@ -14,12 +14,14 @@ reset value (``THB_REG_MAP``).
 APB transfers
 -------------
 
-Every transfer takes exactly two cycles, a setup phase and an access phase,
-because ``pready_o`` is high in the cycle after every setup phase. We decode
-the address in the setup phase and register the read data and the error there, so a read
-returns the value the register held during its setup cycle. A write takes effect
-at the end of its access phase. A read whose setup phase is the next cycle
-already sees the new value, and ``cfg_o`` changes in that same cycle.
+A transfer takes two cycles, a setup phase and an access phase, because
+``pready_o`` is high in the cycle after its setup phase. The exception is a
+write to ``CMD``, which has one wait state and takes three cycles (see
+Commands). We decode the address in the setup phase and register the read
+data and the error there, so a read returns the value the register held during
+its setup cycle. A write takes effect at the end of its access phase. A read
+whose setup phase is the next cycle already sees the new value, and ``cfg_o``
+changes in that same cycle.
 
 ``paddr_i[1:0]`` is ignored. ``pprot_i`` is ignored. ``pstrb_i`` is ignored on
 reads, and a write must have ``pstrb_i = 4'hf``.
@@ -42,7 +44,8 @@ as 0 and ignore writes.
 While the block is in reset (``rst_ni`` low and the two cycles after it rises,
 see :doc:`interface`), ``pready_o`` is low and no transfer takes place. A
 transfer whose setup phase fell in reset is decoded in its first access cycle
-after reset and completes in the next cycle, with one wait state. A transfer
+after reset and completes in the next cycle, with one wait state, or two for a
+``CMD`` write. A transfer
 cut by reset has no effect unless its access phase finished before reset was
 asserted. A transfer that the master still presents when reset ends is decoded
 in its first access cycle after reset, wherever its setup phase fell.
@@ -362,7 +365,8 @@ Commands
 --------
 
 Each bit of ``CMD`` starts one command. Writing 1 to a bit pulses that bit of
-``cmd_o`` in the cycle after the access phase, and writing 0 does nothing.
+``cmd_o`` in the last cycle of the access phase, the one with ``pready_o``
+high, and writing 0 does nothing.
 Bits above 3 are ignored.
 
 .. list-table::
@@ -415,11 +419,16 @@ from the cycle a format or a recovery ends (each is followed by a checkpoint),
 so software that waits for ``RECOVER_BUSY`` and ``CKPT_BUSY`` to read 0 sees
 no gap before the chained checkpoint.
 
-The refusal is decided in the setup phase and checked again in the access
-phase against the busy inputs, because a checkpoint can start between the two.
-A write whose command becomes busy in its access phase gets ``PSLVERR`` and
-pulses nothing. This makes ``pslverr_o`` depend on the four busy inputs
-through a few gates in that cycle.
+The refusal is decided in the setup phase and checked again against the busy
+inputs, because a checkpoint can start between the two phases. For that check
+every ``CMD`` write has a wait state, the first cycle of its access phase, with
+``pready_o`` low. The check is made in the wait state, and the command is
+pulsed at its end unless refused. A write whose command becomes busy by the
+wait state gets ``PSLVERR`` in the next cycle and pulses nothing. For example,
+a ``CHECKPOINT`` write with setup in cycle 10 waits in cycle 11, completes in
+cycle 12 with ``cmd_o.checkpoint`` high, and the checkpoint unit raises
+``ckpt_busy_i`` in cycle 13, where the next transfer can have its setup
+phase.
 
 Software waits for the busy bit to clear, or for the interrupt of the command
 (``FORMAT_DONE``, ``CKPT_DONE`` or ``CKPT_FAIL``, ``RECOVER_DONE`` or
@@ -801,5 +810,4 @@ Besides the APB4 slave port, ``thb_regs`` has these ports:
      - interrupt
 
 ``thb_timers`` takes ``cfg_i`` and drives ``timestamp_o``, ``scrub_token_o``
-and ``ckpt_token_o``. Every output of both units comes from a flop, except
-``pslverr_o`` in the access phase of a ``CMD`` write (see Commands).
+and ``ckpt_token_o``. Every output of both units comes from a flop.

@@ -250,7 +250,7 @@ struct Model {
     return false;
   }
 
-  // A CMD write is also refused when a command runs in its access cycle
+  // A CMD write is also refused when a command runs in its wait state
   bool RefusedLate(uint32_t addr, uint32_t data) const {
     return Decode(addr) == Kind::kWo && (data & 0xfu) != 0 && any_running();
   }
@@ -418,7 +418,7 @@ struct Transfer {
 
 struct Result {
   bool error = false;
-  bool late = false;  // refused in the access phase only
+  bool late = false;  // refused in the wait state only
   uint32_t data = 0;
 };
 
@@ -549,8 +549,12 @@ class Env {
     // Model of this edge, from this cycle's inputs
     bool write = false;
     bool fit_refused = false;
-    if (!in_reset_ && phase_ == Phase::kAccess) {
+    // A CMD write lands at the end of its wait state, every other write at the
+    // end of the access phase
+    if (!in_reset_ && phase_ == (IsCmdWrite() ? Phase::kWait : Phase::kAccess)) {
       write = current_.write && !captured_.error;
+    }
+    if (!in_reset_ && phase_ == Phase::kAccess) {
       fit_refused = current_.write && model_.FitRefused(current_.addr, current_.data);
     }
     const uint32_t events_in = top_->events_i;
@@ -606,7 +610,8 @@ class Env {
   const Result& last() const { return results_.back(); }
 
  private:
-  enum class Phase { kIdle, kSetup, kAccess };
+  // A CMD write has a wait state between its setup and its last access cycle
+  enum class Phase { kIdle, kSetup, kWait, kAccess };
 
   void DriveApb(bool advance_queue) {
     Vthb_regs_tb& d = *top_;
@@ -631,7 +636,7 @@ class Env {
       return;
     }
     d.psel_i = 1;
-    d.penable_i = phase_ == Phase::kAccess;
+    d.penable_i = phase_ != Phase::kSetup;
     d.pwrite_i = current_.write;
     d.paddr_i = current_.addr & 0xfff;
     d.pwdata_i = current_.data;
@@ -723,6 +728,8 @@ class Env {
   // ends at this edge
   void AdvanceApb() {
     if (phase_ == Phase::kSetup) {
+      phase_ = IsCmdWrite() ? Phase::kWait : Phase::kAccess;
+    } else if (phase_ == Phase::kWait) {
       phase_ = Phase::kAccess;
     } else if (phase_ == Phase::kAccess) {
       results_.push_back(captured_);
@@ -730,11 +737,19 @@ class Env {
     }
   }
 
+  bool IsCmdWrite() const { return current_.write && Model::Decode(current_.addr) == Kind::kWo; }
+
   void CheckOutputs() {
     const Vthb_regs_tb& d = *top_;
-    // Zero wait states: pready_o is high in every access phase after reset
+    // pready_o is high in the cycle after every setup phase, except in the wait
+    // state of a CMD write, and never in a setup phase
     if (phase_ == Phase::kAccess && !d.pready_o) {
       Fail(Fmt("pready_o low in an access phase, cycle %llu after reset",
+               static_cast<unsigned long long>(cycle_ - reset_end_ + 1)));
+    }
+    if ((phase_ == Phase::kWait || phase_ == Phase::kSetup) && d.pready_o) {
+      Fail(Fmt("pready_o high in the %s of a transfer, cycle %llu after reset",
+               phase_ == Phase::kWait ? "wait state" : "setup phase",
                static_cast<unsigned long long>(cycle_ - reset_end_ + 1)));
     }
 
@@ -743,11 +758,13 @@ class Env {
       captured_.data = captured_.error || current_.write ? 0u : model_.Value(current_.addr);
       captured_.late = false;
     }
-    if (phase_ == Phase::kAccess) {
-      if (current_.write && !captured_.error && model_.RefusedLate(current_.addr, current_.data)) {
+    if (phase_ == Phase::kWait) {
+      if (!captured_.error && model_.RefusedLate(current_.addr, current_.data)) {
         captured_.error = true;
         captured_.late = true;
       }
+    }
+    if (phase_ == Phase::kAccess) {
       if (d.pslverr_o != captured_.error) {
         Fail(Fmt("%s 0x%03x: pslverr_o %d, expected %d", current_.write ? "write" : "read", current_.addr,
                  d.pslverr_o, captured_.error));

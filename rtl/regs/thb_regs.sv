@@ -1,8 +1,9 @@
 // APB4 register unit
 //
 // We decode the address in the APB setup phase and register the read data and
-// the error there, so the access phase needs no wait state. Writes land at the
-// end of the access phase. Event pulses and clock enables are registered before
+// the error there, so only a CMD write needs a wait state, in which the
+// command rules are checked again against the busy inputs and the command is
+// pulsed. Other writes land at the end of the access phase. Event pulses and clock enables are registered before
 // they reach the counters and IRQ_STATUS, to keep the chip-wide OR off the
 // counter adders.
 module thb_regs
@@ -294,6 +295,7 @@ module thb_regs
   logic                                       refused;
 
   logic                                       ready_q;
+  logic                                       wait_q;
   logic       [   ApbDataW-1:0]               prdata_q;
   logic                                       pslverr_q;
   logic                                       write_q;
@@ -301,6 +303,7 @@ module thb_regs
   logic       [     IndexW-1:0]               write_index_q;
 
   logic                                       write;
+  logic                                       cmd_write;
   logic                                       ctrl_write;
   logic                                       cmd_late_refused;
 
@@ -336,8 +339,8 @@ module thb_regs
   assign cmd_running     = format_running || ckpt_running || recover_running || flush_running;
 
   // A transfer whose setup phase fell in reset is decoded in its first access
-  // cycle after reset and completes one cycle later
-  assign setup           = psel_i && !ready_q;
+  // cycle after reset and completes one cycle later, or two for a CMD write
+  assign setup           = psel_i && !ready_q && !wait_q;
   assign access          = psel_i && penable_i && ready_q;
   assign word            = paddr_i[ApbAddrW-1:2];
 
@@ -450,6 +453,7 @@ module thb_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q       <= 1'b0;
+      wait_q        <= 1'b0;
       prdata_q      <= '0;
       pslverr_q     <= 1'b0;
       write_q       <= 1'b0;
@@ -458,7 +462,8 @@ module thb_regs
       lock_q        <= 1'b0;
       fit_refused_q <= 1'b0;
     end else begin
-      ready_q <= setup;
+      ready_q <= (setup && !(pwrite_i && kind == RegCmd)) || wait_q;
+      wait_q  <= setup && pwrite_i && kind == RegCmd;
       if (setup) begin
         prdata_q      <= (refused || pwrite_i) ? '0 : read_value;
         pslverr_q     <= refused;
@@ -467,6 +472,9 @@ module thb_regs
         write_index_q <= (kind == RegCfg) ? IndexW'(cfg_index) : IndexW'(count_index);
         lock_q        <= lock;
         fit_refused_q <= fit_refused;
+      end else if (wait_q) begin
+        pslverr_q <= pslverr_q || cmd_late_refused;
+        write_q   <= 1'b0;
       end else begin
         prdata_q      <= '0;
         pslverr_q     <= 1'b0;
@@ -478,16 +486,17 @@ module thb_regs
   end
 
   // A checkpoint can start on its own between the setup and the access phase
-  // of a CMD write, so the running check is made again in the access phase.
-  // This is the only path from an input to pslverr_o.
-  assign cmd_late_refused = write_q && write_kind_q == RegCmd && cmd_bits != '0 && cmd_running;
+  // of a CMD write, so the running check is made again in the wait state and
+  // its error is answered from pslverr_q in the cycle after.
+  assign cmd_late_refused = wait_q && write_q && cmd_bits != '0 && cmd_running;
 
   assign pready_o = ready_q;
   assign prdata_o = prdata_q;
-  assign pslverr_o = pslverr_q || (access && cmd_late_refused);
+  assign pslverr_o = pslverr_q;
 
   // Access phase writes
-  assign write = access && write_q && !cmd_late_refused;
+  assign write = access && write_q;
+  assign cmd_write = wait_q && write_q && !cmd_late_refused;
   assign ctrl_write = write && (write_kind_q == RegCtrl);
 
   always_comb begin
@@ -503,7 +512,7 @@ module thb_regs
   // into the access phase
   always_comb begin
     cmd_d = '0;
-    if (write && write_kind_q == RegCmd) begin
+    if (cmd_write) begin
       cmd_d = cmd_bits;
     end
   end
@@ -629,7 +638,7 @@ module thb_regs
       wb_stall_seen_q <= wb_stall_q;
       if (cfg_err_raised) begin
         cfg_err_q <= 1'b1;
-      end else if (write && lock_q) begin
+      end else if ((write || cmd_write) && lock_q) begin
         cfg_err_q <= 1'b0;
       end
     end
@@ -710,17 +719,19 @@ module thb_regs
   `THB_ASSERT(apb_access_follows_setup, setup |=> psel_i && penable_i && $stable(paddr_i)
                                         && $stable(pwrite_i))
   `THB_ASSERT(apb_write_data_stable, setup && pwrite_i |=> $stable(pwdata_i) && $stable(pstrb_i))
+  `THB_ASSERT(apb_wait_held, wait_q |-> psel_i && penable_i && !pready_o)
+  `THB_ASSERT(wait_only_for_cmd, wait_q |-> write_kind_q == RegCmd)
   `THB_ASSERT(irq_matches_registers, irq_o == |(irq_status_q & irq_enable_q))
   `THB_ASSERT(cfg_locked_while_enabled, enable_q |=> $stable(cfg_word_q))
   `THB_ASSERT(refused_write_changes_nothing, access && pwrite_i && pslverr_o |=> $stable
                                              (cfg_word_q) && $stable(irq_enable_q) && cmd_q == '0)
   `THB_ASSERT(cmd_refused_while_running,
-              setup && pwrite_i && kind == RegCmd && cmd_running && cmd_bits != '0 |=> pslverr_o)
+              setup && pwrite_i && kind == RegCmd && cmd_running && cmd_bits != '0 |=> ##1 pslverr_o)
   `THB_ASSERT(cmd_one_at_a_time, $onehot0(cmd_q))
   `THB_ASSERT(cmd_pulse_one_cycle, cmd_q != '0 |=> cmd_q == '0)
   `THB_ASSERT(cmd_not_while_running, cmd_q != '0 |-> !$past(cmd_running))
   `THB_ASSERT(format_recover_only_offline, cmd_q.format || cmd_q.recover |-> !enable_q)
-  `THB_COVER(cmd_refused_late, access && cmd_late_refused && !pslverr_q)
+  `THB_COVER(cmd_refused_late, cmd_late_refused && !pslverr_q)
   `THB_COVER(cmd_refused_busy, setup && pwrite_i && kind == RegCmd && cmd_running && cmd_bits != '0)
   `THB_COVER(checkpoint_while_enabled, cmd_q.checkpoint && enable_q)
   `THB_COVER(flush_while_enabled, cmd_q.flush && enable_q)
