@@ -120,7 +120,12 @@ class if the head cache holds a block, and the response follows a cycle later,
 so a warm class answers two cycles after the request and takes one request per
 cycle. Responses leave in request order because only one request is served at
 a time and it is never overtaken. A free also waits in one register and is
-pushed in the next cycle, when its class has room. Room counts a slot held for
+pushed in the next cycle, when its class has room.
+
+Each port has a skid register behind its request register, so its ready comes
+from flops: it is high while the heap is loaded, no init or spill is under way
+and the skid register is empty. A request that arrives while the one in front
+of it waits goes into the skid register and moves up when the first is served. Room counts a slot held for
 a refill in flight, so a refill always has somewhere to put its block.
 
 Refill
@@ -172,8 +177,9 @@ request starts afresh.
 Init
 ~~~~
 
-The ``init_i`` pulse empties the heap. Allocations and frees are refused from
-that cycle and the sequencer issues no new cache request from the next. Once
+The ``init_i`` pulse empties the heap. From the next cycle allocations and
+frees are refused and the sequencer issues no new cache request. A request taken in the cycle of the pulse counts as taken before it,
+because the readies do not look at ``init_i``. Once
 every request it has in flight has answered (at once, if none is), every list
 head is cleared, the bump pointer goes back to chunk 1, the head caches, warm
 bits and any free still in its register are dropped, and the state counts as
@@ -234,9 +240,9 @@ Where requests meet
      - both go ahead; the free replaces the popped top
    * - sequencer and a request on one class in one cycle
      - the request goes ahead, the sequencer waits a cycle
-   * - ``init_i`` with an allocation waiting
+   * - ``init_i`` with an allocation waiting or taken in that cycle
      - the allocation is answered from the empty heap
-   * - ``init_i`` with a free waiting
+   * - ``init_i`` with a free waiting or taken in that cycle
      - the free is dropped
    * - ``init_i`` during a spill
      - applied after ``spill_done_o``
@@ -299,7 +305,7 @@ Timing
      - 0.67 per cycle
      - ``perf``
    * - clock enable at one allocation and free per 100 cycles
-     - 7.2% of cycles
+     - 7.4% of cycles
      - ``perf``
 
 The figures come from ``make test-heap`` (test ``perf``, see the heap
@@ -363,8 +369,9 @@ Ports
      - out
      - clock enable, a cycle late
 
-``alloc_req_ready_o`` and ``free_ready_o`` are low in reset and until the state
-is loaded or an init has been taken. Neither depends on its own valid.
+``alloc_req_ready_o`` and ``free_ready_o`` come from flops. They are low in
+reset and until the state is loaded or an init has been taken, and from the
+cycle after an init until it is done. Neither depends on its own valid.
 
 Checks
 ------

@@ -1,7 +1,9 @@
 // Heap allocator
 //
 // Allocations and frees are served from a head cache of free offsets per size
-// class, so a warm class answers two cycles after the request. The background
+// class, so a warm class answers two cycles after the request. Each request
+// port has a skid register behind its request register, so the readies come
+// from flops and an init never reaches them. The background
 // sequencer keeps each warm cache between its refill and spill marks through
 // the free lists and buddy bits in DRAM, splitting larger blocks and merging
 // buddies as it goes.
@@ -262,7 +264,10 @@ module thb_heap
   // -------------------------------------------------------------------------
 
   logic                                settled;
-  logic                                open;
+  logic                                alloc_take_port;
+  logic                                alloc_main_open;
+  logic                                alloc_skid_q;
+  logic                [   ClassW-1:0] alloc_skid_class_q;
   logic                [DirEntryW-1:0] alloc_top;
   logic                                alloc_allowed;
   logic                                alloc_take;
@@ -280,7 +285,6 @@ module thb_heap
   logic                                exhausted_q;
 
   assign settled = loaded && !init_pending_q && !spill_mode_q;
-  assign open = settled && !init_i;
   assign alloc_top = top_slot[alloc_class_q];
   assign alloc_allowed = alloc_valid_q && settled;
 
@@ -314,13 +318,17 @@ module thb_heap
   assign alloc_done = alloc_serve || alloc_fail;
   assign want_valid = alloc_allowed;
 
-  // A failing request frees its register a cycle later, which keeps the
-  // exhaustion check out of the ready path
-  assign alloc_req_ready_o = open && (!alloc_valid_q || alloc_serve);
+  // The ready depends on flops alone. A request taken in the cycle of an init
+  // waits in the request or the skid register and is served from the empty
+  // heap, because the init holds the one in front of it.
+  assign alloc_req_ready_o = settled && !alloc_skid_q;
+  assign alloc_take_port = alloc_req_valid_i && alloc_req_ready_o;
+  assign alloc_main_open = !alloc_valid_q || alloc_done;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_valid_q <= 1'b0;
+      alloc_skid_q  <= 1'b0;
       reclaim_q     <= 1'b0;
       reclaimed_q   <= 1'b0;
       rsp_valid_q   <= 1'b0;
@@ -328,10 +336,11 @@ module thb_heap
     end else begin
       rsp_valid_q <= alloc_done;
       exhausted_q <= alloc_fail;
-      if (alloc_req_valid_i && alloc_req_ready_o) begin
-        alloc_valid_q <= 1'b1;
-      end else if (alloc_done) begin
-        alloc_valid_q <= 1'b0;
+      if (alloc_main_open) begin
+        alloc_valid_q <= alloc_skid_q || alloc_take_port;
+        alloc_skid_q  <= 1'b0;
+      end else if (alloc_take_port) begin
+        alloc_skid_q <= 1'b1;
       end
       if (reclaim_start) begin
         reclaim_q <= 1'b1;
@@ -347,8 +356,11 @@ module thb_heap
   end
 
   always_ff @(posedge clk_gated) begin
-    if (alloc_req_valid_i && alloc_req_ready_o) begin
-      alloc_class_q <= alloc_class_i;
+    if (alloc_main_open) begin
+      alloc_class_q <= alloc_skid_q ? alloc_skid_class_q : ClassW'(alloc_class_i);
+    end
+    if (alloc_take_port) begin
+      alloc_skid_class_q <= ClassW'(alloc_class_i);
     end
     if (alloc_done) begin
       rsp_q.ok     <= alloc_serve;
@@ -365,29 +377,45 @@ module thb_heap
 
   logic           free_valid_q;
   thb_heap_free_t free_q;
+  logic           free_skid_q;
+  thb_heap_free_t free_skid_data_q;
+  logic           free_take_port;
+  logic           free_main_open;
   logic           free_allowed;
   logic           free_push;
 
   // A free taken before a spill still goes to its head cache, to be spilled
   assign free_allowed = free_valid_q && loaded && !init_pending_q;
   assign free_push = free_allowed && room[free_q.size_class];
-  assign quiet = !free_valid_q;
+  assign quiet = !free_valid_q && !free_skid_q;
 
-  assign free_ready_o = open && (!free_valid_q || free_push);
+  // As for allocations, the ready comes from flops. A free taken in the cycle
+  // of an init counts as taken before it and is dropped with the other.
+  assign free_ready_o = settled && !free_skid_q;
+  assign free_take_port = free_valid_i && free_ready_o;
+  assign free_main_open = !free_valid_q || free_push;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       free_valid_q <= 1'b0;
-    end else if (free_valid_i && free_ready_o) begin
-      free_valid_q <= 1'b1;
-    end else if (free_push || clear) begin
+      free_skid_q  <= 1'b0;
+    end else if (clear) begin
       free_valid_q <= 1'b0;
+      free_skid_q  <= 1'b0;
+    end else if (free_main_open) begin
+      free_valid_q <= free_skid_q || free_take_port;
+      free_skid_q  <= 1'b0;
+    end else if (free_take_port) begin
+      free_skid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_gated) begin
-    if (free_valid_i && free_ready_o) begin
-      free_q <= free_i;
+    if (free_main_open) begin
+      free_q <= free_skid_q ? free_skid_data_q : free_i;
+    end
+    if (free_take_port) begin
+      free_skid_data_q <= free_i;
     end
   end
 
@@ -467,6 +495,9 @@ module thb_heap
   `THB_ASSERT(AnsweredNeverZero, alloc_rsp_valid_o && alloc_rsp_o.ok |-> alloc_rsp_o.offset != '0)
   `THB_ASSERT(ExhaustedWithFail, events_o.heap_exhausted == (alloc_rsp_valid_o && !alloc_rsp_o.ok))
   `THB_ASSERT(NotReadyInReset, !loaded |-> !alloc_req_ready_o && !free_ready_o)
+  `THB_ASSERT(AllocSkidBehindRequest, alloc_skid_q |-> alloc_valid_q)
+  `THB_ASSERT(FreeSkidBehindRequest, free_skid_q |-> free_valid_q)
+  `THB_ASSERT(NotReadyAfterInit, $past(init_i && !clear) |-> !alloc_req_ready_o && !free_ready_o)
   `THB_ASSERT(ClockForResponse, alloc_done |-> clk_en)
   `THB_ASSERT(ForegroundClaimed, fg_pop |-> fg_claim[fg_pop_class])
   `THB_ASSERT(FreeClaimed, free_push |-> fg_claim[free_q.size_class])
