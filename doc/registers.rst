@@ -406,8 +406,9 @@ A write to ``CMD`` with any command bit set is refused with ``PSLVERR`` when:
 * any of the four commands is busy.
 
 A command is busy from the cycle of its pulse until its unit's busy input
-falls. The unit must raise busy in the cycle after the pulse, so there is no
-gap. The matching ``STATUS`` bit (``FORMAT_BUSY``, ``CKPT_BUSY``,
+falls. The unit must raise busy no later than two cycles after the pulse, and
+the register unit counts the command as running in the cycle of the pulse and
+the one after, so there is no gap. The matching ``STATUS`` bit (``FORMAT_BUSY``, ``CKPT_BUSY``,
 ``RECOVER_BUSY`` or ``FLUSH_BUSY``) reads 1 over exactly that time, so a read
 or a second ``CMD`` write in the very next transfer already sees it. Note that
 ``CKPT_BUSY`` is also set by checkpoints that the checkpoint unit starts on its
@@ -425,10 +426,10 @@ every ``CMD`` write has a wait state, the first cycle of its access phase, with
 ``pready_o`` low. The check is made in the wait state, and the command is
 pulsed at its end unless refused. A write whose command becomes busy by the
 wait state gets ``PSLVERR`` in the next cycle and pulses nothing. For example,
-a ``CHECKPOINT`` write with setup in cycle 10 waits in cycle 11, completes in
-cycle 12 with ``cmd_o.checkpoint`` high, and the checkpoint unit raises
-``ckpt_busy_i`` in cycle 13, where the next transfer can have its setup
-phase.
+a ``FLUSH`` write with setup in cycle 10 waits in cycle 11 and completes in
+cycle 12 with ``cmd_o.flush`` high. The checkpoint unit raises
+``flush_busy_i`` in cycle 14, and a read of ``STATUS`` with its setup phase in
+cycle 13 already sees ``FLUSH_BUSY``.
 
 Software waits for the busy bit to clear, or for the interrupt of the command
 (``FORMAT_DONE``, ``CKPT_DONE`` or ``CKPT_FAIL``, ``RECOVER_DONE`` or

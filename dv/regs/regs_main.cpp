@@ -111,6 +111,7 @@ struct Model {
   bool wb_stall_q = false;  // registered like the events, its rise sets WB_STALL
   bool wb_stall_seen_q = false;
   uint32_t cmd_pulse = 0;  // one bit per command, high the cycle after its write
+  uint32_t cmd_pulse_prev = 0;  // the same a cycle later, still counted as running
   bool cfg_err = false;
   bool cfg_refused_q = false;
 
@@ -148,7 +149,7 @@ struct Model {
   }
 
   bool irq() const { return (irq_status & irq_enable & kIrqMask) != 0; }
-  bool running(int cmd) const { return busy_in[cmd] || ((cmd_pulse >> cmd) & 1u) != 0; }
+  bool running(int cmd) const { return busy_in[cmd] || (((cmd_pulse | cmd_pulse_prev) >> cmd) & 1u) != 0; }
   bool any_running() const {
     for (int c = 0; c < kNumCmds; ++c) {
       if (running(c)) return true;
@@ -335,6 +336,7 @@ struct Model {
     bool clear_counter[kNumCounters] = {};
     bool clear_active[kNumActive] = {};
     uint32_t w1c = 0;
+    cmd_pulse_prev = cmd_pulse;
     cmd_pulse = 0;
     if (write) {
       const uint32_t a = addr & 0xffcu;
@@ -536,8 +538,10 @@ class Env {
       for (int c = 0; c < kNumCmds; ++c) {
         if (pulse[c]) {
           ++pulses_[c];
-          busy_from_[c] = cycle_ + 1;
-          busy_until_[c] = cycle_ + 1 + cmd_cycles[c];
+          // A unit may raise busy one or two cycles after the pulse
+          const uint64_t delay = 1 + (rng_() & 1);
+          busy_from_[c] = cycle_ + delay;
+          busy_until_[c] = cycle_ + delay + cmd_cycles[c];
         }
       }
     }

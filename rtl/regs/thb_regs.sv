@@ -266,6 +266,7 @@ module thb_regs
   logic                                       irq_q;
   thb_cmd_t                                   cmd_q;
   thb_cmd_t                                   cmd_d;
+  thb_cmd_t                                   cmd_prev_q;
   logic       [   CounterW-1:0]               count_q          [NumCounters];
   logic       [   CounterW-1:0]               count_d          [NumCounters];
   logic       [            1:0]               count_add        [NumCounters];
@@ -330,12 +331,13 @@ module thb_regs
   logic                                       cfg_err_q;
   logic                                       cfg_err_raised;
 
-  // A command counts as running from the cycle of its pulse, one cycle before
-  // the unit that runs it raises busy
-  assign format_running  = format_busy_i || cmd_q.format;
-  assign ckpt_running    = ckpt_busy_i || cmd_q.checkpoint;
-  assign recover_running = recover_busy_i || cmd_q.recover;
-  assign flush_running   = flush_busy_i || cmd_q.flush;
+  // A command counts as running in the cycle of its pulse and the one after,
+  // because the checkpoint unit raises flush busy only two cycles after the
+  // pulse, and with the wait state the next setup phase falls in that gap
+  assign format_running  = format_busy_i || cmd_q.format || cmd_prev_q.format;
+  assign ckpt_running    = ckpt_busy_i || cmd_q.checkpoint || cmd_prev_q.checkpoint;
+  assign recover_running = recover_busy_i || cmd_q.recover || cmd_prev_q.recover;
+  assign flush_running   = flush_busy_i || cmd_q.flush || cmd_prev_q.flush;
   assign cmd_running     = format_running || ckpt_running || recover_running || flush_running;
 
   // A transfer whose setup phase fell in reset is decoded in its first access
@@ -611,6 +613,7 @@ module thb_regs
         cfg_word_q[i] <= CfgResets[i];
       end
       cmd_q           <= '0;
+      cmd_prev_q      <= '0;
       irq_status_q    <= '0;
       irq_enable_q    <= '0;
       irq_q           <= 1'b0;
@@ -627,6 +630,7 @@ module thb_regs
       end
       cfg_word_q      <= cfg_word_d;
       cmd_q           <= cmd_d;
+      cmd_prev_q      <= cmd_q;
       irq_status_q    <= irq_status_d;
       irq_enable_q    <= irq_enable_d;
       irq_q           <= |(irq_status_d & irq_enable_d);
