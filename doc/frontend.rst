@@ -442,9 +442,9 @@ smoke test (the smallest delay seen over a random run).
 
 ``xlt_req_ready_o`` is low in the cycle after one with ``cfg_i.enable`` low,
 and also for a few cycles when the queues behind the tag check are near full.
-The lock table does one operation per cycle. A lookup takes two (its arrival and its unlock), or
-three when it has to wait, so the table allows about one lookup every two to
-three cycles, well above the lookup engine's one per eight. Lock operations are
+The lock table does one operation per cycle. A lookup takes two (its arrival
+and its unlock), or three when it has to wait, so the table allows about one
+lookup every two to three cycles, well above the lookup engine's one per eight. Lock operations are
 chosen round-robin among unlocks, commits, exclusive requests, new requests,
 background requests and grants of waiting lookups. An exclusive release always
 goes first, because it has no ready.
@@ -455,10 +455,10 @@ Power
 The skid buffers of the host channels and the ready, enable, event and LB
 count registers run on ``clk_i``, and so does the flop of ``clk_en_o``. The
 rest runs on a clock from ``thb_clock_gate``. Its enable, which ``clk_en_o``
-repeats one cycle late so that no port drives it straight, is high in a cycle when a valid is high on an
-engine-side input (lookup, unlock, background, commit and exclusive channels),
-an input skid buffer holds a transfer, a queue or the lock pipeline holds an
-operation, a waiting lookup can be granted, a lookup or LU waits to be sent, or
+repeats one cycle late so that no port drives it straight, is high in a cycle
+when a valid is high on an engine-side input (lookup, unlock, background,
+commit and exclusive channels), an input skid buffer holds a transfer, a queue
+or the lock pipeline holds an operation, a waiting lookup can be granted, a lookup or LU waits to be sent, or
 a response waits in an output register. It is also high while ``rst_ni`` is low
 and at the first edge after it, so that the assertions on the gated clock see
 the reset. Lookups waiting behind markers, tags waiting for a

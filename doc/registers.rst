@@ -44,10 +44,9 @@ as 0 and ignore writes.
 While the block is in reset (``rst_ni`` low and the two cycles after it rises,
 see :doc:`interface`), ``pready_o`` is low and no transfer takes place. A
 transfer whose setup phase fell in reset is decoded in its first access cycle
-after reset and completes in the next cycle, with one wait state, or two for a
-``CMD`` write. A transfer
-cut by reset has no effect unless its access phase finished before reset was
-asserted. A transfer that the master still presents when reset ends is decoded
+after reset and completes in the next cycle, with one wait state. A ``CMD``
+write completes two cycles later, with two. A transfer cut by reset has no
+effect unless its access phase finished before reset was asserted. A transfer that the master still presents when reset ends is decoded
 in its first access cycle after reset, wherever its setup phase fell.
 
 Access types
@@ -408,8 +407,8 @@ A write to ``CMD`` with any command bit set is refused with ``PSLVERR`` when:
 A command is busy from the cycle of its pulse until its unit's busy input
 falls. The unit must raise busy no later than two cycles after the pulse, and
 the register unit counts the command as running in the cycle of the pulse and
-the one after, so there is no gap. The matching ``STATUS`` bit (``FORMAT_BUSY``, ``CKPT_BUSY``,
-``RECOVER_BUSY`` or ``FLUSH_BUSY``) reads 1 over exactly that time, so a read
+the one after, so there is no gap. The matching ``STATUS`` bit
+(``FORMAT_BUSY``, ``CKPT_BUSY``, ``RECOVER_BUSY`` or ``FLUSH_BUSY``) reads 1 over exactly that time, so a read
 or a second ``CMD`` write in the very next transfer already sees it. Note that
 ``CKPT_BUSY`` is also set by checkpoints that the checkpoint unit starts on its
 own (periodic, or asked for by GC or recovery), and a command is refused then
