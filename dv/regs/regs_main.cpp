@@ -111,6 +111,7 @@ struct Model {
   bool wb_stall_q = false;  // registered like the events, its rise sets WB_STALL
   bool wb_stall_seen_q = false;
   uint32_t cmd_pulse = 0;  // one bit per command, high the cycle after its write
+  uint32_t cmd_pulse_prev = 0;  // the same a cycle later, still counted as running
   bool cfg_err = false;
   bool cfg_refused_q = false;
 
@@ -148,7 +149,7 @@ struct Model {
   }
 
   bool irq() const { return (irq_status & irq_enable & kIrqMask) != 0; }
-  bool running(int cmd) const { return busy_in[cmd] || ((cmd_pulse >> cmd) & 1u) != 0; }
+  bool running(int cmd) const { return busy_in[cmd] || (((cmd_pulse | cmd_pulse_prev) >> cmd) & 1u) != 0; }
   bool any_running() const {
     for (int c = 0; c < kNumCmds; ++c) {
       if (running(c)) return true;
@@ -250,7 +251,7 @@ struct Model {
     return false;
   }
 
-  // A CMD write is also refused when a command runs in its access cycle
+  // A CMD write is also refused when a command runs in its wait state
   bool RefusedLate(uint32_t addr, uint32_t data) const {
     return Decode(addr) == Kind::kWo && (data & 0xfu) != 0 && any_running();
   }
@@ -335,6 +336,7 @@ struct Model {
     bool clear_counter[kNumCounters] = {};
     bool clear_active[kNumActive] = {};
     uint32_t w1c = 0;
+    cmd_pulse_prev = cmd_pulse;
     cmd_pulse = 0;
     if (write) {
       const uint32_t a = addr & 0xffcu;
@@ -418,7 +420,7 @@ struct Transfer {
 
 struct Result {
   bool error = false;
-  bool late = false;  // refused in the access phase only
+  bool late = false;  // refused in the wait state only
   uint32_t data = 0;
 };
 
@@ -536,8 +538,10 @@ class Env {
       for (int c = 0; c < kNumCmds; ++c) {
         if (pulse[c]) {
           ++pulses_[c];
-          busy_from_[c] = cycle_ + 1;
-          busy_until_[c] = cycle_ + 1 + cmd_cycles[c];
+          // A unit may raise busy one or two cycles after the pulse
+          const uint64_t delay = 1 + (rng_() & 1);
+          busy_from_[c] = cycle_ + delay;
+          busy_until_[c] = cycle_ + delay + cmd_cycles[c];
         }
       }
     }
@@ -549,8 +553,12 @@ class Env {
     // Model of this edge, from this cycle's inputs
     bool write = false;
     bool fit_refused = false;
-    if (!in_reset_ && phase_ == Phase::kAccess) {
+    // A CMD write lands at the end of its wait state, every other write at the
+    // end of the access phase
+    if (!in_reset_ && phase_ == (IsCmdWrite() ? Phase::kWait : Phase::kAccess)) {
       write = current_.write && !captured_.error;
+    }
+    if (!in_reset_ && phase_ == Phase::kAccess) {
       fit_refused = current_.write && model_.FitRefused(current_.addr, current_.data);
     }
     const uint32_t events_in = top_->events_i;
@@ -606,7 +614,8 @@ class Env {
   const Result& last() const { return results_.back(); }
 
  private:
-  enum class Phase { kIdle, kSetup, kAccess };
+  // A CMD write has a wait state between its setup and its last access cycle
+  enum class Phase { kIdle, kSetup, kWait, kAccess };
 
   void DriveApb(bool advance_queue) {
     Vthb_regs_tb& d = *top_;
@@ -631,7 +640,7 @@ class Env {
       return;
     }
     d.psel_i = 1;
-    d.penable_i = phase_ == Phase::kAccess;
+    d.penable_i = phase_ != Phase::kSetup;
     d.pwrite_i = current_.write;
     d.paddr_i = current_.addr & 0xfff;
     d.pwdata_i = current_.data;
@@ -723,6 +732,8 @@ class Env {
   // ends at this edge
   void AdvanceApb() {
     if (phase_ == Phase::kSetup) {
+      phase_ = IsCmdWrite() ? Phase::kWait : Phase::kAccess;
+    } else if (phase_ == Phase::kWait) {
       phase_ = Phase::kAccess;
     } else if (phase_ == Phase::kAccess) {
       results_.push_back(captured_);
@@ -730,11 +741,19 @@ class Env {
     }
   }
 
+  bool IsCmdWrite() const { return current_.write && Model::Decode(current_.addr) == Kind::kWo; }
+
   void CheckOutputs() {
     const Vthb_regs_tb& d = *top_;
-    // Zero wait states: pready_o is high in every access phase after reset
+    // pready_o is high in the cycle after every setup phase, except in the wait
+    // state of a CMD write, and never in a setup phase
     if (phase_ == Phase::kAccess && !d.pready_o) {
       Fail(Fmt("pready_o low in an access phase, cycle %llu after reset",
+               static_cast<unsigned long long>(cycle_ - reset_end_ + 1)));
+    }
+    if ((phase_ == Phase::kWait || phase_ == Phase::kSetup) && d.pready_o) {
+      Fail(Fmt("pready_o high in the %s of a transfer, cycle %llu after reset",
+               phase_ == Phase::kWait ? "wait state" : "setup phase",
                static_cast<unsigned long long>(cycle_ - reset_end_ + 1)));
     }
 
@@ -743,11 +762,13 @@ class Env {
       captured_.data = captured_.error || current_.write ? 0u : model_.Value(current_.addr);
       captured_.late = false;
     }
-    if (phase_ == Phase::kAccess) {
-      if (current_.write && !captured_.error && model_.RefusedLate(current_.addr, current_.data)) {
+    if (phase_ == Phase::kWait) {
+      if (!captured_.error && model_.RefusedLate(current_.addr, current_.data)) {
         captured_.error = true;
         captured_.late = true;
       }
+    }
+    if (phase_ == Phase::kAccess) {
       if (d.pslverr_o != captured_.error) {
         Fail(Fmt("%s 0x%03x: pslverr_o %d, expected %d", current_.write ? "write" : "read", current_.addr,
                  d.pslverr_o, captured_.error));
