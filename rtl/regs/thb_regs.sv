@@ -721,16 +721,19 @@ module thb_regs
   `THB_ASSERT_KNOWN(busy_known, {format_busy_i, ckpt_busy_i, recover_busy_i, flush_busy_i})
   `THB_ASSERT(apb_enable_in_transfer, penable_i |-> psel_i)
   `THB_ASSERT_PAST(apb_access_follows_setup, setup |=> psel_i && penable_i && $stable(paddr_i)
-                                        && $stable(pwrite_i))
-  `THB_ASSERT_PAST(apb_write_data_stable, setup && pwrite_i |=> $stable(pwdata_i) && $stable(pstrb_i))
+                                             && $stable(pwrite_i))
+  `THB_ASSERT_PAST(apb_write_data_stable, setup && pwrite_i |=> $stable(pwdata_i) && $stable
+                                          (pstrb_i))
   `THB_ASSERT(apb_wait_held, wait_q |-> psel_i && penable_i && !pready_o)
   `THB_ASSERT(wait_only_for_cmd, wait_q |-> write_kind_q == RegCmd)
   `THB_ASSERT(irq_matches_registers, irq_o == |(irq_status_q & irq_enable_q))
   `THB_ASSERT_PAST(cfg_locked_while_enabled, enable_q |=> $stable(cfg_word_q))
   `THB_ASSERT_PAST(refused_write_changes_nothing, access && pwrite_i && pslverr_o |=> $stable
-                                             (cfg_word_q) && $stable(irq_enable_q) && cmd_q == '0)
-  `THB_ASSERT_PAST(cmd_refused_while_running,
-              setup && pwrite_i && kind == RegCmd && cmd_running && cmd_bits != '0 |=> ##1 pslverr_o)
+                                                  (cfg_word_q) && $stable(irq_enable_q)
+                                                  && cmd_q == '0)
+  `THB_ASSERT_PAST(
+      cmd_refused_while_running,
+      setup && pwrite_i && kind == RegCmd && cmd_running && cmd_bits != '0 |=> ##1 pslverr_o)
   `THB_ASSERT(cmd_one_at_a_time, $onehot0(cmd_q))
   `THB_ASSERT_PAST(cmd_pulse_one_cycle, cmd_q != '0 |=> cmd_q == '0)
   `THB_ASSERT_PAST(cmd_not_while_running, cmd_q != '0 |-> !$past(cmd_running))
