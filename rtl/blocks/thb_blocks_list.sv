@@ -1003,9 +1003,9 @@ module thb_blocks_list
   // Assertions
   `THB_ASSERT_KNOWN(state_known, list_state_q)
   `THB_ASSERT(free_count_in_range, free_count_q <= cfg_i.pb_count)
-  `THB_ASSERT(lent_grant_rule,
-              take_grant && !ckpt_grantable && !pool_any |->
-              lend && (pick_stream == StreamGc ? gc_held == '0 : pick_stream == StreamHost && full_i))
+  `THB_ASSERT(
+      lent_grant_rule,
+      take_grant && !ckpt_grantable && !pool_any |-> lend && (pick_stream == StreamGc ? gc_held == '0 : pick_stream == StreamHost && full_i))
   `THB_ASSERT(grant_needs_pool, take_grant |-> pool_head_q != PbnNull)
   `THB_ASSERT(
       granted_pb_free,

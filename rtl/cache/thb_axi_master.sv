@@ -351,8 +351,7 @@ module thb_axi_master
   `THB_ASSERT_HANDSHAKE(wb_req_stable, wb_req_valid_i, wb_req_ready_o, wb_req_i)
   `THB_ASSERT(read_id_is_mshr, m_axi_rvalid_i |-> 32'(m_axi_rid_i) < NumMshrs)
   `THB_ASSERT(write_id_is_slot, m_axi_bvalid_i |-> 32'(m_axi_bid_i) < NumWbSlots)
-  `THB_ASSERT(burst_beats_together,
-              r_beat && first_valid_q |-> r_last_q && (r_id_q == first_id_q))
+  `THB_ASSERT(burst_beats_together, r_beat && first_valid_q |-> r_last_q && (r_id_q == first_id_q))
   `THB_ASSERT(burst_has_two_beats, r_beat && r_last_q |-> first_valid_q)
   `THB_ASSERT_PAST(wake_before_fill, fill_rsp_valid_o |-> $past(fill_wake_o))
   `THB_ASSERT(no_ready_in_reset_exit, !ready_q |-> !m_axi_rready_o && !m_axi_bready_o)

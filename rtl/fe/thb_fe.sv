@@ -628,8 +628,8 @@ module thb_fe
       lookup_rsp_for_sent,
       lookup_rsp_valid_i && (lookup_rsp_i.cls == LookupHost) |-> lookup_granted[lookup_rsp_i.id] || lookup_unlocked[lookup_rsp_i.id])
   `THB_ASSERT(commit_for_packed, commit_valid_i |-> write_packed[commit_i.tag])
-  `THB_ASSERT(offline_not_ready,
-              !$past(cfg_i.enable) |-> !xlt_req_ready_o && !rel_ready_o && !csz_ready_o)
+  `THB_ASSERT_PAST(offline_not_ready, !$past(cfg_i.enable)
+                                      |-> !xlt_req_ready_o && !rel_ready_o && !csz_ready_o)
   `THB_COVER(flush_raised, flush_o)
 
 endmodule
