@@ -396,7 +396,7 @@ module thb_gc_reads
   `THB_ASSERT(one_issue, !(read_issue && erase_issue))
   `THB_ASSERT(start_when_idle, start_i |-> idle_o && !erase_busy_q)
   `THB_ASSERT(erase_after_reads, erase_issue |-> unit_q[UnitW] || stop_i)
-  `THB_ASSERT(stop_ends_scan, stop_i && !start_i |=> unit_q[UnitW])
+  `THB_ASSERT_PAST(stop_ends_scan, stop_i && !start_i |=> unit_q[UnitW])
   `THB_ASSERT(erase_cpl_tag, cpl_erase |-> cpl_tag_q == EraseTag)
   `THB_ASSERT(inflight_in_range, inflight_q <= (ReadTagW + 1)'(NumReadTags))
   `THB_ASSERT(inflight_empty_at_start, start_i |-> inflight_q == '0)

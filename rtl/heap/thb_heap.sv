@@ -497,7 +497,7 @@ module thb_heap
   `THB_ASSERT(NotReadyInReset, !loaded |-> !alloc_req_ready_o && !free_ready_o)
   `THB_ASSERT(AllocSkidBehindRequest, alloc_skid_q |-> alloc_valid_q)
   `THB_ASSERT(FreeSkidBehindRequest, free_skid_q |-> free_valid_q)
-  `THB_ASSERT(NotReadyAfterInit, $past(init_i && !clear) |-> !alloc_req_ready_o && !free_ready_o)
+  `THB_ASSERT_PAST(NotReadyAfterInit, $past(init_i && !clear) |-> !alloc_req_ready_o && !free_ready_o)
   `THB_ASSERT(ClockForResponse, alloc_done |-> clk_en)
   `THB_ASSERT(ForegroundClaimed, fg_pop |-> fg_claim[fg_pop_class])
   `THB_ASSERT(FreeClaimed, free_push |-> fg_claim[free_q.size_class])
