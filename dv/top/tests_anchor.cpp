@@ -156,6 +156,7 @@ class AnchorLog {
     uint64_t issued = 0;
     uint64_t done = 0;
     bool failed = false;
+    bool draining = false;  // failed image program, its attempt not yet ended
     bool copy0_done = false;
     uint32_t timestamp = 0;
     uint64_t start = 0;
@@ -291,6 +292,14 @@ void AnchorLog::command(const FlashCmd& cmd) {
                 sys::place(cmd.pua, 0) + " while the image of generation " +
                 std::to_string(attempt_.generation) + " is copied");
   }
+
+  // The attempt ends once the programs sent before the failure have completed,
+  // and only then do the write path and the release move
+  if ((client == ckpt::kClientPacker && cmd.op == kFlashProgram) ||
+      (client == ckpt::kClientGc && cmd.op == kFlashErase) ||
+      (client == ckpt::kClientCkpt && cmd.op == kFlashErase && !anchor)) {
+    attempt_.draining = false;
+  }
   if (client != ckpt::kClientCkpt) {
     if (anchor) {
       bench_.fail("client " + std::to_string(client) + " op " + std::to_string(cmd.op) +
@@ -362,7 +371,13 @@ void AnchorLog::image_unit(const FlashCmd& cmd) {
     bench_.fail("image program at " + sys::place(cmd.pua, 0) + " during recovery");
     return;
   }
-  if (!attempt_.active || attempt_.failed) {
+  const bool straggler =
+      attempt_.active && attempt_.failed && fields.generation == attempt_.generation;
+  if (straggler && !attempt_.draining) {
+    bench_.fail("image program at " + sys::place(cmd.pua, 0) + " of generation " +
+                std::to_string(fields.generation) + " after its failed attempt ended");
+  }
+  if (!straggler && (!attempt_.active || attempt_.failed)) {
     // A new attempt starts with image unit 0
     attempt_ = Attempt{};
     attempt_.active = true;
@@ -679,7 +694,10 @@ void AnchorLog::completion(const FlashCmd& cmd, unsigned status) {
     if (status != kFlashOk) {
       retired_.insert(pb);
       releases_.erase(pb);
-      if (!attempt_.failed) fail_attempt("image program at " + sys::place(cmd.pua, 0) + " failed");
+      if (!attempt_.failed) {
+        fail_attempt("image program at " + sys::place(cmd.pua, 0) + " failed");
+        attempt_.draining = true;
+      }
       return;
     }
     if ((cmd.pua & 1023) == 0) attempt_.unit0_done.insert(pb);
