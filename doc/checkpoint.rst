@@ -301,8 +301,12 @@ always taken at once. Unit 1 of an image PB is issued only after unit 0 of that
 PB has completed with ``FlashOk``, as the write streams do with data PBs, so a
 PB whose unit 0 reads erased after a reset holds no programmed unit and
 recovery can return it as empty. This costs one program latency per image PB.
-A program that fails stops the issue, and the checkpoint fails once the
-commands already sent have completed.
+A program that fails stops the issue from the cycle after its completion is
+taken. The command loaded in that cycle and those already sent still go out,
+and the checkpoint fails once every one of them has completed. Because the
+flash command unit queues both commands and completions, a few programs of the
+failed attempt can still reach the flash after the failed completion has left
+it, but never after the attempt has ended.
 
 Commit record
 ~~~~~~~~~~~~~

@@ -230,7 +230,9 @@ plan.
    * - failed image program (anchor_image_fail)
      - a two-PB image whose program fails in its second PB, then in its
        first: ``CKPT_FAIL``, the failed PB bad, the other erased and back in
-       the pool, the retry commits with the next generation, then recovery
+       the pool, the retry commits with the next generation, then recovery.
+       Programs of the failed attempt may follow its failed completion at the
+       flash port, but not once the write path or the release has moved
    * - failed anchor erase (anchor_erase_fail)
      - the opening of anchor 0 after format and the preparation of anchor 2
        fail: each is marked in ``anchor_bad``, counted in ``BAD_BLOCKS`` and
