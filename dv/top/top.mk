@@ -11,6 +11,9 @@ TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2 soak_recover:2
 # soak_recover seed 6 found the end checks reading the block table while a
 # checkpoint held back by its retry delay started
 TOP_EXTRA += soak_recover:6
+# soak_recover seed 5 stopped with GC reading units never programmed after a
+# recovery, and then on the watchdog while GC's scan timing changed
+TOP_EXTRA += soak_recover:5
 # power_low: the lookup engine's enable is high on about 31% of cycles at 5%
 # lookup load, about 35 cycles per lookup against a budget of 11, and the
 # cache's on about 21%.
@@ -31,15 +34,6 @@ TOP_KNOWN += power_mix:1
 # as the image than the newest record names, whose image PB reads free, and
 # recovery reads none of the image. Cause not found.
 TOP_KNOWN += anchor_lend:1
-# soak_recover seed 5: the watchdog fires 200,000 cycles after GC retires PB 7,
-# whose unit 199 failed before the second power cycle, with 64 requests open and
-# no flash command in flight. Program failures have left PBs 1, 3, 5, 7 and 9
-# bad by then. Cause not found.
-TOP_KNOWN += soak_recover:5
-# anchor_soak seed 1: the image program of generation 10 at PB 4 unit 24 fails,
-# and the next image still carries generation 10 (want 11) and starts at unit 66
-# of PB 4, while the host programs during the copy.
-TOP_KNOWN += anchor_soak:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
