@@ -1721,10 +1721,14 @@ int test_anchor_lend(const Args& args) {
       ++failures;
     };
 
+    // The count of GC erases calls on to the log's hook, because the log must
+    // see every record and image read up to the end of the test
     uint64_t hit_at = 0;
     unsigned erases_after = 0;
+    const auto log_command = bench.on_command;
     bench.on_command = [&](const FlashCmd& cmd) {
       if (hit_at != 0 && cmd.op == kFlashErase && (cmd.id >> 6) == ckpt::kClientGc) ++erases_after;
+      log_command(cmd);
     };
     const uint64_t end = bench.now() + 6000000;
     while (bench.now() < end && !bench.host_idle()) {
@@ -1738,7 +1742,7 @@ int test_anchor_lend(const Args& args) {
       }
     }
     bench.before_command = nullptr;
-    bench.on_command = nullptr;
+    bench.on_command = log_command;
     bench.check(hit_at != 0, "the pool never held exactly the kept PB with GC asking: the case was not hit");
     bench.check(bench.host_idle(), "the host's writes did not finish");
     bench.check(erases_after != 0, "GC erased no victim after the pool reached the kept PB");
