@@ -772,8 +772,8 @@ column names the test or run that covers it, or says that it is not covered yet.
      - one kept PB is lent to GC holding none, or to the host's full-period
        grant while GC holds no victim, and the fit counts it
        (``doc/blocks.rst``, "Image PBs")
-     - ``make test-blocks`` (lend); ``make test-top`` (anchor_lend, known
-       failing after its power cycle); anchor_soak and soak_recover at seed 5
+     - ``make test-blocks`` (lend); ``make test-top`` (anchor_lend);
+       anchor_soak and soak_recover at seed 5
        with ``+power_cycles=4``
    * - S10
      - The lend needed ``free = need``. A lent PB that was lost (a program

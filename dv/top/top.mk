@@ -29,11 +29,6 @@ TOP_KNOWN += gc_scrub_fail:1
 # descriptor, about 200 enabled cycles of the update engine where 10% of the
 # window allows about 140.
 TOP_KNOWN += power_mix:1
-# anchor_lend hits its case, GC erases its victims and every write is answered,
-# but at the power cycle after the invariants the block table holds another PB
-# as the image than the newest record names, whose image PB reads free, and
-# recovery reads none of the image. Cause not found.
-TOP_KNOWN += anchor_lend:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
