@@ -251,15 +251,23 @@ int test_gc_dr4(const Args& args) {
     random_source(bench, 1, 1.0, 4096, plusarg(args, "requests", 4500));
     uint64_t stall_reads = 0;
     uint64_t erases_while_stalled = 0;
+    // A stall is followed to its end, and counts when GC erased during it. The
+    // erase that frees the host ends the stall, so a fixed window after one
+    // STATUS read would see it only by chance.
+    const auto host_stalled = [&] {
+      return (bench.read_reg(THB_REG_STATUS) & THB_STATUS_HOST_STALL_MASK) != 0;
+    };
     while (!bench.host_idle()) {
       bench.tick(256);
       const uint64_t erases = bench.gc_erases();
-      const bool stalled = bench.read_reg(THB_REG_STATUS) & THB_STATUS_HOST_STALL_MASK;
-      stall_reads += stalled;
-      if (stalled) {
-        bench.tick(512);
-        erases_while_stalled += bench.gc_erases() > erases;
+      if (!host_stalled()) continue;
+      ++stall_reads;
+      for (uint64_t waited = 0; waited < 400000 && !bench.host_idle(); waited += 256) {
+        bench.tick(256);
+        if (!host_stalled()) break;
+        ++stall_reads;
       }
+      erases_while_stalled += bench.gc_erases() > erases;
     }
     bench.on_program = nullptr;
     bench.check_invariants();
