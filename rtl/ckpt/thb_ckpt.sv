@@ -174,7 +174,8 @@ module thb_ckpt
   logic                                             retry_armed_q;
   logic             [   ExponentW-1:0]              retry_exponent_q;
   logic             [   ExponentW-1:0]              fail_exponent;
-  logic             [   ExponentW-1:0]              delay_exponent_q;
+  logic                                             skip_delay_q;
+  logic             [   ExponentW-1:0]              delay_exponent;
   logic             [  TimestampW-1:0]              fail_time_q;
   logic             [  TimestampW-1:0]              elapsed;
   logic                                             delay_over;
@@ -374,7 +375,8 @@ module thb_ckpt
   // not reach a quiet point at every GC request, but it is no failure and
   // leaves the exponent of the failures in a row alone.
   assign elapsed = timestamp_i - fail_time_q;
-  assign delay_over = (elapsed >> delay_exponent_q) != '0;
+  assign delay_exponent = skip_delay_q ? RetryFirst : retry_exponent_q;
+  assign delay_over = (elapsed >> delay_exponent) != '0;
 
   always_comb begin
     // A pool short of the image, while the block table lends a kept PB,
@@ -393,7 +395,7 @@ module thb_ckpt
       retry_wait_q     <= 1'b0;
       retry_armed_q    <= 1'b0;
       retry_exponent_q <= RetryFirst;
-      delay_exponent_q <= RetryFirst;
+      skip_delay_q     <= 1'b0;
       fail_time_q      <= '0;
     end else if (format_done_i || recover_load_i) begin
       retry_wait_q  <= 1'b0;
@@ -402,12 +404,12 @@ module thb_ckpt
       retry_wait_q     <= 1'b1;
       retry_armed_q    <= 1'b1;
       retry_exponent_q <= fail_exponent;
-      delay_exponent_q <= fail_exponent;
+      skip_delay_q     <= 1'b0;
       fail_time_q      <= timestamp_i;
     end else if (skip_q) begin
-      retry_wait_q     <= 1'b1;
-      delay_exponent_q <= RetryFirst;
-      fail_time_q      <= timestamp_i;
+      retry_wait_q <= 1'b1;
+      skip_delay_q <= 1'b1;
+      fail_time_q  <= timestamp_i;
     end else begin
       if (done_q) begin
         retry_armed_q <= 1'b0;
