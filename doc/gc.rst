@@ -560,8 +560,11 @@ is erased only once every LU that resolved to it was relocated and is
 otherwise parked after two such scans, and that the block-table operation
 matches the erase status. A checkpoint model answers ``ckpt_req_o``
 after a delay, raises ``hold_i`` until ``quiet_o`` has been seen, and moves the
-floors to values the test sets. It also starts checkpoints of its own at
-random. A scrub model acknowledges the fence after a random delay and keeps
+floors to values the test sets, or fails the checkpoint at a rate the test
+sets, with ``ckpt_fail_i`` and the floors kept. It also starts checkpoints of
+its own at random. With ``ckpt_on`` set, the bench checks that no victim is
+erased before a checkpoint ended without failing after its ``curpgs`` was seen
+at 0 by a poll answer or the victim answer. A scrub model acknowledges the fence after a random delay and keeps
 ``scrub_pending_i`` high for a random time after ``close_o``. The bench checks
 that a checkpoint is requested only for a victim at or above its floor (by its
 own comparison), that GC does nothing else while it waits, that no victim at or
@@ -632,3 +635,8 @@ uncorrectable reads and the erased victims the bench saw. The bench builds with
      - four victims programmed up to a random unit, as recovery leaves the
        PBs that were open, with erased units before the last program. The
        scan must read every unit up to the last program and none after it
+   * - ``image_wait``
+     - ``ckpt_on`` set, six victims, checkpoints of its own at random and 30%
+       of checkpoints failing: every victim asks for a checkpoint after its
+       fence unless one ended first, asks again after a failure, and is
+       erased only after one that did not fail
