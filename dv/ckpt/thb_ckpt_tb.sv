@@ -182,7 +182,7 @@ module thb_ckpt_tb;
   bit model_prep_valid = 1'b0;
   int model_prep = 0;
   bit model_seq_known = 1'b0;
-  thb_wr_snapshot_t model_snapshot = '0;
+  logic [SeqW-1:0] model_seq = '0;
   int model_records = 0;
   bit model_delay = 1'b0;
   logic [TimestampW-1:0] model_fail_time;
@@ -538,7 +538,7 @@ module thb_ckpt_tb;
       start_release(model_image, no_bad);
       model_image = ck_list;
       model_seq_known = 1'b1;
-      model_snapshot = ck_snapshot;
+      model_seq = ck_snapshot.seq_next;
       model_generation = ck_generation;
       model_floor = expected_floor();
       model_home_valid = 1'b1;
@@ -583,10 +583,9 @@ module thb_ckpt_tb;
   endfunction
 
   // A checkpoint that only the timer or GC asked for ends at the quiet point
-  // when nothing was programmed or sent to the update engine and no floor
-  // would rise
+  // when nothing was programmed and no floor would rise
   function automatic bit expect_skip();
-    return !ck_forced && model_seq_known && ck_snapshot == model_snapshot &&
+    return !ck_forced && model_seq_known && ck_snapshot.seq_next == model_seq &&
         expected_floor() == model_floor;
   endfunction
 
@@ -1885,8 +1884,7 @@ module thb_ckpt_tb;
       "skip": begin
         // With the write path unchanged since the last commit, the timer and
         // GC get a skip at the quiet point, which starts the retry delay;
-        // a command always writes, and a new sequence number ends the skips,
-        // and so does a start that moved alone (a batch sent since)
+        // a command always writes, and a new sequence number ends the skips
         bit committed;
         configure();
         snapshot_fixed = 1'b1;
@@ -1908,13 +1906,7 @@ module thb_ckpt_tb;
         serial_next[1] = serial_next[1] + 1'b1;
         pulse(gc_req);
         wait_idle();
-        snapshot.start[0].slot = snapshot.start[0].slot + 1'b1;
-        pulse(gc_req);
-        wait_idle();
-        snapshot.start[2].seq = snapshot.start[2].seq + 1'b1;
-        pulse(timer);
-        wait_idle();
-        expect_counts("skip", 6, 0);
+        expect_counts("skip", 4, 0);
         if (skips != 2) begin
           fail("a checkpoint with something new was skipped");
         end

@@ -220,7 +220,6 @@ void Env::Reset(int cycles) {
   hold_ = false;
   prev_hold_ = false;
   ckpt_done_ = false;
-  ckpt_fail_ = false;
   gc_waiting_ckpt_ = false;
   prev_erase_valid_ = false;
   prev_blk_valid_ = false;
@@ -306,8 +305,6 @@ void Env::Drive() {
   top_->hold_i = hold_;
   for (int stream = 0; stream < 3; ++stream) top_->erase_floor_i[stream] = floor[stream];
   top_->ckpt_done_i = ckpt_done_;
-  top_->ckpt_fail_i = ckpt_fail_;
-  top_->ckpt_on_i = knobs.ckpt_on;
   top_->fence_ack_i = fence_ack_;
   top_->scrub_pending_i = scrub_pending_;
   // The packer model holds a relocation until the update engine applies it
@@ -386,23 +383,13 @@ void Env::Sample() {
       first_read_due_ = true;
       current_ = victim_list_.front();
       victim_list_.pop_front();
-      if (curpgs_[victims_[current_].pbn] == 0) {
-        victims_[current_].zero_seen = true;
-        victims_[current_].imaged = false;
-      }
       erase_status_ = -1;
     }
     victim_rsp_delay_ = -1;
   }
   if (top_->pgs_req_valid_o && !pgs_req_prev_) CheckPoll();
   pgs_req_prev_ = top_->pgs_req_valid_o;
-  if (top_->pgs_rsp_valid_i && top_->pgs_rsp_curpgs_i == 0) {
-    zero_answer_cycle_ = cycle_;
-    if (current()) {
-      current()->zero_seen = true;
-      current()->imaged = false;
-    }
-  }
+  if (top_->pgs_rsp_valid_i && top_->pgs_rsp_curpgs_i == 0) zero_answer_cycle_ = cycle_;
   if (top_->pgs_rsp_valid_i) {
     poll_answered_ = true;
     poll_answer_cycle_ = cycle_;
@@ -511,15 +498,10 @@ void Env::SampleCkpt() {
     Error("GC works while it waits for a checkpoint");
   }
   if (top_->ckpt_done_i) gc_waiting_ckpt_ = false;
-  if (top_->ckpt_done_i && !top_->ckpt_fail_i && v && v->zero_seen) v->imaged = true;
   if (top_->ckpt_req_o) {
     ++stats.ckpt_reqs;
     if (!v) {
       Error("checkpoint request without a victim");
-    } else if (knobs.ckpt_on && v->zero_seen) {
-      // GC may have missed an end while its clock was off, and asks again
-      ++stats.image_reqs;
-      if (v->fence_raised) Error("image checkpoint request inside the scrub fence");
     } else {
       ++v->ckpt_reqs;
       if (!Barred(*v)) Error("checkpoint request for a victim below its floor");
@@ -602,7 +584,6 @@ void Env::Settle() {
 
   // Checkpoint
   ckpt_done_ = false;
-  ckpt_fail_ = false;
   if (ckpt_state_ == 0 && knobs.p_hold > 0.0 && Uniform() < knobs.p_hold) {
     ckpt_state_ = 1;
     ckpt_time_ = cycle_;
@@ -619,13 +600,9 @@ void Env::Settle() {
     Error("no quiet point 200000 cycles after hold rose");
   } else if (ckpt_state_ == 3 && cycle_ >= ckpt_time_) {
     hold_ = false;
-    ckpt_fail_ = knobs.p_ckpt_fail > 0.0 && Uniform() < knobs.p_ckpt_fail;
-    if (!ckpt_fail_) {
-      for (int stream = 0; stream < 3; ++stream) floor[stream] = next_floor[stream];
-    }
+    for (int stream = 0; stream < 3; ++stream) floor[stream] = next_floor[stream];
     ckpt_done_ = true;
     ++stats.ckpts;
-    if (ckpt_fail_) ++stats.ckpt_fails;
     ckpt_state_ = ckpt_again_ ? 1 : 0;
     ckpt_time_ = cycle_ + static_cast<uint64_t>(Range(knobs.ckpt_lat_min, knobs.ckpt_lat_max));
     ckpt_again_ = false;
@@ -830,9 +807,6 @@ void Env::OnErase(int tag, uint64_t pua) {
   if (v->uncorrectable) Error("erase of a victim with an uncorrectable read");
   if (v->erased) Error("second erase of a victim");
   if (!v->resolved) Error("erase before the victim resolved");
-  if (knobs.ckpt_on && !v->imaged) {
-    Error("erase before a checkpoint ended without failing after curpgs was seen at 0");
-  }
   for (const auto& held : v->fence) {
     if (release_count_[held.first] <= held.second) {
       Error("erase before tag " + std::to_string(held.first) + " of the fence was released");

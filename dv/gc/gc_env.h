@@ -62,10 +62,6 @@ struct Knobs {
   int ckpt_lat_min = 20, ckpt_lat_max = 400;
   int quiet_stay_min = 10, quiet_stay_max = 300;
   double p_hold = 0.0;  // chance per idle cycle of a checkpoint GC did not ask for
-  // CKPT_ON, so that a victim waits for a checkpoint image that shows it
-  // empty, and the chance that a checkpoint fails (floors kept, ckpt_fail_i)
-  bool ckpt_on = false;
-  double p_ckpt_fail = 0.0;
   // Scrub fence: cycles to the acknowledge, and pending after the close
   int ack_lat_min = 0, ack_lat_max = 0;
   int pending_min = 0, pending_max = 0;
@@ -119,10 +115,6 @@ struct Victim {
   uint64_t last_read_cycle = 0;
   bool retired = false;      // BlkBad without an erase
   bool interrupted = false;  // a reset cut the last scan short
-  // curpgs seen at 0 by a poll answer or the victim answer, and a checkpoint
-  // that ended without failing after that
-  bool zero_seen = false;
-  bool imaged = false;
   // Resolution: tags held when curpgs reached zero, with their release counts then
   bool resolved = false;
   std::vector<std::pair<int, uint64_t>> fence;
@@ -145,7 +137,6 @@ struct Stats {
   uint64_t polls = 0, polls_after_scan = 0, polls_after_answer = 0;
   uint64_t min_scan_gap = UINT64_MAX, min_answer_gap = UINT64_MAX;
   uint64_t ckpt_reqs = 0, ckpts = 0, hold_cycles = 0, quiet_cycles = 0;
-  uint64_t image_reqs = 0, ckpt_fails = 0;
   uint64_t parked = 0, scan_closes = 0;
   uint64_t work_in_hold = 0;  // reads, lookups and relocations taken while hold was high
   uint64_t fences = 0, closes = 0, fence_wait_cycles = 0;
@@ -290,7 +281,6 @@ class Env {
   bool hold_ = false;
   bool prev_hold_ = false;
   bool ckpt_done_ = false;
-  bool ckpt_fail_ = false;
   bool gc_waiting_ckpt_ = false;
   bool prev_erase_valid_ = false;
   bool prev_blk_valid_ = false;

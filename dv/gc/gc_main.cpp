@@ -508,28 +508,6 @@ bool CkptRandom(const Args& a) {
   Expect(env, env.stats.erases == 5, "every victim erased");
   return Finish(env, "ckpt_random");
 }
-
-// With checkpoints on, every victim waits after its fence for a checkpoint
-// that ends without failing after its curpgs was seen at 0. Failed ones make
-// it ask again, and checkpoints of their own may end first and count.
-bool ImageWait(const Args& a) {
-  Knobs k = Noisy();
-  k.ckpt_on = true;
-  k.p_ckpt_fail = 0.3;
-  k.p_hold = 0.0002;
-  Env env(a.argc, a.argv, a.seed, k);
-  env.Reset(4);
-  for (uint32_t i = 0; i < 6; ++i) env.AddVictim(1400 + i);
-  env.SetGcNeeded(true);
-  env.RunVictims(kBound * 8);
-  const auto& s = env.stats;
-  printf("image_wait: %llu image requests, %llu checkpoints, %llu failed\n",
-         (unsigned long long)s.image_reqs, (unsigned long long)s.ckpts, (unsigned long long)s.ckpt_fails);
-  Expect(env, s.erases == 6, "every victim erased");
-  Expect(env, s.image_reqs >= 4, "victims asked for a checkpoint before their erase");
-  Expect(env, s.ckpt_fails >= 1, "a checkpoint failed");
-  return Finish(env, "image_wait");
-}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -547,7 +525,7 @@ int main(int argc, char** argv) {
       {"perf", Perf},
       {"slow_flash", SlowFlash}, {"disabled", Disabled},
       {"erase_bar", EraseBar},  {"hold", Hold},           {"scrub_fence", ScrubFence},
-      {"ckpt_random", CkptRandom}, {"short_victim", ShortVictim}, {"image_wait", ImageWait},
+      {"ckpt_random", CkptRandom}, {"short_victim", ShortVictim},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

@@ -52,8 +52,6 @@ module thb_gc_tb
     input  logic [          63:0] erase_floor_i[NumStreams],
     output logic                               ckpt_req_o,
     input  logic                               ckpt_done_i,
-    input  logic                               ckpt_fail_i,
-    input  logic                               ckpt_on_i,
 
     output logic            fence_req_o,
     output logic [PbnW-1:0] fence_pbn_o,
@@ -77,7 +75,6 @@ module thb_gc_tb
   always_comb begin
     cfg          = '0;
     cfg.enable   = enable_i;
-    cfg.ckpt_on  = ckpt_on_i;
     cfg.pb_count = pb_count_i;
   end
 
@@ -133,7 +130,6 @@ module thb_gc_tb
       .erase_floor_i (erase_floor),
       .ckpt_req_o,
       .ckpt_done_i,
-      .ckpt_fail_i,
       .fence_req_o,
       .fence_pbn_o,
       .fence_ack_i,

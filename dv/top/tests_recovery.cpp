@@ -413,7 +413,7 @@ int test_recover_gc_heap(const Args& args) {
       bench.fail("GC relocated " + std::to_string(relocated) + " of L's 512 LUs");
       throw TestAbort{};
     }
-    bench.run_until([&erased] { return erased; }, 30000);
+    bench.run_until([&erased] { return erased; }, 100000);
     bench.report(std::string("relocations programmed, victim ") +
                  (erased ? "erased" : "not erased") + " while the host write was held");
     holding = false;

@@ -186,7 +186,7 @@ module thb_ckpt
   logic             [  NumStreams-1:0][SerialW-1:0] floor_q;
   logic             [  NumStreams-1:0][SerialW-1:0] new_floor;
   logic                                             seq_known_q;
-  thb_wr_snapshot_t                                 committed_snapshot_q;
+  logic             [        SeqW-1:0]              committed_seq_q;
   logic                                             skip;
 
   // Snapshot at the quiet point
@@ -237,7 +237,7 @@ module thb_ckpt
   // Flash commands
   logic             [NumLocalTags-1:0]              tag_busy_q;
   logic             [NumLocalTags-1:0]              tag_busy_d;
-  logic             [        PbnW-1:0]              tag_pb_q             [NumLocalTags];
+  logic             [        PbnW-1:0]              tag_pb_q         [NumLocalTags];
   logic             [   LocalTagW-1:0]              next_tag_q;
   logic                                             tag_free;
   logic                                             cmd_valid_q;
@@ -275,7 +275,7 @@ module thb_ckpt
   logic                                             unit0_wait_q;
   logic             [   LocalTagW-1:0]              unit0_tag_q;
   logic             [             1:0]              bad_pb_valid_q;
-  logic             [        PbnW-1:0]              bad_pb_q             [           2];
+  logic             [        PbnW-1:0]              bad_pb_q         [           2];
   logic                                             bad_pb_known;
 
   // Record log
@@ -603,18 +603,16 @@ module thb_ckpt
     end
   end
 
-  // Nothing programmed or sent to the update engine since the last commit, and
-  // no floor to raise. A stream's start moves with every LU it sends, so equal
-  // starts show that the newest image holds every commit, which GC relies on.
-  assign skip = !attempt_forced_q && seq_known_q && snapshot_q == committed_snapshot_q &&
+  // Nothing programmed since the last commit and no floor to raise
+  assign skip = !attempt_forced_q && seq_known_q && snapshot_q.seq_next == committed_seq_q &&
       new_floor == floor_q;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      generation_q         <= '0;
-      floor_q              <= '0;
-      seq_known_q          <= 1'b0;
-      committed_snapshot_q <= '0;
+      generation_q    <= '0;
+      floor_q         <= '0;
+      seq_known_q     <= 1'b0;
+      committed_seq_q <= '0;
     end else if (format_done_i) begin
       generation_q <= '0;
       floor_q      <= '0;
@@ -624,10 +622,10 @@ module thb_ckpt
       floor_q      <= recover_floor_i;
       seq_known_q  <= 1'b0;
     end else if (commit) begin
-      generation_q         <= new_generation_q;
-      floor_q              <= new_floor;
-      seq_known_q          <= 1'b1;
-      committed_snapshot_q <= snapshot_q;
+      generation_q    <= new_generation_q;
+      floor_q         <= new_floor;
+      seq_known_q     <= 1'b1;
+      committed_seq_q <= snapshot_q.seq_next;
     end
   end
 

@@ -5,10 +5,9 @@
 // every LU up. LUs that still resolve to the victim go to the packer as
 // conditional relocations. A victim opened at or after its stream's checkpoint
 // floor first waits for a checkpoint. Once the victim's curpgs has fallen to
-// zero, every host tag that held a lookup at that moment has been released, a
-// checkpoint has ended without failing since, and the scrub engine has let go
-// of the PB, the victim is erased and returned to the block table as free or
-// bad.
+// zero, every host tag that held a lookup at that moment has been released and
+// the scrub engine has let go of the PB, the victim is erased and returned to
+// the block table as free or bad.
 module thb_gc
   import thb_pkg::*;
   import thb_gc_pkg::*;
@@ -24,7 +23,7 @@ module thb_gc
     input logic rst_ni,
     input logic test_en_i,
 
-    // Only ENABLE and CKPT_ON are read
+    // Only ENABLE is read
     // verilator lint_off UNUSEDSIGNAL
     input thb_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -84,7 +83,6 @@ module thb_gc
     input  logic [NumStreams-1:0][SerialW-1:0] erase_floor_i,
     output logic                               ckpt_req_o,
     input  logic                               ckpt_done_i,
-    input  logic                               ckpt_fail_i,
 
     // Scrub erase fence and the packer's close
     output logic            fence_req_o,
@@ -142,11 +140,6 @@ module thb_gc
   logic barred;
   logic barred_q;
   logic ckpt_req_q;
-
-  // Image wait: a checkpoint ended without failing since curpgs was seen at 0
-  logic image_ok_q;
-  logic image_pass;
-  logic image_req;
 
   // Backoff timer, on the free-running clock
   logic [BackoffW-1:0] timer_q;
@@ -226,15 +219,12 @@ module thb_gc
   assign error_stalled = errored_q && drained_i && (pgs_rsp_curpgs_i == last_curpgs_q) &&
       (error_q == StallW'(ErrorPolls - 1));
 
-  assign image_pass = image_ok_q || !cfg_i.ckpt_on;
-
   always_comb begin
     state_d     = state_q;
     scan_start  = 1'b0;
     timer_start = 1'b0;
     snap_load   = 1'b0;
     park_load   = 1'b0;
-    image_req   = 1'b0;
 
     unique case (state_q)
       GcIdle: begin
@@ -321,22 +311,8 @@ module thb_gc
         end
       end
       GcFence: begin
-        if (snap_q == '0 && image_pass) begin
+        if (snap_q == '0) begin
           state_d = GcScrubFence;
-        end else if (snap_q == '0) begin
-          state_d   = GcImageWait;
-          image_req = 1'b1;
-        end
-      end
-
-      // A replayed group that is dropped leaves its LPN where the image maps
-      // it, so the victim is kept until an image that maps nothing into it.
-      // A failed checkpoint is asked for again, unless a request is going out.
-      GcImageWait: begin
-        if (ckpt_done_i && !ckpt_fail_i || !cfg_i.ckpt_on) begin
-          state_d = GcScrubFence;
-        end else if (ckpt_done_i && !ckpt_req_q) begin
-          image_req = 1'b1;
         end
       end
 
@@ -458,21 +434,7 @@ module thb_gc
     if (!rst_ni) begin
       ckpt_req_q <= 1'b0;
     end else begin
-      ckpt_req_q <= (state_q == GcBarDecide && barred_q) || image_req;
-    end
-  end
-
-  // Any checkpoint that ends after the zero poll will do: its quiet point
-  // came after the commits that emptied the victim, or it was already past it
-  // and nothing has committed since. An end missed with the clock off only
-  // costs another request.
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      image_ok_q <= 1'b0;
-    end else if (snap_load) begin
-      image_ok_q <= 1'b0;
-    end else if (ckpt_done_i && !ckpt_fail_i) begin
-      image_ok_q <= 1'b1;
+      ckpt_req_q <= state_q == GcBarDecide && barred_q;
     end
   end
 
@@ -621,7 +583,6 @@ module thb_gc
       GcBarCheck:   ctrl_work = 1'b1;
       GcBarDecide:  ctrl_work = 1'b1;
       GcCkptWait:   ctrl_work = ckpt_done_i;
-      GcImageWait:  ctrl_work = ckpt_done_i || !cfg_i.ckpt_on;
       GcScrubFence: ctrl_work = fence_ack_i;
       GcScrubClose: ctrl_work = 1'b1;
       GcScrubDrain: ctrl_work = !scrub_pending_i;
@@ -711,7 +672,6 @@ module thb_gc
   logic [1:0] erases_q;
   logic resolved_q;
   logic cleared_q;
-  logic imaged_q;
   logic erase_fire;
 
   assign erase_fire = flash_cmd_valid_o && flash_cmd_ready_i && flash_cmd_o.op == FlashErase;
@@ -721,17 +681,11 @@ module thb_gc
       erases_q   <= '0;
       resolved_q <= 1'b0;
       cleared_q  <= 1'b0;
-      imaged_q   <= 1'b0;
     end else begin
       if (victim_take) begin
         erases_q   <= '0;
         resolved_q <= 1'b0;
         cleared_q  <= 1'b0;
-      end
-      if (snap_load && clk_en) begin
-        imaged_q <= 1'b0;
-      end else if (ckpt_done_i && !ckpt_fail_i && clk_en) begin
-        imaged_q <= 1'b1;
       end
       if (state_q == GcBarDecide && !barred_q && clk_en) begin
         cleared_q <= 1'b1;
@@ -755,7 +709,6 @@ module thb_gc
   `THB_ASSERT(park_after_two_failed_scans, park_load |-> errored_q && retried_q && !abandon_q)
   `THB_ASSERT(resolved_at_zero, snap_load |-> poll_zero || (state_q == GcBarDecide && !full_q))
   `THB_ASSERT(erase_below_floor, erase_fire |-> cleared_q)
-  `THB_ASSERT(erase_after_image, erase_fire |-> imaged_q || !cfg_i.ckpt_on)
   `THB_ASSERT(erase_behind_scrub_fence, erase_fire |-> fence_req_o)
   `THB_ASSERT(no_erase_in_hold, erase_taken |-> !hold_i)
 `endif
@@ -780,7 +733,6 @@ module thb_gc
   `THB_ASSERT(erase_cpl_expected, erase_done |-> state_q == GcEraseWait)
   `THB_ASSERT_KNOWN(hold_known, hold_i)
   `THB_ASSERT_KNOWN(ckpt_done_known, ckpt_done_i)
-  `THB_ASSERT_KNOWN(ckpt_fail_known, ckpt_done_i && ckpt_fail_i)
   `THB_ASSERT_KNOWN(fence_ack_known, fence_ack_i)
   `THB_ASSERT_KNOWN(scrub_pending_known, scrub_pending_i)
   `THB_ASSERT_PAST(no_blk_op_raised_in_hold, !blk_op_valid_o ##1 blk_op_valid_o |-> !$past(hold_i))

@@ -68,8 +68,7 @@ package thb_gc_pkg;
     GcScrubFence = 5'd14,
     GcScrubClose = 5'd15,
     GcScrubDrain = 5'd16,
-    GcBarDecide  = 5'd17,
-    GcImageWait  = 5'd18
+    GcBarDecide  = 5'd17
   } thb_gc_state_e;
 
 endpackage

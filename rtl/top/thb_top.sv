@@ -656,7 +656,6 @@ module thb_top
       .erase_floor_i     (erase_floor),
       .ckpt_req_o        (gc_ckpt_req),
       .ckpt_done_i       (ckpt_end),
-      .ckpt_fail_i       (ckpt_events.ckpt_fail),
       .fence_req_o       (fence_req),
       .fence_pbn_o       (fence_pbn),
       .fence_ack_i       (fence_ack),
