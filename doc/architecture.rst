@@ -260,9 +260,7 @@ a floor, the serial of its oldest PB still needed for replay, and GC does not
 erase a PB at or above its stream's floor. When its victim is barred, GC asks
 for a checkpoint and waits for it. This covers both the PBs programmed since
 the checkpoint (DR6) and a closed PB holding units that were uncommitted at it
-(DR5). GC also erases a victim only after a checkpoint that ended after its
-``curpgs`` reached 0, so no image that recovery may load maps an LPN into an
-erased PB, even when a replayed group is dropped (F6).
+(DR5).
 
 Recovery finds the newest record in the anchor log, failing rather than
 falling back past unreadable units that could hold a newer one, loads the image

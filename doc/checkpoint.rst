@@ -166,19 +166,12 @@ for a commit, so a failed checkpoint never leaves it waiting. GC then checks
 its victim again, and if the victim is still barred it asks again at once.
 
 A checkpoint that only the timer or GC asked for is skipped when nothing was
-programmed or committed since the newest commit. At the quiet point the unit
-compares the snapshot (``seq_next`` and the three starts) and the floors it
-would commit with those of the newest record it committed. When all are equal
-it ends there, with ``end_o`` and no event, takes no PB and no generation,
-and starts a retry delay of ``2^10`` steps (see `Retry delay`_). A stream
-sends its LUs to the update engine in program order, and its start moves with
-every LU sent, so equal starts and an equal ``seq_next`` mean that no group
-has reached the update engine and nothing was programmed. The directory, the
-heap and the counts are then those of the newest image, and equal floors mean
-GC would gain nothing. GC relies on this when it takes a skip as a checkpoint
-that shows its victim empty (:doc:`gc`, "Image wait"). A batch programmed
-before the newest commit and sent after it moves its stream's start, so the
-checkpoint that GC asks for after such a batch is not skipped. The block table may have
+programmed since the newest commit. At the quiet point the unit compares the
+snapshot's ``seq_next`` and the floors it would commit with those of the
+newest record it committed. When both are equal it ends there, with ``end_o``
+and no event, takes no PB and no generation, and starts a retry delay of
+``2^10`` steps (see `Retry delay`_). No program means no new LU in the
+directory and no new heap block, and equal floors mean GC would gain nothing. The block table may have
 moved on (a victim with nothing live erased, a PB marked bad), which the
 older image shows one step behind: after a recovery such a victim is listed
 and erased again, and such a PB fails again. A command, format and recovery
@@ -521,11 +514,8 @@ a year, one checkpoint every three hours, and ``LB_COUNT`` 2^24, ``HEAP_SIZE``
 
 GC asks for a checkpoint when its victim is barred, and a victim can be barred
 only when it was opened after the newest checkpoint or holds units that were
-not committed at it. GC also asks for one before it erases a victim whose
-``curpgs`` reached 0 after the newest checkpoint ended (:doc:`gc`, "Image
-wait"), which on a full drive under writes is nearly every victim. A GC
-checkpoint with nothing new is skipped, so GC gets up to two checkpoints for
-every PB that is filled, and one for nearly every PB on a full drive. Each costs two anchor units
+not committed at it. A GC checkpoint with nothing new is skipped, so at worst GC
+gets one checkpoint for every PB that is filled. Each costs two anchor units
 and ``I`` pool erases, so the pool then wears ``1 + I`` times as fast as from
 the data alone, and each anchor PB is erased once per 2,048 PBs filled. At one
 PB filled a second (4 MiB/s of programs), that is 15,400 erases a year for an

@@ -15,8 +15,7 @@ the victim that stops being referenced off the victim's ``curpgs``. When
 locations has been released and the scrub engine has let go of the PB, GC
 erases the victim and hands it back to the block table, free or bad. A victim
 that recovery might still replay is not touched until a checkpoint has moved
-past it, and a victim is erased only once a checkpoint image maps nothing to
-it.
+past it.
 
 A victim is always a closed PB. The packer closes a PB after its last unit,
 but recovery closes every PB that was open at the power loss, so a victim can
@@ -48,8 +47,7 @@ Ports
    * - Port
      - Use
    * - ``cfg_i``
-     - ``enable``: a new victim is taken only while it is 1. ``ckpt_on``: with
-       0 the image wait is passed at once
+     - only ``enable`` is read: a new victim is taken only while it is 1
    * - ``gc_needed_i``
      - from the block table, ``avail`` below ``GC_THRESHOLD`` or a host request
        waiting at the reserve
@@ -86,9 +84,6 @@ Ports
      - the floors of the newest committed checkpoint, one serial per stream
    * - ``ckpt_req_o``, ``ckpt_done_i``
      - one-cycle pulses: GC asks for a checkpoint, and one has ended
-   * - ``ckpt_fail_i``
-     - high with ``ckpt_done_i`` when the checkpoint that ended failed (low
-       for a commit and for a skip)
    * - ``fence_req_o``, ``fence_pbn_o``, ``fence_ack_i``
      - the erase fence with the scrub engine (its ``fence_req_i``,
        ``fence_pbn_i`` and ``fence_ack_o``)
@@ -112,8 +107,8 @@ Ports
      - the clock enable, registered, for ``ACTIVE_GC``
 
 Without a scrub engine, ``fence_ack_i`` is tied high and ``scrub_pending_i``
-low. Without checkpoints, ``hold_i`` and ``ckpt_fail_i`` are tied low, every
-floor reads all ones and ``cfg_i.ckpt_on`` is 0. The parameters ``StallPolls`` (default 65,536) and ``ErrorPolls``
+low. Without checkpoints, ``hold_i`` is tied low and every floor reads all
+ones. The parameters ``StallPolls`` (default 65,536) and ``ErrorPolls``
 (default 4) are described under `Errors`_.
 ``flash_cpl_ready_o`` and ``bg_rsp_ready_o`` are high in every cycle after the
 first one following reset, so GC never holds up the flash command unit's
@@ -149,10 +144,6 @@ Victim life cycle
        `Polls`_). At 0 the relocations are resolved and the fence is taken.
    * - fence
      - waits until every tag of the snapshot has been released
-   * - image wait
-     - waits until a checkpoint has ended without failing since the poll that
-       saw ``curpgs`` 0 (see `Checkpoints`_). Without one GC pulses
-       ``ckpt_req_o``, and again after every failed one.
    * - scrub fence
      - ``fence_req_o`` until ``fence_ack_i``, then a ``close_o`` pulse, then
        waits for ``scrub_pending_i`` low
@@ -321,53 +312,6 @@ checkpoint that failed or that still finds the PB uncommitted leaves it in
 place, and then another request follows. With checkpoints off every floor is
 all ones and nothing is barred.
 
-Image wait
-~~~~~~~~~~
-
-The floor keeps the victim's own units out of the replay, but not the groups
-that moved its LUs away. Those relocations, and host writes of its LUs, were
-committed after the newest checkpoint, so recovery replays them, and near a
-full heap a replayed group can find the heap exhausted where it did not before
-the power loss (:doc:`recovery`, "Replay groups"). A dropped group leaves its
-LPN where the checkpoint's image maps it, in the victim, which GC has erased
-and which may hold other data by then. GC therefore erases a victim only
-after a checkpoint has ended, committed or skipped, after the poll that saw
-its ``curpgs`` at 0 (for a victim that arrives with ``curpgs`` 0, after its
-arrival). The image of that checkpoint maps nothing into the victim, and
-every later recovery starts from it or from a newer one, so no replayed group,
-applied or dropped, can leave an LPN in the victim.
-
-Any checkpoint that ends after the poll will do, also one that was already
-running. Between its quiet point and its end no group reaches the update
-engine, so the commits that brought ``curpgs`` to 0 came before its quiet
-point and its image holds them. A skip will do as well, because a checkpoint
-is skipped only when the snapshot and the floors equal those of the newest
-commit (:doc:`checkpoint`, "Requests"), so no group has reached the update
-engine since that commit and its image already holds them. A checkpoint that
-failed does not count.
-
-A flag is cleared in the cycle of the poll answer of 0 (or of the victim
-answer) and set by ``ckpt_done_i`` with ``ckpt_fail_i`` low. Once the fence
-is empty, GC goes on to the scrub fence if the flag is set or ``ckpt_on`` is
-0. Otherwise it pulses ``ckpt_req_o`` and waits for ``ckpt_done_i``, and it
-asks again after every failed one, which the checkpoint unit spaces by its
-retry delay. The flag is on GC's gated clock, so an end that arrives while
-the clock is off is missed, and GC asks for one more checkpoint, which is
-skipped when nothing has happened since.
-
-For example, take a victim whose last relocation group commits in cycle
-10,000 and whose poll answers 0 in cycle 10,200. A periodic checkpoint that
-ends in cycle 10,500 lets the erase go ahead, whether its quiet point was in
-cycle 9,800 or 10,300, while one that ended in cycle 10,100 does not, and GC
-asks for another.
-
-This costs a checkpoint for nearly every victim on a full drive under
-writes, because its LUs moved after the newest checkpoint, unless a periodic
-one ends first. Each takes two anchor units and erases the ``I`` PBs of the
-image it replaces, and the host waits for it at the reserve. That is the
-worst case of a barred victim (:doc:`checkpoint`, "Wear") made the usual
-one, and it is a known issue of this build.
-
 The checkpoint itself needs a quiet point. While ``hold_i`` is high GC issues
 no erase and raises no block-table operation, but it finishes an erase or an
 operation already on its port. Reads, lookups and relocations carry on.
@@ -393,8 +337,8 @@ Timing
        earliest
    * - background answer taken in cycle n
      - ``gc_lu_valid_o`` in n + 2
-   * - poll answer of 0, empty snapshot, a checkpoint ended since without
-       failing, acknowledge already high, ``scrub_pending_i`` low, in cycle n
+   * - poll answer of 0, empty snapshot, acknowledge already high,
+       ``scrub_pending_i`` low, in cycle n
      - ``FlashErase`` on ``flash_cmd_valid_o`` in n + 6
    * - erase completion taken in cycle n
      - ``blk_op_valid_o`` in n + 2
@@ -439,8 +383,8 @@ The engine runs behind its own clock gate. The enable is high in a cycle in
 which a read, an erase, a lookup, a relocation or a block-table operation can
 move, a completion or answer arrives, the scan ends, a poll or victim retry is
 due, a fence tag may leave the snapshot, the erase bar is checked,
-``ckpt_done_i`` (in the states that wait for it), ``fence_ack_i`` or a low
-``scrub_pending_i`` arrives in the state that waits for it, ``hold_i`` falls with an operation to raise, or an
+``ckpt_done_i``, ``fence_ack_i`` or a low ``scrub_pending_i`` arrives in the
+state that waits for it, ``hold_i`` falls with an operation to raise, or an
 event or ``ckpt_req_o`` is to be cleared, and in the first cycle after reset.
 The clock therefore stays off while GC waits for a checkpoint or for the scrub
 engine. The 256-cycle backoff is counted by a 9-bit timer on the free-running
@@ -529,10 +473,8 @@ Each module checks its handshakes and known values, and these invariants:
 * background requests and answers use ids 0 to 7 only, and an answer names a
   busy id;
 * the erase goes out only after ``curpgs`` was 0, with an empty snapshot, for
-  a victim that was not retired and is below its floor, after a checkpoint
-  ended without failing since the poll of 0 (or with ``ckpt_on`` 0), inside
-  the scrub fence, and exactly once per victim, and a parked victim is not
-  erased;
+  a victim that was not retired and is below its floor, inside the scrub
+  fence, and exactly once per victim, and a parked victim is not erased;
 * no erase starts and no block-table operation rises while ``hold_i`` is high;
 * ``close_o`` only at the end of a scan or inside the fence, ``fence_pbn_o``
   steady while the fence is up, and ``ckpt_req_o`` one cycle long;
@@ -560,11 +502,8 @@ is erased only once every LU that resolved to it was relocated and is
 otherwise parked after two such scans, and that the block-table operation
 matches the erase status. A checkpoint model answers ``ckpt_req_o``
 after a delay, raises ``hold_i`` until ``quiet_o`` has been seen, and moves the
-floors to values the test sets, or fails the checkpoint at a rate the test
-sets, with ``ckpt_fail_i`` and the floors kept. It also starts checkpoints of
-its own at random. With ``ckpt_on`` set, the bench checks that no victim is
-erased before a checkpoint ended without failing after its ``curpgs`` was seen
-at 0 by a poll answer or the victim answer. A scrub model acknowledges the fence after a random delay and keeps
+floors to values the test sets. It also starts checkpoints of its own at
+random. A scrub model acknowledges the fence after a random delay and keeps
 ``scrub_pending_i`` high for a random time after ``close_o``. The bench checks
 that a checkpoint is requested only for a victim at or above its floor (by its
 own comparison), that GC does nothing else while it waits, that no victim at or
@@ -635,8 +574,3 @@ uncorrectable reads and the erased victims the bench saw. The bench builds with
      - four victims programmed up to a random unit, as recovery leaves the
        PBs that were open, with erased units before the last program. The
        scan must read every unit up to the last program and none after it
-   * - ``image_wait``
-     - ``ckpt_on`` set, six victims, checkpoints of its own at random and 30%
-       of checkpoints failing: every victim asks for a checkpoint after its
-       fence unless one ended first, asks again after a failure, and is
-       erased only after one that did not fail

@@ -933,24 +933,14 @@ The exceptions are these:
   lists under "Replay groups" (among them batches that cannot be told apart
   on flash, batches that were programmed and never committed, commit errors
   other than ``RspErrHeap``, and the allocator's timing). The answered writes
-  in a host group that is dropped this way show an older version. Such a
-  group counts in ``HEAP_EXHAUSTED`` during recovery, like the groups of
-  writes answered ``RspErrHeap`` that fail again, so software cannot tell the
-  two apart from the counter alone. This is a known issue of this build.
-  Software avoids it by sizing ``HEAP_SIZE`` well above what the descriptors
-  need.
-
-A dropped group never makes a lookup return a location that holds other
-data. Its LPNs keep the mapping of the checkpoint image or of an earlier
-replayed group, and GC erases a PB only after a checkpoint image that maps
-nothing into it has ended (:doc:`gc`, "Image wait"), while replayed groups map
-only into PBs at or above their stream's floor, which GC does not erase until
-a newer checkpoint commits. For example, when GC relocates LPN 7 from PB 3
-to PB 9 after checkpoint 40, it erases PB 3 only after checkpoint 41 has
-committed (the relocation reached the update engine after 40, so no skip can
-stand in for it). A recovery from 40 finds PB 3 intact, so LPN 7 shows its
-data whether the replayed relocation applies or is dropped, and the image of
-41 and of every newer record maps LPN 7 to PB 9.
+  in a host group that is dropped this way show an older version. When a GC
+  or scrub group is dropped and GC had erased the relocation's source PB,
+  the LPN stays mapped to that PB, and a lookup of it can return a location
+  that holds other data. Such a group counts in ``HEAP_EXHAUSTED`` during
+  recovery, like the groups of writes answered ``RspErrHeap`` that fail
+  again, so software cannot tell the two apart from the counter alone. This
+  is a known issue of this build. Software avoids it by sizing ``HEAP_SIZE``
+  well above what the descriptors need.
 
 A reset during a checkpoint changes none of the above. The newest committed record
 and the image it names stay on flash until a newer record has committed, and

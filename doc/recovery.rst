@@ -362,14 +362,13 @@ heap where the commit before the power loss did not, and it is dropped like
 any failed group. ``HEAP_EXHAUSTED`` then counts during recovery, as it does
 for the groups of writes answered ``RspErrHeap`` that fail again, so the
 count does not tell the two apart. A dropped host group loses the answered
-writes in it, which recovery cannot prevent, because it cannot tell such a
-group from one that also failed before the power loss. A dropped GC or scrub
-group leaves its LPN in the relocation's source PB, which still holds the
-data, because GC erases a victim only after a checkpoint that ended after the
-victim's ``curpgs`` reached 0 (:doc:`gc`, "Image wait"). Such a checkpoint is
-newer than the record whose replay holds the relocation, so the source PB of
-every relocation that recovery replays is still on flash. :doc:`interface`
-("Power loss") gives what the host sees.
+writes in it. A dropped GC or scrub group is worse: when GC erased the
+relocation's source PB after the relocation committed, the LPN stays mapped
+to that PB, which may hold other data by now. Recovery cannot prevent this on
+its own, because it cannot tell such a group from one that also failed before
+the power loss. It needs heap that only the replay may use, which the
+allocator does not provide. :doc:`interface` ("Power loss") gives what the
+host sees.
 
 Close and finish
 ~~~~~~~~~~~~~~~~

@@ -343,14 +343,6 @@ software.
 Serials are compared as plain 62-bit counts, which do not wrap within the
 drive's life.
 
-The floor keeps a victim's own units out of the replay, not the groups that
-moved its LUs away after the checkpoint. A replayed group can be dropped near
-a full heap (:doc:`recovery`, "Replay groups"), and its LPN then stays where
-the image maps it. GC therefore also waits, before the erase, for a
-checkpoint that ends without failing (committed or skipped) after the victim's
-``curpgs`` was seen at 0, whose image maps nothing into the victim
-(:doc:`gc`, "Image wait").
-
 ``CKPT_ON`` 0 turns checkpoints off: every floor reads all ones, so
 nothing is barred, and checkpoint requests of any source are dropped without
 an event. Such a drive cannot be recovered.
