@@ -553,14 +553,23 @@ column names the test or run that covers it, or says that it is not covered yet.
        last block, the relocation was dropped for want of heap, and x stayed
        mapped to a unit of V that held other data.
      - critical
-     - none in recovery, which cannot tell such a group from one that failed
-       before the power loss too. It needs heap that only the replay may use
-       (the groups that can be programmed and uncommitted at a power loss),
-       and heap errors made durable before they are answered, which are
-       changes to the allocator, the update engine and the checkpoint. The
-       case is stated in :doc:`interface` ("Power loss").
-     - not covered; ``HEAP_EXHAUSTED`` during recovery shows that a group was
-       dropped, not which
+     - none in this build. A reserve of heap for the replay alone does not
+       bound it: at an exhausted answer the reclaim has emptied the head
+       caches, so every chunk that was whole at the checkpoint and is not
+       whole then holds a live block allocated by the replay (one per LB at
+       most) or a free waiting in a port register, and the replay can run out
+       only when the LBs it allocates for reach the whole free chunks of the
+       image less three, a number bounded by ``LB_COUNT`` alone. Erasing a
+       victim only after a checkpoint that ended without failing after its
+       ``curpgs`` reached 0 (the image wait, with the skip comparing the
+       starts) closes the case and held in review, but was not kept (F6a to
+       F6d). The direction left is to set such victims aside and erase them
+       in batches at a checkpoint end, with a lend that never takes one of the
+       ``I`` image PBs. The case is stated in :doc:`interface` ("Power
+       loss").
+     - ``make test-top`` (recover_gc_heap, known failing: ``HEAP_EXHAUSTED``
+       10 to 13 during recovery on seeds 1 to 3, and lookups of the LB answer
+       units of the erased victim)
    * - F7
      - Near a full heap the power-loss contract excuses answered writes lost
        in the listed cases, and ``HEAP_EXHAUSTED`` counts those groups
@@ -574,6 +583,51 @@ column names the test or run that covers it, or says that it is not covered yet.
        is stated as not telling the two apart in :doc:`interface`.
      - ``make test-top`` (recover_err_write checks every answered write on
        its seeds, so a loss there fails it)
+   * - F6a
+     - With the image wait, ``I`` 1 and a pool at the kept PB after a power
+       loss, GC's victim took the lent image PB. Its relocations committed and
+       GC asked for a checkpoint, which found no PB and failed, again and
+       again, while only the victim's erase could return one. GC and the
+       host waited for good.
+     - critical
+     - the image wait was not built. Any rule that makes an erase wait for a
+       checkpoint needs the pool to keep one PB beyond the image and to lend
+       only that one, with format's minimum ``PB_COUNT`` one higher.
+     - not covered
+   * - F6b
+     - With the image wait, host programs move the snapshot, so nearly every
+       victim cost a full checkpoint with the write path held. With ``I`` 275
+       that is about 9.3 s of hold for 0.1 s of relocation, and random
+       overwrites on a full drive fell from about 8 MiB/s to below 0.1 MiB/s.
+     - major
+     - the image wait was not built; batching the erases of victims set aside
+       (F6) takes one checkpoint per batch
+     - not covered
+   * - F6c
+     - With the image wait, each anchor PB was erased once per 2,048 victims,
+       so the record log wore out after about 6.1 million victims, whatever
+       the drive's size, and every later checkpoint failed with GC waiting.
+     - critical
+     - the image wait was not built
+     - not covered
+   * - F6d
+     - GC saw a checkpoint's end only while its gated clock ran, so an end
+       during the fence was missed and GC asked for a second full checkpoint,
+       as it did when a request met a checkpoint past its quiet point.
+     - major
+     - the image wait was not built. A count of ends without failure on the
+       checkpoint unit's free-running clock, sampled by GC at the zero poll,
+       would replace the pulse.
+     - not covered
+   * - F6e
+     - Software clears ``ENABLE`` while GC waits for the checkpoint of a
+       barred victim, then writes ``CKPT_ON`` 0. The checkpoint unit drops the
+       pending request without ``end_o``, and GC waits for good.
+     - major
+     - none in this build: a dropped request should end with ``end_o`` (and
+       ``ckpt_fail``), and GC should look at ``CKPT_ON`` in the wait. Stated in
+       the README's known issues.
+     - not covered
    * - W6
      - The fixed checkpoint areas were erased at every second checkpoint,
        262,800 times a year at one a minute, and wore out within days. Then

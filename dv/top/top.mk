@@ -29,6 +29,12 @@ TOP_KNOWN += gc_scrub_fail:1
 # descriptor, about 200 enabled cycles of the update engine where 10% of the
 # window allows about 140.
 TOP_KNOWN += power_mix:1
+# recover_gc_heap: GC erases the victim under the record that its relocations
+# postdate. The replay from that record runs the held host write first, which
+# splits the half chunk that every relocation group of LB 1 needs, so they are
+# dropped (HEAP_EXHAUSTED 10 to 13 on seeds 1 to 3) and lookups of LB 1 answer
+# units of the erased victim. No rule that prevents it is built yet.
+TOP_KNOWN += recover_gc_heap:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
