@@ -566,10 +566,12 @@ column names the test or run that covers it, or says that it is not covered yet.
        F6d). The direction left is to set such victims aside and erase them
        in batches at a checkpoint end, with a lend that never takes one of the
        ``I`` image PBs. The case is stated in :doc:`interface` ("Power
-       loss").
+       loss"), with the one heap size that excludes it, ``8,192 * (LB_COUNT
+       + 5)`` bytes, which never runs out (:doc:`heap`, "Exhaustion").
      - ``make test-top`` (recover_gc_heap, known failing: ``HEAP_EXHAUSTED``
        10 to 13 during recovery on seeds 1 to 3, and lookups of the LB answer
-       units of the erased victim)
+       units of the erased victim; recover_gc_heap_sized, the same case at
+       that heap size, passes)
    * - F7
      - Near a full heap the power-loss contract excuses answered writes lost
        in the listed cases, and ``HEAP_EXHAUSTED`` counts those groups

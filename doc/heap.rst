@@ -174,6 +174,20 @@ looks again. If there is still nothing, the response has ``ok`` 0 and offset 0,
 and ``heap_exhausted`` pulses with it. No block changes hands, and the next
 request starts afresh.
 
+A heap of ``LB_COUNT + 4`` chunks in use or more never answers exhausted.
+When the answer is decided, every head cache is empty, since the reclaim has
+spilled those below the class and those at or above hold nothing, and the
+free blocks of a chunk that are all on the lists have merged into one class-9
+block. Every chunk that is not free whole therefore holds a live descriptor
+(one per LB, the old copy of the group in progress included) or a freed block
+that still waits in the free port's request or skid register, or in the
+update engine. That is at most ``LB_COUNT + 3`` chunks, so one chunk is free
+whole and serves any class. The bound holds at a replay too, and only a DRAM
+error that makes the allocator give up its lists (below) breaks it. For
+example, with ``LB_COUNT`` 4 a heap of 72 KiB has 8 chunks in use and never
+runs out, while one of 16 KiB has one chunk in use, which two copies of a
+4 KiB descriptor fill.
+
 Init
 ~~~~
 

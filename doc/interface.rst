@@ -939,8 +939,11 @@ The exceptions are these:
   that holds other data. Such a group counts in ``HEAP_EXHAUSTED`` during
   recovery, like the groups of writes answered ``RspErrHeap`` that fail
   again, so software cannot tell the two apart from the counter alone. This
-  is a known issue of this build. Software avoids it by sizing ``HEAP_SIZE``
-  well above what the descriptors need.
+  is a known issue of this build. Software avoids it with a ``HEAP_SIZE`` of
+  at least ``8,192 * (LB_COUNT + 5)`` bytes, a heap that never answers
+  exhausted without a DRAM error, at the replay or before it (:doc:`heap`,
+  "Exhaustion"). That is 64 bits of heap per LU, far more than the
+  descriptors need, so a smaller heap trades this guarantee for DRAM.
 
 A reset during a checkpoint changes none of the above. The newest committed record
 and the image it names stay on flash until a newer record has committed, and

@@ -130,6 +130,7 @@ const Test kTests[] = {
     {"recover_w5_both", test_recover_w5_both},
     {"recover_err_write", test_recover_err_write},
     {"recover_gc_heap", test_recover_gc_heap},
+    {"recover_gc_heap_sized", test_recover_gc_heap_sized},
     {"soak_recover", test_soak_recover},
     {"anchor_log", test_anchor_log},
     {"anchor_image_fail", test_anchor_image_fail},

@@ -319,125 +319,145 @@ int test_recover_err_write(const Args& args) {
   });
 }
 
+namespace {
+
 // Near a full heap, a host write programmed ahead of GC's relocations of LB L
 // is held in flash until they have committed, so the update engine takes the
 // relocation groups first and each finds a free half chunk. At a replay from
 // the checkpoint before them, the host write comes first by sequence number
 // and splits that half, and every relocation group finds the heap exhausted.
 // L's LUs then keep the image's mapping into the victim, so the victim must
-// still hold them: GC may erase it only under a newer record.
+// still hold them: GC may erase it only under a newer record. With a heap of
+// 8 KiB per LB and five chunks more (sized), the heap cannot run out and the
+// erase may come at any time.
+void run_gc_heap(CkptBench& bench, bool sized) {
+  const uint32_t lb_l = 1;
+  const uint64_t host_lpn = lpn_of(2, 0);
+  bench.format();
+  wait_ckpt_idle(bench);
+
+  // Pairs of positions of L with a gap of two after each, written twice,
+  // 1,024 units that fill the victim
+  for (unsigned pass = 0; pass < 2; ++pass) {
+    for (unsigned p = 0; p < 1024; p += 4) {
+      bench.write(lpn_of(lb_l, p), kPuBytes);
+      bench.write(lpn_of(lb_l, p + 1), kPuBytes);
+    }
+    bench.drain();
+  }
+  bench.settle();
+  const int64_t victim = pb_of_token(bench, answered_token(bench, lpn_of(lb_l, 1021)));
+  const FlashModel::Pb* block =
+      victim < 0 ? nullptr : bench.flash.pb(static_cast<uint64_t>(victim));
+  if (block == nullptr || block->last_unit != 1023 ||
+      pb_of_token(bench, answered_token(bench, lpn_of(lb_l, 0))) != victim) {
+    bench.fail("L's LUs do not fill one PB");
+    throw TestAbort{};
+  }
+
+  // L's descriptor must take half the chunk, so that two copies fit and
+  // nothing else does
+  bench.flush();
+  const ref::Regions& regions = bench.env.regions();
+  AxiDram& dram = bench.env.dram();
+  const uint32_t entry = dram.read_word(regions.dir_base + 4 * uint64_t{lb_l});
+  const uint64_t start = regions.heap_base + 16 * uint64_t{entry};
+  const ref::Parsed parsed = ref::parse_descriptor(
+      [&dram, start](uint64_t index) { return dram.read_word(start + 4 * index); });
+  bench.report("victim PB " + std::to_string(victim) + ", L's descriptor of class " +
+               std::to_string(parsed.header.size_class) + " with " +
+               std::to_string(parsed.header.num_ppa) + " ppa entries");
+  if (entry == 0 || parsed.header.size_class != 8) {
+    bench.fail("L's descriptor is not of class 8");
+    throw TestAbort{};
+  }
+
+  bench.checkpoint();
+  const uint32_t generation = bench.generation();
+
+  // The host write is programmed first and held
+  bool holding = true;
+  bool host_issued = false;
+  bool erased = false;
+  uint32_t generation_at_erase = 0;
+  unsigned relocated = 0;
+  bench.flash.set_hold([&holding, host_lpn](const FlashCmd& cmd) {
+    return holding && host_program(cmd) && cmd.oob.count != 0 && cmd.oob.slots[0].lpn == host_lpn;
+  });
+  bench.on_command = [&](const FlashCmd& cmd) {
+    if (host_program(cmd) && cmd.oob.count != 0 && cmd.oob.slots[0].lpn == host_lpn) {
+      host_issued = true;
+    }
+    if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
+        (cmd.pua >> 10) == static_cast<uint64_t>(victim)) {
+      erased = true;
+      generation_at_erase = bench.generation();
+    }
+  };
+  bench.on_completion = [&](const FlashCmd& cmd, unsigned status, const uint32_t*) {
+    if ((cmd.id >> 6) == kClientPacker && cmd.op == kFlashProgram &&
+        cmd.oob.stream == kStreamGc && status == kFlashOk) {
+      relocated += cmd.oob.count;
+    }
+  };
+  bench.write(host_lpn, kPuBytes);
+  if (!bench.run_until([&host_issued] { return host_issued; }, 100000)) {
+    bench.fail("the host write was never programmed");
+    throw TestAbort{};
+  }
+
+  // GC relocates L's 512 live LUs and commits them while the host write waits
+  bench.set_gc_threshold(bench.drive.pb_count - 2);
+  if (!bench.run_until([&relocated] { return relocated >= 512; }, 3000000)) {
+    bench.fail("GC relocated " + std::to_string(relocated) + " of L's 512 LUs");
+    throw TestAbort{};
+  }
+  // The hold ends well inside the watchdog, since a checkpoint may have to
+  // wait for it. Whether and when the victim is erased is up to GC, but
+  // never under the record that its relocations postdate.
+  bench.run_until([&erased] { return erased; }, 30000);
+  bench.report(std::string("relocations programmed, victim ") +
+               (erased ? "erased" : "not erased") + " while the host write was held");
+  holding = false;
+  bench.run_until([&erased] { return erased; }, 300000);
+  bench.set_gc_threshold(0);
+  bench.drain();
+  bench.settle();
+  if (erased && !sized) {
+    bench.check(generation_at_erase > generation,
+                "GC erased the victim under record " + std::to_string(generation_at_erase) +
+                    ", which its relocations postdate");
+  }
+
+  // A replay from the older record must not lose L
+  bench.power_cycle();
+  bench.recover();
+  bench.report("HEAP_EXHAUSTED " + std::to_string(bench.read_reg(THB_REG_HEAP_EXHAUSTED)) +
+               " after recovery from generation " + std::to_string(bench.generation()));
+  bench.check_answered();
+  bench.check_invariants();
+}
+
+}  // namespace
+
 int test_recover_gc_heap(const Args& args) {
   Drive drive;
   drive.lb_count = 4;
   drive.pb_count = 10;
   drive.reserve = 2;
   drive.heap_size = 16384;  // one chunk of 8 KiB in use
-  return run_ckpt_test("recover_gc_heap", args, drive, [](CkptBench& bench) {
-    const uint32_t lb_l = 1;
-    const uint64_t host_lpn = lpn_of(2, 0);
-    bench.format();
-    wait_ckpt_idle(bench);
+  return run_ckpt_test("recover_gc_heap", args, drive,
+                       [](CkptBench& bench) { run_gc_heap(bench, false); });
+}
 
-    // Pairs of positions of L with a gap of two after each, written twice,
-    // 1,024 units that fill the victim
-    for (unsigned pass = 0; pass < 2; ++pass) {
-      for (unsigned p = 0; p < 1024; p += 4) {
-        bench.write(lpn_of(lb_l, p), kPuBytes);
-        bench.write(lpn_of(lb_l, p + 1), kPuBytes);
-      }
-      bench.drain();
-    }
-    bench.settle();
-    const int64_t victim = pb_of_token(bench, answered_token(bench, lpn_of(lb_l, 1021)));
-    const FlashModel::Pb* block = victim < 0 ? nullptr : bench.flash.pb(static_cast<uint64_t>(victim));
-    if (block == nullptr || block->last_unit != 1023 ||
-        pb_of_token(bench, answered_token(bench, lpn_of(lb_l, 0))) != victim) {
-      bench.fail("L's LUs do not fill one PB");
-      throw TestAbort{};
-    }
-
-    // L's descriptor must take half the chunk, so that two copies fit and
-    // nothing else does
-    bench.flush();
-    const ref::Regions& regions = bench.env.regions();
-    AxiDram& dram = bench.env.dram();
-    const uint32_t entry = dram.read_word(regions.dir_base + 4 * uint64_t{lb_l});
-    const uint64_t start = regions.heap_base + 16 * uint64_t{entry};
-    const ref::Parsed parsed =
-        ref::parse_descriptor([&dram, start](uint64_t index) { return dram.read_word(start + 4 * index); });
-    bench.report("victim PB " + std::to_string(victim) + ", L's descriptor of class " +
-                 std::to_string(parsed.header.size_class) + " with " +
-                 std::to_string(parsed.header.num_ppa) + " ppa entries");
-    if (entry == 0 || parsed.header.size_class != 8) {
-      bench.fail("L's descriptor is not of class 8");
-      throw TestAbort{};
-    }
-
-    bench.checkpoint();
-    const uint32_t generation = bench.generation();
-
-    // The host write is programmed first and held
-    bool holding = true;
-    bool host_issued = false;
-    bool erased = false;
-    uint32_t generation_at_erase = 0;
-    unsigned relocated = 0;
-    bench.flash.set_hold([&holding, host_lpn](const FlashCmd& cmd) {
-      return holding && host_program(cmd) && cmd.oob.count != 0 && cmd.oob.slots[0].lpn == host_lpn;
-    });
-    bench.on_command = [&](const FlashCmd& cmd) {
-      if (host_program(cmd) && cmd.oob.count != 0 && cmd.oob.slots[0].lpn == host_lpn) {
-        host_issued = true;
-      }
-      if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
-          (cmd.pua >> 10) == static_cast<uint64_t>(victim)) {
-        erased = true;
-        generation_at_erase = bench.generation();
-      }
-    };
-    bench.on_completion = [&](const FlashCmd& cmd, unsigned status, const uint32_t*) {
-      if ((cmd.id >> 6) == kClientPacker && cmd.op == kFlashProgram &&
-          cmd.oob.stream == kStreamGc && status == kFlashOk) {
-        relocated += cmd.oob.count;
-      }
-    };
-    bench.write(host_lpn, kPuBytes);
-    if (!bench.run_until([&host_issued] { return host_issued; }, 100000)) {
-      bench.fail("the host write was never programmed");
-      throw TestAbort{};
-    }
-
-    // GC relocates L's 512 live LUs and commits them while the host write waits
-    bench.set_gc_threshold(bench.drive.pb_count - 2);
-    if (!bench.run_until([&relocated] { return relocated >= 512; }, 3000000)) {
-      bench.fail("GC relocated " + std::to_string(relocated) + " of L's 512 LUs");
-      throw TestAbort{};
-    }
-    // The hold ends well inside the watchdog, since a checkpoint may have to
-    // wait for it. Whether and when the victim is erased is up to GC, but
-    // never under the record that its relocations postdate.
-    bench.run_until([&erased] { return erased; }, 30000);
-    bench.report(std::string("relocations programmed, victim ") +
-                 (erased ? "erased" : "not erased") + " while the host write was held");
-    holding = false;
-    bench.run_until([&erased] { return erased; }, 300000);
-    bench.set_gc_threshold(0);
-    bench.drain();
-    bench.settle();
-    if (erased) {
-      bench.check(generation_at_erase > generation,
-                  "GC erased the victim under record " + std::to_string(generation_at_erase) +
-                      ", which its relocations postdate");
-    }
-
-    // A replay from the older record must not lose L
-    bench.power_cycle();
-    bench.recover();
-    bench.report("HEAP_EXHAUSTED " + std::to_string(bench.read_reg(THB_REG_HEAP_EXHAUSTED)) +
-                 " after recovery from generation " + std::to_string(bench.generation()));
-    bench.check_answered();
-    bench.check_invariants();
-  });
+int test_recover_gc_heap_sized(const Args& args) {
+  Drive drive;
+  drive.lb_count = 4;
+  drive.pb_count = 10;
+  drive.reserve = 2;
+  drive.heap_size = 8192 * (4 + 5);
+  return run_ckpt_test("recover_gc_heap_sized", args, drive,
+                       [](CkptBench& bench) { run_gc_heap(bench, true); });
 }
 
 namespace {

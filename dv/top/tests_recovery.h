@@ -19,6 +19,7 @@ int test_recover_w5_record(const Args& args);
 int test_recover_w5_both(const Args& args);
 int test_recover_err_write(const Args& args);
 int test_recover_gc_heap(const Args& args);
+int test_recover_gc_heap_sized(const Args& args);
 int test_soak_recover(const Args& args);
 
 }  // namespace thb::top
