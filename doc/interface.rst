@@ -943,7 +943,8 @@ The exceptions are these:
   at least ``8,192 * (LB_COUNT + 5)`` bytes, a heap that never answers
   exhausted without a DRAM error, at the replay or before it (:doc:`heap`,
   "Exhaustion"). That is 64 bits of heap per LU, far more than the
-  descriptors need, so a smaller heap trades this guarantee for DRAM.
+  descriptors need, and the 64 GiB heap allows it only up to ``LB_COUNT``
+  8,388,603, so a smaller heap trades this guarantee for DRAM.
 
 A reset during a checkpoint changes none of the above. The newest committed record
 and the image it names stay on flash until a newer record has committed, and
