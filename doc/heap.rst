@@ -186,7 +186,8 @@ whole and serves any class. The bound holds at a replay too, and only a DRAM
 error that makes the allocator give up its lists (below) breaks it. For
 example, with ``LB_COUNT`` 4 a heap of 72 KiB has 8 chunks in use and never
 runs out, while one of 16 KiB has one chunk in use, which two copies of a
-4 KiB descriptor fill.
+4 KiB descriptor fill. The heap testbench's ``per_lb`` test runs groups of
+one allocation and one free per LB against this bound.
 
 Init
 ~~~~

@@ -406,6 +406,63 @@ int test_perf() {
   return bench.finish();
 }
 
+// The update engine's pattern on LBs that each keep one block: allocate the
+// LB's new copy, then free its old one, one group at a time, with classes
+// drawn at random and checkpoints between. With four chunks in use beyond one
+// per LB the heap must never answer exhausted.
+int test_per_lb() {
+  constexpr unsigned kLbs = 12;
+  Bench::Options options = busy_options(seed_or(1), (kLbs + 5) * 8192ull);
+  Bench bench("heap_per_lb", options, g_argc, g_argv);
+  try {
+    bench.set_noise(0.2);
+    std::vector<std::pair<uint32_t, unsigned>> copy(kLbs, {0, 0});
+    bool answered = false;
+    bool granted = false;
+    uint32_t offset = 0;
+    bench.on_alloc = [&](uint32_t block, unsigned, bool ok) {
+      answered = true;
+      granted = ok;
+      offset = block;
+    };
+    for (unsigned group = 0; group < 6000; ++group) {
+      const unsigned lb = static_cast<unsigned>(bench.random() % kLbs);
+      // Mostly whole chunks, so that every LB holding one is reached, and
+      // smaller blocks between them to split chunks
+      unsigned cls = kTopClass;
+      if (bench.chance(0.4)) {
+        cls = bench.chance(0.5) ? kTopClass - 1 - static_cast<unsigned>(bench.random() % 2)
+                                : static_cast<unsigned>(bench.random() % kTopClass);
+      }
+      answered = false;
+      bench.alloc(cls);
+      if (!bench.run_until([&answered] { return answered; }, 20000)) {
+        bench.fail("allocation of group " + std::to_string(group) + " not answered");
+        throw BenchAbort{};
+      }
+      if (!granted) {
+        bench.fail("group " + std::to_string(group) + " of class " + std::to_string(cls) +
+                   " found the heap exhausted with " + std::to_string(bench.model().live_count()) +
+                   " live blocks");
+        throw BenchAbort{};
+      }
+      if (copy[lb].first != 0) bench.free_block(copy[lb].first, copy[lb].second);
+      copy[lb] = {offset, cls};
+      bench.run_until([&bench] { return bench.free_idle() && bench.queued() == 0; }, 20000);
+      if (group % 700 == 699) {
+        bench.drain();
+        checkpoint(bench);
+      }
+    }
+    bench.drain();
+    bench.check(bench.allocs_failed == 0 && bench.exhausted_events == 0, "the heap ran out");
+    std::printf("  %llu allocations on %u LBs in %llu chunks\n", static_cast<unsigned long long>(bench.allocs_ok),
+                kLbs, static_cast<unsigned long long>(bench.model().chunks()));
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
 struct TestEntry {
   const char* name;
   int (*run)();
@@ -415,6 +472,7 @@ const TestEntry kTests[] = {
     {"random", test_random}, {"split", test_split},     {"exhaust", test_exhaust},
     {"init", test_init},     {"reset", test_reset},     {"spill", test_spill},
     {"mem_err", test_mem_err}, {"double_free", test_double_free}, {"perf", test_perf},
+    {"per_lb", test_per_lb},
 };
 
 }  // namespace
