@@ -630,6 +630,56 @@ column names the test or run that covers it, or says that it is not covered yet.
        ``ckpt_fail``), and GC should look at ``CKPT_ON`` in the wait. Stated in
        the README's known issues.
      - not covered
+   * - F6f
+     - The never-exhausted heap size was first stated as broken only by a
+       give-up of the lists. With ``LB_COUNT`` 4 and 72 KiB, four 16-byte
+       blocks in chunks 5 to 8 whose spills met a buddy-line read error leak
+       for good with the lists kept, and LB 0's next 8 KiB group is answered
+       exhausted.
+     - major
+     - :doc:`heap` states that each failed spill read leaks one block until
+       the format and needs one more chunk, and that the documented size
+       has three spare
+     - ``make test-heap`` (per_lb_leak: one leak at ``LB_COUNT + 1`` chunks
+       ends in an exhausted answer)
+   * - F6g
+     - Errors that only the cache sees (an uncorrectable line shared with a
+       listed block, a lost dirty line) cut or corrupt a list unseen, and a
+       give-up of the lists lasts until init, so every later image has no
+       marker and every replayed group is answered exhausted.
+     - major
+     - :doc:`interface` gives the rule as holding while ``MEM_ERR``,
+       ``ECC_UNCORR``, ``AXI_ERR`` and ``DIRTY_LOSS`` have stayed 0 since the
+       format, kept by software across resets
+     - not covered
+   * - F6h
+     - At ``8,192 * (LB_COUNT + 5)`` bytes the heap takes ``2 * (LB_COUNT +
+       5)`` image units, so with checkpoints on ``I`` passes 1,024 above
+       ``LB_COUNT`` 519,958 at the smallest ``PB_COUNT``, and the limit of
+       8,388,603 first given held only with checkpoints off. Nothing checks
+       the rule, and ``LB_COUNT`` can change within its 1,024 rounding at a
+       recovery.
+     - minor
+     - the checkpoint limit is given, and that ``LB_COUNT`` and ``HEAP_SIZE``
+       stay those of the format and nothing checks the rule
+     - not covered
+   * - F6i
+     - The argument claimed every head cache empty at the answer and three
+       frees in flight. A client free pushed while its own request waits
+       stays in a head cache, and in the block no free is in flight then,
+       because the update engine waits for its answer.
+     - minor
+     - the bound is ``LB_COUNT + 1`` chunks without errors, and the
+       documented size keeps three spare
+     - ``make test-heap`` (per_lb at ``LB_COUNT + 1`` chunks; the same test
+       fails at ``LB_COUNT``)
+   * - F6j
+     - ``recover_gc_heap_sized`` passes with the bound several chunks off,
+       since its descriptors use little of the heap.
+     - minor
+     - the bound is tested at the heap's own port (per_lb, per_lb_leak); the
+       top-level test stays as the replay case at the documented size
+     - ``make test-heap`` (per_lb, per_lb_leak)
    * - W6
      - The fixed checkpoint areas were erased at every second checkpoint,
        262,800 times a year at one a minute, and wore out within days. Then

@@ -174,20 +174,32 @@ looks again. If there is still nothing, the response has ``ok`` 0 and offset 0,
 and ``heap_exhausted`` pulses with it. No block changes hands, and the next
 request starts afresh.
 
-A heap of ``LB_COUNT + 4`` chunks in use or more never answers exhausted.
-When the answer is decided, every head cache is empty, since the reclaim has
-spilled those below the class and those at or above hold nothing, and the
-free blocks of a chunk that are all on the lists have merged into one class-9
-block. Every chunk that is not free whole therefore holds a live descriptor
-(one per LB, the old copy of the group in progress included) or a freed block
-that still waits in the free port's request or skid register, or in the
-update engine. That is at most ``LB_COUNT + 3`` chunks, so one chunk is free
-whole and serves any class. The bound holds at a replay too, and only a DRAM
-error that makes the allocator give up its lists (below) breaks it. For
-example, with ``LB_COUNT`` 4 a heap of 72 KiB has 8 chunks in use and never
-runs out, while one of 16 KiB has one chunk in use, which two copies of a
-4 KiB descriptor fill. The heap testbench's ``per_lb`` test runs groups of
-one allocation and one free per LB against this bound.
+Without errors, a heap of ``LB_COUNT + 1`` chunks in use or more never
+answers exhausted to the update engine. The answer is decided only with both
+free registers empty, after the reclaim has spilled the head caches below the
+class, and the update engine frees nothing while it waits for the answer. A
+spill merges a block with a listed buddy, so a chunk whose free blocks are
+all on the lists is one class-9 block. Every chunk that is not free whole
+therefore holds a live descriptor, one per LB at most (the old copy of the
+group in progress is that LB's), and one of the ``LB_COUNT + 1`` chunks is
+free whole and serves any class. A block that a client frees while its own
+request waits may stay in a head cache until the answer, which the update
+engine never does. The bound holds at a replay too. For example, with
+``LB_COUNT`` 4 a heap of 48 KiB has 5 chunks in use and never runs out, while
+one of 16 KiB has one chunk in use, which two copies of a 4 KiB descriptor
+fill.
+
+Errors break the bound. A spill whose buddy-line read or buddy link read
+fails leaks one block (the parent after a merge step, up to 4 KiB) until the
+next format, and every later image carries the leak, so each leak needs one
+more chunk. A failure that gives the lists up (below) makes allocations fail
+sooner, and every later checkpoint writes its state line without the marker,
+so after a power loss every replayed group finds the heap exhausted whatever
+its size. Errors that only the cache sees, such as an uncorrectable line
+shared with a listed block or a dirty line lost, can cut or corrupt a list in
+the same way. The heap testbench's ``per_lb`` test runs groups of one
+allocation and one free per LB at ``LB_COUNT + 1`` chunks, and ``per_lb_leak``
+shows one leaked block ending in an exhausted answer there.
 
 Init
 ~~~~

@@ -940,11 +940,16 @@ The exceptions are these:
   recovery, like the groups of writes answered ``RspErrHeap`` that fail
   again, so software cannot tell the two apart from the counter alone. This
   is a known issue of this build. Software avoids it with a ``HEAP_SIZE`` of
-  at least ``8,192 * (LB_COUNT + 5)`` bytes, a heap that never answers
-  exhausted without a DRAM error, at the replay or before it (:doc:`heap`,
-  "Exhaustion"). That is 64 bits of heap per LU, far more than the
-  descriptors need, and the 64 GiB heap allows it only up to ``LB_COUNT``
-  8,388,603, so a smaller heap trades this guarantee for DRAM.
+  at least ``8,192 * (LB_COUNT + 5)`` bytes, with ``LB_COUNT`` and
+  ``HEAP_SIZE`` kept as they were at the format. Such a heap never answers
+  exhausted, at the replay or before it, while ``MEM_ERR``, ``ECC_UNCORR``,
+  ``AXI_ERR`` and ``DIRTY_LOSS`` have stayed 0 since the format. Its three
+  spare chunks also take up to three blocks leaked by failed spill reads
+  (:doc:`heap`, "Exhaustion"). The counters restart at every reset, so software keeps that
+  record across power losses, and nothing in the block checks the rule. It
+  costs 64 bits of heap per LU, far more than the descriptors need, and with
+  checkpoints on the image's limit of 1,024 PBs allows it only up to
+  ``LB_COUNT`` 519,958 (at the smallest ``PB_COUNT``, fewer above it).
 
 A reset during a checkpoint changes none of the above. The newest committed record
 and the image it names stay on flash until a newer record has committed, and

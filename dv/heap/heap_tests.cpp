@@ -408,11 +408,11 @@ int test_perf() {
 
 // The update engine's pattern on LBs that each keep one block: allocate the
 // LB's new copy, then free its old one, one group at a time, with classes
-// drawn at random and checkpoints between. With four chunks in use beyond one
+// drawn at random and checkpoints between. With one chunk in use beyond one
 // per LB the heap must never answer exhausted.
 int test_per_lb() {
   constexpr unsigned kLbs = 12;
-  Bench::Options options = busy_options(seed_or(1), (kLbs + 5) * 8192ull);
+  Bench::Options options = busy_options(seed_or(1), (kLbs + 2) * 8192ull);
   Bench bench("heap_per_lb", options, g_argc, g_argv);
   try {
     bench.set_noise(0.2);
@@ -463,6 +463,67 @@ int test_per_lb() {
   return bench.finish();
 }
 
+// One block leaked by a failed buddy-line read in a spill leaves a heap of
+// LB_COUNT + 1 chunks in use short: with every LB in a whole chunk of its own,
+// the next 8 KiB group finds the heap exhausted. Without the leak it is served.
+int test_per_lb_leak() {
+  constexpr unsigned kLbs = 4;
+  Bench::Options options = busy_options(seed_or(1), (kLbs + 2) * 8192ull);
+  Bench bench("heap_per_lb_leak", options, g_argc, g_argv);
+  try {
+    std::vector<uint32_t> copy(kLbs, 0);
+    uint32_t offset = 0;
+    bool granted = false;
+    bench.on_alloc = [&](uint32_t block, unsigned, bool ok) {
+      granted = ok;
+      offset = block;
+    };
+    auto group = [&](unsigned lb) {
+      bench.alloc(kTopClass);
+      bench.drain();
+      if (!granted) return false;
+      if (copy[lb] != 0) bench.free_block(copy[lb], kTopClass);
+      copy[lb] = offset;
+      bench.drain();
+      return true;
+    };
+
+    // Every LB in a chunk of its own, then a group on one chunk more
+    for (unsigned lb = 0; lb < kLbs; ++lb) bench.check(group(lb), "an LB's first chunk was refused");
+    bench.check(group(0), "a group with LB_COUNT + 1 chunks in use was refused");
+    for (unsigned lb = 0; lb < kLbs; ++lb) {
+      bench.free_block(copy[lb], kTopClass);
+      copy[lb] = 0;
+    }
+    bench.drain();
+    checkpoint(bench);
+
+    // A 16-byte block, freed and spilled with its chunk's buddy line failing
+    bench.check_exhaustion = false;
+    bench.alloc(0);
+    bench.drain();
+    const uint64_t chunk = offset / 512;
+    bench.free_block(offset, 0);
+    bench.drain();
+    bench.evict_cache();
+    bench.dram().inject_error(options.meta_base + chunk * 64, AxiDram::kSlvErr, AxiDram::kRead, 1);
+    const uint64_t errors_before = bench.mem_err_events;
+    bench.check(bench.spill(), "spill did not finish");
+    bench.dram().clear_injected_errors();
+    bench.check(bench.mem_err_events > errors_before, "the spill's buddy-line read did not fail");
+
+    for (unsigned lb = 0; lb < kLbs; ++lb) bench.check(group(lb), "an LB's first chunk was refused");
+    const uint64_t failed_before = bench.allocs_failed;
+    bench.check(!group(0), "a group found a whole chunk beside a leaked block");
+    bench.check(bench.allocs_failed == failed_before + 1 && bench.exhausted_events == 1,
+                "the leak did not end in one exhausted answer");
+    std::printf("  chunk %llu leaked a block, %llu exhausted answer\n", static_cast<unsigned long long>(chunk),
+                static_cast<unsigned long long>(bench.exhausted_events));
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
 struct TestEntry {
   const char* name;
   int (*run)();
@@ -472,7 +533,7 @@ const TestEntry kTests[] = {
     {"random", test_random}, {"split", test_split},     {"exhaust", test_exhaust},
     {"init", test_init},     {"reset", test_reset},     {"spill", test_spill},
     {"mem_err", test_mem_err}, {"double_free", test_double_free}, {"perf", test_perf},
-    {"per_lb", test_per_lb},
+    {"per_lb", test_per_lb}, {"per_lb_leak", test_per_lb_leak},
 };
 
 }  // namespace
