@@ -945,11 +945,12 @@ The exceptions are these:
   exhausted, at the replay or before it, while ``MEM_ERR``, ``ECC_UNCORR``,
   ``AXI_ERR`` and ``DIRTY_LOSS`` have stayed 0 since the format. Its three
   spare chunks also take up to three blocks leaked by failed spill reads
-  (:doc:`heap`, "Exhaustion"). The counters restart at every reset, so software keeps that
-  record across power losses, and nothing in the block checks the rule. It
-  costs 64 bits of heap per LU, far more than the descriptors need, and with
-  checkpoints on the image's limit of 1,024 PBs allows it only up to
-  ``LB_COUNT`` 519,958 (at the smallest ``PB_COUNT``, fewer above it).
+  (:doc:`heap`, "Exhaustion"). The counters restart at every reset, so
+  software keeps that record across power losses, and nothing in the block
+  checks the rule. It costs 64 bits of heap per LU, far more than the
+  descriptors need, and with checkpoints on the image's limit of 1,024 PBs
+  allows it only up to ``LB_COUNT`` 519,958 (at the smallest ``PB_COUNT``,
+  fewer above it).
 
 A reset during a checkpoint changes none of the above. The newest committed record
 and the image it names stay on flash until a newer record has committed, and
