@@ -294,22 +294,40 @@ plan.
 Clock-enable duty
 -----------------
 
-The power target is checked by ``power_mix`` at the top level on the mixed
-trace. It fills LBs in LPN order, then overwrites a random quarter of their
-LUs, each once and in random order, with sizes from zstd and lz4 as the mixed
-trace has them (a rewrite draws new data). On that drive it measures the
-saturated rate of lookups and overwrites in turn at random LPNs of those LBs
-(1,000 requests back to back, leaving out the first and last 150 answers), and
-then offers 5% of that rate, with the same mix, at cycles drawn uniformly over
-a 100,000-cycle window. At the end it reads ``CYCLES`` and every ``ACTIVE``
-counter, and each engine's enable must be high on at most 10% of the cycles.
-The drive has 16 PBs more than it has LBs, checkpoints and scrub are off, and
-every port is always ready.
+The power target is checked at the top level by ``power_steady`` and
+``power_mix``. Each reads ``CYCLES`` and every ``ACTIVE`` counter over APB at
+the end of its window, and every engine's enable must be high on at most 10%
+of the cycles. Every run is held to the target, the short 4-LB runs of the
+suite as much as the 64-LB run, so a pass on 64 LBs does not make up for a
+miss on 4.
 
-The run in ``make test-top`` fills only 4 LBs to keep it short. The figure
-reported against the target comes from ``make power-mix-full``, which runs the
-same test on the mixed trace's own 64 LBs (``+lbs=64``, set by
-``POWER_MIX_LBS``) and prints the duty of every engine.
+``power_steady`` measures the target the way the customer does. The drive has
+``LB_COUNT`` 4, ``PB_COUNT`` 16, ``RESERVE`` 2 and ``BATCH_TIMEOUT`` 256,
+checkpoints and scrub are off, and the other configuration registers keep
+their reset values (``GC_THRESHOLD`` and ``TS_PRESCALE`` 0). Every port is
+always ready, DRAM answers in 20 cycles and sizes follow their writes within
+8 cycles. The LBs are first written in LPN order with the sizes sent in
+request order, a tenth of the LUs 4,096 bytes and the rest 500 to 2,800 bytes,
+and then 1,024 writes of such sizes go to random LPNs. Next, 400 requests,
+lookups and overwrites in turn at random LPNs, are sent back to back, and the
+cycles per request between the 50th and the 50th-last answer give the
+saturated rate. After ``CTRL.CNT_CLEAR``, 100 more requests of the same mix
+are sent, one every N cycles, where N is 20 times the saturated cycles per
+request, which is 5% of the saturated rate. The counters are read once every
+request has been answered. ``+lbs=N`` sets ``LB_COUNT``, and
+``make power-steady`` runs seeds 1 to 3 (``POWER_STEADY_LBS`` sets the LBs).
+
+``power_mix`` takes the load from the mixed trace. It fills LBs in LPN order,
+then overwrites a random quarter of their LUs, each once and in random order,
+with sizes from zstd and lz4 as the mixed trace has them (a rewrite draws new
+data). On that drive it measures the saturated rate of lookups and overwrites
+in turn at random LPNs of those LBs (1,000 requests back to back, leaving out
+the first and last 150 answers), and then offers 5% of that rate, with the
+same mix, at cycles drawn uniformly over a 100,000-cycle window. The drive has
+16 PBs more than it has LBs, checkpoints and scrub are off, and every port is
+always ready. The run in ``make test-top`` fills 4 LBs, and
+``make power-mix-full`` runs the same test on the mixed trace's own 64 LBs
+(``+lbs=64``, set by ``POWER_MIX_LBS``).
 
 ``power_low`` is the lookup-only version on a preloaded mixed trace, over a
 22,000-cycle window.

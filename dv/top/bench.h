@@ -108,6 +108,7 @@ int test_write_flash_fail(const Args& args);
 int test_write_reserve(const Args& args);
 int test_write_reset(const Args& args);
 int test_power_mix(const Args& args);
+int test_power_steady(const Args& args);
 int test_gc_race(const Args& args);
 int test_gc_dr1(const Args& args);
 int test_gc_dr4(const Args& args);

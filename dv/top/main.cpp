@@ -83,6 +83,7 @@ const Test kTests[] = {
     {"write_reserve", test_write_reserve},
     {"write_reset", test_write_reset},
     {"power_mix", test_power_mix},
+    {"power_steady", test_power_steady},
     {"gc_race", test_gc_race},
     {"gc_dr1", test_gc_dr1},
     {"gc_dr4", test_gc_dr4},

@@ -843,4 +843,137 @@ int test_power_mix(const Args& args) {
   });
 }
 
+// ---------------------------------------------------------------------------
+// Clock enables at 5% load, as the customer measures them
+// ---------------------------------------------------------------------------
+
+int test_power_steady(const Args& args) {
+  const unsigned lbs = static_cast<unsigned>(plusarg(args, "lbs", 4));
+  const uint64_t span = uint64_t{lbs} * ref::kLusPerLb;
+  Env::Options options = fast_options(args.seed);
+  options.regions.lb_count = lbs;
+  options.drive.pb_count = static_cast<uint32_t>(plusarg(args, "pbs", 16));
+  options.drive.reserve = 2;
+  options.drive.batch_timeout = 256;
+  options.drive.gc_threshold = 0;
+  options.drive.ts_prescale = 0;
+  options.max_cycles = 4000000 + span * 400;
+  return run_test("power_steady", options, args, [&](Env& env) {
+    bring_up_drive(env);
+    full_speed(env);
+    fast_sizes(env);
+
+    // A tenth of the LUs incompressible, the rest 500 to 2,800 bytes
+    auto size_of = [&env]() -> unsigned {
+      if (env.random() % 10 == 0) return 4096;
+      return 500 + static_cast<unsigned>(env.random() % 2301);
+    };
+
+    // The LBs in LPN order, sizes in request order
+    env.cmd().config().size_in_order = true;
+    auto next = std::make_shared<uint64_t>(0);
+    env.cmd().set_source(
+        [next, &size_of](Request& request) {
+          request.op = kWrite;
+          request.lpn = (*next)++;
+          request.size = size_of();
+          return true;
+        },
+        span);
+    env.drain(options.max_cycles);
+    env.check(env.cmd().stats().writes_ok == span, "the sequential fill did not commit");
+    env.cmd().config().size_in_order = false;
+
+    // 1,024 writes at random LPNs
+    const uint64_t rewrites = 1024;
+    env.cmd().stats() = CommandEngine::Stats{};
+    env.cmd().set_source(
+        [&env, span, &size_of](Request& request) {
+          request.op = kWrite;
+          request.lpn = env.random() % span;
+          request.size = size_of();
+          return true;
+        },
+        rewrites);
+    env.drain(options.max_cycles);
+    env.check(env.cmd().stats().writes_ok == rewrites, "not every random write committed");
+    env.note("fill and random writes done at cycle " + std::to_string(env.now()));
+
+    // Lookups and overwrites in turn at random LPNs
+    auto turn = std::make_shared<uint64_t>(0);
+    auto mix = [&env, &size_of, span, turn](Request& request) {
+      request.op = ((*turn)++ & 1) ? kWrite : kLookup;
+      request.lpn = env.random() % span;
+      if (request.op == kWrite) request.size = size_of();
+      return true;
+    };
+
+    // Saturated rate: 400 requests back to back
+    const uint64_t saturated_count = 400;
+    const unsigned edge = 50;
+    open_window(env);
+    const uint64_t saturated_start = env.now();
+    env.cmd().set_source(mix, saturated_count);
+    env.drain(1000000);
+    const CommandEngine::Stats saturated_stats = env.cmd().stats();
+    env.check(saturated_stats.responses == saturated_count,
+              "not every request answered at the saturated rate");
+    const double saturated = steady_rate(saturated_stats, edge);
+    const double overall =
+        static_cast<double>(saturated_stats.last_response - saturated_start) / saturated_count;
+
+    // One request every N cycles, N twenty times the saturated cycles per request
+    const uint64_t period = static_cast<uint64_t>(20.0 * saturated + 0.5);
+    const uint64_t count = 100;
+    open_window(env);
+    auto due = std::make_shared<uint64_t>(env.now());
+    env.cmd().set_source(
+        [&env, due, period, mix](Request& request) {
+          if (env.now() < *due) return false;
+          *due += period;
+          return mix(request);
+        },
+        count);
+    env.run_until([&] { return env.cmd().stats().accepted == count; }, count * period * 2);
+    env.drain(1000000);
+
+    // The counters as software reads them, CYCLES first so that no duty is understated
+    const CommandEngine::Stats& stats = env.cmd().stats();
+    env.check(stats.accepted == count && stats.responses == count,
+              "not every request answered at 5% load");
+    const uint32_t cycles = env.read_reg(THB_REG_CYCLES);
+    std::vector<uint32_t> active;
+    for (unsigned unit = 0; unit < THB_NUM_ACTIVE; ++unit) {
+      active.push_back(env.read_reg(THB_REG_ACTIVE(unit)));
+    }
+    char text[320];
+    std::snprintf(text, sizeof(text),
+                  "%u LBs: saturated rate %.2f cycles per request (%.2f over all %llu), %llu "
+                  "requests one every %llu cycles, window %u cycles",
+                  lbs, saturated, overall, static_cast<unsigned long long>(saturated_count),
+                  static_cast<unsigned long long>(stats.accepted),
+                  static_cast<unsigned long long>(period), cycles);
+    env.note(text);
+    const char* names[THB_NUM_ACTIVE] = {"front end", "lookup", "cache", "AXI master",
+                                         "update", "heap", "packer", "block table",
+                                         "GC", "scrub", "checkpoint", "flash"};
+    std::string line = "clock enable high:";
+    std::string over;
+    for (unsigned unit = 0; unit < THB_NUM_ACTIVE; ++unit) {
+      const double duty = static_cast<double>(active[unit]) / std::max(1u, cycles);
+      line += std::string(" ") + names[unit] + " " + percent(duty) +
+              (unit + 1 < THB_NUM_ACTIVE ? "," : "");
+      if (duty > 0.10) {
+        over += std::string(over.empty() ? "" : ", ") + names[unit] + " " + percent(duty);
+      }
+    }
+    env.note(line);
+    env.check(over.empty(), "clock enable high on more than 10% of cycles at 5% load: " + over);
+
+    DriveCheck check;
+    check.max_lookups = 1024;
+    env.check_drive(check);
+  });
+}
+
 }  // namespace thb::top

@@ -29,6 +29,10 @@ TOP_KNOWN += gc_scrub_fail:1
 # descriptor, about 200 enabled cycles of the update engine where 10% of the
 # window allows about 140.
 TOP_KNOWN += power_mix:1
+# power_steady: the power target as the customer measures it, 4 LBs on 16 PBs.
+# On seeds 1 to 3 the update engine's enable is high on 14.1% to 15.6% of
+# cycles and the cache's on 13.0% to 14.1%.
+TOP_KNOWN += power_steady:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -43,7 +47,7 @@ TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
 # Longest first, so that the parallel run ends together
-TOP_TESTS := gc_race gc_dr9 gc_dr4 gc_dr8 gc_soak gc_r2 gc_dr1 power_mix seq_fill write_raw write_reserve write_flash_fail write_reset \
+TOP_TESTS := gc_race gc_dr9 gc_dr4 gc_dr8 gc_soak gc_r2 gc_dr1 power_mix power_steady seq_fill write_raw write_reserve write_flash_fail write_reset \
   write_heap_full write_mem_errors write_outgrow write_straddle write_runs256 write_plain_cm0 \
   write_basic perf_miss perf_rle_page perf_hit power_low perf_rle random_mix reset backpressure \
   span_lines tag_reuse enable spec_examples block_form straddle compressed_cm0 page_runs \
@@ -100,6 +104,19 @@ power-mix-full: build-top
 	  > $(TOP_DIR)/logs/power_mix_$(POWER_MIX_LBS).log; \
 	  status=$$?; grep -E "saturated rate|clock enable high|^PASS|^FAIL" \
 	  $(TOP_DIR)/logs/power_mix_$(POWER_MIX_LBS).log; exit $$status
+
+# power_steady on seeds 1 to 3, with POWER_STEADY_LBS LBs on 16 PBs
+POWER_STEADY_LBS ?= 4
+POWER_STEADY_SEEDS ?= 1 2 3
+
+.PHONY: power-steady
+power-steady: build-top
+	mkdir -p $(TOP_DIR)/logs
+	status=0; for seed in $(POWER_STEADY_SEEDS); do \
+	  log=$(TOP_DIR)/logs/power_steady_$(POWER_STEADY_LBS).$$seed.log; \
+	  $(TOP_DIR)/obj/tb_top +test=power_steady +seed=$$seed +lbs=$(POWER_STEADY_LBS) > $$log || status=1; \
+	  echo "seed $$seed"; grep -E "saturated rate|clock enable high|^PASS|^FAIL" $$log; \
+	done; exit $$status
 
 # TOP_ARGS adds plusargs to every test, for example +flash_in_order
 TOP_ARGS ?=
