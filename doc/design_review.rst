@@ -384,7 +384,7 @@ column names the test or run that covers it, or says that it is not covered yet.
        failures, only replacements granted, every batch done; reserve_scrub:
        the scrub case); ``make test-blocks`` (held: replacements of every
        stream served from the reserve); ``make test-top`` (w4_host, w4_gc,
-       w4_scrub)
+       w4_scrub, gc_scrub_fail)
    * - H1
      - With 4 PBs and a reserve of one, GC's spare holds the last free PB while
        the host waits at the reserve, and the write never completes.
@@ -689,8 +689,7 @@ column names the test or run that covers it, or says that it is not covered yet.
        and so is a PU that finds no PB, with the rest of its batch. Dropped
        LUs stay where they were and are left out of the groups.
      - ``make test-packer`` (reserve_scrub, reserve_fail); ``make test-top``
-       (w4_scrub); the top-level case itself is not hit yet (gc_scrub_fail,
-       known failing)
+       (w4_scrub, gc_scrub_fail)
    * - S2
      - A victim whose survivors, packed again in LPN order, need more units
        than GC holds plus the pool made GC wait for a PB in mid-victim, and so

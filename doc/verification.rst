@@ -277,6 +277,12 @@ plan.
      - ``make test-top`` (scrub_reserve): the pool falls to the reserve while
        scrub runs; scrub takes no PB at or below it, GC completes its victim,
        the host resumes
+   * - scrub program failure at the reserve (W4, S1)
+     - ``make test-top`` (gc_scrub_fail): scrub's spare opens with the pool
+       at the reserve and the host waiting, held there by holding scrub's
+       programs and GC's OOB reads at the flash port, and its first program
+       fails; the rest of the LB is dropped, the copies programmed before
+       commit, and GC's fence, the host and scrub go on
    * - uncommitted units in a closed PB at a checkpoint (R1)
      - ``make test-top`` (ckpt_case1): a batch across the end of PB A,
        programmed and uncommitted at the checkpoint, then answered and a power

@@ -833,7 +833,9 @@ void SysBench::check_erase(uint64_t pb) {
 void SysBench::apb_drive() {
   if (apb_ == Apb::kIdle && polling_ && !in_reset_) {
     apb_write_ = false;
-    apb_addr_ = THB_REG_FREE_PBS;
+    apb_addr_ = poll_status_ && !free_samples_.empty() && free_samples_.back().first > status_at_
+                    ? THB_REG_STATUS
+                    : THB_REG_FREE_PBS;
     apb_ = Apb::kSetup;
     poll_active_ = true;
   }
@@ -869,7 +871,12 @@ void SysBench::apb_sample() {
     apb_error_ = top.pslverr_o;
     apb_ = Apb::kDone;
     if (poll_active_) {
-      free_samples_.push_back({cycle_, apb_rdata_});
+      if (apb_addr_ == THB_REG_STATUS) {
+        status_at_ = cycle_;
+        status_sample_ = apb_rdata_;
+      } else {
+        free_samples_.push_back({cycle_, apb_rdata_});
+      }
       poll_active_ = false;
       apb_ = Apb::kIdle;
     }

@@ -157,6 +157,10 @@ class SysBench {
   // FREE_PBS read back to back in the background while no other access runs
   void poll_free_pbs(bool on) { polling_ = on; }
   const std::vector<std::pair<uint64_t, uint32_t>>& free_samples() const { return free_samples_; }
+  // With it, the background reads take STATUS and FREE_PBS in turn
+  void poll_status(bool on) { poll_status_ = on; }
+  uint32_t status_sample() const { return status_sample_; }
+  uint64_t status_at() const { return status_at_; }
 
   // Host
   void write(uint64_t lpn, unsigned size = 0, bool front = false);
@@ -358,6 +362,9 @@ class SysBench {
   bool polling_ = false;
   bool poll_active_ = false;
   std::vector<std::pair<uint64_t, uint32_t>> free_samples_;
+  bool poll_status_ = false;
+  uint32_t status_sample_ = 0;
+  uint64_t status_at_ = 0;
 };
 
 // A test body on its own bench; +pbs, +reserve, +batch_timeout and +keep_going apply

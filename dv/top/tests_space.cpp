@@ -1,7 +1,9 @@
 // Top-level tests of the free pool, the reserve and drives that run out of space
 #include "tests_space.h"
 
+#include <algorithm>
 #include <functional>
+#include <map>
 #include <memory>
 #include <set>
 #include <string>
@@ -293,73 +295,196 @@ int test_w4_scrub(const Args& args) {
   });
 }
 
-// Two demands on the last free PB inside one GC victim: a host program fails
-// with one PB left, its replacement may take that PB, and then a scrub program
-// fails. The scrub copies are dropped rather than wait for a PB, so GC's fence
-// goes on and the host, GC and scrub all finish.
+// Scrub's spare PB opens with the pool at the reserve and the host waiting, and
+// its first program fails. The rest of the scrub batch must be dropped rather
+// than wait for a PB, so GC's fence goes on and host, GC and scrub all finish.
+// We hold scrub's programs near the end of its first PB until the host has
+// drained the pool, and GC's OOB reads until the failure has been taken, so
+// that no erase can refill the pool in between.
 int test_gc_scrub_fail(const Args& args) {
   Drive drive;
   drive.lb_count = 8;
   drive.pb_count = 10;
   drive.reserve = 3;
+  drive.gc_threshold = 0;
   drive.watchdog = 300000;
-  drive.max_cycles = 1200000;
-  return sys::run_bench("gc_scrub_fail", args, drive, [&args, &drive](Bench& bench) {
-    ref::CompSizes sizes(args.seed + 500);
+  drive.max_cycles = 3000000;
+  return sys::run_bench("gc_scrub_fail", args, drive, [&drive](Bench& bench) {
+    bench.traffic.size_delay_max = 8;
     bench.format();
-    write_cold(bench, 0, 3, sizes);
+
+    // Five LUs in two PUs, so a scrubbed LB takes about 410 units and the
+    // third one crosses the end of scrub's first PB
+    const unsigned cold_sizes[] = {1300, 1300, 1300, 2000, 2000};
+    std::vector<uint64_t> cold;
+    for (uint32_t lbn = 0; lbn < 3; ++lbn) {
+      for (unsigned p = 0; p < ref::kLusPerLb; ++p) cold.push_back(lpn_of(lbn, p));
+    }
+    for (size_t i = cold.size() - 1; i > 0; --i) {
+      std::swap(cold[i], cold[bench.env.random() % (i + 1)]);
+    }
+    for (uint64_t lpn : cold) bench.write(lpn, cold_sizes[(lpn & (ref::kLusPerLb - 1)) % 5]);
     bench.drain(3000000);
     bench.settle(2000, 200000);
 
-    // From the scrub's first read, incompressible passes over LB 3 drain the pool
-    bool started = false;
-    bench.on_scrub_read = [&](const FlashCmd&) {
-      if (started) return;
-      started = true;
-      hot_source(bench, 3, 5 * uint64_t{ref::kLusPerLb});
+    // Hold points
+    constexpr unsigned kHoldUnit = 960;
+    std::vector<uint64_t> scrub_pbs;
+    bool scrub_held = false;
+    bool gc_held = false;
+    bool released = false;
+    auto scrub_program = [](const FlashCmd& cmd) {
+      return cmd.op == kFlashProgram && (cmd.id >> 6) == sys::kClientPacker &&
+             cmd.oob.stream == sys::kStreamScrub;
     };
+    bench.flash.set_hold([&](const FlashCmd& cmd) {
+      if (gc_held && (cmd.id >> 6) == sys::kClientGc && cmd.op == kFlashReadOob) return true;
+      return scrub_held && scrub_program(cmd) && (cmd.pua >> 10) == scrub_pbs.front() &&
+             (cmd.pua & 1023) >= kHoldUnit;
+    });
 
-    // The first host program with at most one free PB fails, then the next
-    // scrub program fails
-    ProgramFault host;
-    ProgramFault scrub;
-    host.stream = sys::kStreamHost;
-    scrub.stream = sys::kStreamScrub;
+    // The first program into scrub's spare fails. The precondition is judged
+    // from the background reads of FREE_PBS and STATUS.
+    ProgramFault fault;
+    fault.stream = sys::kStreamScrub;
+    std::string missed;
+    std::vector<FlashCmd> later;
+    uint64_t held_lbn = 0;
     bench.before_command = [&](const FlashCmd& cmd) {
-      if (cmd.op != kFlashProgram || (cmd.id >> 6) != sys::kClientPacker) return;
-      ProgramFault* fault = nullptr;
-      if (!host.hit && cmd.oob.stream == host.stream && latest_free(bench) <= 1 &&
-          (cmd.pua & 1023) >= 8) {
-        fault = &host;
-      } else if (host.hit && !scrub.hit && cmd.oob.stream == scrub.stream) {
-        fault = &scrub;
+      if (!scrub_program(cmd)) return;
+      const uint64_t pb = cmd.pua >> 10;
+      if (std::find(scrub_pbs.begin(), scrub_pbs.end(), pb) == scrub_pbs.end()) {
+        scrub_pbs.push_back(pb);
       }
-      if (fault == nullptr) return;
+      if (fault.hit) {
+        later.push_back(cmd);
+        return;
+      }
+      if (!scrub_held && !released && scrub_pbs.size() == 1 && (cmd.pua & 1023) >= kHoldUnit) {
+        scrub_held = true;
+        gc_held = true;
+        held_lbn = cmd.oob.slots[0].lpn >> ref::kPosBits;
+        bench.report("scrub programs of PB " + std::to_string(pb) + " held from " +
+                     place(cmd.pua, 0) + ", LB " +
+                     std::to_string(cmd.oob.slots[0].lpn >> ref::kPosBits));
+      }
+      if (!released || scrub_pbs.size() < 2 || pb != scrub_pbs[1]) return;
+      const uint32_t free_pbs = latest_free(bench);
+      const uint64_t free_age = bench.free_samples().empty()
+                                    ? ~uint64_t{0}
+                                    : bench.now() - bench.free_samples().back().first;
+      const uint64_t status_age = bench.now() - bench.status_at();
+      if (free_pbs > bench.drive.reserve || free_age > 64) {
+        missed = "FREE_PBS " + std::to_string(free_pbs) + " read " + std::to_string(free_age) +
+                 " cycles before, above the reserve";
+      } else if (!(bench.status_sample() & THB_STATUS_HOST_STALL_MASK) || status_age > 64) {
+        missed = "the host was not waiting at the reserve";
+      } else if ((cmd.pua & 1023) != 0) {
+        missed = "scrub's spare was opened before the failure at " + place(cmd.pua, 0);
+      }
       bench.flash.fail_program_at(cmd.pua);
-      fault->hit = true;
-      fault->cmd = cmd;
-      fault->at = bench.now();
-      bench.report("stream " + std::to_string(fault->stream) + " program of " +
-                   place(cmd.pua, 0) + " fails, FREE_PBS " + std::to_string(latest_free(bench)));
+      fault.hit = true;
+      fault.cmd = cmd;
+      fault.at = bench.now();
+      bench.report("scrub program of " + place(cmd.pua, 0) + " in its spare fails, FREE_PBS " +
+                   std::to_string(free_pbs) + (missed.empty() ? "" : ", " + missed));
+    };
+    bool failure_taken = false;
+    bench.on_completion = [&](const FlashCmd& cmd, unsigned status) {
+      if (fault.hit && cmd.pua == fault.cmd.pua && cmd.op == kFlashProgram) {
+        failure_taken = true;
+        bench.check(status == kFlashProgramFail, "the failed scrub program completed with status " +
+                                                     std::to_string(status));
+      }
     };
     bench.poll_free_pbs(true);
+    bench.poll_status(true);
     bench.set_scrub(32, 64, 256);
-    bench.set_gc_threshold(drive.reserve + 2);
-    if (!bench.run_until([&] { return started; }, 1000000)) {
-      bench.fail("scrub read nothing within 1,000,000 cycles");
+    if (!bench.run_until([&] { return scrub_held; }, 1500000)) {
+      bench.fail("scrub never reached unit " + std::to_string(kHoldUnit) + " of its first PB");
       return;
     }
-    bench.on_scrub_read = nullptr;
-    bench.run_until([&] { return scrub.hit; }, 600000);
-    bench.check(host.hit, "no host program with at most one free PB: the case was not hit");
-    bench.check(scrub.hit, "no scrub program after the host's failure: the case was not hit");
-    bench.tick(60000);
+    const uint32_t scrub_lbs = bench.read_reg(THB_REG_SCRUB_LBS);
+
+    // Incompressible passes over LB 3 drain the pool to the reserve
+    hot_source(bench, 3, 5 * uint64_t{ref::kLusPerLb});
+    const bool drained = bench.run_until(
+        [&] {
+          return latest_free(bench) <= bench.drive.reserve &&
+                 (bench.status_sample() & THB_STATUS_HOST_STALL_MASK) &&
+                 bench.status_at() > bench.free_samples().back().first - 64;
+        },
+        1000000);
+    bench.check(drained, "the host never drained the pool to the reserve");
+    scrub_held = false;
+    released = true;
+    bench.report("scrub programs released with FREE_PBS " + std::to_string(latest_free(bench)));
+    bench.run_until([&] { return failure_taken; }, 400000);
+    bench.check(fault.hit, "no scrub program reached scrub's spare: the case was not hit");
+    bench.check(failure_taken, "the failed scrub program never completed");
+    bench.check(missed.empty(), "the precondition did not hold at the failure: " + missed);
+    if (!failure_taken) return;
+
+    // Nothing can refill the pool while GC's reads are held, so the rest of the
+    // LB must be dropped, apart from at most three programs already on their
+    // way to the failed PB, and scrub must still hand the LB's last LU
+    const bool lb_done = bench.run_until(
+        [&] { return bench.now() % 1000 == 0 && bench.read_reg(THB_REG_SCRUB_LBS) > scrub_lbs; },
+        200000);
+    bench.check(lb_done, "scrub did not finish its LB after the failure while GC waited");
+    bench.tick(10000);
+    unsigned to_failed = 0;
+    for (const FlashCmd& cmd : later) {
+      if ((cmd.pua >> 10) == (fault.cmd.pua >> 10)) {
+        ++to_failed;
+      } else {
+        bench.fail("scrub program of " + place(cmd.pua, 0) +
+                   " after the failure, with no PB it could have been granted");
+        break;
+      }
+    }
+    bench.check(to_failed <= 3, std::to_string(to_failed) +
+                                    " scrub programs went to the failed PB after its failure");
+    gc_held = false;
 
     finish(bench, 6000000);
+
+    // The copies of the held LB programmed before the failure committed: each
+    // such LPN ends there or in a copy made from there
+    std::map<uint64_t, std::set<std::pair<uint64_t, unsigned>>> allowed;
+    for (const Bench::Copy& copy : bench.copies()) {
+      const bool before = copy.at < fault.at && copy.stream == sys::kStreamScrub &&
+                          (copy.pua >> 10) == scrub_pbs.front() &&
+                          (copy.lpn >> ref::kPosBits) == held_lbn;
+      auto chain = allowed.find(copy.lpn);
+      const bool onward = copy.at > fault.at && chain != allowed.end() &&
+                          chain->second.count({copy.src_pua, copy.src_slot}) != 0;
+      if (before || onward) {
+        allowed[copy.lpn].insert({copy.pua, copy.slot});
+      }
+    }
+    unsigned lost = 0;
+    for (const auto& [lpn, places] : allowed) {
+      auto seen = bench.seen().find(lpn);
+      const bool kept = seen != bench.seen().end() && seen->second.mapped &&
+                        places.count({seen->second.pua, seen->second.slot}) != 0;
+      if (!kept && lost++ < 4) {
+        bench.fail(lpn_text(lpn) + ", copied by scrub before the failure, does not resolve to "
+                   "that copy or a later one");
+      }
+    }
+    bench.check(!allowed.empty(), "no scrub copy of LB " + std::to_string(held_lbn) +
+                                      " was programmed before the failure");
+    const uint32_t status = bench.read_reg(THB_REG_STATUS);
+    bench.check((status & (THB_STATUS_GC_BUSY_MASK | THB_STATUS_SCRUB_BUSY_MASK)) == 0,
+                "GC or scrub still busy at the end");
     bench.check(bench.gc_erases() >= 1, "GC erased nothing");
-    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) >= 2, "BAD_BLOCKS is below 2");
+    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) == 1, "BAD_BLOCKS is not 1");
     bench.report("scrub finished " + std::to_string(bench.read_reg(THB_REG_SCRUB_LBS)) +
-                 " LBs, GC erased " + std::to_string(bench.gc_erases()) + " PBs");
+                 " LBs, GC erased " + std::to_string(bench.gc_erases()) + " PBs, " +
+                 std::to_string(allowed.size()) + " LUs of LB " + std::to_string(held_lbn) +
+                 " copied before the failure, " + std::to_string(to_failed) +
+                 " scrub programs to the failed PB after it failed");
   });
 }
 

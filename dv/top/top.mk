@@ -18,11 +18,6 @@ TOP_EXTRA += soak_recover:5
 # lookup load, about 35 cycles per lookup against a budget of 11, and the
 # cache's on about 21%.
 TOP_KNOWN ?= power_low:1
-# gc_scrub_fail: its stimulus does not hit the case. The scrub program it fails
-# comes more than 600,000 cycles after the host's failure and with two free
-# PBs, on this build and on the one before the free-space rules, so the test
-# stops at its check that the case was hit.
-TOP_KNOWN += gc_scrub_fail:1
 # power_mix: on its 4 LBs, after the mixed trace's random overwrites, the
 # update engine's enable is high on 14.4% of cycles and the cache's on 12.8%.
 # Each overwrite at 5% load is a group of one LU into a page-mapped
