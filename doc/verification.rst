@@ -283,6 +283,10 @@ plan.
        programs and GC's OOB reads at the flash port, and its first program
        fails; the rest of the LB is dropped, the copies programmed before
        commit, and GC's fence, the host and scrub go on
+   * - requests to one LPN on a full drive
+     - ``make test-top`` (full_same_lpn): a lookup, a write and a lookup of
+       the same LPN while ``STATUS.DRIVE_FULL`` is set; the write is refused
+       and both lookups return the old location
    * - uncommitted units in a closed PB at a checkpoint (R1)
      - ``make test-top`` (ckpt_case1): a batch across the end of PB A,
        programmed and uncommitted at the checkpoint, then answered and a power

@@ -568,6 +568,93 @@ int test_format_refuse(const Args& args) {
   });
 }
 
+// Requests to one LPN while the drive is full: a write is refused without
+// entering the write path, so a lookup behind it gets the old location
+// without waiting for it, and so does one ahead of it
+int test_full_same_lpn(const Args& args) {
+  Drive drive;
+  drive.lb_count = 8;
+  drive.pb_count = 8;
+  drive.reserve = 4;
+  drive.gc_threshold = drive.reserve + 1;
+  drive.watchdog = 300000;
+  drive.max_cycles = 6000000;
+  return sys::run_bench("full_same_lpn", args, drive, [](Bench& bench) {
+    bench.write_errors.insert(kRspErrFull);
+    bench.traffic.size_delay_max = 8;
+    bench.format();
+
+    // New LPNs in order fill the drive with live LUs, so GC has nothing to gain
+    auto next = std::make_shared<uint64_t>(0);
+    const uint64_t lpns = uint64_t{bench.drive.lb_count} * ref::kLusPerLb;
+    bench.set_source(
+        [next](Bench::Ask& ask) {
+          ask.op = kWrite;
+          ask.lpn = (*next)++;
+          ask.size = 4096;
+          return true;
+        },
+        lpns);
+
+    // Past the PB from the reserve, until the refusals outnumber the writes in flight
+    bench.run_until([&] { return bench.refusals().size() >= 2 * kTags || bench.host_idle(); },
+                    5000000);
+    bench.set_source(nullptr, 0);
+    bench.drain(2000000);
+    bench.tick(20000);
+    const uint32_t status = bench.read_reg(THB_REG_STATUS);
+    bench.check(status & kStatusDriveFull, "STATUS.DRIVE_FULL is 0 after " +
+                                               std::to_string(bench.refusals().size()) +
+                                               " writes were refused");
+    if (!(status & kStatusDriveFull)) return;
+
+    // Lookup, write, lookup of each of 32 committed LPNs, all queued at once
+    const uint64_t ok_before = bench.writes_ok();
+    const size_t refused_before = bench.refusals().size();
+    const uint64_t lookups_before = bench.lookups_done();
+    const uint32_t free_pbs = bench.read_reg(THB_REG_FREE_PBS);
+    const uint64_t start = bench.now();
+    std::vector<uint64_t> chosen;
+    for (unsigned i = 0; i < 32; ++i) {
+      uint64_t lpn = 0;
+      do {
+        lpn = bench.env.random() % *next;
+      } while (!bench.committed(lpn).mapped ||
+               std::find(chosen.begin(), chosen.end(), lpn) != chosen.end());
+      chosen.push_back(lpn);
+      bench.lookup(lpn);
+      bench.write(lpn, 4096);
+      bench.lookup(lpn);
+    }
+    bench.drain(200000);
+    const uint64_t took = bench.now() - start;
+
+    // Each write refused within 16 cycles, each lookup answered from the old
+    // location, which the host model judges, and nothing moved on the drive
+    bench.check(bench.writes_ok() == ok_before,
+                std::to_string(bench.writes_ok() - ok_before) + " writes taken on a full drive");
+    bench.check(bench.refusals().size() == refused_before + chosen.size(),
+                "not every write to a full drive was refused");
+    for (size_t i = refused_before; i < bench.refusals().size(); ++i) {
+      const Bench::Refusal& refusal = bench.refusals()[i];
+      bench.check(refusal.status == kRspErrFull,
+                  "write to " + lpn_text(refusal.lpn) + " refused with " + rsp_name(refusal.status));
+      bench.check(refusal.answered - refusal.accepted <= 16,
+                  "write to " + lpn_text(refusal.lpn) + " refused " +
+                      std::to_string(refusal.answered - refusal.accepted) + " cycles after it");
+    }
+    bench.check(bench.lookups_done() == lookups_before + 2 * chosen.size(),
+                "not every lookup was answered on a full drive");
+    bench.check(bench.read_reg(THB_REG_STATUS) & kStatusDriveFull,
+                "STATUS.DRIVE_FULL fell on a drive of live LUs");
+    bench.check(bench.read_reg(THB_REG_FREE_PBS) == free_pbs, "FREE_PBS moved on a full drive");
+    bench.report(std::to_string(chosen.size()) + " LPNs looked up, written and looked up again "
+                 "on a full drive in " + std::to_string(took) + " cycles");
+    bench.set_gc_threshold(0);
+    bench.check_invariants(static_cast<unsigned>(*next));
+  });
+}
+
 // A drive whose LBs outgrow its PBs, filled with incompressible LUs until no
 // space is left: GC never relocates a victim that frees nothing, writes are
 // refused with RspErrFull, and writing resumes once GC frees a PB
