@@ -214,7 +214,11 @@ plan.
        checkpoint with GC relocations in flight (ckpt_dr5); DR6 (ckpt_dr6);
        random power cycles in a mixed run with GC, scrub and periodic
        checkpoints (ckpt_random_reset); no valid record (recover_none); a flush
-       write-back error fails the checkpoint (ckpt_flush_error)
+       write-back error fails the checkpoint (ckpt_flush_error); one LPN with
+       an answered write, a write refused ``RspErrHeap`` and a programmed
+       write not answered at the power loss (recover_err_open); units that
+       read uncorrectable at recovery counted in ``READ_UNCORR`` with its
+       interrupt (recover_unc_count)
    * - anchor record log (anchor_log)
      - 513 and more records over anchors 0 and 1 with power cut while anchor 1
        is prepared (the cut erase leaves it unreadable), during an image

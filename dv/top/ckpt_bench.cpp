@@ -648,6 +648,16 @@ std::set<uint64_t> CkptBench::possible(uint64_t lpn) const {
   return tokens;
 }
 
+std::vector<CkptBench::WriteState> CkptBench::writes_to(uint64_t lpn) const {
+  std::vector<WriteState> writes;
+  auto found = lpns_.find(lpn);
+  if (found == lpns_.end()) return writes;
+  for (const Version& version : found->second.versions) {
+    writes.push_back({version.token, version.state, version.status});
+  }
+  return writes;
+}
+
 std::optional<uint32_t> CkptBench::max_data_seq() const {
   std::optional<uint32_t> seq;
   for (const auto& [pbn, block] : flash.pbs()) {
@@ -1553,6 +1563,7 @@ bool CkptBench::run_recovery(int expect) {
   recovering_ = false;
   tick(4);
   const uint32_t irq = read_reg(THB_REG_IRQ_STATUS);
+  recovery_irq_ = irq;
   report("recovery ended after " + std::to_string(cycle_ - start) + " cycles, " +
          std::to_string(recover_reads_) + " image units read");
   const bool expect_ok = expect < 0 ? (irq & kIrqRecoverFail) == 0 : expect == 1;

@@ -252,11 +252,21 @@ class CkptBench {
   bool host_idle() const;
   unsigned outstanding() const;
   std::set<uint64_t> possible(uint64_t lpn) const;  // data an LPN may resolve to now
+  // Writes to an LPN since the last power cycle, in order: data, state (0
+  // waiting, 1 answered RspOk, 2 answered with an error) and the error status
+  struct WriteState {
+    uint64_t token = 0;
+    int state = 0;
+    unsigned status = 0;
+  };
+  std::vector<WriteState> writes_to(uint64_t lpn) const;
   uint64_t writes_ok() const { return writes_ok_; }
   uint64_t write_errors() const { return write_errors_; }
   uint64_t writes_accepted() const { return tokens_; }
   uint64_t power_cycles() const { return power_cycles_; }
   bool online() const { return online_; }
+  // IRQ_STATUS as the last recovery left it, before the bench cleared it
+  uint32_t recovery_irq() const { return recovery_irq_; }
   // Looks up every LPN that was ever written and waits for the answers, so
   // that each is judged against the writes answered before the last power cycle
   void check_answered();
@@ -429,6 +439,7 @@ class CkptBench {
   uint64_t records_issued_ = 0;
   uint64_t records_since_reset_ = 0;
   bool recovering_ = false;
+  uint32_t recovery_irq_ = 0;
   uint64_t recover_reads_ = 0;
   uint64_t gc_erases_ = 0;
   uint64_t gc_units_ = 0;

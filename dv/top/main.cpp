@@ -131,6 +131,8 @@ const Test kTests[] = {
     {"recover_w5_record", test_recover_w5_record},
     {"recover_w5_both", test_recover_w5_both},
     {"recover_err_write", test_recover_err_write},
+    {"recover_err_open", test_recover_err_open},
+    {"recover_unc_count", test_recover_unc_count},
     {"soak_recover", test_soak_recover},
     {"anchor_log", test_anchor_log},
     {"anchor_image_fail", test_anchor_image_fail},

@@ -1,6 +1,7 @@
 // Top-level tests: every answered write comes back after a power loss
 #include "tests_recovery.h"
 
+#include <map>
 #include <optional>
 #include <set>
 #include <string>
@@ -289,6 +290,63 @@ int test_recover_w3_unc0(const Args& args) {
   });
 }
 
+// Two units written since the checkpoint read uncorrectable at recovery, unit
+// 0 of one PB and a unit in mid-PB, both overwritten later so nothing is
+// lost. Recovery must read both, count its uncorrectable reads in
+// READ_UNCORR and raise the interrupt.
+int test_recover_unc_count(const Args& args) {
+  Drive drive = small_drive();
+  return run_ckpt_test("recover_unc_count", args, drive, [](CkptBench& bench) {
+    bench.format();
+    wait_ckpt_idle(bench);
+    const uint32_t generation = bench.generation();
+    sequential_writes(bench, 0, 0, 64, kPuBytes);
+    bench.drain();
+    const std::optional<uint64_t> first = unit_of_token(bench, answered_token(bench, lpn_of(0, 0)));
+    sequential_writes(bench, 1, 0, 64, kPuBytes);
+    bench.drain();
+    const std::optional<uint64_t> middle =
+        unit_of_token(bench, answered_token(bench, lpn_of(1, 25)));
+    sequential_writes(bench, 0, 0, 4, kPuBytes);
+    sequential_writes(bench, 1, 20, 10, kPuBytes);
+    bench.settle();
+    if (!first || (*first & 1023) != 0 || !middle || (*middle & 1023) == 0) {
+      bench.fail("the first writes of LB 0 and LB 1 are not at unit 0 and in mid-PB");
+      throw TestAbort{};
+    }
+    bench.check(unit_of_token(bench, answered_token(bench, lpn_of(0, 0))) != first &&
+                    unit_of_token(bench, answered_token(bench, lpn_of(1, 25))) != middle,
+                "the rewrites did not move the LPNs");
+    bench.check(bench.flash.make_unreadable(*first), "unit 0 not programmed");
+    bench.check(bench.flash.make_unreadable(*middle), "the unit in mid-PB not programmed");
+    bench.report(place(*first, 0) + " and " + place(*middle, 0) + " read uncorrectable");
+
+    // Uncorrectable reads of recovery as the flash port shows them
+    std::map<uint64_t, unsigned> failed_reads;
+    bench.on_completion = [&](const FlashCmd& cmd, unsigned status, const uint32_t*) {
+      if ((cmd.id >> 6) == kClientCkpt && cmd.op == kFlashReadOob &&
+          status == kFlashUncorrectable) {
+        ++failed_reads[cmd.pua];
+      }
+    };
+    power_loss(bench, generation);
+    bench.on_completion = nullptr;
+    unsigned reads = 0;
+    for (const auto& [pua, count] : failed_reads) reads += count;
+    const uint32_t counted = bench.read_reg(THB_REG_READ_UNCORR);
+    bench.check(failed_reads.count(*first) != 0 && failed_reads.count(*middle) != 0,
+                "recovery did not read both unreadable units");
+    bench.check(counted == reads, "READ_UNCORR " + std::to_string(counted) + " after recovery, " +
+                                      std::to_string(reads) + " uncorrectable reads at the port");
+    bench.report("READ_UNCORR " + std::to_string(counted) + ", " + place(*first, 0) + " read " +
+                 std::to_string(failed_reads[*first]) + " times, " + place(*middle, 0) + " " +
+                 std::to_string(failed_reads[*middle]) + " times");
+    bench.check(bench.recovery_irq() & THB_IRQ_READ_UNCORR_MASK,
+                "IRQ_STATUS.READ_UNCORR not set by the recovery");
+    bench.check_invariants();
+  });
+}
+
 // A host write answered with an error (heap exhausted) keeps the LPN's old
 // mapping until a power loss, and after recovery the LPN shows that mapping or
 // the failed write
@@ -315,6 +373,112 @@ int test_recover_err_write(const Args& args) {
     bench.settle();
     power_loss(bench, generation);
     bench.accept_write_errors = false;
+    bench.check_invariants();
+  });
+}
+
+// The example of "Power loss" in doc/interface.rst on one LPN: write A is
+// answered RspOk, write B RspErrHeap, and write C is programmed but not
+// answered at the power loss. After recovery a lookup may return A, B or C
+// and nothing else.
+int test_recover_err_open(const Args& args) {
+  Drive drive;
+  drive.lb_count = 32;
+  drive.pb_count = 12;
+  drive.heap_size = 16384;
+  return run_ckpt_test("recover_err_open", args, drive, [](CkptBench& bench) {
+    bench.accept_write_errors = true;
+    bench.traffic.size_tiny = 0.6;
+    bench.traffic.size_medium = 0.4;
+    bench.format();
+    wait_ckpt_idle(bench);
+    const uint32_t generation = bench.generation();
+    const uint64_t lpn = lpn_of(0, 5);
+
+    // A, then LBs 1 to 31 written at random until the heap runs out
+    bench.write(lpn, kPuBytes);
+    bench.drain();
+    bench.set_source(
+        [&bench](CkptBench::Ask& ask) {
+          ask.op = kWrite;
+          ask.lpn = lpn_of(1 + static_cast<uint32_t>(bench.env.random() % 31),
+                           static_cast<unsigned>(bench.env.random() % ref::kLusPerLb));
+          return true;
+        },
+        1500);
+    bench.drain();
+    if (bench.write_errors() == 0) {
+      bench.fail("the heap never ran out");
+      throw TestAbort{};
+    }
+
+    // B: waves of 64 scattered LUs of LB 0 with the LPN among them grow the
+    // descriptor until its group is refused
+    auto last = [&bench, lpn] { return bench.writes_to(lpn).back(); };
+    std::set<unsigned> used{5};
+    for (unsigned wave = 0; wave < 8 && !(last().state == 2); ++wave) {
+      bench.write(lpn);
+      for (unsigned i = 0; i < 63; ++i) {
+        unsigned p = 0;
+        do {
+          p = static_cast<unsigned>(bench.env.random() % ref::kLusPerLb);
+        } while (!used.insert(p).second);
+        bench.write(lpn_of(0, p));
+      }
+      bench.drain();
+    }
+    const std::vector<CkptBench::WriteState> before = bench.writes_to(lpn);
+    uint64_t token_a = 0;
+    for (const CkptBench::WriteState& write : before) {
+      if (write.state == 1) token_a = write.token;
+    }
+    const CkptBench::WriteState write_b = before.back();
+    bench.check(token_a != 0, "no write of " + lpn_text(lpn) + " was answered RspOk");
+    if (write_b.state != 2 || write_b.status != kRspErrHeap) {
+      bench.fail("no write of " + lpn_text(lpn) + " was refused with RspErrHeap after one "
+                 "answered RspOk: the case was not hit");
+      throw TestAbort{};
+    }
+
+    // C goes out in one batch with a write of the next LPN, whose program is
+    // held, so C is programmed and never answered
+    const uint64_t other = lpn + 1;
+    auto holds = [](const FlashCmd& cmd, uint64_t target) {
+      if (!host_program(cmd)) return false;
+      for (unsigned slot = 0; slot < cmd.oob.count && slot < 8; ++slot) {
+        if (cmd.oob.slots[slot].lpn == target) return true;
+      }
+      return false;
+    };
+    bool programmed = false;
+    bool held = false;
+    bench.flash.set_hold([&](const FlashCmd& cmd) { return holds(cmd, other); });
+    bench.on_command = [&](const FlashCmd& cmd) { held = held || holds(cmd, other); };
+    bench.on_completion = [&](const FlashCmd& cmd, unsigned status, const uint32_t*) {
+      programmed = programmed || (holds(cmd, lpn) && status == kFlashOk);
+    };
+    bench.write(lpn, kPuBytes);
+    bench.write(other, kPuBytes);
+    bench.run_until([&] { return programmed && held; }, 100000);
+    bench.tick(2000);
+    bench.on_command = nullptr;
+    bench.on_completion = nullptr;
+    const CkptBench::WriteState write_c = bench.writes_to(lpn).back();
+    bench.check(programmed, "write C was not programmed");
+    bench.check(held, "the program of the write beside C never reached the flash");
+    bench.check(write_c.state == 0, "write C was answered before the power loss");
+
+    // The held program is cut by the power loss
+    bench.flash.set_hold(nullptr);
+    bench.accept_write_errors = false;
+    power_loss(bench, generation);
+    const std::set<uint64_t> seen = bench.possible(lpn);
+    const uint64_t token = seen.size() == 1 ? *seen.begin() : 0;
+    const char* name = token == token_a   ? "A (RspOk)"
+                       : token == write_b.token ? "B (RspErrHeap)"
+                       : token == write_c.token ? "C (not answered)"
+                                                : "none of them";
+    bench.report(lpn_text(lpn) + " resolves to " + name + " after recovery");
     bench.check_invariants();
   });
 }
