@@ -637,8 +637,8 @@ int test_full_same_lpn(const Args& args) {
                 "not every write to a full drive was refused");
     for (size_t i = refused_before; i < bench.refusals().size(); ++i) {
       const Bench::Refusal& refusal = bench.refusals()[i];
-      bench.check(refusal.status == kRspErrFull,
-                  "write to " + lpn_text(refusal.lpn) + " refused with " + rsp_name(refusal.status));
+      bench.check(refusal.status == kRspErrFull, "write to " + lpn_text(refusal.lpn) +
+                                                     " refused with " + rsp_name(refusal.status));
       bench.check(refusal.answered - refusal.accepted <= 16,
                   "write to " + lpn_text(refusal.lpn) + " refused " +
                       std::to_string(refusal.answered - refusal.accepted) + " cycles after it");
