@@ -287,6 +287,10 @@ plan.
        programs and GC's OOB reads at the flash port, and its first program
        fails; the rest of the LB is dropped, the copies programmed before
        commit, and GC's fence, the host and scrub go on
+   * - writes at the edges of ``STATUS.DRIVE_FULL``
+     - ``make test-top`` (full_edge): ``STATUS`` read back to back while the
+       drive fills and frees; each write must see the value of the cycle
+       before its transfer
    * - requests to one LPN on a full drive
      - ``make test-top`` (full_same_lpn): a lookup, a write and a lookup of
        the same LPN while ``STATUS.DRIVE_FULL`` is set; the write is refused

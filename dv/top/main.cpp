@@ -98,6 +98,7 @@ const Test kTests[] = {
     {"format_refuse", test_format_refuse},
     {"drive_full", test_drive_full},
     {"full_same_lpn", test_full_same_lpn},
+    {"full_edge", test_full_edge},
     {"gc_oob_unc", test_gc_oob_unc},
     {"gc_lookup_err", test_gc_lookup_err},
     {"cache_wr_refuse", test_cache_wr_refuse},

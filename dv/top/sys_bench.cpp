@@ -494,6 +494,7 @@ void SysBench::response(unsigned tag_index, unsigned status, uint64_t pua, unsig
       version->at = cycle_;
       refusals_.push_back({tag.lpn, status, version->accepted, cycle_});
     }
+    write_answers_.push_back({tag.lpn, status, version->accepted, cycle_});
     for (size_t i = pending_.size(); i-- > 0;) {
       if (pending_[i].lpn == tag.lpn) judge(i);
     }
@@ -833,9 +834,9 @@ void SysBench::check_erase(uint64_t pb) {
 void SysBench::apb_drive() {
   if (apb_ == Apb::kIdle && polling_ && !in_reset_) {
     apb_write_ = false;
-    apb_addr_ = poll_status_ && !free_samples_.empty() && free_samples_.back().first > status_at_
-                    ? THB_REG_STATUS
-                    : THB_REG_FREE_PBS;
+    const bool free_newer = !free_samples_.empty() && free_samples_.back().first > status_at_;
+    apb_addr_ = poll_status_only_ || (poll_status_ && free_newer) ? THB_REG_STATUS
+                                                                  : THB_REG_FREE_PBS;
     apb_ = Apb::kSetup;
     poll_active_ = true;
   }
@@ -874,6 +875,7 @@ void SysBench::apb_sample() {
       if (apb_addr_ == THB_REG_STATUS) {
         status_at_ = cycle_;
         status_sample_ = apb_rdata_;
+        if (poll_status_only_) status_samples_.push_back({cycle_, apb_rdata_});
       } else {
         free_samples_.push_back({cycle_, apb_rdata_});
       }

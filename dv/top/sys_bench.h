@@ -157,10 +157,17 @@ class SysBench {
   // FREE_PBS read back to back in the background while no other access runs
   void poll_free_pbs(bool on) { polling_ = on; }
   const std::vector<std::pair<uint64_t, uint32_t>>& free_samples() const { return free_samples_; }
-  // With it, the background reads take STATUS and FREE_PBS in turn
-  void poll_status(bool on) { poll_status_ = on; }
+  // With it, the background reads take STATUS and FREE_PBS in turn, or STATUS
+  // alone. A sample's cycle is the one after the read's setup cycle.
+  void poll_status(bool on, bool only = false) {
+    poll_status_ = on;
+    poll_status_only_ = on && only;
+  }
   uint32_t status_sample() const { return status_sample_; }
   uint64_t status_at() const { return status_at_; }
+  const std::vector<std::pair<uint64_t, uint32_t>>& status_samples() const {
+    return status_samples_;
+  }
 
   // Host
   void write(uint64_t lpn, unsigned size = 0, bool front = false);
@@ -200,6 +207,8 @@ class SysBench {
   std::set<unsigned> lookup_errors;  // besides RspOk and RspUnmapped
   uint64_t lookup_errors_seen() const { return lookup_errors_seen_; }
   const std::vector<Refusal>& refusals() const { return refusals_; }
+  // Every write answered, RspOk or not, in the order of the answers
+  const std::vector<Refusal>& write_answers() const { return write_answers_; }
 
   // What the flash port showed. before_command sees a command before the flash
   // model takes it, so it can arm a fault for that very command.
@@ -316,6 +325,7 @@ class SysBench {
   uint64_t writes_ok_ = 0;
   uint64_t lookups_done_ = 0;
   std::vector<Refusal> refusals_;
+  std::vector<Refusal> write_answers_;
   uint64_t lookup_errors_seen_ = 0;
   int last_tag_ = -1;
   uint64_t fenced_ = 0;
@@ -363,6 +373,8 @@ class SysBench {
   bool poll_active_ = false;
   std::vector<std::pair<uint64_t, uint32_t>> free_samples_;
   bool poll_status_ = false;
+  bool poll_status_only_ = false;
+  std::vector<std::pair<uint64_t, uint32_t>> status_samples_;
   uint32_t status_sample_ = 0;
   uint64_t status_at_ = 0;
 };

@@ -655,6 +655,112 @@ int test_full_same_lpn(const Args& args) {
   });
 }
 
+// Writes taken around the cycles in which STATUS.DRIVE_FULL is set and
+// clears see the value of the cycle before their transfer. STATUS is read
+// back to back all through, so every other cycle's value is known, and each
+// write whose previous cycle was read must be refused exactly when that read
+// showed DRIVE_FULL.
+int test_full_edge(const Args& args) {
+  Drive drive;
+  drive.lb_count = 8;
+  drive.pb_count = 6;
+  drive.reserve = kMinReserve;
+  drive.gc_threshold = kMinReserve + 1;
+  drive.watchdog = 300000;
+  drive.max_cycles = 4000000;
+  return sys::run_bench("full_edge", args, drive, [](Bench& bench) {
+    bench.write_errors.insert(kRspErrFull);
+    bench.traffic.size_delay_max = 8;
+    bench.format();
+    for (uint32_t lbn = 0; lbn < 2; ++lbn) {
+      for (unsigned p = 0; p < ref::kLusPerLb; ++p) bench.write(lpn_of(lbn, p), 4096);
+    }
+    bench.drain(3000000);
+
+    // New LUs of LBs 2 to 7, each followed by an overwrite of LB 0, so that
+    // the drive fills and GC can then free PBs again
+    auto next = std::make_shared<uint64_t>(0);
+    bench.set_source(
+        [next](Bench::Ask& ask) {
+          const uint64_t index = (*next)++;
+          ask.op = kWrite;
+          ask.size = 4096;
+          ask.lpn = index % 2 == 0 ? lpn_of(2, 0) + index / 2
+                                   : lpn_of(0, static_cast<unsigned>((index / 2) % ref::kLusPerLb));
+          return true;
+        },
+        8 * uint64_t{ref::kLusPerLb});
+    bench.poll_free_pbs(true);
+    bench.poll_status(true, true);
+    bench.run_until([&] { return bench.host_idle(); }, 3500000);
+
+    // Then overwrites of LB 0 alone, which GC can make room for, so the full
+    // periods end while refused writes come and go at full rate
+    hot_source(bench, 0, 4 * uint64_t{ref::kLusPerLb});
+    bench.run_until([&] { return bench.host_idle(); }, 3500000);
+    bench.poll_free_pbs(false);
+    bench.poll_status(false);
+    bench.drain(200000);
+
+    // Each write against the read of the cycle before its transfer
+    const std::vector<std::pair<uint64_t, uint32_t>>& samples = bench.status_samples();
+    auto full_at = [&samples](uint64_t cycle) -> int {
+      auto found = std::lower_bound(samples.begin(), samples.end(),
+                                    std::make_pair(cycle, uint32_t{0}));
+      if (found == samples.end() || found->first != cycle) return -1;
+      return (found->second & kStatusDriveFull) != 0;
+    };
+    unsigned judged = 0;
+    unsigned wrong = 0;
+    unsigned at_set = 0;
+    unsigned at_clear = 0;
+    for (const Bench::Refusal& answer : bench.write_answers()) {
+      const int full = full_at(answer.accepted);
+      if (full < 0) continue;
+      ++judged;
+      const bool refused = answer.status == kRspErrFull;
+      if (refused != (full == 1) && wrong++ < 4) {
+        std::string around;
+        for (uint64_t cycle = answer.accepted - 8; cycle <= answer.accepted + 8; cycle += 2) {
+          const int value = full_at(cycle);
+          around += value < 0 ? "?" : std::to_string(value);
+        }
+        bench.fail("write to " + lpn_text(answer.lpn) + " taken at cycle " +
+                   std::to_string(answer.accepted) + " answered " + rsp_name(answer.status) +
+                   " with STATUS.DRIVE_FULL " + std::to_string(full) +
+                   " the cycle before (reads of every other cycle around it " + around + ")");
+      }
+      for (uint64_t back = 2; back <= 4; back += 2) {
+        const int before = full_at(answer.accepted - back);
+        if (before >= 0 && before != full) {
+          at_set += full == 1;
+          at_clear += full == 0;
+          break;
+        }
+      }
+    }
+    unsigned sets = 0;
+    unsigned clears = 0;
+    for (size_t i = 1; i < samples.size(); ++i) {
+      const bool was = samples[i - 1].second & kStatusDriveFull;
+      const bool is = samples[i].second & kStatusDriveFull;
+      sets += !was && is;
+      clears += was && !is;
+    }
+    bench.report(std::to_string(samples.size()) + " reads of STATUS, DRIVE_FULL set " +
+                 std::to_string(sets) + " times and cleared " + std::to_string(clears) + ", " +
+                 std::to_string(judged) + " writes judged, " + std::to_string(at_set) +
+                 " of them within 4 cycles of a set and " + std::to_string(at_clear) +
+                 " of a clear");
+    bench.check(sets != 0 && clears != 0, "STATUS.DRIVE_FULL was not both set and cleared");
+    bench.check(at_set != 0 && at_clear != 0,
+                "no write was taken within 4 cycles of both edges: the case was not hit");
+    bench.check(!bench.refusals().empty(), "no write was refused");
+    bench.set_gc_threshold(0);
+    bench.check_invariants();
+  });
+}
+
 // A drive whose LBs outgrow its PBs, filled with incompressible LUs until no
 // space is left: GC never relocates a victim that frees nothing, writes are
 // refused with RspErrFull, and writing resumes once GC frees a PB

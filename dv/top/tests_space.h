@@ -13,6 +13,7 @@ int test_gc_scrub_fail(const Args& args);
 int test_format_refuse(const Args& args);
 int test_drive_full(const Args& args);
 int test_full_same_lpn(const Args& args);
+int test_full_edge(const Args& args);
 int test_gc_oob_unc(const Args& args);
 int test_gc_lookup_err(const Args& args);
 int test_cache_wr_refuse(const Args& args);

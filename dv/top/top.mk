@@ -28,6 +28,10 @@ TOP_KNOWN += power_mix:1
 # On seeds 1 to 3 the update engine's enable is high on 14.1% to 15.6% of
 # cycles and the cache's on 13.0% to 14.1%.
 TOP_KNOWN += power_steady:1
+# full_edge: a write taken in the cycle in which STATUS.DRIVE_FULL sets or
+# clears sees the new value, where doc/interface.rst says it sees the value of
+# the cycle before; one or two writes at the edges on each of seeds 1 to 3.
+TOP_KNOWN += full_edge:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -52,7 +56,7 @@ TOP_TESTS := ckpt_random_reset ckpt_case1 ckpt_dr6 ckpt_dr5 $(TOP_TESTS) ckpt_re
   ckpt_after ckpt_basic ckpt_flush_error recover_none
 TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race scrub_basic \
   scrub_partial $(TOP_TESTS)
-TOP_TESTS := w4_gc w4_scrub drive_full full_same_lpn w4_host cache_wr_refuse gc_oob_unc format_refuse \
+TOP_TESTS := w4_gc w4_scrub drive_full full_same_lpn full_edge w4_host cache_wr_refuse gc_oob_unc format_refuse \
   gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
 TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_erase_fail \
   anchor_unc anchor_suspect anchor_space_rule anchor_lend $(TOP_TESTS)
