@@ -319,7 +319,7 @@ of the cycles. Every run is held to the target, the short 4-LB runs of the
 suite as much as the 64-LB run, so a pass on 64 LBs does not make up for a
 miss on 4.
 
-``power_steady`` measures the target the way the customer does. The drive has
+``power_steady`` is the acceptance measurement of the target. The drive has
 ``LB_COUNT`` 4, ``PB_COUNT`` 16, ``RESERVE`` 2 and ``BATCH_TIMEOUT`` 256,
 checkpoints and scrub are off, and the other configuration registers keep
 their reset values (``GC_THRESHOLD`` and ``TS_PRESCALE`` 0). Every port is

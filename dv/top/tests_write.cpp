@@ -844,7 +844,7 @@ int test_power_mix(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------
-// Clock enables at 5% load, as the customer measures them
+// Clock enables at 5% load, the acceptance measurement
 // ---------------------------------------------------------------------------
 
 int test_power_steady(const Args& args) {

@@ -24,7 +24,7 @@ TOP_KNOWN ?= power_low:1
 # descriptor, about 200 enabled cycles of the update engine where 10% of the
 # window allows about 140.
 TOP_KNOWN += power_mix:1
-# power_steady: the power target as the customer measures it, 4 LBs on 16 PBs.
+# power_steady: the acceptance measurement of the power target, 4 LBs on 16 PBs.
 # On seeds 1 to 3 the update engine's enable is high on 14.1% to 15.6% of
 # cycles and the cache's on 13.0% to 14.1%.
 TOP_KNOWN += power_steady:1
