@@ -309,7 +309,7 @@ int test_gc_scrub_fail(const Args& args) {
   drive.gc_threshold = 0;
   drive.watchdog = 300000;
   drive.max_cycles = 3000000;
-  return sys::run_bench("gc_scrub_fail", args, drive, [&drive](Bench& bench) {
+  return sys::run_bench("gc_scrub_fail", args, drive, [](Bench& bench) {
     bench.traffic.size_delay_max = 8;
     bench.format();
 
