@@ -1,7 +1,9 @@
 // Top-level tests of the free pool, the reserve and drives that run out of space
 #include "tests_space.h"
 
+#include <algorithm>
 #include <functional>
+#include <map>
 #include <memory>
 #include <set>
 #include <string>
@@ -293,73 +295,196 @@ int test_w4_scrub(const Args& args) {
   });
 }
 
-// Two demands on the last free PB inside one GC victim: a host program fails
-// with one PB left, its replacement may take that PB, and then a scrub program
-// fails. The scrub copies are dropped rather than wait for a PB, so GC's fence
-// goes on and the host, GC and scrub all finish.
+// Scrub's spare PB opens with the pool at the reserve and the host waiting, and
+// its first program fails. The rest of the scrub batch must be dropped rather
+// than wait for a PB, so GC's fence goes on and host, GC and scrub all finish.
+// We hold scrub's programs near the end of its first PB until the host has
+// drained the pool, and GC's OOB reads until the failure has been taken, so
+// that no erase can refill the pool in between.
 int test_gc_scrub_fail(const Args& args) {
   Drive drive;
   drive.lb_count = 8;
   drive.pb_count = 10;
   drive.reserve = 3;
+  drive.gc_threshold = 0;
   drive.watchdog = 300000;
-  drive.max_cycles = 1200000;
-  return sys::run_bench("gc_scrub_fail", args, drive, [&args, &drive](Bench& bench) {
-    ref::CompSizes sizes(args.seed + 500);
+  drive.max_cycles = 3000000;
+  return sys::run_bench("gc_scrub_fail", args, drive, [](Bench& bench) {
+    bench.traffic.size_delay_max = 8;
     bench.format();
-    write_cold(bench, 0, 3, sizes);
+
+    // Five LUs in two PUs, so a scrubbed LB takes about 410 units and the
+    // third one crosses the end of scrub's first PB
+    const unsigned cold_sizes[] = {1300, 1300, 1300, 2000, 2000};
+    std::vector<uint64_t> cold;
+    for (uint32_t lbn = 0; lbn < 3; ++lbn) {
+      for (unsigned p = 0; p < ref::kLusPerLb; ++p) cold.push_back(lpn_of(lbn, p));
+    }
+    for (size_t i = cold.size() - 1; i > 0; --i) {
+      std::swap(cold[i], cold[bench.env.random() % (i + 1)]);
+    }
+    for (uint64_t lpn : cold) bench.write(lpn, cold_sizes[(lpn & (ref::kLusPerLb - 1)) % 5]);
     bench.drain(3000000);
     bench.settle(2000, 200000);
 
-    // From the scrub's first read, incompressible passes over LB 3 drain the pool
-    bool started = false;
-    bench.on_scrub_read = [&](const FlashCmd&) {
-      if (started) return;
-      started = true;
-      hot_source(bench, 3, 5 * uint64_t{ref::kLusPerLb});
+    // Hold points
+    constexpr unsigned kHoldUnit = 960;
+    std::vector<uint64_t> scrub_pbs;
+    bool scrub_held = false;
+    bool gc_held = false;
+    bool released = false;
+    auto scrub_program = [](const FlashCmd& cmd) {
+      return cmd.op == kFlashProgram && (cmd.id >> 6) == sys::kClientPacker &&
+             cmd.oob.stream == sys::kStreamScrub;
     };
+    bench.flash.set_hold([&](const FlashCmd& cmd) {
+      if (gc_held && (cmd.id >> 6) == sys::kClientGc && cmd.op == kFlashReadOob) return true;
+      return scrub_held && scrub_program(cmd) && (cmd.pua >> 10) == scrub_pbs.front() &&
+             (cmd.pua & 1023) >= kHoldUnit;
+    });
 
-    // The first host program with at most one free PB fails, then the next
-    // scrub program fails
-    ProgramFault host;
-    ProgramFault scrub;
-    host.stream = sys::kStreamHost;
-    scrub.stream = sys::kStreamScrub;
+    // The first program into scrub's spare fails. The precondition is judged
+    // from the background reads of FREE_PBS and STATUS.
+    ProgramFault fault;
+    fault.stream = sys::kStreamScrub;
+    std::string missed;
+    std::vector<FlashCmd> later;
+    uint64_t held_lbn = 0;
     bench.before_command = [&](const FlashCmd& cmd) {
-      if (cmd.op != kFlashProgram || (cmd.id >> 6) != sys::kClientPacker) return;
-      ProgramFault* fault = nullptr;
-      if (!host.hit && cmd.oob.stream == host.stream && latest_free(bench) <= 1 &&
-          (cmd.pua & 1023) >= 8) {
-        fault = &host;
-      } else if (host.hit && !scrub.hit && cmd.oob.stream == scrub.stream) {
-        fault = &scrub;
+      if (!scrub_program(cmd)) return;
+      const uint64_t pb = cmd.pua >> 10;
+      if (std::find(scrub_pbs.begin(), scrub_pbs.end(), pb) == scrub_pbs.end()) {
+        scrub_pbs.push_back(pb);
       }
-      if (fault == nullptr) return;
+      if (fault.hit) {
+        later.push_back(cmd);
+        return;
+      }
+      if (!scrub_held && !released && scrub_pbs.size() == 1 && (cmd.pua & 1023) >= kHoldUnit) {
+        scrub_held = true;
+        gc_held = true;
+        held_lbn = cmd.oob.slots[0].lpn >> ref::kPosBits;
+        bench.report("scrub programs of PB " + std::to_string(pb) + " held from " +
+                     place(cmd.pua, 0) + ", LB " +
+                     std::to_string(cmd.oob.slots[0].lpn >> ref::kPosBits));
+      }
+      if (!released || scrub_pbs.size() < 2 || pb != scrub_pbs[1]) return;
+      const uint32_t free_pbs = latest_free(bench);
+      const uint64_t free_age = bench.free_samples().empty()
+                                    ? ~uint64_t{0}
+                                    : bench.now() - bench.free_samples().back().first;
+      const uint64_t status_age = bench.now() - bench.status_at();
+      if (free_pbs > bench.drive.reserve || free_age > 64) {
+        missed = "FREE_PBS " + std::to_string(free_pbs) + " read " + std::to_string(free_age) +
+                 " cycles before, above the reserve";
+      } else if (!(bench.status_sample() & THB_STATUS_HOST_STALL_MASK) || status_age > 64) {
+        missed = "the host was not waiting at the reserve";
+      } else if ((cmd.pua & 1023) != 0) {
+        missed = "scrub's spare was opened before the failure at " + place(cmd.pua, 0);
+      }
       bench.flash.fail_program_at(cmd.pua);
-      fault->hit = true;
-      fault->cmd = cmd;
-      fault->at = bench.now();
-      bench.report("stream " + std::to_string(fault->stream) + " program of " +
-                   place(cmd.pua, 0) + " fails, FREE_PBS " + std::to_string(latest_free(bench)));
+      fault.hit = true;
+      fault.cmd = cmd;
+      fault.at = bench.now();
+      bench.report("scrub program of " + place(cmd.pua, 0) + " in its spare fails, FREE_PBS " +
+                   std::to_string(free_pbs) + (missed.empty() ? "" : ", " + missed));
+    };
+    bool failure_taken = false;
+    bench.on_completion = [&](const FlashCmd& cmd, unsigned status) {
+      if (fault.hit && cmd.pua == fault.cmd.pua && cmd.op == kFlashProgram) {
+        failure_taken = true;
+        bench.check(status == kFlashProgramFail, "the failed scrub program completed with status " +
+                                                     std::to_string(status));
+      }
     };
     bench.poll_free_pbs(true);
+    bench.poll_status(true);
     bench.set_scrub(32, 64, 256);
-    bench.set_gc_threshold(drive.reserve + 2);
-    if (!bench.run_until([&] { return started; }, 1000000)) {
-      bench.fail("scrub read nothing within 1,000,000 cycles");
+    if (!bench.run_until([&] { return scrub_held; }, 1500000)) {
+      bench.fail("scrub never reached unit " + std::to_string(kHoldUnit) + " of its first PB");
       return;
     }
-    bench.on_scrub_read = nullptr;
-    bench.run_until([&] { return scrub.hit; }, 600000);
-    bench.check(host.hit, "no host program with at most one free PB: the case was not hit");
-    bench.check(scrub.hit, "no scrub program after the host's failure: the case was not hit");
-    bench.tick(60000);
+    const uint32_t scrub_lbs = bench.read_reg(THB_REG_SCRUB_LBS);
+
+    // Incompressible passes over LB 3 drain the pool to the reserve
+    hot_source(bench, 3, 5 * uint64_t{ref::kLusPerLb});
+    const bool drained = bench.run_until(
+        [&] {
+          return latest_free(bench) <= bench.drive.reserve &&
+                 (bench.status_sample() & THB_STATUS_HOST_STALL_MASK) &&
+                 bench.status_at() > bench.free_samples().back().first - 64;
+        },
+        1000000);
+    bench.check(drained, "the host never drained the pool to the reserve");
+    scrub_held = false;
+    released = true;
+    bench.report("scrub programs released with FREE_PBS " + std::to_string(latest_free(bench)));
+    bench.run_until([&] { return failure_taken; }, 400000);
+    bench.check(fault.hit, "no scrub program reached scrub's spare: the case was not hit");
+    bench.check(failure_taken, "the failed scrub program never completed");
+    bench.check(missed.empty(), "the precondition did not hold at the failure: " + missed);
+    if (!failure_taken) return;
+
+    // Nothing can refill the pool while GC's reads are held, so the rest of the
+    // LB must be dropped, apart from at most three programs already on their
+    // way to the failed PB, and scrub must still hand the LB's last LU
+    const bool lb_done = bench.run_until(
+        [&] { return bench.now() % 1000 == 0 && bench.read_reg(THB_REG_SCRUB_LBS) > scrub_lbs; },
+        200000);
+    bench.check(lb_done, "scrub did not finish its LB after the failure while GC waited");
+    bench.tick(10000);
+    unsigned to_failed = 0;
+    for (const FlashCmd& cmd : later) {
+      if ((cmd.pua >> 10) == (fault.cmd.pua >> 10)) {
+        ++to_failed;
+      } else {
+        bench.fail("scrub program of " + place(cmd.pua, 0) +
+                   " after the failure, with no PB it could have been granted");
+        break;
+      }
+    }
+    bench.check(to_failed <= 3, std::to_string(to_failed) +
+                                    " scrub programs went to the failed PB after its failure");
+    gc_held = false;
 
     finish(bench, 6000000);
+
+    // The copies of the held LB programmed before the failure committed: each
+    // such LPN ends there or in a copy made from there
+    std::map<uint64_t, std::set<std::pair<uint64_t, unsigned>>> allowed;
+    for (const Bench::Copy& copy : bench.copies()) {
+      const bool before = copy.at < fault.at && copy.stream == sys::kStreamScrub &&
+                          (copy.pua >> 10) == scrub_pbs.front() &&
+                          (copy.lpn >> ref::kPosBits) == held_lbn;
+      auto chain = allowed.find(copy.lpn);
+      const bool onward = copy.at > fault.at && chain != allowed.end() &&
+                          chain->second.count({copy.src_pua, copy.src_slot}) != 0;
+      if (before || onward) {
+        allowed[copy.lpn].insert({copy.pua, copy.slot});
+      }
+    }
+    unsigned lost = 0;
+    for (const auto& [lpn, places] : allowed) {
+      auto seen = bench.seen().find(lpn);
+      const bool kept = seen != bench.seen().end() && seen->second.mapped &&
+                        places.count({seen->second.pua, seen->second.slot}) != 0;
+      if (!kept && lost++ < 4) {
+        bench.fail(lpn_text(lpn) + ", copied by scrub before the failure, does not resolve to "
+                   "that copy or a later one");
+      }
+    }
+    bench.check(!allowed.empty(), "no scrub copy of LB " + std::to_string(held_lbn) +
+                                      " was programmed before the failure");
+    const uint32_t status = bench.read_reg(THB_REG_STATUS);
+    bench.check((status & (THB_STATUS_GC_BUSY_MASK | THB_STATUS_SCRUB_BUSY_MASK)) == 0,
+                "GC or scrub still busy at the end");
     bench.check(bench.gc_erases() >= 1, "GC erased nothing");
-    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) >= 2, "BAD_BLOCKS is below 2");
+    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) == 1, "BAD_BLOCKS is not 1");
     bench.report("scrub finished " + std::to_string(bench.read_reg(THB_REG_SCRUB_LBS)) +
-                 " LBs, GC erased " + std::to_string(bench.gc_erases()) + " PBs");
+                 " LBs, GC erased " + std::to_string(bench.gc_erases()) + " PBs, " +
+                 std::to_string(allowed.size()) + " LUs of LB " + std::to_string(held_lbn) +
+                 " copied before the failure, " + std::to_string(to_failed) +
+                 " scrub programs to the failed PB after it failed");
   });
 }
 
@@ -439,6 +564,199 @@ int test_format_refuse(const Args& args) {
                 "STATUS.CFG_ERR still set after a legal format");
     for (unsigned p = 0; p < 64; ++p) bench.write(lpn_of(0, p));
     bench.drain(400000);
+    bench.check_invariants();
+  });
+}
+
+// Requests to one LPN while the drive is full: a write is refused without
+// entering the write path, so a lookup behind it gets the old location
+// without waiting for it, and so does one ahead of it
+int test_full_same_lpn(const Args& args) {
+  Drive drive;
+  drive.lb_count = 8;
+  drive.pb_count = 8;
+  drive.reserve = 4;
+  drive.gc_threshold = drive.reserve + 1;
+  drive.watchdog = 300000;
+  drive.max_cycles = 6000000;
+  return sys::run_bench("full_same_lpn", args, drive, [](Bench& bench) {
+    bench.write_errors.insert(kRspErrFull);
+    bench.traffic.size_delay_max = 8;
+    bench.format();
+
+    // New LPNs in order fill the drive with live LUs, so GC has nothing to gain
+    auto next = std::make_shared<uint64_t>(0);
+    const uint64_t lpns = uint64_t{bench.drive.lb_count} * ref::kLusPerLb;
+    bench.set_source(
+        [next](Bench::Ask& ask) {
+          ask.op = kWrite;
+          ask.lpn = (*next)++;
+          ask.size = 4096;
+          return true;
+        },
+        lpns);
+
+    // Past the PB from the reserve, until the refusals outnumber the writes in flight
+    bench.run_until([&] { return bench.refusals().size() >= 2 * kTags || bench.host_idle(); },
+                    5000000);
+    bench.set_source(nullptr, 0);
+    bench.drain(2000000);
+    bench.tick(20000);
+    const uint32_t status = bench.read_reg(THB_REG_STATUS);
+    bench.check(status & kStatusDriveFull, "STATUS.DRIVE_FULL is 0 after " +
+                                               std::to_string(bench.refusals().size()) +
+                                               " writes were refused");
+    if (!(status & kStatusDriveFull)) return;
+
+    // Lookup, write, lookup of each of 32 committed LPNs, all queued at once
+    const uint64_t ok_before = bench.writes_ok();
+    const size_t refused_before = bench.refusals().size();
+    const uint64_t lookups_before = bench.lookups_done();
+    const uint32_t free_pbs = bench.read_reg(THB_REG_FREE_PBS);
+    const uint64_t start = bench.now();
+    std::vector<uint64_t> chosen;
+    for (unsigned i = 0; i < 32; ++i) {
+      uint64_t lpn = 0;
+      do {
+        lpn = bench.env.random() % *next;
+      } while (!bench.committed(lpn).mapped ||
+               std::find(chosen.begin(), chosen.end(), lpn) != chosen.end());
+      chosen.push_back(lpn);
+      bench.lookup(lpn);
+      bench.write(lpn, 4096);
+      bench.lookup(lpn);
+    }
+    bench.drain(200000);
+    const uint64_t took = bench.now() - start;
+
+    // Each write refused within 16 cycles, each lookup answered from the old
+    // location, which the host model judges, and nothing moved on the drive
+    bench.check(bench.writes_ok() == ok_before,
+                std::to_string(bench.writes_ok() - ok_before) + " writes taken on a full drive");
+    bench.check(bench.refusals().size() == refused_before + chosen.size(),
+                "not every write to a full drive was refused");
+    for (size_t i = refused_before; i < bench.refusals().size(); ++i) {
+      const Bench::Refusal& refusal = bench.refusals()[i];
+      bench.check(refusal.status == kRspErrFull, "write to " + lpn_text(refusal.lpn) +
+                                                     " refused with " + rsp_name(refusal.status));
+      bench.check(refusal.answered - refusal.accepted <= 16,
+                  "write to " + lpn_text(refusal.lpn) + " refused " +
+                      std::to_string(refusal.answered - refusal.accepted) + " cycles after it");
+    }
+    bench.check(bench.lookups_done() == lookups_before + 2 * chosen.size(),
+                "not every lookup was answered on a full drive");
+    bench.check(bench.read_reg(THB_REG_STATUS) & kStatusDriveFull,
+                "STATUS.DRIVE_FULL fell on a drive of live LUs");
+    bench.check(bench.read_reg(THB_REG_FREE_PBS) == free_pbs, "FREE_PBS moved on a full drive");
+    bench.report(std::to_string(chosen.size()) + " LPNs looked up, written and looked up again "
+                 "on a full drive in " + std::to_string(took) + " cycles");
+    bench.set_gc_threshold(0);
+    bench.check_invariants(static_cast<unsigned>(*next));
+  });
+}
+
+// Writes taken around the cycles in which STATUS.DRIVE_FULL is set and
+// clears see the value of the cycle before their transfer. STATUS is read
+// back to back all through, so every other cycle's value is known, and each
+// write whose previous cycle was read must be refused exactly when that read
+// showed DRIVE_FULL.
+int test_full_edge(const Args& args) {
+  Drive drive;
+  drive.lb_count = 8;
+  drive.pb_count = 6;
+  drive.reserve = kMinReserve;
+  drive.gc_threshold = kMinReserve + 1;
+  drive.watchdog = 300000;
+  drive.max_cycles = 4000000;
+  return sys::run_bench("full_edge", args, drive, [](Bench& bench) {
+    bench.write_errors.insert(kRspErrFull);
+    bench.traffic.size_delay_max = 8;
+    bench.format();
+    for (uint32_t lbn = 0; lbn < 2; ++lbn) {
+      for (unsigned p = 0; p < ref::kLusPerLb; ++p) bench.write(lpn_of(lbn, p), 4096);
+    }
+    bench.drain(3000000);
+
+    // New LUs of LBs 2 to 7, each followed by an overwrite of LB 0, so that
+    // the drive fills and GC can then free PBs again
+    auto next = std::make_shared<uint64_t>(0);
+    bench.set_source(
+        [next](Bench::Ask& ask) {
+          const uint64_t index = (*next)++;
+          ask.op = kWrite;
+          ask.size = 4096;
+          ask.lpn = index % 2 == 0 ? lpn_of(2, 0) + index / 2
+                                   : lpn_of(0, static_cast<unsigned>((index / 2) % ref::kLusPerLb));
+          return true;
+        },
+        8 * uint64_t{ref::kLusPerLb});
+    bench.poll_free_pbs(true);
+    bench.poll_status(true, true);
+    bench.run_until([&] { return bench.host_idle(); }, 3500000);
+
+    // Then overwrites of LB 0 alone, which GC can make room for, so the full
+    // periods end while refused writes come and go at full rate
+    hot_source(bench, 0, 4 * uint64_t{ref::kLusPerLb});
+    bench.run_until([&] { return bench.host_idle(); }, 3500000);
+    bench.poll_free_pbs(false);
+    bench.poll_status(false);
+    bench.drain(200000);
+
+    // Each write against the read of the cycle before its transfer
+    const std::vector<std::pair<uint64_t, uint32_t>>& samples = bench.status_samples();
+    auto full_at = [&samples](uint64_t cycle) -> int {
+      auto found = std::lower_bound(samples.begin(), samples.end(),
+                                    std::make_pair(cycle, uint32_t{0}));
+      if (found == samples.end() || found->first != cycle) return -1;
+      return (found->second & kStatusDriveFull) != 0;
+    };
+    unsigned judged = 0;
+    unsigned wrong = 0;
+    unsigned at_set = 0;
+    unsigned at_clear = 0;
+    for (const Bench::Refusal& answer : bench.write_answers()) {
+      const int full = full_at(answer.accepted);
+      if (full < 0) continue;
+      ++judged;
+      const bool refused = answer.status == kRspErrFull;
+      if (refused != (full == 1) && wrong++ < 4) {
+        std::string around;
+        for (uint64_t cycle = answer.accepted - 8; cycle <= answer.accepted + 8; cycle += 2) {
+          const int value = full_at(cycle);
+          around += value < 0 ? "?" : std::to_string(value);
+        }
+        bench.fail("write to " + lpn_text(answer.lpn) + " taken at cycle " +
+                   std::to_string(answer.accepted) + " answered " + rsp_name(answer.status) +
+                   " with STATUS.DRIVE_FULL " + std::to_string(full) +
+                   " the cycle before (reads of every other cycle around it " + around + ")");
+      }
+      for (uint64_t back = 2; back <= 4; back += 2) {
+        const int before = full_at(answer.accepted - back);
+        if (before >= 0 && before != full) {
+          at_set += full == 1;
+          at_clear += full == 0;
+          break;
+        }
+      }
+    }
+    unsigned sets = 0;
+    unsigned clears = 0;
+    for (size_t i = 1; i < samples.size(); ++i) {
+      const bool was = samples[i - 1].second & kStatusDriveFull;
+      const bool is = samples[i].second & kStatusDriveFull;
+      sets += !was && is;
+      clears += was && !is;
+    }
+    bench.report(std::to_string(samples.size()) + " reads of STATUS, DRIVE_FULL set " +
+                 std::to_string(sets) + " times and cleared " + std::to_string(clears) + ", " +
+                 std::to_string(judged) + " writes judged, " + std::to_string(at_set) +
+                 " of them within 4 cycles of a set and " + std::to_string(at_clear) +
+                 " of a clear");
+    bench.check(sets != 0 && clears != 0, "STATUS.DRIVE_FULL was not both set and cleared");
+    bench.check(at_set != 0 && at_clear != 0,
+                "no write was taken within 4 cycles of both edges: the case was not hit");
+    bench.check(!bench.refusals().empty(), "no write was refused");
+    bench.set_gc_threshold(0);
     bench.check_invariants();
   });
 }

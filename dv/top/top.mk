@@ -18,11 +18,6 @@ TOP_EXTRA += soak_recover:5
 # lookup load, about 35 cycles per lookup against a budget of 11, and the
 # cache's on about 21%.
 TOP_KNOWN ?= power_low:1
-# gc_scrub_fail: its stimulus does not hit the case. The scrub program it fails
-# comes more than 600,000 cycles after the host's failure and with two free
-# PBs, on this build and on the one before the free-space rules, so the test
-# stops at its check that the case was hit.
-TOP_KNOWN += gc_scrub_fail:1
 # power_mix: on its 4 LBs, after the mixed trace's random overwrites, the
 # update engine's enable is high on 14.4% of cycles and the cache's on 12.8%.
 # Each overwrite at 5% load is a group of one LU into a page-mapped
@@ -35,6 +30,14 @@ TOP_KNOWN += power_mix:1
 # dropped (HEAP_EXHAUSTED 10 to 13 on seeds 1 to 3) and lookups of LB 1 answer
 # units of the erased victim. No rule that prevents it is built yet.
 TOP_KNOWN += recover_gc_heap:1
+# power_steady: the acceptance measurement of the power target, 4 LBs on 16 PBs.
+# On seeds 1 to 3 the update engine's enable is high on 14.1% to 15.6% of
+# cycles and the cache's on 13.0% to 14.1%.
+TOP_KNOWN += power_steady:1
+# full_edge: a write taken in the cycle in which STATUS.DRIVE_FULL sets or
+# clears sees the new value, where doc/interface.rst says it sees the value of
+# the cycle before; one or two writes at the edges on each of seeds 1 to 3.
+TOP_KNOWN += full_edge:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -49,7 +52,7 @@ TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
 # Longest first, so that the parallel run ends together
-TOP_TESTS := gc_race gc_dr9 gc_dr4 gc_dr8 gc_soak gc_r2 gc_dr1 power_mix seq_fill write_raw write_reserve write_flash_fail write_reset \
+TOP_TESTS := gc_race gc_dr9 gc_dr4 gc_dr8 gc_soak gc_r2 gc_dr1 power_mix power_steady seq_fill write_raw write_reserve write_flash_fail write_reset \
   write_heap_full write_mem_errors write_outgrow write_straddle write_runs256 write_plain_cm0 \
   write_basic perf_miss perf_rle_page perf_hit power_low perf_rle random_mix reset backpressure \
   span_lines tag_reuse enable spec_examples block_form straddle compressed_cm0 page_runs \
@@ -59,13 +62,14 @@ TOP_TESTS := ckpt_random_reset ckpt_case1 ckpt_dr6 ckpt_dr5 $(TOP_TESTS) ckpt_re
   ckpt_after ckpt_basic ckpt_flush_error recover_none
 TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race scrub_basic \
   scrub_partial $(TOP_TESTS)
-TOP_TESTS := w4_gc w4_scrub drive_full w4_host cache_wr_refuse gc_oob_unc format_refuse \
+TOP_TESTS := w4_gc w4_scrub drive_full full_same_lpn full_edge w4_host cache_wr_refuse gc_oob_unc format_refuse \
   gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
 TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_erase_fail \
   anchor_unc anchor_suspect anchor_space_rule anchor_lend $(TOP_TESTS)
 TOP_TESTS := soak_recover recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \
   recover_w5_record recover_w5_both recover_err_write recover_gc_heap recover_gc_heap_sized \
-  ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc recover_w3_unc0 ckpt_retry_order
+  recover_err_open recover_unc_count ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc \
+  recover_w3_unc0 ckpt_retry_order
 TOP_TESTS := gc_unc_next bad_pb_counts bad_pb_counts_gc offline_tokens ckpt_retry_skip batch_hold_close $(TOP_TESTS)
 
 # LBs of the sequential fill in seq-fill-top, the figure the README quotes,
@@ -106,6 +110,19 @@ power-mix-full: build-top
 	  > $(TOP_DIR)/logs/power_mix_$(POWER_MIX_LBS).log; \
 	  status=$$?; grep -E "saturated rate|clock enable high|^PASS|^FAIL" \
 	  $(TOP_DIR)/logs/power_mix_$(POWER_MIX_LBS).log; exit $$status
+
+# power_steady on seeds 1 to 3, with POWER_STEADY_LBS LBs on 16 PBs
+POWER_STEADY_LBS ?= 4
+POWER_STEADY_SEEDS ?= 1 2 3
+
+.PHONY: power-steady
+power-steady: build-top
+	mkdir -p $(TOP_DIR)/logs
+	status=0; for seed in $(POWER_STEADY_SEEDS); do \
+	  log=$(TOP_DIR)/logs/power_steady_$(POWER_STEADY_LBS).$$seed.log; \
+	  $(TOP_DIR)/obj/tb_top +test=power_steady +seed=$$seed +lbs=$(POWER_STEADY_LBS) > $$log || status=1; \
+	  echo "seed $$seed"; grep -E "saturated rate|clock enable high|^PASS|^FAIL" $$log; \
+	done; exit $$status
 
 # TOP_ARGS adds plusargs to every test, for example +flash_in_order
 TOP_ARGS ?=
