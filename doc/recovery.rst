@@ -484,12 +484,18 @@ ends early, and the groups already sent stay sent.
 Clock gating
 ------------
 
-The unit sits behind its own ``thb_clock_gate``. The enable is high in the
-cycles that move something: a command or request taken, a completion or
-response arriving, a pipeline stage or an output register to load, a pulse to
-end, or a state change. While recovery waits for flash completions, cache
-responses, the rebuild or the update engine, the clock is off. While idle the
-enable is low except for the start pulse.
+The unit sits behind its own ``thb_clock_gate``. Its work in a cycle is any
+of: a command or request taken, a completion or response arriving, a pipeline
+stage or an output register to load, a pulse to end, or a state change. Those
+terms are too deep for the gate's enable, so the enable is a flop that is set
+after every cycle with work, ORed with the wake terms: the start pulse, a
+completion or cache response, the ready of a command, cache request, block
+operation or group held at an output, the block table's idle flag while
+recovery waits for the rebuild, and the update engine's idle flag in the wait
+before the close walk. The clock runs in every cycle with work and in the
+cycle after it. While recovery waits for flash completions, cache responses,
+the rebuild or the update engine, the clock is off, and while idle the enable
+is low except for the start pulse.
 
 Timing and cost
 ---------------

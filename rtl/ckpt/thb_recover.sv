@@ -294,12 +294,36 @@ module thb_recover
   logic replay_work;
   logic pulses;
   logic seq_raise_q;
+  logic work;
+  logic work_q;
+  logic wake;
 
-  assign clk_en = !started_q || start || pulses || (busy_o && (state_d != state_q || cmd_load ||
+  assign work = !started_q || start || pulses || (busy_o && (state_d != state_q || cmd_load ||
       cache_load || cpl_take || cache_rsp_valid_i || (flash_cmd_valid_o && flash_cmd_ready_i) ||
       (cache_req_valid_o && cache_req_ready_i) || load_work || scan_work || replay_work ||
       state_q == StSize || state_q == StBounds || settle_q != '0 || seq_raise_q ||
       (armed_q && !rebuilt_q && blk_idle_i)));
+
+  // The work terms run about 40 gates deep, too deep for the gate's enable, so
+  // they go through work_q and keep the clock on for the cycle after any work.
+  // A unit that only waits holds still, and then the neighbours' answers,
+  // readies and idle flags, which come from their flops, wake it at once.
+  // work_q is on the free clock, so the gated clock runs in reset.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_q <= 1'b1;
+    end else begin
+      work_q <= work;
+    end
+  end
+
+  assign wake = start || (busy_o && (cpl_take || cache_rsp_valid_i ||
+      (flash_cmd_valid_o && flash_cmd_ready_i) || (cache_req_valid_o && cache_req_ready_i) ||
+      (blk_op_valid_o && blk_op_ready_i) || (upd_lu_valid_o && upd_lu_ready_i) ||
+      (armed_q && blk_idle_i && (!rebuilt_q || state_q == StWaitBlk)) ||
+      (state_q == StUpdWait && update_idle_i)));
+
+  assign clk_en = work_q || wake;
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -786,6 +810,7 @@ module thb_recover
                                   upd_lu_ready_i})
   `THB_ASSERT_KNOWN(valid_known, {flash_cpl_valid_i, cache_rsp_valid_i})
   `THB_ASSERT_KNOWN(clk_en_known, clk_en)
+  `THB_ASSERT(clock_for_work, work |-> clk_en)
   `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
   `THB_ASSERT_HANDSHAKE(flash_cmd_stable, flash_cmd_valid_o, flash_cmd_ready_i, flash_cmd_o)
   `THB_ASSERT_HANDSHAKE(flash_cpl_stable, flash_cpl_valid_i, flash_cpl_ready_o, flash_cpl_i)
