@@ -117,7 +117,9 @@ recovery's. Responses and completions that arrive while the unit is idle are
 ignored. The top must keep format and recovery from starting while
 ``busy_o`` or ``flush_busy_o`` is high, and must include their busy signals in
 ``other_busy_i``. The configuration is read while the checkpoint runs, so
-software must not change it then.
+software must not change it then. ``cfg_i.ckpt_on``, ``cfg_i.enable`` and
+``cfg_i.ckpt_pbs`` are registered before the requests, the grants and the
+record's OOB read them, so those see a write one cycle later.
 
 Flash layout
 ------------
@@ -184,9 +186,10 @@ Retry delay
 
 A checkpoint that fails usually fails again when it is retried at once. After
 a failure we therefore start no checkpoint for ``2^e`` timestamp steps,
-counted from ``timestamp_i`` in the cycle in which ``ckpt_fail`` pulses. A
-checkpoint may start in a cycle in which ``timestamp_i`` is at least ``2^e``
-above that value. ``e`` is 10 after a first failure and grows by one with each
+counted from ``timestamp_i`` in the cycle before the one in which
+``ckpt_fail`` pulses. A checkpoint may start two cycles after the first cycle
+in which ``timestamp_i`` is at least ``2^e`` above that value, because the
+timestamp and the end of the delay are both registered. ``e`` is 10 after a first failure and grows by one with each
 further failure in a row, up to 24, apart from a failure for want of a PB,
 after which ``e`` is 10. Such a failure comes while the block table lends a
 kept PB, which usually returns with the next erase. A commit returns ``e`` to 10 for the next
@@ -194,7 +197,7 @@ failure, and ``format_done_i`` and ``recover_load_i`` also end a running
 delay.
 
 A skip starts a delay of ``2^10`` steps, counted the same way from the cycle
-of its ``end_o``, so that the GC requests of an idle drive do not reach a
+before its ``end_o``, so that the GC requests of an idle drive do not reach a
 quiet point every few cycles. A skip is no failure. It leaves ``e`` as it
 is, so skips in a row always wait ``2^10`` steps each, and the first failure
 after a commit waits ``2^10`` steps even when skips came between. For
@@ -575,7 +578,9 @@ Block-table reserve
 ``pb_need_o`` is ``I`` less the PBs granted to the running attempt, and ``I``
 while no attempt holds grants, so the block table keeps that many PBs in the
 pool for the next image (the rule is in :doc:`interface`, "Free space"). It
-returns to ``I`` in the cycle after ``end_o``. The PBs of the image being
+returns to ``I`` in the cycle of ``end_o``, a cycle before the attempt's grants
+are cleared, because the block table registers it once more and must never
+see fewer kept PBs than the next image needs. The PBs of the image being
 released are then still out of the pool, so for the length of a release the
 others see up to ``I`` PBs fewer.
 
@@ -595,11 +600,18 @@ raised ``axi_err`` or ``dirty_loss`` for it.
 Clock gate
 ----------
 
-The unit sits behind its own clock gate. The enable is high only in cycles
-with work: a request or state input arriving, a handshake, a response or
-completion, a phase change and the cycles of the size computation. While it
-waits for the quiet point, a grant, the spill, the flush or commands in
-flight, the clock is off. An idle unit keeps its enable low on every cycle.
+The unit sits behind its own clock gate. Its work in a cycle is a request or
+state input arriving, a handshake, a response or completion, a phase change or
+a cycle of the size computation. Those terms are too deep for the gate's
+enable, so the enable is a flop set after every cycle with work, ORed with the
+wake terms: the requests and the loads from format and recovery, the start of
+a flush or checkpoint (which reads the registered end of a retry delay), the
+quiet point, the spill's end, a grant or the block table's idle flag in the
+grant phase, the cache's and flash command unit's readies and answers, and the
+block table's ready for a release operation. The clock runs in every cycle
+with work and in the cycle after it. While the unit waits for the quiet point,
+a grant, the spill, the flush or commands in flight, the clock is off. An idle
+unit keeps its enable low on every cycle.
 
 Results
 -------
@@ -612,16 +624,16 @@ Results
      - Value
    * - checkpoint of 29 image units in one PB, 30-cycle erases and programs,
        prompt neighbours, quiet point to commit
-     - 187 cycles, enable high on 89 of them
+     - 187 cycles, enable high on 100 of them
    * - release of the replaced one-PB image after the commit
      - 36 cycles
    * - enable while idle (2,000 cycles)
      - 0 cycles
    * - synthesis at the ASAP7 slow corner, 1,876 ps (``make synth-ckpt``)
-     - 18,368 cells, 3,935 of them flops
+     - 18,141 cells, 4,001 of them flops
    * - worst slack, with the estimate of wires and clock tree
-     - +10 ps, from a flash completion through the check of the failed PBs
-       to their valid bits
+     - +19 ps, from a grant through the grant count to the flop of
+       ``pb_need_o``
 
 The duration is about ``t_quiet + I * t_grant + t_spill + t_flush + 2 *
 t_program + U + 2 * t_program + 10`` cycles: the grants, unit 0 of the image

@@ -14,10 +14,7 @@ module thb_ckpt
     input logic                      clk_i,
     input logic                      rst_ni,
     input logic                      test_en_i,
-    // Region bases and sizes, PB count, image PBs and checkpoints on are read
-    // verilator lint_off UNUSEDSIGNAL
     input thb_cfg_t                  cfg_i,
-    // verilator lint_on UNUSEDSIGNAL
     input logic     [TimestampW-1:0] timestamp_i,
 
     // Requests
@@ -145,6 +142,13 @@ module thb_ckpt
   logic                                             clk_en;
   logic                                             clk_en_q;
   logic                                             started_q;
+  logic                                             work;
+  logic                                             work_q;
+  logic                                             wake;
+  // Only the image PBs, checkpoints on and enable are read
+  // verilator lint_off UNUSEDSIGNAL
+  thb_cfg_t                                         cfg_q;
+  // verilator lint_on UNUSEDSIGNAL
 
   state_e                                           state_q;
   state_e                                           state_d;
@@ -177,8 +181,9 @@ module thb_ckpt
   logic                                             skip_delay_q;
   logic             [   ExponentW-1:0]              delay_exponent;
   logic             [  TimestampW-1:0]              fail_time_q;
+  logic             [  TimestampW-1:0]              now_q;
   logic             [  TimestampW-1:0]              elapsed;
-  logic                                             delay_over;
+  logic                                             delay_over_q;
 
   // Committed state
   logic             [    CkptGenW-1:0]              generation_q;
@@ -216,6 +221,7 @@ module thb_ckpt
   logic                                             grant_ready;
   logic                                             grants_done;
   logic                                             grant_step;
+  logic                                             grant_wake;
   logic             [        PbnW-1:0]              image_head_q;
 
   // Image plan
@@ -324,17 +330,17 @@ module thb_ckpt
   // requests are dropped. Timer tokens count only while the block is online,
   // and a request that only the timer made is dropped when it goes offline,
   // even while it waits out a retry delay.
-  assign ckpt_on = cfg_i.ckpt_on;
+  assign ckpt_on = cfg_q.ckpt_on;
   assign forced_request = format_done_i || recover_done_i || (log_known_q && cmd_ckpt_i);
   assign other_request = ckpt_on && (forced_request || (log_known_q && gc_req_i));
-  assign timer_request = ckpt_on && log_known_q && timer_i && cfg_i.enable;
+  assign timer_request = ckpt_on && log_known_q && timer_i && cfg_q.enable;
   assign ckpt_request = other_request || timer_request;
-  assign offline_drop = periodic_q && !cfg_i.enable;
+  assign offline_drop = periodic_q && !cfg_q.enable;
   assign pending_keep = pending_q && !offline_drop;
   assign pending_d = (pending_keep || ckpt_request) && !absorb && ckpt_on;
   assign start_flush = state_q == StIdle && flush_pending_q && !other_busy_i;
   assign start_ckpt = state_q == StIdle && pending_q && !offline_drop && !flush_pending_q &&
-      !other_busy_i && ckpt_on && !fail_q && !skip_q && (!retry_wait_q || delay_over);
+      !other_busy_i && ckpt_on && !fail_q && !skip_q && (!retry_wait_q || delay_over_q);
   assign absorb = start_ckpt || state_q == StQuiet;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
@@ -374,9 +380,21 @@ module thb_ckpt
   // off while it runs. A skip starts the shortest delay, so an idle drive does
   // not reach a quiet point at every GC request, but it is no failure and
   // leaves the exponent of the failures in a row alone.
-  assign elapsed = timestamp_i - fail_time_q;
+  assign elapsed = now_q - fail_time_q;
   assign delay_exponent = skip_delay_q ? RetryFirst : retry_exponent_q;
-  assign delay_over = (elapsed >> delay_exponent) != '0;
+
+  // The timestamp and the end of the delay are registered on the free clock,
+  // so the subtract and shift stay off the gate's enable. The flag is cleared
+  // in the cycle that starts a delay, because the flops behind it change then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q        <= '0;
+      delay_over_q <= 1'b0;
+    end else begin
+      now_q        <= timestamp_i;
+      delay_over_q <= retry_wait_q && !fail_q && !skip_q && (elapsed >> delay_exponent) != '0;
+    end
+  end
 
   always_comb begin
     // A pool short of the image, while the block table lends a kept PB,
@@ -405,11 +423,11 @@ module thb_ckpt
       retry_armed_q    <= 1'b1;
       retry_exponent_q <= fail_exponent;
       skip_delay_q     <= 1'b0;
-      fail_time_q      <= timestamp_i;
+      fail_time_q      <= now_q;
     end else if (skip_q) begin
       retry_wait_q <= 1'b1;
       skip_delay_q <= 1'b1;
-      fail_time_q  <= timestamp_i;
+      fail_time_q  <= now_q;
     end else begin
       if (done_q) begin
         retry_armed_q <= 1'b0;
@@ -544,7 +562,7 @@ module thb_ckpt
   // the issue, so the gate stays shut while the unit only waits for them. The
   // gated clock runs in reset and at the first edge after it, so the checks on
   // it are sampled through reset.
-  assign clk_en = !started_q || ckpt_request || cmd_flush_i || format_done_i || recover_load_i ||
+  assign work = !started_q || ckpt_request || cmd_flush_i || format_done_i || recover_load_i ||
       recover_image_valid_i || done_q || fail_q || skip_q || spill_q || anchor_bad ||
       (pending_q && (!ckpt_on || offline_drop)) || start_flush || start_ckpt || cache_accept ||
       cache_done ||
@@ -552,6 +570,25 @@ module thb_ckpt
       state_q inside {StCheck, StSize, StRound, StSum, StTotal, StPlan} || grant_step ||
       cmd_load || cmd_accept || cpl_take || region_next || fetch_req_q || fetch_wait_q ||
       (state_q == StImage && tags_idle) || (state_q == StLog) || rel_work || list_re;
+
+  // Work goes through a flop on the free clock, which keeps the clock on for
+  // the cycle after it. A wait is ended by a request, the neighbours' answers
+  // and readies, or the end of a retry delay, all a gate or two from a flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_q <= 1'b1;
+    end else begin
+      work_q <= work;
+    end
+  end
+
+  assign wake = ckpt_request || cmd_flush_i || format_done_i || recover_load_i ||
+      recover_image_valid_i || (pending_q && (!ckpt_on || offline_drop)) || start_flush ||
+      start_ckpt || cache_accept || cache_done || (state_q == StQuiet && quiet) ||
+      (state_q == StSpill && spill_done_i) || grant_wake || pb_gnt_valid_i || cmd_accept ||
+      cpl_take || (blk_op_valid_o && blk_op_ready_i);
+
+  assign clk_en = work_q || wake;
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -570,17 +607,26 @@ module thb_ckpt
 
   assign clk_en_o = clk_en_q;
 
+  // The fields of the configuration that reach the record's OOB and the
+  // enable are taken from flops on the free clock rather than from a port of
+  // another unit. The flops follow the port in reset as well.
+  always_ff @(posedge clk_i) begin
+    cfg_q <= cfg_i;
+  end
+
   // The floors and the kept PBs go to other units, so whether checkpoints are
-  // off is registered on the free clock to keep the configuration off a path
-  // straight to an output. It resets to on, which bars every erase for the
-  // first cycle.
+  // off is registered on the free clock as well, straight from the port. It
+  // resets to on, which bars every erase for the first cycle. The block table
+  // registers pb_need_o once more, so the count rises back to the image size
+  // at the commit or failure, a cycle before the grants are cleared, and the
+  // table never sees fewer kept PBs than the checkpoint needs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ckpt_off_q <= 1'b0;
       need_q     <= '0;
     end else begin
-      ckpt_off_q <= !ckpt_on;
-      need_q     <= ckpt_on ? image_pbs - taken_d : '0;
+      ckpt_off_q <= !cfg_i.ckpt_on;
+      need_q <= !cfg_i.ckpt_on ? '0 : commit || fail ? cfg_i.ckpt_pbs : cfg_i.ckpt_pbs - taken_d;
     end
   end
 
@@ -699,12 +745,13 @@ module thb_ckpt
   // ---------------------------------------------------------------------------
   // One request at a time, each once the previous grant's entry is written, so
   // free_count_i counts it and the flush finds every entry in the cache
-  assign image_pbs = cfg_i.ckpt_pbs;
+  assign image_pbs = cfg_q.ckpt_pbs;
   assign grant_ready = state_q == StGrant && !req_q && settle_q == '0 && blocks_idle_i &&
       taken_q != image_pbs;
   assign grants_done = state_q == StGrant && !req_q && settle_q == '0 && blocks_idle_i &&
       taken_q == image_pbs;
   assign grant_step = (grant_ready || grants_done) || pb_gnt_valid_i || settle_q != '0;
+  assign grant_wake = state_q == StGrant && !req_q && settle_q == '0 && blocks_idle_i;
 
   always_comb begin
     taken_d = taken_q;
@@ -1153,6 +1200,7 @@ module thb_ckpt
   `THB_ASSERT_KNOWN(quiet_known, {packer_quiet_i, gc_quiet_i, update_idle_i, blocks_idle_i,
                                   other_busy_i})
   `THB_ASSERT_KNOWN(clk_en_known, clk_en)
+  `THB_ASSERT(clock_for_work, work |-> clk_en)
   `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
   `THB_ASSERT_HANDSHAKE(flash_cmd_stable, flash_cmd_valid_o, flash_cmd_ready_i, flash_cmd_o)
   `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
@@ -1181,7 +1229,7 @@ module thb_ckpt
   `THB_COVER(unit0_held, state_q == StImage && unit0_wait_q && unit_pos_q == PosW'(1))
   `THB_COVER(skipped, skip_q)
   `THB_COVER(no_free_pb, state_q == StGrant && grant_ready && free_count_i == '0)
-  `THB_COVER(retry_waits, state_q == StIdle && pending_q && retry_wait_q && !delay_over)
+  `THB_COVER(retry_waits, state_q == StIdle && pending_q && retry_wait_q && !delay_over_q)
   `THB_COVER(request_pending, pending_q && busy_o)
   `THB_COVER(empty_region, region_next && region_units_q[region_q+1'b1] == '0)
 
