@@ -313,15 +313,20 @@ would be the last LU of the LB.
 Clock gate
 ----------
 
-The engine runs behind its own clock gate. The enable is high in a cycle in
-which a lookup, read, completion, answer, record or LU can move, the scan has
-a request to make or an answer to take, a token can be used, a check can end,
-an LB can start, the first cycle of a fence falls, or an event is to be
-cleared, and in the first cycle after reset. The token, the fence inputs and
-the acknowledgement are registers on the free clock. While a scan waits for the
-cache, a check waits for its answers, or an LB waits for room or for the
-fence, the clock is off. With a token every 2,000
-cycles, a budget of four LBs and no candidate, the enable was low on 98.7% of
+The engine runs behind its own clock gate. Its work in a cycle is a lookup,
+read, completion, answer, record or LU that can move, a request the scan can
+make or an answer it can take, a token that can be used, a check that can
+end, an LB that can start, the first cycle of a fence, or an event to clear.
+Those terms run deep through the stages, so the enable is a flop set after
+every cycle with work (and in reset), ORed with the wake terms: a usable
+token, a GC shortage in the check, room, the packer's pending flag or a
+shortage while an LB is wanted, either edge of the registered fence, and the
+handshakes, answers and completions at the cache, lookup, flash and packer
+ports. The clock runs in every cycle with work and in the cycle after it. The
+token, the fence inputs and the acknowledgement are registers on the free
+clock. While a scan waits for the cache, a check waits for its answers, or an
+LB waits for room or for the fence, the clock is off. With a token every 2,000
+cycles, a budget of four LBs and no candidate, the enable was low on 98.5% of
 cycles (``idle_power``).
 
 Timing

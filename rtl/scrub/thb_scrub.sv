@@ -68,6 +68,9 @@ module thb_scrub
   logic clk_en;
   logic clk_en_q;
   logic ready_q;
+  logic work;
+  logic work_q;
+  logic wake;
 
   // Token and fence, on the free-running clock
   logic token_q;
@@ -132,8 +135,35 @@ module thb_scrub
   // ---------------------------------------------------------------------------
   // Clock gate
   // ---------------------------------------------------------------------------
-  assign clk_en = !ready_q || ctrl_work || scan_work || lookup_work || reads_work || out_work ||
+  assign work = !ready_q || ctrl_work || scan_work || lookup_work || reads_work || out_work ||
       sweep || mem_err_q || uncorrectable_q;
+
+  // The work terms run deep through the stages, so they set work_q on the free
+  // clock, which keeps the clock on for the cycle after any work. A wait is
+  // ended by a token, the inputs of the state that waits, either edge of a
+  // fence, or a handshake, response or completion at a stage.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_q <= 1'b1;
+    end else begin
+      work_q <= work;
+    end
+  end
+
+  always_comb begin
+    unique case (state_q)
+      CtrlIdle:  wake = token_q && online && !gc_needed_i;
+      CtrlCheck: wake = gc_needed_i && !cut_q;
+      CtrlWant:  wake = (room_i && !pending_i && !fence_q) || gc_needed_i || !online;
+      default:   wake = 1'b0;
+    endcase
+    wake = wake || fence_q != swept_q || cache_rsp_valid_i ||
+        (cache_req_valid_o && cache_req_ready_i) || (bg_req_valid_o && bg_req_ready_i) ||
+        bg_rsp_valid_i || (flash_cmd_valid_o && flash_cmd_ready_i) || flash_cpl_valid_i ||
+        (scrub_lu_valid_o && scrub_lu_ready_i);
+  end
+
+  assign clk_en = work_q || wake;
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -429,6 +459,7 @@ module thb_scrub
   `THB_ASSERT_KNOWN(room_known, room_i)
   `THB_ASSERT_KNOWN(pending_known, pending_i)
   `THB_ASSERT_KNOWN(clk_en_known, clk_en)
+  `THB_ASSERT(clock_for_work, work |-> clk_en)
   `THB_ASSERT(scan_only_idle_lb, scan_busy |-> state_q == CtrlScan)
   `THB_ASSERT(lb_starts_with_room, lb_start |-> room_i && !pending_i)
   `THB_ASSERT_PAST(no_reads_in_fence, fence_q && swept_q |-> !(bg_req_valid_o && !$past
