@@ -78,8 +78,10 @@ Ports
    * - ``hold_i``
      - the checkpoint's hold: no new erase and no new block-table operation
    * - ``quiet_o``
-     - ``hold_i`` is high, no erase is in flight and no block-table operation
-       is on the port
+     - registered: in the cycle before, ``hold_i`` was high, no erase was in
+       flight and no block-table operation was on the port. It rises a cycle
+       after ``hold_i`` at the earliest, stays high while ``hold_i`` does and
+       falls a cycle after it
    * - ``erase_floor_i[3]``
      - the floors of the newest committed checkpoint, one serial per stream
    * - ``ckpt_req_o``, ``ckpt_done_i``
@@ -315,8 +317,8 @@ all ones and nothing is barred.
 The checkpoint itself needs a quiet point. While ``hold_i`` is high GC issues
 no erase and raises no block-table operation, but it finishes an erase or an
 operation already on its port. Reads, lookups and relocations carry on.
-``quiet_o`` rises once no erase is in flight and nothing waits on the
-block-table port. A victim whose erase has completed but whose ``BlkErased``
+``quiet_o`` rises in the cycle after one with no erase in flight and nothing
+waiting on the block-table port. A victim whose erase has completed but whose ``BlkErased``
 has not been sent is quiet, so the checkpoint's image shows it as a victim.
 After recovery it is listed again, chosen again with ``curpgs`` 0 and erased a
 second time, which costs an erase and nothing else.
@@ -382,7 +384,8 @@ Clock gate
 The engine runs behind its own clock gate. The enable is high in a cycle in
 which a read, an erase, a lookup, a relocation or a block-table operation can
 move, a completion or answer arrives, the scan ends, a poll or victim retry is
-due, a fence tag may leave the snapshot, the erase bar is checked,
+due, a fence tag may leave the snapshot or any release arrives in the fence,
+the erase bar is checked,
 ``ckpt_done_i``, ``fence_ack_i`` or a low ``scrub_pending_i`` arrives in the
 state that waits for it, ``hold_i`` falls with an operation to raise, or an
 event or ``ckpt_req_o`` is to be cleared, and in the first cycle after reset.
@@ -509,7 +512,7 @@ that a checkpoint is requested only for a victim at or above its floor (by its
 own comparison), that GC does nothing else while it waits, that no victim at or
 above its floor is erased, that no erase or block-table operation starts in
 hold, that ``quiet_o`` is never high with an erase in flight or an operation on
-the port, and that the fence is raised once per victim after the host tags
+the port or without ``hold_i`` in the cycle before, and that the fence is raised once per victim after the host tags
 were released, closed once after the acknowledge, and dropped only after the
 erase completed. At the end the event counts must equal the relocations, the
 uncorrectable reads and the erased victims the bench saw. The bench builds with

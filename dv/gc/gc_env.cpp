@@ -479,12 +479,14 @@ void Env::SampleCkpt() {
   if (top_->blk_op_valid_o && !prev_blk_valid_ && prev_hold_) Error("block-table operation raised while hold was high");
   prev_erase_valid_ = erase_valid && !cmd_ready_;
   prev_blk_valid_ = top_->blk_op_valid_o && !blk_ready_;
+  // quiet_o is registered, so it follows hold_i a cycle late
+  const bool hold_before = prev_hold_;
   prev_hold_ = hold_;
   if (hold_) ++stats.hold_cycles;
 
   if (top_->quiet_o) {
     ++stats.quiet_cycles;
-    if (!hold_) Error("quiet_o without hold");
+    if (!hold_before) Error("quiet_o without hold in the cycle before");
     if (erase_out_ || erase_valid) Error("quiet_o with an erase in flight");
     if (top_->blk_op_valid_o) Error("quiet_o with a block-table operation on the port");
     quiet_seen_ = true;

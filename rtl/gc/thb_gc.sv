@@ -105,6 +105,7 @@ module thb_gc
   logic clk_en;
   logic clk_en_q;
   logic ready_q;
+  logic quiet_q;
 
   // Victim control
   thb_gc_state_e state_q;
@@ -447,8 +448,18 @@ module thb_gc
   assign close_o = (state_q == GcScrubClose) || (state_q == GcScan && scan_done && !abandon_q);
 
   // A victim whose erase has completed but whose block-table operation waits
-  // for the hold to fall is quiet
-  assign quiet_o = hold_i && state_q != GcEraseWait && !blk_op_valid_q;
+  // for the hold to fall is quiet. The flag is registered to keep hold_i off a
+  // path straight to an output. While hold_i stays high GC starts no erase and
+  // raises no operation, so a quiet GC stays quiet until the hold falls.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= 1'b0;
+    end else begin
+      quiet_q <= hold_i && state_q != GcEraseWait && !blk_op_valid_q;
+    end
+  end
+
+  assign quiet_o = quiet_q;
 
   // A curpgs that stays put for StallPolls polls (about 31 ms by default, far
   // longer than a program) means a relocation group failed in the update
@@ -531,8 +542,9 @@ module thb_gc
     end
   end
 
-  assign fence_wake = (snap_q == '0) || ((snap_q & ~fence_tags_i) != '0) ||
-      (rel_fire_i && snap_q[rel_tag_i]);
+  // Any release wakes the fence, because the tag's bit in the snapshot is a
+  // 64-way choice from a port, too deep for the gate's enable
+  assign fence_wake = (snap_q == '0) || ((snap_q & ~fence_tags_i) != '0) || rel_fire_i;
 
   // ---------------------------------------------------------------------------
   // Block table operation
@@ -723,6 +735,8 @@ module thb_gc
   `THB_ASSERT_KNOWN(blk_op_ready_known, blk_op_ready_i)
   `THB_ASSERT_KNOWN(rel_fire_known, rel_fire_i)
   `THB_ASSERT_KNOWN(clk_en_known, clk_en)
+  `THB_ASSERT(gated_state_holds,
+              !clk_en |-> state_d == state_q && snap_d == snap_q && abandon_d == abandon_q)
   `THB_ASSERT_HANDSHAKE(victim_req_stable, victim_req_valid_o, victim_req_ready_i, 1'b1)
   `THB_ASSERT_HANDSHAKE(pgs_req_stable, pgs_req_valid_o, pgs_req_ready_i, pgs_req_pbn_o)
   `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
