@@ -327,8 +327,11 @@ Power
 The whole allocator runs on its own clock gate. The enable is high in a cycle
 with a request to take or answer, a head cache to push or pop, a cache request
 waiting in the port, a sequencer step that is not waiting for the cache, a
-cache response, an init or spill pulse, or a change of the warm bits. It is also high in reset. A refill or spill waiting for DRAM holds with
-the clock off. ``clk_en_o`` is the enable delayed by a flop on the free clock,
+cache response, an init or spill pulse, or a change of the warm bits. It is
+also high in reset from the second edge on, and in the first cycle after it,
+from a flop on the free clock that samples the reset, which keeps the reset
+net off the gate's enable. A refill or spill waiting for DRAM holds with the
+clock off. ``clk_en_o`` is the enable delayed by a flop on the free clock,
 for the activity counter.
 
 Ports
