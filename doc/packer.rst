@@ -543,15 +543,19 @@ Each array of one bank stays under 4,096 bits. The payload is read once by the
 issue step and once by the output, one LU per cycle each, so it is kept twice
 in RAMs addressed by arrival. The sequence numbers and serials are one RAM for
 all streams, written as the command port takes a program and read only for the
-snapshot, on a clock gate of its own. In synthesis (``make synth-packer``) the
+snapshot, on a clock gate of its own. That gate and the one of the snapshot's
+start registers run on flops of the snapshot alone (the hold, the programs
+out at the flash and the read step), a little more often than the reads and
+writes need, because the streams' quiet flags arrive too late for a gate's
+enable. In synthesis (``make synth-packer``) the
 GC and scrub payloads, the host PUA table and the sequence RAM map to thirteen
 ``fakeregfile_128x64`` macros.
 
 Power
 -----
 
-Most of the packer runs on a clock from ``thb_clock_gate``, whose enable is
-``clk_en_o``: the sorters, the closed batches, the packing walk, the slot
+Most of the packer runs on a clock from ``thb_clock_gate``, whose enable
+``clk_en_o`` gives a cycle late from a flop: the sorters, the closed batches, the packing walk, the slot
 stage and the group output. The enable is high while ``rst_ni`` is low and at
 the first edge after it, and otherwise only in a cycle with work: an LU to
 insert, a close, a pair of LUs to pack, a slot to read into an OOB record, or a
@@ -691,7 +695,7 @@ the rules of :doc:`interface`.
    * - ``clk_en_o``
      - out
      - 1 bit
-     - enable of the gated clock
+     - enable of the gated clock, one cycle late
 
 A completion waits in a register on the free clock until every stream has room
 for a block-table operation, and is then taken by its stream. The register

@@ -86,6 +86,7 @@ module thb_packer
   logic                                cmd_skid_clk;
   logic                                clk_en;
   logic                                out_of_reset_q;
+  logic                                clk_en_q;
 
   // Streams
   logic              [ NumStreams-1:0] lu_valid;
@@ -729,7 +730,17 @@ module thb_packer
       .clk_o    (gclk)
   );
 
-  assign clk_en_o = clk_en;
+  // The activity counter takes the enable a cycle late from a flop on the
+  // free clock, because the streams' busy flags reach it deep from their state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clk_en_q <= 1'b0;
+    end else begin
+      clk_en_q <= clk_en;
+    end
+  end
+
+  assign clk_en_o = clk_en_q;
   assign idle_o   = (stream_idle == '1) && !cmd_out_valid_q && !cpl_valid_q;
 
   // Bad blocks are counted by the block table from BlkBad

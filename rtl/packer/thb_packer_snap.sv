@@ -57,6 +57,8 @@ module thb_packer_snap
   thb_packer_stamp_t                    rdata;
   logic                                 ram_clk;
   logic                                 start_clk;
+  logic                                 ram_en;
+  logic                                 start_en;
   thb_stream_start_t                    start_q       [NumStreams];
   thb_stream_start_t                    start_new;
 
@@ -118,9 +120,16 @@ module thb_packer_snap
     end
   end
 
+  // The gates take shallow supersets of read and write, which leave out the
+  // streams' quiet flags, the shared registers' busy and the grants, because
+  // those arrive deep from the rest of the packer. The RAM and the start
+  // registers have enables of their own, so the extra edges change nothing.
+  assign ram_en = stamp_i || (hold_q && hold_i && outstanding_q == '0 && 32'(step_q) < NumStreams);
+  assign start_en = hold_q && step_q != '0 && !quiet_q;
+
   thb_clock_gate u_ram_gate (
       .clk_i,
-      .en_i     (stamp_i || read),
+      .en_i     (ram_en),
       .test_en_i(test_en_i),
       .clk_o    (ram_clk)
   );
@@ -155,7 +164,7 @@ module thb_packer_snap
 
   thb_clock_gate u_start_gate (
       .clk_i,
-      .en_i     (write),
+      .en_i     (start_en),
       .test_en_i(test_en_i),
       .clk_o    (start_clk)
   );
@@ -186,5 +195,7 @@ module thb_packer_snap
   `THB_ASSERT_PAST(quiet_stable, quiet_o && settled |=> $stable(snapshot_o))
   `THB_ASSERT(no_stamp_in_hold, hold_q |-> !stamp_i)
   `THB_ASSERT_KNOWN(known_quiet, quiet_o)
+  `THB_ASSERT(clock_for_ram, stamp_i || read |-> ram_en)
+  `THB_ASSERT(clock_for_start, write |-> start_en)
 
 endmodule
