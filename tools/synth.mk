@@ -23,4 +23,5 @@ define SYNTH_RUN
 TMPDIR=/tmp gatesyn tools/synth.tcl $(1) $(BUILD)/synth/$(1) $(SYNTH_SDC) '$(2)' $(SYNTH_THREADS) \
   $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS) 2>&1 | tee $(BUILD)/synth/$(1)/synth.log
 @grep -h 'FLOW-04[0-6]' $(BUILD)/synth/$(1)/synth.log >> $(BUILD)/synth/$(1)/summary.rpt
+@python3 tools/synth_check.py $(BUILD)/synth/$(1) $(1) syn/README.rst
 endef

@@ -64,6 +64,14 @@ report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_checks -path_count 30 > $out_dir/timing.rpt
 report_checks -path_count 1000000 -slack_max 0 -format end > $out_dir/endpoints.rpt
 
+# Every clock gate's enable pin, at ideal clocks, for tools/synth_check.py
+set enable_pins [get_pins -hierarchical */ENA]
+set channel [open $out_dir/enables.rpt w]
+close $channel
+if {[llength $enable_pins] > 0} {
+  report_checks -to $enable_pins -path_count [llength $enable_pins] -format end > $out_dir/enables.rpt
+}
+
 # Macros and the largest arrays left in flops
 set macros {}
 set macro_count 0
