@@ -242,7 +242,13 @@ see fewer, because the pool keeps the PBs of the next checkpoint image:
 
 .. code-block:: text
 
-   avail = max(free_count_o - ckpt_need_i, 0)
+   avail = max(free_count_o - need, 0)
+
+Here ``need`` is ``ckpt_need_i`` of the cycle before, because the port is
+registered: the count feeds the pool's rules, the victim fit and the
+drive-full rule, all of them deep. The checkpoint unit raises the count a
+cycle early at the end of an attempt, so the table never keeps fewer PBs than
+the next image needs, while a grant to the checkpoint lowers it a cycle late.
 
 Only the checkpoint unit's grant draws on those kept PBs, apart from the one
 PB that can be lent when nothing else is left (see `Image PBs`_). Every rule below
@@ -312,8 +318,9 @@ pool and the bucket lists until ``BlkErased`` returns it to the pool or
 
 The pool also keeps the PBs of the next image, and ``ckpt_need_i`` (from the
 checkpoint unit's ``pb_need_o``) gives how many. The checkpoint unit asks only
-while ``ckpt_need_i`` is at least 1, so its grant lowers the pool and the kept
-PBs together and leaves ``avail`` and GC's claim as they were. Every other
+while ``ckpt_need_i`` is at least 1, so its grant lowers the pool and, a cycle
+later, the kept PBs, and then leaves ``avail`` and GC's claim as they were. In
+the cycle between, the streams see one PB fewer. Every other
 rule counts ``avail`` (see `Free pool`_), while ``free_count_o`` itself still
 counts every PB of the pool. For example, with
 ``RESERVE`` 4, ``ckpt_need_i`` 1, a pool of 4 and GC holding its open PB only,
@@ -368,7 +375,9 @@ the answer when only list 1,023 holds PBs.
 
 The victim must fit what GC can program into. The packer gives on
 ``gc_units_i`` the units left in the GC stream's open PB and spare, or 0 while
-the stream holds an LU (0 to 2,048). When the head's entry comes in, the
+the stream holds an LU (0 to 2,048). The port is registered, and GC asks for
+a victim only once the packer has taken its relocations, so the count holds
+still while a victim is handed out. When the head's entry comes in, the
 sequencer checks ``curpgs <= gc_units_i + 1024 * room``, where ``room`` is
 ``avail``, or 1 while a PB can be lent (see `Image PBs`_). A head that fails
 the check is left on its list, untouched, and the request is answered with
@@ -576,16 +585,23 @@ Errors
 Power
 -----
 
-Everything but the reset-release flop, the registered configuration, the status
-outputs, ``idle_o`` and the event register runs on the unit's own clock gate.
-The enable is high in reset and in the first cycle after it, during a rebuild,
-and otherwise on a cycle with an operation at a port or in a FIFO, a slot
-waiting in the read, write or list queue, an entry in the compute or divider
-stages, a cache request waiting or a response arriving, a list action, grant or
-victim in progress, a PB request that can be served, or a curpgs poll that is
-not waiting for its read. A slot whose read is out needs no clock, because the
-response turns the enable on in its own cycle. A host request waiting at the
-reserve also keeps the clock off. ``clk_en_o`` is the enable one cycle late.
+Everything but the reset-release flop, the registered configuration and kept
+PBs, the status outputs, ``idle_o``, the event register and the flops that
+watch the pool's inputs runs on the unit's own clock gate. The enable is high
+in reset and in the first cycle after it, during a rebuild, and otherwise on a
+cycle with an operation at a port or in a FIFO, a slot waiting in the read,
+write or list queue, an entry in the compute or divider stages, a cache
+request waiting or a response arriving, a list action, grant or victim in
+progress, a victim request, a checkpoint request while the pool holds a PB, a
+change of ``gc_busy_i``, or a curpgs poll that is not waiting for its read. Whether
+a PB request can be served is too deep for the enable, so a waiting PB
+request turns the enable on only in a cycle in which something that rule
+reads may have changed since the cycle before: a new request, the replacement
+flags, ``gc_held_i``, the pool's count, the kept PBs, the full-period grant,
+the configuration, or a step of the list sequencer. A slot whose read is out
+needs no clock, because the response turns the enable on in its own cycle. A
+host request waiting at the reserve also keeps the clock off. ``clk_en_o`` is
+the enable one cycle late.
 
 At one operation every 200 cycles on cached entries the enable is high on
 9.0% of cycles (test ``perf``), about 18 cycles per operation: the admission,
@@ -623,7 +639,8 @@ Ports
        pulses with the grant.
    * - ``ckpt_need_i``
      - in
-     - PBs the pool keeps for the next image
+     - PBs the pool keeps for the next image, registered, so it takes effect
+       a cycle later
    * - ``ckpt_release_i``
      - in
      - the checkpoint unit erases the image it replaced
@@ -649,7 +666,8 @@ Ports
    * - ``gc_units_i``
      - in
      - units GC can still program into without a grant, 0 while the GC stream
-       holds an LU, from the packer's ``gc_units_o``
+       holds an LU, from the packer's ``gc_units_o``, registered, so it takes
+       effect a cycle later
    * - ``gc_busy_i``, ``host_low_i``, ``full_o``
      - in/out
      - GC holds a victim, the host holds fewer than 128 units, and the drive is

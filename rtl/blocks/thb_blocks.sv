@@ -91,6 +91,10 @@ module thb_blocks
   logic                      clk_gated;
   logic                      clk_en;
   logic                      alive_q;
+  logic                      work;
+  logic                      wake;
+  logic       [    PbnW-1:0] ckpt_need_q;
+  logic       [GcUnitsW-1:0] gc_units_q;
 
   // ---------------------------------------------------------------------------
   // Free-running part: reset release, enable copy, status and events
@@ -125,6 +129,21 @@ module thb_blocks
       cfg_q.gc_threshold <= cfg_i.gc_threshold;
       cfg_q.reserve      <= cfg_i.reserve;
       cfg_q.ckpt_pbs     <= cfg_i.ckpt_pbs;
+    end
+  end
+
+  // The PBs kept for the checkpoint and GC's units are registered at the
+  // port, because the pool's view, the victim fit and the drive-full rule all
+  // start from them. The checkpoint unit raises its count a cycle early to
+  // make up for it. GC asks for a victim only once the packer has taken its
+  // relocations, so its units hold still while a victim is handed out.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_need_q <= '0;
+      gc_units_q  <= '0;
+    end else begin
+      ckpt_need_q <= ckpt_need_i;
+      gc_units_q  <= gc_units_i;
     end
   end
 
@@ -839,6 +858,9 @@ module thb_blocks
     end
   end
 
+  // PB requests as the list sees them
+  logic [NumStreams-1:0] req_shown;
+
   logic list_work;
   logic list_idle;
 
@@ -870,14 +892,14 @@ module thb_blocks
       .req_o             (list_req),
       .rsp_valid_i       (rsp_list_read),
       .rsp_i             (cache_rsp_i),
-      .pb_req_valid_i    (pb_req_valid_i & {NumStreams{alive_q && !rebuild_q}}),
+      .pb_req_valid_i    (req_shown),
       .pb_req_repl_i     (pb_req_repl_i),
       .gc_held_i         (gc_held_i),
       .ckpt_req_valid_i  (ckpt_req_valid_i && alive_q && !rebuild_q),
-      .ckpt_need_i       (ckpt_need_i),
+      .ckpt_need_i       (ckpt_need_q),
       .ckpt_gnt_valid_o  (ckpt_gnt_valid_o),
       .avail_o           (avail),
-      .gc_units_i        (gc_units_i),
+      .gc_units_i        (gc_units_q),
       .gc_busy_i         (gc_busy_i),
       .full_i            (full_q && !full_used_q),
       .no_victim_i       (gainless_q),
@@ -1016,12 +1038,79 @@ module thb_blocks
   // ---------------------------------------------------------------------------
   // Enable and events
   // ---------------------------------------------------------------------------
-  // The gated clock also runs in reset, so that assertions in the gated
-  // domain see the reset at an edge. A slot whose read is out needs no clock,
-  // and the response turns it back on.
-  assign clk_en = !alive_q || (op_valid_i != '0) || intake_busy || adm_valid_q ||
+  // Work in this cycle, which the enable below must cover. The gated clock
+  // also runs in reset, so that assertions in the gated domain see the reset
+  // at an edge. A slot whose read is out needs no clock, and the response
+  // turns it back on.
+  assign work = !alive_q || (op_valid_i != '0) || intake_busy || adm_valid_q ||
       read_q_valid || write_q_valid || list_q_valid || c1_valid_q || c2_valid_q || div_busy ||
       port_valid_q || cache_rsp_valid_i || list_work || pgs_take || pgs_ready_q ||
+      pgs_rsp_valid_q || pgs_hold || rebuild_i || rebuild_q;
+
+  // The pool's rules behind a PB request, a checkpoint grant or a victim are
+  // far too deep for the gate's enable, so the enable takes every other work
+  // term, each a flop or a few, and in place of those rules a shallow
+  // superset: a victim or checkpoint request that can be answered, and a PB
+  // request while anything the rules read may have changed since the cycle
+  // before (a new request, the replacement, GC and kept-PB inputs, the pool's
+  // count, the full-period grant, the configuration, a step of the list
+  // sequencer, which holds the grants and GC's claim, or the claim's release
+  // when gc_busy_i falls). A request that waits for room therefore keeps the
+  // clock off.
+  logic [NumStreams-1:0] req_seen_q;
+  logic [NumStreams-1:0] repl_seen_q;
+  logic [           1:0] held_seen_q;
+  logic [      PbnW-1:0] free_seen_q;
+  logic                  gc_busy_seen_q;
+  logic                  full_seen_q;
+  logic                  need_moved_q;
+  logic                  cfg_moved_q;
+  logic                  list_moved_q;
+  logic                  busy_moved_q;
+  logic                  pool_moved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_seen_q     <= '0;
+      repl_seen_q    <= '0;
+      held_seen_q    <= '0;
+      free_seen_q    <= '0;
+      gc_busy_seen_q <= 1'b0;
+      full_seen_q    <= 1'b0;
+      need_moved_q   <= 1'b0;
+      cfg_moved_q    <= 1'b0;
+      list_moved_q   <= 1'b0;
+      busy_moved_q   <= 1'b0;
+    end else begin
+      req_seen_q     <= req_shown;
+      repl_seen_q    <= pb_req_repl_i;
+      held_seen_q    <= gc_held_i;
+      free_seen_q    <= free_count;
+      gc_busy_seen_q <= gc_busy_i;
+      full_seen_q    <= full_q && !full_used_q;
+      need_moved_q   <= ckpt_need_i != ckpt_need_q;
+      cfg_moved_q    <= cfg_i.block_base != cfg_q.block_base || cfg_i.pb_count != cfg_q.pb_count ||
+          cfg_i.reserve != cfg_q.reserve || cfg_i.ckpt_pbs != cfg_q.ckpt_pbs ||
+          cfg_i.gc_threshold != cfg_q.gc_threshold;
+      list_moved_q   <= !list_idle;
+      busy_moved_q   <= gc_busy_i != gc_busy_seen_q;
+    end
+  end
+
+  // The list sees the requests only while the unit is alive and not
+  // rebuilding, so the end of a rebuild shows them as new
+  assign req_shown = pb_req_valid_i & {NumStreams{alive_q && !rebuild_q}};
+  assign pool_moved = (req_shown & ~req_seen_q) != '0 || pb_req_repl_i != repl_seen_q ||
+      gc_held_i != held_seen_q || free_count != free_seen_q ||
+      (full_q && !full_used_q) != full_seen_q || need_moved_q || cfg_moved_q || list_moved_q ||
+      busy_moved_q;
+
+  assign wake = (alive_q && (victim_req_valid_i || (ckpt_req_valid_i && free_count != '0))) ||
+      gc_busy_i != gc_busy_seen_q || (req_shown != '0 && pool_moved);
+
+  assign clk_en = !alive_q || (op_valid_i != '0) || intake_busy || adm_valid_q ||
+      read_q_valid || write_q_valid || list_q_valid || c1_valid_q || c2_valid_q || div_busy ||
+      port_valid_q || cache_rsp_valid_i || !list_idle || wake || pgs_take || pgs_ready_q ||
       pgs_rsp_valid_q || pgs_hold || rebuild_i || rebuild_q;
 
   // Format-bad at the intake and a new bad PB at the decide stage can meet in
@@ -1054,6 +1143,7 @@ module thb_blocks
   `THB_ASSERT_KNOWN(ckpt_req_valid_known, {ckpt_req_valid_i, ckpt_release_i})
   `THB_ASSERT_KNOWN(victim_req_valid_known, victim_req_valid_i)
   `THB_ASSERT_KNOWN(cache_rsp_valid_known, cache_rsp_valid_i)
+  `THB_ASSERT(clock_for_work, work |-> clk_en)
   `THB_ASSERT_HANDSHAKE(cache_req_held, cache_req_valid_o, cache_req_ready_i, cache_req_o)
   `THB_ASSERT_PAST(victim_req_held,
                    victim_req_valid_i && !victim_req_ready_o |=> victim_req_valid_i)
