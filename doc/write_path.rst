@@ -269,7 +269,8 @@ operation. Both go on taking inputs. The quiet point is reached when the
 packer's ``quiet_o``, GC's ``quiet_o``, the update engine's ``idle_o`` and the
 block table's ``idle_o`` are all high: no program in flight, no group in the
 update engine, no erase in flight and no block-table operation waiting
-anywhere. A host batch stalled at the reserve has no program in flight, so
+anywhere. GC's ``quiet_o`` comes from a flop, a cycle after the hold and the
+state it reports. A host batch stalled at the reserve has no program in flight, so
 it never holds up the quiet point. Lookups go on throughout.
 
 At the quiet point every programmed unit is either committed or counted as
@@ -406,7 +407,9 @@ Ports between checkpoint, block table and recovery
    * - ``ckpt_need``
      - checkpoint unit, block table
      - PBs the block table keeps in the pool for the next image (``I`` less
-       the running attempt's grants, 0 with checkpoints off)
+       the running attempt's grants, 0 with checkpoints off), registered by
+       the block table; the checkpoint unit raises it back to ``I`` at the
+       commit or failure, a cycle before the grants are cleared
    * - ``blk_op`` of ``BlkSrcFormat``
      - checkpoint unit or recovery, block table
      - ``BlkErased`` or ``BlkBad`` for each released image PB, and from
