@@ -593,9 +593,9 @@ cycle with an operation at a port or in a FIFO, a slot waiting in the read,
 write or list queue, an entry in the compute or divider stages, a cache
 request waiting or a response arriving, a list action, grant or victim in
 progress, a victim request, a checkpoint request while the pool holds a PB, a
-change of ``gc_busy_i``, or a curpgs poll that is not waiting for its read. Whether
-a PB request can be served is too deep for the enable, so a waiting PB
-request turns the enable on only in a cycle in which something that rule
+change of ``gc_busy_i``, or a curpgs poll that is not waiting for its read.
+Whether a PB request can be served is too deep for the enable, so a waiting
+PB request turns the enable on only in a cycle in which something that rule
 reads may have changed since the cycle before: a new request, the replacement
 flags, ``gc_held_i``, the pool's count, the kept PBs, the full-period grant,
 the configuration, or a step of the list sequencer. A slot whose read is out

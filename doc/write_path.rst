@@ -270,8 +270,8 @@ packer's ``quiet_o``, GC's ``quiet_o``, the update engine's ``idle_o`` and the
 block table's ``idle_o`` are all high: no program in flight, no group in the
 update engine, no erase in flight and no block-table operation waiting
 anywhere. GC's ``quiet_o`` comes from a flop, a cycle after the hold and the
-state it reports. A host batch stalled at the reserve has no program in flight, so
-it never holds up the quiet point. Lookups go on throughout.
+state it reports. A host batch stalled at the reserve has no program in
+flight, so it never holds up the quiet point. Lookups go on throughout.
 
 At the quiet point every programmed unit is either committed or counted as
 pending in the block table, and nothing writes DRAM until ``hold`` falls. The
