@@ -603,6 +603,7 @@ module thb_format
   `THB_ASSERT_KNOWN(valid_known, {flash_cpl_valid_i, cache_rsp_valid_i})
   `THB_ASSERT_KNOWN(blk_idle_known, blk_idle_i)
   `THB_ASSERT_KNOWN(clk_en_known, clk_en)
+  `THB_ASSERT(gated_state_holds, !clk_en |-> state_d == state_q && tag_busy_d == tag_busy_q)
   `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
   `THB_ASSERT_HANDSHAKE(flash_cmd_stable, flash_cmd_valid_o, flash_cmd_ready_i, flash_cmd_o)
   `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
