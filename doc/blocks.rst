@@ -822,11 +822,10 @@ after any operation is taken. ``make test-blocks`` runs the list in
        seed 2.
 
 Synthesis of the unit alone (``make synth-blocks``) meets the 1,876 ps clock at
-the ASAP7 slow corner by the synthesis estimate of the layout, with 23 ps to
-spare, in 47,800 cells of which 10,135 are flops, and eight register-file
+the ASAP7 slow corner by the synthesis estimate of the layout, with 25 ps to
+spare, in 55,375 cells of which 11,558 are flops, and eight register-file
 macros for the heads. About 500 of the flops hold the serial of a
-``BlkRecover`` in each slot. The latest path runs through the intake, from a
-source FIFO's read pointer over the slot comparison and the round-robin pick to
-the admission register. With ideal clocks and before repair the worst endpoint
-is 111 ps short, in the update of the bitmap's summary after a victim's head
-leaves its list.
+``BlkRecover`` in each slot. The latest paths run from the cache port's ready
+into the pool's count and from ``gc_held_i`` into the list action. With ideal
+clocks and before repair the worst endpoint is 157 ps short, in the update of
+the bitmap's summary after a victim's head leaves its list.

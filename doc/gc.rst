@@ -367,13 +367,14 @@ through the size subtractors into the buffer.
    * - Synthesis, ASAP7 slow corner, 1,876 ps (``make synth-gc``)
      - Result
    * - cells, of them registers
-     - 16,556, 4,122
+     - 17,525, 4,212
    * - macros
      - 7 ``fakeregfile_64x64``
    * - worst slack, netlist timing
-     - +142 ps
+     - +74 ps
    * - worst slack, with the estimate of wires and clock tree
-     - +41 ps
+     - +4 ps, from ``bg_req_ready_i`` into the lookup stage's pending
+       records
 
 Synthesis recovers area from spare time, so the small slack is not a sign of a
 long path: built for speed, the same logic had about 510 ps to spare.

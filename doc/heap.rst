@@ -311,12 +311,11 @@ Timing
 The figures come from ``make test-heap`` (test ``perf``, see the heap
 testbench's README) with an 80-cycle DRAM.
 
-Synthesis at the ASAP7 slow corner (``make synth-heap``, 21,463 cells of which
-4,388 are registers) meets the 1,876 ps clock with 2 ps to spare by the
+Synthesis at the ASAP7 slow corner (``make synth-heap``, 21,535 cells of which
+4,389 are registers) meets the 1,876 ps clock with 1 ps to spare by the
 synthesis estimate of the layout, with the port budgets between units. The
-latest path runs from the cache response into the sequencer's bump check, and
-the next ones from a head cache count through the sequencer's choice of the
-next operation into the head cache write. The line address add is split into
+latest paths run from the cache port's ready into the head caches and from
+the cache response into the sequencer's bump check. The line address add is split into
 three carry-select sections, and the configuration, the bump check, the two
 readies and ``clk_en_o`` come from registers, to keep the ports and the adders
 off these paths.

@@ -500,15 +500,16 @@ is low except for the start pulse.
 Timing and cost
 ---------------
 
-Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 73,848
-cells, 18,523 of them registers, and an area of 12,002 um2. The slot store of
+Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 73,441
+cells, 18,524 of them registers, and an area of 12,022 um2. The slot store of
 the replay (32 rows of 664 bits, the eight slots of each unit without their
 offsets) takes 15 ``fakeregfile_32x46`` macros. The walk's ring of unit
 outcomes (64 entries of 34 bits) and the stream cursors' rings, which carry
 each unit's first LPN, slot 0 size and end offset for the replay groups, are
-flops. With ideal clocks the latest path, from the completion port's tag to
-the scan's flag for unit 1,023, misses the 1,876 ps clock by 17 ps, and the
-synthesis estimate of the layout meets it with 72 ps to spare.
+flops. With ideal clocks the latest path, from the completion port into the
+scan's erase flag, misses the 1,876 ps clock by 148 ps, and the synthesis
+estimate of the layout meets the clock with 30 ps to spare, on the path from
+the update engine's ready into the enable's work flop.
 
 Completions are registered before the stream cursors see them, and so are
 the record, image and scan completions before they are checked. The merge
