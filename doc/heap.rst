@@ -311,11 +311,12 @@ Timing
 The figures come from ``make test-heap`` (test ``perf``, see the heap
 testbench's README) with an 80-cycle DRAM.
 
-Synthesis at the ASAP7 slow corner (``make synth-heap``, 21,535 cells of which
-4,389 are registers) meets the 1,876 ps clock with 1 ps to spare by the
+Synthesis at the ASAP7 slow corner (``make synth-heap``, 21,463 cells of which
+4,388 are registers) meets the 1,876 ps clock with 2 ps to spare by the
 synthesis estimate of the layout, with the port budgets between units. The
-latest paths run from the cache port's ready into the head caches and from
-the cache response into the sequencer's bump check. The line address add is split into
+latest path runs from the cache response into the sequencer's bump check, and
+the next ones from a head cache count through the sequencer's choice of the
+next operation into the head cache write. The line address add is split into
 three carry-select sections, and the configuration, the bump check, the two
 readies and ``clk_en_o`` come from registers, to keep the ports and the adders
 off these paths.
@@ -326,11 +327,8 @@ Power
 The whole allocator runs on its own clock gate. The enable is high in a cycle
 with a request to take or answer, a head cache to push or pop, a cache request
 waiting in the port, a sequencer step that is not waiting for the cache, a
-cache response, an init or spill pulse, or a change of the warm bits. It is
-also high in reset from the second edge on, and in the first cycle after it,
-from a flop on the free clock that samples the reset, which keeps the reset
-net off the gate's enable. A refill or spill waiting for DRAM holds with the
-clock off. ``clk_en_o`` is the enable delayed by a flop on the free clock,
+cache response, an init or spill pulse, or a change of the warm bits. It is also high in reset. A refill or spill waiting for DRAM holds with
+the clock off. ``clk_en_o`` is the enable delayed by a flop on the free clock,
 for the activity counter.
 
 Ports

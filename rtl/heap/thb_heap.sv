@@ -461,16 +461,8 @@ module thb_heap
   assign busy = rsp_valid_q || exhausted_q || alloc_done || reclaim_start || reclaim_done ||
       free_push || port_busy || seq_active || (hold && port_idle);
 
-  // The clock also runs in reset, so that checks begun before it see it. A
-  // flop on the free clock samples the reset, which keeps the reset net off
-  // the gate's enable, so the gated clock starts at the second edge in reset.
-  logic in_reset_q;
-
-  always_ff @(posedge clk_i) begin
-    in_reset_q <= !rst_ni;
-  end
-
-  assign clk_en = busy || in_reset_q || init_i || spill_req_i || cache_rsp_valid_i ||
+  // The clock also runs in reset, so that checks begun before it see it
+  assign clk_en = busy || !rst_ni || init_i || spill_req_i || cache_rsp_valid_i ||
       (alloc_req_valid_i && (alloc_req_ready_o || !loaded)) ||
       (free_valid_i && (free_ready_o || !loaded));
 
