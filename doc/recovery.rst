@@ -484,25 +484,32 @@ ends early, and the groups already sent stay sent.
 Clock gating
 ------------
 
-The unit sits behind its own ``thb_clock_gate``. The enable is high in the
-cycles that move something: a command or request taken, a completion or
-response arriving, a pipeline stage or an output register to load, a pulse to
-end, or a state change. While recovery waits for flash completions, cache
-responses, the rebuild or the update engine, the clock is off. While idle the
-enable is low except for the start pulse.
+The unit sits behind its own ``thb_clock_gate``. Its work in a cycle is any
+of: a command or request taken, a completion or response arriving, a pipeline
+stage or an output register to load, a pulse to end, or a state change. Those
+terms are too deep for the gate's enable, so the enable is a flop that is set
+after every cycle with work, ORed with the wake terms: the start pulse, a
+completion or cache response, the ready of a command, cache request, block
+operation or group held at an output, the block table's idle flag while
+recovery waits for the rebuild, and the update engine's idle flag in the wait
+before the close walk. The clock runs in every cycle with work and in the
+cycle after it. While recovery waits for flash completions, cache responses,
+the rebuild or the update engine, the clock is off, and while idle the enable
+is low except for the start pulse.
 
 Timing and cost
 ---------------
 
-Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 73,848
-cells, 18,523 of them registers, and an area of 12,002 um2. The slot store of
+Synthesis at the ASAP7 slow corner (``make synth-recover``) gives 73,441
+cells, 18,524 of them registers, and an area of 12,022 um2. The slot store of
 the replay (32 rows of 664 bits, the eight slots of each unit without their
 offsets) takes 15 ``fakeregfile_32x46`` macros. The walk's ring of unit
 outcomes (64 entries of 34 bits) and the stream cursors' rings, which carry
 each unit's first LPN, slot 0 size and end offset for the replay groups, are
-flops. With ideal clocks the latest path, from the completion port's tag to
-the scan's flag for unit 1,023, misses the 1,876 ps clock by 17 ps, and the
-synthesis estimate of the layout meets it with 72 ps to spare.
+flops. With ideal clocks the latest path, from the completion port into the
+scan's erase flag, misses the 1,876 ps clock by 148 ps, and the synthesis
+estimate of the layout meets the clock with 30 ps to spare, on the path from
+the update engine's ready into the enable's work flop.
 
 Completions are registered before the stream cursors see them, and so are
 the record, image and scan completions before they are checked. The merge
