@@ -8,6 +8,7 @@
 
 #include "Vthb_top.h"
 #include "verilated.h"
+#include "vpi_user.h"
 #include "write_ref.h"
 
 namespace thb::top::ckpt {
@@ -278,6 +279,7 @@ void CkptBench::tick(uint64_t cycles) {
     top.eval();
     ++cycle_;
     top.contextp()->timeInc(1);
+    if (pool_trace && !in_reset_) trace_pool();
 
     if (top.contextp()->gotError()) {
       fail("assertion or $error in the design");
@@ -1028,6 +1030,11 @@ void CkptBench::flash_completion(const uint32_t* words) {
   const unsigned client = cmd.id >> 6;
   const uint64_t pb = cmd.pua >> 10;
   const int anchor = anchor_of(pb);
+  if (trace && status != kFlashOk) {
+    std::printf("cycle %llu: client %u op %u PB %llu unit %llu completes with status %u\n",
+                static_cast<unsigned long long>(cycle_), client, cmd.op,
+                static_cast<unsigned long long>(pb), static_cast<unsigned long long>(cmd.pua & 1023), status);
+  }
   if (cmd.op == kFlashErase && client == kClientGc) {
     ++gc_erases_;
     host_units_.erase(host_units_.lower_bound(pb << 10), host_units_.lower_bound((pb + 1) << 10));
@@ -1660,6 +1667,42 @@ void CkptBench::narrow() {
   }
   drain();
   report(std::to_string(count) + " LPNs with a write in flight at the power cycle looked up");
+}
+
+// Pool, GC and checkpoint states through VPI, printed when they change. For
+// reading a failure only, never for an expected value.
+void CkptBench::trace_pool() {
+  static const char* const kNames[] = {
+      "u_blocks.u_list.free_count_q", "u_blocks.u_list.ckpt_need_i", "u_blocks.u_list.gc_held_i",
+      "u_blocks.u_list.lent_q",       "u_blocks.u_list.gc_claim_q",  "u_blocks.u_list.pb_req_valid_i",
+      "u_blocks.full_o",              "u_ckpt.state_q",              "u_ckpt.attempt_q",
+      "u_gc.state_q",                 "u_gc.pbn_q"};
+  constexpr size_t kCount = sizeof(kNames) / sizeof(kNames[0]);
+  if (pool_probes_.empty()) {
+    for (const char* name : kNames) {
+      vpiHandle object = nullptr;
+      for (const char* scope : {"thb_top.", "TOP.thb_top."}) {
+        const std::string path = std::string(scope) + name;
+        object = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
+        if (object != nullptr) break;
+      }
+      if (object == nullptr) std::printf("pool trace: no %s\n", name);
+      pool_probes_.push_back(object);
+    }
+  }
+  std::string text;
+  for (size_t i = 0; i < kCount; ++i) {
+    s_vpi_value value;
+    value.format = vpiIntVal;
+    value.value.integer = -1;
+    if (pool_probes_[i] != nullptr) vpi_get_value(static_cast<vpiHandle>(pool_probes_[i]), &value);
+    const char* name = std::strrchr(kNames[i], '.') + 1;
+    text += std::string(i == 0 ? "" : " ") + (i == 7 ? "ckpt." : i == 9 ? "gc." : "") + name + " " +
+            std::to_string(value.value.integer);
+  }
+  if (text == pool_state_) return;
+  pool_state_ = text;
+  std::printf("cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), text.c_str());
 }
 
 // ---------------------------------------------------------------------------

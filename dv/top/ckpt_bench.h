@@ -196,7 +196,8 @@ class CkptBench {
   Drive drive;
   Traffic traffic;
   std::vector<uint64_t> image;  // DRAM address of each image unit
-  bool trace = false;           // +ckpt_trace prints the checkpoint client's commands
+  bool trace = false;           // +ckpt_trace prints every flash command and failed completion
+  bool pool_trace = false;      // +pool_trace prints the pool, GC and checkpoint states as they change
   // Writes may be answered with an error (the mapping is then kept), and
   // lookups with RspErrMem, which are not judged
   bool accept_write_errors = false;
@@ -373,6 +374,7 @@ class CkptBench {
   void check_release(uint64_t pb);
   bool run_recovery(int expect);
   void narrow();
+  void trace_pool();
   // Host LUs that recovery replays, and how many of them belong to writes
   // whose commit at the replay the specification leaves open
   std::pair<uint64_t, uint64_t> replayed_host_lus(const Record& record) const;
@@ -443,6 +445,10 @@ class CkptBench {
   std::set<uint64_t> open_tokens_;     // writes not answered RspOk before a power cycle
   uint64_t lookups_since_reset_ = 0;
 
+  // Pool trace
+  std::vector<void*> pool_probes_;
+  std::string pool_state_;
+
   // APB
   enum class Apb { kIdle, kSetup, kAccess, kDone };
   Apb apb_ = Apb::kIdle;
@@ -461,6 +467,7 @@ int run_ckpt_test(const std::string& name, const Args& args, Drive& drive, Body 
   try {
     CkptBench bench(env, drive);
     bench.trace = has_plusarg(args, "+ckpt_trace");
+    bench.pool_trace = has_plusarg(args, "+pool_trace");
     body(bench);
   } catch (const TestAbort&) {
   } catch (const std::exception& error) {

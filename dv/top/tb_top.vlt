@@ -11,3 +11,11 @@ public_flat_rd -module "thb_blocks_list" -var "free_count_q"
 public_flat_rd -module "thb_blocks_list" -var "ckpt_need_i"
 public_flat_rd -module "thb_blocks_list" -var "gc_held_i"
 public_flat_rd -module "thb_blocks_list" -var "pb_req_valid_i"
+// Pool, GC and checkpoint states that +pool_trace prints
+public_flat_rd -module "thb_blocks_list" -var "lent_q"
+public_flat_rd -module "thb_blocks_list" -var "gc_claim_q"
+public_flat_rd -module "thb_blocks" -var "full_o"
+public_flat_rd -module "thb_ckpt" -var "state_q"
+public_flat_rd -module "thb_ckpt" -var "attempt_q"
+public_flat_rd -module "thb_gc" -var "state_q"
+public_flat_rd -module "thb_gc" -var "pbn_q"
