@@ -179,6 +179,7 @@ class AnchorLog {
   void commit(const FlashCmd& cmd);
   void hold_image();
   void fail_attempt(const std::string& why);
+  void check_unwritten();
   void check_record(const Oob& oob, unsigned copy, const std::string& what);
   std::string wanted() const;
   Kind kind(uint64_t pua, Oob* oob) const;
@@ -201,6 +202,10 @@ class AnchorLog {
   unsigned want_unit_ = 0;
   uint64_t last_generation_ = 0;
   bool generation_known_ = false;
+  // Since the last reset: generations of attempts that programmed no image
+  // unit, and the failed attempts the model saw end
+  uint64_t unwritten_ = 0;
+  uint64_t failures_ = 0;
   std::vector<uint64_t> held_;
   uint64_t newest_pua_[2] = {0, 0};
   Attempt attempt_;
@@ -384,9 +389,14 @@ void AnchorLog::image_unit(const FlashCmd& cmd) {
     attempt_.generation = fields.generation;
     attempt_.timestamp = fields.timestamp;
     attempt_.start = bench_.now();
-    if (generation_known_ && fields.generation != last_generation_ + 1) {
+    // An attempt that fails before its first image program, for want of a PB
+    // or on its flush, uses its generation up (doc/checkpoint.rst,
+    // "Generations"), which CKPT_FAILS must account for
+    if (generation_known_ && fields.generation <= last_generation_) {
       bench_.fail("image of generation " + std::to_string(fields.generation) + ", want " +
-                  std::to_string(last_generation_ + 1));
+                  std::to_string(last_generation_ + 1) + " or more");
+    } else if (generation_known_) {
+      unwritten_ += fields.generation - last_generation_ - 1;
     }
     last_generation_ = fields.generation;
     generation_known_ = true;
@@ -521,6 +531,7 @@ void AnchorLog::hold_image() {
 
 void AnchorLog::fail_attempt(const std::string& why) {
   bench_.report("generation " + std::to_string(attempt_.generation) + " fails: " + why);
+  ++failures_;
   attempt_.failed = true;
   want_ = Want::kNothing;
 
@@ -945,7 +956,27 @@ void AnchorLog::format() {
                    std::to_string(bench_.generation()) + ", want " + std::to_string(base + 1));
 }
 
+// Every generation skipped by the images is a failed checkpoint that
+// CKPT_FAILS counts beside those the model saw. The register is read only when
+// a generation was skipped, so the other tests keep their timing. A failed
+// image program whose attempt is still draining may not be counted yet.
+void AnchorLog::check_unwritten() {
+  if (unwritten_ == 0) return;
+  const uint64_t fails = bench_.read_reg(ckpt::kRegCkptFails);
+  const uint64_t seen = failures_ - (attempt_.draining ? 1 : 0);
+  bench_.report(std::to_string(unwritten_) + " generations without an image unit, CKPT_FAILS " +
+                std::to_string(fails) + " with " + std::to_string(seen) + " failures seen");
+  if (fails < unwritten_ + seen) {
+    bench_.fail(std::to_string(unwritten_) + " generations were skipped by the images, but " +
+                "CKPT_FAILS is " + std::to_string(fails) + " with " + std::to_string(seen) +
+                " failed attempts that programmed image units");
+  }
+}
+
 void AnchorLog::power_cycle() {
+  check_unwritten();
+  unwritten_ = 0;
+  failures_ = 0;
   bench_.power_cycle();
   inflight_.clear();
   attempt_ = Attempt{};
@@ -1009,6 +1040,7 @@ void AnchorLog::checkpoint(bool expect_ok) {
 }
 
 void AnchorLog::check_idle() {
+  check_unwritten();
   bench_.check(releases_.empty(), std::to_string(releases_.size()) +
                                       " image PBs not erased with the checkpoint unit idle");
   bench_.check(want_ == Want::kNothing, "the log still waits for " + wanted());
