@@ -97,7 +97,8 @@ block. The region takes ``64 * min(HEAP_SIZE / 8 KiB, 2^23)`` bytes, about
    * - 11 to 14
      - 0
    * - 15
-     - ``0x48454150``, marks a state line written by a checkpoint spill
+     - ``0x48454150`` for a state line written by a checkpoint spill, or
+       ``0x48454142`` when the lists had been given up (see `Errors`_)
 
 A free block on a list holds its next offset in its first word and its
 previous offset in its second (0 ends the list). The previous link of the
@@ -203,9 +204,12 @@ cache: the checkpoint's cache flush writes them to DRAM.
 
 After reset the state is not loaded and both request ports are not ready. The
 first allocation, free or spill request reads the state line. With the marker
-word present, the heads and bump pointer are taken from it. Without it, or
-on a read error, every list is taken as empty and the bump region as used up,
-so every allocation fails until an init and nothing is handed out twice. Format
+word ``0x48454150``, the heads and bump pointer are taken from it. With
+``0x48454142`` the lists had been given up before the checkpoint, so the
+allocator goes on as it did then: every list is empty, the bump pointer is
+taken from the line and the lists stay given up. Without either marker, or on
+a read error, every list is taken as empty and the bump region as used up, so
+every allocation fails until an init and nothing is handed out twice. Format
 pulses ``init_i`` instead, which needs no read.
 
 Reuse of a freed block
@@ -281,9 +285,12 @@ made on chip, and a failed link read leaves blocks that still count as listed
 for their buddies. From then on the lists cannot be trusted, so every list head
 is cleared and the allocator lives on its head caches, splits and the bump
 region. A spilled block is dropped, a list step in progress stops, and a
-checkpoint spill writes the state line without its marker word, so a reload
-also finds nothing to trust. Allocations fail sooner, but nothing is handed
-out twice. Only an init brings the lists back.
+checkpoint spill writes the state line with every head 0, the bump pointer
+and the marker ``0x48454142``. A reload after a power loss then goes on from
+the bump region in the same way, so recovery's replay finds blocks for the
+writes answered since that checkpoint. The blocks below the bump pointer that
+were free are lost until an init. Allocations fail sooner, but nothing is
+handed out twice. Only an init brings the lists back.
 
 Timing
 ------

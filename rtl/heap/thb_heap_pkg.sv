@@ -27,6 +27,7 @@ package thb_heap_pkg;
   localparam int unsigned StateWordBump = 10;
   localparam int unsigned StateWordMagic = 15;
   localparam logic [31:0] StateMagic = 32'h4845_4150;
+  localparam logic [31:0] StateMagicBump = 32'h4845_4142;  // lists given up, bump pointer only
 
   // Cache request IDs, one read of each kind in flight at most
   localparam logic [CacheReqIdW-1:0] IdMeta = 8'h01;

@@ -374,6 +374,13 @@ module thb_heap_seq
             end
             bump_d = rsp_data_i[StateWordBump*32+:BumpW];
             bump_avail_d = bump_loaded_avail;
+          end else if (rsp_ok && (rsp_data_i[StateWordMagic*32+:32] == StateMagicBump)) begin
+            // The lists were given up before the checkpoint. We go on as then,
+            // from the bump region alone, so the replay finds room.
+            head_d = '0;
+            bump_d = rsp_data_i[StateWordBump*32+:BumpW];
+            bump_avail_d = bump_loaded_avail;
+            broken_d = 1'b1;
           end else begin
             // Nothing trustworthy to load: every list empty and the bump
             // region used up, so nothing is handed out twice
@@ -640,10 +647,10 @@ module thb_heap_seq
   always_comb begin
     state_line_o = '0;
     for (int c = 0; c < NumSizeClasses; c++) begin
-      state_line_o[c*32+:32] = head_q[c];
+      state_line_o[c*32+:32] = broken_q ? '0 : head_q[c];
     end
     state_line_o[StateWordBump*32+:32]  = 32'(bump_q);
-    state_line_o[StateWordMagic*32+:32] = broken_q ? '0 : StateMagic;
+    state_line_o[StateWordMagic*32+:32] = broken_q ? StateMagicBump : StateMagic;
   end
 
   // A refill in flight keeps room for its block
