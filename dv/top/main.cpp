@@ -129,6 +129,7 @@ const Test kTests[] = {
     {"recover_w5_record", test_recover_w5_record},
     {"recover_w5_both", test_recover_w5_both},
     {"recover_err_write", test_recover_err_write},
+    {"recover_heap_lists", test_recover_heap_lists},
     {"soak_recover", test_soak_recover},
     {"anchor_log", test_anchor_log},
     {"anchor_image_fail", test_anchor_image_fail},

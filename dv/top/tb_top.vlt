@@ -19,3 +19,12 @@ public_flat_rd -module "thb_ckpt" -var "state_q"
 public_flat_rd -module "thb_ckpt" -var "attempt_q"
 public_flat_rd -module "thb_gc" -var "state_q"
 public_flat_rd -module "thb_gc" -var "pbn_q"
+// The update engine's LUs and commits that +lu_trace prints
+public_flat_rd -module "thb_top" -var "upd_lu_valid"
+public_flat_rd -module "thb_top" -var "upd_lu_ready"
+public_flat_rd -module "thb_top" -var "upd_lu"
+public_flat_rd -module "thb_top" -var "upd_commit_valid"
+public_flat_rd -module "thb_top" -var "upd_commit_ready"
+public_flat_rd -module "thb_top" -var "commit"
+// Whether the heap gave up its lists, which recover_heap_lists reads to tell that its case came about
+public_flat_rd -module "thb_heap_seq" -var "broken_q"

@@ -6,6 +6,7 @@
 #include <string>
 
 #include "ckpt_bench.h"
+#include "vpi_user.h"
 
 namespace thb::top {
 
@@ -637,6 +638,88 @@ int test_recover_w2_wrap(const Args& args) {
     bench.recover();
     bench.check_answered();
     bench.set_gc_threshold(0);
+    bench.check_invariants();
+  });
+}
+
+namespace {
+
+// Whether the heap allocator has given up its free lists, read through VPI
+// only to tell that the test hit its case
+bool heap_lists_given_up() {
+  for (const char* path : {"thb_top.u_heap.u_seq.broken_q", "TOP.thb_top.u_heap.u_seq.broken_q"}) {
+    vpiHandle object = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path), nullptr);
+    if (object == nullptr) continue;
+    s_vpi_value value;
+    value.format = vpiIntVal;
+    vpi_get_value(object, &value);
+    return value.value.integer != 0;
+  }
+  return false;
+}
+
+}  // namespace
+
+// A failed DRAM read makes the heap give up its free lists, and writes go on
+// from its head caches and the bump region. The writes answered after the
+// next checkpoint must come back after a power loss, so the heap loaded at
+// recovery must still hand out blocks for the replay, and the drive must take
+// writes after it.
+int test_recover_heap_lists(const Args& args) {
+  Drive drive;
+  drive.lb_count = 8;
+  drive.pb_count = 12;
+  drive.heap_size = 0x40000;
+  return run_ckpt_test("recover_heap_lists", args, drive, [](CkptBench& bench) {
+    bench.accept_write_errors = true;
+    bench.accept_lookup_errors = true;
+    bench.format();
+    wait_ckpt_idle(bench);
+
+    // Overwrites free old copies, and the checkpoint's spill leaves them on
+    // the free lists in DRAM
+    random_source(bench, 8, 0.9, 0, 1500);
+    bench.drain();
+    bench.settle();
+    bench.checkpoint();
+    bench.power_cycle();
+    bench.recover();
+    bench.check_answered();
+
+    // Recovery left the cache empty, so the first refill from a list reads
+    // its head block from DRAM, where every heap line fails once
+    const ref::Regions& regions = bench.env.regions();
+    for (uint64_t line = 0; line < regions.heap_size / 64; ++line) {
+      bench.env.dram().inject_error(regions.heap_base + 64 * line, AxiDram::kSlvErr, AxiDram::kRead,
+                                    1);
+    }
+    random_source(bench, 8, 0.9, 0, 600);
+    bench.drain();
+    bench.env.dram().clear_injected_errors();
+    if (!heap_lists_given_up()) {
+      bench.fail("the heap kept its free lists: the case was not hit");
+      throw TestAbort{};
+    }
+
+    // Writes on the lost lists, a checkpoint, and writes answered after it
+    random_source(bench, 8, 0.9, 0, 400);
+    bench.drain();
+    bench.settle();
+    bench.checkpoint();
+    const uint32_t generation = bench.generation();
+    const uint64_t before = bench.writes_ok();
+    random_source(bench, 8, 0.9, 0, 400);
+    bench.drain();
+    bench.check(bench.writes_ok() > before, "no write after the checkpoint was answered RspOk");
+    bench.settle();
+    power_loss(bench, generation);
+
+    // The loaded heap still takes writes
+    const uint64_t recovered = bench.writes_ok();
+    random_source(bench, 8, 0.9, 0, 300);
+    bench.drain();
+    bench.check(bench.writes_ok() > recovered, "no write after the recovery was answered RspOk");
+    bench.settle();
     bench.check_invariants();
   });
 }

@@ -18,6 +18,7 @@ int test_ckpt_w1_size(const Args& args);
 int test_recover_w5_record(const Args& args);
 int test_recover_w5_both(const Args& args);
 int test_recover_err_write(const Args& args);
+int test_recover_heap_lists(const Args& args);
 int test_soak_recover(const Args& args);
 
 }  // namespace thb::top

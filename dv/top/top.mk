@@ -57,7 +57,7 @@ TOP_TESTS := w4_gc w4_scrub drive_full w4_host cache_wr_refuse gc_oob_unc format
   gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
 TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_erase_fail \
   anchor_unc anchor_suspect anchor_space_rule anchor_lend $(TOP_TESTS)
-TOP_TESTS := soak_recover recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \
+TOP_TESTS := soak_recover recover_heap_lists recover_w2_wrap ckpt_w1_erase ckpt_w1_program ckpt_w1_flush \
   recover_w5_record recover_w5_both recover_err_write ckpt_w1_size $(TOP_TESTS) recover_w3_gap recover_w3_unc \
   recover_w3_unc0 ckpt_retry_order
 TOP_TESTS := gc_unc_next bad_pb_counts bad_pb_counts_gc offline_tokens ckpt_retry_skip batch_hold_close $(TOP_TESTS)
@@ -122,14 +122,15 @@ test-top-lookup: build-top $(TOP_DIR)/ref_selftest $(TOP_DIR)/write_ref_selftest
 # The recovery soak on more seeds than the suite's 1 and 2. With
 # SOAK_ARGS="+power_cycles=4" seeds 1, 3, 4, 5 and 6 stop at the watchdog with
 # the pool down to the PB kept for the next image (the README's known issue).
+SOAK_TESTS ?= soak_recover
 SOAK_SEEDS ?= 3 4 5 6
 SOAK_ARGS ?=
 
 .PHONY: soak-top
 soak-top: build-top
 	mkdir -p $(TOP_DIR)/logs
-	for seed in $(SOAK_SEEDS); do echo "soak_recover $$seed"; done | \
-	  xargs -P $(JOBS) -L 1 sh -c '$(TOP_DIR)/obj/tb_top +test=$$0 +seed=$$1 $(SOAK_ARGS) \
+	for test in $(SOAK_TESTS); do for seed in $(SOAK_SEEDS); do echo "$$test $$seed"; done; done | \
+	  xargs -P $(JOBS) -L 1 sh -c '$(NICE) $(TOP_DIR)/obj/tb_top +test=$$0 +seed=$$1 $(SOAK_ARGS) \
 	  > $(TOP_DIR)/logs/$$0.$$1.log 2>&1; echo "$$(tail -n 1 $(TOP_DIR)/logs/$$0.$$1.log) seed $$1"' | \
 	  tee $(TOP_DIR)/soak_results.txt
 	! grep -qv '^PASS' $(TOP_DIR)/soak_results.txt
