@@ -241,6 +241,7 @@ void CkptBench::tick(uint64_t cycles) {
 
     top.clk_i = 0;
     top.eval();
+    if (lu_trace && !in_reset_) trace_lus();
 
     // Transfers of this cycle
     axi_sample(top, master_);
@@ -857,9 +858,20 @@ void CkptBench::record_program(const FlashCmd& cmd, unsigned anchor) {
         what + ": programmed after " + std::to_string(ckpt_.done) + " of " +
             std::to_string(image.size()) + " image units completed");
   if (trace) {
-    std::printf("cycle %llu: record generation %u timestamp %u in anchor %u unit %llu\n",
-                static_cast<unsigned long long>(cycle_), cmd.oob.seq, cmd.oob.timestamp, anchor,
-                static_cast<unsigned long long>(cmd.pua & 1023));
+    const RecordFields fields = record_fields(cmd.oob);
+    std::string starts;
+    for (unsigned s = 0; s < kStreams; ++s) {
+      const RecordFields::Start& start = fields.start[s];
+      starts += " start " + std::to_string(s) + " " +
+                (start.valid ? "serial " + hex(start.serial) + " seq " + std::to_string(start.seq) +
+                                   " slot " + std::to_string(start.slot)
+                             : std::string("none")) +
+                " serial_next " + hex(fields.serial_next[s]);
+    }
+    std::printf("cycle %llu: record generation %llu timestamp %u in anchor %u unit %llu seq_next %llu%s\n",
+                static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(cmd.oob.seq),
+                cmd.oob.timestamp, anchor, static_cast<unsigned long long>(cmd.pua & 1023),
+                static_cast<unsigned long long>(fields.seq_next), starts.c_str());
   }
   ckpt_.record_issued = true;
   ckpt_.record.pbs = ckpt_.pbs;
@@ -1703,6 +1715,59 @@ void CkptBench::trace_pool() {
   if (text == pool_state_) return;
   pool_state_ = text;
   std::printf("cycle %llu: %s\n", static_cast<unsigned long long>(cycle_), text.c_str());
+}
+
+// The LUs the update engine takes, from the packer or recovery, and its
+// commits, sampled before the clock edge. For reading a failure only.
+void CkptBench::trace_lus() {
+  static const char* const kNames[] = {"upd_lu_valid", "upd_lu_ready", "upd_lu",
+                                       "upd_commit_valid", "upd_commit_ready", "commit"};
+  if (lu_probes_.empty()) {
+    for (const char* name : kNames) {
+      vpiHandle object = nullptr;
+      for (const char* scope : {"thb_top.", "TOP.thb_top."}) {
+        const std::string path = std::string(scope) + name;
+        object = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
+        if (object != nullptr) break;
+      }
+      if (object == nullptr) std::printf("LU trace: no %s\n", name);
+      lu_probes_.push_back(object);
+    }
+  }
+  auto words = [this](size_t index, uint32_t* out, unsigned count) {
+    for (unsigned i = 0; i < count; ++i) out[i] = 0;
+    if (lu_probes_[index] == nullptr) return;
+    s_vpi_value value;
+    value.format = vpiVectorVal;
+    vpi_get_value(static_cast<vpiHandle>(lu_probes_[index]), &value);
+    const int size = vpi_get(vpiSize, static_cast<vpiHandle>(lu_probes_[index]));
+    for (int i = 0; i < (size + 31) / 32 && i < static_cast<int>(count); ++i) out[i] = value.value.vector[i].aval;
+  };
+  uint32_t bits[8];
+  words(0, bits, 1);
+  const bool lu_valid = bits[0] & 1;
+  words(1, bits, 1);
+  if (lu_valid && (bits[0] & 1)) {
+    words(2, bits, 8);
+    std::printf("cycle %llu: LU stream %llu last %llu tag %llu lpn %s to %s from %s\n",
+                static_cast<unsigned long long>(cycle_),
+                static_cast<unsigned long long>(get_field(bits, 165, 2)),
+                static_cast<unsigned long long>(get_field(bits, 164, 1)),
+                static_cast<unsigned long long>(get_field(bits, 158, 6)),
+                hex(get_field(bits, 118, 40)).c_str(),
+                place(get_field(bits, 78, 40), static_cast<unsigned>(get_field(bits, 75, 3))).c_str(),
+                place(get_field(bits, 35, 40), static_cast<unsigned>(get_field(bits, 32, 3))).c_str());
+  }
+  words(3, bits, 1);
+  const bool commit_valid = bits[0] & 1;
+  words(4, bits, 1);
+  if (commit_valid && (bits[0] & 1)) {
+    words(5, bits, 2);
+    std::printf("cycle %llu: commit tag %llu status %llu at %s\n", static_cast<unsigned long long>(cycle_),
+                static_cast<unsigned long long>(get_field(bits, 47, 6)),
+                static_cast<unsigned long long>(get_field(bits, 43, 4)),
+                place(get_field(bits, 0, 40), static_cast<unsigned>(get_field(bits, 40, 3))).c_str());
+  }
 }
 
 // ---------------------------------------------------------------------------

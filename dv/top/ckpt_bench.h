@@ -198,6 +198,7 @@ class CkptBench {
   std::vector<uint64_t> image;  // DRAM address of each image unit
   bool trace = false;           // +ckpt_trace prints every flash command and failed completion
   bool pool_trace = false;      // +pool_trace prints the pool, GC and checkpoint states as they change
+  bool lu_trace = false;        // +lu_trace prints every LU into the update engine and every commit
   // Writes may be answered with an error (the mapping is then kept), and
   // lookups with RspErrMem, which are not judged
   bool accept_write_errors = false;
@@ -375,6 +376,7 @@ class CkptBench {
   bool run_recovery(int expect);
   void narrow();
   void trace_pool();
+  void trace_lus();
   // Host LUs that recovery replays, and how many of them belong to writes
   // whose commit at the replay the specification leaves open
   std::pair<uint64_t, uint64_t> replayed_host_lus(const Record& record) const;
@@ -447,6 +449,7 @@ class CkptBench {
 
   // Pool trace
   std::vector<void*> pool_probes_;
+  std::vector<void*> lu_probes_;
   std::string pool_state_;
 
   // APB
@@ -468,6 +471,7 @@ int run_ckpt_test(const std::string& name, const Args& args, Drive& drive, Body 
     CkptBench bench(env, drive);
     bench.trace = has_plusarg(args, "+ckpt_trace");
     bench.pool_trace = has_plusarg(args, "+pool_trace");
+    bench.lu_trace = has_plusarg(args, "+lu_trace");
     body(bench);
   } catch (const TestAbort&) {
   } catch (const std::exception& error) {
