@@ -119,9 +119,9 @@ test-top-lookup: build-top $(TOP_DIR)/ref_selftest $(TOP_DIR)/write_ref_selftest
 	TOP_ARGS="$(TOP_ARGS)" FIRST_FAIL="$(FIRST_FAIL)" dv/top/run_tests.sh $(TOP_DIR) $(JOBS) "$(TOP_SEEDS)" "$(TOP_EXTRA)" "" \
 	  $(TOP_LOOKUP_TESTS)
 
-# The recovery soak on more seeds than the suite's 1 and 2. With
-# SOAK_ARGS="+power_cycles=4" seeds 1, 3, 4, 5 and 6 stop at the watchdog with
-# the pool down to the PB kept for the next image (the README's known issue).
+# The recovery soak (or SOAK_TESTS) on more seeds than the suite's. With
+# SOAK_ARGS="+power_cycles=4" several seeds stop in the remaining cases of a
+# lent or kept PB lost (the README's known issues give the seeds).
 SOAK_TESTS ?= soak_recover
 SOAK_SEEDS ?= 3 4 5 6
 SOAK_ARGS ?=
