@@ -136,6 +136,7 @@ const Test kTests[] = {
     {"recover_gc_heap_sized", test_recover_gc_heap_sized},
     {"recover_err_open", test_recover_err_open},
     {"recover_unc_count", test_recover_unc_count},
+    {"recover_heap_lists", test_recover_heap_lists},
     {"soak_recover", test_soak_recover},
     {"anchor_log", test_anchor_log},
     {"anchor_image_fail", test_anchor_image_fail},

@@ -11,3 +11,20 @@ public_flat_rd -module "thb_blocks_list" -var "free_count_q"
 public_flat_rd -module "thb_blocks_list" -var "ckpt_need_i"
 public_flat_rd -module "thb_blocks_list" -var "gc_held_i"
 public_flat_rd -module "thb_blocks_list" -var "pb_req_valid_i"
+// Pool, GC and checkpoint states that +pool_trace prints
+public_flat_rd -module "thb_blocks_list" -var "lent_q"
+public_flat_rd -module "thb_blocks_list" -var "gc_claim_q"
+public_flat_rd -module "thb_blocks" -var "full_o"
+public_flat_rd -module "thb_ckpt" -var "state_q"
+public_flat_rd -module "thb_ckpt" -var "attempt_q"
+public_flat_rd -module "thb_gc" -var "state_q"
+public_flat_rd -module "thb_gc" -var "pbn_q"
+// The update engine's LUs and commits that +lu_trace prints
+public_flat_rd -module "thb_top" -var "upd_lu_valid"
+public_flat_rd -module "thb_top" -var "upd_lu_ready"
+public_flat_rd -module "thb_top" -var "upd_lu"
+public_flat_rd -module "thb_top" -var "upd_commit_valid"
+public_flat_rd -module "thb_top" -var "upd_commit_ready"
+public_flat_rd -module "thb_top" -var "commit"
+// Whether the heap gave up its lists, which recover_heap_lists reads to tell that its case came about
+public_flat_rd -module "thb_heap_seq" -var "broken_q"
