@@ -149,7 +149,14 @@ module tb_update_top
     output logic                          update_clk_en_o,
     output logic                          heap_clk_en_o,
     output logic                          cache_clk_en_o,
-    output logic                          axi_clk_en_o
+    output logic                          axi_clk_en_o,
+
+    // Sequencer, decoder and writer states and the enable of the same cycle,
+    // for the cost per phase
+    output logic [                   4:0] update_state_o,
+    output logic [                   3:0] update_dec_state_o,
+    output logic [                   3:0] update_emit_state_o,
+    output logic                          update_clk_en_now_o
 );
 
   // Configuration
@@ -440,6 +447,11 @@ module tb_update_top
       .events_o        (axi_events),
       .clk_en_o        (axi_clk_en_o)
   );
+
+  assign update_state_o      = 5'(u_update.state_q);
+  assign update_dec_state_o  = 4'(u_update.u_decode.state_q);
+  assign update_emit_state_o = 4'(u_update.u_emit.state_q);
+  assign update_clk_en_now_o = u_update.clk_en;
 
   assign update_events_o = update_events;
   assign heap_events_o   = heap_events;

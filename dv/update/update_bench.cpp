@@ -27,6 +27,8 @@ constexpr unsigned kTagBits = 25;
 constexpr unsigned kBlkCommitted = 1;
 constexpr unsigned kBlkInvalidate = 2;
 constexpr unsigned kQuietSettle = 8;
+constexpr unsigned kFetchState = 5;  // StFetch and StEmit of the sequencer
+constexpr unsigned kEmitState = 11;
 
 // Last line written into each block allocated for a new copy. It is kept here
 // rather than in the bench, which is one per process.
@@ -234,6 +236,12 @@ void UpdateBench::print_forms() const {
 }
 
 bool UpdateBench::heap_idle() const { return !top_->heap_clk_en_o; }
+
+void UpdateBench::clear_phases() {
+  phase_cycles.fill(0);
+  phase_enabled.fill(0);
+  phase_cache_enabled.fill(0);
+}
 
 void UpdateBench::wait_quiet(uint64_t limit) {
   if (!run_until([&] { return quiet(); }, limit)) {
@@ -1099,6 +1107,16 @@ void UpdateBench::sample_outputs() {
     ++measured_cycles;
     update_enable_cycles += top.update_clk_en_o;
     heap_enable_cycles += top.heap_clk_en_o;
+  }
+  if (phase_count && !in_reset_) {
+    const unsigned sequencer = top.update_state_o;
+    const unsigned inner = sequencer == kFetchState  ? top.update_dec_state_o
+                           : sequencer == kEmitState ? top.update_emit_state_o
+                                                     : 0;
+    const unsigned state = (16 * sequencer + inner) % kStates;
+    ++phase_cycles[state];
+    phase_enabled[state] += top.update_clk_en_now_o;
+    phase_cache_enabled[state] += top.cache_clk_en_o;
   }
 
   // DRAM

@@ -162,6 +162,16 @@ class UpdateBench {
   uint64_t update_enable_cycles = 0;
   uint64_t heap_enable_cycles = 0;
   uint64_t measured_cycles = 0;
+
+  // Cycles per sequencer state while phase_count is set: all, with the
+  // engine's enable high, with the cache's enable high. Fetch and Emit are
+  // split by the decoder's and the writer's own state.
+  static constexpr unsigned kStates = 32 * 16;
+  bool phase_count = false;
+  std::array<uint64_t, kStates> phase_cycles{};
+  std::array<uint64_t, kStates> phase_enabled{};
+  std::array<uint64_t, kStates> phase_cache_enabled{};
+  void clear_phases();
   uint64_t free_count = 0;
   uint64_t alloc_count = 0;
   uint64_t alloc_failures = 0;

@@ -816,6 +816,41 @@ void test_reset(UpdateBench& bench, const std::string&) {
   }
 }
 
+// Where the cycles of a group go, per sequencer state, averaged over its groups.
+// Idle is counted up to the quiet point after each group.
+void print_phases(const UpdateBench& bench, const char* what, unsigned groups) {
+  static const char* const states[] = {
+      "Idle",     "Take",  "Lock",      "DirReq", "DirWait", "Fetch",  "Walk",     "Final",
+      "Size",     "AllocReq", "AllocWait", "Emit", "WriteWait", "CasReq", "CasWait", "Free",
+      "Release",  "Finish", "DirCheck",  "DirGo",  "AllocGot", "AllocFail", "EmitGo"};
+  static const char* const decoder[] = {"Idle", "HdrLo", "HdrHi", "Bp1", "MapHdr", "Map", "Skip", "Ppa", "Done"};
+  static const char* const writer[] = {"Idle", "HdrLo", "HdrHi",  "Bp1", "MapHdr", "Map", "MapPad",
+                                       "OpRead", "Op", "Copy", "Pad", "Flush", "Done"};
+  constexpr unsigned kNamed = sizeof(states) / sizeof(states[0]);
+  uint64_t cycles = 0;
+  uint64_t enabled = 0;
+  uint64_t cache = 0;
+  std::printf("phases: %s, per group: state, cycles, engine enabled, cache enabled\n", what);
+  for (unsigned key = 0; key < UpdateBench::kStates; ++key) {
+    if (bench.phase_cycles[key] == 0) continue;
+    const unsigned state = key / 16;
+    const unsigned inner = key % 16;
+    std::string name = state < kNamed ? states[state] : "?";
+    if (state == 5) name += std::string(".") + (inner < 9 ? decoder[inner] : "?");
+    if (state == 11) name += std::string(".") + (inner < 13 ? writer[inner] : "?");
+    const double scale = 1.0 / groups;
+    std::printf("phases:   %-16s %7.1f %7.1f %7.1f\n", name.c_str(), scale * bench.phase_cycles[key],
+                scale * bench.phase_enabled[key], scale * bench.phase_cache_enabled[key]);
+    if (state != 0) {
+      cycles += bench.phase_cycles[key];
+      enabled += bench.phase_enabled[key];
+      cache += bench.phase_cache_enabled[key];
+    }
+  }
+  std::printf("phases:   %-16s %7.1f %7.1f %7.1f\n", "not Idle", static_cast<double>(cycles) / groups,
+              static_cast<double>(enabled) / groups, static_cast<double>(cache) / groups);
+}
+
 // Cycles per group, unloaded environment, each group on its own LB whose
 // directory entry and descriptor lines are already cached
 void test_perf(UpdateBench& bench, const std::string&) {
@@ -855,6 +890,20 @@ void test_perf(UpdateBench& bench, const std::string&) {
     page_lbns.push_back(lbn);
   }
 
+  // LBs of the mixed trace, four at a time as on the top level's small drive.
+  // The trace overwrites a quarter of the LUs, and the top level's saturated
+  // run about a tenth more before its light load.
+  constexpr double kMixedFraction = 0.35;
+  std::vector<uint32_t> mixed_lbns;
+  for (unsigned set = 0; set < kCount / 4; ++set) {
+    const uint32_t first = 500 + 4 * set;
+    const std::vector<Built> trace = build_mixed_trace(first, 4, kMixedFraction, rng.next(), 0x9800 + 0x100 * set);
+    for (unsigned lb = 0; lb < 4; ++lb) {
+      bench.preload_state(first + lb, preloads.take(), trace[lb].state);
+      mixed_lbns.push_back(first + lb);
+    }
+  }
+
   Writer writer(0x9600, 2);
   uint64_t one = 0;
   uint64_t seq = 0;
@@ -871,10 +920,25 @@ void test_perf(UpdateBench& bench, const std::string&) {
     for (unsigned p = base; p < base + 64; ++p) group.push_back(host(lbn, p, make_pua(0x9700 + i, p), 0));
     seq += time_group(group);
   }
+  bench.clear_phases();
   for (unsigned i = 0; i < kCount; ++i) {
     warm(page_lbns[i]);
+    bench.phase_count = true;
     page += time_group(host_group(page_lbns[i], {rng.below(kLusPerLb)}, writer.place(1)));
+    bench.phase_count = false;
   }
+  print_phases(bench, "one random LU into a cached page-mapped descriptor", kCount);
+  uint64_t mixed = 0;
+  uint64_t mixed_bits = 0;
+  bench.clear_phases();
+  for (unsigned i = 0; i < kCount; ++i) {
+    warm(mixed_lbns[i]);
+    mixed_bits += 32 * bench.lb(mixed_lbns[i]).words.size();
+    bench.phase_count = true;
+    mixed += time_group(host_group(mixed_lbns[i], {rng.below(kLusPerLb)}, writer.place(1)));
+    bench.phase_count = false;
+  }
+  print_phases(bench, "one random LU into a cached mixed-trace descriptor", kCount);
 
   // Back to back: single-LU groups over the cached LBs
   const uint64_t start = bench.now();
@@ -890,6 +954,8 @@ void test_perf(UpdateBench& bench, const std::string&) {
               static_cast<double>(seq) / kCount);
   std::printf("perf: one random LU into a cached page-mapped descriptor: %.1f cycles per group\n",
               static_cast<double>(page) / kCount);
+  std::printf("perf: one random LU into a cached mixed-trace descriptor (%.0f bits): %.1f cycles per group\n",
+              static_cast<double>(mixed_bits) / kCount, static_cast<double>(mixed) / kCount);
   std::printf("perf: back-to-back single-LU groups: %.1f cycles per group\n", streamed);
   bench.check_all();
 }
