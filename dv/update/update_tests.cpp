@@ -824,8 +824,8 @@ void print_phases(const UpdateBench& bench, const char* what, unsigned groups) {
       "Size",     "AllocReq", "AllocWait", "Emit", "WriteWait", "CasReq", "CasWait", "Free",
       "Release",  "Finish", "DirCheck",  "DirGo",  "AllocGot", "AllocFail", "EmitGo"};
   static const char* const decoder[] = {"Idle", "HdrLo", "HdrHi", "Bp1", "MapHdr", "Map", "Skip", "Ppa", "Done"};
-  static const char* const writer[] = {"Idle", "HdrLo", "HdrHi",  "Bp1", "MapHdr", "Map", "MapPad",
-                                       "OpRead", "Op", "Copy", "Pad", "Flush", "Done"};
+  static const char* const writer[] = {"Idle", "Hdr", "Bp1", "MapHdr", "Map", "MapPad",
+                                       "OpRead", "Op", "Pad", "Flush", "Done"};
   constexpr unsigned kNamed = sizeof(states) / sizeof(states[0]);
   uint64_t cycles = 0;
   uint64_t enabled = 0;
@@ -837,7 +837,7 @@ void print_phases(const UpdateBench& bench, const char* what, unsigned groups) {
     const unsigned inner = key % 16;
     std::string name = state < kNamed ? states[state] : "?";
     if (state == 5) name += std::string(".") + (inner < 9 ? decoder[inner] : "?");
-    if (state == 11) name += std::string(".") + (inner < 13 ? writer[inner] : "?");
+    if (state == 11) name += std::string(".") + (inner < 11 ? writer[inner] : "?");
     const double scale = 1.0 / groups;
     std::printf("phases:   %-16s %7.1f %7.1f %7.1f\n", name.c_str(), scale * bench.phase_cycles[key],
                 scale * bench.phase_enabled[key], scale * bench.phase_cache_enabled[key]);

@@ -185,9 +185,9 @@ module thb_update
   logic [MapW-1:0] cm0_old;
   logic [MapW-1:0] sm_old;
   logic [MapW-1:0] cm1_old;
-  logic ppa_old_we;
-  logic [PpaRowW-1:0] ppa_old_waddr;
-  thb_upd_ppa_row_t ppa_old_wdata;
+  logic [1:0] ppa_old_we;
+  logic [PpaPairW-1:0] ppa_old_waddr;
+  thb_upd_ppa_pair_t ppa_old_wdata;
   logic [CountW-1:0] old_num_ppa;
   logic dec_busy;
 

@@ -2,10 +2,10 @@
 //
 // Lines of the old copy land in a line buffer in any order. A bit reader walks
 // them in order from the descriptor's first bit and takes one field per cycle:
-// a header half, bp1, the map-header word, 256 bits of a plain map, up to four
-// run-length entries, or eight ppa entries. Maps are expanded into flops and ppa
-// entries go to the old ppa RAM, eight to a row, and the checks of a
-// whole-descriptor decode run on the way.
+// a header half, bp1, the map-header word, 512 bits of a plain map, up to four
+// run-length entries, or sixteen ppa entries. Maps are expanded into flops and
+// ppa entries go to the old ppa RAM, two rows of eight at a time, and the
+// checks of a whole-descriptor decode run on the way.
 module thb_update_decode
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -27,17 +27,17 @@ module thb_update_decode
     output logic               done_o,
     output logic               corrupt_o,
 
-    output thb_desc_hdr_t                  hdr_o,
-    output logic             [   PuaW-1:0] bp1_o,
-    output logic             [   MapW-1:0] am_o,
-    output logic             [   MapW-1:0] cm0_o,
-    output logic             [   MapW-1:0] sm_o,
-    output logic             [   MapW-1:0] cm1_o,
-    output logic                           ppa_we_o,
-    output logic             [PpaRowW-1:0] ppa_waddr_o,
-    output thb_upd_ppa_row_t               ppa_wdata_o,
-    output logic             [ CountW-1:0] num_ppa_o,
-    output logic                           busy_o
+    output thb_desc_hdr_t                    hdr_o,
+    output logic              [    PuaW-1:0] bp1_o,
+    output logic              [    MapW-1:0] am_o,
+    output logic              [    MapW-1:0] cm0_o,
+    output logic              [    MapW-1:0] sm_o,
+    output logic              [    MapW-1:0] cm1_o,
+    output logic              [         1:0] ppa_we_o,
+    output logic              [PpaPairW-1:0] ppa_waddr_o,
+    output thb_upd_ppa_pair_t                ppa_wdata_o,
+    output logic              [  CountW-1:0] num_ppa_o,
+    output logic                             busy_o
 );
 
   `include "thb_assert.svh"
@@ -56,7 +56,7 @@ module thb_update_decode
 
   localparam int unsigned BitCntW = 16;
   localparam int unsigned RlLanes = 4;
-  localparam int unsigned WinLines = 3;
+  localparam int unsigned WinLines = 4;
 
   // -------------------------------------------------------------------------
   // Line buffer
@@ -88,15 +88,15 @@ module thb_update_decode
   dec_state_e state_q, state_d;
 
   logic [WinLines*LineW-1:0] win_q, win_d;
-  logic [1:0] lines_in_q, lines_in_d;
+  logic [2:0] lines_in_q, lines_in_d;
   logic [8:0] ptr_q, ptr_d;
   logic [DescLineW:0] next_line_q;
   logic load_pending_q;
   logic [BitCntW-1:0] bit_cnt_q;
 
-  logic [8:0] take_bits;
-  logic [8:0] step_bits;
-  logic line_used;
+  logic [9:0] take_bits;
+  logic [9:0] step_bits;
+  logic [1:0] lines_used;
   logic rl_field;
   logic rl_first;
   logic rl_multi;
@@ -104,22 +104,22 @@ module thb_update_decode
   logic take;
   logic can_take;
   logic [63:0] field;
-  logic [PpaRowBits-1:0] field_wide;
+  logic [2*PpaRowBits-1:0] field_wide;
   logic [CountW-1:0] ppa_left;
-  logic [PpaSelW:0] ppa_take;
+  logic [PpaSelW+1:0] ppa_take;
   logic [10:0] avail;  // end of the field in the window
 
   assign avail = 11'(ptr_q) + 11'(take_bits);
-  assign can_take = ({lines_in_q, 9'd0} >= avail);
+  assign can_take = ({lines_in_q, 9'd0} >= 12'(avail));
   assign field = win_q[11'(ptr_q)+:64];
-  assign field_wide = win_q[11'(ptr_q)+:PpaRowBits];
+  assign field_wide = win_q[11'(ptr_q)+:2*PpaRowBits];
 
   // The next line is read as soon as the window will have room for it, the
-  // cycle a line is used up included. A field reaches at most into the second
-  // line, and the third is read ahead, so a field that crosses into the next
-  // line finds it loaded.
+  // cycle a line is used up included. A pair of ppa rows can reach into the
+  // third line, and the fourth is read ahead, so the pairs go at the rate the
+  // lines come in.
   logic [2:0] lines_after;
-  assign lines_after = 3'(lines_in_q) + 3'(load_pending_q) - 3'(line_used);
+  assign lines_after = 3'(lines_in_q) + 3'(load_pending_q) - 3'(lines_used);
   assign buf_re    = (state_q != DecIdle) && (state_q != DecDone) &&
       (lines_after < 3'(WinLines)) &&
       next_line_q < (DescLineW + 1)'(MaxDescLines) && present_q[next_line_q[DescLineW-1:0]];
@@ -130,9 +130,12 @@ module thb_update_decode
     win_d      = win_q;
     lines_in_d = lines_in_q;
     ptr_d      = ptr_q + (take ? 9'(step_bits) : 9'd0);
-    if (line_used) begin
+    if (lines_used == 2'd2) begin
+      win_d      = {{2 * LineW{1'b0}}, win_q[WinLines*LineW-1:2*LineW]};
+      lines_in_d = lines_in_q - 3'd2;
+    end else if (lines_used == 2'd1) begin
       win_d      = {{LineW{1'b0}}, win_q[WinLines*LineW-1:LineW]};
-      lines_in_d = lines_in_q - 1'b1;
+      lines_in_d = lines_in_q - 3'd1;
     end
     if (load_pending_q) begin
       win_d[LineW*lines_in_d+:LineW] = buf_rdata;
@@ -143,8 +146,11 @@ module thb_update_decode
   // Several run-length entries are taken only inside the window's first line,
   // so the line is used up by a single entry at most. This keeps the lane
   // count out of the window shift.
-  assign line_used = take && (rl_field ? ({1'b0, ptr_q} + 10'(entry_bits) >= 10'd512) :
-                                          ({1'b0, ptr_q} + 10'(take_bits) >= 10'd512));
+  always_comb begin
+    logic [10:0] field_end;
+    field_end  = 11'(ptr_q) + (rl_field ? 11'(entry_bits) : 11'(take_bits));
+    lines_used = take ? 2'(field_end >> 9) : 2'd0;
+  end
 
   // -------------------------------------------------------------------------
   // Fields
@@ -200,16 +206,16 @@ module thb_update_decode
   //
   // Up to four entries are taken a cycle. A lane is taken when its bits are in
   // the window and the lanes before it have not reached the end of the map.
-  logic [10:0] window_bits;
+  logic [11:0] window_bits;
   logic [7:0] rl_bits;
   logic [PosW:0] rl_end;
   logic [MapW-1:0] rl_mask;
   logic rl_bad;
 
   assign entry_bits  = 4'(width) + 4'd2;
-  assign window_bits = {lines_in_q, 9'd0} - 11'(ptr_q);
+  assign window_bits = {lines_in_q, 9'd0} - 12'(ptr_q);
   assign rl_field    = (state_q == DecMap) && map_is_stored && (width != '0);
-  assign rl_first    = 11'(entry_bits) <= window_bits;
+  assign rl_first    = 12'(entry_bits) <= window_bits;
   assign rl_multi    = (lines_in_q != '0) && ({1'b0, ptr_q} + 10'({entry_bits, 2'b00}) < 10'd512);
 
   always_comb begin
@@ -246,7 +252,7 @@ module thb_update_decode
     end
   end
 
-  assign step_bits = rl_field ? 9'(rl_bits) : take_bits;
+  assign step_bits = rl_field ? 10'(rl_bits) : take_bits;
 
   // Stored map header bytes and the total size of the old copy
   logic [NumMaps-1:0] stored;
@@ -289,20 +295,20 @@ module thb_update_decode
   logic any_map;
   assign any_map = hdr_q.flag_am || hdr_q.flag_cm || hdr_q.flag_sm;
 
-  // Up to a RAM row of ppa entries at once
+  // Up to a pair of RAM rows of ppa entries at once
   assign ppa_left = hdr_q.num_ppa - ppa_idx_q;
-  assign ppa_take = (ppa_left > CountW'(PpaPerRow)) ? (PpaSelW + 1)'(PpaPerRow) :
-      (PpaSelW + 1)'(ppa_left);
+  assign ppa_take = (ppa_left > CountW'(2 * PpaPerRow)) ? (PpaSelW + 2)'(2 * PpaPerRow) :
+      (PpaSelW + 2)'(ppa_left);
 
   always_comb begin
-    take_bits = 9'd64;
+    take_bits = 10'd64;
     unique case (state_q)
-      DecMapHdr: take_bits = 9'd32;
-      DecMap: take_bits = (width == '0) ? 9'(PlainBits) : 9'(entry_bits);
+      DecMapHdr: take_bits = 10'd32;
+      DecMap: take_bits = (width == '0) ? 10'(PlainBits) : 10'(entry_bits);
       DecSkip:
-      take_bits = ((map_start_q - bit_cnt_q) > 16'd64) ? 9'd64 : 9'(map_start_q - bit_cnt_q);
-      DecPpa: take_bits = 9'(ppa_take) * 9'(PpaEntryW);
-      default: take_bits = 9'd64;
+      take_bits = ((map_start_q - bit_cnt_q) > 16'd64) ? 10'd64 : 10'(map_start_q - bit_cnt_q);
+      DecPpa: take_bits = 10'(ppa_take) * 10'(PpaEntryW);
+      default: take_bits = 10'd64;
     endcase
   end
 
@@ -502,7 +508,7 @@ module thb_update_decode
           DecPpa: begin
             if (take) begin
               ppa_idx_q <= ppa_idx_q + CountW'(ppa_take);
-              if (ppa_left <= CountW'(PpaPerRow)) begin
+              if (ppa_left <= CountW'(2 * PpaPerRow)) begin
                 state_q <= DecDone;
               end
             end
@@ -539,20 +545,23 @@ module thb_update_decode
   assign sm_o         = sm_q;
   assign cm1_o        = cm1_q;
   assign num_ppa_o    = hdr_q.num_ppa;
-  assign ppa_we_o     = (state_q == DecPpa && take) || (start_i && empty_i);
-  assign ppa_waddr_o  = (state_q == DecPpa) ? ppa_idx_q[PpaIdxW-1:PpaSelW] : '0;
+  assign ppa_waddr_o  = (state_q == DecPpa) ? ppa_idx_q[PpaIdxW-1:PpaSelW+1] : '0;
 
-  // Entries past the last are written as zero
+  // Entries past the last are written as zero. No descriptor writes its one
+  // NULL entry into the even row alone.
   always_comb begin
+    ppa_we_o    = '0;
     ppa_wdata_o = '0;
     if (state_q == DecPpa) begin
-      for (int e = 0; e < PpaPerRow; e++) begin
-        if ((PpaSelW + 1)'(e) < ppa_take) begin
-          ppa_wdata_o[e] = field_wide[PpaEntryW*e+:PpaEntryW];
+      ppa_we_o = {2{take}};
+      for (int e = 0; e < 2 * PpaPerRow; e++) begin
+        if ((PpaSelW + 2)'(e) < ppa_take) begin
+          ppa_wdata_o[e/PpaPerRow][e%PpaPerRow] = field_wide[PpaEntryW*e+:PpaEntryW];
         end
       end
     end else begin
-      ppa_wdata_o[0] = '{slot: '0, pua: PuaNull};
+      ppa_we_o[0]       = start_i && empty_i;
+      ppa_wdata_o[0][0] = '{slot: '0, pua: PuaNull};
     end
   end
 
@@ -564,8 +573,7 @@ module thb_update_decode
   // Assertions
   // -------------------------------------------------------------------------
 
-  `THB_ASSERT(window_never_overflows,
-              load_pending_q |-> lines_in_q != 2'(WinLines) || ptr_d < ptr_q)
+  `THB_ASSERT(window_never_overflows, load_pending_q |-> lines_after <= 3'(WinLines))
   `THB_ASSERT(window_room, 3'(lines_in_q) + 3'(load_pending_q) <= 3'(WinLines))
   `THB_ASSERT(line_in_range, line_we_i |-> !present_q[line_idx_i] || start_i)
 

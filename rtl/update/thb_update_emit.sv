@@ -1,10 +1,10 @@
 // New descriptor writer
 //
-// A field generator produces the descriptor one field per cycle: a header
-// half, bp1, the map-header word, 256 bits of a plain map, up to four
-// run-length entries, an entry of the operation list, or up to sixteen old ppa
-// entries from two RAM rows. A bit packer appends each field at the current bit
-// of a three-line window and hands one completed line a cycle to the cache port.
+// A field generator produces the descriptor one field per cycle: the header,
+// bp1 with the map-header word, 512 bits of a plain map, up to four run-length
+// entries, an entry of the operation list, or up to sixteen old ppa entries
+// from two RAM rows. A bit packer appends each field at the current bit of a
+// four-line window and hands one completed line a cycle to the cache port.
 module thb_update_emit
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -43,18 +43,16 @@ module thb_update_emit
 
   typedef enum logic [3:0] {
     EmIdle   = 4'd0,
-    EmHdrLo  = 4'd1,
-    EmHdrHi  = 4'd2,
-    EmBp1    = 4'd3,
-    EmMapHdr = 4'd4,
-    EmMap    = 4'd5,
-    EmMapPad = 4'd6,
-    EmOpRead = 4'd7,
-    EmOp     = 4'd8,
-    EmCopy   = 4'd9,
-    EmPad    = 4'd10,
-    EmFlush  = 4'd11,
-    EmDone   = 4'd12
+    EmHdr    = 4'd1,
+    EmBp1    = 4'd2,
+    EmMapHdr = 4'd3,
+    EmMap    = 4'd4,
+    EmMapPad = 4'd5,
+    EmOpRead = 4'd6,
+    EmOp     = 4'd7,
+    EmPad    = 4'd8,
+    EmFlush  = 4'd9,
+    EmDone   = 4'd10
   } emit_state_e;
 
   emit_state_e state_q;
@@ -64,7 +62,7 @@ module thb_update_emit
   // -------------------------------------------------------------------------
 
   localparam int unsigned FieldW = 2 * PpaRowBits;
-  localparam int unsigned AccLines = 3;
+  localparam int unsigned AccLines = 4;
   localparam int unsigned PtrW = $clog2(AccLines * LineW + 1);
   localparam int unsigned RlLanes = 4;
   localparam int unsigned BlockW = 4;
@@ -86,7 +84,8 @@ module thb_update_emit
   logic [FieldW-1:0] fld_mask;
 
   // A full first line leaves whenever the output register is free, and a field
-  // goes in whenever it fits, so the two can happen in the same cycle.
+  // goes in whenever it fits, so the two can happen in the same cycle. With
+  // three lines, pairs of ppa rows would fit only four cycles in five.
   assign drain = (ptr_q >= PtrW'(LineW)) && (!out_valid_q || line_ready_i);
   assign pack     = fld_valid_q &&
       ((PtrW + 1)'(ptr_q) + (PtrW + 1)'(fld_bits_q) <= (PtrW + 1)'(AccLines * LineW));
@@ -333,28 +332,31 @@ module thb_update_emit
     copy_next  = old_ptr_q + CountW'(copy_count);
   end
 
+  // The op in ops_rdata_i and the two RAM rows from old_ptr_q's row are both
+  // read a cycle ahead, so an op costs its copy cycles and one more for its
+  // entry, in which the next op and its rows are read.
+  logic [CountW-1:0] ppa_from;
+  logic next_op;
+
   always_comb begin
     gen      = 1'b0;
     gen_data = '0;
     gen_bits = '0;
     ops_re_o = 1'b0;
     ppa_re_o = 1'b0;
+    ppa_from = old_ptr_q;
+    next_op  = 1'b0;
     flush    = 1'b0;
     unique case (state_q)
-      EmHdrLo: begin
+      EmHdr: begin
         gen      = 1'b1;
-        gen_data = FieldW'(hdr_i[63:0]);
-        gen_bits = 10'd64;
-      end
-      EmHdrHi: begin
-        gen      = 1'b1;
-        gen_data = FieldW'(hdr_i[127:64]);
-        gen_bits = 10'd64;
+        gen_data = FieldW'(hdr_i);
+        gen_bits = 10'(DescHdrW);
       end
       EmBp1: begin
         gen      = 1'b1;
-        gen_data = FieldW'(bp1_i);
-        gen_bits = 10'd64;
+        gen_data = FieldW'({map_hdr_i, 64'(bp1_i)});
+        gen_bits = any_map ? 10'd96 : 10'd64;
       end
       EmMapHdr: begin
         gen      = 1'b1;
@@ -362,36 +364,40 @@ module thb_update_emit
         gen_bits = 10'd32;
       end
       EmMap: begin
-        if (map_stored_i[map_q] && map_ready) begin
-          gen = 1'b1;
-          if (map_hdr.width == '0) begin
-            gen_data = FieldW'(map_bits_q[PlainBits*chunk_q+:PlainBits]);
-            gen_bits = 10'(PlainBits);
-          end else begin
-            gen_data = rl_data;
-            gen_bits = 10'(rl_bits);
-          end
+        if (map_stored_i[map_q] && map_hdr.width == '0) begin
+          gen      = 1'b1;
+          gen_data = FieldW'(map_sel[PlainBits*chunk_q+:PlainBits]);
+          gen_bits = 10'(PlainBits);
+        end else if (map_stored_i[map_q] && map_ready) begin
+          gen      = 1'b1;
+          gen_data = rl_data;
+          gen_bits = 10'(rl_bits);
         end
       end
       EmMapPad, EmPad: begin
         gen      = (word_fill != '0);
         gen_bits = 10'(6'd32 - 6'(word_fill));
       end
-      EmOpRead: ops_re_o = more_ops;
+      EmOpRead: begin
+        ops_re_o = more_ops;
+        ppa_re_o = more_ops;
+      end
       EmOp: begin
         if (copy_more) begin
-          ppa_re_o = 1'b1;
-        end else if (ops_rdata_i.has_entry) begin
           gen      = 1'b1;
+          gen_data = FieldW'({ppa_next_i, ppa_rdata_i} >> (PpaEntryW * old_ptr_q[PpaSelW-1:0]));
+          gen_bits = 10'(copy_count) * 10'(PpaEntryW);
+          ppa_re_o = can_gen;
+          ppa_from = copy_next;
+        end else begin
+          gen      = ops_rdata_i.has_entry;
           gen_data = FieldW'(ops_rdata_i.entry);
           gen_bits = 10'(PpaEntryW);
+          next_op  = !ops_rdata_i.has_entry || can_gen;
+          ops_re_o = next_op && more_ops;
+          ppa_re_o = next_op && more_ops;
+          ppa_from = ops_rdata_i.skip_to;
         end
-      end
-      EmCopy: begin
-        gen      = 1'b1;
-        gen_data = FieldW'({ppa_next_i, ppa_rdata_i} >> (PpaEntryW * old_ptr_q[PpaSelW-1:0]));
-        gen_bits = 10'(copy_count) * 10'(PpaEntryW);
-        ppa_re_o = can_gen && (copy_next < ops_rdata_i.copy_to);
       end
       EmFlush:
       flush = !fld_valid_q && (ptr_q != '0) && (ptr_q < PtrW'(LineW)) &&
@@ -400,8 +406,7 @@ module thb_update_emit
     endcase
   end
   assign ops_raddr_o = op_idx_q[OpsAddrW-1:0];
-  assign ppa_raddr_o = (state_q == EmCopy) ? copy_next[PpaIdxW-1:PpaSelW] :
-      old_ptr_q[PpaIdxW-1:PpaSelW];
+  assign ppa_raddr_o = ppa_from[PpaIdxW-1:PpaSelW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -415,7 +420,7 @@ module thb_update_emit
       op_idx_q    <= '0;
       old_ptr_q   <= '0;
     end else if (start_i) begin
-      state_q     <= EmHdrLo;
+      state_q     <= EmHdr;
       fld_valid_q <= 1'b0;
       map_q       <= '0;
       chunk_q     <= '0;
@@ -433,26 +438,25 @@ module thb_update_emit
       end
 
       unique case (state_q)
-        EmHdrLo: if (can_gen) state_q <= EmHdrHi;
-        EmHdrHi: if (can_gen) state_q <= hdr_i.flag_bp1 ? EmBp1 : (any_map ? EmMapHdr : EmOpRead);
-        EmBp1: if (can_gen) state_q <= any_map ? EmMapHdr : EmOpRead;
+        EmHdr: if (can_gen) state_q <= hdr_i.flag_bp1 ? EmBp1 : (any_map ? EmMapHdr : EmOpRead);
+        EmBp1: if (can_gen) state_q <= any_map ? EmMap : EmOpRead;
         EmMapHdr: if (can_gen) state_q <= EmMap;
         EmMap: begin
           if (!map_stored_i[map_q]) begin
             map_q   <= map_q + 1'b1;
             state_q <= (map_q == 2'd3) ? EmOpRead : EmMap;
-          end else if (can_gen && map_ready) begin
-            if (map_hdr.width == '0) begin
+          end else if (map_hdr.width == '0) begin
+            if (can_gen) begin
               chunk_q <= chunk_q + 1'b1;
               if (chunk_q == PlainChunkW'(PlainChunks - 1)) begin
                 map_q   <= map_q + 1'b1;
                 state_q <= (map_q == 2'd3) ? EmOpRead : EmMap;
               end
-            end else begin
-              rl_pos_q <= rl_next;
-              if (rl_last) begin
-                state_q <= EmMapPad;
-              end
+            end
+          end else if (can_gen && map_ready) begin
+            rl_pos_q <= rl_next;
+            if (rl_last) begin
+              state_q <= EmMapPad;
             end
           end
         end
@@ -473,17 +477,15 @@ module thb_update_emit
         end
         EmOp: begin
           if (copy_more) begin
-            state_q <= EmCopy;
-          end else if (!ops_rdata_i.has_entry || can_gen) begin
+            if (can_gen) begin
+              old_ptr_q <= copy_next;
+            end
+          end else if (next_op) begin
             old_ptr_q <= ops_rdata_i.skip_to;
-            state_q   <= EmOpRead;
-          end
-        end
-        EmCopy: begin
-          if (can_gen) begin
-            old_ptr_q <= copy_next;
-            if (copy_next == ops_rdata_i.copy_to) begin
-              state_q <= EmOp;
+            if (more_ops) begin
+              op_idx_q <= op_idx_q + 1'b1;
+            end else begin
+              state_q <= EmPad;
             end
           end
         end

@@ -13,18 +13,20 @@ package thb_update_pkg;
   localparam int unsigned DescLineW = $clog2(MaxDescLines);
   localparam int unsigned PpaIdxW = PosW;
 
-  // The old ppa RAM holds eight entries per row, so the decode and the writer
-  // move eight entries a cycle. Eight entries (344 bits) are the most that fit
-  // a two-line window from any bit of its first line.
+  // The old ppa RAM holds eight entries per row, with even and odd rows in
+  // two banks, so the decode and the writer move a pair of rows (sixteen
+  // entries, 688 bits) a cycle. That is more than a line, so the copy keeps up
+  // with the cache port.
   localparam int unsigned PpaPerRow = 8;
   localparam int unsigned PpaSelW = 3;
   localparam int unsigned PpaRows = LusPerLb / PpaPerRow;
   localparam int unsigned PpaRowW = PpaIdxW - PpaSelW;
   localparam int unsigned PpaRowBits = PpaPerRow * PpaEntryW;
+  localparam int unsigned PpaPairW = PpaRowW - 1;
   localparam int unsigned MapW = LusPerLb;
 
-  // A plain map moves 256 bits a cycle, four chunks per map
-  localparam int unsigned PlainBits = 256;
+  // A plain map moves a line's worth of bits a cycle, two chunks per map
+  localparam int unsigned PlainBits = 512;
   localparam int unsigned PlainChunks = MapW / PlainBits;
   localparam int unsigned PlainChunkW = $clog2(PlainChunks);
 
@@ -68,6 +70,7 @@ package thb_update_pkg;
   } thb_upd_loc_t;
 
   typedef thb_upd_loc_t [PpaPerRow-1:0] thb_upd_ppa_row_t;
+  typedef thb_upd_ppa_row_t [1:0] thb_upd_ppa_pair_t;
 
   // Translation of one position of the old descriptor
   typedef enum logic [1:0] {

@@ -2,20 +2,21 @@
 //
 // Every read returns the addressed row and the one after it, so the writer can
 // copy sixteen entries a cycle. The walk and the canonical-form step use the
-// first row only.
+// first row only. The decoder writes an even row and the odd one after it in
+// the same cycle.
 module thb_update_ppa
   import thb_pkg::*;
   import thb_update_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           re_i,
-    input  logic             [PpaRowW-1:0] raddr_i,
-    output thb_upd_ppa_row_t               rdata_o,
-    output thb_upd_ppa_row_t               rdata_next_o,
-    input  logic                           we_i,
-    input  logic             [PpaRowW-1:0] waddr_i,
-    input  thb_upd_ppa_row_t               wdata_i
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             re_i,
+    input  logic              [ PpaRowW-1:0] raddr_i,
+    output thb_upd_ppa_row_t                 rdata_o,
+    output thb_upd_ppa_row_t                 rdata_next_o,
+    input  logic              [         1:0] we_i,
+    input  logic              [PpaPairW-1:0] waddr_i,
+    input  thb_upd_ppa_pair_t                wdata_i
 );
 
   `include "thb_assert.svh"
@@ -43,9 +44,9 @@ module thb_update_ppa
       .re_i,
       .raddr_i(even_raddr),
       .rdata_o(even_rdata),
-      .we_i   (we_i && !waddr_i[0]),
-      .waddr_i(waddr_i[PpaRowW-1:1]),
-      .wdata_i
+      .we_i   (we_i[0]),
+      .waddr_i(waddr_i),
+      .wdata_i(wdata_i[0])
   );
 
   thb_ram_1r1w #(
@@ -56,9 +57,9 @@ module thb_update_ppa
       .re_i,
       .raddr_i(odd_raddr),
       .rdata_o(odd_rdata),
-      .we_i   (we_i && waddr_i[0]),
-      .waddr_i(waddr_i[PpaRowW-1:1]),
-      .wdata_i
+      .we_i   (we_i[1]),
+      .waddr_i(waddr_i),
+      .wdata_i(wdata_i[1])
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -73,6 +74,6 @@ module thb_update_ppa
   assign rdata_next_o = odd_first_q ? even_rdata : odd_rdata;
 
   `THB_ASSERT_KNOWN(read_known, re_i)
-  `THB_ASSERT(one_write_bank, we_i |-> !$isunknown(waddr_i))
+  `THB_ASSERT(write_addr_known, (we_i != '0) |-> !$isunknown(waddr_i))
 
 endmodule
