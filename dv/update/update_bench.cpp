@@ -1101,6 +1101,7 @@ void UpdateBench::sample_outputs() {
   heap_exhausted_events += (top.heap_events_o & kHeapExhausted) != 0;
   desc_err_events += (events & kDescErr) != 0;
   mem_err_events += (events & kMemErr) != 0;
+  if (top.upd_cache_rsp_valid_o && top.upd_cache_rsp_status_o != kCacheOk) ++rsp_err_states[top.update_state_o % 32];
 
   // Enables
   if (!in_reset_) {

@@ -187,6 +187,7 @@ class UpdateBench {
   uint64_t cas_failures_expected = 0;
 
   // Events of the update engine, and the group outcomes they stand for
+  std::array<uint64_t, 32> rsp_err_states{};  // sequencer state at each error response to it
   uint64_t desc_err_events = 0;
   uint64_t mem_err_events = 0;
   uint64_t heap_exhausted_events = 0;

@@ -742,6 +742,73 @@ void test_mem_errors(UpdateBench& bench, const std::string&) {
               static_cast<unsigned long long>(bench.error_commits));
 }
 
+// Errors on the last lines of large descriptors. The ppa lines go on arriving
+// while the walk, the canonical form, the sizing, the allocation and the writer
+// run, so an error there must end each of those steps cleanly.
+void test_late_line_error(UpdateBench& bench, const std::string&) {
+  bench.init_heap();
+  Preloads preloads(bench);
+  Rng rng(bench.options().seed);
+  std::vector<uint32_t> lbns;
+  for (unsigned set = 0; set < 3; ++set) {
+    const uint32_t first = 700 + 4 * set;
+    const std::vector<Built> trace = build_mixed_trace(first, 4, 0.35, rng.next(), 0x3000 + 0x100 * set);
+    for (unsigned lb = 0; lb < 4; ++lb) {
+      bench.preload_state(first + lb, preloads.take(), trace[lb].state);
+      lbns.push_back(first + lb);
+    }
+  }
+  Writer writer(0x7000, 9);
+  bench.allowed_errors = {kRspErrMem};
+  constexpr unsigned kRounds = 48;
+  for (unsigned round = 0; round < kRounds; ++round) {
+    const uint32_t lbn = lbns[round % lbns.size()];
+    const uint32_t entry = bench.read_entry(lbn);
+    const uint64_t desc = bench.desc_addr(entry);
+    const unsigned lines = static_cast<unsigned>((bench.lb(lbn).words.size() * 4 + (desc % 64) + 63) / 64);
+    const uint64_t target = desc / 64 * 64 + 64 * (lines - 1 - bench.below(std::min(lines, 4u)));
+    const uint64_t before = bench.error_commits;
+    bench.error_lbns = {lbn};
+    if (round % 2 == 0) {
+      // Every line from DRAM, the broken one among the last
+      bench.drop_cache();
+      bench.dram().inject_error(target, AxiDram::kSlvErr, AxiDram::kRead, 1);
+    } else {
+      // Every line cached, two bits of one of the last broken
+      for (uint64_t line = desc / 64; line < desc / 64 + lines; ++line) bench.cache_op(kRead, line);
+      bench.check(bench.flip(target / 64, bench.below(512)) && bench.flip(target / 64, 512 + bench.below(11)),
+                  "line to break is not in the cache");
+    }
+
+    // Early positions translate from the first ppa entries, so the walk is done
+    // long before the last line
+    bench.submit(host_group(lbn, {bench.below(24)}, writer.place(1)));
+    bench.wait_quiet();
+    bench.check(bench.error_commits > before, "group reading a broken line (" + std::to_string(target) +
+                                                  ") did not answer RspErrMem");
+    bench.dram().clear_injected_errors();
+  }
+  bench.allowed_errors.clear();
+  bench.error_lbns.clear();
+
+  // Where the errors met the group: the walk, the steps after it and the writer
+  constexpr unsigned kWalk = 6, kFinal = 7, kSize = 8, kAllocReq = 9, kAllocWait = 10, kEmit = 11,
+                     kAllocGot = 20, kEmitGo = 22;
+  const auto& at = bench.rsp_err_states;
+  const uint64_t between = at[kFinal] + at[kSize] + at[kAllocReq] + at[kAllocWait] + at[kAllocGot] + at[kEmitGo];
+  std::printf("  errors met in the walk %llu, after it %llu, in the writer %llu, elsewhere %llu\n",
+              static_cast<unsigned long long>(at[kWalk]), static_cast<unsigned long long>(between),
+              static_cast<unsigned long long>(at[kEmit]),
+              static_cast<unsigned long long>(kRounds - at[kWalk] - between - at[kEmit]));
+  bench.check(at[kEmit] > 0, "no error met the writer");
+  bench.check(between > 0, "no error met the steps between the walk and the writer");
+
+  // Groups after the errors work as before
+  for (uint32_t lbn : lbns) bench.submit(host_group(lbn, {bench.below(kLusPerLb)}, writer.place(1)));
+  bench.wait_quiet();
+  bench.check_all();
+}
+
 // Random host groups with one-shot AXI read errors on lines they read. Each
 // LB gets at most one group per round, so that a failed group can be taken
 // back in the model.
@@ -1016,6 +1083,7 @@ const std::map<std::string, std::pair<Test, std::function<void(UpdateBench::Opti
       {"heap_full", {test_heap_full, [](UpdateBench::Options& options) { options.heap_size = 0x8000; }}},
       {"corrupt", {test_corrupt, nullptr}},
       {"mem_errors", {test_mem_errors, nullptr}},
+      {"late_line_error", {test_late_line_error, nullptr}},
       {"reset", {test_reset, pressure}},
       {"perf", {test_perf, nullptr}},
       {"idle", {test_idle, nullptr}},

@@ -177,7 +177,7 @@ module thb_update
   logic dec_abort;
   logic dec_line_we;
   logic [DescLineW:0] dec_lines_need;
-  logic dec_done;
+  logic dec_maps_done;
   logic dec_corrupt;
   thb_desc_hdr_t old_hdr;
   logic [PuaW-1:0] old_bp1;
@@ -189,10 +189,17 @@ module thb_update
   logic [PpaPairW-1:0] ppa_old_waddr;
   thb_upd_ppa_pair_t ppa_old_wdata;
   logic [CountW-1:0] old_num_ppa;
+  logic [CountW-1:0] ppa_avail;
   logic dec_busy;
 
+  // Lines of the old copy are fetched and decoded from the fetch step up to
+  // the writer, which shares the cache port with the fetch
+  logic fetch_phase;
+  assign fetch_phase = state_q inside {StFetch, StWalk, StFinal, StSize, StAllocReq, StAllocWait,
+                                       StAllocGot, StEmitGo, StEmit};
+
   assign dec_line_we = cache_rsp_valid_i && cache_rsp_i.id[IdFetchBit] &&
-      (cache_rsp_i.status == CacheOk) && (state_q == StFetch);
+      (cache_rsp_i.status == CacheOk);
 
   thb_update_decode u_decode (
       .clk_i       (clk_gated),
@@ -206,7 +213,7 @@ module thb_update
       .line_idx_i  (cache_rsp_i.id[DescLineW-1:0]),
       .line_data_i (cache_rsp_i.data),
       .lines_need_o(dec_lines_need),
-      .done_o      (dec_done),
+      .maps_done_o (dec_maps_done),
       .corrupt_o   (dec_corrupt),
       .hdr_o       (old_hdr),
       .bp1_o       (old_bp1),
@@ -218,6 +225,7 @@ module thb_update
       .ppa_waddr_o (ppa_old_waddr),
       .ppa_wdata_o (ppa_old_wdata),
       .num_ppa_o   (old_num_ppa),
+      .ppa_avail_o (ppa_avail),
       .busy_o      (dec_busy)
   );
 
@@ -294,6 +302,7 @@ module thb_update
       .cm0_i          (cm0_old),
       .sm_i           (sm_old),
       .cm1_i          (cm1_old),
+      .ppa_avail_i    (ppa_avail),
       .ppa_re_o       (xlt_ppa_re),
       .ppa_raddr_o    (xlt_ppa_raddr),
       .ppa_rdata_i    (ppa_old_rdata),
@@ -379,6 +388,7 @@ module thb_update
       .ops_re_o   (fin_ops_re),
       .ops_raddr_o(fin_ops_raddr),
       .ops_rdata_i(ops_rdata),
+      .ppa_avail_i(ppa_avail),
       .ppa_re_o   (fin_ppa_re),
       .ppa_raddr_o(fin_ppa_raddr),
       .ppa_rdata_i(ppa_old_rdata),
@@ -445,6 +455,7 @@ module thb_update
       .ops_re_o    (emit_ops_re),
       .ops_raddr_o (emit_ops_raddr),
       .ops_rdata_i (ops_rdata),
+      .ppa_avail_i (ppa_avail),
       .ppa_re_o    (emit_ppa_re),
       .ppa_raddr_o (emit_ppa_raddr),
       .ppa_rdata_i (ppa_old_rdata),
@@ -464,8 +475,7 @@ module thb_update
   logic creq_take;
   logic creq_sent;
 
-  assign fetch_issue = (state_q == StFetch) && !fetch_err &&
-      (fetch_ptr < dec_lines_need) && !dec_corrupt;
+  assign fetch_issue = fetch_phase && !fetch_err && (fetch_ptr < dec_lines_need) && !dec_corrupt;
 
   thb_update_creq u_creq (
       .clk_i            (clk_gated),
@@ -566,7 +576,7 @@ module thb_update
       .old_beyond_i    (old_beyond),
       .fetch_err_i     (fetch_err),
       .dec_corrupt_i   (dec_corrupt),
-      .dec_done_i      (dec_done),
+      .dec_maps_done_i (dec_maps_done),
       .walk_done_i     (walk_done),
       .walk_corrupt_i  (walk_corrupt),
       .fin_done_i      (fin_done),
@@ -634,7 +644,7 @@ module thb_update
       .rsp_write_i    (rsp_write),
       .rsp_cas_i      (rsp_cas),
       .rsp_err_i      (rsp_err),
-      .dec_done_i     (dec_done),
+      .dec_maps_done_i(dec_maps_done),
       .old_class_i    (old_hdr.size_class),
       .desc_class_i   (desc_class),
       .alloc_rsp_valid_i,
@@ -683,14 +693,18 @@ module thb_update
   assign idle_o = (state_q == StIdle);
 
   // Waiting for a grant, a response, a ready or a line holds with the clock off
+  logic fetch_work;
+  assign fetch_work = fetch_issue && !cache_req_valid_o || dec_busy;
+
   always_comb begin
     unique case (state_q)
       StIdle: work = !out_of_reset_q;
-      StTake, StDirWait, StAllocReq, StAllocWait, StCasWait: work = 1'b0;
+      StTake, StDirWait, StCasWait: work = 1'b0;
       StLock: work = granted;
-      StFetch: work = fetch_issue && !cache_req_valid_o || dec_busy || (outstanding == '0);
-      StEmit: work = !(emit_line_valid && cache_req_valid_o);
-      StWriteWait: work = (outstanding == '0) && !cache_req_valid_o;
+      StFetch: work = fetch_work || (outstanding == '0);
+      StAllocReq, StAllocWait: work = fetch_work;
+      StEmit: work = !(emit_line_valid && cache_req_valid_o) || fetch_work;
+      StWriteWait, StDrain: work = (outstanding == '0) && !cache_req_valid_o;
       StFree: work = !free_valid_o;
       StFinish: work = fin_pass_busy;
       default: work = 1'b1;

@@ -1,8 +1,9 @@
 // Cache request register of the update engine
 //
-// The sequencer's state picks the request: the directory read, the reads of
-// the old copy's lines, the writer's lines and the directory CAS. One request
-// waits in a register for its ready while the next one is built.
+// The sequencer's state picks the request: the directory read, the writer's
+// lines and the directory CAS. Reads of the old copy's lines go first whenever
+// one is due, as they run on beside the walk and the writer. One request waits
+// in a register for its ready while the next one is built.
 module thb_update_creq
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -53,7 +54,7 @@ module thb_update_creq
   logic creq_valid_q;
   thb_cache_req_t creq_q;
 
-  assign emit_line_ready_o = (state_i == StEmit) && (!creq_valid_q || cache_req_ready_i);
+  assign emit_line_ready_o = (state_i == StEmit) && !fetch_i && (!creq_valid_q || cache_req_ready_i);
 
   always_comb begin
     creq_load = 1'b0;
@@ -64,12 +65,6 @@ module thb_update_creq
         creq_next.op   = CacheRead;
         creq_next.id   = IdDir;
         creq_next.line = dir_line_i;
-      end
-      StFetch: begin
-        creq_load      = fetch_i;
-        creq_next.op   = CacheRead;
-        creq_next.id   = {1'b1, 7'(fetch_ptr_i)};
-        creq_next.line = old_line0_i + LineAddrW'(fetch_ptr_i);
       end
       StEmit: begin
         creq_load         = emit_line_valid_i;
@@ -90,6 +85,13 @@ module thb_update_creq
       end
       default: ;
     endcase
+    if (fetch_i) begin
+      creq_load      = 1'b1;
+      creq_next      = '0;
+      creq_next.op   = CacheRead;
+      creq_next.id   = {1'b1, 7'(fetch_ptr_i)};
+      creq_next.line = old_line0_i + LineAddrW'(fetch_ptr_i);
+    end
   end
 
   assign take_o = creq_load && (!creq_valid_q || cache_req_ready_i);

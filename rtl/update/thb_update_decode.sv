@@ -24,7 +24,7 @@ module thb_update_decode
     input logic [    LineW-1:0] line_data_i,
 
     output logic [DescLineW:0] lines_need_o,
-    output logic               done_o,
+    output logic               maps_done_o,
     output logic               corrupt_o,
 
     output thb_desc_hdr_t                    hdr_o,
@@ -37,6 +37,7 @@ module thb_update_decode
     output logic              [PpaPairW-1:0] ppa_waddr_o,
     output thb_upd_ppa_pair_t                ppa_wdata_o,
     output logic              [  CountW-1:0] num_ppa_o,
+    output logic              [  CountW-1:0] ppa_avail_o,
     output logic                             busy_o
 );
 
@@ -536,7 +537,11 @@ module thb_update_decode
   // -------------------------------------------------------------------------
 
   assign lines_need_o = lines_need_q;
-  assign done_o       = (state_q == DecDone);
+
+  // The maps are final once the last runs are ORed in. The ppa entries below
+  // ppa_avail_o are in the RAM, all of them once the decode is done.
+  assign maps_done_o  = (state_q inside {DecPpa, DecDone}) && !rl_pend_q;
+  assign ppa_avail_o  = (state_q == DecDone) ? '1 : ppa_idx_q;
   assign corrupt_o    = corrupt_q;
   assign hdr_o        = hdr_q;
   assign bp1_o        = bp1_q;

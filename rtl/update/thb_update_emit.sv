@@ -27,6 +27,7 @@ module thb_update_emit
     output logic                            ops_re_o,
     output logic             [OpsAddrW-1:0] ops_raddr_o,
     input  thb_upd_op_t                     ops_rdata_i,
+    input  logic             [  CountW-1:0] ppa_avail_i,
     output logic                            ppa_re_o,
     output logic             [ PpaRowW-1:0] ppa_raddr_o,
     input  thb_upd_ppa_row_t                ppa_rdata_i,
@@ -334,9 +335,22 @@ module thb_update_emit
 
   // The op in ops_rdata_i and the two RAM rows from old_ptr_q's row are both
   // read a cycle ahead, so an op costs its copy cycles and one more for its
-  // entry, in which the next op and its rows are read.
+  // entry, in which the next op and its rows are read. The old copy may still
+  // be decoding, so rows are read only once the decoder has written both, and
+  // rows_q says the rows read are old_ptr_q's.
+  // Only the row of the entry is read
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [CountW-1:0] ppa_from;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic next_op;
+  logic rows_here;
+  logic rows_q;
+
+  always_comb begin
+    logic [CountW-1:0] rows_end;
+    rows_end  = {ppa_from[CountW-1:PpaSelW] + 1'b1, PpaSelW'(0)} + CountW'(PpaPerRow);
+    rows_here = (ppa_avail_i == '1) || (rows_end <= ppa_avail_i);
+  end
 
   always_comb begin
     gen      = 1'b0;
@@ -380,14 +394,16 @@ module thb_update_emit
       end
       EmOpRead: begin
         ops_re_o = more_ops;
-        ppa_re_o = more_ops;
+        ppa_re_o = more_ops && rows_here;
       end
       EmOp: begin
-        if (copy_more) begin
+        if (copy_more && !rows_q) begin
+          ppa_re_o = rows_here;
+        end else if (copy_more) begin
           gen      = 1'b1;
           gen_data = FieldW'({ppa_next_i, ppa_rdata_i} >> (PpaEntryW * old_ptr_q[PpaSelW-1:0]));
           gen_bits = 10'(copy_count) * 10'(PpaEntryW);
-          ppa_re_o = can_gen;
+          ppa_re_o = can_gen && rows_here;
           ppa_from = copy_next;
         end else begin
           gen      = ops_rdata_i.has_entry;
@@ -395,7 +411,7 @@ module thb_update_emit
           gen_bits = 10'(PpaEntryW);
           next_op  = !ops_rdata_i.has_entry || can_gen;
           ops_re_o = next_op && more_ops;
-          ppa_re_o = next_op && more_ops;
+          ppa_re_o = next_op && more_ops && rows_here;
           ppa_from = ops_rdata_i.skip_to;
         end
       end
@@ -419,6 +435,7 @@ module thb_update_emit
       rl_pos_q    <= '0;
       op_idx_q    <= '0;
       old_ptr_q   <= '0;
+      rows_q      <= 1'b0;
     end else if (start_i) begin
       state_q     <= EmHdr;
       fld_valid_q <= 1'b0;
@@ -468,6 +485,7 @@ module thb_update_emit
           end
         end
         EmOpRead: begin
+          rows_q <= rows_here;
           if (!more_ops) begin
             state_q <= EmPad;
           end else begin
@@ -476,12 +494,16 @@ module thb_update_emit
           end
         end
         EmOp: begin
-          if (copy_more) begin
+          if (copy_more && !rows_q) begin
+            rows_q <= rows_here;
+          end else if (copy_more) begin
             if (can_gen) begin
               old_ptr_q <= copy_next;
+              rows_q    <= rows_here;
             end
           end else if (next_op) begin
             old_ptr_q <= ops_rdata_i.skip_to;
+            rows_q    <= rows_here;
             if (more_ops) begin
               op_idx_q <= op_idx_q + 1'b1;
             end else begin
@@ -505,6 +527,11 @@ module thb_update_emit
   `THB_ASSERT(window_holds_field, pack |-> ptr_q + PtrW'(fld_bits_q) <= PtrW'(AccLines * LineW))
   `THB_ASSERT(window_bounded, ptr_q <= PtrW'(AccLines * LineW))
 
-  `THB_ASSERT_HANDSHAKE(line_stable, line_valid_o, line_ready_i, {line_idx_o, line_data_o})
+  // A group that fails on a late line of its old copy drops the line waiting
+  // here, and the next group's start clears it
+  logic [DescLineW+LineW-1:0] line_out;
+  assign line_out = {line_idx_o, line_data_o};
+  `THB_ASSERT_PAST(line_stable,
+                   line_valid_o && !line_ready_i && !start_i |=> line_valid_o && $stable(line_out))
 
 endmodule

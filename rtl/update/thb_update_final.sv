@@ -28,6 +28,7 @@ module thb_update_final
     output logic                            ops_re_o,
     output logic             [OpsAddrW-1:0] ops_raddr_o,
     input  thb_upd_op_t                     ops_rdata_i,
+    input  logic             [  CountW-1:0] ppa_avail_i,
     output logic                            ppa_re_o,
     output logic             [ PpaRowW-1:0] ppa_raddr_o,
     input  thb_upd_ppa_row_t                ppa_rdata_i,
@@ -98,13 +99,17 @@ module thb_update_final
   logic [1:0] have_q;
   thb_upd_loc_t [1:0] first_q;
   logic can_block;
+  logic ppa_here;
 
   assign can_block = am_zero_q && (num_ppa_i != '0) && (num_ppa_i <= CountW'(2));
+
+  // An old entry is read once the decoder has written it
+  assign ppa_here = old_ptr_q < ppa_avail_i;
 
   assign ops_re_o = (state_q == FinOpRead);
   assign ops_raddr_o = op_idx_q;
   assign ppa_re_o    = (state_q == FinOp) && (old_ptr_q < ops_rdata_i.copy_to) &&
-      (CountW'(have_q) < num_ppa_i);
+      (CountW'(have_q) < num_ppa_i) && ppa_here;
   assign ppa_raddr_o = old_ptr_q[PpaIdxW-1:PpaSelW];
 
   // -------------------------------------------------------------------------
@@ -169,7 +174,9 @@ module thb_update_final
           if (CountW'(have_q) == num_ppa_i) begin
             state_q <= FinDecide;
           end else if (old_ptr_q < ops_rdata_i.copy_to) begin
-            state_q <= FinPpa;
+            if (ppa_here) begin
+              state_q <= FinPpa;
+            end
           end else begin
             if (ops_rdata_i.has_entry) begin
               first_q[have_q[0]] <= ops_rdata_i.entry;

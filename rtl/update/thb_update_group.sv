@@ -38,7 +38,7 @@ module thb_update_group
     input logic rsp_cas_i,
     input logic rsp_err_i,
 
-    input logic dec_done_i,
+    input logic dec_maps_done_i,
     input logic [SizeClassW-1:0] old_class_i,
     input logic [SizeClassW-1:0] desc_class_i,
     input logic alloc_rsp_valid_i,
@@ -224,7 +224,7 @@ module thb_update_group
       if (rsp_fetch_i && rsp_err_i) begin
         fetch_err_q <= 1'b1;
       end
-      if (dec_done_i && (state_i == StFetch)) begin
+      if (dec_maps_done_i && (state_i == StFetch)) begin
         old_class_q <= old_class_i;
       end
 

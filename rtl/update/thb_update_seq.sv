@@ -2,7 +2,10 @@
 //
 // The next state of a group and the start pulses of the steps. Each state
 // waits for its own condition, and a failure sends the group to the free step
-// with its result.
+// with its result. The walk starts once the old maps are decoded, and the ppa
+// lines go on arriving through the steps up to the write, so a memory error on
+// one of them can end any of those steps. The group then drains its cache
+// requests and fails.
 module thb_update_seq
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -27,7 +30,7 @@ module thb_update_seq
     input logic old_beyond_i,
     input logic fetch_err_i,
     input logic dec_corrupt_i,
-    input logic dec_done_i,
+    input logic dec_maps_done_i,
     input logic walk_done_i,
     input logic walk_corrupt_i,
     input logic fin_done_i,
@@ -125,13 +128,15 @@ module thb_update_seq
             fail_result_o = fetch_err_i ? GroupErrMem : GroupErrDesc;
             state_o       = StFree;
           end
-        end else if (dec_done_i && quiet_i) begin
+        end else if (dec_maps_done_i) begin
           walk_start_o = 1'b1;
           state_o    = StWalk;
         end
       end
       StWalk: begin
-        if (walk_done_i) begin
+        if (fetch_err_i) begin
+          state_o = StDrain;
+        end else if (walk_done_i) begin
           if (walk_corrupt_i) begin
             fail_set_o    = 1'b1;
             fail_result_o = GroupErrDesc;
@@ -143,13 +148,17 @@ module thb_update_seq
         end
       end
       StFinal: begin
-        if (fin_done_i) begin
+        if (fetch_err_i) begin
+          state_o = StDrain;
+        end else if (fin_done_i) begin
           size_start_o = 1'b1;
           state_o    = StSize;
         end
       end
       StSize: begin
-        if (size_done_i) begin
+        if (fetch_err_i) begin
+          state_o = StDrain;
+        end else if (size_done_i) begin
           state_o = StAllocReq;
         end
       end
@@ -164,7 +173,13 @@ module thb_update_seq
         end
       end
       StAllocGot: begin
-        state_o = alloc_ok_i ? StEmitGo : StAllocFail;
+        if (!alloc_ok_i) begin
+          state_o = StAllocFail;
+        end else if (fetch_err_i) begin
+          state_o = StDrain;
+        end else begin
+          state_o = StEmitGo;
+        end
       end
       StEmitGo: begin
         emit_start_o = 1'b1;
@@ -176,13 +191,23 @@ module thb_update_seq
         state_o       = StFree;
       end
       StEmit: begin
-        if (emit_done_i) begin
+        if (fetch_err_i) begin
+          state_o = StDrain;
+        end else if (emit_done_i) begin
           state_o = StWriteWait;
+        end
+      end
+      StDrain: begin
+        if (quiet_i && !creq_busy_i) begin
+          dec_abort_o   = 1'b1;
+          fail_set_o    = 1'b1;
+          fail_result_o = GroupErrMem;
+          state_o       = StFree;
         end
       end
       StWriteWait: begin
         if (quiet_i && !creq_busy_i) begin
-          if (write_err_i) begin
+          if (write_err_i || fetch_err_i) begin
             fail_set_o    = 1'b1;
             fail_result_o = GroupErrMem;
             state_o       = StFree;

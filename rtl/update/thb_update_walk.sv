@@ -30,6 +30,7 @@ module thb_update_walk
     input logic          [  MapW-1:0] sm_i,
     input logic          [  MapW-1:0] cm1_i,
 
+    input  logic             [ CountW-1:0] ppa_avail_i,
     output logic                           ppa_re_o,
     output logic             [PpaRowW-1:0] ppa_raddr_o,
     input  thb_upd_ppa_row_t               ppa_rdata_i,
@@ -88,11 +89,16 @@ module thb_update_walk
   logic do_prev;
   logic do_cur;
   logic do_next;
+  logic hold;
+  logic issue;
   thb_upd_item_t issue_item;
 
-  assign do_prev = issuing_q && (sub_q == SubPrev) && need_prev;
-  assign do_cur  = issuing_q && !do_prev && (sub_q inside {SubPrev, SubCur}) && rd_valid_q;
-  assign do_next = issuing_q && (sub_q == SubNext);
+  // The translation holds its first stages while an entry it needs is not
+  // decoded yet, and no position is issued meanwhile
+  assign issue   = issuing_q && !hold;
+  assign do_prev = issue && (sub_q == SubPrev) && need_prev;
+  assign do_cur  = issue && !do_prev && (sub_q inside {SubPrev, SubCur}) && rd_valid_q;
+  assign do_next = issue && (sub_q == SubNext);
 
   always_comb begin
     issue_item    = '0;
@@ -161,6 +167,7 @@ module thb_update_walk
   thb_update_xlate u_xlate (
       .clk_i,
       .rst_ni,
+      .flush_i    (start_i),
       .in_valid_i (do_prev || do_cur || do_next),
       .in_item_i  (issue_item),
       .hdr_i,
@@ -170,9 +177,11 @@ module thb_update_walk
       .cm0_i,
       .sm_i,
       .cm1_i,
+      .ppa_avail_i,
       .ppa_re_o,
       .ppa_raddr_o,
       .ppa_rdata_i,
+      .hold_o     (hold),
       .out_valid_o(xlt_valid),
       .out_item_o (item)
   );

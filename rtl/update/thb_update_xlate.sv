@@ -3,7 +3,11 @@
 // Six stages translate a position of the old descriptor as a lookup would:
 // masked popcounts and last-one searches over the old maps in flops, the ppa
 // entry read, and the PUA add in a stage of its own. Items leave in the order
-// they came in, with their sideband.
+// they came in, with their sideband. The ppa is still being decoded while the
+// walk runs, so an item whose entry is not yet in the RAM holds the first
+// three stages (and the issue side, through hold_o) until it is. A group that
+// fails on a line of its ppa leaves its walk held, so a new walk flushes the
+// stages first.
 module thb_update_xlate
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -11,6 +15,7 @@ module thb_update_xlate
     input logic clk_i,
     input logic rst_ni,
 
+    input logic          flush_i,
     input logic          in_valid_i,
     input thb_upd_item_t in_item_i,
 
@@ -25,10 +30,12 @@ module thb_update_xlate
     input logic          [  MapW-1:0] sm_i,
     input logic          [  MapW-1:0] cm1_i,
 
+    input  logic             [ CountW-1:0] ppa_avail_i,
     output logic                           ppa_re_o,
     output logic             [PpaRowW-1:0] ppa_raddr_o,
     input  thb_upd_ppa_row_t               ppa_rdata_i,
 
+    output logic          hold_o,
     output logic          out_valid_o,
     output thb_upd_item_t out_item_o
 );
@@ -63,12 +70,15 @@ module thb_update_xlate
   // Stage 0 takes the item, so the issue side's position select has a cycle
   logic v0_q;
   thb_upd_item_t item0_q;
+  logic hold;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       v0_q    <= 1'b0;
       item0_q <= '0;
-    end else begin
+    end else if (flush_i) begin
+      v0_q <= 1'b0;
+    end else if (!hold) begin
       v0_q <= in_valid_i;
       if (in_valid_i) begin
         item0_q <= in_item_i;
@@ -121,7 +131,9 @@ module thb_update_xlate
       last_cm1_1_q <= '0;
       am1_q        <= 1'b0;
       sm1_q        <= 1'b0;
-    end else begin
+    end else if (flush_i) begin
+      v1_q <= 1'b0;
+    end else if (!hold) begin
       v1_q <= v0_q;
       if (v0_q) begin
         item1_q <= item0_q;
@@ -196,7 +208,9 @@ module thb_update_xlate
       pbase2_q     <= '0;
       last_cm0_2_q <= '0;
       last_cm1_2_q <= '0;
-    end else begin
+    end else if (flush_i) begin
+      v2_q <= 1'b0;
+    end else if (!hold) begin
       v2_q <= v1_q;
       if (v1_q) begin
         item2_q      <= item1_q;
@@ -237,7 +251,9 @@ module thb_update_xlate
 
   logic [PpaIdxW-1:0] entry_idx2;
   assign entry_idx2  = PpaIdxW'(rank_sm2_q - 1'b1);
-  assign ppa_re_o    = v2_q && (rank_sm2_q != '0);
+  assign hold        = v2_q && (rank_sm2_q > ppa_avail_i);
+  assign hold_o      = hold;
+  assign ppa_re_o    = v2_q && !hold && (rank_sm2_q != '0);
   assign ppa_raddr_o = entry_idx2[PpaIdxW-1:PpaSelW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -257,9 +273,11 @@ module thb_update_xlate
       blk_sum3_q  <= '0;
       po3_q       <= '0;
       sel3_q      <= '0;
+    end else if (flush_i) begin
+      v3_q <= 1'b0;
     end else begin
-      v3_q <= v2_q;
-      if (v2_q) begin
+      v3_q <= v2_q && !hold;
+      if (v2_q && !hold) begin
         logic [MapW-1:0] le2;
         le2 = ~({MapW{1'b1}} << (11'(pos2) + 11'd1));
         item3_q    <= item2_q;
@@ -313,6 +331,8 @@ module thb_update_xlate
       blk_slot4_q <= '0;
       blk_sum4_q  <= '0;
       po4_q       <= '0;
+    end else if (flush_i) begin
+      v4_q <= 1'b0;
     end else begin
       v4_q <= v3_q;
       if (v3_q) begin
@@ -384,6 +404,8 @@ module thb_update_xlate
     if (!rst_ni) begin
       v5_q    <= 1'b0;
       item5_q <= '0;
+    end else if (flush_i) begin
+      v5_q <= 1'b0;
     end else begin
       v5_q <= v4_q;
       if (v4_q) begin
@@ -393,9 +415,10 @@ module thb_update_xlate
     end
   end
 
-  assign out_valid_o = v5_q;
+  assign out_valid_o = v5_q && !flush_i;
   assign out_item_o  = item5_q;
 
   `THB_ASSERT_KNOWN(out_valid_known, out_valid_o)
+  `THB_ASSERT(hold_no_issue, hold |-> !in_valid_i)
 
 endmodule
