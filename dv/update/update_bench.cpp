@@ -194,6 +194,12 @@ void UpdateBench::trace_cycle() {
   if (top.blk_op_valid_o && blk_ready_) {
     std::printf("%llu blk op %u pb %s count %u\n", now, top.blk_op_o, hex(top.blk_pbn_o).c_str(), top.blk_count_o);
   }
+  const unsigned states = (top.update_state_o << 8) | (top.update_dec_state_o << 4) | top.update_emit_state_o;
+  if (states != traced_states_) {
+    std::printf("%llu state %u decoder %u writer %u%s\n", now, top.update_state_o, top.update_dec_state_o,
+                top.update_emit_state_o, top.update_clk_en_now_o ? "" : " (clock off)");
+    traced_states_ = states;
+  }
   if (top.excl_req_valid_o && excl_ready_) std::printf("%llu excl req LB %u\n", now, top.excl_req_lbn_o);
   if (excl_gnt_) std::printf("%llu excl grant\n", now);
   if (top.excl_rel_valid_o) std::printf("%llu excl release LB %u\n", now, top.excl_rel_lbn_o);

@@ -242,6 +242,7 @@ class UpdateBench {
   bool in_reset_ = false;
   std::set<std::string> reset_reported_;
   bool trace_ = false;
+  unsigned traced_states_ = 0;
   int failures_ = 0;
   std::string first_failure_;
   uint32_t timestamp_ = 0;

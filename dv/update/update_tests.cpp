@@ -793,9 +793,9 @@ void test_late_line_error(UpdateBench& bench, const std::string&) {
 
   // Where the errors met the group: the walk, the steps after it and the writer
   constexpr unsigned kWalk = 6, kFinal = 7, kSize = 8, kAllocReq = 9, kAllocWait = 10, kEmit = 11,
-                     kAllocGot = 20, kEmitGo = 22;
+                     kAllocGot = 20;
   const auto& at = bench.rsp_err_states;
-  const uint64_t between = at[kFinal] + at[kSize] + at[kAllocReq] + at[kAllocWait] + at[kAllocGot] + at[kEmitGo];
+  const uint64_t between = at[kFinal] + at[kSize] + at[kAllocReq] + at[kAllocWait] + at[kAllocGot];
   std::printf("  errors met in the walk %llu, after it %llu, in the writer %llu, elsewhere %llu\n",
               static_cast<unsigned long long>(at[kWalk]), static_cast<unsigned long long>(between),
               static_cast<unsigned long long>(at[kEmit]),
@@ -889,10 +889,9 @@ void print_phases(const UpdateBench& bench, const char* what, unsigned groups) {
   static const char* const states[] = {
       "Idle",     "Take",  "Lock",      "DirReq", "DirWait", "Fetch",  "Walk",     "Final",
       "Size",     "AllocReq", "AllocWait", "Emit", "WriteWait", "CasReq", "CasWait", "Free",
-      "Release",  "Finish", "DirCheck",  "DirGo",  "AllocGot", "AllocFail", "EmitGo"};
-  static const char* const decoder[] = {"Idle", "HdrLo", "HdrHi", "Bp1", "MapHdr", "Map", "Skip", "Ppa", "Done"};
-  static const char* const writer[] = {"Idle", "Hdr", "Bp1", "MapHdr", "Map", "MapPad",
-                                       "OpRead", "Op", "Pad", "Flush", "Done"};
+      "Release",  "Finish", "DirCheck",  "DirGo",  "AllocGot", "AllocFail", "Drain"};
+  static const char* const decoder[] = {"Idle", "Hdr", "Bp1", "MapHdr", "Map", "Skip", "Ppa", "Done"};
+  static const char* const writer[] = {"Idle", "Hdr", "Bp1", "MapHdr", "Map", "MapPad", "Op", "Pad", "Flush", "Done"};
   constexpr unsigned kNamed = sizeof(states) / sizeof(states[0]);
   uint64_t cycles = 0;
   uint64_t enabled = 0;
@@ -903,8 +902,8 @@ void print_phases(const UpdateBench& bench, const char* what, unsigned groups) {
     const unsigned state = key / 16;
     const unsigned inner = key % 16;
     std::string name = state < kNamed ? states[state] : "?";
-    if (state == 5) name += std::string(".") + (inner < 9 ? decoder[inner] : "?");
-    if (state == 11) name += std::string(".") + (inner < 11 ? writer[inner] : "?");
+    if (state == 5) name += std::string(".") + (inner < 8 ? decoder[inner] : "?");
+    if (state == 11) name += std::string(".") + (inner < 10 ? writer[inner] : "?");
     const double scale = 1.0 / groups;
     std::printf("phases:   %-16s %7.1f %7.1f %7.1f\n", name.c_str(), scale * bench.phase_cycles[key],
                 scale * bench.phase_enabled[key], scale * bench.phase_cache_enabled[key]);

@@ -196,7 +196,7 @@ module thb_update
   // the writer, which shares the cache port with the fetch
   logic fetch_phase;
   assign fetch_phase = state_q inside {StFetch, StWalk, StFinal, StSize, StAllocReq, StAllocWait,
-                                       StAllocGot, StEmitGo, StEmit};
+                                       StAllocGot, StEmit};
 
   assign dec_line_we = cache_rsp_valid_i && cache_rsp_i.id[IdFetchBit] &&
       (cache_rsp_i.status == CacheOk);
@@ -289,6 +289,7 @@ module thb_update
       .clk_i          (clk_gated),
       .rst_ni,
       .start_i        (walk_start),
+      .abort_i        (state_q == StDrain),
       .conditional_i  (conditional),
       .lu_count_i     (lu_count),
       .pos_i          (positions),
@@ -368,34 +369,36 @@ module thb_update
 
   logic fin_start;
   logic fin_done;
+  logic cm0_changed;
   thb_desc_hdr_t new_hdr;
   logic [PuaW-1:0] new_bp1;
   logic [MapW-1:0] cm0_new;
 
   thb_update_final u_final (
-      .clk_i      (clk_gated),
+      .clk_i        (clk_gated),
       .rst_ni,
-      .start_i    (fin_start),
-      .lbn_i      (lbn),
-      .stamp_i    (stamp),
-      .old_hdr_i  (old_hdr),
-      .old_bp1_i  (old_bp1),
-      .am_i       (am_new),
-      .cm0_i      (cm0_old),
-      .sm_i       (sm_new),
-      .cm1_i      (cm1_new),
-      .num_ppa_i  (new_num_ppa),
-      .ops_re_o   (fin_ops_re),
-      .ops_raddr_o(fin_ops_raddr),
-      .ops_rdata_i(ops_rdata),
-      .ppa_avail_i(ppa_avail),
-      .ppa_re_o   (fin_ppa_re),
-      .ppa_raddr_o(fin_ppa_raddr),
-      .ppa_rdata_i(ppa_old_rdata),
-      .hdr_o      (new_hdr),
-      .bp1_o      (new_bp1),
-      .cm0_o      (cm0_new),
-      .done_o     (fin_done)
+      .start_i      (fin_start),
+      .lbn_i        (lbn),
+      .stamp_i      (stamp),
+      .old_hdr_i    (old_hdr),
+      .old_bp1_i    (old_bp1),
+      .am_i         (am_new),
+      .cm0_i        (cm0_old),
+      .sm_i         (sm_new),
+      .cm1_i        (cm1_new),
+      .num_ppa_i    (new_num_ppa),
+      .ops_re_o     (fin_ops_re),
+      .ops_raddr_o  (fin_ops_raddr),
+      .ops_rdata_i  (ops_rdata),
+      .ppa_avail_i  (ppa_avail),
+      .ppa_re_o     (fin_ppa_re),
+      .ppa_raddr_o  (fin_ppa_raddr),
+      .ppa_rdata_i  (ppa_old_rdata),
+      .hdr_o        (new_hdr),
+      .bp1_o        (new_bp1),
+      .cm0_o        (cm0_new),
+      .cm0_changed_o(cm0_changed),
+      .done_o       (fin_done)
   );
 
   // Map forms, the map-header word and the class of the new copy
@@ -409,6 +412,7 @@ module thb_update
       .clk_i       (clk_gated),
       .rst_ni,
       .start_i     (size_start),
+      .cm0_start_i (fin_done && cm0_changed && (state_q == StFinal)),
       .hdr_i       (new_hdr),
       .am_i        (am_new),
       .cm0_i       (cm0_new),
@@ -431,6 +435,11 @@ module thb_update
   // Writer
   // -------------------------------------------------------------------------
 
+  // The writer starts in the cycle the allocation is looked at, before the
+  // group registers the new block's place, so its granule is taken here
+  logic [1:0] emit_granule;
+  assign emit_granule = cfg_i.heap_base[5:4] + new_entry[1:0];
+
   logic emit_start;
   logic emit_line_valid;
   logic emit_line_ready;
@@ -442,7 +451,7 @@ module thb_update
       .clk_i       (clk_gated),
       .rst_ni,
       .start_i     (emit_start),
-      .granule_i   (new_granule),
+      .granule_i   (emit_granule),
       .hdr_i       (emit_hdr),
       .bp1_i       (new_bp1),
       .map_hdr_i   (map_hdr_word),
@@ -477,11 +486,17 @@ module thb_update
 
   assign fetch_issue = fetch_phase && !fetch_err && (fetch_ptr < dec_lines_need) && !dec_corrupt;
 
+  // The first line is read in the cycle the group decides to fetch
+  logic line0_issue;
+  logic fetch_req;
+  assign line0_issue = (state_q == StDirGo) && !scrub_stale && !old_zero && !old_beyond;
+  assign fetch_req   = fetch_issue || line0_issue;
+
   thb_update_creq u_creq (
       .clk_i            (clk_gated),
       .rst_ni,
       .state_i          (state_q),
-      .fetch_i          (fetch_issue),
+      .fetch_i          (fetch_req),
       .fetch_ptr_i      (fetch_ptr),
       .old_line0_i      (old_line0),
       .dir_line_i       (dir_line),
@@ -636,7 +651,7 @@ module thb_update
       .excl_gnt_i,
       .excl_rel_i     (excl_rel_valid_o),
       .creq_sent_i    (creq_sent),
-      .fetch_take_i   (fetch_issue && creq_take),
+      .fetch_take_i   (fetch_req && creq_take),
       .rsp_valid_i    (cache_rsp_valid_i),
       .rsp_i          (cache_rsp_i),
       .rsp_dir_i      (rsp_dir),

@@ -2,7 +2,7 @@
 //
 // Lines of the old copy land in a line buffer in any order. A bit reader walks
 // them in order from the descriptor's first bit and takes one field per cycle:
-// a header half, bp1, the map-header word, 512 bits of a plain map, up to four
+// the header, bp1, the map-header word, 512 bits of a plain map, up to four
 // run-length entries, or sixteen ppa entries. Maps are expanded into flops and
 // ppa entries go to the old ppa RAM, two rows of eight at a time, and the
 // checks of a whole-descriptor decode run on the way.
@@ -45,14 +45,13 @@ module thb_update_decode
 
   typedef enum logic [3:0] {
     DecIdle   = 4'd0,
-    DecHdrLo  = 4'd1,
-    DecHdrHi  = 4'd2,
-    DecBp1    = 4'd3,
-    DecMapHdr = 4'd4,
-    DecMap    = 4'd5,
-    DecSkip   = 4'd6,
-    DecPpa    = 4'd7,
-    DecDone   = 4'd8
+    DecHdr    = 4'd1,
+    DecBp1    = 4'd2,
+    DecMapHdr = 4'd3,
+    DecMap    = 4'd4,
+    DecSkip   = 4'd5,
+    DecPpa    = 4'd6,
+    DecDone   = 4'd7
   } dec_state_e;
 
   localparam int unsigned BitCntW = 16;
@@ -121,10 +120,17 @@ module thb_update_decode
   // lines come in.
   logic [2:0] lines_after;
   assign lines_after = 3'(lines_in_q) + 3'(load_pending_q) - 3'(lines_used);
-  assign buf_re    = (state_q != DecIdle) && (state_q != DecDone) &&
-      (lines_after < 3'(WinLines)) &&
-      next_line_q < (DescLineW + 1)'(MaxDescLines) && present_q[next_line_q[DescLineW-1:0]];
+  logic window_wants;
+  assign window_wants = (state_q != DecIdle) && (state_q != DecDone) &&
+      (lines_after < 3'(WinLines)) && (next_line_q < (DescLineW + 1)'(MaxDescLines));
+  assign buf_re = window_wants && present_q[next_line_q[DescLineW-1:0]];
   assign buf_raddr = next_line_q[DescLineW-1:0];
+
+  // A line that arrives while the window waits for it goes straight in as
+  // well, which saves the two cycles through the line buffer
+  logic bypass;
+  assign bypass = window_wants && !load_pending_q && !start_i && line_we_i &&
+      (line_idx_i == next_line_q[DescLineW-1:0]) && !present_q[next_line_q[DescLineW-1:0]];
 
 
   always_comb begin
@@ -140,6 +146,9 @@ module thb_update_decode
     end
     if (load_pending_q) begin
       win_d[LineW*lines_in_d+:LineW] = buf_rdata;
+      lines_in_d = lines_in_d + 1'b1;
+    end else if (bypass) begin
+      win_d[LineW*lines_in_d+:LineW] = line_data_i;
       lines_in_d = lines_in_d + 1'b1;
     end
   end
@@ -157,7 +166,6 @@ module thb_update_decode
   // Fields
   // -------------------------------------------------------------------------
 
-  logic [63:0] hdr_lo_q;
   thb_desc_hdr_t hdr_q;
   thb_map_hdr_word_t map_hdr_q;
   logic [PuaW-1:0] bp1_q;
@@ -264,7 +272,7 @@ module thb_update_decode
   thb_map_hdr_word_t map_hdr_in;
   thb_desc_hdr_t hdr_in;
 
-  assign hdr_in     = thb_desc_hdr_t'({field, hdr_lo_q});
+  assign hdr_in     = thb_desc_hdr_t'(field_wide[DescHdrW-1:0]);
   assign map_hdr_in = thb_map_hdr_word_t'(field[31:0]);
 
   always_comb begin
@@ -281,6 +289,27 @@ module thb_update_decode
     end
     ppa_bits    = 17'(hdr_q.num_ppa) * 17'(PpaEntryW);
     total_words = total_words + 12'((ppa_bits + 17'd31) >> 5);
+  end
+
+  // Size of the old copy from its header alone, with every stored map at its
+  // plain size, and no more than its class. Its lines are read while the
+  // map-header word is on its way, and the word then gives the exact size.
+  logic [11:0] hdr_bound_words;
+  always_comb begin
+    logic [ 2:0] maps_stored;
+    logic [16:0] bound_ppa_bits;
+    logic [11:0] class_words;
+    maps_stored = 3'(hdr_in.flag_am) + 3'(hdr_in.flag_cm) + 3'(hdr_in.flag_sm) +
+        3'(hdr_in.flag_cm && hdr_in.flag_am);
+    bound_ppa_bits = 17'(hdr_in.num_ppa) * 17'(PpaEntryW);
+    hdr_bound_words = 12'd4 + (hdr_in.flag_bp1 ? 12'd2 : 12'd0) +
+        ((hdr_in.flag_am || hdr_in.flag_cm || hdr_in.flag_sm) ? 12'd1 : 12'd0) +
+        12'({maps_stored, 5'd0}) + 12'((bound_ppa_bits + 17'd31) >> 5);
+    class_words = (hdr_in.size_class >= SizeClassW'(NumSizeClasses)) ? 12'd4 :
+        (12'd4 << hdr_in.size_class);
+    if (hdr_bound_words > class_words) begin
+      hdr_bound_words = class_words;
+    end
   end
 
   function automatic logic [DescLineW:0] lines_for(logic [1:0] granule, logic [11:0] words);
@@ -304,6 +333,7 @@ module thb_update_decode
   always_comb begin
     take_bits = 10'd64;
     unique case (state_q)
+      DecHdr: take_bits = 10'(DescHdrW);
       DecMapHdr: take_bits = 10'd32;
       DecMap: take_bits = (width == '0) ? 10'(PlainBits) : 10'(entry_bits);
       DecSkip:
@@ -314,7 +344,7 @@ module thb_update_decode
   end
 
   logic active;
-  assign active = (state_q inside {DecHdrLo, DecHdrHi, DecBp1, DecMapHdr, DecMap, DecSkip,
+  assign active = (state_q inside {DecHdr, DecBp1, DecMapHdr, DecMap, DecSkip,
                                    DecPpa}) && !corrupt_q;
   assign take = active && (rl_field ? rl_first : can_take && (take_bits != '0)) &&
       !(state_q == DecMap && !map_is_stored);
@@ -323,8 +353,7 @@ module thb_update_decode
     state_d = state_q;
     unique case (state_q)
       DecIdle: ;
-      DecHdrLo: if (take) state_d = DecHdrHi;
-      DecHdrHi: begin
+      DecHdr: begin
         if (take) begin
           state_d = hdr_in.flag_bp1 ? DecBp1 :
               (hdr_in.flag_am || hdr_in.flag_cm || hdr_in.flag_sm) ? DecMapHdr : DecMap;
@@ -349,7 +378,6 @@ module thb_update_decode
       next_line_q    <= '0;
       load_pending_q <= 1'b0;
       bit_cnt_q      <= '0;
-      hdr_lo_q       <= '0;
       hdr_q          <= '0;
       map_hdr_q      <= '0;
       bp1_q          <= '0;
@@ -373,7 +401,7 @@ module thb_update_decode
         present_q[line_idx_i] <= 1'b1;
       end
       load_pending_q <= buf_re;
-      if (buf_re) begin
+      if (buf_re || bypass) begin
         next_line_q <= next_line_q + 1'b1;
       end
       win_q      <= win_d;
@@ -417,7 +445,7 @@ module thb_update_decode
           cm1_q          <= '1;
           lines_need_q   <= '0;
         end else begin
-          state_q      <= DecHdrLo;
+          state_q      <= DecHdr;
           lines_need_q <= (DescLineW + 1)'(1);
         end
       end else if (abort_i) begin
@@ -440,8 +468,7 @@ module thb_update_decode
         rl_map_q <= map_q;
 
         unique case (state_q)
-          DecHdrLo: if (take) hdr_lo_q <= field;
-          DecHdrHi: begin
+          DecHdr: begin
             if (take) begin
               hdr_q <= hdr_in;
               if ((hdr_in.lbn != lbn_i) || (hdr_in.size_class >= SizeClassW'(NumSizeClasses)) ||
@@ -449,15 +476,10 @@ module thb_update_decode
                   (!hdr_in.flag_am && (hdr_in.num_ppa != '0))) begin
                 corrupt_q <= 1'b1;
               end
-              lines_need_q <= lines_for(
-                  granule_q,
-                  12'd4 + (hdr_in.flag_bp1 ? 12'd2 : 12'd0) +
-                                        ((hdr_in.flag_am || hdr_in.flag_cm || hdr_in.flag_sm) ?
-                                         12'd1 : 12'd0)
-              );
+              lines_need_q <= lines_for(granule_q, hdr_bound_words);
             end
           end
-          DecBp1:   if (take) bp1_q <= field[PuaW-1:0];
+          DecBp1:  if (take) bp1_q <= field[PuaW-1:0];
           DecMapHdr: begin
             if (take) begin
               map_hdr_q   <= map_hdr_in;
@@ -505,7 +527,7 @@ module thb_update_decode
             end
           end
           // map_start_q holds the end of the run-length map while skipping
-          DecSkip:  ;
+          DecSkip: ;
           DecPpa: begin
             if (take) begin
               ppa_idx_q <= ppa_idx_q + CountW'(ppa_take);
@@ -514,7 +536,7 @@ module thb_update_decode
               end
             end
           end
-          default:  ;
+          default: ;
         endcase
 
         // Next map, or the ppa after the last one

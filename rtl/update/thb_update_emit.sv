@@ -49,11 +49,10 @@ module thb_update_emit
     EmMapHdr = 4'd3,
     EmMap    = 4'd4,
     EmMapPad = 4'd5,
-    EmOpRead = 4'd6,
-    EmOp     = 4'd7,
-    EmPad    = 4'd8,
-    EmFlush  = 4'd9,
-    EmDone   = 4'd10
+    EmOp     = 4'd6,
+    EmPad    = 4'd7,
+    EmFlush  = 4'd8,
+    EmDone   = 4'd9
   } emit_state_e;
 
   emit_state_e state_q;
@@ -334,8 +333,9 @@ module thb_update_emit
   end
 
   // The op in ops_rdata_i and the two RAM rows from old_ptr_q's row are both
-  // read a cycle ahead, so an op costs its copy cycles and one more for its
-  // entry, in which the next op and its rows are read. The old copy may still
+  // read a cycle ahead, the first op with the header, so an op costs its copy
+  // cycles and one more for its entry, in which the next op and its rows are
+  // read. The old copy may still
   // be decoding, so rows are read only once the decoder has written both, and
   // rows_q says the rows read are old_ptr_q's.
   // Only the row of the entry is read
@@ -345,6 +345,13 @@ module thb_update_emit
   logic next_op;
   logic rows_here;
   logic rows_q;
+  logic have_op_q;
+  emit_state_e ops_state;
+  emit_state_e ops_state_first;
+
+  // After the maps, the first op if the walk listed any
+  assign ops_state       = have_op_q ? EmOp : EmPad;
+  assign ops_state_first = more_ops ? EmOp : EmPad;
 
   always_comb begin
     logic [CountW-1:0] rows_end;
@@ -366,6 +373,8 @@ module thb_update_emit
         gen      = 1'b1;
         gen_data = FieldW'(hdr_i);
         gen_bits = 10'(DescHdrW);
+        ops_re_o = more_ops;
+        ppa_re_o = more_ops && rows_here;
       end
       EmBp1: begin
         gen      = 1'b1;
@@ -391,10 +400,6 @@ module thb_update_emit
       EmMapPad, EmPad: begin
         gen      = (word_fill != '0);
         gen_bits = 10'(6'd32 - 6'(word_fill));
-      end
-      EmOpRead: begin
-        ops_re_o = more_ops;
-        ppa_re_o = more_ops && rows_here;
       end
       EmOp: begin
         if (copy_more && !rows_q) begin
@@ -436,6 +441,7 @@ module thb_update_emit
       op_idx_q    <= '0;
       old_ptr_q   <= '0;
       rows_q      <= 1'b0;
+      have_op_q   <= 1'b0;
     end else if (start_i) begin
       state_q     <= EmHdr;
       fld_valid_q <= 1'b0;
@@ -455,19 +461,28 @@ module thb_update_emit
       end
 
       unique case (state_q)
-        EmHdr: if (can_gen) state_q <= hdr_i.flag_bp1 ? EmBp1 : (any_map ? EmMapHdr : EmOpRead);
-        EmBp1: if (can_gen) state_q <= any_map ? EmMap : EmOpRead;
+        EmHdr: begin
+          if (can_gen) begin
+            rows_q    <= rows_here;
+            have_op_q <= more_ops;
+            if (more_ops) begin
+              op_idx_q <= op_idx_q + 1'b1;
+            end
+            state_q <= hdr_i.flag_bp1 ? EmBp1 : (any_map ? EmMapHdr : ops_state_first);
+          end
+        end
+        EmBp1: if (can_gen) state_q <= any_map ? EmMap : ops_state;
         EmMapHdr: if (can_gen) state_q <= EmMap;
         EmMap: begin
           if (!map_stored_i[map_q]) begin
             map_q   <= map_q + 1'b1;
-            state_q <= (map_q == 2'd3) ? EmOpRead : EmMap;
+            state_q <= (map_q == 2'd3) ? ops_state : EmMap;
           end else if (map_hdr.width == '0) begin
             if (can_gen) begin
               chunk_q <= chunk_q + 1'b1;
               if (chunk_q == PlainChunkW'(PlainChunks - 1)) begin
                 map_q   <= map_q + 1'b1;
-                state_q <= (map_q == 2'd3) ? EmOpRead : EmMap;
+                state_q <= (map_q == 2'd3) ? ops_state : EmMap;
               end
             end
           end else if (can_gen && map_ready) begin
@@ -481,16 +496,7 @@ module thb_update_emit
           if (can_gen) begin
             rl_pos_q <= '0;
             map_q    <= map_q + 1'b1;
-            state_q  <= (map_q == 2'd3) ? EmOpRead : EmMap;
-          end
-        end
-        EmOpRead: begin
-          rows_q <= rows_here;
-          if (!more_ops) begin
-            state_q <= EmPad;
-          end else begin
-            op_idx_q <= op_idx_q + 1'b1;
-            state_q  <= EmOp;
+            state_q  <= (map_q == 2'd3) ? ops_state : EmMap;
           end
         end
         EmOp: begin

@@ -3,7 +3,8 @@
 // After the walk this unit counts the page-mapped positions, drops the block
 // part when am has no one left, and checks for block form. The first two new
 // ppa entries are resolved from the operation list only when block form is
-// possible (am all zeros and at most two runs).
+// possible (am all zeros and at most two runs). The maps are sized meanwhile,
+// cm0 as the old copy has it, and cm0_changed_o asks for cm0 to be sized again.
 module thb_update_final
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -36,6 +37,7 @@ module thb_update_final
     output thb_desc_hdr_t            hdr_o,
     output logic          [PuaW-1:0] bp1_o,
     output logic          [MapW-1:0] cm0_o,
+    output logic                     cm0_changed_o,
     output logic                     done_o
 );
 
@@ -234,14 +236,17 @@ module thb_update_final
         default:   state_q <= FinIdle;
       endcase
       if (start_i) begin
-        state_q <= FinCount;
+        state_q      <= FinCount;
+        am_zero_q    <= 1'b0;
+        block_form_q <= 1'b0;
       end
     end
   end
 
-  assign hdr_o  = hdr_q;
-  assign bp1_o  = bp1_q;
-  assign cm0_o  = block_form_q ? cm1_i : (am_zero_q ? '1 : cm0_i);
+  assign hdr_o = hdr_q;
+  assign bp1_o = bp1_q;
+  assign cm0_o = block_form_q ? cm1_i : (am_zero_q ? '1 : cm0_i);
+  assign cm0_changed_o = block_form_q || am_zero_q;
   assign done_o = (state_q == FinDone);
 
   `THB_ASSERT(two_entries_at_most, state_q != FinIdle |-> have_q <= 2'd2)

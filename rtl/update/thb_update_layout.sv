@@ -2,7 +2,8 @@
 //
 // Four sizers choose the form of each map at once. The stored maps, their
 // header bytes and the ppa then give the descriptor's size in words and its
-// class.
+// class. The sizers start with the canonical-form step, and cm0's starts again
+// when that step changes cm0.
 module thb_update_layout
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -11,6 +12,7 @@ module thb_update_layout
     input logic rst_ni,
 
     input logic                     start_i,
+    input logic                     cm0_start_i,
     // Flags and num_ppa only
     /* verilator lint_off UNUSEDSIGNAL */
     input thb_desc_hdr_t            hdr_i,
@@ -43,7 +45,7 @@ module thb_update_layout
     thb_update_size u_size (
         .clk_i  (clk_i),
         .rst_ni,
-        .start_i,
+        .start_i(start_i || (cm0_start_i && (map == MapCm0))),
         .map_i  (size_map[map]),
         .hdr_o  (size_hdr[map]),
         .words_o(size_words[map]),

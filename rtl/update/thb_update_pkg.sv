@@ -128,8 +128,7 @@ package thb_update_pkg;
     StDirGo     = 5'd19,
     StAllocGot  = 5'd20,
     StAllocFail = 5'd21,
-    StEmitGo    = 5'd22,
-    StDrain     = 5'd23
+    StDrain     = 5'd22
   } thb_upd_state_e;
 
   // One step of the new ppa list: copy old entries up to copy_to, append entry

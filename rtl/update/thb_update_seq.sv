@@ -142,8 +142,9 @@ module thb_update_seq
             fail_result_o = GroupErrDesc;
             state_o       = StFree;
           end else begin
-            fin_start_o = 1'b1;
-            state_o = StFinal;
+            fin_start_o  = 1'b1;
+            size_start_o = 1'b1;
+            state_o      = StFinal;
           end
         end
       end
@@ -151,8 +152,7 @@ module thb_update_seq
         if (fetch_err_i) begin
           state_o = StDrain;
         end else if (fin_done_i) begin
-          size_start_o = 1'b1;
-          state_o    = StSize;
+          state_o = StSize;
         end
       end
       StSize: begin
@@ -178,12 +178,9 @@ module thb_update_seq
         end else if (fetch_err_i) begin
           state_o = StDrain;
         end else begin
-          state_o = StEmitGo;
+          emit_start_o = 1'b1;
+          state_o      = StEmit;
         end
-      end
-      StEmitGo: begin
-        emit_start_o = 1'b1;
-        state_o    = StEmit;
       end
       StAllocFail: begin
         fail_set_o    = 1'b1;

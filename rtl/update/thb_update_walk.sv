@@ -14,6 +14,7 @@ module thb_update_walk
     input logic rst_ni,
 
     input logic                             start_i,
+    input logic                             abort_i,
     input logic                             conditional_i,
     input logic [   LuCountW-1:0]           lu_count_i,
     input logic [MaxGroupLus-1:0][PosW-1:0] pos_i,
@@ -131,6 +132,8 @@ module thb_update_walk
       sub_q      <= SubPrev;
       lu_q       <= '0;
       rd_valid_q <= 1'b1;
+    end else if (abort_i) begin
+      issuing_q <= 1'b0;
     end else begin
       if (do_prev) begin
         sub_q <= SubCur;
@@ -167,7 +170,7 @@ module thb_update_walk
   thb_update_xlate u_xlate (
       .clk_i,
       .rst_ni,
-      .flush_i    (start_i),
+      .flush_i    (start_i || abort_i),
       .in_valid_i (do_prev || do_cur || do_next),
       .in_item_i  (issue_item),
       .hdr_i,
