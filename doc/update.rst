@@ -16,9 +16,11 @@ ones just before and after every stretch of consecutive LUs) through a
 pipelined copy of the lookup's rank and select, patches the maps at those
 positions, and writes the new ppa as a short list of operations on the old one.
 The old descriptor is read and the new one written one field per cycle, where
-a field of a run-length map is up to four entries, so the cost of a group
-follows the size of the two copies, their number of runs and the number of
-LUs.
+a field is up to four entries of a run-length map, 512 bits of a plain map or
+sixteen ppa entries. Both sides keep up with the cache port on plain maps and
+the ppa, so the cost of a group follows the number of lines of the two copies,
+their number of runs and the number of LUs. The walk starts as soon as the old
+maps are decoded, while the ppa lines are still arriving.
 
 Ports
 -----
@@ -119,17 +121,23 @@ with the line number for a line of the old copy.
    A scrub group with a nonzero ``scrub_dir`` stops here when the entry
    differs from it (below). A scrub group with ``scrub_dir`` 0 skips the
    check and goes on like a GC group.
-#. Fetch and decode. The first line of the old copy is read, then, as the
-   header and the map-header word come in, exactly the lines the copy covers.
-   They are decoded in order as soon as each one is there, up to four
-   run-length entries a cycle (see `Run-length entries`_). An entry of 0 is
-   decoded as am all zeros and one NULL run.
-#. Walk. Every touched position is translated against the old copy, and am,
-   sm and cm1 are patched there (see `Walk`_).
-#. Canonical form. The block part is dropped when am has no one left, and the
-   block form is taken when its conditions hold.
-#. Size. Each stored map is sized in all eight forms at once, 256 positions a
-   cycle, and the smallest is chosen. The header, the size and the class
+#. Fetch and decode. The first line of the old copy is read in the cycle the
+   directory entry is checked. When the header comes in, the lines it can
+   cover are read (every stored map taken at its plain size, at most the
+   class), and the map-header word then gives exactly the lines the copy
+   covers. Lines are decoded in order as soon as each one is there (see
+   `Run-length entries`_), and a line that arrives while the decoder waits for
+   it goes straight into its window. An entry of 0 is decoded as am all zeros
+   and one NULL run.
+#. Walk. Once the four old maps are final, every touched position is
+   translated against the old copy, and am, sm and cm1 are patched there (see
+   `Walk`_). The ppa is still being decoded. A translation whose entry is not
+   in the old ppa RAM yet holds the walk until it is.
+#. Canonical form and size, side by side. The block part is dropped when am
+   has no one left, and the block form is taken when its conditions hold.
+   Meanwhile each map is sized in all eight forms at once, 256 positions a
+   cycle, and the smallest is chosen. cm0 is sized as the old copy has it, and
+   again when the canonical form changes it. The header, the size and the class
    follow.
 #. Allocate. One request of the class, and the engine waits for its response.
 #. Write. The copy goes out line by line: ``CacheWriteFull`` for every line of
@@ -137,8 +145,10 @@ with the line number for a line of the old copy.
    ``CacheWriteMask`` with the block's own bytes for the 16 and 32 byte classes,
    whose lines are shared with neighbours. Bytes of the block past the end of
    the descriptor in its last line are written as zero, and lines of the
-   block past that line are not written. The engine waits for every write's
-   response.
+   block past that line are not written. Reads of the old copy that are still
+   due go ahead of the writer's lines on the cache port, and the writer reads
+   an old row only once the decoder has written it. The engine waits for every
+   write's response, and for every line of the old copy.
 #. CAS. ``CacheCas`` on the directory entry, expecting the entry read in step 3
    (``scrub_dir`` for a scrub group with a nonzero ``scrub_dir``), with the
    new offset.
@@ -166,6 +176,10 @@ The pipeline is the lookup's translation applied to the old maps held in flops:
 masked popcounts and last-one searches over 64-bit groups, the ppa entry read,
 and the 40-bit add in a stage of its own. It issues one position per cycle,
 and the walk side takes one translated position per cycle in position order.
+The ppa entry is read in the fourth stage. While the decoder has not written
+that entry yet, the first three stages and the issue side hold, and the later
+stages run on with a gap, so a group waits only for the entries it needs.
+
 For every position that the group changes it decides, as the specification's
 rules say, whether the position starts a run (``sm``), whether it starts a new
 PU (``cm1``), and which ppa entry it owns:
@@ -212,8 +226,14 @@ the 256 ones from 301, and two more cycles the last 467 ones.
 
 Several lanes are used only when the width k is 3 or more, so an entry inside
 a block is never cut at ``2^(k+1)``. At k = 1 and 2 the writer takes one entry
-per cycle. The writer also holds the current map in flops, loaded one cycle
-after it moves to the next map.
+per cycle. For a run-length map the writer also holds the current map in
+flops, loaded one cycle after it moves to the next map. Plain maps are taken
+from the new maps directly.
+
+The ppa moves a pair of RAM rows at a time. The decoder takes sixteen entries
+(688 bits) from its window and writes the even and odd row in the same cycle,
+and the writer copies up to the end of the two rows it has read. A pair is
+more than a line, so both keep up with the cache port.
 
 Block-table counts and commits
 ------------------------------
@@ -272,6 +292,9 @@ Storage
    * - writer's current map
      - 1,024 bits
      - flops
+   * - decoder's window, writer's packer
+     - 2 x 4 lines of 512 bits
+     - flops
    * - old ppa
      - 128 rows of eight 43-bit entries, even and odd rows in two banks
      - ``thb_update_ppa``, two ``thb_ram_1r1w`` of six fakeregfile_64x64 each
@@ -284,18 +307,16 @@ Storage
 
 The maps sit in flops because the translation pipeline reads all 1,024 bits of
 three of them every cycle for its masked popcounts, the canonical-form step
-counts over whole maps, and the sizers and the writer read up to 256 bits of
+counts over whole maps, and the sizers and the writer read up to 512 bits of
 any map at any offset. The old line buffer is needed because lines of the old
 copy can come back from the cache in any order, while the decode reads them in
 order. It has a read and a write port, so the decoder's window refills while
-the fetched lines are still arriving. The decoder's window holds three lines.
-A field starts in the first and reaches at most into the second, and the third
-is read ahead, so a field that crosses into the next line never waits for it.
-A page-mapped copy is decoded at eight ppa entries a cycle with no gaps between
-lines.
-
-Eight ppa entries (344 bits) are the widest field that fits two lines from any
-bit of the first, which is why a RAM row holds eight.
+the fetched lines are still arriving. The decoder's window holds four lines. A
+field starts in the first, a pair of ppa rows can reach into the third, and
+the fourth is read ahead, so a page-mapped copy is decoded at the rate its lines
+arrive. The window gives up one or two lines in a cycle. The writer's packer
+holds four lines for the same reason. With three, a pair of rows would fit
+only four cycles in five.
 
 The descriptor cache's word order is kept throughout: a field taken by the bit
 reader or appended by the bit packer starts at the current bit of its window,
@@ -311,36 +332,54 @@ last commit, whichever is later.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
+   :widths: 60 20 20
 
    * - Case
      - Cycles per group
+     - Enabled
    * - one LU into a cached block-form descriptor
-     - 105
+     - 91
+     -
    * - 64 sequential LUs into a cached block-form descriptor
-     - 298
+     - 285
+     -
    * - one random LU into a cached page-mapped descriptor (8 KiB class)
-     - 446
+     - 339
+     -
+   * - one random LU into a cached LB of the mixed trace, 35% of its LUs
+       overwritten (about 18,500 bits, 36 lines)
+     - 147
+     - 129
    * - back-to-back single-LU groups
-     - 116
+     - 109
+     -
+
+The run also prints where the cycles of the last two page-mapped cases go,
+per state of the sequencer, the decoder and the writer, with the engine's and
+the cache's enable. For the mixed-trace case the lock and the directory take
+7 enabled cycles, the first line and the header 5, the maps and the rest of the
+lines until the walk starts 17, the walk 21 (most of it waiting for the entry
+it needs), the canonical form, the sizes and the allocation 10, the writer 51
+and the CAS, the finish and the release 18.
 
 The cost of a group is about the sum of:
 
 * one cycle per LU for the take (the port's rate);
 * four round trips to the cache for the directory, the first line, the CAS and
   the last write (six cycles each on a hit);
-* one cycle per field of the old copy: a header half, bp1, the map-header
-  word, 256 bits of a plain map, up to four run-length entries, eight ppa
-  entries;
-* one cycle per translated position (at most three per LU) plus six of
-  pipeline depth;
-* seven cycles for the sizes (256 positions a cycle) and about six for the
-  canonical-form counts;
-* one cycle per field of the new copy, as for the old one, where the
-  run-length entries of a cycle end in one block of 16 positions or leave it
-  (see `Run-length entries`_), and a copy of old ppa entries moves up to
-  sixteen a cycle (the rest of two RAM rows), plus one cycle for each stored
-  map. The bit packer sends at most one line a cycle;
+* one cycle per line of the old copy, or more where the decoder needs longer:
+  one cycle per field, a field being the header, bp1, the map-header word, 512
+  bits of a plain map, up to four run-length entries or sixteen ppa entries;
+* for the walk, one cycle per translated position (at most three per LU) plus
+  six of pipeline depth, counted from the later of the old maps and the ppa
+  entries it needs;
+* seven cycles for the sizes (256 positions a cycle), beside the five of the
+  canonical form;
+* one cycle per line of the new copy, or more where the writer needs longer:
+  one cycle per field, as for the old one, where the run-length entries of a
+  cycle end in one block of 16 positions or leave it (see `Run-length
+  entries`_), a copy of old ppa entries moves up to sixteen a cycle (the rest
+  of two RAM rows), and each op of the list costs one cycle more for its entry;
 * one cycle per LU for the counts and commits.
 
 Where requests meet
@@ -390,6 +429,13 @@ A failed group keeps the old mapping (no CAS), sends its error status to every
 host tag, and invalidates every new copy. The engine waits for every response
 it is owed before it moves on, so no late response reaches the next group.
 
+Lines of the old copy are still arriving while the walk, the canonical form,
+the sizing, the allocation and the writer run, so an error on one of them can
+come during any of these steps. The group then stops the step (an allocation
+request already made is completed first), waits for every response it is owed,
+frees the new copy if it has one and fails with ``RspErrMem``, as it would
+have in the fetch.
+
 The old copy is corrupt when its lbn differs from the group's LB, its size
 class is above 9, SM is set without AM, num_ppa is not 0 without AM, a stored
 map's header byte has width 0 with a length or a width with length 0, its size
@@ -405,29 +451,19 @@ Clock gating
 Everything but the clock gate runs on the gated clock. The enable is high on a
 cycle when a state has work, and also, combinationally, when a cache response,
 an allocation response or a grant arrives, or when a request that is waiting
-for its ready is taken. Waiting for the lock, a cache response, a line, the
-heap or a ready holds with the clock off.
+for its ready is taken. From the fetch to the writer, a line read to issue and
+a decoder that can move count as work in every state. Waiting for the lock, a
+cache response, a line, the heap or a ready holds with the clock off.
 
 Synthesis
 ---------
 
 ``make synth-update`` synthesizes the unit alone at the ASAP7 slow corner. The
-estimate meets the 1,876 ps clock with 35 ps to spare, with about 188,000 cells
-(22,800 of them flops), 31,100 um2 of cell area and 20 macros (two
-fakeregfile_64x64, ten fakeregfile_128x64 and eight fakeram7_128x64). The
-latest paths are the writer's lanes, from its position through the search past
-the block into the field register. The run-length lanes, the 128-position
-sizers and the two extra maps cost about a quarter more cell area than one
-entry a cycle did.
-
-These figures were taken before the line buffer moved to two ports (eight
-fakeregfile_128x64 in place of the eight fakeram7_128x64), the ppa RAM to eight
-entries a row and then to two banks, plain maps to 256 bits a cycle, the sizers
-to 256 positions a cycle and the windows to three lines, and have not been
-measured again since. The ppa row adds a 344-bit shift to the decoder's bit
-reader, the writer's copy of two rows a 688-bit shift into a 1,536-bit window,
-and the sizers one more level of scan and wider popcounts, so ``make
-synth-update`` must be rerun to check the timing.
+estimate meets the 1,876 ps clock with 60 ps to spare, with about 273,000
+cells (29,800 of them flops), 42,600 um2 of cell area and 26 macros (twelve
+fakeregfile_128x64 and fourteen fakeregfile_64x64). The latest paths are the
+writer's run-length lanes, from its position through the search past the block
+into the field register, and the group's directory address from the port.
 
 Limits
 ------

@@ -306,10 +306,11 @@ counter, and each engine's enable must be high on at most 10% of the cycles.
 The drive has 16 PBs more than it has LBs, checkpoints and scrub are off, and
 every port is always ready.
 
-The run in ``make test-top`` fills only 4 LBs to keep it short. The figure
-reported against the target comes from ``make power-mix-full``, which runs the
-same test on the mixed trace's own 64 LBs (``+lbs=64``, set by
-``POWER_MIX_LBS``) and prints the duty of every engine.
+The requirement names no drive size, so the target holds on every legal drive
+at 5% of that drive's own saturated rate, and both runs are held to it. The run
+in ``make test-top`` fills 4 LBs, and ``make power-mix-full`` runs the same test
+on the mixed trace's own 64 LBs (``+lbs=64``, set by ``POWER_MIX_LBS``) and
+prints the duty of every engine. Neither run stands in for the other.
 
 ``power_low`` is the lookup-only version on a preloaded mixed trace, over a
 22,000-cycle window.
