@@ -114,11 +114,11 @@ column names the test or run that covers it, or says that it is not covered yet.
        latency, and the packer while a batch waited.
      - major
      - enables only on cycles with work; timers in the always-clocked part
-     - ``make power-mix-full`` gives the update engine 6.0% and the cache
-       5.6% enabled at 5% of the saturated mixed rate (72.0 cycles per
+     - ``make power-mix-full`` gives the update engine 5.6% and the cache
+       7.2% enabled at 5% of the saturated mixed rate (52.3 cycles per
        request) on the mixed trace's 64 LBs after its random overwrites,
        every other engine under 2%; ``make test-top`` (power_mix, 4 LBs,
-       known failing) gives 14.4% and 12.8%; the update engine holds
+       known failing) gives 12.2% and 15.2%; the update engine holds
        its clock while it waits for the cache; the packer holds a waiting batch with its clock off
        (``make test-packer``, close_timeout). The lookup-only proxy
        (``make test-top``, power_low, known failing) still misses: the lookup
