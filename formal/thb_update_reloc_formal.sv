@@ -1,4 +1,6 @@
-// Proof harness: the update engine's walk on a small old copy and a short group
+// Proof harness: the update engine's walk on a small old copy and a short group,
+// with the whole old ppa decoded (the hold on a missing entry is left to the
+// simulation benches)
 `include "thb_assert.svh"
 
 module thb_update_reloc_formal
@@ -71,6 +73,7 @@ module thb_update_reloc_formal
       .clk_i,
       .rst_ni,
       .start_i        (start),
+      .abort_i        (1'b0),
       .conditional_i,
       .lu_count_i,
       .pos_i          (positions),
@@ -84,6 +87,7 @@ module thb_update_reloc_formal
       .cm0_i          (cm0),
       .sm_i           (sm),
       .cm1_i          (cm1),
+      .ppa_avail_i    ('1),
       .ppa_re_o       (ppa_re),
       .ppa_raddr_o    (ppa_raddr),
       .ppa_rdata_i    (ppa_rdata_q),
