@@ -19,10 +19,10 @@ TOP_EXTRA += soak_recover:5
 # cache's on about 21%.
 TOP_KNOWN ?= power_low:1
 # power_mix: on its 4 LBs, after the mixed trace's random overwrites, the
-# update engine's enable is high on 14.4% of cycles and the cache's on 12.8%.
-# Each overwrite at 5% load is a group of one LU into a page-mapped
-# descriptor, about 200 enabled cycles of the update engine where 10% of the
-# window allows about 140.
+# cache's enable is high on 15.2% of cycles and the update engine's on 12.2%.
+# The update engine sets the saturated rate on this drive, 51 cycles per
+# overwrite, and a one-LU group at 5% load costs it 129 enabled cycles
+# (README, known issues).
 TOP_KNOWN += power_mix:1
 # recover_gc_heap: GC erases the victim under the record that its relocations
 # postdate. The replay from that record runs the held host write first, which

@@ -27,6 +27,8 @@ constexpr unsigned kTagBits = 25;
 constexpr unsigned kBlkCommitted = 1;
 constexpr unsigned kBlkInvalidate = 2;
 constexpr unsigned kQuietSettle = 8;
+constexpr unsigned kFetchState = 5;  // StFetch and StEmit of the sequencer
+constexpr unsigned kEmitState = 11;
 
 // Last line written into each block allocated for a new copy. It is kept here
 // rather than in the bench, which is one per process.
@@ -192,6 +194,12 @@ void UpdateBench::trace_cycle() {
   if (top.blk_op_valid_o && blk_ready_) {
     std::printf("%llu blk op %u pb %s count %u\n", now, top.blk_op_o, hex(top.blk_pbn_o).c_str(), top.blk_count_o);
   }
+  const unsigned states = (top.update_state_o << 8) | (top.update_dec_state_o << 4) | top.update_emit_state_o;
+  if (states != traced_states_) {
+    std::printf("%llu state %u decoder %u writer %u%s\n", now, top.update_state_o, top.update_dec_state_o,
+                top.update_emit_state_o, top.update_clk_en_now_o ? "" : " (clock off)");
+    traced_states_ = states;
+  }
   if (top.excl_req_valid_o && excl_ready_) std::printf("%llu excl req LB %u\n", now, top.excl_req_lbn_o);
   if (excl_gnt_) std::printf("%llu excl grant\n", now);
   if (top.excl_rel_valid_o) std::printf("%llu excl release LB %u\n", now, top.excl_rel_lbn_o);
@@ -234,6 +242,12 @@ void UpdateBench::print_forms() const {
 }
 
 bool UpdateBench::heap_idle() const { return !top_->heap_clk_en_o; }
+
+void UpdateBench::clear_phases() {
+  phase_cycles.fill(0);
+  phase_enabled.fill(0);
+  phase_cache_enabled.fill(0);
+}
 
 void UpdateBench::wait_quiet(uint64_t limit) {
   if (!run_until([&] { return quiet(); }, limit)) {
@@ -1093,12 +1107,23 @@ void UpdateBench::sample_outputs() {
   heap_exhausted_events += (top.heap_events_o & kHeapExhausted) != 0;
   desc_err_events += (events & kDescErr) != 0;
   mem_err_events += (events & kMemErr) != 0;
+  if (top.upd_cache_rsp_valid_o && top.upd_cache_rsp_status_o != kCacheOk) ++rsp_err_states[top.update_state_o % 32];
 
   // Enables
   if (!in_reset_) {
     ++measured_cycles;
     update_enable_cycles += top.update_clk_en_o;
     heap_enable_cycles += top.heap_clk_en_o;
+  }
+  if (phase_count && !in_reset_) {
+    const unsigned sequencer = top.update_state_o;
+    const unsigned inner = sequencer == kFetchState  ? top.update_dec_state_o
+                           : sequencer == kEmitState ? top.update_emit_state_o
+                                                     : 0;
+    const unsigned state = (16 * sequencer + inner) % kStates;
+    ++phase_cycles[state];
+    phase_enabled[state] += top.update_clk_en_now_o;
+    phase_cache_enabled[state] += top.cache_clk_en_o;
   }
 
   // DRAM

@@ -162,6 +162,16 @@ class UpdateBench {
   uint64_t update_enable_cycles = 0;
   uint64_t heap_enable_cycles = 0;
   uint64_t measured_cycles = 0;
+
+  // Cycles per sequencer state while phase_count is set: all, with the
+  // engine's enable high, with the cache's enable high. Fetch and Emit are
+  // split by the decoder's and the writer's own state.
+  static constexpr unsigned kStates = 32 * 16;
+  bool phase_count = false;
+  std::array<uint64_t, kStates> phase_cycles{};
+  std::array<uint64_t, kStates> phase_enabled{};
+  std::array<uint64_t, kStates> phase_cache_enabled{};
+  void clear_phases();
   uint64_t free_count = 0;
   uint64_t alloc_count = 0;
   uint64_t alloc_failures = 0;
@@ -177,6 +187,7 @@ class UpdateBench {
   uint64_t cas_failures_expected = 0;
 
   // Events of the update engine, and the group outcomes they stand for
+  std::array<uint64_t, 32> rsp_err_states{};  // sequencer state at each error response to it
   uint64_t desc_err_events = 0;
   uint64_t mem_err_events = 0;
   uint64_t heap_exhausted_events = 0;
@@ -231,6 +242,7 @@ class UpdateBench {
   bool in_reset_ = false;
   std::set<std::string> reset_reported_;
   bool trace_ = false;
+  unsigned traced_states_ = 0;
   int failures_ = 0;
   std::string first_failure_;
   uint32_t timestamp_ = 0;

@@ -742,6 +742,73 @@ void test_mem_errors(UpdateBench& bench, const std::string&) {
               static_cast<unsigned long long>(bench.error_commits));
 }
 
+// Errors on the last lines of large descriptors. The ppa lines go on arriving
+// while the walk, the canonical form, the sizing, the allocation and the writer
+// run, so an error there must end each of those steps cleanly.
+void test_late_line_error(UpdateBench& bench, const std::string&) {
+  bench.init_heap();
+  Preloads preloads(bench);
+  Rng rng(bench.options().seed);
+  std::vector<uint32_t> lbns;
+  for (unsigned set = 0; set < 3; ++set) {
+    const uint32_t first = 700 + 4 * set;
+    const std::vector<Built> trace = build_mixed_trace(first, 4, 0.35, rng.next(), 0x3000 + 0x100 * set);
+    for (unsigned lb = 0; lb < 4; ++lb) {
+      bench.preload_state(first + lb, preloads.take(), trace[lb].state);
+      lbns.push_back(first + lb);
+    }
+  }
+  Writer writer(0x7000, 9);
+  bench.allowed_errors = {kRspErrMem};
+  constexpr unsigned kRounds = 48;
+  for (unsigned round = 0; round < kRounds; ++round) {
+    const uint32_t lbn = lbns[round % lbns.size()];
+    const uint32_t entry = bench.read_entry(lbn);
+    const uint64_t desc = bench.desc_addr(entry);
+    const unsigned lines = static_cast<unsigned>((bench.lb(lbn).words.size() * 4 + (desc % 64) + 63) / 64);
+    const uint64_t target = desc / 64 * 64 + 64 * (lines - 1 - bench.below(std::min(lines, 4u)));
+    const uint64_t before = bench.error_commits;
+    bench.error_lbns = {lbn};
+    if (round % 2 == 0) {
+      // Every line from DRAM, the broken one among the last
+      bench.drop_cache();
+      bench.dram().inject_error(target, AxiDram::kSlvErr, AxiDram::kRead, 1);
+    } else {
+      // Every line cached, two bits of one of the last broken
+      for (uint64_t line = desc / 64; line < desc / 64 + lines; ++line) bench.cache_op(kRead, line);
+      bench.check(bench.flip(target / 64, bench.below(512)) && bench.flip(target / 64, 512 + bench.below(11)),
+                  "line to break is not in the cache");
+    }
+
+    // Early positions translate from the first ppa entries, so the walk is done
+    // long before the last line
+    bench.submit(host_group(lbn, {bench.below(24)}, writer.place(1)));
+    bench.wait_quiet();
+    bench.check(bench.error_commits > before, "group reading a broken line (" + std::to_string(target) +
+                                                  ") did not answer RspErrMem");
+    bench.dram().clear_injected_errors();
+  }
+  bench.allowed_errors.clear();
+  bench.error_lbns.clear();
+
+  // Where the errors met the group: the walk, the steps after it and the writer
+  constexpr unsigned kWalk = 6, kFinal = 7, kSize = 8, kAllocReq = 9, kAllocWait = 10, kEmit = 11,
+                     kAllocGot = 20;
+  const auto& at = bench.rsp_err_states;
+  const uint64_t between = at[kFinal] + at[kSize] + at[kAllocReq] + at[kAllocWait] + at[kAllocGot];
+  std::printf("  errors met in the walk %llu, after it %llu, in the writer %llu, elsewhere %llu\n",
+              static_cast<unsigned long long>(at[kWalk]), static_cast<unsigned long long>(between),
+              static_cast<unsigned long long>(at[kEmit]),
+              static_cast<unsigned long long>(kRounds - at[kWalk] - between - at[kEmit]));
+  bench.check(at[kEmit] > 0, "no error met the writer");
+  bench.check(between > 0, "no error met the steps between the walk and the writer");
+
+  // Groups after the errors work as before
+  for (uint32_t lbn : lbns) bench.submit(host_group(lbn, {bench.below(kLusPerLb)}, writer.place(1)));
+  bench.wait_quiet();
+  bench.check_all();
+}
+
 // Random host groups with one-shot AXI read errors on lines they read. Each
 // LB gets at most one group per round, so that a failed group can be taken
 // back in the model.
@@ -816,6 +883,40 @@ void test_reset(UpdateBench& bench, const std::string&) {
   }
 }
 
+// Where the cycles of a group go, per sequencer state, averaged over its groups.
+// Idle is counted up to the quiet point after each group.
+void print_phases(const UpdateBench& bench, const char* what, unsigned groups) {
+  static const char* const states[] = {
+      "Idle",     "Take",  "Lock",      "DirReq", "DirWait", "Fetch",  "Walk",     "Final",
+      "Size",     "AllocReq", "AllocWait", "Emit", "WriteWait", "CasReq", "CasWait", "Free",
+      "Release",  "Finish", "DirCheck",  "DirGo",  "AllocGot", "AllocFail", "Drain"};
+  static const char* const decoder[] = {"Idle", "Hdr", "Bp1", "MapHdr", "Map", "Skip", "Ppa", "Done"};
+  static const char* const writer[] = {"Idle", "Hdr", "Bp1", "MapHdr", "Map", "MapPad", "Op", "Pad", "Flush", "Done"};
+  constexpr unsigned kNamed = sizeof(states) / sizeof(states[0]);
+  uint64_t cycles = 0;
+  uint64_t enabled = 0;
+  uint64_t cache = 0;
+  std::printf("phases: %s, per group: state, cycles, engine enabled, cache enabled\n", what);
+  for (unsigned key = 0; key < UpdateBench::kStates; ++key) {
+    if (bench.phase_cycles[key] == 0) continue;
+    const unsigned state = key / 16;
+    const unsigned inner = key % 16;
+    std::string name = state < kNamed ? states[state] : "?";
+    if (state == 5) name += std::string(".") + (inner < 8 ? decoder[inner] : "?");
+    if (state == 11) name += std::string(".") + (inner < 10 ? writer[inner] : "?");
+    const double scale = 1.0 / groups;
+    std::printf("phases:   %-16s %7.1f %7.1f %7.1f\n", name.c_str(), scale * bench.phase_cycles[key],
+                scale * bench.phase_enabled[key], scale * bench.phase_cache_enabled[key]);
+    if (state != 0) {
+      cycles += bench.phase_cycles[key];
+      enabled += bench.phase_enabled[key];
+      cache += bench.phase_cache_enabled[key];
+    }
+  }
+  std::printf("phases:   %-16s %7.1f %7.1f %7.1f\n", "not Idle", static_cast<double>(cycles) / groups,
+              static_cast<double>(enabled) / groups, static_cast<double>(cache) / groups);
+}
+
 // Cycles per group, unloaded environment, each group on its own LB whose
 // directory entry and descriptor lines are already cached
 void test_perf(UpdateBench& bench, const std::string&) {
@@ -855,6 +956,20 @@ void test_perf(UpdateBench& bench, const std::string&) {
     page_lbns.push_back(lbn);
   }
 
+  // LBs of the mixed trace, four at a time as on the top level's small drive.
+  // The trace overwrites a quarter of the LUs, and the top level's saturated
+  // run about a tenth more before its light load.
+  constexpr double kMixedFraction = 0.35;
+  std::vector<uint32_t> mixed_lbns;
+  for (unsigned set = 0; set < kCount / 4; ++set) {
+    const uint32_t first = 500 + 4 * set;
+    const std::vector<Built> trace = build_mixed_trace(first, 4, kMixedFraction, rng.next(), 0x9800 + 0x100 * set);
+    for (unsigned lb = 0; lb < 4; ++lb) {
+      bench.preload_state(first + lb, preloads.take(), trace[lb].state);
+      mixed_lbns.push_back(first + lb);
+    }
+  }
+
   Writer writer(0x9600, 2);
   uint64_t one = 0;
   uint64_t seq = 0;
@@ -871,10 +986,25 @@ void test_perf(UpdateBench& bench, const std::string&) {
     for (unsigned p = base; p < base + 64; ++p) group.push_back(host(lbn, p, make_pua(0x9700 + i, p), 0));
     seq += time_group(group);
   }
+  bench.clear_phases();
   for (unsigned i = 0; i < kCount; ++i) {
     warm(page_lbns[i]);
+    bench.phase_count = true;
     page += time_group(host_group(page_lbns[i], {rng.below(kLusPerLb)}, writer.place(1)));
+    bench.phase_count = false;
   }
+  print_phases(bench, "one random LU into a cached page-mapped descriptor", kCount);
+  uint64_t mixed = 0;
+  uint64_t mixed_bits = 0;
+  bench.clear_phases();
+  for (unsigned i = 0; i < kCount; ++i) {
+    warm(mixed_lbns[i]);
+    mixed_bits += 32 * bench.lb(mixed_lbns[i]).words.size();
+    bench.phase_count = true;
+    mixed += time_group(host_group(mixed_lbns[i], {rng.below(kLusPerLb)}, writer.place(1)));
+    bench.phase_count = false;
+  }
+  print_phases(bench, "one random LU into a cached mixed-trace descriptor", kCount);
 
   // Back to back: single-LU groups over the cached LBs
   const uint64_t start = bench.now();
@@ -890,6 +1020,8 @@ void test_perf(UpdateBench& bench, const std::string&) {
               static_cast<double>(seq) / kCount);
   std::printf("perf: one random LU into a cached page-mapped descriptor: %.1f cycles per group\n",
               static_cast<double>(page) / kCount);
+  std::printf("perf: one random LU into a cached mixed-trace descriptor (%.0f bits): %.1f cycles per group\n",
+              static_cast<double>(mixed_bits) / kCount, static_cast<double>(mixed) / kCount);
   std::printf("perf: back-to-back single-LU groups: %.1f cycles per group\n", streamed);
   bench.check_all();
 }
@@ -950,6 +1082,7 @@ const std::map<std::string, std::pair<Test, std::function<void(UpdateBench::Opti
       {"heap_full", {test_heap_full, [](UpdateBench::Options& options) { options.heap_size = 0x8000; }}},
       {"corrupt", {test_corrupt, nullptr}},
       {"mem_errors", {test_mem_errors, nullptr}},
+      {"late_line_error", {test_late_line_error, nullptr}},
       {"reset", {test_reset, pressure}},
       {"perf", {test_perf, nullptr}},
       {"idle", {test_idle, nullptr}},

@@ -177,7 +177,7 @@ module thb_update
   logic dec_abort;
   logic dec_line_we;
   logic [DescLineW:0] dec_lines_need;
-  logic dec_done;
+  logic dec_maps_done;
   logic dec_corrupt;
   thb_desc_hdr_t old_hdr;
   logic [PuaW-1:0] old_bp1;
@@ -185,14 +185,21 @@ module thb_update
   logic [MapW-1:0] cm0_old;
   logic [MapW-1:0] sm_old;
   logic [MapW-1:0] cm1_old;
-  logic ppa_old_we;
-  logic [PpaRowW-1:0] ppa_old_waddr;
-  thb_upd_ppa_row_t ppa_old_wdata;
+  logic [1:0] ppa_old_we;
+  logic [PpaPairW-1:0] ppa_old_waddr;
+  thb_upd_ppa_pair_t ppa_old_wdata;
   logic [CountW-1:0] old_num_ppa;
+  logic [CountW-1:0] ppa_avail;
   logic dec_busy;
 
+  // Lines of the old copy are fetched and decoded from the fetch step up to
+  // the writer, which shares the cache port with the fetch
+  logic fetch_phase;
+  assign fetch_phase = state_q inside {StFetch, StWalk, StFinal, StSize, StAllocReq, StAllocWait,
+                                       StAllocGot, StEmit};
+
   assign dec_line_we = cache_rsp_valid_i && cache_rsp_i.id[IdFetchBit] &&
-      (cache_rsp_i.status == CacheOk) && (state_q == StFetch);
+      (cache_rsp_i.status == CacheOk);
 
   thb_update_decode u_decode (
       .clk_i       (clk_gated),
@@ -206,7 +213,7 @@ module thb_update
       .line_idx_i  (cache_rsp_i.id[DescLineW-1:0]),
       .line_data_i (cache_rsp_i.data),
       .lines_need_o(dec_lines_need),
-      .done_o      (dec_done),
+      .maps_done_o (dec_maps_done),
       .corrupt_o   (dec_corrupt),
       .hdr_o       (old_hdr),
       .bp1_o       (old_bp1),
@@ -218,6 +225,7 @@ module thb_update
       .ppa_waddr_o (ppa_old_waddr),
       .ppa_wdata_o (ppa_old_wdata),
       .num_ppa_o   (old_num_ppa),
+      .ppa_avail_o (ppa_avail),
       .busy_o      (dec_busy)
   );
 
@@ -281,6 +289,7 @@ module thb_update
       .clk_i          (clk_gated),
       .rst_ni,
       .start_i        (walk_start),
+      .abort_i        (state_q == StDrain),
       .conditional_i  (conditional),
       .lu_count_i     (lu_count),
       .pos_i          (positions),
@@ -294,6 +303,7 @@ module thb_update
       .cm0_i          (cm0_old),
       .sm_i           (sm_old),
       .cm1_i          (cm1_old),
+      .ppa_avail_i    (ppa_avail),
       .ppa_re_o       (xlt_ppa_re),
       .ppa_raddr_o    (xlt_ppa_raddr),
       .ppa_rdata_i    (ppa_old_rdata),
@@ -359,33 +369,36 @@ module thb_update
 
   logic fin_start;
   logic fin_done;
+  logic cm0_changed;
   thb_desc_hdr_t new_hdr;
   logic [PuaW-1:0] new_bp1;
   logic [MapW-1:0] cm0_new;
 
   thb_update_final u_final (
-      .clk_i      (clk_gated),
+      .clk_i        (clk_gated),
       .rst_ni,
-      .start_i    (fin_start),
-      .lbn_i      (lbn),
-      .stamp_i    (stamp),
-      .old_hdr_i  (old_hdr),
-      .old_bp1_i  (old_bp1),
-      .am_i       (am_new),
-      .cm0_i      (cm0_old),
-      .sm_i       (sm_new),
-      .cm1_i      (cm1_new),
-      .num_ppa_i  (new_num_ppa),
-      .ops_re_o   (fin_ops_re),
-      .ops_raddr_o(fin_ops_raddr),
-      .ops_rdata_i(ops_rdata),
-      .ppa_re_o   (fin_ppa_re),
-      .ppa_raddr_o(fin_ppa_raddr),
-      .ppa_rdata_i(ppa_old_rdata),
-      .hdr_o      (new_hdr),
-      .bp1_o      (new_bp1),
-      .cm0_o      (cm0_new),
-      .done_o     (fin_done)
+      .start_i      (fin_start),
+      .lbn_i        (lbn),
+      .stamp_i      (stamp),
+      .old_hdr_i    (old_hdr),
+      .old_bp1_i    (old_bp1),
+      .am_i         (am_new),
+      .cm0_i        (cm0_old),
+      .sm_i         (sm_new),
+      .cm1_i        (cm1_new),
+      .num_ppa_i    (new_num_ppa),
+      .ops_re_o     (fin_ops_re),
+      .ops_raddr_o  (fin_ops_raddr),
+      .ops_rdata_i  (ops_rdata),
+      .ppa_avail_i  (ppa_avail),
+      .ppa_re_o     (fin_ppa_re),
+      .ppa_raddr_o  (fin_ppa_raddr),
+      .ppa_rdata_i  (ppa_old_rdata),
+      .hdr_o        (new_hdr),
+      .bp1_o        (new_bp1),
+      .cm0_o        (cm0_new),
+      .cm0_changed_o(cm0_changed),
+      .done_o       (fin_done)
   );
 
   // Map forms, the map-header word and the class of the new copy
@@ -399,6 +412,7 @@ module thb_update
       .clk_i       (clk_gated),
       .rst_ni,
       .start_i     (size_start),
+      .cm0_start_i (fin_done && cm0_changed && (state_q == StFinal)),
       .hdr_i       (new_hdr),
       .am_i        (am_new),
       .cm0_i       (cm0_new),
@@ -421,6 +435,11 @@ module thb_update
   // Writer
   // -------------------------------------------------------------------------
 
+  // The writer starts in the cycle the allocation is looked at, before the
+  // group registers the new block's place, so its granule is taken here
+  logic [1:0] emit_granule;
+  assign emit_granule = cfg_i.heap_base[5:4] + new_entry[1:0];
+
   logic emit_start;
   logic emit_line_valid;
   logic emit_line_ready;
@@ -432,7 +451,7 @@ module thb_update
       .clk_i       (clk_gated),
       .rst_ni,
       .start_i     (emit_start),
-      .granule_i   (new_granule),
+      .granule_i   (emit_granule),
       .hdr_i       (emit_hdr),
       .bp1_i       (new_bp1),
       .map_hdr_i   (map_hdr_word),
@@ -445,6 +464,7 @@ module thb_update
       .ops_re_o    (emit_ops_re),
       .ops_raddr_o (emit_ops_raddr),
       .ops_rdata_i (ops_rdata),
+      .ppa_avail_i (ppa_avail),
       .ppa_re_o    (emit_ppa_re),
       .ppa_raddr_o (emit_ppa_raddr),
       .ppa_rdata_i (ppa_old_rdata),
@@ -464,14 +484,19 @@ module thb_update
   logic creq_take;
   logic creq_sent;
 
-  assign fetch_issue = (state_q == StFetch) && !fetch_err &&
-      (fetch_ptr < dec_lines_need) && !dec_corrupt;
+  assign fetch_issue = fetch_phase && !fetch_err && (fetch_ptr < dec_lines_need) && !dec_corrupt;
+
+  // The first line is read in the cycle the group decides to fetch
+  logic line0_issue;
+  logic fetch_req;
+  assign line0_issue = (state_q == StDirGo) && !scrub_stale && !old_zero && !old_beyond;
+  assign fetch_req   = fetch_issue || line0_issue;
 
   thb_update_creq u_creq (
       .clk_i            (clk_gated),
       .rst_ni,
       .state_i          (state_q),
-      .fetch_i          (fetch_issue),
+      .fetch_i          (fetch_req),
       .fetch_ptr_i      (fetch_ptr),
       .old_line0_i      (old_line0),
       .dir_line_i       (dir_line),
@@ -566,7 +591,7 @@ module thb_update
       .old_beyond_i    (old_beyond),
       .fetch_err_i     (fetch_err),
       .dec_corrupt_i   (dec_corrupt),
-      .dec_done_i      (dec_done),
+      .dec_maps_done_i (dec_maps_done),
       .walk_done_i     (walk_done),
       .walk_corrupt_i  (walk_corrupt),
       .fin_done_i      (fin_done),
@@ -626,7 +651,7 @@ module thb_update
       .excl_gnt_i,
       .excl_rel_i     (excl_rel_valid_o),
       .creq_sent_i    (creq_sent),
-      .fetch_take_i   (fetch_issue && creq_take),
+      .fetch_take_i   (fetch_req && creq_take),
       .rsp_valid_i    (cache_rsp_valid_i),
       .rsp_i          (cache_rsp_i),
       .rsp_dir_i      (rsp_dir),
@@ -634,7 +659,7 @@ module thb_update
       .rsp_write_i    (rsp_write),
       .rsp_cas_i      (rsp_cas),
       .rsp_err_i      (rsp_err),
-      .dec_done_i     (dec_done),
+      .dec_maps_done_i(dec_maps_done),
       .old_class_i    (old_hdr.size_class),
       .desc_class_i   (desc_class),
       .alloc_rsp_valid_i,
@@ -683,14 +708,18 @@ module thb_update
   assign idle_o = (state_q == StIdle);
 
   // Waiting for a grant, a response, a ready or a line holds with the clock off
+  logic fetch_work;
+  assign fetch_work = fetch_issue && !cache_req_valid_o || dec_busy;
+
   always_comb begin
     unique case (state_q)
       StIdle: work = !out_of_reset_q;
-      StTake, StDirWait, StAllocReq, StAllocWait, StCasWait: work = 1'b0;
+      StTake, StDirWait, StCasWait: work = 1'b0;
       StLock: work = granted;
-      StFetch: work = fetch_issue && !cache_req_valid_o || dec_busy || (outstanding == '0);
-      StEmit: work = !(emit_line_valid && cache_req_valid_o);
-      StWriteWait: work = (outstanding == '0) && !cache_req_valid_o;
+      StFetch: work = fetch_work || (outstanding == '0);
+      StAllocReq, StAllocWait: work = fetch_work;
+      StEmit: work = !(emit_line_valid && cache_req_valid_o) || fetch_work;
+      StWriteWait, StDrain: work = (outstanding == '0) && !cache_req_valid_o;
       StFree: work = !free_valid_o;
       StFinish: work = fin_pass_busy;
       default: work = 1'b1;

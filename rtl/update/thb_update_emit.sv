@@ -1,10 +1,10 @@
 // New descriptor writer
 //
-// A field generator produces the descriptor one field per cycle: a header
-// half, bp1, the map-header word, 256 bits of a plain map, up to four
-// run-length entries, an entry of the operation list, or up to sixteen old ppa
-// entries from two RAM rows. A bit packer appends each field at the current bit
-// of a three-line window and hands one completed line a cycle to the cache port.
+// A field generator produces the descriptor one field per cycle: the header,
+// bp1 with the map-header word, 512 bits of a plain map, up to four run-length
+// entries, an entry of the operation list, or up to sixteen old ppa entries
+// from two RAM rows. A bit packer appends each field at the current bit of a
+// four-line window and hands one completed line a cycle to the cache port.
 module thb_update_emit
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -27,6 +27,7 @@ module thb_update_emit
     output logic                            ops_re_o,
     output logic             [OpsAddrW-1:0] ops_raddr_o,
     input  thb_upd_op_t                     ops_rdata_i,
+    input  logic             [  CountW-1:0] ppa_avail_i,
     output logic                            ppa_re_o,
     output logic             [ PpaRowW-1:0] ppa_raddr_o,
     input  thb_upd_ppa_row_t                ppa_rdata_i,
@@ -43,18 +44,15 @@ module thb_update_emit
 
   typedef enum logic [3:0] {
     EmIdle   = 4'd0,
-    EmHdrLo  = 4'd1,
-    EmHdrHi  = 4'd2,
-    EmBp1    = 4'd3,
-    EmMapHdr = 4'd4,
-    EmMap    = 4'd5,
-    EmMapPad = 4'd6,
-    EmOpRead = 4'd7,
-    EmOp     = 4'd8,
-    EmCopy   = 4'd9,
-    EmPad    = 4'd10,
-    EmFlush  = 4'd11,
-    EmDone   = 4'd12
+    EmHdr    = 4'd1,
+    EmBp1    = 4'd2,
+    EmMapHdr = 4'd3,
+    EmMap    = 4'd4,
+    EmMapPad = 4'd5,
+    EmOp     = 4'd6,
+    EmPad    = 4'd7,
+    EmFlush  = 4'd8,
+    EmDone   = 4'd9
   } emit_state_e;
 
   emit_state_e state_q;
@@ -64,7 +62,7 @@ module thb_update_emit
   // -------------------------------------------------------------------------
 
   localparam int unsigned FieldW = 2 * PpaRowBits;
-  localparam int unsigned AccLines = 3;
+  localparam int unsigned AccLines = 4;
   localparam int unsigned PtrW = $clog2(AccLines * LineW + 1);
   localparam int unsigned RlLanes = 4;
   localparam int unsigned BlockW = 4;
@@ -86,7 +84,8 @@ module thb_update_emit
   logic [FieldW-1:0] fld_mask;
 
   // A full first line leaves whenever the output register is free, and a field
-  // goes in whenever it fits, so the two can happen in the same cycle.
+  // goes in whenever it fits, so the two can happen in the same cycle. With
+  // three lines, pairs of ppa rows would fit only four cycles in five.
   assign drain = (ptr_q >= PtrW'(LineW)) && (!out_valid_q || line_ready_i);
   assign pack     = fld_valid_q &&
       ((PtrW + 1)'(ptr_q) + (PtrW + 1)'(fld_bits_q) <= (PtrW + 1)'(AccLines * LineW));
@@ -333,28 +332,54 @@ module thb_update_emit
     copy_next  = old_ptr_q + CountW'(copy_count);
   end
 
+  // The op in ops_rdata_i and the two RAM rows from old_ptr_q's row are both
+  // read a cycle ahead, the first op with the header, so an op costs its copy
+  // cycles and one more for its entry, in which the next op and its rows are
+  // read. The old copy may still
+  // be decoding, so rows are read only once the decoder has written both, and
+  // rows_q says the rows read are old_ptr_q's.
+  // Only the row of the entry is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CountW-1:0] ppa_from;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic next_op;
+  logic rows_here;
+  logic rows_q;
+  logic have_op_q;
+  emit_state_e ops_state;
+  emit_state_e ops_state_first;
+
+  // After the maps, the first op if the walk listed any
+  assign ops_state       = have_op_q ? EmOp : EmPad;
+  assign ops_state_first = more_ops ? EmOp : EmPad;
+
+  always_comb begin
+    logic [CountW-1:0] rows_end;
+    rows_end  = {ppa_from[CountW-1:PpaSelW] + 1'b1, PpaSelW'(0)} + CountW'(PpaPerRow);
+    rows_here = (ppa_avail_i == '1) || (rows_end <= ppa_avail_i);
+  end
+
   always_comb begin
     gen      = 1'b0;
     gen_data = '0;
     gen_bits = '0;
     ops_re_o = 1'b0;
     ppa_re_o = 1'b0;
+    ppa_from = old_ptr_q;
+    next_op  = 1'b0;
     flush    = 1'b0;
     unique case (state_q)
-      EmHdrLo: begin
+      EmHdr: begin
         gen      = 1'b1;
-        gen_data = FieldW'(hdr_i[63:0]);
-        gen_bits = 10'd64;
-      end
-      EmHdrHi: begin
-        gen      = 1'b1;
-        gen_data = FieldW'(hdr_i[127:64]);
-        gen_bits = 10'd64;
+        gen_data = FieldW'(hdr_i);
+        gen_bits = 10'(DescHdrW);
+        ops_re_o = more_ops;
+        ppa_re_o = more_ops && rows_here;
       end
       EmBp1: begin
         gen      = 1'b1;
-        gen_data = FieldW'(bp1_i);
-        gen_bits = 10'd64;
+        gen_data = FieldW'({map_hdr_i, 64'(bp1_i)});
+        gen_bits = any_map ? 10'd96 : 10'd64;
       end
       EmMapHdr: begin
         gen      = 1'b1;
@@ -362,36 +387,38 @@ module thb_update_emit
         gen_bits = 10'd32;
       end
       EmMap: begin
-        if (map_stored_i[map_q] && map_ready) begin
-          gen = 1'b1;
-          if (map_hdr.width == '0) begin
-            gen_data = FieldW'(map_bits_q[PlainBits*chunk_q+:PlainBits]);
-            gen_bits = 10'(PlainBits);
-          end else begin
-            gen_data = rl_data;
-            gen_bits = 10'(rl_bits);
-          end
+        if (map_stored_i[map_q] && map_hdr.width == '0) begin
+          gen      = 1'b1;
+          gen_data = FieldW'(map_sel[PlainBits*chunk_q+:PlainBits]);
+          gen_bits = 10'(PlainBits);
+        end else if (map_stored_i[map_q] && map_ready) begin
+          gen      = 1'b1;
+          gen_data = rl_data;
+          gen_bits = 10'(rl_bits);
         end
       end
       EmMapPad, EmPad: begin
         gen      = (word_fill != '0);
         gen_bits = 10'(6'd32 - 6'(word_fill));
       end
-      EmOpRead: ops_re_o = more_ops;
       EmOp: begin
-        if (copy_more) begin
-          ppa_re_o = 1'b1;
-        end else if (ops_rdata_i.has_entry) begin
+        if (copy_more && !rows_q) begin
+          ppa_re_o = rows_here;
+        end else if (copy_more) begin
           gen      = 1'b1;
+          gen_data = FieldW'({ppa_next_i, ppa_rdata_i} >> (PpaEntryW * old_ptr_q[PpaSelW-1:0]));
+          gen_bits = 10'(copy_count) * 10'(PpaEntryW);
+          ppa_re_o = can_gen && rows_here;
+          ppa_from = copy_next;
+        end else begin
+          gen      = ops_rdata_i.has_entry;
           gen_data = FieldW'(ops_rdata_i.entry);
           gen_bits = 10'(PpaEntryW);
+          next_op  = !ops_rdata_i.has_entry || can_gen;
+          ops_re_o = next_op && more_ops;
+          ppa_re_o = next_op && more_ops && rows_here;
+          ppa_from = ops_rdata_i.skip_to;
         end
-      end
-      EmCopy: begin
-        gen      = 1'b1;
-        gen_data = FieldW'({ppa_next_i, ppa_rdata_i} >> (PpaEntryW * old_ptr_q[PpaSelW-1:0]));
-        gen_bits = 10'(copy_count) * 10'(PpaEntryW);
-        ppa_re_o = can_gen && (copy_next < ops_rdata_i.copy_to);
       end
       EmFlush:
       flush = !fld_valid_q && (ptr_q != '0) && (ptr_q < PtrW'(LineW)) &&
@@ -400,8 +427,7 @@ module thb_update_emit
     endcase
   end
   assign ops_raddr_o = op_idx_q[OpsAddrW-1:0];
-  assign ppa_raddr_o = (state_q == EmCopy) ? copy_next[PpaIdxW-1:PpaSelW] :
-      old_ptr_q[PpaIdxW-1:PpaSelW];
+  assign ppa_raddr_o = ppa_from[PpaIdxW-1:PpaSelW];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,8 +440,10 @@ module thb_update_emit
       rl_pos_q    <= '0;
       op_idx_q    <= '0;
       old_ptr_q   <= '0;
+      rows_q      <= 1'b0;
+      have_op_q   <= 1'b0;
     end else if (start_i) begin
-      state_q     <= EmHdrLo;
+      state_q     <= EmHdr;
       fld_valid_q <= 1'b0;
       map_q       <= '0;
       chunk_q     <= '0;
@@ -433,26 +461,34 @@ module thb_update_emit
       end
 
       unique case (state_q)
-        EmHdrLo: if (can_gen) state_q <= EmHdrHi;
-        EmHdrHi: if (can_gen) state_q <= hdr_i.flag_bp1 ? EmBp1 : (any_map ? EmMapHdr : EmOpRead);
-        EmBp1: if (can_gen) state_q <= any_map ? EmMapHdr : EmOpRead;
+        EmHdr: begin
+          if (can_gen) begin
+            rows_q    <= rows_here;
+            have_op_q <= more_ops;
+            if (more_ops) begin
+              op_idx_q <= op_idx_q + 1'b1;
+            end
+            state_q <= hdr_i.flag_bp1 ? EmBp1 : (any_map ? EmMapHdr : ops_state_first);
+          end
+        end
+        EmBp1: if (can_gen) state_q <= any_map ? EmMap : ops_state;
         EmMapHdr: if (can_gen) state_q <= EmMap;
         EmMap: begin
           if (!map_stored_i[map_q]) begin
             map_q   <= map_q + 1'b1;
-            state_q <= (map_q == 2'd3) ? EmOpRead : EmMap;
-          end else if (can_gen && map_ready) begin
-            if (map_hdr.width == '0) begin
+            state_q <= (map_q == 2'd3) ? ops_state : EmMap;
+          end else if (map_hdr.width == '0) begin
+            if (can_gen) begin
               chunk_q <= chunk_q + 1'b1;
               if (chunk_q == PlainChunkW'(PlainChunks - 1)) begin
                 map_q   <= map_q + 1'b1;
-                state_q <= (map_q == 2'd3) ? EmOpRead : EmMap;
+                state_q <= (map_q == 2'd3) ? ops_state : EmMap;
               end
-            end else begin
-              rl_pos_q <= rl_next;
-              if (rl_last) begin
-                state_q <= EmMapPad;
-              end
+            end
+          end else if (can_gen && map_ready) begin
+            rl_pos_q <= rl_next;
+            if (rl_last) begin
+              state_q <= EmMapPad;
             end
           end
         end
@@ -460,30 +496,24 @@ module thb_update_emit
           if (can_gen) begin
             rl_pos_q <= '0;
             map_q    <= map_q + 1'b1;
-            state_q  <= (map_q == 2'd3) ? EmOpRead : EmMap;
-          end
-        end
-        EmOpRead: begin
-          if (!more_ops) begin
-            state_q <= EmPad;
-          end else begin
-            op_idx_q <= op_idx_q + 1'b1;
-            state_q  <= EmOp;
+            state_q  <= (map_q == 2'd3) ? ops_state : EmMap;
           end
         end
         EmOp: begin
-          if (copy_more) begin
-            state_q <= EmCopy;
-          end else if (!ops_rdata_i.has_entry || can_gen) begin
+          if (copy_more && !rows_q) begin
+            rows_q <= rows_here;
+          end else if (copy_more) begin
+            if (can_gen) begin
+              old_ptr_q <= copy_next;
+              rows_q    <= rows_here;
+            end
+          end else if (next_op) begin
             old_ptr_q <= ops_rdata_i.skip_to;
-            state_q   <= EmOpRead;
-          end
-        end
-        EmCopy: begin
-          if (can_gen) begin
-            old_ptr_q <= copy_next;
-            if (copy_next == ops_rdata_i.copy_to) begin
-              state_q <= EmOp;
+            rows_q    <= rows_here;
+            if (more_ops) begin
+              op_idx_q <= op_idx_q + 1'b1;
+            end else begin
+              state_q <= EmPad;
             end
           end
         end
@@ -503,6 +533,11 @@ module thb_update_emit
   `THB_ASSERT(window_holds_field, pack |-> ptr_q + PtrW'(fld_bits_q) <= PtrW'(AccLines * LineW))
   `THB_ASSERT(window_bounded, ptr_q <= PtrW'(AccLines * LineW))
 
-  `THB_ASSERT_HANDSHAKE(line_stable, line_valid_o, line_ready_i, {line_idx_o, line_data_o})
+  // A group that fails on a late line of its old copy drops the line waiting
+  // here, and the next group's start clears it
+  logic [DescLineW+LineW-1:0] line_out;
+  assign line_out = {line_idx_o, line_data_o};
+  `THB_ASSERT_PAST(line_stable,
+                   line_valid_o && !line_ready_i && !start_i |=> line_valid_o && $stable(line_out))
 
 endmodule

@@ -3,7 +3,8 @@
 // After the walk this unit counts the page-mapped positions, drops the block
 // part when am has no one left, and checks for block form. The first two new
 // ppa entries are resolved from the operation list only when block form is
-// possible (am all zeros and at most two runs).
+// possible (am all zeros and at most two runs). The maps are sized meanwhile,
+// cm0 as the old copy has it, and cm0_changed_o asks for cm0 to be sized again.
 module thb_update_final
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -28,6 +29,7 @@ module thb_update_final
     output logic                            ops_re_o,
     output logic             [OpsAddrW-1:0] ops_raddr_o,
     input  thb_upd_op_t                     ops_rdata_i,
+    input  logic             [  CountW-1:0] ppa_avail_i,
     output logic                            ppa_re_o,
     output logic             [ PpaRowW-1:0] ppa_raddr_o,
     input  thb_upd_ppa_row_t                ppa_rdata_i,
@@ -35,6 +37,7 @@ module thb_update_final
     output thb_desc_hdr_t            hdr_o,
     output logic          [PuaW-1:0] bp1_o,
     output logic          [MapW-1:0] cm0_o,
+    output logic                     cm0_changed_o,
     output logic                     done_o
 );
 
@@ -98,13 +101,17 @@ module thb_update_final
   logic [1:0] have_q;
   thb_upd_loc_t [1:0] first_q;
   logic can_block;
+  logic ppa_here;
 
   assign can_block = am_zero_q && (num_ppa_i != '0) && (num_ppa_i <= CountW'(2));
+
+  // An old entry is read once the decoder has written it
+  assign ppa_here = old_ptr_q < ppa_avail_i;
 
   assign ops_re_o = (state_q == FinOpRead);
   assign ops_raddr_o = op_idx_q;
   assign ppa_re_o    = (state_q == FinOp) && (old_ptr_q < ops_rdata_i.copy_to) &&
-      (CountW'(have_q) < num_ppa_i);
+      (CountW'(have_q) < num_ppa_i) && ppa_here;
   assign ppa_raddr_o = old_ptr_q[PpaIdxW-1:PpaSelW];
 
   // -------------------------------------------------------------------------
@@ -169,7 +176,9 @@ module thb_update_final
           if (CountW'(have_q) == num_ppa_i) begin
             state_q <= FinDecide;
           end else if (old_ptr_q < ops_rdata_i.copy_to) begin
-            state_q <= FinPpa;
+            if (ppa_here) begin
+              state_q <= FinPpa;
+            end
           end else begin
             if (ops_rdata_i.has_entry) begin
               first_q[have_q[0]] <= ops_rdata_i.entry;
@@ -227,14 +236,17 @@ module thb_update_final
         default:   state_q <= FinIdle;
       endcase
       if (start_i) begin
-        state_q <= FinCount;
+        state_q      <= FinCount;
+        am_zero_q    <= 1'b0;
+        block_form_q <= 1'b0;
       end
     end
   end
 
-  assign hdr_o  = hdr_q;
-  assign bp1_o  = bp1_q;
-  assign cm0_o  = block_form_q ? cm1_i : (am_zero_q ? '1 : cm0_i);
+  assign hdr_o = hdr_q;
+  assign bp1_o = bp1_q;
+  assign cm0_o = block_form_q ? cm1_i : (am_zero_q ? '1 : cm0_i);
+  assign cm0_changed_o = block_form_q || am_zero_q;
   assign done_o = (state_q == FinDone);
 
   `THB_ASSERT(two_entries_at_most, state_q != FinIdle |-> have_q <= 2'd2)
