@@ -95,9 +95,10 @@ which meets the 1,876 ps clock by the synthesis estimate of the layout.
 Acceptance
 ~~~~~~~~~~
 
-The grant of the client arbiter is a register, so ``req_ready_o`` never
-depends on ``req_valid_i``. ``req_ready_o`` can be high for the granted client
-while it has no request, and is high only when all of these hold:
+The grant of the client arbiter is a register, and ``req_ready_o`` is
+decoded from flops only, so it depends neither on ``req_valid_i`` nor on the
+request. ``req_ready_o`` can be high for the granted client while it has no
+request, and is high when all of these hold:
 
 * the skid register in S1 has room and no higher-priority source wants S0,
 * enough MSHRs, park entries and write-back slots are free for every client
@@ -105,9 +106,14 @@ while it has no request, and is high only when all of these hold:
   retries and flush steps in S1 and S2 also counted against the slots. During
   a write-back stall (below) they are not counted for lookup and scan
   requests,
-* no flush-all or invalidate-all is in progress,
+* no flush-all or invalidate-all has been accepted and not yet answered,
 * the cache is out of reset. ``req_ready_o`` stays low during reset and in the
   first cycle after it.
+
+A barrier is taken under the same rules, because the ready cannot tell it from
+other requests. A barrier that has waited one cycle is known from a flop, and
+from then on only the last two rules apply to it, so that it is never held up
+by a resource that it does not use.
 
 The grant stays with a client while its request waits. After each acceptance,
 and whenever the granted client has no request, the grant moves round-robin to
@@ -274,14 +280,16 @@ is no response ready. An error response has ``data`` 0 and ``cas_ok`` 0.
 Flush-all and invalidate-all
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both are barriers. When the arbiter grants one, no request of any client is
-accepted until the cache is empty: nothing in the pipeline, no MSHR, nothing
-parked. The barrier is then accepted, and no other request is accepted until it
-has answered. Invalidate-all clears every valid, dirty and pending bit and the
-pseudo-LRU state in one cycle and answers two cycles after it was accepted.
+Both are barriers. Once one is accepted, no request of any client is accepted
+until it has answered. The barrier starts when the cache is empty: nothing in
+the pipeline, no MSHR, nothing parked and no fill queued. That is in the cycle
+after acceptance if the cache was already empty, and otherwise once the
+requests accepted before it have drained. Invalidate-all clears every valid,
+dirty and pending bit and the pseudo-LRU state in one cycle and answers two
+cycles after it starts, so two cycles after acceptance on an empty cache.
 Write-backs already in the buffer still complete.
 
-Flush-all first sends every failed slot (below) to DRAM again. It then sends
+When it starts, flush-all first sends every failed slot (below) to DRAM again. It then sends
 one step at a time through the 512 sets, and a step enters S0 only when a
 write-back slot is free for it. In S2 the step takes a dirty way of its set
 that is not held, clears its dirty bit and sends the line to a slot. The line
@@ -533,17 +541,30 @@ the 523 stored bits of a line make a double-bit error.
 Power
 -----
 
-All of the cache except the wake flop and a copy of the enable runs on its own
-clock gate. The enable is high on a cycle with any of: a request being
-accepted, an operation in S1 to S5, a response or event pulse to clear, a fill
-waiting or announced by ``fill_wake_i`` the cycle before, a write-back response,
-a replay or retry ready to go, a flush or invalidate in progress, a fill or
-write-back request waiting for the AXI master, a failed slot to send again
-because no slot is free, or a request from a client other than the granted one
-while the granted client is idle. MSHRs that wait for DRAM, parked requests and
-failed slots hold with the clock off. ``clk_en_o`` is the enable
-registered on the free clock, one cycle late, for the activity counter. It
-counts the same number of cycles and keeps the ports out of the enable path.
+The cache runs on its own clock gate, and the enable is high only in cycles
+where something moves: a request being accepted, an operation in S1 to S5, a
+fill queued or announced by ``fill_wake_i`` the cycle before, a write-back
+response, a parked request turning into a replay candidate, a replay, retry or
+flush step entering S0, a barrier starting, stepping or answering, a fill or
+write-back request being handed to the AXI master (or a slot being selected
+for it), and a failed slot to send again because no slot is free.
+
+A few small registers run on the free clock instead, because keeping them
+there is cheaper than a cycle of the whole gated tree: the response valids and
+event pulses, which fall in the cycle after S5 with the gate already shut, the
+client grant and arbiter, so that moving the grant to a client that starts
+asking costs no enabled cycle, the flags that tell a waiting barrier, the
+wake flop, the write-back stall copy and ``clk_en_o``.
+
+So an isolated hit keeps the enable high for six cycles, from its acceptance to
+its S5, whatever its operation and client, and a stream of ``n`` hits back to
+back for ``n + 5`` cycles. MSHRs that wait for DRAM, parked requests, a retry or
+flush waiting for a write-back slot, a request waiting for the AXI master's
+ready, failed slots and a barrier waiting for DRAM all hold with the clock off.
+``clk_en_o`` is the enable registered on the free clock, one cycle late, for
+the activity counter. It counts the same number of cycles and keeps the ports
+out of the enable path. The ``enable`` test of the unit testbench measures
+these figures (``make test-cache``).
 
 Ports
 -----
@@ -586,8 +607,9 @@ Ports
      - out
      - clock enable of the cache
 
-Every output comes from flops except ``req_ready_o``, which also decodes the
-``op`` of the granted client to tell a barrier from other requests.
+Every output comes from flops. ``req_ready_o`` is decoded from flops (the
+grant, the barrier flags, the resource counts and the stage valids), with no
+path from an input.
 
 AXI4 master
 -----------

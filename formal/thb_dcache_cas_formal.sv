@@ -41,6 +41,7 @@ module thb_dcache_cas_formal
 
   thb_dcache_data u_data (
       .clk_i,
+      .clk_free_i       (clk_i),
       .rst_ni,
       .issue_i,
       .issue_op_i,

@@ -1,6 +1,7 @@
-// CAS properties on every thb_dcache_data instance
+// CAS properties on every thb_dcache_data instance, on the free clock of its
+// response flops
 bind thb_dcache_data thb_dcache_cas_props u_cas_props (
-    .clk_i        (clk_i),
+    .clk_i        (clk_free_i),
     .rst_ni       (rst_ni),
     .track_i      (1'b1),
     .issue_i      (issue_i),

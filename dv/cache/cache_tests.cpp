@@ -2013,6 +2013,94 @@ int test_perf() {
   return bench.finish();
 }
 
+// Enabled cycles of the cache's clock per hit, alone and in a stream. A hit
+// holds the enable from its acceptance to its S5, one cycle per stage, and
+// every further request of a stream back to back adds one cycle.
+int test_enable() {
+  Bench::Options options;
+  options.seed = seed_or(1);
+  options.dram = busy_dram(80, 80, 1.0, 1.0);
+  Bench bench("cache_enable", options, g_argc, g_argv);
+  try {
+    const unsigned stages = kHitLatency;
+    std::vector<uint64_t> lines;
+    for (unsigned index = 0; index < 64; ++index) lines.push_back(line_in_set(index * 7 % kSets, 30 + index));
+    for (uint64_t line : lines) bench.push(0, make(kRead, line));
+    bench.drain();
+    bench.run(8);
+
+    // Enabled cycles of one batch of requests, from the cycle they are offered
+    // until the cache has been idle long enough for clk_en_o to settle
+    auto enabled = [&](const std::function<void()>& offer) {
+      const uint64_t before = bench.cache_enable_cycles;
+      offer();
+      bench.drain();
+      bench.run(8);
+      return bench.cache_enable_cycles - before;
+    };
+
+    // Isolated hits of each operation, from a client other than the last one
+    const char* names[4] = {"read", "masked write", "full write", "CAS"};
+    uint64_t isolated[4] = {};
+    const unsigned trials = 24;
+    for (unsigned op = 0; op < 4; ++op) {
+      for (unsigned trial = 0; trial < trials; ++trial) {
+        const uint64_t line = lines[bench.random() % lines.size()];
+        Request request = make(kRead, line);
+        if (op == 1) request = write_mask(line, bench.random(), bench.random_line());
+        if (op == 2) request = write_full(line, bench.random_line());
+        if (op == 3) request = cas(line, bench.random() % 16, 0, 1);
+        const unsigned client = (op * trials + trial) % kClients;
+        isolated[op] += enabled([&] { bench.push(client, request); });
+      }
+    }
+
+    // Streams of reads and of writes from one client, and reads from all six
+    const unsigned count = 400;
+    const uint64_t read_stream = enabled([&] {
+      for (unsigned index = 0; index < count; ++index) bench.push(1, make(kRead, lines[index % lines.size()]));
+    });
+    const uint64_t write_stream = enabled([&] {
+      for (unsigned index = 0; index < count; ++index) {
+        bench.push(1, write_full(lines[index % lines.size()], bench.random_line()));
+      }
+    });
+    const uint64_t mixed_stream = enabled([&] {
+      for (unsigned index = 0; index < count; ++index) {
+        bench.push(index % kClients, make(kRead, lines[bench.random() % lines.size()]));
+      }
+    });
+
+    for (unsigned op = 0; op < 4; ++op) {
+      const double each = static_cast<double>(isolated[op]) / trials;
+      std::printf("  isolated %s hit: %.2f enabled cycles\n", names[op], each);
+      bench.check(isolated[op] <= uint64_t{stages} * trials,
+                  std::string("isolated ") + names[op] + " hit enabled for " + std::to_string(each) +
+                      " cycles, at most " + std::to_string(stages) + " expected");
+    }
+    const struct {
+      const char* name;
+      uint64_t cycles;
+    } streams[3] = {{"reads from one client", read_stream},
+                    {"full-line writes from one client", write_stream},
+                    {"reads from six clients", mixed_stream}};
+    for (const auto& stream : streams) {
+      std::printf("  stream of %u %s: %llu enabled cycles, %.3f per request\n", count, stream.name,
+                  static_cast<unsigned long long>(stream.cycles), static_cast<double>(stream.cycles) / count);
+    }
+    std::printf("  measured by: %s\n", g_command.c_str());
+
+    // Reads of random resident lines stall on one bank now and then, so only
+    // the one-client streams, whose lines walk the banks, are held to one cycle
+    // a request
+    bench.check(read_stream <= count + stages - 1, "read stream enabled beyond one cycle a request");
+    bench.check(write_stream <= count + stages - 1, "write stream enabled beyond one cycle a request");
+    flush_and_compare(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
 struct TestEntry {
   const char* name;
   int (*run)();
@@ -2026,7 +2114,7 @@ const TestEntry kTests[] = {
     {"reset", test_reset},         {"ecc", test_ecc},                 {"axi_errors", test_axi_errors}, {"err_bursts", test_err_bursts},
     {"wb_release", test_wb_release}, {"wb_retry", test_wb_retry}, {"wb_stall", test_wb_stall},   {"wb_err_random", test_wb_err_random},   {"no_way", test_no_way},
     {"back_to_back", test_back_to_back},
-    {"perf", test_perf},
+    {"perf", test_perf},           {"enable", test_enable},
 };
 
 }  // namespace

@@ -285,12 +285,13 @@ module tb_cache_top
   `undef TB_TAG_TILE
   `undef TB_FLIP_BANK
 
-  // Internal fill interface, and clock enables, which reach clk_en_o a cycle late
+  // Internal fill interface, and clock enables, which reach clk_en_o a cycle late.
+  // A response is registered on a gated edge, and falls on the free clock.
   `THB_ASSERT(FillWakeAhead, fill_rsp_valid |-> $past(fill_wake))
   `THB_ASSERT(FillWakeFollowed, fill_wake |=> fill_rsp_valid)
   `THB_ASSERT(CacheOnForFill, fill_wake |-> ##2 cache_clk_en_o)
   `THB_ASSERT(CacheOnForRequest, |(req_valid_i & req_ready_o) |=> cache_clk_en_o)
-  `THB_ASSERT(CacheOnForResponse, |rsp_valid_o |=> cache_clk_en_o)
+  `THB_ASSERT(CacheOnForResponse, |rsp_valid_o |-> cache_clk_en_o)
   `THB_ASSERT(ResponseOneHot, $onehot0(rsp_valid_o))
   `THB_ASSERT(OneAcceptPerCycle, $onehot0(req_valid_i & req_ready_o))
 

@@ -189,6 +189,9 @@ module thb_dcache
   logic               [    ClientW-1:0] barrier_req_client;
   logic               [CacheReqIdW-1:0] barrier_req_id;
   logic                                 barrier_idle;
+  logic                                 flush_start;
+  logic                                 barrier_busy;
+  logic                                 quiescent;
   logic                                 barrier_rsp;
   logic               [    ClientW-1:0] barrier_client;
   logic               [CacheReqIdW-1:0] barrier_id;
@@ -219,12 +222,10 @@ module thb_dcache
     end
   end
 
+  // Only work that moves something turns the gate on. Response and event pulses
+  // fall on the free clock, and a fill always follows its wake.
   assign clk_en = s0_busy || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid ||
-      (rsp_valid_o != '0) || hit_q || miss_q ||
-      ecc_corrected || ecc_uncorrected || dirty_loss || mem_err ||
-      wake_q || fill_rsp_valid_i || wb_rsp_valid_i ||
-      park_ready_any || cand_valid || retry_valid ||
-      !barrier_idle || fill_pending || wb_pending;
+      wake_q || wb_rsp_valid_i || park_ready_any || barrier_busy || fill_pending || wb_pending;
 
   // Registered for the activity counter, to keep the ports off the enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,6 +253,7 @@ module thb_dcache
 
   thb_dcache_s0 u_s0 (
       .clk_i           (clk_gated),
+      .clk_free_i      (clk_i),
       .rst_ni,
       .req_valid_i,
       .req_ready_o,
@@ -278,6 +280,7 @@ module thb_dcache
       .mshr_refused_i  (mshr_refused_any),
       .barrier_idle_i  (barrier_idle),
       .drained_i       (drained),
+      .quiescent_o     (quiescent),
       .s2_advance_i    (s2_advance),
       .s2_kind_i       (s2_kind),
       .barrier_accept_o(barrier_accept),
@@ -539,7 +542,7 @@ module thb_dcache
       .drop_i         (wb_drop),
       .drop_idx_i     (wb_drop_idx),
       .inval_all_i    (inval_all),
-      .resend_i       (barrier_accept && !barrier_inval),
+      .resend_i       (flush_start),
       .redirty_ready_i(!s2_valid),
       .wb_req_valid_o,
       .wb_req_ready_i,
@@ -572,6 +575,7 @@ module thb_dcache
   // ---------------------------------------------------------------------------
   thb_dcache_data u_data (
       .clk_i            (clk_gated),
+      .clk_free_i       (clk_i),
       .rst_ni,
       .issue_i          (issue),
       .issue_op_i       (issue_op),
@@ -605,37 +609,40 @@ module thb_dcache
   // Flush-all and invalidate-all
   // ---------------------------------------------------------------------------
   thb_dcache_barrier u_barrier (
-      .clk_i       (clk_gated),
+      .clk_i        (clk_gated),
       .rst_ni,
-      .accept_i    (barrier_accept),
-      .inval_i     (barrier_inval),
-      .client_i    (barrier_req_client),
-      .id_i        (barrier_req_id),
-      .room_i      (wb_room),
-      .step_valid_o(flush_issue),
-      .step_set_o  (flush_set),
-      .step_taken_i(flush_take),
-      .step_done_i (flush_step),
-      .step_again_i(flush_again),
-      .step_wait_i (flush_wait),
-      .wb_release_i(wb_release),
-      .wb_error_i  (wb_error),
-      .wb_idle_i   (wb_idle),
-      .flush_loss_i(flush_loss),
-      .pipe_busy_i (s3_valid || s4_valid || s5_valid),
-      .wb_stall_i  (wb_stall),
-      .idle_o      (barrier_idle),
-      .inval_all_o (inval_all),
-      .rsp_o       (barrier_rsp),
-      .rsp_client_o(barrier_client),
-      .rsp_id_o    (barrier_id),
-      .rsp_status_o(barrier_status)
+      .accept_i     (barrier_accept),
+      .inval_i      (barrier_inval),
+      .client_i     (barrier_req_client),
+      .id_i         (barrier_req_id),
+      .empty_i      (quiescent),
+      .room_i       (wb_room),
+      .step_valid_o (flush_issue),
+      .step_set_o   (flush_set),
+      .step_taken_i (flush_take),
+      .step_done_i  (flush_step),
+      .step_again_i (flush_again),
+      .step_wait_i  (flush_wait),
+      .wb_release_i (wb_release),
+      .wb_error_i   (wb_error),
+      .wb_idle_i    (wb_idle),
+      .flush_loss_i (flush_loss),
+      .pipe_busy_i  (s3_valid || s4_valid || s5_valid),
+      .wb_stall_i   (wb_stall),
+      .idle_o       (barrier_idle),
+      .busy_o       (barrier_busy),
+      .inval_all_o  (inval_all),
+      .flush_start_o(flush_start),
+      .rsp_o        (barrier_rsp),
+      .rsp_client_o (barrier_client),
+      .rsp_id_o     (barrier_id),
+      .rsp_status_o (barrier_status)
   );
 
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hit_q  <= 1'b0;
       miss_q <= 1'b0;
@@ -659,7 +666,6 @@ module thb_dcache
   `THB_ASSERT(fill_announced, fill_rsp_valid_i |-> wake_q)
   `THB_ASSERT(ready_onehot, $onehot0(req_ready_o))
   `THB_ASSERT(rsp_onehot, $onehot0(rsp_valid_o))
-  `THB_ASSERT(gated_clock_on_for_response, (rsp_valid_o != '0) |-> clk_en)
   `THB_ASSERT(redirty_during_flush, wb_redirty |-> !barrier_idle && !mshr_active)
 `ifndef SYNTHESIS
   // One response per request

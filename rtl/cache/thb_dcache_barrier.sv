@@ -1,9 +1,10 @@
 // Flush-all and invalidate-all engine
 //
-// A barrier is taken only when the cache is empty. Invalidate-all clears the
-// line state in the cycle after it is taken. Flush-all sends one flush step per
-// set into S0, repeating a set while S2 reports more dirty lines there, then
-// waits until no write-back is in flight before it answers.
+// A barrier taken from a client first waits until the cache is empty, while no
+// other request is taken. Invalidate-all then clears the line state in one
+// cycle. Flush-all sends one flush step per set into S0, repeating a set while
+// S2 reports more dirty lines there, then waits until no write-back is in
+// flight before it answers.
 module thb_dcache_barrier
   import thb_pkg::*;
   import thb_dcache_pkg::*;
@@ -16,6 +17,7 @@ module thb_dcache_barrier
     input logic                   inval_i,
     input logic [    ClientW-1:0] client_i,
     input logic [CacheReqIdW-1:0] id_i,
+    input logic                   empty_i,
 
     // Flush steps
     input  logic        room_i,
@@ -35,7 +37,9 @@ module thb_dcache_barrier
     input logic wb_stall_i,
 
     output logic idle_o,
+    output logic busy_o,
     output logic inval_all_o,
+    output logic flush_start_o,
 
     // Response
     output logic                                rsp_o,
@@ -46,14 +50,18 @@ module thb_dcache_barrier
 
   `include "thb_assert.svh"
 
-  typedef enum logic [1:0] {
-    BarrierIdle  = 2'd0,
-    BarrierInval = 2'd1,
-    BarrierFlush = 2'd2,
-    BarrierDrain = 2'd3
+  typedef enum logic [2:0] {
+    BarrierIdle  = 3'd0,
+    BarrierInval = 3'd1,
+    BarrierFlush = 3'd2,
+    BarrierDrain = 3'd3,
+    BarrierWait  = 3'd4
   } barrier_state_e;
 
   barrier_state_e                   state_q;
+  logic                             inval_q;
+  logic                             start;
+  logic                             start_inval;
   logic           [    ClientW-1:0] client_q;
   logic           [CacheReqIdW-1:0] id_q;
   thb_dc_set_t                      set_q;
@@ -65,6 +73,11 @@ module thb_dcache_barrier
 
   assign idle_o = state_q == BarrierIdle;
   assign inval_all_o = state_q == BarrierInval;
+
+  // Start at once when the cache is already empty
+  assign start = (accept_i || (state_q == BarrierWait)) && empty_i;
+  assign start_inval = accept_i ? inval_i : inval_q;
+  assign flush_start_o = start && !start_inval;
   assign step_valid_o = (state_q == BarrierFlush) && !busy_q && !hold_q && room_i;
   assign step_set_o = set_q;
 
@@ -74,6 +87,11 @@ module thb_dcache_barrier
       (((state_q == BarrierFlush) && !busy_q) || (state_q == BarrierDrain));
 
   assign rsp_o = inval_all_o || ((state_q == BarrierDrain) && wb_idle_i && !pipe_busy_i) || stop;
+  // The clock is needed only where something can change. A flush waiting for a
+  // slot, and the drain, go on when a write-back response arrives.
+  assign busy_o = rsp_o || ((state_q == BarrierWait) && empty_i) || step_valid_o ||
+      ((state_q == BarrierFlush) && busy_q);
+
   assign rsp_client_o = client_q;
   assign rsp_id_o = id_q;
 
@@ -91,6 +109,7 @@ module thb_dcache_barrier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q   <= BarrierIdle;
+      inval_q   <= 1'b0;
       client_q  <= '0;
       id_q      <= '0;
       set_q     <= '0;
@@ -102,7 +121,8 @@ module thb_dcache_barrier
       case (state_q)
         BarrierIdle: begin
           if (accept_i) begin
-            state_q   <= inval_i ? BarrierInval : BarrierFlush;
+            state_q   <= BarrierWait;
+            inval_q   <= inval_i;
             client_q  <= client_i;
             id_q      <= id_i;
             set_q     <= '0;
@@ -114,6 +134,8 @@ module thb_dcache_barrier
         end
         BarrierInval: begin
           state_q <= BarrierIdle;
+        end
+        BarrierWait: begin
         end
         BarrierFlush: begin
           if (stop) begin
@@ -143,7 +165,12 @@ module thb_dcache_barrier
         end
       endcase
 
-      if (state_q != BarrierIdle) begin
+      if (start) begin
+        state_q <= start_inval ? BarrierInval : BarrierFlush;
+      end
+
+      // Errors count from the start, as before acceptance
+      if ((state_q != BarrierIdle) && (state_q != BarrierWait)) begin
         if (flush_loss_i) begin
           loss_q <= 1'b1;
         end
@@ -156,6 +183,7 @@ module thb_dcache_barrier
 
   // Assertions
   `THB_ASSERT(accept_only_when_idle, accept_i |-> idle_o)
+  `THB_ASSERT(inval_on_empty_cache, inval_all_o |-> empty_i)
   `THB_ASSERT(one_step_at_a_time, step_taken_i |-> step_valid_o)
   `THB_ASSERT(step_done_while_flushing, step_done_i |-> (state_q == BarrierFlush) && busy_q)
 

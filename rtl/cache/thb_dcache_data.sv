@@ -10,6 +10,7 @@ module thb_dcache_data
   import thb_dcache_pkg::*;
 (
     input logic clk_i,
+    input logic clk_free_i,
     input logic rst_ni,
 
     // From S2
@@ -328,7 +329,9 @@ module thb_dcache_data
   assign s5_error       = s5_q.status != CacheOk;
   assign s5_status      = s5_error ? s5_q.status : (s5_double_q ? CacheErrEcc : CacheOk);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The response and event pulses run on the free clock, so that the gate can
+  // shut in the cycle after S5 and still see them fall
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= '0;
     end else begin
@@ -363,7 +366,7 @@ module thb_dcache_data
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_corrected_q   <= 1'b0;
       ecc_uncorrected_q <= 1'b0;

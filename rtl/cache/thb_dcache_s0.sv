@@ -4,12 +4,15 @@
 // round-robin after each acceptance. Each cycle S0 hands one operation to S1,
 // taking a queued fill first, then a flush step, a retry, a replay and last the
 // granted client, which is accepted only when every resource it may need is
-// free for it and for the client requests already in S1 and S2.
+// free for it and for the client requests already in S1 and S2. The ready
+// comes from flops only, so a barrier is taken like any request and waits in
+// the barrier engine for the cache to drain.
 module thb_dcache_s0
   import thb_pkg::*;
   import thb_dcache_pkg::*;
 (
     input logic clk_i,
+    input logic clk_free_i,
     input logic rst_ni,
 
     // Clients
@@ -44,6 +47,7 @@ module thb_dcache_s0
     input  logic                  mshr_refused_i,
     input  logic                  barrier_idle_i,
     input  logic                  drained_i,
+    output logic                  quiescent_o,
 
     // S2 progress
     input logic         s2_advance_i,
@@ -78,6 +82,7 @@ module thb_dcache_s0
   logic                                 grant_hold;
   logic                                 grant_blocked;
   logic           [NumCacheClients-1:0] barrier_op;
+  logic           [NumCacheClients-1:0] barrier_held_q;
   logic           [NumCacheClients-1:0] accepted;
   logic                                 client_ok;
   logic                                 barrier_ok;
@@ -130,10 +135,12 @@ module thb_dcache_s0
   assign grant_hold    = ((grant_q & req_valid_i & ~accepted) != '0) && !grant_blocked;
   assign arb_request   = req_valid_i & ~accepted;
 
+  // The grant and the barrier flags run on the free clock, so that moving the
+  // grant to a client that starts asking takes no cycle of the gated clock
   thb_rr_arb #(
       .N(NumCacheClients)
   ) u_arbiter (
-      .clk_i,
+      .clk_i      (clk_free_i),
       .rst_ni,
       .req_i      (arb_request),
       .grant_o    (arb_grant),
@@ -155,7 +162,7 @@ module thb_dcache_s0
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_q <= '0;
     end else begin
@@ -191,6 +198,7 @@ module thb_dcache_s0
       (wb_room_o || (wb_stall_i && tolerant)) && (tolerant || !mshr_refused_i);
 
   assign quiescent = drained_i && !fill_queue_valid;
+  assign quiescent_o = quiescent;
 
   assign select_fill = fill_queue_valid;
   assign select_flush = !select_fill && flush_valid_i;
@@ -199,10 +207,21 @@ module thb_dcache_s0
   assign higher_valid = select_fill || select_flush || select_retry || select_replay;
 
   assign client_ok = ready_q && resources_ok && barrier_idle_i && !higher_valid && op_ready_i;
-  assign barrier_ok = ready_q && quiescent && barrier_idle_i;
+  assign barrier_ok = ready_q && barrier_idle_i;
 
-  assign req_ready_o = grant_q & ((barrier_op & {NumCacheClients{barrier_ok}}) |
-                                  (~barrier_op & {NumCacheClients{client_ok}}));
+  // A request that has waited a cycle is known to be a barrier from a flop.
+  // Anything else is offered the client condition, and a barrier taken that
+  // way needs none of its resources.
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      barrier_held_q <= '0;
+    end else begin
+      barrier_held_q <= req_valid_i & barrier_op & ~accepted;
+    end
+  end
+
+  assign req_ready_o = grant_q & ({NumCacheClients{client_ok}} |
+                                  (barrier_held_q & {NumCacheClients{barrier_ok}}));
 
   assign accept_client = (accepted & ~barrier_op) != '0;
   assign accept_barrier = (accepted & barrier_op) != '0;
@@ -292,15 +311,14 @@ module thb_dcache_s0
     end
   end
 
-  // The grant only has to move when a client other than the one granted asks
-  assign busy_o = !ready_q || accept_client || accept_barrier ||
-      (!grant_hold && ((req_valid_i & ~grant_q) != '0)) || fill_queue_valid;
+  assign busy_o = !ready_q || (accepted != '0) || higher_valid || fill_queue_valid;
 
   // Assertions
   `THB_ASSERT(fill_queue_never_full, fill_rsp_valid_i |-> fill_queue_push_ready)
   `THB_ASSERT(no_ready_in_first_cycle, !ready_q |-> req_ready_o == '0)
   `THB_ASSERT(inflight_bounded, inflight_wb_q <= InflightW'(3))
-  `THB_ASSERT(barrier_starts_empty, accept_barrier |-> quiescent)
+  `THB_ASSERT(held_barrier_granted_only_when_requested,
+              ((barrier_held_q & grant_q) != '0) |-> ((req_valid_i & barrier_op & grant_q) != '0))
   `THB_ASSERT(grant_onehot, $onehot0(grant_q))
 
 endmodule

@@ -156,7 +156,8 @@ module thb_dcache_wb
   // a line that DRAM has turned away at least once
   assign stall_o = (refused_q & ~free) == '1;
   assign idle_o = in_flight == '0;
-  assign pending_o = (sendable != '0) || select_valid_q || resend || (redirty_q != '0);
+  // A selected slot waits for the AXI master's ready with the clock off
+  assign pending_o = ((sendable != '0) && !select_valid_q) || send || resend || (redirty_q != '0);
 
   // A slot installed again in the cycle of its response counts as held, and
   // its way is being written dirty by that install
