@@ -72,10 +72,11 @@ stages.
    * - S3
      - Read the addressed data bank and its check bits.
    * - S4
-     - Select the bank output and decode SECDED.
+     - Select the bank output, decode SECDED and merge the write data into
+       the corrected line.
    * - S5
-     - Merge write data, compare and swap, encode SECDED, write the bank, push
-       an evicted line into the write-back buffer and register the response.
+     - Compare and swap, encode SECDED, write the bank, push an evicted line
+       into the write-back buffer and register the response.
 
 S2 is the only stage that can stall, and only S0 and S1 wait behind it. S3 to S5
 never stop, so a stall lasts at most three cycles (see Stalls below).

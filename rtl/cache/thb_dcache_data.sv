@@ -100,6 +100,7 @@ module thb_dcache_data
   logic                                                s4_double;
   logic                                                s4_checked;
   logic                                                s4_due;
+  logic              [          LineW-1:0]             s4_kept;
 
   // S5
   logic              [          LineW-1:0]             s5_kept;
@@ -172,6 +173,7 @@ module thb_dcache_data
     end
     if (s4_valid_q) begin
       s5_q        <= s4_q;
+      s5_q.data   <= s4_kept;
       s5_single_q <= s4_checked && s4_single;
       s5_double_q <= s4_due;
       s5_line_q   <= s4_corrected;
@@ -252,27 +254,33 @@ module thb_dcache_data
 
   assign s3_killed = inval_o && s3_valid_q && (s3_q.set == s4_q.set) && (s3_q.way == s4_q.way);
 
+  // The line that S5 keeps is merged here, so that S5 starts its encoders
+  // from flops. S5 reads the old line from s5_line_q.
+  always_comb begin
+    s4_kept = s4_corrected;
+    if (s4_q.write == WriteLine) begin
+      s4_kept = s4_q.data;
+    end else if (s4_q.op == CacheWriteMask) begin
+      for (int unsigned byte_idx = 0; byte_idx < LineBytes; byte_idx++) begin
+        if (s4_q.byte_en[byte_idx]) begin
+          s4_kept[8*byte_idx+:8] = s4_q.data[8*byte_idx+:8];
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // S5 merge, encode and write
   // ---------------------------------------------------------------------------
   assign s5_old_word = s5_line_q[32*s5_q.cas_word+:32];
-  assign s5_cas_ok = !s5_double_q && (s5_old_word == s5_q.cas_expect);
+  assign s5_cas_ok   = !s5_double_q && (s5_old_word == s5_q.cas_expect);
 
   // The line kept and the line after a successful swap are encoded side by
   // side, so the word compare runs beside the encoder instead of before it.
   always_comb begin
-    s5_kept    = s5_line_q;
-    s5_swapped = s5_line_q;
+    s5_kept    = s5_q.data;
+    s5_swapped = s5_q.data;
     s5_swapped[32*s5_q.cas_word+:32] = s5_q.cas_new;
-    if (s5_q.write == WriteLine) begin
-      s5_kept = s5_q.data;
-    end else if (s5_q.op == CacheWriteMask) begin
-      for (int unsigned byte_idx = 0; byte_idx < LineBytes; byte_idx++) begin
-        if (s5_q.byte_en[byte_idx]) begin
-          s5_kept[8*byte_idx+:8] = s5_q.data[8*byte_idx+:8];
-        end
-      end
-    end
   end
 
   thb_secded_enc u_encode_kept (

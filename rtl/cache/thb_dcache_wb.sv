@@ -156,8 +156,10 @@ module thb_dcache_wb
   // a line that DRAM has turned away at least once
   assign stall_o = (refused_q & ~free) == '1;
   assign idle_o = in_flight == '0;
-  // A selected slot waits for the AXI master's ready with the clock off
-  assign pending_o = ((sendable != '0) && !select_valid_q) || send || resend || (redirty_q != '0);
+  // A selected slot waits for the AXI master's ready with the clock off. The
+  // resend at the start of a flush has the clock from the barrier already.
+  assign pending_o = ((sendable != '0) && !select_valid_q) || send ||
+      ((free_count_q == '0) && (failed != '0)) || (redirty_q != '0);
 
   // A slot installed again in the cycle of its response counts as held, and
   // its way is being written dirty by that install
