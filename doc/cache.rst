@@ -225,8 +225,13 @@ reading the same bank in that cycle. Otherwise the write-back is skipped, and
 the next read of the line, which sees the same bits, corrects it again.
 
 The tag row is read in S1, one cycle before S2 uses it, so a tag written by the
-operation just ahead is taken from that operation rather than the array. This
-is the only bypass in the cache.
+operation just ahead is taken from that operation rather than the array. The
+valid, dirty, pending and pseudo-LRU bits that S2 changes are registered and
+written into their flops one cycle later, to keep the late S2 decision away
+from the 4,096 flops of each flag, so S2 takes the bits of the set it reads
+from that register while the write is pending. An invalidation from S4 in the
+cycle of the decision clears the registered valid and dirty bits. These are
+the only bypasses in the cache.
 
 Operations
 ----------

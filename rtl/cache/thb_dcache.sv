@@ -411,7 +411,7 @@ module thb_dcache
   thb_dcache_state u_state (
       .clk_i           (clk_gated),
       .rst_ni,
-      .read_set_i      (state_write_set),
+      .read_set_i      (state_set),
       .valid_o         (state_valid),
       .dirty_o         (state_dirty),
       .pending_o       (state_pending),
@@ -431,9 +431,7 @@ module thb_dcache
 
   // A flushed way whose write-back failed is marked dirty again through the
   // update port, only in a cycle when S2 is empty. Its flush is still running,
-  // so no MSHR exists and the way is valid and not pending. The read port
-  // follows the same set, which S2 does not use then, so that one set decoder
-  // serves both ports.
+  // so no MSHR exists and the way is valid and not pending.
   assign state_write_set = s2_valid ? state_set : wb_redirty_set;
 
   always_comb begin

@@ -1,8 +1,10 @@
 // Valid, dirty, pending and pseudo-LRU bits of every line
 //
-// S2 reads one set combinationally and writes back one way per cycle. S4 can
-// invalidate one line in the same cycle, and that wins over the S2 write
-// because S2 decided from the bits before the invalidation.
+// S2 reads one set combinationally and changes one way per cycle. The change is
+// registered and written a cycle later, so the late S2 decision only reaches a
+// few flops, and the read takes the registered change in place of the array.
+// S4 can invalidate one line in any cycle, and that wins over an S2 change
+// decided before it.
 module thb_dcache_state
   import thb_pkg::*;
   import thb_dcache_pkg::*;
@@ -36,15 +38,61 @@ module thb_dcache_state
 
   `include "thb_assert.svh"
 
-  logic [NumSets-1:0][NumWays-1:0] valid_q;
-  logic [NumSets-1:0][NumWays-1:0] dirty_q;
-  logic [NumSets-1:0][NumWays-1:0] pending_q;
-  logic [NumSets-1:0][  PlruW-1:0] plru_q;
+  logic        [NumSets-1:0][NumWays-1:0] valid_q;
+  logic        [NumSets-1:0][NumWays-1:0] dirty_q;
+  logic        [NumSets-1:0][NumWays-1:0] pending_q;
+  logic        [NumSets-1:0][  PlruW-1:0] plru_q;
 
-  assign valid_o   = valid_q[read_set_i];
-  assign dirty_o   = dirty_q[read_set_i];
-  assign pending_o = pending_q[read_set_i];
-  assign plru_o    = plru_q[read_set_i];
+  // Change decided in the previous cycle
+  logic                                   change_q;
+  thb_dc_set_t                            change_set_q;
+  thb_dc_way_t                            change_way_q;
+  logic                                   change_valid_q;
+  logic                                   change_dirty_q;
+  logic                                   change_pending_q;
+  logic                                   change_touch_q;
+  logic                                   change_here;
+
+  assign change_here = change_q && (change_set_q == read_set_i);
+
+  always_comb begin
+    valid_o   = valid_q[read_set_i];
+    dirty_o   = dirty_q[read_set_i];
+    pending_o = pending_q[read_set_i];
+    plru_o    = plru_q[read_set_i];
+    if (change_here) begin
+      valid_o[change_way_q]   = change_valid_q;
+      dirty_o[change_way_q]   = change_dirty_q;
+      pending_o[change_way_q] = change_pending_q;
+      if (change_touch_q) begin
+        plru_o = dc_plru_touch(plru_q[read_set_i], change_way_q);
+      end
+    end
+  end
+
+  // An invalidation in the cycle of the decision is newer than it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_q <= 1'b0;
+    end else begin
+      change_q <= update_i && !inval_all_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (update_i) begin
+      change_set_q     <= update_set_i;
+      change_way_q     <= update_way_i;
+      change_valid_q   <= update_valid_i;
+      change_dirty_q   <= update_dirty_i;
+      change_pending_q <= update_pending_i;
+      change_touch_q   <= update_touch_i;
+      if (inval_i && (inval_set_i == update_set_i) && (inval_way_i == update_way_i)) begin
+        change_valid_q <= 1'b0;
+        change_dirty_q <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,12 +106,12 @@ module thb_dcache_state
       pending_q <= '0;
       plru_q    <= '0;
     end else begin
-      if (update_i) begin
-        valid_q[update_set_i][update_way_i]   <= update_valid_i;
-        dirty_q[update_set_i][update_way_i]   <= update_dirty_i;
-        pending_q[update_set_i][update_way_i] <= update_pending_i;
-        if (update_touch_i) begin
-          plru_q[update_set_i] <= dc_plru_touch(plru_q[update_set_i], update_way_i);
+      if (change_q) begin
+        valid_q[change_set_q][change_way_q]   <= change_valid_q;
+        dirty_q[change_set_q][change_way_q]   <= change_dirty_q;
+        pending_q[change_set_q][change_way_q] <= change_pending_q;
+        if (change_touch_q) begin
+          plru_q[change_set_q] <= dc_plru_touch(plru_q[change_set_q], change_way_q);
         end
       end
 
@@ -76,7 +124,7 @@ module thb_dcache_state
 
   // Assertions
   `THB_ASSERT(dirty_only_when_valid, !update_i || update_valid_i || !update_dirty_i)
-  `THB_ASSERT(no_update_during_inval_all, inval_all_i |-> !update_i && !inval_i)
+  `THB_ASSERT(no_update_during_inval_all, inval_all_i |-> !update_i && !inval_i && !change_q)
   `THB_ASSERT(dirty_lines_valid, (dirty_q & ~valid_q) == '0)
 
 endmodule
