@@ -258,10 +258,21 @@ void Bench::drive_inputs() {
     put_bits(top.req_cas_new_i, client * 32, 32, request.cas_new);
   }
 
-  // Ready is sampled once with every valid low, since it must not depend on them
+  // Ready is sampled once with every valid low, since it must not depend on
+  // them, and once more with every op turned into another, since it must not
+  // depend on the request either
   top.eval();
   idle_ready_ = top.req_ready_o;
-  for (unsigned client = 0; client < kClients; ++client) put_bits(top.req_valid_i, client, 1, presenting_[client]);
+  for (unsigned client = 0; client < kClients; ++client) {
+    const unsigned other = presented_[client].op == kFlushAll ? kRead : kFlushAll;
+    put_bits(top.req_op_i, client * 3, 3, presenting_[client] ? other : kInvalAll);
+  }
+  top.eval();
+  if (top.req_ready_o != idle_ready_) fail("req_ready_o depends on the op of a request");
+  for (unsigned client = 0; client < kClients; ++client) {
+    put_bits(top.req_op_i, client * 3, 3, presented_[client].op);
+    put_bits(top.req_valid_i, client, 1, presenting_[client]);
+  }
 }
 
 void Bench::accept(unsigned client) {
