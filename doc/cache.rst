@@ -90,8 +90,9 @@ stalls it. The same holds for every operation that hits, writes included. A
 full-line write that misses also answers in ``n + 6``, because it needs no fill.
 A read miss answers 19 cycles later than the DRAM latency from ``ARVALID`` to
 the first ``RVALID`` (99 cycles with an 80-cycle DRAM in simulation). The
-longest path in synthesis at the ASAP7 slow corner is the SECDED encode in S5,
-which meets the 1,876 ps clock by the synthesis estimate of the layout.
+longest path in synthesis at the ASAP7 slow corner runs from the S2 decision
+into the MSHRs' request counts, and meets the 1,876 ps clock with 39 ps to
+spare by the synthesis estimate of the layout (``make synth-dcache``).
 
 Acceptance
 ~~~~~~~~~~
@@ -295,11 +296,11 @@ dirty and pending bit and the pseudo-LRU state in one cycle and answers two
 cycles after it starts, so two cycles after acceptance on an empty cache.
 Write-backs already in the buffer still complete.
 
-When it starts, flush-all first sends every failed slot (below) to DRAM again. It then sends
-one step at a time through the 512 sets, and a step enters S0 only when a
-write-back slot is free for it. In S2 the step takes a dirty way of its set
-that is not held, clears its dirty bit and sends the line to a slot. The line
-stays valid in its way, which the slot records as held. The set is visited
+When it starts, flush-all first sends every failed slot (below) to DRAM again.
+It then sends one step at a time through the 512 sets, and a step enters S0 only
+when a write-back slot is free for it. In S2 the step takes a dirty way of its
+set that is not held, clears its dirty bit and sends the line to a slot. The
+line stays valid in its way, which the slot records as held. The set is visited
 again while it still has a dirty way that is not held. If only held ways are
 left dirty there, the flush waits for a slot to be released and then tries the
 set again. After the last set it waits until no write-back is in flight. It

@@ -24,10 +24,11 @@ TOP_KNOWN ?= power_low:1
 # stops at its check that the case was hit.
 TOP_KNOWN += gc_scrub_fail:1
 # power_mix: on its 4 LBs, after the mixed trace's random overwrites, the
-# update engine's enable is high on 14.4% of cycles and the cache's on 12.8%.
+# update engine's enable is high on 14.8% of cycles and the cache's on 12.2%.
 # Each overwrite at 5% load is a group of one LU into a page-mapped
 # descriptor, about 200 enabled cycles of the update engine where 10% of the
-# window allows about 140.
+# window allows about 140, and the cache is enabled while the engine reads and
+# writes the descriptor's lines.
 TOP_KNOWN += power_mix:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
