@@ -646,8 +646,10 @@ one per cycle. That burst owes at most five pulses at once, and the count has
 5 bits.
 
 The master has its own clock gate. Its enable is high when a request from the
-cache or an AXI channel is pending, when ``RVALID`` or ``BVALID`` is high, when
-a response or event pulse is to be cleared, and on the first cycle after reset.
-Outstanding reads and writes wait with the clock off. As in the cache,
-``clk_en_o`` is the enable one cycle late.
+cache is taken, when an AR, AW or W transfer completes, when ``RVALID`` or
+``BVALID`` is high, when a registered R beat moves on, while error pulses are
+owed, and on the first cycle after reset. Outstanding reads and writes, and a
+channel waiting for its ready, wait with the clock off. The ``fill_rsp`` and
+``wb_rsp`` valids run on the free clock, so that they fall with the gate
+shut. As in the cache, ``clk_en_o`` is the enable one cycle late.
 ``cfg_i`` is not used yet.

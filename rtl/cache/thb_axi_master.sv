@@ -129,9 +129,12 @@ module thb_axi_master
   // ---------------------------------------------------------------------------
   // Clock gate
   // ---------------------------------------------------------------------------
-  assign clk_en = !ready_q || fill_req_valid_i || wb_req_valid_i || ar_valid ||
-      aw_valid_q || w_valid_q || m_axi_rvalid_i || m_axi_bvalid_i ||
-      r_valid_q || fill_rsp_valid_q || wb_rsp_valid_q || (err_count_q != '0);
+  // Only a transfer turns the gate on. A channel waiting for its ready holds
+  // with the clock off, and the response valids fall on the free clock.
+  assign clk_en = !ready_q || (fill_req_valid_i && fill_req_ready_o) || wb_take ||
+      (ar_valid && m_axi_arready_i) || (aw_valid_q && m_axi_awready_i) ||
+      (w_valid_q && m_axi_wready_i) || m_axi_rvalid_i || m_axi_bvalid_i || r_valid_q ||
+      (err_count_q != '0);
 
   // Registered for the activity counter, to keep the ports off the enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -216,14 +219,20 @@ module thb_axi_master
   assign fill_wake_o = r_beat && r_last_q;
   assign fill_err    = fill_wake_o && (first_err_q || r_err_q);
 
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_valid_q    <= 1'b0;
-      first_err_q      <= 1'b0;
-      first_id_q       <= '0;
       fill_rsp_valid_q <= 1'b0;
     end else begin
       fill_rsp_valid_q <= fill_wake_o;
+    end
+  end
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_valid_q <= 1'b0;
+      first_err_q   <= 1'b0;
+      first_id_q    <= '0;
+    end else begin
       if (r_beat) begin
         first_valid_q <= !r_last_q;
         first_err_q   <= r_err_q;
@@ -303,7 +312,7 @@ module thb_axi_master
   assign m_axi_bready_o  = ready_q;
   assign wb_err          = m_axi_bvalid_i && ready_q && m_axi_bresp_i[1];
 
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wb_rsp_valid_q <= 1'b0;
     end else begin
