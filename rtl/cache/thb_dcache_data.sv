@@ -1,8 +1,8 @@
 // Data banks and the S3 to S5 stages
 //
-// S3 reads the one bank that holds the operation's line, S4 selects that bank
-// and decodes SECDED, and S5 merges, encodes and writes the bank, feeds the
-// write-back buffer and registers the response. S2 holds every read back until
+// S3 reads the one bank that holds the operation's line, S4 selects that bank,
+// decodes SECDED and merges the write data, and S5 encodes and writes the bank,
+// feeds the write-back buffer and registers the response. S2 holds every read back until
 // the earlier writes of its line have landed, so no stage needs a bypass. An
 // uncorrectable error on a line read in place invalidates it from S4.
 module thb_dcache_data
@@ -103,11 +103,9 @@ module thb_dcache_data
   logic              [          LineW-1:0]             s4_kept;
 
   // S5
-  logic              [          LineW-1:0]             s5_kept;
-  logic              [          LineW-1:0]             s5_swapped;
-  logic              [         CheckW-1:0]             s5_kept_check;
-  logic              [         CheckW-1:0]             s5_swapped_check;
-  logic                                                s5_swap;
+  logic              [         CheckW-1:0]             s5_new_check;
+  logic              [         CheckW-1:0]             s5_old_check;
+  logic                                                s5_keep_old;
   logic                                                s5_bank_taken;
   logic              [          LineW-1:0]             s5_write_line;
   logic              [         CheckW-1:0]             s5_write_check;
@@ -254,8 +252,8 @@ module thb_dcache_data
 
   assign s3_killed = inval_o && s3_valid_q && (s3_q.set == s4_q.set) && (s3_q.way == s4_q.way);
 
-  // The line that S5 keeps is merged here, so that S5 starts its encoders
-  // from flops. S5 reads the old line from s5_line_q.
+  // The line that S5 writes is merged here, a CAS with its swap done, so that
+  // S5 starts its encoders from flops. S5 reads the old line from s5_line_q.
   always_comb begin
     s4_kept = s4_corrected;
     if (s4_q.write == WriteLine) begin
@@ -266,31 +264,28 @@ module thb_dcache_data
           s4_kept[8*byte_idx+:8] = s4_q.data[8*byte_idx+:8];
         end
       end
+    end else if (s4_q.op == CacheCas) begin
+      s4_kept[32*s4_q.cas_word+:32] = s4_q.cas_new;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // S5 merge, encode and write
+  // S5 compare, encode and write
   // ---------------------------------------------------------------------------
   assign s5_old_word = s5_line_q[32*s5_q.cas_word+:32];
   assign s5_cas_ok   = !s5_double_q && (s5_old_word == s5_q.cas_expect);
 
-  // The line kept and the line after a successful swap are encoded side by
-  // side, so the word compare runs beside the encoder instead of before it.
-  always_comb begin
-    s5_kept    = s5_q.data;
-    s5_swapped = s5_q.data;
-    s5_swapped[32*s5_q.cas_word+:32] = s5_q.cas_new;
-  end
-
-  thb_secded_enc u_encode_kept (
-      .data_i (s5_kept),
-      .check_o(s5_kept_check)
+  // The new line and the old one are encoded side by side, so the word compare
+  // of a CAS runs beside the encoders instead of before them. A CAS that does
+  // not match writes the old line back, and only when it was corrected.
+  thb_secded_enc u_encode_new (
+      .data_i (s5_q.data),
+      .check_o(s5_new_check)
   );
 
-  thb_secded_enc u_encode_swapped (
-      .data_i (s5_swapped),
-      .check_o(s5_swapped_check)
+  thb_secded_enc u_encode_old (
+      .data_i (s5_line_q),
+      .check_o(s5_old_check)
   );
 
   // A corrected line from a plain read is written back only when S3 does not
@@ -302,9 +297,9 @@ module thb_dcache_data
       s5_q.set, s5_q.way
   ));
 
-  assign s5_swap = (s5_q.write == WriteMerge) && (s5_q.op == CacheCas) && s5_cas_ok;
-  assign s5_write_line = s5_swap ? s5_swapped : s5_kept;
-  assign s5_write_check = s5_swap ? s5_swapped_check : s5_kept_check;
+  assign s5_keep_old = (s5_q.write == WriteMerge) && (s5_q.op == CacheCas) && !s5_cas_ok;
+  assign s5_write_line = s5_keep_old ? s5_line_q : s5_q.data;
+  assign s5_write_check = s5_keep_old ? s5_old_check : s5_new_check;
 
   always_comb begin
     s5_write = 1'b0;
