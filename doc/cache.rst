@@ -62,9 +62,12 @@ stages.
      - Work
    * - S0
      - Pick one source by fixed priority: fill install, flush step, retry,
-       replay, then the client arbiter. The winner enters S1.
+       replay, then the client arbiter. The winner goes straight on to S2 if
+       S1 is empty and S2 takes it, and reads the tag row of its set on the
+       way. Otherwise it enters S1.
    * - S1
-     - Two-entry skid register. The head reads the tag row of its set.
+     - Two-entry skid register, used only behind a stall. The head reads the
+       tag row of its set.
    * - S2
      - Compare the eight tags, look up the MSHRs and the write-back buffer,
        choose the victim, update valid, dirty, pending and pseudo-LRU, allocate
@@ -79,19 +82,22 @@ stages.
        into the write-back buffer and register the response.
 
 S2 is the only stage that can stall, and only S0 and S1 wait behind it. S3 to S5
-never stop, so a stall lasts at most three cycles (see Stalls below).
+never stop, so a stall lasts at most three cycles (see Stalls below). Once S1
+holds an operation, the operations behind it pass through S1 until a cycle in
+which S0 hands on nothing lets it drain, so a stream keeps one cycle of
+latency more after a stall but loses no throughput.
 
 Latency
 ~~~~~~~
 
 A request accepted in cycle ``n`` (``req_valid_i`` and ``req_ready_o`` both
-high) that hits answers with ``rsp_valid_o`` in cycle ``n + 6`` when nothing
-stalls it. The same holds for every operation that hits, writes included. A
-full-line write that misses also answers in ``n + 6``, because it needs no fill.
-A read miss answers 19 cycles later than the DRAM latency from ``ARVALID`` to
-the first ``RVALID`` (99 cycles with an 80-cycle DRAM in simulation). The
+high) that hits answers with ``rsp_valid_o`` in cycle ``n + 5`` when nothing
+stalls it and S1 is empty. The same holds for every operation that hits, writes
+included. A full-line write that misses also answers in ``n + 5``, because it
+needs no fill. An isolated read miss answers in ``n + 96`` with the fixed
+80-cycle read latency of the unit testbench (``make test-cache``, perf). The
 longest path in synthesis at the ASAP7 slow corner runs from the S2 decision
-into the MSHRs' request counts, and meets the 1,876 ps clock with 39 ps to
+into the MSHRs' request counts, and meets the 1,876 ps clock with 36 ps to
 spare by the synthesis estimate of the layout (``make synth-dcache``).
 
 Acceptance
@@ -225,8 +231,9 @@ corrects a single-bit error writes the line back in S5 only if S3 is not
 reading the same bank in that cycle. Otherwise the write-back is skipped, and
 the next read of the line, which sees the same bits, corrects it again.
 
-The tag row is read in S1, one cycle before S2 uses it, so a tag written by the
-operation just ahead is taken from that operation rather than the array. The
+The tag row is read in S0 or S1, one cycle before S2 uses it, so a tag written
+by the operation just ahead is taken from that operation rather than the
+array. The
 valid, dirty, pending and pseudo-LRU bits that S2 changes are registered and
 written into their flops one cycle later, to keep the late S2 decision away
 from the 4,096 flops of each flag, so S2 takes the bits of the set it reads
@@ -563,9 +570,9 @@ client grant and arbiter, so that moving the grant to a client that starts
 asking costs no enabled cycle, the flags that tell a waiting barrier, the
 wake flop, the write-back stall copy and ``clk_en_o``.
 
-So an isolated hit keeps the enable high for six cycles, from its acceptance to
-its S5, whatever its operation and client, and a stream of ``n`` hits back to
-back for ``n + 5`` cycles. MSHRs that wait for DRAM, parked requests, a retry or
+So an isolated hit keeps the enable high for five cycles, from its acceptance
+to its S5, whatever its operation and client, and a stream of ``n`` hits back
+to back for ``n + 4`` cycles. MSHRs that wait for DRAM, parked requests, a retry or
 flush waiting for a write-back slot, a request waiting for the AXI master's
 ready, failed slots and a barrier waiting for DRAM all hold with the clock off.
 ``clk_en_o`` is the enable registered on the free clock, one cycle late, for

@@ -1925,7 +1925,8 @@ int test_perf() {
         worst = std::max(worst, latency);
         best = std::min(best, latency);
         bench.check(latency == kHitLatency,
-                    std::string(op_name(op)) + " hit answered after " + std::to_string(latency) + " cycles, expected 6");
+                    std::string(op_name(op)) + " hit answered after " + std::to_string(latency) + " cycles, expected " +
+                        std::to_string(kHitLatency));
       }
     }
 
@@ -1937,6 +1938,16 @@ int test_perf() {
     if (bench.accepted.size() == 1 && bench.responses.size() == 1) {
       const uint64_t latency = bench.responses[0].cycle - bench.accepted[0].accept_cycle;
       bench.check(latency == kHitLatency, "full-line write miss answered after " + std::to_string(latency) + " cycles");
+    }
+
+    // An isolated read miss, at the fixed 80-cycle read latency
+    bench.accepted.clear();
+    bench.responses.clear();
+    bench.push(2, make(kRead, line_in_set(7, 13)));
+    bench.drain();
+    unsigned miss_latency = 0;
+    if (bench.accepted.size() == 1 && bench.responses.size() == 1) {
+      miss_latency = static_cast<unsigned>(bench.responses[0].cycle - bench.accepted[0].accept_cycle);
     }
 
     // Fill every way of every set, then reads back to back
@@ -1992,6 +2003,7 @@ int test_perf() {
 
     std::printf("  hit latency: %u cycles from acceptance to response (read, masked write, full write, CAS: %u to %u)\n",
                 worst, best, worst);
+    std::printf("  isolated read miss: %u cycles from acceptance to response at 80-cycle read latency\n", miss_latency);
     std::printf("  hit throughput: %.3f lines/cycle from one client, %.3f from six clients (random resident lines)\n",
                 one_client, six_clients);
     std::printf("  hit throughput: %.3f lines/cycle walking the banks, %.3f on one bank, %.3f on one line\n", bank_walk,

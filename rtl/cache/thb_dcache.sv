@@ -2,10 +2,10 @@
 //
 // A 256 KiB, 8-way, write-back and write-allocate cache of 64-byte lines with
 // SECDED per line. Client requests, replays of parked misses, fill installs and
-// flush steps share one six-stage pipeline, and every decision is taken in S2.
+// flush steps share one pipeline, and every decision is taken in S2.
 // Misses park their request on an MSHR and replay once the line is in, which
-// keeps requests to one line in arrival order. Everything but the wake flop
-// and a copy of the enable runs on the cache's own clock gate.
+// keeps requests to one line in arrival order. The cache runs on its own clock
+// gate, apart from a few small registers that change while it is shut.
 module thb_dcache
   import thb_pkg::*;
   import thb_dcache_pkg::*;
@@ -60,6 +60,10 @@ module thb_dcache
   thb_dc_op_t                           s1_in;
   logic                                 s1_valid;
   logic                                 s1_ready;
+  logic                                 s1_bypass;
+  logic                                 s2_in_valid;
+  thb_dc_op_t                           s2_in;
+  thb_dc_op_t                           tag_read_op;
   thb_dc_op_t                           s1_op;
   logic                                 drained;
   logic                                 wb_room;
@@ -296,12 +300,19 @@ module thb_dcache
   // ---------------------------------------------------------------------------
   // S1 and the tag array
   // ---------------------------------------------------------------------------
+  // An operation from S0 goes straight on to S2 when S1 is empty and S2 takes
+  // it, and its tag row is read in S0. Otherwise it waits in S1, which reads
+  // the row of its head in the cycle before S2 takes it.
+  assign s1_bypass   = !s1_valid && s1_ready;
+  assign s2_in_valid = s1_valid || s1_in_valid;
+  assign s2_in       = s1_valid ? s1_op : s1_in;
+
   thb_skid #(
       .T(thb_dc_op_t)
   ) u_s1 (
       .clk_i      (clk_gated),
       .rst_ni,
-      .in_valid_i (s1_in_valid),
+      .in_valid_i (s1_in_valid && !s1_bypass),
       .in_ready_o (s1_in_ready),
       .in_i       (s1_in),
       .out_valid_o(s1_valid),
@@ -309,7 +320,8 @@ module thb_dcache
       .out_o      (s1_op)
   );
 
-  assign tag_read = s1_valid && (s1_op.kind != KindFill);
+  assign tag_read_op = s1_valid ? s1_op : s1_in;
+  assign tag_read    = s2_in_valid && (tag_read_op.kind != KindFill);
 
   thb_ram_1r1w #(
       .Depth(NumSets),
@@ -317,7 +329,7 @@ module thb_dcache
   ) u_tags (
       .clk_i  (clk_gated),
       .re_i   (tag_read),
-      .raddr_i(s1_op.req.line[SetW-1:0]),
+      .raddr_i(tag_read_op.req.line[SetW-1:0]),
       .rdata_o(tag_row),
       .we_i   (tag_write),
       .waddr_i(tag_write_set),
@@ -330,9 +342,9 @@ module thb_dcache
   thb_dcache_decide u_decide (
       .clk_i               (clk_gated),
       .rst_ni,
-      .op_valid_i          (s1_valid),
+      .op_valid_i          (s2_in_valid),
       .op_ready_o          (s1_ready),
-      .op_i                (s1_op),
+      .op_i                (s2_in),
       .tag_row_i           (tag_row),
       .tag_write_o         (tag_write),
       .tag_write_set_o     (tag_write_set),

@@ -1,11 +1,12 @@
 // S2: tag compare and every state decision of the cache
 //
-// S2 holds one operation, compares its tag with the eight tags read in S1,
-// looks up the MSHRs and the write-back buffer, and then updates the line
-// state, MSHRs, park buffer, write-back slots and tags in one step before it
-// hands the operation to S3. All decisions of the cache happen here in order,
-// so S2 reads its state straight from the flops and needs no bypass except for
-// the tag row written by the operation just ahead.
+// S2 holds one operation, compares its tag with the eight tags read the cycle
+// before, looks up the MSHRs and the write-back buffer, and then updates the
+// line state, MSHRs, park buffer, write-back slots and tags in one step before
+// it hands the operation to S3. All decisions of the cache happen here in
+// order, so S2 reads its state from the flops and needs no bypass except for
+// the tag row written by the operation just ahead and the line-state change
+// that the state unit writes a cycle late.
 module thb_dcache_decide
   import thb_pkg::*;
   import thb_dcache_pkg::*;
@@ -13,7 +14,7 @@ module thb_dcache_decide
     input logic clk_i,
     input logic rst_ni,
 
-    // From S1
+    // From S0 or S1
     input  logic       op_valid_i,
     output logic       op_ready_o,
     input  thb_dc_op_t op_i,
@@ -195,7 +196,7 @@ module thb_dcache_decide
   assign set = op_q.req.line[SetW-1:0];
   assign tag = op_q.req.line[LineAddrW-1:SetW];
 
-  // The row read in S1 misses a write made by the operation just ahead
+  // The row read a cycle earlier misses a write made by the operation just ahead
   always_comb begin
     tag_row = tag_hold_q;
     if (first_q) begin

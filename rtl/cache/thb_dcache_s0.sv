@@ -1,7 +1,7 @@
 // S0: client arbiter and source select of the descriptor cache
 //
 // The client grant is a register that stays with a waiting client and moves
-// round-robin after each acceptance. Each cycle S0 hands one operation to S1,
+// round-robin after each acceptance. Each cycle S0 hands one operation on,
 // taking a queued fill first, then a flush step, a retry, a replay and last the
 // granted client, which is accepted only when every resource it may need is
 // free for it and for the client requests already in S1 and S2. The ready
