@@ -102,12 +102,16 @@ build-cache:
 	  dv/cache/cache_tests.cpp dv/cache/cache_bench.cpp dv/tb/axi_dram.cpp -o simv \
 	  > $(BUILD)/cache/build.log 2>&1 || { tail -30 $(BUILD)/cache/build.log; echo "FAIL cache build"; exit 1; }
 
+# Every listed run must report, so a list cut short fails
 test-cache: build-cache
 	@$(BUILD)/cache/axi_dram_test
-	@fail=0; while read test seed; do \
-	  $(CACHE_OBJ)/simv $$test $$seed > $(BUILD)/cache/$$test.log 2>&1 || { fail=1; [ -z "$(FIRST_FAIL)" ] || break; }; \
+	@fail=0; runs=0; while read test seed; do \
+	  runs=$$((runs + 1)); \
+	  $(CACHE_OBJ)/simv $$test $$seed < /dev/null > $(BUILD)/cache/$$test.log 2>&1 || { fail=1; [ -z "$(FIRST_FAIL)" ] || break; }; \
 	  tail -n 1 $(BUILD)/cache/$$test.log; \
-	done < <(grep -v '^#' dv/cache/tests.list); exit $$fail
+	done < <(grep -v '^#' dv/cache/tests.list); \
+	listed=$$(grep -vc '^#' dv/cache/tests.list); \
+	[ $$runs -eq $$listed ] || { echo "FAIL test-cache: $$runs of $$listed runs"; fail=1; }; exit $$fail
 
 # Register unit: C++ harness through APB
 .PHONY: build-regs test-regs
