@@ -403,7 +403,7 @@ Latency and throughput
 ----------------------
 
 Each dependent read phase costs ``8 + L`` cycles, where ``L`` is the cache's
-hit latency from request to response (6 for a hit in the descriptor cache): one
+hit latency from request to response (5 for a hit in the descriptor cache): one
 cycle of issue, the cache, two cycles of capture and steering, and five of the
 step. The Dir phase costs ``4 + L``, because its step is the cycle after
 capture. The next line of a header adds another ``3 + L``, a plain map phase
@@ -431,11 +431,11 @@ pipeline.
    * - perf_rle_page: page-mapped stripes over a block part, am, sm and cm1
        run-length coded at k = 2 or 3 with about 120, 134 and 105 entries
      - 10.0 / 6.7
-     - 18.1 / 6.8
+     - 18.1 / 6.7
      - 8
    * - perf_rle: block form, cm0 at k = 3 with about 132 entries
      - 4.0 / 3.0
-     - 7.9 / 3.7
+     - 7.9 / 3.6
      - 8
    * - perf_hit: the mixed trace's 64 LBs
      -
@@ -443,11 +443,11 @@ pipeline.
      - 8
    * - perf_miss: every access a miss, 80-cycle DRAM reads
      -
-     - 31.3 / 29.3
+     - 31.3 / 29.0
      - 32
 
-One cached lookup alone takes 57 cycles from request to response (64 before),
-and one whose every read misses 444 (459 before). In perf_rle_page the cache
+One cached lookup alone takes 54 cycles from request to response (64 before),
+and one whose every read misses 434 (459 before). In perf_rle_page the cache
 port issues a read on nearly every cycle. Part of that is held-back reads of sm
 and cm0 that went out in cycles no other read wanted, so the line count there
 includes some lines of maps that were then dropped. With lookups and overwrites

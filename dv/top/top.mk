@@ -16,7 +16,7 @@ TOP_EXTRA += soak_recover:6
 TOP_EXTRA += soak_recover:5
 # power_low: the lookup engine's enable is high on about 31% of cycles at 5%
 # lookup load, about 35 cycles per lookup against a budget of 11, and the
-# cache's on about 21%.
+# cache's on about 16%.
 TOP_KNOWN ?= power_low:1
 # gc_scrub_fail: its stimulus does not hit the case. The scrub program it fails
 # comes more than 600,000 cycles after the host's failure and with two free
@@ -24,7 +24,7 @@ TOP_KNOWN ?= power_low:1
 # stops at its check that the case was hit.
 TOP_KNOWN += gc_scrub_fail:1
 # power_mix: on its 4 LBs, after the mixed trace's random overwrites, the
-# update engine's enable is high on 14.8% of cycles and the cache's on 12.2%.
+# update engine's enable is high on 15.1% of cycles and the cache's on 11.7%.
 # Each overwrite at 5% load is a group of one LU into a page-mapped
 # descriptor, about 200 enabled cycles of the update engine where 10% of the
 # window allows about 140, and the cache is enabled while the engine reads and
