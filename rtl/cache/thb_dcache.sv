@@ -63,7 +63,7 @@ module thb_dcache
   logic                                 s1_bypass;
   logic                                 s2_in_valid;
   thb_dc_op_t                           s2_in;
-  thb_dc_op_t                           tag_read_op;
+  thb_dc_set_t                          tag_read_set;
   thb_dc_op_t                           s1_op;
   logic                                 drained;
   logic                                 wb_room;
@@ -320,8 +320,8 @@ module thb_dcache
       .out_o      (s1_op)
   );
 
-  assign tag_read_op = s1_valid ? s1_op : s1_in;
-  assign tag_read    = s2_in_valid && (tag_read_op.kind != KindFill);
+  assign tag_read_set = s1_valid ? s1_op.req.line[SetW-1:0] : s1_in.req.line[SetW-1:0];
+  assign tag_read     = s2_in_valid && ((s1_valid ? s1_op.kind : s1_in.kind) != KindFill);
 
   thb_ram_1r1w #(
       .Depth(NumSets),
@@ -329,7 +329,7 @@ module thb_dcache
   ) u_tags (
       .clk_i  (clk_gated),
       .re_i   (tag_read),
-      .raddr_i(tag_read_op.req.line[SetW-1:0]),
+      .raddr_i(tag_read_set),
       .rdata_o(tag_row),
       .we_i   (tag_write),
       .waddr_i(tag_write_set),
