@@ -62,9 +62,12 @@ stages.
      - Work
    * - S0
      - Pick one source by fixed priority: fill install, flush step, retry,
-       replay, then the client arbiter. The winner enters S1.
+       replay, then the client arbiter. The winner goes straight on to S2 if
+       S1 is empty and S2 takes it, and reads the tag row of its set on the
+       way. Otherwise it enters S1.
    * - S1
-     - Two-entry skid register. The head reads the tag row of its set.
+     - Two-entry skid register, used only behind a stall. The head reads the
+       tag row of its set.
    * - S2
      - Compare the eight tags, look up the MSHRs and the write-back buffer,
        choose the victim, update valid, dirty, pending and pseudo-LRU, allocate
@@ -72,32 +75,38 @@ stages.
    * - S3
      - Read the addressed data bank and its check bits.
    * - S4
-     - Select the bank output and decode SECDED.
+     - Select the bank output, decode SECDED and merge the write data into
+       the corrected line.
    * - S5
-     - Merge write data, compare and swap, encode SECDED, write the bank, push
-       an evicted line into the write-back buffer and register the response.
+     - Compare and swap, encode SECDED, write the bank, push an evicted line
+       into the write-back buffer and register the response.
 
 S2 is the only stage that can stall, and only S0 and S1 wait behind it. S3 to S5
-never stop, so a stall lasts at most three cycles (see Stalls below).
+never stop, so a stall lasts at most three cycles (see Stalls below). Once S1
+holds an operation, the operations behind it pass through S1 until a cycle in
+which S0 hands on nothing lets it drain, so a stream keeps one cycle of
+latency more after a stall but loses no throughput.
 
 Latency
 ~~~~~~~
 
 A request accepted in cycle ``n`` (``req_valid_i`` and ``req_ready_o`` both
-high) that hits answers with ``rsp_valid_o`` in cycle ``n + 6`` when nothing
-stalls it. The same holds for every operation that hits, writes included. A
-full-line write that misses also answers in ``n + 6``, because it needs no fill.
-A read miss answers 19 cycles later than the DRAM latency from ``ARVALID`` to
-the first ``RVALID`` (99 cycles with an 80-cycle DRAM in simulation). The
-longest path in synthesis at the ASAP7 slow corner is the SECDED encode in S5,
-which meets the 1,876 ps clock by the synthesis estimate of the layout.
+high) that hits answers with ``rsp_valid_o`` in cycle ``n + 5`` when nothing
+stalls it and S1 is empty. The same holds for every operation that hits, writes
+included. A full-line write that misses also answers in ``n + 5``, because it
+needs no fill. An isolated read miss answers in ``n + 96`` with the fixed
+80-cycle read latency of the unit testbench (``make test-cache``, perf). The
+longest path in synthesis at the ASAP7 slow corner runs from the S2 decision
+into the MSHRs' request counts, and meets the 1,876 ps clock with 36 ps to
+spare by the synthesis estimate of the layout (``make synth-dcache``).
 
 Acceptance
 ~~~~~~~~~~
 
-The grant of the client arbiter is a register, so ``req_ready_o`` never
-depends on ``req_valid_i``. ``req_ready_o`` can be high for the granted client
-while it has no request, and is high only when all of these hold:
+The grant of the client arbiter is a register, and ``req_ready_o`` is
+decoded from flops only, so it depends neither on ``req_valid_i`` nor on the
+request. ``req_ready_o`` can be high for the granted client while it has no
+request, and is high when all of these hold:
 
 * the skid register in S1 has room and no higher-priority source wants S0,
 * enough MSHRs, park entries and write-back slots are free for every client
@@ -105,9 +114,14 @@ while it has no request, and is high only when all of these hold:
   retries and flush steps in S1 and S2 also counted against the slots. During
   a write-back stall (below) they are not counted for lookup and scan
   requests,
-* no flush-all or invalidate-all is in progress,
+* no flush-all or invalidate-all has been accepted and not yet answered,
 * the cache is out of reset. ``req_ready_o`` stays low during reset and in the
   first cycle after it.
+
+A barrier is taken under the same rules, because the ready cannot tell it from
+other requests. A barrier that has waited one cycle is known from a flop, and
+from then on only the last two rules apply to it, so that it is never held up
+by a resource that it does not use.
 
 The grant stays with a client while its request waits. After each acceptance,
 and whenever the granted client has no request, the grant moves round-robin to
@@ -217,9 +231,15 @@ corrects a single-bit error writes the line back in S5 only if S3 is not
 reading the same bank in that cycle. Otherwise the write-back is skipped, and
 the next read of the line, which sees the same bits, corrects it again.
 
-The tag row is read in S1, one cycle before S2 uses it, so a tag written by the
-operation just ahead is taken from that operation rather than the array. This
-is the only bypass in the cache.
+The tag row is read in S0 or S1, one cycle before S2 uses it, so a tag written
+by the operation just ahead is taken from that operation rather than the
+array. The
+valid, dirty, pending and pseudo-LRU bits that S2 changes are registered and
+written into their flops one cycle later, to keep the late S2 decision away
+from the 4,096 flops of each flag, so S2 takes the bits of the set it reads
+from that register while the write is pending. An invalidation from S4 in the
+cycle of the decision clears the registered valid and dirty bits. These are
+the only bypasses in the cache.
 
 Operations
 ----------
@@ -274,18 +294,20 @@ is no response ready. An error response has ``data`` 0 and ``cas_ok`` 0.
 Flush-all and invalidate-all
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Both are barriers. When the arbiter grants one, no request of any client is
-accepted until the cache is empty: nothing in the pipeline, no MSHR, nothing
-parked. The barrier is then accepted, and no other request is accepted until it
-has answered. Invalidate-all clears every valid, dirty and pending bit and the
-pseudo-LRU state in one cycle and answers two cycles after it was accepted.
+Both are barriers. Once one is accepted, no request of any client is accepted
+until it has answered. The barrier starts when the cache is empty: nothing in
+the pipeline, no MSHR, nothing parked and no fill queued. That is in the cycle
+after acceptance if the cache was already empty, and otherwise once the
+requests accepted before it have drained. Invalidate-all clears every valid,
+dirty and pending bit and the pseudo-LRU state in one cycle and answers two
+cycles after it starts, so two cycles after acceptance on an empty cache.
 Write-backs already in the buffer still complete.
 
-Flush-all first sends every failed slot (below) to DRAM again. It then sends
-one step at a time through the 512 sets, and a step enters S0 only when a
-write-back slot is free for it. In S2 the step takes a dirty way of its set
-that is not held, clears its dirty bit and sends the line to a slot. The line
-stays valid in its way, which the slot records as held. The set is visited
+When it starts, flush-all first sends every failed slot (below) to DRAM again.
+It then sends one step at a time through the 512 sets, and a step enters S0 only
+when a write-back slot is free for it. In S2 the step takes a dirty way of its
+set that is not held, clears its dirty bit and sends the line to a slot. The
+line stays valid in its way, which the slot records as held. The set is visited
 again while it still has a dirty way that is not held. If only held ways are
 left dirty there, the flush waits for a slot to be released and then tries the
 set again. After the last set it waits until no write-back is in flight. It
@@ -533,17 +555,30 @@ the 523 stored bits of a line make a double-bit error.
 Power
 -----
 
-All of the cache except the wake flop and a copy of the enable runs on its own
-clock gate. The enable is high on a cycle with any of: a request being
-accepted, an operation in S1 to S5, a response or event pulse to clear, a fill
-waiting or announced by ``fill_wake_i`` the cycle before, a write-back response,
-a replay or retry ready to go, a flush or invalidate in progress, a fill or
-write-back request waiting for the AXI master, a failed slot to send again
-because no slot is free, or a request from a client other than the granted one
-while the granted client is idle. MSHRs that wait for DRAM, parked requests and
-failed slots hold with the clock off. ``clk_en_o`` is the enable
-registered on the free clock, one cycle late, for the activity counter. It
-counts the same number of cycles and keeps the ports out of the enable path.
+The cache runs on its own clock gate, and the enable is high only in cycles
+where something moves: a request being accepted, an operation in S1 to S5, a
+fill queued or announced by ``fill_wake_i`` the cycle before, a write-back
+response, a parked request turning into a replay candidate, a replay, retry or
+flush step entering S0, a barrier starting, stepping or answering, a fill or
+write-back request being handed to the AXI master (or a slot being selected
+for it), and a failed slot to send again because no slot is free.
+
+A few small registers run on the free clock instead, because keeping them
+there is cheaper than a cycle of the whole gated tree: the response valids and
+event pulses, which fall in the cycle after S5 with the gate already shut, the
+client grant and arbiter, so that moving the grant to a client that starts
+asking costs no enabled cycle, the flags that tell a waiting barrier, the
+wake flop, the write-back stall copy and ``clk_en_o``.
+
+So an isolated hit keeps the enable high for five cycles, from its acceptance
+to its S5, whatever its operation and client, and a stream of ``n`` hits back
+to back for ``n + 4`` cycles. MSHRs that wait for DRAM, parked requests, a retry or
+flush waiting for a write-back slot, a request waiting for the AXI master's
+ready, failed slots and a barrier waiting for DRAM all hold with the clock off.
+``clk_en_o`` is the enable registered on the free clock, one cycle late, for
+the activity counter. It counts the same number of cycles and keeps the ports
+out of the enable path. The ``enable`` test of the unit testbench measures
+these figures (``make test-cache``).
 
 Ports
 -----
@@ -586,8 +621,9 @@ Ports
      - out
      - clock enable of the cache
 
-Every output comes from flops except ``req_ready_o``, which also decodes the
-``op`` of the granted client to tell a barrier from other requests.
+Every output comes from flops. ``req_ready_o`` is decoded from flops (the
+grant, the barrier flags, the resource counts and the stage valids), with no
+path from an input.
 
 AXI4 master
 -----------
@@ -617,8 +653,10 @@ one per cycle. That burst owes at most five pulses at once, and the count has
 5 bits.
 
 The master has its own clock gate. Its enable is high when a request from the
-cache or an AXI channel is pending, when ``RVALID`` or ``BVALID`` is high, when
-a response or event pulse is to be cleared, and on the first cycle after reset.
-Outstanding reads and writes wait with the clock off. As in the cache,
-``clk_en_o`` is the enable one cycle late.
+cache is taken, when an AR, AW or W transfer completes, when ``RVALID`` or
+``BVALID`` is high, when a registered R beat moves on, while error pulses are
+owed, and on the first cycle after reset. Outstanding reads and writes, and a
+channel waiting for its ready, wait with the clock off. The ``fill_rsp`` and
+``wb_rsp`` valids run on the free clock, so that they fall with the gate
+shut. As in the cache, ``clk_en_o`` is the enable one cycle late.
 ``cfg_i`` is not used yet.

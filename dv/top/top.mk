@@ -16,7 +16,7 @@ TOP_EXTRA += soak_recover:6
 TOP_EXTRA += soak_recover:5
 # power_low: the lookup engine's enable is high on about 31% of cycles at 5%
 # lookup load, about 35 cycles per lookup against a budget of 11, and the
-# cache's on about 21%.
+# cache's on about 16%.
 TOP_KNOWN ?= power_low:1
 # power_mix: on its 4 LBs, after the mixed trace's random overwrites, the
 # cache's enable is high on 15.2% of cycles and the update engine's on 12.2%.

@@ -2,10 +2,10 @@
 //
 // A 256 KiB, 8-way, write-back and write-allocate cache of 64-byte lines with
 // SECDED per line. Client requests, replays of parked misses, fill installs and
-// flush steps share one six-stage pipeline, and every decision is taken in S2.
+// flush steps share one pipeline, and every decision is taken in S2.
 // Misses park their request on an MSHR and replay once the line is in, which
-// keeps requests to one line in arrival order. Everything but the wake flop
-// and a copy of the enable runs on the cache's own clock gate.
+// keeps requests to one line in arrival order. The cache runs on its own clock
+// gate, apart from a few small registers that change while it is shut.
 module thb_dcache
   import thb_pkg::*;
   import thb_dcache_pkg::*;
@@ -60,6 +60,10 @@ module thb_dcache
   thb_dc_op_t                           s1_in;
   logic                                 s1_valid;
   logic                                 s1_ready;
+  logic                                 s1_bypass;
+  logic                                 s2_in_valid;
+  thb_dc_op_t                           s2_in;
+  thb_dc_set_t                          tag_read_set;
   thb_dc_op_t                           s1_op;
   logic                                 drained;
   logic                                 wb_room;
@@ -189,6 +193,9 @@ module thb_dcache
   logic               [    ClientW-1:0] barrier_req_client;
   logic               [CacheReqIdW-1:0] barrier_req_id;
   logic                                 barrier_idle;
+  logic                                 flush_start;
+  logic                                 barrier_busy;
+  logic                                 quiescent;
   logic                                 barrier_rsp;
   logic               [    ClientW-1:0] barrier_client;
   logic               [CacheReqIdW-1:0] barrier_id;
@@ -219,12 +226,10 @@ module thb_dcache
     end
   end
 
+  // Only work that moves something turns the gate on. Response and event pulses
+  // fall on the free clock, and a fill always follows its wake.
   assign clk_en = s0_busy || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid ||
-      (rsp_valid_o != '0) || hit_q || miss_q ||
-      ecc_corrected || ecc_uncorrected || dirty_loss || mem_err ||
-      wake_q || fill_rsp_valid_i || wb_rsp_valid_i ||
-      park_ready_any || cand_valid || retry_valid ||
-      !barrier_idle || fill_pending || wb_pending;
+      wake_q || wb_rsp_valid_i || park_ready_any || barrier_busy || fill_pending || wb_pending;
 
   // Registered for the activity counter, to keep the ports off the enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -252,6 +257,7 @@ module thb_dcache
 
   thb_dcache_s0 u_s0 (
       .clk_i           (clk_gated),
+      .clk_free_i      (clk_i),
       .rst_ni,
       .req_valid_i,
       .req_ready_o,
@@ -278,6 +284,7 @@ module thb_dcache
       .mshr_refused_i  (mshr_refused_any),
       .barrier_idle_i  (barrier_idle),
       .drained_i       (drained),
+      .quiescent_o     (quiescent),
       .s2_advance_i    (s2_advance),
       .s2_kind_i       (s2_kind),
       .barrier_accept_o(barrier_accept),
@@ -293,12 +300,19 @@ module thb_dcache
   // ---------------------------------------------------------------------------
   // S1 and the tag array
   // ---------------------------------------------------------------------------
+  // An operation from S0 goes straight on to S2 when S1 is empty and S2 takes
+  // it, and its tag row is read in S0. Otherwise it waits in S1, which reads
+  // the row of its head in the cycle before S2 takes it.
+  assign s1_bypass   = !s1_valid && s1_ready;
+  assign s2_in_valid = s1_valid || s1_in_valid;
+  assign s2_in       = s1_valid ? s1_op : s1_in;
+
   thb_skid #(
       .T(thb_dc_op_t)
   ) u_s1 (
       .clk_i      (clk_gated),
       .rst_ni,
-      .in_valid_i (s1_in_valid),
+      .in_valid_i (s1_in_valid && !s1_bypass),
       .in_ready_o (s1_in_ready),
       .in_i       (s1_in),
       .out_valid_o(s1_valid),
@@ -306,7 +320,8 @@ module thb_dcache
       .out_o      (s1_op)
   );
 
-  assign tag_read = s1_valid && (s1_op.kind != KindFill);
+  assign tag_read_set = s1_valid ? s1_op.req.line[SetW-1:0] : s1_in.req.line[SetW-1:0];
+  assign tag_read     = s2_in_valid && ((s1_valid ? s1_op.kind : s1_in.kind) != KindFill);
 
   thb_ram_1r1w #(
       .Depth(NumSets),
@@ -314,7 +329,7 @@ module thb_dcache
   ) u_tags (
       .clk_i  (clk_gated),
       .re_i   (tag_read),
-      .raddr_i(s1_op.req.line[SetW-1:0]),
+      .raddr_i(tag_read_set),
       .rdata_o(tag_row),
       .we_i   (tag_write),
       .waddr_i(tag_write_set),
@@ -327,9 +342,9 @@ module thb_dcache
   thb_dcache_decide u_decide (
       .clk_i               (clk_gated),
       .rst_ni,
-      .op_valid_i          (s1_valid),
+      .op_valid_i          (s2_in_valid),
       .op_ready_o          (s1_ready),
-      .op_i                (s1_op),
+      .op_i                (s2_in),
       .tag_row_i           (tag_row),
       .tag_write_o         (tag_write),
       .tag_write_set_o     (tag_write_set),
@@ -408,7 +423,7 @@ module thb_dcache
   thb_dcache_state u_state (
       .clk_i           (clk_gated),
       .rst_ni,
-      .read_set_i      (state_write_set),
+      .read_set_i      (state_set),
       .valid_o         (state_valid),
       .dirty_o         (state_dirty),
       .pending_o       (state_pending),
@@ -428,9 +443,7 @@ module thb_dcache
 
   // A flushed way whose write-back failed is marked dirty again through the
   // update port, only in a cycle when S2 is empty. Its flush is still running,
-  // so no MSHR exists and the way is valid and not pending. The read port
-  // follows the same set, which S2 does not use then, so that one set decoder
-  // serves both ports.
+  // so no MSHR exists and the way is valid and not pending.
   assign state_write_set = s2_valid ? state_set : wb_redirty_set;
 
   always_comb begin
@@ -539,7 +552,7 @@ module thb_dcache
       .drop_i         (wb_drop),
       .drop_idx_i     (wb_drop_idx),
       .inval_all_i    (inval_all),
-      .resend_i       (barrier_accept && !barrier_inval),
+      .resend_i       (flush_start),
       .redirty_ready_i(!s2_valid),
       .wb_req_valid_o,
       .wb_req_ready_i,
@@ -572,6 +585,7 @@ module thb_dcache
   // ---------------------------------------------------------------------------
   thb_dcache_data u_data (
       .clk_i            (clk_gated),
+      .clk_free_i       (clk_i),
       .rst_ni,
       .issue_i          (issue),
       .issue_op_i       (issue_op),
@@ -605,37 +619,40 @@ module thb_dcache
   // Flush-all and invalidate-all
   // ---------------------------------------------------------------------------
   thb_dcache_barrier u_barrier (
-      .clk_i       (clk_gated),
+      .clk_i        (clk_gated),
       .rst_ni,
-      .accept_i    (barrier_accept),
-      .inval_i     (barrier_inval),
-      .client_i    (barrier_req_client),
-      .id_i        (barrier_req_id),
-      .room_i      (wb_room),
-      .step_valid_o(flush_issue),
-      .step_set_o  (flush_set),
-      .step_taken_i(flush_take),
-      .step_done_i (flush_step),
-      .step_again_i(flush_again),
-      .step_wait_i (flush_wait),
-      .wb_release_i(wb_release),
-      .wb_error_i  (wb_error),
-      .wb_idle_i   (wb_idle),
-      .flush_loss_i(flush_loss),
-      .pipe_busy_i (s3_valid || s4_valid || s5_valid),
-      .wb_stall_i  (wb_stall),
-      .idle_o      (barrier_idle),
-      .inval_all_o (inval_all),
-      .rsp_o       (barrier_rsp),
-      .rsp_client_o(barrier_client),
-      .rsp_id_o    (barrier_id),
-      .rsp_status_o(barrier_status)
+      .accept_i     (barrier_accept),
+      .inval_i      (barrier_inval),
+      .client_i     (barrier_req_client),
+      .id_i         (barrier_req_id),
+      .empty_i      (quiescent),
+      .room_i       (wb_room),
+      .step_valid_o (flush_issue),
+      .step_set_o   (flush_set),
+      .step_taken_i (flush_take),
+      .step_done_i  (flush_step),
+      .step_again_i (flush_again),
+      .step_wait_i  (flush_wait),
+      .wb_release_i (wb_release),
+      .wb_error_i   (wb_error),
+      .wb_idle_i    (wb_idle),
+      .flush_loss_i (flush_loss),
+      .pipe_busy_i  (s3_valid || s4_valid || s5_valid),
+      .wb_stall_i   (wb_stall),
+      .idle_o       (barrier_idle),
+      .busy_o       (barrier_busy),
+      .inval_all_o  (inval_all),
+      .flush_start_o(flush_start),
+      .rsp_o        (barrier_rsp),
+      .rsp_client_o (barrier_client),
+      .rsp_id_o     (barrier_id),
+      .rsp_status_o (barrier_status)
   );
 
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hit_q  <= 1'b0;
       miss_q <= 1'b0;
@@ -659,7 +676,6 @@ module thb_dcache
   `THB_ASSERT(fill_announced, fill_rsp_valid_i |-> wake_q)
   `THB_ASSERT(ready_onehot, $onehot0(req_ready_o))
   `THB_ASSERT(rsp_onehot, $onehot0(rsp_valid_o))
-  `THB_ASSERT(gated_clock_on_for_response, (rsp_valid_o != '0) |-> clk_en)
   `THB_ASSERT(redirty_during_flush, wb_redirty |-> !barrier_idle && !mshr_active)
 `ifndef SYNTHESIS
   // One response per request
