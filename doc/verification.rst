@@ -57,7 +57,7 @@ initial value is already low, and the flops behind it then hold random values
 in the first cycle.
 
 At ``-O0``, ``gc_dr4`` took 8.6 minutes of processor time, and the whole
-list of ``make test`` was not timed at ``-O1``. Coverage runs the lookup path's 26 tests (``TOP_LOOKUP_TESTS``) and
+list of ``make test`` was not timed at ``-O1``. Coverage runs the lookup path's 27 tests (``TOP_LOOKUP_TESTS``) and
 ``write_basic``, ``write_outgrow``, ``write_heap_full``, ``write_mem_errors``,
 ``write_straddle``, ``format_refuse``, ``drive_full``, ``ckpt_basic``,
 ``ckpt_flush_error``, ``recover_none``, ``scrub_basic``, ``cache_wr_refuse``
@@ -136,7 +136,9 @@ plan.
      - block form, straddle with offset sum m and m - 1, compressed cm0,
        page-mapped runs, runs at nonzero slots, NULL runs, missing descriptors,
        descriptors spanning lines, ppa entries straddling lines, the 6,044-byte
-       worst case, run-length maps, corrupt descriptors, ECC and AXI errors, tag
+       worst case, run-length maps, each of the four maps plain and at every
+       run-length width (forced where the encoder would choose another),
+       corrupt descriptors, ECC and AXI errors, tag
        reuse, range errors, backpressure, reset, random mixes, throughput on hits
        and on misses
    * - heap allocator

@@ -77,6 +77,7 @@ int test_span_lines(const Args& args);
 int test_ppa_straddle(const Args& args);
 int test_worst_case(const Args& args);
 int test_rle_maps(const Args& args);
+int test_rle_widths(const Args& args);
 int test_dr2_neighbours(const Args& args);
 int test_corrupt(const Args& args);
 int test_mem_errors(const Args& args);

@@ -52,6 +52,7 @@ const Test kTests[] = {
     {"ppa_straddle", test_ppa_straddle},
     {"worst_case", test_worst_case},
     {"rle_maps", test_rle_maps},
+    {"rle_widths", test_rle_widths},
     {"dr2_neighbours", test_dr2_neighbours},
     {"corrupt", test_corrupt},
     {"mem_errors", test_mem_errors},

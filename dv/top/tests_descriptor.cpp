@@ -1,6 +1,7 @@
 // Top-level tests of descriptor shapes
 #include <map>
 #include <set>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -391,6 +392,46 @@ int test_rle_maps(const Args& args) {
     for (const auto& [lbn, record] : population.records()) {
       push_all(env, lbn, lbn >= 810 ? 4 : 8);
     }
+  });
+}
+
+// Each of am, cm0, sm and cm1 stored plain and at every run-length width. The
+// encoder picks one width per map, so the others are forced here, which a
+// lookup must decode all the same.
+int test_rle_widths(const Args& args) {
+  return run_test("rle_widths", options_for(args.seed), args, [&](Env& env) {
+    ref::Population population;
+    ref::Rng rng(args.seed + 20);
+    ref::Flash flash(0x3c00, rng.next());
+    ref::SizeModel sizes(rng.next(), 0.9);
+
+    for (unsigned width = 0; width <= 7; ++width) {
+      const uint32_t lbn = 820 + width;
+      bool placed = false;
+      for (unsigned attempt = 0; attempt < 20 && !placed; ++attempt) {
+        ref::Built built = ref::build_overwritten(lbn, flash, sizes, ref::striped_positions(rng, 4),
+                                                  width, false);
+        built.options.width.fill(static_cast<int>(width));
+        std::vector<uint32_t> words;
+        try {
+          words = ref::encode(built.state, built.options);
+        } catch (const std::runtime_error&) {
+          continue;
+        }
+        const ref::Parsed parsed = ref::parse_descriptor(ref::vector_reader(words));
+        placed = true;
+        for (unsigned map = 0; map < ref::kNumMaps; ++map) {
+          placed = placed && parsed.stored[map] && parsed.width[map] == width;
+        }
+        if (placed) population.add(lbn, built.flat, built.state, built.options, "forced width");
+      }
+      env.check(placed, "no LB with every map at width " + std::to_string(width));
+    }
+
+    place_population(env, population);
+    bring_up(env);
+    moderate_traffic(env);
+    for (const auto& [lbn, record] : population.records()) push_all(env, lbn, 2);
   });
 }
 

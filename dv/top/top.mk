@@ -47,7 +47,7 @@ TOP_TESTS := gc_race gc_dr9 gc_dr4 gc_dr8 gc_soak gc_r2 gc_dr1 power_mix seq_fil
   write_heap_full write_mem_errors write_outgrow write_straddle write_runs256 write_plain_cm0 \
   write_basic perf_miss perf_rle_page perf_hit power_low perf_rle random_mix reset backpressure \
   span_lines tag_reuse enable spec_examples block_form straddle compressed_cm0 page_runs \
-  nonzero_slot null_missing ppa_straddle worst_case rle_maps dr2_neighbours corrupt mem_errors \
+  nonzero_slot null_missing ppa_straddle worst_case rle_maps rle_widths dr2_neighbours corrupt mem_errors \
   ecc_errors tag_in_use lpn_range release_errors
 TOP_TESTS := ckpt_random_reset ckpt_case1 ckpt_dr6 ckpt_dr5 $(TOP_TESTS) ckpt_reset_during \
   ckpt_after ckpt_basic ckpt_flush_error recover_none
@@ -110,7 +110,7 @@ test-top: build-top $(TOP_DIR)/ref_selftest $(TOP_DIR)/write_ref_selftest
 # The lookup path's tests alone, which the lookup engine's mutant rows run
 TOP_LOOKUP_TESTS := random_mix reset backpressure span_lines tag_reuse enable spec_examples \
   block_form straddle compressed_cm0 page_runs nonzero_slot null_missing ppa_straddle worst_case \
-  rle_maps dr2_neighbours corrupt mem_errors ecc_errors tag_in_use lpn_range release_errors \
+  rle_maps rle_widths dr2_neighbours corrupt mem_errors ecc_errors tag_in_use lpn_range release_errors \
   perf_hit perf_miss perf_rle
 
 .PHONY: build-top-lookup test-top-lookup
