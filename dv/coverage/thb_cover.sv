@@ -158,11 +158,11 @@ module thb_lookup_step_cover
     input logic                            header_known,
     input logic              [NumMaps-1:0] stored,
     input thb_map_hdr_word_t               map_hdr,
-    input logic                            block_answer,
+    input logic                            block_part,
     input logic              [ CountW-1:0] offset_sum,
-    input logic                            page_answer,
     input logic              [  SlotW-1:0] run_slot,
-    input logic                            ppa_two_lines
+    input logic                            ppa_two_lines,
+    input logic                            answer_ok
 );
 
   thb_map_hdr_t am;
@@ -174,6 +174,34 @@ module thb_lookup_step_cover
   assign cm0 = map_hdr.cm0;
   assign sm  = map_hdr.sm;
   assign cm1 = map_hdr.cm1;
+
+  // Stage 2 operands, carried to stage 4 where the step decides to answer.
+  // The step's stages advance on every cycle, so a fixed delay of two lines
+  // them up.
+  logic [1:0]             block_part_q;
+  logic [1:0][CountW-1:0] offset_sum_q;
+  logic [1:0][ SlotW-1:0] run_slot_q;
+  logic [1:0]             ppa_two_lines_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_part_q    <= '0;
+      offset_sum_q    <= '0;
+      run_slot_q      <= '0;
+      ppa_two_lines_q <= '0;
+    end else begin
+      block_part_q    <= {block_part_q[0], block_part};
+      offset_sum_q    <= {offset_sum_q[0], offset_sum};
+      run_slot_q      <= {run_slot_q[0], run_slot};
+      ppa_two_lines_q <= {ppa_two_lines_q[0], ppa_two_lines};
+    end
+  end
+
+  logic block_answer;
+  logic page_answer;
+
+  assign block_answer = answer_ok && block_part_q[1];
+  assign page_answer  = answer_ok && !block_part_q[1];
 
   // am
   `THB_COVER(am_absent, header_known && !stored[MapAm])
@@ -220,47 +248,49 @@ module thb_lookup_step_cover
   `THB_COVER(cm1_rl7, header_known && stored[MapCm1] && cm1.width == 3'd7)
 
   // LB straddling two PBs
-  `THB_COVER(offset_sum_m, block_answer && offset_sum == CountW'(LusPerLb))
-  `THB_COVER(offset_sum_m_minus_1, block_answer && offset_sum == CountW'(LusPerLb - 1))
+  `THB_COVER(offset_sum_m, block_answer && offset_sum_q[1] == CountW'(LusPerLb))
+  `THB_COVER(offset_sum_m_minus_1, block_answer && offset_sum_q[1] == CountW'(LusPerLb - 1))
 
   // Page-mapped runs starting in a PU after other LUs, and ppa entries across lines
-  `THB_COVER(run_at_slot1, page_answer && run_slot == 3'd1)
-  `THB_COVER(run_at_slot2, page_answer && run_slot == 3'd2)
-  `THB_COVER(run_at_slot3, page_answer && run_slot == 3'd3)
-  `THB_COVER(run_at_slot4, page_answer && run_slot == 3'd4)
-  `THB_COVER(run_at_slot5, page_answer && run_slot == 3'd5)
-  `THB_COVER(run_at_slot6, page_answer && run_slot == 3'd6)
-  `THB_COVER(run_at_slot7, page_answer && run_slot == 3'd7)
-  `THB_COVER(ppa_entry_two_lines, page_answer && ppa_two_lines)
+  `THB_COVER(run_at_slot1, page_answer && run_slot_q[1] == 3'd1)
+  `THB_COVER(run_at_slot2, page_answer && run_slot_q[1] == 3'd2)
+  `THB_COVER(run_at_slot3, page_answer && run_slot_q[1] == 3'd3)
+  `THB_COVER(run_at_slot4, page_answer && run_slot_q[1] == 3'd4)
+  `THB_COVER(run_at_slot5, page_answer && run_slot_q[1] == 3'd5)
+  `THB_COVER(run_at_slot6, page_answer && run_slot_q[1] == 3'd6)
+  `THB_COVER(run_at_slot7, page_answer && run_slot_q[1] == 3'd7)
+  `THB_COVER(ppa_entry_two_lines, page_answer && ppa_two_lines_q[1])
 
 endmodule
 
+// Maps are read in the Map A and Map B steps. A step answers in its last
+// stage, so the answer points are taken from the step's own result there.
 bind thb_lookup_step thb_lookup_step_cover u_cover (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .header_known (stage_valid_q[1] && (c1.phase inside {PhMapA, PhMapB, PhFinal})),
+    .header_known (stage_valid_q[1] && (c1.phase inside {PhMapA, PhMapB})),
     .stored       ({c1.flag_cm && c1.flag_am, c1.flag_sm, c1.flag_cm, c1.flag_am}),
     .map_hdr      (c1.map_hdr),
-    .block_answer (stage_valid_q[2] && (c2.phase == PhFinal) && s2_block_part_q &&
-                   (final_status == RspOk)),
+    .block_part   (s2_block_part_q),
     .offset_sum   (s2_offset_sum_q),
-    .page_answer  (stage_valid_q[2] && (c2.phase == PhFinal) && !s2_block_part_q &&
-                   (final_status == RspOk)),
     .run_slot     (c2.ppa.entry.slot),
-    .ppa_two_lines(c2.ppa.num_lines == 2)
+    .ppa_two_lines(c2.ppa.num_lines == 2),
+    .answer_ok    (stage_valid_q[4] && (wb_o.state == CtxReply) && (wb_o.status == RspOk))
 );
 
 // Update engine's map sizer: runs of exactly 256 positions and the plain form
 // chosen because it is smaller than every run-length width
-module thb_update_size_cover (
-    input logic               clk_i,
-    input logic               rst_ni,
-    input logic               scan,
-    input logic               first_chunk,
-    input logic               last_chunk,
-    input logic [    127:0]   bits,
-    input logic               decide,
-    input logic [6:0][5:0]    words
+module thb_update_size_cover #(
+    parameter int unsigned Chunk = 256
+) (
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  scan,
+    input logic                  first_chunk,
+    input logic                  last_chunk,
+    input logic [Chunk-1:0]      bits,
+    input logic                  decide,
+    input logic [      6:0][5:0] words
 );
 
   int unsigned run_q;
@@ -280,7 +310,7 @@ module thb_update_size_cover (
         logic previous;
         length   = first_chunk ? 0 : run_q;
         previous = first_chunk ? !bits[0] : bit_q;
-        for (int i = 0; i < 128; i++) begin
+        for (int i = 0; i < Chunk; i++) begin
           if (bits[i] != previous && length != 0) begin
             if (length == 256) run_256_q <= 1'b1;
             length = 0;
@@ -308,7 +338,9 @@ module thb_update_size_cover (
 
 endmodule
 
-bind thb_update_size thb_update_size_cover u_cover (
+bind thb_update_size thb_update_size_cover #(
+    .Chunk(Chunk)
+) u_cover (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .scan       (state_q == SizeScan),
