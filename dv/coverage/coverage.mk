@@ -15,6 +15,12 @@ COV_SIM := verilator --coverage-line --coverage-user -Wno-fatal -Wno-MODDUP $(CO
 # would override these.
 COV_TOP_OPT := -MAKEFLAGS 'OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 
+# The recovery bench's test program becomes one coroutine of about 40 MB of
+# C++ once instrumented, which no split can cut. At the default -Os the
+# compiler spent 31 minutes on it (22 of processor time) without finishing,
+# and at -O0 it takes 75 s, so that bench builds at -O0 throughout.
+COV_OPT_recover := -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+
 # The top-level bench starts from zeros here. Verilator gives a flop no
 # negedge on a synchronized reset whose random initial value is already 0, so
 # such a flop keeps its random value until the first clock edge, and the top's
@@ -39,7 +45,7 @@ coverage: coverage-report
 $(addprefix coverage-build-,$(COV_BENCHES)): coverage-build-%:
 	@mkdir -p $(COV_DIR)
 	@$(NICE) $(MAKE) --no-print-directory build-$* BUILD=$(COV_DIR) JOBS=2 \
-	  SIM_CC="$(COV_SIM) -f $(COV_POINTS)" > $(COV_DIR)/build-$*.log 2>&1 \
+	  SIM_CC="$(COV_SIM) $(COV_OPT_$*) -f $(COV_POINTS)" > $(COV_DIR)/build-$*.log 2>&1 \
 	  || { tail -30 $(COV_DIR)/build-$*.log; echo "FAIL coverage build $*"; exit 1; }
 
 # The common cells' benches are plain SystemVerilog with Verilator's own main
