@@ -52,17 +52,18 @@ my %hits;
 for (lines_of("$dir/points.txt")) {
   if (/^(\S+)\s+(\d+)$/) { $hits{$1} = $2; } else { push @faults, "unparsed in points.txt: $_"; }
 }
+# A label may stand on the line before its cover property
 for my $source (glob('dv/coverage/*.sv')) {
   open(my $in, '<', $source) or die "$source: $!\n";
+  my $text = do { local $/; <$in> };
+  close $in;
   my $module = '';
-  while (<$in>) {
-    $module = $1 if /^\s*module\s+(\w+)/;
-    next unless /^\s*(\w+)\s*:\s*cover\s+property/ || /^\s*`THB_COVER\((\w+),/;
-    my $point = "$module.$1";
+  while ($text =~ /^\s*module\s+(\w+)|^\s*(\w+)\s*:\s*cover\s+property|^\s*`THB_COVER\((\w+),/mg) {
+    if (defined $1) { $module = $1; next; }
+    my $point = "$module." . ($2 // $3);
     if (!exists $hits{$point}) { push @faults, "cover point $point not reported"; }
     elsif ($hits{$point} == 0) { push @faults, "cover point $point never hit"; }
   }
-  close $in;
 }
 
 if (@faults) {
