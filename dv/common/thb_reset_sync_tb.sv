@@ -182,6 +182,12 @@ module thb_reset_sync_tb;
         7: begin
           test_en_i = 1'b1;
           clk_run   = 1'b0;
+
+          // Let the clock finish its high phase first. Verilator dropped a pin
+          // change that fell on the clock's last falling edge, and rst_no then
+          // kept its old value.
+          wait (!clk_i);
+          #1;
           repeat (4) begin
             #($urandom_range(2, 3 * Period));
             rst_ni = !rst_ni;

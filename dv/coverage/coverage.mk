@@ -72,7 +72,7 @@ coverage-build-top:
 # COV_TOP_RUNS=all takes every run of make test.
 COV_TOP_SUBSET := $(TOP_LOOKUP_TESTS) write_basic write_outgrow write_heap_full write_mem_errors \
   write_straddle format_refuse drive_full ckpt_basic ckpt_flush_error recover_none scrub_basic \
-  cache_wr_refuse gc_r2
+  cache_wr_refuse gc_r2 ckpt_reset_during
 COV_TOP_RUNS ?= $(addsuffix :1,$(COV_TOP_SUBSET))
 ifeq ($(COV_TOP_RUNS),all)
 override COV_TOP_RUNS := $(foreach test,$(TOP_TESTS),$(foreach seed,$(TOP_SEEDS),$(test):$(seed))) \
