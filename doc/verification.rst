@@ -60,8 +60,9 @@ At ``-O0``, ``gc_dr4`` took 8.6 minutes of processor time, and the whole
 list of ``make test`` was not timed at ``-O1``. Coverage runs the lookup path's 27 tests (``TOP_LOOKUP_TESTS``) and
 ``write_basic``, ``write_outgrow``, ``write_heap_full``, ``write_mem_errors``,
 ``write_straddle``, ``format_refuse``, ``drive_full``, ``ckpt_basic``,
-``ckpt_flush_error``, ``recover_none``, ``scrub_basic``, ``cache_wr_refuse``
-and ``gc_r2``, all on seed 1. These reach the lookup engine and the top, which
+``ckpt_flush_error``, ``recover_none``, ``scrub_basic``, ``cache_wr_refuse``,
+``gc_r2`` and ``ckpt_reset_during`` (the one that resets the block in a
+checkpoint), all on seed 1. These reach the lookup engine and the top, which
 have no bench of their own, and every other unit counts its own bench together
 with them. The target's thresholds hold for this subset, so if a unit stays
 below 90% the subset has to grow. ``make coverage COV_TOP_RUNS=all`` takes
@@ -364,7 +365,9 @@ or interrupt gets a point of its own in ``thb_fe_cover`` or ``thb_regs_cover``.
      - ``rst_ni`` asserted while a checkpoint runs
      - ``thb_top``
    * - ``status_ok`` to ``status_err_full``
-     - a response with each of the nine statuses
+     - a response with each of the eight statuses that are sent. The reserved
+       ``RspErrWrite`` has an assertion in place of a point, which fails any
+       run that answers with it
      - ``thb_fe``
    * - ``irq_req_err`` to ``irq_wb_stall``
      - each of the 17 bits of ``IRQ_STATUS`` set

@@ -19,9 +19,11 @@ module thb_fe_cover
   `THB_COVER(status_err_desc, rsp_fire && status == RspErrDesc)
   `THB_COVER(status_err_mem, rsp_fire && status == RspErrMem)
   `THB_COVER(status_err_heap, rsp_fire && status == RspErrHeap)
-  `THB_COVER(status_err_write, rsp_fire && status == RspErrWrite)
   `THB_COVER(status_err_full, rsp_fire && status == RspErrFull)
   // New statuses go here, one point each
+
+  // RspErrWrite is reserved, so a response with it fails the run
+  `THB_ASSERT(status_err_write_never_sent, !(rsp_fire && status == RspErrWrite))
 
 endmodule
 
