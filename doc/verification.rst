@@ -34,9 +34,11 @@ when a unit or the whole is below 90% of its lines or of its branches, when a
 cover point of ``dv/coverage`` is never hit, when a run fails that is not on a
 known list, when a shipped file has no points, or when a report is missing or
 has a line it cannot read. The lines left out of the figures are listed, each
-with its reason, in ``dv/coverage/exclusions.txt``. The target is not part of
-the CI test command yet, because it fails on this build (the README's known
-issues say where).
+with its reason, in ``dv/coverage/exclusions.txt``. A whole file is left out
+where Verilator gives it no points of its own, and single lines are matched by
+their text, so that they stay excluded when the lines around them move. The
+target is not yet part of the CI test command (the README's known issues say
+why).
 
 The instrumented model of the whole block is large, so its build is set up
 for a parallel compile. Verilator cuts the generated code into files of about
@@ -51,7 +53,12 @@ so ``-O1`` costs little. It pays back in the runs, which are three to five
 times faster than at ``-O0`` (``ckpt_basic`` 19 s of processor time against
 97 s, ``scrub_basic`` 22 s against 117 s, ``random_mix`` 2.9 s against
 8.4 s). A file of initial code (2.2 MB) takes 11 s at ``-O0`` and more than
-4.5 minutes at ``-O1``. This bench starts from zeros rather than random
+4.5 minutes at ``-O1``. The recovery bench is the exception among the unit
+benches. Its test program becomes a single coroutine of about 40 MB of C++,
+which no split can cut, and the compiler spent 31 minutes on that file at the
+default ``-Os`` (22 of processor time) without finishing. The bench therefore
+builds at ``-O0``, where the file takes 75 s and the rest 19 s, and its 36
+runs take 68 s of processor time in all. The top-level bench starts from zeros rather than random
 values, because Verilator gives no edge on a synchronized reset whose random
 initial value is already low, and the flops behind it then hold random values
 in the first cycle.
@@ -66,10 +73,70 @@ checkpoint), all on seed 1. These reach the lookup engine and the top, which
 have no bench of their own, and every other unit counts its own bench together
 with them. The target's thresholds hold for this subset, so if a unit stays
 below 90% the subset has to grow. ``make coverage COV_TOP_RUNS=all`` takes
-every run of ``make test`` instead. At ``-O1`` the subset took 8.6 minutes
-of processor time in all, most of it in ``cache_wr_refuse`` (156 s),
-``gc_r2`` (73 s), ``drive_full`` (60 s) and ``write_heap_full`` (35 s), and
-each lookup test took 1 to 6 s.
+every run of ``make test`` instead.
+
+On three jobs the whole of ``make coverage`` took 11 minutes of wall-clock
+time (33 minutes of processor time) with 380 runs passing, and 32 minutes on
+an earlier run while the machine carried a load of about 17 on eight cores,
+of which the top-level build took 14.7. The 40 top-level runs take 4.4
+minutes of processor time (the longest 80 s) and the unit-bench runs 6.4.
+The figures below come from the 11-minute run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - blocks
+     - 246 of 259, 95.0%
+     - 301 of 306, 98.4%
+   * - cache
+     - 151 of 152, 99.3%
+     - 299 of 300, 99.7%
+   * - ckpt
+     - 392 of 398, 98.5%
+     - 652 of 662, 98.5%
+   * - common
+     - 42 of 42, 100%
+     - 52 of 52, 100%
+   * - fe
+     - 86 of 86, 100%
+     - 183 of 184, 99.5%
+   * - flash
+     - 18 of 18, 100%
+     - 26 of 26, 100%
+   * - gc
+     - 135 of 135, 100%
+     - 179 of 180, 99.4%
+   * - heap
+     - 89 of 92, 96.7%
+     - 180 of 182, 98.9%
+   * - lookup
+     - 142 of 142, 100%
+     - 275 of 278, 98.9%
+   * - packer
+     - 152 of 152, 100%
+     - 293 of 294, 99.7%
+   * - regs
+     - 50 of 50, 100%
+     - 58 of 58, 100%
+   * - scrub
+     - 92 of 95, 96.8%
+     - 166 of 166, 100%
+   * - top
+     - 11 of 11, 100%
+     - 16 of 16, 100%
+   * - update
+     - 243 of 247, 98.4%
+     - 468 of 490, 95.5%
+   * - whole block
+     - 1,849 of 1,879, 98.4%
+     - 3,148 of 3,194, 98.6%
+
+Verilator counts a line point per block of statements, so the counts are
+far below the number of source lines.
 
 Environment models
 ------------------
