@@ -246,6 +246,7 @@ module thb_ckpt_tb;
   int ck_done_count = 0;
   int ck_fail_count = 0;
   int ck_started = 0;
+  int drop_ends = 0;  // ends with no checkpoint behind them
   int last_duration = 0;
   int last_event_cycle = -1;
   int flush_only_count = 0;
@@ -619,6 +620,13 @@ module thb_ckpt_tb;
   thb_cfg_t cfg_q = '0;
   int cfg_change_cycle = 0;
 
+  // Requests owed an end. Every request from GC, the command, format or
+  // recovery is owed one, taken or not, and so is a timer token the unit
+  // takes. Any end at the same edge or later pays it.
+  bit end_owed = 1'b0;
+  bit log_known = 1'b0;
+  thb_cfg_t cfg_prev = '0;
+
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
     if (cycle > MaxCycles) begin
@@ -665,6 +673,8 @@ module thb_ckpt_tb;
       model_exponent = 10;
       last_fail_cycle = -1;
       reset_recent = 1'b1;
+      end_owed = 1'b0;
+      log_known = 1'b0;
     end else begin
       en_cycles += int'(clk_en);
       if (!busy && !flush_busy && !ck_active) begin
@@ -1097,15 +1107,28 @@ module thb_ckpt_tb;
       end
 
       // Events
+      if (gc_req || cmd_ckpt || format_done || recover_done ||
+          (timer && cfg_prev.ckpt_on && cfg_prev.enable && log_known)) begin
+        end_owed = 1'b1;
+      end
+      if (format_done || recover_load) begin
+        log_known = 1'b1;
+      end
+      cfg_prev = cfg;
       if ((events.ckpt_done || events.ckpt_fail) && !ended) begin
         fail("checkpoint event without end_o");
       end
       if (ended && !events.ckpt_done && !events.ckpt_fail) begin
-        if (!ck_active) begin
-          fail("end_o without a checkpoint");
-        end else begin
+        if (ck_active) begin
           close_skip();
+        end else if (end_owed) begin
+          drop_ends++;
+        end else begin
+          fail("end_o with no checkpoint and no request");
         end
+      end
+      if (ended) begin
+        end_owed = 1'b0;
       end
       if (events.bad_block) begin
         anchor_bad_events++;
@@ -1350,6 +1373,9 @@ module thb_ckpt_tb;
       fail("unit did not become idle");
     end
     run(3);
+    if (end_owed) begin
+      fail("a request was left without an end");
+    end
   endtask
 
   task automatic expect_counts(string name, int done_count, int fail_count);
@@ -1362,6 +1388,18 @@ module thb_ckpt_tb;
            done_count,
            fail_count
            ));
+    end
+  endtask
+
+  // A request the unit does not serve ends a few cycles later, with end_o
+  // alone: no checkpoint starts and no event is raised
+  task automatic expect_drop(string what, int ends_before, int started_before, bit ends = 1'b1);
+    run(4);
+    if (drop_ends != ends_before + int'(ends)) begin
+      fail($sformatf("%s: %0d ends, expected %0d", what, drop_ends - ends_before, int'(ends)));
+    end
+    if (ck_started != started_before) begin
+      fail($sformatf("%s: a checkpoint started", what));
     end
   endtask
 
@@ -1469,10 +1507,14 @@ module thb_ckpt_tb;
     rst_ni = 1'b1;
     run(2);
     if (test == "unknown") begin
-      // Requests before format or recovery are dropped
+      // Requests before format or recovery are dropped, and the command's and
+      // GC's end at once
       pulse(cmd_ckpt);
+      expect_drop("command before the log is known", 0, 0);
       pulse(timer);
+      expect_drop("timer before the log is known", 1, 0, 1'b0);
       pulse(gc_req);
+      expect_drop("GC before the log is known", 1, 0);
       run(300);
       if (ck_started != 0) begin
         fail("checkpoint ran before the newest record was known");
@@ -1969,12 +2011,13 @@ module thb_ckpt_tb;
         pulse(cmd_ckpt);
         wait_idle();
         cfg.enable = 1'b0;
+        run(2);
         for (int i = 0; i < 3; i++) begin
           pulse(timer);
           run(1000);
         end
-        if (ck_started != 1 || pending) begin
-          fail("a timer request taken while offline");
+        if (ck_started != 1 || pending || drop_ends != 0) begin
+          fail("a timer request taken or ended while offline");
         end
         pulse(gc_req);
         wait_end(committed);
@@ -1994,6 +2037,9 @@ module thb_ckpt_tb;
         pulse(cmd_ckpt);
         wait_end(committed);
         cache_err_percent = 0;
+        while (busy) begin
+          run(1);
+        end
         pulse(timer);
         run(20);
         if (!u_dut.pending_q) begin
@@ -2001,6 +2047,7 @@ module thb_ckpt_tb;
         end
         started = ck_started;
         cfg.enable = 1'b0;
+        expect_drop("timer request in a retry delay when the block went offline", 0, started);
         run((1 << 10) + 200);
         if (ck_started != started) begin
           fail("a timer request ran after the block went offline");
@@ -2031,6 +2078,67 @@ module thb_ckpt_tb;
         end
         wait_idle();
         expect_counts("offline", 5, 2);
+      end
+      "drop": begin
+        // Pending requests that are dropped end with end_o alone: GC's in a
+        // retry delay when checkpoints are turned off, and one taken during a
+        // release, whose end waits for the release
+        bit committed;
+        int ends;
+        int started;
+        configure();
+        cache_err_percent = 100;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        cache_err_percent = 0;
+        while (busy) begin
+          run(1);
+        end
+        pulse(gc_req);
+        run(20);
+        if (!u_dut.pending_q || drop_ends != 0) begin
+          fail("GC's request not waiting out the retry delay");
+        end
+        started = ck_started;
+        set_on(1'b0);
+        expect_drop("GC's request in a retry delay with checkpoints turned off", 0, started);
+        set_on(1'b1);
+        run((1 << 10) + 200);
+        if (ck_started != started || drop_ends != 1) begin
+          fail("the dropped request was served or ended again");
+        end
+        pulse(cmd_ckpt);
+        wait_idle();
+        expect_counts("drop in a retry delay", 1, 1);
+
+        // During a release
+        erase_min = 600;
+        erase_max = 800;
+        pulse(cmd_ckpt);
+        wait_end(committed);
+        if (!busy) begin
+          fail("no release after the commit");
+        end
+        pulse(gc_req);
+        run(2);
+        started = ck_started;
+        ends = drop_ends;
+        set_on(1'b0);
+        run(4);
+        while (busy) begin
+          if (ended) begin
+            fail("a drop ended before the release did");
+          end
+          run(1);
+        end
+        expect_drop("GC's request dropped during a release", ends, started);
+        erase_min = 50;
+        erase_max = 400;
+        set_on(1'b1);
+        run(2);
+        pulse(cmd_ckpt);
+        wait_idle();
+        expect_counts("drop during a release", 3, 1);
       end
       "flush": begin
         // Flush command: one flush-all, no hold, no event, errors ignored;
@@ -2130,10 +2238,18 @@ module thb_ckpt_tb;
         configure(1'b0);
         model_floor = '0;
         pulse(cmd_ckpt);
+        expect_drop("command with checkpoints off", 0, 0);
         pulse(timer);
+        expect_drop("timer with checkpoints off", 1, 0, 1'b0);
         pulse(gc_req);
+        expect_drop("GC with checkpoints off", 1, 0);
         pulse(format_done);
+        expect_drop("format with checkpoints off", 2, 0);
         pulse(recover_done);
+        expect_drop("recovery with checkpoints off", 3, 0);
+        pulse(gc_req);
+        pulse(cmd_ckpt);
+        expect_drop("command right behind GC", 4, 0);
         run(500);
         if (ck_started != 0 || erase_floor != '1 || pb_need != '0) begin
           fail("checkpoint ran with CKPT_ON 0");

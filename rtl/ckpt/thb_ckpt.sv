@@ -173,6 +173,14 @@ module thb_ckpt
   logic                                             start_ckpt;
   logic                                             absorb;
 
+  // Dropped requests
+  logic                                             refused;
+  logic                                             pending_drop;
+  logic                                             drop;
+  logic                                             drop_fire;
+  logic                                             drop_wait_q;
+  logic                                             drop_end_q;
+
   // Retry delay
   logic                                             retry_wait_q;
   logic                                             retry_armed_q;
@@ -342,6 +350,28 @@ module thb_ckpt
   assign start_ckpt = state_q == StIdle && pending_q && !offline_drop && !flush_pending_q &&
       !other_busy_i && ckpt_on && !fail_q && !skip_q && (!retry_wait_q || delay_over_q);
   assign absorb = start_ckpt || state_q == StQuiet;
+
+  // A request that is not served still ends with end_o, without an event, so
+  // a requester waiting for a checkpoint (GC on a barred victim) never waits
+  // for good. Any end_o in the same cycle or later covers it. The drop's own
+  // pulse waits while a checkpoint runs or starts, whose end covers it, and
+  // fires only from idle, where no done, fail or skip can follow in the next
+  // cycle, so two ends never touch. Timer tokens refused on arrival have
+  // nobody waiting and end nothing.
+  assign refused = (gc_req_i || cmd_ckpt_i || format_done_i || recover_done_i) && !other_request;
+  assign pending_drop = pending_q && !pending_d && !absorb;
+  assign drop = drop_wait_q || refused || pending_drop;
+  assign drop_fire = drop && !busy_o && !end_o && !start_ckpt;
+
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_wait_q <= 1'b0;
+      drop_end_q  <= 1'b0;
+    end else begin
+      drop_wait_q <= drop && !end_o && !drop_fire;
+      drop_end_q  <= drop_fire;
+    end
+  end
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -553,7 +583,7 @@ module thb_ckpt
   assign hold_o = busy_o && state_q != StRelease;
   assign release_o = state_q == StRelease;
   assign spill_req_o = spill_q;
-  assign end_o = done_q || fail_q || skip_q;
+  assign end_o = done_q || fail_q || skip_q || drop_end_q;
 
   // ---------------------------------------------------------------------------
   // Clock gate
@@ -564,7 +594,8 @@ module thb_ckpt
   // it are sampled through reset.
   assign work = !started_q || ckpt_request || cmd_flush_i || format_done_i || recover_load_i ||
       recover_image_valid_i || done_q || fail_q || skip_q || spill_q || anchor_bad ||
-      (pending_q && (!ckpt_on || offline_drop)) || start_flush || start_ckpt || cache_accept ||
+      (pending_q && (!ckpt_on || offline_drop)) || refused || (drop_wait_q && !busy_o) ||
+      drop_end_q || start_flush || start_ckpt || cache_accept ||
       cache_done ||
       (state_q == StQuiet && quiet) || (state_q == StSpill && spill_done_i) ||
       state_q inside {StCheck, StSize, StRound, StSum, StTotal, StPlan} || grant_step ||
@@ -583,7 +614,8 @@ module thb_ckpt
   end
 
   assign wake = ckpt_request || cmd_flush_i || format_done_i || recover_load_i ||
-      recover_image_valid_i || (pending_q && (!ckpt_on || offline_drop)) || start_flush ||
+      recover_image_valid_i || (pending_q && (!ckpt_on || offline_drop)) || refused ||
+      (drop_wait_q && !busy_o) || start_flush ||
       start_ckpt || cache_accept || cache_done || (state_q == StQuiet && quiet) ||
       (state_q == StSpill && spill_done_i) || grant_wake || pb_gnt_valid_i || cmd_accept ||
       cpl_take || (blk_op_valid_o && blk_op_ready_i);
@@ -1219,6 +1251,7 @@ module thb_ckpt
   `THB_ASSERT(load_when_idle, format_done_i || recover_load_i || recover_image_valid_i |-> !busy_o)
   `THB_ASSERT(log_alone, log_issue |-> tag_busy_q == '0 && !stop_q)
   `THB_ASSERT_PAST(end_once, end_o |=> !end_o)
+  `THB_ASSERT(drop_alone, drop_end_q |-> !done_q && !fail_q && !skip_q)
   `THB_ASSERT(periodic_is_pending, periodic_q |-> pending_q)
   `THB_ASSERT(unit1_after_unit0, image_load && unit_pos_q != '0 |-> !unit0_wait_q)
   `THB_ASSERT(spill_in_hold, spill_req_o |-> hold_o)
@@ -1231,6 +1264,8 @@ module thb_ckpt
   `THB_COVER(no_free_pb, state_q == StGrant && grant_ready && free_count_i == '0)
   `THB_COVER(retry_waits, state_q == StIdle && pending_q && retry_wait_q && !delay_over_q)
   `THB_COVER(request_pending, pending_q && busy_o)
+  `THB_COVER(pending_dropped, pending_drop)
+  `THB_COVER(drop_during_checkpoint, drop && busy_o)
   `THB_COVER(empty_region, region_next && region_units_q[region_q+1'b1] == '0)
 
 endmodule
