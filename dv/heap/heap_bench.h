@@ -25,6 +25,7 @@ constexpr unsigned kTopClass = 9;
 constexpr uint32_t kChunkGranules = 512;
 constexpr uint64_t kMaxChunks = uint64_t{1} << 23;
 constexpr unsigned kStateMagic = 0x48454150;
+constexpr unsigned kStateMagicBump = 0x48454142;  // lists given up
 constexpr unsigned kStateWordBump = 10;
 constexpr unsigned kStateWordMagic = 15;
 

@@ -20,6 +20,12 @@ uint64_t g_seed = 0;
 
 uint64_t seed_or(uint64_t own) { return g_seed ? g_seed : own; }
 
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof(text), "0x%llx", static_cast<unsigned long long>(value));
+  return text;
+}
+
 Bench::Options busy_options(uint64_t seed, uint64_t heap_size) {
   Bench::Options options;
   options.seed = seed;
@@ -524,6 +530,90 @@ int test_per_lb_leak() {
   return bench.finish();
 }
 
+// A refill whose buddy-line read keeps failing. The heap of two chunks is
+// allocated as four 4 KiB halves and one of them, A, is freed onto its list,
+// so a 4 KiB request can only be served by a refill of A. Three
+// failed reads in a row are retried and A is handed out with the lists kept.
+// A read that always fails gives the lists up after four refills, and the
+// request is answered exhausted instead of waiting.
+int test_refill_err() {
+  constexpr unsigned kLimit = 4;  // RefillErrLimit
+  constexpr unsigned kClass = kTopClass - 1;
+  Bench::Options options = busy_options(seed_or(1), 3 * 8192ull);
+  Bench bench("heap_refill_err", options, g_argc, g_argv);
+  try {
+    bool answered = false;
+    bool granted = false;
+    uint32_t offset = 0;
+    bench.on_alloc = [&](uint32_t block, unsigned, bool ok) {
+      answered = true;
+      granted = ok;
+      offset = block;
+    };
+    auto allocate = [&](unsigned cls) {
+      answered = false;
+      bench.alloc(cls);
+      if (!bench.run_until([&answered] { return answered; }, 20000)) {
+        bench.fail("an allocation of class " + std::to_string(cls) + " was not answered");
+        throw BenchAbort{};
+      }
+      bench.drain();
+      return granted ? offset : 0;
+    };
+
+    for (const int failures : {static_cast<int>(kLimit) - 1, -1}) {
+      const bool lasting = failures < 0;
+      bench.init();
+      std::vector<uint32_t> halves;
+      for (unsigned index = 0; index < 4; ++index) halves.push_back(allocate(kClass));
+      bench.check(std::count(halves.begin(), halves.end(), 0u) == 0, "the four halves of the heap were not all granted");
+      const uint32_t a = halves[bench.random() % halves.size()];
+      const uint64_t chunk = a / kChunkGranules;
+      bench.free_block(a, kClass);
+      bench.drain();
+      checkpoint(bench);
+
+      // A reload leaves the sequencer without a buddy line and the cache
+      // empty, so the refill must read chunk 1's line from DRAM
+      bench.reset(3, true);
+      bench.dram().inject_error(options.meta_base + chunk * 64, AxiDram::kSlvErr, AxiDram::kRead, failures);
+      bench.check_exhaustion = !lasting;
+      const uint64_t errors_before = bench.mem_err_events;
+      const uint64_t exhausted_before = bench.exhausted_events;
+      const uint32_t got = allocate(kClass);
+      const uint64_t errors = bench.mem_err_events - errors_before;
+      bench.dram().clear_injected_errors();
+      if (!lasting) {
+        bench.check(got == a, "the refill after " + std::to_string(failures) + " failed reads gave " + hex(got) +
+                                  ", not the listed block " + hex(a));
+        bench.check(errors == kLimit - 1, std::to_string(errors) + " mem_err pulses for " +
+                                              std::to_string(failures) + " failed reads");
+        checkpoint(bench);
+      } else {
+        bench.check(got == 0 && bench.exhausted_events == exhausted_before + 1,
+                    "a refill that always fails was not answered exhausted");
+        bench.check(errors == kLimit, std::to_string(errors) + " failed refills before the lists were given up, want " +
+                                          std::to_string(kLimit));
+        bench.check(bench.spill(), "spill did not finish");
+        bench.flush_cache();
+        const uint32_t magic = bench.dram().read_word(options.meta_base + 4 * kStateWordMagic);
+        bench.check(magic == kStateMagicBump, "state line marker " + hex(magic) + " after the lists were given up");
+      }
+      std::printf("  %s: %llu failed refills, answer %s\n", lasting ? "lasting error" : "three errors",
+                  static_cast<unsigned long long>(errors), got != 0 ? "granted" : "exhausted");
+      free_all(bench);
+      bench.check_exhaustion = true;
+    }
+
+    // Init brings the lists back
+    bench.init();
+    bench.check(allocate(kTopClass) != 0 && allocate(kTopClass) != 0, "the heap did not serve after init");
+    checkpoint(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
 struct TestEntry {
   const char* name;
   int (*run)();
@@ -533,7 +623,7 @@ const TestEntry kTests[] = {
     {"random", test_random}, {"split", test_split},     {"exhaust", test_exhaust},
     {"init", test_init},     {"reset", test_reset},     {"spill", test_spill},
     {"mem_err", test_mem_err}, {"double_free", test_double_free}, {"perf", test_perf},
-    {"per_lb", test_per_lb}, {"per_lb_leak", test_per_lb_leak},
+    {"per_lb", test_per_lb}, {"per_lb_leak", test_per_lb_leak}, {"refill_err", test_refill_err},
 };
 
 }  // namespace

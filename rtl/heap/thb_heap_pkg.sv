@@ -23,6 +23,10 @@ package thb_heap_pkg;
   localparam int unsigned HeapChunkShift = GranuleOffW + ChunkGranuleW;  // 8 KiB
   localparam logic [BumpW-1:0] MaxChunks = BumpW'(1) << ChunkW;  // the 64 GiB limit
 
+  // Refills in a row whose buddy-line read failed before the lists are given up
+  localparam int unsigned RefillErrLimit = 4;
+  localparam int unsigned RefillErrW = $clog2(RefillErrLimit + 1);
+
   // State line (line 0 of the metadata region), one 32-bit word each
   localparam int unsigned StateWordBump = 10;
   localparam int unsigned StateWordMagic = 15;

@@ -103,6 +103,9 @@ module thb_heap_seq
   logic                                              broken_q;
   logic                                              broken_d;
   logic                                              write_err;
+  logic          [    RefillErrW-1:0]                refill_errs_q;
+  logic          [    RefillErrW-1:0]                refill_errs_d;
+  logic                                              refill_failed;
 
   // Per-class arrays padded to every class number, so a read never leaves them
   logic          [    ClassSlots-1:0][DirEntryW-1:0] head_slot;
@@ -240,6 +243,8 @@ module thb_heap_seq
       (state_q == SeqRefillToggle);
 
   assign issue = req_valid_o && req_ready_i;
+  assign refill_failed = (state_q == SeqRefillWait) && !link_wait_q && !meta_wait_q && !link_err_q &&
+      meta_err_q && !broken_q;
 
   always_comb begin
     state_d          = state_q;
@@ -258,6 +263,7 @@ module thb_heap_seq
     meta_line_d      = meta_line_q;
     spill_done_d     = 1'b0;
     broken_d         = broken_q || write_err;
+    refill_errs_d    = refill_errs_q;
     go               = 1'b0;
 
     req_valid_o      = 1'b0;
@@ -536,9 +542,21 @@ module thb_heap_seq
             // count as listed for their buddies, so every list is given up.
             broken_d = 1'b1;
             state_d  = SeqIdle;
-          end else if (meta_err_q || broken_q) begin
+          end else if (broken_q) begin
             state_d = SeqIdle;
+          end else if (refill_failed) begin
+            // The refill is tried again, and a line that keeps failing would
+            // hold the waiting request for good. After RefillErrLimit failures
+            // in a row the lists are given up, so the request is answered from
+            // splits, the bump region or exhausted.
+            state_d = SeqIdle;
+            if (refill_errs_q == RefillErrW'(RefillErrLimit - 1)) begin
+              broken_d = 1'b1;
+            end else begin
+              refill_errs_d = refill_errs_q + 1'b1;
+            end
           end else begin
+            refill_errs_d = '0;
             state_d = SeqRefillPush;
           end
         end
@@ -589,6 +607,10 @@ module thb_heap_seq
       head_d = '0;
     end
 
+    if (broken_d || clear_i) begin
+      refill_errs_d = '0;
+    end
+
     if (clear_i) begin
       state_d      = SeqIdle;
       head_d       = '0;
@@ -605,37 +627,39 @@ module thb_heap_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= SeqIdle;
-      head_q       <= '0;
-      bump_q       <= FirstChunk;
-      loaded_q     <= 1'b0;
-      offset_q     <= '0;
-      class_q      <= '0;
-      link_wait_q  <= 1'b0;
-      meta_wait_q  <= 1'b0;
-      link_err_q   <= 1'b0;
-      meta_err_q   <= 1'b0;
-      meta_valid_q <= 1'b0;
-      meta_chunk_q <= '0;
-      spill_done_q <= 1'b0;
-      mem_err_q    <= 1'b0;
-      broken_q     <= 1'b0;
+      state_q       <= SeqIdle;
+      head_q        <= '0;
+      bump_q        <= FirstChunk;
+      loaded_q      <= 1'b0;
+      offset_q      <= '0;
+      class_q       <= '0;
+      link_wait_q   <= 1'b0;
+      meta_wait_q   <= 1'b0;
+      link_err_q    <= 1'b0;
+      meta_err_q    <= 1'b0;
+      meta_valid_q  <= 1'b0;
+      meta_chunk_q  <= '0;
+      spill_done_q  <= 1'b0;
+      mem_err_q     <= 1'b0;
+      broken_q      <= 1'b0;
+      refill_errs_q <= '0;
     end else begin
-      state_q      <= state_d;
-      head_q       <= head_d;
-      bump_q       <= bump_d;
-      loaded_q     <= loaded_d;
-      offset_q     <= offset_d;
-      class_q      <= class_d;
-      link_wait_q  <= link_wait_d;
-      meta_wait_q  <= meta_wait_d;
-      link_err_q   <= link_err_d;
-      meta_err_q   <= meta_err_d;
-      meta_valid_q <= meta_valid_d;
-      meta_chunk_q <= meta_chunk_d;
-      spill_done_q <= spill_done_d;
-      mem_err_q    <= rsp_valid_i && !rsp_ok;
-      broken_q     <= broken_d && !clear_i;
+      state_q       <= state_d;
+      head_q        <= head_d;
+      bump_q        <= bump_d;
+      loaded_q      <= loaded_d;
+      offset_q      <= offset_d;
+      class_q       <= class_d;
+      link_wait_q   <= link_wait_d;
+      meta_wait_q   <= meta_wait_d;
+      link_err_q    <= link_err_d;
+      meta_err_q    <= meta_err_d;
+      meta_valid_q  <= meta_valid_d;
+      meta_chunk_q  <= meta_chunk_d;
+      spill_done_q  <= spill_done_d;
+      mem_err_q     <= rsp_valid_i && !rsp_ok;
+      broken_q      <= broken_d && !clear_i;
+      refill_errs_q <= refill_errs_d;
     end
   end
 
@@ -688,6 +712,8 @@ module thb_heap_seq
   `THB_ASSERT(BumpInOffsets, loaded_q && bump_avail |-> bump_q <= MaxChunks)
   `THB_ASSERT(BlocksAboveChunkZero, bg_push_o |-> bg_push_offset_o[DirEntryW-1:ChunkGranuleW] != '0)
   `THB_ASSERT(MetaOnlyBelowTop, state_q == SeqDecide |-> class_q < ClassW'(TopClass))
+  `THB_ASSERT(RefillErrsBounded, refill_errs_q < RefillErrW'(RefillErrLimit))
+  `THB_COVER(RefillGaveUp, refill_failed && refill_errs_q == RefillErrW'(RefillErrLimit - 1))
   for (genvar c = 0; c < NumSizeClasses; c++) begin : g_check
     `THB_ASSERT(ListHeadAligned, (head_q[c] & (class_granules(ClassW'(c)) - 1'b1)) == '0)
   end
