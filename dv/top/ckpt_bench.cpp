@@ -1126,6 +1126,8 @@ void CkptBench::check_release(uint64_t pb) {
 void CkptBench::check_erase(uint64_t pb) {
   const std::string what = "GC erase of PB " + std::to_string(pb);
   check(image_held_.count(pb) == 0, what + ", which holds checkpoint image units");
+  // With checkpoints off no floor bars an erase
+  if (!drive.ckpt_on) return;
   const FlashModel::Pb* block = flash.pb(pb);
   if (block == nullptr) return;
   const FlashModel::Unit* first = nullptr;

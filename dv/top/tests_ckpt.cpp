@@ -396,4 +396,104 @@ int test_ckpt_flush_error(const Args& args) {
   });
 }
 
+// GC waits for the checkpoint of a barred victim, whose first attempt failed,
+// so the request waits out the retry delay. Software then clears ENABLE,
+// turns checkpoints off and sets ENABLE again. The dropped request must end,
+// GC must find the victim no longer barred and erase it, and the host's
+// writes must be answered, with no CKPT_FAIL for the drop.
+int test_ckpt_off_gc_wait(const Args& args) {
+  Drive drive;
+  drive.lb_count = 4;
+  drive.pb_count = 10;
+  drive.reserve = 2;
+  return run_ckpt_test("ckpt_off_gc_wait", args, drive, [](CkptBench& bench) {
+    // Longer than the retry delay (2^10 steps of 257 cycles), so a wait past
+    // it cannot be the delay
+    constexpr uint64_t kEraseBound = 400000;
+    constexpr uint64_t kWriteBound = 3000000;
+    bench.format();
+    sequential_writes(bench, 0, 0, 1023, kPuBytes);
+    sequential_writes(bench, 0, 0, 1023, kPuBytes);
+    bench.settle();
+
+    // The first image program of the checkpoint GC asks for fails
+    bool armed = true;
+    uint64_t failed_at = 0;
+    uint64_t gc_erases = 0;
+    uint64_t ckpt_programs = 0;
+    bench.before_command = [&](const FlashCmd& cmd) {
+      if (armed && (cmd.id >> 6) == kClientCkpt && cmd.op == kFlashProgramDram &&
+          (cmd.pua >> 10) < bench.drive.pb_count) {
+        armed = false;
+        bench.flash.fail_program_at(cmd.pua);
+      }
+    };
+    bench.on_completion = [&](const FlashCmd& cmd, unsigned status, const uint32_t*) {
+      if ((cmd.id >> 6) == kClientCkpt && status == kFlashProgramFail) failed_at = bench.now();
+    };
+    bench.on_command = [&](const FlashCmd& cmd) {
+      if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase) ++gc_erases;
+      if ((cmd.id >> 6) == kClientCkpt && (cmd.op == kFlashProgram || cmd.op == kFlashProgramDram)) {
+        ++ckpt_programs;
+      }
+    };
+    const uint32_t fails_before = bench.read_reg(kRegCkptFails);
+    bench.set_gc_threshold(bench.drive.pb_count - 2);
+    if (!bench.run_until([&failed_at] { return failed_at != 0; }, 400000)) {
+      bench.fail("GC asked for no checkpoint, or its image program did not fail");
+      throw TestAbort{};
+    }
+    const uint64_t wait_start = bench.now();
+    while ((bench.read_reg(THB_REG_STATUS) & kStatusCkptBusy) && bench.now() - wait_start < 200000) {
+      bench.tick(16);
+    }
+    bench.tick(5000);
+    const uint32_t status = bench.read_reg(THB_REG_STATUS);
+    bench.check(bench.read_reg(kRegCkptFails) == fails_before + 1, "the armed checkpoint did not fail once");
+    bench.check((status & THB_STATUS_GC_BUSY_MASK) && !(status & kStatusCkptBusy) && gc_erases == 0,
+                "GC is not waiting on its barred victim during the retry delay (STATUS " + hex(status) + ", " +
+                    std::to_string(gc_erases) + " GC erases)");
+    bench.report("checkpoint failed in cycle " + std::to_string(failed_at) + ", GC waits in cycle " +
+                 std::to_string(bench.now()));
+
+    // Offline, checkpoints off, online again
+    bench.write_reg(THB_REG_IRQ_STATUS, kIrqCkptDone | kIrqCkptFail);
+    const uint64_t programs_before = ckpt_programs;
+    bench.enable(false);
+    bench.write_reg(kRegCkptOn, 0);
+    bench.drive.ckpt_on = false;
+    bench.enable(true);
+    const uint64_t online_at = bench.now();
+    if (!bench.run_until([&gc_erases] { return gc_erases != 0; }, kEraseBound)) {
+      bench.fail("GC still waits " + std::to_string(kEraseBound) + " cycles after checkpoints were turned off");
+      throw TestAbort{};
+    }
+    bench.report("first GC erase " + std::to_string(bench.now() - online_at) + " cycles after ENABLE was set again");
+
+    // Writes that need GC's space
+    const uint64_t writes_start = bench.now();
+    sequential_writes(bench, 1, 0, 1023, kPuBytes);
+    sequential_writes(bench, 0, 0, 1023, kPuBytes);
+    sequential_writes(bench, 1, 0, 1023, kPuBytes);
+    bench.drain(kWriteBound);
+    bench.report(std::to_string(3 * 1023) + " writes answered in " + std::to_string(bench.now() - writes_start) +
+                 " cycles, " + std::to_string(gc_erases) + " GC erases");
+    bench.check(bench.write_errors() == 0, "writes answered with an error");
+    bench.check(bench.writes_ok() + bench.write_errors() == bench.writes_accepted(),
+                std::to_string(bench.writes_accepted()) + " writes accepted, " +
+                    std::to_string(bench.writes_ok() + bench.write_errors()) + " answered");
+
+    // The drop is no checkpoint failure
+    const uint32_t irq = bench.read_reg(THB_REG_IRQ_STATUS);
+    bench.check(bench.read_reg(kRegCkptFails) == fails_before + 1, "CKPT_FAILS counted the dropped request");
+    bench.check((irq & (kIrqCkptDone | kIrqCkptFail)) == 0, "IRQ_STATUS " + hex(irq) + " after the drop");
+    bench.check(ckpt_programs == programs_before, "a checkpoint ran with checkpoints off");
+    bench.before_command = nullptr;
+    bench.on_completion = nullptr;
+    bench.on_command = nullptr;
+    bench.set_gc_threshold(0);
+    bench.check_invariants();
+  });
+}
+
 }  // namespace thb::top

@@ -15,6 +15,7 @@ int test_ckpt_dr6(const Args& args);
 int test_ckpt_random_reset(const Args& args);
 int test_recover_none(const Args& args);
 int test_ckpt_flush_error(const Args& args);
+int test_ckpt_off_gc_wait(const Args& args);
 
 }  // namespace thb::top
 

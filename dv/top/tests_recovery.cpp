@@ -1029,6 +1029,67 @@ int test_recover_heap_lists(const Args& args) {
   });
 }
 
+// Buddy lines that fail on every read. Recovery leaves the cache empty, so a
+// refill from a free list reads its chunk's buddy line from DRAM, where every
+// chunk's line now answers SLVERR. After four such refills in a row the heap
+// gives its lists up, and the writes waiting for a block are answered, from
+// the bump region or with RspErrHeap, instead of waiting for good.
+int test_heap_refill_err(const Args& args) {
+  Drive drive;
+  drive.lb_count = 8;
+  drive.pb_count = 12;
+  drive.heap_size = 0x40000;
+  return run_ckpt_test("heap_refill_err", args, drive, [](CkptBench& bench) {
+    constexpr uint64_t kWriteBound = 1000000;
+    bench.accept_write_errors = true;
+    bench.accept_lookup_errors = true;
+    bench.format();
+    wait_ckpt_idle(bench);
+
+    // Overwrites leave freed blocks on the lists in DRAM
+    random_source(bench, 8, 0.9, 0, 1500);
+    bench.drain();
+    bench.settle();
+    bench.checkpoint();
+    bench.power_cycle();
+    bench.recover();
+    bench.check_answered();
+
+    // Every chunk's buddy line fails, the state line (line 0) does not
+    const DriveConfig& config = bench.env.drive_config();
+    const uint64_t chunks = bench.env.regions().heap_size >> 13;
+    for (uint64_t chunk = 1; chunk < chunks; ++chunk) {
+      bench.env.dram().inject_error(config.heap_meta_base + 64 * chunk, AxiDram::kSlvErr, AxiDram::kRead);
+    }
+    const uint32_t mem_errors = bench.read_reg(THB_REG_MEM_ERR);
+    const uint32_t exhausted = bench.read_reg(THB_REG_HEAP_EXHAUSTED);
+    const uint64_t ok_before = bench.writes_ok();
+    const uint64_t errors_before = bench.write_errors();
+    const uint64_t start = bench.now();
+    random_source(bench, 8, 0.9, 0, 600);
+    bench.drain(kWriteBound);
+    const uint32_t failed_reads = bench.read_reg(THB_REG_MEM_ERR) - mem_errors;
+    bench.report("600 requests answered in " + std::to_string(bench.now() - start) + " cycles: " +
+                 std::to_string(bench.writes_ok() - ok_before) + " writes RspOk, " +
+                 std::to_string(bench.write_errors() - errors_before) + " with an error, MEM_ERR " +
+                 std::to_string(failed_reads) + ", HEAP_EXHAUSTED " +
+                 std::to_string(bench.read_reg(THB_REG_HEAP_EXHAUSTED) - exhausted));
+    bench.check(heap_lists_given_up(), "the heap kept its free lists: the case was not hit");
+    bench.check(failed_reads >= 4, "only " + std::to_string(failed_reads) + " failed DRAM reads");
+    bench.check(bench.writes_ok() + bench.write_errors() == bench.writes_accepted(),
+                std::to_string(bench.writes_accepted()) + " writes accepted, " +
+                    std::to_string(bench.writes_ok() + bench.write_errors()) + " answered");
+    bench.env.dram().clear_injected_errors();
+
+    // The drive goes on from the bump region, through a checkpoint
+    random_source(bench, 8, 0.9, 0, 300);
+    bench.drain();
+    bench.settle();
+    bench.checkpoint();
+    bench.check_invariants();
+  });
+}
+
 // Host writes and lookups, GC, scrub and periodic checkpoints at once, with
 // program and erase failures, DRAM read errors, backpressure on every port
 // and power losses at random points

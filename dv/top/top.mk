@@ -66,7 +66,7 @@ TOP_TESTS := w4_gc w4_scrub drive_full full_same_lpn full_edge w4_host cache_wr_
   gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
 TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_erase_fail \
   anchor_unc anchor_suspect anchor_space_rule anchor_lend $(TOP_TESTS)
-TOP_TESTS := soak_recover recover_heap_lists recover_w2_wrap ckpt_w1_erase ckpt_w1_program \
+TOP_TESTS := soak_recover recover_heap_lists heap_refill_err ckpt_off_gc_wait recover_w2_wrap ckpt_w1_erase ckpt_w1_program \
   ckpt_w1_flush recover_w5_record recover_w5_both recover_err_write recover_gc_heap \
   recover_gc_heap_sized recover_err_open recover_unc_count ckpt_w1_size $(TOP_TESTS) \
   recover_w3_gap recover_w3_unc \
