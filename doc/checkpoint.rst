@@ -97,8 +97,8 @@ Ports
    * - ``generation_o``
      - generation of the newest record, 0 when there is none
    * - ``end_o``
-     - one-cycle pulse when a checkpoint ends, committed or failed, to GC's
-       ``ckpt_done_i``
+     - one-cycle pulse when a checkpoint ends (committed, failed or skipped)
+       or a request is dropped, to GC's ``ckpt_done_i``
    * - ``cache_req_*``, ``cache_rsp_*``
      - cache client ``ClientCkpt``
    * - ``flash_cmd_*``, ``flash_cpl_*``
@@ -166,6 +166,38 @@ Every checkpoint ends with one ``end_o`` pulse, together with ``ckpt_done``
 when it committed or ``ckpt_fail`` when it failed. GC waits for ``end_o``, not
 for a commit, so a failed checkpoint never leaves it waiting. GC then checks
 its victim again, and if the victim is still barred it asks again at once.
+
+Dropped requests
+~~~~~~~~~~~~~~~~
+
+A request that the unit will not serve ends with ``end_o`` as well, so a
+requester never waits for a checkpoint that is not coming. The unit drops a
+pending request when ``CKPT_ON`` becomes 0, and one that only the timer set
+when ``ENABLE`` falls. It refuses a request from GC, the command, format or
+recovery that arrives while checkpoints are off, and one from GC or the
+command that arrives before format or recovery (see `Format and recovery`_).
+A refused ``timer_i`` token has nobody waiting, so it ends nothing.
+
+The drop's ``end_o`` comes alone, without ``ckpt_done`` or ``ckpt_fail``, and
+starts no retry delay. No checkpoint ran and nothing failed on the flash, and
+software that turned checkpoints off or took the block offline already knows
+why nothing follows, so ``CKPT_FAIL`` and ``CKPT_FAILS`` keep counting only
+attempted checkpoints. GC cannot tell a drop from a failure and does not need
+to: it checks its victim again either way.
+
+Any ``end_o`` in the cycle of a drop or later covers it. The drop's own pulse
+is sent only while the unit is idle or running a lone flush, and not in the
+cycle a checkpoint starts, so it never falls next to the ``end_o`` of a
+checkpoint. A drop while a checkpoint runs is covered by that checkpoint's
+end. A drop during the release that follows an end waits for the release and
+pulses when ``busy_o`` falls.
+
+For example, GC waits for the checkpoint of a barred victim and its request
+waits out a retry delay. Software clears ``ENABLE`` and writes ``CKPT_ON`` 0.
+The unit sees ``CKPT_ON`` 0 a cycle later, drops the request and pulses
+``end_o`` in the next cycle. GC checks the victim again, finds every floor all
+ones and collects it. The unit test ``drop`` and the top-level test
+``ckpt_off_gc_wait`` build this case.
 
 A checkpoint that only the timer or GC asked for is skipped when nothing was
 programmed since the newest commit. At the quiet point the unit compares the
@@ -561,14 +593,15 @@ loads one or a checkpoint commits.
 After a reset the unit does not know which anchor holds the newest record, and
 a checkpoint taken then could erase it. Command, timer and GC requests are
 therefore dropped after a reset until ``format_done_i`` or ``recover_load_i``
-has arrived (test ``unknown``).
+has arrived, the command's and GC's with ``end_o`` (test ``unknown``).
 
 Checkpoints off
 ~~~~~~~~~~~~~~~
 
 With ``CKPT_ON`` 0, ``erase_floor_o`` reads all ones one cycle later,
 ``pb_need_o`` is 0, and every checkpoint request is dropped without an event
-or ``hold_o``. A request that was pending is dropped too. ``format_done_i``
+or ``hold_o``. A request that was pending is dropped too. Each drop ends with
+``end_o`` as in `Dropped requests`_. ``format_done_i``
 and ``recover_load_i`` still update the stored state, and ``cmd_flush_i``
 still runs a flush.
 

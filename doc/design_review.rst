@@ -626,10 +626,16 @@ column names the test or run that covers it, or says that it is not covered yet.
        barred victim, then writes ``CKPT_ON`` 0. The checkpoint unit drops the
        pending request without ``end_o``, and GC waits for good.
      - major
-     - none in this build: a dropped request should end with ``end_o`` (and
-       ``ckpt_fail``), and GC should look at ``CKPT_ON`` in the wait. Stated in
-       the README's known issues.
-     - not covered
+     - every request the checkpoint unit drops ends with ``end_o``, also one
+       refused on arrival, which GC sends when ``CKPT_ON`` falls between its
+       bar check and its request. The end comes without ``ckpt_fail``,
+       because no checkpoint ran. GC checks its victim again and, with
+       ``CKPT_ON`` 0, finds every floor all ones (:doc:`checkpoint`,
+       "Dropped requests").
+     - ``make test-ckpt`` (drop: GC's request in a retry delay and one during
+       a release; off and unknown: every refused source, one end each);
+       ``make test-top`` (ckpt_off_gc_wait: that sequence, GC erases its
+       victim and the host's writes are answered)
    * - F6f
      - The never-exhausted heap size was first stated as broken only by a
        give-up of the lists. With ``LB_COUNT`` 4 and 72 KiB, four 16-byte
@@ -680,6 +686,20 @@ column names the test or run that covers it, or says that it is not covered yet.
      - the bound is tested at the heap's own port (per_lb, per_lb_leak); the
        top-level test stays as the replay case at the documented size
      - ``make test-heap`` (per_lb, per_lb_leak)
+   * - F6k
+     - A refill whose buddy-line read failed was dropped and tried again. With
+       a DRAM error that repeats on that line, the refill of a waiting
+       request retried for good, and the update engine and the host's writes
+       behind it waited with it.
+     - major
+     - after four refills in a row whose buddy-line read failed
+       (``RefillErrLimit``) the heap gives its lists up as for other list
+       errors, and the request is answered from a split, the bump region or
+       exhausted
+     - ``make test-heap`` (refill_err: three failures retried with the lists
+       kept, a lasting one answered exhausted after four); ``make test-top``
+       (heap_refill_err: every buddy line failing after a recovery, the
+       writes answered)
    * - W6
      - The fixed checkpoint areas were erased at every second checkpoint,
        262,800 times a year at one a minute, and wore out within days. Then

@@ -299,7 +299,8 @@ twice, at the cost of leaking blocks:
    * - buddy line read of a spill, or link read of a buddy
      - the spilled block is leaked, nothing is written
    * - buddy line read of a refill
-     - the refill is dropped and tried again later
+     - the refill is dropped and tried again, and after ``RefillErrLimit``
+       (4) such refills in a row the lists are given up (below)
    * - link read of a refill
      - the lists are given up (below)
    * - any write
@@ -318,6 +319,16 @@ the bump region in the same way, so recovery's replay finds blocks for the
 writes answered since that checkpoint. The blocks below the bump pointer that
 were free are lost until an init. Allocations fail sooner, but nothing is
 handed out twice. Only an init brings the lists back.
+
+A failed buddy-line read of a refill costs nothing on its own, but a line that
+fails on every read would make the refill of a waiting request retry for
+good. The sequencer therefore counts refills from a list whose buddy-line read
+failed, and gives the lists up at the fourth in a row. A refill that gets its
+line starts the count again, and other operations leave it alone. For example,
+a request whose class list starts in a chunk with a bad buddy line sees four
+failed reads (four ``mem_err`` pulses) and is then answered from a split, the
+bump region or exhausted, while three failed reads and a good fourth hand out
+the listed block with the lists kept (test ``refill_err``).
 
 Timing
 ------

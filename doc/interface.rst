@@ -845,6 +845,11 @@ Errors
    * - heap exhausted
      - ``RspErrHeap`` for every write of the group, mapping kept,
        ``HEAP_EXHAUSTED`` counter, ``HEAP_ERR``
+   * - DRAM error in the heap's free lists: a failed list write or link read,
+       or four refills in a row whose buddy-line read failed
+     - ``MEM_ERR`` for each failed access. The heap gives its lists up until
+       the next format and allocates from its head caches and the bump
+       region, so groups find it exhausted sooner (:doc:`heap`, "Errors")
    * - program failure
      - PB marked bad (``BAD_BLOCKS``, ``FLASH_ERR``), the PU's LUs programmed
        again in the stream's spare or a replacement PB from the reserve, no
@@ -870,6 +875,13 @@ Errors
        failed is marked bad, ``BAD_BLOCKS``), and the next checkpoint
        waits out the retry delay of :doc:`checkpoint`. GC waiting on a barred
        victim asks again
+   * - checkpoint request dropped: ``CKPT_ON`` written 0 while one waits, a
+       periodic one when ``ENABLE`` falls, or a request while checkpoints
+       are off
+     - no event. ``CKPT_FAIL`` is not raised and ``CKPT_FAILS`` does not count
+       it, because no checkpoint ran. The request still ends
+       (:doc:`checkpoint`, "Dropped requests"), so GC waiting on a barred
+       victim checks it again, and with ``CKPT_ON`` 0 no victim is barred
    * - program failure in an anchor PB
      - the unit is stepped over, no event; the checkpoint goes on
        (:doc:`checkpoint`, "Record log")

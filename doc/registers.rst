@@ -435,6 +435,14 @@ Software waits for the busy bit to clear, or for the interrupt of the command
 ``RECOVER_FAIL``), before it writes the next command. A flush has no interrupt
 of its own, so software polls ``FLUSH_BUSY``.
 
+``CKPT_DONE`` and ``CKPT_FAIL`` (and the counters ``CKPTS`` and
+``CKPT_FAILS``) report checkpoints that ran. A checkpoint request that the
+checkpoint unit drops raises neither, for example a ``CHECKPOINT`` command
+with ``CKPT_ON`` 0, or a request still waiting when software writes
+``CKPT_ON`` 0 (:doc:`checkpoint`, "Dropped requests"). ``CKPT_BUSY`` reads 0
+again right after such a command, so software that may have turned
+checkpoints off polls ``CKPT_BUSY`` instead of waiting for the interrupt.
+
 Timers
 ------
 
