@@ -2082,7 +2082,8 @@ module thb_ckpt_tb;
       "drop": begin
         // Pending requests that are dropped end with end_o alone: GC's in a
         // retry delay when checkpoints are turned off, and one taken during a
-        // release, whose end waits for the release
+        // release, whose end waits for the release. One dropped while a
+        // checkpoint runs ends with that checkpoint.
         bit committed;
         int ends;
         int started;
@@ -2139,6 +2140,28 @@ module thb_ckpt_tb;
         pulse(cmd_ckpt);
         wait_idle();
         expect_counts("drop during a release", 3, 1);
+
+        // A periodic request taken during the spill and dropped when the block
+        // goes offline is covered by the running checkpoint's end
+        pulse(cmd_ckpt);
+        while (!spill_req) begin
+          run(1);
+        end
+        pulse(timer);
+        run(2);
+        if (!u_dut.pending_q || !hold) begin
+          fail("no periodic request pending during the checkpoint");
+        end
+        started = ck_started;
+        ends = drop_ends;
+        cfg.enable = 1'b0;
+        wait_end(committed);
+        wait_idle();
+        if (drop_ends != ends || ck_started != started) begin
+          fail("a drop during a checkpoint ended on its own or was served");
+        end
+        cfg.enable = 1'b1;
+        expect_counts("drop during a checkpoint", 4, 1);
       end
       "flush": begin
         // Flush command: one flush-all, no hold, no event, errors ignored;
