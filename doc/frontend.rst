@@ -368,7 +368,7 @@ Errors
      - ``RspErrTag`` with that tag, tag state unchanged, ``fe_err_rsp``
    * - LBN (LPN bits 39:10) at or above ``cfg_i.lb_count``
      - ``RspErrRange``, tag in use until released, ``fe_err_rsp``
-   * - write while ``drive_full_i`` is high
+   * - write taken in the cycle after ``drive_full_i`` was high
      - ``RspErrFull``, tag in use until released, ``fe_err_rsp``
    * - release of a tag not in the done state
      - dropped, ``bad_release``
@@ -376,6 +376,9 @@ Errors
      - dropped, ``bad_size``
 
 A tag error is checked first, then the range, then the drive-full state.
+``drive_full_i`` passes through a flop before the check, so a write sees the
+value of the cycle before its transfer, which is the value ``STATUS.DRIVE_FULL``
+shows in that cycle.
 
 Events
 ------

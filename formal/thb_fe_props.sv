@@ -208,6 +208,7 @@ module thb_fe_props
   // Configuration of the previous cycle
   logic lb_count_seen_q;
   logic [LbnW-1:0] lb_count_q;
+  logic drive_full_q;
 
   // ---------------------------------------------------------------------------
   // Views
@@ -342,7 +343,7 @@ module thb_fe_props
           markers_ahead_d[req_tag][w] = marker_q[w] && lbn_of(lpn_q[w]) == req_lbn;
         end
       end
-      if (xlt_req_i.op == XltWrite && req_in_range && !drive_full_i) begin
+      if (xlt_req_i.op == XltWrite && req_in_range && !drive_full_q) begin
         write_d[req_tag]  = 1'b1;
         marker_d[req_tag] = 1'b1;
         for (int unsigned w = 0; w < HostIds; w++) begin
@@ -491,6 +492,7 @@ module thb_fe_props
       held_lbn_q      <= '0;
       lb_count_seen_q <= 1'b0;
       lb_count_q      <= '0;
+      drive_full_q    <= 1'b0;
       released_q      <= '0;
       fence_q         <= '0;
     end else begin
@@ -523,6 +525,7 @@ module thb_fe_props
       held_lbn_q      <= held_lbn_d;
       lb_count_seen_q <= 1'b1;
       lb_count_q      <= cfg_i.lb_count;
+      drive_full_q    <= drive_full_i;
       released_q      <= '0;
       if (rel_ok) released_q[rel_tag] <= 1'b1;
       fence_q         <= fence_tags_o;

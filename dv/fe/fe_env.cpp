@@ -167,6 +167,7 @@ void Env::Tick() {
   top_->clk_i = 1;
   ctx_->timeInc(1);
   top_->eval();
+  drive_full_held_ = !in_reset_ && drive_full_;
   if (ctx_->gotError()) {
     Fail("concurrent assertion failed (message above)");
     fatal_ = true;
@@ -200,6 +201,7 @@ void Env::Reset(int cycles) {
   ReadOutputs();
   CheckResetOutputs("at reset assertion");
   ClearModel();
+  drive_full_held_ = false;
   ++cov_.resets;
 
   for (int i = 0; i < cycles && !fatal_; ++i) Tick();
@@ -1202,7 +1204,7 @@ void Env::OnRequest() {
     ++cov_.err_range;
     return;
   }
-  if (write && drive_full_) {
+  if (write && drive_full_held_) {
     rec.state = TagState::kRspPending;
     rec.expect = {kRspErrFull, 0, 0};
     ++cov_.err_full;

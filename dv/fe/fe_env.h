@@ -387,6 +387,7 @@ class Env {
   uint64_t reset_end_cycle_ = 0;
   bool enable_ = true;
   bool drive_full_ = false;
+  bool drive_full_held_ = false;  // the front end's registered copy
   bool enable_prev_ = true;
   int errors_ = 0;
   bool fatal_ = false;

@@ -457,8 +457,9 @@ int TestBackground(const Args& a) {
 // Drive full
 // ---------------------------------------------------------------------------
 
-// Writes taken while drive_full_i is high are answered RspErrFull; lookups,
-// tag and range errors are not affected, and writes go on once it falls
+// Writes taken in the cycle after drive_full_i was high are answered
+// RspErrFull; lookups, tag and range errors are not affected, and writes go
+// on once it falls
 int TestFull(const Args& a) {
   Knobs k = QuietKnobs();
   k.auto_release = false;
@@ -468,6 +469,7 @@ int TestFull(const Args& a) {
   const uint32_t count = env.knobs.lb_count;
 
   env.SetDriveFull(true);
+  env.Run(1);
   uint64_t t0 = env.cycle();
   env.PushRequest(kWrite, 1, MakeLpn(0, 1));
   env.PushRequest(kLookup, 2, MakeLpn(0, 1));
@@ -485,6 +487,7 @@ int TestFull(const Args& a) {
   for (int tag = 1; tag <= 3; ++tag) env.PushRelease(tag);
   env.Run(20);
   env.SetDriveFull(false);
+  env.Run(1);
   t0 = env.cycle();
   env.PushRequest(kWrite, 1, MakeLpn(0, 2));
   WaitFor(env, Ev::kRspFire, 1, t0, 3000);

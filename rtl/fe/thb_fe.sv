@@ -108,6 +108,7 @@ module thb_fe
   logic                                            out_of_reset_q;
   logic                                            enable_q;
   logic              [         LbnW-1:0]           lb_count_q;
+  logic                                            drive_full_q;
   logic                                            req_room_q;
   logic                                            req_room_d;
   logic                                            req_accept;
@@ -225,7 +226,8 @@ module thb_fe
   // is registered because it only changes while the unit is offline. The
   // enable is registered so that no host ready depends on a port between
   // units, and since it resets low the host channels also wait out the first
-  // cycle after reset.
+  // cycle after reset. The drive-full state is registered too, so a write sees
+  // the state of the cycle before its transfer, as STATUS.DRIVE_FULL showed it.
   assign req_accept = xlt_req_valid_i && xlt_req_ready_o;
   assign req_room_d = (32'(arrival_level) + 32'(arrival_push) + 32'(req_accept) < ArrivalDepth) &&
                       (32'(err_level) + 32'(err_push) + 32'(req_accept) < ErrDepth);
@@ -236,6 +238,7 @@ module thb_fe
       enable_q       <= 1'b0;
       req_room_q     <= 1'b0;
       lb_count_q     <= '0;
+      drive_full_q   <= 1'b0;
       events_q       <= '0;
       excl_gnt_q     <= 1'b0;
       clk_en_q       <= 1'b0;
@@ -244,6 +247,7 @@ module thb_fe
       enable_q       <= cfg_i.enable;
       req_room_q     <= req_room_d;
       lb_count_q     <= cfg_i.lb_count;
+      drive_full_q   <= drive_full_i;
       events_q       <= events_d;
       excl_gnt_q     <= excl_gnt_d;
       clk_en_q       <= clk_en;
@@ -258,7 +262,7 @@ module thb_fe
   assign csz_ready_o = csz_in_ready && enable_q;
 
   assign req_in.in_range = (xlt_req_i.lpn[LpnW-1:PosW] < lb_count_q);
-  assign req_in.full = drive_full_i && (xlt_req_i.op == XltWrite);
+  assign req_in.full = drive_full_q && (xlt_req_i.op == XltWrite);
   assign req_in.req = xlt_req_i;
 
   thb_skid #(
