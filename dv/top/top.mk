@@ -34,10 +34,6 @@ TOP_KNOWN += recover_gc_heap:1
 # On seeds 1 to 3 the update engine's enable is high on 14.1% to 15.6% of
 # cycles and the cache's on 13.0% to 14.1%.
 TOP_KNOWN += power_steady:1
-# full_edge: a write taken in the cycle in which STATUS.DRIVE_FULL sets or
-# clears sees the new value, where doc/interface.rst says it sees the value of
-# the cycle before; one or two writes at the edges on each of seeds 1 to 3.
-TOP_KNOWN += full_edge:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
