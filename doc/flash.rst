@@ -189,6 +189,8 @@ Ports
      - block-table source ``BlkSrcFormat``
    * - ``blk_idle_i``
      - ``idle_o`` of the block table
+   * - ``free_count_i``
+     - ``free_count_o`` of the block table, read once it is idle
    * - ``flash_cmd_*``, ``flash_cpl_*``
      - flash client ``FlashClientCkpt``
    * - ``cache_req_*``, ``cache_rsp_*``
@@ -217,6 +219,11 @@ A configuration that breaks the rule of :doc:`interface` ("Free space"),
 when checkpoints are off), or ``PB_COUNT`` above ``2^30 - 4`` with checkpoints
 on, is refused at the start: format touches nothing and
 pulses ``cfg_refused_o`` together with ``format_done`` one cycle later.
+The rule is checked once more against the good PBs when the block table is
+idle after the last operation, with ``free_count_i`` (the block table's free
+pool, which then holds every PB entered with ``BlkFormat``) in place of
+``PB_COUNT``. A format that fails this check still sends its flush, and
+then pulses ``cfg_refused_o`` with ``format_done``.
 
 The directory holds 16 entries per 64-byte line and takes
 ``ceil(LB_COUNT / 16)`` lines from ``DIR_BASE``. Every whole line gets a

@@ -291,6 +291,17 @@ A refused format erases nothing, changes no DRAM, ends at once
 (``FORMAT_BUSY`` falls, ``FORMAT_DONE`` is raised) and sets
 ``STATUS.CFG_ERR`` with its interrupt, as :doc:`registers` describes.
 
+The same rule holds for the good PBs. Format enters every PB whose erase
+fails as bad, so once the erases are done it counts the PBs in the free pool
+and checks them against the rule in place of ``PB_COUNT``. A format that
+ends with too few good PBs has erased the drive and cleared the directory,
+but it ends with ``STATUS.CFG_ERR`` and its interrupt together with
+``FORMAT_DONE``, and no first checkpoint follows. Software must not enable
+the block then. For example, with ``RESERVE`` 2, checkpoints off and
+``PB_COUNT`` 6, one PB whose erase fails leaves 5 good PBs where 6 are
+needed, so the format is refused. Anchor PBs do not count, because they
+never enter the pool.
+
 Victims and GC's claim
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -885,6 +896,10 @@ Errors
    * - format with ``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 4``
        (``RESERVE + 4 + 2 * I`` with checkpoints on)
      - refused, ``STATUS.CFG_ERR``, ``CFG_ERR`` and ``FORMAT_DONE``
+   * - format whose good PBs, after the PBs whose erase failed, fall below
+       the same rule
+     - the format completes, then ends refused with ``STATUS.CFG_ERR``,
+       ``CFG_ERR`` and ``FORMAT_DONE`` and no first checkpoint
    * - DRAM refuses write-backs until all eight write-back slots of the cache
        hold refused lines
      - ``STATUS.WB_STALL``, ``WB_STALL`` interrupt when it starts. A lookup

@@ -346,7 +346,9 @@ they are in the access phase. For example, ``LB_COUNT`` 4,096, ``HEAP_SIZE``
 ``CKPT_ON`` 0.
 
 ``STATUS.CFG_ERR`` is also set by ``cfg_refused_i``, which format pulses when
-it refuses a configuration. The pulse is registered first and taken like an
+it refuses a configuration, either at its start or at its end, when the good
+PBs left after failed erases fall below the rule above (see :doc:`interface`,
+"Free space"). ``FREE_PBS`` then shows the good PBs. The pulse is registered first and taken like an
 event (see Counters). It is cleared when a later ``CTRL`` write that sets
 ``ENABLE``, or a ``FORMAT`` or ``RECOVER`` command, is accepted. When the
 clear and a ``cfg_refused_i`` pulse meet, the pulse wins.

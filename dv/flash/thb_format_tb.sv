@@ -23,6 +23,7 @@ module thb_format_tb;
   logic blk_op_ready = 1'b0;
   thb_blk_op_t blk_op;
   logic blk_idle = 1'b0;
+  logic [PbnW-1:0] free_count = '0;
   logic flash_cmd_valid;
   logic flash_cmd_ready = 1'b0;
   thb_flash_cmd_t flash_cmd;
@@ -51,6 +52,7 @@ module thb_format_tb;
       .blk_op_ready_i   (blk_op_ready),
       .blk_op_o         (blk_op),
       .blk_idle_i       (blk_idle),
+      .free_count_i     (free_count),
       .flash_cmd_valid_o(flash_cmd_valid),
       .flash_cmd_ready_i(flash_cmd_ready),
       .flash_cmd_o      (flash_cmd),
@@ -77,6 +79,8 @@ module thb_format_tb;
   int unsigned erase_min = 50;
   int unsigned erase_max = 400;
   int unsigned erase_fail_percent = 5;
+  // PBs whose erase always fails
+  bit fail_pbn[int];
   int unsigned blk_ready_percent = 70;
   int unsigned blk_busy_max = 120;
 
@@ -101,10 +105,12 @@ module thb_format_tb;
   thb_flash_status_e outcome[int];
   bit flash_cpl_taken;
 
-  // Block table: operations seen per PB, the next PB due, and the cycle up to
-  // which the table stays busy with the operations it took
+  // Block table: operations seen per PB, the next PB due, the PBs in its free
+  // pool, and the cycle up to which the table stays busy with the operations
+  // it took
   int blk_ops[int];
   int blk_next_pbn = 0;
+  int pool_pbs = 0;
   int blk_busy_until = -1;
 
   // Events
@@ -205,6 +211,7 @@ module thb_format_tb;
     outcome.delete();
     blk_ops.delete();
     blk_next_pbn = 0;
+    pool_pbs = 0;
     blk_busy_until = -1;
     heap_inits = 0;
     heap_init_cycle = -1;
@@ -377,7 +384,8 @@ module thb_format_tb;
         erased[pbn] = 1;
         erase_pbn[tag] = pbn;
         erase_due[tag] = cycle + $urandom_range(erase_min, erase_max);
-        erase_status[tag] = $urandom_range(99) < erase_fail_percent ? FlashEraseFail : FlashOk;
+        erase_status[tag] = fail_pbn.exists(pbn) || $urandom_range(99) < erase_fail_percent ?
+            FlashEraseFail : FlashOk;
       end
       flash_cpl_taken = flash_cpl_valid && flash_cpl_ready;
       if (flash_cpl_taken && read_cpl) begin
@@ -414,6 +422,8 @@ module thb_format_tb;
           fail($sformatf("operation for PB %0d while PB %0d is due", pbn, blk_next_pbn));
         end
         blk_next_pbn   = pbn + 1;
+        // PB 0 starts a new pool
+        pool_pbs       = (pbn == 0 ? 0 : pool_pbs) + int'(blk_op.op == BlkFormat);
         blk_busy_until = cycle + 1 + $urandom_range(blk_busy_max);
         blk_ops[pbn]   = blk_ops.exists(pbn) ? blk_ops[pbn] + 1 : 1;
       end
@@ -476,6 +486,7 @@ module thb_format_tb;
       blk_idle = 1'($urandom());
     end else begin
       blk_idle = blk_busy_until < cycle;
+      free_count = PbnW'(pool_pbs);
       cache_req_ready = $urandom_range(99) < cache_ready_percent;
       flash_cmd_ready = $urandom_range(99) < flash_ready_percent;
       blk_op_ready = $urandom_range(99) < blk_ready_percent;
@@ -611,9 +622,6 @@ module thb_format_tb;
     if (busy) begin
       fail($sformatf("%s: busy after format_done", name));
     end
-    if (refusals != 0) begin
-      fail($sformatf("%s: format refused", name));
-    end
     if ((mem_errs != 0) != cache_errors || mem_errs > 1) begin
       fail($sformatf("%s: %0d mem_err pulses with cache errors %0b", name, mem_errs, cache_errors));
     end
@@ -653,6 +661,12 @@ module thb_format_tb;
            ));
     end
 
+    // Refused exactly when the good PBs fall below the configuration rule
+    if ((refusals != 0) != (good < needed_pbs())) begin
+      fail($sformatf("%s: %0d refusals with %0d good PBs, %0d needed", name, refusals, good,
+                     needed_pbs()));
+    end
+
     // Every anchor erased once before format_done, after the head search,
     // and the generation above every head record
     for (int pbn = int'(cfg.pb_count); pbn < area_end(); pbn++) begin
@@ -673,6 +687,10 @@ module thb_format_tb;
              done_cycle - start_cycle, $sformatf("enable %0.1f%%", busy_cycles == 0 ? 0.0 :
                                                  100.0 * en_cycles / busy_cycles));
   endtask
+
+  function automatic int needed_pbs();
+    return int'(cfg.reserve) + 4 + (cfg.ckpt_on ? 2 * int'(cfg.ckpt_pbs) : 0);
+  endfunction
 
   task automatic format_once(string name, int lb_count, int pb_count, int image_pbs = -1,
                              int reserve = 2, int anchors_style = 1);
@@ -822,9 +840,27 @@ module thb_format_tb;
         end
 
         // The smallest configurations that are taken
+        erase_fail_percent = 0;
         format_once("reserve 2, 6 PBs", 100, 6, 0, 2);
         format_once("reserve 6, 10 PBs", 100, 10, 0, 6);
         format_once("reserve 2, 8 PBs, I 1", 100, 8, 1, 2);
+
+        // Bad PBs found by the erases: refused at the end once the good PBs
+        // fall below the rule, after a complete format. A failed anchor erase
+        // does not count.
+        fail_pbn[3] = 1;
+        format_once("reserve 2, 6 PBs, PB 3 bad", 100, 6, 0, 2);
+        if (refusals != 1) fail("6 PBs with one bad not refused");
+        format_once("reserve 2, 7 PBs, PB 3 bad", 100, 7, 0, 2);
+        if (refusals != 0) fail("7 PBs with one bad refused");
+        fail_pbn.delete();
+        fail_pbn[8] = 1;
+        format_once("reserve 2, 8 PBs, I 1, anchor 0 bad", 100, 8, 1, 2);
+        if (refusals != 0) fail("a failed anchor erase counted as a bad PB");
+        fail_pbn.delete();
+        erase_fail_percent = 100;
+        format_once("reserve 2, 20 PBs, every erase failing", 100, 20, 0, 2);
+        if (refusals != 1) fail("a drive with no good PB not refused");
       end
       default: fail($sformatf("unknown test %s", test));
     endcase

@@ -556,9 +556,48 @@ int test_format_refuse(const Args& args) {
       bench.report(what + ": refused within " + std::to_string(took) + " cycles");
     }
 
-    // The smallest legal drive formats, clears CFG_ERR and takes writes
+    // The smallest legal drive with one PB whose erase fails: the format
+    // runs to its end, erasing every PB, and is then refused for its good
+    // PBs, with no checkpoint behind it
     bench.drive.reserve = kMinReserve;
     bench.drive.pb_count = kMinReserve + kMinAboveReserve;
+    bench.write_config();
+    bench.write_reg(THB_REG_IRQ_STATUS, THB_IRQ_ALL_MASK);
+    bench.flash.fail_erase_of(3);
+    {
+      const std::string what = "format of " + std::to_string(bench.drive.pb_count) +
+                               " PBs with PB 3 bad";
+      const uint64_t start = bench.now();
+      bench.write_reg(THB_REG_CMD, THB_CMD_FORMAT_MASK);
+      uint32_t status = bench.read_reg(THB_REG_STATUS);
+      while ((status & THB_STATUS_FORMAT_BUSY_MASK) != 0 && bench.now() - start < 100000) {
+        bench.tick(64);
+        status = bench.read_reg(THB_REG_STATUS);
+      }
+      bench.check((status & THB_STATUS_FORMAT_BUSY_MASK) == 0, what + ": FORMAT_BUSY never fell");
+      const uint64_t programs = bench.flash.stats().programs;
+      bench.tick(2000);
+      status = bench.read_reg(THB_REG_STATUS);
+      const uint32_t irq = bench.read_reg(THB_REG_IRQ_STATUS);
+      bench.check((status & kStatusCfgErr) != 0, what + ": STATUS.CFG_ERR not set");
+      bench.check((irq & THB_IRQ_FORMAT_DONE_MASK) != 0, what + ": no FORMAT_DONE interrupt");
+      bench.check((status & THB_STATUS_CKPT_BUSY_MASK) == 0 &&
+                      bench.flash.stats().programs == programs,
+                  what + ": a checkpoint followed the refused format");
+      const std::map<uint64_t, unsigned> erased = bench.flash.take_erase_log();
+      for (uint64_t pb = 0; pb < bench.drive.pb_count; ++pb) {
+        auto found = erased.find(pb);
+        bench.check(found != erased.end() && found->second == 1,
+                    what + ": PB " + std::to_string(pb) + " not erased once");
+      }
+      const uint32_t free_pbs = bench.read_reg(THB_REG_FREE_PBS);
+      bench.check(free_pbs == bench.drive.pb_count - 1,
+                  what + ": FREE_PBS " + std::to_string(free_pbs));
+      bench.report(what + ": refused after " + std::to_string(bench.now() - start) +
+                   " cycles with FREE_PBS " + std::to_string(free_pbs));
+    }
+
+    // The smallest legal drive formats, clears CFG_ERR and takes writes
     bench.format();
     bench.check((bench.read_reg(THB_REG_STATUS) & kStatusCfgErr) == 0,
                 "STATUS.CFG_ERR still set after a legal format");

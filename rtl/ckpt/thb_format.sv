@@ -7,7 +7,9 @@
 // to 64 erases in flight. Erases complete in any order, but the block table needs its BlkFormat
 // and BlkFormatBad operations in PB order, so we hold each result in a 64-entry
 // window indexed by the PBN's low bits and release them in order. Once the
-// block table reports idle, a flush-all puts the result in DRAM.
+// block table reports idle, its free pool holds exactly the good PBs, which
+// must still meet the configuration rule, and a flush-all puts the result in
+// DRAM.
 module thb_format
   import thb_pkg::*;
 (
@@ -25,10 +27,11 @@ module thb_format
     output logic heap_init_o,
 
     // Block table, source BlkSrcFormat
-    output logic        blk_op_valid_o,
-    input  logic        blk_op_ready_i,
-    output thb_blk_op_t blk_op_o,
-    input  logic        blk_idle_i,
+    output logic                   blk_op_valid_o,
+    input  logic                   blk_op_ready_i,
+    output thb_blk_op_t            blk_op_o,
+    input  logic                   blk_idle_i,
+    input  logic        [PbnW-1:0] free_count_i,
 
     // Flash command unit, client FlashClientCkpt
     output logic           flash_cmd_valid_o,
@@ -87,6 +90,7 @@ module thb_format
   logic                                start;
   logic                                refuse;
   logic                                cfg_bad;
+  logic                                pool_short;
   logic                                refused_q;
 
   // Configuration taken at start
@@ -176,6 +180,10 @@ module thb_format
       (cfg_q.ckpt_on && (PbnW + 1)'(cfg_q.pb_count) > MaxPbCount);
   assign start = start_i && (state_q == StIdle) && !cfg_bad;
   assign refuse = start_i && (state_q == StIdle) && cfg_bad;
+
+  // PBs whose erase failed are entered bad, so the pool may end up below the
+  // rule although PB_COUNT meets it. That is found only after the erases.
+  assign pool_short = (PbnW + 2)'(free_count_i) < pbs_needed;
 
   // ---------------------------------------------------------------------------
   // Clock gate
@@ -287,7 +295,11 @@ module thb_format
       state_q     <= state_d;
       heap_init_q <= start;
       done_q      <= state_q == StDone;
-      if (start || refuse) refused_q <= refuse;
+      if (start || refuse) begin
+        refused_q <= refuse;
+      end else if (state_q == StDrain && blk_idle_i && pool_short) begin
+        refused_q <= 1'b1;
+      end
     end
   end
 

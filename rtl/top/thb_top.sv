@@ -726,6 +726,7 @@ module thb_top
       .start_i          (cmd.format),
       .busy_o           (format_busy),
       .blk_idle_i       (blocks_idle),
+      .free_count_i     (free_count),
       .heap_init_o      (heap_init),
       .blk_op_valid_o   (fmt_blk_valid),
       .blk_op_ready_i   (blk_op_ready[BlkSrcFormat]),
