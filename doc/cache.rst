@@ -112,8 +112,8 @@ request, and is high when all of these hold:
 * enough MSHRs, park entries and write-back slots are free for every client
   request already in S1 and S2 plus this one (each may need one of each), with
   retries and flush steps in S1 and S2 also counted against the slots. During
-  a write-back stall (below) they are not counted for lookup and scan
-  requests,
+  a write-back stall (below) the slots are counted only for block-table
+  requests, and only while one of them waits for a slot,
 * no flush-all or invalidate-all has been accepted and not yet answered,
 * the cache is out of reset. ``req_ready_o`` stays low during reset and in the
   first cycle after it.
@@ -129,8 +129,8 @@ the next client with a request, which takes effect the next cycle. When no other
 client has a request the grant stays, so one busy client can issue every cycle.
 A client that holds its request is therefore served within six acceptances. A
 barrier (below) keeps the grant until it is accepted. During a write-back
-stall a client that waits for a slot does not keep the grant, so that the
-lookups, scan reads and barriers behind it are still served.
+stall the block table does not keep the grant while it waits for a slot, so
+that the other clients and barriers behind it are still served.
 
 Hits, misses and MSHRs
 ----------------------
@@ -381,30 +381,63 @@ is released. Resending it does not clear the mark. The cache is in the
 that rises in the cycle after the eighth slot is marked and falls in the
 cycle after a slot is released.
 
-During the stall we answer errors only to clients that can take them without
-losing state. A lookup that fails answers ``RspErrMem`` and leaves the
-mapping alone, and a failed scan read only skips an LB. The block table drops
-an operation whose access fails and the heap leaks a block, and a failed
-write group of the update engine sends its own operations to the block table,
-so requests of ``ClientUpdate``, ``ClientHeap``, ``ClientBlock`` and
-``ClientCkpt`` keep waiting for a slot, as before. While the stall lasts:
+During the stall a request that needs a slot is answered ``CacheErrAxi`` at
+once, as if DRAM had failed it, and each client handles it as it handles any
+failed DRAM access:
 
-* Requests of ``ClientLookup`` and ``ClientScrub`` are accepted without
-  counting slots (MSHRs and park entries are still counted). Requests of the
-  other clients are counted as before, so they are accepted only once a slot
-  is free for them, and they give up the grant while they wait. They also
-  wait while an MSHR answers errors (below), so that none of them parks on
-  it.
-* A ``ClientLookup`` or ``ClientScrub`` request that reaches S2 and would
-  evict a dirty line while no slot is free answers ``CacheErrAxi``, and
-  nothing in the cache changes. Hits, requests that park behind an MSHR, and
-  misses whose victim is clean or invalid go on as usual.
-* Each MSHR records whether a request of another client is parked on it. A
-  no-way MSHR is retried during the stall without waiting for a slot. If the
-  retry would evict a dirty line while no slot is free, an MSHR with only
-  lookup and scrub requests answers ``CacheErrAxi`` to each of them, in order,
-  through the replays, and is freed with no line changed. Any other MSHR
-  stays in the no-way state until the next retry.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Client
+     - A request answered ``CacheErrAxi``
+   * - ``ClientLookup``
+     - the lookup answers ``RspErrMem`` and the mapping is kept. A GC lookup
+       skips its LU, and GC scans the victim again.
+   * - ``ClientUpdate``
+     - the group fails and keeps the old mapping, its new copy is freed, and
+       each of its host writes is answered ``RspErrMem``
+   * - ``ClientHeap``
+     - the heap drops the operation. A failed write or link read makes it
+       give up its free lists until the next format (:doc:`heap`, "Errors").
+   * - ``ClientScrub``
+     - the scan skips the LB
+   * - ``ClientCkpt``
+     - a checkpoint fails and is retried after its delay, a format ends with
+       ``mem_err`` and must be run again, and a recovery fails
+   * - ``ClientBlock``
+     - never answered with an error for the stall. It waits for a slot.
+
+The block table is the exception because it drops an operation whose access
+fails. A dropped count would let GC erase a PB whose live LUs it no longer
+counts, which loses data, so a block-table request that needs a slot waits
+until one is free. While the stall lasts:
+
+* Requests are accepted without counting slots (MSHRs and park entries are
+  still counted). Once a block-table request waits for a slot (below), the
+  block table's later requests wait at the port, counted as before, and the
+  block table gives up the grant meanwhile. This keeps it to one MSHR
+  instead of one per request. Block-table requests also wait while an MSHR
+  answers errors, so that none of them parks on it.
+* A request that reaches S2 and would evict a dirty line while no slot is
+  free answers ``CacheErrAxi``, and nothing in the cache changes. A
+  block-table request parks on a new MSHR in the no-way state instead, which
+  is retried like any other. Hits, requests that park behind an MSHR, and
+  misses whose victim is clean or invalid go on as usual, the block table's
+  included.
+* Each MSHR records whether a block-table request is parked on it. A no-way
+  MSHR is retried during the stall without waiting for a slot. If the retry
+  would evict a dirty line while no slot is free, an MSHR without a
+  block-table request answers ``CacheErrAxi`` to each request parked on it,
+  in order, through the replays, and is freed with no line changed. An MSHR
+  with one stays in the no-way state until the next retry.
+* A barrier does not wait for a block-table request that waits for a slot.
+  Once the pipeline is empty and every MSHR left holds such a request, a
+  flush-all waiting to start answers ``CacheErrAxi``, and an invalidate-all
+  runs. Both answer ahead of that request, which otherwise would keep every
+  client waiting behind the barrier for as long as the stall lasts. This is
+  the one exception to the fourth ordering rule below. The request goes on
+  once a slot is released, after an invalidate-all from DRAM's copy.
 * A running flush-all stops sending steps and answers as soon as the stall
   is seen, with ``CacheErrEcc`` if it dropped a dirty line and
   ``CacheErrAxi`` otherwise. Every line it did not write stays dirty. It has
@@ -415,12 +448,16 @@ so requests of ``ClientUpdate``, ``ClientHeap``, ``ClientBlock`` and
 Failed slots still go out again whenever no slot is free, so the stall ends
 by itself as soon as DRAM takes one write. It also ends when a request takes a
 failed line back into a way (which needs a clean or invalid victim), at
-invalidate-all and at reset. A lookup or scan request accepted during the stall
+invalidate-all and at reset. A request accepted during the stall without a slot
 can reach S2 after it has ended. The rules above then still apply to it when
 no slot is free for it. Apart from the retries above, this is the only case
-in which a request meets S2 without a slot. The requests that wait go on once the stall ends. If DRAM
-never takes a write again they wait until software steps in, which is why
-the stall raises an interrupt.
+in which a request meets S2 without a slot. The block-table request that
+waits, and those behind it, go on once a slot is released. If DRAM never
+takes a write again they wait until software steps in, and so does whatever
+waits on the block table,
+which includes the update engine and with it the host's writes. It takes a
+block-table access that misses on a set whose ways are all dirty, which
+becomes likely once writes have gone on for a while in the stall.
 
 The top level shows the stall as ``STATUS.WB_STALL`` and sets
 ``IRQ_STATUS.WB_STALL`` when it starts. Software is expected to look at DRAM
@@ -430,10 +467,13 @@ no data: every refused line stays in its slot and is served from there.
 For example, with every AXI write answered SLVERR, eight misses that evict
 dirty lines fill the eight slots, each is refused and resent in turn, and
 ``wb_stall_o`` rises after the eighth refusal. A lookup that hits answers
-``CacheOk``, a lookup that misses onto a set whose victim is dirty answers
-``CacheErrAxi``, a block-table read waits, hit or miss, and a flush-all
-answers ``CacheErrAxi``. Once DRAM answers OKAY again, the next resend
-releases its slot, ``wb_stall_o`` falls and the block-table read goes on.
+``CacheOk``, and so do a heap write and a block-table read that hit. A
+lookup or an update-engine write that misses onto a set whose victim is
+dirty answers ``CacheErrAxi``, a block-table read that does the same waits
+on an MSHR with no way, and a flush-all answers ``CacheErrAxi``. Once DRAM
+answers OKAY again, the next resend releases its slot, ``wb_stall_o`` falls,
+and the retry of that MSHR takes the slot and fetches the block-table
+line.
 
 Ordering
 --------
@@ -449,7 +489,8 @@ These rules hold across all six clients:
    therefore come back in the opposite order to the requests.
 #. Flush-all and invalidate-all answer after every request accepted before
    them has answered, and nothing is accepted between their acceptance and
-   their response.
+   their response. In the write-back stall they can answer ahead of a
+   block-table request that waits for a slot (see Write-back stall).
 
 Rule 1 comes from the MSHRs. A request that parks takes its place behind the
 requests already parked on its line, replays run oldest first, and a new request
@@ -486,8 +527,8 @@ Errors
        write-backs). ``axi_err`` is raised by the AXI master, and a flush-all
        running at the time answers ``CacheErrAxi``.
    * - all eight slots refused (write-back stall)
-     - ``wb_stall_o``. Lookup and scan requests that would need a slot answer
-       ``CacheErrAxi``, other clients wait (see Write-back stall).
+     - ``wb_stall_o``. Requests that would need a slot answer ``CacheErrAxi``,
+       except those of the block table, which wait (see Write-back stall).
 
 A request that reads a line which another request has just found uncorrectable
 (the two were less than three cycles apart) gets ``CacheErrEcc`` too, and each

@@ -828,6 +828,60 @@ These rules also hold at the flash ports:
 The flash command unit's arbitration and format's sequence are in
 :doc:`flash`.
 
+DRAM refusing writes
+~~~~~~~~~~~~~~~~~~~~
+
+A line whose write-back DRAM refuses stays in the descriptor cache, which
+sends it again later. Once all eight write-back slots hold refused lines, the
+cache can no longer evict a dirty line, and the block is in the *write-back
+stall*. ``STATUS.WB_STALL`` reads 1 while it lasts, and ``IRQ_STATUS.WB_STALL``
+is set when it starts. During the stall a request that would have to evict a
+dirty line is failed at once as a memory error, and everything else goes on
+as usual. The host and the engines see this:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request during the stall
+     - Outcome
+   * - lookup whose descriptor lines hit, or whose misses find a clean or
+       free way
+     - answered as usual
+   * - lookup that must evict a dirty line
+     - ``RspErrMem``, mapping kept, ``MEM_ERR``
+   * - write whose LB group must evict a dirty line (directory, old copy,
+       new copy or the CAS)
+     - ``RspErrMem`` for every write of the group, mapping kept, ``MEM_ERR``
+   * - write whose group needs no eviction of a dirty line
+     - committed, ``RspOk``
+   * - heap access that must evict a dirty line
+     - as for a DRAM error: a failed write or link read makes the heap give
+       up its free lists until the next format, so ``RspErrHeap`` comes
+       sooner afterwards
+   * - GC lookup, scrub read
+     - the LU is skipped and the victim scanned again, or the LB is skipped
+   * - checkpoint, format, recovery
+     - the checkpoint fails (``CKPT_FAIL``) and is retried after its delay,
+       a format ends with ``MEM_ERR`` and must be run again, a recovery
+       fails (``RECOVER_FAIL``)
+   * - block-table access that must evict a dirty line
+     - waits until a write-back slot is free
+
+None of these answers waits for DRAM, so each comes in about the time the
+request takes without the stall. The block table is the exception because
+it drops an operation whose access fails, and a dropped count could let GC
+erase a PB that still holds live LUs. Its operations therefore wait, and
+so can the update engine behind them and the host writes in the write path.
+It takes a block-table access that misses on a cache set whose eight ways
+are all dirty, which becomes likely once writes have gone on for a while in
+the stall.
+
+The stall ends when DRAM takes a write again (the cache resends its refused
+lines whenever no slot is free), at invalidate-all and at reset. Writing then
+goes on as before, and every write answered ``RspErrMem`` during the stall
+has kept its old mapping.
+
 Errors
 ------
 
@@ -902,12 +956,10 @@ Errors
        ``CFG_ERR`` and ``FORMAT_DONE`` and no first checkpoint
    * - DRAM refuses write-backs until all eight write-back slots of the cache
        hold refused lines
-     - ``STATUS.WB_STALL``, ``WB_STALL`` interrupt when it starts. A lookup
-       whose descriptor read would evict a dirty cache line answers
-       ``RspErrMem`` (``MEM_ERR``), and the scrub scan skips such an LB. The
-       write path, heap and block table wait for the stall to end, and a
-       flush ends early with its error. The stall ends when DRAM takes a write
-       again, or at invalidate-all or reset (:doc:`cache`).
+     - ``STATUS.WB_STALL``, ``WB_STALL`` interrupt when it starts. Lookups and
+       writes that would evict a dirty cache line answer ``RspErrMem``
+       (``MEM_ERR``), block-table accesses wait, and a flush ends early with
+       its error (`DRAM refusing writes`_).
 
 Power loss
 ----------

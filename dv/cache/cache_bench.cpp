@@ -327,11 +327,11 @@ bool Bench::error_allowed(const Pending& pending, Status status, uint64_t when) 
       error_block_[line] = true;
       return true;
     }
-    // A lookup or scan read that needs a write-back slot during the stall. The
-    // stall follows the last refusal by a few cycles, and the request may
-    // reach S2 a few cycles after it ends.
+    // A request of any client but the block table that needs a write-back
+    // slot during the stall. The stall follows the last refusal by a few
+    // cycles, and the request may reach S2 a few cycles after it ends.
     if (stall_ever_ && last_stall_cycle_ + 4 >= pending.accept_cycle &&
-        (pending.client == kClientLookup || pending.client == kClientScrub)) {
+        pending.client != kClientBlock) {
       return true;
     }
     return error_block_[line];
@@ -380,8 +380,12 @@ void Bench::respond(const Response& response) {
   }
 
   if (request.op == kFlushAll || request.op == kInvalAll) {
+    // In the write-back stall a barrier goes ahead of block-table requests
+    // that wait for a slot
     for (const auto& entry : pending_) {
-      if (entry.first < pending.seq) fail(what + " answered before a request accepted ahead of it");
+      if (entry.first < pending.seq && !(stall_in_barrier_ && entry.second.client == kClientBlock)) {
+        fail(what + " answered before a request accepted ahead of it");
+      }
     }
     barrier_open_ = false;
     if (request.op == kInvalAll) {
@@ -549,8 +553,8 @@ void Bench::sample_outputs() {
   for (unsigned client = 0; client < kClients; ++client) {
     if (!presenting_[client]) continue;
     if (static_cast<int>(client) == taken_client) continue;
-    // During a write-back stall only lookups and scan reads are served
-    if (stall_model_ && client != kClientLookup && client != kClientScrub) {
+    // During a write-back stall the block table waits for a slot
+    if (stall_model_ && client == kClientBlock) {
       waiting_grants_[client] = 0;
       continue;
     }

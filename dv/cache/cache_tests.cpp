@@ -1564,8 +1564,9 @@ int test_wb_retry() {
 }
 
 // DRAM refuses every write until all eight slots hold refused lines. The
-// cache must then answer whatever needs a slot with an error, go on with
-// everything else, and lose nothing once DRAM takes writes again.
+// cache must then answer whatever needs a slot with an error, except for the
+// block table, whose request waits for a slot and holds up its later ones, go
+// on with everything else, and lose nothing once DRAM takes writes again.
 int test_wb_stall() {
   Bench::Options options;
   options.seed = seed_or(1);
@@ -1595,13 +1596,18 @@ int test_wb_stall() {
       }
       return -1;
     };
-    // Waits for this request's own response only, since a block-table read
-    // stays open through the stall
+    // Every request of the stall must be answered within this many cycles.
+    // ask() waits for its own response only, since a block-table read stays
+    // open through the stall.
+    constexpr uint64_t kAnswerBound = 200;
+    uint64_t slowest = 0;
     auto ask = [&](unsigned client, const Request& request) {
       const size_t first = bench.responses.size();
+      const uint64_t start = bench.now();
       bench.push(client, request);
       int status = -1;
       bench.run_until([&] { return (status = status_of(first, request.line, request.op)) != -1; }, 5000);
+      slowest = std::max(slowest, bench.now() - start);
       return status;
     };
 
@@ -1627,16 +1633,13 @@ int test_wb_stall() {
     bench.check(bench.top().wb_stall_o, "wb_stall_o low with every slot refused");
 
     // The lines just read become dirty, so every way of those sets is dirty.
-    // Only lookups and scan reads (clients 0 and 4) are served in the stall.
+    // Every client but the block table is served in the stall.
     for (unsigned set = first_set; set < first_set + kWbSlots; ++set) {
-      bench.check(ask(kClientLookup, write_mask(line_in_set(set, 700), 0xffull, bench.random_line())) == kOk,
-                  "masked write hit during the stall not answered CacheOk");
+      const unsigned client = set % kClients == kClientBlock ? kClientLookup : set % kClients;
+      bench.check(ask(client, write_mask(line_in_set(set, 700), 0xffull, bench.random_line())) == kOk,
+                  "masked write hit of client " + std::to_string(client) +
+                      " during the stall not answered CacheOk");
     }
-
-    // A block-table request waits for a slot while lookups go on
-    const size_t before_block = bench.responses.size();
-    const uint64_t block_line = line_in_set(first_set + 4, 900);
-    bench.push(kClientBlock, make(kRead, block_line));
 
     // Hits, and misses with a free way, go on
     unsigned way = 0;
@@ -1646,40 +1649,65 @@ int test_wb_stall() {
     }
     bench.check(resident != 0, "no line of the first set resident");
     bench.check(ask(kClientScrub, make(kRead, resident)) == kOk, "read hit during the stall not answered CacheOk");
-    bench.check(ask(kClientLookup, cas(resident, 3, 0, 0x1234)) == kOk, "CAS hit during the stall not answered CacheOk");
-    bench.check(ask(kClientScrub, make(kRead, line_in_set(300, 1))) == kOk,
+    bench.check(ask(1, cas(resident, 3, 0, 0x1234)) == kOk, "CAS hit during the stall not answered CacheOk");
+    bench.check(ask(2, make(kRead, line_in_set(300, 1))) == kOk,
                 "read miss into an empty set during the stall not answered CacheOk");
-    bench.check(ask(kClientLookup, write_full(line_in_set(301, 1), bench.random_line())) == kOk,
+    bench.check(ask(5, write_full(line_in_set(301, 1), bench.random_line())) == kOk,
                 "full-line write into an empty set during the stall not answered CacheOk");
+    bench.check(ask(kClientBlock, write_mask(resident, 0xf00ull, bench.random_line())) == kOk,
+                "block-table write hit during the stall not answered CacheOk");
+    bench.check(ask(kClientBlock, make(kRead, line_in_set(302, 1))) == kOk,
+                "block-table read miss into an empty set during the stall not answered CacheOk");
 
-    // Misses that would evict a dirty line answer an AXI error and fetch nothing
+    // A block-table request that needs a slot waits for one, and the block
+    // table's next request, a hit, waits behind it, while the others go on
+    const size_t before_block = bench.responses.size();
+    const uint64_t block_line = line_in_set(first_set + 4, 900);
+    bench.push(kClientBlock, make(kRead, block_line));
+    bench.run(50);
+    bench.push(kClientBlock, make(kRead, resident));
+
+    // Misses that would evict a dirty line answer an AXI error and fetch
+    // nothing, for every other client and operation
     const uint64_t refused_read = line_in_set(first_set + 1, 800);
-    bench.check(ask(kClientLookup, make(kRead, refused_read)) == kErrAxi, "read that needs a slot not answered CacheErrAxi");
+    bench.check(ask(kClientLookup, make(kRead, refused_read)) == kErrAxi, "lookup read that needs a slot not answered CacheErrAxi");
     bench.check(log.reads.count(refused_read) == 0, "read answered with an error still fetched its line");
-    bench.check(ask(kClientScrub, write_full(line_in_set(first_set + 2, 800), bench.random_line())) == kErrAxi,
+    bench.check(ask(1, write_full(line_in_set(first_set + 2, 800), bench.random_line())) == kErrAxi,
                 "full-line write that needs a slot not answered CacheErrAxi");
-    bench.check(ask(kClientLookup, write_mask(line_in_set(first_set + 3, 800), 1, bench.random_line())) == kErrAxi,
+    bench.check(ask(2, write_mask(line_in_set(first_set + 3, 800), 1, bench.random_line())) == kErrAxi,
                 "masked write that needs a slot not answered CacheErrAxi");
+    bench.check(ask(5, cas(line_in_set(first_set + 5, 800), 0, 0, 7)) == kErrAxi,
+                "CAS that needs a slot not answered CacheErrAxi");
+    bench.check(ask(kClientScrub, make(kRead, line_in_set(first_set + 6, 800))) == kErrAxi,
+                "scan read that needs a slot not answered CacheErrAxi");
 
-    // A miss parked with no way: its retry needs a slot, so its request
-    // answers an AXI error once the ways it waited for are dirty
+    // A miss parked with no way, with a second client merged behind it: the
+    // retry needs a slot once the ways it waited for are dirty, so both
+    // answer an AXI error
     const unsigned no_way_set = 310;
     bench.dram().config().r_valid = 0.0;
     const size_t before_no_way = bench.responses.size();
     for (unsigned tag = 0; tag < kWays; ++tag) {
-      bench.push(kClientLookup, write_mask(line_in_set(no_way_set, tag), 0xf0ull, bench.random_line()));
+      const unsigned client = tag % kClients == kClientBlock ? kClientScrub : tag % kClients;
+      bench.push(client, write_mask(line_in_set(no_way_set, tag), 0xf0ull, bench.random_line()));
     }
     const uint64_t no_way_line = line_in_set(no_way_set, kWays);
-    bench.push(kClientLookup, make(kRead, no_way_line));
+    bench.push(2, make(kRead, no_way_line));
+    bench.push(1, write_mask(no_way_line, 0x3ull, bench.random_line()));
     bench.run(300);
     bench.dram().config().r_valid = 1.0;
-    bench.run_until([&] { return status_of(before_no_way, no_way_line, kRead) != -1; }, 5000);
+    bench.run_until([&] { return status_of(before_no_way, no_way_line, kWriteMask) != -1; }, 5000);
     bench.check(status_of(before_no_way, no_way_line, kRead) == kErrAxi,
-                "read parked with no way not answered CacheErrAxi during the stall");
+                "heap read parked with no way not answered CacheErrAxi during the stall");
+    bench.check(status_of(before_no_way, no_way_line, kWriteMask) == kErrAxi,
+                "masked write merged behind it not answered CacheErrAxi during the stall");
     for (unsigned tag = 0; tag < kWays; ++tag) {
       bench.check(status_of(before_no_way, line_in_set(no_way_set, tag), kWriteMask) == kOk,
                   "masked write miss during the stall not answered CacheOk");
     }
+
+    bench.check(slowest <= kAnswerBound, "a request of the stall took " + std::to_string(slowest) +
+                                             " cycles to be answered");
 
     // A flush cannot write anything and answers at once
     const uint64_t flush_start = bench.now();
@@ -1689,13 +1717,19 @@ int test_wb_stall() {
     bench.check(bench.top().wb_stall_o, "wb_stall_o fell while DRAM still refuses writes");
 
     bench.check(status_of(before_block, block_line, kRead) == -1, "block-table read answered during the stall");
+    bench.check(status_of(before_block, resident, kRead) == -1,
+                "block-table read taken behind a block-table read that waits for a slot");
 
-    // DRAM takes writes again: the next resend ends the stall, the block-table
-    // read goes on, and nothing is lost
+    // DRAM takes writes again: the next resend ends the stall, the same
+    // misses now evict their lines, and nothing is lost
     bench.dram().config().write_error = 0.0;
     bench.check(bench.run_until([&] { return !bench.top().wb_stall_o; }, 2000), "wb_stall_o did not fall");
     bench.wait_responses(5000);
     bench.check(status_of(before_block, block_line, kRead) == kOk, "block-table read not answered CacheOk after the stall");
+    bench.check(status_of(before_block, resident, kRead) == kOk,
+                "second block-table read not answered CacheOk after the stall");
+    bench.check(ask(1, write_full(line_in_set(first_set + 2, 800), bench.random_line())) == kOk,
+                "full-line write not answered CacheOk after the stall");
     bench.check(mismatch_cycles <= 4, "wb_stall_o differed from the slots refused on AXI on " +
                                           std::to_string(mismatch_cycles) + " cycles");
     bench.check(stall_seen > 0, "wb_stall_o never high");

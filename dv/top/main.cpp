@@ -103,6 +103,7 @@ const Test kTests[] = {
     {"gc_oob_unc", test_gc_oob_unc},
     {"gc_lookup_err", test_gc_lookup_err},
     {"cache_wr_refuse", test_cache_wr_refuse},
+    {"cache_wr_refuse_all", test_cache_wr_refuse_all},
     {"scrub_basic", test_scrub_basic},
     {"scrub_partial", test_scrub_partial},
     {"scrub_race", test_scrub_race},

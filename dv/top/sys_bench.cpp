@@ -389,6 +389,7 @@ void SysBench::host_sample() {
     tag.op = req_.op;
     tag.lpn = req_.lpn;
     tag.order = ++order_;
+    tag.accepted = cycle_;
     tag.size_sent = false;
     tag.holds = false;
     tag.token = 0;
@@ -502,6 +503,7 @@ void SysBench::response(unsigned tag_index, unsigned status, uint64_t pua, unsig
   }
 
   ++lookups_done_;
+  lookup_answers_.push_back({tag.lpn, status, tag.accepted, cycle_});
   if (status != kRspOk && status != kRspUnmapped) {
     if (lookup_errors.count(status) == 0) fail(what + ": got " + rsp_name(status));
     ++lookup_errors_seen_;

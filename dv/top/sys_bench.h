@@ -209,6 +209,8 @@ class SysBench {
   const std::vector<Refusal>& refusals() const { return refusals_; }
   // Every write answered, RspOk or not, in the order of the answers
   const std::vector<Refusal>& write_answers() const { return write_answers_; }
+  // Every lookup answered, in the same form
+  const std::vector<Refusal>& lookup_answers() const { return lookup_answers_; }
 
   // What the flash port showed. before_command sees a command before the flash
   // model takes it, so it can arm a fault for that very command.
@@ -266,6 +268,7 @@ class SysBench {
     uint64_t order = 0;
     uint64_t token = 0;
     uint64_t release_at = 0;
+    uint64_t accepted = 0;
     bool holds = false;
     uint64_t held_pua = 0;
   };
@@ -326,6 +329,7 @@ class SysBench {
   uint64_t lookups_done_ = 0;
   std::vector<Refusal> refusals_;
   std::vector<Refusal> write_answers_;
+  std::vector<Refusal> lookup_answers_;
   uint64_t lookup_errors_seen_ = 0;
   int last_tag_ = -1;
   uint64_t fenced_ = 0;

@@ -1157,8 +1157,9 @@ int test_cache_wr_refuse(const Args& args) {
           return true;
         },
         requests);
-    // The write path waits out the stall (doc/cache.rst, "Write-back stall"),
-    // so the requests are drained only after DRAM takes writes again
+    // The block table waits out the stall, and the write path can wait behind
+    // it (doc/cache.rst, "Write-back stall"), so the requests are drained only
+    // after DRAM takes writes again
     bool stall_seen = false;
     const uint64_t end = bench.now() + 4000000;
     while (!stall_seen && !bench.host_idle() && bench.now() < end) {
@@ -1187,6 +1188,126 @@ int test_cache_wr_refuse(const Args& args) {
     const bool ended = bench.run_until(
         [&] { return (bench.read_reg(THB_REG_STATUS) & kStatusWbStall) == 0; }, 200000);
     bench.check(ended, "STATUS.WB_STALL still set 200,000 cycles after DRAM took writes again");
+    bench.write_reg(THB_REG_CMD, THB_CMD_FLUSH_MASK);
+    const bool flushed = bench.run_until(
+        [&] { return (bench.read_reg(THB_REG_STATUS) & THB_STATUS_FLUSH_BUSY_MASK) == 0; },
+        400000);
+    bench.check(flushed, "the flush never ended");
+    bench.check_invariants();
+  });
+}
+
+// The traffic of cache_wr_refuse, but with DRAM still refusing every write
+// the host's requests are all answered within a bound, writes RspOk or
+// RspErrMem and lookups with their data or RspErrMem. Once DRAM takes writes
+// again the stall ends, every new write commits and a flush brings DRAM up to
+// date.
+int test_cache_wr_refuse_all(const Args& args) {
+  constexpr uint32_t kSetStride = 8192;  // LBs per 32 KiB of directory
+  constexpr uint32_t kLbs = 16;
+  Drive drive;
+  drive.lb_count = kSetStride * kLbs;
+  drive.pb_count = 12;
+  drive.reserve = kMinReserve;
+  drive.watchdog = 200000;
+  drive.max_cycles = 1500000;
+  return sys::run_bench("cache_wr_refuse_all", args, drive, [&args](Bench& bench) {
+    bench.format();
+    bench.write_errors.insert(kRspErrMem);
+    bench.lookup_errors.insert(kRspErrMem);
+    AxiDram::Config& dram = bench.env.dram().config();
+    dram.write_error = 1.0;
+    dram.error_resp = AxiDram::kSlvErr;
+    auto random_lpn = [&bench] {
+      return lpn_of(kSetStride * static_cast<uint32_t>(bench.env.random() % kLbs),
+                    static_cast<unsigned>(bench.env.random() % 64));
+    };
+
+    // Writes and lookups over the 16 LBs, whose lines evict each other
+    const uint64_t requests = sys::plusarg(args, "requests", 3000);
+    bench.set_source(
+        [&bench, random_lpn](Bench::Ask& ask) {
+          ask.op = bench.env.chance(0.6) ? kWrite : kLookup;
+          ask.lpn = random_lpn();
+          ask.size = 0;
+          return true;
+        },
+        requests);
+    bool stall_seen = false;
+    while (!stall_seen && !bench.host_idle()) {
+      bench.tick(200);
+      stall_seen = (bench.read_reg(THB_REG_STATUS) & kStatusWbStall) != 0;
+    }
+    bench.check(stall_seen, "STATUS.WB_STALL never read 1 before the host ran out of requests");
+    if (!stall_seen) return;
+    const uint64_t stall_start = bench.now();
+
+    // The rest of the requests, answered while DRAM still refuses every write
+    bench.drain(800000);
+    const uint64_t refused_writes = bench.env.dram().stats().write_errors;
+    bench.check(refused_writes > 8, "only " + std::to_string(refused_writes) +
+                                        " write-backs were refused, so the slots never filled");
+    const uint32_t irq = bench.read_reg(THB_REG_IRQ_STATUS);
+    bench.check((irq & THB_IRQ_MEM_ERR_MASK) != 0, "no MEM_ERR interrupt");
+    bench.check((irq & kIrqWbStall) != 0, "no WB_STALL interrupt");
+    bench.check(bench.read_reg(THB_REG_AXI_ERR) != 0, "AXI_ERR did not count the refusals");
+
+    // Each answer of the stall within the bound, with a code the interface
+    // gives for it (the bench has judged every lookup's data already)
+    constexpr uint64_t kAnswerBound = 20000;
+    uint64_t writes = 0;
+    uint64_t write_errors = 0;
+    uint64_t lookups = 0;
+    uint64_t lookup_errors = 0;
+    uint64_t slowest = 0;
+    auto judge = [&](const Bench::Refusal& answer, bool write) {
+      if (answer.accepted < stall_start) return;
+      const uint64_t took = answer.answered - answer.accepted;
+      slowest = std::max(slowest, took);
+      const std::string what = std::string(write ? "write to " : "lookup of ") +
+                               lpn_text(answer.lpn) + " taken at cycle " +
+                               std::to_string(answer.accepted);
+      bench.check(took <= kAnswerBound, what + " answered " + std::to_string(took) +
+                                            " cycles later, during the stall");
+      const bool error = answer.status == kRspErrMem;
+      if (write) {
+        ++writes;
+        write_errors += error;
+        bench.check(error || answer.status == kRspOk, what + " answered " + rsp_name(answer.status));
+      } else {
+        ++lookups;
+        lookup_errors += error;
+        bench.check(error || answer.status == kRspOk || answer.status == kRspUnmapped,
+                    what + " answered " + rsp_name(answer.status));
+      }
+    };
+    for (const Bench::Refusal& answer : bench.write_answers()) judge(answer, true);
+    for (const Bench::Refusal& answer : bench.lookup_answers()) judge(answer, false);
+    bench.report(std::to_string(refused_writes) + " write-backs refused; from the stall on " +
+                 std::to_string(writes) + " writes (" + std::to_string(write_errors) +
+                 " RspErrMem) and " + std::to_string(lookups) + " lookups (" +
+                 std::to_string(lookup_errors) + " RspErrMem), the slowest answered after " +
+                 std::to_string(slowest) + " cycles");
+    bench.check(writes > 100 && lookups > 100, "too few requests taken during the stall");
+    bench.check(write_errors != 0, "no write answered RspErrMem during the stall");
+    bench.check(lookup_errors != 0, "no lookup answered RspErrMem during the stall");
+
+    // DRAM takes writes again, which ends the stall, and writing goes on:
+    // from here every write must commit
+    dram.write_error = 0.0;
+    const bool ended = bench.run_until(
+        [&] { return (bench.read_reg(THB_REG_STATUS) & kStatusWbStall) == 0; }, 200000);
+    bench.check(ended, "STATUS.WB_STALL still set 200,000 cycles after DRAM took writes again");
+    bench.write_errors.clear();
+    bench.lookup_errors.clear();
+    const uint64_t ok_before = bench.writes_ok();
+    for (unsigned p = 0; p < 128; ++p) bench.write(random_lpn());
+    bench.drain(400000);
+    bench.check(bench.writes_ok() == ok_before + 128,
+                std::to_string(bench.writes_ok() - ok_before) +
+                    " of 128 writes committed after the stall");
+    for (unsigned p = 0; p < 64; ++p) bench.lookup(lpn_of(kSetStride * (p % kLbs), p));
+    bench.drain(400000);
     bench.write_reg(THB_REG_CMD, THB_CMD_FLUSH_MASK);
     const bool flushed = bench.run_until(
         [&] { return (bench.read_reg(THB_REG_STATUS) & THB_STATUS_FLUSH_BUSY_MASK) == 0; },

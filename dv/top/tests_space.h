@@ -17,6 +17,7 @@ int test_full_edge(const Args& args);
 int test_gc_oob_unc(const Args& args);
 int test_gc_lookup_err(const Args& args);
 int test_cache_wr_refuse(const Args& args);
+int test_cache_wr_refuse_all(const Args& args);
 
 }  // namespace thb::top
 

@@ -58,7 +58,8 @@ TOP_TESTS := ckpt_random_reset ckpt_case1 ckpt_dr6 ckpt_dr5 $(TOP_TESTS) ckpt_re
   ckpt_after ckpt_basic ckpt_flush_error recover_none
 TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race scrub_basic \
   scrub_partial $(TOP_TESTS)
-TOP_TESTS := w4_gc w4_scrub drive_full full_same_lpn full_edge w4_host cache_wr_refuse gc_oob_unc format_refuse \
+TOP_TESTS := w4_gc w4_scrub drive_full full_same_lpn full_edge w4_host cache_wr_refuse cache_wr_refuse_all \
+  gc_oob_unc format_refuse \
   gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
 TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_erase_fail \
   anchor_unc anchor_suspect anchor_space_rule anchor_lend $(TOP_TESTS)

@@ -50,6 +50,9 @@ module thb_dcache
   logic                                 mshr_keep;
   logic                                 mshr_refused;
   logic                                 mshr_refused_any;
+  logic                                 mshr_keep_waits;
+  logic                                 mshr_only_keep_waits;
+  logic                                 barrier_cut;
   logic                                 mshr_change_refuse;
   logic                                 park_keep;
 
@@ -282,6 +285,7 @@ module thb_dcache
       .wb_room_o       (wb_room),
       .wb_stall_i      (wb_stall),
       .mshr_refused_i  (mshr_refused_any),
+      .keep_waits_i    (mshr_keep_waits),
       .barrier_idle_i  (barrier_idle),
       .drained_i       (drained),
       .quiescent_o     (quiescent),
@@ -478,6 +482,8 @@ module thb_dcache
       .read_keep_o    (mshr_keep),
       .read_refused_o (mshr_refused),
       .refused_any_o  (mshr_refused_any),
+      .keep_waits_o   (mshr_keep_waits),
+      .keep_only_o    (mshr_only_keep_waits),
       .issue_idx_i    (mshr_issue_idx),
       .issue_line_o   (mshr_issue_line),
       .alloc_idx_o    (mshr_alloc_idx),
@@ -618,6 +624,10 @@ module thb_dcache
   // ---------------------------------------------------------------------------
   // Flush-all and invalidate-all
   // ---------------------------------------------------------------------------
+  // Nothing left but block-table requests that wait for a slot in the stall
+  assign barrier_cut = wb_stall && mshr_only_keep_waits && !s1_valid && !s2_valid && !s3_valid &&
+      !s4_valid && !s5_valid;
+
   thb_dcache_barrier u_barrier (
       .clk_i        (clk_gated),
       .rst_ni,
@@ -626,6 +636,7 @@ module thb_dcache
       .client_i     (barrier_req_client),
       .id_i         (barrier_req_id),
       .empty_i      (quiescent),
+      .cut_i        (barrier_cut),
       .room_i       (wb_room),
       .step_valid_o (flush_issue),
       .step_set_o   (flush_set),

@@ -18,6 +18,7 @@ module thb_dcache_barrier
     input logic [    ClientW-1:0] client_i,
     input logic [CacheReqIdW-1:0] id_i,
     input logic                   empty_i,
+    input logic                   cut_i,
 
     // Flush steps
     input  logic        room_i,
@@ -70,6 +71,7 @@ module thb_dcache_barrier
   logic                             loss_q;
   logic                             axi_err_q;
   logic                             stop;
+  logic                             cut;
 
   assign idle_o = state_q == BarrierIdle;
   assign inval_all_o = state_q == BarrierInval;
@@ -86,10 +88,17 @@ module thb_dcache_barrier
   assign stop = wb_stall_i && !pipe_busy_i &&
       (((state_q == BarrierFlush) && !busy_q) || (state_q == BarrierDrain));
 
-  assign rsp_o = inval_all_o || ((state_q == BarrierDrain) && wb_idle_i && !pipe_busy_i) || stop;
+  // A block-table request that waits for a slot in the stall would keep the
+  // cache from draining for as long as the stall lasts, and every client
+  // would wait behind the barrier. So once nothing else is left, a flush-all
+  // answers its error at once and an invalidate-all runs, both ahead of it.
+  assign cut = (state_q == BarrierWait) && !empty_i && cut_i;
+
+  assign rsp_o = inval_all_o || ((state_q == BarrierDrain) && wb_idle_i && !pipe_busy_i) || stop ||
+      (cut && !inval_q);
   // The clock is needed only where something can change. A flush waiting for a
   // slot, and the drain, go on when a write-back response arrives.
-  assign busy_o = rsp_o || ((state_q == BarrierWait) && empty_i) || step_valid_o ||
+  assign busy_o = rsp_o || ((state_q == BarrierWait) && (empty_i || cut)) || step_valid_o ||
       ((state_q == BarrierFlush) && busy_q);
 
   assign rsp_client_o = client_q;
@@ -97,10 +106,10 @@ module thb_dcache_barrier
 
   always_comb begin
     rsp_status_o = CacheOk;
-    if ((state_q == BarrierDrain) || stop) begin
+    if ((state_q == BarrierDrain) || stop || cut) begin
       if (loss_q) begin
         rsp_status_o = CacheErrEcc;
-      end else if (axi_err_q || stop) begin
+      end else if (axi_err_q || stop || cut) begin
         rsp_status_o = CacheErrAxi;
       end
     end
@@ -136,6 +145,9 @@ module thb_dcache_barrier
           state_q <= BarrierIdle;
         end
         BarrierWait: begin
+          if (cut) begin
+            state_q <= inval_q ? BarrierInval : BarrierIdle;
+          end
         end
         BarrierFlush: begin
           if (stop) begin
@@ -183,7 +195,7 @@ module thb_dcache_barrier
 
   // Assertions
   `THB_ASSERT(accept_only_when_idle, accept_i |-> idle_o)
-  `THB_ASSERT(inval_on_empty_cache, inval_all_o |-> empty_i)
+  `THB_ASSERT(inval_on_empty_cache, inval_all_o |-> empty_i || cut_i)
   `THB_ASSERT(one_step_at_a_time, step_taken_i |-> step_valid_o)
   `THB_ASSERT(step_done_while_flushing, step_done_i |-> (state_q == BarrierFlush) && busy_q)
 

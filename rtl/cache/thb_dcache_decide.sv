@@ -241,9 +241,8 @@ module thb_dcache_decide
     endcase
   end
 
-  // Lookups and scan reads take an error without losing state
-  assign tolerant = (op_q.client == ClientW'(ClientLookup)) ||
-      (op_q.client == ClientW'(ClientScrub));
+  // Every client but the block table takes an error without losing state
+  assign tolerant = op_q.client != ClientW'(ClientBlock);
 
   assign state_set_o = set;
   assign mshr_lookup_line_o = op_q.req.line;
@@ -433,8 +432,10 @@ module thb_dcache_decide
     endcase
 
     // Write-back stall: a dirty victim with no slot to take it. The client is
-    // answered at once, and an MSHR of lookups and scan reads answers them all
-    // through error replays. Anything else waits for a slot.
+    // answered at once, and an MSHR without a block-table request answers
+    // them all through error replays. A block-table request parks on a new
+    // MSHR without a way, which is retried when a slot is released, and an
+    // MSHR holding one waits for its next retry.
     refuse = allocate && victim_dirty && wb_none_i;
     if (refuse) begin
       allocate       = 1'b0;
@@ -450,10 +451,15 @@ module thb_dcache_decide
       wb_reinstall_o = 1'b0;
       exec.respond   = 1'b0;
       exec.write     = WriteNone;
-      if (op_q.kind == KindClient) begin
+      if (op_q.kind == KindClient && tolerant) begin
         do_issue     = 1'b1;
         exec.respond = 1'b1;
         exec.status  = CacheErrAxi;
+      end else if (op_q.kind == KindClient) begin
+        do_park            = 1'b1;
+        park_new           = 1'b1;
+        mshr_alloc_o       = 1'b1;
+        mshr_alloc_state_o = MshrNoWay;
       end else if (!mshr_keep_i) begin
         mshr_change_o        = 1'b1;
         mshr_change_state_o  = MshrReplay;
@@ -558,7 +564,9 @@ module thb_dcache_decide
       replay_line_in_its_way,
       valid_q && (op_q.kind == KindReplay) && valid_i[mshr_way_i] && !mshr_refused_i |-> tags[mshr_way_i] == tag)
   `THB_ASSERT(slot_for_every_eviction, advance && wb_alloc_o |-> !wb_none_i)
-  `THB_ASSERT(refuse_only_tolerant, advance && refuse && (op_q.kind == KindClient) |-> tolerant)
+  `THB_ASSERT(
+      refused_block_parks,
+      advance && refuse && (op_q.kind == KindClient) && !tolerant |-> park_o && mshr_alloc_o)
   `THB_ASSERT(refuse_only_client_or_retry,
               valid_q && refuse |-> op_q.kind inside {KindClient, KindRetry})
   `THB_ASSERT(pending_line_has_mshr,

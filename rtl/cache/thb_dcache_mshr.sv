@@ -27,6 +27,8 @@ module thb_dcache_mshr
     output logic                             read_keep_o,
     output logic                             read_refused_o,
     output logic                             refused_any_o,
+    output logic                             keep_waits_o,
+    output logic                             keep_only_o,
 
     // S0 read by number
     input  logic [  MshrIdW-1:0] issue_idx_i,
@@ -118,6 +120,20 @@ module thb_dcache_mshr
   assign read_keep_o  = keep_q[read_idx_i];
   assign read_refused_o = refused_q[read_idx_i];
   assign refused_any_o = (refused_q & ~free) != '0;
+
+  // A block-table request parked without a way, waiting for a write-back slot,
+  // and whether every MSHR in use is one of those
+  always_comb begin
+    keep_waits_o = 1'b0;
+    keep_only_o  = 1'b1;
+    for (int entry = 0; entry < NumMshrs; entry++) begin
+      keep_waits_o = keep_waits_o || (keep_q[entry] && state_q[entry] == MshrNoWay);
+      if (!free[entry] && !(keep_q[entry] && state_q[entry] == MshrNoWay)) begin
+        keep_only_o = 1'b0;
+      end
+    end
+    keep_only_o = keep_only_o && keep_waits_o;
+  end
 
   assign issue_line_o = line_q[issue_idx_i];
 

@@ -45,6 +45,7 @@ module thb_dcache_s0
     output logic                  wb_room_o,
     input  logic                  wb_stall_i,
     input  logic                  mshr_refused_i,
+    input  logic                  keep_waits_i,
     input  logic                  barrier_idle_i,
     input  logic                  drained_i,
     output logic                  quiescent_o,
@@ -128,12 +129,12 @@ module thb_dcache_s0
   // The grant is registered so that req_ready_o does not wait on req_valid_i.
   // It stays with a client that keeps asking and moves round-robin to the
   // others after each acceptance, so one busy client still gets every cycle.
-  // During a write-back stall a client that waits for a slot lets the grant
-  // go, so that lookups, scan reads and barriers behind it are still served
-  assign accepted      = req_valid_i & req_ready_o;
-  assign grant_blocked = wb_stall_i && !tolerant && ((grant_q & barrier_op) == '0);
-  assign grant_hold    = ((grant_q & req_valid_i & ~accepted) != '0) && !grant_blocked;
-  assign arb_request   = req_valid_i & ~accepted;
+  // During a write-back stall the block table, once it waits for a slot, lets
+  // the grant go, so that the other clients and barriers are still served
+  assign accepted = req_valid_i & req_ready_o;
+  assign grant_blocked = wb_stall_i && !tolerant && keep_waits_i && ((grant_q & barrier_op) == '0);
+  assign grant_hold = ((grant_q & req_valid_i & ~accepted) != '0) && !grant_blocked;
+  assign arb_request = req_valid_i & ~accepted;
 
   // The grant and the barrier flags run on the free clock, so that moving the
   // grant to a client that starts asking takes no cycle of the gated clock
@@ -188,14 +189,19 @@ module thb_dcache_s0
   // Acceptance
   // ---------------------------------------------------------------------------
   // Room for everything already between S0 and S2 plus this request. During a
-  // write-back stall lookups and scan reads go in without a slot and are
-  // answered with an error if they need one. Other clients also wait while an
-  // MSHR answers errors, so that none of theirs merges into it.
-  assign tolerant = (grant_idx == ClientW'(ClientLookup)) || (grant_idx == ClientW'(ClientScrub));
+  // write-back stall requests go in without a slot and are answered with an
+  // error if they need one. The block table is the exception, because it drops
+  // an operation whose access fails and its counts would then miss live LUs.
+  // Its request that needs a slot parks without a way instead, and from then
+  // on the block table waits at the port, so that it ties up one MSHR rather
+  // than many. It also waits while an MSHR answers errors, so that none of its
+  // requests merges into it.
+  assign tolerant = grant_idx != ClientW'(ClientBlock);
   assign wb_room_o = wb_free_i > WbCountW'(inflight_wb_q);
   assign resources_ok = (mshr_free_i > MshrCountW'(inflight_client_q)) &&
       (park_free_i > ParkCountW'(inflight_client_q)) &&
-      (wb_room_o || (wb_stall_i && tolerant)) && (tolerant || !mshr_refused_i);
+      (wb_room_o || (wb_stall_i && (tolerant || !keep_waits_i))) &&
+      (tolerant || !mshr_refused_i);
 
   assign quiescent = drained_i && !fill_queue_valid;
   assign quiescent_o = quiescent;
