@@ -395,6 +395,19 @@ column names the test or run that covers it, or says that it is not covered yet.
      - ``make test-blocks`` (held); ``make test-flash`` (format refuse);
        ``make test-top`` (gc_r2, which passes with 6 PBs at a reserve of 2
        and is known failing until it moves there; format_refuse)
+   * - H1a
+     - Format checked ``PB_COUNT`` against the minimum, not the PBs left good
+       after the erases it runs, so a drive whose bad PBs took it below
+       ``RESERVE + 4 + 2 * I`` was formatted and brought back the case of H1.
+     - major
+     - once the block table is idle after the last format operation, format
+       checks its free pool against the same rule and ends refused
+       (``STATUS.CFG_ERR``, no first checkpoint) when it falls short.
+       Enabling the block after such a format is not refused by the register
+       unit.
+     - ``make test-flash`` (format refuse: 6 PBs with one bad refused, 7 not,
+       a failed anchor erase not counted; every format checked against its
+       good PBs); ``make test-top`` (format_refuse)
    * - H2
      - GC takes a victim whose every LU is live when nothing better is listed,
        so a drive whose closed PBs are all full relocates whole PBs forever.
@@ -405,6 +418,16 @@ column names the test or run that covers it, or says that it is not covered yet.
      - ``make test-blocks`` (dr7, full); ``make test-fe`` (fe_full);
        ``make test-regs`` (status and interrupt bits); ``make test-top``
        (drive_full)
+   * - H2a
+     - A write taken in the cycle in which ``STATUS.DRIVE_FULL`` set or
+       cleared saw the new value, one cycle ahead of the interface's rule, so
+       software that read the status could not tell which writes would be
+       refused.
+     - minor
+     - the front end registers ``drive_full_i``, so a write sees the value
+       ``STATUS`` showed in the cycle before its transfer
+     - ``make test-fe`` (fe_full, whose model takes the registered value);
+       ``make test-top`` (full_edge)
    * - H3
      - A GC victim whose OOB read is uncorrectable left the lists and the pool
        until the next format, unseen.
@@ -488,12 +511,34 @@ column names the test or run that covers it, or says that it is not covered yet.
      - During the stall the block table's count operations were answered with
        errors and dropped, so a PB's count missed live LUs and GC erased them.
      - critical
-     - only lookups and scan reads are answered with errors. Other clients
-       wait for a slot and give up the grant meanwhile, and an MSHR with any
-       of their requests parked is never answered with errors.
+     - the block table is never answered with an error for the stall. It
+       waits for a slot and gives up the grant meanwhile, and an MSHR with
+       one of its requests parked is never answered with errors (H6a extends
+       the errors to every other client).
      - ``make test-cache`` (wb_stall: a block-table read waits through the
        stall and answers ``CacheOk`` after it; every test accepts stall errors
-       only for lookups and scan reads)
+       for every client but the block table)
+   * - H6a
+     - During the stall the update engine, the heap and the checkpoint client
+       also waited for a slot, so a host write whose group needed a line
+       with a dirty victim, and every request behind it, waited until DRAM
+       took a write again.
+     - critical
+     - every client but the block table is answered ``CacheErrAxi`` when it
+       needs a slot during the stall, and takes it as a DRAM error. The
+       update engine fails the group and keeps the old mapping, so its host
+       writes are answered ``RspErrMem``. Block-table requests are taken in
+       the stall too, and one that needs a slot parks on an MSHR with no way
+       until a slot is released, with the block table's later requests
+       waiting at the port and barriers not waiting for it. Such a request
+       can still hold up the write path, which ``doc/interface.rst`` ("DRAM
+       refusing writes") states.
+     - ``make test-cache`` (wb_stall: update-engine, heap and checkpoint
+       requests that need a slot answer ``CacheErrAxi`` within 200 cycles,
+       also when parked on a no-way MSHR); ``make test-top``
+       (cache_wr_refuse: every host request taken during the stall answered
+       within 20,000 cycles with ``RspOk``, ``RspUnmapped`` or
+       ``RspErrMem``, and every write after it committed)
    * - F3
      - A reset cut unit 6 of an open PB while units 7 to 9 of the same PB,
        issued behind it, completed. The replay walk ended at unit 6, so the
