@@ -365,6 +365,16 @@ plan.
      - ``make test-top`` (full_same_lpn): a lookup, a write and a lookup of
        the same LPN while ``STATUS.DRIVE_FULL`` is set; the write is refused
        and both lookups return the old location
+   * - DRAM refusing every write (H6a)
+     - ``make test-cache`` (wb_stall) holds each client's requests in the
+       stall to their outcome, the block table's wait and the barrier ahead
+       of it; ``make test-top`` (cache_wr_refuse_all) drains host writes and
+       lookups while DRAM still refuses every write, each answered within
+       20,000 cycles, and every write after the stall commits
+   * - bad PBs at format (H1a)
+     - ``make test-flash`` (format refuse, and every format against its good
+       PBs) and ``make test-top`` (format_refuse): the smallest drive with one
+       PB failing its erase is refused at the end of its format
    * - uncommitted units in a closed PB at a checkpoint (R1)
      - ``make test-top`` (ckpt_case1): a batch across the end of PB A,
        programmed and uncommitted at the checkpoint, then answered and a power

@@ -198,5 +198,6 @@ module thb_dcache_barrier
   `THB_ASSERT(inval_on_empty_cache, inval_all_o |-> empty_i || cut_i)
   `THB_ASSERT(one_step_at_a_time, step_taken_i |-> step_valid_o)
   `THB_ASSERT(step_done_while_flushing, step_done_i |-> (state_q == BarrierFlush) && busy_q)
+  `THB_COVER(barrier_ahead_of_waiting_block_request, cut)
 
 endmodule

@@ -575,5 +575,7 @@ module thb_dcache_decide
               valid_q && (op_q.kind == KindClient) && mshr_hit_i && !mshr_hit_replay_i |-> !hit)
   `THB_ASSERT(victim_not_pending, advance && allocate |-> !excluded[victim])
   `THB_ASSERT_PAST(stall_is_short, valid_q && stall |-> ##[1:4] !(valid_q && stall))
+  `THB_COVER(block_request_waits_for_slot,
+             advance && refuse && (op_q.kind == KindClient) && !tolerant)
 
 endmodule
