@@ -865,17 +865,22 @@ as usual. The host and the engines see this:
      - the checkpoint fails (``CKPT_FAIL``) and is retried after its delay,
        a format ends with ``MEM_ERR`` and must be run again, a recovery
        fails (``RECOVER_FAIL``)
+   * - ``CMD.FLUSH``
+     - ends early, and ``FLUSH_BUSY`` falls with lines still dirty
    * - block-table access that must evict a dirty line
-     - waits until a write-back slot is free
+     - waits until a write-back slot is free, and the block table's later
+       accesses wait behind it
 
 None of these answers waits for DRAM, so each comes in about the time the
-request takes without the stall. The block table is the exception because
-it drops an operation whose access fails, and a dropped count could let GC
-erase a PB that still holds live LUs. Its operations therefore wait, and
-so can the update engine behind them and the host writes in the write path.
-It takes a block-table access that misses on a cache set whose eight ways
-are all dirty, which becomes likely once writes have gone on for a while in
-the stall.
+request takes without the stall. For example, in ``make test-top``
+(cache_wr_refuse_all) the slowest host request taken during the stall was
+answered after 5,514 cycles. The block table is the exception because it
+drops an operation whose access fails, and a dropped count could let GC
+erase a PB that still holds live LUs. Its operations therefore wait, and so
+can the update engine behind them and the host writes in the write path. It
+takes a block-table access that misses on a cache set whose eight ways are
+all dirty, which becomes likely once writes have gone on for a while in the
+stall.
 
 The stall ends when DRAM takes a write again (the cache resends its refused
 lines whenever no slot is free), at invalidate-all and at reset. Writing then
