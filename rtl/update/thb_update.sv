@@ -64,9 +64,14 @@ module thb_update
 
   // Responses and grants come without warning, so their valids and pulses go
   // into the enable directly, as do the readies of requests that are waiting.
+  // A write answer and the taking of the lock or cache request change only
+  // free-clock registers, so they wake the engine only when a next request
+  // waits behind the one taken.
   logic clk_gated;
   logic clk_en;
   logic work;
+  logic creq_wake;
+  logic rsp_wake;
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -75,9 +80,8 @@ module thb_update
       .clk_o    (clk_gated)
   );
 
-  assign clk_en = work || upd_lu_valid_i && upd_lu_ready_o || excl_gnt_i || cache_rsp_valid_i ||
-      alloc_rsp_valid_i || excl_req_valid_o && excl_req_ready_i ||
-      cache_req_valid_o && cache_req_ready_i || alloc_req_valid_o && alloc_req_ready_i ||
+  assign clk_en = work || upd_lu_valid_i && upd_lu_ready_o || excl_gnt_i || rsp_wake ||
+      alloc_rsp_valid_i || creq_wake || alloc_req_valid_o && alloc_req_ready_i ||
       free_valid_o && free_ready_i || blk_op_valid_o && blk_op_ready_i ||
       commit_valid_o && commit_ready_i;
 
@@ -494,6 +498,8 @@ module thb_update
 
   thb_update_creq u_creq (
       .clk_i            (clk_gated),
+      .clk_free_i       (clk_i),
+      .clk_en_i         (clk_en),
       .rst_ni,
       .state_i          (state_q),
       .fetch_i          (fetch_req),
@@ -641,6 +647,7 @@ module thb_update
 
   thb_update_group u_group (
       .clk_i          (clk_gated),
+      .clk_free_i     (clk_i),
       .rst_ni,
       .cfg_i,
       .timestamp_i,
@@ -707,6 +714,10 @@ module thb_update
 
   assign idle_o = (state_q == StIdle);
 
+  assign rsp_wake = cache_rsp_valid_i && (cache_rsp_i.id != IdWrite);
+  assign creq_wake = cache_req_valid_o && cache_req_ready_i &&
+      ((state_q == StEmit) && emit_line_valid || fetch_issue);
+
   // Waiting for a grant, a response, a ready or a line holds with the clock off
   logic fetch_work;
   assign fetch_work = fetch_issue && !cache_req_valid_o || dec_busy;
@@ -716,7 +727,7 @@ module thb_update
       StIdle: work = !out_of_reset_q;
       StTake, StDirWait, StCasWait: work = 1'b0;
       StLock: work = granted;
-      StFetch: work = fetch_work || (outstanding == '0);
+      StFetch: work = fetch_work || dec_maps_done || (fetch_err || dec_corrupt) && (outstanding == '0);
       StAllocReq, StAllocWait: work = fetch_work;
       StEmit: work = !(emit_line_valid && cache_req_valid_o) || fetch_work;
       StWriteWait, StDrain: work = (outstanding == '0) && !cache_req_valid_o;

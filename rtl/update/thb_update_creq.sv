@@ -3,12 +3,16 @@
 // The sequencer's state picks the request: the directory read, the writer's
 // lines and the directory CAS. Reads of the old copy's lines go first whenever
 // one is due, as they run on beside the walk and the writer. One request waits
-// in a register for its ready while the next one is built.
+// in a register for its ready while the next one is built. Its valid flop runs
+// on the free clock, so a request taken while the engine waits needs no cycle of
+// the gated clock.
 module thb_update_creq
   import thb_pkg::*;
   import thb_update_pkg::*;
 (
     input logic clk_i,
+    input logic clk_free_i,
+    input logic clk_en_i,
     input logic rst_ni,
 
     input thb_upd_state_e                  state_i,
@@ -96,15 +100,21 @@ module thb_update_creq
 
   assign take_o = creq_load && (!creq_valid_q || cache_req_ready_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // A load needs the gated clock for the payload, so the valid takes it only in
+  // an enabled cycle
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin
     if (!rst_ni) begin
       creq_valid_q <= 1'b0;
-      creq_q       <= '0;
     end else if (!creq_valid_q || cache_req_ready_i) begin
-      creq_valid_q <= creq_load;
-      if (creq_load) begin
-        creq_q <= creq_next;
-      end
+      creq_valid_q <= creq_load && clk_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      creq_q <= '0;
+    end else if ((!creq_valid_q || cache_req_ready_i) && creq_load) begin
+      creq_q <= creq_next;
     end
   end
 
@@ -112,6 +122,9 @@ module thb_update_creq
   assign cache_req_o       = creq_q;
   assign sent_o            = creq_valid_q && cache_req_ready_i;
 
-  `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
+  `THB_ASSERT_PAST_CLK(cache_req_stable,
+                      cache_req_valid_o && !cache_req_ready_i |=> cache_req_valid_o && $stable(
+                          cache_req_o), clk_free_i, rst_ni)
+  `THB_ASSERT_CLK(load_enabled, take_o |-> clk_en_i, clk_free_i, rst_ni)
 
 endmodule

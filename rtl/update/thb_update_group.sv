@@ -3,12 +3,15 @@
 // The LB, the lock, the old and new directory entries with their classes and
 // places, the outstanding cache requests, the group's result and its error
 // events. The sequencer in the parent decides, and this unit records what each
-// state learned.
+// state learned. The lock request, the count of outstanding cache requests and
+// the write error run on the free clock, because handshakes and write answers
+// that change only them come while the engine's clock is off.
 module thb_update_group
   import thb_pkg::*;
   import thb_update_pkg::*;
 (
     input logic clk_i,
+    input logic clk_free_i,
     input logic rst_ni,
 
     // dir_base, heap_base and heap_size only
@@ -141,7 +144,6 @@ module thb_update_group
       stream_q       <= StreamHost;
       scrub_dir_q    <= '0;
       stamp_q        <= '0;
-      excl_pending_q <= 1'b0;
       granted_q      <= 1'b0;
       result_q       <= GroupOk;
       aborted_q      <= 1'b0;
@@ -151,9 +153,7 @@ module thb_update_group
       new_class_q    <= '0;
       new_alloc_q    <= 1'b0;
       committed_q    <= 1'b0;
-      outstanding_q  <= '0;
       fetch_err_q    <= 1'b0;
-      write_err_q    <= 1'b0;
       fetch_ptr_q    <= '0;
       old_line0_q    <= '0;
       dir_line_q     <= '0;
@@ -172,31 +172,19 @@ module thb_update_group
         stream_q       <= upd_lu_i.stream;
         scrub_dir_q    <= upd_lu_i.scrub_dir;
         stamp_q        <= timestamp_i;
-        excl_pending_q <= 1'b1;
         result_q       <= GroupOk;
         aborted_q      <= 1'b0;
         new_alloc_q    <= 1'b0;
         committed_q    <= 1'b0;
         fetch_err_q    <= 1'b0;
-        write_err_q    <= 1'b0;
       end
 
       // Lock
-      if (excl_pending_q && excl_req_ready_i) begin
-        excl_pending_q <= 1'b0;
-      end
       if (excl_gnt_i) begin
         granted_q <= 1'b1;
       end
       if (excl_rel_i) begin
         granted_q <= 1'b0;
-      end
-
-      // Outstanding cache requests
-      if (creq_sent_i && !rsp_valid_i) begin
-        outstanding_q <= outstanding_q + 1'b1;
-      end else if (!creq_sent_i && rsp_valid_i) begin
-        outstanding_q <= outstanding_q - 1'b1;
       end
 
       // Directory entry and the old copy's place
@@ -241,9 +229,6 @@ module thb_update_group
         new_line0_q   <= new_addr[AddrW-1:LineOffW];
         new_granule_q <= new_addr[LineOffW-1:4];
       end
-      if (rsp_write_i && rsp_err_i) begin
-        write_err_q <= 1'b1;
-      end
       if ((state_i == StCasWait) && rsp_cas_i && !rsp_err_i) begin
         if (rsp_i.cas_ok) begin
           committed_q <= 1'b1;
@@ -254,6 +239,32 @@ module thb_update_group
 
       if (fail_set_i) begin
         result_q <= fail_result_i;
+      end
+    end
+  end
+
+  // A new group starts only in an enabled cycle
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      excl_pending_q <= 1'b0;
+      outstanding_q  <= '0;
+      write_err_q    <= 1'b0;
+    end else begin
+      if (take_first_i) begin
+        excl_pending_q <= 1'b1;
+        write_err_q    <= 1'b0;
+      end else if (excl_pending_q && excl_req_ready_i) begin
+        excl_pending_q <= 1'b0;
+      end
+
+      if (creq_sent_i && !rsp_valid_i) begin
+        outstanding_q <= outstanding_q + 1'b1;
+      end else if (!creq_sent_i && rsp_valid_i) begin
+        outstanding_q <= outstanding_q - 1'b1;
+      end
+
+      if (rsp_write_i && rsp_err_i) begin
+        write_err_q <= 1'b1;
       end
     end
   end
@@ -311,6 +322,7 @@ module thb_update_group
 
   assign err_pending_o = err_desc_q || err_mem_q;
 
-  `THB_ASSERT(outstanding_no_wrap, rsp_valid_i && !creq_sent_i |-> outstanding_q != '0)
+  `THB_ASSERT_CLK(outstanding_no_wrap, rsp_valid_i && !creq_sent_i |-> outstanding_q != '0,
+                 clk_free_i, rst_ni)
 
 endmodule
