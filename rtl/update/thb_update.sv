@@ -450,6 +450,7 @@ module thb_update
   logic [DescLineW-1:0] emit_line_idx;
   logic [LineW-1:0] emit_line_data;
   logic emit_done;
+  logic emit_moves;
 
   thb_update_emit u_emit (
       .clk_i       (clk_gated),
@@ -477,7 +478,8 @@ module thb_update
       .line_ready_i(emit_line_ready),
       .line_idx_o  (emit_line_idx),
       .line_data_o (emit_line_data),
-      .done_o      (emit_done)
+      .done_o      (emit_done),
+      .moves_o     (emit_moves)
   );
 
   // -------------------------------------------------------------------------
@@ -729,7 +731,7 @@ module thb_update
       StLock: work = granted;
       StFetch: work = fetch_work || dec_maps_done || (fetch_err || dec_corrupt) && (outstanding == '0);
       StAllocReq, StAllocWait: work = fetch_work;
-      StEmit: work = !(emit_line_valid && cache_req_valid_o) || fetch_work;
+      StEmit: work = !(emit_line_valid && cache_req_valid_o) || emit_moves || fetch_work;
       StWriteWait, StDrain: work = (outstanding == '0) && !cache_req_valid_o;
       StFree: work = !free_valid_o;
       StFinish: work = fin_pass_busy;

@@ -37,7 +37,8 @@ module thb_update_emit
     input  logic                 line_ready_i,
     output logic [DescLineW-1:0] line_idx_o,
     output logic [    LineW-1:0] line_data_o,
-    output logic                 done_o
+    output logic                 done_o,
+    output logic                 moves_o
 );
 
   `include "thb_assert.svh"
@@ -529,6 +530,13 @@ module thb_update_emit
   end
 
   assign done_o = (state_q == EmDone) && !out_valid_q;
+
+  // Fields still go into the window while a finished line waits for the cache
+  // port. This covers the generator too, because it only needs the field
+  // register free.
+  assign moves_o = pack || !fld_valid_q &&
+      ((state_q inside {EmHdr, EmBp1, EmMapHdr, EmMap, EmMapPad, EmOp, EmPad}) ||
+       (state_q == EmFlush) && (ptr_q == '0));
 
   `THB_ASSERT(window_holds_field, pack |-> ptr_q + PtrW'(fld_bits_q) <= PtrW'(AccLines * LineW))
   `THB_ASSERT(window_bounded, ptr_q <= PtrW'(AccLines * LineW))
