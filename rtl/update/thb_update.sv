@@ -722,14 +722,16 @@ module thb_update
 
   // Waiting for a grant, a response, a ready or a line holds with the clock off
   logic fetch_work;
-  assign fetch_work = fetch_issue && !cache_req_valid_o || dec_busy;
+  logic fetch_abort;
+  assign fetch_work  = fetch_issue && !cache_req_valid_o || dec_busy;
+  assign fetch_abort = (fetch_err || dec_corrupt) && (outstanding == '0);
 
   always_comb begin
     unique case (state_q)
       StIdle: work = !out_of_reset_q;
       StTake, StDirWait, StCasWait: work = 1'b0;
       StLock: work = granted;
-      StFetch: work = fetch_work || dec_maps_done || (fetch_err || dec_corrupt) && (outstanding == '0);
+      StFetch: work = fetch_work || dec_maps_done || fetch_abort;
       StAllocReq, StAllocWait: work = fetch_work;
       StEmit: work = !(emit_line_valid && cache_req_valid_o) || emit_moves || fetch_work;
       StWriteWait, StDrain: work = (outstanding == '0) && !cache_req_valid_o;

@@ -122,9 +122,11 @@ module thb_update_creq
   assign cache_req_o       = creq_q;
   assign sent_o            = creq_valid_q && cache_req_ready_i;
 
-  `THB_ASSERT_PAST_CLK(cache_req_stable,
-                      cache_req_valid_o && !cache_req_ready_i |=> cache_req_valid_o && $stable(
-                          cache_req_o), clk_free_i, rst_ni)
+  logic creq_waits;
+  assign creq_waits = cache_req_valid_o && !cache_req_ready_i;
+
+  `THB_ASSERT_PAST_CLK(cache_req_stable, creq_waits |=> cache_req_valid_o && $stable(cache_req_o),
+                       clk_free_i, rst_ni)
   `THB_ASSERT_CLK(load_enabled, take_o |-> clk_en_i, clk_free_i, rst_ni)
 
 endmodule

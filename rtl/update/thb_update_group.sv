@@ -140,43 +140,43 @@ module thb_update_group
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lbn_q          <= '0;
-      stream_q       <= StreamHost;
-      scrub_dir_q    <= '0;
-      stamp_q        <= '0;
-      granted_q      <= 1'b0;
-      result_q       <= GroupOk;
-      aborted_q      <= 1'b0;
-      old_entry_q    <= '0;
-      old_class_q    <= '0;
-      new_entry_q    <= '0;
-      new_class_q    <= '0;
-      new_alloc_q    <= 1'b0;
-      committed_q    <= 1'b0;
-      fetch_err_q    <= 1'b0;
-      fetch_ptr_q    <= '0;
-      old_line0_q    <= '0;
-      dir_line_q     <= '0;
-      dir_word_q     <= '0;
-      new_line0_q    <= '0;
-      new_granule_q  <= '0;
-      old_granule_q  <= '0;
-      old_zero_q     <= 1'b0;
-      old_beyond_q   <= 1'b0;
-      scrub_stale_q  <= 1'b0;
-      alloc_ok_q     <= 1'b0;
+      lbn_q         <= '0;
+      stream_q      <= StreamHost;
+      scrub_dir_q   <= '0;
+      stamp_q       <= '0;
+      granted_q     <= 1'b0;
+      result_q      <= GroupOk;
+      aborted_q     <= 1'b0;
+      old_entry_q   <= '0;
+      old_class_q   <= '0;
+      new_entry_q   <= '0;
+      new_class_q   <= '0;
+      new_alloc_q   <= 1'b0;
+      committed_q   <= 1'b0;
+      fetch_err_q   <= 1'b0;
+      fetch_ptr_q   <= '0;
+      old_line0_q   <= '0;
+      dir_line_q    <= '0;
+      dir_word_q    <= '0;
+      new_line0_q   <= '0;
+      new_granule_q <= '0;
+      old_granule_q <= '0;
+      old_zero_q    <= 1'b0;
+      old_beyond_q  <= 1'b0;
+      scrub_stale_q <= 1'b0;
+      alloc_ok_q    <= 1'b0;
     end else begin
       // Intake
       if (take_first_i) begin
-        lbn_q          <= upd_lu_i.lpn[LpnW-1:PosW];
-        stream_q       <= upd_lu_i.stream;
-        scrub_dir_q    <= upd_lu_i.scrub_dir;
-        stamp_q        <= timestamp_i;
-        result_q       <= GroupOk;
-        aborted_q      <= 1'b0;
-        new_alloc_q    <= 1'b0;
-        committed_q    <= 1'b0;
-        fetch_err_q    <= 1'b0;
+        lbn_q       <= upd_lu_i.lpn[LpnW-1:PosW];
+        stream_q    <= upd_lu_i.stream;
+        scrub_dir_q <= upd_lu_i.scrub_dir;
+        stamp_q     <= timestamp_i;
+        result_q    <= GroupOk;
+        aborted_q   <= 1'b0;
+        new_alloc_q <= 1'b0;
+        committed_q <= 1'b0;
+        fetch_err_q <= 1'b0;
       end
 
       // Lock
@@ -323,6 +323,6 @@ module thb_update_group
   assign err_pending_o = err_desc_q || err_mem_q;
 
   `THB_ASSERT_CLK(outstanding_no_wrap, rsp_valid_i && !creq_sent_i |-> outstanding_q != '0,
-                 clk_free_i, rst_ni)
+                  clk_free_i, rst_ni)
 
 endmodule
