@@ -118,7 +118,7 @@ column names the test or run that covers it, or says that it is not covered yet.
        7.2% enabled at 5% of the saturated mixed rate (52.3 cycles per
        request) on the mixed trace's 64 LBs after its random overwrites,
        every other engine under 2%; ``make test-top`` (power_mix, 4 LBs,
-       known failing) gives 12.2% and 15.2%; the update engine holds
+       known failing) gives 12.3% and 14.3%; the update engine holds
        its clock while it waits for the cache; the packer holds a waiting batch with its clock off
        (``make test-packer``, close_timeout). The lookup-only proxy
        (``make test-top``, power_low, known failing) still misses: the lookup

@@ -338,29 +338,32 @@ last commit, whichever is later.
      - Cycles per group
      - Enabled
    * - one LU into a cached block-form descriptor
-     - 91
+     - 87
      -
    * - 64 sequential LUs into a cached block-form descriptor
-     - 285
+     - 281
      -
    * - one random LU into a cached page-mapped descriptor (8 KiB class)
-     - 339
-     -
+     - 335
+     - 312
    * - one random LU into a cached LB of the mixed trace, 35% of its LUs
        overwritten (about 18,500 bits, 36 lines)
-     - 147
-     - 129
+     - 142
+     - 118
    * - back-to-back single-LU groups
-     - 109
+     - 104
      -
 
 The run also prints where the cycles of the last two page-mapped cases go,
 per state of the sequencer, the decoder and the writer, with the engine's and
 the cache's enable. For the mixed-trace case the lock and the directory take
-7 enabled cycles, the first line and the header 5, the maps and the rest of the
-lines until the walk starts 17, the walk 21 (most of it waiting for the entry
+6 enabled cycles, the first line and the header 2, the maps and the rest of the
+lines until the walk starts 18, the walk 21 (most of it waiting for the entry
 it needs), the canonical form, the sizes and the allocation 10, the writer 51
-and the CAS, the finish and the release 18.
+and the CAS, the finish and the release 11. Almost every one of these cycles
+takes or sends a line, a request or a response, or moves the decoder, the walk
+or the writer. What is left of the waits (the lock, four cache round trips and
+the allocation, about 24 cycles) already runs with the clock off.
 
 The cost of a group is about the sum of:
 
@@ -448,22 +451,33 @@ part, ``r > num_ppa``, a slot above 7).
 Clock gating
 ------------
 
-Everything but the clock gate runs on the gated clock. The enable is high on a
-cycle when a state has work, and also, combinationally, when a cache response,
-an allocation response or a grant arrives, or when a request that is waiting
-for its ready is taken. From the fetch to the writer, a line read to issue and
-a decoder that can move count as work in every state. Waiting for the lock, a
-cache response, a line, the heap or a ready holds with the clock off.
+The enable is high on a cycle when a state has work, and also,
+combinationally, when a cache response other than a write's, an allocation
+response or a grant arrives, or when a request that waits for its ready is
+taken. From the fetch to the writer, a line read to issue and a decoder that
+can move count as work in every state, and in the fetch so do maps that are
+decoded. In the writer a field that still fits into the window counts as work
+while a finished line waits for the cache port. Waiting for the lock, a cache
+response, a line, the heap or a ready holds with the clock off.
+
+A few registers run on the free clock: the cache request's valid, the lock
+request, the count of outstanding cache requests and the write error. A
+request taken with nothing behind it and the answer to a line write change
+only these, so they cost no cycle of the gated clock. A taken cache request
+wakes the engine only when the fetch or the writer has the next one ready. The
+request register loads only in an enabled cycle, and an assertion checks that
+no load is due while the clock is off. Everything else, the clock gate aside,
+runs on the gated clock.
 
 Synthesis
 ---------
 
 ``make synth-update`` synthesizes the unit alone at the ASAP7 slow corner. The
-estimate meets the 1,876 ps clock with 60 ps to spare, with about 273,000
-cells (29,800 of them flops), 42,600 um2 of cell area and 26 macros (twelve
-fakeregfile_128x64 and fourteen fakeregfile_64x64). The latest paths are the
-writer's run-length lanes, from its position through the search past the block
-into the field register, and the group's directory address from the port.
+estimate meets the 1,876 ps clock with 66 ps to spare, with about 268,000
+cells (29,800 of them flops), 42,100 um2 of cell area and 26 macros (twelve
+fakeregfile_128x64 and fourteen fakeregfile_64x64). The clock gate's enable
+has 355 ps at ideal clocks. The latest path runs in the writer, from its
+run-length position to its field register.
 
 Limits
 ------

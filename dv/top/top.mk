@@ -19,10 +19,10 @@ TOP_EXTRA += soak_recover:5
 # cache's on about 16%.
 TOP_KNOWN ?= power_low:1
 # power_mix: on its 4 LBs, after the mixed trace's random overwrites, the
-# cache's enable is high on 15.2% of cycles and the update engine's on 12.2%.
-# The update engine sets the saturated rate on this drive, 51 cycles per
-# overwrite, and a one-LU group at 5% load costs it 129 enabled cycles
-# (README, known issues).
+# cache's enable is high on 14.3% of cycles and the update engine's on 12.3%.
+# Each lone overwrite reads and writes its whole descriptor, and the update
+# engine, which sets the saturated rate, has almost no waiting cycles left to
+# gate (README, known issues).
 TOP_KNOWN += power_mix:1
 # recover_gc_heap: GC erases the victim under the record that its relocations
 # postdate. The replay from that record runs the held host write first, which
@@ -31,8 +31,8 @@ TOP_KNOWN += power_mix:1
 # units of the erased victim. No rule that prevents it is built yet.
 TOP_KNOWN += recover_gc_heap:1
 # power_steady: the acceptance measurement of the power target, 4 LBs on 16 PBs.
-# On seeds 1 to 3 the update engine's enable is high on 14.1% to 15.6% of
-# cycles and the cache's on 13.0% to 14.1%.
+# On seeds 1 to 3 the update engine's enable is high on 12.0% to 13.4% of
+# cycles and the cache's on 13.3% to 15.1%.
 TOP_KNOWN += power_steady:1
 # full_edge: a write taken in the cycle in which STATUS.DRIVE_FULL sets or
 # clears sees the new value, where doc/interface.rst says it sees the value of
