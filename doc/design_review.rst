@@ -114,8 +114,8 @@ column names the test or run that covers it, or says that it is not covered yet.
        latency, and the packer while a batch waited.
      - major
      - enables only on cycles with work; timers in the always-clocked part
-     - ``make power-mix-full`` gives the update engine 5.6% and the cache
-       7.2% enabled at 5% of the saturated mixed rate (52.3 cycles per
+     - ``make power-mix-full`` gives the update engine 4.7% and the cache
+       5.5% enabled at 5% of the saturated mixed rate (57.0 cycles per
        request) on the mixed trace's 64 LBs after its random overwrites,
        every other engine under 2%; ``make test-top`` (power_mix, 4 LBs,
        known failing) gives 12.3% and 14.3%; the update engine holds
