@@ -178,6 +178,8 @@ class FlashModel {
   void fail_erase_of(uint64_t pb) { fail_erase_pbs_.insert(pb); }
   // The next program of a unit fails, whichever client sends it
   void fail_program_at(uint64_t pua) { fail_program_puas_.insert(pua); }
+  // Takes back a failure from fail_program_at; false when a program hit it
+  bool cancel_program_fail(uint64_t pua) { return fail_program_puas_.erase(pua) != 0; }
   // A programmed unit turns uncorrectable (a retention error). False when the
   // unit holds no completed program.
   bool make_unreadable(uint64_t pua);

@@ -1625,10 +1625,14 @@ int test_anchor_soak(const Args& args) {
                                       AxiDram::kRead, 1);
       }
       const int64_t open = ckpt::host_open_pb(bench);
+      int64_t planted = -1;
       if (open >= 0) {
         const int last = bench.flash.pb(static_cast<uint64_t>(open))->last_unit;
         const uint64_t unit = static_cast<uint64_t>(last) + 4 + bench.env.random() % 16;
-        if (unit < kUnitsPerPb) bench.flash.fail_program_at((static_cast<uint64_t>(open) << 10) | unit);
+        if (unit < kUnitsPerPb) {
+          planted = static_cast<int64_t>((static_cast<uint64_t>(open) << 10) | unit);
+          bench.flash.fail_program_at(static_cast<uint64_t>(planted));
+        }
       }
 
       // An erase failure of a data PB, or now and then of an anchor
@@ -1639,8 +1643,14 @@ int test_anchor_soak(const Args& args) {
       run_watched(bench, span + bench.env.random() % span);
 
       // No program failures in the recovery and its checkpoint, which the
-      // recovery checks expect to commit
+      // recovery checks expect to commit. A planted failure that the host never
+      // reached is taken back too, because it outlives the erase of its PB and
+      // would fail the image program of whichever checkpoint takes that PB.
       bench.flash.config().program_fail = 0.0;
+      if (planted >= 0 && bench.flash.cancel_program_fail(static_cast<uint64_t>(planted))) {
+        bench.report("planted program failure at PB " + std::to_string(planted >> 10) + " unit " +
+                     std::to_string(planted & 1023) + " not reached before the power cycle");
+      }
       log.power_cycle();
       bench.check(log.recover(), "recovery failed after power cycle " + std::to_string(i + 1));
       bench.set_source(nullptr, 0);

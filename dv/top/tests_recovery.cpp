@@ -1072,10 +1072,14 @@ int test_soak_recover(const Args& args) {
       // A host program a few units ahead of the open PB's last one fails, so
       // that later units of the PB may complete before the failure is seen
       const int64_t open = host_open_pb(bench);
+      int64_t planted = -1;
       if (open >= 0) {
         const int last = bench.flash.pb(static_cast<uint64_t>(open))->last_unit;
         const uint64_t unit = static_cast<uint64_t>(last) + 4 + bench.env.random() % 16;
-        if (unit < kUnitsPerPb) bench.flash.fail_program_at((static_cast<uint64_t>(open) << 10) | unit);
+        if (unit < kUnitsPerPb) {
+          planted = static_cast<int64_t>((static_cast<uint64_t>(open) << 10) | unit);
+          bench.flash.fail_program_at(static_cast<uint64_t>(planted));
+        }
       }
       if (erase_faults < 2 && bench.env.chance(0.5)) {
         bench.flash.fail_erase_of(bench.env.random() % bench.drive.pb_count);
@@ -1084,8 +1088,14 @@ int test_soak_recover(const Args& args) {
       bench.tick(span + bench.env.random() % span);
 
       // No program failures in the recovery and its checkpoint, which the
-      // recovery checks expect to commit
+      // recovery checks expect to commit. A planted failure that the host never
+      // reached is taken back too, because it outlives the erase of its PB and
+      // would fail the image program of whichever checkpoint takes that PB.
       bench.flash.config().program_fail = 0.0;
+      if (planted >= 0 && bench.flash.cancel_program_fail(static_cast<uint64_t>(planted))) {
+        bench.report("planted program failure at PB " + std::to_string(planted >> 10) + " unit " +
+                     std::to_string(planted & 1023) + " not reached before the power cycle");
+      }
       bench.power_cycle();
       bench.recover();
       bench.set_source(nullptr, 0);
