@@ -288,7 +288,9 @@ plan.
        an answered write, a write refused ``RspErrHeap`` and a programmed
        write not answered at the power loss (recover_err_open); units that
        read uncorrectable at recovery counted in ``READ_UNCORR`` with its
-       interrupt (recover_unc_count)
+       interrupt (recover_unc_count); the checkpoint after a recovery fails
+       on an image program, and the next one commits the generation after it
+       (recover_ckpt_fail)
    * - anchor record log (anchor_log)
      - 513 and more records over anchors 0 and 1 with power cut while anchor 1
        is prepared (the cut erase leaves it unreadable), during an image

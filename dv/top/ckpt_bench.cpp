@@ -1604,9 +1604,16 @@ bool CkptBench::run_recovery(int expect) {
     check(recover_reads_ == image.size(),
           "recovery read " + std::to_string(recover_reads_) + " image units, want the " +
               std::to_string(image.size()) + " of generation " + std::to_string(loaded->oob.seq));
-    check(first_since_reset_ && first_since_reset_->oob.seq == loaded->oob.seq + 1,
-          "recovery did not end with a checkpoint of generation " +
-              std::to_string(loaded->oob.seq + 1));
+    if (recovery_ckpt_fails) {
+      check(!first_since_reset_,
+            "the checkpoint after recovery committed although it was made to fail");
+      check(irq & kIrqCkptFail,
+            "IRQ_STATUS.CKPT_FAIL not set after the checkpoint of the recovery");
+    } else {
+      check(first_since_reset_ && first_since_reset_->oob.seq == loaded->oob.seq + 1,
+            "recovery did not end with a checkpoint of generation " +
+                std::to_string(loaded->oob.seq + 1));
+    }
   }
   check(read_reg(kRegCkptGen) == generation(), "CKPT_GEN " + std::to_string(read_reg(kRegCkptGen)) +
                                                    " after recovery, newest record is generation " +

@@ -203,6 +203,9 @@ class CkptBench {
   // lookups with RspErrMem, which are not judged
   bool accept_write_errors = false;
   bool accept_lookup_errors = false;
+  // The test makes the checkpoint that ends the next recovery fail, so no
+  // commit is expected from it
+  bool recovery_ckpt_fails = false;
 
   // Time
   void tick(uint64_t cycles = 1);

@@ -123,6 +123,7 @@ const Test kTests[] = {
     {"ckpt_flush_error", test_ckpt_flush_error},
     {"ckpt_retry_order", test_ckpt_retry_order},
     {"recover_w3_gap", test_recover_w3_gap},
+    {"recover_ckpt_fail", test_recover_ckpt_fail},
     {"recover_w3_unc", test_recover_w3_unc},
     {"recover_w3_unc0", test_recover_w3_unc0},
     {"recover_w2_wrap", test_recover_w2_wrap},

@@ -1,6 +1,7 @@
 // Top-level tests: every answered write comes back after a power loss
 #include "tests_recovery.h"
 
+#include <algorithm>
 #include <map>
 #include <optional>
 #include <set>
@@ -227,6 +228,70 @@ int test_recover_w3_gap(const Args& args) {
     bench.report(std::to_string(gap) + " answered LPNs lie after the failed unit");
     bench.check(gap > 0, "no answered write lies after the failed unit");
     power_loss(bench, generation);
+    bench.check_invariants();
+  });
+}
+
+// The checkpoint that ends a recovery fails on an image program. Recovery
+// still ends with RECOVER_DONE, the failed PB is retired, that attempt's
+// generation stays used, and the next checkpoint commits the one after it.
+// A later power loss must load that checkpoint.
+int test_recover_ckpt_fail(const Args& args) {
+  Drive drive = small_drive();
+  return run_ckpt_test("recover_ckpt_fail", args, drive, [](CkptBench& bench) {
+    open_after_checkpoint(bench);
+    const uint32_t generation = bench.generation();
+    sequential_writes(bench, 1, 0, 40, kPuBytes);
+    bench.settle();
+
+    // Fail a program in the middle of the first image PB after the power loss
+    bool armed = false;
+    int64_t failed_pb = -1;
+    bench.on_command = [&armed, &failed_pb, &bench](const FlashCmd& cmd) {
+      if (armed && (cmd.id >> 6) == kClientCkpt && cmd.op == kFlashProgramDram &&
+          bench.anchor_of(cmd.pua >> 10) < 0 && (cmd.pua & 1023) == 0) {
+        failed_pb = static_cast<int64_t>(cmd.pua >> 10);
+        bench.flash.fail_program_at(cmd.pua | ((bench.image.size() / 2) & 1023));
+        armed = false;
+      }
+    };
+    bench.check(bench.generation() == generation, "a checkpoint was taken before the power loss");
+    bench.power_cycle();
+    const uint32_t fails = bench.read_reg(kRegCkptFails);
+    const uint32_t bad = bench.read_reg(THB_REG_BAD_BLOCKS);
+    armed = true;
+    bench.recovery_ckpt_fails = true;
+    bench.recover();
+    bench.recovery_ckpt_fails = false;
+    bench.on_command = nullptr;
+    if (failed_pb < 0) {
+      bench.fail("the checkpoint after recovery programmed no image PB");
+      throw TestAbort{};
+    }
+    bench.report("the image program in PB " + std::to_string(failed_pb) + " failed");
+    bench.check(bench.read_reg(kRegCkptFails) == fails + 1, "CKPT_FAILS did not count the failure");
+    bench.check(bench.read_reg(THB_REG_BAD_BLOCKS) == bad + 1,
+                "BAD_BLOCKS did not count PB " + std::to_string(failed_pb));
+    bench.check(bench.read_reg(kRegCkptGen) == generation,
+                "CKPT_GEN moved although no checkpoint committed");
+    bench.check_answered();
+
+    // Writes, then a checkpoint that skips the failed attempt's generation
+    sequential_writes(bench, 2, 0, 40, kPuBytes);
+    bench.settle();
+    bench.checkpoint();
+    bench.check(bench.generation() == generation + 2,
+                "the checkpoint after the failed one committed generation " +
+                    std::to_string(bench.generation()) + ", want " +
+                    std::to_string(generation + 2));
+    const std::optional<CkptBench::Record> newest = bench.newest();
+    bench.check(newest && std::find(newest->pbs.begin(), newest->pbs.end(),
+                                    static_cast<uint64_t>(failed_pb)) == newest->pbs.end(),
+                "the retired PB holds the new image");
+
+    sequential_writes(bench, 3, 0, 40, kPuBytes);
+    bench.settle();
+    power_loss(bench, generation + 2);
     bench.check_invariants();
   });
 }

@@ -8,6 +8,7 @@ namespace thb::top {
 
 int test_ckpt_retry_order(const Args& args);
 int test_recover_w3_gap(const Args& args);
+int test_recover_ckpt_fail(const Args& args);
 int test_recover_w3_unc(const Args& args);
 int test_recover_w3_unc0(const Args& args);
 int test_recover_w2_wrap(const Args& args);

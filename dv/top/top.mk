@@ -69,7 +69,7 @@ TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_er
 TOP_TESTS := soak_recover recover_heap_lists recover_w2_wrap ckpt_w1_erase ckpt_w1_program \
   ckpt_w1_flush recover_w5_record recover_w5_both recover_err_write recover_gc_heap \
   recover_gc_heap_sized recover_err_open recover_unc_count ckpt_w1_size $(TOP_TESTS) \
-  recover_w3_gap recover_w3_unc \
+  recover_w3_gap recover_w3_unc recover_ckpt_fail \
   recover_w3_unc0 ckpt_retry_order
 TOP_TESTS := gc_unc_next bad_pb_counts bad_pb_counts_gc offline_tokens ckpt_retry_skip batch_hold_close $(TOP_TESTS)
 
