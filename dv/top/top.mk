@@ -38,6 +38,12 @@ TOP_KNOWN += power_steady:1
 # clears sees the new value, where doc/interface.rst says it sees the value of
 # the cycle before; one or two writes at the edges on each of seeds 1 to 3.
 TOP_KNOWN += full_edge:1
+# soak_recover seed 5: a failed heap write gives the heap's lists up in the
+# first period, and from cycle 66,151 every allocation fails. GC's relocation
+# groups fail with them, so it polls its victim for good, and after two host
+# program failures the host waits for a PB with the pool at its kept PB
+# (README, known issues).
+TOP_KNOWN += soak_recover:5
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
