@@ -194,11 +194,13 @@ Errors break the bound. A spill whose buddy-line read or buddy link read
 fails leaks one block (the parent after a merge step, up to 4 KiB) until the
 next format, and every later image carries the leak, so each leak needs one
 more chunk. A failure that gives the lists up (below) makes allocations fail
-sooner, and every later checkpoint writes its state line without the marker,
-so after a power loss every replayed group finds the heap exhausted whatever
-its size. Errors that only the cache sees, such as an uncorrectable line
-shared with a listed block or a dirty line lost, can cut or corrupt a list in
-the same way. The heap testbench's ``per_lb`` test runs groups of one
+sooner. Once the bump region is used up and a checkpoint spill has dropped
+the head caches, every allocation fails until a format, whatever the heap's
+size, because a failed group frees nothing. GC's relocation groups then fail
+too, so its victim never empties, no PB is freed, and the write streams wait
+for PBs for good once the pool has run down. Errors that only the cache sees,
+such as an uncorrectable line shared with a listed block or a dirty line
+lost, can cut or corrupt a list in the same way. The heap testbench's ``per_lb`` test runs groups of one
 allocation and one free per LB at ``LB_COUNT + 1`` chunks, and ``per_lb_leak``
 shows one leaked block ending in an exhausted answer there.
 
