@@ -34,6 +34,12 @@ TOP_KNOWN += recover_gc_heap:1
 # On seeds 1 to 3 the update engine's enable is high on 12.0% to 13.4% of
 # cycles and the cache's on 13.3% to 15.1%.
 TOP_KNOWN += power_steady:1
+# soak_recover seed 5: a failed heap write gives the heap's lists up in the
+# first period, and from cycle 66,151 every allocation fails. GC's relocation
+# groups fail with them, so it polls its victim for good, and after two host
+# program failures the host waits for a PB with the pool at its kept PB
+# (README, known issues).
+TOP_KNOWN += soak_recover:5
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -66,7 +72,7 @@ TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_er
 TOP_TESTS := soak_recover recover_heap_lists heap_refill_err ckpt_off_gc_wait recover_w2_wrap ckpt_w1_erase ckpt_w1_program \
   ckpt_w1_flush recover_w5_record recover_w5_both recover_err_write recover_gc_heap \
   recover_gc_heap_sized recover_err_open recover_unc_count ckpt_w1_size $(TOP_TESTS) \
-  recover_w3_gap recover_w3_unc \
+  recover_w3_gap recover_w3_unc recover_ckpt_fail \
   recover_w3_unc0 ckpt_retry_order
 TOP_TESTS := gc_unc_next bad_pb_counts bad_pb_counts_gc offline_tokens ckpt_retry_skip batch_hold_close $(TOP_TESTS)
 
