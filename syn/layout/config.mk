@@ -28,6 +28,8 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NL
 # A 10 um halo moved the router's violations at the register files' pins to
 # other macros and raised their count (syn/README.rst), so we keep 2 um.
 export MACRO_PLACE_HALO = 2 2
+# Register-file pin edges on the M5 grid, with no pin vias inside them
+export POST_MACRO_PLACE_TCL = $(abspath $(LAYOUT_HOME)/macro_edges.tcl)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
