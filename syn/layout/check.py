@@ -19,7 +19,11 @@ def read_report(path):
         if match := PATTERNS["count"].match(line):
             counts[match[1]] = int(match[2])
         elif match := PATTERNS["slack"].match(line):
-            slacks[(match[1], match[2])] = (float(match[3]), float(match[4]))
+            # A miss under 0.05 ps is printed as -0.0, which float() takes as no miss
+            worst = float(match[3])
+            if match[3].startswith("-") and worst == 0:
+                worst = -0.01
+            slacks[(match[1], match[2])] = (worst, float(match[4]))
         else:
             raise ValueError(f"{path}:{number}: cannot read '{line}'")
     return counts, slacks
