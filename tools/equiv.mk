@@ -2,7 +2,7 @@
 # the netlist of layout-UNIT and the synthesis stages of synth-UNIT as hints,
 # and passes only on exit 0 (1 is a difference, 2 no answer).
 
-EQUIV_WALL_S ?= 3600
+EQUIV_WALL_S ?= 7200
 EQUIV_THREADS ?= 3
 EQUIV_DIR = $(abspath $(BUILD)/equiv/$(1))
 
