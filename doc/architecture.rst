@@ -252,15 +252,16 @@ sequence number and PB serial of the oldest unit not yet committed, across
 every PB of that stream. Writes resume after the record, since the copy reads
 DRAM while it programs. Once the record has committed, the previous image's
 PBs are erased and go back to the pool. The pool keeps the PBs of one image
-beyond GC's reserve, so a checkpoint that GC waits for always finds them, and
-an anchor PB takes 512 records between erases.
+and a spare beyond GC's reserve, so a checkpoint that GC asks for always finds
+them, and an anchor PB takes 512 records between erases.
 
 Serials of PB grants are counted per stream. Each checkpoint gives every stream
-a floor, the serial of its oldest PB still needed for replay, and GC does not
-erase a PB at or above its stream's floor. When its victim is barred, GC asks
-for a checkpoint and waits for it. This covers both the PBs programmed since
-the checkpoint (DR6) and a closed PB holding units that were uncommitted at it
-(DR5).
+a floor, the serial of its oldest PB still needed for replay. GC sets every
+emptied victim aside and erases it only after a checkpoint taken after that
+has committed, asking for one per batch of victims. This covers the PBs
+programmed since the checkpoint (DR6), a closed PB holding units that were
+uncommitted at it (DR5), and a victim that the image still maps when a
+relocation group is dropped at the replay.
 
 Recovery finds the newest record in the anchor log, failing rather than
 falling back past unreadable units that could hold a newer one, loads the image

@@ -40,7 +40,7 @@ listed are written 0.
    * - 1
      - 18:16
      - ``state``
-     - 0 free, 1 open, 2 closed, 3 listed, 4 victim, 5 bad, 6 image
+     - 0 free, 1 open, 2 closed, 3 listed, 4 victim, 5 bad, 6 image, 7 aside
    * - 1
      - 29:20
      - ``bucket``
@@ -101,6 +101,9 @@ PB states
      - granted to the checkpoint unit and holding, or about to hold, part of
        a checkpoint image, off every list, waiting for ``BlkErased`` or
        ``BlkBad``
+   * - aside
+     - a victim that GC has emptied and set aside until a checkpoint commits,
+       off every list and the pool, waiting for ``BlkErased`` or ``BlkBad``
 
 Operations
 ----------
@@ -134,6 +137,8 @@ the same result once both are applied. The sources keep them in range.
        reading it, and the PB is appended to the free pool
    * - ``BlkFormatBad``
      - the entry is written whole as bad
+   * - ``BlkAside``
+     - a victim becomes an aside PB, with its bucket set to list 0
    * - ``BlkRecover``
      - the PB leaves its bucket list or the free pool and becomes open with
        counts 0 and the operation's ``serial``. The serial counter of the
@@ -142,12 +147,13 @@ the same result once both are applied. The sources keep them in range.
        its units programmed before the checkpoint.
 
 The three count operations apply to open, closed, listed, victim and bad PBs.
-``BlkClose`` applies to open and victim PBs, ``BlkBad`` to every state but
-bad, ``BlkErased`` to open, closed, listed, victim and image PBs, and
-``BlkRecover`` to every state but bad (an image PB simply becomes open). An
-operation on a PB in any other state changes nothing,
-and so does an operation whose PBN is not below ``PB_COUNT``, which is
-dropped at the intake, or whose code is above ``BlkRecover``. The serial
+``BlkClose`` applies to open and victim PBs, ``BlkAside`` to victim PBs,
+``BlkBad`` to every state but bad, ``BlkErased`` to open, closed, listed,
+victim, image and aside PBs, and ``BlkRecover`` to every state but bad (an
+image or aside PB simply becomes open). An operation on a PB in any other
+state changes nothing, and so does an operation whose PBN is not below
+``PB_COUNT``, which is dropped at the intake, or whose code is above
+``BlkAside``. The serial
 counter still moves for a ``BlkRecover`` of a bad PB, because the serial was
 handed out and must not be handed out again. For example, the packer
 sends ``BlkClose`` for a PB after its ``BlkBad`` when a program fails, and the
@@ -242,10 +248,12 @@ see fewer, because the pool keeps the PBs of the next checkpoint image:
 
 .. code-block:: text
 
+   need  = ckpt_need_i + 1    (ckpt_need_i with cfg_i.ckpt_pbs 0)
    avail = max(free_count_o - need, 0)
 
-Here ``need`` is ``ckpt_need_i`` of the cycle before, because the port is
-registered: the count feeds the pool's rules, the victim fit and the
+The one PB beyond the image is the spare, the only kept PB that can be lent
+(see `Image PBs`_). ``ckpt_need_i`` is taken from the cycle before, because
+the port is registered: the count feeds the pool's rules, the victim fit and the
 drive-full rule, all of them deep. The checkpoint unit raises the count a
 cycle early at the end of an attempt, so the table never keeps fewer PBs than
 the next image needs, while a grant to the checkpoint lowers it a cycle late.
@@ -323,24 +331,26 @@ later, the kept PBs, and then leaves ``avail`` and GC's claim as they were. In
 the cycle between, the streams see one PB fewer. Every other
 rule counts ``avail`` (see `Free pool`_), while ``free_count_o`` itself still
 counts every PB of the pool. For example, with
-``RESERVE`` 4, ``ckpt_need_i`` 1, a pool of 4 and GC holding its open PB only,
-``avail`` is 3 and a host request waits (3 + 1 is not above 4), while the
-checkpoint unit's request is served down to an empty pool.
+``RESERVE`` 4, ``ckpt_need_i`` 1, a pool of 5 and GC holding its open PB only,
+``need`` is 2, ``avail`` is 3 and a host request waits (3 + 1 is not above
+4), while the checkpoint unit's request is served down to an empty pool.
 
 PBs that go bad can leave the pool at exactly the kept PBs with GC holding
 none, for example after two program failures inside one victim, or after a
 power loss that turns the PBs the streams held into data. No stream could
-take a PB then, and each checkpoint would take the kept PB while its release
-returns one. To keep GC going, the block table lends one kept PB while
+take a PB then. To keep GC going, the block table lends the spare while
 
 .. code-block:: text
 
-   1 <= free_count_o <= ckpt_need_i = I
+   free_count_o = ckpt_need_i + 1 = I + 1
 
 and no PB was lent since a PB last joined the pool. ``I`` is
 ``cfg_i.ckpt_pbs``, so ``ckpt_need_i = I`` means that no checkpoint holds
-grants, and with checkpoints off (``I`` 0) nothing is lent. Only two requests
-may take it, GC first:
+grants, and with checkpoints off (``I`` 0) nothing is lent. A lend never takes
+one of the ``I`` PBs of the next image. A victim collected into a lent PB is
+set aside, and only a checkpoint that finds its ``I`` PBs brings it back
+(:doc:`gc`, "Set-aside victims"). Only two requests may take the spare, GC
+first:
 
 * a GC request while GC holds no PB, which then has survivors of its victim
   and nothing to program them into;
@@ -348,16 +358,17 @@ may take it, GC first:
   is low, so that the writes already taken are programmed when no victim
   fits. A victim in hand may be counting on the lent PB.
 
-The lent grant is an ordinary stream grant. It lowers ``free_count_o`` below
-``ckpt_need_i`` and leaves ``avail`` at 0. A checkpoint that starts before an
-erase has returned a PB finds too few PBs and fails (:doc:`checkpoint`,
-"Failures") with the shortest retry delay. Every PB that joins the pool
-(``BlkErased``, ``BlkFormat``, the rebuild) allows one more lend, so a lent PB
-that is lost, because a program in it fails, the erase of its victim fails or
-a power loss turns it into data, is replaced while the pool holds any PB. For
-example, with ``I`` 1, a pool of 1 and GC holding nothing, GC's request takes
-the pool's last PB, GC relocates its victim's survivors into it and erases the
-victim, and the pool is back at 1.
+The lent grant is an ordinary stream grant. It lowers ``free_count_o`` to
+``I`` and leaves ``avail`` at 0, so the next checkpoint still finds its
+image. Every PB that joins the pool (``BlkErased``, ``BlkFormat``, the
+rebuild) allows one more lend, so a lent PB that is lost, because a program in
+it fails, the erase of its victim fails or a power loss turns it into data, is
+replaced once the pool holds the spare again. Below the spare nothing is
+lent. For example, with ``I`` 1, a pool of 2 and GC holding nothing, GC's
+request takes the spare and GC relocates its victim's survivors into it and
+sets the victim aside. The checkpoint GC then asks for takes the pool's last
+PB, commits and erases the previous image, and GC erases the released victim,
+so the pool is back at 2.
 
 Victim selection
 ----------------
@@ -410,7 +421,8 @@ Drive full
 
 The host stream says on ``host_low_i`` that it holds fewer than 128 units to
 program into. ``full_o`` rises one cycle after a cycle in which
-``host_stall_o``, ``host_low_i`` are high, ``gc_busy_i`` is low, and either
+``host_stall_o``, ``host_low_i`` are high, ``gc_busy_i`` and ``gc_aside_i``
+are low, and either
 lists 0 to 1,022 are empty, or GC is without gain, or a victim was refused
 because it did not fit since ``host_stall_o`` rose, and the ``drive_full`` event
 pulses with it. It falls one cycle after a host request could be served by the
@@ -419,6 +431,12 @@ the host may take one PB whatever the reserve, or a lent PB, so that the at
 most 64 writes already taken can be programmed. A second host request in the
 same full period waits as usual. The front end refuses new writes while ``full_o`` and
 ``host_low_i`` are both high.
+
+Set-aside PBs are not free, so they count in neither ``free_count_o`` nor
+``avail``. But a drive whose GC holds them is not full, because the
+checkpoint that GC asks for while the host waits returns them
+(:doc:`gc`, "Set-aside victims"). The host waits for that checkpoint instead
+of being answered ``RspErrFull``.
 
 GC is without gain after five ``BlkErased`` from ``BlkSrcGc`` in a row, taken
 while ``host_stall_o`` is high, none of which finds ``avail + gc_held_i``
@@ -525,8 +543,9 @@ other, reading its entry through the cache:
      - unchanged
    * - closed
      - unchanged
-   * - listed or victim
-     - listed on its ``bucket`` list, with fresh links
+   * - listed, victim or aside
+     - listed on its ``bucket`` list, with fresh links (list 0 for an aside
+       PB)
    * - bad
      - unchanged
    * - image
@@ -672,6 +691,9 @@ Ports
      - in/out
      - GC holds a victim, the host holds fewer than 128 units, and the drive is
        full
+   * - ``gc_aside_i``
+     - in
+     - GC holds set-aside PBs (GC's ``aside_o``)
    * - ``serial_next_o[3]``
      - out
      - the serial of each stream's next grant
@@ -766,11 +788,16 @@ after any operation is taken. ``make test-blocks`` runs the list in
        ``full_o`` low and one after it raises it, and an image grant leaves
        GC's claim to GC
    * - ``lend``
-     - the pool at exactly the kept PB: a victim that fits only with the lent
-       PB is handed out and one that needs a unit more is refused, only GC
-       holding nothing is lent the PB, the host is lent it in a full period
-       but not while GC holds a victim; with two kept PBs no second PB is
-       lent before an erase
+     - the pool at exactly the image and the spare: a victim that fits only
+       with the lent PB is handed out and one that needs a unit more is
+       refused, only GC holding nothing is lent the spare, the host is lent it
+       in a full period but not while GC holds a victim; no second PB is lent
+       before an erase, and nothing is lent with the pool below the spare
+   * - ``aside``
+     - ``BlkAside`` of a victim, the aside PB left alone by count operations,
+       ``BlkClose`` and victim requests, ``BlkErased`` and ``BlkBad`` of aside
+       PBs, ``full_o`` held low by ``gc_aside_i``, and an aside entry listed on
+       list 0 by the rebuild
    * - ``bad``
      - bad blocks in every state, including free, and format-bad, with one
        ``bad_block`` pulse per PB

@@ -42,7 +42,7 @@ Ports
      - the timers' timestamp, recorded at the quiet point
    * - ``cmd_ckpt_i``, ``timer_i``, ``gc_req_i``
      - checkpoint requests (pulses) from ``CMD.CHECKPOINT``, the checkpoint
-       timer and GC's erase bar; ``timer_i`` is taken only while
+       timer and GC, which wants its set-aside PBs back; ``timer_i`` is taken only while
        ``cfg_i.enable`` is 1
    * - ``cmd_flush_i``
      - ``CMD.FLUSH`` (pulse)
@@ -93,12 +93,14 @@ Ports
    * - ``spill_req_o``, ``spill_done_i``
      - heap spill, a pulse each way
    * - ``erase_floor_o``
-     - floors of the newest committed checkpoint, to GC
+     - floors of the newest committed checkpoint. GC no longer reads them
+       (:doc:`gc`, "Set-aside victims"), and the top leaves the port open.
    * - ``generation_o``
      - generation of the newest record, 0 when there is none
    * - ``end_o``
      - one-cycle pulse when a checkpoint ends, committed or failed, to GC's
-       ``ckpt_done_i``
+       ``ckpt_done_i``. ``events_o.ckpt_done`` goes to GC's
+       ``ckpt_commit_i`` as well.
    * - ``cache_req_*``, ``cache_rsp_*``
      - cache client ``ClientCkpt``
    * - ``flash_cmd_*``, ``flash_cpl_*``
@@ -160,24 +162,26 @@ is dropped too, also while it waits out a retry delay. It is not served when
 ``ENABLE`` is set again, and the next token makes the next periodic
 checkpoint. A checkpoint that has already started runs to its end, and
 requests from the command, GC, format and recovery are served whatever
-``ENABLE`` holds, because GC may be finishing a victim that waits for one.
+``ENABLE`` holds, because GC may hold set-aside PBs that the pool needs.
 
 Every checkpoint ends with one ``end_o`` pulse, together with ``ckpt_done``
-when it committed or ``ckpt_fail`` when it failed. GC waits for ``end_o``, not
-for a commit, so a failed checkpoint never leaves it waiting. GC then checks
-its victim again, and if the victim is still barred it asks again at once.
+when it committed or ``ckpt_fail`` when it failed. GC releases its set-aside
+PBs only on ``ckpt_done``, and after any ``end_o`` it may ask again, so a
+failed checkpoint never leaves it waiting.
 
-A checkpoint that only the timer or GC asked for is skipped when nothing was
+A checkpoint that only the timer asked for is skipped when nothing was
 programmed since the newest commit. At the quiet point the unit compares the
 snapshot's ``seq_next`` and the floors it would commit with those of the
 newest record it committed. When both are equal it ends there, with ``end_o``
 and no event, takes no PB and no generation, and starts a retry delay of
 ``2^10`` steps (see `Retry delay`_). No program means no new LU in the
-directory and no new heap block, and equal floors mean GC would gain nothing. The block table may have
+directory and no new heap block. The block table may have
 moved on (a victim with nothing live erased, a PB marked bad), which the
 older image shows one step behind: after a recovery such a victim is listed
-and erased again, and such a PB fails again. A command, format and recovery
-always take their checkpoint, and after ``recover_load_i`` nothing is skipped
+and erased again, and such a PB fails again. A command, GC, format and
+recovery always take their checkpoint. GC asks only while it holds PBs set
+aside since the newest commit, and only a commit releases them, so a skip
+would leave them waiting. After ``recover_load_i`` nothing is skipped
 until the first commit, since the unit does not know the loaded record's
 ``seq_next``. An idle drive therefore writes no checkpoints at all.
 
@@ -191,14 +195,14 @@ counted from ``timestamp_i`` in the cycle before the one in which
 in which ``timestamp_i`` is at least ``2^e`` above that value, because the
 timestamp and the end of the delay are both registered. ``e`` is 10 after a first failure and grows by one with each
 further failure in a row, up to 24, apart from a failure for want of a PB,
-after which ``e`` is 10. Such a failure comes while the block table lends a
-kept PB, which usually returns with the next erase. A commit returns ``e`` to 10 for the next
+after which ``e`` is 10. Such a failure comes only when bad PBs have left the
+pool below the image, and the next erase usually returns a PB. A commit returns ``e`` to 10 for the next
 failure, and ``format_done_i`` and ``recover_load_i`` also end a running
 delay.
 
 A skip starts a delay of ``2^10`` steps, counted the same way from the cycle
-before its ``end_o``, so that the GC requests of an idle drive do not reach a
-quiet point every few cycles. A skip is no failure. It leaves ``e`` as it
+before its ``end_o``, so that the timer tokens of an idle drive do not reach
+a quiet point every few cycles. A skip is no failure. It leaves ``e`` as it
 is, so skips in a row always wait ``2^10`` steps each, and the first failure
 after a commit waits ``2^10`` steps even when skips came between. For
 example, with ``TS_PRESCALE`` 0 and ``CKPT_PERIOD`` 150 on an idle drive, a
@@ -515,18 +519,22 @@ a year, one checkpoint every three hours, and ``LB_COUNT`` 2^24, ``HEAP_SIZE``
 1 GiB and ``PB_COUNT`` 65,536 give ``I`` 275, which with ``FREE_PBS`` 300 and
 10 years allows 627 a year, one every 14 hours.
 
-GC asks for a checkpoint when its victim is barred, and a victim can be barred
-only when it was opened after the newest checkpoint or holds units that were
-not committed at it. A GC checkpoint with nothing new is skipped, so at worst GC
-gets one checkpoint for every PB that is filled. Each costs two anchor units
-and ``I`` pool erases, so the pool then wears ``1 + I`` times as fast as from
-the data alone, and each anchor PB is erased once per 2,048 PBs filled. At one
-PB filled a second (4 MiB/s of programs), that is 15,400 erases a year for an
-anchor PB, 3,000 cycles in 71 days. The host also waits at the reserve for the
-whole checkpoint: for the largest image, ``I`` 1,024, 1,048,576 programs at
-64 in flight and 2 ms each take about 33 s. This is a known issue of this
-build, because GC waits on a barred victim instead of taking another (see
-:doc:`design_review`).
+GC asks for a checkpoint to get its set-aside victims back (:doc:`gc`,
+"Set-aside victims") when 16 wait, when its list of 32 is full, or when the
+host waits at the reserve. Each commit releases every PB set aside before its
+quiet point, so GC's own checkpoints number at most one per 16 victims, plus
+one per host request that waits at the reserve while GC holds PBs that are not
+released. Periodic checkpoints release them as well, and GC then asks for
+none. Each GC checkpoint costs two anchor units and ``I`` pool erases. At 16
+victims a checkpoint each anchor PB is erased once per 32,768 victims, so at
+one victim a second the anchors last 3.1 years at 3,000 cycles, and at one
+victim every ten seconds 31 years. The host waits at the reserve only when GC
+falls behind, and it then waits for a whole checkpoint: for the largest
+image, ``I`` 1,024, 1,048,576 programs at 64 in flight and 2 ms each take
+about 33 s. ``GC_THRESHOLD`` should therefore leave room above ``RESERVE``
+for the PBs that 16 victims take for their survivors and the PBs the host
+fills during one checkpoint, so that GC's batch commits before the host
+reaches the reserve.
 
 Only one good anchor is the end of the log's life: the home anchor can never
 be erased, so once it is full every checkpoint fails, the floors stop moving
@@ -584,11 +592,13 @@ see fewer kept PBs than the next image needs. The PBs of the image being
 released are then still out of the pool, so for the length of a release the
 others see up to ``I`` PBs fewer.
 
-When bad PBs leave the pool at or below the ``I`` kept PBs with GC holding
-none, the block table lends one of them to GC, or to the host in a full
-period (:doc:`blocks`, "Image PBs"). A checkpoint that starts before an erase
-has returned it finds ``free_count_i`` at 0 before its last grant and fails
-like any other, while the newest image stays as it was.
+The block table keeps one more PB, the spare, and lends only that one to GC,
+or to the host in a full period, when bad PBs have left the pool at the kept
+PBs with GC holding none (:doc:`blocks`, "Image PBs"). A checkpoint therefore
+finds its ``I`` PBs after a lend. Only when PBs go bad at the image's own
+grants does the pool drop below ``I``, and a checkpoint then finds
+``free_count_i`` at 0 before its last grant and fails like any other, while
+the newest image stays as it was.
 
 Flush command
 -------------

@@ -213,8 +213,8 @@ behind the register unit, which a write two or more cycles ahead of
 clears the directory and erases the PBs at the same time.
 
 A configuration that breaks the rule of :doc:`interface` ("Free space"),
-``RESERVE`` below 2, ``PB_COUNT`` below ``RESERVE + 4 + 2 * I`` (with ``I`` 0
-when checkpoints are off), or ``PB_COUNT`` above ``2^30 - 4`` with checkpoints
+``RESERVE`` below 2, ``PB_COUNT`` below ``RESERVE + 5 + 2 * I`` with
+checkpoints on or ``RESERVE + 4`` with them off, or ``PB_COUNT`` above ``2^30 - 4`` with checkpoints
 on, is refused at the start: format touches nothing and
 pulses ``cfg_refused_o`` together with ``format_done`` one cycle later.
 

@@ -12,10 +12,11 @@ relocation. The update engine applies a relocation only if the LU still
 resolves to its source when the group commits, and it takes every location of
 the victim that stops being referenced off the victim's ``curpgs``. When
 ``curpgs`` reaches zero, every host lookup that could still read the old
-locations has been released and the scrub engine has let go of the PB, GC
-erases the victim and hands it back to the block table, free or bad. A victim
-that recovery might still replay is not touched until a checkpoint has moved
-past it.
+locations has been released and the scrub engine has let go of the PB, the
+victim is done. With checkpoints off GC erases it at once and hands it back
+to the block table, free or bad. With checkpoints on GC sets it aside instead,
+and erases it only after a checkpoint whose quiet point came after that has
+committed (see `Set-aside victims`_).
 
 A victim is always a closed PB. The packer closes a PB after its last unit,
 but recovery closes every PB that was open at the power loss, so a victim can
@@ -30,8 +31,9 @@ retries every 256 cycles as it does with no victim at all.
 
 The engine has three parts:
 
-* ``thb_gc`` holds the victim state machine, the erase bar, the ``curpgs``
-  polls, both erase fences, the block-table operation and the clock gate;
+* ``thb_gc`` holds the victim state machine, the ``curpgs`` polls, both
+  erase fences, the block-table operation and the clock gate;
+* ``thb_gc_aside`` keeps the set-aside PBs and asks for their checkpoint;
 * ``thb_gc_reads`` issues the OOB reads and the erase, takes the completions
   and keeps the records in a buffer;
 * ``thb_gc_lookup`` sends the lookups, checks the answers and queues the
@@ -47,7 +49,8 @@ Ports
    * - Port
      - Use
    * - ``cfg_i``
-     - only ``enable`` is read: a new victim is taken only while it is 1
+     - ``enable``: a new victim is taken only while it is 1, and ``ckpt_on``:
+       victims are set aside while it is 1
    * - ``gc_needed_i``
      - from the block table, ``avail`` below ``GC_THRESHOLD`` or a host request
        waiting at the reserve
@@ -62,8 +65,8 @@ Ports
    * - ``pgs_rsp_valid_i``, ``pgs_rsp_curpgs_i``
      - the answer, no ready
    * - ``blk_op_valid_o``, ``blk_op_ready_i``, ``blk_op_o``
-     - block-table source ``BlkSrcGc``: ``BlkErased``, ``BlkBad`` or
-       ``BlkClose`` (a parked victim), count 0
+     - block-table source ``BlkSrcGc``: ``BlkErased``, ``BlkBad``,
+       ``BlkAside`` or ``BlkClose`` (a parked victim), count 0
    * - ``flash_cmd_*``, ``flash_cpl_*``
      - flash client ``FlashClientGc``: ``FlashReadOob`` and ``FlashErase``
    * - ``bg_req_*``, ``bg_rsp_*``
@@ -82,10 +85,17 @@ Ports
        flight and no block-table operation was on the port. It rises a cycle
        after ``hold_i`` at the earliest, stays high while ``hold_i`` does and
        falls a cycle after it
-   * - ``erase_floor_i[3]``
-     - the floors of the newest committed checkpoint, one serial per stream
-   * - ``ckpt_req_o``, ``ckpt_done_i``
-     - one-cycle pulses: GC asks for a checkpoint, and one has ended
+   * - ``ckpt_req_o``
+     - one-cycle pulse: GC asks for a checkpoint to get its set-aside PBs
+       back
+   * - ``ckpt_done_i``, ``ckpt_commit_i``
+     - one-cycle pulses from the checkpoint unit: a checkpoint has ended
+       (``end_o``), and it has committed (``ckpt_done``, in the same cycle)
+   * - ``host_stall_i``
+     - the block table's ``host_stall_o``
+   * - ``aside_o``
+     - registered: GC holds set-aside PBs, to the block table's
+       ``gc_aside_i``
    * - ``fence_req_o``, ``fence_pbn_o``, ``fence_ack_i``
      - the erase fence with the scrub engine (its ``fence_req_i``,
        ``fence_pbn_i`` and ``fence_ack_o``)
@@ -98,9 +108,10 @@ Ports
      - the packer's ``scrub_drain_o``: a closed or closing scrub batch has not
        yet left on the update port
    * - ``busy_o``
-     - high from the victim request until the victim is erased, retired or
-       given up, and low while GC retries after finding no victim. The block
-       table reads it to tell a full drive.
+     - high from the victim request until the victim is erased, set aside,
+       retired or given up, and during the erase of a released PB. Low while
+       GC retries after finding no victim. The block table reads it to tell a
+       full drive.
    * - ``events_o``
      - ``mem_err`` and ``read_uncorrectable`` once per uncorrectable OOB read,
        ``gc_relocated`` once per LU the packer takes, and ``gc_victim_done``
@@ -109,8 +120,8 @@ Ports
      - the clock enable, registered, for ``ACTIVE_GC``
 
 Without a scrub engine, ``fence_ack_i`` is tied high and ``scrub_pending_i``
-low. Without checkpoints, ``hold_i`` is tied low and every floor reads all
-ones. The parameters ``StallPolls`` (default 65,536) and ``ErrorPolls``
+low. Without a checkpoint unit, ``hold_i``, ``ckpt_done_i`` and
+``ckpt_commit_i`` are tied low and ``cfg_i.ckpt_on`` must be 0. The parameters ``StallPolls`` (default 65,536) and ``ErrorPolls``
 (default 4) are described under `Errors`_.
 ``flash_cpl_ready_o`` and ``bg_rsp_ready_o`` are high in every cycle after the
 first one following reset, so GC never holds up the flash command unit's
@@ -126,16 +137,14 @@ Victim life cycle
    * - State
      - What happens
    * - idle
-     - waits for ``gc_needed_i`` with ``ENABLE`` set
+     - erases a released PB first (see `Set-aside victims`_), otherwise waits
+       for ``gc_needed_i`` with ``ENABLE`` set
    * - victim request
      - ``victim_req_valid_o`` until taken, then waits for the answer. With no
        victim listed, or none that fits (:doc:`blocks`), GC waits 256 cycles
-       and asks again.
-   * - erase bar
-     - a victim at or above its floor pulses ``ckpt_req_o`` and waits for
-       ``ckpt_done_i``, then is checked again (see `Checkpoints`_). A victim
-       below its floor whose ``curpgs`` is already 0 goes straight to the
-       fence.
+       and asks again. While its set-aside list is full GC asks for no
+       victim and waits the same 256 cycles. A victim whose ``curpgs`` is
+       already 0 goes straight to the fence.
    * - scan
      - OOB reads, lookups and relocations, until every unit has been read,
        every lookup answered and every relocation taken by the packer. The
@@ -150,13 +159,14 @@ Victim life cycle
      - ``fence_req_o`` until ``fence_ack_i``, then a ``close_o`` pulse, then
        waits for ``scrub_pending_i`` low
    * - erase
-     - ``FlashErase`` of ``{pbn, 10'd0}``, then its completion, which drops
-       ``fence_req_o``. Waits while ``hold_i`` is high.
+     - with checkpoints off, ``FlashErase`` of ``{pbn, 10'd0}``, then its
+       completion, which drops ``fence_req_o``. Waits while ``hold_i`` is
+       high. With checkpoints on the victim is not erased here.
    * - block table
-     - ``BlkErased`` on ``FlashOk``, ``BlkBad`` on ``FlashEraseFail`` or for a
-       retired victim, ``BlkClose`` for a parked one, raised only while
-       ``hold_i`` is low. Then idle, and the next victim follows at
-       once while ``gc_needed_i`` is high.
+     - ``BlkAside`` for a victim set aside, ``BlkErased`` on ``FlashOk``,
+       ``BlkBad`` on ``FlashEraseFail`` or for a retired victim, ``BlkClose``
+       for a parked one, raised only while ``hold_i`` is low. Then idle, and
+       the next victim follows at once while ``gc_needed_i`` is high.
 
 ``gc_needed_i`` and ``ENABLE`` are looked at only in the idle state, so a
 victim that has been started is always finished.
@@ -292,36 +302,89 @@ these (or of the last host reader, if that is later). GC holds no exclusive
 lock and never waits for its own lookups while holding one, so it cannot
 deadlock with the update engine.
 
-Checkpoints
------------
+Set-aside victims
+-----------------
 
-Recovery replays, from flash, every PB whose block-open serial is at or above
-its stream's floor in the newest committed checkpoint, so such a PB must not be
-erased until a later checkpoint raises the floor (DR5, DR6). GC checks this as
-soon as the victim arrives, before it reads anything. The victim's serial names
-its stream in bits 63:62, and bits 61:0 are compared with the same bits of
-``erase_floor_i[stream]``. The comparison is registered, because the floors
-come from another unit, which costs each victim two cycles. A serial of the
-checkpoint stream (stream 3) has no floor. For example, with the host floor at
-``0x0000_0001_0000_0200``, a host victim of serial ``0x0000_0001_0000_01FF``
-is collected at once, while one of serial ``0x0000_0001_0000_0200`` is
-barred.
+Recovery loads the newest committed checkpoint and replays what was
+programmed since. Near a full heap a replayed relocation group can be dropped
+(:doc:`interface`, "Power loss"), and its LPN then keeps the mapping of the
+image, which may name a unit of the victim. So a victim must keep its data
+until a checkpoint whose image maps nothing to it has committed. Any
+checkpoint whose quiet point comes after the victim's ``curpgs`` reached 0
+does, because the relocations had committed by then and the image is copied
+after the quiet point. The same holds for a victim opened after the newest
+checkpoint, or holding units that were uncommitted at it (DR5, DR6): its
+units stay on flash for the replay until such a checkpoint commits, and no
+later record needs them. We therefore set every victim aside and erase it
+after the next commit, and GC no longer compares serials with floors.
 
-A barred victim pulses ``ckpt_req_o`` and waits for ``ckpt_done_i``. It stays
-a victim in the block table, and GC reads, looks up and erases nothing in the
-meantime. After ``ckpt_done_i`` the floor is checked again, because a
-checkpoint that failed or that still finds the PB uncommitted leaves it in
-place, and then another request follows. With checkpoints off every floor is
-all ones and nothing is barred.
+With ``CKPT_ON`` 1, a victim that has passed both fences is not erased. GC
+sends ``BlkAside``, which makes the PB an aside PB in the block table (off the
+pool and every list, :doc:`blocks`), and when the block table takes the
+operation GC appends the PBN to its set-aside list of ``AsideDepth`` entries
+(default 32). Like every block-table operation, ``BlkAside`` waits while
+``hold_i`` is high, so no PB joins the list between a checkpoint's quiet point
+and its end. When ``ckpt_commit_i`` pulses, every PB that was on the list in
+the cycle before is released. A PB appended in the commit cycle itself stays
+waiting. A failed checkpoint releases nothing.
+
+GC erases released PBs one at a time in list order, from the idle state and
+ahead of any new victim, whatever ``gc_needed_i`` and ``ENABLE`` hold. Each
+gets a ``FlashErase``, waits while ``hold_i`` is high like a victim's erase,
+and ends with ``BlkErased``, or ``BlkBad`` when the erase fails. The fences are
+not raised again: the PB was fenced before it was set aside, and with
+``curpgs`` 0 no lookup or scrub copy can reach it. ``gc_victim_done`` pulses
+with the ``BlkErased``, so ``GC_VICTIMS`` counts a victim when it is erased.
+A released PB waits while GC holds a victim, so its erase follows the end of
+that victim.
+
+GC asks for a checkpoint when the pool needs the set-aside PBs back. It pulses
+``ckpt_req_o`` while it holds PBs that are not released and one of these
+holds:
+
+* ``AsideBatch`` of them wait (default 16);
+* the list is full;
+* ``host_stall_i`` is high, so a host request waits at the reserve.
+
+After a request GC asks no more until ``ckpt_done_i`` has pulsed, so a failed
+checkpoint is asked for again once it has ended and the retry delay of
+:doc:`checkpoint` paces the retries. GC never asks while ``hold_i`` is high,
+and the checkpoint unit never skips GC's request, so the checkpoint GC asks
+for reaches its quiet point after every PB GC held when it asked. A checkpoint
+that commits for any other reason (the timer, ``CMD.CHECKPOINT``) releases
+the list too.
+
+For example, with checkpoints on and victims of ``curpgs`` 300 in a row, GC
+sets each aside once its relocations have committed. At the 16th it asks for
+a checkpoint and goes on with the 17th while the checkpoint runs. The 17th
+finishes its scan, but its ``BlkAside`` waits for the hold to fall. The
+commit releases the first 16, whose quiet point came before the 17th was set
+aside, and GC erases them one after the other before it asks for the next
+victim. The 17th waits for the next batch.
+
+With ``CKPT_ON`` 0 GC erases every victim at once, as recovery has no image
+to be stale against, and a drive with checkpoints off cannot be recovered
+(:doc:`write_path`). When ``ckpt_on`` falls, every PB on the list is released
+and GC forgets a request that has not ended. When it rises, the next victim
+is set aside.
+
+The list is lost at reset. The image of the newest record shows every PB that
+was set aside before its quiet point as an aside PB, and the block table's
+rebuild lists it on list 0, so GC takes it again with ``curpgs`` 0 and sets it
+aside again, and the checkpoint that ends the recovery releases it. A PB set
+aside after that quiet point shows its older state, and the replay's
+invalidations bring its ``curpgs`` back to 0 unless a group is dropped, in
+which case its data is still on flash for the LPNs that kept it.
 
 The checkpoint itself needs a quiet point. While ``hold_i`` is high GC issues
 no erase and raises no block-table operation, but it finishes an erase or an
 operation already on its port. Reads, lookups and relocations carry on.
 ``quiet_o`` rises in the cycle after one with no erase in flight and nothing
-waiting on the block-table port. A victim whose erase has completed but whose ``BlkErased``
-has not been sent is quiet, so the checkpoint's image shows it as a victim.
-After recovery it is listed again, chosen again with ``curpgs`` 0 and erased a
-second time, which costs an erase and nothing else.
+waiting on the block-table port. A PB whose erase has completed but whose
+``BlkErased`` has not been sent is quiet, so the checkpoint's image shows it
+as a victim or an aside PB. After recovery it is listed again, chosen again
+with ``curpgs`` 0 and erased a second time, which costs an erase and nothing
+else.
 
 Timing
 ------
@@ -333,7 +396,7 @@ Timing
    * - From
      - To
    * - victim answer in cycle n
-     - first ``flash_cmd_valid_o`` in cycle n + 4
+     - first ``flash_cmd_valid_o`` in cycle n + 2
    * - OOB completion taken in cycle n
      - first lookup of its record on ``bg_req_valid_o`` in n + 5 at the
        earliest
@@ -386,12 +449,13 @@ The engine runs behind its own clock gate. The enable is high in a cycle in
 which a read, an erase, a lookup, a relocation or a block-table operation can
 move, a completion or answer arrives, the scan ends, a poll or victim retry is
 due, a fence tag may leave the snapshot or any release arrives in the fence,
-the erase bar is checked,
-``ckpt_done_i``, ``fence_ack_i`` or a low ``scrub_pending_i`` arrives in the
-state that waits for it, ``hold_i`` falls with an operation to raise, or an
-event or ``ckpt_req_o`` is to be cleared, and in the first cycle after reset.
-The clock therefore stays off while GC waits for a checkpoint or for the scrub
-engine. The 256-cycle backoff is counted by a 9-bit timer on the free-running
+``fence_ack_i`` or a low ``scrub_pending_i`` arrives in the state that waits
+for it, ``hold_i`` falls with an operation to raise, a checkpoint request is
+due, or an event or ``ckpt_req_o`` is to be cleared, and in the first cycle
+after reset. ``ckpt_done_i`` and ``ckpt_commit_i`` open the gate in every
+state, so an end that comes while GC waits on a fence or a poll is not missed.
+The clock therefore stays off while GC waits for the scrub engine or for a
+checkpoint to release its PBs. The 256-cycle backoff is counted by a 9-bit timer on the free-running
 clock, so GC's clock stays off between polls and retries.
 With no victim listed and ``gc_needed_i`` high, the enable was high on 1.5% of
 cycles (``not_found``); with ``gc_needed_i`` low it stays low.
@@ -476,9 +540,14 @@ Each module checks its handshakes and known values, and these invariants:
   outstanding tag (a shadow bitmap kept apart from the free list);
 * background requests and answers use ids 0 to 7 only, and an answer names a
   busy id;
-* the erase goes out only after ``curpgs`` was 0, with an empty snapshot, for
-  a victim that was not retired and is below its floor, inside the scrub
-  fence, and exactly once per victim, and a parked victim is not erased;
+* a victim's erase goes out only with checkpoints off, after ``curpgs`` was
+  0, with an empty snapshot, for a victim that was not retired, inside the
+  scrub fence, and exactly once per victim, and a parked victim is not
+  erased;
+* ``BlkAside`` goes out only with checkpoints on, for a victim that would
+  otherwise have been erased;
+* a released PB is erased only after a commit that followed its
+  ``BlkAside``, and exactly once;
 * no erase starts and no block-table operation rises while ``hold_i`` is high;
 * ``close_o`` only at the end of a scan or inside the fence, ``fence_pbn_o``
   steady while the fence is up, and ``ckpt_req_o`` one cycle long;
@@ -505,19 +574,23 @@ victim with a failed read is never erased, that a victim with a failed lookup
 is erased only once every LU that resolved to it was relocated and is
 otherwise parked after two such scans, and that the block-table operation
 matches the erase status. A checkpoint model answers ``ckpt_req_o``
-after a delay, raises ``hold_i`` until ``quiet_o`` has been seen, and moves the
-floors to values the test sets. It also starts checkpoints of its own at
-random. A scrub model acknowledges the fence after a random delay and keeps
-``scrub_pending_i`` high for a random time after ``close_o``. The bench checks
-that a checkpoint is requested only for a victim at or above its floor (by its
-own comparison), that GC does nothing else while it waits, that no victim at or
-above its floor is erased, that no erase or block-table operation starts in
-hold, that ``quiet_o`` is never high with an erase in flight or an operation on
-the port or without ``hold_i`` in the cycle before, and that the fence is raised once per victim after the host tags
-were released, closed once after the acknowledge, and dropped only after the
-erase completed. At the end the event counts must equal the relocations, the
-uncorrectable reads and the erased victims the bench saw. The bench builds with
-``StallPolls`` 64.
+after a delay, raises ``hold_i`` until ``quiet_o`` has been seen, and ends the
+checkpoint with ``ckpt_done_i``, together with ``ckpt_commit_i`` unless the
+test makes it fail. It also starts checkpoints of its own at random. A scrub
+model acknowledges the fence after a random delay and keeps
+``scrub_pending_i`` high for a random time after ``close_o``. With checkpoints
+on, the bench checks that every victim that would have been erased is set
+aside instead, that a set-aside PB is erased only after a commit whose hold
+rose after its ``BlkAside`` was taken, and exactly once, that GC asks for a
+checkpoint only while it holds PBs that are not released and one of the three
+conditions holds, never in hold and never twice before an end, and that no
+erase or block-table operation starts in hold. It also checks that ``quiet_o``
+is never high with an erase in flight or an operation on the port or without
+``hold_i`` in the cycle before, and that the fence is raised once per victim
+after the host tags were released, closed once after the acknowledge, and
+dropped only after the erase completed or the ``BlkAside`` was taken. At the
+end the event counts must equal the relocations, the uncorrectable reads and
+the erased PBs the bench saw. The bench builds with ``StallPolls`` 64.
 
 .. list-table::
    :header-rows: 1
@@ -561,19 +634,29 @@ uncorrectable reads and the erased victims the bench saw. The bench builds with
      - rate and parallelism with always-ready ports
    * - ``disabled``
      - ``ENABLE`` low and ``gc_needed_i`` low keep GC idle
-   * - ``erase_bar``
-     - victims below, at and above their floors, and one of the checkpoint
-       stream. The victim above its floor asks twice, because the first
-       checkpoint leaves the floor on it.
+   * - ``aside``
+     - checkpoints on, 40 victims: each is set aside, GC asks at every 16th,
+       goes on meanwhile, and erases each batch after its commit
+   * - ``aside_fail``
+     - checkpoints on, the first checkpoints GC asks for fail: nothing is
+       released until one commits, and GC asks again after each end
+   * - ``aside_stall``
+     - checkpoints on, ``host_stall_i`` high: GC asks with one PB set aside
+   * - ``aside_full``
+     - checkpoints on, no checkpoint ends for a long time: GC fills its list
+       of 32, asks for no further victim, and erases all 32 after the commit
+   * - ``aside_off``
+     - ``ckpt_on`` falls with PBs on the list: they are erased at once, and
+       later victims are erased without being set aside
    * - ``hold``
      - over 100 checkpoints that GC did not ask for, at random points of
-       five victims, with slow erases
+       five victims, with slow erases and checkpoints on
    * - ``scrub_fence``
      - acknowledges after up to 3,000 cycles, ``scrub_pending_i`` high for
        200 to 6,000 cycles after the close and at random otherwise
    * - ``ckpt_random``
-     - barred victims, random checkpoints, a slow fence and host races
-       together
+     - checkpoints on, random checkpoints that commit or fail, a slow fence
+       and host races together
    * - ``short_victim``
      - four victims programmed up to a random unit, as recovery leaves the
        PBs that were open, with erased units before the last program. The

@@ -198,15 +198,15 @@ Free space
 ----------
 
 PBs come from the free pool, and ``RESERVE`` of them are held back for GC.
-Beyond those, the pool keeps the PBs of the next checkpoint image, so that a
-checkpoint always finds them, also the one GC waits for when its victim is
-barred and the host waits at the reserve. The checkpoint needs ``I`` PBs
-(:doc:`checkpoint`, "Image size"), and while it runs it takes them one by one,
-so the pool keeps
+Beyond those, the pool keeps the PBs of the next checkpoint image and one
+spare, so that a checkpoint always finds its PBs, also the one GC asks for to
+get its set-aside victims back while the host waits at the reserve. The
+checkpoint needs ``I`` PBs (:doc:`checkpoint`, "Image size"), and while it
+runs it takes them one by one, so the pool keeps
 
 .. code-block:: text
 
-   need  = I - (PBs granted to the running checkpoint)    (0 with CKPT_ON 0)
+   need  = I - (PBs granted to the running checkpoint) + 1    (0 with CKPT_ON 0)
    avail = max(free - need, 0)
 
 where ``free`` is ``FREE_PBS``. The streams see only ``avail``. We count the
@@ -240,11 +240,11 @@ handed out by these rules, where ``gc_held`` is the GC stream's PBs and
 The checkpoint unit asks for a PB only while ``need`` is at least 1, and its
 grant lowers ``free`` and ``need`` together, so it leaves ``avail`` and the
 claim as they were. It is the only grant that draws on the kept PBs, apart
-from the lend below, and no grant but GC's own draws on the claim. For
-example, with ``RESERVE`` 4, ``I`` 1 and GC holding two PBs, the host takes
-PBs until ``FREE_PBS`` reads 3, and a checkpoint then takes one more, leaving
-2 for GC. When a checkpoint commits,
-``need`` returns to ``I`` while the PBs of the image it replaces are being
+from the lend of the spare below, and no grant but GC's own draws on the
+claim. For example, with ``RESERVE`` 4, ``I`` 1 and GC holding two PBs, the
+host takes PBs until ``FREE_PBS`` reads 4, and a checkpoint then takes one
+more, leaving 2 for GC and the spare. When a checkpoint commits,
+``need`` returns to ``I + 1`` while the PBs of the image it replaces are being
 erased, so ``avail`` is up to ``I`` lower for the length of that release.
 
 So the last PB of ``avail`` is kept for a replacement, and goes to GC only
@@ -262,29 +262,29 @@ request waits, so a ``GC_THRESHOLD`` of 0 cannot hang the host.
 
 PBs that go bad can leave the pool at exactly the kept PBs while GC holds
 none, so that no stream could take a PB and GC would stop in the middle of a
-victim. Each checkpoint would then take the kept PB and its release return
-one, and nothing else would move. The pool therefore lends one kept PB while
-``1 <= free <= need = I`` (no checkpoint holds grants) and no PB was lent
-since a PB last joined the pool. With checkpoints off nothing is lent. GC's
-request while it holds no PB takes it first, and otherwise the host's request
-of a full period while GC holds no victim. The erase of GC's victim returns
-the PB, and a checkpoint that starts before then fails for want of a PB and
-is retried after the shortest delay.
+victim. The pool therefore lends the spare while ``free = need = I + 1`` (no
+checkpoint holds grants) and no PB was lent since a PB last joined the pool.
+With checkpoints off nothing is lent. GC's request while it holds no PB takes
+it first, and otherwise the host's request of a full period while GC holds no
+victim. The lend never takes one of the ``I`` image PBs, because the victim
+that GC collects into the lent PB is set aside, and only a checkpoint, which
+needs those ``I`` PBs, brings it back. The erase of that victim after the
+checkpoint returns the spare.
 
 Format refuses a configuration with ``RESERVE`` below 2 or, with ``CKPT_ON``
 1,
 
 .. code-block:: text
 
-   PB_COUNT < RESERVE + 4 + 2 * I    (PB_COUNT < RESERVE + 4 with CKPT_ON 0)
+   PB_COUNT < RESERVE + 5 + 2 * I    (PB_COUNT < RESERVE + 4 with CKPT_ON 0)
 
 and, with ``CKPT_ON`` 1, ``PB_COUNT`` above ``2^30 - 4``, which would leave an
 anchor PB without a PBN.
 
 The two reserved PBs cover GC's open and spare PB. On top of them the host
 holds its own open and spare PB, two more PBs hold data that GC can collect,
-and ``I`` PBs hold the newest image, while ``need`` keeps ``I`` more in the
-pool. With only two above the reserve, the full period's grant below could
+and ``I`` PBs hold the newest image, while ``need`` keeps ``I`` more and the
+spare in the pool. With only two above the reserve, the full period's grant below could
 leave GC with no PB to relocate into. The register unit refuses the same rule
 when software enables the block or starts a recovery (see :doc:`registers`).
 A refused format erases nothing, changes no DRAM, ends at once
@@ -360,14 +360,17 @@ Drive full
 
 The host is out of space when it holds fewer than 128 units to program into
 (no spare PB, and no open PB or one at unit 896 or above), its request waits,
-GC holds no victim (``STATUS.GC_BUSY`` is 0), and either lists 0 to 1,022 are
+GC holds no victim (``STATUS.GC_BUSY`` is 0) and no set-aside PB, and either
+lists 0 to 1,022 are
 empty, or GC is without gain, or the head victim did not fit since the host
 request began waiting. The drive is then full: the ``DRIVE_FULL`` interrupt
 is raised, and the host may take one PB from the reserve, or a lent PB, so
 the writes already taken can be programmed. The full period lasts until
 ``avail + gc_held > RESERVE`` again. A victim refused while a checkpoint releases its
 previous image does not count towards this rule, because ``avail`` is then up
-to ``I`` PBs lower, and those come back once the release ends.
+to ``I`` PBs lower, and those come back once the release ends. While GC holds
+set-aside PBs the host waits instead, because GC asks for the checkpoint that
+returns them as soon as the host waits.
 
 ``STATUS.DRIVE_FULL`` is set while the drive is full and the host holds fewer
 than 128 units. While it is set:
@@ -468,36 +471,40 @@ Remaining cases
 ~~~~~~~~~~~~~~~
 
 The pool keeps one PB for one program failure, and with checkpoints on it can
-lend one kept PB when that is gone. A stream can still wait for a PB with
+lend the spare when that is gone. A stream can still wait for a PB with
 nothing left to free one in these cases:
 
 * Program failures in the GC stream inside one victim beyond what the pool
   covers. With checkpoints off that is one failure when the victim's claim
-  holds no failure PB, or two failures. With checkpoints on the lent PB covers
-  one more, unless a PB was lent since a PB last joined the pool, or the
-  failure falls in the lent PB.
+  holds no failure PB, or two failures. With checkpoints on the lent spare
+  covers one more, unless a PB was lent since a PB last joined the pool, or
+  the failure falls in the lent PB. Released set-aside PBs are erased only
+  between victims, so they do not help such a victim.
   A host failure whose replacement takes the last PB of ``avail`` between
   victims counts as one of them.
 * A host program failure in the full period's PB, when that grant took the
-  last PB of ``avail`` or the lent PB. The writes taken before
+  last PB of ``avail`` or the lent spare. The writes taken before
   ``STATUS.DRIVE_FULL`` was set then wait for good.
 * A victim scanned again because relocation groups failed in the update engine
   (:doc:`gc`, "Errors") relocates some LUs a second time, beyond the units the
   check above counted.
-* While a lent PB stays out, because the victim that took it was retired or
-  parked or its erase failed, a power loss cut that victim, or the host took
-  it in a full period, every checkpoint fails for want of a PB. The host's PB
-  stays out until it is filled, closed and collected as a victim. A barred
-  victim waits meanwhile, and with ``I`` 1 the pool is then empty, so GC takes
-  only victims with no live LU until an erase returns a PB. If none comes,
-  the drive stays full and answers writes ``RspErrFull`` although listed PBs
-  may hold dead LUs, and writes taken after a recovery can wait for good.
+* While a lent spare stays out, because the victim that took it was retired
+  or parked or its erase failed, a power loss cut that victim, or the host
+  took it in a full period, nothing more is lent. Checkpoints still find their
+  image, so GC's set-aside PBs come back, but with ``I`` 1 and no set-aside PB
+  GC takes only victims with no live LU until an erase returns a PB. The
+  host's PB stays out until it is filled, closed and collected as a victim.
+* Image programs that fail in two attempts with no erase between them leave
+  the pool below ``I``. Every checkpoint then fails for want of a PB, GC's
+  set-aside PBs are never released, and the host waits for good once GC has
+  set aside what it could.
 
 Each of them needs a PB to go bad, or a DRAM fault, while the pool is at its
-last PB. Closing them would keep one more PB out of every victim's reach,
-which the smallest configuration does not have: with it the check above
-refused the victims GC needs at a reserve of 2, and the drive reported itself
-full where GC could still have freed PBs.
+last PBs. The spare closes the case in which a lent PB failed every
+checkpoint while only that checkpoint could return it. Closing the others
+would keep yet another PB out of every victim's reach: with the smallest
+configuration the check above refused the victims GC needs at a reserve of 2,
+and the drive reported itself full where GC could still have freed PBs.
 
 Where requests meet
 -------------------
@@ -860,7 +867,7 @@ Errors
    * - free pool at ``RESERVE``
      - host writes wait, ``STATUS.HOST_STALL``, ``RESERVE_STALLS``, ``RESERVE``
    * - checkpoints on with an image above 1,024 PBs, ``PB_COUNT`` below
-       ``RESERVE + 4 + 2 * I``, or ``PB_COUNT`` above ``2^30 - 4``
+       ``RESERVE + 5 + 2 * I``, or ``PB_COUNT`` above ``2^30 - 4``
      - enabling, format and recovery refused with ``PSLVERR``,
        ``STATUS.CFG_ERR``, ``CFG_ERR``
    * - checkpoint fails (flush error, no free PB for the image, image program
@@ -868,8 +875,8 @@ Errors
      - ``CKPT_FAIL``, the previous checkpoint stays the newest, the attempt's
        image PBs are erased and returned to the pool (a PB whose program
        failed is marked bad, ``BAD_BLOCKS``), and the next checkpoint
-       waits out the retry delay of :doc:`checkpoint`. GC waiting on a barred
-       victim asks again
+       waits out the retry delay of :doc:`checkpoint`. GC keeps its
+       set-aside PBs and asks again
    * - program failure in an anchor PB
      - the unit is stepped over, no event; the checkpoint goes on
        (:doc:`checkpoint`, "Record log")
@@ -883,7 +890,7 @@ Errors
      - new writes answered ``RspErrFull``, ``STATUS.DRIVE_FULL``,
        ``DRIVE_FULL`` interrupt, ``ERR_RSP`` counter, ``REQ_ERR``
    * - format with ``RESERVE`` below 2 or ``PB_COUNT`` below ``RESERVE + 4``
-       (``RESERVE + 4 + 2 * I`` with checkpoints on)
+       (``RESERVE + 5 + 2 * I`` with checkpoints on)
      - refused, ``STATUS.CFG_ERR``, ``CFG_ERR`` and ``FORMAT_DONE``
    * - DRAM refuses write-backs until all eight write-back slots of the cache
        hold refused lines
@@ -934,23 +941,28 @@ The exceptions are these:
   on flash, batches that were programmed and never committed, commit errors
   other than ``RspErrHeap``, and the allocator's timing). The answered writes
   in a host group that is dropped this way show an older version. When a GC
-  or scrub group is dropped and GC had erased the relocation's source PB,
-  the LPN stays mapped to that PB, and a lookup of it can return a location
-  that holds other data. Such a group counts in ``HEAP_EXHAUSTED`` during
-  recovery, like the groups of writes answered ``RspErrHeap`` that fail
-  again, so software cannot tell the two apart from the counter alone. This
-  is a known issue of this build. Software avoids it with a ``HEAP_SIZE`` of
-  at least ``8,192 * (LB_COUNT + 5)`` bytes, with ``LB_COUNT`` and
-  ``HEAP_SIZE`` kept as they were at the format. Such a heap never answers
-  exhausted, at the replay or before it, while ``MEM_ERR``, ``ECC_UNCORR``,
-  ``AXI_ERR`` and ``DIRTY_LOSS`` have stayed 0 since the format. Its three
-  spare chunks also take up to three blocks leaked by failed spill reads
-  (:doc:`heap`, "Exhaustion"). The counters restart at every reset, so
-  software keeps that record across power losses, and nothing in the block
-  checks the rule. It costs 64 bits of heap per LU, far more than the
-  descriptors need, and with checkpoints on the image's limit of 1,024 PBs
-  allows it only up to ``LB_COUNT`` 519,958 (at the smallest ``PB_COUNT``,
-  fewer above it).
+  or scrub group is dropped, the LPN keeps the location the image or an
+  earlier replayed group gave it, which still holds that LU: GC erases a
+  victim only after a checkpoint whose quiet point followed the victim's last
+  relocation has committed (:doc:`gc`, "Set-aside victims"), and recovery
+  never loads a record older than the newest committed one. For example, the
+  image maps LPN x to victim V, GC relocates x to W and sets V aside, and
+  power is lost before the next commit. If W's group is dropped at the
+  replay, x stays on V, which was not erased. Such a group counts in
+  ``HEAP_EXHAUSTED`` during recovery, like the groups of writes answered
+  ``RspErrHeap`` that fail again, so software cannot tell the two apart from
+  the counter alone. Software that must lose no answered write uses a
+  ``HEAP_SIZE`` of at least ``8,192 * (LB_COUNT + 5)`` bytes, with
+  ``LB_COUNT`` and ``HEAP_SIZE`` kept as they were at the format. Such a heap
+  never answers exhausted, at the replay or before it, while ``MEM_ERR``,
+  ``ECC_UNCORR``, ``AXI_ERR`` and ``DIRTY_LOSS`` have stayed 0 since the
+  format. Its three spare chunks also take up to three blocks leaked by
+  failed spill reads (:doc:`heap`, "Exhaustion"). The counters restart at
+  every reset, so software keeps that record across power losses, and
+  nothing in the block checks the rule. It costs 64 bits of heap per LU, far
+  more than the descriptors need, and with checkpoints on the image's limit
+  of 1,024 PBs allows it only up to ``LB_COUNT`` 519,958 (at the smallest
+  ``PB_COUNT``, fewer above it).
 
 A reset during a checkpoint changes none of the above. The newest committed record
 and the image it names stay on flash until a newer record has committed, and

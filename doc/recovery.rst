@@ -193,10 +193,10 @@ tag.
 A PB whose unit 0 reads ``FlashErased`` gets a ``BlkErased`` on the
 block-table port instead. Such a PB holds no programmed unit even after a
 reset in mid-program, because the packer issues unit 1 of a PB only after
-unit 0 has completed (:doc:`packer`). GC may erase a PB after the newest checkpoint when
-its serial is below the floor, and the image then still lists it with its old
-counts, so without this GC would later pick it as a victim and read units that
-were never programmed. The block table ignores ``BlkErased`` for a PB that is
+unit 0 has completed (:doc:`packer`). GC erases a set-aside PB after the
+newest checkpoint has committed, and the image then still shows it as an aside
+PB, which the rebuild lists, so without this GC would later pick it as a
+victim and erase it again. The block table ignores ``BlkErased`` for a PB that is
 already free or bad, so we send it for every erased PB. These PBs queue in an
 eight-entry FIFO and go out only after the rebuild has ended (``blk_idle_i``
 high after the pulse), because the rebuild walk takes no operation and would

@@ -331,7 +331,7 @@ PBs, leave room in the pool for it beyond the reserve (see :doc:`interface`,
 
 .. code-block:: text
 
-   I <= 1024  and  PB_COUNT >= RESERVE + 4 + 2 * I  and  PB_COUNT <= 2^30 - 4
+   I <= 1024  and  PB_COUNT >= RESERVE + 5 + 2 * I  and  PB_COUNT <= 2^30 - 4
 
 with ``I`` from the image size rule of :doc:`checkpoint`. A configuration that
 breaks it is refused where it would be used: a ``CTRL`` write that sets
@@ -340,7 +340,7 @@ breaks it is refused where it would be used: a ``CTRL`` write that sets
 ``IRQ_STATUS.CFG_ERR`` are set. The check uses the configuration registers as
 they are in the access phase. For example, ``LB_COUNT`` 4,096, ``HEAP_SIZE``
 64 KiB and ``PB_COUNT`` 1,024 give ``I`` 1 and need a ``RESERVE`` of at most
-1,018, while ``HEAP_SIZE`` 8 GiB alone takes 2,097,152 image units, more than
+1,017, while ``HEAP_SIZE`` 8 GiB alone takes 2,097,152 image units, more than
 1,024 PBs, and the block cannot be enabled with checkpoints on. The register unit gives
 ``I`` to the checkpoint unit and the block table as ``cfg.ckpt_pbs``, 0 with
 ``CKPT_ON`` 0.

@@ -315,7 +315,7 @@ then takes at most 2^52 programs (a retry is one more program, and it costs
 a PB) and 2^42 grants in all streams together. A 64-bit sequence number and a
 62-bit serial count leave more than 2^10 times that. With 32 bits, as before,
 the sequence number would wrap after 2^32 programs (16 TiB of host writes) and
-a stream's serial after 2^30 grants, and recovery, the erase bar and the block
+a stream's serial after 2^30 grants, and recovery, the floors and the block
 table's counts would all go wrong at the wrap.
 
 Software presets both counters for a test through the commit record: a
@@ -325,28 +325,30 @@ before ``CMD.RECOVER`` gets a recovery that loads the packer's sequence counter
 and the block table's serial counters with those values, so the writes that
 follow cross the old wrap points. No register is provided for it.
 
-Erase bar (DR5, DR6)
-~~~~~~~~~~~~~~~~~~~~
+Floors and set-aside victims (DR5, DR6)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each committed checkpoint gives every stream a floor: ``start[s].serial`` when
 ``start[s].valid``, else ``serial_next[s]``. A PB whose serial is at or above
 its stream's floor holds units that recovery may replay (programmed since the
-checkpoint, or uncommitted at it), so GC must not erase it until a later
-checkpoint raises the floor. GC gets the floors of the newest committed
-checkpoint on ``erase_floor_i``. After reset and after format every floor is 0
-until a checkpoint commits. A victim at or above its floor is not erased: GC
-pulses ``ckpt_req_o`` and waits for ``ckpt_done_i``, which pulses when the
-checkpoint ends whether it committed or failed, before it checks again. After a
+checkpoint, or uncommitted at it). Serials are compared as plain 62-bit
+counts, which do not wrap within the drive's life.
+
+Such a PB must stay on flash until a later checkpoint has committed, and so
+must a victim whose LUs the image still maps, because a relocation group can
+be dropped at the replay. GC covers both the same way: with checkpoints on it
+sets every emptied victim aside and erases it only after a checkpoint whose
+quiet point came after that has committed (:doc:`gc`, "Set-aside victims").
+It asks for that checkpoint itself when 16 victims wait, when the host waits
+at the reserve, or when its list is full, and it never waits on one. After a
 failure the checkpoint unit holds the next request back for a retry delay
 (:doc:`checkpoint`), so a checkpoint that keeps failing cannot take and
 release its image PBs at full rate, and the ``CKPT_FAIL`` interrupt tells
 software.
-Serials are compared as plain 62-bit counts, which do not wrap within the
-drive's life.
 
-``CKPT_ON`` 0 turns checkpoints off: every floor reads all ones, so
-nothing is barred, and checkpoint requests of any source are dropped without
-an event. Such a drive cannot be recovered.
+``CKPT_ON`` 0 turns checkpoints off: GC erases its victims at once, and
+checkpoint requests of any source are dropped without an event. Such a drive
+cannot be recovered.
 
 Flash layout
 ~~~~~~~~~~~~
