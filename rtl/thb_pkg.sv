@@ -389,7 +389,8 @@ package thb_pkg;
     BlkErased     = 4'd5,  // erased after GC: counts cleared, PB joins the free pool
     BlkFormat     = 4'd6,  // erased by format: entry written fresh, PB joins the pool
     BlkFormatBad  = 4'd7,  // erase failed during format: entry written fresh as bad
-    BlkRecover    = 4'd8   // recovery: PB reopened with serial, counts cleared, off every list
+    BlkRecover    = 4'd8,  // recovery: PB reopened with serial, counts cleared, off every list
+    BlkAside      = 4'd9   // GC: an emptied victim waits for a checkpoint before its erase
   } thb_blk_op_e;
 
   typedef enum logic [1:0] {

@@ -47,14 +47,14 @@ void put_bits(VlWide<N>& target, unsigned lsb, unsigned width, uint64_t value) {
 }  // namespace
 
 const char* state_name(int state) {
-  static const char* const names[] = {"free", "open", "closed", "listed", "victim", "bad", "image"};
-  return (state >= 0 && state < 6) ? names[state] : "unknown";
+  static const char* const names[] = {"free", "open", "closed", "listed", "victim", "bad", "image", "aside"};
+  return (state >= 0 && state < 8) ? names[state] : "unknown";
 }
 
 const char* op_name(unsigned op) {
   static const char* const names[] = {"programmed", "committed", "invalidate", "close",  "bad",
-                                      "erased",     "format",    "format-bad", "recover"};
-  return op < 9 ? names[op] : "bad-op";
+                                      "erased",     "format",    "format-bad", "recover", "aside"};
+  return op < 10 ? names[op] : "bad-op";
 }
 
 // ---------------------------------------------------------------------------
@@ -132,14 +132,19 @@ void TableModel::apply(const Op& op) {
         lazy.insert(op.pbn);
       } else if (pb.state == kListed) {
         unlist(op.pbn);
-      } else if (pb.state != kOpen && pb.state != kClosed && pb.state != kVictim && pb.state != kImage) {
+      } else if (pb.state != kOpen && pb.state != kClosed && pb.state != kVictim && pb.state != kImage &&
+                 pb.state != kAsidePb) {
         return;
       }
       pb.state = kBadPb;
       return;
+    case kAside:
+      // An emptied victim waits off every list for a checkpoint
+      if (pb.state == kVictim) pb.state = kAsidePb;
+      return;
     case kErased:
       if (pb.state != kOpen && pb.state != kClosed && pb.state != kListed && pb.state != kVictim &&
-          pb.state != kImage)
+          pb.state != kImage && pb.state != kAsidePb)
         return;
       unlist(op.pbn);
       pb.state = kFree;
@@ -227,6 +232,11 @@ void TableModel::rebuild(const std::vector<std::array<uint32_t, 8>>& entries,
       pb.state = kListed;
       pb.list = bucket;
       lists[bucket].insert(pbn);
+    } else if (pb.state == kAsidePb) {
+      // Emptied before the image was taken: collected again from list 0
+      pb.state = kListed;
+      pb.list = 0;
+      lists[0].insert(pbn);
     } else if (pb.state != kOpen && pb.state != kClosed && pb.state != kImage) {
       pb.state = kBadPb;
     }
@@ -362,6 +372,7 @@ void BlocksBench::drive_inputs() {
   top.gc_held_i = gc_held;
   top.gc_units_i = gc_units;
   top.gc_busy_i = gc_busy;
+  top.gc_aside_i = gc_aside;
   top.host_low_i = host_low;
   top.victim_req_valid_i = want_victim_ && !in_reset_;
   top.pgs_req_valid_i = want_pgs_ && !in_reset_;
@@ -403,7 +414,7 @@ void BlocksBench::take_grant(unsigned stream) {
     const uint64_t expected = make_serial(stream, model_.serial_count[stream]);
     check(serial == expected, "grant serial " + std::to_string(serial) + ", expected " + std::to_string(expected));
     // The streams see the pool less the PBs kept for the image
-    const uint64_t avail = model_.avail(ckpt_need);
+    const uint64_t avail = model_.avail(kept());
     const bool normal_ok = avail + gc_held > options_.reserve && avail >= 2;
     const bool full_ok = stream == kHost && full_seen_ != 0 && !full_grant_used_;
     const bool lend = lendable(model_.pool.size());
@@ -412,7 +423,7 @@ void BlocksBench::take_grant(unsigned stream) {
     const bool reserve_ok =
         gc_ok || (repl[stream] && avail >= 1) || normal_ok || (full_ok && avail >= 1) || full_lend;
     check(reserve_ok, "stream " + std::to_string(stream) + " granted with " + std::to_string(model_.pool.size()) +
-                          " free PBs, " + std::to_string(ckpt_need) + " kept for the image, GC holding " +
+                          " free PBs, " + std::to_string(kept()) + " kept for the image and the spare, GC holding " +
                           std::to_string(gc_held) + " and reserve " + std::to_string(options_.reserve));
     if (full_ok && !normal_ok && !repl[stream]) {
       full_grant_used_ = true;
@@ -453,7 +464,7 @@ void BlocksBench::take_victim() {
     // design's own, less the PBs kept for the image.
     const uint64_t free_pbs = lendable(top.free_count_o)
                                   ? 1
-                                  : (top.free_count_o > ckpt_need ? top.free_count_o - ckpt_need : 0);
+                                  : (top.free_count_o > kept() ? top.free_count_o - kept() : 0);
     bool unfit = false;
     if (lowest >= 0) {
       for (uint32_t pbn : model_.lists[lowest]) {
@@ -775,7 +786,7 @@ void BlocksBench::check_status() {
   const uint64_t free_count = model_.pool.size();
   check(top.free_count_o == free_count,
         "free count " + std::to_string(top.free_count_o) + ", model " + std::to_string(free_count));
-  const bool needed = model_.avail(ckpt_need) < options_.gc_threshold || top.host_stall_o;
+  const bool needed = model_.avail(kept()) < options_.gc_threshold || top.host_stall_o;
   check(top.gc_needed_o == needed, "gc_needed_o " + std::to_string(top.gc_needed_o) + " with " +
                                        std::to_string(free_count) + " free and host_stall_o " +
                                        std::to_string(top.host_stall_o));
@@ -825,7 +836,9 @@ void BlocksBench::check_dram() {
                std::to_string(pending) + ", model " + std::to_string(pb.curpgs) + "/" + std::to_string(pb.maxpgs) +
                "/" + std::to_string(pb.pending));
     }
-    if (pb.state == kOpen || pb.state == kClosed || pb.state == kListed || pb.state == kVictim) {
+    if (pb.state == kAsidePb && bucket != 0) mismatch(where + "aside PB on bucket " + std::to_string(bucket));
+    if (pb.state == kOpen || pb.state == kClosed || pb.state == kListed || pb.state == kVictim ||
+        pb.state == kAsidePb) {
       const uint64_t serial = (uint64_t{entry[5]} << 32) | entry[2];
       if (serial != pb.serial) mismatch(where + "serial " + std::to_string(serial) + ", model " + std::to_string(pb.serial));
     }

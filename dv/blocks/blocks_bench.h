@@ -37,9 +37,10 @@ enum BlkOp : unsigned {
   kErased = 5,
   kFormat = 6,
   kFormatBad = 7,
-  kRecover = 8
+  kRecover = 8,
+  kAside = 9
 };
-enum PbState : int { kUnknown = -1, kFree = 0, kOpen = 1, kClosed = 2, kListed = 3, kVictim = 4, kBadPb = 5, kImage = 6 };
+enum PbState : int { kUnknown = -1, kFree = 0, kOpen = 1, kClosed = 2, kListed = 3, kVictim = 4, kBadPb = 5, kImage = 6, kAsidePb = 7 };
 
 const char* state_name(int state);
 const char* op_name(unsigned op);
@@ -202,17 +203,19 @@ class BlocksBench {
   unsigned gc_units = 4095;   // a victim fits while curpgs <= gc_units + 1024 * avail
   std::array<bool, kStreams> repl{};
   bool gc_busy = false;
+  bool gc_aside = false;  // GC holds set-aside PBs, which keeps the drive from full
   bool host_low = false;
 
   // Counters
   uint64_t drive_full_events = 0;
   uint64_t full_grants = 0;
   uint64_t lent_grants = 0;
-  // One kept PB is lent while the pool holds no more than the I kept PBs, no
+  // With checkpoints on the pool keeps a spare beyond the image's PBs
+  uint32_t kept() const { return ckpt_need + (ckpt_pbs >= 1 ? 1 : 0); }
+  // The spare is lent while the pool holds exactly the image and the spare, no
   // checkpoint holds grants, and no PB was lent since a PB last joined the pool
   bool lendable(uint64_t free_pbs) const {
-    return ckpt_pbs >= 1 && free_pbs >= 1 && free_pbs <= ckpt_need && ckpt_need == ckpt_pbs &&
-           lent_at_ != model_.pushes;
+    return ckpt_pbs >= 1 && free_pbs == kept() && ckpt_need == ckpt_pbs && lent_at_ != model_.pushes;
   }
   uint64_t bad_block_events = 0;
   uint64_t reserve_stall_events = 0;

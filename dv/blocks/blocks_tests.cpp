@@ -1328,8 +1328,10 @@ int test_rebuild(int argc, char** argv, uint64_t seed) {
       // Mostly on the list its counts give, a few on a crowded low list
       const uint32_t bucket = bench.chance(0.8) ? TableModel::list_of(curpgs, maxpgs) : bench.below(4);
       put_entry(bench, pbn, kListed, maxpgs, curpgs, 0, bucket, serial);
-    } else if (pick < 92) {
+    } else if (pick < 89) {
       put_entry(bench, pbn, kVictim, maxpgs, curpgs, 0, TableModel::list_of(curpgs, maxpgs), serial);
+    } else if (pick < 92) {
+      put_entry(bench, pbn, kAsidePb, maxpgs, 0, 0, 0, serial);
     } else {
       put_entry(bench, pbn, kBadPb, maxpgs, curpgs, 0, 0, serial);
     }
@@ -1521,6 +1523,69 @@ int test_park(int argc, char** argv, uint64_t seed) {
   return bench.finish();
 }
 
+// BlkAside makes an emptied victim an aside PB: off every list and the pool,
+// left alone by count operations, BlkClose and victim requests, returned by
+// BlkErased or BlkBad. GC holding one keeps the drive from full, and the
+// rebuild lists an aside entry on list 0.
+int test_aside(int argc, char** argv, uint64_t seed) {
+  BlocksBench::Options options = options_for(seed, 16);
+  options.reserve = 2;
+  BlocksBench bench("aside", options, argc, argv);
+  bench.format(16);
+  bench.quiesce();
+  const uint32_t first = make_listed(bench, kHost, 1024, 100);
+  const uint32_t second = make_listed(bench, kHost, 1024, 200);
+  bench.quiesce();
+
+  BlocksBench::Victim victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == first, "first victim not handed out");
+  bench.push(kSrcGc, kInvalidate, first, 100);
+  bench.push(kSrcGc, kAside, first);
+  bench.quiesce();
+  bench.check(bench.model().pbs[first].state == kAsidePb, "model: victim not aside");
+  bench.push(kSrcUpdate, kInvalidate, first, 1);
+  bench.push(kSrcPacker, kClose, first);
+  bench.push(kSrcGc, kAside, first);
+  bench.quiesce();
+  victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == second, "aside PB handed out as a victim");
+  const size_t pool = bench.model().pool.size();
+  bench.push(kSrcFormat, kErased, first);
+  bench.quiesce();
+  bench.check(bench.model().pool.size() == pool + 1, "model: erased aside PB not in the pool");
+  bench.check_dram();
+
+  // An aside PB that goes bad, and one left for the rebuild
+  bench.push(kSrcGc, kInvalidate, second, 200);
+  bench.push(kSrcGc, kAside, second);
+  bench.quiesce();
+  bench.push(kSrcFormat, kBad, second);
+  const uint32_t third = make_listed(bench, kScrub, 1024, 0);
+  bench.quiesce();
+  victim = bench.victim(true);
+  bench.check(victim.found && victim.pbn == third, "third victim not handed out");
+  bench.push(kSrcGc, kAside, third);
+  bench.quiesce();
+  bench.check_dram();
+
+  // Drive full waits while GC holds set-aside PBs
+  bench.gc_aside = true;
+  bench.host_low = true;
+  while (bench.model().avail(bench.kept()) + bench.gc_held > options.reserve) bench.grant(kHost);
+  bench.request_grant(kHost);
+  bench.run(2000);
+  bench.check(bench.grant_open(kHost) && !bench.top().full_o && bench.drive_full_events == 0,
+              "drive full while GC holds set-aside PBs");
+  bench.gc_aside = false;
+  bench.run(2000);
+  bench.check(bench.drive_full_events == 1, "drive not full once GC holds none");
+  bench.run_until([&] { return !bench.grant_open(kHost); }, 10000);
+  bench.host_low = false;
+  bench.quiesce();
+  bench.check_dram();
+  return bench.finish();
+}
+
 // The fit check and GC's claim count the pool less the PBs kept for the image,
 // a refusal during an image release does not make the drive full, and an
 // image grant leaves GC's claim in the pool
@@ -1580,7 +1645,7 @@ int test_fit_image(int argc, char** argv, uint64_t seed) {
   bench.check(bench.grant_open(kHost), "host replacement granted into GC's claim after an image grant");
   bench.grant(kGcStream);
   bench.run(300);
-  bench.check(bench.model().avail(bench.ckpt_need) == 0, "GC not served from its claim");
+  bench.check(bench.model().avail(bench.kept()) == 0, "GC not served from its claim");
   bench.gc_busy = false;
   if (victim.found) collect(bench, victim);
   bench.quiesce();
@@ -1732,7 +1797,7 @@ int test_image(int argc, char** argv, uint64_t seed) {
 
   // The host stops with the pool at the reserve plus the kept PBs
   std::vector<uint32_t> host;
-  while (bench.model().avail(bench.ckpt_need) + bench.gc_held > options.reserve) host.push_back(bench.grant(kHost));
+  while (bench.model().avail(bench.kept()) + bench.gc_held > options.reserve) host.push_back(bench.grant(kHost));
   bench.check(bench.model().pool.size() == 4, "host stopped at " + std::to_string(bench.model().pool.size()) +
                                                   " free PBs with two kept for the image");
   bench.request_grant(kHost);
@@ -1818,7 +1883,7 @@ int main(int argc, char** argv) {
   const uint64_t seed = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
   static const std::map<std::string, int (*)(int, char**, uint64_t)> tests = {
       {"format", test_format}, {"random", test_random}, {"moves", test_moves}, {"miss", test_miss},     {"dr7", test_dr7},
-      {"dr4", test_dr4},       {"reserve", test_reserve}, {"held", test_held}, {"image", test_image}, {"full", test_full}, {"gainless", test_gainless}, {"fit", test_fit}, {"claim", test_claim}, {"park", test_park}, {"fit_image", test_fit_image}, {"lend", test_lend}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
+      {"dr4", test_dr4},       {"reserve", test_reserve}, {"held", test_held}, {"image", test_image}, {"full", test_full}, {"gainless", test_gainless}, {"fit", test_fit}, {"claim", test_claim}, {"park", test_park}, {"aside", test_aside}, {"fit_image", test_fit_image}, {"lend", test_lend}, {"bad", test_bad},       {"odd", test_odd},       {"claims", test_claims},     {"erase", test_erase},
       {"recycle", test_recycle}, {"reset", test_reset},   {"mem_err", test_mem_err}, {"perf", test_perf},
       {"close_bad", test_close_bad}, {"bad_counts", test_bad_counts}, {"pgs", test_pgs}, {"recover", test_recover}, {"rebuild", test_rebuild},
   };

@@ -22,6 +22,9 @@ module thb_ckpt_tb;
   logic                                              cmd_flush = 1'b0;
   logic                                              timer = 1'b0;
   logic                                              gc_req = 1'b0;
+  logic                                              released_valid = 1'b0;
+  logic              [       PbnW-1:0]               released_pbn = '0;
+  logic                                              released_take;
   logic                                              format_done = 1'b0;
   logic              [   CkptGenW-1:0]               format_gen = '0;
   logic                                              recover_done = 1'b0;
@@ -121,6 +124,9 @@ module thb_ckpt_tb;
       .blk_op_valid_o       (blk_op_valid),
       .blk_op_ready_i       (blk_op_ready),
       .blk_op_o             (blk_op),
+      .released_valid_i     (released_valid),
+      .released_pbn_i       (released_pbn),
+      .released_take_o      (released_take),
       .spill_req_o          (spill_req),
       .spill_done_i         (spill_done),
       .erase_floor_o        (erase_floor),
@@ -236,6 +242,15 @@ module thb_ckpt_tb;
 
   // Release in progress
   bit rel_active = 1'b0;
+  // GC's set-aside PBs: those a test sets aside, offered once a checkpoint
+  // ends, and the erases of them the release reported
+  int gc_aside[$];
+  int gc_offered[$];
+  bit gc_release_on_fail = 1'b0;
+  int gc_taken = 0;
+  int gc_erased = 0;
+  int gc_done_events = 0;
+  bit gc_pbs[int];
   bit rel_expect[int];  // PBN, erase expected
   bit rel_badprog[int];  // PBN, BlkBad without an erase
   int rel_erased[int];  // PBN, erase count
@@ -665,6 +680,9 @@ module thb_ckpt_tb;
       model_exponent = 10;
       last_fail_cycle = -1;
       reset_recent = 1'b1;
+      gc_offered.delete();
+      gc_aside.delete();
+      released_valid <= 1'b0;
     end else begin
       en_cycles += int'(clk_en);
       if (!busy && !flush_busy && !ck_active) begin
@@ -825,7 +843,11 @@ module thb_ckpt_tb;
         if (blk_op.op == BlkErased) begin
           pool_free++;
         end
-        released_pbs++;
+        if (gc_pbs.exists(pbn)) begin
+          gc_erased += int'(blk_op.op == BlkErased);
+        end else begin
+          released_pbs++;
+        end
       end
 
       // Cache: flushes only
@@ -1113,6 +1135,30 @@ module thb_ckpt_tb;
           fail("bad_block without a failed anchor erase");
         end
       end
+      // GC offers what the end released, and the release takes it after the
+      // image's PBs, one at a time
+      if (released_take) begin
+        if (!released_valid || !rel_active || hold) begin
+          fail("set-aside PB taken with none offered or outside a release");
+        end else begin
+          rel_expect[int'(released_pbn)] = 1'b1;
+          gc_taken++;
+          void'(gc_offered.pop_front());
+        end
+      end
+      if (events.gc_victim_done) begin
+        gc_done_events++;
+      end
+      if (events.ckpt_done || (events.ckpt_fail && gc_release_on_fail)) begin
+        foreach (gc_aside[i]) begin
+          gc_offered.push_back(gc_aside[i]);
+          gc_pbs[gc_aside[i]] = 1'b1;
+        end
+        gc_aside.delete();
+      end
+      released_valid <= gc_offered.size() > 0 && !released_take;
+      released_pbn   <= gc_offered.size() > 0 ? PbnW'(gc_offered[0]) : '0;
+
       if (events.ckpt_done || events.ckpt_fail) begin
         if (events.ckpt_done && events.ckpt_fail) begin
           fail("done and fail together");
@@ -1132,6 +1178,7 @@ module thb_ckpt_tb;
         others.ckpt_done = 1'b0;
         others.ckpt_fail = 1'b0;
         others.bad_block = 1'b0;
+        others.gc_victim_done = 1'b0;
         if (others != '0) begin
           fail("unexpected event");
         end
@@ -1485,6 +1532,39 @@ module thb_ckpt_tb;
         pulse(cmd_ckpt);
         wait_idle();
         expect_counts("first request once the log is known", 1, 0);
+      end
+      "aside": begin
+        // GC's PBs set aside before a commit are taken by its release after
+        // the image's, erased once each and counted as GC victims. A failed
+        // checkpoint takes none, unless GC offers some after it.
+        configure();
+        release_fail_percent = 0;
+        pulse(cmd_ckpt);
+        wait_idle();
+        for (int i = 0; i < 6; i++) begin
+          automatic int pbn = free_pbn();
+          gc_aside.push_back(pbn);
+          held[pbn] = 1'b1;
+        end
+        pulse(gc_req);
+        wait_idle();
+        if (gc_taken != 6 || gc_erased != 6 || gc_done_events != 6) begin
+          fail($sformatf("%0d taken, %0d erased, %0d victim events for 6 set aside", gc_taken,
+                         gc_erased, gc_done_events));
+        end
+        pool_free = 0;
+        for (int i = 0; i < 3; i++) begin
+          automatic int pbn = free_pbn();
+          gc_aside.push_back(pbn);
+          held[pbn] = 1'b1;
+        end
+        gc_release_on_fail = 1'b1;
+        pulse(gc_req);
+        wait_idle();
+        if (gc_taken != 9 || gc_erased != 9 || gc_done_events != 9) begin
+          fail($sformatf("%0d taken after a failure GC released, expected 9", gc_taken));
+        end
+        expect_counts("aside", 2, 1);
       end
       "basic": begin
         // Three checkpoints, one from each source: anchor 0 opened once, the
@@ -1882,9 +1962,9 @@ module thb_ckpt_tb;
         expect_counts("release", 4, 2);
       end
       "skip": begin
-        // With the write path unchanged since the last commit, the timer and
-        // GC get a skip at the quiet point, which starts the retry delay;
-        // a command always writes, and a new sequence number ends the skips
+        // With the write path unchanged since the last commit, the timer gets
+        // a skip at the quiet point, which starts the retry delay; a command
+        // and GC always write, and a new sequence number ends the skips
         bit committed;
         configure();
         snapshot_fixed = 1'b1;
@@ -1894,7 +1974,7 @@ module thb_ckpt_tb;
         wait_idle();
         pulse(gc_req);
         wait_idle();
-        if (skips != 2 || ck_done_count != 1 || anchor_erases != 1) begin
+        if (skips != 1 || ck_done_count != 2 || anchor_erases != 1) begin
           fail($sformatf("%0d skips and %0d commits", skips, ck_done_count));
         end
         pulse(cmd_ckpt);
@@ -1906,8 +1986,8 @@ module thb_ckpt_tb;
         serial_next[1] = serial_next[1] + 1'b1;
         pulse(gc_req);
         wait_idle();
-        expect_counts("skip", 4, 0);
-        if (skips != 2) begin
+        expect_counts("skip", 5, 0);
+        if (skips != 1) begin
           fail("a checkpoint with something new was skipped");
         end
         snapshot_fixed = 1'b0;

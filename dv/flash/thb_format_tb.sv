@@ -793,11 +793,12 @@ module thb_format_tb;
         end
       end
       "refuse": begin
-        // A reserve below 2, too few PBs for the streams and two images, or
-        // no PBN for the anchors: format_done at once with cfg_refused, and
-        // nothing read, erased, written or sent to the block table
-        int cases[6][3] = '{'{1, 100, 0}, '{0, 100, 1}, '{2, 5, 0}, '{6, 9, 0}, '{2, 9, 2},
-                            '{2, (1 << 30) - 3, 1}};
+        // A reserve below 2, too few PBs for the streams, two images and the
+        // spare, or no PBN for the anchors: format_done at once with
+        // cfg_refused, and nothing read, erased, written or sent to the block
+        // table
+        int cases[7][3] = '{'{1, 100, 0}, '{0, 100, 1}, '{2, 5, 0}, '{6, 9, 0}, '{2, 10, 2},
+                            '{2, 8, 1}, '{2, (1 << 30) - 3, 1}};
         foreach (cases[i]) begin
           configure($urandom_range(1, 3000), cases[i][1], cases[i][2], cases[i][0]);
           pulse_start();
@@ -824,7 +825,7 @@ module thb_format_tb;
         // The smallest configurations that are taken
         format_once("reserve 2, 6 PBs", 100, 6, 0, 2);
         format_once("reserve 6, 10 PBs", 100, 10, 0, 6);
-        format_once("reserve 2, 8 PBs, I 1", 100, 8, 1, 2);
+        format_once("reserve 2, 9 PBs, I 1", 100, 9, 1, 2);
       end
       default: fail($sformatf("unknown test %s", test));
     endcase

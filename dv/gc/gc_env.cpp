@@ -35,7 +35,8 @@ constexpr int kDir = 0, kSrcSlot = 32, kSrcPua = 35, kSize = 75, kLpn = 88, kLbL
 constexpr int kOpReadOob = 0, kOpErase = 4;
 constexpr int kFlashOk = 0, kFlashErased = 1, kFlashEraseFail = 3, kFlashUncorrectable = 4;
 constexpr int kRspOk = 0, kRspUnmapped = 1, kRspErrMem = 5;
-constexpr int kBlkClose = 3, kBlkBad = 4, kBlkErased = 5;
+constexpr int kBlkClose = 3, kBlkBad = 4, kBlkErased = 5, kBlkAside = 9;
+constexpr size_t kAsideDepth = 32, kAsideBatch = 16;
 constexpr int kClientGc = 1;
 constexpr int kCplWords = (cplbit::kOob + oobbit::kSlots + 8 * oobbit::kSlotW + 31) / 32;
 constexpr int kVictimWords = (58 + kSerialW + 31) / 32;
@@ -220,7 +221,15 @@ void Env::Reset(int cycles) {
   hold_ = false;
   prev_hold_ = false;
   ckpt_done_ = false;
-  gc_waiting_ckpt_ = false;
+  ckpt_commit_ = false;
+  ckpt_fail_ = false;
+  asked_ = false;
+  release_phase_ = false;
+  take_ = false;
+  releasing_ = -1;
+  // GC's set-aside list is lost with the reset
+  for (const auto& entry : aside_) victims_[entry.second].taken = true;
+  aside_.clear();
   prev_erase_valid_ = false;
   prev_blk_valid_ = false;
   erase_out_ = false;
@@ -254,8 +263,14 @@ void Env::Reset(int cycles) {
 
 void Env::Drive() {
   top_->enable_i = enable;
+  top_->ckpt_on_i = ckpt_on;
   top_->pb_count_i = 1u << 29;
   top_->gc_needed_i = gc_needed;
+  top_->host_stall_i = host_stall;
+  top_->ckpt_commit_i = ckpt_commit_;
+  top_->ckpt_fail_i = ckpt_fail_;
+  top_->released_take_i = take_;
+  top_->clear_i = 0;
 
   victim_ready_ = Uniform() < knobs.victim_ready;
   pgs_ready_ = Uniform() < knobs.pgs_ready;
@@ -354,6 +369,7 @@ void Env::Sample() {
 
   SampleCkpt();
   SampleFence();
+  SampleAside();
 
   stats.sum_reads_out += static_cast<uint64_t>(reads_out_);
   int lookups_out = 0;
@@ -384,6 +400,7 @@ void Env::Sample() {
       current_ = victim_list_.front();
       victim_list_.pop_front();
       erase_status_ = -1;
+      victims_[current_].low = !Barred(victims_[current_]);
     }
     victim_rsp_delay_ = -1;
   }
@@ -494,27 +511,61 @@ void Env::SampleCkpt() {
     Error("quiet_o fell while hold was high");
   }
 
-  if (gc_waiting_ckpt_ && (top_->flash_cmd_valid_o || top_->bg_req_valid_o || top_->gc_lu_valid_o ||
-                           top_->pgs_req_valid_o || top_->victim_req_valid_o || top_->blk_op_valid_o ||
-                           top_->fence_req_o)) {
-    Error("GC works while it waits for a checkpoint");
-  }
-  if (top_->ckpt_done_i) gc_waiting_ckpt_ = false;
+  if (quiet_seen_ && quiet_cycle_ == 0) quiet_cycle_ = cycle_;
+  if (top_->ckpt_done_i) asked_ = false;
   if (top_->ckpt_req_o) {
     ++stats.ckpt_reqs;
-    if (!v) {
-      Error("checkpoint request without a victim");
-    } else {
-      ++v->ckpt_reqs;
-      if (!Barred(*v)) Error("checkpoint request for a victim below its floor");
-      if (v->scans > 0 || v->fence_raised) Error("checkpoint request after the victim was started");
+    if (v) ++v->ckpt_reqs;
+    size_t waiting = 0;
+    for (const auto& entry : aside_) waiting += victims_[entry.second].released ? 0 : 1;
+    if (!ckpt_on) Error("checkpoint request with checkpoints off");
+    if (asked_) Error("second checkpoint request before a checkpoint ended");
+    if (hold_before) Error("checkpoint request computed while hold was high");
+    if (waiting == 0) Error("checkpoint request with no set-aside PB waiting");
+    if (waiting < kAsideBatch && aside_.size() < kAsideDepth && !host_stall) {
+      Error("checkpoint request with " + std::to_string(waiting) + " set-aside PBs waiting, a list of " +
+            std::to_string(aside_.size()) + " and no host waiting");
     }
-    gc_waiting_ckpt_ = true;
+    stats.max_batch = std::max<uint64_t>(stats.max_batch, waiting);
+    asked_ = true;
     if (ckpt_state_ == 0) {
       ckpt_state_ = 1;
       ckpt_time_ = cycle_ + static_cast<uint64_t>(Range(knobs.ckpt_lat_min, knobs.ckpt_lat_max));
     } else {
       ckpt_again_ = true;
+    }
+  }
+}
+
+// The checkpoint release's takes of released PBs. With checkpoints off
+// every set-aside PB is released at once.
+void Env::SampleAside() {
+  if (!ckpt_on) {
+    for (const auto& entry : aside_) victims_[entry.second].released = true;
+  }
+  if (take_) {
+    if (!top_->released_valid_o) {
+      Error("release took a PB with none offered");
+    } else {
+      const uint32_t pbn = top_->released_pbn_o;
+      const auto found = aside_.find(pbn);
+      if (found == aside_.end()) {
+        Error("PB " + std::to_string(pbn) + " offered for release was never set aside");
+      } else if (!victims_[found->second].released) {
+        Error("PB " + std::to_string(pbn) + " offered for release before a checkpoint released it");
+      } else {
+        victims_[found->second].taken = true;
+        aside_.erase(found);
+        ++stats.aside_taken;
+      }
+    }
+  }
+  if (top_->released_valid_o && !ckpt_on) Error("released PB offered with checkpoints off");
+  // The PB just taken still shows until the end of the cycle
+  if (top_->released_valid_o && !take_) {
+    const auto found = aside_.find(top_->released_pbn_o);
+    if (found == aside_.end() || !victims_[found->second].released) {
+      Error("PB " + std::to_string(top_->released_pbn_o) + " offered that no checkpoint released");
     }
   }
 }
@@ -541,7 +592,11 @@ void Env::SampleFence() {
     ack_delay_ = knobs.ack_lat_min == knobs.ack_lat_max ? knobs.ack_lat_min : Range(knobs.ack_lat_min, knobs.ack_lat_max);
   }
   if (fence && prev_fence_ && pbn != prev_fence_pbn_) Error("fence PB changed while the fence was up");
-  if (!fence && prev_fence_ && (!v || !v->erase_done)) Error("fence dropped before the erase completed");
+  // With checkpoints on the fence drops when the victim goes to be set aside
+  const bool fenced = v && v->closes == 1 && v->pending_low_after_close;
+  if (!fence && prev_fence_ && (!v || !(v->erase_done || (ckpt_on && fenced)))) {
+    Error("fence dropped before the erase completed");
+  }
   if (fence) ++stats.fence_wait_cycles;
 
   if (v && v->closes > 0 && !top_->scrub_pending_i) v->pending_low_after_close = true;
@@ -584,16 +639,31 @@ void Env::Settle() {
   if (pgs_rsp_delay_ > 0) --pgs_rsp_delay_;
   if (in_reset_) return;
 
-  // Checkpoint
+  // Checkpoint. Its end releases GC's set-aside PBs, and its release then
+  // takes them one at a time as the checkpoint unit does.
   ckpt_done_ = false;
+  ckpt_commit_ = false;
+  ckpt_fail_ = false;
+  take_ = false;
+  if (release_phase_) {
+    if (release_wait_ > 0) {
+      --release_wait_;
+    } else if (top_->released_valid_o) {
+      take_ = true;
+      release_wait_ = Range(1, knobs.release_gap_max);
+    } else {
+      release_phase_ = false;
+    }
+  }
   if (ckpt_state_ == 0 && knobs.p_hold > 0.0 && Uniform() < knobs.p_hold) {
     ckpt_state_ = 1;
     ckpt_time_ = cycle_;
   }
-  if (ckpt_state_ == 1 && cycle_ >= ckpt_time_) {
+  if (ckpt_state_ == 1 && cycle_ >= ckpt_time_ && !release_phase_) {
     ckpt_state_ = 2;
     hold_ = true;
     quiet_seen_ = false;
+    quiet_cycle_ = 0;
     hold_start_ = cycle_;
   } else if (ckpt_state_ == 2 && quiet_seen_) {
     ckpt_state_ = 3;
@@ -602,9 +672,27 @@ void Env::Settle() {
     Error("no quiet point 200000 cycles after hold rose");
   } else if (ckpt_state_ == 3 && cycle_ >= ckpt_time_) {
     hold_ = false;
-    for (int stream = 0; stream < 3; ++stream) floor[stream] = next_floor[stream];
     ckpt_done_ = true;
     ++stats.ckpts;
+    const bool fail = knobs.p_ckpt_fail > 0.0 && Uniform() < knobs.p_ckpt_fail;
+    ckpt_commit_ = !fail;
+    ckpt_fail_ = fail;
+    if (!fail) {
+      for (int stream = 0; stream < 3; ++stream) floor[stream] = next_floor[stream];
+      ++stats.commits;
+    } else {
+      ++stats.fails;
+    }
+    for (const auto& entry : aside_) {
+      Victim& a = victims_[entry.second];
+      if (a.aside_cycle >= quiet_cycle_) {
+        Error("PB " + std::to_string(a.pbn) + " set aside after the quiet point");
+      } else if (!fail || a.low) {
+        a.released = true;
+      }
+    }
+    release_phase_ = true;
+    release_wait_ = 2;
     ckpt_state_ = ckpt_again_ ? 1 : 0;
     ckpt_time_ = cycle_ + static_cast<uint64_t>(Range(knobs.ckpt_lat_min, knobs.ckpt_lat_max));
     ckpt_again_ = false;
@@ -797,12 +885,33 @@ void Env::OnRead(int tag, uint64_t pua) {
 void Env::OnErase(int tag, uint64_t pua) {
   Victim* v = current();
   ++stats.erases;
+  // With checkpoints off GC erases the PBs it set aside before they went off
+  const auto aside = aside_.find(PbOf(pua));
+  if (aside != aside_.end()) {
+    Victim& a = victims_[aside->second];
+    if (ckpt_on) Error("GC erased a set-aside PB with checkpoints on");
+    if (!a.released) Error("GC erased a set-aside PB that was not released");
+    if (top_->fence_req_o) Error("fence raised for the erase of a released PB");
+    for (int t = 0; t < 64; ++t) {
+      if (t != tag && tag_out_[t]) Error("erase with OOB reads outstanding");
+    }
+    a.taken = true;
+    aside_.erase(aside);
+    releasing_ = static_cast<int>(&a - victims_.data());
+    releasing_fail_ = Uniform() < knobs.p_erase_fail;
+    erase_status_ = releasing_fail_ ? kFlashEraseFail : kFlashOk;
+    erase_out_ = true;
+    ++stats.own_releases;
+    flash_pending_.push_back(
+        {cycle_ + static_cast<uint64_t>(Range(knobs.erase_lat_min, knobs.erase_lat_max)), tag, pua, kOpErase});
+    return;
+  }
   if (!v || PbOf(pua) != v->pbn || (pua & 1023) != 0) {
     Error("erase of a PB that is not the victim");
     return;
   }
   if (curpgs_[v->pbn] != 0) Error("erase while curpgs is " + std::to_string(curpgs_[v->pbn]));
-  if (Barred(*v)) Error("erase of a victim at or above its floor");
+  if (ckpt_on) Error("victim erased with checkpoints on");
   if (!top_->fence_req_o) Error("erase outside the scrub fence");
   if (v->closes != 1 || !v->pending_low_after_close) Error("erase before the close and scrub's programs");
   erase_out_ = true;
@@ -867,6 +976,39 @@ void Env::OnBlkOp() {
   if (op == kBlkErased) ++stats.erased_ops;
   ++stats.blk_ops;
   Victim* v = current();
+  if (releasing_ >= 0 && pbn == victims_[releasing_].pbn) {
+    const int expect = releasing_fail_ ? kBlkBad : kBlkErased;
+    if (op != expect) Error("released PB answered with operation " + std::to_string(op));
+    if (count != 0) Error("block-table operation with a count");
+    releasing_ = -1;
+    return;
+  }
+  if (op == kBlkAside) {
+    if (!v || pbn != v->pbn || v->erased || v->blk_op_seen) {
+      Error("BlkAside for a PB that is not the victim in hand");
+      return;
+    }
+    if (!ckpt_on) Error("victim set aside with checkpoints off");
+    if (curpgs_[v->pbn] != 0) Error("victim set aside with curpgs " + std::to_string(curpgs_[v->pbn]));
+    if (v->closes != 1 || !v->pending_low_after_close) Error("victim set aside before the close and scrub's programs");
+    if (!v->resolved) Error("victim set aside before it resolved");
+    for (const auto& held : v->fence) {
+      if (release_count_[held.first] <= held.second) {
+        Error("victim set aside before tag " + std::to_string(held.first) + " of the fence was released");
+      }
+    }
+    if (v->read_failed || v->uncorrectable) Error("victim with an uncorrectable read set aside");
+    if (reads_out_ != 0) Error("victim set aside with OOB reads outstanding");
+    if (count != 0) Error("block-table operation with a count");
+    if (aside_.size() >= kAsideDepth) Error("more set-aside PBs than the list holds");
+    if (v->scans > 0) CheckScan(*v, true);
+    v->set_aside = true;
+    v->aside_cycle = cycle_;
+    v->blk_op_seen = true;
+    aside_[pbn] = current_;
+    ++stats.set_aside;
+    return;
+  }
   // A victim whose last two scans both had a failed lookup is parked
   if (v && pbn == v->pbn && !v->erased && !v->blk_op_seen && op == kBlkClose) {
     if (v->read_failed) Error("victim with an uncorrectable read parked");
@@ -996,6 +1138,28 @@ bool Env::RunVictims(uint64_t bound) {
   return false;
 }
 
+int Env::AsideLeft() const { return static_cast<int>(aside_.size()); }
+
+// Checkpoints that commit until the release has taken every set-aside PB
+bool Env::DrainAside(uint64_t bound) {
+  const double fail = knobs.p_ckpt_fail;
+  knobs.p_ckpt_fail = 0.0;
+  for (uint64_t i = 0; i < bound; ++i) {
+    if (aside_.empty() && !release_phase_ && ckpt_state_ == 0 && !top_->busy_o) {
+      knobs.p_ckpt_fail = fail;
+      return true;
+    }
+    if (!aside_.empty() && ckpt_state_ == 0 && !release_phase_) {
+      ckpt_state_ = 1;
+      ckpt_time_ = cycle_;
+    }
+    Tick();
+  }
+  knobs.p_ckpt_fail = fail;
+  Error("set-aside PBs left after " + std::to_string(bound) + " cycles");
+  return false;
+}
+
 void Env::CheckEnd() {
   // Events leave a register one cycle after their cause
   for (int i = 0; i < 4; ++i) Tick();
@@ -1014,6 +1178,7 @@ void Env::CheckEnd() {
   for (const auto& v : victims_) {
     const bool expect_erase = !v.uncorrectable && !v.parked;
     if (expect_erase && !v.blk_op_seen) Error("victim " + std::to_string(v.pbn) + " not erased");
+    if (v.set_aside && !v.taken) Error("victim " + std::to_string(v.pbn) + " set aside and never released");
     if (v.read_failed && !v.retired) Error("victim " + std::to_string(v.pbn) + " with an uncorrectable read not retired");
     if (!expect_erase && v.erased) Error("victim " + std::to_string(v.pbn) + " erased despite a failure");
     if (v.parked && !v.blk_op_seen) Error("victim " + std::to_string(v.pbn) + " parked twice");

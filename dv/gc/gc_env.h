@@ -62,6 +62,8 @@ struct Knobs {
   int ckpt_lat_min = 20, ckpt_lat_max = 400;
   int quiet_stay_min = 10, quiet_stay_max = 300;
   double p_hold = 0.0;  // chance per idle cycle of a checkpoint GC did not ask for
+  double p_ckpt_fail = 0.0;  // chance that a checkpoint ends without a commit
+  int release_gap_max = 4;   // cycles between the checkpoint release's takes
   // Scrub fence: cycles to the acknowledge, and pending after the close
   int ack_lat_min = 0, ack_lat_max = 0;
   int pending_min = 0, pending_max = 0;
@@ -114,6 +116,14 @@ struct Victim {
   uint64_t fail_cycle = 0;   // the first uncorrectable completion
   uint64_t last_read_cycle = 0;
   bool retired = false;      // BlkBad without an erase
+  // Set aside with checkpoints on: when the block table took BlkAside, whether
+  // it was below its floor then, released by a checkpoint's end, and taken by
+  // the release (or erased by GC with checkpoints off)
+  bool set_aside = false;
+  uint64_t aside_cycle = 0;
+  bool low = false;
+  bool released = false;
+  bool taken = false;
   bool interrupted = false;  // a reset cut the last scan short
   // Resolution: tags held when curpgs reached zero, with their release counts then
   bool resolved = false;
@@ -137,6 +147,8 @@ struct Stats {
   uint64_t polls = 0, polls_after_scan = 0, polls_after_answer = 0;
   uint64_t min_scan_gap = UINT64_MAX, min_answer_gap = UINT64_MAX;
   uint64_t ckpt_reqs = 0, ckpts = 0, hold_cycles = 0, quiet_cycles = 0;
+  uint64_t commits = 0, fails = 0, set_aside = 0, aside_taken = 0, own_releases = 0;
+  uint64_t max_batch = 0;
   uint64_t parked = 0, scan_closes = 0;
   uint64_t work_in_hold = 0;  // reads, lookups and relocations taken while hold was high
   uint64_t fences = 0, closes = 0, fence_wait_cycles = 0;
@@ -155,6 +167,8 @@ class Env {
   Stats stats;
   bool gc_needed = false;
   bool enable = true;
+  bool ckpt_on = false;
+  bool host_stall = false;
 
   // Adds a victim to the block table's list, filled from the knobs
   int AddVictim(uint32_t pbn, uint64_t serial = kDefaultSerial);
@@ -169,6 +183,10 @@ class Env {
   void Tick();
   // Runs until every listed victim is done and GC is idle, or the bound
   bool RunVictims(uint64_t bound);
+  // Runs checkpoints until every set-aside victim has been taken for its erase
+  bool DrainAside(uint64_t bound);
+  // Set-aside victims not yet taken
+  int AsideLeft() const;
   // Final checks of every victim
   void CheckEnd();
 
@@ -281,13 +299,22 @@ class Env {
   bool hold_ = false;
   bool prev_hold_ = false;
   bool ckpt_done_ = false;
-  bool gc_waiting_ckpt_ = false;
   bool prev_erase_valid_ = false;
   bool prev_blk_valid_ = false;
   bool erase_out_ = false;
   uint64_t hold_start_ = 0;
   bool quiet_seen_ = false;
   bool Barred(const Victim& v) const;
+  bool ckpt_commit_ = false, ckpt_fail_ = false;
+  uint64_t quiet_cycle_ = 0;
+  bool asked_ = false;         // GC asked and no checkpoint has ended since
+  bool release_phase_ = false;  // the checkpoint unit's release takes released PBs
+  int release_wait_ = 0;
+  bool take_ = false;
+  int releasing_ = -1;          // victim whose released PB GC erases itself
+  bool releasing_fail_ = false;
+  std::map<uint32_t, int> aside_;  // PBN of a set-aside victim, not yet taken
+  void SampleAside();
 
   // Scrub model
   bool fence_ack_ = false;

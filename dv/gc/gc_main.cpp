@@ -396,44 +396,132 @@ bool Disabled(const Args& a) {
 
 uint64_t Serial(uint64_t stream, uint64_t count) { return (stream << 62) | count; }
 
-// Victims at, above and below their floors. A barred victim asks for a
-// checkpoint and waits. The first checkpoint leaves the floor at one victim,
-// which asks again, and each later one lets the next barred victim through.
-bool EraseBar(const Args& a) {
-  Knobs k = Noisy();
-  k.p_overwrite = 0.0;
-  k.p_trim = 0.0;
-  Env env(a.argc, a.argv, a.seed, k);
+// Small victims with checkpoints on, as recovery leaves them, so that a run
+// holds several batches
+Knobs AsideKnobs() {
+  Knobs k;
+  k.p_short = 1.0;
+  k.blk_ready = 0.6;
+  k.ckpt_lat_min = 20;
+  k.ckpt_lat_max = 2000;
+  return k;
+}
+
+// Each victim is set aside, GC asks at every 16th and goes on meanwhile, and
+// one commit releases a whole batch
+bool Aside(const Args& a) {
+  Env env(a.argc, a.argv, a.seed, AsideKnobs());
+  env.ckpt_on = true;
   env.Reset(4);
-  env.floor[0] = Serial(0, 500);
-  env.floor[1] = Serial(1, 40);
-  env.floor[2] = Serial(2, 7);
-  const int below = env.AddVictim(1000, Serial(0, 499));
-  const int above = env.AddVictim(1001, Serial(2, 900));
-  const int at = env.AddVictim(1002, Serial(1, 40));
-  const int ckpt_stream = env.AddVictim(1003, Serial(3, 0));
-  env.next_floor[0] = Serial(0, 500);
-  env.next_floor[1] = Serial(1, 40);
-  env.next_floor[2] = Serial(2, 900);
+  for (uint32_t i = 0; i < 40; ++i) env.AddVictim(2000 + i);
   env.SetGcNeeded(true);
-  auto until_ckpts = [&](uint64_t count) {
-    for (uint64_t i = 0; i < kBound * 2 && env.stats.ckpts < count; ++i) env.Tick();
-    Expect(env, env.stats.ckpts == count, "checkpoint " + std::to_string(count) + " completed");
-  };
-  until_ckpts(1);
-  env.next_floor[2] = Serial(2, 901);
-  until_ckpts(2);
-  env.next_floor[1] = Serial(1, 41);
+  env.RunVictims(kBound * 8);
+  const uint64_t asked = env.stats.ckpt_reqs;
+  env.DrainAside(kBound);
+  const auto& s = env.stats;
+  printf("aside: %llu set aside, %llu requests, %llu commits, %llu taken, largest batch asked for %llu\n",
+         (unsigned long long)s.set_aside, (unsigned long long)asked, (unsigned long long)s.commits,
+         (unsigned long long)s.aside_taken, (unsigned long long)s.max_batch);
+  Expect(env, s.set_aside == 40 && s.aside_taken == 40, "every victim set aside and taken once");
+  Expect(env, s.erases == 0, "GC erased nothing itself");
+  Expect(env, asked == 2, "two requests for 40 victims");
+  Expect(env, s.max_batch >= 16, "a request once 16 waited");
+  Expect(env, s.commits <= 3, "at most three commits for 40 victims");
+  return Finish(env, "aside");
+}
+
+// Checkpoints that fail release nothing that was at or above its floor, and
+// GC asks again after each end. Victims below their floors are released by a
+// failure. A commit releases the rest.
+bool AsideFail(const Args& a) {
+  Knobs k = AsideKnobs();
+  k.p_ckpt_fail = 1.0;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.ckpt_on = true;
+  env.Reset(4);
+  for (int stream = 0; stream < 3; ++stream) env.floor[stream] = 0;
+  for (uint32_t i = 0; i < 20; ++i) env.AddVictim(2100 + i);
+  env.SetGcNeeded(true);
   env.RunVictims(kBound * 4);
-  Expect(env, env.stats.ckpts == 3, "three checkpoints");
-  Expect(env, env.victim(below).ckpt_reqs == 0, "no checkpoint request for a victim below its floor");
-  Expect(env, env.victim(at).ckpt_reqs == 1, "one checkpoint request for a victim at its floor");
-  Expect(env, env.victim(above).ckpt_reqs == 2, "a second request while the floor stays at the victim");
-  Expect(env, env.victim(ckpt_stream).ckpt_reqs == 0, "no floor for the checkpoint stream");
-  Expect(env, env.stats.erases == 4 && env.stats.blk_ops == 4, "every victim erased once");
-  printf("erase_bar: %llu checkpoint requests, %llu checkpoints\n", (unsigned long long)env.stats.ckpt_reqs,
-         (unsigned long long)env.stats.ckpts);
-  return Finish(env, "erase_bar");
+  for (uint64_t i = 0; i < kBound && env.stats.fails < 3; ++i) env.Tick();
+  Expect(env, env.stats.fails >= 3, "three failed checkpoints");
+  Expect(env, env.stats.aside_taken == 0, "nothing released by a failure while every victim was barred");
+  Expect(env, env.stats.ckpt_reqs >= env.stats.fails, "a request after each failure");
+
+  // Victims below their floors go to the next failure's release
+  for (int stream = 0; stream < 3; ++stream) env.floor[stream] = gc::kNoFloor;
+  for (uint32_t i = 0; i < 8; ++i) env.AddVictim(2200 + i);
+  const uint64_t fails = env.stats.fails;
+  env.RunVictims(kBound * 4);
+  for (uint64_t i = 0; i < kBound && (env.stats.fails < fails + 2 || env.stats.aside_taken < 8); ++i) env.Tick();
+  Expect(env, env.stats.aside_taken == 8, "the eight victims below their floors released by a failure");
+  Expect(env, env.AsideLeft() == 20, "the barred ones still waiting");
+  env.DrainAside(kBound);
+  Expect(env, env.stats.aside_taken == 28, "every victim taken after a commit");
+  return Finish(env, "aside_fail");
+}
+
+// With the host waiting and no victim left, one set-aside PB is enough to ask
+bool AsideStall(const Args& a) {
+  Env env(a.argc, a.argv, a.seed, AsideKnobs());
+  env.ckpt_on = true;
+  env.host_stall = true;
+  env.Reset(4);
+  env.AddVictim(2300);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound);
+  for (uint64_t i = 0; i < kBound && env.stats.aside_taken == 0; ++i) env.Tick();
+  Expect(env, env.stats.ckpt_reqs == 1 && env.stats.max_batch == 1, "one request for one set-aside PB");
+  Expect(env, env.stats.aside_taken == 1, "the victim taken after the commit");
+  return Finish(env, "aside_stall");
+}
+
+// No checkpoint ends for a long time: the list fills, GC takes no more
+// victims, and one commit releases all 32
+bool AsideFull(const Args& a) {
+  Knobs k = AsideKnobs();
+  k.ckpt_lat_min = 1500000;
+  k.ckpt_lat_max = 1500000;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.ckpt_on = true;
+  env.Reset(4);
+  for (uint32_t i = 0; i < 36; ++i) env.AddVictim(2400 + i);
+  env.SetGcNeeded(true);
+  for (uint64_t i = 0; i < 1400000; ++i) env.Tick();
+  Expect(env, env.stats.set_aside == 32, "GC stopped at a full list of 32, set aside " +
+                                             std::to_string(env.stats.set_aside));
+  Expect(env, env.stats.ckpt_reqs == 1, "one request");
+  env.RunVictims(kBound * 4);
+  env.DrainAside(kBound * 2);
+  Expect(env, env.stats.aside_taken == 36, "every victim taken");
+  return Finish(env, "aside_full");
+}
+
+// CKPT_ON falls with PBs set aside: GC erases them itself, and sets no later
+// victim aside
+bool AsideOff(const Args& a) {
+  Knobs k = AsideKnobs();
+  k.ckpt_lat_min = 1000000;
+  k.ckpt_lat_max = 1000000;
+  Env env(a.argc, a.argv, a.seed, k);
+  env.ckpt_on = true;
+  env.Reset(4);
+  for (uint32_t i = 0; i < 10; ++i) env.AddVictim(2500 + i);
+  env.SetGcNeeded(true);
+  for (uint64_t i = 0; i < kBound * 4 && env.stats.set_aside < 5; ++i) env.Tick();
+  env.SetGcNeeded(false);
+  for (uint64_t i = 0; i < kBound && env.busy(); ++i) env.Tick();
+  const uint64_t aside = env.stats.set_aside;
+  env.ckpt_on = false;
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound * 4);
+  for (uint64_t i = 0; i < kBound && env.AsideLeft() != 0; ++i) env.Tick();
+  for (int i = 0; i < 2000; ++i) env.Tick();
+  const auto& s = env.stats;
+  Expect(env, s.own_releases == aside, "GC erased each of its " + std::to_string(aside) + " set-aside PBs");
+  Expect(env, s.erases == 10, "ten erases in all");
+  Expect(env, s.aside_taken == 0, "nothing offered to a checkpoint release");
+  return Finish(env, "aside_off");
 }
 
 // Checkpoints GC did not ask for raise hold at random points of several
@@ -448,18 +536,20 @@ bool Hold(const Args& a) {
   k.erase_lat_min = 200;
   k.erase_lat_max = 2000;
   Env env(a.argc, a.argv, a.seed, k);
+  env.ckpt_on = true;
   env.Reset(4);
   for (int i = 0; i < 4; ++i) env.AddVictim(1100 + static_cast<uint32_t>(i));
   env.AddVictim(1104);  // and one more with nothing left to relocate
   env.SetGcNeeded(true);
   env.RunVictims(kBound * 4);
+  env.DrainAside(kBound);
   const auto& s = env.stats;
   printf("hold: %llu checkpoints, hold %llu cycles, quiet %llu cycles, %llu transfers in hold\n",
          (unsigned long long)s.ckpts, (unsigned long long)s.hold_cycles, (unsigned long long)s.quiet_cycles,
          (unsigned long long)s.work_in_hold);
   Expect(env, s.ckpts >= 20, "at least 20 checkpoints during the run");
   Expect(env, s.work_in_hold > 1000, "reads, lookups and relocations go on in hold");
-  Expect(env, s.erases == 5 && s.blk_ops == 5, "every victim erased once");
+  Expect(env, s.set_aside == 5 && s.aside_taken == 5 && s.blk_ops == 5, "every victim set aside and taken once");
   return Finish(env, "hold");
 }
 
@@ -484,28 +574,30 @@ bool ScrubFence(const Args& a) {
   return Finish(env, "scrub_fence");
 }
 
-// Everything at once: barred victims, holds, a slow fence, host races
+// Everything at once: checkpoints that commit or fail, victims below and at
+// their floors, holds, a slow fence, host races
 bool CkptRandom(const Args& a) {
   Knobs k = Noisy();
   k.p_hold = 0.0005;
+  k.p_ckpt_fail = 0.3;
   k.ack_lat_max = 500;
   k.pending_max = 1000;
   k.p_pending = 0.2;
+  k.p_short = 0.5;
   Env env(a.argc, a.argv, a.seed, k);
+  env.ckpt_on = true;
   env.Reset(4);
   for (uint32_t stream = 0; stream < 3; ++stream) {
     env.floor[stream] = Serial(stream, 100);
     env.next_floor[stream] = Serial(stream, 200);
   }
-  for (uint32_t i = 0; i < 5; ++i) env.AddVictim(1300 + i, Serial(i % 3, 50 + 30 * i));
+  for (uint32_t i = 0; i < 8; ++i) env.AddVictim(1300 + i, Serial(i % 3, 50 + 30 * i));
   env.SetGcNeeded(true);
-  // Checkpoints of their own start once the third victim has asked for one
-  env.knobs.p_hold = 0.0;
-  for (uint64_t i = 0; i < kBound && env.stats.ckpt_reqs == 0; ++i) env.Tick();
-  Expect(env, env.stats.ckpt_reqs == 1 && env.victim(2).ckpt_reqs == 1, "the third victim asked for a checkpoint");
-  env.knobs.p_hold = 0.0005;
   env.RunVictims(kBound * 8);
-  Expect(env, env.stats.erases == 5, "every victim erased");
+  env.DrainAside(kBound * 2);
+  Expect(env, env.stats.set_aside == 8 && env.stats.aside_taken == 8, "every victim set aside and taken");
+  printf("ckpt_random: %llu commits, %llu failures\n", (unsigned long long)env.stats.commits,
+         (unsigned long long)env.stats.fails);
   return Finish(env, "ckpt_random");
 }
 }  // namespace
@@ -524,7 +616,9 @@ int main(int argc, char** argv) {
       {"not_found", NotFound},  {"reset", Reset},         {"poll_backoff", PollBackoff},
       {"perf", Perf},
       {"slow_flash", SlowFlash}, {"disabled", Disabled},
-      {"erase_bar", EraseBar},  {"hold", Hold},           {"scrub_fence", ScrubFence},
+      {"aside", Aside},         {"aside_fail", AsideFail}, {"aside_stall", AsideStall},
+      {"aside_full", AsideFull}, {"aside_off", AsideOff},  {"hold", Hold},
+      {"scrub_fence", ScrubFence},
       {"ckpt_random", CkptRandom}, {"short_victim", ShortVictim},
   };
   auto found = tests.find(test);

@@ -5,9 +5,11 @@ module thb_gc_tb
     input logic            clk_i,
     input logic            rst_ni,
     input logic            enable_i,
+    input logic            ckpt_on_i,
     input logic [PbnW-1:0] pb_count_i,
 
     input logic gc_needed_i,
+    input logic host_stall_i,
 
     output logic        victim_req_valid_o,
     input  logic        victim_req_ready_i,
@@ -52,6 +54,14 @@ module thb_gc_tb
     input  logic [          63:0] erase_floor_i[NumStreams],
     output logic                               ckpt_req_o,
     input  logic                               ckpt_done_i,
+    input  logic                               ckpt_commit_i,
+    input  logic                               ckpt_fail_i,
+
+    output logic            aside_o,
+    output logic            released_valid_o,
+    output logic [PbnW-1:0] released_pbn_o,
+    input  logic            released_take_i,
+    input  logic            clear_i,
 
     output logic            fence_req_o,
     output logic [PbnW-1:0] fence_pbn_o,
@@ -75,6 +85,7 @@ module thb_gc_tb
   always_comb begin
     cfg          = '0;
     cfg.enable   = enable_i;
+    cfg.ckpt_on  = ckpt_on_i;
     cfg.pb_count = pb_count_i;
   end
 
@@ -94,6 +105,7 @@ module thb_gc_tb
       .test_en_i(1'b0),
       .cfg_i(cfg),
       .gc_needed_i,
+      .host_stall_i,
       .victim_req_valid_o,
       .victim_req_ready_i,
       .victim_rsp_valid_i,
@@ -130,6 +142,13 @@ module thb_gc_tb
       .erase_floor_i (erase_floor),
       .ckpt_req_o,
       .ckpt_done_i,
+      .ckpt_commit_i,
+      .ckpt_fail_i,
+      .aside_o,
+      .released_valid_o,
+      .released_pbn_o,
+      .released_take_i,
+      .clear_i,
       .fence_req_o,
       .fence_pbn_o,
       .fence_ack_i,

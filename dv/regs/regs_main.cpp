@@ -174,12 +174,12 @@ struct Model {
     return ceil_shift(units, 10);
   }
 
-  // With checkpoints on, an image of at most 1,024 PBs, two of them beyond
-  // the reserve and four PBs above it, and a PBN for every anchor
+  // With checkpoints on, an image of at most 1,024 PBs, two of them and the
+  // spare beyond the reserve and four PBs above it, and a PBN for every anchor
   bool Fits() const {
     if (ckpt_on == 0) return true;
     const uint64_t pbs = ImagePbs();
-    return pbs <= 1024 && uint64_t{pb_count} >= uint64_t{reserve} + 4 + 2 * pbs &&
+    return pbs <= 1024 && uint64_t{pb_count} >= uint64_t{reserve} + 5 + 2 * pbs &&
            uint64_t{pb_count} <= (1ull << 30) - 4;
   }
 
@@ -1588,9 +1588,10 @@ int TestFit(int argc, char** argv, uint64_t seed) {
     env.Write(THB_REG_CTRL, 0);
   };
 
-  // 29 image units in one PB: 6 PBs above a reserve of 2 hold it, 7 do not
-  configure(4096, 65536, 7, 2, 1);
-  check("I 1, 7 PBs, reserve 2", false);
+  // 29 image units in one PB: 7 PBs above a reserve of 2 hold it and the
+  // spare, 6 do not
+  configure(4096, 65536, 8, 2, 1);
+  check("I 1, 8 PBs, reserve 2", false);
   Expect(env, (env.Read(THB_REG_IRQ_STATUS) & THB_IRQ_CFG_ERR_MASK) != 0, "CFG_ERR interrupt");
   Expect(env, !env.Write(THB_REG_CMD, 1u << kCmdFormat), "FORMAT with no room for the image");
   Expect(env, !env.Write(THB_REG_CMD, 1u << kCmdRecover), "RECOVER with no room for the image");
@@ -1598,20 +1599,20 @@ int TestFit(int argc, char** argv, uint64_t seed) {
   env.Run(30);
   env.Write(THB_REG_IRQ_STATUS, THB_IRQ_ALL_MASK);
   Expect(env, cfg_err(), "CFG_ERR cleared by an unrelated write");
+  env.Write(THB_REG_PB_COUNT, 9);
+  check("I 1, 9 PBs, reserve 2", true);
   env.Write(THB_REG_PB_COUNT, 8);
-  check("I 1, 8 PBs, reserve 2", true);
-  env.Write(THB_REG_PB_COUNT, 7);
   env.Write(THB_REG_CKPT_ON, 0);
   check("checkpoints off", true);
 
   // 1,024 image units take one PB and 1,025 two
   configure(1, 1014ull * 4096, 1, 0, 1);
-  env.Write(THB_REG_PB_COUNT, 6);
-  check("1,024 units, 6 PBs", true);
-  configure(1, 1015ull * 4096, 6, 0, 1);
-  check("1,025 units, 6 PBs", false);
-  env.Write(THB_REG_PB_COUNT, 8);
-  check("1,025 units, 8 PBs", true);
+  env.Write(THB_REG_PB_COUNT, 7);
+  check("1,024 units, 7 PBs", true);
+  configure(1, 1015ull * 4096, 8, 0, 1);
+  check("1,025 units, 8 PBs", false);
+  env.Write(THB_REG_PB_COUNT, 9);
+  check("1,025 units, 9 PBs", true);
 
   // The list holds 1,024 PBs: 1,048,576 units fit, one more does not
   // (heap units h, metadata ceil(h / 128), block table 64)
@@ -1628,12 +1629,12 @@ int TestFit(int argc, char** argv, uint64_t seed) {
   check("PB_COUNT 2^30 - 3, checkpoints off", true);
 
   // A configuration write right before the use counts
-  configure(4096, 65536, 8, 2, 1);
-  env.Queue({true, THB_REG_PB_COUNT, 7, 0xf, 0});
+  configure(4096, 65536, 9, 2, 1);
+  env.Queue({true, THB_REG_PB_COUNT, 8, 0xf, 0});
   env.Queue({true, THB_REG_CTRL, THB_CTRL_ENABLE_MASK, 0xf, 0});
   env.Drain();
   Expect(env, env.last().error, "ENABLE right after the pool shrank");
-  env.Queue({true, THB_REG_PB_COUNT, 8, 0xf, 0});
+  env.Queue({true, THB_REG_PB_COUNT, 9, 0xf, 0});
   env.Queue({true, THB_REG_CMD, 1u << kCmdFormat, 0xf, 0});
   env.Drain();
   Expect(env, !env.last().error, "FORMAT right after the pool grew");

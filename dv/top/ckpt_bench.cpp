@@ -208,9 +208,10 @@ CkptBench::CkptBench(Env& environment, const Drive& settings)
     lu.token = entry.token;
     return lu;
   });
-  // The image in at most 1,024 PBs, and room for two of them beyond the reserve
+  // The image in at most 1,024 PBs, and room for two of them and the spare
+  // beyond the reserve
   if (drive.image_fits && drive.ckpt_on &&
-      (image_pbs() > 1024 || drive.pb_count < drive.reserve + 4 + 2 * image_pbs())) {
+      (image_pbs() > 1024 || drive.pb_count < drive.reserve + 5 + 2 * image_pbs())) {
     fail("the image of " + std::to_string(image.size()) + " units in " + std::to_string(image_pbs()) +
          " PBs does not fit PB_COUNT " + std::to_string(drive.pb_count));
   }

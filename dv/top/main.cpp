@@ -18,6 +18,8 @@ int test_anchor_erase_fail(const Args& args);
 int test_anchor_unc(const Args& args);
 int test_anchor_suspect(const Args& args);
 int test_anchor_gc_barred(const Args& args);
+int test_anchor_aside_batch(const Args& args);
+int test_anchor_aside_small(const Args& args);
 int test_anchor_space_rule(const Args& args);
 int test_anchor_lend(const Args& args);
 int test_anchor_soak(const Args& args);
@@ -145,6 +147,8 @@ const Test kTests[] = {
     {"anchor_unc", test_anchor_unc},
     {"anchor_suspect", test_anchor_suspect},
     {"anchor_gc_barred", test_anchor_gc_barred},
+    {"anchor_aside_batch", test_anchor_aside_batch},
+    {"anchor_aside_small", test_anchor_aside_small},
     {"anchor_space_rule", test_anchor_space_rule},
     {"anchor_lend", test_anchor_lend},
     {"anchor_soak", test_anchor_soak},

@@ -1458,7 +1458,7 @@ int test_anchor_gc_barred(const Args& args) {
   Drive drive = anchor_drive();
   drive.lb_count = 2;
   drive.reserve = 2;
-  drive.pb_count = drive.reserve + 4 + 2;  // the smallest drive with an image of one PB
+  drive.pb_count = drive.reserve + 5 + 2;  // the smallest drive with an image of one PB
   drive.gc_threshold = 0;
   return ckpt::run_ckpt_test("anchor_gc_barred", args, drive, [](CkptBench& bench) {
     AnchorLog log(bench);
@@ -1497,19 +1497,144 @@ int test_anchor_gc_barred(const Args& args) {
   });
 }
 
-// The free-space rule with checkpoints on: PB_COUNT below RESERVE + 4 + 2 * I
+void run_watched(CkptBench& bench, uint64_t cycles);
+
+namespace {
+
+// Runs until the host is idle, at most the given cycles, under the watch for a
+// stop of the flash
+void run_until_idle(CkptBench& bench, uint64_t cycles) {
+  const uint64_t end = bench.now() + cycles;
+  while (!bench.host_idle() && bench.now() < end) run_watched(bench, 100000);
+}
+
+// Counts the erases of the checkpoint client by what the PB held, and GC's own,
+// calling on to the log's hook, which must see every command
+struct EraseCount {
+  unsigned gc = 0;
+  unsigned victims = 0;
+  unsigned images = 0;
+};
+
+void count_erases(CkptBench& bench, EraseCount& count) {
+  const auto log_command = bench.on_command;
+  bench.on_command = [&bench, &count, log_command](const FlashCmd& cmd) {
+    if (cmd.op == kFlashErase && (cmd.id >> 6) == ckpt::kClientGc) ++count.gc;
+    const uint64_t pb = cmd.pua >> 10;
+    if (cmd.op == kFlashErase && (cmd.id >> 6) == ckpt::kClientCkpt && pb < bench.drive.pb_count) {
+      const auto* state = bench.flash.pb(pb);
+      const auto unit = state ? state->units.find(0) : decltype(state->units.end()){};
+      const bool image = state && unit != state->units.end() && unit->second.oob.stream == ckpt::kStreamCkpt;
+      ++(image ? count.images : count.victims);
+    }
+    log_command(cmd);
+  };
+}
+
+}  // namespace
+
+// GC sets its victims aside and asks for a checkpoint once 16 wait or the host
+// waits with no victim left. Each checkpoint it asks for releases a batch,
+// which that checkpoint's release erases, and GC erases nothing itself.
+int test_anchor_aside_batch(const Args& args) {
+  Drive drive = anchor_drive();
+  drive.lb_count = 4;
+  drive.pb_count = 40;
+  drive.gc_threshold = 30;
+  return ckpt::run_ckpt_test("anchor_aside_batch", args, drive, [](CkptBench& bench) {
+    AnchorLog log(bench);
+    log.format();
+    EraseCount erased;
+    count_erases(bench, erased);
+    const uint32_t checkpoints = bench.read_reg(ckpt::kRegCkpts);
+    const uint32_t victims = bench.read_reg(THB_REG_GC_VICTIMS);
+    ckpt::random_source(bench, 4, 1.0, 4096, 24 * uint64_t{kUnitsPerPb});
+    run_until_idle(bench, 20000000);
+    bench.set_source(nullptr, 0);
+    bench.check(bench.host_idle(), "the host's writes did not finish");
+    const uint32_t asked = bench.read_reg(ckpt::kRegCkpts) - checkpoints;
+    const uint32_t counted = bench.read_reg(THB_REG_GC_VICTIMS) - victims;
+    bench.report(std::to_string(erased.victims) + " victims erased by " + std::to_string(asked) +
+                 " checkpoints, " + std::to_string(erased.images) + " image PBs released, GC_VICTIMS " +
+                 std::to_string(counted));
+    bench.check(erased.gc == 0, "GC erased " + std::to_string(erased.gc) + " PBs itself with checkpoints on");
+    bench.check(asked >= 1 && erased.victims >= 2 * asked,
+                "fewer than two victims per checkpoint: the erases were not batched");
+    bench.check(counted == erased.victims, "GC_VICTIMS does not count the released victims");
+    bench.check(bench.write_errors() == 0, "writes answered with an error");
+    bench.check_invariants();
+    log.check_idle();
+    power_cycle_and_recover(bench, log);
+  });
+}
+
+// The smallest drive with a one-PB image (RESERVE 2, 9 PBs) and GC_THRESHOLD
+// 0, so GC runs only while the host waits. An image program fails once, which
+// takes the spare for good. The retried checkpoint must still find its image,
+// release GC's victims and let the host finish. The bad PB leaves fewer good
+// PBs than the smallest configuration, so writes refused as full are accepted.
+int test_anchor_aside_small(const Args& args) {
+  Drive drive = anchor_drive();
+  drive.lb_count = 2;
+  drive.reserve = 2;
+  drive.pb_count = drive.reserve + 5 + 2;
+  drive.gc_threshold = 0;
+  drive.ts_prescale = 16;
+  drive.watchdog = 300000;
+  return ckpt::run_ckpt_test("anchor_aside_small", args, drive, [](CkptBench& bench) {
+    AnchorLog log(bench);
+    bench.accept_write_errors = true;
+    log.format();
+    bench.check(image_pbs_of(bench) == 1, "the image takes " + std::to_string(image_pbs_of(bench)) + " PBs, want 1");
+    EraseCount erased;
+    count_erases(bench, erased);
+    bool armed = false;
+    bool failed = false;
+    const auto erase_hook = bench.on_command;
+    bench.on_command = [&](const FlashCmd& cmd) {
+      if (armed && cmd.op == kFlashProgramDram && (cmd.id >> 6) == ckpt::kClientCkpt &&
+          bench.anchor_of(cmd.pua >> 10) < 0 && (cmd.pua & 1023) == 0) {
+        bench.flash.fail_program_at(cmd.pua | 3);
+        armed = false;
+        failed = true;
+      }
+      erase_hook(cmd);
+    };
+    const uint32_t fails = bench.read_reg(ckpt::kRegCkptFails);
+    for (unsigned round = 0; round < 12; ++round) {
+      if (round == 3) armed = true;
+      for (unsigned p = 0; p < 512; ++p) bench.write(lpn_of(0, (round * 512 + p) % 1024), 4096);
+      run_until_idle(bench, 3000000);
+      bench.check(bench.host_idle(), "round " + std::to_string(round) + ": the host's writes did not finish");
+      if (!bench.host_idle()) throw TestAbort{};
+    }
+    const uint32_t failed_ckpts = bench.read_reg(ckpt::kRegCkptFails) - fails;
+    bench.report(std::to_string(bench.writes_ok()) + " writes, " + std::to_string(bench.write_errors()) +
+                 " refused, " + std::to_string(failed_ckpts) + " failed checkpoints, " +
+                 std::to_string(erased.victims) + " victims erased by checkpoint releases, BAD_BLOCKS " +
+                 std::to_string(bench.read_reg(THB_REG_BAD_BLOCKS)));
+    bench.check(failed && failed_ckpts >= 1, "the image program failure was not hit");
+    bench.check(erased.gc == 0, "GC erased PBs itself with checkpoints on");
+    bench.check(erased.victims >= 8, "fewer than eight victims erased");
+    bench.check_invariants();
+    log.check_idle();
+    power_cycle_and_recover(bench, log);
+  });
+}
+
+// The free-space rule with checkpoints on: PB_COUNT below RESERVE + 5 + 2 * I
 // is refused, one PB more formats and runs
 int test_anchor_space_rule(const Args& args) {
   Drive drive = anchor_drive();
   drive.heap_size = 0x400000;  // two image PBs
   drive.reserve = 3;
-  drive.pb_count = drive.reserve + 4 + 2 * 2;
+  drive.pb_count = drive.reserve + 5 + 2 * 2;
   drive.gc_threshold = 0;
   return ckpt::run_ckpt_test("anchor_space_rule", args, drive, [](CkptBench& bench) {
     AnchorLog log(bench);
     const unsigned image_pbs = image_pbs_of(bench);
     bench.check(image_pbs == 2, "the image takes " + std::to_string(image_pbs) + " PBs, want 2");
-    const uint32_t smallest = bench.drive.reserve + 4 + 2 * image_pbs;
+    const uint32_t smallest = bench.drive.reserve + 5 + 2 * image_pbs;
 
     // One PB short: CMD.FORMAT, CTRL.ENABLE and CMD.RECOVER are refused
     bench.drive.pb_count = smallest - 1;
@@ -1691,9 +1816,10 @@ struct PoolProbe {
     return free_count != nullptr && need != nullptr && gc_held != nullptr && requests != nullptr;
   }
   uint32_t free_pbs() const { return value(free_count); }
-  // The pool holds exactly the kept PB and GC, holding none, asks for one
+  // The pool holds exactly the image's PBs and the spare, and GC, holding
+  // none, asks for one
   bool at_kept(uint32_t image_pbs) const {
-    return value(free_count) == image_pbs && value(need) == image_pbs && value(gc_held) == 0 &&
+    return value(free_count) == image_pbs + 1 && value(need) == image_pbs + 1 && value(gc_held) == 0 &&
            ((value(requests) >> ckpt::kStreamGc) & 1) != 0;
   }
 };

@@ -141,7 +141,7 @@ int test_ckpt_reset_during(const Args& args) {
 int test_ckpt_dr5(const Args& args) {
   Drive drive;
   drive.lb_count = 2;
-  drive.pb_count = 8;
+  drive.pb_count = 9;
   drive.gc_threshold = 6;
   drive.reserve = 2;
   return run_ckpt_test("ckpt_dr5", args, drive, [](CkptBench& bench) {

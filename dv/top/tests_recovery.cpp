@@ -553,7 +553,9 @@ void run_gc_heap(CkptBench& bench, bool sized) {
     if (host_program(cmd) && cmd.oob.count != 0 && cmd.oob.slots[0].lpn == host_lpn) {
       host_issued = true;
     }
-    if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
+    // GC erases with checkpoints off; with them on the checkpoint's release
+    // erases the victim GC set aside
+    if (((cmd.id >> 6) == kClientGc || (cmd.id >> 6) == kClientCkpt) && cmd.op == kFlashErase &&
         (cmd.pua >> 10) == static_cast<uint64_t>(victim)) {
       erased = true;
       generation_at_erase = bench.generation();

@@ -60,6 +60,7 @@ module thb_blocks
 
     // Drive full
     input  logic gc_busy_i,
+    input  logic gc_aside_i,
     input  logic host_low_i,
     output logic full_o,
 
@@ -136,13 +137,19 @@ module thb_blocks
   // port, because the pool's view, the victim fit and the drive-full rule all
   // start from them. The checkpoint unit raises its count a cycle early to
   // make up for it. GC asks for a victim only once the packer has taken its
-  // relocations, so its units hold still while a victim is handed out.
+  // relocations, so its units hold still while a victim is handed out. With
+  // checkpoints on the pool keeps a spare beyond the image, the only kept PB
+  // that is ever lent.
+  logic [PbnW-1:0] ckpt_need_spare;
+
+  assign ckpt_need_spare = ckpt_need_i + PbnW'(cfg_i.ckpt_pbs != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ckpt_need_q <= '0;
       gc_units_q  <= '0;
     end else begin
-      ckpt_need_q <= ckpt_need_i;
+      ckpt_need_q <= ckpt_need_spare;
       gc_units_q  <= gc_units_i;
     end
   end
@@ -167,7 +174,9 @@ module thb_blocks
   assign host_stall_d = alive_q && host_waits;
 
   // GC without gain: while the host waits, free + gc_held has not risen over
-  // the four victims between five GC erases
+  // the four steps between five. A step is a GC erase, or with checkpoints on
+  // the end of a checkpoint's release, which erases GC's set-aside victims in
+  // one batch. Judging each erase of a batch would miss the gain of the whole.
   localparam int unsigned GainlessErases = 5;
   localparam int unsigned ErasesW = $clog2(GainlessErases + 1);
 
@@ -176,10 +185,21 @@ module thb_blocks
   logic               room_rose_q;
   logic [ErasesW-1:0] erases_q;
   logic               gainless_q;
+  logic               release_q;
+  logic               gain_step;
 
   assign room_now = (PbnW + 2)'(avail) + (PbnW + 2)'(gc_held_i);
   assign gc_erase_taken = op_valid_i[BlkSrcGc] && op_ready_o[BlkSrcGc] &&
       op_i[BlkSrcGc].op == BlkErased;
+  assign gain_step = gc_erase_taken || (release_q && !ckpt_release_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= ckpt_release_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,7 +218,7 @@ module thb_blocks
         room_rose_q <= 1'b1;
         gainless_q  <= 1'b0;
       end
-      if (gc_erase_taken) begin
+      if (gain_step) begin
         room_rose_q <= 1'b0;
         if (room_rose_q || room_now > room_ref_q) begin
           erases_q <= ErasesW'(1);
@@ -228,7 +248,8 @@ module thb_blocks
   end
 
   // Drive full, and the one host grant of a full period from the reserve
-  assign full_set = host_stall_q && host_low_i && !gc_busy_i && (gain_empty || gainless_q || unfit_q);
+  assign full_set = host_stall_q && host_low_i && !gc_busy_i && !gc_aside_i &&
+      (gain_empty || gainless_q || unfit_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -306,6 +327,7 @@ module thb_blocks
       BlkFormat:     return ClassFormat;
       BlkFormatBad:  return ClassFormatBad;
       BlkRecover:    return ClassRecover;
+      BlkAside:      return ClassAside;
       OpRebuild:     return ClassRebuild;
       BlkProgrammed: return ClassCount;
       BlkCommitted:  return ClassCount;
@@ -393,7 +415,7 @@ module thb_blocks
   always_comb begin
     for (int src = 0; src < NumBlkSources; src++) begin
       intake_op[src] = op_i[src];
-      if (op_i[src].op > BlkRecover) intake_op[src].op = OpIgnore;
+      if (op_i[src].op > BlkAside) intake_op[src].op = OpIgnore;
     end
     intake_valid = rebuild_q ? '0 : op_valid_i;
     if (rebuild_q && !rebuild_start_q && walk_left) begin
@@ -1088,7 +1110,7 @@ module thb_blocks
       free_seen_q    <= free_count;
       gc_busy_seen_q <= gc_busy_i;
       full_seen_q    <= full_q && !full_used_q;
-      need_moved_q   <= ckpt_need_i != ckpt_need_q;
+      need_moved_q   <= ckpt_need_spare != ckpt_need_q;
       cfg_moved_q    <= cfg_i.block_base != cfg_q.block_base || cfg_i.pb_count != cfg_q.pb_count ||
           cfg_i.reserve != cfg_q.reserve || cfg_i.ckpt_pbs != cfg_q.ckpt_pbs ||
           cfg_i.gc_threshold != cfg_q.gc_threshold;

@@ -104,12 +104,12 @@ module thb_blocks_decide
             write     = 1'b1;
             free_drop = 1'b1;
           end
-          PbOpen, PbClosed, PbVictim, PbImage: write = 1'b1;
+          PbOpen, PbClosed, PbVictim, PbImage, PbAside: write = 1'b1;
           PbListed: begin
             to_list         = 1'b1;
             action_o.unlink = 1'b1;
           end
-          default:                             drop = 1'b1;
+          default:                                      drop = 1'b1;
         endcase
       end
 
@@ -117,7 +117,7 @@ module thb_blocks_decide
         action_o.counts = '0;
         action_o.status = status_word('0, PbFree, '0);
         unique case (c.state)
-          PbOpen, PbClosed, PbVictim, PbImage: begin
+          PbOpen, PbClosed, PbVictim, PbImage, PbAside: begin
             to_list       = 1'b1;
             action_o.push = 1'b1;
           end
@@ -160,8 +160,19 @@ module thb_blocks_decide
         endcase
       end
 
+      // An emptied victim waits off every list for a checkpoint
+      ClassAside: begin
+        if (c.state == PbVictim) begin
+          write           = 1'b1;
+          action_o.status = status_word('0, PbAside, c.pending);
+        end else begin
+          drop = 1'b1;
+        end
+      end
+
       // Rebuild walk: the image's links are stale, so every entry joins its
-      // list or the pool afresh
+      // list or the pool afresh. An aside PB was emptied before the image's
+      // quiet point, so it goes to list 0 and GC sets it aside again.
       ClassRebuild: begin
         unique case (c.state)
           PbFree: begin
@@ -185,6 +196,12 @@ module thb_blocks_decide
             action_o.link       = 1'b1;
             action_o.new_bucket = c.bucket;
             action_o.status     = status_word(c.bucket, PbListed, c.pending);
+          end
+          PbAside: begin
+            to_list             = 1'b1;
+            action_o.link       = 1'b1;
+            action_o.new_bucket = '0;
+            action_o.status     = status_word('0, PbListed, c.pending);
           end
           default: drop = 1'b1;
         endcase

@@ -247,16 +247,16 @@ module thb_blocks_list
 
   assign avail = free_count_q > ckpt_need_i ? free_count_q - ckpt_need_i : '0;
 
-  // Bad PBs can leave the pool at or below the kept PBs with GC holding none,
-  // and then no stream could take a PB while each checkpoint takes one and its
-  // release returns one. One kept PB is lent to GC, or to the host's grant of
-  // a full period, and no other until a PB joins the pool again. A checkpoint
-  // that starts meanwhile fails for want of a PB.
+  // Bad PBs can leave the pool at the kept PBs with GC holding none, and then
+  // no stream could take a PB. The spare beyond the image is lent to GC, or to
+  // the host's grant of a full period, and nothing more until a PB joins the
+  // pool again. An image PB is never lent, because GC's set-aside victims come
+  // back only through a checkpoint that finds its image.
   logic lend;
   logic lent_q;
 
-  assign lend = (free_count_q != '0) && (free_count_q <= ckpt_need_i) &&
-      (ckpt_need_i == cfg_i.ckpt_pbs) && !lent_q;
+  assign lend = (cfg_i.ckpt_pbs != '0) && (free_count_q == ckpt_need_i) &&
+      (ckpt_need_i == cfg_i.ckpt_pbs + 1'b1) && !lent_q;
 
   // Victim fit and GC's claim. A victim's survivors need at most one unit per
   // live LU. It is handed out only if they fit GC's units and the PBs the

@@ -46,7 +46,8 @@ package thb_blocks_pkg;
     PbListed = 3'd3,
     PbVictim = 3'd4,
     PbBad    = 3'd5,
-    PbImage  = 3'd6
+    PbImage  = 3'd6,
+    PbAside  = 3'd7
   } thb_pb_state_e;
 
   // One 32-byte entry at BLOCK_BASE + 32 * PBN, word 0 in bits [31:0]
@@ -97,7 +98,8 @@ package thb_blocks_pkg;
     ClassFormatBad = 4'd5,
     ClassRecover   = 4'd6,
     ClassRebuild   = 4'd7,
-    ClassNone      = 4'd8
+    ClassNone      = 4'd8,
+    ClassAside     = 4'd9
   } thb_slot_class_e;
 
   // List work for one PB after an operation

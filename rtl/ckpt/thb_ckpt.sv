@@ -69,6 +69,12 @@ module thb_ckpt
     input  logic                     blk_op_ready_i,
     output thb_blk_op_t              blk_op_o,
 
+    // GC's set-aside victims released by a checkpoint's end, erased in its
+    // release
+    input  logic            released_valid_i,
+    input  logic [PbnW-1:0] released_pbn_i,
+    output logic            released_take_o,
+
     // Heap spill
     output logic spill_req_o,
     input  logic spill_done_i,
@@ -308,6 +314,9 @@ module thb_ckpt
   logic             [        PbnW-1:0]              rel_idx;
   // verilator lint_on UNUSEDSIGNAL
   logic                                             rel_erase;
+  logic                                             rel_aside;
+  logic                                             rel_op_aside;
+  logic             [NumLocalTags-1:0]              tag_aside_q;
   logic                                             rel_work;
   logic                                             rel_end;
 
@@ -331,8 +340,8 @@ module thb_ckpt
   // and a request that only the timer made is dropped when it goes offline,
   // even while it waits out a retry delay.
   assign ckpt_on = cfg_q.ckpt_on;
-  assign forced_request = format_done_i || recover_done_i || (log_known_q && cmd_ckpt_i);
-  assign other_request = ckpt_on && (forced_request || (log_known_q && gc_req_i));
+  assign forced_request = format_done_i || recover_done_i || (log_known_q && (cmd_ckpt_i || gc_req_i));
+  assign other_request = ckpt_on && forced_request;
   assign timer_request = ckpt_on && log_known_q && timer_i && cfg_q.enable;
   assign ckpt_request = other_request || timer_request;
   assign offline_drop = periodic_q && !cfg_q.enable;
@@ -351,8 +360,9 @@ module thb_ckpt
     end
   end
 
-  // A command, format or recovery always takes its checkpoint; only the timer
-  // and GC alone may be skipped
+  // A command, GC, format or recovery always takes its checkpoint; only the
+  // timer alone may be skipped. GC asks only for victims it set aside, which
+  // nothing but a commit releases.
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q        <= 1'b0;
@@ -552,6 +562,7 @@ module thb_ckpt
   assign flush_busy_o = state_q == StFlushOnly;
   assign hold_o = busy_o && state_q != StRelease;
   assign release_o = state_q == StRelease;
+  assign released_take_o = rel_aside;
   assign spill_req_o = spill_q;
   assign end_o = done_q || fail_q || skip_q;
 
@@ -1036,12 +1047,18 @@ module thb_ckpt
         cmd_op_q   <= log_erase ? FlashErase : FlashProgramDram;
         cmd_pua_q  <= {cfg_i.pb_count + PbnW'(log_anchor), log_erase ? PosW'(0) : log_unit};
         cmd_addr_q <= cfg_i.ckpt_base;
+      end else if (rel_aside) begin
+        cmd_op_q             <= FlashErase;
+        cmd_pua_q            <= {released_pbn_i, PosW'(0)};
+        cmd_addr_q           <= '0;
+        tag_pb_q[next_tag_q] <= released_pbn_i;
       end else begin
         cmd_op_q             <= FlashErase;
         cmd_pua_q            <= {list_rdata, PosW'(0)};
         cmd_addr_q           <= '0;
         tag_pb_q[next_tag_q] <= list_rdata;
       end
+      tag_aside_q[next_tag_q] <= rel_aside;
     end
   end
 
@@ -1165,6 +1182,10 @@ module thb_ckpt
       .list_re_o     (rel_list_re),
       .idx_o         (rel_idx),
       .list_rdata_i  (list_rdata),
+      .aside_valid_i (released_valid_i),
+      .aside_take_o  (rel_aside),
+      .cpl_aside_i   (tag_aside_q[cpl_tag]),
+      .op_aside_o    (rel_op_aside),
       .cmd_free_i    (cmd_free),
       .erase_o       (rel_erase),
       .tags_idle_i   (tags_idle),
@@ -1183,10 +1204,11 @@ module thb_ckpt
   // Events
   // ---------------------------------------------------------------------------
   always_comb begin
-    events_o           = '0;
-    events_o.ckpt_done = done_q;
-    events_o.ckpt_fail = fail_q;
-    events_o.bad_block = anchor_bad;
+    events_o                = '0;
+    events_o.ckpt_done      = done_q;
+    events_o.gc_victim_done = rel_op_aside && blk_op_ready_i && blk_op_o.op == BlkErased;
+    events_o.ckpt_fail      = fail_q;
+    events_o.bad_block      = anchor_bad;
   end
 
   // ---------------------------------------------------------------------------

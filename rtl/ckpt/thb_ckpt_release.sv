@@ -3,7 +3,8 @@
 // Walks a list of image PBs, one entry at a time: a PB with a failed program
 // is retired at once, every other one is erased, and each erase completion
 // becomes BlkErased or BlkBad on the block-table port. Completions wait while
-// the last operation has not been taken.
+// the last operation has not been taken. GC's released victims are erased the
+// same way after the list.
 module thb_ckpt_release
   import thb_pkg::*;
 (
@@ -22,6 +23,12 @@ module thb_ckpt_release
     output logic            list_re_o,
     output logic [PbnW-1:0] idx_o,
     input  logic [PbnW-1:0] list_rdata_i,
+
+    // GC's released victims, one at a time
+    input  logic aside_valid_i,
+    output logic aside_take_o,
+    input  logic cpl_aside_i,
+    output logic op_aside_o,
 
     // Erases and their completions
     input  logic            cmd_free_i,
@@ -51,17 +58,41 @@ module thb_ckpt_release
   logic                   op_valid_q;
   thb_blk_op_t            op_q;
   logic                   op_from_cpl;
+  logic                   op_aside_q;
+  logic                   started_q;
+  logic                   aside_gap_q;
+  logic                   aside_erase;
+  logic                   list_idle;
+  logic                   image_erase;
 
+  // GC updates its list a cycle after the end of a checkpoint and after each
+  // take, so the walk looks at it only from its second cycle and skips the
+  // cycle after a take
   assign walk_done = idx_q == count_i;
+  assign list_idle = active_i && walk_done && !read_q && !have_q && started_q && !aside_gap_q;
   assign list_re_o = active_i && !read_q && !have_q && !walk_done;
   assign idx_o = idx_q;
   assign bad_now = active_i && have_q && attempt_i &&
       ((bad_pb_valid_i[0] && bad_pb_i[0] == idx_q) || (bad_pb_valid_i[1] && bad_pb_i[1] == idx_q));
   assign direct = bad_now && !op_valid_q && !cpl_valid_i;
-  assign erase_o = active_i && have_q && !bad_now && cmd_free_i;
+  assign aside_erase = list_idle && aside_valid_i && cmd_free_i;
+  assign aside_take_o = aside_erase;
+  assign image_erase = active_i && have_q && !bad_now && cmd_free_i;
+  assign erase_o = image_erase || aside_erase;
   assign op_from_cpl = cpl_take_i && active_i;
-  assign end_o = active_i && walk_done && !read_q && !have_q && tags_idle_i && !op_valid_q;
-  assign work_o = read_q || bad_now || erase_o || list_re_o || (op_valid_o && op_ready_i) || end_o;
+  assign end_o = list_idle && !aside_valid_i && tags_idle_i && !op_valid_q;
+  assign work_o = read_q || bad_now || erase_o || list_re_o || (op_valid_o && op_ready_i) || end_o ||
+      (active_i && !started_q) || aside_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_q   <= 1'b0;
+      aside_gap_q <= 1'b0;
+    end else begin
+      started_q   <= active_i;
+      aside_gap_q <= aside_erase;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -78,7 +109,7 @@ module thb_ckpt_release
         read_q <= list_re_o;
         if (read_q) begin
           have_q <= 1'b1;
-        end else if (erase_o || direct) begin
+        end else if (image_erase || direct) begin
           have_q <= 1'b0;
           idx_q  <= idx_q + 1'b1;
         end
@@ -94,11 +125,13 @@ module thb_ckpt_release
 
   always_ff @(posedge clk_i) begin
     if (op_from_cpl) begin
-      op_q.op  <= cpl_ok_i ? BlkErased : BlkBad;
-      op_q.pbn <= cpl_pbn_i;
+      op_q.op    <= cpl_ok_i ? BlkErased : BlkBad;
+      op_q.pbn   <= cpl_pbn_i;
+      op_aside_q <= cpl_aside_i;
     end else if (direct) begin
-      op_q.op  <= BlkBad;
-      op_q.pbn <= list_rdata_i;
+      op_q.op    <= BlkBad;
+      op_q.pbn   <= list_rdata_i;
+      op_aside_q <= 1'b0;
     end
     op_q.serial <= '0;
     op_q.count  <= '0;
@@ -106,10 +139,12 @@ module thb_ckpt_release
 
   assign op_valid_o = op_valid_q;
   assign op_o = op_valid_q ? op_q : '0;
+  assign op_aside_o = op_valid_q && op_aside_q;
 
   // Assertions
   `THB_ASSERT_KNOWN(active_known, active_i)
   `THB_ASSERT(one_step, !(erase_o && direct))
+  `THB_ASSERT(aside_after_list, aside_erase |-> !have_q && !read_q)
   `THB_ASSERT(no_cpl_with_op, op_from_cpl |-> !op_valid_q)
   `THB_ASSERT_HANDSHAKE(op_stable, op_valid_o, op_ready_i, op_o)
   `THB_COVER(retired_unerased, direct)

@@ -160,9 +160,9 @@ module thb_format
   logic                                done_q;
   logic                                mem_err_q;
 
-  // A reserve below 2, or too few PBs beyond it for the streams and two
-  // checkpoint images, or no PBN left for the anchors, is refused before
-  // anything is touched
+  // A reserve below 2, or too few PBs beyond it for the streams, two
+  // checkpoint images and the spare, or no PBN left for the anchors, is
+  // refused before anything is touched
   localparam int unsigned MinReserve = 2;
   localparam int unsigned MinAboveReserve = 4;
   localparam logic [PbnW:0] MaxPbCount = (PbnW + 1)'((1 << PbnW) - CkptAnchors);
@@ -170,7 +170,7 @@ module thb_format
   logic [PbnW+1:0] pbs_needed;
 
   assign pbs_needed = (PbnW + 2)'(cfg_q.reserve) + (PbnW + 2)'(MinAboveReserve) +
-      (cfg_q.ckpt_on ? {1'b0, cfg_q.ckpt_pbs, 1'b0} : '0);
+      (cfg_q.ckpt_on ? {1'b0, cfg_q.ckpt_pbs, 1'b1} : '0);
   assign cfg_bad = cfg_q.reserve < PbnW'(MinReserve) ||
       (PbnW + 2)'(cfg_q.pb_count) < pbs_needed ||
       (cfg_q.ckpt_on && (PbnW + 1)'(cfg_q.pb_count) > MaxPbCount);

@@ -3,11 +3,12 @@
 // While the free pool is below the GC threshold, we take the head of the lowest
 // bucket list as the victim, read the OOB record of each of its units and look
 // every LU up. LUs that still resolve to the victim go to the packer as
-// conditional relocations. A victim opened at or after its stream's checkpoint
-// floor first waits for a checkpoint. Once the victim's curpgs has fallen to
-// zero, every host tag that held a lookup at that moment has been released and
-// the scrub engine has let go of the PB, the victim is erased and returned to
-// the block table as free or bad.
+// conditional relocations. Once the victim's curpgs has fallen to zero, every
+// host tag that held a lookup at that moment has been released and the scrub
+// engine has let go of the PB, the victim is done. With checkpoints off it is
+// erased at once; with them on it is set aside until a checkpoint commits,
+// and the checkpoint unit erases it.
+
 module thb_gc
   import thb_pkg::*;
   import thb_gc_pkg::*;
@@ -23,12 +24,13 @@ module thb_gc
     input logic rst_ni,
     input logic test_en_i,
 
-    // Only ENABLE is read
+    // ENABLE and CKPT_ON are read
     // verilator lint_off UNUSEDSIGNAL
     input thb_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
 
     input logic gc_needed_i,
+    input logic host_stall_i,
 
     // Block table victim port
     output logic        victim_req_valid_o,
@@ -77,12 +79,22 @@ module thb_gc
     input  logic          gc_lu_ready_i,
     output thb_reloc_lu_t gc_lu_o,
 
-    // Checkpoint: quiet point and erase bar
+    // Checkpoint: quiet point, floors, ends and the request for one
     input  logic                               hold_i,
     output logic                               quiet_o,
     input  logic [NumStreams-1:0][SerialW-1:0] erase_floor_i,
     output logic                               ckpt_req_o,
     input  logic                               ckpt_done_i,
+    input  logic                               ckpt_commit_i,
+    input  logic                               ckpt_fail_i,
+
+    // Set-aside victims: released ones go to the checkpoint unit's release,
+    // and format and recovery drop the list
+    output logic            aside_o,
+    output logic            released_valid_o,
+    output logic [PbnW-1:0] released_pbn_o,
+    input  logic            released_take_i,
+    input  logic            clear_i,
 
     // Scrub erase fence and the packer's close
     output logic            fence_req_o,
@@ -133,14 +145,29 @@ module thb_gc
   logic [StallW-1:0] error_q;
   logic park_load;
 
-  // Erase bar
+  // Victim serial against the floors, which only a failed checkpoint's
+  // release reads
   logic [SerialW-1:0] serial_q;
   logic [PbLuCountW-1:0] maxpgs_q;
   logic full_q;
   logic [1:0] serial_stream;
   logic barred;
-  logic barred_q;
-  logic ckpt_req_q;
+  logic low_q;
+
+  // Set-aside victims. With checkpoints off GC erases released PBs itself.
+  logic setaside_q;
+  logic setaside_load;
+  logic release_q;
+  logic release_load;
+  logic own_release;
+  logic starved_q;
+  logic blk_op_taken;
+  logic aside_push;
+  logic aside_pop;
+  logic aside_full;
+  logic aside_released;
+  logic [PbnW-1:0] aside_pbn;
+  logic aside_work;
 
   // Backoff timer, on the free-running clock
   logic [BackoffW-1:0] timer_q;
@@ -180,7 +207,7 @@ module thb_gc
   // Clock gate
   // ---------------------------------------------------------------------------
   assign clk_en = !ready_q || ctrl_work || reads_work || lookup_work || (events_q != '0) ||
-      ckpt_req_q;
+      aside_work;
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -220,16 +247,28 @@ module thb_gc
   assign error_stalled = errored_q && drained_i && (pgs_rsp_curpgs_i == last_curpgs_q) &&
       (error_q == StallW'(ErrorPolls - 1));
 
+  assign own_release = !cfg_i.ckpt_on && aside_released;
+
   always_comb begin
-    state_d     = state_q;
-    scan_start  = 1'b0;
-    timer_start = 1'b0;
-    snap_load   = 1'b0;
-    park_load   = 1'b0;
+    state_d       = state_q;
+    scan_start    = 1'b0;
+    timer_start   = 1'b0;
+    snap_load     = 1'b0;
+    park_load     = 1'b0;
+    release_load  = 1'b0;
+    setaside_load = 1'b0;
 
     unique case (state_q)
+      // A released PB goes first. While the set-aside list is full no victim
+      // is taken, as if none were listed.
       GcIdle: begin
-        if (ready_q && cfg_i.enable && gc_needed_i) begin
+        if (ready_q && own_release) begin
+          state_d      = GcErase;
+          release_load = 1'b1;
+        end else if (ready_q && cfg_i.enable && gc_needed_i && aside_full) begin
+          state_d     = GcRetry;
+          timer_start = 1'b1;
+        end else if (ready_q && cfg_i.enable && gc_needed_i) begin
           state_d = GcVictimReq;
         end
       end
@@ -247,28 +286,19 @@ module thb_gc
             state_d     = GcRetry;
             timer_start = 1'b1;
           end else begin
-            state_d = GcBarCheck;
+            state_d = GcCheck;
           end
         end
       end
 
-      // A victim at or above its floor waits for a checkpoint to raise it. The
-      // comparison is registered, because the floors come from another unit.
-      GcBarCheck: state_d = GcBarDecide;
-      GcBarDecide: begin
-        if (barred_q) begin
-          state_d = GcCkptWait;
-        end else if (full_q) begin
+      // The reads start from the registered victim
+      GcCheck: begin
+        if (full_q) begin
           state_d    = GcScan;
           scan_start = 1'b1;
         end else begin
           state_d   = GcFence;
           snap_load = 1'b1;
-        end
-      end
-      GcCkptWait: begin
-        if (ckpt_done_i) begin
-          state_d = GcBarCheck;
         end
       end
       GcScan: begin
@@ -325,7 +355,10 @@ module thb_gc
       end
       GcScrubClose: state_d = GcScrubDrain;
       GcScrubDrain: begin
-        if (!scrub_pending_i) begin
+        if (!scrub_pending_i && cfg_i.ckpt_on) begin
+          state_d       = GcBlkOp;
+          setaside_load = 1'b1;
+        end else if (!scrub_pending_i) begin
           state_d = GcErase;
         end
       end
@@ -356,7 +389,7 @@ module thb_gc
   always_comb begin
     abandon_d = abandon_q;
     retire_d  = retire_q;
-    if (state_q == GcBarDecide && !barred_q) begin
+    if (state_q == GcCheck) begin
       abandon_d = 1'b0;
       retire_d  = 1'b0;
     end
@@ -394,16 +427,34 @@ module thb_gc
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q   <= GcIdle;
-      pbn_q     <= '0;
-      abandon_q <= 1'b0;
-      retire_q  <= 1'b0;
+      state_q    <= GcIdle;
+      pbn_q      <= '0;
+      abandon_q  <= 1'b0;
+      retire_q   <= 1'b0;
+      setaside_q <= 1'b0;
+      release_q  <= 1'b0;
+      starved_q  <= 1'b0;
     end else begin
       state_q   <= state_d;
       abandon_q <= abandon_d;
       retire_q  <= retire_d;
       if (victim_take && victim_found_i) begin
         pbn_q <= victim_i.pbn;
+      end else if (release_load) begin
+        pbn_q <= aside_pbn;
+      end
+      if (victim_take) begin
+        starved_q <= !victim_found_i;
+      end
+      if (victim_take || release_load) begin
+        setaside_q <= 1'b0;
+      end else if (setaside_load) begin
+        setaside_q <= 1'b1;
+      end
+      if (release_load) begin
+        release_q <= 1'b1;
+      end else if (blk_op_taken) begin
+        release_q <= 1'b0;
       end
     end
   end
@@ -414,12 +465,15 @@ module thb_gc
       maxpgs_q <= victim_i.maxpgs;
       full_q   <= found_full;
     end
-    if (state_q == GcBarCheck) begin
-      barred_q <= barred;
+    if (state_q == GcCheck) begin
+      low_q <= !barred;
     end
   end
 
-  // Serials of the checkpoint stream are never on a data PB, so they have no floor
+  // A victim below its floor has no unit that the newest record replays. Only
+  // such a victim may be released by a failed checkpoint, when the pool can
+  // get no PB back any other way. Serials of the checkpoint stream are never
+  // on a data PB, so they have no floor.
   assign serial_stream = serial_q[SerialW-1-:2];
   always_comb begin
     barred = 1'b0;
@@ -431,17 +485,41 @@ module thb_gc
     end
   end
 
-  always_ff @(posedge clk_gated or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ckpt_req_q <= 1'b0;
-    end else begin
-      ckpt_req_q <= state_q == GcBarDecide && barred_q;
-    end
-  end
+  // ---------------------------------------------------------------------------
+  // Set-aside victims
+  // ---------------------------------------------------------------------------
+  assign blk_op_taken = state_q == GcBlkOp && blk_op_valid_q && blk_op_ready_i;
+  assign aside_push = blk_op_taken && blk_op_q.op == BlkAside;
+  assign aside_pop = (blk_op_taken && release_q) || (released_take_i && cfg_i.ckpt_on);
 
-  assign ckpt_req_o = ckpt_req_q;
-  assign fence_req_o = state_q inside {GcScrubFence, GcScrubClose, GcScrubDrain, GcErase,
-                                       GcEraseWait};
+  thb_gc_aside u_aside (
+      .clk_i         (clk_gated),
+      .rst_ni,
+      .ckpt_on_i     (cfg_i.ckpt_on),
+      .clear_i,
+      .push_i        (aside_push),
+      .push_pbn_i    (pbn_q),
+      .push_low_i    (low_q),
+      .released_o    (aside_released),
+      .released_pbn_o(aside_pbn),
+      .pop_i         (aside_pop),
+      .hold_i,
+      .done_i        (ckpt_done_i),
+      .commit_i      (ckpt_commit_i),
+      .fail_i        (ckpt_fail_i),
+      .host_stall_i,
+      .starved_i     (starved_q),
+      .ckpt_req_o,
+      .full_o        (aside_full),
+      .holds_o       (aside_o),
+      .work_o        (aside_work)
+  );
+
+  assign released_valid_o = aside_released && cfg_i.ckpt_on;
+  assign released_pbn_o = aside_pbn;
+
+  assign fence_req_o = !release_q && state_q inside {GcScrubFence, GcScrubClose, GcScrubDrain,
+                                                     GcErase, GcEraseWait};
   assign fence_pbn_o = pbn_q;
   // The end of a scan closes the GC batch, which a batch timeout of 0 would
   // otherwise leave open
@@ -568,6 +646,11 @@ module thb_gc
       blk_op_q.op    <= BlkClose;
       blk_op_q.pbn   <= pbn_q;
       blk_op_q.count <= '0;
+    end else if (setaside_load) begin
+      blk_op_valid_q <= !hold_i;
+      blk_op_q.op    <= BlkAside;
+      blk_op_q.pbn   <= pbn_q;
+      blk_op_q.count <= '0;
     end else if (state_q == GcBlkOp && !blk_op_valid_q && !hold_i) begin
       blk_op_valid_q <= 1'b1;
     end else if (blk_op_ready_i) begin
@@ -583,7 +666,7 @@ module thb_gc
   // ---------------------------------------------------------------------------
   always_comb begin
     unique case (state_q)
-      GcIdle:       ctrl_work = cfg_i.enable && gc_needed_i;
+      GcIdle:       ctrl_work = (cfg_i.enable && gc_needed_i) || own_release;
       GcRetry:      ctrl_work = timer_done;
       GcVictimReq:  ctrl_work = victim_req_ready_i || victim_rsp_valid_i;
       GcVictimWait: ctrl_work = victim_rsp_valid_i;
@@ -592,9 +675,7 @@ module thb_gc
       GcPollReq:    ctrl_work = pgs_req_ready_i;
       GcPollRsp:    ctrl_work = pgs_rsp_valid_i;
       GcFence:      ctrl_work = fence_wake;
-      GcBarCheck:   ctrl_work = 1'b1;
-      GcBarDecide:  ctrl_work = 1'b1;
-      GcCkptWait:   ctrl_work = ckpt_done_i;
+      GcCheck:      ctrl_work = 1'b1;
       GcScrubFence: ctrl_work = fence_ack_i;
       GcScrubClose: ctrl_work = 1'b1;
       GcScrubDrain: ctrl_work = !scrub_pending_i;
@@ -683,7 +764,6 @@ module thb_gc
   // Erases of the current victim and whether its relocations resolved
   logic [1:0] erases_q;
   logic resolved_q;
-  logic cleared_q;
   logic erase_fire;
 
   assign erase_fire = flash_cmd_valid_o && flash_cmd_ready_i && flash_cmd_o.op == FlashErase;
@@ -692,15 +772,10 @@ module thb_gc
     if (!rst_ni) begin
       erases_q   <= '0;
       resolved_q <= 1'b0;
-      cleared_q  <= 1'b0;
     end else begin
-      if (victim_take) begin
+      if (victim_take || (release_load && clk_en)) begin
         erases_q   <= '0;
         resolved_q <= 1'b0;
-        cleared_q  <= 1'b0;
-      end
-      if (state_q == GcBarDecide && !barred_q && clk_en) begin
-        cleared_q <= 1'b1;
       end
       if (snap_load && clk_en) begin
         resolved_q <= 1'b1;
@@ -713,15 +788,18 @@ module thb_gc
 
   `THB_ASSERT(read_in_scan,
               flash_cmd_valid_o && flash_cmd_o.op == FlashReadOob |-> state_q == GcScan)
-  `THB_ASSERT(erase_after_resolve, erase_fire |-> resolved_q && snap_q == '0 && !abandon_q)
+  `THB_ASSERT(erase_after_resolve,
+              erase_fire |-> release_q || (resolved_q && snap_q == '0 && !abandon_q))
   `THB_ASSERT(retire_only_unreadable, retire_load |-> !erase_fire && abandon_q)
   `THB_ASSERT(one_erase_per_victim, erase_fire |-> erases_q == '0)
   `THB_ASSERT(victim_erased_once_or_retired,
-              state_q == GcBlkOp && blk_op_ready_i |-> (erases_q == 2'd1) != (retire_q || parked_q))
+              blk_op_taken && !setaside_q |-> (erases_q == 2'd1) != (retire_q || parked_q))
+  `THB_ASSERT(set_aside_unerased,
+              aside_push |-> setaside_q && erases_q == '0 && !retire_q && !parked_q && resolved_q)
   `THB_ASSERT(park_after_two_failed_scans, park_load |-> errored_q && retried_q && !abandon_q)
-  `THB_ASSERT(resolved_at_zero, snap_load |-> poll_zero || (state_q == GcBarDecide && !full_q))
-  `THB_ASSERT(erase_below_floor, erase_fire |-> cleared_q)
-  `THB_ASSERT(erase_behind_scrub_fence, erase_fire |-> fence_req_o)
+  `THB_ASSERT(resolved_at_zero, snap_load |-> poll_zero || (state_q == GcCheck && !full_q))
+  `THB_ASSERT(erase_only_unset, erase_fire |-> !setaside_q)
+  `THB_ASSERT(erase_behind_scrub_fence, erase_fire |-> fence_req_o || release_q)
   `THB_ASSERT(no_erase_in_hold, erase_taken |-> !hold_i)
 `endif
 
@@ -746,7 +824,8 @@ module thb_gc
               victim_rsp_valid_i && victim_found_i |-> victim_i.pbn < cfg_i.pb_count)
   `THB_ASSERT(erase_cpl_expected, erase_done |-> state_q == GcEraseWait)
   `THB_ASSERT_KNOWN(hold_known, hold_i)
-  `THB_ASSERT_KNOWN(ckpt_done_known, ckpt_done_i)
+  `THB_ASSERT_KNOWN(ckpt_done_known, {ckpt_done_i, ckpt_commit_i, ckpt_fail_i, released_take_i})
+  `THB_ASSERT(commit_is_an_end, ckpt_commit_i || ckpt_fail_i |-> ckpt_done_i)
   `THB_ASSERT_KNOWN(fence_ack_known, fence_ack_i)
   `THB_ASSERT_KNOWN(scrub_pending_known, scrub_pending_i)
   `THB_ASSERT_PAST(no_blk_op_raised_in_hold, !blk_op_valid_o ##1 blk_op_valid_o |-> !$past(hold_i))

@@ -63,12 +63,10 @@ package thb_gc_pkg;
     GcErase      = 5'd9,
     GcEraseWait  = 5'd10,
     GcBlkOp      = 5'd11,
-    GcBarCheck   = 5'd12,
-    GcCkptWait   = 5'd13,
+    GcCheck      = 5'd12,
     GcScrubFence = 5'd14,
     GcScrubClose = 5'd15,
-    GcScrubDrain = 5'd16,
-    GcBarDecide  = 5'd17
+    GcScrubDrain = 5'd16
   } thb_gc_state_e;
 
 endpackage

@@ -435,8 +435,8 @@ module thb_regs
 
   // Writes that put the configuration to use: ENABLE from 0 to 1, FORMAT and
   // RECOVER. With checkpoints on they are refused while the image is over
-  // 1,024 PBs, the pool has no room for two images beyond the reserve, or the
-  // anchors would have no PBN.
+  // 1,024 PBs, the pool has no room for two images and the spare beyond the
+  // reserve, or the anchors would have no PBN.
   assign lock = pwrite_i && ((kind == RegCtrl && pwdata_i[CtrlEnableBit] && !enable_q) ||
                              (kind == RegCmd && (cmd_bits.format || cmd_bits.recover)));
   assign fit_refused = lock && !image_fits;
@@ -683,7 +683,7 @@ module thb_regs
   assign image_pbs = (image_units + FitUnitsW'(1023)) >> 10;
   assign image_fits = !ckpt_on || (image_pbs <= FitUnitsW'(CkptImagePbsMax) &&
       (FitUnitsW + 1)'(pb_count) >= (FitUnitsW + 1)'(reserve) + (FitUnitsW + 1)'(MinAboveReserve) +
-      {image_pbs, 1'b0} && {1'b0, pb_count} <= MaxPbCount);
+      {image_pbs, 1'b1} && {1'b0, pb_count} <= MaxPbCount);
 
   assign irq_o = irq_q;
 

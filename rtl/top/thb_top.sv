@@ -181,6 +181,10 @@ module thb_top
   logic                                      spill_req;
   logic                                      spill_done;
   logic                                      gc_ckpt_req;
+  logic                                      gc_aside;
+  logic                                      gc_released_valid;
+  logic                 [PbnW-1:0]           gc_released_pbn;
+  logic                                      gc_released_take;
   logic                                      recover_busy;
   logic                                      recover_done;
   logic                                      recover_load;
@@ -612,14 +616,15 @@ module thb_top
       .clk_en_o         (unit_active[ActScrub])
   );
 
-  // GC relocation engine. A failed checkpoint wakes GC as a committed one does,
-  // so a barred victim is checked again and a new checkpoint is asked for.
+  // GC relocation engine. Its set-aside victims are released by the end of a
+  // checkpoint and erased by that checkpoint's release.
   thb_gc u_gc (
       .clk_i,
       .rst_ni            (rst_n),
       .test_en_i,
       .cfg_i             (cfg),
       .gc_needed_i       (gc_needed),
+      .host_stall_i      (host_stall),
       .victim_req_valid_o(victim_req_valid),
       .victim_req_ready_i(victim_req_ready),
       .victim_rsp_valid_i(victim_rsp_valid),
@@ -656,6 +661,13 @@ module thb_top
       .erase_floor_i     (erase_floor),
       .ckpt_req_o        (gc_ckpt_req),
       .ckpt_done_i       (ckpt_end),
+      .ckpt_commit_i     (ckpt_events.ckpt_done),
+      .ckpt_fail_i       (ckpt_events.ckpt_fail),
+      .aside_o           (gc_aside),
+      .released_valid_o  (gc_released_valid),
+      .released_pbn_o    (gc_released_pbn),
+      .released_take_i   (gc_released_take),
+      .clear_i           (format_busy || recover_busy),
       .fence_req_o       (fence_req),
       .fence_pbn_o       (fence_pbn),
       .fence_ack_i       (fence_ack),
@@ -697,6 +709,7 @@ module thb_top
       .gc_needed_o       (gc_needed),
       .host_stall_o      (host_stall),
       .gc_busy_i         (gc_busy),
+      .gc_aside_i        (gc_aside),
       .host_low_i        (host_low),
       .full_o            (drive_full_state),
       .pgs_req_valid_i   (pgs_req_valid),
@@ -803,6 +816,9 @@ module thb_top
       .blk_op_valid_o   (ckpt_blk_valid),
       .blk_op_ready_i   (blk_op_ready[BlkSrcFormat]),
       .blk_op_o         (ckpt_blk_op),
+      .released_valid_i (gc_released_valid),
+      .released_pbn_i   (gc_released_pbn),
+      .released_take_o  (gc_released_take),
       .spill_req_o      (spill_req),
       .spill_done_i     (spill_done),
       .erase_floor_o    (erase_floor),
