@@ -1382,6 +1382,9 @@ int test_rebuild(int argc, char** argv, uint64_t seed) {
     const uint32_t pbn = bench.below(count);
     recover(bench, pbn, serial_near(bench, bench.below(kStreams), static_cast<int>(bench.below(4))));
     program(bench, pbn, 1 + bench.below(500));
+    // The table may take a later BlkRecover of the same PB ahead of these
+    // programs, which come from another source, so each pair settles first
+    bench.quiesce();
   }
   bench.quiesce();
   bench.check_dram();
@@ -1664,10 +1667,10 @@ int test_lend(int argc, char** argv, uint64_t seed) {
   bench.quiesce();
 
   // Lowest list: 1,100 of 2,000 live (list 563), then full PBs on list 1023
-  // down to one free PB, which is kept for the image
+  // down to two free PBs, kept for the image and as the spare
   const uint32_t wide = make_listed(bench, kGcStream, 2000, 1100);
   std::vector<uint32_t> listed;
-  while (bench.model().pool.size() > 1) listed.push_back(make_listed(bench, kGcStream, 1024, 1024));
+  while (bench.model().pool.size() > 2) listed.push_back(make_listed(bench, kGcStream, 1024, 1024));
   bench.quiesce();
   bench.ckpt_need = 1;
   bench.ckpt_pbs = 1;
@@ -1696,8 +1699,8 @@ int test_lend(int argc, char** argv, uint64_t seed) {
   bench.run(400);
   bench.check(!bench.grant_open(kGcStream), "GC holding nothing not lent the kept PB");
   bench.check(bench.lent_grants == 1, "lent grants " + std::to_string(bench.lent_grants));
-  bench.check(bench.model().pool.empty() && bench.top().free_count_o == 0, "lent PB still in the pool");
-  bench.check(bench.grant_open(kHost) && bench.grant_open(kScrub), "host or scrub granted with an empty pool");
+  bench.check(bench.model().pool.size() == 1 && bench.top().free_count_o == 1, "lent PB still in the pool");
+  bench.check(bench.grant_open(kHost) && bench.grant_open(kScrub), "host or scrub granted the image's PB");
   bench.check_status();
 
   // An erase brings the pool back to the kept PB, and the fit counts it again
@@ -1709,7 +1712,7 @@ int test_lend(int argc, char** argv, uint64_t seed) {
   bench.check(victim.found && victim.pbn == listed[0], "the empty PB is not the victim");
   if (victim.found) collect(bench, victim);
   bench.quiesce();
-  bench.check(bench.model().pool.size() == 1, "erased victim not back at the kept PB");
+  bench.check(bench.model().pool.size() == 2, "erased victim not back at the kept PBs");
   victim = bench.victim(true);
   bench.check(victim.found && victim.pbn == wide, "victim 1,100 refused with 76 units and one lent PB");
   bench.gc_busy = true;
@@ -1728,7 +1731,7 @@ int test_lend(int argc, char** argv, uint64_t seed) {
   bench.check(bench.drive_full_events == 1, "drive_full events " + std::to_string(bench.drive_full_events));
   bench.check(!bench.grant_open(kHost) && bench.full_grants == 1 && bench.lent_grants == 2,
               "host not lent the kept PB in a full period");
-  bench.check(bench.grant_open(kScrub), "scrub granted with an empty pool");
+  bench.check(bench.grant_open(kScrub), "scrub granted the image's PB");
   bench.host_low = false;
   bench.check_status();
 
@@ -1736,7 +1739,7 @@ int test_lend(int argc, char** argv, uint64_t seed) {
   bench.gc_held = 0;
   bench.request_grant(kGcStream);
   bench.run(400);
-  bench.check(bench.grant_open(kGcStream), "GC granted from an empty pool");
+  bench.check(bench.grant_open(kGcStream), "GC granted the image's PB");
   size_t next = 1;
   while (bench.grant_open(kScrub) && next < listed.size()) {
     bench.push(kSrcUpdate, kInvalidate, listed[next], 1024);
@@ -1754,11 +1757,12 @@ int test_lend(int argc, char** argv, uint64_t seed) {
   bench.check(!bench.grant_open(kScrub), "scrub not granted once erases refilled the pool");
   bench.quiesce();
 
-  // Two kept PBs: one lend, then none until a PB joins the pool
+  // A two-PB image and the spare: one lend, then none until a PB joins the
+  // pool, and never one of the image's
   bench.gc_held = 0;
   bench.ckpt_need = 2;
   bench.ckpt_pbs = 2;
-  while (bench.model().pool.size() > 2) bench.grant(kGcStream);
+  while (bench.model().pool.size() > 3) bench.grant(kGcStream);
   bench.quiesce();
   const uint64_t lent_before = bench.lent_grants;
   bench.grant(kGcStream);

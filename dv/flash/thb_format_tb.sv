@@ -557,7 +557,7 @@ module thb_format_tb;
     cfg.lb_count = LbnW'(lb_count);
     cfg.pb_count = PbnW'(pb_count);
     if (image_pbs < 0) begin
-      image_pbs = pb_count >= reserve + 6 ? $urandom_range(0, (pb_count - reserve - 4) / 2) : 0;
+      image_pbs = pb_count >= reserve + 7 ? $urandom_range(0, (pb_count - reserve - 5) / 2) : 0;
     end
     cfg.ckpt_on = image_pbs != 0;
     cfg.ckpt_pbs = PbnW'(image_pbs);
@@ -783,8 +783,8 @@ module thb_format_tb;
         // anchors that share a tag window with data PBs, with many failed
         // erases that format must ignore
         erase_fail_percent = 30;
-        format_once("fewest data PBs", 20, 8, 1, 2, 0);
-        format_once("records", 100, 10, 2, 2, 1);
+        format_once("fewest data PBs", 20, 9, 1, 2, 0);
+        format_once("records", 100, 11, 2, 2, 1);
         format_once("unreadable heads", 300, 50, 4, 2, 2);
         format_once("one anchor unreadable throughout", 64, 70, 3, 2, 3);
         for (int i = 0; i < 4; i++) begin

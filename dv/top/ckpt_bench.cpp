@@ -1099,7 +1099,8 @@ void CkptBench::flash_completion(const uint32_t* words) {
 }
 
 // A release erases a PB of a replaced or failed image, never one of the
-// image recovery would load, and never one holding data
+// image recovery would load. A PB holding data is a victim GC set aside, and
+// its erase must keep the rules of a GC erase.
 void CkptBench::check_release(uint64_t pb) {
   const std::string what = "checkpoint erase of data PB " + std::to_string(pb);
   if (loadable_) {
@@ -1109,15 +1110,15 @@ void CkptBench::check_release(uint64_t pb) {
     }
   }
   const FlashModel::Pb* block = flash.pb(pb);
+  bool data = false;
   if (block != nullptr) {
     for (const auto& [index, unit] : block->units) {
-      if (unit.state != FlashModel::UnitState::kProgrammed) continue;
-      if (unit.oob.stream != kStreamCkpt) {
-        fail(what + ": unit " + std::to_string(index) + " holds data of stream " +
-             std::to_string(unit.oob.stream));
-        break;
-      }
+      data = data || (unit.state == FlashModel::UnitState::kProgrammed && unit.oob.stream != kStreamCkpt);
     }
+  }
+  if (data) {
+    check(image_held_.count(pb) == 0, what + ": it also holds checkpoint image units");
+    check_erase(pb);
   }
   image_held_.erase(pb);
 }

@@ -24,12 +24,6 @@ TOP_KNOWN ?= power_low:1
 # overwrite, and a one-LU group at 5% load costs it 129 enabled cycles
 # (README, known issues).
 TOP_KNOWN += power_mix:1
-# recover_gc_heap: GC erases the victim under the record that its relocations
-# postdate. The replay from that record runs the held host write first, which
-# splits the half chunk that every relocation group of LB 1 needs, so they are
-# dropped (HEAP_EXHAUSTED 10 to 13 on seeds 1 to 3) and lookups of LB 1 answer
-# units of the erased victim. No rule that prevents it is built yet.
-TOP_KNOWN += recover_gc_heap:1
 # power_steady: the acceptance measurement of the power target, 4 LBs on 16 PBs.
 # On seeds 1 to 3 the update engine's enable is high on 14.1% to 15.6% of
 # cycles and the cache's on 13.0% to 14.1%.
