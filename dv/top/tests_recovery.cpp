@@ -718,7 +718,7 @@ int test_recover_w5_both(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------
-// Failed checkpoints while GC waits on a barred victim
+// Failed checkpoints while GC waits for its set-aside victims
 // ---------------------------------------------------------------------------
 
 namespace {
@@ -768,8 +768,15 @@ int run_w1(const char* name, const Args& args, CkptFault fault) {
       }
     }
     unsigned gc_erases = 0;
+    // A victim is erased by GC, or with checkpoints on by the release of the
+    // checkpoint that let it go
     bench.on_command = [&gc_erases, &program_armed, &bench](const FlashCmd& cmd) {
-      gc_erases += (cmd.id >> 6) == kClientGc && cmd.op == kFlashErase;
+      const uint64_t pb = cmd.pua >> 10;
+      const auto* block = bench.flash.pb(pb);
+      const auto first = block ? block->units.find(0) : decltype(block->units.end()){};
+      const bool data = block && first != block->units.end() && first->second.oob.stream != kStreamCkpt;
+      gc_erases += cmd.op == kFlashErase &&
+                   ((cmd.id >> 6) == kClientGc || ((cmd.id >> 6) == kClientCkpt && bench.anchor_of(pb) < 0 && data));
       if (program_armed && (cmd.id >> 6) == kClientCkpt && cmd.op == kFlashProgramDram &&
           bench.anchor_of(cmd.pua >> 10) < 0 && (cmd.pua & 1023) == 0) {
         bench.flash.fail_program_at(cmd.pua | ((bench.image.size() / 2) & 1023));
