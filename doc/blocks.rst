@@ -149,8 +149,9 @@ the same result once both are applied. The sources keep them in range.
 The three count operations apply to open, closed, listed, victim and bad PBs.
 ``BlkClose`` applies to open and victim PBs, ``BlkAside`` to victim PBs,
 ``BlkBad`` to every state but bad, ``BlkErased`` to open, closed, listed,
-victim, image and aside PBs, and ``BlkRecover`` to every state but bad (an
-image or aside PB simply becomes open). An operation on a PB in any other
+victim, image and aside PBs, and ``BlkRecover`` to every state but bad and
+aside (an image PB simply becomes open). Recovery never meets an aside PB,
+because the rebuild lists every one of them first. An operation on a PB in any other
 state changes nothing, and so does an operation whose PBN is not below
 ``PB_COUNT``, which is dropped at the intake, or whose code is above
 ``BlkAside``. The serial
@@ -438,10 +439,13 @@ checkpoint that GC asks for while the host waits returns them
 (:doc:`gc`, "Set-aside victims"). The host waits for that checkpoint instead
 of being answered ``RspErrFull``.
 
-GC is without gain after five ``BlkErased`` from ``BlkSrcGc`` in a row, taken
-while ``host_stall_o`` is high, none of which finds ``avail + gc_held_i``
-risen above a reference since the one before (or since the wait
-began). The reference is the sum when ``host_stall_o`` rose, and it follows
+GC is without gain after five steps in a row, taken while ``host_stall_o``
+is high, none of which finds ``avail + gc_held_i`` risen above a reference
+since the one before (or since the wait began). A step is a ``BlkErased``
+from ``BlkSrcGc``, or the fall of ``ckpt_release_i``. With checkpoints on
+GC's victims return in batches through the checkpoint's release, and each
+erase of a batch would find the sum still below the level of the wait's
+start, so the whole release counts as one step. The reference is the sum when ``host_stall_o`` rose, and it follows
 the sum up whenever the sum rises. The count and the mark clear when
 ``host_stall_o`` falls. While the mark is set a victim request is answered
 with ``victim_found_o`` low.
@@ -452,7 +456,10 @@ waits at a pool of 4. ``full_o`` rises, the host takes one PB (pool 3) and its
 next request waits. Writes overwrite LPNs of a listed PB, which drops to list
 900. GC takes two PBs (pool 1), collects that PB and erases it (pool 2). Two
 more such victims leave the pool at 4 with GC holding two PBs, 4 + 2 is above
-4, and ``full_o`` falls.
+4, and ``full_o`` falls. These counts are those of a drive with checkpoints
+off. With checkpoints on the pool also keeps the image and the spare, and
+each victim comes back only with the release of the checkpoint GC asks for
+while the host waits.
 
 curpgs polls
 ------------
@@ -543,9 +550,11 @@ other, reading its entry through the cache:
      - unchanged
    * - closed
      - unchanged
-   * - listed, victim or aside
-     - listed on its ``bucket`` list, with fresh links (list 0 for an aside
-       PB)
+   * - listed or victim
+     - listed on its ``bucket`` list, with fresh links
+   * - aside
+     - listed (state 3) on list 0, with fresh links, so GC takes it again and
+       ``BlkRecover`` unlinks it like any listed PB
    * - bad
      - unchanged
    * - image
@@ -693,7 +702,8 @@ Ports
        full
    * - ``gc_aside_i``
      - in
-     - GC holds set-aside PBs (GC's ``aside_o``)
+     - GC holds set-aside PBs and no checkpoint has failed since the last
+       commit (GC's ``aside_o``)
    * - ``serial_next_o[3]``
      - out
      - the serial of each stream's next grant

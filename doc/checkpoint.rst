@@ -93,21 +93,24 @@ Ports
    * - ``spill_req_o``, ``spill_done_i``
      - heap spill, a pulse each way
    * - ``erase_floor_o``
-     - floors of the newest committed checkpoint. GC no longer reads them
-       (:doc:`gc`, "Set-aside victims"), and the top leaves the port open.
+     - floors of the newest committed checkpoint, to GC, which marks its
+       set-aside victims below them (:doc:`gc`, "Set-aside victims")
    * - ``generation_o``
      - generation of the newest record, 0 when there is none
    * - ``end_o``
      - one-cycle pulse when a checkpoint ends, committed or failed, to GC's
-       ``ckpt_done_i``. ``events_o.ckpt_done`` goes to GC's
-       ``ckpt_commit_i`` as well.
+       ``ckpt_done_i``. ``events_o.ckpt_done`` and ``ckpt_fail`` go to GC's
+       ``ckpt_commit_i`` and ``ckpt_fail_i`` as well.
+   * - ``released_valid_i``, ``released_pbn_i``, ``released_take_o``
+     - GC's released set-aside PB, erased by the release, and its take
+       (pulse)
    * - ``cache_req_*``, ``cache_rsp_*``
      - cache client ``ClientCkpt``
    * - ``flash_cmd_*``, ``flash_cpl_*``
      - flash client ``FlashClientCkpt``, local tags 0 to 63
    * - ``events_o``
-     - ``ckpt_done``, ``ckpt_fail``, and ``bad_block`` for an anchor PB
-       marked bad
+     - ``ckpt_done``, ``ckpt_fail``, ``bad_block`` for an anchor PB marked
+       bad, and ``gc_victim_done`` for a set-aside victim erased
    * - ``clk_en_o``
      - the clock enable, registered
 
@@ -415,12 +418,23 @@ high until the last operation has been taken, and the next checkpoint starts
 only after that. After format there is no previous image to release, and a
 recovered image's PBs are the ones recovery named on ``recover_image_*``.
 
+After the image's PBs the same release erases GC's set-aside victims that the
+end released (:doc:`gc`, "Set-aside victims"). From its second cycle on, and
+once the image's list is done, it takes the PB GC offers on
+``released_valid_i`` and ``released_pbn_i`` whenever a command can go out,
+pulses ``released_take_o`` with the erase, and skips the next cycle, in which
+GC offers the next one. The completion sends ``BlkErased`` or ``BlkBad`` as for
+an image PB, and ``gc_victim_done`` pulses with the ``BlkErased``. The release
+ends when GC offers none and every completion has been answered. This runs
+after a failed attempt too, which releases GC's victims below their floors.
+
 An attempt that fails after its copy 0 has completed (no anchor left for copy
 1) holds a record that recovery takes as the newest. Its image therefore
 replaces the previous one as the held image as if it had committed, and the
 previous image is released instead, while the generation and the floors stay
-those of the last commit. Those floors are at or below the attempt's, so GC
-keeps to both records.
+those of the last commit. Such an end is a failure, so it releases only GC's
+set-aside victims below the floors of the last commit, which neither record
+replays.
 
 Failures
 ~~~~~~~~
@@ -521,24 +535,37 @@ a year, one checkpoint every three hours, and ``LB_COUNT`` 2^24, ``HEAP_SIZE``
 
 GC asks for a checkpoint to get its set-aside victims back (:doc:`gc`,
 "Set-aside victims") when 16 wait, when its list of 32 is full, or when the
-host waits at the reserve. Each commit releases every PB set aside before its
-quiet point, so GC's own checkpoints number at most one per 16 victims, plus
-one per host request that waits at the reserve while GC holds PBs that are not
-released. Periodic checkpoints release them as well, and GC then asks for
-none. Each GC checkpoint costs two anchor units and ``I`` pool erases. At 16
-victims a checkpoint each anchor PB is erased once per 32,768 victims, so at
-one victim a second the anchors last 3.1 years at 3,000 cycles, and at one
-victim every ten seconds 31 years. The host waits at the reserve only when GC
-falls behind, and it then waits for a whole checkpoint: for the largest
-image, ``I`` 1,024, 1,048,576 programs at 64 in flight and 2 ms each take
-about 33 s. ``GC_THRESHOLD`` should therefore leave room above ``RESERVE``
-for the PBs that 16 victims take for their survivors and the PBs the host
-fills during one checkpoint, so that GC's batch commits before the host
-reaches the reserve.
+host waits at the reserve and no victim fits. Each commit releases every
+victim set aside before its quiet point, and a periodic checkpoint does so
+too, so GC asks for none while the period is shorter than the time GC takes
+for 16 victims. Otherwise GC adds up to ``victims a year / 16`` checkpoints,
+plus one per wait of the host at the reserve with no victim left, and the
+rules above must be applied to the periodic and GC's checkpoints together.
+Each costs two anchor units and ``I`` pool erases. At 16 victims a checkpoint
+each anchor PB is erased once per 32,768 victims, so at one victim a second
+the anchors last 3.1 years at 3,000 cycles, and at one victim every ten
+seconds 31 years. For example, a full drive with ``I`` 1, ``FREE_PBS`` 9 and
+one host PB written an hour needs about 43 victims of ``curpgs`` 1,000 per
+host PB, so GC asks for about 23,400 checkpoints a year, which a period of
+one minute makes unnecessary. Note that the pool then wears less than the
+formula above says, because GC's grants carry the released image PBs into the
+data.
+
+The host waits at the reserve only when GC falls behind. At the reserve a
+batch is as many victims as fit the PBs above it, about ``RESERVE - 1`` full
+victims, so with a small ``RESERVE`` GC's checkpoints come almost one per
+victim there. The host then also
+waits for a whole checkpoint: for the largest image, ``I`` 1,024, 1,048,576
+programs at 64 in flight and 2 ms each take about 33 s. ``GC_THRESHOLD``
+should therefore leave room above ``RESERVE`` for the PBs that 16 victims take
+for their survivors and the PBs the host fills during one checkpoint, so that
+GC's batch commits before the host reaches the reserve, and a drive that must
+keep full batches under a burst of writes needs a ``RESERVE`` of at least 18.
 
 Only one good anchor is the end of the log's life: the home anchor can never
 be erased, so once it is full every checkpoint fails, the floors stop moving
-and GC's barred victims stay barred. Every anchor marked bad counts in
+and only GC's set-aside victims below their floors come back, through the
+failures' releases. Every anchor marked bad counts in
 ``BAD_BLOCKS`` and raises ``FLASH_ERR``, so software sees it coming.
 
 Format and recovery

@@ -553,25 +553,17 @@ column names the test or run that covers it, or says that it is not covered yet.
        last block, the relocation was dropped for want of heap, and x stayed
        mapped to a unit of V that held other data.
      - critical
-     - none in this build. A reserve of heap for the replay alone does not
-       bound it: at an exhausted answer the reclaim has emptied the head
-       caches, so every chunk that was whole at the checkpoint and is not
-       whole then holds a live block allocated by the replay (one per LB at
-       most) or a free waiting in a port register, and the replay can run out
-       only when the LBs it allocates for reach the whole free chunks of the
-       image less three, a number bounded by ``LB_COUNT`` alone. Erasing a
-       victim only after a checkpoint that ended without failing after its
-       ``curpgs`` reached 0 (the image wait, with the skip comparing the
-       starts) closes the case and held in review, but was not kept (F6a to
-       F6d). The direction left is to set such victims aside and erase them
-       in batches at a checkpoint end, with a lend that never takes one of the
-       ``I`` image PBs. The case is stated in :doc:`interface` ("Power
-       loss"), with the one heap size that excludes it, ``8,192 * (LB_COUNT
-       + 5)`` bytes, which never runs out (:doc:`heap`, "Exhaustion").
-     - ``make test-top`` (recover_gc_heap, known failing: ``HEAP_EXHAUSTED``
-       10 to 13 during recovery on seeds 1 to 3, and lookups of the LB answer
-       units of the erased victim; recover_gc_heap_sized, the same case at
-       that heap size, passes)
+     - GC sets every emptied victim aside (``BlkAside``, state aside in the
+       block table) and the checkpoint unit erases it in the release of the
+       first checkpoint that ends after it was set aside and commits, so the
+       image recovery loads never maps an LPN to an erased victim. GC asks for
+       that checkpoint once 16 victims wait, its list of 32 is full, or the
+       host waits with no victim left. The erase bar is gone, since the rule
+       also covers DR5 and DR6 (:doc:`gc`, "Set-aside victims").
+     - ``make test-top`` (recover_gc_heap: ``HEAP_EXHAUSTED`` 10 during
+       recovery on seed 1, and every LPN of the LB reads its data from the
+       victim that was not erased; anchor_aside_batch); ``make test-gc``
+       (aside, aside_stall, hold, ckpt_random); ``make test-blocks`` (aside)
    * - F7
      - Near a full heap the power-loss contract excuses answered writes lost
        in the listed cases, and ``HEAP_EXHAUSTED`` counts those groups
@@ -592,44 +584,50 @@ column names the test or run that covers it, or says that it is not covered yet.
        again, while only the victim's erase could return one. GC and the
        host waited for good.
      - critical
-     - the image wait was not built. Any rule that makes an erase wait for a
-       checkpoint needs the pool to keep one PB beyond the image and to lend
-       only that one, with format's minimum ``PB_COUNT`` one higher.
-     - not covered
+     - the pool keeps a spare beyond the ``I`` PBs of the next image and
+       lends only the spare, while ``free = I + 1``. Format and the register
+       unit refuse ``PB_COUNT`` below ``RESERVE + 5 + 2 * I``.
+     - ``make test-blocks`` (lend, aside); ``make test-top`` (anchor_lend,
+       anchor_aside_small, anchor_space_rule); ``make test-regs`` (regs_fit);
+       ``make test-flash`` (format refuse)
    * - F6b
      - With the image wait, host programs move the snapshot, so nearly every
        victim cost a full checkpoint with the write path held. With ``I`` 275
        that is about 9.3 s of hold for 0.1 s of relocation, and random
        overwrites on a full drive fell from about 8 MiB/s to below 0.1 MiB/s.
      - major
-     - the image wait was not built; batching the erases of victims set aside
-       (F6) takes one checkpoint per batch
-     - not covered
+     - one checkpoint releases every victim set aside before it. GC asks at
+       16 victims, and on a host wait only once no victim fits. At the
+       reserve a batch is still only about ``RESERVE - 1`` full victims,
+       which :doc:`checkpoint` ("Wear") states.
+     - ``make test-gc`` (aside: two requests for 40 victims); ``make
+       test-top`` (anchor_aside_batch: at least two victims per checkpoint)
    * - F6c
      - With the image wait, each anchor PB was erased once per 2,048 victims,
        so the record log wore out after about 6.1 million victims, whatever
        the drive's size, and every later checkpoint failed with GC waiting.
      - critical
-     - the image wait was not built
-     - not covered
+     - batches of 16 give one anchor erase per 32,768 victims, and periodic
+       checkpoints release the list too. GC's share of the wear is in
+       :doc:`checkpoint` ("Wear").
+     - ``make test-top`` (anchor_aside_batch)
    * - F6d
      - GC saw a checkpoint's end only while its gated clock ran, so an end
        during the fence was missed and GC asked for a second full checkpoint,
        as it did when a request met a checkpoint past its quiet point.
      - major
-     - the image wait was not built. A count of ends without failure on the
-       checkpoint unit's free-running clock, sampled by GC at the zero poll,
-       would replace the pulse.
-     - not covered
+     - a checkpoint's end opens GC's gate in every state, and GC asks only
+       while ``hold_i`` is low and once per end
+     - ``make test-gc`` (aside, hold, ckpt_random: a request is never
+       computed in hold nor repeated before an end)
    * - F6e
      - Software clears ``ENABLE`` while GC waits for the checkpoint of a
        barred victim, then writes ``CKPT_ON`` 0. The checkpoint unit drops the
        pending request without ``end_o``, and GC waits for good.
      - major
-     - none in this build: a dropped request should end with ``end_o`` (and
-       ``ckpt_fail``), and GC should look at ``CKPT_ON`` in the wait. Stated in
-       the README's known issues.
-     - not covered
+     - GC no longer waits for a checkpoint. When ``CKPT_ON`` falls, GC
+       releases its list, erases it itself and forgets its request.
+     - ``make test-gc`` (aside_off)
    * - F6f
      - The never-exhausted heap size was first stated as broken only by a
        give-up of the lists. With ``LB_COUNT`` 4 and 72 KiB, four 16-byte
@@ -680,6 +678,46 @@ column names the test or run that covers it, or says that it is not covered yet.
      - the bound is tested at the heap's own port (per_lb, per_lb_leak); the
        top-level test stays as the replay case at the documented size
      - ``make test-heap`` (per_lb, per_lb_leak)
+   * - F6k
+     - With set-aside victims erased by GC only between victims, and a request
+       on every host wait, each victim at the reserve cost its own checkpoint
+       and its PB reached the host two checkpoints later.
+     - critical
+     - the checkpoint unit erases released victims in the release right after
+       the end, whatever GC does, and GC asks on a host wait only when no
+       victim fits
+     - ``make test-ckpt`` (aside); ``make test-gc`` (aside_stall)
+   * - F6l
+     - At the smallest configuration a released victim waited behind GC's
+       next victim, whose relocations then met a program failure in the lent
+       spare, and GC and the host waited for good.
+     - critical
+     - as F6k: released PBs no longer wait for GC
+     - ``make test-top`` (anchor_aside_small)
+   * - F6m
+     - With the spare lent, one image program failure left the pool below
+       ``I``. Every checkpoint failed for want of a PB and no set-aside
+       victim ever came back.
+     - critical
+     - a failed checkpoint releases the set-aside victims that were below
+       their floors when GC took them, which no record replays. Only in that
+       state can a dropped group map an erased victim again, and
+       ``CKPT_FAIL`` reports it.
+     - ``make test-gc`` (aside_fail); ``make test-ckpt`` (aside); ``make
+       test-top`` (anchor_aside_small)
+   * - F6n
+     - While checkpoints kept failing, ``gc_aside_i`` held ``full_o`` low, so
+       new writes waited unanswered instead of ``RspErrFull``.
+     - major
+     - ``aside_o`` falls with a failed checkpoint until the next commit
+     - ``make test-blocks`` (aside: ``full_o`` held low and rising once GC
+       holds none)
+   * - F6o
+     - GC's list outlived a format or a recovery without a reset, so a later
+       commit erased PBNs of the new table.
+     - minor
+     - format and recovery clear the list and GC's request
+     - not covered
    * - W6
      - The fixed checkpoint areas were erased at every second checkpoint,
        262,800 times a year at one a minute, and wore out within days. Then
@@ -692,7 +730,8 @@ column names the test or run that covers it, or says that it is not covered yet.
        back into the pool. The records go into a log of four anchor PBs, two
        copies each, 512 records per anchor. The pool keeps ``I`` PBs for the
        next image beyond the reserve, and format refuses ``PB_COUNT`` below
-       ``RESERVE + 4 + 2 * I``. Wear figures in :doc:`checkpoint`.
+       ``RESERVE + 4 + 2 * I`` (now ``RESERVE + 5 + 2 * I``, F6a). Wear
+       figures in :doc:`checkpoint`.
      - ``make test-ckpt`` (basic, anchors, copies, release, image_size,
        end_on_fail, format_recover); ``make test-blocks`` (image); ``make
        test-regs`` (regs_fit); ``make test-flash`` (format anchors, format

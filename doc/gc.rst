@@ -15,8 +15,8 @@ the victim that stops being referenced off the victim's ``curpgs``. When
 locations has been released and the scrub engine has let go of the PB, the
 victim is done. With checkpoints off GC erases it at once and hands it back
 to the block table, free or bad. With checkpoints on GC sets it aside instead,
-and erases it only after a checkpoint whose quiet point came after that has
-committed (see `Set-aside victims`_).
+and the checkpoint unit erases it after a checkpoint whose quiet point came
+after that has committed (see `Set-aside victims`_).
 
 A victim is always a closed PB. The packer closes a PB after its last unit,
 but recovery closes every PB that was open at the power loss, so a victim can
@@ -33,7 +33,8 @@ The engine has three parts:
 
 * ``thb_gc`` holds the victim state machine, the ``curpgs`` polls, both
   erase fences, the block-table operation and the clock gate;
-* ``thb_gc_aside`` keeps the set-aside PBs and asks for their checkpoint;
+* ``thb_gc_aside`` keeps the set-aside list, releases its entries at a
+  checkpoint's end and asks for checkpoints;
 * ``thb_gc_reads`` issues the OOB reads and the erase, takes the completions
   and keeps the records in a buffer;
 * ``thb_gc_lookup`` sends the lookups, checks the answers and queues the
@@ -85,17 +86,25 @@ Ports
        flight and no block-table operation was on the port. It rises a cycle
        after ``hold_i`` at the earliest, stays high while ``hold_i`` does and
        falls a cycle after it
+   * - ``erase_floor_i[3]``
+     - the floors of the newest committed checkpoint, one serial per stream
    * - ``ckpt_req_o``
      - one-cycle pulse: GC asks for a checkpoint to get its set-aside PBs
        back
-   * - ``ckpt_done_i``, ``ckpt_commit_i``
+   * - ``ckpt_done_i``, ``ckpt_commit_i``, ``ckpt_fail_i``
      - one-cycle pulses from the checkpoint unit: a checkpoint has ended
-       (``end_o``), and it has committed (``ckpt_done``, in the same cycle)
+       (``end_o``), and it committed (``ckpt_done``) or failed
+       (``ckpt_fail``), in the same cycle
+   * - ``released_valid_o``, ``released_pbn_o``, ``released_take_i``
+     - a released set-aside PB for the checkpoint unit's release, and its
+       take (pulse). Valid only with checkpoints on.
+   * - ``clear_i``
+     - format or recovery runs: the set-aside list is emptied
    * - ``host_stall_i``
      - the block table's ``host_stall_o``
    * - ``aside_o``
-     - registered: GC holds set-aside PBs, to the block table's
-       ``gc_aside_i``
+     - registered: GC holds set-aside PBs and no checkpoint has failed since
+       the last commit, to the block table's ``gc_aside_i``
    * - ``fence_req_o``, ``fence_pbn_o``, ``fence_ack_i``
      - the erase fence with the scrub engine (its ``fence_req_i``,
        ``fence_pbn_i`` and ``fence_ack_o``)
@@ -120,8 +129,9 @@ Ports
      - the clock enable, registered, for ``ACTIVE_GC``
 
 Without a scrub engine, ``fence_ack_i`` is tied high and ``scrub_pending_i``
-low. Without a checkpoint unit, ``hold_i``, ``ckpt_done_i`` and
-``ckpt_commit_i`` are tied low and ``cfg_i.ckpt_on`` must be 0. The parameters ``StallPolls`` (default 65,536) and ``ErrorPolls``
+low. Without a checkpoint unit, ``hold_i``, ``ckpt_done_i``,
+``ckpt_commit_i``, ``ckpt_fail_i`` and ``released_take_i`` are tied low and
+``cfg_i.ckpt_on`` must be 0. The parameters ``StallPolls`` (default 65,536) and ``ErrorPolls``
 (default 4) are described under `Errors`_.
 ``flash_cpl_ready_o`` and ``bg_rsp_ready_o`` are high in every cycle after the
 first one following reset, so GC never holds up the flash command unit's
@@ -137,8 +147,8 @@ Victim life cycle
    * - State
      - What happens
    * - idle
-     - erases a released PB first (see `Set-aside victims`_), otherwise waits
-       for ``gc_needed_i`` with ``ENABLE`` set
+     - with checkpoints off erases a released PB first (see `Set-aside
+       victims`_), otherwise waits for ``gc_needed_i`` with ``ENABLE`` set
    * - victim request
      - ``victim_req_valid_o`` until taken, then waits for the answer. With no
        victim listed, or none that fits (:doc:`blocks`), GC waits 256 cycles
@@ -315,64 +325,98 @@ does, because the relocations had committed by then and the image is copied
 after the quiet point. The same holds for a victim opened after the newest
 checkpoint, or holding units that were uncommitted at it (DR5, DR6): its
 units stay on flash for the replay until such a checkpoint commits, and no
-later record needs them. We therefore set every victim aside and erase it
-after the next commit, and GC no longer compares serials with floors.
+later record needs them. We therefore set every victim aside and have it
+erased after the next commit.
 
 With ``CKPT_ON`` 1, a victim that has passed both fences is not erased. GC
 sends ``BlkAside``, which makes the PB an aside PB in the block table (off the
 pool and every list, :doc:`blocks`), and when the block table takes the
-operation GC appends the PBN to its set-aside list of ``AsideDepth`` entries
-(default 32). Like every block-table operation, ``BlkAside`` waits while
-``hold_i`` is high, so no PB joins the list between a checkpoint's quiet point
-and its end. When ``ckpt_commit_i`` pulses, every PB that was on the list in
-the cycle before is released. A PB appended in the commit cycle itself stays
-waiting. A failed checkpoint releases nothing.
+operation GC enters the PBN in its set-aside list of ``AsideDepth`` entries
+(default 32, in ``thb_gc_aside``). The entry also records whether the victim
+was below its floor when GC took it (see below). Like every block-table
+operation, ``BlkAside`` is raised only while ``hold_i`` is low, so no PB joins
+the list between a checkpoint's quiet point and its end.
 
-GC erases released PBs one at a time in list order, from the idle state and
-ahead of any new victim, whatever ``gc_needed_i`` and ``ENABLE`` hold. Each
-gets a ``FlashErase``, waits while ``hold_i`` is high like a victim's erase,
-and ends with ``BlkErased``, or ``BlkBad`` when the erase fails. The fences are
-not raised again: the PB was fenced before it was set aside, and with
-``curpgs`` 0 no lookup or scrub copy can reach it. ``gc_victim_done`` pulses
-with the ``BlkErased``, so ``GC_VICTIMS`` counts a victim when it is erased.
-A released PB waits while GC holds a victim, so its erase follows the end of
-that victim.
+A checkpoint's end releases entries:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - End
+     - Released
+   * - commit (``ckpt_commit_i``)
+     - every entry held in the cycle before. One entered in the commit cycle
+       itself waits.
+   * - failure (``ckpt_fail_i``)
+     - the entries of victims that were below their floor when GC took them
+   * - skip
+     - nothing
+
+The checkpoint unit erases the released PBs in the release that follows the
+end, after the PBs of the image it lets go, and sends ``BlkErased`` or
+``BlkBad`` for each (:doc:`checkpoint`, "Commit and release"). GC offers the
+lowest released entry on ``released_valid_o`` and ``released_pbn_o`` and
+drops it when ``released_take_i`` pulses. So a released PB returns to the pool
+right after the checkpoint, whatever GC is doing, and a GC victim that waits
+for a PB is not held up by it. ``gc_victim_done`` is raised by the checkpoint
+unit with each such ``BlkErased``, so ``GC_VICTIMS`` counts a victim when it
+is erased.
+
+The release on a failure is a fallback for a pool that gets no PB back any
+other way, for example when image programs fail at the last PBs or the record
+log has no good anchor left. A victim below its floor holds no unit that the
+newest record replays, so erasing it breaks no DR5 or DR6 rule. It can only
+bring back the dropped-group case this section closes, and only while
+checkpoints fail, which ``CKPT_FAIL`` tells software. GC compares the
+victim's serial with ``erase_floor_i`` in the cycle after it takes the
+victim, as the erase bar did before: bits 63:62 name the stream, bits 61:0 are
+compared, and a serial of the checkpoint stream has no floor.
 
 GC asks for a checkpoint when the pool needs the set-aside PBs back. It pulses
-``ckpt_req_o`` while it holds PBs that are not released and one of these
+``ckpt_req_o`` while it holds entries that are not released and one of these
 holds:
 
 * ``AsideBatch`` of them wait (default 16);
 * the list is full;
-* ``host_stall_i`` is high, so a host request waits at the reserve.
+* ``host_stall_i`` is high and GC's last victim request found no victim, or
+  none that fits.
 
 After a request GC asks no more until ``ckpt_done_i`` has pulsed, so a failed
-checkpoint is asked for again once it has ended and the retry delay of
+checkpoint is asked for again once it has ended, and the retry delay of
 :doc:`checkpoint` paces the retries. GC never asks while ``hold_i`` is high,
 and the checkpoint unit never skips GC's request, so the checkpoint GC asks
-for reaches its quiet point after every PB GC held when it asked. A checkpoint
-that commits for any other reason (the timer, ``CMD.CHECKPOINT``) releases
-the list too.
+for reaches its quiet point after every entry GC held when it asked. A
+checkpoint that commits for any other reason (the timer, ``CMD.CHECKPOINT``)
+releases the list too. While the list is full GC takes no new victim.
 
 For example, with checkpoints on and victims of ``curpgs`` 300 in a row, GC
 sets each aside once its relocations have committed. At the 16th it asks for
 a checkpoint and goes on with the 17th while the checkpoint runs. The 17th
 finishes its scan, but its ``BlkAside`` waits for the hold to fall. The
-commit releases the first 16, whose quiet point came before the 17th was set
-aside, and GC erases them one after the other before it asks for the next
-victim. The 17th waits for the next batch.
+commit releases the first 16, whose entries came before the quiet point, and
+the checkpoint's release erases them while GC scans the 18th. The 17th waits
+for the next batch.
+
+``aside_o`` tells the block table that GC holds set-aside PBs, which keeps
+the drive from being declared full while they can still come back. It falls
+with a failed checkpoint and rises again with the next commit, so while
+checkpoints keep failing the drive-full rule applies as if GC held none.
 
 With ``CKPT_ON`` 0 GC erases every victim at once, as recovery has no image
 to be stale against, and a drive with checkpoints off cannot be recovered
-(:doc:`write_path`). When ``ckpt_on`` falls, every PB on the list is released
-and GC forgets a request that has not ended. When it rises, the next victim
-is set aside.
+(:doc:`write_path`). When ``ckpt_on`` falls, every entry is released and GC
+erases them itself from the idle state, ahead of any new victim, without the
+fences, which they passed before they were set aside. An outstanding request
+is forgotten. When it rises, the next victim is set aside. ``clear_i`` (format
+or recovery running) empties the list and forgets the request, because those
+PBNs mean nothing to the table that format or recovery builds.
 
 The list is lost at reset. The image of the newest record shows every PB that
 was set aside before its quiet point as an aside PB, and the block table's
-rebuild lists it on list 0, so GC takes it again with ``curpgs`` 0 and sets it
-aside again, and the checkpoint that ends the recovery releases it. A PB set
-aside after that quiet point shows its older state, and the replay's
+rebuild lists it on list 0, so GC takes it again with ``curpgs`` 0 once the
+block is enabled, sets it aside again, and a later checkpoint releases it. A
+PB set aside after that quiet point shows its older state, and the replay's
 invalidations bring its ``curpgs`` back to 0 unless a group is dropped, in
 which case its data is still on flash for the LPNs that kept it.
 
@@ -396,7 +440,7 @@ Timing
    * - From
      - To
    * - victim answer in cycle n
-     - first ``flash_cmd_valid_o`` in cycle n + 2
+     - first ``flash_cmd_valid_o`` in cycle n + 3
    * - OOB completion taken in cycle n
      - first lookup of its record on ``bg_req_valid_o`` in n + 5 at the
        earliest
@@ -452,8 +496,9 @@ due, a fence tag may leave the snapshot or any release arrives in the fence,
 ``fence_ack_i`` or a low ``scrub_pending_i`` arrives in the state that waits
 for it, ``hold_i`` falls with an operation to raise, a checkpoint request is
 due, or an event or ``ckpt_req_o`` is to be cleared, and in the first cycle
-after reset. ``ckpt_done_i`` and ``ckpt_commit_i`` open the gate in every
-state, so an end that comes while GC waits on a fence or a poll is not missed.
+after reset. A checkpoint's end, a take of a released PB and a checkpoint
+request that is due open the gate in every state, so an end that comes while
+GC waits on a fence or a poll is not missed.
 The clock therefore stays off while GC waits for the scrub engine or for a
 checkpoint to release its PBs. The 256-cycle backoff is counted by a 9-bit timer on the free-running
 clock, so GC's clock stays off between polls and retries.
@@ -546,8 +591,8 @@ Each module checks its handshakes and known values, and these invariants:
   erased;
 * ``BlkAside`` goes out only with checkpoints on, for a victim that would
   otherwise have been erased;
-* a released PB is erased only after a commit that followed its
-  ``BlkAside``, and exactly once;
+* an entry joins the list only when the block table takes its ``BlkAside``,
+  never into a full list, and only a released entry is offered or dropped;
 * no erase starts and no block-table operation rises while ``hold_i`` is high;
 * ``close_o`` only at the end of a scan or inside the fence, ``fence_pbn_o``
   steady while the fence is up, and ``ckpt_req_o`` one cycle long;
@@ -576,15 +621,18 @@ otherwise parked after two such scans, and that the block-table operation
 matches the erase status. A checkpoint model answers ``ckpt_req_o``
 after a delay, raises ``hold_i`` until ``quiet_o`` has been seen, and ends the
 checkpoint with ``ckpt_done_i``, together with ``ckpt_commit_i`` unless the
-test makes it fail. It also starts checkpoints of its own at random. A scrub
+test makes it fail, and then takes the released PBs as the checkpoint unit's
+release does. It also starts checkpoints of its own at random. A scrub
 model acknowledges the fence after a random delay and keeps
 ``scrub_pending_i`` high for a random time after ``close_o``. With checkpoints
 on, the bench checks that every victim that would have been erased is set
-aside instead, that a set-aside PB is erased only after a commit whose hold
-rose after its ``BlkAside`` was taken, and exactly once, that GC asks for a
-checkpoint only while it holds PBs that are not released and one of the three
-conditions holds, never in hold and never twice before an end, and that no
-erase or block-table operation starts in hold. It also checks that ``quiet_o``
+aside instead and never erased by GC, that a PB is offered for release only
+after an end that released it (any commit, or a failure for a victim below
+its floor), and is taken exactly once, that no PB is set aside after a quiet
+point, that GC asks for a checkpoint only while it holds entries that are not
+released and a batch waits, the list is full or the host waits, never in hold
+and never twice before an end, and that no erase or block-table operation
+starts in hold. It also checks that ``quiet_o``
 is never high with an erase in flight or an operation on the port or without
 ``hold_i`` in the cycle before, and that the fence is raised once per victim
 after the host tags were released, closed once after the acknowledge, and
@@ -638,16 +686,18 @@ the erased PBs the bench saw. The bench builds with ``StallPolls`` 64.
      - checkpoints on, 40 victims: each is set aside, GC asks at every 16th,
        goes on meanwhile, and erases each batch after its commit
    * - ``aside_fail``
-     - checkpoints on, the first checkpoints GC asks for fail: nothing is
-       released until one commits, and GC asks again after each end
+     - checkpoints on, checkpoints that fail: victims at or above their
+       floors are not released, GC asks again after each end, victims below
+       their floors are released by a failure, and a commit releases the
+       rest
    * - ``aside_stall``
      - checkpoints on, ``host_stall_i`` high: GC asks with one PB set aside
    * - ``aside_full``
      - checkpoints on, no checkpoint ends for a long time: GC fills its list
        of 32, asks for no further victim, and erases all 32 after the commit
    * - ``aside_off``
-     - ``ckpt_on`` falls with PBs on the list: they are erased at once, and
-       later victims are erased without being set aside
+     - ``ckpt_on`` falls with PBs on the list: GC erases them itself without
+       the fences, and later victims without setting them aside
    * - ``hold``
      - over 100 checkpoints that GC did not ask for, at random points of
        five victims, with slow erases and checkpoints on

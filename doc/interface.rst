@@ -342,7 +342,7 @@ longer holds at ``avail`` 2. A victim with ``curpgs`` 4,600 would not fit
 (4,600 > 4,520) and stays listed. One with ``curpgs`` 4,400 fits, needs all 3
 PBs and sets ``claim`` to 3 with no failure PB, and one with ``curpgs`` 1,000
 sets ``claim`` to 1, the failure PB. With ``I`` 1 and no checkpoint running,
-each example needs a pool one PB larger.
+each example needs a pool two PBs larger, for the next image and the spare.
 
 The check counts one unit per live LU, which is what LUs of 4,096 bytes take.
 With compressed LUs a unit holds up to eight, so near the reserve the check can
@@ -399,7 +399,9 @@ For example, with ``RESERVE`` 4, checkpoints off and GC holding its open and
 spare PB, the host takes PBs until ``FREE_PBS`` reads 2. A host write that
 then fills the host's open PB waits, GC collects the emptiest listed PB and
 erases it, and the pool at 3 lets the host take one more. With checkpoints on
-and ``I`` 1, each of these counts is one higher.
+and ``I`` 1, each of these counts is two higher (the next image and the
+spare), and the victim comes back only once the checkpoint that GC asks for
+while the host waits has committed and its release has erased it.
 
 Scrub copies
 ~~~~~~~~~~~~
@@ -478,8 +480,8 @@ nothing left to free one in these cases:
   covers. With checkpoints off that is one failure when the victim's claim
   holds no failure PB, or two failures. With checkpoints on the lent spare
   covers one more, unless a PB was lent since a PB last joined the pool, or
-  the failure falls in the lent PB. Released set-aside PBs are erased only
-  between victims, so they do not help such a victim.
+  the failure falls in the lent PB. A checkpoint while the host waits then
+  returns GC's set-aside PBs, which helps only when GC holds some.
   A host failure whose replacement takes the last PB of ``avail`` between
   victims counts as one of them.
 * A host program failure in the full period's PB, when that grant took the
@@ -494,10 +496,14 @@ nothing left to free one in these cases:
   image, so GC's set-aside PBs come back, but with ``I`` 1 and no set-aside PB
   GC takes only victims with no live LU until an erase returns a PB. The
   host's PB stays out until it is filled, closed and collected as a victim.
-* Image programs that fail in two attempts with no erase between them leave
-  the pool below ``I``. Every checkpoint then fails for want of a PB, GC's
-  set-aside PBs are never released, and the host waits for good once GC has
-  set aside what it could.
+* Image programs that fail with the spare lent, or in two attempts with no
+  erase between them, leave the pool below ``I``. Every checkpoint then fails
+  for want of a PB, and only the victims GC set aside below their floors come
+  back, released by each failure (:doc:`gc`, "Set-aside victims"). If GC holds
+  none, the drive waits for a victim with no live LU, and otherwise writes
+  are answered ``RspErrFull`` once GC is without gain. A victim erased this
+  way can again be mapped by a dropped group after a power loss, as
+  described under "Power loss".
 
 Each of them needs a PB to go bad, or a DRAM fault, while the pool is at its
 last PBs. The spare closes the case in which a lent PB failed every
@@ -942,10 +948,12 @@ The exceptions are these:
   other than ``RspErrHeap``, and the allocator's timing). The answered writes
   in a host group that is dropped this way show an older version. When a GC
   or scrub group is dropped, the LPN keeps the location the image or an
-  earlier replayed group gave it, which still holds that LU: GC erases a
-  victim only after a checkpoint whose quiet point followed the victim's last
+  earlier replayed group gave it, which still holds that LU: a victim is
+  erased only after a checkpoint whose quiet point followed the victim's last
   relocation has committed (:doc:`gc`, "Set-aside victims"), and recovery
-  never loads a record older than the newest committed one. For example, the
+  never loads a record older than the newest committed one. The one exception
+  is a victim below its floor released by a failed checkpoint while
+  checkpoints keep failing, which ``CKPT_FAIL`` reports. For example, the
   image maps LPN x to victim V, GC relocates x to W and sets V aside, and
   power is lost before the next commit. If W's group is dropped at the
   replay, x stays on V, which was not erased. Such a group counts in

@@ -112,8 +112,9 @@ two copies of record 601.
 A record whose copy 0 is followed by an erased unit was cut by a reset before
 its copy 1 completed. It is still taken when it is the newest, since copy 0 is
 programmed only over a complete image, whose PBs are released only after a
-later record commits or after the attempt fails (below, "Image"). Its floors
-are at or above those GC kept to. The record of the attempt before it has
+later record commits or after the attempt fails (below, "Image"). No victim
+set aside after its quiet point has been erased, because such an attempt
+releases none. The record of the attempt before it has
 committed, but its image PBs are now those of an older generation, which the
 scan below returns to the pool.
 
@@ -313,7 +314,8 @@ host batch, as they do on a full drive, no longer split its groups. GC and
 scrub units keep the order of sequence numbers. A relocation in a later batch
 can take its source from a host unit programmed between the two batches, and
 if its group ran ahead of that unit, the relocation would not apply and the
-LPN would stay in a PB that GC has since erased.
+LPN would stay in the source's PB, which may have been set aside and erased
+since the record loaded, so its data would be lost.
 
 Otherwise ``last`` is set on the first of the two. For example, take a host
 batch of 1,000-byte LUs with LPNs 0x1001 to 0x1004 of LB 4 and 0x1401 to

@@ -257,8 +257,10 @@ plan.
        and free-space check and ``CFG_ERR`` (``make test-regs``); block table:
        image grants, the pool kept for the image, rebuild and BlkRecover in
        every state; GC:
-       erase bar, hold, scrub fence, the scan of a PB that recovery closed
-       part way (``make test-blocks``, ``make test-gc``)
+       set-aside victims, releases at commits and failures, hold, scrub
+       fence, the scan of a PB that recovery closed part way; checkpoint
+       unit: the release of GC's victims (``make test-blocks``, ``make
+       test-gc``, ``make test-ckpt``)
    * - scrub at the top level
      - an aged page-mapped LB rewritten to the block form that the reference
        codec predicts from the observed locations (scrub_basic); host
@@ -319,19 +321,29 @@ plan.
        an unreadable anchor that no record names is ignored, the prepared one
        that the newest record names fails recovery; a format then continues
        the generations 512 above those at the anchor heads
-   * - barred victim at the reserve (anchor_gc_barred)
+   * - GC's checkpoints at the reserve (anchor_gc_barred, named for the
+       erase bar it once tested)
      - the smallest drive with a one-PB image and ``GC_THRESHOLD`` 0,
        overwrites of one LB: the checkpoints GC asks for find their image PB
        while the host waits at the reserve, and every write commits
+   * - batches of set-aside victims (anchor_aside_batch)
+     - 40 PBs, ``GC_THRESHOLD`` 30, random overwrites of four LBs: GC erases
+       nothing itself, every checkpoint releases at least two victims on
+       average, ``GC_VICTIMS`` counts the released victims, and recovery
+       finds every answered write
+   * - the smallest drive with an image program failure (anchor_aside_small)
+     - ``RESERVE`` 2, 9 PBs, a one-PB image: one image program fails, the
+       retried checkpoint finds its image, the host's rounds all finish, and
+       recovery finds every answered write
    * - free-space rule of the image (anchor_space_rule)
-     - a two-PB image and ``PB_COUNT`` one below ``RESERVE + 4 + 2 * I``:
+     - a two-PB image and ``PB_COUNT`` one below ``RESERVE + 5 + 2 * I``:
        format, enable and recover refused with ``PSLVERR`` and ``CFG_ERR``,
        no flash command, no DRAM write; one PB more formats with the image
        held and recovers
-   * - a kept image PB lent to GC (anchor_lend)
+   * - the spare lent to GC (anchor_lend)
      - GC programs fail inside victims, each the first program of its PB,
-       until the pool holds exactly the PB kept for the next image and GC
-       holds none: GC must take that PB, finish the victim and let the host
+       until the pool holds exactly the next image and the spare and GC holds
+       none: GC must take the spare, finish the victim and let the host
        go on, and every write must be answered; the invariants, then a power
        cycle and recovery
    * - drive full (write_reserve)

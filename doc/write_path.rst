@@ -340,7 +340,9 @@ be dropped at the replay. GC covers both the same way: with checkpoints on it
 sets every emptied victim aside and erases it only after a checkpoint whose
 quiet point came after that has committed (:doc:`gc`, "Set-aside victims").
 It asks for that checkpoint itself when 16 victims wait, when the host waits
-at the reserve, or when its list is full, and it never waits on one. After a
+at the reserve with no victim left, or when its list is full, and it never
+waits on one. A failed checkpoint releases the victims that were below their
+floors, which keeps the pool going while checkpoints fail. After a
 failure the checkpoint unit holds the next request back for a retry delay
 (:doc:`checkpoint`), so a checkpoint that keeps failing cannot take and
 release its image PBs at full rate, and the ``CKPT_FAIL`` interrupt tells
@@ -524,7 +526,8 @@ walk every entry of PB 0 to ``PB_COUNT - 1`` as the image left them and rebuild
 its on-chip state: free entries, and open entries with ``maxpgs`` 0, join the
 free pool (written free); open entries with ``maxpgs`` above 0 stay open;
 closed entries stay closed; listed and victim entries are listed on their
-bucket list; bad and image entries stay as they are. The serial counters are loaded from
+bucket list; aside entries are listed on list 0; bad and image entries stay
+as they are. The serial counters are loaded from
 ``serial_next_i``. ``idle_o`` is low during the walk, and the operation ports
 take nothing until it ends.
 
