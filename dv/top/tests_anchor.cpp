@@ -664,6 +664,13 @@ void AnchorLog::data_erase(uint64_t pb) {
   if (attempt_.failed && !attempt_.copy0_done && (block == nullptr || block->units.empty())) {
     return;
   }
+
+  // A victim GC set aside, which the bench checks as a GC erase
+  if (block != nullptr) {
+    for (const auto& [index, unit] : block->units) {
+      if (unit.state == FlashModel::UnitState::kProgrammed && unit.oob.stream != ckpt::kStreamCkpt) return;
+    }
+  }
   bench_.fail("checkpoint client erase of data PB " + std::to_string(pb) +
               ", which holds no image replaced, of a failed attempt or found by recovery");
 }
