@@ -333,8 +333,9 @@ plan.
        finds every answered write
    * - the smallest drive with an image program failure (anchor_aside_small)
      - ``RESERVE`` 2, 9 PBs, a one-PB image: one image program fails, the
-       retried checkpoint finds its image, the host's rounds all finish, and
-       recovery finds every answered write
+       retried checkpoint finds its image, the host's rounds all finish, a
+       checkpoint's release erases GC's victims, and recovery finds every
+       answered write
    * - free-space rule of the image (anchor_space_rule)
      - a two-PB image and ``PB_COUNT`` one below ``RESERVE + 5 + 2 * I``:
        format, enable and recover refused with ``PSLVERR`` and ``CFG_ERR``,
