@@ -731,10 +731,10 @@ enum class CkptFault { kErase, kProgram, kFlush };
 // meets the fault. The host needs more PBs than the drive has above the
 // reserve, so the rounds complete only if GC asks again and erases.
 int run_w1(const char* name, const Args& args, CkptFault fault) {
-  // Two PBs hold the image and the next one, and the erase and program
-  // faults retire one more
+  // The smallest drive with a one-PB image and one PB more, which the erase
+  // and program faults retire
   Drive drive = small_drive();
-  drive.pb_count = 9;
+  drive.pb_count = 10;
   drive.ts_prescale = 16;
   drive.watchdog = 300000;
   return run_ckpt_test(name, args, drive, [fault](CkptBench& bench) {
