@@ -1895,7 +1895,14 @@ int test_anchor_lend(const Args& args) {
     unsigned erases_after = 0;
     const auto log_command = bench.on_command;
     bench.on_command = [&](const FlashCmd& cmd) {
-      if (hit_at != 0 && cmd.op == kFlashErase && (cmd.id >> 6) == ckpt::kClientGc) ++erases_after;
+      // With checkpoints on, the release of a checkpoint erases GC's victims
+      const uint64_t pb = cmd.pua >> 10;
+      const auto* block = bench.flash.pb(pb);
+      const auto first = block ? block->units.find(0) : decltype(block->units.end()){};
+      const bool victim = (cmd.id >> 6) == ckpt::kClientGc ||
+                          ((cmd.id >> 6) == ckpt::kClientCkpt && bench.anchor_of(pb) < 0 && block &&
+                           first != block->units.end() && first->second.oob.stream != ckpt::kStreamCkpt);
+      if (hit_at != 0 && cmd.op == kFlashErase && victim) ++erases_after;
       log_command(cmd);
     };
     const uint64_t end = bench.now() + 6000000;
@@ -1913,13 +1920,13 @@ int test_anchor_lend(const Args& args) {
     bench.on_command = log_command;
     bench.check(hit_at != 0, "the pool never held exactly the kept PB with GC asking: the case was not hit");
     bench.check(bench.host_idle(), "the host's writes did not finish");
-    bench.check(erases_after != 0, "GC erased no victim after the pool reached the kept PB");
+    bench.check(erases_after != 0, "no victim erased after the pool reached the kept PBs");
     bench.drain();
     bench.set_gc_threshold(0);
     bench.settle();
     bench.report(std::to_string(bench.writes_ok()) + " writes, " + std::to_string(bench.write_errors()) +
                  " refused, " + std::to_string(failures) + " GC program failures, " +
-                 std::to_string(erases_after) + " GC erases after the case, BAD_BLOCKS " +
+                 std::to_string(erases_after) + " victim erases after the case, BAD_BLOCKS " +
                  std::to_string(bench.read_reg(THB_REG_BAD_BLOCKS)));
     bench.check_invariants();
     log.check_idle();
