@@ -711,9 +711,9 @@ column names the test or run that covers it, or says that it is not covered yet.
      - major
      - ``aside_o`` falls with a failed checkpoint until the next commit
      - ``make test-blocks`` (aside: ``full_o`` held low and rising once GC
-       holds none); ``make test-top`` (ckpt_w1_program, known failing: a
-       transient image failure now gives ``RspErrFull`` until the retry
-       commits)
+       holds none); ``make test-top`` (ckpt_w1_program and ckpt_w1_flush,
+       known failing: a transient checkpoint failure now gives
+       ``RspErrFull`` until the retry commits)
    * - F6o
      - GC's list outlived a format or a recovery without a reset, so a later
        commit erased PBNs of the new table.

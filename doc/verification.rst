@@ -327,7 +327,7 @@ plan.
        overwrites of one LB: the checkpoints GC asks for find their image PB
        while the host waits at the reserve, and every write commits
    * - batches of set-aside victims (anchor_aside_batch)
-     - 40 PBs, ``GC_THRESHOLD`` 30, random overwrites of four LBs: GC erases
+     - 24 PBs, ``GC_THRESHOLD`` 16, random overwrites of two LBs: GC erases
        nothing itself, every checkpoint releases at least two victims on
        average, ``GC_VICTIMS`` counts the released victims, and recovery
        finds every answered write

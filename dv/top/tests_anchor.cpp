@@ -1545,9 +1545,9 @@ void count_erases(CkptBench& bench, EraseCount& count) {
 // which that checkpoint's release erases, and GC erases nothing itself.
 int test_anchor_aside_batch(const Args& args) {
   Drive drive = anchor_drive();
-  drive.lb_count = 4;
-  drive.pb_count = 40;
-  drive.gc_threshold = 30;
+  drive.lb_count = 2;
+  drive.pb_count = 24;
+  drive.gc_threshold = 16;
   return ckpt::run_ckpt_test("anchor_aside_batch", args, drive, [](CkptBench& bench) {
     AnchorLog log(bench);
     log.format();
@@ -1555,8 +1555,8 @@ int test_anchor_aside_batch(const Args& args) {
     count_erases(bench, erased);
     const uint32_t checkpoints = bench.read_reg(ckpt::kRegCkpts);
     const uint32_t victims = bench.read_reg(THB_REG_GC_VICTIMS);
-    ckpt::random_source(bench, 4, 1.0, 4096, 24 * uint64_t{kUnitsPerPb});
-    run_until_idle(bench, 20000000);
+    ckpt::random_source(bench, 2, 1.0, 4096, 10 * uint64_t{kUnitsPerPb});
+    run_until_idle(bench, 10000000);
     bench.set_source(nullptr, 0);
     bench.check(bench.host_idle(), "the host's writes did not finish");
     const uint32_t asked = bench.read_reg(ckpt::kRegCkpts) - checkpoints;

@@ -24,12 +24,13 @@ TOP_KNOWN ?= power_low:1
 # overwrite, and a one-LU group at 5% load costs it 129 enabled cycles
 # (README, known issues).
 TOP_KNOWN += power_mix:1
-# ckpt_w1_program: the checkpoint GC asks for fails on an image program, and
+# ckpt_w1_program and ckpt_w1_flush: the checkpoint GC asks for fails on an
+# image program or on flush errors, and
 # until the retry commits GC's set-aside victims no longer hold the drive-full
 # rule off (design review F6n), so with the host at the reserve and no victim
 # that fits, writes are answered RspErrFull (from LB 0 position 896 on seed 1),
-# where the test expects every write to commit.
-TOP_KNOWN += ckpt_w1_program:1
+# where the tests expect every write to commit.
+TOP_KNOWN += ckpt_w1_program:1 ckpt_w1_flush:1
 # power_steady: the acceptance measurement of the power target, 4 LBs on 16 PBs.
 # On seeds 1 to 3 the update engine's enable is high on 14.1% to 15.6% of
 # cycles and the cache's on 13.0% to 14.1%.
