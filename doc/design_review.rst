@@ -562,7 +562,7 @@ column names the test or run that covers it, or says that it is not covered yet.
        also covers DR5 and DR6 (:doc:`gc`, "Set-aside victims").
      - ``make test-top`` (recover_gc_heap: ``HEAP_EXHAUSTED`` 10 during
        recovery on seed 1, and every LPN of the LB reads its data from the
-       victim that was not erased; anchor_aside_batch); ``make test-gc``
+       victim that was not erased; anchor_aside_batch, known failing); ``make test-gc``
        (aside, aside_stall, hold, ckpt_random); ``make test-blocks`` (aside)
    * - F7
      - Near a full heap the power-loss contract excuses answered writes lost
@@ -601,7 +601,7 @@ column names the test or run that covers it, or says that it is not covered yet.
        reserve a batch is still only about ``RESERVE - 1`` full victims,
        which :doc:`checkpoint` ("Wear") states.
      - ``make test-gc`` (aside: two requests for 40 victims); ``make
-       test-top`` (anchor_aside_batch: at least two victims per checkpoint)
+       test-top`` (anchor_aside_batch, known failing)
    * - F6c
      - With the image wait, each anchor PB was erased once per 2,048 victims,
        so the record log wore out after about 6.1 million victims, whatever
@@ -610,7 +610,7 @@ column names the test or run that covers it, or says that it is not covered yet.
      - batches of 16 give one anchor erase per 32,768 victims, and periodic
        checkpoints release the list too. GC's share of the wear is in
        :doc:`checkpoint` ("Wear").
-     - ``make test-top`` (anchor_aside_batch)
+     - not covered at the top level (anchor_aside_batch, known failing)
    * - F6d
      - GC saw a checkpoint's end only while its gated clock ran, so an end
        during the fence was missed and GC asked for a second full checkpoint,
