@@ -568,7 +568,7 @@ module thb_format_tb;
     cfg.lb_count = LbnW'(lb_count);
     cfg.pb_count = PbnW'(pb_count);
     if (image_pbs < 0) begin
-      image_pbs = pb_count >= reserve + 6 ? $urandom_range(0, (pb_count - reserve - 4) / 2) : 0;
+      image_pbs = pb_count >= reserve + 7 ? $urandom_range(0, (pb_count - reserve - 5) / 2) : 0;
     end
     cfg.ckpt_on = image_pbs != 0;
     cfg.ckpt_pbs = PbnW'(image_pbs);
@@ -801,8 +801,8 @@ module thb_format_tb;
         // anchors that share a tag window with data PBs, with many failed
         // erases that format must ignore
         erase_fail_percent = 30;
-        format_once("fewest data PBs", 20, 8, 1, 2, 0);
-        format_once("records", 100, 10, 2, 2, 1);
+        format_once("fewest data PBs", 20, 9, 1, 2, 0);
+        format_once("records", 100, 11, 2, 2, 1);
         format_once("unreadable heads", 300, 50, 4, 2, 2);
         format_once("one anchor unreadable throughout", 64, 70, 3, 2, 3);
         for (int i = 0; i < 4; i++) begin
@@ -811,11 +811,12 @@ module thb_format_tb;
         end
       end
       "refuse": begin
-        // A reserve below 2, too few PBs for the streams and two images, or
-        // no PBN for the anchors: format_done at once with cfg_refused, and
-        // nothing read, erased, written or sent to the block table
-        int cases[6][3] = '{'{1, 100, 0}, '{0, 100, 1}, '{2, 5, 0}, '{6, 9, 0}, '{2, 9, 2},
-                            '{2, (1 << 30) - 3, 1}};
+        // A reserve below 2, too few PBs for the streams, two images and the
+        // spare, or no PBN for the anchors: format_done at once with
+        // cfg_refused, and nothing read, erased, written or sent to the block
+        // table
+        int cases[7][3] = '{'{1, 100, 0}, '{0, 100, 1}, '{2, 5, 0}, '{6, 9, 0}, '{2, 10, 2},
+                            '{2, 8, 1}, '{2, (1 << 30) - 3, 1}};
         foreach (cases[i]) begin
           configure($urandom_range(1, 3000), cases[i][1], cases[i][2], cases[i][0]);
           pulse_start();
@@ -843,7 +844,7 @@ module thb_format_tb;
         erase_fail_percent = 0;
         format_once("reserve 2, 6 PBs", 100, 6, 0, 2);
         format_once("reserve 6, 10 PBs", 100, 10, 0, 6);
-        format_once("reserve 2, 8 PBs, I 1", 100, 8, 1, 2);
+        format_once("reserve 2, 9 PBs, I 1", 100, 9, 1, 2);
 
         // Bad PBs found by the erases: refused at the end once the good PBs
         // fall below the rule, after a complete format. A failed anchor erase
@@ -854,8 +855,8 @@ module thb_format_tb;
         format_once("reserve 2, 7 PBs, PB 3 bad", 100, 7, 0, 2);
         if (refusals != 0) fail("7 PBs with one bad refused");
         fail_pbn.delete();
-        fail_pbn[8] = 1;
-        format_once("reserve 2, 8 PBs, I 1, anchor 0 bad", 100, 8, 1, 2);
+        fail_pbn[9] = 1;
+        format_once("reserve 2, 9 PBs, I 1, anchor 0 bad", 100, 9, 1, 2);
         if (refusals != 0) fail("a failed anchor erase counted as a bad PB");
         fail_pbn.delete();
         erase_fail_percent = 100;

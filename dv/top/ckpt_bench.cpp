@@ -208,9 +208,10 @@ CkptBench::CkptBench(Env& environment, const Drive& settings)
     lu.token = entry.token;
     return lu;
   });
-  // The image in at most 1,024 PBs, and room for two of them beyond the reserve
+  // The image in at most 1,024 PBs, and room for two of them and the spare
+  // beyond the reserve
   if (drive.image_fits && drive.ckpt_on &&
-      (image_pbs() > 1024 || drive.pb_count < drive.reserve + 4 + 2 * image_pbs())) {
+      (image_pbs() > 1024 || drive.pb_count < drive.reserve + 5 + 2 * image_pbs())) {
     fail("the image of " + std::to_string(image.size()) + " units in " + std::to_string(image_pbs()) +
          " PBs does not fit PB_COUNT " + std::to_string(drive.pb_count));
   }
@@ -1098,7 +1099,8 @@ void CkptBench::flash_completion(const uint32_t* words) {
 }
 
 // A release erases a PB of a replaced or failed image, never one of the
-// image recovery would load, and never one holding data
+// image recovery would load. A PB holding data is a victim GC set aside, and
+// its erase must keep the rules of a GC erase.
 void CkptBench::check_release(uint64_t pb) {
   const std::string what = "checkpoint erase of data PB " + std::to_string(pb);
   if (loadable_) {
@@ -1108,15 +1110,15 @@ void CkptBench::check_release(uint64_t pb) {
     }
   }
   const FlashModel::Pb* block = flash.pb(pb);
+  bool data = false;
   if (block != nullptr) {
     for (const auto& [index, unit] : block->units) {
-      if (unit.state != FlashModel::UnitState::kProgrammed) continue;
-      if (unit.oob.stream != kStreamCkpt) {
-        fail(what + ": unit " + std::to_string(index) + " holds data of stream " +
-             std::to_string(unit.oob.stream));
-        break;
-      }
+      data = data || (unit.state == FlashModel::UnitState::kProgrammed && unit.oob.stream != kStreamCkpt);
     }
+  }
+  if (data) {
+    check(image_held_.count(pb) == 0, what + ": it also holds checkpoint image units");
+    check_erase(pb);
   }
   image_held_.erase(pb);
 }

@@ -618,7 +618,9 @@ void run_gc_heap(CkptBench& bench, bool sized) {
     if (host_program(cmd) && cmd.oob.count != 0 && cmd.oob.slots[0].lpn == host_lpn) {
       host_issued = true;
     }
-    if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
+    // GC erases with checkpoints off; with them on the checkpoint's release
+    // erases the victim GC set aside
+    if (((cmd.id >> 6) == kClientGc || (cmd.id >> 6) == kClientCkpt) && cmd.op == kFlashErase &&
         (cmd.pua >> 10) == static_cast<uint64_t>(victim)) {
       erased = true;
       generation_at_erase = bench.generation();
@@ -781,7 +783,7 @@ int test_recover_w5_both(const Args& args) {
 }
 
 // ---------------------------------------------------------------------------
-// Failed checkpoints while GC waits on a barred victim
+// Failed checkpoints while GC waits for its set-aside victims
 // ---------------------------------------------------------------------------
 
 namespace {
@@ -794,10 +796,10 @@ enum class CkptFault { kErase, kProgram, kFlush };
 // meets the fault. The host needs more PBs than the drive has above the
 // reserve, so the rounds complete only if GC asks again and erases.
 int run_w1(const char* name, const Args& args, CkptFault fault) {
-  // Two PBs hold the image and the next one, and the erase and program
-  // faults retire one more
+  // The smallest drive with a one-PB image and one PB more, which the erase
+  // and program faults retire
   Drive drive = small_drive();
-  drive.pb_count = 9;
+  drive.pb_count = 10;
   drive.ts_prescale = 16;
   drive.watchdog = 300000;
   return run_ckpt_test(name, args, drive, [fault](CkptBench& bench) {
@@ -831,8 +833,15 @@ int run_w1(const char* name, const Args& args, CkptFault fault) {
       }
     }
     unsigned gc_erases = 0;
+    // A victim is erased by GC, or with checkpoints on by the release of the
+    // checkpoint that let it go
     bench.on_command = [&gc_erases, &program_armed, &bench](const FlashCmd& cmd) {
-      gc_erases += (cmd.id >> 6) == kClientGc && cmd.op == kFlashErase;
+      const uint64_t pb = cmd.pua >> 10;
+      const auto* block = bench.flash.pb(pb);
+      const auto first = block ? block->units.find(0) : decltype(block->units.end()){};
+      const bool data = block && first != block->units.end() && first->second.oob.stream != kStreamCkpt;
+      gc_erases += cmd.op == kFlashErase &&
+                   ((cmd.id >> 6) == kClientGc || ((cmd.id >> 6) == kClientCkpt && bench.anchor_of(pb) < 0 && data));
       if (program_armed && (cmd.id >> 6) == kClientCkpt && cmd.op == kFlashProgramDram &&
           bench.anchor_of(cmd.pua >> 10) < 0 && (cmd.pua & 1023) == 0) {
         bench.flash.fail_program_at(cmd.pua | ((bench.image.size() / 2) & 1023));
