@@ -1977,7 +1977,10 @@ void CkptBench::check_invariants(unsigned max_lookups) {
     if (lus == 0) {
       check(state <= 1, at + ": PB with nothing programmed in state " + std::to_string(state));
     } else {
-      check(state >= 1 && state <= 3, at + ": programmed PB in state " + std::to_string(state));
+      // A set-aside victim keeps its data until a commit releases it, and
+      // nothing may resolve to it
+      check((state >= 1 && state <= 3) || state == 7, at + ": programmed PB in state " + std::to_string(state));
+      check(state != 7 || want == 0, at + ": set aside while " + std::to_string(want) + " LPNs resolve to it");
       check(block == nullptr || !block->has_serial || serial == block->serial,
             at + ": serial " + hex(serial) + ", its programs carry " +
                 hex(block ? block->serial : 0));
