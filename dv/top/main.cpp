@@ -21,6 +21,9 @@ int test_anchor_gc_barred(const Args& args);
 int test_anchor_aside_batch(const Args& args);
 int test_anchor_aside_small(const Args& args);
 int test_anchor_space_rule(const Args& args);
+int test_aside_order(const Args& args);
+int test_aside_power(const Args& args);
+int test_aside_small(const Args& args);
 int test_anchor_lend(const Args& args);
 int test_anchor_soak(const Args& args);
 int test_batch_hold_close(const Args& args);
@@ -150,6 +153,9 @@ const Test kTests[] = {
     {"anchor_aside_batch", test_anchor_aside_batch},
     {"anchor_aside_small", test_anchor_aside_small},
     {"anchor_space_rule", test_anchor_space_rule},
+    {"aside_order", test_aside_order},
+    {"aside_power", test_aside_power},
+    {"aside_small", test_aside_small},
     {"anchor_lend", test_anchor_lend},
     {"anchor_soak", test_anchor_soak},
     {"batch_hold_close", test_batch_hold_close},

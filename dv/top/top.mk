@@ -41,7 +41,7 @@ TOP_SOURCES := dv/top/env.cpp dv/top/drive.cpp dv/top/bench.cpp dv/top/tests_des
 TOP_SOURCES += dv/top/sys_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cpp \
   dv/ref/comp_sizes.cpp
 TOP_SOURCES += dv/top/ckpt_bench.cpp dv/top/tests_ckpt.cpp dv/top/tests_recovery.cpp dv/top/tests_space.cpp
-TOP_SOURCES += dv/top/tests_anchor.cpp dv/top/tests_ports.cpp
+TOP_SOURCES += dv/top/tests_anchor.cpp dv/top/tests_ports.cpp dv/top/tests_aside.cpp
 TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
@@ -58,7 +58,7 @@ TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race s
   scrub_partial $(TOP_TESTS)
 TOP_TESTS := w4_gc w4_scrub drive_full full_same_lpn full_edge w4_host cache_wr_refuse gc_oob_unc format_refuse \
   gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
-TOP_TESTS := anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_aside_batch anchor_aside_small anchor_erase_fail \
+TOP_TESTS := aside_order aside_power aside_small anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_aside_batch anchor_aside_small anchor_erase_fail \
   anchor_unc anchor_suspect anchor_space_rule anchor_lend $(TOP_TESTS)
 TOP_TESTS := soak_recover recover_heap_lists recover_w2_wrap ckpt_w1_erase ckpt_w1_program \
   ckpt_w1_flush recover_w5_record recover_w5_both recover_err_write recover_gc_heap \
