@@ -200,7 +200,7 @@ Drive order_drive() {
 int test_aside_order(const Args& args) {
   Drive drive = order_drive();
   const uint32_t period = static_cast<uint32_t>(plusarg(args, "period", 2000));
-  const uint64_t writes = plusarg(args, "writes", 20 * uint64_t{kUnitsPerPb});
+  const uint64_t writes = plusarg(args, "writes", kAsideBatch * uint64_t{kUnitsPerPb});
   return run_ckpt_test("aside_order", args, drive, [&](CkptBench& bench) {
     VictimLog log(bench);
     bench.format();
@@ -247,7 +247,7 @@ int test_aside_order(const Args& args) {
     bench.check(bench.read_reg(kRegCkptFails) == fails, "a checkpoint failed");
     // A PB of writes empties about one victim, so a long enough phase must
     // see GC ask for its batch
-    if (writes >= 2 * kAsideBatch * uint64_t{kUnitsPerPb}) bench.check(gc_commits >= 1, "GC asked for no checkpoint");
+    if (writes >= kAsideBatch * uint64_t{kUnitsPerPb}) bench.check(gc_commits >= 1, "GC asked for no checkpoint");
     bench.check(gc_commits <= released / kAsideBatch + gc_stalls,
                 std::to_string(gc_commits) + " commits for " + std::to_string(released) + " victims and " +
                     std::to_string(gc_stalls) + " reserve stalls, want at most one per " +
