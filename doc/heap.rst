@@ -241,6 +241,11 @@ a read error, every list is taken as empty and the bump region as used up, so
 every allocation fails until an init and nothing is handed out twice. Format
 pulses ``init_i`` instead, which needs no read.
 
+The bump pointer from the line is compared with the chunk limit in the cycle
+after the response, and the state counts as loaded from that cycle on. The
+extra cycle keeps the cache response off the path into the bump check, and it
+is spent once per reload.
+
 Reuse of a freed block
 ----------------------
 
@@ -358,15 +363,15 @@ Timing
 The figures come from ``make test-heap`` (test ``perf``, see the heap
 testbench's README) with an 80-cycle DRAM.
 
-Synthesis at the ASAP7 slow corner (``make synth-heap``, 21,463 cells of which
-4,388 are registers) meets the 1,876 ps clock with 2 ps to spare by the
+Synthesis at the ASAP7 slow corner (``make synth-heap``, 21,549 cells of which
+4,392 are registers) meets the 1,876 ps clock with 6 ps to spare by the
 synthesis estimate of the layout, with the port budgets between units. The
-latest path runs from the cache response into the sequencer's bump check, and
-the next ones from a head cache count through the sequencer's choice of the
-next operation into the head cache write. The line address add is split into
-three carry-select sections, and the configuration, the bump check, the two
-readies and ``clk_en_o`` come from registers, to keep the ports and the adders
-off these paths.
+latest path runs from the sequencer's loaded flag through its choice of the
+next operation into its state, and the next ones from the sequencer's state
+into the head caches. The line address add is split into three carry-select
+sections, and the configuration, the bump check, the two readies and
+``clk_en_o`` come from registers, to keep the ports and the adders off these
+paths.
 
 Power
 -----

@@ -117,6 +117,8 @@ with the line number for a line of the old copy.
 #. Take. LUs are stored in a 64-entry group buffer as they arrive. The first
    LU sets the LBN, the stream and the timestamp and raises ``excl_req``.
 #. Lock. The engine waits for ``excl_gnt_i`` and for the group's last LU.
+   The directory entry's address is formed from the stored LBN in this step,
+   which keeps ``upd_lu_i`` off the address adder and costs no cycle.
 #. Directory. One ``CacheRead`` of the line holding ``DIR_BASE + 4 * LBN``.
    A scrub group with a nonzero ``scrub_dir`` stops here when the entry
    differs from it (below). A scrub group with ``scrub_dir`` 0 skips the

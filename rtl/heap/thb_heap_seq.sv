@@ -70,6 +70,8 @@ module thb_heap_seq
   logic          [         BumpW-1:0]                bump_d;
   logic                                              loaded_q;
   logic                                              loaded_d;
+  logic                                              bump_check_q;
+  logic                                              bump_check_d;
 
   // Current block and its class
   logic          [     DirEntryW-1:0]                offset_q;
@@ -179,7 +181,7 @@ module thb_heap_seq
 
   assign bump_avail = bump_avail_q;
   assign bump_next_avail = (bump_q + 1'b1) < chunk_limit_i;
-  assign bump_loaded_avail = rsp_data_i[StateWordBump*32+:BumpW] < chunk_limit_i;
+  assign bump_loaded_avail = bump_q < chunk_limit_i;
   assign bump_first_avail = FirstChunk < chunk_limit_i;
   assign bump_offset = {bump_q[ChunkW-1:0], {ChunkGranuleW{1'b0}}};
 
@@ -252,6 +254,7 @@ module thb_heap_seq
     bump_d           = bump_q;
     bump_avail_d     = bump_avail_q;
     loaded_d         = loaded_q;
+    bump_check_d     = 1'b0;
     offset_d         = offset_q;
     class_d          = class_q;
     link_wait_d      = link_wait_q && !rsp_link;
@@ -370,29 +373,32 @@ module thb_heap_seq
         end
       end
 
+      // The loaded bump pointer is compared with the chunk limit a cycle after
+      // the line arrives, to keep the response port off the path into
+      // bump_avail_q. The state counts as loaded from that second cycle.
       SeqLoadWait: begin
-        if (rsp_state) begin
-          state_d  = SeqIdle;
-          loaded_d = 1'b1;
+        if (bump_check_q) begin
+          state_d      = SeqIdle;
+          loaded_d     = 1'b1;
+          bump_avail_d = bump_loaded_avail;
+        end else if (rsp_state) begin
+          bump_check_d = 1'b1;
           if (rsp_ok && (rsp_data_i[StateWordMagic*32+:32] == StateMagic)) begin
             for (int c = 0; c < NumSizeClasses; c++) begin
               head_d[c] = rsp_data_i[c*32+:32];
             end
             bump_d = rsp_data_i[StateWordBump*32+:BumpW];
-            bump_avail_d = bump_loaded_avail;
           end else if (rsp_ok && (rsp_data_i[StateWordMagic*32+:32] == StateMagicBump)) begin
             // The lists were given up before the checkpoint. We go on as then,
             // from the bump region alone, so the replay finds room.
-            head_d = '0;
-            bump_d = rsp_data_i[StateWordBump*32+:BumpW];
-            bump_avail_d = bump_loaded_avail;
+            head_d   = '0;
+            bump_d   = rsp_data_i[StateWordBump*32+:BumpW];
             broken_d = 1'b1;
           end else begin
             // Nothing trustworthy to load: every list empty and the bump
             // region used up, so nothing is handed out twice
             head_d = '0;
             bump_d = '1;
-            bump_avail_d = 1'b0;
           end
         end
       end
@@ -617,6 +623,7 @@ module thb_heap_seq
       bump_d       = FirstChunk;
       bump_avail_d = bump_first_avail;
       loaded_d     = 1'b1;
+      bump_check_d = 1'b0;
       link_wait_d  = 1'b0;
       meta_wait_d  = 1'b0;
       meta_valid_d = 1'b0;
@@ -631,6 +638,7 @@ module thb_heap_seq
       head_q        <= '0;
       bump_q        <= FirstChunk;
       loaded_q      <= 1'b0;
+      bump_check_q  <= 1'b0;
       offset_q      <= '0;
       class_q       <= '0;
       link_wait_q   <= 1'b0;
@@ -648,6 +656,7 @@ module thb_heap_seq
       head_q        <= head_d;
       bump_q        <= bump_d;
       loaded_q      <= loaded_d;
+      bump_check_q  <= bump_check_d;
       offset_q      <= offset_d;
       class_q       <= class_d;
       link_wait_q   <= link_wait_d;
@@ -689,7 +698,7 @@ module thb_heap_seq
   always_comb begin
     unique case (state_q)
       SeqIdle:       waiting = !go;
-      SeqLoadWait:   waiting = 1'b1;
+      SeqLoadWait:   waiting = !bump_check_q;
       SeqMetaWait:   waiting = meta_wait_q;
       SeqUnlinkWait: waiting = link_wait_q;
       SeqRefillWait: waiting = link_wait_q || meta_wait_q;
@@ -709,6 +718,7 @@ module thb_heap_seq
   `THB_ASSERT(OneLinkRead, rsp_link |-> link_wait_q)
   `THB_ASSERT(OneMetaRead, rsp_meta |-> meta_wait_q)
   `THB_ASSERT(StateReadAwaited, rsp_state |-> state_q == SeqLoadWait)
+  `THB_ASSERT(BumpCheckInLoad, bump_check_q |-> state_q == SeqLoadWait && !loaded_q)
   `THB_ASSERT(BumpInOffsets, loaded_q && bump_avail |-> bump_q <= MaxChunks)
   `THB_ASSERT(BlocksAboveChunkZero, bg_push_o |-> bg_push_offset_o[DirEntryW-1:ChunkGranuleW] != '0)
   `THB_ASSERT(MetaOnlyBelowTop, state_q == SeqDecide |-> class_q < ClassW'(TopClass))

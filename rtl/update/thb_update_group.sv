@@ -132,7 +132,7 @@ module thb_update_group
   logic [AddrW-1:0] old_addr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [AddrW-1:0] heap_end;
-  assign dir_addr = cfg_i.dir_base + AddrW'({upd_lu_i.lpn[LpnW-1:PosW], 2'b00});
+  assign dir_addr = cfg_i.dir_base + AddrW'({lbn_q, 2'b00});
   assign dir_entry_word = AddrW'(rsp_i.data[32*dir_word_q+:32]);
   assign old_addr = cfg_i.heap_base + AddrW'({old_entry_q, 4'b0000});
   assign heap_end = AddrW'({old_entry_q, 4'b0000}) + AddrW'(16);
@@ -188,7 +188,10 @@ module thb_update_group
       end
 
       // Directory entry and the old copy's place
-      if (take_first_i) begin
+      // The entry address is taken from lbn_q while the group waits for its
+      // lock, to keep the LU port off the adder. The lock takes at least one
+      // cycle, so the address is ready before the directory read.
+      if (state_i == StLock) begin
         dir_line_q <= dir_addr[AddrW-1:LineOffW];
         dir_word_q <= dir_addr[LineOffW-1:2];
       end
@@ -322,6 +325,8 @@ module thb_update_group
 
   assign err_pending_o = err_desc_q || err_mem_q;
 
+  `THB_ASSERT(dir_addr_ready,
+              state_i == StDirReq |-> {dir_line_q, dir_word_q} == dir_addr[AddrW-1:2])
   `THB_ASSERT_CLK(outstanding_no_wrap, rsp_valid_i && !creq_sent_i |-> outstanding_q != '0,
                   clk_free_i, rst_ni)
 
