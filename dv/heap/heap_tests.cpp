@@ -277,6 +277,38 @@ int test_spill() {
   return bench.finish();
 }
 
+// A reload takes the bump pointer back from the state line. The chunks past
+// it are handed out after the reload, and once it has reached the end of the
+// heap the next chunk is refused.
+int test_reload_bump() {
+  constexpr unsigned kChunks = 24;
+  Bench::Options options = busy_options(seed_or(1), (kChunks + 1) * 8192ull);
+  Bench bench("heap_reload_bump", options, g_argc, g_argv);
+  try {
+    for (const unsigned taken : {2u, kChunks}) {
+      bench.init();
+      for (unsigned index = 0; index < taken; ++index) bench.alloc(kTopClass);
+      bench.drain();
+      bench.check(bench.model().live_count() == taken, "chunks before the checkpoint were not all granted");
+      checkpoint(bench);
+      bench.reset(3, true);
+
+      const uint64_t ok_before = bench.allocs_ok;
+      const uint64_t failed_before = bench.allocs_failed;
+      for (unsigned index = taken; index <= kChunks; ++index) bench.alloc(kTopClass);
+      bench.drain();
+      bench.check(bench.allocs_ok - ok_before == kChunks - taken && bench.allocs_failed == failed_before + 1,
+                  "after a reload with " + std::to_string(taken) + " chunks taken, " +
+                      std::to_string(bench.allocs_ok - ok_before) + " more were granted and " +
+                      std::to_string(bench.allocs_failed - failed_before) + " refused");
+      checkpoint(bench);
+      free_all(bench);
+    }
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
 // Failed reads of buddy lines: each raises mem_err and drops its operation,
 // which may leak a block but never hands one out twice
 int test_mem_err() {
@@ -624,6 +656,7 @@ const TestEntry kTests[] = {
     {"init", test_init},     {"reset", test_reset},     {"spill", test_spill},
     {"mem_err", test_mem_err}, {"double_free", test_double_free}, {"perf", test_perf},
     {"per_lb", test_per_lb}, {"per_lb_leak", test_per_lb_leak}, {"refill_err", test_refill_err},
+    {"reload_bump", test_reload_bump},
 };
 
 }  // namespace
