@@ -695,9 +695,9 @@ int test_recover_gc_heap_sized(const Args& args) {
 namespace {
 
 // X is written after checkpoint 1 and GC then moves it away from its PB P
-// and erases P once a newer checkpoint has committed. The newest record is
-// then made unreadable in one copy (both copies in recover_w5_both) before a
-// power loss. Recovery must load it from the other copy and find every
+// and sets P aside, which the release of a newer checkpoint erases. The
+// newest record is then made unreadable in one copy (both copies in
+// recover_w5_both) before a power loss. Recovery must load it from the other copy and find every
 // answered write, or, with no readable copy, fail, because checkpoint 1's
 // floors no longer protect P.
 void run_w5(CkptBench& bench, bool both_copies) {
@@ -718,25 +718,38 @@ void run_w5(CkptBench& bench, bool both_copies) {
   }
 
   bool erased = false;
+  unsigned eraser = 0;
   uint32_t generation_at_erase = 0;
   bench.on_command = [&](const FlashCmd& cmd) {
-    if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
+    const unsigned client = cmd.id >> 6;
+    if ((client == kClientGc || client == kClientCkpt) && cmd.op == kFlashErase &&
         (cmd.pua >> 10) == static_cast<uint64_t>(pb_p)) {
       erased = true;
+      eraser = client;
       generation_at_erase = bench.generation();
     }
   };
   sequential_writes(bench, 0, 0, 1023, kPuBytes);
   bench.drain();
   bench.set_gc_threshold(bench.drive.pb_count - 2);
-  if (!bench.run_until([&erased] { return erased; }, 2000000)) {
-    bench.fail("GC never erased PB " + std::to_string(pb_p));
+
+  // GC only sets P aside, and on an idle drive with few victims nothing asks
+  // for the checkpoint whose release erases it. We ask each time GC has gone
+  // quiet, so the commit comes after P was emptied.
+  for (unsigned round = 0; round < 4 && !erased; ++round) {
+    bench.settle();
+    if (!erased) bench.checkpoint();
+    bench.run_until([&erased] { return erased; }, 200000);
+  }
+  if (!erased) {
+    bench.fail("PB " + std::to_string(pb_p) + " was never erased");
     throw TestAbort{};
   }
   bench.set_gc_threshold(0);
   bench.settle();
   bench.on_command = nullptr;
-  bench.check(generation_at_erase > generation, "GC erased P under the record that X postdates");
+  bench.check(eraser == kClientCkpt, "GC erased P itself with checkpoints on");
+  bench.check(generation_at_erase > generation, "P was erased under the record that X postdates");
   const int64_t moved = pb_of_token(bench, token, pb_p);
   bench.check(moved >= 0, "X was not relocated before P's erase");
 
@@ -915,18 +928,18 @@ int test_ckpt_w1_program(const Args& args) {
 
 int test_ckpt_w1_flush(const Args& args) { return run_w1("ckpt_w1_flush", args, CkptFault::kFlush); }
 
-// A drive with no room for two images beyond the reserve is refused. A 4 MiB
-// heap gives 1,034 image units in two PBs, so with RESERVE 2 the drive needs
-// 10 PBs: with 9, enabling, format and recovery get PSLVERR, change nothing
-// and set CFG_ERR.
+// A drive with no room for two images and the spare beyond the reserve is
+// refused. A 4 MiB heap gives 1,034 image units in two PBs, so with RESERVE 2
+// the drive needs 11 PBs: with 10, enabling, format and recovery get PSLVERR,
+// change nothing and set CFG_ERR.
 int test_ckpt_w1_size(const Args& args) {
   Drive drive;
   drive.heap_size = 4 << 20;
-  drive.pb_count = 10;
+  drive.pb_count = 11;
   return run_ckpt_test("ckpt_w1_size", args, drive, [](CkptBench& bench) {
     bench.report(std::to_string(bench.image.size()) + " image units");
     bench.configure();
-    bench.write_reg(THB_REG_PB_COUNT, 9);
+    bench.write_reg(THB_REG_PB_COUNT, 10);
     bench.write_reg(THB_REG_IRQ_STATUS, kIrqAll);
     const uint64_t erases = bench.flash.stats().erases;
     const ApbResult format = bench.apb(true, THB_REG_CMD, kCmdFormat);
@@ -949,7 +962,7 @@ int test_ckpt_w1_size(const Args& args) {
     wait_ckpt_idle(bench);
     bench.check(!(bench.read_reg(THB_REG_STATUS) & kStatusCfgErr),
                 "STATUS.CFG_ERR still set after a format that was taken");
-    bench.check(bench.generation() == 1, "no checkpoint after the format with 10 PBs");
+    bench.check(bench.generation() == 1, "no checkpoint after the format with 11 PBs");
     random_source(bench, 8, 0.8, 0, 300);
     bench.settle();
     bench.checkpoint();
