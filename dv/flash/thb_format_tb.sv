@@ -689,7 +689,7 @@ module thb_format_tb;
   endtask
 
   function automatic int needed_pbs();
-    return int'(cfg.reserve) + 4 + (cfg.ckpt_on ? 2 * int'(cfg.ckpt_pbs) : 0);
+    return int'(cfg.reserve) + 4 + (cfg.ckpt_on ? 2 * int'(cfg.ckpt_pbs) + 1 : 0);
   endfunction
 
   task automatic format_once(string name, int lb_count, int pb_count, int image_pbs = -1,
