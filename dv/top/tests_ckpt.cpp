@@ -1,6 +1,7 @@
 // Top-level tests of checkpoints, power cycles and recovery
 #include "tests_ckpt.h"
 
+#include <algorithm>
 #include <functional>
 #include <optional>
 #include <set>
@@ -396,11 +397,11 @@ int test_ckpt_flush_error(const Args& args) {
   });
 }
 
-// GC waits for the checkpoint of a barred victim, whose first attempt failed,
-// so the request waits out the retry delay. Software then clears ENABLE,
-// turns checkpoints off and sets ENABLE again. The dropped request must end,
-// GC must find the victim no longer barred and erase it, and the host's
-// writes must be answered, with no CKPT_FAIL for the drop.
+// GC holds set-aside PBs and the host waits at the reserve, so GC asks for a
+// checkpoint. Its first image program fails and the request waits out the
+// retry delay. Software then clears ENABLE, turns checkpoints off and sets
+// ENABLE again. The dropped request must end without CKPT_FAIL, GC must erase
+// the PBs it held, and the host's writes must be answered.
 int test_ckpt_off_gc_wait(const Args& args) {
   Drive drive;
   drive.lb_count = 4;
@@ -411,6 +412,7 @@ int test_ckpt_off_gc_wait(const Args& args) {
     // it cannot be the delay
     constexpr uint64_t kEraseBound = 400000;
     constexpr uint64_t kWriteBound = 3000000;
+    constexpr unsigned kStateAside = 7;
     bench.format();
     sequential_writes(bench, 0, 0, 1023, kPuBytes);
     sequential_writes(bench, 0, 0, 1023, kPuBytes);
@@ -421,6 +423,7 @@ int test_ckpt_off_gc_wait(const Args& args) {
     uint64_t failed_at = 0;
     uint64_t gc_erases = 0;
     uint64_t ckpt_programs = 0;
+    std::set<uint64_t> erased_by_gc;
     bench.before_command = [&](const FlashCmd& cmd) {
       if (armed && (cmd.id >> 6) == kClientCkpt && cmd.op == kFlashProgramDram &&
           (cmd.pua >> 10) < bench.drive.pb_count) {
@@ -432,14 +435,22 @@ int test_ckpt_off_gc_wait(const Args& args) {
       if ((cmd.id >> 6) == kClientCkpt && status == kFlashProgramFail) failed_at = bench.now();
     };
     bench.on_command = [&](const FlashCmd& cmd) {
-      if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase) ++gc_erases;
+      if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase) {
+        ++gc_erases;
+        erased_by_gc.insert(cmd.pua >> 10);
+      }
       if ((cmd.id >> 6) == kClientCkpt && (cmd.op == kFlashProgram || cmd.op == kFlashProgramDram)) {
         ++ckpt_programs;
       }
     };
+
+    // GC sets its victims aside while the host fills the pool
     const uint32_t fails_before = bench.read_reg(kRegCkptFails);
     bench.set_gc_threshold(bench.drive.pb_count - 2);
-    if (!bench.run_until([&failed_at] { return failed_at != 0; }, 400000)) {
+    sequential_writes(bench, 1, 0, 1023, kPuBytes);
+    sequential_writes(bench, 0, 0, 1023, kPuBytes);
+    sequential_writes(bench, 1, 0, 1023, kPuBytes);
+    if (!bench.run_until([&failed_at] { return failed_at != 0; }, kWriteBound)) {
       bench.fail("GC asked for no checkpoint, or its image program did not fail");
       throw TestAbort{};
     }
@@ -450,11 +461,25 @@ int test_ckpt_off_gc_wait(const Args& args) {
     bench.tick(5000);
     const uint32_t status = bench.read_reg(THB_REG_STATUS);
     bench.check(bench.read_reg(kRegCkptFails) == fails_before + 1, "the armed checkpoint did not fail once");
-    bench.check((status & THB_STATUS_GC_BUSY_MASK) && !(status & kStatusCkptBusy) && gc_erases == 0,
-                "GC is not waiting on its barred victim during the retry delay (STATUS " + hex(status) + ", " +
+    bench.check(!(status & kStatusCkptBusy) && gc_erases == 0,
+                "a checkpoint runs or GC erased during the retry delay (STATUS " + hex(status) + ", " +
                     std::to_string(gc_erases) + " GC erases)");
-    bench.report("checkpoint failed in cycle " + std::to_string(failed_at) + ", GC waits in cycle " +
-                 std::to_string(bench.now()));
+    bench.check(!bench.host_idle() && (status & THB_STATUS_HOST_STALL_MASK),
+                "the host is not waiting at the reserve during the retry delay (STATUS " + hex(status) + ")");
+
+    // The set-aside PBs, from the block table in DRAM
+    bench.flush();
+    std::set<uint64_t> aside;
+    const uint64_t table = bench.env.drive_config().block_base;
+    for (uint64_t pb = 0; pb < bench.drive.pb_count; ++pb) {
+      if (((bench.env.dram().read_word(table + 32 * pb + 4) >> 16) & 7) == kStateAside) aside.insert(pb);
+    }
+    if (aside.empty()) {
+      bench.fail("GC holds no set-aside PB during the retry delay");
+      throw TestAbort{};
+    }
+    bench.report("checkpoint failed in cycle " + std::to_string(failed_at) + ", " + std::to_string(aside.size()) +
+                 " set-aside PBs and the host waiting in cycle " + std::to_string(bench.now()));
 
     // Offline, checkpoints off, online again
     bench.write_reg(THB_REG_IRQ_STATUS, kIrqCkptDone | kIrqCkptFail);
@@ -464,20 +489,28 @@ int test_ckpt_off_gc_wait(const Args& args) {
     bench.drive.ckpt_on = false;
     bench.enable(true);
     const uint64_t online_at = bench.now();
-    if (!bench.run_until([&gc_erases] { return gc_erases != 0; }, kEraseBound)) {
-      bench.fail("GC still waits " + std::to_string(kEraseBound) + " cycles after checkpoints were turned off");
+    auto all_erased = [&] {
+      return std::includes(erased_by_gc.begin(), erased_by_gc.end(), aside.begin(), aside.end());
+    };
+    if (!bench.run_until(all_erased, kEraseBound)) {
+      std::string left;
+      for (uint64_t pb : aside) {
+        if (!erased_by_gc.count(pb)) left += " " + std::to_string(pb);
+      }
+      bench.fail("set-aside PBs" + left + " not erased by GC " + std::to_string(kEraseBound) +
+                 " cycles after checkpoints were turned off");
       throw TestAbort{};
     }
-    bench.report("first GC erase " + std::to_string(bench.now() - online_at) + " cycles after ENABLE was set again");
+    bench.report("set-aside PBs erased by GC " + std::to_string(bench.now() - online_at) +
+                 " cycles after ENABLE was set again");
 
-    // Writes that need GC's space
+    // The waiting writes, then more that need GC's space
     const uint64_t writes_start = bench.now();
-    sequential_writes(bench, 1, 0, 1023, kPuBytes);
     sequential_writes(bench, 0, 0, 1023, kPuBytes);
-    sequential_writes(bench, 1, 0, 1023, kPuBytes);
     bench.drain(kWriteBound);
-    bench.report(std::to_string(3 * 1023) + " writes answered in " + std::to_string(bench.now() - writes_start) +
-                 " cycles, " + std::to_string(gc_erases) + " GC erases");
+    bench.report(std::to_string(bench.writes_ok()) + " writes answered, the last one " +
+                 std::to_string(bench.now() - writes_start) + " cycles after the erases, " + std::to_string(gc_erases) +
+                 " GC erases");
     bench.check(bench.write_errors() == 0, "writes answered with an error");
     bench.check(bench.writes_ok() + bench.write_errors() == bench.writes_accepted(),
                 std::to_string(bench.writes_accepted()) + " writes accepted, " +
