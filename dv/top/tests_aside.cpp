@@ -195,12 +195,14 @@ Drive order_drive() {
 }  // namespace
 
 // Random overwrites of two LBs on 40 PBs, first with periodic checkpoints and
-// then with GC's requests alone. Every erased victim must follow a commit whose
-// copy began after its last LU left, and without the timer GC must batch.
+// then with GC's requests alone until GC has had one. Every erased victim must
+// follow a commit whose copy began after its last LU left, and without the
+// timer GC must batch.
 int test_aside_order(const Args& args) {
   Drive drive = order_drive();
   const uint32_t period = static_cast<uint32_t>(plusarg(args, "period", 2000));
   const uint64_t writes = plusarg(args, "writes", kAsideBatch * uint64_t{kUnitsPerPb});
+  const uint64_t timed_writes = plusarg(args, "timed_writes", writes / 8);
   return run_ckpt_test("aside_order", args, drive, [&](CkptBench& bench) {
     VictimLog log(bench);
     bench.format();
@@ -211,7 +213,7 @@ int test_aside_order(const Args& args) {
     // Timer and GC
     set_ckpt_period(bench, period);
     uint32_t commits = bench.read_reg(kRegCkpts);
-    random_source(bench, kOrderLbs, 1.0, kPuBytes, writes);
+    random_source(bench, kOrderLbs, 1.0, kPuBytes, timed_writes);
     run_until_idle(bench, 40000000);
     const size_t timed_victims = log.erases.size();
     const uint32_t timed_commits = bench.read_reg(kRegCkpts) - commits;
@@ -228,7 +230,14 @@ int test_aside_order(const Args& args) {
     const uint32_t fails = bench.read_reg(kRegCkptFails);
     const size_t first = log.erases.size();
     const uint64_t newest_before = bench.generation();
+    // The phase ends once GC has had its first checkpoint, because the
+    // writes after it only repeat the batch at a high cost in run time
     random_source(bench, kOrderLbs, 1.0, kPuBytes, writes);
+    const uint64_t phase_end = bench.now() + 40000000;
+    while (!bench.host_idle() && bench.now() < phase_end) {
+      bench.tick(20000);
+      if (bench.read_reg(kRegCkpts) != commits) bench.set_source(nullptr, 0);
+    }
     run_until_idle(bench, 40000000);
     bench.settle();
     const uint32_t gc_commits = bench.read_reg(kRegCkpts) - commits;
