@@ -104,14 +104,15 @@ Ports
        ``ckpt_commit_i`` and ``ckpt_fail_i`` as well.
    * - ``released_valid_i``, ``released_pbn_i``, ``released_take_o``
      - GC's released set-aside PB, erased by the release, and its take
-       (pulse)
+       (pulse, registered, the cycle after the erase is issued)
    * - ``cache_req_*``, ``cache_rsp_*``
      - cache client ``ClientCkpt``
    * - ``flash_cmd_*``, ``flash_cpl_*``
      - flash client ``FlashClientCkpt``, local tags 0 to 63
    * - ``events_o``
      - ``ckpt_done``, ``ckpt_fail``, ``bad_block`` for an anchor PB marked
-       bad, and ``gc_victim_done`` for a set-aside victim erased
+       bad, and ``gc_victim_done`` for a set-aside victim erased (the cycle
+       after its ``BlkErased`` is taken)
    * - ``clk_en_o``
      - the clock enable, registered
 
@@ -452,13 +453,17 @@ only after that. After format there is no previous image to release, and a
 recovered image's PBs are the ones recovery named on ``recover_image_*``.
 
 After the image's PBs the same release erases GC's set-aside victims that the
-end released (:doc:`gc`, "Set-aside victims"). From its second cycle on, and
-once the image's list is done, it takes the PB GC offers on
-``released_valid_i`` and ``released_pbn_i`` whenever a command can go out,
-pulses ``released_take_o`` with the erase, and skips the next cycle, in which
-GC offers the next one. The completion sends ``BlkErased`` or ``BlkBad`` as for
-an image PB, and ``gc_victim_done`` pulses with the ``BlkErased``. The release
-ends when GC offers none and every completion has been answered. This runs
+end released (:doc:`gc`, "Set-aside victims"). Both sides of this handshake
+are registered. From its third cycle on, and once the image's list is done,
+the release issues the erase of the PB that GC offers on ``released_valid_i``
+and ``released_pbn_i`` whenever a command can go out, and pulses
+``released_take_o`` in the next cycle. GC holds its offer until the take
+arrives and drops it in the cycle after, so the release ignores the offer for
+two cycles after each erase and takes every PB once. A PB therefore goes out
+at most every third cycle. The completion sends ``BlkErased`` or ``BlkBad`` as
+for an image PB, and ``gc_victim_done`` pulses in the cycle after the
+``BlkErased`` is taken. The release ends when GC offers none and every
+completion has been answered. This runs
 after a failed attempt too, which releases GC's victims below their floors.
 
 An attempt that fails after its copy 0 has completed (no anchor left for copy

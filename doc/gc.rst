@@ -96,8 +96,8 @@ Ports
        (``end_o``), and it committed (``ckpt_done``) or failed
        (``ckpt_fail``), in the same cycle
    * - ``released_valid_o``, ``released_pbn_o``, ``released_take_i``
-     - a released set-aside PB for the checkpoint unit's release, and its
-       take (pulse). Valid only with checkpoints on.
+     - a released set-aside PB for the checkpoint unit's release (from
+       flops), and its take (pulse). Valid only with checkpoints on.
    * - ``clear_i``
      - format or recovery runs: the set-aside list is emptied
    * - ``host_stall_i``
@@ -356,8 +356,15 @@ A checkpoint's end releases entries:
 The checkpoint unit erases the released PBs in the release that follows the
 end, after the PBs of the image it lets go, and sends ``BlkErased`` or
 ``BlkBad`` for each (:doc:`checkpoint`, "Commit and release"). GC offers the
-lowest released entry on ``released_valid_o`` and ``released_pbn_o`` and
-drops it when ``released_take_i`` pulses. So a released PB returns to the pool
+lowest released entry on ``released_valid_o`` and ``released_pbn_o``, both
+from flops, and drops that entry when ``released_take_i`` pulses. The take
+comes from a flop too, a cycle after the release saw the offer, so the offer
+stays on its entry until the take even if a lower entry is released in the
+meantime, and it is low in the cycle after the take. The offer shows a commit
+or failure two cycles after ``ckpt_done_i``, and ``CKPT_ON`` is registered
+before it reaches the offer or GC's own release. While an offer is up or
+being taken GC does not erase that PB itself, even if ``CKPT_ON`` has just
+fallen. So a released PB returns to the pool
 right after the checkpoint, whatever GC is doing, and a GC victim that waits
 for a PB is not held up by it. ``gc_victim_done`` is raised by the checkpoint
 unit with each such ``BlkErased``, so ``GC_VICTIMS`` counts a victim when it
@@ -628,7 +635,8 @@ model acknowledges the fence after a random delay and keeps
 on, the bench checks that every victim that would have been erased is set
 aside instead and never erased by GC, that a PB is offered for release only
 after an end that released it (any commit, or a failure for a victim below
-its floor), and is taken exactly once, that no PB is set aside after a quiet
+its floor), held until its take one cycle later and dropped after it, and is
+taken exactly once, that no PB is set aside after a quiet
 point, that GC asks for a checkpoint only while it holds entries that are not
 released and a batch waits, the list is full or the host waits, never in hold
 and never twice before an end, and that no erase or block-table operation

@@ -700,6 +700,18 @@ module thb_ckpt_tb;
         idle_en_cycles += int'(clk_en);
       end
 
+      // A take pulses the cycle after the release saw the offer, and GC holds
+      // the offer until then. The erase it issued may show in the same cycle.
+      if (released_take) begin
+        if (!released_valid || !rel_active || hold || gc_offered.size() == 0) begin
+          fail("set-aside PB taken with none offered or outside a release");
+        end else begin
+          rel_expect[int'(released_pbn)] = 1'b1;
+          gc_taken++;
+          void'(gc_offered.pop_front());
+        end
+      end
+
       // Committed state on the outputs, all-ones floors a cycle after
       // checkpoints are turned off
       if (erase_floor != (off_q ? '1 : model_floor) && !events.ckpt_done) begin
@@ -1158,19 +1170,17 @@ module thb_ckpt_tb;
           fail("bad_block without a failed anchor erase");
         end
       end
-      // GC offers what the end released, and the release takes it after the
-      // image's PBs, one at a time
-      if (released_take) begin
-        if (!released_valid || !rel_active || hold) begin
-          fail("set-aside PB taken with none offered or outside a release");
-        end else begin
-          rel_expect[int'(released_pbn)] = 1'b1;
-          gc_taken++;
-          void'(gc_offered.pop_front());
-        end
-      end
       if (events.gc_victim_done) begin
         gc_done_events++;
+      end
+      // GC offers what the end released from a flop, a cycle after its list
+      // has the entries, and the release takes them after the image's PBs one
+      // at a time. The offer is low in the cycle after a take.
+      if (released_valid) begin
+        released_valid <= !released_take;
+      end else begin
+        released_valid <= gc_offered.size() > 0;
+        released_pbn   <= gc_offered.size() > 0 ? PbnW'(gc_offered[0]) : '0;
       end
       if (events.ckpt_done || (events.ckpt_fail && gc_release_on_fail)) begin
         foreach (gc_aside[i]) begin
@@ -1179,8 +1189,6 @@ module thb_ckpt_tb;
         end
         gc_aside.delete();
       end
-      released_valid <= gc_offered.size() > 0 && !released_take;
-      released_pbn   <= gc_offered.size() > 0 ? PbnW'(gc_offered[0]) : '0;
 
       if (events.ckpt_done || events.ckpt_fail) begin
         if (events.ckpt_done && events.ckpt_fail) begin

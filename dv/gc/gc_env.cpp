@@ -226,6 +226,9 @@ void Env::Reset(int cycles) {
   asked_ = false;
   release_phase_ = false;
   take_ = false;
+  take_next_ = false;
+  prev_take_ = false;
+  ckpt_off_cycles_ = 0;
   releasing_ = -1;
   // GC's set-aside list is lost with the reset
   for (const auto& entry : aside_) victims_[entry.second].taken = true;
@@ -537,15 +540,19 @@ void Env::SampleCkpt() {
   }
 }
 
-// The checkpoint release's takes of released PBs. With checkpoints off
-// every set-aside PB is released at once.
+// The checkpoint release's takes of released PBs. A take pulses in the cycle
+// after the release saw the offer, and the offer holds its PB until then.
+// With checkpoints off every set-aside PB is released at once.
 void Env::SampleAside() {
   if (!ckpt_on) {
     for (const auto& entry : aside_) victims_[entry.second].released = true;
   }
+  if (prev_take_ && top_->released_valid_o) Error("PB offered again in the cycle after a take");
   if (take_) {
     if (!top_->released_valid_o) {
       Error("release took a PB with none offered");
+    } else if (top_->released_pbn_o != take_pbn_) {
+      Error("offer moved from PB " + std::to_string(take_pbn_) + " before its take");
     } else {
       const uint32_t pbn = top_->released_pbn_o;
       const auto found = aside_.find(pbn);
@@ -560,7 +567,10 @@ void Env::SampleAside() {
       }
     }
   }
-  if (top_->released_valid_o && !ckpt_on) Error("released PB offered with checkpoints off");
+  // CKPT_ON reaches the offer through two registers
+  ckpt_off_cycles_ = ckpt_on ? 0 : ckpt_off_cycles_ + 1;
+  if (top_->released_valid_o && ckpt_off_cycles_ > 2) Error("released PB offered with checkpoints off");
+  prev_take_ = take_;
   // The PB just taken still shows until the end of the cycle
   if (top_->released_valid_o && !take_) {
     const auto found = aside_.find(top_->released_pbn_o);
@@ -644,13 +654,17 @@ void Env::Settle() {
   ckpt_done_ = false;
   ckpt_commit_ = false;
   ckpt_fail_ = false;
-  take_ = false;
+  // The offer drops only in the cycle after the take pulse, so the next look
+  // is at least two cycles after a take is decided
+  take_ = take_next_;
+  take_next_ = false;
   if (release_phase_) {
     if (release_wait_ > 0) {
       --release_wait_;
     } else if (top_->released_valid_o) {
-      take_ = true;
-      release_wait_ = Range(1, knobs.release_gap_max);
+      take_next_ = true;
+      take_pbn_ = top_->released_pbn_o;
+      release_wait_ = Range(2, std::max(2, knobs.release_gap_max));
     } else {
       release_phase_ = false;
     }

@@ -311,6 +311,10 @@ class Env {
   bool release_phase_ = false;  // the checkpoint unit's release takes released PBs
   int release_wait_ = 0;
   bool take_ = false;
+  bool take_next_ = false;
+  bool prev_take_ = false;
+  uint32_t take_pbn_ = 0;
+  int ckpt_off_cycles_ = 0;
   int releasing_ = -1;          // victim whose released PB GC erases itself
   bool releasing_fail_ = false;
   std::map<uint32_t, int> aside_;  // PBN of a set-aside victim, not yet taken

@@ -323,6 +323,8 @@ module thb_ckpt
   // verilator lint_on UNUSEDSIGNAL
   logic                                             rel_erase;
   logic                                             rel_aside;
+  logic                                             rel_take;
+  logic                                             victim_done_q;
   logic                                             rel_op_aside;
   logic             [NumLocalTags-1:0]              tag_aside_q;
   logic                                             rel_work;
@@ -592,7 +594,7 @@ module thb_ckpt
   assign flush_busy_o = state_q == StFlushOnly;
   assign hold_o = busy_o && state_q != StRelease;
   assign release_o = state_q == StRelease;
-  assign released_take_o = rel_aside;
+  assign released_take_o = rel_take;
   assign spill_req_o = spill_q;
   assign end_o = done_q || fail_q || skip_q || drop_end_q;
 
@@ -611,7 +613,8 @@ module thb_ckpt
       (state_q == StQuiet && quiet) || (state_q == StSpill && spill_done_i) ||
       state_q inside {StCheck, StSize, StRound, StSum, StTotal, StPlan} || grant_step ||
       cmd_load || cmd_accept || cpl_take || region_next || fetch_req_q || fetch_wait_q ||
-      (state_q == StImage && tags_idle) || (state_q == StLog) || rel_work || list_re;
+      (state_q == StImage && tags_idle) || (state_q == StLog) || rel_work || list_re ||
+      victim_done_q;
 
   // Work goes through a flop on the free clock, which keeps the clock on for
   // the cycle after it. A wait is ended by a request, the neighbours' answers
@@ -1215,7 +1218,8 @@ module thb_ckpt
       .idx_o         (rel_idx),
       .list_rdata_i  (list_rdata),
       .aside_valid_i (released_valid_i),
-      .aside_take_o  (rel_aside),
+      .aside_erase_o (rel_aside),
+      .aside_take_o  (rel_take),
       .cpl_aside_i   (tag_aside_q[cpl_tag]),
       .op_aside_o    (rel_op_aside),
       .cmd_free_i    (cmd_free),
@@ -1235,10 +1239,20 @@ module thb_ckpt
   // ---------------------------------------------------------------------------
   // Events
   // ---------------------------------------------------------------------------
+  // The victim event is registered, a cycle after the BlkErased is taken, to
+  // keep blk_op_ready_i off a path straight to an output
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_done_q <= 1'b0;
+    end else begin
+      victim_done_q <= rel_op_aside && blk_op_ready_i && blk_op_o.op == BlkErased;
+    end
+  end
+
   always_comb begin
     events_o                = '0;
     events_o.ckpt_done      = done_q;
-    events_o.gc_victim_done = rel_op_aside && blk_op_ready_i && blk_op_o.op == BlkErased;
+    events_o.gc_victim_done = victim_done_q;
     events_o.ckpt_fail      = fail_q;
     events_o.bad_block      = anchor_bad;
   end

@@ -155,11 +155,13 @@ module thb_gc
   logic low_q;
 
   // Set-aside victims. With checkpoints off GC erases released PBs itself.
+  logic ckpt_on_q;
   logic setaside_q;
   logic setaside_load;
   logic release_q;
   logic release_load;
   logic own_release;
+  logic own_release_work;
   logic starved_q;
   logic blk_op_taken;
   logic aside_push;
@@ -247,7 +249,10 @@ module thb_gc
   assign error_stalled = errored_q && drained_i && (pgs_rsp_curpgs_i == last_curpgs_q) &&
       (error_q == StallW'(ErrorPolls - 1));
 
-  assign own_release = !cfg_i.ckpt_on && aside_released;
+  // A PB offered to the checkpoint unit, or taken by it in this cycle, is not
+  // ours to erase even if CKPT_ON has just fallen
+  assign own_release_work = !ckpt_on_q && aside_released;
+  assign own_release = own_release_work && !released_valid_o && !released_take_i;
 
   always_comb begin
     state_d       = state_q;
@@ -355,7 +360,7 @@ module thb_gc
       end
       GcScrubClose: state_d = GcScrubDrain;
       GcScrubDrain: begin
-        if (!scrub_pending_i && cfg_i.ckpt_on) begin
+        if (!scrub_pending_i && ckpt_on_q) begin
           state_d       = GcBlkOp;
           setaside_load = 1'b1;
         end else if (!scrub_pending_i) begin
@@ -490,12 +495,22 @@ module thb_gc
   // ---------------------------------------------------------------------------
   assign blk_op_taken = state_q == GcBlkOp && blk_op_valid_q && blk_op_ready_i;
   assign aside_push = blk_op_taken && blk_op_q.op == BlkAside;
-  assign aside_pop = (blk_op_taken && release_q) || (released_take_i && cfg_i.ckpt_on);
+  assign aside_pop = blk_op_taken && release_q;
+
+  // CKPT_ON is registered on the free clock, so it follows a write while the
+  // gate is shut and never reaches an output straight from the port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ckpt_on_q <= 1'b0;
+    end else begin
+      ckpt_on_q <= cfg_i.ckpt_on;
+    end
+  end
 
   thb_gc_aside u_aside (
       .clk_i         (clk_gated),
       .rst_ni,
-      .ckpt_on_i     (cfg_i.ckpt_on),
+      .ckpt_on_i     (ckpt_on_q),
       .clear_i,
       .push_i        (aside_push),
       .push_pbn_i    (pbn_q),
@@ -503,6 +518,10 @@ module thb_gc
       .released_o    (aside_released),
       .released_pbn_o(aside_pbn),
       .pop_i         (aside_pop),
+      .offer_en_i    (ckpt_on_q && !release_q),
+      .offer_valid_o (released_valid_o),
+      .offer_pbn_o   (released_pbn_o),
+      .take_i        (released_take_i),
       .hold_i,
       .done_i        (ckpt_done_i),
       .commit_i      (ckpt_commit_i),
@@ -514,9 +533,6 @@ module thb_gc
       .holds_o       (aside_o),
       .work_o        (aside_work)
   );
-
-  assign released_valid_o = aside_released && cfg_i.ckpt_on;
-  assign released_pbn_o = aside_pbn;
 
   assign fence_req_o = !release_q && state_q inside {GcScrubFence, GcScrubClose, GcScrubDrain,
                                                      GcErase, GcEraseWait};
@@ -666,7 +682,7 @@ module thb_gc
   // ---------------------------------------------------------------------------
   always_comb begin
     unique case (state_q)
-      GcIdle:       ctrl_work = (cfg_i.enable && gc_needed_i) || own_release;
+      GcIdle:       ctrl_work = (cfg_i.enable && gc_needed_i) || own_release_work;
       GcRetry:      ctrl_work = timer_done;
       GcVictimReq:  ctrl_work = victim_req_ready_i || victim_rsp_valid_i;
       GcVictimWait: ctrl_work = victim_rsp_valid_i;

@@ -6,7 +6,8 @@
 // entry held in the cycle before it, and a failed checkpoint releases those
 // that were below their floors when they were taken. Released entries are
 // handed out one at a time for their erase, and we ask for a checkpoint when a
-// batch is ready, the list is full, or the host waits with no victim left.
+// batch is ready, the list is full, or the host waits with no victim left. The
+// entry offered to the checkpoint unit is held in flops until it is taken.
 module thb_gc_aside
   import thb_pkg::*;
 #(
@@ -28,6 +29,12 @@ module thb_gc_aside
     output logic            released_o,
     output logic [PbnW-1:0] released_pbn_o,
     input  logic            pop_i,
+
+    // Registered offer to the checkpoint unit, and its take
+    input  logic            offer_en_i,
+    output logic            offer_valid_o,
+    output logic [PbnW-1:0] offer_pbn_o,
+    input  logic            take_i,
 
     // Checkpoint ends and the request for one
     input  logic hold_i,
@@ -55,6 +62,10 @@ module thb_gc_aside
   logic                asked_q;
   logic                failed_q;
   logic                req_q;
+  logic                offer_valid_q;
+  logic [  IndexW-1:0] offer_index_q;
+  logic [    PbnW-1:0] offer_pbn_q;
+  logic                offer_change;
 
   logic [   Depth-1:0] waiting;
   logic [WaitingW-1:0] waiting_count;
@@ -114,6 +125,9 @@ module thb_gc_aside
       if (pop_i) begin
         valid_q[head_index] <= 1'b0;
       end
+      if (take_i) begin
+        valid_q[offer_index_q] <= 1'b0;
+      end
       if (push_i) begin
         valid_q[free_index]    <= 1'b1;
         released_q[free_index] <= 1'b0;
@@ -127,6 +141,31 @@ module thb_gc_aside
       pbn_q[free_index] <= push_pbn_i;
     end
   end
+
+  // Offer to the checkpoint unit. An offer stays on its entry until it is
+  // taken, even if a lower entry is released meanwhile, because the take
+  // arrives a cycle after the unit saw the offer and must remove that entry.
+  // The offer is low in the cycle after a take.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= 1'b0;
+    end else if (clear_i || take_i || !offer_en_i) begin
+      offer_valid_q <= 1'b0;
+    end else if (!offer_valid_q) begin
+      offer_valid_q <= head_found && !pop_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!offer_valid_q && !take_i) begin
+      offer_index_q <= head_index;
+      offer_pbn_q   <= pbn_q[head_index];
+    end
+  end
+
+  assign offer_valid_o = offer_valid_q;
+  assign offer_pbn_o = offer_pbn_q;
+  assign offer_change = offer_valid_q ? !offer_en_i : head_found && offer_en_i;
 
   // One request per checkpoint: asked again only after an end. Never in hold,
   // so the checkpoint asked for takes its quiet point after every entry held.
@@ -165,12 +204,19 @@ module thb_gc_aside
   end
 
   assign work_o = want || req_q || done_i || commit_i || fail_i || clear_i || pop_i || push_i ||
+      take_i || offer_change ||
       (!ckpt_on_i && (released_q != valid_q || asked_q)) || (holds_o != (valid_q != '0 && !failed_q));
 
   `THB_ASSERT_INIT(depth_range, Depth >= 2 && Batch >= 1 && Batch <= Depth)
   // GC takes no victim while the list is full, and one victim ends in one push
   `THB_ASSERT(push_into_room, push_i |-> !full_o)
   `THB_ASSERT(pop_released, pop_i |-> head_found)
+  // A take removes the entry offered, once
+  `THB_ASSERT(take_offered, take_i |-> valid_q[offer_index_q] && released_q[offer_index_q])
+  `THB_ASSERT(take_or_pop, !(take_i && pop_i))
+  `THB_ASSERT_PAST(offer_low_after_take, take_i |=> !offer_valid_o)
+  `THB_ASSERT_PAST(offer_held, offer_valid_o && !take_i && offer_en_i && !clear_i |=> offer_valid_o)
+  `THB_ASSERT_PAST(offer_pbn_held, offer_valid_o ##1 offer_valid_o |-> $stable(offer_pbn_o))
   `THB_ASSERT_KNOWN(ends_known, {done_i, commit_i, fail_i, clear_i})
 
 endmodule
