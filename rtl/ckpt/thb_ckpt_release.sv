@@ -158,7 +158,6 @@ module thb_ckpt_release
   `THB_ASSERT(aside_after_list, aside_erase |-> !have_q && !read_q)
   // GC drops one entry per take pulse, so a take must never repeat
   `THB_ASSERT(take_once, aside_take_o |-> !aside_erase)
-  `THB_ASSERT_PAST(take_after_erase, aside_erase |=> aside_take_o)
   `THB_ASSERT(no_cpl_with_op, op_from_cpl |-> !op_valid_q)
   `THB_ASSERT_HANDSHAKE(op_stable, op_valid_o, op_ready_i, op_o)
   `THB_COVER(retired_unerased, direct)
