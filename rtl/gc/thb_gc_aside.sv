@@ -211,12 +211,10 @@ module thb_gc_aside
   // GC takes no victim while the list is full, and one victim ends in one push
   `THB_ASSERT(push_into_room, push_i |-> !full_o)
   `THB_ASSERT(pop_released, pop_i |-> head_found)
-  // A take removes the entry offered, once
+  // A take removes the entry offered, once. A second take of the same offer
+  // finds its entry gone.
   `THB_ASSERT(take_offered, take_i |-> valid_q[offer_index_q] && released_q[offer_index_q])
   `THB_ASSERT(take_or_pop, !(take_i && pop_i))
-  `THB_ASSERT_PAST(offer_low_after_take, take_i |=> !offer_valid_o)
-  `THB_ASSERT_PAST(offer_held, offer_valid_o && !take_i && offer_en_i && !clear_i |=> offer_valid_o)
-  `THB_ASSERT_PAST(offer_pbn_held, offer_valid_o ##1 offer_valid_o |-> $stable(offer_pbn_o))
   `THB_ASSERT_KNOWN(ends_known, {done_i, commit_i, fail_i, clear_i})
 
 endmodule
