@@ -700,16 +700,16 @@ Results
      - Value
    * - checkpoint of 29 image units in one PB, 30-cycle erases and programs,
        prompt neighbours, quiet point to commit
-     - 187 cycles, enable high on 100 of them
+     - 193 cycles, enable high on 100 of them
    * - release of the replaced one-PB image after the commit
      - 36 cycles
    * - enable while idle (2,000 cycles)
      - 0 cycles
    * - synthesis at the ASAP7 slow corner, 1,876 ps (``make synth-ckpt``)
-     - 18,141 cells, 4,001 of them flops
+     - 18,512 cells, 4,073 of them flops
    * - worst slack, with the estimate of wires and clock tree
-     - +19 ps, from a grant through the grant count to the flop of
-       ``pb_need_o``
+     - +5 ps, from the tag of a completion through the compare with the
+       failed PBs into ``bad_pb_q``
 
 The duration is about ``t_quiet + I * t_grant + t_spill + t_flush + 2 *
 t_program + U + 2 * t_program + 10`` cycles: the grants, unit 0 of the image

@@ -362,13 +362,13 @@ comes from a flop too, a cycle after the release saw the offer, so the offer
 stays on its entry until the take even if a lower entry is released in the
 meantime, and it is low in the cycle after the take. The offer shows a commit
 or failure two cycles after ``ckpt_done_i``, and ``CKPT_ON`` is registered
-before it reaches the offer or GC's own release. While an offer is up or
-being taken GC does not erase that PB itself, even if ``CKPT_ON`` has just
-fallen. So a released PB returns to the pool
-right after the checkpoint, whatever GC is doing, and a GC victim that waits
-for a PB is not held up by it. ``gc_victim_done`` is raised by the checkpoint
-unit with each such ``BlkErased``, so ``GC_VICTIMS`` counts a victim when it
-is erased.
+before it reaches the offer or GC's own release. While an offer is up or being
+taken GC does not erase that PB itself, even if ``CKPT_ON`` has just fallen.
+So a released PB returns to the pool right after the checkpoint, whatever GC
+is doing, and a GC victim that waits for a PB is not held up by it.
+``gc_victim_done`` is raised by the checkpoint unit in the cycle after each
+such ``BlkErased`` is taken, so ``GC_VICTIMS`` counts a victim when it is
+erased.
 
 The release on a failure is a fallback for a pool that gets no PB back any
 other way, for example when image programs fail at the last PBs or the record
@@ -481,14 +481,13 @@ through the size subtractors into the buffer.
    * - Synthesis, ASAP7 slow corner, 1,876 ps (``make synth-gc``)
      - Result
    * - cells, of them registers
-     - 17,525, 4,212
+     - 21,640, 5,311
    * - macros
      - 7 ``fakeregfile_64x64``
    * - worst slack, netlist timing
-     - +74 ps
+     - +12 ps
    * - worst slack, with the estimate of wires and clock tree
-     - +4 ps, from ``bg_req_ready_i`` into the lookup stage's pending
-       records
+     - +8 ps, from ``bg_req_ready_i`` into the clock gate's enable
 
 Synthesis recovers area from spare time, so the small slack is not a sign of a
 long path: built for speed, the same logic had about 510 ps to spare.
