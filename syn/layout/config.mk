@@ -45,6 +45,12 @@ export IO_PLACER_V = M5 M7
 # Repair every endpoint, not only the worst ones
 export TNS_END_PERCENT = 100
 
+# On the checkpoint unit's extracted wires, repair to zero hold slack ended
+# 0.8 ps short at both corners, so that unit repairs hold with a margin
+ifeq ($(LAYOUT_TOP),thb_ckpt)
+export HOLD_SLACK_MARGIN = 5
+endif
+
 # Reset timing after placement, sign-off report at the end
 export PRE_CTS_TCL = $(abspath $(LAYOUT_HOME)/reset_timing.tcl)
 export POST_FINAL_REPORT_TCL = $(abspath $(LAYOUT_HOME)/signoff.tcl)
