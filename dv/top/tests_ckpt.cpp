@@ -239,19 +239,30 @@ int test_ckpt_case1(const Args& args) {
     // A emptied, so GC takes it; its erase must wait for a later checkpoint
     uint32_t generation_at_erase = 0;
     bool erased = false;
+    unsigned eraser = 0;
     bench.on_command = [&](const FlashCmd& cmd) {
-      if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
+      const unsigned client = cmd.id >> 6;
+      if ((client == kClientGc || client == kClientCkpt) && cmd.op == kFlashErase &&
           (cmd.pua >> 10) == static_cast<uint64_t>(pb_a)) {
         erased = true;
+        eraser = client;
         generation_at_erase = bench.generation();
       }
     };
     sequential_writes(bench, 0, 0, 1000, kPuBytes);
     bench.drain();
     bench.set_gc_threshold(bench.drive.pb_count - 2);
-    if (!bench.run_until([&erased] { return erased; }, 2000000)) {
-      bench.fail("GC never erased PB A");
+    // GC only sets A aside, and with few victims nothing asks for the
+    // checkpoint whose release erases it, so we ask once GC has gone quiet
+    for (unsigned round = 0; round < 4 && !erased; ++round) {
+      bench.settle();
+      if (!erased) bench.checkpoint();
+      bench.run_until([&erased] { return erased; }, 200000);
+    }
+    if (!erased) {
+      bench.fail("PB A was never erased");
     } else {
+      bench.check(eraser == kClientCkpt, "GC erased PB A itself with checkpoints on");
       bench.check(generation_at_erase > generation,
                   "GC erased PB A with generation " + std::to_string(generation_at_erase) +
                       " the newest record, the batch was uncommitted in it");
@@ -291,20 +302,31 @@ int test_ckpt_dr6(const Args& args) {
 
     uint32_t generation_at_erase = 0;
     bool erased = false;
+    unsigned eraser = 0;
     bench.on_command = [&](const FlashCmd& cmd) {
-      if ((cmd.id >> 6) == kClientGc && cmd.op == kFlashErase &&
+      const unsigned client = cmd.id >> 6;
+      if ((client == kClientGc || client == kClientCkpt) && cmd.op == kFlashErase &&
           (cmd.pua >> 10) == static_cast<uint64_t>(pb_p)) {
         erased = true;
+        eraser = client;
         generation_at_erase = bench.generation();
       }
     };
     sequential_writes(bench, 0, 0, 1023, kPuBytes);
     bench.drain();
     bench.set_gc_threshold(bench.drive.pb_count - 2);
-    if (!bench.run_until([&erased] { return erased; }, 2000000)) {
-      bench.fail("GC never erased PB P");
+    // GC only sets P aside, and with few victims nothing asks for the
+    // checkpoint whose release erases it, so we ask once GC has gone quiet
+    for (unsigned round = 0; round < 4 && !erased; ++round) {
+      bench.settle();
+      if (!erased) bench.checkpoint();
+      bench.run_until([&erased] { return erased; }, 200000);
+    }
+    if (!erased) {
+      bench.fail("PB P was never erased");
       throw TestAbort{};
     }
+    bench.check(eraser == kClientCkpt, "GC erased P itself with checkpoints on");
     bench.check(generation_at_erase > generation,
                 "GC erased P with the newest record of generation " +
                     std::to_string(generation_at_erase) + ", which X postdates");
