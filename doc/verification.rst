@@ -37,8 +37,7 @@ has a line it cannot read. The lines left out of the figures are listed, each
 with its reason, in ``dv/coverage/exclusions.txt``. A whole file is left out
 where Verilator gives it no points of its own, and single lines are matched by
 their text, so that they stay excluded when the lines around them move. The
-target is not yet part of the CI test command (the README's known issues say
-why).
+target is part of the CI test command.
 
 The instrumented model of the whole block is large, so its build is set up
 for a parallel compile. Verilator cuts the generated code into files of about
