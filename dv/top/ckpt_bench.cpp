@@ -657,18 +657,18 @@ std::vector<CkptBench::WriteState> CkptBench::writes_to(uint64_t lpn) const {
   auto found = lpns_.find(lpn);
   if (found == lpns_.end()) return writes;
   for (const Version& version : found->second.versions) {
-    writes.push_back({version.token, version.state, version.status});
+    writes.push_back({version.token, version.state, version.status, version.at});
   }
   return writes;
 }
 
-std::optional<uint32_t> CkptBench::max_data_seq() const {
-  std::optional<uint32_t> seq;
+std::optional<uint64_t> CkptBench::max_data_seq() const {
+  std::optional<uint64_t> seq;
   for (const auto& [pbn, block] : flash.pbs()) {
     if (pbn >= drive.pb_count) continue;
     for (const auto& [index, unit] : block.units) {
       if (unit.state != FlashModel::UnitState::kProgrammed || unit.oob.stream == kStreamCkpt) continue;
-      if (!seq || seq_before(*seq, unit.oob.seq)) seq = unit.oob.seq;
+      if (!seq || seq_older(*seq, unit.oob.seq)) seq = unit.oob.seq;
     }
   }
   return seq;
@@ -1018,8 +1018,8 @@ void CkptBench::check_record(const Record& record) {
   check(!fields.next_ready || fields.next_anchor != record.anchor,
         what + ": names its own anchor as the prepared one");
   const uint64_t seq_next = fields.seq_next;
-  const std::optional<uint32_t> highest = max_data_seq();
-  check(!highest || seq_before(*highest, static_cast<uint32_t>(seq_next)),
+  const std::optional<uint64_t> highest = max_data_seq();
+  check(!highest || seq_older(*highest, seq_next),
         what + ": seq_next " + std::to_string(seq_next) + " not above the programmed seq " +
             std::to_string(highest.value_or(0)));
   check(fields.timestamp >= max_timestamp_, what + ": timestamp " + std::to_string(fields.timestamp) +
@@ -1530,6 +1530,12 @@ void CkptBench::forget_writes() {
 void CkptBench::recover(bool expect_ok) { run_recovery(expect_ok ? 1 : 0); }
 
 bool CkptBench::recover_either() { return run_recovery(-1); }
+
+void CkptBench::recover_without_reset() {
+  check(host_idle(), "CMD.RECOVER without a reset while host requests are open");
+  first_since_reset_.reset();
+  run_recovery(1);
+}
 
 void CkptBench::forge_record(const RecordFields& fields) {
   if (!newest_) {

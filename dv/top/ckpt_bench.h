@@ -72,6 +72,12 @@ inline bool seq_before(uint32_t a, uint32_t b) { return static_cast<int32_t>(a -
 constexpr unsigned kSeqBits = kFlashCplBits - 11 >= 999 ? 64 : 32;
 constexpr unsigned kSerialBits = kSeqBits;
 
+// 64-bit sequence numbers compare as plain counts, because a record preset
+// for a test can put them more than 2^31 apart
+inline bool seq_older(uint64_t a, uint64_t b) {
+  return kSeqBits == 64 ? a < b : seq_before(static_cast<uint32_t>(a), static_cast<uint32_t>(b));
+}
+
 // A unit's first_seq where the OOB has one, else its seq
 template <typename T>
 auto first_seq_of(const T& oob, int) -> decltype(oob.first_seq) {
@@ -242,6 +248,9 @@ class CkptBench {
   // Recovery that may end either way: true when it ended with RECOVER_DONE,
   // after the same checks as recover(true)
   bool recover_either();
+  // CMD.RECOVER on a block that was not reset, with CTRL.ENABLE cleared and
+  // the host idle. The checks of the recovery's own checkpoint start from it.
+  void recover_without_reset();
   // Replaces the OOB of the newest record on the flash, for a test that
   // presets what a record carries
   // Both copies are rewritten where there are two.
@@ -263,6 +272,7 @@ class CkptBench {
     uint64_t token = 0;
     int state = 0;
     unsigned status = 0;
+    uint64_t at = 0;  // cycle of the answer
   };
   std::vector<WriteState> writes_to(uint64_t lpn) const;
   uint64_t writes_ok() const { return writes_ok_; }
@@ -301,7 +311,7 @@ class CkptBench {
   bool copy0_done() const { return ckpt_.copy0_done; }
   // PBs holding image units that no release has erased yet
   const std::set<uint64_t>& image_held() const { return image_held_; }
-  std::optional<uint32_t> max_data_seq() const;  // newest seq of a data unit
+  std::optional<uint64_t> max_data_seq() const;  // newest seq of a data unit
 
   // Host units of a host batch, by PUA, with the cycle their writes were all answered
   struct HostUnit {
