@@ -32,6 +32,10 @@ int test_bad_pb_counts(const Args& args);
 int test_bad_pb_counts_gc(const Args& args);
 int test_offline_tokens(const Args& args);
 int test_ckpt_retry_skip(const Args& args);
+int test_refill_fail_lb1(const Args& args);
+int test_refill_fail_lb4(const Args& args);
+int test_refill_victim_list(const Args& args);
+int test_refill_recover_live(const Args& args);
 }  // namespace thb::top
 
 namespace {
@@ -168,6 +172,10 @@ const Test kTests[] = {
     {"bad_pb_counts_gc", test_bad_pb_counts_gc},
     {"offline_tokens", test_offline_tokens},
     {"ckpt_retry_skip", test_ckpt_retry_skip},
+    {"refill_fail_lb1", test_refill_fail_lb1},
+    {"refill_fail_lb4", test_refill_fail_lb4},
+    {"refill_victim_list", test_refill_victim_list},
+    {"refill_recover_live", test_refill_recover_live},
 };
 
 }  // namespace

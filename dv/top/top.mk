@@ -47,6 +47,19 @@ TOP_KNOWN += power_steady:1
 # program failures the host waits for a PB with the pool at its kept PB
 # (README, known issues).
 TOP_KNOWN += soak_recover:5
+# refill_fail_lb1 and refill_fail_lb4: after the image programs of GC's first
+# two checkpoints fail, FREE_PBS reads 0, no checkpoint commits, no victim
+# is erased and every later write is answered RspErrFull (from 16,200 to
+# 17,200 cycles after the second failure on seeds 1 and 2).
+TOP_KNOWN += refill_fail_lb1:1 refill_fail_lb4:1
+# refill_victim_list: the checkpoint's image holds an emptied victim (PB 10
+# with bucket 63 on seed 1, PB 6 with bucket 511 on seed 2), and after the
+# power loss the rebuild lists it there rather than on list 0.
+TOP_KNOWN += refill_victim_list:1
+# refill_recover_live: after CMD.RECOVER without a reset, with PBs 3 and 4
+# set aside, GC's stream programs a PB that was never erased (PB 4 on
+# seed 1, PB 1 on seed 2). With +with_reset the same case passes.
+TOP_KNOWN += refill_recover_live:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -56,7 +69,7 @@ TOP_SOURCES := dv/top/env.cpp dv/top/drive.cpp dv/top/bench.cpp dv/top/tests_des
 TOP_SOURCES += dv/top/sys_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cpp \
   dv/ref/comp_sizes.cpp
 TOP_SOURCES += dv/top/ckpt_bench.cpp dv/top/tests_ckpt.cpp dv/top/tests_recovery.cpp dv/top/tests_space.cpp
-TOP_SOURCES += dv/top/tests_anchor.cpp dv/top/tests_ports.cpp dv/top/tests_aside.cpp
+TOP_SOURCES += dv/top/tests_anchor.cpp dv/top/tests_ports.cpp dv/top/tests_aside.cpp dv/top/tests_refill.cpp
 TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
@@ -82,6 +95,7 @@ TOP_TESTS := soak_recover recover_heap_lists heap_refill_err ckpt_off_gc_wait re
   recover_w3_gap recover_w3_unc recover_ckpt_fail \
   recover_w3_unc0 ckpt_retry_order
 TOP_TESTS := gc_unc_next bad_pb_counts bad_pb_counts_gc offline_tokens ckpt_retry_skip batch_hold_close $(TOP_TESTS)
+TOP_TESTS := refill_fail_lb4 refill_recover_live refill_victim_list refill_fail_lb1 $(TOP_TESTS)
 
 # LBs of the sequential fill in seq-fill-top, the figure the README quotes,
 # and further plusargs for it
