@@ -769,7 +769,9 @@ column names the test or run that covers it, or says that it is not covered yet.
        commit erased PBNs of the new table.
      - minor
      - format and recovery clear the list and GC's request
-     - not covered
+     - ``make test-top`` (refill_recover_live, known failing: after a
+       recovery without a reset GC's stream programs a PB that was never
+       erased); a format without a reset is not a legal case
    * - F6p
      - A refill whose buddy-line read failed was dropped and tried again. With
        a DRAM error that repeats on that line, the refill of a waiting
