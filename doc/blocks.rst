@@ -550,8 +550,11 @@ other, reading its entry through the cache:
      - unchanged
    * - closed
      - unchanged
-   * - listed or victim
+   * - listed
      - listed on its ``bucket`` list, with fresh links
+   * - victim
+     - listed (state 3) on the list of its counts, with fresh links. Its
+       counts went on following its LUs after GC took it from ``bucket``.
    * - aside
      - listed (state 3) on list 0, with fresh links, so GC takes it again and
        ``BlkRecover`` unlinks it like any listed PB
@@ -852,7 +855,8 @@ after any operation is taken. ``make test-blocks`` runs the list in
        and ``BlkRecover`` of image PBs
    * - ``rebuild``
      - entries written into DRAM in every state with stale links, random
-       buckets and counts, then the walk: the ports stay closed, a host
+       buckets and counts (victims with a bucket at or above that of their
+       counts), then the walk: the ports stay closed, a host
        request waits at the reserve after it, and lists, pool, free count,
        serials, grants and victims follow the model. Then ``BlkRecover`` on
        the rebuilt table and a second walk. 300 PBs on seed 1, 2,048 on

@@ -784,6 +784,15 @@ column names the test or run that covers it, or says that it is not covered yet.
        kept, a lasting one answered exhausted after four); ``make test-top``
        (heap_refill_err: every buddy line failing after a recovery, the
        writes answered)
+   * - F6s
+     - After a recovery, a victim entry of the image (state victim, curpgs 0,
+       bucket 575) was listed on list 575, the list GC had taken it from,
+       so the empty PB was collected only after fuller ones.
+     - minor
+     - the rebuild lists a victim entry on the list of its counts. A listed
+       entry keeps its bucket, since a parked victim sits on 1,023.
+     - ``make test-blocks`` (rebuild: victims with a bucket above that of
+       their counts)
    * - W6
      - The fixed checkpoint areas were erased at every second checkpoint,
        262,800 times a year at one a minute, and wore out within days. Then

@@ -228,10 +228,14 @@ void TableModel::rebuild(const std::vector<std::array<uint32_t, 8>>& entries,
       pb.curpgs = pb.maxpgs = pb.pending = 0;
       pool.insert(pbn);
       ++pushes;
-    } else if (pb.state == kListed || pb.state == kVictim) {
-      pb.state = kListed;
+    } else if (pb.state == kListed) {
       pb.list = bucket;
       lists[bucket].insert(pbn);
+    } else if (pb.state == kVictim) {
+      // Its counts went on following its LUs after it left its list
+      pb.state = kListed;
+      pb.list = list_of(pb.curpgs, pb.maxpgs);
+      lists[pb.list].insert(pbn);
     } else if (pb.state == kAsidePb) {
       // Emptied before the image was taken: collected again from list 0
       pb.state = kListed;

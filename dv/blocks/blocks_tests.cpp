@@ -1329,7 +1329,9 @@ int test_rebuild(int argc, char** argv, uint64_t seed) {
       const uint32_t bucket = bench.chance(0.8) ? TableModel::list_of(curpgs, maxpgs) : bench.below(4);
       put_entry(bench, pbn, kListed, maxpgs, curpgs, 0, bucket, serial);
     } else if (pick < 89) {
-      put_entry(bench, pbn, kVictim, maxpgs, curpgs, 0, TableModel::list_of(curpgs, maxpgs), serial);
+      // A victim keeps the bucket GC took it from while its LUs leave
+      const uint32_t taken = TableModel::list_of(curpgs, maxpgs);
+      put_entry(bench, pbn, kVictim, maxpgs, curpgs, 0, taken + bench.below(1023 - taken + 1), serial);
     } else if (pick < 92) {
       put_entry(bench, pbn, kAsidePb, maxpgs, 0, 0, 0, serial);
     } else {

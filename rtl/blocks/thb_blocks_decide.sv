@@ -171,8 +171,11 @@ module thb_blocks_decide
       end
 
       // Rebuild walk: the image's links are stale, so every entry joins its
-      // list or the pool afresh. An aside PB was emptied before the image's
-      // quiet point, so it goes to list 0 and GC sets it aside again.
+      // list or the pool afresh. A victim's counts kept following its LUs
+      // after it left its bucket, so it joins the list of its counts. A
+      // listed PB keeps its bucket, because a parked victim sits on 1,023
+      // above its counts. An aside PB was emptied before the image's quiet
+      // point, so it goes to list 0 and GC sets it aside again.
       ClassRebuild: begin
         unique case (c.state)
           PbFree: begin
@@ -191,11 +194,16 @@ module thb_blocks_decide
               drop = 1'b1;
             end
           end
-          PbListed, PbVictim: begin
+          PbListed: begin
             to_list             = 1'b1;
             action_o.link       = 1'b1;
             action_o.new_bucket = c.bucket;
             action_o.status     = status_word(c.bucket, PbListed, c.pending);
+          end
+          PbVictim: begin
+            to_list         = 1'b1;
+            action_o.link   = 1'b1;
+            action_o.status = status_word(list_i, PbListed, c.pending);
           end
           PbAside: begin
             to_list             = 1'b1;
