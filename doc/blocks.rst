@@ -249,13 +249,16 @@ see fewer, because the pool keeps the PBs of the next checkpoint image:
 
 .. code-block:: text
 
-   need  = ckpt_need_i + 1    (ckpt_need_i with cfg_i.ckpt_pbs 0)
+   need  = ckpt_need_i + 1 + gc_aside_i    (ckpt_need_i with cfg_i.ckpt_pbs 0)
    avail = max(free_count_o - need, 0)
 
-The one PB beyond the image is the spare, the only kept PB that can be lent
-(see `Image PBs`_). ``ckpt_need_i`` is taken from the cycle before, because
-the port is registered: the count feeds the pool's rules, the victim fit and the
-drive-full rule, all of them deep. The checkpoint unit raises the count a
+The first PB beyond the image is the spare, the only kept PB that can be lent
+(see `Image PBs`_). The second, kept only while GC holds set-aside PBs, is the
+retry PB: GC uses up ``avail`` before it asks for the checkpoint that returns
+them, and the spare and the retry PB then cover two image PBs lost to failed
+programs before that checkpoint commits. ``ckpt_need_i`` and ``gc_aside_i``
+are taken from the cycle before, because the count is registered: it feeds
+the pool's rules, the victim fit and the drive-full rule, all of them deep. The checkpoint unit raises the count a
 cycle early at the end of an attempt, so the table never keeps fewer PBs than
 the next image needs, while a grant to the checkpoint lowers it a cycle late.
 
@@ -347,11 +350,13 @@ take a PB then. To keep GC going, the block table lends the spare while
 
 and no PB was lent since a PB last joined the pool. ``I`` is
 ``cfg_i.ckpt_pbs``, so ``ckpt_need_i = I`` means that no checkpoint holds
-grants, and with checkpoints off (``I`` 0) nothing is lent. A lend never takes
-one of the ``I`` PBs of the next image. A victim collected into a lent PB is
-set aside, and only a checkpoint that finds its ``I`` PBs brings it back
-(:doc:`gc`, "Set-aside victims"). Only two requests may take the spare, GC
-first:
+grants, and with checkpoints off (``I`` 0) nothing is lent. Nothing is lent
+while ``gc_aside_i`` is high either, because GC then asks for a checkpoint
+that returns PBs, and the spare must stay for a retry of its image. A lend
+never takes one of the ``I`` PBs of the next image. A victim collected into a
+lent PB is set aside, and only a checkpoint that finds its ``I`` PBs brings it
+back (:doc:`gc`, "Set-aside victims"). Only two requests may take the spare,
+GC first:
 
 * a GC request while GC holds no PB, which then has survivors of its victim
   and nothing to program them into;
@@ -367,9 +372,10 @@ it fails, the erase of its victim fails or a power loss turns it into data, is
 replaced once the pool holds the spare again. Below the spare nothing is
 lent. For example, with ``I`` 1, a pool of 2 and GC holding nothing, GC's
 request takes the spare and GC relocates its victim's survivors into it and
-sets the victim aside. The checkpoint GC then asks for takes the pool's last
-PB, commits and erases the previous image, and GC erases the released victim,
-so the pool is back at 2.
+sets the victim aside. The pool now keeps the retry PB too and has none left
+for the streams, so GC asks for a checkpoint, which takes the pool's last PB,
+commits and erases the previous image and the released victim, so the pool is
+back at 2.
 
 Victim selection
 ----------------
@@ -422,22 +428,34 @@ Drive full
 
 The host stream says on ``host_low_i`` that it holds fewer than 128 units to
 program into. ``full_o`` rises one cycle after a cycle in which
-``host_stall_o``, ``host_low_i`` are high, ``gc_busy_i`` and ``gc_aside_i``
-are low, and either
-lists 0 to 1,022 are empty, or GC is without gain, or a victim was refused
-because it did not fit since ``host_stall_o`` rose, and the ``drive_full`` event
+``host_stall_o`` and ``host_low_i`` are high, GC's set-aside PBs do not hold
+the rule off (below), and either GC is stuck, or ``gc_busy_i`` is low and
+lists 0 to 1,022 are empty, GC is without gain, or a victim was refused
+because it did not fit since ``host_stall_o`` rose. The ``drive_full`` event
 pulses with it. It falls one cycle after a host request could be served by the
-usual rule, and it is cleared by a format and by a rebuild. While it is high
-the host may take one PB whatever the reserve, or a lent PB, so that the at
+usual rule or the hold applies, and it is cleared by a format and by a
+rebuild. While it is high the host may take one PB whatever the reserve, or a lent PB, so that the at
 most 64 writes already taken can be programmed. A second host request in the
 same full period waits as usual. The front end refuses new writes while ``full_o`` and
 ``host_low_i`` are both high.
 
 Set-aside PBs are not free, so they count in neither ``free_count_o`` nor
-``avail``. But a drive whose GC holds them is not full, because the
-checkpoint that GC asks for while the host waits returns them
-(:doc:`gc`, "Set-aside victims"). The host waits for that checkpoint instead
-of being answered ``RspErrFull``.
+``avail``. But a drive whose GC holds them is not full while a checkpoint can
+still take its image, because the checkpoint that GC asks for returns them
+(:doc:`gc`, "Set-aside victims"). The hold applies while ``gc_aside_i`` is
+high and either ``free_count_o`` is at least ``ckpt_need_i`` or
+``ckpt_release_i`` is high, since a release is returning PBs. The host then
+waits for that checkpoint, also through a failed attempt and its retry delay,
+instead of being answered ``RspErrFull``. Once failed image programs have
+taken the pool below the image, the set-aside PBs cannot come back and the
+rule applies as if GC held none.
+
+GC is stuck when ``gc_busy_i`` is high, the pool is dry and no PB can be
+lent. With checkpoints on GC erases nothing itself, so its victim then waits
+for a PB that only a release could bring, and without the hold none is
+coming. ``pool_dry_o`` is registered and high while checkpoints are on,
+``avail`` is 0 and ``ckpt_release_i`` is low. GC reads it too and asks for a
+checkpoint then.
 
 GC is without gain after five steps in a row, taken while ``host_stall_o``
 is high, none of which finds ``avail + gc_held_i`` risen above a reference
@@ -705,8 +723,11 @@ Ports
        full
    * - ``gc_aside_i``
      - in
-     - GC holds set-aside PBs and no checkpoint has failed since the last
-       commit (GC's ``aside_o``)
+     - GC holds set-aside PBs that a checkpoint is expected to return (GC's
+       ``aside_o``)
+   * - ``pool_dry_o``
+     - out
+     - registered: checkpoints on, ``avail`` 0 and no image release running
    * - ``serial_next_o[3]``
      - out
      - the serial of each stream's next grant
@@ -803,14 +824,18 @@ after any operation is taken. ``make test-blocks`` runs the list in
    * - ``lend``
      - the pool at exactly the image and the spare: a victim that fits only
        with the lent PB is handed out and one that needs a unit more is
-       refused, only GC holding nothing is lent the spare, the host is lent it
+       refused, only GC holding nothing is lent the spare and not while GC
+       holds set-aside PBs (``pool_dry_o`` high then), the host is lent it
        in a full period but not while GC holds a victim; no second PB is lent
        before an erase, and nothing is lent with the pool below the spare
    * - ``aside``
      - ``BlkAside`` of a victim, the aside PB left alone by count operations,
        ``BlkClose`` and victim requests, ``BlkErased`` and ``BlkBad`` of aside
        PBs, ``full_o`` held low by ``gc_aside_i``, and an aside entry listed on
-       list 0 by the rebuild
+       list 0 by the rebuild. Then with a one-PB image: the retry PB kept,
+       ``full_o`` held low with the pool at the image, rising with the pool
+       below it while GC is busy, and falling when an erase brings the image's
+       PB back
    * - ``bad``
      - bad blocks in every state, including free, and format-bad, with one
        ``bad_block`` pulse per PB
@@ -863,10 +888,9 @@ after any operation is taken. ``make test-blocks`` runs the list in
        seed 2.
 
 Synthesis of the unit alone (``make synth-blocks``) meets the 1,876 ps clock at
-the ASAP7 slow corner by the synthesis estimate of the layout, with 25 ps to
-spare, in 55,375 cells of which 11,558 are flops, and eight register-file
+the ASAP7 slow corner by the synthesis estimate of the layout, with 32 ps to
+spare, in 56,349 cells of which 11,590 are flops, and eight register-file
 macros for the heads. About 500 of the flops hold the serial of a
-``BlkRecover`` in each slot. The latest paths run from the cache port's ready
-into the pool's count and from ``gc_held_i`` into the list action. With ideal
-clocks and before repair the worst endpoint is 157 ps short, in the update of
-the bitmap's summary after a victim's head leaves its list.
+``BlkRecover`` in each slot. The latest path by the estimate runs from the
+admitted slot into its entry's line address. With ideal clocks and before
+repair the worst endpoint is 291 ps short, on the same path.

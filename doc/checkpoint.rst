@@ -171,8 +171,9 @@ requests from the command, GC, format and recovery are served whatever
 
 Every checkpoint ends with one ``end_o`` pulse, together with ``ckpt_done``
 when it committed or ``ckpt_fail`` when it failed. GC releases its set-aside
-PBs only on ``ckpt_done``, and after any ``end_o`` it may ask again, so a
-failed checkpoint never leaves it waiting.
+PBs on ``ckpt_done`` (on ``ckpt_fail`` only those below their floors), and
+after any ``end_o`` it may ask again, so a failed checkpoint never leaves it
+waiting.
 
 Dropped requests
 ~~~~~~~~~~~~~~~~
@@ -660,11 +661,14 @@ others see up to ``I`` PBs fewer.
 
 The block table keeps one more PB, the spare, and lends only that one to GC,
 or to the host in a full period, when bad PBs have left the pool at the kept
-PBs with GC holding none (:doc:`blocks`, "Image PBs"). A checkpoint therefore
-finds its ``I`` PBs after a lend. Only when PBs go bad at the image's own
-grants does the pool drop below ``I``, and a checkpoint then finds
-``free_count_i`` at 0 before its last grant and fails like any other, while
-the newest image stays as it was.
+PBs with GC holding none and no set-aside PB (:doc:`blocks`, "Image PBs").
+While GC holds set-aside PBs it keeps a retry PB as well and lends nothing,
+so the checkpoint GC asks for starts with ``I + 2`` PBs in the pool and two
+image PBs lost to failed programs still leave the third attempt its image.
+Only when more PBs go bad at the image's own grants before a commit does the
+pool drop below ``I``, and a checkpoint then finds ``free_count_i`` at 0
+before its last grant and fails like any other, while the newest image stays
+as it was.
 
 Flush command
 -------------

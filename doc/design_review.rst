@@ -759,11 +759,11 @@ column names the test or run that covers it, or says that it is not covered yet.
      - While checkpoints kept failing, ``gc_aside_i`` held ``full_o`` low, so
        new writes waited unanswered instead of ``RspErrFull``.
      - major
-     - ``aside_o`` falls with a failed checkpoint until the next commit
-     - ``make test-blocks`` (aside: ``full_o`` held low and rising once GC
-       holds none); ``make test-top`` (ckpt_w1_program and ckpt_w1_flush,
-       known failing: a transient checkpoint failure now gives
-       ``RspErrFull`` until the retry commits)
+     - ``aside_o`` falls after eight failed checkpoints in a row until the
+       next commit (F6r gives the rule that replaced the fall at the first
+       failure)
+     - ``make test-gc`` (aside_fail); ``make test-blocks`` (aside:
+       ``full_o`` held low and rising once GC holds none)
    * - F6o
      - GC's list outlived a format or a recovery without a reset, so a later
        commit erased PBNs of the new table.
@@ -784,6 +784,36 @@ column names the test or run that covers it, or says that it is not covered yet.
        kept, a lasting one answered exhausted after four); ``make test-top``
        (heap_refill_err: every buddy line failing after a recovery, the
        writes answered)
+   * - F6q
+     - Two failed image programs in a row after GC asked for its checkpoint.
+       With ``I`` 1 and four LBs on 24 PBs, GC had drained ``avail`` into
+       set-aside PBs, the two attempts took the image PB and the spare, and
+       every later attempt failed for want of a PB. GC held a victim whose
+       relocations waited for a PB, so it was never starved and asked for no
+       checkpoint, and with one LB on 10 PBs the full period lent the spare to
+       the host.
+     - critical
+     - GC also asks when the pool has no PB for the streams (``pool_dry_o``:
+       ``avail`` 0, no image release). While GC holds set-aside PBs the pool
+       keeps a retry PB beyond the spare and lends nothing, so its checkpoint
+       starts with ``I + 2`` PBs. Three failed image programs before a commit
+       remain a listed case (:doc:`interface`, "Remaining cases").
+     - ``make test-top`` (aside_image_fail, aside_image_fail4); ``make
+       test-gc`` (aside_dry); ``make test-blocks`` (lend, aside)
+   * - F6r
+     - A failed checkpoint dropped ``aside_o``, so during the retry delay the
+       drive was declared full and writes were answered ``RspErrFull``
+       although the retry would return the set-aside PBs. Below the image, a
+       GC busy with a victim that waited for a PB kept ``full_o`` low for
+       good.
+     - major
+     - ``aside_o`` stays high through failures, up to eight in a row. The
+       block table lets it hold the drive-full rule off while the pool holds
+       what the next attempt needs or an image release runs, and the hold
+       ends a full period. A busy GC in a dry pool with nothing to lend no
+       longer keeps ``full_o`` low.
+     - ``make test-top`` (ckpt_w1_program, ckpt_w1_flush, aside_image_fail);
+       ``make test-blocks`` (aside); ``make test-gc`` (aside_fail)
    * - F6s
      - After a recovery, a victim entry of the image (state victim, curpgs 0,
        bucket 575) was listed on list 575, the list GC had taken it from,

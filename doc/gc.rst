@@ -102,9 +102,13 @@ Ports
      - format or recovery runs: the set-aside list is emptied
    * - ``host_stall_i``
      - the block table's ``host_stall_o``
+   * - ``pool_dry_i``
+     - the block table's ``pool_dry_o``: checkpoints on, ``avail`` 0 and no
+       image release running
    * - ``aside_o``
-     - registered: GC holds set-aside PBs and no checkpoint has failed since
-       the last commit, to the block table's ``gc_aside_i``
+     - registered: GC holds set-aside PBs and fewer than ``FailLimit``
+       checkpoints have failed in a row since the last commit, to the block
+       table's ``gc_aside_i``
    * - ``fence_req_o``, ``fence_pbn_o``, ``fence_ack_i``
      - the erase fence with the scrub engine (its ``fence_req_i``,
        ``fence_pbn_i`` and ``fence_ack_o``)
@@ -387,7 +391,15 @@ holds:
 * ``AsideBatch`` of them wait (default 16);
 * the list is full;
 * ``host_stall_i`` is high and GC's last victim request found no victim, or
-  none that fits.
+  none that fits;
+* ``pool_dry_i`` is high: the pool has no PB that a stream may take.
+
+With checkpoints on GC returns no PB to the pool itself, so a dry pool grows
+only through a checkpoint's release. The request then comes whatever GC is
+doing, also in the middle of a victim whose relocations wait for a PB. An
+image release lowers ``avail`` until the old image is erased, and the block
+table does not call the pool dry while it runs, to avoid a second checkpoint
+right after each commit at the reserve.
 
 After a request GC asks no more until ``ckpt_done_i`` has pulsed, so a failed
 checkpoint is asked for again once it has ended, and the retry delay of
@@ -406,9 +418,14 @@ the checkpoint's release erases them while GC scans the 18th. The 17th waits
 for the next batch.
 
 ``aside_o`` tells the block table that GC holds set-aside PBs, which keeps
-the drive from being declared full while they can still come back. It falls
-with a failed checkpoint and rises again with the next commit, so while
-checkpoints keep failing the drive-full rule applies as if GC held none.
+the drive from being declared full while they can still come back
+(:doc:`blocks`, "Drive full"). A failed checkpoint is retried and will
+return them, so ``aside_o`` stays high through failures. A fault that fails
+``FailLimit`` checkpoints in a row (default 8) is taken as lasting, for
+example a DRAM that fails every flush or a record log with no anchor left.
+``aside_o`` then falls until the next commit, and the drive-full rule applies
+as if GC held none. Eight failures in a row wait out about ``2^18`` steps of
+retry delay, 0.26 s at a ``TS_PRESCALE`` of 532.
 
 With ``CKPT_ON`` 0 GC erases every victim at once, as recovery has no image
 to be stale against, and a drive with checkpoints off cannot be recovered
@@ -481,13 +498,13 @@ through the size subtractors into the buffer.
    * - Synthesis, ASAP7 slow corner, 1,876 ps (``make synth-gc``)
      - Result
    * - cells, of them registers
-     - 21,640, 5,311
+     - 21,647, 5,314
    * - macros
      - 7 ``fakeregfile_64x64``
-   * - worst slack, netlist timing
-     - +12 ps
+   * - worst slack, netlist timing (ideal clocks, before repair)
+     - -2 ps, from ``clear_i`` into the set-aside list's release flags
    * - worst slack, with the estimate of wires and clock tree
-     - +8 ps, from ``bg_req_ready_i`` into the clock gate's enable
+     - +1 ps, from ``hold_i`` into the clock gate's enable
 
 Synthesis recovers area from spare time, so the small slack is not a sign of a
 long path: built for speed, the same logic had about 510 ps to spare.
@@ -637,9 +654,10 @@ after an end that released it (any commit, or a failure for a victim below
 its floor), held until its take one cycle later and dropped after it, and is
 taken exactly once, that no PB is set aside after a quiet
 point, that GC asks for a checkpoint only while it holds entries that are not
-released and a batch waits, the list is full or the host waits, never in hold
-and never twice before an end, and that no erase or block-table operation
-starts in hold. It also checks that ``quiet_o``
+released and a batch waits, the list is full, the host waits or the pool is
+dry, never in hold and never twice before an end, that ``aside_o`` follows
+the list and falls only after eight failures in a row, and that no erase or
+block-table operation starts in hold. It also checks that ``quiet_o``
 is never high with an erase in flight or an operation on the port or without
 ``hold_i`` in the cycle before, and that the fence is raised once per victim
 after the host tags were released, closed once after the acknowledge, and
@@ -694,11 +712,15 @@ the erased PBs the bench saw. The bench builds with ``StallPolls`` 64.
        goes on meanwhile, and erases each batch after its commit
    * - ``aside_fail``
      - checkpoints on, checkpoints that fail: victims at or above their
-       floors are not released, GC asks again after each end, victims below
+       floors are not released, GC asks again after each end, ``aside_o``
+       stays high until eight failures in a row and falls then, victims below
        their floors are released by a failure, and a commit releases the
        rest
    * - ``aside_stall``
      - checkpoints on, ``host_stall_i`` high: GC asks with one PB set aside
+   * - ``aside_dry``
+     - checkpoints on, no host waiting: no request for three set-aside PBs
+       until ``pool_dry_i`` rises, then one, and one more for the next victim
    * - ``aside_full``
      - checkpoints on, no checkpoint ends for a long time: GC fills its list
        of 32, asks for no further victim, and erases all 32 after the commit

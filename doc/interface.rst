@@ -200,16 +200,19 @@ Free space
 PBs come from the free pool, and ``RESERVE`` of them are held back for GC.
 Beyond those, the pool keeps the PBs of the next checkpoint image and one
 spare, so that a checkpoint always finds its PBs, also the one GC asks for to
-get its set-aside victims back while the host waits at the reserve. The
+get its set-aside victims back while the host waits at the reserve. While GC
+holds set-aside PBs the pool also keeps a retry PB, so that this checkpoint
+still finds its image after two image PBs were lost to failed programs. The
 checkpoint needs ``I`` PBs (:doc:`checkpoint`, "Image size"), and while it
 runs it takes them one by one, so the pool keeps
 
 .. code-block:: text
 
-   need  = I - (PBs granted to the running checkpoint) + 1    (0 with CKPT_ON 0)
+   need  = I - (PBs granted to the running checkpoint) + 1 + aside    (0 with CKPT_ON 0)
    avail = max(free - need, 0)
 
-where ``free`` is ``FREE_PBS``. The streams see only ``avail``. We count the
+where ``free`` is ``FREE_PBS`` and ``aside`` is 1 while GC holds set-aside
+PBs, 0 otherwise. The streams see only ``avail``. We count the
 PBs that the GC stream holds open or as its spare (0 to 2) against the
 reserve. While GC collects a victim, ``avail`` also holds GC's claim, the PBs
 GC may still need for that victim (see `Victims and GC's claim`_). A PB is
@@ -263,10 +266,12 @@ request waits, so a ``GC_THRESHOLD`` of 0 cannot hang the host.
 PBs that go bad can leave the pool at exactly the kept PBs while GC holds
 none, so that no stream could take a PB and GC would stop in the middle of a
 victim. The pool therefore lends the spare while ``free = need = I + 1`` (no
-checkpoint holds grants) and no PB was lent since a PB last joined the pool.
-With checkpoints off nothing is lent. GC's request while it holds no PB takes
-it first, and otherwise the host's request of a full period while GC holds no
-victim. The lend never takes one of the ``I`` image PBs, because the victim
+checkpoint holds grants, GC holds no set-aside PB) and no PB was lent since a
+PB last joined the pool. With checkpoints off nothing is lent. While GC holds
+set-aside PBs nothing is lent either, because a pool with no PB for the
+streams makes GC ask for the checkpoint that returns them. GC's request while
+it holds no PB takes it first, and otherwise the host's request of a full
+period while GC holds no victim. The lend never takes one of the ``I`` image PBs, because the victim
 that GC collects into the lent PB is set aside, and only a checkpoint, which
 needs those ``I`` PBs, brings it back. The erase of that victim after the
 checkpoint returns the spare.
@@ -371,17 +376,26 @@ Drive full
 
 The host is out of space when it holds fewer than 128 units to program into
 (no spare PB, and no open PB or one at unit 896 or above), its request waits,
-GC holds no victim (``STATUS.GC_BUSY`` is 0) and no set-aside PB, and either
-lists 0 to 1,022 are
-empty, or GC is without gain, or the head victim did not fit since the host
-request began waiting. The drive is then full: the ``DRIVE_FULL`` interrupt
-is raised, and the host may take one PB from the reserve, or a lent PB, so
-the writes already taken can be programmed. The full period lasts until
+no set-aside PB of GC can still come back (below), and either GC holds no
+victim (``STATUS.GC_BUSY`` is 0) and lists 0 to 1,022 are empty, GC is
+without gain, or the head victim did not fit since the host request began
+waiting, or GC holds a victim while the pool can give no PB (``avail`` 0, no
+image release running and nothing to lend). The drive is then full: the
+``DRIVE_FULL`` interrupt is raised, and the host may take one PB from the
+reserve, or a lent PB, so the writes already taken can be programmed. The full period lasts until
 ``avail + gc_held > RESERVE`` again. A victim refused while a checkpoint releases its
 previous image does not count towards this rule, because ``avail`` is then up
-to ``I`` PBs lower, and those come back once the release ends. While GC holds
-set-aside PBs the host waits instead, because GC asks for the checkpoint that
-returns them as soon as the host waits.
+to ``I`` PBs lower, and those come back once the release ends.
+
+Set-aside PBs can still come back while a checkpoint can take its image, that
+is while ``FREE_PBS`` is at least the PBs the next or running attempt still
+needs, or an image release is returning PBs. The host then waits instead,
+also through a failed checkpoint and its retry delay, because GC asks for the
+checkpoint that returns them. A full period that began earlier ends when they
+start to count. They stop counting after eight failed checkpoints in a row,
+until a commit, so that a lasting fault (a DRAM that fails every flush, a
+record log with no anchor left) ends in ``RspErrFull`` rather than in writes
+that wait for good.
 
 ``STATUS.DRIVE_FULL`` is set while the drive is full and the host holds fewer
 than 128 units. While it is set:
@@ -507,19 +521,23 @@ nothing left to free one in these cases:
   image, so GC's set-aside PBs come back, but with ``I`` 1 and no set-aside PB
   GC takes only victims with no live LU until an erase returns a PB. The
   host's PB stays out until it is filled, closed and collected as a victim.
-* Image programs that fail with the spare lent, or in two attempts with no
-  erase between them, leave the pool below ``I``. Every checkpoint then fails
-  for want of a PB, and only the victims GC set aside below their floors come
-  back, released by each failure (:doc:`gc`, "Set-aside victims"). If GC holds
-  none, the drive waits for a victim with no live LU, and otherwise writes
-  are answered ``RspErrFull`` once GC is without gain. A victim erased this
-  way can again be mapped by a dropped group after a power loss, as
-  described under "Power loss".
+* Image programs that fail in three attempts before a commit, or in one
+  after the spare was lent to a GC that held no set-aside PB, leave the pool
+  below ``I`` unless GC left PBs of ``avail`` when it asked. Every checkpoint
+  then fails for want of a PB, and only the victims GC set aside below their
+  floors come back, released by each failure (:doc:`gc`, "Set-aside
+  victims"). Until they bring the pool back to the image the drive is full
+  and new writes are answered ``RspErrFull``. When GC's victim waits for a PB
+  then, the full period's grant finds none either, so the writes taken
+  before ``STATUS.DRIVE_FULL`` was set (at most 64) wait for good. A victim
+  erased this way can again be mapped by a dropped group after a power loss,
+  as described under "Power loss".
 
 Each of them needs a PB to go bad, or a DRAM fault, while the pool is at its
 last PBs. The spare closes the case in which a lent PB failed every
-checkpoint while only that checkpoint could return it. Closing the others
-would keep yet another PB out of every victim's reach: with the smallest
+checkpoint while only that checkpoint could return it, and the retry PB the
+case of two failed image programs in a row while GC holds set-aside PBs.
+Closing the others would keep yet another PB out of every victim's reach: with the smallest
 configuration the check above refused the victims GC needs at a reserve of 2,
 and the drive reported itself full where GC could still have freed PBs.
 

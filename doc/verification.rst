@@ -338,6 +338,13 @@ plan.
        retried checkpoint finds its image, the host's rounds all finish, a
        checkpoint's release erases GC's victims, and recovery finds every
        answered write
+   * - two image program failures in a row (aside_image_fail,
+       aside_image_fail4)
+     - one LB on 10 PBs and four LBs on 24 PBs, a one-PB image: the image
+       programs of the next two checkpoint attempts fail while GC holds
+       set-aside PBs. The host waits through both retries, every write is
+       answered ``RspOk``, a later checkpoint commits and ``DRIVE_FULL`` is
+       clear at the end
    * - free-space rule of the image (anchor_space_rule)
      - a two-PB image and ``PB_COUNT`` one below ``RESERVE + 5 + 2 * I``:
        format, enable and recover refused with ``PSLVERR`` and ``CFG_ERR``,

@@ -210,12 +210,14 @@ class BlocksBench {
   uint64_t drive_full_events = 0;
   uint64_t full_grants = 0;
   uint64_t lent_grants = 0;
-  // With checkpoints on the pool keeps a spare beyond the image's PBs
-  uint32_t kept() const { return ckpt_need + (ckpt_pbs >= 1 ? 1 : 0); }
+  // With checkpoints on the pool keeps a spare beyond the image's PBs, and a
+  // retry PB while GC holds set-aside PBs
+  uint32_t kept() const { return ckpt_need + (ckpt_pbs >= 1 ? 1 : 0) + (ckpt_pbs >= 1 && gc_aside ? 1 : 0); }
   // The spare is lent while the pool holds exactly the image and the spare, no
-  // checkpoint holds grants, and no PB was lent since a PB last joined the pool
+  // checkpoint holds grants, GC holds no set-aside PB, and no PB was lent since
+  // a PB last joined the pool
   bool lendable(uint64_t free_pbs) const {
-    return ckpt_pbs >= 1 && free_pbs == kept() && ckpt_need == ckpt_pbs && lent_at_ != model_.pushes;
+    return ckpt_pbs >= 1 && !gc_aside && free_pbs == kept() && ckpt_need == ckpt_pbs && lent_at_ != model_.pushes;
   }
   uint64_t bad_block_events = 0;
   uint64_t reserve_stall_events = 0;

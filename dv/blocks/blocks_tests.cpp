@@ -1588,6 +1588,41 @@ int test_aside(int argc, char** argv, uint64_t seed) {
   bench.host_low = false;
   bench.quiesce();
   bench.check_dram();
+
+  // With a one-PB image the pool also keeps a retry PB while GC holds
+  // set-aside PBs. The hold lasts while the pool holds the image. Below it a
+  // busy GC in a dry pool no longer keeps the drive from full, and an erase
+  // back to the image ends the full period.
+  bench.ckpt_pbs = 1;
+  bench.ckpt_need = 1;
+  bench.gc_aside = true;
+  bench.gc_busy = true;
+  bench.host_low = true;
+  while (bench.model().pool.size() > 1) bench.push(kSrcFormat, kBad, *bench.model().pool.begin());
+  bench.quiesce();
+  bench.check_status();
+  const uint64_t events = bench.drive_full_events;
+  bench.request_grant(kHost);
+  bench.run(2000);
+  bench.check(bench.top().pool_dry_o, "pool_dry_o low with the pool at the image");
+  bench.check(bench.grant_open(kHost) && !bench.top().full_o && bench.drive_full_events == events,
+              "drive full with the image's PB in the pool and GC holding set-aside PBs");
+  bench.push(kSrcFormat, kBad, *bench.model().pool.begin());
+  bench.run(2000);
+  bench.check(bench.top().full_o && bench.drive_full_events == events + 1,
+              "drive not full with the pool below the image and GC waiting for a PB");
+  bench.push(kSrcFormat, kErased, third);
+  bench.run(2000);
+  bench.check(!bench.top().full_o, "full period not ended by the image's PB coming back");
+  bench.check(bench.grant_open(kHost), "host granted the image's PB");
+  bench.ckpt_pbs = 0;
+  bench.ckpt_need = 0;
+  bench.gc_aside = false;
+  bench.gc_busy = false;
+  bench.run_until([&] { return !bench.grant_open(kHost); }, 10000);
+  bench.host_low = false;
+  bench.quiesce();
+  bench.check_dram();
   return bench.finish();
 }
 
@@ -1697,7 +1732,14 @@ int test_lend(int argc, char** argv, uint64_t seed) {
   bench.run(400);
   bench.check(bench.grant_open(kHost) && bench.grant_open(kScrub) && bench.grant_open(kGcStream),
               "a stream granted the kept PB while GC holds a PB");
+
+  // Nor while GC holds set-aside PBs, which the checkpoint it asks for returns
+  bench.gc_aside = true;
   bench.gc_held = 0;
+  bench.run(400);
+  bench.check(bench.grant_open(kGcStream) && bench.lent_grants == 0, "PB lent while GC holds set-aside PBs");
+  bench.check(bench.top().pool_dry_o, "pool_dry_o low with no PB for the streams");
+  bench.gc_aside = false;
   bench.run(400);
   bench.check(!bench.grant_open(kGcStream), "GC holding nothing not lent the kept PB");
   bench.check(bench.lent_grants == 1, "lent grants " + std::to_string(bench.lent_grants));

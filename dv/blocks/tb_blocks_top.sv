@@ -57,6 +57,7 @@ module tb_blocks_top
     output logic            gc_needed_o,
     output logic            host_stall_o,
     output logic            full_o,
+    output logic            pool_dry_o,
 
     // Serials and rebuild
     // Serials are 64 bits at the harness whatever SerialW is
@@ -221,6 +222,7 @@ module tb_blocks_top
       .gc_needed_o       (gc_needed_o),
       .host_stall_o      (host_stall_o),
       .full_o            (full_o),
+      .pool_dry_o        (pool_dry_o),
       .serial_next_o     (serial_next_out),
       .rebuild_i         (rebuild_i),
       .serial_next_i     (serial_next_in),

@@ -37,6 +37,7 @@ constexpr int kFlashOk = 0, kFlashErased = 1, kFlashEraseFail = 3, kFlashUncorre
 constexpr int kRspOk = 0, kRspUnmapped = 1, kRspErrMem = 5;
 constexpr int kBlkClose = 3, kBlkBad = 4, kBlkErased = 5, kBlkAside = 9;
 constexpr size_t kAsideDepth = 32, kAsideBatch = 16;
+constexpr unsigned kAsideFailLimit = 8;
 constexpr int kClientGc = 1;
 constexpr int kCplWords = (cplbit::kOob + oobbit::kSlots + 8 * oobbit::kSlotW + 31) / 32;
 constexpr int kVictimWords = (58 + kSerialW + 31) / 32;
@@ -270,6 +271,7 @@ void Env::Drive() {
   top_->pb_count_i = 1u << 29;
   top_->gc_needed_i = gc_needed;
   top_->host_stall_i = host_stall;
+  top_->pool_dry_i = pool_dry;
   top_->ckpt_commit_i = ckpt_commit_;
   top_->ckpt_fail_i = ckpt_fail_;
   top_->released_take_i = take_;
@@ -525,9 +527,9 @@ void Env::SampleCkpt() {
     if (asked_) Error("second checkpoint request before a checkpoint ended");
     if (hold_before) Error("checkpoint request computed while hold was high");
     if (waiting == 0) Error("checkpoint request with no set-aside PB waiting");
-    if (waiting < kAsideBatch && aside_.size() < kAsideDepth && !host_stall) {
+    if (waiting < kAsideBatch && aside_.size() < kAsideDepth && !host_stall && !pool_dry) {
       Error("checkpoint request with " + std::to_string(waiting) + " set-aside PBs waiting, a list of " +
-            std::to_string(aside_.size()) + " and no host waiting");
+            std::to_string(aside_.size()) + ", no host waiting and PBs in the pool");
     }
     stats.max_batch = std::max<uint64_t>(stats.max_batch, waiting);
     asked_ = true;
@@ -571,6 +573,21 @@ void Env::SampleAside() {
   ckpt_off_cycles_ = ckpt_on ? 0 : ckpt_off_cycles_ + 1;
   if (top_->released_valid_o && ckpt_off_cycles_ > 2) Error("released PB offered with checkpoints off");
   prev_take_ = take_;
+
+  // aside_o: set-aside PBs held, unless kAsideFailLimit checkpoints failed in
+  // a row since the last commit. It follows the list two cycles late. With
+  // checkpoints off GC keeps an entry until its own erase has been reported,
+  // later than this model drops it, so the check is left out then.
+  if (aside_.empty()) fails_in_row_ = 0;
+  const bool hold = !aside_.empty() && fails_in_row_ < kAsideFailLimit;
+  hold_history_ = ckpt_on ? ((hold_history_ << 1) | (hold ? 1u : 0u)) & 7u : 2u;
+  if (hold_history_ == 7u && !top_->aside_o) {
+    Error("aside_o low with " + std::to_string(aside_.size()) + " set-aside PBs and " + std::to_string(fails_in_row_) +
+          " failed checkpoints in a row");
+  }
+  if (hold_history_ == 0u && top_->aside_o) Error("aside_o high with no set-aside PB held, or after too many failures");
+  if (hold_history_ == 0u && !aside_.empty() && !top_->aside_o) ++stats.hold_dropped;
+
   // The PB just taken still shows until the end of the cycle
   if (top_->released_valid_o && !take_) {
     const auto found = aside_.find(top_->released_pbn_o);
@@ -694,8 +711,10 @@ void Env::Settle() {
     if (!fail) {
       for (int stream = 0; stream < 3; ++stream) floor[stream] = next_floor[stream];
       ++stats.commits;
+      fails_in_row_ = 0;
     } else {
       ++stats.fails;
+      fails_in_row_ = std::min(fails_in_row_ + 1, kAsideFailLimit);
     }
     for (const auto& entry : aside_) {
       Victim& a = victims_[entry.second];

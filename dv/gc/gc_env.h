@@ -149,6 +149,7 @@ struct Stats {
   uint64_t ckpt_reqs = 0, ckpts = 0, hold_cycles = 0, quiet_cycles = 0;
   uint64_t commits = 0, fails = 0, set_aside = 0, aside_taken = 0, own_releases = 0;
   uint64_t max_batch = 0;
+  uint64_t hold_dropped = 0;  // cycles with set-aside PBs and aside_o low
   uint64_t parked = 0, scan_closes = 0;
   uint64_t work_in_hold = 0;  // reads, lookups and relocations taken while hold was high
   uint64_t fences = 0, closes = 0, fence_wait_cycles = 0;
@@ -169,6 +170,7 @@ class Env {
   bool enable = true;
   bool ckpt_on = false;
   bool host_stall = false;
+  bool pool_dry = false;
 
   // Adds a victim to the block table's list, filled from the knobs
   int AddVictim(uint32_t pbn, uint64_t serial = kDefaultSerial);
@@ -313,6 +315,8 @@ class Env {
   bool take_ = false;
   bool take_next_ = false;
   bool prev_take_ = false;
+  unsigned fails_in_row_ = 0;
+  unsigned hold_history_ = 0;
   uint32_t take_pbn_ = 0;
   int ckpt_off_cycles_ = 0;
   int releasing_ = -1;          // victim whose released PB GC erases itself

@@ -448,6 +448,12 @@ bool AsideFail(const Args& a) {
   Expect(env, env.stats.aside_taken == 0, "nothing released by a failure while every victim was barred");
   Expect(env, env.stats.ckpt_reqs >= env.stats.fails, "a request after each failure");
 
+  // Eight failures in a row end the hold on the drive-full rule. The bench
+  // checks every cycle that it lasts until then.
+  for (uint64_t i = 0; i < kBound * 4 && env.stats.fails < 9; ++i) env.Tick();
+  Expect(env, env.stats.fails >= 9, "nine failed checkpoints");
+  Expect(env, env.stats.hold_dropped > 0, "aside_o still high after eight failures in a row");
+
   // Victims below their floors go to the next failure's release
   for (int stream = 0; stream < 3; ++stream) env.floor[stream] = gc::kNoFloor;
   for (uint32_t i = 0; i < 8; ++i) env.AddVictim(2200 + i);
@@ -474,6 +480,31 @@ bool AsideStall(const Args& a) {
   Expect(env, env.stats.ckpt_reqs == 1 && env.stats.max_batch == 1, "one request for one set-aside PB");
   Expect(env, env.stats.aside_taken == 1, "the victim taken after the commit");
   return Finish(env, "aside_stall");
+}
+
+// A pool with no PB for the streams makes GC ask with a few PBs set aside and
+// the host not waiting
+bool AsideDry(const Args& a) {
+  Env env(a.argc, a.argv, a.seed, AsideKnobs());
+  env.ckpt_on = true;
+  env.Reset(4);
+  for (uint32_t i = 0; i < 3; ++i) env.AddVictim(2350 + i);
+  env.SetGcNeeded(true);
+  env.RunVictims(kBound);
+  for (uint64_t i = 0; i < 2000; ++i) env.Tick();
+  Expect(env, env.stats.set_aside == 3 && env.stats.ckpt_reqs == 0, "no request for three set-aside PBs");
+  env.pool_dry = true;
+  for (uint64_t i = 0; i < kBound && env.stats.aside_taken < 3; ++i) env.Tick();
+  Expect(env, env.stats.ckpt_reqs == 1 && env.stats.max_batch == 3, "one request for three set-aside PBs");
+  Expect(env, env.stats.aside_taken == 3, "the victims taken after the commit");
+
+  // With the pool still dry, the next victim is asked for once it is set aside
+  env.AddVictim(2360);
+  env.RunVictims(kBound);
+  for (uint64_t i = 0; i < kBound && env.stats.aside_taken < 4; ++i) env.Tick();
+  Expect(env, env.stats.ckpt_reqs == 2, "a second request for the fourth victim");
+  Expect(env, env.stats.aside_taken == 4, "every victim taken");
+  return Finish(env, "aside_dry");
 }
 
 // No checkpoint ends for a long time: the list fills, GC takes no more
@@ -617,7 +648,7 @@ int main(int argc, char** argv) {
       {"perf", Perf},
       {"slow_flash", SlowFlash}, {"disabled", Disabled},
       {"aside", Aside},         {"aside_fail", AsideFail}, {"aside_stall", AsideStall},
-      {"aside_full", AsideFull}, {"aside_off", AsideOff},  {"hold", Hold},
+      {"aside_full", AsideFull}, {"aside_dry", AsideDry}, {"aside_off", AsideOff},  {"hold", Hold},
       {"scrub_fence", ScrubFence},
       {"ckpt_random", CkptRandom}, {"short_victim", ShortVictim},
   };

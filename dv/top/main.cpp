@@ -24,6 +24,8 @@ int test_anchor_space_rule(const Args& args);
 int test_aside_order(const Args& args);
 int test_aside_power(const Args& args);
 int test_aside_small(const Args& args);
+int test_aside_image_fail(const Args& args);
+int test_aside_image_fail4(const Args& args);
 int test_anchor_lend(const Args& args);
 int test_anchor_soak(const Args& args);
 int test_batch_hold_close(const Args& args);
@@ -160,6 +162,8 @@ const Test kTests[] = {
     {"aside_order", test_aside_order},
     {"aside_power", test_aside_power},
     {"aside_small", test_aside_small},
+    {"aside_image_fail", test_aside_image_fail},
+    {"aside_image_fail4", test_aside_image_fail4},
     {"anchor_lend", test_anchor_lend},
     {"anchor_soak", test_anchor_soak},
     {"batch_hold_close", test_batch_hold_close},

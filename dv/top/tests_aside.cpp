@@ -438,4 +438,105 @@ int test_aside_small(const Args& args) {
   });
 }
 
+namespace {
+
+// Reads the state field of a PB's block-table entry from DRAM, after a flush
+unsigned table_state(CkptBench& bench, uint64_t pb) {
+  const uint64_t entry = bench.env.drive_config().block_base + 32 * pb;
+  return (bench.env.dram().read_word(entry + 4) >> 16) & 7;
+}
+
+// Rounds of overwrites after the image programs of GC's first two checkpoints
+// fail. Round k overwrites LB k mod lbs, the even positions in even rounds and
+// the odd ones in odd rounds, and each round is answered before the next.
+// Every write must be answered RspOk, and GC's set-aside PBs must come back
+// through a commit after the failures.
+int run_image_faults(const char* name, const Args& args, uint32_t lbs, uint32_t pbs, unsigned default_rounds) {
+  Drive drive;
+  drive.lb_count = lbs;
+  drive.pb_count = pbs;
+  drive.reserve = 2;
+  drive.gc_threshold = 5;
+  drive.heap_size = 64 * 1024;
+  drive.batch_timeout = 32;
+  drive.ts_prescale = 0;
+  drive.ckpt_period = 0;
+  drive.watchdog = 2000000;
+  drive.max_cycles = 200000000;
+  const unsigned rounds = static_cast<unsigned>(plusarg(args, "rounds", default_rounds));
+  const uint64_t round_limit = plusarg(args, "round_limit", 6000000);
+  return run_ckpt_test(name, args, drive, [&](CkptBench& bench) {
+    bench.accept_write_errors = true;
+    bench.format();
+    const uint32_t first_generation = bench.generation();
+
+    // The first image program of the next two attempts fails
+    std::set<uint64_t> failed_pbs;
+    unsigned armed = 0;
+    uint32_t armed_generation = 0;
+    const auto before = bench.before_command;
+    bench.before_command = [&](const FlashCmd& cmd) {
+      if (before) before(cmd);
+      if (armed == 0 || (cmd.id >> 6) != kClientCkpt || cmd.op != kFlashProgramDram) return;
+      if (bench.anchor_of(cmd.pua >> 10) >= 0 || cmd.oob.seq == armed_generation) return;
+      bench.flash.fail_program_at(cmd.pua);
+      failed_pbs.insert(cmd.pua >> 10);
+      armed_generation = cmd.oob.seq;
+      --armed;
+    };
+
+    for (uint32_t lb = 0; lb < lbs; ++lb) sequential_writes(bench, lb, 0, ref::kLusPerLb, kPuBytes);
+    run_until_idle(bench, 20000000);
+    armed = 2;
+
+    const uint32_t fails = bench.read_reg(kRegCkptFails);
+    uint32_t failed_generation = 0;
+    for (unsigned round = 0; round < rounds; ++round) {
+      const uint32_t lb = round % lbs;
+      for (unsigned p = round % 2; p < ref::kLusPerLb; p += 2) bench.write(lpn_of(lb, p), kPuBytes);
+      const bool done = bench.run_until([&bench] { return bench.host_idle(); }, round_limit);
+      const uint32_t status = bench.read_reg(THB_REG_STATUS);
+      bench.report("round " + std::to_string(round) + ": " + std::to_string(bench.writes_ok()) + " RspOk, " +
+                   std::to_string(bench.write_errors()) + " errors, FREE_PBS " +
+                   std::to_string(bench.read_reg(THB_REG_FREE_PBS)) + ", STATUS " + hex(status) + ", CKPT_FAILS " +
+                   std::to_string(bench.read_reg(kRegCkptFails) - fails) + ", generation " +
+                   std::to_string(bench.generation()));
+      if (failed_generation == 0 && failed_pbs.size() == 2) failed_generation = armed_generation;
+      if (!done) {
+        bench.fail("round " + std::to_string(round) + " not answered within " + std::to_string(round_limit) +
+                   " cycles");
+        throw TestAbort{};
+      }
+    }
+
+    bench.check(failed_pbs.size() == 2, std::to_string(failed_pbs.size()) + " image programs failed, want 2");
+    bench.check(bench.read_reg(kRegCkptFails) - fails >= 2, "fewer than two checkpoints failed");
+    bench.check(bench.write_errors() == 0, std::to_string(bench.write_errors()) + " writes answered with an error");
+    bench.check(failed_generation != 0 && bench.generation() > failed_generation,
+                "no checkpoint committed after the second failed image program (newest generation " +
+                    std::to_string(bench.generation()) + ", first " + std::to_string(first_generation) + ")");
+    bench.check(!(bench.read_reg(THB_REG_STATUS) & THB_STATUS_DRIVE_FULL_MASK), "STATUS.DRIVE_FULL still set");
+
+    // Table after a flush, for the report
+    armed = 0;
+    bench.flush();
+    std::string states;
+    for (uint64_t pb = 0; pb < pbs; ++pb) states += std::to_string(table_state(bench, pb));
+    bench.report("block table states by PB " + states + ", failed image PBs " + std::to_string(*failed_pbs.begin()) +
+                 (failed_pbs.size() > 1 ? " and " + std::to_string(*failed_pbs.rbegin()) : ""));
+    bench.set_gc_threshold(0);
+    bench.settle();
+    bench.checkpoint();
+    bench.check_invariants();
+  });
+}
+
+}  // namespace
+
+// One LB on ten PBs, the smallest drive with a one-PB image and one PB more
+int test_aside_image_fail(const Args& args) { return run_image_faults("aside_image_fail", args, 1, 10, 24); }
+
+// Four LBs on 24 PBs
+int test_aside_image_fail4(const Args& args) { return run_image_faults("aside_image_fail4", args, 4, 24, 48); }
+
 }  // namespace thb::top

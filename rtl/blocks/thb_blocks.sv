@@ -58,11 +58,12 @@ module thb_blocks
     output logic            gc_needed_o,
     output logic            host_stall_o,
 
-    // Drive full
+    // Drive full, and the pool without a PB the streams may take
     input  logic gc_busy_i,
     input  logic gc_aside_i,
     input  logic host_low_i,
     output logic full_o,
+    output logic pool_dry_o,
 
     // Block-open serials and the rebuild after recovery
     output logic [NumStreams-1:0][SerialW-1:0] serial_next_o,
@@ -95,6 +96,7 @@ module thb_blocks
   logic                      work;
   logic                      wake;
   logic       [    PbnW-1:0] ckpt_need_q;
+  logic       [    PbnW-1:0] image_need_q;
   logic       [GcUnitsW-1:0] gc_units_q;
 
   // ---------------------------------------------------------------------------
@@ -139,18 +141,23 @@ module thb_blocks
   // make up for it. GC asks for a victim only once the packer has taken its
   // relocations, so its units hold still while a victim is handed out. With
   // checkpoints on the pool keeps a spare beyond the image, the only kept PB
-  // that is ever lent.
+  // that is ever lent. While GC holds set-aside PBs it also keeps a retry PB,
+  // so that two image PBs lost to failed programs before a commit still leave
+  // the next attempt its image.
   logic [PbnW-1:0] ckpt_need_spare;
 
-  assign ckpt_need_spare = ckpt_need_i + PbnW'(cfg_i.ckpt_pbs != '0);
+  assign ckpt_need_spare = ckpt_need_i + PbnW'(cfg_i.ckpt_pbs != '0) +
+      PbnW'(cfg_i.ckpt_pbs != '0 && gc_aside_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ckpt_need_q <= '0;
-      gc_units_q  <= '0;
+      ckpt_need_q  <= '0;
+      image_need_q <= '0;
+      gc_units_q   <= '0;
     end else begin
-      ckpt_need_q <= ckpt_need_spare;
-      gc_units_q  <= gc_units_i;
+      ckpt_need_q  <= ckpt_need_spare;
+      image_need_q <= ckpt_need_i;
+      gc_units_q   <= gc_units_i;
     end
   end
 
@@ -247,16 +254,39 @@ module thb_blocks
     end
   end
 
+  // GC's set-aside PBs hold the drive-full rule off while a checkpoint can
+  // still take its image: the pool holds what the attempt still needs, or an
+  // image release is returning PBs. Below that they cannot come back.
+  logic aside_hold;
+  logic lend;
+  logic pool_dry_q;
+  logic gc_stuck;
+
+  assign aside_hold = gc_aside_i && (free_count >= image_need_q || ckpt_release_i);
+
+  // With checkpoints on GC erases nothing itself, so a busy GC in a dry pool
+  // with nothing to lend is waiting for a PB that only a release could bring
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pool_dry_q <= 1'b0;
+    end else begin
+      pool_dry_q <= cfg_q.ckpt_pbs != '0 && avail == '0 && !ckpt_release_i;
+    end
+  end
+
+  assign pool_dry_o = pool_dry_q;
+  assign gc_stuck = gc_busy_i && pool_dry_q && !lend;
+
   // Drive full, and the one host grant of a full period from the reserve
-  assign full_set = host_stall_q && host_low_i && !gc_busy_i && !gc_aside_i &&
-      (gain_empty || gainless_q || unfit_q);
+  assign full_set = host_stall_q && host_low_i && !aside_hold &&
+      (gc_stuck || (!gc_busy_i && (gain_empty || gainless_q || unfit_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       full_q      <= 1'b0;
       full_used_q <= 1'b0;
     end else begin
-      if (host_usual || rebuild_take) begin
+      if (host_usual || rebuild_take || aside_hold) begin
         full_q <= 1'b0;
       end else if (full_set) begin
         full_q <= 1'b1;
@@ -923,6 +953,8 @@ module thb_blocks
       .avail_o           (avail),
       .gc_units_i        (gc_units_q),
       .gc_busy_i         (gc_busy_i),
+      .gc_aside_i        (gc_aside_i),
+      .lend_o            (lend),
       .full_i            (full_q && !full_used_q),
       .no_victim_i       (gainless_q),
       .host_waits_o      (host_waits),

@@ -56,6 +56,8 @@ module thb_blocks_list
     output logic          [      PbnW-1:0] avail_o,
     input  logic          [  GcUnitsW-1:0] gc_units_i,
     input  logic                           gc_busy_i,
+    input  logic                           gc_aside_i,
+    output logic                           lend_o,
     input  logic                           full_i,
     input  logic                           no_victim_i,
     output logic                           host_waits_o,
@@ -251,12 +253,15 @@ module thb_blocks_list
   // no stream could take a PB. The spare beyond the image is lent to GC, or to
   // the host's grant of a full period, and nothing more until a PB joins the
   // pool again. An image PB is never lent, because GC's set-aside victims come
-  // back only through a checkpoint that finds its image.
+  // back only through a checkpoint that finds its image. Nothing is lent while
+  // GC holds set-aside PBs, because the checkpoint it asks for returns PBs and
+  // the kept ones must cover a failed image program.
   logic lend;
   logic lent_q;
 
   assign lend = (cfg_i.ckpt_pbs != '0) && (free_count_q == ckpt_need_i) &&
-      (ckpt_need_i == cfg_i.ckpt_pbs + 1'b1) && !lent_q;
+      (ckpt_need_i == cfg_i.ckpt_pbs + 1'b1) && !lent_q && !gc_aside_i;
+  assign lend_o = lend;
 
   // Victim fit and GC's claim. A victim's survivors need at most one unit per
   // live LU. It is handed out only if they fit GC's units and the PBs the

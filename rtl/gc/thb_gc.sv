@@ -31,6 +31,7 @@ module thb_gc
 
     input logic gc_needed_i,
     input logic host_stall_i,
+    input logic pool_dry_i,
 
     // Block table victim port
     output logic        victim_req_valid_o,
@@ -528,6 +529,7 @@ module thb_gc
       .fail_i        (ckpt_fail_i),
       .host_stall_i,
       .starved_i     (starved_q),
+      .pool_dry_i,
       .ckpt_req_o,
       .full_o        (aside_full),
       .holds_o       (aside_o),

@@ -6,13 +6,17 @@
 // entry held in the cycle before it, and a failed checkpoint releases those
 // that were below their floors when they were taken. Released entries are
 // handed out one at a time for their erase, and we ask for a checkpoint when a
-// batch is ready, the list is full, or the host waits with no victim left. The
-// entry offered to the checkpoint unit is held in flops until it is taken.
+// batch is ready, the list is full, the host waits with no victim left, or the
+// pool has no PB left for the streams. The entry offered to the checkpoint
+// unit is held in flops until it is taken.
 module thb_gc_aside
   import thb_pkg::*;
 #(
     parameter int unsigned Depth = 32,
-    parameter int unsigned Batch = 16
+    parameter int unsigned Batch = 16,
+    // Failed checkpoints in a row after which the drive-full rule stops
+    // waiting for the list
+    parameter int unsigned FailLimit = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -43,6 +47,7 @@ module thb_gc_aside
     input  logic fail_i,
     input  logic host_stall_i,
     input  logic starved_i,
+    input  logic pool_dry_i,
     output logic ckpt_req_o,
 
     output logic full_o,
@@ -54,13 +59,15 @@ module thb_gc_aside
 
   localparam int unsigned IndexW = $clog2(Depth);
   localparam int unsigned WaitingW = $clog2(Depth + 1);
+  localparam int unsigned FailsW = $clog2(FailLimit + 1);
 
   logic [   Depth-1:0] valid_q;
   logic [   Depth-1:0] released_q;
   logic [   Depth-1:0] low_q;
   logic [    PbnW-1:0] pbn_q         [Depth];
   logic                asked_q;
-  logic                failed_q;
+  logic [  FailsW-1:0] fails_q;
+  logic                lasting;
   logic                req_q;
   logic                offer_valid_q;
   logic [  IndexW-1:0] offer_index_q;
@@ -170,13 +177,13 @@ module thb_gc_aside
   // One request per checkpoint: asked again only after an end. Never in hold,
   // so the checkpoint asked for takes its quiet point after every entry held.
   assign want = ckpt_on_i && !clear_i && !asked_q && !hold_i && !done_i && waiting != '0 &&
-      (waiting_count >= WaitingW'(Batch) || full_o || (host_stall_i && starved_i));
+      (waiting_count >= WaitingW'(Batch) || full_o || (host_stall_i && starved_i) || pool_dry_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      asked_q  <= 1'b0;
-      failed_q <= 1'b0;
-      req_q    <= 1'b0;
+      asked_q <= 1'b0;
+      fails_q <= '0;
+      req_q   <= 1'b0;
     end else begin
       req_q <= want;
       if (want) begin
@@ -185,29 +192,34 @@ module thb_gc_aside
         asked_q <= 1'b0;
       end
       if (commit_i || clear_i || valid_q == '0) begin
-        failed_q <= 1'b0;
-      end else if (fail_i) begin
-        failed_q <= 1'b1;
+        fails_q <= '0;
+      end else if (fail_i && !lasting) begin
+        fails_q <= fails_q + 1'b1;
       end
     end
   end
 
   assign ckpt_req_o = req_q;
 
-  // A failed checkpoint ends the hold on the drive-full rule until a commit
+  // A failed checkpoint is retried and will return the list, so the drive-full
+  // rule keeps waiting for it. A fault that fails FailLimit attempts in a row
+  // (a DRAM that fails every flush, a record log at its end) is taken as
+  // lasting until the next commit, and the host is answered instead.
+  assign lasting = fails_q == FailsW'(FailLimit);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       holds_o <= 1'b0;
     end else begin
-      holds_o <= valid_q != '0 && !failed_q && !clear_i;
+      holds_o <= valid_q != '0 && !lasting && !clear_i;
     end
   end
 
   assign work_o = want || req_q || done_i || commit_i || fail_i || clear_i || pop_i || push_i ||
       take_i || offer_change ||
-      (!ckpt_on_i && (released_q != valid_q || asked_q)) || (holds_o != (valid_q != '0 && !failed_q));
+      (!ckpt_on_i && (released_q != valid_q || asked_q)) || (holds_o != (valid_q != '0 && !lasting));
 
-  `THB_ASSERT_INIT(depth_range, Depth >= 2 && Batch >= 1 && Batch <= Depth)
+  `THB_ASSERT_INIT(depth_range, Depth >= 2 && Batch >= 1 && Batch <= Depth && FailLimit >= 1)
   // GC takes no victim while the list is full, and one victim ends in one push
   `THB_ASSERT(push_into_room, push_i |-> !full_o)
   `THB_ASSERT(pop_released, pop_i |-> head_found)
@@ -215,6 +227,7 @@ module thb_gc_aside
   // finds its entry gone.
   `THB_ASSERT(take_offered, take_i |-> valid_q[offer_index_q] && released_q[offer_index_q])
   `THB_ASSERT(take_or_pop, !(take_i && pop_i))
+  `THB_ASSERT(fails_bounded, fails_q <= FailsW'(FailLimit))
   `THB_ASSERT_KNOWN(ends_known, {done_i, commit_i, fail_i, clear_i})
 
 endmodule

@@ -143,6 +143,7 @@ module thb_top
   logic                [           PbnW-1:0] free_count;
   logic                                      gc_needed;
   logic                                      host_stall;
+  logic                                      pool_dry;
   logic                                      host_low;
   logic                                      drive_full_state;
   logic                                      drive_full;
@@ -625,6 +626,7 @@ module thb_top
       .cfg_i             (cfg),
       .gc_needed_i       (gc_needed),
       .host_stall_i      (host_stall),
+      .pool_dry_i        (pool_dry),
       .victim_req_valid_o(victim_req_valid),
       .victim_req_ready_i(victim_req_ready),
       .victim_rsp_valid_i(victim_rsp_valid),
@@ -712,6 +714,7 @@ module thb_top
       .gc_aside_i        (gc_aside),
       .host_low_i        (host_low),
       .full_o            (drive_full_state),
+      .pool_dry_o        (pool_dry),
       .pgs_req_valid_i   (pgs_req_valid),
       .pgs_req_ready_o   (pgs_req_ready),
       .pgs_req_pbn_i     (pgs_req_pbn),
