@@ -822,7 +822,7 @@ column names the test or run that covers it, or says that it is not covered yet.
      - the rebuild lists a victim entry on the list of its counts. A listed
        entry keeps its bucket, since a parked victim sits on 1,023.
      - ``make test-blocks`` (rebuild: victims with a bucket above that of
-       their counts)
+       their counts); ``make test-top`` (aside_rebuild_list)
    * - W6
      - The fixed checkpoint areas were erased at every second checkpoint,
        262,800 times a year at one a minute, and wore out within days. Then

@@ -26,6 +26,7 @@ int test_aside_power(const Args& args);
 int test_aside_small(const Args& args);
 int test_aside_image_fail(const Args& args);
 int test_aside_image_fail4(const Args& args);
+int test_aside_rebuild_list(const Args& args);
 int test_anchor_lend(const Args& args);
 int test_anchor_soak(const Args& args);
 int test_batch_hold_close(const Args& args);
@@ -164,6 +165,7 @@ const Test kTests[] = {
     {"aside_small", test_aside_small},
     {"aside_image_fail", test_aside_image_fail},
     {"aside_image_fail4", test_aside_image_fail4},
+    {"aside_rebuild_list", test_aside_rebuild_list},
     {"anchor_lend", test_anchor_lend},
     {"anchor_soak", test_anchor_soak},
     {"batch_hold_close", test_batch_hold_close},

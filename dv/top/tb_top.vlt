@@ -19,6 +19,8 @@ public_flat_rd -module "thb_ckpt" -var "state_q"
 public_flat_rd -module "thb_ckpt" -var "attempt_q"
 public_flat_rd -module "thb_gc" -var "state_q"
 public_flat_rd -module "thb_gc" -var "pbn_q"
+// GC's last poll answer, which aside_rebuild_list reads to pick a victim taken from a list above 0
+public_flat_rd -module "thb_gc" -var "last_curpgs_q"
 // The update engine's LUs and commits that +lu_trace prints
 public_flat_rd -module "thb_top" -var "upd_lu_valid"
 public_flat_rd -module "thb_top" -var "upd_lu_ready"

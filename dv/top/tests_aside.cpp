@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "ckpt_bench.h"
+#include "vpi_user.h"
 
 namespace thb::top {
 
@@ -538,5 +539,124 @@ int test_aside_image_fail(const Args& args) { return run_image_faults("aside_ima
 
 // Four LBs on 24 PBs
 int test_aside_image_fail4(const Args& args) { return run_image_faults("aside_image_fail4", args, 4, 24, 48); }
+
+namespace {
+
+// A signal of the design by its name below the top, or -1 when it is not there
+int64_t probe(const std::string& name) {
+  static std::map<std::string, vpiHandle> handles;
+  auto found = handles.find(name);
+  if (found == handles.end()) {
+    vpiHandle object = nullptr;
+    for (const char* scope : {"thb_top.", "TOP.thb_top."}) {
+      const std::string path = std::string(scope) + name;
+      object = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
+      if (object != nullptr) break;
+    }
+    found = handles.emplace(name, object).first;
+  }
+  if (found->second == nullptr) return -1;
+  s_vpi_value value;
+  value.format = vpiIntVal;
+  vpi_get_value(found->second, &value);
+  return value.value.integer;
+}
+
+// The bucket list of a PB's counts, as the block table computes it
+unsigned list_of_counts(uint32_t curpgs, uint32_t maxpgs) {
+  if (maxpgs == 0 || curpgs == 0) return 0;
+  if (curpgs >= maxpgs) return 1023;
+  const uint32_t index = (1024 * curpgs + maxpgs - 1) / maxpgs;
+  return index == 0 ? 0 : index - 1;
+}
+
+constexpr int64_t kGcScan = 4;
+constexpr int64_t kGcPollWait = 5;
+constexpr int64_t kGcFence = 8;
+
+}  // namespace
+
+// A checkpoint whose quiet point comes while GC's emptied victim waits at its
+// erase fence, so the image holds it as a victim with curpgs 0 and the bucket
+// GC took it from. Host lookups held for 20,000 to 30,000 cycles keep the
+// fence up. After a power loss and recovery the victim must be listed on the
+// list of its counts, list 0.
+int test_aside_rebuild_list(const Args& args) {
+  Drive drive;
+  drive.lb_count = 2;
+  drive.pb_count = 12;
+  drive.reserve = 2;
+  drive.gc_threshold = 3;
+  drive.heap_size = 64 * 1024;
+  drive.ts_prescale = 16;
+  drive.watchdog = 400000;
+  drive.max_cycles = 100000000;
+  return run_ckpt_test("aside_rebuild_list", args, drive, [&](CkptBench& bench) {
+    bench.format();
+    for (uint32_t lb = 0; lb < drive.lb_count; ++lb) sequential_writes(bench, lb, 0, ref::kLusPerLb, kPuBytes);
+    run_until_idle(bench, 20000000);
+    if (probe("u_gc.state_q") < 0 || probe("u_gc.pbn_q") < 0 || probe("u_gc.last_curpgs_q") < 0) {
+      bench.fail("GC's state, victim or poll answer cannot be read");
+      throw TestAbort{};
+    }
+
+    // Overwrites and lookups until a victim that a poll saw with two or more
+    // live LUs, so that it was taken from list 1 or above, waits at its fence.
+    // The long releases start once GC scans its first victim.
+    random_source(bench, drive.lb_count, 0.7, kPuBytes, 1000000);
+    int64_t victim = -1;
+    int64_t tracked = -1;
+    int64_t most = 0;
+    const uint64_t limit = bench.now() + 20000000;
+    while (victim < 0 && bench.now() < limit) {
+      bench.tick(64);
+      const int64_t state = probe("u_gc.state_q");
+      const int64_t pbn = probe("u_gc.pbn_q");
+      if (state >= kGcScan && bench.traffic.release_min == 0) {
+        bench.traffic.release_min = 20000;
+        bench.traffic.release_max = 30000;
+      }
+      if (pbn != tracked) {
+        tracked = pbn;
+        most = 0;
+      }
+      if (state == kGcPollWait) most = std::max(most, probe("u_gc.last_curpgs_q"));
+      if (state == kGcFence && most >= 2) victim = pbn;
+    }
+    bench.set_source(nullptr, 0);
+    if (victim < 0) {
+      bench.fail("no victim polled with two or more live LUs reached its fence within 20,000,000 cycles");
+      throw TestAbort{};
+    }
+    bench.report("victim PB " + std::to_string(victim) + " at its fence, polled with up to " + std::to_string(most) +
+                 " live LUs");
+    bench.start_checkpoint();
+    bench.wait_checkpoint(true);
+
+    // Power loss, then recovery with GC kept off the rebuilt lists
+    bench.set_gc_threshold(0);
+    bench.power_cycle();
+    bench.traffic.release_min = 0;
+    bench.traffic.release_max = 20;
+    bench.recover();
+    bench.flush();
+    const uint64_t entry = bench.env.drive_config().block_base + 32 * static_cast<uint64_t>(victim);
+    const uint32_t counts = bench.env.dram().read_word(entry);
+    const uint32_t status = bench.env.dram().read_word(entry + 4);
+    const uint32_t curpgs = counts & 0x3fff;
+    const uint32_t maxpgs = (counts >> 16) & 0x3fff;
+    const unsigned state = (status >> 16) & 7;
+    const unsigned bucket = (status >> 20) & 0x3ff;
+    const unsigned want = list_of_counts(curpgs, maxpgs);
+    bench.report("after recovery PB " + std::to_string(victim) + " is in state " + std::to_string(state) +
+                 " on list " + std::to_string(bucket) + " with curpgs " + std::to_string(curpgs) + " of " +
+                 std::to_string(maxpgs));
+    bench.check(state == 3, "the victim is in state " + std::to_string(state) + " after recovery, want 3 (listed)");
+    bench.check(bucket == want, "the victim is listed on list " + std::to_string(bucket) + ", its counts give list " +
+                                    std::to_string(want));
+    bench.check_answered();
+    bench.check_invariants();
+  });
+}
 
 }  // namespace thb::top

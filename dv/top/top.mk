@@ -67,7 +67,7 @@ TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race s
 TOP_TESTS := w4_gc w4_scrub drive_full full_same_lpn full_edge w4_host cache_wr_refuse cache_wr_refuse_all \
   gc_oob_unc format_refuse \
   gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
-TOP_TESTS := aside_order aside_power aside_small aside_image_fail aside_image_fail4 anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_aside_batch anchor_aside_small anchor_erase_fail \
+TOP_TESTS := aside_order aside_power aside_small aside_image_fail aside_image_fail4 aside_rebuild_list anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_aside_batch anchor_aside_small anchor_erase_fail \
   anchor_unc anchor_suspect anchor_space_rule anchor_lend $(TOP_TESTS)
 TOP_TESTS := soak_recover recover_heap_lists heap_refill_err ckpt_off_gc_wait recover_w2_wrap ckpt_w1_erase ckpt_w1_program \
   ckpt_w1_flush recover_w5_record recover_w5_both recover_err_write recover_gc_heap \
