@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "ckpt_bench.h"
+#include "vpi_user.h"
 
 namespace thb::top {
 
@@ -434,6 +435,226 @@ int test_aside_small(const Args& args) {
     bench.check(!log.erases.empty(), "no victim erased");
     bench.check(bench.read_reg(kRegCkptFails) == 0, "a checkpoint failed");
     bench.checkpoint();
+    bench.check_invariants();
+  });
+}
+
+namespace {
+
+// Reads the state field of a PB's block-table entry from DRAM, after a flush
+unsigned table_state(CkptBench& bench, uint64_t pb) {
+  const uint64_t entry = bench.env.drive_config().block_base + 32 * pb;
+  return (bench.env.dram().read_word(entry + 4) >> 16) & 7;
+}
+
+// Rounds of overwrites after the image programs of GC's first two checkpoints
+// fail. Round k overwrites LB k mod lbs, the even positions in even rounds and
+// the odd ones in odd rounds, and each round is answered before the next.
+// Every write must be answered RspOk, and GC's set-aside PBs must come back
+// through a commit after the failures.
+int run_image_faults(const char* name, const Args& args, uint32_t lbs, uint32_t pbs, unsigned default_rounds) {
+  Drive drive;
+  drive.lb_count = lbs;
+  drive.pb_count = pbs;
+  drive.reserve = 2;
+  drive.gc_threshold = 5;
+  drive.heap_size = 64 * 1024;
+  drive.batch_timeout = 32;
+  drive.ts_prescale = 0;
+  drive.ckpt_period = 0;
+  drive.watchdog = 2000000;
+  drive.max_cycles = 200000000;
+  const unsigned rounds = static_cast<unsigned>(plusarg(args, "rounds", default_rounds));
+  const uint64_t round_limit = plusarg(args, "round_limit", 6000000);
+  return run_ckpt_test(name, args, drive, [&](CkptBench& bench) {
+    bench.accept_write_errors = true;
+    bench.format();
+    const uint32_t first_generation = bench.generation();
+
+    // The first image program of the next two attempts fails
+    std::set<uint64_t> failed_pbs;
+    unsigned armed = 0;
+    uint32_t armed_generation = 0;
+    const auto before = bench.before_command;
+    bench.before_command = [&](const FlashCmd& cmd) {
+      if (before) before(cmd);
+      if (armed == 0 || (cmd.id >> 6) != kClientCkpt || cmd.op != kFlashProgramDram) return;
+      if (bench.anchor_of(cmd.pua >> 10) >= 0 || cmd.oob.seq == armed_generation) return;
+      bench.flash.fail_program_at(cmd.pua);
+      failed_pbs.insert(cmd.pua >> 10);
+      armed_generation = cmd.oob.seq;
+      --armed;
+    };
+
+    for (uint32_t lb = 0; lb < lbs; ++lb) sequential_writes(bench, lb, 0, ref::kLusPerLb, kPuBytes);
+    run_until_idle(bench, 20000000);
+    armed = 2;
+
+    const uint32_t fails = bench.read_reg(kRegCkptFails);
+    uint32_t failed_generation = 0;
+    for (unsigned round = 0; round < rounds; ++round) {
+      const uint32_t lb = round % lbs;
+      for (unsigned p = round % 2; p < ref::kLusPerLb; p += 2) bench.write(lpn_of(lb, p), kPuBytes);
+      const bool done = bench.run_until([&bench] { return bench.host_idle(); }, round_limit);
+      const uint32_t status = bench.read_reg(THB_REG_STATUS);
+      bench.report("round " + std::to_string(round) + ": " + std::to_string(bench.writes_ok()) + " RspOk, " +
+                   std::to_string(bench.write_errors()) + " errors, FREE_PBS " +
+                   std::to_string(bench.read_reg(THB_REG_FREE_PBS)) + ", STATUS " + hex(status) + ", CKPT_FAILS " +
+                   std::to_string(bench.read_reg(kRegCkptFails) - fails) + ", generation " +
+                   std::to_string(bench.generation()));
+      if (failed_generation == 0 && failed_pbs.size() == 2) failed_generation = armed_generation;
+      if (!done) {
+        bench.fail("round " + std::to_string(round) + " not answered within " + std::to_string(round_limit) +
+                   " cycles");
+        throw TestAbort{};
+      }
+    }
+
+    bench.check(failed_pbs.size() == 2, std::to_string(failed_pbs.size()) + " image programs failed, want 2");
+    bench.check(bench.read_reg(kRegCkptFails) - fails >= 2, "fewer than two checkpoints failed");
+    bench.check(bench.write_errors() == 0, std::to_string(bench.write_errors()) + " writes answered with an error");
+    bench.check(failed_generation != 0 && bench.generation() > failed_generation,
+                "no checkpoint committed after the second failed image program (newest generation " +
+                    std::to_string(bench.generation()) + ", first " + std::to_string(first_generation) + ")");
+    bench.check(!(bench.read_reg(THB_REG_STATUS) & THB_STATUS_DRIVE_FULL_MASK), "STATUS.DRIVE_FULL still set");
+
+    // Table after a flush, for the report
+    armed = 0;
+    bench.flush();
+    std::string states;
+    for (uint64_t pb = 0; pb < pbs; ++pb) states += std::to_string(table_state(bench, pb));
+    bench.report("block table states by PB " + states + ", failed image PBs " + std::to_string(*failed_pbs.begin()) +
+                 (failed_pbs.size() > 1 ? " and " + std::to_string(*failed_pbs.rbegin()) : ""));
+    bench.set_gc_threshold(0);
+    bench.settle();
+    bench.checkpoint();
+    bench.check_invariants();
+  });
+}
+
+}  // namespace
+
+// One LB on ten PBs, the smallest drive with a one-PB image and one PB more
+int test_aside_image_fail(const Args& args) { return run_image_faults("aside_image_fail", args, 1, 10, 24); }
+
+// Four LBs on 24 PBs
+int test_aside_image_fail4(const Args& args) { return run_image_faults("aside_image_fail4", args, 4, 24, 48); }
+
+namespace {
+
+// A signal of the design by its name below the top, or -1 when it is not there
+int64_t probe(const std::string& name) {
+  static std::map<std::string, vpiHandle> handles;
+  auto found = handles.find(name);
+  if (found == handles.end()) {
+    vpiHandle object = nullptr;
+    for (const char* scope : {"thb_top.", "TOP.thb_top."}) {
+      const std::string path = std::string(scope) + name;
+      object = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
+      if (object != nullptr) break;
+    }
+    found = handles.emplace(name, object).first;
+  }
+  if (found->second == nullptr) return -1;
+  s_vpi_value value;
+  value.format = vpiIntVal;
+  vpi_get_value(found->second, &value);
+  return value.value.integer;
+}
+
+// The bucket list of a PB's counts, as the block table computes it
+unsigned list_of_counts(uint32_t curpgs, uint32_t maxpgs) {
+  if (maxpgs == 0 || curpgs == 0) return 0;
+  if (curpgs >= maxpgs) return 1023;
+  const uint32_t index = (1024 * curpgs + maxpgs - 1) / maxpgs;
+  return index == 0 ? 0 : index - 1;
+}
+
+constexpr int64_t kGcScan = 4;
+constexpr int64_t kGcPollWait = 5;
+constexpr int64_t kGcFence = 8;
+
+}  // namespace
+
+// A checkpoint whose quiet point comes while GC's emptied victim waits at its
+// erase fence, so the image holds it as a victim with curpgs 0 and the bucket
+// GC took it from. Host lookups held for 20,000 to 30,000 cycles keep the
+// fence up. After a power loss and recovery the victim must be listed on the
+// list of its counts, list 0.
+int test_aside_rebuild_list(const Args& args) {
+  Drive drive;
+  drive.lb_count = 2;
+  drive.pb_count = 12;
+  drive.reserve = 2;
+  drive.gc_threshold = 3;
+  drive.heap_size = 64 * 1024;
+  drive.ts_prescale = 16;
+  drive.watchdog = 400000;
+  drive.max_cycles = 100000000;
+  return run_ckpt_test("aside_rebuild_list", args, drive, [&](CkptBench& bench) {
+    bench.format();
+    for (uint32_t lb = 0; lb < drive.lb_count; ++lb) sequential_writes(bench, lb, 0, ref::kLusPerLb, kPuBytes);
+    run_until_idle(bench, 20000000);
+    if (probe("u_gc.state_q") < 0 || probe("u_gc.pbn_q") < 0 || probe("u_gc.last_curpgs_q") < 0) {
+      bench.fail("GC's state, victim or poll answer cannot be read");
+      throw TestAbort{};
+    }
+
+    // Overwrites and lookups until a victim that a poll saw with two or more
+    // live LUs, so that it was taken from list 1 or above, waits at its fence.
+    // The long releases start once GC scans its first victim.
+    random_source(bench, drive.lb_count, 0.7, kPuBytes, 1000000);
+    int64_t victim = -1;
+    int64_t tracked = -1;
+    int64_t most = 0;
+    const uint64_t limit = bench.now() + 20000000;
+    while (victim < 0 && bench.now() < limit) {
+      bench.tick(64);
+      const int64_t state = probe("u_gc.state_q");
+      const int64_t pbn = probe("u_gc.pbn_q");
+      if (state >= kGcScan && bench.traffic.release_min == 0) {
+        bench.traffic.release_min = 20000;
+        bench.traffic.release_max = 30000;
+      }
+      if (pbn != tracked) {
+        tracked = pbn;
+        most = 0;
+      }
+      if (state == kGcPollWait) most = std::max(most, probe("u_gc.last_curpgs_q"));
+      if (state == kGcFence && most >= 2) victim = pbn;
+    }
+    bench.set_source(nullptr, 0);
+    if (victim < 0) {
+      bench.fail("no victim polled with two or more live LUs reached its fence within 20,000,000 cycles");
+      throw TestAbort{};
+    }
+    bench.report("victim PB " + std::to_string(victim) + " at its fence, polled with up to " + std::to_string(most) +
+                 " live LUs");
+    bench.start_checkpoint();
+    bench.wait_checkpoint(true);
+
+    // Power loss, then recovery with GC kept off the rebuilt lists
+    bench.set_gc_threshold(0);
+    bench.power_cycle();
+    bench.traffic.release_min = 0;
+    bench.traffic.release_max = 20;
+    bench.recover();
+    bench.flush();
+    const uint64_t entry = bench.env.drive_config().block_base + 32 * static_cast<uint64_t>(victim);
+    const uint32_t counts = bench.env.dram().read_word(entry);
+    const uint32_t status = bench.env.dram().read_word(entry + 4);
+    const uint32_t curpgs = counts & 0x3fff;
+    const uint32_t maxpgs = (counts >> 16) & 0x3fff;
+    const unsigned state = (status >> 16) & 7;
+    const unsigned bucket = (status >> 20) & 0x3ff;
+    const unsigned want = list_of_counts(curpgs, maxpgs);
+    bench.report("after recovery PB " + std::to_string(victim) + " is in state " + std::to_string(state) +
+                 " on list " + std::to_string(bucket) + " with curpgs " + std::to_string(curpgs) + " of " +
+                 std::to_string(maxpgs));
+    bench.check(state == 3, "the victim is in state " + std::to_string(state) + " after recovery, want 3 (listed)");
+    bench.check(bucket == want, "the victim is listed on list " + std::to_string(bucket) + ", its counts give list " +
+                                    std::to_string(want));
+    bench.check_answered();
     bench.check_invariants();
   });
 }
