@@ -398,7 +398,8 @@ failed DRAM access:
      - the group fails and keeps the old mapping, its new copy is freed, and
        each of its host writes is answered ``RspErrMem``
    * - ``ClientHeap``
-     - the heap drops the operation. A failed write or link read makes it
+     - the heap sends a failed write again and tries a failed refill again.
+       A write refused five times, or four failed refills in a row, make it
        give up its free lists until the next format (:doc:`heap`, "Errors").
    * - ``ClientScrub``
      - the scan skips the LB

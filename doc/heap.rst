@@ -160,9 +160,18 @@ set and 0x204 is pushed on list 2.
 The sequencer keeps the buddy line of one chunk in a register. Only the
 allocator writes those lines, so the copy is exact, and a merge chain reads the
 line once. Every write is posted: the sequencer goes on without waiting for
-its response, and the cache's rule that requests to one line take effect in
-order makes a later read see it. Up to 15 requests can be in flight, and the
-reads of a refill (link line and buddy line) go out together.
+its response. Up to 15 requests can be in flight, and the reads of a refill
+(link line and buddy line) go out together.
+
+The cache port also keeps every write in a log of 8 entries until all the
+requests in flight have been answered without error, and then drops the log.
+While the log is full the sequencer issues no write. A read waits while a
+logged write may be for its line, which the port tells from the low six bits
+of the line index (64 flags, set by each logged write and cleared with the
+log). A read therefore never overtakes a write of its line that may still
+fail, and the log lets a failed write be sent again (see `Errors`_). For
+example, a refill that pops the block just pushed on its list waits until
+the push's link write has been answered before it reads the block's line.
 
 Exhaustion
 ~~~~~~~~~~
@@ -193,12 +202,13 @@ fill.
 Errors break the bound. A spill whose buddy-line read or buddy link read
 fails leaks one block (the parent after a merge step, up to 4 KiB) until the
 next format, and every later image carries the leak, so each leak needs one
-more chunk. A failure that gives the lists up (below) makes allocations fail
-sooner. Once the bump region is used up and a checkpoint spill has dropped
-the head caches, every allocation fails until a format, whatever the heap's
-size, because a failed group frees nothing. GC's relocation groups then fail
-too, so its victim never empties, no PB is freed, and the write streams wait
-for PBs for good once the pool has run down. Errors that only the cache sees,
+more chunk. A failed write or refill read costs nothing once a retry gets
+through (below). A lasting error that gives the lists up makes allocations
+fail sooner. Once the bump region is used up and a checkpoint spill has
+dropped the head caches, every allocation fails until a format, whatever the
+heap's size, because a failed group frees nothing. GC's relocation groups
+then fail too, so its victim never empties, no PB is freed, and the write
+streams wait for PBs for good once the pool has run down. Errors that only the cache sees,
 such as an uncorrectable line shared with a listed block or a dirty line
 lost, can cut or corrupt a list in the same way. The heap testbench's ``per_lb`` test runs groups of one
 allocation and one free per LB at ``LB_COUNT + 1`` chunks, and ``per_lb_leak``
@@ -226,7 +236,7 @@ Checkpoint spill and reload
 A ``spill_req_i`` pulse closes both request ports and clears the warm bits.
 The sequencer spills every head cache to the lists, merging as usual, writes
 the state line and pulses ``spill_done_o`` once every write it made has been
-answered by the cache. The lists and buddy bits in DRAM then describe every
+answered by the cache without error, replays included. The lists and buddy bits in DRAM then describe every
 free block, with no two free buddies left unmerged, and the state line holds
 the heads and the bump pointer. The lines are still in the
 cache: the checkpoint's cache flush writes them to DRAM.
@@ -294,8 +304,9 @@ Errors
 ------
 
 A cache response with ``CacheErrEcc`` or ``CacheErrAxi`` pulses ``mem_err``.
-The sequencer then drops the operation so that no block can be handed out
-twice, at the cost of leaking blocks:
+A masked write fails when the fill of its line fails, and any request can
+fail in the cache's write-back stall. In the cache a failed request changes
+nothing, so the allocator can send it again:
 
 .. list-table::
    :header-rows: 1
@@ -303,39 +314,60 @@ twice, at the cost of leaking blocks:
 
    * - Failed access
      - Outcome
-   * - buddy line read of a spill, or link read of a buddy
-     - the spilled block is leaked, nothing is written
-   * - buddy line read of a refill
+   * - any write
+     - sent again with the rest of the log, up to ``WriteRetryLimit`` (4)
+       times, then the lists are given up (below)
+   * - buddy line read or link read of a refill
      - the refill is dropped and tried again, and after ``RefillErrLimit``
        (4) such refills in a row the lists are given up (below)
-   * - link read of a refill
-     - the lists are given up (below)
-   * - any write
-     - the lists are given up (below)
+   * - buddy line read of a spill, or link read of a buddy
+     - the spilled block is leaked, nothing is written
    * - state line read after reset
      - the heap loads as used up (see Checkpoint spill and reload)
 
-A failed write leaves DRAM without a change that the allocator has already
-made on chip, and a failed link read leaves blocks that still count as listed
-for their buddies. From then on the lists cannot be trusted, so every list head
-is cleared and the allocator lives on its head caches, splits and the bump
-region. A spilled block is dropped, a list step in progress stops, and a
-checkpoint spill writes the state line with every head 0, the bump pointer
-and the marker ``0x48454142``. A reload after a power loss then goes on from
-the bump region in the same way, so recovery's replay finds blocks for the
-writes answered since that checkpoint. The blocks below the bump pointer that
-were free are lost until an init. Allocations fail sooner, but nothing is
-handed out twice. Only an init brings the lists back.
+Once a write has failed, the port takes no new request. When everything in
+flight has been answered, it sends the whole log again in its order, which
+counts as one replay, and judges the log afresh once those are answered. Each
+write carries the whole value of its bytes (a link word or a buddy byte), so
+writes that had gone through are simply repeated, and where two writes of
+the log touch the same bytes the later one still lands last. A replay never
+reaches a block that has been handed out meanwhile, because a block leaves
+its list only through a read of its own line, and that read waits for the
+logged writes of the line. For example, a spill that pushes B in front of A
+writes A's previous link into A's line. If the fill of that line fails,
+``mem_err`` pulses, the log (buddy byte, B's next link, A's previous link and
+the state line, if the spill has got that far) goes out again, and the lists
+stay as they were meant to be (test ``write_err``).
 
-A failed buddy-line read of a refill costs nothing on its own, but a line that
-fails on every read would make the refill of a waiting request retry for
-good. The sequencer therefore counts refills from a list whose buddy-line read
-failed, and gives the lists up at the fourth in a row. A refill that gets its
-line starts the count again, and other operations leave it alone. For example,
-a request whose class list starts in a chunk with a bad buddy line sees four
-failed reads (four ``mem_err`` pulses) and is then answered from a split, the
-bump region or exhausted, while three failed reads and a good fourth hand out
-the listed block with the lists kept (test ``refill_err``).
+A read that fails in a refill is dropped without a change, because the block
+stays on its list until the refill has both lines. A line that fails on every
+read would make the refill of a waiting request retry for good, so the
+sequencer counts refills whose reads failed and gives the lists up at the
+fourth in a row. A refill that gets its lines starts the count again, and
+other operations leave it alone. For example, a request whose class list
+starts in a chunk with a bad buddy line sees four failed reads (four
+``mem_err`` pulses) and is then answered from a split, the bump region or
+exhausted, while three failed reads and a good fourth hand out the listed
+block with the lists kept (test ``refill_err``).
+
+The lists are given up only for a lasting error: a write that failed five
+times, or four refills in a row. From then on the lists cannot be trusted,
+so every list head is cleared and the allocator lives on its head caches,
+splits and the bump region. A spilled block is dropped, a list step in
+progress stops, and a checkpoint spill writes the state line with every head
+0, the bump pointer and the marker ``0x48454142``. A give-up during a spill
+writes the state line again with that marker before ``spill_done_o``. A
+reload after a power loss then goes on from the bump region in the same way,
+so recovery's replay finds blocks for the writes answered since that
+checkpoint. The blocks below the bump pointer that were free are lost until
+an init. Allocations fail sooner, but nothing is handed out twice. Only an
+init brings the lists back.
+
+The log and its replays cost a little time. A refill or merge step that
+reads a line just written waits for that write's answer instead of queueing
+behind it in the cache, and an idle allocator clocks once more after the
+last answer of a burst to drop its log. An init drops the log and any replay
+still to come, since the heap it empties needs neither.
 
 Timing
 ------
@@ -357,21 +389,20 @@ Timing
      - 0.67 per cycle
      - ``perf``
    * - clock enable at one allocation and free per 100 cycles
-     - 7.4% of cycles
+     - 8.3% of cycles
      - ``perf``
 
 The figures come from ``make test-heap`` (test ``perf``, see the heap
 testbench's README) with an 80-cycle DRAM.
 
-Synthesis at the ASAP7 slow corner (``make synth-heap``, 21,549 cells of which
-4,392 are registers) meets the 1,876 ps clock with 6 ps to spare by the
+Synthesis at the ASAP7 slow corner (``make synth-heap``, 24,116 cells of which
+5,045 are registers) meets the 1,876 ps clock with 7 ps to spare by the
 synthesis estimate of the layout, with the port budgets between units. The
-latest path runs from the sequencer's loaded flag through its choice of the
-next operation into its state, and the next ones from the sequencer's state
-into the head caches. The line address add is split into three carry-select
-sections, and the configuration, the bump check, the two readies and
-``clk_en_o`` come from registers, to keep the ports and the adders off these
-paths.
+latest paths run from ``cache_req_ready_i`` through the cache port's ready and
+the sequencer's step into the head caches. The line address add is split into
+three carry-select sections, and the configuration, the bump check, the two
+readies, the write log's flags and ``clk_en_o`` come from registers, to keep
+the ports and the adders off these paths.
 
 Power
 -----

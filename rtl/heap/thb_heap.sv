@@ -144,6 +144,9 @@ module thb_heap
   logic          [         LineW-1:0] state_line;
   logic                               port_idle;
   logic                               port_busy;
+  logic                               port_settled;
+  logic          [  PendingLines-1:0] port_pending;
+  logic                               give_up;
   logic                               seq_idle;
   logic          [NumSizeClasses-1:0] list_nonempty;
   logic                               bump_avail;
@@ -183,6 +186,9 @@ module thb_heap
       .req_o           (req),
       .state_line_o    (state_line),
       .port_idle_i     (port_idle),
+      .settled_i       (port_settled),
+      .pending_i       (port_pending),
+      .give_up_i       (give_up),
       .rsp_valid_i     (cache_rsp_valid_i),
       .rsp_id_i        (cache_rsp_i.id),
       .rsp_ok_i        (cache_rsp_i.status == CacheOk),
@@ -196,20 +202,27 @@ module thb_heap
   );
 
   thb_heap_port u_port (
-      .clk_i       (clk_gated),
+      .clk_i         (clk_gated),
       .rst_ni,
-      .heap_base_i (heap_line_q),
-      .meta_base_i (meta_line_q),
-      .req_valid_i (req_valid),
-      .req_ready_o (req_ready),
-      .req_i       (req),
-      .state_line_i(state_line),
+      .heap_base_i   (heap_line_q),
+      .meta_base_i   (meta_line_q),
+      .clear_i       (clear),
+      .hold_i        (hold),
+      .req_valid_i   (req_valid),
+      .req_ready_o   (req_ready),
+      .req_i         (req),
+      .state_line_i  (state_line),
       .cache_req_valid_o,
       .cache_req_ready_i,
       .cache_req_o,
       .cache_rsp_valid_i,
-      .idle_o      (port_idle),
-      .busy_o      (port_busy)
+      .cache_rsp_id_i(cache_rsp_i.id),
+      .cache_rsp_ok_i(cache_rsp_i.status == CacheOk),
+      .idle_o        (port_idle),
+      .settled_o     (port_settled),
+      .pending_o     (port_pending),
+      .give_up_o     (give_up),
+      .busy_o        (port_busy)
   );
 
   // Per-class arrays padded to every class number, so a read never leaves them

@@ -23,9 +23,22 @@ package thb_heap_pkg;
   localparam int unsigned HeapChunkShift = GranuleOffW + ChunkGranuleW;  // 8 KiB
   localparam logic [BumpW-1:0] MaxChunks = BumpW'(1) << ChunkW;  // the 64 GiB limit
 
-  // Refills in a row whose buddy-line read failed before the lists are given up
+  // Refills in a row whose reads failed before the lists are given up
   localparam int unsigned RefillErrLimit = 4;
   localparam int unsigned RefillErrW = $clog2(RefillErrLimit + 1);
+
+  // Writes kept until every one of them is answered, and the replays of them
+  // after a failed one before the lists are given up
+  localparam int unsigned WriteLogDepth = 8;
+  localparam int unsigned WriteLogW = $clog2(WriteLogDepth + 1);
+  localparam int unsigned WriteSlotW = $clog2(WriteLogDepth);
+  localparam int unsigned WriteRetryLimit = 4;
+  localparam int unsigned WriteRetryW = $clog2(WriteRetryLimit + 1);
+
+  // A read waits while a logged write may share its line, told apart by the
+  // low bits of the line index
+  localparam int unsigned PendingW = 6;
+  localparam int unsigned PendingLines = 1 << PendingW;
 
   // State line (line 0 of the metadata region), one 32-bit word each
   localparam int unsigned StateWordBump = 10;
@@ -58,6 +71,15 @@ package thb_heap_pkg;
     logic [31:0]            value;
     logic [CacheReqIdW-1:0] id;
   } thb_heap_req_t;
+
+  // A logged write, sent again with IdWrite
+  typedef struct packed {
+    thb_heap_req_kind_e   kind;
+    logic                 meta;
+    logic [DirEntryW-1:0] index;
+    logic [5:0]           lane;
+    logic [31:0]          value;
+  } thb_heap_write_t;
 
   // Background sequencer
   typedef enum logic [3:0] {

@@ -39,15 +39,18 @@ module thb_heap_seq
     output logic [NumSizeClasses-1:0]                 reserve_o,
 
     // Cache port
-    output logic                            req_valid_o,
-    input  logic                            req_ready_i,
-    output thb_heap_req_t                   req_o,
-    output logic          [      LineW-1:0] state_line_o,
-    input  logic                            port_idle_i,
-    input  logic                            rsp_valid_i,
-    input  logic          [CacheReqIdW-1:0] rsp_id_i,
-    input  logic                            rsp_ok_i,
-    input  logic          [      LineW-1:0] rsp_data_i,
+    output logic                             req_valid_o,
+    input  logic                             req_ready_i,
+    output thb_heap_req_t                    req_o,
+    output logic          [       LineW-1:0] state_line_o,
+    input  logic                             port_idle_i,
+    input  logic                             settled_i,
+    input  logic          [PendingLines-1:0] pending_i,
+    input  logic                             give_up_i,
+    input  logic                             rsp_valid_i,
+    input  logic          [ CacheReqIdW-1:0] rsp_id_i,
+    input  logic                             rsp_ok_i,
+    input  logic          [       LineW-1:0] rsp_data_i,
 
     // Status
     output logic                      idle_o,
@@ -104,7 +107,6 @@ module thb_heap_seq
   logic                                              mem_err_q;
   logic                                              broken_q;
   logic                                              broken_d;
-  logic                                              write_err;
   logic          [    RefillErrW-1:0]                refill_errs_q;
   logic          [    RefillErrW-1:0]                refill_errs_d;
   logic                                              refill_failed;
@@ -137,7 +139,6 @@ module thb_heap_seq
   assign rsp_meta  = rsp_valid_i && (rsp_id_i == IdMeta);
   assign rsp_link  = rsp_valid_i && (rsp_id_i == IdLink);
   assign rsp_state = rsp_valid_i && (rsp_id_i == IdState);
-  assign write_err = rsp_valid_i && (rsp_id_i == IdWrite) && !rsp_ok;
 
   assign buddy = offset_q ^ class_granules(class_q);
   assign link_granule = (state_q == SeqUnlinkWait) ? buddy[1:0] : offset_q[1:0];
@@ -238,6 +239,14 @@ module thb_heap_seq
   thb_heap_req_t req;
   logic          go;
   logic          list_step;
+  logic          head_clear;
+  logic          chunk_clear;
+  logic          buddy_clear;
+
+  // Lines the next read may take, free of logged writes
+  assign head_clear = !pending_i[head_slot[refill_class][PendingW+1:2]];
+  assign chunk_clear = !pending_i[chunk[PendingW-1:0]];
+  assign buddy_clear = !pending_i[buddy[PendingW+1:2]];
 
   assign list_step = (state_q == SeqMetaRead) || (state_q == SeqDecide) ||
       (state_q == SeqUnlinkMeta) || (state_q == SeqUnlinkPrev) || (state_q == SeqUnlinkNext) ||
@@ -245,8 +254,8 @@ module thb_heap_seq
       (state_q == SeqRefillToggle);
 
   assign issue = req_valid_o && req_ready_i;
-  assign refill_failed = (state_q == SeqRefillWait) && !link_wait_q && !meta_wait_q && !link_err_q &&
-      meta_err_q && !broken_q;
+  assign refill_failed = (state_q == SeqRefillWait) && !link_wait_q && !meta_wait_q &&
+      (link_err_q || meta_err_q) && !broken_q;
 
   always_comb begin
     state_d          = state_q;
@@ -265,7 +274,7 @@ module thb_heap_seq
     meta_chunk_d     = meta_chunk_q;
     meta_line_d      = meta_line_q;
     spill_done_d     = 1'b0;
-    broken_d         = broken_q || write_err;
+    broken_d         = broken_q || give_up_i;
     refill_errs_d    = refill_errs_q;
     go               = 1'b0;
 
@@ -294,7 +303,7 @@ module thb_heap_seq
           go = 1'b0;
         end else if (!loaded_q) begin
           // State line from the last checkpoint
-          if (load_req_i) begin
+          if (load_req_i && settled_i) begin
             req_valid_o = 1'b1;
             req.kind    = HeapReqRead;
             req.meta    = 1'b1;
@@ -321,12 +330,12 @@ module thb_heap_seq
             state_d = SeqMetaRead;
           end
         end else if (refill_any && refill_list_slot[refill_class]) begin
-          req_valid_o = 1'b1;
+          req_valid_o = head_clear;
           req.kind    = HeapReqRead;
           req.index   = head_slot[refill_class] >> 2;
           req.id      = IdLink;
-          go          = req_ready_i;
-          if (req_ready_i) begin
+          go          = head_clear && req_ready_i;
+          if (head_clear && req_ready_i) begin
             offset_d    = head_slot[refill_class];
             class_d     = refill_class;
             link_wait_d = 1'b1;
@@ -404,7 +413,7 @@ module thb_heap_seq
       end
 
       SeqMetaRead: begin
-        req_valid_o = !hold_i && !broken_q;
+        req_valid_o = !hold_i && !broken_q && chunk_clear;
         req.kind    = HeapReqRead;
         req.meta    = 1'b1;
         req.index   = DirEntryW'(chunk);
@@ -435,9 +444,10 @@ module thb_heap_seq
             state_d = SeqPush;
           end
         end else begin
-          req.kind  = HeapReqRead;
-          req.index = buddy >> 2;
-          req.id    = IdLink;
+          req_valid_o = !hold_i && !broken_q && buddy_clear;
+          req.kind    = HeapReqRead;
+          req.index   = buddy >> 2;
+          req.id      = IdLink;
           if (issue) begin
             link_wait_d = 1'b1;
             state_d     = SeqUnlinkWait;
@@ -530,7 +540,7 @@ module thb_heap_seq
       end
 
       SeqRefillMeta: begin
-        req_valid_o = !hold_i && !broken_q;
+        req_valid_o = !hold_i && !broken_q && chunk_clear;
         req.kind    = HeapReqRead;
         req.meta    = 1'b1;
         req.index   = DirEntryW'(chunk);
@@ -543,18 +553,14 @@ module thb_heap_seq
 
       SeqRefillWait: begin
         if (!link_wait_q && !meta_wait_q) begin
-          if (link_err_q) begin
-            // The rest of the list cannot be reached. Blocks on it would still
-            // count as listed for their buddies, so every list is given up.
-            broken_d = 1'b1;
-            state_d  = SeqIdle;
-          end else if (broken_q) begin
+          if (broken_q) begin
             state_d = SeqIdle;
           end else if (refill_failed) begin
             // The refill is tried again, and a line that keeps failing would
             // hold the waiting request for good. After RefillErrLimit failures
             // in a row the lists are given up, so the request is answered from
-            // splits, the bump region or exhausted.
+            // splits, the bump region or exhausted. Until then the blocks on
+            // the list still count as listed for their buddies.
             state_d = SeqIdle;
             if (refill_errs_q == RefillErrW'(RefillErrLimit - 1)) begin
               broken_d = 1'b1;
@@ -592,8 +598,12 @@ module thb_heap_seq
         end
       end
 
+      // A give-up during the wait writes the state line again with its
+      // marker, because the line sent holds the lists
       SeqStateWait: begin
-        if (port_idle_i) begin
+        if (give_up_i) begin
+          state_d = SeqIdle;
+        end else if (port_idle_i && settled_i) begin
           spill_done_d = 1'b1;
           state_d = SeqIdle;
         end
@@ -604,8 +614,8 @@ module thb_heap_seq
       end
     endcase
 
-    // After a failed write the lists in DRAM are not trusted: they are given
-    // up, and a list step in progress stops and drops its block
+    // Once the lists are given up, a list step in progress stops and drops
+    // its block
     if (broken_q && list_step) begin
       state_d = SeqIdle;
     end
@@ -702,7 +712,7 @@ module thb_heap_seq
       SeqMetaWait:   waiting = meta_wait_q;
       SeqUnlinkWait: waiting = link_wait_q;
       SeqRefillWait: waiting = link_wait_q || meta_wait_q;
-      SeqStateWait:  waiting = !port_idle_i;
+      SeqStateWait:  waiting = !(port_idle_i && settled_i) && !give_up_i;
       default:       waiting = 1'b0;
     endcase
   end
