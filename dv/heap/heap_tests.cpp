@@ -646,6 +646,87 @@ int test_refill_err() {
   return bench.finish();
 }
 
+// A list write whose fill keeps failing. A, one 4 KiB half of a chunk, is
+// spilled onto its list and the heap reloaded, so the cache is empty. The
+// spill of a second half B then writes A's previous link, a masked write
+// into A's line, whose fill fails as often as the test says. Four failures
+// are taken by the replays and the lists in DRAM come out exact, while a
+// lasting error gives the lists up after the fourth replay.
+int test_write_err() {
+  constexpr unsigned kRetries = 4;  // WriteRetryLimit
+  constexpr unsigned kClass = kTopClass - 1;
+  Bench::Options options = busy_options(seed_or(1), 3 * 8192ull);
+  Bench bench("heap_write_err", options, g_argc, g_argv);
+  try {
+    bool granted = false;
+    uint32_t offset = 0;
+    bench.on_alloc = [&](uint32_t block, unsigned, bool ok) {
+      granted = ok;
+      offset = block;
+    };
+    auto allocate = [&](unsigned cls) {
+      granted = false;
+      bench.alloc(cls);
+      bench.drain();
+      return granted ? offset : 0;
+    };
+
+    for (const int failures : {static_cast<int>(kRetries), -1}) {
+      const bool lasting = failures < 0;
+      bench.init();
+      std::vector<uint32_t> halves;
+      for (unsigned index = 0; index < 4; ++index) halves.push_back(allocate(kClass));
+      bench.check(std::count(halves.begin(), halves.end(), 0u) == 0, "the four halves of the heap were not all granted");
+
+      // A and B from different chunks, so neither merges with its buddy
+      const uint32_t a = halves[0];
+      uint32_t b = 0;
+      for (uint32_t half : halves) {
+        if (half / kChunkGranules != a / kChunkGranules) b = half;
+      }
+      bench.free_block(a, kClass);
+      bench.drain();
+      checkpoint(bench);
+      bench.reset(3, true);
+
+      bench.dram().inject_error(options.heap_base + 16ull * a, AxiDram::kSlvErr, AxiDram::kRead, failures);
+      const uint64_t errors_before = bench.mem_err_events;
+      bench.free_block(b, kClass);
+      bench.drain();
+      bench.check(bench.spill(), "spill did not finish");
+      bench.dram().clear_injected_errors();
+      const uint64_t errors = bench.mem_err_events - errors_before;
+      bench.flush_cache();
+      const uint32_t magic = bench.dram().read_word(options.meta_base + 4 * kStateWordMagic);
+      if (!lasting) {
+        bench.check(errors == kRetries, std::to_string(errors) + " mem_err pulses for " + std::to_string(failures) +
+                                            " failed fills");
+        bench.check(magic == kStateMagic, "state line marker " + hex(magic) + " after " + std::to_string(failures) +
+                                              " failed fills");
+        bench.check_dram();
+        const uint32_t first = allocate(kClass);
+        const uint32_t second = allocate(kClass);
+        bench.check((first == a && second == b) || (first == b && second == a),
+                    "the list gave " + hex(first) + " and " + hex(second) + ", not A and B");
+      } else {
+        bench.check(errors == kRetries + 1, std::to_string(errors) + " failed writes before the lists were given up, want " +
+                                                std::to_string(kRetries + 1));
+        bench.check(magic == kStateMagicBump, "state line marker " + hex(magic) + " after a lasting write error");
+      }
+      std::printf("  %s: %llu failed writes, state line %s\n", lasting ? "lasting error" : "four errors",
+                  static_cast<unsigned long long>(errors), hex(magic).c_str());
+      free_all(bench);
+    }
+
+    // Init brings the lists back
+    bench.init();
+    bench.check(allocate(kTopClass) != 0 && allocate(kTopClass) != 0, "the heap did not serve after init");
+    checkpoint(bench);
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
 struct TestEntry {
   const char* name;
   int (*run)();
@@ -656,7 +737,7 @@ const TestEntry kTests[] = {
     {"init", test_init},     {"reset", test_reset},     {"spill", test_spill},
     {"mem_err", test_mem_err}, {"double_free", test_double_free}, {"perf", test_perf},
     {"per_lb", test_per_lb}, {"per_lb_leak", test_per_lb_leak}, {"refill_err", test_refill_err},
-    {"reload_bump", test_reload_bump},
+    {"reload_bump", test_reload_bump}, {"write_err", test_write_err},
 };
 
 }  // namespace
