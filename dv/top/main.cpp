@@ -147,6 +147,7 @@ const Test kTests[] = {
     {"recover_unc_count", test_recover_unc_count},
     {"recover_heap_lists", test_recover_heap_lists},
     {"heap_refill_err", test_heap_refill_err},
+    {"heap_write_err", test_heap_write_err},
     {"soak_recover", test_soak_recover},
     {"anchor_log", test_anchor_log},
     {"anchor_image_fail", test_anchor_image_fail},

@@ -28,3 +28,9 @@ public_flat_rd -module "thb_top" -var "upd_commit_ready"
 public_flat_rd -module "thb_top" -var "commit"
 // Whether the heap gave up its lists, which recover_heap_lists reads to tell that its case came about
 public_flat_rd -module "thb_heap_seq" -var "broken_q"
+// The heap's cache port, which heap_write_err watches to plant an error under one of its writes
+public_flat_rd -module "thb_heap" -var "cache_req_valid_o"
+public_flat_rd -module "thb_heap" -var "cache_req_ready_i"
+public_flat_rd -module "thb_heap" -var "cache_req_o"
+public_flat_rd -module "thb_heap" -var "cache_rsp_valid_i"
+public_flat_rd -module "thb_heap" -var "cache_rsp_i"

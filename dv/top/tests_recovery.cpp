@@ -1079,11 +1079,12 @@ int test_recover_heap_lists(const Args& args) {
     bench.check_answered();
 
     // Recovery left the cache empty, so the first refill from a list reads
-    // its head block from DRAM, where every heap line fails once
+    // its head block from DRAM, where every heap line fails on its first
+    // eight reads, more than the heap tries a refill or a write
     const ref::Regions& regions = bench.env.regions();
     for (uint64_t line = 0; line < regions.heap_size / 64; ++line) {
       bench.env.dram().inject_error(regions.heap_base + 64 * line, AxiDram::kSlvErr, AxiDram::kRead,
-                                    1);
+                                    8);
     }
     random_source(bench, 8, 0.9, 0, 600);
     bench.drain();
@@ -1173,6 +1174,169 @@ int test_heap_refill_err(const Args& args) {
     bench.drain();
     bench.settle();
     bench.checkpoint();
+    bench.check_invariants();
+  });
+}
+
+namespace {
+
+// The heap's cache port through VPI, to plant a DRAM error under one of its
+// writes. Field positions follow thb_cache_req_t and thb_cache_rsp_t.
+class HeapPortProbe {
+ public:
+  HeapPortProbe() {
+    for (const char* name :
+         {"cache_req_valid_o", "cache_req_ready_i", "cache_req_o", "cache_rsp_valid_i", "cache_rsp_i"}) {
+      vpiHandle object = nullptr;
+      for (const char* scope : {"thb_top.u_heap.", "TOP.thb_top.u_heap."}) {
+        const std::string path = std::string(scope) + name;
+        object = vpi_handle_by_name(const_cast<PLI_BYTE8*>(path.c_str()), nullptr);
+        if (object != nullptr) break;
+      }
+      handles_.push_back(object);
+    }
+  }
+
+  bool ready() const { return std::count(handles_.begin(), handles_.end(), nullptr) == 0; }
+
+  // Line of a masked write the cache takes from the heap this cycle
+  std::optional<uint64_t> masked_write() {
+    if (bit(0, 0) == 0 || bit(1, 0) == 0) return std::nullopt;
+    if (field(2, kReqOp, 3) != kCacheWriteMask) return std::nullopt;
+    return field(2, kReqLine, 34);
+  }
+
+  // A write answered with an error this cycle
+  bool write_failed() {
+    return bit(3, 0) != 0 && field(4, kRspId, 8) == kIdWrite && field(4, kRspStatus, 2) != 0;
+  }
+
+ private:
+  static constexpr unsigned kReqLine = 644;
+  static constexpr unsigned kReqOp = 686;
+  static constexpr unsigned kRspStatus = 513;
+  static constexpr unsigned kRspId = 515;
+  static constexpr uint64_t kCacheWriteMask = 1;
+  static constexpr uint64_t kIdWrite = 0x80;
+
+  uint64_t bit(size_t index, unsigned position) { return field(index, position, 1); }
+
+  uint64_t field(size_t index, unsigned low, unsigned width) {
+    s_vpi_value value;
+    value.format = vpiVectorVal;
+    vpi_get_value(static_cast<vpiHandle>(handles_[index]), &value);
+    uint64_t result = 0;
+    for (unsigned i = 0; i < width; ++i) {
+      const unsigned position = low + i;
+      result |= static_cast<uint64_t>((value.value.vector[position / 32].aval >> (position % 32)) & 1) << i;
+    }
+    return result;
+  }
+
+  std::vector<vpiHandle> handles_;
+};
+
+}  // namespace
+
+// One heap write refused by DRAM. After a recovery the cache is empty, so
+// the writes of the next checkpoint's spill into the lists miss, and a
+// one-shot read error is planted under each masked write the heap sends into
+// its heap region until one fails its fill. The heap must keep its free
+// lists, so overwrites and checkpoints go on in a heap that only just holds
+// them, with no write refused for want of heap, also across a power loss.
+int test_heap_write_err(const Args& args) {
+  Drive drive;
+  drive.lb_count = 8;
+  drive.pb_count = 12;
+  drive.heap_size = 0x20000;
+  return run_ckpt_test("heap_write_err", args, drive, [](CkptBench& bench) {
+    bench.accept_write_errors = true;
+    bench.accept_lookup_errors = true;
+    bench.format();
+    wait_ckpt_idle(bench);
+
+    // Overwrites leave freed blocks on the lists in DRAM
+    random_source(bench, 8, 0.9, 0, 1500);
+    bench.drain();
+    bench.settle();
+    bench.checkpoint();
+    bench.power_cycle();
+    bench.recover();
+    bench.check_answered();
+
+    HeapPortProbe probe;
+    if (!probe.ready()) {
+      bench.fail("the heap's cache port is not visible through VPI");
+      throw TestAbort{};
+    }
+    const ref::Regions& regions = bench.env.regions();
+    const uint64_t heap_first = regions.heap_base >> 6;
+    const uint64_t heap_end = (regions.heap_base + regions.heap_size) >> 6;
+    std::vector<uint64_t> planted;
+    bool failed = false;
+    uint64_t failed_at = 0;
+    random_source(bench, 8, 0.9, 0, 600);
+    bench.drain();
+    random_source(bench, 8, 0.9, 0, 3000);
+    bench.start_checkpoint();
+    bench.run_until(
+        [&] {
+          if (probe.write_failed()) {
+            failed = true;
+            failed_at = bench.now();
+            return true;
+          }
+          const std::optional<uint64_t> line = probe.masked_write();
+          if (line && *line >= heap_first && *line < heap_end) {
+            bench.env.dram().inject_error(*line << 6, AxiDram::kSlvErr, AxiDram::kRead, 1);
+            planted.push_back(*line);
+          }
+          return bench.host_idle();
+        },
+        3000000);
+    bench.env.dram().clear_injected_errors();
+    if (!failed) {
+      bench.fail("no heap write failed under " + std::to_string(planted.size()) + " planted errors");
+      throw TestAbort{};
+    }
+    bench.wait_checkpoint(true);
+    bench.drain();
+    bench.report("heap write refused at cycle " + std::to_string(failed_at) + ", " + std::to_string(planted.size()) +
+                 " errors planted");
+    bench.settle();
+
+    // Overwrites and checkpoints with DRAM answering again
+    const uint32_t exhausted = bench.read_reg(THB_REG_HEAP_EXHAUSTED);
+    const uint64_t errors = bench.write_errors();
+    const uint64_t ok = bench.writes_ok();
+    for (unsigned round = 0; round < 6; ++round) {
+      random_source(bench, 8, 0.9, 0, 800);
+      bench.drain();
+      bench.settle();
+      bench.checkpoint();
+    }
+    random_source(bench, 8, 0.9, 0, 400);
+    bench.drain();
+    bench.settle();
+    bench.power_cycle();
+    bench.recover();
+    bench.check_answered();
+    random_source(bench, 8, 0.9, 0, 800);
+    bench.drain();
+    bench.settle();
+    bench.checkpoint();
+
+    const uint32_t refused = bench.read_reg(THB_REG_HEAP_EXHAUSTED) - exhausted;
+    bench.report(std::to_string(bench.writes_ok() - ok) + " writes RspOk after the error, " +
+                 std::to_string(bench.write_errors() - errors) + " with an error, HEAP_EXHAUSTED " +
+                 std::to_string(refused));
+    bench.check(refused == 0, "HEAP_EXHAUSTED counted " + std::to_string(refused) + " after the failed write");
+    bench.check(bench.write_errors() == errors,
+                std::to_string(bench.write_errors() - errors) + " writes answered with an error after the failed write");
+    bench.check(bench.writes_ok() + bench.write_errors() == bench.writes_accepted(),
+                std::to_string(bench.writes_accepted()) + " writes accepted, " +
+                    std::to_string(bench.writes_ok() + bench.write_errors()) + " answered");
+    bench.set_gc_threshold(0);
     bench.check_invariants();
   });
 }

@@ -25,6 +25,7 @@ int test_recover_err_open(const Args& args);
 int test_recover_unc_count(const Args& args);
 int test_recover_heap_lists(const Args& args);
 int test_heap_refill_err(const Args& args);
+int test_heap_write_err(const Args& args);
 int test_soak_recover(const Args& args);
 
 }  // namespace thb::top
