@@ -784,6 +784,25 @@ column names the test or run that covers it, or says that it is not covered yet.
        kept, a lasting one answered exhausted after four); ``make test-top``
        (heap_refill_err: every buddy line failing after a recovery, the
        writes answered)
+   * - F6q
+     - One heap write whose line fill failed made the heap give its free lists
+       up until the next format, and so did one failed link read of a refill.
+       From then on every checkpoint spill dropped the head caches, the bump
+       region ran out and every group failed with ``RspErrHeap``, GC's
+       relocations included. GC's victim never emptied, and after two host
+       program failures the host waited for a PB for good with the pool at
+       its kept PB (soak_recover seed 5).
+     - critical
+     - the heap's cache port keeps every write in a log until all requests
+       in flight are answered, sends the whole log again after a failed
+       write, up to four times, and lets no read pass a logged write of its
+       line. A failed link read of a refill is retried like a failed
+       buddy-line read. The lists are given up only for a lasting error
+     - ``make test-heap`` (write_err: four failed fills retried with the
+       lists exact in DRAM, a lasting one given up after five); ``make
+       test-top`` (heap_write_err: a heap write refused after a recovery,
+       then checkpoints, a power loss and no write refused; soak_recover
+       seed 5)
    * - W6
      - The fixed checkpoint areas were erased at every second checkpoint,
        262,800 times a year at one a minute, and wore out within days. Then

@@ -516,6 +516,15 @@ nothing left to free one in these cases:
   way can again be mapped by a dropped group after a power loss, as
   described under "Power loss".
 
+* A lasting DRAM error in the heap's free lists (see "Errors") leaves the
+  heap on its head caches and the bump region until a format, also across a
+  power loss. Once the bump region is used up, every group is answered
+  ``RspErrHeap``. GC's relocation groups fail in the same way, so its victim
+  never empties and no PB is freed, and once program failures have taken the
+  pool down to its kept PBs the host waits for a PB with its writes neither
+  answered nor refused. A DRAM error that does not last (a write refused up
+  to four times, or up to three refills in a row) leaves the lists in place.
+
 Each of them needs a PB to go bad, or a DRAM fault, while the pool is at its
 last PBs. The spare closes the case in which a lent PB failed every
 checkpoint while only that checkpoint could return it. Closing the others
@@ -928,11 +937,17 @@ Errors
    * - heap exhausted
      - ``RspErrHeap`` for every write of the group, mapping kept,
        ``HEAP_EXHAUSTED`` counter, ``HEAP_ERR``
-   * - DRAM error in the heap's free lists: a failed list write or link read,
-       or four refills in a row whose buddy-line read failed
+   * - DRAM error in the heap's free lists: a failed list write, or a failed
+       read of a refill
+     - ``MEM_ERR`` for each failed access. The heap sends the write again, or
+       tries the refill again, and keeps its lists (:doc:`heap`, "Errors")
+   * - lasting DRAM error in the heap's free lists: a list write that fails
+       five times, or four refills in a row whose reads fail
      - ``MEM_ERR`` for each failed access. The heap gives its lists up until
        the next format and allocates from its head caches and the bump
-       region, so groups find it exhausted sooner (:doc:`heap`, "Errors")
+       region, so groups find it exhausted sooner. Once the bump region is
+       used up, every group is answered ``RspErrHeap``, GC's relocations
+       included (see "Remaining cases")
    * - program failure
      - PB marked bad (``BAD_BLOCKS``, ``FLASH_ERR``), the PU's LUs programmed
        again in the stream's spare or a replacement PB from the reserve, no

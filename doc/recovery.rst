@@ -558,9 +558,9 @@ the replay has no unit left.
 The bench's update engine takes each group at once. In the block the update
 engine takes a group, commits it and releases the LB's lock before it takes
 the next, so the number of groups sets the replay time there. For example,
-in the top-level test ``recover_err_write`` (seed 1) 1,212 host LUs replay
-as 767 groups, the same groups the update engine took before the power loss
-(one group per unit would make 888), and recovery takes 83,502 cycles.
+in the top-level test ``recover_err_write`` (seed 1) 1,196 host LUs replay
+in the same groups the update engine took before the power loss, and
+recovery takes 69,115 cycles.
 
 Verification
 ------------

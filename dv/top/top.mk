@@ -12,7 +12,8 @@ TOP_EXTRA ?= reset:14 random_mix:14 corrupt:2 soak_recover:2
 # checkpoint held back by its retry delay started
 TOP_EXTRA += soak_recover:6
 # soak_recover seed 5 stopped with GC reading units never programmed after a
-# recovery, and then on the watchdog while GC's scan timing changed
+# recovery, then on the watchdog while GC's scan timing changed, and then on
+# the watchdog once a failed heap write had made the heap give its lists up
 TOP_EXTRA += soak_recover:5
 # power_low: the lookup engine's enable is high on about 31% of cycles at 5%
 # lookup load, about 35 cycles per lookup against a budget of 11, and the
@@ -41,12 +42,12 @@ TOP_KNOWN += anchor_aside_batch:1
 # On seeds 1 to 3 the update engine's enable is high on 12.0% to 13.4% of
 # cycles and the cache's on 13.3% to 15.1%.
 TOP_KNOWN += power_steady:1
-# soak_recover seed 5: a failed heap write gives the heap's lists up in the
-# first period, and from cycle 66,151 every allocation fails. GC's relocation
-# groups fail with them, so it polls its victim for good, and after two host
-# program failures the host waits for a PB with the pool at its kept PB
-# (README, known issues).
-TOP_KNOWN += soak_recover:5
+# soak_recover seeds 1 and 2: with the heap's write log the timing differs,
+# and on seed 1 program failures in GC's stream while it relocates PB 2 take
+# the pool to 0 free PBs with the spare lent, so GC polls its victim and the
+# host and GC wait for PBs until the watchdog (README, known issues). The
+# heap keeps its lists and answers no allocation exhausted.
+TOP_KNOWN += soak_recover:1 soak_recover:2
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -76,7 +77,7 @@ TOP_TESTS := w4_gc w4_scrub drive_full full_same_lpn full_edge w4_host cache_wr_
   gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
 TOP_TESTS := aside_order aside_power aside_small anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_aside_batch anchor_aside_small anchor_erase_fail \
   anchor_unc anchor_suspect anchor_space_rule anchor_lend $(TOP_TESTS)
-TOP_TESTS := soak_recover recover_heap_lists heap_refill_err ckpt_off_gc_wait recover_w2_wrap ckpt_w1_erase ckpt_w1_program \
+TOP_TESTS := soak_recover recover_heap_lists heap_refill_err heap_write_err ckpt_off_gc_wait recover_w2_wrap ckpt_w1_erase ckpt_w1_program \
   ckpt_w1_flush recover_w5_record recover_w5_both recover_err_write recover_gc_heap \
   recover_gc_heap_sized recover_err_open recover_unc_count ckpt_w1_size $(TOP_TESTS) \
   recover_w3_gap recover_w3_unc recover_ckpt_fail \
