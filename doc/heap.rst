@@ -351,7 +351,7 @@ exhausted, while three failed reads and a good fourth hand out the listed
 block with the lists kept (test ``refill_err``).
 
 The lists are given up only for a lasting error: a write that failed five
-times, or four refills in a row. From then on the lists cannot be trusted,
+times, or four refills in a row whose reads failed. From then on the lists cannot be trusted,
 so every list head is cleared and the allocator lives on its head caches,
 splits and the bump region. A spilled block is dropped, a list step in
 progress stops, and a checkpoint spill writes the state line with every head
