@@ -13,6 +13,7 @@ module thb_heap_alloc_props
     input logic rst_ni,
 
     input logic init_i,
+    input logic reload_i,
 
     input logic                  alloc_req_valid_i,
     input logic                  alloc_req_ready_o,
@@ -102,6 +103,11 @@ module thb_heap_alloc_props
       start_q <= '0;
     end else if (init_i) begin
       armed_q <= 1'b1;
+      used_q  <= '0;
+      start_q <= '0;
+    end else if (reload_i) begin
+      // The state read back after a reload brings blocks never seen here
+      armed_q <= 1'b0;
       used_q  <= '0;
       start_q <= '0;
     end else begin

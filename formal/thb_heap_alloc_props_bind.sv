@@ -6,6 +6,7 @@ bind thb_heap thb_heap_alloc_props #(
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .init_i           (init_i),
+    .reload_i         (reload_i),
     .alloc_req_valid_i(alloc_req_valid_i),
     .alloc_req_ready_o(alloc_req_ready_o),
     .alloc_class_i    (alloc_class_i),

@@ -42,11 +42,13 @@
 #define THB_STATUS_CFG_ERR_MASK     0x00000200u
 #define THB_STATUS_WB_STALL_SHIFT   10u
 #define THB_STATUS_WB_STALL_MASK    0x00000400u
-#define THB_STATUS_ALL_MASK         0x000007ffu
+#define THB_STATUS_WRITE_BUSY_SHIFT 11u
+#define THB_STATUS_WRITE_BUSY_MASK  0x00000800u
+#define THB_STATUS_ALL_MASK         0x00000fffu
 
 /* Commands, write-only, one bit per write. FORMAT and RECOVER need
- * CTRL.ENABLE = 0, and no command is taken while format, checkpoint, recovery
- * or flush is busy. */
+ * CTRL.ENABLE = 0 and GC_BUSY, SCRUB_BUSY and WRITE_BUSY at 0, and no command
+ * is taken while format, checkpoint, recovery or flush is busy. */
 #define THB_REG_CMD                 0x018u
 #define THB_CMD_FORMAT_SHIFT        0u
 #define THB_CMD_FORMAT_MASK         0x00000001u

@@ -202,6 +202,7 @@ module tb_blocks_top
       .pb_req_ready_o    (pb_req_ready_o),
       .pb_gnt_valid_o    (pb_gnt_valid_o),
       .pb_gnt_o          (grant),
+      .pb_hold_i         (1'b0),
       .ckpt_req_valid_i  (ckpt_req_valid_i),
       .ckpt_req_ready_o  (ckpt_req_ready_o),
       .ckpt_gnt_valid_o  (ckpt_gnt_valid_o),

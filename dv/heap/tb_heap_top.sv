@@ -14,6 +14,7 @@ module tb_heap_top
 
     // Heap allocator
     input  logic                  init_i,
+    input  logic                  reload_i,
     input  logic                  alloc_req_valid_i,
     output logic                  alloc_req_ready_o,
     input  logic [SizeClassW-1:0] alloc_class_i,
@@ -145,6 +146,7 @@ module tb_heap_top
       .test_en_i        (1'b0),
       .cfg_i            (cfg),
       .init_i,
+      .reload_i,
       .alloc_req_valid_i,
       .alloc_req_ready_o,
       .alloc_class_i,

@@ -101,6 +101,7 @@ module thb_packer_tb
       .snapshot_o,
       .seq_load_valid_i,
       .seq_load_i      (SeqW'(seq_load_i)),
+      .clear_i         (1'b0),
       .pb_req_valid_o,
       .pb_req_repl_o,
       .gc_held_o,
@@ -121,6 +122,7 @@ module thb_packer_tb
       .upd_lu_ready_i,
       .upd_lu_o,
       .idle_o,
+      .rest_o          (),
       .events_o,
       .clk_en_o
   );

@@ -59,6 +59,7 @@ module thb_scrub_tb;
       .cfg_i            (cfg),
       .timestamp_i      (timestamp),
       .token_i          (token),
+      .clear_i          (1'b0),
       .gc_needed_i      (gc_needed),
       .arm_o            (arm),
       .room_i           (room),

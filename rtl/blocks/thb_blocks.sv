@@ -31,6 +31,7 @@ module thb_blocks
     output logic          [NumStreams-1:0] pb_req_ready_o,
     output logic          [NumStreams-1:0] pb_gnt_valid_o,
     output thb_pb_grant_t                  pb_gnt_o,
+    input  logic                           pb_hold_i,
 
     // Image PBs of the checkpoint unit, the PBs kept for them, and the
     // release of the previous image
@@ -1119,9 +1120,9 @@ module thb_blocks
     end
   end
 
-  // The list sees the requests only while the unit is alive and not
-  // rebuilding, so the end of a rebuild shows them as new
-  assign req_shown = pb_req_valid_i & {NumStreams{alive_q && !rebuild_q}};
+  // The list sees the requests only while the unit is alive, not rebuilding
+  // and not held by format or recovery, so the end of each shows them as new
+  assign req_shown = pb_req_valid_i & {NumStreams{alive_q && !rebuild_q && !pb_hold_i}};
   assign pool_moved = (req_shown & ~req_seen_q) != '0 || pb_req_repl_i != repl_seen_q ||
       gc_held_i != held_seen_q || free_count != free_seen_q ||
       (full_q && !full_used_q) != full_seen_q || need_moved_q || cfg_moved_q || list_moved_q ||

@@ -21,6 +21,7 @@ module thb_heap
     // verilator lint_on UNUSEDSIGNAL
 
     input logic init_i,
+    input logic reload_i,
 
     input  logic                  alloc_req_valid_i,
     output logic                  alloc_req_ready_o,
@@ -151,6 +152,7 @@ module thb_heap
   logic                               mem_err;
   logic                               seq_active;
   logic                               spill_mode_q;
+  logic                               reload_pending_q;
   logic                               alloc_valid_q;
   logic          [        ClassW-1:0] alloc_class_q;
 
@@ -159,6 +161,7 @@ module thb_heap
       .rst_ni,
       .chunk_limit_i   (chunk_limit_q),
       .clear_i         (clear),
+      .unload_i        (reload_pending_q),
       .hold_i          (hold),
       .load_req_i      (load_req),
       .loaded_o        (loaded),
@@ -238,17 +241,21 @@ module thb_heap
   logic init_wait;
 
   // An init waits for a running spill and for the cache requests in flight,
-  // so no write of the old lists can land after the heap was emptied
-  assign init_wait = init_i || init_pending_q;
+  // so no write of the old lists can land after the heap was emptied. A
+  // reload clears the same way but leaves the state unloaded, as a reset
+  // does, so that the next request reads the state line recovery put back.
+  assign init_wait = init_i || reload_i || init_pending_q;
   assign hold = init_pending_q && !spill_mode_q;
   assign clear = hold && port_idle;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_pending_q <= 1'b0;
-      spill_mode_q   <= 1'b0;
+      init_pending_q   <= 1'b0;
+      reload_pending_q <= 1'b0;
+      spill_mode_q     <= 1'b0;
     end else begin
-      init_pending_q <= init_wait && !clear;
+      init_pending_q   <= init_wait && !clear;
+      reload_pending_q <= (reload_i || reload_pending_q) && !init_i && !clear;
       if (spill_req_i) begin
         spill_mode_q <= 1'b1;
       end else if (spill_done) begin
@@ -293,7 +300,7 @@ module thb_heap
   // An init pulse keeps the request for the empty heap. The head caches are
   // cleared behind it, so the block taken in that cycle is not missed, and
   // the pulse stays off the path into the head caches.
-  assign alloc_serve = alloc_take && !init_i;
+  assign alloc_serve = alloc_take && !init_i && !reload_i;
 
   // Nothing at or above the class, in a head cache, a list or the bump region
   always_comb begin
@@ -313,7 +320,7 @@ module thb_heap
   assign alloc_starved = alloc_allowed && (count_slot[alloc_class_q] == '0) && seq_idle && quiet &&
       !available && !reclaim_q;
   assign reclaim_start = alloc_starved && !reclaimed_q;
-  assign alloc_fail = alloc_starved && reclaimed_q && !init_i;
+  assign alloc_fail = alloc_starved && reclaimed_q && !init_i && !reload_i;
   assign reclaim_done = reclaim_q && seq_idle && below_empty;
   assign alloc_done = alloc_serve || alloc_fail;
   assign want_valid = alloc_allowed;
@@ -462,7 +469,7 @@ module thb_heap
       free_push || port_busy || seq_active || (hold && port_idle);
 
   // The clock also runs in reset, so that checks begun before it see it
-  assign clk_en = busy || !rst_ni || init_i || spill_req_i || cache_rsp_valid_i ||
+  assign clk_en = busy || !rst_ni || init_i || reload_i || spill_req_i || cache_rsp_valid_i ||
       (alloc_req_valid_i && (alloc_req_ready_o || !loaded)) ||
       (free_valid_i && (free_ready_o || !loaded));
 
@@ -486,7 +493,7 @@ module thb_heap
 
   `THB_ASSERT_KNOWN(AllocValidKnown, alloc_req_valid_i)
   `THB_ASSERT_KNOWN(FreeValidKnown, free_valid_i)
-  `THB_ASSERT_KNOWN(ControlKnown, {init_i, spill_req_i})
+  `THB_ASSERT_KNOWN(ControlKnown, {init_i, reload_i, spill_req_i})
   `THB_ASSERT_HANDSHAKE(AllocRequestHeld, alloc_req_valid_i, alloc_req_ready_o, alloc_class_i)
   `THB_ASSERT_HANDSHAKE(FreeHeld, free_valid_i, free_ready_o, free_i)
   `THB_ASSERT(AllocClassInRange, alloc_req_valid_i |-> 32'(alloc_class_i) < NumSizeClasses)
@@ -498,6 +505,7 @@ module thb_heap
   `THB_ASSERT(AllocSkidBehindRequest, alloc_skid_q |-> alloc_valid_q)
   `THB_ASSERT(FreeSkidBehindRequest, free_skid_q |-> free_valid_q)
   `THB_ASSERT_PAST(NotReadyAfterInit, $past(init_i && !clear) |-> !alloc_req_ready_o && !free_ready_o)
+  `THB_ASSERT_PAST(NotReadyAfterReload, $past(reload_i && !clear) |-> !alloc_req_ready_o && !free_ready_o)
   `THB_ASSERT(ClockForResponse, alloc_done |-> clk_en)
   `THB_ASSERT(ForegroundClaimed, fg_pop |-> fg_claim[fg_pop_class])
   `THB_ASSERT(FreeClaimed, free_push |-> fg_claim[free_q.size_class])
@@ -507,6 +515,7 @@ module thb_heap
       .clk_i         (clk_gated),
       .rst_ni,
       .clear_i       (clear),
+      .unload_i      (reload_pending_q),
       .alloc_i       (alloc_serve),
       .alloc_offset_i(alloc_top),
       .alloc_class_i (alloc_class_q),

@@ -18,6 +18,7 @@ module thb_heap_props
     input logic rst_ni,
 
     input logic clear_i,
+    input logic unload_i,
 
     input logic                 alloc_i,
     input logic [DirEntryW-1:0] alloc_offset_i,
@@ -84,7 +85,7 @@ module thb_heap_props
       used_q  <= '0;
       start_q <= '0;
     end else begin
-      armed_q <= armed_q || clear_i;
+      armed_q <= (armed_q || clear_i) && !(clear_i && unload_i);
       used_q  <= used_d;
       start_q <= start_d;
     end

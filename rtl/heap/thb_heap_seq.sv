@@ -16,6 +16,7 @@ module thb_heap_seq
 
     // Control from the foreground
     input  logic              clear_i,
+    input  logic              unload_i,
     input  logic              hold_i,
     input  logic              load_req_i,
     output logic              loaded_o,
@@ -622,7 +623,7 @@ module thb_heap_seq
       head_d       = '0;
       bump_d       = FirstChunk;
       bump_avail_d = bump_first_avail;
-      loaded_d     = 1'b1;
+      loaded_d     = !unload_i;
       bump_check_d = 1'b0;
       link_wait_d  = 1'b0;
       meta_wait_d  = 1'b0;

@@ -43,6 +43,7 @@ module thb_packer
     output thb_wr_snapshot_t            snapshot_o,
     input  logic                        seq_load_valid_i,
     input  logic             [SeqW-1:0] seq_load_i,
+    input  logic                        clear_i,
 
     // Block table
     output logic          [NumStreams-1:0] pb_req_valid_o,
@@ -72,6 +73,7 @@ module thb_packer
     output thb_upd_lu_t upd_lu_o,
 
     output logic       idle_o,
+    output logic       rest_o,
     output thb_event_t events_o,
     output logic       clk_en_o
 );
@@ -108,6 +110,7 @@ module thb_packer
   logic              [ NumStreams-1:0] upd_ready;
   thb_upd_lu_t                         upd               [ NumStreams];
   logic              [ NumStreams-1:0] stream_idle;
+  logic              [ NumStreams-1:0] stream_rest;
   logic              [ NumStreams-1:0] stream_busy;
   logic              [ NumStreams-1:0] stream_arm;
   logic              [ NumStreams-1:0] stream_quiet;
@@ -324,6 +327,7 @@ module thb_packer
       .units_o       (stream_units[StreamHost]),
       .stop_i        (stop),
       .park_i        (park),
+      .clear_i,
       .quiet_o       (stream_quiet[StreamHost]),
       .view_o        (stream_view[StreamHost]),
       .pb_req_valid_o(pb_req_valid_o[StreamHost]),
@@ -345,6 +349,7 @@ module thb_packer
       .upd_ready_i   (upd_ready[StreamHost]),
       .upd_o         (upd[StreamHost]),
       .idle_o        (stream_idle[StreamHost]),
+      .rest_o        (stream_rest[StreamHost]),
       .busy_o        (stream_busy[StreamHost])
   );
 
@@ -379,6 +384,7 @@ module thb_packer
       .units_o       (stream_units[StreamGc]),
       .stop_i        (stop),
       .park_i        (park),
+      .clear_i,
       .quiet_o       (stream_quiet[StreamGc]),
       .view_o        (stream_view[StreamGc]),
       .pb_req_valid_o(pb_req_valid_o[StreamGc]),
@@ -400,6 +406,7 @@ module thb_packer
       .upd_ready_i   (upd_ready[StreamGc]),
       .upd_o         (upd[StreamGc]),
       .idle_o        (stream_idle[StreamGc]),
+      .rest_o        (stream_rest[StreamGc]),
       .busy_o        (stream_busy[StreamGc])
   );
 
@@ -435,6 +442,7 @@ module thb_packer
       .units_o       (stream_units[StreamScrub]),
       .stop_i        (stop),
       .park_i        (park),
+      .clear_i,
       .quiet_o       (stream_quiet[StreamScrub]),
       .view_o        (stream_view[StreamScrub]),
       .pb_req_valid_o(pb_req_valid_o[StreamScrub]),
@@ -456,6 +464,7 @@ module thb_packer
       .upd_ready_i   (upd_ready[StreamScrub]),
       .upd_o         (upd[StreamScrub]),
       .idle_o        (stream_idle[StreamScrub]),
+      .rest_o        (stream_rest[StreamScrub]),
       .busy_o        (stream_busy[StreamScrub])
   );
 
@@ -742,6 +751,7 @@ module thb_packer
 
   assign clk_en_o = clk_en_q;
   assign idle_o   = (stream_idle == '1) && !cmd_out_valid_q && !cpl_valid_q;
+  assign rest_o   = (stream_rest == '1) && !cmd_out_valid_q && !cpl_valid_q;
 
   // Bad blocks are counted by the block table from BlkBad
   assign events_o = '0;

@@ -22,6 +22,9 @@ module thb_packer_pb
     // The stream has LUs to place
     input logic work_i,
 
+    // Format or recovery runs: the PBs held mean nothing to the new table
+    input logic clear_i,
+
     // Block table
     output logic          req_valid_o,
     output logic          req_repl_o,
@@ -55,6 +58,7 @@ module thb_packer_pb
     output logic spare_o,
     output logic low_o,
     output logic close_due_o,
+    output logic retired_o,
 
     // No PB to program into since a program failure, and the units left in
     // the open PB and the spare
@@ -162,8 +166,18 @@ module thb_packer_pb
       next_valid_d = 1'b0;
     end
 
+    // Drop the open PB and the spare. The block table serves no request
+    // while format or recovery runs, and a grant already under way then came
+    // from the old table, so it is dropped as well.
+    if (clear_i) begin
+      cur_valid_d  = 1'b0;
+      cur_bad_d    = 1'b0;
+      unit_d       = '0;
+      next_valid_d = 1'b0;
+    end
+
     // Grants fill the open PB first
-    if (gnt_valid_i) begin
+    if (gnt_valid_i && !clear_i) begin
       if (!cur_valid_d) begin
         cur_valid_d  = 1'b1;
         cur_bad_d    = 1'b0;
@@ -237,6 +251,8 @@ module thb_packer_pb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_wait_q <= 1'b0;
+    end else if (clear_i) begin
+      first_wait_q <= 1'b0;
     end else if (take_i && unit_q == '0) begin
       first_wait_q <= 1'b1;
     end else if (first_flight == '0) begin
@@ -292,6 +308,7 @@ module thb_packer_pb
   end
 
   assign empty_o     = (retire_level_q == '0) && !req_valid_q;
+  assign retired_o   = (retire_level_q != '0);
 
   // The drained flag lags by a cycle, so a due close is seen from the live match
   assign held_o      = cur_valid_q;
@@ -305,7 +322,7 @@ module thb_packer_pb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_q <= 1'b0;
-    end else if (gnt_valid_i) begin
+    end else if (gnt_valid_i || clear_i) begin
       lost_q <= 1'b0;
     end else if (fail_i && fail_in_cur) begin
       lost_q <= 1'b1;
@@ -323,5 +340,6 @@ module thb_packer_pb
   `THB_ASSERT(retire_level, retire_level_q <= RetireW'(RetireDepth))
   `THB_ASSERT(no_pb_overflow, gnt_valid_i |-> !(cur_valid_q && next_valid_q && !retire))
   `THB_ASSERT(spare_behind_open, next_valid_q |-> cur_valid_q)
+  `THB_ASSERT(clear_when_quiet, clear_i |-> !take_i && !fail_i && flight_i == '0)
 
 endmodule

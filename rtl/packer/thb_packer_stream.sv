@@ -65,6 +65,9 @@ module thb_packer_stream
     output logic             quiet_o,
     output thb_packer_view_t view_o,
 
+    // Format or recovery runs
+    input logic clear_i,
+
     // Block table
     output logic          pb_req_valid_o,
     output logic          pb_req_repl_o,
@@ -90,6 +93,7 @@ module thb_packer_stream
     output thb_upd_lu_t upd_o,
 
     output logic idle_o,
+    output logic rest_o,
     output logic busy_o
 );
 
@@ -179,6 +183,7 @@ module thb_packer_stream
   logic                                close_take;
   logic              [       PbnW-1:0] close_pbn;
   logic                                pb_empty;
+  logic                                pb_retired;
   logic                                out_ready_q;
   logic                                out_done;
   logic                                issue_busy;
@@ -498,6 +503,7 @@ module thb_packer_stream
       .clk_i        (clk_free_i),
       .rst_ni,
       .work_i       (work),
+      .clear_i,
       .req_valid_o  (pb_req_valid_o),
       .req_repl_o   (pb_req_repl_o),
       .req_ready_i  (pb_req_ready_i),
@@ -519,6 +525,7 @@ module thb_packer_stream
       .spare_o      (room_o),
       .low_o        (low_o),
       .close_due_o  (close_due),
+      .retired_o    (pb_retired),
       .none_o       (pb_none),
       .units_o      (units_o),
       .empty_o      (pb_empty)
@@ -672,6 +679,10 @@ module thb_packer_stream
       !(Drop && out_bank_busy && (out_ok == out_assigned) && !out_ready_q && !out_done);
 
   assign idle_o = !nonempty_o && !sort_holding && (bank_busy_q == '0) && pb_empty && !blk_valid_o &&
+                  !cmd_valid_o && !upd_valid_o;
+
+  // Idle but for a PB request, which may wait at the reserve for good
+  assign rest_o = !nonempty_o && !sort_holding && (bank_busy_q == '0) && !pb_retired && !blk_valid_o &&
                   !cmd_valid_o && !upd_valid_o;
   assign busy_o = insert_o || close_fire || walk_active || issue_busy || out_busy;
 

@@ -35,6 +35,7 @@ module thb_regs
     input logic                flush_busy_i,
     input logic                gc_busy_i,
     input logic                scrub_busy_i,
+    input logic                write_busy_i,
     input logic                drive_full_i,
     input logic                wb_stall_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
@@ -236,6 +237,7 @@ module thb_regs
   localparam int unsigned StatusDriveFullBit = 8;
   localparam int unsigned StatusCfgErrBit = 9;
   localparam int unsigned StatusWbStallBit = 10;
+  localparam int unsigned StatusWriteBusyBit = 11;
 
   // Image size and free-space check, in 4 KiB units and PBs
   localparam int unsigned FitUnitsW = 30;
@@ -307,6 +309,8 @@ module thb_regs
   logic                                       cmd_write;
   logic                                       ctrl_write;
   logic                                       cmd_late_refused;
+  logic                                       rebuild_cmd;
+  logic                                       engines_busy;
 
   // Image size check
   logic       [       LbnW-1:0]               next_lb_count;
@@ -389,6 +393,7 @@ module thb_regs
       read_value[StatusDriveFullBit]   = drive_full_i;
       read_value[StatusCfgErrBit]      = cfg_err_q;
       read_value[StatusWbStallBit]     = wb_stall_i;
+      read_value[StatusWriteBusyBit]   = write_busy_i;
     end else if (word == IrqStatusWord) begin
       kind       = RegIrqStatus;
       read_value = ApbDataW'(irq_status_q);
@@ -422,14 +427,16 @@ module thb_regs
     end
   end
 
-  // Command rules, which a write of 0 never breaks
+  // Command rules, which a write of 0 never breaks. Format and recovery also
+  // need the block quiet, because they rebuild the tables under the engines.
   assign cmd_bits = thb_cmd_t'(pwdata_i[CmdW-1:0]);
+  assign rebuild_cmd = cmd_bits.format || cmd_bits.recover;
+  assign engines_busy = gc_busy_i || scrub_busy_i || write_busy_i;
 
   always_comb begin
     cmd_refused = 1'b0;
     if (cmd_bits != '0) begin
-      cmd_refused = !$onehot(cmd_bits) || cmd_running ||
-          (enable_q && (cmd_bits.format || cmd_bits.recover));
+      cmd_refused = !$onehot(cmd_bits) || cmd_running || (rebuild_cmd && (enable_q || engines_busy));
     end
   end
 
@@ -490,7 +497,8 @@ module thb_regs
   // A checkpoint can start on its own between the setup and the access phase
   // of a CMD write, so the running check is made again in the wait state and
   // its error is answered from pslverr_q in the cycle after.
-  assign cmd_late_refused = wait_q && write_q && cmd_bits != '0 && cmd_running;
+  assign cmd_late_refused = wait_q && write_q && cmd_bits != '0 &&
+      (cmd_running || (rebuild_cmd && engines_busy));
 
   assign pready_o = ready_q;
   assign prdata_o = prdata_q;
@@ -719,6 +727,7 @@ module thb_regs
   `THB_ASSERT_KNOWN(events_known, events_i)
   `THB_ASSERT_KNOWN(active_known, unit_active_i)
   `THB_ASSERT_KNOWN(busy_known, {format_busy_i, ckpt_busy_i, recover_busy_i, flush_busy_i})
+  `THB_ASSERT_KNOWN(engines_known, {gc_busy_i, scrub_busy_i, write_busy_i})
   `THB_ASSERT(apb_enable_in_transfer, penable_i |-> psel_i)
   `THB_ASSERT_PAST(apb_access_follows_setup, setup |=> psel_i && penable_i && $stable(paddr_i)
                                              && $stable(pwrite_i))
@@ -740,6 +749,8 @@ module thb_regs
   `THB_ASSERT(format_recover_only_offline, cmd_q.format || cmd_q.recover |-> !enable_q)
   `THB_COVER(cmd_refused_late, cmd_late_refused && !pslverr_q)
   `THB_COVER(cmd_refused_busy, setup && pwrite_i && kind == RegCmd && cmd_running && cmd_bits != '0)
+  `THB_COVER(rebuild_refused_busy, setup && pwrite_i && kind == RegCmd && rebuild_cmd && engines_busy &&
+                                   !enable_q && !cmd_running)
   `THB_COVER(checkpoint_while_enabled, cmd_q.checkpoint && enable_q)
   `THB_COVER(flush_while_enabled, cmd_q.flush && enable_q)
   `THB_COVER(locked_write_refused, setup && pwrite_i && kind == RegCfg && enable_q)

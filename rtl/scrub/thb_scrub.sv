@@ -19,6 +19,9 @@ module thb_scrub
     input logic token_i,
     input logic gc_needed_i,
 
+    // Format or recovery starts, which drops the marks of the last rewrites
+    input logic clear_i,
+
     // Packer's scrub stream
     output logic arm_o,
     input  logic room_i,
@@ -160,7 +163,7 @@ module thb_scrub
     wake = wake || fence_q != swept_q || cache_rsp_valid_i ||
         (cache_req_valid_o && cache_req_ready_i) || (bg_req_valid_o && bg_req_ready_i) ||
         bg_rsp_valid_i || (flash_cmd_valid_o && flash_cmd_ready_i) || flash_cpl_valid_i ||
-        (scrub_lu_valid_o && scrub_lu_ready_i);
+        (scrub_lu_valid_o && scrub_lu_ready_i) || clear_i;
   end
 
   assign clk_en = work_q || wake;
@@ -335,6 +338,7 @@ module thb_scrub
       .done_o    (scan_done),
       .mark_i    (lb_mark),
       .mark_lbn_i(lbn_q),
+      .clear_i,
       .found_o   (scan_found),
       .lbn_o     (scan_lbn),
       .cache_req_valid_o,

@@ -24,6 +24,7 @@ module thb_scrub_scan
     // LB whose rewrite just ended
     input logic            mark_i,
     input logic [LbnW-1:0] mark_lbn_i,
+    input logic            clear_i,
 
     output logic            found_o,
     output logic [LbnW-1:0] lbn_o,
@@ -211,6 +212,9 @@ module thb_scrub_scan
         mark_valid_q <= {mark_valid_q[0], 1'b1};
         mark_lbn_q   <= {mark_lbn_q[0], mark_lbn_i};
         mark_stamp_q <= {mark_stamp_q[0], timestamp_i};
+      end
+      if (clear_i) begin
+        mark_valid_q <= '0;
       end
 
       if (state_q == ScanCheck && candidate) begin

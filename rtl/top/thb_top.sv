@@ -173,6 +173,9 @@ module thb_top
   logic                                      ckpt_hold;
   logic                                      ckpt_end;
   logic                                      packer_quiet;
+  logic                                      packer_rest;
+  logic                                      rebuilding;
+  logic                                      write_busy_q;
   logic                                      gc_quiet;
   thb_wr_snapshot_t                          snapshot;
   logic                [NumStreams-1:0][SerialW-1:0] serial_next;
@@ -341,6 +344,20 @@ module thb_top
     fe_cfg.enable = cfg.enable && !format_busy && !recover_busy;
   end
 
+  // Format and recovery build new tables, so the write streams and GC drop
+  // the PBs they hold and the block table serves no PB request meanwhile
+  assign rebuilding = format_busy || recover_busy;
+
+  // FORMAT and RECOVER are refused unless the write path is at rest. A PB
+  // request may wait at the reserve for good, so it does not count.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      write_busy_q <= 1'b1;
+    end else begin
+      write_busy_q <= !packer_rest || !update_idle || !blocks_idle || unit_active[ActHeap];
+    end
+  end
+
   // Reset synchronizer: every unit leaves reset on one edge of clk_i
   thb_reset_sync u_reset_sync (
       .clk_i,
@@ -452,6 +469,7 @@ module thb_top
       .snapshot_o       (snapshot),
       .seq_load_valid_i (seq_load_valid),
       .seq_load_i       (seq_load),
+      .clear_i          (rebuilding),
       .pb_req_valid_o   (pb_req_valid),
       .pb_req_repl_o    (pb_req_repl),
       .gc_held_o        (gc_held),
@@ -474,6 +492,7 @@ module thb_top
       .upd_lu_ready_i   (pk_upd_ready),
       .upd_lu_o         (pk_upd_lu),
       .idle_o           (),
+      .rest_o           (packer_rest),
       .events_o         (packer_events),
       .clk_en_o         (unit_active[ActPacker])
   );
@@ -525,6 +544,7 @@ module thb_top
       .test_en_i,
       .cfg_i            (cfg),
       .init_i           (heap_init),
+      .reload_i         (cmd.recover),
       .alloc_req_valid_i(alloc_req_valid),
       .alloc_req_ready_o(alloc_req_ready),
       .alloc_class_i    (alloc_class),
@@ -585,6 +605,7 @@ module thb_top
       .timestamp_i      (timestamp),
       .token_i          (scrub_token),
       .gc_needed_i      (gc_needed),
+      .clear_i          (cmd.format || cmd.recover),
       .arm_o            (scrub_arm),
       .room_i           (scrub_room),
       .pending_i        (scrub_pending),
@@ -667,7 +688,7 @@ module thb_top
       .released_valid_o  (gc_released_valid),
       .released_pbn_o    (gc_released_pbn),
       .released_take_i   (gc_released_take),
-      .clear_i           (format_busy || recover_busy),
+      .clear_i           (rebuilding),
       .fence_req_o       (fence_req),
       .fence_pbn_o       (fence_pbn),
       .fence_ack_i       (fence_ack),
@@ -695,6 +716,7 @@ module thb_top
       .pb_req_ready_o    (pb_req_ready),
       .pb_gnt_valid_o    (pb_gnt_valid),
       .pb_gnt_o          (pb_gnt),
+      .pb_hold_i         (rebuilding),
       .victim_req_valid_i(victim_req_valid),
       .victim_req_ready_o(victim_req_ready),
       .victim_rsp_valid_o(victim_rsp_valid),
@@ -1071,6 +1093,7 @@ module thb_top
       .flush_busy_i  (flush_busy),
       .gc_busy_i     (gc_busy),
       .scrub_busy_i  (scrub_busy),
+      .write_busy_i  (write_busy_q),
       .drive_full_i  (drive_full),
       .wb_stall_i    (wb_stall),
       .ckpt_gen_i    (ckpt_gen),
