@@ -176,7 +176,7 @@ void Bench::free_random(unsigned count) { random_frees_ += count; }
 
 bool Bench::traffic_idle() const {
   return alloc_queue_.empty() && free_queue_.empty() && random_frees_ == 0 && !alloc_presenting_ &&
-         !free_presenting_ && pending_.empty() && !init_pending_ &&
+         !free_presenting_ && pending_.empty() && !init_pending_ && !reload_pending_ &&
          other_queue_.empty() && !other_presenting_ && other_open_ == 0;
 }
 
@@ -223,6 +223,8 @@ void Bench::drive_inputs() {
   init_now_ = init_pending_ && !in_reset_;
   if (init_now_) init_pending_ = false;
   top.init_i = init_now_;
+  top.reload_i = reload_pending_ && !in_reset_;
+  if (top.reload_i) reload_pending_ = false;
   top.spill_req_i = spill_now_;
 
   // Other cache client: noise reads and flushes
@@ -459,6 +461,7 @@ void Bench::reset(unsigned cycles, bool keep_state) {
   free_queue_.clear();
   random_frees_ = 0;
   init_pending_ = false;
+  reload_pending_ = false;
   spill_now_ = spill_open_ = false;
   other_queue_.clear();
   other_presenting_ = false;
@@ -503,6 +506,15 @@ void Bench::evict_cache() {
     return quiet > 4;
   }, 20000);
   flush_cache();
+  const double noise = noise_rate_;
+  noise_rate_ = 0.0;
+  const uint64_t before = flush_answers_;
+  other_queue_.push_back(5);
+  run_until([&] { return flush_answers_ != before && other_open_ == 0 && other_queue_.empty(); }, 10000);
+  noise_rate_ = noise;
+}
+
+void Bench::drop_cache() {
   const double noise = noise_rate_;
   noise_rate_ = 0.0;
   const uint64_t before = flush_answers_;

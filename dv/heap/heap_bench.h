@@ -98,6 +98,7 @@ class Bench {
   void free_block(uint32_t offset, unsigned cls) { free_queue_.push_back(Block{offset, cls}); }
   void free_random(unsigned count = 1);  // blocks chosen when presented
   void init() { init_pending_ = true; }
+  void reload() { reload_pending_ = true; }
   void set_alloc_rate(double rate) { alloc_rate_ = rate; }
   void set_free_rate(double rate) { free_rate_ = rate; }
   void set_noise(double rate) { noise_rate_ = rate; }
@@ -117,6 +118,7 @@ class Bench {
   bool spill();
   void flush_cache();
   void evict_cache();
+  void drop_cache();  // CacheInvalAll alone, as recovery sends it
   void check_dram();
 
   void fail(const std::string& text);
@@ -199,6 +201,7 @@ class Bench {
 
   bool init_pending_ = false;
   bool init_now_ = false;
+  bool reload_pending_ = false;
   bool spill_now_ = false;
   bool spill_open_ = false;
   uint64_t spill_done_seen_ = 0;

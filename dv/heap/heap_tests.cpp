@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -267,6 +268,54 @@ int test_spill() {
       bench.reset(3, true);
       bench.alloc(bench.pick_class(6));
       bench.free_random(4);
+      random_traffic(bench, 6000, 300, kTopClass);
+      bench.drain();
+      checkpoint(bench);
+    }
+    bench.check(bench.allocs_failed == 0, "allocation failed on a heap with room");
+  } catch (const BenchAbort&) {
+  }
+  return bench.finish();
+}
+
+// Recovery without a reset: after a checkpoint the traffic goes on and warms
+// the head caches, then DRAM is put back as the checkpoint left it, the cache
+// drops its lines and a reload pulses. The allocator must take its state from
+// the state line again, so nothing live at the checkpoint is handed out and
+// the lists match the restored live set at the next checkpoint.
+int test_reload() {
+  Bench::Options options = busy_options(seed_or(1), 1ull << 20);
+  Bench bench("heap_reload", options, g_argc, g_argv);
+  try {
+    bench.set_noise(0.2);
+    for (unsigned round = 0; round < 3; ++round) {
+      random_traffic(bench, 4000, 300, kTopClass);
+      bench.drain();
+      checkpoint(bench);
+      std::map<uint64_t, std::vector<uint32_t>> image;
+      for (uint64_t line : bench.dram().lines_present()) {
+        std::vector<uint32_t>& words = image[line];
+        for (unsigned word = 0; word < 16; ++word) words.push_back(bench.dram().read_word(line * 64 + 4 * word));
+      }
+      const std::map<uint32_t, unsigned> live = bench.model().blocks();
+
+      random_traffic(bench, 3000, 400, kTopClass);
+      bench.drain();
+
+      // DRAM as the image load leaves it, with no other client between
+      bench.set_noise(0.0);
+      for (uint64_t line : bench.dram().lines_present()) {
+        const auto saved = image.find(line);
+        for (unsigned word = 0; word < 16; ++word) {
+          bench.dram().write_word(line * 64 + 4 * word, saved == image.end() ? 0 : saved->second[word]);
+        }
+      }
+      bench.drop_cache();
+      bench.model().clear();
+      for (const auto& [offset, cls] : live) bench.model().add(offset, cls);
+      bench.reload();
+      bench.set_noise(0.2);
+
       random_traffic(bench, 6000, 300, kTopClass);
       bench.drain();
       checkpoint(bench);
@@ -656,7 +705,7 @@ const TestEntry kTests[] = {
     {"init", test_init},     {"reset", test_reset},     {"spill", test_spill},
     {"mem_err", test_mem_err}, {"double_free", test_double_free}, {"perf", test_perf},
     {"per_lb", test_per_lb}, {"per_lb_leak", test_per_lb_leak}, {"refill_err", test_refill_err},
-    {"reload_bump", test_reload_bump},
+    {"reload_bump", test_reload_bump}, {"reload", test_reload},
 };
 
 }  // namespace

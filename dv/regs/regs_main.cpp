@@ -129,6 +129,7 @@ struct Model {
   bool busy_in[kNumCmds] = {};
   bool gc_busy_in = false;
   bool scrub_busy_in = false;
+  bool write_busy_in = false;
   bool drive_full_in = false;
   bool wb_stall_in = false;
   bool host_stall_in = false;
@@ -161,7 +162,8 @@ struct Model {
     return (online ? 1u : 0u) | (running(kCmdFormat) ? 2u : 0u) | (host_stall_in ? 4u : 0u) |
            (running(kCmdCheckpoint) ? 8u : 0u) | (running(kCmdRecover) ? 0x10u : 0u) |
            (running(kCmdFlush) ? 0x20u : 0u) | (gc_busy_in ? 0x40u : 0u) | (scrub_busy_in ? 0x80u : 0u) |
-           (drive_full_in ? 0x100u : 0u) | (cfg_err ? 0x200u : 0u) | (wb_stall_in ? 0x400u : 0u);
+           (drive_full_in ? 0x100u : 0u) | (cfg_err ? 0x200u : 0u) | (wb_stall_in ? 0x400u : 0u) |
+           (write_busy_in ? 0x800u : 0u);
   }
 
   // Image PBs of the checkpoint
@@ -228,13 +230,17 @@ struct Model {
     return 0;
   }
 
-  // CMD rules: one command per write, FORMAT and RECOVER only while disabled,
-  // nothing while a command runs; a write of 0 is a no-op
+  // CMD rules: one command per write, FORMAT and RECOVER only while disabled
+  // and with GC, scrub and the write path at rest, nothing while a command
+  // runs; a write of 0 is a no-op
+  static bool Rebuilds(uint32_t data) { return (data & ((1u << kCmdFormat) | (1u << kCmdRecover))) != 0; }
+  bool EnginesBusy() const { return gc_busy_in || scrub_busy_in || write_busy_in; }
+
   bool CmdRefused(uint32_t data) const {
     const uint32_t bits = data & 0xfu;
     if (bits == 0) return false;
     if ((bits & (bits - 1)) != 0) return true;
-    if (enable && (bits & ((1u << kCmdFormat) | (1u << kCmdRecover)))) return true;
+    if (Rebuilds(bits) && (enable || EnginesBusy())) return true;
     return any_running();
   }
 
@@ -251,9 +257,11 @@ struct Model {
     return false;
   }
 
-  // A CMD write is also refused when a command runs in its wait state
+  // A CMD write is also refused when a command runs in its wait state, or
+  // for FORMAT and RECOVER when an engine is busy then
   bool RefusedLate(uint32_t addr, uint32_t data) const {
-    return Decode(addr) == Kind::kWo && (data & 0xfu) != 0 && any_running();
+    return Decode(addr) == Kind::kWo && (data & 0xfu) != 0 &&
+           (any_running() || (Rebuilds(data & 0xfu) && EnginesBusy()));
   }
 
   static void SetAddr(uint64_t& v, uint32_t a, uint32_t data) {
@@ -472,6 +480,7 @@ class Env {
   uint32_t ckpt_gen = 0;
   bool gc_busy = false;
   bool scrub_busy = false;
+  bool write_busy = false;
   bool drive_full = false;
   bool wb_stall = false;
   bool random_status = false;
@@ -673,6 +682,7 @@ class Env {
       ckpt_gen = static_cast<uint32_t>(rng_());
       gc_busy = (rng_() & 3) == 0;
       scrub_busy = (rng_() & 3) == 0;
+      write_busy = (rng_() & 3) == 0;
       drive_full = (rng_() & 7) == 0;
       if ((rng_() & 63) == 0) wb_stall = !wb_stall;
     }
@@ -688,6 +698,7 @@ class Env {
     top_->flush_busy_i = busy(kCmdFlush);
     top_->gc_busy_i = gc_busy;
     top_->scrub_busy_i = scrub_busy;
+    top_->write_busy_i = write_busy;
     top_->drive_full_i = drive_full;
     top_->wb_stall_i = wb_stall;
     top_->host_stall_i = host_stall;
@@ -696,6 +707,7 @@ class Env {
     for (int c = 0; c < kNumCmds; ++c) model_.busy_in[c] = busy(c);
     model_.gc_busy_in = gc_busy;
     model_.scrub_busy_in = scrub_busy;
+    model_.write_busy_in = write_busy;
     model_.drive_full_in = drive_full;
     model_.wb_stall_in = wb_stall;
     model_.host_stall_in = host_stall;
@@ -721,6 +733,7 @@ class Env {
     d.flush_busy_i = rng_() & 1;
     d.gc_busy_i = rng_() & 1;
     d.scrub_busy_i = rng_() & 1;
+    d.write_busy_i = rng_() & 1;
     d.drive_full_i = rng_() & 1;
     d.wb_stall_i = rng_() & 1;
     d.host_stall_i = rng_() & 1;
@@ -1382,15 +1395,37 @@ int TestCmd(int argc, char** argv, uint64_t seed) {
   env.Run(env.busy_left(kCmdRecover) + 2);
   Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_ONLINE_MASK) != 0, "ONLINE low after recovery");
 
-  // GC and scrub busy are shown but block no command
+  // GC, scrub and the write path shown as busy block FORMAT and RECOVER
+  // only, each on its own
   env.gc_busy = true;
   env.scrub_busy = true;
-  Expect(env, (env.Read(THB_REG_STATUS) & 0xc0u) == 0xc0u, "GC_BUSY or SCRUB_BUSY low");
+  env.write_busy = true;
+  Expect(env, (env.Read(THB_REG_STATUS) & 0x8c0u) == 0x8c0u, "GC_BUSY, SCRUB_BUSY or WRITE_BUSY low");
   Expect(env, env.Write(THB_REG_CMD, THB_CMD_FLUSH_MASK), "FLUSH refused while GC and scrub run");
   env.Run(2);
   env.Run(env.busy_left(kCmdFlush) + 2);
+  env.Write(THB_REG_CTRL, 0);
+  for (int engine = 0; engine < 3; ++engine) {
+    env.gc_busy = engine == 0;
+    env.scrub_busy = engine == 1;
+    env.write_busy = engine == 2;
+    const uint64_t format_before = env.format_pulses();
+    const uint64_t recover_before = env.pulses(kCmdRecover);
+    Expect(env, !env.Write(THB_REG_CMD, THB_CMD_FORMAT_MASK), Fmt("FORMAT taken with engine %d busy", engine));
+    Expect(env, !env.Write(THB_REG_CMD, THB_CMD_RECOVER_MASK), Fmt("RECOVER taken with engine %d busy", engine));
+    env.Run(4);
+    Expect(env, env.format_pulses() == format_before && env.pulses(kCmdRecover) == recover_before,
+           "a refused FORMAT or RECOVER pulsed");
+    Expect(env, (env.Read(THB_REG_STATUS) & (THB_STATUS_FORMAT_BUSY_MASK | THB_STATUS_RECOVER_BUSY_MASK)) == 0,
+           "FORMAT_BUSY or RECOVER_BUSY after a refused command");
+  }
   env.gc_busy = false;
   env.scrub_busy = false;
+  env.write_busy = false;
+  env.cmd_cycles[kCmdRecover] = 20;
+  Expect(env, env.Write(THB_REG_CMD, THB_CMD_RECOVER_MASK), "RECOVER refused with every engine at rest");
+  env.Run(env.busy_left(kCmdRecover) + 2);
+  env.Write(THB_REG_CTRL, THB_CTRL_ENABLE_MASK);
   env.drive_full = true;
   Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_DRIVE_FULL_MASK) != 0, "DRIVE_FULL low");
   env.drive_full = false;
