@@ -299,6 +299,11 @@ only, a host request waits (3 + 1 is not above 4), while a GC request or a
 scrub replacement is served. At a pool of 1, GC's spare request waits while a
 replacement is served.
 
+While ``pb_hold_i`` is high (format or recovery runs) the streams' requests
+are held off as during a rebuild. They stay valid and are served from the new
+table once it falls, so nothing built before the format or the image load can
+be handed to a stream that the packer has just cleared.
+
 A grant reads the head's entry for its ``next`` link, writes the entry
 as open with the new block-open serial, and then raises ``pb_req_ready_o[t]``
 and ``pb_gnt_valid_o[t]`` together for one cycle with the PBN and serial on
@@ -661,6 +666,9 @@ Ports
    * - ``pb_gnt_valid_o[3]``, ``pb_gnt_o``
      - out
      - granted PBN and block-open serial, no ready
+   * - ``pb_hold_i``
+     - in
+     - level, format or recovery runs: no stream request is served
    * - ``ckpt_req_valid_i``, ``ckpt_req_ready_o``, ``ckpt_gnt_valid_o``
      - in/out
      - image PB requests of the checkpoint unit, PBN on ``pb_gnt_o``. Ready

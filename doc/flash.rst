@@ -168,6 +168,10 @@ pulses ``start_i``, and format runs until it pulses ``format_done``. ``busy_o``
 is high from the cycle after ``start_i`` until ``format_done``, and a
 ``start_i`` while it is high is ignored. The top gates the front end's enable
 with ``busy_o``, so the translation ports stay not ready while format runs.
+A drive that was in use can be formatted without a reset once it is quiet
+(:doc:`interface`, "Format and recovery without a reset"). The write streams
+then drop the PBs they hold while ``busy_o`` is high, so every PB, theirs
+included, is erased and enters the new pool.
 
 Ports
 ~~~~~

@@ -241,6 +241,16 @@ a read error, every list is taken as empty and the bump region as used up, so
 every allocation fails until an init and nothing is handed out twice. Format
 pulses ``init_i`` instead, which needs no read.
 
+A recovery without a reset finds the allocator loaded, with head caches and
+list heads that belong to DRAM as it was before the image was read back. It
+pulses ``reload_i`` with its start, which works like an init but leaves the
+state unloaded: once the requests in flight have answered, the head caches,
+warm bits, list heads and a free still in its register are dropped, and the
+first request after that reads the state line as after a reset. Nothing is
+written. Recovery's first allocation comes only after it has loaded the
+image and invalidated the cache, so the line read is the image's. An init
+that meets a pending reload wins.
+
 The bump pointer from the line is compared with the chunk limit in the cycle
 after the response, and the state counts as loaded from that cycle on. The
 extra cycle keeps the cache response off the path into the bump check, and it
@@ -284,6 +294,8 @@ Where requests meet
      - the free is dropped
    * - ``init_i`` during a spill
      - applied after ``spill_done_o``
+   * - ``reload_i`` with a request waiting or taken in that cycle
+     - the allocation is answered from the reloaded state, the free is dropped
    * - requests during a spill
      - not accepted until ``spill_done_o``
    * - two frees of one block
@@ -400,6 +412,10 @@ Ports
    * - ``init_i``
      - in
      - one-cycle pulse from format: the heap becomes empty
+   * - ``reload_i``
+     - in
+     - one-cycle pulse from ``CMD.RECOVER``: the state is read again from
+       DRAM by the next request
    * - ``alloc_req_valid_i``, ``alloc_req_ready_o``, ``alloc_class_i``
      - in/out
      - allocate one block of the class

@@ -1083,10 +1083,7 @@ brought up by a format: software programs the configuration, writes
 ``CMD.FORMAT`` and waits until ``STATUS.FORMAT_BUSY`` reads 0 (or for the
 ``FORMAT_DONE`` interrupt). Format clears the directory, empties the heap,
 erases every PB and builds the block table and the free pool, and the
-translation ports stay not ready while it runs. Format takes over a block
-fresh from reset: the write streams keep the PBs they hold, and their open
-units, across a format, so software resets the block before every format of a
-drive that was in use. Software then sets
+translation ports stay not ready while it runs. Software then sets
 ``CTRL.ENABLE``. After a power loss or any other reset, the drive is brought
 back by ``CMD.RECOVER`` instead (see :doc:`recovery`), which loads the newest
 checkpoint and replays what was written since. Clearing ``CTRL.ENABLE`` stops
@@ -1094,6 +1091,49 @@ the request, release and size ports. Accepted work completes, except that a
 write still waiting for its size waits, like every release, until
 ``CTRL.ENABLE`` is set again. All
 cached state is lost at reset, so software flushes nothing across it.
+
+Format and recovery without a reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CMD.FORMAT`` and ``CMD.RECOVER`` may also be written to a block that was in
+use, without a reset. Software first clears ``CTRL.ENABLE`` and waits until
+the block is quiet:
+
+* every request it sent has been answered, every tag has been released and
+  every write has had its size (a write that still waits for its size holds
+  its LB's lock, and recovery's replay of that LB would wait for it for good);
+* ``STATUS`` reads 0 in ``FORMAT_BUSY``, ``CKPT_BUSY``, ``RECOVER_BUSY``,
+  ``FLUSH_BUSY``, ``GC_BUSY``, ``SCRUB_BUSY`` and ``WRITE_BUSY``.
+
+``WRITE_BUSY`` is 1 while the packer holds an LU, a program, an LB group or a
+block-table operation, while the update engine holds a group, while the block
+table has an operation or a grant under way, and while the heap allocator's
+clock is enabled. A write stream's PB request that waits at the reserve does
+not count, because with ``CTRL.ENABLE`` 0 nothing may ever return a PB for it.
+GC finishes the victim it holds, but it takes no new one, and scrub
+and the periodic checkpoint start nothing while ``CTRL.ENABLE`` is 0
+(:doc:`registers`, "Timers").
+
+A ``CMD.FORMAT`` or ``CMD.RECOVER`` write while ``GC_BUSY``, ``SCRUB_BUSY`` or
+``WRITE_BUSY`` is 1 is refused with ``PSLVERR`` and changes nothing, like a
+command written while another one is busy (:doc:`registers`, "Commands").
+Software waits and writes it again. The host's tags are not visible to the
+check, so the first rule above is software's alone.
+
+A command that is taken then leaves the same drive as after a reset. While
+format or recovery runs, the write streams drop their open PBs and spares, GC
+empties its set-aside list, the block table serves no PB request, and scrub
+forgets the LBs it rewrote last. A PB request that was waiting is served from
+the new table once the command has ended. Recovery also makes the heap
+allocator drop its head caches and read its state back from the image, as it
+does after a reset, and the cache drops its lines after the image is loaded.
+The program sequence counter, the timestamp and the counters go on from
+where they were, which recovery and format both allow.
+
+For example, to move a drive back to its newest checkpoint, software clears
+``CTRL.ENABLE``, lets its last writes be answered and released, polls
+``STATUS`` until bits 1, 3 to 7 and 11 read 0, writes ``CMD`` = 4, and sets
+``CTRL.ENABLE`` once ``RECOVER_BUSY`` and ``CKPT_BUSY`` read 0.
 
 Test enable
 -----------

@@ -647,6 +647,10 @@ the rules of :doc:`interface`.
      - in
      - 64 bits
      - pulse, loads the sequence counter
+   * - ``clear_i``
+     - in
+     - 1 bit
+     - level, format or recovery runs: the streams drop their PBs
    * - ``pb_req_valid_o``, ``pb_req_ready_i``
      - out
      - 3 bits
@@ -687,6 +691,10 @@ the rules of :doc:`interface`.
      - out
      - 1 bit
      - every batch empty, no program in flight, no operation waiting
+   * - ``rest_o``
+     - out
+     - 1 bit
+     - ``idle_o`` leaving out the streams' PB requests
    * - ``events_o``
      - out
      - ``thb_event_t``
@@ -710,6 +718,19 @@ reset drops every batch, every open PB and every program in flight, and the
 sequence counter restarts at 0. Recovery rebuilds the block table and the
 program order from flash, as :doc:`write_path` describes, and then loads the
 counter through ``seq_load_i``.
+
+Format and recovery can also run without a reset, on a quiet packer
+(:doc:`interface`, "Format and recovery without a reset"). The top then holds
+``clear_i`` high while they run, and each stream drops its open PB, its spare
+and its write pointer, as a reset would. The PBs mean nothing to the table
+that format or recovery builds, and a stream that kept one would program it
+after the pool had handed it out again. A PB request that is out stays out,
+because the block table holds its requests off over the same time and serves
+them from the new table afterwards. A grant that was already under way when
+``clear_i`` rose came from the old table and is dropped. The sequence counter
+is kept. ``rest_o`` tells the top that the packer is quiet enough for these
+commands: it is ``idle_o`` without the PB requests, since a request can wait
+at the reserve for good while ``CTRL.ENABLE`` is 0.
 
 Errors
 ------

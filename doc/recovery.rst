@@ -15,6 +15,11 @@ pulses ``done_o``. The contract with the other units is in :doc:`write_path`
 (sections "Checkpoint and recovery" and "Block-table rebuild and
 ``BlkRecover``"), and the record and image formats are in :doc:`checkpoint`.
 
+A recovery can also be started without a reset, once the block is quiet
+(:doc:`interface`, "Format and recovery without a reset"). The other units
+then drop what a reset would have cleared, as it starts and while it runs,
+so the unit itself runs the same steps either way.
+
 Recovery shares cache client ``ClientCkpt``, flash client ``FlashClientCkpt``
 and block-table source ``BlkSrcFormat`` with format and the checkpoint unit.
 It drives those ports only while ``busy_o`` is high and ignores whatever

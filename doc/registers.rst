@@ -110,7 +110,7 @@ Offsets are byte addresses. Every register resets to the value shown.
      - ``ONLINE`` [0], ``FORMAT_BUSY`` [1], ``HOST_STALL`` [2],
        ``CKPT_BUSY`` [3], ``RECOVER_BUSY`` [4], ``FLUSH_BUSY`` [5],
        ``GC_BUSY`` [6], ``SCRUB_BUSY`` [7], ``DRIVE_FULL`` [8], ``CFG_ERR`` [9],
-       ``WB_STALL`` [10]
+       ``WB_STALL`` [10], ``WRITE_BUSY`` [11]
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -317,9 +317,11 @@ are answered ``RspErrFull`` (see :doc:`interface`).
 ``STATUS.WB_STALL`` is 1 while the descriptor cache is in its write-back
 stall, with all eight write-back slots holding lines that DRAM refused (the
 cache's ``wb_stall_o``).
-``GC_BUSY`` and ``SCRUB_BUSY`` show the ``gc_busy_i`` and ``scrub_busy_i``
-inputs as they are. These status inputs and ``CKPT_GEN`` are read in the
-setup cycle of the read.
+``GC_BUSY``, ``SCRUB_BUSY`` and ``WRITE_BUSY`` show the ``gc_busy_i``,
+``scrub_busy_i`` and ``write_busy_i`` inputs as they are. ``WRITE_BUSY`` is 1
+while the write path holds work (:doc:`interface`, "Format and recovery
+without a reset"). These status inputs and ``CKPT_GEN`` are read in the setup
+cycle of the read.
 
 ``CTRL.CNT_CLEAR`` reads 0. Writing 1 restarts every counter in the same cycle,
 which is how a measurement window starts. A write to ``CTRL`` is never locked, so
@@ -404,6 +406,8 @@ A write to ``CMD`` with any command bit set is refused with ``PSLVERR`` when:
 
 * more than one of bits 3 to 0 is set;
 * it sets ``FORMAT`` or ``RECOVER`` while ``CTRL.ENABLE`` is 1;
+* it sets ``FORMAT`` or ``RECOVER`` while ``gc_busy_i``, ``scrub_busy_i`` or
+  ``write_busy_i`` is high;
 * any of the four commands is busy.
 
 A command is busy from the cycle of its pulse until its unit's busy input
@@ -422,7 +426,8 @@ so software that waits for ``RECOVER_BUSY`` and ``CKPT_BUSY`` to read 0 sees
 no gap before the chained checkpoint.
 
 The refusal is decided in the setup phase and checked again against the busy
-inputs, because a checkpoint can start between the two phases. For that check
+inputs (the three of the third rule included), because a checkpoint can start
+between the two phases. For that check
 every ``CMD`` write has a wait state, the first cycle of its access phase, with
 ``pready_o`` low. The check is made in the wait state, and the command is
 pulsed at its end unless refused. A write whose command becomes busy by the
@@ -805,9 +810,9 @@ Besides the APB4 slave port, ``thb_regs`` has these ports:
    * - ``format_busy_i``, ``ckpt_busy_i``, ``recover_busy_i``, ``flush_busy_i``
      - in
      - high while the unit runs its command, from the cycle after the pulse
-   * - ``gc_busy_i``, ``scrub_busy_i``
+   * - ``gc_busy_i``, ``scrub_busy_i``, ``write_busy_i``
      - in
-     - shown in ``STATUS``
+     - shown in ``STATUS``, and each refuses ``FORMAT`` and ``RECOVER``
    * - ``host_stall_i``, ``free_count_i``
      - in
      - shown in ``STATUS`` and ``FREE_PBS``

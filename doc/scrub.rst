@@ -49,6 +49,9 @@ Ports
      - one-cycle pulse from the timers every ``SCRUB_PERIOD`` ticks
    * - ``gc_needed_i``
      - ``avail`` below ``GC_THRESHOLD``: no scan and no new LB
+   * - ``clear_i``
+     - one-cycle pulse as ``CMD.FORMAT`` or ``CMD.RECOVER`` is taken: both
+       marks are dropped
    * - ``arm_o``, ``room_i``, ``pending_i``
      - the packer's ``scrub_arm_i``, ``scrub_room_o`` and ``scrub_pending_o``
    * - ``fence_req_i``, ``fence_pbn_i``, ``fence_ack_o``
@@ -132,8 +135,9 @@ with a new timestamp even when none of its LUs applies, so the header is at
 or after the end stamp once the rewrite has been committed. The first scan
 that reads such a header drops the mark and judges the LB by that header like
 any other. A mark is only looked at when the scan reads the header and the
-header names the LB. Other LBs are scanned as usual meanwhile, and a reset
-drops both marks.
+header names the LB. Other LBs are scanned as usual meanwhile. A reset drops
+both marks, and so does ``clear_i``, which pulses when a format or a recovery
+starts, because the headers that follow no longer come from those rewrites.
 
 Two marks are enough. The packer's scrub stream has a single bank, and a
 rewrite starts only while ``pending_i`` is low, so the rewrite after next

@@ -444,8 +444,9 @@ image PB that does not belong to the record it loads (see :doc:`recovery`).
 Recovery
 ~~~~~~~~
 
-Recovery is started by ``CMD.RECOVER`` with ``CTRL.ENABLE`` 0, normally
-after a reset. It finds the newest record in the anchor log and reads the
+Recovery is started by ``CMD.RECOVER`` with ``CTRL.ENABLE`` 0, after a reset
+or on a quiet block (:doc:`interface`, "Format and recovery without a
+reset"). It finds the newest record in the anchor log and reads the
 image back with ``FlashReadDram`` from the PBs the record names. With no
 record, or with unreadable units that could hold a newer committed record, it
 ends with ``recover_fail`` rather than fall back to an older record
