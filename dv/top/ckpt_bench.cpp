@@ -1297,7 +1297,7 @@ void CkptBench::configure() {
   write_reg(THB_REG_IRQ_ENABLE, kIrqAll);
 }
 
-void CkptBench::format() {
+void CkptBench::format(bool in_use) {
   configure();
   write_reg(THB_REG_IRQ_STATUS, kIrqAll);
   flash.take_erase_log();
@@ -1311,6 +1311,11 @@ void CkptBench::format() {
   since_reset_.reset();
   first_since_reset_.reset();
   ckpt_ = Checkpoint{};
+
+  // Format clears the directory, so every LPN reads unmapped afterwards. A
+  // drive in use is formatted only with its host requests answered.
+  check(host_idle(), "CMD.FORMAT while host requests are open");
+  lpns_.clear();
 
   write_reg(THB_REG_CMD, kCmdFormat);
   const uint64_t start = cycle_;
@@ -1341,8 +1346,24 @@ void CkptBench::format() {
   }
   const uint64_t ckpt_start = cycle_;
   while ((read_reg(THB_REG_STATUS) & kStatusCkptBusy) && cycle_ - ckpt_start < 400000) tick(64);
+  // A stream's request that waited at the command is served from the new
+  // pool, which leaves its PB open with nothing programmed. Each of the three
+  // streams has at most one request out.
+  uint64_t granted = 0;
+  if (in_use) {
+    flush();
+    const uint64_t base = env.drive_config().block_base;
+    for (uint64_t pb = 0; pb < drive.pb_count; ++pb) {
+      const uint32_t word0 = env.dram().read_word(base + 32 * pb);
+      const uint32_t word1 = env.dram().read_word(base + 32 * pb + 4);
+      const FlashModel::Pb* block = flash.pb(pb);
+      granted += ((word1 >> 16) & 7) == 1 && word0 == 0 && (block == nullptr || block->lus == 0);
+    }
+    report(std::to_string(granted) + " PBs granted to waiting stream requests after the format");
+    check(granted <= 3, std::to_string(granted) + " empty open PBs after the format, more than one per stream");
+  }
   const uint32_t free_pbs = read_reg(THB_REG_FREE_PBS);
-  const uint64_t want_free = drive.pb_count - (drive.ckpt_on ? image_pbs() : 0);
+  const uint64_t want_free = drive.pb_count - (drive.ckpt_on ? image_pbs() : 0) - granted;
   check(free_pbs == want_free, "FREE_PBS " + std::to_string(free_pbs) + " after the format and its checkpoint, want " +
                                    std::to_string(want_free));
   write_reg(THB_REG_IRQ_STATUS, kIrqAll);

@@ -230,7 +230,9 @@ class CkptBench {
   uint32_t read_reg(uint32_t addr);
   void write_reg(uint32_t addr, uint32_t data);
   void configure();
-  void format();
+  // in_use: the drive was written since the last reset, so PB requests of
+  // the write streams that waited at the command are granted after it
+  void format(bool in_use = false);
   void enable(bool on) { write_reg(THB_REG_CTRL, on ? THB_CTRL_ENABLE_MASK : 0); }
   void set_gc_threshold(uint32_t value);
   void start_checkpoint();

@@ -14,8 +14,10 @@ using namespace ckpt;
 
 namespace {
 
+constexpr unsigned kStateOpen = 1;
 constexpr unsigned kStateListed = 3;
 constexpr unsigned kStateVictim = 4;
+constexpr unsigned kStateImage = 6;
 constexpr unsigned kStateAside = 7;
 constexpr unsigned kLastList = 1023;
 
@@ -527,6 +529,82 @@ int test_refill_recover_live(const Args& args) {
     }
     for (uint64_t pb : wrong) bench.fail("PB " + std::to_string(pb) + " erased with nothing programmed in it");
     bench.on_command = nullptr;
+    bench.check_invariants();
+    bench.power_cycle();
+    bench.recover();
+    bench.check_answered();
+    bench.check_invariants();
+  });
+}
+
+// CMD.FORMAT with CTRL.ENABLE cleared and no reset, on a drive whose write
+// streams hold open PBs and whose GC holds set-aside victims. Every PB must
+// come back to the pool erased, and the writes after the format must land in
+// PBs granted since.
+int test_refill_format_live(const Args& args) {
+  Drive drive;
+  drive.lb_count = 2;
+  drive.pb_count = 12;
+  drive.reserve = 2;
+  drive.gc_threshold = 3;
+  drive.ts_prescale = 16;
+  drive.watchdog = 300000;
+  drive.max_cycles = 200000000;
+  const unsigned chunks = static_cast<unsigned>(plusarg(args, "chunks", 24));
+  return run_ckpt_test("refill_format_live", args, drive, [&](CkptBench& bench) {
+    bench.format();
+    for (uint32_t lb = 0; lb < drive.lb_count; ++lb) sequential_writes(bench, lb, 0, ref::kLusPerLb, kPuBytes);
+    wait_idle(bench, 10000000, "fill");
+
+    // Overwrites until GC holds set-aside PBs
+    bool aside = false;
+    for (unsigned chunk = 0; chunk < chunks && !aside; ++chunk) {
+      random_source(bench, drive.lb_count, 1.0, kPuBytes, 256);
+      wait_idle(bench, 10000000, "overwrites");
+      for (const Entry& entry : dram_table(bench)) aside = aside || entry.state == kStateAside;
+    }
+
+    // Offline and quiet
+    bench.enable(false);
+    const uint32_t busy = THB_STATUS_GC_BUSY_MASK | THB_STATUS_SCRUB_BUSY_MASK | kStatusCkptBusy |
+                          THB_STATUS_WRITE_BUSY_MASK;
+    const uint64_t start = bench.now();
+    while (bench.read_reg(THB_REG_STATUS) & busy) {
+      if (bench.now() - start > 2000000) {
+        bench.fail("the block still busy 2,000,000 cycles after CTRL.ENABLE was cleared");
+        throw TestAbort{};
+      }
+      bench.tick(256);
+    }
+    bench.settle();
+    const std::vector<Entry> before = dram_table(bench);
+    std::string open;
+    std::string held;
+    for (uint64_t pb = 0; pb < before.size(); ++pb) {
+      if (before[pb].state == kStateOpen) open += " " + std::to_string(pb);
+      if (before[pb].state == kStateAside) held += " " + std::to_string(pb);
+    }
+    bench.report("open at CMD.FORMAT:" + (open.empty() ? std::string(" none") : open) + ", set aside:" +
+                 (held.empty() ? std::string(" none") : held));
+    bench.check(!open.empty(), "no stream held an open PB at CMD.FORMAT, so the case was not reached");
+
+    // The format's own checks: every PB erased exactly once, and the pool
+    // holds every PB but the first image and those granted to requests that
+    // waited at the command
+    bench.format(true);
+    const std::vector<Entry> formatted = dram_table(bench);
+    for (uint64_t pb = 0; pb < formatted.size(); ++pb) {
+      const Entry& entry = formatted[pb];
+      const bool granted = entry.state == kStateOpen && entry.curpgs == 0 && entry.maxpgs == 0;
+      bench.check(entry.state == 0 || entry.state == kStateImage || granted,
+                  "after the format: " + entry_text(pb, entry));
+    }
+
+    random_source(bench, drive.lb_count, 0.8, kPuBytes, 2048);
+    wait_idle(bench, 20000000, "traffic after the format");
+    bench.set_gc_threshold(0);
+    bench.settle();
+    bench.checkpoint();
     bench.check_invariants();
     bench.power_cycle();
     bench.recover();

@@ -56,10 +56,6 @@ TOP_KNOWN += refill_fail_lb1:1 refill_fail_lb4:1
 # with bucket 63 on seed 1, PB 6 with bucket 511 on seed 2), and after the
 # power loss the rebuild lists it there rather than on list 0.
 TOP_KNOWN += refill_victim_list:1
-# refill_recover_live: after CMD.RECOVER without a reset, with PBs 3 and 4
-# set aside, GC's stream programs a PB that was never erased (PB 4 on
-# seed 1, PB 1 on seed 2). With +with_reset the same case passes.
-TOP_KNOWN += refill_recover_live:1
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -95,7 +91,7 @@ TOP_TESTS := soak_recover recover_heap_lists heap_refill_err ckpt_off_gc_wait re
   recover_w3_gap recover_w3_unc recover_ckpt_fail \
   recover_w3_unc0 ckpt_retry_order
 TOP_TESTS := gc_unc_next bad_pb_counts bad_pb_counts_gc offline_tokens ckpt_retry_skip batch_hold_close $(TOP_TESTS)
-TOP_TESTS := refill_fail_lb4 refill_recover_live refill_victim_list refill_fail_lb1 $(TOP_TESTS)
+TOP_TESTS := refill_fail_lb4 refill_recover_live refill_format_live refill_victim_list refill_fail_lb1 $(TOP_TESTS)
 
 # LBs of the sequential fill in seq-fill-top, the figure the README quotes,
 # and further plusargs for it
