@@ -768,10 +768,17 @@ column names the test or run that covers it, or says that it is not covered yet.
      - GC's list outlived a format or a recovery without a reset, so a later
        commit erased PBNs of the new table.
      - minor
-     - format and recovery clear the list and GC's request
-     - ``make test-top`` (refill_recover_live, known failing: after a
-       recovery without a reset GC's stream programs a PB that was never
-       erased); a format without a reset is not a legal case
+     - format and recovery clear the list and GC's request; the write
+       streams drop their PBs and the block table holds PB requests off
+       while either runs, recovery reloads the heap's state, and both are
+       refused until GC, scrub and the write path are at rest
+     - ``make test-top`` (refill_recover_live: CMD.RECOVER without a reset
+       with PBs 3 and 4 set aside, no PB erased with nothing in it and none
+       aside after two commits, seeds 1 and 2, and the same through a reset
+       with ``+with_reset``; refill_format_live: CMD.FORMAT without a reset
+       while the streams hold PBs 6, 7 and 8 and PBs 3 and 4 are set aside);
+       ``make test-heap`` (reload); ``make test-regs`` (regs_cmd: each busy
+       engine refuses both commands)
    * - F6p
      - A refill whose buddy-line read failed was dropped and tried again. With
        a DRAM error that repeats on that line, the refill of a waiting
