@@ -22,7 +22,7 @@ module thb_packer_pb
     // The stream has LUs to place
     input logic work_i,
 
-    // Format or recovery runs: the PBs held mean nothing to the new table
+    // Format or recovery runs
     input logic clear_i,
 
     // Block table
