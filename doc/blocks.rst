@@ -867,10 +867,10 @@ after any operation is taken. ``make test-blocks`` runs the list in
        seed 2.
 
 Synthesis of the unit alone (``make synth-blocks``) meets the 1,876 ps clock at
-the ASAP7 slow corner by the synthesis estimate of the layout, with 25 ps to
-spare, in 55,375 cells of which 11,558 are flops, and eight register-file
+the ASAP7 slow corner by the synthesis estimate of the layout, with 9 ps to
+spare, in 55,063 cells of which 11,559 are flops, and eight register-file
 macros for the heads. About 500 of the flops hold the serial of a
 ``BlkRecover`` in each slot. The latest paths run from the cache port's ready
 into the pool's count and from ``gc_held_i`` into the list action. With ideal
-clocks and before repair the worst endpoint is 157 ps short, in the update of
+clocks and before repair the worst endpoint is 225 ps short, in the update of
 the bitmap's summary after a victim's head leaves its list.

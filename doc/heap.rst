@@ -375,12 +375,11 @@ Timing
 The figures come from ``make test-heap`` (test ``perf``, see the heap
 testbench's README) with an 80-cycle DRAM.
 
-Synthesis at the ASAP7 slow corner (``make synth-heap``, 21,549 cells of which
-4,392 are registers) meets the 1,876 ps clock with 6 ps to spare by the
+Synthesis at the ASAP7 slow corner (``make synth-heap``, 21,953 cells of which
+4,393 are registers) meets the 1,876 ps clock with 5 ps to spare by the
 synthesis estimate of the layout, with the port budgets between units. The
-latest path runs from the sequencer's loaded flag through its choice of the
-next operation into its state, and the next ones from the sequencer's state
-into the head caches. The line address add is split into three carry-select
+latest path runs from ``free_valid_i`` through the sequencer's choice of the
+next operation into its state. The line address add is split into three carry-select
 sections, and the configuration, the bump check, the two readies and
 ``clk_en_o`` come from registers, to keep the ports and the adders off these
 paths.

@@ -376,13 +376,13 @@ of 10 to 20 cycles and 1,032 cycles with lookups of 4 cycles.
    * - Synthesis, ASAP7 slow corner, 1,876 ps (``make synth-scrub``)
      - Result
    * - cells, of them registers
-     - 26,746, 5,453
+     - 26,782, 5,453
    * - macros
      - 3 ``fakeregfile_64x64``
    * - worst slack, netlist timing
-     - +20 ps
-   * - worst slack, with the estimate of wires and clock tree
      - +5 ps
+   * - worst slack, with the estimate of wires and clock tree
+     - +1 ps
 
 Synthesis trades spare time for area, and reports that a build for speed
 would have about 550 ps to spare. With the estimate of wires, the latest path
