@@ -1107,8 +1107,9 @@ the block is quiet:
 
 ``WRITE_BUSY`` is 1 while the packer holds an LU, a program, an LB group or a
 block-table operation, while the update engine holds a group, while the block
-table has an operation or a grant under way, and while the heap allocator's
-clock is enabled. A write stream's PB request that waits at the reserve does
+table has an operation or a grant under way, while the heap allocator's
+clock is enabled, and while a write-back of the cache has not yet been
+answered by DRAM. A write stream's PB request that waits at the reserve does
 not count, because with ``CTRL.ENABLE`` 0 nothing may ever return a PB for it.
 GC finishes the victim it holds, but it takes no new one, and scrub
 and the periodic checkpoint start nothing while ``CTRL.ENABLE`` is 0

@@ -176,6 +176,7 @@ module thb_top
   logic                                      packer_rest;
   logic                                      rebuilding;
   logic                                      write_busy_q;
+  logic                [               3:0] wb_open_q;
   logic                                      gc_quiet;
   thb_wr_snapshot_t                          snapshot;
   logic                [NumStreams-1:0][SerialW-1:0] serial_next;
@@ -349,12 +350,17 @@ module thb_top
   assign rebuilding = format_busy || recover_busy;
 
   // FORMAT and RECOVER are refused unless the write path is at rest. A PB
-  // request may wait at the reserve for good, so it does not count.
+  // request may wait at the reserve for good, so it does not count. A
+  // write-back still on its way to DRAM counts, because it could land after
+  // recovery has read the image back over the same line.
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       write_busy_q <= 1'b1;
+      wb_open_q    <= '0;
     end else begin
-      write_busy_q <= !packer_rest || !update_idle || !blocks_idle || unit_active[ActHeap];
+      write_busy_q <= !packer_rest || !update_idle || !blocks_idle || unit_active[ActHeap] ||
+          wb_req_valid || wb_open_q != '0;
+      wb_open_q    <= wb_open_q + 4'(wb_req_valid && wb_req_ready) - 4'(wb_rsp_valid);
     end
   end
 
@@ -1112,5 +1118,7 @@ module thb_top
                       !m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o &&
                       !flash_cmd_valid_o, clk_i, 1'b1)
   `THB_ASSERT_CLK(reset_follows_port, !rst_ni |-> !rst_n, clk_i, 1'b1)
+  `THB_ASSERT_CLK(wb_answered_once, wb_rsp_valid |-> wb_open_q != '0 || (wb_req_valid && wb_req_ready),
+                  clk_i, rst_n)
 
 endmodule
