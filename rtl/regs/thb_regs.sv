@@ -436,7 +436,8 @@ module thb_regs
   always_comb begin
     cmd_refused = 1'b0;
     if (cmd_bits != '0) begin
-      cmd_refused = !$onehot(cmd_bits) || cmd_running || (rebuild_cmd && (enable_q || engines_busy));
+      cmd_refused = !$onehot(cmd_bits) || cmd_running ||
+          (rebuild_cmd && (enable_q || engines_busy));
     end
   end
 
@@ -749,8 +750,9 @@ module thb_regs
   `THB_ASSERT(format_recover_only_offline, cmd_q.format || cmd_q.recover |-> !enable_q)
   `THB_COVER(cmd_refused_late, cmd_late_refused && !pslverr_q)
   `THB_COVER(cmd_refused_busy, setup && pwrite_i && kind == RegCmd && cmd_running && cmd_bits != '0)
-  `THB_COVER(rebuild_refused_busy, setup && pwrite_i && kind == RegCmd && rebuild_cmd && engines_busy &&
-                                   !enable_q && !cmd_running)
+  `THB_COVER(
+      rebuild_refused_busy,
+      setup && pwrite_i && kind == RegCmd && rebuild_cmd && engines_busy && !enable_q && !cmd_running)
   `THB_COVER(checkpoint_while_enabled, cmd_q.checkpoint && enable_q)
   `THB_COVER(flush_while_enabled, cmd_q.flush && enable_q)
   `THB_COVER(locked_write_refused, setup && pwrite_i && kind == RegCfg && enable_q)
