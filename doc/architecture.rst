@@ -310,12 +310,13 @@ Power
 Every engine sits behind its own clock gate, enabled only on cycles when it has
 work: an input to take, a valid pipeline stage, or a response due next cycle.
 Work that only waits holds its state with the clock off. The AXI master raises a
-wake to the cache one cycle before a fill returns, and the lookup and update
-engines take the cache's response valid straight into their enables. The
-update engine does the same with the heap's response, the lock grant and the
-ready of every request it holds, so a request waiting for its ready costs no
-enabled cycles. The cache's fill request waits for the AXI master in the same
-way. Timers (batch
+wake to the cache one cycle before a fill returns, and the lookup engine takes
+the cache's response valid straight into its enable. The update engine
+registers the cache's and the heap's responses and the lock grant on the free
+clock and wakes a cycle after they arrive, and its requests wait for their
+readies in registers on the free clock, so a request waiting for its ready
+costs no enabled cycles. The cache's fill request waits for the AXI master in
+the same way. Timers (batch
 timeout, scrub tokens, checkpoint period, timestamp), the front end's input
 stage and the register unit are always clocked. The register unit counts each
 engine's enabled cycles, which is how the 90% target at 5% load is measured.

@@ -93,7 +93,8 @@ transfer on every valid/ready channel, and no channel transfers while
    * - ``idle_o``
      - out
      - 1 bit
-     - high while no group is inside the engine (taken and not finished)
+     - high while no group is inside the engine (taken and not finished) and
+       no free waits for the heap
    * - ``events_o``
      - out
      - ``thb_event_t``
@@ -106,6 +107,10 @@ transfer on every valid/ready channel, and no channel transfers while
 
 ``upd_lu_ready_o`` is high while the engine has no group or is taking one, so
 the next group waits on the port until the current one has released its lock.
+It also needs an LU on the port in the cycle before, or an LU taken in the cycle
+before that was not its group's last (see `Clock gating`_). An LU that arrives
+at an idle engine is therefore taken one cycle later, and the LUs of a group
+that arrive back to back are taken one per cycle.
 
 Operation
 ---------
@@ -141,7 +146,9 @@ with the line number for a line of the old copy.
    cycle, and the smallest is chosen. cm0 is sized as the old copy has it, and
    again when the canonical form changes it. The header, the size and the class
    follow.
-#. Allocate. One request of the class, and the engine waits for its response.
+#. Allocate. One request of the class, raised as the engine enters this step.
+   The engine waits for the response, while the request itself waits for the
+   heap's ready on the free clock.
 #. Write. The copy goes out line by line: ``CacheWriteFull`` for every line of
    a block of 64 bytes or more (such blocks cover whole lines), and
    ``CacheWriteMask`` with the block's own bytes for the 16 and 32 byte classes,
@@ -155,7 +162,9 @@ with the line number for a line of the old copy.
    (``scrub_dir`` for a scrub group with a nonzero ``scrub_dir``), with the
    new offset.
 #. Free. The old copy (offset and class from its header) after a commit; the
-   new copy when the group failed after its allocation.
+   new copy when the group failed after its allocation. The request waits for
+   the heap's ready on the free clock while the finish goes on. The next
+   group's free waits until it has gone.
 #. Finish. The block-table counts and the host commits, one LU per cycle (see
    `Block-table counts and commits`_).
 #. Release. ``excl_rel`` for the LB. The release comes after the group's last
@@ -306,6 +315,15 @@ Storage
    * - walk outcomes
      - 64 x 32 bits
      - ``thb_ram_1r1w`` (flops at this size)
+   * - cache request queue
+     - 2 x 689 bits
+     - flops
+   * - block-table and commit queues
+     - 2 x 112 and 2 x 53 bits
+     - flops
+   * - cache response register
+     - 523 bits
+     - flops on the free clock
 
 The maps sit in flops because the translation pipeline reads all 1,024 bits of
 three of them every cycle for its masked popcounts, the canonical-form step
@@ -340,38 +358,38 @@ last commit, whichever is later.
      - Cycles per group
      - Enabled
    * - one LU into a cached block-form descriptor
-     - 87
+     - 92
      -
    * - 64 sequential LUs into a cached block-form descriptor
-     - 281
+     - 285
      -
    * - one random LU into a cached page-mapped descriptor (8 KiB class)
-     - 335
-     - 312
+     - 340
+     - 311
    * - one random LU into a cached LB of the mixed trace, 35% of its LUs
        overwritten (about 18,500 bits, 36 lines)
-     - 142
+     - 148
      - 118
    * - back-to-back single-LU groups
-     - 104
+     - 109
      -
 
 The run also prints where the cycles of the last two page-mapped cases go,
 per state of the sequencer, the decoder and the writer, with the engine's and
 the cache's enable. For the mixed-trace case the lock and the directory take
 6 enabled cycles, the first line and the header 2, the maps and the rest of the
-lines until the walk starts 18, the walk 21 (most of it waiting for the entry
-it needs), the canonical form, the sizes and the allocation 10, the writer 51
-and the CAS, the finish and the release 11. Almost every one of these cycles
+lines until the walk starts 19, the walk 21 (most of it waiting for the entry
+it needs), the canonical form, the sizes and the allocation 11, the writer 51
+and the CAS, the finish and the release 10. Almost every one of these cycles
 takes or sends a line, a request or a response, or moves the decoder, the walk
 or the writer. What is left of the waits (the lock, four cache round trips and
-the allocation, about 24 cycles) already runs with the clock off.
+the allocation, about 28 cycles) already runs with the clock off.
 
 The cost of a group is about the sum of:
 
 * one cycle per LU for the take (the port's rate);
 * four round trips to the cache for the directory, the first line, the CAS and
-  the last write (six cycles each on a hit);
+  the last write (seven cycles each on a hit, six for the last write);
 * one cycle per line of the old copy, or more where the decoder needs longer:
   one cycle per field, a field being the header, bp1, the map-header word, 512
   bits of a plain map, up to four run-length entries or sixteen ppa entries;
@@ -453,23 +471,78 @@ part, ``r > num_ppa``, a slot above 7).
 Clock gating
 ------------
 
-The enable is high on a cycle when a state has work, and also,
-combinationally, when a cache response other than a write's, an allocation
-response or a grant arrives, or when a request that waits for its ready is
-taken. From the fetch to the writer, a line read to issue and a decoder that
-can move count as work in every state, and in the fetch so do maps that are
-decoded. In the writer a field that still fits into the window counts as work
-while a finished line waits for the cache port. Waiting for the lock, a cache
-response, a line, the heap or a ready holds with the clock off.
+The clock gate sits next to the root of the clock tree, while the ports are
+timed from a leaf about 525 ps in, so the gate needs its enable about 500 ps
+before a flop would need the same signal. We therefore build the enable from
+flops only, and no port reaches it through logic. Every input that ends a wait
+is registered first, and every request waits for its ready in a register on the
+free clock:
 
-A few registers run on the free clock: the cache request's valid, the lock
-request, the count of outstanding cache requests and the write error. A
-request taken with nothing behind it and the answer to a line write change
-only these, so they cost no cycle of the gated clock. A taken cache request
-wakes the engine only when the fetch or the writer has the next one ready. The
-request register loads only in an enabled cycle, and an assertion checks that
-no load is due while the clock is off. Everything else, the clock gate aside,
-runs on the gated clock.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 42 24
+
+   * - Port
+     - Register
+     - Extra latency
+   * - ``cache_rsp_valid_i``, ``cache_rsp_i``
+     - response register on the free clock, taken by the engine a cycle later
+     - one cycle per round trip
+   * - ``alloc_rsp_valid_i``, ``alloc_rsp_i``
+     - response register on the free clock
+     - one cycle
+   * - ``excl_gnt_i``
+     - one flop on the free clock
+     - one cycle
+   * - ``upd_lu_valid_i``
+     - one flop on the free clock that enables the cycle of the take
+     - one cycle for a group that arrives at an idle engine
+   * - ``cache_req_ready_i``, ``blk_op_ready_i``, ``commit_ready_i``
+     - two-entry queues, written on the gated clock, with their pointers on the
+       free clock
+     - none
+   * - ``alloc_req_ready_i``, ``free_ready_i``, ``excl_req_ready_i``
+     - the request's valid on the free clock
+     - none
+   * - ``cfg_i``
+     - ``dir_base``, ``heap_base`` and ``heap_size`` on the gated clock
+     - none
+
+The enable is high on a cycle when a state has work, when one of the registered
+inputs holds a cache response other than a write's, an allocation response or a
+grant, and when ``upd_lu_ready_o`` is high. From the fetch to the writer, a line
+read to issue with room in the request queue and a decoder that can move count
+as work in every state, and in the fetch so do maps that are decoded. In the
+writer a field that still fits into the window counts as work while the request
+queue is full. The finish counts as work while it can step or drain, which
+needs only room in its queues. Waiting for the lock, a cache response, a line,
+the heap or room in a queue holds with the clock off.
+
+Each wait that a port ends costs one cycle more than it would if the port went
+into the enable: the first LU of a group that finds the engine idle, the grant,
+the directory read, the first line of the old copy, the allocation and the CAS.
+A group of the perf run takes 4 to 6 cycles more for it (see `Timing and cost
+per group`_), and its enabled cycles do not grow. Write answers only count down
+the outstanding requests and record an error, both on the free clock, so they
+are taken straight from the port and the last write costs nothing extra. A
+registered response that is not a write's keeps the engine from counting as
+quiet until it has been taken.
+
+The queues keep a stream of requests at one per cycle. While the cache takes a
+request, the next one is already in the queue, and the engine sees the freed
+entry a cycle later and fills it. After an LU that is not its group's last, the
+engine enables the next cycle for the next LU. The packer sends a group's LUs
+back to back, so only a gap inside a group costs an enabled cycle with nothing
+to take.
+
+A few other registers run on the free clock: the lock request, the count of
+outstanding cache requests, the write error and the write-done event, which
+follows the commit's transfer. Entries of a queue and the free request are
+written only in an enabled cycle, and assertions check that no push is due
+while the clock is off. Everything else, the clock gate aside, runs on the
+gated clock. The configuration is locked while the block is enabled, so its
+register is loaded on every enabled edge and first read a cycle after a group's
+first take.
 
 Synthesis
 ---------

@@ -9,6 +9,8 @@ rtl/update/thb_update_size.sv
 rtl/update/thb_update_layout.sv
 rtl/update/thb_update_emit.sv
 rtl/update/thb_update_finish.sv
+rtl/update/thb_update_queue.sv
+rtl/update/thb_update_inputs.sv
 rtl/update/thb_update_intake.sv
 rtl/update/thb_update_seq.sv
 rtl/update/thb_update_creq.sv

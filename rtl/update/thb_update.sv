@@ -5,6 +5,8 @@
 // descriptor, and builds the new descriptor in canonical form. It then
 // allocates a heap block, writes the copy, swaps it into the directory by CAS,
 // frees the old copy, reports the block-table counts and commits each host LU.
+// The clock-gate enable is built from flops only: responses and the grant are
+// registered first, and outgoing requests wait in registers on the free clock.
 module thb_update
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -62,16 +64,12 @@ module thb_update
   // Clock gate
   // -------------------------------------------------------------------------
 
-  // Responses and grants come without warning, so their valids and pulses go
-  // into the enable directly, as do the readies of requests that are waiting.
-  // A write answer and the taking of the lock or cache request change only
-  // free-clock registers, so they wake the engine only when a next request
-  // waits behind the one taken.
+  // Ports reach the enable only through flops. A response or grant wakes the
+  // engine the cycle after it arrives, and an LU on the port is taken only in a
+  // cycle that a registered valid has already enabled.
   logic clk_gated;
   logic clk_en;
   logic work;
-  logic creq_wake;
-  logic rsp_wake;
 
   thb_clock_gate u_clock_gate (
       .clk_i,
@@ -79,11 +77,6 @@ module thb_update
       .test_en_i(test_en_i),
       .clk_o    (clk_gated)
   );
-
-  assign clk_en = work || upd_lu_valid_i && upd_lu_ready_o || excl_gnt_i || rsp_wake ||
-      alloc_rsp_valid_i || creq_wake || alloc_req_valid_o && alloc_req_ready_i ||
-      free_valid_o && free_ready_i || blk_op_valid_o && blk_op_ready_i ||
-      commit_valid_o && commit_ready_i;
 
   // The activity counter takes the enable a cycle late. The enable comes from
   // deep decode logic and leaves too little of the output budget otherwise.
@@ -139,6 +132,8 @@ module thb_update
   logic alloc_ok;
   logic conditional;
   logic scrub_checked;
+  logic alloc_pending_q;
+  logic free_pending_q;
 
   // -------------------------------------------------------------------------
   // Intake and group buffer
@@ -153,7 +148,19 @@ module thb_update
   logic [LuIdxW-1:0] group_raddr_fin;
   thb_upd_entry_t group_rdata;
 
-  assign upd_lu_ready_o = out_of_reset_q && ((state_q == StIdle) || (state_q == StTake));
+  // An LU that waits on the port is there in the next cycle too, and after an
+  // LU that is not its group's last we expect the next one at once
+  logic lu_on_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lu_on_q <= 1'b0;
+    end else begin
+      lu_on_q <= upd_lu_valid_i && !(upd_lu_ready_o && upd_lu_i.last);
+    end
+  end
+
+  assign upd_lu_ready_o = out_of_reset_q && lu_on_q && ((state_q == StIdle) || (state_q == StTake));
 
   thb_update_intake u_intake (
       .clk_i        (clk_gated),
@@ -170,6 +177,37 @@ module thb_update
       .group_re_i   (group_re_walk || group_re_fin),
       .group_raddr_i(group_re_fin ? group_raddr_fin : group_raddr_walk),
       .group_rdata_o(group_rdata)
+  );
+
+  // -------------------------------------------------------------------------
+  // Input registers
+  // -------------------------------------------------------------------------
+
+  thb_cfg_t cfg;
+  logic rsp_valid;
+  thb_cache_rsp_t rsp;
+  logic rsp_wake;
+  logic alloc_rsp_valid;
+  thb_heap_alloc_rsp_t alloc_rsp;
+  logic excl_gnt;
+
+  thb_update_inputs u_inputs (
+      .clk_i            (clk_gated),
+      .clk_free_i       (clk_i),
+      .rst_ni,
+      .cfg_i,
+      .cfg_o            (cfg),
+      .cache_rsp_valid_i,
+      .cache_rsp_i,
+      .rsp_valid_o      (rsp_valid),
+      .rsp_o            (rsp),
+      .rsp_wake_o       (rsp_wake),
+      .alloc_rsp_valid_i,
+      .alloc_rsp_i,
+      .alloc_rsp_valid_o(alloc_rsp_valid),
+      .alloc_rsp_o      (alloc_rsp),
+      .excl_gnt_i,
+      .excl_gnt_o       (excl_gnt)
   );
 
   // -------------------------------------------------------------------------
@@ -202,8 +240,7 @@ module thb_update
   assign fetch_phase = state_q inside {StFetch, StWalk, StFinal, StSize, StAllocReq, StAllocWait,
                                        StAllocGot, StEmit};
 
-  assign dec_line_we = cache_rsp_valid_i && cache_rsp_i.id[IdFetchBit] &&
-      (cache_rsp_i.status == CacheOk);
+  assign dec_line_we = rsp_valid && rsp.id[IdFetchBit] && (rsp.status == CacheOk);
 
   thb_update_decode u_decode (
       .clk_i       (clk_gated),
@@ -214,8 +251,8 @@ module thb_update
       .granule_i   (old_granule),
       .lbn_i       (lbn),
       .line_we_i   (dec_line_we),
-      .line_idx_i  (cache_rsp_i.id[DescLineW-1:0]),
-      .line_data_i (cache_rsp_i.data),
+      .line_idx_i  (rsp.id[DescLineW-1:0]),
+      .line_data_i (rsp.data),
       .lines_need_o(dec_lines_need),
       .maps_done_o (dec_maps_done),
       .corrupt_o   (dec_corrupt),
@@ -442,7 +479,7 @@ module thb_update
   // The writer starts in the cycle the allocation is looked at, before the
   // group registers the new block's place, so its granule is taken here
   logic [1:0] emit_granule;
-  assign emit_granule = cfg_i.heap_base[5:4] + new_entry[1:0];
+  assign emit_granule = cfg.heap_base[5:4] + new_entry[1:0];
 
   logic emit_start;
   logic emit_line_valid;
@@ -489,6 +526,7 @@ module thb_update
   logic fetch_issue;
   logic creq_take;
   logic creq_sent;
+  logic creq_full;
 
   assign fetch_issue = fetch_phase && !fetch_err && (fetch_ptr < dec_lines_need) && !dec_corrupt;
 
@@ -522,20 +560,26 @@ module thb_update
       .cache_req_ready_i,
       .cache_req_o,
       .take_o           (creq_take),
-      .sent_o           (creq_sent)
+      .sent_o           (creq_sent),
+      .full_o           (creq_full)
   );
 
-  // Responses
+  // Responses, one cycle after the port. Write answers only count down the
+  // outstanding requests and record an error, both on the free clock, so they
+  // are taken from the port.
   logic rsp_dir;
   logic rsp_fetch;
-  logic rsp_write;
   logic rsp_cas;
   logic rsp_err;
-  assign rsp_dir   = cache_rsp_valid_i && (cache_rsp_i.id == IdDir);
-  assign rsp_fetch = cache_rsp_valid_i && cache_rsp_i.id[IdFetchBit];
-  assign rsp_write = cache_rsp_valid_i && (cache_rsp_i.id == IdWrite);
-  assign rsp_cas   = cache_rsp_valid_i && (cache_rsp_i.id == IdCas);
-  assign rsp_err   = cache_rsp_i.status != CacheOk;
+  logic write_err_in;
+  logic quiet;
+  assign rsp_dir = rsp_valid && (rsp.id == IdDir);
+  assign rsp_fetch = rsp_valid && rsp.id[IdFetchBit];
+  assign rsp_cas = rsp_valid && (rsp.id == IdCas);
+  assign rsp_err = rsp.status != CacheOk;
+  assign write_err_in = cache_rsp_valid_i && (cache_rsp_i.id == IdWrite) &&
+      (cache_rsp_i.status != CacheOk);
+  assign quiet = (outstanding == '0) && !rsp_wake;
 
   // -------------------------------------------------------------------------
   // Finish: block-table counts and commits
@@ -551,6 +595,8 @@ module thb_update
 
   thb_update_finish u_finish (
       .clk_i          (clk_gated),
+      .clk_free_i     (clk_i),
+      .clk_en_i       (clk_en),
       .rst_ni,
       .start_i        (fin_pass_start),
       .lu_count_i     (lu_count),
@@ -582,54 +628,90 @@ module thb_update
   thb_upd_result_e fail_result;
 
   thb_update_seq u_seq (
-      .clk_i           (clk_gated),
+      .clk_i            (clk_gated),
       .rst_ni,
-      .state_i         (state_q),
-      .take_first_i    (take_first),
-      .take_last_i     (take_last),
-      .granted_i       (granted || excl_gnt_i),
-      .creq_take_i     (creq_take),
-      .creq_busy_i     (cache_req_valid_o),
-      .quiet_i         (outstanding == '0),
-      .rsp_dir_i       (rsp_dir),
-      .rsp_cas_i       (rsp_cas),
-      .rsp_err_i       (rsp_err),
-      .scrub_stale_i   (scrub_stale),
-      .old_zero_i      (old_zero),
-      .old_beyond_i    (old_beyond),
-      .fetch_err_i     (fetch_err),
-      .dec_corrupt_i   (dec_corrupt),
-      .dec_maps_done_i (dec_maps_done),
-      .walk_done_i     (walk_done),
-      .walk_corrupt_i  (walk_corrupt),
-      .fin_done_i      (fin_done),
-      .size_done_i     (size_done),
-      .alloc_req_ready_i,
-      .alloc_rsp_valid_i,
-      .alloc_ok_i      (alloc_ok),
-      .emit_done_i     (emit_done),
-      .write_err_i     (write_err),
-      .free_done_i     (!free_valid_o || free_ready_i),
-      .fin_pass_done_i (fin_pass_done),
-      .state_o         (state_d),
-      .dec_start_o     (dec_start),
-      .dec_empty_o     (dec_empty),
-      .dec_abort_o     (dec_abort),
-      .walk_start_o    (walk_start),
-      .fin_start_o     (fin_start),
-      .size_start_o    (size_start),
-      .emit_start_o    (emit_start),
-      .fin_pass_start_o(fin_pass_start),
-      .fail_set_o      (fail_set),
-      .fail_result_o   (fail_result)
+      .state_i          (state_q),
+      .take_first_i     (take_first),
+      .take_last_i      (take_last),
+      .granted_i        (granted || excl_gnt),
+      .creq_take_i      (creq_take),
+      .creq_busy_i      (cache_req_valid_o),
+      .quiet_i          (quiet),
+      .rsp_dir_i        (rsp_dir),
+      .rsp_cas_i        (rsp_cas),
+      .rsp_err_i        (rsp_err),
+      .scrub_stale_i    (scrub_stale),
+      .old_zero_i       (old_zero),
+      .old_beyond_i     (old_beyond),
+      .fetch_err_i      (fetch_err),
+      .dec_corrupt_i    (dec_corrupt),
+      .dec_maps_done_i  (dec_maps_done),
+      .walk_done_i      (walk_done),
+      .walk_corrupt_i   (walk_corrupt),
+      .fin_done_i       (fin_done),
+      .size_done_i      (size_done),
+      .alloc_rsp_valid_i(alloc_rsp_valid),
+      .alloc_ok_i       (alloc_ok),
+      .emit_done_i      (emit_done),
+      .write_err_i      (write_err),
+      .free_done_i      (!free_pending_q),
+      .fin_pass_done_i  (fin_pass_done),
+      .state_o          (state_d),
+      .dec_start_o      (dec_start),
+      .dec_empty_o      (dec_empty),
+      .dec_abort_o      (dec_abort),
+      .walk_start_o     (walk_start),
+      .fin_start_o      (fin_start),
+      .size_start_o     (size_start),
+      .emit_start_o     (emit_start),
+      .fin_pass_start_o (fin_pass_start),
+      .fail_set_o       (fail_set),
+      .fail_result_o    (fail_result)
   );
 
-  // Free: the old copy after a commit, the new one after a failure
-  assign free_valid_o = (state_q == StFree) && new_alloc && (committed ? (old_entry != '0) : 1'b1);
-  assign free_o.size_class = committed ? old_class : new_class;
-  assign free_o.offset = committed ? old_entry : new_entry;
+  // Heap requests
+  // Both valids run on the free clock, so the heap can take a request while the
+  // engine's clock is off. The allocation is raised as the engine enters
+  // StAllocReq and the engine waits for its response in StAllocWait. The free
+  // is raised in StFree, after any free of the last group has gone.
+  logic free_push;
+  thb_heap_free_t free_q;
 
-  assign alloc_req_valid_o = (state_q == StAllocReq);
+  assign free_push = clk_en && (state_q == StFree) && !free_pending_q && new_alloc &&
+      (committed ? (old_entry != '0) : 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_pending_q <= 1'b0;
+      free_pending_q  <= 1'b0;
+    end else begin
+      if (clk_en && (state_q != StAllocReq) && (state_d == StAllocReq)) begin
+        alloc_pending_q <= 1'b1;
+      end else if (alloc_pending_q && alloc_req_ready_i) begin
+        alloc_pending_q <= 1'b0;
+      end
+      if (free_push) begin
+        free_pending_q <= 1'b1;
+      end else if (free_pending_q && free_ready_i) begin
+        free_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  // Free: the old copy after a commit, the new one after a failure
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '0;
+    end else if (free_push) begin
+      free_q.size_class <= committed ? old_class : new_class;
+      free_q.offset     <= committed ? old_entry : new_entry;
+    end
+  end
+
+  assign free_valid_o = free_pending_q;
+  assign free_o = free_q;
+
+  assign alloc_req_valid_o = alloc_pending_q;
   assign alloc_class_o = new_class;
 
   assign excl_req_valid_o = excl_pending;
@@ -648,83 +730,80 @@ module thb_update
   end
 
   thb_update_group u_group (
-      .clk_i          (clk_gated),
-      .clk_free_i     (clk_i),
+      .clk_i            (clk_gated),
+      .clk_free_i       (clk_i),
       .rst_ni,
-      .cfg_i,
+      .cfg_i            (cfg),
       .timestamp_i,
-      .state_i        (state_q),
-      .take_first_i   (take_first),
+      .state_i          (state_q),
+      .take_first_i     (take_first),
       .upd_lu_i,
       .excl_req_ready_i,
-      .excl_gnt_i,
-      .excl_rel_i     (excl_rel_valid_o),
-      .creq_sent_i    (creq_sent),
-      .fetch_take_i   (fetch_req && creq_take),
-      .rsp_valid_i    (cache_rsp_valid_i),
-      .rsp_i          (cache_rsp_i),
-      .rsp_dir_i      (rsp_dir),
-      .rsp_fetch_i    (rsp_fetch),
-      .rsp_write_i    (rsp_write),
-      .rsp_cas_i      (rsp_cas),
-      .rsp_err_i      (rsp_err),
-      .dec_maps_done_i(dec_maps_done),
-      .old_class_i    (old_hdr.size_class),
-      .desc_class_i   (desc_class),
-      .alloc_rsp_valid_i,
-      .alloc_rsp_i,
-      .fail_set_i     (fail_set),
-      .fail_result_i  (fail_result),
-      .write_done_i   (write_done),
+      .excl_gnt_i       (excl_gnt),
+      .excl_rel_i       (excl_rel_valid_o),
+      .creq_sent_i      (creq_sent),
+      .fetch_take_i     (fetch_req && creq_take),
+      .rsp_valid_i      (cache_rsp_valid_i),
+      .rsp_i            (rsp),
+      .rsp_dir_i        (rsp_dir),
+      .rsp_fetch_i      (rsp_fetch),
+      .write_err_i      (write_err_in),
+      .rsp_cas_i        (rsp_cas),
+      .rsp_err_i        (rsp_err),
+      .dec_maps_done_i  (dec_maps_done),
+      .old_class_i      (old_hdr.size_class),
+      .desc_class_i     (desc_class),
+      .alloc_rsp_valid_i(alloc_rsp_valid),
+      .alloc_rsp_i      (alloc_rsp),
+      .fail_set_i       (fail_set),
+      .fail_result_i    (fail_result),
+      .write_done_i     (write_done),
       .events_o,
-      .err_pending_o  (err_pending),
-      .lbn_o          (lbn),
-      .stream_o       (stream),
-      .scrub_dir_o    (scrub_dir),
-      .stamp_o        (stamp),
-      .excl_pending_o (excl_pending),
-      .granted_o      (granted),
-      .result_o       (result),
-      .aborted_o      (aborted),
-      .old_entry_o    (old_entry),
-      .old_class_o    (old_class),
-      .new_entry_o    (new_entry),
-      .new_class_o    (new_class),
-      .new_alloc_o    (new_alloc),
-      .committed_o    (committed),
-      .outstanding_o  (outstanding),
-      .fetch_err_o    (fetch_err),
-      .write_err_o    (write_err),
-      .fetch_ptr_o    (fetch_ptr),
-      .old_line0_o    (old_line0),
-      .dir_line_o     (dir_line),
-      .dir_word_o     (dir_word),
-      .new_line0_o    (new_line0),
-      .new_granule_o  (new_granule),
-      .old_granule_o  (old_granule),
-      .old_zero_o     (old_zero),
-      .old_beyond_o   (old_beyond),
-      .scrub_stale_o  (scrub_stale),
-      .alloc_ok_o     (alloc_ok),
-      .conditional_o  (conditional),
-      .scrub_checked_o(scrub_checked)
+      .err_pending_o    (err_pending),
+      .lbn_o            (lbn),
+      .stream_o         (stream),
+      .scrub_dir_o      (scrub_dir),
+      .stamp_o          (stamp),
+      .excl_pending_o   (excl_pending),
+      .granted_o        (granted),
+      .result_o         (result),
+      .aborted_o        (aborted),
+      .old_entry_o      (old_entry),
+      .old_class_o      (old_class),
+      .new_entry_o      (new_entry),
+      .new_class_o      (new_class),
+      .new_alloc_o      (new_alloc),
+      .committed_o      (committed),
+      .outstanding_o    (outstanding),
+      .fetch_err_o      (fetch_err),
+      .write_err_o      (write_err),
+      .fetch_ptr_o      (fetch_ptr),
+      .old_line0_o      (old_line0),
+      .dir_line_o       (dir_line),
+      .dir_word_o       (dir_word),
+      .new_line0_o      (new_line0),
+      .new_granule_o    (new_granule),
+      .old_granule_o    (old_granule),
+      .old_zero_o       (old_zero),
+      .old_beyond_o     (old_beyond),
+      .scrub_stale_o    (scrub_stale),
+      .alloc_ok_o       (alloc_ok),
+      .conditional_o    (conditional),
+      .scrub_checked_o  (scrub_checked)
   );
 
   // -------------------------------------------------------------------------
   // Status and clock enable
   // -------------------------------------------------------------------------
 
-  assign idle_o = (state_q == StIdle);
+  assign idle_o = (state_q == StIdle) && !free_pending_q;
 
-  assign rsp_wake = cache_rsp_valid_i && (cache_rsp_i.id != IdWrite);
-  assign creq_wake = cache_req_valid_o && cache_req_ready_i &&
-      ((state_q == StEmit) && emit_line_valid || fetch_issue);
-
-  // Waiting for a grant, a response, a ready or a line holds with the clock off
+  // Waiting for a grant, a response, a line, the heap or room for a request
+  // holds with the clock off
   logic fetch_work;
   logic fetch_abort;
-  assign fetch_work  = fetch_issue && !cache_req_valid_o || dec_busy;
-  assign fetch_abort = (fetch_err || dec_corrupt) && (outstanding == '0);
+  assign fetch_work  = fetch_issue && !creq_full || dec_busy;
+  assign fetch_abort = (fetch_err || dec_corrupt) && quiet;
 
   always_comb begin
     unique case (state_q)
@@ -732,10 +811,10 @@ module thb_update
       StTake, StDirWait, StCasWait: work = 1'b0;
       StLock: work = granted;
       StFetch: work = fetch_work || dec_maps_done || fetch_abort;
-      StAllocReq, StAllocWait: work = fetch_work;
-      StEmit: work = !(emit_line_valid && cache_req_valid_o) || emit_moves || fetch_work;
-      StWriteWait, StDrain: work = (outstanding == '0) && !cache_req_valid_o;
-      StFree: work = !free_valid_o;
+      StAllocWait: work = fetch_work;
+      StEmit: work = !(emit_line_valid && creq_full) || emit_moves || fetch_work;
+      StWriteWait, StDrain: work = quiet && !cache_req_valid_o;
+      StFree: work = !free_pending_q;
       StFinish: work = fin_pass_busy;
       default: work = 1'b1;
     endcase
@@ -743,6 +822,8 @@ module thb_update
       work = 1'b1;
     end
   end
+
+  assign clk_en = work || upd_lu_ready_o || rsp_wake || alloc_rsp_valid || excl_gnt;
 
   // -------------------------------------------------------------------------
   // Assertions
@@ -752,15 +833,17 @@ module thb_update
   `THB_ASSERT_HANDSHAKE(cache_req_stable, cache_req_valid_o, cache_req_ready_i, cache_req_o)
   `THB_ASSERT_HANDSHAKE(alloc_req_stable, alloc_req_valid_o, alloc_req_ready_i, alloc_class_o)
   `THB_ASSERT_HANDSHAKE(free_stable, free_valid_o, free_ready_i, free_o)
+  `THB_ASSERT_HANDSHAKE(blk_op_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
+  `THB_ASSERT_HANDSHAKE(commit_stable, commit_valid_o, commit_ready_i, commit_o)
   `THB_ASSERT_KNOWN(clk_en_known, clk_en_o)
   `THB_ASSERT(group_one_lb, take && !take_first |-> upd_lu_i.lpn[LpnW-1:PosW] == lbn)
   `THB_ASSERT(group_one_stream, take && !take_first |-> upd_lu_i.stream == stream)
-  `THB_ASSERT(grant_expected, excl_gnt_i |-> !granted && state_q inside {StTake, StLock})
-  `THB_ASSERT(alloc_rsp_expected, alloc_rsp_valid_i |-> state_q == StAllocWait)
+  `THB_ASSERT(grant_expected, excl_gnt |-> !granted && state_q inside {StTake, StLock})
+  `THB_ASSERT(alloc_rsp_expected, alloc_rsp_valid |-> state_q == StAllocWait)
   `THB_ASSERT(
       alloc_aligned,
       state_q == StAllocGot && alloc_ok |-> (new_entry & ((DirEntryW'(1) << new_class) - 1'b1)) == '0)
-  `THB_ASSERT(host_cas_holds, rsp_cas && !rsp_err && !scrub_checked |-> cache_rsp_i.cas_ok)
-  `THB_ASSERT(heap_granule_aligned, state_q != StIdle |-> cfg_i.heap_base[3:0] == '0)
+  `THB_ASSERT(host_cas_holds, rsp_cas && !rsp_err && !scrub_checked |-> rsp.cas_ok)
+  `THB_ASSERT(heap_granule_aligned, state_q != StIdle |-> cfg.heap_base[3:0] == '0)
 
 endmodule

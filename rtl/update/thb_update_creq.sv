@@ -1,11 +1,10 @@
-// Cache request register of the update engine
+// Cache request queue of the update engine
 //
 // The sequencer's state picks the request: the directory read, the writer's
 // lines and the directory CAS. Reads of the old copy's lines go first whenever
-// one is due, as they run on beside the walk and the writer. One request waits
-// in a register for its ready while the next one is built. Its valid flop runs
-// on the free clock, so a request taken while the engine waits needs no cycle of
-// the gated clock.
+// one is due, as they run on beside the walk and the writer. Requests wait in a
+// two-entry queue whose pointers run on the free clock, so the cache can take
+// one while the engine's clock is off and the next one is already there.
 module thb_update_creq
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -36,7 +35,8 @@ module thb_update_creq
     input  logic           cache_req_ready_i,
     output thb_cache_req_t cache_req_o,
     output logic           take_o,
-    output logic           sent_o
+    output logic           sent_o,
+    output logic           full_o
 );
 
   `include "thb_assert.svh"
@@ -45,20 +45,17 @@ module thb_update_creq
   // their line with neighbours; every larger block covers whole lines.
   logic [LineBytes-1:0] small_mask;
   always_comb begin
-    small_mask = '0;
-    if (new_class_i == '0) begin
-      small_mask[16*new_granule_i+:16] = '1;
-    end else begin
-      small_mask[32*new_granule_i[1]+:32] = '1;
+    for (int g = 0; g < 4; g++) begin
+      small_mask[16*g+:16] = (new_class_i == '0) ? {16{new_granule_i == 2'(g)}} :
+          {16{new_granule_i[1] == g[1]}};
     end
   end
 
   logic creq_load;
   thb_cache_req_t creq_next;
-  logic creq_valid_q;
-  thb_cache_req_t creq_q;
+  logic creq_full;
 
-  assign emit_line_ready_o = (state_i == StEmit) && !fetch_i && (!creq_valid_q || cache_req_ready_i);
+  assign emit_line_ready_o = (state_i == StEmit) && !fetch_i && !creq_full;
 
   always_comb begin
     creq_load = 1'b0;
@@ -98,35 +95,26 @@ module thb_update_creq
     end
   end
 
-  assign take_o = creq_load && (!creq_valid_q || cache_req_ready_i);
+  assign take_o = creq_load && !creq_full;
 
-  // A load needs the gated clock for the payload, so the valid takes it only in
-  // an enabled cycle
-  always_ff @(posedge clk_free_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      creq_valid_q <= 1'b0;
-    end else if (!creq_valid_q || cache_req_ready_i) begin
-      creq_valid_q <= creq_load && clk_en_i;
-    end
-  end
+  thb_update_queue #(
+      .Width($bits(thb_cache_req_t))
+  ) u_queue (
+      .clk_i,
+      .clk_free_i,
+      .clk_en_i,
+      .rst_ni,
+      .push_i (take_o),
+      .data_i (creq_next),
+      .full_o (creq_full),
+      .valid_o(cache_req_valid_o),
+      .ready_i(cache_req_ready_i),
+      .data_o (cache_req_o)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      creq_q <= '0;
-    end else if ((!creq_valid_q || cache_req_ready_i) && creq_load) begin
-      creq_q <= creq_next;
-    end
-  end
+  assign sent_o = cache_req_valid_o && cache_req_ready_i;
+  assign full_o = creq_full;
 
-  assign cache_req_valid_o = creq_valid_q;
-  assign cache_req_o       = creq_q;
-  assign sent_o            = creq_valid_q && cache_req_ready_i;
-
-  logic creq_waits;
-  assign creq_waits = cache_req_valid_o && !cache_req_ready_i;
-
-  `THB_ASSERT_PAST_CLK(cache_req_stable, creq_waits |=> cache_req_valid_o && $stable(cache_req_o),
-                       clk_free_i, rst_ni)
   `THB_ASSERT_CLK(load_enabled, take_o |-> clk_en_i, clk_free_i, rst_ni)
 
 endmodule

@@ -2,12 +2,15 @@
 //
 // One LU per cycle is read back with its walk outcome. Invalidations and
 // commit counts are merged while consecutive LUs share a PB, and each host LU
-// gets its commit with the group's status.
+// gets its commit with the group's status. Both outputs leave through
+// two-entry queues, so a step needs only room in them, known from flops.
 module thb_update_finish
   import thb_pkg::*;
   import thb_update_pkg::*;
 (
     input logic clk_i,
+    input logic clk_free_i,
+    input logic clk_en_i,
     input logic rst_ni,
 
     input logic                           start_i,
@@ -57,10 +60,6 @@ module thb_update_finish
   logic [LuCountW-1:0] lu_q;
   acc_t inv_q;
   acc_t com_q;
-  logic blk_valid_q;
-  thb_blk_op_t blk_q;
-  logic commit_valid_q;
-  thb_commit_t commit_q;
   logic write_done_q;
 
   // -------------------------------------------------------------------------
@@ -73,7 +72,16 @@ module thb_update_finish
   logic inv_flush;
   logic com_flush;
   logic blk_free;
+  logic blk_full;
+  logic blk_empty;
+  logic blk_push;
+  thb_blk_op_t blk_next;
   logic commit_free;
+  logic commit_full;
+  logic commit_empty;
+  logic commit_push;
+  thb_commit_t commit_next;
+  logic commit_pop;
   logic step;
   logic flush_inv_only;
   thb_rsp_status_e status;
@@ -96,8 +104,8 @@ module thb_update_finish
     endcase
   end
 
-  assign blk_free = !blk_valid_q || blk_op_ready_i;
-  assign commit_free = !host_i || !commit_valid_q || commit_ready_i;
+  assign blk_free = !blk_full;
+  assign commit_free = !host_i || !commit_full;
   assign inv_flush = inv_needed && inv_q.valid && (inv_q.pbn != inv_pbn);
   assign com_flush = com_q.valid && (com_q.pbn != new_pbn);
 
@@ -117,40 +125,46 @@ module thb_update_finish
   assign drain_inv = (state_q == FinDrain) && inv_q.valid && blk_free;
   assign drain_com = (state_q == FinDrain) && !inv_q.valid && com_q.valid && blk_free;
 
+  // Outgoing operations
+  always_comb begin
+    blk_push = 1'b0;
+    blk_next = '0;
+    commit_push = step && host_i;
+    commit_next = '{
+        tag: group_rdata_i.tag,
+        status: status,
+        slot: group_rdata_i.slot,
+        pua: group_rdata_i.pua
+    };
+    if (status != RspOk) begin
+      commit_next.slot = '0;
+      commit_next.pua  = '0;
+    end
+
+    if (flush_inv_only || drain_inv || (step && inv_needed && inv_flush)) begin
+      blk_push = 1'b1;
+      blk_next = '{serial: '0, op: BlkInvalidate, pbn: inv_q.pbn, count: inv_q.count};
+    end
+    if ((step && com_flush) || drain_com) begin
+      blk_push = 1'b1;
+      blk_next = '{serial: '0, op: BlkCommitted, pbn: com_q.pbn, count: com_q.count};
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= FinIdle;
-      lu_q           <= '0;
-      inv_q          <= '0;
-      com_q          <= '0;
-      blk_valid_q    <= 1'b0;
-      blk_q          <= '0;
-      commit_valid_q <= 1'b0;
-      commit_q       <= '0;
-      write_done_q   <= 1'b0;
+      state_q <= FinIdle;
+      lu_q    <= '0;
+      inv_q   <= '0;
+      com_q   <= '0;
     end else begin
-      write_done_q <= 1'b0;
-      if (blk_valid_q && blk_op_ready_i) begin
-        blk_valid_q <= 1'b0;
-      end
-      if (commit_valid_q && commit_ready_i) begin
-        commit_valid_q <= 1'b0;
-        write_done_q   <= (commit_q.status == RspOk);
-      end
-
       if (flush_inv_only) begin
-        blk_valid_q <= 1'b1;
-        blk_q       <= '{serial: '0, op: BlkInvalidate, pbn: inv_q.pbn, count: inv_q.count};
         inv_q.valid <= 1'b0;
       end
 
       if (step) begin
         // Invalidation
         if (inv_needed) begin
-          if (inv_flush) begin
-            blk_valid_q <= 1'b1;
-            blk_q       <= '{serial: '0, op: BlkInvalidate, pbn: inv_q.pbn, count: inv_q.count};
-          end
           if (inv_q.valid && !inv_flush) begin
             inv_q.count <= inv_q.count + 1'b1;
           end else begin
@@ -159,29 +173,10 @@ module thb_update_finish
         end
 
         // Commit count on the new PB
-        if (com_flush) begin
-          blk_valid_q <= 1'b1;
-          blk_q       <= '{serial: '0, op: BlkCommitted, pbn: com_q.pbn, count: com_q.count};
-        end
         if (com_q.valid && !com_flush) begin
           com_q.count <= com_q.count + 1'b1;
         end else begin
           com_q <= '{valid: 1'b1, pbn: new_pbn, count: PbLuCountW'(1)};
-        end
-
-        // Host commit
-        if (host_i) begin
-          commit_valid_q <= 1'b1;
-          commit_q <= '{
-              tag: group_rdata_i.tag,
-              status: status,
-              slot: group_rdata_i.slot,
-              pua: group_rdata_i.pua
-          };
-          if (status != RspOk) begin
-            commit_q.slot <= '0;
-            commit_q.pua  <= '0;
-          end
         end
 
         lu_q <= lu_q + 1'b1;
@@ -191,17 +186,12 @@ module thb_update_finish
       end
 
       if (drain_inv) begin
-        blk_valid_q <= 1'b1;
-        blk_q       <= '{serial: '0, op: BlkInvalidate, pbn: inv_q.pbn, count: inv_q.count};
         inv_q.valid <= 1'b0;
       end
       if (drain_com) begin
-        blk_valid_q <= 1'b1;
-        blk_q       <= '{serial: '0, op: BlkCommitted, pbn: com_q.pbn, count: com_q.count};
         com_q.valid <= 1'b0;
       end
-      if ((state_q == FinDrain) && !inv_q.valid && !com_q.valid && !blk_valid_q &&
-          !commit_valid_q) begin
+      if ((state_q == FinDrain) && !inv_q.valid && !com_q.valid && blk_empty && commit_empty) begin
         state_q <= FinDone;
       end
 
@@ -217,20 +207,59 @@ module thb_update_finish
     end
   end
 
-  assign blk_op_valid_o = blk_valid_q;
-  assign blk_op_o = blk_q;
-  assign commit_valid_o = commit_valid_q;
-  assign commit_o = commit_q;
+  thb_update_queue #(
+      .Width($bits(thb_blk_op_t))
+  ) u_blk_queue (
+      .clk_i,
+      .clk_free_i,
+      .clk_en_i,
+      .rst_ni,
+      .push_i (blk_push),
+      .data_i (blk_next),
+      .full_o (blk_full),
+      .valid_o(blk_op_valid_o),
+      .ready_i(blk_op_ready_i),
+      .data_o (blk_op_o)
+  );
+
+  thb_update_queue #(
+      .Width($bits(thb_commit_t))
+  ) u_commit_queue (
+      .clk_i,
+      .clk_free_i,
+      .clk_en_i,
+      .rst_ni,
+      .push_i (commit_push),
+      .data_i (commit_next),
+      .full_o (commit_full),
+      .valid_o(commit_valid_o),
+      .ready_i(commit_ready_i),
+      .data_o (commit_o)
+  );
+
+  assign blk_empty = !blk_op_valid_o;
+  assign commit_empty = !commit_valid_o;
+  assign commit_pop = commit_valid_o && commit_ready_i;
+
+  // The write-done event follows the commit's transfer, which can come while
+  // the engine's clock is off
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_done_q <= 1'b0;
+    end else begin
+      write_done_q <= commit_pop && (commit_o.status == RspOk);
+    end
+  end
+
   assign write_done_o = write_done_q;
   assign done_o = (state_q == FinDone);
 
-  // Busy when a step or a drain can go; waiting on a ready holds with the clock off
-  assign busy_o = start_i || step || flush_inv_only || drain_inv || drain_com || write_done_q ||
+  // Busy when a step or a drain can go; a full queue holds with the clock off
+  assign busy_o = start_i || step || flush_inv_only || drain_inv || drain_com ||
       (state_q == FinDone) ||
-      ((state_q == FinDrain) && !inv_q.valid && !com_q.valid && !blk_valid_q && !commit_valid_q);
+      ((state_q == FinDrain) && !inv_q.valid && !com_q.valid && blk_empty && commit_empty);
 
-  `THB_ASSERT_HANDSHAKE(blk_stable, blk_op_valid_o, blk_op_ready_i, blk_op_o)
-  `THB_ASSERT_HANDSHAKE(commit_stable, commit_valid_o, commit_ready_i, commit_o)
+  `THB_ASSERT(push_in_busy, blk_push || commit_push |-> busy_o)
   `THB_ASSERT(one_blk_source, !(step && inv_needed && inv_flush && com_flush))
 
 endmodule

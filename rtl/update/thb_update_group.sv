@@ -4,8 +4,10 @@
 // places, the outstanding cache requests, the group's result and its error
 // events. The sequencer in the parent decides, and this unit records what each
 // state learned. The lock request, the count of outstanding cache requests and
-// the write error run on the free clock, because handshakes and write answers
-// that change only them come while the engine's clock is off.
+// the write error run on the free clock and take the lock and cache ports
+// directly, because handshakes and write answers that change only them come
+// while the engine's clock is off. The other responses and the grant arrive
+// here a cycle after their ports.
 module thb_update_group
   import thb_pkg::*;
   import thb_update_pkg::*;
@@ -37,7 +39,7 @@ module thb_update_group
     /* verilator lint_on UNUSEDSIGNAL */
     input logic rsp_dir_i,
     input logic rsp_fetch_i,
-    input logic rsp_write_i,
+    input logic write_err_i,
     input logic rsp_cas_i,
     input logic rsp_err_i,
 
@@ -266,7 +268,7 @@ module thb_update_group
         outstanding_q <= outstanding_q - 1'b1;
       end
 
-      if (rsp_write_i && rsp_err_i) begin
+      if (write_err_i) begin
         write_err_q <= 1'b1;
       end
     end

@@ -35,7 +35,6 @@ module thb_update_seq
     input logic walk_corrupt_i,
     input logic fin_done_i,
     input logic size_done_i,
-    input logic alloc_req_ready_i,
     input logic alloc_rsp_valid_i,
     input logic alloc_ok_i,
     input logic emit_done_i,
@@ -162,11 +161,7 @@ module thb_update_seq
           state_o = StAllocReq;
         end
       end
-      StAllocReq: begin
-        if (alloc_req_ready_i) begin
-          state_o = StAllocWait;
-        end
-      end
+      StAllocReq: state_o = StAllocWait;
       StAllocWait: begin
         if (alloc_rsp_valid_i) begin
           state_o = StAllocGot;
