@@ -122,14 +122,15 @@ with the line number for a line of the old copy.
 #. Take. LUs are stored in a 64-entry group buffer as they arrive. The first
    LU sets the LBN, the stream and the timestamp and raises ``excl_req``.
 #. Lock. The engine waits for ``excl_gnt_i`` and for the group's last LU.
-   The directory entry's address is formed from the stored LBN in this step,
-   which keeps ``upd_lu_i`` off the address adder and costs no cycle.
-#. Directory. One ``CacheRead`` of the line holding ``DIR_BASE + 4 * LBN``.
-   A scrub group with a nonzero ``scrub_dir`` stops here when the entry
+   The directory entry's address is formed from the stored LBN, which keeps
+   ``upd_lu_i`` off the address adder.
+#. Directory. One ``CacheRead`` of the line holding ``DIR_BASE + 4 * LBN``,
+   queued in the cycle the engine sees the grant. A scrub group with a nonzero ``scrub_dir`` stops here when the entry
    differs from it (below). A scrub group with ``scrub_dir`` 0 skips the
    check and goes on like a GC group.
-#. Fetch and decode. The first line of the old copy is read in the cycle the
-   directory entry is checked. When the header comes in, the lines it can
+#. Fetch and decode. The entry is checked and the old copy's address formed
+   in the cycle the engine takes the directory response, and the first line of
+   the old copy is read in the next cycle. When the header comes in, the lines it can
    cover are read (every stored map taken at its plain size, at most the
    class), and the map-header word then gives exactly the lines the copy
    covers. Lines are decoded in order as soon as each one is there (see
@@ -146,9 +147,9 @@ with the line number for a line of the old copy.
    cycle, and the smallest is chosen. cm0 is sized as the old copy has it, and
    again when the canonical form changes it. The header, the size and the class
    follow.
-#. Allocate. One request of the class, raised as the engine enters this step.
-   The engine waits for the response, while the request itself waits for the
-   heap's ready on the free clock.
+#. Allocate. One request of the class, raised in the cycle the sizes are
+   done. The engine waits for the response, while the request itself waits
+   for the heap's ready on the free clock.
 #. Write. The copy goes out line by line: ``CacheWriteFull`` for every line of
    a block of 64 bytes or more (such blocks cover whole lines), and
    ``CacheWriteMask`` with the block's own bytes for the 16 and 32 byte classes,
@@ -160,15 +161,18 @@ with the line number for a line of the old copy.
    write's response, and for every line of the old copy.
 #. CAS. ``CacheCas`` on the directory entry, expecting the entry read in step 3
    (``scrub_dir`` for a scrub group with a nonzero ``scrub_dir``), with the
-   new offset.
+   new offset. It is queued in the cycle the engine finds every write
+   answered.
 #. Free. The old copy (offset and class from its header) after a commit; the
-   new copy when the group failed after its allocation. The request waits for
-   the heap's ready on the free clock while the finish goes on. The next
-   group's free waits until it has gone.
+   new copy when the group failed after its allocation. The request is raised
+   in the cycle the CAS answer is taken and waits for the heap's ready on the
+   free clock while the finish goes on. The next group's free waits until it
+   has gone.
 #. Finish. The block-table counts and the host commits, one LU per cycle (see
    `Block-table counts and commits`_).
-#. Release. ``excl_rel`` for the LB. The release comes after the group's last
-   commit and last block-table operation.
+#. Release. ``excl_rel`` for the LB, in the last cycle of the finish. The
+   release comes after the transfer of the group's last commit and last
+   block-table operation.
 
 Walk
 ----
@@ -358,38 +362,39 @@ last commit, whichever is later.
      - Cycles per group
      - Enabled
    * - one LU into a cached block-form descriptor
-     - 92
+     - 86
      -
    * - 64 sequential LUs into a cached block-form descriptor
-     - 285
+     - 279
      -
    * - one random LU into a cached page-mapped descriptor (8 KiB class)
-     - 340
-     - 311
+     - 334
+     - 305
    * - one random LU into a cached LB of the mixed trace, 35% of its LUs
        overwritten (about 18,500 bits, 36 lines)
-     - 148
-     - 118
+     - 142
+     - 112
    * - back-to-back single-LU groups
-     - 109
+     - 103
      -
 
 The run also prints where the cycles of the last two page-mapped cases go,
 per state of the sequencer, the decoder and the writer, with the engine's and
 the cache's enable. For the mixed-trace case the lock and the directory take
-6 enabled cycles, the first line and the header 2, the maps and the rest of the
+3 enabled cycles, the first line and the header 2, the maps and the rest of the
 lines until the walk starts 19, the walk 21 (most of it waiting for the entry
-it needs), the canonical form, the sizes and the allocation 11, the writer 51
-and the CAS, the finish and the release 10. Almost every one of these cycles
+it needs), the canonical form, the sizes and the allocation 9, the writer 51
+and the CAS, the finish and the release 7. Almost every one of these cycles
 takes or sends a line, a request or a response, or moves the decoder, the walk
 or the writer. What is left of the waits (the lock, four cache round trips and
-the allocation, about 28 cycles) already runs with the clock off.
+the allocation, about 29 cycles) already runs with the clock off.
 
 The cost of a group is about the sum of:
 
 * one cycle per LU for the take (the port's rate);
 * four round trips to the cache for the directory, the first line, the CAS and
-  the last write (seven cycles each on a hit, six for the last write);
+  the last write (seven or eight cycles each on a hit, six for the last
+  write);
 * one cycle per line of the old copy, or more where the decoder needs longer:
   one cycle per field, a field being the header, bp1, the map-header word, 512
   bits of a plain map, up to four run-length entries or sixteen ppa entries;
@@ -518,11 +523,27 @@ queue is full. The finish counts as work while it can step or drain, which
 needs only room in its queues. Waiting for the lock, a cache response, a line,
 the heap or room in a queue holds with the clock off.
 
-Each wait that a port ends costs one cycle more than it would if the port went
-into the enable: the first LU of a group that finds the engine idle, the grant,
-the directory read, the first line of the old copy, the allocation and the CAS.
-A group of the perf run takes 4 to 6 cycles more for it (see `Timing and cost
-per group`_), and its enabled cycles do not grow. Write answers only count down
+The registers add a cycle to each wait that a port ends: the first LU of a
+group that finds the engine idle, the grant, the directory read, the first line
+of the old copy, the allocation and the CAS. A registered response can go
+through an adder in the cycle it is taken, which the port's budget did not
+allow, so we take most of these cycles back in the steps around them:
+
+* the directory read is queued in the cycle the grant is seen, with the
+  address straight from the adder;
+* the old copy's address, its bounds and the scrub check are formed in the
+  cycle the directory response is taken;
+* the new block's place is formed and the writer starts in the cycle the
+  allocation response is taken, and the allocation itself is raised in the
+  cycle the sizes are done;
+* the CAS is queued in the cycle the last write is found answered, and the
+  free is raised and the finish started in the cycle its answer is taken;
+* the lock is released in the last cycle of the finish.
+
+Counted from the first LU's transfer, a group of the perf run takes no more
+cycles for the registers than it would with the ports in the enable (see
+`Timing and cost per group`_). A group that finds the engine idle waits one
+cycle more on the port for its first LU. Write answers only count down
 the outstanding requests and record an error, both on the free clock, so they
 are taken straight from the port and the last write costs nothing extra. A
 registered response that is not a write's keeps the engine from counting as

@@ -129,7 +129,6 @@ module thb_update
   logic old_zero;
   logic old_beyond;
   logic scrub_stale;
-  logic alloc_ok;
   logic conditional;
   logic scrub_checked;
   logic alloc_pending_q;
@@ -237,8 +236,7 @@ module thb_update
   // Lines of the old copy are fetched and decoded from the fetch step up to
   // the writer, which shares the cache port with the fetch
   logic fetch_phase;
-  assign fetch_phase = state_q inside {StFetch, StWalk, StFinal, StSize, StAllocReq, StAllocWait,
-                                       StAllocGot, StEmit};
+  assign fetch_phase = state_q inside {StFetch, StWalk, StFinal, StSize, StAllocWait, StEmit};
 
   assign dec_line_we = rsp_valid && rsp.id[IdFetchBit] && (rsp.status == CacheOk);
 
@@ -476,10 +474,10 @@ module thb_update
   // Writer
   // -------------------------------------------------------------------------
 
-  // The writer starts in the cycle the allocation is looked at, before the
+  // The writer starts in the cycle the allocation response is taken, before the
   // group registers the new block's place, so its granule is taken here
   logic [1:0] emit_granule;
-  assign emit_granule = cfg.heap_base[5:4] + new_entry[1:0];
+  assign emit_granule = cfg.heap_base[5:4] + alloc_rsp.offset[1:0];
 
   logic emit_start;
   logic emit_line_valid;
@@ -524,6 +522,9 @@ module thb_update
   // -------------------------------------------------------------------------
 
   logic fetch_issue;
+  logic dir_read;
+  logic [LineAddrW-1:0] dir_read_line;
+  logic cas_send;
   logic creq_take;
   logic creq_sent;
   logic creq_full;
@@ -545,6 +546,9 @@ module thb_update
       .fetch_i          (fetch_req),
       .fetch_ptr_i      (fetch_ptr),
       .old_line0_i      (old_line0),
+      .dir_read_i       (dir_read),
+      .dir_read_line_i  (dir_read_line),
+      .cas_send_i       (cas_send),
       .dir_line_i       (dir_line),
       .dir_word_i       (dir_word),
       .cas_expect_i     (scrub_checked ? scrub_dir : old_entry),
@@ -626,6 +630,8 @@ module thb_update
 
   logic fail_set;
   thb_upd_result_e fail_result;
+  logic alloc_raise;
+  logic lock_release;
 
   thb_update_seq u_seq (
       .clk_i            (clk_gated),
@@ -635,7 +641,7 @@ module thb_update
       .take_last_i      (take_last),
       .granted_i        (granted || excl_gnt),
       .creq_take_i      (creq_take),
-      .creq_busy_i      (cache_req_valid_o),
+      .creq_empty_i     (!cache_req_valid_o),
       .quiet_i          (quiet),
       .rsp_dir_i        (rsp_dir),
       .rsp_cas_i        (rsp_cas),
@@ -651,12 +657,16 @@ module thb_update
       .fin_done_i       (fin_done),
       .size_done_i      (size_done),
       .alloc_rsp_valid_i(alloc_rsp_valid),
-      .alloc_ok_i       (alloc_ok),
+      .alloc_ok_i       (alloc_rsp.ok),
       .emit_done_i      (emit_done),
       .write_err_i      (write_err),
       .free_done_i      (!free_pending_q),
       .fin_pass_done_i  (fin_pass_done),
       .state_o          (state_d),
+      .dir_read_o       (dir_read),
+      .cas_send_o       (cas_send),
+      .alloc_raise_o    (alloc_raise),
+      .release_o        (lock_release),
       .dec_start_o      (dec_start),
       .dec_empty_o      (dec_empty),
       .dec_abort_o      (dec_abort),
@@ -671,21 +681,26 @@ module thb_update
 
   // Heap requests
   // Both valids run on the free clock, so the heap can take a request while the
-  // engine's clock is off. The allocation is raised as the engine enters
-  // StAllocReq and the engine waits for its response in StAllocWait. The free
-  // is raised in StFree, after any free of the last group has gone.
+  // engine's clock is off. The allocation is raised as the sizes are done, and
+  // the engine waits for its response in StAllocWait. The free is raised as
+  // the CAS answer is taken, or in StFree after a failure, once any free of the
+  // last group has gone.
   logic free_push;
   thb_heap_free_t free_q;
 
-  assign free_push = clk_en && (state_q == StFree) && !free_pending_q && new_alloc &&
-      (committed ? (old_entry != '0) : 1'b1);
+  logic free_step;
+  logic free_committed;
+  assign free_step = (state_q == StFree) || (state_q == StCasWait) && rsp_cas;
+  assign free_committed = (state_q == StCasWait) ? !rsp_err && rsp.cas_ok : committed;
+  assign free_push = clk_en && free_step && !free_pending_q && new_alloc &&
+      (free_committed ? (old_entry != '0) : 1'b1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_pending_q <= 1'b0;
       free_pending_q  <= 1'b0;
     end else begin
-      if (clk_en && (state_q != StAllocReq) && (state_d == StAllocReq)) begin
+      if (clk_en && alloc_raise) begin
         alloc_pending_q <= 1'b1;
       end else if (alloc_pending_q && alloc_req_ready_i) begin
         alloc_pending_q <= 1'b0;
@@ -703,8 +718,8 @@ module thb_update
     if (!rst_ni) begin
       free_q <= '0;
     end else if (free_push) begin
-      free_q.size_class <= committed ? old_class : new_class;
-      free_q.offset     <= committed ? old_entry : new_entry;
+      free_q.size_class <= free_committed ? old_class : new_class;
+      free_q.offset     <= free_committed ? old_entry : new_entry;
     end
   end
 
@@ -716,7 +731,7 @@ module thb_update
 
   assign excl_req_valid_o = excl_pending;
   assign excl_req_lbn_o = lbn;
-  assign excl_rel_valid_o = (state_q == StRelease) && granted;
+  assign excl_rel_valid_o = lock_release && granted;
   assign excl_rel_lbn_o = lbn;
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
@@ -779,6 +794,7 @@ module thb_update
       .write_err_o      (write_err),
       .fetch_ptr_o      (fetch_ptr),
       .old_line0_o      (old_line0),
+      .dir_read_line_o  (dir_read_line),
       .dir_line_o       (dir_line),
       .dir_word_o       (dir_word),
       .new_line0_o      (new_line0),
@@ -787,7 +803,6 @@ module thb_update
       .old_zero_o       (old_zero),
       .old_beyond_o     (old_beyond),
       .scrub_stale_o    (scrub_stale),
-      .alloc_ok_o       (alloc_ok),
       .conditional_o    (conditional),
       .scrub_checked_o  (scrub_checked)
   );
@@ -840,9 +855,10 @@ module thb_update
   `THB_ASSERT(group_one_stream, take && !take_first |-> upd_lu_i.stream == stream)
   `THB_ASSERT(grant_expected, excl_gnt |-> !granted && state_q inside {StTake, StLock})
   `THB_ASSERT(alloc_rsp_expected, alloc_rsp_valid |-> state_q == StAllocWait)
+  `THB_ASSERT(alloc_single, alloc_raise |-> !alloc_pending_q)
   `THB_ASSERT(
       alloc_aligned,
-      state_q == StAllocGot && alloc_ok |-> (new_entry & ((DirEntryW'(1) << new_class) - 1'b1)) == '0)
+      alloc_rsp_valid && alloc_rsp.ok |-> (alloc_rsp.offset & ((DirEntryW'(1) << new_class) - 1'b1)) == '0)
   `THB_ASSERT(host_cas_holds, rsp_cas && !rsp_err && !scrub_checked |-> rsp.cas_ok)
   `THB_ASSERT(heap_granule_aligned, state_q != StIdle |-> cfg.heap_base[3:0] == '0)
 

@@ -1,7 +1,7 @@
 // Cache request queue of the update engine
 //
-// The sequencer's state picks the request: the directory read, the writer's
-// lines and the directory CAS. Reads of the old copy's lines go first whenever
+// The sequencer picks the request: the directory read, the writer's lines and
+// the directory CAS. Reads of the old copy's lines go first whenever
 // one is due, as they run on beside the walk and the writer. Requests wait in a
 // two-entry queue whose pointers run on the free clock, so the cache can take
 // one while the engine's clock is off and the next one is already there.
@@ -18,6 +18,9 @@ module thb_update_creq
     input logic                            fetch_i,
     input logic           [   DescLineW:0] fetch_ptr_i,
     input logic           [ LineAddrW-1:0] old_line0_i,
+    input logic                            dir_read_i,
+    input logic           [ LineAddrW-1:0] dir_read_line_i,
+    input logic                            cas_send_i,
     input logic           [ LineAddrW-1:0] dir_line_i,
     input logic           [ LineWordW-1:0] dir_word_i,
     input logic           [ DirEntryW-1:0] cas_expect_i,
@@ -60,32 +63,29 @@ module thb_update_creq
   always_comb begin
     creq_load = 1'b0;
     creq_next = '0;
-    unique case (state_i)
-      StDirReq: begin
-        creq_load      = 1'b1;
-        creq_next.op   = CacheRead;
-        creq_next.id   = IdDir;
-        creq_next.line = dir_line_i;
-      end
-      StEmit: begin
-        creq_load         = emit_line_valid_i;
-        creq_next.op      = (new_class_i > 4'd1) ? CacheWriteFull : CacheWriteMask;
-        creq_next.id      = IdWrite;
-        creq_next.line    = new_line0_i + LineAddrW'(emit_line_idx_i);
-        creq_next.data    = emit_line_data_i;
-        creq_next.byte_en = (new_class_i > 4'd1) ? '1 : small_mask;
-      end
-      StCasReq: begin
-        creq_load            = 1'b1;
-        creq_next.op         = CacheCas;
-        creq_next.id         = IdCas;
-        creq_next.line       = dir_line_i;
-        creq_next.cas_word   = dir_word_i;
-        creq_next.cas_expect = cas_expect_i;
-        creq_next.cas_new    = cas_new_i;
-      end
-      default: ;
-    endcase
+    if (dir_read_i) begin
+      creq_load      = 1'b1;
+      creq_next.op   = CacheRead;
+      creq_next.id   = IdDir;
+      creq_next.line = dir_read_line_i;
+    end
+    if (state_i == StEmit) begin
+      creq_load         = emit_line_valid_i;
+      creq_next.op      = (new_class_i > 4'd1) ? CacheWriteFull : CacheWriteMask;
+      creq_next.id      = IdWrite;
+      creq_next.line    = new_line0_i + LineAddrW'(emit_line_idx_i);
+      creq_next.data    = emit_line_data_i;
+      creq_next.byte_en = (new_class_i > 4'd1) ? '1 : small_mask;
+    end
+    if (cas_send_i) begin
+      creq_load            = 1'b1;
+      creq_next.op         = CacheCas;
+      creq_next.id         = IdCas;
+      creq_next.line       = dir_line_i;
+      creq_next.cas_word   = dir_word_i;
+      creq_next.cas_expect = cas_expect_i;
+      creq_next.cas_new    = cas_new_i;
+    end
     if (fetch_i) begin
       creq_load      = 1'b1;
       creq_next      = '0;

@@ -73,6 +73,7 @@ module thb_update_group
     output logic write_err_o,
     output logic [DescLineW:0] fetch_ptr_o,
     output logic [LineAddrW-1:0] old_line0_o,
+    output logic [LineAddrW-1:0] dir_read_line_o,
     output logic [LineAddrW-1:0] dir_line_o,
     output logic [LineWordW-1:0] dir_word_o,
     output logic [LineAddrW-1:0] new_line0_o,
@@ -81,7 +82,6 @@ module thb_update_group
     output logic old_zero_o,
     output logic old_beyond_o,
     output logic scrub_stale_o,
-    output logic alloc_ok_o,
     output logic conditional_o,
     output logic scrub_checked_o
 );
@@ -115,7 +115,6 @@ module thb_update_group
   logic old_zero_q;
   logic old_beyond_q;
   logic scrub_stale_q;
-  logic alloc_ok_q;
 
   assign conditional_o = (stream_q != StreamHost);
 
@@ -135,10 +134,12 @@ module thb_update_group
   /* verilator lint_on UNUSEDSIGNAL */
   logic [AddrW-1:0] heap_end;
   assign dir_addr = cfg_i.dir_base + AddrW'({lbn_q, 2'b00});
+  logic [DirEntryW-1:0] dir_entry;
   assign dir_entry_word = AddrW'(rsp_i.data[32*dir_word_q+:32]);
-  assign old_addr = cfg_i.heap_base + AddrW'({old_entry_q, 4'b0000});
-  assign heap_end = AddrW'({old_entry_q, 4'b0000}) + AddrW'(16);
-  assign new_addr = cfg_i.heap_base + AddrW'({new_entry_q, 4'b0000});
+  assign dir_entry = dir_entry_word[DirEntryW-1:0];
+  assign old_addr = cfg_i.heap_base + AddrW'({dir_entry, 4'b0000});
+  assign heap_end = AddrW'({dir_entry, 4'b0000}) + AddrW'(16);
+  assign new_addr = cfg_i.heap_base + AddrW'({alloc_rsp_i.offset, 4'b0000});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,7 +167,6 @@ module thb_update_group
       old_zero_q    <= 1'b0;
       old_beyond_q  <= 1'b0;
       scrub_stale_q <= 1'b0;
-      alloc_ok_q    <= 1'b0;
     end else begin
       // Intake
       if (take_first_i) begin
@@ -190,24 +190,24 @@ module thb_update_group
       end
 
       // Directory entry and the old copy's place
-      // The entry address is taken from lbn_q while the group waits for its
-      // lock, to keep the LU port off the adder. The lock takes at least one
-      // cycle, so the address is ready before the directory read.
+      // The entry address is formed from lbn_q, to keep the LU port off the
+      // adder. The read goes out with the adder's sum in the cycle the lock is
+      // seen, and the CAS takes the registered copy.
       if (state_i == StLock) begin
         dir_line_q <= dir_addr[AddrW-1:LineOffW];
         dir_word_q <= dir_addr[LineOffW-1:2];
       end
-      if ((state_i == StDirWait) && rsp_dir_i) begin
-        old_entry_q <= dir_entry_word[DirEntryW-1:0];
-      end
-      if (state_i == StDirCheck) begin
+      // The response comes from a register, so its entry can go through the
+      // adders in the cycle it is taken
+      if ((state_i == StDirWait) && rsp_dir_i && !rsp_err_i) begin
+        old_entry_q   <= dir_entry;
         old_line0_q   <= old_addr[AddrW-1:LineOffW];
         old_granule_q <= old_addr[LineOffW-1:4];
-        old_zero_q    <= (old_entry_q == '0);
+        old_zero_q    <= (dir_entry == '0);
         old_beyond_q  <= heap_end > cfg_i.heap_size;
-        scrub_stale_q <= scrub_checked && (old_entry_q != scrub_dir_q);
+        scrub_stale_q <= scrub_checked && (dir_entry != scrub_dir_q);
         fetch_ptr_q   <= '0;
-        if (scrub_checked && (old_entry_q != scrub_dir_q)) begin
+        if (scrub_checked && (dir_entry != scrub_dir_q)) begin
           aborted_q <= 1'b1;
         end
       end
@@ -225,14 +225,15 @@ module thb_update_group
       if (state_i == StSize) begin
         new_class_q <= desc_class_i;
       end
+      // The allocation response comes from a register, so the new block's place
+      // is formed in the cycle it is taken
       if ((state_i == StAllocWait) && alloc_rsp_valid_i) begin
         new_entry_q <= alloc_rsp_i.offset;
-        alloc_ok_q  <= alloc_rsp_i.ok;
-      end
-      if ((state_i == StAllocGot) && alloc_ok_q) begin
-        new_alloc_q   <= 1'b1;
-        new_line0_q   <= new_addr[AddrW-1:LineOffW];
-        new_granule_q <= new_addr[LineOffW-1:4];
+        if (alloc_rsp_i.ok) begin
+          new_alloc_q   <= 1'b1;
+          new_line0_q   <= new_addr[AddrW-1:LineOffW];
+          new_granule_q <= new_addr[LineOffW-1:4];
+        end
       end
       if ((state_i == StCasWait) && rsp_cas_i && !rsp_err_i) begin
         if (rsp_i.cas_ok) begin
@@ -293,6 +294,7 @@ module thb_update_group
   assign write_err_o = write_err_q;
   assign fetch_ptr_o = fetch_ptr_q;
   assign old_line0_o = old_line0_q;
+  assign dir_read_line_o = dir_addr[AddrW-1:LineOffW];
   assign dir_line_o = dir_line_q;
   assign dir_word_o = dir_word_q;
   assign new_line0_o = new_line0_q;
@@ -301,7 +303,6 @@ module thb_update_group
   assign old_zero_o = old_zero_q;
   assign old_beyond_o = old_beyond_q;
   assign scrub_stale_o = scrub_stale_q;
-  assign alloc_ok_o = alloc_ok_q;
 
   // Error events leave from a register, one cycle after the decision. A
   // refused allocation is raised by the heap alone.
@@ -328,7 +329,7 @@ module thb_update_group
   assign err_pending_o = err_desc_q || err_mem_q;
 
   `THB_ASSERT(dir_addr_ready,
-              state_i == StDirReq |-> {dir_line_q, dir_word_q} == dir_addr[AddrW-1:2])
+              state_i == StDirWait |-> {dir_line_q, dir_word_q} == dir_addr[AddrW-1:2])
   `THB_ASSERT_CLK(outstanding_no_wrap, rsp_valid_i && !creq_sent_i |-> outstanding_q != '0,
                   clk_free_i, rst_ni)
 

@@ -20,7 +20,7 @@ module thb_update_seq
     input logic take_last_i,
     input logic granted_i,
     input logic creq_take_i,
-    input logic creq_busy_i,
+    input logic creq_empty_i,
     input logic quiet_i,
     input logic rsp_dir_i,
     input logic rsp_cas_i,
@@ -43,6 +43,10 @@ module thb_update_seq
     input logic fin_pass_done_i,
 
     output thb_upd_state_e  state_o,
+    output logic            dir_read_o,
+    output logic            cas_send_o,
+    output logic            alloc_raise_o,
+    output logic            release_o,
     output logic            dec_start_o,
     output logic            dec_empty_o,
     output logic            dec_abort_o,
@@ -59,6 +63,10 @@ module thb_update_seq
 
   always_comb begin
     state_o          = state_i;
+    dir_read_o       = 1'b0;
+    cas_send_o       = 1'b0;
+    alloc_raise_o    = 1'b0;
+    release_o        = 1'b0;
     dec_start_o      = 1'b0;
     dec_empty_o      = 1'b0;
     dec_abort_o      = 1'b0;
@@ -82,12 +90,8 @@ module thb_update_seq
         end
       end
       StLock: begin
-        if (granted_i) begin
-          state_o = StDirReq;
-        end
-      end
-      StDirReq: begin
-        if (creq_take_i) begin
+        dir_read_o = granted_i;
+        if (granted_i && creq_take_i) begin
           state_o = StDirWait;
         end
       end
@@ -98,11 +102,10 @@ module thb_update_seq
             fail_result_o = GroupErrMem;
             state_o       = StFree;
           end else begin
-            state_o = StDirCheck;
+            state_o = StDirGo;
           end
         end
       end
-      StDirCheck: state_o = StDirGo;
       StDirGo: begin
         if (scrub_stale_i) begin
           state_o = StFree;
@@ -158,23 +161,20 @@ module thb_update_seq
         if (fetch_err_i) begin
           state_o = StDrain;
         end else if (size_done_i) begin
-          state_o = StAllocReq;
+          alloc_raise_o = 1'b1;
+          state_o       = StAllocWait;
         end
       end
-      StAllocReq: state_o = StAllocWait;
       StAllocWait: begin
         if (alloc_rsp_valid_i) begin
-          state_o = StAllocGot;
-        end
-      end
-      StAllocGot: begin
-        if (!alloc_ok_i) begin
-          state_o = StAllocFail;
-        end else if (fetch_err_i) begin
-          state_o = StDrain;
-        end else begin
-          emit_start_o = 1'b1;
-          state_o      = StEmit;
+          if (!alloc_ok_i) begin
+            state_o = StAllocFail;
+          end else if (fetch_err_i) begin
+            state_o = StDrain;
+          end else begin
+            emit_start_o = 1'b1;
+            state_o      = StEmit;
+          end
         end
       end
       StAllocFail: begin
@@ -190,7 +190,7 @@ module thb_update_seq
         end
       end
       StDrain: begin
-        if (quiet_i && !creq_busy_i) begin
+        if (quiet_i && creq_empty_i) begin
           dec_abort_o   = 1'b1;
           fail_set_o    = 1'b1;
           fail_result_o = GroupErrMem;
@@ -198,19 +198,17 @@ module thb_update_seq
         end
       end
       StWriteWait: begin
-        if (quiet_i && !creq_busy_i) begin
+        if (quiet_i && creq_empty_i) begin
           if (write_err_i || fetch_err_i) begin
             fail_set_o    = 1'b1;
             fail_result_o = GroupErrMem;
             state_o       = StFree;
           end else begin
-            state_o = StCasReq;
+            cas_send_o = 1'b1;
+            if (creq_take_i) begin
+              state_o = StCasWait;
+            end
           end
-        end
-      end
-      StCasReq: begin
-        if (creq_take_i) begin
-          state_o = StCasWait;
         end
       end
       StCasWait: begin
@@ -219,7 +217,12 @@ module thb_update_seq
             fail_set_o    = 1'b1;
             fail_result_o = GroupErrMem;
           end
-          state_o = StFree;
+          if (free_done_i) begin
+            fin_pass_start_o = 1'b1;
+            state_o          = StFinish;
+          end else begin
+            state_o = StFree;
+          end
         end
       end
       StFree: begin
@@ -230,11 +233,11 @@ module thb_update_seq
       end
       StFinish: begin
         if (fin_pass_done_i) begin
-          state_o = StRelease;
+          release_o = 1'b1;
+          state_o   = StIdle;
         end
       end
-      StRelease:  state_o = StIdle;
-      default:    state_o = StIdle;
+      default: state_o = StIdle;
     endcase
   end
 
