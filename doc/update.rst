@@ -510,7 +510,7 @@ free clock:
      - the request's valid on the free clock
      - none
    * - ``cfg_i``
-     - ``dir_base``, ``heap_base`` and ``heap_size`` on the gated clock
+     - ``dir_base``, ``heap_base`` and ``heap_size`` on the free clock
      - none
 
 The enable is high on a cycle when a state has work, when one of the registered
@@ -556,14 +556,15 @@ engine enables the next cycle for the next LU. The packer sends a group's LUs
 back to back, so only a gap inside a group costs an enabled cycle with nothing
 to take.
 
-A few other registers run on the free clock: the lock request, the count of
-outstanding cache requests, the write error and the write-done event, which
-follows the commit's transfer. Entries of a queue and the free request are
+A few other registers run on the free clock: the configuration, the lock
+request, the count of outstanding cache requests, the write error and the
+write-done event, which follows the commit's transfer. Entries of a queue and the free request are
 written only in an enabled cycle, and assertions check that no push is due
 while the clock is off. Everything else, the clock gate aside, runs on the
-gated clock. The configuration is locked while the block is enabled, so its
-register is loaded on every enabled edge and first read a cycle after a group's
-first take.
+gated clock. The configuration register could run on the gated clock as well,
+because the configuration is locked while the block is enabled, but its value
+would then depend on when the engine last ran, which the bounded CAS proof
+(``formal/README.rst``) could not get through within its time limit.
 
 Synthesis
 ---------

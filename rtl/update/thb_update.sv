@@ -191,7 +191,6 @@ module thb_update
   logic excl_gnt;
 
   thb_update_inputs u_inputs (
-      .clk_i            (clk_gated),
       .clk_free_i       (clk_i),
       .rst_ni,
       .cfg_i,

@@ -3,13 +3,12 @@
 // Cache and heap responses and the lock grant come without warning and without
 // a ready. They are registered on the free clock, and the engine takes them a
 // cycle later, so its clock-gate enable sees only these flops and never a port.
-// The configuration is registered on the gated clock, which keeps dir_base off
-// the address adder's port path.
+// The configuration is registered as well, which keeps dir_base off the address
+// adder's port path.
 module thb_update_inputs
   import thb_pkg::*;
   import thb_update_pkg::*;
 (
-    input logic clk_i,
     input logic clk_free_i,
     input logic rst_ni,
 
@@ -37,12 +36,12 @@ module thb_update_inputs
   `include "thb_assert.svh"
 
   // Configuration
-  // The configuration is locked while the block is enabled. It is loaded on
-  // every enabled edge, and the first use comes a cycle after a group's first
-  // take, which is itself an enabled cycle.
+  // The register runs on the free clock, so it always holds the last cycle's
+  // value. On the gated clock its value would depend on when the engine last
+  // ran, and the bounded CAS proof could not get past that within its limit.
   thb_cfg_t cfg_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_free_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= '0;
     end else begin
