@@ -476,9 +476,9 @@ part, ``r > num_ppa``, a slot above 7).
 Clock gating
 ------------
 
-The clock gate sits next to the root of the clock tree, while the ports are
-timed from a leaf about 525 ps in, so the gate needs its enable about 500 ps
-before a flop would need the same signal. We therefore build the enable from
+The clock gate sits next to the root of the clock tree, about 70 ps in at the
+slow corner, while the ports are timed from a leaf about 500 ps in, so the gate
+needs its enable about 430 ps before a flop would need the same signal. We therefore build the enable from
 flops only, and no port reaches it through logic. Every input that ends a wait
 is registered first, and every request waits for its ready in a register on the
 free clock:
@@ -489,7 +489,7 @@ free clock:
 
    * - Port
      - Register
-     - Extra latency
+     - Added to the wait
    * - ``cache_rsp_valid_i``, ``cache_rsp_i``
      - response register on the free clock, taken by the engine a cycle later
      - one cycle per round trip
@@ -543,25 +543,25 @@ allow, so we take most of these cycles back in the steps around them:
 Counted from the first LU's transfer, a group of the perf run takes no more
 cycles for the registers than it would with the ports in the enable (see
 `Timing and cost per group`_). A group that finds the engine idle waits one
-cycle more on the port for its first LU. Write answers only count down
-the outstanding requests and record an error, both on the free clock, so they
-are taken straight from the port and the last write costs nothing extra. A
+cycle more on the port for its first LU. Write answers only count down the
+outstanding requests and record an error, both on the free clock, so they are
+taken straight from the port and the last write costs nothing extra. A
 registered response that is not a write's keeps the engine from counting as
 quiet until it has been taken.
 
 The queues keep a stream of requests at one per cycle. While the cache takes a
 request, the next one is already in the queue, and the engine sees the freed
 entry a cycle later and fills it. After an LU that is not its group's last, the
-engine enables the next cycle for the next LU. The packer sends a group's LUs
-back to back, so only a gap inside a group costs an enabled cycle with nothing
-to take.
+engine enables the next cycle for the next LU, so LUs that come back to back
+are taken one per cycle, and a gap inside a group costs one enabled cycle with
+nothing to take.
 
 A few other registers run on the free clock: the configuration, the lock
 request, the count of outstanding cache requests, the write error and the
-write-done event, which follows the commit's transfer. Entries of a queue and the free request are
-written only in an enabled cycle, and assertions check that no push is due
-while the clock is off. Everything else, the clock gate aside, runs on the
-gated clock. The configuration register could run on the gated clock as well,
+write-done event, which follows the commit's transfer. Entries of a queue and
+the free request are written only in an enabled cycle, and an assertion in
+each queue checks that no push is due while the clock is off. Everything else,
+the clock gate aside, runs on the gated clock. The configuration register could run on the gated clock as well,
 because the configuration is locked while the block is enabled, but its value
 would then depend on when the engine last ran, which the bounded CAS proof
 (``formal/README.rst``) could not get through within its time limit.
@@ -570,11 +570,11 @@ Synthesis
 ---------
 
 ``make synth-update`` synthesizes the unit alone at the ASAP7 slow corner. The
-estimate meets the 1,876 ps clock with 66 ps to spare, with about 268,000
-cells (29,800 of them flops), 42,100 um2 of cell area and 26 macros (twelve
-fakeregfile_128x64 and fourteen fakeregfile_64x64). The clock gate's enable
-has 355 ps at ideal clocks. The latest path runs in the writer, from its
-run-length position to its field register.
+estimate meets the 1,876 ps clock with 57 ps to spare, with about 278,000
+cells (31,300 of them flops), 43,500 um2 of area with the macros and 26 macros
+(twelve fakeregfile_128x64 and fourteen fakeregfile_64x64). The clock gate's
+enable has 365 ps at ideal clocks, on a path from the decoder's flops. The
+latest path runs in the writer, from its run-length position back into itself.
 
 Limits
 ------
