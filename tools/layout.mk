@@ -5,7 +5,7 @@
 
 LAYOUT_ROUTER := $(shell command -v laypnr)
 LAYOUT_CORES ?= 3
-LAYOUT_UNITS ?= timers axi_master regs format flash heap fe gc scrub ckpt blocks recover lookup packer
+LAYOUT_UNITS ?= timers axi_master regs format flash heap fe gc scrub ckpt blocks recover lookup packer update
 LAYOUT_CONFIG := $(CURDIR)/syn/layout/config.mk
 
 LAYOUT_DIR = $(abspath $(BUILD)/pnr/$(1))
