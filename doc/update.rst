@@ -93,7 +93,8 @@ transfer on every valid/ready channel, and no channel transfers while
    * - ``idle_o``
      - out
      - 1 bit
-     - high while no group is inside the engine (taken and not finished)
+     - high while no group is inside the engine (taken and not finished) and
+       no free waits for the heap
    * - ``events_o``
      - out
      - ``thb_event_t``
@@ -106,6 +107,10 @@ transfer on every valid/ready channel, and no channel transfers while
 
 ``upd_lu_ready_o`` is high while the engine has no group or is taking one, so
 the next group waits on the port until the current one has released its lock.
+It also needs an LU on the port in the cycle before, or an LU taken in the cycle
+before that was not its group's last (see `Clock gating`_). An LU that arrives
+at an idle engine is therefore taken one cycle later, and the LUs of a group
+that arrive back to back are taken one per cycle.
 
 Operation
 ---------
@@ -117,14 +122,15 @@ with the line number for a line of the old copy.
 #. Take. LUs are stored in a 64-entry group buffer as they arrive. The first
    LU sets the LBN, the stream and the timestamp and raises ``excl_req``.
 #. Lock. The engine waits for ``excl_gnt_i`` and for the group's last LU.
-   The directory entry's address is formed from the stored LBN in this step,
-   which keeps ``upd_lu_i`` off the address adder and costs no cycle.
-#. Directory. One ``CacheRead`` of the line holding ``DIR_BASE + 4 * LBN``.
-   A scrub group with a nonzero ``scrub_dir`` stops here when the entry
+   The directory entry's address is formed from the stored LBN, which keeps
+   ``upd_lu_i`` off the address adder.
+#. Directory. One ``CacheRead`` of the line holding ``DIR_BASE + 4 * LBN``,
+   queued in the cycle the engine sees the grant. A scrub group with a nonzero ``scrub_dir`` stops here when the entry
    differs from it (below). A scrub group with ``scrub_dir`` 0 skips the
    check and goes on like a GC group.
-#. Fetch and decode. The first line of the old copy is read in the cycle the
-   directory entry is checked. When the header comes in, the lines it can
+#. Fetch and decode. The entry is checked and the old copy's address formed
+   in the cycle the engine takes the directory response, and the first line of
+   the old copy is read in the next cycle. When the header comes in, the lines it can
    cover are read (every stored map taken at its plain size, at most the
    class), and the map-header word then gives exactly the lines the copy
    covers. Lines are decoded in order as soon as each one is there (see
@@ -141,7 +147,9 @@ with the line number for a line of the old copy.
    cycle, and the smallest is chosen. cm0 is sized as the old copy has it, and
    again when the canonical form changes it. The header, the size and the class
    follow.
-#. Allocate. One request of the class, and the engine waits for its response.
+#. Allocate. One request of the class, raised in the cycle the sizes are
+   done. The engine waits for the response, while the request itself waits
+   for the heap's ready on the free clock.
 #. Write. The copy goes out line by line: ``CacheWriteFull`` for every line of
    a block of 64 bytes or more (such blocks cover whole lines), and
    ``CacheWriteMask`` with the block's own bytes for the 16 and 32 byte classes,
@@ -153,13 +161,18 @@ with the line number for a line of the old copy.
    write's response, and for every line of the old copy.
 #. CAS. ``CacheCas`` on the directory entry, expecting the entry read in step 3
    (``scrub_dir`` for a scrub group with a nonzero ``scrub_dir``), with the
-   new offset.
+   new offset. It is queued in the cycle the engine finds every write
+   answered.
 #. Free. The old copy (offset and class from its header) after a commit; the
-   new copy when the group failed after its allocation.
+   new copy when the group failed after its allocation. The request is raised
+   in the cycle the CAS answer is taken and waits for the heap's ready on the
+   free clock while the finish goes on. The next group's free waits until it
+   has gone.
 #. Finish. The block-table counts and the host commits, one LU per cycle (see
    `Block-table counts and commits`_).
-#. Release. ``excl_rel`` for the LB. The release comes after the group's last
-   commit and last block-table operation.
+#. Release. ``excl_rel`` for the LB, in the last cycle of the finish. The
+   release comes after the transfer of the group's last commit and last
+   block-table operation.
 
 Walk
 ----
@@ -306,6 +319,15 @@ Storage
    * - walk outcomes
      - 64 x 32 bits
      - ``thb_ram_1r1w`` (flops at this size)
+   * - cache request queue
+     - 2 x 689 bits
+     - flops
+   * - block-table and commit queues
+     - 2 x 112 and 2 x 53 bits
+     - flops
+   * - cache response register
+     - 523 bits
+     - flops on the free clock
 
 The maps sit in flops because the translation pipeline reads all 1,024 bits of
 three of them every cycle for its masked popcounts, the canonical-form step
@@ -340,38 +362,39 @@ last commit, whichever is later.
      - Cycles per group
      - Enabled
    * - one LU into a cached block-form descriptor
-     - 87
+     - 86
      -
    * - 64 sequential LUs into a cached block-form descriptor
-     - 281
+     - 279
      -
    * - one random LU into a cached page-mapped descriptor (8 KiB class)
-     - 335
-     - 312
+     - 334
+     - 305
    * - one random LU into a cached LB of the mixed trace, 35% of its LUs
        overwritten (about 18,500 bits, 36 lines)
      - 142
-     - 118
+     - 112
    * - back-to-back single-LU groups
-     - 104
+     - 103
      -
 
 The run also prints where the cycles of the last two page-mapped cases go,
 per state of the sequencer, the decoder and the writer, with the engine's and
 the cache's enable. For the mixed-trace case the lock and the directory take
-6 enabled cycles, the first line and the header 2, the maps and the rest of the
-lines until the walk starts 18, the walk 21 (most of it waiting for the entry
-it needs), the canonical form, the sizes and the allocation 10, the writer 51
-and the CAS, the finish and the release 11. Almost every one of these cycles
+3 enabled cycles, the first line and the header 2, the maps and the rest of the
+lines until the walk starts 19, the walk 21 (most of it waiting for the entry
+it needs), the canonical form, the sizes and the allocation 9, the writer 51
+and the CAS, the finish and the release 7. Almost every one of these cycles
 takes or sends a line, a request or a response, or moves the decoder, the walk
 or the writer. What is left of the waits (the lock, four cache round trips and
-the allocation, about 24 cycles) already runs with the clock off.
+the allocation, about 29 cycles) already runs with the clock off.
 
 The cost of a group is about the sum of:
 
 * one cycle per LU for the take (the port's rate);
 * four round trips to the cache for the directory, the first line, the CAS and
-  the last write (six cycles each on a hit);
+  the last write (seven or eight cycles each on a hit, six for the last
+  write);
 * one cycle per line of the old copy, or more where the decoder needs longer:
   one cycle per field, a field being the header, bp1, the map-header word, 512
   bits of a plain map, up to four run-length entries or sixteen ppa entries;
@@ -453,33 +476,105 @@ part, ``r > num_ppa``, a slot above 7).
 Clock gating
 ------------
 
-The enable is high on a cycle when a state has work, and also,
-combinationally, when a cache response other than a write's, an allocation
-response or a grant arrives, or when a request that waits for its ready is
-taken. From the fetch to the writer, a line read to issue and a decoder that
-can move count as work in every state, and in the fetch so do maps that are
-decoded. In the writer a field that still fits into the window counts as work
-while a finished line waits for the cache port. Waiting for the lock, a cache
-response, a line, the heap or a ready holds with the clock off.
+The clock gate sits next to the root of the clock tree, about 70 ps in at the
+slow corner, while the ports are timed from a leaf about 500 ps in, so the gate
+needs its enable about 430 ps before a flop would need the same signal. We therefore build the enable from
+flops only, and no port reaches it through logic. Every input that ends a wait
+is registered first, and every request waits for its ready in a register on the
+free clock:
 
-A few registers run on the free clock: the cache request's valid, the lock
-request, the count of outstanding cache requests and the write error. A
-request taken with nothing behind it and the answer to a line write change
-only these, so they cost no cycle of the gated clock. A taken cache request
-wakes the engine only when the fetch or the writer has the next one ready. The
-request register loads only in an enabled cycle, and an assertion checks that
-no load is due while the clock is off. Everything else, the clock gate aside,
-runs on the gated clock.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 42 24
+
+   * - Port
+     - Register
+     - Added to the wait
+   * - ``cache_rsp_valid_i``, ``cache_rsp_i``
+     - response register on the free clock, taken by the engine a cycle later
+     - one cycle per round trip
+   * - ``alloc_rsp_valid_i``, ``alloc_rsp_i``
+     - response register on the free clock
+     - one cycle
+   * - ``excl_gnt_i``
+     - one flop on the free clock
+     - one cycle
+   * - ``upd_lu_valid_i``
+     - one flop on the free clock that enables the cycle of the take
+     - one cycle for a group that arrives at an idle engine
+   * - ``cache_req_ready_i``, ``blk_op_ready_i``, ``commit_ready_i``
+     - two-entry queues, written on the gated clock, with their pointers on the
+       free clock
+     - none
+   * - ``alloc_req_ready_i``, ``free_ready_i``, ``excl_req_ready_i``
+     - the request's valid on the free clock
+     - none
+   * - ``cfg_i``
+     - ``dir_base``, ``heap_base`` and ``heap_size`` on the free clock
+     - none
+
+The enable is high on a cycle when a state has work, when one of the registered
+inputs holds a cache response other than a write's, an allocation response or a
+grant, and when ``upd_lu_ready_o`` is high. From the fetch to the writer, a line
+read to issue with room in the request queue and a decoder that can move count
+as work in every state, and in the fetch so do maps that are decoded. In the
+writer a field that still fits into the window counts as work while the request
+queue is full. The finish counts as work while it can step or drain, which
+needs only room in its queues. Waiting for the lock, a cache response, a line,
+the heap or room in a queue holds with the clock off.
+
+The registers add a cycle to each wait that a port ends: the first LU of a
+group that finds the engine idle, the grant, the directory read, the first line
+of the old copy, the allocation and the CAS. A registered response can go
+through an adder in the cycle it is taken, which the port's budget did not
+allow, so we take most of these cycles back in the steps around them:
+
+* the directory read is queued in the cycle the grant is seen, with the
+  address straight from the adder;
+* the old copy's address, its bounds and the scrub check are formed in the
+  cycle the directory response is taken;
+* the new block's place is formed and the writer starts in the cycle the
+  allocation response is taken, and the allocation itself is raised in the
+  cycle the sizes are done;
+* the CAS is queued in the cycle the last write is found answered, and the
+  free is raised and the finish started in the cycle its answer is taken;
+* the lock is released in the last cycle of the finish.
+
+Counted from the first LU's transfer, a group of the perf run takes no more
+cycles for the registers than it would with the ports in the enable (see
+`Timing and cost per group`_). A group that finds the engine idle waits one
+cycle more on the port for its first LU. Write answers only count down the
+outstanding requests and record an error, both on the free clock, so they are
+taken straight from the port and the last write costs nothing extra. A
+registered response that is not a write's keeps the engine from counting as
+quiet until it has been taken.
+
+The queues keep a stream of requests at one per cycle. While the cache takes a
+request, the next one is already in the queue, and the engine sees the freed
+entry a cycle later and fills it. After an LU that is not its group's last, the
+engine enables the next cycle for the next LU, so LUs that come back to back
+are taken one per cycle, and a gap inside a group costs one enabled cycle with
+nothing to take.
+
+A few other registers run on the free clock: the configuration, the lock
+request, the count of outstanding cache requests, the write error and the
+write-done event, which follows the commit's transfer. Entries of a queue and
+the free request are written only in an enabled cycle, and an assertion in
+each queue checks that no push is due while the clock is off. Everything else,
+the clock gate aside, runs on the gated clock. The configuration register could run on the gated clock as well,
+because the configuration is locked while the block is enabled, but its value
+would then depend on when the engine last ran, which the bounded CAS proof
+(``formal/README.rst``) could not get through within its time limit.
 
 Synthesis
 ---------
 
 ``make synth-update`` synthesizes the unit alone at the ASAP7 slow corner. The
-estimate meets the 1,876 ps clock with 66 ps to spare, with about 268,000
-cells (29,800 of them flops), 42,100 um2 of cell area and 26 macros (twelve
-fakeregfile_128x64 and fourteen fakeregfile_64x64). The clock gate's enable
-has 355 ps at ideal clocks. The latest path runs in the writer, from its
-run-length position to its field register.
+estimate meets the 1,876 ps clock with 57 ps to spare, with about 278,000
+cells (31,300 of them flops), 43,500 um2 of area with the macros and 26 macros
+(twelve fakeregfile_128x64 and fourteen fakeregfile_64x64). The clock gate's
+enable has 365 ps at ideal clocks, on a path from the decoder's flops. The
+latest path runs in the writer, from its run-length position back into itself.
 
 Limits
 ------
