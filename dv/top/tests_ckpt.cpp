@@ -481,6 +481,14 @@ int test_ckpt_off_gc_wait(const Args& args) {
       bench.tick(16);
     }
     bench.tick(5000);
+    // GC asks once the pool has no PB for the streams, which can be before the
+    // host has used up its own PBs, so the host may reach the reserve only
+    // during the delay. 150,000 cycles stay well inside it.
+    const uint64_t stall_start = bench.now();
+    while (!(bench.read_reg(THB_REG_STATUS) & THB_STATUS_HOST_STALL_MASK) && !bench.host_idle() &&
+           bench.now() - stall_start < 150000) {
+      bench.tick(256);
+    }
     const uint32_t status = bench.read_reg(THB_REG_STATUS);
     bench.check(bench.read_reg(kRegCkptFails) == fails_before + 1, "the armed checkpoint did not fail once");
     bench.check(!(status & kStatusCkptBusy) && gc_erases == 0,
