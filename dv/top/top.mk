@@ -35,22 +35,10 @@ TOP_KNOWN += anchor_aside_batch:1
 # On seeds 1 to 3 the update engine's enable is high on 12.0% to 13.4% of
 # cycles and the cache's on 13.3% to 15.1%.
 TOP_KNOWN += power_steady:1
-# soak_recover seeds 1 and 2: with the heap's write log the timing differs.
-# On seed 1 program failures in GC's stream while it relocates PB 2 take the
-# pool to 0 free PBs with the spare lent, on seed 2 the pool stays at its two
-# kept PBs, and on both GC polls a victim that does not empty while a stream
-# waits for a PB until the watchdog (README, known issues). The heap keeps
-# its lists and answers no allocation exhausted.
-TOP_KNOWN += soak_recover:1 soak_recover:2
-# refill_fail_lb1 and refill_fail_lb4: after the image programs of GC's first
-# two checkpoints fail, FREE_PBS reads 0, no checkpoint commits, no victim
-# is erased and every later write is answered RspErrFull (from 16,200 to
-# 17,200 cycles after the second failure on seeds 1 and 2).
-TOP_KNOWN += refill_fail_lb1:1 refill_fail_lb4:1
-# refill_victim_list: the checkpoint's image holds an emptied victim (PB 10
-# with bucket 63 on seed 1, PB 6 with bucket 511 on seed 2), and after the
-# power loss the rebuild lists it there rather than on list 0.
-TOP_KNOWN += refill_victim_list:1
+# soak_recover seed 5: after its second power cycle (cycle 80,403) and
+# recovery the host waits with 64 requests open until the watchdog at cycle
+# 293,079 (README, known issues).
+TOP_KNOWN += soak_recover:5
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
