@@ -3,6 +3,7 @@
 
 module thb_update_cas_formal
   import thb_pkg::*;
+  import thb_update_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -119,6 +120,59 @@ module thb_update_cas_formal
   always_comb begin
     if (start_q != 2'd2) reset_first : assume (!rst_ni);
     if (start_q == 2'd2) cfg_stable : assume (cfg_i == cfg_q);
+  end
+
+  // Answers only to requests taken
+  // Each neighbour answers a request it took once, at the earliest in the next
+  // cycle. Without these rules the solver also works through answers to
+  // requests never sent, and the bounded proof does not finish in its limit.
+  logic       fetch_sent;
+  logic       write_sent;
+  logic       fetch_answer;
+  logic       write_answer;
+  logic       id_known;
+  logic [7:0] fetch_open_q;
+  logic [7:0] write_open_q;
+  logic       alloc_open_q;
+  logic       excl_open_q;
+
+  assign fetch_sent = cache_req_valid && cache_req_ready_i && cache_req.id[IdFetchBit];
+  assign write_sent = cache_req_valid && cache_req_ready_i && (cache_req.id == IdWrite);
+  assign fetch_answer = cache_rsp_valid_i && cache_rsp_i.id[IdFetchBit];
+  assign write_answer = cache_rsp_valid_i && (cache_rsp_i.id == IdWrite);
+  assign id_known = fetch_answer || write_answer || (cache_rsp_i.id == IdDir) ||
+      (cache_rsp_i.id == IdCas);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_open_q <= '0;
+      write_open_q <= '0;
+      alloc_open_q <= 1'b0;
+      excl_open_q  <= 1'b0;
+    end else begin
+      fetch_open_q <= fetch_open_q + 8'(fetch_sent) - 8'(fetch_answer);
+      write_open_q <= write_open_q + 8'(write_sent) - 8'(write_answer);
+      if (alloc_req_valid && alloc_req_ready_i) begin
+        alloc_open_q <= 1'b1;
+      end else if (alloc_rsp_valid_i) begin
+        alloc_open_q <= 1'b0;
+      end
+      if (excl_req_valid && excl_req_ready_i) begin
+        excl_open_q <= 1'b1;
+      end else if (excl_gnt_i) begin
+        excl_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      fetch_answered : assume (!fetch_answer || (fetch_open_q != '0));
+      write_answered : assume (!write_answer || (write_open_q != '0));
+      id_known_m : assume (!cache_rsp_valid_i || id_known);
+      alloc_answered : assume (!alloc_rsp_valid_i || alloc_open_q);
+      grant_answered : assume (!excl_gnt_i || excl_open_q);
+    end
   end
 `endif
 
