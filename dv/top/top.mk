@@ -35,13 +35,6 @@ TOP_KNOWN += anchor_aside_batch:1
 # On seeds 1 to 3 the update engine's enable is high on 12.0% to 13.4% of
 # cycles and the cache's on 13.3% to 15.1%.
 TOP_KNOWN += power_steady:1
-# soak_recover seeds 1 and 2: with the heap's write log the timing differs.
-# On seed 1 program failures in GC's stream while it relocates PB 2 take the
-# pool to 0 free PBs with the spare lent, on seed 2 the pool stays at its two
-# kept PBs, and on both GC polls a victim that does not empty while a stream
-# waits for a PB until the watchdog (README, known issues). The heap keeps
-# its lists and answers no allocation exhausted.
-TOP_KNOWN += soak_recover:1 soak_recover:2
 # refill_fail_lb1 and refill_fail_lb4: after the image programs of GC's first
 # two checkpoints fail, FREE_PBS reads 0, no checkpoint commits, no victim
 # is erased and every later write is answered RspErrFull (from 16,200 to
