@@ -521,6 +521,17 @@ nothing left to free one in these cases:
   image, so GC's set-aside PBs come back, but with ``I`` 1 and no set-aside PB
   GC takes only victims with no live LU until an erase returns a PB. The
   host's PB stays out until it is filled, closed and collected as a victim.
+  A victim is retired, for example, when a program failed in it after
+  the newest commit before a power loss, because recovery drops the failed
+  unit and closes the PB as a good one.
+* An erase that fails in a commit's release while the spare is lent to GC, for
+  example that of the previous image PB. The victim that took the spare is
+  erased in the same release, but that brings the pool back only to ``I``, so
+  there is no spare left to lend, and the lent PB stays open in GC's stream.
+  When every PB outside the image, the pool and the streams is bad, GC finds
+  no victim, nothing can return a PB, and the writes taken before
+  ``STATUS.DRIVE_FULL`` was set wait for good. No later checkpoint helps,
+  because each one takes a PB for its image and its release returns one.
 * Image programs that fail in three attempts before a commit, or in one
   after the spare was lent to a GC that held no set-aside PB, leave the pool
   below ``I`` unless GC left PBs of ``avail`` when it asked. Every checkpoint
