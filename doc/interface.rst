@@ -1157,12 +1157,20 @@ check, so the first rule above is software's alone.
 A command that is taken then leaves the same drive as after a reset. While
 format or recovery runs, the write streams drop their open PBs and spares, GC
 empties its set-aside list, the block table serves no PB request, and scrub
-forgets the LBs it rewrote last. A PB request that was waiting is served from
-the new table once the command has ended. Recovery also makes the heap
-allocator drop its head caches and read its state back from the image, as it
-does after a reset, and the cache drops its lines after the image is loaded.
-The program sequence counter, the timestamp and the counters go on from
-where they were, which recovery and format both allow.
+forgets the LBs it rewrote last. Recovery also makes the heap allocator drop
+its head caches and read its state back from the image, as it does after a
+reset, and the cache drops its lines after the image is loaded. The program
+sequence counter, the timestamp and the counters go on from where they were,
+which recovery and format both allow.
+
+A PB request that was waiting at the command is served from the new table
+once the command has ended. The stream opens that PB and then asks for its
+spare, as it does whenever it opens a PB. Each stream has at most one request
+out, so it can come out of the command holding two PBs with nothing programmed
+in them, and the three streams at most six. For example, if the host and GC
+streams both waited for a spare at the command, they hold four such PBs
+afterwards, and ``FREE_PBS`` reads four less than after the same command on a
+drive with no request out.
 
 For example, to move a drive back to its newest checkpoint, software clears
 ``CTRL.ENABLE``, lets its last writes be answered and released, polls
