@@ -1347,20 +1347,46 @@ void CkptBench::format(bool in_use) {
   const uint64_t ckpt_start = cycle_;
   while ((read_reg(THB_REG_STATUS) & kStatusCkptBusy) && cycle_ - ckpt_start < 400000) tick(64);
   // A stream's request that waited at the command is served from the new
-  // pool, which leaves its PB open with nothing programmed. Each of the three
-  // streams has at most one request out.
+  // pool as its open PB, and the stream then asks for its spare as it does
+  // whenever it opens a PB. Each of the three streams can have one request
+  // out, so it ends with at most two PBs, both open with nothing programmed.
+  // Format restarts the block-open serials, so a stream's PBs must carry the
+  // counts 0 and 1 of its first grants.
   uint64_t granted = 0;
   if (in_use) {
     flush();
     const uint64_t base = env.drive_config().block_base;
+    std::vector<std::vector<uint64_t>> counts(3);
+    std::string listed;
     for (uint64_t pb = 0; pb < drive.pb_count; ++pb) {
-      const uint32_t word0 = env.dram().read_word(base + 32 * pb);
-      const uint32_t word1 = env.dram().read_word(base + 32 * pb + 4);
+      const uint64_t entry = base + 32 * pb;
+      const uint32_t word0 = env.dram().read_word(entry);
+      const uint32_t word1 = env.dram().read_word(entry + 4);
       const FlashModel::Pb* block = flash.pb(pb);
-      granted += ((word1 >> 16) & 7) == 1 && word0 == 0 && (block == nullptr || block->lus == 0);
+      if (((word1 >> 16) & 7) != 1 || word0 != 0 || (block != nullptr && block->lus != 0)) continue;
+      const uint64_t serial =
+          (uint64_t{env.dram().read_word(entry + 20)} << 32) | env.dram().read_word(entry + 8);
+      const uint64_t stream = serial >> 62;
+      const uint64_t count = serial & ((uint64_t{1} << 62) - 1);
+      listed += " " + std::to_string(pb) + " (stream " + std::to_string(stream) + ", grant " +
+                std::to_string(count) + ")";
+      ++granted;
+      if (stream < counts.size()) {
+        counts[stream].push_back(count);
+      } else {
+        fail("PB " + std::to_string(pb) + " open after the format with serial stream " + std::to_string(stream));
+      }
     }
-    report(std::to_string(granted) + " PBs granted to waiting stream requests after the format");
-    check(granted <= 3, std::to_string(granted) + " empty open PBs after the format, more than one per stream");
+    report(std::to_string(granted) + " PBs granted to waiting stream requests after the format:" +
+           (listed.empty() ? std::string(" none") : listed));
+    for (size_t stream = 0; stream < counts.size(); ++stream) {
+      std::vector<uint64_t>& seen = counts[stream];
+      std::sort(seen.begin(), seen.end());
+      bool first = seen.size() <= 2;
+      for (size_t i = 0; i < seen.size(); ++i) first = first && seen[i] == i;
+      check(first, "stream " + std::to_string(stream) + ": " + std::to_string(seen.size()) +
+                       " empty open PBs after the format, want its first one or two grants since the format");
+    }
   }
   const uint32_t free_pbs = read_reg(THB_REG_FREE_PBS);
   const uint64_t want_free = drive.pb_count - (drive.ckpt_on ? image_pbs() : 0) - granted;
