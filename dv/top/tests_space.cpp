@@ -706,7 +706,7 @@ int test_full_edge(const Args& args) {
   drive.reserve = kMinReserve;
   drive.gc_threshold = kMinReserve + 1;
   drive.watchdog = 300000;
-  drive.max_cycles = 4000000;
+  drive.max_cycles = 12000000;
   return sys::run_bench("full_edge", args, drive, [](Bench& bench) {
     bench.write_errors.insert(kRspErrFull);
     bench.traffic.size_delay_max = 8;
@@ -715,31 +715,6 @@ int test_full_edge(const Args& args) {
       for (unsigned p = 0; p < ref::kLusPerLb; ++p) bench.write(lpn_of(lbn, p), 4096);
     }
     bench.drain(3000000);
-
-    // New LUs of LBs 2 to 7, each followed by an overwrite of LB 0, so that
-    // the drive fills and GC can then free PBs again
-    auto next = std::make_shared<uint64_t>(0);
-    bench.set_source(
-        [next](Bench::Ask& ask) {
-          const uint64_t index = (*next)++;
-          ask.op = kWrite;
-          ask.size = 4096;
-          ask.lpn = index % 2 == 0 ? lpn_of(2, 0) + index / 2
-                                   : lpn_of(0, static_cast<unsigned>((index / 2) % ref::kLusPerLb));
-          return true;
-        },
-        8 * uint64_t{ref::kLusPerLb});
-    bench.poll_free_pbs(true);
-    bench.poll_status(true, true);
-    bench.run_until([&] { return bench.host_idle(); }, 3500000);
-
-    // Then overwrites of LB 0 alone, which GC can make room for, so the full
-    // periods end while refused writes come and go at full rate
-    hot_source(bench, 0, 4 * uint64_t{ref::kLusPerLb});
-    bench.run_until([&] { return bench.host_idle(); }, 3500000);
-    bench.poll_free_pbs(false);
-    bench.poll_status(false);
-    bench.drain(200000);
 
     // Each write against the read of the cycle before its transfer
     const std::vector<std::pair<uint64_t, uint32_t>>& samples = bench.status_samples();
@@ -753,31 +728,68 @@ int test_full_edge(const Args& args) {
     unsigned wrong = 0;
     unsigned at_set = 0;
     unsigned at_clear = 0;
-    for (const Bench::Refusal& answer : bench.write_answers()) {
-      const int full = full_at(answer.accepted);
-      if (full < 0) continue;
-      ++judged;
-      const bool refused = answer.status == kRspErrFull;
-      if (refused != (full == 1) && wrong++ < 4) {
-        std::string around;
-        for (uint64_t cycle = answer.accepted - 8; cycle <= answer.accepted + 8; cycle += 2) {
-          const int value = full_at(cycle);
-          around += value < 0 ? "?" : std::to_string(value);
+    size_t answers_judged = 0;
+    auto judge = [&]() {
+      const std::vector<Bench::Refusal>& answers = bench.write_answers();
+      for (; answers_judged < answers.size(); ++answers_judged) {
+        const Bench::Refusal& answer = answers[answers_judged];
+        const int full = full_at(answer.accepted);
+        if (full < 0) continue;
+        ++judged;
+        const bool refused = answer.status == kRspErrFull;
+        if (refused != (full == 1) && wrong++ < 4) {
+          std::string around;
+          for (uint64_t cycle = answer.accepted - 8; cycle <= answer.accepted + 8; cycle += 2) {
+            const int value = full_at(cycle);
+            around += value < 0 ? "?" : std::to_string(value);
+          }
+          bench.fail("write to " + lpn_text(answer.lpn) + " taken at cycle " +
+                     std::to_string(answer.accepted) + " answered " + rsp_name(answer.status) +
+                     " with STATUS.DRIVE_FULL " + std::to_string(full) +
+                     " the cycle before (reads of every other cycle around it " + around + ")");
         }
-        bench.fail("write to " + lpn_text(answer.lpn) + " taken at cycle " +
-                   std::to_string(answer.accepted) + " answered " + rsp_name(answer.status) +
-                   " with STATUS.DRIVE_FULL " + std::to_string(full) +
-                   " the cycle before (reads of every other cycle around it " + around + ")");
-      }
-      for (uint64_t back = 2; back <= 4; back += 2) {
-        const int before = full_at(answer.accepted - back);
-        if (before >= 0 && before != full) {
-          at_set += full == 1;
-          at_clear += full == 0;
-          break;
+        for (uint64_t back = 2; back <= 4; back += 2) {
+          const int before = full_at(answer.accepted - back);
+          if (before >= 0 && before != full) {
+            at_set += full == 1;
+            at_clear += full == 0;
+            break;
+          }
         }
       }
+    };
+
+    // Rounds of new LUs of LBs 2 to 7, each followed by an overwrite of LB 0,
+    // so that the drive fills, then overwrites of LB 0 alone, which GC can
+    // make room for, so the full period ends while refused writes come and go
+    // at full rate. How many full periods a round gives depends on when GC
+    // and its checkpoints return PBs, so rounds go on until writes were taken
+    // next to both edges, at most four.
+    auto next = std::make_shared<uint64_t>(0);
+    bench.poll_free_pbs(true);
+    bench.poll_status(true, true);
+    for (unsigned round = 0; round < 4 && (at_set == 0 || at_clear == 0); ++round) {
+      bench.set_source(
+          [next](Bench::Ask& ask) {
+            const uint64_t index = (*next)++;
+            ask.op = kWrite;
+            ask.size = 4096;
+            ask.lpn = index % 2 == 0
+                          ? lpn_of(2, 0) + (index / 2) % (6 * uint64_t{ref::kLusPerLb})
+                          : lpn_of(0, static_cast<unsigned>((index / 2) % ref::kLusPerLb));
+            return true;
+          },
+          (round == 0 ? 8 : 4) * uint64_t{ref::kLusPerLb});
+      bench.run_until([&] { return bench.host_idle(); }, 3500000);
+      hot_source(bench, 0, 4 * uint64_t{ref::kLusPerLb});
+      bench.run_until([&] { return bench.host_idle(); }, 3500000);
+      judge();
     }
+    bench.poll_free_pbs(false);
+    bench.poll_status(false);
+    bench.drain(200000);
+    judge();
+
     unsigned sets = 0;
     unsigned clears = 0;
     for (size_t i = 1; i < samples.size(); ++i) {
