@@ -42,7 +42,9 @@
 #define THB_STATUS_CFG_ERR_MASK     0x00000200u
 #define THB_STATUS_WB_STALL_SHIFT   10u
 #define THB_STATUS_WB_STALL_MASK    0x00000400u
-#define THB_STATUS_ALL_MASK         0x000007ffu
+#define THB_STATUS_COUNTS_LOST_SHIFT 11u
+#define THB_STATUS_COUNTS_LOST_MASK 0x00000800u
+#define THB_STATUS_ALL_MASK         0x00000fffu
 
 /* Commands, write-only, one bit per write. FORMAT and RECOVER need
  * CTRL.ENABLE = 0, and no command is taken while format, checkpoint, recovery
@@ -95,7 +97,9 @@
 #define THB_IRQ_CFG_ERR_MASK        0x00008000u
 #define THB_IRQ_WB_STALL_SHIFT      16u
 #define THB_IRQ_WB_STALL_MASK       0x00010000u
-#define THB_IRQ_ALL_MASK            0x0001ffffu
+#define THB_IRQ_COUNTS_LOST_SHIFT   17u
+#define THB_IRQ_COUNTS_LOST_MASK    0x00020000u
+#define THB_IRQ_ALL_MASK            0x0003ffffu
 
 /* Configuration, writable only while CTRL.ENABLE is 0 */
 #define THB_REG_DIR_BASE_LO         0x040u

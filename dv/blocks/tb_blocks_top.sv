@@ -70,6 +70,8 @@ module tb_blocks_top
     output logic                               event_other_o,
     output logic                               blk_clk_en_o,
     output logic                               blk_idle_o,
+    output logic                               blk_lost_o,
+    output logic                               blk_slot_wait_o,
     output logic                               cache_mem_err_o,
     output logic                               blk_req_valid_o,
     output logic                               blk_req_ready_o,
@@ -229,6 +231,8 @@ module tb_blocks_top
       .cache_req_o       (blk_req),
       .cache_rsp_valid_i (rsp_valid[ClientBlock]),
       .cache_rsp_i       (cache_rsp),
+      .slot_wait_i       (blk_slot_wait_o),
+      .lost_o            (blk_lost_o),
       .events_o          (blk_events),
       .idle_o            (blk_idle_o),
       .clk_en_o          (blk_clk_en_o)
@@ -271,7 +275,10 @@ module tb_blocks_top
       .wb_rsp_valid_i  (wb_rsp_valid),
       .wb_rsp_i        (wb_rsp),
       .events_o        (cache_events),
-      .clk_en_o        (cache_clk_en_unused)
+      .clk_en_o        (cache_clk_en_unused),
+      .wb_stall_o      (),
+      .blk_wait_o      (blk_slot_wait_o),
+      .blk_lossy_i     (blk_lost_o)
   );
 
   thb_axi_master u_axi_master (

@@ -136,7 +136,9 @@ module tb_cache_top
       .wb_rsp_i        (wb_rsp),
       .events_o        (cache_events),
       .clk_en_o        (cache_clk_en_o),
-      .wb_stall_o
+      .wb_stall_o,
+      .blk_wait_o      (),
+      .blk_lossy_i     (1'b0)
   );
 
   thb_axi_master u_axi_master (

@@ -112,6 +112,7 @@ module thb_ckpt_tb;
       .gc_quiet_i           (gc_quiet),
       .update_idle_i        (update_idle),
       .blocks_idle_i        (blocks_idle),
+      .blocks_lost_i        (1'b0),
       .snapshot_i           (snapshot),
       .serial_next_i        (serial_next),
       .free_count_i         (free_count),

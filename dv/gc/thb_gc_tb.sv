@@ -10,6 +10,7 @@ module thb_gc_tb
 
     input logic gc_needed_i,
     input logic host_stall_i,
+    input logic lost_i,
 
     output logic        victim_req_valid_o,
     input  logic        victim_req_ready_i,
@@ -106,6 +107,7 @@ module thb_gc_tb
       .cfg_i(cfg),
       .gc_needed_i,
       .host_stall_i,
+      .lost_i,
       .victim_req_valid_o,
       .victim_req_ready_i,
       .victim_rsp_valid_i,

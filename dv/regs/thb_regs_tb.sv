@@ -34,6 +34,7 @@ module thb_regs_tb
     input logic                scrub_busy_i,
     input logic                drive_full_i,
     input logic                wb_stall_i,
+    input logic                counts_lost_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
     input logic                cfg_refused_i,
 
@@ -160,6 +161,7 @@ module thb_regs_tb
       .scrub_busy_i  (scrub_busy_i),
       .drive_full_i  (drive_full_i),
       .wb_stall_i    (wb_stall_i),
+      .counts_lost_i (counts_lost_i),
       .ckpt_gen_i    (ckpt_gen_i),
       .cfg_refused_i (cfg_refused_i),
       .events_i      (events),

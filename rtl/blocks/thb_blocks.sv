@@ -12,7 +12,9 @@
 module thb_blocks
   import thb_pkg::*;
   import thb_blocks_pkg::*;
-(
+#(
+    parameter int unsigned SlotWaitCycles = 16384
+) (
     input logic     clk_i,
     input logic     rst_ni,
     input logic     test_en_i,
@@ -76,6 +78,11 @@ module thb_blocks
     input  logic           cache_rsp_valid_i,
     input  thb_cache_rsp_t cache_rsp_i,
 
+    // Write-back stall: a request of ours waits for a slot, and the counts
+    // have been given up
+    input  logic slot_wait_i,
+    output logic lost_o,
+
     output thb_event_t events_o,
     output logic       idle_o,
     output logic       clk_en_o
@@ -86,6 +93,7 @@ module thb_blocks
   localparam int unsigned QueueLevelW = $clog2(NumSlots + 1);
   localparam int unsigned OutstandingW = 8;
   localparam int unsigned BadOwedW = 2;
+  localparam int unsigned SlotWaitW = $clog2(SlotWaitCycles + 1);
 
   typedef logic [SlotIdW-1:0] slot_id_t;
 
@@ -168,6 +176,7 @@ module thb_blocks
   logic full_q;
   logic full_used_q;
   logic full_set;
+  logic lost_q;
   logic gc_erase_taken;
   logic rebuild_take;
 
@@ -248,8 +257,9 @@ module thb_blocks
   end
 
   // Drive full, and the one host grant of a full period from the reserve
-  assign full_set = host_stall_q && host_low_i && !gc_busy_i && !gc_aside_i &&
-      (gain_empty || gainless_q || unfit_q);
+  // Once the counts are lost GC frees nothing, so the rule waits for no victim
+  assign full_set = host_stall_q && host_low_i && (lost_q || (!gc_busy_i && !gc_aside_i &&
+      (gain_empty || gainless_q || unfit_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -480,6 +490,7 @@ module thb_blocks
       .claim_pbn_i     (claim_pbn),
       .format_hold_i   (div_valid_next),
       .hold_i          (pgs_hold),
+      .lost_i          (lost_q),
       .admit_new_o     (admit_new),
       .admit_merge_o   (admit_merge),
       .admit_format_o  (admit_format),
@@ -922,9 +933,10 @@ module thb_blocks
       .ckpt_gnt_valid_o  (ckpt_gnt_valid_o),
       .avail_o           (avail),
       .gc_units_i        (gc_units_q),
-      .gc_busy_i         (gc_busy_i),
+      .gc_busy_i         (gc_busy_i && !lost_q),
       .full_i            (full_q && !full_used_q),
-      .no_victim_i       (gainless_q),
+      .no_victim_i       (gainless_q || lost_q),
+      .lost_i            (lost_q),
       .host_waits_o      (host_waits),
       .full_take_o       (full_take),
       .host_usual_o      (host_usual),
@@ -981,7 +993,7 @@ module thb_blocks
       PgsRead:  if (pgs_taken) pgs_state_d = PgsWait;
       // A failed read is sent again
       PgsWait: begin
-        if (pgs_rsp) pgs_state_d = rsp_ok ? PgsIdle : PgsDrain;
+        if (pgs_rsp) pgs_state_d = (rsp_ok || lost_q) ? PgsIdle : PgsDrain;
       end
       default:  pgs_state_d = PgsIdle;
     endcase
@@ -995,7 +1007,7 @@ module thb_blocks
     end else begin
       pgs_state_q     <= pgs_state_d;
       pgs_ready_q     <= pgs_take;
-      pgs_rsp_valid_q <= pgs_rsp && rsp_ok;
+      pgs_rsp_valid_q <= pgs_rsp && (rsp_ok || lost_q);
     end
   end
 
@@ -1007,8 +1019,9 @@ module thb_blocks
       pgs_line_q <= pgs_addr[AddrW-EntryOffW-1:1];
       pgs_half_q <= pgs_addr[0];
     end
-    if (pgs_rsp && rsp_ok) begin
-      pgs_curpgs_q <= pgs_entry.curpgs;
+    // Once the counts are lost a failed read is answered as a full PB
+    if (pgs_rsp) begin
+      pgs_curpgs_q <= rsp_ok ? pgs_entry.curpgs : '1;
     end
   end
 
@@ -1030,6 +1043,42 @@ module thb_blocks
                               pgs_entry.bucket_zero, pgs_entry.bucket, pgs_entry.state_zero,
                               pgs_entry.state, pgs_entry.pending_zero, pgs_entry.pending,
                               pgs_entry.maxpgs_zero, pgs_entry.maxpgs, pgs_entry.curpgs_zero};
+
+  // ---------------------------------------------------------------------------
+  // Counts lost
+  // ---------------------------------------------------------------------------
+  // A dropped operation, a failed entry write, or a request that waited
+  // SlotWaitCycles for a write-back slot. From then on the counts may
+  // miss live LUs, so no victim is handed out and no operation is taken until
+  // a format or a rebuild starts a new table. The wait is timed on the free
+  // clock because the gate is shut while a request is out.
+  logic [SlotWaitW-1:0] slot_wait_q;
+  logic                 lost_clear;
+  logic                 lost_set;
+
+  assign lost_clear = rebuild_take || (admit_format && admit_op.pbn == '0);
+  assign lost_set = slot_wait_q == SlotWaitW'(SlotWaitCycles) ||
+      (cache_rsp_valid_i && !rsp_ok && !rsp_list_read && !pgs_rsp);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_wait_q <= '0;
+      lost_q      <= 1'b0;
+    end else begin
+      if (!slot_wait_i || lost_q) begin
+        slot_wait_q <= '0;
+      end else if (slot_wait_q != SlotWaitW'(SlotWaitCycles)) begin
+        slot_wait_q <= slot_wait_q + 1'b1;
+      end
+      if (lost_clear) begin
+        lost_q <= 1'b0;
+      end else if (lost_set) begin
+        lost_q <= 1'b1;
+      end
+    end
+  end
+
+  assign lost_o = lost_q;
 
   // ---------------------------------------------------------------------------
   // Idle

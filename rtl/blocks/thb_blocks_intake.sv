@@ -3,7 +3,8 @@
 // The head of each source FIFO is checked against the slot table and the PB
 // claimed by the list sequencer. A count operation on a PB whose slot still
 // waits for its read merges into that slot, any other operation on a PB in
-// flight waits at its head, and an operation beyond PB_COUNT is dropped. One
+// flight waits at its head, and an operation beyond PB_COUNT is dropped, as is
+// every operation but format's once the counts are lost. One
 // operation is admitted per cycle, with its entry address already formed.
 module thb_blocks_intake
   import thb_pkg::*;
@@ -30,6 +31,7 @@ module thb_blocks_intake
     input logic [    PbnW-1:0]           claim_pbn_i,
     input logic                          format_hold_i,
     input logic                          hold_i,
+    input logic                          lost_i,
 
     // Admitted operation
     output logic                        admit_new_o,
@@ -81,7 +83,7 @@ module thb_blocks_intake
 
   // Per source: range, hazards and entry address
   logic     [NumBlkSources-1:0] src_req;
-  logic     [NumBlkSources-1:0] src_in_range;
+  logic     [NumBlkSources-1:0] src_applies;
   logic     [NumBlkSources-1:0] src_merge;
   slot_id_t                     src_merge_slot [NumBlkSources];
   logic     [   EntryAddrW-1:0] src_entry_addr [NumBlkSources];
@@ -104,7 +106,7 @@ module thb_blocks_intake
     assign held      = (claim_valid_i && claim_pbn_i == fifo_op[src].pbn) ||
         (probe_valid_i && probe_pbn_i == fifo_op[src].pbn);
 
-    assign src_in_range[src] = fifo_op[src].pbn < pb_count_i;
+    assign src_applies[src] = fifo_op[src].pbn < pb_count_i && (format_op || !lost_i);
     assign src_merge[src] = count_op && ((match & slot_mergeable_i) != '0);
 
     always_comb begin
@@ -116,7 +118,7 @@ module thb_blocks_intake
 
     // Format actions share the list queue with the decide stage, so they wait
     // for a cycle in which the divider has nothing to hand over
-    assign src_req[src] = fifo_valid[src] && (!src_in_range[src] || (!held &&
+    assign src_req[src] = fifo_valid[src] && (!src_applies[src] || (!held &&
         (match != '0 ? src_merge[src] : (slot_available && !(format_op && format_hold_i)))));
 
     assign src_entry_addr[src] = entry_base_i + EntryAddrW'(fifo_op[src].pbn);
@@ -126,7 +128,7 @@ module thb_blocks_intake
   logic [NumBlkSources-1:0] arb_grant;
   logic [         SrcW-1:0] arb_index;
   logic                     admit;
-  logic                     admit_in_range;
+  logic                     admit_applies;
   logic [   EntryAddrW-1:0] admit_addr;
 
   thb_rr_arb #(
@@ -142,17 +144,17 @@ module thb_blocks_intake
 
   assign admit          = src_req != '0;
   assign fifo_pop       = arb_grant;
-  assign admit_in_range = admit && src_in_range[arb_index];
+  assign admit_applies  = admit && src_applies[arb_index];
   assign admit_addr     = src_entry_addr[arb_index];
 
   assign admit_op_o     = fifo_op[arb_index];
   assign admit_line_o   = admit_addr[EntryAddrW-1:1];
   assign admit_half_o   = admit_addr[0];
   assign merge_slot_o   = src_merge_slot[arb_index];
-  assign admit_merge_o  = admit_in_range && src_merge[arb_index];
-  assign admit_new_o    = admit_in_range && !src_merge[arb_index];
+  assign admit_merge_o  = admit_applies && src_merge[arb_index];
+  assign admit_new_o    = admit_applies && !src_merge[arb_index];
   assign admit_format_o = admit_new_o && (admit_op_o.op inside {BlkFormat, BlkFormatBad});
-  assign format_bad_o   = admit_in_range && admit_op_o.op == BlkFormatBad;
+  assign format_bad_o   = admit_applies && admit_op_o.op == BlkFormatBad;
   assign busy_o         = fifo_valid != '0;
 
   // Assertions
@@ -165,7 +167,8 @@ module thb_blocks_intake
   `THB_ASSERT(no_ready_in_hold, hold_i |-> op_ready_o == '0)
   `THB_ASSERT(merge_into_waiting_slot, admit_merge_o |-> slot_mergeable_i[merge_slot_o])
   `THB_ASSERT(new_slot_available, admit_new_o |-> slot_available)
-  `THB_COVER(out_of_range_dropped, admit && !admit_in_range)
+  `THB_COVER(out_of_range_dropped, admit && !admit_applies && !lost_i)
+  `THB_COVER(dropped_while_lost, admit && !admit_applies && lost_i)
   `THB_COVER(merged, admit_merge_o)
 
 endmodule

@@ -58,6 +58,7 @@ module thb_blocks_list
     input  logic                           gc_busy_i,
     input  logic                           full_i,
     input  logic                           no_victim_i,
+    input  logic                           lost_i,
     output logic                           host_waits_o,
     output logic                           full_take_o,
     output logic                           host_usual_o,
@@ -571,9 +572,13 @@ module thb_blocks_list
       ActReread: begin
         if (req_taken_i) list_state_d = ActRereadWait;
       end
+      // Once the counts are lost a failed read gives the action up
       ActRereadWait: begin
         if (rsp_ok) begin
           list_state_d = ActUnlinkPrev;
+        end else if (rsp_failed && lost_i) begin
+          release_o    = 1'b1;
+          list_state_d = ListIdle;
         end else if (rsp_failed) begin
           list_state_d = ActReread;
         end
@@ -679,7 +684,7 @@ module thb_blocks_list
           // A PB marked bad while free is dropped here
           list_state_d = (rsp_entry.state == PbBad) ? ListIdle : GntWrite;
         end else if (rsp_failed) begin
-          list_state_d = GntRead;
+          list_state_d = lost_i ? ListIdle : GntRead;
         end
       end
       GntWrite: begin
@@ -721,7 +726,7 @@ module thb_blocks_list
           bitmap_list  = vic_list_q;
           list_state_d = (rsp_entry.next == PbnNull) ? VicWrite : VicNextAddr;
         end else if (rsp_failed) begin
-          list_state_d = VicRead;
+          list_state_d = lost_i ? ListIdle : VicRead;
         end
       end
       VicNextAddr: list_state_d = VicNextWrite;
@@ -946,7 +951,7 @@ module thb_blocks_list
         end
       end
       if ((list_state_q == VicSummary && (gain_empty || no_victim_i)) ||
-          (list_state_q == VicWait && rsp_ok && !fit) ||
+          (list_state_q == VicWait && (rsp_ok ? !fit : rsp_failed && lost_i)) ||
           (list_state_q == VicWrite && req_taken_i)) begin
         vic_rsp_q   <= 1'b1;
         vic_found_q <= list_state_q == VicWrite;

@@ -36,7 +36,11 @@ module thb_dcache
 
     output thb_event_t events_o,
     output logic       clk_en_o,
-    output logic       wb_stall_o
+    output logic       wb_stall_o,
+
+    // The block table waits for a write-back slot, and has given up waiting
+    output logic blk_wait_o,
+    input  logic blk_lossy_i
 );
 
   `include "thb_assert.svh"
@@ -47,6 +51,10 @@ module thb_dcache
   logic                                 wake_q;
   logic                                 wb_stall;
   logic                                 wb_stall_q;
+  logic                                 blk_wait_q;
+  logic                                 blk_lossy_q;
+  logic                                 blk_lossy_seen_q;
+  logic                                 blk_lossy_rise;
   logic                                 mshr_keep;
   logic                                 mshr_refused;
   logic                                 mshr_refused_any;
@@ -232,7 +240,8 @@ module thb_dcache
   // Only work that moves something turns the gate on. Response and event pulses
   // fall on the free clock, and a fill always follows its wake.
   assign clk_en = s0_busy || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid ||
-      wake_q || wb_rsp_valid_i || park_ready_any || barrier_busy || fill_pending || wb_pending;
+      wake_q || wb_rsp_valid_i || park_ready_any || barrier_busy || fill_pending || wb_pending ||
+      blk_lossy_rise;
 
   // Registered for the activity counter, to keep the ports off the enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -284,6 +293,7 @@ module thb_dcache
       .wb_free_i       (wb_free),
       .wb_room_o       (wb_room),
       .wb_stall_i      (wb_stall),
+      .blk_lossy_i     (blk_lossy_q),
       .mshr_refused_i  (mshr_refused_any),
       .keep_waits_i    (mshr_keep_waits),
       .barrier_idle_i  (barrier_idle),
@@ -374,6 +384,7 @@ module thb_dcache
       .mshr_err_i          (mshr_err),
       .mshr_last_i         (mshr_last),
       .mshr_keep_i         (mshr_keep),
+      .blk_lossy_i         (blk_lossy_q),
       .mshr_refused_i      (mshr_refused),
       .mshr_alloc_idx_i    (mshr_alloc_idx),
       .mshr_alloc_o        (mshr_alloc),
@@ -505,7 +516,7 @@ module thb_dcache
       .park_keep_i    (park_keep),
       .replay_i       (mshr_replay && s2_advance),
       .replay_idx_i   (mshr_read_idx),
-      .retry_kick_i   (mshr_freed || wb_release),
+      .retry_kick_i   (mshr_freed || wb_release || blk_lossy_rise),
       .retry_take_i   (retry_take),
       .retry_valid_o  (retry_valid),
       .retry_idx_o    (retry_idx),
@@ -578,13 +589,24 @@ module thb_dcache
   // cycle after the last slot is refused or the first one is released
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wb_stall_q <= 1'b0;
+      wb_stall_q       <= 1'b0;
+      blk_wait_q       <= 1'b0;
+      blk_lossy_q      <= 1'b0;
+      blk_lossy_seen_q <= 1'b0;
     end else begin
-      wb_stall_q <= wb_stall;
+      wb_stall_q       <= wb_stall;
+      blk_wait_q       <= wb_stall && mshr_keep_waits;
+      blk_lossy_q      <= blk_lossy_i;
+      blk_lossy_seen_q <= blk_lossy_q;
     end
   end
 
   assign wb_stall_o = wb_stall_q;
+  assign blk_wait_o = blk_wait_q;
+
+  // A block-table MSHR left waiting for a slot is retried once the block table
+  // gives up, so that it answers its requests with errors
+  assign blk_lossy_rise = blk_lossy_q && !blk_lossy_seen_q;
 
   // ---------------------------------------------------------------------------
   // S3 to S5

@@ -49,6 +49,7 @@ module thb_dcache_decide
     input  logic                               mshr_err_i,
     input  logic                               mshr_last_i,
     input  logic                               mshr_keep_i,
+    input  logic                               blk_lossy_i,
     input  logic                               mshr_refused_i,
     input  logic               [  MshrIdW-1:0] mshr_alloc_idx_i,
     output logic                               mshr_alloc_o,
@@ -242,7 +243,7 @@ module thb_dcache_decide
   end
 
   // Every client but the block table takes an error without losing state
-  assign tolerant = op_q.client != ClientW'(ClientBlock);
+  assign tolerant = op_q.client != ClientW'(ClientBlock) || blk_lossy_i;
 
   assign state_set_o = set;
   assign mshr_lookup_line_o = op_q.req.line;
@@ -460,7 +461,7 @@ module thb_dcache_decide
         park_new           = 1'b1;
         mshr_alloc_o       = 1'b1;
         mshr_alloc_state_o = MshrNoWay;
-      end else if (!mshr_keep_i) begin
+      end else if (!mshr_keep_i || blk_lossy_i) begin
         mshr_change_o        = 1'b1;
         mshr_change_state_o  = MshrReplay;
         mshr_change_err_o    = 1'b1;
@@ -577,5 +578,8 @@ module thb_dcache_decide
   `THB_ASSERT_PAST(stall_is_short, valid_q && stall |-> ##[1:4] !(valid_q && stall))
   `THB_COVER(block_request_waits_for_slot,
              advance && refuse && (op_q.kind == KindClient) && !tolerant)
+  `THB_COVER(block_request_refused,
+             advance && refuse && (op_q.kind == KindClient) && op_q.client == ClientW'(ClientBlock) &&
+             blk_lossy_i)
 
 endmodule

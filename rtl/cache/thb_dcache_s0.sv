@@ -44,6 +44,7 @@ module thb_dcache_s0
     input  logic [  WbCountW-1:0] wb_free_i,
     output logic                  wb_room_o,
     input  logic                  wb_stall_i,
+    input  logic                  blk_lossy_i,
     input  logic                  mshr_refused_i,
     input  logic                  keep_waits_i,
     input  logic                  barrier_idle_i,
@@ -195,8 +196,9 @@ module thb_dcache_s0
   // Its request that needs a slot parks without a way instead, and from then
   // on the block table waits at the port, so that it ties up one MSHR rather
   // than many. It also waits while an MSHR answers errors, so that none of its
-  // requests merges into it.
-  assign tolerant = grant_idx != ClientW'(ClientBlock);
+  // requests merges into it. Once the block table has given up waiting and
+  // dropped its counts, it takes errors like the others.
+  assign tolerant = grant_idx != ClientW'(ClientBlock) || blk_lossy_i;
   assign wb_room_o = wb_free_i > WbCountW'(inflight_wb_q);
   assign resources_ok = (mshr_free_i > MshrCountW'(inflight_client_q)) &&
       (park_free_i > ParkCountW'(inflight_client_q)) &&

@@ -50,6 +50,7 @@ module thb_ckpt
     input  logic gc_quiet_i,
     input  logic update_idle_i,
     input  logic blocks_idle_i,
+    input  logic blocks_lost_i,
 
     input thb_wr_snapshot_t                               snapshot_i,
     input logic             [NumStreams-1:0][SerialW-1:0] serial_next_i,
@@ -526,8 +527,10 @@ module thb_ckpt
           state_d = StFlush;
         end
       end
+      // An image of a table whose counts are lost would bring them back at
+      // recovery as if they were right
       StFlush: begin
-        if (cache_failed) begin
+        if (cache_failed || (cache_done && blocks_lost_i)) begin
           state_d = StRelease;
           fail    = 1'b1;
         end else if (cache_done) begin

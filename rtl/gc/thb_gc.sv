@@ -31,6 +31,7 @@ module thb_gc
 
     input logic gc_needed_i,
     input logic host_stall_i,
+    input logic lost_i,
 
     // Block table victim port
     output logic        victim_req_valid_o,
@@ -270,10 +271,10 @@ module thb_gc
         if (ready_q && own_release) begin
           state_d      = GcErase;
           release_load = 1'b1;
-        end else if (ready_q && cfg_i.enable && gc_needed_i && aside_full) begin
+        end else if (ready_q && cfg_i.enable && gc_needed_i && !lost_i && aside_full) begin
           state_d     = GcRetry;
           timer_start = 1'b1;
-        end else if (ready_q && cfg_i.enable && gc_needed_i) begin
+        end else if (ready_q && cfg_i.enable && gc_needed_i && !lost_i) begin
           state_d = GcVictimReq;
         end
       end
@@ -352,7 +353,9 @@ module thb_gc
         end
       end
 
-      // Scrub lets go of the PB, and its copies that may read it are programmed
+      // Scrub lets go of the PB, and its copies that may read it are programmed.
+      // Once the block table has lost its counts the victim is held here,
+      // because its curpgs may have missed live LUs.
       GcScrubFence: begin
         if (fence_ack_i) begin
           state_d = GcScrubClose;
@@ -360,10 +363,10 @@ module thb_gc
       end
       GcScrubClose: state_d = GcScrubDrain;
       GcScrubDrain: begin
-        if (!scrub_pending_i && ckpt_on_q) begin
+        if (!scrub_pending_i && !lost_i && ckpt_on_q) begin
           state_d       = GcBlkOp;
           setaside_load = 1'b1;
-        end else if (!scrub_pending_i) begin
+        end else if (!scrub_pending_i && !lost_i) begin
           state_d = GcErase;
         end
       end
@@ -682,7 +685,7 @@ module thb_gc
   // ---------------------------------------------------------------------------
   always_comb begin
     unique case (state_q)
-      GcIdle:       ctrl_work = (cfg_i.enable && gc_needed_i) || own_release_work;
+      GcIdle:       ctrl_work = (cfg_i.enable && gc_needed_i && !lost_i) || own_release_work;
       GcRetry:      ctrl_work = timer_done;
       GcVictimReq:  ctrl_work = victim_req_ready_i || victim_rsp_valid_i;
       GcVictimWait: ctrl_work = victim_rsp_valid_i;
@@ -694,7 +697,7 @@ module thb_gc
       GcCheck:      ctrl_work = 1'b1;
       GcScrubFence: ctrl_work = fence_ack_i;
       GcScrubClose: ctrl_work = 1'b1;
-      GcScrubDrain: ctrl_work = !scrub_pending_i;
+      GcScrubDrain: ctrl_work = !scrub_pending_i && !lost_i;
       GcBlkOp:      ctrl_work = blk_op_ready_i || (!blk_op_valid_q && !hold_i);
       default:      ctrl_work = 1'b0;
     endcase
@@ -817,6 +820,8 @@ module thb_gc
   `THB_ASSERT(erase_only_unset, erase_fire |-> !setaside_q)
   `THB_ASSERT(erase_behind_scrub_fence, erase_fire |-> fence_req_o || release_q)
   `THB_ASSERT(no_erase_in_hold, erase_taken |-> !hold_i)
+  `THB_ASSERT(victim_held_when_lost, state_q == GcScrubDrain && state_d != GcScrubDrain |-> !lost_i)
+  `THB_ASSERT(no_victim_when_lost, state_q == GcIdle && state_d == GcVictimReq |-> !lost_i)
 `endif
 
   `THB_ASSERT_INIT(stall_polls_range, StallPolls >= 2)

@@ -37,6 +37,7 @@ module thb_regs
     input logic                scrub_busy_i,
     input logic                drive_full_i,
     input logic                wb_stall_i,
+    input logic                counts_lost_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
     input logic                cfg_refused_i,
 
@@ -200,7 +201,7 @@ module thb_regs
   localparam int unsigned CountIndexW = $clog2(NumCounters);
 
   // Interrupt sources
-  localparam int unsigned NumIrqs = 17;
+  localparam int unsigned NumIrqs = 18;
   localparam int unsigned IrqReqErr = 0;
   localparam int unsigned IrqDescErr = 1;
   localparam int unsigned IrqMemErr = 2;
@@ -218,7 +219,8 @@ module thb_regs
   localparam int unsigned IrqDriveFull = 14;
   localparam int unsigned IrqCfgErr = 15;
   localparam int unsigned IrqWbStall = 16;
-  localparam logic [NumIrqs-1:0] IrqMask = 17'h1_ffff;
+  localparam int unsigned IrqCountsLost = 17;
+  localparam logic [NumIrqs-1:0] IrqMask = 18'h3_ffff;
 
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlCntClearBit = 1;
@@ -236,6 +238,7 @@ module thb_regs
   localparam int unsigned StatusDriveFullBit = 8;
   localparam int unsigned StatusCfgErrBit = 9;
   localparam int unsigned StatusWbStallBit = 10;
+  localparam int unsigned StatusCountsLostBit = 11;
 
   // Image size and free-space check, in 4 KiB units and PBs
   localparam int unsigned FitUnitsW = 30;
@@ -273,9 +276,12 @@ module thb_regs
   logic       [NumCounters-1:0]               count_clear;
 
   thb_event_t                                 events_q;
-  // The stall level is registered like the events, and its rise raises WB_STALL
+  // The stall and lost levels are registered like the events, and their rises
+  // raise WB_STALL and COUNTS_LOST
   logic                                       wb_stall_q;
   logic                                       wb_stall_seen_q;
+  logic                                       counts_lost_q;
+  logic                                       counts_lost_seen_q;
   logic       [NumActivity-1:0]               active_q;
 
   logic                                       format_running;
@@ -389,6 +395,7 @@ module thb_regs
       read_value[StatusDriveFullBit]   = drive_full_i;
       read_value[StatusCfgErrBit]      = cfg_err_q;
       read_value[StatusWbStallBit]     = wb_stall_i;
+      read_value[StatusCountsLostBit]  = counts_lost_i;
     end else if (word == IrqStatusWord) begin
       kind       = RegIrqStatus;
       read_value = ApbDataW'(irq_status_q);
@@ -552,6 +559,7 @@ module thb_regs
     raised[IrqDriveFull]   = events_q.drive_full;
     raised[IrqCfgErr]      = cfg_err_raised;
     raised[IrqWbStall]     = wb_stall_q && !wb_stall_seen_q;
+    raised[IrqCountsLost]  = counts_lost_q && !counts_lost_seen_q;
 
     irq_status_d           = irq_status_q;
     if (write && write_kind_q == RegIrqStatus) begin
@@ -624,6 +632,8 @@ module thb_regs
       cfg_err_q       <= 1'b0;
       wb_stall_q      <= 1'b0;
       wb_stall_seen_q <= 1'b0;
+      counts_lost_q      <= 1'b0;
+      counts_lost_seen_q <= 1'b0;
     end else begin
       if (ctrl_write) begin
         enable_q <= pwdata_i[CtrlEnableBit];
@@ -640,6 +650,8 @@ module thb_regs
       cfg_refused_q   <= cfg_refused_i;
       wb_stall_q      <= wb_stall_i;
       wb_stall_seen_q <= wb_stall_q;
+      counts_lost_q      <= counts_lost_i;
+      counts_lost_seen_q <= counts_lost_q;
       if (cfg_err_raised) begin
         cfg_err_q <= 1'b1;
       end else if ((write || cmd_write) && lock_q) begin

@@ -152,6 +152,8 @@ module thb_top
   logic              [ NumStreams-1:0]       pb_req_repl;
   logic                                      format_refused;
   logic                                      wb_stall;
+  logic                                      blocks_slot_wait;
+  logic                                      counts_lost;
 
   // Flash command clients
   logic                [NumFlashClients-1:0] fcmd_valid;
@@ -625,6 +627,7 @@ module thb_top
       .cfg_i             (cfg),
       .gc_needed_i       (gc_needed),
       .host_stall_i      (host_stall),
+      .lost_i            (counts_lost),
       .victim_req_valid_o(victim_req_valid),
       .victim_req_ready_i(victim_req_ready),
       .victim_rsp_valid_i(victim_rsp_valid),
@@ -726,6 +729,8 @@ module thb_top
       .cache_req_o       (cache_req[ClientBlock]),
       .cache_rsp_valid_i (cache_rsp_valid[ClientBlock]),
       .cache_rsp_i       (cache_rsp),
+      .slot_wait_i       (blocks_slot_wait),
+      .lost_o            (counts_lost),
       .events_o          (blocks_events),
       .clk_en_o          (unit_active[ActBlock])
   );
@@ -805,6 +810,7 @@ module thb_top
       .gc_quiet_i       (gc_quiet),
       .update_idle_i    (update_idle),
       .blocks_idle_i    (blocks_idle),
+      .blocks_lost_i    (counts_lost),
       .snapshot_i       (snapshot),
       .serial_next_i    (serial_next),
       .free_count_i     (free_count),
@@ -976,7 +982,9 @@ module thb_top
       .wb_rsp_i        (wb_rsp),
       .events_o        (cache_events),
       .clk_en_o        (unit_active[ActCache]),
-      .wb_stall_o      (wb_stall)
+      .wb_stall_o      (wb_stall),
+      .blk_wait_o      (blocks_slot_wait),
+      .blk_lossy_i     (counts_lost)
   );
 
   // AXI4 master
@@ -1073,6 +1081,7 @@ module thb_top
       .scrub_busy_i  (scrub_busy),
       .drive_full_i  (drive_full),
       .wb_stall_i    (wb_stall),
+      .counts_lost_i (counts_lost),
       .ckpt_gen_i    (ckpt_gen),
       .cfg_refused_i (format_refused),
       .host_stall_i (host_stall),
