@@ -803,11 +803,13 @@ int test_mem_err(int argc, char** argv, uint64_t seed) {
   bench.format(64);
   const uint32_t pbn = bench.grant(kHost);
   program(bench, pbn, 50);
+  const uint32_t listed = make_listed(bench, kHost, 6000, 100);
   bench.quiesce();
   bench.flush();
   bench.invalidate_cache();
 
-  // A failed entry read drops the operation
+  // A failed entry read drops the operation, and the counts are lost
+  bench.check(!bench.top().blk_lost_o, "counts lost after format");
   bench.dram().inject_error(bench.entry_addr(pbn), AxiDram::kSlvErr, AxiDram::kRead, 1);
   Op lost{kProgrammed, pbn, 7};
   bench.push(kSrcPacker, lost);
@@ -816,17 +818,42 @@ int test_mem_err(int argc, char** argv, uint64_t seed) {
   bench.model().pbs[pbn].pending -= 7;
   bench.quiesce();
   bench.check(bench.mem_err_events == 1, "mem_err events " + std::to_string(bench.mem_err_events));
-  program(bench, pbn, 5);
+  bench.check(bench.top().blk_lost_o, "counts not lost after a dropped operation");
+
+  // From then on every operation is dropped, and no victim is handed out
+  const uint32_t other = bench.grant(kScrub);
+  for (uint32_t target : {pbn, other, listed}) {
+    bench.push(kSrcPacker, kProgrammed, target, 5);
+    bench.model().pbs[target].maxpgs -= 5;
+    bench.model().pbs[target].curpgs -= 5;
+    bench.model().pbs[target].pending -= 5;
+  }
+  bench.quiesce();
+  bench.check_dram();
+  const uint64_t errors_lost = bench.mem_err_events;
+  bench.check(errors_lost == 1, "mem_err events " + std::to_string(errors_lost));
+  const BlocksBench::Victim victim = bench.victim(false);
+  bench.check(!victim.found, "PB " + std::to_string(victim.pbn) + " handed out as a victim with the counts lost");
 
   // A failed list read is tried again
   bench.quiesce();
   bench.flush();
   bench.invalidate_cache();
-  const uint32_t next_free = 1;
+  const uint32_t next_free = *bench.model().pool.begin();
   bench.dram().inject_error(bench.entry_addr(next_free), AxiDram::kSlvErr, AxiDram::kRead, 1);
   bench.grant(kHost);
   bench.quiesce();
   bench.check(bench.mem_err_events == 2, "mem_err events " + std::to_string(bench.mem_err_events));
+  bench.check_dram();
+  bench.check(bench.top().blk_lost_o, "counts no longer lost before a format");
+
+  // A new format clears the state
+  bench.format(64);
+  bench.quiesce();
+  bench.check(!bench.top().blk_lost_o, "counts still lost after a format");
+  const uint32_t fresh = bench.grant(kHost);
+  program(bench, fresh, 9);
+  bench.quiesce();
   bench.check_dram();
   return bench.finish();
 }

@@ -270,6 +270,7 @@ void Env::Drive() {
   top_->pb_count_i = 1u << 29;
   top_->gc_needed_i = gc_needed;
   top_->host_stall_i = host_stall;
+  top_->lost_i = lost;
   top_->ckpt_commit_i = ckpt_commit_;
   top_->ckpt_fail_i = ckpt_fail_;
   top_->released_take_i = take_;

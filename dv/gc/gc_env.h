@@ -169,6 +169,7 @@ class Env {
   bool enable = true;
   bool ckpt_on = false;
   bool host_stall = false;
+  bool lost = false;  // the block table's counts are lost
 
   // Adds a victim to the block table's list, filled from the knobs
   int AddVictim(uint32_t pbn, uint64_t serial = kDefaultSerial);

@@ -461,6 +461,40 @@ bool AsideFail(const Args& a) {
   return Finish(env, "aside_fail");
 }
 
+// The block table loses its counts while GC collects: the victim in hand is
+// scanned and polled but neither erased nor set aside, and no further victim
+// is taken, until the counts are rebuilt
+bool Lost(const Args& a) {
+  for (bool ckpt : {false, true}) {
+    Knobs k = AsideKnobs();
+    Env env(a.argc, a.argv, a.seed + (ckpt ? 1 : 0), k);
+    env.ckpt_on = ckpt;
+    env.Reset(4);
+    for (uint32_t i = 0; i < 4; ++i) env.AddVictim(2400 + i);
+    env.SetGcNeeded(true);
+    for (uint64_t i = 0; i < kBound && env.stats.reads == 0; ++i) env.Tick();
+    env.lost = true;
+    const uint64_t reads = env.stats.reads;
+    for (uint64_t i = 0; i < 200000; ++i) env.Tick();
+    const auto& s = env.stats;
+    Expect(env, s.erases == 0 && s.set_aside == 0 && s.blk_ops == 0,
+           "a victim freed with the counts lost (" + std::to_string(s.erases) + " erases, " +
+               std::to_string(s.set_aside) + " set aside)");
+    Expect(env, s.reads > reads, "the victim in hand was not read on");
+    Expect(env, env.busy(), "GC let go of the victim in hand");
+    const uint64_t victims_left = 3;
+    int untouched = 0;
+    for (int v = 0; v < env.num_victims(); ++v) untouched += env.victim(v).scans == 0;
+    Expect(env, untouched == static_cast<int>(victims_left), "a further victim taken with the counts lost");
+    env.lost = false;
+    env.RunVictims(kBound * 4);
+    if (ckpt) env.DrainAside(kBound);
+    Expect(env, (ckpt ? s.aside_taken : s.erases) == 4, "the four victims freed after the counts came back");
+    if (!Finish(env, ckpt ? "lost (checkpoints on)" : "lost")) return false;
+  }
+  return true;
+}
+
 // With the host waiting and no victim left, one set-aside PB is enough to ask
 bool AsideStall(const Args& a) {
   Env env(a.argc, a.argv, a.seed, AsideKnobs());
@@ -619,7 +653,7 @@ int main(int argc, char** argv) {
       {"aside", Aside},         {"aside_fail", AsideFail}, {"aside_stall", AsideStall},
       {"aside_full", AsideFull}, {"aside_off", AsideOff},  {"hold", Hold},
       {"scrub_fence", ScrubFence},
-      {"ckpt_random", CkptRandom}, {"short_victim", ShortVictim},
+      {"ckpt_random", CkptRandom}, {"short_victim", ShortVictim}, {"lost", Lost},
   };
   auto found = tests.find(test);
   if (found == tests.end()) {

@@ -65,7 +65,7 @@ enum Cmd : int { kCmdFormat = 0, kCmdCheckpoint, kCmdRecover, kCmdFlush };
 constexpr uint64_t kAddrMask = (1ull << 40) - 1;
 constexpr uint32_t kCountMask = (1u << 30) - 1;
 constexpr uint32_t kTimerMask = 0xffffu;
-constexpr uint32_t kIrqMask = 0x1ffffu;
+constexpr uint32_t kIrqMask = 0x3ffffu;
 constexpr int kIrqCfgErr = 15;
 constexpr uint32_t kTimestampMask = (1u << 28) - 1;
 constexpr uint32_t kScrubCountMask = 0x7ffu;
@@ -110,6 +110,8 @@ struct Model {
   uint32_t active_q = 0;
   bool wb_stall_q = false;  // registered like the events, its rise sets WB_STALL
   bool wb_stall_seen_q = false;
+  bool counts_lost_q = false;  // the same for COUNTS_LOST
+  bool counts_lost_seen_q = false;
   uint32_t cmd_pulse = 0;  // one bit per command, high the cycle after its write
   uint32_t cmd_pulse_prev = 0;  // the same a cycle later, still counted as running
   bool cfg_err = false;
@@ -131,6 +133,7 @@ struct Model {
   bool scrub_busy_in = false;
   bool drive_full_in = false;
   bool wb_stall_in = false;
+  bool counts_lost_in = false;
   bool host_stall_in = false;
   uint32_t free_count_in = 0;
   uint32_t ckpt_gen_in = 0;
@@ -161,7 +164,8 @@ struct Model {
     return (online ? 1u : 0u) | (running(kCmdFormat) ? 2u : 0u) | (host_stall_in ? 4u : 0u) |
            (running(kCmdCheckpoint) ? 8u : 0u) | (running(kCmdRecover) ? 0x10u : 0u) |
            (running(kCmdFlush) ? 0x20u : 0u) | (gc_busy_in ? 0x40u : 0u) | (scrub_busy_in ? 0x80u : 0u) |
-           (drive_full_in ? 0x100u : 0u) | (cfg_err ? 0x200u : 0u) | (wb_stall_in ? 0x400u : 0u);
+           (drive_full_in ? 0x100u : 0u) | (cfg_err ? 0x200u : 0u) | (wb_stall_in ? 0x400u : 0u) |
+           (counts_lost_in ? 0x800u : 0u);
   }
 
   // Image PBs of the checkpoint
@@ -392,6 +396,7 @@ struct Model {
       active[i] = (clear_active[i] ? 0u : active[i]) + ((active_q >> i) & 1u);
     }
     if (wb_stall_q && !wb_stall_seen_q) set |= 1u << 16;
+    if (counts_lost_q && !counts_lost_seen_q) set |= 1u << 17;
     irq_status = (irq_status & ~w1c) | set;
     if (fit_refused || cfg_refused_q) {
       cfg_err = true;
@@ -403,6 +408,8 @@ struct Model {
     active_q = active_in;
     wb_stall_seen_q = wb_stall_q;
     wb_stall_q = wb_stall_in;
+    counts_lost_seen_q = counts_lost_q;
+    counts_lost_q = counts_lost_in;
   }
 };
 
@@ -474,6 +481,7 @@ class Env {
   bool scrub_busy = false;
   bool drive_full = false;
   bool wb_stall = false;
+  bool counts_lost = false;
   bool random_status = false;
   double auto_ckpt_rate = 0.0;
   uint64_t cmd_cycles[kNumCmds] = {20, 20, 20, 20};
@@ -675,6 +683,7 @@ class Env {
       scrub_busy = (rng_() & 3) == 0;
       drive_full = (rng_() & 7) == 0;
       if ((rng_() & 63) == 0) wb_stall = !wb_stall;
+      if ((rng_() & 63) == 0) counts_lost = !counts_lost;
     }
     bool idle = model_.cmd_pulse == 0;
     for (int c = 0; c < kNumCmds; ++c) idle = idle && !busy(c);
@@ -690,6 +699,7 @@ class Env {
     top_->scrub_busy_i = scrub_busy;
     top_->drive_full_i = drive_full;
     top_->wb_stall_i = wb_stall;
+    top_->counts_lost_i = counts_lost;
     top_->host_stall_i = host_stall;
     top_->free_count_i = free_count & kCountMask;
     top_->ckpt_gen_i = ckpt_gen;
@@ -698,6 +708,7 @@ class Env {
     model_.scrub_busy_in = scrub_busy;
     model_.drive_full_in = drive_full;
     model_.wb_stall_in = wb_stall;
+    model_.counts_lost_in = counts_lost;
     model_.host_stall_in = host_stall;
     model_.free_count_in = free_count & kCountMask;
     model_.ckpt_gen_in = ckpt_gen;
@@ -723,6 +734,7 @@ class Env {
     d.scrub_busy_i = rng_() & 1;
     d.drive_full_i = rng_() & 1;
     d.wb_stall_i = rng_() & 1;
+    d.counts_lost_i = rng_() & 1;
     d.host_stall_i = rng_() & 1;
     d.free_count_i = rng_() & kCountMask;
     d.ckpt_gen_i = static_cast<uint32_t>(rng_());
@@ -947,6 +959,7 @@ int TestMap(int argc, char** argv, uint64_t seed) {
   env.ckpt_gen = 0x600dcafeu;
   env.free_count = 0x1234u;
   env.wb_stall = true;
+  env.counts_lost = true;
   env.PulseAt(env.cycle() + 1, (1u << kNumEvents) - 1);
   env.RefuseAt(env.cycle() + 1);
   env.active_rate = 1.0;
@@ -1409,6 +1422,22 @@ int TestCmd(int argc, char** argv, uint64_t seed) {
   env.wb_stall = false;
   env.Run(2);
   Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_WB_STALL_MASK) == 0, "WB_STALL high in STATUS after the stall");
+
+  // The block table's lost counts the same way
+  env.counts_lost = false;
+  env.Run(4);
+  env.Write(THB_REG_IRQ_STATUS, THB_IRQ_ALL_MASK);
+  env.counts_lost = true;
+  env.Run(4);
+  Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_COUNTS_LOST_MASK) != 0, "COUNTS_LOST low in STATUS");
+  Expect(env, (env.Read(THB_REG_IRQ_STATUS) & THB_IRQ_COUNTS_LOST_MASK) != 0, "COUNTS_LOST interrupt not set");
+  env.Write(THB_REG_IRQ_STATUS, THB_IRQ_COUNTS_LOST_MASK);
+  env.Run(4);
+  Expect(env, (env.Read(THB_REG_IRQ_STATUS) & THB_IRQ_COUNTS_LOST_MASK) == 0,
+         "COUNTS_LOST set again while the counts stay lost");
+  env.counts_lost = false;
+  env.Run(2);
+  Expect(env, (env.Read(THB_REG_STATUS) & THB_STATUS_COUNTS_LOST_MASK) == 0, "COUNTS_LOST high in STATUS after a new table");
 
   // A checkpoint that starts on its own in the access phase of a CMD write
   for (int c = 0; c < kNumCmds; ++c) {
