@@ -808,8 +808,18 @@ int test_mem_err(int argc, char** argv, uint64_t seed) {
   bench.flush();
   bench.invalidate_cache();
 
+  // A failed list read is tried again
+  const uint32_t head = *bench.model().pool.begin();
+  bench.dram().inject_error(bench.entry_addr(head), AxiDram::kSlvErr, AxiDram::kRead, 1);
+  bench.check(bench.grant(kScrub) == head, "the pool's head not granted after a failed read");
+  bench.quiesce();
+  bench.check(bench.mem_err_events == 1, "mem_err events " + std::to_string(bench.mem_err_events));
+  bench.check(!bench.top().blk_lost_o, "counts lost after a failed list read");
+  bench.check_dram();
+
   // A failed entry read drops the operation, and the counts are lost
-  bench.check(!bench.top().blk_lost_o, "counts lost after format");
+  bench.flush();
+  bench.invalidate_cache();
   bench.dram().inject_error(bench.entry_addr(pbn), AxiDram::kSlvErr, AxiDram::kRead, 1);
   Op lost{kProgrammed, pbn, 7};
   bench.push(kSrcPacker, lost);
@@ -817,10 +827,11 @@ int test_mem_err(int argc, char** argv, uint64_t seed) {
   bench.model().pbs[pbn].curpgs -= 7;
   bench.model().pbs[pbn].pending -= 7;
   bench.quiesce();
-  bench.check(bench.mem_err_events == 1, "mem_err events " + std::to_string(bench.mem_err_events));
+  bench.check(bench.mem_err_events == 2, "mem_err events " + std::to_string(bench.mem_err_events));
   bench.check(bench.top().blk_lost_o, "counts not lost after a dropped operation");
 
-  // From then on every operation is dropped, and no victim is handed out
+  // From then on every operation is dropped, no victim is handed out, and
+  // grants go on
   const uint32_t other = bench.grant(kScrub);
   for (uint32_t target : {pbn, other, listed}) {
     bench.push(kSrcPacker, kProgrammed, target, 5);
@@ -830,21 +841,21 @@ int test_mem_err(int argc, char** argv, uint64_t seed) {
   }
   bench.quiesce();
   bench.check_dram();
-  const uint64_t errors_lost = bench.mem_err_events;
-  bench.check(errors_lost == 1, "mem_err events " + std::to_string(errors_lost));
+  bench.check(bench.mem_err_events == 2, "mem_err events " + std::to_string(bench.mem_err_events));
   const BlocksBench::Victim victim = bench.victim(false);
   bench.check(!victim.found, "PB " + std::to_string(victim.pbn) + " handed out as a victim with the counts lost");
 
-  // A failed list read is tried again
-  bench.quiesce();
+  // A grant whose read fails takes the head unread and gives the rest of the
+  // pool up
   bench.flush();
   bench.invalidate_cache();
-  const uint32_t next_free = *bench.model().pool.begin();
-  bench.dram().inject_error(bench.entry_addr(next_free), AxiDram::kSlvErr, AxiDram::kRead, 1);
-  bench.grant(kHost);
+  const uint32_t last_head = *bench.model().pool.begin();
+  bench.dram().inject_error(bench.entry_addr(last_head), AxiDram::kSlvErr, AxiDram::kRead, 1);
+  bench.check(bench.grant(kHost) == last_head, "the pool's head not granted unread");
+  bench.model().pool.clear();
   bench.quiesce();
-  bench.check(bench.mem_err_events == 2, "mem_err events " + std::to_string(bench.mem_err_events));
-  bench.check_dram();
+  bench.check(bench.top().free_count_o == 0,
+              "free count " + std::to_string(bench.top().free_count_o) + " after the pool was given up");
   bench.check(bench.top().blk_lost_o, "counts no longer lost before a format");
 
   // A new format clears the state

@@ -526,6 +526,7 @@ module thb_blocks_list
   // Sequencer
   logic pool_push;
   logic pool_pop;
+  logic pool_abandon;
   logic pool_unlink_head;
   logic pool_unlink_tail;
 
@@ -541,6 +542,7 @@ module thb_blocks_list
     bitmap_list      = act_q.old_bucket;
     pool_push        = 1'b0;
     pool_pop         = 1'b0;
+    pool_abandon     = 1'b0;
     granted          = 1'b0;
     release_o        = 1'b0;
     probe_valid_o    = 1'b0;
@@ -683,8 +685,15 @@ module thb_blocks_list
           pool_pop = 1'b1;
           // A PB marked bad while free is dropped here
           list_state_d = (rsp_entry.state == PbBad) ? ListIdle : GntWrite;
+        end else if (rsp_failed && lost_i) begin
+          // The head's next link cannot be read, maybe not before DRAM takes a
+          // write again. The head is granted unread and the rest of the pool
+          // is given up until a format or a rebuild, so that the writes taken
+          // still get their PB.
+          pool_abandon = 1'b1;
+          list_state_d = GntWrite;
         end else if (rsp_failed) begin
-          list_state_d = lost_i ? ListIdle : GntRead;
+          list_state_d = GntRead;
         end
       end
       GntWrite: begin
@@ -887,6 +896,11 @@ module thb_blocks_list
         if (rsp_entry.next == PbnNull) begin
           pool_tail_q <= PbnNull;
         end
+      end
+      if (pool_abandon) begin
+        pool_head_q  <= PbnNull;
+        pool_tail_q  <= PbnNull;
+        free_count_q <= PbnW'(1);
       end
       if (pool_unlink_head) begin
         pool_head_q <= act_q.next;
