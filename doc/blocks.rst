@@ -383,7 +383,8 @@ and writes the victim's state. It then raises ``victim_req_ready_o`` and
 ``victim_rsp_valid_o`` together for one cycle with the PB's ``curpgs``,
 ``maxpgs`` and serial on ``victim_o``. When every list is empty the answer
 comes two cycles after the request with ``victim_found_o`` low, and so does
-the answer when only list 1,023 holds PBs.
+the answer when only list 1,023 holds PBs or the counts are lost (see
+`Errors`_).
 
 The victim must fit what GC can program into. The packer gives on
 ``gc_units_i`` the units left in the GC stream's open PB and spare, or 0 while
@@ -426,7 +427,8 @@ program into. ``full_o`` rises one cycle after a cycle in which
 are low, and either
 lists 0 to 1,022 are empty, or GC is without gain, or a victim was refused
 because it did not fit since ``host_stall_o`` rose, and the ``drive_full`` event
-pulses with it. It falls one cycle after a host request could be served by the
+pulses with it. While the counts are lost GC frees nothing, so ``full_o``
+rises once ``host_stall_o`` and ``host_low_i`` are high, whatever GC holds. It falls one cycle after a host request could be served by the
 usual rule, and it is cleared by a format and by a rebuild. While it is high
 the host may take one PB whatever the reserve, or a lent PB, so that the at
 most 64 writes already taken can be programmed. A second host request in the
@@ -478,8 +480,9 @@ Because the cache applies the requests of one line in the order it accepts
 them, the answer holds every operation the block table took up to and
 including the cycle of ``pgs_req_ready_o``. It comes at least two cycles after
 that cycle. Later operations may or may not be in it. A failed read pulses
-``mem_err`` and is sent again after another drain. The PBN must be below
-``PB_COUNT``.
+``mem_err`` and is sent again after another drain, except while the counts are
+lost, when it is answered with ``curpgs`` 16,383, more than any PB holds. The
+PBN must be below ``PB_COUNT``.
 
 The operation ports stay closed only for the drain and the read's trip
 through the port register, and GC polls at most once every 256 cycles, so the
@@ -600,15 +603,48 @@ Errors
    * - Case
      - Outcome
    * - an operation's entry read fails (``CacheErrEcc`` or ``CacheErrAxi``)
-     - ``mem_err``, the operation is dropped and the entry keeps its old value
-   * - a list read fails
-     - ``mem_err``, and the read is issued again
+     - ``mem_err``, the operation is dropped and the entry keeps its old
+       value. The counts are lost.
    * - a write fails
-     - ``mem_err``
+     - ``mem_err``, and the counts are lost
+   * - a request waits ``SlotWaitCycles`` for a write-back slot
+       (``slot_wait_i``)
+     - the counts are lost, and the cache answers the request with an error
+   * - a list read fails
+     - ``mem_err``, and the read is issued again. With the counts lost, an
+       action or a victim gives up instead, and a grant takes the pool's
+       head unread and gives up the rest of the pool.
    * - PBN not below ``PB_COUNT``
      - the operation is dropped
    * - operation that does not apply to the PB's state
      - nothing changes (see Operations)
+
+Once an operation has been dropped, or an entry write has failed, some PB's
+counts may miss LUs it still holds, and GC could erase live data on their
+word. So the table declares its counts *lost*. ``lost_o`` is a flop that
+rises in the cycle after the failed response or the end of the wait, and
+stays high until the format operation for PB 0 is admitted or a rebuild
+starts. While it is high:
+
+* the intake drops every operation except ``BlkFormat`` and ``BlkFormatBad``,
+  with no DRAM access, so the sources never wait on the table;
+* every victim request is answered with ``victim_found_o`` low, and GC's
+  claim is cleared as if ``gc_busy_i`` were low;
+* ``full_o`` follows the host alone (see `Drive full`_);
+* grants go on as usual, so the writes already taken can be programmed.
+  A grant whose read of the pool's head fails cannot learn the next link,
+  which may stay unreadable for as long as DRAM refuses writes. It grants
+  the head anyway and empties the pool (``free_count_o`` 0), so the host
+  gets that PB, and once it runs low the drive is full.
+
+A bad mark dropped this way is lost too, and the ``bad_block`` event does not
+pulse for it. GC holds any victim it has scanned, and the checkpoint unit
+fails every checkpoint while ``lost_o`` is high, so no image carries the
+lost counts. Recovery from the newest image then rebuilds them from that
+image and the replay. For example, with DRAM refusing every write, a
+``BlkCommitted`` whose entry line misses on a cache set of eight dirty lines
+waits ``SlotWaitCycles`` cycles (about 31 us with the default), is answered
+``CacheErrAxi`` and dropped, and ``lost_o`` rises in the next cycle.
 
 Power
 -----
@@ -722,6 +758,14 @@ Ports
      - out
      - ``bad_block``, ``reserve_stall``, ``drive_full`` and ``mem_err``
        pulses, other fields 0
+   * - ``slot_wait_i``
+     - in
+     - a request of the table waits for a write-back slot in the cache's
+       stall (the cache's ``blk_wait_o``)
+   * - ``lost_o``
+     - out
+     - the counts are lost (see `Errors`_), to the cache, GC, the checkpoint
+       unit and ``STATUS.COUNTS_LOST``
    * - ``idle_o``
      - out
      - no operation queued or in flight, no list action, grant, victim, poll
@@ -730,6 +774,9 @@ Ports
    * - ``clk_en_o``
      - out
      - clock enable of the unit, one cycle late
+
+The parameter ``SlotWaitCycles`` (default 16,384) is the longest wait for a
+write-back slot before the counts are given up.
 
 Verification
 ------------
@@ -836,7 +883,9 @@ after any operation is taken. ``make test-blocks`` runs the list in
      - reset with traffic in flight, requests in the first cycle after it,
        and a new format
    * - ``mem_err``
-     - failed entry and list reads
+     - failed entry and list reads: a dropped operation makes ``lost_o`` rise,
+       later operations are dropped with no change to DRAM, no victim is
+       handed out, grants go on, and a new format clears ``lost_o``
    * - ``perf``
      - victim latency, operation rate and clock enable at low load
    * - ``recover``

@@ -406,12 +406,18 @@ failed DRAM access:
      - a checkpoint fails and is retried after its delay, a format ends with
        ``mem_err`` and must be run again, and a recovery fails
    * - ``ClientBlock``
-     - never answered with an error for the stall. It waits for a slot.
+     - waits for a slot, and is answered ``CacheErrAxi`` only once the block
+       table has given up waiting (``blk_lossy_i``)
 
 The block table is the exception because it drops an operation whose access
-fails. A dropped count would let GC erase a PB whose live LUs it no longer
-counts, which loses data, so a block-table request that needs a slot waits
-until one is free. While the stall lasts:
+fails, and a dropped count would let GC erase a PB whose live LUs it no longer
+counts. So a block-table request that needs a slot waits until one is free,
+but only for a bounded time. The cache shows the wait on ``blk_wait_o``, which is
+high while the stall lasts and an MSHR holds a block-table request with no
+way. When the wait runs out, the block table declares its counts lost (see
+:doc:`blocks`, "Errors") and raises ``blk_lossy_i``, after which the cache
+treats it like every other client until the next format or recovery. While
+the stall lasts and ``blk_lossy_i`` is low:
 
 * Requests are accepted without counting slots (MSHRs and park entries are
   still counted). Once a block-table request waits for a slot (below), the
@@ -452,12 +458,15 @@ invalidate-all and at reset. A request accepted during the stall without a slot
 can reach S2 after it has ended. The rules above then still apply to it when
 no slot is free for it. Apart from the retries above, this is the only case
 in which a request meets S2 without a slot. The block-table request that
-waits, and those behind it, go on once a slot is released. If DRAM never
-takes a write again they wait until software steps in, and so does whatever
-waits on the block table,
-which includes the update engine and with it the host's writes. It takes a
-block-table access that misses on a set whose ways are all dirty, which
-becomes likely once writes have gone on for a while in the stall.
+waits, and those behind it, go on once a slot is released.
+
+If DRAM takes no write for the whole wait, the rise of ``blk_lossy_i``
+counts as a released slot for the retries. A block-table MSHR that is retried
+with ``blk_lossy_i`` high and still finds no slot answers ``CacheErrAxi`` to
+its parked requests like any other, and from then on block-table requests
+that need a slot are answered ``CacheErrAxi`` at once. It takes a
+block-table access that misses on a set whose ways are all dirty to start the
+wait, which becomes likely once writes have gone on for a while in the stall.
 
 The top level shows the stall as ``STATUS.WB_STALL`` and sets
 ``IRQ_STATUS.WB_STALL`` when it starts. Software is expected to look at DRAM
@@ -528,7 +537,8 @@ Errors
        running at the time answers ``CacheErrAxi``.
    * - all eight slots refused (write-back stall)
      - ``wb_stall_o``. Requests that would need a slot answer ``CacheErrAxi``,
-       except those of the block table, which wait (see Write-back stall).
+       except those of the block table, which wait until ``blk_lossy_i``
+       (see Write-back stall).
 
 A request that reads a line which another request has just found uncorrectable
 (the two were less than three cycles apart) gets ``CacheErrEcc`` too, and each
@@ -658,13 +668,20 @@ Ports
    * - ``wb_stall_o``
      - out
      - level, the write-back stall
+   * - ``blk_wait_o``
+     - out
+     - level, a block-table request waits for a slot in the stall
+   * - ``blk_lossy_i``
+     - in
+     - level, the block table has given up its counts. Registered, and its
+       requests are then answered with errors like any other client's.
    * - ``clk_en_o``
      - out
      - clock enable of the cache
 
 Every output comes from flops. ``req_ready_o`` is decoded from flops (the
-grant, the barrier flags, the resource counts and the stage valids), with no
-path from an input.
+grant, the barrier flags, the resource counts, the stage valids and the
+registered ``blk_lossy_i``), with no path from an input.
 
 AXI4 master
 -----------

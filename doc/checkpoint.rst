@@ -81,6 +81,9 @@ Ports
      - the packer's ``snapshot_o`` and the block table's ``serial_next_o``
    * - ``free_count_i``
      - the block table's ``free_count_o``
+   * - ``blocks_lost_i``
+     - the block table's ``lost_o``: its counts are lost, so every attempt
+       fails (see `Failures`_)
    * - ``pb_req_valid_o``, ``pb_req_ready_i``, ``pb_gnt_valid_i``,
        ``pb_gnt_i``
      - the checkpoint writer's PB requests to the block table and its grants
@@ -487,6 +490,8 @@ Failures
      - nothing
    * - flush answered with an error
      - nothing
+   * - flush answered while ``blocks_lost_i`` is high
+     - nothing
    * - an image program fails
      - part of the image, no record
    * - no anchor left to open, or a fourth opening needed
@@ -502,6 +507,12 @@ program failed is sent ``BlkBad`` at once, without an erase, as the write
 streams retire a PB after a failed program. All programs in flight lie within
 64 units, so at most two PBs are retired this way per attempt. The anchor state
 (``A``, ``w`` and the mask) keeps what the attempt did.
+
+A table whose counts are lost must not reach an image, because recovery would
+take them for right ones, so an attempt fails at the end of its flush while
+``blocks_lost_i`` is high. The image of the newest committed record predates
+the loss, and the replay rebuilds the counts from it. The table is idle at
+the quiet point, so any loss before it shows by the flush's end.
 
 A reset in the middle of a checkpoint leaves the newest committed record and
 its image intact: the record sits in ``H``, which is never erased, and its

@@ -55,6 +55,9 @@ Ports
    * - ``gc_needed_i``
      - from the block table, ``avail`` below ``GC_THRESHOLD`` or a host request
        waiting at the reserve
+   * - ``lost_i``
+     - the block table's ``lost_o``: its counts may miss live LUs, so no
+       victim is taken, erased or set aside (see `Errors`_)
    * - ``victim_req_valid_o``, ``victim_req_ready_i``
      - asks the block table for the next victim
    * - ``victim_rsp_valid_i``, ``victim_found_i``, ``victim_i``
@@ -538,6 +541,9 @@ Errors
      - ``BlkBad`` for the victim; the block table raises ``bad_block``
    * - ``hold_i`` high when a victim is retired
      - ``BlkBad`` waits for ``hold_i`` to fall, as after an erase
+   * - ``lost_i`` high
+     - no new victim, and a victim in hand is held before its erase or
+       ``BlkAside``, with both fences up, until ``lost_i`` falls
    * - ``curpgs`` unchanged for ``StallPolls`` polls
      - GC scans the victim again. This covers relocation groups that failed
        in the update engine and left their LUs in the victim. The default is
@@ -545,6 +551,14 @@ Errors
        while the last GC batch is still being programmed.
    * - OOB ``count`` 0, or above 8
      - no LUs, or taken as 8
+
+Once the block table has lost its counts, a ``curpgs`` of 0 no longer shows
+that a victim is empty, because a dropped ``BlkProgrammed`` or
+``BlkCommitted`` of a relocation can leave it low. So GC still scans, polls
+and relocates, but holds the victim in the scrub fence's last step and takes
+no new one. Only a format or a recovery clears ``lost_i``, and both start
+from a table that GC's next victim can trust. Released set-aside PBs are
+still erased, because they were set aside before the counts were lost.
 
 A victim with an uncorrectable unit keeps LUs that nothing else holds, so it
 must not be erased. We retire it as bad, which counts it in ``BAD_BLOCKS`` and

@@ -374,7 +374,9 @@ The host is out of space when it holds fewer than 128 units to program into
 GC holds no victim (``STATUS.GC_BUSY`` is 0) and no set-aside PB, and either
 lists 0 to 1,022 are
 empty, or GC is without gain, or the head victim did not fit since the host
-request began waiting. The drive is then full: the ``DRIVE_FULL`` interrupt
+request began waiting. While ``STATUS.COUNTS_LOST`` is set GC frees nothing,
+so the drive is full as soon as the host is short of room and its request
+waits. The drive is then full: the ``DRIVE_FULL`` interrupt
 is raised, and the host may take one PB from the reserve, or a lent PB, so
 the writes already taken can be programmed. The full period lasts until
 ``avail + gc_held > RESERVE`` again. A victim refused while a checkpoint releases its
@@ -881,8 +883,10 @@ as usual. The host and the engines see this:
    * - ``CMD.FLUSH``
      - ends early, and ``FLUSH_BUSY`` falls with lines still dirty
    * - block-table access that must evict a dirty line
-     - waits until a write-back slot is free, and the block table's later
-       accesses wait behind it
+     - waits for a write-back slot, with the block table's later accesses
+       behind it, for at most ``SlotWaitCycles`` (:doc:`blocks`, "Errors").
+       Then the block table's counts are lost (``STATUS.COUNTS_LOST``,
+       ``COUNTS_LOST`` interrupt).
 
 None of these answers waits for DRAM, so each comes in about the time the
 request takes without the stall. For example, in ``make test-top``
@@ -890,15 +894,25 @@ request takes without the stall. For example, in ``make test-top``
 answered after 5,514 cycles. The block table is the exception because it
 drops an operation whose access fails, and a dropped count could let GC
 erase a PB that still holds live LUs. Its operations therefore wait, and so
-can the update engine behind them and the host writes in the write path. It
-takes a block-table access that misses on a cache set whose eight ways are
-all dirty, which becomes likely once writes have gone on for a while in the
-stall.
+can the update engine behind them and the host writes in the write path, but
+only for that bound. It takes a block-table access that misses on a cache set
+whose eight ways are all dirty, which becomes likely once writes have gone on
+for a while in the stall.
+
+Once the counts are lost, the block table takes no further operation until a
+format or a recovery, GC erases no victim, and every checkpoint fails, so
+the counts in the newest image stay right. Lookups and writes go on, and as
+the pool runs down the drive is declared full and writes are answered
+``RspErrFull`` (see `Drive full`_). No answered write is lost: every PB that
+holds a live LU stays on flash. Software should restore DRAM and then reset
+the block and recover, which rebuilds the counts from the newest image and
+the replay, or format.
 
 The stall ends when DRAM takes a write again (the cache resends its refused
 lines whenever no slot is free), at invalidate-all and at reset. Writing then
 goes on as before, and every write answered ``RspErrMem`` during the stall
-has kept its old mapping.
+has kept its old mapping. Lost counts stay lost until the format or
+recovery.
 
 Errors
 ------
@@ -988,8 +1002,13 @@ Errors
        hold refused lines
      - ``STATUS.WB_STALL``, ``WB_STALL`` interrupt when it starts. Lookups and
        writes that would evict a dirty cache line answer ``RspErrMem``
-       (``MEM_ERR``), block-table accesses wait, and a flush ends early with
-       its error (`DRAM refusing writes`_).
+       (``MEM_ERR``), block-table accesses wait for a bounded time, and a
+       flush ends early with its error (`DRAM refusing writes`_).
+   * - block-table operation dropped on a failed DRAM access, or its wait for
+       a write-back slot runs out
+     - ``STATUS.COUNTS_LOST``, ``COUNTS_LOST`` interrupt, ``MEM_ERR``. GC
+       erases no victim and every checkpoint fails until a format or a
+       recovery, and the drive fills (`DRAM refusing writes`_).
 
 Power loss
 ----------

@@ -110,17 +110,17 @@ Offsets are byte addresses. Every register resets to the value shown.
      - ``ONLINE`` [0], ``FORMAT_BUSY`` [1], ``HOST_STALL`` [2],
        ``CKPT_BUSY`` [3], ``RECOVER_BUSY`` [4], ``FLUSH_BUSY`` [5],
        ``GC_BUSY`` [6], ``SCRUB_BUSY`` [7], ``DRIVE_FULL`` [8], ``CFG_ERR`` [9],
-       ``WB_STALL`` [10]
+       ``WB_STALL`` [10], ``COUNTS_LOST`` [11]
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - interrupt sources [16:0], see below
+     - interrupt sources [17:0], see below
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - one enable per ``IRQ_STATUS`` bit [16:0]
+     - one enable per ``IRQ_STATUS`` bit [17:0]
    * - 0x018
      - ``CMD``
      - WO
@@ -317,6 +317,10 @@ are answered ``RspErrFull`` (see :doc:`interface`).
 ``STATUS.WB_STALL`` is 1 while the descriptor cache is in its write-back
 stall, with all eight write-back slots holding lines that DRAM refused (the
 cache's ``wb_stall_o``).
+``STATUS.COUNTS_LOST`` is 1 while the block table's counts are lost (its
+``lost_o``): an operation was dropped on a failed DRAM access, or waited too
+long for DRAM to take a write. GC then erases no victim, checkpoints fail,
+and the drive fills. A format or a recovery clears it.
 ``GC_BUSY`` and ``SCRUB_BUSY`` show the ``gc_busy_i`` and ``scrub_busy_i``
 inputs as they are. These status inputs and ``CKPT_GEN`` are read in the
 setup cycle of the read.
@@ -579,6 +583,10 @@ in the setup cycle of the clearing write.
      - ``WB_STALL``
      - the rise of ``wb_stall_i`` (not an ``events_i`` field)
      - the descriptor cache entered its write-back stall, see Control and status
+   * - 17
+     - ``COUNTS_LOST``
+     - the rise of ``counts_lost_i`` (not an ``events_i`` field)
+     - the block table lost its counts, see Control and status
 
 Counters
 --------
@@ -814,6 +822,9 @@ Besides the APB4 slave port, ``thb_regs`` has these ports:
    * - ``wb_stall_i``
      - in
      - shown in ``STATUS``, its rise sets ``IRQ_STATUS.WB_STALL``
+   * - ``counts_lost_i``
+     - in
+     - shown in ``STATUS``, its rise sets ``IRQ_STATUS.COUNTS_LOST``
    * - ``ckpt_gen_i``
      - in
      - shown in ``CKPT_GEN``
