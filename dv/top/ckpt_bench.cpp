@@ -487,6 +487,7 @@ void CkptBench::host_sample() {
     req_valid_ = false;
     Tag& tag = tags_[req_tag_];
     tag.order = ++order_;
+    tag.accepted = cycle_;
     if (req_.op == kWrite) {
       tag.size = req_.size != 0 ? req_.size : draw_size();
       tag.token = ++tokens_;
@@ -533,6 +534,7 @@ void CkptBench::response(unsigned tag_index, unsigned status, uint64_t pua, unsi
   const unsigned span = traffic.release_max - traffic.release_min + 1;
   tag.release_at = cycle_ + traffic.release_min + env.random() % span;
   if (status != kRspOk && (pua != 0 || slot != 0)) fail(what + ": " + rsp_name(status) + " with a location");
+  if (on_answer) on_answer(tag.op, tag.lpn, status, tag.accepted);
 
   Lpn& state = lpns_[tag.lpn];
   uint64_t token = 0;

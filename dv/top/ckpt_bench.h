@@ -286,6 +286,9 @@ class CkptBench {
   // that each is judged against the writes answered before the last power cycle
   void check_answered();
 
+  // Every answer the host takes, with the cycle its request was accepted
+  std::function<void(unsigned op, uint64_t lpn, unsigned status, uint64_t accepted)> on_answer;
+
   // Flash port
   std::function<void(const FlashCmd& cmd)> on_command;
   std::function<void(const FlashCmd& cmd, unsigned status, const uint32_t* words)> on_completion;
@@ -337,6 +340,7 @@ class CkptBench {
     uint64_t order = 0;
     uint64_t token = 0;
     uint64_t release_at = 0;
+    uint64_t accepted = 0;
   };
   struct Version {
     uint64_t order = 0;

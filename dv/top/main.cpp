@@ -36,6 +36,7 @@ int test_refill_fail_lb1(const Args& args);
 int test_refill_fail_lb4(const Args& args);
 int test_refill_victim_list(const Args& args);
 int test_refill_recover_live(const Args& args);
+int test_wb_stall_lost(const Args& args);
 }  // namespace thb::top
 
 namespace {
@@ -176,6 +177,7 @@ const Test kTests[] = {
     {"refill_fail_lb4", test_refill_fail_lb4},
     {"refill_victim_list", test_refill_victim_list},
     {"refill_recover_live", test_refill_recover_live},
+    {"wb_stall_lost", test_wb_stall_lost},
 };
 
 }  // namespace

@@ -70,6 +70,7 @@ TOP_SOURCES += dv/top/sys_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cp
   dv/ref/comp_sizes.cpp
 TOP_SOURCES += dv/top/ckpt_bench.cpp dv/top/tests_ckpt.cpp dv/top/tests_recovery.cpp dv/top/tests_space.cpp
 TOP_SOURCES += dv/top/tests_anchor.cpp dv/top/tests_ports.cpp dv/top/tests_aside.cpp dv/top/tests_refill.cpp
+TOP_SOURCES += dv/top/tests_lost.cpp
 TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
@@ -85,6 +86,7 @@ TOP_TESTS := ckpt_random_reset ckpt_case1 ckpt_dr6 ckpt_dr5 $(TOP_TESTS) ckpt_re
 TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race scrub_basic \
   scrub_partial $(TOP_TESTS)
 TOP_TESTS := w4_gc w4_scrub drive_full full_same_lpn full_edge w4_host cache_wr_refuse cache_wr_refuse_all \
+  wb_stall_lost \
   gc_oob_unc format_refuse \
   gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
 TOP_TESTS := aside_order aside_power aside_small anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_aside_batch anchor_aside_small anchor_erase_fail \
