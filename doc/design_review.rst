@@ -539,6 +539,30 @@ column names the test or run that covers it, or says that it is not covered yet.
        (cache_wr_refuse: every host request taken during the stall answered
        within 20,000 cycles with ``RspOk``, ``RspUnmapped`` or
        ``RspErrMem``, and every write after it committed)
+   * - H6b
+     - With DRAM refusing every write for good, a block-table access that
+       missed on a cache set of eight dirty lines waited on its MSHR for as
+       long as the refusals lasted, and the update engine and the host's
+       writes waited behind it. Giving up the access instead would drop a
+       count, and GC could then erase live LUs.
+     - critical
+     - the wait is bounded (``SlotWaitCycles``). Then, and on any dropped
+       operation or failed entry write, the block table declares its counts
+       lost (``STATUS.COUNTS_LOST`` and its interrupt) until a format or a
+       recovery. Meanwhile the cache answers its requests with errors, it
+       drops every operation but format's, GC takes and erases no victim,
+       every checkpoint fails so no image carries the counts, the drive-full
+       rule follows the host alone, and a grant that cannot read the pool's
+       head grants it unread and gives up the rest of the pool. A flush-all
+       that answers ahead of the waiting access answers with an error, so
+       its checkpoint fails, and only recovery sends an invalidate-all.
+     - ``make test-top`` (wb_stall_lost, seeds 1 and 2: every request taken
+       after DRAM starts refusing answered within 299,552 cycles, the counts
+       lost and the interrupt raised, writes answered ``RspErrFull`` once the
+       pool is gone, no PB erased after the loss but image PBs and victims
+       read before it, and the invariants after a power cycle and a
+       recovery); ``make test-blocks`` (mem_err); ``make test-gc`` (lost);
+       ``make test-regs`` (regs_cmd, regs_map)
    * - F3
      - A reset cut unit 6 of an open PB while units 7 to 9 of the same PB,
        issued behind it, completed. The replay walk ended at unit 6, so the

@@ -384,7 +384,9 @@ plan.
        stall to their outcome, the block table's wait and the barrier ahead
        of it; ``make test-top`` (cache_wr_refuse_all) drains host writes and
        lookups while DRAM still refuses every write, each answered within
-       20,000 cycles, and every write after the stall commits
+       20,000 cycles, and every write after the stall commits;
+       ``make test-top`` (wb_stall_lost) makes the block table wait for good,
+       and the requests are answered once its counts are lost (H6b)
    * - bad PBs at format (H1a)
      - ``make test-flash`` (format refuse, and every format against its good
        PBs) and ``make test-top`` (format_refuse): the smallest drive with one
