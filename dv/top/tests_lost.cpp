@@ -31,8 +31,9 @@ unsigned set_of(uint64_t addr) { return static_cast<unsigned>((addr / kLineBytes
 // lines, so once DRAM refuses every write those sets fill with dirty lines and
 // the block table's next miss there has no slot to evict into. Every request
 // must still be answered within a bound, STATUS.COUNTS_LOST and its interrupt
-// must rise, no PB that GC takes after the loss may be erased, and after a
-// power cycle and a recovery the drive must hold every answered write.
+// must rise, no PB may be erased after the loss unless it held image units or
+// GC had read it before, and after a power cycle and a recovery the drive
+// must hold every answered write.
 int test_wb_stall_lost(const Args& args) {
   Drive drive;
   drive.lb_count = kLbsPerWay * 16;
