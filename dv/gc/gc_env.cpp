@@ -272,6 +272,7 @@ void Env::Drive() {
   top_->gc_needed_i = gc_needed;
   top_->host_stall_i = host_stall;
   top_->pool_dry_i = pool_dry;
+  top_->lost_i = lost;
   top_->ckpt_commit_i = ckpt_commit_;
   top_->ckpt_fail_i = ckpt_fail_;
   top_->released_take_i = take_;
