@@ -272,9 +272,9 @@ module thb_regs
   thb_cmd_t                                   cmd_q;
   thb_cmd_t                                   cmd_d;
   thb_cmd_t                                   cmd_prev_q;
-  logic       [   CounterW-1:0]               count_q          [NumCounters];
-  logic       [   CounterW-1:0]               count_d          [NumCounters];
-  logic       [            1:0]               count_add        [NumCounters];
+  logic       [   CounterW-1:0]               count_q            [NumCounters];
+  logic       [   CounterW-1:0]               count_d            [NumCounters];
+  logic       [            1:0]               count_add          [NumCounters];
   logic       [NumCounters-1:0]               count_clear;
 
   thb_event_t                                 events_q;
@@ -629,36 +629,36 @@ module thb_regs
       for (int i = 0; i < NumCfgWords; i++) begin
         cfg_word_q[i] <= CfgResets[i];
       end
-      cmd_q           <= '0;
-      cmd_prev_q      <= '0;
-      irq_status_q    <= '0;
-      irq_enable_q    <= '0;
-      irq_q           <= 1'b0;
-      count_q         <= '{default: '0};
-      events_q        <= '0;
-      active_q        <= '0;
-      cfg_refused_q   <= 1'b0;
-      cfg_err_q       <= 1'b0;
-      wb_stall_q      <= 1'b0;
-      wb_stall_seen_q <= 1'b0;
+      cmd_q              <= '0;
+      cmd_prev_q         <= '0;
+      irq_status_q       <= '0;
+      irq_enable_q       <= '0;
+      irq_q              <= 1'b0;
+      count_q            <= '{default: '0};
+      events_q           <= '0;
+      active_q           <= '0;
+      cfg_refused_q      <= 1'b0;
+      cfg_err_q          <= 1'b0;
+      wb_stall_q         <= 1'b0;
+      wb_stall_seen_q    <= 1'b0;
       counts_lost_q      <= 1'b0;
       counts_lost_seen_q <= 1'b0;
     end else begin
       if (ctrl_write) begin
         enable_q <= pwdata_i[CtrlEnableBit];
       end
-      cfg_word_q      <= cfg_word_d;
-      cmd_q           <= cmd_d;
-      cmd_prev_q      <= cmd_q;
-      irq_status_q    <= irq_status_d;
-      irq_enable_q    <= irq_enable_d;
-      irq_q           <= |(irq_status_d & irq_enable_d);
-      count_q         <= count_d;
-      events_q        <= events_i;
-      active_q        <= unit_active_i;
-      cfg_refused_q   <= cfg_refused_i;
-      wb_stall_q      <= wb_stall_i;
-      wb_stall_seen_q <= wb_stall_q;
+      cfg_word_q         <= cfg_word_d;
+      cmd_q              <= cmd_d;
+      cmd_prev_q         <= cmd_q;
+      irq_status_q       <= irq_status_d;
+      irq_enable_q       <= irq_enable_d;
+      irq_q              <= |(irq_status_d & irq_enable_d);
+      count_q            <= count_d;
+      events_q           <= events_i;
+      active_q           <= unit_active_i;
+      cfg_refused_q      <= cfg_refused_i;
+      wb_stall_q         <= wb_stall_i;
+      wb_stall_seen_q    <= wb_stall_q;
       counts_lost_q      <= counts_lost_i;
       counts_lost_seen_q <= counts_lost_q;
       if (cfg_err_raised) begin
