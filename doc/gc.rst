@@ -576,6 +576,9 @@ and relocates, but holds the victim in the scrub fence's last step and takes
 no new one. Only a format or a recovery clears ``lost_i``, and both start
 from a table that GC's next victim can trust. Released set-aside PBs are
 still erased, because they were set aside before the counts were lost.
+A victim held this way keeps ``busy_o`` high, so ``STATUS.GC_BUSY`` stays 1
+and a format or recovery without a reset is refused. Software must reset the
+block first.
 
 A victim with an uncorrectable unit keeps LUs that nothing else holds, so it
 must not be erased. We retire it as bad, which counts it in ``BAD_BLOCKS`` and
