@@ -393,7 +393,9 @@ plan.
        lookups while DRAM still refuses every write, each answered within
        20,000 cycles, and every write after the stall commits;
        ``make test-top`` (wb_stall_lost) makes the block table wait for good,
-       and the requests are answered once its counts are lost (H6b)
+       and the requests are answered once its counts are lost (H6b);
+       ``make test-blocks`` (mem_err) checks that with the counts lost the
+       drive is full while GC is busy and holds set-aside PBs
    * - bad PBs at format (H1a)
      - ``make test-flash`` (format refuse, and every format against its good
        PBs) and ``make test-top`` (format_refuse): the smallest drive with one

@@ -858,10 +858,27 @@ int test_mem_err(int argc, char** argv, uint64_t seed) {
               "free count " + std::to_string(bench.top().free_count_o) + " after the pool was given up");
   bench.check(bench.top().blk_lost_o, "counts no longer lost before a format");
 
-  // A new format clears the state
+  // With the counts lost no checkpoint can return set-aside PBs, so the
+  // drive is full once the host runs low, whatever GC holds
+  const uint64_t full_events = bench.drive_full_events;
+  bench.gc_aside = true;
+  bench.gc_busy = true;
+  bench.host_low = true;
+  bench.request_grant(kHost);
+  bench.run(2000);
+  bench.check(bench.top().full_o && bench.drive_full_events == full_events + 1,
+              "drive not full with the counts lost while GC holds set-aside PBs");
+  bench.gc_aside = false;
+  bench.gc_busy = false;
+  bench.host_low = false;
+
+  // A new format clears the state, and the waiting host request is served
+  // from the new pool
   bench.format(64);
   bench.quiesce();
   bench.check(!bench.top().blk_lost_o, "counts still lost after a format");
+  bench.check(bench.run_until([&] { return !bench.grant_open(kHost); }, 10000),
+              "host request not served after the format");
   const uint32_t fresh = bench.grant(kHost);
   program(bench, fresh, 9);
   bench.quiesce();
