@@ -11,6 +11,7 @@ module thb_gc_tb
     input logic gc_needed_i,
     input logic host_stall_i,
     input logic pool_dry_i,
+    input logic lost_i,
 
     output logic        victim_req_valid_o,
     input  logic        victim_req_ready_i,
@@ -108,6 +109,7 @@ module thb_gc_tb
       .gc_needed_i,
       .host_stall_i,
       .pool_dry_i,
+      .lost_i,
       .victim_req_valid_o,
       .victim_req_ready_i,
       .victim_rsp_valid_i,
