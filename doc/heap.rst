@@ -407,11 +407,12 @@ Timing
 The figures come from ``make test-heap`` (test ``perf``, see the heap
 testbench's README) with an 80-cycle DRAM.
 
-Synthesis at the ASAP7 slow corner (``make synth-heap``, 24,116 cells of which
-5,045 are registers) meets the 1,876 ps clock with 7 ps to spare by the
+Synthesis at the ASAP7 slow corner (``make synth-heap``, 24,838 cells of which
+5,046 are registers) meets the 1,876 ps clock with 7 ps to spare by the
 synthesis estimate of the layout, with the port budgets between units. The
-latest paths run from ``cache_req_ready_i`` through the cache port's ready and
-the sequencer's step into the head caches. The line address add is split into
+latest path runs from the cache port's issued request (``issue_q``) through
+the line address add into its request register (``line_q``), and the next
+from ``cache_req_ready_i`` into the head caches with 13 ps. The line address add is split into
 three carry-select sections, and the configuration, the bump check, the two
 readies, the write log's flags and ``clk_en_o`` come from registers, to keep
 the ports and the adders off these paths.
