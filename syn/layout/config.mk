@@ -45,9 +45,10 @@ export IO_PLACER_V = M5 M7
 # Repair every endpoint, not only the worst ones
 export TNS_END_PERCENT = 100
 
-# On the extracted wires of the checkpoint unit and GC, repair to zero hold
-# slack ended 0.8 ps and 0.6 ps short, so these units repair hold with a margin
-ifneq ($(filter $(LAYOUT_TOP),thb_ckpt thb_gc),)
+# On the extracted wires of the checkpoint unit, GC and the register unit,
+# repair to zero hold slack ended up to 0.8 ps short at the fast corner, so
+# these units repair hold with a margin
+ifneq ($(filter $(LAYOUT_TOP),thb_ckpt thb_gc thb_regs),)
 export HOLD_SLACK_MARGIN = 5
 endif
 
