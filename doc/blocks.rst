@@ -896,9 +896,10 @@ after any operation is taken. ``make test-blocks`` runs the list in
        seed 2.
 
 Synthesis of the unit alone (``make synth-blocks``) meets the 1,876 ps clock at
-the ASAP7 slow corner by the synthesis estimate of the layout, with 32 ps to
-spare, in 56,349 cells of which 11,590 are flops, and eight register-file
+the ASAP7 slow corner by the synthesis estimate of the layout, with 22 ps to
+spare, in 56,113 cells of which 11,590 are flops, and eight register-file
 macros for the heads. About 500 of the flops hold the serial of a
 ``BlkRecover`` in each slot. The latest path by the estimate runs from the
-admitted slot into its entry's line address. With ideal clocks and before
-repair the worst endpoint is 291 ps short, on the same path.
+read pointer of an intake FIFO into the admitted request's line address
+(``adm_line_q``). With ideal clocks and before repair the worst endpoint is
+162 ps short, from the admitted slot into the same register.
