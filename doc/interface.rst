@@ -380,9 +380,12 @@ no set-aside PB of GC can still come back (below), and either GC holds no
 victim (``STATUS.GC_BUSY`` is 0) and lists 0 to 1,022 are empty, GC is
 without gain, or the head victim did not fit since the host request began
 waiting, or GC holds a victim while the pool can give no PB (``avail`` 0, no
-image release running and nothing to lend). The drive is then full: the
-``DRIVE_FULL`` interrupt is raised, and the host may take one PB from the
-reserve, or a lent PB, so the writes already taken can be programmed. The full period lasts until
+image release running and nothing to lend). While ``STATUS.COUNTS_LOST`` is
+set GC frees nothing and no checkpoint can return set-aside PBs, so the drive
+is full as soon as the host is short of room and its request waits. The drive
+is then full: the ``DRIVE_FULL`` interrupt is raised, and the host may take
+one PB from the reserve, or a lent PB, so the writes already taken can be
+programmed. The full period lasts until
 ``avail + gc_held > RESERVE`` again. A victim refused while a checkpoint releases its
 previous image does not count towards this rule, because ``avail`` is then up
 to ``I`` PBs lower, and those come back once the release ends.
@@ -521,6 +524,17 @@ nothing left to free one in these cases:
   image, so GC's set-aside PBs come back, but with ``I`` 1 and no set-aside PB
   GC takes only victims with no live LU until an erase returns a PB. The
   host's PB stays out until it is filled, closed and collected as a victim.
+  A victim is retired, for example, when a program failed in it after
+  the newest commit before a power loss, because recovery drops the failed
+  unit and closes the PB as a good one.
+* An erase that fails in a commit's release while the spare is lent to GC, for
+  example that of the previous image PB. The victim that took the spare is
+  erased in the same release, but that brings the pool back only to ``I``, so
+  there is no spare left to lend, and the lent PB stays open in GC's stream.
+  When every PB outside the image, the pool and the streams is bad, GC finds
+  no victim, nothing can return a PB, and the writes taken before
+  ``STATUS.DRIVE_FULL`` was set wait for good. No later checkpoint helps,
+  because each one takes a PB for its image and its release returns one.
 * Image programs that fail in three attempts before a commit, or in one
   after the spare was lent to a GC that held no set-aside PB, leave the pool
   below ``I`` unless GC left PBs of ``avail`` when it asked. Every checkpoint
@@ -908,8 +922,10 @@ as usual. The host and the engines see this:
    * - ``CMD.FLUSH``
      - ends early, and ``FLUSH_BUSY`` falls with lines still dirty
    * - block-table access that must evict a dirty line
-     - waits until a write-back slot is free, and the block table's later
-       accesses wait behind it
+     - waits for a write-back slot, with the block table's later accesses
+       behind it, for at most ``SlotWaitCycles`` (:doc:`blocks`, "Errors").
+       Then the block table's counts are lost (``STATUS.COUNTS_LOST``,
+       ``COUNTS_LOST`` interrupt).
 
 None of these answers waits for DRAM, so each comes in about the time the
 request takes without the stall. For example, in ``make test-top``
@@ -917,15 +933,27 @@ request takes without the stall. For example, in ``make test-top``
 answered after 5,514 cycles. The block table is the exception because it
 drops an operation whose access fails, and a dropped count could let GC
 erase a PB that still holds live LUs. Its operations therefore wait, and so
-can the update engine behind them and the host writes in the write path. It
-takes a block-table access that misses on a cache set whose eight ways are
-all dirty, which becomes likely once writes have gone on for a while in the
-stall.
+can the update engine behind them and the host writes in the write path, but
+only for that bound. It takes a block-table access that misses on a cache set
+whose eight ways are all dirty, which becomes likely once writes have gone on
+for a while in the stall.
+
+Once the counts are lost, the block table takes no further operation until a
+format or a recovery, GC erases no victim, and every checkpoint fails, so
+the counts in the newest image stay right. Lookups and writes go on, and as
+the pool runs down the drive is declared full and writes are answered
+``RspErrFull`` (see `Drive full`_). No answered write is lost: every PB that
+holds a live LU stays on flash. Software should restore DRAM and then reset
+the block and recover, which rebuilds the counts from the newest image and
+the replay, or format. The reset is needed when GC held a victim at the
+loss, because GC keeps it and ``STATUS.GC_BUSY`` stays 1, so a format or
+recovery without a reset is refused.
 
 The stall ends when DRAM takes a write again (the cache resends its refused
 lines whenever no slot is free), at invalidate-all and at reset. Writing then
 goes on as before, and every write answered ``RspErrMem`` during the stall
-has kept its old mapping.
+has kept its old mapping. Lost counts stay lost until the format or
+recovery.
 
 Errors
 ------
@@ -1021,8 +1049,13 @@ Errors
        hold refused lines
      - ``STATUS.WB_STALL``, ``WB_STALL`` interrupt when it starts. Lookups and
        writes that would evict a dirty cache line answer ``RspErrMem``
-       (``MEM_ERR``), block-table accesses wait, and a flush ends early with
-       its error (`DRAM refusing writes`_).
+       (``MEM_ERR``), block-table accesses wait for a bounded time, and a
+       flush ends early with its error (`DRAM refusing writes`_).
+   * - block-table operation dropped on a failed DRAM access, or its wait for
+       a write-back slot runs out
+     - ``STATUS.COUNTS_LOST``, ``COUNTS_LOST`` interrupt, ``MEM_ERR``. GC
+       erases no victim and every checkpoint fails until a format or a
+       recovery, and the drive fills (`DRAM refusing writes`_).
 
 Power loss
 ----------
@@ -1157,12 +1190,20 @@ check, so the first rule above is software's alone.
 A command that is taken then leaves the same drive as after a reset. While
 format or recovery runs, the write streams drop their open PBs and spares, GC
 empties its set-aside list, the block table serves no PB request, and scrub
-forgets the LBs it rewrote last. A PB request that was waiting is served from
-the new table once the command has ended. Recovery also makes the heap
-allocator drop its head caches and read its state back from the image, as it
-does after a reset, and the cache drops its lines after the image is loaded.
-The program sequence counter, the timestamp and the counters go on from
-where they were, which recovery and format both allow.
+forgets the LBs it rewrote last. Recovery also makes the heap allocator drop
+its head caches and read its state back from the image, as it does after a
+reset, and the cache drops its lines after the image is loaded. The program
+sequence counter, the timestamp and the counters go on from where they were,
+which recovery and format both allow.
+
+A PB request that was waiting at the command is served from the new table
+once the command has ended. The stream opens that PB and then asks for its
+spare, as it does whenever it opens a PB. Each stream has at most one request
+out, so it can come out of the command holding two PBs with nothing programmed
+in them, and the three streams at most six. For example, if the host and GC
+streams both waited for a spare at the command, they hold four such PBs
+afterwards, and ``FREE_PBS`` reads four less than after the same command on a
+drive with no request out.
 
 For example, to move a drive back to its newest checkpoint, software clears
 ``CTRL.ENABLE``, lets its last writes be answered and released, polls

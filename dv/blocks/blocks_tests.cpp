@@ -803,11 +803,23 @@ int test_mem_err(int argc, char** argv, uint64_t seed) {
   bench.format(64);
   const uint32_t pbn = bench.grant(kHost);
   program(bench, pbn, 50);
+  const uint32_t listed = make_listed(bench, kHost, 6000, 100);
   bench.quiesce();
   bench.flush();
   bench.invalidate_cache();
 
-  // A failed entry read drops the operation
+  // A failed list read is tried again
+  const uint32_t head = *bench.model().pool.begin();
+  bench.dram().inject_error(bench.entry_addr(head), AxiDram::kSlvErr, AxiDram::kRead, 1);
+  bench.check(bench.grant(kScrub) == head, "the pool's head not granted after a failed read");
+  bench.quiesce();
+  bench.check(bench.mem_err_events == 1, "mem_err events " + std::to_string(bench.mem_err_events));
+  bench.check(!bench.top().blk_lost_o, "counts lost after a failed list read");
+  bench.check_dram();
+
+  // A failed entry read drops the operation, and the counts are lost
+  bench.flush();
+  bench.invalidate_cache();
   bench.dram().inject_error(bench.entry_addr(pbn), AxiDram::kSlvErr, AxiDram::kRead, 1);
   Op lost{kProgrammed, pbn, 7};
   bench.push(kSrcPacker, lost);
@@ -815,18 +827,61 @@ int test_mem_err(int argc, char** argv, uint64_t seed) {
   bench.model().pbs[pbn].curpgs -= 7;
   bench.model().pbs[pbn].pending -= 7;
   bench.quiesce();
-  bench.check(bench.mem_err_events == 1, "mem_err events " + std::to_string(bench.mem_err_events));
-  program(bench, pbn, 5);
+  bench.check(bench.mem_err_events == 2, "mem_err events " + std::to_string(bench.mem_err_events));
+  bench.check(bench.top().blk_lost_o, "counts not lost after a dropped operation");
 
-  // A failed list read is tried again
+  // From then on every operation is dropped, no victim is handed out, and
+  // grants go on
+  const uint32_t other = bench.grant(kScrub);
+  for (uint32_t target : {pbn, other, listed}) {
+    bench.push(kSrcPacker, kProgrammed, target, 5);
+    bench.model().pbs[target].maxpgs -= 5;
+    bench.model().pbs[target].curpgs -= 5;
+    bench.model().pbs[target].pending -= 5;
+  }
   bench.quiesce();
+  bench.check_dram();
+  bench.check(bench.mem_err_events == 2, "mem_err events " + std::to_string(bench.mem_err_events));
+  const BlocksBench::Victim victim = bench.victim(false);
+  bench.check(!victim.found, "PB " + std::to_string(victim.pbn) + " handed out as a victim with the counts lost");
+
+  // A grant whose read fails takes the head unread and gives the rest of the
+  // pool up
   bench.flush();
   bench.invalidate_cache();
-  const uint32_t next_free = 1;
-  bench.dram().inject_error(bench.entry_addr(next_free), AxiDram::kSlvErr, AxiDram::kRead, 1);
-  bench.grant(kHost);
+  const uint32_t last_head = *bench.model().pool.begin();
+  bench.dram().inject_error(bench.entry_addr(last_head), AxiDram::kSlvErr, AxiDram::kRead, 1);
+  bench.check(bench.grant(kHost) == last_head, "the pool's head not granted unread");
+  bench.model().pool.clear();
   bench.quiesce();
-  bench.check(bench.mem_err_events == 2, "mem_err events " + std::to_string(bench.mem_err_events));
+  bench.check(bench.top().free_count_o == 0,
+              "free count " + std::to_string(bench.top().free_count_o) + " after the pool was given up");
+  bench.check(bench.top().blk_lost_o, "counts no longer lost before a format");
+
+  // With the counts lost no checkpoint can return set-aside PBs, so the
+  // drive is full once the host runs low, whatever GC holds
+  const uint64_t full_events = bench.drive_full_events;
+  bench.gc_aside = true;
+  bench.gc_busy = true;
+  bench.host_low = true;
+  bench.request_grant(kHost);
+  bench.run(2000);
+  bench.check(bench.top().full_o && bench.drive_full_events == full_events + 1,
+              "drive not full with the counts lost while GC holds set-aside PBs");
+  bench.gc_aside = false;
+  bench.gc_busy = false;
+  bench.host_low = false;
+
+  // A new format clears the state, and the waiting host request is served
+  // from the new pool
+  bench.format(64);
+  bench.quiesce();
+  bench.check(!bench.top().blk_lost_o, "counts still lost after a format");
+  bench.check(bench.run_until([&] { return !bench.grant_open(kHost); }, 10000),
+              "host request not served after the format");
+  const uint32_t fresh = bench.grant(kHost);
+  program(bench, fresh, 9);
+  bench.quiesce();
   bench.check_dram();
   return bench.finish();
 }

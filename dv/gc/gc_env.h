@@ -171,6 +171,7 @@ class Env {
   bool ckpt_on = false;
   bool host_stall = false;
   bool pool_dry = false;
+  bool lost = false;  // the block table's counts are lost
 
   // Adds a victim to the block table's list, filled from the knobs
   int AddVictim(uint32_t pbn, uint64_t serial = kDefaultSerial);

@@ -35,6 +35,7 @@ module thb_regs_tb
     input logic                write_busy_i,
     input logic                drive_full_i,
     input logic                wb_stall_i,
+    input logic                counts_lost_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
     input logic                cfg_refused_i,
 
@@ -162,6 +163,7 @@ module thb_regs_tb
       .write_busy_i  (write_busy_i),
       .drive_full_i  (drive_full_i),
       .wb_stall_i    (wb_stall_i),
+      .counts_lost_i (counts_lost_i),
       .ckpt_gen_i    (ckpt_gen_i),
       .cfg_refused_i (cfg_refused_i),
       .events_i      (events),

@@ -40,6 +40,7 @@ int test_refill_fail_lb4(const Args& args);
 int test_refill_victim_list(const Args& args);
 int test_refill_recover_live(const Args& args);
 int test_refill_format_live(const Args& args);
+int test_wb_stall_lost(const Args& args);
 }  // namespace thb::top
 
 namespace {
@@ -185,6 +186,7 @@ const Test kTests[] = {
     {"refill_victim_list", test_refill_victim_list},
     {"refill_recover_live", test_refill_recover_live},
     {"refill_format_live", test_refill_format_live},
+    {"wb_stall_lost", test_wb_stall_lost},
 };
 
 }  // namespace

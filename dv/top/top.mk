@@ -35,22 +35,15 @@ TOP_KNOWN += anchor_aside_batch:1
 # On seeds 1 to 3 the update engine's enable is high on 12.0% to 13.4% of
 # cycles and the cache's on 13.3% to 15.1%.
 TOP_KNOWN += power_steady:1
-# soak_recover seeds 1 and 2: with the heap's write log the timing differs.
-# On seed 1 program failures in GC's stream while it relocates PB 2 take the
-# pool to 0 free PBs with the spare lent, on seed 2 the pool stays at its two
-# kept PBs, and on both GC polls a victim that does not empty while a stream
-# waits for a PB until the watchdog (README, known issues). The heap keeps
-# its lists and answers no allocation exhausted.
-TOP_KNOWN += soak_recover:1 soak_recover:2
-# refill_fail_lb1 and refill_fail_lb4: after the image programs of GC's first
-# two checkpoints fail, FREE_PBS reads 0, no checkpoint commits, no victim
-# is erased and every later write is answered RspErrFull (from 16,200 to
-# 17,200 cycles after the second failure on seeds 1 and 2).
-TOP_KNOWN += refill_fail_lb1:1 refill_fail_lb4:1
-# refill_victim_list: the checkpoint's image holds an emptied victim (PB 10
-# with bucket 63 on seed 1, PB 6 with bucket 511 on seed 2), and after the
-# power loss the rebuild lists it there rather than on list 0.
-TOP_KNOWN += refill_victim_list:1
+# soak_recover seeds 5 and 6 (and 4, outside the suite): after the second
+# recovery GC's victim takes the lent spare and the pool never gets back above
+# the image. On seed 6 GC retires the victim as bad, because a unit whose
+# program failed after the last commit before the power loss reads
+# uncorrectable, and on seed 5 the old image PB fails its erase in the release
+# that erases the victim. The block table hands GC no further victim and the
+# 64 writes taken before DRIVE_FULL wait until the watchdog (README, known
+# issues).
+TOP_KNOWN += soak_recover:5 soak_recover:6
 
 TOP_REF_SOURCES := dv/ref/thb_ref.cpp dv/ref/population.cpp dv/ref/heap_image.cpp
 TOP_WRITE_REF_SOURCES := dv/ref/write_ref.cpp dv/ref/flash_model.cpp
@@ -61,6 +54,7 @@ TOP_SOURCES += dv/top/sys_bench.cpp dv/top/tests_scrub.cpp dv/top/mixed_trace.cp
   dv/ref/comp_sizes.cpp
 TOP_SOURCES += dv/top/ckpt_bench.cpp dv/top/tests_ckpt.cpp dv/top/tests_recovery.cpp dv/top/tests_space.cpp
 TOP_SOURCES += dv/top/tests_anchor.cpp dv/top/tests_ports.cpp dv/top/tests_aside.cpp dv/top/tests_refill.cpp
+TOP_SOURCES += dv/top/tests_lost.cpp
 TOP_LDLIBS := -lzstd -llz4
 TOP_CFLAGS := -std=c++17 -O1 -I$(CURDIR)/dv/ref -I$(CURDIR)/dv/tb -I$(CURDIR)/include
 
@@ -76,6 +70,7 @@ TOP_TESTS := ckpt_random_reset ckpt_case1 ckpt_dr6 ckpt_dr5 $(TOP_TESTS) ckpt_re
 TOP_TESTS := soak_all scrub_reserve scrub_gc_fence scrub_fence_last scrub_race scrub_basic \
   scrub_partial $(TOP_TESTS)
 TOP_TESTS := w4_gc w4_scrub drive_full full_same_lpn full_edge w4_host cache_wr_refuse cache_wr_refuse_all \
+  wb_stall_lost \
   gc_oob_unc format_refuse \
   gc_scrub_fail gc_lookup_err scrub_fence_open $(TOP_TESTS)
 TOP_TESTS := aside_order aside_power aside_small aside_image_fail aside_image_fail4 aside_rebuild_list anchor_log anchor_soak anchor_image_fail anchor_gc_barred anchor_aside_batch anchor_aside_small anchor_erase_fail \

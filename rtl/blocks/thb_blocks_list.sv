@@ -60,6 +60,7 @@ module thb_blocks_list
     output logic                           lend_o,
     input  logic                           full_i,
     input  logic                           no_victim_i,
+    input  logic                           lost_i,
     output logic                           host_waits_o,
     output logic                           full_take_o,
     output logic                           host_usual_o,
@@ -530,6 +531,7 @@ module thb_blocks_list
   // Sequencer
   logic pool_push;
   logic pool_pop;
+  logic pool_abandon;
   logic pool_unlink_head;
   logic pool_unlink_tail;
 
@@ -545,6 +547,7 @@ module thb_blocks_list
     bitmap_list      = act_q.old_bucket;
     pool_push        = 1'b0;
     pool_pop         = 1'b0;
+    pool_abandon     = 1'b0;
     granted          = 1'b0;
     release_o        = 1'b0;
     probe_valid_o    = 1'b0;
@@ -576,9 +579,13 @@ module thb_blocks_list
       ActReread: begin
         if (req_taken_i) list_state_d = ActRereadWait;
       end
+      // Once the counts are lost a failed read gives the action up
       ActRereadWait: begin
         if (rsp_ok) begin
           list_state_d = ActUnlinkPrev;
+        end else if (rsp_failed && lost_i) begin
+          release_o    = 1'b1;
+          list_state_d = ListIdle;
         end else if (rsp_failed) begin
           list_state_d = ActReread;
         end
@@ -683,6 +690,13 @@ module thb_blocks_list
           pool_pop = 1'b1;
           // A PB marked bad while free is dropped here
           list_state_d = (rsp_entry.state == PbBad) ? ListIdle : GntWrite;
+        end else if (rsp_failed && lost_i) begin
+          // The head's next link cannot be read, maybe not before DRAM takes a
+          // write again. The head is granted unread and the rest of the pool
+          // is given up until a format or a rebuild, so that the writes taken
+          // still get their PB.
+          pool_abandon = 1'b1;
+          list_state_d = GntWrite;
         end else if (rsp_failed) begin
           list_state_d = GntRead;
         end
@@ -726,7 +740,7 @@ module thb_blocks_list
           bitmap_list  = vic_list_q;
           list_state_d = (rsp_entry.next == PbnNull) ? VicWrite : VicNextAddr;
         end else if (rsp_failed) begin
-          list_state_d = VicRead;
+          list_state_d = lost_i ? ListIdle : VicRead;
         end
       end
       VicNextAddr: list_state_d = VicNextWrite;
@@ -888,6 +902,11 @@ module thb_blocks_list
           pool_tail_q <= PbnNull;
         end
       end
+      if (pool_abandon) begin
+        pool_head_q  <= PbnNull;
+        pool_tail_q  <= PbnNull;
+        free_count_q <= PbnW'(1);
+      end
       if (pool_unlink_head) begin
         pool_head_q <= act_q.next;
       end
@@ -951,7 +970,7 @@ module thb_blocks_list
         end
       end
       if ((list_state_q == VicSummary && (gain_empty || no_victim_i)) ||
-          (list_state_q == VicWait && rsp_ok && !fit) ||
+          (list_state_q == VicWait && (rsp_ok ? !fit : rsp_failed && lost_i)) ||
           (list_state_q == VicWrite && req_taken_i)) begin
         vic_rsp_q   <= 1'b1;
         vic_found_q <= list_state_q == VicWrite;

@@ -38,6 +38,7 @@ module thb_regs
     input logic                write_busy_i,
     input logic                drive_full_i,
     input logic                wb_stall_i,
+    input logic                counts_lost_i,
     input logic [CkptGenW-1:0] ckpt_gen_i,
     input logic                cfg_refused_i,
 
@@ -201,7 +202,7 @@ module thb_regs
   localparam int unsigned CountIndexW = $clog2(NumCounters);
 
   // Interrupt sources
-  localparam int unsigned NumIrqs = 17;
+  localparam int unsigned NumIrqs = 18;
   localparam int unsigned IrqReqErr = 0;
   localparam int unsigned IrqDescErr = 1;
   localparam int unsigned IrqMemErr = 2;
@@ -219,7 +220,8 @@ module thb_regs
   localparam int unsigned IrqDriveFull = 14;
   localparam int unsigned IrqCfgErr = 15;
   localparam int unsigned IrqWbStall = 16;
-  localparam logic [NumIrqs-1:0] IrqMask = 17'h1_ffff;
+  localparam int unsigned IrqCountsLost = 17;
+  localparam logic [NumIrqs-1:0] IrqMask = 18'h3_ffff;
 
   localparam int unsigned CtrlEnableBit = 0;
   localparam int unsigned CtrlCntClearBit = 1;
@@ -238,6 +240,7 @@ module thb_regs
   localparam int unsigned StatusCfgErrBit = 9;
   localparam int unsigned StatusWbStallBit = 10;
   localparam int unsigned StatusWriteBusyBit = 11;
+  localparam int unsigned StatusCountsLostBit = 12;
 
   // Image size and free-space check, in 4 KiB units and PBs
   localparam int unsigned FitUnitsW = 30;
@@ -269,15 +272,18 @@ module thb_regs
   thb_cmd_t                                   cmd_q;
   thb_cmd_t                                   cmd_d;
   thb_cmd_t                                   cmd_prev_q;
-  logic       [   CounterW-1:0]               count_q          [NumCounters];
-  logic       [   CounterW-1:0]               count_d          [NumCounters];
-  logic       [            1:0]               count_add        [NumCounters];
+  logic       [   CounterW-1:0]               count_q            [NumCounters];
+  logic       [   CounterW-1:0]               count_d            [NumCounters];
+  logic       [            1:0]               count_add          [NumCounters];
   logic       [NumCounters-1:0]               count_clear;
 
   thb_event_t                                 events_q;
-  // The stall level is registered like the events, and its rise raises WB_STALL
+  // The stall and lost levels are registered like the events, and their rises
+  // raise WB_STALL and COUNTS_LOST
   logic                                       wb_stall_q;
   logic                                       wb_stall_seen_q;
+  logic                                       counts_lost_q;
+  logic                                       counts_lost_seen_q;
   logic       [NumActivity-1:0]               active_q;
 
   logic                                       format_running;
@@ -394,6 +400,7 @@ module thb_regs
       read_value[StatusCfgErrBit]      = cfg_err_q;
       read_value[StatusWbStallBit]     = wb_stall_i;
       read_value[StatusWriteBusyBit]   = write_busy_i;
+      read_value[StatusCountsLostBit]  = counts_lost_i;
     end else if (word == IrqStatusWord) begin
       kind       = RegIrqStatus;
       read_value = ApbDataW'(irq_status_q);
@@ -561,6 +568,7 @@ module thb_regs
     raised[IrqDriveFull]   = events_q.drive_full;
     raised[IrqCfgErr]      = cfg_err_raised;
     raised[IrqWbStall]     = wb_stall_q && !wb_stall_seen_q;
+    raised[IrqCountsLost]  = counts_lost_q && !counts_lost_seen_q;
 
     irq_status_d           = irq_status_q;
     if (write && write_kind_q == RegIrqStatus) begin
@@ -621,34 +629,38 @@ module thb_regs
       for (int i = 0; i < NumCfgWords; i++) begin
         cfg_word_q[i] <= CfgResets[i];
       end
-      cmd_q           <= '0;
-      cmd_prev_q      <= '0;
-      irq_status_q    <= '0;
-      irq_enable_q    <= '0;
-      irq_q           <= 1'b0;
-      count_q         <= '{default: '0};
-      events_q        <= '0;
-      active_q        <= '0;
-      cfg_refused_q   <= 1'b0;
-      cfg_err_q       <= 1'b0;
-      wb_stall_q      <= 1'b0;
-      wb_stall_seen_q <= 1'b0;
+      cmd_q              <= '0;
+      cmd_prev_q         <= '0;
+      irq_status_q       <= '0;
+      irq_enable_q       <= '0;
+      irq_q              <= 1'b0;
+      count_q            <= '{default: '0};
+      events_q           <= '0;
+      active_q           <= '0;
+      cfg_refused_q      <= 1'b0;
+      cfg_err_q          <= 1'b0;
+      wb_stall_q         <= 1'b0;
+      wb_stall_seen_q    <= 1'b0;
+      counts_lost_q      <= 1'b0;
+      counts_lost_seen_q <= 1'b0;
     end else begin
       if (ctrl_write) begin
         enable_q <= pwdata_i[CtrlEnableBit];
       end
-      cfg_word_q      <= cfg_word_d;
-      cmd_q           <= cmd_d;
-      cmd_prev_q      <= cmd_q;
-      irq_status_q    <= irq_status_d;
-      irq_enable_q    <= irq_enable_d;
-      irq_q           <= |(irq_status_d & irq_enable_d);
-      count_q         <= count_d;
-      events_q        <= events_i;
-      active_q        <= unit_active_i;
-      cfg_refused_q   <= cfg_refused_i;
-      wb_stall_q      <= wb_stall_i;
-      wb_stall_seen_q <= wb_stall_q;
+      cfg_word_q         <= cfg_word_d;
+      cmd_q              <= cmd_d;
+      cmd_prev_q         <= cmd_q;
+      irq_status_q       <= irq_status_d;
+      irq_enable_q       <= irq_enable_d;
+      irq_q              <= |(irq_status_d & irq_enable_d);
+      count_q            <= count_d;
+      events_q           <= events_i;
+      active_q           <= unit_active_i;
+      cfg_refused_q      <= cfg_refused_i;
+      wb_stall_q         <= wb_stall_i;
+      wb_stall_seen_q    <= wb_stall_q;
+      counts_lost_q      <= counts_lost_i;
+      counts_lost_seen_q <= counts_lost_q;
       if (cfg_err_raised) begin
         cfg_err_q <= 1'b1;
       end else if ((write || cmd_write) && lock_q) begin
