@@ -948,10 +948,10 @@ after any operation is taken. ``make test-blocks`` runs the list in
        seed 2.
 
 Synthesis of the unit alone (``make synth-blocks``) meets the 1,876 ps clock at
-the ASAP7 slow corner by the synthesis estimate of the layout, with 22 ps to
-spare, in 56,113 cells of which 11,590 are flops, and eight register-file
+the ASAP7 slow corner by the synthesis estimate of the layout, with 26 ps to
+spare, in 56,383 cells of which 11,606 are flops, and eight register-file
 macros for the heads. About 500 of the flops hold the serial of a
 ``BlkRecover`` in each slot. The latest path by the estimate runs from the
-read pointer of an intake FIFO into the admitted request's line address
-(``adm_line_q``). With ideal clocks and before repair the worst endpoint is
-162 ps short, from the admitted slot into the same register.
+list's free count into its claim flag (``u_list.claim_q``). With ideal
+clocks and before repair the worst endpoint is 213 ps short, from the
+admitted request's valid flag into its line address (``adm_line_q``).

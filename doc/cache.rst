@@ -96,9 +96,10 @@ stalls it and S1 is empty. The same holds for every operation that hits, writes
 included. A full-line write that misses also answers in ``n + 5``, because it
 needs no fill. An isolated read miss answers in ``n + 96`` with the fixed
 80-cycle read latency of the unit testbench (``make test-cache``, perf). The
-longest path in synthesis at the ASAP7 slow corner runs from the S2 decision
-into the MSHRs' request counts, and meets the 1,876 ps clock with 2 ps to
-spare by the synthesis estimate of the layout (``make synth-dcache``).
+longest path in synthesis at the ASAP7 slow corner runs from the operation
+held by the S2 decision into S3's data register, and meets the 1,876 ps clock
+with 27 ps to spare by the synthesis estimate of the layout (``make
+synth-dcache``).
 
 Acceptance
 ~~~~~~~~~~

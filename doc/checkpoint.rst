@@ -721,10 +721,9 @@ Results
    * - enable while idle (2,000 cycles)
      - 0 cycles
    * - synthesis at the ASAP7 slow corner, 1,876 ps (``make synth-ckpt``)
-     - 18,512 cells, 4,073 of them flops
+     - 18,468 cells, 4,073 of them flops
    * - worst slack, with the estimate of wires and clock tree
-     - +5 ps, from the tag of a completion through the compare with the
-       failed PBs into ``bad_pb_q``
+     - +9 ps, from ``blocks_idle_i`` into the clock gate's enable
 
 The duration is about ``t_quiet + I * t_grant + t_spill + t_flush + 2 *
 t_program + U + 2 * t_program + 10`` cycles: the grants, unit 0 of the image

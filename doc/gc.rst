@@ -501,13 +501,13 @@ through the size subtractors into the buffer.
    * - Synthesis, ASAP7 slow corner, 1,876 ps (``make synth-gc``)
      - Result
    * - cells, of them registers
-     - 21,647, 5,314
+     - 21,756, 5,404
    * - macros
      - 7 ``fakeregfile_64x64``
    * - worst slack, netlist timing (ideal clocks, before repair)
-     - -2 ps, from ``clear_i`` into the set-aside list's release flags
+     - -27 ps, from ``pgs_rsp_curpgs_i`` into ``last_curpgs_q``
    * - worst slack, with the estimate of wires and clock tree
-     - +1 ps, from ``hold_i`` into the clock gate's enable
+     - +8 ps, from ``bg_req_ready_i`` into the lookup's ``cur_left_q``
 
 Synthesis recovers area from spare time, so the small slack is not a sign of a
 long path: built for speed, the same logic had about 510 ps to spare.
