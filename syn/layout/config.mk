@@ -33,29 +33,14 @@ export POST_MACRO_PLACE_TCL = $(abspath $(LAYOUT_HOME)/macro_edges.tcl)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
-ifeq ($(LAYOUT_TOP),thb_dcache)
-# The cache places its 80 macros by hand (dcache_macros.tcl) on a die of
-# 520 um. Its cells take 17% of the free rows, so they are placed at 50%
-# density rather than the spread that the lower bound would give.
-export DIE_AREA = 0 0 520 520
-export CORE_AREA = 1.08 1.08 518.92 518.92
-export MACRO_PLACEMENT_TCL = $(abspath $(LAYOUT_HOME)/dcache_macros.tcl)
-export PLACE_DENSITY = 0.50
-else
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY_LB_ADDON ?= 0.2
-endif
 
 # Units have wide ports (the flash command unit 7,763 pins on a core of
 # 78 um), so pins take every track on two layers each way
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
-# The cache's line macros stand against the left and right edges, so its pins
-# go on the top and bottom
-ifeq ($(LAYOUT_TOP),thb_dcache)
-export PLACE_PINS_ARGS += -exclude left:* -exclude right:*
-endif
 
 # Repair every endpoint, not only the worst ones
 export TNS_END_PERCENT = 100
