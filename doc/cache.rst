@@ -73,10 +73,11 @@ stages.
        choose the victim, update valid, dirty, pending and pseudo-LRU, allocate
        MSHRs, park entries and write-back slots, and write the tag row.
    * - S3
-     - Read the addressed data bank and its check bits.
+     - Read the addressed data bank and its check bits, and register the bank
+       number one-hot for S4.
    * - S4
-     - Select the bank output, decode SECDED and merge the write data into
-       the corrected line.
+     - Select the bank output by that one-hot register, decode SECDED and
+       merge the write data into the corrected line.
    * - S5
      - Compare and swap, encode SECDED, write the bank, push an evicted line
        into the write-back buffer and register the response.
