@@ -100,10 +100,10 @@ needs no fill. An isolated read miss answers in ``n + 96`` with the fixed
 longest path in synthesis at the ASAP7 slow corner runs from the S2 decision
 into the MSHRs' request counts, and meets the 1,876 ps clock with 2 ps to
 spare by the synthesis estimate of the layout (``make synth-dcache``). The
-layout itself misses the clock at the slow corner by 346.1 ps, on the bank
-select, SECDED decode and line invalidation of S4 and on the S2 decision
-into the S1 to S3 registers, because the banks spread these paths over a die
-of 531 um (``make layout-dcache``, ``syn/README.rst``).
+layout itself misses the clock at the slow corner by 182.6 ps, mostly on the
+S2 decision into the S1 to S3 registers and on S4's SECDED decode into the
+line invalidation, because the banks spread these paths over a die of
+531 um (``make layout-dcache``, ``syn/README.rst``).
 
 Acceptance
 ~~~~~~~~~~
