@@ -98,7 +98,7 @@ included. A full-line write that misses also answers in ``n + 5``, because it
 needs no fill. An isolated read miss answers in ``n + 96`` with the fixed
 80-cycle read latency of the unit testbench (``make test-cache``, perf). The
 longest path in synthesis at the ASAP7 slow corner runs from the S2 decision
-into the MSHRs' request counts, and meets the 1,876 ps clock with 2 ps to
+into the MSHRs' request counts, and meets the 1,876 ps clock with 36 ps to
 spare by the synthesis estimate of the layout (``make synth-dcache``). The
 layout itself misses the clock at the slow corner by 182.6 ps, mostly on the
 S2 decision into the S1 to S3 registers and on S4's SECDED decode into the
