@@ -73,11 +73,10 @@ stages.
        choose the victim, update valid, dirty, pending and pseudo-LRU, allocate
        MSHRs, park entries and write-back slots, and write the tag row.
    * - S3
-     - Read the addressed data bank and its check bits, and register the bank
-       number one-hot for S4.
+     - Read the addressed data bank and its check bits.
    * - S4
-     - Select the bank output by that one-hot register, decode SECDED and
-       merge the write data into the corrected line.
+     - Select the bank output, decode SECDED and merge the write data into
+       the corrected line.
    * - S5
      - Compare and swap, encode SECDED, write the bank, push an evicted line
        into the write-back buffer and register the response.
@@ -98,12 +97,12 @@ included. A full-line write that misses also answers in ``n + 5``, because it
 needs no fill. An isolated read miss answers in ``n + 96`` with the fixed
 80-cycle read latency of the unit testbench (``make test-cache``, perf). The
 longest path in synthesis at the ASAP7 slow corner runs from the S2 decision
-into the MSHRs' request counts, and meets the 1,876 ps clock with 36 ps to
+into the MSHRs' request counts, and meets the 1,876 ps clock with 2 ps to
 spare by the synthesis estimate of the layout (``make synth-dcache``). The
-layout itself misses the clock at the slow corner by 182.6 ps, mostly on the
-S2 decision into the S1 to S3 registers and on S4's SECDED decode into the
-line invalidation, because the banks spread these paths over a die of
-531 um (``make layout-dcache``, ``syn/README.rst``).
+layout itself misses the clock at the slow corner by 346.1 ps, on the bank
+select, SECDED decode and line invalidation of S4 and on the S2 decision
+into the S1 to S3 registers, because the banks spread these paths over a die
+of 531 um (``make layout-dcache``, ``syn/README.rst``).
 
 Acceptance
 ~~~~~~~~~~

@@ -67,7 +67,6 @@ module thb_dcache_data
   logic                                                s4_valid_q;
   thb_dc_exec_t                                        s4_q;
   logic                                                s4_killed_q;
-  logic              [       NumBanks-1:0]             s4_bank_q;
   logic                                                s5_valid_q;
   // S5 has no use for the flags that only steer S2 to S4
   // verilator lint_off UNUSEDSIGNAL
@@ -169,7 +168,6 @@ module thb_dcache_data
     if (s3_valid_q) begin
       s4_q        <= s3_q;
       s4_killed_q <= s3_q.killed || s3_killed;
-      s4_bank_q   <= NumBanks'(1) << dc_bank(s3_q.set, s3_q.way);
     end
     if (s4_valid_q) begin
       s5_q        <= s4_q;
@@ -232,17 +230,8 @@ module thb_dcache_data
   // ---------------------------------------------------------------------------
   // S4 decode
   // ---------------------------------------------------------------------------
-  // The bank is selected by a one-hot flop per bank, loaded with s4_q, so
-  // that layout can put each select beside its bank. Decoded from s4_q, the
-  // select crossed the die to reach the far banks.
-  always_comb begin
-    s4_raw_line  = '0;
-    s4_raw_check = '0;
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      s4_raw_line  |= bank_line[bank] & {LineW{s4_bank_q[bank]}};
-      s4_raw_check |= bank_check[bank] & {CheckW{s4_bank_q[bank]}};
-    end
-  end
+  assign s4_raw_line  = bank_line[dc_bank(s4_q.set, s4_q.way)];
+  assign s4_raw_check = bank_check[dc_bank(s4_q.set, s4_q.way)];
 
   thb_secded_dec u_decode (
       .data_i  (s4_raw_line),
@@ -409,8 +398,6 @@ module thb_dcache_data
   `THB_ASSERT(barrier_response_alone, barrier_rsp_i |-> !(s5_valid_q && s5_q.respond))
   `THB_ASSERT(one_bank_read, $onehot0(bank_en & ~bank_we))
   `THB_ASSERT(one_bank_write, $onehot0(bank_we))
-  `THB_ASSERT(bank_select_in_step,
-              s4_valid_q |-> (s4_bank_q == (NumBanks'(1) << dc_bank(s4_q.set, s4_q.way))))
   `THB_ASSERT(client_in_range, s5_valid_q && s5_q.respond |-> 32'(s5_q.client) < NumCacheClients)
   `THB_ASSERT_KNOWN(decode_known, s4_checked ? {s4_single, s4_double} : 2'b00)
 
