@@ -293,6 +293,7 @@ module tb_update_top
       .test_en_i(1'b0),
       .cfg_i            (cfg),
       .init_i           (heap_init_i),
+      .reload_i         (1'b0),
       .spill_req_i      (heap_spill_req_i),
       .spill_done_o     (heap_spill_done_o),
       .alloc_req_valid_i(alloc_req_valid),
