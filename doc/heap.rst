@@ -256,7 +256,9 @@ list heads that belong to DRAM as it was before the image was read back. It
 pulses ``reload_i`` with its start, which works like an init but leaves the
 state unloaded: once the requests in flight have answered, the head caches,
 warm bits, list heads and a free still in its register are dropped, and the
-first request after that reads the state line as after a reset. Nothing is
+first request after that reads the state line as after a reset. An
+allocation taken in the cycle of the pulse waits in its register and starts
+that read itself, so its client need not present anything more. Nothing is
 written. Recovery's first allocation comes only after it has loaded the
 image and invalidated the cache, so the line read is the image's. An init
 that meets a pending reload wins.

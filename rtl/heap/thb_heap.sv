@@ -277,7 +277,9 @@ module thb_heap
     end
   end
 
-  assign load_req = !loaded && (alloc_req_valid_i || free_valid_i || spill_mode_q);
+  // An allocation taken with a reload pulse waits in its register, and its
+  // client may present nothing more until the answer, so it asks too
+  assign load_req = !loaded && (alloc_valid_q || alloc_req_valid_i || free_valid_i || spill_mode_q);
 
   // -------------------------------------------------------------------------
   // Allocation
