@@ -337,10 +337,17 @@ void Bench::sample_outputs() {
     last_progress_ = cycle_;
     if (!model_.live(block.offset) || model_.live_class(block.offset) != block.cls) {
       if (!expect_assertion) fail("testbench freed a block that is not live: " + hex(block.offset));
+    } else if (top.reload_i) {
+      // The allocator drops a free taken with the reload pulse, so the block
+      // stays live in the state that is read back
+      ++frees_dropped;
+      if (trace_) std::printf("%llu free dropped by the reload\n", static_cast<unsigned long long>(cycle_));
     } else {
       model_.remove(block.offset);
     }
   }
+
+  if (top.reload_i && trace_) std::printf("%llu reload\n", static_cast<unsigned long long>(cycle_));
 
   if (init_now_) {
     if (trace_) std::printf("%llu init\n", static_cast<unsigned long long>(cycle_));

@@ -141,6 +141,7 @@ class Bench {
   uint64_t allocs_ok = 0;
   uint64_t allocs_failed = 0;
   uint64_t frees_accepted = 0;
+  uint64_t frees_dropped = 0;  // taken with a reload pulse
   uint64_t exhausted_events = 0;
   uint64_t mem_err_events = 0;
   uint64_t unchecked_failures = 0;

@@ -321,6 +321,8 @@ int test_reload() {
       checkpoint(bench);
     }
     bench.check(bench.allocs_failed == 0, "allocation failed on a heap with room");
+    std::printf("  frees taken with the reload pulse and dropped: %llu\n",
+                static_cast<unsigned long long>(bench.frees_dropped));
   } catch (const BenchAbort&) {
   }
   return bench.finish();
