@@ -348,7 +348,6 @@ void Bench::sample_outputs() {
   }
 
   if (top.reload_i && trace_) std::printf("%llu reload\n", static_cast<unsigned long long>(cycle_));
-
   if (init_now_) {
     if (trace_) std::printf("%llu init\n", static_cast<unsigned long long>(cycle_));
     model_.clear();
@@ -500,18 +499,23 @@ void Bench::flush_cache() {
   noise_rate_ = noise;
 }
 
-// Flush, then drop every line, so the allocator's next reads miss. The
-// allocator must be idle in between, since a write taken after the flush
-// would be lost.
-void Bench::evict_cache() {
-  // The sequencer may still be waiting on a read with its clock off, so it
-  // counts as idle only with nothing in flight and the clock stopped
+// The sequencer may still be waiting on a read with its clock off, or start
+// its next refill after a drain, so the allocator counts as idle only with
+// nothing in flight and the clock stopped for a few cycles
+void Bench::settle() {
   unsigned quiet = 0;
   drain();
   run_until([&] {
     quiet = (heap_in_flight == 0 && top_->heap_clk_en_o == 0) ? quiet + 1 : 0;
     return quiet > 4;
   }, 20000);
+}
+
+// Flush, then drop every line, so the allocator's next reads miss. The
+// allocator must be idle in between, since a write taken after the flush
+// would be lost.
+void Bench::evict_cache() {
+  settle();
   flush_cache();
   const double noise = noise_rate_;
   noise_rate_ = 0.0;

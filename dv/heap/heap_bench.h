@@ -111,6 +111,7 @@ class Bench {
   void run(uint64_t cycles);
   bool run_until(const std::function<bool()>& done, uint64_t limit);
   void drain(uint64_t limit = 400000);  // every request answered, heap and DRAM quiet
+  void settle();                        // drained, then the allocator's clock off
   void reset(unsigned cycles, bool keep_state);
   uint64_t now() const { return cycle_; }
 

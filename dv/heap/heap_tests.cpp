@@ -279,10 +279,11 @@ int test_spill() {
 }
 
 // Recovery without a reset: after a checkpoint the traffic goes on and warms
-// the head caches, then DRAM is put back as the checkpoint left it, the cache
-// drops its lines and a reload pulses. The allocator must take its state from
-// the state line again, so nothing live at the checkpoint is handed out and
-// the lists match the restored live set at the next checkpoint.
+// the head caches, then the allocator goes quiet, DRAM is put back as the
+// checkpoint left it, the cache drops its lines and a reload pulses with the
+// next traffic. The allocator must take its state from the state line again,
+// so nothing live at the checkpoint is handed out and the lists match the
+// restored live set at the next checkpoint.
 int test_reload() {
   Bench::Options options = busy_options(seed_or(1), 1ull << 20);
   Bench bench("heap_reload", options, g_argc, g_argv);
@@ -299,8 +300,10 @@ int test_reload() {
       }
       const std::map<uint32_t, unsigned> live = bench.model().blocks();
 
+      // Recovery starts only on a quiet block, the allocator's clock included,
+      // so no write of the old lists can land on the image
       random_traffic(bench, 3000, 400, kTopClass);
-      bench.drain();
+      bench.settle();
 
       // DRAM as the image load leaves it, with no other client between
       bench.set_noise(0.0);
@@ -314,6 +317,11 @@ int test_reload() {
       bench.model().clear();
       for (const auto& [offset, cls] : live) bench.model().add(offset, cls);
       bench.reload();
+      if (round == 1) {
+        // A lone allocation taken with the pulse must start the state read
+        bench.alloc(bench.pick_class(kTopClass));
+        bench.drain();
+      }
       bench.set_noise(0.2);
 
       random_traffic(bench, 6000, 300, kTopClass);
