@@ -111,6 +111,7 @@ class Bench {
   void run(uint64_t cycles);
   bool run_until(const std::function<bool()>& done, uint64_t limit);
   void drain(uint64_t limit = 400000);  // every request answered, heap and DRAM quiet
+  void settle();                        // drained, then the allocator's clock off
   void reset(unsigned cycles, bool keep_state);
   uint64_t now() const { return cycle_; }
 
@@ -141,6 +142,7 @@ class Bench {
   uint64_t allocs_ok = 0;
   uint64_t allocs_failed = 0;
   uint64_t frees_accepted = 0;
+  uint64_t frees_dropped = 0;  // taken with a reload pulse
   uint64_t exhausted_events = 0;
   uint64_t mem_err_events = 0;
   uint64_t unchecked_failures = 0;
