@@ -123,6 +123,47 @@ void wait_idle(CkptBench& bench, uint64_t limit, const std::string& what) {
   }
 }
 
+// The drive of the live tests: two LBs on 12 PBs with GC near its threshold
+Drive live_drive() {
+  Drive drive;
+  drive.lb_count = 2;
+  drive.pb_count = 12;
+  drive.reserve = 2;
+  drive.gc_threshold = 3;
+  drive.ts_prescale = 16;
+  drive.watchdog = 300000;
+  drive.max_cycles = 200000000;
+  return drive;
+}
+
+// Format, fill, then overwrites in chunks until GC holds a set-aside PB
+void fill_until_aside(CkptBench& bench, const Drive& drive, unsigned chunks) {
+  bench.format();
+  for (uint32_t lb = 0; lb < drive.lb_count; ++lb) sequential_writes(bench, lb, 0, ref::kLusPerLb, kPuBytes);
+  wait_idle(bench, 10000000, "fill");
+
+  bool aside = false;
+  for (unsigned chunk = 0; chunk < chunks && !aside; ++chunk) {
+    random_source(bench, drive.lb_count, 1.0, kPuBytes, 256);
+    wait_idle(bench, 10000000, "overwrites");
+    for (const Entry& entry : dram_table(bench)) aside = aside || entry.state == kStateAside;
+  }
+}
+
+// CTRL.ENABLE cleared, then wait until no bit of busy is set
+void go_quiet(CkptBench& bench, uint32_t busy, const std::string& who) {
+  bench.enable(false);
+  const uint64_t start = bench.now();
+  while (bench.read_reg(THB_REG_STATUS) & busy) {
+    if (bench.now() - start > 2000000) {
+      bench.fail(who + " still busy 2,000,000 cycles after CTRL.ENABLE was cleared");
+      throw TestAbort{};
+    }
+    bench.tick(256);
+  }
+  bench.settle();
+}
+
 // Two failed image programs in the checkpoints that GC asks for
 //
 // The first two checkpoints after the format are GC's, and the first image
@@ -437,44 +478,15 @@ int test_refill_victim_list(const Args& args) {
 // by it, and none may stay aside once GC is at rest and two checkpoints have
 // committed.
 int test_refill_recover_live(const Args& args) {
-  Drive drive;
-  drive.lb_count = 2;
-  drive.pb_count = 12;
-  drive.reserve = 2;
-  drive.gc_threshold = 3;
-  drive.ts_prescale = 16;
-  drive.watchdog = 300000;
-  drive.max_cycles = 200000000;
+  Drive drive = live_drive();
   const unsigned chunks = static_cast<unsigned>(plusarg(args, "chunks", 24));
   return run_ckpt_test("refill_recover_live", args, drive, [&](CkptBench& bench) {
-    bench.format();
-    for (uint32_t lb = 0; lb < drive.lb_count; ++lb) sequential_writes(bench, lb, 0, ref::kLusPerLb, kPuBytes);
-    wait_idle(bench, 10000000, "fill");
-
-    // Overwrites until GC holds set-aside PBs
+    // Overwrites until GC holds set-aside PBs, then offline, quiet, and the
+    // list still held
+    fill_until_aside(bench, drive, chunks);
+    go_quiet(bench, THB_STATUS_GC_BUSY_MASK | THB_STATUS_SCRUB_BUSY_MASK | kStatusCkptBusy,
+             "GC, scrub or a checkpoint");
     std::set<uint64_t> aside;
-    for (unsigned chunk = 0; chunk < chunks && aside.empty(); ++chunk) {
-      random_source(bench, drive.lb_count, 1.0, kPuBytes, 256);
-      wait_idle(bench, 10000000, "overwrites");
-      const std::vector<Entry> table = dram_table(bench);
-      for (uint64_t pb = 0; pb < table.size(); ++pb) {
-        if (table[pb].state == kStateAside) aside.insert(pb);
-      }
-    }
-
-    // Offline, quiet, and the list still held
-    bench.enable(false);
-    const uint32_t busy = THB_STATUS_GC_BUSY_MASK | THB_STATUS_SCRUB_BUSY_MASK | kStatusCkptBusy;
-    const uint64_t start = bench.now();
-    while (bench.read_reg(THB_REG_STATUS) & busy) {
-      if (bench.now() - start > 2000000) {
-        bench.fail("GC, scrub or a checkpoint still busy 2,000,000 cycles after CTRL.ENABLE was cleared");
-        throw TestAbort{};
-      }
-      bench.tick(256);
-    }
-    bench.settle();
-    aside.clear();
     const std::vector<Entry> before = dram_table(bench);
     std::string listed;
     for (uint64_t pb = 0; pb < before.size(); ++pb) {
@@ -542,41 +554,15 @@ int test_refill_recover_live(const Args& args) {
 // come back to the pool erased, and the writes after the format must land in
 // PBs granted since.
 int test_refill_format_live(const Args& args) {
-  Drive drive;
-  drive.lb_count = 2;
-  drive.pb_count = 12;
-  drive.reserve = 2;
-  drive.gc_threshold = 3;
-  drive.ts_prescale = 16;
-  drive.watchdog = 300000;
-  drive.max_cycles = 200000000;
+  Drive drive = live_drive();
   const unsigned chunks = static_cast<unsigned>(plusarg(args, "chunks", 24));
   return run_ckpt_test("refill_format_live", args, drive, [&](CkptBench& bench) {
-    bench.format();
-    for (uint32_t lb = 0; lb < drive.lb_count; ++lb) sequential_writes(bench, lb, 0, ref::kLusPerLb, kPuBytes);
-    wait_idle(bench, 10000000, "fill");
-
-    // Overwrites until GC holds set-aside PBs
-    bool aside = false;
-    for (unsigned chunk = 0; chunk < chunks && !aside; ++chunk) {
-      random_source(bench, drive.lb_count, 1.0, kPuBytes, 256);
-      wait_idle(bench, 10000000, "overwrites");
-      for (const Entry& entry : dram_table(bench)) aside = aside || entry.state == kStateAside;
-    }
-
-    // Offline and quiet
-    bench.enable(false);
-    const uint32_t busy = THB_STATUS_GC_BUSY_MASK | THB_STATUS_SCRUB_BUSY_MASK | kStatusCkptBusy |
-                          THB_STATUS_WRITE_BUSY_MASK;
-    const uint64_t start = bench.now();
-    while (bench.read_reg(THB_REG_STATUS) & busy) {
-      if (bench.now() - start > 2000000) {
-        bench.fail("the block still busy 2,000,000 cycles after CTRL.ENABLE was cleared");
-        throw TestAbort{};
-      }
-      bench.tick(256);
-    }
-    bench.settle();
+    // Overwrites until GC holds set-aside PBs, then offline and quiet
+    fill_until_aside(bench, drive, chunks);
+    go_quiet(bench,
+             THB_STATUS_GC_BUSY_MASK | THB_STATUS_SCRUB_BUSY_MASK | kStatusCkptBusy |
+                 THB_STATUS_WRITE_BUSY_MASK,
+             "the block");
     const std::vector<Entry> before = dram_table(bench);
     std::string open;
     std::string held;
