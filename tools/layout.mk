@@ -1,11 +1,14 @@
 # Layout of single units with laypnr under OpenROAD-flow-scripts, one unit at
-# a time. layout-UNIT starts from the netlist of synth-UNIT, pnr-UNIT runs
-# both, and pnr runs every unit of LAYOUT_UNITS in turn. Any unit with a
-# synth-UNIT target can be laid out by name.
+# a time. layout-UNIT starts from the netlist of synth-UNIT, and pnr-UNIT runs
+# synthesis, layout and the equivalence check of the routed netlist
+# (equiv.mk). pnr runs every unit of LAYOUT_UNITS in turn, then the netlist
+# simulation of the whole block that make synth built (netsim.mk). Any unit
+# with a synth-UNIT target can be laid out by name.
 
 LAYOUT_ROUTER := $(shell command -v laypnr)
 LAYOUT_CORES ?= 3
-LAYOUT_UNITS ?= timers axi_master regs format flash heap fe gc scrub ckpt blocks recover lookup packer update
+LAYOUT_UNITS ?= timers axi_master regs format flash heap fe gc scrub ckpt blocks recover lookup packer update \
+  dcache
 LAYOUT_CONFIG := $(CURDIR)/syn/layout/config.mk
 
 LAYOUT_DIR = $(abspath $(BUILD)/pnr/$(1))
@@ -35,10 +38,12 @@ endef
 layout-%:
 	$(call LAYOUT_RUN,$*)
 
-# Synthesis first, then the layout, in order
+# Synthesis first, then the layout and its equivalence check, in order
 pnr-%:
 	$(MAKE) synth-$* SYNTH_THREADS=$(LAYOUT_CORES)
 	$(MAKE) layout-$*
+	$(MAKE) equiv-$*
 
 pnr:
-	@fail=0; for unit in $(LAYOUT_UNITS); do $(MAKE) pnr-$$unit || fail=1; done; exit $$fail
+	@fail=0; for unit in $(LAYOUT_UNITS); do $(MAKE) pnr-$$unit || fail=1; done; \
+	  $(MAKE) netsim || fail=1; exit $$fail

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Fails a synthesis run on a late clock-gate enable or on a headline slack
-below the figure listed for its top (usage: synth_check.py OUT_DIR TOP RESULTS_RST)."""
+"""Fails a synthesis run on a late clock-gate enable or on a negative headline
+slack (usage: synth_check.py OUT_DIR TOP RESULTS_RST)."""
 
 import re
 import sys
@@ -86,9 +86,11 @@ def main(argv):
         if end_slack < 0:
             status = fail(f"{top}: clock-gate enable {end} has {end_slack:.1f} ps at ideal clocks")
 
+    if slack < 0:
+        status = fail(f"{top}: headline slack {slack} ps misses the clock")
+
+    # The results table's figure is shown for comparison only
     listed = listed_slack(results_text, top)
-    if listed is not None and slack < 0 and slack < listed:
-        status = fail(f"{top}: headline slack {slack} ps is below the listed {listed} ps")
 
     worst = min((end_slack for _, end_slack in ends), default=None)
     worst_text = "none" if worst is None else f"{worst:.1f} ps"
