@@ -7,7 +7,7 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 PATTERNS = {
-    "count": re.compile(r"^(cells|macros|unrouted|opens|drc) (\d+)$"),
+    "count": re.compile(r"^(cells|macros|constraints|unrouted|opens|drc) (\d+)$"),
     "slack": re.compile(r"^(setup|hold) (\w+) worst (-?\d+(?:\.\d+)?) total (-?\d+(?:\.\d+)?)$"),
 }
 
@@ -41,7 +41,7 @@ def main():
     except (OSError, ValueError) as error:
         sys.exit(f"FAIL {unit}: {error}")
 
-    for name in ("cells", "macros", "unrouted", "opens", "drc"):
+    for name in ("cells", "macros", "constraints", "unrouted", "opens", "drc"):
         if name not in counts:
             failures.append(f"no {name} line")
     for check in ("setup", "hold"):
@@ -57,7 +57,7 @@ def main():
         sys.exit(f"FAIL {unit}: {router_drc} missing")
     router_violations = router_drc.read_text().lower().count("violation type")
 
-    for name in ("unrouted", "opens", "drc"):
+    for name in ("constraints", "unrouted", "opens", "drc"):
         if counts[name]:
             failures.append(f"{name} {counts[name]}")
     if router_violations:
@@ -72,7 +72,8 @@ def main():
         for corner in CORNERS
     )
     print(f"{unit}: cells {counts['cells']} macros {counts['macros']} {figures} ps, "
-          f"unrouted {counts['unrouted']}, opens {counts['opens']}, drc {counts['drc']}")
+          f"constraints {counts['constraints']}, unrouted {counts['unrouted']}, "
+          f"opens {counts['opens']}, drc {counts['drc']}")
     if failures:
         sys.exit(f"FAIL {unit}: " + ", ".join(failures))
     print(f"PASS {unit}")

@@ -25,6 +25,14 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Ports without delays, registers without a clock, endpoints without a check
+# and combinational loops, one warning line for each kind found
+with_output_to_variable setup_text { check_setup -verbose }
+set channel [open $::env(REPORTS_DIR)/signoff_constraints.rpt w]
+puts -nonewline $channel $setup_text
+close $channel
+puts $report "constraints [regexp -all -line {^Warning} $setup_text]"
+
 # Signal nets with more than one pin and no wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {
