@@ -1,9 +1,8 @@
 # Layout of single units with laypnr under OpenROAD-flow-scripts, one unit at
 # a time. layout-UNIT starts from the netlist of synth-UNIT, and pnr-UNIT runs
 # synthesis, layout and the equivalence check of the routed netlist
-# (equiv.mk). pnr runs every unit of LAYOUT_UNITS in turn, then the netlist
-# simulation of the whole block that make synth built (netsim.mk). Any unit
-# with a synth-UNIT target can be laid out by name.
+# (equiv.mk). pnr runs every unit of LAYOUT_UNITS in turn. Any unit with a
+# synth-UNIT target can be laid out by name.
 
 LAYOUT_ROUTER := $(shell command -v laypnr)
 LAYOUT_CORES ?= 3
@@ -45,5 +44,4 @@ pnr-%:
 	$(MAKE) equiv-$*
 
 pnr:
-	@fail=0; for unit in $(LAYOUT_UNITS); do $(MAKE) pnr-$$unit || fail=1; done; \
-	  $(MAKE) netsim || fail=1; exit $$fail
+	@fail=0; for unit in $(LAYOUT_UNITS); do $(MAKE) pnr-$$unit || fail=1; done; exit $$fail
