@@ -99,7 +99,8 @@ build-cache:
 	@$(SIM_CC) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Mdir $(CACHE_OBJ) --top-module tb_cache_top -f dv/cache/tb_cache.f $(LINT_WAIVERS) \
 	  -CFLAGS "-std=c++17 -O1 -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/cache" \
-	  dv/cache/cache_tests.cpp dv/cache/cache_bench.cpp dv/tb/axi_dram.cpp -o simv \
+	  dv/cache/cache_tests.cpp dv/cache/cache_hazard_tests.cpp dv/cache/cache_bench.cpp dv/tb/axi_dram.cpp \
+	  -o simv \
 	  > $(BUILD)/cache/build.log 2>&1 || { tail -30 $(BUILD)/cache/build.log; echo "FAIL cache build"; exit 1; }
 
 # Every listed run must report, so a list cut short fails

@@ -145,6 +145,10 @@ class Bench {
   void poison(uint64_t line) { poisoned_.insert(line); }
   void unpoison(uint64_t line) { poisoned_.erase(line); }
 
+  // A request to the line accepted before the given cycle may answer
+  // CacheErrEcc, as after an uncorrectable error that no response reported
+  void allow_ecc_error(uint64_t line, uint64_t accepted_before) { ecc_grace_[line] = accepted_before; }
+
   // Outcome
   void fail(const std::string& text);
   void check(bool condition, const std::string& text) {
@@ -254,6 +258,21 @@ class Bench {
 
   EventCounts events_;
 };
+
+// Tests kept outside cache_tests.cpp, run by its main
+struct TestArgs {
+  int argc = 0;
+  char** argv = nullptr;
+  uint64_t seed = 0;  // from the command line, 0 for each test's own
+  std::string command;
+};
+
+struct NamedTest {
+  const char* name;
+  int (*run)(const TestArgs& args);
+};
+
+const std::vector<NamedTest>& hazard_tests();
 
 }  // namespace thb
 

@@ -2171,17 +2171,27 @@ int main(int argc, char** argv) {
   for (int index = 0; index < argc; ++index) g_command += (index ? " " : "") + std::string(argv[index]);
   std::string name = argc > 1 ? argv[1] : "";
   if (argc > 2 && argv[2][0] != '+') g_seed = std::strtoull(argv[2], nullptr, 0);
+  TestArgs args;
+  args.argc = argc;
+  args.argv = argv;
+  args.seed = g_seed;
+  args.command = g_command;
   if (name == "all") {
     int failed = 0;
     for (const TestEntry& test : kTests) failed += test.run() != 0;
+    for (const NamedTest& test : hazard_tests()) failed += test.run(args) != 0;
     std::printf("%s cache_all (%d failed)\n", failed ? "FAIL" : "PASS", failed);
     return failed ? 1 : 0;
   }
   for (const TestEntry& test : kTests) {
     if (name == test.name) return test.run();
   }
+  for (const NamedTest& test : hazard_tests()) {
+    if (name == test.name) return test.run(args);
+  }
   std::printf("usage: %s all|<test> [seed]; tests:", argv[0]);
   for (const TestEntry& test : kTests) std::printf(" %s", test.name);
+  for (const NamedTest& test : hazard_tests()) std::printf(" %s", test.name);
   std::printf("\nFAIL cache_%s (no such test)\n", name.c_str());
   return 2;
 }

@@ -74,7 +74,14 @@ module tb_cache_top
 
     output logic cache_clk_en_o,
     output logic axi_clk_en_o,
-    output logic wb_stall_o
+    output logic wb_stall_o,
+
+    // Internal interface, for the clock-enable checks of the harness
+    output logic fill_handoff_o,
+    output logic wb_handoff_o,
+    output logic fill_rsp_valid_o,
+    output logic wb_rsp_valid_o,
+    output logic master_req_change_o
 );
 
   thb_cfg_t cfg;
@@ -195,6 +202,26 @@ module tb_cache_top
       .events_o        (axi_events),
       .clk_en_o        (axi_clk_en_o)
   );
+
+  assign fill_handoff_o   = fill_req_valid && fill_req_ready;
+  assign wb_handoff_o     = wb_req_valid && wb_req_ready;
+  assign fill_rsp_valid_o = fill_rsp_valid;
+  assign wb_rsp_valid_o   = wb_rsp_valid;
+
+  // Fill and write-back requests come from gated flops, so they can change
+  // only in a cycle after an enabled edge. This copy runs on the free clock.
+  localparam int unsigned MasterReqW = 2 + $bits(thb_fill_req_t) + $bits(thb_wb_req_t);
+  logic [MasterReqW-1:0] master_req;
+  logic [MasterReqW-1:0] master_req_q;
+  assign master_req = {fill_req_valid, fill_req, wb_req_valid, wb_req};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      master_req_q <= '0;
+    end else begin
+      master_req_q <= master_req;
+    end
+  end
+  assign master_req_change_o = rst_ni && (master_req != master_req_q);
 
   thb_event_t events;
   assign events = cache_events | axi_events;
