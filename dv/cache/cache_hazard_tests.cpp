@@ -826,13 +826,15 @@ int test_hz_ecc(const TestArgs& args) {
     // too; later ones fetch DRAM's copy, and a full-line write replaces it.
     unsigned round = 0;
     uint64_t strict_errors = 0;
+    const char* const target_names[4] = {"same line", "same bank", "same set", "new line of the set"};
     for (const Op first_op : first_ops) {
       for (const Op second_op : ops) {
-        for (unsigned target_index = 0; target_index < 3; ++target_index) {
+        for (unsigned target_index = 0; target_index < 4; ++target_index) {
           for (unsigned gap = 1; gap <= 5; ++gap) {
             const bool dirty = round++ % 2;
             layout(dirty);
-            const uint64_t target = target_index == 0 ? home : target_index == 1 ? same_bank : same_set;
+            const uint64_t target_lines[4] = {home, same_bank, same_set, line_in_set(10, 50 + round)};
+            const uint64_t target = target_lines[target_index];
             const unsigned first_bit = static_cast<unsigned>(bench.random() % kStoredBits);
             const unsigned second_bit =
                 (first_bit + 1 + static_cast<unsigned>(bench.random() % (kStoredBits - 1))) % kStoredBits;
@@ -855,7 +857,7 @@ int test_hz_ecc(const TestArgs& args) {
 
             const std::string what = std::string("double error in a ") + (dirty ? "dirty" : "clean") + " line, " +
                                      op_name(first_op) + " then " + op_name(second_op) + " of the " +
-                                     (target_index == 0 ? "same line" : target_index == 1 ? "same bank" : "same set") +
+                                     target_names[target_index] +
                                      " " + std::to_string(gap) + " behind";
             const Pending* first = accepted_of(bench, first_accept, home, first_op);
             const Pending* later = accepted_of(bench, first_accept + (target == home ? 1 : 0), target, second_op);
@@ -890,6 +892,17 @@ int test_hz_ecc(const TestArgs& args) {
             bench.check(fills == expected, what + ": line fetched " + std::to_string(fills) + " times, expected " +
                                                std::to_string(expected));
             bench.check(ways_holding(home).size() == 1, what + ": line not in exactly one way afterwards");
+
+            // A miss into the set at least three cycles behind sees the
+            // invalidated way 0 as the first free one
+            if (target_index == 3) {
+              const std::vector<unsigned> ways = ways_holding(target);
+              bench.check(ways.size() == 1, what + ": new line in " + std::to_string(ways.size()) + " ways");
+              if (apart >= 3 && ways.size() == 1) {
+                bench.check(ways[0] == 0, what + ": new line " + std::to_string(apart) + " cycles behind in way " +
+                                              std::to_string(ways[0]) + ", expected the invalidated way 0");
+              }
+            }
           }
         }
       }
@@ -1004,6 +1017,62 @@ int test_hz_ecc(const TestArgs& args) {
         bench.drain();
       }
     }
+    // A double-bit error that appears while parked reads are replayed: once
+    // a replay has found it, every later one answers CacheErrEcc, and the
+    // next read fetches DRAM's copy. The flip waits eight cycles after the
+    // fill response, so that the install has written the bank.
+    unsigned cut = 0;
+    unsigned untouched = 0;
+    for (unsigned delay = 8; delay <= 30; ++delay) {
+      bench.drain();
+      const uint64_t line = line_in_set(150 + delay, 77);
+      const size_t first_accept = bench.accepted.size();
+      const size_t fills = watch.fill_responses().size();
+      for (unsigned index = 0; index < 20; ++index) bench.push(index % kClients, make(kRead, line));
+      if (!bench.run_until([&] { return watch.fill_responses().size() > fills; }, 500)) continue;
+      const uint64_t fill = watch.fill_responses().back();
+      while (bench.now() < fill + delay) bench.cycle();
+      const uint64_t flipped = bench.now();
+      flip(line, 17);
+      flip(line, 290);
+
+      // Replays that read the line before the flip still answer OK, so the
+      // line is not marked poisoned until they are done
+      bench.allow_ecc_error(line, flipped);
+      bench.drain();
+      bench.allow_ecc_error(line, 0);
+
+      const std::string what = "double error " + std::to_string(delay) + " cycles after the fill of " + hex(line);
+      unsigned errors = 0;
+      unsigned late = 0;
+      for (size_t index = first_accept; index < bench.accepted.size(); ++index) {
+        const Pending& pending = bench.accepted[index];
+        const Response* response = response_of(bench, pending);
+        if (!response || pending.request.line != line) continue;
+        if (pending.accept_cycle >= flipped) ++late;
+        if (response->status == kErrEcc) {
+          ++errors;
+        } else if (errors != 0 && pending.accept_cycle < flipped) {
+          bench.fail(what + ": replay answered " + std::to_string(response->status) + " after one found the error");
+        }
+      }
+      bench.check(late == 0, what + ": " + std::to_string(late) + " reads accepted after the flip");
+      if (errors == 0) {
+        ++untouched;
+      } else {
+        ++cut;
+      }
+      const uint64_t before_read = bench.now();
+      if (errors == 0) bench.poison(line);
+      bench.push(0, make(kRead, line));
+      bench.drain();
+      if (errors != 0) {
+        bench.check(watch.reads_of_since(line, before_read) == 1, what + ": DRAM's copy not fetched after the error");
+      }
+    }
+    std::printf("  %u of %u rounds with parked replays cut by a double-bit error\n", cut, cut + untouched);
+    bench.check(cut >= 4 && untouched >= 1, std::to_string(cut) + " rounds with replays cut by the error and " +
+                                                std::to_string(untouched) + " with none");
     flush_and_compare(bench);
     check_event_totals(bench);
   } catch (const BenchAbort&) {
