@@ -198,7 +198,29 @@ plan.
        write-back slot; misses and a full-line write with every way pending or
        held while their lines sit in the write-back buffer, and a flush-all
        over held ways; a write and a read of one line in consecutive cycles;
-       hit rate, hit latency and miss throughput
+       hit rate, hit latency and miss throughput. The hazard tests of
+       ``make test-cache``:
+
+       * ``hz_timing``: hits on one line, bank or set, one to four cycles
+         apart and in streams, each acceptance, response and enabled cycle
+         against a model of the stall rules
+       * ``hz_alloc``: misses and full-line writes into one empty set in
+         consecutive cycles take ways in order, one copy each
+       * ``hz_evict``: requests one to six cycles behind the miss that evicts
+         their line, also behind a stall
+       * ``hz_ecc``: single- and double-bit errors with the next request one
+         to five cycles behind on the line, its bank or its set, a corrupt
+         dirty victim, and an error that cuts parked replays
+       * ``hz_fill``: requests to a line from 8 cycles before to 10 after its
+         fill arrives, and the clock on until the parked ones have answered
+       * ``hz_barrier``: flush-all and invalidate-all between writes and reads
+         of one line, and DRAM up to date when a flush answers
+       * ``hz_wb_fail``: requests around a refused write response, and a
+         failed slot sent again while a request takes its line back
+       * ``hz_wb_stall``: requests that take refused lines back in the
+         write-back stall, which ends and comes back
+       * ``hz_gate``: both clocks off while fills and write-backs wait only
+         for DRAM
    * - lookup path (top level)
      - block form, straddle with offset sum m and m - 1, compressed cm0,
        page-mapped runs, runs at nonzero slots, NULL runs, missing descriptors,
