@@ -1337,8 +1337,11 @@ int test_hz_wb_fail(const TestArgs& args) {
     }
 
     // One failed slot and seven write-backs in flight: with no slot free the
-    // failed one goes out again, and a request takes its line back
-    for (unsigned offset = 0; offset < 14; ++offset) {
+    // failed one goes out again, and a request takes its line back. A miss
+    // right behind it evicts a dirty line into whichever slot comes free.
+    unsigned resent = 0;
+    unsigned kept = 0;
+    for (unsigned offset = 0; offset < 24; ++offset) {
       bench.push(0, make(kInvalAll, 0));
       bench.drain();
       bench.dram().set_fixed_latency(30);
@@ -1361,17 +1364,23 @@ int test_hz_wb_fail(const TestArgs& args) {
       bench.run(offset);
       const Op op = ops[offset % 4];
       bench.push(4, line_request(bench, op, failed_line, bench.model().get(failed_line)));
+      bench.push(3, make(kRead, line_in_set(101 + offset % 7, 100 + 20 * offset + 11)));
       bench.drain();
       const std::string what = std::string(op_name(op)) + " of a failed slot's line " + std::to_string(offset) +
                                " cycles after seven evictions";
       bench.check(watch.reads_of_since(failed_line, pushed) == 0, what + ": line fetched from DRAM");
       bench.check(ways_holding(failed_line).size() == 1, what + ": line not in exactly one way");
-      bench.check(watch.writes_of(failed_line).size() <= 2,
-                  what + ": line written " + std::to_string(watch.writes_of(failed_line).size()) + " times");
+      const size_t writes = watch.writes_of(failed_line).size();
+      bench.check(writes <= 2, what + ": line written " + std::to_string(writes) + " times");
+      resent += writes == 2;
+      kept += writes == 1;
       bench.push(5, make(kRead, failed_line));
       bench.drain();
       flush_and_compare(bench);
     }
+    std::printf("  failed slot sent again before its line was taken back in %u of %u rounds\n", resent,
+                resent + kept);
+    bench.check(resent > 0 && kept > 0, "the take-back never came before, or never after, the resend");
     bench.check(bench.events().dirty_loss == loss_before, "a refused write-back raised dirty_loss");
     flush_and_compare(bench);
     check_event_totals(bench);
