@@ -1179,7 +1179,7 @@ int test_hz_fill(const TestArgs& args) {
 
 // Flush-all and invalidate-all between writes and reads of one line, from one
 // client back to back and from several clients in one cycle. When a flush
-// answers, DRAM holds every write answered before it.
+// answers CacheOk, DRAM holds every write answered before it.
 int test_hz_barrier(const TestArgs& args) {
   AxiDram::Config dram = fixed_dram(25, 25);
   dram.ar_ready = dram.aw_ready = dram.w_ready = 0.8;
@@ -1188,6 +1188,7 @@ int test_hz_barrier(const TestArgs& args) {
   try {
     Watch watch(bench);
     uint64_t flushes = 0;
+    uint64_t failed_flushes = 0;
     uint64_t stale = 0;
     size_t accepts_seen = 0;
     size_t responses_seen = 0;
@@ -1201,6 +1202,10 @@ int test_hz_barrier(const TestArgs& args) {
         const Response& response = bench.responses[responses_seen];
         if (!open_flushes.erase({response.client, response.id})) continue;
         ++flushes;
+        if (response.status != kOk) {
+          ++failed_flushes;
+          continue;
+        }
         for (const auto& entry : bench.model().lines()) {
           LineData stored;
           bench.dram().read_bytes(entry.first * kLineBytes, stored.bytes.data(), kLineBytes);
@@ -1214,7 +1219,9 @@ int test_hz_barrier(const TestArgs& args) {
     for (unsigned index = 0; index < 12; ++index) lines.push_back(line_in_set(7, 400 + index));
     const Op ops[4] = {kRead, kWriteMask, kWriteFull, kCas};
 
-    for (unsigned round = 0; round < 150; ++round) {
+    // The last 60 rounds with 5% of the write-backs refused
+    for (unsigned round = 0; round < 210; ++round) {
+      if (round == 150) bench.dram().config().write_error = 0.05;
       const uint64_t line = lines[bench.random() % lines.size()];
       const Op barrier = round % 3 == 2 ? kInvalAll : kFlushAll;
       std::map<uint64_t, LineData> values;
@@ -1254,8 +1261,10 @@ int test_hz_barrier(const TestArgs& args) {
       if (round % 10 == 9) bench.drain();
     }
     bench.drain();
-    std::printf("  %llu flushes answered\n", static_cast<unsigned long long>(flushes));
-    bench.check(flushes > 40, "few flushes answered");
+    bench.dram().config().write_error = 0.0;
+    std::printf("  %llu flushes answered, %llu of them CacheErrAxi\n", static_cast<unsigned long long>(flushes),
+                static_cast<unsigned long long>(failed_flushes));
+    bench.check(flushes > 40 && failed_flushes > 0, "few flushes answered, or none failed");
     bench.check(stale == 0, std::to_string(stale) + " lines of DRAM behind the model when a flush answered");
     watch.extra = nullptr;
     flush_and_compare(bench);
