@@ -230,14 +230,17 @@ next map's bits are never read as entries. The runs found in a cycle
 are ORed into their map one cycle later, to keep the adds and the 1,024-bit
 masks apart. Every map is read at least two cycles after its last entry.
 
-The writer looks at the aligned block of 16 positions that holds its position
-and finds, for each offset, the next change of value inside the block. From
-that table the lanes step from entry to entry. A run that leaves the block
-ends the cycle, at the first change past the block. That search depends on
-the block alone, so it runs beside the lanes. For example, with a map of 300
-ones, one zero and 723 ones at k = 7, the first cycle writes the entry of 256
-ones, the second the 44 ones up to position 300, the third the zero at 300 and
-the 256 ones from 301, and two more cycles the last 467 ones.
+The writer looks at the aligned block of 16 positions that holds its position.
+Up to four entries that end inside the block go out in a cycle, and a run that
+leaves the block ends the cycle at the first change past the block. The
+changes of the map are worked out per block from the held map (whether a block
+holds one, and its first and last), so the position only selects. The changes
+of its own block past its offset are counted, which gives the ends of all four
+lanes at once, and the first change past the block comes from a search over
+the 64 block flags. For example, with a map of 300 ones, one zero and 723 ones
+at k = 7, the first cycle writes the entry of 256 ones, the second the 44 ones
+up to position 300, the third the zero at 300 and the 256 ones from 301, and
+two more cycles the last 467 ones.
 
 Several lanes are used only when the width k is 3 or more, so an entry inside
 a block is never cut at ``2^(k+1)``. At k = 1 and 2 the writer takes one entry

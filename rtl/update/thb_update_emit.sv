@@ -211,102 +211,178 @@ module thb_update_emit
   // Run-length lanes
   //
   // We look at the aligned block of 16 positions that holds rl_pos. Up to four
-  // entries that end inside the block go out in a cycle, each lane stepping to
-  // the next change by a table of the block's own bits. The run that leaves the
-  // block ends the cycle, at the first change past the block. That search
-  // depends only on the block, so it runs beside the lanes.
-  logic [PosW-BlockW-1:0] block;
+  // entries that end inside the block go out in a cycle, and the run that
+  // leaves the block ends the cycle at the first change past it. Everything
+  // about the changes of the map is worked out per block from map_bits_q, so
+  // rl_pos only selects: the changes of its block past its offset give every
+  // lane's end at once, and the far change is a search over 64 block flags.
+  localparam int unsigned Blocks = MapW / BlockLen;
+  localparam int unsigned BlockSelW = PosW - BlockW;
+
+  logic [MapW-1:0] changes;
+  logic [Blocks-1:0] block_any;
+  logic [Blocks-1:0][BlockW-1:0] block_first;
+  logic [Blocks-1:0][BlockW-1:0] block_last;
+
+  // A change at j means the map differs from position j - 1
+  assign changes = map_bits_q ^ {map_bits_q[MapW-2:0], 1'b0};
+
+  // Per block: any change, the first, and the last one past its first position
+  always_comb begin
+    for (int b = 0; b < Blocks; b++) begin
+      logic [BlockLen-1:0] here;
+      here           = changes[BlockLen*b+:BlockLen];
+      block_any[b]   = |here;
+      block_first[b] = '0;
+      block_last[b]  = '0;
+      for (int o = BlockLen - 1; o >= 0; o--) begin
+        if (here[o]) block_first[b] = BlockW'(o);
+      end
+      for (int o = 1; o < BlockLen; o++) begin
+        if (here[o]) block_last[b] = BlockW'(o);
+      end
+    end
+  end
+
+  logic [BlockSelW-1:0] block;
+  logic [BlockW-1:0] offset;
   logic [PosW:0] base;
-  logic [BlockLen-1:0] block_bits;
-  logic [BlockLen-1:0][BlockW:0] next_bound;
-  logic [MapW-1:0] far_changes;
-  logic far_found;
-  logic [PosW-1:0] far_index;
-  logic [PosW:0] far_change;
+  logic [BlockLen-1:0] ahead;
+  logic [BlockW-1:0] last;
+  logic start_bit;
   logic [PosW:0] max_len;
   logic [3:0] entry_bits;
   logic multi;
 
   assign block      = rl_pos_q[PosW-1:BlockW];
+  assign offset     = rl_pos_q[BlockW-1:0];
   assign base       = {1'b0, block, {BlockW{1'b0}}};
-  assign block_bits = map_bits_q[BlockLen*block+:BlockLen];
+  assign ahead      = changes[BlockLen*block+:BlockLen] & ({BlockLen{1'b1}} << offset << 1);
+  assign last       = block_last[block];
+  assign start_bit  = map_bits_q[rl_pos_q[PosW-1:0]];
   assign max_len    = 11'd2 << map_hdr.width;
   assign entry_bits = 4'(map_hdr.width) + 4'd2;
   assign multi      = map_hdr.width >= MapWidthW'(BlockW - 1);
 
-  // First change after each offset of the block, BlockLen when there is none
+  // Changes ahead counted up to each offset, as a prefix of thermometer
+  // codes: seen[j][k] is set when at least k + 1 of them lie at or below j
+  logic [BlockLen-1:0][RlLanes-1:0] seen;
+  logic [RlLanes-1:0] more;
+
   always_comb begin
-    for (int o = 0; o < BlockLen; o++) begin
-      next_bound[o] = (BlockW + 1)'(BlockLen);
-      for (int j = BlockLen - 1; j > o; j--) begin
-        if (block_bits[j] != block_bits[j-1]) begin
-          next_bound[o] = (BlockW + 1)'(j);
+    logic [BlockLen-1:0][RlLanes-1:0] level;
+    logic [BlockLen-1:0][RlLanes-1:0] wider;
+    for (int j = 0; j < BlockLen; j++) begin
+      level[j] = RlLanes'(ahead[j]);
+    end
+    for (int d = 0; d < BlockW; d++) begin
+      wider = level;
+      for (int j = 1 << d; j < BlockLen; j++) begin
+        for (int k = 0; k < RlLanes; k++) begin
+          wider[j][k] = level[j][k] | level[j-(1<<d)][k];
+          for (int i = 0; i < k; i++) begin
+            wider[j][k] = wider[j][k] | level[j-(1<<d)][i] & level[j][k-1-i];
+          end
+        end
+      end
+      level = wider;
+    end
+    seen = level;
+  end
+  assign more = seen[BlockLen-1];
+
+  // Offset of the (k + 1)-th change ahead
+  logic [RlLanes-1:0][BlockW-1:0] step;
+
+  always_comb begin
+    for (int k = 0; k < RlLanes; k++) begin
+      step[k] = '0;
+      for (int j = 1; j < BlockLen; j++) begin
+        logic [RlLanes:0] at_least;
+        at_least = {seen[j-1], 1'b1};
+        if (ahead[j] && at_least[k] && !at_least[k+1]) begin
+          step[k] = step[k] | BlockW'(j);
         end
       end
     end
   end
 
-  assign far_changes = (map_bits_q ^ {map_bits_q[MapW-2:0], 1'b0}) &
-      ({MapW{1'b1}} << (base + 11'(BlockLen)));
+  // First change past the block
+  logic far_found;
+  logic [PosW-1:0] far_index;
+  logic [PosW:0] far_change;
 
-  thb_update_prio #(
-      .Width (MapW),
-      .Lowest(1'b1)
-  ) u_far_change (
-      .bits_i (far_changes),
-      .found_o(far_found),
-      .index_o(far_index)
-  );
+  always_comb begin
+    logic [Blocks-1:0] found;
+    logic [Blocks-1:0][PosW-1:0] index;
+    for (int b = 0; b < Blocks; b++) begin
+      found[b] = block_any[b] && (BlockSelW'(b) > block);
+      index[b] = {BlockSelW'(b), block_first[b]};
+    end
+    for (int d = 0; d < BlockSelW; d++) begin
+      for (int b = 0; b < Blocks; b += 2 << d) begin
+        if (!found[b]) begin
+          found[b] = found[b+(1<<d)];
+          index[b] = index[b+(1<<d)];
+        end
+      end
+    end
+    far_found = found[0];
+    far_index = index[0];
+  end
   assign far_change = far_found ? {1'b0, far_index} : 11'(MapW);
+
+  // The run that leaves the block starts at the block's last change, or at
+  // rl_pos when no change lies ahead
+  logic [PosW:0] leave_start;
+  logic [PosW:0] far_stop;
+  logic far_cut;
+  logic [PosW:0] far_less;
+  logic [PosW:0] far_end;
+
+  assign leave_start = {1'b0, block, more[0] ? last : offset};
+  assign far_stop    = leave_start + max_len;
+  assign far_cut     = far_change > far_stop;
+  assign far_less    = far_cut ? max_len - 1'b1 : far_change + ~leave_start;
+  assign far_end     = far_cut ? far_stop : far_change;
 
   logic [FieldW-1:0] rl_data;
   logic [7:0] rl_bits;
   logic [PosW:0] rl_next;
   logic rl_last;
 
-  // The far change arrives late, so it only picks between results: the
-  // entry's length less one is F + ~start, and the cut at max_len is a compare.
   always_comb begin
-    logic [BlockW-1:0] offset;
-    logic [BlockW:0] bound;
-    logic [PosW:0] lane_start;
-    logic [PosW:0] far_stop;
-    logic [PosW:0] near_len;
+    logic [RlLanes-1:0][BlockW-1:0] from;
+    logic [RlLanes-1:0] live;
+    logic [BlockW:0] near_len;
+    logic [PosW:0] near_stop;
+    logic near_cut;
     logic [PosW:0] len_less;
-    logic [PosW:0] lane_end;
-    logic far_cut;
-    logic near;
     logic [7:0] lane_off;
-    logic live;
-    offset  = rl_pos_q[BlockW-1:0];
-    live    = 1'b1;
+    from    = {step[RlLanes-2:0], offset};
+    live    = {more[RlLanes-2:0] & {(RlLanes - 1) {multi}}, 1'b1};
     rl_data = '0;
     rl_bits = '0;
     rl_next = rl_pos_q;
     rl_last = 1'b0;
     for (int e = 0; e < RlLanes; e++) begin
-      lane_off   = 8'(e) * 8'(entry_bits);
-      bound      = next_bound[offset];
-      near       = bound != (BlockW + 1)'(BlockLen);
-      lane_start = base + 11'(offset);
-      far_stop   = lane_start + max_len;
-      far_cut    = far_change > far_stop;
-      near_len   = 11'(bound - (BlockW + 1)'(offset));
-      if (near) begin
-        len_less = (near_len > max_len) ? max_len - 1'b1 : near_len - 1'b1;
-        lane_end = (near_len > max_len) ? far_stop : lane_start + near_len;
+      lane_off  = 8'(e) * 8'(entry_bits);
+      near_len  = {1'b0, step[e]} - {1'b0, from[e]};
+      near_stop = base + 11'(from[e]) + max_len;
+      near_cut  = 11'(near_len) > max_len;
+      if (!more[e]) begin
+        len_less = far_less;
+      end else if (near_cut) begin
+        len_less = max_len - 1'b1;
       end else begin
-        len_less = far_cut ? max_len - 1'b1 : far_change + ~lane_start;
-        lane_end = far_cut ? far_stop : far_change;
+        len_less = 11'(near_len) - 1'b1;
       end
-      if (live) begin
-        rl_data = rl_data | (FieldW'({len_less, block_bits[offset]}) << lane_off);
+      if (live[e]) begin
+        rl_data = rl_data | (FieldW'({len_less, start_bit ^ e[0]}) << lane_off);
         rl_bits = lane_off + 8'(entry_bits);
-        rl_next = lane_end;
-        rl_last = !near && !far_found && (far_stop >= 11'(MapW));
+        rl_next = !more[e] ? far_end : near_cut ? near_stop : base + 11'(step[e]);
+        rl_last = !more[e] && !far_found && (far_stop >= 11'(MapW));
       end
-      live   = live && multi && near;
-      offset = bound[BlockW-1:0];
     end
   end
 
