@@ -139,7 +139,23 @@ module thb_update_group
   assign dir_entry = dir_entry_word[DirEntryW-1:0];
   assign old_addr = cfg_i.heap_base + AddrW'({dir_entry, 4'b0000});
   assign heap_end = AddrW'({dir_entry, 4'b0000}) + AddrW'(16);
-  assign new_addr = cfg_i.heap_base + AddrW'({alloc_rsp_i.offset, 4'b0000});
+
+  // New block's place, as a carry-select add. The upper half is summed for
+  // both carries beside the lower one, because synthesis of the whole block
+  // built the 36-bit add as a single ripple chain that missed the clock.
+  localparam int unsigned NewLowW = DirEntryW / 2;
+  localparam int unsigned NewHighW = AddrW - 4 - NewLowW;
+  logic [NewLowW:0] new_low;
+  logic [NewHighW-1:0] new_high;
+  logic [NewHighW-1:0] new_high_carry;
+  assign new_low = {1'b0, cfg_i.heap_base[4+:NewLowW]} + {1'b0, alloc_rsp_i.offset[NewLowW-1:0]};
+  assign new_high = cfg_i.heap_base[AddrW-1-:NewHighW] +
+      NewHighW'(alloc_rsp_i.offset[DirEntryW-1:NewLowW]);
+  assign new_high_carry = cfg_i.heap_base[AddrW-1-:NewHighW] +
+      NewHighW'(alloc_rsp_i.offset[DirEntryW-1:NewLowW]) + 1'b1;
+  assign new_addr = {
+    new_low[NewLowW] ? new_high_carry : new_high, new_low[NewLowW-1:0], cfg_i.heap_base[3:0]
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
