@@ -573,11 +573,12 @@ Synthesis
 ---------
 
 ``make synth-update`` synthesizes the unit alone at the ASAP7 slow corner. The
-estimate meets the 1,876 ps clock with 57 ps to spare, with about 278,000
-cells (31,300 of them flops), 43,500 um2 of area with the macros and 26 macros
+estimate meets the 1,876 ps clock with 72 ps to spare, with about 276,000
+cells (31,300 of them flops), 43,200 um2 of area with the macros and 26 macros
 (twelve fakeregfile_128x64 and fourteen fakeregfile_64x64). The clock gate's
-enable has 365 ps at ideal clocks, on a path from the decoder's flops. The
-latest path runs in the writer, from its run-length position back into itself.
+enable has 366 ps at ideal clocks, on a path from the decoder's flops. The
+latest path runs in the writer, from its run-length position into the field
+register, and the next ones in the decoder and the translation step.
 
 Limits
 ------
