@@ -153,7 +153,10 @@ An array of up to 4,096 bits is built from flops. A larger one is tiled from
 ASAP7 macros: ``thb_ram_sp`` uses the fakeram7 single-port macros and
 ``thb_ram_1r1w`` the fakeregfile macros (read and write clocks both on
 ``clk_i``, write mask tied high). Rows of macros split the depth by the upper
-address bits, and only the addressed row has its enable high. Columns split the
+address bits, and only the addressed row has its enable high, except that
+``thb_ram_1r1w`` with ``ReadAllRows`` set enables every row on a read and picks
+the row at the output, to keep a late read address off the enables (the
+cache's tags). Columns split the
 width, and unused top bits of the last column are written with zero. We pick
 the macro whose tiling takes the least area after each footprint is grown by
 5 um on every side. The margin stands for the halo and the routing around a

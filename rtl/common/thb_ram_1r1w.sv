@@ -3,11 +3,13 @@
 // Arrays of up to 4,096 bits are flops. Larger ones are tiled from the ASAP7
 // fakeregfile macros, picking the tiling with the least area once each
 // footprint is grown by 5 um on every side. Only the addressed row of macros is
-// enabled on each port. A read of the row written on the same edge returns the
-// old data.
+// enabled on each port, unless ReadAllRows enables every row on a read. A read
+// of the row written on the same edge returns the old data.
 module thb_ram_1r1w #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 32,
+    // Keeps the read address off the read enables, for a late address
+    parameter bit ReadAllRows = 1'b0,
 
     localparam int unsigned AddrW = $clog2(Depth)
 ) (
@@ -109,7 +111,7 @@ module thb_ram_1r1w #(
     end
 
     for (genvar row = 0; row < Rows; row++) begin : g_row_en
-      assign read_en[row]  = re_i && (read_row == RowW'(row));
+      assign read_en[row]  = re_i && (ReadAllRows || (read_row == RowW'(row)));
       assign write_en[row] = we_i && (write_row == RowW'(row));
     end
 
@@ -187,7 +189,7 @@ module thb_ram_1r1w #(
       end
     end
 
-    `THB_ASSERT_CLK(one_read_row, $onehot0(read_en), clk_i, 1'b1)
+    `THB_ASSERT_CLK(one_read_row, ReadAllRows || $onehot0(read_en), clk_i, 1'b1)
     `THB_ASSERT_CLK(one_write_row, $onehot0(write_en), clk_i, 1'b1)
 
   end
