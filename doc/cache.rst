@@ -66,7 +66,7 @@ stages.
        S1 is empty and S2 takes it, and reads the tag row of its set on the
        way. Otherwise it enters S1.
    * - S1
-     - Two-entry skid register, used only behind a stall. The head reads the
+     - Two-entry queue, used only behind a stall. The head reads the
        tag row of its set.
    * - S2
      - Compare the eight tags, look up the MSHRs and the write-back buffer,
@@ -113,7 +113,7 @@ decoded from flops only, so it depends neither on ``req_valid_i`` nor on the
 request. ``req_ready_o`` can be high for the granted client while it has no
 request, and is high when all of these hold:
 
-* the skid register in S1 has room and no higher-priority source wants S0,
+* the queue in S1 has room and no higher-priority source wants S0,
 * enough MSHRs, park entries and write-back slots are free for every client
   request already in S1 and S2 plus this one (each may need one of each), with
   retries and flush steps in S1 and S2 also counted against the slots. During
@@ -242,9 +242,18 @@ array. The
 valid, dirty, pending and pseudo-LRU bits that S2 changes are registered and
 written into their flops one cycle later, to keep the late S2 decision away
 from the 4,096 flops of each flag, so S2 takes the bits of the set it reads
-from that register while the write is pending. An invalidation from S4 in the
-cycle of the decision clears the registered valid and dirty bits. These are
-the only bypasses in the cache.
+from that register while the write is pending. An invalidation from S4 is
+registered in the same way and written a cycle later, over a change decided
+in the cycle it was found, and S2 clears the valid and dirty bits of that
+line in what it reads while the write is pending. These are the only bypasses
+in the cache.
+
+The operations that S2 passed on before it could see the invalidation are
+killed in S3 and S4 from the same register: an operation in S3 whose line was
+invalidated while it was in S2, and one in S4 whose line was invalidated while
+it was in S3. A killed operation that reads its line in place is handled as
+if it had found the double-bit error itself, without invalidating the line
+again.
 
 Operations
 ----------

@@ -8,5 +8,6 @@ rtl/cache/thb_dcache_decide.sv
 rtl/cache/thb_dcache_data.sv
 rtl/cache/thb_dcache_barrier.sv
 rtl/cache/thb_dcache_s0.sv
+rtl/cache/thb_dcache_s1.sv
 rtl/cache/thb_dcache.sv
 rtl/cache/thb_axi_master.sv

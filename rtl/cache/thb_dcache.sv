@@ -47,6 +47,7 @@ module thb_dcache
 
   logic                                 clk_gated;
   logic                                 clk_en;
+  logic                                 clk_en_early;
   logic                                 clk_en_q;
   logic                                 wake_q;
   logic                                 wb_stall;
@@ -70,12 +71,11 @@ module thb_dcache
   logic                                 s1_in_ready;
   thb_dc_op_t                           s1_in;
   logic                                 s1_valid;
-  logic                                 s1_ready;
-  logic                                 s1_bypass;
-  logic                                 s2_in_valid;
-  thb_dc_op_t                           s2_in;
+  thb_dc_kind_e                         next_kind;
+  logic                                 s2_first;
+  thb_dc_op_t                           s2_op;
+  logic                                 s2_ready;
   thb_dc_set_t                          tag_read_set;
-  thb_dc_op_t                           s1_op;
   logic                                 drained;
   logic                                 wb_room;
   logic                                 flush_take;
@@ -133,6 +133,7 @@ module thb_dcache
 
   // Park buffer
   logic                                 park;
+  logic                                 park_early;
   logic               [    MshrIdW-1:0] park_mshr;
   logic                                 park_ready;
   thb_dc_park_t                         park_payload;
@@ -239,9 +240,12 @@ module thb_dcache
 
   // Only work that moves something turns the gate on. Response and event pulses
   // fall on the free clock, and a fill always follows its wake.
-  assign clk_en = s0_busy || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid ||
-      wake_q || wb_rsp_valid_i || park_ready_any || barrier_busy || fill_pending || wb_pending ||
-      blk_lossy_rise;
+  assign clk_en_early = s0_busy || s1_valid || s2_valid || s3_valid || s4_valid || s5_valid ||
+      wake_q || park_ready_any || barrier_busy || fill_pending || wb_pending || blk_lossy_rise;
+
+  // The port inputs come in last, because the gate sits near the root of the
+  // clock tree and its enable is due about 500 ps before a flop's input
+  assign clk_en = clk_en_early || ((req_valid_i & req_ready_o) != '0) || wb_rsp_valid_i;
 
   // Registered for the activity counter, to keep the ports off the enable
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,29 +321,29 @@ module thb_dcache
   // An operation from S0 goes straight on to S2 when S1 is empty and S2 takes
   // it, and its tag row is read in S0. Otherwise it waits in S1, which reads
   // the row of its head in the cycle before S2 takes it.
-  assign s1_bypass   = !s1_valid && s1_ready;
-  assign s2_in_valid = s1_valid || s1_in_valid;
-  assign s2_in       = s1_valid ? s1_op : s1_in;
-
-  thb_skid #(
-      .T(thb_dc_op_t)
-  ) u_s1 (
+  thb_dcache_s1 u_s1 (
       .clk_i      (clk_gated),
       .rst_ni,
-      .in_valid_i (s1_in_valid && !s1_bypass),
+      .in_valid_i (s1_in_valid),
       .in_ready_o (s1_in_ready),
       .in_i       (s1_in),
-      .out_valid_o(s1_valid),
-      .out_ready_i(s1_ready),
-      .out_o      (s1_op)
+      .s2_valid_o (s2_valid),
+      .s2_first_o (s2_first),
+      .s2_op_o    (s2_op),
+      .s2_ready_i (s2_ready),
+      .s1_valid_o (s1_valid),
+      .next_set_o (tag_read_set),
+      .next_kind_o(next_kind)
   );
 
-  assign tag_read_set = s1_valid ? s1_op.req.line[SetW-1:0] : s1_in.req.line[SetW-1:0];
-  assign tag_read     = s2_in_valid && ((s1_valid ? s1_op.kind : s1_in.kind) != KindFill);
+  // The row is read whether or not an operation comes, because S2 uses it only
+  // in the cycle after it takes one. This keeps the request ports off the read.
+  assign tag_read = next_kind != KindFill;
 
   thb_ram_1r1w #(
-      .Depth(NumSets),
-      .Width(TagRowW)
+      .Depth      (NumSets),
+      .Width      (TagRowW),
+      .ReadAllRows(1'b1)
   ) u_tags (
       .clk_i  (clk_gated),
       .re_i   (tag_read),
@@ -356,9 +360,10 @@ module thb_dcache
   thb_dcache_decide u_decide (
       .clk_i               (clk_gated),
       .rst_ni,
-      .op_valid_i          (s2_in_valid),
-      .op_ready_o          (s1_ready),
-      .op_i                (s2_in),
+      .op_valid_i          (s2_valid),
+      .op_first_i          (s2_first),
+      .op_i                (s2_op),
+      .op_ready_o          (s2_ready),
       .tag_row_i           (tag_row),
       .tag_write_o         (tag_write),
       .tag_write_set_o     (tag_write_set),
@@ -398,6 +403,7 @@ module thb_dcache
       .mshr_park_o         (mshr_park),
       .mshr_replay_o       (mshr_replay),
       .park_o              (park),
+      .park_early_o        (park_early),
       .park_mshr_o         (park_mshr),
       .park_ready_o        (park_ready),
       .park_payload_o      (park_payload),
@@ -419,12 +425,8 @@ module thb_dcache
       .s3_loc_i            (s3_loc),
       .s4_valid_i          (s4_valid),
       .s4_loc_i            (s4_loc),
-      .inval_i             (inval),
-      .inval_set_i         (inval_set),
-      .inval_way_i         (inval_way),
       .issue_o             (issue),
       .issue_op_o          (issue_op),
-      .valid_o             (s2_valid),
       .kind_o              (s2_kind),
       .advance_o           (s2_advance),
       .mshr_freed_o        (mshr_freed),
@@ -530,6 +532,7 @@ module thb_dcache
       .clk_i         (clk_gated),
       .rst_ni,
       .park_i        (park),
+      .park_early_i  (park_early),
       .park_mshr_i   (park_mshr),
       .park_ready_i  (park_ready),
       .park_payload_i(park_payload),

@@ -4,7 +4,8 @@
 // decodes SECDED and merges the write data, and S5 encodes and writes the bank,
 // feeds the write-back buffer and registers the response. S2 holds every read back until
 // the earlier writes of its line have landed, so no stage needs a bypass. An
-// uncorrectable error on a line read in place invalidates it from S4.
+// uncorrectable error on a line read in place invalidates it from S4, through a
+// register that also kills the operations behind it on the same line.
 module thb_dcache_data
   import thb_pkg::*;
   import thb_dcache_pkg::*;
@@ -24,7 +25,7 @@ module thb_dcache_data
     output thb_dc_loc_t s4_loc_o,
     output logic        s5_valid_o,
 
-    // S4 invalidation
+    // S4 invalidation, registered
     output logic        inval_o,
     output thb_dc_set_t inval_set_o,
     output thb_dc_way_t inval_way_o,
@@ -67,6 +68,7 @@ module thb_dcache_data
   logic                                                s4_valid_q;
   thb_dc_exec_t                                        s4_q;
   logic                                                s4_killed_q;
+  logic                                                s4_killed;
   logic                                                s5_valid_q;
   // S5 has no use for the flags that only steer S2 to S4
   // verilator lint_off UNUSEDSIGNAL
@@ -101,6 +103,12 @@ module thb_dcache_data
   logic                                                s4_checked;
   logic                                                s4_due;
   logic              [          LineW-1:0]             s4_kept;
+  logic                                                s4_inval;
+
+  // Invalidation of the previous cycle
+  logic                                                inval_q;
+  thb_dc_set_t                                         inval_set_q;
+  thb_dc_way_t                                         inval_way_q;
 
   // S5
   logic              [         CheckW-1:0]             s5_new_check;
@@ -115,8 +123,9 @@ module thb_dcache_data
   logic              [               31:0]             s5_old_word;
   thb_cache_status_e                                   s5_status;
 
-  // S3 kill by this cycle's invalidation
+  // Kills by the last invalidation
   logic                                                s3_killed;
+  logic                                                s4_killed_now;
 
   assign s3_valid_o = s3_valid_q;
   assign s3_loc_o = '{
@@ -162,12 +171,11 @@ module thb_dcache_data
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_i) begin
-      s3_q <= issue_op_i;
-    end
+    // Loaded in every cycle, so the late S2 advance reaches only the valid flop
+    s3_q <= issue_op_i;
     if (s3_valid_q) begin
       s4_q        <= s3_q;
-      s4_killed_q <= s3_q.killed || s3_killed;
+      s4_killed_q <= s3_killed;
     end
     if (s4_valid_q) begin
       s5_q        <= s4_q;
@@ -243,14 +251,35 @@ module thb_dcache_data
 
   assign s4_checked = s4_valid_q && s4_q.bank_read;
   assign s4_due     = (s4_checked && s4_double) ||
-      (s4_valid_q && s4_q.bank_read && s4_q.in_place && s4_killed_q);
+      (s4_valid_q && s4_q.bank_read && s4_q.in_place && s4_killed);
 
   // Invalidate a line read in place, unless an older error already did
-  assign inval_o = s4_checked && s4_q.in_place && s4_double && !s4_killed_q;
-  assign inval_set_o = s4_q.set;
-  assign inval_way_o = s4_q.way;
+  assign s4_inval = s4_checked && s4_q.in_place && s4_double && !s4_killed;
 
-  assign s3_killed = inval_o && s3_valid_q && (s3_q.set == s4_q.set) && (s3_q.way == s4_q.way);
+  // The state flags take the invalidation a cycle late, to keep the bank
+  // select and syndrome away from them. S2 sees it through the read bypass,
+  // and the operations that S2 passed on meanwhile are killed here instead.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inval_q <= 1'b0;
+    end else begin
+      inval_q <= s4_inval;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    inval_set_q <= s4_q.set;
+    inval_way_q <= s4_q.way;
+  end
+
+  assign inval_o = inval_q;
+  assign inval_set_o = inval_set_q;
+  assign inval_way_o = inval_way_q;
+
+  // An operation was in S2 when the line was invalidated from S4, or in S3
+  assign s3_killed = inval_q && s3_valid_q && (s3_q.set == inval_set_q) && (s3_q.way == inval_way_q);
+  assign s4_killed_now = inval_q && (s4_q.set == inval_set_q) && (s4_q.way == inval_way_q);
+  assign s4_killed = s4_killed_q || s4_killed_now;
 
   // The line that S5 writes is merged here, a CAS with its swap done, so that
   // S5 starts its encoders from flops. S5 reads the old line from s5_line_q.
@@ -377,10 +406,10 @@ module thb_dcache_data
       mem_err_q         <= 1'b0;
       flush_loss_q      <= 1'b0;
     end else begin
-      ecc_corrected_q <= s4_checked && s4_single && !(s4_q.in_place && s4_killed_q);
+      ecc_corrected_q <= s4_checked && s4_single && !(s4_q.in_place && s4_killed);
       ecc_uncorrected_q <= s4_checked && s4_double;
       dirty_loss_q      <= s4_checked && s4_double &&
-          ((inval_o && s4_q.was_dirty) || (!s4_q.in_place && s4_q.wb_push));
+          ((s4_inval && s4_q.was_dirty) || (!s4_q.in_place && s4_q.wb_push));
       mem_err_q         <= (s5_valid_q && s5_q.respond && (s5_status != CacheOk)) ||
           (barrier_rsp_i && (barrier_status_i != CacheOk));
       flush_loss_q <= s4_checked && s4_q.flush && s4_double;

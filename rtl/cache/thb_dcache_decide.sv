@@ -1,12 +1,12 @@
 // S2: tag compare and every state decision of the cache
 //
-// S2 holds one operation, compares its tag with the eight tags read the cycle
-// before, looks up the MSHRs and the write-back buffer, and then updates the
-// line state, MSHRs, park buffer, write-back slots and tags in one step before
-// it hands the operation to S3. All decisions of the cache happen here in
-// order, so S2 reads its state from the flops and needs no bypass except for
-// the tag row written by the operation just ahead and the line-state change
-// that the state unit writes a cycle late.
+// S2 works on the operation at the head of the S1 queue, compares its tag with
+// the eight tags read the cycle before, looks up the MSHRs and the write-back
+// buffer, and then updates the line state, MSHRs, park buffer, write-back slots
+// and tags in one step before it hands the operation to S3. All decisions of
+// the cache happen here in order, so S2 reads its state from the flops and needs
+// no bypass except for the tag row written by the operation just ahead and the
+// line-state changes and invalidations that the state unit writes a cycle late.
 module thb_dcache_decide
   import thb_pkg::*;
   import thb_dcache_pkg::*;
@@ -14,10 +14,11 @@ module thb_dcache_decide
     input logic clk_i,
     input logic rst_ni,
 
-    // From S0 or S1
+    // Operation at the head of the S1 queue, new in S2 when first
     input  logic       op_valid_i,
-    output logic       op_ready_o,
+    input  logic       op_first_i,
     input  thb_dc_op_t op_i,
+    output logic       op_ready_o,
 
     // Tag array
     input  logic        [TagRowW-1:0] tag_row_i,
@@ -65,6 +66,7 @@ module thb_dcache_decide
 
     // Park buffer
     output logic                       park_o,
+    output logic                       park_early_o,
     output logic         [MshrIdW-1:0] park_mshr_o,
     output logic                       park_ready_o,
     output thb_dc_park_t               park_payload_o,
@@ -90,14 +92,10 @@ module thb_dcache_decide
     input  thb_dc_loc_t  s3_loc_i,
     input  logic         s4_valid_i,
     input  thb_dc_loc_t  s4_loc_i,
-    input  logic         inval_i,
-    input  thb_dc_set_t  inval_set_i,
-    input  thb_dc_way_t  inval_way_i,
     output logic         issue_o,
     output thb_dc_exec_t issue_op_o,
 
     // Status
-    output logic         valid_o,
     output thb_dc_kind_e kind_o,
     output logic         advance_o,
     output logic         mshr_freed_o,
@@ -110,9 +108,6 @@ module thb_dcache_decide
 
   `include "thb_assert.svh"
 
-  logic                       valid_q;
-  thb_dc_op_t                 op_q;
-  logic                       first_q;
   logic         [TagRowW-1:0] tag_hold_q;
   logic                       tag_written_q;
   thb_dc_set_t                tag_written_set_q;
@@ -151,6 +146,7 @@ module thb_dcache_decide
   logic                       count_miss;
   logic                       tolerant;
   logic                       refuse;
+  logic                       slot_data;
 
   logic                       hazard_overwrite;
   logic                       hazard_bank;
@@ -158,32 +154,21 @@ module thb_dcache_decide
 
   logic                       advance;
 
-  assign advance    = valid_q && !stall;
-  assign op_ready_o = !valid_q || !stall;
+  assign advance    = op_valid_i && !stall;
+  assign op_ready_o = !op_valid_i || !stall;
 
   // ---------------------------------------------------------------------------
-  // Stage register
+  // Tag row registers
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q       <= 1'b0;
-      first_q       <= 1'b0;
       tag_written_q <= 1'b0;
     end else begin
-      if (op_ready_o) begin
-        valid_q <= op_valid_i;
-        first_q <= op_valid_i;
-      end else begin
-        first_q <= 1'b0;
-      end
       tag_written_q <= tag_write_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (op_ready_o && op_valid_i) begin
-      op_q <= op_i;
-    end
     tag_hold_q <= tag_row;
     if (tag_write_o) begin
       tag_written_set_q <= tag_write_set_o;
@@ -194,13 +179,13 @@ module thb_dcache_decide
   // ---------------------------------------------------------------------------
   // Tag compare and victim
   // ---------------------------------------------------------------------------
-  assign set = op_q.req.line[SetW-1:0];
-  assign tag = op_q.req.line[LineAddrW-1:SetW];
+  assign set = op_i.req.line[SetW-1:0];
+  assign tag = op_i.req.line[LineAddrW-1:SetW];
 
   // The row read a cycle earlier misses a write made by the operation just ahead
   always_comb begin
     tag_row = tag_hold_q;
-    if (first_q) begin
+    if (op_first_i) begin
       tag_row = (tag_written_q && (tag_written_set_q == set)) ? tag_written_row_q : tag_row_i;
     end
   end
@@ -234,7 +219,7 @@ module thb_dcache_decide
 
   // Line the operation works on
   always_comb begin
-    case (op_q.kind)
+    case (op_i.kind)
       KindReplay, KindFill: way = mshr_way_i;
       KindRetry:            way = victim;
       KindFlush:            way = dc_first_way(valid_i & dirty_i & ~wb_held_i);
@@ -243,11 +228,18 @@ module thb_dcache_decide
   end
 
   // Every client but the block table takes an error without losing state
-  assign tolerant = op_q.client != ClientW'(ClientBlock) || blk_lossy_i;
+  assign tolerant = op_i.client != ClientW'(ClientBlock) || blk_lossy_i;
 
   assign state_set_o = set;
-  assign mshr_lookup_line_o = op_q.req.line;
-  assign mshr_read_idx_o = op_q.mshr;
+  assign mshr_lookup_line_o = op_i.req.line;
+  assign mshr_read_idx_o = op_i.mshr;
+
+  // An install from a slot writes the slot's line, and every other write takes
+  // the request's data. Reads and CAS use neither, so the choice needs the
+  // tag compare only for a masked write.
+  assign slot_data = (op_i.kind == KindRetry) ||
+      ((op_i.kind == KindClient) && (op_i.req.op != CacheWriteFull) &&
+       ((op_i.req.op != CacheWriteMask) || !hit));
 
   // ---------------------------------------------------------------------------
   // Plan
@@ -282,7 +274,7 @@ module thb_dcache_decide
     mshr_park_o          = 1'b0;
     mshr_replay_o        = 1'b0;
     wake_o               = 1'b0;
-    wake_mshr_o          = op_q.mshr;
+    wake_mshr_o          = op_i.mshr;
 
     wb_alloc_o           = 1'b0;
     wb_alloc_held_o      = 1'b0;
@@ -291,30 +283,30 @@ module thb_dcache_decide
 
     exec                 = '0;
     exec.set             = set;
-    exec.client          = op_q.client;
-    exec.op              = op_q.req.op;
-    exec.id              = op_q.req.id;
-    exec.byte_en         = op_q.req.byte_en;
-    exec.cas_word        = op_q.req.cas_word;
-    exec.cas_expect      = op_q.req.cas_expect;
-    exec.cas_new         = op_q.req.cas_new;
-    exec.data            = op_q.req.data;
+    exec.client          = op_i.client;
+    exec.op              = op_i.req.op;
+    exec.id              = op_i.req.id;
+    exec.byte_en         = op_i.req.byte_en;
+    exec.cas_word        = op_i.req.cas_word;
+    exec.cas_expect      = op_i.req.cas_expect;
+    exec.cas_new         = op_i.req.cas_new;
+    exec.data            = slot_data ? wb_hit_data_i : op_i.req.data;
     exec.status          = CacheOk;
     exec.write           = WriteNone;
 
-    case (op_q.kind)
+    case (op_i.kind)
       KindClient, KindReplay: begin
-        if (op_q.kind == KindClient) begin
+        if (op_i.kind == KindClient) begin
           count_hit  = !mshr_hit_i && hit;
           count_miss = !count_hit;
         end
 
-        if (op_q.kind == KindClient && mshr_hit_i) begin
+        if (op_i.kind == KindClient && mshr_hit_i) begin
           // Merge behind the requests already on this line
           do_park     = 1'b1;
           park_ready  = mshr_hit_replay_i;
           mshr_park_o = 1'b1;
-        end else if (op_q.kind == KindReplay && (mshr_refused_i || !valid_i[mshr_way_i])) begin
+        end else if (op_i.kind == KindReplay && (mshr_refused_i || !valid_i[mshr_way_i])) begin
           // The line was lost after its fill, or never got a way. A refused
           // MSHR reserved no way, so its replays leave the line state alone.
           do_issue        = 1'b1;
@@ -323,16 +315,16 @@ module thb_dcache_decide
           mshr_replay_o   = 1'b1;
           state_update_o  = mshr_last_i && !mshr_refused_i;
           state_pending_o = 1'b0;
-        end else if (op_q.kind == KindReplay || hit) begin
+        end else if (op_i.kind == KindReplay || hit) begin
           do_issue       = 1'b1;
           exec.respond   = 1'b1;
           state_update_o = 1'b1;
           state_touch_o  = 1'b1;
-          mshr_replay_o  = op_q.kind == KindReplay;
-          if (op_q.kind == KindReplay && mshr_last_i) begin
+          mshr_replay_o  = op_i.kind == KindReplay;
+          if (op_i.kind == KindReplay && mshr_last_i) begin
             state_pending_o = 1'b0;
           end
-          case (op_q.req.op)
+          case (op_i.req.op)
             CacheWriteFull: begin
               overwrite     = 1'b1;
               exec.write    = WriteLine;
@@ -353,7 +345,7 @@ module thb_dcache_decide
         end else if (wb_hit_i && !wb_hit_ready_i) begin
           // Victim data of this line is still on its way to the buffer
           stall = 1'b1;
-        end else if (op_q.req.op == CacheWriteFull && victim_ok) begin
+        end else if (op_i.req.op == CacheWriteFull && victim_ok) begin
           allocate        = 1'b1;
           do_issue        = 1'b1;
           exec.respond    = 1'b1;
@@ -380,9 +372,9 @@ module thb_dcache_decide
       KindFill: begin
         mshr_change_o       = 1'b1;
         mshr_change_state_o = MshrReplay;
-        mshr_change_err_o   = op_q.fill_err;
+        mshr_change_err_o   = op_i.fill_err;
         wake_o              = 1'b1;
-        if (!op_q.fill_err) begin
+        if (!op_i.fill_err) begin
           do_issue        = 1'b1;
           exec.write      = WriteLine;
           state_update_o  = 1'b1;
@@ -452,11 +444,11 @@ module thb_dcache_decide
       wb_reinstall_o = 1'b0;
       exec.respond   = 1'b0;
       exec.write     = WriteNone;
-      if (op_q.kind == KindClient && tolerant) begin
+      if (op_i.kind == KindClient && tolerant) begin
         do_issue     = 1'b1;
         exec.respond = 1'b1;
         exec.status  = CacheErrAxi;
-      end else if (op_q.kind == KindClient) begin
+      end else if (op_i.kind == KindClient) begin
         do_park            = 1'b1;
         park_new           = 1'b1;
         mshr_alloc_o       = 1'b1;
@@ -478,29 +470,27 @@ module thb_dcache_decide
       exec.wb_push   = victim_dirty;
       exec.wb_slot   = wb_alloc_idx_i;
       wb_alloc_o     = victim_dirty;
-      if (op_q.req.op != CacheWriteFull || op_q.kind == KindRetry) begin
+      if (op_i.req.op != CacheWriteFull || op_i.kind == KindRetry) begin
         do_issue        = install || victim_dirty;
         exec.write      = install ? WriteLine : WriteNone;
-        exec.data       = wb_hit_data_i;
         state_update_o  = 1'b1;
         state_valid_o   = install;
         state_dirty_o   = install;
         state_pending_o = 1'b1;
         state_touch_o   = 1'b1;
         wb_reinstall_o  = install;
-        if (op_q.kind == KindRetry) begin
+        if (op_i.kind == KindRetry) begin
           mshr_change_state_o = install ? MshrReplay : MshrWait;
         end else begin
           mshr_alloc_state_o = install ? MshrReplay : MshrWait;
         end
         park_ready = install;
-        wake_o     = install && (op_q.kind == KindRetry);
+        wake_o     = install && (op_i.kind == KindRetry);
       end
     end
 
     exec.way = way;
     exec.was_dirty = dirty_i[way];
-    exec.killed = inval_i && (inval_set_i == set) && (inval_way_i == way);
 
     // Hazards with the reads in S3 and S4
     hazard_overwrite = overwrite && (
@@ -534,20 +524,20 @@ module thb_dcache_decide
 
   assign mshr_way_o         = way;
   assign park_o             = advance && do_park;
+  assign park_early_o       = op_valid_i && (op_i.kind == KindClient);
   assign park_mshr_o        = park_new ? mshr_alloc_idx_i : mshr_hit_idx_i;
   assign park_ready_o       = park_ready;
-  assign park_payload_o     = '{client: op_q.client, req: op_q.req};
+  assign park_payload_o     = '{client: op_i.client, req: op_i.req};
   assign mshr_keep_o        = !tolerant;
   assign wb_reinstall_idx_o = wb_hit_idx_i;
 
   assign issue_o            = advance && do_issue;
   assign issue_op_o         = exec;
 
-  assign valid_o            = valid_q;
-  assign kind_o             = op_q.kind;
+  assign kind_o             = op_i.kind;
   assign advance_o          = advance;
   assign mshr_freed_o       = advance && mshr_replay_o && mshr_last_i;
-  assign flush_step_o       = advance && (op_q.kind == KindFlush);
+  assign flush_step_o       = advance && (op_i.kind == KindFlush);
   assign flush_again_o      = flush_again;
   assign flush_wait_o       = flush_wait;
   assign hit_o              = advance && count_hit;
@@ -555,31 +545,32 @@ module thb_dcache_decide
 
   // Assertions
   // Fills do not read the tag row
-  `THB_ASSERT(tag_hit_onehot, valid_q && (op_q.kind != KindFill) |-> $onehot0(hit_ways))
+  `THB_ASSERT(tag_hit_onehot, op_valid_i && (op_i.kind != KindFill) |-> $onehot0(hit_ways))
   `THB_ASSERT(replay_of_replaying_mshr,
-              valid_q && (op_q.kind == KindReplay) |-> mshr_state_i == MshrReplay)
+              op_valid_i && (op_i.kind == KindReplay) |-> mshr_state_i == MshrReplay)
   `THB_ASSERT(fill_for_waiting_mshr,
-              valid_q && (op_q.kind == KindFill) |-> mshr_state_i == MshrWait)
-  `THB_ASSERT(retry_for_live_mshr, valid_q && (op_q.kind == KindRetry) |-> mshr_state_i != MshrFree)
+              op_valid_i && (op_i.kind == KindFill) |-> mshr_state_i == MshrWait)
+  `THB_ASSERT(retry_for_live_mshr, op_valid_i && (op_i.kind == KindRetry) |-> mshr_state_i != MshrFree)
   `THB_ASSERT(
       replay_line_in_its_way,
-      valid_q && (op_q.kind == KindReplay) && valid_i[mshr_way_i] && !mshr_refused_i |-> tags[mshr_way_i] == tag)
+      op_valid_i && (op_i.kind == KindReplay) && valid_i[mshr_way_i] && !mshr_refused_i |-> tags[mshr_way_i] == tag)
   `THB_ASSERT(slot_for_every_eviction, advance && wb_alloc_o |-> !wb_none_i)
   `THB_ASSERT(
       refused_block_parks,
-      advance && refuse && (op_q.kind == KindClient) && !tolerant |-> park_o && mshr_alloc_o)
+      advance && refuse && (op_i.kind == KindClient) && !tolerant |-> park_o && mshr_alloc_o)
   `THB_ASSERT(refuse_only_client_or_retry,
-              valid_q && refuse |-> op_q.kind inside {KindClient, KindRetry})
+              op_valid_i && refuse |-> op_i.kind inside {KindClient, KindRetry})
   `THB_ASSERT(pending_line_has_mshr,
-              valid_q && (op_q.kind == KindClient) && hit |-> !pending_i[hit_way] || mshr_hit_i)
+              op_valid_i && (op_i.kind == KindClient) && hit |-> !pending_i[hit_way] || mshr_hit_i)
   `THB_ASSERT(waiting_line_not_in_tags,
-              valid_q && (op_q.kind == KindClient) && mshr_hit_i && !mshr_hit_replay_i |-> !hit)
+              op_valid_i && (op_i.kind == KindClient) && mshr_hit_i && !mshr_hit_replay_i |-> !hit)
   `THB_ASSERT(victim_not_pending, advance && allocate |-> !excluded[victim])
-  `THB_ASSERT_PAST(stall_is_short, valid_q && stall |-> ##[1:4] !(valid_q && stall))
+  `THB_ASSERT(only_clients_park, park_o |-> park_early_o)
+  `THB_ASSERT_PAST(stall_is_short, op_valid_i && stall |-> ##[1:4] !(op_valid_i && stall))
   `THB_COVER(block_request_waits_for_slot,
-             advance && refuse && (op_q.kind == KindClient) && !tolerant)
+             advance && refuse && (op_i.kind == KindClient) && !tolerant)
   `THB_COVER(block_request_refused,
-             advance && refuse && (op_q.kind == KindClient) && op_q.client == ClientW'(ClientBlock) &&
+             advance && refuse && (op_i.kind == KindClient) && op_i.client == ClientW'(ClientBlock) &&
              blk_lossy_i)
 
 endmodule

@@ -12,8 +12,9 @@ module thb_dcache_park
     input logic clk_i,
     input logic rst_ni,
 
-    // Park from S2
+    // Park from S2, and a client operation in S2 that may park
     input logic                       park_i,
+    input logic                       park_early_i,
     input logic         [MshrIdW-1:0] park_mshr_i,
     input logic                       park_ready_i,
     input thb_dc_park_t               park_payload_i,
@@ -52,11 +53,18 @@ module thb_dcache_park
   logic                                          keep;
   logic                                          taken;
   logic                                          read_en;
+  logic                                          room;
+  logic                                          write_en;
   logic [      ParkIdxW-1:0]                     read_idx;
   logic [      PayloadW-1:0]                     read_data;
 
   assign taken = cand_valid_q && cand_take_i;
-  assign keep  = cand_valid_q && !cand_take_i;
+
+  // The free entry is written ahead of the late park, which only sets its valid
+  // bit. Nothing reads an entry that is not valid.
+  assign room = valid_q != '1;
+  assign write_en = park_early_i && room;
+  assign keep = cand_valid_q && !cand_take_i;
 
   // First free entry
   always_comb begin
@@ -115,7 +123,9 @@ module thb_dcache_park
       if (park_i) begin
         valid_q[free_idx] <= 1'b1;
         ready_q[free_idx] <= park_ready_i;
-        mshr_q[free_idx]  <= park_mshr_i;
+      end
+      if (room) begin
+        mshr_q[free_idx] <= park_mshr_i;
         for (int other = 0; other < NumParkEntries; other++) begin
           older_q[free_idx][other] <= 1'b0;
           older_q[other][free_idx] <= valid_q[other];
@@ -141,7 +151,7 @@ module thb_dcache_park
       .re_i   (read_en),
       .raddr_i(read_idx),
       .rdata_o(read_data),
-      .we_i   (park_i),
+      .we_i   (write_en),
       .waddr_i(free_idx),
       .wdata_i(park_payload_i)
   );
@@ -155,6 +165,7 @@ module thb_dcache_park
 
   // Assertions
   `THB_ASSERT(park_has_room, park_i |-> !valid_q[free_idx])
+  `THB_ASSERT(park_written_early, park_i |-> write_en)
   `THB_ASSERT(oldest_onehot, $onehot0(oldest))
   `THB_ASSERT(candidate_is_parked, cand_valid_q |-> valid_q[cand_idx_q] && ready_q[cand_idx_q])
   `THB_ASSERT(free_count_matches, free_count_q == ParkCountW'(NumParkEntries - $countones(valid_q)))

@@ -76,7 +76,6 @@ package thb_dcache_pkg;
     logic                   in_place;
     thb_dc_write_e          write;
     logic                   was_dirty;
-    logic                   killed;
     logic                   flush;
     logic                   wb_push;
     logic [WbIdW-1:0]       wb_slot;

@@ -319,7 +319,9 @@ module thb_dcache_s0
     end
   end
 
-  assign busy_o = !ready_q || (accepted != '0) || higher_valid || fill_queue_valid;
+  // An accepted request also needs the clock, which the caller adds from the
+  // ports last
+  assign busy_o = !ready_q || higher_valid || fill_queue_valid;
 
   // Assertions
   `THB_ASSERT(fill_queue_never_full, fill_rsp_valid_i |-> fill_queue_push_ready)

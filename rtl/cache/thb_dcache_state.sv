@@ -3,8 +3,8 @@
 // S2 reads one set combinationally and changes one way per cycle. The change is
 // registered and written a cycle later, so the late S2 decision only reaches a
 // few flops, and the read takes the registered change in place of the array.
-// S4 can invalidate one line in any cycle, and that wins over an S2 change
-// decided before it.
+// The invalidation from S4 arrives registered as well and is written in the
+// same cycle as the change, over it, and the read clears its line too.
 module thb_dcache_state
   import thb_pkg::*;
   import thb_dcache_pkg::*;
@@ -28,7 +28,7 @@ module thb_dcache_state
     input logic        update_pending_i,
     input logic        update_touch_i,
 
-    // S4 invalidation
+    // S4 invalidation, a cycle after S4
     input logic        inval_i,
     input thb_dc_set_t inval_set_i,
     input thb_dc_way_t inval_way_i,
@@ -52,8 +52,10 @@ module thb_dcache_state
   logic                                   change_pending_q;
   logic                                   change_touch_q;
   logic                                   change_here;
+  logic                                   inval_here;
 
   assign change_here = change_q && (change_set_q == read_set_i);
+  assign inval_here  = inval_i && (inval_set_i == read_set_i);
 
   always_comb begin
     valid_o   = valid_q[read_set_i];
@@ -68,9 +70,12 @@ module thb_dcache_state
         plru_o = dc_plru_touch(plru_q[read_set_i], change_way_q);
       end
     end
+    if (inval_here) begin
+      valid_o[inval_way_i] = 1'b0;
+      dirty_o[inval_way_i] = 1'b0;
+    end
   end
 
-  // An invalidation in the cycle of the decision is newer than it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       change_q <= 1'b0;
@@ -87,10 +92,6 @@ module thb_dcache_state
       change_dirty_q   <= update_dirty_i;
       change_pending_q <= update_pending_i;
       change_touch_q   <= update_touch_i;
-      if (inval_i && (inval_set_i == update_set_i) && (inval_way_i == update_way_i)) begin
-        change_valid_q <= 1'b0;
-        change_dirty_q <= 1'b0;
-      end
     end
   end
 
@@ -115,6 +116,7 @@ module thb_dcache_state
         end
       end
 
+      // S4 found the error after S2 had decided the change, so it wins
       if (inval_i) begin
         valid_q[inval_set_i][inval_way_i] <= 1'b0;
         dirty_q[inval_set_i][inval_way_i] <= 1'b0;
