@@ -90,9 +90,6 @@ module thb_dcache_wb
   logic        [  WbCountW-1:0]                free_count_q;
   logic                                        select_valid_q;
   logic        [     WbIdW-1:0]                select_idx_q;
-  logic        [ LineAddrW-1:0]                select_line_q;
-  logic        [     LineW-1:0]                select_data_q;
-  logic                                        select;
 
   logic        [NumWbSlots-1:0]                match;
   logic        [NumWbSlots-1:0]                free;
@@ -182,7 +179,6 @@ module thb_dcache_wb
       WbCountW'(response && !response_fails && !response_redirty) +
       (inval_all_i ? failed_count : '0);
   assign send = select_valid_q && wb_req_ready_i;
-  assign select = !select_valid_q && (sendable != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -202,7 +198,6 @@ module thb_dcache_wb
       free_count_q   <= WbCountW'(NumWbSlots);
       select_valid_q <= 1'b0;
       select_idx_q   <= '0;
-      select_line_q  <= '0;
     end else begin
       if (alloc_i) begin
         state_q[alloc_idx_o]    <= SlotFilling;
@@ -282,10 +277,9 @@ module thb_dcache_wb
       if (send) begin
         sent_q[select_idx_q] <= 1'b1;
         select_valid_q       <= 1'b0;
-      end else if (select) begin
+      end else if (!select_valid_q && (sendable != '0)) begin
         select_valid_q <= 1'b1;
         select_idx_q   <= send_idx;
-        select_line_q  <= line_q[send_idx];
       end
 
       free_count_q <= released_count + WbCountW'(reinstall_failed) - WbCountW'(alloc_i);
@@ -296,18 +290,12 @@ module thb_dcache_wb
     if (fill_i) begin
       data_q[fill_idx_i] <= fill_data_i;
     end
-    if (select) begin
-      select_data_q <= data_q[send_idx];
-    end
   end
 
-  // The request leaves from a copy of the selected slot, which keeps the slot
-  // select off the port. A slot that can be sent is neither allocated nor
-  // filled, so its copy stays exact until the master takes it.
   assign wb_req_valid_o = select_valid_q;
   assign wb_req_o.slot = select_idx_q;
-  assign wb_req_o.line = select_line_q;
-  assign wb_req_o.data = select_data_q;
+  assign wb_req_o.line = line_q[select_idx_q];
+  assign wb_req_o.data = data_q[select_idx_q];
 
   assign release_o = (response && !response_fails && !response_redirty) || drop_i ||
       reinstall_failed || redirty_o;
@@ -350,9 +338,6 @@ module thb_dcache_wb
   `THB_ASSERT(stall_without_free_slot, stall_o |-> free_count_q == '0)
   `THB_ASSERT(free_count_matches, free_count_q == WbCountW'($countones(free)))
   `THB_ASSERT(selected_slot_ready, select_valid_q |-> sendable[select_idx_q])
-  `THB_ASSERT(
-      copy_matches_slot,
-      select_valid_q |-> (select_line_q == line_q[select_idx_q]) && (select_data_q == data_q[select_idx_q]))
   `THB_ASSERT_HANDSHAKE(wb_req_stable, wb_req_valid_o, wb_req_ready_i, wb_req_o)
 
   for (genvar slot = 0; slot < NumWbSlots; slot++) begin : g_slot_checks
