@@ -96,7 +96,7 @@ endmodule
 bind thb_dcache_decide thb_dcache_decide_cover u_cover (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .merged         (advance && (op_q.kind == KindClient) && mshr_hit_i),
+    .merged         (advance && (op_i.kind == KindClient) && mshr_hit_i),
     .from_write_back(advance && install)
 );
 
