@@ -50,5 +50,8 @@ comma := ,
 equiv-%:
 	$(call EQUIV_RUN,$*)
 
+# A layout named on the same command line runs first, as for layout-UNIT
+$(foreach unit,$(patsubst layout-%,%,$(filter layout-%,$(MAKECMDGOALS))),$(eval equiv-$(unit): | layout-$(unit)))
+
 equiv:
 	@fail=0; for unit in $(LAYOUT_UNITS); do $(MAKE) equiv-$$unit || fail=1; done; exit $$fail

@@ -37,6 +37,10 @@ endef
 layout-%:
 	$(call LAYOUT_RUN,$*)
 
+# A synthesis named on the same command line runs first, so that
+# "make synth-UNIT layout-UNIT" under -j lays out the new netlist
+$(foreach unit,$(patsubst synth-%,%,$(filter synth-%,$(MAKECMDGOALS))),$(eval layout-$(unit): | synth-$(unit)))
+
 # Synthesis first, then the layout and its equivalence check, in order
 pnr-%:
 	$(MAKE) synth-$* SYNTH_THREADS=$(LAYOUT_CORES)
