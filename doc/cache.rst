@@ -96,14 +96,11 @@ stalls it and S1 is empty. The same holds for every operation that hits, writes
 included. A full-line write that misses also answers in ``n + 5``, because it
 needs no fill. An isolated read miss answers in ``n + 96`` with the fixed
 80-cycle read latency of the unit testbench (``make test-cache``, perf). The
-longest path in synthesis at the ASAP7 slow corner runs from the operation
-held by the S2 decision into S3's data register, and meets the 1,876 ps clock
-with 27 ps to spare by the synthesis estimate of the layout (``make
-synth-dcache``). The
-layout of the cache's RTL of 8a19ff1 missed the clock at the slow corner by
-346.1 ps, on the bank select, SECDED decode and line invalidation of S4 and on
-the S2 decision into the S1 to S3 registers, because the banks spread these
-paths over a die of 531 um (``make layout-dcache``, ``syn/README.rst``).
+longest path in synthesis at the ASAP7 slow corner runs from the head of the
+S1 queue through the S2 decision into the retry flags of the MSHRs, and meets
+the 1,876 ps clock with 56 ps to spare by the synthesis estimate of the layout
+(``make synth-dcache``). After layout the cache meets it with 62.7 ps at the
+slow corner (``make layout-dcache``, ``syn/README.rst``).
 
 Acceptance
 ~~~~~~~~~~
