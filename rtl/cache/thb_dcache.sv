@@ -318,9 +318,9 @@ module thb_dcache
   // ---------------------------------------------------------------------------
   // S1 and the tag array
   // ---------------------------------------------------------------------------
-  // An operation from S0 goes straight on to S2 when S1 is empty and S2 takes
-  // it, and its tag row is read in S0. Otherwise it waits in S1, which reads
-  // the row of its head in the cycle before S2 takes it.
+  // Every operation from S0 enters the S1 queue, whose head is S2's operation.
+  // The tag row is read for the operation that S2 takes next: the one behind
+  // the head, or the one arriving from S0 when the queue holds at most one.
   thb_dcache_s1 u_s1 (
       .clk_i      (clk_gated),
       .rst_ni,
