@@ -16,6 +16,7 @@ package thb_pkg;
   localparam int unsigned TimestampW = 28;
   localparam int unsigned DirEntryW = 32;
   localparam int unsigned SizeClassW = 4;
+  localparam int unsigned HeapChunkCountW = 24;  // whole 8 KiB chunks of the heap, up to 2^23
   localparam int unsigned NumSizeClasses = 10;
   localparam int unsigned CompSizeW = 13;
   localparam int unsigned PuBytes = 4096;
